@@ -1,0 +1,152 @@
+Slice core microarchitecture
+============================
+
+This note fixes the contracts between the six units of ``chx_slice_core``. The wiring itself
+is in the core's top file, and field positions, opcodes, plan bits and states are in
+``chx_defines.vh``. Cycle numbers count from the issue cycle of a pass (stage I, cycle 0).
+
+Unit boundaries
+---------------
+
+==================  ===========================================================================
+unit                owns
+==================  ===========================================================================
+``chx_ingress``     request buffer, per-agent order, issue choice, bank ring and same-set check,
+                    tracker admission by class, RetryAck, owed retries, PCrdGrant, reset sweep
+                    and scrub pass insertion, acceptance events, ``s_req`` credits
+``chx_sf_pipe``     stages A to D of every pass, the tag-array codec (``chx_tag_array``), the
+                    pending-row bypass, tag match, PLRU, victim choice, directory transition and
+                    the plan, first snoop and first read of the pass, the row write
+``chx_tracker``     64 entries with request fields and plan, the line CAM, hazard chains, waits on
+                    outstanding writes, the replay vector, busy-way mask, execution of the plan
+                    (second snoops, responses, late reads, memory writes), release events
+``chx_snoop``       ``m_snp``, ``m_rsp`` and ``m_dat`` output registers with their credit
+                    counters, first-snoop queue, response collection on both ``s_rsp`` lanes and
+                    ``s_dat``, data slots with byte masks, CompData from the read-data FIFO
+``chx_axi_mgr``     AR, AW and W towards the shell's port buffers, read and write ID pools, the
+                    outstanding-write table, the read-data FIFO and RREADY accounting, B handling
+==================  ===========================================================================
+
+Every core output is driven from a register, except the tag-RAM read address, which is driven
+from stage I in cycle 0 so that the RAM samples it at the end of that cycle.
+
+Stage timing
+------------
+
+=====  =====  ==============================================================================
+stage  cycle  work
+=====  =====  ==============================================================================
+I      0      pick, admit, allocate the tracker, drive ``ram_rd_*``
+A      1      ``ram_rd_data`` valid, registered at the end of the cycle
+E      2      16 decoders, set-index and PLRU parity checks, registered
+M      3      merge of pending rows, tag match, registered
+D      4      lookups (``d_look_*`` answered combinationally), decision, new row, plan; the
+              first snoop (``d_snp_*``), first read (``d_ar_*``) and row write are loaded into
+              the owning unit's output registers at the end of the cycle
+O      5      first snoop on ``m_snp_valid``, first read on ``ar_valid``, row on ``ram_wr_*``
+=====  =====  ==============================================================================
+
+The shell delays main outputs by two cycles and compares them with the shadow in cycle 7. Port
+flits are registered after the fence, so the first snoop or AR of a pass is at the port in
+cycle 8. A row write reaches the RAM at the end of cycle 7 and a read samples its address at the
+end of cycle 0, so a pass may not issue to the bank used by the pass issued seven cycles earlier,
+and a pass in M must merge the rows decided in D during the previous five cycles (six are kept).
+No pass issues to the set of the pass issued in the previous cycle.
+
+Issue to pipeline and tracker
+-----------------------------
+
+``iss_valid`` marks a pass in stage I. ``iss_kind`` is NEW (a request from the buffer), REPLAY
+(a tracker from the replay vector), SWEEP (reset sweep, writes the set in ``iss_req``'s set bits
+all-invalid) or SCRUB. For NEW and SCRUB the tracker allocates entry ``iss_trk``, which equals
+``trk_alloc_idx`` of that cycle, and stores ``iss_req`` and ``iss_class``. ``trk_free_count``
+counts free entries. Ingress alone applies the class reserves and subtracts the trackers it has
+promised with PCrdGrant, so the tracker never refuses an allocation. SWEEP passes carry no
+tracker.
+
+``rpl_valid``, ``rpl_trk`` and ``rpl_req`` present one entry from the replay vector (round-robin).
+Ingress asserts ``rpl_take`` in the cycle it issues that entry as a REPLAY pass. Replays go
+ahead of new requests.
+
+``snp_hold`` and ``ar_hold`` stop new issue (NEW and REPLAY) while the first-snoop queue or the
+read queue could not take one more entry from each pass in stages I to D. A hold is applied
+before acceptance, never to a pass already issued.
+
+Stage D lookups
+---------------
+
+In stage D the pipe drives ``d_look_valid``, ``d_look_trk`` (the pass's own tracker),
+``d_look_line`` and ``d_look_set``. The answers are combinational from registered state:
+
+* ``cam_chain`` and ``cam_tail``: another entry holds the line's hazard and the pass must join the
+  chain behind ``cam_tail``. ``cam_chain`` is low when the pass's own entry already heads the
+  chain (a released waiter or a woken write waiter).
+* ``busy_ways``: ways of ``d_look_set`` recorded by entries with a valid way.
+* ``ev_avail`` and ``ev_idx``: a free entry for an eviction. ``ev_idx`` is never the entry that
+  ingress allocates in the same cycle.
+* ``owt_hit`` and ``owt_wid`` (from the AXI manager): a write to the line is in flight.
+
+Stage D decision
+----------------
+
+``d_valid`` with ``d_trk`` and ``d_action`` is registered by the tracker at the end of cycle 4:
+
+=========  ====================================================================================
+action     meaning for entry ``d_trk``
+=========  ====================================================================================
+RUN        enters the line CAM as head and tail (if not already there), records ``d_set`` and
+           ``d_way`` when ``d_way_valid``, and executes ``d_plan``
+CHAIN      enters the CAM as the new tail behind ``d_tail``; waits until released
+WAIT_WR    enters the CAM as head and waits for B of write ID ``d_wid``, then replays
+REPLAY     no CAM entry; goes straight back to the replay vector (all ways busy or no eviction
+           entry)
+ERROR      sends Comp with status FAULT and releases; the row is untouched
+=========  ====================================================================================
+
+If the tail of a chain is released in the cycle that D links a new entry behind it, the release
+logic sees the link and moves the new entry to the replay vector in that cycle.
+
+With ``d_ev_valid`` the pass also starts an eviction in entry ``d_ev_trk`` (always ``ev_idx``)
+for line ``d_ev_line``: the entry enters the CAM as head, sends SnpCleanInvalid to ``d_ev_tgt``
+when ``m_snp`` has a free cycle, writes any dirty data to memory and is released.
+
+Plan
+----
+
+The plan bits are in ``chx_defines.vh`` (``CHX_PLAN_*``). The tracker executes them:
+
+* ``RSP_NOW``: send ``RSP_OP`` (DBIDResp, CompDBIDResp or Comp) with ``STATE`` and ``ERR`` at once.
+* ``SNP1``: the pipe sent a first snoop to ``SNP1_TGT`` in cycle 5. One response is due from
+  every target. ``SNP1_FWD`` marks a forwarding snoop.
+* ``SNP2``: once every SNP1 response is in, send ``SNP2_OP`` to ``SNP2_TGT`` (second phase of
+  ReadUnique). A forwarding SNP2 carries the requester's agent and TxnID.
+* ``MEMRD``: the pipe sent the first read. CompData comes from memory with ``STATE``.
+* ``MEMRD_NOFWD``: if the forwarding snoop (the last phase) is answered without SnpRespFwded,
+  read memory and send CompData with ``STATE``.
+* ``COMP_AFTER``: send Comp with ``STATE`` and ``ERR`` once every snoop response is in (and, for
+  WriteUnique, both data beats).
+* ``DATA_IN``: two write beats (or a cancelled pair) are due from the requester.
+* ``MEMWR``: write the data slot to memory once complete, unless the data came cancelled. Any
+  SnpRespData also forces a write of the merged slot.
+* ``COMPACK``: hold the line until CompAck.
+
+An entry is released when every due item is done, a required write has been accepted into the
+write queue (``ev_wrq``), and CompData has left (``ev_cdat``). The release frees the entry, drops
+its CAM entry, moves its chain successor to the replay vector and raises ``rel_valid``.
+
+Events
+------
+
+``ev_rsp_*`` (two lanes) carry SnpResp, SnpRespFwded and CompAck for the tracker named in the
+flit's TxnID. ``ev_dat_*`` fires once per line, on the second beat, with the beat's opcode
+(SnpRespData counts as that snooper's response). ``ev_cdat_*`` fires when the second CompData
+beat from memory has been sent. ``ev_wrq_*`` fires when AW and both W beats of the entry's write
+have been taken by the port buffers' credits. ``ev_b_*`` fires on every B.
+
+Data slots
+----------
+
+Slot ``n`` belongs to tracker ``n`` and is cleared by ``slot_clr_*`` when the entry is allocated.
+A slot holds 64 bytes with two masks: bytes written by the requester and bytes written by snoop
+data. Requester bytes win in either arrival order. ``slot_rd_mask`` gives the write strobes: all
+bytes if any snoop data arrived, else the requester's bytes.

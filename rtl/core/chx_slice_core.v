@@ -1,0 +1,536 @@
+// One copy of the slice's ordering logic.
+//
+// The lockstep shell instantiates this core twice. Every input arrives through the shell's input
+// tap and every output is compared before it reaches a port, the tag RAM or the registers. The
+// core holds no RAM of its own, so the shell owns the tag array and feeds its read data back in.
+
+`include "chx_defines.vh"
+
+module chx_slice_core #(
+    parameter SLICE_ID     = 0,
+    parameter NUM_TRK      = `CHX_NUM_TRK,
+    parameter TRK_W        = 6,
+    parameter NUM_SETS     = `CHX_NUM_SETS,
+    parameter SET_W        = `CHX_SET_W,
+    parameter NUM_WAYS     = `CHX_NUM_WAYS,
+    parameter WAY_W        = 4,
+    parameter REQ_DEPTH    = `CHX_REQ_DEPTH,
+    parameter AXI_RD_IDS   = `CHX_AXI_RD_IDS,
+    parameter AXI_WR_IDS   = `CHX_AXI_WR_IDS
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+
+    // requester inbound
+    input  wire                          s_req_valid,
+    input  wire [`CHX_REQ_W-1:0]         s_req_flit,
+    output wire                          s_req_crd,
+    input  wire [1:0]                    s_rsp_valid,
+    input  wire [2*`CHX_RSP_W-1:0]       s_rsp_flit,
+    output wire [1:0]                    s_rsp_crd,
+    input  wire                          s_dat_valid,
+    input  wire [`CHX_DAT_W-1:0]         s_dat_flit,
+    output wire                          s_dat_crd,
+
+    // requester outbound
+    output wire                          m_snp_valid,
+    output wire [`CHX_SNP_W-1:0]         m_snp_flit,
+    input  wire                          m_snp_crd,
+    output wire                          m_rsp_valid,
+    output wire [`CHX_RSP_W-1:0]         m_rsp_flit,
+    input  wire                          m_rsp_crd,
+    output wire                          m_dat_valid,
+    output wire [`CHX_DAT_W-1:0]         m_dat_flit,
+    input  wire                          m_dat_crd,
+
+    // AXI requests into the shell's port buffers, seen as credits
+    output wire                          ar_valid,
+    output wire [`CHX_ARID_W-1:0]        ar_id,
+    output wire [`CHX_LINE_W-1:0]        ar_line,
+    input  wire                          ar_crd,
+    output wire                          aw_valid,
+    output wire [`CHX_AWID_W-1:0]        aw_id,
+    output wire [`CHX_LINE_W-1:0]        aw_line,
+    input  wire                          aw_crd,
+    output wire                          w_valid,
+    output wire [`CHX_DATA_W-1:0]        w_data,
+    output wire [`CHX_BE_W-1:0]          w_strb,
+    output wire                          w_last,
+    input  wire                          w_crd,
+
+    // AXI responses as handshake events at the port
+    output wire                          rready,
+    input  wire                          r_event,
+    input  wire [`CHX_ARID_W-1:0]        r_id,
+    input  wire [`CHX_DATA_W-1:0]        r_data,
+    input  wire [1:0]                    r_resp,
+    input  wire                          r_last,
+    output wire                          bready,
+    input  wire                          b_event,
+    input  wire [`CHX_AWID_W-1:0]        b_id,
+    input  wire [1:0]                    b_resp,
+
+    // tag RAM
+    output wire                          ram_rd_en,
+    output wire [`CHX_BANK_W-1:0]        ram_rd_bank,
+    output wire [`CHX_INDEX_W-1:0]       ram_rd_index,
+    input  wire [`CHX_RAM_W-1:0]         ram_rd_data,
+    output wire                          ram_wr_en,
+    output wire [`CHX_BANK_W-1:0]        ram_wr_bank,
+    output wire [`CHX_INDEX_W-1:0]       ram_wr_index,
+    output wire [`CHX_RAM_W-1:0]         ram_wr_data,
+
+    // configuration
+    input  wire                          cfg_scrub_en,
+    input  wire [15:0]                   cfg_scrub_interval,
+
+    // events for the ledger, logs and counters
+    output wire                          acc_valid,
+    output wire [TRK_W-1:0]              acc_trk,
+    output wire [`CHX_AGENT_W-1:0]       acc_agent,
+    output wire [`CHX_TXNID_W-1:0]       acc_txnid,
+    output wire                          rel_valid,
+    output wire [TRK_W-1:0]              rel_trk,
+    output wire                          ev_ecc_ce_valid,
+    output wire                          ev_ecc_ue_valid,
+    output wire [SET_W-1:0]              ev_ecc_set,
+    output wire [WAY_W-1:0]              ev_ecc_way,
+    output wire [`CHX_ECC_W-1:0]         ev_ecc_syndrome,
+    output wire                          ev_ecc_index_err,
+    output wire                          ev_axi_err_valid,
+    output wire                          ev_axi_err_write,
+    output wire                          ev_proto_err_valid,
+    output wire                          core_ready
+);
+
+    // issue stage to pipeline
+    wire                       iss_valid;
+    wire [`CHX_PASS_W-1:0]     iss_kind;
+    wire [TRK_W-1:0]           iss_trk;
+    wire [`CHX_CLASS_W-1:0]    iss_class;
+    wire [`CHX_REQ_W-1:0]      iss_req;
+
+    // tracker pool status and replay queue
+    wire [TRK_W:0]             trk_free_count;
+    wire [TRK_W-1:0]           trk_alloc_idx;
+    wire                       rpl_valid;
+    wire [TRK_W-1:0]           rpl_trk;
+    wire [`CHX_REQ_W-1:0]      rpl_req;
+    wire                       rpl_take;
+
+    // retry and grant responses from ingress
+    wire                       ing_rsp_valid;
+    wire [`CHX_RSP_W-1:0]      ing_rsp_flit;
+    wire                       ing_rsp_ready;
+
+    // issue holds
+    wire                       snp_hold;
+    wire                       ar_hold;
+
+    // stage D lookups
+    wire                       d_look_valid;
+    wire [TRK_W-1:0]           d_look_trk;
+    wire [`CHX_LINE_W-1:0]     d_look_line;
+    wire [SET_W-1:0]           d_look_set;
+    wire                       cam_chain;
+    wire [TRK_W-1:0]           cam_tail;
+    wire [NUM_WAYS-1:0]        busy_ways;
+    wire                       ev_avail;
+    wire [TRK_W-1:0]           ev_idx;
+    wire                       owt_hit;
+    wire [`CHX_AWID_W-1:0]     owt_wid;
+
+    // stage D decision
+    wire                       d_valid;
+    wire [TRK_W-1:0]           d_trk;
+    wire [`CHX_ACT_W-1:0]      d_action;
+    wire [TRK_W-1:0]           d_tail;
+    wire [`CHX_AWID_W-1:0]     d_wid;
+    wire [SET_W-1:0]           d_set;
+    wire [WAY_W-1:0]           d_way;
+    wire                       d_way_valid;
+    wire [`CHX_PLAN_W-1:0]     d_plan;
+    wire                       d_ev_valid;
+    wire [TRK_W-1:0]           d_ev_trk;
+    wire [`CHX_LINE_W-1:0]     d_ev_line;
+    wire [`CHX_PRES_W-1:0]     d_ev_tgt;
+
+    // first snoop and first read of a pass
+    wire                       d_snp_valid;
+    wire [`CHX_SNP_W-1:0]      d_snp_flit;
+    wire                       d_ar_valid;
+    wire [TRK_W-1:0]           d_ar_trk;
+    wire [`CHX_LINE_W-1:0]     d_ar_line;
+
+    // tracker actions
+    wire                       trk_snp_valid;
+    wire [`CHX_SNP_W-1:0]      trk_snp_flit;
+    wire                       trk_snp_ready;
+    wire                       trk_rsp_valid;
+    wire [`CHX_RSP_W-1:0]      trk_rsp_flit;
+    wire                       trk_rsp_ready;
+    wire                       trk_rd_valid;
+    wire [TRK_W-1:0]           trk_rd_trk;
+    wire [`CHX_LINE_W-1:0]     trk_rd_line;
+    wire                       trk_rd_ready;
+    wire                       trk_wr_valid;
+    wire [TRK_W-1:0]           trk_wr_trk;
+    wire [`CHX_LINE_W-1:0]     trk_wr_line;
+    wire                       trk_wr_ready;
+    wire                       slot_clr_valid;
+    wire [TRK_W-1:0]           slot_clr_trk;
+
+    // tracker entry fields for CompData
+    wire [TRK_W-1:0]           info_trk;
+    wire [`CHX_AGENT_W-1:0]    info_agent;
+    wire [`CHX_TXNID_W-1:0]    info_txnid;
+    wire [`CHX_ST_W-1:0]       info_state;
+
+    // events into the tracker
+    wire [1:0]                 ev_rsp_valid;
+    wire [2*TRK_W-1:0]         ev_rsp_trk;
+    wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op;
+    wire [2*`CHX_ST_W-1:0]     ev_rsp_state;
+    wire [2*`CHX_ERR_W-1:0]    ev_rsp_err;
+    wire                       ev_dat_valid;
+    wire [TRK_W-1:0]           ev_dat_trk;
+    wire [`CHX_DAT_OP_W-1:0]   ev_dat_op;
+    wire [`CHX_ERR_W-1:0]      ev_dat_err;
+    wire                       ev_cdat_valid;
+    wire [TRK_W-1:0]           ev_cdat_trk;
+    wire                       ev_wrq_valid;
+    wire [TRK_W-1:0]           ev_wrq_trk;
+    wire                       ev_b_valid;
+    wire [`CHX_AWID_W-1:0]     ev_b_wid;
+
+    // data slot read for memory writes
+    wire [TRK_W-1:0]           slot_rd_trk;
+    wire [2*`CHX_DATA_W-1:0]   slot_rd_data;
+    wire [2*`CHX_BE_W-1:0]     slot_rd_mask;
+
+    // read data from memory towards m_dat
+    wire                       rdf_valid;
+    wire [TRK_W-1:0]           rdf_trk;
+    wire                       rdf_beat;
+    wire [`CHX_DATA_W-1:0]     rdf_data;
+    wire                       rdf_err;
+    wire                       rdf_pop;
+
+    // reset sweep
+    wire                       sweep_done;
+
+    assign core_ready = sweep_done;
+
+    // request ingress
+    chx_ingress #(
+        .SLICE_ID (SLICE_ID),
+        .NUM_TRK  (NUM_TRK),
+        .TRK_W    (TRK_W),
+        .NUM_SETS (NUM_SETS),
+        .SET_W    (SET_W),
+        .REQ_DEPTH(REQ_DEPTH)
+    ) u_ingress (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_req_valid       (s_req_valid),
+        .s_req_flit        (s_req_flit),
+        .s_req_crd         (s_req_crd),
+        .iss_valid         (iss_valid),
+        .iss_kind          (iss_kind),
+        .iss_trk           (iss_trk),
+        .iss_class         (iss_class),
+        .iss_req           (iss_req),
+        .ram_rd_en         (ram_rd_en),
+        .ram_rd_bank       (ram_rd_bank),
+        .ram_rd_index      (ram_rd_index),
+        .trk_free_count    (trk_free_count),
+        .trk_alloc_idx     (trk_alloc_idx),
+        .rpl_valid         (rpl_valid),
+        .rpl_trk           (rpl_trk),
+        .rpl_req           (rpl_req),
+        .rpl_take          (rpl_take),
+        .ing_rsp_valid     (ing_rsp_valid),
+        .ing_rsp_flit      (ing_rsp_flit),
+        .ing_rsp_ready     (ing_rsp_ready),
+        .snp_hold          (snp_hold),
+        .ar_hold           (ar_hold),
+        .cfg_scrub_en      (cfg_scrub_en),
+        .cfg_scrub_interval(cfg_scrub_interval),
+        .acc_valid         (acc_valid),
+        .acc_trk           (acc_trk),
+        .acc_agent         (acc_agent),
+        .acc_txnid         (acc_txnid),
+        .sweep_done        (sweep_done)
+    );
+
+    // snoop-filter pipeline with the tag-array codec
+    chx_sf_pipe #(
+        .SLICE_ID(SLICE_ID),
+        .NUM_TRK (NUM_TRK),
+        .TRK_W   (TRK_W),
+        .NUM_SETS(NUM_SETS),
+        .SET_W   (SET_W),
+        .NUM_WAYS(NUM_WAYS),
+        .WAY_W   (WAY_W)
+    ) u_sf_pipe (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .iss_valid       (iss_valid),
+        .iss_kind        (iss_kind),
+        .iss_trk         (iss_trk),
+        .iss_req         (iss_req),
+        .ram_rd_data     (ram_rd_data),
+        .ram_wr_en       (ram_wr_en),
+        .ram_wr_bank     (ram_wr_bank),
+        .ram_wr_index    (ram_wr_index),
+        .ram_wr_data     (ram_wr_data),
+        .d_look_valid    (d_look_valid),
+        .d_look_trk      (d_look_trk),
+        .d_look_line     (d_look_line),
+        .d_look_set      (d_look_set),
+        .cam_chain       (cam_chain),
+        .cam_tail        (cam_tail),
+        .busy_ways       (busy_ways),
+        .ev_avail        (ev_avail),
+        .ev_idx          (ev_idx),
+        .owt_hit         (owt_hit),
+        .owt_wid         (owt_wid),
+        .d_valid         (d_valid),
+        .d_trk           (d_trk),
+        .d_action        (d_action),
+        .d_tail          (d_tail),
+        .d_wid           (d_wid),
+        .d_set           (d_set),
+        .d_way           (d_way),
+        .d_way_valid     (d_way_valid),
+        .d_plan          (d_plan),
+        .d_ev_valid      (d_ev_valid),
+        .d_ev_trk        (d_ev_trk),
+        .d_ev_line       (d_ev_line),
+        .d_ev_tgt        (d_ev_tgt),
+        .d_snp_valid     (d_snp_valid),
+        .d_snp_flit      (d_snp_flit),
+        .d_ar_valid      (d_ar_valid),
+        .d_ar_trk        (d_ar_trk),
+        .d_ar_line       (d_ar_line),
+        .ev_ecc_ce_valid (ev_ecc_ce_valid),
+        .ev_ecc_ue_valid (ev_ecc_ue_valid),
+        .ev_ecc_set      (ev_ecc_set),
+        .ev_ecc_way      (ev_ecc_way),
+        .ev_ecc_syndrome (ev_ecc_syndrome),
+        .ev_ecc_index_err(ev_ecc_index_err)
+    );
+
+    // transaction tracker
+    chx_tracker #(
+        .NUM_TRK (NUM_TRK),
+        .TRK_W   (TRK_W),
+        .NUM_SETS(NUM_SETS),
+        .SET_W   (SET_W),
+        .NUM_WAYS(NUM_WAYS),
+        .WAY_W   (WAY_W)
+    ) u_tracker (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .iss_valid     (iss_valid),
+        .iss_kind      (iss_kind),
+        .iss_trk       (iss_trk),
+        .iss_class     (iss_class),
+        .iss_req       (iss_req),
+        .trk_free_count(trk_free_count),
+        .trk_alloc_idx (trk_alloc_idx),
+        .rpl_valid     (rpl_valid),
+        .rpl_trk       (rpl_trk),
+        .rpl_req       (rpl_req),
+        .rpl_take      (rpl_take),
+        .d_look_valid  (d_look_valid),
+        .d_look_trk    (d_look_trk),
+        .d_look_line   (d_look_line),
+        .d_look_set    (d_look_set),
+        .cam_chain     (cam_chain),
+        .cam_tail      (cam_tail),
+        .busy_ways     (busy_ways),
+        .ev_avail      (ev_avail),
+        .ev_idx        (ev_idx),
+        .d_valid       (d_valid),
+        .d_trk         (d_trk),
+        .d_action      (d_action),
+        .d_tail        (d_tail),
+        .d_wid         (d_wid),
+        .d_set         (d_set),
+        .d_way         (d_way),
+        .d_way_valid   (d_way_valid),
+        .d_plan        (d_plan),
+        .d_ev_valid    (d_ev_valid),
+        .d_ev_trk      (d_ev_trk),
+        .d_ev_line     (d_ev_line),
+        .d_ev_tgt      (d_ev_tgt),
+        .trk_snp_valid (trk_snp_valid),
+        .trk_snp_flit  (trk_snp_flit),
+        .trk_snp_ready (trk_snp_ready),
+        .trk_rsp_valid (trk_rsp_valid),
+        .trk_rsp_flit  (trk_rsp_flit),
+        .trk_rsp_ready (trk_rsp_ready),
+        .trk_rd_valid  (trk_rd_valid),
+        .trk_rd_trk    (trk_rd_trk),
+        .trk_rd_line   (trk_rd_line),
+        .trk_rd_ready  (trk_rd_ready),
+        .trk_wr_valid  (trk_wr_valid),
+        .trk_wr_trk    (trk_wr_trk),
+        .trk_wr_line   (trk_wr_line),
+        .trk_wr_ready  (trk_wr_ready),
+        .slot_clr_valid(slot_clr_valid),
+        .slot_clr_trk  (slot_clr_trk),
+        .info_trk      (info_trk),
+        .info_agent    (info_agent),
+        .info_txnid    (info_txnid),
+        .info_state    (info_state),
+        .ev_rsp_valid  (ev_rsp_valid),
+        .ev_rsp_trk    (ev_rsp_trk),
+        .ev_rsp_op     (ev_rsp_op),
+        .ev_rsp_state  (ev_rsp_state),
+        .ev_rsp_err    (ev_rsp_err),
+        .ev_dat_valid  (ev_dat_valid),
+        .ev_dat_trk    (ev_dat_trk),
+        .ev_dat_op     (ev_dat_op),
+        .ev_dat_err    (ev_dat_err),
+        .ev_cdat_valid (ev_cdat_valid),
+        .ev_cdat_trk   (ev_cdat_trk),
+        .ev_wrq_valid  (ev_wrq_valid),
+        .ev_wrq_trk    (ev_wrq_trk),
+        .ev_b_valid    (ev_b_valid),
+        .ev_b_wid      (ev_b_wid),
+        .rel_valid     (rel_valid),
+        .rel_trk       (rel_trk),
+        .ev_proto_err_valid(ev_proto_err_valid)
+    );
+
+    // snoop dispatcher, response collector and data slots
+    chx_snoop #(
+        .NUM_TRK(NUM_TRK),
+        .TRK_W  (TRK_W)
+    ) u_snoop (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .sweep_done    (sweep_done),
+        .s_rsp_valid   (s_rsp_valid),
+        .s_rsp_flit    (s_rsp_flit),
+        .s_rsp_crd     (s_rsp_crd),
+        .s_dat_valid   (s_dat_valid),
+        .s_dat_flit    (s_dat_flit),
+        .s_dat_crd     (s_dat_crd),
+        .m_snp_valid   (m_snp_valid),
+        .m_snp_flit    (m_snp_flit),
+        .m_snp_crd     (m_snp_crd),
+        .m_rsp_valid   (m_rsp_valid),
+        .m_rsp_flit    (m_rsp_flit),
+        .m_rsp_crd     (m_rsp_crd),
+        .m_dat_valid   (m_dat_valid),
+        .m_dat_flit    (m_dat_flit),
+        .m_dat_crd     (m_dat_crd),
+        .d_snp_valid   (d_snp_valid),
+        .d_snp_flit    (d_snp_flit),
+        .snp_hold      (snp_hold),
+        .trk_snp_valid (trk_snp_valid),
+        .trk_snp_flit  (trk_snp_flit),
+        .trk_snp_ready (trk_snp_ready),
+        .trk_rsp_valid (trk_rsp_valid),
+        .trk_rsp_flit  (trk_rsp_flit),
+        .trk_rsp_ready (trk_rsp_ready),
+        .ing_rsp_valid (ing_rsp_valid),
+        .ing_rsp_flit  (ing_rsp_flit),
+        .ing_rsp_ready (ing_rsp_ready),
+        .slot_clr_valid(slot_clr_valid),
+        .slot_clr_trk  (slot_clr_trk),
+        .slot_rd_trk   (slot_rd_trk),
+        .slot_rd_data  (slot_rd_data),
+        .slot_rd_mask  (slot_rd_mask),
+        .info_trk      (info_trk),
+        .info_agent    (info_agent),
+        .info_txnid    (info_txnid),
+        .info_state    (info_state),
+        .rdf_valid     (rdf_valid),
+        .rdf_trk       (rdf_trk),
+        .rdf_beat      (rdf_beat),
+        .rdf_data      (rdf_data),
+        .rdf_err       (rdf_err),
+        .rdf_pop       (rdf_pop),
+        .ev_rsp_valid  (ev_rsp_valid),
+        .ev_rsp_trk    (ev_rsp_trk),
+        .ev_rsp_op     (ev_rsp_op),
+        .ev_rsp_state  (ev_rsp_state),
+        .ev_rsp_err    (ev_rsp_err),
+        .ev_dat_valid  (ev_dat_valid),
+        .ev_dat_trk    (ev_dat_trk),
+        .ev_dat_op     (ev_dat_op),
+        .ev_dat_err    (ev_dat_err),
+        .ev_cdat_valid (ev_cdat_valid),
+        .ev_cdat_trk   (ev_cdat_trk)
+    );
+
+    // AXI4 memory manager
+    chx_axi_mgr #(
+        .SLICE_ID  (SLICE_ID),
+        .NUM_TRK   (NUM_TRK),
+        .TRK_W     (TRK_W),
+        .AXI_RD_IDS(AXI_RD_IDS),
+        .AXI_WR_IDS(AXI_WR_IDS)
+    ) u_axi_mgr (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .d_look_line     (d_look_line),
+        .owt_hit         (owt_hit),
+        .owt_wid         (owt_wid),
+        .d_ar_valid      (d_ar_valid),
+        .d_ar_trk        (d_ar_trk),
+        .d_ar_line       (d_ar_line),
+        .ar_hold         (ar_hold),
+        .trk_rd_valid    (trk_rd_valid),
+        .trk_rd_trk      (trk_rd_trk),
+        .trk_rd_line     (trk_rd_line),
+        .trk_rd_ready    (trk_rd_ready),
+        .trk_wr_valid    (trk_wr_valid),
+        .trk_wr_trk      (trk_wr_trk),
+        .trk_wr_line     (trk_wr_line),
+        .trk_wr_ready    (trk_wr_ready),
+        .slot_rd_trk     (slot_rd_trk),
+        .slot_rd_data    (slot_rd_data),
+        .slot_rd_mask    (slot_rd_mask),
+        .ev_wrq_valid    (ev_wrq_valid),
+        .ev_wrq_trk      (ev_wrq_trk),
+        .ev_b_valid      (ev_b_valid),
+        .ev_b_wid        (ev_b_wid),
+        .rdf_valid       (rdf_valid),
+        .rdf_trk         (rdf_trk),
+        .rdf_beat        (rdf_beat),
+        .rdf_data        (rdf_data),
+        .rdf_err         (rdf_err),
+        .rdf_pop         (rdf_pop),
+        .ar_valid        (ar_valid),
+        .ar_id           (ar_id),
+        .ar_line         (ar_line),
+        .ar_crd          (ar_crd),
+        .aw_valid        (aw_valid),
+        .aw_id           (aw_id),
+        .aw_line         (aw_line),
+        .aw_crd          (aw_crd),
+        .w_valid         (w_valid),
+        .w_data          (w_data),
+        .w_strb          (w_strb),
+        .w_last          (w_last),
+        .w_crd           (w_crd),
+        .rready          (rready),
+        .r_event         (r_event),
+        .r_id            (r_id),
+        .r_data          (r_data),
+        .r_resp          (r_resp),
+        .r_last          (r_last),
+        .bready          (bready),
+        .b_event         (b_event),
+        .b_id            (b_id),
+        .b_resp          (b_resp),
+        .ev_axi_err_valid(ev_axi_err_valid),
+        .ev_axi_err_write(ev_axi_err_write)
+    );
+
+endmodule
