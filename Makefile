@@ -1,0 +1,34 @@
+# Chuxiong-HN build and test entry points
+
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+BUILD   ?= build
+JOBS    ?= 4
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+RTL_INC   := -Irtl
+VL_WARN   := -Wall
+VL_SIM    := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \
+             -Wno-fatal -CFLAGS -O1 -Idv/tb -Idv/sva
+
+TEST_TARGETS :=
+LINT_TARGETS :=
+ELAB_TARGETS :=
+MODEL_TARGETS :=
+
+.PHONY: all lint test elab model clean
+all: lint test elab
+
+include $(sort $(wildcard mk/*.mk))
+
+lint: $(LINT_TARGETS)
+test: $(TEST_TARGETS)
+elab: $(ELAB_TARGETS)
+model: $(MODEL_TARGETS)
+
+clean:
+	rm -rf $(BUILD)
