@@ -1,7 +1,15 @@
 Chuxiong-HN interface specification
 ===================================
 
-.. This draft fixes ports, flit formats and the home's decisions. It is extended in place.
+Chuxiong-HN is the coherent home node for 8 fully coherent CPU clusters (agents 0 to 7) and 4
+I/O-coherent agents (agents 8 to 11). It is built as four slices, each owning a quarter of the
+line addresses with its own snoop filter, 64 transaction trackers and AXI4 manager. A slice
+orders every request to its lines, snoops the clusters that hold them and reads or writes memory
+when no cache can serve the request.
+
+What is seen at the ports and at the testbench probes is specified here fully enough to write
+the reference model and the tests without reading the RTL. Where the RTL and this document
+disagree, this document decides which is fixed.
 
 Ports of chx_hn
 ---------------
@@ -75,12 +83,20 @@ port                        dir    width            use
 ``irq``                     out    4                interrupt per slice
 ==========================  =====  ===============  ==============================================
 
+The AXI4 ports carry no cache, protection, QoS, lock or user signals. Every burst is one 64-byte
+line (``ARADDR`` and ``AWADDR`` are the line address with PA[5:0] zero). The memory side of the
+testbench must follow AXI4 in full, except that after the fault line rises it must accept a
+valid that drops before its handshake (see `Safe state`_).
+
 Addresses
 ---------
 
 Flits carry the line address PA[39:6] (34 bits). The slice is PA[7:6], the set PA[17:8], the
 tag-RAM bank PA[9:8] and the tag PA[39:18]. Builds with fewer sets take the set from the low
 bits of PA[17:8] and require the unused set bits of every address to be zero.
+
+The fabric sends a request to the slice named by its address. A slice that receives a request
+for another slice answers it with Comp, status FAULT, and changes no state.
 
 Flit formats
 ------------
@@ -113,6 +129,42 @@ DBID 22:15, STATE 25:23, ERR 27:26, BEAT 28, BE 60:29, DATA 316:61. Beat 0 carri
 On flits that an agent sends to the home, TXNID carries the home tracker (the DBID or snoop
 TxnID it received). On flits that the home sends to an agent, TXNID carries the requester's
 TxnID and DBID the home tracker.
+
+The table below gives the fields of every message. A field shown as 0 is sent as zero and
+ignored on receipt, and ERR is OK unless the table says otherwise. A snoop carries FWDID and
+FWDTXNID only when it forwards, and its TGTVEC has exactly one bit set for a forwarding snoop
+(except the broadcast described below) and one or more bits for the others.
+
+======================  ========  =========  ==============  ============  =========  ====================
+message                 channel   AGENT      TXNID           DBID          STATE      other
+======================  ========  =========  ==============  ============  =========  ====================
+CompData (home)         m_dat     requester  requester's     home tracker  granted    BE all ones, ERR OK
+                                             TxnID                                    or FAULT
+CompData (forwarder)    agent to  FWDID      FWDTXNID of     TXNID of the  see        BE all ones, never
+                        agent                the snoop       snoop         snoops     at the slice ports
+Comp                    m_rsp     requester  requester's     home tracker  granted    ERR any status
+                                             TxnID
+DBIDResp, CompDBIDResp  m_rsp     requester  requester's     home tracker  I
+                                             TxnID
+RetryAck                m_rsp     requester  requester's     0             I          PCRDTYPE class
+                                             TxnID
+PCrdGrant               m_rsp     granted    0               0             I          PCRDTYPE class
+                                  agent
+SnpResp, SnpRespFwded   s_rsp     snooper    TXNID of the    0             its new
+                                             snoop                         state
+CompAck                 s_rsp     requester  DBID received   0             I
+SnpRespData             s_dat     snooper    TXNID of the    0             I          BE all ones
+                                             snoop
+CopyBackWrData          s_dat     requester  DBID of         0             I          BE all ones
+                                             CompDBIDResp
+CopyBackWrDataCancel    s_dat     requester  DBID of         0             I          BE and DATA ignored
+                                             CompDBIDResp
+NonCopyBackWrData       s_dat     requester  DBID of         0             I          BE the bytes written
+                                             DBIDResp
+======================  ========  =========  ==============  ============  =========  ====================
+
+Every data transfer is two flits, beat 0 and then beat 1, not necessarily in consecutive
+cycles. Flits of different transfers may interleave on ``s_dat`` and on ``m_dat``.
 
 Opcodes
 -------
@@ -149,6 +201,58 @@ returned its buffer depth: 16 on ``s_req``, 8 on each ``s_rsp`` lane and 8 on ``
 testbench's agents return their own depths on ``m_snp``, ``m_rsp`` and ``m_dat`` after reset.
 A flit is sent only with a credit in hand and is never refused. A two-beat data transfer uses
 two credits.
+
+The two ``s_rsp`` lanes are independent, each with its own credits, and any response may use
+either lane. The slice returns a credit for every inbound flit it takes, including flits that
+it drops as malformed. The testbench must take a credit in any cycle and must never need one
+to arrive at a particular time. The request buffer is shared by all twelve agents, so the
+fabric model holds the ``s_req`` credits for all of them.
+
+Cluster caches
+--------------
+
+A cluster holds each line in I, S, E, O or M. O is shared and dirty: the cluster must write the
+line back before it drops it, but other clusters may hold S copies with the same data. A cluster
+never drops a line silently. It leaves an S or E line with Evict and an O or M line with
+WriteBack. A cluster in E may move to M by storing, without telling the home.
+
+A snooped cluster answers every snoop exactly once, from its cache or, while its own WriteBack
+of the line is in flight, from its write-back buffer. A cluster that holds the line in neither
+answers SnpResp with state I. Otherwise it answers as follows.
+
+================  =============  ====================  ============  ===============================
+snoop             holder state   CompData forwarded    new state     answer to the home
+================  =============  ====================  ============  ===============================
+SnpSharedFwd      S or E         S                     S             SnpRespFwded, state S
+SnpSharedFwd      O or M         S                     O             SnpRespFwded, state O
+SnpUniqueFwd      S or E         E                     I             SnpRespFwded, state I
+SnpUniqueFwd      O or M         M                     I             SnpRespFwded, state I
+SnpOnceFwd        S, E, O, M     I                     unchanged     SnpRespFwded, the unchanged
+                                                                     state
+SnpInvalid        S or E         none                  I             SnpResp, state I
+SnpInvalid        O or M         none                  I             SnpRespData (dirty line)
+SnpCleanInvalid   S or E         none                  I             SnpResp, state I
+SnpCleanInvalid   O or M         none                  I             SnpRespData (dirty line)
+SnpCleanInvSet    any            none                  see below     SnpResp, state I
+================  =============  ====================  ============  ===============================
+
+A forwarding snoop with more than one bit in TGTVEC is a broadcast, which only the handling of
+an uncorrectable tag sends. On a broadcast only a holder in E, O or M forwards, as in the table.
+A holder in S does not forward and answers SnpResp with its new state (S for SnpSharedFwd and
+SnpOnceFwd, I for SnpUniqueFwd). At most one cluster can hold a line in E, O or M, so at most one
+CompData is forwarded.
+
+A forwarding holder sends its CompData to the requester before it answers the home. A line held
+in the write-back buffer is O or M. If the snoop leaves it in I, the WriteBack's data is later
+sent as CopyBackWrDataCancel, otherwise as CopyBackWrData. SnpCleanInvSet belongs to the
+rebuild of a quarantined set, which is not yet built. On it a cluster writes back or evicts
+every line it holds in that set, with ordinary WriteBack and Evict requests, and answers once
+they have all completed.
+
+The Owned state exists so that memory is written only when dirty data leaves the caches. A
+dirty holder hit by ReadShared keeps its line in O and forwards a clean copy, so the downgrade
+costs no memory write. Memory is written by a WriteBack and by SnpRespData, which only an
+invalidating snoop produces.
 
 Home decisions
 --------------
@@ -187,9 +291,329 @@ when no holder remains, and Shared with the lowest remaining holder as owner whe
 left. An allocation on a full set evicts a PLRU victim among the ways that no live transaction
 uses, and the victim's holders get SnpCleanInvalid.
 
+The table needs these details to be read exactly:
+
+* The new entry is written when the request's pass decides, before any snoop is answered. The
+  line's hazard covers the gap. Apart from lines under a live transaction, the snoop filter lists
+  a superset of the real holders, and every rule above is safe against a listed agent that no
+  longer holds the line.
+* "Owner req" sets the owner field to the requester and the presence vector to the requester
+  alone. "Add req" sets the requester's presence bit. "Owned, add req" also keeps the old owner
+  as owner.
+* CompData from memory after a forward was not made carries the state the forward would have
+  given: S for ReadShared, E for ReadUnique and I for ReadOnce.
+* CleanUnique's Comp carries state E. A requester that held the line in S moves to E, and one
+  that held it in O moves to M because its copy is still dirty.
+* An allocation takes an invalid way whenever the set has one. Only a full set evicts.
+* A WriteBack whose requester is not present, or whose data comes cancelled, writes nothing.
+  Its data is still collected and discarded.
+* A WriteUnique always writes memory. The write strobes are the requester's byte enables,
+  or all ones when a snooped cluster returned dirty data, in which case the requester's bytes
+  are merged over the dirty line.
+* ReadShared, ReadUnique and CleanUnique allocate on a miss. ReadOnce, WriteUnique, WriteBack
+  and Evict never allocate.
+
 Errors in normal operation: a request to another slice, a reserved opcode, or a request whose
 opcode the agent may not send gets Comp with status FAULT. A read whose AXI read returns SLVERR
 or DECERR gets CompData with status FAULT on both beats.
+
+Flows
+-----
+
+The flows below are seen at one slice's ports. Cycle counts are in `Pipeline and latency`_.
+
+Read served by forwarding
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cluster 2 sends ReadShared for line X, which cluster 5 holds in M. The slice sends SnpSharedFwd
+to cluster 5 (TGTVEC bit 5, FWDID 2, FWDTXNID the TxnID of cluster 2's request, TXNID the home
+tracker) and records X as Owned by cluster 5 with cluster 2 added. Cluster 5 sends CompData with
+state S directly to cluster 2, keeps the line in O and answers SnpRespFwded with state O.
+Cluster 2 sends CompAck to the home tracker. The tracker is released once both the snoop answer
+and the CompAck are in. Memory is not written.
+
+ReadOnce from an I/O agent is served the same way with SnpOnceFwd. The forwarder keeps its
+state, the I/O agent gets CompData with state I and sends no CompAck, and the tracker is
+released when the SnpRespFwded arrives (or, after a failed forward, when the home's CompData has
+left).
+
+Two-phase ReadUnique and CleanUnique
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a ReadUnique finds several other holders, the slice first sends one SnpInvalid flit to all
+of them except the forwarder and waits for every answer. Only then does it send SnpUniqueFwd to
+the forwarder, which hands the line to the requester with state E, or M if the forwarder held it
+dirty. A CleanUnique whose requester is present and which finds other holders sends SnpInvalid
+to all of them and sends Comp with state E only after every answer is in. Any SnpRespData
+received in the first phase is written to memory. The requester therefore never holds the line
+unique while a stale copy survives.
+
+Misses
+~~~~~~
+
+A ReadShared or ReadUnique that finds no other holder reads memory and gets CompData with state
+E from the home. A ReadOnce that misses gets CompData with state I. The AXI read is one
+two-beat burst. The slice sends the two CompData beats as the R beats arrive, through a small
+FIFO. ``RREADY`` is low whenever that FIFO might not have room for every beat that could
+arrive.
+
+CompAck
+~~~~~~~
+
+ReadShared, ReadUnique and CleanUnique end with a CompAck from the requester, sent after its
+CompData (both beats) or its Comp, with TXNID set to the DBID it received. An ordered
+WriteUnique also ends with a CompAck (see below), and ReadOnce and unordered WriteUnique have
+none. The slice holds the
+line until the CompAck arrives, so no later snoop to that requester can overtake its data. The
+requester also sends CompAck after CompData with status FAULT. It sends none after Comp with
+status FAULT, which always ends the transaction at once.
+
+CleanUnique served as ReadUnique
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cluster holding X in S sends CleanUnique, and before the home reaches it another cluster's
+ReadUnique invalidates the copy. When the CleanUnique's pass finds its requester absent, it is
+handled exactly as a ReadUnique: the requester gets CompData (forwarded or from memory) instead
+of Comp, and sends CompAck. The requester must accept CompData as the answer to CleanUnique.
+
+WriteBack
+~~~~~~~~~
+
+The home answers WriteBack with CompDBIDResp as soon as its pass decides, and the cluster then
+sends two beats of CopyBackWrData to that DBID. The home removes the requester from the entry,
+writes the line to memory if the requester was present and the data was not cancelled, and
+releases the tracker once the write has entered the AXI write queue (or, with no write, once the
+data is in). The line stays protected
+until the B response (see `Where requests meet`_).
+
+While the WriteBack is in flight the cluster answers snoops for the line from its write-back
+buffer. If a snoop invalidated the line, it sends the data as CopyBackWrDataCancel and the home
+writes nothing. For example, cluster 3's WriteBack of X waits behind a ReadUnique from cluster 1.
+The ReadUnique's SnpUniqueFwd reaches cluster 3, which forwards its dirty line from the buffer
+with state M and answers SnpRespFwded. When the WriteBack replays, cluster 3 is no longer
+present. It gets CompDBIDResp, sends CopyBackWrDataCancel, and memory is not written.
+
+Evict
+~~~~~
+
+The home answers Evict with Comp once its pass decides, removes the requester from the entry
+and releases the tracker when the Comp has left. No data moves.
+
+WriteUnique
+~~~~~~~~~~~
+
+An I/O agent's WriteUnique gets DBIDResp once its pass decides, and the agent then sends two
+beats of NonCopyBackWrData with its byte enables (a beat with no bytes is still sent). On a hit,
+the same pass sends SnpInvalid to every holder and the entry becomes Invalid. Comp (state I) is
+sent only when both data beats and every snoop answer are in, so Comp means that no cache still
+holds an old copy. The merged line is then written to memory and the tracker released once the
+write has entered the write queue. A miss takes the same path without snoops.
+
+Ordered WriteUnique
+~~~~~~~~~~~~~~~~~~~
+
+A WriteUnique with ORDER set is made visible only after its CompAck. The home keeps the line's
+hazard until the write has entered the write queue and the CompAck has arrived, so no other
+request can observe the line before then. The agent sends the CompAck of an ordered write only
+after that write's Comp and after the CompAcks of its earlier ordered writes, and it sends its
+next ordered WriteUnique only after the previous one's DBIDResp. A chained ordered write gets
+its DBIDResp on its replay pass, when it heads its line's chain. This orders the writes across
+slices. For example, agent 8 writes data D (slice 0) and then flag F (slice 1), both ordered.
+F is sent after D's DBIDResp, and F's CompAck follows D's CompAck, so a cluster that reads the
+new F and then D waits behind D's hazard and reads the new D.
+
+The DBIDResp rule prevents a deadlock between two I/O agents whose ordered writes cross. If
+agent 8 wrote X then Y and agent 9 wrote Y then X with both second writes sent early, each
+second write could head its line while each first write waited behind it, and each CompAck
+would wait on the other agent.
+
+Back-invalidation
+~~~~~~~~~~~~~~~~~
+
+An allocation on a full set evicts a victim line. The pass starts an eviction transaction in a
+tracker of its own, which sends SnpCleanInvalid to the victim's holders (TXNID the eviction
+tracker) in a free ``m_snp`` cycle, writes any returned dirty data to memory and is released.
+No agent gets a response. The allocating request proceeds at once.
+
+Exclusives
+~~~~~~~~~~
+
+Exclusives are not yet built, and the testbench sends no request with EXCL set until they are.
+The intended behaviour is this. ReadShared, CleanUnique, ReadOnce and WriteUnique have exclusive
+variants, and each agent has one monitor (a line and a valid bit). An exclusive read sets the
+agent's monitor and completes with EXOK, and a unique holder is snooped with a downgrading
+forward so that no other agent is left unique. Any write or unique grant to the line by another
+agent clears the monitor. An exclusive CleanUnique or WriteUnique passes only if the agent's
+monitor still holds the line. A failed one changes no state and completes with EXFAIL (for
+WriteUnique after its data, which is discarded).
+
+Retry and PCrdGrant
+~~~~~~~~~~~~~~~~~~~
+
+Requests are in two classes. Class 0 (general) is ReadShared, ReadUnique, CleanUnique, ReadOnce
+and WriteUnique. Class 1 (copy-back) is WriteBack and Evict. When a request sent with ALLOWRETRY
+set cannot have a tracker of its class, the home answers RetryAck with PCRDTYPE set to the
+class and counts one retry owed to that agent for that class. The request is dropped and must be
+sent again.
+
+Whenever a tracker of a class is available and retries of that class are owed, the home sends
+PCrdGrant of that class to the next owed agent in round-robin order and reserves the tracker.
+The agent resends one of its retried requests of that class with ALLOWRETRY clear and PCRDTYPE
+set to the class, and the resend is always accepted. A grant is used only for a retried request
+of its class. The home never grants more than it owes, so the agent always has a retried request
+of the class to resend, and it must resend every retried request.
+
+Error completions
+~~~~~~~~~~~~~~~~~
+
+Any request can end with an error completion, which supersedes any data beats already received.
+The home sends these:
+
+* Comp with status FAULT and state I, at once, for a request to another slice, a reserved
+  opcode, an opcode the agent may not send (a cluster sending ReadOnce or WriteUnique, an I/O
+  agent sending any other request) and a SRCID above 11. Nothing else happens, and a reply to a
+  SRCID above 11 is discarded by the fabric.
+* CompData with status FAULT on both beats for a read whose AXI read returns SLVERR or DECERR
+  on either beat. The data is undefined. The requester keeps the line in I and, for ReadShared,
+  ReadUnique and CleanUnique, still sends CompAck. The entry written by the pass stays, so the
+  requester remains listed as a holder, and a later snoop to it is answered with state I.
+* Comp with status FAULT after a malformed flit was consumed (see below). For WriteUnique it
+  replaces the normal Comp. A WriteBack, which already has its CompDBIDResp, gets it as one
+  more response after its data.
+
+A write with BRESP SLVERR or DECERR is not reported to any agent. ORDER is ignored on requests
+other than WriteUnique, and EXCL on ReadUnique, WriteBack and Evict. A resend with ALLOWRETRY
+clear whose agent holds no grant of the class in PCRDTYPE, or whose PCRDTYPE is not the class of
+its opcode, is handled as a first send and may get RetryAck. These cases break the agent rules,
+so they never stop the slice but have no defined outcome beyond that.
+
+Malformed flits
+~~~~~~~~~~~~~~~
+
+An inbound flit on ``s_rsp`` or ``s_dat`` matches when its TXNID names a tracker that is waiting
+for a response or data beat from the agent in AGENT: an answer to a snoop sent to that agent, a
+CompAck from the requester, or a data beat announced by DBIDResp, CompDBIDResp or an
+invalidating snoop. A matching flit is malformed in any of these cases:
+
+* Its opcode is not one the tracker can take from that agent (for example CompData on ``s_dat``,
+  NonCopyBackWrData for a WriteBack, SnpRespData for a forwarding snoop).
+* Its STATE is not one that the snoop rules above allow for that snoop.
+* Its ERR is not OK.
+* Its BEAT repeats a beat already received for that transfer.
+* Its BE is not all ones on CopyBackWrData or SnpRespData.
+
+A malformed matching flit is consumed as the response or beat it matched and marked as an error.
+Neither its bytes nor the requester's bytes are written, and the transaction ends with Comp,
+status FAULT, once every other expected response is in. Dirty data from a well-formed snoop
+answer in the same data slot is still written to memory, so no data is lost. A read requester
+discards any CompData of a transaction that ends with Comp FAULT, including forwarded data that
+arrives after it. A snooped agent that answered badly stays in the
+presence vector. A malformed CompAck is taken as the CompAck and no further completion is sent,
+because the requester already has its final response.
+
+A flit that matches nothing (a released tracker, an agent that owes nothing, a second answer) is
+dropped. Both cases are reported by the core as protocol errors. Their logs and counters are
+not yet built.
+
+Uncorrectable tag on a pass's own lookup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass that finds an uncorrectable entry, or a set-index mismatch in any macro word of the row,
+writes the bad ways as invalid in its new row and treats its own lookup as quarantined. If the
+line misses the remaining valid ways, the pass acts as if every cluster other than the requester
+held the line, and it never reads memory on the strength of the miss:
+
+* ReadShared, ReadUnique (and CleanUnique from an absent requester) and ReadOnce broadcast their
+  forwarding snoop (SnpSharedFwd, SnpUniqueFwd, SnpOnceFwd) to every cluster but the requester.
+  The requester gets CompData from the holder in E, O or M if there is one, else from memory
+  after every answer is in, with state S, E or I as for a forward.
+* WriteUnique sends SnpInvalid to every cluster.
+* WriteBack counts its requester as present and writes its data unless it comes cancelled.
+* The pass records no entry for the line.
+
+The first snoop of such a pass still leaves at cycle 8. The quarantine table, the broadcast for
+later passes and the rebuild are not yet built. Until they are, the line that such a read brings
+into a cache has no snoop-filter entry, and a later writer will not snoop it.
+
+Where requests meet
+-------------------
+
+Every pass of a line goes through one in-order pipeline, and each line has at most one live
+transaction. A request that finds its line busy waits without any response and replays when the
+line is free, so the transactions to one line are serialized. The reference model orders them by
+their last acceptance events at the probe (see `Observation points`_), because a request's last
+acceptance is always the pass that decides it.
+
+=========================================  =========================================================
+meeting                                    outcome
+=========================================  =========================================================
+two requests for one line                  Serialized. The later one gets no response until the
+                                           earlier transaction is released, then replays and sees
+                                           the snoop filter as the earlier one left it. Between
+                                           waiting requests of different agents the order is free.
+a link in the cycle the tail is released   The new request is released to replay at once and is
+                                           never lost.
+a request and a memory write in flight     The request waits for the write's B response and then
+                                           replays, so reads see the written data. Writes to one
+                                           line reach AXI one at a time in serialization order.
+                                           Writes to different lines may complete in any order.
+two requests for one set                   Serialized in issue order, each seeing the row the
+                                           earlier left, with PLRU updated in that order. Two passes
+                                           to one set never issue in consecutive cycles, so the
+                                           later is accepted one cycle later. The outcome does not
+                                           change.
+two passes to one tag-RAM bank             The later cannot issue seven cycles after the earlier. It
+                                           is held before acceptance. Only acceptance time changes.
+allocation and victim way                  An invalid way is taken first. Otherwise the victim is
+                                           chosen among ways that no live transaction uses. Which
+                                           valid line becomes the victim is free, and the testbench
+                                           learns it from the SnpCleanInvalid. If every way is in
+                                           use, or no eviction tracker is free, the request replays
+                                           with no response.
+a request for a victim line                It waits behind the eviction and sees the line absent.
+back-invalidation and copy-back            If the eviction comes first, the cluster answers from its
+                                           write-back buffer with SnpRespData, the home writes that
+                                           data, and the WriteBack replays, finds its requester
+                                           absent, gets CompDBIDResp and sends cancelled data that
+                                           is not written. An Evict answers SnpResp and later gets
+                                           Comp. If the copy-back comes first, its way is in use and
+                                           cannot be the victim.
+a snoop and the holder's WriteBack         The cluster answers from its write-back buffer. If the
+                                           line was invalidated the data comes cancelled and nothing
+                                           is written.
+a snoop and the holder's CleanUnique       The cluster answers the snoop. If its copy was
+                                           invalidated, its CleanUnique is served as ReadUnique.
+a forwarding snoop and the holder's Evict  The cluster answers SnpResp, state I, and the home reads
+                                           memory and sends CompData.
+crossing ordered writes of two agents      No deadlock, because a second ordered write is sent only
+                                           after the first has its DBIDResp.
+ordered and unordered writes of one agent  Only the ordered writes are ordered. Everything else is
+                                           free.
+two requests of one agent                  Requests of one agent issue in arrival order. A retried
+                                           request loses its place, and its resend is ordered by its
+                                           own arrival.
+a first send and owed retries              The first send gets RetryAck while any retry of its class
+                                           is owed, so that granted agents go first. The two classes
+                                           are independent.
+a grant and a new request                  A resend with a grant always gets its reserved tracker.
+                                           Grants of one class go round-robin over owed agents. The
+                                           order between the two classes is free.
+two responses in one cycle                 Both lanes are taken in the same cycle, for the same
+                                           tracker or different ones. No order between the lanes
+                                           exists.
+write data and snoop data in one slot      They merge in either arrival order, the requester's bytes
+                                           win, and the line is written once.
+a first snoop and deferred snoops          A pass's first snoop always takes ``m_snp``. Second-phase
+                                           snoops and back-invalidations use free cycles, in any
+                                           order. Once one has waited 32 cycles, stage I skips one
+                                           issue slot so that it gets a free cycle.
+a miss and a full read pool                If the read queue cannot take the pass's read, the
+                                           request is held before acceptance. If all 32 read IDs are
+                                           in use when the read is ready, the AR leaves late (see
+                                           `Pipeline and latency`_).
+a scrub pass and a request to one set      Serialized like any two passes. A scrub pass changes no
+                                           directory state and only rewrites the row.
+=========================================  =========================================================
 
 Agent rules
 -----------
@@ -204,10 +628,254 @@ Agent rules
   ordered writes.
 * A cluster whose WriteBack is in flight answers a snoop to that line from its write-back
   buffer. If the snoop invalidated the line, the write data is sent as CopyBackWrDataCancel.
+* A cluster sends ReadShared or ReadUnique only for a line it holds in I, CleanUnique only for a
+  line it holds in S or O, Evict only from S or E, and WriteBack only from O or M.
+* An agent does not reuse a TxnID until the transaction that used it has ended at the agent
+  (final response received and any CompAck sent). After Comp with status FAULT it waits a
+  further 64 cycles, because forwarded data sent before the error can still arrive.
+* After CompDBIDResp or DBIDResp an agent sends both data beats, whatever happened to its line.
 
-Latency
--------
+The testbench checks every rule at the port with an assertion.
 
-A request is accepted in the cycle its pass issues. Its first snoop or AR is at the port exactly
-8 cycles later whenever the ``m_snp`` credit, or the read ID and AR port-buffer entry, is there.
-A request arriving at an idle slice issues in the next cycle.
+Pipeline and latency
+--------------------
+
+Every request, replay, reset-sweep step and scrub step is one pass through an in-order pipeline
+that issues at most one pass per cycle. Cycles count from the issue cycle of a pass.
+
+=====  =====  ===============================================================================
+cycle  stage  what is seen or decided
+=====  =====  ===============================================================================
+0      I      pass issued, tracker allocated (the request is accepted), tag-RAM read address
+1      A      acceptance event on the probe, tag-RAM row read
+2      E      SECDED correction of all 16 entries, set-index and PLRU parity checks
+3      M      pending row writes merged, tag match
+4      D      hazard checks, victim, new row, snoop and memory decisions
+5      O      first snoop or first read leaves the main core
+6, 7          output delay. The comparison is made in cycle 7, and the row write reaches the
+              tag RAM at the end of cycle 7.
+8             first snoop on ``m_snp``, or first read at the AR port-buffer output
+=====  =====  ===============================================================================
+
+No pass stalls after stage I, and a corrected tag error costs no cycle because every pass goes
+through the correction logic. Responses that a pass sends at once (Comp for Evict, CompDBIDResp,
+DBIDResp, Comp FAULT) leave the core in cycle 5 or later and reach ``m_rsp`` no earlier than
+cycle 8.
+
+Stage I chooses among the tracker that the replay queue offers and the oldest waiting request of
+each agent. Replays go first, and agents are served round-robin. A candidate cannot issue when its
+tag-RAM bank is the bank of the pass issued seven cycles earlier, or its set is the set of the pass
+issued in the previous cycle. No new request or replay issues in a cycle in which the first-snoop
+queue or the read queue could not take one more entry from each pass in stages I to D, or in which a
+deferred snoop has waited 32 cycles for ``m_snp``. The scrubber uses only cycles in which nothing
+else issues. A first send whose class has no tracker for it is answered with RetryAck in the slot
+it wins and is not accepted.
+
+A request is accepted in the cycle its pass issues with a tracker. A request that waits behind
+another transaction or a memory write, or that found every way busy, is accepted again when its
+replay pass issues. Only the last acceptance of a transaction decides it, and every earlier pass
+of it sends nothing.
+
+The latency of a pass is the number of cycles from its acceptance to its first snoop or first
+read at the port. It is exactly 8 cycles, for clean lookups and for lookups with a corrected or
+an uncorrectable tag error alike, provided the resource is there when the pass reaches cycle 5:
+an ``m_snp`` credit for a snoop, or a free read ID and AR port-buffer entry for a read. The
+specification's limit is 10 cycles. A pass whose decision sends neither (a WriteUnique miss, an
+Evict, a WriteBack, a CleanUnique with no other holder) has no latency to measure. A request that
+arrives at an idle slice issues in the next cycle, so its first snoop or read is at the port 9
+cycles after arrival. Second-phase snoops, back-invalidations and reads after a failed forward
+have no fixed latency.
+
+The test measures latency from the probes. For every acceptance event seen in cycle ``t+1`` with
+tracker ``n``, it takes ``t`` as the issue cycle. For the last acceptance of a transaction, the
+first flit on ``m_snp`` with TXNID ``n``, or the first cycle in which ``ARVALID`` is high with that
+line's address, must be in cycle ``t+8``. For every earlier acceptance, nothing of that
+transaction may appear before its next acceptance. The latency test keeps ``ARREADY`` high and
+gives the agents' ``m_snp`` buffer 16 entries with 2-cycle credit returns, so that the resources
+are always there, and it requires every pass to measure 8 with no variance. The random tests
+apply the same check to every pass accepted while fewer than 24 reads were outstanding at the
+port and ``ARREADY`` was high, and report how many passes they left out.
+
+Throughput is the number of first acceptances (acceptance events whose agent and TxnID were not
+already live) per cycle, counted over a window of at least 8,000 cycles after a warm-up of at
+least 2,000 cycles, while the testbench offers requests as fast as the ``s_req`` credits allow.
+The requirement is at least 0.85 per slice under the reference traffic below.
+
+Trackers and classes
+--------------------
+
+Each slice has 64 trackers in one pool with reserves. An entry is held from acceptance until the
+transaction is released, and a waiting request keeps its tracker while it waits.
+
+============  ========  ======================================  ================================
+class         PCRDTYPE  used by                                 entries kept free for the class
+============  ========  ======================================  ================================
+general       0         ReadShared, ReadUnique, CleanUnique,    none
+                        ReadOnce, WriteUnique
+copy-back     1         WriteBack, Evict                        4
+eviction      none      back-invalidation of a victim line      4
+scrubber      none      rebuild of a quarantined set            1
+============  ========  ======================================  ================================
+
+Let ``available`` be the number of free entries minus the entries promised by PCrdGrants whose
+resend has not yet been accepted. A first send of the general class gets a tracker when
+``available`` is above 9 and no general retry is owed. A first send of the copy-back class gets
+one when ``available`` is above 5 and no copy-back retry is owed. Otherwise it gets RetryAck. A
+PCrdGrant of a class is sent, at most one per cycle, when a retry of that class is owed and
+``available`` is above the same limit. An eviction takes any free entry except the scrubber's.
+A general request can therefore hold at most 55 trackers and a copy-back at most 59.
+
+The reference model does not predict retries cycle by cycle. A directed test holds trackers by
+leaving snoops unanswered, and checks that the 56th live general request gets RetryAck while
+copy-backs are still accepted, that the 60th live tracker refuses a copy-back, and that every
+retried request is granted, resent and accepted.
+
+Reference traffic
+-----------------
+
+The throughput target is measured with the traffic below, which the testbench generates. It has
+a 70% snoop-filter hit rate overall. A hit means that the line is held by an agent other than the
+requester (for CleanUnique, Evict and WriteBack, that the requester holds it).
+
+============  ======  ========
+request       share   hit rate
+============  ======  ========
+ReadShared    45%     64%
+ReadUnique    10%     64%
+ReadOnce      15%     64%
+CleanUnique   5%      100%
+Evict         15%     100%
+WriteBack     4%      100%
+WriteUnique   6%      17%
+============  ======  ========
+
+==============================================  ========================================
+parameter                                       value
+==============================================  ========================================
+memory latency, reads and writes                120 cycles from the AR or last W
+                                                handshake to the first R beat or B
+AXI ready signals                               always high
+fabric link, every channel and credit return    2 cycles each way
+snoop answer                                    1 to 16 cycles after the snoop, uniform
+CompAck                                         1 to 8 cycles after the data, uniform
+agents' buffer depths                           8 on each of ``m_snp``, ``m_rsp`` and
+                                                ``m_dat``
+requests per agent                              up to 16 outstanding
+WriteUnique                                     unordered, half of them partial
+==============================================  ========================================
+
+The clusters send ReadShared, ReadUnique, CleanUnique, Evict and WriteBack, and the I/O agents
+send ReadOnce and WriteUnique. Each slice is loaded alone, and the other three slices get no
+traffic. The throughput tests also run the same mix with every miss a memory read, with a 3-cycle
+fabric link, and with the shares of dirty lines raised so that CleanUnique and ReadShared meet O
+and M holders often.
+
+Reset
+-----
+
+There is one clock and one reset for the whole node, APB included, so a reset of the clock
+domain resets every slice, the APB decoder and the registers together. The testbench resets its
+agents and its memory model with the node, because the snoop filter starts empty and AXI needs
+both ends reset together. ``rst_n`` is held low for at least 4 cycles.
+
+While ``rst_n`` is low, every output is idle: no flit valid, no credit, ``ARVALID``,
+``AWVALID``, ``WVALID``, ``RREADY``, ``BREADY`` and ``PREADY`` low, ``fault`` and ``irq`` low.
+Reset frees every tracker, empties every buffer and forgets every owed retry and grant. After
+``rst_n`` rises, each slice writes all 1,024 sets as invalid, one per cycle, and then sets
+STATUS.ready. Only then does it return credits, one per cycle on each inbound channel: 16 on
+``s_req``, 8 on each ``s_rsp`` lane and 8 on ``s_dat``. The first credit reaches the port within
+1,100 cycles of reset release. No port accepts a transfer while the logic behind it is in reset
+or sweeping, because no agent holds a credit and no APB transfer completes.
+
+The first access after reset is a request sent in the cycle after the first ``s_req`` credit
+arrives. It issues in the next cycle and behaves as at an idle slice. An APB transfer started in
+the first cycle after reset waits with ``PREADY`` low until the addressed slice has finished its
+sweep and then completes. A reset in mid-traffic loses every transaction in flight, and the
+agents' caches are emptied with it.
+
+The shadow copy leaves reset two cycles after the main copy. The comparator is enabled only when
+both copies have left reset and both delay lines hold values from after reset, so delay lines
+that hold X when reset is released cannot raise a fault.
+
+Safe state
+----------
+
+Three events are fatal: a lockstep divergence, a parity or pointer error in an AXI port buffer,
+and a parity error in a configuration register. Let cycle ``c`` be the first cycle in which the
+comparator sees a difference, or in which one of the other errors is detected.
+
+* No output compared in cycle ``c`` or later reaches a port or the tag RAM. From cycle ``c+1``
+  on, every flit valid, credit return, ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and
+  ``BREADY`` of the slice is low.
+* ``fault`` of the slice is high no later than cycle ``c+2`` and stays high until reset, and
+  STATUS and FAULT_CAUSE show the state and its cause.
+* The APB port keeps working, so software can read STATUS and FAULT_CAUSE.
+* The other slices carry on.
+
+The fault manager that will answer every in-flight and new request with an error completion,
+send every owed PCrdGrant and quiesce AXI is not yet built. Until it is, a fenced slice answers
+nothing: transactions in flight and requests in the buffer get no response, no credit is
+returned, owed grants are not sent, and an AXI valid can drop before its handshake. The memory
+model must tolerate that once ``fault`` is high. The requirement that every transaction
+terminates within 64 cycles plus the memory bound is not met yet.
+
+Registers
+---------
+
+Each slice has a 4 KiB APB window selected by PADDR[13:12]. Registers are 32 bits wide and
+word aligned, and PADDR[1:0] is ignored. A write changes only the bytes whose PSTRB bit is set.
+Addresses not listed read zero and ignore writes. PSLVERR is always low. A transfer completes
+without wait states, except that ``PREADY`` stays low while the addressed slice is in reset or in
+its sweep.
+
+=======  ==============  ======  ===========  =================================================
+offset   register        access  reset        fields
+=======  ==============  ======  ===========  =================================================
+0x000    ID              RO      0x43480100   identification
+0x004    CTRL            RW      0x00000000   bit 0 scrub enable
+0x008    SCRUB_INTERVAL  RW      0x00000100   bits 15:0 cycles between scrub passes
+0x00C    STATUS          RO      0x00000000   bit 0 ready (reset sweep done), bit 1 safe state
+                                              (outputs fenced), bit 2 fault line
+0x010    FAULT_CAUSE     RO      0x00000000   bit 0 lockstep divergence, bit 1 port-buffer
+                                              parity or pointer error, bit 2 configuration
+                                              register parity error
+=======  ==============  ======  ===========  =================================================
+
+With scrub enable set, the scrubber issues a scrub pass in the first free issue slot at least
+SCRUB_INTERVAL cycles after its previous one, walking all 1,024 sets in order. A scrub pass reads
+a row and writes it back corrected, and changes no directory state. Configuration registers
+enter both core copies through the input tap, so a change reaches the shadow two cycles after
+the main copy. Each configuration register carries a parity bit that is checked every cycle, and
+a parity error is fatal. FAULT_CAUSE records every cause seen up to the cycle the slice was
+fenced. Syndrome logs, error counters, fault injection and the quarantine table are not yet built,
+and ``irq`` stays low until they are.
+
+Observation points
+------------------
+
+The testbench reads these signals by hierarchical name. They let a test measure acceptance,
+latency and release without reading the RTL. Slice ``k`` of the top level is
+``g_slice[k].u_slice``, which contains the main core ``u_core_main``, the shadow core
+``u_core_shadow``, the lockstep shell ``u_lockstep``, the tag RAM ``u_tag_ram`` and the register
+block ``u_regs``.
+
+==========================  ==============================================================
+signal of ``u_core_main``   meaning
+==========================  ==============================================================
+``acc_valid``               a request or replay pass was accepted in the previous cycle
+``acc_trk``                 its tracker
+``acc_agent``               its requester
+``acc_txnid``               its TxnID
+``rel_valid``               a tracker was released in the previous cycle, including eviction
+                            trackers
+``rel_trk``                 the released tracker
+``core_ready``              the reset sweep has finished
+==========================  ==============================================================
+
+Acceptance and release are registered core outputs, so they are visible one cycle after the
+event. Sweep and scrub passes and eviction trackers raise no acceptance event. The main core
+sees each port input in the cycle it arrives at the slice, and the shadow two cycles later. Every
+outbound port signal, including the AXI valids from the port buffers, is registered after the
+fence, which is why a core output of cycle 5 is at the port in cycle 8. ``u_lockstep.divergence`` is high in
+every enabled comparator cycle in which the two copies differ, and the safe-state tests use its
+first rising edge as cycle ``c``.

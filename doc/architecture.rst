@@ -1,0 +1,365 @@
+Chuxiong-HN architecture
+========================
+
+Chuxiong-HN is the coherent home node of an automotive SoC. It is built as four identical slices
+(``chx_slice``) under one top level (``chx_hn``). A slice owns one quarter of the line addresses
+(PA[7:6]), holds the snoop filter for them, orders every request to them and talks to memory
+through its own AXI4 manager. The slices share nothing but the APB port, so the top level is four
+slice instances, an APB decoder and the per-slice fault and interrupt lines.
+
+Inside a slice, everything that makes an ordering decision runs twice. The main copy of the
+slice core sees the inputs at once and the shadow copy sees them two cycles later. Every output
+of the main copy is delayed two cycles and compared with the shadow's output of the same cycle
+before it reaches a port, the tag array or the registers. The tag array is too large to
+duplicate, so it is shared and protected by ECC.
+
+The ports, flits, agent rules and every outcome that a test can see are specified in the
+interface specification. This document explains how the slice produces them. The contracts and
+cycle-exact timing between the six core units are in the core microarchitecture note.
+
+Slice organization
+------------------
+
+.. code-block:: text
+
+                s_req s_rsp s_dat             m_snp m_rsp m_dat  m_axi
+                  |     |     |                 ^     ^     ^      ^
+                  v     v     v                 |     |     |  AXI port buffers
+              +---------+-----------+      +----+-----+-----+------+---+
+              |      input tap      |      |   comparator and fence    |<-- fault manager
+              +-----+-----------+---+      +---^-----------------^-----+
+                    |           |              |                 |
+                    |      2-cycle delay  2-cycle delay          |
+                    v           v              |                 |
+             +-------------+  +-------------+  |                 |
+             | main core   |  | shadow core |--+-----------------+
+             +-------------+  +-------------+
+                    |  read address (undelayed)           compared row writes
+                    v                                              |
+             +-----------------------------------------------------v---+
+             |  tag RAM: 4 banks x 3 fakeram7_256x256, single port     |
+             +---------------------------------------------------------+
+
+==============================  ================  ========  ========================================
+unit                            module            copies    job
+==============================  ================  ========  ========================================
+request ingress                 chx_ingress       per core  request buffer, issue choice, credits,
+                                                            RetryAck and PCrdGrant, reset sweep and
+                                                            scrub insertion
+snoop-filter pipeline           chx_sf_pipe       per core  stages A to D, pending-row bypass, tag
+                                                            match, PLRU, victim, directory decision
+tag-array codec                 chx_tag_array     per core  SECDED decoders and encoders, set-index
+                                                            and PLRU parity checks, inside
+                                                            chx_sf_pipe
+transaction tracker             chx_tracker       per core  64 entries, line CAM, hazard chains,
+                                                            plan execution, replays, releases
+snoop dispatcher and collector  chx_snoop         per core  ``m_snp``, ``m_rsp`` and ``m_dat``,
+                                                            response collection, data slots and
+                                                            merge
+AXI4 memory manager             chx_axi_mgr       per core  read and write queues, ID pools,
+                                                            outstanding-write table, read-data FIFO
+lockstep shell                  chx_lockstep      once      input tap, delay lines, comparator,
+                                                            fence, AXI port buffers
+tag RAM                         chx_tag_ram       once      four banks of three macros behind a RAM
+                                                            wrapper
+registers                       chx_regs          once      APB registers with parity
+fault manager                   chx_fault_mgr     once      safe-state answers and transaction
+                                                            ledger, not yet built
+fault injection                 chx_fault_inject  once      array, comparator and pipeline
+                                                            injection, not yet built
+==============================  ================  ========  ========================================
+
+``chx_slice_core`` contains the six core units and is instantiated twice (``u_core_main`` and
+``u_core_shadow``). Configuration from the registers enters both cores like any other input, so
+the shadow sees it two cycles late. Error events, acceptance and release events leave the cores
+like any other output and are compared before anything acts on them.
+
+Directory pipeline
+------------------
+
+Every request, replay, reset-sweep step and scrub step is one pass through a single in-order
+pipeline that issues at most one pass per cycle.
+
+=====  =====  ================================================================================
+stage  cycle  work
+=====  =====  ================================================================================
+I      0      pick a pass, allocate its tracker or answer RetryAck, drive the tag-RAM address
+A      1      tag-RAM read of one whole set row
+E      2      16 SECDED decoders with in-line correction, set-index and PLRU parity checks
+M      3      merge of pending row writes, 16-way tag match
+D      4      hazard checks, busy-way mask, victim, new row, directory transition, plan
+O      5      first snoop or first read registered as a core output, row write issued
+delay  6, 7   output delay line, comparison in cycle 7, row write reaches the RAM
+port   8      first snoop at ``m_snp`` or first read at the AR port buffer output
+=====  =====  ================================================================================
+
+Nothing stalls after stage I. A corrected error costs no cycle, because correction is in line for
+every pass, and an uncorrectable one does not stall either. The first snoop or read of a pass is
+therefore at the port exactly 8 cycles after acceptance, against the specification's limit of 10,
+whenever its outbound resource is there. Every condition that could delay it is checked in stage
+I, before the request is accepted: the bank and set checks below, room in the first-snoop and
+read queues for every pass in flight, and the snoop-starvation rule. A request that arrives at an
+idle slice issues in the next cycle and leaves 9 cycles after arrival.
+
+Stage I looks at the replay queue and at the oldest waiting request of each agent. Replays go
+first, and agents take turns round-robin. Requests of one agent issue in arrival order, which the
+16-entry request buffer keeps with an age matrix.
+
+**Tag RAM.** A set row is 16 entries of 42 bits (35 data, 7 check) plus 15 PLRU bits and a PLRU
+parity bit, 688 bits in all. The rows live in four banks selected by PA[9:8]. Each bank is three
+``fakeram7_256x256`` macros side by side, so one 768-bit word holds a row. Each macro word also
+stores the 10-bit set index of its row.
+
+=====  ==============  ================  ==============================
+macro  row bits held   word bits of row  word bits of the set index
+=====  ==============  ================  ==============================
+0      row[245:0]      245:0             255:246
+1      row[491:246]    501:256           511:502
+2      row[687:492]    707:512           717:708 (718 to 767 are spare)
+=====  ==============  ================  ==============================
+
+An entry holds the 22-bit tag (bits 21:0), the presence vector of the eight clusters (29:22), the
+owner (32:30) and the state (34:33), followed by the 7 check bits (41:35). The I/O agents are
+never snooped and are not in the presence vector.
+
+Stage E checks all three stored set indices against the set being read. A mismatch means that a
+macro delivered the wrong row (an address-decoder fault), and it makes the whole row
+uncorrectable. The set index is stored rather than folded into the check bits, because folding
+ten address bits into seven check bits maps some multi-bit address faults to a zero syndrome.
+
+The macros are single-port with no write mask, so every write is a whole row. Each pass reads its
+bank at the end of cycle 0 and its compared row write reaches the same bank at the end of cycle
+7. Stage I therefore never issues a pass to the bank of the pass issued seven cycles earlier. A
+pass always writes its row back, which also writes back any entry it corrected, so correction
+needs no extra cycle or port.
+
+**Deferred writes and bypass.** A row write reaches the RAM six cycles after it is decided, so a
+pass can read a row that older passes have already changed. Each core keeps the rows decided
+by its last six passes with their set index, and in stage M a pass replaces the RAM row with the
+youngest pending row of the same set. The main and shadow copies hold the same pending rows two
+cycles apart, so they merge identically. The tightest case is a read two cycles after a write to
+the same set, where the RAM still holds the old row and the bypass supplies the new one. Stage I
+never issues two passes to one set in consecutive cycles, because the younger pass would reach M
+before the older one's decision is registered.
+
+**ECC.** Each entry uses a Hsiao (42,35) code. Its 35 data columns are exactly the 35 weight-3
+columns of seven rows, so every check bit is the XOR of 15 data bits and every syndrome bit the
+XOR of 16 bits. A syndrome of weight 3 names the data bit to flip and weight 1 names a check
+bit. Any other nonzero syndrome (even weight, or weight 5 or 7) is uncorrectable.
+``dv/ecc/gen_hsiao.py`` generates the table and ``dv/ecc/check_hsiao.py`` checks it over GF(2)
+with galois.
+
+The encoder, the syndrome trees and the comparator's reduction are built from the binary-field
+results of the reference thesis on finite-field arithmetic architectures ("Design of
+finite-field arithmetic architectures in VHDL with applications in elliptic-curve
+cryptography", in Spanish). Its section on addition
+in binary fields gives addition as XOR with no carry, so each check and syndrome bit is a balanced
+tree of two-input XORs, four levels deep for 15 or 16 inputs. Its chapter on the 192-bit
+polynomial multiplier (the section on the design of the multiplier) shows that partial results
+that do not overlap can be concatenated instead of added, which cuts an adder tree of n squared
+rows to 2n-1. We use the same regrouping in the comparator: the per-channel mismatch groups cover
+disjoint bits and are concatenated, so only the final OR reduction is a tree. The thesis' elliptic
+curve and FPGA material binds nothing here.
+
+A pass that finds an uncorrectable entry writes that way as invalid in its new row, so no later
+pass can read the bad entry as good through the bypass or the RAM. It also treats its own lookup
+as quarantined: a miss snoops every other cluster instead of reading memory.
+
+**Decision stage.** Stage D is where passes are serialized. A tracker is allocated in I, but its
+line enters the tracker's line CAM only in D, and D compares against the CAM as it stands after
+the previous cycle. A pass whose line is already active joins the tail of that line's hazard chain
+and ends without touching the row. When the transaction at the tail is released in the same cycle,
+the release logic sees the new link and moves the waiter to the replay queue at once.
+
+D also asks the AXI manager whether a write to the line is in flight. Such a pass enters the CAM
+as head and waits for that write's B response before it replays, because neither a read nor a
+second write may pass it. Victims are chosen by tree PLRU among the ways that no active
+transaction uses (the busy-way mask), after any invalid way. An evicted line gets its own
+eviction tracker, registered in the CAM in the same cycle, so a later pass for that line waits
+behind the back-invalidation. If every way is busy, or no eviction tracker is free, the pass ends
+and the request replays.
+
+**Reset sweep and scrubber.** After reset the pipeline writes every row as all-invalid with good
+check bits, one pass per cycle, before any credit is returned. Consecutive sets fall in
+different banks, so the sweep takes 1,024 cycles and a few more for the pipeline to drain. In
+normal operation the scrubber, enabled by a register, takes an issue slot that no request uses,
+at most once per SCRUB_INTERVAL cycles, and walks all sets. A scrub pass reads a row and writes
+it back, so any single-bit error is corrected in the array.
+
+Transaction tracker
+-------------------
+
+The 64 entries are one pool with reserves. General requests (ReadShared, ReadUnique,
+CleanUnique, ReadOnce, WriteUnique) leave 9 entries free, copy-backs (WriteBack, Evict) leave 5,
+evictions leave 1 and the rebuild of a quarantined set may take the last. So copy-backs can always
+drain while every general entry waits on snoops, evictions can always start, and a rebuild can
+always run. When the pool for a class is full, or retries of the class are owed, ingress answers
+RetryAck and counts the retry for that agent and class. PCrdGrants go out round-robin per class
+whenever an entry of the class is free, each one reserving an entry for the resend.
+
+Each entry records the requester, TxnID, opcode, line, set and way, chain link, the plan that
+stage D wrote, expected snoop responses and the AXI state. The tracker executes the plan: it
+sends second-phase snoops, completions and late reads, and queues memory writes. It releases the
+entry when every due item is done, which frees the entry, drops its CAM entry and moves its chain
+successor to the replay queue. An ordered WriteUnique keeps its hazard until both its data is in
+the write queue and its CompAck has arrived. A chained ordered write gets its DBIDResp only on its
+replay pass, when it heads its chain, and its agent sends the next ordered write only after that
+DBIDResp, so ordered writes of two agents cannot wait on each other.
+
+Snoops and data
+---------------
+
+The dispatcher sends at most one snoop flit per cycle. The first snoop of a pass (stage O) has
+absolute priority on ``m_snp``, so that its latency is fixed. Second-phase snoops and
+back-invalidations use the cycles it leaves free. When one of them has waited 32 cycles, stage I
+skips one issue slot, and five cycles later ``m_snp`` has a free cycle. The skip happens before
+acceptance, so it changes no pass's latency.
+
+The collector takes two response flits per cycle and one data beat, and counts the expected
+responses per tracker. Every response that can carry data has a data slot before its snoop is
+sent, and write data has one before DBIDResp is sent, so ``s_rsp`` and ``s_dat`` never block.
+Slot ``n`` belongs to tracker ``n``. Slots are flip-flop line buffers with per-byte masks, so
+partial write data and dirty snoop data merge in either order, the requester's bytes winning.
+
+Under the Owned state, a dirty holder hit by ReadShared keeps its line in O and forwards a clean
+copy, and the snoop filter records the line as Owned. Memory is written only when dirty data
+leaves the caches, by a WriteBack or by SnpRespData to an invalidating snoop. This removes the
+memory write that a dirty downgrade would otherwise cost, which the write budget below needs.
+
+Memory side
+-----------
+
+Each slice drives one AXI4 256-bit manager. A line is one INCR burst of two beats. Reads take
+ARIDs from a pool of 32 and writes AWIDs from a pool of 16, so every outstanding transaction has
+its own ID and no ordering between IDs is assumed. An ID is taken when its request enters the
+port buffer and returned with the last R beat or the B response. A partial write with no dirty
+copy is sent with WSTRB and needs no read. A WriteBack or WriteUnique releases its tracker once its
+data is in the write queue. From then until B its line is held in the outstanding-write table
+that stage D checks.
+
+Read data goes to ``m_dat`` through an 8-entry FIFO. RREADY reaches the port three cycles after
+it leaves the core, so the core counts the RREADY cycles still in the delay line as taken and
+asserts RREADY only when the FIFO has room for every beat they could bring.
+
+Lockstep shell
+--------------
+
+The input tap sends every slice input (port flits, credit returns, AXI handshake events, tag-RAM
+read data, configuration) to the main core at once and to the shadow through two register
+stages. Reset reaches the shadow two cycles late as well. The main core's outputs pass through two
+register stages and are compared bit by bit, in groups per channel, with the shadow's outputs of
+the same cycle. In the first cycle with any difference the comparator blocks every outbound
+valid, credit return and row write in that same cycle, the fence holds them blocked from then on,
+and the fault line rises in the next cycle. The comparator is enabled only when both copies have
+left reset and both delay lines hold values from after reset, so a delay line that starts with
+unknown contents cannot raise a false divergence.
+
+The tag-RAM read address comes from the main core without delay, because a read has no side
+effect, and it is still compared two cycles later. Row writes reach the RAM only after comparison,
+which is why the cores bypass their own deferred writes. AXI needs AR, AW and W valid to stay
+stable until ready, which a core two cycles away cannot do, so each of these channels ends in a
+small port buffer after the comparator (4, 4 and 8 entries). The core sees each buffer as
+credits, and every handshake at the port returns a credit through the input tap. The port buffers
+carry parity per entry and duplicated pointers, and an error in either is fatal. Every outbound
+port signal is registered after the fence.
+
+Faults
+------
+
+============================================  ===========  =========================================
+event                                         class        reaction
+============================================  ===========  =========================================
+corrected tag error                           correctable  corrected in line, row rewritten
+uncorrectable tag or set-index mismatch       recoverable  bad ways written invalid, own lookup
+                                                           treated as quarantined
+AXI read error                                recoverable  CompData with status FAULT
+AXI write error                               recoverable  none seen by agents
+protocol error by an agent                    recoverable  matching flit consumed as an error and
+                                                           the transaction ends with Comp FAULT, or
+                                                           unmatched flit dropped
+lockstep divergence                           fatal        fence and fault line
+port-buffer parity or pointer error           fatal        fence and fault line
+configuration-register parity error           fatal        fence and fault line
+============================================  ===========  =========================================
+
+Not yet built: the quarantine table with broadcast lookups and the set rebuild with
+SnpCleanInvSet, the syndrome logs, counters and interrupt, fault injection, and the fault
+manager. The fault manager will keep a ledger of what each agent has seen, built only from
+compared events and port inputs, and in the safe state will answer every in-flight and new
+request with an error completion unless its final response has already left, send every owed
+PCrdGrant and quiesce AXI. Until then a fenced slice simply stops.
+
+Budgets
+-------
+
+The budgets below assume the reference traffic of the interface specification at 0.85 requests
+per cycle per slice: 70% snoop-filter hits overall, 120 cycles of memory latency for reads and
+writes, a 2-cycle fabric link, snoop answers within 16 cycles and CompAck within 8 cycles of the
+data. Shares are of requests. Times are cycles from acceptance.
+
+The tracker figure adds the share of each request times the time it holds a tracker.
+
+=============================  =====  =========  ======================================
+request kind                   share  held for   entries at 0.85 per cycle
+=============================  =====  =========  ======================================
+ReadShared or ReadUnique hit   0.352  about 38   11.4
+ReadOnce hit                   0.096  about 29   2.4
+ReadShared or ReadUnique miss  0.198  about 146  24.6
+ReadOnce miss                  0.054  about 134  6.2
+CleanUnique                    0.05   about 32   1.4
+Evict                          0.15   about 8    1.0
+WriteBack                      0.04   about 20   0.7
+WriteUnique                    0.06   about 22   1.1
+total                                            about 49 of 64 (47 of the 55 general)
+=============================  =====  =========  ======================================
+
+The memory write budget is the one that changed. Writes come from WriteBack (4% of requests),
+WriteUnique (6%, each one write even when it merges dirty snoop data) and CleanUnique requests
+that invalidate a dirty O holder (at most 5%). Back-invalidations of dirty victims are rare,
+because Evict and WriteBack (19%) balance the allocating misses (about 20%) and the filter, sized
+at twice the cached lines, stays about half full, so an allocation nearly always finds an invalid
+way. Without the Owned rule every ReadShared hit on an M holder also wrote memory. If half of the
+ReadShared hits found M, that added 14% of requests, and 16 write IDs held about 123 cycles each
+could carry only 0.53 requests per cycle.
+
+=================================  ==========================  =====================================
+budget                             figure                      basis
+=================================  ==========================  =====================================
+acceptance to first snoop or AR    8 cycles, constant          stage table
+trackers                           about 49 of 64              table above
+AXI reads outstanding              about 26 of 32              0.214 misses per cycle, about 123
+                                                               cycles from port buffer to last R
+                                                               beat
+AXI writes outstanding             10.5 to 15.7 of 16          0.085 to 0.128 writes per cycle (10%
+                                                               to 15% of requests), about 123 cycles
+                                                               each
+``s_req`` credits                  16                          loop of about 6 cycles plus two
+                                                               links, 10 cycles with a 2-cycle link
+                                                               (12 with 3), about 9 in flight
+``s_rsp`` load                     about 1.0 flit per cycle    0.56 snoop answers and 0.60 CompAcks
+                                                               per request, hence two lanes
+``s_dat`` load                     at most 0.27 beats per      WriteBack, WriteUnique and
+                                   cycle                       SnpRespData to invalidating snoops
+``m_snp`` load                     about 0.42 flits per cycle  one first snoop per snooping pass,
+                                                               few second phases
+``m_rsp`` load                     about 0.31 flits per cycle  Comp, DBIDResp, CompDBIDResp and
+                                                               retries
+``m_dat`` load                     about 0.43 beats per cycle  two CompData beats per read miss
+tag-RAM bank use                   about 0.45 per bank         one read and one write per pass,
+                                                               about 0.9 passes per cycle over four
+                                                               banks
+=================================  ==========================  =====================================
+
+The AXI read pool is the tightest budget. It is why a read hit never goes to memory. With 32
+reads of about 123 cycles, no slice can exceed 0.26 read misses per cycle whatever the pipeline
+does, so a mix in which every miss is a read (30% of requests) sits at the limit. The throughput
+tests report that figure as well, and a result below 0.85 for it is listed as a known issue. The
+write pool reaches its limit only if every CleanUnique meets a dirty holder, and the dirty-line
+variant of the throughput test reports its peak occupancy.
+
+Parameters
+----------
+
+Every size above (trackers, sets, ways, agents, request-buffer depth, ID pools, queue depths) is
+a parameter with the full-size design as the default, so that formal proofs, mutation runs and
+the fault-simulation netlist can use reduced sizes. The defaults are in ``rtl/chx_defines.vh``.

@@ -1,0 +1,160 @@
+Design review
+=============
+
+Before design work, the plan was reviewed by engineers who had no part in it and who had only the
+requirements and the plan. They worked concrete cases through it (operations meeting on the same
+state, full queues, errors and resets in mid-operation), recomputed its budgets and reported only
+faults they could show with a failing case. Rows 1 to 15 come from that review and rows 16 to 21
+from a second review of the revised plan. Every fix is now part of the architecture and the
+interface specification.
+
+A test marked "not yet written" does not exist yet, in most cases because its feature is not yet
+built, and it stands in the known-issues list until it exists. The table records which test
+covers each finding, not whether it passes.
+
+===  =====================================  ========  ==============================  ========================
+row  failing case                           severity  fix, or reason for none         covering test or run
+===  =====================================  ========  ==============================  ========================
+1    A request for line X links behind the  critical  The release logic sees the      chain_link_end, with the
+     chain tail in stage D in the same                link that D makes in the same   CompAck landing at every
+     cycle that the tail's CompAck                    cycle and moves the waiter to   offset around the link
+     releases it. The release logic does              the replay queue at once.       and the pipeline model
+     not see the new link, so the waiter                                              (make model)
+     never replays and its agent hangs.
+2    Clusters B and C share X. A's          critical  ReadUnique and CleanUnique of   litmus_mp_two_phase and
+     ReadUnique forwards from B while C's             a shared line run in two        the protocol model (one
+     invalidation is still queued. A                  phases. Every invalidation      writer or many readers)
+     stores X and then flag Y, and C reads            answer is in before
+     the new Y and then its stale copy of             SnpUniqueFwd or Comp is sent.
+     X.
+3    A WriteBack of X enters the write      critical  Stage D checks the              wb_then_wu_ooo
+     queue and releases its tracker. An               outstanding-write table, and
+     I/O WriteUnique of X finds no holder             any pass of a line with a
+     and is queued under another AWID.                write in flight waits for its
+     Memory completes the second write                B response.
+     first, and the I/O data is lost.
+4    An I/O agent writes data D on slice 0  major     WriteUnique gets DBIDResp       ordered_litmus_two_slice
+     and then flag F on slice 1, both                 early and Comp only after
+     ordered. Slice 0 completes D before              every snoop answer. The agent
+     its SnpInvalid is answered, so F                 sends each ordered CompAck
+     becomes visible while a cluster still            after that write's Comp and
+     reads the old D.                                 after its earlier CompAcks,
+                                                      and the home holds the line
+                                                      until the CompAck.
+5    Cluster 2 holds X in E. Agent 10's     major     An exclusive read snoops a      excl_silent_store, not
+     exclusive ReadOnce of X is forwarded             unique holder with a            yet written (exclusives
+     without a downgrade, cluster 2 stores            downgrading forward, so no      not yet built)
+     silently (E to M), and agent 10's                other agent stays unique.
+     exclusive WriteUnique still passes,
+     losing cluster 2's store.
+6    After a divergence the fault manager   critical  The ledger follows what each    ledger_phases, not yet
+     sends an error completion for a read             agent has seen. No error        written (fault manager
+     whose data a peer is already                     completion goes out after the   not yet built)
+     forwarding, or for a transaction the             final response, and an entry
+     agent has closed. The agent has                  with a forward outstanding
+     reused the TxnID and takes the late              waits for the holder's answer
+     message as the new transaction's.                and gets an error completion
+                                                      only if nothing was forwarded.
+7    A set is being rebuilt. Cluster 3's    critical  Stage D chains new requests to  rebuild_queue, not yet
+     ReadShared to the set waits in the               a set under rebuild behind the  written (rebuild not yet
+     request buffer, and the WriteBack                rebuild tracker, copy-backs     built), and the protocol
+     that SnpCleanInvSet makes it send                excepted. They hold trackers    model once the rebuild
+     queues behind it in arrival order, so            instead of buffer entries, and  is in it
+     the rebuild never ends. Sixteen                  copy-backs can still issue.
+     requests to the set can also fill the
+     buffer.
+8    A double error in way 5 is found, but  critical  The pass that finds an          ue_then_readunique, not
+     the pass's pending row still carries             uncorrectable entry writes      yet written
+     way 5's raw bits. A ReadUnique two               that way as invalid in its new
+     cycles later hits way 5 through the              row.
+     bypass, skips the broadcast and
+     leaves a stale sharer.
+9    An I/O agent sends a malformed second  major     A malformed flit that matches   malformed_beat
+     beat of WriteUnique data. The beat is            an expected response or beat
+     dropped, the tracker never finishes              is consumed as that response,
+     and every later request to the line              and the transaction ends with
+     chains behind it. The slice hangs                Comp FAULT. Only a flit that
+     with no fault line.                              matches nothing is dropped.
+10   With every miss a memory read, 0.85    critical  Read IDs are held only from     throughput_ref,
+     requests per cycle with 30% misses               port-buffer entry to the last   throughput_allread
+     need all 32 read IDs for about 123               R beat, and the reference mix
+     cycles each. Reads queue and the                 keeps memory reads near 25% of
+     trackers run out.                                requests. The all-read figure
+                                                      is reported and listed as a
+                                                      known issue if below 0.85.
+11   Requests wait in the buffer for        critical  Acceptance is the issue of the  latency_constant, and
+     round-robin and bank slots, misses               pass. Nothing stalls after      the latency check of
+     wait for read IDs and reads wait                 stage I, the first snoop has    every random test
+     behind write-backs, so the time from             absolute priority on m_snp,
+     arrival to the port varies.                      every hold is applied before
+                                                      acceptance, and same-line
+                                                      write hazards are settled in
+                                                      D. Latency is constant
+                                                      whenever the outbound resource
+                                                      is there.
+12   With eight s_req credits, a loop of    major     The request buffer has 16       throughput_link2,
+     about 6 cycles plus two 2-cycle                  entries, and the specification  throughput_link3
+     fabric links carries only about 0.81             states the link latency of the
+     requests per cycle.                              throughput test.
+13   The plan's tracker figure (55) did     major     Budgets recomputed with a       throughput_ref,
+     not follow from its own basis (about             stated traffic mix, write       reporting tracker
+     61), and it had no AXI write budget.             budget included. WriteBack and  occupancy and retries
+                                                      WriteUnique release their
+                                                      tracker once their data is
+                                                      queued.
+14   Folding the set index into the check   minor     Each macro word stores its      ram_index_fault
+     bits maps ten address bits into seven            row's 10-bit set index and
+     check bits, so some multi-bit                    stage E checks all three. The
+     row-address faults give a zero                   Hsiao code stays a plain
+     syndrome.                                        (42,35) code.
+15   RREADY is decided two cycles before    minor     The core counts the RREADY      rready_credit_hold and
+     it reaches the port, so asserting it             cycles still in the delay line  the read-data FIFO
+     whenever the read-data FIFO has room             as taken.                       assertion
+     can overflow the FIFO.
+16   I/O agents 8 and 9 send ordered        critical  An agent sends its next         ordered_cross_deadlock
+     WriteUniques to X then Y and to Y                ordered WriteUnique only after
+     then X, each sending its second write            the previous one's DBIDResp,
+     at once. Each second write heads its             and a chained ordered write
+     line while the other agent's first               gets its DBIDResp only on its
+     write waits behind it, and each                  replay pass, when it heads its
+     CompAck waits on the other agent.                chain.
+     Both agents hang.
+17   Cluster 4's Evict of X is retried.     critical  An agent sends no request for   evict_retry_refetch
+     Before resending it, the cluster                 a line while its own Evict or
+     reads X again and is recorded as a               WriteBack of that line awaits
+     holder. The resent Evict then removes            Comp or CompDBIDResp, retries
+     it, and a later writer does not snoop            included. The testbench
+     its copy.                                        asserts the rule at the port.
+18   A pass finds an uncorrectable entry    critical  The pass that finds the error   ue_own_pass, not yet
+     in the set of line X, which may be               treats its own lookup as        written
+     the entry of X itself, held M by a               quarantined, and a miss snoops
+     cluster. The set is not yet                      every cluster but the
+     quarantined for that pass, so its                requester instead of reading
+     miss reads stale memory.                         memory.
+19   Retries were counted per agent only,   major     Retry credits are counted per   retry_class_rebuild, not
+     so a grant made from the copy-back               agent and class. RetryAck and   yet written for the
+     reserve could be spent on a retried              PCrdGrant carry the class in    rebuild part
+     ReadShared, and general requests                 PCRDTYPE, and a grant is used
+     filled the copy-back reserve. During             only for a retried request of
+     a set rebuild every general entry                its class.
+     waits on the rebuild, the rebuild
+     waits for the clusters' WriteBacks,
+     and those are retried for want of a
+     copy-back entry.
+20   Under steady first snoops m_snp has    major     When a deferred snoop has       snoop_starvation
+     no free cycle, so a second-phase                 waited 32 cycles, stage I
+     snoop or back-invalidation waits                 skips one issue slot so that
+     without bound and its chain never                m_snp has a free cycle.
+     moves.                                           Requests are held before
+                                                      acceptance, so latency stays
+                                                      constant.
+21   The write budget left out dirty        major     The fourth snoop-filter state   throughput_owned
+     downgrades. If half of the ReadShared            is Owned. A dirty holder hit
+     hits find an M holder that writes its            by ReadShared keeps its line
+     line back, writes reach about 24% of             in O and forwards a clean
+     requests, and 16 write IDs of about              copy, and memory is written
+     123 cycles carry only 0.53 requests              only when dirty data leaves
+     per cycle.                                       the caches. The recomputed
+                                                      budget is 10% to 15% of
+                                                      requests.
+===  =====================================  ========  ==============================  ========================

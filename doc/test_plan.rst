@@ -1,0 +1,243 @@
+Test plan
+=========
+
+The top-level testbench (``dv/tb``) instantiates ``chx_hn`` with a fabric model, eight cluster
+agents, four I/O agents, an AXI memory model per slice and an APB driver. The fabric model holds
+the credits and adds the link latency on every channel. Each cluster model keeps an I, S, E, O, M
+cache and a write-back buffer and answers snoops by the rules of the interface specification. The
+memory model has a configurable latency with jitter, completes writes out of order, and can
+return SLVERR or DECERR on a chosen beat. Everything runs from random initial state on fixed
+seeds, with the bound SystemVerilog checkers enabled.
+
+The scoreboard checks every flit that leaves the node against a transaction-level model of the
+directory, written from the interface specification alone. The model orders the transactions to
+one line by their last acceptance at the probe, so it needs no cycle timing. Every test also
+checks these, whatever it does:
+
+* Every read returns the value of the latest write in serialization order, and at the end every
+  cache and memory agree with the model.
+* One writer or many readers per line, and every cached line has a snoop-filter entry in the
+  model.
+* Every request gets exactly one final response and every TxnID is completed once.
+* Every pass with its resource available reaches the port exactly 8 cycles after acceptance.
+* The agent rules and the credit, AXI and APB handshake rules hold at the ports (assertions).
+* ``fault`` stays low unless the test injects a fault.
+
+A test marked "not yet written" does not exist yet, in most cases because its feature is not yet
+built, and it stands in the known-issues list until it exists. This plan says what each test must check, not whether it
+passes.
+
+Tests
+-----
+
+===========================  ======================================  ===================================
+test                         what it does                            cover points
+===========================  ======================================  ===================================
+smoke                        One read and one write per slice after  ports open after the sweep, one
+                             reset.                                  pass of each slice
+read_miss                    ReadShared, ReadUnique and ReadOnce of  CompData E and I from memory, AR at
+                             lines no agent holds.                   cycle 8, CompAck
+read_hit_fwd                 ReadShared and ReadOnce of lines held   SnpSharedFwd and SnpOnceFwd,
+                             S and E by other clusters.              forwarder choice by owner field and
+                                                                     lowest agent
+read_hit_owned               ReadShared of a line held M, then a     M to O with a clean forward and no
+                             second ReadShared and a WriteBack from  memory write, Owned entry, write on
+                             O.                                      the WriteBack
+read_unique_two_phase        ReadUnique of a line shared by three    SnpInvalid to all but the
+                             clusters with slow invalidation         forwarder, SnpUniqueFwd only after
+                             answers.                                every answer, forwarded state E and
+                                                                     M
+clean_unique                 CleanUnique from S and from O, with     Comp at once, Comp after SnpInvalid
+                             and without other holders, one holder   answers, SnpRespData written, O to
+                             dirty.                                  M
+clean_unique_as_read_unique  A CleanUnique whose copy another        requester absent at its pass,
+                             ReadUnique invalidates first.           CompData answer to CleanUnique
+write_back                   WriteBack from M and from O with other  CompDBIDResp, full-line write,
+                             sharers.                                owner handed to the lowest
+                                                                     remaining holder
+write_back_cancel            A snoop that invalidates a line whose   answer from the write-back buffer,
+                             WriteBack is in flight.                 CopyBackWrDataCancel, no memory
+                                                                     write
+evict                        Evict of S and E lines, and of a line   Comp, presence and owner update,
+                             already removed by a snoop.             Evict of an absent requester
+write_unique_full            Full-line WriteUnique on a miss and on  DBIDResp before Comp, Comp after
+                             a hit with a dirty holder.              every answer and both beats, merged
+                                                                     write
+write_unique_partial         Partial WriteUniques with random byte   WSTRB from byte enables, merge in
+                             enables, with and without dirty snoop   both arrival orders, requester
+                             data.                                   bytes win
+ordered_litmus_two_slice     Agent 8 writes data on slice 0 and a    in-order CompAck, hazard held to
+                             flag on slice 1, both ordered, with a   CompAck, no stale data after the
+                             delayed invalidation answer, while      new flag
+                             clusters read flag then data.
+ordered_cross_deadlock       Agents 8 and 9 write crossing lines     second ordered write sent only
+                             with ordered WriteUniques, each one's   after DBIDResp, chained DBIDResp on
+                             lines held by the other's first write.  the replay pass, no hang
+retry_general                Fills the general pool with requests    RetryAck class 0 at the 56th live
+                             whose snoops are held unanswered, then  general request, PCrdGrant
+                             sends more.                             round-robin, resend accepted
+retry_copyback               As retry_general with copy-backs on     copy-backs accepted up to 59 live
+                             top of a full general pool.             trackers, RetryAck class 1 beyond,
+                                                                     grant of class 1
+retry_class_rebuild          Retries of both classes from one        grant used only for its class,
+                             agent, then the same during a set       first sends retried while retries
+                             rebuild.                                are owed, and the rebuild part, not
+                                                                     yet written
+error_wrong_slice            Requests to another slice, reserved     Comp FAULT at once, no state
+                             opcodes, opcodes from the wrong kind    change, no CompAck
+                             of agent.
+error_slverr                 SLVERR and DECERR on one or both R      CompData FAULT on both beats,
+                             beats of a read miss.                   CompAck still sent, later snoop of
+                                                                     the listed requester answered I
+malformed_beat               A malformed second WriteUnique beat,    consumed as the expected beat, Comp
+                             an illegal snoop answer state, and an   FAULT, requester bytes not written,
+                             unmatched flit.                         dirty snoop data written, unmatched
+                                                                     flit dropped and credited
+excl_silent_store            Exclusive ReadOnce racing a silent      downgrading forward, EXFAIL, not
+                             E-to-M store, then an exclusive         yet written (exclusives not yet
+                             WriteUnique.                            built)
+chain_link_end               Lands a CompAck in the cycle that a     link and release in one cycle,
+                             same-line pass links behind it, at      waiter replays, no hang
+                             every offset from two cycles before to
+                             two after.
+litmus_mp_two_phase          Message-passing litmus (data X, flag    no reader sees the new flag and
+                             Y) with slow invalidation answers.      then old data
+wb_then_wu_ooo               WriteBack then WriteUnique to one       pass waits for B, second write
+                             line, with a memory model that          issued after the first completes,
+                             completes writes out of order.          final memory value
+evict_retry_refetch          A cluster's Evict is retried while the  port assertion of the agent rule,
+                             cluster wants the line again.           resent Evict before any new
+                                                                     request, entry present after the
+                                                                     refetch
+snoop_starvation             Continuous snooping reads on one slice  deferred snoop aged 32 cycles,
+                             while second phases and                 skipped issue slot, deferred snoop
+                             back-invalidations are pending.         sent, acceptance latency unchanged
+deferred_write_read2         Passes to one set from different        pending-row bypass at distances 2
+                             agents issued back to back and two      to 6, same-set hold of one cycle
+                             cycles apart.
+ram_index_fault              Tag-RAM model returns the row of        set-index mismatch in each macro,
+                             another set index in one macro, for     whole row uncorrectable, bad ways
+                             each of the three macros.               written invalid
+ue_then_readunique           Double-bit error in a shared line's     bad way invalid in the pending row,
+                             way, then a ReadUnique of that line     broadcast instead of hit, not yet
+                             two cycles later.                       written
+ue_own_pass                  Double-bit error in the way of the      own lookup quarantined, broadcast,
+                             line that the same pass looks up, the   forwarded dirty data, no memory
+                             line held M by a cluster.               read, not yet written
+rebuild_queue                Rebuild of a set with the same agent's  requests chained behind the rebuild
+                             request queued ahead of its             tracker, copy-backs issue, rebuild
+                             copy-backs, and with the buffer full    ends, not yet written
+                             of requests to the set.
+backinv_writeback_race       Allocation into a full set whose        SnpRespData from the write-back
+                             victim line has a WriteBack or Evict    buffer written, cancelled data not
+                             in flight, in both orders.              written, busy way never chosen, not
+                                                                     yet written
+victim_corrected_error       Single-bit error injected by backdoor   corrected presence used for the
+                             into the way that PLRU will choose as   back-invalidation, row rewritten
+                             the victim.                             corrected, latency 8, not yet
+                                                                     written
+rready_credit_hold           Read misses return while the testbench  RREADY low with beats in the delay
+                             withholds m_dat credits.                line, read-data FIFO never
+                                                                     overflows
+latency_constant             Reads, stores and ReadOnces on idle     latency exactly 8 for every pass,
+                             and busy slices, with clean and         clean and corrected lookups alike,
+                             backdoor-corrected tag entries.         9 from arrival at an idle slice
+throughput_ref               Reference traffic on one slice at full  at least 0.85 requests per cycle,
+                             offered load.                           tracker, read and write ID
+                                                                     occupancy, retries
+throughput_link2             Reference traffic with a 2-cycle        credits in flight, requests per
+                             fabric link, reporting s_req credit     cycle
+                             occupancy.
+throughput_link3             Reference traffic with a 3-cycle        requests per cycle with a longer
+                             fabric link.                            credit loop
+throughput_allread           Reference traffic with every miss a     read ID occupancy at the pool
+                             memory read.                            limit, figure reported
+throughput_owned             Reference traffic with many dirty       no memory write on a dirty
+                             lines, so ReadShared and CleanUnique    downgrade, peak write ID occupancy
+                             meet O and M holders.
+divergence_fence             Flips one shadow input bit for one      no divergent output at a port,
+                             cycle under traffic.                    outputs idle from c+1, fault by
+                                                                     c+2, other slices unaffected,
+                                                                     STATUS and FAULT_CAUSE
+divergence_at_grant          Makes the first divergent cycle the     grant never reaches m_rsp, fence
+                             compare cycle of a PCrdGrant.           and fault timing, not yet written
+ledger_phases                Divergence in each phase of a           exactly one completion per TxnID,
+                             forwarded read and after CompData.      not yet written (fault manager not
+                                                                     yet built)
+reset_x_no_false_divergence  Starts from random register state with  comparator enable after both delay
+                             X on the inputs and releases reset.     lines hold post-reset values, fault
+                                                                     stays low
+reset_mid_traffic            Resets the node in mid-traffic and      idle outputs during reset, credits
+                             starts an APB read and requests in the  one per cycle after the sweep,
+                             first cycle after reset.                PREADY low during the sweep, first
+                                                                     request behaves as at an idle slice
+apb_registers                Reads and writes every register with    reset values, read-only fields,
+                             every PSTRB pattern, then forces a      unmapped addresses, PSLVERR low,
+                             configuration parity error.             parity error fatal with FAULT_CAUSE
+                                                                     bit 2, not yet written
+port_buffer_parity           Forces a parity error and a pointer     fence, FAULT_CAUSE bit 1, not yet
+                             mismatch in an AXI port buffer.         written
+random_mix                   Constrained-random traffic from all     every home decision and meeting
+                             agents on fixed seeds, with             below, victims, retries
+                             backpressure on every channel, AXI
+                             jitter and out-of-order completion,
+                             and many lines in one set.
+random_init                  As random_mix from random initial       no reliance on initial values
+                             state.
+===========================  ======================================  ===================================
+
+Corner cases
+------------
+
+The requirements name five corner cases. Each has a directed test.
+
+========================================================  ============================================
+corner case of the requirements                           test
+========================================================  ============================================
+a back-invalidation racing a write-back of the same line  backinv_writeback_race (not yet written),
+                                                          random_mix
+a corrected error on the chosen victim way                victim_corrected_error (not yet written)
+a divergence in the cycle of a retry-credit grant         divergence_at_grant (not yet written)
+a deferred write to a set that is read two cycles later   deferred_write_read2
+reset released while the shadow's delay line holds X      reset_x_no_false_divergence
+========================================================  ============================================
+
+Cover points
+------------
+
+These cover groups are sampled in every top-level test and read from the coverage data files.
+The random tests are expected to hit most bins, and the directed tests above are there for the
+rest.
+
+================  ====================================================================================
+cover group       bins
+================  ====================================================================================
+home decision     request opcode by snoop-filter state (miss, Invalid, Shared, Owned, Unique) by
+                  requester present by number of other holders (0, 1, several)
+snoop answer      snoop opcode by holder state (I, S, E, O, M) by line in the write-back buffer
+meeting           chained behind a live transaction, link in the release cycle, wait for a write's B,
+                  replay with every way busy, replay with no eviction tracker
+bypass            same-set passes 2, 3, 4, 5 and 6 cycles apart, bank hold, same-set hold
+retry             RetryAck and PCrdGrant of each class, first send retried while retries are owed, two
+                  grants of different classes in flight
+response lanes    both s_rsp lanes in one cycle, same tracker and different trackers
+data slot         write data before snoop data, snoop data before write data, cancelled data
+ECC               corrected error in each of the 16 ways and in the check bits, uncorrectable error,
+                  set-index mismatch in each macro, PLRU parity error
+m_snp             deferred snoop aged 32 cycles, first snoop and deferred snoop pending in one cycle
+AXI               32 reads outstanding, 16 writes outstanding, RREADY low with beats in flight, SLVERR
+                  and DECERR on each beat
+reset and fault   request and APB access in the first cycle after reset, divergence in each comparator
+                  group
+================  ====================================================================================
+
+Other runs
+----------
+
+The unit testbenches of the snoop-filter pipeline (``make test-sf-pipe``) and the tracker
+(``make test-tracker``) check their units against their own models at full and reduced sizes.
+``make test-ecc`` checks the Hsiao table over GF(2) with galois: distinct odd-weight columns, every
+single error corrected and every double error detected. ``make model`` runs the two Murphi
+models, one of the requester protocol at message level and one of the directory pipeline cycle by
+cycle, which check ownership, data, order and deadlock. Each model lists what it leaves out in its
+header. Formal proofs and the mutant table are not part of this plan.
