@@ -241,4 +241,11 @@
 `define CHX_PLAN_MEMWR      35
 `define CHX_PLAN_COMPACK    36
 
+// snoop and AXI additions
+`define CHX_OUT_CRD_W       5
+`define CHX_SNPQ_DEPTH      8
+`define CHX_ARQ_DEPTH       8
+`define CHX_STAGES_I_TO_D   5
+`define CHX_SNP_AGE_LIMIT   32
+
 `endif

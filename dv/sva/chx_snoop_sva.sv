@@ -1,0 +1,260 @@
+// Bound checkers for the snoop dispatcher, response collector and data slots
+
+`include "chx_defines.vh"
+
+module chx_snoop_sva #(
+    parameter TRK_W = 6
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  d_snp_valid,
+    input logic [                `CHX_SNP_W-1:0] d_snp_flit,
+    input logic                                  m_snp_valid,
+    input logic [                `CHX_SNP_W-1:0] m_snp_flit,
+    input logic                                  m_snp_crd,
+    input logic [            `CHX_OUT_CRD_W-1:0] snp_crd_reg,
+    input logic                                  snp_send,
+    input logic                                  push_first,
+    input logic                                  send_queued,
+    input logic                                  send_held,
+    input logic [     $clog2(`CHX_SNPQ_DEPTH):0] snpq_count_reg,
+    input logic                                  held_valid_reg,
+    input logic [$clog2(`CHX_SNP_AGE_LIMIT)-1:0] held_age_reg,
+    input logic                                  snp_hold,
+    input logic                                  trk_snp_ready,
+    input logic                                  trk_rsp_valid,
+    input logic                                  trk_rsp_ready,
+    input logic [                `CHX_RSP_W-1:0] trk_rsp_flit,
+    input logic                                  ing_rsp_valid,
+    input logic                                  ing_rsp_ready,
+    input logic [                `CHX_RSP_W-1:0] ing_rsp_flit,
+    input logic                                  m_rsp_valid,
+    input logic [                `CHX_RSP_W-1:0] m_rsp_flit,
+    input logic                                  m_rsp_crd,
+    input logic [            `CHX_OUT_CRD_W-1:0] rsp_crd_reg,
+    input logic                                  rdf_valid,
+    input logic                                  rdf_pop,
+    input logic                                  rdf_beat,
+    input logic [                     TRK_W-1:0] rdf_trk,
+    input logic                                  m_dat_valid,
+    input logic [                `CHX_DAT_W-1:0] m_dat_flit,
+    input logic                                  m_dat_crd,
+    input logic [            `CHX_OUT_CRD_W-1:0] dat_crd_reg,
+    input logic                                  ev_cdat_valid,
+    input logic [                     TRK_W-1:0] ev_cdat_trk,
+    input logic [                           1:0] s_rsp_valid,
+    input logic [                           1:0] ev_rsp_valid
+);
+
+  localparam int SnpqDepth = `CHX_SNPQ_DEPTH;
+  localparam int HoldLevel = `CHX_SNPQ_DEPTH - `CHX_STAGES_I_TO_D;
+  localparam int CrdMax = (1 << `CHX_OUT_CRD_W) - 1;
+  localparam int AgeLast = `CHX_SNP_AGE_LIMIT - 1;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // verilog_format: off
+
+  // credits
+  a_snp_credit: assert property (snp_send |-> snp_crd_reg != 0);
+  a_snp_credit_wrap: assert property (m_snp_crd && !snp_send |-> int'(snp_crd_reg) != CrdMax);
+  a_rsp_credit: assert property (trk_rsp_ready || ing_rsp_ready |-> rsp_crd_reg != 0);
+  a_rsp_credit_wrap: assert property (m_rsp_crd |-> int'(rsp_crd_reg) != CrdMax);
+  a_dat_credit: assert property (rdf_pop |-> dat_crd_reg != 0);
+  a_dat_credit_wrap: assert property (m_dat_crd |-> int'(dat_crd_reg) != CrdMax);
+
+  // first snoops go out at once or wait in the queue
+  a_first_direct: assert property (d_snp_valid && snp_crd_reg != 0
+                                   |=> m_snp_valid && m_snp_flit == $past(d_snp_flit));
+  a_first_queued: assert property (d_snp_valid && snp_crd_reg == 0 |-> push_first);
+  a_queue_no_overflow: assert property (push_first |-> int'(snpq_count_reg) < SnpqDepth);
+  a_queue_no_underflow: assert property (send_queued |-> snpq_count_reg != 0);
+  a_queue_before_tracker: assert property (send_held |-> snpq_count_reg == 0);
+  a_hold_level: assert property (int'(snpq_count_reg) > HoldLevel |-> snp_hold);
+  a_send_valid: assert property (snp_send |=> m_snp_valid);
+  a_no_send_idle: assert property (!snp_send |=> !m_snp_valid);
+
+  // tracker snoops
+  a_tracker_ready: assert property (trk_snp_ready == !held_valid_reg);
+  a_age_hold: assert property ((held_valid_reg || snpq_count_reg != 0) && !send_held &&
+                               !send_queued && int'(held_age_reg) == AgeLast |=> snp_hold);
+  a_free_slot_used: assert property (held_valid_reg && !d_snp_valid && snpq_count_reg == 0 &&
+                                     snp_crd_reg != 0 |-> send_held);
+
+  // m_rsp arbitration
+  a_rsp_one_grant: assert property (!(trk_rsp_ready && ing_rsp_ready));
+  a_rsp_tracker_valid: assert property (trk_rsp_ready |-> trk_rsp_valid);
+  a_rsp_ingress_valid: assert property (ing_rsp_ready |-> ing_rsp_valid);
+  a_rsp_no_idle: assert property ((trk_rsp_valid || ing_rsp_valid) && rsp_crd_reg != 0
+                                  |-> trk_rsp_ready || ing_rsp_ready);
+  a_rsp_tracker_out: assert property (trk_rsp_ready
+                                      |=> m_rsp_valid && m_rsp_flit == $past(trk_rsp_flit));
+  a_rsp_ingress_out: assert property (ing_rsp_ready
+                                      |=> m_rsp_valid && m_rsp_flit == $past(ing_rsp_flit));
+  a_rsp_fair: assert property (trk_rsp_valid && ing_rsp_valid && ing_rsp_ready ##1
+                               trk_rsp_valid && rsp_crd_reg != 0 |-> trk_rsp_ready);
+
+  // CompData
+  a_pop_valid: assert property (rdf_pop |-> rdf_valid);
+  a_cdat_opcode: assert property (m_dat_valid |->
+                                  m_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA);
+  a_cdat_strobes: assert property (m_dat_valid |-> &m_dat_flit[`CHX_DAT_BE]);
+  a_cdat_event: assert property (rdf_pop && rdf_beat |=> ev_cdat_valid &&
+                                 ev_cdat_trk == $past(rdf_trk));
+  a_cdat_after_second: assert property (ev_cdat_valid |-> m_dat_valid &&
+                                        m_dat_flit[`CHX_DAT_BEAT]);
+
+  // response events one cycle after the flit
+  a_rsp_event_0: assert property (ev_rsp_valid[0] |-> $past(s_rsp_valid[0]));
+  a_rsp_event_1: assert property (ev_rsp_valid[1] |-> $past(s_rsp_valid[1]));
+
+  // verilog_format: on
+
+endmodule
+
+// Credit return of one inbound channel
+module chx_snoop_credit_sva #(
+    parameter DEPTH = 8
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         sweep_done,
+    input logic                         flit_in,
+    input logic                         crd,
+    input logic [$clog2(DEPTH + 1)-1:0] owed_reg
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // verilog_format: off
+
+  a_owed_bound: assert property (int'(owed_reg) <= DEPTH);
+  a_no_credit_before_sweep: assert property (!sweep_done |=> !crd);
+  a_credit_next_cycle: assert property (sweep_done && (flit_in || owed_reg != 0) |=> crd);
+
+  // Every flit spends a credit returned earlier, so the agent never overruns the buffer.
+  a_flit_has_credit: assert property (flit_in |-> int'(owed_reg) < DEPTH);
+
+  // verilog_format: on
+
+endmodule
+
+// Data slots and beat pairing
+module chx_snoop_slots_sva #(
+    parameter TRK_W = 6
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 hit,
+    input logic                 seen_old,
+    input logic                 beat_bad,
+    input logic                 from_snoop,
+    input logic                 from_requester,
+    input logic [`CHX_BE_W-1:0] byte_we,
+    input logic [`CHX_BE_W-1:0] be,
+    input logic [`CHX_BE_W-1:0] requester_half,
+    input logic                 slot_clr_valid,
+    input logic [    TRK_W-1:0] slot_clr_trk,
+    input logic [    TRK_W-1:0] slot,
+    input logic                 ev_dat_valid,
+    input logic [    TRK_W-1:0] ev_dat_trk
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // verilog_format: off
+
+  a_event_on_second: assert property (hit && seen_old |=> ev_dat_valid &&
+                                      ev_dat_trk == $past(slot));
+  a_no_event_on_first: assert property (!(hit && seen_old) |=> !ev_dat_valid);
+  a_requester_wins: assert property (hit && from_snoop |-> (byte_we & requester_half) == 0);
+  a_requester_lands: assert property (hit && from_requester && !beat_bad |-> byte_we == be);
+  a_bad_beat_dropped: assert property (beat_bad |-> byte_we == 0);
+  a_no_write_other: assert property (!(from_snoop || from_requester) |-> byte_we == 0);
+  a_no_write_miss: assert property (!hit |-> byte_we == 0);
+  a_clear_first: assert property (slot_clr_valid && hit && slot_clr_trk == slot |-> !seen_old);
+
+  // verilog_format: on
+
+endmodule
+
+bind chx_snoop chx_snoop_sva #(
+    .TRK_W(TRK_W)
+) u_snoop_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .d_snp_valid   (d_snp_valid),
+    .d_snp_flit    (d_snp_flit),
+    .m_snp_valid   (m_snp_valid),
+    .m_snp_flit    (m_snp_flit),
+    .m_snp_crd     (m_snp_crd),
+    .snp_crd_reg   (snp_crd_reg),
+    .snp_send      (snp_send),
+    .push_first    (push_first),
+    .send_queued   (send_queued),
+    .send_held     (send_held),
+    .snpq_count_reg(snpq_count_reg),
+    .held_valid_reg(held_valid_reg),
+    .held_age_reg  (held_age_reg),
+    .snp_hold      (snp_hold),
+    .trk_snp_ready (trk_snp_ready),
+    .trk_rsp_valid (trk_rsp_valid),
+    .trk_rsp_ready (trk_rsp_ready),
+    .trk_rsp_flit  (trk_rsp_flit),
+    .ing_rsp_valid (ing_rsp_valid),
+    .ing_rsp_ready (ing_rsp_ready),
+    .ing_rsp_flit  (ing_rsp_flit),
+    .m_rsp_valid   (m_rsp_valid),
+    .m_rsp_flit    (m_rsp_flit),
+    .m_rsp_crd     (m_rsp_crd),
+    .rsp_crd_reg   (rsp_crd_reg),
+    .rdf_valid     (rdf_valid),
+    .rdf_pop       (rdf_pop),
+    .rdf_beat      (rdf_beat),
+    .rdf_trk       (rdf_trk),
+    .m_dat_valid   (m_dat_valid),
+    .m_dat_flit    (m_dat_flit),
+    .m_dat_crd     (m_dat_crd),
+    .dat_crd_reg   (dat_crd_reg),
+    .ev_cdat_valid (ev_cdat_valid),
+    .ev_cdat_trk   (ev_cdat_trk),
+    .s_rsp_valid   (s_rsp_valid),
+    .ev_rsp_valid  (ev_rsp_valid)
+);
+
+bind chx_snoop_credit chx_snoop_credit_sva #(
+    .DEPTH(DEPTH)
+) u_credit_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .sweep_done(sweep_done),
+    .flit_in   (flit_in),
+    .crd       (crd),
+    .owed_reg  (owed_reg)
+);
+
+bind chx_snoop_slots chx_snoop_slots_sva #(
+    .TRK_W(TRK_W)
+) u_slots_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .hit           (hit),
+    .seen_old      (seen_old),
+    .beat_bad      (beat_bad),
+    .from_snoop    (from_snoop),
+    .from_requester(from_requester),
+    .byte_we       (byte_we),
+    .be            (be),
+    .requester_half(requester_half),
+    .slot_clr_valid(slot_clr_valid),
+    .slot_clr_trk  (slot_clr_trk),
+    .slot          (slot),
+    .ev_dat_valid  (ev_dat_valid),
+    .ev_dat_trk    (ev_dat_trk)
+);

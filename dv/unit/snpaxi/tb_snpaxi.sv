@@ -1,0 +1,1705 @@
+// Unit test of chx_snoop and chx_axi_mgr behind a model of the shell, the agents and memory
+
+`include "chx_defines.vh"
+
+module tb_snpaxi;
+
+  localparam int NumTrk = `CHX_NUM_TRK;
+  localparam int TrkW = 6;
+  localparam int ReadTrackers = NumTrk / 2;
+  localparam int ArBufDepth = `CHX_AR_BUF_DEPTH;
+  localparam int AwBufDepth = `CHX_AW_BUF_DEPTH;
+  localparam int WBufDepth = `CHX_W_BUF_DEPTH;
+  localparam int RspDepth = `CHX_RSP_DEPTH;
+  localparam int DatDepth = `CHX_DAT_DEPTH;
+
+  typedef logic [`CHX_LINE_W-1:0] line_t;
+  typedef logic [`CHX_DATA_W-1:0] beat_t;
+  typedef logic [`CHX_BE_W-1:0] strb_t;
+
+  // ------------------------------------------------------------------
+  // clock, reset and DUT signals
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                          rst_n;
+  logic                          sweep_done;
+  logic [                   1:0] s_rsp_valid;
+  logic [   2*`CHX_RSP_W-1:0]    s_rsp_flit;
+  logic [                   1:0] s_rsp_crd;
+  logic                          s_dat_valid;
+  logic [     `CHX_DAT_W-1:0]    s_dat_flit;
+  logic                          s_dat_crd;
+  logic                          m_snp_valid;
+  logic [     `CHX_SNP_W-1:0]    m_snp_flit;
+  logic                          m_snp_crd;
+  logic                          m_rsp_valid;
+  logic [     `CHX_RSP_W-1:0]    m_rsp_flit;
+  logic                          m_rsp_crd;
+  logic                          m_dat_valid;
+  logic [     `CHX_DAT_W-1:0]    m_dat_flit;
+  logic                          m_dat_crd;
+  logic                          d_snp_valid;
+  logic [     `CHX_SNP_W-1:0]    d_snp_flit;
+  logic                          snp_hold;
+  logic                          trk_snp_valid;
+  logic [     `CHX_SNP_W-1:0]    trk_snp_flit;
+  logic                          trk_snp_ready;
+  logic                          trk_rsp_valid;
+  logic [     `CHX_RSP_W-1:0]    trk_rsp_flit;
+  logic                          trk_rsp_ready;
+  logic                          ing_rsp_valid;
+  logic [     `CHX_RSP_W-1:0]    ing_rsp_flit;
+  logic                          ing_rsp_ready;
+  logic                          slot_clr_valid;
+  logic [            TrkW-1:0]   slot_clr_trk;
+  logic [            TrkW-1:0]   slot_rd_trk;
+  logic [  2*`CHX_DATA_W-1:0]    slot_rd_data;
+  logic [    2*`CHX_BE_W-1:0]    slot_rd_mask;
+  logic [            TrkW-1:0]   info_trk;
+  logic [   `CHX_AGENT_W-1:0]    info_agent;
+  logic [   `CHX_TXNID_W-1:0]    info_txnid;
+  logic [      `CHX_ST_W-1:0]    info_state;
+  logic                          rdf_valid;
+  logic [            TrkW-1:0]   rdf_trk;
+  logic                          rdf_beat;
+  logic [    `CHX_DATA_W-1:0]    rdf_data;
+  logic                          rdf_err;
+  logic                          rdf_pop;
+  logic [                   1:0] ev_rsp_valid;
+  logic [          2*TrkW-1:0]   ev_rsp_trk;
+  logic [2*`CHX_RSP_OP_W-1:0]    ev_rsp_op;
+  logic [    2*`CHX_ST_W-1:0]    ev_rsp_state;
+  logic [   2*`CHX_ERR_W-1:0]    ev_rsp_err;
+  logic                          ev_dat_valid;
+  logic [            TrkW-1:0]   ev_dat_trk;
+  logic [  `CHX_DAT_OP_W-1:0]    ev_dat_op;
+  logic [     `CHX_ERR_W-1:0]    ev_dat_err;
+  logic                          ev_cdat_valid;
+  logic [            TrkW-1:0]   ev_cdat_trk;
+  logic [    `CHX_LINE_W-1:0]    d_look_line;
+  logic                          owt_hit;
+  logic [    `CHX_AWID_W-1:0]    owt_wid;
+  logic                          d_ar_valid;
+  logic [            TrkW-1:0]   d_ar_trk;
+  logic [    `CHX_LINE_W-1:0]    d_ar_line;
+  logic                          ar_hold;
+  logic                          trk_rd_valid;
+  logic [            TrkW-1:0]   trk_rd_trk;
+  logic [    `CHX_LINE_W-1:0]    trk_rd_line;
+  logic                          trk_rd_ready;
+  logic                          trk_wr_valid;
+  logic [            TrkW-1:0]   trk_wr_trk;
+  logic [    `CHX_LINE_W-1:0]    trk_wr_line;
+  logic                          trk_wr_ready;
+  logic                          ev_wrq_valid;
+  logic [            TrkW-1:0]   ev_wrq_trk;
+  logic                          ev_b_valid;
+  logic [    `CHX_AWID_W-1:0]    ev_b_wid;
+  logic                          ar_valid;
+  logic [    `CHX_ARID_W-1:0]    ar_id;
+  logic [    `CHX_LINE_W-1:0]    ar_line;
+  logic                          ar_crd;
+  logic                          aw_valid;
+  logic [    `CHX_AWID_W-1:0]    aw_id;
+  logic [    `CHX_LINE_W-1:0]    aw_line;
+  logic                          aw_crd;
+  logic                          w_valid;
+  logic [    `CHX_DATA_W-1:0]    w_data;
+  logic [      `CHX_BE_W-1:0]    w_strb;
+  logic                          w_last;
+  logic                          w_crd;
+  logic                          rready;
+  logic                          r_event;
+  logic [    `CHX_ARID_W-1:0]    r_id;
+  logic [    `CHX_DATA_W-1:0]    r_data;
+  logic [                   1:0] r_resp;
+  logic                          r_last;
+  logic                          bready;
+  logic                          b_event;
+  logic [    `CHX_AWID_W-1:0]    b_id;
+  logic [                   1:0] b_resp;
+  logic                          ev_axi_err_valid;
+  logic                          ev_axi_err_write;
+
+  chx_snoop #(
+      .NUM_TRK(NumTrk),
+      .TRK_W  (TrkW)
+  ) u_snoop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sweep_done    (sweep_done),
+      .s_rsp_valid   (s_rsp_valid),
+      .s_rsp_flit    (s_rsp_flit),
+      .s_rsp_crd     (s_rsp_crd),
+      .s_dat_valid   (s_dat_valid),
+      .s_dat_flit    (s_dat_flit),
+      .s_dat_crd     (s_dat_crd),
+      .m_snp_valid   (m_snp_valid),
+      .m_snp_flit    (m_snp_flit),
+      .m_snp_crd     (m_snp_crd),
+      .m_rsp_valid   (m_rsp_valid),
+      .m_rsp_flit    (m_rsp_flit),
+      .m_rsp_crd     (m_rsp_crd),
+      .m_dat_valid   (m_dat_valid),
+      .m_dat_flit    (m_dat_flit),
+      .m_dat_crd     (m_dat_crd),
+      .d_snp_valid   (d_snp_valid),
+      .d_snp_flit    (d_snp_flit),
+      .snp_hold      (snp_hold),
+      .trk_snp_valid (trk_snp_valid),
+      .trk_snp_flit  (trk_snp_flit),
+      .trk_snp_ready (trk_snp_ready),
+      .trk_rsp_valid (trk_rsp_valid),
+      .trk_rsp_flit  (trk_rsp_flit),
+      .trk_rsp_ready (trk_rsp_ready),
+      .ing_rsp_valid (ing_rsp_valid),
+      .ing_rsp_flit  (ing_rsp_flit),
+      .ing_rsp_ready (ing_rsp_ready),
+      .slot_clr_valid(slot_clr_valid),
+      .slot_clr_trk  (slot_clr_trk),
+      .slot_rd_trk   (slot_rd_trk),
+      .slot_rd_data  (slot_rd_data),
+      .slot_rd_mask  (slot_rd_mask),
+      .info_trk      (info_trk),
+      .info_agent    (info_agent),
+      .info_txnid    (info_txnid),
+      .info_state    (info_state),
+      .rdf_valid     (rdf_valid),
+      .rdf_trk       (rdf_trk),
+      .rdf_beat      (rdf_beat),
+      .rdf_data      (rdf_data),
+      .rdf_err       (rdf_err),
+      .rdf_pop       (rdf_pop),
+      .ev_rsp_valid  (ev_rsp_valid),
+      .ev_rsp_trk    (ev_rsp_trk),
+      .ev_rsp_op     (ev_rsp_op),
+      .ev_rsp_state  (ev_rsp_state),
+      .ev_rsp_err    (ev_rsp_err),
+      .ev_dat_valid  (ev_dat_valid),
+      .ev_dat_trk    (ev_dat_trk),
+      .ev_dat_op     (ev_dat_op),
+      .ev_dat_err    (ev_dat_err),
+      .ev_cdat_valid (ev_cdat_valid),
+      .ev_cdat_trk   (ev_cdat_trk)
+  );
+
+  chx_axi_mgr #(
+      .NUM_TRK(NumTrk),
+      .TRK_W  (TrkW)
+  ) u_axi_mgr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .d_look_line     (d_look_line),
+      .owt_hit         (owt_hit),
+      .owt_wid         (owt_wid),
+      .d_ar_valid      (d_ar_valid),
+      .d_ar_trk        (d_ar_trk),
+      .d_ar_line       (d_ar_line),
+      .ar_hold         (ar_hold),
+      .trk_rd_valid    (trk_rd_valid),
+      .trk_rd_trk      (trk_rd_trk),
+      .trk_rd_line     (trk_rd_line),
+      .trk_rd_ready    (trk_rd_ready),
+      .trk_wr_valid    (trk_wr_valid),
+      .trk_wr_trk      (trk_wr_trk),
+      .trk_wr_line     (trk_wr_line),
+      .trk_wr_ready    (trk_wr_ready),
+      .slot_rd_trk     (slot_rd_trk),
+      .slot_rd_data    (slot_rd_data),
+      .slot_rd_mask    (slot_rd_mask),
+      .ev_wrq_valid    (ev_wrq_valid),
+      .ev_wrq_trk      (ev_wrq_trk),
+      .ev_b_valid      (ev_b_valid),
+      .ev_b_wid        (ev_b_wid),
+      .rdf_valid       (rdf_valid),
+      .rdf_trk         (rdf_trk),
+      .rdf_beat        (rdf_beat),
+      .rdf_data        (rdf_data),
+      .rdf_err         (rdf_err),
+      .rdf_pop         (rdf_pop),
+      .ar_valid        (ar_valid),
+      .ar_id           (ar_id),
+      .ar_line         (ar_line),
+      .ar_crd          (ar_crd),
+      .aw_valid        (aw_valid),
+      .aw_id           (aw_id),
+      .aw_line         (aw_line),
+      .aw_crd          (aw_crd),
+      .w_valid         (w_valid),
+      .w_data          (w_data),
+      .w_strb          (w_strb),
+      .w_last          (w_last),
+      .w_crd           (w_crd),
+      .rready          (rready),
+      .r_event         (r_event),
+      .r_id            (r_id),
+      .r_data          (r_data),
+      .r_resp          (r_resp),
+      .r_last          (r_last),
+      .bready          (bready),
+      .b_event         (b_event),
+      .b_id            (b_id),
+      .b_resp          (b_resp),
+      .ev_axi_err_valid(ev_axi_err_valid),
+      .ev_axi_err_write(ev_axi_err_write)
+  );
+
+  // tracker fields for CompData, a fixed function of the tracker index
+  function automatic logic [`CHX_AGENT_W-1:0] agent_of(int trk);
+    return 4'(trk % 12);
+  endfunction
+
+  function automatic logic [`CHX_TXNID_W-1:0] txnid_of(int trk);
+    return 8'((trk * 37 + 11) % 256);
+  endfunction
+
+  function automatic logic [`CHX_ST_W-1:0] state_of(int trk);
+    return 3'(trk % 5);
+  endfunction
+
+  assign info_agent = agent_of(int'(info_trk));
+  assign info_txnid = txnid_of(int'(info_trk));
+  assign info_state = state_of(int'(info_trk));
+
+  // ------------------------------------------------------------------
+  // A second copy sees every input two cycles late, as the shadow core does. Its outputs must
+  // match the first copy's outputs two cycles later from the first reset on, whatever the flops
+  // held before it.
+
+  logic rst_n_shadow;
+  logic sweep_done_shadow;
+  logic [2-1:0] s_rsp_valid_shadow;
+  logic [2*`CHX_RSP_W-1:0] s_rsp_flit_shadow;
+  logic s_dat_valid_shadow;
+  logic [`CHX_DAT_W-1:0] s_dat_flit_shadow;
+  logic m_snp_crd_shadow;
+  logic m_rsp_crd_shadow;
+  logic m_dat_crd_shadow;
+  logic d_snp_valid_shadow;
+  logic [`CHX_SNP_W-1:0] d_snp_flit_shadow;
+  logic trk_snp_valid_shadow;
+  logic [`CHX_SNP_W-1:0] trk_snp_flit_shadow;
+  logic trk_rsp_valid_shadow;
+  logic [`CHX_RSP_W-1:0] trk_rsp_flit_shadow;
+  logic ing_rsp_valid_shadow;
+  logic [`CHX_RSP_W-1:0] ing_rsp_flit_shadow;
+  logic slot_clr_valid_shadow;
+  logic [TrkW-1:0] slot_clr_trk_shadow;
+  logic [`CHX_LINE_W-1:0] d_look_line_shadow;
+  logic d_ar_valid_shadow;
+  logic [TrkW-1:0] d_ar_trk_shadow;
+  logic [`CHX_LINE_W-1:0] d_ar_line_shadow;
+  logic trk_rd_valid_shadow;
+  logic [TrkW-1:0] trk_rd_trk_shadow;
+  logic [`CHX_LINE_W-1:0] trk_rd_line_shadow;
+  logic trk_wr_valid_shadow;
+  logic [TrkW-1:0] trk_wr_trk_shadow;
+  logic [`CHX_LINE_W-1:0] trk_wr_line_shadow;
+  logic ar_crd_shadow;
+  logic aw_crd_shadow;
+  logic w_crd_shadow;
+  logic r_event_shadow;
+  logic [`CHX_ARID_W-1:0] r_id_shadow;
+  logic [`CHX_DATA_W-1:0] r_data_shadow;
+  logic [2-1:0] r_resp_shadow;
+  logic r_last_shadow;
+  logic b_event_shadow;
+  logic [`CHX_AWID_W-1:0] b_id_shadow;
+  logic [2-1:0] b_resp_shadow;
+  logic [2-1:0] s_rsp_crd_shadow;
+  logic s_dat_crd_shadow;
+  logic m_snp_valid_shadow;
+  logic [`CHX_SNP_W-1:0] m_snp_flit_shadow;
+  logic m_rsp_valid_shadow;
+  logic [`CHX_RSP_W-1:0] m_rsp_flit_shadow;
+  logic m_dat_valid_shadow;
+  logic [`CHX_DAT_W-1:0] m_dat_flit_shadow;
+  logic ar_valid_shadow;
+  logic [`CHX_ARID_W-1:0] ar_id_shadow;
+  logic [`CHX_LINE_W-1:0] ar_line_shadow;
+  logic aw_valid_shadow;
+  logic [`CHX_AWID_W-1:0] aw_id_shadow;
+  logic [`CHX_LINE_W-1:0] aw_line_shadow;
+  logic w_valid_shadow;
+  logic [`CHX_DATA_W-1:0] w_data_shadow;
+  logic [`CHX_BE_W-1:0] w_strb_shadow;
+  logic w_last_shadow;
+  logic rready_shadow;
+  logic bready_shadow;
+  logic ev_axi_err_valid_shadow;
+  logic ev_axi_err_write_shadow;
+  logic [TrkW-1:0] info_trk_shadow;
+  logic [TrkW-1:0] slot_rd_trk_shadow;
+  logic [2*`CHX_DATA_W-1:0] slot_rd_data_shadow;
+  logic [2*`CHX_BE_W-1:0] slot_rd_mask_shadow;
+  logic rdf_valid_shadow;
+  logic [TrkW-1:0] rdf_trk_shadow;
+  logic rdf_beat_shadow;
+  logic [`CHX_DATA_W-1:0] rdf_data_shadow;
+  logic rdf_err_shadow;
+  logic rdf_pop_shadow;
+
+  localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp});
+  localparam int OutputW = $bits({s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write});
+
+  logic [InputW-1:0] input_delay[2];
+  logic [OutputW-1:0] output_delay[2];
+  bit shadow_compare = 0;
+
+  always @(posedge clk) begin
+    input_delay[0] <= {rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp};
+    input_delay[1] <= input_delay[0];
+    output_delay[0] <= {s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write};
+    output_delay[1] <= output_delay[0];
+  end
+
+  assign {rst_n_shadow, sweep_done_shadow, s_rsp_valid_shadow, s_rsp_flit_shadow, s_dat_valid_shadow, s_dat_flit_shadow, m_snp_crd_shadow, m_rsp_crd_shadow, m_dat_crd_shadow, d_snp_valid_shadow, d_snp_flit_shadow, trk_snp_valid_shadow, trk_snp_flit_shadow, trk_rsp_valid_shadow, trk_rsp_flit_shadow, ing_rsp_valid_shadow, ing_rsp_flit_shadow, slot_clr_valid_shadow, slot_clr_trk_shadow, d_look_line_shadow, d_ar_valid_shadow, d_ar_trk_shadow, d_ar_line_shadow, trk_rd_valid_shadow, trk_rd_trk_shadow, trk_rd_line_shadow, trk_wr_valid_shadow, trk_wr_trk_shadow, trk_wr_line_shadow, ar_crd_shadow, aw_crd_shadow, w_crd_shadow, r_event_shadow, r_id_shadow, r_data_shadow, r_resp_shadow, r_last_shadow, b_event_shadow, b_id_shadow, b_resp_shadow} = input_delay[1];
+
+  always @(posedge clk) begin
+    if (!rst_n_shadow) shadow_compare <= 1'b1;
+    if (shadow_compare && rst_n_shadow) begin
+      check(output_delay[1] == {s_rsp_crd_shadow, s_dat_crd_shadow, m_snp_valid_shadow, m_snp_flit_shadow, m_rsp_valid_shadow, m_rsp_flit_shadow, m_dat_valid_shadow, m_dat_flit_shadow, ar_valid_shadow, ar_id_shadow, ar_line_shadow, aw_valid_shadow, aw_id_shadow, aw_line_shadow, w_valid_shadow, w_data_shadow, w_strb_shadow, w_last_shadow, rready_shadow, bready_shadow, ev_axi_err_valid_shadow, ev_axi_err_write_shadow},
+            "shadow copy matches two cycles later");
+    end
+  end
+
+  chx_snoop #(
+      .NUM_TRK(NumTrk),
+      .TRK_W  (TrkW)
+  ) u_snoop_shadow (
+      .clk             (clk),
+      .rst_n           (rst_n_shadow),
+      .sweep_done      (sweep_done_shadow),
+      .s_rsp_valid     (s_rsp_valid_shadow),
+      .s_rsp_flit      (s_rsp_flit_shadow),
+      .s_rsp_crd       (s_rsp_crd_shadow),
+      .s_dat_valid     (s_dat_valid_shadow),
+      .s_dat_flit      (s_dat_flit_shadow),
+      .s_dat_crd       (s_dat_crd_shadow),
+      .m_snp_valid     (m_snp_valid_shadow),
+      .m_snp_flit      (m_snp_flit_shadow),
+      .m_snp_crd       (m_snp_crd_shadow),
+      .m_rsp_valid     (m_rsp_valid_shadow),
+      .m_rsp_flit      (m_rsp_flit_shadow),
+      .m_rsp_crd       (m_rsp_crd_shadow),
+      .m_dat_valid     (m_dat_valid_shadow),
+      .m_dat_flit      (m_dat_flit_shadow),
+      .m_dat_crd       (m_dat_crd_shadow),
+      .d_snp_valid     (d_snp_valid_shadow),
+      .d_snp_flit      (d_snp_flit_shadow),
+      .snp_hold        (),
+      .trk_snp_valid   (trk_snp_valid_shadow),
+      .trk_snp_flit    (trk_snp_flit_shadow),
+      .trk_snp_ready   (),
+      .trk_rsp_valid   (trk_rsp_valid_shadow),
+      .trk_rsp_flit    (trk_rsp_flit_shadow),
+      .trk_rsp_ready   (),
+      .ing_rsp_valid   (ing_rsp_valid_shadow),
+      .ing_rsp_flit    (ing_rsp_flit_shadow),
+      .ing_rsp_ready   (),
+      .slot_clr_valid  (slot_clr_valid_shadow),
+      .slot_clr_trk    (slot_clr_trk_shadow),
+      .slot_rd_trk     (slot_rd_trk_shadow),
+      .slot_rd_data    (slot_rd_data_shadow),
+      .slot_rd_mask    (slot_rd_mask_shadow),
+      .info_trk        (info_trk_shadow),
+      .info_agent      (agent_of(int'(info_trk_shadow))),
+      .info_txnid      (txnid_of(int'(info_trk_shadow))),
+      .info_state      (state_of(int'(info_trk_shadow))),
+      .rdf_valid       (rdf_valid_shadow),
+      .rdf_trk         (rdf_trk_shadow),
+      .rdf_beat        (rdf_beat_shadow),
+      .rdf_data        (rdf_data_shadow),
+      .rdf_err         (rdf_err_shadow),
+      .rdf_pop         (rdf_pop_shadow),
+      .ev_rsp_valid    (),
+      .ev_rsp_trk      (),
+      .ev_rsp_op       (),
+      .ev_rsp_state    (),
+      .ev_rsp_err      (),
+      .ev_dat_valid    (),
+      .ev_dat_trk      (),
+      .ev_dat_op       (),
+      .ev_dat_err      (),
+      .ev_cdat_valid   (),
+      .ev_cdat_trk     ()
+  );
+
+  chx_axi_mgr #(
+      .NUM_TRK(NumTrk),
+      .TRK_W  (TrkW)
+  ) u_axi_mgr_shadow (
+      .clk             (clk),
+      .rst_n           (rst_n_shadow),
+      .d_look_line     (d_look_line_shadow),
+      .owt_hit         (),
+      .owt_wid         (),
+      .d_ar_valid      (d_ar_valid_shadow),
+      .d_ar_trk        (d_ar_trk_shadow),
+      .d_ar_line       (d_ar_line_shadow),
+      .ar_hold         (),
+      .trk_rd_valid    (trk_rd_valid_shadow),
+      .trk_rd_trk      (trk_rd_trk_shadow),
+      .trk_rd_line     (trk_rd_line_shadow),
+      .trk_rd_ready    (),
+      .trk_wr_valid    (trk_wr_valid_shadow),
+      .trk_wr_trk      (trk_wr_trk_shadow),
+      .trk_wr_line     (trk_wr_line_shadow),
+      .trk_wr_ready    (),
+      .slot_rd_trk     (slot_rd_trk_shadow),
+      .slot_rd_data    (slot_rd_data_shadow),
+      .slot_rd_mask    (slot_rd_mask_shadow),
+      .ev_wrq_valid    (),
+      .ev_wrq_trk      (),
+      .ev_b_valid      (),
+      .ev_b_wid        (),
+      .rdf_valid       (rdf_valid_shadow),
+      .rdf_trk         (rdf_trk_shadow),
+      .rdf_beat        (rdf_beat_shadow),
+      .rdf_data        (rdf_data_shadow),
+      .rdf_err         (rdf_err_shadow),
+      .rdf_pop         (rdf_pop_shadow),
+      .ar_valid        (ar_valid_shadow),
+      .ar_id           (ar_id_shadow),
+      .ar_line         (ar_line_shadow),
+      .ar_crd          (ar_crd_shadow),
+      .aw_valid        (aw_valid_shadow),
+      .aw_id           (aw_id_shadow),
+      .aw_line         (aw_line_shadow),
+      .aw_crd          (aw_crd_shadow),
+      .w_valid         (w_valid_shadow),
+      .w_data          (w_data_shadow),
+      .w_strb          (w_strb_shadow),
+      .w_last          (w_last_shadow),
+      .w_crd           (w_crd_shadow),
+      .rready          (rready_shadow),
+      .r_event         (r_event_shadow),
+      .r_id            (r_id_shadow),
+      .r_data          (r_data_shadow),
+      .r_resp          (r_resp_shadow),
+      .r_last          (r_last_shadow),
+      .bready          (bready_shadow),
+      .b_event         (b_event_shadow),
+      .b_id            (b_id_shadow),
+      .b_resp          (b_resp_shadow),
+      .ev_axi_err_valid(ev_axi_err_valid_shadow),
+      .ev_axi_err_write(ev_axi_err_write_shadow)
+  );
+
+  // memory contents, a hash of line and beat
+  function automatic beat_t memory_beat(line_t line, int beat);
+    beat_t value;
+    logic [63:0] x;
+    for (int word = 0; word < 4; word++) begin
+      x = 64'(line) * 64'h9e3779b97f4a7c15 + 64'(beat * 4 + word + 1) * 64'hbf58476d1ce4e5b9;
+      x = x ^ (x >> 31);
+      x = x * 64'h94d049bb133111eb;
+      x = x ^ (x >> 29);
+      value[word*64+:64] = x;
+    end
+    return value;
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int word = 0; word < 8; word++) value[word*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // results
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("[%0t] FAIL: %s", $time, what);
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // knobs, set per phase
+
+  int  cycle = 0;
+  bit  run_reads = 0;
+  bit  run_writes = 0;
+  bit  run_snoops = 0;
+  bit  run_responses = 0;
+  bit  interleave_reads = 0;
+  int  interleave_depth = 4;
+  bit  saturate_snoops = 0;
+  int  dat_credit_rate = 100;
+  int  snp_credit_rate = 100;
+  int  rsp_credit_rate = 100;
+  int  r_gap_rate = 30;
+  int  r_error_rate = 5;
+  int  b_error_rate = 5;
+  int  arready_rate = 70;
+  int  awready_rate = 60;
+  int  wready_rate = 60;
+  int  snp_agent_depth = 8;
+
+  // ------------------------------------------------------------------
+  // shell model: core outputs reach the port three cycles after their register
+
+  typedef struct {
+    logic                  ar_valid;
+    logic [`CHX_ARID_W-1:0] ar_id;
+    line_t                 ar_line;
+    logic                  aw_valid;
+    logic [`CHX_AWID_W-1:0] aw_id;
+    line_t                 aw_line;
+    logic                  w_valid;
+    beat_t                 w_data;
+    strb_t                 w_strb;
+    logic                  w_last;
+    logic                  rready;
+    logic                  bready;
+    logic                  m_snp_valid;
+    logic [`CHX_SNP_W-1:0] m_snp_flit;
+    logic                  m_rsp_valid;
+    logic [`CHX_RSP_W-1:0] m_rsp_flit;
+    logic                  m_dat_valid;
+    logic [`CHX_DAT_W-1:0] m_dat_flit;
+    logic [1:0]            s_rsp_crd;
+    logic                  s_dat_crd;
+  } core_out_t;
+
+  core_out_t delay_line[3];
+  core_out_t port;
+
+  function automatic core_out_t sample_outputs();
+    core_out_t value;
+    value.ar_valid    = ar_valid;
+    value.ar_id       = ar_id;
+    value.ar_line     = ar_line;
+    value.aw_valid    = aw_valid;
+    value.aw_id       = aw_id;
+    value.aw_line     = aw_line;
+    value.w_valid     = w_valid;
+    value.w_data      = w_data;
+    value.w_strb      = w_strb;
+    value.w_last      = w_last;
+    value.rready      = rready;
+    value.bready      = bready;
+    value.m_snp_valid = m_snp_valid;
+    value.m_snp_flit  = m_snp_flit;
+    value.m_rsp_valid = m_rsp_valid;
+    value.m_rsp_flit  = m_rsp_flit;
+    value.m_dat_valid = m_dat_valid;
+    value.m_dat_flit  = m_dat_flit;
+    value.s_rsp_crd   = s_rsp_crd;
+    value.s_dat_crd   = s_dat_crd;
+    return value;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // reads: issue model, expected CompData and the memory read side
+
+  typedef struct {
+    line_t line;
+    bit    late;
+    int    beats_seen;
+    int    cdat_seen;
+  } read_t;
+
+  typedef struct {
+    logic [`CHX_ARID_W-1:0] id;
+    line_t                  line;
+    int                     ready_cycle;
+    int                     next_beat;
+    bit                     error[2];
+  } mem_read_t;
+
+  typedef struct {
+    logic [`CHX_ARID_W-1:0] id;
+    line_t                  line;
+  } addr_t;
+
+  read_t     reads[int];
+  bit        read_error_of[line_t];
+  int        free_read_trk[$];
+  addr_t     ar_buffer[$];
+  mem_read_t mem_reads[$];
+  bit        r_presenting = 0;
+  int        r_index;
+  int        reads_issued = 0;
+  int        reads_done = 0;
+  int        max_rdata_level = 0;
+  int        early_first_beats = 0;
+  int        expected_read_errors = 0;
+  int        read_errors_total = 0;
+  int        write_errors_total = 0;
+  int        seen_read_errors = 0;
+  bit        rid_in_use[32];
+  line_t     next_line = 34'h1_0000;
+
+  // first reads and first snoops leave stage D four cycles after issue
+  typedef struct {
+    bit                    ar;
+    int                    ar_trk;
+    line_t                 ar_line;
+    bit                    snp;
+    logic [`CHX_SNP_W-1:0] snp_flit;
+  } pass_t;
+
+  pass_t stage_d[int];
+
+  // late reads from the tracker
+  int    late_read_queue[$];
+
+  // ------------------------------------------------------------------
+  // writes: slot traffic, expected memory writes and B
+
+  typedef struct {
+    int           trk;
+    line_t        line;
+    logic [511:0] data;
+    logic [63:0]  strb;
+    bit           has_requester;
+    bit           has_snoop;
+    logic [511:0] requester_data;
+    logic [63:0]  requester_mask;
+    logic [511:0] snoop_data;
+    int           transfers_left;
+    bit           queued;
+    bit           accepted;
+    int           wid;
+  } write_t;
+
+  typedef struct {
+    int                    trk;
+    logic [2:0]            op;
+    int                    beat;
+    beat_t                 data;
+    strb_t                 be;
+    logic [1:0]            err;
+    bit                    last_of_transfer;
+    bit                    transfer_bad;
+  } dat_beat_t;
+
+  typedef struct {
+    logic [`CHX_AWID_W-1:0] id;
+    line_t                  line;
+    int                     ready_cycle;
+    bit                     error;
+  } mem_b_t;
+
+  write_t    writes[int];
+  int        free_write_trk[$];
+  dat_beat_t beat_plan[int][$];
+  int        write_ready_queue[$];
+  int        writes_accepted_order[$];
+  int        writes_done = 0;
+  int        writes_started = 0;
+  addr_t     aw_buffer[$];
+  beat_t     w_buffer_data[$];
+  strb_t     w_buffer_strb[$];
+  bit        w_buffer_last[$];
+  addr_t     mem_aw[$];
+  beat_t     mem_w_data[$];
+  strb_t     mem_w_strb[$];
+  bit        mem_w_last[$];
+  mem_b_t    mem_b[$];
+  bit        b_presenting = 0;
+  int        b_index;
+  int        dat_credits = 0;
+  int        dat_credits_total = 0;
+  int        expected_ev_dat[int][$];
+  int        expected_ev_dat_op[int][$];
+  int        expected_ev_dat_err[int][$];
+  int        malformed_transfers = 0;
+  int        expected_write_errors = 0;
+  int        seen_write_errors = 0;
+  int        expected_ev_b[int][$];
+  int        owt_model[line_t];
+  int        wid_of_line[line_t];
+  line_t     look_line_driven;
+  line_t     owt_clear_pending[$];
+  int        serial_of_trk[int];
+  int        write_serial = 0;
+
+  // ------------------------------------------------------------------
+  // snoops and responses
+
+  int                    snp_credits_owed = 0;
+  int                    snp_credits_out = 0;
+  logic [`CHX_SNP_W-1:0] expected_snoops[$];
+  int                    snoop_sequence = 0;
+  int                    tracker_snoop_accept_cycle[int];
+  int                    max_tracker_snoop_wait = 0;
+  int                    rsp_credits_owed = 0;
+  int                    rsp_credits_out = 0;
+  logic [`CHX_RSP_W-1:0] expected_responses[$];
+  int                    response_sequence = 0;
+  int                    dat_agent_owed = 0;
+  int                    dat_agent_out = 0;
+  int                    s_rsp_credits[2] = '{0, 0};
+  int                    s_rsp_credits_total[2] = '{0, 0};
+  logic [`CHX_RSP_W-1:0] s_rsp_sent[int][2];
+  bit                    s_rsp_sent_valid[int][2];
+
+  // ------------------------------------------------------------------
+  // per-cycle model
+
+  function automatic int find_index(logic [`CHX_SNP_W-1:0] queue[$], logic [`CHX_SNP_W-1:0] flit);
+    foreach (queue[i]) if (queue[i] == flit) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_response(logic [`CHX_RSP_W-1:0] queue[$],
+                                       logic [`CHX_RSP_W-1:0] flit);
+    foreach (queue[i]) if (queue[i] == flit) return i;
+    return -1;
+  endfunction
+
+  bit in_reset = 0;
+
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    in_reset <= !rst_n;
+    if (rst_n) begin
+      core_out_t sample;
+      sample = sample_outputs();
+      delay_line[2] = delay_line[1];
+      delay_line[1] = delay_line[0];
+      delay_line[0] = sample;
+      port = delay_line[2];
+
+      check_events();
+      run_ports();
+      drive_generators();
+    end else begin
+      if (in_reset) begin
+        check(!m_snp_valid && !m_rsp_valid && !m_dat_valid && s_rsp_crd == 2'b00 && !s_dat_crd &&
+              !ar_valid && !aw_valid && !w_valid && !rready && !bready, "outputs idle in reset");
+      end
+      reset_models();
+      idle_inputs();
+    end
+  end
+
+  // events from the core, sampled at the end of the cycle they were valid in
+  task automatic check_events();
+    // response events
+    for (int lane = 0; lane < 2; lane++) begin
+      bit sent;
+      logic [`CHX_RSP_W-1:0] flit;
+      bit in_range;
+      sent = s_rsp_sent_valid.exists(cycle - 2) && s_rsp_sent_valid[cycle-2][lane];
+      flit = sent ? s_rsp_sent[cycle-2][lane] : '0;
+      in_range = flit[`CHX_RSP_TXNID] < NumTrk;
+      check(ev_rsp_valid[lane] == (sent && in_range), $sformatf("ev_rsp lane %0d valid", lane));
+      if (ev_rsp_valid[lane] && sent) begin
+        check(ev_rsp_trk[lane*TrkW+:TrkW] == flit[`CHX_RSP_TXNID] &&
+              ev_rsp_op[lane*3+:3] == flit[`CHX_RSP_OPCODE] &&
+              ev_rsp_state[lane*3+:3] == flit[`CHX_RSP_STATE] &&
+              ev_rsp_err[lane*2+:2] == (flit[`CHX_RSP_ERR] == `CHX_ERR_OK ? `CHX_ERR_OK :
+                                        `CHX_ERR_FAULT), "ev_rsp fields");
+      end
+    end
+    if (s_rsp_sent_valid.exists(cycle - 3)) begin
+      s_rsp_sent_valid.delete(cycle - 3);
+      s_rsp_sent.delete(cycle - 3);
+    end
+
+    // data events
+    if (expected_ev_dat.exists(cycle)) begin
+      check(ev_dat_valid && ev_dat_trk == expected_ev_dat[cycle][0] &&
+            ev_dat_op == expected_ev_dat_op[cycle][0] &&
+            ev_dat_err == expected_ev_dat_err[cycle][0],
+            $sformatf("ev_dat for tracker %0d", expected_ev_dat[cycle][0]));
+      expected_ev_dat.delete(cycle);
+      expected_ev_dat_op.delete(cycle);
+      expected_ev_dat_err.delete(cycle);
+    end else begin
+      check(!ev_dat_valid, "no unexpected ev_dat");
+    end
+
+    // CompData sent
+    if (ev_cdat_valid) begin
+      int trk = int'(ev_cdat_trk);
+      check(reads.exists(trk), $sformatf("ev_cdat for live read %0d", trk));
+      if (reads.exists(trk)) reads[trk].cdat_seen++;
+    end
+
+    // write queued
+    if (ev_wrq_valid) begin
+      int trk = int'(ev_wrq_trk);
+      check(writes_accepted_order.size() != 0 && writes_accepted_order[0] == trk,
+            $sformatf("ev_wrq for tracker %0d in order", trk));
+      if (writes_accepted_order.size() != 0) void'(writes_accepted_order.pop_front());
+      if (serial_of_trk.exists(trk)) begin
+        writes[serial_of_trk[trk]].queued = 1;
+        serial_of_trk.delete(trk);
+        free_write_trk.push_back(trk);
+      end
+    end
+
+    // B events
+    if (expected_ev_b.exists(cycle)) begin
+      check(ev_b_valid && ev_b_wid == expected_ev_b[cycle][0], "ev_b with its write ID");
+      expected_ev_b.delete(cycle);
+    end else begin
+      check(!ev_b_valid, "no unexpected ev_b");
+    end
+
+    // AXI error events
+    if (ev_axi_err_valid) begin
+      if (ev_axi_err_write) seen_write_errors++;
+      else seen_read_errors++;
+    end
+
+    // outstanding-write lookup of the cycle just ended, then the B seen in that cycle
+    begin
+      bit expect_hit = owt_model.exists(look_line_driven);
+      check(owt_hit == expect_hit, $sformatf("owt_hit for line %h", look_line_driven));
+      if (owt_hit && expect_hit && wid_of_line.exists(look_line_driven)) begin
+        check(int'(owt_wid) == wid_of_line[look_line_driven], "owt_wid");
+      end
+    end
+    foreach (owt_clear_pending[i]) begin
+      owt_model.delete(owt_clear_pending[i]);
+      wid_of_line.delete(owt_clear_pending[i]);
+    end
+    owt_clear_pending = {};
+
+    // tracker handshakes of the cycle just ended
+    if (trk_wr_valid && trk_wr_ready) begin
+      int trk = int'(trk_wr_trk);
+      int serial = serial_of_trk[trk];
+      owt_model[writes[serial].line] = trk;
+      writes[serial].accepted = 1;
+      writes_accepted_order.push_back(trk);
+      void'(write_ready_queue.pop_front());
+    end
+    if (trk_rd_valid && trk_rd_ready) void'(late_read_queue.pop_front());
+    if (trk_snp_valid && trk_snp_ready) begin
+      tracker_snoop_accept_cycle[int'(trk_snp_flit[`CHX_SNP_ADDR] & 34'hfff_ffff)] = cycle;
+    end
+    if (trk_rsp_valid && trk_rsp_ready) expected_responses.push_back(trk_rsp_flit);
+    if (ing_rsp_valid && ing_rsp_ready) expected_responses.push_back(ing_rsp_flit);
+
+    if (rdf_pop && !rdf_beat && !u_axi_mgr.u_rdata.pick_paired) begin
+      early_first_beats++;
+    end
+    if (int'(u_axi_mgr.u_rdata.count_reg) > max_rdata_level) begin
+      max_rdata_level = int'(u_axi_mgr.u_rdata.count_reg);
+    end
+  endtask
+
+  // port side of the shell, the agents and memory, for the cycle starting now
+  task automatic run_ports();
+    // AR port buffer and memory read acceptance
+    if (port.ar_valid) begin
+      check(ar_buffer.size() < ArBufDepth, "AR port buffer has room");
+      check(!rid_in_use[port.ar_id], "ARID not outstanding");
+      rid_in_use[port.ar_id] = 1;
+      ar_buffer.push_back('{port.ar_id, port.ar_line});
+    end
+    ar_crd <= 1'b0;
+    if (ar_buffer.size() != 0 && chance(arready_rate)) begin
+      addr_t request = ar_buffer.pop_front();
+      mem_read_t read;
+      read.id = request.id;
+      read.line = request.line;
+      read.ready_cycle = cycle + $urandom_range(120, 20);
+      read.next_beat = 0;
+      read.error[0] = chance(r_error_rate);
+      read.error[1] = interleave_depth >= `CHX_RDATA_FIFO ? read.error[0] : chance(r_error_rate);
+      read_error_of[request.line] = read.error[0] | read.error[1];
+      if (read.error[0] | read.error[1]) begin
+        expected_read_errors++;
+        read_errors_total++;
+      end
+      mem_reads.push_back(read);
+      ar_crd <= 1'b1;
+    end
+
+    // R channel with random gaps, one burst at a time unless interleaving
+    r_event <= 1'b0;
+    if (!r_presenting && !chance(r_gap_rate)) begin
+      if (!interleave_reads) begin
+        if (mem_reads.size() != 0 &&
+            (mem_reads[0].next_beat == 1 || mem_reads[0].ready_cycle <= cycle)) begin
+          r_presenting = 1;
+          r_index = 0;
+        end
+      end else begin
+        int candidates[$];
+        int started = 0;
+        foreach (mem_reads[i]) if (mem_reads[i].next_beat == 1) started++;
+        foreach (mem_reads[i]) begin
+          if (mem_reads[i].next_beat == 1 ||
+              (mem_reads[i].ready_cycle <= cycle && started < interleave_depth)) begin
+            candidates.push_back(i);
+          end
+        end
+        if (candidates.size() != 0) begin
+          r_presenting = 1;
+          r_index = candidates[$urandom_range(candidates.size() - 1)];
+        end
+      end
+    end
+    if (r_presenting && port.rready) begin
+      mem_read_t read = mem_reads[r_index];
+      int beat = read.next_beat;
+      r_event <= 1'b1;
+      r_id <= read.id;
+      r_data <= memory_beat(read.line, beat);
+      r_resp <= read.error[beat] ? (chance(50) ? `CHX_AXI_SLVERR : `CHX_AXI_DECERR) : `CHX_AXI_OKAY;
+      r_last <= beat == 1;
+      r_presenting = 0;
+      if (beat == 1) begin
+        rid_in_use[read.id] = 0;
+        mem_reads.delete(r_index);
+      end else begin
+        mem_reads[r_index].next_beat = 1;
+      end
+    end
+
+    // CompData at the requester
+    if (port.m_dat_valid) begin
+      logic [`CHX_DAT_W-1:0] flit = port.m_dat_flit;
+      int trk = int'(flit[`CHX_DAT_DBID]);
+      int beat = int'(flit[`CHX_DAT_BEAT]);
+      check(dat_agent_out > 0, "m_dat flit has a credit");
+      dat_agent_out--;
+      dat_agent_owed++;
+      check(reads.exists(trk), $sformatf("CompData for live read %0d", trk));
+      if (reads.exists(trk)) begin
+        line_t line = reads[trk].line;
+        logic [1:0] err = read_error_of[line] ? `CHX_ERR_FAULT : `CHX_ERR_OK;
+        check(flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA, "CompData opcode");
+        check(flit[`CHX_DAT_AGENT] == agent_of(trk) && flit[`CHX_DAT_TXNID] == txnid_of(trk) &&
+              flit[`CHX_DAT_STATE] == state_of(trk), "CompData header from the tracker");
+        check(flit[`CHX_DAT_ERR] == err, $sformatf("CompData status of read %0d", trk));
+        check(&flit[`CHX_DAT_BE], "CompData byte enables");
+        check(flit[`CHX_DAT_DATA] == memory_beat(line, beat),
+              $sformatf("CompData beat %0d of read %0d", beat, trk));
+        check(beat == reads[trk].beats_seen, "CompData beats in order");
+        reads[trk].beats_seen++;
+        if (reads[trk].beats_seen == 2) begin
+          reads_done++;
+        end
+      end
+    end
+    m_dat_crd <= 1'b0;
+    if (dat_agent_owed > 0 && chance(dat_credit_rate)) begin
+      m_dat_crd <= 1'b1;
+      dat_agent_owed--;
+      dat_agent_out++;
+    end
+
+    // retire finished reads once the tracker has seen CompData leave
+    begin
+      int finished[$];
+      foreach (reads[trk]) begin
+        if (reads[trk].beats_seen == 2 && reads[trk].cdat_seen == 1) finished.push_back(trk);
+      end
+      foreach (finished[i]) begin
+        read_error_of.delete(reads[finished[i]].line);
+        reads.delete(finished[i]);
+        free_read_trk.push_back(finished[i]);
+      end
+    end
+
+    // AW and W port buffers
+    if (port.aw_valid) begin
+      check(aw_buffer.size() < AwBufDepth, "AW port buffer has room");
+      aw_buffer.push_back('{port.aw_id, port.aw_line});
+    end
+    if (port.w_valid) begin
+      check(w_buffer_data.size() < WBufDepth, "W port buffer has room");
+      w_buffer_data.push_back(port.w_data);
+      w_buffer_strb.push_back(port.w_strb);
+      w_buffer_last.push_back(port.w_last);
+    end
+    aw_crd <= 1'b0;
+    w_crd  <= 1'b0;
+    if (aw_buffer.size() != 0 && chance(awready_rate)) begin
+      mem_aw.push_back(aw_buffer.pop_front());
+      aw_crd <= 1'b1;
+    end
+    if (w_buffer_data.size() != 0 && chance(wready_rate)) begin
+      mem_w_data.push_back(w_buffer_data.pop_front());
+      mem_w_strb.push_back(w_buffer_strb.pop_front());
+      mem_w_last.push_back(w_buffer_last.pop_front());
+      w_crd <= 1'b1;
+    end
+
+    // memory write: an AW and its two W beats
+    if (mem_aw.size() != 0 && mem_w_data.size() >= 2) begin
+      addr_t request = mem_aw.pop_front();
+      logic [511:0] data = {mem_w_data[1], mem_w_data[0]};
+      logic [63:0] strb = {mem_w_strb[1], mem_w_strb[0]};
+      bit found = 0;
+      check(!mem_w_last[0] && mem_w_last[1], "WLAST on the second beat only");
+      foreach (writes[serial]) begin
+        if (writes[serial].accepted && writes[serial].line == request.line &&
+            writes[serial].wid < 0) begin
+          found = 1;
+          writes[serial].wid = int'(request.id);
+          wid_of_line[request.line] = int'(request.id);
+          check(strb == writes[serial].strb, $sformatf("write strobes of tracker %0d",
+                                                       writes[serial].trk));
+          for (int byte_index = 0; byte_index < 64; byte_index++) begin
+            if (writes[serial].strb[byte_index]) begin
+              check(data[byte_index*8+:8] == writes[serial].data[byte_index*8+:8],
+                    $sformatf("write byte %0d of tracker %0d", byte_index, writes[serial].trk));
+            end else begin
+              check(data[byte_index*8+:8] == 8'h00, "bytes without strobe are zero");
+            end
+          end
+        end
+      end
+      check(found, $sformatf("memory write to an expected line %h", request.line));
+      repeat (2) begin
+        void'(mem_w_data.pop_front());
+        void'(mem_w_strb.pop_front());
+        void'(mem_w_last.pop_front());
+      end
+      begin
+        mem_b_t response;
+        response.id = request.id;
+        response.line = request.line;
+        response.ready_cycle = cycle + $urandom_range(80, 10);
+        response.error = chance(b_error_rate);
+        if (response.error) begin
+          expected_write_errors++;
+          write_errors_total++;
+        end
+        mem_b.push_back(response);
+      end
+    end
+
+    // B channel, out of order
+    b_event <= 1'b0;
+    if (!b_presenting) begin
+      foreach (mem_b[i]) begin
+        if (mem_b[i].ready_cycle <= cycle && chance(40)) begin
+          b_presenting = 1;
+          b_index = i;
+          break;
+        end
+      end
+    end
+    if (b_presenting && port.bready) begin
+      mem_b_t response = mem_b[b_index];
+      b_event <= 1'b1;
+      b_id <= response.id;
+      b_resp <= response.error ? `CHX_AXI_SLVERR : `CHX_AXI_OKAY;
+      b_presenting = 0;
+      mem_b.delete(b_index);
+      expected_ev_b[cycle+2].push_back(int'(response.id));
+      begin
+        int finished[$];
+        foreach (writes[serial]) begin
+          if (writes[serial].line == response.line && writes[serial].wid == int'(response.id)) begin
+            check(writes[serial].queued, "B after the write was queued");
+            finished.push_back(serial);
+          end
+        end
+        foreach (finished[i]) writes.delete(finished[i]);
+        writes_done += finished.size();
+      end
+      owt_clear_pending.push_back(response.line);
+    end
+
+    // snoops at the agents
+    if (port.m_snp_valid) begin
+      int index = find_index(expected_snoops, port.m_snp_flit);
+      int snoop_key = int'(port.m_snp_flit[`CHX_SNP_ADDR] & 34'hfff_ffff);
+      check(snp_credits_out > 0, "m_snp flit has a credit");
+      snp_credits_out--;
+      snp_credits_owed++;
+      check(index >= 0, "m_snp flit was sent by the core");
+      if (index >= 0) expected_snoops.delete(index);
+      if (tracker_snoop_accept_cycle.exists(snoop_key) &&
+          port.m_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_CLEAN_INV) begin
+        int wait_cycles = cycle - 3 - tracker_snoop_accept_cycle[snoop_key];
+        if (wait_cycles > max_tracker_snoop_wait) max_tracker_snoop_wait = wait_cycles;
+        tracker_snoop_accept_cycle.delete(snoop_key);
+      end
+    end
+    m_snp_crd <= 1'b0;
+    if (snp_credits_owed > 0 && chance(snp_credit_rate)) begin
+      m_snp_crd <= 1'b1;
+      snp_credits_owed--;
+      snp_credits_out++;
+    end
+
+    // responses at the agents
+    if (port.m_rsp_valid) begin
+      int index = find_response(expected_responses, port.m_rsp_flit);
+      check(rsp_credits_out > 0, "m_rsp flit has a credit");
+      rsp_credits_out--;
+      rsp_credits_owed++;
+      check(index >= 0, "m_rsp flit was sent by the core");
+      if (index >= 0) expected_responses.delete(index);
+    end
+    m_rsp_crd <= 1'b0;
+    if (rsp_credits_owed > 0 && chance(rsp_credit_rate)) begin
+      m_rsp_crd <= 1'b1;
+      rsp_credits_owed--;
+      rsp_credits_out++;
+    end
+
+    // inbound credits at the agents
+    for (int lane = 0; lane < 2; lane++) begin
+      if (port.s_rsp_crd[lane]) begin
+        check(sweep_done, "no s_rsp credit before the sweep ends");
+        s_rsp_credits[lane]++;
+        s_rsp_credits_total[lane]++;
+        check(s_rsp_credits[lane] <= RspDepth, "s_rsp credits within the buffer depth");
+      end
+    end
+    if (port.s_dat_crd) begin
+      check(sweep_done, "no s_dat credit before the sweep ends");
+      dat_credits++;
+      dat_credits_total++;
+      check(dat_credits <= DatDepth, "s_dat credits within the buffer depth");
+    end
+  endtask
+
+  // new traffic for the cycle starting now
+  task automatic drive_generators();
+    pass_t pass;
+    bit issue;
+
+    // stage I saw the holds of the cycle just ended; its pass reaches D three cycles from now
+    issue = !snp_hold && !ar_hold && (run_reads || run_snoops) && chance(saturate_snoops ? 100 : 70);
+    pass.ar = 0;
+    pass.snp = 0;
+    if (issue && run_reads && free_read_trk.size() != 0 && chance(50)) begin
+      int trk = free_read_trk.pop_front();
+      read_t read;
+      read.line = next_line;
+      read.late = chance(25);
+      read.beats_seen = 0;
+      read.cdat_seen = 0;
+      next_line = next_line + 34'd5;
+      reads[trk] = read;
+      reads_issued++;
+      if (read.late) begin
+        late_read_queue.push_back(trk);
+      end else begin
+        pass.ar = 1;
+        pass.ar_trk = trk;
+        pass.ar_line = read.line;
+      end
+    end
+    if (issue && run_snoops && chance(saturate_snoops ? 100 : 60)) begin
+      pass.snp = 1;
+      pass.snp_flit = '0;
+      pass.snp_flit[`CHX_SNP_OPCODE] = `CHX_SNP_SHARED_FWD;
+      pass.snp_flit[`CHX_SNP_TXNID] = 8'(snoop_sequence);
+      pass.snp_flit[`CHX_SNP_ADDR] = 34'(snoop_sequence);
+      pass.snp_flit[`CHX_SNP_TGTVEC] = 8'($urandom);
+      snoop_sequence++;
+    end
+    if (pass.ar || pass.snp) stage_d[cycle+3] = pass;
+
+    d_ar_valid  <= 1'b0;
+    d_snp_valid <= 1'b0;
+    if (stage_d.exists(cycle)) begin
+      pass = stage_d[cycle];
+      stage_d.delete(cycle);
+      d_ar_valid <= pass.ar;
+      d_ar_trk <= TrkW'(pass.ar_trk);
+      d_ar_line <= pass.ar_line;
+      d_snp_valid <= pass.snp;
+      d_snp_flit <= pass.snp_flit;
+      if (pass.snp) expected_snoops.push_back(pass.snp_flit);
+    end
+
+    // late reads
+    trk_rd_valid <= late_read_queue.size() != 0;
+    if (late_read_queue.size() != 0) begin
+      trk_rd_trk  <= TrkW'(late_read_queue[0]);
+      trk_rd_line <= reads[late_read_queue[0]].line;
+    end
+
+    // tracker snoops, held until taken
+    if (!trk_snp_valid || trk_snp_ready) begin
+      trk_snp_valid <= 1'b0;
+      if (run_snoops && chance(saturate_snoops ? 10 : 20)) begin
+        logic [`CHX_SNP_W-1:0] flit = '0;
+        flit[`CHX_SNP_OPCODE] = `CHX_SNP_CLEAN_INV;
+        flit[`CHX_SNP_TXNID] = 8'(snoop_sequence);
+        flit[`CHX_SNP_ADDR] = 34'(snoop_sequence) | 34'h2_0000_0000;
+        snoop_sequence++;
+        trk_snp_valid <= 1'b1;
+        trk_snp_flit <= flit;
+        expected_snoops.push_back(flit);
+      end
+    end
+
+    // tracker and ingress responses, held until taken
+    if (!trk_rsp_valid || trk_rsp_ready) begin
+      trk_rsp_valid <= run_responses && chance(40);
+      trk_rsp_flit <= {8'(response_sequence), 22'h15};
+      response_sequence++;
+    end
+    if (!ing_rsp_valid || ing_rsp_ready) begin
+      ing_rsp_valid <= run_responses && chance(40);
+      ing_rsp_flit <= {8'(response_sequence), 22'h2a};
+      response_sequence++;
+    end
+
+    // inbound responses, one credit per flit and lane
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [`CHX_RSP_W-1:0] flit = '0;
+      bit send = run_responses && s_rsp_credits[lane] > 0 && chance(50);
+      s_rsp_valid[lane] <= send;
+      s_rsp_sent_valid[cycle][lane] = send;
+      if (send) begin
+        flit[`CHX_RSP_OPCODE] = 3'($urandom);
+        flit[`CHX_RSP_AGENT] = 4'($urandom);
+        flit[`CHX_RSP_TXNID] = chance(90) ? 8'($urandom_range(NumTrk - 1)) : 8'($urandom);
+        flit[`CHX_RSP_STATE] = 3'($urandom);
+        flit[`CHX_RSP_ERR] = 2'($urandom);
+        s_rsp_credits[lane]--;
+      end
+      s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] <= flit;
+      s_rsp_sent[cycle][lane] = flit;
+    end
+
+    drive_writes();
+
+    // outstanding-write lookups, half of them at lines in flight
+    begin
+      line_t line = 34'(($urandom_range(400) * 7) + 34'h3_0000);
+      if (owt_model.size() != 0 && chance(50)) begin
+        int pick = $urandom_range(owt_model.size() - 1);
+        foreach (owt_model[l]) begin
+          if (pick == 0) line = l;
+          pick--;
+        end
+      end
+      d_look_line <= line;
+      look_line_driven = line;
+    end
+  endtask
+
+  // write transactions: slot clear, data beats in a random order, then the write request
+  task automatic drive_writes();
+    int cleared_trk = -1;
+
+    slot_clr_valid <= 1'b0;
+    if (run_writes && free_write_trk.size() != 0 && chance(15)) begin
+      int trk = free_write_trk.pop_front();
+      int kind = $urandom_range(5);
+      bit full = chance(40);
+      int bad_beat = chance(10) ? $urandom_range(1) : -1;
+      write_t write;
+      dat_beat_t requester_beats[$];
+      dat_beat_t snoop_beats[$];
+      if (bad_beat >= 0 && kind != 0) malformed_transfers++;
+      write.trk = trk;
+      write.line = 34'(($urandom_range(400) * 7) + 34'h3_0000);
+      while (owt_model.exists(write.line) || line_in_writes(write.line)) begin
+        write.line = write.line + 34'd7;
+      end
+      write.has_requester = kind != 0;
+      write.has_snoop = kind == 0 || kind >= 3;
+      write.requester_mask = '0;
+      write.queued = 0;
+      write.accepted = 0;
+      write.wid = -1;
+      write.transfers_left = int'(write.has_requester) + int'(write.has_snoop);
+      for (int beat = 0; beat < 2; beat++) begin
+        dat_beat_t item;
+        item.trk = trk;
+        item.beat = beat;
+        item.last_of_transfer = 0;
+        item.transfer_bad = 0;
+        item.err = `CHX_ERR_OK;
+        if (write.has_requester) begin
+          item.op = full ? `CHX_DAT_CB_WR_DATA : `CHX_DAT_NCB_WR_DATA;
+          item.data = random_beat();
+          item.be = full ? '1 : strb_t'({$urandom, $urandom});
+          item.transfer_bad = bad_beat >= 0;
+          write.requester_data[beat*256+:256] = item.data;
+          write.requester_mask[beat*32+:32] = item.be;
+
+          // a malformed beat: a bad status, or a partial copy-back; its bytes never land
+          if (beat == bad_beat) begin
+            if (full && chance(50)) item.be[$urandom_range(31)] = 1'b0;
+            else item.err = 2'($urandom_range(3, 1));
+            write.requester_mask[beat*32+:32] = '0;
+          end
+          requester_beats.push_back(item);
+        end
+        if (write.has_snoop) begin
+          item.transfer_bad = 0;
+          item.err = `CHX_ERR_OK;
+          item.op = `CHX_DAT_SNP_RESP_DATA;
+          item.data = random_beat();
+          item.be = '1;
+          write.snoop_data[beat*256+:256] = item.data;
+          snoop_beats.push_back(item);
+        end
+      end
+
+      // beat 1 ahead of beat 0 now and then
+      if (requester_beats.size() != 0 && chance(25)) requester_beats.reverse();
+      if (snoop_beats.size() != 0 && chance(25)) snoop_beats.reverse();
+      if (requester_beats.size() != 0) requester_beats[1].last_of_transfer = 1;
+      if (snoop_beats.size() != 0) snoop_beats[1].last_of_transfer = 1;
+
+      // expected line: requester bytes over snoop bytes, strobes from the sources present
+      for (int byte_index = 0; byte_index < 64; byte_index++) begin
+        if (write.has_requester && write.requester_mask[byte_index]) begin
+          write.data[byte_index*8+:8] = write.requester_data[byte_index*8+:8];
+        end else if (write.has_snoop) begin
+          write.data[byte_index*8+:8] = write.snoop_data[byte_index*8+:8];
+        end else begin
+          write.data[byte_index*8+:8] = 8'h00;
+        end
+      end
+      write.strb = write.has_snoop ? '1 : write.requester_mask;
+      writes[write_serial] = write;
+      serial_of_trk[trk] = write_serial;
+      write_serial++;
+      writes_started++;
+
+      // the two sources one after the other in either order, or interleaved
+      beat_plan[trk] = {};
+      case ($urandom_range(2))
+        0: beat_plan[trk] = {requester_beats, snoop_beats};
+        1: beat_plan[trk] = {snoop_beats, requester_beats};
+        default: begin
+          while (requester_beats.size() != 0 || snoop_beats.size() != 0) begin
+            if (snoop_beats.size() == 0 || (requester_beats.size() != 0 && chance(50))) begin
+              beat_plan[trk].push_back(requester_beats.pop_front());
+            end else begin
+              beat_plan[trk].push_back(snoop_beats.pop_front());
+            end
+          end
+        end
+      endcase
+      slot_clr_valid <= 1'b1;
+      slot_clr_trk <= TrkW'(trk);
+      cleared_trk = trk;
+    end
+
+    // one data beat per cycle from any write with beats left, never in its clear cycle
+    s_dat_valid <= 1'b0;
+    if (dat_credits > 0 && beat_plan.size() != 0 && chance(70)) begin
+      int candidates[$];
+      foreach (beat_plan[trk]) begin
+        if (beat_plan[trk].size() != 0 && trk != cleared_trk) candidates.push_back(trk);
+      end
+      if (candidates.size() != 0) begin
+        int trk = candidates[$urandom_range(candidates.size() - 1)];
+        dat_beat_t item = beat_plan[trk].pop_front();
+        logic [`CHX_DAT_W-1:0] flit = '0;
+        flit[`CHX_DAT_OPCODE] = item.op;
+        flit[`CHX_DAT_AGENT] = 4'($urandom);
+        flit[`CHX_DAT_TXNID] = 8'(trk);
+        flit[`CHX_DAT_BEAT] = item.beat[0];
+        flit[`CHX_DAT_BE] = item.be;
+        flit[`CHX_DAT_ERR] = item.err;
+        flit[`CHX_DAT_DATA] = item.data;
+        s_dat_valid <= 1'b1;
+        s_dat_flit <= flit;
+        dat_credits--;
+        if (item.last_of_transfer) begin
+          int serial = serial_of_trk[trk];
+          expected_ev_dat[cycle+2].push_back(trk);
+          expected_ev_dat_op[cycle+2].push_back(int'(item.op));
+          expected_ev_dat_err[cycle+2].push_back(item.transfer_bad ? `CHX_ERR_FAULT :
+                                                                      `CHX_ERR_OK);
+          writes[serial].transfers_left--;
+          if (writes[serial].transfers_left == 0) write_ready_queue.push_back(trk);
+        end
+        if (beat_plan[trk].size() == 0) beat_plan.delete(trk);
+      end
+    end
+
+    // write requests once every transfer of the slot is in
+    trk_wr_valid <= 1'b0;
+    if (write_ready_queue.size() != 0) begin
+      int trk = write_ready_queue[0];
+      trk_wr_valid <= 1'b1;
+      trk_wr_trk <= TrkW'(trk);
+      trk_wr_line <= writes[serial_of_trk[trk]].line;
+    end
+  endtask
+
+  function automatic bit line_in_writes(line_t line);
+    foreach (writes[serial]) if (writes[serial].line == line) return 1;
+    return 0;
+  endfunction
+
+  task automatic idle_inputs();
+    s_rsp_valid    <= '0;
+    s_rsp_flit     <= '0;
+    s_dat_valid    <= 1'b0;
+    s_dat_flit     <= '0;
+    m_snp_crd      <= 1'b0;
+    m_rsp_crd      <= 1'b0;
+    m_dat_crd      <= 1'b0;
+    d_snp_valid    <= 1'b0;
+    d_snp_flit     <= '0;
+    trk_snp_valid  <= 1'b0;
+    trk_snp_flit   <= '0;
+    trk_rsp_valid  <= 1'b0;
+    trk_rsp_flit   <= '0;
+    ing_rsp_valid  <= 1'b0;
+    ing_rsp_flit   <= '0;
+    slot_clr_valid <= 1'b0;
+    slot_clr_trk   <= '0;
+    d_look_line    <= '0;
+    d_ar_valid     <= 1'b0;
+    d_ar_trk       <= '0;
+    d_ar_line      <= '0;
+    trk_rd_valid   <= 1'b0;
+    trk_rd_trk     <= '0;
+    trk_rd_line    <= '0;
+    trk_wr_valid   <= 1'b0;
+    trk_wr_trk     <= '0;
+    trk_wr_line    <= '0;
+    ar_crd         <= 1'b0;
+    aw_crd         <= 1'b0;
+    w_crd          <= 1'b0;
+    r_event        <= 1'b0;
+    r_id           <= '0;
+    r_data         <= '0;
+    r_resp         <= '0;
+    r_last         <= 1'b0;
+    b_event        <= 1'b0;
+    b_id           <= '0;
+    b_resp         <= '0;
+  endtask
+
+  // The agents, the port buffers and memory are reset with the node.
+  function automatic void reset_models();
+    for (int stage = 0; stage < 3; stage++) delay_line[stage] = '{default: '0};
+    port = '{default: '0};
+    reads.delete();
+    read_error_of.delete();
+    free_read_trk = {};
+    for (int trk = 0; trk < ReadTrackers; trk++) free_read_trk.push_back(trk);
+    ar_buffer = {};
+    mem_reads = {};
+    r_presenting = 0;
+    foreach (rid_in_use[id]) rid_in_use[id] = 0;
+    stage_d.delete();
+    late_read_queue = {};
+    writes.delete();
+    free_write_trk = {};
+    for (int trk = ReadTrackers; trk < NumTrk; trk++) free_write_trk.push_back(trk);
+    beat_plan.delete();
+    write_ready_queue = {};
+    writes_accepted_order = {};
+    serial_of_trk.delete();
+    aw_buffer = {};
+    w_buffer_data = {};
+    w_buffer_strb = {};
+    w_buffer_last = {};
+    mem_aw = {};
+    mem_w_data = {};
+    mem_w_strb = {};
+    mem_w_last = {};
+    mem_b = {};
+    b_presenting = 0;
+    expected_ev_dat.delete();
+    expected_ev_dat_op.delete();
+    expected_ev_dat_err.delete();
+    expected_ev_b.delete();
+    owt_model.delete();
+    wid_of_line.delete();
+    owt_clear_pending = {};
+    look_line_driven = '0;
+    expected_read_errors = 0;
+    seen_read_errors = 0;
+    expected_write_errors = 0;
+    seen_write_errors = 0;
+    expected_snoops = {};
+    tracker_snoop_accept_cycle.delete();
+    expected_responses = {};
+    s_rsp_sent.delete();
+    s_rsp_sent_valid.delete();
+    dat_credits = 0;
+    dat_credits_total = 0;
+    s_rsp_credits = '{0, 0};
+    s_rsp_credits_total = '{0, 0};
+
+    // agents return their own depths after reset, the home only once its sweep is over
+    dat_agent_owed = 8;
+    dat_agent_out = 0;
+    snp_credits_owed = snp_agent_depth;
+    snp_credits_out = 0;
+    rsp_credits_owed = 8;
+    rsp_credits_out = 0;
+  endfunction
+
+  task automatic finish_sweep();
+    repeat (40) @(posedge clk);
+    check(s_rsp_credits_total[0] == 0 && dat_credits_total == 0, "no credit before the sweep ends");
+    sweep_done <= 1'b1;
+    repeat (40) @(posedge clk);
+    check(s_rsp_credits_total[0] == RspDepth && s_rsp_credits_total[1] == RspDepth,
+          "s_rsp credits returned after the sweep");
+    check(dat_credits_total == DatDepth, "s_dat credits returned after the sweep");
+  endtask
+
+  // ------------------------------------------------------------------
+  // phases
+
+  function automatic bit drained();
+    return reads.size() == 0 && writes.size() == 0 && expected_snoops.size() == 0 &&
+        expected_responses.size() == 0 && late_read_queue.size() == 0 && beat_plan.size() == 0 &&
+        stage_d.size() == 0 && !trk_snp_valid && !trk_rsp_valid && !ing_rsp_valid;
+  endfunction
+
+  task automatic stop_and_drain(string phase);
+    int waited = 0;
+    run_reads = 0;
+    run_writes = 0;
+    run_snoops = 0;
+    run_responses = 0;
+    dat_credit_rate = 100;
+    snp_credit_rate = 100;
+    rsp_credit_rate = 100;
+    while (!drained() && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    check(drained(), $sformatf("%s: every transaction completed", phase));
+    if (!drained()) begin
+      $display("  reads %0d writes %0d snoops %0d responses %0d", reads.size(), writes.size(),
+               expected_snoops.size(), expected_responses.size());
+    end
+  endtask
+
+  initial begin
+    automatic int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    rst_n = 1'b0;
+    sweep_done = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    finish_sweep();
+
+    // reads while CompData credits are withheld for long stretches
+    $display("phase: reads with m_dat credits withheld");
+    run_reads = 1;
+    for (int window = 0; window < 8; window++) begin
+      dat_credit_rate = 0;
+      repeat (300) @(posedge clk);
+      dat_credit_rate = 10 + window * 10;
+      repeat (300) @(posedge clk);
+    end
+    stop_and_drain("reads");
+    check(max_rdata_level == `CHX_RDATA_FIFO, "read-data FIFO was driven full");
+    check(seen_read_errors == expected_read_errors, $sformatf(
+          "read errors reported (%0d of %0d)", seen_read_errors, expected_read_errors));
+
+    // writes with slot merges in every order, reads alongside
+    $display("phase: writes and slot merges");
+    run_writes = 1;
+    run_reads = 1;
+    r_error_rate = 0;
+    repeat (6000) @(posedge clk);
+    stop_and_drain("writes");
+    check(writes_started > 100 && writes_done == writes_started, $sformatf(
+          "writes completed (%0d of %0d)", writes_done, writes_started));
+    check(seen_write_errors == expected_write_errors, $sformatf(
+          "write errors reported (%0d of %0d)", seen_write_errors, expected_write_errors));
+
+    // snoops and responses with withheld credits, reads with interleaved data
+    $display("phase: snoops, responses and interleaved read data");
+    run_snoops = 1;
+    run_responses = 1;
+    run_reads = 1;
+    interleave_reads = 1;
+    r_error_rate = 5;
+    early_first_beats = 0;
+    for (int window = 0; window < 6; window++) begin
+
+      // Past seven bursts in progress a first beat can be forced out alone, so the errors of
+      // deeply interleaved reads are put on both beats at the memory.
+      if (window == 3) begin
+        check(early_first_beats == 0, "no first beat left alone with up to four bursts interleaved");
+        interleave_depth = 32;
+      end
+      snp_credit_rate = 0;
+      rsp_credit_rate = 0;
+      dat_credit_rate = 20;
+      repeat (200) @(posedge clk);
+      snp_credit_rate = 30;
+      rsp_credit_rate = 50;
+      dat_credit_rate = 100;
+      repeat (300) @(posedge clk);
+    end
+    stop_and_drain("snoops");
+
+    // tracker snoops under a full load of first snoops
+    $display("phase: tracker snoops behind first snoops");
+    snp_agent_depth = 16;
+    snp_credits_owed += 8;
+    saturate_snoops = 1;
+    run_snoops = 1;
+    max_tracker_snoop_wait = 0;
+    repeat (3000) @(posedge clk);
+    stop_and_drain("saturated snoops");
+    check(max_tracker_snoop_wait > 0 && max_tracker_snoop_wait <= `CHX_SNP_AGE_LIMIT + 8,
+          $sformatf("tracker snoop waited at most %0d cycles", max_tracker_snoop_wait));
+
+    check(seen_read_errors == expected_read_errors, $sformatf(
+          "read errors reported in total (%0d of %0d)", seen_read_errors, expected_read_errors));
+    // reset in the middle of every kind of traffic, then the same traffic again
+    $display("phase: reset under traffic");
+    saturate_snoops = 0;
+    run_reads = 1;
+    run_writes = 1;
+    run_snoops = 1;
+    run_responses = 1;
+    dat_credit_rate = 30;
+    repeat (700) @(posedge clk);
+    check(reads.size() != 0 && writes.size() != 0, "traffic in flight at reset");
+    rst_n <= 1'b0;
+    sweep_done <= 1'b0;
+    run_reads = 0;
+    run_writes = 0;
+    run_snoops = 0;
+    run_responses = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    finish_sweep();
+    run_reads = 1;
+    run_writes = 1;
+    run_snoops = 1;
+    run_responses = 1;
+    repeat (1500) @(posedge clk);
+    stop_and_drain("after reset");
+
+    $display("reads %0d with %0d errors, writes %0d with %0d malformed transfers and %0d errors",
+             reads_issued, read_errors_total, writes_started, malformed_transfers,
+             write_errors_total);
+    $display("snoops %0d, longest tracker snoop wait %0d", snoop_sequence, max_tracker_snoop_wait);
+    $display("peak read-data level %0d, first beats released before their partner %0d",
+             max_rdata_level, early_first_beats);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,407 @@
+// Snoop dispatcher, response collector and the m_rsp and m_dat channels.
+//
+// A first snoop from stage D goes straight into the m_snp register when a credit is there and
+// waits in a short queue otherwise. Tracker snoops are held in one register and take the cycles
+// that first snoops leave free. Inbound responses become tracker events one cycle later, data
+// beats are merged into the per-tracker slots of chx_snoop_slots, and CompData is built from the
+// AXI manager's read-data FIFO.
+
+`include "chx_defines.vh"
+
+module chx_snoop #(
+    parameter NUM_TRK = `CHX_NUM_TRK,
+    parameter TRK_W   = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire sweep_done,
+
+    // requester inbound
+    input  wire [             1:0] s_rsp_valid,
+    input  wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
+    output wire [             1:0] s_rsp_crd,
+    input  wire                    s_dat_valid,
+    input  wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    output wire                    s_dat_crd,
+
+    // requester outbound
+    output wire                  m_snp_valid,
+    output wire [`CHX_SNP_W-1:0] m_snp_flit,
+    input  wire                  m_snp_crd,
+    output wire                  m_rsp_valid,
+    output wire [`CHX_RSP_W-1:0] m_rsp_flit,
+    input  wire                  m_rsp_crd,
+    output wire                  m_dat_valid,
+    output wire [`CHX_DAT_W-1:0] m_dat_flit,
+    input  wire                  m_dat_crd,
+
+    // first snoop of a pass and issue hold
+    input  wire                  d_snp_valid,
+    input  wire [`CHX_SNP_W-1:0] d_snp_flit,
+    output wire                  snp_hold,
+
+    // tracker and ingress traffic
+    input  wire                  trk_snp_valid,
+    input  wire [`CHX_SNP_W-1:0] trk_snp_flit,
+    output wire                  trk_snp_ready,
+    input  wire                  trk_rsp_valid,
+    input  wire [`CHX_RSP_W-1:0] trk_rsp_flit,
+    output wire                  trk_rsp_ready,
+    input  wire                  ing_rsp_valid,
+    input  wire [`CHX_RSP_W-1:0] ing_rsp_flit,
+    output wire                  ing_rsp_ready,
+
+    // data slots
+    input  wire                     slot_clr_valid,
+    input  wire [        TRK_W-1:0] slot_clr_trk,
+    input  wire [        TRK_W-1:0] slot_rd_trk,
+    output wire [2*`CHX_DATA_W-1:0] slot_rd_data,
+    output wire [  2*`CHX_BE_W-1:0] slot_rd_mask,
+
+    // tracker fields for CompData
+    output wire [       TRK_W-1:0] info_trk,
+    input  wire [`CHX_AGENT_W-1:0] info_agent,
+    input  wire [`CHX_TXNID_W-1:0] info_txnid,
+    input  wire [   `CHX_ST_W-1:0] info_state,
+
+    // read data from memory
+    input  wire                   rdf_valid,
+    input  wire [      TRK_W-1:0] rdf_trk,
+    input  wire                   rdf_beat,
+    input  wire [`CHX_DATA_W-1:0] rdf_data,
+    input  wire                   rdf_err,
+    output wire                   rdf_pop,
+
+    // events into the tracker
+    output wire [                1:0] ev_rsp_valid,
+    output wire [        2*TRK_W-1:0] ev_rsp_trk,
+    output wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op,
+    output wire [    2*`CHX_ST_W-1:0] ev_rsp_state,
+    output wire [   2*`CHX_ERR_W-1:0] ev_rsp_err,
+    output wire                       ev_dat_valid,
+    output wire [          TRK_W-1:0] ev_dat_trk,
+    output wire [  `CHX_DAT_OP_W-1:0] ev_dat_op,
+    output wire [     `CHX_ERR_W-1:0] ev_dat_err,
+    output wire                       ev_cdat_valid,
+    output wire [          TRK_W-1:0] ev_cdat_trk
+);
+
+  localparam CRD_W = `CHX_OUT_CRD_W;
+  localparam SNPQ_DEPTH = `CHX_SNPQ_DEPTH;
+  localparam SNPQ_PTR_W = $clog2(SNPQ_DEPTH);
+  localparam AGE_W = $clog2(`CHX_SNP_AGE_LIMIT);
+  localparam integer HOLD_LEVEL = SNPQ_DEPTH - `CHX_STAGES_I_TO_D;
+  localparam integer LAST_ENTRY = SNPQ_DEPTH - 1;
+  localparam integer LAST_AGE = `CHX_SNP_AGE_LIMIT - 1;
+  localparam integer ONE = 1;
+  localparam [SNPQ_PTR_W:0] SNPQ_HOLD_LEVEL = HOLD_LEVEL[SNPQ_PTR_W:0];
+  localparam [SNPQ_PTR_W-1:0] SNPQ_LAST = LAST_ENTRY[SNPQ_PTR_W-1:0];
+  localparam [AGE_W-1:0] AGE_LAST = LAST_AGE[AGE_W-1:0];
+  localparam [CRD_W-1:0] CRD_ONE = ONE[CRD_W-1:0];
+
+  // m_snp credits
+  reg [CRD_W-1:0] snp_crd_reg;
+  wire snp_crd_ok = snp_crd_reg != {CRD_W{1'b0}};
+
+  // first-snoop queue
+  reg [`CHX_SNP_W-1:0] snpq_flit[0:SNPQ_DEPTH-1];
+  reg [SNPQ_PTR_W-1:0] snpq_head_reg;
+  reg [SNPQ_PTR_W-1:0] snpq_tail_reg;
+  reg [SNPQ_PTR_W:0] snpq_count_reg;
+  wire snpq_empty = snpq_count_reg == {(SNPQ_PTR_W + 1) {1'b0}};
+
+  // held tracker snoop and the age of the oldest deferred snoop
+  reg held_valid_reg;
+  reg [`CHX_SNP_W-1:0] held_flit_reg;
+  reg [AGE_W-1:0] held_age_reg;
+  reg age_hold_reg;
+
+  // m_snp choice
+  wire send_first = d_snp_valid & snp_crd_ok;
+  wire push_first = d_snp_valid & ~snp_crd_ok;
+  wire send_queued = snp_crd_ok & ~d_snp_valid & ~snpq_empty;
+  wire send_held = snp_crd_ok & ~d_snp_valid & snpq_empty & held_valid_reg;
+  wire snp_send = send_first | send_queued | send_held;
+  wire held_take = trk_snp_valid & ~held_valid_reg;
+
+  reg m_snp_valid_reg;
+  reg [`CHX_SNP_W-1:0] m_snp_flit_reg;
+
+  assign trk_snp_ready = ~held_valid_reg;
+  assign snp_hold = (snpq_count_reg > SNPQ_HOLD_LEVEL) | age_hold_reg;
+  assign m_snp_valid = m_snp_valid_reg;
+  assign m_snp_flit = m_snp_flit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_snp_valid_reg <= 1'b0;
+      m_snp_flit_reg  <= {`CHX_SNP_W{1'b0}};
+    end else begin
+      m_snp_valid_reg <= snp_send;
+      if (send_first) begin
+        m_snp_flit_reg <= d_snp_flit;
+      end else if (send_queued) begin
+        m_snp_flit_reg <= snpq_flit[snpq_head_reg];
+      end else if (send_held) begin
+        m_snp_flit_reg <= held_flit_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snp_crd_reg <= {CRD_W{1'b0}};
+    end else if (m_snp_crd & ~snp_send) begin
+      snp_crd_reg <= snp_crd_reg + CRD_ONE;
+    end else if (~m_snp_crd & snp_send) begin
+      snp_crd_reg <= snp_crd_reg - CRD_ONE;
+    end
+  end
+
+  // queue pointers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snpq_head_reg  <= {SNPQ_PTR_W{1'b0}};
+      snpq_tail_reg  <= {SNPQ_PTR_W{1'b0}};
+      snpq_count_reg <= {(SNPQ_PTR_W + 1) {1'b0}};
+    end else begin
+      if (push_first) begin
+        snpq_tail_reg <= (snpq_tail_reg == SNPQ_LAST) ? {SNPQ_PTR_W{1'b0}} : snpq_tail_reg + 1'b1;
+      end
+      if (send_queued) begin
+        snpq_head_reg <= (snpq_head_reg == SNPQ_LAST) ? {SNPQ_PTR_W{1'b0}} : snpq_head_reg + 1'b1;
+      end
+      if (push_first & ~send_queued) begin
+        snpq_count_reg <= snpq_count_reg + 1'b1;
+      end else if (~push_first & send_queued) begin
+        snpq_count_reg <= snpq_count_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_first) begin
+      snpq_flit[snpq_tail_reg] <= d_snp_flit;
+    end
+  end
+
+  // Count the cycles that a deferred snoop (queued first snoop or held tracker snoop) has waited.
+  // Every 32nd cycle we hold stage I for one cycle, which leaves stage D without a pass four
+  // cycles later and gives m_snp a free slot. The queue is included because a steady stream of
+  // first snoops would otherwise starve it.
+  wire deferred_waiting = (~snpq_empty | held_valid_reg) & ~send_queued & ~send_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 1'b0;
+    end else if (held_take) begin
+      held_valid_reg <= 1'b1;
+    end else if (send_held) begin
+      held_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_age_reg <= {AGE_W{1'b0}};
+      age_hold_reg <= 1'b0;
+    end else begin
+      age_hold_reg <= deferred_waiting & (held_age_reg == AGE_LAST);
+      if (deferred_waiting) begin
+        held_age_reg <= held_age_reg + 1'b1;
+      end else begin
+        held_age_reg <= {AGE_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (held_take) begin
+      held_flit_reg <= trk_snp_flit;
+    end
+  end
+
+  // m_rsp arbitration
+  reg  [     CRD_W-1:0] rsp_crd_reg;
+  reg                   rsp_tracker_first_reg;
+  reg                   m_rsp_valid_reg;
+  reg  [`CHX_RSP_W-1:0] m_rsp_flit_reg;
+
+  wire                  rsp_crd_ok = rsp_crd_reg != {CRD_W{1'b0}};
+  wire                  pick_tracker = trk_rsp_valid & (rsp_tracker_first_reg | ~ing_rsp_valid);
+  wire                  pick_ingress = ing_rsp_valid & ~pick_tracker;
+  wire                  rsp_send = rsp_crd_ok & (trk_rsp_valid | ing_rsp_valid);
+
+  assign trk_rsp_ready = rsp_crd_ok & pick_tracker;
+  assign ing_rsp_ready = rsp_crd_ok & pick_ingress;
+  assign m_rsp_valid   = m_rsp_valid_reg;
+  assign m_rsp_flit    = m_rsp_flit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_rsp_valid_reg <= 1'b0;
+      m_rsp_flit_reg <= {`CHX_RSP_W{1'b0}};
+      rsp_tracker_first_reg <= 1'b0;
+    end else begin
+      m_rsp_valid_reg <= rsp_send;
+      if (rsp_send) begin
+        m_rsp_flit_reg <= pick_tracker ? trk_rsp_flit : ing_rsp_flit;
+        rsp_tracker_first_reg <= ~pick_tracker;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_crd_reg <= {CRD_W{1'b0}};
+    end else if (m_rsp_crd & ~rsp_send) begin
+      rsp_crd_reg <= rsp_crd_reg + CRD_ONE;
+    end else if (~m_rsp_crd & rsp_send) begin
+      rsp_crd_reg <= rsp_crd_reg - CRD_ONE;
+    end
+  end
+
+  // CompData from memory
+  reg                   m_dat_valid_reg;
+  reg  [`CHX_DAT_W-1:0] m_dat_flit_reg;
+  reg  [     CRD_W-1:0] dat_crd_reg;
+  reg                   ev_cdat_valid_reg;
+  reg  [     TRK_W-1:0] ev_cdat_trk_reg;
+  reg  [`CHX_DAT_W-1:0] comp_data_flit;
+
+  wire                  dat_crd_ok = dat_crd_reg != {CRD_W{1'b0}};
+
+  assign rdf_pop       = rdf_valid & dat_crd_ok;
+  assign info_trk      = rdf_trk;
+  assign m_dat_valid   = m_dat_valid_reg;
+  assign m_dat_flit    = m_dat_flit_reg;
+  assign ev_cdat_valid = ev_cdat_valid_reg;
+  assign ev_cdat_trk   = ev_cdat_trk_reg;
+
+  always @* begin
+    comp_data_flit = {`CHX_DAT_W{1'b0}};
+    comp_data_flit[`CHX_DAT_OPCODE] = `CHX_DAT_COMP_DATA;
+    comp_data_flit[`CHX_DAT_AGENT] = info_agent;
+    comp_data_flit[`CHX_DAT_TXNID] = info_txnid;
+    comp_data_flit[`CHX_DAT_DBID] = {{(`CHX_DBID_W - TRK_W) {1'b0}}, rdf_trk};
+    comp_data_flit[`CHX_DAT_STATE] = info_state;
+    comp_data_flit[`CHX_DAT_ERR] = rdf_err ? `CHX_ERR_FAULT : `CHX_ERR_OK;
+    comp_data_flit[`CHX_DAT_BEAT] = rdf_beat;
+    comp_data_flit[`CHX_DAT_BE] = {`CHX_BE_W{1'b1}};
+    comp_data_flit[`CHX_DAT_DATA] = rdf_data;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_dat_valid_reg <= 1'b0;
+      m_dat_flit_reg <= {`CHX_DAT_W{1'b0}};
+      ev_cdat_valid_reg <= 1'b0;
+      ev_cdat_trk_reg <= {TRK_W{1'b0}};
+    end else begin
+      m_dat_valid_reg   <= rdf_pop;
+      ev_cdat_valid_reg <= rdf_pop & rdf_beat;
+      if (rdf_pop) begin
+        m_dat_flit_reg  <= comp_data_flit;
+        ev_cdat_trk_reg <= rdf_trk;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat_crd_reg <= {CRD_W{1'b0}};
+    end else if (m_dat_crd & ~rdf_pop) begin
+      dat_crd_reg <= dat_crd_reg + CRD_ONE;
+    end else if (~m_dat_crd & rdf_pop) begin
+      dat_crd_reg <= dat_crd_reg - CRD_ONE;
+    end
+  end
+
+  // response events
+  reg  [                1:0] ev_rsp_valid_reg;
+  reg  [        2*TRK_W-1:0] ev_rsp_trk_reg;
+  reg  [2*`CHX_RSP_OP_W-1:0] ev_rsp_op_reg;
+  reg  [    2*`CHX_ST_W-1:0] ev_rsp_state_reg;
+  reg  [   2*`CHX_ERR_W-1:0] ev_rsp_err_reg;
+  wire [                1:0] rsp_hit;
+
+  assign ev_rsp_valid = ev_rsp_valid_reg;
+  assign ev_rsp_trk   = ev_rsp_trk_reg;
+  assign ev_rsp_op    = ev_rsp_op_reg;
+  assign ev_rsp_state = ev_rsp_state_reg;
+  assign ev_rsp_err   = ev_rsp_err_reg;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_rsp_lane
+      // lint_off: the source agent, DBID and PCrdType of an inbound response are not needed here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [  `CHX_RSP_W-1:0] flit = s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [`CHX_TXNID_W-1:0] txnid = flit[`CHX_RSP_TXNID];
+
+      // A TxnID that names no tracker matches nothing, so the flit is dropped here. Any status
+      // other than OK makes the response malformed, and it is passed on as FAULT.
+      assign rsp_hit[lane] = s_rsp_valid[lane] & ({1'b0, txnid} < NUM_TRK);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ev_rsp_valid_reg[lane] <= 1'b0;
+        end else begin
+          ev_rsp_valid_reg[lane] <= rsp_hit[lane];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rsp_hit[lane]) begin
+          ev_rsp_trk_reg[lane*TRK_W+:TRK_W] <= txnid[TRK_W-1:0];
+          ev_rsp_op_reg[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] <= flit[`CHX_RSP_OPCODE];
+          ev_rsp_state_reg[lane*`CHX_ST_W+:`CHX_ST_W] <= flit[`CHX_RSP_STATE];
+          ev_rsp_err_reg[lane*`CHX_ERR_W+:`CHX_ERR_W] <= (flit[`CHX_RSP_ERR] == `CHX_ERR_OK) ?
+              `CHX_ERR_OK : `CHX_ERR_FAULT;
+        end
+      end
+
+      chx_snoop_credit #(
+          .DEPTH(`CHX_RSP_DEPTH)
+      ) u_rsp_credit (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .sweep_done(sweep_done),
+          .flit_in   (s_rsp_valid[lane]),
+          .crd       (s_rsp_crd[lane])
+      );
+    end
+  endgenerate
+
+  // data beats and slots
+  chx_snoop_credit #(
+      .DEPTH(`CHX_DAT_DEPTH)
+  ) u_dat_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sweep_done(sweep_done),
+      .flit_in   (s_dat_valid),
+      .crd       (s_dat_crd)
+  );
+
+  chx_snoop_slots #(
+      .NUM_TRK(NUM_TRK),
+      .TRK_W  (TRK_W)
+  ) u_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_dat_valid   (s_dat_valid),
+      .s_dat_flit    (s_dat_flit),
+      .slot_clr_valid(slot_clr_valid),
+      .slot_clr_trk  (slot_clr_trk),
+      .slot_rd_trk   (slot_rd_trk),
+      .slot_rd_data  (slot_rd_data),
+      .slot_rd_mask  (slot_rd_mask),
+      .ev_dat_valid  (ev_dat_valid),
+      .ev_dat_trk    (ev_dat_trk),
+      .ev_dat_op     (ev_dat_op),
+      .ev_dat_err    (ev_dat_err)
+  );
+
+endmodule
