@@ -96,6 +96,8 @@ module chx_snoop #(
   localparam integer ONE = 1;
   localparam [SNPQ_PTR_W:0] SNPQ_HOLD_LEVEL = HOLD_LEVEL[SNPQ_PTR_W:0];
   localparam [SNPQ_PTR_W-1:0] SNPQ_LAST = LAST_ENTRY[SNPQ_PTR_W-1:0];
+  localparam integer TRK_COUNT = NUM_TRK;
+  localparam [`CHX_TXNID_W:0] TXNID_LIMIT = TRK_COUNT[`CHX_TXNID_W:0];
   localparam [AGE_W-1:0] AGE_LAST = LAST_AGE[AGE_W-1:0];
   localparam [CRD_W-1:0] CRD_ONE = ONE[CRD_W-1:0];
 
@@ -342,7 +344,7 @@ module chx_snoop #(
 
       // A TxnID that names no tracker matches nothing, so the flit is dropped here. Any status
       // other than OK makes the response malformed, and it is passed on as FAULT.
-      assign rsp_hit[lane] = s_rsp_valid[lane] & ({1'b0, txnid} < NUM_TRK);
+      assign rsp_hit[lane] = s_rsp_valid[lane] & ({1'b0, txnid} < TXNID_LIMIT);
 
       always @(posedge clk) begin
         if (!rst_n) begin

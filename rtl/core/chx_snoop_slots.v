@@ -32,6 +32,8 @@ module chx_snoop_slots #(
   localparam BE_W = `CHX_BE_W;
   localparam LINE_BYTES = 2 * BE_W;
   localparam OP_W = `CHX_DAT_OP_W;
+  localparam integer TRK_COUNT = NUM_TRK;
+  localparam [`CHX_TXNID_W:0] TXNID_LIMIT = TRK_COUNT[`CHX_TXNID_W:0];
   localparam SOURCES = 2 * NUM_TRK;
 
   // beat fields
@@ -48,7 +50,7 @@ module chx_snoop_slots #(
   wire [TRK_W-1:0] slot = txnid[TRK_W-1:0];
 
   // A TxnID that names no tracker matches nothing, so the beat is dropped here.
-  wire hit = s_dat_valid & ({1'b0, txnid} < NUM_TRK);
+  wire hit = s_dat_valid & ({1'b0, txnid} < TXNID_LIMIT);
   wire from_snoop = op == `CHX_DAT_SNP_RESP_DATA;
   wire from_requester = (op == `CHX_DAT_CB_WR_DATA) | (op == `CHX_DAT_NCB_WR_DATA);
   wire full_line_op = from_snoop | (op == `CHX_DAT_CB_WR_DATA);
