@@ -1,0 +1,65 @@
+// Bound checkers for the AXI port buffers
+
+module chx_port_buf_sva #(
+    parameter WIDTH = 1,
+    parameter DEPTH = 4,
+    parameter PTR_W = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             push_valid,
+    input logic             hold,
+    input logic             out_valid,
+    input logic [WIDTH-1:0] out_data,
+    input logic             out_ready,
+    input logic             empty,
+    input logic             full,
+    input logic [  PTR_W:0] count,
+    input logic             error
+);
+
+  // The core never pushes without a credit
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !full);
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !error |-> count <= DEPTH);
+  a_valid_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !empty);
+
+  // AXI valid and payload stay until the handshake, unless an error holds the buffer
+  a_valid_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && !out_ready && !error |=> hold || error || (out_valid && $stable(
+      out_data
+  )));
+
+  // Occupancy follows pushes and pops
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !error && !(push_valid && full) |=> count == $past(
+      count
+  ) + $past(
+      push_valid
+  ) - $past(
+      out_valid && out_ready
+  ));
+
+endmodule
+
+bind chx_port_buf chx_port_buf_sva #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_port_buf_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .hold      (hold),
+    .out_valid (out_valid),
+    .out_data  (out_data),
+    .out_ready (out_ready),
+    .empty     (empty),
+    .full      (full),
+    .count     (count),
+    .error     (error)
+);

@@ -1,0 +1,425 @@
+// Stand-in for the slice core in the shell's unit tests. Deterministic, so both copies agree.
+//
+// Every input folds into a 64-bit state each cycle, and the outputs are registered functions of
+// it. A request flit issues a tag-RAM read in its arrival cycle and writes a row built from the
+// flit five cycles later, and after reset the stub writes every set once before core_ready.
+
+`include "chx_defines.vh"
+
+/* verilator lint_off UNUSEDPARAM */
+// The stub keeps the core's parameter list but uses only the full sizes.
+module chx_slice_core #(
+    parameter SLICE_ID   = 0,
+    parameter NUM_TRK    = `CHX_NUM_TRK,
+    parameter TRK_W      = 6,
+    parameter NUM_SETS   = `CHX_NUM_SETS,
+    parameter SET_W      = `CHX_SET_W,
+    parameter NUM_WAYS   = `CHX_NUM_WAYS,
+    parameter WAY_W      = 4,
+    parameter REQ_DEPTH  = `CHX_REQ_DEPTH,
+    parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // requester inbound
+    input  wire                    s_req_valid,
+    input  wire [  `CHX_REQ_W-1:0] s_req_flit,
+    output wire                    s_req_crd,
+    input  wire [             1:0] s_rsp_valid,
+    input  wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
+    output wire [             1:0] s_rsp_crd,
+    input  wire                    s_dat_valid,
+    input  wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    output wire                    s_dat_crd,
+
+    // requester outbound
+    output wire                  m_snp_valid,
+    output wire [`CHX_SNP_W-1:0] m_snp_flit,
+    input  wire                  m_snp_crd,
+    output wire                  m_rsp_valid,
+    output wire [`CHX_RSP_W-1:0] m_rsp_flit,
+    input  wire                  m_rsp_crd,
+    output wire                  m_dat_valid,
+    output wire [`CHX_DAT_W-1:0] m_dat_flit,
+    input  wire                  m_dat_crd,
+
+    // AXI requests into the shell's port buffers, seen as credits
+    output wire                   ar_valid,
+    output wire [`CHX_ARID_W-1:0] ar_id,
+    output wire [`CHX_LINE_W-1:0] ar_line,
+    input  wire                   ar_crd,
+    output wire                   aw_valid,
+    output wire [`CHX_AWID_W-1:0] aw_id,
+    output wire [`CHX_LINE_W-1:0] aw_line,
+    input  wire                   aw_crd,
+    output wire                   w_valid,
+    output wire [`CHX_DATA_W-1:0] w_data,
+    output wire [  `CHX_BE_W-1:0] w_strb,
+    output wire                   w_last,
+    input  wire                   w_crd,
+
+    // AXI responses as handshake events at the port
+    output wire                   rready,
+    input  wire                   r_event,
+    input  wire [`CHX_ARID_W-1:0] r_id,
+    input  wire [`CHX_DATA_W-1:0] r_data,
+    input  wire [            1:0] r_resp,
+    input  wire                   r_last,
+    output wire                   bready,
+    input  wire                   b_event,
+    input  wire [`CHX_AWID_W-1:0] b_id,
+    input  wire [            1:0] b_resp,
+
+    // tag RAM
+    output wire                    ram_rd_en,
+    output wire [ `CHX_BANK_W-1:0] ram_rd_bank,
+    output wire [`CHX_INDEX_W-1:0] ram_rd_index,
+    input  wire [  `CHX_RAM_W-1:0] ram_rd_data,
+    output wire                    ram_wr_en,
+    output wire [ `CHX_BANK_W-1:0] ram_wr_bank,
+    output wire [`CHX_INDEX_W-1:0] ram_wr_index,
+    output wire [  `CHX_RAM_W-1:0] ram_wr_data,
+
+    // configuration
+    input wire        cfg_scrub_en,
+    input wire [15:0] cfg_scrub_interval,
+
+    // events for the ledger, logs and counters
+    output wire                    acc_valid,
+    output wire [       TRK_W-1:0] acc_trk,
+    output wire [`CHX_AGENT_W-1:0] acc_agent,
+    output wire [`CHX_TXNID_W-1:0] acc_txnid,
+    output wire                    rel_valid,
+    output wire [       TRK_W-1:0] rel_trk,
+    output wire                    ev_ecc_ce_valid,
+    output wire                    ev_ecc_ue_valid,
+    output wire [       SET_W-1:0] ev_ecc_set,
+    output wire [       WAY_W-1:0] ev_ecc_way,
+    output wire [  `CHX_ECC_W-1:0] ev_ecc_syndrome,
+    output wire                    ev_ecc_index_err,
+    output wire                    ev_axi_err_valid,
+    output wire                    ev_axi_err_write,
+    output wire                    ev_proto_err_valid,
+    output wire                    core_ready
+);
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam MIX_W = 64;
+  localparam IN_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DAT_W + 6 + 1 + `CHX_ARID_W +
+      `CHX_DATA_W + 2 + 1 + 1 + `CHX_AWID_W + 2 + `CHX_RAM_W + 1 + 16;
+  localparam PIPE_DEPTH = 5;
+  localparam RING_DEPTH = 7;
+  localparam SEED_W = `CHX_TXNID_W + `CHX_LINE_W;
+  localparam SPARE_W = `CHX_RAM_W - `CHX_ROW_W - 3 * `CHX_SET_W;
+
+  wire [IN_W-1:0] all_in = {
+    s_req_valid,
+    s_req_flit,
+    s_rsp_valid,
+    s_rsp_flit,
+    s_dat_valid,
+    s_dat_flit,
+    m_snp_crd,
+    m_rsp_crd,
+    m_dat_crd,
+    ar_crd,
+    aw_crd,
+    w_crd,
+    r_event,
+    r_id,
+    r_data,
+    r_resp,
+    r_last,
+    b_event,
+    b_id,
+    b_resp,
+    ram_rd_data,
+    cfg_scrub_en,
+    cfg_scrub_interval
+  };
+
+  function [MIX_W-1:0] fold;
+    input [IN_W-1:0] value;
+    integer i;
+    begin
+      fold = {MIX_W{1'b0}};
+      for (i = 0; i < IN_W; i = i + 1) begin
+        fold[i%MIX_W] = fold[i%MIX_W] ^ value[i];
+      end
+    end
+  endfunction
+
+  function [`CHX_RAM_W-1:0] make_row;
+    input [`CHX_SET_W-1:0] set;
+    input [SEED_W-1:0] seed;
+    input sweep;
+    reg [`CHX_ROW_W-1:0] row;
+    integer i;
+    begin
+      for (i = 0; i < `CHX_ROW_W; i = i + 1) begin
+        row[i] = sweep ? 1'b0 : seed[i%SEED_W];
+      end
+      make_row = {
+        {SPARE_W{1'b0}}, set, row[`CHX_ROW_M2], set, row[`CHX_ROW_M1], set, row[`CHX_ROW_M0]
+      };
+    end
+  endfunction
+
+  // Mixing state
+  reg [MIX_W-1:0] mix_reg;
+  wire [MIX_W-1:0] mix_next = {mix_reg[MIX_W-2:0], mix_reg[MIX_W-1]} ^ fold(all_in);
+
+  // Reset sweep
+  reg [`CHX_SET_W-1:0] sweep_set_reg;
+  reg sweep_done_reg;
+
+  // Issue and the bank ring
+  wire [`CHX_LINE_W-1:0] req_line = s_req_flit[`CHX_REQ_ADDR];
+  wire [`CHX_SET_W-1:0] req_set = req_line[`CHX_LINE_SET];
+  reg [RING_DEPTH-1:0] ring_valid_reg;
+  reg [RING_DEPTH*`CHX_BANK_W-1:0] ring_bank_reg;
+  wire ring_busy = ring_valid_reg[RING_DEPTH-1] &&
+      (ring_bank_reg[(RING_DEPTH-1)*`CHX_BANK_W+:`CHX_BANK_W] == req_set[`CHX_BANK_W-1:0]);
+  wire issue_req = s_req_valid && sweep_done_reg && !ring_busy;
+  wire issue_sweep = !sweep_done_reg;
+  wire issue = issue_req || issue_sweep;
+  wire [`CHX_SET_W-1:0] issue_set = issue_sweep ? sweep_set_reg : req_set;
+  wire [SEED_W-1:0] issue_seed = {s_req_flit[`CHX_REQ_TXNID], req_line};
+
+  assign ram_rd_en    = issue_req;
+  assign ram_rd_bank  = req_set[`CHX_BANK_W-1:0];
+  assign ram_rd_index = req_set[`CHX_SET_W-1:`CHX_BANK_W];
+
+  // Row pipeline, issue to the row-write output register
+  reg [PIPE_DEPTH-1:0] pipe_valid_reg;
+  reg [PIPE_DEPTH-2:0] pipe_sweep_reg;
+  reg [(PIPE_DEPTH-1)*`CHX_SET_W-1:0] pipe_set_reg;
+  reg [(PIPE_DEPTH-1)*SEED_W-1:0] pipe_seed_reg;
+  reg ram_wr_en_reg;
+  reg [`CHX_SET_W-1:0] ram_wr_set_reg;
+  reg [`CHX_RAM_W-1:0] ram_wr_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mix_reg        <= {MIX_W{1'b0}};
+      sweep_set_reg  <= {`CHX_SET_W{1'b0}};
+      sweep_done_reg <= 1'b0;
+      ring_valid_reg <= {RING_DEPTH{1'b0}};
+      pipe_valid_reg <= {PIPE_DEPTH{1'b0}};
+      ram_wr_en_reg  <= 1'b0;
+    end else begin
+      mix_reg <= mix_next;
+      if (issue_sweep) begin
+        sweep_set_reg <= sweep_set_reg + 1'b1;
+        if (&sweep_set_reg) begin
+          sweep_done_reg <= 1'b1;
+        end
+      end
+      ring_valid_reg <= {ring_valid_reg[RING_DEPTH-2:0], issue};
+      pipe_valid_reg <= {pipe_valid_reg[PIPE_DEPTH-2:0], issue};
+      ram_wr_en_reg  <= pipe_valid_reg[PIPE_DEPTH-2];
+    end
+  end
+
+  // Pipeline payload, data only
+  always @(posedge clk) begin
+    ring_bank_reg  <= {ring_bank_reg[(RING_DEPTH-1)*`CHX_BANK_W-1:0], issue_set[`CHX_BANK_W-1:0]};
+    pipe_sweep_reg <= {pipe_sweep_reg[PIPE_DEPTH-3:0], issue_sweep};
+    pipe_set_reg   <= {pipe_set_reg[(PIPE_DEPTH-2)*`CHX_SET_W-1:0], issue_set};
+    pipe_seed_reg  <= {pipe_seed_reg[(PIPE_DEPTH-2)*SEED_W-1:0], issue_seed};
+    if (pipe_valid_reg[PIPE_DEPTH-2]) begin
+      ram_wr_set_reg <= pipe_set_reg[(PIPE_DEPTH-2)*`CHX_SET_W+:`CHX_SET_W];
+      ram_wr_data_reg <= make_row(
+          pipe_set_reg[(PIPE_DEPTH-2)*`CHX_SET_W+:`CHX_SET_W],
+          pipe_seed_reg[(PIPE_DEPTH-2)*SEED_W+:SEED_W],
+          pipe_sweep_reg[PIPE_DEPTH-2]
+      );
+    end
+  end
+
+  assign ram_wr_en    = ram_wr_en_reg;
+  assign ram_wr_bank  = ram_wr_set_reg[`CHX_BANK_W-1:0];
+  assign ram_wr_index = ram_wr_set_reg[`CHX_SET_W-1:`CHX_BANK_W];
+  assign ram_wr_data  = ram_wr_data_reg;
+  assign core_ready   = sweep_done_reg;
+
+  // AXI credits, full port-buffer depth after reset
+  reg [3:0] ar_credit_reg;
+  reg [3:0] aw_credit_reg;
+  reg [3:0] w_credit_reg;
+
+  wire ar_next = mix_next[3] && sweep_done_reg && (ar_credit_reg != 4'd0);
+  wire aw_next = mix_next[4] && sweep_done_reg && (aw_credit_reg != 4'd0);
+  wire w_next = mix_next[5] && sweep_done_reg && (w_credit_reg != 4'd0);
+
+  // Control outputs
+  reg s_req_crd_reg;
+  reg [1:0] s_rsp_crd_reg;
+  reg s_dat_crd_reg;
+  reg m_snp_valid_reg;
+  reg m_rsp_valid_reg;
+  reg m_dat_valid_reg;
+  reg ar_valid_reg;
+  reg aw_valid_reg;
+  reg w_valid_reg;
+  reg rready_reg;
+  reg bready_reg;
+  reg acc_valid_reg;
+  reg rel_valid_reg;
+  reg ecc_ce_reg;
+  reg ecc_ue_reg;
+  reg axi_err_reg;
+  reg proto_err_reg;
+
+  // The parity of the whole state drives bready, so one flipped input bit always changes an
+  // output in the next cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_credit_reg   <= `CHX_AR_BUF_DEPTH;
+      aw_credit_reg   <= `CHX_AW_BUF_DEPTH;
+      w_credit_reg    <= `CHX_W_BUF_DEPTH;
+      s_req_crd_reg   <= 1'b0;
+      s_rsp_crd_reg   <= 2'b00;
+      s_dat_crd_reg   <= 1'b0;
+      m_snp_valid_reg <= 1'b0;
+      m_rsp_valid_reg <= 1'b0;
+      m_dat_valid_reg <= 1'b0;
+      ar_valid_reg    <= 1'b0;
+      aw_valid_reg    <= 1'b0;
+      w_valid_reg     <= 1'b0;
+      rready_reg      <= 1'b0;
+      bready_reg      <= 1'b0;
+      acc_valid_reg   <= 1'b0;
+      rel_valid_reg   <= 1'b0;
+      ecc_ce_reg      <= 1'b0;
+      ecc_ue_reg      <= 1'b0;
+      axi_err_reg     <= 1'b0;
+      proto_err_reg   <= 1'b0;
+    end else begin
+      ar_credit_reg   <= ar_credit_reg - {3'd0, ar_next} + {3'd0, ar_crd};
+      aw_credit_reg   <= aw_credit_reg - {3'd0, aw_next} + {3'd0, aw_crd};
+      w_credit_reg    <= w_credit_reg - {3'd0, w_next} + {3'd0, w_crd};
+      s_req_crd_reg   <= mix_next[6] && sweep_done_reg;
+      s_rsp_crd_reg   <= mix_next[8:7] & {2{sweep_done_reg}};
+      s_dat_crd_reg   <= mix_next[9] && sweep_done_reg;
+      m_snp_valid_reg <= mix_next[10];
+      m_rsp_valid_reg <= mix_next[11];
+      m_dat_valid_reg <= mix_next[12];
+      ar_valid_reg    <= ar_next;
+      aw_valid_reg    <= aw_next;
+      w_valid_reg     <= w_next;
+      rready_reg      <= mix_next[13];
+      bready_reg      <= ^mix_next;
+      acc_valid_reg   <= mix_next[14] && mix_next[15];
+      rel_valid_reg   <= mix_next[16] && mix_next[17];
+      ecc_ce_reg      <= mix_next[18] && mix_next[19] && mix_next[20];
+      ecc_ue_reg      <= mix_next[21] && mix_next[22] && mix_next[23];
+      axi_err_reg     <= mix_next[24] && mix_next[25] && mix_next[26];
+      proto_err_reg   <= mix_next[27] && mix_next[28] && mix_next[29];
+    end
+  end
+
+  // Payload outputs, loaded only with their valid and never reset
+  reg [`CHX_SNP_W-1:0] m_snp_flit_reg;
+  reg [`CHX_RSP_W-1:0] m_rsp_flit_reg;
+  reg [`CHX_DAT_W-1:0] m_dat_flit_reg;
+  reg [`CHX_ARID_W-1:0] ar_id_reg;
+  reg [`CHX_LINE_W-1:0] ar_line_reg;
+  reg [`CHX_AWID_W-1:0] aw_id_reg;
+  reg [`CHX_LINE_W-1:0] aw_line_reg;
+  reg [`CHX_DATA_W-1:0] w_data_reg;
+  reg [`CHX_BE_W-1:0] w_strb_reg;
+  reg w_last_reg;
+  reg [TRK_W-1:0] acc_trk_reg;
+  reg [`CHX_AGENT_W-1:0] acc_agent_reg;
+  reg [`CHX_TXNID_W-1:0] acc_txnid_reg;
+  reg [TRK_W-1:0] rel_trk_reg;
+  reg [SET_W-1:0] ecc_set_reg;
+  reg [WAY_W-1:0] ecc_way_reg;
+  reg [`CHX_ECC_W-1:0] ecc_syndrome_reg;
+  reg ecc_index_err_reg;
+  reg axi_err_write_reg;
+
+  always @(posedge clk) begin
+    if (mix_next[10]) begin
+      m_snp_flit_reg <= {mix_next[0], mix_next};
+    end
+    if (mix_next[11]) begin
+      m_rsp_flit_reg <= mix_next[`CHX_RSP_W-1:0];
+    end
+    if (mix_next[12]) begin
+      m_dat_flit_reg <= {mix_next[60:0], {4{mix_next}}};
+    end
+    if (ar_next) begin
+      ar_id_reg   <= mix_next[`CHX_ARID_W-1:0];
+      ar_line_reg <= mix_next[`CHX_LINE_W+7:8];
+    end
+    if (aw_next) begin
+      aw_id_reg   <= mix_next[`CHX_AWID_W+15:16];
+      aw_line_reg <= mix_next[`CHX_LINE_W+23:24];
+    end
+    if (w_next) begin
+      w_data_reg <= {4{mix_next}};
+      w_strb_reg <= mix_next[`CHX_BE_W+31:32];
+      w_last_reg <= mix_next[30];
+    end
+    if (mix_next[14] && mix_next[15]) begin
+      acc_trk_reg   <= mix_next[TRK_W+39:40];
+      acc_agent_reg <= mix_next[`CHX_AGENT_W+47:48];
+      acc_txnid_reg <= mix_next[`CHX_TXNID_W+51:52];
+    end
+    if (mix_next[16] && mix_next[17]) begin
+      rel_trk_reg <= mix_next[TRK_W+55:56];
+    end
+    if ((mix_next[18] && mix_next[19] && mix_next[20]) ||
+        (mix_next[21] && mix_next[22] && mix_next[23])) begin
+      ecc_set_reg       <= mix_next[SET_W+31:32];
+      ecc_way_reg       <= mix_next[WAY_W+43:44];
+      ecc_syndrome_reg  <= mix_next[`CHX_ECC_W+47:48];
+      ecc_index_err_reg <= mix_next[60];
+    end
+    if (mix_next[24] && mix_next[25] && mix_next[26]) begin
+      axi_err_write_reg <= mix_next[61];
+    end
+  end
+
+  assign s_req_crd          = s_req_crd_reg;
+  assign s_rsp_crd          = s_rsp_crd_reg;
+  assign s_dat_crd          = s_dat_crd_reg;
+  assign m_snp_valid        = m_snp_valid_reg;
+  assign m_snp_flit         = m_snp_flit_reg;
+  assign m_rsp_valid        = m_rsp_valid_reg;
+  assign m_rsp_flit         = m_rsp_flit_reg;
+  assign m_dat_valid        = m_dat_valid_reg;
+  assign m_dat_flit         = m_dat_flit_reg;
+  assign ar_valid           = ar_valid_reg;
+  assign ar_id              = ar_id_reg;
+  assign ar_line            = ar_line_reg;
+  assign aw_valid           = aw_valid_reg;
+  assign aw_id              = aw_id_reg;
+  assign aw_line            = aw_line_reg;
+  assign w_valid            = w_valid_reg;
+  assign w_data             = w_data_reg;
+  assign w_strb             = w_strb_reg;
+  assign w_last             = w_last_reg;
+  assign rready             = rready_reg;
+  assign bready             = bready_reg;
+  assign acc_valid          = acc_valid_reg;
+  assign acc_trk            = acc_trk_reg;
+  assign acc_agent          = acc_agent_reg;
+  assign acc_txnid          = acc_txnid_reg;
+  assign rel_valid          = rel_valid_reg;
+  assign rel_trk            = rel_trk_reg;
+  assign ev_ecc_ce_valid    = ecc_ce_reg;
+  assign ev_ecc_ue_valid    = ecc_ue_reg;
+  assign ev_ecc_set         = ecc_set_reg;
+  assign ev_ecc_way         = ecc_way_reg;
+  assign ev_ecc_syndrome    = ecc_syndrome_reg;
+  assign ev_ecc_index_err   = ecc_index_err_reg;
+  assign ev_axi_err_valid   = axi_err_reg;
+  assign ev_axi_err_write   = axi_err_write_reg;
+  assign ev_proto_err_valid = proto_err_reg;
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/chx_hn.f
+rtl/sim/fakeram7_256x256.v

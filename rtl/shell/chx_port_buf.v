@@ -1,0 +1,87 @@
+// AXI port buffer behind the comparator. Entries carry even parity and both pointers are kept
+// twice. Every occupied entry is checked in every cycle and a parity or pointer error is reported
+// at once. A push into a full buffer is dropped and reported from the next cycle, which keeps the
+// error off the push path. The owner holds the output valid low once the slice is fenced.
+
+module chx_port_buf #(
+    parameter WIDTH = 1,
+    parameter DEPTH = 4,
+    parameter PTR_W = 2
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             push_valid,
+    input  wire [WIDTH-1:0] push_data,
+    input  wire             hold,
+    output wire             out_valid,
+    output wire [WIDTH-1:0] out_data,
+    input  wire             out_ready,
+    output wire             error
+);
+
+  localparam ENTRY_W = WIDTH + 1;
+  localparam [PTR_W:0] DEPTH_COUNT = DEPTH;
+
+  reg  [DEPTH*ENTRY_W-1:0] store_reg;
+  reg  [          PTR_W:0] wr_ptr_reg;
+  reg  [          PTR_W:0] wr_ptr_copy_reg;
+  reg  [          PTR_W:0] rd_ptr_reg;
+  reg  [          PTR_W:0] rd_ptr_copy_reg;
+  reg                      overflow_reg;
+
+  wire [          PTR_W:0] count = wr_ptr_reg - rd_ptr_reg;
+  wire                     empty = (count == {(PTR_W + 1) {1'b0}});
+  wire                     full = count[PTR_W];
+  wire                     pop = out_valid && out_ready;
+  wire                     push = push_valid && !full;
+
+  // storage
+  always @(posedge clk) begin
+    if (push) begin
+      store_reg[wr_ptr_reg[PTR_W-1:0]*ENTRY_W+:ENTRY_W] <= {^push_data, push_data};
+    end
+  end
+
+  // duplicated pointers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg      <= {(PTR_W + 1) {1'b0}};
+      wr_ptr_copy_reg <= {(PTR_W + 1) {1'b0}};
+      rd_ptr_reg      <= {(PTR_W + 1) {1'b0}};
+      rd_ptr_copy_reg <= {(PTR_W + 1) {1'b0}};
+      overflow_reg    <= 1'b0;
+    end else begin
+      if (push_valid && full) begin
+        overflow_reg <= 1'b1;
+      end
+      if (push) begin
+        wr_ptr_reg      <= wr_ptr_reg + 1'b1;
+        wr_ptr_copy_reg <= wr_ptr_copy_reg + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_reg      <= rd_ptr_reg + 1'b1;
+        rd_ptr_copy_reg <= rd_ptr_copy_reg + 1'b1;
+      end
+    end
+  end
+
+  // parity of every occupied entry
+  wire [DEPTH-1:0] parity_err;
+
+  genvar i;
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_check
+      localparam [PTR_W-1:0] SLOT = i;
+      wire [PTR_W-1:0] offset = SLOT - rd_ptr_reg[PTR_W-1:0];
+      wire occupied = ({1'b0, offset} < count);
+      assign parity_err[i] = occupied && (^store_reg[i*ENTRY_W+:ENTRY_W]);
+    end
+  endgenerate
+
+  wire pointer_err = (wr_ptr_reg != wr_ptr_copy_reg) || (rd_ptr_reg != rd_ptr_copy_reg) ||
+      (count > DEPTH_COUNT);
+  assign error     = (|parity_err) || pointer_err || overflow_reg;
+  assign out_valid = !empty && !hold;
+  assign out_data  = store_reg[rd_ptr_reg[PTR_W-1:0]*ENTRY_W+:WIDTH];
+
+endmodule

@@ -1,0 +1,644 @@
+// One slice: the main and shadow cores, the lockstep shell, the tag RAM and the registers
+
+`include "chx_defines.vh"
+
+module chx_slice #(
+    parameter SLICE_ID   = 0,
+    parameter NUM_TRK    = `CHX_NUM_TRK,
+    parameter TRK_W      = 6,
+    parameter NUM_SETS   = `CHX_NUM_SETS,
+    parameter SET_W      = `CHX_SET_W,
+    parameter NUM_WAYS   = `CHX_NUM_WAYS,
+    parameter WAY_W      = 4,
+    parameter REQ_DEPTH  = `CHX_REQ_DEPTH,
+    parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // requester ports
+    input  wire                    s_req_valid,
+    input  wire [  `CHX_REQ_W-1:0] s_req_flit,
+    output wire                    s_req_crd,
+    input  wire [             1:0] s_rsp_valid,
+    input  wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
+    output wire [             1:0] s_rsp_crd,
+    input  wire                    s_dat_valid,
+    input  wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    output wire                    s_dat_crd,
+    output wire                    m_snp_valid,
+    output wire [  `CHX_SNP_W-1:0] m_snp_flit,
+    input  wire                    m_snp_crd,
+    output wire                    m_rsp_valid,
+    output wire [  `CHX_RSP_W-1:0] m_rsp_flit,
+    input  wire                    m_rsp_crd,
+    output wire                    m_dat_valid,
+    output wire [  `CHX_DAT_W-1:0] m_dat_flit,
+    input  wire                    m_dat_crd,
+
+    // AXI4 manager port
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    output wire [    `CHX_ARID_W-1:0] m_axi_arid,
+    output wire [`CHX_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [    `CHX_AWID_W-1:0] m_axi_awid,
+    output wire [`CHX_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    output wire [    `CHX_DATA_W-1:0] m_axi_wdata,
+    output wire [      `CHX_BE_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+    input  wire [    `CHX_ARID_W-1:0] m_axi_rid,
+    input  wire [    `CHX_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    input  wire [    `CHX_AWID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+
+    // APB4 window of this slice
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [               11:0] s_apb_paddr,
+    input  wire [`CHX_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    output wire [`CHX_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
+
+    output wire fault
+);
+
+  // main core signals
+  wire                    main_s_req_valid;
+  wire [  `CHX_REQ_W-1:0] main_s_req_flit;
+  wire                    main_s_req_crd;
+  wire [             1:0] main_s_rsp_valid;
+  wire [2*`CHX_RSP_W-1:0] main_s_rsp_flit;
+  wire [             1:0] main_s_rsp_crd;
+  wire                    main_s_dat_valid;
+  wire [  `CHX_DAT_W-1:0] main_s_dat_flit;
+  wire                    main_s_dat_crd;
+  wire                    main_m_snp_valid;
+  wire [  `CHX_SNP_W-1:0] main_m_snp_flit;
+  wire                    main_m_snp_crd;
+  wire                    main_m_rsp_valid;
+  wire [  `CHX_RSP_W-1:0] main_m_rsp_flit;
+  wire                    main_m_rsp_crd;
+  wire                    main_m_dat_valid;
+  wire [  `CHX_DAT_W-1:0] main_m_dat_flit;
+  wire                    main_m_dat_crd;
+  wire                    main_ar_valid;
+  wire [ `CHX_ARID_W-1:0] main_ar_id;
+  wire [ `CHX_LINE_W-1:0] main_ar_line;
+  wire                    main_ar_crd;
+  wire                    main_aw_valid;
+  wire [ `CHX_AWID_W-1:0] main_aw_id;
+  wire [ `CHX_LINE_W-1:0] main_aw_line;
+  wire                    main_aw_crd;
+  wire                    main_w_valid;
+  wire [ `CHX_DATA_W-1:0] main_w_data;
+  wire [   `CHX_BE_W-1:0] main_w_strb;
+  wire                    main_w_last;
+  wire                    main_w_crd;
+  wire                    main_rready;
+  wire                    main_r_event;
+  wire [ `CHX_ARID_W-1:0] main_r_id;
+  wire [ `CHX_DATA_W-1:0] main_r_data;
+  wire [             1:0] main_r_resp;
+  wire                    main_r_last;
+  wire                    main_bready;
+  wire                    main_b_event;
+  wire [ `CHX_AWID_W-1:0] main_b_id;
+  wire [             1:0] main_b_resp;
+  wire                    main_ram_rd_en;
+  wire [ `CHX_BANK_W-1:0] main_ram_rd_bank;
+  wire [`CHX_INDEX_W-1:0] main_ram_rd_index;
+  wire [  `CHX_RAM_W-1:0] main_ram_rd_data;
+  wire                    main_ram_wr_en;
+  wire [ `CHX_BANK_W-1:0] main_ram_wr_bank;
+  wire [`CHX_INDEX_W-1:0] main_ram_wr_index;
+  wire [  `CHX_RAM_W-1:0] main_ram_wr_data;
+  wire                    main_cfg_scrub_en;
+  wire [            15:0] main_cfg_scrub_interval;
+  wire                    main_acc_valid;
+  wire [       TRK_W-1:0] main_acc_trk;
+  wire [`CHX_AGENT_W-1:0] main_acc_agent;
+  wire [`CHX_TXNID_W-1:0] main_acc_txnid;
+  wire                    main_rel_valid;
+  wire [       TRK_W-1:0] main_rel_trk;
+  wire                    main_ev_ecc_ce_valid;
+  wire                    main_ev_ecc_ue_valid;
+  wire [       SET_W-1:0] main_ev_ecc_set;
+  wire [       WAY_W-1:0] main_ev_ecc_way;
+  wire [  `CHX_ECC_W-1:0] main_ev_ecc_syndrome;
+  wire                    main_ev_ecc_index_err;
+  wire                    main_ev_axi_err_valid;
+  wire                    main_ev_axi_err_write;
+  wire                    main_ev_proto_err_valid;
+  wire                    main_core_ready;
+
+  // shadow core signals
+  wire                    shadow_s_req_valid;
+  wire [  `CHX_REQ_W-1:0] shadow_s_req_flit;
+  wire                    shadow_s_req_crd;
+  wire [             1:0] shadow_s_rsp_valid;
+  wire [2*`CHX_RSP_W-1:0] shadow_s_rsp_flit;
+  wire [             1:0] shadow_s_rsp_crd;
+  wire                    shadow_s_dat_valid;
+  wire [  `CHX_DAT_W-1:0] shadow_s_dat_flit;
+  wire                    shadow_s_dat_crd;
+  wire                    shadow_m_snp_valid;
+  wire [  `CHX_SNP_W-1:0] shadow_m_snp_flit;
+  wire                    shadow_m_snp_crd;
+  wire                    shadow_m_rsp_valid;
+  wire [  `CHX_RSP_W-1:0] shadow_m_rsp_flit;
+  wire                    shadow_m_rsp_crd;
+  wire                    shadow_m_dat_valid;
+  wire [  `CHX_DAT_W-1:0] shadow_m_dat_flit;
+  wire                    shadow_m_dat_crd;
+  wire                    shadow_ar_valid;
+  wire [ `CHX_ARID_W-1:0] shadow_ar_id;
+  wire [ `CHX_LINE_W-1:0] shadow_ar_line;
+  wire                    shadow_ar_crd;
+  wire                    shadow_aw_valid;
+  wire [ `CHX_AWID_W-1:0] shadow_aw_id;
+  wire [ `CHX_LINE_W-1:0] shadow_aw_line;
+  wire                    shadow_aw_crd;
+  wire                    shadow_w_valid;
+  wire [ `CHX_DATA_W-1:0] shadow_w_data;
+  wire [   `CHX_BE_W-1:0] shadow_w_strb;
+  wire                    shadow_w_last;
+  wire                    shadow_w_crd;
+  wire                    shadow_rready;
+  wire                    shadow_r_event;
+  wire [ `CHX_ARID_W-1:0] shadow_r_id;
+  wire [ `CHX_DATA_W-1:0] shadow_r_data;
+  wire [             1:0] shadow_r_resp;
+  wire                    shadow_r_last;
+  wire                    shadow_bready;
+  wire                    shadow_b_event;
+  wire [ `CHX_AWID_W-1:0] shadow_b_id;
+  wire [             1:0] shadow_b_resp;
+  wire                    shadow_ram_rd_en;
+  wire [ `CHX_BANK_W-1:0] shadow_ram_rd_bank;
+  wire [`CHX_INDEX_W-1:0] shadow_ram_rd_index;
+  wire [  `CHX_RAM_W-1:0] shadow_ram_rd_data;
+  wire                    shadow_ram_wr_en;
+  wire [ `CHX_BANK_W-1:0] shadow_ram_wr_bank;
+  wire [`CHX_INDEX_W-1:0] shadow_ram_wr_index;
+  wire [  `CHX_RAM_W-1:0] shadow_ram_wr_data;
+  wire                    shadow_cfg_scrub_en;
+  wire [            15:0] shadow_cfg_scrub_interval;
+  wire                    shadow_acc_valid;
+  wire [       TRK_W-1:0] shadow_acc_trk;
+  wire [`CHX_AGENT_W-1:0] shadow_acc_agent;
+  wire [`CHX_TXNID_W-1:0] shadow_acc_txnid;
+  wire                    shadow_rel_valid;
+  wire [       TRK_W-1:0] shadow_rel_trk;
+  wire                    shadow_ev_ecc_ce_valid;
+  wire                    shadow_ev_ecc_ue_valid;
+  wire [       SET_W-1:0] shadow_ev_ecc_set;
+  wire [       WAY_W-1:0] shadow_ev_ecc_way;
+  wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_syndrome;
+  wire                    shadow_ev_ecc_index_err;
+  wire                    shadow_ev_axi_err_valid;
+  wire                    shadow_ev_axi_err_write;
+  wire                    shadow_ev_proto_err_valid;
+  wire                    shadow_core_ready;
+  // shell, RAM and register signals
+  wire                    shadow_rst_n;
+  wire                    ram_wr_en;
+  wire [ `CHX_BANK_W-1:0] ram_wr_bank;
+  wire [`CHX_INDEX_W-1:0] ram_wr_index;
+  wire [  `CHX_RAM_W-1:0] ram_wr_data;
+  wire [  `CHX_RAM_W-1:0] ram_rd_data;
+  wire                    cfg_scrub_en;
+  wire [            15:0] cfg_scrub_interval;
+  wire                    cfg_parity_err;
+  wire                    status_ready;
+  wire                    status_fence;
+  wire                    status_fault;
+  wire [             2:0] fault_cause;
+
+  // Cores
+  chx_slice_core #(
+      .SLICE_ID  (SLICE_ID),
+      .NUM_TRK   (NUM_TRK),
+      .TRK_W     (TRK_W),
+      .NUM_SETS  (NUM_SETS),
+      .SET_W     (SET_W),
+      .NUM_WAYS  (NUM_WAYS),
+      .WAY_W     (WAY_W),
+      .REQ_DEPTH (REQ_DEPTH),
+      .AXI_RD_IDS(AXI_RD_IDS),
+      .AXI_WR_IDS(AXI_WR_IDS)
+  ) u_core_main (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_req_valid(main_s_req_valid),
+      .s_req_flit(main_s_req_flit),
+      .s_req_crd(main_s_req_crd),
+      .s_rsp_valid(main_s_rsp_valid),
+      .s_rsp_flit(main_s_rsp_flit),
+      .s_rsp_crd(main_s_rsp_crd),
+      .s_dat_valid(main_s_dat_valid),
+      .s_dat_flit(main_s_dat_flit),
+      .s_dat_crd(main_s_dat_crd),
+      .m_snp_valid(main_m_snp_valid),
+      .m_snp_flit(main_m_snp_flit),
+      .m_snp_crd(main_m_snp_crd),
+      .m_rsp_valid(main_m_rsp_valid),
+      .m_rsp_flit(main_m_rsp_flit),
+      .m_rsp_crd(main_m_rsp_crd),
+      .m_dat_valid(main_m_dat_valid),
+      .m_dat_flit(main_m_dat_flit),
+      .m_dat_crd(main_m_dat_crd),
+      .ar_valid(main_ar_valid),
+      .ar_id(main_ar_id),
+      .ar_line(main_ar_line),
+      .ar_crd(main_ar_crd),
+      .aw_valid(main_aw_valid),
+      .aw_id(main_aw_id),
+      .aw_line(main_aw_line),
+      .aw_crd(main_aw_crd),
+      .w_valid(main_w_valid),
+      .w_data(main_w_data),
+      .w_strb(main_w_strb),
+      .w_last(main_w_last),
+      .w_crd(main_w_crd),
+      .rready(main_rready),
+      .r_event(main_r_event),
+      .r_id(main_r_id),
+      .r_data(main_r_data),
+      .r_resp(main_r_resp),
+      .r_last(main_r_last),
+      .bready(main_bready),
+      .b_event(main_b_event),
+      .b_id(main_b_id),
+      .b_resp(main_b_resp),
+      .ram_rd_en(main_ram_rd_en),
+      .ram_rd_bank(main_ram_rd_bank),
+      .ram_rd_index(main_ram_rd_index),
+      .ram_rd_data(main_ram_rd_data),
+      .ram_wr_en(main_ram_wr_en),
+      .ram_wr_bank(main_ram_wr_bank),
+      .ram_wr_index(main_ram_wr_index),
+      .ram_wr_data(main_ram_wr_data),
+      .cfg_scrub_en(main_cfg_scrub_en),
+      .cfg_scrub_interval(main_cfg_scrub_interval),
+      .acc_valid(main_acc_valid),
+      .acc_trk(main_acc_trk),
+      .acc_agent(main_acc_agent),
+      .acc_txnid(main_acc_txnid),
+      .rel_valid(main_rel_valid),
+      .rel_trk(main_rel_trk),
+      .ev_ecc_ce_valid(main_ev_ecc_ce_valid),
+      .ev_ecc_ue_valid(main_ev_ecc_ue_valid),
+      .ev_ecc_set(main_ev_ecc_set),
+      .ev_ecc_way(main_ev_ecc_way),
+      .ev_ecc_syndrome(main_ev_ecc_syndrome),
+      .ev_ecc_index_err(main_ev_ecc_index_err),
+      .ev_axi_err_valid(main_ev_axi_err_valid),
+      .ev_axi_err_write(main_ev_axi_err_write),
+      .ev_proto_err_valid(main_ev_proto_err_valid),
+      .core_ready(main_core_ready)
+  );
+
+  chx_slice_core #(
+      .SLICE_ID  (SLICE_ID),
+      .NUM_TRK   (NUM_TRK),
+      .TRK_W     (TRK_W),
+      .NUM_SETS  (NUM_SETS),
+      .SET_W     (SET_W),
+      .NUM_WAYS  (NUM_WAYS),
+      .WAY_W     (WAY_W),
+      .REQ_DEPTH (REQ_DEPTH),
+      .AXI_RD_IDS(AXI_RD_IDS),
+      .AXI_WR_IDS(AXI_WR_IDS)
+  ) u_core_shadow (
+      .clk(clk),
+      .rst_n(shadow_rst_n),
+      .s_req_valid(shadow_s_req_valid),
+      .s_req_flit(shadow_s_req_flit),
+      .s_req_crd(shadow_s_req_crd),
+      .s_rsp_valid(shadow_s_rsp_valid),
+      .s_rsp_flit(shadow_s_rsp_flit),
+      .s_rsp_crd(shadow_s_rsp_crd),
+      .s_dat_valid(shadow_s_dat_valid),
+      .s_dat_flit(shadow_s_dat_flit),
+      .s_dat_crd(shadow_s_dat_crd),
+      .m_snp_valid(shadow_m_snp_valid),
+      .m_snp_flit(shadow_m_snp_flit),
+      .m_snp_crd(shadow_m_snp_crd),
+      .m_rsp_valid(shadow_m_rsp_valid),
+      .m_rsp_flit(shadow_m_rsp_flit),
+      .m_rsp_crd(shadow_m_rsp_crd),
+      .m_dat_valid(shadow_m_dat_valid),
+      .m_dat_flit(shadow_m_dat_flit),
+      .m_dat_crd(shadow_m_dat_crd),
+      .ar_valid(shadow_ar_valid),
+      .ar_id(shadow_ar_id),
+      .ar_line(shadow_ar_line),
+      .ar_crd(shadow_ar_crd),
+      .aw_valid(shadow_aw_valid),
+      .aw_id(shadow_aw_id),
+      .aw_line(shadow_aw_line),
+      .aw_crd(shadow_aw_crd),
+      .w_valid(shadow_w_valid),
+      .w_data(shadow_w_data),
+      .w_strb(shadow_w_strb),
+      .w_last(shadow_w_last),
+      .w_crd(shadow_w_crd),
+      .rready(shadow_rready),
+      .r_event(shadow_r_event),
+      .r_id(shadow_r_id),
+      .r_data(shadow_r_data),
+      .r_resp(shadow_r_resp),
+      .r_last(shadow_r_last),
+      .bready(shadow_bready),
+      .b_event(shadow_b_event),
+      .b_id(shadow_b_id),
+      .b_resp(shadow_b_resp),
+      .ram_rd_en(shadow_ram_rd_en),
+      .ram_rd_bank(shadow_ram_rd_bank),
+      .ram_rd_index(shadow_ram_rd_index),
+      .ram_rd_data(shadow_ram_rd_data),
+      .ram_wr_en(shadow_ram_wr_en),
+      .ram_wr_bank(shadow_ram_wr_bank),
+      .ram_wr_index(shadow_ram_wr_index),
+      .ram_wr_data(shadow_ram_wr_data),
+      .cfg_scrub_en(shadow_cfg_scrub_en),
+      .cfg_scrub_interval(shadow_cfg_scrub_interval),
+      .acc_valid(shadow_acc_valid),
+      .acc_trk(shadow_acc_trk),
+      .acc_agent(shadow_acc_agent),
+      .acc_txnid(shadow_acc_txnid),
+      .rel_valid(shadow_rel_valid),
+      .rel_trk(shadow_rel_trk),
+      .ev_ecc_ce_valid(shadow_ev_ecc_ce_valid),
+      .ev_ecc_ue_valid(shadow_ev_ecc_ue_valid),
+      .ev_ecc_set(shadow_ev_ecc_set),
+      .ev_ecc_way(shadow_ev_ecc_way),
+      .ev_ecc_syndrome(shadow_ev_ecc_syndrome),
+      .ev_ecc_index_err(shadow_ev_ecc_index_err),
+      .ev_axi_err_valid(shadow_ev_axi_err_valid),
+      .ev_axi_err_write(shadow_ev_axi_err_write),
+      .ev_proto_err_valid(shadow_ev_proto_err_valid),
+      .core_ready(shadow_core_ready)
+  );
+  // Lockstep shell
+  chx_lockstep #(
+      .TRK_W(TRK_W),
+      .SET_W(SET_W),
+      .WAY_W(WAY_W)
+  ) u_lockstep (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .s_req_valid              (s_req_valid),
+      .s_req_flit               (s_req_flit),
+      .s_req_crd                (s_req_crd),
+      .s_rsp_valid              (s_rsp_valid),
+      .s_rsp_flit               (s_rsp_flit),
+      .s_rsp_crd                (s_rsp_crd),
+      .s_dat_valid              (s_dat_valid),
+      .s_dat_flit               (s_dat_flit),
+      .s_dat_crd                (s_dat_crd),
+      .m_snp_valid              (m_snp_valid),
+      .m_snp_flit               (m_snp_flit),
+      .m_snp_crd                (m_snp_crd),
+      .m_rsp_valid              (m_rsp_valid),
+      .m_rsp_flit               (m_rsp_flit),
+      .m_rsp_crd                (m_rsp_crd),
+      .m_dat_valid              (m_dat_valid),
+      .m_dat_flit               (m_dat_flit),
+      .m_dat_crd                (m_dat_crd),
+      .m_axi_arvalid            (m_axi_arvalid),
+      .m_axi_arready            (m_axi_arready),
+      .m_axi_arid               (m_axi_arid),
+      .m_axi_araddr             (m_axi_araddr),
+      .m_axi_arlen              (m_axi_arlen),
+      .m_axi_arsize             (m_axi_arsize),
+      .m_axi_arburst            (m_axi_arburst),
+      .m_axi_awvalid            (m_axi_awvalid),
+      .m_axi_awready            (m_axi_awready),
+      .m_axi_awid               (m_axi_awid),
+      .m_axi_awaddr             (m_axi_awaddr),
+      .m_axi_awlen              (m_axi_awlen),
+      .m_axi_awsize             (m_axi_awsize),
+      .m_axi_awburst            (m_axi_awburst),
+      .m_axi_wvalid             (m_axi_wvalid),
+      .m_axi_wready             (m_axi_wready),
+      .m_axi_wdata              (m_axi_wdata),
+      .m_axi_wstrb              (m_axi_wstrb),
+      .m_axi_wlast              (m_axi_wlast),
+      .m_axi_rvalid             (m_axi_rvalid),
+      .m_axi_rready             (m_axi_rready),
+      .m_axi_rid                (m_axi_rid),
+      .m_axi_rdata              (m_axi_rdata),
+      .m_axi_rresp              (m_axi_rresp),
+      .m_axi_rlast              (m_axi_rlast),
+      .m_axi_bvalid             (m_axi_bvalid),
+      .m_axi_bready             (m_axi_bready),
+      .m_axi_bid                (m_axi_bid),
+      .m_axi_bresp              (m_axi_bresp),
+      .main_s_req_valid         (main_s_req_valid),
+      .main_s_req_flit          (main_s_req_flit),
+      .main_s_req_crd           (main_s_req_crd),
+      .main_s_rsp_valid         (main_s_rsp_valid),
+      .main_s_rsp_flit          (main_s_rsp_flit),
+      .main_s_rsp_crd           (main_s_rsp_crd),
+      .main_s_dat_valid         (main_s_dat_valid),
+      .main_s_dat_flit          (main_s_dat_flit),
+      .main_s_dat_crd           (main_s_dat_crd),
+      .main_m_snp_valid         (main_m_snp_valid),
+      .main_m_snp_flit          (main_m_snp_flit),
+      .main_m_snp_crd           (main_m_snp_crd),
+      .main_m_rsp_valid         (main_m_rsp_valid),
+      .main_m_rsp_flit          (main_m_rsp_flit),
+      .main_m_rsp_crd           (main_m_rsp_crd),
+      .main_m_dat_valid         (main_m_dat_valid),
+      .main_m_dat_flit          (main_m_dat_flit),
+      .main_m_dat_crd           (main_m_dat_crd),
+      .main_ar_valid            (main_ar_valid),
+      .main_ar_id               (main_ar_id),
+      .main_ar_line             (main_ar_line),
+      .main_ar_crd              (main_ar_crd),
+      .main_aw_valid            (main_aw_valid),
+      .main_aw_id               (main_aw_id),
+      .main_aw_line             (main_aw_line),
+      .main_aw_crd              (main_aw_crd),
+      .main_w_valid             (main_w_valid),
+      .main_w_data              (main_w_data),
+      .main_w_strb              (main_w_strb),
+      .main_w_last              (main_w_last),
+      .main_w_crd               (main_w_crd),
+      .main_rready              (main_rready),
+      .main_r_event             (main_r_event),
+      .main_r_id                (main_r_id),
+      .main_r_data              (main_r_data),
+      .main_r_resp              (main_r_resp),
+      .main_r_last              (main_r_last),
+      .main_bready              (main_bready),
+      .main_b_event             (main_b_event),
+      .main_b_id                (main_b_id),
+      .main_b_resp              (main_b_resp),
+      .main_ram_rd_en           (main_ram_rd_en),
+      .main_ram_rd_bank         (main_ram_rd_bank),
+      .main_ram_rd_index        (main_ram_rd_index),
+      .main_ram_rd_data         (main_ram_rd_data),
+      .main_ram_wr_en           (main_ram_wr_en),
+      .main_ram_wr_bank         (main_ram_wr_bank),
+      .main_ram_wr_index        (main_ram_wr_index),
+      .main_ram_wr_data         (main_ram_wr_data),
+      .main_cfg_scrub_en        (main_cfg_scrub_en),
+      .main_cfg_scrub_interval  (main_cfg_scrub_interval),
+      .main_acc_valid           (main_acc_valid),
+      .main_acc_trk             (main_acc_trk),
+      .main_acc_agent           (main_acc_agent),
+      .main_acc_txnid           (main_acc_txnid),
+      .main_rel_valid           (main_rel_valid),
+      .main_rel_trk             (main_rel_trk),
+      .main_ev_ecc_ce_valid     (main_ev_ecc_ce_valid),
+      .main_ev_ecc_ue_valid     (main_ev_ecc_ue_valid),
+      .main_ev_ecc_set          (main_ev_ecc_set),
+      .main_ev_ecc_way          (main_ev_ecc_way),
+      .main_ev_ecc_syndrome     (main_ev_ecc_syndrome),
+      .main_ev_ecc_index_err    (main_ev_ecc_index_err),
+      .main_ev_axi_err_valid    (main_ev_axi_err_valid),
+      .main_ev_axi_err_write    (main_ev_axi_err_write),
+      .main_ev_proto_err_valid  (main_ev_proto_err_valid),
+      .main_core_ready          (main_core_ready),
+      .shadow_s_req_valid       (shadow_s_req_valid),
+      .shadow_s_req_flit        (shadow_s_req_flit),
+      .shadow_s_req_crd         (shadow_s_req_crd),
+      .shadow_s_rsp_valid       (shadow_s_rsp_valid),
+      .shadow_s_rsp_flit        (shadow_s_rsp_flit),
+      .shadow_s_rsp_crd         (shadow_s_rsp_crd),
+      .shadow_s_dat_valid       (shadow_s_dat_valid),
+      .shadow_s_dat_flit        (shadow_s_dat_flit),
+      .shadow_s_dat_crd         (shadow_s_dat_crd),
+      .shadow_m_snp_valid       (shadow_m_snp_valid),
+      .shadow_m_snp_flit        (shadow_m_snp_flit),
+      .shadow_m_snp_crd         (shadow_m_snp_crd),
+      .shadow_m_rsp_valid       (shadow_m_rsp_valid),
+      .shadow_m_rsp_flit        (shadow_m_rsp_flit),
+      .shadow_m_rsp_crd         (shadow_m_rsp_crd),
+      .shadow_m_dat_valid       (shadow_m_dat_valid),
+      .shadow_m_dat_flit        (shadow_m_dat_flit),
+      .shadow_m_dat_crd         (shadow_m_dat_crd),
+      .shadow_ar_valid          (shadow_ar_valid),
+      .shadow_ar_id             (shadow_ar_id),
+      .shadow_ar_line           (shadow_ar_line),
+      .shadow_ar_crd            (shadow_ar_crd),
+      .shadow_aw_valid          (shadow_aw_valid),
+      .shadow_aw_id             (shadow_aw_id),
+      .shadow_aw_line           (shadow_aw_line),
+      .shadow_aw_crd            (shadow_aw_crd),
+      .shadow_w_valid           (shadow_w_valid),
+      .shadow_w_data            (shadow_w_data),
+      .shadow_w_strb            (shadow_w_strb),
+      .shadow_w_last            (shadow_w_last),
+      .shadow_w_crd             (shadow_w_crd),
+      .shadow_rready            (shadow_rready),
+      .shadow_r_event           (shadow_r_event),
+      .shadow_r_id              (shadow_r_id),
+      .shadow_r_data            (shadow_r_data),
+      .shadow_r_resp            (shadow_r_resp),
+      .shadow_r_last            (shadow_r_last),
+      .shadow_bready            (shadow_bready),
+      .shadow_b_event           (shadow_b_event),
+      .shadow_b_id              (shadow_b_id),
+      .shadow_b_resp            (shadow_b_resp),
+      .shadow_ram_rd_en         (shadow_ram_rd_en),
+      .shadow_ram_rd_bank       (shadow_ram_rd_bank),
+      .shadow_ram_rd_index      (shadow_ram_rd_index),
+      .shadow_ram_rd_data       (shadow_ram_rd_data),
+      .shadow_ram_wr_en         (shadow_ram_wr_en),
+      .shadow_ram_wr_bank       (shadow_ram_wr_bank),
+      .shadow_ram_wr_index      (shadow_ram_wr_index),
+      .shadow_ram_wr_data       (shadow_ram_wr_data),
+      .shadow_cfg_scrub_en      (shadow_cfg_scrub_en),
+      .shadow_cfg_scrub_interval(shadow_cfg_scrub_interval),
+      .shadow_acc_valid         (shadow_acc_valid),
+      .shadow_acc_trk           (shadow_acc_trk),
+      .shadow_acc_agent         (shadow_acc_agent),
+      .shadow_acc_txnid         (shadow_acc_txnid),
+      .shadow_rel_valid         (shadow_rel_valid),
+      .shadow_rel_trk           (shadow_rel_trk),
+      .shadow_ev_ecc_ce_valid   (shadow_ev_ecc_ce_valid),
+      .shadow_ev_ecc_ue_valid   (shadow_ev_ecc_ue_valid),
+      .shadow_ev_ecc_set        (shadow_ev_ecc_set),
+      .shadow_ev_ecc_way        (shadow_ev_ecc_way),
+      .shadow_ev_ecc_syndrome   (shadow_ev_ecc_syndrome),
+      .shadow_ev_ecc_index_err  (shadow_ev_ecc_index_err),
+      .shadow_ev_axi_err_valid  (shadow_ev_axi_err_valid),
+      .shadow_ev_axi_err_write  (shadow_ev_axi_err_write),
+      .shadow_ev_proto_err_valid(shadow_ev_proto_err_valid),
+      .shadow_core_ready        (shadow_core_ready),
+      .shadow_rst_n             (shadow_rst_n),
+      .ram_rd_data              (ram_rd_data),
+      .ram_wr_en                (ram_wr_en),
+      .ram_wr_bank              (ram_wr_bank),
+      .ram_wr_index             (ram_wr_index),
+      .ram_wr_data              (ram_wr_data),
+      .cfg_scrub_en             (cfg_scrub_en),
+      .cfg_scrub_interval       (cfg_scrub_interval),
+      .cfg_parity_err           (cfg_parity_err),
+      .status_ready             (status_ready),
+      .status_fence             (status_fence),
+      .status_fault             (status_fault),
+      .fault_cause              (fault_cause)
+  );
+
+  // Tag RAM, read straight from the main core's issue stage
+  chx_tag_ram u_tag_ram (
+      .clk     (clk),
+      .rd_en   (main_ram_rd_en),
+      .rd_bank (main_ram_rd_bank),
+      .rd_index(main_ram_rd_index),
+      .rd_data (ram_rd_data),
+      .wr_en   (ram_wr_en),
+      .wr_bank (ram_wr_bank),
+      .wr_index(ram_wr_index),
+      .wr_data (ram_wr_data)
+  );
+
+  // Registers
+  chx_regs u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .status_ready      (status_ready),
+      .status_fence      (status_fence),
+      .status_fault      (status_fault),
+      .fault_cause       (fault_cause),
+      .cfg_scrub_en      (cfg_scrub_en),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_parity_err    (cfg_parity_err)
+  );
+
+  assign fault = status_fault;
+
+endmodule

@@ -1,0 +1,36 @@
+# Chuxiong-HN on the stock ASAP7 flow
+
+CHX_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = chx_hn
+export DESIGN_NICKNAME = chx_hn
+
+# Sources from the synthesis file list, nested lists expanded
+export VERILOG_FILES = $(shell cd $(CHX_ROOT) && \
+  expand() { while read -r a b; do \
+    if [ "$$a" = "-f" ]; then expand < "$$b"; elif [ -n "$$a" ]; then echo "$(CHX_ROOT)/$$a"; fi; \
+  done; }; expand < rtl/chx_hn.f)
+export VERILOG_INCLUDE_DIRS = $(CHX_ROOT)/rtl
+export SDC_FILE             = $(CHX_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Tag-RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners, both with the macro libraries
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The adder map is left empty so that adders stay generic and are timed as such
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.50

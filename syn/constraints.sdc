@@ -1,0 +1,19 @@
+# Chuxiong-HN timing constraints, one 400 MHz clock, units in ps
+
+current_design chx_hn
+
+set clk_period 2500
+create_clock -name core_clock -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+# The fabric and the memory interconnect register both sides of every link, so we give the
+# outside 40% of the cycle for setup and keep a small minimum for hold.
+set io_max [expr {$clk_period * 0.4}]
+set io_min 20
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
