@@ -841,14 +841,15 @@ offset   register        access  reset        fields
                                               register parity error
 =======  ==============  ======  ===========  =================================================
 
-With scrub enable set, the scrubber issues a scrub pass in the first free issue slot at least
-SCRUB_INTERVAL cycles after its previous one, walking all 1,024 sets in order. A scrub pass reads
-a row and writes it back corrected, and changes no directory state. Configuration registers
+With scrub enable set, the scrubber is to issue a scrub pass in the first free issue slot at
+least SCRUB_INTERVAL cycles after its previous one, walking all 1,024 sets in order. A scrub pass
+reads a row and writes it back corrected, and changes no directory state. The background walk is
+not yet built, so the two registers are stored and checked but have no effect. Configuration registers
 enter both core copies through the input tap, so a change reaches the shadow two cycles after
 the main copy. Each configuration register carries a parity bit that is checked every cycle, and
 a parity error is fatal. FAULT_CAUSE records every cause seen up to the cycle the slice was
 fenced. Syndrome logs, error counters, fault injection and the quarantine table are not yet built,
-and ``irq`` stays low until they are.
+and until they are ``irq`` is asserted together with ``fault``.
 
 Observation points
 ------------------
