@@ -1,0 +1,2 @@
++incdir+dv/ref
+dv/ref/chx_scoreboard.sv

@@ -1,0 +1,1661 @@
+// Reference scoreboard of the node, with its port monitors and directory model
+//
+// chx_ref_pkg::chx_scoreboard extends the testbench's hook class
+// chx_sb_pkg::chx_sb_if. The calls are:
+//
+//   call                               when
+//   ---------------------------------  --------------------------------------------
+//   new()                              once, before the first reset
+//   connect(k, slice_vif)              once per slice, starts the port monitor
+//   connect_obs(k, obs_vif)            once per slice, acceptance and release probe
+//   reset()                            whenever the testbench applies reset
+//   cache_state_changed, store_done,   from the agents, as chx_sb_if describes
+//   load_done, write_done,
+//   error_completion
+//   quarantine(k, set, on)             a test that forces a tag error on a set
+//   allow_fault_completions(on)        a test that sends malformed flits
+//   final_check()                      after traffic has drained, prints the report
+//                                      and returns the violation count
+//   errors, tag_errors(tag)            violation counts, in total and per tag
+//
+// We sample every channel at the rising edge, before the design's registers
+// update, so inputs driven at the falling edge meet the outputs of the same
+// edge. A request is serialized at the last acceptance of its tracker before
+// the first flit of its flow, and the directory model moves in that order.
+// The first snoop or AR must be at the port 8 cycles after issue. A late snoop
+// is excused when m_snp ran out of credits from 32 cycles before issue to
+// cycle 5 of the pass, and a late AR when ARREADY was low or 24 reads were
+// open from 8 cycles before issue to cycle 5. Line data follow the testbench
+// layout: a store counter in bytes 0 to 7 and one 64-bit lane per I/O agent.
+// Before final_check() the testbench reports every line a cluster still holds
+// with load_done(), so dirty copies are compared with their real data.
+
+// Flit fields are narrower than the int agents, opcodes and trackers used here
+/* verilator lint_off WIDTH */
+package chx_ref_pkg;
+  import chx_sb_pkg::*;
+
+`include "chx_defines.vh"
+`include "chx_ref_model.svh"
+
+  localparam int FIRST_LATENCY = 8;
+  localparam int EXCUSE_WINDOW = 32;
+  localparam int HISTORY_DEPTH = 64;
+  localparam int FIRST_CREDIT_LIMIT = 1100;
+  localparam int AR_BACKLOG = 24;
+  localparam int AR_DRAIN = 8;
+  localparam int HISTORY_CYCLES = 256;
+
+  typedef struct {
+    longint    cycle;
+    chx_data_t data;
+    bit [63:0] known;
+  } chx_version_t;
+
+  typedef struct {
+    chx_line_t line;
+    int        awid;
+  } chx_aw_t;
+
+  typedef struct {
+    chx_line_t line;
+    chx_data_t data;
+    bit [63:0] strobe;
+  } chx_write_t;
+
+  typedef struct {
+    chx_data_t data;
+    bit [63:0] strobe;
+    int        serial;
+  } chx_wr_expect_t;
+
+  class chx_ref_txn;
+    int          serial;
+    int          slice;
+    int          agent;
+    int          txnid;
+    int          opcode;
+    int          eff_op;
+    bit          excl;
+    bit          order;
+    chx_line_t   line;
+    bit          evict;
+    bit          rebuild;
+    bit          loose;
+    longint      issues[$];
+    int          trk = -1;
+    bit          resolved;
+    bit          retried;
+    bit          done;
+    bit          released;
+    longint      run_issue;
+    chx_ref_plan plan;
+
+    // snoop phases
+    bit                   snp1_seen;
+    bit                   snp2_seen;
+    bit [`CHX_PRES_W-1:0] wait1;
+    bit [`CHX_PRES_W-1:0] wait2;
+    bit                   fwd_answered;
+    bit                   fwded;
+    int                   snp_beats[int];
+    chx_data_t            snp_data;
+    bit [63:0]            snp_mask;
+
+    // memory read
+    bit        ar_seen;
+    int        r_beats;
+    bit        r_err;
+    chx_data_t rdata;
+
+    // toward the requester
+    bit [1:0] cdat_mask;
+    bit [1:0] cdat_ok_mask;
+    bit       cdat_fault;
+    int       comp_count;
+    int       dbid_count;
+    int       compack_count;
+    bit       fault_seen;
+    bit       compack_optional;
+
+    // requester data
+    bit [1:0]  data_mask;
+    bit [1:0]  cancel_mask;
+    chx_data_t slot;
+    bit [63:0] req_mask;
+    bit        wr_pushed;
+
+    function string name();
+      if (evict) return $sformatf("eviction trk %0d line %h", trk, line);
+      if (rebuild) return $sformatf("rebuild trk %0d line %h", trk, line);
+      return $sformatf("slice %0d agent %0d txn %0d op %0d line %h", slice, agent, txnid, opcode, line);
+    endfunction
+
+    function bit snoops_done();
+      if (plan == null) return 0;
+      if (plan.snp1 && !(snp1_seen && wait1 == 0)) return 0;
+      if (plan.snp2 && !(snp2_seen && wait2 == 0)) return 0;
+      return 1;
+    endfunction
+
+    // Everything the agents still owe the home
+    function bit inbound_done();
+      if (evict || rebuild) return wait1 == 0;
+      if (!resolved) return 0;
+      if (plan.snp1 && snp1_seen && wait1 != 0) return 0;
+      if (plan.snp2 && snp2_seen && wait2 != 0) return 0;
+      if (plan.data_in && dbid_count + comp_count > 0 && (data_mask | cancel_mask) != 2'b11 &&
+          !fault_seen)
+        return 0;
+      if (plan.compack && compack_count == 0 && !fault_seen) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  class chx_scoreboard extends chx_sb_if;
+
+    // knobs
+    int  num_trk = `CHX_NUM_TRK;
+    int  max_shown = 10;
+    bit  verbose;
+    bit  faults_allowed;
+
+    // connections
+    virtual chx_slice_if ports[int];
+    virtual chx_obs_if   probes[int];
+    bit                  running;
+    virtual chx_slice_if clk_vif;
+
+    chx_dir_model model = new();
+
+    // results
+    int     errors;
+    int     tag_count[string];
+    longint cycle;
+    longint stat[string];
+    longint lat_hist[int];
+    longint lat_excused[int];
+
+    // transactions
+    int          serial;
+    chx_ref_txn  act[int];
+    chx_ref_txn  live[int];
+    bit          done_key[int];
+    chx_ref_txn  trk_map[int];
+    chx_ref_txn  unresolved[$];
+    chx_ref_txn  line_owner[chx_line_t];
+    bit [`CHX_PRES_W-1:0] line_stale[chx_line_t];
+    bit          quarantined[int];
+    int          retry_owed[int];
+    int          grant_held[int];
+
+    // memory side, per slice
+    chx_ref_txn      ar_map[int];
+    chx_aw_t         aw_q[int][$];
+    chx_write_t      w_q[int][$];
+    chx_data_t       w_data[int];
+    bit [63:0]       w_strobe[int];
+    int              w_beat[int];
+    chx_write_t      wr_out[int];
+    int              wr_busy[chx_line_t];
+    chx_wr_expect_t  wr_expect[chx_line_t][$];
+    int              rd_ids[int];
+    bit              ar_wait[int];
+    bit              aw_wait[int];
+    bit              w_wait[int];
+    logic [58:0]     ar_last[int];
+    logic [57:0]     aw_last[int];
+    logic [288:0]    w_last[int];
+
+    // memory image from completed writes and the serial value of each line
+    chx_data_t    mem_data[chx_line_t];
+    bit [63:0]    mem_known[chx_line_t];
+    chx_data_t    gold_data[chx_line_t];
+    bit [63:0]    gold_known[chx_line_t];
+    chx_version_t history[chx_line_t][$];
+    bit           line_unsure[chx_line_t];
+
+    // agents' view
+    int           cache_st[chx_line_t][int];
+    chx_data_t    agent_val[int][chx_line_t];
+    longint       agent_seen[int][chx_line_t];
+    longint       ro_run[int][chx_line_t];
+
+    // credits held by each sender, and the last cycle of starvation
+    int     crd_req[int];
+    int     crd_rsp[int][2];
+    int     crd_dat[int];
+    int     crd_snp[int];
+    int     crd_mrsp[int];
+    int     crd_mdat[int];
+    bit [HISTORY_CYCLES-1:0] snp_starved[int];
+    bit [HISTORY_CYCLES-1:0] ar_blocked[int];
+    bit     in_reset[int];
+    int     reset_cycles[int];
+    int     since_reset[int];
+    bit     seen_reset[int];
+    bit     fenced[int];
+    bit     got_credit[int];
+
+    // ------------------------------------------------------------------
+    // reporting
+
+    function void fail(string tag, string msg);
+      errors++;
+      if (!tag_count.exists(tag)) tag_count[tag] = 0;
+      tag_count[tag]++;
+      if (tag_count[tag] <= max_shown) $display("[%0d] REF ERROR %s: %s", cycle, tag, msg);
+    endfunction
+
+    // A test that sends malformed flits on purpose only counts them
+    function void inbound_malformed(string msg);
+      if (faults_allowed) count("malformed flits sent by the test");
+      else fail("FIELD", msg);
+    endfunction
+
+    function void count(string name);
+      if (!stat.exists(name)) stat[name] = 0;
+      stat[name]++;
+    endfunction
+
+    function int tag_errors(string tag);
+      return tag_count.exists(tag) ? tag_count[tag] : 0;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // connection
+
+    virtual function void connect(int slice, virtual chx_slice_if vif);
+      ports[slice] = vif;
+      in_reset[slice] = 1;
+      if (!running) begin
+        running = 1;
+        clk_vif = vif;
+        fork
+          monitor();
+        join_none
+      end
+    endfunction
+
+    function void connect_obs(int slice, virtual chx_obs_if obs);
+      probes[slice] = obs;
+    endfunction
+
+    function void quarantine(int slice, int set, bit on);
+      if (on) quarantined[slice * 65536 + set] = 1;
+      else quarantined.delete(slice * 65536 + set);
+    endfunction
+
+    function void allow_fault_completions(bit on);
+      faults_allowed = on;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // reset
+
+    virtual function void reset();
+      chx_line_t line;
+      act.delete();
+      live.delete();
+      done_key.delete();
+      trk_map.delete();
+      unresolved.delete();
+      line_owner.delete();
+      line_stale.delete();
+      retry_owed.delete();
+      grant_held.delete();
+      ar_map.delete();
+      aw_q.delete();
+      w_q.delete();
+      w_beat.delete();
+      rd_ids.delete();
+      wr_expect.delete();
+      cache_st.delete();
+      agent_val.delete();
+      agent_seen.delete();
+      ro_run.delete();
+      model.clear();
+
+      // Writes cut by the reset may or may not have reached memory
+      foreach (wr_out[id]) begin
+        line = wr_out[id].line;
+        mem_known.delete(line);
+        line_unsure[line] = 1;
+      end
+      foreach (wr_busy[l]) line_unsure[l] = 1;
+      wr_out.delete();
+      wr_busy.delete();
+
+      // Caches are empty after reset, so memory holds the latest value
+      gold_data  = mem_data;
+      gold_known = mem_known;
+      history.delete();
+      foreach (gold_known[l]) push_version(l);
+    endfunction
+
+    function void reset_slice(int k);
+      crd_req[k]    = 0;
+      crd_rsp[k][0] = 0;
+      crd_rsp[k][1] = 0;
+      crd_dat[k]    = 0;
+      crd_snp[k]    = 0;
+      crd_mrsp[k]   = 0;
+      crd_mdat[k]   = 0;
+      snp_starved[k] = '0;
+      ar_blocked[k]  = '0;
+      ar_wait[k] = 0;
+      aw_wait[k] = 0;
+      w_wait[k]  = 0;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // keys and small helpers
+
+    function bit is_fenced(int k);
+      return fenced.exists(k) && fenced[k];
+    endfunction
+
+    static function int txn_key(int slice, int agent, int txnid);
+      return (slice << 12) | ((agent & 15) << 8) | (txnid & 255);
+    endfunction
+
+    static function int trk_key(int slice, int trk);
+      return (slice << 8) | (trk & 255);
+    endfunction
+
+    function int slice_set(chx_line_t line);
+      return model.set_key(line);
+    endfunction
+
+    static function bit [63:0] beat_mask(int beat);
+      return beat ? {32'hffff_ffff, 32'h0} : {32'h0, 32'hffff_ffff};
+    endfunction
+
+    static function bit [63:0] expand_be(bit [`CHX_BE_W-1:0] be, int beat);
+      return beat ? {be, 32'h0} : {32'h0, be};
+    endfunction
+
+    static function bit same_bytes(chx_data_t a, chx_data_t b, bit [63:0] mask);
+      for (int i = 0; i < 64; i++)
+        if (mask[i] && a[i*8+:8] != b[i*8+:8]) return 0;
+      return 1;
+    endfunction
+
+    static function int first_diff(chx_data_t a, chx_data_t b, bit [63:0] mask);
+      for (int i = 0; i < 64; i++)
+        if (mask[i] && a[i*8+:8] != b[i*8+:8]) return i;
+      return -1;
+    endfunction
+
+    static function chx_data_t merge(chx_data_t old, chx_data_t data, bit [63:0] mask);
+      chx_data_t r = old;
+      for (int i = 0; i < 64; i++) if (mask[i]) r[i*8+:8] = data[i*8+:8];
+      return r;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // serial line values
+
+    function void push_version(chx_line_t line);
+      chx_version_t v;
+      v.cycle = cycle;
+      v.data  = gold_data[line];
+      v.known = gold_known[line];
+      history[line].push_back(v);
+      if (history[line].size() > HISTORY_DEPTH) void'(history[line].pop_front());
+    endfunction
+
+    function void gold_write(chx_line_t line, chx_data_t data, bit [63:0] mask);
+      if (!gold_known.exists(line)) begin
+        gold_known[line] = '0;
+        gold_data[line]  = '0;
+      end
+      gold_data[line]  = merge(gold_data[line], data, mask);
+      gold_known[line] = gold_known[line] | mask;
+      push_version(line);
+    endfunction
+
+    // First sight of a line in memory fills the bytes nobody has written
+    function void gold_learn(chx_line_t line, chx_data_t data, bit [63:0] mask);
+      bit [63:0] fresh;
+      if (!gold_known.exists(line)) begin
+        gold_known[line] = '0;
+        gold_data[line]  = '0;
+      end
+      fresh = mask & ~gold_known[line];
+      if (fresh == 0) return;
+      gold_data[line]  = merge(gold_data[line], data, fresh);
+      gold_known[line] = gold_known[line] | fresh;
+      if (history.exists(line) && history[line].size() > 0) begin
+        history[line][$].data  = gold_data[line];
+        history[line][$].known = gold_known[line];
+      end else push_version(line);
+    endfunction
+
+    function bit gold_matches(chx_line_t line, chx_data_t data, bit [63:0] mask);
+      if (!gold_known.exists(line)) return 1;
+      return same_bytes(gold_data[line], data, mask & gold_known[line]);
+    endfunction
+
+    // A ReadOnce may return any value from its serialization point on. The
+    // result is the cycle of the youngest matching version, or -1.
+    function longint version_of(chx_line_t line, chx_data_t data, longint since);
+      int first = 0;
+      if (!history.exists(line) || history[line].size() == 0) return since;
+      for (int i = 0; i < history[line].size(); i++)
+        if (history[line][i].cycle <= since) first = i;
+      for (int i = history[line].size() - 1; i >= first; i--)
+        if (same_bytes(history[line][i].data, data, history[line][i].known)) return history[line][i].cycle;
+      return -1;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // serialization and the model
+
+    function void resolve(chx_ref_txn t, string why);
+      chx_ref_txn prev;
+      if (t.resolved) return;
+      t.resolved = 1;
+      foreach (unresolved[i])
+        if (unresolved[i] == t) begin
+          unresolved.delete(i);
+          break;
+        end
+
+      if (t.issues.size() == 0) begin
+        fail("NO_ACCEPT", $sformatf("%s: %s before any acceptance", t.name(), why));
+        t.run_issue = cycle;
+      end else t.run_issue = t.issues[$];
+
+      t.plan = model.decide(t.slice, t.agent, t.opcode, t.excl, t.line);
+      if (t.opcode == `CHX_OP_WRITE_UNIQUE && t.order && !t.plan.fault) t.plan.compack = 1;
+      if (!t.plan.fault) begin
+        if (line_owner.exists(t.line)) begin
+          prev = line_owner[t.line];
+          if (prev != t && !prev.inbound_done())
+            fail("ORDER", $sformatf("%s runs while %s still waits for its agents", t.name(), prev.name()));
+        end
+        line_owner[t.line] = t;
+        if (!line_stale.exists(t.line)) line_stale[t.line] = '0;
+        line_stale[t.line] |= t.plan.old_dir.pres & ~t.plan.new_dir.pres &
+                              ((t.plan.snp1 ? t.plan.snp1_tgt : '0) | (t.plan.snp2 ? t.plan.snp2_tgt : '0));
+      end
+      t.eff_op = t.opcode;
+      if (t.opcode == `CHX_OP_CLEAN_UNIQUE && !t.plan.fault && !t.plan.old_dir.pres[t.agent])
+        t.eff_op = `CHX_OP_READ_UNIQUE;
+      model.apply(t.slice, t.agent, t.opcode, t.excl, t.line, t.plan);
+
+      // A pass that met an uncorrectable entry broadcasts and records no
+      // entry, so only its completion is checked.
+      if (quarantined.exists(slice_set(t.line)) && !t.plan.fault) begin
+        t.loose = 1;
+        if (t.opcode != `CHX_OP_WRITE_BACK && t.opcode != `CHX_OP_EVICT) model.store(t.line, '0);
+      end
+      t.compack_optional = t.plan.excl && !t.plan.excl_known;
+
+      if (t.opcode == `CHX_OP_READ_ONCE && t.agent < `CHX_NUM_AGENTS)
+        ro_run[t.agent][t.line] = cycle;
+      count($sformatf("run op %0d", t.opcode));
+      if (verbose) $display("[%0d] REF run %s (%s):%s", cycle, t.name(), why, t.plan.show());
+    endfunction
+
+    // The home reported an exclusive failure the model could not predict
+    function void exclusive_failed(chx_ref_txn t);
+      if (t.plan.excl_known) return;
+      model.fail_exclusive(t.plan);
+      model.store(t.line, t.plan.old_dir);
+      t.compack_optional = 1;
+    endfunction
+
+    function bit finished(chx_ref_txn t);
+      bit data_ok;
+      if (t.evict || t.rebuild) return t.wait1 == 0;
+      if (!t.resolved) return 0;
+      if (t.plan.fault) return t.comp_count > 0;
+      if (t.fault_seen) return 1;
+      data_ok = t.cdat_mask == 2'b11 || t.fwded;
+      case (t.eff_op)
+        `CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE:
+          return t.snoops_done() && data_ok && t.compack_count > 0;
+        `CHX_OP_CLEAN_UNIQUE:
+          return t.snoops_done() && t.comp_count > 0 &&
+                 (t.compack_count > 0 || !t.plan.compack || t.compack_optional);
+        `CHX_OP_READ_ONCE:
+          return t.snoops_done() && data_ok;
+        `CHX_OP_WRITE_BACK:
+          return t.comp_count > 0 && (t.data_mask | t.cancel_mask) == 2'b11;
+        `CHX_OP_EVICT:
+          return t.comp_count > 0;
+        `CHX_OP_WRITE_UNIQUE:
+          return t.dbid_count > 0 && (t.data_mask == 2'b11) && t.snoops_done() && t.comp_count > 0 &&
+                 (!t.order || t.compack_count > 0);
+        default:
+          return t.comp_count > 0;
+      endcase
+    endfunction
+
+    function void try_finish(chx_ref_txn t);
+      if (t.done || !finished(t)) return;
+      t.done = 1;
+      live.delete(t.serial);
+      count(t.evict ? "evictions done" : t.rebuild ? "rebuilds done" : "requests done");
+      if (!t.evict && !t.rebuild) begin
+        int key = txn_key(t.slice, t.agent, t.txnid);
+        if (act.exists(key) && act[key] == t) begin
+          act.delete(key);
+          done_key[key] = 1;
+        end
+      end
+    endfunction
+
+    // Write data are due to memory once every input of the line is in
+    function void try_push_write(chx_ref_txn t);
+      chx_wr_expect_t w;
+      if (t.wr_pushed || t.plan == null) return;
+      if (!t.snoops_done()) return;
+      w.serial = t.serial;
+      if (!t.evict && !t.rebuild && t.plan.data_in) begin
+        if ((t.data_mask | t.cancel_mask) != 2'b11) return;
+        if (t.eff_op == `CHX_OP_WRITE_UNIQUE && t.excl && t.comp_count == 0) return;
+        if (t.plan.memwr && t.cancel_mask == 0) begin
+          w.data   = merge(t.snp_data, t.slot, t.req_mask);
+          w.strobe = (t.snp_mask != 0) ? 64'hffff_ffff_ffff_ffff : t.req_mask;
+        end else if (t.snp_mask != 0) begin
+          w.data   = t.snp_data;
+          w.strobe = 64'hffff_ffff_ffff_ffff;
+        end else begin
+          t.wr_pushed = 1;
+          return;
+        end
+      end else begin
+        if (t.snp_mask == 0) begin
+          t.wr_pushed = 1;
+          return;
+        end
+        w.data   = t.snp_data;
+        w.strobe = 64'hffff_ffff_ffff_ffff;
+      end
+      t.wr_pushed = 1;
+      wr_expect[t.line].push_back(w);
+      count("memory writes expected");
+    endfunction
+
+    // Allocating requests accepted but not yet seen to run
+    function int pending_allocations(int set);
+      int n = 0;
+      foreach (unresolved[i])
+        if (unresolved[i].issues.size() > 0 && slice_set(unresolved[i].line) == set &&
+            !model.dir.exists(unresolved[i].line) &&
+            unresolved[i].opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE})
+          n++;
+      return n;
+    endfunction
+
+    // Lines of a set that left the snoop filter while their transaction lives
+    function int busy_absent(int set);
+      int n = 0;
+      foreach (live[i])
+        if (!live[i].evict && live[i].resolved && slice_set(live[i].line) == set &&
+            !model.dir.exists(live[i].line))
+          n++;
+      return n;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // first-output latency
+
+    // Bit n of a history is cycle cycle-1-n, because the current cycle is
+    // shifted in only after its flits. A window older than the history
+    // counts as starved, so the pass is reported as excused.
+    function bit starved_between(bit [HISTORY_CYCLES-1:0] history, longint from, longint upto);
+      for (longint c = from; c <= upto; c++) begin
+        if (cycle - 1 - c >= HISTORY_CYCLES || c >= cycle) return 1;
+        if (c >= 0 && history[cycle-1-c]) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void first_output(chx_ref_txn t, bit is_snoop);
+      int lat = int'(cycle - t.run_issue);
+      string what = is_snoop ? "snoop" : "AR";
+      bit excused;
+      if (t.issues.size() == 0) return;
+      excused = starved_between(is_snoop ? snp_starved[t.slice] : ar_blocked[t.slice],
+                                t.run_issue - (is_snoop ? EXCUSE_WINDOW : AR_DRAIN), t.run_issue + 5);
+      if (lat < FIRST_LATENCY)
+        fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue", t.name(), what, lat));
+      else if (excused) begin
+        if (!lat_excused.exists(lat)) lat_excused[lat] = 0;
+        lat_excused[lat]++;
+      end else begin
+        if (!lat_hist.exists(lat)) lat_hist[lat] = 0;
+        lat_hist[lat]++;
+        if (lat != FIRST_LATENCY)
+          fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue with the resource free",
+                                    t.name(), what, lat));
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // monitor
+
+    task monitor();
+      forever begin
+        @(posedge clk_vif.clk);
+        cycle++;
+        foreach (ports[k]) sample(k);
+      end
+    endtask
+
+    function void sample(int k);
+      virtual chx_slice_if v = ports[k];
+      if (v.rst_n !== 1'b1) seen_reset[k] = 1;
+      if (!seen_reset[k]) return;
+      if (v.rst_n !== 1'b1) begin
+        if (!in_reset[k]) begin
+          reset();
+          reset_cycles[k] = 0;
+        end
+        in_reset[k] = 1;
+        reset_slice(k);
+        reset_cycles[k]++;
+        // outputs clear at the first edge of reset
+        if (reset_cycles[k] > 1 && (v.s_req_crd === 1'b1 || v.s_rsp_crd !== 2'b00 || v.s_dat_crd === 1'b1))
+          fail("RESET", $sformatf("slice %0d returns a credit in reset", k));
+        if (reset_cycles[k] > 1 && (v.m_snp_valid === 1'b1 || v.m_rsp_valid === 1'b1 || v.m_dat_valid === 1'b1 ||
+                                    v.arvalid === 1'b1 || v.awvalid === 1'b1 || v.wvalid === 1'b1 ||
+                                    v.rready === 1'b1 || v.bready === 1'b1 || v.fault === 1'b1))
+          fail("RESET", $sformatf("slice %0d output active in reset", k));
+        return;
+      end
+      if (in_reset[k]) begin
+        since_reset[k] = 0;
+        got_credit[k] = 0;
+        fenced[k] = 0;
+      end
+      in_reset[k] = 0;
+      since_reset[k]++;
+      if (v.s_req_crd === 1'b1) got_credit[k] = 1;
+      if (since_reset[k] == FIRST_CREDIT_LIMIT && !got_credit[k])
+        fail("RESET", $sformatf("slice %0d returns no request credit %0d cycles after reset", k,
+                                FIRST_CREDIT_LIMIT));
+
+      // A fenced slice keeps every output idle and answers nothing more
+      if (v.fault === 1'b1) fenced[k] = 1;
+      if (fenced[k]) begin
+        if (v.s_req_crd === 1'b1 || v.s_rsp_crd !== 2'b00 || v.s_dat_crd === 1'b1 || v.m_snp_valid === 1'b1 ||
+            v.m_rsp_valid === 1'b1 || v.m_dat_valid === 1'b1 || v.arvalid === 1'b1 || v.awvalid === 1'b1 ||
+            v.wvalid === 1'b1 || v.rready === 1'b1 || v.bready === 1'b1)
+          fail("FENCE", $sformatf("slice %0d output active after its fault line rose", k));
+        return;
+      end
+
+      // An agent may send a CompAck and its next request to the line in one
+      // cycle, so inbound responses and data are taken before requests.
+      for (int lane = 0; lane < 2; lane++)
+        if (v.s_rsp_valid[lane] === 1'b1) on_srsp(k, lane, v.s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W]);
+      if (v.s_dat_valid === 1'b1) on_sdat(k, v.s_dat_flit);
+      if (v.s_req_valid === 1'b1) on_req(k, v.s_req_flit);
+      if (probes.exists(k) && probes[k].rel_valid === 1'b1) on_release(k, int'(probes[k].rel_trk));
+      if (probes.exists(k) && probes[k].acc_valid === 1'b1)
+        on_accept(k, int'(probes[k].acc_trk), int'(probes[k].acc_agent), int'(probes[k].acc_txnid));
+      if (v.m_snp_valid === 1'b1) on_snoop(k, v.m_snp_flit);
+      if (v.m_rsp_valid === 1'b1) on_mrsp(k, v.m_rsp_flit);
+      if (v.m_dat_valid === 1'b1) on_mdat(k, v.m_dat_flit);
+      on_axi(k);
+      on_credits(k);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // credits: a credit returned in one cycle can be used from the next
+
+    function void on_credits(int k);
+      virtual chx_slice_if v = ports[k];
+      if (v.s_req_crd === 1'b1) crd_req[k]++;
+      if (v.s_dat_crd === 1'b1) crd_dat[k]++;
+      for (int lane = 0; lane < 2; lane++) if (v.s_rsp_crd[lane] === 1'b1) crd_rsp[k][lane]++;
+      if (v.m_snp_crd === 1'b1) crd_snp[k]++;
+      if (v.m_rsp_crd === 1'b1) crd_mrsp[k]++;
+      if (v.m_dat_crd === 1'b1) crd_mdat[k]++;
+      if (crd_req[k] > `CHX_REQ_DEPTH) fail("CREDIT", $sformatf("slice %0d s_req credits above depth", k));
+      if (crd_dat[k] > `CHX_DAT_DEPTH) fail("CREDIT", $sformatf("slice %0d s_dat credits above depth", k));
+      for (int lane = 0; lane < 2; lane++)
+        if (crd_rsp[k][lane] > `CHX_RSP_DEPTH)
+          fail("CREDIT", $sformatf("slice %0d s_rsp lane %0d credits above depth", k, lane));
+      snp_starved[k] = {snp_starved[k][HISTORY_CYCLES-2:0], crd_snp[k] <= 0};
+    endfunction
+
+    function int take_credit(int credits, string what);
+      if (credits <= 0) fail("CREDIT", $sformatf("%s sent without a credit", what));
+      return credits - 1;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // requests and acceptance
+
+    function void on_req(int k, bit [`CHX_REQ_W-1:0] f);
+      int agent = int'(f[`CHX_REQ_SRCID]);
+      int txnid = int'(f[`CHX_REQ_TXNID]);
+      int key = txn_key(k, agent, txnid);
+      chx_ref_txn t;
+      crd_req[k] = take_credit(crd_req[k], $sformatf("slice %0d s_req", k));
+      count("requests");
+
+      if (f[`CHX_REQ_ALLOWRETRY] == 1'b0) begin
+        int gkey = key & ~255 | int'(f[`CHX_REQ_PCRDTYPE]);
+        if (!act.exists(key) || !act[key].retried) begin
+          fail("RETRY", $sformatf("slice %0d agent %0d txn %0d resent without a RetryAck", k, agent, txnid));
+          return;
+        end
+        if (!grant_held.exists(gkey) || grant_held[gkey] == 0)
+          fail("RETRY", $sformatf("slice %0d agent %0d resends without a PCrdGrant", k, agent));
+        else grant_held[gkey]--;
+        t = act[key];
+        t.retried = 0;
+        unresolved.push_back(t);
+        count("resends");
+        return;
+      end
+
+      if (act.exists(key) && !agent_finished(act[key]))
+        fail("AGENT_RULE", $sformatf("%s: TxnID reused while open", act[key].name()));
+      t = new;
+      t.serial = ++serial;
+      t.slice  = k;
+      t.agent  = agent;
+      t.txnid  = txnid;
+      t.opcode = int'(f[`CHX_REQ_OPCODE]);
+      t.excl   = f[`CHX_REQ_EXCL];
+      t.order  = f[`CHX_REQ_ORDER];
+      t.line   = f[`CHX_REQ_ADDR];
+      foreach (act[other])
+        if (act[other].agent == agent && act[other].line == t.line && !agent_finished(act[other]))
+          fail("AGENT_RULE", $sformatf("%s while %s is open", t.name(), act[other].name()));
+      act[key] = t;
+      live[t.serial] = t;
+      done_key.delete(key);
+      unresolved.push_back(t);
+    endfunction
+
+    // A release before the agents have answered lets a later request overtake
+    function void on_release(int k, int trk);
+      int tk = trk_key(k, trk);
+      chx_ref_txn t;
+      count("releases");
+      if (!trk_map.exists(tk) || trk_map[tk].released) begin
+        fail("RELEASE", $sformatf("slice %0d released idle tracker %0d", k, trk));
+        return;
+      end
+      t = trk_map[tk];
+      t.released = 1;
+      if (t.resolved && !t.inbound_done())
+        fail("EARLY_RELEASE", $sformatf("%s released before its agents answered", t.name()));
+    endfunction
+
+    // The agent's own view: its final response is in and any CompAck sent.
+    // Forwarded data can reach it before the home has the forwarder's answer.
+    function bit agent_finished(chx_ref_txn t);
+      if (t.done || t.compack_count > 0 || t.fault_seen) return 1;
+      if (!t.resolved) return 0;
+      case (t.eff_op)
+        `CHX_OP_WRITE_BACK, `CHX_OP_EVICT: return t.comp_count > 0;
+        `CHX_OP_READ_ONCE: return t.fwded || t.cdat_mask == 2'b11;
+        `CHX_OP_WRITE_UNIQUE: return t.comp_count > 0 && !t.order;
+        default: return 0;
+      endcase
+    endfunction
+
+    function void on_accept(int k, int trk, int agent, int txnid);
+      int key = txn_key(k, agent, txnid);
+      int tk = trk_key(k, trk);
+      chx_ref_txn t;
+      count("acceptances");
+      if (!act.exists(key)) begin
+        fail("ACCEPT", $sformatf("slice %0d accepted agent %0d txn %0d that is not open", k, agent, txnid));
+        return;
+      end
+      t = act[key];
+      if (t.resolved) fail("ACCEPT", $sformatf("%s accepted again after its flow started", t.name()));
+      if (t.trk >= 0 && t.trk != trk)
+        fail("ACCEPT", $sformatf("%s replayed on tracker %0d, was %0d", t.name(), trk, t.trk));
+      if (trk >= num_trk) fail("FIELD", $sformatf("slice %0d tracker %0d out of range", k, trk));
+      if (trk_map.exists(tk) && trk_map[tk] != t && !trk_map[tk].released)
+        fail("TRACKER", $sformatf("tracker %0d given to %s while %s is open", trk, t.name(),
+                                  trk_map[tk].name()));
+      t.trk = trk;
+      t.issues.push_back(cycle - 1);
+      trk_map[tk] = t;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // snoops
+
+    function void on_snoop(int k, bit [`CHX_SNP_W-1:0] f);
+      int op  = int'(f[`CHX_SNP_OPCODE]);
+      bit [`CHX_PRES_W-1:0] tgt = f[`CHX_SNP_TGTVEC];
+      int trk = int'(f[`CHX_SNP_TXNID]);
+      chx_line_t line = f[`CHX_SNP_ADDR];
+      int tk = trk_key(k, trk);
+      chx_ref_txn t;
+      bit fwd_op = op == `CHX_SNP_SHARED_FWD || op == `CHX_SNP_UNIQUE_FWD || op == `CHX_SNP_ONCE_FWD;
+
+      crd_snp[k] = take_credit(crd_snp[k], $sformatf("slice %0d m_snp", k));
+      count($sformatf("snoop op %0d", op));
+      if (op > `CHX_SNP_CLEAN_INV_SET || tgt == 0 || int'(line[`CHX_LINE_SLICE]) != k || trk >= num_trk) begin
+        fail("FIELD", $sformatf("slice %0d bad snoop op %0d tgt %02h trk %0d line %h", k, op, tgt, trk, line));
+        return;
+      end
+
+      // back-invalidation of a victim
+      if (op == `CHX_SNP_CLEAN_INV) begin
+        chx_dir_t e = model.lookup(line);
+        if (line_owner.exists(line) && !line_owner[line].done && line_owner[line].resolved)
+          fail("ORDER", $sformatf("back-invalidation of %h while %s is open", line, line_owner[line].name()));
+        if ((tgt & ~e.pres) != 0)
+          fail("SNP_TARGET", $sformatf("back-invalidation of %h targets %02h, holders %02h", line, tgt, e.pres));
+        else if (tgt != e.pres)
+          fail("INCLUSION", $sformatf("back-invalidation of %h targets %02h, leaves %02h", line, tgt,
+                                      e.pres & ~tgt));
+        if (model.set_fill.exists(slice_set(line)) &&
+            model.set_fill[slice_set(line)] + pending_allocations(slice_set(line)) < model.num_ways)
+          fail("EARLY_EVICTION", $sformatf("back-invalidation of %h from a set with %0d lines, %0d gone lines busy",
+                                           line, model.set_fill[slice_set(line)], busy_absent(slice_set(line))));
+        t = new;
+        t.serial = ++serial;
+        t.slice = k;
+        t.evict = 1;
+        t.trk = trk;
+        t.line = line;
+        t.resolved = 1;
+        t.plan = new;
+        t.plan.snp1 = 1;
+        t.plan.snp1_op = op;
+        t.plan.snp1_tgt = tgt;
+        t.snp1_seen = 1;
+        t.wait1 = tgt;
+        trk_map[tk] = t;
+        live[t.serial] = t;
+        line_owner[line] = t;
+        if (!line_stale.exists(line)) line_stale[line] = '0;
+        line_stale[line] |= tgt;
+        model.evict(line);
+        return;
+      end
+
+      // rebuild of a quarantined set
+      if (op == `CHX_SNP_CLEAN_INV_SET) begin
+        if (!quarantined.exists(slice_set(line)))
+          fail("SNP_TARGET", $sformatf("SnpCleanInvSet to set of %h, which is not quarantined", line));
+        t = new;
+        t.serial = ++serial;
+        t.slice = k;
+        t.rebuild = 1;
+        t.trk = trk;
+        t.line = line;
+        t.resolved = 1;
+        t.plan = new;
+        t.snp1_seen = 1;
+        t.wait1 = tgt;
+        trk_map[tk] = t;
+        live[t.serial] = t;
+        return;
+      end
+
+      if (!trk_map.exists(tk) || trk_map[tk].evict || trk_map[tk].rebuild || trk_map[tk].done) begin
+        fail("UNKNOWN_SNOOP", $sformatf("slice %0d snoop op %0d from tracker %0d with no open request", k,
+                                        op, trk));
+        return;
+      end
+      t = trk_map[tk];
+      if (!t.resolved) resolve(t, "snoop");
+      if (line != t.line) fail("FIELD", $sformatf("%s: snoop for line %h", t.name(), line));
+      if ((tgt & ~t.plan.old_dir.pres) != 0 && !t.loose)
+        fail("SNP_TARGET", $sformatf("%s: snoop op %0d to %02h, holders %02h", t.name(), op, tgt,
+                                     t.plan.old_dir.pres));
+      if (!fwd_op && (f[`CHX_SNP_FWDID] != 0 || f[`CHX_SNP_FWDTXNID] != 0))
+        fail("FIELD", $sformatf("%s: snoop op %0d carries FWDID %0d FWDTXNID %0d", t.name(), op,
+                                f[`CHX_SNP_FWDID], f[`CHX_SNP_FWDTXNID]));
+      if (fwd_op && $countones(tgt) != 1 && !t.loose)
+        fail("FIELD", $sformatf("%s: forwarding snoop to %02h", t.name(), tgt));
+      if (fwd_op && (int'(f[`CHX_SNP_FWDID]) != t.agent || int'(f[`CHX_SNP_FWDTXNID]) != t.txnid))
+        fail("FIELD", $sformatf("%s: forward names agent %0d txn %0d", t.name(), f[`CHX_SNP_FWDID],
+                                f[`CHX_SNP_FWDTXNID]));
+
+      if (!t.snp1_seen) begin
+        if (!t.plan.snp1 && !t.loose)
+          fail("UNEXPECTED_SNOOP", $sformatf("%s: snoop op %0d, expected%s", t.name(), op, t.plan.show()));
+        else if (!t.loose && (op != t.plan.snp1_op || tgt != t.plan.snp1_tgt))
+          fail("SNP_MISMATCH", $sformatf("%s: snoop op %0d tgt %02h, expected op %0d tgt %02h", t.name(),
+                                         op, tgt, t.plan.snp1_op, t.plan.snp1_tgt));
+        if (t.loose) begin
+          t.plan.snp1 = 1;
+          t.plan.snp1_op = op;
+          t.plan.snp1_tgt = tgt;
+          t.plan.snp1_fwd = fwd_op;
+        end
+        first_output(t, 1);
+        t.snp1_seen = 1;
+        t.wait1 = tgt;
+      end else if (t.plan.snp2 && !t.snp2_seen) begin
+        if (t.wait1 != 0)
+          fail("TWO_PHASE", $sformatf("%s: second snoop before %02h answered", t.name(), t.wait1));
+        if (op != t.plan.snp2_op || tgt != t.plan.snp2_tgt)
+          fail("SNP_MISMATCH", $sformatf("%s: second snoop op %0d tgt %02h, expected op %0d tgt %02h",
+                                         t.name(), op, tgt, t.plan.snp2_op, t.plan.snp2_tgt));
+        t.snp2_seen = 1;
+        t.wait2 = tgt;
+      end else begin
+        fail("UNEXPECTED_SNOOP", $sformatf("%s: extra snoop op %0d tgt %02h", t.name(), op, tgt));
+        return;
+      end
+
+    endfunction
+
+    // ------------------------------------------------------------------
+    // home to requester
+
+    function chx_ref_txn response_target(int k, int agent, int txnid, string what);
+      int key = txn_key(k, agent, txnid);
+      if (act.exists(key)) return act[key];
+      if (done_key.exists(key))
+        fail("DUP_COMPLETION", $sformatf("slice %0d %s to agent %0d txn %0d after its completion", k, what,
+                                         agent, txnid));
+      else
+        fail("UNKNOWN_TXN", $sformatf("slice %0d %s to agent %0d txn %0d, no such request", k, what, agent,
+                                      txnid));
+      return null;
+    endfunction
+
+    function void on_mrsp(int k, bit [`CHX_RSP_W-1:0] f);
+      int op    = int'(f[`CHX_RSP_OPCODE]);
+      int agent = int'(f[`CHX_RSP_AGENT]);
+      int txnid = int'(f[`CHX_RSP_TXNID]);
+      int dbid  = int'(f[`CHX_RSP_DBID]);
+      int err   = int'(f[`CHX_RSP_ERR]);
+      int pcrd  = int'(f[`CHX_RSP_PCRDTYPE]);
+      int gkey  = txn_key(k, agent, 0) | pcrd;
+      chx_ref_txn t;
+
+      crd_mrsp[k] = take_credit(crd_mrsp[k], $sformatf("slice %0d m_rsp", k));
+      count($sformatf("m_rsp op %0d", op));
+      if ((agent >= `CHX_NUM_AGENTS && !(op == `CHX_RSP_COMP && err == `CHX_ERR_FAULT)) ||
+          op < `CHX_RSP_COMP) begin
+        fail("FIELD", $sformatf("slice %0d m_rsp op %0d to agent %0d", k, op, agent));
+        return;
+      end
+
+      if (op == `CHX_RSP_PCRD_GRANT) begin
+        if (pcrd > 1) fail("FIELD", $sformatf("slice %0d PCrdGrant class %0d", k, pcrd));
+        if (!retry_owed.exists(gkey) || retry_owed[gkey] == 0)
+          fail("RETRY", $sformatf("slice %0d PCrdGrant class %0d to agent %0d owes none", k, pcrd, agent));
+        else retry_owed[gkey]--;
+        if (!grant_held.exists(gkey)) grant_held[gkey] = 0;
+        grant_held[gkey]++;
+        return;
+      end
+
+      t = response_target(k, agent, txnid, $sformatf("m_rsp op %0d", op));
+      if (t == null) return;
+
+      if (op == `CHX_RSP_RETRY_ACK) begin
+        int cls = (t.opcode == `CHX_OP_WRITE_BACK || t.opcode == `CHX_OP_EVICT) ? 1 : 0;
+        if (t.resolved || t.retried)
+          fail("RETRY", $sformatf("%s: RetryAck after its flow started", t.name()));
+        if (pcrd != cls) fail("FIELD", $sformatf("%s: RetryAck class %0d", t.name(), pcrd));
+        t.retried = 1;
+        t.issues.delete();
+        foreach (unresolved[i])
+          if (unresolved[i] == t) begin
+            unresolved.delete(i);
+            break;
+          end
+        gkey = txn_key(k, agent, 0) | pcrd;
+        if (!retry_owed.exists(gkey)) retry_owed[gkey] = 0;
+        retry_owed[gkey]++;
+        count("retries");
+        return;
+      end
+
+      if (!t.resolved) resolve(t, "response");
+      if (t.issues.size() > 0 && cycle - t.run_issue < FIRST_LATENCY)
+        fail("LATENCY", $sformatf("%s: m_rsp op %0d %0d cycles after issue", t.name(), op, cycle - t.run_issue));
+      if (dbid != t.trk) fail("FIELD", $sformatf("%s: m_rsp op %0d with DBID %0d", t.name(), op, dbid));
+
+      if (err == `CHX_ERR_FAULT) begin
+        if (op != `CHX_RSP_COMP)
+          fail("FIELD", $sformatf("%s: FAULT status on m_rsp op %0d", t.name(), op));
+        if (!t.plan.fault && !faults_allowed)
+          fail("UNEXPECTED_FAULT", $sformatf("%s: Comp FAULT, expected%s", t.name(), t.plan.show()));
+        if (t.comp_count > 0 || t.fault_seen)
+          fail("DUP_COMPLETION", $sformatf("%s: second completion", t.name()));
+        t.fault_seen = 1;
+        t.comp_count++;
+        try_finish(t);
+        return;
+      end
+      if (t.plan.fault) begin
+        fail("MISSED_FAULT", $sformatf("%s: m_rsp op %0d status %0d, expected Comp FAULT", t.name(), op, err));
+        return;
+      end
+
+      case (op)
+        `CHX_RSP_DBID_RESP: begin
+          if (int'(f[`CHX_RSP_STATE]) != `CHX_ST_I) fail("STATE", $sformatf("%s: DBIDResp state %0d", t.name(),
+                                                                          f[`CHX_RSP_STATE]));
+          if (!(t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_DBID_RESP) && !t.loose)
+            fail("UNEXPECTED_RSP", $sformatf("%s: DBIDResp, expected%s", t.name(), t.plan.show()));
+          if (t.dbid_count > 0) fail("DUP_COMPLETION", $sformatf("%s: second DBIDResp", t.name()));
+          t.dbid_count++;
+        end
+
+        `CHX_RSP_COMP_DBID_RESP: begin
+          if (int'(f[`CHX_RSP_STATE]) != `CHX_ST_I) fail("STATE", $sformatf("%s: CompDBIDResp state %0d",
+                                                                          t.name(), f[`CHX_RSP_STATE]));
+          if (!(t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_COMP_DBID_RESP))
+            fail("UNEXPECTED_RSP", $sformatf("%s: CompDBIDResp, expected%s", t.name(), t.plan.show()));
+          if (t.comp_count > 0) fail("DUP_COMPLETION", $sformatf("%s: second CompDBIDResp", t.name()));
+          t.comp_count++;
+        end
+
+        `CHX_RSP_COMP: begin
+          bit now_ok   = t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_COMP;
+          bit after_ok = t.plan.comp_after;
+          if (t.comp_count > 0) fail("DUP_COMPLETION", $sformatf("%s: second Comp", t.name()));
+          if (t.plan.excl && (t.opcode == `CHX_OP_CLEAN_UNIQUE || t.opcode == `CHX_OP_WRITE_UNIQUE)) begin
+            if (err == `CHX_ERR_EXFAIL && !t.plan.excl_known) begin
+              exclusive_failed(t);
+              now_ok = t.opcode == `CHX_OP_CLEAN_UNIQUE || t.dbid_count > 0;
+              after_ok = t.opcode == `CHX_OP_WRITE_UNIQUE;
+            end else if (err != (t.plan.excl_pass || !t.plan.excl_known ? `CHX_ERR_EXOK : `CHX_ERR_EXFAIL))
+              fail("EXCLUSIVE", $sformatf("%s: Comp status %0d, monitor says %s", t.name(), err,
+                                          t.plan.excl_pass ? "pass" : "fail"));
+            if (t.opcode == `CHX_OP_WRITE_UNIQUE && t.plan.excl_known && !t.plan.excl_pass) after_ok = 1;
+          end else if (err != `CHX_ERR_OK)
+            fail("STATUS", $sformatf("%s: Comp status %0d", t.name(), err));
+          if (!now_ok && !after_ok && !t.loose)
+            fail("UNEXPECTED_RSP", $sformatf("%s: Comp, expected%s", t.name(), t.plan.show()));
+          if (after_ok && !t.snoops_done())
+            fail("EARLY_COMP", $sformatf("%s: Comp before every snoop answer", t.name()));
+          if (t.eff_op == `CHX_OP_WRITE_UNIQUE && t.data_mask != 2'b11)
+            fail("EARLY_COMP", $sformatf("%s: Comp before both data beats", t.name()));
+          if (t.eff_op == `CHX_OP_WRITE_UNIQUE && int'(f[`CHX_RSP_STATE]) != `CHX_ST_I)
+            fail("STATE", $sformatf("%s: Comp state %0d", t.name(), f[`CHX_RSP_STATE]));
+          if (t.eff_op == `CHX_OP_CLEAN_UNIQUE && !(t.plan.excl_known && !t.plan.excl_pass) &&
+              int'(f[`CHX_RSP_STATE]) != t.plan.state)
+            fail("STATE", $sformatf("%s: Comp state %0d, expected %0d", t.name(), f[`CHX_RSP_STATE],
+                                    t.plan.state));
+          t.comp_count++;
+          if (t.eff_op == `CHX_OP_WRITE_UNIQUE && t.plan.memwr && t.data_mask == 2'b11) begin
+            gold_write(t.line, t.slot, t.req_mask);
+            try_push_write(t);
+          end
+        end
+
+        default: fail("FIELD", $sformatf("%s: m_rsp op %0d", t.name(), op));
+      endcase
+      try_finish(t);
+    endfunction
+
+    function void on_mdat(int k, bit [`CHX_DAT_W-1:0] f);
+      int op    = int'(f[`CHX_DAT_OPCODE]);
+      int agent = int'(f[`CHX_DAT_AGENT]);
+      int txnid = int'(f[`CHX_DAT_TXNID]);
+      int beat  = int'(f[`CHX_DAT_BEAT]);
+      int err   = int'(f[`CHX_DAT_ERR]);
+      bit [`CHX_DATA_W-1:0] data = f[`CHX_DAT_DATA];
+      chx_ref_txn t;
+      bit late;
+
+      crd_mdat[k] = take_credit(crd_mdat[k], $sformatf("slice %0d m_dat", k));
+      count("m_dat beats");
+      if (op != `CHX_DAT_COMP_DATA || agent >= `CHX_NUM_AGENTS) begin
+        fail("FIELD", $sformatf("slice %0d m_dat op %0d to agent %0d", k, op, agent));
+        return;
+      end
+      t = response_target(k, agent, txnid, "CompData");
+      if (t == null) return;
+      if (!t.resolved) resolve(t, "CompData");
+      if (int'(f[`CHX_DAT_DBID]) != t.trk)
+        fail("FIELD", $sformatf("%s: CompData with DBID %0d", t.name(), f[`CHX_DAT_DBID]));
+      if (t.cdat_mask[beat]) begin
+        fail("DUP_COMPLETION", $sformatf("%s: CompData beat %0d twice", t.name(), beat));
+        return;
+      end
+      if (beat == 1 && !t.cdat_mask[0]) fail("FIELD", $sformatf("%s: CompData beat 1 first", t.name()));
+      if (f[`CHX_DAT_BE] != '1) fail("FIELD", $sformatf("%s: CompData BE %h", t.name(), f[`CHX_DAT_BE]));
+      if (err != `CHX_ERR_FAULT) t.cdat_ok_mask[beat] = 1'b1;
+
+      late = t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() && !t.fwded;
+      if (!t.plan.memrd && !late && !t.loose)
+        fail("UNEXPECTED_DATA", $sformatf("%s: CompData from the home, expected%s", t.name(), t.plan.show()));
+      else if (t.r_beats <= beat && !t.loose)
+        fail("DATA_PATH", $sformatf("%s: CompData beat %0d before its memory beat", t.name(), beat));
+      else if (data != t.rdata[beat*256+:256] && !(t.r_err && err == `CHX_ERR_FAULT))
+        fail("DATA_PATH", $sformatf("%s: CompData beat %0d differs from memory", t.name(), beat));
+
+      if (t.r_err) begin
+        if (err != `CHX_ERR_FAULT)
+          fail("STATUS", $sformatf("%s: CompData status %0d after a memory error", t.name(), err));
+        t.cdat_fault = 1;
+      end else if (err == `CHX_ERR_FAULT) begin
+        if (!faults_allowed) fail("UNEXPECTED_FAULT", $sformatf("%s: CompData FAULT", t.name()));
+        t.cdat_fault = 1;
+      end else begin
+        if (err != (t.excl && t.opcode != `CHX_OP_READ_UNIQUE ? `CHX_ERR_EXOK : `CHX_ERR_OK))
+          fail("STATUS", $sformatf("%s: CompData status %0d", t.name(), err));
+        if (int'(f[`CHX_DAT_STATE]) != t.plan.state && !t.loose)
+          fail("STATE", $sformatf("%s: CompData state %0d, expected %0d", t.name(), f[`CHX_DAT_STATE],
+                                  t.plan.state));
+      end
+      t.cdat_mask[beat] = 1'b1;
+
+      if (t.cdat_mask == 2'b11) begin
+        if (!t.cdat_fault && t.agent < `CHX_NUM_CLUSTERS && !gold_matches(t.line, t.rdata, '1))
+          fail("STALE_DATA", $sformatf("%s: memory data is not the latest value", t.name()));
+      end
+      try_finish(t);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // agent to home
+
+    function void on_srsp(int k, int lane, bit [`CHX_RSP_W-1:0] f);
+      int op    = int'(f[`CHX_RSP_OPCODE]);
+      int agent = int'(f[`CHX_RSP_AGENT]);
+      int trk   = int'(f[`CHX_RSP_TXNID]);
+      int tk    = trk_key(k, trk);
+      chx_ref_txn t;
+
+      crd_rsp[k][lane] = take_credit(crd_rsp[k][lane], $sformatf("slice %0d s_rsp lane %0d", k, lane));
+      if (op > `CHX_RSP_COMP_ACK || agent >= `CHX_NUM_AGENTS) begin
+        inbound_malformed($sformatf("slice %0d s_rsp op %0d from agent %0d", k, op, agent));
+        return;
+      end
+      if (!trk_map.exists(tk)) begin
+        fail("UNKNOWN_TXN", $sformatf("slice %0d s_rsp op %0d for idle tracker %0d", k, op, trk));
+        return;
+      end
+      t = trk_map[tk];
+
+      if (op == `CHX_RSP_COMP_ACK) begin
+        count("CompAck");
+        if (t.evict || t.rebuild || agent != t.agent || !t.resolved) begin
+          fail("UNKNOWN_TXN", $sformatf("slice %0d CompAck from agent %0d for tracker %0d", k, agent, trk));
+          return;
+        end
+        if (t.done && t.compack_count == 0 && t.compack_optional) begin
+          t.compack_count++;
+          return;
+        end
+        if (t.done || t.compack_count > 0) begin
+          fail("DUP_COMPLETION", $sformatf("%s: second CompAck", t.name()));
+          return;
+        end
+        if (!t.plan.compack && !t.order && !t.compack_optional)
+          fail("UNEXPECTED_RSP", $sformatf("%s: CompAck not expected", t.name()));
+        if (t.comp_count == 0 && t.cdat_mask != 2'b11 && !(t.plan.snp1_fwd || t.plan.snp2))
+          fail("ORDER", $sformatf("%s: CompAck before any completion", t.name()));
+        t.compack_count++;
+        try_finish(t);
+        return;
+      end
+
+      count("snoop responses");
+      snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED);
+    endfunction
+
+    function void snoop_answer(chx_ref_txn t, int agent, bit fwded);
+      bit [`CHX_PRES_W-1:0] bit_a = `CHX_PRES_W'(1) << agent;
+      bit phase2;
+      if (t.done || agent >= `CHX_NUM_CLUSTERS || (t.wait1 & bit_a) == 0 && (t.wait2 & bit_a) == 0) begin
+        fail("UNEXPECTED_RSP", $sformatf("%s: snoop answer from agent %0d not due", t.name(), agent));
+        return;
+      end
+      phase2 = (t.wait1 & bit_a) == 0;
+      if (phase2) t.wait2 &= ~bit_a;
+      else t.wait1 &= ~bit_a;
+      if (line_stale.exists(t.line)) line_stale[t.line] &= ~bit_a;
+
+      if (!t.evict && !t.rebuild) begin
+        bit fwd_phase = t.plan.snp2 ? phase2 : t.plan.snp1_fwd;
+        if (fwded && !fwd_phase)
+          fail("FIELD", $sformatf("%s: SnpRespFwded to a snoop that does not forward", t.name()));
+        if (fwd_phase) begin
+          t.fwd_answered = 1;
+          t.fwded |= fwded;
+          if (!fwded && !t.plan.memrd_nofwd)
+            fail("FIELD", $sformatf("%s: forward refused", t.name()));
+        end
+      end
+      try_push_write(t);
+      try_finish(t);
+    endfunction
+
+    function void on_sdat(int k, bit [`CHX_DAT_W-1:0] f);
+      int op    = int'(f[`CHX_DAT_OPCODE]);
+      int agent = int'(f[`CHX_DAT_AGENT]);
+      int trk   = int'(f[`CHX_DAT_TXNID]);
+      int beat  = int'(f[`CHX_DAT_BEAT]);
+      int tk    = trk_key(k, trk);
+      bit [63:0] bmask = beat_mask(beat);
+      bit [63:0] be = expand_be(f[`CHX_DAT_BE], beat);
+      chx_data_t d = {f[`CHX_DAT_DATA], f[`CHX_DAT_DATA]};
+      chx_ref_txn t;
+
+      crd_dat[k] = take_credit(crd_dat[k], $sformatf("slice %0d s_dat", k));
+      count("s_dat beats");
+      if (!trk_map.exists(tk) || trk_map[tk].done) begin
+        fail("UNKNOWN_TXN", $sformatf("slice %0d s_dat op %0d for idle tracker %0d", k, op, trk));
+        return;
+      end
+      t = trk_map[tk];
+
+      case (op)
+        `CHX_DAT_SNP_RESP_DATA: begin
+          if (!t.snp_beats.exists(agent)) t.snp_beats[agent] = 0;
+          t.snp_beats[agent]++;
+          t.snp_data = merge(t.snp_data, d, bmask);
+          t.snp_mask |= bmask;
+          if (t.snp_beats[agent] == 2) begin
+            if (!gold_matches(t.line, t.snp_data, '1))
+              fail("STALE_DATA", $sformatf("%s: dirty snoop data from agent %0d is not the latest", t.name(),
+                                           agent));
+            snoop_answer(t, agent, 0);
+          end
+        end
+
+        `CHX_DAT_CB_WR_DATA, `CHX_DAT_CB_WR_CANCEL, `CHX_DAT_NCB_WR_DATA: begin
+          bit cancel = op == `CHX_DAT_CB_WR_CANCEL;
+          bit wb = op != `CHX_DAT_NCB_WR_DATA;
+          if (t.evict || t.rebuild || agent != t.agent || !t.resolved || !t.plan.data_in ||
+              wb != (t.opcode == `CHX_OP_WRITE_BACK)) begin
+            fail("UNKNOWN_TXN", $sformatf("slice %0d write data op %0d from agent %0d for tracker %0d", k, op,
+                                          agent, trk));
+            return;
+          end
+          if (t.dbid_count + t.comp_count == 0)
+            fail("ORDER", $sformatf("%s: write data before DBID", t.name()));
+          if (((t.data_mask | t.cancel_mask) & (2'b01 << beat)) != 0)
+            fail("DUP_COMPLETION", $sformatf("%s: write beat %0d twice", t.name(), beat));
+          if (beat == 1 && (t.data_mask | t.cancel_mask) == 0)
+            fail("FIELD", $sformatf("%s: write beat 1 first", t.name()));
+          if (cancel) t.cancel_mask[beat] = 1'b1;
+          else t.data_mask[beat] = 1'b1;
+          if (!cancel) begin
+            t.slot = merge(t.slot, d, be);
+            t.req_mask |= be;
+          end
+          if ((t.data_mask | t.cancel_mask) == 2'b11) begin
+            if (t.data_mask != 0 && t.cancel_mask != 0)
+              fail("FIELD", $sformatf("%s: one beat cancelled, one not", t.name()));
+            if (wb && t.cancel_mask == 0 && !gold_matches(t.line, t.slot, t.req_mask))
+              fail("STALE_DATA", $sformatf("%s: copy-back data is not the latest value", t.name()));
+          end
+          try_push_write(t);
+        end
+
+        default: inbound_malformed($sformatf("slice %0d s_dat op %0d", k, op));
+      endcase
+      try_finish(t);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // AXI
+
+    function chx_ref_txn read_owner(int k, chx_line_t line);
+      chx_ref_txn best;
+      if (line_owner.exists(line)) begin
+        chx_ref_txn t = line_owner[line];
+        if (!t.evict && !t.rebuild && !t.done && t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() &&
+            !t.fwded &&
+            !t.ar_seen)
+          return t;
+      end
+      foreach (unresolved[i]) begin
+        chx_ref_txn u = unresolved[i];
+        if (u.slice == k && u.line == line && u.issues.size() > 0 && u.issues[$] + FIRST_LATENCY <= cycle &&
+            (best == null || u.issues[0] < best.issues[0]))
+          best = u;
+      end
+      return best;
+    endfunction
+
+    function void on_axi(int k);
+      virtual chx_slice_if v = ports[k];
+      int busy = 0;
+
+      // AR
+      if (ar_wait[k] && ar_last[k] !== {v.arvalid, v.arid, v.araddr, v.arlen, v.arsize, v.arburst})
+        fail("AXI", $sformatf("slice %0d AR changed before ready", k));
+      if (v.arvalid === 1'b1 && !ar_wait[k]) on_ar(k);
+      ar_wait[k] = v.arvalid === 1'b1 && v.arready !== 1'b1;
+      ar_last[k] = {v.arvalid, v.arid, v.araddr, v.arlen, v.arsize, v.arburst};
+      foreach (rd_ids[id]) if ((id >> 8) == k) busy++;
+      ar_blocked[k] = {ar_blocked[k][HISTORY_CYCLES-2:0], v.arready !== 1'b1 || busy >= AR_BACKLOG};
+
+      // R
+      if (v.rvalid === 1'b1 && v.rready === 1'b1) on_r(k);
+
+      // AW and W
+      if (aw_wait[k] && aw_last[k] !== {v.awvalid, v.awid, v.awaddr, v.awlen, v.awsize, v.awburst})
+        fail("AXI", $sformatf("slice %0d AW changed before ready", k));
+      if (v.awvalid === 1'b1 && v.awready === 1'b1) on_aw(k);
+      aw_wait[k] = v.awvalid === 1'b1 && v.awready !== 1'b1;
+      aw_last[k] = {v.awvalid, v.awid, v.awaddr, v.awlen, v.awsize, v.awburst};
+
+      if (w_wait[k] && w_last[k] !== {v.wvalid, v.wdata, v.wstrb})
+        fail("AXI", $sformatf("slice %0d W changed before ready", k));
+      if (v.wvalid === 1'b1 && v.wready === 1'b1) on_w(k);
+      w_wait[k] = v.wvalid === 1'b1 && v.wready !== 1'b1;
+      w_last[k] = {v.wvalid, v.wdata, v.wstrb};
+      pair_writes(k);
+
+      // B
+      if (v.bvalid === 1'b1 && v.bready === 1'b1) on_b(k);
+    endfunction
+
+    function void on_ar(int k);
+      virtual chx_slice_if v = ports[k];
+      chx_line_t line = v.araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
+      int id = (k << 8) | int'(v.arid);
+      chx_ref_txn t;
+      count("AXI reads");
+      if (v.arlen != `CHX_AXI_LEN || v.arsize != `CHX_AXI_SIZE || v.arburst != `CHX_AXI_BURST_INCR ||
+          v.araddr[`CHX_OFFSET_W-1:0] != 0 || int'(line[`CHX_LINE_SLICE]) != k)
+        fail("AXI", $sformatf("slice %0d AR fields for %h", k, v.araddr));
+      if (rd_ids.exists(id)) fail("AXI", $sformatf("slice %0d ARID %0d reused while open", k, v.arid));
+      rd_ids[id] = 1;
+      if (wr_busy.exists(line) || (wr_expect.exists(line) && wr_expect[line].size() > 0))
+        fail("READ_PASSES_WRITE", $sformatf("slice %0d reads %h with a write to it in flight", k, line));
+
+      t = read_owner(k, line);
+      if (t == null) begin
+        fail("UNEXPECTED_AR", $sformatf("slice %0d AR for %h with no request that may read it", k, line));
+        return;
+      end
+      if (!t.resolved) resolve(t, "AR");
+      if (t.ar_seen) fail("UNEXPECTED_AR", $sformatf("%s: second memory read", t.name()));
+      else if (t.plan.memrd) first_output(t, 0);
+      else if (!(t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() && !t.fwded) && !t.loose)
+        fail("UNEXPECTED_AR", $sformatf("%s: memory read, expected%s", t.name(), t.plan.show()));
+      t.ar_seen = 1;
+      ar_map[id] = t;
+    endfunction
+
+    function void on_r(int k);
+      virtual chx_slice_if v = ports[k];
+      int id = (k << 8) | int'(v.rid);
+      chx_ref_txn t;
+      chx_line_t line;
+      if (!rd_ids.exists(id)) begin
+        fail("AXI", $sformatf("slice %0d R for idle ARID %0d", k, v.rid));
+        return;
+      end
+      if (!ar_map.exists(id)) begin
+        if (v.rlast === 1'b1) rd_ids.delete(id);
+        return;
+      end
+      t = ar_map[id];
+      line = t.line;
+      if (t.r_beats > 1) fail("AXI", $sformatf("%s: third R beat", t.name()));
+      else begin
+        t.rdata[t.r_beats*256+:256] = v.rdata;
+        if (v.rresp != `CHX_AXI_OKAY) begin
+          t.r_err = 1;
+          if (t.cdat_ok_mask != 0)
+            fail("STATUS", $sformatf("%s: CompData sent OK before a memory error", t.name()));
+        end
+        t.r_beats++;
+      end
+      if ((v.rlast === 1'b1) != (t.r_beats == 2)) fail("AXI", $sformatf("%s: RLAST on beat %0d", t.name(),
+                                                                          t.r_beats));
+      if (v.rlast === 1'b1) begin
+        rd_ids.delete(id);
+        ar_map.delete(id);
+        if (!t.r_err) begin
+          if (mem_known.exists(line) && !same_bytes(mem_data[line], t.rdata, mem_known[line]))
+            fail("MEMORY", $sformatf("%s: memory returned data other than its last write", t.name()));
+          if (!mem_known.exists(line)) begin
+            mem_known[line] = '0;
+            mem_data[line]  = '0;
+          end
+          mem_data[line]  = merge(mem_data[line], t.rdata, ~mem_known[line]);
+          mem_known[line] = '1;
+          if (!line_unsure.exists(line)) gold_learn(line, t.rdata, '1);
+        end
+      end
+    endfunction
+
+    function void on_aw(int k);
+      virtual chx_slice_if v = ports[k];
+      chx_aw_t a;
+      a.line = v.awaddr[`CHX_PA_W-1:`CHX_OFFSET_W];
+      a.awid = int'(v.awid);
+      count("AXI writes");
+      if (v.awlen != `CHX_AXI_LEN || v.awsize != `CHX_AXI_SIZE || v.awburst != `CHX_AXI_BURST_INCR ||
+          v.awaddr[`CHX_OFFSET_W-1:0] != 0 || int'(a.line[`CHX_LINE_SLICE]) != k)
+        fail("AXI", $sformatf("slice %0d AW fields for %h", k, v.awaddr));
+      aw_q[k].push_back(a);
+    endfunction
+
+    function void on_w(int k);
+      virtual chx_slice_if v = ports[k];
+      chx_write_t w;
+      if (!w_beat.exists(k)) w_beat[k] = 0;
+      if (w_beat[k] == 0) begin
+        w_data[k]   = '0;
+        w_strobe[k] = '0;
+      end
+      w_data[k][w_beat[k]*256+:256] = v.wdata;
+      w_strobe[k] = w_strobe[k] | expand_be(v.wstrb, w_beat[k]);
+      if ((v.wlast === 1'b1) != (w_beat[k] == 1))
+        fail("AXI", $sformatf("slice %0d WLAST on beat %0d", k, w_beat[k]));
+      if (v.wlast === 1'b1 || w_beat[k] == 1) begin
+        w.data   = w_data[k];
+        w.strobe = w_strobe[k];
+        w_q[k].push_back(w);
+        w_beat[k] = 0;
+      end else w_beat[k]++;
+    endfunction
+
+    function void pair_writes(int k);
+      while (aw_q[k].size() > 0 && w_q[k].size() > 0) begin
+        chx_aw_t a = aw_q[k].pop_front();
+        chx_write_t w = w_q[k].pop_front();
+        int id = (k << 8) | a.awid;
+        w.line = a.line;
+        if (wr_out.exists(id)) fail("AXI", $sformatf("slice %0d AWID %0d reused while open", k, a.awid));
+        if (wr_busy.exists(a.line) && wr_busy[a.line] > 0)
+          fail("WRITE_ORDER", $sformatf("slice %0d second write to %h before the first B", k, a.line));
+        if (!wr_expect.exists(a.line) || wr_expect[a.line].size() == 0)
+          fail("UNEXPECTED_WRITE", $sformatf("slice %0d memory write to %h that no flow asked for", k, a.line));
+        else begin
+          chx_wr_expect_t e = wr_expect[a.line].pop_front();
+          if (e.strobe != w.strobe)
+            fail("WRITE_DATA", $sformatf("slice %0d write %h strobes %h, expected %h", k, a.line, w.strobe,
+                                         e.strobe));
+          else if (!same_bytes(e.data, w.data, e.strobe))
+            fail("WRITE_DATA", $sformatf("slice %0d write %h data differs from the merged line", k, a.line));
+        end
+        wr_out[id] = w;
+        if (!wr_busy.exists(a.line)) wr_busy[a.line] = 0;
+        wr_busy[a.line]++;
+      end
+    endfunction
+
+    function void on_b(int k);
+      virtual chx_slice_if v = ports[k];
+      int id = (k << 8) | int'(v.bid);
+      chx_write_t w;
+      if (!wr_out.exists(id)) begin
+        fail("AXI", $sformatf("slice %0d B for idle AWID %0d", k, v.bid));
+        return;
+      end
+      w = wr_out[id];
+      wr_out.delete(id);
+      wr_busy[w.line]--;
+      if (wr_busy[w.line] == 0) wr_busy.delete(w.line);
+      if (v.bresp != `CHX_AXI_OKAY) begin
+        mem_known.delete(w.line);
+        line_unsure[w.line] = 1;
+        count("AXI write errors");
+        return;
+      end
+      if (!mem_known.exists(w.line)) begin
+        mem_known[w.line] = '0;
+        mem_data[w.line]  = '0;
+      end
+      mem_data[w.line]  = merge(mem_data[w.line], w.data, w.strobe);
+      mem_known[w.line] = mem_known[w.line] | w.strobe;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // agent hooks
+
+    virtual function void cache_state_changed(int agent, bit [33:0] line, int state);
+      int old = (cache_st.exists(line) && cache_st[line].exists(agent)) ? cache_st[line][agent] : `CHX_ST_I;
+      int unique_holders = 0, owners = 0, holders = 0;
+      chx_dir_t e;
+      if (agent >= `CHX_NUM_CLUSTERS) return;
+      if (state == `CHX_ST_I) begin
+        if (cache_st.exists(line)) cache_st[line].delete(agent);
+        if (agent_val.exists(agent)) agent_val[agent].delete(line);
+        return;
+      end
+      cache_st[line][agent] = state;
+
+      // inclusion: a holder is present, or its invalidation is still on the way
+      e = model.lookup(line);
+      if (!e.pres[agent] && !(line_stale.exists(line) && line_stale[line][agent]) &&
+          !quarantined.exists(slice_set(line)))
+        fail("INCLUSION", $sformatf("agent %0d holds %h in state %0d without a snoop-filter entry", agent, line,
+                                    state));
+
+      // one writer or many readers
+      foreach (cache_st[line][a]) begin
+        holders++;
+        if (cache_st[line][a] == `CHX_ST_E || cache_st[line][a] == `CHX_ST_M) unique_holders++;
+        if (cache_st[line][a] == `CHX_ST_O) owners++;
+      end
+      if ((unique_holders > 0 && holders > 1) || owners > 1)
+        fail("SWMR", $sformatf("line %h: agent %0d goes to state %0d with %0d holders, %0d unique, %0d owned",
+                               line, agent, state, holders, unique_holders, owners));
+
+      if (old == `CHX_ST_I && gold_known.exists(line)) agent_val[agent][line] = gold_data[line];
+    endfunction
+
+    virtual function void store_done(int agent, bit [33:0] line, longint unsigned value);
+      chx_data_t d;
+      count("stores");
+      if (gold_known.exists(line) && gold_known[line][7:0] == 8'hff && !line_unsure.exists(line) &&
+          value != gold_data[line][63:0] + 1)
+        fail("LOST_UPDATE", $sformatf("agent %0d stores %0d to %h, the latest value is %0d", agent, value,
+                                      line, gold_data[line][63:0]));
+      d[63:0] = value;
+      gold_write(line, d, 64'hff);
+      if (agent_val.exists(agent) && agent_val[agent].exists(line)) agent_val[agent][line][63:0] = value;
+      else agent_val[agent][line] = gold_data[line];
+      agent_seen[agent][line] = cycle;
+    endfunction
+
+    // Loads by one reader never go back in the serial order of the line
+    virtual function void load_done(int agent, bit [33:0] line, bit [511:0] data);
+      longint since = 0;
+      longint seen;
+      count("loads");
+      if (line_unsure.exists(line)) return;
+      if (agent < `CHX_NUM_CLUSTERS) begin
+        if (!gold_matches(line, data, '1))
+          fail("STALE_LOAD", $sformatf("agent %0d loads %h counter %0d, latest %0d", agent, line, data[63:0],
+                                       gold_data[line][63:0]));
+        agent_val[agent][line] = data;
+        since = cycle;
+      end else if (ro_run.exists(agent) && ro_run[agent].exists(line)) since = ro_run[agent][line];
+      seen = version_of(line, data, since);
+      if (seen < 0) begin
+        if (agent >= `CHX_NUM_CLUSTERS)
+          fail("STALE_LOAD", $sformatf("agent %0d reads %h counter %0d, not a value since its request", agent,
+                                       line, data[63:0]));
+        return;
+      end
+      if (agent_seen.exists(agent) && agent_seen[agent].exists(line) && seen < agent_seen[agent][line])
+        fail("STALE_LOAD", $sformatf("agent %0d sees %h go back to counter %0d", agent, line, data[63:0]));
+      agent_seen[agent][line] = seen;
+    endfunction
+
+    virtual function void write_done(int agent, bit [33:0] line, bit [511:0] data, bit [63:0] mask,
+                                     bit ordered, int err);
+      count("I/O writes done");
+    endfunction
+
+    virtual function void error_completion(int agent, bit [33:0] line, int opcode);
+      count("error completions seen by agents");
+    endfunction
+
+    // ------------------------------------------------------------------
+    // end of test
+
+    // A wrong counter is a lost store, a wrong lane a lost I/O write
+    function void final_compare(chx_line_t line, chx_data_t data, string where);
+      int b = first_diff(data, gold_data[line], gold_known[line]);
+      if (b < 0) return;
+      fail(b < 8 ? "LOST_UPDATE" : "LOST_WRITE",
+           $sformatf("line %h: %s byte %0d is %02h, latest %02h (counter %0d, latest %0d)", line, where, b,
+                     data[b*8+:8], gold_data[line][b*8+:8], data[63:0], gold_data[line][63:0]));
+    endfunction
+
+    function void final_values();
+      foreach (gold_known[line]) begin
+        int dirty = -1;
+        if (line_unsure.exists(line) || gold_known[line] == 0 || is_fenced(int'(line[`CHX_LINE_SLICE]))) continue;
+        if (cache_st.exists(line))
+          foreach (cache_st[line][a])
+            if (cache_st[line][a] == `CHX_ST_M || cache_st[line][a] == `CHX_ST_O) dirty = a;
+        if (dirty >= 0) begin
+          if (!agent_val.exists(dirty) || !agent_val[dirty].exists(line))
+            fail("FINAL", $sformatf("line %h: dirty in agent %0d with no known value", line, dirty));
+          else final_compare(line, agent_val[dirty][line], $sformatf("agent %0d", dirty));
+        end else if (!mem_known.exists(line) || (mem_known[line] & gold_known[line]) != gold_known[line])
+          fail("FINAL", $sformatf("line %h: memory content unknown at the end", line));
+        else final_compare(line, mem_data[line], "memory");
+      end
+    endfunction
+
+    virtual function int final_check();
+      foreach (ports[k])
+        if (!probes.exists(k)) fail("SETUP", $sformatf("slice %0d has no acceptance probe", k));
+      // The safe state does not yet answer what was in flight, so those are
+      // counted, not failed.
+      foreach (live[n])
+        if (is_fenced(live[n].slice)) count("open when the slice was fenced");
+        else fail("LOST", $sformatf("%s never completed", live[n].name()));
+      foreach (wr_expect[line])
+        if (wr_expect[line].size() > 0 && !is_fenced(int'(line[`CHX_LINE_SLICE])))
+          fail("LOST_WRITE", $sformatf("line %h: %0d memory writes never issued", line, wr_expect[line].size()));
+      foreach (wr_out[id]) if (!is_fenced(id >> 8)) fail("LOST", $sformatf("AXI write %0h has no B", id));
+      foreach (rd_ids[id]) if (!is_fenced(id >> 8)) fail("LOST", $sformatf("AXI read %0h has no last R", id));
+      foreach (aw_q[k]) if (aw_q[k].size() > 0 && !is_fenced(k)) fail("AXI", $sformatf("slice %0d AW without W", k));
+      foreach (w_q[k]) if (w_q[k].size() > 0 && !is_fenced(k)) fail("AXI", $sformatf("slice %0d W without AW", k));
+      foreach (model.set_fill[set])
+        if (model.set_fill[set] > model.num_ways)
+          fail("OVERFLOW", $sformatf("set %0h lists %0d lines", set, model.set_fill[set]));
+      final_values();
+      report();
+      return errors;
+    endfunction
+
+    function void report();
+      $display("REF scoreboard report at cycle %0d", cycle);
+      foreach (stat[name]) $display("  %-34s %0d", name, stat[name]);
+      $display("  first snoop or AR latency with the resource free:");
+      foreach (lat_hist[l]) $display("    %3d cycles  %0d", l, lat_hist[l]);
+      if (lat_excused.size() > 0) $display("  first output latency while starved:");
+      foreach (lat_excused[l]) $display("    %3d cycles  %0d", l, lat_excused[l]);
+      foreach (tag_count[tag]) $display("  violations %-24s %0d", tag, tag_count[tag]);
+      $display("REF scoreboard: %0d violations", errors);
+    endfunction
+
+  endclass
+
+endpackage
+/* verilator lint_on WIDTH */
