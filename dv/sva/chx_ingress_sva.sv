@@ -1,0 +1,275 @@
+// Bound checker for chx_ingress
+
+`include "chx_defines.vh"
+
+module chx_ingress_sva #(
+    parameter TRK_W     = 6,
+    parameter SET_W     = `CHX_SET_W,
+    parameter REQ_DEPTH = `CHX_REQ_DEPTH
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           s_req_valid,
+    input logic [         `CHX_REQ_W-1:0] s_req_flit,
+    input logic                           s_req_crd,
+    input logic                           iss_valid,
+    input logic [        `CHX_PASS_W-1:0] iss_kind,
+    input logic [              TRK_W-1:0] iss_trk,
+    input logic [         `CHX_REQ_W-1:0] iss_req,
+    input logic                           ram_rd_en,
+    input logic [        `CHX_BANK_W-1:0] ram_rd_bank,
+    input logic [       `CHX_INDEX_W-1:0] ram_rd_index,
+    input logic [                TRK_W:0] trk_free_count,
+    input logic [              TRK_W-1:0] trk_alloc_idx,
+    input logic                           rpl_valid,
+    input logic [              TRK_W-1:0] rpl_trk,
+    input logic                           rpl_take,
+    input logic                           ing_rsp_valid,
+    input logic [         `CHX_RSP_W-1:0] ing_rsp_flit,
+    input logic                           ing_rsp_ready,
+    input logic                           snp_hold,
+    input logic                           ar_hold,
+    input logic                           acc_valid,
+    input logic [              TRK_W-1:0] acc_trk,
+    input logic                           sweep_done,
+    input logic [          REQ_DEPTH-1:0] buf_valid_reg,
+    input logic [$clog2(REQ_DEPTH+1)-1:0] crd_owed_reg,
+    input logic                           new_go,
+    input logic                           retry_go,
+    input logic                           pick_promise,
+    input logic [         `CHX_REQ_W-1:0] pick_req,
+    input logic [              TRK_W+1:0] avail_after
+);
+
+  localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
+  localparam SOURCES = 1 << `CHX_AGENT_W;
+
+  logic [SET_W-1:0] iss_set;
+  logic             request_pass;
+  logic [      3:0] since_reset;
+  logic             settled;
+
+  assign iss_set = iss_req[`CHX_REQ_ADDR] >> SET_LSB;
+  assign request_pass = iss_valid && (iss_kind == `CHX_PASS_NEW || iss_kind == `CHX_PASS_REPLAY);
+  assign settled = since_reset >= 4'd8;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (!settled) since_reset <= since_reset + 1'b1;
+  end
+
+  // stage I and the RAM read
+  a_read_with_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en == iss_valid);
+
+  a_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid |-> {ram_rd_index, ram_rd_bank} == iss_set);
+
+  a_bank_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && iss_valid && $past(
+      iss_valid, 7
+  ) |-> ram_rd_bank != $past(
+      ram_rd_bank, 7
+  ));
+
+  a_same_set :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && iss_valid && $past(
+      iss_valid
+  ) |-> iss_set != $past(
+      iss_set
+  ));
+
+  a_new_takes_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid && iss_kind == `CHX_PASS_NEW |-> iss_trk == trk_alloc_idx);
+
+  a_no_scrub_yet :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> iss_kind != `CHX_PASS_SCRUB);
+
+  // sweep
+  a_sweep_every_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sweep_done |-> iss_valid && iss_kind == `CHX_PASS_SWEEP);
+
+  a_sweep_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |=> sweep_done);
+
+  a_no_credit_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> !s_req_crd);
+
+  // replays and holds
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_take |-> rpl_valid && iss_valid && iss_kind == `CHX_PASS_REPLAY && iss_trk == rpl_trk);
+
+  a_replay_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid && iss_kind == `CHX_PASS_NEW |-> !rpl_take);
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_hold || ar_hold |-> !request_pass);
+
+  a_acceptance :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> acc_valid == $past(
+      request_pass
+  ));
+
+  a_acceptance_trk :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc_trk == $past(iss_trk));
+
+  // RetryAck and PCrdGrant handshake
+  a_rsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_rsp_valid && !ing_rsp_ready |=> ing_rsp_valid && $stable(
+      ing_rsp_flit
+  ));
+
+  // a resend that holds a grant of its own class is never retried
+  logic [`CHX_TXNID_W:0] granted       [SOURCES][2];
+  logic                  pick_copyback;
+  logic                  pick_granted;
+
+  assign pick_copyback = pick_req[`CHX_REQ_OPCODE] ==
+      `CHX_OP_WRITE_BACK
+      || pick_req[`CHX_REQ_OPCODE] == `CHX_OP_EVICT;
+  assign pick_granted = !pick_req[`CHX_REQ_ALLOWRETRY]
+                     && pick_req[`CHX_REQ_PCRDTYPE] == {1'b0, pick_copyback}
+                     && granted[pick_req[`CHX_REQ_SRCID]][pick_copyback] != 0;
+
+  logic [`CHX_CLASS_W-1:0] rsp_class;
+  logic                    grant_seen;
+
+  assign rsp_class = ing_rsp_flit[`CHX_RSP_PCRDTYPE];
+  assign grant_seen = ing_rsp_valid && ing_rsp_ready
+                   && ing_rsp_flit[`CHX_RSP_OPCODE] == `CHX_RSP_PCRD_GRANT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (granted[source, klass]) granted[source][klass] <= '0;
+    end else begin
+      foreach (granted[source, klass]) begin
+        granted[source][klass] <= granted[source][klass]
+            + (grant_seen && ing_rsp_flit[`CHX_RSP_AGENT] == source && rsp_class[0] == klass)
+            - (new_go && pick_granted && pick_req[`CHX_REQ_SRCID] == source
+               && pick_copyback == klass);
+      end
+    end
+  end
+
+  a_grant_honoured :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !pick_granted);
+
+  a_retry_ack_first_send :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !pick_promise);
+
+  a_one_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !(new_go && retry_go));
+
+  // general requests leave the copy-back, eviction and scrub reserves
+  a_general_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go && !pick_promise
+      && pick_req[`CHX_REQ_OPCODE] !=
+  `CHX_OP_WRITE_BACK
+  && pick_req[`CHX_REQ_OPCODE] !=
+  `CHX_OP_EVICT
+  |-> avail_after > (`CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+
+  a_copyback_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go && !pick_promise |-> avail_after > (`CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+
+  // request buffer and credits: credits at the agent, entries held and credits still owed always
+  // add up to the buffer depth once the sweep is over
+  logic [7:0] agent_credits;
+  logic [4:0] occupancy;
+
+  always_comb begin
+    occupancy = '0;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) occupancy += 5'(buf_valid_reg[entry]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) agent_credits <= '0;
+    else agent_credits <= agent_credits + 8'(s_req_crd) - 8'(s_req_valid);
+  end
+
+  a_no_flit_without_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> agent_credits != 0);
+
+  a_credit_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done && $past(
+      sweep_done
+  ) |-> 8'(occupancy) + 8'(crd_owed_reg) + 8'(s_req_crd) + agent_credits == 8'(REQ_DEPTH));
+
+  // per-agent arrival order, kept by the checker as a TxnID queue per agent
+  logic [`CHX_TXNID_W-1:0] arrival_order[SOURCES][$];
+  logic                    order_ok;
+  logic [`CHX_AGENT_W-1:0] pick_agent;
+
+  assign pick_agent = pick_req[`CHX_REQ_SRCID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int source = 0; source < SOURCES; source++) arrival_order[source].delete();
+      order_ok <= 1'b1;
+    end else begin
+      order_ok <= 1'b1;
+      if (new_go || retry_go) begin
+        if (arrival_order[pick_agent].size() == 0
+            || arrival_order[pick_agent][0] != pick_req[`CHX_REQ_TXNID]) begin
+          order_ok <= 1'b0;
+        end else begin
+          void'(arrival_order[pick_agent].pop_front());
+        end
+      end
+      if (s_req_valid && sweep_done) begin
+        arrival_order[s_req_flit[`CHX_REQ_SRCID]].push_back(s_req_flit[`CHX_REQ_TXNID]);
+      end
+    end
+  end
+
+  a_arrival_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+endmodule
+
+bind chx_ingress chx_ingress_sva #(
+    .TRK_W    (TRK_W),
+    .SET_W    (SET_W),
+    .REQ_DEPTH(REQ_DEPTH)
+) u_ingress_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_req_valid   (s_req_valid),
+    .s_req_flit    (s_req_flit),
+    .s_req_crd     (s_req_crd),
+    .iss_valid     (iss_valid),
+    .iss_kind      (iss_kind),
+    .iss_trk       (iss_trk),
+    .iss_req       (iss_req),
+    .ram_rd_en     (ram_rd_en),
+    .ram_rd_bank   (ram_rd_bank),
+    .ram_rd_index  (ram_rd_index),
+    .trk_free_count(trk_free_count),
+    .trk_alloc_idx (trk_alloc_idx),
+    .rpl_valid     (rpl_valid),
+    .rpl_trk       (rpl_trk),
+    .rpl_take      (rpl_take),
+    .ing_rsp_valid (ing_rsp_valid),
+    .ing_rsp_flit  (ing_rsp_flit),
+    .ing_rsp_ready (ing_rsp_ready),
+    .snp_hold      (snp_hold),
+    .ar_hold       (ar_hold),
+    .acc_valid     (acc_valid),
+    .acc_trk       (acc_trk),
+    .sweep_done    (sweep_done),
+    .buf_valid_reg (buf_valid_reg),
+    .crd_owed_reg  (crd_owed_reg),
+    .new_go        (new_go),
+    .retry_go      (retry_go),
+    .pick_promise  (pick_promise),
+    .pick_req      (pick_req),
+    .avail_after   (avail_after)
+);

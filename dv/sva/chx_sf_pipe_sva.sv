@@ -1,0 +1,222 @@
+// Bound checker for chx_sf_pipe
+
+`include "chx_defines.vh"
+`include "chx_hsiao.vh"
+
+module chx_sf_pipe_sva #(
+    parameter TRK_W    = 6,
+    parameter SET_W    = `CHX_SET_W,
+    parameter NUM_WAYS = `CHX_NUM_WAYS,
+    parameter WAY_W    = 4
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           iss_valid,
+    input logic [        `CHX_PASS_W-1:0] iss_kind,
+    input logic                           ram_wr_en,
+    input logic [        `CHX_BANK_W-1:0] ram_wr_bank,
+    input logic [       `CHX_INDEX_W-1:0] ram_wr_index,
+    input logic [         `CHX_RAM_W-1:0] ram_wr_data,
+    input logic                           d_look_valid,
+    input logic [           NUM_WAYS-1:0] busy_ways,
+    input logic                           ev_avail,
+    input logic [              TRK_W-1:0] ev_idx,
+    input logic                           d_valid,
+    input logic [         `CHX_ACT_W-1:0] d_action,
+    input logic [              WAY_W-1:0] d_way,
+    input logic                           d_way_valid,
+    input logic [        `CHX_PLAN_W-1:0] d_plan,
+    input logic                           d_ev_valid,
+    input logic [              TRK_W-1:0] d_ev_trk,
+    input logic                           d_snp_valid,
+    input logic [         `CHX_SNP_W-1:0] d_snp_flit,
+    input logic                           d_ar_valid,
+    input logic                           ev_ecc_ce_valid,
+    input logic                           ev_ecc_ue_valid,
+    input logic                           d_valid_reg,
+    input logic [        `CHX_PASS_W-1:0] d_kind_reg,
+    input logic [           NUM_WAYS-1:0] d_ue_ways_reg,
+    input logic                           d_hit_reg,
+    input logic                           m_valid_reg,
+    input logic [              SET_W-1:0] m_set,
+    input logic                           wr_valid,
+    input logic [NUM_WAYS*`CHX_DIR_W-1:0] wr_entries,
+    input logic                           broadcast
+);
+
+  localparam logic [`CHX_DIR_W-1:0] ROWS[`CHX_ECC_W] = '{
+      `CHX_HSIAO_ROW0,
+      `CHX_HSIAO_ROW1,
+      `CHX_HSIAO_ROW2,
+      `CHX_HSIAO_ROW3,
+      `CHX_HSIAO_ROW4,
+      `CHX_HSIAO_ROW5,
+      `CHX_HSIAO_ROW6
+  };
+
+  logic [2:0] since_reset;
+  logic       settled;
+
+  assign settled = since_reset >= 3'd6;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (!settled) since_reset <= since_reset + 1'b1;
+  end
+
+  // fixed latency: decision four cycles and row write five cycles after issue
+  a_decision_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> d_valid_reg == $past(
+      iss_valid, 4
+  ));
+
+  a_write_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> ram_wr_en == $past(
+      iss_valid, 5
+  ));
+
+  a_write_every_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid == d_valid_reg);
+
+  a_write_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && ram_wr_en |-> $past(
+      iss_kind, 5
+  ) == $past(
+      d_kind_reg
+  ));
+
+  // adjacent passes never share a set, so M never needs the row D decides in the same cycle
+  a_adjacent_sets :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid_reg && $past(
+      m_valid_reg
+  ) |-> m_set != $past(
+      m_set
+  ));
+
+  // decisions
+  a_action_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid |-> d_action inside {`CHX_ACT_RUN, `CHX_ACT_CHAIN, `CHX_ACT_WAIT_WR,
+                                   `CHX_ACT_REPLAY, `CHX_ACT_ERROR});
+
+  a_lookup_with_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) d_look_valid == d_valid);
+
+  a_eviction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_ev_valid |-> d_valid && d_action == `CHX_ACT_RUN && ev_avail && d_ev_trk == ev_idx
+                     && d_way_valid && !busy_ways[d_way]);
+
+  a_first_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_snp_valid |-> d_action == `CHX_ACT_RUN && d_plan[`CHX_PLAN_SNP1]
+                      && d_snp_flit[`CHX_SNP_TGTVEC] == d_plan[`CHX_PLAN_SNP1_TGT]
+                      && d_snp_flit[`CHX_SNP_TGTVEC] != '0);
+
+  a_snoop_forward_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_snp_valid && !(d_snp_flit[`CHX_SNP_OPCODE] inside {`CHX_SNP_SHARED_FWD, `CHX_SNP_UNIQUE_FWD,
+                                                         `CHX_SNP_ONCE_FWD})
+      |-> d_snp_flit[`CHX_SNP_FWDID] == '0 && d_snp_flit[`CHX_SNP_FWDTXNID] == '0);
+
+  a_first_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_ar_valid |-> d_action == `CHX_ACT_RUN && d_plan[`CHX_PLAN_MEMRD] && !d_snp_valid);
+
+  a_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      broadcast && d_action == `CHX_ACT_RUN |-> !d_ar_valid && !d_way_valid);
+
+  // bad ways and sweep rows are written invalid
+  a_bad_ways_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid_reg |-> (wr_entries & bad_mask(
+      d_ue_ways_reg
+  )) == '0);
+
+  a_sweep_row_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid_reg && d_kind_reg == `CHX_PASS_SWEEP |-> wr_entries == '0);
+
+  // row word: good check bits and the set index in every macro word
+  logic [`CHX_ROW_W-1:0] row;
+  logic                  row_good;
+  logic [`CHX_SET_W-1:0] wr_set;
+
+  assign row = {
+    ram_wr_data[`CHX_RAM_M2_ROW], ram_wr_data[`CHX_RAM_M1_ROW], ram_wr_data[`CHX_RAM_M0_ROW]
+  };
+  assign wr_set = {ram_wr_index, ram_wr_bank};
+
+  always_comb begin
+    row_good = (^row[`CHX_ROW_PLRU_PAR:`CHX_ROW_PLRU_PAR-`CHX_PLRU_W]) == 1'b0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      for (int check = 0; check < `CHX_ECC_W; check++) begin
+        if ((^(row[way*`CHX_CW_W+:`CHX_DIR_W] & ROWS[check]))
+            != row[way*`CHX_CW_W+`CHX_DIR_W+check]) begin
+          row_good = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_row_check_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_wr_en |-> row_good);
+
+  a_row_set_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_wr_en |-> ram_wr_data[`CHX_RAM_M0_SET] == wr_set
+                    && ram_wr_data[`CHX_RAM_M1_SET] == wr_set
+                    && ram_wr_data[`CHX_RAM_M2_SET] == wr_set
+                    && ram_wr_data[`CHX_RAM_M2_SPARE] == '0);
+
+  a_ecc_events :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_ecc_ce_valid && ev_ecc_ue_valid));
+
+  function automatic logic [NUM_WAYS*`CHX_DIR_W-1:0] bad_mask(input logic [NUM_WAYS-1:0] ways);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      bad_mask[way*`CHX_DIR_W+:`CHX_DIR_W] = {`CHX_DIR_W{ways[way]}};
+    end
+  endfunction
+
+endmodule
+
+bind chx_sf_pipe chx_sf_pipe_sva #(
+    .TRK_W   (TRK_W),
+    .SET_W   (SET_W),
+    .NUM_WAYS(NUM_WAYS),
+    .WAY_W   (WAY_W)
+) u_sf_pipe_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .iss_valid      (iss_valid),
+    .iss_kind       (iss_kind),
+    .ram_wr_en      (ram_wr_en),
+    .ram_wr_bank    (ram_wr_bank),
+    .ram_wr_index   (ram_wr_index),
+    .ram_wr_data    (ram_wr_data),
+    .d_look_valid   (d_look_valid),
+    .busy_ways      (busy_ways),
+    .ev_avail       (ev_avail),
+    .ev_idx         (ev_idx),
+    .d_valid        (d_valid),
+    .d_action       (d_action),
+    .d_way          (d_way),
+    .d_way_valid    (d_way_valid),
+    .d_plan         (d_plan),
+    .d_ev_valid     (d_ev_valid),
+    .d_ev_trk       (d_ev_trk),
+    .d_snp_valid    (d_snp_valid),
+    .d_snp_flit     (d_snp_flit),
+    .d_ar_valid     (d_ar_valid),
+    .ev_ecc_ce_valid(ev_ecc_ce_valid),
+    .ev_ecc_ue_valid(ev_ecc_ue_valid),
+    .d_valid_reg    (d_valid_reg),
+    .d_kind_reg     (d_kind_reg),
+    .d_ue_ways_reg  (d_ue_ways_reg),
+    .d_hit_reg      (d_hit_reg),
+    .m_valid_reg    (m_valid_reg),
+    .m_set          (m_set),
+    .wr_valid       (wr_valid),
+    .wr_entries     (wr_entries),
+    .broadcast      (broadcast)
+);

@@ -1,0 +1,241 @@
+// Bound checker for chx_tracker
+
+`include "chx_defines.vh"
+
+module chx_tracker_sva #(
+    parameter NUM_TRK = `CHX_NUM_TRK,
+    parameter TRK_W   = 6
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           iss_valid,
+    input logic [        `CHX_PASS_W-1:0] iss_kind,
+    input logic [              TRK_W-1:0] iss_trk,
+    input logic [                TRK_W:0] trk_free_count,
+    input logic [              TRK_W-1:0] trk_alloc_idx,
+    input logic                           rpl_valid,
+    input logic [              TRK_W-1:0] rpl_trk,
+    input logic                           rpl_take,
+    input logic                           d_look_valid,
+    input logic                           ev_avail,
+    input logic [              TRK_W-1:0] ev_idx,
+    input logic                           d_valid,
+    input logic [              TRK_W-1:0] d_trk,
+    input logic [         `CHX_ACT_W-1:0] d_action,
+    input logic [              TRK_W-1:0] d_tail,
+    input logic                           d_ev_valid,
+    input logic [              TRK_W-1:0] d_ev_trk,
+    input logic [        `CHX_LINE_W-1:0] d_ev_line,
+    input logic                           trk_snp_valid,
+    input logic [         `CHX_SNP_W-1:0] trk_snp_flit,
+    input logic                           trk_snp_ready,
+    input logic                           trk_rsp_valid,
+    input logic [         `CHX_RSP_W-1:0] trk_rsp_flit,
+    input logic                           trk_rsp_ready,
+    input logic                           trk_rd_valid,
+    input logic [              TRK_W-1:0] trk_rd_trk,
+    input logic [        `CHX_LINE_W-1:0] trk_rd_line,
+    input logic                           trk_rd_ready,
+    input logic                           trk_wr_valid,
+    input logic [              TRK_W-1:0] trk_wr_trk,
+    input logic [        `CHX_LINE_W-1:0] trk_wr_line,
+    input logic                           trk_wr_ready,
+    input logic [                    1:0] ev_rsp_valid,
+    input logic [            2*TRK_W-1:0] ev_rsp_trk,
+    input logic                           ev_dat_valid,
+    input logic [              TRK_W-1:0] ev_dat_trk,
+    input logic                           ev_cdat_valid,
+    input logic [              TRK_W-1:0] ev_cdat_trk,
+    input logic                           ev_wrq_valid,
+    input logic [              TRK_W-1:0] ev_wrq_trk,
+    input logic                           rel_valid,
+    input logic [              TRK_W-1:0] rel_trk,
+    input logic [            NUM_TRK-1:0] free_reg,
+    input logic [            NUM_TRK-1:0] cam_reg,
+    input logic [            NUM_TRK-1:0] tail_reg,
+    input logic [            NUM_TRK-1:0] chain_wait_reg,
+    input logic [            NUM_TRK-1:0] write_wait_reg,
+    input logic [            NUM_TRK-1:0] replay_reg,
+    input logic [            NUM_TRK-1:0] run_reg,
+    input logic [            NUM_TRK-1:0] cdat_reg,
+    input logic [            NUM_TRK-1:0] wrq_reg,
+    input logic [            NUM_TRK-1:0] clear_reg,
+    input logic [            NUM_TRK-1:0] cam_match,
+    input logic [NUM_TRK*`CHX_LINE_W-1:0] entry_line
+);
+
+  logic               iss_alloc;
+  logic [NUM_TRK-1:0] evict_line_hit;
+
+  assign iss_alloc = iss_valid && (iss_kind == `CHX_PASS_NEW || iss_kind == `CHX_PASS_SCRUB);
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      evict_line_hit[i] = cam_reg[i] && entry_line[i*`CHX_LINE_W+:`CHX_LINE_W] == d_ev_line;
+    end
+  end
+
+  // pool
+  a_alloc_lowest_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        iss_alloc |-> iss_trk == trk_alloc_idx && free_reg[iss_trk] && trk_free_count != 0);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_free_count == $countones(free_reg));
+
+  a_evict_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        d_ev_valid |-> ev_avail && d_ev_trk == ev_idx);
+
+  a_evict_not_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        ev_avail |-> ev_idx != trk_alloc_idx && free_reg[ev_idx]);
+
+  a_live_not_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        ((run_reg | cam_reg | replay_reg | chain_wait_reg | write_wait_reg) & free_reg) == '0);
+
+  a_release_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> free_reg[rel_trk]);
+
+  // replay vector
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        rpl_take |-> rpl_valid && iss_valid && iss_kind == `CHX_PASS_REPLAY && iss_trk == rpl_trk);
+
+  a_replay_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (replay_reg & (chain_wait_reg | write_wait_reg | run_reg)) == '0);
+
+  // stage D
+  a_decision_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        d_valid && d_action != `CHX_ACT_NONE |-> !free_reg[d_trk] && !chain_wait_reg[d_trk] &&
+        !run_reg[d_trk] && !replay_reg[d_trk]);
+
+  a_chain_behind_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        d_valid && d_action == `CHX_ACT_CHAIN |-> cam_reg[d_tail] && tail_reg[d_tail] &&
+        d_tail != d_trk);
+
+  a_one_tail_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) d_look_valid |-> $countones(
+      cam_match & tail_reg
+  ) <= 1);
+
+  a_evict_line_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) d_ev_valid |-> evict_line_hit == '0);
+
+  // events
+  a_cdat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_cdat_valid |-> cdat_reg[ev_cdat_trk]);
+
+  a_wrq_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_wrq_valid |-> wrq_reg[ev_wrq_trk]);
+
+  a_slot_cleared_before_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_dat_valid && run_reg[ev_dat_trk] |-> !clear_reg[ev_dat_trk]);
+
+  a_slot_cleared_before_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ev_rsp_valid[0] && run_reg[ev_rsp_trk[0+:TRK_W]] |-> !clear_reg[ev_rsp_trk[0+:TRK_W]]) and
+      (ev_rsp_valid[1] && run_reg[ev_rsp_trk[TRK_W+:TRK_W]] |->
+          !clear_reg[ev_rsp_trk[TRK_W+:TRK_W]]));
+
+  // action port handshakes
+  a_snp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        trk_snp_valid && !trk_snp_ready |=> trk_snp_valid && $stable(
+      trk_snp_flit
+  ));
+
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        trk_rsp_valid && !trk_rsp_ready |=> trk_rsp_valid && $stable(
+      trk_rsp_flit
+  ));
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        trk_rd_valid && !trk_rd_ready |=> trk_rd_valid && $stable(
+      {trk_rd_trk, trk_rd_line}
+  ));
+
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        trk_wr_valid && !trk_wr_ready |=> trk_wr_valid && $stable(
+      {trk_wr_trk, trk_wr_line}
+  ));
+
+  a_snp_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        trk_snp_valid |-> trk_snp_flit[`CHX_SNP_TGTVEC] != '0);
+
+  a_rsp_dbid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        trk_rsp_valid |-> trk_rsp_flit[`CHX_RSP_DBID] < NUM_TRK);
+
+endmodule
+
+bind chx_tracker chx_tracker_sva #(
+    .NUM_TRK(NUM_TRK),
+    .TRK_W  (TRK_W)
+) u_tracker_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .iss_valid     (iss_valid),
+    .iss_kind      (iss_kind),
+    .iss_trk       (iss_trk),
+    .trk_free_count(trk_free_count),
+    .trk_alloc_idx (trk_alloc_idx),
+    .rpl_valid     (rpl_valid),
+    .rpl_trk       (rpl_trk),
+    .rpl_take      (rpl_take),
+    .d_look_valid  (d_look_valid),
+    .ev_avail      (ev_avail),
+    .ev_idx        (ev_idx),
+    .d_valid       (d_valid),
+    .d_trk         (d_trk),
+    .d_action      (d_action),
+    .d_tail        (d_tail),
+    .d_ev_valid    (d_ev_valid),
+    .d_ev_trk      (d_ev_trk),
+    .d_ev_line     (d_ev_line),
+    .trk_snp_valid (trk_snp_valid),
+    .trk_snp_flit  (trk_snp_flit),
+    .trk_snp_ready (trk_snp_ready),
+    .trk_rsp_valid (trk_rsp_valid),
+    .trk_rsp_flit  (trk_rsp_flit),
+    .trk_rsp_ready (trk_rsp_ready),
+    .trk_rd_valid  (trk_rd_valid),
+    .trk_rd_trk    (trk_rd_trk),
+    .trk_rd_line   (trk_rd_line),
+    .trk_rd_ready  (trk_rd_ready),
+    .trk_wr_valid  (trk_wr_valid),
+    .trk_wr_trk    (trk_wr_trk),
+    .trk_wr_line   (trk_wr_line),
+    .trk_wr_ready  (trk_wr_ready),
+    .ev_rsp_valid  (ev_rsp_valid),
+    .ev_rsp_trk    (ev_rsp_trk),
+    .ev_dat_valid  (ev_dat_valid),
+    .ev_dat_trk    (ev_dat_trk),
+    .ev_cdat_valid (ev_cdat_valid),
+    .ev_cdat_trk   (ev_cdat_trk),
+    .ev_wrq_valid  (ev_wrq_valid),
+    .ev_wrq_trk    (ev_wrq_trk),
+    .rel_valid     (rel_valid),
+    .rel_trk       (rel_trk),
+    .free_reg      (free_reg),
+    .cam_reg       (cam_reg),
+    .tail_reg      (tail_reg),
+    .chain_wait_reg(chain_wait_reg),
+    .write_wait_reg(write_wait_reg),
+    .replay_reg    (replay_reg),
+    .run_reg       (run_reg),
+    .cdat_reg      (cdat_reg),
+    .wrq_reg       (wrq_reg),
+    .clear_reg     (clear_reg),
+    .cam_match     (cam_match),
+    .entry_line    (entry_line)
+);

@@ -1,0 +1,1236 @@
+// Unit testbench of chx_tracker
+
+`timescale 1ns / 1ps
+
+`include "chx_defines.vh"
+`include "tracker_model.svh"
+
+module tb_tracker #(
+    parameter NUM_TRK = 64,
+    parameter TRK_W   = 6
+);
+
+  localparam SET_W = `CHX_SET_W;
+  localparam NUM_WAYS = `CHX_NUM_WAYS;
+  localparam WAY_W = 4;
+
+  // plan shapes that stage D writes
+  localparam K_READ_FWD = 0;
+  localparam K_READ_UNIQUE = 1;
+  localparam K_READ_MISS = 2;
+  localparam K_CLEAN_UNIQUE = 3;
+  localparam K_WRITE_BACK = 4;
+  localparam K_EVICT = 5;
+  localparam K_WRITE_UNIQUE = 6;
+  localparam K_ACK_ONLY = 7;
+  localparam K_RANDOM = 8;
+  localparam K_EMPTY = 9;
+  localparam K_COUNT = 10;
+
+  // scheduled event kinds
+  localparam EV_RSP = 0;
+  localparam EV_DAT = 1;
+  localparam EV_CDAT = 2;
+  localparam EV_WRQ = 3;
+  localparam EV_B = 4;
+
+  typedef struct {
+    int       d_cycle;
+    int       trk;
+    int       cls;
+    int       kind;
+    trk_req_t req;
+  } pass_t;
+
+  typedef struct {
+    int        at;
+    int        kind;
+    int        trk;
+    int        op;
+    int        err;
+    int        wid;
+    trk_line_t line;
+  } event_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  // DUT ports
+  logic                           iss_valid;
+  logic [`CHX_PASS_W-1:0]         iss_kind;
+  logic [TRK_W-1:0]               iss_trk;
+  logic [`CHX_CLASS_W-1:0]        iss_class;
+  logic [`CHX_REQ_W-1:0]          iss_req;
+  logic [TRK_W:0]                 trk_free_count;
+  logic [TRK_W-1:0]               trk_alloc_idx;
+  logic                           rpl_valid;
+  logic [TRK_W-1:0]               rpl_trk;
+  logic [`CHX_REQ_W-1:0]          rpl_req;
+  logic                           rpl_take;
+  logic                           d_look_valid;
+  logic [TRK_W-1:0]               d_look_trk;
+  logic [`CHX_LINE_W-1:0]         d_look_line;
+  logic [SET_W-1:0]               d_look_set;
+  logic                           cam_chain;
+  logic [TRK_W-1:0]               cam_tail;
+  logic [NUM_WAYS-1:0]            busy_ways;
+  logic                           ev_avail;
+  logic [TRK_W-1:0]               ev_idx;
+  logic                           d_valid;
+  logic [TRK_W-1:0]               d_trk;
+  logic [`CHX_ACT_W-1:0]          d_action;
+  logic [TRK_W-1:0]               d_tail;
+  logic [`CHX_AWID_W-1:0]         d_wid;
+  logic [SET_W-1:0]               d_set;
+  logic [WAY_W-1:0]               d_way;
+  logic                           d_way_valid;
+  logic [`CHX_PLAN_W-1:0]         d_plan;
+  logic                           d_ev_valid;
+  logic [TRK_W-1:0]               d_ev_trk;
+  logic [`CHX_LINE_W-1:0]         d_ev_line;
+  logic [`CHX_PRES_W-1:0]         d_ev_tgt;
+  logic                           trk_snp_valid;
+  logic [`CHX_SNP_W-1:0]          trk_snp_flit;
+  logic                           trk_snp_ready;
+  logic                           trk_rsp_valid;
+  logic [`CHX_RSP_W-1:0]          trk_rsp_flit;
+  logic                           trk_rsp_ready;
+  logic                           trk_rd_valid;
+  logic [TRK_W-1:0]               trk_rd_trk;
+  logic [`CHX_LINE_W-1:0]         trk_rd_line;
+  logic                           trk_rd_ready;
+  logic                           trk_wr_valid;
+  logic [TRK_W-1:0]               trk_wr_trk;
+  logic [`CHX_LINE_W-1:0]         trk_wr_line;
+  logic                           trk_wr_ready;
+  logic                           slot_clr_valid;
+  logic [TRK_W-1:0]               slot_clr_trk;
+  logic [TRK_W-1:0]               info_trk;
+  logic [`CHX_AGENT_W-1:0]        info_agent;
+  logic [`CHX_TXNID_W-1:0]        info_txnid;
+  logic [`CHX_ST_W-1:0]           info_state;
+  logic [1:0]                     ev_rsp_valid;
+  logic [2*TRK_W-1:0]             ev_rsp_trk;
+  logic [2*`CHX_RSP_OP_W-1:0]     ev_rsp_op;
+  logic [2*`CHX_ST_W-1:0]         ev_rsp_state;
+  logic [2*`CHX_ERR_W-1:0]        ev_rsp_err;
+  logic                           ev_dat_valid;
+  logic [TRK_W-1:0]               ev_dat_trk;
+  logic [`CHX_DAT_OP_W-1:0]       ev_dat_op;
+  logic [`CHX_ERR_W-1:0]          ev_dat_err;
+  logic                           ev_cdat_valid;
+  logic [TRK_W-1:0]               ev_cdat_trk;
+  logic                           ev_wrq_valid;
+  logic [TRK_W-1:0]               ev_wrq_trk;
+  logic                           ev_b_valid;
+  logic [`CHX_AWID_W-1:0]         ev_b_wid;
+  logic                           rel_valid;
+  logic [TRK_W-1:0]               rel_trk;
+  logic                           ev_proto_err_valid;
+
+  chx_tracker #(
+      .NUM_TRK (NUM_TRK),
+      .TRK_W   (TRK_W),
+      .NUM_SETS(`CHX_NUM_SETS),
+      .SET_W   (SET_W),
+      .NUM_WAYS(NUM_WAYS),
+      .WAY_W   (WAY_W)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .iss_valid         (iss_valid),
+      .iss_kind          (iss_kind),
+      .iss_trk           (iss_trk),
+      .iss_class         (iss_class),
+      .iss_req           (iss_req),
+      .trk_free_count    (trk_free_count),
+      .trk_alloc_idx     (trk_alloc_idx),
+      .rpl_valid         (rpl_valid),
+      .rpl_trk           (rpl_trk),
+      .rpl_req           (rpl_req),
+      .rpl_take          (rpl_take),
+      .d_look_valid      (d_look_valid),
+      .d_look_trk        (d_look_trk),
+      .d_look_line       (d_look_line),
+      .d_look_set        (d_look_set),
+      .cam_chain         (cam_chain),
+      .cam_tail          (cam_tail),
+      .busy_ways         (busy_ways),
+      .ev_avail          (ev_avail),
+      .ev_idx            (ev_idx),
+      .d_valid           (d_valid),
+      .d_trk             (d_trk),
+      .d_action          (d_action),
+      .d_tail            (d_tail),
+      .d_wid             (d_wid),
+      .d_set             (d_set),
+      .d_way             (d_way),
+      .d_way_valid       (d_way_valid),
+      .d_plan            (d_plan),
+      .d_ev_valid        (d_ev_valid),
+      .d_ev_trk          (d_ev_trk),
+      .d_ev_line         (d_ev_line),
+      .d_ev_tgt          (d_ev_tgt),
+      .trk_snp_valid     (trk_snp_valid),
+      .trk_snp_flit      (trk_snp_flit),
+      .trk_snp_ready     (trk_snp_ready),
+      .trk_rsp_valid     (trk_rsp_valid),
+      .trk_rsp_flit      (trk_rsp_flit),
+      .trk_rsp_ready     (trk_rsp_ready),
+      .trk_rd_valid      (trk_rd_valid),
+      .trk_rd_trk        (trk_rd_trk),
+      .trk_rd_line       (trk_rd_line),
+      .trk_rd_ready      (trk_rd_ready),
+      .trk_wr_valid      (trk_wr_valid),
+      .trk_wr_trk        (trk_wr_trk),
+      .trk_wr_line       (trk_wr_line),
+      .trk_wr_ready      (trk_wr_ready),
+      .slot_clr_valid    (slot_clr_valid),
+      .slot_clr_trk      (slot_clr_trk),
+      .info_trk          (info_trk),
+      .info_agent        (info_agent),
+      .info_txnid        (info_txnid),
+      .info_state        (info_state),
+      .ev_rsp_valid      (ev_rsp_valid),
+      .ev_rsp_trk        (ev_rsp_trk),
+      .ev_rsp_op         (ev_rsp_op),
+      .ev_rsp_state      (ev_rsp_state),
+      .ev_rsp_err        (ev_rsp_err),
+      .ev_dat_valid      (ev_dat_valid),
+      .ev_dat_trk        (ev_dat_trk),
+      .ev_dat_op         (ev_dat_op),
+      .ev_dat_err        (ev_dat_err),
+      .ev_cdat_valid     (ev_cdat_valid),
+      .ev_cdat_trk       (ev_cdat_trk),
+      .ev_wrq_valid      (ev_wrq_valid),
+      .ev_wrq_trk        (ev_wrq_trk),
+      .ev_b_valid        (ev_b_valid),
+      .ev_b_wid          (ev_b_wid),
+      .rel_valid         (rel_valid),
+      .rel_trk           (rel_trk),
+      .ev_proto_err_valid(ev_proto_err_valid)
+  );
+
+  always #5 clk = ~clk;
+
+  tracker_model model;
+
+  // testbench state
+  int        now;
+  pass_t     pipe[$];
+  int        entry_kind[NUM_TRK];
+  event_t    events[$];
+  int        owt_wid[trk_line_t];
+  bit        wid_busy[`CHX_AXI_WR_IDS];
+  bit        expect_proto_err;
+  int        chain_tail_last;
+  int        rel_order[$];
+  int        rsp_order[$];
+  bit        start_evict_avail;
+  int        start_highest;
+  int        passed;
+  int        failed;
+  int        test_errors;
+  int        cycle_limit;
+  int        trace_trk = -1;
+  int        last_progress;
+
+  // knobs
+  int        auto_issue;
+  int        requests_left;
+  int        new_pct;
+  int        take_pct;
+  int        ready_pct[4];
+  int        kind_weight[K_COUNT];
+  int        evict_pct;
+  int        cancel_pct;
+  int        replay_pct;
+  int        error_pct;
+  int        fault_pct;
+  int        inject_pct;
+  int        burst;
+  int        auto_ack;
+  int        manual_b;
+  int        delay_max;
+  int        b_delay_min;
+  int        b_delay_max;
+  trk_line_t lines[$];
+
+  // coverage of the corner cases
+  int        cov_link_end;
+  int        cov_chain;
+  int        cov_wait_wr;
+  int        cov_wake_same_cycle;
+  int        cov_evict;
+  int        cov_evict_write;
+  int        cov_multi_event;
+  int        cov_proto_err;
+  int        cov_late_read;
+  int        cov_min_free;
+  int        cov_no_evict_avail;
+  int        cov_replay;
+
+  function automatic int rand_range(int lo, int hi);
+    return int'($urandom_range(hi, lo));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return rand_range(0, 99) < pct;
+  endfunction
+
+  function automatic void error(string msg);
+    $display("ERROR cycle %0d: %s", now, msg);
+    test_errors++;
+  endfunction
+
+  function automatic void trace(int trk, string msg);
+    if (trk == trace_trk) $display("trace %0d entry %0d: %s", now, trk, msg);
+  endfunction
+
+  function automatic trk_line_t line_of(trk_req_t r);
+    return r[`CHX_REQ_ADDR];
+  endfunction
+
+  function automatic int set_of(trk_line_t l);
+    return int'(l[`CHX_LINE_SET]);
+  endfunction
+
+  // requests and plans
+  function automatic trk_req_t make_req(int kind, trk_line_t l);
+    trk_req_t r = '0;
+    case (kind)
+      K_READ_FWD, K_READ_MISS, K_ACK_ONLY: r[`CHX_REQ_OPCODE] = `CHX_OP_READ_SHARED;
+      K_READ_UNIQUE: r[`CHX_REQ_OPCODE] = `CHX_OP_READ_UNIQUE;
+      K_CLEAN_UNIQUE: r[`CHX_REQ_OPCODE] = `CHX_OP_CLEAN_UNIQUE;
+      K_WRITE_BACK: r[`CHX_REQ_OPCODE] = `CHX_OP_WRITE_BACK;
+      K_EVICT: r[`CHX_REQ_OPCODE] = `CHX_OP_EVICT;
+      K_WRITE_UNIQUE: r[`CHX_REQ_OPCODE] = `CHX_OP_WRITE_UNIQUE;
+      default: r[`CHX_REQ_OPCODE] = 4'(rand_range(0, 15));
+    endcase
+    r[`CHX_REQ_SRCID] = 4'(kind == K_WRITE_UNIQUE ? rand_range(8, 11) : rand_range(0, 11));
+    r[`CHX_REQ_TXNID] = 8'(rand_range(0, 255));
+    r[`CHX_REQ_ADDR] = l;
+    r[`CHX_REQ_EXCL] = 1'(rand_range(0, 1));
+    r[`CHX_REQ_ORDER] = 1'(rand_range(0, 1));
+    r[`CHX_REQ_ALLOWRETRY] = 1'(rand_range(0, 1));
+    r[`CHX_REQ_PCRDTYPE] = 2'(rand_range(0, 3));
+    return r;
+  endfunction
+
+  function automatic logic [`CHX_PRES_W-1:0] rand_targets(int lo, int hi);
+    logic [`CHX_PRES_W-1:0] t = '0;
+    int want = rand_range(lo, hi);
+    while (tracker_model::count_ones(t) < want) t[rand_range(0, `CHX_PRES_W - 1)] = 1'b1;
+    return t;
+  endfunction
+
+  function automatic trk_plan_t make_plan(int kind);
+    trk_plan_t p = '0;
+    p[`CHX_PLAN_ERR] = `CHX_ERR_OK;
+    case (kind)
+      K_READ_FWD: begin
+        p[`CHX_PLAN_SNP1] = 1'b1;
+        p[`CHX_PLAN_SNP1_TGT] = rand_targets(1, 1);
+        p[`CHX_PLAN_SNP1_FWD] = 1'b1;
+        p[`CHX_PLAN_MEMRD_NOFWD] = 1'b1;
+        p[`CHX_PLAN_COMPACK] = 1'b1;
+        p[`CHX_PLAN_STATE] = `CHX_ST_S;
+      end
+      K_READ_UNIQUE: begin
+        p[`CHX_PLAN_SNP1] = 1'b1;
+        p[`CHX_PLAN_SNP1_TGT] = rand_targets(1, 6);
+        p[`CHX_PLAN_SNP2] = 1'b1;
+        p[`CHX_PLAN_SNP2_OP] = `CHX_SNP_UNIQUE_FWD;
+        p[`CHX_PLAN_SNP2_TGT] = rand_targets(1, 1);
+        p[`CHX_PLAN_MEMRD_NOFWD] = 1'b1;
+        p[`CHX_PLAN_COMPACK] = 1'b1;
+        p[`CHX_PLAN_STATE] = `CHX_ST_E;
+      end
+      K_READ_MISS: begin
+        p[`CHX_PLAN_MEMRD] = 1'b1;
+        p[`CHX_PLAN_COMPACK] = 1'(chance(70));
+        p[`CHX_PLAN_STATE] = `CHX_ST_E;
+      end
+      K_CLEAN_UNIQUE: begin
+        p[`CHX_PLAN_SNP1] = 1'b1;
+        p[`CHX_PLAN_SNP1_TGT] = rand_targets(1, 7);
+        p[`CHX_PLAN_COMP_AFTER] = 1'b1;
+        p[`CHX_PLAN_COMPACK] = 1'b1;
+        p[`CHX_PLAN_STATE] = `CHX_ST_E;
+        p[`CHX_PLAN_ERR] = chance(20) ? `CHX_ERR_EXOK : `CHX_ERR_OK;
+      end
+      K_WRITE_BACK: begin
+        p[`CHX_PLAN_RSP_NOW] = 1'b1;
+        p[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP_DBID_RESP;
+        p[`CHX_PLAN_DATA_IN] = 1'b1;
+        p[`CHX_PLAN_MEMWR] = 1'b1;
+      end
+      K_EVICT: begin
+        p[`CHX_PLAN_RSP_NOW] = 1'b1;
+        p[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
+      end
+      K_WRITE_UNIQUE: begin
+        p[`CHX_PLAN_RSP_NOW] = 1'b1;
+        p[`CHX_PLAN_RSP_OP] = `CHX_RSP_DBID_RESP;
+        p[`CHX_PLAN_SNP1] = 1'(chance(60));
+        p[`CHX_PLAN_SNP1_TGT] = rand_targets(1, 8);
+        p[`CHX_PLAN_DATA_IN] = 1'b1;
+        p[`CHX_PLAN_COMP_AFTER] = 1'b1;
+        p[`CHX_PLAN_MEMWR] = 1'b1;
+        p[`CHX_PLAN_COMPACK] = 1'(chance(30));
+      end
+      K_ACK_ONLY: begin
+        p[`CHX_PLAN_COMPACK] = 1'b1;
+        p[`CHX_PLAN_STATE] = `CHX_ST_S;
+      end
+      K_RANDOM: begin
+        p = trk_plan_t'({$urandom(), $urandom()});
+        p[`CHX_PLAN_SNP2_OP] = 3'(rand_range(0, 4));
+        if (p[`CHX_PLAN_DATA_IN]) p[`CHX_PLAN_RSP_NOW] = 1'b1;
+        if (p[`CHX_PLAN_MEMRD]) p[`CHX_PLAN_MEMRD_NOFWD] = 1'b0;
+      end
+      default: ;
+    endcase
+    return p;
+  endfunction
+
+  function automatic int pick_kind();
+    int total = 0;
+    int r;
+    foreach (kind_weight[k]) total += kind_weight[k];
+    r = rand_range(0, total - 1);
+    foreach (kind_weight[k]) begin
+      if (r < kind_weight[k]) return k;
+      r -= kind_weight[k];
+    end
+    return K_READ_MISS;
+  endfunction
+
+  // event scheduling
+  function automatic void schedule(int at, int kind, int trk, int op, int err, int wid = 0,
+                                   trk_line_t l = '0);
+    event_t ev;
+    ev.at = at;
+    ev.kind = kind;
+    ev.trk = trk;
+    ev.op = op;
+    ev.err = err;
+    ev.wid = wid;
+    ev.line = l;
+    events.push_back(ev);
+  endfunction
+
+  function automatic int later();
+    return now + rand_range(1, delay_max);
+  endfunction
+
+  function automatic int fault_or_ok();
+    return chance(fault_pct) ? rand_range(1, 3) : `CHX_ERR_OK;
+  endfunction
+
+  // one response per snoop target, each on a lane or as snoop data
+  function automatic void snoop_responses(int trk, logic [`CHX_PRES_W-1:0] tgt, bit fwd);
+    int at = later() + 1;
+    for (int k = 0; k < `CHX_PRES_W; k++) begin
+      int r = rand_range(0, 99);
+      if (!tgt[k]) continue;
+      if (!burst) at = later() + 1;
+      if (r < 25) schedule(at, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, fault_or_ok());
+      else if (fwd && r < 70) schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP_FWDED, fault_or_ok());
+      else schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP, fault_or_ok());
+    end
+  endfunction
+
+  function automatic void write_data(int trk);
+    int r = rand_range(0, 99);
+    int op = r < cancel_pct ? `CHX_DAT_CB_WR_CANCEL : r < 60 ? `CHX_DAT_CB_WR_DATA :
+        `CHX_DAT_NCB_WR_DATA;
+    schedule(later(), EV_DAT, trk, op, fault_or_ok());
+  endfunction
+
+  function automatic void on_run(int trk, trk_plan_t p);
+    if (p[`CHX_PLAN_SNP1])
+      snoop_responses(trk, p[`CHX_PLAN_SNP1_TGT], p[`CHX_PLAN_SNP1_FWD] && !p[`CHX_PLAN_SNP2]);
+    if (p[`CHX_PLAN_MEMRD]) schedule(later() + 2, EV_CDAT, trk, 0, 0);
+    if (p[`CHX_PLAN_DATA_IN] && !p[`CHX_PLAN_RSP_NOW]) write_data(trk);
+    if (p[`CHX_PLAN_COMPACK] && !p[`CHX_PLAN_COMP_AFTER] && auto_ack)
+      schedule(later(), EV_RSP, trk, `CHX_RSP_COMP_ACK, fault_or_ok());
+  endfunction
+
+  // stage I
+  task automatic issue_stage(input int force_kind, input trk_line_t force_line);
+    pass_t p;
+    iss_valid = 1'b0;
+    rpl_take  = 1'b0;
+    iss_kind  = `CHX_PASS_NEW;
+    iss_trk   = TRK_W'(rand_range(0, NUM_TRK - 1));
+    iss_class = `CHX_CLASS_GENERAL;
+    iss_req   = '0;
+
+    if (force_kind < 0 && !auto_issue) return;
+
+    if (force_kind < 0 && rpl_valid && chance(take_pct)) begin
+      p.trk = int'(rpl_trk);
+      p.cls = model.e[p.trk].cls;
+      p.req = model.e[p.trk].req;
+      p.kind = entry_kind[p.trk];
+      p.d_cycle = now + 4;
+      model.take_replay(p.trk);
+      pipe.push_back(p);
+      iss_valid = 1'b1;
+      iss_kind = `CHX_PASS_REPLAY;
+      iss_trk = rpl_trk;
+      iss_req = rpl_req;
+      rpl_take = 1'b1;
+      cov_replay++;
+      return;
+    end
+
+    if (force_kind < 0 && chance(1)) begin
+      iss_valid = 1'b1;
+      iss_kind  = `CHX_PASS_SWEEP;
+      return;
+    end
+
+    if (model.free_count() == 0) return;
+    if (force_kind < 0 && !(requests_left > 0 && chance(new_pct))) return;
+    if (force_kind < 0 && model.free_count() <= `CHX_RSV_SCRUB && !chance(5)) return;
+
+    p.kind = force_kind >= 0 ? force_kind : pick_kind();
+    p.cls = `CHX_CLASS_GENERAL;
+    if (p.kind == K_WRITE_BACK || p.kind == K_EVICT) p.cls = `CHX_CLASS_COPYBACK;
+    if (force_kind < 0 && chance(2)) begin
+      p.kind = K_EMPTY;
+      p.cls  = `CHX_CLASS_SCRUB;
+    end
+    p.req = make_req(p.kind, force_kind >= 0 ? force_line : lines[rand_range(0, lines.size() - 1)]);
+    p.trk = model.lowest_free();
+    p.d_cycle = now + 4;
+    entry_kind[p.trk] = p.kind;
+    model.allocate(p.trk, p.req, p.cls);
+    pipe.push_back(p);
+    if (force_kind < 0) requests_left--;
+    iss_valid = 1'b1;
+    iss_kind  = p.cls == `CHX_CLASS_SCRUB ? `CHX_PASS_SCRUB : `CHX_PASS_NEW;
+    iss_trk   = TRK_W'(p.trk);
+    iss_class = `CHX_CLASS_W'(p.cls);
+    iss_req   = p.req;
+  endtask
+
+  // stage D
+  function automatic trk_line_t fresh_line();
+    trk_line_t l;
+    do begin
+      l = trk_line_t'({$urandom(), $urandom()});
+      l[`CHX_LINE_SLICE] = 2'b00;
+    end while (model.line_held(l));
+    return l;
+  endfunction
+
+  task automatic decision_stage();
+    pass_t p;
+    bit want_chain;
+    int want_tail;
+    logic [NUM_WAYS-1:0] want_busy;
+    int action;
+    int way;
+    bit way_ok;
+    trk_plan_t plan;
+    trk_line_t l;
+    int wid;
+    bit evict_now;
+    trk_line_t evict_line;
+    logic [`CHX_PRES_W-1:0] evict_tgt;
+    int evict_trk;
+
+    d_look_valid = 1'b0;
+    d_valid = 1'b0;
+    d_ev_valid = 1'b0;
+    d_action = `CHX_ACT_NONE;
+    d_plan = '0;
+    d_way_valid = 1'b0;
+    if (pipe.size() == 0 || pipe[0].d_cycle != now) return;
+    p = pipe.pop_front();
+    l = line_of(p.req);
+
+    d_look_valid = 1'b1;
+    d_look_trk = TRK_W'(p.trk);
+    d_look_line = l;
+    d_look_set = SET_W'(set_of(l));
+    #1;
+    model.lookup(p.trk, l, set_of(l), want_chain, want_tail, want_busy);
+    if (cam_chain !== want_chain || (want_chain && cam_tail !== TRK_W'(want_tail)))
+      error($sformatf("entry %0d line %h: cam_chain %b tail %0d, model %b tail %0d", p.trk, l,
+                      cam_chain, cam_tail, want_chain, want_tail));
+    if (busy_ways !== want_busy)
+      error($sformatf("busy_ways %h, model %h", busy_ways, want_busy));
+
+    // choose the outcome as the pipe would
+    way = 0;
+    way_ok = 0;
+    wid = 0;
+    plan = '0;
+    if (p.cls == `CHX_CLASS_SCRUB) begin
+      action = `CHX_ACT_RUN;
+    end else if (want_chain) begin
+      action = `CHX_ACT_CHAIN;
+      cov_chain++;
+    end else if (owt_wid.exists(l)) begin
+      action = `CHX_ACT_WAIT_WR;
+      wid = owt_wid[l];
+      cov_wait_wr++;
+      foreach (events[k])
+        if (events[k].kind == EV_B && events[k].at == now && events[k].wid == wid)
+          cov_wake_same_cycle++;
+    end else if (chance(replay_pct)) begin
+      action = `CHX_ACT_REPLAY;
+    end else if (chance(error_pct)) begin
+      action = `CHX_ACT_ERROR;
+    end else begin
+      action = `CHX_ACT_RUN;
+      plan = make_plan(p.kind);
+      if (p.kind != K_WRITE_BACK && p.kind != K_EVICT && p.kind != K_ACK_ONLY && chance(80)) begin
+        if (&want_busy) action = `CHX_ACT_REPLAY;
+        else begin
+          do way = rand_range(0, NUM_WAYS - 1); while (want_busy[way]);
+          way_ok = 1;
+        end
+      end
+    end
+
+    evict_now = 0;
+    if (action == `CHX_ACT_RUN && way_ok && start_evict_avail && chance(evict_pct)) begin
+      evict_now = 1;
+      evict_trk = start_highest;
+      evict_line = fresh_line();
+      while (evict_line == l) evict_line = fresh_line();
+      evict_tgt = chance(5) ? '0 : rand_targets(1, 8);
+    end
+
+    d_valid = 1'b1;
+    d_trk = TRK_W'(p.trk);
+    d_action = `CHX_ACT_W'(action);
+    d_tail = TRK_W'(want_tail);
+    d_wid = `CHX_AWID_W'(wid);
+    d_set = SET_W'(set_of(l));
+    d_way = WAY_W'(way);
+    d_way_valid = way_ok;
+    d_plan = plan;
+    if (!way_ok) d_way = WAY_W'(rand_range(0, NUM_WAYS - 1));
+    if (evict_now) begin
+      d_ev_valid = 1'b1;
+      d_ev_trk = TRK_W'(evict_trk);
+      d_ev_line = evict_line;
+      d_ev_tgt = evict_tgt;
+    end
+
+    model.decide(p.trk, action, want_tail, wid, set_of(l), way, way_ok, plan);
+    trace(p.trk, $sformatf("D action %0d tail %0d plan %h", action, want_tail, plan));
+    if (action == `CHX_ACT_CHAIN) chain_tail_last = want_tail;
+    if (action == `CHX_ACT_RUN) on_run(p.trk, plan);
+    if (evict_now) begin
+      model.evict(evict_trk, evict_line, evict_tgt);
+      cov_evict++;
+    end
+  endtask
+
+  // events into the tracker
+  task automatic event_stage();
+    bit lane_used[2];
+    bit dat_used, cdat_used, wrq_used, b_used;
+    int per_entry[int];
+    event_t keep[$];
+    bit err_now;
+
+    ev_rsp_valid = '0;
+    ev_dat_valid = 1'b0;
+    ev_cdat_valid = 1'b0;
+    ev_wrq_valid = 1'b0;
+    ev_b_valid = 1'b0;
+    ev_rsp_state = 6'(rand_range(0, 63));
+    lane_used = '{0, 0};
+    dat_used = 0;
+    cdat_used = 0;
+    wrq_used = 0;
+    b_used = 0;
+    err_now = 0;
+
+    foreach (events[k]) begin
+      event_t ev = events[k];
+      bit sent = 0;
+      if (ev.at > now) begin
+        keep.push_back(ev);
+        continue;
+      end
+      case (ev.kind)
+        EV_RSP: begin
+          int lane = rand_range(0, 1);
+          if (lane_used[lane]) lane = 1 - lane;
+          if (!lane_used[lane]) begin
+            lane_used[lane] = 1;
+            ev_rsp_valid[lane] = 1'b1;
+            ev_rsp_trk[lane*TRK_W+:TRK_W] = TRK_W'(ev.trk);
+            ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] = `CHX_RSP_OP_W'(ev.op);
+            ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W] = `CHX_ERR_W'(ev.err);
+            sent = 1;
+          end
+        end
+        EV_DAT:
+        if (!dat_used) begin
+          dat_used = 1;
+          ev_dat_valid = 1'b1;
+          ev_dat_trk = TRK_W'(ev.trk);
+          ev_dat_op = `CHX_DAT_OP_W'(ev.op);
+          ev_dat_err = `CHX_ERR_W'(ev.err);
+          sent = 1;
+        end
+        EV_CDAT:
+        if (!cdat_used) begin
+          cdat_used = 1;
+          ev_cdat_valid = 1'b1;
+          ev_cdat_trk = TRK_W'(ev.trk);
+          sent = 1;
+        end
+        EV_WRQ: begin
+          int free_wid = -1;
+          foreach (wid_busy[w]) if (!wid_busy[w] && free_wid < 0) free_wid = w;
+          if (!wrq_used && free_wid >= 0 && !owt_wid.exists(ev.line)) begin
+            wrq_used = 1;
+            ev_wrq_valid = 1'b1;
+            ev_wrq_trk = TRK_W'(ev.trk);
+            wid_busy[free_wid] = 1;
+            owt_wid[ev.line] = free_wid;
+            if (!manual_b)
+              schedule(now + rand_range(b_delay_min, b_delay_max), EV_B, 0, 0, 0, free_wid,
+                       ev.line);
+            sent = 1;
+          end
+        end
+        EV_B:
+        if (!b_used) begin
+          b_used = 1;
+          ev_b_valid = 1'b1;
+          ev_b_wid = `CHX_AWID_W'(ev.wid);
+          sent = 1;
+        end
+        default: ;
+      endcase
+      if (!sent) keep.push_back(ev);
+      else if (ev.kind != EV_B) per_entry[ev.trk] = per_entry.exists(ev.trk) ? per_entry[ev.trk] + 1 : 1;
+    end
+    events = keep;
+
+    // a flit that nothing waits for
+    if (chance(inject_pct) && !lane_used[0]) begin
+      int t = rand_range(0, NUM_TRK - 1);
+      int op = -1;
+      if (!model.e[t].used && !model.e[t].clear) op = rand_range(0, 7);
+      else if (model.e[t].run && !model.e[t].ack) op = `CHX_RSP_COMP_ACK;
+      else if (model.e[t].used && !model.e[t].clear) op = `CHX_RSP_COMP;
+      if (op >= 0) begin
+        ev_rsp_valid[0] = 1'b1;
+        ev_rsp_trk[0+:TRK_W] = TRK_W'(t);
+        ev_rsp_op[0+:`CHX_RSP_OP_W] = `CHX_RSP_OP_W'(op);
+        ev_rsp_err[0+:`CHX_ERR_W] = `CHX_ERR_OK;
+        lane_used[0] = 1;
+      end
+    end
+
+    foreach (per_entry[t]) if (per_entry[t] >= 3) cov_multi_event++;
+
+    // model, in the order the tracker sees them
+    for (int lane = 0; lane < 2; lane++) begin
+      if (ev_rsp_valid[lane])
+        trace(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]), $sformatf("rsp op %0d err %0d",
+              ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W], ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]));
+      if (ev_rsp_valid[lane])
+        err_now |= model.rsp_event(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]),
+                                   int'(ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W]),
+                                   int'(ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]));
+    end
+    if (ev_dat_valid) begin
+      int t = int'(ev_dat_trk);
+      trace(t, $sformatf("dat op %0d err %0d", ev_dat_op, ev_dat_err));
+      if (ev_dat_op == `CHX_DAT_SNP_RESP_DATA && model.e[t].evict) cov_evict_write++;
+      err_now |= model.dat_event(t, int'(ev_dat_op), int'(ev_dat_err));
+    end
+    if (ev_cdat_valid) model.cdat_event(int'(ev_cdat_trk));
+    if (ev_wrq_valid) model.wrq_event(int'(ev_wrq_trk));
+    expect_proto_err = err_now;
+    if (err_now) cov_proto_err++;
+  endtask
+
+  // registered outputs, seen at the start of a cycle
+  task automatic registered_checks();
+    if (ev_proto_err_valid !== expect_proto_err)
+      error($sformatf("ev_proto_err_valid %b, model %b", ev_proto_err_valid, expect_proto_err));
+    if (slot_clr_valid) model.slot_clear(int'(slot_clr_trk));
+    if (rel_valid) begin
+      int r = int'(rel_trk);
+      if (chain_tail_last == r) cov_link_end++;
+      if (model.e[r].in_pipe || model.e[r].replay || model.e[r].chain_wait ||
+          model.e[r].write_wait)
+        error($sformatf("release of entry %0d that is not executing", r));
+      trace(r, "released");
+      model.release_entry(r);
+      rel_order.push_back(r);
+    end
+    chain_tail_last = -1;
+  endtask
+
+  // combinational outputs from registered state
+  task automatic pool_checks();
+    int lowest = model.lowest_free();
+    if (trk_free_count !== (TRK_W + 1)'(model.free_count()))
+      error($sformatf("trk_free_count %0d, model %0d", trk_free_count, model.free_count()));
+    if (lowest >= 0 && trk_alloc_idx !== TRK_W'(lowest))
+      error($sformatf("trk_alloc_idx %0d, model %0d", trk_alloc_idx, lowest));
+    if (model.free_count() < cov_min_free) cov_min_free = model.free_count();
+    start_evict_avail = model.evict_avail();
+    start_highest = model.highest_free();
+    if (ev_avail !== start_evict_avail)
+      error($sformatf("ev_avail %b, model %b", ev_avail, start_evict_avail));
+    if (start_highest >= 0 && ev_idx !== TRK_W'(start_highest))
+      error($sformatf("ev_idx %0d, model %0d", ev_idx, start_highest));
+    if (!start_evict_avail) cov_no_evict_avail++;
+    if (rpl_valid !== (model.replay_count() > 0))
+      error($sformatf("rpl_valid %b with %0d in the model's replay vector", rpl_valid,
+                      model.replay_count()));
+    if (rpl_valid === 1'b1) begin
+      if (!model.e[rpl_trk].replay) error($sformatf("rpl_trk %0d is not waiting to replay", rpl_trk));
+      else if (rpl_req !== model.e[rpl_trk].req) error($sformatf("rpl_req of entry %0d", rpl_trk));
+    end
+  endtask
+
+  task automatic info_check();
+    int t = int'(info_trk);
+    if (model.e[t].used && model.e[t].run && !model.e[t].evict) begin
+      if (info_agent !== model.e[t].req[`CHX_REQ_SRCID] ||
+          info_txnid !== model.e[t].req[`CHX_REQ_TXNID] ||
+          info_state !== model.e[t].plan[`CHX_PLAN_STATE])
+        error($sformatf("info port of entry %0d", t));
+    end
+  endtask
+
+  // action port handshakes at the end of the cycle
+  task automatic port_stage();
+    if (trk_snp_valid && trk_snp_ready) begin
+      int t = int'(trk_snp_flit[`CHX_SNP_TXNID]);
+      bit fwd = trk_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_SHARED_FWD ||
+          trk_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_UNIQUE_FWD ||
+          trk_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_ONCE_FWD;
+      trace(t, $sformatf("snoop flit %h", trk_snp_flit));
+      model.snoop_flit(trk_snp_flit);
+      if (t < NUM_TRK) snoop_responses(t, trk_snp_flit[`CHX_SNP_TGTVEC], fwd);
+    end
+    if (trk_rsp_valid && trk_rsp_ready) begin
+      int t = int'(trk_rsp_flit[`CHX_RSP_DBID]);
+      bit first = t < NUM_TRK && model.e[t].rsp_now;
+      trace(t, $sformatf("rsp flit %h", trk_rsp_flit));
+      model.rsp_flit(trk_rsp_flit);
+      rsp_order.push_back(t);
+      if (t < NUM_TRK) begin
+        if (first && model.e[t].data) write_data(t);
+        if (!first && model.e[t].ack && auto_ack && !model.e[t].fault)
+          schedule(later(), EV_RSP, t, `CHX_RSP_COMP_ACK, fault_or_ok());
+      end
+    end
+    if (trk_rd_valid && trk_rd_ready) begin
+      trace(int'(trk_rd_trk), "late read");
+      model.read_flit(int'(trk_rd_trk), trk_rd_line);
+      schedule(later() + 2, EV_CDAT, int'(trk_rd_trk), 0, 0);
+      cov_late_read++;
+    end
+    if (trk_wr_valid && trk_wr_ready) begin
+      model.write_flit(int'(trk_wr_trk), trk_wr_line);
+      schedule(later(), EV_WRQ, int'(trk_wr_trk), 0, 0, 0, trk_wr_line);
+    end
+  endtask
+
+  // B ends the outstanding write at the end of its cycle
+  task automatic b_stage();
+    if (ev_b_valid) begin
+      int w = int'(ev_b_wid);
+      trk_line_t found[$];
+      foreach (owt_wid[l]) if (owt_wid[l] == w) found.push_back(l);
+      foreach (found[k]) owt_wid.delete(found[k]);
+      wid_busy[w] = 0;
+      model.write_done(w);
+    end
+  endtask
+
+  // live entries and pending events, printed when a test stalls
+  task automatic dump_state();
+    foreach (model.e[i])
+      if (model.e[i].used)
+        $display("  entry %0d kind %0d run %b cam %b tail %b wait %b/%b replay %b pipe %b count %0d rsp %b comp %b snp2 %b nofwd %b data %b ack %b cdat %b wrq %b fault %b",
+                 i, entry_kind[i], model.e[i].run, model.e[i].in_cam, model.e[i].tail,
+                 model.e[i].chain_wait, model.e[i].write_wait, model.e[i].replay,
+                 model.e[i].in_pipe, model.e[i].count, model.e[i].rsp_now, model.e[i].comp,
+                 model.e[i].snp2, model.e[i].nofwd, model.e[i].data, model.e[i].ack,
+                 model.e[i].cdat, model.e[i].wrq, model.e[i].fault);
+    $display("  tracker run %b nofwd %b read %b cdat %b ack %b fault %b fwded %b comp %b",
+             dut.run_reg, dut.nofwd_reg, dut.read_reg, dut.cdat_reg, dut.ack_reg, dut.fault_reg,
+             dut.fwded_reg, dut.comp_reg);
+    foreach (events[k])
+      $display("  event at %0d kind %0d entry %0d op %0d", events[k].at, events[k].kind,
+               events[k].trk, events[k].op);
+  endtask
+
+  // one clock cycle
+  task automatic cycle(input int force_kind = -1, input trk_line_t force_line = '0);
+    @(posedge clk);
+    #1;
+    now++;
+    if (rel_valid || model.live_count() == 0) last_progress = now;
+    if (now > cycle_limit || now - last_progress > 4000) begin
+      $display("ERROR cycle %0d: no release for 4000 cycles or cycle limit reached", now);
+      dump_state();
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tracker unit test failed");
+    end
+    registered_checks();
+    pool_checks();
+    trk_snp_ready = chance(ready_pct[PORT_SNP]);
+    trk_rsp_ready = chance(ready_pct[PORT_RSP]);
+    trk_rd_ready = chance(ready_pct[PORT_RD]);
+    trk_wr_ready = chance(ready_pct[PORT_WR]);
+    info_trk = TRK_W'(rand_range(0, NUM_TRK - 1));
+    #1;
+    info_check();
+    issue_stage(force_kind, force_line);
+    decision_stage();
+    event_stage();
+    #1;
+    port_stage();
+    b_stage();
+    model.resolve();
+    foreach (model.errors[k]) error(model.errors[k]);
+    model.errors.delete();
+  endtask
+
+  // run until the pool is empty and nothing is in flight
+  task automatic drain(input int limit);
+    int start = now;
+    auto_issue = 1;
+    requests_left = 0;
+    take_pct = 100;
+    while ((model.live_count() > 0 || pipe.size() > 0 || events.size() > 0) &&
+           now - start < limit)
+      cycle();
+    repeat (4) cycle();
+    if (model.live_count() > 0 || pipe.size() > 0) begin
+      error($sformatf("%0d entries still live after %0d cycles", model.live_count(), limit));
+      dump_state();
+    end
+  endtask
+
+  task automatic default_knobs();
+    auto_issue = 1;
+    requests_left = 0;
+    new_pct = 70;
+    take_pct = 70;
+    foreach (ready_pct[p]) ready_pct[p] = 80;
+    foreach (kind_weight[k]) kind_weight[k] = 10;
+    kind_weight[K_ACK_ONLY] = 0;
+    kind_weight[K_EMPTY] = 0;
+    evict_pct = 10;
+    cancel_pct = 20;
+    replay_pct = 4;
+    error_pct = 3;
+    fault_pct = 2;
+    inject_pct = 3;
+    burst = 0;
+    auto_ack = 1;
+    manual_b = 0;
+    delay_max = 20;
+    b_delay_min = 5;
+    b_delay_max = 60;
+    lines.delete();
+    for (int k = 0; k < 12; k++) begin
+      trk_line_t l = trk_line_t'({$urandom(), $urandom()});
+      l[`CHX_LINE_SET] = SET_W'(k % 3);
+      l[`CHX_LINE_SLICE] = 2'b00;
+      lines.push_back(l);
+    end
+  endtask
+
+  task automatic quiet_knobs();
+    default_knobs();
+    auto_issue = 0;
+    evict_pct = 0;
+    cancel_pct = 0;
+    replay_pct = 0;
+    error_pct = 0;
+    fault_pct = 0;
+    inject_pct = 0;
+    foreach (ready_pct[p]) ready_pct[p] = 100;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    iss_valid = 1'b0;
+    rpl_take = 1'b0;
+    d_look_valid = 1'b0;
+    d_valid = 1'b0;
+    d_ev_valid = 1'b0;
+    ev_rsp_valid = '0;
+    ev_dat_valid = 1'b0;
+    ev_cdat_valid = 1'b0;
+    ev_wrq_valid = 1'b0;
+    ev_b_valid = 1'b0;
+    trk_snp_ready = 1'b0;
+    trk_rsp_ready = 1'b0;
+    trk_rd_ready = 1'b0;
+    trk_wr_ready = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    model = new(NUM_TRK);
+    pipe.delete();
+    events.delete();
+    owt_wid.delete();
+    foreach (wid_busy[w]) wid_busy[w] = 0;
+    expect_proto_err = 0;
+    chain_tail_last = -1;
+  endtask
+
+  // results
+  task automatic finish_test(string name, bit ok);
+    $fflush();
+    if (ok && test_errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, test_errors);
+    end
+    test_errors = 0;
+  endtask
+
+  // directed: three requests to one line are served in order
+  task automatic test_chain_of_three();
+    trk_line_t l;
+    int first[$];
+    int chains = cov_chain;
+    quiet_knobs();
+    l = lines[0];
+    rel_order.delete();
+    for (int k = 0; k < 3; k++) begin
+      first.push_back(model.lowest_free());
+      cycle(K_ACK_ONLY, l);
+    end
+    drain(2000);
+    finish_test("chain of three", cov_chain - chains == 2 && rel_order.size() == 3 && rel_order[0] ==
+                first[0] && rel_order[1] == first[1] && rel_order[2] == first[2]);
+  endtask
+
+  // directed: the tail's CompAck lands around the cycle a new pass links behind it
+  task automatic test_link_end();
+    trk_line_t l;
+    int a;
+    int hits;
+    int link_hits = 0;
+    quiet_knobs();
+    auto_ack = 0;
+    l = lines[1];
+    for (int offset = -4; offset <= 4; offset++) begin
+      int link_cycle;
+      a = model.lowest_free();
+      cycle(K_ACK_ONLY, l);
+      repeat (5) cycle();
+      auto_ack = 1;
+      link_cycle = now + 1 + 4;
+      schedule(link_cycle - 1 + offset, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+      hits = cov_link_end;
+      cycle(K_ACK_ONLY, l);
+      repeat (12) cycle();
+      if (cov_link_end != hits) link_hits++;
+      drain(500);
+      auto_ack = 0;
+    end
+    if (link_hits != 1) error($sformatf("%0d offsets released in the cycle of the link", link_hits));
+    finish_test("link and end in one cycle, all phase offsets", 1);
+  endtask
+
+  // directed: a read behind an outstanding write waits for B
+  task automatic test_wait_write();
+    trk_line_t l;
+    int wakes = 0;
+    quiet_knobs();
+    manual_b = 1;
+    for (int offset = -2; offset <= 3; offset++) begin
+      int w;
+      int d_cycle;
+      int waits;
+      int same;
+      l = lines[2 + (offset + 2) % 4];
+      cycle(K_WRITE_BACK, l);
+      repeat (200) if (!owt_wid.exists(l)) cycle();
+      if (!owt_wid.exists(l)) begin
+        error("the write-back never reached the write queue");
+        break;
+      end
+      w = owt_wid[l];
+      repeat (2) cycle();
+      d_cycle = now + 1 + 4;
+      schedule(d_cycle + offset, EV_B, 0, 0, 0, w, l);
+      waits = cov_wait_wr;
+      same = cov_wake_same_cycle;
+      cycle(K_READ_MISS, l);
+      repeat (12) cycle();
+      if ((cov_wait_wr != waits) != (offset >= 0))
+        error($sformatf("offset %0d: wait on the write %b", offset, cov_wait_wr != waits));
+      wakes += cov_wake_same_cycle - same;
+      drain(500);
+    end
+    if (wakes != 1) error($sformatf("B arrived in the cycle of the wait %0d times", wakes));
+    finish_test("wait on an outstanding write, woken by B", 1);
+  endtask
+
+  // directed: every pass evicts a line
+  task automatic test_evictions();
+    int evicts;
+    int writes;
+    default_knobs();
+    evict_pct = 100;
+    requests_left = 300;
+    evicts = cov_evict;
+    writes = cov_evict_write;
+    while (requests_left > 0) cycle();
+    drain(3000);
+    if (cov_evict - evicts < 20) error($sformatf("only %0d evictions", cov_evict - evicts));
+    if (cov_evict_write == writes) error("no eviction got dirty data");
+    finish_test("eviction entries", 1);
+  endtask
+
+  // directed: all responses of a snoop arrive together
+  task automatic test_event_bursts();
+    int multi;
+    default_knobs();
+    burst = 1;
+    foreach (kind_weight[k]) kind_weight[k] = 0;
+    kind_weight[K_READ_UNIQUE] = 10;
+    kind_weight[K_CLEAN_UNIQUE] = 10;
+    kind_weight[K_WRITE_UNIQUE] = 10;
+    requests_left = 200;
+    multi = cov_multi_event;
+    while (requests_left > 0) cycle();
+    drain(3000);
+    if (cov_multi_event == multi) error("no cycle with three events for one entry");
+    finish_test("several events in one cycle", 1);
+  endtask
+
+  // directed: responses queued while m_rsp is blocked leave in round-robin order
+  task automatic test_response_fairness();
+    int count;
+    int wraps = 0;
+    quiet_knobs();
+    ready_pct[PORT_RSP] = 0;
+    count = NUM_TRK - 2;
+    for (int k = 0; k < count; k++) cycle(K_EVICT, fresh_line());
+    repeat (8) cycle();
+    rsp_order.delete();
+    ready_pct[PORT_RSP] = 60;
+    repeat (20 * NUM_TRK) if (rsp_order.size() < count && model.live_count() > 0) cycle();
+    for (int k = 1; k < rsp_order.size(); k++) if (rsp_order[k] < rsp_order[k-1]) wraps++;
+    if (rsp_order.size() != count) error($sformatf("%0d responses of %0d", rsp_order.size(), count));
+    if (wraps > 1) error($sformatf("response order wrapped %0d times", wraps));
+    drain(1000);
+    finish_test("response arbitration", 1);
+  endtask
+
+  // directed: fill the pool, check the count and the eviction reserve, then empty it
+  task automatic test_pool_limits();
+    quiet_knobs();
+    auto_ack = 0;
+    cov_min_free = NUM_TRK;
+    repeat (4 * NUM_TRK) if (model.free_count() > 0) cycle(K_ACK_ONLY, fresh_line());
+    repeat (6) cycle();
+    if (trk_free_count !== 0) error("pool not empty");
+    if (ev_avail !== 1'b0) error("eviction entry offered from an empty pool");
+    foreach (model.e[i])
+      if (model.e[i].ack) schedule(now + 1 + i, EV_RSP, i, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    drain(2000);
+    finish_test("free count and reserves", cov_min_free == 0);
+  endtask
+
+  // random traffic with every feature
+  task automatic test_random(string name, int n);
+    int flagged = cov_proto_err;
+    int reads = cov_late_read;
+    default_knobs();
+    requests_left = n;
+    while (requests_left > 0) cycle();
+    drain(5000);
+    if (cov_proto_err == flagged) error("no unexpected flit was flagged");
+    if (cov_late_read == reads) error("no late read was sent");
+    finish_test($sformatf("%s, %0d requests", name, n), 1);
+  endtask
+
+  // random traffic on one line with slow ports
+  task automatic test_random_one_line(int n);
+    default_knobs();
+    lines = '{lines[0]};
+    foreach (ready_pct[p]) ready_pct[p] = 30;
+    requests_left = n;
+    while (requests_left > 0) cycle();
+    drain(8000);
+    finish_test($sformatf("one line, slow ports, %0d requests", n), 1);
+  endtask
+
+  // reset in the middle of traffic
+  task automatic test_reset_in_traffic();
+    default_knobs();
+    requests_left = 200;
+    repeat (150) cycle();
+    reset_dut();
+    test_random("reset in traffic, then random", 400);
+  endtask
+
+  initial begin
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("trace=%d", trace_trk));
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    test_errors = 0;
+    now = 0;
+    cov_link_end = 0;
+    cov_chain = 0;
+    cov_wait_wr = 0;
+    cov_wake_same_cycle = 0;
+    cov_evict = 0;
+    cov_evict_write = 0;
+    cov_multi_event = 0;
+    cov_proto_err = 0;
+    cov_late_read = 0;
+    cov_min_free = NUM_TRK;
+    cov_no_evict_avail = 0;
+    cov_replay = 0;
+    cycle_limit = 400000;
+    default_knobs();
+    reset_dut();
+
+    test_chain_of_three();
+    test_link_end();
+    test_wait_write();
+    test_evictions();
+    test_event_bursts();
+    test_response_fairness();
+    test_pool_limits();
+    test_random("random", NUM_TRK > 16 ? 4000 : 2000);
+    test_random_one_line(400);
+    test_reset_in_traffic();
+
+    $display("coverage: link-and-end %0d, chains %0d, write waits %0d, B in the wait cycle %0d",
+             cov_link_end, cov_chain, cov_wait_wr, cov_wake_same_cycle);
+    $display("coverage: evictions %0d, eviction writes %0d, multi-event cycles %0d, replays %0d",
+             cov_evict, cov_evict_write, cov_multi_event, cov_replay);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tracker unit test failed");
+    $finish;
+  end
+
+endmodule

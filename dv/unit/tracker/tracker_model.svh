@@ -1,0 +1,491 @@
+// Reference model of the tracker, written from the core contract
+
+typedef logic [`CHX_REQ_W-1:0] trk_req_t;
+typedef logic [`CHX_PLAN_W-1:0] trk_plan_t;
+typedef logic [`CHX_LINE_W-1:0] trk_line_t;
+
+// action ports, also used to index the fairness counters
+typedef enum int {
+  PORT_SNP = 0,
+  PORT_RSP = 1,
+  PORT_RD = 2,
+  PORT_WR = 3,
+  PORT_RPL = 4
+} trk_port_e;
+
+class trk_entry;
+  bit        used;
+  bit        evict;
+  int        cls;
+  trk_req_t  req;
+  trk_plan_t plan;
+
+  // line hazard
+  bit in_cam;
+  bit tail;
+  bit has_next;
+  int next;
+  bit chain_wait;
+  bit write_wait;
+  int wid;
+  bit replay;
+  bit in_pipe;
+
+  // recorded way
+  bit way_valid;
+  int set;
+  int way;
+
+  // due items
+  bit run;
+  bit rsp_now;
+  bit comp;
+  bit snp2;
+  int count;
+  bit nofwd;
+  bit fwded;
+  bit read_due;
+  bit read_sent;
+  bit cdat;
+  bit data;
+  bit cancel;
+  bit snp_data;
+  bit write_sent;
+  bit wrq;
+  bit ack;
+  bit fault;
+  bit clear;
+
+  int wait_grants[5];
+
+  function trk_line_t line();
+    return req[`CHX_REQ_ADDR];
+  endfunction
+
+  function void reset();
+    used = 0;
+    evict = 0;
+    in_cam = 0;
+    tail = 0;
+    has_next = 0;
+    chain_wait = 0;
+    write_wait = 0;
+    replay = 0;
+    in_pipe = 0;
+    way_valid = 0;
+    run = 0;
+    rsp_now = 0;
+    comp = 0;
+    snp2 = 0;
+    count = 0;
+    nofwd = 0;
+    fwded = 0;
+    read_due = 0;
+    read_sent = 0;
+    cdat = 0;
+    data = 0;
+    cancel = 0;
+    snp_data = 0;
+    write_sent = 0;
+    wrq = 0;
+    ack = 0;
+    fault = 0;
+    foreach (wait_grants[p]) wait_grants[p] = 0;
+  endfunction
+endclass
+
+class tracker_model;
+  int       n;
+  trk_entry e[];
+  string    errors[$];
+  int       fair_limit;
+
+  function new(int num);
+    n = num;
+    e = new[n];
+    foreach (e[i]) begin
+      e[i] = new();
+      e[i].reset();
+      e[i].clear = 1;
+    end
+    fair_limit = n + 3;
+  endfunction
+
+  function void fail(string msg);
+    errors.push_back(msg);
+  endfunction
+
+  static function int count_ones(logic [`CHX_PRES_W-1:0] v);
+    int c = 0;
+    for (int k = 0; k < `CHX_PRES_W; k++) c += int'(v[k]);
+    return c;
+  endfunction
+
+  // pool
+  function int free_count();
+    int c = 0;
+    foreach (e[i]) if (!e[i].used) c++;
+    return c;
+  endfunction
+
+  function int lowest_free();
+    foreach (e[i]) if (!e[i].used) return i;
+    return -1;
+  endfunction
+
+  function int highest_free();
+    for (int i = n - 1; i >= 0; i--) if (!e[i].used) return i;
+    return -1;
+  endfunction
+
+  function bit evict_avail();
+    return free_count() > `CHX_RSV_SCRUB && highest_free() != lowest_free();
+  endfunction
+
+  function int replay_count();
+    int c = 0;
+    foreach (e[i]) if (e[i].replay) c++;
+    return c;
+  endfunction
+
+  function int live_count();
+    int c = 0;
+    foreach (e[i]) if (e[i].used) c++;
+    return c;
+  endfunction
+
+  function bit line_held(trk_line_t l);
+    foreach (e[i]) if (e[i].in_cam && e[i].line() == l) return 1;
+    return 0;
+  endfunction
+
+  // stage D lookups
+  function void lookup(int trk, trk_line_t l, int set, output bit chain, output int tail,
+                       output logic [`CHX_NUM_WAYS-1:0] busy);
+    chain = 0;
+    tail  = 0;
+    busy  = '0;
+    foreach (e[i]) begin
+      if (e[i].in_cam && e[i].tail && e[i].line() == l) begin
+        chain = 1;
+        tail  = i;
+      end
+      if (e[i].way_valid && e[i].set == set) busy[e[i].way] = 1'b1;
+    end
+    if (e[trk].in_cam) chain = 0;
+  endfunction
+
+  // what an entry may send now
+  function bit snoops_done(int i);
+    return e[i].count == 0 && !e[i].snp2;
+  endfunction
+
+  function bit write_needed(int i);
+    return (e[i].plan[`CHX_PLAN_MEMWR] && !e[i].cancel && !e[i].fault) || e[i].snp_data;
+  endfunction
+
+  function bit may_send(int i, trk_port_e p);
+    trk_entry x = e[i];
+    if (!x.run) return 0;
+    case (p)
+      PORT_SNP: return x.snp2 && x.count == 0;
+      PORT_RSP: return x.rsp_now || (x.comp && snoops_done(i) && !x.data);
+      PORT_RD: return x.read_due;
+      PORT_WR: return snoops_done(i) && !x.data && write_needed(i) && !x.write_sent;
+      default: return 0;
+    endcase
+  endfunction
+
+  function bit done(int i);
+    trk_entry x = e[i];
+    return x.run && !x.rsp_now && !x.comp && snoops_done(i) && !x.nofwd && !x.read_due &&
+        !x.cdat && !x.data && (!write_needed(i) || x.write_sent) &&
+        !x.wrq && (!x.ack || x.fault);
+  endfunction
+
+  // allocation by the issue stage
+  function void allocate(int i, trk_req_t req, int cls);
+    if (e[i].used) fail($sformatf("allocation of live entry %0d", i));
+    e[i].reset();
+    e[i].used = 1;
+    e[i].req = req;
+    e[i].cls = cls;
+    e[i].in_pipe = 1;
+  endfunction
+
+  function void take_replay(int i);
+    if (!e[i].replay) fail($sformatf("replay of entry %0d that is not in the replay vector", i));
+    e[i].replay = 0;
+    e[i].in_pipe = 1;
+    foreach (e[k]) begin
+      if (k != i && e[k].replay) begin
+        e[k].wait_grants[PORT_RPL]++;
+        if (e[k].wait_grants[PORT_RPL] > fair_limit)
+          fail($sformatf("entry %0d passed over %0d times for replay", k,
+                         e[k].wait_grants[PORT_RPL]));
+      end
+    end
+    e[i].wait_grants[PORT_RPL] = 0;
+  endfunction
+
+  function void start_plan(int i, trk_plan_t plan);
+    trk_entry x = e[i];
+    x.plan = plan;
+    x.run = 1;
+    x.rsp_now = plan[`CHX_PLAN_RSP_NOW];
+    x.comp = plan[`CHX_PLAN_COMP_AFTER];
+    x.snp2 = plan[`CHX_PLAN_SNP2] && plan[`CHX_PLAN_SNP2_TGT] != 0;
+    x.count = plan[`CHX_PLAN_SNP1] ? count_ones(plan[`CHX_PLAN_SNP1_TGT]) : 0;
+    x.nofwd = plan[`CHX_PLAN_MEMRD_NOFWD];
+    x.cdat = plan[`CHX_PLAN_MEMRD];
+    x.data = plan[`CHX_PLAN_DATA_IN];
+    x.ack = plan[`CHX_PLAN_COMPACK];
+    x.fwded = 0;
+    x.read_due = 0;
+    x.read_sent = 0;
+    x.cancel = 0;
+    x.snp_data = 0;
+    x.write_sent = 0;
+    x.wrq = 0;
+    x.fault = 0;
+  endfunction
+
+  function void enter_line(int i);
+    if (!e[i].in_cam) begin
+      e[i].in_cam = 1;
+      e[i].tail = 1;
+      e[i].has_next = 0;
+    end
+  endfunction
+
+  // stage D decision
+  function void decide(int i, int action, int tail, int wid, int set, int way, bit way_valid,
+                       trk_plan_t plan);
+    trk_plan_t fault_plan = '0;
+    e[i].in_pipe = 0;
+    case (action)
+      `CHX_ACT_RUN: begin
+        if (e[i].cls != `CHX_CLASS_SCRUB) enter_line(i);
+        e[i].way_valid = way_valid;
+        e[i].set = set;
+        e[i].way = way;
+        start_plan(i, plan);
+      end
+      `CHX_ACT_CHAIN: begin
+        e[i].in_cam = 1;
+        e[i].tail = 1;
+        e[i].has_next = 0;
+        e[i].chain_wait = 1;
+        e[tail].tail = 0;
+        e[tail].has_next = 1;
+        e[tail].next = i;
+      end
+      `CHX_ACT_WAIT_WR: begin
+        enter_line(i);
+        e[i].write_wait = 1;
+        e[i].wid = wid;
+      end
+      `CHX_ACT_REPLAY: e[i].replay = 1;
+      `CHX_ACT_ERROR: begin
+        fault_plan[`CHX_PLAN_RSP_NOW] = 1'b1;
+        fault_plan[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
+        fault_plan[`CHX_PLAN_STATE] = `CHX_ST_I;
+        fault_plan[`CHX_PLAN_ERR] = `CHX_ERR_FAULT;
+        start_plan(i, fault_plan);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void evict(int i, trk_line_t l, logic [`CHX_PRES_W-1:0] tgt);
+    trk_plan_t plan = '0;
+    if (e[i].used) fail($sformatf("eviction into live entry %0d", i));
+    e[i].reset();
+    e[i].used = 1;
+    e[i].evict = 1;
+    e[i].cls = `CHX_CLASS_EVICT;
+    e[i].req = '0;
+    e[i].req[`CHX_REQ_ADDR] = l;
+    plan[`CHX_PLAN_SNP2] = 1'b1;
+    plan[`CHX_PLAN_SNP2_OP] = `CHX_SNP_CLEAN_INV;
+    plan[`CHX_PLAN_SNP2_TGT] = tgt;
+    enter_line(i);
+    start_plan(i, plan);
+  endfunction
+
+  // release seen on rel_valid
+  function void release_entry(int i);
+    if (!e[i].used) fail($sformatf("release of free entry %0d", i));
+    else if (!done(i)) fail($sformatf("release of entry %0d with items still due", i));
+    if (e[i].has_next) begin
+      int s = e[i].next;
+      e[s].chain_wait = 0;
+      e[s].replay = 1;
+    end
+    e[i].reset();
+    e[i].clear = 1;
+  endfunction
+
+  function void write_done(int wid);
+    foreach (e[i]) begin
+      if (e[i].write_wait && e[i].wid == wid) begin
+        e[i].write_wait = 0;
+        e[i].replay = 1;
+      end
+    end
+  endfunction
+
+  // The late read is decided once, when the last snoop answer of the forwarding phase is in.
+  function void resolve();
+    foreach (e[i]) begin
+      if (e[i].run && e[i].nofwd && snoops_done(i)) begin
+        e[i].nofwd = 0;
+        e[i].read_due = !e[i].fwded && !e[i].fault;
+      end
+    end
+  endfunction
+
+  // Events return 1 when the flit is not expected, which the tracker must flag and drop.
+  function bit rsp_event(int i, int op, int err);
+    trk_entry x = e[i];
+    bit ok = 0;
+    if (x.run && x.clear) fail($sformatf("response for entry %0d before its slot was cleared", i));
+    if ((op == `CHX_RSP_SNP_RESP || op == `CHX_RSP_SNP_RESP_FWDED) && x.run && x.count > 0) begin
+      x.count--;
+      if (op == `CHX_RSP_SNP_RESP_FWDED) x.fwded = 1;
+      ok = 1;
+      if (err != `CHX_ERR_OK) begin
+        x.fault = 1;
+        x.comp = 1;
+      end
+    end else if (op == `CHX_RSP_COMP_ACK && x.run && x.ack) begin
+      x.ack = 0;
+      ok = 1;
+    end
+    return !ok;
+  endfunction
+
+  function bit dat_event(int i, int op, int err);
+    trk_entry x = e[i];
+    bit ok = 0;
+    if (x.run && x.clear) fail($sformatf("data for entry %0d before its slot was cleared", i));
+    if (op == `CHX_DAT_SNP_RESP_DATA && x.run && x.count > 0) begin
+      x.count--;
+      x.fwded = 1;
+      if (err == `CHX_ERR_OK) x.snp_data = 1;
+      ok = 1;
+    end else if ((op == `CHX_DAT_CB_WR_DATA || op == `CHX_DAT_NCB_WR_DATA ||
+                  op == `CHX_DAT_CB_WR_CANCEL) && x.run && x.data) begin
+      x.data = 0;
+      if (op == `CHX_DAT_CB_WR_CANCEL) x.cancel = 1;
+      ok = 1;
+    end
+    if (ok && err != `CHX_ERR_OK) begin
+      x.fault = 1;
+      x.comp = 1;
+    end
+    return !ok;
+  endfunction
+
+  function void cdat_event(int i);
+    if (!e[i].cdat) fail($sformatf("CompData sent event for entry %0d that expects none", i));
+    e[i].cdat = 0;
+  endfunction
+
+  function void wrq_event(int i);
+    if (!e[i].wrq) fail($sformatf("write-queue event for entry %0d that expects none", i));
+    e[i].wrq = 0;
+  endfunction
+
+  function void slot_clear(int i);
+    if (!e[i].clear) fail($sformatf("slot clear for entry %0d that is already clean", i));
+    e[i].clear = 0;
+  endfunction
+
+  // Fairness: an entry that may use a port is passed over at most fair_limit times.
+  function void granted(int w, trk_port_e p);
+    foreach (e[k]) begin
+      if (k == w) continue;
+      if (may_send(k, p)) begin
+        e[k].wait_grants[p]++;
+        if (e[k].wait_grants[p] > fair_limit)
+          fail($sformatf("entry %0d passed over %0d times on port %s", k, e[k].wait_grants[p],
+                         p.name()));
+      end else begin
+        e[k].wait_grants[p] = 0;
+      end
+    end
+    e[w].wait_grants[p] = 0;
+  endfunction
+
+  // expected flits
+  function void snoop_flit(logic [`CHX_SNP_W-1:0] f);
+    int i = int'(f[`CHX_SNP_TXNID]);
+    trk_entry x;
+    if (i >= n) begin
+      fail($sformatf("snoop flit names entry %0d", i));
+      return;
+    end
+    x = e[i];
+    if (!may_send(i, PORT_SNP)) fail($sformatf("snoop flit from entry %0d not due", i));
+    if (f[`CHX_SNP_OPCODE] != x.plan[`CHX_PLAN_SNP2_OP] ||
+        f[`CHX_SNP_TGTVEC] != x.plan[`CHX_PLAN_SNP2_TGT] || f[`CHX_SNP_ADDR] != x.line())
+      fail($sformatf("snoop flit of entry %0d: %h", i, f));
+    if (!x.evict && (f[`CHX_SNP_FWDID] != x.req[`CHX_REQ_SRCID] ||
+                     f[`CHX_SNP_FWDTXNID] != x.req[`CHX_REQ_TXNID]))
+      fail($sformatf("snoop flit of entry %0d names the wrong requester: %h", i, f));
+    granted(i, PORT_SNP);
+    x.snp2 = 0;
+    x.count = count_ones(x.plan[`CHX_PLAN_SNP2_TGT]);
+  endfunction
+
+  function void rsp_flit(logic [`CHX_RSP_W-1:0] f);
+    int i = int'(f[`CHX_RSP_DBID]);
+    trk_entry x;
+    logic [`CHX_RSP_W-1:0] want = '0;
+    if (i >= n) begin
+      fail($sformatf("response flit names entry %0d", i));
+      return;
+    end
+    x = e[i];
+    if (!may_send(i, PORT_RSP)) begin
+      fail($sformatf("response flit from entry %0d not due", i));
+      return;
+    end
+    want[`CHX_RSP_AGENT] = x.req[`CHX_REQ_SRCID];
+    want[`CHX_RSP_TXNID] = x.req[`CHX_REQ_TXNID];
+    want[`CHX_RSP_DBID] = i[`CHX_DBID_W-1:0];
+    want[`CHX_RSP_STATE] = x.plan[`CHX_PLAN_STATE];
+    want[`CHX_RSP_ERR] = x.plan[`CHX_PLAN_ERR];
+    if (x.rsp_now) begin
+      want[`CHX_RSP_OPCODE] = x.plan[`CHX_PLAN_RSP_OP];
+    end else begin
+      want[`CHX_RSP_OPCODE] = `CHX_RSP_COMP;
+      if (x.fault) begin
+        want[`CHX_RSP_ERR] = `CHX_ERR_FAULT;
+        want[`CHX_RSP_STATE] = `CHX_ST_I;
+      end
+    end
+    if (f != want) fail($sformatf("response flit of entry %0d: got %h want %h", i, f, want));
+    granted(i, PORT_RSP);
+    if (x.rsp_now) x.rsp_now = 0;
+    else x.comp = 0;
+  endfunction
+
+  function void read_flit(int i, trk_line_t l);
+    if (!may_send(i, PORT_RD)) fail($sformatf("late read from entry %0d not due", i));
+    if (l != e[i].line()) fail($sformatf("late read of entry %0d has line %h", i, l));
+    granted(i, PORT_RD);
+    e[i].read_due = 0;
+    e[i].read_sent = 1;
+    e[i].cdat = 1;
+  endfunction
+
+  function void write_flit(int i, trk_line_t l);
+    if (!may_send(i, PORT_WR)) fail($sformatf("memory write from entry %0d not due", i));
+    if (l != e[i].line()) fail($sformatf("memory write of entry %0d has line %h", i, l));
+    granted(i, PORT_WR);
+    e[i].write_sent = 1;
+    e[i].wrq = 1;
+  endfunction
+endclass

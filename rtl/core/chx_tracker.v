@@ -1,0 +1,811 @@
+// Transaction tracker of one slice core.
+//
+// Each of the NUM_TRK entries holds one request (or one eviction) from allocation to release.
+// Stage D compares its line against the entries' address CAM, links same-line passes into
+// per-line hazard chains and writes the plan, which the entries then execute through four
+// round-robin action ports. Events from the collector and the AXI manager retire the due items,
+// and a finished entry is released, one per cycle, handing its line to the chain successor.
+
+`include "chx_defines.vh"
+
+module chx_tracker #(
+    parameter NUM_TRK  = `CHX_NUM_TRK,
+    parameter TRK_W    = 6,
+    // NUM_SETS keeps the parameter list uniform across the core's units, sets are SET_W wide.
+    // verilator lint_off UNUSEDPARAM
+    parameter NUM_SETS = `CHX_NUM_SETS,
+    // verilator lint_on UNUSEDPARAM
+    parameter SET_W    = `CHX_SET_W,
+    parameter NUM_WAYS = `CHX_NUM_WAYS,
+    parameter WAY_W    = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // allocation from the issue stage
+    input  wire                    iss_valid,
+    input  wire [ `CHX_PASS_W-1:0] iss_kind,
+    input  wire [       TRK_W-1:0] iss_trk,
+    input  wire [`CHX_CLASS_W-1:0] iss_class,
+    input  wire [  `CHX_REQ_W-1:0] iss_req,
+    output wire [         TRK_W:0] trk_free_count,
+    output wire [       TRK_W-1:0] trk_alloc_idx,
+
+    // replay vector
+    output wire                  rpl_valid,
+    output wire [     TRK_W-1:0] rpl_trk,
+    output wire [`CHX_REQ_W-1:0] rpl_req,
+    input  wire                  rpl_take,
+
+    // stage D lookups
+    input  wire                   d_look_valid,
+    input  wire [      TRK_W-1:0] d_look_trk,
+    input  wire [`CHX_LINE_W-1:0] d_look_line,
+    input  wire [      SET_W-1:0] d_look_set,
+    output wire                   cam_chain,
+    output wire [      TRK_W-1:0] cam_tail,
+    output reg  [   NUM_WAYS-1:0] busy_ways,
+    output wire                   ev_avail,
+    output wire [      TRK_W-1:0] ev_idx,
+
+    // stage D decision
+    input wire                   d_valid,
+    input wire [      TRK_W-1:0] d_trk,
+    input wire [ `CHX_ACT_W-1:0] d_action,
+    input wire [      TRK_W-1:0] d_tail,
+    input wire [`CHX_AWID_W-1:0] d_wid,
+    input wire [      SET_W-1:0] d_set,
+    input wire [      WAY_W-1:0] d_way,
+    input wire                   d_way_valid,
+    input wire [`CHX_PLAN_W-1:0] d_plan,
+    input wire                   d_ev_valid,
+    input wire [      TRK_W-1:0] d_ev_trk,
+    input wire [`CHX_LINE_W-1:0] d_ev_line,
+    input wire [`CHX_PRES_W-1:0] d_ev_tgt,
+
+    // action ports
+    output wire                   trk_snp_valid,
+    output wire [ `CHX_SNP_W-1:0] trk_snp_flit,
+    input  wire                   trk_snp_ready,
+    output wire                   trk_rsp_valid,
+    output wire [ `CHX_RSP_W-1:0] trk_rsp_flit,
+    input  wire                   trk_rsp_ready,
+    output wire                   trk_rd_valid,
+    output wire [      TRK_W-1:0] trk_rd_trk,
+    output wire [`CHX_LINE_W-1:0] trk_rd_line,
+    input  wire                   trk_rd_ready,
+    output wire                   trk_wr_valid,
+    output wire [      TRK_W-1:0] trk_wr_trk,
+    output wire [`CHX_LINE_W-1:0] trk_wr_line,
+    input  wire                   trk_wr_ready,
+    output reg                    slot_clr_valid,
+    output reg  [      TRK_W-1:0] slot_clr_trk,
+
+    // entry fields for CompData
+    input  wire [       TRK_W-1:0] info_trk,
+    output reg  [`CHX_AGENT_W-1:0] info_agent,
+    output reg  [`CHX_TXNID_W-1:0] info_txnid,
+    output reg  [   `CHX_ST_W-1:0] info_state,
+
+    // events
+    input wire [                1:0] ev_rsp_valid,
+    input wire [        2*TRK_W-1:0] ev_rsp_trk,
+    input wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op,
+    input wire [    2*`CHX_ST_W-1:0] ev_rsp_state,
+    input wire [   2*`CHX_ERR_W-1:0] ev_rsp_err,
+    input wire                       ev_dat_valid,
+    input wire [          TRK_W-1:0] ev_dat_trk,
+    input wire [  `CHX_DAT_OP_W-1:0] ev_dat_op,
+    input wire [     `CHX_ERR_W-1:0] ev_dat_err,
+    input wire                       ev_cdat_valid,
+    input wire [          TRK_W-1:0] ev_cdat_trk,
+    input wire                       ev_wrq_valid,
+    input wire [          TRK_W-1:0] ev_wrq_trk,
+    input wire                       ev_b_valid,
+    input wire [    `CHX_AWID_W-1:0] ev_b_wid,
+
+    // release and errors
+    output reg             rel_valid,
+    output reg [TRK_W-1:0] rel_trk,
+    output reg             ev_proto_err_valid
+);
+
+    localparam CNT_W = 4;
+    localparam [NUM_TRK-1:0] ONE_TRK = {{(NUM_TRK - 1) {1'b0}}, 1'b1};
+    localparam [NUM_WAYS-1:0] ONE_WAY = {{(NUM_WAYS - 1) {1'b0}}, 1'b1};
+    localparam LINE_W = `CHX_LINE_W;
+    localparam REQ_W = `CHX_REQ_W;
+    localparam PLAN_W = `CHX_PLAN_W;
+
+    // per-entry state
+    reg [NUM_TRK-1:0] free_reg;
+    reg [NUM_TRK-1:0] cam_reg;
+    reg [NUM_TRK-1:0] tail_reg;
+    reg [NUM_TRK-1:0] link_reg;
+    reg [NUM_TRK-1:0] chain_wait_reg;
+    reg [NUM_TRK-1:0] write_wait_reg;
+    reg [NUM_TRK-1:0] replay_reg;
+    reg [NUM_TRK-1:0] run_reg;
+    reg [NUM_TRK-1:0] way_valid_reg;
+    reg [NUM_TRK-1:0] rsp_now_reg;
+    reg [NUM_TRK-1:0] comp_reg;
+    reg [NUM_TRK-1:0] snp2_reg;
+    reg [NUM_TRK-1:0] nofwd_reg;
+    reg [NUM_TRK-1:0] fwded_reg;
+    reg [NUM_TRK-1:0] read_reg;
+    reg [NUM_TRK-1:0] cdat_reg;
+    reg [NUM_TRK-1:0] data_reg;
+    reg [NUM_TRK-1:0] cancel_reg;
+    reg [NUM_TRK-1:0] snp_data_reg;
+    reg [NUM_TRK-1:0] write_check_reg;
+    reg [NUM_TRK-1:0] write_reg;
+    reg [NUM_TRK-1:0] wrq_reg;
+    reg [NUM_TRK-1:0] ack_reg;
+    reg [NUM_TRK-1:0] fault_reg;
+    reg [NUM_TRK-1:0] clear_reg;
+    reg [NUM_TRK*CNT_W-1:0] count_reg;
+    reg [TRK_W:0] free_count_reg;
+
+    wire [NUM_TRK-1:0] free_next;
+    wire [NUM_TRK-1:0] cam_next;
+    wire [NUM_TRK-1:0] tail_next;
+    wire [NUM_TRK-1:0] link_next;
+    wire [NUM_TRK-1:0] chain_wait_next;
+    wire [NUM_TRK-1:0] write_wait_next;
+    wire [NUM_TRK-1:0] replay_next;
+    wire [NUM_TRK-1:0] run_next;
+    wire [NUM_TRK-1:0] way_valid_next;
+    wire [NUM_TRK-1:0] rsp_now_next;
+    wire [NUM_TRK-1:0] comp_next;
+    wire [NUM_TRK-1:0] snp2_next;
+    wire [NUM_TRK-1:0] nofwd_next;
+    wire [NUM_TRK-1:0] fwded_next;
+    wire [NUM_TRK-1:0] read_next;
+    wire [NUM_TRK-1:0] cdat_next;
+    wire [NUM_TRK-1:0] data_next;
+    wire [NUM_TRK-1:0] cancel_next;
+    wire [NUM_TRK-1:0] snp_data_next;
+    wire [NUM_TRK-1:0] write_check_next;
+    wire [NUM_TRK-1:0] write_next;
+    wire [NUM_TRK-1:0] wrq_next;
+    wire [NUM_TRK-1:0] ack_next;
+    wire [NUM_TRK-1:0] fault_next;
+    wire [NUM_TRK-1:0] clear_next;
+    wire [NUM_TRK*CNT_W-1:0] count_next;
+    reg [TRK_W:0] free_count_next;
+
+    // per-entry fields, written without reset
+    reg [NUM_TRK*REQ_W-1:0] req_reg;
+    reg [NUM_TRK*`CHX_CLASS_W-1:0] class_reg;
+    reg [NUM_TRK*PLAN_W-1:0] plan_reg;
+    reg [NUM_TRK*SET_W-1:0] set_reg;
+    reg [NUM_TRK*WAY_W-1:0] way_reg;
+    reg [NUM_TRK*TRK_W-1:0] next_reg;
+    reg [NUM_TRK*`CHX_AWID_W-1:0] wid_reg;
+
+    // per-entry views
+    wire [NUM_TRK*LINE_W-1:0] entry_line;
+    wire [NUM_TRK*`CHX_AGENT_W-1:0] entry_agent;
+    wire [NUM_TRK*`CHX_TXNID_W-1:0] entry_txnid;
+    wire [NUM_TRK*`CHX_ST_W-1:0] entry_state;
+    wire [NUM_TRK-1:0] cam_match;
+    wire [NUM_TRK-1:0] done;
+    wire [NUM_TRK-1:0] proto_bad;
+    wire [NUM_TRK*NUM_WAYS-1:0] entry_busy;
+
+    // action port requests and payloads
+    wire [NUM_TRK-1:0] snp_req;
+    wire [NUM_TRK-1:0] rsp_req;
+    wire [NUM_TRK-1:0] read_req;
+    wire [NUM_TRK-1:0] write_req;
+    wire [NUM_TRK*`CHX_SNP_W-1:0] snp_payload;
+    wire [NUM_TRK*`CHX_RSP_W-1:0] rsp_payload;
+    wire [NUM_TRK-1:0] snp_load;
+    wire [NUM_TRK-1:0] rsp_load;
+    wire [NUM_TRK-1:0] read_load;
+    wire [NUM_TRK-1:0] write_load;
+    wire [TRK_W-1:0] snp_out_idx;
+    wire [TRK_W-1:0] rsp_out_idx;
+
+    // pool pickers
+    wire alloc_any;
+    wire [NUM_TRK-1:0] alloc_onehot;
+    wire evict_any;
+    wire [NUM_TRK-1:0] evict_onehot;
+    wire tail_any;
+    wire [NUM_TRK-1:0] tail_onehot;
+
+    // replay, release and slot-clear arbiters
+    wire [NUM_TRK-1:0] replay_grant;
+    wire [NUM_TRK-1:0] rel_grant;
+    wire [TRK_W-1:0] rel_idx;
+    wire rel_fire;
+    wire clear_any;
+    wire [NUM_TRK-1:0] clear_grant;
+    wire [TRK_W-1:0] clear_idx;
+    wire clear_urgent_any;
+    wire [NUM_TRK-1:0] clear_urgent_onehot;
+    wire [TRK_W-1:0] clear_urgent_idx;
+    wire [NUM_TRK-1:0] clear_plain_onehot;
+    wire [TRK_W-1:0] clear_plain_idx;
+
+    // decoded inputs
+    wire iss_alloc;
+    wire [NUM_TRK-1:0] iss_sel;
+    wire [NUM_TRK-1:0] d_sel;
+    wire [NUM_TRK-1:0] tail_sel;
+    wire [NUM_TRK-1:0] evict_sel;
+    wire [NUM_TRK-1:0] look_sel;
+    wire [NUM_TRK-1:0] rsp0_sel;
+    wire [NUM_TRK-1:0] rsp1_sel;
+    wire [NUM_TRK-1:0] dat_sel;
+    wire [NUM_TRK-1:0] cdat_sel;
+    wire [NUM_TRK-1:0] wrq_sel;
+    wire [NUM_TRK-1:0] take_sel;
+    wire [NUM_TRK-1:0] successor_sel;
+    wire act_run;
+    wire act_chain;
+    wire act_wait;
+    wire act_replay;
+    wire act_error;
+    wire link_end;
+    wire b_now;
+    reg rel_link;
+    reg [TRK_W-1:0] rel_successor;
+    reg [`CHX_REQ_W-1:0] evict_req;
+    reg [`CHX_PLAN_W-1:0] evict_plan;
+    reg [`CHX_PLAN_W-1:0] d_plan_used;
+    reg [`CHX_REQ_W-1:0] replay_req_mux;
+    integer i;
+
+    // The snoop response state is decided in stage D from the directory, and SNP1_FWD is implied
+    // by the response opcodes, so the tracker reads neither.
+    // verilator lint_off UNUSEDSIGNAL
+    wire unused_inputs = &{1'b0, ev_rsp_state, d_plan[`CHX_PLAN_SNP1_FWD]};
+
+    // The pickers' one-hot outputs are not needed where only the index is used.
+    wire unused_pickers = &{1'b0, alloc_any, alloc_onehot, evict_any, evict_onehot, tail_onehot};
+    // verilator lint_on UNUSEDSIGNAL
+
+    function [CNT_W-1:0] count_targets;
+        input [`CHX_PRES_W-1:0] targets;
+        integer k;
+        begin
+            count_targets = {CNT_W{1'b0}};
+            for (k = 0; k < `CHX_PRES_W; k = k + 1) begin
+                count_targets = count_targets + {{(CNT_W - 1) {1'b0}}, targets[k]};
+            end
+        end
+    endfunction
+
+    // input decode
+    assign iss_alloc = iss_valid && (iss_kind == `CHX_PASS_NEW || iss_kind == `CHX_PASS_SCRUB);
+    assign act_run = d_valid && d_action == `CHX_ACT_RUN;
+    assign act_chain = d_valid && d_action == `CHX_ACT_CHAIN;
+    assign act_wait = d_valid && d_action == `CHX_ACT_WAIT_WR;
+    assign act_replay = d_valid && d_action == `CHX_ACT_REPLAY;
+    assign act_error = d_valid && d_action == `CHX_ACT_ERROR;
+    assign b_now = ev_b_valid && d_wid == ev_b_wid;
+
+    assign iss_sel = iss_alloc ? ONE_TRK << iss_trk : {NUM_TRK{1'b0}};
+    assign d_sel = d_valid ? ONE_TRK << d_trk : {NUM_TRK{1'b0}};
+    assign tail_sel = act_chain ? ONE_TRK << d_tail : {NUM_TRK{1'b0}};
+    assign evict_sel = d_ev_valid ? ONE_TRK << d_ev_trk : {NUM_TRK{1'b0}};
+    assign look_sel = ONE_TRK << d_look_trk;
+    assign rsp0_sel = ev_rsp_valid[0] ? ONE_TRK << ev_rsp_trk[0+:TRK_W] : {NUM_TRK{1'b0}};
+    assign rsp1_sel = ev_rsp_valid[1] ? ONE_TRK << ev_rsp_trk[TRK_W+:TRK_W] : {NUM_TRK{1'b0}};
+    assign dat_sel = ev_dat_valid ? ONE_TRK << ev_dat_trk : {NUM_TRK{1'b0}};
+    assign cdat_sel = ev_cdat_valid ? ONE_TRK << ev_cdat_trk : {NUM_TRK{1'b0}};
+    assign wrq_sel = ev_wrq_valid ? ONE_TRK << ev_wrq_trk : {NUM_TRK{1'b0}};
+    assign take_sel = rpl_take ? replay_grant : {NUM_TRK{1'b0}};
+
+    // synthesized plans and requests
+    always @(*) begin
+        evict_req = {`CHX_REQ_W{1'b0}};
+        evict_req[`CHX_REQ_ADDR] = d_ev_line;
+
+        evict_plan = {`CHX_PLAN_W{1'b0}};
+        evict_plan[`CHX_PLAN_SNP2] = 1'b1;
+        evict_plan[`CHX_PLAN_SNP2_OP] = `CHX_SNP_CLEAN_INV;
+        evict_plan[`CHX_PLAN_SNP2_TGT] = d_ev_tgt;
+
+        d_plan_used = d_plan;
+        if (d_action == `CHX_ACT_ERROR) begin
+            d_plan_used = {`CHX_PLAN_W{1'b0}};
+            d_plan_used[`CHX_PLAN_RSP_NOW] = 1'b1;
+            d_plan_used[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
+            d_plan_used[`CHX_PLAN_STATE] = `CHX_ST_I;
+            d_plan_used[`CHX_PLAN_ERR] = `CHX_ERR_FAULT;
+        end
+    end
+
+    // release choice and chain hand-over
+    chx_tracker_arb #(
+        .N(NUM_TRK),
+        .W(TRK_W)
+    ) u_rel_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (done),
+        .advance    (1'b1),
+        .grant_valid(rel_fire),
+        .grant      (rel_grant),
+        .grant_idx  (rel_idx)
+    );
+
+    always @(*) begin
+        rel_link = 1'b0;
+        rel_successor = {TRK_W{1'b0}};
+        for (i = 0; i < NUM_TRK; i = i + 1) begin
+            rel_link = rel_link | (link_reg[i] & rel_grant[i]);
+            rel_successor = rel_successor | (next_reg[i*TRK_W+:TRK_W] & {TRK_W{rel_grant[i]}});
+        end
+    end
+
+    assign successor_sel = (rel_fire && rel_link) ? ONE_TRK << rel_successor : {NUM_TRK{1'b0}};
+
+    // A pass linked behind a tail that is released in the same cycle goes straight to replay.
+    assign link_end = rel_fire && act_chain && d_tail == rel_idx;
+
+    // entries
+    genvar g;
+    generate
+        for (g = 0; g < NUM_TRK; g = g + 1) begin : g_entry
+            localparam [`CHX_DBID_W-1:0] ENTRY_ID = g;
+
+            wire evict_here = evict_sel[g];
+
+            // Only some fields of the stored request and plan are read by the entry logic.
+            // verilator lint_off UNUSEDSIGNAL
+            wire [REQ_W-1:0] req = req_reg[g*REQ_W+:REQ_W];
+            wire [PLAN_W-1:0] plan = plan_reg[g*PLAN_W+:PLAN_W];
+            wire [PLAN_W-1:0] new_plan = evict_here ? evict_plan : d_plan_used;
+            // verilator lint_on UNUSEDSIGNAL
+            wire [LINE_W-1:0] line = req[`CHX_REQ_ADDR];
+            wire [`CHX_AGENT_W-1:0] agent = req[`CHX_REQ_SRCID];
+            wire [`CHX_TXNID_W-1:0] txnid = req[`CHX_REQ_TXNID];
+            wire [`CHX_RSP_OP_W-1:0] plan_rsp_op = plan[`CHX_PLAN_RSP_OP];
+            wire [`CHX_ST_W-1:0] plan_state = plan[`CHX_PLAN_STATE];
+            wire [`CHX_ERR_W-1:0] plan_err = plan[`CHX_PLAN_ERR];
+            wire [`CHX_SNP_OP_W-1:0] plan_snp2_op = plan[`CHX_PLAN_SNP2_OP];
+            wire [`CHX_PRES_W-1:0] plan_snp2_tgt = plan[`CHX_PLAN_SNP2_TGT];
+            wire plan_memwr = plan[`CHX_PLAN_MEMWR];
+            wire [CNT_W-1:0] count = count_reg[g*CNT_W+:CNT_W];
+            wire scrub = class_reg[g*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_SCRUB;
+
+            // commands for this entry
+            wire rel_here = rel_fire && rel_grant[g];
+            wire run_here = act_run && d_sel[g];
+            wire chain_here = act_chain && d_sel[g];
+            wire wait_here = act_wait && d_sel[g];
+            wire replay_here = act_replay && d_sel[g];
+            wire error_here = act_error && d_sel[g];
+            wire load_plan = run_here || error_here || evict_here;
+            wire new_rsp_now = new_plan[`CHX_PLAN_RSP_NOW];
+            wire new_snp1 = new_plan[`CHX_PLAN_SNP1];
+            wire [`CHX_PRES_W-1:0] new_snp1_tgt = new_plan[`CHX_PLAN_SNP1_TGT];
+            wire new_snp2 = new_plan[`CHX_PLAN_SNP2];
+            wire [`CHX_PRES_W-1:0] new_snp2_tgt = new_plan[`CHX_PLAN_SNP2_TGT];
+            wire new_memrd = new_plan[`CHX_PLAN_MEMRD];
+            wire new_nofwd = new_plan[`CHX_PLAN_MEMRD_NOFWD];
+            wire new_comp_after = new_plan[`CHX_PLAN_COMP_AFTER];
+            wire new_data_in = new_plan[`CHX_PLAN_DATA_IN];
+            wire new_compack = new_plan[`CHX_PLAN_COMPACK];
+            wire enter = chain_here || evict_here ||
+                ((run_here && !scrub || wait_here) && !cam_reg[g]);
+            wire b_here = ev_b_valid && wid_reg[g*`CHX_AWID_W+:`CHX_AWID_W] == ev_b_wid;
+
+            // events
+            wire [`CHX_RSP_OP_W-1:0] op0 = ev_rsp_op[0+:`CHX_RSP_OP_W];
+            wire [`CHX_RSP_OP_W-1:0] op1 = ev_rsp_op[`CHX_RSP_OP_W+:`CHX_RSP_OP_W];
+            wire snoop0 = op0 == `CHX_RSP_SNP_RESP || op0 == `CHX_RSP_SNP_RESP_FWDED;
+            wire snoop1 = op1 == `CHX_RSP_SNP_RESP || op1 == `CHX_RSP_SNP_RESP_FWDED;
+            wire snoop0_ok = rsp0_sel[g] && snoop0 && run_reg[g] && count != 0;
+            wire snoop1_ok = rsp1_sel[g] && snoop1 && run_reg[g] &&
+                count > {{(CNT_W - 1) {1'b0}}, snoop0_ok};
+            wire snoopd_ok = dat_sel[g] && ev_dat_op == `CHX_DAT_SNP_RESP_DATA && run_reg[g] &&
+                count > {{(CNT_W - 1) {1'b0}}, snoop0_ok} + {{(CNT_W - 1) {1'b0}}, snoop1_ok};
+            wire ack0_ok = rsp0_sel[g] && op0 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g];
+            wire ack1_ok = rsp1_sel[g] && op1 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g] &&
+                !ack0_ok;
+            wire write_data = ev_dat_op == `CHX_DAT_CB_WR_DATA ||
+                ev_dat_op == `CHX_DAT_NCB_WR_DATA || ev_dat_op == `CHX_DAT_CB_WR_CANCEL;
+            wire data_ok = dat_sel[g] && write_data && run_reg[g] && data_reg[g];
+            wire fwded_now = (snoop0_ok && op0 == `CHX_RSP_SNP_RESP_FWDED) ||
+                (snoop1_ok && op1 == `CHX_RSP_SNP_RESP_FWDED) || snoopd_ok;
+            wire dat_fault = ev_dat_err != `CHX_ERR_OK;
+            wire fault_now = (snoop0_ok && ev_rsp_err[0+:`CHX_ERR_W] != `CHX_ERR_OK) ||
+                (snoop1_ok && ev_rsp_err[`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK) ||
+                ((snoopd_ok || data_ok) && dat_fault);
+            wire [CNT_W-1:0] count_dec = {{(CNT_W - 1) {1'b0}}, snoop0_ok} +
+                {{(CNT_W - 1) {1'b0}}, snoop1_ok} + {{(CNT_W - 1) {1'b0}}, snoopd_ok};
+
+            assign proto_bad[g] = (rsp0_sel[g] && !snoop0_ok && !ack0_ok) ||
+                (rsp1_sel[g] && !snoop1_ok && !ack1_ok) || (dat_sel[g] && !snoopd_ok && !data_ok);
+
+            // progress from registered state
+            wire snoops_done = count == 0 && !snp2_reg[g];
+            wire nofwd_fire = run_reg[g] && nofwd_reg[g] && snoops_done;
+            wire late_read = nofwd_fire && !fwded_reg[g] && !fault_reg[g];
+            wire write_fire = run_reg[g] && write_check_reg[g] && snoops_done && !data_reg[g];
+            wire write_need = (plan_memwr && !cancel_reg[g] && !fault_reg[g]) || snp_data_reg[g];
+            wire comp_ready = run_reg[g] && comp_reg[g] && snoops_done && !data_reg[g] &&
+                !rsp_now_reg[g];
+            wire held = (trk_snp_valid && snp_out_idx == g) ||
+                (trk_rsp_valid && rsp_out_idx == g) || (trk_rd_valid && trk_rd_trk == g) ||
+                (trk_wr_valid && trk_wr_trk == g);
+
+            assign snp_req[g] = run_reg[g] && snp2_reg[g] && count == 0;
+            assign rsp_req[g] = run_reg[g] && (rsp_now_reg[g] || comp_ready);
+            assign read_req[g] = run_reg[g] && read_reg[g];
+            assign write_req[g] = run_reg[g] && write_reg[g];
+
+            assign done[g] = run_reg[g] && count == 0 && !held && !(rsp_now_reg[g] ||
+                comp_reg[g] || snp2_reg[g] || nofwd_reg[g] || read_reg[g] || cdat_reg[g] ||
+                data_reg[g] || write_check_reg[g] || write_reg[g] || wrq_reg[g] ||
+                (ack_reg[g] && !fault_reg[g]));
+
+            // line, chain and pool state
+            assign free_next[g] = rel_here || (free_reg[g] && !iss_sel[g] && !evict_here);
+            assign cam_next[g] = !rel_here && (cam_reg[g] || enter);
+            assign tail_next[g] = !rel_here && ((tail_reg[g] && !tail_sel[g]) || enter);
+            assign link_next[g] = !rel_here && (link_reg[g] || tail_sel[g]);
+            assign chain_wait_next[g] = !rel_here &&
+                ((chain_wait_reg[g] && !successor_sel[g]) || (chain_here && !link_end));
+            assign write_wait_next[g] = !rel_here &&
+                ((write_wait_reg[g] && !b_here) || (wait_here && !b_now));
+            assign replay_next[g] = !rel_here && ((replay_reg[g] && !take_sel[g]) || replay_here ||
+                successor_sel[g] || (chain_here && link_end) || (write_wait_reg[g] && b_here) ||
+                (wait_here && b_now));
+            assign run_next[g] = !rel_here && (run_reg[g] || load_plan);
+            assign way_valid_next[g] = !rel_here && (run_here ? d_way_valid : way_valid_reg[g]);
+            assign clear_next[g] = (clear_reg[g] && !clear_grant[g]) || rel_here;
+
+            // due items
+            assign rsp_now_next[g] = !rel_here && (load_plan ? new_rsp_now :
+                rsp_now_reg[g] && !rsp_load[g]);
+            assign comp_next[g] = !rel_here && (load_plan ? new_comp_after :
+                (comp_reg[g] && !(rsp_load[g] && !rsp_now_reg[g])) || fault_now);
+            assign snp2_next[g] = !rel_here && (load_plan ?
+                new_snp2 && |new_snp2_tgt :
+                snp2_reg[g] && !snp_load[g]);
+            assign count_next[g*CNT_W+:CNT_W] = rel_here ? {CNT_W{1'b0}} :
+                load_plan ? (new_snp1 ? count_targets(
+                new_snp1_tgt
+            ) : {CNT_W{1'b0}}) : snp_load[g] ? count_targets(
+                plan_snp2_tgt
+            ) : count - count_dec;
+            assign nofwd_next[g] = !rel_here && (load_plan ? new_nofwd :
+                nofwd_reg[g] && !nofwd_fire);
+            assign fwded_next[g] = !rel_here && !load_plan && (fwded_reg[g] || fwded_now);
+            assign read_next[g] = !rel_here && !load_plan &&
+                ((read_reg[g] && !read_load[g]) || late_read);
+            assign cdat_next[g] = !rel_here && (load_plan ? new_memrd :
+                (cdat_reg[g] && !cdat_sel[g]) || late_read);
+            assign data_next[g] = !rel_here && (load_plan ? new_data_in : data_reg[g] && !data_ok);
+            assign cancel_next[g] = !rel_here && !load_plan && (cancel_reg[g] ||
+                (data_ok && (ev_dat_op == `CHX_DAT_CB_WR_CANCEL || dat_fault)));
+            assign snp_data_next[g] = !rel_here && !load_plan &&
+                (snp_data_reg[g] || (snoopd_ok && !dat_fault));
+            assign write_check_next[g] = !rel_here && (load_plan ? !error_here :
+                write_check_reg[g] && !write_fire);
+            assign write_next[g] = !rel_here && !load_plan &&
+                ((write_reg[g] && !write_load[g]) || (write_fire && write_need));
+            assign wrq_next[g] = !rel_here && !load_plan &&
+                ((wrq_reg[g] && !wrq_sel[g]) || write_load[g]);
+            assign ack_next[g] = !rel_here && (load_plan ? new_compack :
+                ack_reg[g] && !(ack0_ok || ack1_ok));
+            assign fault_next[g] = !rel_here && !load_plan && (fault_reg[g] || fault_now);
+
+            // lookups
+            assign entry_line[g*LINE_W+:LINE_W] = line;
+            assign entry_agent[g*`CHX_AGENT_W+:`CHX_AGENT_W] = agent;
+            assign entry_txnid[g*`CHX_TXNID_W+:`CHX_TXNID_W] = txnid;
+            assign entry_state[g*`CHX_ST_W+:`CHX_ST_W] = plan_state;
+            assign cam_match[g] = cam_reg[g] && line == d_look_line;
+            assign entry_busy[g*NUM_WAYS+:NUM_WAYS] =
+                (way_valid_reg[g] && set_reg[g*SET_W+:SET_W] == d_look_set) ?
+                ONE_WAY << way_reg[g*WAY_W+:WAY_W] : {NUM_WAYS{1'b0}};
+
+            // second snoop or eviction snoop
+            assign snp_payload[g*`CHX_SNP_W+:`CHX_SNP_W] = {
+                line, txnid, agent, ENTRY_ID, plan_snp2_tgt, plan_snp2_op
+            };
+
+            // Immediate response, or Comp after the snoops and data. A consumed malformed flit
+            // turns that Comp into Comp FAULT with state I, or adds one if the plan had none.
+            assign rsp_payload[g*`CHX_RSP_W+:`CHX_RSP_W] = {
+                {(`CHX_RSP_W - 28) {1'b0}},
+                (!rsp_now_reg[g] && fault_reg[g]) ? `CHX_ERR_FAULT : plan_err,
+                (!rsp_now_reg[g] && fault_reg[g]) ? `CHX_ST_I : plan_state,
+                ENTRY_ID,
+                txnid,
+                agent,
+                rsp_now_reg[g] ? plan_rsp_op : `CHX_RSP_COMP
+            };
+        end
+    endgenerate
+
+    // pool pickers
+    chx_tracker_first #(
+        .N      (NUM_TRK),
+        .W      (TRK_W),
+        .HIGHEST(0)
+    ) u_alloc_pick (
+        .vec   (free_reg),
+        .any   (alloc_any),
+        .onehot(alloc_onehot),
+        .idx   (trk_alloc_idx)
+    );
+
+    chx_tracker_first #(
+        .N      (NUM_TRK),
+        .W      (TRK_W),
+        .HIGHEST(1)
+    ) u_evict_pick (
+        .vec   (free_reg),
+        .any   (evict_any),
+        .onehot(evict_onehot),
+        .idx   (ev_idx)
+    );
+
+    assign trk_free_count = free_count_reg;
+    assign ev_avail = free_count_reg > `CHX_RSV_SCRUB && ev_idx != trk_alloc_idx;
+
+    // CAM answer
+    chx_tracker_first #(
+        .N      (NUM_TRK),
+        .W      (TRK_W),
+        .HIGHEST(0)
+    ) u_tail_pick (
+        .vec   (cam_match & tail_reg),
+        .any   (tail_any),
+        .onehot(tail_onehot),
+        .idx   (cam_tail)
+    );
+
+    assign cam_chain = d_look_valid && tail_any && !(|(cam_reg & look_sel));
+
+    always @(*) begin
+        busy_ways = {NUM_WAYS{1'b0}};
+        for (i = 0; i < NUM_TRK; i = i + 1)
+        busy_ways = busy_ways | entry_busy[i*NUM_WAYS+:NUM_WAYS];
+    end
+
+    // replay vector
+    chx_tracker_arb #(
+        .N(NUM_TRK),
+        .W(TRK_W)
+    ) u_replay_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (replay_reg),
+        .advance    (rpl_take),
+        .grant_valid(rpl_valid),
+        .grant      (replay_grant),
+        .grant_idx  (rpl_trk)
+    );
+
+    always @(*) begin
+        replay_req_mux = {`CHX_REQ_W{1'b0}};
+        for (i = 0; i < NUM_TRK; i = i + 1) begin
+            replay_req_mux = replay_req_mux | (req_reg[i*REQ_W+:REQ_W] & {REQ_W{replay_grant[i]}});
+        end
+    end
+
+    assign rpl_req = replay_req_mux;
+
+    // CompData fields
+    always @(*) begin
+        info_agent = {`CHX_AGENT_W{1'b0}};
+        info_txnid = {`CHX_TXNID_W{1'b0}};
+        info_state = {`CHX_ST_W{1'b0}};
+        for (i = 0; i < NUM_TRK; i = i + 1) begin
+            if (info_trk == i[TRK_W-1:0]) begin
+                info_agent = entry_agent[i*`CHX_AGENT_W+:`CHX_AGENT_W];
+                info_txnid = entry_txnid[i*`CHX_TXNID_W+:`CHX_TXNID_W];
+                info_state = entry_state[i*`CHX_ST_W+:`CHX_ST_W];
+            end
+        end
+    end
+
+    // action ports
+    chx_tracker_port #(
+        .N    (NUM_TRK),
+        .W    (TRK_W),
+        .PAY_W(`CHX_SNP_W)
+    ) u_snp_port (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (snp_req),
+        .payload    (snp_payload),
+        .load       (snp_load),
+        .out_valid  (trk_snp_valid),
+        .out_payload(trk_snp_flit),
+        .out_idx    (snp_out_idx),
+        .out_ready  (trk_snp_ready)
+    );
+
+    chx_tracker_port #(
+        .N    (NUM_TRK),
+        .W    (TRK_W),
+        .PAY_W(`CHX_RSP_W)
+    ) u_rsp_port (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (rsp_req),
+        .payload    (rsp_payload),
+        .load       (rsp_load),
+        .out_valid  (trk_rsp_valid),
+        .out_payload(trk_rsp_flit),
+        .out_idx    (rsp_out_idx),
+        .out_ready  (trk_rsp_ready)
+    );
+
+    chx_tracker_port #(
+        .N    (NUM_TRK),
+        .W    (TRK_W),
+        .PAY_W(LINE_W)
+    ) u_read_port (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (read_req),
+        .payload    (entry_line),
+        .load       (read_load),
+        .out_valid  (trk_rd_valid),
+        .out_payload(trk_rd_line),
+        .out_idx    (trk_rd_trk),
+        .out_ready  (trk_rd_ready)
+    );
+
+    chx_tracker_port #(
+        .N    (NUM_TRK),
+        .W    (TRK_W),
+        .PAY_W(LINE_W)
+    ) u_write_port (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (write_req),
+        .payload    (entry_line),
+        .load       (write_load),
+        .out_valid  (trk_wr_valid),
+        .out_payload(trk_wr_line),
+        .out_idx    (trk_wr_trk),
+        .out_ready  (trk_wr_ready)
+    );
+
+    // Slots are cleared after release and after reset, one per cycle, so both allocations of
+    // one cycle find clean slots. An entry allocated while its clear is still queued goes first.
+    chx_tracker_first #(
+        .N      (NUM_TRK),
+        .W      (TRK_W),
+        .HIGHEST(0)
+    ) u_clear_urgent (
+        .vec   (clear_reg & ~free_reg),
+        .any   (clear_urgent_any),
+        .onehot(clear_urgent_onehot),
+        .idx   (clear_urgent_idx)
+    );
+
+    chx_tracker_first #(
+        .N      (NUM_TRK),
+        .W      (TRK_W),
+        .HIGHEST(0)
+    ) u_clear_any (
+        .vec   (clear_reg),
+        .any   (clear_any),
+        .onehot(clear_plain_onehot),
+        .idx   (clear_plain_idx)
+    );
+
+    assign clear_grant = clear_urgent_any ? clear_urgent_onehot : clear_plain_onehot;
+    assign clear_idx   = clear_urgent_any ? clear_urgent_idx : clear_plain_idx;
+
+    // free count
+    always @(*) begin
+        free_count_next = free_count_reg;
+        if (iss_alloc) free_count_next = free_count_next - 1'b1;
+        if (d_ev_valid) free_count_next = free_count_next - 1'b1;
+        if (rel_fire) free_count_next = free_count_next + 1'b1;
+    end
+
+    // control registers
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            free_reg           <= {NUM_TRK{1'b1}};
+            cam_reg            <= {NUM_TRK{1'b0}};
+            tail_reg           <= {NUM_TRK{1'b0}};
+            link_reg           <= {NUM_TRK{1'b0}};
+            chain_wait_reg     <= {NUM_TRK{1'b0}};
+            write_wait_reg     <= {NUM_TRK{1'b0}};
+            replay_reg         <= {NUM_TRK{1'b0}};
+            run_reg            <= {NUM_TRK{1'b0}};
+            way_valid_reg      <= {NUM_TRK{1'b0}};
+            rsp_now_reg        <= {NUM_TRK{1'b0}};
+            comp_reg           <= {NUM_TRK{1'b0}};
+            snp2_reg           <= {NUM_TRK{1'b0}};
+            nofwd_reg          <= {NUM_TRK{1'b0}};
+            fwded_reg          <= {NUM_TRK{1'b0}};
+            read_reg           <= {NUM_TRK{1'b0}};
+            cdat_reg           <= {NUM_TRK{1'b0}};
+            data_reg           <= {NUM_TRK{1'b0}};
+            cancel_reg         <= {NUM_TRK{1'b0}};
+            snp_data_reg       <= {NUM_TRK{1'b0}};
+            write_check_reg    <= {NUM_TRK{1'b0}};
+            write_reg          <= {NUM_TRK{1'b0}};
+            wrq_reg            <= {NUM_TRK{1'b0}};
+            ack_reg            <= {NUM_TRK{1'b0}};
+            fault_reg          <= {NUM_TRK{1'b0}};
+            clear_reg          <= {NUM_TRK{1'b1}};
+            count_reg          <= {(NUM_TRK * CNT_W) {1'b0}};
+            free_count_reg     <= NUM_TRK[TRK_W:0];
+            rel_valid          <= 1'b0;
+            slot_clr_valid     <= 1'b0;
+            ev_proto_err_valid <= 1'b0;
+        end else begin
+            free_reg           <= free_next;
+            cam_reg            <= cam_next;
+            tail_reg           <= tail_next;
+            link_reg           <= link_next;
+            chain_wait_reg     <= chain_wait_next;
+            write_wait_reg     <= write_wait_next;
+            replay_reg         <= replay_next;
+            run_reg            <= run_next;
+            way_valid_reg      <= way_valid_next;
+            rsp_now_reg        <= rsp_now_next;
+            comp_reg           <= comp_next;
+            snp2_reg           <= snp2_next;
+            nofwd_reg          <= nofwd_next;
+            fwded_reg          <= fwded_next;
+            read_reg           <= read_next;
+            cdat_reg           <= cdat_next;
+            data_reg           <= data_next;
+            cancel_reg         <= cancel_next;
+            snp_data_reg       <= snp_data_next;
+            write_check_reg    <= write_check_next;
+            write_reg          <= write_next;
+            wrq_reg            <= wrq_next;
+            ack_reg            <= ack_next;
+            fault_reg          <= fault_next;
+            clear_reg          <= clear_next;
+            count_reg          <= count_next;
+            free_count_reg     <= free_count_next;
+            rel_valid          <= rel_fire;
+            slot_clr_valid     <= clear_any;
+            ev_proto_err_valid <= |proto_bad;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rel_fire) rel_trk <= rel_idx;
+        if (clear_any) slot_clr_trk <= clear_idx;
+    end
+
+    // entry fields
+    always @(posedge clk) begin
+        for (i = 0; i < NUM_TRK; i = i + 1) begin
+            if (iss_sel[i]) begin
+                req_reg[i*REQ_W+:REQ_W] <= iss_req;
+                class_reg[i*`CHX_CLASS_W+:`CHX_CLASS_W] <= iss_class;
+            end else if (evict_sel[i]) begin
+                req_reg[i*REQ_W+:REQ_W] <= evict_req;
+                class_reg[i*`CHX_CLASS_W+:`CHX_CLASS_W] <= `CHX_CLASS_EVICT;
+            end
+
+            if (evict_sel[i]) begin
+                plan_reg[i*PLAN_W+:PLAN_W] <= evict_plan;
+            end else if (d_sel[i] && (act_run || act_error)) begin
+                plan_reg[i*PLAN_W+:PLAN_W] <= d_plan_used;
+            end
+
+            if (d_sel[i] && act_run && d_way_valid) begin
+                set_reg[i*SET_W+:SET_W] <= d_set;
+                way_reg[i*WAY_W+:WAY_W] <= d_way;
+            end
+
+            if (tail_sel[i]) next_reg[i*TRK_W+:TRK_W] <= d_trk;
+            if (d_sel[i] && act_wait) wid_reg[i*`CHX_AWID_W+:`CHX_AWID_W] <= d_wid;
+        end
+    end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/core/chx_tracker_first.v
+rtl/core/chx_tracker_arb.v
+rtl/core/chx_tracker_port.v
+rtl/core/chx_tracker.v
