@@ -880,3 +880,8 @@ outbound port signal, including the AXI valids from the port buffers, is registe
 fence, which is why a core output of cycle 5 is at the port in cycle 8. ``u_lockstep.divergence`` is high in
 every enabled comparator cycle in which the two copies differ, and the safe-state tests use its
 first rising edge as cycle ``c``.
+
+To force a divergence, a test inverts ``u_core_shadow.s_req_valid`` for one cycle with a
+``force`` from the testbench. The shadow then takes a request that the main copy never saw, or
+misses one that it did, so the copies' credit returns and acceptance events differ within a few
+cycles. Nothing in the product can do this.

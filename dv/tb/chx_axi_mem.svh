@@ -1,0 +1,256 @@
+// AXI4 memory behind one slice: fixed latency, random ready, out-of-order completion
+
+typedef struct {
+  bit [`CHX_ARID_W-1:0] id;
+  line_t           line;
+  longint unsigned due;
+  bit [1:0]        resp;
+} rd_item_t;
+
+typedef struct {
+  bit [255:0] data;
+  bit [31:0]  strb;
+  bit         last;
+} w_beat_t;
+
+typedef struct {
+  bit [`CHX_AWID_W-1:0] id;
+  line_t           line;
+  longint unsigned due;
+  line_data_t      data;
+  bit [63:0]       mask;
+  int              beats;
+  bit [1:0]        resp;
+} wr_item_t;
+
+class chx_axi_mem;
+  int                  slice;
+  chx_cfg              cfg;
+  chx_check            chk;
+  virtual chx_slice_if vif;
+  line_data_t          store[line_t];
+  bit                  slverr_line[line_t];
+  bit                  decerr_line[line_t];
+
+  rd_item_t rd_wait[$];
+  rd_item_t rd_cur;
+  int       rd_beat;        // -1 when no burst is on R
+  wr_item_t aw_q[$];        // AW taken, W beats pending
+  w_beat_t  w_q[$];
+  wr_item_t wr_wait[$];
+  wr_item_t b_cur;
+  bit       b_busy;
+  bit       rd_id_busy[int];
+  bit       wr_id_busy[int];
+  int       writes_seen;
+  bit       ar_pending;     // ARVALID high without ARREADY in the last cycle
+  longint unsigned ar_log[line_t][$];
+  longint unsigned aw_log[line_t][$];
+
+  // occupancy for the monitors
+  int rd_out, wr_out;
+  int rd_out_max, wr_out_max;
+  longint unsigned last_activity;
+
+  function new(int slice, chx_cfg cfg, chx_check chk);
+    this.slice = slice;
+    this.cfg = cfg;
+    this.chk = chk;
+  endfunction
+
+  // Drops every transfer in flight; the backing store survives a reset
+  function void reset();
+    rd_wait.delete();
+    aw_q.delete();
+    w_q.delete();
+    wr_wait.delete();
+    rd_id_busy.delete();
+    wr_id_busy.delete();
+    rd_beat = -1;
+    b_busy = 0;
+    ar_pending = 0;
+    rd_out = 0;
+    wr_out = 0;
+    writes_seen = 0;
+    vif.arready = 0;
+    vif.awready = 0;
+    vif.wready  = 0;
+    vif.rvalid  = 0;
+    vif.rid     = '0;
+    vif.rdata   = '0;
+    vif.rresp   = '0;
+    vif.rlast   = 0;
+    vif.bvalid  = 0;
+    vif.bid     = '0;
+    vif.bresp   = '0;
+  endfunction
+
+  function line_data_t peek(line_t line);
+    return store.exists(line) ? store[line] : chk.init_line(line);
+  endfunction
+
+  function bit write_pending(line_t line);
+    foreach (aw_q[i]) if (aw_q[i].line == line) return 1;
+    foreach (wr_wait[i]) if (wr_wait[i].line == line) return 1;
+    return b_busy && b_cur.line == line;
+  endfunction
+
+  function int lat(int base);
+    return base + (cfg.lat_jitter > 0 ? $urandom_range(cfg.lat_jitter) : 0);
+  endfunction
+
+  function bit chance(int pct);
+    return pct >= 100 || $urandom_range(99) < pct;
+  endfunction
+
+  // Handshakes at the coming clock edge: the node's values of this cycle against the ones we drive
+  function void handshakes();
+    longint unsigned now = chx_log::cycle;
+    line_t line;
+
+    if (vif.arvalid && vif.arready) begin
+      rd_item_t r;
+      line = vif.araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
+      if (vif.araddr[5:0] != 0 || vif.arlen != `CHX_AXI_LEN || vif.arsize != `CHX_AXI_SIZE ||
+          vif.arburst != `CHX_AXI_BURST_INCR)
+        chx_log::error($sformatf("slice %0d AR %h len %0d size %0d burst %0d", slice, vif.araddr, vif.arlen,
+                                 vif.arsize, vif.arburst));
+      if (slice_of(line) != slice) chx_log::error($sformatf("slice %0d reads line %h", slice, line));
+      if (rd_id_busy.exists(int'(vif.arid))) chx_log::error($sformatf("slice %0d ARID %0d reused", slice, vif.arid));
+      if (write_pending(line)) chx_log::error($sformatf("slice %0d read of %h passes its write", slice, line));
+      rd_id_busy[int'(vif.arid)] = 1;
+      ar_log[line].push_back(now);
+      r.id = vif.arid;
+      r.line = line;
+      r.due = now + lat(cfg.rd_lat);
+      r.resp = `CHX_AXI_OKAY;
+      if (slverr_line.exists(line) || (cfg.err_pct > 0 && $urandom_range(99) < cfg.err_pct)) r.resp = `CHX_AXI_SLVERR;
+      if (decerr_line.exists(line)) r.resp = `CHX_AXI_DECERR;
+      rd_wait.push_back(r);
+      rd_out++;
+      last_activity = now;
+    end
+
+    if (vif.rvalid && vif.rready) begin
+      rd_beat++;
+      if (rd_beat == 2) begin
+        rd_id_busy.delete(int'(rd_cur.id));
+        rd_beat = -1;
+        rd_out--;
+      end
+      last_activity = now;
+    end
+
+    if (vif.awvalid && vif.awready) begin
+      wr_item_t w;
+      line = vif.awaddr[`CHX_PA_W-1:`CHX_OFFSET_W];
+      if (vif.awaddr[5:0] != 0 || vif.awlen != `CHX_AXI_LEN || vif.awsize != `CHX_AXI_SIZE ||
+          vif.awburst != `CHX_AXI_BURST_INCR)
+        chx_log::error($sformatf("slice %0d AW %h len %0d size %0d burst %0d", slice, vif.awaddr, vif.awlen,
+                                 vif.awsize, vif.awburst));
+      if (slice_of(line) != slice) chx_log::error($sformatf("slice %0d writes line %h", slice, line));
+      if (wr_id_busy.exists(int'(vif.awid))) chx_log::error($sformatf("slice %0d AWID %0d reused", slice, vif.awid));
+      if (write_pending(line)) chx_log::error($sformatf("slice %0d second write of %h in flight", slice, line));
+      wr_id_busy[int'(vif.awid)] = 1;
+      aw_log[line].push_back(now);
+      w.id = vif.awid;
+      w.line = line;
+      w.beats = 0;
+      w.mask = '0;
+      w.data = '0;
+      w.resp = `CHX_AXI_OKAY;
+      aw_q.push_back(w);
+      wr_out++;
+      last_activity = now;
+    end
+
+    // W beats may arrive ahead of their AW
+    if (vif.wvalid && vif.wready) begin
+      w_q.push_back('{data: vif.wdata, strb: vif.wstrb, last: vif.wlast});
+      last_activity = now;
+    end
+    while (aw_q.size() > 0 && w_q.size() > 0) begin
+      w_beat_t wb = w_q.pop_front();
+      int b = aw_q[0].beats;
+      aw_q[0].data[b*256+:256] = wb.data;
+      aw_q[0].mask[b*32+:32] = wb.strb;
+      aw_q[0].beats++;
+      if (wb.last != (b == 1)) chx_log::error($sformatf("slice %0d WLAST on beat %0d", slice, b));
+      if (b == 1) begin
+        wr_item_t w = aw_q.pop_front();
+        w.due = now + lat(cfg.wr_lat);
+        if (writes_seen == 0) w.due += cfg.first_wr_extra;
+        writes_seen++;
+        wr_wait.push_back(w);
+      end
+    end
+    if (w_q.size() > 8) chx_log::error($sformatf("slice %0d has %0d W beats without an AW", slice, w_q.size()));
+
+    if (vif.bvalid && vif.bready) begin
+      b_busy = 0;
+      wr_id_busy.delete(int'(b_cur.id));
+      wr_out--;
+      last_activity = now;
+    end
+
+    ar_pending = vif.arvalid && !vif.arready;
+  endfunction
+
+  function void sample();
+    if (rd_out > rd_out_max) rd_out_max = rd_out;
+    if (wr_out > wr_out_max) wr_out_max = wr_out;
+  endfunction
+
+  // Drive the next cycle's outputs
+  function void drive();
+    longint unsigned now = chx_log::cycle;
+
+    // R: pick any due read, so IDs complete out of order
+    if (rd_beat < 0) begin
+      int due_idx[$];
+      foreach (rd_wait[i]) if (rd_wait[i].due <= now) due_idx.push_back(i);
+      if (due_idx.size() > 0) begin
+        int pick = due_idx[$urandom_range(due_idx.size() - 1)];
+        rd_cur = rd_wait[pick];
+        rd_wait.delete(pick);
+        rd_beat = 0;
+      end
+    end
+    if (rd_beat >= 0 && (vif.rvalid || chance(cfg.rvalid_pct))) begin
+      line_data_t d = peek(rd_cur.line);
+      vif.rvalid = 1;
+      vif.rid    = rd_cur.id;
+      vif.rdata  = d[rd_beat*256+:256];
+      vif.rresp  = rd_cur.resp;
+      vif.rlast  = rd_beat == 1;
+    end else vif.rvalid = 0;
+
+    // B: apply the write when its response is sent
+    if (!b_busy) begin
+      int due_idx[$];
+      foreach (wr_wait[i]) if (wr_wait[i].due <= now) due_idx.push_back(i);
+      if (due_idx.size() > 0) begin
+        int pick = due_idx[$urandom_range(due_idx.size() - 1)];
+        line_data_t d;
+        b_cur = wr_wait[pick];
+        wr_wait.delete(pick);
+        d = peek(b_cur.line);
+        for (int i = 0; i < 64; i++) if (b_cur.mask[i]) d[i*8+:8] = b_cur.data[i*8+:8];
+        store[b_cur.line] = d;
+        b_busy = 1;
+      end
+    end
+    vif.bvalid = b_busy;
+    vif.bid    = b_cur.id;
+    vif.bresp  = `CHX_AXI_OKAY;
+
+    vif.arready = chance(cfg.ready_pct);
+    vif.awready = chance(cfg.ready_pct);
+    vif.wready  = chance(cfg.ready_pct);
+    handshakes();
+  endfunction
+
+  function int pending();
+    return rd_wait.size() + aw_q.size() + wr_wait.size() + (rd_beat >= 0) + b_busy;
+  endfunction
+endclass

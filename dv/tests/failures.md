@@ -1,0 +1,31 @@
+# Top-level test failures
+
+Each entry gives the test and seed, the cycle, what the specification expects and what the node did.
+
+- Malformed write beat hangs the transaction. Test malformed_beat, seed 1, slice 3. Agent 11
+  sends WriteUnique to line 0x305f, gets DBIDResp and sends beat 1 with opcode CompData (4) at
+  cycle 1062. Expected: the beat is consumed as a malformed match and the write ends with Comp,
+  status FAULT, without writing its bytes (interface specification, malformed flits). Seen: no
+  response at all, and the line stays locked, so a later WriteUnique and ReadShared to it never
+  complete (watchdog at cycle 4061).
+
+- First read leaves late with its resources free. Test throughput_ref, seed 1, slice 0. The pass
+  of tracker 8 (line 0x109c28) is accepted in cycle 1056 and its AR first shows ARVALID in cycle
+  1085, 29 cycles later. Trackers 4, 13, 18 and 23 show 11, 25, 21 and 17 cycles in the same burst.
+  ARREADY is high in every cycle and fewer than 24 reads are outstanding. Expected: AR in cycle
+  t+8 (interface specification, pipeline and latency; the read is held before acceptance if the
+  read queue cannot take it). The same burst pattern appears in retry_general, retry_copyback and
+  rready_credit_hold at cycles 1050 to 1071. In reset_mid_traffic, seed 1, the first request
+  after the initial sweep (slice 2, tracker 4, line 0x1100e, accepted in cycle 1049) has its AR
+  10 cycles after acceptance.
+
+- Tracker checker a_evict_line_unheld fires. Test random_mix, seed 1, cycle 19881, slice 2, and
+  seed 2, cycle 34439, slice 0 (u_tracker_sva). The simulation stops there.
+
+- Throughput far below target. Tests throughput_ref, throughput_link2, throughput_link3,
+  throughput_allread and throughput_owned, seed 1, slice 0. First acceptances per cycle are 0.28
+  to 0.29 against 0.85, while the request buffer is full all the time (the fabric never holds an
+  unused s_req credit) and at most 33 to 39 trackers and 19 to 23 read IDs are in use. Requests
+  wait in the buffer from 1 to about 130 cycles between arrival and first acceptance (about half
+  issue in the cycle after arrival), so the issue stage, not the tracker or read pools, limits
+  the rate.
