@@ -4,7 +4,7 @@ TB_BUILD   := $(BUILD)/tb
 TB_SOURCES := dv/tb/chx_slice_if.sv dv/tb/chx_obs_if.sv dv/tb/chx_sb_if.sv -f dv/ref/chx_ref.f \
               dv/tb/chx_tb_pkg.sv $(sort $(wildcard dv/sva/*.sv)) dv/tb/tb_top.sv
 TB_DEPS    := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/sva/*.sv rtl/*.vh rtl/*/*.v) \
-              rtl/chx_hn_sim.f dv/ref/chx_ref.f
+              rtl/chx_hn_sim.f dv/ref/chx_ref.f mk/tb.mk
 
 .PHONY: test-top
 

@@ -1,0 +1,1045 @@
+-- Chuxiong-HN requester protocol at message level, one slice
+--
+-- Three clusters and one I/O agent share two lines that fall in the one
+-- snoop-filter set, which has a single way, so every allocation of the other
+-- line evicts. The third cluster only reads and evicts line 0. The slice has
+-- two request trackers (one kept for copy-backs) and one eviction tracker. A
+-- home pass is atomic here, the pipeline timing is in the pipeline model.
+-- Agents send requests in bursts of BURST, and the next burst starts only
+-- when the slice is quiet, which bounds the states.
+--
+-- Left out: exclusive variants and monitors, partial writes (every
+-- WriteUnique is a full line), uncorrectable tag errors with quarantine and
+-- the set rebuild with SnpCleanInvSet, error completions and the safe state,
+-- repeated stores by a holder already in M, credits on the links (the
+-- network is an unordered bag of flits), and AXI beyond one outstanding
+-- write per line.
+
+const
+  NCL: 3;
+  IO: NCL;
+  NL: 2;
+  NTRK: 2;
+  EVT: NTRK;
+  RSV_CPB: 1;
+  BURST: 2;
+  NMSG: 10;
+
+type
+  Cl: 0..NCL-1;
+  Ag: 0..NCL;
+  Ln: 0..NL-1;
+  Tk: 0..NTRK;
+  ReqTk: 0..NTRK-1;
+  Count: 0..NL;
+  Slot: scalarset(NMSG);
+
+  Cls: enum {GEN, CPB};
+  Op: enum {RS, RU, CU, RO, WB, EV, WU, BINV};
+  Cst: enum {CI, CS, CO, CE, CM};
+  DirSt: enum {DINV, DSHARED, DOWNED, DUNIQUE};
+  TrkSt: enum {T_FREE, T_RUN, T_CHAIN, T_REPLAY, T_WAITWR};
+
+  Flit: enum {
+    REQ,
+    SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE_FWD, SNP_INVALID, SNP_CLEAN_INVALID,
+    SNP_RESP, SNP_RESP_FWDED, COMP_ACK,
+    SNP_RESP_DATA, CB_WR_DATA, CB_WR_CANCEL, NCB_WR_DATA,
+    COMP, DBID_RESP, COMP_DBID_RESP, RETRY_ACK, PCRD_GRANT, COMP_DATA
+  };
+
+  -- fields unused by a flit stay undefined
+  Msg: record
+    flit: Flit;
+    agent: Ag;
+    line: Ln;
+    op: Op;
+    allow: boolean;
+    ordered: boolean;
+    trk: Tk;
+    cls: Cls;
+    state: Cst;
+    fresh: boolean;
+    fwd: Ag;
+  end;
+
+  Pend: record
+    op: Op;
+    retried: boolean;
+    ordered: boolean;
+    older: boolean;
+    dbid: boolean;
+    comp: boolean;
+    trk: Tk;
+    wb_state: Cst;
+    wb_fresh: boolean;
+    wb_cancel: boolean;
+  end;
+
+  Dir: record
+    st: DirSt;
+    line: Ln;
+    pres: array [Cl] of boolean;
+    owner: Cl;
+  end;
+
+  Trk: record
+    st: TrkSt;
+    in_cam: boolean;
+    op: Op;
+    agent: Ag;
+    line: Ln;
+    ordered: boolean;
+    cls: Cls;
+    behind: Tk;
+    snp: array [Cl] of boolean;
+    fwd_tgt: Cl;
+    phase2: Cl;
+    grant: Cst;
+    read_nofwd: boolean;
+    comp_after: boolean;
+    data_due: boolean;
+    req_data: boolean;
+    req_cancel: boolean;
+    req_fresh: boolean;
+    snp_data: boolean;
+    snp_fresh: boolean;
+    write_mem: boolean;
+    written: boolean;
+    ack_due: boolean;
+    dbid_sent: boolean;
+    way: boolean;
+  end;
+
+  Owt: record
+    busy: boolean;
+    fresh: boolean;
+  end;
+
+var
+  cache: array [Cl] of array [Ln] of Cst;
+  cfresh: array [Cl] of array [Ln] of boolean;
+  pend: array [Ag] of array [Ln] of Pend;
+  credits: array [Ag] of array [Cls] of Count;
+  owed: array [Ag] of array [Cls] of Count;
+  reserved: array [Cls] of 0..NTRK;
+  sf: Dir;
+  trk: array [Tk] of Trk;
+  owt: array [Ln] of Owt;
+  budget: 0..BURST;
+  mem_fresh: array [Ln] of boolean;
+  net: array [Slot] of Msg;
+
+-- Network
+
+-- slots are a scalarset, so the verifier sees the network as a bag
+procedure Send(m: Msg);
+begin
+  for s: Slot do
+    if isundefined(net[s].flit) then
+      net[s] := m;
+      return;
+    end;
+  end;
+  error "network full";
+end;
+
+procedure SendReq(a: Ag; l: Ln; o: Op; allow: boolean; c: Cls; ordered: boolean);
+var m: Msg;
+begin
+  undefine m;
+  m.flit := REQ; m.agent := a; m.line := l; m.op := o; m.allow := allow;
+  if !allow then m.cls := c; end;
+  if o = WU then m.ordered := ordered; end;
+  Send(m);
+end;
+
+procedure SendSnoop(f: Flit; c: Cl; l: Ln; t: Tk; requester: Ag);
+var m: Msg;
+begin
+  undefine m;
+  m.flit := f; m.agent := c; m.line := l; m.trk := t;
+  if f = SNP_SHARED_FWD | f = SNP_UNIQUE_FWD | f = SNP_ONCE_FWD then m.fwd := requester; end;
+  Send(m);
+end;
+
+procedure SendToHome(f: Flit; a: Ag; l: Ln; t: Tk);
+var m: Msg;
+begin
+  undefine m;
+  m.flit := f; m.agent := a; m.line := l; m.trk := t;
+  Send(m);
+end;
+
+procedure SendDataToHome(f: Flit; a: Ag; l: Ln; t: Tk; fresh: boolean);
+var m: Msg;
+begin
+  undefine m;
+  m.flit := f; m.agent := a; m.line := l; m.trk := t;
+  if f != CB_WR_CANCEL & f != NCB_WR_DATA then m.fresh := fresh; end;
+  Send(m);
+end;
+
+procedure SendRsp(f: Flit; a: Ag; l: Ln; t: Tk; s: Cst);
+var m: Msg;
+begin
+  undefine m;
+  m.flit := f; m.agent := a; m.line := l;
+  if f != RETRY_ACK & f != PCRD_GRANT then m.trk := t; end;
+  if f = COMP & a != IO then m.state := s; end;
+  Send(m);
+end;
+
+procedure SendCredit(f: Flit; a: Ag; l: Ln; c: Cls);
+var m: Msg;
+begin
+  undefine m;
+  m.flit := f; m.agent := a; m.cls := c;
+  if f = RETRY_ACK then m.line := l; end;
+  Send(m);
+end;
+
+procedure SendCompData(a: Ag; l: Ln; t: Tk; s: Cst; fresh: boolean);
+var m: Msg;
+begin
+  undefine m;
+  m.flit := COMP_DATA; m.agent := a; m.line := l; m.state := s; m.fresh := fresh;
+  if a != IO then m.trk := t; end;
+  if a = IO then assert fresh "ReadOnce returned stale data"; end;
+  Send(m);
+end;
+
+-- Data value: a write makes every other copy of the line stale
+
+procedure Write(l: Ln);
+begin
+  mem_fresh[l] := false;
+  for c: Cl do
+    if cache[c][l] != CI then cfresh[c][l] := false; end;
+    if !isundefined(pend[c][l].wb_fresh) then pend[c][l].wb_fresh := false; end;
+  end;
+  for t: Tk do
+    if trk[t].st != T_FREE & trk[t].line = l then
+      if !isundefined(trk[t].snp_fresh) then trk[t].snp_fresh := false; end;
+      if trk[t].op = WB & trk[t].req_data & !trk[t].req_cancel then trk[t].req_fresh := false; end;
+    end;
+  end;
+  if owt[l].busy then owt[l].fresh := false; end;
+  for s: Slot do
+    if !isundefined(net[s].fresh) & net[s].line = l then net[s].fresh := false; end;
+  end;
+end;
+
+-- Snoop filter
+
+function Hit(l: Ln): boolean;
+begin
+  return sf.st != DINV & sf.line = l;
+end;
+
+function Present(a: Ag; l: Ln): boolean;
+begin
+  return a != IO & Hit(l) & sf.pres[a];
+end;
+
+function HasOthers(a: Ag; l: Ln): boolean;
+begin
+  return Hit(l) & exists c: Cl do c != a & sf.pres[c] end;
+end;
+
+function OtherCount(a: Ag; l: Ln): 0..NCL;
+var n: 0..NCL;
+begin
+  n := 0;
+  if Hit(l) then
+    for c: Cl do
+      if c != a & sf.pres[c] then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
+function Forwarder(a: Ag): Cl;
+begin
+  if sf.owner != a & sf.pres[sf.owner] then return sf.owner; end;
+  for c: Cl do
+    if c != a & sf.pres[c] then return c; end;
+  end;
+  error "no forwarder";
+  return 0;
+end;
+
+procedure SetUnique(a: Cl; l: Ln);
+begin
+  sf.st := DUNIQUE; sf.line := l;
+  for c: Cl do sf.pres[c] := (c = a); end;
+  sf.owner := a;
+end;
+
+procedure RemoveHolder(a: Cl);
+begin
+  sf.pres[a] := false;
+  if forall c: Cl do !sf.pres[c] end then
+    undefine sf;
+    sf.st := DINV;
+  elsif sf.owner = a then
+    sf.st := DSHARED;
+    for c: Cl do
+      if sf.pres[c] & sf.owner = a then sf.owner := c; end;
+    end;
+  end;
+end;
+
+-- Trackers
+
+function FreeTrackers(): 0..NTRK;
+var n: 0..NTRK;
+begin
+  n := 0;
+  for t: ReqTk do
+    if trk[t].st = T_FREE then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function Available(c: Cls): boolean;
+begin
+  if c = GEN then
+    return FreeTrackers() - reserved[GEN] - reserved[CPB] > RSV_CPB;
+  else
+    return FreeTrackers() - reserved[GEN] - reserved[CPB] > 0;
+  end;
+end;
+
+function WayBusy(self: Tk): boolean;
+begin
+  return exists t: Tk do t != self & trk[t].st != T_FREE & trk[t].way end;
+end;
+
+function SnoopsDue(t: Tk): boolean;
+begin
+  return exists c: Cl do trk[t].snp[c] end;
+end;
+
+procedure Release(t: Tk);
+begin
+  for u: Tk do
+    if trk[u].st = T_CHAIN & trk[u].behind = t then
+      trk[u].st := T_REPLAY;
+      trk[u].way := trk[u].way | trk[t].way;
+      undefine trk[u].behind;
+    end;
+  end;
+  undefine trk[t];
+  trk[t].st := T_FREE;
+end;
+
+-- Memory writes and completions once every snoop response and data beat is in
+procedure Advance(t: Tk);
+var l: Ln;
+begin
+  if trk[t].st != T_RUN then return; end;
+  l := trk[t].line;
+  if SnoopsDue(t) then return; end;
+
+  -- second phase of ReadUnique
+  if !isundefined(trk[t].phase2) then
+    trk[t].snp[trk[t].phase2] := true;
+    trk[t].fwd_tgt := trk[t].phase2;
+    SendSnoop(SNP_UNIQUE_FWD, trk[t].phase2, l, t, trk[t].agent);
+    undefine trk[t].phase2;
+    return;
+  end;
+
+  if trk[t].data_due then return; end;
+
+  -- merged line to the write queue
+  if !trk[t].written & (trk[t].snp_data | (trk[t].write_mem & !trk[t].req_cancel)) then
+    if owt[l].busy then return; end;
+    if trk[t].op = WU then
+      Write(l);
+      owt[l].fresh := true;
+    elsif trk[t].req_data & !trk[t].req_cancel then
+      owt[l].fresh := trk[t].req_fresh;
+    else
+      owt[l].fresh := trk[t].snp_fresh;
+    end;
+    assert owt[l].fresh "stale line written to memory";
+    owt[l].busy := true;
+    trk[t].written := true;
+  end;
+
+  if trk[t].comp_after then
+    SendRsp(COMP, trk[t].agent, l, t, trk[t].grant);
+    trk[t].comp_after := false;
+  end;
+
+  if !trk[t].ack_due then
+    Release(t);
+  end;
+end;
+
+-- Eviction of the line held in the single way
+procedure StartEviction();
+var victim: Ln;
+begin
+  victim := sf.line;
+  undefine trk[EVT];
+  trk[EVT].st := T_RUN; trk[EVT].in_cam := true; trk[EVT].op := BINV; trk[EVT].line := victim;
+  trk[EVT].way := false; trk[EVT].comp_after := false; trk[EVT].data_due := false;
+  trk[EVT].write_mem := false; trk[EVT].written := false; trk[EVT].ack_due := false;
+  trk[EVT].req_cancel := false; trk[EVT].req_data := false; trk[EVT].snp_data := false;
+  for c: Cl do
+    trk[EVT].snp[c] := sf.pres[c];
+    if sf.pres[c] then SendSnoop(SNP_CLEAN_INVALID, c, victim, EVT, 0); end;
+  end;
+  undefine sf;
+  sf.st := DINV;
+end;
+
+-- Allocation for a miss: false when the pass has to replay
+function Allocate(self: Tk): boolean;
+begin
+  if WayBusy(self) then return false; end;
+  if sf.st != DINV then
+    if trk[EVT].st != T_FREE then return false; end;
+    StartEviction();
+  end;
+  return true;
+end;
+
+function ChainTail(t: Tk; l: Ln): Tk;
+begin
+  for u: Tk do
+    if u != t & trk[u].st != T_FREE & trk[u].in_cam & trk[u].line = l &
+       !(exists v: Tk do trk[v].st = T_CHAIN & trk[v].behind = u end) then
+      return u;
+    end;
+  end;
+  error "chain without tail";
+  return 0;
+end;
+
+procedure SnoopOthers(t: Tk; a: Ag; l: Ln; except: Ag);
+begin
+  for c: Cl do
+    if c != a & c != except & sf.pres[c] then
+      trk[t].snp[c] := true;
+      SendSnoop(SNP_INVALID, c, l, t, 0);
+    end;
+  end;
+end;
+
+-- Stage D of one pass
+procedure Pass(t: Tk);
+var a: Ag; l: Ln; f: Cl; o: Op;
+begin
+  a := trk[t].agent; l := trk[t].line; o := trk[t].op;
+
+  -- hazard chain
+  if !trk[t].in_cam & exists u: Tk do u != t & trk[u].st != T_FREE & trk[u].in_cam & trk[u].line = l end then
+    trk[t].behind := ChainTail(t, l);
+    trk[t].st := T_CHAIN;
+    trk[t].in_cam := true;
+    trk[t].way := Hit(l);
+    if o = WU & !trk[t].ordered & !trk[t].dbid_sent then
+      SendRsp(DBID_RESP, a, l, t, CI);
+      trk[t].dbid_sent := true; trk[t].data_due := true;
+    end;
+    return;
+  end;
+
+  -- write to memory in flight
+  if owt[l].busy then
+    trk[t].st := T_WAITWR;
+    trk[t].in_cam := true;
+    trk[t].way := Hit(l);
+    if o = WU & !trk[t].ordered & !trk[t].dbid_sent then
+      SendRsp(DBID_RESP, a, l, t, CI);
+      trk[t].dbid_sent := true; trk[t].data_due := true;
+    end;
+    return;
+  end;
+
+  if o = CU & !Present(a, l) then o := RU; trk[t].op := RU; end;
+
+  switch o
+  case RS:
+    assert !Present(a, l) "ReadShared from a holder";
+    if !HasOthers(a, l) then
+      if !Hit(l) then
+        if !Allocate(t) then trk[t].st := T_REPLAY; return; end;
+      end;
+      SetUnique(a, l);
+      SendCompData(a, l, t, CE, mem_fresh[l]);
+    else
+      f := Forwarder(a);
+      if sf.st = DUNIQUE then sf.st := DOWNED; end;
+      sf.pres[a] := true;
+      trk[t].snp[f] := true; trk[t].fwd_tgt := f;
+      trk[t].read_nofwd := true; trk[t].grant := CS;
+      SendSnoop(SNP_SHARED_FWD, f, l, t, a);
+    end;
+    trk[t].ack_due := true;
+
+  case RU:
+    assert !Present(a, l) | trk[t].op = RU "ReadUnique from a holder";
+    if !HasOthers(a, l) then
+      if !Hit(l) then
+        if !Allocate(t) then trk[t].st := T_REPLAY; return; end;
+      end;
+      SetUnique(a, l);
+      SendCompData(a, l, t, CE, mem_fresh[l]);
+    else
+      f := Forwarder(a);
+      trk[t].read_nofwd := true; trk[t].grant := CE;
+      if OtherCount(a, l) = 1 then
+        trk[t].snp[f] := true; trk[t].fwd_tgt := f;
+        SendSnoop(SNP_UNIQUE_FWD, f, l, t, a);
+      else
+        SnoopOthers(t, a, l, f);
+        trk[t].phase2 := f;
+      end;
+      SetUnique(a, l);
+    end;
+    trk[t].ack_due := true;
+
+  case CU:
+    if HasOthers(a, l) then
+      SnoopOthers(t, a, l, a);
+      trk[t].comp_after := true; trk[t].grant := CE;
+    else
+      SendRsp(COMP, a, l, t, CE);
+    end;
+    SetUnique(a, l);
+    trk[t].ack_due := true;
+
+  case RO:
+    if !Hit(l) then
+      SendCompData(a, l, t, CI, mem_fresh[l]);
+    else
+      f := Forwarder(a);
+      trk[t].snp[f] := true; trk[t].fwd_tgt := f;
+      trk[t].read_nofwd := true; trk[t].grant := CI;
+      SendSnoop(SNP_ONCE_FWD, f, l, t, a);
+    end;
+
+  case WB:
+    trk[t].write_mem := Present(a, l);
+    if Present(a, l) then RemoveHolder(a); end;
+    SendRsp(COMP_DBID_RESP, a, l, t, CI);
+    trk[t].data_due := true;
+
+  case EV:
+    if Present(a, l) then RemoveHolder(a); end;
+    SendRsp(COMP, a, l, t, CI);
+
+  case WU:
+    if !trk[t].dbid_sent then
+      SendRsp(DBID_RESP, a, l, t, CI);
+      trk[t].dbid_sent := true; trk[t].data_due := true;
+    end;
+    if Hit(l) then
+      SnoopOthers(t, a, l, a);
+      undefine sf;
+      sf.st := DINV;
+    end;
+    trk[t].write_mem := true;
+    trk[t].comp_after := true;
+    trk[t].ack_due := trk[t].ordered;
+  else
+    error "bad pass";
+  end;
+
+  trk[t].way := trk[t].way | Hit(l) | (o = WU & SnoopsDue(t));
+  trk[t].st := T_RUN;
+  trk[t].in_cam := true;
+  Advance(t);
+end;
+
+-- Accepting a request flit
+procedure Accept(m: Msg);
+var c: Cls; t: Tk; found: boolean;
+begin
+  if m.op = WB | m.op = EV then c := CPB; else c := GEN; end;
+
+  if m.allow then
+    if !Available(c) then
+      SendCredit(RETRY_ACK, m.agent, m.line, c);
+      owed[m.agent][c] := owed[m.agent][c] + 1;
+      return;
+    end;
+  else
+    assert m.cls = c "grant used for another class";
+    assert reserved[c] > 0 "resend without a reserved tracker";
+    reserved[c] := reserved[c] - 1;
+  end;
+
+  found := false;
+  for u: ReqTk do
+    if !found & trk[u].st = T_FREE then t := u; found := true; end;
+  end;
+  assert found "no free tracker";
+
+  undefine trk[t];
+  trk[t].st := T_RUN; trk[t].in_cam := false;
+  trk[t].op := m.op; trk[t].agent := m.agent; trk[t].line := m.line; trk[t].cls := c;
+  trk[t].ordered := (m.op = WU & m.ordered);
+  for u: Cl do trk[t].snp[u] := false; end;
+  trk[t].read_nofwd := false; trk[t].comp_after := false; trk[t].data_due := false;
+  trk[t].req_data := false; trk[t].req_cancel := false; trk[t].snp_data := false;
+  trk[t].write_mem := false; trk[t].written := false; trk[t].ack_due := false;
+  trk[t].dbid_sent := false; trk[t].way := false;
+  Pass(t);
+end;
+
+-- Flits that reach the home
+procedure HomeReceive(m: Msg);
+var t: Tk;
+begin
+  if m.flit = REQ then Accept(m); return; end;
+
+  t := m.trk;
+  assert trk[t].st != T_FREE "flit for a free tracker";
+  assert trk[t].line = m.line "flit for another line";
+
+  switch m.flit
+  case SNP_RESP, SNP_RESP_FWDED, SNP_RESP_DATA:
+    assert trk[t].st = T_RUN & trk[t].snp[m.agent] "unexpected snoop response";
+    trk[t].snp[m.agent] := false;
+    if m.flit = SNP_RESP_DATA then
+      assert isundefined(trk[t].fwd_tgt) | trk[t].fwd_tgt != m.agent "data returned for a forward";
+      trk[t].snp_data := true;
+      trk[t].snp_fresh := m.fresh;
+    elsif m.flit = SNP_RESP_FWDED then
+      assert !isundefined(trk[t].fwd_tgt) & trk[t].fwd_tgt = m.agent "forward without a forwarding snoop";
+    elsif !isundefined(trk[t].fwd_tgt) & trk[t].fwd_tgt = m.agent then
+      -- the holder lost the line before the forward arrived
+      SendCompData(trk[t].agent, trk[t].line, t, trk[t].grant, mem_fresh[trk[t].line]);
+    end;
+  case COMP_ACK:
+    assert trk[t].ack_due & trk[t].agent = m.agent "unexpected CompAck";
+    assert trk[t].st = T_RUN & !trk[t].comp_after "CompAck before Comp";
+    trk[t].ack_due := false;
+  case CB_WR_DATA, CB_WR_CANCEL:
+    assert trk[t].op = WB & trk[t].data_due & trk[t].agent = m.agent "unexpected copy-back data";
+    trk[t].data_due := false;
+    trk[t].req_data := true;
+    trk[t].req_cancel := (m.flit = CB_WR_CANCEL);
+    if m.flit = CB_WR_DATA then
+      trk[t].req_fresh := m.fresh;
+      assert trk[t].write_mem "copy-back data from a dropped holder not cancelled";
+    end;
+  case NCB_WR_DATA:
+    assert trk[t].op = WU & trk[t].data_due & trk[t].agent = m.agent "unexpected write data";
+    trk[t].data_due := false;
+    trk[t].req_data := true;
+    trk[t].req_cancel := false;
+  else
+    error "unexpected flit at the home";
+  end;
+  Advance(t);
+end;
+
+-- Flits that reach an agent
+
+procedure ClusterSnoop(m: Msg);
+var c: Cl; l: Ln; s: Cst; dirty: boolean; fresh: boolean; in_wb: boolean;
+begin
+  c := m.agent; l := m.line; s := cache[c][l];
+  in_wb := !isundefined(pend[c][l].op) & pend[c][l].op = WB & !pend[c][l].wb_cancel;
+  if in_wb then
+    assert s = CI "write-back buffer and cache both hold the line";
+    s := pend[c][l].wb_state; fresh := pend[c][l].wb_fresh;
+  elsif s != CI then
+    fresh := cfresh[c][l];
+  end;
+  dirty := (s = CM | s = CO);
+
+  if s = CI then
+    SendToHome(SNP_RESP, c, l, m.trk);
+    return;
+  end;
+
+  switch m.flit
+  case SNP_SHARED_FWD:
+    SendCompData(m.fwd, l, m.trk, CS, fresh);
+    SendToHome(SNP_RESP_FWDED, c, l, m.trk);
+    if !in_wb then
+      if s = CE then cache[c][l] := CS; end;
+      if s = CM then cache[c][l] := CO; end;
+    end;
+  case SNP_ONCE_FWD:
+    SendCompData(m.fwd, l, m.trk, CI, fresh);
+    SendToHome(SNP_RESP_FWDED, c, l, m.trk);
+  case SNP_UNIQUE_FWD:
+    if dirty then
+      SendCompData(m.fwd, l, m.trk, CM, fresh);
+    else
+      SendCompData(m.fwd, l, m.trk, CE, fresh);
+    end;
+    SendToHome(SNP_RESP_FWDED, c, l, m.trk);
+    if in_wb then
+      pend[c][l].wb_cancel := true;
+    else
+      cache[c][l] := CI; undefine cfresh[c][l];
+    end;
+  case SNP_INVALID, SNP_CLEAN_INVALID:
+    if dirty then
+      SendDataToHome(SNP_RESP_DATA, c, l, m.trk, fresh);
+    else
+      SendToHome(SNP_RESP, c, l, m.trk);
+    end;
+    if in_wb then
+      pend[c][l].wb_cancel := true;
+    else
+      cache[c][l] := CI; undefine cfresh[c][l];
+    end;
+  else
+    error "bad snoop";
+  end;
+end;
+
+procedure ClearPend(a: Ag; l: Ln);
+begin
+  undefine pend[a][l];
+  if a = IO then
+    for k: Ln do
+      if !isundefined(pend[IO][k].op) & pend[IO][k].op = WU & pend[IO][k].ordered then
+        pend[IO][k].older := false;
+      end;
+    end;
+  end;
+end;
+
+procedure AgentReceive(m: Msg);
+var a: Ag; l: Ln; p: Pend; c: Cls;
+begin
+  a := m.agent;
+  switch m.flit
+  case SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE_FWD, SNP_INVALID, SNP_CLEAN_INVALID:
+    assert a != IO "snoop to the I/O agent";
+    ClusterSnoop(m);
+    return;
+
+  case RETRY_ACK:
+    l := m.line; p := pend[a][l];
+    assert !isundefined(p.op) & !p.retried "unexpected RetryAck";
+    if p.op = WB | p.op = EV then c := CPB; else c := GEN; end;
+    assert c = m.cls "RetryAck of another class";
+    pend[a][l].retried := true;
+    return;
+
+  case PCRD_GRANT:
+    assert exists k: Ln do !isundefined(pend[a][k].op) &
+      ((pend[a][k].op = WB | pend[a][k].op = EV) = (m.cls = CPB)) end "PCrdGrant with no request of its class";
+    credits[a][m.cls] := credits[a][m.cls] + 1;
+    return;
+  else
+  end;
+
+  l := m.line; p := pend[a][l];
+  assert !isundefined(p.op) "response with no request outstanding";
+  assert isundefined(p.retried) | !p.retried "response to a retried request";
+
+  switch m.flit
+  case COMP_DATA:
+    if a = IO then
+      assert p.op = RO "unexpected CompData";
+      ClearPend(a, l);
+    else
+      assert (p.op = RS | p.op = RU | p.op = CU) & cache[a][l] = CI "unexpected CompData";
+      assert m.fresh "stale CompData";
+      cache[a][l] := m.state; cfresh[a][l] := m.fresh;
+      SendToHome(COMP_ACK, a, l, m.trk);
+      ClearPend(a, l);
+    end;
+
+  case COMP:
+    if a = IO then
+      assert p.op = WU & p.dbid & !p.comp "unexpected Comp";
+      if p.ordered then
+        pend[a][l].comp := true;
+      else
+        ClearPend(a, l);
+      end;
+    elsif p.op = EV then
+      ClearPend(a, l);
+    else
+      assert p.op = CU & (cache[a][l] = CS | cache[a][l] = CO) "unexpected Comp";
+      if cache[a][l] = CO then cache[a][l] := CM; else cache[a][l] := CE; end;
+      SendToHome(COMP_ACK, a, l, m.trk);
+      ClearPend(a, l);
+    end;
+
+  case DBID_RESP:
+    assert a = IO & p.op = WU & !p.dbid "unexpected DBIDResp";
+    pend[a][l].dbid := true;
+    pend[a][l].trk := m.trk;
+    SendDataToHome(NCB_WR_DATA, a, l, m.trk, true);
+
+  case COMP_DBID_RESP:
+    assert a != IO & p.op = WB "unexpected CompDBIDResp";
+    if p.wb_cancel then
+      SendDataToHome(CB_WR_CANCEL, a, l, m.trk, false);
+    else
+      SendDataToHome(CB_WR_DATA, a, l, m.trk, p.wb_fresh);
+    end;
+    ClearPend(a, l);
+  else
+    error "unexpected flit at an agent";
+  end;
+end;
+
+function ToHome(f: Flit): boolean;
+begin
+  return f = REQ | f = SNP_RESP | f = SNP_RESP_FWDED | f = COMP_ACK | f = SNP_RESP_DATA |
+         f = CB_WR_DATA | f = CB_WR_CANCEL | f = NCB_WR_DATA;
+end;
+
+procedure NewPend(a: Ag; l: Ln; o: Op);
+begin
+  budget := budget - 1;
+  undefine pend[a][l];
+  pend[a][l].op := o;
+  pend[a][l].retried := false;
+end;
+
+function Quiet(): boolean;
+begin
+  return (forall s: Slot do isundefined(net[s].flit) end) &
+         (forall t: Tk do trk[t].st = T_FREE end) &
+         (forall a: Ag do forall l: Ln do isundefined(pend[a][l].op) end end) &
+         (forall l: Ln do !owt[l].busy end);
+end;
+
+startstate
+begin
+  for c: Cl do
+    for l: Ln do
+      cache[c][l] := CI;
+      undefine cfresh[c][l];
+    end;
+  end;
+  for a: Ag do
+    for l: Ln do undefine pend[a][l]; end;
+    for k: Cls do credits[a][k] := 0; owed[a][k] := 0; end;
+  end;
+  for k: Cls do reserved[k] := 0; end;
+  budget := BURST;
+  undefine sf;
+  sf.st := DINV;
+  for t: Tk do
+    undefine trk[t];
+    trk[t].st := T_FREE;
+  end;
+  undefine net;
+  for l: Ln do
+    owt[l].busy := false;
+    undefine owt[l].fresh;
+    mem_fresh[l] := true;
+  end;
+end;
+
+-- Cluster requests and stores
+
+-- the last cluster only shares line 0, so that ReadUnique can find two other holders
+function Sharer(c: Cl): boolean;
+begin
+  return c = NCL - 1;
+end;
+
+ruleset c: Cl; l: Ln do
+  rule "ReadShared"
+    (!Sharer(c) | l = 0) & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+  ==> begin
+    NewPend(c, l, RS);
+    SendReq(c, l, RS, true, GEN, false);
+  end;
+
+  rule "ReadUnique"
+    !Sharer(c) & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+  ==> begin
+    NewPend(c, l, RU);
+    SendReq(c, l, RU, true, GEN, false);
+  end;
+
+  rule "CleanUnique"
+    !Sharer(c) & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO)
+  ==> begin
+    NewPend(c, l, CU);
+    SendReq(c, l, CU, true, GEN, false);
+  end;
+
+  rule "Evict"
+    (!Sharer(c) | l = 0) & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CE)
+  ==> begin
+    NewPend(c, l, EV);
+    cache[c][l] := CI; undefine cfresh[c][l];
+    SendReq(c, l, EV, true, CPB, false);
+  end;
+
+  rule "WriteBack"
+    !Sharer(c) & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CM | cache[c][l] = CO)
+  ==> begin
+    NewPend(c, l, WB);
+    pend[c][l].wb_state := cache[c][l];
+    pend[c][l].wb_fresh := cfresh[c][l];
+    pend[c][l].wb_cancel := false;
+    cache[c][l] := CI; undefine cfresh[c][l];
+    SendReq(c, l, WB, true, CPB, false);
+  end;
+
+  rule "store"
+    !Sharer(c) & cache[c][l] = CE
+  ==> begin
+    Write(l);
+    cache[c][l] := CM;
+    cfresh[c][l] := true;
+  end;
+end;
+
+-- I/O agent requests
+
+ruleset l: Ln do
+  rule "ReadOnce"
+    budget > 0 & isundefined(pend[IO][l].op)
+  ==> begin
+    NewPend(IO, l, RO);
+    SendReq(IO, l, RO, true, GEN, false);
+  end;
+
+  rule "WriteUnique"
+    budget > 0 & isundefined(pend[IO][l].op)
+  ==> begin
+    NewPend(IO, l, WU);
+    pend[IO][l].ordered := false; pend[IO][l].dbid := false; pend[IO][l].comp := false;
+    SendReq(IO, l, WU, true, GEN, false);
+  end;
+
+  -- the previous ordered write must have its DBIDResp
+  rule "ordered WriteUnique"
+    budget > 0 & isundefined(pend[IO][l].op) &
+    !(exists k: Ln do !isundefined(pend[IO][k].op) & pend[IO][k].op = WU &
+        pend[IO][k].ordered & !pend[IO][k].dbid end)
+  ==> begin
+    NewPend(IO, l, WU);
+    pend[IO][l].ordered := true; pend[IO][l].dbid := false; pend[IO][l].comp := false;
+    pend[IO][l].older := exists k: Ln do k != l & !isundefined(pend[IO][k].op) &
+                           pend[IO][k].op = WU & pend[IO][k].ordered end;
+    SendReq(IO, l, WU, true, GEN, true);
+  end;
+
+  rule "ordered CompAck"
+    !isundefined(pend[IO][l].op) & pend[IO][l].op = WU & pend[IO][l].ordered &
+    pend[IO][l].comp & !pend[IO][l].older
+  ==> begin
+    SendToHome(COMP_ACK, IO, l, pend[IO][l].trk);
+    ClearPend(IO, l);
+  end;
+end;
+
+-- Retried requests go again with a grant of their class
+
+ruleset a: Ag; l: Ln do
+  rule "resend with PCrdGrant"
+    !isundefined(pend[a][l].op) & pend[a][l].retried &
+    credits[a][(pend[a][l].op = WB | pend[a][l].op = EV) ? CPB : GEN] > 0
+  ==> var c: Cls;
+  begin
+    if pend[a][l].op = WB | pend[a][l].op = EV then c := CPB; else c := GEN; end;
+    credits[a][c] := credits[a][c] - 1;
+    pend[a][l].retried := false;
+    SendReq(a, l, pend[a][l].op, false, c, !isundefined(pend[a][l].ordered) & pend[a][l].ordered);
+  end;
+end;
+
+-- A lost transaction keeps the slice from ever going quiet, so the verifier's
+-- deadlock check catches it once the burst is spent.
+rule "next burst"
+  budget < BURST & Quiet()
+==> begin
+  budget := BURST;
+end;
+
+-- Home
+
+ruleset a: Ag; c: Cls do
+  rule "PCrdGrant"
+    owed[a][c] > 0 & Available(c)
+  ==> begin
+    owed[a][c] := owed[a][c] - 1;
+    reserved[c] := reserved[c] + 1;
+    SendCredit(PCRD_GRANT, a, 0, c);
+  end;
+end;
+
+ruleset t: Tk do
+  rule "replay"
+    trk[t].st = T_REPLAY
+  ==> begin
+    Pass(t);
+  end;
+end;
+
+ruleset l: Ln do
+  rule "write response"
+    owt[l].busy
+  ==> begin
+    mem_fresh[l] := owt[l].fresh;
+    owt[l].busy := false;
+    undefine owt[l].fresh;
+    for t: Tk do
+      if trk[t].st = T_WAITWR & trk[t].line = l then trk[t].st := T_REPLAY; end;
+    end;
+    for t: Tk do
+      if trk[t].st = T_RUN & trk[t].line = l then Advance(t); end;
+    end;
+  end;
+end;
+
+-- Delivery in any order
+
+ruleset s: Slot do
+  rule "deliver"
+    !isundefined(net[s].flit)
+  ==> var m: Msg;
+  begin
+    m := net[s];
+    undefine net[s];
+    if ToHome(m.flit) then
+      HomeReceive(m);
+    else
+      AgentReceive(m);
+    end;
+  end;
+end;
+
+-- Properties
+
+invariant "one writer or many readers"
+  forall l: Ln do forall c: Cl do forall d: Cl do
+    c != d & (cache[c][l] = CE | cache[c][l] = CM) -> cache[d][l] = CI
+  end end end;
+
+invariant "one dirty copy"
+  forall l: Ln do forall c: Cl do forall d: Cl do
+    c != d & cache[c][l] = CO -> cache[d][l] != CO
+  end end end;
+
+invariant "every cached line has a snoop-filter entry"
+  forall c: Cl do forall l: Ln do
+    cache[c][l] != CI ->
+      ((sf.st != DINV & sf.line = l & sf.pres[c]) |
+       (exists t: Tk do trk[t].st != T_FREE & trk[t].line = l &
+          (trk[t].snp[c] | (!isundefined(trk[t].phase2) & trk[t].phase2 = c)) end))
+  end end;
+
+invariant "every cached copy is the latest value"
+  forall c: Cl do forall l: Ln do
+    cache[c][l] != CI -> cfresh[c][l]
+  end end;
+
+invariant "reserved trackers exist"
+  reserved[GEN] + reserved[CPB] <= FreeTrackers();
+
