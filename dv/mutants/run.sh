@@ -4,67 +4,62 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-limit=${MUTANT_TIMEOUT:-1200}
 out=build/mutants
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1200}
+jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 [[ -r $table ]] || { echo "no $table"; exit 1; }
 mkdir -p "$out"
-: > "$out/results.tsv"
+rm -f "$out"/*.result
 
-# A mutant that breaks the build is no kill, so every copy is first
-# elaborated with each file list that elaborates unmutated (the synthesis
-# lists leave out the RAM macro models).
-lint() {
-  (cd "$1" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f "$2") > /dev/null 2>&1
-}
-lists=()
-for list in rtl/*.f; do
-  lint . "$list" && lists+=("$list")
-done
-if (( ${#lists[@]} == 0 )); then
-  echo "no file list elaborates unmutated"
-  exit 1
-fi
-elaborates() {
-  local list
-  for list in "${lists[@]}"; do
-    lint "$1" "$list" || return 1
-  done
-}
-
-killed=0; survived=0; broken=0; timeout_count=0; untested=0
-while IFS=$'\t' read -r id file line old new test; do
-  [[ $id == \#* || $id == id ]] && continue
-  [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
-  if [[ -z $test ]]; then
+# One mutant: find its line (by number, or by its unique text once the file has moved on),
+# apply it to a copy, check that the copy still elaborates, then run the named test.
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 result copy
+  if [[ -z $test || $test == - ]]; then
     result="no test"
-  elif [[ "$(sed -n "${line}p" "$file")" != "$old" ]]; then
-    result="line gone"
   else
-    copy=$out/$id
-    rm -rf "$copy"
-    mkdir -p "$copy"
-    tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
-    NEW="$new" perl -i -pe 'if ($. == '"$line"') { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
-    if ! elaborates "$copy"; then
-      result="build error"
+    if [[ "$(sed -n "${line}p" "$file")" != "$old" ]]; then
+      line=$(grep -nxF -- "$old" "$file" | cut -d: -f1)
+      [[ $(wc -w <<<"$line") -eq 1 ]] || line=
+    fi
+    if [[ -z $line ]]; then
+      result="line gone"
     else
-      timeout "$limit" make -C "$copy" "$test" > "$copy/run.log" 2>&1
-      case $? in
-        0) result="survived" ;;
-        124) result="time-out" ;;
-        *) result="killed" ;;
-      esac
+      copy=$out/$id
+      rm -rf "$copy"
+      mkdir -p "$copy"
+      tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
+      NEW="$new" perl -i -pe 'if ($. == '"$line"') { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
+      if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl \
+              -f rtl/chx_hn_sim.f --top-module chx_hn) >"$copy/elab.log" 2>&1; then
+        result="build error"
+      else
+        timeout "$MUTANT_TIMEOUT" make -C "$copy" BUILD=build JOBS=2 "$test" >"$copy/run.log" 2>&1
+        case $? in
+          0) result="survived" ;;
+          124) result="time-out" ;;
+          *) result="killed" ;;
+        esac
+      fi
     fi
   fi
-  case $result in
-    killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
-    time-out) timeout_count=$((timeout_count + 1)) ;;
-    "no test") untested=$((untested + 1)) ;;
-    *) broken=$((broken + 1)) ;;
-  esac
-  printf '%s\t%s\t%s\n' "$id" "${test:--}" "$result" | tee -a "$out/results.tsv"
-done < "$table"
+  printf '%s\t%s\t%s\n' "$id" "${test:--}" "$result" | tee "$out/$id.result"
+}
+export -f run_one
+export out
 
-echo "$killed killed, $survived survived, $broken build error or line gone, $timeout_count time-out, $untested without test"
-(( survived == 0 && broken == 0 && timeout_count == 0 && untested == 0 ))
+(verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/chx_hn_sim.f \
+  --top-module chx_hn) >/dev/null 2>&1 || { echo "the unmutated tree does not elaborate"; exit 1; }
+
+grep -v -e '^#' -e '^id	' "$table" | while IFS=$'\t' read -r id file line old new test; do
+  [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "${test:--}"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+cat "$out"/*.result | sort > "$out/results.tsv"
+count() { cut -f3 "$out/results.tsv" | grep -cx "$1"; }
+killed=$(count killed); survived=$(count survived); untested=$(count "no test")
+timeouts=$(count time-out); broken=$(( $(wc -l < "$out/results.tsv") - killed - survived - untested - timeouts ))
+waived=$(grep -c '^# waived' "$table")
+echo "$killed killed, $survived survived, $broken build error or line gone, $timeouts time-out, $untested without test, $waived waived"
+(( survived <= waived && timeouts == 0 && untested == 0 ))

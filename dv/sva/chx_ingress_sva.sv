@@ -38,7 +38,9 @@ module chx_ingress_sva #(
     input logic                           retry_go,
     input logic                           pick_promise,
     input logic [         `CHX_REQ_W-1:0] pick_req,
-    input logic [              TRK_W+1:0] avail_after
+    input logic [              TRK_W+1:0] avail_after,
+    input logic                           grant_fire,
+    input logic [                    1:0] rsp_count_reg
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -109,6 +111,17 @@ module chx_ingress_sva #(
 
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) snp_hold || ar_hold |-> !request_pass);
+
+  // RetryAck and PCrdGrant queue
+  a_rsp_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(retry_go && grant_fire));
+
+  a_rsp_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_go || grant_fire |-> rsp_count_reg < 2'd2);
+
+  a_rsp_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_rsp_valid == (rsp_count_reg != 2'd0));
 
   a_acceptance :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> acc_valid == $past(
@@ -271,5 +284,7 @@ bind chx_ingress chx_ingress_sva #(
     .retry_go      (retry_go),
     .pick_promise  (pick_promise),
     .pick_req      (pick_req),
-    .avail_after   (avail_after)
+    .avail_after   (avail_after),
+    .grant_fire    (grant_fire),
+    .rsp_count_reg (rsp_count_reg)
 );

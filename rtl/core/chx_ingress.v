@@ -107,8 +107,10 @@ module chx_ingress #(
   reg                        sweep_done_reg;
   reg     [       CRD_W-1:0] crd_owed_reg;
   reg                        crd_reg;
-  reg                        rsp_valid_reg;
-  reg     [  `CHX_RSP_W-1:0] rsp_flit_reg;
+  reg     [             1:0] rsp_count_reg;
+  reg                        rsp_head_reg;
+  reg                        rsp_tail_reg;
+  reg     [  `CHX_RSP_W-1:0] rsp_flit_reg   [          0:1];
   reg     [      OWED_W-1:0] owed_reg       [0:2*SOURCES-1];
   reg     [     COUNT_W-1:0] promised_reg   [          0:1];
   reg     [      OWED_W-1:0] granted_reg    [0:2*SOURCES-1];
@@ -159,8 +161,10 @@ module chx_ingress #(
   wire [1:0] grant_ready = {
     owed_any[1] & (avail > ROOM_COPYBACK), owed_any[0] & (avail > ROOM_GENERAL)
   };
-  // The slot is reused only after it has emptied, which keeps ing_rsp_ready out of stage I.
-  wire rsp_slot = ~rsp_valid_reg;
+  // RetryAck and PCrdGrant wait in a two-entry queue. A slot is free when the queue was not
+  // full at the start of the cycle, which keeps ing_rsp_ready out of stage I and still lets one
+  // flit a cycle through.
+  wire rsp_slot = (rsp_count_reg != 2'd2);
   wire grant_fire = sweep_done_reg & rsp_slot & (|grant_ready);
   wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
   wire [SOURCES-1:0] grant_owed = grant_class ? owed_copyback : owed_general;
@@ -407,23 +411,28 @@ module chx_ingress #(
     `CHX_RSP_PCRD_GRANT
   };
 
+  wire rsp_push = retry_go | grant_fire;
+  wire rsp_pop = ing_rsp_valid & ing_rsp_ready;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_reg <= 1'b0;
-    end else if (retry_go || grant_fire) begin
-      rsp_valid_reg <= 1'b1;
-    end else if (ing_rsp_ready) begin
-      rsp_valid_reg <= 1'b0;
+      rsp_count_reg <= 2'd0;
+      rsp_head_reg  <= 1'b0;
+      rsp_tail_reg  <= 1'b0;
+    end else begin
+      rsp_count_reg <= rsp_count_reg + {1'b0, rsp_push} - {1'b0, rsp_pop};
+      if (rsp_push) rsp_tail_reg <= ~rsp_tail_reg;
+      if (rsp_pop) rsp_head_reg <= ~rsp_head_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (retry_go) rsp_flit_reg <= retry_flit;
-    else if (grant_fire) rsp_flit_reg <= grant_flit;
+    if (retry_go) rsp_flit_reg[rsp_tail_reg] <= retry_flit;
+    else if (grant_fire) rsp_flit_reg[rsp_tail_reg] <= grant_flit;
   end
 
-  assign ing_rsp_valid = rsp_valid_reg;
-  assign ing_rsp_flit  = rsp_flit_reg;
+  assign ing_rsp_valid = (rsp_count_reg != 2'd0);
+  assign ing_rsp_flit  = rsp_flit_reg[rsp_head_reg];
 
   // owed retries per agent and class, promised trackers per class
   always @(posedge clk) begin

@@ -52,81 +52,81 @@ module tb_tracker #(
     trk_line_t line;
   } event_t;
 
-  logic clk = 1'b0;
-  logic rst_n;
+  logic                       clk = 1'b0;
+  logic                       rst_n;
 
   // DUT ports
-  logic                           iss_valid;
-  logic [`CHX_PASS_W-1:0]         iss_kind;
-  logic [TRK_W-1:0]               iss_trk;
-  logic [`CHX_CLASS_W-1:0]        iss_class;
-  logic [`CHX_REQ_W-1:0]          iss_req;
-  logic [TRK_W:0]                 trk_free_count;
-  logic [TRK_W-1:0]               trk_alloc_idx;
-  logic                           rpl_valid;
-  logic [TRK_W-1:0]               rpl_trk;
-  logic [`CHX_REQ_W-1:0]          rpl_req;
-  logic                           rpl_take;
-  logic                           d_look_valid;
-  logic [TRK_W-1:0]               d_look_trk;
-  logic [`CHX_LINE_W-1:0]         d_look_line;
-  logic [SET_W-1:0]               d_look_set;
-  logic                           cam_chain;
-  logic [TRK_W-1:0]               cam_tail;
-  logic [NUM_WAYS-1:0]            busy_ways;
-  logic                           ev_avail;
-  logic [TRK_W-1:0]               ev_idx;
-  logic                           d_valid;
-  logic [TRK_W-1:0]               d_trk;
-  logic [`CHX_ACT_W-1:0]          d_action;
-  logic [TRK_W-1:0]               d_tail;
-  logic [`CHX_AWID_W-1:0]         d_wid;
-  logic [SET_W-1:0]               d_set;
-  logic [WAY_W-1:0]               d_way;
-  logic                           d_way_valid;
-  logic [`CHX_PLAN_W-1:0]         d_plan;
-  logic                           d_ev_valid;
-  logic [TRK_W-1:0]               d_ev_trk;
-  logic [`CHX_LINE_W-1:0]         d_ev_line;
-  logic [`CHX_PRES_W-1:0]         d_ev_tgt;
-  logic                           trk_snp_valid;
-  logic [`CHX_SNP_W-1:0]          trk_snp_flit;
-  logic                           trk_snp_ready;
-  logic                           trk_rsp_valid;
-  logic [`CHX_RSP_W-1:0]          trk_rsp_flit;
-  logic                           trk_rsp_ready;
-  logic                           trk_rd_valid;
-  logic [TRK_W-1:0]               trk_rd_trk;
-  logic [`CHX_LINE_W-1:0]         trk_rd_line;
-  logic                           trk_rd_ready;
-  logic                           trk_wr_valid;
-  logic [TRK_W-1:0]               trk_wr_trk;
-  logic [`CHX_LINE_W-1:0]         trk_wr_line;
-  logic                           trk_wr_ready;
-  logic                           slot_clr_valid;
-  logic [TRK_W-1:0]               slot_clr_trk;
-  logic [TRK_W-1:0]               info_trk;
-  logic [`CHX_AGENT_W-1:0]        info_agent;
-  logic [`CHX_TXNID_W-1:0]        info_txnid;
-  logic [`CHX_ST_W-1:0]           info_state;
-  logic [1:0]                     ev_rsp_valid;
-  logic [2*TRK_W-1:0]             ev_rsp_trk;
-  logic [2*`CHX_RSP_OP_W-1:0]     ev_rsp_op;
-  logic [2*`CHX_ST_W-1:0]         ev_rsp_state;
-  logic [2*`CHX_ERR_W-1:0]        ev_rsp_err;
-  logic                           ev_dat_valid;
-  logic [TRK_W-1:0]               ev_dat_trk;
-  logic [`CHX_DAT_OP_W-1:0]       ev_dat_op;
-  logic [`CHX_ERR_W-1:0]          ev_dat_err;
-  logic                           ev_cdat_valid;
-  logic [TRK_W-1:0]               ev_cdat_trk;
-  logic                           ev_wrq_valid;
-  logic [TRK_W-1:0]               ev_wrq_trk;
-  logic                           ev_b_valid;
-  logic [`CHX_AWID_W-1:0]         ev_b_wid;
-  logic                           rel_valid;
-  logic [TRK_W-1:0]               rel_trk;
-  logic                           ev_proto_err_valid;
+  logic                       iss_valid;
+  logic [    `CHX_PASS_W-1:0] iss_kind;
+  logic [          TRK_W-1:0] iss_trk;
+  logic [   `CHX_CLASS_W-1:0] iss_class;
+  logic [     `CHX_REQ_W-1:0] iss_req;
+  logic [            TRK_W:0] trk_free_count;
+  logic [          TRK_W-1:0] trk_alloc_idx;
+  logic                       rpl_valid;
+  logic [          TRK_W-1:0] rpl_trk;
+  logic [     `CHX_REQ_W-1:0] rpl_req;
+  logic                       rpl_take;
+  logic                       d_look_valid;
+  logic [          TRK_W-1:0] d_look_trk;
+  logic [    `CHX_LINE_W-1:0] d_look_line;
+  logic [          SET_W-1:0] d_look_set;
+  logic                       cam_chain;
+  logic [          TRK_W-1:0] cam_tail;
+  logic [       NUM_WAYS-1:0] busy_ways;
+  logic                       ev_avail;
+  logic [          TRK_W-1:0] ev_idx;
+  logic                       d_valid;
+  logic [          TRK_W-1:0] d_trk;
+  logic [     `CHX_ACT_W-1:0] d_action;
+  logic [          TRK_W-1:0] d_tail;
+  logic [    `CHX_AWID_W-1:0] d_wid;
+  logic [          SET_W-1:0] d_set;
+  logic [          WAY_W-1:0] d_way;
+  logic                       d_way_valid;
+  logic [    `CHX_PLAN_W-1:0] d_plan;
+  logic                       d_ev_valid;
+  logic [          TRK_W-1:0] d_ev_trk;
+  logic [    `CHX_LINE_W-1:0] d_ev_line;
+  logic [    `CHX_PRES_W-1:0] d_ev_tgt;
+  logic                       trk_snp_valid;
+  logic [     `CHX_SNP_W-1:0] trk_snp_flit;
+  logic                       trk_snp_ready;
+  logic                       trk_rsp_valid;
+  logic [     `CHX_RSP_W-1:0] trk_rsp_flit;
+  logic                       trk_rsp_ready;
+  logic                       trk_rd_valid;
+  logic [          TRK_W-1:0] trk_rd_trk;
+  logic [    `CHX_LINE_W-1:0] trk_rd_line;
+  logic                       trk_rd_ready;
+  logic                       trk_wr_valid;
+  logic [          TRK_W-1:0] trk_wr_trk;
+  logic [    `CHX_LINE_W-1:0] trk_wr_line;
+  logic                       trk_wr_ready;
+  logic                       slot_clr_valid;
+  logic [          TRK_W-1:0] slot_clr_trk;
+  logic [          TRK_W-1:0] info_trk;
+  logic [   `CHX_AGENT_W-1:0] info_agent;
+  logic [   `CHX_TXNID_W-1:0] info_txnid;
+  logic [      `CHX_ST_W-1:0] info_state;
+  logic [                1:0] ev_rsp_valid;
+  logic [        2*TRK_W-1:0] ev_rsp_trk;
+  logic [2*`CHX_RSP_OP_W-1:0] ev_rsp_op;
+  logic [    2*`CHX_ST_W-1:0] ev_rsp_state;
+  logic [   2*`CHX_ERR_W-1:0] ev_rsp_err;
+  logic                       ev_dat_valid;
+  logic [          TRK_W-1:0] ev_dat_trk;
+  logic [  `CHX_DAT_OP_W-1:0] ev_dat_op;
+  logic [     `CHX_ERR_W-1:0] ev_dat_err;
+  logic                       ev_cdat_valid;
+  logic [          TRK_W-1:0] ev_cdat_trk;
+  logic                       ev_wrq_valid;
+  logic [          TRK_W-1:0] ev_wrq_trk;
+  logic                       ev_b_valid;
+  logic [    `CHX_AWID_W-1:0] ev_b_wid;
+  logic                       rel_valid;
+  logic [          TRK_W-1:0] rel_trk;
+  logic                       ev_proto_err_valid;
 
   chx_tracker #(
       .NUM_TRK (NUM_TRK),
@@ -216,59 +216,59 @@ module tb_tracker #(
   tracker_model model;
 
   // testbench state
-  int        now;
-  pass_t     pipe[$];
-  int        entry_kind[NUM_TRK];
-  event_t    events[$];
-  int        owt_wid[trk_line_t];
-  bit        wid_busy[`CHX_AXI_WR_IDS];
-  bit        expect_proto_err;
-  int        chain_tail_last;
-  int        rel_order[$];
-  int        rsp_order[$];
-  bit        start_evict_avail;
-  int        start_highest;
-  int        passed;
-  int        failed;
-  int        test_errors;
-  int        cycle_limit;
-  int        trace_trk = -1;
-  int        last_progress;
+  int           now;
+  pass_t        pipe                [              $];
+  int           entry_kind          [        NUM_TRK];
+  event_t       events              [              $];
+  int           owt_wid             [     trk_line_t];
+  bit           wid_busy            [`CHX_AXI_WR_IDS];
+  bit           expect_proto_err;
+  int           chain_tail_last;
+  int           rel_order           [              $];
+  int           rsp_order           [              $];
+  bit           start_evict_avail;
+  int           start_highest;
+  int           passed;
+  int           failed;
+  int           test_errors;
+  int           cycle_limit;
+  int           trace_trk = -1;
+  int           last_progress;
 
   // knobs
-  int        auto_issue;
-  int        requests_left;
-  int        new_pct;
-  int        take_pct;
-  int        ready_pct[4];
-  int        kind_weight[K_COUNT];
-  int        evict_pct;
-  int        cancel_pct;
-  int        replay_pct;
-  int        error_pct;
-  int        fault_pct;
-  int        inject_pct;
-  int        burst;
-  int        auto_ack;
-  int        manual_b;
-  int        delay_max;
-  int        b_delay_min;
-  int        b_delay_max;
-  trk_line_t lines[$];
+  int           auto_issue;
+  int           requests_left;
+  int           new_pct;
+  int           take_pct;
+  int           ready_pct           [              4];
+  int           kind_weight         [        K_COUNT];
+  int           evict_pct;
+  int           cancel_pct;
+  int           replay_pct;
+  int           error_pct;
+  int           fault_pct;
+  int           inject_pct;
+  int           burst;
+  int           auto_ack;
+  int           manual_b;
+  int           delay_max;
+  int           b_delay_min;
+  int           b_delay_max;
+  trk_line_t    lines               [              $];
 
   // coverage of the corner cases
-  int        cov_link_end;
-  int        cov_chain;
-  int        cov_wait_wr;
-  int        cov_wake_same_cycle;
-  int        cov_evict;
-  int        cov_evict_write;
-  int        cov_multi_event;
-  int        cov_proto_err;
-  int        cov_late_read;
-  int        cov_min_free;
-  int        cov_no_evict_avail;
-  int        cov_replay;
+  int           cov_link_end;
+  int           cov_chain;
+  int           cov_wait_wr;
+  int           cov_wake_same_cycle;
+  int           cov_evict;
+  int           cov_evict_write;
+  int           cov_multi_event;
+  int           cov_proto_err;
+  int           cov_late_read;
+  int           cov_min_free;
+  int           cov_no_evict_avail;
+  int           cov_replay;
 
   function automatic int rand_range(int lo, int hi);
     return int'($urandom_range(hi, lo));
@@ -320,7 +320,7 @@ module tb_tracker #(
   function automatic logic [`CHX_PRES_W-1:0] rand_targets(int lo, int hi);
     logic [`CHX_PRES_W-1:0] t = '0;
     int want = rand_range(lo, hi);
-    while (tracker_model::count_ones(t) < want) t[rand_range(0, `CHX_PRES_W - 1)] = 1'b1;
+    while (tracker_model::count_ones(t) < want) t[rand_range(0, `CHX_PRES_W-1)] = 1'b1;
     return t;
   endfunction
 
@@ -347,9 +347,9 @@ module tb_tracker #(
         p[`CHX_PLAN_STATE] = `CHX_ST_E;
       end
       K_READ_MISS: begin
-        p[`CHX_PLAN_MEMRD] = 1'b1;
+        p[`CHX_PLAN_MEMRD]   = 1'b1;
         p[`CHX_PLAN_COMPACK] = 1'(chance(70));
-        p[`CHX_PLAN_STATE] = `CHX_ST_E;
+        p[`CHX_PLAN_STATE]   = `CHX_ST_E;
       end
       K_CLEAN_UNIQUE: begin
         p[`CHX_PLAN_SNP1] = 1'b1;
@@ -361,13 +361,13 @@ module tb_tracker #(
       end
       K_WRITE_BACK: begin
         p[`CHX_PLAN_RSP_NOW] = 1'b1;
-        p[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP_DBID_RESP;
+        p[`CHX_PLAN_RSP_OP]  = `CHX_RSP_COMP_DBID_RESP;
         p[`CHX_PLAN_DATA_IN] = 1'b1;
-        p[`CHX_PLAN_MEMWR] = 1'b1;
+        p[`CHX_PLAN_MEMWR]   = 1'b1;
       end
       K_EVICT: begin
         p[`CHX_PLAN_RSP_NOW] = 1'b1;
-        p[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
+        p[`CHX_PLAN_RSP_OP]  = `CHX_RSP_COMP;
       end
       K_WRITE_UNIQUE: begin
         p[`CHX_PLAN_RSP_NOW] = 1'b1;
@@ -381,7 +381,7 @@ module tb_tracker #(
       end
       K_ACK_ONLY: begin
         p[`CHX_PLAN_COMPACK] = 1'b1;
-        p[`CHX_PLAN_STATE] = `CHX_ST_S;
+        p[`CHX_PLAN_STATE]   = `CHX_ST_S;
       end
       K_RANDOM: begin
         p = trk_plan_t'({$urandom(), $urandom()});
@@ -410,12 +410,12 @@ module tb_tracker #(
   function automatic void schedule(int at, int kind, int trk, int op, int err, int wid = 0,
                                    trk_line_t l = '0);
     event_t ev;
-    ev.at = at;
+    ev.at   = at;
     ev.kind = kind;
-    ev.trk = trk;
-    ev.op = op;
-    ev.err = err;
-    ev.wid = wid;
+    ev.trk  = trk;
+    ev.op   = op;
+    ev.err  = err;
+    ev.wid  = wid;
     ev.line = l;
     events.push_back(ev);
   endfunction
@@ -478,10 +478,10 @@ module tb_tracker #(
       model.take_replay(p.trk);
       pipe.push_back(p);
       iss_valid = 1'b1;
-      iss_kind = `CHX_PASS_REPLAY;
-      iss_trk = rpl_trk;
-      iss_req = rpl_req;
-      rpl_take = 1'b1;
+      iss_kind  = `CHX_PASS_REPLAY;
+      iss_trk   = rpl_trk;
+      iss_req   = rpl_req;
+      rpl_take  = 1'b1;
       cov_replay++;
       return;
     end
@@ -497,13 +497,13 @@ module tb_tracker #(
     if (force_kind < 0 && model.free_count() <= `CHX_RSV_SCRUB && !chance(5)) return;
 
     p.kind = force_kind >= 0 ? force_kind : pick_kind();
-    p.cls = `CHX_CLASS_GENERAL;
+    p.cls  = `CHX_CLASS_GENERAL;
     if (p.kind == K_WRITE_BACK || p.kind == K_EVICT) p.cls = `CHX_CLASS_COPYBACK;
     if (force_kind < 0 && chance(2)) begin
       p.kind = K_EMPTY;
       p.cls  = `CHX_CLASS_SCRUB;
     end
-    p.req = make_req(p.kind, force_kind >= 0 ? force_line : lines[rand_range(0, lines.size() - 1)]);
+    p.req = make_req(p.kind, force_kind >= 0 ? force_line : lines[rand_range(0, lines.size()-1)]);
     p.trk = model.lowest_free();
     p.d_cycle = now + 4;
     entry_kind[p.trk] = p.kind;
@@ -523,7 +523,9 @@ module tb_tracker #(
     do begin
       l = trk_line_t'({$urandom(), $urandom()});
       l[`CHX_LINE_SLICE] = 2'b00;
-    end while (model.line_held(l));
+    end while (model.line_held(
+        l
+    ));
     return l;
   endfunction
 
@@ -560,10 +562,16 @@ module tb_tracker #(
     #1;
     model.lookup(p.trk, l, set_of(l), want_chain, want_tail, want_busy);
     if (cam_chain !== want_chain || (want_chain && cam_tail !== TRK_W'(want_tail)))
-      error($sformatf("entry %0d line %h: cam_chain %b tail %0d, model %b tail %0d", p.trk, l,
-                      cam_chain, cam_tail, want_chain, want_tail));
-    if (busy_ways !== want_busy)
-      error($sformatf("busy_ways %h, model %h", busy_ways, want_busy));
+      error($sformatf(
+            "entry %0d line %h: cam_chain %b tail %0d, model %b tail %0d",
+            p.trk,
+            l,
+            cam_chain,
+            cam_tail,
+            want_chain,
+            want_tail
+            ));
+    if (busy_ways !== want_busy) error($sformatf("busy_ways %h, model %h", busy_ways, want_busy));
 
     // choose the outcome as the pipe would
     way = 0;
@@ -580,15 +588,15 @@ module tb_tracker #(
       wid = owt_wid[l];
       cov_wait_wr++;
       foreach (events[k])
-        if (events[k].kind == EV_B && events[k].at == now && events[k].wid == wid)
-          cov_wake_same_cycle++;
+      if (events[k].kind == EV_B && events[k].at == now && events[k].wid == wid)
+        cov_wake_same_cycle++;
     end else if (chance(replay_pct)) begin
       action = `CHX_ACT_REPLAY;
     end else if (chance(error_pct)) begin
       action = `CHX_ACT_ERROR;
     end else begin
       action = `CHX_ACT_RUN;
-      plan = make_plan(p.kind);
+      plan   = make_plan(p.kind);
       if (p.kind != K_WRITE_BACK && p.kind != K_EVICT && p.kind != K_ACK_ONLY && chance(80)) begin
         if (&want_busy) action = `CHX_ACT_REPLAY;
         else begin
@@ -600,8 +608,8 @@ module tb_tracker #(
 
     evict_now = 0;
     if (action == `CHX_ACT_RUN && way_ok && start_evict_avail && chance(evict_pct)) begin
-      evict_now = 1;
-      evict_trk = start_highest;
+      evict_now  = 1;
+      evict_trk  = start_highest;
       evict_line = fresh_line();
       while (evict_line == l) evict_line = fresh_line();
       evict_tgt = chance(5) ? '0 : rand_targets(1, 8);
@@ -619,9 +627,9 @@ module tb_tracker #(
     if (!way_ok) d_way = WAY_W'(rand_range(0, NUM_WAYS - 1));
     if (evict_now) begin
       d_ev_valid = 1'b1;
-      d_ev_trk = TRK_W'(evict_trk);
-      d_ev_line = evict_line;
-      d_ev_tgt = evict_tgt;
+      d_ev_trk   = TRK_W'(evict_trk);
+      d_ev_line  = evict_line;
+      d_ev_tgt   = evict_tgt;
     end
 
     model.decide(p.trk, action, want_tail, wid, set_of(l), way, way_ok, plan);
@@ -716,7 +724,8 @@ module tb_tracker #(
         default: ;
       endcase
       if (!sent) keep.push_back(ev);
-      else if (ev.kind != EV_B) per_entry[ev.trk] = per_entry.exists(ev.trk) ? per_entry[ev.trk] + 1 : 1;
+      else if (ev.kind != EV_B)
+        per_entry[ev.trk] = per_entry.exists(ev.trk) ? per_entry[ev.trk] + 1 : 1;
     end
     events = keep;
 
@@ -741,12 +750,17 @@ module tb_tracker #(
     // model, in the order the tracker sees them
     for (int lane = 0; lane < 2; lane++) begin
       if (ev_rsp_valid[lane])
-        trace(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]), $sformatf("rsp op %0d err %0d",
-              ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W], ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]));
+        trace(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]), $sformatf(
+              "rsp op %0d err %0d",
+              ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W],
+              ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]
+              ));
       if (ev_rsp_valid[lane])
-        err_now |= model.rsp_event(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]),
-                                   int'(ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W]),
-                                   int'(ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]));
+        err_now |= model.rsp_event(
+            int'(ev_rsp_trk[lane*TRK_W+:TRK_W]),
+            int'(ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W]),
+            int'(ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W])
+        );
     end
     if (ev_dat_valid) begin
       int t = int'(ev_dat_trk);
@@ -768,8 +782,7 @@ module tb_tracker #(
     if (rel_valid) begin
       int r = int'(rel_trk);
       if (chain_tail_last == r) cov_link_end++;
-      if (model.e[r].in_pipe || model.e[r].replay || model.e[r].chain_wait ||
-          model.e[r].write_wait)
+      if (model.e[r].in_pipe || model.e[r].replay || model.e[r].chain_wait || model.e[r].write_wait)
         error($sformatf("release of entry %0d that is not executing", r));
       trace(r, "released");
       model.release_entry(r);
@@ -794,10 +807,11 @@ module tb_tracker #(
       error($sformatf("ev_idx %0d, model %0d", ev_idx, start_highest));
     if (!start_evict_avail) cov_no_evict_avail++;
     if (rpl_valid !== (model.replay_count() > 0))
-      error($sformatf("rpl_valid %b with %0d in the model's replay vector", rpl_valid,
-                      model.replay_count()));
+      error($sformatf(
+            "rpl_valid %b with %0d in the model's replay vector", rpl_valid, model.replay_count()));
     if (rpl_valid === 1'b1) begin
-      if (!model.e[rpl_trk].replay) error($sformatf("rpl_trk %0d is not waiting to replay", rpl_trk));
+      if (!model.e[rpl_trk].replay)
+        error($sformatf("rpl_trk %0d is not waiting to replay", rpl_trk));
       else if (rpl_req !== model.e[rpl_trk].req) error($sformatf("rpl_req of entry %0d", rpl_trk));
     end
   endtask
@@ -863,18 +877,39 @@ module tb_tracker #(
   task automatic dump_state();
     foreach (model.e[i])
       if (model.e[i].used)
-        $display("  entry %0d kind %0d run %b cam %b tail %b wait %b/%b replay %b pipe %b count %0d rsp %b comp %b snp2 %b nofwd %b data %b ack %b cdat %b wrq %b fault %b",
-                 i, entry_kind[i], model.e[i].run, model.e[i].in_cam, model.e[i].tail,
-                 model.e[i].chain_wait, model.e[i].write_wait, model.e[i].replay,
-                 model.e[i].in_pipe, model.e[i].count, model.e[i].rsp_now, model.e[i].comp,
-                 model.e[i].snp2, model.e[i].nofwd, model.e[i].data, model.e[i].ack,
-                 model.e[i].cdat, model.e[i].wrq, model.e[i].fault);
+        $display(
+            "  entry %0d kind %0d run %b cam %b tail %b wait %b/%b replay %b pipe %b count %0d rsp %b comp %b snp2 %b nofwd %b data %b ack %b cdat %b wrq %b fault %b",
+            i,
+            entry_kind[i],
+            model.e[i].run,
+            model.e[i].in_cam,
+            model.e[i].tail,
+            model.e[i].chain_wait,
+            model.e[i].write_wait,
+            model.e[i].replay,
+            model.e[i].in_pipe,
+            model.e[i].count,
+            model.e[i].rsp_now,
+            model.e[i].comp,
+            model.e[i].snp2,
+            model.e[i].nofwd,
+            model.e[i].data,
+            model.e[i].ack,
+            model.e[i].cdat,
+            model.e[i].wrq,
+            model.e[i].fault
+        );
     $display("  tracker run %b nofwd %b read %b cdat %b ack %b fault %b fwded %b comp %b",
              dut.run_reg, dut.nofwd_reg, dut.read_reg, dut.cdat_reg, dut.ack_reg, dut.fault_reg,
              dut.fwded_reg, dut.comp_reg);
     foreach (events[k])
-      $display("  event at %0d kind %0d entry %0d op %0d", events[k].at, events[k].kind,
-               events[k].trk, events[k].op);
+      $display(
+          "  event at %0d kind %0d entry %0d op %0d",
+          events[k].at,
+          events[k].kind,
+          events[k].trk,
+          events[k].op
+      );
   endtask
 
   // one clock cycle
@@ -915,8 +950,7 @@ module tb_tracker #(
     auto_issue = 1;
     requests_left = 0;
     take_pct = 100;
-    while ((model.live_count() > 0 || pipe.size() > 0 || events.size() > 0) &&
-           now - start < limit)
+    while ((model.live_count() > 0 || pipe.size() > 0 || events.size() > 0) && now - start < limit)
       cycle();
     repeat (4) cycle();
     if (model.live_count() > 0 || pipe.size() > 0) begin
@@ -949,7 +983,7 @@ module tb_tracker #(
     lines.delete();
     for (int k = 0; k < 12; k++) begin
       trk_line_t l = trk_line_t'({$urandom(), $urandom()});
-      l[`CHX_LINE_SET] = SET_W'(k % 3);
+      l[`CHX_LINE_SET]   = SET_W'(k % 3);
       l[`CHX_LINE_SLICE] = 2'b00;
       lines.push_back(l);
     end
@@ -958,11 +992,11 @@ module tb_tracker #(
   task automatic quiet_knobs();
     default_knobs();
     auto_issue = 0;
-    evict_pct = 0;
+    evict_pct  = 0;
     cancel_pct = 0;
     replay_pct = 0;
-    error_pct = 0;
-    fault_pct = 0;
+    error_pct  = 0;
+    fault_pct  = 0;
     inject_pct = 0;
     foreach (ready_pct[p]) ready_pct[p] = 100;
   endtask
@@ -992,7 +1026,7 @@ module tb_tracker #(
     owt_wid.delete();
     foreach (wid_busy[w]) wid_busy[w] = 0;
     expect_proto_err = 0;
-    chain_tail_last = -1;
+    chain_tail_last  = -1;
   endtask
 
   // results
@@ -1021,7 +1055,8 @@ module tb_tracker #(
       cycle(K_ACK_ONLY, l);
     end
     drain(2000);
-    finish_test("chain of three", cov_chain - chains == 2 && rel_order.size() == 3 && rel_order[0] ==
+    finish_test("chain of three",
+                cov_chain - chains == 2 && rel_order.size() == 3 && rel_order[0] ==
                 first[0] && rel_order[1] == first[1] && rel_order[2] == first[2]);
   endtask
 
@@ -1039,7 +1074,7 @@ module tb_tracker #(
       a = model.lowest_free();
       cycle(K_ACK_ONLY, l);
       repeat (5) cycle();
-      auto_ack = 1;
+      auto_ack   = 1;
       link_cycle = now + 1 + 4;
       schedule(link_cycle - 1 + offset, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
       hits = cov_link_end;
@@ -1049,7 +1084,8 @@ module tb_tracker #(
       drain(500);
       auto_ack = 0;
     end
-    if (link_hits != 1) error($sformatf("%0d offsets released in the cycle of the link", link_hits));
+    if (link_hits != 1)
+      error($sformatf("%0d offsets released in the cycle of the link", link_hits));
     finish_test("link and end in one cycle, all phase offsets", 1);
   endtask
 
@@ -1064,7 +1100,7 @@ module tb_tracker #(
       int d_cycle;
       int waits;
       int same;
-      l = lines[2 + (offset + 2) % 4];
+      l = lines[2+(offset+2)%4];
       cycle(K_WRITE_BACK, l);
       repeat (200) if (!owt_wid.exists(l)) cycle();
       if (!owt_wid.exists(l)) begin
@@ -1076,7 +1112,7 @@ module tb_tracker #(
       d_cycle = now + 1 + 4;
       schedule(d_cycle + offset, EV_B, 0, 0, 0, w, l);
       waits = cov_wait_wr;
-      same = cov_wake_same_cycle;
+      same  = cov_wake_same_cycle;
       cycle(K_READ_MISS, l);
       repeat (12) cycle();
       if ((cov_wait_wr != waits) != (offset >= 0))
@@ -1134,7 +1170,8 @@ module tb_tracker #(
     ready_pct[PORT_RSP] = 60;
     repeat (20 * NUM_TRK) if (rsp_order.size() < count && model.live_count() > 0) cycle();
     for (int k = 1; k < rsp_order.size(); k++) if (rsp_order[k] < rsp_order[k-1]) wraps++;
-    if (rsp_order.size() != count) error($sformatf("%0d responses of %0d", rsp_order.size(), count));
+    if (rsp_order.size() != count)
+      error($sformatf("%0d responses of %0d", rsp_order.size(), count));
     if (wraps > 1) error($sformatf("response order wrapped %0d times", wraps));
     drain(1000);
     finish_test("response arbitration", 1);

@@ -8,8 +8,8 @@ typedef logic [`CHX_LINE_W-1:0] trk_line_t;
 typedef enum int {
   PORT_SNP = 0,
   PORT_RSP = 1,
-  PORT_RD = 2,
-  PORT_WR = 3,
+  PORT_RD  = 2,
+  PORT_WR  = 3,
   PORT_RPL = 4
 } trk_port_e;
 
@@ -21,42 +21,42 @@ class trk_entry;
   trk_plan_t plan;
 
   // line hazard
-  bit in_cam;
-  bit tail;
-  bit has_next;
-  int next;
-  bit chain_wait;
-  bit write_wait;
-  int wid;
-  bit replay;
-  bit in_pipe;
+  bit        in_cam;
+  bit        tail;
+  bit        has_next;
+  int        next;
+  bit        chain_wait;
+  bit        write_wait;
+  int        wid;
+  bit        replay;
+  bit        in_pipe;
 
   // recorded way
-  bit way_valid;
-  int set;
-  int way;
+  bit        way_valid;
+  int        set;
+  int        way;
 
   // due items
-  bit run;
-  bit rsp_now;
-  bit comp;
-  bit snp2;
-  int count;
-  bit nofwd;
-  bit fwded;
-  bit read_due;
-  bit read_sent;
-  bit cdat;
-  bit data;
-  bit cancel;
-  bit snp_data;
-  bit write_sent;
-  bit wrq;
-  bit ack;
-  bit fault;
-  bit clear;
+  bit        run;
+  bit        rsp_now;
+  bit        comp;
+  bit        snp2;
+  int        count;
+  bit        nofwd;
+  bit        fwded;
+  bit        read_due;
+  bit        read_sent;
+  bit        cdat;
+  bit        data;
+  bit        cancel;
+  bit        snp_data;
+  bit        write_sent;
+  bit        wrq;
+  bit        ack;
+  bit        fault;
+  bit        clear;
 
-  int wait_grants[5];
+  int        wait_grants[5];
 
   function trk_line_t line();
     return req[`CHX_REQ_ADDR];
@@ -96,8 +96,8 @@ endclass
 
 class tracker_model;
   int       n;
-  trk_entry e[];
-  string    errors[$];
+  trk_entry e          [];
+  string    errors     [$ ];
   int       fair_limit;
 
   function new(int num);
@@ -190,17 +190,19 @@ class tracker_model;
     case (p)
       PORT_SNP: return x.snp2 && x.count == 0;
       PORT_RSP: return x.rsp_now || (x.comp && snoops_done(i) && !x.data);
-      PORT_RD: return x.read_due;
-      PORT_WR: return snoops_done(i) && !x.data && write_needed(i) && !x.write_sent;
-      default: return 0;
+      PORT_RD:  return x.read_due;
+      PORT_WR:  return snoops_done(i) && !x.data && write_needed(i) && !x.write_sent;
+      default:  return 0;
     endcase
   endfunction
 
   function bit done(int i);
     trk_entry x = e[i];
-    return x.run && !x.rsp_now && !x.comp && snoops_done(i) && !x.nofwd && !x.read_due &&
-        !x.cdat && !x.data && (!write_needed(i) || x.write_sent) &&
-        !x.wrq && (!x.ack || x.fault);
+    return x.run && !x.rsp_now && !x.comp && snoops_done(
+        i
+    ) && !x.nofwd && !x.read_due && !x.cdat && !x.data && (!write_needed(
+        i
+    ) || x.write_sent) && !x.wrq && (!x.ack || x.fault);
   endfunction
 
   // allocation by the issue stage
@@ -215,14 +217,14 @@ class tracker_model;
 
   function void take_replay(int i);
     if (!e[i].replay) fail($sformatf("replay of entry %0d that is not in the replay vector", i));
-    e[i].replay = 0;
+    e[i].replay  = 0;
     e[i].in_pipe = 1;
     foreach (e[k]) begin
       if (k != i && e[k].replay) begin
         e[k].wait_grants[PORT_RPL]++;
         if (e[k].wait_grants[PORT_RPL] > fair_limit)
-          fail($sformatf("entry %0d passed over %0d times for replay", k,
-                         e[k].wait_grants[PORT_RPL]));
+          fail($sformatf("entry %0d passed over %0d times for replay", k, e[k].wait_grants[PORT_RPL]
+               ));
       end
     end
     e[i].wait_grants[PORT_RPL] = 0;
@@ -356,7 +358,7 @@ class tracker_model;
       ok = 1;
       if (err != `CHX_ERR_OK) begin
         x.fault = 1;
-        x.comp = 1;
+        x.comp  = 1;
       end
     end else if (op == `CHX_RSP_COMP_ACK && x.run && x.ack) begin
       x.ack = 0;
@@ -382,7 +384,7 @@ class tracker_model;
     end
     if (ok && err != `CHX_ERR_OK) begin
       x.fault = 1;
-      x.comp = 1;
+      x.comp  = 1;
     end
     return !ok;
   endfunction
@@ -409,8 +411,8 @@ class tracker_model;
       if (may_send(k, p)) begin
         e[k].wait_grants[p]++;
         if (e[k].wait_grants[p] > fair_limit)
-          fail($sformatf("entry %0d passed over %0d times on port %s", k, e[k].wait_grants[p],
-                         p.name()));
+          fail($sformatf(
+               "entry %0d passed over %0d times on port %s", k, e[k].wait_grants[p], p.name()));
       end else begin
         e[k].wait_grants[p] = 0;
       end
@@ -435,7 +437,7 @@ class tracker_model;
                      f[`CHX_SNP_FWDTXNID] != x.req[`CHX_REQ_TXNID]))
       fail($sformatf("snoop flit of entry %0d names the wrong requester: %h", i, f));
     granted(i, PORT_SNP);
-    x.snp2 = 0;
+    x.snp2  = 0;
     x.count = count_ones(x.plan[`CHX_PLAN_SNP2_TGT]);
   endfunction
 
@@ -454,15 +456,15 @@ class tracker_model;
     end
     want[`CHX_RSP_AGENT] = x.req[`CHX_REQ_SRCID];
     want[`CHX_RSP_TXNID] = x.req[`CHX_REQ_TXNID];
-    want[`CHX_RSP_DBID] = i[`CHX_DBID_W-1:0];
+    want[`CHX_RSP_DBID]  = i[`CHX_DBID_W-1:0];
     want[`CHX_RSP_STATE] = x.plan[`CHX_PLAN_STATE];
-    want[`CHX_RSP_ERR] = x.plan[`CHX_PLAN_ERR];
+    want[`CHX_RSP_ERR]   = x.plan[`CHX_PLAN_ERR];
     if (x.rsp_now) begin
       want[`CHX_RSP_OPCODE] = x.plan[`CHX_PLAN_RSP_OP];
     end else begin
       want[`CHX_RSP_OPCODE] = `CHX_RSP_COMP;
       if (x.fault) begin
-        want[`CHX_RSP_ERR] = `CHX_ERR_FAULT;
+        want[`CHX_RSP_ERR]   = `CHX_ERR_FAULT;
         want[`CHX_RSP_STATE] = `CHX_ST_I;
       end
     end
