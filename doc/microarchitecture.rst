@@ -68,6 +68,11 @@ tracker.
 Ingress asserts ``rpl_take`` in the cycle it issues that entry as a REPLAY pass. Replays go
 ahead of new requests.
 
+Ingress reuses its RetryAck and PCrdGrant slot only once it has emptied, so ``ing_rsp_ready``
+stays out of stage I, and at most one of them leaves every other cycle. A resend with
+ALLOWRETRY clear uses a grant only if its agent holds one of its opcode's class, and is treated as
+a first send otherwise.
+
 ``snp_hold`` and ``ar_hold`` stop new issue (NEW and REPLAY) while the first-snoop queue or the
 read queue could not take one more entry from each pass in stages I to D. A hold is applied
 before acceptance, never to a pass already issued.
@@ -98,13 +103,19 @@ RUN        enters the line CAM as head and tail (if not already there), records 
            ``d_way`` when ``d_way_valid``, and executes ``d_plan``
 CHAIN      enters the CAM as the new tail behind ``d_tail``; waits until released
 WAIT_WR    enters the CAM as head and waits for B of write ID ``d_wid``, then replays
-REPLAY     no CAM entry; goes straight back to the replay vector (all ways busy or no eviction
-           entry)
+REPLAY     goes straight back to the replay vector (all ways busy or no eviction entry); an
+           entry already in the CAM keeps its place so that its waiters stay linked
 ERROR      sends Comp with status FAULT and releases; the row is untouched
 =========  ====================================================================================
 
 If the tail of a chain is released in the cycle that D links a new entry behind it, the release
-logic sees the link and moves the new entry to the replay vector in that cycle.
+logic sees the link and moves the new entry to the replay vector in that cycle. Likewise, a B
+response in the cycle that D parks a pass with WAIT_WR on that write sends the pass straight to
+replay, because the AXI manager drops the outstanding-write entry at the end of that cycle.
+
+Stage D drives ``d_way_valid`` and ``d_way`` for CHAIN and WAIT_WR passes that hit as well as
+for RUN, and the tracker records them, so a line held in the CAM is never chosen as a victim. An
+invalid way is allocated even when the busy mask marks it, because no live line sits there.
 
 With ``d_ev_valid`` the pass also starts an eviction in entry ``d_ev_trk`` (always ``ev_idx``)
 for line ``d_ev_line``: the entry enters the CAM as head, sends SnpCleanInvalid to ``d_ev_tgt``
@@ -130,6 +141,15 @@ The plan bits are in ``chx_defines.vh`` (``CHX_PLAN_*``). The tracker executes t
   SnpRespData also forces a write of the merged slot.
 * ``COMPACK``: hold the line until CompAck.
 
+The four action ports (``trk_snp``, ``trk_rsp``, ``trk_rd``, ``trk_wr``) are registered
+valid and ready pairs, and an entry is never released while its flit still sits in a port
+register. At most one entry is released per cycle, round-robin among the finished ones.
+
+A response or data beat with any status other than OK is malformed. The snoop unit passes it on
+with status FAULT, and the tracker ends the transaction with Comp (status FAULT, state I) in place
+of its planned completion, drops any late read and the requester's write, and stops waiting for
+CompAck. Dirty snoop data is still written.
+
 An entry is released when every due item is done, a required write has been accepted into the
 write queue (``ev_wrq``), and CompData has left (``ev_cdat``). The release frees the entry, drops
 its CAM entry, moves its chain successor to the replay vector and raises ``rel_valid``.
@@ -146,7 +166,9 @@ have been taken by the port buffers' credits. ``ev_b_*`` fires on every B.
 Data slots
 ----------
 
-Slot ``n`` belongs to tracker ``n`` and is cleared by ``slot_clr_*`` when the entry is allocated.
+Slot ``n`` belongs to tracker ``n``. The tracker clears it through ``slot_clr_*`` after the
+entry is released, and clears every slot after reset. Stage I and stage D can allocate in one
+cycle and there is one clear port, so clearing at release keeps every slot clean before reuse.
 A slot holds 64 bytes with two masks: bytes written by the requester and bytes written by snoop
 data. Requester bytes win in either arrival order. ``slot_rd_mask`` gives the write strobes: all
 bytes if any snoop data arrived, else the requester's bytes.
