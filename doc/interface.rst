@@ -637,6 +637,56 @@ Agent rules
 
 The testbench checks every rule at the port with an assertion.
 
+Protocol models
+---------------
+
+Two Murphi models check the protocol before and beside the RTL (``make model``, run with
+rumur, not in CI). They fixed several rules of this specification, and their two findings are
+the design's.
+
+The message model has three clusters and one I/O agent on two lines in a one-way snoop-filter
+set, two request trackers (one kept for copy-backs) and one eviction tracker. Agents send bursts
+of two requests and wait for the slice to go quiet, so a lost transaction shows up as a deadlock.
+It checks one writer or many readers, that every cached line has an entry, the data value (a
+small counter per line), that no transaction is lost or duplicated, and deadlock freedom. It
+leaves out exclusives, partial writes, quarantine and the SnpCleanInvSet rebuild, error
+completions and the safe state, link credits, and more than one outstanding write per line.
+
+The pipeline model follows stages I to D cycle by cycle with three trackers, two sets in two
+banks and the bank ring, the same-set rule, the deferred row writes, the pending-row bypass and
+the line CAM with chain links and ends. It checks that no pass reads a stale row and no waiter is
+lost. It leaves out snoops, data, plans, classes, scrub and sweep passes, ECC and the shadow
+copy. Removing the bank ring, the same-set rule or two of the pending rows each gives a stale
+read.
+
+Rules that the models settled:
+
+* A PCrdGrant may reach the agent before the RetryAck it answers.
+* A chain head that replays keeps its place in the line CAM.
+* A non-ordered WriteUnique gets DBIDResp on its first pass, an ordered one only on the pass
+  that runs it.
+* A failed forward makes the home read memory and send CompData with state S for ReadShared, E
+  for ReadUnique and I for ReadOnce.
+* ReadShared forwarded by an E owner leaves the entry Owned with a clean owner.
+* A memory write waits for the B response of an earlier write to the same line.
+
+Findings, each now a rule of the design and a test:
+
+=====================================================  =============================================
+case                                                   rule and test
+=====================================================  =============================================
+A line held in the CAM by a waiting entry (chained,    Waiting entries record the set and way of a
+released for replay, or waiting for a write's B) was   line they hit, so the line is never a victim.
+taken as a victim. Cluster 1 holds X dirty, its        The tracker checker ``a_evict_line_unheld``
+SnpRespData write of X is held, cluster 0 writes X     guards it in every top-level test, and
+back and then reads Y in the same set. The eviction    ``random_mix`` drives it.
+of X lets the WriteBack replay with X absent, and the
+dirty data never reaches memory.
+A write's B response arriving in the cycle that D      The wake-up logic sees that cycle's decision,
+parks a pass on that write lost the waiter.            like a chain link. Covered by the tracker's
+                                                       unit test at every offset.
+=====================================================  =============================================
+
 Pipeline and latency
 --------------------
 

@@ -14,7 +14,7 @@ rm -f "$out"/*.result
 # One mutant: find its line (by number, or by its unique text once the file has moved on),
 # apply it to a copy, check that the copy still elaborates, then run the named test.
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 result copy
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 result copy scope
   if [[ -z $test || $test == - ]]; then
     result="no test"
   else
@@ -30,11 +30,16 @@ run_one() {
       mkdir -p "$copy"
       tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
       NEW="$new" perl -i -pe 'if ($. == '"$line"') { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
+      if [[ $file == rtl/core/* ]]; then
+        scope=(-f rtl/chx_core.f --top-module chx_slice_core)
+      else
+        scope=(-f rtl/chx_hn_sim.f --top-module chx_hn)
+      fi
       if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl \
-              -f rtl/chx_hn_sim.f --top-module chx_hn) >"$copy/elab.log" 2>&1; then
+              "${scope[@]}") >"$copy/elab.log" 2>&1; then
         result="build error"
       else
-        timeout "$MUTANT_TIMEOUT" make -C "$copy" BUILD=build JOBS=2 "$test" >"$copy/run.log" 2>&1
+        timeout "$MUTANT_TIMEOUT" make -C "$copy" BUILD=build JOBS=2 $test >"$copy/run.log" 2>&1
         case $? in
           0) result="survived" ;;
           124) result="time-out" ;;
