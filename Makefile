@@ -20,7 +20,7 @@ LINT_TARGETS :=
 ELAB_TARGETS :=
 MODEL_TARGETS :=
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model clean print-targets
 all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
@@ -29,6 +29,9 @@ lint: $(LINT_TARGETS)
 test: $(TEST_TARGETS)
 elab: $(ELAB_TARGETS)
 model: $(MODEL_TARGETS)
+
+print-targets:
+	@echo mutants test-top $(filter-out test-top,$(TEST_TARGETS)) $(ELAB_TARGETS) $(LINT_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

@@ -102,11 +102,11 @@ row  failing case                           severity  fix, or reason for none   
                                                       WriteUnique release their
                                                       tracker once their data is
                                                       queued.
-14   Folding the set index into the check   minor     Each macro word stores its      ram_index_fault
-     bits maps ten address bits into seven            row's 10-bit set index and
-     check bits, so some multi-bit                    stage E checks all three. The
-     row-address faults give a zero                   Hsiao code stays a plain
-     syndrome.                                        (42,35) code.
+14   Folding the set index into the check   minor     Each macro word stores its      tag-RAM unit test
+     bits maps ten address bits into seven            row's 10-bit set index and      (row-address fault in
+     check bits, so some multi-bit                    stage E checks all three. The   each of the 12 macros)
+     row-address faults give a zero                   Hsiao code stays a plain        and the SF-pipeline
+     syndrome.                                        (42,35) code.                   set-index case
 15   RREADY is decided two cycles before    minor     The core counts the RREADY      rready_credit_hold and
      it reaches the port, so asserting it             cycles still in the delay line  the read-data FIFO
      whenever the read-data FIFO has room             as taken.                       assertion
