@@ -258,10 +258,12 @@ The tag-RAM read address comes from the main core without delay, because a read 
 effect, and it is still compared two cycles later. Row writes reach the RAM only after comparison,
 which is why the cores bypass their own deferred writes. AXI needs AR, AW and W valid to stay
 stable until ready, which a core two cycles away cannot do, so each of these channels ends in a
-small port buffer after the comparator (4, 4 and 8 entries). The core sees each buffer as
+small port buffer after the comparator (8, 4 and 8 entries). The core sees each buffer as
 credits, and every handshake at the port returns a credit through the input tap. The port buffers
 carry parity per entry and duplicated pointers, and an error in either is fatal. Every outbound
-port signal is registered after the fence.
+port signal is registered after the fence. The AR buffer has eight entries because an AR credit
+takes five cycles to come back to the core, and four entries would carry only 0.8 reads per cycle
+in a burst of misses.
 
 Faults
 ------

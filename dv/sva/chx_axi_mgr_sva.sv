@@ -62,9 +62,10 @@ module chx_axi_mgr_sva #(
   a_ar_id_free: assert property (ar_send |-> !rid_busy_reg[rid_free]);
   a_ar_out: assert property (ar_send |=> ar_valid && rid_busy_reg[ar_id]);
   a_ar_idle: assert property (!ar_send |=> !ar_valid);
-  a_first_direct: assert property (d_ar_valid && ar_go
+  a_first_direct: assert property (d_ar_valid && ar_go && arq_count_reg == 0
                                    |=> ar_valid && ar_line == $past(d_ar_line));
-  a_first_queued: assert property (d_ar_valid && !ar_go |-> push_first);
+  a_first_queued: assert property (d_ar_valid && !(ar_go && arq_count_reg == 0) |-> push_first);
+  a_queue_first: assert property (ar_go && arq_count_reg != 0 |-> send_queued);
   a_queue_no_overflow: assert property (push_first |-> int'(arq_count_reg) < ArqDepth);
   a_queue_no_underflow: assert property (send_queued |-> arq_count_reg != 0);
   a_queue_before_late: assert property (send_late |-> arq_count_reg == 0);

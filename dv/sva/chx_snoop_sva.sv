@@ -58,7 +58,7 @@ module chx_snoop_sva #(
   // verilog_format: off
 
   // credits
-  a_snp_credit: assert property (snp_send |-> snp_crd_reg != 0);
+  a_snp_credit: assert property (snp_send |-> snp_crd_reg != 0 || m_snp_crd);
   a_snp_credit_wrap: assert property (m_snp_crd && !snp_send |-> int'(snp_crd_reg) != CrdMax);
   a_rsp_credit: assert property (trk_rsp_ready || ing_rsp_ready |-> rsp_crd_reg != 0);
   a_rsp_credit_wrap: assert property (m_rsp_crd |-> int'(rsp_crd_reg) != CrdMax);
@@ -66,9 +66,13 @@ module chx_snoop_sva #(
   a_dat_credit_wrap: assert property (m_dat_crd |-> int'(dat_crd_reg) != CrdMax);
 
   // first snoops go out at once or wait in the queue
-  a_first_direct: assert property (d_snp_valid && snp_crd_reg != 0
+  a_first_direct: assert property (d_snp_valid && (snp_crd_reg != 0 || m_snp_crd) &&
+                                   snpq_count_reg == 0
                                    |=> m_snp_valid && m_snp_flit == $past(d_snp_flit));
-  a_first_queued: assert property (d_snp_valid && snp_crd_reg == 0 |-> push_first);
+  a_first_queued: assert property (d_snp_valid && !((snp_crd_reg != 0 || m_snp_crd) &&
+                                   snpq_count_reg == 0) |-> push_first);
+  a_queue_first: assert property ((snp_crd_reg != 0 || m_snp_crd) && snpq_count_reg != 0
+                                  |-> send_queued);
   a_queue_no_overflow: assert property (push_first |-> int'(snpq_count_reg) < SnpqDepth);
   a_queue_no_underflow: assert property (send_queued |-> snpq_count_reg != 0);
   a_queue_before_tracker: assert property (send_held |-> snpq_count_reg == 0);
@@ -78,10 +82,10 @@ module chx_snoop_sva #(
 
   // tracker snoops
   a_tracker_ready: assert property (trk_snp_ready == !held_valid_reg);
-  a_age_hold: assert property ((held_valid_reg || snpq_count_reg != 0) && !send_held &&
-                               !send_queued && int'(held_age_reg) == AgeLast |=> snp_hold);
+  a_age_hold: assert property ((held_valid_reg ? !send_held : snpq_count_reg != 0 && !send_queued)
+                               && int'(held_age_reg) == AgeLast |=> snp_hold);
   a_free_slot_used: assert property (held_valid_reg && !d_snp_valid && snpq_count_reg == 0 &&
-                                     snp_crd_reg != 0 |-> send_held);
+                                     (snp_crd_reg != 0 || m_snp_crd) |-> send_held);
 
   // m_rsp arbitration
   a_rsp_one_grant: assert property (!(trk_rsp_ready && ing_rsp_ready));

@@ -1,9 +1,10 @@
 // AXI4 memory manager of one slice core.
 //
 // The first read of a pass comes from stage D and is never refused. It goes straight to the AR
-// register when an AR credit and a read ID are free and waits in a short queue otherwise, ahead
-// of the tracker's late reads. A write takes a write ID, records its line in the outstanding-write
-// table and sends AW and two W beats read from the tracker's data slot. B frees both again.
+// register when an AR credit and a read ID are free and nothing is queued, and otherwise joins
+// the back of a short queue that drains ahead of the tracker's late reads. A write takes a write
+// ID, records its line in the outstanding-write table and sends AW and two W beats read from the
+// tracker's data slot. B frees both again.
 
 `include "chx_defines.vh"
 
@@ -150,10 +151,10 @@ module chx_axi_mgr #(
   reg  [    TRK_W-1:0] late_trk_reg;
   reg  [   LINE_W-1:0] late_line_reg;
 
-  // AR choice
-  wire                 send_first = d_ar_valid & ar_go;
-  wire                 push_first = d_ar_valid & ~ar_go;
-  wire                 send_queued = ar_go & ~d_ar_valid & ~arq_empty;
+  // AR choice, queued reads first
+  wire                 send_first = d_ar_valid & ar_go & arq_empty;
+  wire                 push_first = d_ar_valid & ~send_first;
+  wire                 send_queued = ar_go & ~arq_empty;
   wire                 send_late = ar_go & ~d_ar_valid & arq_empty & late_valid_reg;
   wire                 ar_send = send_first | send_queued | send_late;
   wire                 late_take = trk_rd_valid & ~late_valid_reg;

@@ -1,10 +1,10 @@
 // Snoop dispatcher, response collector and the m_rsp and m_dat channels.
 //
 // A first snoop from stage D goes straight into the m_snp register when a credit is there and
-// waits in a short queue otherwise. Tracker snoops are held in one register and take the cycles
-// that first snoops leave free. Inbound responses become tracker events one cycle later, data
-// beats are merged into the per-tracker slots of chx_snoop_slots, and CompData is built from the
-// AXI manager's read-data FIFO.
+// nothing is queued, and otherwise joins the back of a short queue. Tracker snoops are held in
+// one register and take the cycles that first snoops leave free. Inbound responses become
+// tracker events one cycle later, data beats are merged into the per-tracker slots of
+// chx_snoop_slots, and CompData is built from the AXI manager's read-data FIFO.
 
 `include "chx_defines.vh"
 
@@ -102,8 +102,10 @@ module chx_snoop #(
   localparam [CRD_W-1:0] CRD_ONE = ONE[CRD_W-1:0];
 
   // m_snp credits
+  // A returned credit is used in the cycle it arrives. With the registered count alone the loop
+  // is one cycle longer than the agents' buffers cover, and a burst of first snoops leaves late.
   reg [CRD_W-1:0] snp_crd_reg;
-  wire snp_crd_ok = snp_crd_reg != {CRD_W{1'b0}};
+  wire snp_crd_ok = (snp_crd_reg != {CRD_W{1'b0}}) | m_snp_crd;
 
   // first-snoop queue
   reg [`CHX_SNP_W-1:0] snpq_flit[0:SNPQ_DEPTH-1];
@@ -118,10 +120,10 @@ module chx_snoop #(
   reg [AGE_W-1:0] held_age_reg;
   reg age_hold_reg;
 
-  // m_snp choice
-  wire send_first = d_snp_valid & snp_crd_ok;
-  wire push_first = d_snp_valid & ~snp_crd_ok;
-  wire send_queued = snp_crd_ok & ~d_snp_valid & ~snpq_empty;
+  // m_snp choice, queued first snoops first
+  wire send_first = d_snp_valid & snp_crd_ok & snpq_empty;
+  wire push_first = d_snp_valid & ~send_first;
+  wire send_queued = snp_crd_ok & ~snpq_empty;
   wire send_held = snp_crd_ok & ~d_snp_valid & snpq_empty & held_valid_reg;
   wire snp_send = send_first | send_queued | send_held;
   wire held_take = trk_snp_valid & ~held_valid_reg;
@@ -187,11 +189,11 @@ module chx_snoop #(
     end
   end
 
-  // Count the cycles that a deferred snoop (queued first snoop or held tracker snoop) has waited.
-  // Every 32nd cycle we hold stage I for one cycle, which leaves stage D without a pass four
-  // cycles later and gives m_snp a free slot. The queue is included because a steady stream of
-  // first snoops would otherwise starve it.
-  wire deferred_waiting = (~snpq_empty | held_valid_reg) & ~send_queued & ~send_held;
+  // Count the cycles that a deferred snoop (the held tracker snoop, else the queue head) has
+  // waited. Every 32nd cycle we hold stage I for one cycle, which leaves stage D without a pass
+  // four cycles later and gives m_snp a free slot. The held snoop keeps counting while the queue
+  // drains, because it goes only once the queue is empty.
+  wire deferred_waiting = held_valid_reg ? ~send_held : (~snpq_empty & ~send_queued);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -1638,7 +1638,12 @@ module tb_snpaxi;
       // deeply interleaved reads are put on both beats at the memory.
       if (window == 3) begin
         check(early_first_beats == 0, "no first beat left alone with up to four bursts interleaved");
+
+        // drain the reads first, so that every read runs under one error rule
+        run_reads = 0;
+        wait (reads.size() == 0);
         interleave_depth = 32;
+        run_reads = 1;
       end
       snp_credit_rate = 0;
       rsp_credit_rate = 0;
