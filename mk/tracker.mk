@@ -28,8 +28,10 @@ $(TRACKER_BUILD)/%/Vtb_tracker: $(TRACKER_DEPS)
 	  --Mdir $(TRACKER_BUILD)/$* -o Vtb_tracker --top-module tb_tracker \
 	  -f rtl/core/tracker.f dv/sva/chx_tracker_sva.sv $(TRACKER_TB)
 
-test-tracker: $(TRACKER_BUILD)/full/Vtb_tracker $(TRACKER_BUILD)/small/Vtb_tracker
-	@set -e; for cfg in full small; do for seed in $(TRACKER_SEEDS); do \
+TRACKER_CFGS ?= full small
+
+test-tracker: $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)
+	@set -e; for cfg in $(TRACKER_CFGS); do for seed in $(TRACKER_SEEDS); do \
 	  echo "tracker $$cfg seed $$seed"; \
 	  $(TRACKER_BUILD)/$$cfg/Vtb_tracker +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +seed=$$seed; \

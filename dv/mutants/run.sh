@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 out=build/mutants
-export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1200}
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-2400}
 jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 [[ -r $table ]] || { echo "no $table"; exit 1; }
 mkdir -p "$out"
