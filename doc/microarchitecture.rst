@@ -114,7 +114,14 @@ response in the cycle that D parks a pass with WAIT_WR on that write sends the p
 replay, because the AXI manager drops the outstanding-write entry at the end of that cycle.
 
 Stage D drives ``d_way_valid`` and ``d_way`` for CHAIN and WAIT_WR passes that hit as well as
-for RUN, and the tracker records them, so a line held in the CAM is never chosen as a victim. An
+for RUN, and the tracker records set and way at every decision (a REPLAY decision clears them).
+When a chain head is released, its successor takes over the head's way if it has none of its
+own and keeps it until its next decision or its release. A line held in the CAM is therefore
+never chosen as a victim.
+
+Stage D checks the outstanding-write table only for the pass's own line, so an eviction can
+write back a victim whose earlier write has no B yet. The AXI manager holds such a write
+(``trk_wr_ready`` low) until that B, and writes to one line reach AXI one at a time. An
 invalid way is allocated even when the busy mask marks it, because no live line sits there.
 
 With ``d_ev_valid`` the pass also starts an eviction in entry ``d_ev_trk`` (always ``ev_idx``)

@@ -199,6 +199,11 @@ class chx_tests;
       "throughput_link3":           t_throughput(3, 0, 0);
       "throughput_allread":         t_throughput(2, 1, 0);
       "throughput_owned":           t_throughput(2, 0, 1);
+      "ordered_cross_deadlock":     t_ordered_cross_deadlock();
+      "evict_retry_refetch":        t_evict_retry_refetch();
+      "snoop_starvation":           t_snoop_starvation();
+      "backinv_writeback_race":     t_backinv_writeback_race();
+      "divergence_at_grant":        t_divergence_at_grant();
       default: chx_log::error($sformatf("unknown test %s", name));
     endcase
     if (!env.hung && !skip_drain) drain();

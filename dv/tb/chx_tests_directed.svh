@@ -381,3 +381,447 @@
     wait_txn(env.cl[0].load(x));
     expect_eq("lane after the good write", lane_value(env.cl[0].cache[x].data, 3), 2);
   endtask
+
+  // Port log helpers
+
+  function longint unsigned rsp_cycle(int chan, int slice, int op, int agent, int txnid, longint unsigned since = 0);
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      rsp_flit_t   r;
+      if (e.chan != chan || e.slice != slice || e.cycle < since) continue;
+      r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+      if (r.opcode == 3'(op) && r.agent == 4'(agent) && r.txnid == 8'(txnid)) return e.cycle;
+    end
+    return 0;
+  endfunction
+
+  function int count_class(int op, int cls, int agent);
+    int n = 0;
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      rsp_flit_t   r;
+      if (e.chan != CH_MRSP) continue;
+      r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+      if (r.opcode == 3'(op) && r.pcrdtype == 2'(cls) && r.agent == 4'(agent)) n++;
+    end
+    return n;
+  endfunction
+
+  // Crossing ordered writes of two I/O agents
+
+  task t_ordered_cross_deadlock();
+    line_t           x = mk(0, 30, 5);
+    line_t           y = mk(1, 30, 6);
+    chx_txn          t8x, t8y, t9x, t9y;
+    longint unsigned start;
+    longint unsigned ack, dbid;
+    reset_dut();
+
+    // cluster 2 holds both lines and answers late, so the first writes wait on their snoops
+    wait_txn(env.cl[2].load(x));
+    wait_txn(env.cl[2].load(y));
+    cfg.slow_snp_agent = 2;
+    cfg.slow_snp_cycles = 150;
+
+    start = chx_log::cycle;
+    t8x = env.io[0].write_unique(x, 0, 1);
+    t9y = env.io[1].write_unique(y, 0, 1);
+    t8y = env.io[0].write_unique(y, 0, 1);
+    t9x = env.io[1].write_unique(x, 0, 1);
+
+    // the second writes go out on the first DBIDResps and find their lines busy
+    while ((env.io[0].wait_dbid.size() > 0 || env.io[1].wait_dbid.size() > 0) && chx_log::cycle < start + 100)
+      cycles(1);
+    if (env.io[0].wait_dbid.size() != 0 || env.io[1].wait_dbid.size() != 0)
+      chx_log::error("second ordered writes were not sent within 100 cycles");
+    if (t8x.done || t9y.done) chx_log::error("first ordered writes ended before the second ones were sent");
+
+    // every write ends, well inside the bound, and nothing deadlocks
+    wait_txn(t8x, 1000);
+    wait_txn(t9y, 1000);
+    wait_txn(t8y, 1000);
+    wait_txn(t9x, 1000);
+    if (!(t8x.done && t8y.done && t9x.done && t9y.done)) return;
+    if (t8y.end_cycle < t8x.end_cycle || t9x.end_cycle < t9y.end_cycle)
+      chx_log::error("ordered writes of one agent completed out of order");
+    if (chx_log::cycle > start + 1000) chx_log::error($sformatf("crossing writes took %0d cycles", chx_log::cycle - start));
+
+    // a chained ordered write gets its DBIDResp only after the head's CompAck
+    ack  = rsp_cycle(CH_RSP, 1, `CHX_RSP_COMP_ACK, 9, t9y.dbid, start);
+    dbid = rsp_cycle(CH_MRSP, 1, `CHX_RSP_DBID_RESP, 8, t8y.txnid, start);
+    if (ack == 0 || dbid == 0 || dbid <= ack)
+      chx_log::error($sformatf("line Y: agent 8 DBIDResp in %0d, agent 9 CompAck in %0d", dbid, ack));
+    ack  = rsp_cycle(CH_RSP, 0, `CHX_RSP_COMP_ACK, 8, t8x.dbid, start);
+    dbid = rsp_cycle(CH_MRSP, 0, `CHX_RSP_DBID_RESP, 9, t9x.txnid, start);
+    if (ack == 0 || dbid == 0 || dbid <= ack)
+      chx_log::error($sformatf("line X: agent 9 DBIDResp in %0d, agent 8 CompAck in %0d", dbid, ack));
+
+    // both lanes of both lines reach memory
+    cycles(300);
+    expect_eq("X lane of agent 8", lane_value(env.mem[0].peek(x), 0), t8x.lane_seq);
+    expect_eq("X lane of agent 9", lane_value(env.mem[0].peek(x), 1), t9x.lane_seq);
+    expect_eq("Y lane of agent 8", lane_value(env.mem[1].peek(y), 0), t8y.lane_seq);
+    expect_eq("Y lane of agent 9", lane_value(env.mem[1].peek(y), 1), t9y.lane_seq);
+    expect_state(2, x, `CHX_ST_I);
+    expect_state(2, y, `CHX_ST_I);
+    cfg.slow_snp_agent = -1;
+  endtask
+
+  // Hold 55 general trackers of slice 0: five lines held by cluster 0, which answers no snoop,
+  // each wanted by seven clusters and four I/O agents
+  task hold_general(int set_base, int tag, ref chx_txn held[$]);
+    chx_txn t[$];
+    for (int i = 0; i < 5; i++) begin
+      t.push_back(env.cl[0].load(mk(0, set_base + i, tag)));
+      cycles(12);
+    end
+    foreach (t[i]) wait_txn(t[i]);
+    cycles(50);
+    env.cl[0].hold_snoops = 1;
+    for (int i = 0; i < 5; i++) begin
+      for (int a = 1; a < 8; a++) held.push_back(env.cl[a].load(mk(0, set_base + i, tag)));
+      for (int a = 0; a < 4; a++) held.push_back(env.io[a].read_once(mk(0, set_base + i, tag)));
+    end
+    cycles(200);
+  endtask
+
+  // Retried Evict: no new request for its line until it completes
+  task t_evict_retry_refetch();
+    line_t           x = mk(0, 140, 2);
+    chx_txn          held[$], wb[$], prep[$], ev, t;
+    longint unsigned start, comp;
+    int              sends = 0;
+    reset_dut();
+
+    // cluster 1 has four dirty lines and cluster 2 holds X
+    for (int j = 0; j < 4; j++) begin
+      prep.push_back(env.cl[1].store(mk(0, 130 + j, 2)));
+      cycles(12);
+    end
+    prep.push_back(env.cl[2].load(x));
+    foreach (prep[i]) wait_txn(prep[i]);
+    expect_state(2, x, `CHX_ST_E);
+
+    // 55 general trackers, then four WriteBacks whose data is held: 59 live
+    hold_general(120, 2, held);
+    expect_eq("RetryAck with 55 general trackers", count_mrsp(`CHX_RSP_RETRY_ACK), 0);
+    env.cl[1].hold_wb_data = 1;
+    for (int j = 0; j < 4; j++) begin
+      wb.push_back(env.cl[1].evict(mk(0, 130 + j, 2)));
+      cycles(20);
+    end
+    cycles(100);
+    expect_eq("copy-back retries with 59 live trackers", count_mrsp(`CHX_RSP_RETRY_ACK), 0);
+
+    // the Evict is refused, and cluster 2 keeps X busy while it waits for a grant
+    start = chx_log::cycle;
+    ev = env.cl[2].evict(x);
+    cycles(100);
+    expect_eq("RetryAck class 1 to cluster 2", count_class(`CHX_RSP_RETRY_ACK, 1, 2), 1);
+    if (!ev.retried || ev.done) chx_log::error("Evict of X was not retried");
+    if (!env.cl[2].line_busy(x)) chx_log::error("cluster 2 would send a new request for X before its Evict ends");
+    if (!env.fab.cb_line.exists(2) || !env.fab.cb_line[2].exists(ev.txnid))
+      chx_log::error("port check does not cover the retried Evict");
+
+    // the WriteBack data frees trackers, the grant arrives and the Evict is resent
+    env.cl[1].hold_wb_data = 0;
+    wait_txn(ev, 1000);
+    foreach (wb[i]) wait_txn(wb[i], 1000);
+    expect_eq("resends of the Evict", ev.resends, 1);
+    expect_eq("grants of class 1 to cluster 2", count_class(`CHX_RSP_PCRD_GRANT, 1, 2), 1);
+    comp = rsp_cycle(CH_MRSP, 0, `CHX_RSP_COMP, 2, ev.txnid, start);
+    if (comp == 0) chx_log::error("no Comp for the Evict at the port");
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      req_flit_t   r;
+      if (e.chan != CH_REQ || e.cycle < start || (comp != 0 && e.cycle > comp)) continue;
+      r = req_unpack(e.bits[`CHX_REQ_W-1:0]);
+      if (r.srcid != 4'd2 || r.addr != x) continue;
+      sends++;
+      if (r.txnid != ev.txnid || r.opcode != `CHX_OP_EVICT)
+        chx_log::error($sformatf("cluster 2 sent %s for X in cycle %0d before its Evict ended", req_name(r.opcode),
+                                 e.cycle));
+    end
+    expect_eq("Evict flits for X before its Comp", sends, 2);
+
+    // let everything else finish
+    env.cl[0].hold_snoops = 0;
+    foreach (held[i]) wait_txn(held[i], 2000);
+
+    // the refetch misses, and a second cluster's ReadUnique snoops the new holder
+    t = env.cl[2].load(x);
+    wait_txn(t);
+    expect_state(2, x, `CHX_ST_E);
+    expect_eq("snoops for X after the Evict", count_snoops(-1, x), 0);
+    expect_eq("memory reads of X", reads_of(x), 2);
+    t = env.cl[3].store(x);
+    wait_txn(t);
+    expect_eq("SnpUniqueFwd to cluster 2", count_snoops(`CHX_SNP_UNIQUE_FWD, x, 2), 1);
+    expect_state(3, x, `CHX_ST_M);
+    expect_state(2, x, `CHX_ST_I);
+  endtask
+
+  // Second-phase snoop under a stream of first snoops
+  task t_snoop_starvation();
+    line_t           z = mk(0, 200, 2);
+    line_t           held_lines[$];
+    chx_txn          prep[$], ru;
+    int              next_line[4];
+    longint unsigned inv, fwd, answered, start;
+    int              busy_cycles = 0;
+    reset_dut();
+
+    // 32 lines across all four banks, held by clusters 4 to 7
+    for (int i = 0; i < 32; i++) begin
+      held_lines.push_back(mk(0, 40 + i, 1));
+      prep.push_back(env.cl[4 + i % 4].load(held_lines[i]));
+      cycles(10);
+    end
+    // Z is shared by clusters 1 and 2, with cluster 1 the owner
+    wait_txn(env.cl[1].load(z));
+    wait_txn(env.cl[2].load(z));
+    foreach (prep[i]) wait_txn(prep[i]);
+    for (int a = 0; a < 4; a++) next_line[a] = a * 8;
+
+    // one ReadOnce per cycle, rotating over the I/O agents
+    start = chx_log::cycle;
+    for (int c = 0; c < 600; c++) begin
+      int a = c % 4;
+      if (c == 100) ru = env.cl[0].store(z);
+      if (ru != null && ru.done && c > 100 + 150) break;
+      for (int tries = 0; tries < 32; tries++) begin
+        line_t l = held_lines[next_line[a]];
+        next_line[a] = (next_line[a] + 1) % 32;
+        if (env.io[a].line_busy(l) || env.io[a].txns.size() >= 16) continue;
+        void'(env.io[a].read_once(l));
+        break;
+      end
+      cycles(1);
+    end
+    wait_txn(ru, 500);
+    if (!ru.done) return;
+    if (ru.end_cycle - ru.start_cycle > 200)
+      chx_log::error($sformatf("ReadUnique of Z took %0d cycles", ru.end_cycle - ru.start_cycle));
+
+    // the second phase starts once cluster 2 has answered
+    inv = snoop_cycle(`CHX_SNP_INVALID, z);
+    fwd = snoop_cycle(`CHX_SNP_UNIQUE_FWD, z);
+    expect_eq("SnpInvalid to cluster 2", count_snoops(`CHX_SNP_INVALID, z, 2), 1);
+    expect_eq("SnpUniqueFwd to cluster 1", count_snoops(`CHX_SNP_UNIQUE_FWD, z, 1), 1);
+    answered = 0;
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      rsp_flit_t   r;
+      if (e.chan != CH_RSP || e.slice != 0 || e.cycle < inv) continue;
+      r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+      if (r.agent == 4'd2 && r.opcode == `CHX_RSP_SNP_RESP && answered == 0) answered = e.cycle;
+    end
+    for (longint unsigned cy = answered; cy < fwd; cy++)
+      foreach (env.fab.port_log[i])
+        if (env.fab.port_log[i].cycle == cy && env.fab.port_log[i].chan == CH_SNP && env.fab.port_log[i].slice == 0)
+          busy_cycles++;
+    chx_log::info($sformatf("SnpInvalid %0d, answer %0d, SnpUniqueFwd %0d, m_snp busy %0d of %0d cycles", inv,
+                            answered, fwd, busy_cycles, fwd - answered));
+    // 32 cycles of waiting, one skipped issue slot and the pipeline to the port
+    if (answered == 0 || fwd == 0 || fwd > answered + 64)
+      chx_log::error($sformatf("SnpUniqueFwd in %0d, %0d cycles after the SnpInvalid answer", fwd, fwd - answered));
+    expect_state(0, z, `CHX_ST_M);
+    expect_state(1, z, `CHX_ST_I);
+    expect_state(2, z, `CHX_ST_I);
+  endtask
+
+  // Back-invalidation of a victim whose holder starts a WriteBack of it
+  task t_backinv_writeback_race();
+    line_t           fresh = mk(0, 300, 40);
+    line_t           victim = '0;
+    chx_txn          prep[$], rd, wb;
+    longint unsigned scan_from, snoop_at, data_at, cdr;
+    bit              found = 0;
+    line_data_t      dirty;
+    reset_dut();
+
+    // cluster 1 fills all 16 ways of set 300 with dirty lines
+    for (int w = 0; w < 16; w++) begin
+      prep.push_back(env.cl[1].store(mk(0, 300, 20 + w)));
+      cycles(12);
+    end
+    foreach (prep[i]) wait_txn(prep[i]);
+    cycles(50);
+
+    // a 17th line evicts one of them and cluster 1 answers the SnpCleanInvalid late
+    cfg.slow_snp_agent = 1;
+    cfg.slow_snp_cycles = 40;
+    scan_from = env.fab.port_log.size();
+    rd = env.cl[2].load(fresh);
+    for (int c = 0; c < 200 && !found; c++) begin
+      cycles(1);
+      for (int i = scan_from; i < env.fab.port_log.size(); i++) begin
+        port_event_t e = env.fab.port_log[i];
+        snp_flit_t   s;
+        if (e.chan != CH_SNP) continue;
+        s = snp_unpack(e.bits[`CHX_SNP_W-1:0]);
+        if (s.opcode == `CHX_SNP_CLEAN_INV && s.tgtvec[1] && set_of(s.addr) == 300 && slice_of(s.addr) == 0) begin
+          victim = s.addr;
+          snoop_at = e.cycle;
+          found = 1;
+        end
+      end
+      scan_from = env.fab.port_log.size();
+    end
+    if (!found) begin
+      chx_log::error("no SnpCleanInvalid for set 300");
+      return;
+    end
+
+    // the WriteBack crosses the snoop on its way to the home
+    dirty = env.cl[1].cache[victim].data;
+    wb = env.cl[1].evict(victim);
+    wait_txn(rd);
+    wait_txn(wb);
+    cycles(300);
+    cfg.slow_snp_agent = -1;
+
+    expect_state(2, fresh, `CHX_ST_E);
+    expect_eq("SnpCleanInvalid flits in the set", count_snoops(`CHX_SNP_CLEAN_INV, victim), 1);
+    expect_eq("SnpRespData beats from the write-back buffer", count_dat_in(`CHX_DAT_SNP_RESP_DATA, 1), 2);
+    expect_eq("cancelled WriteBack beats", count_dat_in(`CHX_DAT_CB_WR_CANCEL, 1), 2);
+    expect_eq("CopyBackWrData beats", count_dat_in(`CHX_DAT_CB_WR_DATA, 1), 0);
+    expect_eq("memory writes of the victim", writes_of(victim), 1);
+    expect_eq("victim counter in memory", counter_of(env.mem[0].peek(victim)), counter_of(dirty));
+    expect_eq("victim counter against the store count", counter_of(dirty), env.chk.base[victim] + 1);
+
+    // the WriteBack is answered only after the eviction took the dirty data
+    data_at = 0;
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      dat_flit_t   d;
+      if (e.chan != CH_DAT || e.cycle < snoop_at) continue;
+      d = dat_unpack(e.bits);
+      if (d.opcode == `CHX_DAT_SNP_RESP_DATA && d.agent == 4'd1 && data_at == 0) data_at = e.cycle;
+    end
+    cdr = rsp_cycle(CH_MRSP, 0, `CHX_RSP_COMP_DBID_RESP, 1, wb.txnid, snoop_at);
+    if (cdr == 0 || data_at == 0 || cdr <= data_at)
+      chx_log::error($sformatf("CompDBIDResp in %0d, eviction data in %0d", cdr, data_at));
+  endtask
+
+  // Divergence forced as a PCrdGrant leaves the core
+  task grant_round(int set_base, int tag, ref longint unsigned release_at, ref chx_txn probe, ref chx_txn held[$]);
+    hold_general(set_base, tag, held);
+    probe = env.cl[1].load(mk(0, set_base + 30, tag));
+    cycles(100);
+    if (!probe.retried) chx_log::error("56th general request was not retried");
+    release_at = chx_log::cycle;
+    env.cl[0].hold_snoops = 0;
+  endtask
+
+  function longint unsigned first_grant(longint unsigned since);
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      if (e.chan == CH_MRSP && e.slice == 0 && e.cycle >= since &&
+          rsp_unpack(e.bits[`CHX_RSP_W-1:0]).opcode == `CHX_RSP_PCRD_GRANT)
+        return e.cycle;
+    end
+    return 0;
+  endfunction
+
+  // Force the shadow input in cycle force_at and watch the fence
+  task force_and_watch(longint unsigned force_at, ref longint unsigned forced, ref longint unsigned c,
+                       ref longint unsigned fault_cycle);
+    forced = 0;
+    c = 0;
+    fault_cycle = 0;
+    // the injection lands two cycles after the request to the top level
+    while (chx_log::cycle + 2 < force_at) cycles(1);
+    env.inject_slice = 0;
+    while (env.inject_slice >= 0) cycles(1);
+    forced = chx_log::cycle + 1;
+    for (int i = 0; i < 40; i++) begin
+      cycles(1);
+      if (c == 0 && env.obs[0].divergence) c = chx_log::cycle;
+      if (fault_cycle == 0 && env.vif[0].fault) fault_cycle = chx_log::cycle;
+      if (c != 0 && chx_log::cycle > c &&
+          (env.vif[0].m_snp_valid || env.vif[0].m_rsp_valid || env.vif[0].m_dat_valid || env.vif[0].s_req_crd ||
+           env.vif[0].s_rsp_crd != 0 || env.vif[0].s_dat_crd || env.vif[0].arvalid || env.vif[0].awvalid ||
+           env.vif[0].wvalid || env.vif[0].rready || env.vif[0].bready))
+        chx_log::error($sformatf("slice 0 output active in cycle c+%0d", chx_log::cycle - c));
+    end
+    if (c == 0) chx_log::error("no divergence seen");
+    else if (fault_cycle == 0 || fault_cycle > c + 2)
+      chx_log::error($sformatf("fault in cycle %0d after divergence in %0d", fault_cycle, c));
+  endtask
+
+  // Nothing, and no grant in particular, leaves the fenced slice
+  function void check_fenced_log(longint unsigned c, longint unsigned since);
+    int late = 0;
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      if (e.slice != 0 || e.cycle <= c || e.cycle < since || !(e.chan inside {CH_SNP, CH_MRSP, CH_MDAT})) continue;
+      late++;
+      if (e.chan == CH_MRSP && rsp_unpack(e.bits[`CHX_RSP_W-1:0]).opcode == `CHX_RSP_PCRD_GRANT)
+        chx_log::error($sformatf("PCrdGrant left the fenced slice in cycle %0d", e.cycle));
+    end
+    expect_eq("slice 0 port flits after the fence", late, 0);
+    if (!env.vif[0].fault) chx_log::error("fault line dropped");
+    for (int k = 1; k < 4; k++) if (env.vif[k].fault) chx_log::error($sformatf("slice %0d fault", k));
+  endfunction
+
+  task t_divergence_at_grant();
+    chx_txn          probe, held[$];
+    longint unsigned release_at, grant_at, delay, leave, compare, forced, c, fault_cycle;
+    int              lead[] = '{3, 4, 1, 6, 0, 7, 2, 5};
+    reset_dut();
+    // fixed agent delays, so every round sees the grant at the same offset from the release
+    cfg.snp_delay_max = 0;
+    cfg.ack_delay_max = 0;
+
+    // first round learns when the grant reaches m_rsp
+    grant_round(100, 3, release_at, probe, held);
+    for (int i = 0; i < 300 && first_grant(release_at) == 0; i++) cycles(1);
+    grant_at = first_grant(release_at);
+    if (grant_at == 0) begin
+      chx_log::error("no PCrdGrant after the trackers were freed");
+      return;
+    end
+    delay = grant_at - release_at;
+    wait_txn(probe, 2000);
+    foreach (held[i]) wait_txn(held[i], 2000);
+    held.delete();
+    cycles(100);
+
+    // second round forces the shadow input in the cycle the grant leaves the main core
+    grant_round(150, 4, release_at, probe, held);
+    leave = release_at + delay - 3;
+    fault_expected = 1;
+    data_check = 0;
+    skip_drain = 1;
+    errors_allowed = 1;
+    force_and_watch(leave, forced, c, fault_cycle);
+    chx_log::info($sformatf("grant leaves the core in %0d, shadow input forced in %0d, divergence in %0d, fault in %0d",
+                            leave, forced, c, fault_cycle));
+    if (c == 0) return;
+    cycles(300);
+    check_fenced_log(c, release_at);
+
+    // Later rounds, each from reset, try force cycles before the grant's compare cycle until the
+    // first divergent cycle is that compare cycle. The lag from the force to the divergence depends
+    // on the state of the request path, so no single measured lag can be reused.
+    foreach (lead[i]) begin
+      reset_dut();
+      cfg.snp_delay_max = 0;
+      cfg.ack_delay_max = 0;
+      grant_round(100, 3, release_at, probe, held);
+      held.delete();
+      compare = release_at + delay - 1;
+      force_and_watch(compare - lead[i], forced, c, fault_cycle);
+      chx_log::info($sformatf("grant compared in %0d, shadow input forced in %0d, divergence in %0d, fault in %0d",
+                              compare, forced, c, fault_cycle));
+      if (c == 0) return;
+      cycles(300);
+      check_fenced_log(c, release_at);
+      if (c == compare) begin
+        if (first_grant(release_at) != 0) chx_log::error("the grant compared in the divergent cycle reached m_rsp");
+        return;
+      end
+    end
+    chx_log::error("no round put the divergence in the grant's compare cycle");
+  endtask

@@ -339,6 +339,19 @@ module chx_axi_mgr #(
   assign owt_hit = |owt_match;
   assign owt_wid = owt_match_wid;
 
+  // An eviction can write back a victim line whose earlier write has no B yet, because stage D
+  // checks only the pass's own line. We hold such a write here so that writes to one line still
+  // reach AXI one at a time.
+  reg [AXI_WR_IDS-1:0] wr_line_match;
+
+  always @* begin
+    for (id = 0; id < AXI_WR_IDS; id = id + 1) begin
+      wr_line_match[id] = wid_busy_reg[id] & (owt_line_reg[id] == trk_wr_line);
+    end
+  end
+
+  wire wr_line_busy = |wr_line_match;
+
   // write in progress
   reg wr_busy_reg;
   reg [TRK_W-1:0] wr_trk_reg;
@@ -349,12 +362,12 @@ module chx_axi_mgr #(
   reg [CRD_W-1:0] aw_crd_reg;
   reg [CRD_W-1:0] w_crd_reg;
 
-  wire wr_take = trk_wr_valid & ~wr_busy_reg & wid_any_free;
+  wire wr_take = trk_wr_valid & ~wr_busy_reg & wid_any_free & ~wr_line_busy;
   wire aw_send = wr_busy_reg & ~wr_aw_done_reg & (aw_crd_reg != {CRD_W{1'b0}});
   wire w_send = wr_busy_reg & (wr_aw_done_reg | aw_send) & (w_crd_reg != {CRD_W{1'b0}});
   wire wr_done = w_send & wr_beat_reg;
 
-  assign trk_wr_ready = ~wr_busy_reg & wid_any_free;
+  assign trk_wr_ready = ~wr_busy_reg & wid_any_free & ~wr_line_busy;
   assign slot_rd_trk  = wr_trk_reg;
 
   always @(posedge clk) begin

@@ -252,6 +252,9 @@ module chx_tracker #(
     wire b_now;
     reg rel_link;
     reg [TRK_W-1:0] rel_successor;
+    reg rel_way_valid;
+    reg [SET_W-1:0] rel_set;
+    reg [WAY_W-1:0] rel_way;
     reg [`CHX_REQ_W-1:0] evict_req;
     reg [`CHX_PLAN_W-1:0] evict_plan;
     reg [`CHX_PLAN_W-1:0] d_plan_used;
@@ -333,12 +336,20 @@ module chx_tracker #(
         .grant_idx  (rel_idx)
     );
 
+    // The successor inherits the released head's way, because it may have joined the chain
+    // before the head allocated the line and so recorded none of its own.
     always @(*) begin
         rel_link = 1'b0;
         rel_successor = {TRK_W{1'b0}};
+        rel_way_valid = 1'b0;
+        rel_set = {SET_W{1'b0}};
+        rel_way = {WAY_W{1'b0}};
         for (i = 0; i < NUM_TRK; i = i + 1) begin
             rel_link = rel_link | (link_reg[i] & rel_grant[i]);
             rel_successor = rel_successor | (next_reg[i*TRK_W+:TRK_W] & {TRK_W{rel_grant[i]}});
+            rel_way_valid = rel_way_valid | (way_valid_reg[i] & rel_grant[i]);
+            rel_set = rel_set | (set_reg[i*SET_W+:SET_W] & {SET_W{rel_grant[i]}});
+            rel_way = rel_way | (way_reg[i*WAY_W+:WAY_W] & {WAY_W{rel_grant[i]}});
         end
     end
 
@@ -408,12 +419,15 @@ module chx_tracker #(
             wire ack0_ok = rsp0_sel[g] && op0 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g];
             wire ack1_ok = rsp1_sel[g] && op1 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g] &&
                 !ack0_ok;
+            // The slots pair every beat that is not SnpRespData as requester data, so a pair
+            // with a foreign opcode (CompData, reserved) is taken as the write and faulted.
+            wire requester_beat = ev_dat_op != `CHX_DAT_SNP_RESP_DATA;
             wire write_data = ev_dat_op == `CHX_DAT_CB_WR_DATA ||
                 ev_dat_op == `CHX_DAT_NCB_WR_DATA || ev_dat_op == `CHX_DAT_CB_WR_CANCEL;
-            wire data_ok = dat_sel[g] && write_data && run_reg[g] && data_reg[g];
+            wire data_ok = dat_sel[g] && requester_beat && run_reg[g] && data_reg[g];
             wire fwded_now = (snoop0_ok && op0 == `CHX_RSP_SNP_RESP_FWDED) ||
                 (snoop1_ok && op1 == `CHX_RSP_SNP_RESP_FWDED) || snoopd_ok;
-            wire dat_fault = ev_dat_err != `CHX_ERR_OK;
+            wire dat_fault = ev_dat_err != `CHX_ERR_OK || (requester_beat && !write_data);
             wire fault_now = (snoop0_ok && ev_rsp_err[0+:`CHX_ERR_W] != `CHX_ERR_OK) ||
                 (snoop1_ok && ev_rsp_err[`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK) ||
                 ((snoopd_ok || data_ok) && dat_fault);
@@ -458,7 +472,8 @@ module chx_tracker #(
                 successor_sel[g] || (chain_here && link_end) || (write_wait_reg[g] && b_here) ||
                 (wait_here && b_now));
             assign run_next[g] = !rel_here && (run_reg[g] || load_plan);
-            assign way_valid_next[g] = !rel_here && (run_here ? d_way_valid : way_valid_reg[g]);
+            assign way_valid_next[g] = !rel_here && (d_sel[g] ? d_way_valid :
+                (way_valid_reg[g] || (successor_sel[g] && rel_way_valid)));
             assign clear_next[g] = (clear_reg[g] && !clear_grant[g]) || rel_here;
 
             // due items
@@ -798,9 +813,12 @@ module chx_tracker #(
                 plan_reg[i*PLAN_W+:PLAN_W] <= d_plan_used;
             end
 
-            if (d_sel[i] && act_run && d_way_valid) begin
+            if (d_sel[i] && d_way_valid) begin
                 set_reg[i*SET_W+:SET_W] <= d_set;
                 way_reg[i*WAY_W+:WAY_W] <= d_way;
+            end else if (successor_sel[i] && rel_way_valid) begin
+                set_reg[i*SET_W+:SET_W] <= rel_set;
+                way_reg[i*WAY_W+:WAY_W] <= rel_way;
             end
 
             if (tail_sel[i]) next_reg[i*TRK_W+:TRK_W] <= d_trk;

@@ -254,6 +254,8 @@ module tb_tracker #(
   int           delay_max;
   int           b_delay_min;
   int           b_delay_max;
+  int           hit_way;
+  int           foreign_pct;
   trk_line_t    lines               [              $];
 
   // coverage of the corner cases
@@ -269,6 +271,7 @@ module tb_tracker #(
   int           cov_min_free;
   int           cov_no_evict_avail;
   int           cov_replay;
+  int           cov_fault_comp;
 
   function automatic int rand_range(int lo, int hi);
     return int'($urandom_range(hi, lo));
@@ -445,6 +448,7 @@ module tb_tracker #(
     int r = rand_range(0, 99);
     int op = r < cancel_pct ? `CHX_DAT_CB_WR_CANCEL : r < 60 ? `CHX_DAT_CB_WR_DATA :
         `CHX_DAT_NCB_WR_DATA;
+    if (chance(foreign_pct)) op = rand_range(`CHX_DAT_COMP_DATA, 7);
     schedule(later(), EV_DAT, trk, op, fault_or_ok());
   endfunction
 
@@ -529,6 +533,22 @@ module tb_tracker #(
     return l;
   endfunction
 
+  // A waiting pass that hits reports the line's way, or any way for a line nobody records.
+  task automatic waiter_way(input trk_line_t l, output bit way_ok, output int way);
+    way_ok = 0;
+    way = 0;
+    if (hit_way >= 0) begin
+      way_ok = 1;
+      way = hit_way;
+    end else if (hit_way == -1) begin
+      way_ok = model.line_way(l, way);
+      if (!way_ok && chance(50)) begin
+        way_ok = 1;
+        way = rand_range(0, NUM_WAYS - 1);
+      end
+    end
+  endtask
+
   task automatic decision_stage();
     pass_t p;
     bit want_chain;
@@ -583,10 +603,12 @@ module tb_tracker #(
     end else if (want_chain) begin
       action = `CHX_ACT_CHAIN;
       cov_chain++;
+      waiter_way(l, way_ok, way);
     end else if (owt_wid.exists(l)) begin
       action = `CHX_ACT_WAIT_WR;
       wid = owt_wid[l];
       cov_wait_wr++;
+      waiter_way(l, way_ok, way);
       foreach (events[k])
       if (events[k].kind == EV_B && events[k].at == now && events[k].wid == wid)
         cov_wake_same_cycle++;
@@ -597,7 +619,13 @@ module tb_tracker #(
     end else begin
       action = `CHX_ACT_RUN;
       plan   = make_plan(p.kind);
-      if (p.kind != K_WRITE_BACK && p.kind != K_EVICT && p.kind != K_ACK_ONLY && chance(80)) begin
+      if (hit_way >= 0) begin
+        way = hit_way;
+        way_ok = 1;
+      end else if (hit_way < -1) begin
+        way_ok = 0;
+      end else if (p.kind != K_WRITE_BACK && p.kind != K_EVICT && p.kind != K_ACK_ONLY &&
+                   chance(80)) begin
         if (&want_busy) action = `CHX_ACT_REPLAY;
         else begin
           do way = rand_range(0, NUM_WAYS - 1); while (want_busy[way]);
@@ -842,6 +870,7 @@ module tb_tracker #(
       bit first = t < NUM_TRK && model.e[t].rsp_now;
       trace(t, $sformatf("rsp flit %h", trk_rsp_flit));
       model.rsp_flit(trk_rsp_flit);
+      if (trk_rsp_flit[`CHX_RSP_ERR] == `CHX_ERR_FAULT) cov_fault_comp++;
       rsp_order.push_back(t);
       if (t < NUM_TRK) begin
         if (first && model.e[t].data) write_data(t);
@@ -980,6 +1009,8 @@ module tb_tracker #(
     delay_max = 20;
     b_delay_min = 5;
     b_delay_max = 60;
+    hit_way = -1;
+    foreign_pct = 1;
     lines.delete();
     for (int k = 0; k < 12; k++) begin
       trk_line_t l = trk_line_t'({$urandom(), $urandom()});
@@ -994,6 +1025,7 @@ module tb_tracker #(
     auto_issue = 0;
     evict_pct  = 0;
     cancel_pct = 0;
+    foreign_pct = 0;
     replay_pct = 0;
     error_pct  = 0;
     fault_pct  = 0;
@@ -1124,6 +1156,95 @@ module tb_tracker #(
     finish_test("wait on an outstanding write, woken by B", 1);
   endtask
 
+  // busy_ways for the set of a line, read between cycles
+  task automatic expect_busy(input trk_line_t l, input int way, input string what);
+    d_look_set = SET_W'(set_of(l));
+    #1;
+    if (busy_ways[way] !== 1'b1) error($sformatf("%s: way %0d of set %0d not busy", what, way,
+                                                 set_of(l)));
+  endtask
+
+  // directed: a line held by a waiter keeps its way out of victim choice
+  task automatic test_waiter_way();
+    trk_line_t l;
+    int a;
+    int b;
+    quiet_knobs();
+    auto_ack = 0;
+    l = lines[0];
+
+    // waiter that recorded the way itself
+    a = model.lowest_free();
+    hit_way = 5;
+    cycle(K_ACK_ONLY, l);
+    b = model.lowest_free();
+    cycle(K_ACK_ONLY, l);
+    repeat (6) cycle();
+    expect_busy(l, 5, "chained waiter");
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    repeat (4) cycle();
+    if (!model.e[b].replay) error("waiter not released to the replay vector");
+    expect_busy(l, 5, "released waiter");
+    hit_way  = -1;
+    auto_ack = 1;
+    drain(500);
+
+    // waiter that joined before the head had a way takes the head's
+    auto_issue = 0;
+    auto_ack = 0;
+    a = model.lowest_free();
+    hit_way = 7;
+    cycle(K_ACK_ONLY, l);
+    b = model.lowest_free();
+    hit_way = -2;
+    cycle(K_ACK_ONLY, l);
+    repeat (6) cycle();
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    repeat (4) cycle();
+    if (!model.e[b].replay) error("waiter not released to the replay vector");
+    expect_busy(l, 7, "waiter after the head left");
+    hit_way  = -1;
+    auto_ack = 1;
+    drain(500);
+
+    // head waiting on a write to its line
+    auto_issue = 0;
+    manual_b = 1;
+    auto_ack = 1;
+    hit_way = -2;
+    cycle(K_WRITE_BACK, l);
+    repeat (200) if (!owt_wid.exists(l)) cycle();
+    if (!owt_wid.exists(l)) error("the write-back never reached the write queue");
+    repeat (4) cycle();
+    b = model.lowest_free();
+    hit_way = 9;
+    cycle(K_READ_MISS, l);
+    repeat (6) cycle();
+    if (!model.e[b].write_wait) error("read did not wait on the write");
+    expect_busy(l, 9, "write waiter");
+    schedule(now + 1, EV_B, 0, 0, 0, owt_wid[l], l);
+    repeat (4) cycle();
+    if (!model.e[b].replay) error("write waiter not woken");
+    expect_busy(l, 9, "woken write waiter");
+    hit_way = -1;
+    drain(500);
+    finish_test("waiting entries keep the line's way", 1);
+  endtask
+
+  // directed: write beats with an opcode that no requester sends end in Comp FAULT
+  task automatic test_foreign_write_opcode();
+    int faults = cov_fault_comp;
+    int flagged = cov_proto_err;
+    quiet_knobs();
+    foreign_pct = 100;
+    for (int k = 0; k < 4; k++) cycle(K_WRITE_UNIQUE, fresh_line());
+    drain(1000);
+    if (cov_fault_comp - faults != 4)
+      error($sformatf("%0d Comp FAULT for 4 malformed writes", cov_fault_comp - faults));
+    if (cov_proto_err != flagged) error("a malformed write beat was dropped as unmatched");
+    finish_test("write beats with a foreign opcode", 1);
+  endtask
+
   // directed: every pass evicts a line
   task automatic test_evictions();
     int evicts;
@@ -1246,6 +1367,7 @@ module tb_tracker #(
     cov_min_free = NUM_TRK;
     cov_no_evict_avail = 0;
     cov_replay = 0;
+    cov_fault_comp = 0;
     cycle_limit = 400000;
     default_knobs();
     reset_dut();
@@ -1253,6 +1375,8 @@ module tb_tracker #(
     test_chain_of_three();
     test_link_end();
     test_wait_write();
+    test_waiter_way();
+    test_foreign_write_opcode();
     test_evictions();
     test_event_bursts();
     test_response_fairness();

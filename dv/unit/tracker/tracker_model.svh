@@ -159,6 +159,18 @@ class tracker_model;
     return 0;
   endfunction
 
+  // way recorded for a line by any entry that holds it
+  function bit line_way(trk_line_t l, output int way);
+    way = 0;
+    foreach (e[i]) begin
+      if (e[i].in_cam && e[i].way_valid && e[i].line() == l) begin
+        way = e[i].way;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // stage D lookups
   function void lookup(int trk, trk_line_t l, int set, output bit chain, output int tail,
                        output logic [`CHX_NUM_WAYS-1:0] busy);
@@ -265,12 +277,12 @@ class tracker_model;
                        trk_plan_t plan);
     trk_plan_t fault_plan = '0;
     e[i].in_pipe = 0;
+    e[i].way_valid = way_valid;
+    e[i].set = set;
+    e[i].way = way;
     case (action)
       `CHX_ACT_RUN: begin
         if (e[i].cls != `CHX_CLASS_SCRUB) enter_line(i);
-        e[i].way_valid = way_valid;
-        e[i].set = set;
-        e[i].way = way;
         start_plan(i, plan);
       end
       `CHX_ACT_CHAIN: begin
@@ -323,6 +335,11 @@ class tracker_model;
       int s = e[i].next;
       e[s].chain_wait = 0;
       e[s].replay = 1;
+      if (e[i].way_valid) begin
+        e[s].way_valid = 1;
+        e[s].set = e[i].set;
+        e[s].way = e[i].way;
+      end
     end
     e[i].reset();
     e[i].clear = 1;
@@ -376,9 +393,12 @@ class tracker_model;
       x.fwded = 1;
       if (err == `CHX_ERR_OK) x.snp_data = 1;
       ok = 1;
-    end else if ((op == `CHX_DAT_CB_WR_DATA || op == `CHX_DAT_NCB_WR_DATA ||
-                  op == `CHX_DAT_CB_WR_CANCEL) && x.run && x.data) begin
+    end else if (op != `CHX_DAT_SNP_RESP_DATA && x.run && x.data) begin
+      // any other opcode is a requester beat, malformed unless it is a write opcode
       x.data = 0;
+      if (!(op == `CHX_DAT_CB_WR_DATA || op == `CHX_DAT_NCB_WR_DATA ||
+            op == `CHX_DAT_CB_WR_CANCEL))
+        err = `CHX_ERR_FAULT;
       if (op == `CHX_DAT_CB_WR_CANCEL) x.cancel = 1;
       ok = 1;
     end

@@ -29,3 +29,15 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   wait in the buffer from 1 to about 130 cycles between arrival and first acceptance (about half
   issue in the cycle after arrival), so the issue stage, not the tracker or read pools, limits
   the rate.
+
+- Divergence never lands on the grant's compare cycle. Test divergence_at_grant, seed 1, slice 0.
+  A PCrdGrant of class 0 to cluster 1 is compared in cycle 4343 (port cycle 4344), and the
+  shadow's ``s_req_valid`` is inverted at leads of 0 to 7 cycles before that cycle in eight
+  rounds from reset. Expected: one round whose first divergent cycle is the grant's compare
+  cycle, so that the fence of that cycle is seen to stop the grant (interface specification,
+  safe state). Seen: the first divergent cycle falls 2 to 5 cycles after the force and lands 1
+  to 5 cycles before or 3 cycles after the compare cycle (for example force 4340, divergence
+  4342, grant compared 4343), and the grant's own compare cycle moves by a few cycles between
+  rounds. In every round the outputs are low from the cycle after the divergence, the fault
+  line rises in the next cycle and no PCrdGrant leaves the slice. This is a limit of the
+  injection point, not a design fault.
