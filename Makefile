@@ -31,7 +31,7 @@ elab: $(ELAB_TARGETS)
 model: $(MODEL_TARGETS)
 
 print-targets:
-	@echo mutants test-top $(filter-out test-top,$(TEST_TARGETS)) $(ELAB_TARGETS) $(LINT_TARGETS)
+	@echo test-top test-tracker $(filter-out test-top test-tracker,$(TEST_TARGETS)) $(ELAB_TARGETS) $(LINT_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

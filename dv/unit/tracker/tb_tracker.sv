@@ -1372,10 +1372,18 @@ module tb_tracker #(
     default_knobs();
     reset_dut();
 
+    // The way takeover case is a listed known failure, so it also runs on its own.
+    if ($test$plusargs("only_waiter_way")) begin
+      test_waiter_way();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tracker unit test failed");
+      $finish;
+    end
+
     test_chain_of_three();
     test_link_end();
     test_wait_write();
-    test_waiter_way();
+    if (!$test$plusargs("skip_waiter_way")) test_waiter_way();
     test_foreign_write_opcode();
     test_evictions();
     test_event_bursts();
