@@ -179,3 +179,63 @@ cycle and there is one clear port, so clearing at release keeps every slot clean
 A slot holds 64 bytes with two masks: bytes written by the requester and bytes written by snoop
 data. Requester bytes win in either arrival order. ``slot_rd_mask`` gives the write strobes: all
 bytes if any snoop data arrived, else the requester's bytes.
+
+Shell interfaces
+----------------
+
+The shell units (lockstep shell, fault manager, fault injection and registers) see the cores only
+through compared outputs. Every core output below is registered in the core, delayed and compared
+in the ``events`` group of the comparator like any port flit, and only the compared main copy
+reaches the fault manager and the registers.
+
+=========================  ======================  ===================================================
+core output                width                   meaning
+=========================  ======================  ===================================================
+``ev_axi_err_valid``       1                       R beat or B with SLVERR or DECERR
+``ev_axi_err_write``       1                       the error was on a B response
+``ev_axi_err_id``          ``CHX_ARID_W``          RID, or BID in the low bits
+``ev_axi_err_resp``        2                       RRESP or BRESP
+``ev_proto_err_valid``     1                       a protocol error by an agent this cycle
+``ev_proto_err_more``      1                       a second one in the same cycle (counted, not
+                                                   logged)
+``ev_proto_err_agent``     ``CHX_AGENT_W``         AGENT field of the offending flit
+``ev_proto_err_chan``      ``CHX_PCHAN_W``         ``s_rsp`` lane 0, lane 1 or ``s_dat``
+``ev_proto_err_opcode``    3                       opcode of the offending flit
+``ev_proto_err_reason``    ``CHX_PERR_W``          ``CHX_PERR_*`` (unmatched flits included)
+``ev_quar_overflow``       1                       a set had to enter a full quarantine table
+``quar_valid``             ``CHX_QUAR_DEPTH``      quarantine table entries in use
+``quar_set``               ``CHX_QUAR_DEPTH`` x    set of each entry
+                           ``SET_W``
+``quar_rebuild``           ``CHX_QUAR_DEPTH``      entry whose rebuild has started
+=========================  ======================  ===================================================
+
+The existing ``ev_ecc_*`` outputs keep their meaning. RetryAcks sent are counted by the shell from
+the compared ``m_rsp`` flits, so no core output carries them.
+
+The registers take the compared events, the status and the fault cause (``CHX_CAUSE_*`` bits) and
+drive the configuration and the injection controls. Injection controls are configuration: they
+carry parity and enter nothing but the injection controller.
+
+=========================  =====  ==================  ===============================================
+``chx_regs`` port          dir    width               meaning
+=========================  =====  ==================  ===============================================
+``inj_array_arm``          out    1                   one-cycle pulse, arms the array injection
+``inj_array_target``       out    ``CHX_INJ_TGT_W``   next compared row write, or next read, of the
+                                                      set
+``inj_array_set``          out    ``SET_W``           set to corrupt
+``inj_array_way``          out    4                   way whose codeword is corrupted
+``inj_array_bit0``         out    6                   first codeword bit to flip (0 to 41)
+``inj_array_bit1``         out    6                   second codeword bit to flip
+``inj_array_double``       out    1                   flip both bits, else only the first
+``inj_cmp_arm``            out    1                   one-cycle pulse, arms the comparator test
+``inj_cmp_group``          out    ``CHX_CMP_GROUP_W`` compare group to invert for one cycle
+``inj_cmp_fence``          out    1                   let the forced mismatch fence the slice
+``inj_pipe_arm``           out    1                   one-cycle pulse, arms the pipeline injection
+``inj_pipe_shadow``        out    1                   flip the shadow's input, else the main's
+``inj_pipe_bit``           out    ``CHX_PIPE_BIT_W``  input bit to flip, index into the tap vector
+``inj_pipe_trigger``       out    ``CHX_PIPE_TRIG_W`` ``CHX_PIPE_TRIG_*``
+``inj_pipe_count``         out    16                  cycles after arming for the CYCLE trigger
+``inj_fired``              in     3                   pulses: array, comparator, pipeline
+``cmp_test_seen``          in     1                   pulse: the comparator test's mismatch was seen
+``ev_retry_valid``         in     1                   a RetryAck left the slice
+=========================  =====  ==================  ===============================================

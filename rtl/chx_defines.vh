@@ -248,4 +248,42 @@
 `define CHX_STAGES_I_TO_D   5
 `define CHX_SNP_AGE_LIMIT   32
 
+// Quarantine table, one per core
+`define CHX_QUAR_DEPTH      4
+
+// Protocol error reasons reported with ev_proto_err_*
+`define CHX_PERR_W          3
+`define CHX_PERR_OPCODE     3'd0
+`define CHX_PERR_STATE      3'd1
+`define CHX_PERR_ERR        3'd2
+`define CHX_PERR_BEAT       3'd3
+`define CHX_PERR_BE         3'd4
+`define CHX_PERR_UNMATCHED  3'd5
+
+// Protocol error channel
+`define CHX_PCHAN_W         2
+`define CHX_PCHAN_RSP0      2'd0
+`define CHX_PCHAN_RSP1      2'd1
+`define CHX_PCHAN_DAT       2'd2
+
+// Fatal fault causes (FAULT_CAUSE bits)
+`define CHX_CAUSE_W         4
+`define CHX_CAUSE_DIVERGE   0
+`define CHX_CAUSE_PORTBUF   1
+`define CHX_CAUSE_CFGPAR    2
+`define CHX_CAUSE_QUAR_OVF  3
+
+// Fault injection
+`define CHX_INJ_TGT_W       2
+`define CHX_INJ_ARRAY_WRITE 2'd0
+`define CHX_INJ_ARRAY_READ  2'd1
+`define CHX_CMP_GROUP_W     4
+`define CHX_CMP_GROUPS      12
+`define CHX_PIPE_BIT_W      10
+`define CHX_PIPE_TRIG_W     2
+`define CHX_PIPE_TRIG_CYCLE 2'd0
+`define CHX_PIPE_TRIG_GRANT 2'd1
+`define CHX_PIPE_TRIG_SNOOP 2'd2
+`define CHX_PIPE_TRIG_ACC   2'd3
+
 `endif
