@@ -4,8 +4,9 @@ Design review
 Before design work, the plan was reviewed by engineers who had no part in it and who had only the
 requirements and the plan. They worked concrete cases through it (operations meeting on the same
 state, full queues, errors and resets in mid-operation), recomputed its budgets and reported only
-faults they could show with a failing case. Rows 1 to 15 come from that review and rows 16 to 21
-from a second review of the revised plan. Every fix is now part of the architecture and the
+faults they could show with a failing case. Rows 1 to 15 come from that review, rows 16 to 21
+from a second review of the revised plan, and rows 22 to 30 from a review of the stage I
+reservations and retry rules. Every fix is now part of the architecture and the
 interface specification.
 
 A test marked "not yet written" does not exist yet, in most cases because its feature is not yet
@@ -157,4 +158,57 @@ row  failing case                           severity  fix, or reason for none   
      per cycle.                                       the caches. The recomputed
                                                       budget is 10% to 15% of
                                                       requests.
+22   Stage I holds one spare m_snp credit   critical  One arbitration per cycle. A    spare_credit_same_cycle
+     and no reservation. A ReadShared                 deferred snoop or late read
+     reserves it in I, and in the same                takes a credit, read ID or AR
+     cycle a second-phase snoop takes the             entry only if it is spare
+     same credit. The ReadShared reaches D            after the reservations made
+     with no credit, so its snoop leaves              in I that cycle.
+     late or overruns the agents' buffer.
+     A freed read ID and a late read meet
+     the same way.
+23   Every returned credit is reserved by   major     While a deferred snoop has      deferred_snoop_starve
+     stage I in the cycle it arrives. The             waited 32 cycles, no pass
+     32-cycle rule skips one issue slot,              that may snoop issues until it
+     which frees an m_snp cycle but no                has left.
+     credit, so a back-invalidation waits
+     without bound.
+24   Every freed read ID is reserved by     major     Late reads get the same age     late_read_starve
+     the next pass that may read, so a                rule. While one has waited 32
+     read after a failed forward never                cycles, no pass that may read
+     finds a spare ID and its line stays              issues until it has its ID
+     blocked.                                         and AR entry.
+25   Passes reserve for what they could     major     Not taken: an accepted request  throughput_ref,
+     send (81% may snoop, 51% do; 75% may             must never wait after           throughput_link3
+     read, 25% do). A cycle model of stage            acceptance, so reservations
+     I gives 0.78 to 0.83 requests per                stay in I. Stage I narrows
+     cycle. Reserving at stage M and                  what each pass reserves. The
+     replaying a pass that finds nothing              reference traffic states that
+     spare gives 0.90 in the same model.              an agent frees an m_snp entry
+                                                      when the snoop arrives.
+26   Two copy-back grants are out with 7    major     An eviction takes an entry      grant_vs_eviction
+     entries free. Six replays start                  only while free entries minus
+     evictions, which may take any free               outstanding grants exceed one,
+     entry but the scrubber's, and the                otherwise its pass replays.
+     granted resends find no entry.
+27   Counting the other class's owed        major     Owed retries of a class hold    retry_class_independent
+     retries against a copy-back makes a              entries only in their own
+     WriteBack retry while 9 entries are              class's accounting, and the
+     free, so the copy-back reserve no                copy-back reserve is never
+     longer holds.                                    taken by general retries.
+28   A request with SRCID 14 arrives while  major     Error checks come before the    retry_bad_request
+     the general class is full. It gets               class check. Such requests get
+     RetryAck and counts as owed, but the             Comp FAULT and are never
+     fabric drops the reply, so the owed              retried.
+     count never clears.
+29   The reservation ends at the end of     minor     Credit, read-ID and AR-entry    spare_credit_same_cycle
+     cycle 4 but the credit is spent at               counters change on the same
+     the end of cycle 5, so a credit looks            edge as the reservation, and
+     free for one cycle.                              an assertion checks that
+                                                      credits never fall below
+                                                      reservations.
+30   Agents return m_snp, m_rsp and m_dat   minor     Outbound credit returns are     reset_credit_during_sweep
+     credits during the reset sweep. A                counted from the first cycle
+     core that ignores them until the                 after reset. Only inbound
+     sweep ends loses them and hangs.                 credits wait for the sweep.
 ===  =====================================  ========  ==============================  ========================
