@@ -15,8 +15,8 @@ module chx_regs_sva (
     input logic [15:0] scrub_interval_reg
 );
 
-  a_no_slverr :
-  assert property (@(posedge clk) !s_apb_pslverr);
+  a_slverr_access :
+  assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready);
 
   // Transfers complete only once the sweep is done or the slice is fenced
   a_ready_gate :

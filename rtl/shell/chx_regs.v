@@ -1,10 +1,16 @@
-// APB4 register block of one slice. Configuration registers are stored with a parity bit that
-// is checked in every cycle, and a parity error is reported to the shell as a fatal fault. The
-// block holds PREADY low until the slice has finished its reset sweep, or has been fenced.
+// APB4 register block of one slice. Configuration and injection controls keep one parity bit
+// per register, checked in every cycle, and a mismatch is reported to the shell as a fatal
+// fault. The compared core events fill the error logs, the saturating counters and the
+// interrupt status. Transfers wait with PREADY low until the reset sweep is done or the slice
+// is fenced, and unmapped offsets answer PSLVERR.
 
 `include "chx_defines.vh"
 
-module chx_regs (
+module chx_regs #(
+    parameter SET_W = `CHX_SET_W,
+    parameter WAY_W = 4,
+    parameter CNT_W = 32
+) (
     input wire clk,
     input wire rst_n,
 
@@ -20,15 +26,67 @@ module chx_regs (
     output wire                       s_apb_pslverr,
 
     // slice status
-    input wire       status_ready,
-    input wire       status_fence,
-    input wire       status_fault,
-    input wire [2:0] fault_cause,
+    input wire                    status_ready,
+    input wire                    status_fence,
+    input wire                    status_fault,
+    input wire [`CHX_CAUSE_W-1:0] fault_cause,
+
+    // compared tag errors
+    input wire                  ev_ecc_ce_valid,
+    input wire                  ev_ecc_ue_valid,
+    input wire [     SET_W-1:0] ev_ecc_set,
+    input wire [     WAY_W-1:0] ev_ecc_way,
+    input wire [`CHX_ECC_W-1:0] ev_ecc_syndrome,
+    input wire                  ev_ecc_index_err,
+
+    // compared AXI errors
+    input wire                   ev_axi_err_valid,
+    input wire                   ev_axi_err_write,
+    input wire [`CHX_ARID_W-1:0] ev_axi_err_id,
+    input wire [            1:0] ev_axi_err_resp,
+
+    // compared protocol errors
+    input wire                    ev_proto_err_valid,
+    input wire                    ev_proto_err_more,
+    input wire [`CHX_AGENT_W-1:0] ev_proto_err_agent,
+    input wire [`CHX_PCHAN_W-1:0] ev_proto_err_chan,
+    input wire [             2:0] ev_proto_err_opcode,
+    input wire [ `CHX_PERR_W-1:0] ev_proto_err_reason,
+
+    // RetryAcks sent
+    input wire ev_retry_valid,
+
+    // quarantine table
+    input wire [      `CHX_QUAR_DEPTH-1:0] quar_valid,
+    input wire [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
+    input wire [      `CHX_QUAR_DEPTH-1:0] quar_rebuild,
+
+    // fault injection
+    output wire                        inj_array_arm,
+    output wire [  `CHX_INJ_TGT_W-1:0] inj_array_target,
+    output wire [           SET_W-1:0] inj_array_set,
+    output wire [                 3:0] inj_array_way,
+    output wire [                 5:0] inj_array_bit0,
+    output wire [                 5:0] inj_array_bit1,
+    output wire                        inj_array_double,
+    output wire                        inj_cmp_arm,
+    output wire [`CHX_CMP_GROUP_W-1:0] inj_cmp_group,
+    output wire                        inj_cmp_fence,
+    output wire                        inj_pipe_arm,
+    output wire                        inj_pipe_shadow,
+    output wire [ `CHX_PIPE_BIT_W-1:0] inj_pipe_bit,
+    output wire [`CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger,
+    output wire [                15:0] inj_pipe_count,
+    input  wire [                 2:0] inj_fired,
+    input  wire                        cmp_test_seen,
 
     // configuration
     output wire        cfg_scrub_en,
     output wire [15:0] cfg_scrub_interval,
-    output wire        cfg_parity_err
+    output wire        cfg_parity_err,
+
+    // interrupt
+    output wire irq
 );
 
   // Register map
@@ -37,15 +95,52 @@ module chx_regs (
   localparam [11:0] ADDR_SCRUB_INTERVAL = 12'h008;
   localparam [11:0] ADDR_STATUS = 12'h00C;
   localparam [11:0] ADDR_FAULT_CAUSE = 12'h010;
+  localparam [11:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam [11:0] ADDR_IRQ_STATUS = 12'h018;
+  localparam [11:0] ADDR_INJ_ARRAY_SET = 12'h040;
+  localparam [11:0] ADDR_INJ_ARRAY = 12'h044;
+  localparam [11:0] ADDR_INJ_CMP = 12'h048;
+  localparam [11:0] ADDR_INJ_PIPE = 12'h04C;
+  localparam [11:0] ADDR_INJ_ARM = 12'h050;
+  localparam [11:0] ADDR_CE_LOG = 12'h080;
+  localparam [11:0] ADDR_UE_LOG = 12'h084;
+  localparam [11:0] ADDR_AXI_LOG = 12'h088;
+  localparam [11:0] ADDR_PROTO_LOG = 12'h08C;
+  localparam [11:0] ADDR_CE_COUNT = 12'h0C0;
+  localparam [11:0] ADDR_UE_COUNT = 12'h0C4;
+  localparam [11:0] ADDR_AXI_COUNT = 12'h0C8;
+  localparam [11:0] ADDR_PROTO_COUNT = 12'h0CC;
+  localparam [11:0] ADDR_RETRY_COUNT = 12'h0D0;
+  localparam [11:0] ADDR_QUAR_BASE = 12'h100;
 
   localparam [31:0] ID_VALUE = 32'h4348_0100;
   localparam [15:0] SCRUB_INTERVAL_RESET = 16'h0100;
 
-  reg         scrub_en_reg;
-  reg  [15:0] scrub_interval_reg;
-  reg         cfg_parity_reg;
+  // Interrupt sources
+  localparam IRQ_W = 5;
+  localparam IRQ_CE = 0;
+  localparam IRQ_UE = 1;
+  localparam IRQ_AXI = 2;
+  localparam IRQ_PROTO = 3;
+  localparam IRQ_INJ = 4;
 
-  wire        unused_apb = ^{s_apb_paddr[1:0], s_apb_pwdata[31:16], s_apb_pstrb[3:2]};
+  // Injection kinds, in the bit order of inj_fired and INJ_ARM
+  localparam INJ_KINDS = 3;
+  localparam INJ_ARRAY = 0;
+  localparam INJ_CMP = 1;
+  localparam INJ_PIPE = 2;
+
+  // Log fields
+  localparam LOG_VALID = 0;
+  localparam LOG_OVERFLOW = 1;
+  localparam ECC_LOG_W = 1 + WAY_W + `CHX_ECC_W + SET_W;
+  localparam AXI_LOG_W = 1 + 2 + `CHX_ARID_W;
+  localparam PROTO_LOG_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
+
+  localparam QUAR_ADDR_W = $clog2(`CHX_QUAR_DEPTH);
+  localparam QUAR_COUNT_W = $clog2(`CHX_QUAR_DEPTH + 1);
+
+  wire unused_apb = ^{s_apb_paddr[1:0]};
 
   // Access decode
   wire [11:0] word_addr = {s_apb_paddr[11:2], 2'b00};
@@ -53,48 +148,505 @@ module chx_regs (
   wire        write = access && s_apb_pwrite;
   wire        write_ctrl = write && (word_addr == ADDR_CTRL);
   wire        write_interval = write && (word_addr == ADDR_SCRUB_INTERVAL);
+  wire        write_irq_enable = write && (word_addr == ADDR_IRQ_ENABLE);
+  wire        write_irq_status = write && (word_addr == ADDR_IRQ_STATUS);
+  wire        write_inj_array_set = write && (word_addr == ADDR_INJ_ARRAY_SET);
+  wire        write_inj_array = write && (word_addr == ADDR_INJ_ARRAY);
+  wire        write_inj_cmp = write && (word_addr == ADDR_INJ_CMP);
+  wire        write_inj_pipe = write && (word_addr == ADDR_INJ_PIPE);
+  wire        write_inj_arm = write && (word_addr == ADDR_INJ_ARM);
+  wire        write_ce_log = write && (word_addr == ADDR_CE_LOG);
+  wire        write_ue_log = write && (word_addr == ADDR_UE_LOG);
+  wire        write_axi_log = write && (word_addr == ADDR_AXI_LOG);
+  wire        write_proto_log = write && (word_addr == ADDR_PROTO_LOG);
+  wire        write_any_strobe = |s_apb_pstrb;
+  wire        clear_ce_count = write && write_any_strobe && (word_addr == ADDR_CE_COUNT);
+  wire        clear_ue_count = write && write_any_strobe && (word_addr == ADDR_UE_COUNT);
+  wire        clear_axi_count = write && write_any_strobe && (word_addr == ADDR_AXI_COUNT);
+  wire        clear_proto_count = write && write_any_strobe && (word_addr == ADDR_PROTO_COUNT);
+  wire        clear_retry_count = write && write_any_strobe && (word_addr == ADDR_RETRY_COUNT);
+
+  // byte-merged write data
+  wire [31:0] write_mask = {{8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}},
+                            {8{s_apb_pstrb[0]}}};
+  wire [31:0] write_ones = s_apb_pwdata & write_mask;
 
   // Configuration with parity
-  wire        scrub_en_next = (write_ctrl && s_apb_pstrb[0]) ? s_apb_pwdata[0] : scrub_en_reg;
-  wire [15:0] scrub_interval_next;
+  reg         scrub_en_reg;
+  reg         scrub_en_par_reg;
+  reg  [15:0] scrub_interval_reg;
+  reg         scrub_interval_par_reg;
+  reg  [IRQ_W-1:0] irq_enable_reg;
+  reg              irq_enable_par_reg;
 
-  assign scrub_interval_next[7:0] = (write_interval && s_apb_pstrb[0]) ?
-      s_apb_pwdata[7:0] : scrub_interval_reg[7:0];
-  assign scrub_interval_next[15:8] = (write_interval && s_apb_pstrb[1]) ?
-      s_apb_pwdata[15:8] : scrub_interval_reg[15:8];
+  wire        scrub_en_next = s_apb_pstrb[0] ? s_apb_pwdata[0] : scrub_en_reg;
+  wire [15:0] scrub_interval_next = (s_apb_pwdata[15:0] & write_mask[15:0]) |
+      (scrub_interval_reg & ~write_mask[15:0]);
+  wire [IRQ_W-1:0] irq_enable_next = s_apb_pstrb[0] ? s_apb_pwdata[IRQ_W-1:0] : irq_enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      scrub_en_reg       <= 1'b0;
-      scrub_interval_reg <= SCRUB_INTERVAL_RESET;
-      cfg_parity_reg     <= ^SCRUB_INTERVAL_RESET;
-    end else if (write_ctrl || write_interval) begin
-      scrub_en_reg       <= scrub_en_next;
-      scrub_interval_reg <= scrub_interval_next;
-      cfg_parity_reg     <= ^{scrub_en_next, scrub_interval_next};
+      scrub_en_reg           <= 1'b0;
+      scrub_en_par_reg       <= 1'b0;
+      scrub_interval_reg     <= SCRUB_INTERVAL_RESET;
+      scrub_interval_par_reg <= ^SCRUB_INTERVAL_RESET;
+      irq_enable_reg         <= {IRQ_W{1'b0}};
+      irq_enable_par_reg     <= 1'b0;
+    end else begin
+      if (write_ctrl) begin
+        scrub_en_reg     <= scrub_en_next;
+        scrub_en_par_reg <= scrub_en_next;
+      end
+      if (write_interval) begin
+        scrub_interval_reg     <= scrub_interval_next;
+        scrub_interval_par_reg <= ^scrub_interval_next;
+      end
+      if (write_irq_enable) begin
+        irq_enable_reg     <= irq_enable_next;
+        irq_enable_par_reg <= ^irq_enable_next;
+      end
     end
   end
 
-  assign cfg_scrub_en       = scrub_en_reg;
+  // Injection controls with parity
+  reg  [           SET_W-1:0] inj_array_set_reg;
+  reg                         inj_array_set_par_reg;
+  reg  [  `CHX_INJ_TGT_W-1:0] inj_array_target_reg;
+  reg                         inj_array_double_reg;
+  reg  [                 3:0] inj_array_way_reg;
+  reg  [                 5:0] inj_array_bit0_reg;
+  reg  [                 5:0] inj_array_bit1_reg;
+  reg                         inj_array_par_reg;
+  reg  [`CHX_CMP_GROUP_W-1:0] inj_cmp_group_reg;
+  reg                         inj_cmp_fence_reg;
+  reg                         inj_cmp_par_reg;
+  reg  [ `CHX_PIPE_BIT_W-1:0] inj_pipe_bit_reg;
+  reg  [`CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger_reg;
+  reg                         inj_pipe_shadow_reg;
+  reg  [                15:0] inj_pipe_count_reg;
+  reg                         inj_pipe_par_reg;
+  reg  [       INJ_KINDS-1:0] inj_arm_reg;
+  reg                         inj_arm_par_reg;
+
+  wire [31:0] inj_array_set_word = {{(32 - SET_W) {1'b0}}, inj_array_set_reg};
+  wire [31:0] inj_array_word = {
+    10'd0,
+    inj_array_bit1_reg,
+    2'd0,
+    inj_array_bit0_reg,
+    inj_array_way_reg,
+    1'b0,
+    inj_array_double_reg,
+    inj_array_target_reg
+  };
+  wire [31:0] inj_cmp_word = {27'd0, inj_cmp_fence_reg, inj_cmp_group_reg};
+  wire [31:0] inj_pipe_word = {
+    inj_pipe_count_reg, inj_pipe_shadow_reg, 1'b0, inj_pipe_trigger_reg, 2'd0, inj_pipe_bit_reg
+  };
+
+  wire [31:0] inj_array_set_next = (write_ones) | (inj_array_set_word & ~write_mask);
+  wire [31:0] inj_array_next = (write_ones) | (inj_array_word & ~write_mask);
+  wire [31:0] inj_cmp_next = (write_ones) | (inj_cmp_word & ~write_mask);
+  wire [31:0] inj_pipe_next = (write_ones) | (inj_pipe_word & ~write_mask);
+  wire [INJ_KINDS-1:0] inj_arm_next = (write_inj_arm && s_apb_pstrb[0]) ?
+      s_apb_pwdata[INJ_KINDS-1:0] : {INJ_KINDS{1'b0}};
+
+  // reserved bits are not stored
+  wire unused_reserved = ^{
+    inj_array_set_next[31:SET_W],
+    inj_array_next[31:22],
+    inj_array_next[15:14],
+    inj_array_next[3],
+    inj_cmp_next[31:5],
+    inj_pipe_next[14],
+    inj_pipe_next[11:10]
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_array_set_reg     <= {SET_W{1'b0}};
+      inj_array_set_par_reg <= 1'b0;
+      inj_array_target_reg  <= {`CHX_INJ_TGT_W{1'b0}};
+      inj_array_double_reg  <= 1'b0;
+      inj_array_way_reg     <= 4'd0;
+      inj_array_bit0_reg    <= 6'd0;
+      inj_array_bit1_reg    <= 6'd0;
+      inj_array_par_reg     <= 1'b0;
+      inj_cmp_group_reg     <= {`CHX_CMP_GROUP_W{1'b0}};
+      inj_cmp_fence_reg     <= 1'b0;
+      inj_cmp_par_reg       <= 1'b0;
+      inj_pipe_bit_reg      <= {`CHX_PIPE_BIT_W{1'b0}};
+      inj_pipe_trigger_reg  <= {`CHX_PIPE_TRIG_W{1'b0}};
+      inj_pipe_shadow_reg   <= 1'b0;
+      inj_pipe_count_reg    <= 16'd0;
+      inj_pipe_par_reg      <= 1'b0;
+      inj_arm_reg           <= {INJ_KINDS{1'b0}};
+      inj_arm_par_reg       <= 1'b0;
+    end else begin
+      if (write_inj_array_set) begin
+        inj_array_set_reg     <= inj_array_set_next[SET_W-1:0];
+        inj_array_set_par_reg <= ^inj_array_set_next[SET_W-1:0];
+      end
+      if (write_inj_array) begin
+        inj_array_target_reg <= inj_array_next[1:0];
+        inj_array_double_reg <= inj_array_next[2];
+        inj_array_way_reg    <= inj_array_next[7:4];
+        inj_array_bit0_reg   <= inj_array_next[13:8];
+        inj_array_bit1_reg   <= inj_array_next[21:16];
+        inj_array_par_reg    <= ^{inj_array_next[21:16], inj_array_next[13:4], inj_array_next[2:0]};
+      end
+      if (write_inj_cmp) begin
+        inj_cmp_group_reg <= inj_cmp_next[3:0];
+        inj_cmp_fence_reg <= inj_cmp_next[4];
+        inj_cmp_par_reg   <= ^inj_cmp_next[4:0];
+      end
+      if (write_inj_pipe) begin
+        inj_pipe_bit_reg     <= inj_pipe_next[9:0];
+        inj_pipe_trigger_reg <= inj_pipe_next[13:12];
+        inj_pipe_shadow_reg  <= inj_pipe_next[15];
+        inj_pipe_count_reg   <= inj_pipe_next[31:16];
+        inj_pipe_par_reg     <= ^{inj_pipe_next[31:15], inj_pipe_next[13:12], inj_pipe_next[9:0]};
+      end
+      inj_arm_reg     <= inj_arm_next;
+      inj_arm_par_reg <= ^inj_arm_next;
+    end
+  end
+
+  // Parity check
+  wire [7:0] parity_fail;
+
+  assign parity_fail[0] = scrub_en_reg ^ scrub_en_par_reg;
+  assign parity_fail[1] = ^{scrub_interval_reg, scrub_interval_par_reg};
+  assign parity_fail[2] = ^{irq_enable_reg, irq_enable_par_reg};
+  assign parity_fail[3] = ^{inj_array_set_reg, inj_array_set_par_reg};
+  assign parity_fail[4] = ^{
+      inj_array_bit1_reg,
+      inj_array_bit0_reg,
+      inj_array_way_reg,
+      inj_array_double_reg,
+      inj_array_target_reg,
+      inj_array_par_reg
+  };
+  assign parity_fail[5] = ^{inj_cmp_fence_reg, inj_cmp_group_reg, inj_cmp_par_reg};
+  assign parity_fail[6] = ^{
+      inj_pipe_count_reg,
+      inj_pipe_shadow_reg,
+      inj_pipe_trigger_reg,
+      inj_pipe_bit_reg,
+      inj_pipe_par_reg
+  };
+  assign parity_fail[7] = ^{inj_arm_reg, inj_arm_par_reg};
+
+  assign cfg_parity_err = |parity_fail;
+
+  assign cfg_scrub_en = scrub_en_reg;
   assign cfg_scrub_interval = scrub_interval_reg;
-  assign cfg_parity_err     = ^{scrub_en_reg, scrub_interval_reg, cfg_parity_reg};
+
+  assign inj_array_arm = inj_arm_reg[INJ_ARRAY];
+  assign inj_array_target = inj_array_target_reg;
+  assign inj_array_set = inj_array_set_reg;
+  assign inj_array_way = inj_array_way_reg;
+  assign inj_array_bit0 = inj_array_bit0_reg;
+  assign inj_array_bit1 = inj_array_bit1_reg;
+  assign inj_array_double = inj_array_double_reg;
+  assign inj_cmp_arm = inj_arm_reg[INJ_CMP];
+  assign inj_cmp_group = inj_cmp_group_reg;
+  assign inj_cmp_fence = inj_cmp_fence_reg;
+  assign inj_pipe_arm = inj_arm_reg[INJ_PIPE];
+  assign inj_pipe_shadow = inj_pipe_shadow_reg;
+  assign inj_pipe_bit = inj_pipe_bit_reg;
+  assign inj_pipe_trigger = inj_pipe_trigger_reg;
+  assign inj_pipe_count = inj_pipe_count_reg;
+
+  // Injection results
+  // A flag is set by its pulse and cleared when the same injection is armed again.
+  reg [INJ_KINDS-1:0] inj_fired_reg;
+  reg                 cmp_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_fired_reg <= {INJ_KINDS{1'b0}};
+      cmp_seen_reg  <= 1'b0;
+    end else begin
+      inj_fired_reg <= (inj_fired_reg & ~inj_arm_next) | inj_fired;
+      cmp_seen_reg  <= (cmp_seen_reg & ~inj_arm_next[INJ_CMP]) | cmp_test_seen;
+    end
+  end
+
+  // Fault cause
+  reg [`CHX_CAUSE_W-1:0] cause_seen_reg;
+  reg [`CHX_CAUSE_W-1:0] cause_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cause_seen_reg  <= {`CHX_CAUSE_W{1'b0}};
+      cause_first_reg <= {`CHX_CAUSE_W{1'b0}};
+    end else begin
+      cause_seen_reg <= cause_seen_reg | fault_cause;
+      if (cause_seen_reg == {`CHX_CAUSE_W{1'b0}}) cause_first_reg <= fault_cause;
+    end
+  end
+
+  // Event decode
+  wire ue_event = ev_ecc_ue_valid || ev_ecc_index_err;
+  wire [ECC_LOG_W-1:0] ecc_fields = {ev_ecc_set, ev_ecc_syndrome, ev_ecc_way, ev_ecc_index_err};
+  wire [AXI_LOG_W-1:0] axi_fields = {ev_axi_err_id, ev_axi_err_resp, ev_axi_err_write};
+  wire [PROTO_LOG_W-1:0] proto_fields = {
+    ev_proto_err_reason, ev_proto_err_opcode, ev_proto_err_chan, ev_proto_err_agent
+  };
+
+  // Error logs
+  // Writing 1 to VALID clears VALID and OVERFLOW. An event in the same cycle is then
+  // logged as the first one after the clear.
+  wire ce_clear = write_ce_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
+  wire ue_clear = write_ue_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
+  wire axi_clear = write_axi_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
+  wire proto_clear = write_proto_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
+
+  reg                   ce_valid_reg;
+  reg                   ce_overflow_reg;
+  reg [  ECC_LOG_W-1:0] ce_fields_reg;
+  reg                   ue_valid_reg;
+  reg                   ue_overflow_reg;
+  reg [  ECC_LOG_W-1:0] ue_fields_reg;
+  reg                   axi_valid_reg;
+  reg                   axi_overflow_reg;
+  reg [  AXI_LOG_W-1:0] axi_fields_reg;
+  reg                   proto_valid_reg;
+  reg                   proto_overflow_reg;
+  reg [PROTO_LOG_W-1:0] proto_fields_reg;
+
+  wire ce_held = ce_valid_reg && !ce_clear;
+  wire ue_held = ue_valid_reg && !ue_clear;
+  wire axi_held = axi_valid_reg && !axi_clear;
+  wire proto_held = proto_valid_reg && !proto_clear;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ce_valid_reg       <= 1'b0;
+      ce_overflow_reg    <= 1'b0;
+      ce_fields_reg      <= {ECC_LOG_W{1'b0}};
+      ue_valid_reg       <= 1'b0;
+      ue_overflow_reg    <= 1'b0;
+      ue_fields_reg      <= {ECC_LOG_W{1'b0}};
+      axi_valid_reg      <= 1'b0;
+      axi_overflow_reg   <= 1'b0;
+      axi_fields_reg     <= {AXI_LOG_W{1'b0}};
+      proto_valid_reg    <= 1'b0;
+      proto_overflow_reg <= 1'b0;
+      proto_fields_reg   <= {PROTO_LOG_W{1'b0}};
+    end else begin
+      ce_valid_reg <= ce_held || ev_ecc_ce_valid;
+      ce_overflow_reg <= (ce_overflow_reg && !ce_clear) || (ce_held && ev_ecc_ce_valid);
+      if (ev_ecc_ce_valid) ce_fields_reg <= ecc_fields;
+
+      ue_valid_reg <= ue_held || ue_event;
+      ue_overflow_reg <= (ue_overflow_reg && !ue_clear) || (ue_held && ue_event);
+      if (ue_event) ue_fields_reg <= ecc_fields;
+
+      axi_valid_reg <= axi_held || ev_axi_err_valid;
+      axi_overflow_reg <= (axi_overflow_reg && !axi_clear) || (axi_held && ev_axi_err_valid);
+      if (ev_axi_err_valid) axi_fields_reg <= axi_fields;
+
+      proto_valid_reg <= proto_held || ev_proto_err_valid;
+      proto_overflow_reg <= (proto_overflow_reg && !proto_clear) ||
+          (ev_proto_err_valid && (proto_held || ev_proto_err_more));
+      if (ev_proto_err_valid) proto_fields_reg <= proto_fields;
+    end
+  end
+
+  // Saturating counters
+  wire [CNT_W-1:0] ce_count;
+  wire [CNT_W-1:0] ue_count;
+  wire [CNT_W-1:0] axi_count;
+  wire [CNT_W-1:0] proto_count;
+  wire [CNT_W-1:0] retry_count;
+
+  reg  [CNT_W-1:0] ce_count_reg;
+  reg  [CNT_W-1:0] ue_count_reg;
+  reg  [CNT_W-1:0] axi_count_reg;
+  reg  [CNT_W-1:0] proto_count_reg;
+  reg  [CNT_W-1:0] retry_count_reg;
+
+  // A clear in the same cycle as an event counts the event from zero.
+  wire [CNT_W-1:0] ce_base = clear_ce_count ? {CNT_W{1'b0}} : ce_count_reg;
+  wire [CNT_W-1:0] ue_base = clear_ue_count ? {CNT_W{1'b0}} : ue_count_reg;
+  wire [CNT_W-1:0] axi_base = clear_axi_count ? {CNT_W{1'b0}} : axi_count_reg;
+  wire [CNT_W-1:0] proto_base = clear_proto_count ? {CNT_W{1'b0}} : proto_count_reg;
+  wire [CNT_W-1:0] retry_base = clear_retry_count ? {CNT_W{1'b0}} : retry_count_reg;
+
+  wire [1:0] proto_increment = {1'b0, ev_proto_err_valid} +
+      {1'b0, ev_proto_err_valid && ev_proto_err_more};
+
+  wire [CNT_W:0] ce_sum = {1'b0, ce_base} + {{CNT_W{1'b0}}, ev_ecc_ce_valid};
+  wire [CNT_W:0] ue_sum = {1'b0, ue_base} + {{CNT_W{1'b0}}, ue_event};
+  wire [CNT_W:0] axi_sum = {1'b0, axi_base} + {{CNT_W{1'b0}}, ev_axi_err_valid};
+  wire [CNT_W:0] proto_sum = {1'b0, proto_base} + {{(CNT_W - 1) {1'b0}}, proto_increment};
+  wire [CNT_W:0] retry_sum = {1'b0, retry_base} + {{CNT_W{1'b0}}, ev_retry_valid};
+
+  assign ce_count = ce_sum[CNT_W] ? {CNT_W{1'b1}} : ce_sum[CNT_W-1:0];
+  assign ue_count = ue_sum[CNT_W] ? {CNT_W{1'b1}} : ue_sum[CNT_W-1:0];
+  assign axi_count = axi_sum[CNT_W] ? {CNT_W{1'b1}} : axi_sum[CNT_W-1:0];
+  assign proto_count = proto_sum[CNT_W] ? {CNT_W{1'b1}} : proto_sum[CNT_W-1:0];
+  assign retry_count = retry_sum[CNT_W] ? {CNT_W{1'b1}} : retry_sum[CNT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ce_count_reg    <= {CNT_W{1'b0}};
+      ue_count_reg    <= {CNT_W{1'b0}};
+      axi_count_reg   <= {CNT_W{1'b0}};
+      proto_count_reg <= {CNT_W{1'b0}};
+      retry_count_reg <= {CNT_W{1'b0}};
+    end else begin
+      ce_count_reg    <= ce_count;
+      ue_count_reg    <= ue_count;
+      axi_count_reg   <= axi_count;
+      proto_count_reg <= proto_count;
+      retry_count_reg <= retry_count;
+    end
+  end
+
+  // Interrupt status
+  wire [IRQ_W-1:0] irq_events;
+  reg  [IRQ_W-1:0] irq_status_reg;
+  reg              irq_reg;
+
+  assign irq_events[IRQ_CE] = ev_ecc_ce_valid;
+  assign irq_events[IRQ_UE] = ue_event;
+  assign irq_events[IRQ_AXI] = ev_axi_err_valid;
+  assign irq_events[IRQ_PROTO] = ev_proto_err_valid;
+  assign irq_events[IRQ_INJ] = (|inj_fired) || cmp_test_seen;
+
+  wire [IRQ_W-1:0] irq_clear = write_irq_status ? write_ones[IRQ_W-1:0] : {IRQ_W{1'b0}};
+  wire [IRQ_W-1:0] irq_status_next = (irq_status_reg & ~irq_clear) | irq_events;
+  wire [IRQ_W-1:0] irq_enable_now = write_irq_enable ? irq_enable_next : irq_enable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_reg        <= 1'b0;
+    end else begin
+      irq_status_reg <= irq_status_next;
+      irq_reg        <= |(irq_status_next & irq_enable_now);
+    end
+  end
+
+  assign irq = irq_reg;
+
+  // Quarantine occupancy
+  reg [QUAR_COUNT_W-1:0] quar_count;
+  integer                entry;
+
+  always @(*) begin
+    quar_count = {QUAR_COUNT_W{1'b0}};
+    for (entry = 0; entry < `CHX_QUAR_DEPTH; entry = entry + 1)
+      quar_count = quar_count + {{(QUAR_COUNT_W - 1) {1'b0}}, quar_valid[entry]};
+  end
+
+  wire                   quar_hit = (word_addr[11:QUAR_ADDR_W+2] == ADDR_QUAR_BASE[11:QUAR_ADDR_W+2]);
+  wire [QUAR_ADDR_W-1:0] quar_index = word_addr[QUAR_ADDR_W+1:2];
+  wire [     SET_W-1:0] quar_read_set = quar_set[quar_index*SET_W+:SET_W];
+
+  // Log words
+  function [31:0] ecc_log_word;
+    input valid;
+    input overflow;
+    input [ECC_LOG_W-1:0] fields;
+    begin
+      ecc_log_word = 32'd0;
+      ecc_log_word[LOG_VALID] = valid;
+      ecc_log_word[LOG_OVERFLOW] = overflow;
+      ecc_log_word[2] = fields[0];
+      ecc_log_word[4+:WAY_W] = fields[1+:WAY_W];
+      ecc_log_word[8+:`CHX_ECC_W] = fields[1+WAY_W+:`CHX_ECC_W];
+      ecc_log_word[16+:SET_W] = fields[1+WAY_W+`CHX_ECC_W+:SET_W];
+    end
+  endfunction
+
+  function [31:0] axi_log_word;
+    input valid;
+    input overflow;
+    input [AXI_LOG_W-1:0] fields;
+    begin
+      axi_log_word = 32'd0;
+      axi_log_word[LOG_VALID] = valid;
+      axi_log_word[LOG_OVERFLOW] = overflow;
+      axi_log_word[2] = fields[0];
+      axi_log_word[5:4] = fields[2:1];
+      axi_log_word[8+:`CHX_ARID_W] = fields[3+:`CHX_ARID_W];
+    end
+  endfunction
+
+  function [31:0] proto_log_word;
+    input valid;
+    input overflow;
+    input [PROTO_LOG_W-1:0] fields;
+    begin
+      proto_log_word = 32'd0;
+      proto_log_word[LOG_VALID] = valid;
+      proto_log_word[LOG_OVERFLOW] = overflow;
+      proto_log_word[4+:`CHX_AGENT_W] = fields[0+:`CHX_AGENT_W];
+      proto_log_word[8+:`CHX_PCHAN_W] = fields[`CHX_AGENT_W+:`CHX_PCHAN_W];
+      proto_log_word[14:12] = fields[`CHX_AGENT_W+`CHX_PCHAN_W+:3];
+      proto_log_word[16+:`CHX_PERR_W] = fields[`CHX_AGENT_W+`CHX_PCHAN_W+3+:`CHX_PERR_W];
+    end
+  endfunction
 
   // Read data
   reg [31:0] read_data;
+  reg        read_mapped;
 
   always @(*) begin
+    read_data   = 32'd0;
+    read_mapped = 1'b1;
     case (word_addr)
       ADDR_ID:             read_data = ID_VALUE;
       ADDR_CTRL:           read_data = {31'd0, scrub_en_reg};
       ADDR_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_reg};
-      ADDR_STATUS:         read_data = {29'd0, status_fault, status_fence, status_ready};
-      ADDR_FAULT_CAUSE:    read_data = {29'd0, fault_cause};
-      default:             read_data = 32'd0;
+      ADDR_STATUS: begin
+        read_data[0] = status_ready;
+        read_data[1] = status_fence;
+        read_data[2] = status_fault;
+        read_data[4+:QUAR_COUNT_W] = quar_count;
+        read_data[8+:INJ_KINDS] = inj_fired_reg;
+        read_data[11] = cmp_seen_reg;
+      end
+      ADDR_FAULT_CAUSE: begin
+        read_data[0+:`CHX_CAUSE_W] = cause_seen_reg;
+        read_data[8+:`CHX_CAUSE_W] = cause_first_reg;
+      end
+      ADDR_IRQ_ENABLE:     read_data[IRQ_W-1:0] = irq_enable_reg;
+      ADDR_IRQ_STATUS:     read_data[IRQ_W-1:0] = irq_status_reg;
+      ADDR_INJ_ARRAY_SET:  read_data = inj_array_set_word;
+      ADDR_INJ_ARRAY:      read_data = inj_array_word;
+      ADDR_INJ_CMP:        read_data = inj_cmp_word;
+      ADDR_INJ_PIPE:       read_data = inj_pipe_word;
+      ADDR_INJ_ARM:        read_data = 32'd0;
+      ADDR_CE_LOG:         read_data = ecc_log_word(ce_valid_reg, ce_overflow_reg, ce_fields_reg);
+      ADDR_UE_LOG:         read_data = ecc_log_word(ue_valid_reg, ue_overflow_reg, ue_fields_reg);
+      ADDR_AXI_LOG:        read_data = axi_log_word(axi_valid_reg, axi_overflow_reg, axi_fields_reg);
+      ADDR_PROTO_LOG: begin
+        read_data = proto_log_word(proto_valid_reg, proto_overflow_reg, proto_fields_reg);
+      end
+      ADDR_CE_COUNT:       read_data[CNT_W-1:0] = ce_count_reg;
+      ADDR_UE_COUNT:       read_data[CNT_W-1:0] = ue_count_reg;
+      ADDR_AXI_COUNT:      read_data[CNT_W-1:0] = axi_count_reg;
+      ADDR_PROTO_COUNT:    read_data[CNT_W-1:0] = proto_count_reg;
+      ADDR_RETRY_COUNT:    read_data[CNT_W-1:0] = retry_count_reg;
+      default: begin
+        if (quar_hit) begin
+          read_data[0] = quar_valid[quar_index];
+          read_data[1] = quar_rebuild[quar_index];
+          read_data[16+:SET_W] = quar_read_set;
+        end else begin
+          read_mapped = 1'b0;
+        end
+      end
     endcase
   end
 
   assign s_apb_prdata  = (s_apb_psel && !s_apb_pwrite) ? read_data : 32'd0;
-  assign s_apb_pready  = status_ready || status_fence;
-  assign s_apb_pslverr = 1'b0;
+  assign s_apb_pready  = rst_n && (status_ready || status_fence);
+  assign s_apb_pslverr = access && !read_mapped;
 
 endmodule
