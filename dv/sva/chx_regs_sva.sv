@@ -1,52 +1,132 @@
 // Bound checkers for the slice registers
 
-module chx_regs_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_apb_psel,
-    input logic        s_apb_penable,
-    input logic        s_apb_pready,
-    input logic        s_apb_pslverr,
-    input logic        status_ready,
-    input logic        status_fence,
-    input logic        write_ctrl,
-    input logic        write_interval,
-    input logic        scrub_en_reg,
-    input logic [15:0] scrub_interval_reg
+module chx_regs_sva #(
+    parameter int CNT_W = 32,
+    parameter int CFG_W = 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             s_apb_psel,
+    input logic             s_apb_penable,
+    input logic             s_apb_pready,
+    input logic             s_apb_pslverr,
+    input logic             status_ready,
+    input logic             status_fence,
+    input logic             access,
+    input logic             cfg_write,
+    input logic [CFG_W-1:0] cfg_state,
+    input logic             cfg_parity_err,
+    input logic [      2:0] inj_arm_reg,
+    input logic             write_inj_arm,
+    input logic [      4:0] irq_status_reg,
+    input logic [      4:0] irq_enable_reg,
+    input logic             irq,
+    input logic [      3:0] log_valid,
+    input logic [      3:0] log_overflow,
+    input logic [CNT_W-1:0] ce_count_reg,
+    input logic             clear_ce_count,
+    input logic [CNT_W-1:0] proto_count_reg,
+    input logic             clear_proto_count,
+    input logic [      3:0] cause_seen_reg,
+    input logic [      3:0] cause_first_reg
 );
 
+  // APB handshake
   a_slverr_access :
-  assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready);
+  assert property (@(posedge clk) s_apb_pslverr |-> access);
 
-  // Transfers complete only once the sweep is done or the slice is fenced
   a_ready_gate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s_apb_pready |-> status_ready || status_fence);
+  assert property (@(posedge clk) s_apb_pready |-> rst_n && (status_ready || status_fence));
 
-  // Configuration changes only by an APB write
-  a_cfg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !write_ctrl && !write_interval |=> $stable(
-      scrub_en_reg
-  ) && $stable(
-      scrub_interval_reg
-  ));
-  a_write_access :
+  a_no_wait_when_open :
+  assert property (@(posedge clk) rst_n && (status_ready || status_fence) |-> s_apb_pready);
+
+  a_access_handshake :
+  assert property (@(posedge clk) access |-> s_apb_psel && s_apb_penable);
+
+  // Configuration changes only by a write, or the parity check reports it
+  a_cfg_write_or_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write_ctrl || write_interval |-> s_apb_psel && s_apb_penable);
+                   !cfg_write |=> $stable(cfg_state) || cfg_parity_err);
+
+  // Arm pulses follow an INJ_ARM write
+  a_arm_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !write_inj_arm |=> inj_arm_reg == 3'd0 || cfg_parity_err);
+
+  // Interrupt line
+  a_irq_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   irq == |(irq_status_reg & irq_enable_reg));
+
+  // Overflow is only set while the log holds an error
+  a_log_overflow_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (log_overflow & ~log_valid) == 4'd0);
+
+  // Counters saturate
+  a_ce_count_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ce_count_reg == {CNT_W{1'b1}} && !clear_ce_count |=> ce_count_reg == {CNT_W{1'b1}});
+  a_proto_count_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proto_count_reg == {CNT_W{1'b1}} && !clear_proto_count
+                   |=> proto_count_reg == {CNT_W{1'b1}});
+
+  // First fault cause is kept, the seen set only grows
+  a_first_cause_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cause_seen_reg != 4'd0 |=> $stable(cause_first_reg));
+  a_seen_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   1'b1 |=> (cause_seen_reg & $past(cause_seen_reg)) == $past(cause_seen_reg));
 
 endmodule
 
-bind chx_regs chx_regs_sva u_regs_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_apb_psel        (s_apb_psel),
-    .s_apb_penable     (s_apb_penable),
-    .s_apb_pready      (s_apb_pready),
-    .s_apb_pslverr     (s_apb_pslverr),
-    .status_ready      (status_ready),
-    .status_fence      (status_fence),
-    .write_ctrl        (write_ctrl),
-    .write_interval    (write_interval),
-    .scrub_en_reg      (scrub_en_reg),
-    .scrub_interval_reg(scrub_interval_reg)
+bind chx_regs chx_regs_sva #(
+    .CNT_W(CNT_W),
+    .CFG_W(2 + 16 + 5 + SET_W + 19 + 5 + 29)
+) u_regs_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .status_ready     (status_ready),
+    .status_fence     (status_fence),
+    .access           (access),
+    .cfg_write        (write_ctrl || write_interval || write_irq_enable || write_inj_array_set ||
+                       write_inj_array || write_inj_cmp || write_inj_pipe),
+    .cfg_state        ({
+      scrub_en_reg,
+      scrub_en_par_reg,
+      scrub_interval_reg,
+      irq_enable_reg,
+      inj_array_set_reg,
+      inj_array_target_reg,
+      inj_array_double_reg,
+      inj_array_way_reg,
+      inj_array_bit0_reg,
+      inj_array_bit1_reg,
+      inj_cmp_group_reg,
+      inj_cmp_fence_reg,
+      inj_pipe_bit_reg,
+      inj_pipe_trigger_reg,
+      inj_pipe_shadow_reg,
+      inj_pipe_count_reg
+    }),
+    .cfg_parity_err   (cfg_parity_err),
+    .inj_arm_reg      (inj_arm_reg),
+    .write_inj_arm    (write_inj_arm),
+    .irq_status_reg   (irq_status_reg),
+    .irq_enable_reg   (irq_enable_reg),
+    .irq              (irq),
+    .log_valid        ({proto_valid_reg, axi_valid_reg, ue_valid_reg, ce_valid_reg}),
+    .log_overflow     ({proto_overflow_reg, axi_overflow_reg, ue_overflow_reg, ce_overflow_reg}),
+    .ce_count_reg     (ce_count_reg),
+    .clear_ce_count   (clear_ce_count),
+    .proto_count_reg  (proto_count_reg),
+    .clear_proto_count(clear_proto_count),
+    .cause_seen_reg   (cause_seen_reg),
+    .cause_first_reg  (cause_first_reg)
 );
