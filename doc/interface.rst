@@ -971,8 +971,8 @@ offset   register         bits     field               access  reset       meani
 =======  ===============  =======  ==================  ======  ==========  ==================================
 
 All other offsets, including 0x01C to 0x03C, 0x054 to 0x07C, 0x090 to 0x0BC, 0x0D4 to 0x0FC
-and 0x110 to 0xFFC, answer PSLVERR. The register header of the software package mirrors this
-table with offsets, masks and shifts.
+and 0x110 to 0xFFC, answer PSLVERR. The C register header mirrors this table with offsets,
+masks and shifts.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -1035,11 +1035,10 @@ until the next error. A write that clears VALID in the same cycle as an error le
 error logged with VALID set and OVERFLOW clear. Reading has no side effect.
 
 The CE log takes corrected tag errors and the UE log uncorrectable ones, including a row-address
-mismatch, which sets INDEX (the core reports WAY and SYNDROME of the row's first bad way). At
-most one protocol error is logged per cycle. When the core reports two in one cycle, the log
-takes the first and sets OVERFLOW, whatever VALID was, and PROTO_ERR_COUNT counts both. The
-REASON values are 0 opcode, 1 state, 2 status, 3 repeated beat, 4 byte enables and 5 unmatched
-flit (see `Malformed flits`_).
+mismatch, which sets INDEX. At most one protocol error is logged per cycle. When the core
+reports two in one cycle, the log takes the first and sets OVERFLOW, whatever VALID was, and
+PROTO_ERR_COUNT counts both. The REASON values are 0 opcode, 1 state, 2 status, 3 repeated beat,
+4 byte enables and 5 unmatched flit (see `Malformed flits`_).
 
 Counters
 ~~~~~~~~
@@ -1070,8 +1069,10 @@ Parity
 CTRL, SCRUB_INTERVAL, IRQ_ENABLE, INJ_ARRAY_SET, INJ_ARRAY, INJ_CMP and INJ_PIPE each keep one
 even-parity bit over their stored fields, and the one-cycle arm pulses keep one more. The parity
 is checked in every cycle. A stored bit that changes without a write, for example by an upset,
-raises the configuration parity error in the same cycle. The slice treats it as fatal (cause 2)
-and stays in the safe state until reset, even if software later rewrites the register.
+raises the configuration parity error (``cfg_parity_err`` of ``u_regs``) in the same cycle, and
+it stays high until the register is written again, which stores fresh parity. The slice treats
+the error as fatal (cause 2) and stays in the safe state until reset, whatever software writes
+afterwards. A stuck arm pulse is caught the same way.
 
 Observation points
 ------------------

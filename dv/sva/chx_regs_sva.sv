@@ -46,8 +46,9 @@ module chx_regs_sva #(
 
   // Configuration changes only by a write, or the parity check reports it
   a_cfg_write_or_parity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !cfg_write |=> $stable(cfg_state) || cfg_parity_err);
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_write |=> $stable(
+      cfg_state
+  ) || cfg_parity_err);
 
   // Arm pulses follow an INJ_ARM write
   a_arm_after_write :
@@ -56,8 +57,7 @@ module chx_regs_sva #(
 
   // Interrupt line
   a_irq_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   irq == |(irq_status_reg & irq_enable_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
 
   // Overflow is only set while the log holds an error
   a_log_overflow_valid :
@@ -74,11 +74,15 @@ module chx_regs_sva #(
 
   // First fault cause is kept, the seen set only grows
   a_first_cause_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   cause_seen_reg != 4'd0 |=> $stable(cause_first_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) cause_seen_reg != 4'd0 |=> $stable(
+      cause_first_reg
+  ));
   a_seen_grows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   1'b1 |=> (cause_seen_reg & $past(cause_seen_reg)) == $past(cause_seen_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (cause_seen_reg & $past(
+      cause_seen_reg
+  )) == $past(
+      cause_seen_reg
+  ));
 
 endmodule
 
@@ -86,18 +90,18 @@ bind chx_regs chx_regs_sva #(
     .CNT_W(CNT_W),
     .CFG_W(2 + 16 + 5 + SET_W + 19 + 5 + 29)
 ) u_regs_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_apb_psel       (s_apb_psel),
-    .s_apb_penable    (s_apb_penable),
-    .s_apb_pready     (s_apb_pready),
-    .s_apb_pslverr    (s_apb_pslverr),
-    .status_ready     (status_ready),
-    .status_fence     (status_fence),
-    .access           (access),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .status_ready(status_ready),
+    .status_fence(status_fence),
+    .access(access),
     .cfg_write        (write_ctrl || write_interval || write_irq_enable || write_inj_array_set ||
                        write_inj_array || write_inj_cmp || write_inj_pipe),
-    .cfg_state        ({
+    .cfg_state({
       scrub_en_reg,
       scrub_en_par_reg,
       scrub_interval_reg,
@@ -115,18 +119,18 @@ bind chx_regs chx_regs_sva #(
       inj_pipe_shadow_reg,
       inj_pipe_count_reg
     }),
-    .cfg_parity_err   (cfg_parity_err),
-    .inj_arm_reg      (inj_arm_reg),
-    .write_inj_arm    (write_inj_arm),
-    .irq_status_reg   (irq_status_reg),
-    .irq_enable_reg   (irq_enable_reg),
-    .irq              (irq),
-    .log_valid        ({proto_valid_reg, axi_valid_reg, ue_valid_reg, ce_valid_reg}),
-    .log_overflow     ({proto_overflow_reg, axi_overflow_reg, ue_overflow_reg, ce_overflow_reg}),
-    .ce_count_reg     (ce_count_reg),
-    .clear_ce_count   (clear_ce_count),
-    .proto_count_reg  (proto_count_reg),
+    .cfg_parity_err(cfg_parity_err),
+    .inj_arm_reg(inj_arm_reg),
+    .write_inj_arm(write_inj_arm),
+    .irq_status_reg(irq_status_reg),
+    .irq_enable_reg(irq_enable_reg),
+    .irq(irq),
+    .log_valid({proto_valid_reg, axi_valid_reg, ue_valid_reg, ce_valid_reg}),
+    .log_overflow({proto_overflow_reg, axi_overflow_reg, ue_overflow_reg, ce_overflow_reg}),
+    .ce_count_reg(ce_count_reg),
+    .clear_ce_count(clear_ce_count),
+    .proto_count_reg(proto_count_reg),
     .clear_proto_count(clear_proto_count),
-    .cause_seen_reg   (cause_seen_reg),
-    .cause_first_reg  (cause_first_reg)
+    .cause_seen_reg(cause_seen_reg),
+    .cause_first_reg(cause_first_reg)
 );

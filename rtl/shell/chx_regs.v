@@ -144,42 +144,43 @@ module chx_regs #(
 
   // Access decode
   wire [11:0] word_addr = {s_apb_paddr[11:2], 2'b00};
-  wire        access = s_apb_psel && s_apb_penable && s_apb_pready;
-  wire        write = access && s_apb_pwrite;
-  wire        write_ctrl = write && (word_addr == ADDR_CTRL);
-  wire        write_interval = write && (word_addr == ADDR_SCRUB_INTERVAL);
-  wire        write_irq_enable = write && (word_addr == ADDR_IRQ_ENABLE);
-  wire        write_irq_status = write && (word_addr == ADDR_IRQ_STATUS);
-  wire        write_inj_array_set = write && (word_addr == ADDR_INJ_ARRAY_SET);
-  wire        write_inj_array = write && (word_addr == ADDR_INJ_ARRAY);
-  wire        write_inj_cmp = write && (word_addr == ADDR_INJ_CMP);
-  wire        write_inj_pipe = write && (word_addr == ADDR_INJ_PIPE);
-  wire        write_inj_arm = write && (word_addr == ADDR_INJ_ARM);
-  wire        write_ce_log = write && (word_addr == ADDR_CE_LOG);
-  wire        write_ue_log = write && (word_addr == ADDR_UE_LOG);
-  wire        write_axi_log = write && (word_addr == ADDR_AXI_LOG);
-  wire        write_proto_log = write && (word_addr == ADDR_PROTO_LOG);
-  wire        write_any_strobe = |s_apb_pstrb;
-  wire        clear_ce_count = write && write_any_strobe && (word_addr == ADDR_CE_COUNT);
-  wire        clear_ue_count = write && write_any_strobe && (word_addr == ADDR_UE_COUNT);
-  wire        clear_axi_count = write && write_any_strobe && (word_addr == ADDR_AXI_COUNT);
-  wire        clear_proto_count = write && write_any_strobe && (word_addr == ADDR_PROTO_COUNT);
-  wire        clear_retry_count = write && write_any_strobe && (word_addr == ADDR_RETRY_COUNT);
+  wire access = s_apb_psel && s_apb_penable && s_apb_pready;
+  wire write = access && s_apb_pwrite;
+  wire write_ctrl = write && (word_addr == ADDR_CTRL);
+  wire write_interval = write && (word_addr == ADDR_SCRUB_INTERVAL);
+  wire write_irq_enable = write && (word_addr == ADDR_IRQ_ENABLE);
+  wire write_irq_status = write && (word_addr == ADDR_IRQ_STATUS);
+  wire write_inj_array_set = write && (word_addr == ADDR_INJ_ARRAY_SET);
+  wire write_inj_array = write && (word_addr == ADDR_INJ_ARRAY);
+  wire write_inj_cmp = write && (word_addr == ADDR_INJ_CMP);
+  wire write_inj_pipe = write && (word_addr == ADDR_INJ_PIPE);
+  wire write_inj_arm = write && (word_addr == ADDR_INJ_ARM);
+  wire write_ce_log = write && (word_addr == ADDR_CE_LOG);
+  wire write_ue_log = write && (word_addr == ADDR_UE_LOG);
+  wire write_axi_log = write && (word_addr == ADDR_AXI_LOG);
+  wire write_proto_log = write && (word_addr == ADDR_PROTO_LOG);
+  wire write_any_strobe = |s_apb_pstrb;
+  wire clear_ce_count = write && write_any_strobe && (word_addr == ADDR_CE_COUNT);
+  wire clear_ue_count = write && write_any_strobe && (word_addr == ADDR_UE_COUNT);
+  wire clear_axi_count = write && write_any_strobe && (word_addr == ADDR_AXI_COUNT);
+  wire clear_proto_count = write && write_any_strobe && (word_addr == ADDR_PROTO_COUNT);
+  wire clear_retry_count = write && write_any_strobe && (word_addr == ADDR_RETRY_COUNT);
 
   // byte-merged write data
-  wire [31:0] write_mask = {{8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}},
-                            {8{s_apb_pstrb[0]}}};
+  wire [31:0] write_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
   wire [31:0] write_ones = s_apb_pwdata & write_mask;
 
   // Configuration with parity
-  reg         scrub_en_reg;
-  reg         scrub_en_par_reg;
-  reg  [15:0] scrub_interval_reg;
-  reg         scrub_interval_par_reg;
-  reg  [IRQ_W-1:0] irq_enable_reg;
-  reg              irq_enable_par_reg;
+  reg scrub_en_reg;
+  reg scrub_en_par_reg;
+  reg [15:0] scrub_interval_reg;
+  reg scrub_interval_par_reg;
+  reg [IRQ_W-1:0] irq_enable_reg;
+  reg irq_enable_par_reg;
 
-  wire        scrub_en_next = s_apb_pstrb[0] ? s_apb_pwdata[0] : scrub_en_reg;
+  wire scrub_en_next = s_apb_pstrb[0] ? s_apb_pwdata[0] : scrub_en_reg;
   wire [15:0] scrub_interval_next = (s_apb_pwdata[15:0] & write_mask[15:0]) |
       (scrub_interval_reg & ~write_mask[15:0]);
   wire [IRQ_W-1:0] irq_enable_next = s_apb_pstrb[0] ? s_apb_pwdata[IRQ_W-1:0] : irq_enable_reg;
@@ -209,24 +210,24 @@ module chx_regs #(
   end
 
   // Injection controls with parity
-  reg  [           SET_W-1:0] inj_array_set_reg;
-  reg                         inj_array_set_par_reg;
-  reg  [  `CHX_INJ_TGT_W-1:0] inj_array_target_reg;
-  reg                         inj_array_double_reg;
-  reg  [                 3:0] inj_array_way_reg;
-  reg  [                 5:0] inj_array_bit0_reg;
-  reg  [                 5:0] inj_array_bit1_reg;
-  reg                         inj_array_par_reg;
-  reg  [`CHX_CMP_GROUP_W-1:0] inj_cmp_group_reg;
-  reg                         inj_cmp_fence_reg;
-  reg                         inj_cmp_par_reg;
-  reg  [ `CHX_PIPE_BIT_W-1:0] inj_pipe_bit_reg;
-  reg  [`CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger_reg;
-  reg                         inj_pipe_shadow_reg;
-  reg  [                15:0] inj_pipe_count_reg;
-  reg                         inj_pipe_par_reg;
-  reg  [       INJ_KINDS-1:0] inj_arm_reg;
-  reg                         inj_arm_par_reg;
+  reg [SET_W-1:0] inj_array_set_reg;
+  reg inj_array_set_par_reg;
+  reg [`CHX_INJ_TGT_W-1:0] inj_array_target_reg;
+  reg inj_array_double_reg;
+  reg [3:0] inj_array_way_reg;
+  reg [5:0] inj_array_bit0_reg;
+  reg [5:0] inj_array_bit1_reg;
+  reg inj_array_par_reg;
+  reg [`CHX_CMP_GROUP_W-1:0] inj_cmp_group_reg;
+  reg inj_cmp_fence_reg;
+  reg inj_cmp_par_reg;
+  reg [`CHX_PIPE_BIT_W-1:0] inj_pipe_bit_reg;
+  reg [`CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger_reg;
+  reg inj_pipe_shadow_reg;
+  reg [15:0] inj_pipe_count_reg;
+  reg inj_pipe_par_reg;
+  reg [INJ_KINDS-1:0] inj_arm_reg;
+  reg inj_arm_par_reg;
 
   wire [31:0] inj_array_set_word = {{(32 - SET_W) {1'b0}}, inj_array_set_reg};
   wire [31:0] inj_array_word = {
@@ -403,17 +404,17 @@ module chx_regs #(
   wire axi_clear = write_axi_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
   wire proto_clear = write_proto_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
 
-  reg                   ce_valid_reg;
-  reg                   ce_overflow_reg;
-  reg [  ECC_LOG_W-1:0] ce_fields_reg;
-  reg                   ue_valid_reg;
-  reg                   ue_overflow_reg;
-  reg [  ECC_LOG_W-1:0] ue_fields_reg;
-  reg                   axi_valid_reg;
-  reg                   axi_overflow_reg;
-  reg [  AXI_LOG_W-1:0] axi_fields_reg;
-  reg                   proto_valid_reg;
-  reg                   proto_overflow_reg;
+  reg ce_valid_reg;
+  reg ce_overflow_reg;
+  reg [ECC_LOG_W-1:0] ce_fields_reg;
+  reg ue_valid_reg;
+  reg ue_overflow_reg;
+  reg [ECC_LOG_W-1:0] ue_fields_reg;
+  reg axi_valid_reg;
+  reg axi_overflow_reg;
+  reg [AXI_LOG_W-1:0] axi_fields_reg;
+  reg proto_valid_reg;
+  reg proto_overflow_reg;
   reg [PROTO_LOG_W-1:0] proto_fields_reg;
 
   wire ce_held = ce_valid_reg && !ce_clear;
@@ -436,15 +437,15 @@ module chx_regs #(
       proto_overflow_reg <= 1'b0;
       proto_fields_reg   <= {PROTO_LOG_W{1'b0}};
     end else begin
-      ce_valid_reg <= ce_held || ev_ecc_ce_valid;
+      ce_valid_reg    <= ce_held || ev_ecc_ce_valid;
       ce_overflow_reg <= (ce_overflow_reg && !ce_clear) || (ce_held && ev_ecc_ce_valid);
       if (ev_ecc_ce_valid) ce_fields_reg <= ecc_fields;
 
-      ue_valid_reg <= ue_held || ue_event;
+      ue_valid_reg    <= ue_held || ue_event;
       ue_overflow_reg <= (ue_overflow_reg && !ue_clear) || (ue_held && ue_event);
       if (ue_event) ue_fields_reg <= ecc_fields;
 
-      axi_valid_reg <= axi_held || ev_axi_err_valid;
+      axi_valid_reg    <= axi_held || ev_axi_err_valid;
       axi_overflow_reg <= (axi_overflow_reg && !axi_clear) || (axi_held && ev_axi_err_valid);
       if (ev_axi_err_valid) axi_fields_reg <= axi_fields;
 
@@ -462,11 +463,11 @@ module chx_regs #(
   wire [CNT_W-1:0] proto_count;
   wire [CNT_W-1:0] retry_count;
 
-  reg  [CNT_W-1:0] ce_count_reg;
-  reg  [CNT_W-1:0] ue_count_reg;
-  reg  [CNT_W-1:0] axi_count_reg;
-  reg  [CNT_W-1:0] proto_count_reg;
-  reg  [CNT_W-1:0] retry_count_reg;
+  reg [CNT_W-1:0] ce_count_reg;
+  reg [CNT_W-1:0] ue_count_reg;
+  reg [CNT_W-1:0] axi_count_reg;
+  reg [CNT_W-1:0] proto_count_reg;
+  reg [CNT_W-1:0] retry_count_reg;
 
   // A clear in the same cycle as an event counts the event from zero.
   wire [CNT_W-1:0] ce_base = clear_ce_count ? {CNT_W{1'b0}} : ce_count_reg;
@@ -484,9 +485,9 @@ module chx_regs #(
   wire [CNT_W:0] proto_sum = {1'b0, proto_base} + {{(CNT_W - 1) {1'b0}}, proto_increment};
   wire [CNT_W:0] retry_sum = {1'b0, retry_base} + {{CNT_W{1'b0}}, ev_retry_valid};
 
-  assign ce_count = ce_sum[CNT_W] ? {CNT_W{1'b1}} : ce_sum[CNT_W-1:0];
-  assign ue_count = ue_sum[CNT_W] ? {CNT_W{1'b1}} : ue_sum[CNT_W-1:0];
-  assign axi_count = axi_sum[CNT_W] ? {CNT_W{1'b1}} : axi_sum[CNT_W-1:0];
+  assign ce_count    = ce_sum[CNT_W] ? {CNT_W{1'b1}} : ce_sum[CNT_W-1:0];
+  assign ue_count    = ue_sum[CNT_W] ? {CNT_W{1'b1}} : ue_sum[CNT_W-1:0];
+  assign axi_count   = axi_sum[CNT_W] ? {CNT_W{1'b1}} : axi_sum[CNT_W-1:0];
   assign proto_count = proto_sum[CNT_W] ? {CNT_W{1'b1}} : proto_sum[CNT_W-1:0];
   assign retry_count = retry_sum[CNT_W] ? {CNT_W{1'b1}} : retry_sum[CNT_W-1:0];
 
@@ -511,11 +512,11 @@ module chx_regs #(
   reg  [IRQ_W-1:0] irq_status_reg;
   reg              irq_reg;
 
-  assign irq_events[IRQ_CE] = ev_ecc_ce_valid;
-  assign irq_events[IRQ_UE] = ue_event;
-  assign irq_events[IRQ_AXI] = ev_axi_err_valid;
+  assign irq_events[IRQ_CE]    = ev_ecc_ce_valid;
+  assign irq_events[IRQ_UE]    = ue_event;
+  assign irq_events[IRQ_AXI]   = ev_axi_err_valid;
   assign irq_events[IRQ_PROTO] = ev_proto_err_valid;
-  assign irq_events[IRQ_INJ] = (|inj_fired) || cmp_test_seen;
+  assign irq_events[IRQ_INJ]   = (|inj_fired) || cmp_test_seen;
 
   wire [IRQ_W-1:0] irq_clear = write_irq_status ? write_ones[IRQ_W-1:0] : {IRQ_W{1'b0}};
   wire [IRQ_W-1:0] irq_status_next = (irq_status_reg & ~irq_clear) | irq_events;
@@ -533,19 +534,27 @@ module chx_regs #(
 
   assign irq = irq_reg;
 
-  // Quarantine occupancy
+  // Quarantine occupancy and entry read
   reg [QUAR_COUNT_W-1:0] quar_count;
-  integer                entry;
+  reg [SET_W-1:0] quar_read_set;
+  integer count_entry;
+  integer read_entry;
+
+  wire quar_hit = (word_addr[11:QUAR_ADDR_W+2] == ADDR_QUAR_BASE[11:QUAR_ADDR_W+2]);
+  wire [QUAR_ADDR_W-1:0] quar_index = word_addr[QUAR_ADDR_W+1:2];
 
   always @(*) begin
     quar_count = {QUAR_COUNT_W{1'b0}};
-    for (entry = 0; entry < `CHX_QUAR_DEPTH; entry = entry + 1)
-      quar_count = quar_count + {{(QUAR_COUNT_W - 1) {1'b0}}, quar_valid[entry]};
+    for (count_entry = 0; count_entry < `CHX_QUAR_DEPTH; count_entry = count_entry + 1)
+    quar_count = quar_count + {{(QUAR_COUNT_W - 1) {1'b0}}, quar_valid[count_entry]};
   end
 
-  wire                   quar_hit = (word_addr[11:QUAR_ADDR_W+2] == ADDR_QUAR_BASE[11:QUAR_ADDR_W+2]);
-  wire [QUAR_ADDR_W-1:0] quar_index = word_addr[QUAR_ADDR_W+1:2];
-  wire [     SET_W-1:0] quar_read_set = quar_set[quar_index*SET_W+:SET_W];
+  always @(*) begin
+    quar_read_set = {SET_W{1'b0}};
+    for (read_entry = 0; read_entry < `CHX_QUAR_DEPTH; read_entry = read_entry + 1)
+    if (quar_index == read_entry[QUAR_ADDR_W-1:0])
+      quar_read_set = quar_set[read_entry*SET_W+:SET_W];
+  end
 
   // Log words
   function [31:0] ecc_log_word;
@@ -553,13 +562,13 @@ module chx_regs #(
     input overflow;
     input [ECC_LOG_W-1:0] fields;
     begin
-      ecc_log_word = 32'd0;
-      ecc_log_word[LOG_VALID] = valid;
-      ecc_log_word[LOG_OVERFLOW] = overflow;
-      ecc_log_word[2] = fields[0];
-      ecc_log_word[4+:WAY_W] = fields[1+:WAY_W];
+      ecc_log_word                = 32'd0;
+      ecc_log_word[LOG_VALID]     = valid;
+      ecc_log_word[LOG_OVERFLOW]  = overflow;
+      ecc_log_word[2]             = fields[0];
+      ecc_log_word[4+:WAY_W]      = fields[1+:WAY_W];
       ecc_log_word[8+:`CHX_ECC_W] = fields[1+WAY_W+:`CHX_ECC_W];
-      ecc_log_word[16+:SET_W] = fields[1+WAY_W+`CHX_ECC_W+:SET_W];
+      ecc_log_word[16+:SET_W]     = fields[1+WAY_W+`CHX_ECC_W+:SET_W];
     end
   endfunction
 
@@ -568,11 +577,11 @@ module chx_regs #(
     input overflow;
     input [AXI_LOG_W-1:0] fields;
     begin
-      axi_log_word = 32'd0;
-      axi_log_word[LOG_VALID] = valid;
-      axi_log_word[LOG_OVERFLOW] = overflow;
-      axi_log_word[2] = fields[0];
-      axi_log_word[5:4] = fields[2:1];
+      axi_log_word                 = 32'd0;
+      axi_log_word[LOG_VALID]      = valid;
+      axi_log_word[LOG_OVERFLOW]   = overflow;
+      axi_log_word[2]              = fields[0];
+      axi_log_word[5:4]            = fields[2:1];
       axi_log_word[8+:`CHX_ARID_W] = fields[3+:`CHX_ARID_W];
     end
   endfunction
@@ -582,12 +591,12 @@ module chx_regs #(
     input overflow;
     input [PROTO_LOG_W-1:0] fields;
     begin
-      proto_log_word = 32'd0;
-      proto_log_word[LOG_VALID] = valid;
-      proto_log_word[LOG_OVERFLOW] = overflow;
+      proto_log_word                  = 32'd0;
+      proto_log_word[LOG_VALID]       = valid;
+      proto_log_word[LOG_OVERFLOW]    = overflow;
       proto_log_word[4+:`CHX_AGENT_W] = fields[0+:`CHX_AGENT_W];
       proto_log_word[8+:`CHX_PCHAN_W] = fields[`CHX_AGENT_W+:`CHX_PCHAN_W];
-      proto_log_word[14:12] = fields[`CHX_AGENT_W+`CHX_PCHAN_W+:3];
+      proto_log_word[14:12]           = fields[`CHX_AGENT_W+`CHX_PCHAN_W+:3];
       proto_log_word[16+:`CHX_PERR_W] = fields[`CHX_AGENT_W+`CHX_PCHAN_W+3+:`CHX_PERR_W];
     end
   endfunction
@@ -600,43 +609,43 @@ module chx_regs #(
     read_data   = 32'd0;
     read_mapped = 1'b1;
     case (word_addr)
-      ADDR_ID:             read_data = ID_VALUE;
-      ADDR_CTRL:           read_data = {31'd0, scrub_en_reg};
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_CTRL: read_data = {31'd0, scrub_en_reg};
       ADDR_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_reg};
       ADDR_STATUS: begin
-        read_data[0] = status_ready;
-        read_data[1] = status_fence;
-        read_data[2] = status_fault;
+        read_data[0]               = status_ready;
+        read_data[1]               = status_fence;
+        read_data[2]               = status_fault;
         read_data[4+:QUAR_COUNT_W] = quar_count;
-        read_data[8+:INJ_KINDS] = inj_fired_reg;
-        read_data[11] = cmp_seen_reg;
+        read_data[8+:INJ_KINDS]    = inj_fired_reg;
+        read_data[11]              = cmp_seen_reg;
       end
       ADDR_FAULT_CAUSE: begin
         read_data[0+:`CHX_CAUSE_W] = cause_seen_reg;
         read_data[8+:`CHX_CAUSE_W] = cause_first_reg;
       end
-      ADDR_IRQ_ENABLE:     read_data[IRQ_W-1:0] = irq_enable_reg;
-      ADDR_IRQ_STATUS:     read_data[IRQ_W-1:0] = irq_status_reg;
-      ADDR_INJ_ARRAY_SET:  read_data = inj_array_set_word;
-      ADDR_INJ_ARRAY:      read_data = inj_array_word;
-      ADDR_INJ_CMP:        read_data = inj_cmp_word;
-      ADDR_INJ_PIPE:       read_data = inj_pipe_word;
-      ADDR_INJ_ARM:        read_data = 32'd0;
-      ADDR_CE_LOG:         read_data = ecc_log_word(ce_valid_reg, ce_overflow_reg, ce_fields_reg);
-      ADDR_UE_LOG:         read_data = ecc_log_word(ue_valid_reg, ue_overflow_reg, ue_fields_reg);
-      ADDR_AXI_LOG:        read_data = axi_log_word(axi_valid_reg, axi_overflow_reg, axi_fields_reg);
+      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
+      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
+      ADDR_INJ_ARRAY_SET: read_data = inj_array_set_word;
+      ADDR_INJ_ARRAY: read_data = inj_array_word;
+      ADDR_INJ_CMP: read_data = inj_cmp_word;
+      ADDR_INJ_PIPE: read_data = inj_pipe_word;
+      ADDR_INJ_ARM: read_data = 32'd0;
+      ADDR_CE_LOG: read_data = ecc_log_word(ce_valid_reg, ce_overflow_reg, ce_fields_reg);
+      ADDR_UE_LOG: read_data = ecc_log_word(ue_valid_reg, ue_overflow_reg, ue_fields_reg);
+      ADDR_AXI_LOG: read_data = axi_log_word(axi_valid_reg, axi_overflow_reg, axi_fields_reg);
       ADDR_PROTO_LOG: begin
         read_data = proto_log_word(proto_valid_reg, proto_overflow_reg, proto_fields_reg);
       end
-      ADDR_CE_COUNT:       read_data[CNT_W-1:0] = ce_count_reg;
-      ADDR_UE_COUNT:       read_data[CNT_W-1:0] = ue_count_reg;
-      ADDR_AXI_COUNT:      read_data[CNT_W-1:0] = axi_count_reg;
-      ADDR_PROTO_COUNT:    read_data[CNT_W-1:0] = proto_count_reg;
-      ADDR_RETRY_COUNT:    read_data[CNT_W-1:0] = retry_count_reg;
+      ADDR_CE_COUNT: read_data[CNT_W-1:0] = ce_count_reg;
+      ADDR_UE_COUNT: read_data[CNT_W-1:0] = ue_count_reg;
+      ADDR_AXI_COUNT: read_data[CNT_W-1:0] = axi_count_reg;
+      ADDR_PROTO_COUNT: read_data[CNT_W-1:0] = proto_count_reg;
+      ADDR_RETRY_COUNT: read_data[CNT_W-1:0] = retry_count_reg;
       default: begin
         if (quar_hit) begin
-          read_data[0] = quar_valid[quar_index];
-          read_data[1] = quar_rebuild[quar_index];
+          read_data[0]         = quar_valid[quar_index];
+          read_data[1]         = quar_rebuild[quar_index];
           read_data[16+:SET_W] = quar_read_set;
         end else begin
           read_mapped = 1'b0;
