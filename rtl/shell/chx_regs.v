@@ -137,6 +137,44 @@ module chx_regs #(
   localparam AXI_LOG_W = 1 + 2 + `CHX_ARID_W;
   localparam PROTO_LOG_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
 
+  // Register fields
+  localparam STATUS_READY = 0;
+  localparam STATUS_FENCE = 1;
+  localparam STATUS_FAULT = 2;
+  localparam STATUS_QUAR_COUNT = 4;
+  localparam STATUS_FIRED = 8;
+  localparam STATUS_CMP_SEEN = 11;
+  localparam CAUSE_SEEN = 0;
+  localparam CAUSE_FIRST = 8;
+  localparam ARRAY_TARGET = 0;
+  localparam ARRAY_DOUBLE = 2;
+  localparam ARRAY_WAY = 4;
+  localparam ARRAY_BIT0 = 8;
+  localparam ARRAY_BIT1 = 16;
+  localparam CODE_BIT_W = 6;
+  localparam INJ_WAY_W = 4;
+  localparam CMP_GROUP = 0;
+  localparam CMP_FENCE = 4;
+  localparam PIPE_BIT = 0;
+  localparam PIPE_TRIGGER = 12;
+  localparam PIPE_SHADOW = 15;
+  localparam PIPE_COUNT = 16;
+  localparam PIPE_COUNT_W = 16;
+  localparam ECC_INDEX = 2;
+  localparam ECC_WAY = 4;
+  localparam ECC_SYNDROME = 8;
+  localparam ECC_SET = 16;
+  localparam AXI_WRITE = 2;
+  localparam AXI_RESP = 4;
+  localparam AXI_ID = 8;
+  localparam PROTO_AGENT = 4;
+  localparam PROTO_CHAN = 8;
+  localparam PROTO_OPCODE = 12;
+  localparam PROTO_REASON = 16;
+  localparam QUAR_VALID = 0;
+  localparam QUAR_REBUILD = 1;
+  localparam QUAR_SET = 16;
+
   localparam QUAR_ADDR_W = $clog2(`CHX_QUAR_DEPTH);
   localparam QUAR_COUNT_W = $clog2(`CHX_QUAR_DEPTH + 1);
 
@@ -210,58 +248,76 @@ module chx_regs #(
   end
 
   // Injection controls with parity
-  reg [SET_W-1:0] inj_array_set_reg;
-  reg inj_array_set_par_reg;
-  reg [`CHX_INJ_TGT_W-1:0] inj_array_target_reg;
-  reg inj_array_double_reg;
-  reg [3:0] inj_array_way_reg;
-  reg [5:0] inj_array_bit0_reg;
-  reg [5:0] inj_array_bit1_reg;
-  reg inj_array_par_reg;
+  reg [           SET_W-1:0] inj_array_set_reg;
+  reg                        inj_array_set_par_reg;
+  reg [  `CHX_INJ_TGT_W-1:0] inj_array_target_reg;
+  reg                        inj_array_double_reg;
+  reg [       INJ_WAY_W-1:0] inj_array_way_reg;
+  reg [      CODE_BIT_W-1:0] inj_array_bit0_reg;
+  reg [      CODE_BIT_W-1:0] inj_array_bit1_reg;
+  reg                        inj_array_par_reg;
   reg [`CHX_CMP_GROUP_W-1:0] inj_cmp_group_reg;
-  reg inj_cmp_fence_reg;
-  reg inj_cmp_par_reg;
-  reg [`CHX_PIPE_BIT_W-1:0] inj_pipe_bit_reg;
+  reg                        inj_cmp_fence_reg;
+  reg                        inj_cmp_par_reg;
+  reg [ `CHX_PIPE_BIT_W-1:0] inj_pipe_bit_reg;
   reg [`CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger_reg;
-  reg inj_pipe_shadow_reg;
-  reg [15:0] inj_pipe_count_reg;
-  reg inj_pipe_par_reg;
-  reg [INJ_KINDS-1:0] inj_arm_reg;
-  reg inj_arm_par_reg;
+  reg                        inj_pipe_shadow_reg;
+  reg [    PIPE_COUNT_W-1:0] inj_pipe_count_reg;
+  reg                        inj_pipe_par_reg;
+  reg [       INJ_KINDS-1:0] inj_arm_reg;
+  reg                        inj_arm_par_reg;
 
-  wire [31:0] inj_array_set_word = {{(32 - SET_W) {1'b0}}, inj_array_set_reg};
-  wire [31:0] inj_array_word = {
-    10'd0,
-    inj_array_bit1_reg,
-    2'd0,
-    inj_array_bit0_reg,
-    inj_array_way_reg,
-    1'b0,
-    inj_array_double_reg,
-    inj_array_target_reg
-  };
-  wire [31:0] inj_cmp_word = {27'd0, inj_cmp_fence_reg, inj_cmp_group_reg};
-  wire [31:0] inj_pipe_word = {
-    inj_pipe_count_reg, inj_pipe_shadow_reg, 1'b0, inj_pipe_trigger_reg, 2'd0, inj_pipe_bit_reg
-  };
+  // register views
+  reg [                31:0] inj_array_set_word;
+  reg [                31:0] inj_array_word;
+  reg [                31:0] inj_cmp_word;
+  reg [                31:0] inj_pipe_word;
 
-  wire [31:0] inj_array_set_next = (write_ones) | (inj_array_set_word & ~write_mask);
-  wire [31:0] inj_array_next = (write_ones) | (inj_array_word & ~write_mask);
-  wire [31:0] inj_cmp_next = (write_ones) | (inj_cmp_word & ~write_mask);
-  wire [31:0] inj_pipe_next = (write_ones) | (inj_pipe_word & ~write_mask);
+  always @(*) begin
+    inj_array_set_word                            = 32'd0;
+    inj_array_set_word[SET_W-1:0]                 = inj_array_set_reg;
+
+    inj_array_word                                = 32'd0;
+    inj_array_word[ARRAY_TARGET+:`CHX_INJ_TGT_W]  = inj_array_target_reg;
+    inj_array_word[ARRAY_DOUBLE]                  = inj_array_double_reg;
+    inj_array_word[ARRAY_WAY+:INJ_WAY_W]          = inj_array_way_reg;
+    inj_array_word[ARRAY_BIT0+:CODE_BIT_W]        = inj_array_bit0_reg;
+    inj_array_word[ARRAY_BIT1+:CODE_BIT_W]        = inj_array_bit1_reg;
+
+    inj_cmp_word                                  = 32'd0;
+    inj_cmp_word[CMP_GROUP+:`CHX_CMP_GROUP_W]     = inj_cmp_group_reg;
+    inj_cmp_word[CMP_FENCE]                       = inj_cmp_fence_reg;
+
+    inj_pipe_word                                 = 32'd0;
+    inj_pipe_word[PIPE_BIT+:`CHX_PIPE_BIT_W]      = inj_pipe_bit_reg;
+    inj_pipe_word[PIPE_TRIGGER+:`CHX_PIPE_TRIG_W] = inj_pipe_trigger_reg;
+    inj_pipe_word[PIPE_SHADOW]                    = inj_pipe_shadow_reg;
+    inj_pipe_word[PIPE_COUNT+:PIPE_COUNT_W]       = inj_pipe_count_reg;
+  end
+
+  // byte-merged writes
+  wire [31:0] inj_array_set_next = write_ones | (inj_array_set_word & ~write_mask);
+  wire [31:0] inj_array_next = write_ones | (inj_array_word & ~write_mask);
+  wire [31:0] inj_cmp_next = write_ones | (inj_cmp_word & ~write_mask);
+  wire [31:0] inj_pipe_next = write_ones | (inj_pipe_word & ~write_mask);
   wire [INJ_KINDS-1:0] inj_arm_next = (write_inj_arm && s_apb_pstrb[0]) ?
       s_apb_pwdata[INJ_KINDS-1:0] : {INJ_KINDS{1'b0}};
 
   // reserved bits are not stored
-  wire unused_reserved = ^{
-    inj_array_set_next[31:SET_W],
-    inj_array_next[31:22],
-    inj_array_next[15:14],
-    inj_array_next[3],
-    inj_cmp_next[31:5],
-    inj_pipe_next[14],
-    inj_pipe_next[11:10]
-  };
+  wire unused_reserved = ^{inj_array_set_next, inj_array_next, inj_cmp_next, inj_pipe_next};
+
+  wire [SET_W-1:0] array_set_next = inj_array_set_next[SET_W-1:0];
+  wire [`CHX_INJ_TGT_W-1:0] array_target_next = inj_array_next[ARRAY_TARGET+:`CHX_INJ_TGT_W];
+  wire array_double_next = inj_array_next[ARRAY_DOUBLE];
+  wire [INJ_WAY_W-1:0] array_way_next = inj_array_next[ARRAY_WAY+:INJ_WAY_W];
+  wire [CODE_BIT_W-1:0] array_bit0_next = inj_array_next[ARRAY_BIT0+:CODE_BIT_W];
+  wire [CODE_BIT_W-1:0] array_bit1_next = inj_array_next[ARRAY_BIT1+:CODE_BIT_W];
+  wire [`CHX_CMP_GROUP_W-1:0] cmp_group_next = inj_cmp_next[CMP_GROUP+:`CHX_CMP_GROUP_W];
+  wire cmp_fence_next = inj_cmp_next[CMP_FENCE];
+  wire [`CHX_PIPE_BIT_W-1:0] pipe_bit_next = inj_pipe_next[PIPE_BIT+:`CHX_PIPE_BIT_W];
+  wire [`CHX_PIPE_TRIG_W-1:0] pipe_trigger_next = inj_pipe_next[PIPE_TRIGGER+:`CHX_PIPE_TRIG_W];
+  wire pipe_shadow_next = inj_pipe_next[PIPE_SHADOW];
+  wire [PIPE_COUNT_W-1:0] pipe_count_next = inj_pipe_next[PIPE_COUNT+:PIPE_COUNT_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -269,9 +325,9 @@ module chx_regs #(
       inj_array_set_par_reg <= 1'b0;
       inj_array_target_reg  <= {`CHX_INJ_TGT_W{1'b0}};
       inj_array_double_reg  <= 1'b0;
-      inj_array_way_reg     <= 4'd0;
-      inj_array_bit0_reg    <= 6'd0;
-      inj_array_bit1_reg    <= 6'd0;
+      inj_array_way_reg     <= {INJ_WAY_W{1'b0}};
+      inj_array_bit0_reg    <= {CODE_BIT_W{1'b0}};
+      inj_array_bit1_reg    <= {CODE_BIT_W{1'b0}};
       inj_array_par_reg     <= 1'b0;
       inj_cmp_group_reg     <= {`CHX_CMP_GROUP_W{1'b0}};
       inj_cmp_fence_reg     <= 1'b0;
@@ -279,34 +335,36 @@ module chx_regs #(
       inj_pipe_bit_reg      <= {`CHX_PIPE_BIT_W{1'b0}};
       inj_pipe_trigger_reg  <= {`CHX_PIPE_TRIG_W{1'b0}};
       inj_pipe_shadow_reg   <= 1'b0;
-      inj_pipe_count_reg    <= 16'd0;
+      inj_pipe_count_reg    <= {PIPE_COUNT_W{1'b0}};
       inj_pipe_par_reg      <= 1'b0;
       inj_arm_reg           <= {INJ_KINDS{1'b0}};
       inj_arm_par_reg       <= 1'b0;
     end else begin
       if (write_inj_array_set) begin
-        inj_array_set_reg     <= inj_array_set_next[SET_W-1:0];
-        inj_array_set_par_reg <= ^inj_array_set_next[SET_W-1:0];
+        inj_array_set_reg     <= array_set_next;
+        inj_array_set_par_reg <= ^array_set_next;
       end
       if (write_inj_array) begin
-        inj_array_target_reg <= inj_array_next[1:0];
-        inj_array_double_reg <= inj_array_next[2];
-        inj_array_way_reg    <= inj_array_next[7:4];
-        inj_array_bit0_reg   <= inj_array_next[13:8];
-        inj_array_bit1_reg   <= inj_array_next[21:16];
-        inj_array_par_reg    <= ^{inj_array_next[21:16], inj_array_next[13:4], inj_array_next[2:0]};
+        inj_array_target_reg <= array_target_next;
+        inj_array_double_reg <= array_double_next;
+        inj_array_way_reg <= array_way_next;
+        inj_array_bit0_reg <= array_bit0_next;
+        inj_array_bit1_reg <= array_bit1_next;
+        inj_array_par_reg <= ^{
+          array_target_next, array_double_next, array_way_next, array_bit0_next, array_bit1_next
+        };
       end
       if (write_inj_cmp) begin
-        inj_cmp_group_reg <= inj_cmp_next[3:0];
-        inj_cmp_fence_reg <= inj_cmp_next[4];
-        inj_cmp_par_reg   <= ^inj_cmp_next[4:0];
+        inj_cmp_group_reg <= cmp_group_next;
+        inj_cmp_fence_reg <= cmp_fence_next;
+        inj_cmp_par_reg   <= ^{cmp_group_next, cmp_fence_next};
       end
       if (write_inj_pipe) begin
-        inj_pipe_bit_reg     <= inj_pipe_next[9:0];
-        inj_pipe_trigger_reg <= inj_pipe_next[13:12];
-        inj_pipe_shadow_reg  <= inj_pipe_next[15];
-        inj_pipe_count_reg   <= inj_pipe_next[31:16];
-        inj_pipe_par_reg     <= ^{inj_pipe_next[31:15], inj_pipe_next[13:12], inj_pipe_next[9:0]};
+        inj_pipe_bit_reg <= pipe_bit_next;
+        inj_pipe_trigger_reg <= pipe_trigger_next;
+        inj_pipe_shadow_reg <= pipe_shadow_next;
+        inj_pipe_count_reg <= pipe_count_next;
+        inj_pipe_par_reg <= ^{pipe_bit_next, pipe_trigger_next, pipe_shadow_next, pipe_count_next};
       end
       inj_arm_reg     <= inj_arm_next;
       inj_arm_par_reg <= ^inj_arm_next;
@@ -316,48 +374,35 @@ module chx_regs #(
   // Parity check
   wire [7:0] parity_fail;
 
-  assign parity_fail[0] = scrub_en_reg ^ scrub_en_par_reg;
-  assign parity_fail[1] = ^{scrub_interval_reg, scrub_interval_par_reg};
-  assign parity_fail[2] = ^{irq_enable_reg, irq_enable_par_reg};
-  assign parity_fail[3] = ^{inj_array_set_reg, inj_array_set_par_reg};
-  assign parity_fail[4] = ^{
-      inj_array_bit1_reg,
-      inj_array_bit0_reg,
-      inj_array_way_reg,
-      inj_array_double_reg,
-      inj_array_target_reg,
-      inj_array_par_reg
-  };
-  assign parity_fail[5] = ^{inj_cmp_fence_reg, inj_cmp_group_reg, inj_cmp_par_reg};
-  assign parity_fail[6] = ^{
-      inj_pipe_count_reg,
-      inj_pipe_shadow_reg,
-      inj_pipe_trigger_reg,
-      inj_pipe_bit_reg,
-      inj_pipe_par_reg
-  };
-  assign parity_fail[7] = ^{inj_arm_reg, inj_arm_par_reg};
+  assign parity_fail[0]     = scrub_en_reg ^ scrub_en_par_reg;
+  assign parity_fail[1]     = ^{scrub_interval_reg, scrub_interval_par_reg};
+  assign parity_fail[2]     = ^{irq_enable_reg, irq_enable_par_reg};
+  assign parity_fail[3]     = ^{inj_array_set_word, inj_array_set_par_reg};
+  assign parity_fail[4]     = ^{inj_array_word, inj_array_par_reg};
+  assign parity_fail[5]     = ^{inj_cmp_word, inj_cmp_par_reg};
+  assign parity_fail[6]     = ^{inj_pipe_word, inj_pipe_par_reg};
+  assign parity_fail[7]     = ^{inj_arm_reg, inj_arm_par_reg};
 
-  assign cfg_parity_err = |parity_fail;
+  assign cfg_parity_err     = |parity_fail;
 
-  assign cfg_scrub_en = scrub_en_reg;
+  assign cfg_scrub_en       = scrub_en_reg;
   assign cfg_scrub_interval = scrub_interval_reg;
 
-  assign inj_array_arm = inj_arm_reg[INJ_ARRAY];
-  assign inj_array_target = inj_array_target_reg;
-  assign inj_array_set = inj_array_set_reg;
-  assign inj_array_way = inj_array_way_reg;
-  assign inj_array_bit0 = inj_array_bit0_reg;
-  assign inj_array_bit1 = inj_array_bit1_reg;
-  assign inj_array_double = inj_array_double_reg;
-  assign inj_cmp_arm = inj_arm_reg[INJ_CMP];
-  assign inj_cmp_group = inj_cmp_group_reg;
-  assign inj_cmp_fence = inj_cmp_fence_reg;
-  assign inj_pipe_arm = inj_arm_reg[INJ_PIPE];
-  assign inj_pipe_shadow = inj_pipe_shadow_reg;
-  assign inj_pipe_bit = inj_pipe_bit_reg;
-  assign inj_pipe_trigger = inj_pipe_trigger_reg;
-  assign inj_pipe_count = inj_pipe_count_reg;
+  assign inj_array_arm      = inj_arm_reg[INJ_ARRAY];
+  assign inj_array_target   = inj_array_target_reg;
+  assign inj_array_set      = inj_array_set_reg;
+  assign inj_array_way      = inj_array_way_reg;
+  assign inj_array_bit0     = inj_array_bit0_reg;
+  assign inj_array_bit1     = inj_array_bit1_reg;
+  assign inj_array_double   = inj_array_double_reg;
+  assign inj_cmp_arm        = inj_arm_reg[INJ_CMP];
+  assign inj_cmp_group      = inj_cmp_group_reg;
+  assign inj_cmp_fence      = inj_cmp_fence_reg;
+  assign inj_pipe_arm       = inj_arm_reg[INJ_PIPE];
+  assign inj_pipe_shadow    = inj_pipe_shadow_reg;
+  assign inj_pipe_bit       = inj_pipe_bit_reg;
+  assign inj_pipe_trigger   = inj_pipe_trigger_reg;
+  assign inj_pipe_count     = inj_pipe_count_reg;
 
   // Injection results
   // A flag is set by its pulse and cleared when the same injection is armed again.
@@ -562,13 +607,13 @@ module chx_regs #(
     input overflow;
     input [ECC_LOG_W-1:0] fields;
     begin
-      ecc_log_word                = 32'd0;
-      ecc_log_word[LOG_VALID]     = valid;
-      ecc_log_word[LOG_OVERFLOW]  = overflow;
-      ecc_log_word[2]             = fields[0];
-      ecc_log_word[4+:WAY_W]      = fields[1+:WAY_W];
-      ecc_log_word[8+:`CHX_ECC_W] = fields[1+WAY_W+:`CHX_ECC_W];
-      ecc_log_word[16+:SET_W]     = fields[1+WAY_W+`CHX_ECC_W+:SET_W];
+      ecc_log_word                           = 32'd0;
+      ecc_log_word[LOG_VALID]                = valid;
+      ecc_log_word[LOG_OVERFLOW]             = overflow;
+      ecc_log_word[ECC_INDEX]                = fields[0];
+      ecc_log_word[ECC_WAY+:WAY_W]           = fields[1+:WAY_W];
+      ecc_log_word[ECC_SYNDROME+:`CHX_ECC_W] = fields[1+WAY_W+:`CHX_ECC_W];
+      ecc_log_word[ECC_SET+:SET_W]           = fields[1+WAY_W+`CHX_ECC_W+:SET_W];
     end
   endfunction
 
@@ -577,12 +622,12 @@ module chx_regs #(
     input overflow;
     input [AXI_LOG_W-1:0] fields;
     begin
-      axi_log_word                 = 32'd0;
-      axi_log_word[LOG_VALID]      = valid;
-      axi_log_word[LOG_OVERFLOW]   = overflow;
-      axi_log_word[2]              = fields[0];
-      axi_log_word[5:4]            = fields[2:1];
-      axi_log_word[8+:`CHX_ARID_W] = fields[3+:`CHX_ARID_W];
+      axi_log_word                      = 32'd0;
+      axi_log_word[LOG_VALID]           = valid;
+      axi_log_word[LOG_OVERFLOW]        = overflow;
+      axi_log_word[AXI_WRITE]           = fields[0];
+      axi_log_word[AXI_RESP+:2]         = fields[2:1];
+      axi_log_word[AXI_ID+:`CHX_ARID_W] = fields[3+:`CHX_ARID_W];
     end
   endfunction
 
@@ -591,13 +636,13 @@ module chx_regs #(
     input overflow;
     input [PROTO_LOG_W-1:0] fields;
     begin
-      proto_log_word                  = 32'd0;
-      proto_log_word[LOG_VALID]       = valid;
-      proto_log_word[LOG_OVERFLOW]    = overflow;
-      proto_log_word[4+:`CHX_AGENT_W] = fields[0+:`CHX_AGENT_W];
-      proto_log_word[8+:`CHX_PCHAN_W] = fields[`CHX_AGENT_W+:`CHX_PCHAN_W];
-      proto_log_word[14:12]           = fields[`CHX_AGENT_W+`CHX_PCHAN_W+:3];
-      proto_log_word[16+:`CHX_PERR_W] = fields[`CHX_AGENT_W+`CHX_PCHAN_W+3+:`CHX_PERR_W];
+      proto_log_word                            = 32'd0;
+      proto_log_word[LOG_VALID]                 = valid;
+      proto_log_word[LOG_OVERFLOW]              = overflow;
+      proto_log_word[PROTO_AGENT+:`CHX_AGENT_W] = fields[0+:`CHX_AGENT_W];
+      proto_log_word[PROTO_CHAN+:`CHX_PCHAN_W]  = fields[`CHX_AGENT_W+:`CHX_PCHAN_W];
+      proto_log_word[PROTO_OPCODE+:3]           = fields[`CHX_AGENT_W+`CHX_PCHAN_W+:3];
+      proto_log_word[PROTO_REASON+:`CHX_PERR_W] = fields[`CHX_AGENT_W+`CHX_PCHAN_W+3+:`CHX_PERR_W];
     end
   endfunction
 
@@ -613,16 +658,16 @@ module chx_regs #(
       ADDR_CTRL: read_data = {31'd0, scrub_en_reg};
       ADDR_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_reg};
       ADDR_STATUS: begin
-        read_data[0]               = status_ready;
-        read_data[1]               = status_fence;
-        read_data[2]               = status_fault;
-        read_data[4+:QUAR_COUNT_W] = quar_count;
-        read_data[8+:INJ_KINDS]    = inj_fired_reg;
-        read_data[11]              = cmp_seen_reg;
+        read_data[STATUS_READY]                    = status_ready;
+        read_data[STATUS_FENCE]                    = status_fence;
+        read_data[STATUS_FAULT]                    = status_fault;
+        read_data[STATUS_QUAR_COUNT+:QUAR_COUNT_W] = quar_count;
+        read_data[STATUS_FIRED+:INJ_KINDS]         = inj_fired_reg;
+        read_data[STATUS_CMP_SEEN]                 = cmp_seen_reg;
       end
       ADDR_FAULT_CAUSE: begin
-        read_data[0+:`CHX_CAUSE_W] = cause_seen_reg;
-        read_data[8+:`CHX_CAUSE_W] = cause_first_reg;
+        read_data[CAUSE_SEEN+:`CHX_CAUSE_W]  = cause_seen_reg;
+        read_data[CAUSE_FIRST+:`CHX_CAUSE_W] = cause_first_reg;
       end
       ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
       ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
@@ -644,9 +689,9 @@ module chx_regs #(
       ADDR_RETRY_COUNT: read_data[CNT_W-1:0] = retry_count_reg;
       default: begin
         if (quar_hit) begin
-          read_data[0]         = quar_valid[quar_index];
-          read_data[1]         = quar_rebuild[quar_index];
-          read_data[16+:SET_W] = quar_read_set;
+          read_data[QUAR_VALID]      = quar_valid[quar_index];
+          read_data[QUAR_REBUILD]    = quar_rebuild[quar_index];
+          read_data[QUAR_SET+:SET_W] = quar_read_set;
         end else begin
           read_mapped = 1'b0;
         end
