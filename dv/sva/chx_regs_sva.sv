@@ -55,9 +55,10 @@ module chx_regs_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    !write_inj_arm |=> inj_arm_reg == 3'd0 || cfg_parity_err);
 
-  // Interrupt line
+  // Interrupt line, except after an upset of IRQ_ENABLE, which the parity check reports
   a_irq_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || cfg_parity_err)
+                   irq == |(irq_status_reg & irq_enable_reg));
 
   // Overflow is only set while the log holds an error
   a_log_overflow_valid :

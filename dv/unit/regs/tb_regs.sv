@@ -655,7 +655,7 @@ module tb_regs;
     random_fields();
     vif.ecc_ce_valid = ($urandom % 100) < percent;
     vif.ecc_ue_valid = !vif.ecc_ce_valid && ($urandom % 100) < percent;
-    vif.ecc_index_err = vif.ecc_ue_valid && ($urandom % 2);
+    vif.ecc_index_err = !vif.ecc_ce_valid && ($urandom % 100) < percent;
     vif.axi_err_valid = ($urandom % 100) < percent;
     vif.proto_err_valid = ($urandom % 100) < percent;
     vif.proto_err_more = vif.proto_err_valid && ($urandom % 3 == 0);
@@ -679,7 +679,7 @@ module tb_regs;
       0: vif.ecc_ce_valid = 1;
       1: vif.ecc_ue_valid = 1;
       2: begin
-        vif.ecc_ue_valid  = 1;
+        vif.ecc_ue_valid  = 1'($urandom);
         vif.ecc_index_err = 1;
       end
       3: vif.axi_err_valid = 1;
@@ -1138,6 +1138,17 @@ module tb_regs;
           next_cycle();
         end
         idle_events();
+      end
+      begin
+        // one reset in mid-traffic, with the shell's ready following one cycle late
+        next_cycle(1500);
+        vif.rst_n = 0;
+        next_cycle();
+        vif.status_ready = 0;
+        next_cycle(4);
+        vif.rst_n = 1;
+        next_cycle(25);
+        vif.status_ready = 1;
       end
       begin
         for (int n = 0; n < 900; n++) begin
