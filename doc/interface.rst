@@ -1059,9 +1059,10 @@ Fault injection
 ~~~~~~~~~~~~~~~
 
 The injection registers only describe an injection. Writing 1 to a bit of INJ_ARM (with
-PSTRB[0] set) arms that injection, which the injection controller then applies with the fields
-as they are in the arming cycle. The arm reaches the controller as a one-cycle pulse in the
-cycle after the write completes. Several bits may be written together.
+PSTRB[0] set) arms that injection. The arm reaches the injection controller as a one-cycle pulse
+in the cycle after the write completes, together with the fields stored at that time, so the
+fields must be written before the arm. Several bits may be written together, and writing 0
+arms nothing.
 
 Parity
 ~~~~~~
