@@ -226,7 +226,7 @@ package regs_tb_pkg;
       foreach (LOG_OFFSET[i]) if (word == LOG_OFFSET[i]) return 1;
       foreach (COUNT_OFFSET[i]) if (word == COUNT_OFFSET[i]) return 1;
       if (word inside {ID, STATUS, FAULT_CAUSE, IRQ_STATUS, INJ_ARM}) return 1;
-      return word >= QUAR_ENTRY0 && word < QUAR_ENTRY0 + 4 * QUAR_ENTRIES;
+      return int'(word) >= int'(QUAR_ENTRY0) && int'(word) < int'(QUAR_ENTRY0) + 4 * QUAR_ENTRIES;
     endfunction
 
     function bit pready();
@@ -261,8 +261,8 @@ package regs_tb_pkg;
         FAULT_CAUSE: value = {20'd0, cause_first, 4'd0, cause_seen};
         IRQ_STATUS: value = {27'd0, irq_status};
         default: begin
-          if (word >= QUAR_ENTRY0 && word < QUAR_ENTRY0 + 4 * QUAR_ENTRIES) begin
-            int k = (word - QUAR_ENTRY0) / 4;
+          if (int'(word) >= int'(QUAR_ENTRY0) && int'(word) < int'(QUAR_ENTRY0) + 4 * QUAR_ENTRIES) begin
+            int k = (int'(word) - int'(QUAR_ENTRY0)) / 4;
             value = {6'd0, now.quar_set[k], 14'd0, now.quar_rebuild[k], now.quar_valid[k]};
           end
         end
@@ -305,7 +305,7 @@ package regs_tb_pkg;
 
     function void count_event(int i, bit clear, int increment);
       if (clear) count[i] = 0;
-      count[i] += increment;
+      count[i] += longint'(increment);
       if (count[i] > count_max()) count[i] = count_max();
     endfunction
 
@@ -362,11 +362,11 @@ package regs_tb_pkg;
         bit clear = in.write && word == COUNT_OFFSET[i] && in.strb != 0;
         int increment;
         case (i)
-          LOG_CE: increment = in.ce;
-          LOG_UE: increment = in.ue || in.index_err;
-          LOG_AXI: increment = in.axi;
+          LOG_CE: increment = int'(in.ce);
+          LOG_UE: increment = int'(in.ue || in.index_err);
+          LOG_AXI: increment = int'(in.axi);
           LOG_PROTO: increment = in.proto ? 1 + in.proto_more : 0;
-          default: increment = in.retry;
+          default: increment = int'(in.retry);
         endcase
         count_event(i, clear, increment);
       end
@@ -525,7 +525,7 @@ module tb_regs;
       vif.penable = 1'b0;
       vif.pwrite  = 1'b0;
       vif.pstrb   = 4'd0;
-      vif.paddr   = $urandom;
+      vif.paddr   = 12'($urandom);
       vif.pwdata  = $urandom;
     endtask
 
@@ -738,9 +738,9 @@ module tb_regs;
     check_read(FAULT_CAUSE, 0, "FAULT_CAUSE");
     check_read(IRQ_ENABLE, 0, "IRQ_ENABLE");
     check_read(IRQ_STATUS, 0, "IRQ_STATUS");
-    for (int a = INJ_ARRAY_SET; a <= INJ_ARM; a += 4) check_read(12'(a), 0, "injection");
-    for (int a = CE_LOG; a <= PROTO_LOG; a += 4) check_read(12'(a), 0, "log");
-    for (int a = CE_COUNT; a <= RETRY_COUNT; a += 4) check_read(12'(a), 0, "counter");
+    for (int a = int'(INJ_ARRAY_SET); a <= INJ_ARM; a += 4) check_read(12'(a), 0, "injection");
+    for (int a = int'(CE_LOG); a <= PROTO_LOG; a += 4) check_read(12'(a), 0, "log");
+    for (int a = int'(CE_COUNT); a <= RETRY_COUNT; a += 4) check_read(12'(a), 0, "counter");
     for (int k = 0; k < QUAR_ENTRIES; k++) check_read(12'(QUAR_ENTRY0 + 4 * k), 0, "quarantine");
     if (vif.irq !== 0 || vif.cfg_parity_err !== 0) report.error("irq or parity after reset");
     report.end_test();
@@ -833,7 +833,7 @@ module tb_regs;
     for (int n = 0; n < 300; n++) begin
       bit [11:0] addr = 12'($urandom);
       if (n < 40) addr = 12'(12'h110 + 4 * n);
-      apb.transfer($urandom % 2, addr, $urandom, 4'hF, data);
+      apb.transfer(1'($urandom % 2), addr, $urandom, 4'hF, data);
       if (apb.last_slverr !== !model.mapped(addr))
         report.error($sformatf("PSLVERR %b at %h", apb.last_slverr, addr));
       errors_seen += apb.last_slverr;
@@ -1160,8 +1160,8 @@ module tb_regs;
             3: addr = IRQ_STATUS;
             default: addr = 12'($urandom % 12'h120);
           endcase
-          if (addr == INJ_ARM && ($urandom % 2)) addr = IRQ_STATUS;
-          apb.transfer($urandom % 2, addr, $urandom, 4'($urandom), data);
+          if (addr == INJ_ARM && ($urandom % 2 == 1)) addr = IRQ_STATUS;
+          apb.transfer(1'($urandom % 2), addr, $urandom, 4'($urandom), data);
         end
       end
     join
