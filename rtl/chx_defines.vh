@@ -223,7 +223,7 @@
 `define CHX_ACT_NONE        3'd5
 
 // Transaction plan written by stage D into the tracker entry
-`define CHX_PLAN_W          37
+`define CHX_PLAN_W          39
 `define CHX_PLAN_RSP_NOW    0
 `define CHX_PLAN_RSP_OP     3:1
 `define CHX_PLAN_STATE      6:4
@@ -240,6 +240,8 @@
 `define CHX_PLAN_DATA_IN    34
 `define CHX_PLAN_MEMWR      35
 `define CHX_PLAN_COMPACK    36
+`define CHX_PLAN_MON_SET    37
+`define CHX_PLAN_MON_CLR    38
 
 // snoop and AXI additions
 `define CHX_OUT_CRD_W       5

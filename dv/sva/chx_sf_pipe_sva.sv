@@ -41,7 +41,16 @@ module chx_sf_pipe_sva #(
     input logic [              SET_W-1:0] m_set,
     input logic                           wr_valid,
     input logic [NUM_WAYS*`CHX_DIR_W-1:0] wr_entries,
-    input logic                           broadcast
+    input logic [        `CHX_PLRU_W-1:0] wr_plru,
+    input logic [NUM_WAYS*`CHX_DIR_W-1:0] d_entries_reg,
+    input logic [        `CHX_PLRU_W-1:0] d_plru_reg,
+    input logic                           broadcast,
+    input logic                           d_quar_reg,
+    input logic                           quar_insert,
+    input logic [              SET_W-1:0] d_set,
+    input logic [    `CHX_QUAR_DEPTH-1:0] quar_valid,
+    input logic [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
+    input logic                           ev_quar_overflow
 );
 
   localparam logic [`CHX_DIR_W-1:0] ROWS[`CHX_ECC_W] = '{
@@ -126,6 +135,54 @@ module chx_sf_pipe_sva #(
   a_broadcast :
   assert property (@(posedge clk) disable iff (!rst_n)
       broadcast && d_action == `CHX_ACT_RUN |-> !d_ar_valid && !d_way_valid);
+
+  // quarantine: a miss in a quarantined set never reads memory, and the table holds each set once
+  a_quarantine_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_ar_valid |-> d_hit_reg || (!d_quar_reg && d_ue_ways_reg == '0));
+
+  a_quarantine_entered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid_reg && d_kind_reg != `CHX_PASS_SWEEP && d_ue_ways_reg != '0
+      |=> ev_quar_overflow || in_table($past(d_set)));
+
+  a_quarantine_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_quar_overflow |-> $past(quar_insert) && $past(&quar_valid));
+
+  a_quarantine_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_sets);
+
+  a_quarantine_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> (quar_valid & $past(quar_valid)) == $past(quar_valid));
+
+  // a scrub pass decides nothing and writes back the corrected row
+  a_scrub_no_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid_reg && d_kind_reg == `CHX_PASS_SCRUB
+      |-> !d_valid && !d_snp_valid && !d_ar_valid && !d_ev_valid
+          && wr_entries == (d_entries_reg & ~bad_mask(d_ue_ways_reg)) && wr_plru == d_plru_reg);
+
+  logic duplicate_sets;
+  always_comb begin
+    duplicate_sets = 1'b0;
+    for (int first = 0; first < `CHX_QUAR_DEPTH; first++) begin
+      for (int second = first + 1; second < `CHX_QUAR_DEPTH; second++) begin
+        if (quar_valid[first] && quar_valid[second]
+            && quar_set[first*SET_W+:SET_W] == quar_set[second*SET_W+:SET_W]) begin
+          duplicate_sets = 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic in_table(input logic [SET_W-1:0] set);
+    in_table = 1'b0;
+    for (int entry = 0; entry < `CHX_QUAR_DEPTH; entry++) begin
+      if (quar_valid[entry] && quar_set[entry*SET_W+:SET_W] == set) in_table = 1'b1;
+    end
+  endfunction
 
   // bad ways and sweep rows are written invalid
   a_bad_ways_invalid :
@@ -218,5 +275,14 @@ bind chx_sf_pipe chx_sf_pipe_sva #(
     .m_set          (m_set),
     .wr_valid       (wr_valid),
     .wr_entries     (wr_entries),
-    .broadcast      (broadcast)
+    .wr_plru        (wr_plru),
+    .d_entries_reg  (d_entries_reg),
+    .d_plru_reg     (d_plru_reg),
+    .broadcast      (broadcast),
+    .d_quar_reg     (d_quar_reg),
+    .quar_insert    (quar_insert),
+    .d_set          (d_set),
+    .quar_valid     (quar_valid),
+    .quar_set       (quar_set),
+    .ev_quar_overflow(ev_quar_overflow)
 );

@@ -3,8 +3,8 @@
 // From the matched row and the lookup answers of the tracker and the AXI manager we pick the
 // tracker action, the new row, the victim and its eviction, the plan and the pass's first snoop
 // or read. Everything here is combinational and the owning units register it at the end of the
-// cycle. A miss in a row with an uncorrectable way is not trusted: the bad ways are written
-// invalid and the request snoops every cluster instead of reading memory.
+// cycle. A miss in a quarantined set, or in a row with an uncorrectable way, is not trusted: the
+// bad ways are written invalid and the request snoops every cluster instead of reading memory.
 
 `include "chx_defines.vh"
 
@@ -28,6 +28,7 @@ module chx_sf_decide #(
     input wire [        `CHX_PLRU_W-1:0] plru,
     input wire                           hit,
     input wire [              WAY_W-1:0] hit_way,
+    input wire                           quar_hit,
 
     // lookup answers
     input wire                   cam_chain,
@@ -37,6 +38,7 @@ module chx_sf_decide #(
     input wire [      TRK_W-1:0] ev_idx,
     input wire                   owt_hit,
     input wire [`CHX_AWID_W-1:0] owt_wid,
+    input wire                   excl_hold,
 
     // decision
     output wire                   d_valid,
@@ -122,13 +124,20 @@ module chx_sf_decide #(
     end
   end
 
+  // exclusives
+  wire excl_read = excl & (op_read_shared | op_read_once);
+  wire excl_store = excl & (op_clean_unique | op_write_unique);
+  wire excl_fail = excl_store & ~excl_hold;
+  wire [`CHX_ERR_W-1:0] done_err = (excl_read | excl_store) ? `CHX_ERR_EXOK : `CHX_ERR_OK;
+
   // The line may sit in a bad way with a corrupt tag, so a miss cannot be trusted.
   wire any_ue = |ue_ways;
-  assign broadcast = is_request & ~request_error & ~hit & any_ue;
+  wire quarantined = any_ue | quar_hit;
+  assign broadcast = is_request & ~request_error & ~excl_fail & ~hit & quarantined;
 
   // allocation on a miss
-  wire                   read_unique_path = op_read_unique | (op_clean_unique & ~req_present);
-  wire                   allocate = ~hit & ~any_ue & (op_read_shared | read_unique_path);
+  wire read_unique_path = op_read_unique | (op_clean_unique & ~req_present);
+  wire allocate = ~hit & ~quarantined & ~excl_fail & (op_read_shared | read_unique_path);
 
   reg     [NUM_WAYS-1:0] valid_ways;
   integer                way_index;
@@ -220,8 +229,26 @@ module chx_sf_decide #(
       d_plan[`CHX_PLAN_STATE]   = `CHX_ST_I;
       d_plan[`CHX_PLAN_ERR]     = `CHX_ERR_FAULT;
 
+    end else if (excl_fail && op_clean_unique) begin
+      d_plan[`CHX_PLAN_RSP_NOW] = 1'b1;
+      d_plan[`CHX_PLAN_RSP_OP]  = `CHX_RSP_COMP;
+      d_plan[`CHX_PLAN_STATE]   = `CHX_ST_E;
+      d_plan[`CHX_PLAN_ERR]     = `CHX_ERR_EXFAIL;
+
+    end else if (excl_fail) begin
+      // failed WriteUnique: data taken and dropped
+      d_plan[`CHX_PLAN_RSP_NOW]    = 1'b1;
+      d_plan[`CHX_PLAN_RSP_OP]     = `CHX_RSP_DBID_RESP;
+      d_plan[`CHX_PLAN_STATE]      = `CHX_ST_I;
+      d_plan[`CHX_PLAN_ERR]        = `CHX_ERR_EXFAIL;
+      d_plan[`CHX_PLAN_DATA_IN]    = 1'b1;
+      d_plan[`CHX_PLAN_COMP_AFTER] = 1'b1;
+      d_plan[`CHX_PLAN_COMPACK]    = order;
+
     end else if (op_read_shared) begin
       d_plan[`CHX_PLAN_COMPACK] = 1'b1;
+      d_plan[`CHX_PLAN_ERR]     = done_err;
+      d_plan[`CHX_PLAN_MON_SET] = excl_read;
       touch = run & (hit | allocate);
       if (broadcast) begin
         d_plan[`CHX_PLAN_SNP1]        = 1'b1;
@@ -230,10 +257,11 @@ module chx_sf_decide #(
         d_plan[`CHX_PLAN_MEMRD_NOFWD] = 1'b1;
         d_plan[`CHX_PLAN_STATE]       = `CHX_ST_S;
       end else if (!others_any) begin
-        d_plan[`CHX_PLAN_MEMRD] = 1'b1;
-        d_plan[`CHX_PLAN_STATE] = `CHX_ST_E;
-        new_entry = own_entry;
-        write_entry = 1'b1;
+        d_plan[`CHX_PLAN_MEMRD]   = 1'b1;
+        d_plan[`CHX_PLAN_STATE]   = `CHX_ST_E;
+        d_plan[`CHX_PLAN_MON_CLR] = 1'b1;
+        new_entry                 = own_entry;
+        write_entry               = 1'b1;
       end else begin
         d_plan[`CHX_PLAN_SNP1]        = 1'b1;
         d_plan[`CHX_PLAN_SNP1_TGT]    = forwarder;
@@ -250,7 +278,9 @@ module chx_sf_decide #(
 
     end else if (read_unique_path) begin
       d_plan[`CHX_PLAN_COMPACK] = 1'b1;
-      d_plan[`CHX_PLAN_STATE] = `CHX_ST_E;
+      d_plan[`CHX_PLAN_STATE]   = `CHX_ST_E;
+      d_plan[`CHX_PLAN_ERR]     = done_err;
+      d_plan[`CHX_PLAN_MON_CLR] = 1'b1;
       touch = run & (hit | allocate);
       snoop_op = `CHX_SNP_UNIQUE_FWD;
       if (broadcast) begin
@@ -283,8 +313,10 @@ module chx_sf_decide #(
 
     end else if (op_clean_unique) begin
       d_plan[`CHX_PLAN_COMPACK] = 1'b1;
-      d_plan[`CHX_PLAN_STATE] = `CHX_ST_E;
-      d_plan[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
+      d_plan[`CHX_PLAN_STATE]   = `CHX_ST_E;
+      d_plan[`CHX_PLAN_RSP_OP]  = `CHX_RSP_COMP;
+      d_plan[`CHX_PLAN_ERR]     = done_err;
+      d_plan[`CHX_PLAN_MON_CLR] = 1'b1;
       touch = run;
       new_entry = own_entry;
       write_entry = 1'b1;
@@ -298,10 +330,14 @@ module chx_sf_decide #(
       end
 
     end else if (op_read_once) begin
-      d_plan[`CHX_PLAN_STATE] = `CHX_ST_I;
+      d_plan[`CHX_PLAN_STATE]   = `CHX_ST_I;
+      d_plan[`CHX_PLAN_ERR]     = done_err;
+      d_plan[`CHX_PLAN_MON_SET] = excl_read;
       snoop_op = `CHX_SNP_ONCE_FWD;
       touch = run & hit;
+      // An exclusive read must not leave another agent unique, so a possible owner is downgraded.
       if (broadcast) begin
+        if (excl) snoop_op = `CHX_SNP_SHARED_FWD;
         d_plan[`CHX_PLAN_SNP1]        = 1'b1;
         d_plan[`CHX_PLAN_SNP1_TGT]    = all_clusters;
         d_plan[`CHX_PLAN_SNP1_FWD]    = 1'b1;
@@ -313,7 +349,6 @@ module chx_sf_decide #(
         d_plan[`CHX_PLAN_SNP1_TGT]    = forwarder;
         d_plan[`CHX_PLAN_SNP1_FWD]    = 1'b1;
         d_plan[`CHX_PLAN_MEMRD_NOFWD] = 1'b1;
-        // An exclusive read must not leave another agent unique, so the owner is downgraded.
         if (excl && hit_state == `CHX_DIR_UNIQUE) begin
           snoop_op = `CHX_SNP_SHARED_FWD;
           new_entry[`CHX_DIR_STATE] = `CHX_DIR_OWNED;
@@ -328,6 +363,7 @@ module chx_sf_decide #(
       d_plan[`CHX_PLAN_STATE]   = `CHX_ST_I;
       d_plan[`CHX_PLAN_DATA_IN] = op_write_back;
       d_plan[`CHX_PLAN_MEMWR]   = op_write_back & (req_present | broadcast);
+      d_plan[`CHX_PLAN_MON_CLR] = op_write_back;
       if (req_present) begin
         write_entry = 1'b1;
         new_entry[`CHX_DIR_PRES] = removed_pres;
@@ -347,6 +383,8 @@ module chx_sf_decide #(
       d_plan[`CHX_PLAN_COMP_AFTER] = 1'b1;
       d_plan[`CHX_PLAN_MEMWR]      = 1'b1;
       d_plan[`CHX_PLAN_COMPACK]    = order;
+      d_plan[`CHX_PLAN_ERR]        = done_err;
+      d_plan[`CHX_PLAN_MON_CLR]    = 1'b1;
       snoop_op                     = `CHX_SNP_INVALID;
       if (broadcast) begin
         d_plan[`CHX_PLAN_SNP1]     = 1'b1;

@@ -1,8 +1,9 @@
 // Snoop-filter pipeline of one core, stages A to D of every pass.
 //
 // A pass issued in cycle 0 finds its RAM row registered in A, decoded and corrected in E, merged
-// with the pending rows and matched in M, and decided in D in cycle 4. Nothing stalls, so the
-// decision and the row write leave at a fixed cycle whether or not the row needed correction.
+// with the pending rows, matched and looked up in the quarantine table in M, and decided in D in
+// cycle 4. Nothing stalls, so the decision and the row write leave at a fixed cycle whether or not
+// the row needed correction. A scrub pass only rewrites its row with the corrected entries.
 
 `include "chx_defines.vh"
 
@@ -45,6 +46,7 @@ module chx_sf_pipe #(
     input  wire [      TRK_W-1:0] ev_idx,
     input  wire                   owt_hit,
     input  wire [`CHX_AWID_W-1:0] owt_wid,
+    input  wire                   excl_hold,
 
     // stage D decision
     output wire                   d_valid,
@@ -72,7 +74,13 @@ module chx_sf_pipe #(
     output wire [     SET_W-1:0] ev_ecc_set,
     output wire [     WAY_W-1:0] ev_ecc_way,
     output wire [`CHX_ECC_W-1:0] ev_ecc_syndrome,
-    output wire                  ev_ecc_index_err
+    output wire                  ev_ecc_index_err,
+
+    // quarantine table
+    output wire [      `CHX_QUAR_DEPTH-1:0] quar_valid,
+    output wire [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
+    output wire [      `CHX_QUAR_DEPTH-1:0] quar_rebuild,
+    output wire                             ev_quar_overflow
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -198,6 +206,27 @@ module chx_sf_pipe #(
     end
   end
 
+  // stage M quarantine lookup, insert from stage D
+  wire m_quar_hit;
+  reg  d_quar_reg;
+  wire quar_insert;
+
+  chx_sf_quar #(
+      .SET_W(SET_W),
+      .DEPTH(`CHX_QUAR_DEPTH)
+  ) u_quar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .look_set        (m_set),
+      .look_hit        (m_quar_hit),
+      .ins_valid       (quar_insert),
+      .ins_set         (d_set),
+      .quar_valid      (quar_valid),
+      .quar_set        (quar_set),
+      .quar_rebuild    (quar_rebuild),
+      .ev_quar_overflow(ev_quar_overflow)
+  );
+
   // stage M register
   reg [  ENTRIES_W-1:0] d_entries_reg;
   reg [   NUM_WAYS-1:0] d_ue_ways_reg;
@@ -211,7 +240,12 @@ module chx_sf_pipe #(
     d_plru_reg    <= m_plru;
     d_hit_reg     <= m_hit;
     d_hit_way_reg <= m_hit_way;
+    d_quar_reg    <= m_quar_hit;
   end
+
+  // A sweep pass reads rows that are not yet initialized, so it never quarantines.
+  assign quar_insert = d_valid_reg & (d_kind_reg != `CHX_PASS_SWEEP) & (|d_ue_ways_reg)
+                     & ~d_quar_reg;
 
   // tag error events, none for sweep passes because the RAM holds garbage until swept
   wire                  m_report = m_valid_reg & (m_kind_reg != `CHX_PASS_SWEEP);
@@ -248,8 +282,7 @@ module chx_sf_pipe #(
   assign ev_ecc_syndrome  = ev_syndrome_reg;
 
   // stage D
-  // The broadcast flag has no consumer until the quarantine table is built, and the bound
-  // checker watches it meanwhile.
+  // The broadcast flag is watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire broadcast;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -270,6 +303,7 @@ module chx_sf_pipe #(
       .plru       (d_plru_reg),
       .hit        (d_hit_reg),
       .hit_way    (d_hit_way_reg),
+      .quar_hit   (d_quar_reg),
       .cam_chain  (cam_chain),
       .cam_tail   (cam_tail),
       .busy_ways  (busy_ways),
@@ -277,6 +311,7 @@ module chx_sf_pipe #(
       .ev_idx     (ev_idx),
       .owt_hit    (owt_hit),
       .owt_wid    (owt_wid),
+      .excl_hold  (excl_hold),
       .d_valid    (d_valid),
       .d_trk      (d_trk),
       .d_action   (d_action),

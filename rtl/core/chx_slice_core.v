@@ -100,6 +100,10 @@ module chx_slice_core #(
     output wire                          ev_axi_err_valid,
     output wire                          ev_axi_err_write,
     output wire                          ev_proto_err_valid,
+    output wire                          ev_quar_overflow,
+    output wire [`CHX_QUAR_DEPTH-1:0]    quar_valid,
+    output wire [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
+    output wire [`CHX_QUAR_DEPTH-1:0]    quar_rebuild,
     output wire                          core_ready
 );
 
@@ -219,6 +223,18 @@ module chx_slice_core #(
     // reset sweep
     wire                       sweep_done;
 
+    // exclusive monitor answer in stage D
+    // The tracker does not answer yet, so every exclusive CleanUnique and WriteUnique fails.
+    wire                       excl_hold = 1'b0;
+
+    // scrubber towards stage I
+    // Stage I does not take scrub passes yet, so the request is left unconnected.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                       scrub_req;
+    wire [SET_W-1:0]           scrub_set;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                       scrub_take = 1'b0;
+
     assign core_ready = sweep_done;
 
     // request ingress
@@ -295,6 +311,7 @@ module chx_slice_core #(
         .ev_idx          (ev_idx),
         .owt_hit         (owt_hit),
         .owt_wid         (owt_wid),
+        .excl_hold       (excl_hold),
         .d_valid         (d_valid),
         .d_trk           (d_trk),
         .d_action        (d_action),
@@ -318,7 +335,25 @@ module chx_slice_core #(
         .ev_ecc_set      (ev_ecc_set),
         .ev_ecc_way      (ev_ecc_way),
         .ev_ecc_syndrome (ev_ecc_syndrome),
-        .ev_ecc_index_err(ev_ecc_index_err)
+        .ev_ecc_index_err(ev_ecc_index_err),
+        .quar_valid      (quar_valid),
+        .quar_set        (quar_set),
+        .quar_rebuild    (quar_rebuild),
+        .ev_quar_overflow(ev_quar_overflow)
+    );
+
+    // scrubber
+    chx_scrub #(
+        .NUM_SETS(NUM_SETS),
+        .SET_W   (SET_W)
+    ) u_scrub (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg_scrub_en      (cfg_scrub_en),
+        .cfg_scrub_interval(cfg_scrub_interval),
+        .scrub_req         (scrub_req),
+        .scrub_set         (scrub_set),
+        .scrub_take        (scrub_take)
     );
 
     // transaction tracker

@@ -16,6 +16,7 @@ typedef struct {
   bit [7:0]             ev_idx;
   bit                   owt;
   bit [`CHX_AWID_W-1:0] wid;
+  bit                   excl_hold;
 } sf_answers_t;
 
 typedef struct {
@@ -38,6 +39,7 @@ typedef struct {
   bit                   index_err;
   bit [3:0]             err_way;
   bit [`CHX_ECC_W-1:0]  syndrome;
+  bit                   quar_overflow;
 } sf_result_t;
 
 class sf_model;
@@ -54,6 +56,11 @@ class sf_model;
   bit [           15:0] fault_fixed   [];
   bit                   fault_index   [];
   bit                   fault_plru    [];
+
+  // quarantine table in insertion order, and the table as the pass in D found it
+  int                   quar_sets     [$];
+  int                   quar_before   [$];
+  int                   quar_overflows;
 
   localparam bit [`CHX_DIR_W-1:0] H[7] = '{
       `CHX_HSIAO_ROW0,
@@ -84,6 +91,16 @@ class sf_model;
 
   function void clear_faults();
     foreach (fault[s]) fault[s] = 0;
+  endfunction
+
+  function void clear_quarantine();
+    quar_sets.delete();
+    quar_before.delete();
+  endfunction
+
+  function bit quarantined(int set);
+    foreach (quar_sets[i]) if (quar_sets[i] == set) return 1;
+    return 0;
   endfunction
 
   static function bit [`CHX_ECC_W-1:0] check_bits(bit [`CHX_DIR_W-1:0] data);
@@ -201,6 +218,8 @@ class sf_model;
     bit changes = 0;
     bit allocate = 0;
     bit [2:0] snoop;
+    bit excl_read, excl_store, excl_fail, quarantine;
+    bit [`CHX_ERR_W-1:0] done_err;
 
     r = '{default: '0};
     request = pass.kind == `CHX_PASS_NEW || pass.kind == `CHX_PASS_REPLAY;
@@ -236,6 +255,18 @@ class sf_model;
     end
 
     foreach (r.row[w]) if (bad[w]) r.row[w] = '0;
+
+    // a set with a bad way enters the quarantine table, unless the table is full
+    quar_before = quar_sets;
+    quarantine  = bad != 0 || quarantined(set);
+    if (!sweep && bad != 0 && !quarantined(set)) begin
+      if (quar_sets.size() < `CHX_QUAR_DEPTH) begin
+        quar_sets.push_back(set);
+      end else begin
+        r.quar_overflow = 1;
+        quar_overflows++;
+      end
+    end
 
     if (sweep) begin
       foreach (r.row[w]) r.row[w] = '0;
@@ -275,7 +306,11 @@ class sf_model;
       default: allowed = 0;
     endcase
     error = !allowed || line[1:0] != 2'(slice_id);
-    r.broadcast = !error && hit_way < 0 && bad != 0;
+    excl_read = excl && opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_ONCE};
+    excl_store = excl && opcode inside {`CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_UNIQUE};
+    excl_fail = excl_store && !ans.excl_hold;
+    done_err = (excl_read || excl_store) ? `CHX_ERR_EXOK : `CHX_ERR_OK;
+    r.broadcast = !error && !excl_fail && hit_way < 0 && quarantine;
 
     // CleanUnique from an agent that no longer holds the line is a ReadUnique
     if (opcode == `CHX_OP_CLEAN_UNIQUE && (holders & me) == 0) opcode = `CHX_OP_READ_UNIQUE;
@@ -284,10 +319,24 @@ class sf_model;
       r.plan[`CHX_PLAN_RSP_NOW] = 1;
       r.plan[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
       r.plan[`CHX_PLAN_ERR] = `CHX_ERR_FAULT;
+    end else if (excl_fail && opcode == `CHX_OP_WRITE_UNIQUE) begin
+      r.plan[`CHX_PLAN_RSP_NOW] = 1;
+      r.plan[`CHX_PLAN_RSP_OP] = `CHX_RSP_DBID_RESP;
+      r.plan[`CHX_PLAN_ERR] = `CHX_ERR_EXFAIL;
+      r.plan[`CHX_PLAN_DATA_IN] = 1;
+      r.plan[`CHX_PLAN_COMP_AFTER] = 1;
+      r.plan[`CHX_PLAN_COMPACK] = order;
+    end else if (excl_fail) begin
+      r.plan[`CHX_PLAN_RSP_NOW] = 1;
+      r.plan[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
+      r.plan[`CHX_PLAN_STATE] = `CHX_ST_E;
+      r.plan[`CHX_PLAN_ERR] = `CHX_ERR_EXFAIL;
     end else begin
       case (opcode)
         `CHX_OP_READ_SHARED: begin
           r.plan[`CHX_PLAN_COMPACK] = 1;
+          r.plan[`CHX_PLAN_ERR] = done_err;
+          r.plan[`CHX_PLAN_MON_SET] = excl_read;
           snoop = `CHX_SNP_SHARED_FWD;
           if (r.broadcast) begin
             forward(r, 8'hff & ~me);
@@ -295,6 +344,7 @@ class sf_model;
           end else if (others == 0) begin
             r.plan[`CHX_PLAN_MEMRD] = 1;
             r.plan[`CHX_PLAN_STATE] = `CHX_ST_E;
+            r.plan[`CHX_PLAN_MON_CLR] = 1;
             allocate = hit_way < 0;
             entry = mine;
             changes = 1;
@@ -312,6 +362,8 @@ class sf_model;
         `CHX_OP_READ_UNIQUE: begin
           r.plan[`CHX_PLAN_COMPACK] = 1;
           r.plan[`CHX_PLAN_STATE] = `CHX_ST_E;
+          r.plan[`CHX_PLAN_ERR] = done_err;
+          r.plan[`CHX_PLAN_MON_CLR] = 1;
           snoop = `CHX_SNP_UNIQUE_FWD;
           if (r.broadcast) begin
             forward(r, 8'hff & ~me);
@@ -338,6 +390,8 @@ class sf_model;
           r.plan[`CHX_PLAN_COMPACK] = 1;
           r.plan[`CHX_PLAN_STATE] = `CHX_ST_E;
           r.plan[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
+          r.plan[`CHX_PLAN_ERR] = done_err;
+          r.plan[`CHX_PLAN_MON_CLR] = 1;
           snoop = `CHX_SNP_INVALID;
           if (others != 0) begin
             r.plan[`CHX_PLAN_SNP1] = 1;
@@ -351,8 +405,12 @@ class sf_model;
         end
         `CHX_OP_READ_ONCE: begin
           r.plan[`CHX_PLAN_STATE] = `CHX_ST_I;
+          r.plan[`CHX_PLAN_ERR] = done_err;
+          r.plan[`CHX_PLAN_MON_SET] = excl_read;
           snoop = `CHX_SNP_ONCE_FWD;
           if (r.broadcast) begin
+            // an exclusive read downgrades whichever cluster may hold the line unique
+            if (excl) snoop = `CHX_SNP_SHARED_FWD;
             forward(r, 8'hff);
           end else if (others == 0) begin
             r.plan[`CHX_PLAN_MEMRD] = 1;
@@ -374,6 +432,7 @@ class sf_model;
           : `CHX_RSP_COMP;
           r.plan[`CHX_PLAN_DATA_IN] = opcode == `CHX_OP_WRITE_BACK;
           r.plan[`CHX_PLAN_MEMWR] = opcode == `CHX_OP_WRITE_BACK && ((holders & me) != 0 || r.broadcast);
+          r.plan[`CHX_PLAN_MON_CLR] = opcode == `CHX_OP_WRITE_BACK;
           if ((holders & me) != 0) begin
             changes = 1;
             entry[`CHX_DIR_PRES] = rest;
@@ -392,6 +451,8 @@ class sf_model;
           r.plan[`CHX_PLAN_COMP_AFTER] = 1;
           r.plan[`CHX_PLAN_MEMWR] = 1;
           r.plan[`CHX_PLAN_COMPACK] = order;
+          r.plan[`CHX_PLAN_ERR] = done_err;
+          r.plan[`CHX_PLAN_MON_CLR] = 1;
           snoop = `CHX_SNP_INVALID;
           if (r.broadcast || others != 0) begin
             r.plan[`CHX_PLAN_SNP1] = 1;
@@ -439,7 +500,7 @@ class sf_model;
     if (r.action == `CHX_ACT_RUN) begin
       bit touch;
       touch = (opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE}
-               && target_way >= 0)
+               && target_way >= 0 && !excl_fail)
             || (opcode == `CHX_OP_READ_ONCE && hit_way >= 0);
       if (!r.broadcast && target_way >= 0) begin
         r.way = target_way;

@@ -88,6 +88,7 @@ module tb_sf_pipe #(
   wire  [             3:0] ev_ecc_way;
   wire  [  `CHX_ECC_W-1:0] ev_ecc_syndrome;
   wire                     ev_ecc_index_err;
+  `include "sf_scrub_tap.svh"
 
   chx_ingress #(
       .SLICE_ID (SLICE_ID),
@@ -102,14 +103,14 @@ module tb_sf_pipe #(
       .s_req_valid       (s_req_valid),
       .s_req_flit        (s_req_flit),
       .s_req_crd         (s_req_crd),
-      .iss_valid         (iss_valid),
-      .iss_kind          (iss_kind),
-      .iss_trk           (iss_trk),
+      .iss_valid         (ing_iss_valid),
+      .iss_kind          (ing_iss_kind),
+      .iss_trk           (ing_iss_trk),
       .iss_class         (iss_class),
-      .iss_req           (iss_req),
-      .ram_rd_en         (ram_rd_en),
-      .ram_rd_bank       (ram_rd_bank),
-      .ram_rd_index      (ram_rd_index),
+      .iss_req           (ing_iss_req),
+      .ram_rd_en         (ing_ram_rd_en),
+      .ram_rd_bank       (ing_ram_rd_bank),
+      .ram_rd_index      (ing_ram_rd_index),
       .trk_free_count    (trk_free_count),
       .trk_alloc_idx     (trk_alloc_idx),
       .rpl_valid         (rpl_valid),
@@ -159,6 +160,7 @@ module tb_sf_pipe #(
       .ev_idx          (ev_idx),
       .owt_hit         (owt_hit),
       .owt_wid         (owt_wid),
+      .excl_hold       (excl_hold),
       .d_valid         (d_valid),
       .d_trk           (d_trk),
       .d_action        (d_action),
@@ -182,7 +184,11 @@ module tb_sf_pipe #(
       .ev_ecc_set      (ev_ecc_set),
       .ev_ecc_way      (ev_ecc_way),
       .ev_ecc_syndrome (ev_ecc_syndrome),
-      .ev_ecc_index_err(ev_ecc_index_err)
+      .ev_ecc_index_err(ev_ecc_index_err),
+      .quar_valid      (quar_valid),
+      .quar_set        (quar_set),
+      .quar_rebuild    (quar_rebuild),
+      .ev_quar_overflow(ev_quar_overflow)
   );
 
   // We sample every DUT output at the falling edge and change every DUT input at the rising
@@ -265,6 +271,7 @@ module tb_sf_pipe #(
     busy_ways = a.busy;
     owt_hit = a.owt;
     owt_wid = a.wid;
+    excl_hold = a.excl_hold;
     ev_avail = a.ev_avail && have_second;
     ev_idx = second_free[TRK_W-1:0];
   end
@@ -280,6 +287,7 @@ module tb_sf_pipe #(
     sf_answers_t a;
     a = '{default: '0};
     a.ev_avail = 1;
+    a.excl_hold = excl_hold_clean;
     if (clean_answers) return a;
     a.chain = first && ($urandom_range(99) < 8);
     a.tail  = $urandom_range(NUM_TRK - 1);
@@ -288,6 +296,7 @@ module tb_sf_pipe #(
     if ($urandom_range(99) < 2) a.busy = 16'hffff;
     else for (int w = 0; w < 16; w++) a.busy[w] = $urandom_range(99) < 12;
     a.ev_avail = $urandom_range(99) >= 8;
+    a.excl_hold = $urandom_range(1);
     return a;
   endfunction
 
@@ -404,9 +413,11 @@ module tb_sf_pipe #(
         ev_avail: ev_avail,
         ev_idx: ev_idx,
         owt: owt_hit,
-        wid: owt_wid
+        wid: owt_wid,
+        excl_hold: excl_hold
     };
     r = model.decide(pass, a);
+    check_quarantine();
     tag = $sformatf("cycle %0d kind %0d trk %0d req %h", cycle, pass.kind, pass.trk, pass.req);
 
     check(d_valid == r.d_valid, {"d_valid ", tag});
@@ -808,6 +819,8 @@ module tb_sf_pipe #(
     check(credits_returned == REQ_DEPTH, $sformatf("%0d credits after reset", credits_returned));
   endtask
 
+  `include "sf_cases_ecc.svh"
+
   initial begin
     int seed;
     int set_a, set_b, set_c, set_d, set_e;
@@ -882,6 +895,7 @@ module tb_sf_pipe #(
     send(9, `CHX_OP_READ_ONCE, make_line(set_e, 203), 0, 0);
     drain();
     check(broadcasts == baseline + 2, "broadcast after a set-index error");
+    ecc_cases();
 
     // random traffic with busy stubs, holds, backpressure and planted faults
     clean_answers = 0;
