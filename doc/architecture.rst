@@ -86,7 +86,7 @@ stage  cycle  work
 I      0      pick a pass, allocate its tracker or answer RetryAck, drive the tag-RAM address
 A      1      tag-RAM read of one whole set row
 E      2      16 SECDED decoders with in-line correction, set-index and PLRU parity checks
-M      3      merge of pending row writes, 16-way tag match
+M      3      merge of pending row writes, 16-way tag match, quarantine lookup
 D      4      hazard checks, busy-way mask, victim, new row, directory transition, plan
 O      5      first snoop or first read registered as a core output, row write issued
 delay  6, 7   output delay line, comparison in cycle 7, row write reaches the RAM
@@ -161,15 +161,35 @@ rows to 2n-1. We use the same regrouping in the comparator: the per-channel mism
 disjoint bits and are concatenated, so only the final OR reduction is a tree. The thesis' elliptic
 curve and FPGA material binds nothing here.
 
-A pass that finds an uncorrectable entry writes that way as invalid in its new row, so no later
-pass can read the bad entry as good through the bypass or the RAM. It also treats its own lookup
-as quarantined: a miss snoops every other cluster instead of reading memory.
+**Set quarantine.** A pass that finds an uncorrectable entry or a set-index mismatch writes the
+bad ways as invalid in its new row, so no later pass can read a bad entry as good through the
+bypass or the RAM. In the same cycle, stage D puts the set into a small quarantine table in each
+core (``chx_sf_quar``, 4 sets). Once a way has been dropped, a miss in that set proves nothing,
+because the line may have been in the dropped way. So while a set is quarantined, any request
+that misses its valid ways is treated as held by every cluster. It broadcasts its snoop to every
+cluster but the requester, never reads memory on the strength of the miss, and records no entry.
+The pass that found the error does the same for its own lookup. Hits are served as usual.
+
+Stage M looks the set up in the table and registers the answer for D. A set entered at the end
+of cycle 4 of one pass is visible to the pass in M one cycle later, which is the pass issued two
+cycles behind it. That pass takes the row from the pending writes, with the bad way already
+invalid and no error flag, so the table is what tells it that the set is quarantined. Passes to
+one set are never issued in consecutive cycles, so no younger pass needs a bypass of the table.
+A set that must enter a full table raises ``ev_quar_overflow``, which is fatal in the shell. Sets
+leave the table only at reset, because the rebuild with SnpCleanInvSet is not yet built.
 
 **Decision stage.** Stage D is where passes are serialized. A tracker is allocated in I, but its
 line enters the tracker's line CAM only in D, and D compares against the CAM as it stands after
 the previous cycle. A pass whose line is already active joins the tail of that line's hazard chain
 and ends without touching the row. When the transaction at the tail is released in the same cycle,
 the release logic sees the new link and moves the waiter to the replay queue at once.
+
+Exclusives are decided here as well. An exclusive CleanUnique or WriteUnique asks the tracker
+whether the requester's monitor still holds the line (``excl_hold``, from registered monitor
+state). If it does not, the pass changes nothing and its plan only answers EXFAIL. The plan also
+tells the tracker when to set the requester's monitor (an exclusive read) and when to clear other
+agents' monitors (a write or a unique grant). An exclusive read of a line listed as unique uses
+SnpSharedFwd, so no other agent is left unique.
 
 D also asks the AXI manager whether a write to the line is in flight. Such a pass enters the CAM
 as head and waits for that write's B response before it replays, because neither a read nor a
@@ -182,9 +202,14 @@ and the request replays.
 **Reset sweep and scrubber.** After reset the pipeline writes every row as all-invalid with good
 check bits, one pass per cycle, before any credit is returned. Consecutive sets fall in
 different banks, so the sweep takes 1,024 cycles and a few more for the pipeline to drain. In
-normal operation the scrubber, enabled by a register, takes an issue slot that no request uses,
-at most once per SCRUB_INTERVAL cycles, and walks all sets. A scrub pass reads a row and writes
-it back, so any single-bit error is corrected in the array.
+normal operation the scrubber (``chx_scrub``), enabled by a register, asks stage I for a pass to
+the next set once SCRUB_INTERVAL cycles have passed since its previous one, and walks all sets in
+order. Stage I takes the request only in a cycle where nothing else issues, so a scrub pass never
+delays a request. A scrub pass carries no tracker and makes no decision. It reads its row,
+corrects it, and writes it back, so a single-bit error is removed from the array and the next
+read finds the row clean. An uncorrectable entry found by a scrub pass quarantines its set like
+any other pass, before a request reads the set again. The scrubber is built, but stage I does not
+yet take its requests.
 
 Transaction tracker
 -------------------
@@ -272,8 +297,9 @@ Faults
 event                                         class        reaction
 ============================================  ===========  =========================================
 corrected tag error                           correctable  corrected in line, row rewritten
-uncorrectable tag or set-index mismatch       recoverable  bad ways written invalid, own lookup
-                                                           treated as quarantined
+uncorrectable tag or set-index mismatch       recoverable  bad ways written invalid, set
+                                                           quarantined
+quarantine table overflow                     fatal        fence and fault line
 AXI read error                                recoverable  CompData with status FAULT
 AXI write error                               recoverable  none seen by agents
 protocol error by an agent                    recoverable  matching flit consumed as an error and
@@ -284,9 +310,8 @@ port-buffer parity or pointer error           fatal        fence and fault line
 configuration-register parity error           fatal        fence and fault line
 ============================================  ===========  =========================================
 
-Not yet built: the quarantine table with broadcast lookups and the set rebuild with
-SnpCleanInvSet, the syndrome logs, counters and interrupt, fault injection, and the fault
-manager. The fault manager will keep a ledger of what each agent has seen, built only from
+Not yet built: the set rebuild with SnpCleanInvSet, the syndrome logs, counters and interrupt,
+fault injection, and the fault manager. The fault manager will keep a ledger of what each agent has seen, built only from
 compared events and port inputs, and in the safe state will answer every in-flight and new
 request with an error completion unless its final response has already left, send every owed
 PCrdGrant and quiesce AXI. Until then a fenced slice simply stops.

@@ -438,14 +438,32 @@ No agent gets a response. The allocating request proceeds at once.
 Exclusives
 ~~~~~~~~~~
 
-Exclusives are not yet built, and the testbench sends no request with EXCL set until they are.
-The intended behaviour is this. ReadShared, CleanUnique, ReadOnce and WriteUnique have exclusive
-variants, and each agent has one monitor (a line and a valid bit). An exclusive read sets the
-agent's monitor and completes with EXOK, and a unique holder is snooped with a downgrading
-forward so that no other agent is left unique. Any write or unique grant to the line by another
-agent clears the monitor. An exclusive CleanUnique or WriteUnique passes only if the agent's
-monitor still holds the line. A failed one changes no state and completes with EXFAIL (for
-WriteUnique after its data, which is discarded).
+ReadShared, CleanUnique, ReadOnce and WriteUnique have exclusive variants, and each agent has one
+monitor in each slice (a line and a valid bit). Monitors are read and changed when a request's
+pass decides, in pass order like every other directory decision.
+
+* An exclusive ReadShared or ReadOnce sets the requester's monitor to the line. It never leaves
+  another agent holding the line unique. A holder listed as unique is snooped with SnpSharedFwd
+  (for ReadOnce in place of SnpOnceFwd) and the entry becomes Owned, and a broadcast for a
+  quarantined set uses SnpSharedFwd too.
+* ReadUnique, CleanUnique, WriteUnique, WriteBack and a ReadShared granted E clear the monitor of
+  every other agent that holds the line.
+* An exclusive CleanUnique or WriteUnique passes only if the requester's monitor holds the line
+  when its pass decides. One that passes is served as the plain request.
+* A failed exclusive CleanUnique changes no state, sends no snoop and gets Comp with status
+  EXFAIL at once. Its STATE field (E) is ignored, the requester keeps its copy as it was, and it
+  sends no CompAck.
+* A failed exclusive WriteUnique changes no state and sends no snoop. It gets DBIDResp, its data
+  is taken and discarded, and Comp with status EXFAIL follows the data. An ordered one still ends
+  with the requester's CompAck.
+
+The completions that the home itself sends for an exclusive request that passed (Comp, and
+CompData from memory) carry status EXOK. CompData forwarded by a cluster carries OK, so a
+requester treats any status other than FAULT on an exclusive read as success. DBIDResp and
+CompDBIDResp always carry OK.
+
+The monitors are not yet built, and until they are every exclusive CleanUnique and WriteUnique
+fails. The testbench sends no request with EXCL set until they are.
 
 Retry and PCrdGrant
 ~~~~~~~~~~~~~~~~~~~
@@ -515,25 +533,36 @@ A flit that matches nothing (a released tracker, an agent that owes nothing, a s
 dropped. Both cases are reported by the core as protocol errors. Their logs and counters are
 not yet built.
 
-Uncorrectable tag on a pass's own lookup
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Uncorrectable tags and set quarantine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A pass that finds an uncorrectable entry, or a set-index mismatch in any macro word of the row,
-writes the bad ways as invalid in its new row and treats its own lookup as quarantined. If the
-line misses the remaining valid ways, the pass acts as if every cluster other than the requester
-held the line, and it never reads memory on the strength of the miss:
+writes the bad ways as invalid in its new row and puts the set into the slice's quarantine table,
+which holds 4 sets. Scrub passes do this too. Reset-sweep passes do not, because the rows they read
+are not yet initialized. A set stays in the table until reset.
+
+A request whose line misses the valid ways of a quarantined set, including the request whose pass
+found the error, acts as if every cluster other than the requester held the line, and it never
+reads memory on the strength of the miss:
 
 * ReadShared, ReadUnique (and CleanUnique from an absent requester) and ReadOnce broadcast their
   forwarding snoop (SnpSharedFwd, SnpUniqueFwd, SnpOnceFwd) to every cluster but the requester.
-  The requester gets CompData from the holder in E, O or M if there is one, else from memory
-  after every answer is in, with state S, E or I as for a forward.
+  An exclusive ReadOnce broadcasts SnpSharedFwd instead. The requester gets CompData from the
+  holder in E, O or M if there is one, else from memory after every answer is in, with state S,
+  E or I as for a forward.
 * WriteUnique sends SnpInvalid to every cluster.
 * WriteBack counts its requester as present and writes its data unless it comes cancelled.
-* The pass records no entry for the line.
+* The request records no entry for the line and allocates no way.
 
-The first snoop of such a pass still leaves at cycle 8. The quarantine table, the broadcast for
-later passes and the rebuild are not yet built. Until they are, the line that such a read brings
-into a cache has no snoop-filter entry, and a later writer will not snoop it.
+A line that hits a valid way of a quarantined set is served from its entry as usual. The
+quarantine holds from the next pass on. For example, a ReadUnique of line X whose pass issues
+two cycles after a pass that found X's way uncorrectable takes the row from the pending writes
+(X's way now invalid), misses, and broadcasts SnpUniqueFwd. The first snoop of a quarantined
+request still leaves at cycle 8. A set that must enter a full table is a fatal fault, and the
+slice enters the safe state.
+
+The rebuild of a quarantined set (SnpCleanInvSet) is not yet built, so a quarantined set keeps
+broadcasting its misses until reset, and a fifth set with an uncorrectable entry is fatal.
 
 Where requests meet
 -------------------
@@ -893,8 +922,8 @@ offset   register        access  reset        fields
 
 With scrub enable set, the scrubber is to issue a scrub pass in the first free issue slot at
 least SCRUB_INTERVAL cycles after its previous one, walking all 1,024 sets in order. A scrub pass
-reads a row and writes it back corrected, and changes no directory state. The background walk is
-not yet built, so the two registers are stored and checked but have no effect. Configuration registers
+reads a row and writes it back corrected, and changes no directory state. Stage I does not yet
+issue scrub passes, so the two registers are stored and checked but have no effect. Configuration registers
 enter both core copies through the input tap, so a change reaches the shadow two cycles after
 the main copy. Each configuration register carries a parity bit that is checked every cycle, and
 a parity error is fatal. FAULT_CAUSE records every cause seen up to the cycle the slice was

@@ -15,8 +15,10 @@ unit                owns
                     tracker admission by class, RetryAck, owed retries, PCrdGrant, reset sweep
                     and scrub pass insertion, acceptance events, ``s_req`` credits
 ``chx_sf_pipe``     stages A to D of every pass, the tag-array codec (``chx_tag_array``), the
-                    pending-row bypass, tag match, PLRU, victim choice, directory transition and
-                    the plan, first snoop and first read of the pass, the row write
+                    pending-row bypass, tag match, the quarantine table (``chx_sf_quar``), PLRU,
+                    victim choice, directory transition and the plan, first snoop and first read
+                    of the pass, the row write
+``chx_scrub``       scrub timer and set counter, requests towards stage I
 ``chx_tracker``     64 entries with request fields and plan, the line CAM, hazard chains, waits on
                     outstanding writes, the replay vector, busy-way mask, execution of the plan
                     (second snoops, responses, late reads, memory writes), release events
@@ -39,7 +41,7 @@ stage  cycle  work
 I      0      pick, admit, allocate the tracker, drive ``ram_rd_*``
 A      1      ``ram_rd_data`` valid, registered at the end of the cycle
 E      2      16 decoders, set-index and PLRU parity checks, registered
-M      3      merge of pending rows, tag match, registered
+M      3      merge of pending rows, tag match, quarantine lookup, registered
 D      4      lookups (``d_look_*`` answered combinationally), decision, new row, plan; the
               first snoop (``d_snp_*``), first read (``d_ar_*``) and row write are loaded into
               the owning unit's output registers at the end of the cycle
@@ -58,11 +60,17 @@ Issue to pipeline and tracker
 
 ``iss_valid`` marks a pass in stage I. ``iss_kind`` is NEW (a request from the buffer), REPLAY
 (a tracker from the replay vector), SWEEP (reset sweep, writes the set in ``iss_req``'s set bits
-all-invalid) or SCRUB. For NEW and SCRUB the tracker allocates entry ``iss_trk``, which equals
-``trk_alloc_idx`` of that cycle, and stores ``iss_req`` and ``iss_class``. ``trk_free_count``
-counts free entries. Ingress alone applies the class reserves and subtracts the trackers it has
-promised with PCrdGrant, so the tracker never refuses an allocation. SWEEP passes carry no
-tracker.
+all-invalid) or SCRUB (rewrite the set in ``iss_req``'s set bits with its entries corrected).
+For NEW the tracker allocates entry ``iss_trk``, which equals ``trk_alloc_idx`` of that cycle,
+and stores ``iss_req`` and ``iss_class``. ``trk_free_count`` counts free entries. Ingress alone
+applies the class reserves and subtracts the trackers it has promised with PCrdGrant, so the
+tracker never refuses an allocation. SWEEP and SCRUB passes carry no tracker and raise no
+``d_valid``.
+
+``chx_scrub`` drives ``scrub_req`` and ``scrub_set`` from registers. Ingress issues a SCRUB pass
+for ``scrub_set`` and asserts ``scrub_take`` only in a cycle where no other pass issues and the
+bank and set checks allow it, and the scrubber then moves to the next set and restarts its
+interval count. ``scrub_req`` drops for the cycle after each take.
 
 ``rpl_valid``, ``rpl_trk`` and ``rpl_req`` present one entry from the replay vector (round-robin).
 Ingress asserts ``rpl_take`` in the cycle it issues that entry as a REPLAY pass. Replays go
@@ -90,6 +98,9 @@ In stage D the pipe drives ``d_look_valid``, ``d_look_trk`` (the pass's own trac
 * ``ev_avail`` and ``ev_idx``: a free entry for an eviction. ``ev_idx`` is never the entry that
   ingress allocates in the same cycle.
 * ``owt_hit`` and ``owt_wid`` (from the AXI manager): a write to the line is in flight.
+* ``excl_hold`` (from the tracker): the exclusive monitor of the requester of ``d_look_trk`` is
+  valid and holds ``d_look_line``. Stage D uses it only for an exclusive CleanUnique or
+  WriteUnique.
 
 Stage D decision
 ----------------
@@ -147,6 +158,15 @@ The plan bits are in ``chx_defines.vh`` (``CHX_PLAN_*``). The tracker executes t
 * ``MEMWR``: write the data slot to memory once complete, unless the data came cancelled. Any
   SnpRespData also forces a write of the merged slot.
 * ``COMPACK``: hold the line until CompAck.
+* ``MON_SET``: set the requester's exclusive monitor to the line at this decision.
+* ``MON_CLR``: clear, at this decision, the monitor of every other agent that holds the line.
+
+``ERR`` is the status of the completion that the home sends itself (Comp, or CompData from
+memory): OK, EXOK for an exclusive request that passed, EXFAIL for one that failed, FAULT for a
+request error. DBIDResp and CompDBIDResp always go out with OK. A failed exclusive WriteUnique
+has ``RSP_NOW`` (DBIDResp), ``DATA_IN`` and ``COMP_AFTER`` but no ``MEMWR``, so its data is
+collected and dropped before Comp EXFAIL. A monitor set or cleared by a decision in cycle 4 must
+be visible to ``excl_hold`` of the pass in D in the next cycle.
 
 The four action ports (``trk_snp``, ``trk_rsp``, ``trk_rd``, ``trk_wr``) are registered
 valid and ready pairs, and an entry is never released while its flit still sits in a port
@@ -179,6 +199,22 @@ cycle and there is one clear port, so clearing at release keeps every slot clean
 A slot holds 64 bytes with two masks: bytes written by the requester and bytes written by snoop
 data. Requester bytes win in either arrival order. ``slot_rd_mask`` gives the write strobes: all
 bytes if any snoop data arrived, else the requester's bytes.
+
+Quarantine table and scrub passes
+---------------------------------
+
+Stage D raises ``quar_insert`` for every pass other than SWEEP that found an uncorrectable way or
+a set-index mismatch in a set not yet in the table, and the table takes the set into its lowest
+free entry at the end of the cycle. Stage M compares its set with the registered table and
+registers the answer. A request that misses the valid ways while that answer or its own error is
+set gets the broadcast plan. Stage M of the pass two cycles behind an inserting pass runs in the
+cycle after the insert, so it already sees the set. A full table drops the insert and raises
+``ev_quar_overflow`` in the next cycle. ``quar_rebuild`` stays low until the rebuild is built.
+
+A SCRUB pass goes through A to D like any pass. Stage D makes no decision for it and writes back
+the matched row with its uncorrectable ways invalid and its PLRU bits unchanged (or cleared after
+a PLRU parity error). Its corrected and uncorrectable events are reported like those of a
+request.
 
 Shell interfaces
 ----------------
