@@ -9,48 +9,49 @@ module chx_sf_pipe_sva #(
     parameter NUM_WAYS = `CHX_NUM_WAYS,
     parameter WAY_W    = 4
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           iss_valid,
-    input logic [        `CHX_PASS_W-1:0] iss_kind,
-    input logic                           ram_wr_en,
-    input logic [        `CHX_BANK_W-1:0] ram_wr_bank,
-    input logic [       `CHX_INDEX_W-1:0] ram_wr_index,
-    input logic [         `CHX_RAM_W-1:0] ram_wr_data,
-    input logic                           d_look_valid,
-    input logic [           NUM_WAYS-1:0] busy_ways,
-    input logic                           ev_avail,
-    input logic [              TRK_W-1:0] ev_idx,
-    input logic                           d_valid,
-    input logic [         `CHX_ACT_W-1:0] d_action,
-    input logic [              WAY_W-1:0] d_way,
-    input logic                           d_way_valid,
-    input logic [        `CHX_PLAN_W-1:0] d_plan,
-    input logic                           d_ev_valid,
-    input logic [              TRK_W-1:0] d_ev_trk,
-    input logic                           d_snp_valid,
-    input logic [         `CHX_SNP_W-1:0] d_snp_flit,
-    input logic                           d_ar_valid,
-    input logic                           ev_ecc_ce_valid,
-    input logic                           ev_ecc_ue_valid,
-    input logic                           d_valid_reg,
-    input logic [        `CHX_PASS_W-1:0] d_kind_reg,
-    input logic [           NUM_WAYS-1:0] d_ue_ways_reg,
-    input logic                           d_hit_reg,
-    input logic                           m_valid_reg,
-    input logic [              SET_W-1:0] m_set,
-    input logic                           wr_valid,
-    input logic [NUM_WAYS*`CHX_DIR_W-1:0] wr_entries,
-    input logic [        `CHX_PLRU_W-1:0] wr_plru,
-    input logic [NUM_WAYS*`CHX_DIR_W-1:0] d_entries_reg,
-    input logic [        `CHX_PLRU_W-1:0] d_plru_reg,
-    input logic                           broadcast,
-    input logic                           d_quar_reg,
-    input logic                           quar_insert,
-    input logic [              SET_W-1:0] d_set,
-    input logic [    `CHX_QUAR_DEPTH-1:0] quar_valid,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             iss_valid,
+    input logic [          `CHX_PASS_W-1:0] iss_kind,
+    input logic                             ram_wr_en,
+    input logic [          `CHX_BANK_W-1:0] ram_wr_bank,
+    input logic [         `CHX_INDEX_W-1:0] ram_wr_index,
+    input logic [           `CHX_RAM_W-1:0] ram_wr_data,
+    input logic                             d_look_valid,
+    input logic [             NUM_WAYS-1:0] busy_ways,
+    input logic                             ev_avail,
+    input logic [                TRK_W-1:0] ev_idx,
+    input logic                             d_valid,
+    input logic [           `CHX_ACT_W-1:0] d_action,
+    input logic [                WAY_W-1:0] d_way,
+    input logic [           `CHX_REQ_W-1:0] d_req_reg,
+    input logic                             d_way_valid,
+    input logic [          `CHX_PLAN_W-1:0] d_plan,
+    input logic                             d_ev_valid,
+    input logic [                TRK_W-1:0] d_ev_trk,
+    input logic                             d_snp_valid,
+    input logic [           `CHX_SNP_W-1:0] d_snp_flit,
+    input logic                             d_ar_valid,
+    input logic                             ev_ecc_ce_valid,
+    input logic                             ev_ecc_ue_valid,
+    input logic                             d_valid_reg,
+    input logic [          `CHX_PASS_W-1:0] d_kind_reg,
+    input logic [             NUM_WAYS-1:0] d_ue_ways_reg,
+    input logic                             d_hit_reg,
+    input logic                             m_valid_reg,
+    input logic [                SET_W-1:0] m_set,
+    input logic                             wr_valid,
+    input logic [  NUM_WAYS*`CHX_DIR_W-1:0] wr_entries,
+    input logic [          `CHX_PLRU_W-1:0] wr_plru,
+    input logic [  NUM_WAYS*`CHX_DIR_W-1:0] d_entries_reg,
+    input logic [          `CHX_PLRU_W-1:0] d_plru_reg,
+    input logic                             broadcast,
+    input logic                             d_quar_reg,
+    input logic                             quar_insert,
+    input logic [                SET_W-1:0] d_set,
+    input logic [      `CHX_QUAR_DEPTH-1:0] quar_valid,
     input logic [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
-    input logic                           ev_quar_overflow
+    input logic                             ev_quar_overflow
 );
 
   localparam logic [`CHX_DIR_W-1:0] ROWS[`CHX_ECC_W] = '{
@@ -136,6 +137,34 @@ module chx_sf_pipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       broadcast && d_action == `CHX_ACT_RUN |-> !d_ar_valid && !d_way_valid);
 
+  // pass outcomes and the previous cycle's table
+  logic [NUM_WAYS*`CHX_DIR_W-1:0] bad_bits;
+  logic                           run_action;
+  logic                           ue_set_listed;
+  logic                           row_kept;
+  logic                           no_output;
+  logic                           excl_failed;
+  logic                           ue_found;
+  logic                           ue_found_prev;
+  logic [              SET_W-1:0] ue_set_prev;
+  logic                           insert_full_prev;
+  logic [    `CHX_QUAR_DEPTH-1:0] quar_valid_prev;
+
+  assign bad_bits = bad_mask(d_ue_ways_reg);
+  assign run_action = d_action == `CHX_ACT_RUN;
+  assign ue_set_listed = in_table(ue_set_prev);
+  assign row_kept = wr_entries == (d_entries_reg & ~bad_bits) && wr_plru == d_plru_reg;
+  assign no_output = !d_snp_valid && !d_ar_valid && !d_ev_valid;
+  assign excl_failed = d_valid && run_action && d_plan[`CHX_PLAN_ERR] == `CHX_ERR_EXFAIL;
+  assign ue_found = d_valid_reg && d_kind_reg != `CHX_PASS_SWEEP && d_ue_ways_reg != '0;
+
+  always_ff @(posedge clk) begin
+    ue_found_prev    <= ue_found;
+    ue_set_prev      <= d_set;
+    insert_full_prev <= quar_insert && &quar_valid;
+    quar_valid_prev  <= quar_valid;
+  end
+
   // quarantine: a miss in a quarantined set never reads memory, and the table holds each set once
   a_quarantine_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,26 +172,34 @@ module chx_sf_pipe_sva #(
 
   a_quarantine_entered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid_reg && d_kind_reg != `CHX_PASS_SWEEP && d_ue_ways_reg != '0
-      |=> ev_quar_overflow || in_table($past(d_set)));
+      settled && ue_found_prev |-> ev_quar_overflow || ue_set_listed);
 
   a_quarantine_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_quar_overflow |-> $past(quar_insert) && $past(&quar_valid));
+      settled |-> ev_quar_overflow == insert_full_prev);
 
   a_quarantine_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_sets);
 
   a_quarantine_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> (quar_valid & $past(quar_valid)) == $past(quar_valid));
+      settled |-> (quar_valid & quar_valid_prev) == quar_valid_prev);
+
+  // a failed exclusive changes nothing, and an exclusive broadcast downgrades
+  a_excl_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      excl_failed |-> no_output && row_kept && !d_plan[`CHX_PLAN_MEMWR]
+                      && !d_plan[`CHX_PLAN_MON_SET] && !d_plan[`CHX_PLAN_MON_CLR]);
+
+  a_excl_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_snp_valid && broadcast && d_req_reg[`CHX_REQ_EXCL]
+      |-> d_snp_flit[`CHX_SNP_OPCODE] != `CHX_SNP_ONCE_FWD);
 
   // a scrub pass decides nothing and writes back the corrected row
   a_scrub_no_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid_reg && d_kind_reg == `CHX_PASS_SCRUB
-      |-> !d_valid && !d_snp_valid && !d_ar_valid && !d_ev_valid
-          && wr_entries == (d_entries_reg & ~bad_mask(d_ue_ways_reg)) && wr_plru == d_plru_reg);
+      d_valid_reg && d_kind_reg == `CHX_PASS_SCRUB |-> !d_valid && no_output && row_kept);
 
   logic duplicate_sets;
   always_comb begin
@@ -243,46 +280,47 @@ bind chx_sf_pipe chx_sf_pipe_sva #(
     .NUM_WAYS(NUM_WAYS),
     .WAY_W   (WAY_W)
 ) u_sf_pipe_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .iss_valid      (iss_valid),
-    .iss_kind       (iss_kind),
-    .ram_wr_en      (ram_wr_en),
-    .ram_wr_bank    (ram_wr_bank),
-    .ram_wr_index   (ram_wr_index),
-    .ram_wr_data    (ram_wr_data),
-    .d_look_valid   (d_look_valid),
-    .busy_ways      (busy_ways),
-    .ev_avail       (ev_avail),
-    .ev_idx         (ev_idx),
-    .d_valid        (d_valid),
-    .d_action       (d_action),
-    .d_way          (d_way),
-    .d_way_valid    (d_way_valid),
-    .d_plan         (d_plan),
-    .d_ev_valid     (d_ev_valid),
-    .d_ev_trk       (d_ev_trk),
-    .d_snp_valid    (d_snp_valid),
-    .d_snp_flit     (d_snp_flit),
-    .d_ar_valid     (d_ar_valid),
-    .ev_ecc_ce_valid(ev_ecc_ce_valid),
-    .ev_ecc_ue_valid(ev_ecc_ue_valid),
-    .d_valid_reg    (d_valid_reg),
-    .d_kind_reg     (d_kind_reg),
-    .d_ue_ways_reg  (d_ue_ways_reg),
-    .d_hit_reg      (d_hit_reg),
-    .m_valid_reg    (m_valid_reg),
-    .m_set          (m_set),
-    .wr_valid       (wr_valid),
-    .wr_entries     (wr_entries),
-    .wr_plru        (wr_plru),
-    .d_entries_reg  (d_entries_reg),
-    .d_plru_reg     (d_plru_reg),
-    .broadcast      (broadcast),
-    .d_quar_reg     (d_quar_reg),
-    .quar_insert    (quar_insert),
-    .d_set          (d_set),
-    .quar_valid     (quar_valid),
-    .quar_set       (quar_set),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .iss_valid       (iss_valid),
+    .iss_kind        (iss_kind),
+    .ram_wr_en       (ram_wr_en),
+    .ram_wr_bank     (ram_wr_bank),
+    .ram_wr_index    (ram_wr_index),
+    .ram_wr_data     (ram_wr_data),
+    .d_look_valid    (d_look_valid),
+    .busy_ways       (busy_ways),
+    .ev_avail        (ev_avail),
+    .ev_idx          (ev_idx),
+    .d_valid         (d_valid),
+    .d_action        (d_action),
+    .d_way           (d_way),
+    .d_req_reg       (d_req_reg),
+    .d_way_valid     (d_way_valid),
+    .d_plan          (d_plan),
+    .d_ev_valid      (d_ev_valid),
+    .d_ev_trk        (d_ev_trk),
+    .d_snp_valid     (d_snp_valid),
+    .d_snp_flit      (d_snp_flit),
+    .d_ar_valid      (d_ar_valid),
+    .ev_ecc_ce_valid (ev_ecc_ce_valid),
+    .ev_ecc_ue_valid (ev_ecc_ue_valid),
+    .d_valid_reg     (d_valid_reg),
+    .d_kind_reg      (d_kind_reg),
+    .d_ue_ways_reg   (d_ue_ways_reg),
+    .d_hit_reg       (d_hit_reg),
+    .m_valid_reg     (m_valid_reg),
+    .m_set           (m_set),
+    .wr_valid        (wr_valid),
+    .wr_entries      (wr_entries),
+    .wr_plru         (wr_plru),
+    .d_entries_reg   (d_entries_reg),
+    .d_plru_reg      (d_plru_reg),
+    .broadcast       (broadcast),
+    .d_quar_reg      (d_quar_reg),
+    .quar_insert     (quar_insert),
+    .d_set           (d_set),
+    .quar_valid      (quar_valid),
+    .quar_set        (quar_set),
     .ev_quar_overflow(ev_quar_overflow)
 );

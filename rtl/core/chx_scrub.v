@@ -28,10 +28,10 @@ module chx_scrub #(
   localparam [INTERVAL_W-1:0] ELAPSED_MAX = {INTERVAL_W{1'b1}};
   localparam [SET_W-1:0] LAST_SET = NUM_SETS[SET_W-1:0] - 1'b1;
 
-  reg  [INTERVAL_W-1:0] elapsed_reg;
-  reg  [INTERVAL_W-1:0] elapsed_next;
-  reg  [          SET_W-1:0] set_reg;
-  reg                        req_reg;
+  reg [INTERVAL_W-1:0] elapsed_reg;
+  reg [INTERVAL_W-1:0] elapsed_next;
+  reg [     SET_W-1:0] set_reg;
+  reg                  req_reg;
 
   // cycles since the previous scrub pass, saturating
   always @* begin

@@ -139,8 +139,8 @@ module chx_sf_decide #(
   wire read_unique_path = op_read_unique | (op_clean_unique & ~req_present);
   wire allocate = ~hit & ~quarantined & ~excl_fail & (op_read_shared | read_unique_path);
 
-  reg     [NUM_WAYS-1:0] valid_ways;
-  integer                way_index;
+  reg [NUM_WAYS-1:0] valid_ways;
+  integer way_index;
 
   always @* begin
     for (way_index = 0; way_index < NUM_WAYS; way_index = way_index + 1) begin
@@ -249,7 +249,7 @@ module chx_sf_decide #(
       d_plan[`CHX_PLAN_COMPACK] = 1'b1;
       d_plan[`CHX_PLAN_ERR]     = done_err;
       d_plan[`CHX_PLAN_MON_SET] = excl_read;
-      touch = run & (hit | allocate);
+      touch                     = run & (hit | allocate);
       if (broadcast) begin
         d_plan[`CHX_PLAN_SNP1]        = 1'b1;
         d_plan[`CHX_PLAN_SNP1_TGT]    = all_clusters;
@@ -281,8 +281,8 @@ module chx_sf_decide #(
       d_plan[`CHX_PLAN_STATE]   = `CHX_ST_E;
       d_plan[`CHX_PLAN_ERR]     = done_err;
       d_plan[`CHX_PLAN_MON_CLR] = 1'b1;
-      touch = run & (hit | allocate);
-      snoop_op = `CHX_SNP_UNIQUE_FWD;
+      touch                     = run & (hit | allocate);
+      snoop_op                  = `CHX_SNP_UNIQUE_FWD;
       if (broadcast) begin
         d_plan[`CHX_PLAN_SNP1]        = 1'b1;
         d_plan[`CHX_PLAN_SNP1_TGT]    = all_clusters;
@@ -317,9 +317,9 @@ module chx_sf_decide #(
       d_plan[`CHX_PLAN_RSP_OP]  = `CHX_RSP_COMP;
       d_plan[`CHX_PLAN_ERR]     = done_err;
       d_plan[`CHX_PLAN_MON_CLR] = 1'b1;
-      touch = run;
-      new_entry = own_entry;
-      write_entry = 1'b1;
+      touch                     = run;
+      new_entry                 = own_entry;
+      write_entry               = 1'b1;
       if (others_any) begin
         snoop_op                     = `CHX_SNP_INVALID;
         d_plan[`CHX_PLAN_SNP1]       = 1'b1;
@@ -333,8 +333,8 @@ module chx_sf_decide #(
       d_plan[`CHX_PLAN_STATE]   = `CHX_ST_I;
       d_plan[`CHX_PLAN_ERR]     = done_err;
       d_plan[`CHX_PLAN_MON_SET] = excl_read;
-      snoop_op = `CHX_SNP_ONCE_FWD;
-      touch = run & hit;
+      snoop_op                  = `CHX_SNP_ONCE_FWD;
+      touch                     = run & hit;
       // An exclusive read must not leave another agent unique, so a possible owner is downgraded.
       if (broadcast) begin
         if (excl) snoop_op = `CHX_SNP_SHARED_FWD;

@@ -30,7 +30,7 @@ module chx_sf_quar #(
 );
 
   reg     [DEPTH-1:0] valid_reg;
-  reg     [SET_W-1:0] set_reg     [0:DEPTH-1];
+  reg     [SET_W-1:0] set_reg      [0:DEPTH-1];
   reg                 overflow_reg;
 
   // lookup

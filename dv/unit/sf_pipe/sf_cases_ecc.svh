@@ -14,9 +14,9 @@ endfunction
 // issue, decision and first output cycles per request, and scrub passes
 int     quar_overflow_seen = 0;
 longint ecc_cycle = 0;
-longint issued_at   [bit [11:0]];
-longint decided_at  [bit [11:0]];
-longint first_out_at[bit [11:0]];
+longint issued_at              [bit [11:0]];
+longint decided_at             [bit [11:0]];
+longint first_out_at           [bit [11:0]];
 int     scrubs = 0;
 int     last_scrub_set = -1;
 longint last_scrub_at = -1;
@@ -70,23 +70,26 @@ endtask
 
 task automatic ecc_cases();
   int clean_set, tag_set, pres_set, victim;
+  bit [`CHX_DIR_W-1:0] tag_victim, pres_victim;
   int ce_set, ue_set, pair_set, other_set, quar_set_a, scrub_ce_set, scrub_ue_set, spill_set;
   int base_ce, base_ue, base_bc, base_two;
   bit [11:0] clean_key, tag_key, pres_key, keys[3], key;
 
   // corrected error in the victim's tag and in its presence vector
   clean_set = 50 % NUM_SETS;
-  tag_set = 51 % NUM_SETS;
-  pres_set = 53 % NUM_SETS;
+  tag_set   = 51 % NUM_SETS;
+  pres_set  = 53 % NUM_SETS;
   fill_set(clean_set, 100, 16);
   fill_set(tag_set, 100, 16);
   fill_set(pres_set, 100, 16);
   drain();
   victim = sf_model::plru_victim(model.plru[tag_set], 16'hffff);
+  tag_victim = model.dir[tag_set][victim];
   plant_now(tag_set, victim, one_flip(0, `CHX_TAG_W - 1));
   victim = sf_model::plru_victim(model.plru[pres_set], 16'hffff);
+  pres_victim = model.dir[pres_set][victim];
   plant_now(pres_set, victim, one_flip(`CHX_TAG_W, `CHX_TAG_W + `CHX_PRES_W - 1));
-  base_ce = corrected;
+  base_ce   = corrected;
   clean_key = next_key(3);
   send(3, `CHX_OP_READ_SHARED, make_line(clean_set, 900), 0, 0);
   tag_key = next_key(3);
@@ -97,14 +100,30 @@ task automatic ecc_cases();
   check(corrected == base_ce + 2, "two corrected victim errors reported");
   check(log_by_key.exists(clean_key) && log_by_key.exists(tag_key) && log_by_key.exists(pres_key),
         "victim passes decided");
-  if (log_by_key.exists(clean_key) && log_by_key.exists(tag_key) && log_by_key.exists(pres_key))
-  begin
-    check(same_decision(log_by_key[clean_key], log_by_key[tag_key]) && log_by_key[tag_key].ev_valid,
-          "eviction with a corrected victim tag");
-    check(same_decision(log_by_key[clean_key], log_by_key[pres_key])
-          && log_by_key[pres_key].ev_valid, "eviction with a corrected victim presence vector");
-    check(decided_at[tag_key] - issued_at[tag_key] == decided_at[clean_key] - issued_at[clean_key]
-          && decided_at[pres_key] - issued_at[pres_key] == 4, "victim decision latency");
+  if (log_by_key.exists(
+          clean_key
+      ) && log_by_key.exists(
+          tag_key
+      ) && log_by_key.exists(
+          pres_key
+      )) begin
+    // The three sets may fill in different orders, so the victim's line comes from the directory.
+    check(
+        log_by_key[tag_key].ev_valid && log_by_key[tag_key].ev_line[`CHX_LINE_TAG]
+          == tag_victim[`CHX_DIR_TAG] && log_by_key[tag_key].ev_tgt == tag_victim[`CHX_DIR_PRES],
+        "eviction with a corrected victim tag");
+    check(
+        log_by_key[pres_key].ev_valid && log_by_key[pres_key].ev_line[`CHX_LINE_TAG]
+          == pres_victim[`CHX_DIR_TAG] && log_by_key[pres_key].ev_tgt == pres_victim[`CHX_DIR_PRES],
+        "eviction with a corrected victim presence vector");
+    check(
+        log_by_key[clean_key].ev_valid && log_by_key[tag_key].plan == log_by_key[clean_key].plan
+          && log_by_key[pres_key].plan == log_by_key[clean_key].plan,
+        "victim plans as in the clean set");
+    check(
+        decided_at[tag_key] - issued_at[tag_key] == decided_at[clean_key] - issued_at[clean_key]
+          && decided_at[pres_key] - issued_at[pres_key] == 4,
+        "victim decision latency");
   end
 
   // clean, corrected and uncorrectable lookups decide in the same cycle after issue
@@ -130,15 +149,15 @@ task automatic ecc_cases();
   check(corrected == base_ce + 1 && uncorrectable == base_ue + 1 && broadcasts == base_bc + 1,
         "one corrected, one uncorrectable, one broadcast");
   foreach (keys[i]) begin
-    check(decided_at.exists(keys[i]) && first_out_at.exists(keys[i])
-          && decided_at[keys[i]] - issued_at[keys[i]] == 4
-          && first_out_at[keys[i]] == decided_at[keys[i]], $sformatf(
-          "lookup %0d decided four cycles after issue", i));
+    check(decided_at.exists(keys[i]) && first_out_at.exists(keys[i]
+          ) && decided_at[keys[i]] - issued_at[keys[i]] == 4 &&
+              first_out_at[keys[i]] == decided_at[keys[i]],
+          $sformatf("lookup %0d decided four cycles after issue", i));
   end
   check(model.quarantined(ue_set), "uncorrectable set quarantined");
 
   // a deferred write read two cycles later, with a corrected error left in the RAM row
-  pair_set = 61 % NUM_SETS;
+  pair_set  = 61 % NUM_SETS;
   other_set = 62 % NUM_SETS;
   fill_set(pair_set, 300, 3);
   drain();
@@ -154,7 +173,7 @@ task automatic ecc_cases();
 
   // the same with an uncorrectable way: the pass two cycles behind sees the quarantine
   quar_set_a = 63 % NUM_SETS;
-  other_set = 60 % NUM_SETS;
+  other_set  = 60 % NUM_SETS;
   for (int i = 0; i < 4; i++) send(i, `CHX_OP_READ_SHARED, make_line(quar_set_a, 400 + i), 0, 0);
   drain();
   plant_now(quar_set_a, 1, two_flips());
@@ -190,8 +209,8 @@ task automatic ecc_cases();
   scrub_en = 1;
   scrub_gate = 1;
   wait_cycles(NUM_SETS * 3 + 40);
-  check(scrubs >= NUM_SETS && corrected == base_ce + 1 && uncorrectable == base_ue + 1,
-        $sformatf("first scrub walk: %0d passes", scrubs));
+  check(scrubs >= NUM_SETS && corrected == base_ce + 1 && uncorrectable == base_ue + 1, $sformatf(
+        "first scrub walk: %0d passes", scrubs));
   check(model.quarantined(scrub_ue_set), "scrub quarantined its set");
   scrubs = 0;
   wait_cycles(NUM_SETS * 3 + 40);
@@ -222,8 +241,9 @@ task automatic ecc_cases();
   key = next_key(10);
   send(10, `CHX_OP_READ_ONCE, make_line(quar_set_a, 420), 1, 0);
   drain();
-  check(log_by_key.exists(key) && log_by_key[key].broadcast
-        && log_by_key[key].snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_SHARED_FWD,
+  check(log_by_key.exists(key
+        ) && log_by_key[key].broadcast &&
+            log_by_key[key].snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_SHARED_FWD,
         "exclusive ReadOnce broadcast downgrades");
   excl_hold_clean = 0;
   key = next_key(3);
@@ -236,8 +256,9 @@ task automatic ecc_cases();
   send(11, `CHX_OP_WRITE_UNIQUE, make_line(clean_set, 200), 1, 0);
   drain();
   check(log_by_key.exists(key) && log_by_key[key].plan[`CHX_PLAN_ERR] == `CHX_ERR_EXFAIL
-        && log_by_key[key].plan[`CHX_PLAN_DATA_IN] && !log_by_key[key].plan[`CHX_PLAN_MEMWR]
-        && !log_by_key[key].snp_valid, "failed exclusive WriteUnique");
+        && log_by_key[key].plan[`CHX_PLAN_DATA_IN] && !log_by_key[key].plan[`CHX_PLAN_MEMWR] &&
+            !log_by_key[key].snp_valid,
+        "failed exclusive WriteUnique");
   excl_hold_clean = 1;
   key = next_key(3);
   send(3, `CHX_OP_CLEAN_UNIQUE, make_line(clean_set, 200), 1, 0);

@@ -46,20 +46,20 @@ class sf_model;
   int                   slice_id;
 
   // directory rows as software sees them
-  bit [ `CHX_DIR_W-1:0] dir           [] [16];
-  bit [`CHX_PLRU_W-1:0] plru          [];
+  bit [ `CHX_DIR_W-1:0] dir            []   [16];
+  bit [`CHX_PLRU_W-1:0] plru           [];
 
   // faults planted in the RAM copy of a row, seen by the next pass to that set
-  bit                   fault         [];
-  bit [ `CHX_ECC_W-1:0] fault_syndrome[] [16];
-  bit [           15:0] fault_bad     [];
-  bit [           15:0] fault_fixed   [];
-  bit                   fault_index   [];
-  bit                   fault_plru    [];
+  bit                   fault          [];
+  bit [ `CHX_ECC_W-1:0] fault_syndrome []   [16];
+  bit [           15:0] fault_bad      [];
+  bit [           15:0] fault_fixed    [];
+  bit                   fault_index    [];
+  bit                   fault_plru     [];
 
   // quarantine table in insertion order, and the table as the pass in D found it
-  int                   quar_sets     [$];
-  int                   quar_before   [$];
+  int                   quar_sets      [$ ];
+  int                   quar_before    [$ ];
   int                   quar_overflows;
 
   localparam bit [`CHX_DIR_W-1:0] H[7] = '{

@@ -725,12 +725,15 @@ module tb_sf_pipe #(
 
   task automatic drain(int limit = 20000);
     int spent = 0;
-    while ((waiting_requests() != 0 || send_queue.size() != 0 || replays.size() != 0)
-           && spent < limit) begin
-      @(negedge clk);
-      spent++;
-    end
-    wait_cycles(12);
+    // a pass still in flight when the queues empty may send its request back to replay
+    do begin
+      while ((waiting_requests() != 0 || send_queue.size() != 0 || replays.size() != 0)
+             && spent < limit) begin
+        @(negedge clk);
+        spent++;
+      end
+      wait_cycles(12);
+    end while (replays.size() != 0 && spent < limit);
     check(waiting_requests() == 0 && replays.size() == 0, $sformatf(
           "%0d requests never issued", waiting_requests()));
   endtask
