@@ -743,10 +743,10 @@ module tb_sf_pipe #(
       send(i % 8, `CHX_OP_READ_SHARED, make_line(set, first_tag + i), 0, 0);
   endtask
 
+  // The two sets may fill in different orders, so the victim's line is not compared here.
   function automatic bit same_decision(sf_result_t a, sf_result_t b);
     return a.action == b.action && a.way == b.way && a.way_valid == b.way_valid
-        && a.plan == b.plan && a.ev_valid == b.ev_valid && a.ev_tgt == b.ev_tgt
-        && a.ev_line[33:12] == b.ev_line[33:12] && a.snp_valid == b.snp_valid
+        && a.plan == b.plan && a.ev_valid == b.ev_valid && a.snp_valid == b.snp_valid
         && a.ar_valid == b.ar_valid;
   endfunction
 
@@ -828,6 +828,7 @@ module tb_sf_pipe #(
     int seed;
     int set_a, set_b, set_c, set_d, set_e;
     int victim;
+    bit [`CHX_DIR_W-1:0] victim_entry;
     int baseline;
     bit [11:0] clean_key, faulty_key;
 
@@ -865,6 +866,7 @@ module tb_sf_pipe #(
     fill_set(set_d, 100, 16);
     drain();
     victim = sf_model::plru_victim(model.plru[set_d], 16'hffff);
+    victim_entry = model.dir[set_d][victim];
     faults.push_back('{set: set_d, way: victim, flips: 42'(1) << $urandom_range(`CHX_CW_W - 1),
                      index: 0, plru: 0});
     wait_cycles(12);
@@ -879,7 +881,9 @@ module tb_sf_pipe #(
     check(corrected == baseline + 1, "corrected error reported once");
     check(log_by_key.exists(clean_key) && log_by_key.exists(faulty_key) && same_decision(
           log_by_key[clean_key], log_by_key[faulty_key]
-          ) && log_by_key[faulty_key].ev_valid && log_by_key[faulty_key].way == victim,
+          ) && log_by_key[faulty_key].ev_valid && log_by_key[faulty_key].way == victim
+          && log_by_key[faulty_key].ev_line[`CHX_LINE_TAG] == victim_entry[`CHX_DIR_TAG]
+          && log_by_key[faulty_key].ev_tgt == victim_entry[`CHX_DIR_PRES],
           "victim decision with a corrected error");
 
     // double errors: the bad way is dropped and a miss snoops every cluster
