@@ -88,6 +88,7 @@ module tb_sf_pipe #(
   wire  [             3:0] ev_ecc_way;
   wire  [  `CHX_ECC_W-1:0] ev_ecc_syndrome;
   wire                     ev_ecc_index_err;
+  `include "sf_scrub_tap.svh"
 
   chx_ingress #(
       .SLICE_ID (SLICE_ID),
@@ -102,14 +103,14 @@ module tb_sf_pipe #(
       .s_req_valid       (s_req_valid),
       .s_req_flit        (s_req_flit),
       .s_req_crd         (s_req_crd),
-      .iss_valid         (iss_valid),
-      .iss_kind          (iss_kind),
-      .iss_trk           (iss_trk),
+      .iss_valid         (ing_iss_valid),
+      .iss_kind          (ing_iss_kind),
+      .iss_trk           (ing_iss_trk),
       .iss_class         (iss_class),
-      .iss_req           (iss_req),
-      .ram_rd_en         (ram_rd_en),
-      .ram_rd_bank       (ram_rd_bank),
-      .ram_rd_index      (ram_rd_index),
+      .iss_req           (ing_iss_req),
+      .ram_rd_en         (ing_ram_rd_en),
+      .ram_rd_bank       (ing_ram_rd_bank),
+      .ram_rd_index      (ing_ram_rd_index),
       .trk_free_count    (trk_free_count),
       .trk_alloc_idx     (trk_alloc_idx),
       .rpl_valid         (rpl_valid),
@@ -159,6 +160,7 @@ module tb_sf_pipe #(
       .ev_idx          (ev_idx),
       .owt_hit         (owt_hit),
       .owt_wid         (owt_wid),
+      .excl_hold       (excl_hold),
       .d_valid         (d_valid),
       .d_trk           (d_trk),
       .d_action        (d_action),
@@ -182,7 +184,11 @@ module tb_sf_pipe #(
       .ev_ecc_set      (ev_ecc_set),
       .ev_ecc_way      (ev_ecc_way),
       .ev_ecc_syndrome (ev_ecc_syndrome),
-      .ev_ecc_index_err(ev_ecc_index_err)
+      .ev_ecc_index_err(ev_ecc_index_err),
+      .quar_valid      (quar_valid),
+      .quar_set        (quar_set),
+      .quar_rebuild    (quar_rebuild),
+      .ev_quar_overflow(ev_quar_overflow)
   );
 
   // We sample every DUT output at the falling edge and change every DUT input at the rising
@@ -265,6 +271,7 @@ module tb_sf_pipe #(
     busy_ways = a.busy;
     owt_hit = a.owt;
     owt_wid = a.wid;
+    excl_hold = a.excl_hold;
     ev_avail = a.ev_avail && have_second;
     ev_idx = second_free[TRK_W-1:0];
   end
@@ -280,6 +287,7 @@ module tb_sf_pipe #(
     sf_answers_t a;
     a = '{default: '0};
     a.ev_avail = 1;
+    a.excl_hold = excl_hold_clean;
     if (clean_answers) return a;
     a.chain = first && ($urandom_range(99) < 8);
     a.tail  = $urandom_range(NUM_TRK - 1);
@@ -288,6 +296,7 @@ module tb_sf_pipe #(
     if ($urandom_range(99) < 2) a.busy = 16'hffff;
     else for (int w = 0; w < 16; w++) a.busy[w] = $urandom_range(99) < 12;
     a.ev_avail = $urandom_range(99) >= 8;
+    a.excl_hold = $urandom_range(1);
     return a;
   endfunction
 
@@ -404,9 +413,11 @@ module tb_sf_pipe #(
         ev_avail: ev_avail,
         ev_idx: ev_idx,
         owt: owt_hit,
-        wid: owt_wid
+        wid: owt_wid,
+        excl_hold: excl_hold
     };
     r = model.decide(pass, a);
+    check_quarantine();
     tag = $sformatf("cycle %0d kind %0d trk %0d req %h", cycle, pass.kind, pass.trk, pass.req);
 
     check(d_valid == r.d_valid, {"d_valid ", tag});
@@ -714,12 +725,15 @@ module tb_sf_pipe #(
 
   task automatic drain(int limit = 20000);
     int spent = 0;
-    while ((waiting_requests() != 0 || send_queue.size() != 0 || replays.size() != 0)
-           && spent < limit) begin
-      @(negedge clk);
-      spent++;
-    end
-    wait_cycles(12);
+    // a pass still in flight when the queues empty may send its request back to replay
+    do begin
+      while ((waiting_requests() != 0 || send_queue.size() != 0 || replays.size() != 0)
+             && spent < limit) begin
+        @(negedge clk);
+        spent++;
+      end
+      wait_cycles(12);
+    end while (replays.size() != 0 && spent < limit);
     check(waiting_requests() == 0 && replays.size() == 0, $sformatf(
           "%0d requests never issued", waiting_requests()));
   endtask
@@ -729,10 +743,10 @@ module tb_sf_pipe #(
       send(i % 8, `CHX_OP_READ_SHARED, make_line(set, first_tag + i), 0, 0);
   endtask
 
+  // The two sets may fill in different orders, so the victim's line is not compared here.
   function automatic bit same_decision(sf_result_t a, sf_result_t b);
     return a.action == b.action && a.way == b.way && a.way_valid == b.way_valid
-        && a.plan == b.plan && a.ev_valid == b.ev_valid && a.ev_tgt == b.ev_tgt
-        && a.ev_line[33:12] == b.ev_line[33:12] && a.snp_valid == b.snp_valid
+        && a.plan == b.plan && a.ev_valid == b.ev_valid && a.snp_valid == b.snp_valid
         && a.ar_valid == b.ar_valid;
   endfunction
 
@@ -808,10 +822,13 @@ module tb_sf_pipe #(
     check(credits_returned == REQ_DEPTH, $sformatf("%0d credits after reset", credits_returned));
   endtask
 
+  `include "sf_cases_ecc.svh"
+
   initial begin
     int seed;
     int set_a, set_b, set_c, set_d, set_e;
     int victim;
+    bit [`CHX_DIR_W-1:0] victim_entry;
     int baseline;
     bit [11:0] clean_key, faulty_key;
 
@@ -849,6 +866,7 @@ module tb_sf_pipe #(
     fill_set(set_d, 100, 16);
     drain();
     victim = sf_model::plru_victim(model.plru[set_d], 16'hffff);
+    victim_entry = model.dir[set_d][victim];
     faults.push_back('{set: set_d, way: victim, flips: 42'(1) << $urandom_range(`CHX_CW_W - 1),
                      index: 0, plru: 0});
     wait_cycles(12);
@@ -863,7 +881,9 @@ module tb_sf_pipe #(
     check(corrected == baseline + 1, "corrected error reported once");
     check(log_by_key.exists(clean_key) && log_by_key.exists(faulty_key) && same_decision(
           log_by_key[clean_key], log_by_key[faulty_key]
-          ) && log_by_key[faulty_key].ev_valid && log_by_key[faulty_key].way == victim,
+          ) && log_by_key[faulty_key].ev_valid && log_by_key[faulty_key].way == victim
+          && log_by_key[faulty_key].ev_line[`CHX_LINE_TAG] == victim_entry[`CHX_DIR_TAG]
+          && log_by_key[faulty_key].ev_tgt == victim_entry[`CHX_DIR_PRES],
           "victim decision with a corrected error");
 
     // double errors: the bad way is dropped and a miss snoops every cluster
@@ -882,6 +902,7 @@ module tb_sf_pipe #(
     send(9, `CHX_OP_READ_ONCE, make_line(set_e, 203), 0, 0);
     drain();
     check(broadcasts == baseline + 2, "broadcast after a set-index error");
+    ecc_cases();
 
     // random traffic with busy stubs, holds, backpressure and planted faults
     clean_answers = 0;
