@@ -438,14 +438,75 @@ No agent gets a response. The allocating request proceeds at once.
 Exclusives
 ~~~~~~~~~~
 
-Exclusives are not yet built, and the testbench sends no request with EXCL set until they are.
-The intended behaviour is this. ReadShared, CleanUnique, ReadOnce and WriteUnique have exclusive
-variants, and each agent has one monitor (a line and a valid bit). An exclusive read sets the
-agent's monitor and completes with EXOK, and a unique holder is snooped with a downgrading
-forward so that no other agent is left unique. Any write or unique grant to the line by another
-agent clears the monitor. An exclusive CleanUnique or WriteUnique passes only if the agent's
-monitor still holds the line. A failed one changes no state and completes with EXFAIL (for
-WriteUnique after its data, which is discarded).
+Exclusive accesses give an agent a load and store pair that succeeds only if no other agent
+wrote the line in between. A cluster reads with ReadShared and EXCL set and stores with an
+exclusive CleanUnique. An I/O agent reads with ReadOnce and EXCL set and stores with an exclusive
+WriteUnique. The slice keeps one monitor per agent, twelve in all, each a line address and a
+valid bit, and all monitors are clear after reset. Monitors change only when a request's pass is
+decided, so every rule below is applied in serialization order, the order of the requests' last
+acceptance events (see `Where requests meet`_).
+
+========================================================  ========================================
+request decided                                           monitors
+========================================================  ========================================
+exclusive ReadShared or ReadOnce of line X by agent A     A's monitor is set to X (a monitor on
+                                                          another line moves to X)
+ReadUnique or CleanUnique of X by A, passing exclusive    every other agent's monitor on X is
+CleanUnique included                                      cleared
+WriteUnique of X by A, passing exclusive WriteUnique      every other agent's monitor on X is
+included                                                  cleared
+WriteBack of X by A that finds A present in the entry     every other agent's monitor on X is
+(so its pass plans a memory write)                        cleared
+passing exclusive store of X by A                         A's own monitor is cleared as well
+failed exclusive store, reads without EXCL, Evict,        no change
+back-invalidation, error completions
+========================================================  ========================================
+
+An exclusive store passes when its pass finds the requester's monitor valid and set to the
+store's line. An exclusive CleanUnique also needs its requester present in the snoop-filter
+entry, because a CleanUnique from an absent requester would have to return data. A passing
+store is handled exactly like the request without EXCL, and its Comp carries status EXOK. A
+failed store changes no directory entry, no monitor and no memory, and sends no snoop:
+
+* A failed exclusive CleanUnique gets Comp with status EXFAIL and state I at once. The requester
+  keeps its copy as it was and still sends CompAck.
+* A failed exclusive WriteUnique gets DBIDResp with status OK, sends its two data beats, and then
+  gets Comp with status EXFAIL. The data is discarded. An ordered one still ends with CompAck.
+
+An exclusive read completes with status OK, like any read. Its CompData often comes from a
+forwarder, which cannot tell an exclusive read from a plain one, so the status carries nothing
+about exclusivity, and CompData from the home is sent with OK as well for the same reason. The
+read sets the monitor whatever its completion status. It also never leaves another agent unique.
+A ReadShared always downgrades a holder in E or M to S or O, and an exclusive ReadOnce that finds
+a unique holder sends SnpSharedFwd in place of SnpOnceFwd. A later store by that holder therefore
+needs a unique request, which clears the monitor.
+
+The outcome wherever exclusives meet on one line follows from the table. For example, clusters 1
+and 2 both read X exclusively. Cluster 2's exclusive CleanUnique is serialized first, passes with
+EXOK and clears cluster 1's monitor, so cluster 1's exclusive CleanUnique fails with EXFAIL.
+
+=========================================================  ======================================
+meeting on line X                                          outcome
+=========================================================  ======================================
+exclusive reads by two agents                              both monitors are set
+two exclusive stores after both agents read X              the first serialized store passes, the
+                                                           second fails
+another agent's write or unique request serialized         the store fails
+between an exclusive read and its store
+another agent's write or unique request serialized after   no effect on the passed store
+the store
+the agent's own write or unique request between its        the monitor stays, so the store can
+read and its store                                         pass
+an exclusive store with no exclusive read before it, or    the store fails
+after the agent's exclusive read of another line
+another agent's ReadShared, ReadOnce or Evict              no effect
+a back-invalidation of X between read and store            the monitor stays, an exclusive
+                                                           CleanUnique fails because its requester
+                                                           is absent, an exclusive WriteUnique
+                                                           passes
+a failed exclusive store                                   nothing changes, so another agent's
+                                                           store can still pass
+=========================================================  ======================================
 
 Retry and PCrdGrant
 ~~~~~~~~~~~~~~~~~~~
@@ -496,14 +557,20 @@ CompAck from the requester, or a data beat announced by DBIDResp, CompDBIDResp o
 invalidating snoop. A matching flit is malformed in any of these cases:
 
 * Its opcode is not one the tracker can take from that agent (for example CompData on ``s_dat``,
-  NonCopyBackWrData for a WriteBack, SnpRespData for a forwarding snoop).
+  SnpRespData for a forwarding snoop). Write data must carry its request's own opcode:
+  CopyBackWrData or CopyBackWrDataCancel for a WriteBack and NonCopyBackWrData for a
+  WriteUnique, so CopyBackWrData for a WriteUnique and NonCopyBackWrData for a WriteBack are
+  malformed.
 * Its STATE is not one that the snoop rules above allow for that snoop.
 * Its ERR is not OK.
 * Its BEAT repeats a beat already received for that transfer.
 * Its BE is not all ones on CopyBackWrData or SnpRespData.
 
 A malformed matching flit is consumed as the response or beat it matched and marked as an error.
-Neither its bytes nor the requester's bytes are written, and the transaction ends with Comp,
+A malformed beat therefore counts as received: a transfer is complete once two beats have
+arrived for it, whatever their form, and the tracker may be released after that as for a
+well-formed transfer. Neither its bytes nor the requester's bytes are written, and the
+transaction ends with Comp,
 status FAULT, once every other expected response is in. Dirty data from a well-formed snoop
 answer in the same data slot is still written to memory, so no data is lost. A read requester
 discards any CompData of a transaction that ends with Comp FAULT, including forwarded data that
@@ -511,9 +578,13 @@ arrives after it. A snooped agent that answered badly stays in the
 presence vector. A malformed CompAck is taken as the CompAck and no further completion is sent,
 because the requester already has its final response.
 
-A flit that matches nothing (a released tracker, an agent that owes nothing, a second answer) is
-dropped. Both cases are reported by the core as protocol errors. Their logs and counters are
-not yet built.
+A flit that matches nothing is dropped. This covers a TXNID above the last tracker (64 or more at
+full size), a released or idle tracker, an agent that owes nothing, and a second answer. Every
+malformed or unmatched flit is reported by the core as one protocol error, with its channel,
+AGENT, opcode and the first reason that applies in this order: unmatched, ERR, BE, repeated
+BEAT, opcode. The two beats of a transfer are judged one by one, so a transfer with one bad beat
+gives one report and an unmatched transfer gives two. The logs and counters that will show these
+reports are not yet built.
 
 Uncorrectable tag on a pass's own lookup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -613,6 +684,9 @@ a miss and a full read pool                If the read queue cannot take the pas
                                            `Pipeline and latency`_).
 a scrub pass and a request to one set      Serialized like any two passes. A scrub pass changes no
                                            directory state and only rewrites the row.
+exclusives and writes on one line          Monitors change in serialization order, and an exclusive
+                                           store passes only on the monitor as the requests before
+                                           it left it (see `Exclusives`_).
 =========================================  =========================================================
 
 Agent rules

@@ -90,6 +90,8 @@ In stage D the pipe drives ``d_look_valid``, ``d_look_trk`` (the pass's own trac
 * ``ev_avail`` and ``ev_idx``: a free entry for an eviction. ``ev_idx`` is never the entry that
   ingress allocates in the same cycle.
 * ``owt_hit`` and ``owt_wid`` (from the AXI manager): a write to the line is in flight.
+* ``excl_hold``: the exclusive monitor of the requester of ``d_look_trk`` is valid and holds
+  ``d_look_line``. Stage D uses it to pass or fail an exclusive store.
 
 Stage D decision
 ----------------
@@ -117,7 +119,9 @@ Stage D drives ``d_way_valid`` and ``d_way`` for CHAIN and WAIT_WR passes that h
 for RUN, and the tracker records set and way at every decision (a REPLAY decision clears them).
 When a chain head is released, its successor takes over the head's way if it has none of its
 own and keeps it until its next decision or its release. A line held in the CAM is therefore
-never chosen as a victim.
+never chosen as a victim. The successor has no way of its own when its pass was one cycle
+behind the head's allocating pass: it merged pending rows in M while the head was still in D,
+so it missed the line that the head was about to write.
 
 Stage D checks the outstanding-write table only for the pass's own line, so an eviction can
 write back a victim whose earlier write has no B yet. The AXI manager holds such a write
@@ -152,7 +156,18 @@ The four action ports (``trk_snp``, ``trk_rsp``, ``trk_rd``, ``trk_wr``) are reg
 valid and ready pairs, and an entry is never released while its flit still sits in a port
 register. At most one entry is released per cycle, round-robin among the finished ones.
 
-A response or data beat with any status other than OK is malformed. The snoop unit passes it on
+An exclusive store's result travels in ``ERR``: EXOK for a pass, EXFAIL for a failure. The
+tracker needs no other plan bit for it. ``ERR`` belongs to the Comp, so a DBIDResp sent at once
+carries OK whatever the plan says. The tracker also keeps the twelve exclusive monitors
+(``chx_excl_mon``). A RUN decision updates them at the end of cycle 4 from the entry's request
+and the plan, following the monitor table of the interface specification: an exclusive
+ReadShared or ReadOnce sets its agent's monitor, ReadUnique, CleanUnique, and WriteUnique or
+WriteBack with ``MEMWR`` clear every other agent's monitor on the line, and an exclusive
+CleanUnique or WriteUnique clears its own too. An exclusive store with EXFAIL changes nothing.
+
+A response or data beat with any status other than OK is malformed. Write beats must carry the
+request's own write opcode (CopyBackWrData or CopyBackWrDataCancel for WriteBack,
+NonCopyBackWrData otherwise). The snoop unit passes it on
 with status FAULT, and the tracker ends the transaction with Comp (status FAULT, state I) in place
 of its planned completion, drops any late read and the requester's write, and stops waiting for
 CompAck. Dirty snoop data is still written.
@@ -169,6 +184,31 @@ flit's TxnID. ``ev_dat_*`` fires once per line, on the second beat, with the bea
 (SnpRespData counts as that snooper's response). ``ev_cdat_*`` fires when the second CompData
 beat from memory has been sent. ``ev_wrq_*`` fires when AW and both W beats of the entry's write
 have been taken by the port buffers' credits. ``ev_b_*`` fires on every B.
+
+The tracker also takes the raw ``s_rsp`` and ``s_dat`` flits and registers their headers, so
+that in the cycle after arrival it judges each flit against the event it produced, and it
+registers one protocol error report (``ev_proto_err_*``) at the end of that cycle. A flit whose
+TxnID names no tracker produces no event and is reported as UNMATCHED. A response is UNMATCHED
+when no entry took its event and ERR when it was taken with a status other than OK. A first data
+beat is judged on the entry state (a snoop answer or write data still due) and a second beat on
+the pair event. Each beat is reported with the first reason that applies:
+
+=========  ==========================================================================
+reason     data beat
+=========  ==========================================================================
+UNMATCHED  the entry expects nothing from that source, or the pair was not taken
+ERR        its ERR is not OK
+BE         BE is not all ones on SnpRespData or CopyBackWrData
+BEAT       a second beat whose BEAT repeats the first one's
+OPCODE     a write opcode other than the request's own, or a second beat whose opcode
+           differs from the first one's
+=========  ==========================================================================
+
+A pair that is faulted only because of its first beat is reported once, at the first beat. To
+know that, the tracker keeps a first-beat mark and BEAT per slot and source, in the same
+arrival order in which the slots pair beats. With several offending flits in one cycle the
+report takes lane 0, then lane 1, then ``s_dat``, and ``ev_proto_err_more`` is set. STATE is not
+checked yet, and snoop answers are matched by count, not by agent.
 
 Data slots
 ----------

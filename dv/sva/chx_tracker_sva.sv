@@ -61,7 +61,17 @@ module chx_tracker_sva #(
     input logic [            NUM_TRK-1:0] wrq_reg,
     input logic [            NUM_TRK-1:0] clear_reg,
     input logic [            NUM_TRK-1:0] cam_match,
-    input logic [NUM_TRK*`CHX_LINE_W-1:0] entry_line
+    input logic [NUM_TRK*`CHX_LINE_W-1:0] entry_line,
+    input logic                           ev_proto_err_valid,
+    input logic                           ev_proto_err_more,
+    input logic [        `CHX_PERR_W-1:0] ev_proto_err_reason,
+    input logic [       `CHX_PCHAN_W-1:0] ev_proto_err_chan,
+    input logic                           act_run,
+    input logic                           d_excl_read,
+    input logic [           `CHX_AGENT_W-1:0] d_req_agent,
+    input logic [            `CHX_LINE_W-1:0] d_req_line,
+    input logic [    `CHX_NUM_AGENTS-1:0] mon_valid,
+    input logic [`CHX_NUM_AGENTS*`CHX_LINE_W-1:0] mon_line
 );
 
   logic               iss_alloc;
@@ -172,6 +182,22 @@ module chx_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
         trk_snp_valid |-> trk_snp_flit[`CHX_SNP_TGTVEC] != '0);
 
+  // protocol error reports
+  a_proto_err_more :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_proto_err_more |-> ev_proto_err_valid);
+
+  a_proto_err_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        ev_proto_err_valid |-> ev_proto_err_reason <= `CHX_PERR_UNMATCHED &&
+        ev_proto_err_chan <= `CHX_PCHAN_DAT);
+
+  // exclusive monitors
+  a_excl_read_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        act_run && d_excl_read && d_req_agent < `CHX_NUM_AGENTS |=>
+        mon_valid[$past(d_req_agent)] &&
+        mon_line[$past(d_req_agent)*`CHX_LINE_W+:`CHX_LINE_W] == $past(d_req_line));
+
   a_rsp_dbid :
   assert property (@(posedge clk) disable iff (!rst_n)
         trk_rsp_valid |-> trk_rsp_flit[`CHX_RSP_DBID] < NUM_TRK);
@@ -237,5 +263,15 @@ bind chx_tracker chx_tracker_sva #(
     .wrq_reg       (wrq_reg),
     .clear_reg     (clear_reg),
     .cam_match     (cam_match),
-    .entry_line    (entry_line)
+    .entry_line    (entry_line),
+    .ev_proto_err_valid (ev_proto_err_valid),
+    .ev_proto_err_more  (ev_proto_err_more),
+    .ev_proto_err_reason(ev_proto_err_reason),
+    .ev_proto_err_chan  (ev_proto_err_chan),
+    .act_run       (act_run),
+    .d_excl_read   (d_excl_read),
+    .d_req_agent   (d_req[`CHX_REQ_SRCID]),
+    .d_req_line    (d_req[`CHX_REQ_ADDR]),
+    .mon_valid     (mon_valid),
+    .mon_line      (mon_line)
 );

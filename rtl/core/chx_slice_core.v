@@ -100,6 +100,11 @@ module chx_slice_core #(
     output wire                          ev_axi_err_valid,
     output wire                          ev_axi_err_write,
     output wire                          ev_proto_err_valid,
+    output wire                          ev_proto_err_more,
+    output wire [`CHX_AGENT_W-1:0]       ev_proto_err_agent,
+    output wire [`CHX_PCHAN_W-1:0]       ev_proto_err_chan,
+    output wire [`CHX_DAT_OP_W-1:0]      ev_proto_err_opcode,
+    output wire [`CHX_PERR_W-1:0]        ev_proto_err_reason,
     output wire                          core_ready
 );
 
@@ -139,6 +144,10 @@ module chx_slice_core #(
     wire [TRK_W-1:0]           ev_idx;
     wire                       owt_hit;
     wire [`CHX_AWID_W-1:0]     owt_wid;
+    // Stage D reads the exclusive answer once exclusive stores are decided there.
+    // verilator lint_off UNUSEDSIGNAL
+    wire                       excl_hold;
+    // verilator lint_on UNUSEDSIGNAL
 
     // stage D decision
     wire                       d_valid;
@@ -352,6 +361,7 @@ module chx_slice_core #(
         .busy_ways     (busy_ways),
         .ev_avail      (ev_avail),
         .ev_idx        (ev_idx),
+        .excl_hold     (excl_hold),
         .d_valid       (d_valid),
         .d_trk         (d_trk),
         .d_action      (d_action),
@@ -400,9 +410,18 @@ module chx_slice_core #(
         .ev_wrq_trk    (ev_wrq_trk),
         .ev_b_valid    (ev_b_valid),
         .ev_b_wid      (ev_b_wid),
+        .s_rsp_valid   (s_rsp_valid),
+        .s_rsp_flit    (s_rsp_flit),
+        .s_dat_valid   (s_dat_valid),
+        .s_dat_flit    (s_dat_flit),
         .rel_valid     (rel_valid),
         .rel_trk       (rel_trk),
-        .ev_proto_err_valid(ev_proto_err_valid)
+        .ev_proto_err_valid(ev_proto_err_valid),
+        .ev_proto_err_more(ev_proto_err_more),
+        .ev_proto_err_agent(ev_proto_err_agent),
+        .ev_proto_err_chan(ev_proto_err_chan),
+        .ev_proto_err_opcode(ev_proto_err_opcode),
+        .ev_proto_err_reason(ev_proto_err_reason)
     );
 
     // snoop dispatcher, response collector and data slots

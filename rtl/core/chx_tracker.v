@@ -47,6 +47,7 @@ module chx_tracker #(
     output reg  [   NUM_WAYS-1:0] busy_ways,
     output wire                   ev_avail,
     output wire [      TRK_W-1:0] ev_idx,
+    output wire                   excl_hold,
 
     // stage D decision
     input wire                   d_valid,
@@ -104,10 +105,21 @@ module chx_tracker #(
     input wire                       ev_b_valid,
     input wire [    `CHX_AWID_W-1:0] ev_b_wid,
 
+    // inbound flits, for protocol error reports
+    input wire [             1:0] s_rsp_valid,
+    input wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
+    input wire                    s_dat_valid,
+    input wire [  `CHX_DAT_W-1:0] s_dat_flit,
+
     // release and errors
-    output reg             rel_valid,
-    output reg [TRK_W-1:0] rel_trk,
-    output reg             ev_proto_err_valid
+    output reg                     rel_valid,
+    output reg [        TRK_W-1:0] rel_trk,
+    output reg                     ev_proto_err_valid,
+    output reg                     ev_proto_err_more,
+    output reg [ `CHX_AGENT_W-1:0] ev_proto_err_agent,
+    output reg [ `CHX_PCHAN_W-1:0] ev_proto_err_chan,
+    output reg [`CHX_DAT_OP_W-1:0] ev_proto_err_opcode,
+    output reg [  `CHX_PERR_W-1:0] ev_proto_err_reason
 );
 
     localparam CNT_W = 4;
@@ -190,7 +202,11 @@ module chx_tracker #(
     wire [NUM_TRK*`CHX_ST_W-1:0] entry_state;
     wire [NUM_TRK-1:0] cam_match;
     wire [NUM_TRK-1:0] done;
-    wire [NUM_TRK-1:0] proto_bad;
+    wire [NUM_TRK-1:0] rsp0_taken;
+    wire [NUM_TRK-1:0] rsp1_taken;
+    wire [NUM_TRK-1:0] dat_taken;
+    wire [NUM_TRK-1:0] beat_match;
+    wire [NUM_TRK-1:0] beat_op_bad;
     wire [NUM_TRK*NUM_WAYS-1:0] entry_busy;
 
     // action port requests and payloads
@@ -241,6 +257,7 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] dat_sel;
     wire [NUM_TRK-1:0] cdat_sel;
     wire [NUM_TRK-1:0] wrq_sel;
+    wire [NUM_TRK-1:0] beat_sel;
     wire [NUM_TRK-1:0] take_sel;
     wire [NUM_TRK-1:0] successor_sel;
     wire act_run;
@@ -269,6 +286,20 @@ module chx_tracker #(
     // The pickers' one-hot outputs are not needed where only the index is used.
     wire unused_pickers = &{1'b0, alloc_any, alloc_onehot, evict_any, evict_onehot, tail_onehot};
     // verilator lint_on UNUSEDSIGNAL
+
+    // write opcode that the request's data must carry
+    function write_opcode_ok;
+        input [`CHX_REQ_OP_W-1:0] request_op;
+        input [`CHX_DAT_OP_W-1:0] data_op;
+        begin
+            if (request_op == `CHX_OP_WRITE_BACK) begin
+                write_opcode_ok = data_op == `CHX_DAT_CB_WR_DATA ||
+                    data_op == `CHX_DAT_CB_WR_CANCEL;
+            end else begin
+                write_opcode_ok = data_op == `CHX_DAT_NCB_WR_DATA;
+            end
+        end
+    endfunction
 
     function [CNT_W-1:0] count_targets;
         input [`CHX_PRES_W-1:0] targets;
@@ -358,6 +389,181 @@ module chx_tracker #(
     // A pass linked behind a tail that is released in the same cycle goes straight to replay.
     assign link_end = rel_fire && act_chain && d_tail == rel_idx;
 
+    // inbound flits, one cycle behind like the events
+    localparam integer TRK_COUNT = NUM_TRK;
+    localparam [`CHX_TXNID_W:0] TXNID_LIMIT = TRK_COUNT[`CHX_TXNID_W:0];
+    localparam SOURCES = 2 * NUM_TRK;
+
+    reg [1:0] rsp_in_valid_reg;
+    reg [1:0] rsp_in_miss_reg;
+    reg [2*`CHX_AGENT_W-1:0] rsp_in_agent_reg;
+    reg [2*`CHX_RSP_OP_W-1:0] rsp_in_op_reg;
+    reg dat_in_valid_reg;
+    reg dat_in_miss_reg;
+    reg [`CHX_AGENT_W-1:0] dat_in_agent_reg;
+    reg [`CHX_DAT_OP_W-1:0] dat_in_op_reg;
+    reg [TRK_W-1:0] dat_in_slot_reg;
+    reg dat_in_beat_reg;
+    reg dat_in_err_reg;
+    reg dat_in_be_reg;
+
+    // first beat of each slot and source, as the slots pair them
+    reg [SOURCES-1:0] first_bad_reg;
+    reg [SOURCES-1:0] first_beat_reg;
+
+    // Only the header fields of the inbound flits are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    wire [`CHX_DAT_W-1:0] dat_in = s_dat_flit;
+    wire [2*`CHX_RSP_W-1:0] rsp_in = s_rsp_flit;
+    // verilator lint_on UNUSEDSIGNAL
+    wire [1:0] rsp_taken_any = {|rsp1_taken, |rsp0_taken};
+    wire [`CHX_TXNID_W-1:0] dat_in_txnid = dat_in[`CHX_DAT_TXNID];
+    wire [`CHX_DAT_OP_W-1:0] dat_in_op = dat_in[`CHX_DAT_OPCODE];
+    wire dat_in_full = dat_in_op == `CHX_DAT_SNP_RESP_DATA || dat_in_op == `CHX_DAT_CB_WR_DATA;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rsp_in_valid_reg <= 2'b00;
+            dat_in_valid_reg <= 1'b0;
+        end else begin
+            rsp_in_valid_reg <= s_rsp_valid;
+            dat_in_valid_reg <= s_dat_valid;
+        end
+    end
+
+    genvar lane;
+    generate
+        for (lane = 0; lane < 2; lane = lane + 1) begin : g_rsp_in
+            // verilator lint_off UNUSEDSIGNAL
+            wire [`CHX_RSP_W-1:0] flit = rsp_in[lane*`CHX_RSP_W+:`CHX_RSP_W];
+            // verilator lint_on UNUSEDSIGNAL
+            wire [`CHX_TXNID_W-1:0] txnid = flit[`CHX_RSP_TXNID];
+
+            always @(posedge clk) begin
+                rsp_in_miss_reg[lane] <= {1'b0, txnid} >= TXNID_LIMIT;
+                rsp_in_agent_reg[lane*`CHX_AGENT_W+:`CHX_AGENT_W] <= flit[`CHX_RSP_AGENT];
+                rsp_in_op_reg[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] <= flit[`CHX_RSP_OPCODE];
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        dat_in_miss_reg  <= {1'b0, dat_in_txnid} >= TXNID_LIMIT;
+        dat_in_agent_reg <= dat_in[`CHX_DAT_AGENT];
+        dat_in_op_reg    <= dat_in_op;
+        dat_in_slot_reg  <= dat_in_txnid[TRK_W-1:0];
+        dat_in_beat_reg  <= dat_in[`CHX_DAT_BEAT];
+        dat_in_err_reg   <= dat_in[`CHX_DAT_ERR] != `CHX_ERR_OK;
+        dat_in_be_reg    <= dat_in_full && !(&dat_in[`CHX_DAT_BE]);
+    end
+
+    // beat under judgement
+    wire beat_valid = dat_in_valid_reg && !dat_in_miss_reg;
+    wire beat_second = ev_dat_valid;
+    wire beat_snoop = dat_in_op_reg == `CHX_DAT_SNP_RESP_DATA;
+    wire [`CHX_DAT_OP_W-1:0] beat_op = dat_in_op_reg;
+    wire [TRK_W:0] beat_source = {dat_in_slot_reg, beat_snoop};
+    assign beat_sel = beat_valid ? ONE_TRK << dat_in_slot_reg : {NUM_TRK{1'b0}};
+
+    // Every offending flit is reported once. A data transfer is judged beat by beat: the first
+    // beat by the entry's state, the second by the pair that the slot reports, so that a fault
+    // carried over from the first beat is not counted twice.
+    reg [2:0] perr_hit;
+    reg [3*`CHX_PERR_W-1:0] perr_reason;
+
+    always @(*) begin
+        perr_hit = 3'b000;
+        perr_reason = {(3 * `CHX_PERR_W) {1'b0}};
+
+        // response lanes
+        for (i = 0; i < 2; i = i + 1) begin
+            if (rsp_in_valid_reg[i] && rsp_in_miss_reg[i]) begin
+                perr_hit[i] = 1'b1;
+                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
+            end else if (ev_rsp_valid[i] && !rsp_taken_any[i]) begin
+                perr_hit[i] = 1'b1;
+                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
+            end else if (ev_rsp_valid[i] &&
+                         ev_rsp_err[i*`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK) begin
+                perr_hit[i] = 1'b1;
+                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_ERR;
+            end
+        end
+
+        // data channel
+        if (dat_in_valid_reg && dat_in_miss_reg) begin
+            perr_hit[2] = 1'b1;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
+        end else if (beat_valid && !beat_second && !(|beat_match)) begin
+            perr_hit[2] = 1'b1;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
+        end else if (beat_valid && beat_second && !(|dat_taken)) begin
+            perr_hit[2] = 1'b1;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
+        end else if (beat_valid && dat_in_err_reg) begin
+            perr_hit[2] = 1'b1;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_ERR;
+        end else if (beat_valid && dat_in_be_reg) begin
+            perr_hit[2] = 1'b1;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_BE;
+        end else if (beat_valid && beat_second &&
+                     first_beat_reg[beat_source] == dat_in_beat_reg) begin
+            perr_hit[2] = 1'b1;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_BEAT;
+        end else if (beat_valid && |beat_op_bad) begin
+            perr_hit[2] = 1'b1;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_OPCODE;
+        end else if (beat_valid && beat_second && ev_dat_err != `CHX_ERR_OK &&
+                     !first_bad_reg[beat_source]) begin
+            // only the two beats' opcodes differ
+            perr_hit[2] = 1'b1;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_OPCODE;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            first_bad_reg  <= {SOURCES{1'b0}};
+            first_beat_reg <= {SOURCES{1'b0}};
+        end else if (beat_valid && !beat_second) begin
+            first_bad_reg[beat_source]  <= perr_hit[2];
+            first_beat_reg[beat_source] <= dat_in_beat_reg;
+        end
+    end
+
+    // report register
+    // The fields are reset as well, because both core copies are compared from reset on.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ev_proto_err_valid  <= 1'b0;
+            ev_proto_err_more   <= 1'b0;
+            ev_proto_err_agent  <= {`CHX_AGENT_W{1'b0}};
+            ev_proto_err_chan   <= {`CHX_PCHAN_W{1'b0}};
+            ev_proto_err_opcode <= {`CHX_DAT_OP_W{1'b0}};
+            ev_proto_err_reason <= {`CHX_PERR_W{1'b0}};
+        end else begin
+            ev_proto_err_valid <= |perr_hit;
+            ev_proto_err_more  <= (perr_hit[0] && perr_hit[1]) || (perr_hit[0] && perr_hit[2]) ||
+                (perr_hit[1] && perr_hit[2]);
+            if (perr_hit[0]) begin
+                ev_proto_err_agent  <= rsp_in_agent_reg[0+:`CHX_AGENT_W];
+                ev_proto_err_chan   <= `CHX_PCHAN_RSP0;
+                ev_proto_err_opcode <= rsp_in_op_reg[0+:`CHX_RSP_OP_W];
+                ev_proto_err_reason <= perr_reason[0+:`CHX_PERR_W];
+            end else if (perr_hit[1]) begin
+                ev_proto_err_agent  <= rsp_in_agent_reg[`CHX_AGENT_W+:`CHX_AGENT_W];
+                ev_proto_err_chan   <= `CHX_PCHAN_RSP1;
+                ev_proto_err_opcode <= rsp_in_op_reg[`CHX_RSP_OP_W+:`CHX_RSP_OP_W];
+                ev_proto_err_reason <= perr_reason[`CHX_PERR_W+:`CHX_PERR_W];
+            end else if (perr_hit[2]) begin
+                ev_proto_err_agent  <= dat_in_agent_reg;
+                ev_proto_err_chan   <= `CHX_PCHAN_DAT;
+                ev_proto_err_opcode <= dat_in_op_reg;
+                ev_proto_err_reason <= perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W];
+            end
+        end
+    end
+
     // entries
     genvar g;
     generate
@@ -420,10 +626,10 @@ module chx_tracker #(
             wire ack1_ok = rsp1_sel[g] && op1 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g] &&
                 !ack0_ok;
             // The slots pair every beat that is not SnpRespData as requester data, so a pair
-            // with a foreign opcode (CompData, reserved) is taken as the write and faulted.
+            // with another opcode than the request's own write opcode is taken as the write and
+            // faulted.
             wire requester_beat = ev_dat_op != `CHX_DAT_SNP_RESP_DATA;
-            wire write_data = ev_dat_op == `CHX_DAT_CB_WR_DATA ||
-                ev_dat_op == `CHX_DAT_NCB_WR_DATA || ev_dat_op == `CHX_DAT_CB_WR_CANCEL;
+            wire write_data = write_opcode_ok(req[`CHX_REQ_OPCODE], ev_dat_op);
             wire data_ok = dat_sel[g] && requester_beat && run_reg[g] && data_reg[g];
             wire fwded_now = (snoop0_ok && op0 == `CHX_RSP_SNP_RESP_FWDED) ||
                 (snoop1_ok && op1 == `CHX_RSP_SNP_RESP_FWDED) || snoopd_ok;
@@ -434,8 +640,14 @@ module chx_tracker #(
             wire [CNT_W-1:0] count_dec = {{(CNT_W - 1) {1'b0}}, snoop0_ok} +
                 {{(CNT_W - 1) {1'b0}}, snoop1_ok} + {{(CNT_W - 1) {1'b0}}, snoopd_ok};
 
-            assign proto_bad[g] = (rsp0_sel[g] && !snoop0_ok && !ack0_ok) ||
-                (rsp1_sel[g] && !snoop1_ok && !ack1_ok) || (dat_sel[g] && !snoopd_ok && !data_ok);
+            // what each inbound flit did here
+            assign rsp0_taken[g] = snoop0_ok || ack0_ok;
+            assign rsp1_taken[g] = snoop1_ok || ack1_ok;
+            assign dat_taken[g] = snoopd_ok || data_ok;
+            assign beat_match[g] = beat_sel[g] && run_reg[g] &&
+                (beat_snoop ? count != 0 : data_reg[g]);
+            assign beat_op_bad[g] = beat_sel[g] && !beat_snoop &&
+                !write_opcode_ok(req[`CHX_REQ_OPCODE], beat_op);
 
             // progress from registered state
             wire snoops_done = count == 0 && !snp2_reg[g];
@@ -529,9 +741,11 @@ module chx_tracker #(
 
             // Immediate response, or Comp after the snoops and data. A consumed malformed flit
             // turns that Comp into Comp FAULT with state I, or adds one if the plan had none.
+            // The plan's status belongs to the Comp, so a DBIDResp before it carries OK.
             assign rsp_payload[g*`CHX_RSP_W+:`CHX_RSP_W] = {
                 {(`CHX_RSP_W - 28) {1'b0}},
-                (!rsp_now_reg[g] && fault_reg[g]) ? `CHX_ERR_FAULT : plan_err,
+                (!rsp_now_reg[g] && fault_reg[g]) ? `CHX_ERR_FAULT :
+                (rsp_now_reg[g] && plan_rsp_op == `CHX_RSP_DBID_RESP) ? `CHX_ERR_OK : plan_err,
                 (!rsp_now_reg[g] && fault_reg[g]) ? `CHX_ST_I : plan_state,
                 ENTRY_ID,
                 txnid,
@@ -540,6 +754,54 @@ module chx_tracker #(
             };
         end
     endgenerate
+
+    // exclusive monitors
+    reg [`CHX_AGENT_W-1:0] look_agent;
+    reg [REQ_W-1:0] d_req;
+
+    always @(*) begin
+        look_agent = {`CHX_AGENT_W{1'b0}};
+        d_req = {REQ_W{1'b0}};
+        for (i = 0; i < NUM_TRK; i = i + 1) begin
+            look_agent = look_agent |
+                (entry_agent[i*`CHX_AGENT_W+:`CHX_AGENT_W] & {`CHX_AGENT_W{look_sel[i]}});
+            d_req = d_req | (req_reg[i*REQ_W+:REQ_W] & {REQ_W{d_sel[i]}});
+        end
+    end
+
+    wire [`CHX_REQ_OP_W-1:0] d_req_op = d_req[`CHX_REQ_OPCODE];
+    wire d_req_excl = d_req[`CHX_REQ_EXCL];
+    wire d_excl_fail = d_plan[`CHX_PLAN_ERR] == `CHX_ERR_EXFAIL;
+    wire d_excl_read = d_req_excl &&
+        (d_req_op == `CHX_OP_READ_SHARED || d_req_op == `CHX_OP_READ_ONCE);
+    wire d_excl_store = d_req_excl &&
+        (d_req_op == `CHX_OP_CLEAN_UNIQUE || d_req_op == `CHX_OP_WRITE_UNIQUE);
+    wire d_writes = d_req_op == `CHX_OP_READ_UNIQUE || d_req_op == `CHX_OP_CLEAN_UNIQUE ||
+        ((d_req_op == `CHX_OP_WRITE_UNIQUE || d_req_op == `CHX_OP_WRITE_BACK) &&
+         d_plan[`CHX_PLAN_MEMWR]);
+
+    // verilator lint_off UNUSEDSIGNAL
+    wire [`CHX_NUM_AGENTS-1:0] mon_valid;
+    wire [`CHX_NUM_AGENTS*LINE_W-1:0] mon_line;
+    // verilator lint_on UNUSEDSIGNAL
+
+    chx_excl_mon #(
+        .NUM_AGENTS(`CHX_NUM_AGENTS)
+    ) u_excl_mon (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .look_agent   (look_agent),
+        .look_line    (d_look_line),
+        .hold         (excl_hold),
+        .upd_valid    (act_run),
+        .upd_agent    (d_req[`CHX_REQ_SRCID]),
+        .upd_line     (d_req[`CHX_REQ_ADDR]),
+        .upd_set      (d_excl_read),
+        .upd_clear    (d_writes && !(d_excl_store && d_excl_fail)),
+        .upd_clear_own(d_excl_store),
+        .mon_valid    (mon_valid),
+        .mon_line     (mon_line)
+    );
 
     // pool pickers
     chx_tracker_first #(
@@ -756,7 +1018,6 @@ module chx_tracker #(
             free_count_reg     <= NUM_TRK[TRK_W:0];
             rel_valid          <= 1'b0;
             slot_clr_valid     <= 1'b0;
-            ev_proto_err_valid <= 1'b0;
         end else begin
             free_reg           <= free_next;
             cam_reg            <= cam_next;
@@ -787,7 +1048,6 @@ module chx_tracker #(
             free_count_reg     <= free_count_next;
             rel_valid          <= rel_fire;
             slot_clr_valid     <= clear_any;
-            ev_proto_err_valid <= |proto_bad;
         end
     end
 

@@ -25,7 +25,17 @@ module tb_tracker #(
   localparam K_ACK_ONLY = 7;
   localparam K_RANDOM = 8;
   localparam K_EMPTY = 9;
-  localparam K_COUNT = 10;
+  localparam K_READ_ONCE = 10;
+  localparam K_COUNT = 11;
+
+  // data pair defects, as the slots report them
+  localparam D_NONE = 0;
+  localparam D_ERR_FIRST = 1;
+  localparam D_ERR_SECOND = 2;
+  localparam D_BE_FIRST = 3;
+  localparam D_BE_SECOND = 4;
+  localparam D_REPEAT = 5;
+  localparam D_MISMATCH = 6;
 
   // scheduled event kinds
   localparam EV_RSP = 0;
@@ -40,6 +50,7 @@ module tb_tracker #(
     int       cls;
     int       kind;
     trk_req_t req;
+    int       hit_way;
   } pass_t;
 
   typedef struct {
@@ -50,7 +61,35 @@ module tb_tracker #(
     int        err;
     int        wid;
     trk_line_t line;
+    int        agent;
+    int        defect;
+    int        stage;
   } event_t;
+
+  // inbound flit seen by the tracker one cycle after the port
+  typedef struct {
+    bit valid;
+    bit miss;
+    int trk;
+    int op;
+    int err;
+    int agent;
+    bit second;
+    bit err_bad;
+    bit be_bad;
+    int beat;
+    int pair_err;
+  } flit_t;
+
+  // protocol error report
+  typedef struct {
+    bit valid;
+    bit more;
+    int agent;
+    int chan;
+    int op;
+    int reason;
+  } perr_t;
 
   logic                       clk = 1'b0;
   logic                       rst_n;
@@ -127,6 +166,16 @@ module tb_tracker #(
   logic                       rel_valid;
   logic [          TRK_W-1:0] rel_trk;
   logic                       ev_proto_err_valid;
+  logic                       ev_proto_err_more;
+  logic [   `CHX_AGENT_W-1:0] ev_proto_err_agent;
+  logic [   `CHX_PCHAN_W-1:0] ev_proto_err_chan;
+  logic [  `CHX_DAT_OP_W-1:0] ev_proto_err_opcode;
+  logic [    `CHX_PERR_W-1:0] ev_proto_err_reason;
+  logic                       excl_hold;
+  logic [                1:0] s_rsp_valid;
+  logic [   2*`CHX_RSP_W-1:0] s_rsp_flit;
+  logic                       s_dat_valid;
+  logic [     `CHX_DAT_W-1:0] s_dat_flit;
 
   chx_tracker #(
       .NUM_TRK (NUM_TRK),
@@ -158,6 +207,7 @@ module tb_tracker #(
       .busy_ways         (busy_ways),
       .ev_avail          (ev_avail),
       .ev_idx            (ev_idx),
+      .excl_hold         (excl_hold),
       .d_valid           (d_valid),
       .d_trk             (d_trk),
       .d_action          (d_action),
@@ -206,9 +256,18 @@ module tb_tracker #(
       .ev_wrq_trk        (ev_wrq_trk),
       .ev_b_valid        (ev_b_valid),
       .ev_b_wid          (ev_b_wid),
+      .s_rsp_valid       (s_rsp_valid),
+      .s_rsp_flit        (s_rsp_flit),
+      .s_dat_valid       (s_dat_valid),
+      .s_dat_flit        (s_dat_flit),
       .rel_valid         (rel_valid),
       .rel_trk           (rel_trk),
-      .ev_proto_err_valid(ev_proto_err_valid)
+      .ev_proto_err_valid(ev_proto_err_valid),
+      .ev_proto_err_more (ev_proto_err_more),
+      .ev_proto_err_agent(ev_proto_err_agent),
+      .ev_proto_err_chan (ev_proto_err_chan),
+      .ev_proto_err_opcode(ev_proto_err_opcode),
+      .ev_proto_err_reason(ev_proto_err_reason)
   );
 
   always #5 clk = ~clk;
@@ -222,7 +281,12 @@ module tb_tracker #(
   event_t       events              [              $];
   int           owt_wid             [     trk_line_t];
   bit           wid_busy            [`CHX_AXI_WR_IDS];
-  bit           expect_proto_err;
+  perr_t        expect_perr;
+  flit_t        rsp_stash           [              2];
+  flit_t        dat_stash;
+  bit           dat_open            [            int];
+  bit           first_bad           [        NUM_TRK][2];
+  int           first_beat          [        NUM_TRK][2];
   int           chain_tail_last;
   int           rel_order           [              $];
   int           rsp_order           [              $];
@@ -254,8 +318,12 @@ module tb_tracker #(
   int           delay_max;
   int           b_delay_min;
   int           b_delay_max;
+  // way that passes issued from now on report in stage D (-1 any, -2 none)
   int           hit_way;
   int           foreign_pct;
+  int           force_agent;
+  int           force_excl;
+  int           excl_results        [              $];
   trk_line_t    lines               [              $];
 
   // coverage of the corner cases
@@ -272,6 +340,10 @@ module tb_tracker #(
   int           cov_no_evict_avail;
   int           cov_replay;
   int           cov_fault_comp;
+  int           cov_perr_reason     [              8];
+  int           cov_excl_pass;
+  int           cov_excl_fail;
+  int           cov_excl_hold;
 
   function automatic int rand_range(int lo, int hi);
     return int'($urandom_range(hi, lo));
@@ -308,9 +380,11 @@ module tb_tracker #(
       K_WRITE_BACK: r[`CHX_REQ_OPCODE] = `CHX_OP_WRITE_BACK;
       K_EVICT: r[`CHX_REQ_OPCODE] = `CHX_OP_EVICT;
       K_WRITE_UNIQUE: r[`CHX_REQ_OPCODE] = `CHX_OP_WRITE_UNIQUE;
+      K_READ_ONCE: r[`CHX_REQ_OPCODE] = `CHX_OP_READ_ONCE;
       default: r[`CHX_REQ_OPCODE] = 4'(rand_range(0, 15));
     endcase
-    r[`CHX_REQ_SRCID] = 4'(kind == K_WRITE_UNIQUE ? rand_range(8, 11) : rand_range(0, 11));
+    r[`CHX_REQ_SRCID] = 4'(kind == K_WRITE_UNIQUE || kind == K_READ_ONCE ? rand_range(8, 11) :
+                           rand_range(0, 11));
     r[`CHX_REQ_TXNID] = 8'(rand_range(0, 255));
     r[`CHX_REQ_ADDR] = l;
     r[`CHX_REQ_EXCL] = 1'(rand_range(0, 1));
@@ -386,6 +460,10 @@ module tb_tracker #(
         p[`CHX_PLAN_COMPACK] = 1'b1;
         p[`CHX_PLAN_STATE]   = `CHX_ST_S;
       end
+      K_READ_ONCE: begin
+        p[`CHX_PLAN_MEMRD] = 1'b1;
+        p[`CHX_PLAN_STATE] = `CHX_ST_I;
+      end
       K_RANDOM: begin
         p = trk_plan_t'({$urandom(), $urandom()});
         p[`CHX_PLAN_SNP2_OP] = 3'(rand_range(0, 4));
@@ -394,6 +472,33 @@ module tb_tracker #(
       end
       default: ;
     endcase
+    return p;
+  endfunction
+
+  // The pass of an exclusive store decides on the requester's monitor. A failed one changes no
+  // state: CleanUnique gets Comp EXFAIL at once and still sends CompAck, WriteUnique gets
+  // DBIDResp, its data and Comp EXFAIL (and CompAck if ordered), and nothing is written.
+  function automatic trk_plan_t exclusive_store_plan(int kind, trk_plan_t p, bit hold);
+    bit compack = p[`CHX_PLAN_COMPACK];
+    excl_results.push_back(hold);
+    if (hold) begin
+      cov_excl_pass++;
+      p[`CHX_PLAN_ERR] = `CHX_ERR_EXOK;
+      return p;
+    end
+    cov_excl_fail++;
+    p = '0;
+    p[`CHX_PLAN_RSP_NOW] = 1'b1;
+    p[`CHX_PLAN_STATE] = `CHX_ST_I;
+    p[`CHX_PLAN_ERR] = `CHX_ERR_EXFAIL;
+    p[`CHX_PLAN_COMPACK] = compack;
+    if (kind == K_CLEAN_UNIQUE) begin
+      p[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
+    end else begin
+      p[`CHX_PLAN_RSP_OP] = `CHX_RSP_DBID_RESP;
+      p[`CHX_PLAN_DATA_IN] = 1'b1;
+      p[`CHX_PLAN_COMP_AFTER] = 1'b1;
+    end
     return p;
   endfunction
 
@@ -411,16 +516,33 @@ module tb_tracker #(
 
   // event scheduling
   function automatic void schedule(int at, int kind, int trk, int op, int err, int wid = 0,
-                                   trk_line_t l = '0);
+                                   trk_line_t l = '0, int agent = 0, int defect = D_NONE);
     event_t ev;
-    ev.at   = at;
-    ev.kind = kind;
-    ev.trk  = trk;
-    ev.op   = op;
-    ev.err  = err;
-    ev.wid  = wid;
-    ev.line = l;
+    ev.at     = at;
+    ev.kind   = kind;
+    ev.trk    = trk;
+    ev.op     = op;
+    ev.err    = err;
+    ev.wid    = wid;
+    ev.line   = l;
+    ev.agent  = agent;
+    ev.defect = defect;
+    ev.stage  = 0;
     events.push_back(ev);
+  endfunction
+
+  function automatic int requester_of(int trk);
+    return int'(model.e[trk].req[`CHX_REQ_SRCID]);
+  endfunction
+
+  // a defect of a data pair, or none
+  function automatic int pick_defect(int op);
+    int d;
+    if (!chance(fault_pct)) return D_NONE;
+    do d = rand_range(D_ERR_FIRST, D_MISMATCH);
+    while (((d == D_BE_FIRST || d == D_BE_SECOND) && !(op == `CHX_DAT_SNP_RESP_DATA ||
+            op == `CHX_DAT_CB_WR_DATA)) || (d == D_MISMATCH && op == `CHX_DAT_SNP_RESP_DATA));
+    return d;
   endfunction
 
   function automatic int later();
@@ -438,18 +560,25 @@ module tb_tracker #(
       int r = rand_range(0, 99);
       if (!tgt[k]) continue;
       if (!burst) at = later() + 1;
-      if (r < 25) schedule(at, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, fault_or_ok());
-      else if (fwd && r < 70) schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP_FWDED, fault_or_ok());
-      else schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP, fault_or_ok());
+      if (r < 25)
+        schedule(at, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, k,
+                 pick_defect(`CHX_DAT_SNP_RESP_DATA));
+      else if (fwd && r < 70)
+        schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP_FWDED, fault_or_ok(), 0, '0, k);
+      else schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP, fault_or_ok(), 0, '0, k);
     end
   endfunction
 
+  // The request's own write opcode, or now and then one that it must not carry.
   function automatic void write_data(int trk);
-    int r = rand_range(0, 99);
-    int op = r < cancel_pct ? `CHX_DAT_CB_WR_CANCEL : r < 60 ? `CHX_DAT_CB_WR_DATA :
-        `CHX_DAT_NCB_WR_DATA;
-    if (chance(foreign_pct)) op = rand_range(`CHX_DAT_COMP_DATA, 7);
-    schedule(later(), EV_DAT, trk, op, fault_or_ok());
+    int op;
+    if (model.e[trk].req[`CHX_REQ_OPCODE] == `CHX_OP_WRITE_BACK)
+      op = chance(cancel_pct) ? `CHX_DAT_CB_WR_CANCEL : `CHX_DAT_CB_WR_DATA;
+    else op = `CHX_DAT_NCB_WR_DATA;
+    if (chance(foreign_pct)) do op = rand_range(`CHX_DAT_CB_WR_DATA, 7); while (model.write_op_ok(
+        trk, op
+    ));
+    schedule(later(), EV_DAT, trk, op, 0, 0, '0, requester_of(trk), pick_defect(op));
   endfunction
 
   function automatic void on_run(int trk, trk_plan_t p);
@@ -458,7 +587,7 @@ module tb_tracker #(
     if (p[`CHX_PLAN_MEMRD]) schedule(later() + 2, EV_CDAT, trk, 0, 0);
     if (p[`CHX_PLAN_DATA_IN] && !p[`CHX_PLAN_RSP_NOW]) write_data(trk);
     if (p[`CHX_PLAN_COMPACK] && !p[`CHX_PLAN_COMP_AFTER] && auto_ack)
-      schedule(later(), EV_RSP, trk, `CHX_RSP_COMP_ACK, fault_or_ok());
+      schedule(later(), EV_RSP, trk, `CHX_RSP_COMP_ACK, fault_or_ok(), 0, '0, requester_of(trk));
   endfunction
 
   // stage I
@@ -479,6 +608,7 @@ module tb_tracker #(
       p.req = model.e[p.trk].req;
       p.kind = entry_kind[p.trk];
       p.d_cycle = now + 4;
+      p.hit_way = hit_way;
       model.take_replay(p.trk);
       pipe.push_back(p);
       iss_valid = 1'b1;
@@ -508,8 +638,11 @@ module tb_tracker #(
       p.cls  = `CHX_CLASS_SCRUB;
     end
     p.req = make_req(p.kind, force_kind >= 0 ? force_line : lines[rand_range(0, lines.size()-1)]);
+    if (force_kind >= 0 && force_agent >= 0) p.req[`CHX_REQ_SRCID] = 4'(force_agent);
+    if (force_kind >= 0 && force_excl >= 0) p.req[`CHX_REQ_EXCL] = 1'(force_excl);
     p.trk = model.lowest_free();
     p.d_cycle = now + 4;
+    p.hit_way = hit_way;
     entry_kind[p.trk] = p.kind;
     model.allocate(p.trk, p.req, p.cls);
     pipe.push_back(p);
@@ -534,13 +667,14 @@ module tb_tracker #(
   endfunction
 
   // A waiting pass that hits reports the line's way, or any way for a line nobody records.
-  task automatic waiter_way(input trk_line_t l, output bit way_ok, output int way);
+  task automatic waiter_way(input trk_line_t l, input int pass_way, output bit way_ok,
+                            output int way);
     way_ok = 0;
     way = 0;
-    if (hit_way >= 0) begin
+    if (pass_way >= 0) begin
       way_ok = 1;
-      way = hit_way;
-    end else if (hit_way == -1) begin
+      way = pass_way;
+    end else if (pass_way == -1) begin
       way_ok = model.line_way(l, way);
       if (!way_ok && chance(50)) begin
         way_ok = 1;
@@ -564,6 +698,7 @@ module tb_tracker #(
     trk_line_t evict_line;
     logic [`CHX_PRES_W-1:0] evict_tgt;
     int evict_trk;
+    bit want_hold;
 
     d_look_valid = 1'b0;
     d_valid = 1'b0;
@@ -592,6 +727,10 @@ module tb_tracker #(
             want_tail
             ));
     if (busy_ways !== want_busy) error($sformatf("busy_ways %h, model %h", busy_ways, want_busy));
+    want_hold = model.excl_hold(int'(p.req[`CHX_REQ_SRCID]), l);
+    if (excl_hold !== want_hold)
+      error($sformatf("entry %0d line %h: excl_hold %b, model %b", p.trk, l, excl_hold, want_hold));
+    if (want_hold) cov_excl_hold++;
 
     // choose the outcome as the pipe would
     way = 0;
@@ -603,12 +742,12 @@ module tb_tracker #(
     end else if (want_chain) begin
       action = `CHX_ACT_CHAIN;
       cov_chain++;
-      waiter_way(l, way_ok, way);
+      waiter_way(l, p.hit_way, way_ok, way);
     end else if (owt_wid.exists(l)) begin
       action = `CHX_ACT_WAIT_WR;
       wid = owt_wid[l];
       cov_wait_wr++;
-      waiter_way(l, way_ok, way);
+      waiter_way(l, p.hit_way, way_ok, way);
       foreach (events[k])
       if (events[k].kind == EV_B && events[k].at == now && events[k].wid == wid)
         cov_wake_same_cycle++;
@@ -619,10 +758,12 @@ module tb_tracker #(
     end else begin
       action = `CHX_ACT_RUN;
       plan   = make_plan(p.kind);
-      if (hit_way >= 0) begin
-        way = hit_way;
+      if ((p.kind == K_CLEAN_UNIQUE || p.kind == K_WRITE_UNIQUE) && p.req[`CHX_REQ_EXCL])
+        plan = exclusive_store_plan(p.kind, plan, want_hold);
+      if (p.hit_way >= 0) begin
+        way = p.hit_way;
         way_ok = 1;
-      end else if (hit_way < -1) begin
+      end else if (p.hit_way < -1) begin
         way_ok = 0;
       end else if (p.kind != K_WRITE_BACK && p.kind != K_EVICT && p.kind != K_ACK_ONLY &&
                    chance(80)) begin
@@ -670,6 +811,77 @@ module tb_tracker #(
     end
   endtask
 
+  // expected report of one inbound flit
+  function automatic void expect_report(int chan, bit hit, int reason, int agent, int op);
+    if (!hit) return;
+    cov_perr_reason[reason]++;
+    if (expect_perr.valid) begin
+      expect_perr.more = 1;
+      return;
+    end
+    expect_perr.valid  = 1;
+    expect_perr.chan   = chan;
+    expect_perr.reason = reason;
+    expect_perr.agent  = agent;
+    expect_perr.op     = op;
+  endfunction
+
+  // The tracker judges a data beat one cycle after the port: a first beat by the entry's
+  // state, a second beat by the pair the slot reports.
+  function automatic void judge_first_beat(flit_t f);
+    bit snoop = f.op == `CHX_DAT_SNP_RESP_DATA;
+    int reason = -1;
+    if (!model.beat_match(f.trk, snoop)) reason = `CHX_PERR_UNMATCHED;
+    else if (f.err_bad) reason = `CHX_PERR_ERR;
+    else if (f.be_bad) reason = `CHX_PERR_BE;
+    else if (!snoop && !model.write_op_ok(f.trk, f.op)) reason = `CHX_PERR_OPCODE;
+    first_bad[f.trk][snoop]  = reason >= 0;
+    first_beat[f.trk][snoop] = f.beat;
+    expect_report(`CHX_PCHAN_DAT, reason >= 0, reason, f.agent, f.op);
+  endfunction
+
+  function automatic void judge_second_beat(flit_t f, bit unmatched);
+    bit snoop = f.op == `CHX_DAT_SNP_RESP_DATA;
+    int reason = -1;
+    if (unmatched) reason = `CHX_PERR_UNMATCHED;
+    else if (f.err_bad) reason = `CHX_PERR_ERR;
+    else if (f.be_bad) reason = `CHX_PERR_BE;
+    else if (first_beat[f.trk][snoop] == f.beat) reason = `CHX_PERR_BEAT;
+    else if (!snoop && !model.write_op_ok(f.trk, f.op)) reason = `CHX_PERR_OPCODE;
+    else if (f.pair_err != `CHX_ERR_OK && !first_bad[f.trk][snoop]) reason = `CHX_PERR_OPCODE;
+    expect_report(`CHX_PCHAN_DAT, reason >= 0, reason, f.agent, f.op);
+  endfunction
+
+  // raw flits at the port
+  function automatic logic [`CHX_RSP_W-1:0] rsp_flit_of(int trk, int op, int err, int agent);
+    logic [`CHX_RSP_W-1:0] f = '0;
+    f[`CHX_RSP_OPCODE] = `CHX_RSP_OP_W'(op);
+    f[`CHX_RSP_AGENT] = `CHX_AGENT_W'(agent);
+    f[`CHX_RSP_TXNID] = `CHX_TXNID_W'(trk);
+    f[`CHX_RSP_STATE] = `CHX_ST_W'(rand_range(0, 4));
+    f[`CHX_RSP_ERR] = `CHX_ERR_W'(err);
+    return f;
+  endfunction
+
+  function automatic logic [`CHX_DAT_W-1:0] dat_flit_of(int trk, int op, bit err_bad, bit be_bad,
+                                                       int beat, int agent);
+    logic [`CHX_DAT_W-1:0] f = '0;
+    f[`CHX_DAT_OPCODE] = `CHX_DAT_OP_W'(op);
+    f[`CHX_DAT_AGENT] = `CHX_AGENT_W'(agent);
+    f[`CHX_DAT_TXNID] = `CHX_TXNID_W'(trk);
+    f[`CHX_DAT_ERR] = err_bad ? `CHX_ERR_W'(rand_range(1, 3)) : `CHX_ERR_OK;
+    f[`CHX_DAT_BEAT] = 1'(beat);
+    f[`CHX_DAT_BE] = (op == `CHX_DAT_SNP_RESP_DATA || op == `CHX_DAT_CB_WR_DATA) ? '1 :
+        `CHX_BE_W'($urandom());
+    if (be_bad) f[`CHX_DAT_BE] = f[`CHX_DAT_BE] & ~(`CHX_BE_W'(1) << rand_range(0, 31));
+    f[`CHX_DAT_DATA] = {8{$urandom()}};
+    return f;
+  endfunction
+
+  function automatic int out_of_range_txnid();
+    return rand_range(NUM_TRK, (1 << `CHX_TXNID_W) - 1);
+  endfunction
+
   // events into the tracker
   task automatic event_stage();
     bit lane_used[2];
@@ -677,12 +889,19 @@ module tb_tracker #(
     int per_entry[int];
     event_t keep[$];
     bit err_now;
+    flit_t rsp_in[2];
+    flit_t dat_in;
 
+    rsp_in = rsp_stash;
+    dat_in = dat_stash;
+    dat_stash = '{default: 0};
     ev_rsp_valid = '0;
     ev_dat_valid = 1'b0;
     ev_cdat_valid = 1'b0;
     ev_wrq_valid = 1'b0;
     ev_b_valid = 1'b0;
+    s_rsp_valid = '0;
+    s_dat_valid = 1'b0;
     ev_rsp_state = 6'(rand_range(0, 63));
     lane_used = '{0, 0};
     dat_used = 0;
@@ -690,11 +909,35 @@ module tb_tracker #(
     wrq_used = 0;
     b_used = 0;
     err_now = 0;
+    expect_perr = '{default: 0};
+
+    // flits that reached the port last cycle become events now
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rsp_in[lane].valid && !rsp_in[lane].miss) begin
+        ev_rsp_valid[lane] = 1'b1;
+        ev_rsp_trk[lane*TRK_W+:TRK_W] = TRK_W'(rsp_in[lane].trk);
+        ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] = `CHX_RSP_OP_W'(rsp_in[lane].op);
+        ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W] = `CHX_ERR_W'(rsp_in[lane].err);
+        per_entry[rsp_in[lane].trk] = per_entry.exists(rsp_in[lane].trk) ?
+            per_entry[rsp_in[lane].trk] + 1 : 1;
+      end
+    end
+    if (dat_in.valid && !dat_in.miss && dat_in.second) begin
+      ev_dat_valid = 1'b1;
+      ev_dat_trk = TRK_W'(dat_in.trk);
+      ev_dat_op = `CHX_DAT_OP_W'(dat_in.op);
+      ev_dat_err = `CHX_ERR_W'(dat_in.pair_err);
+      per_entry[dat_in.trk] = per_entry.exists(dat_in.trk) ?
+          per_entry[dat_in.trk] + 1 : 1;
+    end
+
+    // first beats are judged on the entry state before this cycle's events
+    if (dat_in.valid && !dat_in.miss && !dat_in.second) judge_first_beat(dat_in);
 
     foreach (events[k]) begin
       event_t ev = events[k];
       bit sent = 0;
-      if (ev.at > now) begin
+      if (ev.at > now + ((ev.kind == EV_RSP || ev.kind == EV_DAT) ? 1 : 0)) begin
         keep.push_back(ev);
         continue;
       end
@@ -704,21 +947,52 @@ module tb_tracker #(
           if (lane_used[lane]) lane = 1 - lane;
           if (!lane_used[lane]) begin
             lane_used[lane] = 1;
-            ev_rsp_valid[lane] = 1'b1;
-            ev_rsp_trk[lane*TRK_W+:TRK_W] = TRK_W'(ev.trk);
-            ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] = `CHX_RSP_OP_W'(ev.op);
-            ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W] = `CHX_ERR_W'(ev.err);
+            s_rsp_valid[lane] = 1'b1;
+            s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] = rsp_flit_of(ev.trk, ev.op, ev.err, ev.agent);
             sent = 1;
           end
         end
+        // The slots pair beats per entry and source in arrival order, so a transfer starts
+        // only when the previous one from that source is complete.
         EV_DAT:
-        if (!dat_used) begin
+        if (!dat_used && (ev.stage == 1 ||
+                          !dat_open.exists(2 * ev.trk + (ev.op == `CHX_DAT_SNP_RESP_DATA)))) begin
+          // the first beat leaves now, the second one to three cycles later
+          int first = rand_range(0, 1);
+          int op = ev.op;
+          bit second = ev.stage == 1;
+          int beat = second ? (ev.defect == D_REPEAT ? ev.wid : 1 - ev.wid) : first;
+          bit err_bad = ev.defect == (second ? D_ERR_SECOND : D_ERR_FIRST);
+          bit be_bad = ev.defect == (second ? D_BE_SECOND : D_BE_FIRST);
+          if (!second && ev.defect == D_MISMATCH)
+            do op = rand_range(`CHX_DAT_CB_WR_DATA, 7); while (op == ev.op);
           dat_used = 1;
-          ev_dat_valid = 1'b1;
-          ev_dat_trk = TRK_W'(ev.trk);
-          ev_dat_op = `CHX_DAT_OP_W'(ev.op);
-          ev_dat_err = `CHX_ERR_W'(ev.err);
-          sent = 1;
+          s_dat_valid = 1'b1;
+          s_dat_flit = dat_flit_of(ev.trk, op, err_bad, be_bad, beat, ev.agent);
+          if (!second) dat_open[2*ev.trk+(ev.op == `CHX_DAT_SNP_RESP_DATA)] = 1;
+          else dat_open.delete(2 * ev.trk + (ev.op == `CHX_DAT_SNP_RESP_DATA));
+          if (!second) begin
+            ev.stage = 1;
+            ev.wid = first;
+            ev.at = now + rand_range(1, 3);
+            keep.push_back(ev);
+          end else begin
+            sent = 1;
+          end
+          dat_stash = '{
+              valid: 1,
+              miss: 0,
+              trk: ev.trk,
+              op: op,
+              err: 0,
+              agent: ev.agent,
+              second: second,
+              err_bad: err_bad,
+              be_bad: be_bad,
+              beat: beat,
+              pair_err: ev.defect == D_NONE ? `CHX_ERR_OK : `CHX_ERR_FAULT
+          };
+          if (!second) continue;
         end
         EV_CDAT:
         if (!cdat_used) begin
@@ -752,60 +1026,129 @@ module tb_tracker #(
         default: ;
       endcase
       if (!sent) keep.push_back(ev);
-      else if (ev.kind != EV_B)
+      else if (ev.kind == EV_CDAT || ev.kind == EV_WRQ)
         per_entry[ev.trk] = per_entry.exists(ev.trk) ? per_entry[ev.trk] + 1 : 1;
     end
     events = keep;
 
-    // a flit that nothing waits for
-    if (chance(inject_pct) && !lane_used[0]) begin
-      int t = rand_range(0, NUM_TRK - 1);
-      int op = -1;
-      if (!model.e[t].used && !model.e[t].clear) op = rand_range(0, 7);
-      else if (model.e[t].run && !model.e[t].ack) op = `CHX_RSP_COMP_ACK;
-      else if (model.e[t].used && !model.e[t].clear) op = `CHX_RSP_COMP;
-      if (op >= 0) begin
-        ev_rsp_valid[0] = 1'b1;
-        ev_rsp_trk[0+:TRK_W] = TRK_W'(t);
-        ev_rsp_op[0+:`CHX_RSP_OP_W] = `CHX_RSP_OP_W'(op);
-        ev_rsp_err[0+:`CHX_ERR_W] = `CHX_ERR_OK;
-        lane_used[0] = 1;
+    // a response that nothing waits for, by state or by a TxnID beyond the pool
+    for (int lane = 0; lane < 2; lane++) begin
+      if (chance(inject_pct) && !lane_used[lane]) begin
+        int t = rand_range(0, NUM_TRK - 1);
+        int op = -1;
+        if (chance(30)) begin
+          t  = out_of_range_txnid();
+          op = rand_range(0, 7);
+        end else if (!model.e[t].used && !model.e[t].clear) op = rand_range(0, 7);
+        else if (model.e[t].run && !model.e[t].ack) op = `CHX_RSP_COMP_ACK;
+        else if (model.e[t].used && !model.e[t].clear) op = `CHX_RSP_COMP;
+        if (op >= 0) begin
+          s_rsp_valid[lane] = 1'b1;
+          s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] = rsp_flit_of(t, op, `CHX_ERR_OK,
+                                                                rand_range(0, 11));
+          lane_used[lane] = 1;
+        end
       end
+    end
+    if (chance(inject_pct) && !dat_used) begin
+      int t = out_of_range_txnid();
+      int op = rand_range(0, 7);
+      dat_used = 1;
+      s_dat_valid = 1'b1;
+      s_dat_flit = dat_flit_of(t, op, 0, 0, rand_range(0, 1), rand_range(0, 11));
     end
 
     foreach (per_entry[t]) if (per_entry[t] >= 3) cov_multi_event++;
 
     // model, in the order the tracker sees them
     for (int lane = 0; lane < 2; lane++) begin
-      if (ev_rsp_valid[lane])
-        trace(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]), $sformatf(
-              "rsp op %0d err %0d",
-              ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W],
-              ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]
-              ));
-      if (ev_rsp_valid[lane])
-        err_now |= model.rsp_event(
-            int'(ev_rsp_trk[lane*TRK_W+:TRK_W]),
-            int'(ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W]),
-            int'(ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W])
-        );
+      bit bad = 0;
+      if (rsp_in[lane].valid && rsp_in[lane].miss) begin
+        expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1, 1, `CHX_PERR_UNMATCHED,
+                      rsp_in[lane].agent, rsp_in[lane].op);
+        err_now = 1;
+        continue;
+      end
+      if (!ev_rsp_valid[lane]) continue;
+      trace(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]), $sformatf(
+            "rsp op %0d err %0d",
+            ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W],
+            ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]
+            ));
+      bad = model.rsp_event(
+          int'(ev_rsp_trk[lane*TRK_W+:TRK_W]),
+          int'(ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W]),
+          int'(ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W])
+      );
+      err_now |= bad;
+      expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1,
+                    bad || rsp_in[lane].err != `CHX_ERR_OK,
+                    bad ? `CHX_PERR_UNMATCHED : `CHX_PERR_ERR, rsp_in[lane].agent,
+                    rsp_in[lane].op);
+    end
+    if (dat_in.valid && dat_in.miss) begin
+      expect_report(`CHX_PCHAN_DAT, 1, `CHX_PERR_UNMATCHED, dat_in.agent, dat_in.op);
+      err_now = 1;
     end
     if (ev_dat_valid) begin
       int t = int'(ev_dat_trk);
+      bit bad;
       trace(t, $sformatf("dat op %0d err %0d", ev_dat_op, ev_dat_err));
       if (ev_dat_op == `CHX_DAT_SNP_RESP_DATA && model.e[t].evict) cov_evict_write++;
-      err_now |= model.dat_event(t, int'(ev_dat_op), int'(ev_dat_err));
+      bad = model.dat_event(t, int'(ev_dat_op), int'(ev_dat_err));
+      err_now |= bad;
+      judge_second_beat(dat_in, bad);
     end
     if (ev_cdat_valid) model.cdat_event(int'(ev_cdat_trk));
     if (ev_wrq_valid) model.wrq_event(int'(ev_wrq_trk));
-    expect_proto_err = err_now;
     if (err_now) cov_proto_err++;
+
+    // this cycle's port flits, for the next cycle
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [`CHX_RSP_W-1:0] f = s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W];
+      rsp_stash[lane] = '{default: 0};
+      if (!s_rsp_valid[lane]) continue;
+      rsp_stash[lane].valid = 1;
+      rsp_stash[lane].trk = int'(f[`CHX_RSP_TXNID]);
+      rsp_stash[lane].miss = rsp_stash[lane].trk >= NUM_TRK;
+      rsp_stash[lane].op = int'(f[`CHX_RSP_OPCODE]);
+      rsp_stash[lane].err = int'(f[`CHX_RSP_ERR]);
+      rsp_stash[lane].agent = int'(f[`CHX_RSP_AGENT]);
+    end
+    if (s_dat_valid && int'(s_dat_flit[`CHX_DAT_TXNID]) >= NUM_TRK)
+      dat_stash = '{
+          valid: 1,
+          miss: 1,
+          trk: int'(s_dat_flit[`CHX_DAT_TXNID]),
+          op: int'(s_dat_flit[`CHX_DAT_OPCODE]),
+          err: 0,
+          agent: int'(s_dat_flit[`CHX_DAT_AGENT]),
+          second: 0,
+          err_bad: 0,
+          be_bad: 0,
+          beat: 0,
+          pair_err: 0
+      };
   endtask
 
   // registered outputs, seen at the start of a cycle
   task automatic registered_checks();
-    if (ev_proto_err_valid !== expect_proto_err)
-      error($sformatf("ev_proto_err_valid %b, model %b", ev_proto_err_valid, expect_proto_err));
+    if (ev_proto_err_valid !== expect_perr.valid)
+      error($sformatf("ev_proto_err_valid %b, model %b", ev_proto_err_valid, expect_perr.valid));
+    else if (expect_perr.valid && (ev_proto_err_more !== expect_perr.more ||
+             ev_proto_err_agent !== `CHX_AGENT_W'(expect_perr.agent) ||
+             ev_proto_err_chan !== `CHX_PCHAN_W'(expect_perr.chan) ||
+             ev_proto_err_opcode !== `CHX_DAT_OP_W'(expect_perr.op) ||
+             ev_proto_err_reason !== `CHX_PERR_W'(expect_perr.reason)))
+      error($sformatf(
+            "protocol error more %b agent %0d chan %0d opcode %0d reason %0d, model %p",
+            ev_proto_err_more,
+            ev_proto_err_agent,
+            ev_proto_err_chan,
+            ev_proto_err_opcode,
+            ev_proto_err_reason,
+            expect_perr
+            ));
     if (slot_clr_valid) model.slot_clear(int'(slot_clr_trk));
     if (rel_valid) begin
       int r = int'(rel_trk);
@@ -875,7 +1218,7 @@ module tb_tracker #(
       if (t < NUM_TRK) begin
         if (first && model.e[t].data) write_data(t);
         if (!first && model.e[t].ack && auto_ack && !model.e[t].fault)
-          schedule(later(), EV_RSP, t, `CHX_RSP_COMP_ACK, fault_or_ok());
+          schedule(later(), EV_RSP, t, `CHX_RSP_COMP_ACK, fault_or_ok(), 0, '0, requester_of(t));
       end
     end
     if (trk_rd_valid && trk_rd_ready) begin
@@ -1011,6 +1354,8 @@ module tb_tracker #(
     b_delay_max = 60;
     hit_way = -1;
     foreign_pct = 1;
+    force_agent = -1;
+    force_excl = -1;
     lines.delete();
     for (int k = 0; k < 12; k++) begin
       trk_line_t l = trk_line_t'({$urandom(), $urandom()});
@@ -1057,7 +1402,16 @@ module tb_tracker #(
     events.delete();
     owt_wid.delete();
     foreach (wid_busy[w]) wid_busy[w] = 0;
-    expect_proto_err = 0;
+    expect_perr = '{default: 0};
+    rsp_stash = '{default: '{default: 0}};
+    dat_stash = '{default: 0};
+    dat_open.delete();
+    foreach (first_bad[t, k]) begin
+      first_bad[t][k]  = 0;
+      first_beat[t][k] = 0;
+    end
+    s_rsp_valid = '0;
+    s_dat_valid = 1'b0;
     chain_tail_last  = -1;
   endtask
 
@@ -1199,6 +1553,8 @@ module tb_tracker #(
     hit_way = -2;
     cycle(K_ACK_ONLY, l);
     repeat (6) cycle();
+    if (!model.e[b].chain_wait || model.e[b].way_valid)
+      error("waiter did not chain without a way of its own");
     schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
     repeat (4) cycle();
     if (!model.e[b].replay) error("waiter not released to the replay vector");
@@ -1231,18 +1587,88 @@ module tb_tracker #(
     finish_test("waiting entries keep the line's way", 1);
   endtask
 
-  // directed: write beats with an opcode that no requester sends end in Comp FAULT
+  // directed: write beats with an opcode other than the request's own (CopyBackWrData for a
+  // WriteUnique, NonCopyBackWrData for a WriteBack, CompData, reserved) end in Comp FAULT, and
+  // each beat is reported
   task automatic test_foreign_write_opcode();
     int faults = cov_fault_comp;
     int flagged = cov_proto_err;
+    int opcodes = cov_perr_reason[`CHX_PERR_OPCODE];
     quiet_knobs();
     foreign_pct = 100;
     for (int k = 0; k < 4; k++) cycle(K_WRITE_UNIQUE, fresh_line());
+    for (int k = 0; k < 4; k++) cycle(K_WRITE_BACK, fresh_line());
     drain(1000);
-    if (cov_fault_comp - faults != 4)
-      error($sformatf("%0d Comp FAULT for 4 malformed writes", cov_fault_comp - faults));
+    if (cov_fault_comp - faults != 8)
+      error($sformatf("%0d Comp FAULT for 8 malformed writes", cov_fault_comp - faults));
     if (cov_proto_err != flagged) error("a malformed write beat was dropped as unmatched");
+    if (cov_perr_reason[`CHX_PERR_OPCODE] - opcodes != 16)
+      error($sformatf("%0d opcode reports for 16 malformed beats",
+                      cov_perr_reason[`CHX_PERR_OPCODE] - opcodes));
     finish_test("write beats with a foreign opcode", 1);
+  endtask
+
+  // directed: one request of an agent, run to its end
+  task automatic excl_step(input int kind, input int agent, input bit excl, input trk_line_t l);
+    force_agent = agent;
+    force_excl  = excl;
+    cycle(kind, l);
+    force_agent = -1;
+    force_excl  = -1;
+    drain(1000);
+    auto_issue = 0;
+  endtask
+
+  // directed: monitors set by exclusive reads, cleared by other agents' writes and unique
+  // requests, and exclusive stores that pass or fail on them
+  task automatic test_exclusive_monitors();
+    trk_line_t x;
+    trk_line_t y;
+    int want[$] = '{1, 0, 1, 0, 0, 0, 1, 0, 0, 0, 1};
+    quiet_knobs();
+    x = fresh_line();
+    y = fresh_line();
+    while (y == x) y = fresh_line();
+    excl_results.delete();
+
+    // read then store, and a second store without a read
+    excl_step(K_READ_MISS, 1, 1, x);
+    excl_step(K_CLEAN_UNIQUE, 1, 1, x);
+    excl_step(K_CLEAN_UNIQUE, 1, 1, x);
+
+    // two agents race, the first store wins
+    excl_step(K_READ_MISS, 1, 1, x);
+    excl_step(K_READ_MISS, 2, 1, x);
+    excl_step(K_CLEAN_UNIQUE, 2, 1, x);
+    excl_step(K_CLEAN_UNIQUE, 1, 1, x);
+
+    // another agent's ReadUnique, another agent's write, the agent's own write
+    excl_step(K_READ_ONCE, 9, 1, x);
+    excl_step(K_READ_UNIQUE, 3, 0, x);
+    excl_step(K_WRITE_UNIQUE, 9, 1, x);
+    excl_step(K_READ_ONCE, 9, 1, x);
+    excl_step(K_WRITE_UNIQUE, 10, 0, x);
+    excl_step(K_WRITE_UNIQUE, 9, 1, x);
+    excl_step(K_READ_ONCE, 9, 1, x);
+    excl_step(K_WRITE_UNIQUE, 9, 0, x);
+    excl_step(K_WRITE_UNIQUE, 9, 1, x);
+
+    // another agent's WriteBack, and a read of another line that moves the monitor
+    excl_step(K_READ_MISS, 1, 1, x);
+    excl_step(K_WRITE_BACK, 4, 0, x);
+    excl_step(K_CLEAN_UNIQUE, 1, 1, x);
+    excl_step(K_READ_MISS, 1, 1, x);
+    excl_step(K_READ_MISS, 1, 1, y);
+    excl_step(K_CLEAN_UNIQUE, 1, 1, x);
+
+    // a failed store leaves every monitor as it was
+    excl_step(K_READ_MISS, 5, 1, x);
+    excl_step(K_CLEAN_UNIQUE, 6, 1, x);
+    excl_step(K_CLEAN_UNIQUE, 5, 1, x);
+
+    if (excl_results != want)
+      error($sformatf("exclusive store results %p, expected %p", excl_results, want));
+    finish_test("exclusive monitors", 1);
   endtask
 
   // directed: every pass evicts a line
@@ -1323,6 +1749,9 @@ module tb_tracker #(
     drain(5000);
     if (cov_proto_err == flagged) error("no unexpected flit was flagged");
     if (cov_late_read == reads) error("no late read was sent");
+    foreach (cov_perr_reason[r])
+      if (r <= `CHX_PERR_UNMATCHED && r != `CHX_PERR_STATE && cov_perr_reason[r] == 0)
+        error($sformatf("no protocol error with reason %0d", r));
     finish_test($sformatf("%s, %0d requests", name, n), 1);
   endtask
 
@@ -1372,19 +1801,12 @@ module tb_tracker #(
     default_knobs();
     reset_dut();
 
-    // The way takeover case is a listed known failure, so it also runs on its own.
-    if ($test$plusargs("only_waiter_way")) begin
-      test_waiter_way();
-      $display("%0d passed, %0d failed", passed, failed);
-      if (failed != 0) $fatal(1, "tracker unit test failed");
-      $finish;
-    end
-
     test_chain_of_three();
     test_link_end();
     test_wait_write();
-    if (!$test$plusargs("skip_waiter_way")) test_waiter_way();
+    test_waiter_way();
     test_foreign_write_opcode();
+    test_exclusive_monitors();
     test_evictions();
     test_event_bursts();
     test_response_fairness();
@@ -1397,6 +1819,8 @@ module tb_tracker #(
              cov_link_end, cov_chain, cov_wait_wr, cov_wake_same_cycle);
     $display("coverage: evictions %0d, eviction writes %0d, multi-event cycles %0d, replays %0d",
              cov_evict, cov_evict_write, cov_multi_event, cov_replay);
+    $display("coverage: protocol errors by reason %p, exclusive stores %0d passed %0d failed",
+             cov_perr_reason, cov_excl_pass, cov_excl_fail);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tracker unit test failed");
     $finish;

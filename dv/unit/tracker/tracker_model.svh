@@ -100,6 +100,10 @@ class tracker_model;
   string    errors     [$ ];
   int       fair_limit;
 
+  // exclusive monitors, one per agent
+  bit        mon_valid[`CHX_NUM_AGENTS];
+  trk_line_t mon_line [`CHX_NUM_AGENTS];
+
   function new(int num);
     n = num;
     e = new[n];
@@ -109,6 +113,47 @@ class tracker_model;
       e[i].clear = 1;
     end
     fair_limit = n + 3;
+    foreach (mon_valid[a]) mon_valid[a] = 0;
+  endfunction
+
+  // The monitor of the agent holds the line.
+  function bit excl_hold(int agent, trk_line_t l);
+    return agent < `CHX_NUM_AGENTS && mon_valid[agent] && mon_line[agent] == l;
+  endfunction
+
+  // Monitor rules, applied when a pass runs: an exclusive read sets its agent's monitor, a
+  // write or unique acquisition clears every other monitor on the line, and a passing
+  // exclusive store clears its own as well. A failed exclusive changes nothing.
+  function void excl_update(int i, trk_plan_t plan);
+    int op = int'(e[i].req[`CHX_REQ_OPCODE]);
+    int agent = int'(e[i].req[`CHX_REQ_SRCID]);
+    bit excl = e[i].req[`CHX_REQ_EXCL];
+    trk_line_t l = e[i].line();
+    bit store = excl && (op == `CHX_OP_CLEAN_UNIQUE || op == `CHX_OP_WRITE_UNIQUE);
+    bit writes = op == `CHX_OP_READ_UNIQUE || op == `CHX_OP_CLEAN_UNIQUE ||
+        ((op == `CHX_OP_WRITE_UNIQUE || op == `CHX_OP_WRITE_BACK) && plan[`CHX_PLAN_MEMWR]);
+    if (store && plan[`CHX_PLAN_ERR] == `CHX_ERR_EXFAIL) return;
+    if (writes) begin
+      foreach (mon_valid[a]) if (mon_valid[a] && mon_line[a] == l && (a != agent || store))
+        mon_valid[a] = 0;
+    end
+    if (excl && (op == `CHX_OP_READ_SHARED || op == `CHX_OP_READ_ONCE) &&
+        agent < `CHX_NUM_AGENTS) begin
+      mon_valid[agent] = 1;
+      mon_line[agent]  = l;
+    end
+  endfunction
+
+  // write opcode that the request's data must carry
+  function bit write_op_ok(int i, int op);
+    if (e[i].req[`CHX_REQ_OPCODE] == `CHX_OP_WRITE_BACK)
+      return op == `CHX_DAT_CB_WR_DATA || op == `CHX_DAT_CB_WR_CANCEL;
+    return op == `CHX_DAT_NCB_WR_DATA;
+  endfunction
+
+  // a first data beat is expected from this source
+  function bit beat_match(int i, bit snoop);
+    return e[i].run && (snoop ? e[i].count > 0 : e[i].data);
   endfunction
 
   function void fail(string msg);
@@ -284,6 +329,7 @@ class tracker_model;
       `CHX_ACT_RUN: begin
         if (e[i].cls != `CHX_CLASS_SCRUB) enter_line(i);
         start_plan(i, plan);
+        excl_update(i, plan);
       end
       `CHX_ACT_CHAIN: begin
         e[i].in_cam = 1;
@@ -394,11 +440,9 @@ class tracker_model;
       if (err == `CHX_ERR_OK) x.snp_data = 1;
       ok = 1;
     end else if (op != `CHX_DAT_SNP_RESP_DATA && x.run && x.data) begin
-      // any other opcode is a requester beat, malformed unless it is a write opcode
+      // any other opcode is a requester beat, malformed unless it is the request's write opcode
       x.data = 0;
-      if (!(op == `CHX_DAT_CB_WR_DATA || op == `CHX_DAT_NCB_WR_DATA ||
-            op == `CHX_DAT_CB_WR_CANCEL))
-        err = `CHX_ERR_FAULT;
+      if (!write_op_ok(i, op)) err = `CHX_ERR_FAULT;
       if (op == `CHX_DAT_CB_WR_CANCEL) x.cancel = 1;
       ok = 1;
     end
@@ -481,6 +525,8 @@ class tracker_model;
     want[`CHX_RSP_ERR]   = x.plan[`CHX_PLAN_ERR];
     if (x.rsp_now) begin
       want[`CHX_RSP_OPCODE] = x.plan[`CHX_PLAN_RSP_OP];
+      // the plan's status belongs to the Comp, a DBIDResp carries OK
+      if (x.plan[`CHX_PLAN_RSP_OP] == `CHX_RSP_DBID_RESP) want[`CHX_RSP_ERR] = `CHX_ERR_OK;
     end else begin
       want[`CHX_RSP_OPCODE] = `CHX_RSP_COMP;
       if (x.fault) begin
