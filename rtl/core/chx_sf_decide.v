@@ -127,8 +127,9 @@ module chx_sf_decide #(
   // exclusives
   wire excl_read = excl & (op_read_shared | op_read_once);
   wire excl_store = excl & (op_clean_unique | op_write_unique);
-  wire excl_fail = excl_store & ~excl_hold;
-  wire [`CHX_ERR_W-1:0] done_err = (excl_read | excl_store) ? `CHX_ERR_EXOK : `CHX_ERR_OK;
+  // An exclusive CleanUnique from an absent requester would need data, so it fails.
+  wire excl_fail = excl_store & (~excl_hold | (op_clean_unique & ~req_present));
+  wire [`CHX_ERR_W-1:0] done_err = excl_store ? `CHX_ERR_EXOK : `CHX_ERR_OK;
 
   // The line may sit in a bad way with a corrupt tag, so a miss cannot be trusted.
   wire any_ue = |ue_ways;
@@ -232,8 +233,9 @@ module chx_sf_decide #(
     end else if (excl_fail && op_clean_unique) begin
       d_plan[`CHX_PLAN_RSP_NOW] = 1'b1;
       d_plan[`CHX_PLAN_RSP_OP]  = `CHX_RSP_COMP;
-      d_plan[`CHX_PLAN_STATE]   = `CHX_ST_E;
+      d_plan[`CHX_PLAN_STATE]   = `CHX_ST_I;
       d_plan[`CHX_PLAN_ERR]     = `CHX_ERR_EXFAIL;
+      d_plan[`CHX_PLAN_COMPACK] = 1'b1;
 
     end else if (excl_fail) begin
       // failed WriteUnique: data taken and dropped

@@ -104,6 +104,11 @@ module chx_slice_core #(
     output wire [`CHX_QUAR_DEPTH-1:0]    quar_valid,
     output wire [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
     output wire [`CHX_QUAR_DEPTH-1:0]    quar_rebuild,
+    output wire                          ev_proto_err_more,
+    output wire [`CHX_AGENT_W-1:0]       ev_proto_err_agent,
+    output wire [`CHX_PCHAN_W-1:0]       ev_proto_err_chan,
+    output wire [`CHX_DAT_OP_W-1:0]      ev_proto_err_opcode,
+    output wire [`CHX_PERR_W-1:0]        ev_proto_err_reason,
     output wire                          core_ready
 );
 
@@ -143,6 +148,7 @@ module chx_slice_core #(
     wire [TRK_W-1:0]           ev_idx;
     wire                       owt_hit;
     wire [`CHX_AWID_W-1:0]     owt_wid;
+    wire                       excl_hold;
 
     // stage D decision
     wire                       d_valid;
@@ -222,10 +228,6 @@ module chx_slice_core #(
 
     // reset sweep
     wire                       sweep_done;
-
-    // exclusive monitor answer in stage D
-    // The tracker does not answer yet, so every exclusive CleanUnique and WriteUnique fails.
-    wire                       excl_hold = 1'b0;
 
     // scrubber towards stage I
     // Stage I does not take scrub passes yet, so the request is left unconnected.
@@ -387,6 +389,7 @@ module chx_slice_core #(
         .busy_ways     (busy_ways),
         .ev_avail      (ev_avail),
         .ev_idx        (ev_idx),
+        .excl_hold     (excl_hold),
         .d_valid       (d_valid),
         .d_trk         (d_trk),
         .d_action      (d_action),
@@ -435,9 +438,18 @@ module chx_slice_core #(
         .ev_wrq_trk    (ev_wrq_trk),
         .ev_b_valid    (ev_b_valid),
         .ev_b_wid      (ev_b_wid),
+        .s_rsp_valid   (s_rsp_valid),
+        .s_rsp_flit    (s_rsp_flit),
+        .s_dat_valid   (s_dat_valid),
+        .s_dat_flit    (s_dat_flit),
         .rel_valid     (rel_valid),
         .rel_trk       (rel_trk),
-        .ev_proto_err_valid(ev_proto_err_valid)
+        .ev_proto_err_valid(ev_proto_err_valid),
+        .ev_proto_err_more(ev_proto_err_more),
+        .ev_proto_err_agent(ev_proto_err_agent),
+        .ev_proto_err_chan(ev_proto_err_chan),
+        .ev_proto_err_opcode(ev_proto_err_opcode),
+        .ev_proto_err_reason(ev_proto_err_reason)
     );
 
     // snoop dispatcher, response collector and data slots
