@@ -313,7 +313,7 @@ module chx_tracker #(
     endfunction
 
     // input decode
-    assign iss_alloc = iss_valid && (iss_kind == `CHX_PASS_NEW || iss_kind == `CHX_PASS_SCRUB);
+    assign iss_alloc = iss_valid && iss_kind == `CHX_PASS_NEW;
     assign act_run = d_valid && d_action == `CHX_ACT_RUN;
     assign act_chain = d_valid && d_action == `CHX_ACT_CHAIN;
     assign act_wait = d_valid && d_action == `CHX_ACT_WAIT_WR;
