@@ -63,10 +63,11 @@ lockstep shell                  chx_lockstep      once      input tap, delay lin
 tag RAM                         chx_tag_ram       once      four banks of three macros behind a RAM
                                                             wrapper
 registers                       chx_regs          once      APB registers with parity
-fault manager                   chx_fault_mgr     once      safe-state answers and transaction
-                                                            ledger, not yet built
+fault manager                   chx_fault_mgr     once      fatal-fault classification, fault
+                                                            line, transaction ledger, safe-state
+                                                            answers and AXI quiescing
 fault injection                 chx_fault_inject  once      array, comparator and pipeline
-                                                            injection, not yet built
+                                                            injection
 ==============================  ================  ========  ========================================
 
 ``chx_slice_core`` contains the six core units and is instantiated twice (``u_core_main`` and
@@ -261,7 +262,8 @@ stable until ready, which a core two cycles away cannot do, so each of these cha
 small port buffer after the comparator (8, 4 and 8 entries). The core sees each buffer as
 credits, and every handshake at the port returns a credit through the input tap. The port buffers
 carry parity per entry and duplicated pointers, and an error in either is fatal. Every outbound
-port signal is registered after the fence. The AR buffer has eight entries because an AR credit
+port signal is registered after the fence. RREADY and BREADY are also gated by the compared
+``core_ready``, so they stay low while the cores are in reset or sweeping. The AR buffer has eight entries because an AR credit
 takes five cycles to come back to the core, and four entries would carry only 0.8 reads per cycle
 in a burst of misses.
 
@@ -279,17 +281,50 @@ AXI write error                               recoverable  none seen by agents
 protocol error by an agent                    recoverable  matching flit consumed as an error and
                                                            the transaction ends with Comp FAULT, or
                                                            unmatched flit dropped
-lockstep divergence                           fatal        fence and fault line
-port-buffer parity or pointer error           fatal        fence and fault line
-configuration-register parity error           fatal        fence and fault line
+lockstep divergence                           fatal        safe state
+port-buffer parity or pointer error           fatal        safe state
+configuration-register parity error           fatal        safe state
+quarantine table overflow                     fatal        safe state
 ============================================  ===========  =========================================
 
-Not yet built: the quarantine table with broadcast lookups and the set rebuild with
-SnpCleanInvSet, the syndrome logs, counters and interrupt, fault injection, and the fault
-manager. The fault manager will keep a ledger of what each agent has seen, built only from
-compared events and port inputs, and in the safe state will answer every in-flight and new
-request with an error completion unless its final response has already left, send every owed
-PCrdGrant and quiesce AXI. Until then a fenced slice simply stops.
+Recoverable events are handled inside the cores, where the transaction whose result became unsafe
+ends with FAULT and touches no other transaction, and they leave the cores as compared events for
+the registers to log and count. The fault manager takes every event from the comparator, never
+from a core directly. It classifies the four fatal events, holds the fence and the fault line
+and records the cause.
+
+**Ledger.** While the slice runs normally the fault manager follows what every agent has seen. It
+keeps one entry per live tracker (requester, TxnID, opcode class, and the marks final response
+sent, first data beat sent, forwarding snoop outstanding per target, CompAck expected), built from
+compared acceptance and release events and compared outbound flits, and it follows snoop answers
+and CompAcks at the inbound ports. A 20-entry mirror of the request buffer holds every request
+that arrived and was neither accepted nor retried, keyed by agent and TxnID. Owed retries per
+agent and class come from the compared RetryAck and PCrdGrant flits, and its own credit counters
+follow every channel at the ports. Nothing in the ledger depends on a core's state, so it stays
+right after the cores diverge.
+
+**Safe state.** In cycle ``c`` the comparator blocks every output, and the fence keeps them
+blocked. The fault line rises in ``c+1``, and from ``c+2`` the fault manager drives the ports.
+Entries whose final response left get nothing and their CompAck is dropped. An entry with a
+forwarding snoop outstanding waits for its answers and gets an error completion only if nothing
+was forwarded. Every other entry, every mirrored request and every new request gets one error
+completion. Owed PCrdGrants go first on ``m_rsp``. Two pickers run side by side: ``m_rsp`` sends
+Comp FAULT to the highest pending item and ``m_dat`` sends two CompData FAULT beats to the lowest
+pending read, so 64 trackers and a full request buffer drain in about 55 cycles. Inbound flits
+are taken and dropped and their credits returned.
+
+On AXI the port buffers keep any valid that was up in cycle ``c`` until its handshake and send
+nothing new, except AWs that W beats already sent are waiting for. The fault manager completes
+every AW with W beats of WSTRB zero, so no byte of memory changes, and holds RREADY and BREADY
+high. The slice stays in the safe state until reset.
+
+**Fault injection.** The injection controller sits between the shell and the tag RAM and at the
+comparator and tap inputs. The array test flips one or two codeword bits of one way on the next
+compared row write to a set, or on the next read of the set. The comparator test inverts one
+control bit of a quiet compare group for one cycle, either only recorded or fencing the slice.
+The pipeline test flips one input bit of one copy for one cycle, at a count after arming or after
+a trigger seen at the main copy's outputs (a PCrdGrant, a snoop, an acceptance), so a divergence
+can be placed in a chosen compare cycle.
 
 Budgets
 -------

@@ -85,8 +85,7 @@ port                        dir    width            use
 
 The AXI4 ports carry no cache, protection, QoS, lock or user signals. Every burst is one 64-byte
 line (``ARADDR`` and ``AWADDR`` are the line address with PA[5:0] zero). The memory side of the
-testbench must follow AXI4 in full, except that after the fault line rises it must accept a
-valid that drops before its handshake (see `Safe state`_).
+testbench must follow AXI4 in full, also after the fault line rises (see `Safe state`_).
 
 Addresses
 ---------
@@ -850,24 +849,228 @@ that hold X when reset is released cannot raise a fault.
 Safe state
 ----------
 
-Three events are fatal: a lockstep divergence, a parity or pointer error in an AXI port buffer,
-and a parity error in a configuration register. Let cycle ``c`` be the first cycle in which the
-comparator sees a difference, or in which one of the other errors is detected.
+Four events are fatal: a lockstep divergence, a parity or pointer error in an AXI port buffer, a
+parity error in a configuration register, and a set that has to enter a full quarantine table
+(the compared ``ev_quar_overflow`` of the cores). Let cycle ``c`` be the first cycle in which the
+comparator sees a difference, or in which one of the other errors is detected. From then on the
+cores are never trusted again, and the slice is answered for by the fault manager until reset.
 
-* No output compared in cycle ``c`` or later reaches a port or the tag RAM. From cycle ``c+1``
-  on, every flit valid, credit return, ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and
-  ``BREADY`` of the slice is low.
-* ``fault`` of the slice is high no later than cycle ``c+2`` and stays high until reset, and
-  STATUS and FAULT_CAUSE show the state and its cause.
+* No output compared in cycle ``c`` or later reaches a port or the tag RAM.
+* In cycle ``c+1`` every flit valid, credit return, ``RREADY`` and ``BREADY`` of the slice is
+  low. ``ARVALID``, ``AWVALID`` and ``WVALID`` are low too, except that a valid that was high in
+  cycle ``c`` without its handshake stays high with the same payload until its handshake.
+* ``fault`` of the slice is high in cycle ``c+1`` and stays high until reset, and STATUS and
+  FAULT_CAUSE show the state and its cause.
+* From cycle ``c+2`` the fault manager drives the ports as described below.
 * The APB port keeps working, so software can read STATUS and FAULT_CAUSE.
 * The other slices carry on.
 
-The fault manager that will answer every in-flight and new request with an error completion,
-send every owed PCrdGrant and quiesce AXI is not yet built. Until it is, a fenced slice answers
-nothing: transactions in flight and requests in the buffer get no response, no credit is
-returned, owed grants are not sent, and an AXI valid can drop before its handshake. The memory
-model must tolerate that once ``fault`` is high. The requirement that every transaction
-terminates within 64 cycles plus the memory bound is not met yet.
+A fatal fault during the reset sweep, before STATUS.ready was first set, fences the slice in the
+same way, but the fault manager then sends nothing at all, because no agent holds a credit and no
+transaction can exist.
+
+Ledger
+~~~~~~
+
+The fault manager keeps a ledger while the slice runs normally, built only from flits and events
+that passed the comparator before cycle ``c`` and from the slice's port inputs. It holds one entry
+per tracker, set by the tracker's first acceptance event and cleared by its release event, with
+the requester, its TxnID, the request's opcode (taken from the request flit as it arrived) and
+these marks:
+
+* final response sent: Comp or CompDBIDResp with DBID equal to the tracker, or the second
+  CompData beat with that DBID, has left on ``m_rsp`` or ``m_dat``, or a forwarding snoop of the
+  tracker was answered SnpRespFwded;
+* data started: the first CompData beat has left but not the second;
+* forwarding snoop outstanding: the agents of a SnpSharedFwd, SnpUniqueFwd or SnpOnceFwd with
+  TXNID equal to the tracker that have not yet answered it on ``s_rsp`` (SnpResp or SnpRespFwded)
+  or ``s_dat`` (the second beat of SnpRespData);
+* CompAck expected: the final response of a ReadShared, ReadUnique, CleanUnique or ordered
+  WriteUnique has left and its CompAck (TXNID equal to the tracker) has not arrived.
+
+It also mirrors the request buffer. Every request flit that arrives on ``s_req`` enters the
+mirror, and leaves it when an acceptance event or a RetryAck with the same agent and TxnID passes
+the comparator. The mirror has room for 20 requests (the buffer depth plus the RetryAcks that can
+still be queued in the core when the buffer entry is freed).
+
+For every agent and class the ledger counts the retries owed: RetryAcks minus PCrdGrants that
+passed the comparator. It keeps its own credit counts as well: credits returned at the ports on
+``m_rsp`` and ``m_dat`` minus flits sent, and for every inbound channel the credits the agents
+hold (credits returned minus flits received).
+
+Answers in the safe state
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From cycle ``c+2`` the fault manager answers as follows. Every answer is sent only with a credit
+of its channel in hand.
+
+==================================================  ============================================
+ledger item                                         answer
+==================================================  ============================================
+tracker entry with its final response sent          nothing, and its CompAck is taken and dropped
+tracker entry with a forwarding snoop outstanding   waits for every addressed agent to answer.
+                                                    If one answers SnpRespFwded, nothing more is
+                                                    sent, otherwise an error completion
+any other tracker entry                             error completion
+request in the mirror (arrived but neither          error completion
+accepted nor retried before ``c``)
+request arriving from cycle ``c`` on                error completion
+retry owed to an agent for a class                  one PCrdGrant of that class per owed retry
+==================================================  ============================================
+
+An error completion is one of these two messages, and which one a request gets is free:
+
+* Comp with status FAULT and state I on ``m_rsp``, for any request. The requester sends no
+  CompAck.
+* CompData with status FAULT and state I on both beats on ``m_dat`` (beat 0 then beat 1 in
+  consecutive cycles, BE all ones, DATA zero), only for ReadShared, ReadUnique, CleanUnique and
+  ReadOnce, and never to a tracker whose first CompData beat already left. The requester of a
+  ReadShared, ReadUnique or CleanUnique sends CompAck afterwards, as after an AXI read error.
+
+TXNID is the requester's TxnID. DBID is the tracker for a tracker entry, and 64 plus the mirror
+slot for a request from the mirror, so a CompAck that follows never names a live tracker. Each
+request gets exactly one final response in total, counting the ones sent before cycle ``c``.
+
+PCrdGrants go first on ``m_rsp``. The agent resends the granted request with ALLOWRETRY clear,
+and the resend gets an error completion like any new request. Error completions use ``m_rsp`` and
+``m_dat`` in the same cycle, so that 64 trackers and a full request buffer are answered within 64
+cycles of ``c`` when the agents return credits within the link delays of `Reference traffic`_. An
+entry that waits on a forward adds the agent's snoop response time.
+
+Every inbound flit on ``s_req``, ``s_rsp`` and ``s_dat`` is taken and dropped: CompAcks, snoop
+answers, snoop data and write data alike. The slice returns credits on every inbound channel, at
+most one per cycle per channel, until the agents hold the full depth again (on ``s_req``, the
+full depth less the requests still waiting for their error completion). An agent therefore never
+waits for a credit or a response.
+
+AXI in the safe state
+~~~~~~~~~~~~~~~~~~~~~
+
+Nothing new reaches memory, and the AXI rules hold throughout.
+
+* An AR, AW or W presented in cycle ``c`` stays valid and stable until its handshake. No other
+  AR is sent.
+* Further AWs already in the port buffer are sent only while more W beats have been handshaken
+  than the AWs sent so far cover (two beats per AW), so that every W beat has its AW.
+* Every write burst whose AW was handshaken is completed with W beats of WSTRB zero and WDATA
+  zero, WLAST on the second beat, from cycle ``c+2`` on.
+* ``RREADY`` and ``BREADY`` are high from cycle ``c+2`` until reset, so every R beat and B
+  response is accepted and dropped.
+
+The memory model must still answer every AR and AW it accepted within its response bound. With
+these rules every transaction of the slice terminates within 64 cycles of ``c`` plus the memory
+model's response bound.
+
+Reset in the safe state
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset is the only way out of the safe state. It clears the fence, the fault line, FAULT_CAUSE,
+the ledger and every armed injection, and the slice starts its sweep as after any reset. The
+testbench resets its agents and memory model with the node.
+
+Fault injection
+---------------
+
+Three latent-fault tests are armed over APB through the injection registers. Each is one-shot:
+an arm pulse stores the test's parameters, the test fires once, and its bit of ``inj_fired``
+pulses for one cycle in the cycle after it fired. Arming a test again before it has fired
+replaces its parameters. A fenced slice fires no test, and reset disarms every test.
+
+Array test
+~~~~~~~~~~
+
+The array test flips bit ``inj_array_bit0`` (and, with ``inj_array_double``, also
+``inj_array_bit1``) of the 42-bit codeword of way ``inj_array_way`` in set ``inj_array_set``.
+Bits 0 to 34 are the entry's data bits and 35 to 41 its check bits, and a bit number above 41
+flips nothing. With target WRITE (0) the bits are flipped in the next compared row write to the
+set on its way to the tag RAM, so the stored row is wrong until it is written again. With target
+READ (1) they are flipped in the read data of the next tag-RAM read of the set, on its way to both
+cores (the shadow gets the same flipped data two cycles later), and the stored row stays good.
+
+One flipped bit is corrected in line: the pass sees the entry as good, the core reports a
+corrected error with the syndrome, and the row is written back corrected. Two flipped bits are an
+uncorrectable error in that way, handled as in `Uncorrectable tag on a pass's own lookup`_. Software
+needs to do nothing after either, apart from reading the logs and counters. Note that a WRITE
+target stays in the RAM until the set is next written, so the error is reported by the next pass
+to the set, however late that is.
+
+Comparator test
+~~~~~~~~~~~~~~~
+
+The comparator test inverts the first control bit of the shadow side of compare group
+``inj_cmp_group`` for one cycle. It waits after arming for the first enabled comparator cycle in
+which the group is quiet (both copies' control bits of the group are zero and agree, or for the
+status group, agree), so that the inversion can never hide a real difference. The groups are:
+
+=====  ================================  =====  ================================
+group  compared outputs                  group  compared outputs
+=====  ================================  =====  ================================
+0      credits, RREADY, BREADY, ready    6      W to the port buffer
+1      ``m_snp``                         7      tag-RAM read address
+2      ``m_rsp``                         8      tag-RAM row write
+3      ``m_dat``                         9      acceptance events
+4      AR to the port buffer             10     release events
+5      AW to the port buffer             11     ECC, AXI error, protocol error and
+                                                quarantine events
+=====  ================================  =====  ================================
+
+A group number above 11 selects nothing, and the test never fires. With ``inj_cmp_fence`` clear
+the forced mismatch is only recorded: ``cmp_test_seen`` pulses in the cycle after it, and nothing
+is fenced. A real difference in another group in the same cycle still fences the slice. With
+``inj_cmp_fence`` set the forced mismatch is handled exactly like a divergence in that cycle
+(``u_lockstep.divergence`` is high, the slice enters the safe state and FAULT_CAUSE shows a
+divergence), and software must reset the node afterwards.
+
+Pipeline test
+~~~~~~~~~~~~~
+
+The pipeline test inverts bit ``inj_pipe_bit`` of the input-tap vector of the main copy, or of
+the shadow copy with ``inj_pipe_shadow`` set, for exactly one cycle. The other copy sees the true
+value. The cycle is chosen by ``inj_pipe_trigger``:
+
+=========  ====  ===========================================================================
+trigger    code  the bit is inverted in cycle ``t + inj_pipe_count``, where ``t`` is
+=========  ====  ===========================================================================
+CYCLE      0     the cycle after the arm pulse
+GRANT      1     the next cycle in which the main copy's ``m_rsp`` output carries a PCrdGrant,
+                 which the comparator compares in ``t+2``
+SNOOP      2     the next cycle in which the main copy's ``m_snp`` output is valid (compared in
+                 ``t+2``)
+ACC        3     the next cycle in which the main copy's acceptance event is valid (compared in
+                 ``t+2``)
+=========  ====  ===========================================================================
+
+The trigger is taken only from the cycle after the arm pulse. An inverted input that changes the
+copy's state makes the copies differ, and the slice enters the safe state as after any
+divergence, so software must reset the node afterwards. An input that the copy ignores in that
+cycle may cause no divergence at all, in which case ``inj_fired`` still pulses and nothing else
+happens.
+
+The input-tap vector, bit 0 first:
+
+===========  =========================  ===========  =========================
+bits         input                      bits         input
+===========  =========================  ===========  =========================
+0            ``s_req_valid``            29 to 83     ``s_req_flit``
+1, 2         ``s_rsp_valid`` lanes 0, 1 84 to 143    ``s_rsp_flit``
+3            ``s_dat_valid``            144 to 147   BID
+4            ``m_snp_crd``              148, 149     BRESP
+5            ``m_rsp_crd``              150 to 154   RID
+6            ``m_dat_crd``              155, 156     RRESP
+7            AR credit (handshake)      157          RLAST
+8            AW credit (handshake)      158 to 474   ``s_dat_flit``
+9            W credit (handshake)       475 to 730   RDATA
+10           R handshake                731 to 1023  tag-RAM read data, bits 0 to
+11           B handshake                             292
+12           scrub enable
+13 to 28     scrub interval
+===========  =========================  ===========  =========================
+
+A divergence can be placed in a chosen compare cycle this way. For example, to put it in the
+compare cycle of a PCrdGrant, the test arms trigger GRANT with count 1 on the shadow copy and
+bit 1 (``s_rsp`` lane 0 valid) while that lane is idle and the slice owes no ``s_rsp`` credit.
+The shadow then returns an ``s_rsp`` credit one cycle later that the main copy does not, and the
+status group differs in cycle ``t+2``, the grant's own compare cycle.
 
 Registers
 ---------
@@ -905,10 +1108,11 @@ Observation points
 ------------------
 
 The testbench reads these signals by hierarchical name. They let a test measure acceptance,
-latency and release without reading the RTL. Slice ``k`` of the top level is
+latency, release and the safe state without reading the RTL. Slice ``k`` of the top level is
 ``g_slice[k].u_slice``, which contains the main core ``u_core_main``, the shadow core
-``u_core_shadow``, the lockstep shell ``u_lockstep``, the tag RAM ``u_tag_ram`` and the register
-block ``u_regs``.
+``u_core_shadow``, the lockstep shell ``u_lockstep``, the fault manager ``u_fault_mgr``, the
+fault-injection controller ``u_fault_inject``, the tag RAM ``u_tag_ram`` and the register block
+``u_regs``.
 
 ==========================  ==============================================================
 signal of ``u_core_main``   meaning
@@ -927,11 +1131,25 @@ Acceptance and release are registered core outputs, so they are visible one cycl
 event. Sweep and scrub passes and eviction trackers raise no acceptance event. The main core
 sees each port input in the cycle it arrives at the slice, and the shadow two cycles later. Every
 outbound port signal, including the AXI valids from the port buffers, is registered after the
-fence, which is why a core output of cycle 5 is at the port in cycle 8. ``u_lockstep.divergence`` is high in
-every enabled comparator cycle in which the two copies differ, and the safe-state tests use its
-first rising edge as cycle ``c``.
+fence, which is why a core output of cycle 5 is at the port in cycle 8.
 
-To force a divergence, a test inverts ``u_core_shadow.s_req_valid`` for one cycle with a
-``force`` from the testbench. The shadow then takes a request that the main copy never saw, or
-misses one that it did, so the copies' credit returns and acceptance events differ within a few
-cycles. Nothing in the product can do this.
+=============================  ===========================================================
+shell signal                   meaning
+=============================  ===========================================================
+``u_lockstep.divergence``      high in every enabled comparator cycle in which the two
+                               copies differ (a comparator test with ``inj_cmp_fence`` set
+                               included). The safe-state tests use its first rising edge as
+                               cycle ``c``.
+``u_fault_mgr.fatal``          a fatal event in this cycle (cycle ``c`` is its first)
+``u_fault_mgr.safe``           the fault manager drives the ports, from cycle ``c+1``; its
+                               answers reach the ports one cycle later
+``u_fault_mgr.drained``        in the safe state, every ledger entry has had its final
+                               response, every expected CompAck and forwarding answer is in,
+                               no request waits for its error completion, no grant is owed
+                               and no W beat is owed
+=============================  ===========================================================
+
+To force a divergence from the testbench, a test inverts ``u_core_shadow.s_req_valid`` for one
+cycle with a ``force``. The shadow then takes a request that the main copy never saw, or misses
+one that it did, so the copies' credit returns and acceptance events differ within a few cycles.
+The pipeline test of `Fault injection`_ does the same from software, with a chosen bit and cycle.
