@@ -4,12 +4,12 @@ SHELL_BUILD  := $(BUILD)/shell
 SHELL_SEEDS  ?= 1 2 3
 SHELL_STUB   := dv/unit/lockstep/stub/chx_slice_core.v
 SHELL_SVA    := dv/sva/chx_lockstep_sva.sv dv/sva/chx_port_buf_sva.sv dv/sva/chx_tag_ram_sva.sv \
-                dv/sva/chx_regs_sva.sv
+                dv/sva/chx_regs_sva.sv dv/sva/chx_fault_mgr_sva.sv
 SHELL_RAM    := rtl/ram/chx_ram_sp_256x256.v rtl/ram/chx_tag_ram.v rtl/sim/fakeram7_256x256.v
 
-.PHONY: test-lockstep test-lockstep-core lint-shell lint-shell-stub elab-hn elab-shell-stub synth
+.PHONY: test-lockstep test-fault-mgr test-lockstep-core lint-shell lint-shell-stub elab-hn elab-shell-stub synth
 
-TEST_TARGETS += test-lockstep
+TEST_TARGETS += test-lockstep test-fault-mgr
 LINT_TARGETS += lint-shell
 ELAB_TARGETS += elab-hn
 
@@ -36,7 +36,7 @@ $(SHELL_BUILD)/tag_ram/tb_tag_ram: $(SHELL_RAM) dv/sva/chx_tag_ram_sva.sv dv/uni
 test-lockstep: $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD)/tag_ram/tb_tag_ram
 	$(SHELL_BUILD)/tag_ram/tb_tag_ram +verilator+rand+reset+2 +verilator+seed+1
 	for seed in $(SHELL_SEEDS); do \
-	  $(SHELL_BUILD)/lockstep/tb_lockstep +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+	  $(SHELL_BUILD)/lockstep/tb_lockstep +verilator+rand+reset+2 +verilator+seed+$$seed +chx_random_ports || exit 1; \
 	done
 
 # The same testbench on the real cores, with protocol-keeping agents and memory. It skips the
@@ -79,3 +79,18 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(SHELL_BUILD)/orfs) CHX_ROOT=$(abspath .) synth
+
+# Fault manager on its own, with an abstract core, agents and memory
+FM_RTL := rtl/shell/chx_fault_mgr_ledger.v rtl/shell/chx_fault_mgr.v
+
+$(SHELL_BUILD)/fault_mgr/tb_fault_mgr: $(FM_RTL) dv/sva/chx_fault_mgr_sva.sv \
+    dv/unit/lockstep/tb_fault_mgr.sv rtl/chx_defines.vh
+	@mkdir -p $(SHELL_BUILD)
+	$(VERILATOR) $(VL_SIM) $(RTL_INC) --top-module tb_fault_mgr -Mdir $(SHELL_BUILD)/fault_mgr \
+	  -o tb_fault_mgr $(FM_RTL) dv/sva/chx_fault_mgr_sva.sv dv/unit/lockstep/tb_fault_mgr.sv \
+	  > $(SHELL_BUILD)/fault_mgr.build.log 2>&1 || { tail -40 $(SHELL_BUILD)/fault_mgr.build.log; exit 1; }
+
+test-fault-mgr: $(SHELL_BUILD)/fault_mgr/tb_fault_mgr
+	for seed in $(SHELL_SEEDS); do \
+	  $(SHELL_BUILD)/fault_mgr/tb_fault_mgr +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+	done

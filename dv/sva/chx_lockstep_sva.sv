@@ -1,29 +1,37 @@
-// Bound checkers for the lockstep shell: comparator enable, fence, fault line and port gating
+// Bound checkers for the lockstep shell: comparator enable, blocking, port gating and AXI rules
 
 module chx_lockstep_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       shadow_rst_n,
-    input logic       cmp_en_reg,
-    input logic       fence_reg,
-    input logic       fault_reg,
-    input logic       fatal_now,
-    input logic       divergence,
-    input logic       buf_error,
-    input logic       cfg_parity_err,
-    input logic [2:0] cause_reg,
-    input logic       ram_wr_en,
-    input logic       s_req_crd,
-    input logic [1:0] s_rsp_crd,
-    input logic       s_dat_crd,
-    input logic       m_snp_valid,
-    input logic       m_rsp_valid,
-    input logic       m_dat_valid,
-    input logic       m_axi_rready,
-    input logic       m_axi_bready,
-    input logic       m_axi_arvalid,
-    input logic       m_axi_awvalid,
-    input logic       m_axi_wvalid
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       shadow_rst_n,
+    input logic                       cmp_en_reg,
+    input logic                       safe,
+    input logic                       fatal,
+    input logic                       divergence,
+    input logic                       buf_error,
+    input logic                       core_ready_delayed,
+    input logic                       ram_wr_en,
+    input logic                       s_req_crd,
+    input logic [                1:0] s_rsp_crd,
+    input logic                       s_dat_crd,
+    input logic                       m_snp_valid,
+    input logic                       m_rsp_valid,
+    input logic                       m_dat_valid,
+    input logic                       m_axi_rready,
+    input logic                       m_axi_bready,
+    input logic                       m_axi_arvalid,
+    input logic                       m_axi_arready,
+    input logic [    `CHX_ARID_W-1:0] m_axi_arid,
+    input logic [`CHX_AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic                       m_axi_awvalid,
+    input logic                       m_axi_awready,
+    input logic [    `CHX_AWID_W-1:0] m_axi_awid,
+    input logic [`CHX_AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic                       m_axi_wvalid,
+    input logic                       m_axi_wready,
+    input logic [    `CHX_DATA_W-1:0] m_axi_wdata,
+    input logic [      `CHX_BE_W-1:0] m_axi_wstrb,
+    input logic                       m_axi_wlast
 );
 
   // Nothing is known before the first reset, nor the reset history before three cycles
@@ -66,74 +74,85 @@ module chx_lockstep_sva (
   a_off_no_port :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !cmp_en_reg |=> !port_busy);
 
-  // Fence in the divergent cycle, fault line in the next, both until reset
+  // Blocked in the fatal cycle, quiet in the next, no row write or snoop once fenced
   a_fatal_no_write :
-  assert property (@(posedge clk) disable iff (!reset_seen) fatal_now |-> !ram_wr_en);
+  assert property (@(posedge clk) disable iff (!reset_seen) fatal |-> !ram_wr_en);
   a_fatal_no_port :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fatal_now |=> !port_busy);
-  a_fatal_fault :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fatal_now |=> fault_reg);
-  a_fault_after_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !fatal_now && !fault_reg |=> !fault_reg);
-  a_fence_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fence_reg |=> fence_reg);
-  a_fault_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fault_reg |=> fault_reg);
-  a_fenced_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fence_reg |-> !port_busy && !ram_wr_en);
-  a_fence_is_fault :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fence_reg == fault_reg);
-
-  // Causes of the fencing cycle, kept until reset
-  a_cause_divergence :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fatal && !safe |=> !port_busy);
+  a_fatal_no_new_ar :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   divergence && !fence_reg |=> cause_reg[0]);
-  a_cause_port_buf :
+                   fatal && !safe && !(m_axi_arvalid && !m_axi_arready) |=> !m_axi_arvalid);
+  a_fatal_no_new_aw :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   buf_error && !fence_reg |=> cause_reg[1]);
-  a_cause_cfg_parity :
+                   fatal && !safe && !(m_axi_awvalid && !m_axi_awready) |=> !m_axi_awvalid);
+  a_fatal_no_new_w :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   cfg_parity_err && !fence_reg |=> cause_reg[2]);
-  a_cause_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fence_reg |=> $stable(
-      cause_reg
-  ));
-  a_cause_fenced :
+                   fatal && !safe && !(m_axi_wvalid && !m_axi_wready) |=> !m_axi_wvalid);
+  a_safe_no_write :
+  assert property (@(posedge clk) disable iff (!reset_seen) safe |-> !ram_wr_en);
+  a_safe_no_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) safe |-> !m_snp_valid);
+  a_safe_ar_only_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   (cause_reg != 3'b000) == fence_reg);
+                   safe && !(m_axi_arvalid && !m_axi_arready) |=> !m_axi_arvalid);
   a_divergence_enabled :
   assert property (@(posedge clk) disable iff (!reset_seen) divergence |-> cmp_en_reg);
 
-  // A fenced slice drives no AXI valid or ready
-  a_fenced_axi :
+  // AXI valids and payloads hold until their handshake, fenced or not, unless a port buffer is
+  // corrupt
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || buf_error)
+                   m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+                   $stable(m_axi_arid) && $stable(m_axi_araddr));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || buf_error)
+                   m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+                   $stable(m_axi_awid) && $stable(m_axi_awaddr));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || buf_error)
+                   m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
+                   $stable(m_axi_wstrb) && $stable(m_axi_wlast));
+
+  // RREADY and BREADY stay low until the compared core_ready, unless the fault manager drives
+  a_rready_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   fence_reg |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
-                   !m_axi_rready && !m_axi_bready);
+                   m_axi_rready |-> $past(core_ready_delayed) || $past(safe));
+  a_bready_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   m_axi_bready |-> $past(core_ready_delayed) || $past(safe));
 
 endmodule
 
 bind chx_lockstep chx_lockstep_sva u_lockstep_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .shadow_rst_n  (shadow_rst_n),
-    .cmp_en_reg    (cmp_en_reg),
-    .fence_reg     (fence_reg),
-    .fault_reg     (fault_reg),
-    .fatal_now     (fatal_now),
-    .divergence    (divergence),
-    .buf_error     (buf_error),
-    .cfg_parity_err(cfg_parity_err),
-    .cause_reg     (cause_reg),
-    .ram_wr_en     (ram_wr_en),
-    .s_req_crd     (s_req_crd),
-    .s_rsp_crd     (s_rsp_crd),
-    .s_dat_crd     (s_dat_crd),
-    .m_snp_valid   (m_snp_valid),
-    .m_rsp_valid   (m_rsp_valid),
-    .m_dat_valid   (m_dat_valid),
-    .m_axi_rready  (m_axi_rready),
-    .m_axi_bready  (m_axi_bready),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_wvalid  (m_axi_wvalid)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .shadow_rst_n      (shadow_rst_n),
+    .cmp_en_reg        (cmp_en_reg),
+    .safe              (safe),
+    .fatal             (fatal),
+    .divergence        (divergence),
+    .buf_error         (buf_error),
+    .core_ready_delayed(core_ready_delayed),
+    .ram_wr_en         (ram_wr_en),
+    .s_req_crd         (s_req_crd),
+    .s_rsp_crd         (s_rsp_crd),
+    .s_dat_crd         (s_dat_crd),
+    .m_snp_valid       (m_snp_valid),
+    .m_rsp_valid       (m_rsp_valid),
+    .m_dat_valid       (m_dat_valid),
+    .m_axi_rready      (m_axi_rready),
+    .m_axi_bready      (m_axi_bready),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_arid        (m_axi_arid),
+    .m_axi_araddr      (m_axi_araddr),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast)
 );

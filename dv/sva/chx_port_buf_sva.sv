@@ -8,7 +8,9 @@ module chx_port_buf_sva #(
     input logic             clk,
     input logic             rst_n,
     input logic             push_valid,
-    input logic             hold,
+    input logic             fenced,
+    input logic             drain,
+    input logic             keep_reg,
     input logic             out_valid,
     input logic [WIDTH-1:0] out_data,
     input logic             out_ready,
@@ -26,12 +28,16 @@ module chx_port_buf_sva #(
   a_valid_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !empty);
 
-  // AXI valid and payload stay until the handshake, unless an error holds the buffer
+  // AXI valid and payload stay until the handshake, fenced or not, unless an error corrupts them
   a_valid_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !out_ready && !error |=> hold || error || (out_valid && $stable(
+                   out_valid && !out_ready && !error |=> error || (out_valid && $stable(
       out_data
   )));
+
+  // A fenced buffer presents only a kept or drained entry
+  a_fenced_new :
+  assert property (@(posedge clk) disable iff (!rst_n) fenced && out_valid |-> keep_reg || drain);
 
   // Occupancy follows pushes and pops
   a_count_step :
@@ -54,7 +60,9 @@ bind chx_port_buf chx_port_buf_sva #(
     .clk       (clk),
     .rst_n     (rst_n),
     .push_valid(push_valid),
-    .hold      (hold),
+    .fenced    (fenced),
+    .drain     (drain),
+    .keep_reg  (keep_reg),
     .out_valid (out_valid),
     .out_data  (out_data),
     .out_ready (out_ready),

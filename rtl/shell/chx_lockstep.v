@@ -1,8 +1,9 @@
 // Lockstep shell of one slice. Every core input reaches the main core at once and the shadow two
 // cycles later through the input tap. Main outputs are delayed two cycles and compared with the
-// shadow's, group by group, and the first difference blocks every outbound valid, credit return
-// and row write in that same cycle and fences the slice until reset, with the fault line one
-// cycle later. AXI AR, AW and W leave through parity-protected port buffers seen as credits.
+// shadow's, group by group, and a fatal event blocks every outbound valid, credit return and row
+// write in that same cycle. Once the fault manager has fenced the slice, the port registers take
+// its answers instead. AXI AR, AW and W leave through parity-protected port buffers seen as
+// credits.
 
 `include "chx_defines.vh"
 
@@ -134,6 +135,17 @@ module chx_lockstep #(
     input wire                    main_ev_axi_err_valid,
     input wire                    main_ev_axi_err_write,
     input wire                    main_ev_proto_err_valid,
+    input wire [ `CHX_ARID_W-1:0] main_ev_axi_err_id,
+    input wire [             1:0] main_ev_axi_err_resp,
+    input wire                    main_ev_proto_err_more,
+    input wire [`CHX_AGENT_W-1:0] main_ev_proto_err_agent,
+    input wire [`CHX_PCHAN_W-1:0] main_ev_proto_err_chan,
+    input wire [             2:0] main_ev_proto_err_opcode,
+    input wire [  `CHX_PERR_W-1:0] main_ev_proto_err_reason,
+    input wire                    main_ev_quar_overflow,
+    input wire [  `CHX_QUAR_DEPTH-1:0] main_quar_valid,
+    input wire [`CHX_QUAR_DEPTH*SET_W-1:0] main_quar_set,
+    input wire [  `CHX_QUAR_DEPTH-1:0] main_quar_rebuild,
     input wire                    main_core_ready,
 
     // shadow core reset and inputs
@@ -206,6 +218,17 @@ module chx_lockstep #(
     input wire                    shadow_ev_axi_err_valid,
     input wire                    shadow_ev_axi_err_write,
     input wire                    shadow_ev_proto_err_valid,
+    input wire [ `CHX_ARID_W-1:0] shadow_ev_axi_err_id,
+    input wire [             1:0] shadow_ev_axi_err_resp,
+    input wire                    shadow_ev_proto_err_more,
+    input wire [`CHX_AGENT_W-1:0] shadow_ev_proto_err_agent,
+    input wire [`CHX_PCHAN_W-1:0] shadow_ev_proto_err_chan,
+    input wire [             2:0] shadow_ev_proto_err_opcode,
+    input wire [  `CHX_PERR_W-1:0] shadow_ev_proto_err_reason,
+    input wire                    shadow_ev_quar_overflow,
+    input wire [  `CHX_QUAR_DEPTH-1:0] shadow_quar_valid,
+    input wire [`CHX_QUAR_DEPTH*SET_W-1:0] shadow_quar_set,
+    input wire [  `CHX_QUAR_DEPTH-1:0] shadow_quar_rebuild,
     input wire                    shadow_core_ready,
 
     // tag RAM
@@ -218,11 +241,75 @@ module chx_lockstep #(
     // registers
     input  wire        cfg_scrub_en,
     input  wire [15:0] cfg_scrub_interval,
-    input  wire        cfg_parity_err,
     output wire        status_ready,
-    output wire        status_fence,
-    output wire        status_fault,
-    output wire [ 2:0] fault_cause
+
+    // comparator results for the fault manager
+    output wire divergence,
+    output wire buf_error,
+    output wire quar_overflow,
+    output wire cmp_en,
+
+    // compared flits, credits and events that passed the fence
+    output wire                    cmp_snp_valid,
+    output wire [  `CHX_SNP_W-1:0] cmp_snp_flit,
+    output wire                    cmp_rsp_valid,
+    output wire [  `CHX_RSP_W-1:0] cmp_rsp_flit,
+    output wire                    cmp_dat_valid,
+    output wire [  `CHX_DAT_W-1:0] cmp_dat_flit,
+    output wire                    cmp_req_crd,
+    output wire [             1:0] cmp_rsp_crd,
+    output wire                    cmp_dat_crd,
+    output wire                    cmp_acc_valid,
+    output wire [       TRK_W-1:0] cmp_acc_trk,
+    output wire [`CHX_AGENT_W-1:0] cmp_acc_agent,
+    output wire [`CHX_TXNID_W-1:0] cmp_acc_txnid,
+    output wire                    cmp_rel_valid,
+    output wire [       TRK_W-1:0] cmp_rel_trk,
+    output wire                    cmp_ecc_ce_valid,
+    output wire                    cmp_ecc_ue_valid,
+    output wire [       SET_W-1:0] cmp_ecc_set,
+    output wire [       WAY_W-1:0] cmp_ecc_way,
+    output wire [  `CHX_ECC_W-1:0] cmp_ecc_syndrome,
+    output wire                    cmp_ecc_index_err,
+    output wire                    cmp_axi_err_valid,
+    output wire                    cmp_axi_err_write,
+    output wire [ `CHX_ARID_W-1:0] cmp_axi_err_id,
+    output wire [             1:0] cmp_axi_err_resp,
+    output wire                    cmp_proto_err_valid,
+    output wire                    cmp_proto_err_more,
+    output wire [`CHX_AGENT_W-1:0] cmp_proto_err_agent,
+    output wire [`CHX_PCHAN_W-1:0] cmp_proto_err_chan,
+    output wire [             2:0] cmp_proto_err_opcode,
+    output wire [  `CHX_PERR_W-1:0] cmp_proto_err_reason,
+    output wire [  `CHX_QUAR_DEPTH-1:0] cmp_quar_valid,
+    output wire [`CHX_QUAR_DEPTH*SET_W-1:0] cmp_quar_set,
+    output wire [  `CHX_QUAR_DEPTH-1:0] cmp_quar_rebuild,
+
+    // fault manager
+    input  wire                  fatal,
+    input  wire                  safe,
+    input  wire                  fm_req_crd,
+    input  wire [           1:0] fm_rsp_crd,
+    input  wire                  fm_dat_crd,
+    input  wire                  fm_rsp_valid,
+    input  wire [`CHX_RSP_W-1:0] fm_rsp_flit,
+    input  wire                  fm_dat_valid,
+    input  wire [`CHX_DAT_W-1:0] fm_dat_flit,
+    input  wire                  fm_rready,
+    input  wire                  fm_bready,
+    input  wire                  fm_aw_release,
+    input  wire                  fm_w_valid,
+    input  wire                  fm_w_last,
+    output wire                  w_buf_valid,
+
+    // fault injection
+    input  wire [      `CHX_CMP_GROUPS-1:0] cmp_invert,
+    input  wire                             cmp_test_nofence,
+    output wire [      `CHX_CMP_GROUPS-1:0] group_quiet,
+    output wire                             cmp_test_seen,
+    input  wire                             pipe_flip_main,
+    input  wire                             pipe_flip_shadow,
+    input  wire [      `CHX_PIPE_BIT_W-1:0] pipe_flip_bit
 );
 
   // Group widths
@@ -234,8 +321,11 @@ module chx_lockstep #(
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
   localparam ACC_W = TRK_W + `CHX_AGENT_W + `CHX_TXNID_W;
   localparam ECC_W = SET_W + WAY_W + `CHX_ECC_W + 1;
+  localparam AXI_ERR_W = 1 + `CHX_ARID_W + 2;
+  localparam PROTO_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
+  localparam QUAR_W = `CHX_QUAR_DEPTH * (2 + SET_W);
 
-  localparam GROUPS = 13;
+  localparam GROUPS = `CHX_CMP_GROUPS;
   localparam GROUP_STATUS = 0;
   localparam GROUP_SNP = 1;
   localparam GROUP_RSP = 2;
@@ -247,28 +337,18 @@ module chx_lockstep #(
   localparam GROUP_RAM_WR = 8;
   localparam GROUP_ACC = 9;
   localparam GROUP_REL = 10;
-  localparam GROUP_ECC = 11;
-  localparam GROUP_AXI_ERR = 12;
+  localparam GROUP_EVENTS = 11;
 
   localparam TAP_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DAT_W + 6 +
       1 + `CHX_ARID_W + `CHX_DATA_W + 2 + 1 + 1 + `CHX_AWID_W + 2 + `CHX_RAM_W + 1 + 16;
 
-  localparam CAUSE_DIVERGENCE = 0;
-  localparam CAUSE_PORT_BUF = 1;
-  localparam CAUSE_CFG_PARITY = 2;
-
-  // Fence and comparator state
+  // Comparator state
   reg en_stage1_reg;
   reg cmp_en_reg;
-  reg fence_reg;
-  reg fault_reg;
   reg ready_reg;
-  reg [2:0] cause_reg;
+  reg cmp_test_seen_reg;
 
   wire [GROUPS-1:0] group_mismatch;
-  wire divergence;
-  wire buf_error;
-  wire fatal_now;
   wire block;
 
   // Port registers
@@ -284,98 +364,106 @@ module chx_lockstep #(
   reg rready_reg;
   reg bready_reg;
 
-  // Input tap
+  // Input tap. Small control inputs come first, so the pipeline test reaches them with a short
+  // bit index.
   wire ar_handshake = m_axi_arvalid && m_axi_arready;
   wire aw_handshake = m_axi_awvalid && m_axi_awready;
   wire w_handshake = m_axi_wvalid && m_axi_wready;
   wire r_handshake = m_axi_rvalid && rready_reg;
   wire b_handshake = m_axi_bvalid && bready_reg;
 
-  assign main_s_req_valid        = s_req_valid;
-  assign main_s_req_flit         = s_req_flit;
-  assign main_s_rsp_valid        = s_rsp_valid;
-  assign main_s_rsp_flit         = s_rsp_flit;
-  assign main_s_dat_valid        = s_dat_valid;
-  assign main_s_dat_flit         = s_dat_flit;
-  assign main_m_snp_crd          = m_snp_crd;
-  assign main_m_rsp_crd          = m_rsp_crd;
-  assign main_m_dat_crd          = m_dat_crd;
-  assign main_ar_crd             = ar_handshake;
-  assign main_aw_crd             = aw_handshake;
-  assign main_w_crd              = w_handshake;
-  assign main_r_event            = r_handshake;
-  assign main_r_id               = m_axi_rid;
-  assign main_r_data             = m_axi_rdata;
-  assign main_r_resp             = m_axi_rresp;
-  assign main_r_last             = m_axi_rlast;
-  assign main_b_event            = b_handshake;
-  assign main_b_id               = m_axi_bid;
-  assign main_b_resp             = m_axi_bresp;
-  assign main_ram_rd_data        = ram_rd_data;
-  assign main_cfg_scrub_en       = cfg_scrub_en;
-  assign main_cfg_scrub_interval = cfg_scrub_interval;
-
-  wire [TAP_W-1:0] tap_main = {
-    main_s_req_valid,
-    main_s_req_flit,
-    main_s_rsp_valid,
-    main_s_rsp_flit,
-    main_s_dat_valid,
-    main_s_dat_flit,
-    main_m_snp_crd,
-    main_m_rsp_crd,
-    main_m_dat_crd,
-    main_ar_crd,
-    main_aw_crd,
-    main_w_crd,
-    main_r_event,
-    main_r_id,
-    main_r_data,
-    main_r_resp,
-    main_r_last,
-    main_b_event,
-    main_b_id,
-    main_b_resp,
-    main_ram_rd_data,
-    main_cfg_scrub_en,
-    main_cfg_scrub_interval
+  wire [TAP_W-1:0] tap_in = {
+    ram_rd_data,
+    m_axi_rdata,
+    s_dat_flit,
+    m_axi_rlast,
+    m_axi_rresp,
+    m_axi_rid,
+    m_axi_bresp,
+    m_axi_bid,
+    s_rsp_flit,
+    s_req_flit,
+    cfg_scrub_interval,
+    cfg_scrub_en,
+    b_handshake,
+    r_handshake,
+    w_handshake,
+    aw_handshake,
+    ar_handshake,
+    m_dat_crd,
+    m_rsp_crd,
+    m_snp_crd,
+    s_dat_valid,
+    s_rsp_valid,
+    s_req_valid
   };
-  wire [TAP_W-1:0] tap_shadow;
+  wire [TAP_W-1:0] tap_delayed;
 
   chx_lockstep_tap #(
       .WIDTH(TAP_W)
   ) u_tap (
       .clk         (clk),
       .rst_n       (rst_n),
-      .main_in     (tap_main),
-      .shadow_in   (tap_shadow),
+      .main_in     (tap_in),
+      .shadow_in   (tap_delayed),
       .shadow_rst_n(shadow_rst_n)
   );
 
+  // pipeline test: one inverted input bit of one copy
+  wire [TAP_W-1:0] flip_mask = {{(TAP_W - 1) {1'b0}}, 1'b1} << pipe_flip_bit;
+  wire [TAP_W-1:0] tap_main = tap_in ^ (pipe_flip_main ? flip_mask : {TAP_W{1'b0}});
+  wire [TAP_W-1:0] tap_shadow = tap_delayed ^ (pipe_flip_shadow ? flip_mask : {TAP_W{1'b0}});
+
   assign {
-    shadow_s_req_valid,
-    shadow_s_req_flit,
-    shadow_s_rsp_valid,
-    shadow_s_rsp_flit,
-    shadow_s_dat_valid,
-    shadow_s_dat_flit,
-    shadow_m_snp_crd,
-    shadow_m_rsp_crd,
-    shadow_m_dat_crd,
-    shadow_ar_crd,
-    shadow_aw_crd,
-    shadow_w_crd,
-    shadow_r_event,
-    shadow_r_id,
-    shadow_r_data,
-    shadow_r_resp,
-    shadow_r_last,
-    shadow_b_event,
-    shadow_b_id,
-    shadow_b_resp,
+    main_ram_rd_data,
+    main_r_data,
+    main_s_dat_flit,
+    main_r_last,
+    main_r_resp,
+    main_r_id,
+    main_b_resp,
+    main_b_id,
+    main_s_rsp_flit,
+    main_s_req_flit,
+    main_cfg_scrub_interval,
+    main_cfg_scrub_en,
+    main_b_event,
+    main_r_event,
+    main_w_crd,
+    main_aw_crd,
+    main_ar_crd,
+    main_m_dat_crd,
+    main_m_rsp_crd,
+    main_m_snp_crd,
+    main_s_dat_valid,
+    main_s_rsp_valid,
+    main_s_req_valid
+  } = tap_main;
+
+  assign {
     shadow_ram_rd_data,
+    shadow_r_data,
+    shadow_s_dat_flit,
+    shadow_r_last,
+    shadow_r_resp,
+    shadow_r_id,
+    shadow_b_resp,
+    shadow_b_id,
+    shadow_s_rsp_flit,
+    shadow_s_req_flit,
+    shadow_cfg_scrub_interval,
     shadow_cfg_scrub_en,
-    shadow_cfg_scrub_interval
+    shadow_b_event,
+    shadow_r_event,
+    shadow_w_crd,
+    shadow_aw_crd,
+    shadow_ar_crd,
+    shadow_m_dat_crd,
+    shadow_m_rsp_crd,
+    shadow_m_snp_crd,
+    shadow_s_dat_valid,
+    shadow_s_rsp_valid,
+    shadow_s_req_valid
   } = tap_shadow;
 
   // Credits, readies and status
@@ -383,8 +471,9 @@ module chx_lockstep #(
   wire unused_status_data;
 
   chx_lockstep_cmp #(
-      .CTRL_W(STATUS_W),
-      .DATA_W(1)
+      .CTRL_W  (STATUS_W),
+      .DATA_W  (1),
+      .HAS_DATA(0)
   ) u_cmp_status (
       .clk(clk),
       .main_ctrl({
@@ -407,9 +496,11 @@ module chx_lockstep #(
         shadow_core_ready
       }),
       .shadow_data(1'b0),
+      .invert(cmp_invert[GROUP_STATUS]),
       .delayed_ctrl(status_delayed),
       .delayed_data(unused_status_data),
-      .mismatch(group_mismatch[GROUP_STATUS])
+      .mismatch(group_mismatch[GROUP_STATUS]),
+      .quiet(group_quiet[GROUP_STATUS])
   );
 
   wire s_req_crd_delayed;
@@ -447,9 +538,11 @@ module chx_lockstep #(
       .main_data   (main_m_snp_flit),
       .shadow_ctrl (shadow_m_snp_valid),
       .shadow_data (shadow_m_snp_flit),
+      .invert      (cmp_invert[GROUP_SNP]),
       .delayed_ctrl(snp_valid_delayed),
       .delayed_data(snp_flit_delayed),
-      .mismatch    (group_mismatch[GROUP_SNP])
+      .mismatch    (group_mismatch[GROUP_SNP]),
+      .quiet       (group_quiet[GROUP_SNP])
   );
 
   chx_lockstep_cmp #(
@@ -461,9 +554,11 @@ module chx_lockstep #(
       .main_data   (main_m_rsp_flit),
       .shadow_ctrl (shadow_m_rsp_valid),
       .shadow_data (shadow_m_rsp_flit),
+      .invert      (cmp_invert[GROUP_RSP]),
       .delayed_ctrl(rsp_valid_delayed),
       .delayed_data(rsp_flit_delayed),
-      .mismatch    (group_mismatch[GROUP_RSP])
+      .mismatch    (group_mismatch[GROUP_RSP]),
+      .quiet       (group_quiet[GROUP_RSP])
   );
 
   chx_lockstep_cmp #(
@@ -475,9 +570,11 @@ module chx_lockstep #(
       .main_data   (main_m_dat_flit),
       .shadow_ctrl (shadow_m_dat_valid),
       .shadow_data (shadow_m_dat_flit),
+      .invert      (cmp_invert[GROUP_DAT]),
       .delayed_ctrl(dat_valid_delayed),
       .delayed_data(dat_flit_delayed),
-      .mismatch    (group_mismatch[GROUP_DAT])
+      .mismatch    (group_mismatch[GROUP_DAT]),
+      .quiet       (group_quiet[GROUP_DAT])
   );
 
   // AXI requests
@@ -497,9 +594,11 @@ module chx_lockstep #(
       .main_data   ({main_ar_id, main_ar_line}),
       .shadow_ctrl (shadow_ar_valid),
       .shadow_data ({shadow_ar_id, shadow_ar_line}),
+      .invert      (cmp_invert[GROUP_AR]),
       .delayed_ctrl(ar_valid_delayed),
       .delayed_data(ar_delayed),
-      .mismatch    (group_mismatch[GROUP_AR])
+      .mismatch    (group_mismatch[GROUP_AR]),
+      .quiet       (group_quiet[GROUP_AR])
   );
 
   chx_lockstep_cmp #(
@@ -511,9 +610,11 @@ module chx_lockstep #(
       .main_data   ({main_aw_id, main_aw_line}),
       .shadow_ctrl (shadow_aw_valid),
       .shadow_data ({shadow_aw_id, shadow_aw_line}),
+      .invert      (cmp_invert[GROUP_AW]),
       .delayed_ctrl(aw_valid_delayed),
       .delayed_data(aw_delayed),
-      .mismatch    (group_mismatch[GROUP_AW])
+      .mismatch    (group_mismatch[GROUP_AW]),
+      .quiet       (group_quiet[GROUP_AW])
   );
 
   chx_lockstep_cmp #(
@@ -525,9 +626,11 @@ module chx_lockstep #(
       .main_data   ({main_w_data, main_w_strb, main_w_last}),
       .shadow_ctrl (shadow_w_valid),
       .shadow_data ({shadow_w_data, shadow_w_strb, shadow_w_last}),
+      .invert      (cmp_invert[GROUP_W]),
       .delayed_ctrl(w_valid_delayed),
       .delayed_data(w_delayed),
-      .mismatch    (group_mismatch[GROUP_W])
+      .mismatch    (group_mismatch[GROUP_W]),
+      .quiet       (group_quiet[GROUP_W])
   );
 
   // Tag-RAM read address, compared two cycles after it reached the RAM
@@ -543,9 +646,11 @@ module chx_lockstep #(
       .main_data   ({main_ram_rd_bank, main_ram_rd_index}),
       .shadow_ctrl (shadow_ram_rd_en),
       .shadow_data ({shadow_ram_rd_bank, shadow_ram_rd_index}),
+      .invert      (cmp_invert[GROUP_RAM_RD]),
       .delayed_ctrl(unused_ram_rd_en),
       .delayed_data(unused_ram_rd),
-      .mismatch    (group_mismatch[GROUP_RAM_RD])
+      .mismatch    (group_mismatch[GROUP_RAM_RD]),
+      .quiet       (group_quiet[GROUP_RAM_RD])
   );
 
   // Row writes
@@ -561,20 +666,17 @@ module chx_lockstep #(
       .main_data   ({main_ram_wr_bank, main_ram_wr_index, main_ram_wr_data}),
       .shadow_ctrl (shadow_ram_wr_en),
       .shadow_data ({shadow_ram_wr_bank, shadow_ram_wr_index, shadow_ram_wr_data}),
+      .invert      (cmp_invert[GROUP_RAM_WR]),
       .delayed_ctrl(ram_wr_en_delayed),
       .delayed_data(ram_wr_delayed),
-      .mismatch    (group_mismatch[GROUP_RAM_WR])
+      .mismatch    (group_mismatch[GROUP_RAM_WR]),
+      .quiet       (group_quiet[GROUP_RAM_WR])
   );
 
-  // Events. No unit consumes the compared events at present, so only their mismatch is used.
-  wire unused_acc_valid;
-  wire [ACC_W-1:0] unused_acc;
-  wire unused_rel_valid;
-  wire [TRK_W-1:0] unused_rel;
-  wire [1:0] unused_ecc_valid;
-  wire [ECC_W-1:0] unused_ecc;
-  wire unused_axi_err_valid;
-  wire unused_axi_err;
+  // Acceptance and release events
+  wire acc_valid_delayed;
+  wire [ACC_W-1:0] acc_delayed;
+  wire rel_valid_delayed;
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
@@ -585,9 +687,11 @@ module chx_lockstep #(
       .main_data   ({main_acc_trk, main_acc_agent, main_acc_txnid}),
       .shadow_ctrl (shadow_acc_valid),
       .shadow_data ({shadow_acc_trk, shadow_acc_agent, shadow_acc_txnid}),
-      .delayed_ctrl(unused_acc_valid),
-      .delayed_data(unused_acc),
-      .mismatch    (group_mismatch[GROUP_ACC])
+      .invert      (cmp_invert[GROUP_ACC]),
+      .delayed_ctrl(acc_valid_delayed),
+      .delayed_data(acc_delayed),
+      .mismatch    (group_mismatch[GROUP_ACC]),
+      .quiet       (group_quiet[GROUP_ACC])
   );
 
   chx_lockstep_cmp #(
@@ -599,10 +703,25 @@ module chx_lockstep #(
       .main_data   (main_rel_trk),
       .shadow_ctrl (shadow_rel_valid),
       .shadow_data (shadow_rel_trk),
-      .delayed_ctrl(unused_rel_valid),
-      .delayed_data(unused_rel),
-      .mismatch    (group_mismatch[GROUP_REL])
+      .invert      (cmp_invert[GROUP_REL]),
+      .delayed_ctrl(rel_valid_delayed),
+      .delayed_data(cmp_rel_trk),
+      .mismatch    (group_mismatch[GROUP_REL]),
+      .quiet       (group_quiet[GROUP_REL])
   );
+
+  // Error and quarantine events form one group of four comparators. Each event's payload is
+  // compared only with its own valid, because payload flops carry no reset.
+  wire [1:0] ecc_valid_delayed;
+  wire [ECC_W-1:0] ecc_delayed;
+  wire axi_err_valid_delayed;
+  wire [AXI_ERR_W-1:0] axi_err_delayed;
+  wire [1:0] proto_valid_delayed;
+  wire [PROTO_W-1:0] proto_delayed;
+  wire [QUAR_W:0] quar_delayed;
+  wire unused_quar_data;
+  wire [3:0] event_mismatch;
+  wire [3:0] event_quiet;
 
   chx_lockstep_cmp #(
       .CTRL_W(2),
@@ -615,56 +734,158 @@ module chx_lockstep #(
       .shadow_data({
         shadow_ev_ecc_set, shadow_ev_ecc_way, shadow_ev_ecc_syndrome, shadow_ev_ecc_index_err
       }),
-      .delayed_ctrl(unused_ecc_valid),
-      .delayed_data(unused_ecc),
-      .mismatch(group_mismatch[GROUP_ECC])
+      .invert(cmp_invert[GROUP_EVENTS]),
+      .delayed_ctrl(ecc_valid_delayed),
+      .delayed_data(ecc_delayed),
+      .mismatch(event_mismatch[0]),
+      .quiet(event_quiet[0])
   );
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
-      .DATA_W(1)
+      .DATA_W(AXI_ERR_W)
   ) u_cmp_axi_err (
       .clk         (clk),
       .main_ctrl   (main_ev_axi_err_valid),
-      .main_data   (main_ev_axi_err_write),
+      .main_data   ({main_ev_axi_err_write, main_ev_axi_err_id, main_ev_axi_err_resp}),
       .shadow_ctrl (shadow_ev_axi_err_valid),
-      .shadow_data (shadow_ev_axi_err_write),
-      .delayed_ctrl(unused_axi_err_valid),
-      .delayed_data(unused_axi_err),
-      .mismatch    (group_mismatch[GROUP_AXI_ERR])
+      .shadow_data ({shadow_ev_axi_err_write, shadow_ev_axi_err_id, shadow_ev_axi_err_resp}),
+      .invert      (1'b0),
+      .delayed_ctrl(axi_err_valid_delayed),
+      .delayed_data(axi_err_delayed),
+      .mismatch    (event_mismatch[1]),
+      .quiet       (event_quiet[1])
   );
 
-  // Fence
-  assign divergence = cmp_en_reg && (|group_mismatch);
-  assign fatal_now = divergence || buf_error || cfg_parity_err;
-  assign block = !rst_n || !cmp_en_reg || fence_reg || fatal_now;
+  chx_lockstep_cmp #(
+      .CTRL_W(2),
+      .DATA_W(PROTO_W)
+  ) u_cmp_proto (
+      .clk(clk),
+      .main_ctrl({main_ev_proto_err_valid, main_ev_proto_err_more}),
+      .main_data({
+        main_ev_proto_err_agent,
+        main_ev_proto_err_chan,
+        main_ev_proto_err_opcode,
+        main_ev_proto_err_reason
+      }),
+      .shadow_ctrl({shadow_ev_proto_err_valid, shadow_ev_proto_err_more}),
+      .shadow_data({
+        shadow_ev_proto_err_agent,
+        shadow_ev_proto_err_chan,
+        shadow_ev_proto_err_opcode,
+        shadow_ev_proto_err_reason
+      }),
+      .invert(1'b0),
+      .delayed_ctrl(proto_valid_delayed),
+      .delayed_data(proto_delayed),
+      .mismatch(event_mismatch[2]),
+      .quiet(event_quiet[2])
+  );
+
+  // quarantine table state, set fields masked by their valid bits so all of it is control
+  wire [QUAR_W:0] main_quar;
+  wire [QUAR_W:0] shadow_quar;
+
+  genvar q;
+  generate
+    for (q = 0; q < `CHX_QUAR_DEPTH; q = q + 1) begin : g_quar
+      assign main_quar[q*(2+SET_W)+:2+SET_W] = {
+        main_quar_valid[q], main_quar_rebuild[q], main_quar_set[q*SET_W+:SET_W] & {SET_W{main_quar_valid[q]}}
+      };
+      assign shadow_quar[q*(2+SET_W)+:2+SET_W] = {
+        shadow_quar_valid[q],
+        shadow_quar_rebuild[q],
+        shadow_quar_set[q*SET_W+:SET_W] & {SET_W{shadow_quar_valid[q]}}
+      };
+    end
+  endgenerate
+
+  assign main_quar[QUAR_W]   = main_ev_quar_overflow;
+  assign shadow_quar[QUAR_W] = shadow_ev_quar_overflow;
+
+  chx_lockstep_cmp #(
+      .CTRL_W(QUAR_W + 1),
+      .DATA_W(1)
+  ) u_cmp_quar (
+      .clk         (clk),
+      .main_ctrl   (main_quar),
+      .main_data   (1'b0),
+      .shadow_ctrl (shadow_quar),
+      .shadow_data (1'b0),
+      .invert      (1'b0),
+      .delayed_ctrl(quar_delayed),
+      .delayed_data(unused_quar_data),
+      .mismatch    (event_mismatch[3]),
+      .quiet       (event_quiet[3])
+  );
+
+  assign group_mismatch[GROUP_EVENTS] = |event_mismatch;
+  assign group_quiet[GROUP_EVENTS] = &event_quiet;
+
+  // Divergence. A forced comparator-test mismatch counts only when the test asks for the fence.
+  wire [GROUPS-1:0] test_mask = cmp_test_nofence ? cmp_invert : {GROUPS{1'b0}};
+
+  assign divergence = cmp_en_reg && (|(group_mismatch & ~test_mask));
+  assign quar_overflow = cmp_en_reg && quar_delayed[QUAR_W];
+  assign block = !rst_n || !cmp_en_reg || safe || fatal;
+  assign cmp_en = cmp_en_reg;
 
   // The comparator is enabled two cycles after reset, when the shadow has left its own reset and
   // the main output delay holds only post-reset values.
   always @(posedge clk) begin
     if (!rst_n) begin
-      en_stage1_reg <= 1'b0;
-      cmp_en_reg    <= 1'b0;
-      fence_reg     <= 1'b0;
-      fault_reg     <= 1'b0;
-      ready_reg     <= 1'b0;
-      cause_reg     <= 3'b000;
+      en_stage1_reg     <= 1'b0;
+      cmp_en_reg        <= 1'b0;
+      ready_reg         <= 1'b0;
+      cmp_test_seen_reg <= 1'b0;
     end else begin
-      en_stage1_reg <= 1'b1;
-      cmp_en_reg    <= en_stage1_reg;
-      fence_reg     <= fence_reg || fatal_now;
-      fault_reg     <= fault_reg || fatal_now;
-      ready_reg     <= cmp_en_reg && core_ready_delayed;
-      if (!fence_reg) begin
-        cause_reg[CAUSE_DIVERGENCE] <= divergence;
-        cause_reg[CAUSE_PORT_BUF]   <= buf_error;
-        cause_reg[CAUSE_CFG_PARITY] <= cfg_parity_err;
-      end
+      en_stage1_reg     <= 1'b1;
+      cmp_en_reg        <= en_stage1_reg;
+      ready_reg         <= cmp_en_reg && core_ready_delayed;
+      cmp_test_seen_reg <= cmp_en_reg && (|(group_mismatch & test_mask));
     end
   end
 
-  // Outbound port registers
+  assign cmp_test_seen = cmp_test_seen_reg;
+
+  // Compared outputs that passed the fence
   wire pass = !block;
+
+  assign cmp_snp_valid = snp_valid_delayed && pass;
+  assign cmp_snp_flit = snp_flit_delayed;
+  assign cmp_rsp_valid = rsp_valid_delayed && pass;
+  assign cmp_rsp_flit = rsp_flit_delayed;
+  assign cmp_dat_valid = dat_valid_delayed && pass;
+  assign cmp_dat_flit = dat_flit_delayed;
+  assign cmp_req_crd = s_req_crd_delayed && pass;
+  assign cmp_rsp_crd = s_rsp_crd_delayed & {2{pass}};
+  assign cmp_dat_crd = s_dat_crd_delayed && pass;
+  assign cmp_acc_valid = acc_valid_delayed && pass;
+  assign {cmp_acc_trk, cmp_acc_agent, cmp_acc_txnid} = acc_delayed;
+  assign cmp_rel_valid = rel_valid_delayed && pass;
+  assign cmp_ecc_ce_valid = ecc_valid_delayed[1] && pass;
+  assign cmp_ecc_ue_valid = ecc_valid_delayed[0] && pass;
+  assign {cmp_ecc_set, cmp_ecc_way, cmp_ecc_syndrome, cmp_ecc_index_err} = ecc_delayed;
+  assign cmp_axi_err_valid = axi_err_valid_delayed && pass;
+  assign {cmp_axi_err_write, cmp_axi_err_id, cmp_axi_err_resp} = axi_err_delayed;
+  assign cmp_proto_err_valid = proto_valid_delayed[1] && pass;
+  assign cmp_proto_err_more = proto_valid_delayed[0] && pass;
+  assign {cmp_proto_err_agent, cmp_proto_err_chan, cmp_proto_err_opcode, cmp_proto_err_reason} =
+      proto_delayed;
+
+  generate
+    for (q = 0; q < `CHX_QUAR_DEPTH; q = q + 1) begin : g_quar_out
+      assign cmp_quar_valid[q] = quar_delayed[q*(2+SET_W)+1+SET_W] && pass;
+      assign cmp_quar_rebuild[q] = quar_delayed[q*(2+SET_W)+SET_W] && pass;
+      assign cmp_quar_set[q*SET_W+:SET_W] = quar_delayed[q*(2+SET_W)+:SET_W];
+    end
+  endgenerate
+
+  // Outbound port registers, from the cores until the fence and from the fault manager after it.
+  // RREADY and BREADY also wait for the compared core_ready, so they stay low in the sweep.
+  wire rsp_load = safe ? fm_rsp_valid : cmp_rsp_valid;
+  wire dat_load = safe ? fm_dat_valid : cmp_dat_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -677,26 +898,26 @@ module chx_lockstep #(
       rready_reg      <= 1'b0;
       bready_reg      <= 1'b0;
     end else begin
-      s_req_crd_reg   <= s_req_crd_delayed && pass;
-      s_rsp_crd_reg   <= s_rsp_crd_delayed & {2{pass}};
-      s_dat_crd_reg   <= s_dat_crd_delayed && pass;
-      m_snp_valid_reg <= snp_valid_delayed && pass;
-      m_rsp_valid_reg <= rsp_valid_delayed && pass;
-      m_dat_valid_reg <= dat_valid_delayed && pass;
-      rready_reg      <= rready_delayed && pass;
-      bready_reg      <= bready_delayed && pass;
+      s_req_crd_reg   <= safe ? fm_req_crd : cmp_req_crd;
+      s_rsp_crd_reg   <= safe ? fm_rsp_crd : cmp_rsp_crd;
+      s_dat_crd_reg   <= safe ? fm_dat_crd : cmp_dat_crd;
+      m_snp_valid_reg <= cmp_snp_valid;
+      m_rsp_valid_reg <= rsp_load;
+      m_dat_valid_reg <= dat_load;
+      rready_reg      <= safe ? fm_rready : (rready_delayed && core_ready_delayed && pass);
+      bready_reg      <= safe ? fm_bready : (bready_delayed && core_ready_delayed && pass);
     end
   end
 
   always @(posedge clk) begin
-    if (snp_valid_delayed && pass) begin
+    if (cmp_snp_valid) begin
       m_snp_flit_reg <= snp_flit_delayed;
     end
-    if (rsp_valid_delayed && pass) begin
-      m_rsp_flit_reg <= rsp_flit_delayed;
+    if (rsp_load) begin
+      m_rsp_flit_reg <= safe ? fm_rsp_flit : rsp_flit_delayed;
     end
-    if (dat_valid_delayed && pass) begin
-      m_dat_flit_reg <= dat_flit_delayed;
+    if (dat_load) begin
+      m_dat_flit_reg <= safe ? fm_dat_flit : dat_flit_delayed;
     end
   end
 
@@ -712,13 +933,14 @@ module chx_lockstep #(
   assign m_axi_rready = rready_reg;
   assign m_axi_bready = bready_reg;
 
-  // AXI port buffers. A fenced slice drops its AXI valids, even before a handshake, because an
-  // entry or pointer of a slice in an unknown state could send a write to any address.
+  // AXI port buffers. Once fenced, a buffer keeps a valid that has not had its handshake and
+  // presents nothing new, except AWs that the fault manager releases for W beats already sent.
   wire ar_error;
   wire aw_error;
   wire w_error;
   wire [`CHX_LINE_W-1:0] ar_port_line;
   wire [`CHX_LINE_W-1:0] aw_port_line;
+  wire [W_W-1:0] w_buf_data;
 
   assign buf_error = ar_error || aw_error || w_error;
 
@@ -731,7 +953,8 @@ module chx_lockstep #(
       .rst_n     (rst_n),
       .push_valid(ar_valid_delayed && pass),
       .push_data (ar_delayed),
-      .hold      (fence_reg),
+      .fenced    (safe),
+      .drain     (1'b0),
       .out_valid (m_axi_arvalid),
       .out_data  ({m_axi_arid, ar_port_line}),
       .out_ready (m_axi_arready),
@@ -747,7 +970,8 @@ module chx_lockstep #(
       .rst_n     (rst_n),
       .push_valid(aw_valid_delayed && pass),
       .push_data (aw_delayed),
-      .hold      (fence_reg),
+      .fenced    (safe),
+      .drain     (fm_aw_release),
       .out_valid (m_axi_awvalid),
       .out_data  ({m_axi_awid, aw_port_line}),
       .out_ready (m_axi_awready),
@@ -763,12 +987,18 @@ module chx_lockstep #(
       .rst_n     (rst_n),
       .push_valid(w_valid_delayed && pass),
       .push_data (w_delayed),
-      .hold      (fence_reg),
-      .out_valid (m_axi_wvalid),
-      .out_data  ({m_axi_wdata, m_axi_wstrb, m_axi_wlast}),
+      .fenced    (safe),
+      .drain     (1'b0),
+      .out_valid (w_buf_valid),
+      .out_data  (w_buf_data),
       .out_ready (m_axi_wready),
       .error     (w_error)
   );
+
+  // zero-strobe W beats of the fault manager when the buffer presents nothing
+  assign m_axi_wvalid = w_buf_valid || fm_w_valid;
+  assign {m_axi_wdata, m_axi_wstrb, m_axi_wlast} = w_buf_valid ? w_buf_data :
+      {{`CHX_DATA_W{1'b0}}, {`CHX_BE_W{1'b0}}, fm_w_last};
 
   assign m_axi_araddr = {ar_port_line, {`CHX_OFFSET_W{1'b0}}};
   assign m_axi_arlen = `CHX_AXI_LEN;
@@ -783,10 +1013,6 @@ module chx_lockstep #(
   assign ram_wr_en = ram_wr_en_delayed && pass;
   assign {ram_wr_bank, ram_wr_index, ram_wr_data} = ram_wr_delayed;
 
-  // Status
   assign status_ready = ready_reg;
-  assign status_fence = fence_reg;
-  assign status_fault = fault_reg;
-  assign fault_cause = cause_reg;
 
 endmodule

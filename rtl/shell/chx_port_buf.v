@@ -1,7 +1,8 @@
 // AXI port buffer behind the comparator. Entries carry even parity and both pointers are kept
 // twice. Every occupied entry is checked in every cycle and a parity or pointer error is reported
 // at once. A push into a full buffer is dropped and reported from the next cycle, which keeps the
-// error off the push path. The owner holds the output valid low once the slice is fenced.
+// error off the push path. Once the slice is fenced the buffer keeps a valid that has not had its
+// handshake, as AXI requires, and presents a new entry only while its owner drains it.
 
 module chx_port_buf #(
     parameter WIDTH = 1,
@@ -12,7 +13,8 @@ module chx_port_buf #(
     input  wire             rst_n,
     input  wire             push_valid,
     input  wire [WIDTH-1:0] push_data,
-    input  wire             hold,
+    input  wire             fenced,
+    input  wire             drain,
     output wire             out_valid,
     output wire [WIDTH-1:0] out_data,
     input  wire             out_ready,
@@ -28,6 +30,7 @@ module chx_port_buf #(
   reg  [          PTR_W:0] rd_ptr_reg;
   reg  [          PTR_W:0] rd_ptr_copy_reg;
   reg                      overflow_reg;
+  reg                      keep_reg;
 
   wire [          PTR_W:0] count = wr_ptr_reg - rd_ptr_reg;
   wire                     empty = (count == {(PTR_W + 1) {1'b0}});
@@ -42,7 +45,7 @@ module chx_port_buf #(
     end
   end
 
-  // duplicated pointers
+  // duplicated pointers and the pending valid
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_reg      <= {(PTR_W + 1) {1'b0}};
@@ -50,7 +53,9 @@ module chx_port_buf #(
       rd_ptr_reg      <= {(PTR_W + 1) {1'b0}};
       rd_ptr_copy_reg <= {(PTR_W + 1) {1'b0}};
       overflow_reg    <= 1'b0;
+      keep_reg        <= 1'b0;
     end else begin
+      keep_reg <= out_valid && !out_ready;
       if (push_valid && full) begin
         overflow_reg <= 1'b1;
       end
@@ -81,7 +86,7 @@ module chx_port_buf #(
   wire pointer_err = (wr_ptr_reg != wr_ptr_copy_reg) || (rd_ptr_reg != rd_ptr_copy_reg) ||
       (count > DEPTH_COUNT);
   assign error     = (|parity_err) || pointer_err || overflow_reg;
-  assign out_valid = !empty && !hold;
+  assign out_valid = !empty && (!fenced || keep_reg || drain);
   assign out_data  = store_reg[rd_ptr_reg[PTR_W-1:0]*ENTRY_W+:WIDTH];
 
 endmodule

@@ -149,6 +149,17 @@ module chx_slice #(
   wire                    main_ev_axi_err_valid;
   wire                    main_ev_axi_err_write;
   wire                    main_ev_proto_err_valid;
+  wire [ `CHX_ARID_W-1:0] main_ev_axi_err_id;
+  wire [             1:0] main_ev_axi_err_resp;
+  wire                    main_ev_proto_err_more;
+  wire [`CHX_AGENT_W-1:0] main_ev_proto_err_agent;
+  wire [`CHX_PCHAN_W-1:0] main_ev_proto_err_chan;
+  wire [             2:0] main_ev_proto_err_opcode;
+  wire [ `CHX_PERR_W-1:0] main_ev_proto_err_reason;
+  wire                    main_ev_quar_overflow;
+  wire [`CHX_QUAR_DEPTH-1:0] main_quar_valid;
+  wire [`CHX_QUAR_DEPTH*SET_W-1:0] main_quar_set;
+  wire [`CHX_QUAR_DEPTH-1:0] main_quar_rebuild;
   wire                    main_core_ready;
 
   // shadow core signals
@@ -218,6 +229,17 @@ module chx_slice #(
   wire                    shadow_ev_axi_err_valid;
   wire                    shadow_ev_axi_err_write;
   wire                    shadow_ev_proto_err_valid;
+  wire [ `CHX_ARID_W-1:0] shadow_ev_axi_err_id;
+  wire [             1:0] shadow_ev_axi_err_resp;
+  wire                    shadow_ev_proto_err_more;
+  wire [`CHX_AGENT_W-1:0] shadow_ev_proto_err_agent;
+  wire [`CHX_PCHAN_W-1:0] shadow_ev_proto_err_chan;
+  wire [             2:0] shadow_ev_proto_err_opcode;
+  wire [ `CHX_PERR_W-1:0] shadow_ev_proto_err_reason;
+  wire                    shadow_ev_quar_overflow;
+  wire [`CHX_QUAR_DEPTH-1:0] shadow_quar_valid;
+  wire [`CHX_QUAR_DEPTH*SET_W-1:0] shadow_quar_set;
+  wire [`CHX_QUAR_DEPTH-1:0] shadow_quar_rebuild;
   wire                    shadow_core_ready;
   // shell, RAM and register signals
   wire                    shadow_rst_n;
@@ -225,14 +247,169 @@ module chx_slice #(
   wire [ `CHX_BANK_W-1:0] ram_wr_bank;
   wire [`CHX_INDEX_W-1:0] ram_wr_index;
   wire [  `CHX_RAM_W-1:0] ram_wr_data;
+  wire [  `CHX_RAM_W-1:0] ram_wr_data_inj;
   wire [  `CHX_RAM_W-1:0] ram_rd_data;
+  wire [  `CHX_RAM_W-1:0] ram_rd_data_inj;
   wire                    cfg_scrub_en;
   wire [            15:0] cfg_scrub_interval;
   wire                    cfg_parity_err;
   wire                    status_ready;
   wire                    status_fence;
   wire                    status_fault;
-  wire [             2:0] fault_cause;
+  wire [`CHX_CAUSE_W-1:0] fault_cause;
+
+  // comparator results and compared events
+  wire                    divergence;
+  wire                    buf_error;
+  wire                    quar_overflow;
+  wire                    cmp_en;
+  wire                    cmp_snp_valid;
+  wire [  `CHX_SNP_W-1:0] cmp_snp_flit;
+  wire                    cmp_rsp_valid;
+  wire [  `CHX_RSP_W-1:0] cmp_rsp_flit;
+  wire                    cmp_dat_valid;
+  wire [  `CHX_DAT_W-1:0] cmp_dat_flit;
+  wire                    cmp_req_crd;
+  wire [             1:0] cmp_rsp_crd;
+  wire                    cmp_dat_crd;
+  wire                    cmp_acc_valid;
+  wire [       TRK_W-1:0] cmp_acc_trk;
+  wire [`CHX_AGENT_W-1:0] cmp_acc_agent;
+  wire [`CHX_TXNID_W-1:0] cmp_acc_txnid;
+  wire                    cmp_rel_valid;
+  wire [       TRK_W-1:0] cmp_rel_trk;
+  wire                    cmp_ecc_ce_valid;
+  wire                    cmp_ecc_ue_valid;
+  wire [       SET_W-1:0] cmp_ecc_set;
+  wire [       WAY_W-1:0] cmp_ecc_way;
+  wire [  `CHX_ECC_W-1:0] cmp_ecc_syndrome;
+  wire                    cmp_ecc_index_err;
+  wire                    cmp_axi_err_valid;
+  wire                    cmp_axi_err_write;
+  wire [ `CHX_ARID_W-1:0] cmp_axi_err_id;
+  wire [             1:0] cmp_axi_err_resp;
+  wire                    cmp_proto_err_valid;
+  wire                    cmp_proto_err_more;
+  wire [`CHX_AGENT_W-1:0] cmp_proto_err_agent;
+  wire [`CHX_PCHAN_W-1:0] cmp_proto_err_chan;
+  wire [             2:0] cmp_proto_err_opcode;
+  wire [ `CHX_PERR_W-1:0] cmp_proto_err_reason;
+  wire [`CHX_QUAR_DEPTH-1:0] cmp_quar_valid;
+  wire [`CHX_QUAR_DEPTH*SET_W-1:0] cmp_quar_set;
+  wire [`CHX_QUAR_DEPTH-1:0] cmp_quar_rebuild;
+
+  // fault manager
+  wire                    fatal;
+  wire                    drained;
+  wire                    ev_retry_valid;
+  wire                    fm_req_crd;
+  wire [             1:0] fm_rsp_crd;
+  wire                    fm_dat_crd;
+  wire                    fm_rsp_valid;
+  wire [  `CHX_RSP_W-1:0] fm_rsp_flit;
+  wire                    fm_dat_valid;
+  wire [  `CHX_DAT_W-1:0] fm_dat_flit;
+  wire                    fm_rready;
+  wire                    fm_bready;
+  wire                    fm_aw_release;
+  wire                    fm_w_valid;
+  wire                    fm_w_last;
+  wire                    w_buf_valid;
+
+  // fault injection
+  wire                        inj_array_arm;
+  wire [  `CHX_INJ_TGT_W-1:0] inj_array_target;
+  wire [           SET_W-1:0] inj_array_set;
+  wire [                 3:0] inj_array_way;
+  wire [                 5:0] inj_array_bit0;
+  wire [                 5:0] inj_array_bit1;
+  wire                        inj_array_double;
+  wire                        inj_cmp_arm;
+  wire [`CHX_CMP_GROUP_W-1:0] inj_cmp_group;
+  wire                        inj_cmp_fence;
+  wire                        inj_pipe_arm;
+  wire                        inj_pipe_shadow;
+  wire [ `CHX_PIPE_BIT_W-1:0] inj_pipe_bit;
+  wire [`CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger;
+  wire [                15:0] inj_pipe_count;
+  wire [                 2:0] inj_fired;
+  wire                        cmp_test_seen;
+  wire [ `CHX_CMP_GROUPS-1:0] cmp_invert;
+  wire                        cmp_test_nofence;
+  wire [ `CHX_CMP_GROUPS-1:0] group_quiet;
+  wire                        pipe_flip_main;
+  wire                        pipe_flip_shadow;
+  wire [ `CHX_PIPE_BIT_W-1:0] pipe_flip_bit;
+
+  // Core event outputs that chx_slice_core does not drive yet. Both copies read zero, so the
+  // comparator sees no difference, and the core ports replace these lines once they exist.
+  assign main_ev_axi_err_id = {`CHX_ARID_W{1'b0}};
+  assign main_ev_axi_err_resp = 2'b00;
+  assign main_ev_proto_err_more = 1'b0;
+  assign main_ev_proto_err_agent = {`CHX_AGENT_W{1'b0}};
+  assign main_ev_proto_err_chan = {`CHX_PCHAN_W{1'b0}};
+  assign main_ev_proto_err_opcode = 3'd0;
+  assign main_ev_proto_err_reason = {`CHX_PERR_W{1'b0}};
+  assign main_ev_quar_overflow = 1'b0;
+  assign main_quar_valid = {`CHX_QUAR_DEPTH{1'b0}};
+  assign main_quar_set = {(`CHX_QUAR_DEPTH * SET_W) {1'b0}};
+  assign main_quar_rebuild = {`CHX_QUAR_DEPTH{1'b0}};
+  assign shadow_ev_axi_err_id = {`CHX_ARID_W{1'b0}};
+  assign shadow_ev_axi_err_resp = 2'b00;
+  assign shadow_ev_proto_err_more = 1'b0;
+  assign shadow_ev_proto_err_agent = {`CHX_AGENT_W{1'b0}};
+  assign shadow_ev_proto_err_chan = {`CHX_PCHAN_W{1'b0}};
+  assign shadow_ev_proto_err_opcode = 3'd0;
+  assign shadow_ev_proto_err_reason = {`CHX_PERR_W{1'b0}};
+  assign shadow_ev_quar_overflow = 1'b0;
+  assign shadow_quar_valid = {`CHX_QUAR_DEPTH{1'b0}};
+  assign shadow_quar_set = {(`CHX_QUAR_DEPTH * SET_W) {1'b0}};
+  assign shadow_quar_rebuild = {`CHX_QUAR_DEPTH{1'b0}};
+
+  // Injection controls that chx_regs does not drive yet, and the register inputs it does not
+  // take yet. The chx_regs ports of the shell interface table replace these lines.
+  assign inj_array_arm = 1'b0;
+  assign inj_array_target = `CHX_INJ_ARRAY_WRITE;
+  assign inj_array_set = {SET_W{1'b0}};
+  assign inj_array_way = 4'd0;
+  assign inj_array_bit0 = 6'd0;
+  assign inj_array_bit1 = 6'd0;
+  assign inj_array_double = 1'b0;
+  assign inj_cmp_arm = 1'b0;
+  assign inj_cmp_group = {`CHX_CMP_GROUP_W{1'b0}};
+  assign inj_cmp_fence = 1'b0;
+  assign inj_pipe_arm = 1'b0;
+  assign inj_pipe_shadow = 1'b0;
+  assign inj_pipe_bit = {`CHX_PIPE_BIT_W{1'b0}};
+  assign inj_pipe_trigger = `CHX_PIPE_TRIG_CYCLE;
+  assign inj_pipe_count = 16'd0;
+
+  wire unused_regs_inputs = ^{
+    inj_fired,
+    cmp_test_seen,
+    ev_retry_valid,
+    drained,
+    fault_cause[`CHX_CAUSE_QUAR_OVF],
+    cmp_ecc_ce_valid,
+    cmp_ecc_ue_valid,
+    cmp_ecc_set,
+    cmp_ecc_way,
+    cmp_ecc_syndrome,
+    cmp_ecc_index_err,
+    cmp_axi_err_valid,
+    cmp_axi_err_write,
+    cmp_axi_err_id,
+    cmp_axi_err_resp,
+    cmp_proto_err_valid,
+    cmp_proto_err_more,
+    cmp_proto_err_agent,
+    cmp_proto_err_chan,
+    cmp_proto_err_opcode,
+    cmp_proto_err_reason,
+    cmp_quar_valid,
+    cmp_quar_set,
+    cmp_quar_rebuild
+  };
 
   // Cores
   chx_slice_core #(
@@ -521,6 +698,17 @@ module chx_slice #(
       .main_ev_axi_err_valid    (main_ev_axi_err_valid),
       .main_ev_axi_err_write    (main_ev_axi_err_write),
       .main_ev_proto_err_valid  (main_ev_proto_err_valid),
+      .main_ev_axi_err_id(main_ev_axi_err_id),
+      .main_ev_axi_err_resp(main_ev_axi_err_resp),
+      .main_ev_proto_err_more(main_ev_proto_err_more),
+      .main_ev_proto_err_agent(main_ev_proto_err_agent),
+      .main_ev_proto_err_chan(main_ev_proto_err_chan),
+      .main_ev_proto_err_opcode(main_ev_proto_err_opcode),
+      .main_ev_proto_err_reason(main_ev_proto_err_reason),
+      .main_ev_quar_overflow(main_ev_quar_overflow),
+      .main_quar_valid(main_quar_valid),
+      .main_quar_set(main_quar_set),
+      .main_quar_rebuild(main_quar_rebuild),
       .main_core_ready          (main_core_ready),
       .shadow_s_req_valid       (shadow_s_req_valid),
       .shadow_s_req_flit        (shadow_s_req_flit),
@@ -588,20 +776,193 @@ module chx_slice #(
       .shadow_ev_axi_err_valid  (shadow_ev_axi_err_valid),
       .shadow_ev_axi_err_write  (shadow_ev_axi_err_write),
       .shadow_ev_proto_err_valid(shadow_ev_proto_err_valid),
+      .shadow_ev_axi_err_id(shadow_ev_axi_err_id),
+      .shadow_ev_axi_err_resp(shadow_ev_axi_err_resp),
+      .shadow_ev_proto_err_more(shadow_ev_proto_err_more),
+      .shadow_ev_proto_err_agent(shadow_ev_proto_err_agent),
+      .shadow_ev_proto_err_chan(shadow_ev_proto_err_chan),
+      .shadow_ev_proto_err_opcode(shadow_ev_proto_err_opcode),
+      .shadow_ev_proto_err_reason(shadow_ev_proto_err_reason),
+      .shadow_ev_quar_overflow(shadow_ev_quar_overflow),
+      .shadow_quar_valid(shadow_quar_valid),
+      .shadow_quar_set(shadow_quar_set),
+      .shadow_quar_rebuild(shadow_quar_rebuild),
       .shadow_core_ready        (shadow_core_ready),
       .shadow_rst_n             (shadow_rst_n),
-      .ram_rd_data              (ram_rd_data),
+      .ram_rd_data              (ram_rd_data_inj),
       .ram_wr_en                (ram_wr_en),
       .ram_wr_bank              (ram_wr_bank),
       .ram_wr_index             (ram_wr_index),
       .ram_wr_data              (ram_wr_data),
       .cfg_scrub_en             (cfg_scrub_en),
       .cfg_scrub_interval       (cfg_scrub_interval),
-      .cfg_parity_err           (cfg_parity_err),
       .status_ready             (status_ready),
-      .status_fence             (status_fence),
-      .status_fault             (status_fault),
-      .fault_cause              (fault_cause)
+      .divergence               (divergence),
+      .buf_error                (buf_error),
+      .quar_overflow            (quar_overflow),
+      .cmp_en                   (cmp_en),
+      .cmp_snp_valid            (cmp_snp_valid),
+      .cmp_snp_flit             (cmp_snp_flit),
+      .cmp_rsp_valid            (cmp_rsp_valid),
+      .cmp_rsp_flit             (cmp_rsp_flit),
+      .cmp_dat_valid            (cmp_dat_valid),
+      .cmp_dat_flit             (cmp_dat_flit),
+      .cmp_req_crd              (cmp_req_crd),
+      .cmp_rsp_crd              (cmp_rsp_crd),
+      .cmp_dat_crd              (cmp_dat_crd),
+      .cmp_acc_valid            (cmp_acc_valid),
+      .cmp_acc_trk              (cmp_acc_trk),
+      .cmp_acc_agent            (cmp_acc_agent),
+      .cmp_acc_txnid            (cmp_acc_txnid),
+      .cmp_rel_valid            (cmp_rel_valid),
+      .cmp_rel_trk              (cmp_rel_trk),
+      .cmp_ecc_ce_valid         (cmp_ecc_ce_valid),
+      .cmp_ecc_ue_valid         (cmp_ecc_ue_valid),
+      .cmp_ecc_set              (cmp_ecc_set),
+      .cmp_ecc_way              (cmp_ecc_way),
+      .cmp_ecc_syndrome         (cmp_ecc_syndrome),
+      .cmp_ecc_index_err        (cmp_ecc_index_err),
+      .cmp_axi_err_valid        (cmp_axi_err_valid),
+      .cmp_axi_err_write        (cmp_axi_err_write),
+      .cmp_axi_err_id           (cmp_axi_err_id),
+      .cmp_axi_err_resp         (cmp_axi_err_resp),
+      .cmp_proto_err_valid      (cmp_proto_err_valid),
+      .cmp_proto_err_more       (cmp_proto_err_more),
+      .cmp_proto_err_agent      (cmp_proto_err_agent),
+      .cmp_proto_err_chan       (cmp_proto_err_chan),
+      .cmp_proto_err_opcode     (cmp_proto_err_opcode),
+      .cmp_proto_err_reason     (cmp_proto_err_reason),
+      .cmp_quar_valid           (cmp_quar_valid),
+      .cmp_quar_set             (cmp_quar_set),
+      .cmp_quar_rebuild         (cmp_quar_rebuild),
+      .fatal                    (fatal),
+      .safe                     (status_fence),
+      .fm_req_crd               (fm_req_crd),
+      .fm_rsp_crd               (fm_rsp_crd),
+      .fm_dat_crd               (fm_dat_crd),
+      .fm_rsp_valid             (fm_rsp_valid),
+      .fm_rsp_flit              (fm_rsp_flit),
+      .fm_dat_valid             (fm_dat_valid),
+      .fm_dat_flit              (fm_dat_flit),
+      .fm_rready                (fm_rready),
+      .fm_bready                (fm_bready),
+      .fm_aw_release            (fm_aw_release),
+      .fm_w_valid               (fm_w_valid),
+      .fm_w_last                (fm_w_last),
+      .w_buf_valid              (w_buf_valid),
+      .cmp_invert               (cmp_invert),
+      .cmp_test_nofence         (cmp_test_nofence),
+      .group_quiet              (group_quiet),
+      .cmp_test_seen            (cmp_test_seen),
+      .pipe_flip_main           (pipe_flip_main),
+      .pipe_flip_shadow         (pipe_flip_shadow),
+      .pipe_flip_bit            (pipe_flip_bit)
+  );
+
+  // Fault manager
+  chx_fault_mgr #(
+      .NUM_TRK  (NUM_TRK),
+      .TRK_W    (TRK_W),
+      .REQ_DEPTH(REQ_DEPTH)
+  ) u_fault_mgr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .divergence    (divergence),
+      .buf_error     (buf_error),
+      .cfg_parity_err(cfg_parity_err),
+      .quar_overflow (quar_overflow),
+      .status_ready  (status_ready),
+      .cmp_snp_valid (cmp_snp_valid),
+      .cmp_snp_flit  (cmp_snp_flit),
+      .cmp_rsp_valid (cmp_rsp_valid),
+      .cmp_rsp_flit  (cmp_rsp_flit),
+      .cmp_dat_valid (cmp_dat_valid),
+      .cmp_dat_flit  (cmp_dat_flit),
+      .cmp_req_crd   (cmp_req_crd),
+      .cmp_rsp_crd   (cmp_rsp_crd),
+      .cmp_dat_crd   (cmp_dat_crd),
+      .cmp_acc_valid (cmp_acc_valid),
+      .cmp_acc_trk   (cmp_acc_trk),
+      .cmp_acc_agent (cmp_acc_agent),
+      .cmp_acc_txnid (cmp_acc_txnid),
+      .cmp_rel_valid (cmp_rel_valid),
+      .cmp_rel_trk   (cmp_rel_trk),
+      .s_req_valid   (s_req_valid),
+      .s_req_flit    (s_req_flit),
+      .s_rsp_valid   (s_rsp_valid),
+      .s_rsp_flit    (s_rsp_flit),
+      .s_dat_valid   (s_dat_valid),
+      .s_dat_flit    (s_dat_flit),
+      .m_rsp_crd     (m_rsp_crd),
+      .m_dat_crd     (m_dat_crd),
+      .aw_handshake  (m_axi_awvalid && m_axi_awready),
+      .w_handshake   (m_axi_wvalid && m_axi_wready),
+      .w_buf_valid   (w_buf_valid),
+      .fatal         (fatal),
+      .safe          (status_fence),
+      .fault         (status_fault),
+      .fault_cause   (fault_cause),
+      .drained       (drained),
+      .ev_retry_valid(ev_retry_valid),
+      .fm_req_crd    (fm_req_crd),
+      .fm_rsp_crd    (fm_rsp_crd),
+      .fm_dat_crd    (fm_dat_crd),
+      .fm_rsp_valid  (fm_rsp_valid),
+      .fm_rsp_flit   (fm_rsp_flit),
+      .fm_dat_valid  (fm_dat_valid),
+      .fm_dat_flit   (fm_dat_flit),
+      .fm_rready     (fm_rready),
+      .fm_bready     (fm_bready),
+      .fm_aw_release (fm_aw_release),
+      .fm_w_valid    (fm_w_valid),
+      .fm_w_last     (fm_w_last)
+  );
+
+  // Fault injection, between the shell and the tag RAM and at the comparator and tap
+  chx_fault_inject #(
+      .SET_W (SET_W),
+      .GROUPS(`CHX_CMP_GROUPS)
+  ) u_fault_inject (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .safe             (status_fence),
+      .cmp_en           (cmp_en),
+      .inj_array_arm    (inj_array_arm),
+      .inj_array_target (inj_array_target),
+      .inj_array_set    (inj_array_set),
+      .inj_array_way    (inj_array_way),
+      .inj_array_bit0   (inj_array_bit0),
+      .inj_array_bit1   (inj_array_bit1),
+      .inj_array_double (inj_array_double),
+      .inj_cmp_arm      (inj_cmp_arm),
+      .inj_cmp_group    (inj_cmp_group),
+      .inj_cmp_fence    (inj_cmp_fence),
+      .inj_pipe_arm     (inj_pipe_arm),
+      .inj_pipe_shadow  (inj_pipe_shadow),
+      .inj_pipe_bit     (inj_pipe_bit),
+      .inj_pipe_trigger (inj_pipe_trigger),
+      .inj_pipe_count   (inj_pipe_count),
+      .inj_fired        (inj_fired),
+      .wr_en            (ram_wr_en),
+      .wr_bank          (ram_wr_bank),
+      .wr_index         (ram_wr_index),
+      .wr_data_in       (ram_wr_data),
+      .wr_data_out      (ram_wr_data_inj),
+      .rd_en            (main_ram_rd_en),
+      .rd_bank          (main_ram_rd_bank),
+      .rd_index         (main_ram_rd_index),
+      .rd_data_in       (ram_rd_data),
+      .rd_data_out      (ram_rd_data_inj),
+      .group_quiet      (group_quiet),
+      .cmp_invert       (cmp_invert),
+      .cmp_test_nofence (cmp_test_nofence),
+      .main_m_rsp_valid (main_m_rsp_valid),
+      .main_m_rsp_opcode(main_m_rsp_flit[`CHX_RSP_OPCODE]),
+      .main_m_snp_valid (main_m_snp_valid),
+      .main_acc_valid   (main_acc_valid),
+      .pipe_flip_main   (pipe_flip_main),
+      .pipe_flip_shadow (pipe_flip_shadow),
+      .pipe_flip_bit    (pipe_flip_bit)
   );
 
   // Tag RAM, read straight from the main core's issue stage
@@ -614,7 +975,7 @@ module chx_slice #(
       .wr_en   (ram_wr_en),
       .wr_bank (ram_wr_bank),
       .wr_index(ram_wr_index),
-      .wr_data (ram_wr_data)
+      .wr_data (ram_wr_data_inj)
   );
 
   // Registers
@@ -633,7 +994,7 @@ module chx_slice #(
       .status_ready      (status_ready),
       .status_fence      (status_fence),
       .status_fault      (status_fault),
-      .fault_cause       (fault_cause),
+      .fault_cause       (fault_cause[2:0]),
       .cfg_scrub_en      (cfg_scrub_en),
       .cfg_scrub_interval(cfg_scrub_interval),
       .cfg_parity_err    (cfg_parity_err)

@@ -397,6 +397,8 @@ module tb_lockstep;
   core_out_t main_hist[8];
   bit rst_hist[4];
   bit model_fenced = 1'b0;
+  int fence_age = 0;
+  bit ar_kept = 1'b0;
   bit model_started = 1'b0;
   bit expect_port_valid[4];
   bit expect_crd[4];
@@ -453,8 +455,9 @@ module tb_lockstep;
       error("shadow reset");
     in_hist[cycle%8] = main_in;
 
-    // port registers loaded in the previous cycle
-    if (model_started) begin
+    // port registers loaded in the previous cycle. From the second fenced cycle on the fault
+    // manager drives them, and only the snoop channel must stay idle.
+    if (model_started && fence_age == 0) begin
       if (m_snp_valid[0] !== expect_port_valid[0]) error("m_snp_valid");
       if (m_rsp_valid[0] !== expect_port_valid[1]) error("m_rsp_valid");
       if (m_dat_valid[0] !== expect_port_valid[2]) error("m_dat_valid");
@@ -466,29 +469,38 @@ module tb_lockstep;
       if (s_dat_crd[0] !== expect_crd[3]) error("s_dat_crd");
       if (rready[0] !== expect_rready) error("rready");
       if (bready[0] !== expect_bready) error("bready");
+    end
+    if (model_started && fence_age > 0 && m_snp_valid[0] !== 1'b0) error("snoop after the fence");
+    if (model_started) begin
       if (fault[0] !== model_fenced) error($sformatf("fault line %0d", fault[0]));
       if (irq[0] !== fault[0]) error("irq");
-      if (arvalid[0] !== ((ar_queue.size() != 0) && !model_fenced)) error("arvalid");
-      if (awvalid[0] !== ((aw_queue.size() != 0) && !model_fenced)) error("awvalid");
-      if (wvalid[0] !== ((w_queue.size() != 0) && !model_fenced)) error("wvalid");
+      if (!model_fenced) begin
+        if (arvalid[0] !== (ar_queue.size() != 0)) error("arvalid");
+        if (awvalid[0] !== (aw_queue.size() != 0)) error("awvalid");
+        if (wvalid[0] !== (w_queue.size() != 0)) error("wvalid");
+      end else if (arvalid[0] !== (ar_kept && ar_queue.size() != 0)) begin
+        error("arvalid after the fence");
+      end
     end
+    ar_kept = arvalid[0] && !arready[0];
 
     // AXI handshakes this cycle
     if (model_started && arvalid[0] && arready[0] && ar_queue.size() != 0) begin
       logic [AR_W-1:0] head = ar_queue.pop_front();
-      if (arid[0+:`CHX_ARID_W] !== head[AR_W-1-:`CHX_ARID_W] ||
+      // a kept entry can be the corrupt one of a port-buffer test
+      if (!model_fenced && (arid[0+:`CHX_ARID_W] !== head[AR_W-1-:`CHX_ARID_W] ||
           araddr[0+:`CHX_AXI_ADDR_W] !== {head[`CHX_LINE_W-1:0], 6'd0} ||
-          arlen[7:0] !== 8'd1 || arsize[2:0] !== 3'd5 || arburst[1:0] !== 2'b01)
+          arlen[7:0] !== 8'd1 || arsize[2:0] !== 3'd5 || arburst[1:0] !== 2'b01))
         error("AR payload");
     end
     if (model_started && awvalid[0] && awready[0] && aw_queue.size() != 0) begin
       logic [AW_W-1:0] head = aw_queue.pop_front();
-      if (awid[0+:`CHX_AWID_W] !== head[AW_W-1-:`CHX_AWID_W] ||
+      if (!model_fenced && (awid[0+:`CHX_AWID_W] !== head[AW_W-1-:`CHX_AWID_W] ||
           awaddr[0+:`CHX_AXI_ADDR_W] !== {head[`CHX_LINE_W-1:0], 6'd0} ||
-          awlen[7:0] !== 8'd1 || awsize[2:0] !== 3'd5 || awburst[1:0] !== 2'b01)
+          awlen[7:0] !== 8'd1 || awsize[2:0] !== 3'd5 || awburst[1:0] !== 2'b01))
         error("AW payload");
     end
-    if (model_started && wvalid[0] && wready[0] && w_queue.size() != 0) begin
+    if (model_started && wvalid[0] && wready[0] && w_queue.size() != 0 && !model_fenced) begin
       logic [W_W-1:0] head = w_queue.pop_front();
       if ({wdata[0+:`CHX_DATA_W], wstrb[0+:`CHX_BE_W], wlast[0]} !== head) error("W payload");
     end
@@ -547,15 +559,17 @@ module tb_lockstep;
     expect_crd[1] = rst_n && main_old.status[6] && !block;
     expect_crd[2] = rst_n && main_old.status[5] && !block;
     expect_crd[3] = rst_n && main_old.status[4] && !block;
-    expect_rready = rst_n && main_old.status[3] && !block;
-    expect_bready = rst_n && main_old.status[2] && !block;
+    expect_rready = rst_n && main_old.status[3] && main_old.status[0] && !block;
+    expect_bready = rst_n && main_old.status[2] && main_old.status[0] && !block;
 
     if (!rst_n) begin
       ar_queue.delete();
       aw_queue.delete();
       w_queue.delete();
       model_fenced = 1'b0;
+      fence_age = 0;
     end else begin
+      if (model_fenced) fence_age++;
       if (main_old.ar_v && !block) ar_queue.push_back(main_old.ar);
       if (main_old.aw_v && !block) aw_queue.push_back(main_old.aw);
       if (main_old.w_v && !block) w_queue.push_back(main_old.w);

@@ -1,0 +1,517 @@
+// Transaction ledger of the fault manager. It follows what every agent has seen, using only
+// compared events and flits and the slice's port inputs: one entry per live tracker, a mirror of
+// the request buffer and the retries owed per agent and class. In the safe state it offers the
+// items still owed a final response to the two answer pickers and the owed grants to m_rsp.
+
+`include "chx_defines.vh"
+
+module chx_fault_mgr_ledger #(
+    parameter NUM_TRK   = `CHX_NUM_TRK,
+    parameter TRK_W     = 6,
+    parameter MIRROR    = `CHX_REQ_DEPTH + 4,
+    parameter MIRROR_W  = 5
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire safe,
+
+    // compared outbound flits and events, only those that passed the fence
+    input wire                    cmp_snp_valid,
+    input wire [  `CHX_SNP_W-1:0] cmp_snp_flit,
+    input wire                    cmp_rsp_valid,
+    input wire [  `CHX_RSP_W-1:0] cmp_rsp_flit,
+    input wire                    cmp_dat_valid,
+    input wire [  `CHX_DAT_W-1:0] cmp_dat_flit,
+    input wire                    cmp_acc_valid,
+    input wire [       TRK_W-1:0] cmp_acc_trk,
+    input wire [`CHX_AGENT_W-1:0] cmp_acc_agent,
+    input wire [`CHX_TXNID_W-1:0] cmp_acc_txnid,
+    input wire                    cmp_rel_valid,
+    input wire [       TRK_W-1:0] cmp_rel_trk,
+
+    // port inputs
+    input wire                    s_req_valid,
+    input wire [  `CHX_REQ_W-1:0] s_req_flit,
+    input wire [             1:0] s_rsp_valid,
+    input wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
+    input wire                    s_dat_valid,
+    input wire [  `CHX_DAT_W-1:0] s_dat_flit,
+
+    // m_rsp picker: highest item owed an answer, one that only Comp can answer first
+    output wire                    rsp_item_valid,
+    output wire [`CHX_AGENT_W-1:0] rsp_item_agent,
+    output wire [`CHX_TXNID_W-1:0] rsp_item_txnid,
+    output wire [ `CHX_DBID_W-1:0] rsp_item_dbid,
+    input  wire                    rsp_take,
+
+    // m_dat picker: highest read owed an answer, never the m_rsp pick taken in the same cycle
+    output wire                    dat_item_valid,
+    output wire [`CHX_AGENT_W-1:0] dat_item_agent,
+    output wire [`CHX_TXNID_W-1:0] dat_item_txnid,
+    output wire [ `CHX_DBID_W-1:0] dat_item_dbid,
+    input  wire                    dat_take,
+
+    // owed PCrdGrants
+    output wire                    grant_valid,
+    output wire [`CHX_AGENT_W-1:0] grant_agent,
+    output wire                    grant_class,
+    input  wire                    grant_take,
+
+    output wire              trk_pending,  // trackers and requests buffered at the fence
+    output wire [MIRROR_W:0] mirror_count,
+    output wire              ledger_idle,
+    output wire              mirror_overflow
+);
+
+  localparam ITEMS = NUM_TRK + MIRROR;
+  localparam ITEM_W = $clog2(ITEMS);
+  localparam SOURCES = 1 << `CHX_AGENT_W;
+  localparam OWED_W = `CHX_TXNID_W + 1;
+  localparam OWED_SLOTS = 2 * SOURCES;
+  localparam OWED_IDX_W = `CHX_AGENT_W + 1;
+  localparam TRK_HI_W = `CHX_DBID_W - TRK_W;
+  localparam CLUSTER_W = 3;
+  localparam [ITEM_W-1:0] TRK_ITEMS = NUM_TRK;
+  localparam [ITEM_W-1:0] MIRROR_ITEMS = MIRROR;
+
+  // Flit fields
+  wire [`CHX_SNP_OP_W-1:0] snp_op = cmp_snp_flit[`CHX_SNP_OPCODE];
+  wire [`CHX_PRES_W-1:0] snp_tgt = cmp_snp_flit[`CHX_SNP_TGTVEC];
+  wire [`CHX_TXNID_W-1:0] snp_txnid = cmp_snp_flit[`CHX_SNP_TXNID];
+  wire snp_fwd = cmp_snp_valid && ((snp_op == `CHX_SNP_SHARED_FWD) ||
+      (snp_op == `CHX_SNP_UNIQUE_FWD) || (snp_op == `CHX_SNP_ONCE_FWD)) &&
+      (snp_txnid[`CHX_TXNID_W-1:TRK_W] == {(`CHX_TXNID_W - TRK_W) {1'b0}});
+
+  wire [`CHX_RSP_OP_W-1:0] rsp_op = cmp_rsp_flit[`CHX_RSP_OPCODE];
+  wire [`CHX_AGENT_W-1:0] rsp_agent = cmp_rsp_flit[`CHX_RSP_AGENT];
+  wire [`CHX_TXNID_W-1:0] rsp_txnid = cmp_rsp_flit[`CHX_RSP_TXNID];
+  wire [`CHX_DBID_W-1:0] rsp_dbid = cmp_rsp_flit[`CHX_RSP_DBID];
+  wire [`CHX_CLASS_W-1:0] rsp_class = cmp_rsp_flit[`CHX_RSP_PCRDTYPE];
+  wire rsp_dbid_trk = (rsp_dbid[`CHX_DBID_W-1:TRK_W] == {TRK_HI_W{1'b0}});
+  wire rsp_final = cmp_rsp_valid && rsp_dbid_trk &&
+      ((rsp_op == `CHX_RSP_COMP) || (rsp_op == `CHX_RSP_COMP_DBID_RESP));
+  wire rsp_fault = (cmp_rsp_flit[`CHX_RSP_ERR] == `CHX_ERR_FAULT);
+  wire rsp_retry = cmp_rsp_valid && (rsp_op == `CHX_RSP_RETRY_ACK);
+  wire rsp_grant = cmp_rsp_valid && (rsp_op == `CHX_RSP_PCRD_GRANT);
+  wire rsp_class_ok = (rsp_class[`CHX_CLASS_W-1:1] == {(`CHX_CLASS_W - 1) {1'b0}});
+
+  wire [`CHX_DBID_W-1:0] dat_dbid = cmp_dat_flit[`CHX_DAT_DBID];
+  wire dat_compdata = cmp_dat_valid && (cmp_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA) &&
+      (dat_dbid[`CHX_DBID_W-1:TRK_W] == {TRK_HI_W{1'b0}});
+  wire dat_beat = cmp_dat_flit[`CHX_DAT_BEAT];
+
+  // Inbound answers: snoop responses and CompAck on both lanes, snoop data on s_dat
+  wire [1:0] in_snp_answer;
+  wire [1:0] in_snp_fwded;
+  wire [1:0] in_compack;
+  wire [2*`CHX_AGENT_W-1:0] in_agent;
+  wire [2*`CHX_TXNID_W-1:0] in_txnid;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      wire [`CHX_RSP_W-1:0] flit = s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W];
+      wire [`CHX_RSP_OP_W-1:0] op = flit[`CHX_RSP_OPCODE];
+      assign in_snp_answer[lane] = s_rsp_valid[lane] &&
+          ((op == `CHX_RSP_SNP_RESP) || (op == `CHX_RSP_SNP_RESP_FWDED));
+      assign in_snp_fwded[lane] = s_rsp_valid[lane] && (op == `CHX_RSP_SNP_RESP_FWDED);
+      assign in_compack[lane] = s_rsp_valid[lane] && (op == `CHX_RSP_COMP_ACK);
+      assign in_agent[lane*`CHX_AGENT_W+:`CHX_AGENT_W] = flit[`CHX_RSP_AGENT];
+      assign in_txnid[lane*`CHX_TXNID_W+:`CHX_TXNID_W] = flit[`CHX_RSP_TXNID];
+      wire unused_flit = ^flit;
+    end
+  endgenerate
+
+  wire in_snp_data = s_dat_valid && (s_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_SNP_RESP_DATA) &&
+      s_dat_flit[`CHX_DAT_BEAT];
+  wire [`CHX_AGENT_W-1:0] in_dat_agent = s_dat_flit[`CHX_DAT_AGENT];
+  wire [`CHX_TXNID_W-1:0] in_dat_txnid = s_dat_flit[`CHX_DAT_TXNID];
+
+  // Request classes
+  function is_read;
+    input [`CHX_REQ_OP_W-1:0] op;
+    begin
+      is_read = (op == `CHX_OP_READ_SHARED) || (op == `CHX_OP_READ_UNIQUE) ||
+          (op == `CHX_OP_CLEAN_UNIQUE) || (op == `CHX_OP_READ_ONCE);
+    end
+  endfunction
+
+  function wants_ack;
+    input [`CHX_REQ_OP_W-1:0] op;
+    input ordered;
+    begin
+      wants_ack = (op == `CHX_OP_READ_SHARED) || (op == `CHX_OP_READ_UNIQUE) ||
+          (op == `CHX_OP_CLEAN_UNIQUE) || ((op == `CHX_OP_WRITE_UNIQUE) && ordered);
+    end
+  endfunction
+
+  // Mirror of the request buffer
+  reg  [                MIRROR-1:0] m_valid_reg;
+  reg  [   MIRROR*`CHX_AGENT_W-1:0] m_agent_reg;
+  reg  [   MIRROR*`CHX_TXNID_W-1:0] m_txnid_reg;
+  reg  [                MIRROR-1:0] m_read_reg;
+  reg  [                MIRROR-1:0] m_ack_reg;
+  reg  [                MIRROR-1:0] m_old_reg;
+  reg                               safe_seen_reg;
+
+  wire [                MIRROR-1:0] m_acc_hit;
+  wire [                MIRROR-1:0] m_retry_hit;
+  wire [                MIRROR-1:0] m_taken;
+
+  genvar m;
+  generate
+    for (m = 0; m < MIRROR; m = m + 1) begin : g_mirror_match
+      wire [`CHX_AGENT_W-1:0] agent = m_agent_reg[m*`CHX_AGENT_W+:`CHX_AGENT_W];
+      wire [`CHX_TXNID_W-1:0] txnid = m_txnid_reg[m*`CHX_TXNID_W+:`CHX_TXNID_W];
+      assign m_acc_hit[m] = m_valid_reg[m] && cmp_acc_valid && (agent == cmp_acc_agent) &&
+          (txnid == cmp_acc_txnid);
+      assign m_retry_hit[m] = m_valid_reg[m] && rsp_retry && (agent == rsp_agent) &&
+          (txnid == rsp_txnid);
+    end
+  endgenerate
+
+  // request class of an accepted request, from its mirror entry
+  reg acc_read;
+  reg acc_ack;
+  integer k;
+
+  always @(*) begin
+    acc_read = 1'b0;
+    acc_ack  = 1'b0;
+    for (k = 0; k < MIRROR; k = k + 1) begin
+      if (m_acc_hit[k]) begin
+        acc_read = m_read_reg[k];
+        acc_ack  = m_ack_reg[k];
+      end
+    end
+  end
+
+  // free slot for an arriving request
+  reg [MIRROR_W-1:0] free_slot;
+  reg free_any;
+
+  always @(*) begin
+    free_slot = {MIRROR_W{1'b0}};
+    free_any  = 1'b0;
+    for (k = MIRROR - 1; k >= 0; k = k - 1) begin
+      if (!m_valid_reg[k]) begin
+        free_slot = k[MIRROR_W-1:0];
+        free_any  = 1'b1;
+      end
+    end
+  end
+
+  wire [`CHX_REQ_OP_W-1:0] req_op = s_req_flit[`CHX_REQ_OPCODE];
+  wire req_insert = s_req_valid && free_any;
+
+  // Requests already buffered when the safe state begins are marked old, and are answered
+  // together with the trackers ahead of the owed grants.
+  wire [MIRROR-1:0] m_keep = m_valid_reg & ~(m_acc_hit | m_retry_hit | m_taken);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid_reg   <= {MIRROR{1'b0}};
+      m_old_reg     <= {MIRROR{1'b0}};
+      safe_seen_reg <= 1'b0;
+    end else begin
+      safe_seen_reg <= safe;
+      m_valid_reg   <= m_keep;
+      m_old_reg     <= (safe && !safe_seen_reg) ? m_keep : (m_old_reg & m_keep);
+      if (req_insert) begin
+        m_valid_reg[free_slot] <= 1'b1;
+        m_old_reg[free_slot]   <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_insert) begin
+      m_agent_reg[free_slot*`CHX_AGENT_W+:`CHX_AGENT_W] <= s_req_flit[`CHX_REQ_SRCID];
+      m_txnid_reg[free_slot*`CHX_TXNID_W+:`CHX_TXNID_W] <= s_req_flit[`CHX_REQ_TXNID];
+      m_read_reg[free_slot] <= is_read(req_op);
+      m_ack_reg[free_slot] <= wants_ack(req_op, s_req_flit[`CHX_REQ_ORDER]);
+    end
+  end
+
+  assign mirror_overflow = s_req_valid && !free_any;
+
+  // mirror occupancy
+  reg [MIRROR_W:0] count;
+
+  always @(*) begin
+    count = {(MIRROR_W + 1) {1'b0}};
+    for (k = 0; k < MIRROR; k = k + 1) begin
+      count = count + {{MIRROR_W{1'b0}}, m_valid_reg[k]};
+    end
+  end
+
+  assign mirror_count = count;
+
+  // Tracker entries
+  reg  [        NUM_TRK-1:0] t_live_reg;
+  reg  [        NUM_TRK-1:0] t_final_reg;
+  reg  [        NUM_TRK-1:0] t_started_reg;
+  reg  [        NUM_TRK-1:0] t_fwded_reg;
+  reg  [        NUM_TRK-1:0] t_ack_wait_reg;
+  reg  [        NUM_TRK-1:0] t_acked_reg;
+  reg  [        NUM_TRK-1:0] t_read_reg;
+  reg  [        NUM_TRK-1:0] t_ack_reg;
+  reg  [NUM_TRK*`CHX_PRES_W-1:0] t_fwd_reg;
+  reg  [NUM_TRK*`CHX_AGENT_W-1:0] t_agent_reg;
+  reg  [NUM_TRK*`CHX_TXNID_W-1:0] t_txnid_reg;
+
+  wire [        NUM_TRK-1:0] t_rsp_taken;
+  wire [        NUM_TRK-1:0] t_dat_taken;
+  wire [        NUM_TRK-1:0] t_pending;
+  wire [        NUM_TRK-1:0] t_busy;
+
+  genvar t;
+  generate
+    for (t = 0; t < NUM_TRK; t = t + 1) begin : g_trk
+      localparam [TRK_W-1:0] IDX = t;
+
+      wire [`CHX_AGENT_W-1:0] agent = t_agent_reg[t*`CHX_AGENT_W+:`CHX_AGENT_W];
+      wire [`CHX_TXNID_W-1:0] txnid = t_txnid_reg[t*`CHX_TXNID_W+:`CHX_TXNID_W];
+      wire [`CHX_PRES_W-1:0] fwd = t_fwd_reg[t*`CHX_PRES_W+:`CHX_PRES_W];
+
+      wire acc_hit = cmp_acc_valid && (cmp_acc_trk == IDX);
+      wire acc_new = acc_hit && (!t_live_reg[t] || (agent != cmp_acc_agent) ||
+          (txnid != cmp_acc_txnid));
+      wire rel_hit = cmp_rel_valid && (cmp_rel_trk == IDX);
+      wire final_rsp = rsp_final && (rsp_dbid[TRK_W-1:0] == IDX);
+      wire dat_hit = dat_compdata && (dat_dbid[TRK_W-1:0] == IDX);
+      wire snp_hit = snp_fwd && (snp_txnid[TRK_W-1:0] == IDX);
+
+      // answers to the forwarding snoop and the CompAck, from either lane or s_dat
+      reg [`CHX_PRES_W-1:0] answered;
+      reg fwded_now;
+      reg ack_now;
+      integer l;
+
+      always @(*) begin
+        answered  = {`CHX_PRES_W{1'b0}};
+        fwded_now = 1'b0;
+        ack_now   = 1'b0;
+        for (l = 0; l < 2; l = l + 1) begin
+          if (in_txnid[l*`CHX_TXNID_W+:`CHX_TXNID_W] == {{(`CHX_TXNID_W - TRK_W) {1'b0}}, IDX}) begin
+            if (in_snp_answer[l] &&
+                (in_agent[l*`CHX_AGENT_W+:`CHX_AGENT_W] < `CHX_NUM_CLUSTERS)) begin
+              answered[in_agent[l*`CHX_AGENT_W+:CLUSTER_W]] = 1'b1;
+              if (in_snp_fwded[l] && fwd[in_agent[l*`CHX_AGENT_W+:CLUSTER_W]]) begin
+                fwded_now = 1'b1;
+              end
+            end
+            if (in_compack[l] && (in_agent[l*`CHX_AGENT_W+:`CHX_AGENT_W] == agent)) begin
+              ack_now = 1'b1;
+            end
+          end
+        end
+        if (in_snp_data && (in_dat_txnid == {{(`CHX_TXNID_W - TRK_W) {1'b0}}, IDX}) &&
+            (in_dat_agent < `CHX_NUM_CLUSTERS)) begin
+          answered[in_dat_agent[CLUSTER_W-1:0]] = 1'b1;
+        end
+      end
+
+      wire [`CHX_PRES_W-1:0] fwd_left = (fwd | (snp_hit ? snp_tgt : {`CHX_PRES_W{1'b0}})) &
+          ~answered;
+      wire fwd_done = (fwd != {`CHX_PRES_W{1'b0}}) && (fwd_left == {`CHX_PRES_W{1'b0}});
+      wire fwded = t_fwded_reg[t] || fwded_now;
+
+      assign t_pending[t] = t_live_reg[t] && !t_final_reg[t] && (fwd == {`CHX_PRES_W{1'b0}});
+      assign t_busy[t] = t_live_reg[t] &&
+          (!t_final_reg[t] || (fwd != {`CHX_PRES_W{1'b0}}) || t_ack_wait_reg[t]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          t_live_reg[t] <= 1'b0;
+        end else if (acc_hit) begin
+          t_live_reg[t] <= 1'b1;
+        end else if (rel_hit) begin
+          t_live_reg[t] <= 1'b0;
+        end
+      end
+
+      wire final_seen = final_rsp || (dat_hit && dat_beat) || (fwd_done && fwded);
+      wire ack_due = t_ack_reg[t] && (((final_rsp && !rsp_fault) || (dat_hit && dat_beat) ||
+          (fwd_done && fwded)) || t_dat_taken[t]);
+
+      always @(posedge clk) begin
+        if (acc_new) begin
+          t_agent_reg[t*`CHX_AGENT_W+:`CHX_AGENT_W] <= cmp_acc_agent;
+          t_txnid_reg[t*`CHX_TXNID_W+:`CHX_TXNID_W] <= cmp_acc_txnid;
+          t_read_reg[t] <= acc_read;
+          t_ack_reg[t] <= acc_ack;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || acc_new) begin
+          t_final_reg[t] <= 1'b0;
+          t_started_reg[t] <= 1'b0;
+          t_fwded_reg[t] <= 1'b0;
+          t_ack_wait_reg[t] <= 1'b0;
+          t_acked_reg[t] <= 1'b0;
+          t_fwd_reg[t*`CHX_PRES_W+:`CHX_PRES_W] <= {`CHX_PRES_W{1'b0}};
+        end else begin
+          t_fwd_reg[t*`CHX_PRES_W+:`CHX_PRES_W] <= fwd_left;
+          if (fwd_done) begin
+            t_fwded_reg[t] <= 1'b0;
+          end else if (fwded_now) begin
+            t_fwded_reg[t] <= 1'b1;
+          end
+          if (final_seen || t_rsp_taken[t] || t_dat_taken[t]) begin
+            t_final_reg[t] <= 1'b1;
+          end
+          if (dat_hit) begin
+            t_started_reg[t] <= !dat_beat;
+          end
+          // a CompAck can overtake the forwarder's SnpRespFwded
+          if (ack_now) begin
+            t_acked_reg[t] <= 1'b1;
+          end
+          if (ack_due && !t_acked_reg[t] && !ack_now) begin
+            t_ack_wait_reg[t] <= 1'b1;
+          end else if (ack_now) begin
+            t_ack_wait_reg[t] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Answer pickers over the mirror (low items) and the trackers (high items). Both take the
+  // highest item they can, so trackers go first. m_rsp prefers an item that only it can answer.
+  wire [ITEMS-1:0] pending = safe ? {t_pending, m_valid_reg} : {ITEMS{1'b0}};
+  wire [ITEMS-1:0] readable = {t_read_reg & ~t_started_reg, m_read_reg};
+  wire [ITEMS-1:0] rsp_only = pending & ~readable;
+
+  reg [ITEM_W-1:0] rsp_pick;
+  reg rsp_any;
+  reg [ITEM_W-1:0] only_pick;
+  reg only_any;
+
+  always @(*) begin
+    rsp_pick = {ITEM_W{1'b0}};
+    rsp_any  = 1'b0;
+    only_pick = {ITEM_W{1'b0}};
+    only_any  = 1'b0;
+    for (k = 0; k < ITEMS; k = k + 1) begin
+      if (pending[k]) begin
+        rsp_pick = k[ITEM_W-1:0];
+        rsp_any  = 1'b1;
+      end
+      if (rsp_only[k]) begin
+        only_pick = k[ITEM_W-1:0];
+        only_any  = 1'b1;
+      end
+    end
+    if (only_any) begin
+      rsp_pick = only_pick;
+    end
+  end
+
+  wire [ITEMS-1:0] rsp_onehot = {{(ITEMS - 1) {1'b0}}, rsp_take} << rsp_pick;
+  wire [ITEMS-1:0] dat_pending = pending & readable & ~rsp_onehot;
+
+  reg [ITEM_W-1:0] dat_pick;
+  reg dat_any;
+
+  always @(*) begin
+    dat_pick = {ITEM_W{1'b0}};
+    dat_any  = 1'b0;
+    for (k = 0; k < ITEMS; k = k + 1) begin
+      if (dat_pending[k]) begin
+        dat_pick = k[ITEM_W-1:0];
+        dat_any  = 1'b1;
+      end
+    end
+  end
+
+  wire [ITEMS-1:0] dat_onehot = {{(ITEMS - 1) {1'b0}}, dat_take} << dat_pick;
+
+  assign t_rsp_taken = rsp_onehot[ITEMS-1:MIRROR];
+  assign t_dat_taken = dat_onehot[ITEMS-1:MIRROR];
+  assign m_taken = rsp_onehot[MIRROR-1:0] | dat_onehot[MIRROR-1:0];
+
+  // agent, TxnID and DBID of an item: a tracker's DBID is the tracker, a mirror slot's is NUM_TRK
+  // plus the slot, so a CompAck that follows never names a live tracker
+  function [`CHX_AGENT_W+`CHX_TXNID_W+`CHX_DBID_W-1:0] item_id;
+    input [ITEM_W-1:0] item;
+    input [NUM_TRK*`CHX_AGENT_W-1:0] trk_agent;
+    input [NUM_TRK*`CHX_TXNID_W-1:0] trk_txnid;
+    input [MIRROR*`CHX_AGENT_W-1:0] req_agent;
+    input [MIRROR*`CHX_TXNID_W-1:0] req_txnid;
+    reg [ITEM_W-1:0] slot;
+    begin
+      if (item >= MIRROR_ITEMS) begin
+        slot = item - MIRROR_ITEMS;
+        item_id = {trk_agent[slot*`CHX_AGENT_W+:`CHX_AGENT_W],
+                   trk_txnid[slot*`CHX_TXNID_W+:`CHX_TXNID_W],
+                   {{(`CHX_DBID_W - ITEM_W) {1'b0}}, slot}};
+      end else begin
+        item_id = {req_agent[item*`CHX_AGENT_W+:`CHX_AGENT_W],
+                   req_txnid[item*`CHX_TXNID_W+:`CHX_TXNID_W],
+                   {{(`CHX_DBID_W - ITEM_W) {1'b0}}, item + TRK_ITEMS}};
+      end
+    end
+  endfunction
+
+  assign rsp_item_valid = rsp_any;
+  assign {rsp_item_agent, rsp_item_txnid, rsp_item_dbid} = item_id(
+      rsp_pick, t_agent_reg, t_txnid_reg, m_agent_reg, m_txnid_reg
+  );
+
+  assign dat_item_valid = dat_any;
+  assign {dat_item_agent, dat_item_txnid, dat_item_dbid} = item_id(
+      dat_pick, t_agent_reg, t_txnid_reg, m_agent_reg, m_txnid_reg
+  );
+
+  // Owed retries per agent and class
+  reg [OWED_W-1:0] owed_reg[0:OWED_SLOTS-1];
+  reg [OWED_SLOTS-1:0] owed_any;
+  reg [OWED_IDX_W-1:0] grant_pick;
+  reg grant_found;
+
+  always @(*) begin
+    grant_pick  = {OWED_IDX_W{1'b0}};
+    grant_found = 1'b0;
+    for (k = OWED_SLOTS - 1; k >= 0; k = k - 1) begin
+      owed_any[k] = (owed_reg[k] != {OWED_W{1'b0}});
+      if (owed_any[k]) begin
+        grant_pick  = k[OWED_IDX_W-1:0];
+        grant_found = 1'b1;
+      end
+    end
+  end
+
+  wire [OWED_IDX_W-1:0] rsp_slot = {rsp_agent, rsp_class[0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k < OWED_SLOTS; k = k + 1) begin
+        owed_reg[k] <= {OWED_W{1'b0}};
+      end
+    end else begin
+      if (rsp_retry && rsp_class_ok) begin
+        owed_reg[rsp_slot] <= owed_reg[rsp_slot] + 1'b1;
+      end else if (rsp_grant && rsp_class_ok && owed_any[rsp_slot]) begin
+        owed_reg[rsp_slot] <= owed_reg[rsp_slot] - 1'b1;
+      end
+      if (grant_take) begin
+        owed_reg[grant_pick] <= owed_reg[grant_pick] - 1'b1;
+      end
+    end
+  end
+
+  assign grant_valid = safe && grant_found;
+  assign grant_agent = grant_pick[OWED_IDX_W-1:1];
+  assign grant_class = grant_pick[0];
+
+  assign ledger_idle = !(|t_busy) && !(|m_valid_reg) && !grant_found;
+  assign trk_pending = (|t_pending) || (|(m_valid_reg & m_old_reg));
+
+  // unused flit fields
+  wire unused_fields = ^{cmp_snp_flit, cmp_rsp_flit, cmp_dat_flit, s_req_flit, s_rsp_flit,
+                         s_dat_flit};
+
+endmodule
