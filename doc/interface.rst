@@ -920,6 +920,7 @@ retry owed to an agent for a class                  one PCrdGrant of that class 
 
 An error completion is one of these two messages, and which one a request gets is free:
 
+
 * Comp with status FAULT and state I on ``m_rsp``, for any request. The requester sends no
   CompAck.
 * CompData with status FAULT and state I on both beats on ``m_dat`` (beat 0 then beat 1 in
@@ -931,11 +932,18 @@ TXNID is the requester's TxnID. DBID is the tracker for a tracker entry, and 64 
 slot for a request from the mirror, so a CompAck that follows never names a live tracker. Each
 request gets exactly one final response in total, counting the ones sent before cycle ``c``.
 
-PCrdGrants go first on ``m_rsp``. The agent resends the granted request with ALLOWRETRY clear,
-and the resend gets an error completion like any new request. Error completions use ``m_rsp`` and
-``m_dat`` in the same cycle, so that 64 trackers and a full request buffer are answered within 64
-cycles of ``c`` when the agents return credits within the link delays of `Reference traffic`_. An
-entry that waits on a forward adds the agent's snoop response time.
+Error completions use ``m_rsp`` and ``m_dat`` in the same cycle. Trackers are answered first,
+then the requests that were in the mirror in cycle ``c+1``, and ``m_rsp`` prefers an item that
+only Comp can answer, so that ``m_dat`` carries the reads. The owed PCrdGrants follow on
+``m_rsp`` once those items are answered, ahead of the error completions of requests that arrive
+later. The agent resends each granted request with ALLOWRETRY clear, and the resend gets an error
+completion like any new request. A retried request therefore ends only after the grant, its
+resend and its completion, which takes two ``m_rsp`` flits for each retry owed at ``c``. An entry
+that waits on a forward adds the agent's snoop response time.
+
+Every transaction of the slice terminates within 64 cycles of ``c`` plus the memory model's
+response bound, with the agents returning credits within the link delays of `Reference traffic`_.
+The README lists what has been measured against this figure.
 
 Every inbound flit on ``s_req``, ``s_rsp`` and ``s_dat`` is taken and dropped: CompAcks, snoop
 answers, snoop data and write data alike. The slice returns credits on every inbound channel, at
@@ -957,9 +965,7 @@ Nothing new reaches memory, and the AXI rules hold throughout.
 * ``RREADY`` and ``BREADY`` are high from cycle ``c+2`` until reset, so every R beat and B
   response is accepted and dropped.
 
-The memory model must still answer every AR and AW it accepted within its response bound. With
-these rules every transaction of the slice terminates within 64 cycles of ``c`` plus the memory
-model's response bound.
+The memory model must still answer every AR and AW it accepted within its response bound.
 
 Reset in the safe state
 ~~~~~~~~~~~~~~~~~~~~~~~

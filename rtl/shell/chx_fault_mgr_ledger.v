@@ -72,7 +72,7 @@ module chx_fault_mgr_ledger #(
   localparam TRK_HI_W = `CHX_DBID_W - TRK_W;
   localparam CLUSTER_W = 3;
   localparam [ITEM_W-1:0] TRK_ITEMS = NUM_TRK;
-  localparam [ITEM_W-1:0] MIRROR_ITEMS = MIRROR;
+  localparam [ITEM_W-1:0] MIRROR_ITEMS = MIRROR[ITEM_W-1:0];
 
   // Flit fields
   wire [`CHX_SNP_OP_W-1:0] snp_op = cmp_snp_flit[`CHX_SNP_OPCODE];

@@ -417,6 +417,13 @@ module tb_lockstep;
   bit ram_known[`CHX_NUM_SETS];
   bit other_fault_seen = 1'b0;
   bit forcing_shadow = 1'b0;
+  bit pipe_test = 1'b0;
+  bit cmp_fence_test = 1'b0;
+  int inj_wr_set = -1;
+  int inj_rd_set = -1;
+  int inj_wr_cycle = -1;
+  int inj_rd_cycle = -1;
+  logic [`CHX_RAM_W-1:0] inj_mask;
   logic [IN_W-1:0] in_hist[8];
   int reads_checked = 0;
 
@@ -426,6 +433,7 @@ module tb_lockstep;
     core_out_t main_old;
     logic [IN_W-1:0] main_in;
     logic [IN_W-1:0] shadow_in;
+    logic [`CHX_RAM_W-1:0] rd_flip;
     bit enabled;
     bit diverged;
     bit fatal;
@@ -438,18 +446,24 @@ module tb_lockstep;
 
     // main inputs straight from the ports, the RAM and the registers, shadow inputs two cycles late
     main_in = `CORE_IN(dut.g_slice[0].u_slice.u_core_main);
+    rd_flip = '0;
+    if (main_hist[(cycle+7)%8].rd_v &&
+        {main_hist[(cycle+7)%8].rd[`CHX_INDEX_W-1:0], main_hist[(cycle+7)%8].rd[RAM_RD_W-1-:2]} ==
+        inj_rd_set)
+      rd_flip = inj_mask;
     shadow_in = `CORE_IN(dut.g_slice[0].u_slice.u_core_shadow);
-    if (main_in !== {s_req_valid[0], s_req_flit[0+:`CHX_REQ_W], s_rsp_valid[1:0],
+    if (!pipe_test && main_in !== {s_req_valid[0], s_req_flit[0+:`CHX_REQ_W], s_rsp_valid[1:0],
                      s_rsp_flit[0+:2*`CHX_RSP_W], s_dat_valid[0], s_dat_flit[0+:`CHX_DAT_W],
                      m_snp_crd[0], m_rsp_crd[0], m_dat_crd[0], arvalid[0] && arready[0],
                      awvalid[0] && awready[0], wvalid[0] && wready[0], rvalid[0] && rready[0],
                      rid[0+:`CHX_ARID_W], rdata[0+:`CHX_DATA_W], rresp[1:0], rlast[0],
                      bvalid[0] && bready[0], bid[0+:`CHX_AWID_W], bresp[1:0],
-                     dut.g_slice[0].u_slice.u_tag_ram.rd_data,
+                     dut.g_slice[0].u_slice.u_tag_ram.rd_data ^ rd_flip,
                      dut.g_slice[0].u_slice.u_regs.scrub_en_reg,
                      dut.g_slice[0].u_slice.u_regs.scrub_interval_reg})
       error("main core inputs");
-    if (model_started && cycle >= 2 && !forcing_shadow && shadow_in !== in_hist[(cycle+6)%8])
+    if (model_started && cycle >= 2 && !forcing_shadow && !pipe_test &&
+        shadow_in !== in_hist[(cycle+6)%8])
       error("shadow inputs are not the main inputs of two cycles earlier");
     if (model_started && dut.g_slice[0].u_slice.u_core_shadow.rst_n !== rst_hist[(cycle+2)%4])
       error("shadow reset");
@@ -509,8 +523,14 @@ module tb_lockstep;
     if (model_started && main_hist[(cycle+7)%8].rd_v) begin
       set = {main_hist[(cycle+7)%8].rd[`CHX_INDEX_W-1:0], main_hist[(cycle+7)%8].rd[RAM_RD_W-1-:2]};
       if (ram_known[set]) begin
+        logic [`CHX_RAM_W-1:0] expect_row = ram_model[set];
+        if (set == inj_rd_set) begin
+          expect_row = expect_row ^ inj_mask;
+          inj_rd_set = -1;
+          inj_rd_cycle = cycle;
+        end
         reads_checked++;
-        if (dut.g_slice[0].u_slice.u_core_main.ram_rd_data !== ram_model[set])
+        if (dut.g_slice[0].u_slice.u_core_main.ram_rd_data !== expect_row)
           error($sformatf("read data of set %0d", set));
       end
     end
@@ -518,6 +538,8 @@ module tb_lockstep;
     // comparator, fence and the loads at the end of this cycle
     enabled = rst_hist[(cycle+3)%4] && rst_hist[(cycle+2)%4];
     diverged = enabled && copies_differ(main_old, shadow_now);
+    diverged = diverged || (cmp_fence_test && enabled && !model_fenced &&
+                            (|dut.g_slice[0].u_slice.u_fault_inject.cmp_invert));
     fatal = diverged || inject_fatal;
     block = !rst_n || !enabled || model_fenced || fatal;
     if (diverged && divergent_cycle < 0 && show_divergence)
@@ -541,11 +563,17 @@ module tb_lockstep;
     if (dut.g_slice[0].u_slice.u_tag_ram.wr_en !== (main_old.wr_v && !block))
       error("row write enable");
     if (main_old.wr_v && !block) begin
-      if ({dut.g_slice[0].u_slice.u_tag_ram.wr_bank, dut.g_slice[0].u_slice.u_tag_ram.wr_index,
-           dut.g_slice[0].u_slice.u_tag_ram.wr_data} !== main_old.wr)
-        error("row write");
+      logic [RAM_WR_W-1:0] expect_wr = main_old.wr;
       set = {main_old.wr[RAM_WR_W-3-:`CHX_INDEX_W], main_old.wr[RAM_WR_W-1-:2]};
-      ram_model[set] = main_old.wr[`CHX_RAM_W-1:0];
+      if (set == inj_wr_set) begin
+        expect_wr[`CHX_RAM_W-1:0] = expect_wr[`CHX_RAM_W-1:0] ^ inj_mask;
+        inj_wr_set = -1;
+        inj_wr_cycle = cycle;
+      end
+      if ({dut.g_slice[0].u_slice.u_tag_ram.wr_bank, dut.g_slice[0].u_slice.u_tag_ram.wr_index,
+           dut.g_slice[0].u_slice.u_tag_ram.wr_data} !== expect_wr)
+        error("row write");
+      ram_model[set] = expect_wr[`CHX_RAM_W-1:0];
       ram_known[set] = 1'b1;
     end
 
@@ -694,6 +722,89 @@ module tb_lockstep;
     release dut.g_slice[0].u_slice.u_core_shadow.s_req_valid;
     forcing_shadow = 1'b0;
   endtask
+
+
+  // Injection controls of slice 0, forced while chx_regs does not drive them
+  int fired_cycle[3] = '{-1, -1, -1};
+  int fired_count[3] = '{0, 0, 0};
+  int test_seen_count = 0;
+  int divergence_count = 0;
+  int grant_cycle = -1;
+
+  always @(posedge clk) begin
+    #3;
+    for (int k = 0; k < 3; k++)
+      if (dut.g_slice[0].u_slice.inj_fired[k] === 1'b1) begin
+        fired_count[k]++;
+        fired_cycle[k] = cycle;
+      end
+    if (dut.g_slice[0].u_slice.cmp_test_seen === 1'b1) test_seen_count++;
+    if (dut.g_slice[0].u_slice.u_lockstep.divergence === 1'b1) begin
+      divergence_count++;
+      if (show_divergence)
+        $display("[%0d] shell divergence, groups %b, invert %b", cycle,
+                 dut.g_slice[0].u_slice.u_lockstep.group_mismatch,
+                 dut.g_slice[0].u_slice.cmp_invert);
+    end
+  end
+
+  // RAM bit of codeword bit b of way w: each macro word holds 246 row bits and its set index
+  function automatic logic [`CHX_RAM_W-1:0] codeword_mask(int way, int b);
+    int row_bit = way * `CHX_CW_W + b;
+    int ram_bit = row_bit < 246 ? row_bit : (row_bit < 492 ? row_bit + 10 : row_bit + 20);
+    logic [`CHX_RAM_W-1:0] m = '0;
+    if (b < `CHX_CW_W) m[ram_bit] = 1'b1;
+    return m;
+  endfunction
+
+  task automatic arm_array(int target, int set, int way, int bit0, int bit1, bit double);
+    @(posedge clk);
+    #1;
+    force dut.g_slice[0].u_slice.inj_array_target = 2'(target);
+    force dut.g_slice[0].u_slice.inj_array_set = 10'(set);
+    force dut.g_slice[0].u_slice.inj_array_way = 4'(way);
+    force dut.g_slice[0].u_slice.inj_array_bit0 = 6'(bit0);
+    force dut.g_slice[0].u_slice.inj_array_bit1 = 6'(bit1);
+    force dut.g_slice[0].u_slice.inj_array_double = double;
+    force dut.g_slice[0].u_slice.inj_array_arm = 1'b1;
+    @(posedge clk);
+    #1;
+    force dut.g_slice[0].u_slice.inj_array_arm = 1'b0;
+  endtask
+
+  task automatic arm_cmp(int group, bit fence);
+    @(posedge clk);
+    #1;
+    force dut.g_slice[0].u_slice.inj_cmp_group = 4'(group);
+    force dut.g_slice[0].u_slice.inj_cmp_fence = fence;
+    force dut.g_slice[0].u_slice.inj_cmp_arm = 1'b1;
+    @(posedge clk);
+    #1;
+    force dut.g_slice[0].u_slice.inj_cmp_arm = 1'b0;
+  endtask
+
+  // The arm pulse is in the cycle this task returns from
+  task automatic arm_pipe(bit shadow, int bit_index, int trigger, int count, output int arm_cycle);
+    @(posedge clk);
+    #1;
+    force dut.g_slice[0].u_slice.inj_pipe_shadow = shadow;
+    force dut.g_slice[0].u_slice.inj_pipe_bit = 10'(bit_index);
+    force dut.g_slice[0].u_slice.inj_pipe_trigger = 2'(trigger);
+    force dut.g_slice[0].u_slice.inj_pipe_count = 16'(count);
+    force dut.g_slice[0].u_slice.inj_pipe_arm = 1'b1;
+    arm_cycle = cycle;
+    @(posedge clk);
+    #1;
+    force dut.g_slice[0].u_slice.inj_pipe_arm = 1'b0;
+  endtask
+
+  // the first cycle after the arm in which the main copy's m_rsp output carries a PCrdGrant
+  always @(posedge clk) begin
+    #3;
+    if (grant_cycle == -2 && dut.g_slice[0].u_slice.u_core_main.m_rsp_valid === 1'b1 &&
+        dut.g_slice[0].u_slice.u_core_main.m_rsp_flit[`CHX_RSP_OPCODE] === `CHX_RSP_PCRD_GRANT)
+      grant_cycle = cycle;
+  end
 
   logic [`CHX_AR_BUF_DEPTH*(AR_W+1)-1:0] ar_corrupt;
   logic [`CHX_W_BUF_DEPTH*(W_W+1)-1:0] w_corrupt;
@@ -937,6 +1048,134 @@ module tb_lockstep;
     if (data !== 32'h4) error($sformatf("FAULT_CAUSE %h", data));
     check_quiet_faults();
     end_test();
+
+    if (!real_core) begin
+      // Array test: flipped codeword bits in the next row write, then in the next read of a set
+      begin_test("inject_array");
+      reset_slices(1);
+      wait_ready();
+      for (int trial = 0; trial < 8; trial++) begin
+        automatic int way = $urandom_range(15);
+        automatic int bit0 = $urandom_range(41);
+        automatic int bit1 = (bit0 + 1 + $urandom_range(40)) % 42;
+        automatic bit double = trial % 2;
+        automatic int fired_before = fired_count[0];
+        quiet_req0 = 1'b1;
+        directed_req_valid = 1'b0;
+        wait_cycles(10);
+        set = 10'($urandom);
+        inj_mask = codeword_mask(way, bit0) | (double ? codeword_mask(way, bit1) : '0);
+        if (trial < 4) begin
+          arm_array(`CHX_INJ_ARRAY_WRITE, set, way, bit0, bit1, double);
+          inj_wr_set = set;
+        end else begin
+          // the set is written once so that its read data is known
+          send_request(set, 8'(trial), seed_a);
+          @(posedge clk);
+          #1;
+          directed_req_valid = 1'b0;
+          wait_cycles(12);
+          arm_array(`CHX_INJ_ARRAY_READ, set, way, bit0, bit1, double);
+          inj_rd_set = set;
+        end
+        wait_cycles(3);
+        send_request(set, 8'(100 + trial), seed_b);
+        @(posedge clk);
+        #1;
+        directed_req_valid = 1'b0;
+        wait_cycles(12);
+        if (inj_wr_set >= 0 || inj_rd_set >= 0) error("no flipped row write or read data seen");
+        if (fired_count[0] != fired_before + 1)
+          error($sformatf("inj_fired[0] count %0d, was %0d", fired_count[0], fired_before));
+        if (trial < 4 && fired_cycle[0] != inj_wr_cycle + 1) error("inj_fired[0] cycle after a write");
+        if (trial >= 4 && fired_cycle[0] != inj_rd_cycle + 1) error("inj_fired[0] cycle after a read");
+        inj_wr_set = -1;
+        inj_rd_set = -1;
+      end
+      quiet_req0 = 1'b0;
+      if (fault !== '0) error("fault line");
+      check_quiet_faults();
+      end_test();
+
+      // Comparator test without fence: recorded, nothing fenced
+      begin_test("inject_cmp_record");
+      for (int trial = 0; trial < 12; trial++) begin
+        automatic int seen_before = test_seen_count;
+        automatic int fired_before = fired_count[1];
+        automatic int div_before = divergence_count;
+        arm_cmp(trial, 1'b0);
+        wait_cycles(40);
+        if (fired_count[1] != fired_before + 1) error($sformatf("group %0d did not fire", trial));
+        if (test_seen_count != seen_before + 1) error($sformatf("group %0d not seen", trial));
+        if (divergence_count != div_before) error($sformatf("group %0d raised divergence", trial));
+      end
+      arm_cmp(12, 1'b0);
+      wait_cycles(40);
+      if (fired_count[1] != 12) error("group 12 fired");
+      if (fault !== '0) error("fault line");
+      check_quiet_faults();
+      end_test();
+
+      // Comparator test with fence: a divergence, the safe state and its cause
+      begin_test("inject_cmp_fence");
+      for (int trial = 0; trial < 3; trial++) begin
+        automatic int fired_before = fired_count[1];
+        reset_slices(1);
+        wait_ready();
+        wait_cycles(20);
+        cmp_fence_test = 1'b1;
+        divergent_cycle = -1;
+        arm_cmp($urandom_range(11), 1'b1);
+        wait_cycles(40);
+        cmp_fence_test = 1'b0;
+        if (fired_count[1] != fired_before + 1) error("did not fire");
+        if (fault[0] !== 1'b1) error("fault line low");
+        apb_read(0, REG_FAULT_CAUSE, data);
+        if (data !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
+        check_quiet_faults();
+      end
+      end_test();
+
+      // Pipeline test: one flipped input bit of one copy, at a count or after a trigger
+      begin_test("inject_pipe");
+      for (int trial = 0; trial < 8; trial++) begin
+        automatic int arm_cycle;
+        automatic int count = $urandom_range(0, 30);
+        automatic bit shadow = trial % 2 == 0;
+        automatic int expect_div;
+        reset_slices(1);
+        wait_ready();
+        wait_cycles(20);
+        divergent_cycle = -1;
+        pipe_test = 1'b1;
+        if (trial < 6) begin
+          arm_pipe(shadow, $urandom_range(1023), `CHX_PIPE_TRIG_CYCLE, count, arm_cycle);
+          // flipped in arm+1+count, a changed output one cycle later, compared at once for the
+          // shadow and two cycles later for the main copy
+          expect_div = arm_cycle + 2 + count + (shadow ? 0 : 2);
+        end else begin
+          grant_cycle = -2;
+          arm_pipe(1'b1, 1, `CHX_PIPE_TRIG_GRANT, 1, arm_cycle);
+        end
+        wait_cycles(60);
+        pipe_test = 1'b0;
+        if (trial >= 6) begin
+          // the divergence lands in the compare cycle of the grant
+          if (grant_cycle < 0) error("no grant after the arm");
+          expect_div = grant_cycle + 2;
+        end
+        if (divergent_cycle != expect_div)
+          error($sformatf("trial %0d: divergence in %0d, expected %0d", trial, divergent_cycle,
+                          expect_div));
+        if (fired_cycle[2] != expect_div - (shadow || trial >= 6 ? 0 : 2))
+          error($sformatf("trial %0d: inj_fired[2] in %0d", trial, fired_cycle[2]));
+        if (fault[0] !== 1'b1) error("fault line low");
+        apb_read(0, REG_FAULT_CAUSE, data);
+        if (data !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
+        check_quiet_faults();
+      end
+      end_test();
+    end
 
     // A reset clears the fence
     begin_test("reset_after_fault");
