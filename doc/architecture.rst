@@ -308,10 +308,12 @@ blocked. The fault line rises in ``c+1``, and from ``c+2`` the fault manager dri
 Entries whose final response left get nothing and their CompAck is dropped. An entry with a
 forwarding snoop outstanding waits for its answers and gets an error completion only if nothing
 was forwarded. Every other entry, every mirrored request and every new request gets one error
-completion. Owed PCrdGrants go first on ``m_rsp``. Two pickers run side by side: ``m_rsp`` sends
-Comp FAULT to the highest pending item and ``m_dat`` sends two CompData FAULT beats to the lowest
-pending read, so 64 trackers and a full request buffer drain in about 55 cycles. Inbound flits
-are taken and dropped and their credits returned.
+completion. Two pickers run side by side over the tracker entries and the mirror: ``m_rsp`` sends Comp
+FAULT, preferring items that only Comp can answer (copy-backs and writes), and ``m_dat`` sends two
+CompData FAULT beats to a pending read. Trackers and the requests buffered at the fence go first,
+then the owed PCrdGrants, then requests that arrived later. At one Comp and half a CompData per
+cycle, 64 trackers and a full request buffer need about 54 cycles when a third of them are reads.
+Inbound flits are taken and dropped and their credits returned.
 
 On AXI the port buffers keep any valid that was up in cycle ``c`` until its handshake and send
 nothing new, except AWs that W beats already sent are waiting for. The fault manager completes

@@ -379,53 +379,43 @@ module chx_fault_mgr_ledger #(
     end
   endgenerate
 
-  // Answer pickers over the mirror (low items) and the trackers (high items). Both take the
-  // highest item they can, so trackers go first. m_rsp prefers an item that only it can answer.
+  // Answer pickers over the mirror (low items) and the trackers (high items). Trackers and the
+  // requests buffered at the fence are urgent and go ahead of requests that came later. m_rsp
+  // prefers an item that only it can answer, and m_dat takes the reads.
   wire [ITEMS-1:0] pending = safe ? {t_pending, m_valid_reg} : {ITEMS{1'b0}};
+  wire [ITEMS-1:0] urgent = pending & {{NUM_TRK{1'b1}}, m_old_reg};
   wire [ITEMS-1:0] readable = {t_read_reg & ~t_started_reg, m_read_reg};
-  wire [ITEMS-1:0] rsp_only = pending & ~readable;
 
-  reg [ITEM_W-1:0] rsp_pick;
-  reg rsp_any;
-  reg [ITEM_W-1:0] only_pick;
-  reg only_any;
-
-  always @(*) begin
-    rsp_pick = {ITEM_W{1'b0}};
-    rsp_any  = 1'b0;
-    only_pick = {ITEM_W{1'b0}};
-    only_any  = 1'b0;
-    for (k = 0; k < ITEMS; k = k + 1) begin
-      if (pending[k]) begin
-        rsp_pick = k[ITEM_W-1:0];
-        rsp_any  = 1'b1;
-      end
-      if (rsp_only[k]) begin
-        only_pick = k[ITEM_W-1:0];
-        only_any  = 1'b1;
+  // highest set bit of a vector
+  function [ITEM_W:0] highest;
+    input [ITEMS-1:0] vector;
+    integer i;
+    begin
+      highest = {(ITEM_W + 1) {1'b0}};
+      for (i = 0; i < ITEMS; i = i + 1) begin
+        if (vector[i]) begin
+          highest = {1'b1, i[ITEM_W-1:0]};
+        end
       end
     end
-    if (only_any) begin
-      rsp_pick = only_pick;
-    end
-  end
+  endfunction
+
+  wire [ITEM_W:0] rsp_urgent_only = highest(urgent & ~readable);
+  wire [ITEM_W:0] rsp_urgent = highest(urgent);
+  wire [ITEM_W:0] rsp_late_only = highest(pending & ~readable);
+  wire [ITEM_W:0] rsp_late = highest(pending);
+  wire [ITEM_W:0] rsp_choice = rsp_urgent_only[ITEM_W] ? rsp_urgent_only :
+      (rsp_urgent[ITEM_W] ? rsp_urgent : (rsp_late_only[ITEM_W] ? rsp_late_only : rsp_late));
+  wire [ITEM_W-1:0] rsp_pick = rsp_choice[ITEM_W-1:0];
+  wire rsp_any = rsp_choice[ITEM_W];
 
   wire [ITEMS-1:0] rsp_onehot = {{(ITEMS - 1) {1'b0}}, rsp_take} << rsp_pick;
   wire [ITEMS-1:0] dat_pending = pending & readable & ~rsp_onehot;
-
-  reg [ITEM_W-1:0] dat_pick;
-  reg dat_any;
-
-  always @(*) begin
-    dat_pick = {ITEM_W{1'b0}};
-    dat_any  = 1'b0;
-    for (k = 0; k < ITEMS; k = k + 1) begin
-      if (dat_pending[k]) begin
-        dat_pick = k[ITEM_W-1:0];
-        dat_any  = 1'b1;
-      end
-    end
-  end
+  wire [ITEM_W:0] dat_urgent = highest(dat_pending & urgent);
+  wire [ITEM_W:0] dat_late = highest(dat_pending);
+  wire [ITEM_W:0] dat_choice = dat_urgent[ITEM_W] ? dat_urgent : dat_late;
+  wire [ITEM_W-1:0] dat_pick = dat_choice[ITEM_W-1:0];
+  wire dat_any = dat_choice[ITEM_W];
 
   wire [ITEMS-1:0] dat_onehot = {{(ITEMS - 1) {1'b0}}, dat_take} << dat_pick;
 

@@ -49,7 +49,16 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   outstanding-write table and RREADY accounting.
 - Lockstep shell: input tap, shadow reset delay, output delay, grouped comparator, fence in the
   divergent cycle and fault line in the next, comparator enable after reset, AXI port buffers
-  with parity and duplicated pointers, deferred row writes.
+  with parity and duplicated pointers, deferred row writes, RREADY and BREADY held low until the
+  compared `core_ready`.
+- Fault manager: classification of the four fatal events, a ledger built from compared events
+  and port inputs (tracker entries, a mirror of the request buffer, owed retries, port credits),
+  and the safe state: error completions on `m_rsp` and `m_dat` side by side, owed PCrdGrants,
+  credits on every inbound channel, AXI valids kept until their handshake, write bursts
+  completed with WSTRB zero.
+- Fault injection: array test (write or read target), comparator test (recorded or fencing) and
+  pipeline test (count or GRANT, SNOOP, ACC trigger), verified in the shell unit test with the
+  controls forced, because the registers do not drive them yet.
 - APB registers (ID, CTRL, SCRUB_INTERVAL, STATUS, FAULT_CAUSE) with parity on configuration.
 
 ## Measured results
@@ -63,6 +72,9 @@ Figures below were measured in this checkout on one machine. Targets are the req
 | clean versus corrected-error lookup | zero variance | same decision in the same cycle | `test-sf-pipe` |
 | divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`), `test-lockstep` |
 | divergence to fault line | within 2 cycles | next cycle | `test-top` (`divergence_fence`), `test-lockstep` |
+| divergence to the last final response of a request in flight at the divergence, at the agent | 64 cycles plus the memory bound | 51 to 69 cycles over seeds 1 to 5 (about 50 trackers live, 2-cycle links, no memory reads involved) | `test-fault-mgr` |
+| same, for requests retried before the divergence (grant, resend, completion) | 64 cycles plus the memory bound | up to 340 cycles with about 100 retries owed | `test-fault-mgr` |
+| divergence placed in the compare cycle of a PCrdGrant by the pipeline test | that cycle | that cycle in both GRANT rounds per seed | `test-lockstep` (`inject_pipe`) |
 | requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.42 | `test-top` (`throughput_ref`) |
 | same, 3-cycle link | at least 0.85 | 0.36 | `test-top` (`throughput_link3`) |
 | same, every miss a memory read | at least 0.85 | 0.46 | `test-top` (`throughput_allread`) |
@@ -78,12 +90,14 @@ Synthesis (`make synth`) and layout have not been run, so no timing figure exist
 
 Features not yet built:
 
-- Fault manager: after a divergence the slice fences its outputs and raises `fault`, but in-flight
-  and new requests get no error completion, owed PCrdGrants are not sent and AXI is not
-  quiesced (AXI valids drop before their handshake).
 - Exclusive monitors, the quarantine table with set rebuild (SnpCleanInvSet), the scrubber's
-  background walk, fault injection, syndrome logs and error counters. `irq` follows `fault`
-  until recoverable-error interrupts exist.
+  background walk, syndrome logs and error counters. `irq` follows `fault` until
+  recoverable-error interrupts exist.
+- The injection registers and the compared error events are not connected to `chx_regs` yet:
+  `chx_slice` ties the injection controls to zero and the new core event outputs
+  (`ev_axi_err_id`, `ev_proto_err_*`, `ev_quar_overflow`, `quar_*`) to zero for both copies until
+  those ports exist. FAULT_CAUSE shows three of the four cause bits (quarantine overflow is not
+  readable).
 - Coverage and formal targets, Kyupy fault simulation, synthesis and layout runs.
 - The mutant run is not yet part of CI, because each of the 30 rows rebuilds its unit test and
   the whole run took over 30 minutes here. Rows m01 to m17 and m19 to m21 were run on this
@@ -108,8 +122,9 @@ but does not fail on):
   the released head's way fails. It runs on its own as a listed known failure of
   `test-tracker`, and the other tracker cases run without it.
 - `divergence_at_grant`: the forced divergence lands 1 to 5 cycles off the grant's compare
-  cycle, so the corner case of a divergence in the grant's own cycle is not yet hit. Fence and
-  fault timing hold in every round.
+  cycle, so the corner case of a divergence in the grant's own cycle is not yet hit at the top
+  level. Fence and fault timing hold in every round. The pipeline injection places it exactly in
+  the shell unit test (`inject_pipe`).
 
 Weaknesses found by reasoning, not by a failing test:
 
@@ -117,7 +132,16 @@ Weaknesses found by reasoning, not by a failing test:
   line, so until quarantine exists a later writer will not snoop that copy.
 - A malformed requester beat can leave its good beat's bytes in a slot that also holds dirty
   snoop data, and those bytes reach memory. The tracker accepts any write opcode for any write.
-- RREADY and BREADY rise during the reset sweep, although nothing can be outstanding then.
+- Termination after a divergence misses 64 cycles in some rounds of `test-fault-mgr` (up to 69
+  cycles at the agent, 66 at the port), and requests that were retried before the divergence
+  end only after a grant, a resend and an error completion, two `m_rsp` flits each, so with
+  about 100 retries owed the last ends about 340 cycles after the divergence.
+- A kept AXI valid keeps its payload even when a port-buffer parity error corrupted it, so a
+  corrupt AR, AW or W beat that was presented in the fencing cycle still reaches memory.
+- The ledger's mirror holds 20 requests. It relies on the ingress queueing at most two RetryAcks
+  behind a freed buffer entry; a mirror overflow is only caught by an assertion.
+- The fault manager's CompAck-expected marks are kept for the `drained` probe only; the
+  fault manager takes and drops every inbound flit whatever the marks say.
 - Both CompData beats carry FAULT only while memory interleaves at most seven read bursts.
 - Flits whose TxnID names no tracker are dropped without a protocol-error event.
 - Stage I, stage D and the comparator-to-port path are long for 400 MHz and have not been timed.
@@ -139,7 +163,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make on the PATH.
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on each unit, the core at full and reduced size, and the whole node |
-| `test` | unit testbenches (SF pipeline, tracker, snoop and AXI, lockstep shell and tag RAM), the reference-model self-test, the Hsiao check over GF(2) and the top-level test list `dv/tests/tests.txt` |
+| `test` | unit testbenches (SF pipeline, tracker, snoop and AXI, lockstep shell with fault injection, fault manager, tag RAM), the reference-model self-test, the Hsiao check over GF(2) and the top-level test list `dv/tests/tests.txt` |
 | `elab` | Yosys reads the whole node and fails on any latch, combinational loop, undriven or multiply driven net |
 | `model` | the two Murphi models in `dv/model/` (needs `apt-get install rumur`, not in CI) |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree (not yet in CI, see known issues) |
