@@ -730,6 +730,7 @@ module tb_lockstep;
   int test_seen_count = 0;
   int divergence_count = 0;
   int grant_cycle = -1;
+  int grant_from = 0;
 
   always @(posedge clk) begin
     #3;
@@ -801,7 +802,8 @@ module tb_lockstep;
   // the first cycle after the arm in which the main copy's m_rsp output carries a PCrdGrant
   always @(posedge clk) begin
     #3;
-    if (grant_cycle == -2 && dut.g_slice[0].u_slice.u_core_main.m_rsp_valid === 1'b1 &&
+    if (grant_cycle == -2 && cycle >= grant_from &&
+        dut.g_slice[0].u_slice.u_core_main.m_rsp_valid === 1'b1 &&
         dut.g_slice[0].u_slice.u_core_main.m_rsp_flit[`CHX_RSP_OPCODE] === `CHX_RSP_PCRD_GRANT)
       grant_cycle = cycle;
   end
@@ -1154,8 +1156,11 @@ module tb_lockstep;
           // shadow and two cycles later for the main copy
           expect_div = arm_cycle + 2 + count + (shadow ? 0 : 2);
         end else begin
+          grant_from = 1 << 30;
           grant_cycle = -2;
           arm_pipe(1'b1, 1, `CHX_PIPE_TRIG_GRANT, 1, arm_cycle);
+          // the trigger counts from the cycle after the arm pulse
+          grant_from = arm_cycle + 1;
         end
         wait_cycles(60);
         pipe_test = 1'b0;

@@ -72,8 +72,8 @@ Figures below were measured in this checkout on one machine. Targets are the req
 | clean versus corrected-error lookup | zero variance | same decision in the same cycle | `test-sf-pipe` |
 | divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`), `test-lockstep` |
 | divergence to fault line | within 2 cycles | next cycle | `test-top` (`divergence_fence`), `test-lockstep` |
-| divergence to the last final response of a request in flight at the divergence, at the agent | 64 cycles plus the memory bound | 51 to 69 cycles over seeds 1 to 5 (about 50 trackers live, 2-cycle links, no memory reads involved) | `test-fault-mgr` |
-| same, for requests retried before the divergence (grant, resend, completion) | 64 cycles plus the memory bound | up to 340 cycles with about 100 retries owed | `test-fault-mgr` |
+| divergence to the last final response of a request in flight at the divergence, at the agent | 64 cycles plus the memory bound | 41 to 44 cycles over seeds 1 to 5 (about 50 trackers live, 2-cycle links, no memory reads involved) | `test-fault-mgr` |
+| same, for requests retried before the divergence (grant, resend, completion) | 64 cycles plus the memory bound | 314 to 327 cycles with about 100 retries owed | `test-fault-mgr` |
 | divergence placed in the compare cycle of a PCrdGrant by the pipeline test | that cycle | that cycle in both GRANT rounds per seed | `test-lockstep` (`inject_pipe`) |
 | requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.42 | `test-top` (`throughput_ref`) |
 | same, 3-cycle link | at least 0.85 | 0.36 | `test-top` (`throughput_link3`) |
@@ -132,10 +132,10 @@ Weaknesses found by reasoning, not by a failing test:
   line, so until quarantine exists a later writer will not snoop that copy.
 - A malformed requester beat can leave its good beat's bytes in a slot that also holds dirty
   snoop data, and those bytes reach memory. The tracker accepts any write opcode for any write.
-- Termination after a divergence misses 64 cycles in some rounds of `test-fault-mgr` (up to 69
-  cycles at the agent, 66 at the port), and requests that were retried before the divergence
-  end only after a grant, a resend and an error completion, two `m_rsp` flits each, so with
-  about 100 retries owed the last ends about 340 cycles after the divergence.
+- Requests that were retried before a divergence end only after a grant, a resend and an error
+  completion, two `m_rsp` flits each, so with about 100 retries owed the last ends about 320
+  cycles after the divergence in `test-fault-mgr`, against 64. Requests in flight end within
+  44 cycles there. The top-level tests do not yet measure termination.
 - A kept AXI valid keeps its payload even when a port-buffer parity error corrupted it, so a
   corrupt AR, AW or W beat that was presented in the fencing cycle still reaches memory.
 - The ledger's mirror holds 20 requests. It relies on the ingress queueing at most two RetryAcks
