@@ -166,13 +166,11 @@ module chx_hn #(
           .s_apb_prdata(slice_prdata[k*`CHX_APB_DATA_W+:`CHX_APB_DATA_W]),
           .s_apb_pready(slice_pready[k]),
           .s_apb_pslverr(slice_pslverr[k]),
-          .fault(fault[k])
+          .fault(fault[k]),
+          .irq  (irq[k])
       );
     end
   endgenerate
 
-  // The interrupt follows the fault line until recoverable errors have an interrupt source
-  // of their own.
-  assign irq = fault;
 
 endmodule

@@ -79,7 +79,8 @@ module chx_slice #(
     output wire                       s_apb_pready,
     output wire                       s_apb_pslverr,
 
-    output wire fault
+    output wire fault,
+    output wire irq
 );
 
   // main core signals
@@ -345,71 +346,10 @@ module chx_slice #(
   // comparator sees no difference, and the core ports replace these lines once they exist.
   assign main_ev_axi_err_id = {`CHX_ARID_W{1'b0}};
   assign main_ev_axi_err_resp = 2'b00;
-  assign main_ev_proto_err_more = 1'b0;
-  assign main_ev_proto_err_agent = {`CHX_AGENT_W{1'b0}};
-  assign main_ev_proto_err_chan = {`CHX_PCHAN_W{1'b0}};
-  assign main_ev_proto_err_opcode = 3'd0;
-  assign main_ev_proto_err_reason = {`CHX_PERR_W{1'b0}};
-  assign main_ev_quar_overflow = 1'b0;
-  assign main_quar_valid = {`CHX_QUAR_DEPTH{1'b0}};
-  assign main_quar_set = {(`CHX_QUAR_DEPTH * SET_W) {1'b0}};
-  assign main_quar_rebuild = {`CHX_QUAR_DEPTH{1'b0}};
   assign shadow_ev_axi_err_id = {`CHX_ARID_W{1'b0}};
   assign shadow_ev_axi_err_resp = 2'b00;
-  assign shadow_ev_proto_err_more = 1'b0;
-  assign shadow_ev_proto_err_agent = {`CHX_AGENT_W{1'b0}};
-  assign shadow_ev_proto_err_chan = {`CHX_PCHAN_W{1'b0}};
-  assign shadow_ev_proto_err_opcode = 3'd0;
-  assign shadow_ev_proto_err_reason = {`CHX_PERR_W{1'b0}};
-  assign shadow_ev_quar_overflow = 1'b0;
-  assign shadow_quar_valid = {`CHX_QUAR_DEPTH{1'b0}};
-  assign shadow_quar_set = {(`CHX_QUAR_DEPTH * SET_W) {1'b0}};
-  assign shadow_quar_rebuild = {`CHX_QUAR_DEPTH{1'b0}};
 
-  // Injection controls that chx_regs does not drive yet, and the register inputs it does not
-  // take yet. The chx_regs ports of the shell interface table replace these lines.
-  assign inj_array_arm = 1'b0;
-  assign inj_array_target = `CHX_INJ_ARRAY_WRITE;
-  assign inj_array_set = {SET_W{1'b0}};
-  assign inj_array_way = 4'd0;
-  assign inj_array_bit0 = 6'd0;
-  assign inj_array_bit1 = 6'd0;
-  assign inj_array_double = 1'b0;
-  assign inj_cmp_arm = 1'b0;
-  assign inj_cmp_group = {`CHX_CMP_GROUP_W{1'b0}};
-  assign inj_cmp_fence = 1'b0;
-  assign inj_pipe_arm = 1'b0;
-  assign inj_pipe_shadow = 1'b0;
-  assign inj_pipe_bit = {`CHX_PIPE_BIT_W{1'b0}};
-  assign inj_pipe_trigger = `CHX_PIPE_TRIG_CYCLE;
-  assign inj_pipe_count = 16'd0;
-
-  wire unused_regs_inputs = ^{
-    inj_fired,
-    cmp_test_seen,
-    ev_retry_valid,
-    drained,
-    fault_cause[`CHX_CAUSE_QUAR_OVF],
-    cmp_ecc_ce_valid,
-    cmp_ecc_ue_valid,
-    cmp_ecc_set,
-    cmp_ecc_way,
-    cmp_ecc_syndrome,
-    cmp_ecc_index_err,
-    cmp_axi_err_valid,
-    cmp_axi_err_write,
-    cmp_axi_err_id,
-    cmp_axi_err_resp,
-    cmp_proto_err_valid,
-    cmp_proto_err_more,
-    cmp_proto_err_agent,
-    cmp_proto_err_chan,
-    cmp_proto_err_opcode,
-    cmp_proto_err_reason,
-    cmp_quar_valid,
-    cmp_quar_set,
-    cmp_quar_rebuild
-  };
+  wire unused_drained = drained;
 
   // Cores
   chx_slice_core #(
@@ -492,6 +432,15 @@ module chx_slice #(
       .ev_axi_err_valid(main_ev_axi_err_valid),
       .ev_axi_err_write(main_ev_axi_err_write),
       .ev_proto_err_valid(main_ev_proto_err_valid),
+      .ev_proto_err_more(main_ev_proto_err_more),
+      .ev_proto_err_agent(main_ev_proto_err_agent),
+      .ev_proto_err_chan(main_ev_proto_err_chan),
+      .ev_proto_err_opcode(main_ev_proto_err_opcode),
+      .ev_proto_err_reason(main_ev_proto_err_reason),
+      .ev_quar_overflow(main_ev_quar_overflow),
+      .quar_valid(main_quar_valid),
+      .quar_set(main_quar_set),
+      .quar_rebuild(main_quar_rebuild),
       .core_ready(main_core_ready)
   );
 
@@ -575,6 +524,15 @@ module chx_slice #(
       .ev_axi_err_valid(shadow_ev_axi_err_valid),
       .ev_axi_err_write(shadow_ev_axi_err_write),
       .ev_proto_err_valid(shadow_ev_proto_err_valid),
+      .ev_proto_err_more(shadow_ev_proto_err_more),
+      .ev_proto_err_agent(shadow_ev_proto_err_agent),
+      .ev_proto_err_chan(shadow_ev_proto_err_chan),
+      .ev_proto_err_opcode(shadow_ev_proto_err_opcode),
+      .ev_proto_err_reason(shadow_ev_proto_err_reason),
+      .ev_quar_overflow(shadow_ev_quar_overflow),
+      .quar_valid(shadow_quar_valid),
+      .quar_set(shadow_quar_set),
+      .quar_rebuild(shadow_quar_rebuild),
       .core_ready(shadow_core_ready)
   );
   // Lockstep shell
@@ -979,7 +937,10 @@ module chx_slice #(
   );
 
   // Registers
-  chx_regs u_regs (
+  chx_regs #(
+      .SET_W(SET_W),
+      .WAY_W(WAY_W)
+  ) u_regs (
       .clk               (clk),
       .rst_n             (rst_n),
       .s_apb_psel        (s_apb_psel),
@@ -994,10 +955,48 @@ module chx_slice #(
       .status_ready      (status_ready),
       .status_fence      (status_fence),
       .status_fault      (status_fault),
-      .fault_cause       (fault_cause[2:0]),
+      .fault_cause       (fault_cause),
+      .ev_ecc_ce_valid   (cmp_ecc_ce_valid),
+      .ev_ecc_ue_valid   (cmp_ecc_ue_valid),
+      .ev_ecc_set        (cmp_ecc_set),
+      .ev_ecc_way        (cmp_ecc_way),
+      .ev_ecc_syndrome   (cmp_ecc_syndrome),
+      .ev_ecc_index_err  (cmp_ecc_index_err),
+      .ev_axi_err_valid  (cmp_axi_err_valid),
+      .ev_axi_err_write  (cmp_axi_err_write),
+      .ev_axi_err_id     (cmp_axi_err_id),
+      .ev_axi_err_resp   (cmp_axi_err_resp),
+      .ev_proto_err_valid(cmp_proto_err_valid),
+      .ev_proto_err_more (cmp_proto_err_more),
+      .ev_proto_err_agent(cmp_proto_err_agent),
+      .ev_proto_err_chan (cmp_proto_err_chan),
+      .ev_proto_err_opcode(cmp_proto_err_opcode),
+      .ev_proto_err_reason(cmp_proto_err_reason),
+      .ev_retry_valid    (ev_retry_valid),
+      .quar_valid        (cmp_quar_valid),
+      .quar_set          (cmp_quar_set),
+      .quar_rebuild      (cmp_quar_rebuild),
+      .inj_array_arm     (inj_array_arm),
+      .inj_array_target  (inj_array_target),
+      .inj_array_set     (inj_array_set),
+      .inj_array_way     (inj_array_way),
+      .inj_array_bit0    (inj_array_bit0),
+      .inj_array_bit1    (inj_array_bit1),
+      .inj_array_double  (inj_array_double),
+      .inj_cmp_arm       (inj_cmp_arm),
+      .inj_cmp_group     (inj_cmp_group),
+      .inj_cmp_fence     (inj_cmp_fence),
+      .inj_pipe_arm      (inj_pipe_arm),
+      .inj_pipe_shadow   (inj_pipe_shadow),
+      .inj_pipe_bit      (inj_pipe_bit),
+      .inj_pipe_trigger  (inj_pipe_trigger),
+      .inj_pipe_count    (inj_pipe_count),
+      .inj_fired         (inj_fired),
+      .cmp_test_seen     (cmp_test_seen),
       .cfg_scrub_en      (cfg_scrub_en),
       .cfg_scrub_interval(cfg_scrub_interval),
-      .cfg_parity_err    (cfg_parity_err)
+      .cfg_parity_err    (cfg_parity_err),
+      .irq               (irq)
   );
 
   assign fault = status_fault;
