@@ -95,15 +95,37 @@ port   8      first snoop at ``m_snp`` or first read at the AR port buffer outpu
 
 Nothing stalls after stage I. A corrected error costs no cycle, because correction is in line for
 every pass, and an uncorrectable one does not stall either. The first snoop or read of a pass is
-therefore at the port exactly 8 cycles after acceptance, against the specification's limit of 10,
-whenever its outbound resource is there. Every condition that could delay it is checked in stage
-I, before the request is accepted: the bank and set checks below, room in the first-snoop and
-read queues for every pass in flight, and the snoop-starvation rule. A request that arrives at an
-idle slice issues in the next cycle and leaves 9 cycles after arrival.
+therefore at the port exactly 8 cycles after acceptance, against the specification's limit of 10.
+Every condition that could delay it is settled in stage I, before the request is accepted: the
+bank and set checks below, and a reservation of what the first snoop or read could use. A request
+that arrives at an idle slice issues in the next cycle and leaves 9 cycles after arrival.
 
 Stage I looks at the replay queue and at the oldest waiting request of each agent. Replays go
 first, and agents take turns round-robin. Requests of one agent issue in arrival order, which the
 16-entry request buffer keeps with an age matrix.
+
+**Reservations.** A read-type request (ReadShared, ReadUnique, CleanUnique, ReadOnce) can start
+with a snoop or with a memory read, and a WriteUnique with a snoop, but which one is known only
+in stage D. Stage I therefore reserves an ``m_snp`` credit for every pass that could snoop, and a
+read ID and an AR port-buffer entry for every pass that could read, before it issues the pass.
+The snoop unit and the AXI manager each keep a four-bit shift register of the reservations held
+by the passes in stages A to D. A pass may reserve when the credits (or free IDs and buffer
+entries) in hand exceed that count. In stage D the pass either spends its reservation, because its
+first snoop or read is loaded into the output register, or drops it. A request that cannot reserve
+simply waits in the buffer, and a WriteBack or Evict behind another agent's head is not held up.
+
+Deferred traffic (second-phase snoops, back-invalidations and reads after a failed forward) takes
+only what no pass holds. It needs two spare credits, because stage I may reserve the last one in
+the same cycle, or one spare while its age hold is set. The age hold is raised once a deferred
+snoop or read has waited 32 cycles, and it stops stage I from reserving that resource until the
+deferred one has gone. Within four cycles stage D carries no more first snoops or reads, so the
+next returned credit or ID is the deferred one's.
+
+**Retries beside the issue.** Beside the issue choice, a second round-robin choice looks at the
+heads whose class has no tracker for them and moves one a cycle out of the buffer with RetryAck.
+A grant engine sends at most one PCrdGrant a cycle. Both feed a four-entry queue towards
+``m_rsp``, so neither ever takes the issue slot. Owed retries count as taken trackers when a new
+request asks for one (see `Transaction tracker`_).
 
 **Tag RAM.** A set row is 16 entries of 42 bits (35 data, 7 check) plus 15 PLRU bits and a PLRU
 parity bit, 688 bits in all. The rows live in four banks selected by PA[9:8]. Each bank is three
@@ -193,9 +215,12 @@ The 64 entries are one pool with reserves. General requests (ReadShared, ReadUni
 CleanUnique, ReadOnce, WriteUnique) leave 9 entries free, copy-backs (WriteBack, Evict) leave 5,
 evictions leave 1 and the rebuild of a quarantined set may take the last. So copy-backs can always
 drain while every general entry waits on snoops, evictions can always start, and a rebuild can
-always run. When the pool for a class is full, or retries of the class are owed, ingress answers
-RetryAck and counts the retry for that agent and class. PCrdGrants go out round-robin per class
-whenever an entry of the class is free, each one reserving an entry for the resend.
+always run. Ingress counts the retries owed per class and treats them as taken: a new request of
+a class is admitted only while the pool has room for it beyond every owed retry of its class (a
+general request also leaves room for the owed copy-backs). Otherwise it gets RetryAck, and the
+retry is counted for that agent and class. PCrdGrants go out round-robin per class whenever an
+entry of the class is free, each one reserving an entry for the resend. Once enough entries are
+free, new requests are admitted directly again, so a slice does not stay in retry mode.
 
 Each entry records the requester, TxnID, opcode, line, set and way, chain link, the plan that
 stage D wrote, expected snoop responses and the AXI state. The tracker executes the plan: it
@@ -210,10 +235,10 @@ Snoops and data
 ---------------
 
 The dispatcher sends at most one snoop flit per cycle. The first snoop of a pass (stage O) has
-absolute priority on ``m_snp``, so that its latency is fixed. Second-phase snoops and
-back-invalidations use the cycles it leaves free. When one of them has waited 32 cycles, stage I
-skips one issue slot, and five cycles later ``m_snp`` has a free cycle. The skip happens before
-acceptance, so it changes no pass's latency.
+absolute priority on ``m_snp`` and a credit reserved in stage I, so its latency is fixed.
+Second-phase snoops and back-invalidations use the cycles and credits it leaves free. When one of
+them has waited 32 cycles, stage I reserves no more ``m_snp`` credits until it has gone. The hold
+acts before acceptance, so it changes no pass's latency.
 
 The collector takes two response flits per cycle and one data beat, and counts the expected
 responses per tracker. Every response that can carry data has a data slot before its snoop is
@@ -258,12 +283,13 @@ The tag-RAM read address comes from the main core without delay, because a read 
 effect, and it is still compared two cycles later. Row writes reach the RAM only after comparison,
 which is why the cores bypass their own deferred writes. AXI needs AR, AW and W valid to stay
 stable until ready, which a core two cycles away cannot do, so each of these channels ends in a
-small port buffer after the comparator (8, 4 and 8 entries). The core sees each buffer as
+small port buffer after the comparator (12, 4 and 8 entries). The core sees each buffer as
 credits, and every handshake at the port returns a credit through the input tap. The port buffers
 carry parity per entry and duplicated pointers, and an error in either is fatal. Every outbound
-port signal is registered after the fence. The AR buffer has eight entries because an AR credit
-takes five cycles to come back to the core, and four entries would carry only 0.8 reads per cycle
-in a burst of misses.
+port signal is registered after the fence. The AR buffer has twelve entries. An AR credit takes
+about five cycles to come back to the core, and stage I holds one more for every pass in stages A
+to D that could read, so twelve entries carry one read per cycle in a burst of misses without the
+reservations limiting it.
 
 Faults
 ------

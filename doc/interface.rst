@@ -457,7 +457,9 @@ class and counts one retry owed to that agent for that class. The request is dro
 sent again.
 
 Whenever a tracker of a class is available and retries of that class are owed, the home sends
-PCrdGrant of that class to the next owed agent in round-robin order and reserves the tracker.
+PCrdGrant of that class to the next owed agent in round-robin order and reserves the tracker (see
+`Trackers and classes`_). RetryAck and PCrdGrant are sent beside the issue of passes and never
+delay one.
 The agent resends one of its retried requests of that class with ALLOWRETRY clear and PCRDTYPE
 set to the class, and the resend is always accepted. A grant is used only for a retried request
 of its class. The home never grants more than it owes, so the agent always has a retried request
@@ -592,9 +594,10 @@ ordered and unordered writes of one agent  Only the ordered writes are ordered. 
 two requests of one agent                  Requests of one agent issue in arrival order. A retried
                                            request loses its place, and its resend is ordered by its
                                            own arrival.
-a first send and owed retries              The first send gets RetryAck while any retry of its class
-                                           is owed, so that granted agents go first. The two classes
-                                           are independent.
+a first send and owed retries              The first send is admitted only while trackers beyond
+                                           every owed retry of its class are free (for a general
+                                           request, beyond the owed copy-backs too), so retried
+                                           requests go first. Otherwise it gets RetryAck.
 a grant and a new request                  A resend with a grant always gets its reserved tracker.
                                            Grants of one class go round-robin over owed agents. The
                                            order between the two classes is free.
@@ -603,14 +606,18 @@ two responses in one cycle                 Both lanes are taken in the same cycl
                                            exists.
 write data and snoop data in one slot      They merge in either arrival order, the requester's bytes
                                            win, and the line is written once.
-a first snoop and deferred snoops          A pass's first snoop always takes ``m_snp``. Second-phase
-                                           snoops and back-invalidations use free cycles, in any
-                                           order. Once one has waited 32 cycles, stage I skips one
-                                           issue slot so that it gets a free cycle.
-a miss and a full read pool                If the read queue cannot take the pass's read, the
-                                           request is held before acceptance. If all 32 read IDs are
-                                           in use when the read is ready, the AR leaves late (see
-                                           `Pipeline and latency`_).
+a first snoop and deferred snoops          A pass's first snoop always takes ``m_snp`` with the
+                                           credit reserved before acceptance. Second-phase snoops
+                                           and back-invalidations use cycles and credits that no
+                                           pass holds, in any order. Once one has waited 32 cycles,
+                                           stage I reserves no ``m_snp`` credit until it has gone.
+a request that may read and a full pool    The request is held before acceptance until a read ID
+                                           and an AR port-buffer entry can be reserved for it.
+                                           Reads after a failed forward use IDs and entries that no
+                                           pass holds. Once one has waited 32 cycles, stage I
+                                           reserves none until it has gone.
+a RetryAck, a PCrdGrant and an issue       All three happen in one cycle if they are due. None of
+                                           them delays another.
 a scrub pass and a request to one set      Serialized like any two passes. A scrub pass changes no
                                            directory state and only rewrites the row.
 =========================================  =========================================================
@@ -715,11 +722,30 @@ cycle 8.
 Stage I chooses among the tracker that the replay queue offers and the oldest waiting request of
 each agent. Replays go first, and agents are served round-robin. A candidate cannot issue when its
 tag-RAM bank is the bank of the pass issued seven cycles earlier, or its set is the set of the pass
-issued in the previous cycle. No new request or replay issues in a cycle in which the first-snoop
-queue or the read queue could not take one more entry from each pass in stages I to D, or in which a
-deferred snoop has waited 32 cycles for ``m_snp``. The scrubber uses only cycles in which nothing
-else issues. A first send whose class has no tracker for it is answered with RetryAck in the slot
-it wins and is not accepted.
+issued in the previous cycle. The scrubber uses only cycles in which no request or replay issues.
+
+Before a request or replay issues, stage I reserves what its first snoop or first read could need,
+so that nothing can delay them once the request is accepted:
+
+==============================================  =============================================
+request                                         reserved for the pass
+==============================================  =============================================
+ReadShared, ReadUnique, CleanUnique, ReadOnce   one ``m_snp`` credit, one read ID and one
+                                                entry of the AR port buffer
+WriteUnique                                     one ``m_snp`` credit
+WriteBack, Evict                                nothing
+==============================================  =============================================
+
+A candidate whose reservation cannot be made waits before acceptance, and a candidate that needs
+nothing can issue past it. A pass that sends no first snoop or read (a hit that forwards, a chained
+or replayed pass, an error) gives its reservation back in stage D. Second-phase snoops,
+back-invalidations and reads after a failed forward take only credits, read IDs and buffer entries
+that no pass holds. Once one of them has waited 32 cycles, stage I makes no new reservation of that
+resource until it has gone, so it cannot be starved.
+
+A first send whose class has no tracker for it is answered with RetryAck and is not accepted.
+RetryAck and PCrdGrant never take the issue slot. In every cycle, beside the pass that issues,
+stage I may move one such request out of the buffer with RetryAck and send one PCrdGrant.
 
 A request is accepted in the cycle its pass issues with a tracker. A request that waits behind
 another transaction or a memory write, or that found every way busy, is accepted again when its
@@ -727,24 +753,26 @@ replay pass issues. Only the last acceptance of a transaction decides it, and ev
 of it sends nothing.
 
 The latency of a pass is the number of cycles from its acceptance to its first snoop or first
-read at the port. It is exactly 8 cycles, for clean lookups and for lookups with a corrected or
-an uncorrectable tag error alike, provided the resource is there when the pass reaches cycle 5:
-an ``m_snp`` credit for a snoop, or a free read ID and AR port-buffer entry for a read. The
-specification's limit is 10 cycles. A pass whose decision sends neither (a WriteUnique miss, an
-Evict, a WriteBack, a CleanUnique with no other holder) has no latency to measure. A request that
-arrives at an idle slice issues in the next cycle, so its first snoop or read is at the port 9
-cycles after arrival. Second-phase snoops, back-invalidations and reads after a failed forward
-have no fixed latency.
+read at the port. It is exactly 8 cycles for every pass that sends one, for clean lookups and for
+lookups with a corrected or an uncorrectable tag error alike. The specification's limit is 10
+cycles. A pass whose decision sends neither (a WriteUnique miss, an Evict, a WriteBack, a
+CleanUnique with no other holder) has no latency to measure. A request that arrives at an idle
+slice issues in the next cycle, so its first snoop or read is at the port 9 cycles after arrival.
+Second-phase snoops, back-invalidations and reads after a failed forward have no fixed latency.
+
+A first read enters the AR port buffer in cycle 8, and ``ARVALID`` shows it in that cycle unless
+an earlier AR in the buffer still waits for ``ARREADY``. AXI keeps that AR on the port until the
+memory accepts it, so the later AR is shown in the cycle after that acceptance. This depends only
+on when the memory raises ``ARREADY``. With ``ARREADY`` high, as in the reference traffic, it
+never happens.
 
 The test measures latency from the probes. For every acceptance event seen in cycle ``t+1`` with
 tracker ``n``, it takes ``t`` as the issue cycle. For the last acceptance of a transaction, the
-first flit on ``m_snp`` with TXNID ``n``, or the first cycle in which ``ARVALID`` is high with that
-line's address, must be in cycle ``t+8``. For every earlier acceptance, nothing of that
-transaction may appear before its next acceptance. The latency test keeps ``ARREADY`` high and
-gives the agents' ``m_snp`` buffer 16 entries with 2-cycle credit returns, so that the resources
-are always there, and it requires every pass to measure 8 with no variance. The random tests
-apply the same check to every pass accepted while fewer than 24 reads were outstanding at the
-port and ``ARREADY`` was high, and report how many passes they left out.
+first flit on ``m_snp`` with TXNID ``n`` must be in cycle ``t+8``. The first cycle in which
+``ARVALID`` is high with that line's address must be cycle ``t+8``, or cycle ``c+1`` when the AR
+before it was accepted in a cycle ``c`` later than ``t+7``. For every earlier acceptance, nothing
+of that transaction may appear before its next acceptance. Every top-level test applies this check
+to every pass, under any load, with full ``m_snp`` buffers and with ``ARREADY`` low.
 
 Throughput is the number of first acceptances (acceptance events whose agent and TxnID were not
 already live) per cycle, counted over a window of at least 8,000 cycles after a warm-up of at
@@ -768,12 +796,27 @@ scrubber      none      rebuild of a quarantined set            1
 ============  ========  ======================================  ================================
 
 Let ``available`` be the number of free entries minus the entries promised by PCrdGrants whose
-resend has not yet been accepted. A first send of the general class gets a tracker when
-``available`` is above 9 and no general retry is owed. A first send of the copy-back class gets
-one when ``available`` is above 5 and no copy-back retry is owed. Otherwise it gets RetryAck. A
-PCrdGrant of a class is sent, at most one per cycle, when a retry of that class is owed and
-``available`` is above the same limit. An eviction takes any free entry except the scrubber's.
-A general request can therefore hold at most 55 trackers and a copy-back at most 59.
+resend has not yet been accepted, and let ``owed_general`` and ``owed_copyback`` count the retries
+of each class that are owed and not yet granted. Owed retries count as taken:
+
+================================  ==============================================================
+event                             condition
+================================  ==============================================================
+general first send admitted       ``available`` above 9 + ``owed_general`` + ``owed_copyback``
+copy-back first send admitted     ``available`` above 5 + ``owed_copyback``
+general PCrdGrant sent            a general retry is owed and ``available`` is above 9
+copy-back PCrdGrant sent          a copy-back retry is owed and ``available`` is above 5
+================================  ==============================================================
+
+A first send that is not admitted gets RetryAck. At most one PCrdGrant is sent per cycle, and when
+both classes could have one they take turns. A new request therefore never takes a tracker that an
+owed retry of its class needs, and as soon as trackers beyond every owed retry are free the slice
+admits new requests directly instead of retrying them. A request that ends at once with Comp
+FAULT (see `Error completions`_) never gets RetryAck, because its agent may not exist to resend
+it. It takes any free entry but the scrubber's for the few cycles until its Comp has left. For example, with 12 entries available and
+one general retry owed, the grant goes out and a new general request is admitted in the same
+cycle, because 12 is above 9 + 1. An eviction takes any free entry except the scrubber's. A
+general request can therefore hold at most 55 trackers and a copy-back at most 59.
 
 The reference model does not predict retries cycle by cycle. A directed test holds trackers by
 leaving snoops unanswered, and checks that the 56th live general request gets RetryAck while

@@ -21,10 +21,12 @@ unit                owns
                     outstanding writes, the replay vector, busy-way mask, execution of the plan
                     (second snoops, responses, late reads, memory writes), release events
 ``chx_snoop``       ``m_snp``, ``m_rsp`` and ``m_dat`` output registers with their credit
-                    counters, first-snoop queue, response collection on both ``s_rsp`` lanes and
-                    ``s_dat``, data slots with byte masks, CompData from the read-data FIFO
-``chx_axi_mgr``     AR, AW and W towards the shell's port buffers, read and write ID pools, the
-                    outstanding-write table, the read-data FIFO and RREADY accounting, B handling
+                    counters, ``m_snp`` reservations and the snoop age hold, response collection on
+                    both ``s_rsp`` lanes and ``s_dat``, data slots with byte masks, CompData from
+                    the read-data FIFO
+``chx_axi_mgr``     AR, AW and W towards the shell's port buffers, read and write ID pools, read
+                    reservations and the late-read age hold, the outstanding-write table, the
+                    read-data FIFO and RREADY accounting, B handling, AXI error events
 ==================  ===========================================================================
 
 Every core output is driven from a register, except the tag-RAM read address, which is driven
@@ -58,8 +60,9 @@ Issue to pipeline and tracker
 
 ``iss_valid`` marks a pass in stage I. ``iss_kind`` is NEW (a request from the buffer), REPLAY
 (a tracker from the replay vector), SWEEP (reset sweep, writes the set in ``iss_req``'s set bits
-all-invalid) or SCRUB. For NEW and SCRUB the tracker allocates entry ``iss_trk``, which equals
-``trk_alloc_idx`` of that cycle, and stores ``iss_req`` and ``iss_class``. ``trk_free_count``
+all-invalid) or SCRUB (reads the set in ``iss_req``'s set bits and writes it back corrected). For
+NEW the tracker allocates entry ``iss_trk``, which equals ``trk_alloc_idx`` of that cycle, and
+stores ``iss_req`` and ``iss_class``. SWEEP and SCRUB passes carry no tracker. ``trk_free_count``
 counts free entries. Ingress alone applies the class reserves and subtracts the trackers it has
 promised with PCrdGrant, so the tracker never refuses an allocation. SWEEP passes carry no
 tracker.
@@ -68,14 +71,30 @@ tracker.
 Ingress asserts ``rpl_take`` in the cycle it issues that entry as a REPLAY pass. Replays go
 ahead of new requests.
 
-Ingress reuses its RetryAck and PCrdGrant slot only once it has emptied, so ``ing_rsp_ready``
-stays out of stage I, and at most one of them leaves every other cycle. A resend with
-ALLOWRETRY clear uses a grant only if its agent holds one of its opcode's class, and is treated as
-a first send otherwise.
+RetryAck and PCrdGrant wait in a four-entry queue towards ``m_rsp``. A RetryAck and a grant can
+enter it in one cycle, each only if the count at the start of the cycle leaves room, so
+``ing_rsp_ready`` stays out of stage I. A resend with ALLOWRETRY clear uses a grant only if its
+agent holds one of its opcode's class, and is treated as a first send otherwise.
 
-``snp_hold`` and ``ar_hold`` stop new issue (NEW and REPLAY) while the first-snoop queue or the
-read queue could not take one more entry from each pass in stages I to D. A hold is applied
-before acceptance, never to a pass already issued.
+Reservations pass between ingress and the two output units as below. The rooms are computed from
+registered counts and the credit returned in the same cycle, and each unit shifts the
+reservation bits of stages A to D itself.
+
+==================  ==========  ===============================================================
+signal              from        meaning
+==================  ==========  ===============================================================
+``iss_snp_rsv``     ingress     the pass in stage I holds an ``m_snp`` credit
+``iss_rd_rsv``      ingress     the pass in stage I holds a read ID and an AR buffer entry
+``snp_room``        snoop       credits in hand exceed the reservations of stages A to D
+``snp_age_hold``    snoop       a deferred snoop has waited 32 cycles, reserve no credit
+``rd_room``         AXI         free read IDs and AR credits both exceed the reservations
+``rd_age_hold``     AXI         a late read has waited 32 cycles, reserve no read
+``scrub_req``       scrubber    a scrub step of ``scrub_set`` is due
+``scrub_take``      ingress     the scrub step issued in this cycle
+==================  ==========  ===============================================================
+
+A held candidate is held before acceptance, never after it issued. The first snoop and first read
+that stage D loads in cycle 4 therefore always find their credit, ID and buffer entry.
 
 Stage D lookups
 ---------------

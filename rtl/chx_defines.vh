@@ -15,7 +15,7 @@
 `define CHX_DAT_DEPTH       8
 `define CHX_AXI_RD_IDS      32
 `define CHX_AXI_WR_IDS      16
-`define CHX_AR_BUF_DEPTH    8
+`define CHX_AR_BUF_DEPTH    12
 `define CHX_AW_BUF_DEPTH    4
 `define CHX_W_BUF_DEPTH     8
 `define CHX_RDATA_FIFO      8
@@ -243,9 +243,6 @@
 
 // snoop and AXI additions
 `define CHX_OUT_CRD_W       5
-`define CHX_SNPQ_DEPTH      8
-`define CHX_ARQ_DEPTH       8
-`define CHX_STAGES_I_TO_D   5
 `define CHX_SNP_AGE_LIMIT   32
 
 // Quarantine table, one per core

@@ -10,13 +10,23 @@ module chx_axi_mgr_sva #(
     input logic                            rst_n,
     input logic                            d_ar_valid,
     input logic [         `CHX_LINE_W-1:0] d_ar_line,
-    input logic                            ar_go,
     input logic                            ar_send,
-    input logic                            push_first,
-    input logic                            send_queued,
     input logic                            send_late,
-    input logic [$clog2(`CHX_ARQ_DEPTH):0] arq_count_reg,
-    input logic                            ar_hold,
+    input logic                            iss_rd_rsv,
+    input logic [                     3:0] rsv_pipe_reg,
+    input logic                            rd_room,
+    input logic                            rd_age_hold,
+    input logic                            ar_crd,
+    input logic [           `CHX_ARID_W:0] rid_used_reg,
+    input logic [          AXI_RD_IDS-1:0] rid_report_reg,
+    input logic                            report_fire,
+    input logic                            sweep_done,
+    input logic                            rready,
+    input logic                            ev_axi_err_valid,
+    input logic                            ev_axi_err_write,
+    input logic [         `CHX_ARID_W-1:0] ev_axi_err_id,
+    input logic [                     1:0] ev_axi_err_resp,
+    input logic [                     1:0] b_resp,
     input logic                            ar_valid,
     input logic [         `CHX_ARID_W-1:0] ar_id,
     input logic [         `CHX_LINE_W-1:0] ar_line,
@@ -43,12 +53,8 @@ module chx_axi_mgr_sva #(
     input logic                            ev_wrq_valid,
     input logic                            b_event,
     input logic [         `CHX_AWID_W-1:0] b_id,
-    input logic                            bready,
-    input logic [           `CHX_ARID_W:0] rd_err_owed_reg
+    input logic                            bready
 );
-
-  localparam int ArqDepth = `CHX_ARQ_DEPTH;
-  localparam int HoldLevel = `CHX_ARQ_DEPTH - `CHX_STAGES_I_TO_D;
 
   default clocking @(posedge clk);
   endclocking
@@ -57,19 +63,44 @@ module chx_axi_mgr_sva #(
   // verilog_format: off
 
   // AR path
-  a_ar_credit: assert property (ar_send |-> ar_crd_reg != 0);
+  a_ar_credit: assert property (ar_send |-> ar_crd_reg != 0 || ar_crd);
   a_ar_credit_bound: assert property (int'(ar_crd_reg) <= `CHX_AR_BUF_DEPTH);
   a_ar_id_free: assert property (ar_send |-> !rid_busy_reg[rid_free]);
   a_ar_out: assert property (ar_send |=> ar_valid && rid_busy_reg[ar_id]);
   a_ar_idle: assert property (!ar_send |=> !ar_valid);
-  a_first_direct: assert property (d_ar_valid && ar_go && arq_count_reg == 0
-                                   |=> ar_valid && ar_line == $past(d_ar_line));
-  a_first_queued: assert property (d_ar_valid && !(ar_go && arq_count_reg == 0) |-> push_first);
-  a_queue_first: assert property (ar_go && arq_count_reg != 0 |-> send_queued);
-  a_queue_no_overflow: assert property (push_first |-> int'(arq_count_reg) < ArqDepth);
-  a_queue_no_underflow: assert property (send_queued |-> arq_count_reg != 0);
-  a_queue_before_late: assert property (send_late |-> arq_count_reg == 0);
-  a_hold_level: assert property (int'(arq_count_reg) > HoldLevel |-> ar_hold);
+  a_first_direct: assert property (d_ar_valid |=> ar_valid && ar_line == $past(d_ar_line));
+  a_first_reserved: assert property (d_ar_valid |-> rsv_pipe_reg[3]);
+  a_late_not_first: assert property (send_late |-> !d_ar_valid);
+
+  // reservations: every pass in stages A to D that could read holds an ID and an AR credit
+  int credits;
+  int spare_ids;
+  int reserved;
+
+  assign credits   = int'(ar_crd_reg) + int'(ar_crd);
+  assign spare_ids = AXI_RD_IDS - int'(rid_used_reg);
+  assign reserved  = $countones(rsv_pipe_reg);
+
+  a_used_count: assert property (int'(rid_used_reg) == $countones(rid_busy_reg));
+  a_reserve_credits: assert property (credits >= reserved);
+  a_reserve_ids: assert property (spare_ids >= reserved);
+  a_room: assert property (rd_room == (credits > reserved && spare_ids > reserved));
+  a_reserve_with_room: assert property (iss_rd_rsv |-> rd_room && !rd_age_hold);
+  a_late_spare: assert property (send_late |-> credits >= reserved + (rd_age_hold ? 1 : 2)
+                                 && spare_ids >= reserved + (rd_age_hold ? 1 : 2));
+  a_age_hold_until_sent: assert property (rd_age_hold && !send_late |=> rd_age_hold);
+
+  // failed reads keep their ID until the error event names it
+  a_report_busy: assert property ((rid_report_reg & ~rid_busy_reg) == '0);
+  a_err_read_event: assert property (report_fire |=> ev_axi_err_valid && !ev_axi_err_write
+                                     && ev_axi_err_resp[1]);
+  a_err_write_event: assert property (b_event && b_resp[1] |=> ev_axi_err_valid
+                                      && ev_axi_err_write && ev_axi_err_resp == $past(b_resp)
+                                      && ev_axi_err_id == `CHX_ARID_W'($past(b_id)));
+  a_err_no_event: assert property (!(b_event && b_resp[1]) && !report_fire |=> !ev_axi_err_valid);
+
+  // nothing is taken from R or B during the sweep
+  a_sweep_no_ready: assert property (!sweep_done |-> !rready && !bready);
   a_r_outstanding: assert property (r_event |-> rid_busy_reg[r_id]);
 
   // write path
@@ -86,8 +117,7 @@ module chx_axi_mgr_sva #(
   a_owt_single: assert property ($onehot0(owt_match));
   a_owt_hit: assert property (owt_hit == |owt_match);
   a_b_outstanding: assert property (b_event |-> wid_busy_reg[b_id]);
-  a_bready: assert property (##1 bready);
-  a_err_owed_bound: assert property (int'(rd_err_owed_reg) <= AXI_RD_IDS);
+  a_bready: assert property (sweep_done |=> bready);
 
   // verilog_format: on
 
@@ -146,13 +176,23 @@ bind chx_axi_mgr chx_axi_mgr_sva #(
     .rst_n          (rst_n),
     .d_ar_valid     (d_ar_valid),
     .d_ar_line      (d_ar_line),
-    .ar_go          (ar_go),
     .ar_send        (ar_send),
-    .push_first     (push_first),
-    .send_queued    (send_queued),
     .send_late      (send_late),
-    .arq_count_reg  (arq_count_reg),
-    .ar_hold        (ar_hold),
+    .iss_rd_rsv     (iss_rd_rsv),
+    .rsv_pipe_reg   (rsv_pipe_reg),
+    .rd_room        (rd_room),
+    .rd_age_hold    (rd_age_hold),
+    .ar_crd         (ar_crd),
+    .rid_used_reg   (rid_used_reg),
+    .rid_report_reg (rid_report_reg),
+    .report_fire    (report_fire),
+    .sweep_done     (sweep_done),
+    .rready         (rready),
+    .ev_axi_err_valid(ev_axi_err_valid),
+    .ev_axi_err_write(ev_axi_err_write),
+    .ev_axi_err_id  (ev_axi_err_id),
+    .ev_axi_err_resp(ev_axi_err_resp),
+    .b_resp         (b_resp),
     .ar_valid       (ar_valid),
     .ar_id          (ar_id),
     .ar_line        (ar_line),
@@ -179,8 +219,7 @@ bind chx_axi_mgr chx_axi_mgr_sva #(
     .ev_wrq_valid   (ev_wrq_valid),
     .b_event        (b_event),
     .b_id           (b_id),
-    .bready         (bready),
-    .rd_err_owed_reg(rd_err_owed_reg)
+    .bready         (bready)
 );
 
 bind chx_axi_rdata chx_axi_rdata_sva #(

@@ -3,6 +3,7 @@
 `include "chx_defines.vh"
 
 module chx_ingress_sva #(
+    parameter SLICE_ID  = 0,
     parameter TRK_W     = 6,
     parameter SET_W     = `CHX_SET_W,
     parameter REQ_DEPTH = `CHX_REQ_DEPTH
@@ -27,8 +28,14 @@ module chx_ingress_sva #(
     input logic                           ing_rsp_valid,
     input logic [         `CHX_RSP_W-1:0] ing_rsp_flit,
     input logic                           ing_rsp_ready,
-    input logic                           snp_hold,
-    input logic                           ar_hold,
+    input logic                           snp_room,
+    input logic                           snp_age_hold,
+    input logic                           rd_room,
+    input logic                           rd_age_hold,
+    input logic                           iss_snp_rsv,
+    input logic                           iss_rd_rsv,
+    input logic                           scrub_req,
+    input logic                           scrub_take,
     input logic                           acc_valid,
     input logic [              TRK_W-1:0] acc_trk,
     input logic                           sweep_done,
@@ -38,9 +45,13 @@ module chx_ingress_sva #(
     input logic                           retry_go,
     input logic                           pick_promise,
     input logic [         `CHX_REQ_W-1:0] pick_req,
-    input logic [              TRK_W+1:0] avail_after,
+    input logic [    $clog2(REQ_DEPTH)-1:0] retry_entry,
+    input logic [         `CHX_REQ_W-1:0] buf_req_reg [REQ_DEPTH],
+    input logic [          REQ_DEPTH-1:0] uses_promise,
+    input logic [          REQ_DEPTH-1:0] admit,
+    input logic [              TRK_W+1:0] avail,
     input logic                           grant_fire,
-    input logic [                    1:0] rsp_count_reg
+    input logic [                    2:0] rsp_count_reg
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -86,8 +97,17 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_valid && iss_kind == `CHX_PASS_NEW |-> iss_trk == trk_alloc_idx);
 
-  a_no_scrub_yet :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> iss_kind != `CHX_PASS_SCRUB);
+  // scrub steps take only slots that nothing else wants
+  a_scrub_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_take == (iss_valid && iss_kind == `CHX_PASS_SCRUB));
+
+  a_scrub_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_take |-> scrub_req && sweep_done);
+
+  a_scrub_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_take |-> !rpl_take && !new_go);
 
   // sweep
   a_sweep_every_cycle :
@@ -109,19 +129,51 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_valid && iss_kind == `CHX_PASS_NEW |-> !rpl_take);
 
-  a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_hold || ar_hold |-> !request_pass);
+  // reservations for the first snoop and the first read
+  logic [`CHX_REQ_OP_W-1:0] iss_opcode;
+  logic                     iss_may_snoop;
+  logic                     iss_may_read;
+
+  assign iss_opcode = iss_req[`CHX_REQ_OPCODE];
+  assign iss_may_read = iss_opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE,
+                                           `CHX_OP_CLEAN_UNIQUE, `CHX_OP_READ_ONCE};
+  assign iss_may_snoop = iss_may_read || iss_opcode == `CHX_OP_WRITE_UNIQUE;
+
+  // a request that ends in Comp FAULT at once reserves nothing and is never retried
+  function automatic logic well_formed(logic [`CHX_REQ_W-1:0] req);
+    logic [`CHX_AGENT_W-1:0] agent = req[`CHX_REQ_SRCID];
+    logic [`CHX_REQ_OP_W-1:0] opcode = req[`CHX_REQ_OPCODE];
+    logic [`CHX_LINE_W-1:0] line = req[`CHX_REQ_ADDR];
+    if (line[`CHX_LINE_SLICE] != SLICE_ID[1:0]) return 0;
+    if (agent < `CHX_NUM_CLUSTERS)
+      return opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE,
+                            `CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
+    if (agent < `CHX_NUM_AGENTS) return opcode inside {`CHX_OP_READ_ONCE, `CHX_OP_WRITE_UNIQUE};
+    return 0;
+  endfunction
+
+  a_snoop_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_snp_rsv == (request_pass && well_formed(iss_req) && iss_may_snoop));
+
+  a_read_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_rd_rsv == (request_pass && well_formed(iss_req) && iss_may_read));
+
+  a_snoop_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_snp_rsv |-> snp_room && !snp_age_hold);
+
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_rd_rsv |-> rd_room && !rd_age_hold);
 
   // RetryAck and PCrdGrant queue
-  a_rsp_one_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(retry_go && grant_fire));
-
   a_rsp_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retry_go || grant_fire |-> rsp_count_reg < 2'd2);
+      32'(rsp_count_reg) + 32'(retry_go) + 32'(grant_fire) <= 4);
 
   a_rsp_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_rsp_valid == (rsp_count_reg != 2'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) ing_rsp_valid == (rsp_count_reg != 3'd0));
 
   a_acceptance :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> acc_valid == $past(
@@ -142,6 +194,9 @@ module chx_ingress_sva #(
   logic [`CHX_TXNID_W:0] granted       [SOURCES][2];
   logic                  pick_copyback;
   logic                  pick_granted;
+  logic [`CHX_REQ_W-1:0] retry_req;
+  logic                  retry_copyback;
+  logic                  retry_granted;
 
   assign pick_copyback = pick_req[`CHX_REQ_OPCODE] ==
       `CHX_OP_WRITE_BACK
@@ -149,6 +204,13 @@ module chx_ingress_sva #(
   assign pick_granted = !pick_req[`CHX_REQ_ALLOWRETRY]
                      && pick_req[`CHX_REQ_PCRDTYPE] == {1'b0, pick_copyback}
                      && granted[pick_req[`CHX_REQ_SRCID]][pick_copyback] != 0;
+  assign retry_req = buf_req_reg[retry_entry];
+  assign retry_copyback = retry_req[`CHX_REQ_OPCODE] ==
+      `CHX_OP_WRITE_BACK
+      || retry_req[`CHX_REQ_OPCODE] == `CHX_OP_EVICT;
+  assign retry_granted = !retry_req[`CHX_REQ_ALLOWRETRY]
+                      && retry_req[`CHX_REQ_PCRDTYPE] == {1'b0, retry_copyback}
+                      && granted[retry_req[`CHX_REQ_SRCID]][retry_copyback] != 0;
 
   logic [`CHX_CLASS_W-1:0] rsp_class;
   logic                    grant_seen;
@@ -171,27 +233,34 @@ module chx_ingress_sva #(
   end
 
   a_grant_honoured :
-  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !pick_granted);
+  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !retry_granted);
 
   a_retry_ack_first_send :
-  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !pick_promise);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_go |-> !uses_promise[retry_entry] && !admit[retry_entry] && well_formed(retry_req));
 
-  a_one_release :
-  assert property (@(posedge clk) disable iff (!rst_n) !(new_go && retry_go));
+  a_releases_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go && retry_go |-> pick_req[`CHX_REQ_SRCID] != retry_req[`CHX_REQ_SRCID]);
 
   // general requests leave the copy-back, eviction and scrub reserves
+  logic [TRK_W+1:0] avail_after;
+
+  assign avail_after = avail - (TRK_W + 2)'(grant_fire);
+
   a_general_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      new_go && !pick_promise
-      && pick_req[`CHX_REQ_OPCODE] !=
-  `CHX_OP_WRITE_BACK
-  && pick_req[`CHX_REQ_OPCODE] !=
-  `CHX_OP_EVICT
-  |-> avail_after > (`CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+      new_go && !pick_promise && !pick_copyback && well_formed(pick_req)
+      |-> avail_after > (`CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB));
 
   a_copyback_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      new_go && !pick_promise |-> avail_after > (`CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+      new_go && !pick_promise && well_formed(pick_req)
+      |-> avail_after > (`CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+
+  a_error_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go && !pick_promise |-> avail_after > `CHX_RSV_SCRUB);
 
   // request buffer and credits: credits at the agent, entries held and credits still owed always
   // add up to the buffer depth once the sweep is over
@@ -220,8 +289,10 @@ module chx_ingress_sva #(
   logic [`CHX_TXNID_W-1:0] arrival_order[SOURCES][$];
   logic                    order_ok;
   logic [`CHX_AGENT_W-1:0] pick_agent;
+  logic [`CHX_AGENT_W-1:0] retry_agent;
 
-  assign pick_agent = pick_req[`CHX_REQ_SRCID];
+  assign pick_agent  = pick_req[`CHX_REQ_SRCID];
+  assign retry_agent = retry_req[`CHX_REQ_SRCID];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,12 +300,20 @@ module chx_ingress_sva #(
       order_ok <= 1'b1;
     end else begin
       order_ok <= 1'b1;
-      if (new_go || retry_go) begin
+      if (new_go) begin
         if (arrival_order[pick_agent].size() == 0
             || arrival_order[pick_agent][0] != pick_req[`CHX_REQ_TXNID]) begin
           order_ok <= 1'b0;
         end else begin
           void'(arrival_order[pick_agent].pop_front());
+        end
+      end
+      if (retry_go) begin
+        if (arrival_order[retry_agent].size() == 0
+            || arrival_order[retry_agent][0] != retry_req[`CHX_REQ_TXNID]) begin
+          order_ok <= 1'b0;
+        end else begin
+          void'(arrival_order[retry_agent].pop_front());
         end
       end
       if (s_req_valid && sweep_done) begin
@@ -249,6 +328,7 @@ module chx_ingress_sva #(
 endmodule
 
 bind chx_ingress chx_ingress_sva #(
+    .SLICE_ID (SLICE_ID),
     .TRK_W    (TRK_W),
     .SET_W    (SET_W),
     .REQ_DEPTH(REQ_DEPTH)
@@ -273,8 +353,14 @@ bind chx_ingress chx_ingress_sva #(
     .ing_rsp_valid (ing_rsp_valid),
     .ing_rsp_flit  (ing_rsp_flit),
     .ing_rsp_ready (ing_rsp_ready),
-    .snp_hold      (snp_hold),
-    .ar_hold       (ar_hold),
+    .snp_room      (snp_room),
+    .snp_age_hold  (snp_age_hold),
+    .rd_room       (rd_room),
+    .rd_age_hold   (rd_age_hold),
+    .iss_snp_rsv   (iss_snp_rsv),
+    .iss_rd_rsv    (iss_rd_rsv),
+    .scrub_req     (scrub_req),
+    .scrub_take    (scrub_take),
     .acc_valid     (acc_valid),
     .acc_trk       (acc_trk),
     .sweep_done    (sweep_done),
@@ -284,7 +370,11 @@ bind chx_ingress chx_ingress_sva #(
     .retry_go      (retry_go),
     .pick_promise  (pick_promise),
     .pick_req      (pick_req),
-    .avail_after   (avail_after),
+    .retry_entry   (retry_entry),
+    .buf_req_reg   (buf_req_reg),
+    .uses_promise  (uses_promise),
+    .admit         (admit),
+    .avail         (avail),
     .grant_fire    (grant_fire),
     .rsp_count_reg (rsp_count_reg)
 );

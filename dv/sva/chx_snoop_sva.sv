@@ -14,13 +14,13 @@ module chx_snoop_sva #(
     input logic                                  m_snp_crd,
     input logic [            `CHX_OUT_CRD_W-1:0] snp_crd_reg,
     input logic                                  snp_send,
-    input logic                                  push_first,
-    input logic                                  send_queued,
     input logic                                  send_held,
-    input logic [     $clog2(`CHX_SNPQ_DEPTH):0] snpq_count_reg,
+    input logic                                  iss_snp_rsv,
+    input logic [                           3:0] rsv_pipe_reg,
+    input logic                                  snp_room,
+    input logic                                  snp_age_hold,
     input logic                                  held_valid_reg,
     input logic [$clog2(`CHX_SNP_AGE_LIMIT)-1:0] held_age_reg,
-    input logic                                  snp_hold,
     input logic                                  trk_snp_ready,
     input logic                                  trk_rsp_valid,
     input logic                                  trk_rsp_ready,
@@ -46,8 +46,6 @@ module chx_snoop_sva #(
     input logic [                           1:0] ev_rsp_valid
 );
 
-  localparam int SnpqDepth = `CHX_SNPQ_DEPTH;
-  localparam int HoldLevel = `CHX_SNPQ_DEPTH - `CHX_STAGES_I_TO_D;
   localparam int CrdMax = (1 << `CHX_OUT_CRD_W) - 1;
   localparam int AgeLast = `CHX_SNP_AGE_LIMIT - 1;
 
@@ -65,27 +63,32 @@ module chx_snoop_sva #(
   a_dat_credit: assert property (rdf_pop |-> dat_crd_reg != 0);
   a_dat_credit_wrap: assert property (m_dat_crd |-> int'(dat_crd_reg) != CrdMax);
 
-  // first snoops go out at once or wait in the queue
-  a_first_direct: assert property (d_snp_valid && (snp_crd_reg != 0 || m_snp_crd) &&
-                                   snpq_count_reg == 0
-                                   |=> m_snp_valid && m_snp_flit == $past(d_snp_flit));
-  a_first_queued: assert property (d_snp_valid && !((snp_crd_reg != 0 || m_snp_crd) &&
-                                   snpq_count_reg == 0) |-> push_first);
-  a_queue_first: assert property ((snp_crd_reg != 0 || m_snp_crd) && snpq_count_reg != 0
-                                  |-> send_queued);
-  a_queue_no_overflow: assert property (push_first |-> int'(snpq_count_reg) < SnpqDepth);
-  a_queue_no_underflow: assert property (send_queued |-> snpq_count_reg != 0);
-  a_queue_before_tracker: assert property (send_held |-> snpq_count_reg == 0);
-  a_hold_level: assert property (int'(snpq_count_reg) > HoldLevel |-> snp_hold);
+  // Every pass in stages A to D that could snoop holds a credit, so a first snoop always goes out
+  // in the next cycle. The count of credits in hand never falls below the reservations.
+  int credits;
+  int reserved;
+
+  assign credits  = int'(snp_crd_reg) + int'(m_snp_crd);
+  assign reserved = $countones(rsv_pipe_reg);
+
+  a_first_direct: assert property (d_snp_valid |=> m_snp_valid && m_snp_flit == $past(d_snp_flit));
+  a_first_reserved: assert property (d_snp_valid |-> rsv_pipe_reg[3]);
+  a_reserve_covered: assert property (credits >= reserved);
+  a_room: assert property (snp_room == (credits > reserved));
+  a_reserve_with_room: assert property (iss_snp_rsv |-> snp_room && !snp_age_hold);
+  a_held_spare: assert property (send_held |-> credits >= reserved + (snp_age_hold ? 1 : 2));
   a_send_valid: assert property (snp_send |=> m_snp_valid);
   a_no_send_idle: assert property (!snp_send |=> !m_snp_valid);
 
   // tracker snoops
   a_tracker_ready: assert property (trk_snp_ready == !held_valid_reg);
-  a_age_hold: assert property ((held_valid_reg ? !send_held : snpq_count_reg != 0 && !send_queued)
-                               && int'(held_age_reg) == AgeLast |=> snp_hold);
-  a_free_slot_used: assert property (held_valid_reg && !d_snp_valid && snpq_count_reg == 0 &&
-                                     (snp_crd_reg != 0 || m_snp_crd) |-> send_held);
+  a_age_hold: assert property (held_valid_reg && !send_held && int'(held_age_reg) == AgeLast
+                               |=> snp_age_hold);
+  a_age_hold_until_sent: assert property (snp_age_hold && !send_held |=> snp_age_hold);
+  a_age_hold_sends: assert property (snp_age_hold && !d_snp_valid && credits > reserved
+                                     |-> send_held);
+  a_free_slot_used: assert property (held_valid_reg && !d_snp_valid && credits > reserved + 1
+                                     |-> send_held);
 
   // m_rsp arbitration
   a_rsp_one_grant: assert property (!(trk_rsp_ready && ing_rsp_ready));
@@ -200,13 +203,13 @@ bind chx_snoop chx_snoop_sva #(
     .m_snp_crd     (m_snp_crd),
     .snp_crd_reg   (snp_crd_reg),
     .snp_send      (snp_send),
-    .push_first    (push_first),
-    .send_queued   (send_queued),
     .send_held     (send_held),
-    .snpq_count_reg(snpq_count_reg),
+    .iss_snp_rsv   (iss_snp_rsv),
+    .rsv_pipe_reg  (rsv_pipe_reg),
+    .snp_room      (snp_room),
+    .snp_age_hold  (snp_age_hold),
     .held_valid_reg(held_valid_reg),
     .held_age_reg  (held_age_reg),
-    .snp_hold      (snp_hold),
     .trk_snp_ready (trk_snp_ready),
     .trk_rsp_valid (trk_rsp_valid),
     .trk_rsp_ready (trk_rsp_ready),

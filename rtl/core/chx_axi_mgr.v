@@ -1,10 +1,10 @@
 // AXI4 memory manager of one slice core.
 //
-// The first read of a pass comes from stage D and is never refused. It goes straight to the AR
-// register when an AR credit and a read ID are free and nothing is queued, and otherwise joins
-// the back of a short queue that drains ahead of the tracker's late reads. A write takes a write
-// ID, records its line in the outstanding-write table and sends AW and two W beats read from the
-// tracker's data slot. B frees both again.
+// Stage I reserves a read ID and an AR credit for every pass that could read memory, so the first
+// read from stage D always goes straight to the AR register. The tracker's late reads take the
+// IDs and credits that no pass holds. A write takes a write ID, records its line in the
+// outstanding-write table and sends AW and two W beats read from the tracker's data slot. B frees
+// both again. RREADY and BREADY stay low until the reset sweep is over.
 
 `include "chx_defines.vh"
 
@@ -20,17 +20,20 @@ module chx_axi_mgr #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire sweep_done,
 
     // stage D lookup of the outstanding-write table
     input  wire [`CHX_LINE_W-1:0] d_look_line,
     output wire                   owt_hit,
     output wire [`CHX_AWID_W-1:0] owt_wid,
 
-    // first read of a pass
+    // first read of a pass and its reservation
+    input  wire                   iss_rd_rsv,
     input  wire                   d_ar_valid,
     input  wire [      TRK_W-1:0] d_ar_trk,
     input  wire [`CHX_LINE_W-1:0] d_ar_line,
-    output wire                   ar_hold,
+    output wire                   rd_room,
+    output wire                   rd_age_hold,
 
     // tracker reads and writes
     input  wire                   trk_rd_valid,
@@ -81,101 +84,97 @@ module chx_axi_mgr #(
     input  wire                   r_event,
     input  wire [`CHX_ARID_W-1:0] r_id,
     input  wire [`CHX_DATA_W-1:0] r_data,
-    // lint_off: EXOKAY is never asked for, so only the error bit of a response is used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [            1:0] r_resp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                   r_last,
     output wire                   bready,
     input  wire                   b_event,
     input  wire [`CHX_AWID_W-1:0] b_id,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [            1:0] b_resp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    output wire ev_axi_err_valid,
-    output wire ev_axi_err_write
+    output wire                   ev_axi_err_valid,
+    output wire                   ev_axi_err_write,
+    output wire [`CHX_ARID_W-1:0] ev_axi_err_id,
+    output wire [            1:0] ev_axi_err_resp
 );
 
   localparam CRD_W = `CHX_OUT_CRD_W;
   localparam RID_W = `CHX_ARID_W;
   localparam WID_W = `CHX_AWID_W;
   localparam LINE_W = `CHX_LINE_W;
-  localparam ARQ_DEPTH = `CHX_ARQ_DEPTH;
-  localparam ARQ_PTR_W = $clog2(ARQ_DEPTH);
-  localparam integer HOLD_LEVEL = ARQ_DEPTH - `CHX_STAGES_I_TO_D;
-  localparam integer LAST_ENTRY = ARQ_DEPTH - 1;
-  localparam [ARQ_PTR_W:0] ARQ_HOLD_LEVEL = HOLD_LEVEL[ARQ_PTR_W:0];
-  localparam [ARQ_PTR_W-1:0] ARQ_LAST = LAST_ENTRY[ARQ_PTR_W-1:0];
+  localparam RSV_W = 3;
+  localparam USED_W = RID_W + 1;
+  localparam AGE_W = $clog2(`CHX_SNP_AGE_LIMIT);
+  localparam integer LAST_AGE = `CHX_SNP_AGE_LIMIT - 1;
+  localparam [AGE_W-1:0] AGE_LAST = LAST_AGE[AGE_W-1:0];
   localparam [CRD_W-1:0] CRD_ONE = 1;
   localparam [CRD_W-1:0] AR_CRD_RESET = `CHX_AR_BUF_DEPTH;
   localparam [CRD_W-1:0] AW_CRD_RESET = `CHX_AW_BUF_DEPTH;
   localparam [CRD_W-1:0] W_CRD_RESET = `CHX_W_BUF_DEPTH;
-  localparam ERR_CNT_W = RID_W + 1;
-  localparam [ERR_CNT_W-1:0] ERR_ONE = 1;
+  localparam [USED_W-1:0] RD_IDS = AXI_RD_IDS;
 
   integer                  id;
 
   // read ID pool
   reg     [AXI_RD_IDS-1:0] rid_busy_reg;
   reg     [AXI_RD_IDS-1:0] rid_err_reg;
-  reg     [     TRK_W-1:0] rid_trk_reg  [0:AXI_RD_IDS-1];
-  reg                      rid_any_free;
+  reg     [AXI_RD_IDS-1:0] rid_report_reg;
+  reg     [     TRK_W-1:0] rid_trk_reg    [0:AXI_RD_IDS-1];
+  reg     [    USED_W-1:0] rid_used_reg;
   reg     [     RID_W-1:0] rid_free;
 
   always @* begin
-    rid_any_free = 1'b0;
     rid_free = {RID_W{1'b0}};
     for (id = AXI_RD_IDS - 1; id >= 0; id = id - 1) begin
       if (!rid_busy_reg[id]) begin
-        rid_any_free = 1'b1;
         rid_free = id[RID_W-1:0];
       end
     end
   end
 
-  // AR credits
-  reg  [    CRD_W-1:0] ar_crd_reg;
-  wire                 ar_go = (ar_crd_reg != {CRD_W{1'b0}}) & rid_any_free;
+  // AR credits, a returned one usable in the cycle it arrives
+  reg [CRD_W-1:0] ar_crd_reg;
+  wire [CRD_W:0] ar_credits = {1'b0, ar_crd_reg} + {{CRD_W{1'b0}}, ar_crd};
+  wire [USED_W-1:0] rid_spare = RD_IDS - rid_used_reg;
 
-  // first-read queue
-  reg  [    TRK_W-1:0] arq_trk                                                      [0:ARQ_DEPTH-1];
-  reg  [   LINE_W-1:0] arq_line                                                     [0:ARQ_DEPTH-1];
-  reg  [ARQ_PTR_W-1:0] arq_head_reg;
-  reg  [ARQ_PTR_W-1:0] arq_tail_reg;
-  reg  [  ARQ_PTR_W:0] arq_count_reg;
-  wire                 arq_empty = arq_count_reg == {(ARQ_PTR_W + 1) {1'b0}};
+  // reservations of the passes in stages A to D, index 3 in D
+  reg [3:0] rsv_pipe_reg;
+  wire [RSV_W-1:0] rsv_count = {2'b00, rsv_pipe_reg[0]} + {2'b00, rsv_pipe_reg[1]}
+                             + {2'b00, rsv_pipe_reg[2]} + {2'b00, rsv_pipe_reg[3]};
+  wire [CRD_W:0] rsv_crd = {{(CRD_W + 1 - RSV_W) {1'b0}}, rsv_count};
+  wire [USED_W-1:0] rsv_ids = {{(USED_W - RSV_W) {1'b0}}, rsv_count};
 
-  // held late read
-  reg                  late_valid_reg;
-  reg  [    TRK_W-1:0] late_trk_reg;
-  reg  [   LINE_W-1:0] late_line_reg;
-
-  // AR choice, queued reads first
-  wire                 send_first = d_ar_valid & ar_go & arq_empty;
-  wire                 push_first = d_ar_valid & ~send_first;
-  wire                 send_queued = ar_go & ~arq_empty;
-  wire                 send_late = ar_go & ~d_ar_valid & arq_empty & late_valid_reg;
-  wire                 ar_send = send_first | send_queued | send_late;
-  wire                 late_take = trk_rd_valid & ~late_valid_reg;
-  reg  [    TRK_W-1:0] send_trk;
-  reg  [   LINE_W-1:0] send_line;
-
-  always @* begin
-    if (send_first) begin
-      send_trk  = d_ar_trk;
-      send_line = d_ar_line;
-    end else if (send_queued) begin
-      send_trk  = arq_trk[arq_head_reg];
-      send_line = arq_line[arq_head_reg];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_pipe_reg <= 4'd0;
     end else begin
-      send_trk  = late_trk_reg;
-      send_line = late_line_reg;
+      rsv_pipe_reg <= {rsv_pipe_reg[2:0], iss_rd_rsv};
     end
   end
 
+  // A late read takes only an ID and an AR credit that no pass holds, with one more to spare for
+  // the pass stage I may reserve in this cycle unless the age hold stops it.
+  wire spare_one = (ar_credits > rsv_crd) & (rid_spare > rsv_ids);
+  wire spare_two = (ar_credits > rsv_crd + {{CRD_W{1'b0}}, 1'b1})
+                 & (rid_spare > rsv_ids + {{(USED_W - 1) {1'b0}}, 1'b1});
+
+  // held late read
+  reg late_valid_reg;
+  reg [TRK_W-1:0] late_trk_reg;
+  reg [LINE_W-1:0] late_line_reg;
+  reg [AGE_W-1:0] late_age_reg;
+  reg age_hold_reg;
+
+  // AR choice, the first read of a pass always goes
+  wire send_first = d_ar_valid;
+  wire send_late = ~d_ar_valid & late_valid_reg & (spare_two | (spare_one & age_hold_reg));
+  wire ar_send = send_first | send_late;
+  wire late_take = trk_rd_valid & ~late_valid_reg;
+  wire [TRK_W-1:0] send_trk = send_first ? d_ar_trk : late_trk_reg;
+  wire [LINE_W-1:0] send_line = send_first ? d_ar_line : late_line_reg;
+
   assign trk_rd_ready = ~late_valid_reg;
-  assign ar_hold = arq_count_reg > ARQ_HOLD_LEVEL;
+  assign rd_room = spare_one;
+  assign rd_age_hold = age_hold_reg;
 
   // AR output
   reg              ar_valid_reg;
@@ -210,34 +209,6 @@ module chx_axi_mgr #(
     end
   end
 
-  // queue pointers
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      arq_head_reg  <= {ARQ_PTR_W{1'b0}};
-      arq_tail_reg  <= {ARQ_PTR_W{1'b0}};
-      arq_count_reg <= {(ARQ_PTR_W + 1) {1'b0}};
-    end else begin
-      if (push_first) begin
-        arq_tail_reg <= (arq_tail_reg == ARQ_LAST) ? {ARQ_PTR_W{1'b0}} : arq_tail_reg + 1'b1;
-      end
-      if (send_queued) begin
-        arq_head_reg <= (arq_head_reg == ARQ_LAST) ? {ARQ_PTR_W{1'b0}} : arq_head_reg + 1'b1;
-      end
-      if (push_first & ~send_queued) begin
-        arq_count_reg <= arq_count_reg + 1'b1;
-      end else if (~push_first & send_queued) begin
-        arq_count_reg <= arq_count_reg - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push_first) begin
-      arq_trk[arq_tail_reg]  <= d_ar_trk;
-      arq_line[arq_tail_reg] <= d_ar_line;
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       late_valid_reg <= 1'b0;
@@ -255,20 +226,65 @@ module chx_axi_mgr #(
     end
   end
 
-  // read IDs are held from AR to the last R beat
-  wire r_done = r_event & r_last;
-  wire r_beat_err = r_resp[1] | (r_last & rid_err_reg[r_id]);
+  // Once the late read has waited 32 cycles, the age hold keeps stage I from reserving for
+  // reads until it has gone, so first reads cannot starve it.
+  wire late_waiting = late_valid_reg & ~send_late;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rid_busy_reg <= {AXI_RD_IDS{1'b0}};
-      rid_err_reg  <= {AXI_RD_IDS{1'b0}};
+      late_age_reg <= {AGE_W{1'b0}};
+      age_hold_reg <= 1'b0;
     end else begin
+      age_hold_reg <= late_waiting & (age_hold_reg | (late_age_reg == AGE_LAST));
+      if (late_waiting && late_age_reg != AGE_LAST) begin
+        late_age_reg <= late_age_reg + 1'b1;
+      end else if (!late_waiting) begin
+        late_age_reg <= {AGE_W{1'b0}};
+      end
+    end
+  end
+
+  // Read IDs are held from AR to the last R beat. An ID whose read failed stays busy until its
+  // error event has gone out, so the event can still name it.
+  wire r_done = r_event & r_last;
+  wire r_beat_err = r_resp[1] | (r_last & rid_err_reg[r_id]);
+  wire rd_err = r_done & r_beat_err;
+  wire rd_free = r_done & ~r_beat_err;
+  wire wr_err = b_event & b_resp[1];
+  wire report_any = |rid_report_reg;
+  wire report_fire = ~wr_err & report_any;
+  reg [RID_W-1:0] report_id;
+
+  always @* begin
+    report_id = {RID_W{1'b0}};
+    for (id = AXI_RD_IDS - 1; id >= 0; id = id - 1) begin
+      if (rid_report_reg[id]) begin
+        report_id = id[RID_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rid_busy_reg   <= {AXI_RD_IDS{1'b0}};
+      rid_err_reg    <= {AXI_RD_IDS{1'b0}};
+      rid_report_reg <= {AXI_RD_IDS{1'b0}};
+      rid_used_reg   <= {USED_W{1'b0}};
+    end else begin
+      rid_used_reg <= rid_used_reg + {{(USED_W - 1) {1'b0}}, ar_send}
+                    - {{(USED_W - 1) {1'b0}}, rd_free} - {{(USED_W - 1) {1'b0}}, report_fire};
       if (ar_send) begin
         rid_busy_reg[rid_free] <= 1'b1;
       end
-      if (r_done) begin
+      if (rd_free) begin
         rid_busy_reg[r_id] <= 1'b0;
+      end
+      if (rd_err) begin
+        rid_report_reg[r_id] <= 1'b1;
+      end
+      if (report_fire) begin
+        rid_busy_reg[report_id]   <= 1'b0;
+        rid_report_reg[report_id] <= 1'b0;
       end
       if (r_event & ~r_last) begin
         rid_err_reg[r_id] <= r_resp[1];
@@ -276,9 +292,15 @@ module chx_axi_mgr #(
     end
   end
 
+  // response of the failed beat, the first one if both failed
+  reg [1:0] rid_resp_reg[0:AXI_RD_IDS-1];
+
   always @(posedge clk) begin
     if (ar_send) begin
       rid_trk_reg[rid_free] <= send_trk;
+    end
+    if (r_event && (!r_last || !rid_err_reg[r_id])) begin
+      rid_resp_reg[r_id] <= r_resp;
     end
   end
 
@@ -302,6 +324,7 @@ module chx_axi_mgr #(
       .rdf_data  (rdf_data),
       .rdf_err   (rdf_err),
       .rdf_pop   (rdf_pop),
+      .enable    (sweep_done),
       .rready    (rready)
   );
 
@@ -511,7 +534,7 @@ module chx_axi_mgr #(
       ev_b_valid_reg <= 1'b0;
       ev_b_wid_reg   <= {WID_W{1'b0}};
     end else begin
-      bready_reg     <= 1'b1;
+      bready_reg     <= sweep_done;
       ev_b_valid_reg <= b_event;
       if (b_event) begin
         ev_b_wid_reg <= b_id;
@@ -519,31 +542,34 @@ module chx_axi_mgr #(
     end
   end
 
-  // Error events share one output. A write error goes out at once and a read error that meets
-  // it waits in a counter, which cannot overflow because it counts at most one per read ID.
-  reg                  err_valid_reg;
-  reg                  err_write_reg;
-  reg  [ERR_CNT_W-1:0] rd_err_owed_reg;
-
-  wire                 wr_err = b_event & b_resp[1];
-  wire                 rd_err = r_done & r_beat_err;
-  wire                 rd_err_send = ~wr_err & (rd_err | (rd_err_owed_reg != {ERR_CNT_W{1'b0}}));
+  // AXI error events
+  // Error events share one output. A write error goes out at once, and failed reads wait in
+  // rid_report_reg behind it.
+  reg             err_valid_reg;
+  reg             err_write_reg;
+  reg [RID_W-1:0] err_id_reg;
+  reg [      1:0] err_resp_reg;
 
   assign ev_axi_err_valid = err_valid_reg;
   assign ev_axi_err_write = err_write_reg;
+  assign ev_axi_err_id    = err_id_reg;
+  assign ev_axi_err_resp  = err_resp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      err_valid_reg   <= 1'b0;
-      err_write_reg   <= 1'b0;
-      rd_err_owed_reg <= {ERR_CNT_W{1'b0}};
+      err_valid_reg <= 1'b0;
+      err_write_reg <= 1'b0;
+      err_id_reg    <= {RID_W{1'b0}};
+      err_resp_reg  <= 2'b00;
     end else begin
-      err_valid_reg <= wr_err | rd_err_send;
+      err_valid_reg <= wr_err | report_fire;
       err_write_reg <= wr_err;
-      if (rd_err & ~rd_err_send) begin
-        rd_err_owed_reg <= rd_err_owed_reg + ERR_ONE;
-      end else if (~rd_err & rd_err_send) begin
-        rd_err_owed_reg <= rd_err_owed_reg - ERR_ONE;
+      if (wr_err) begin
+        err_id_reg   <= {{(RID_W - WID_W) {1'b0}}, b_id};
+        err_resp_reg <= b_resp;
+      end else if (report_fire) begin
+        err_id_reg   <= report_id;
+        err_resp_reg <= rid_resp_reg[report_id];
       end
     end
   end

@@ -31,6 +31,7 @@ module chx_axi_rdata #(
     output reg                    rdf_err,
     input  wire                   rdf_pop,
 
+    input  wire enable,
     output wire rready
 );
 
@@ -199,7 +200,7 @@ module chx_axi_rdata #(
       rready_d1_reg <= 1'b0;
       rready_d2_reg <= 1'b0;
     end else begin
-      rready_reg    <= committed < LIMIT;
+      rready_reg    <= enable & (committed < LIMIT);
       rready_d1_reg <= rready_reg;
       rready_d2_reg <= rready_d1_reg;
     end

@@ -1,11 +1,11 @@
 // Request ingress of one core: request buffer, stage I, admission, retries and credits.
 //
-// Requests wait in a 16-entry buffer that keeps each agent's arrival order, and stage I issues at
-// most one pass a cycle: the reset sweep while it runs, else the replay the tracker offers, else
-// the oldest request of one agent in round-robin order. A request whose tracker class has no room
-// gets RetryAck, and a later PCrdGrant promises its agent a tracker for the resend. No pass issues
-// to the bank of the pass issued seven cycles earlier, whose row write takes the RAM port in the
-// read cycle, or to the set of the pass issued one cycle earlier.
+// Requests wait in a buffer that keeps each agent's arrival order. Stage I issues at most one pass
+// a cycle (the reset sweep while it runs, else the replay the tracker offers, else the oldest
+// request of one agent in round-robin order, else a scrub step), and only once the m_snp credit,
+// read ID and AR buffer entry that its first snoop or read could need are reserved. Beside the
+// issue pick, a second pick moves a head whose tracker class is full out of the buffer with
+// RetryAck, and a grant engine sends PCrdGrant, so neither ever takes an issue slot.
 
 `include "chx_defines.vh"
 
@@ -50,15 +50,18 @@ module chx_ingress #(
     output wire [`CHX_RSP_W-1:0] ing_rsp_flit,
     input  wire                  ing_rsp_ready,
 
-    // issue holds
-    input wire snp_hold,
-    input wire ar_hold,
+    // first snoop and first read reservations
+    input  wire snp_room,
+    input  wire snp_age_hold,
+    input  wire rd_room,
+    input  wire rd_age_hold,
+    output wire iss_snp_rsv,
+    output wire iss_rd_rsv,
 
-    // The scrubber walk is not built yet, so no scrub pass is ever issued.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire        cfg_scrub_en,
-    input wire [15:0] cfg_scrub_interval,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // scrub walk
+    input  wire             scrub_req,
+    input  wire [SET_W-1:0] scrub_set,
+    output wire             scrub_take,
 
     // acceptance events
     output wire                    acc_valid,
@@ -74,13 +77,18 @@ module chx_ingress #(
   localparam CRD_W = $clog2(REQ_DEPTH + 1);
   localparam SOURCES = 1 << `CHX_AGENT_W;
   localparam OWED_W = `CHX_TXNID_W + 1;
+  localparam TOTAL_W = OWED_W + `CHX_AGENT_W;
   localparam COUNT_W = TRK_W + 2;
+  localparam NEED_W = TOTAL_W + 2;
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
   localparam ADDR_LSB = `CHX_REQ_EXCL - `CHX_LINE_W;
   localparam BANK_LSB = ADDR_LSB + SET_LSB;
   localparam RING = 7;
+  localparam RSPQ_DEPTH = 4;
   localparam [COUNT_W-1:0] ROOM_GENERAL = `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
   localparam [COUNT_W-1:0] ROOM_COPYBACK = `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+  localparam [COUNT_W-1:0] ROOM_ERROR = `CHX_RSV_SCRUB;
+  localparam [2:0] RSPQ_FULL = RSPQ_DEPTH;
 
   integer                    entry;
   integer                    source;
@@ -93,13 +101,13 @@ module chx_ingress #(
 
   // request buffer
   reg     [   REQ_DEPTH-1:0] buf_valid_reg;
-  reg     [  `CHX_REQ_W-1:0] buf_req_reg    [0:REQ_DEPTH-1];
+  reg     [  `CHX_REQ_W-1:0] buf_req_reg    [ 0:REQ_DEPTH-1];
   // bit other of row entry: request other is from the same agent and arrived earlier
-  reg     [   REQ_DEPTH-1:0] buf_ahead_reg  [0:REQ_DEPTH-1];
+  reg     [   REQ_DEPTH-1:0] buf_ahead_reg  [ 0:REQ_DEPTH-1];
 
   // pass history for the bank and set checks, index 0 issued one cycle ago
   reg     [        RING-1:0] ring_valid_reg;
-  reg     [ `CHX_BANK_W-1:0] ring_bank_reg  [     0:RING-1];
+  reg     [ `CHX_BANK_W-1:0] ring_bank_reg  [      0:RING-1];
   reg     [       SET_W-1:0] last_set_reg;
 
   // sweep, credits, retries
@@ -107,16 +115,18 @@ module chx_ingress #(
   reg                        sweep_done_reg;
   reg     [       CRD_W-1:0] crd_owed_reg;
   reg                        crd_reg;
-  reg     [             1:0] rsp_count_reg;
-  reg                        rsp_head_reg;
-  reg                        rsp_tail_reg;
-  reg     [  `CHX_RSP_W-1:0] rsp_flit_reg   [          0:1];
-  reg     [      OWED_W-1:0] owed_reg       [0:2*SOURCES-1];
-  reg     [     COUNT_W-1:0] promised_reg   [          0:1];
-  reg     [      OWED_W-1:0] granted_reg    [0:2*SOURCES-1];
-  reg     [`CHX_AGENT_W-1:0] grant_rr_reg   [          0:1];
+  reg     [             2:0] rsp_count_reg;
+  reg     [             1:0] rsp_head_reg;
+  reg     [             1:0] rsp_tail_reg;
+  reg     [  `CHX_RSP_W-1:0] rsp_flit_reg   [0:RSPQ_DEPTH-1];
+  reg     [      OWED_W-1:0] owed_reg       [ 0:2*SOURCES-1];
+  reg     [     TOTAL_W-1:0] owed_total_reg [           0:1];
+  reg     [     COUNT_W-1:0] promised_reg   [           0:1];
+  reg     [      OWED_W-1:0] granted_reg    [ 0:2*SOURCES-1];
+  reg     [`CHX_AGENT_W-1:0] grant_rr_reg   [           0:1];
   reg                        grant_pref_reg;
   reg     [`CHX_AGENT_W-1:0] rr_reg;
+  reg     [`CHX_AGENT_W-1:0] retry_rr_reg;
 
   // bank and set checks
   function path_clear;
@@ -139,6 +149,53 @@ module chx_ingress #(
     end
   endfunction
 
+  // what the first snoop or read of a pass could need
+  function may_snoop;
+    input [`CHX_REQ_OP_W-1:0] opcode;
+    begin
+      may_snoop = (opcode == `CHX_OP_READ_SHARED) | (opcode == `CHX_OP_READ_UNIQUE)
+                | (opcode == `CHX_OP_CLEAN_UNIQUE) | (opcode == `CHX_OP_READ_ONCE)
+                | (opcode == `CHX_OP_WRITE_UNIQUE);
+    end
+  endfunction
+
+  function may_read;
+    input [`CHX_REQ_OP_W-1:0] opcode;
+    begin
+      may_read = (opcode == `CHX_OP_READ_SHARED) | (opcode == `CHX_OP_READ_UNIQUE)
+               | (opcode == `CHX_OP_CLEAN_UNIQUE) | (opcode == `CHX_OP_READ_ONCE);
+    end
+  endfunction
+
+  // A request that ends with Comp FAULT at once holds no class count and reserves nothing.
+  function request_ok;
+    input [`CHX_REQ_OP_W-1:0] opcode;
+    input [`CHX_AGENT_W-1:0] agent;
+    input [`CHX_BANK_W-1:0] slice;
+    reg cluster;
+    reg io;
+    begin
+      cluster = agent < `CHX_NUM_CLUSTERS;
+      io = (agent >= `CHX_NUM_CLUSTERS) & (agent < `CHX_NUM_AGENTS);
+      request_ok = ((cluster & (may_read(opcode) & (opcode != `CHX_OP_READ_ONCE) |
+                                (opcode == `CHX_OP_WRITE_BACK) | (opcode == `CHX_OP_EVICT))) |
+                    (io & ((opcode == `CHX_OP_READ_ONCE) | (opcode == `CHX_OP_WRITE_UNIQUE)))) &
+          (slice == SLICE_ID[`CHX_BANK_W-1:0]);
+    end
+  endfunction
+
+  function resources_ok;
+    input [`CHX_REQ_OP_W-1:0] opcode;
+    input snoop_ok;
+    input read_ok;
+    begin
+      resources_ok = (~may_snoop(opcode) | snoop_ok) & (~may_read(opcode) | read_ok);
+    end
+  endfunction
+
+  wire snoop_ok = snp_room & ~snp_age_hold;
+  wire read_ok = rd_room & ~rd_age_hold;
+
   // trackers that can still be given out
   wire [COUNT_W-1:0] promised_total = promised_reg[0] + promised_reg[1];
   wire [COUNT_W-1:0] free_count = {1'b0, trk_free_count};
@@ -146,7 +203,6 @@ module chx_ingress #(
                                                             : {COUNT_W{1'b0}};
 
   // PCrdGrant
-  reg [1:0] owed_any;
   reg [SOURCES-1:0] owed_general;
   reg [SOURCES-1:0] owed_copyback;
 
@@ -155,17 +211,13 @@ module chx_ingress #(
       owed_general[source]  = (owed_reg[2*source] != {OWED_W{1'b0}});
       owed_copyback[source] = (owed_reg[2*source+1] != {OWED_W{1'b0}});
     end
-    owed_any = {|owed_copyback, |owed_general};
   end
 
+  wire [1:0] owed_any = {|owed_copyback, |owed_general};
   wire [1:0] grant_ready = {
     owed_any[1] & (avail > ROOM_COPYBACK), owed_any[0] & (avail > ROOM_GENERAL)
   };
-  // RetryAck and PCrdGrant wait in a two-entry queue. A slot is free when the queue was not
-  // full at the start of the cycle, which keeps ing_rsp_ready out of stage I and still lets one
-  // flit a cycle through.
-  wire rsp_slot = (rsp_count_reg != 2'd2);
-  wire grant_fire = sweep_done_reg & rsp_slot & (|grant_ready);
+  wire grant_fire = sweep_done_reg & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
   wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
   wire [SOURCES-1:0] grant_owed = grant_class ? owed_copyback : owed_general;
   wire [`CHX_AGENT_W-1:0] grant_rr = grant_rr_reg[grant_class];
@@ -185,62 +237,91 @@ module chx_ingress #(
     end
   end
 
-  // admission room after this cycle's grant
+  // Admission of a first send, counted after this cycle's grant. Owed retries count as taken,
+  // so a new request gets a tracker only when every owed retry of its class can still be granted
+  // after it. A general request also leaves room for the owed copy-backs.
   wire [COUNT_W-1:0] avail_after = avail - {{(COUNT_W - 1) {1'b0}}, grant_fire};
-  wire [1:0] room = {avail_after > ROOM_COPYBACK, avail_after > ROOM_GENERAL};
+  wire [NEED_W-1:0] avail_wide = {{(NEED_W - COUNT_W) {1'b0}}, avail_after};
+  wire [NEED_W-1:0] owed_general_wide = {2'b00, owed_total_reg[0]}
+      - {{(NEED_W - 1) {1'b0}}, grant_fire & ~grant_class};
+  wire [NEED_W-1:0] owed_copyback_wide = {2'b00, owed_total_reg[1]}
+      - {{(NEED_W - 1) {1'b0}}, grant_fire & grant_class};
+  wire [NEED_W-1:0] need_general = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_GENERAL}
+                                 + owed_general_wide + owed_copyback_wide;
+  wire [NEED_W-1:0] need_copyback = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_COPYBACK}
+                                  + owed_copyback_wide;
+  wire [1:0] room = {avail_wide > need_copyback, avail_wide > need_general};
+  wire room_error = avail_after > ROOM_ERROR;
 
   // replay
-  wire hold = snp_hold | ar_hold;
-  wire replay_go = sweep_done_reg & rpl_valid & ~hold & path_clear(
+  wire [`CHX_REQ_OP_W-1:0] rpl_opcode = rpl_req[`CHX_REQ_OPCODE];
+  wire rpl_bad = ~request_ok(rpl_opcode, rpl_req[`CHX_REQ_SRCID], rpl_req[ADDR_LSB+:`CHX_BANK_W]);
+  wire rpl_path = path_clear(
       rpl_req[BANK_LSB+:SET_W],
       ring_valid_reg[RING-1],
       ring_bank_reg[RING-1],
       ring_valid_reg[0],
       last_set_reg
   );
+  wire replay_go = sweep_done_reg & rpl_valid & rpl_path & (rpl_bad | resources_ok(
+      rpl_opcode, snoop_ok, read_ok
+  ));
 
   // candidates: each agent's oldest request
   reg [REQ_DEPTH-1:0] head;
+  reg [REQ_DEPTH-1:0] path_ok;
+  reg [REQ_DEPTH-1:0] admit;
+  reg [REQ_DEPTH-1:0] res_ok;
   reg [REQ_DEPTH-1:0] can_issue;
-  reg [REQ_DEPTH-1:0] can_retry;
+  reg [REQ_DEPTH-1:0] refuse;
   reg [REQ_DEPTH-1:0] uses_promise;
-  reg [SOURCES-1:0] agent_ready;
+  reg [REQ_DEPTH-1:0] entry_bad;
+  reg [SOURCES-1:0] agent_issue;
+  reg [SOURCES-1:0] agent_refuse;
   reg [`CHX_AGENT_W-1:0] entry_agent;
+  reg [`CHX_REQ_OP_W-1:0] entry_opcode;
   reg entry_class;
   reg [`CHX_CLASS_W-1:0] entry_pcrd;
-  reg entry_admit;
   reg entry_allow;
 
   always @* begin
-    agent_ready = {SOURCES{1'b0}};
+    agent_issue  = {SOURCES{1'b0}};
+    agent_refuse = {SOURCES{1'b0}};
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
       head[entry] = buf_valid_reg[entry] & ~|(buf_ahead_reg[entry] & buf_valid_reg);
 
       entry_agent = buf_req_reg[entry][`CHX_REQ_SRCID];
-      entry_class = (buf_req_reg[entry][`CHX_REQ_OPCODE] == `CHX_OP_WRITE_BACK)
-                  | (buf_req_reg[entry][`CHX_REQ_OPCODE] == `CHX_OP_EVICT);
+      entry_opcode = buf_req_reg[entry][`CHX_REQ_OPCODE];
+      entry_class = (entry_opcode == `CHX_OP_WRITE_BACK) | (entry_opcode == `CHX_OP_EVICT);
       entry_pcrd = buf_req_reg[entry][`CHX_REQ_PCRDTYPE];
       entry_allow = buf_req_reg[entry][`CHX_REQ_ALLOWRETRY];
-      uses_promise[entry] = ~entry_allow & (entry_pcrd == {1'b0, entry_class})
+      entry_bad[entry] =
+          ~request_ok(entry_opcode, entry_agent, buf_req_reg[entry][ADDR_LSB+:`CHX_BANK_W]);
+      uses_promise[entry] = ~entry_bad[entry] & ~entry_allow & (entry_pcrd == {1'b0, entry_class})
                           & (granted_reg[2*entry_agent+entry_class] != {OWED_W{1'b0}});
-      // A resend without a grant of its own class is taken as a first send.
-      entry_admit = uses_promise[entry] | (room[entry_class] & ~owed_any[entry_class]);
-
-      can_issue[entry] = head[entry] & entry_admit & ~hold & ~replay_go & sweep_done_reg
-                       & path_clear(
+      // A resend without a grant of its own class is taken as a first send. A request that
+      // will get Comp FAULT is never retried, because its agent may not exist to resend it. It
+      // takes any tracker but the scrubber's for a few cycles. Waiting for a class limit could
+      // fill the buffer with such requests while granted resends wait behind them.
+      admit[entry] = entry_bad[entry] ? room_error : (uses_promise[entry] | room[entry_class]);
+      res_ok[entry] = entry_bad[entry] | resources_ok(entry_opcode, snoop_ok, read_ok);
+      path_ok[entry] = path_clear(
         buf_req_reg[entry][BANK_LSB+:SET_W],
         ring_valid_reg[RING-1],
         ring_bank_reg[RING-1],
         ring_valid_reg[0],
         last_set_reg
       );
-      can_retry[entry] = head[entry] & ~entry_admit & ~replay_go & sweep_done_reg
-                       & rsp_slot & ~grant_fire;
-      if (can_issue[entry] || can_retry[entry]) agent_ready[entry_agent] = 1'b1;
+
+      can_issue[entry] = sweep_done_reg & ~replay_go & head[entry] & admit[entry] & res_ok[entry]
+                       & path_ok[entry];
+      refuse[entry] = sweep_done_reg & head[entry] & ~admit[entry] & ~entry_bad[entry];
+      if (can_issue[entry]) agent_issue[entry_agent] = 1'b1;
+      if (refuse[entry]) agent_refuse[entry_agent] = 1'b1;
     end
   end
 
-  // round-robin between agents
+  // issue pick, round-robin between agents
   reg [`CHX_AGENT_W-1:0] pick_agent;
   reg [`CHX_AGENT_W-1:0] pick_rotate;
   reg                    pick_any;
@@ -250,43 +331,73 @@ module chx_ingress #(
     pick_any   = 1'b0;
     for (scan = 0; scan < SOURCES; scan = scan + 1) begin
       pick_rotate = rr_reg + scan[`CHX_AGENT_W-1:0];
-      if (!pick_any && agent_ready[pick_rotate]) begin
+      if (!pick_any && agent_issue[pick_rotate]) begin
         pick_any   = 1'b1;
         pick_agent = pick_rotate;
       end
     end
   end
 
-  reg [IDX_W-1:0] pick_entry;
-  reg             pick_issue;
+  // retry pick, its own round-robin
+  reg [`CHX_AGENT_W-1:0] retry_agent;
+  reg [`CHX_AGENT_W-1:0] retry_rotate;
+  reg                    retry_any;
 
   always @* begin
-    pick_entry = {IDX_W{1'b0}};
-    pick_issue = 1'b0;
+    retry_agent = {`CHX_AGENT_W{1'b0}};
+    retry_any   = 1'b0;
+    for (scan = 0; scan < SOURCES; scan = scan + 1) begin
+      retry_rotate = retry_rr_reg + scan[`CHX_AGENT_W-1:0];
+      if (!retry_any && agent_refuse[retry_rotate]) begin
+        retry_any   = 1'b1;
+        retry_agent = retry_rotate;
+      end
+    end
+  end
+
+  reg [IDX_W-1:0] pick_entry;
+  reg [IDX_W-1:0] retry_entry;
+
+  always @* begin
+    pick_entry  = {IDX_W{1'b0}};
+    retry_entry = {IDX_W{1'b0}};
     for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
-      if ((can_issue[slot] || can_retry[slot])
-          && buf_req_reg[slot][`CHX_REQ_SRCID] == pick_agent) begin
+      if (can_issue[slot] && buf_req_reg[slot][`CHX_REQ_SRCID] == pick_agent) begin
         pick_entry = slot[IDX_W-1:0];
-        pick_issue = can_issue[slot];
+      end
+      if (refuse[slot] && buf_req_reg[slot][`CHX_REQ_SRCID] == retry_agent) begin
+        retry_entry = slot[IDX_W-1:0];
       end
     end
   end
 
   wire [`CHX_REQ_W-1:0] pick_req = buf_req_reg[pick_entry];
-  wire new_go = pick_any & pick_issue;
-  wire retry_go = pick_any & ~pick_issue;
+  wire [`CHX_REQ_OP_W-1:0] retry_opcode = buf_req_reg[retry_entry][`CHX_REQ_OPCODE];
+  wire [`CHX_TXNID_W-1:0] retry_txnid = buf_req_reg[retry_entry][`CHX_REQ_TXNID];
+  wire new_go = pick_any;
+  wire retry_go = retry_any & (rsp_count_reg + {2'b00, grant_fire} < RSPQ_FULL);
   wire pick_promise = uses_promise[pick_entry];
-  wire [`CHX_CLASS_W-1:0] pick_class = class_of(pick_req[`CHX_REQ_OPCODE]);
+  wire pick_copyback = class_of(pick_req[`CHX_REQ_OPCODE]) == `CHX_CLASS_COPYBACK;
+  wire [`CHX_CLASS_W-1:0] retry_class = class_of(retry_opcode);
+
+  // scrub step in a slot that nothing else uses
+  wire scrub_go = sweep_done_reg & scrub_req & ~replay_go & ~new_go & path_clear(
+      scrub_set, ring_valid_reg[RING-1], ring_bank_reg[RING-1], ring_valid_reg[0], last_set_reg
+  );
 
   // stage I outputs
   wire sweep_go = ~sweep_done_reg;
-  wire [`CHX_LINE_W-1:0] sweep_line = {
-    {(`CHX_LINE_W - SET_LSB - SET_W) {1'b0}}, sweep_set_reg, SLICE_ID[SET_LSB-1:0]
+  wire [SET_W-1:0] walk_set = sweep_go ? sweep_set_reg : scrub_set;
+  wire [`CHX_LINE_W-1:0] walk_line = {
+    {(`CHX_LINE_W - SET_LSB - SET_W) {1'b0}}, walk_set, SLICE_ID[SET_LSB-1:0]
   };
-  wire [`CHX_REQ_W-1:0] sweep_req = {{(`CHX_REQ_W - 16 - `CHX_LINE_W) {1'b0}}, sweep_line, 16'd0};
-  wire [`CHX_REQ_W-1:0] chosen_req = sweep_go ? sweep_req : (replay_go ? rpl_req : pick_req);
+  wire [`CHX_REQ_W-1:0] walk_req = {{(`CHX_REQ_W - 16 - `CHX_LINE_W) {1'b0}}, walk_line, 16'd0};
+  wire walk_go = sweep_go | scrub_go;
+  wire [`CHX_REQ_W-1:0] chosen_req = walk_go ? walk_req : (replay_go ? rpl_req : pick_req);
   wire [SET_W-1:0] chosen_set = chosen_req[BANK_LSB+:SET_W];
   wire [`CHX_SET_W-1:0] chosen_set_full;
+  wire [`CHX_REQ_OP_W-1:0] chosen_opcode = chosen_req[`CHX_REQ_OPCODE];
+  wire request_go = replay_go | new_go;
 
   generate
     if (SET_W < `CHX_SET_W) begin : g_set_pad
@@ -296,12 +407,21 @@ module chx_ingress #(
     end
   endgenerate
 
-  assign iss_valid = sweep_go | replay_go | new_go;
-  assign iss_kind = sweep_go ? `CHX_PASS_SWEEP : (replay_go ? `CHX_PASS_REPLAY : `CHX_PASS_NEW);
+  assign iss_valid = walk_go | request_go;
+  assign iss_kind = sweep_go ? `CHX_PASS_SWEEP :
+                    scrub_go ? `CHX_PASS_SCRUB :
+                    replay_go ? `CHX_PASS_REPLAY : `CHX_PASS_NEW;
   assign iss_trk = replay_go ? rpl_trk : trk_alloc_idx;
-  assign iss_class = class_of(chosen_req[`CHX_REQ_OPCODE]);
+  assign iss_class = scrub_go ? `CHX_CLASS_SCRUB : class_of(chosen_opcode);
   assign iss_req = chosen_req;
   assign rpl_take = replay_go;
+  assign scrub_take = scrub_go;
+  wire chosen_ok = request_ok(
+      chosen_opcode, chosen_req[`CHX_REQ_SRCID], chosen_req[ADDR_LSB+:`CHX_BANK_W]
+  );
+
+  assign iss_snp_rsv = request_go & chosen_ok & may_snoop(chosen_opcode);
+  assign iss_rd_rsv = request_go & chosen_ok & may_read(chosen_opcode);
 
   assign ram_rd_en = iss_valid;
   assign ram_rd_bank = chosen_set_full[`CHX_BANK_W-1:0];
@@ -319,13 +439,13 @@ module chx_ingress #(
 
   // A flit that arrives without a credit has no entry and is dropped, and the checker flags it.
   wire accept = s_req_valid & sweep_done_reg & ~(&buf_valid_reg);
-  wire release_entry = new_go | retry_go;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       buf_valid_reg <= {REQ_DEPTH{1'b0}};
     end else begin
-      if (release_entry) buf_valid_reg[pick_entry] <= 1'b0;
+      if (new_go) buf_valid_reg[pick_entry] <= 1'b0;
+      if (retry_go) buf_valid_reg[retry_entry] <= 1'b0;
       if (accept) buf_valid_reg[free_entry] <= 1'b1;
     end
   end
@@ -373,6 +493,7 @@ module chx_ingress #(
 
   // request credits, the full depth once the sweep ends and then one per freed entry
   wire crd_pulse = sweep_done_reg & (crd_owed_reg != {CRD_W{1'b0}});
+  wire [CRD_W-1:0] freed = {{(CRD_W - 1) {1'b0}}, new_go} + {{(CRD_W - 1) {1'b0}}, retry_go};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -383,22 +504,21 @@ module chx_ingress #(
       if (sweep_go && sweep_set_reg == NUM_SETS[SET_W-1:0] - 1'b1) begin
         crd_owed_reg <= REQ_DEPTH[CRD_W-1:0];
       end else begin
-        crd_owed_reg <= crd_owed_reg + {{(CRD_W - 1) {1'b0}}, release_entry}
-                      - {{(CRD_W - 1) {1'b0}}, crd_pulse};
+        crd_owed_reg <= crd_owed_reg + freed - {{(CRD_W - 1) {1'b0}}, crd_pulse};
       end
     end
   end
 
   assign s_req_crd = crd_reg;
 
-  // RetryAck and PCrdGrant
+  // RetryAck and PCrdGrant queue, two pushes and one pop a cycle
   wire [`CHX_RSP_W-1:0] retry_flit = {
-    pick_class,
+    retry_class,
     `CHX_ERR_OK,
     `CHX_ST_I,
     {`CHX_DBID_W{1'b0}},
-    pick_req[`CHX_REQ_TXNID],
-    pick_req[`CHX_REQ_SRCID],
+    retry_txnid,
+    retry_agent,
     `CHX_RSP_RETRY_ACK
   };
   wire [`CHX_RSP_W-1:0] grant_flit = {
@@ -411,54 +531,60 @@ module chx_ingress #(
     `CHX_RSP_PCRD_GRANT
   };
 
-  wire rsp_push = retry_go | grant_fire;
   wire rsp_pop = ing_rsp_valid & ing_rsp_ready;
+  wire [2:0] rsp_pushes = {2'b00, retry_go} + {2'b00, grant_fire};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_count_reg <= 2'd0;
-      rsp_head_reg  <= 1'b0;
-      rsp_tail_reg  <= 1'b0;
+      rsp_count_reg <= 3'd0;
+      rsp_head_reg  <= 2'd0;
+      rsp_tail_reg  <= 2'd0;
     end else begin
-      rsp_count_reg <= rsp_count_reg + {1'b0, rsp_push} - {1'b0, rsp_pop};
-      if (rsp_push) rsp_tail_reg <= ~rsp_tail_reg;
-      if (rsp_pop) rsp_head_reg <= ~rsp_head_reg;
+      rsp_count_reg <= rsp_count_reg + rsp_pushes - {2'b00, rsp_pop};
+      rsp_tail_reg  <= rsp_tail_reg + rsp_pushes[1:0];
+      if (rsp_pop) rsp_head_reg <= rsp_head_reg + 2'd1;
     end
   end
 
   always @(posedge clk) begin
     if (retry_go) rsp_flit_reg[rsp_tail_reg] <= retry_flit;
-    else if (grant_fire) rsp_flit_reg[rsp_tail_reg] <= grant_flit;
+    if (grant_fire) rsp_flit_reg[rsp_tail_reg+{1'b0, retry_go}] <= grant_flit;
   end
 
-  assign ing_rsp_valid = (rsp_count_reg != 2'd0);
+  assign ing_rsp_valid = (rsp_count_reg != 3'd0);
   assign ing_rsp_flit  = rsp_flit_reg[rsp_head_reg];
 
   // owed retries per agent and class, promised trackers per class
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (source = 0; source < 2 * SOURCES; source = source + 1) begin
         owed_reg[source] <= {OWED_W{1'b0}};
       end
-      promised_reg[0] <= {COUNT_W{1'b0}};
-      promised_reg[1] <= {COUNT_W{1'b0}};
+      for (class_index = 0; class_index < 2; class_index = class_index + 1) begin
+        promised_reg[class_index]   <= {COUNT_W{1'b0}};
+        owed_total_reg[class_index] <= {TOTAL_W{1'b0}};
+      end
       grant_rr_reg[0] <= {`CHX_AGENT_W{1'b0}};
       grant_rr_reg[1] <= {`CHX_AGENT_W{1'b0}};
       grant_pref_reg  <= 1'b0;
     end else begin
-      if (retry_go) begin
-        owed_reg[2*pick_req[`CHX_REQ_SRCID]+pick_class[0]]
-            <= owed_reg[2*pick_req[`CHX_REQ_SRCID]+pick_class[0]] + 1'b1;
+      for (source = 0; source < 2 * SOURCES; source = source + 1) begin
+        owed_reg[source] <= owed_reg[source]
+            + {{(OWED_W - 1) {1'b0}}, retry_go & (2 * retry_agent + retry_class[0] == source)}
+            - {{(OWED_W - 1) {1'b0}}, grant_fire & (2 * grant_agent + grant_class == source)};
       end
       if (grant_fire) begin
-        owed_reg[2*grant_agent+grant_class] <= owed_reg[2*grant_agent+grant_class] - 1'b1;
         grant_rr_reg[grant_class] <= grant_agent + 1'b1;
         grant_pref_reg <= ~grant_class;
       end
       for (class_index = 0; class_index < 2; class_index = class_index + 1) begin
+        owed_total_reg[class_index] <= owed_total_reg[class_index]
+            + {{(TOTAL_W - 1) {1'b0}}, retry_go & (retry_class[0] == class_index[0])}
+            - {{(TOTAL_W - 1) {1'b0}}, grant_fire & (grant_class == class_index[0])};
         promised_reg[class_index] <= promised_reg[class_index]
             + {{(COUNT_W - 1) {1'b0}}, grant_fire & (grant_class == class_index[0])}
-            - {{(COUNT_W - 1) {1'b0}}, new_go & pick_promise & (pick_class[0] == class_index[0])};
+            - {{(COUNT_W - 1) {1'b0}}, new_go & pick_promise & (pick_copyback == class_index[0])};
       end
     end
   end
@@ -474,17 +600,19 @@ module chx_ingress #(
         granted_reg[source] <= granted_reg[source]
             + {{(OWED_W - 1) {1'b0}}, grant_fire & (2 * grant_agent + grant_class == source)}
             - {{(OWED_W - 1) {1'b0}}, new_go & pick_promise
-                                      & (2 * pick_req[`CHX_REQ_SRCID] + pick_class[0] == source)};
+                                      & (2 * pick_req[`CHX_REQ_SRCID] + pick_copyback == source)};
       end
     end
   end
 
-  // agent round-robin
+  // agent round-robin pointers
   always @(posedge clk) begin
     if (!rst_n) begin
-      rr_reg <= {`CHX_AGENT_W{1'b0}};
-    end else if (pick_any) begin
-      rr_reg <= pick_agent + 1'b1;
+      rr_reg       <= {`CHX_AGENT_W{1'b0}};
+      retry_rr_reg <= {`CHX_AGENT_W{1'b0}};
+    end else begin
+      if (pick_any) rr_reg <= pick_agent + 1'b1;
+      if (retry_go) retry_rr_reg <= retry_agent + 1'b1;
     end
   end
 
@@ -498,7 +626,7 @@ module chx_ingress #(
     if (!rst_n) begin
       acc_valid_reg <= 1'b0;
     end else begin
-      acc_valid_reg <= replay_go | new_go;
+      acc_valid_reg <= request_go;
     end
   end
 

@@ -80,9 +80,11 @@ module chx_slice_core #(
     output wire [`CHX_INDEX_W-1:0]       ram_wr_index,
     output wire [`CHX_RAM_W-1:0]         ram_wr_data,
 
-    // configuration
+    // configuration, used by the scrub timer once it is wired
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                          cfg_scrub_en,
     input  wire [15:0]                   cfg_scrub_interval,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // events for the ledger, logs and counters
     output wire                          acc_valid,
@@ -99,6 +101,8 @@ module chx_slice_core #(
     output wire                          ev_ecc_index_err,
     output wire                          ev_axi_err_valid,
     output wire                          ev_axi_err_write,
+    output wire [`CHX_ARID_W-1:0]        ev_axi_err_id,
+    output wire [1:0]                    ev_axi_err_resp,
     output wire                          ev_proto_err_valid,
     output wire                          core_ready
 );
@@ -123,9 +127,20 @@ module chx_slice_core #(
     wire [`CHX_RSP_W-1:0]      ing_rsp_flit;
     wire                       ing_rsp_ready;
 
-    // issue holds
-    wire                       snp_hold;
-    wire                       ar_hold;
+    // first snoop and first read reservations
+    wire                       iss_snp_rsv;
+    wire                       iss_rd_rsv;
+    wire                       snp_room;
+    wire                       snp_age_hold;
+    wire                       rd_room;
+    wire                       rd_age_hold;
+
+    // scrub walk, idle until the scrub timer is wired
+    wire                       scrub_req = 1'b0;
+    wire [SET_W-1:0]           scrub_set = {SET_W{1'b0}};
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                       scrub_take;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // stage D lookups
     wire                       d_look_valid;
@@ -252,10 +267,15 @@ module chx_slice_core #(
         .ing_rsp_valid     (ing_rsp_valid),
         .ing_rsp_flit      (ing_rsp_flit),
         .ing_rsp_ready     (ing_rsp_ready),
-        .snp_hold          (snp_hold),
-        .ar_hold           (ar_hold),
-        .cfg_scrub_en      (cfg_scrub_en),
-        .cfg_scrub_interval(cfg_scrub_interval),
+        .snp_room          (snp_room),
+        .snp_age_hold      (snp_age_hold),
+        .rd_room           (rd_room),
+        .rd_age_hold       (rd_age_hold),
+        .iss_snp_rsv       (iss_snp_rsv),
+        .iss_rd_rsv        (iss_rd_rsv),
+        .scrub_req         (scrub_req),
+        .scrub_set         (scrub_set),
+        .scrub_take        (scrub_take),
         .acc_valid         (acc_valid),
         .acc_trk           (acc_trk),
         .acc_agent         (acc_agent),
@@ -428,9 +448,11 @@ module chx_slice_core #(
         .m_dat_valid   (m_dat_valid),
         .m_dat_flit    (m_dat_flit),
         .m_dat_crd     (m_dat_crd),
+        .iss_snp_rsv   (iss_snp_rsv),
         .d_snp_valid   (d_snp_valid),
         .d_snp_flit    (d_snp_flit),
-        .snp_hold      (snp_hold),
+        .snp_room      (snp_room),
+        .snp_age_hold  (snp_age_hold),
         .trk_snp_valid (trk_snp_valid),
         .trk_snp_flit  (trk_snp_flit),
         .trk_snp_ready (trk_snp_ready),
@@ -478,13 +500,16 @@ module chx_slice_core #(
     ) u_axi_mgr (
         .clk             (clk),
         .rst_n           (rst_n),
+        .sweep_done      (sweep_done),
         .d_look_line     (d_look_line),
         .owt_hit         (owt_hit),
         .owt_wid         (owt_wid),
+        .iss_rd_rsv      (iss_rd_rsv),
         .d_ar_valid      (d_ar_valid),
         .d_ar_trk        (d_ar_trk),
         .d_ar_line       (d_ar_line),
-        .ar_hold         (ar_hold),
+        .rd_room         (rd_room),
+        .rd_age_hold     (rd_age_hold),
         .trk_rd_valid    (trk_rd_valid),
         .trk_rd_trk      (trk_rd_trk),
         .trk_rd_line     (trk_rd_line),
@@ -530,7 +555,9 @@ module chx_slice_core #(
         .b_id            (b_id),
         .b_resp          (b_resp),
         .ev_axi_err_valid(ev_axi_err_valid),
-        .ev_axi_err_write(ev_axi_err_write)
+        .ev_axi_err_write(ev_axi_err_write),
+        .ev_axi_err_id   (ev_axi_err_id),
+        .ev_axi_err_resp (ev_axi_err_resp)
     );
 
 endmodule

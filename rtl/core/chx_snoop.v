@@ -1,8 +1,8 @@
 // Snoop dispatcher, response collector and the m_rsp and m_dat channels.
 //
-// A first snoop from stage D goes straight into the m_snp register when a credit is there and
-// nothing is queued, and otherwise joins the back of a short queue. Tracker snoops are held in
-// one register and take the cycles that first snoops leave free. Inbound responses become
+// Stage I reserves an m_snp credit for every pass that could send a first snoop, so the first
+// snoop from stage D always goes straight into the m_snp register. Tracker snoops are held in one
+// register and take the cycles and credits that first snoops leave free. Inbound responses become
 // tracker events one cycle later, data beats are merged into the per-tracker slots of
 // chx_snoop_slots, and CompData is built from the AXI manager's read-data FIFO.
 
@@ -35,10 +35,12 @@ module chx_snoop #(
     output wire [`CHX_DAT_W-1:0] m_dat_flit,
     input  wire                  m_dat_crd,
 
-    // first snoop of a pass and issue hold
+    // first snoop of a pass and its reservation
+    input  wire                  iss_snp_rsv,
     input  wire                  d_snp_valid,
     input  wire [`CHX_SNP_W-1:0] d_snp_flit,
-    output wire                  snp_hold,
+    output wire                  snp_room,
+    output wire                  snp_age_hold,
 
     // tracker and ingress traffic
     input  wire                  trk_snp_valid,
@@ -87,15 +89,10 @@ module chx_snoop #(
 );
 
   localparam CRD_W = `CHX_OUT_CRD_W;
-  localparam SNPQ_DEPTH = `CHX_SNPQ_DEPTH;
-  localparam SNPQ_PTR_W = $clog2(SNPQ_DEPTH);
+  localparam RSV_W = 3;
   localparam AGE_W = $clog2(`CHX_SNP_AGE_LIMIT);
-  localparam integer HOLD_LEVEL = SNPQ_DEPTH - `CHX_STAGES_I_TO_D;
-  localparam integer LAST_ENTRY = SNPQ_DEPTH - 1;
   localparam integer LAST_AGE = `CHX_SNP_AGE_LIMIT - 1;
   localparam integer ONE = 1;
-  localparam [SNPQ_PTR_W:0] SNPQ_HOLD_LEVEL = HOLD_LEVEL[SNPQ_PTR_W:0];
-  localparam [SNPQ_PTR_W-1:0] SNPQ_LAST = LAST_ENTRY[SNPQ_PTR_W-1:0];
   localparam integer TRK_COUNT = NUM_TRK;
   localparam [`CHX_TXNID_W:0] TXNID_LIMIT = TRK_COUNT[`CHX_TXNID_W:0];
   localparam [AGE_W-1:0] AGE_LAST = LAST_AGE[AGE_W-1:0];
@@ -103,36 +100,48 @@ module chx_snoop #(
 
   // m_snp credits
   // A returned credit is used in the cycle it arrives. With the registered count alone the loop
-  // is one cycle longer than the agents' buffers cover, and a burst of first snoops leaves late.
+  // is one cycle longer than the agents' buffers cover.
   reg [CRD_W-1:0] snp_crd_reg;
-  wire snp_crd_ok = (snp_crd_reg != {CRD_W{1'b0}}) | m_snp_crd;
+  wire [CRD_W:0] snp_credits = {1'b0, snp_crd_reg} + {{CRD_W{1'b0}}, m_snp_crd};
 
-  // first-snoop queue
-  reg [`CHX_SNP_W-1:0] snpq_flit[0:SNPQ_DEPTH-1];
-  reg [SNPQ_PTR_W-1:0] snpq_head_reg;
-  reg [SNPQ_PTR_W-1:0] snpq_tail_reg;
-  reg [SNPQ_PTR_W:0] snpq_count_reg;
-  wire snpq_empty = snpq_count_reg == {(SNPQ_PTR_W + 1) {1'b0}};
+  // reservations of the passes in stages A to D, index 3 in D
+  reg [3:0] rsv_pipe_reg;
+  wire [RSV_W-1:0] rsv_count = {2'b00, rsv_pipe_reg[0]} + {2'b00, rsv_pipe_reg[1]}
+                             + {2'b00, rsv_pipe_reg[2]} + {2'b00, rsv_pipe_reg[3]};
+  wire [CRD_W:0] rsv_wide = {{(CRD_W + 1 - RSV_W) {1'b0}}, rsv_count};
 
-  // held tracker snoop and the age of the oldest deferred snoop
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_pipe_reg <= 4'd0;
+    end else begin
+      rsv_pipe_reg <= {rsv_pipe_reg[2:0], iss_snp_rsv};
+    end
+  end
+
+  // held tracker snoop and the age of its wait
   reg held_valid_reg;
   reg [`CHX_SNP_W-1:0] held_flit_reg;
   reg [AGE_W-1:0] held_age_reg;
   reg age_hold_reg;
 
-  // m_snp choice, queued first snoops first
-  wire send_first = d_snp_valid & snp_crd_ok & snpq_empty;
-  wire push_first = d_snp_valid & ~send_first;
-  wire send_queued = snp_crd_ok & ~snpq_empty;
-  wire send_held = snp_crd_ok & ~d_snp_valid & snpq_empty & held_valid_reg;
-  wire snp_send = send_first | send_queued | send_held;
+  // A deferred snoop takes only a credit that no pass holds. Stage I may reserve one more in
+  // this cycle, so we need two spare credits, or one while the age hold keeps stage I from
+  // reserving.
+  wire spare_one = snp_credits > rsv_wide;
+  wire spare_two = snp_credits > rsv_wide + {{CRD_W{1'b0}}, 1'b1};
+
+  // m_snp choice, the first snoop of a pass always goes
+  wire send_first = d_snp_valid;
+  wire send_held = ~d_snp_valid & held_valid_reg & (spare_two | (spare_one & age_hold_reg));
+  wire snp_send = send_first | send_held;
   wire held_take = trk_snp_valid & ~held_valid_reg;
 
   reg m_snp_valid_reg;
   reg [`CHX_SNP_W-1:0] m_snp_flit_reg;
 
   assign trk_snp_ready = ~held_valid_reg;
-  assign snp_hold = (snpq_count_reg > SNPQ_HOLD_LEVEL) | age_hold_reg;
+  assign snp_room = spare_one;
+  assign snp_age_hold = age_hold_reg;
   assign m_snp_valid = m_snp_valid_reg;
   assign m_snp_flit = m_snp_flit_reg;
 
@@ -144,8 +153,6 @@ module chx_snoop #(
       m_snp_valid_reg <= snp_send;
       if (send_first) begin
         m_snp_flit_reg <= d_snp_flit;
-      end else if (send_queued) begin
-        m_snp_flit_reg <= snpq_flit[snpq_head_reg];
       end else if (send_held) begin
         m_snp_flit_reg <= held_flit_reg;
       end
@@ -162,38 +169,10 @@ module chx_snoop #(
     end
   end
 
-  // queue pointers
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snpq_head_reg  <= {SNPQ_PTR_W{1'b0}};
-      snpq_tail_reg  <= {SNPQ_PTR_W{1'b0}};
-      snpq_count_reg <= {(SNPQ_PTR_W + 1) {1'b0}};
-    end else begin
-      if (push_first) begin
-        snpq_tail_reg <= (snpq_tail_reg == SNPQ_LAST) ? {SNPQ_PTR_W{1'b0}} : snpq_tail_reg + 1'b1;
-      end
-      if (send_queued) begin
-        snpq_head_reg <= (snpq_head_reg == SNPQ_LAST) ? {SNPQ_PTR_W{1'b0}} : snpq_head_reg + 1'b1;
-      end
-      if (push_first & ~send_queued) begin
-        snpq_count_reg <= snpq_count_reg + 1'b1;
-      end else if (~push_first & send_queued) begin
-        snpq_count_reg <= snpq_count_reg - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push_first) begin
-      snpq_flit[snpq_tail_reg] <= d_snp_flit;
-    end
-  end
-
-  // Count the cycles that a deferred snoop (the held tracker snoop, else the queue head) has
-  // waited. Every 32nd cycle we hold stage I for one cycle, which leaves stage D without a pass
-  // four cycles later and gives m_snp a free slot. The held snoop keeps counting while the queue
-  // drains, because it goes only once the queue is empty.
-  wire deferred_waiting = held_valid_reg ? ~send_held : (~snpq_empty & ~send_queued);
+  // Once the held snoop has waited 32 cycles, the age hold keeps stage I from issuing any pass
+  // that could send a first snoop until it has gone. Stage D is then free of first snoops within
+  // four cycles and the credits that come back are left to the held snoop.
+  wire held_waiting = held_valid_reg & ~send_held;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -210,10 +189,10 @@ module chx_snoop #(
       held_age_reg <= {AGE_W{1'b0}};
       age_hold_reg <= 1'b0;
     end else begin
-      age_hold_reg <= deferred_waiting & (held_age_reg == AGE_LAST);
-      if (deferred_waiting) begin
+      age_hold_reg <= held_waiting & (age_hold_reg | (held_age_reg == AGE_LAST));
+      if (held_waiting && held_age_reg != AGE_LAST) begin
         held_age_reg <= held_age_reg + 1'b1;
-      end else begin
+      end else if (!held_waiting) begin
         held_age_reg <= {AGE_W{1'b0}};
       end
     end

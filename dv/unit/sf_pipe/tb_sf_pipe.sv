@@ -47,6 +47,11 @@ module tb_sf_pipe #(
   logic                    ing_rsp_ready;
   logic                    snp_hold;
   logic                    ar_hold;
+  wire                     iss_snp_rsv;
+  wire                     iss_rd_rsv;
+  logic                    scrub_req;
+  logic [       SET_W-1:0] scrub_set;
+  wire                     scrub_take;
   wire                     acc_valid;
   wire  [       TRK_W-1:0] acc_trk;
   wire  [`CHX_AGENT_W-1:0] acc_agent;
@@ -119,10 +124,15 @@ module tb_sf_pipe #(
       .ing_rsp_valid     (ing_rsp_valid),
       .ing_rsp_flit      (ing_rsp_flit),
       .ing_rsp_ready     (ing_rsp_ready),
-      .snp_hold          (snp_hold),
-      .ar_hold           (ar_hold),
-      .cfg_scrub_en      (1'b0),
-      .cfg_scrub_interval(16'd0),
+      .snp_room          (!snp_hold),
+      .snp_age_hold      (1'b0),
+      .rd_room           (!ar_hold),
+      .rd_age_hold       (1'b0),
+      .iss_snp_rsv       (iss_snp_rsv),
+      .iss_rd_rsv        (iss_rd_rsv),
+      .scrub_req         (scrub_req),
+      .scrub_set         (scrub_set),
+      .scrub_take        (scrub_take),
       .acc_valid         (acc_valid),
       .acc_trk           (acc_trk),
       .acc_agent         (acc_agent),
@@ -275,6 +285,8 @@ module tb_sf_pipe #(
   int hold_max = 30;
   int ready_percent = 100;
   int hold_percent = 0;
+  int scrub_percent = 0;
+  int scrubs = 0;
 
   function automatic sf_answers_t draw_answers(bit first);
     sf_answers_t a;
@@ -375,6 +387,8 @@ module tb_sf_pipe #(
   logic                        next_ready = 1;
   logic                        next_snp_hold = 0;
   logic                        next_ar_hold = 0;
+  logic                        next_scrub_req = 0;
+  logic       [     SET_W-1:0] next_scrub_set = '0;
   logic                        next_rst_n = 0;
 
   always @(posedge clk) begin
@@ -387,6 +401,8 @@ module tb_sf_pipe #(
     ing_rsp_ready <= next_ready;
     snp_hold <= next_snp_hold;
     ar_hold <= next_ar_hold;
+    scrub_req <= next_scrub_req;
+    scrub_set <= next_scrub_set;
     ram_rd_data <= next_rd_data;
     trk_used <= trk_used_next;
     answers <= answers_next;
@@ -542,6 +558,20 @@ module tb_sf_pipe #(
         int set;
         set = set_of(iss_req);
         check({ram_rd_index, ram_rd_bank} == set && ram_rd_en, "read address");
+        check(scrub_take == (iss_kind == `CHX_PASS_SCRUB), "scrub take");
+        if (scrub_take) check(scrub_req && set == int'(scrub_set), "scrub set");
+        check(iss_snp_rsv == (iss_kind inside {`CHX_PASS_NEW, `CHX_PASS_REPLAY} &&
+                              well_formed(iss_req) &&
+                              iss_req[`CHX_REQ_OPCODE] inside {`CHX_OP_READ_SHARED,
+                              `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_READ_ONCE,
+                              `CHX_OP_WRITE_UNIQUE}), "snoop reservation");
+        check(iss_rd_rsv == (iss_kind inside {`CHX_PASS_NEW, `CHX_PASS_REPLAY} &&
+                             well_formed(iss_req) &&
+                             iss_req[`CHX_REQ_OPCODE] inside {`CHX_OP_READ_SHARED,
+                             `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_READ_ONCE}),
+              "read reservation");
+        if (iss_snp_rsv) check(!snp_hold, "snoop reservation without room");
+        if (iss_rd_rsv) check(!ar_hold, "read reservation without room");
         if (issue_history.size() >= 1 && issue_history[$] == cycle - 1) begin
           check(set_history[$] != set, $sformatf("set %0d issued twice in a row", set));
         end
@@ -578,6 +608,7 @@ module tb_sf_pipe #(
             reserve = copyback ? `CHX_RSV_EVICT +
             `CHX_RSV_SCRUB
             : `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+            if (!well_formed(iss_req)) reserve = `CHX_RSV_SCRUB;
             room = int'(trk_free_count) - promised[0] - promised[1];
             check(room > reserve, $sformatf("admitted with %0d trackers left", room));
           end else begin
@@ -653,6 +684,7 @@ module tb_sf_pipe #(
                 "RetryAck for a waiting request");
           if (requests.exists(key)) begin
             check(requests[key].req[`CHX_REQ_ALLOWRETRY], "RetryAck of a resend");
+            check(well_formed(requests[key].req), "RetryAck of a request that ends in Comp FAULT");
             check(
                 klass == ((requests[key].req[`CHX_REQ_OPCODE] inside {`CHX_OP_WRITE_BACK,
                    `CHX_OP_EVICT}) ? 1 : 0),
@@ -698,8 +730,27 @@ module tb_sf_pipe #(
       next_ready = $urandom_range(99) < ready_percent;
       next_snp_hold = $urandom_range(99) < hold_percent;
       next_ar_hold = $urandom_range(99) < hold_percent;
+
+      // scrub steps wait for a slot that no request or replay uses
+      if (scrub_take || !next_scrub_req) begin
+        next_scrub_req = $urandom_range(99) < scrub_percent;
+        next_scrub_set = SET_W'($urandom_range(NUM_SETS - 1));
+      end
+      if (scrub_take) scrubs++;
     end
   end
+
+  // a request that will not end in Comp FAULT at once
+  function automatic bit well_formed(bit [`CHX_REQ_W-1:0] req);
+    int agent = int'(req[`CHX_REQ_SRCID]);
+    int opcode = int'(req[`CHX_REQ_OPCODE]);
+    bit [`CHX_LINE_W-1:0] line = req[`CHX_REQ_ADDR];
+    if (line[`CHX_LINE_SLICE] != 2'(SLICE_ID)) return 0;
+    if (agent < 8) return opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE,
+                                         `CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
+    if (agent < 12) return opcode inside {`CHX_OP_READ_ONCE, `CHX_OP_WRITE_UNIQUE};
+    return 0;
+  endfunction
 
   // test sequence helpers
   task automatic wait_cycles(int count);
@@ -712,14 +763,18 @@ module tb_sf_pipe #(
     return count;
   endfunction
 
+  // Scrub steps stop while the bench drains, so that no pass is left in flight.
   task automatic drain(int limit = 20000);
     int spent = 0;
-    while ((waiting_requests() != 0 || send_queue.size() != 0 || replays.size() != 0)
-           && spent < limit) begin
+    int scrub_saved = scrub_percent;
+    scrub_percent = 0;
+    while ((waiting_requests() != 0 || send_queue.size() != 0 || replays.size() != 0 ||
+            passes.size() != 0) && spent < limit) begin
       @(negedge clk);
       spent++;
     end
     wait_cycles(12);
+    scrub_percent = scrub_saved;
     check(waiting_requests() == 0 && replays.size() == 0, $sformatf(
           "%0d requests never issued", waiting_requests()));
   endtask
@@ -886,6 +941,7 @@ module tb_sf_pipe #(
     // random traffic with busy stubs, holds, backpressure and planted faults
     clean_answers = 0;
     hold_percent  = 3;
+    scrub_percent = 20;
     ready_percent = 70;
     random_traffic(1500, 3);
     reset_in_traffic();
@@ -899,6 +955,7 @@ module tb_sf_pipe #(
     hold_min = 2;
     hold_max = 30;
     drain(40000);
+    check(scrubs > 100, $sformatf("%0d scrub steps issued", scrubs));
     begin
       int still_owed = 0;
       foreach (owed[agent, klass]) still_owed += owed[agent][klass];

@@ -42,7 +42,9 @@ module tb_snpaxi;
   logic                          m_dat_crd;
   logic                          d_snp_valid;
   logic [     `CHX_SNP_W-1:0]    d_snp_flit;
-  logic                          snp_hold;
+  logic                          iss_snp_rsv;
+  logic                          snp_room;
+  logic                          snp_age_hold;
   logic                          trk_snp_valid;
   logic [     `CHX_SNP_W-1:0]    trk_snp_flit;
   logic                          trk_snp_ready;
@@ -84,7 +86,9 @@ module tb_snpaxi;
   logic                          d_ar_valid;
   logic [            TrkW-1:0]   d_ar_trk;
   logic [    `CHX_LINE_W-1:0]    d_ar_line;
-  logic                          ar_hold;
+  logic                          iss_rd_rsv;
+  logic                          rd_room;
+  logic                          rd_age_hold;
   logic                          trk_rd_valid;
   logic [            TrkW-1:0]   trk_rd_trk;
   logic [    `CHX_LINE_W-1:0]    trk_rd_line;
@@ -122,6 +126,8 @@ module tb_snpaxi;
   logic [                   1:0] b_resp;
   logic                          ev_axi_err_valid;
   logic                          ev_axi_err_write;
+  logic [    `CHX_ARID_W-1:0]    ev_axi_err_id;
+  logic [                   1:0] ev_axi_err_resp;
 
   chx_snoop #(
       .NUM_TRK(NumTrk),
@@ -147,7 +153,9 @@ module tb_snpaxi;
       .m_dat_crd     (m_dat_crd),
       .d_snp_valid   (d_snp_valid),
       .d_snp_flit    (d_snp_flit),
-      .snp_hold      (snp_hold),
+      .iss_snp_rsv   (iss_snp_rsv),
+      .snp_room      (snp_room),
+      .snp_age_hold  (snp_age_hold),
       .trk_snp_valid (trk_snp_valid),
       .trk_snp_flit  (trk_snp_flit),
       .trk_snp_ready (trk_snp_ready),
@@ -191,13 +199,16 @@ module tb_snpaxi;
   ) u_axi_mgr (
       .clk             (clk),
       .rst_n           (rst_n),
+      .sweep_done      (sweep_done),
       .d_look_line     (d_look_line),
       .owt_hit         (owt_hit),
       .owt_wid         (owt_wid),
       .d_ar_valid      (d_ar_valid),
       .d_ar_trk        (d_ar_trk),
       .d_ar_line       (d_ar_line),
-      .ar_hold         (ar_hold),
+      .iss_rd_rsv      (iss_rd_rsv),
+      .rd_room         (rd_room),
+      .rd_age_hold     (rd_age_hold),
       .trk_rd_valid    (trk_rd_valid),
       .trk_rd_trk      (trk_rd_trk),
       .trk_rd_line     (trk_rd_line),
@@ -243,7 +254,9 @@ module tb_snpaxi;
       .b_id            (b_id),
       .b_resp          (b_resp),
       .ev_axi_err_valid(ev_axi_err_valid),
-      .ev_axi_err_write(ev_axi_err_write)
+      .ev_axi_err_write(ev_axi_err_write),
+      .ev_axi_err_id   (ev_axi_err_id),
+      .ev_axi_err_resp (ev_axi_err_resp)
   );
 
   // tracker fields for CompData, a fixed function of the tracker index
@@ -330,6 +343,14 @@ module tb_snpaxi;
   logic bready_shadow;
   logic ev_axi_err_valid_shadow;
   logic ev_axi_err_write_shadow;
+  logic [`CHX_ARID_W-1:0] ev_axi_err_id_shadow;
+  logic [2-1:0] ev_axi_err_resp_shadow;
+  logic iss_snp_rsv_shadow;
+  logic snp_room_shadow;
+  logic snp_age_hold_shadow;
+  logic iss_rd_rsv_shadow;
+  logic rd_room_shadow;
+  logic rd_age_hold_shadow;
   logic [TrkW-1:0] info_trk_shadow;
   logic [TrkW-1:0] slot_rd_trk_shadow;
   logic [2*`CHX_DATA_W-1:0] slot_rd_data_shadow;
@@ -341,26 +362,33 @@ module tb_snpaxi;
   logic rdf_err_shadow;
   logic rdf_pop_shadow;
 
-  localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp});
-  localparam int OutputW = $bits({s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write});
+  localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp});
+  localparam int OutputW = $bits({s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold});
 
   logic [InputW-1:0] input_delay[2];
   logic [OutputW-1:0] output_delay[2];
   bit shadow_compare = 0;
 
+  // The delay lines start from random values, so the shadow is held in reset until they are full.
+  logic rst_n_delayed;
+  int   delay_filled = 0;
+
+  always @(posedge clk) if (delay_filled < 2) delay_filled <= delay_filled + 1;
+  assign rst_n_shadow = rst_n_delayed && delay_filled == 2;
+
   always @(posedge clk) begin
-    input_delay[0] <= {rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp};
+    input_delay[0] <= {rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp};
     input_delay[1] <= input_delay[0];
-    output_delay[0] <= {s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write};
+    output_delay[0] <= {s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold};
     output_delay[1] <= output_delay[0];
   end
 
-  assign {rst_n_shadow, sweep_done_shadow, s_rsp_valid_shadow, s_rsp_flit_shadow, s_dat_valid_shadow, s_dat_flit_shadow, m_snp_crd_shadow, m_rsp_crd_shadow, m_dat_crd_shadow, d_snp_valid_shadow, d_snp_flit_shadow, trk_snp_valid_shadow, trk_snp_flit_shadow, trk_rsp_valid_shadow, trk_rsp_flit_shadow, ing_rsp_valid_shadow, ing_rsp_flit_shadow, slot_clr_valid_shadow, slot_clr_trk_shadow, d_look_line_shadow, d_ar_valid_shadow, d_ar_trk_shadow, d_ar_line_shadow, trk_rd_valid_shadow, trk_rd_trk_shadow, trk_rd_line_shadow, trk_wr_valid_shadow, trk_wr_trk_shadow, trk_wr_line_shadow, ar_crd_shadow, aw_crd_shadow, w_crd_shadow, r_event_shadow, r_id_shadow, r_data_shadow, r_resp_shadow, r_last_shadow, b_event_shadow, b_id_shadow, b_resp_shadow} = input_delay[1];
+  assign {rst_n_delayed, sweep_done_shadow, s_rsp_valid_shadow, s_rsp_flit_shadow, s_dat_valid_shadow, s_dat_flit_shadow, m_snp_crd_shadow, m_rsp_crd_shadow, m_dat_crd_shadow, iss_snp_rsv_shadow, iss_rd_rsv_shadow, d_snp_valid_shadow, d_snp_flit_shadow, trk_snp_valid_shadow, trk_snp_flit_shadow, trk_rsp_valid_shadow, trk_rsp_flit_shadow, ing_rsp_valid_shadow, ing_rsp_flit_shadow, slot_clr_valid_shadow, slot_clr_trk_shadow, d_look_line_shadow, d_ar_valid_shadow, d_ar_trk_shadow, d_ar_line_shadow, trk_rd_valid_shadow, trk_rd_trk_shadow, trk_rd_line_shadow, trk_wr_valid_shadow, trk_wr_trk_shadow, trk_wr_line_shadow, ar_crd_shadow, aw_crd_shadow, w_crd_shadow, r_event_shadow, r_id_shadow, r_data_shadow, r_resp_shadow, r_last_shadow, b_event_shadow, b_id_shadow, b_resp_shadow} = input_delay[1];
 
   always @(posedge clk) begin
     if (!rst_n_shadow) shadow_compare <= 1'b1;
     if (shadow_compare && rst_n_shadow) begin
-      check(output_delay[1] == {s_rsp_crd_shadow, s_dat_crd_shadow, m_snp_valid_shadow, m_snp_flit_shadow, m_rsp_valid_shadow, m_rsp_flit_shadow, m_dat_valid_shadow, m_dat_flit_shadow, ar_valid_shadow, ar_id_shadow, ar_line_shadow, aw_valid_shadow, aw_id_shadow, aw_line_shadow, w_valid_shadow, w_data_shadow, w_strb_shadow, w_last_shadow, rready_shadow, bready_shadow, ev_axi_err_valid_shadow, ev_axi_err_write_shadow},
+      check(output_delay[1] == {s_rsp_crd_shadow, s_dat_crd_shadow, m_snp_valid_shadow, m_snp_flit_shadow, m_rsp_valid_shadow, m_rsp_flit_shadow, m_dat_valid_shadow, m_dat_flit_shadow, ar_valid_shadow, ar_id_shadow, ar_line_shadow, aw_valid_shadow, aw_id_shadow, aw_line_shadow, w_valid_shadow, w_data_shadow, w_strb_shadow, w_last_shadow, rready_shadow, bready_shadow, ev_axi_err_valid_shadow, ev_axi_err_write_shadow, ev_axi_err_id_shadow, ev_axi_err_resp_shadow, snp_room_shadow, snp_age_hold_shadow, rd_room_shadow, rd_age_hold_shadow},
             "shadow copy matches two cycles later");
     end
   end
@@ -389,7 +417,9 @@ module tb_snpaxi;
       .m_dat_crd       (m_dat_crd_shadow),
       .d_snp_valid     (d_snp_valid_shadow),
       .d_snp_flit      (d_snp_flit_shadow),
-      .snp_hold        (),
+      .iss_snp_rsv     (iss_snp_rsv_shadow),
+      .snp_room        (snp_room_shadow),
+      .snp_age_hold    (snp_age_hold_shadow),
       .trk_snp_valid   (trk_snp_valid_shadow),
       .trk_snp_flit    (trk_snp_flit_shadow),
       .trk_snp_ready   (),
@@ -433,13 +463,16 @@ module tb_snpaxi;
   ) u_axi_mgr_shadow (
       .clk             (clk),
       .rst_n           (rst_n_shadow),
+      .sweep_done      (sweep_done_shadow),
       .d_look_line     (d_look_line_shadow),
       .owt_hit         (),
       .owt_wid         (),
       .d_ar_valid      (d_ar_valid_shadow),
       .d_ar_trk        (d_ar_trk_shadow),
       .d_ar_line       (d_ar_line_shadow),
-      .ar_hold         (),
+      .iss_rd_rsv      (iss_rd_rsv_shadow),
+      .rd_room         (rd_room_shadow),
+      .rd_age_hold     (rd_age_hold_shadow),
       .trk_rd_valid    (trk_rd_valid_shadow),
       .trk_rd_trk      (trk_rd_trk_shadow),
       .trk_rd_line     (trk_rd_line_shadow),
@@ -485,7 +518,9 @@ module tb_snpaxi;
       .b_id            (b_id_shadow),
       .b_resp          (b_resp_shadow),
       .ev_axi_err_valid(ev_axi_err_valid_shadow),
-      .ev_axi_err_write(ev_axi_err_write_shadow)
+      .ev_axi_err_write(ev_axi_err_write_shadow),
+      .ev_axi_err_id   (ev_axi_err_id_shadow),
+      .ev_axi_err_resp (ev_axi_err_resp_shadow)
   );
 
   // memory contents, a hash of line and beat
@@ -765,6 +800,12 @@ module tb_snpaxi;
 
   bit in_reset = 0;
 
+  // AXI error events expected, each as {ID, response}
+  logic [`CHX_ARID_W+1:0] expected_read_err[$];
+  logic [`CHX_ARID_W+1:0] expected_write_err[$];
+  logic [1:0] first_resp[int];
+  logic [1:0] beat_resp;
+
   always @(posedge clk) begin
     cycle = cycle + 1;
     in_reset <= !rst_n;
@@ -856,9 +897,23 @@ module tb_snpaxi;
 
     // AXI error events
     if (ev_axi_err_valid) begin
-      if (ev_axi_err_write) seen_write_errors++;
-      else seen_read_errors++;
+      logic [`CHX_ARID_W+1:0] seen;
+      seen = {ev_axi_err_id, ev_axi_err_resp};
+      if (ev_axi_err_write) begin
+        seen_write_errors++;
+        check(expected_write_err.size() != 0 && expected_write_err[0] == seen, $sformatf(
+              "write error event id %0d resp %0d", ev_axi_err_id, ev_axi_err_resp));
+        if (expected_write_err.size() != 0) void'(expected_write_err.pop_front());
+      end else begin
+        int index = -1;
+        seen_read_errors++;
+        foreach (expected_read_err[i]) if (expected_read_err[i] == seen) index = i;
+        check(index >= 0, $sformatf("read error event id %0d resp %0d", ev_axi_err_id,
+                                    ev_axi_err_resp));
+        if (index >= 0) expected_read_err.delete(index);
+      end
     end
+    if (rst_n && !sweep_done) check(!rready && !bready, "RREADY and BREADY low in the sweep");
 
     // outstanding-write lookup of the cycle just ended, then the B seen in that cycle
     begin
@@ -957,9 +1012,15 @@ module tb_snpaxi;
       r_event <= 1'b1;
       r_id <= read.id;
       r_data <= memory_beat(read.line, beat);
-      r_resp <= read.error[beat] ? (chance(50) ? `CHX_AXI_SLVERR : `CHX_AXI_DECERR) : `CHX_AXI_OKAY;
+      beat_resp = read.error[beat] ? (chance(50) ? `CHX_AXI_SLVERR : `CHX_AXI_DECERR) :
+          `CHX_AXI_OKAY;
+      r_resp <= beat_resp;
       r_last <= beat == 1;
       r_presenting = 0;
+      if (beat == 0) first_resp[read.id] = beat_resp;
+      if (beat == 1 && (read.error[0] || read.error[1])) begin
+        expected_read_err.push_back({read.id, read.error[0] ? first_resp[read.id] : beat_resp});
+      end
       if (beat == 1) begin
         rid_in_use[read.id] = 0;
         mem_reads.delete(r_index);
@@ -1099,6 +1160,7 @@ module tb_snpaxi;
       b_event <= 1'b1;
       b_id <= response.id;
       b_resp <= response.error ? `CHX_AXI_SLVERR : `CHX_AXI_OKAY;
+      if (response.error) expected_write_err.push_back({1'b0, response.id, `CHX_AXI_SLVERR});
       b_presenting = 0;
       mem_b.delete(b_index);
       expected_ev_b[cycle+2].push_back(int'(response.id));
@@ -1173,15 +1235,30 @@ module tb_snpaxi;
   endtask
 
   // new traffic for the cycle starting now
+  // Stage I decides late in the cycle, once the rooms of this cycle have settled, and its
+  // reservations are seen by the units at the next edge. The pass reaches D four cycles later
+  // and may then send what it reserved or give it back unused.
+  bit stage_i_snoop;
+  bit stage_i_read;
+  int reservations_returned = 0;
+
+  always @(negedge clk) begin
+    stage_i_snoop = 0;
+    stage_i_read  = 0;
+    if (rst_n && sweep_done && (run_reads || run_snoops) && chance(saturate_snoops ? 100 : 70)) begin
+      stage_i_snoop = run_snoops && snp_room && !snp_age_hold && chance(saturate_snoops ? 100 : 70);
+      stage_i_read = run_reads && rd_room && !rd_age_hold && free_read_trk.size() != 0 && chance(60);
+    end
+    iss_snp_rsv = stage_i_snoop;
+    iss_rd_rsv  = stage_i_read;
+  end
+
   task automatic drive_generators();
     pass_t pass;
-    bit issue;
 
-    // stage I saw the holds of the cycle just ended; its pass reaches D three cycles from now
-    issue = !snp_hold && !ar_hold && (run_reads || run_snoops) && chance(saturate_snoops ? 100 : 70);
     pass.ar = 0;
     pass.snp = 0;
-    if (issue && run_reads && free_read_trk.size() != 0 && chance(50)) begin
+    if (iss_rd_rsv && !chance(15)) begin
       int trk = free_read_trk.pop_front();
       read_t read;
       read.line = next_line;
@@ -1199,7 +1276,8 @@ module tb_snpaxi;
         pass.ar_line = read.line;
       end
     end
-    if (issue && run_snoops && chance(saturate_snoops ? 100 : 60)) begin
+    if (iss_rd_rsv && !pass.ar) reservations_returned++;
+    if (iss_snp_rsv && (saturate_snoops || chance(85))) begin
       pass.snp = 1;
       pass.snp_flit = '0;
       pass.snp_flit[`CHX_SNP_OPCODE] = `CHX_SNP_SHARED_FWD;
@@ -1208,6 +1286,7 @@ module tb_snpaxi;
       pass.snp_flit[`CHX_SNP_TGTVEC] = 8'($urandom);
       snoop_sequence++;
     end
+    if (iss_snp_rsv && !pass.snp) reservations_returned++;
     if (pass.ar || pass.snp) stage_d[cycle+3] = pass;
 
     d_ar_valid  <= 1'b0;
@@ -1490,6 +1569,8 @@ module tb_snpaxi;
     port = '{default: '0};
     reads.delete();
     read_error_of.delete();
+    expected_read_err = {};
+    expected_write_err = {};
     free_read_trk = {};
     for (int trk = 0; trk < ReadTrackers; trk++) free_read_trk.push_back(trk);
     ar_buffer = {};
@@ -1702,6 +1783,8 @@ module tb_snpaxi;
     $display("snoops %0d, longest tracker snoop wait %0d", snoop_sequence, max_tracker_snoop_wait);
     $display("peak read-data level %0d, first beats released before their partner %0d",
              max_rdata_level, early_first_beats);
+    check(reservations_returned > 100, $sformatf("%0d reservations returned unused",
+                                                 reservations_returned));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");
     $finish;
