@@ -283,13 +283,13 @@ The tag-RAM read address comes from the main core without delay, because a read 
 effect, and it is still compared two cycles later. Row writes reach the RAM only after comparison,
 which is why the cores bypass their own deferred writes. AXI needs AR, AW and W valid to stay
 stable until ready, which a core two cycles away cannot do, so each of these channels ends in a
-small port buffer after the comparator (12, 4 and 8 entries). The core sees each buffer as
+small port buffer after the comparator (16, 4 and 8 entries). The core sees each buffer as
 credits, and every handshake at the port returns a credit through the input tap. The port buffers
 carry parity per entry and duplicated pointers, and an error in either is fatal. Every outbound
-port signal is registered after the fence. The AR buffer has twelve entries. An AR credit takes
-about five cycles to come back to the core, and stage I holds one more for every pass in stages A
-to D that could read, so twelve entries carry one read per cycle in a burst of misses without the
-reservations limiting it.
+port signal is registered after the fence. An AR credit takes about five cycles to come back to
+the core, and stage I holds one more for every pass in stages A to D that could read, so about
+ten AR entries carry one read per cycle in a burst of misses. The AR buffer has sixteen, because
+the buffer's pointers wrap at a power of two.
 
 Faults
 ------

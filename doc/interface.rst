@@ -809,14 +809,18 @@ copy-back PCrdGrant sent          a copy-back retry is owed and ``available`` is
 ================================  ==============================================================
 
 A first send that is not admitted gets RetryAck. At most one PCrdGrant is sent per cycle, and when
-both classes could have one they take turns. A new request therefore never takes a tracker that an
+both classes could have one they take turns. A first send is judged after the PCrdGrant of its
+cycle has been counted. A new request therefore never takes a tracker that an
 owed retry of its class needs, and as soon as trackers beyond every owed retry are free the slice
-admits new requests directly instead of retrying them. A request that ends at once with Comp
-FAULT (see `Error completions`_) never gets RetryAck, because its agent may not exist to resend
-it. It takes any free entry but the scrubber's for the few cycles until its Comp has left. For example, with 12 entries available and
+admits new requests directly instead of retrying them. For example, with 12 entries available and
 one general retry owed, the grant goes out and a new general request is admitted in the same
-cycle, because 12 is above 9 + 1. An eviction takes any free entry except the scrubber's. A
-general request can therefore hold at most 55 trackers and a copy-back at most 59.
+cycle, because 12 is above 9 + 1.
+
+An eviction takes any free entry except the scrubber's and those promised to resends. A general
+request can therefore hold at most 55 trackers and a copy-back at most 59. A request that ends at
+once with Comp FAULT (see `Error completions`_) never gets RetryAck, because its agent may not
+exist to resend it. It takes any free entry but the scrubber's for the few cycles until its Comp
+has left.
 
 The reference model does not predict retries cycle by cycle. A directed test holds trackers by
 leaving snoops unanswered, and checks that the 56th live general request gets RetryAck while

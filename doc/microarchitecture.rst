@@ -107,7 +107,9 @@ In stage D the pipe drives ``d_look_valid``, ``d_look_trk`` (the pass's own trac
   chain (a released waiter or a woken write waiter).
 * ``busy_ways``: ways of ``d_look_set`` recorded by entries with a valid way.
 * ``ev_avail`` and ``ev_idx``: a free entry for an eviction. ``ev_idx`` is never the entry that
-  ingress allocates in the same cycle.
+  ingress allocates in the same cycle. The core passes ``ev_avail`` to the pipe only while
+  ingress's ``ev_room`` shows more than the scrubber's entry free beyond the trackers promised to
+  PCrdGrant resends, so an eviction never takes a promised tracker.
 * ``owt_hit`` and ``owt_wid`` (from the AXI manager): a write to the line is in flight.
 
 Stage D decision

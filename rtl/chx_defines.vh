@@ -15,7 +15,7 @@
 `define CHX_DAT_DEPTH       8
 `define CHX_AXI_RD_IDS      32
 `define CHX_AXI_WR_IDS      16
-`define CHX_AR_BUF_DEPTH    12
+`define CHX_AR_BUF_DEPTH    16
 `define CHX_AW_BUF_DEPTH    4
 `define CHX_W_BUF_DEPTH     8
 `define CHX_RDATA_FIFO      8

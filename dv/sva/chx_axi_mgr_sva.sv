@@ -12,6 +12,7 @@ module chx_axi_mgr_sva #(
     input logic [         `CHX_LINE_W-1:0] d_ar_line,
     input logic                            ar_send,
     input logic                            send_late,
+    input logic                            late_valid_reg,
     input logic                            iss_rd_rsv,
     input logic [                     3:0] rsv_pipe_reg,
     input logic                            rd_room,
@@ -82,13 +83,15 @@ module chx_axi_mgr_sva #(
   assign reserved  = $countones(rsv_pipe_reg);
 
   a_used_count: assert property (int'(rid_used_reg) == $countones(rid_busy_reg));
-  a_reserve_credits: assert property (credits >= reserved);
+  spare_credit_same_cycle: assert property (credits >= reserved);
   a_reserve_ids: assert property (spare_ids >= reserved);
   a_room: assert property (rd_room == (credits > reserved && spare_ids > reserved));
   a_reserve_with_room: assert property (iss_rd_rsv |-> rd_room && !rd_age_hold);
   a_late_spare: assert property (send_late |-> credits >= reserved + (rd_age_hold ? 1 : 2)
                                  && spare_ids >= reserved + (rd_age_hold ? 1 : 2));
   a_age_hold_until_sent: assert property (rd_age_hold && !send_late |=> rd_age_hold);
+  late_read_starve: assert property (rd_age_hold && late_valid_reg && !d_ar_valid &&
+                                     credits > reserved && spare_ids > reserved |-> send_late);
 
   // failed reads keep their ID until the error event names it
   a_report_busy: assert property ((rid_report_reg & ~rid_busy_reg) == '0);
@@ -178,6 +181,7 @@ bind chx_axi_mgr chx_axi_mgr_sva #(
     .d_ar_line      (d_ar_line),
     .ar_send        (ar_send),
     .send_late      (send_late),
+    .late_valid_reg (late_valid_reg),
     .iss_rd_rsv     (iss_rd_rsv),
     .rsv_pipe_reg   (rsv_pipe_reg),
     .rd_room        (rd_room),

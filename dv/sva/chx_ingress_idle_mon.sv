@@ -124,18 +124,23 @@ module chx_ingress_idle_mon #(
   end
 
   function automatic bit is_main();
-    string path = $sformatf("%m");
+    string path = where;
     for (int index = 0; index + 11 <= path.len(); index++) begin
       if (path.substr(index, index + 10) == "u_core_main") return 1;
     end
     return 0;
   endfunction
 
+  string where;
+
+  initial where = $sformatf("%m");
+
   final begin
-    longint unsigned total = 0;
+    longint unsigned total;
+    total = 0;
     for (int index = 0; index < CAUSES; index++) total += kept[index];
     if (is_main() && total >= 1000) begin
-      $display("stage I slots, %m, %0d cycles:", total);
+      $display("stage I slots, %s, %0d cycles:", where, total);
       for (int index = 0; index < CAUSES; index++) begin
         $display("  %-40s %7d  %5.3f", label[index], kept[index],
                  real'(kept[index]) / real'(total));

@@ -51,6 +51,9 @@ module chx_ingress_sva #(
     input logic [          REQ_DEPTH-1:0] admit,
     input logic [              TRK_W+1:0] avail,
     input logic                           grant_fire,
+    input logic                           grant_class,
+    input logic [              TRK_W+1:0] promised_total,
+    input logic                           ev_room,
     input logic [                    2:0] rsp_count_reg
 );
 
@@ -239,14 +242,61 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       retry_go |-> !uses_promise[retry_entry] && !admit[retry_entry] && well_formed(retry_req));
 
+  logic [TRK_W+1:0] avail_after;
+
+  assign avail_after = avail - (TRK_W + 2)'(grant_fire);
+
+  retry_bad_request :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> well_formed(retry_req));
+
+  // promised trackers are never taken by anything else, evictions included
+  grant_vs_eviction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(trk_free_count) >= int'(promised_total));
+
+  a_eviction_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_room == (int'(trk_free_count) - int'(promised_total) > `CHX_RSV_SCRUB));
+
+  // A copy-back is retried only when the copy-back room is used up, whatever the general
+  // class owes. The owed counts are kept here from the RetryAcks and grants queued.
+  int owed_model[2];
+  int owed_after[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_model[0] <= 0;
+      owed_model[1] <= 0;
+    end else begin
+      for (int klass = 0; klass < 2; klass++) begin
+        owed_model[klass] <= owed_model[klass] + int'(retry_go && retry_copyback == klass[0])
+                           - int'(grant_fire && grant_class == klass[0]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int klass = 0; klass < 2; klass++) begin
+      owed_after[klass] = owed_model[klass] - int'(grant_fire && grant_class == klass[0]);
+    end
+  end
+
+  retry_class_independent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_go && retry_copyback
+      |-> int'(avail_after) <= `CHX_RSV_EVICT + `CHX_RSV_SCRUB + owed_after[1]);
+
+  a_retry_general_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_go && !retry_copyback
+      |-> int'(avail_after) <= `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB
+                               + owed_after[0] + owed_after[1]);
+
   a_releases_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
       new_go && retry_go |-> pick_req[`CHX_REQ_SRCID] != retry_req[`CHX_REQ_SRCID]);
 
   // general requests leave the copy-back, eviction and scrub reserves
-  logic [TRK_W+1:0] avail_after;
-
-  assign avail_after = avail - (TRK_W + 2)'(grant_fire);
 
   a_general_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -376,5 +426,8 @@ bind chx_ingress chx_ingress_sva #(
     .admit         (admit),
     .avail         (avail),
     .grant_fire    (grant_fire),
+    .grant_class   (grant_class),
+    .promised_total(promised_total),
+    .ev_room       (ev_room),
     .rsp_count_reg (rsp_count_reg)
 );

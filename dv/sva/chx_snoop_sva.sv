@@ -73,7 +73,7 @@ module chx_snoop_sva #(
 
   a_first_direct: assert property (d_snp_valid |=> m_snp_valid && m_snp_flit == $past(d_snp_flit));
   a_first_reserved: assert property (d_snp_valid |-> rsv_pipe_reg[3]);
-  a_reserve_covered: assert property (credits >= reserved);
+  spare_credit_same_cycle: assert property (credits >= reserved);
   a_room: assert property (snp_room == (credits > reserved));
   a_reserve_with_room: assert property (iss_snp_rsv |-> snp_room && !snp_age_hold);
   a_held_spare: assert property (send_held |-> credits >= reserved + (snp_age_hold ? 1 : 2));
@@ -85,8 +85,12 @@ module chx_snoop_sva #(
   a_age_hold: assert property (held_valid_reg && !send_held && int'(held_age_reg) == AgeLast
                                |=> snp_age_hold);
   a_age_hold_until_sent: assert property (snp_age_hold && !send_held |=> snp_age_hold);
-  a_age_hold_sends: assert property (snp_age_hold && !d_snp_valid && credits > reserved
-                                     |-> send_held);
+  deferred_snoop_starve: assert property (snp_age_hold && !d_snp_valid && credits > reserved
+                                          |-> send_held);
+
+  // credits that the agents return during the reset sweep are kept
+  reset_credit_during_sweep: assert property (m_snp_crd && !snp_send
+                                              |=> snp_crd_reg == $past(snp_crd_reg) + 1'b1);
   a_free_slot_used: assert property (held_valid_reg && !d_snp_valid && credits > reserved + 1
                                      |-> send_held);
 

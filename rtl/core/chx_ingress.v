@@ -44,6 +44,7 @@ module chx_ingress #(
     input  wire [     TRK_W-1:0] rpl_trk,
     input  wire [`CHX_REQ_W-1:0] rpl_req,
     output wire                  rpl_take,
+    output wire                  ev_room,
 
     // RetryAck and PCrdGrant
     output wire                  ing_rsp_valid,
@@ -252,6 +253,9 @@ module chx_ingress #(
                                   + owed_copyback_wide;
   wire [1:0] room = {avail_wide > need_copyback, avail_wide > need_general};
   wire room_error = avail_after > ROOM_ERROR;
+
+  // An eviction in stage D may not take a tracker that a PCrdGrant has promised.
+  assign ev_room = avail > ROOM_ERROR;
 
   // replay
   wire [`CHX_REQ_OP_W-1:0] rpl_opcode = rpl_req[`CHX_REQ_OPCODE];

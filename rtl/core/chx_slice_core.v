@@ -151,6 +151,8 @@ module chx_slice_core #(
     wire [TRK_W-1:0]           cam_tail;
     wire [NUM_WAYS-1:0]        busy_ways;
     wire                       ev_avail;
+    wire                       ev_room;
+    wire                       ev_allowed = ev_avail & ev_room;
     wire [TRK_W-1:0]           ev_idx;
     wire                       owt_hit;
     wire [`CHX_AWID_W-1:0]     owt_wid;
@@ -264,6 +266,7 @@ module chx_slice_core #(
         .rpl_trk           (rpl_trk),
         .rpl_req           (rpl_req),
         .rpl_take          (rpl_take),
+        .ev_room           (ev_room),
         .ing_rsp_valid     (ing_rsp_valid),
         .ing_rsp_flit      (ing_rsp_flit),
         .ing_rsp_ready     (ing_rsp_ready),
@@ -311,7 +314,7 @@ module chx_slice_core #(
         .cam_chain       (cam_chain),
         .cam_tail        (cam_tail),
         .busy_ways       (busy_ways),
-        .ev_avail        (ev_avail),
+        .ev_avail        (ev_allowed),
         .ev_idx          (ev_idx),
         .owt_hit         (owt_hit),
         .owt_wid         (owt_wid),

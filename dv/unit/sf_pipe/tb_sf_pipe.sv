@@ -48,6 +48,7 @@ module tb_sf_pipe #(
   logic                    snp_hold;
   logic                    ar_hold;
   wire                     iss_snp_rsv;
+  wire                     ev_room;
   wire                     iss_rd_rsv;
   logic                    scrub_req;
   logic [       SET_W-1:0] scrub_set;
@@ -121,6 +122,7 @@ module tb_sf_pipe #(
       .rpl_trk           (rpl_trk),
       .rpl_req           (rpl_req),
       .rpl_take          (rpl_take),
+      .ev_room           (ev_room),
       .ing_rsp_valid     (ing_rsp_valid),
       .ing_rsp_flit      (ing_rsp_flit),
       .ing_rsp_ready     (ing_rsp_ready),

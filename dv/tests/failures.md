@@ -41,3 +41,30 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   rounds. In every round the outputs are low from the cycle after the divergence, the fault
   line rises in the next cycle and no PCrdGrant leaves the slice. This is a limit of the
   injection point, not a design fault.
+
+## Stage I issue slots
+
+The bound monitor `chx_ingress_idle_mon` (in `dv/sva/`) charges every cycle of the main core's
+stage I to one cause and prints the table at the end of a top-level run. It starts counting 1,000
+cycles after the first request reaches the slice and stops at the last cycle in which anything
+was waiting, so the drain at the end of a test is left out. The figures below are from
+`throughput_ref`, seed 1, slice 0, built with `make build/tb/obj/tb_top`.
+
+Before the reservation change, with the first-snoop and first-read queues and a RetryAck that
+took the issue slot (9,267 cycles):
+
+| cause | cycles | share |
+|---|---|---|
+| new request issued | 3,972 | 0.429 |
+| replay issued | 131 | 0.014 |
+| buffer empty, no replay | 37 | 0.004 |
+| RetryAck took the slot | 2,971 | 0.321 |
+| queue or age hold | 0 | 0.000 |
+| every head blocked by bank or set | 12 | 0.001 |
+| head refused by class, RetryAck queue busy | 2,144 | 0.231 |
+
+Trackers stayed at 25.5 on average (at most 40) in that run, so the retries did not come from a
+full pool. Once one general retry was owed, every new general request was retried, each costing a
+RetryAck, a PCrdGrant and a resend, and the owed count never drained. The other throughput tests
+showed the same pattern (RetryAck 0.28 to 0.34 of the cycles, refused heads 0.18 to 0.34).
+
