@@ -17,7 +17,8 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   read queue cannot take it). The same burst pattern appears in retry_general, retry_copyback and
   rready_credit_hold at cycles 1050 to 1071. In reset_mid_traffic, seed 1, the first request
   after the initial sweep (slice 2, tracker 4, line 0x1100e, accepted in cycle 1049) has its AR
-  10 cycles after acceptance.
+  10 cycles after acceptance. Stage I now reserves the read ID and AR entry before acceptance and
+  the first-read queue is gone, but these tests have not yet been rerun on that design.
 
 - Tracker checker a_evict_line_unheld fires. Test random_mix, seed 1, cycle 19881, slice 2, and
   seed 2, cycle 34439, slice 0 (u_tracker_sva). The simulation stops there.
@@ -67,4 +68,11 @@ Trackers stayed at 25.5 on average (at most 40) in that run, so the retries did 
 full pool. Once one general retry was owed, every new general request was retried, each costing a
 RetryAck, a PCrdGrant and a resend, and the owed count never drained. The other throughput tests
 showed the same pattern (RetryAck 0.28 to 0.34 of the cycles, refused heads 0.18 to 0.34).
+
+After the change, RetryAck and PCrdGrant no longer take the issue slot, the monitor's causes are
+those of the new stage I (buffer empty, only heads refused by class, snoop or late-read age hold,
+no spare `m_snp` credit, no spare read ID or AR entry, bank or set rule), and RetryAcks are counted
+beside the table. The top-level build of the changed design did not finish in this session, so no
+table and no throughput figure after the change has been measured yet. The unit tests
+(`test-sf-pipe`, `test-snpaxi`) ran on it.
 
