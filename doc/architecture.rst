@@ -215,9 +215,10 @@ The 64 entries are one pool with reserves. General requests (ReadShared, ReadUni
 CleanUnique, ReadOnce, WriteUnique) leave 9 entries free, copy-backs (WriteBack, Evict) leave 5,
 evictions leave 1 and the rebuild of a quarantined set may take the last. So copy-backs can always
 drain while every general entry waits on snoops, evictions can always start, and a rebuild can
-always run. Ingress counts the retries owed per class and treats them as taken: a new request of
-a class is admitted only while the pool has room for it beyond every owed retry of its class (a
-general request also leaves room for the owed copy-backs). Otherwise it gets RetryAck, and the
+always run. Ingress counts the retries owed per class, and up to four of them hold trackers: a new
+request of a class is admitted only while the pool has room for it beyond the held ones (a general
+request also leaves room for the owed copy-backs). A long list of owed retries drains at the rate
+``m_rsp`` can carry grants, without refusing every new request meanwhile. Otherwise it gets RetryAck, and the
 retry is counted for that agent and class. PCrdGrants go out round-robin per class whenever an
 entry of the class is free, each one reserving an entry for the resend. Once enough entries are
 free, new requests are admitted directly again, so a slice does not stay in retry mode.

@@ -594,10 +594,10 @@ ordered and unordered writes of one agent  Only the ordered writes are ordered. 
 two requests of one agent                  Requests of one agent issue in arrival order. A retried
                                            request loses its place, and its resend is ordered by its
                                            own arrival.
-a first send and owed retries              The first send is admitted only while trackers beyond
-                                           every owed retry of its class are free (for a general
-                                           request, beyond the owed copy-backs too), so retried
-                                           requests go first. Otherwise it gets RetryAck.
+a first send and owed retries              The first send is admitted only while it leaves
+                                           trackers for up to four owed retries of its class (for
+                                           a general request, of the owed copy-backs too), so the
+                                           next grant never waits. Otherwise it gets RetryAck.
 a grant and a new request                  A resend with a grant always gets its reserved tracker.
                                            Grants of one class go round-robin over owed agents. The
                                            order between the two classes is free.
@@ -797,24 +797,26 @@ scrubber      none      rebuild of a quarantined set            1
 
 Let ``available`` be the number of free entries minus the entries promised by PCrdGrants whose
 resend has not yet been accepted, and let ``owed_general`` and ``owed_copyback`` count the retries
-of each class that are owed and not yet granted. Owed retries count as taken:
+of each class that are owed and not yet granted. Owed retries hold up to 4 trackers:
 
 ================================  ==============================================================
 event                             condition
 ================================  ==============================================================
-general first send admitted       ``available`` above 9 + ``owed_general`` + ``owed_copyback``
-copy-back first send admitted     ``available`` above 5 + ``owed_copyback``
+general first send admitted       ``available`` above 9 + min(4, ``owed_general`` +
+                                  ``owed_copyback``)
+copy-back first send admitted     ``available`` above 5 + min(4, ``owed_copyback``)
 general PCrdGrant sent            a general retry is owed and ``available`` is above 9
 copy-back PCrdGrant sent          a copy-back retry is owed and ``available`` is above 5
 ================================  ==============================================================
 
 A first send that is not admitted gets RetryAck. At most one PCrdGrant is sent per cycle, and when
 both classes could have one they take turns. A first send is judged after the PCrdGrant of its
-cycle has been counted. A new request therefore never takes a tracker that an
-owed retry of its class needs, and as soon as trackers beyond every owed retry are free the slice
-admits new requests directly instead of retrying them. For example, with 12 entries available and
-one general retry owed, the grant goes out and a new general request is admitted in the same
-cycle, because 12 is above 9 + 1.
+cycle has been counted. While a retry is owed, a new request therefore always leaves a tracker for
+the next grant, and grants go out at the rate ``m_rsp`` allows. Once trackers beyond the held ones
+are free, the slice admits new requests directly instead of retrying them, even while a long list
+of owed retries is still being granted. For example, with 12 entries available and one general
+retry owed, the grant goes out and a new general request is admitted in the same cycle, because
+after the grant 11 is above 9 + 0.
 
 An eviction takes any free entry except the scrubber's and those promised to resends. A general
 request can therefore hold at most 55 trackers and a copy-back at most 59. A request that ends at

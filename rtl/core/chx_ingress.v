@@ -90,6 +90,7 @@ module chx_ingress #(
   localparam [COUNT_W-1:0] ROOM_COPYBACK = `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
   localparam [COUNT_W-1:0] ROOM_ERROR = `CHX_RSV_SCRUB;
   localparam [2:0] RSPQ_FULL = RSPQ_DEPTH;
+  localparam [NEED_W-1:0] RETRY_ROOM = 4;
 
   integer                    entry;
   integer                    source;
@@ -247,10 +248,15 @@ module chx_ingress #(
       - {{(NEED_W - 1) {1'b0}}, grant_fire & ~grant_class};
   wire [NEED_W-1:0] owed_copyback_wide = {2'b00, owed_total_reg[1]}
       - {{(NEED_W - 1) {1'b0}}, grant_fire & grant_class};
-  wire [NEED_W-1:0] need_general = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_GENERAL}
-                                 + owed_general_wide + owed_copyback_wide;
-  wire [NEED_W-1:0] need_copyback = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_COPYBACK}
-                                  + owed_copyback_wide;
+  // Owed retries keep at most RETRY_ROOM trackers in hand. That is enough for the grant engine to
+  // run ahead of new requests, and a long backlog drains at the m_rsp rate without refusing
+  // every new request in the meantime.
+  wire [NEED_W-1:0] owed_both_wide = owed_general_wide + owed_copyback_wide;
+  wire [NEED_W-1:0] held_general = (owed_both_wide > RETRY_ROOM) ? RETRY_ROOM : owed_both_wide;
+  wire [NEED_W-1:0] held_copyback = (owed_copyback_wide > RETRY_ROOM) ? RETRY_ROOM
+                                                                      : owed_copyback_wide;
+  wire [NEED_W-1:0] need_general = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_GENERAL} + held_general;
+  wire [NEED_W-1:0] need_copyback = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_COPYBACK} + held_copyback;
   wire [1:0] room = {avail_wide > need_copyback, avail_wide > need_general};
   wire room_error = avail_after > ROOM_ERROR;
 
