@@ -69,10 +69,26 @@ full pool. Once one general retry was owed, every new general request was retrie
 RetryAck, a PCrdGrant and a resend, and the owed count never drained. The other throughput tests
 showed the same pattern (RetryAck 0.28 to 0.34 of the cycles, refused heads 0.18 to 0.34).
 
-After the change, RetryAck and PCrdGrant no longer take the issue slot, the monitor's causes are
-those of the new stage I (buffer empty, only heads refused by class, snoop or late-read age hold,
-no spare `m_snp` credit, no spare read ID or AR entry, bank or set rule), and RetryAcks are counted
-beside the table. The top-level build of the changed design did not finish in this session, so no
-table and no throughput figure after the change has been measured yet. The unit tests
-(`test-sf-pipe`, `test-snpaxi`) ran on it.
+After the change, RetryAck and PCrdGrant no longer take the issue slot, and the monitor's causes
+are those of the new stage I. The run below used the reservation design with the 16-entry AR
+buffer, before owed retries were capped at four held trackers and before the eviction gate
+(9,343 cycles, 3,163 RetryAcks sent beside the issue pick):
 
+| cause | cycles | share |
+|---|---|---|
+| new request issued | 4,209 | 0.450 |
+| replay issued | 170 | 0.018 |
+| buffer empty, no replay | 98 | 0.010 |
+| only heads refused by class | 4,319 | 0.462 |
+| snoop or late-read age hold | 0 | 0.000 |
+| no spare `m_snp` credit | 33 | 0.004 |
+| no spare read ID or AR entry | 19 | 0.002 |
+| blocked by bank or set | 495 | 0.053 |
+
+Every one of the 3,197 passes that sent a first snoop or AR did so 8 cycles after acceptance. The
+throughput was 0.449 (`throughput_ref`) and 0.364 (`throughput_link3`), with trackers at 27.4 on
+average (at most 46). The slice still spent most slots with only refused heads, because every owed
+retry counted as a taken tracker. A backlog of owed retries drains only as fast as `m_rsp` carries
+RetryAck and PCrdGrant, so while it lasted every new request was refused and added to it. The
+design now counts at most four owed retries as held. That version has passed the unit tests but has
+not yet been measured at the top level.
