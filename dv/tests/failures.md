@@ -86,8 +86,9 @@ buffer, before owed retries were capped at four held trackers and before the evi
 | blocked by bank or set | 495 | 0.053 |
 
 Every one of the 3,197 passes that sent a first snoop or AR did so 8 cycles after acceptance. The
-throughput was 0.449 (`throughput_ref`) and 0.364 (`throughput_link3`), with trackers at 27.4 on
-average (at most 46). The slice still spent most slots with only refused heads, because every owed
+throughput was 0.449 (`throughput_ref` and `throughput_link2`), 0.364 (`throughput_link3`), 0.490
+(`throughput_allread`) and 0.444 (`throughput_owned`), with trackers at 27.4 on average (at most
+46) in `throughput_ref`. The slice still spent most slots with only refused heads, because every owed
 retry counted as a taken tracker. A backlog of owed retries drains only as fast as `m_rsp` carries
 RetryAck and PCrdGrant, so while it lasted every new request was refused and added to it. The
 design now counts at most four owed retries as held. That version has passed the unit tests but has
