@@ -342,13 +342,6 @@ module chx_slice #(
   wire                        pipe_flip_shadow;
   wire [ `CHX_PIPE_BIT_W-1:0] pipe_flip_bit;
 
-  // Core event outputs that chx_slice_core does not drive yet. Both copies read zero, so the
-  // comparator sees no difference, and the core ports replace these lines once they exist.
-  assign main_ev_axi_err_id = {`CHX_ARID_W{1'b0}};
-  assign main_ev_axi_err_resp = 2'b00;
-  assign shadow_ev_axi_err_id = {`CHX_ARID_W{1'b0}};
-  assign shadow_ev_axi_err_resp = 2'b00;
-
   wire unused_drained = drained;
 
   // Cores
@@ -431,6 +424,8 @@ module chx_slice #(
       .ev_ecc_index_err(main_ev_ecc_index_err),
       .ev_axi_err_valid(main_ev_axi_err_valid),
       .ev_axi_err_write(main_ev_axi_err_write),
+      .ev_axi_err_id(main_ev_axi_err_id),
+      .ev_axi_err_resp(main_ev_axi_err_resp),
       .ev_proto_err_valid(main_ev_proto_err_valid),
       .ev_proto_err_more(main_ev_proto_err_more),
       .ev_proto_err_agent(main_ev_proto_err_agent),
@@ -523,6 +518,8 @@ module chx_slice #(
       .ev_ecc_index_err(shadow_ev_ecc_index_err),
       .ev_axi_err_valid(shadow_ev_axi_err_valid),
       .ev_axi_err_write(shadow_ev_axi_err_write),
+      .ev_axi_err_id(shadow_ev_axi_err_id),
+      .ev_axi_err_resp(shadow_ev_axi_err_resp),
       .ev_proto_err_valid(shadow_ev_proto_err_valid),
       .ev_proto_err_more(shadow_ev_proto_err_more),
       .ev_proto_err_agent(shadow_ev_proto_err_agent),

@@ -17,7 +17,7 @@ longint ecc_cycle = 0;
 longint issued_at              [bit [11:0]];
 longint decided_at             [bit [11:0]];
 longint first_out_at           [bit [11:0]];
-int     scrubs = 0;
+int     tap_scrubs = 0;
 int     last_scrub_set = -1;
 longint last_scrub_at = -1;
 
@@ -33,17 +33,17 @@ always @(negedge clk) begin
       decided_at[key_of(trk_req[d_trk])] = ecc_cycle;
       if (d_snp_valid || d_ar_valid) first_out_at[key_of(trk_req[d_trk])] = ecc_cycle;
     end
-    if (scrub_take) begin
+    if (tap_scrub_take) begin
       check(scrub_en, "scrub pass while disabled");
       if (last_scrub_set >= 0) begin
-        check(int'(scrub_set) == (last_scrub_set + 1) % NUM_SETS, $sformatf(
-              "scrub of set %0d after set %0d", scrub_set, last_scrub_set));
+        check(int'(tap_scrub_set) == (last_scrub_set + 1) % NUM_SETS, $sformatf(
+              "scrub of set %0d after set %0d", tap_scrub_set, last_scrub_set));
         check(ecc_cycle - last_scrub_at >= scrub_interval && ecc_cycle - last_scrub_at >= 2,
               $sformatf("scrub passes %0d cycles apart", ecc_cycle - last_scrub_at));
       end
-      last_scrub_set = scrub_set;
+      last_scrub_set = tap_scrub_set;
       last_scrub_at  = ecc_cycle;
-      scrubs++;
+      tap_scrubs++;
     end
   end
 end
@@ -204,23 +204,23 @@ task automatic ecc_cases();
   plant_now(scrub_ue_set, 1, two_flips());
   base_ce = corrected;
   base_ue = uncorrectable;
-  scrubs = 0;
+  tap_scrubs = 0;
   scrub_interval = 3;
   scrub_en = 1;
   scrub_gate = 1;
   wait_cycles(NUM_SETS * 3 + 40);
-  check(scrubs >= NUM_SETS && corrected == base_ce + 1 && uncorrectable == base_ue + 1, $sformatf(
-        "first scrub walk: %0d passes", scrubs));
+  check(tap_scrubs >= NUM_SETS && corrected == base_ce + 1 && uncorrectable == base_ue + 1, $sformatf(
+        "first scrub walk: %0d passes", tap_scrubs));
   check(model.quarantined(scrub_ue_set), "scrub quarantined its set");
-  scrubs = 0;
+  tap_scrubs = 0;
   wait_cycles(NUM_SETS * 3 + 40);
-  check(scrubs >= NUM_SETS && corrected == base_ce + 1 && uncorrectable == base_ue + 1,
+  check(tap_scrubs >= NUM_SETS && corrected == base_ce + 1 && uncorrectable == base_ue + 1,
         "second scrub walk finds clean rows");
   scrub_en = 0;
   wait_cycles(3);
-  scrubs = 0;
+  tap_scrubs = 0;
   wait_cycles(40);
-  check(scrubs == 0 && !scrub_req, "no scrub pass once disabled");
+  check(tap_scrubs == 0 && !tap_scrub_req, "no scrub pass once disabled");
   scrub_gate = 0;
   wait_cycles(10);
   base_bc = broadcasts;

@@ -17,7 +17,8 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   read queue cannot take it). The same burst pattern appears in retry_general, retry_copyback and
   rready_credit_hold at cycles 1050 to 1071. In reset_mid_traffic, seed 1, the first request
   after the initial sweep (slice 2, tracker 4, line 0x1100e, accepted in cycle 1049) has its AR
-  10 cycles after acceptance.
+  10 cycles after acceptance. Stage I now reserves the read ID and AR entry before acceptance and
+  the first-read queue is gone, but these tests have not yet been rerun on that design.
 
 - Tracker checker a_evict_line_unheld fires. Test random_mix, seed 1, cycle 19881, slice 2, and
   seed 2, cycle 34439, slice 0 (u_tracker_sva). The simulation stops there.
@@ -41,3 +42,54 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   rounds. In every round the outputs are low from the cycle after the divergence, the fault
   line rises in the next cycle and no PCrdGrant leaves the slice. This is a limit of the
   injection point, not a design fault.
+
+## Stage I issue slots
+
+The bound monitor `chx_ingress_idle_mon` (in `dv/sva/`) charges every cycle of the main core's
+stage I to one cause and prints the table at the end of a top-level run. It starts counting 1,000
+cycles after the first request reaches the slice and stops at the last cycle in which anything
+was waiting, so the drain at the end of a test is left out. The figures below are from
+`throughput_ref`, seed 1, slice 0, built with `make build/tb/obj/tb_top`.
+
+Before the reservation change, with the first-snoop and first-read queues and a RetryAck that
+took the issue slot (9,267 cycles):
+
+| cause | cycles | share |
+|---|---|---|
+| new request issued | 3,972 | 0.429 |
+| replay issued | 131 | 0.014 |
+| buffer empty, no replay | 37 | 0.004 |
+| RetryAck took the slot | 2,971 | 0.321 |
+| queue or age hold | 0 | 0.000 |
+| every head blocked by bank or set | 12 | 0.001 |
+| head refused by class, RetryAck queue busy | 2,144 | 0.231 |
+
+Trackers stayed at 25.5 on average (at most 40) in that run, so the retries did not come from a
+full pool. Once one general retry was owed, every new general request was retried, each costing a
+RetryAck, a PCrdGrant and a resend, and the owed count never drained. The other throughput tests
+showed the same pattern (RetryAck 0.28 to 0.34 of the cycles, refused heads 0.18 to 0.34).
+
+After the change, RetryAck and PCrdGrant no longer take the issue slot, and the monitor's causes
+are those of the new stage I. The run below used the reservation design with the 16-entry AR
+buffer, before owed retries were capped at four held trackers and before the eviction gate
+(9,343 cycles, 3,163 RetryAcks sent beside the issue pick):
+
+| cause | cycles | share |
+|---|---|---|
+| new request issued | 4,209 | 0.450 |
+| replay issued | 170 | 0.018 |
+| buffer empty, no replay | 98 | 0.010 |
+| only heads refused by class | 4,319 | 0.462 |
+| snoop or late-read age hold | 0 | 0.000 |
+| no spare `m_snp` credit | 33 | 0.004 |
+| no spare read ID or AR entry | 19 | 0.002 |
+| blocked by bank or set | 495 | 0.053 |
+
+Every one of the 3,197 passes that sent a first snoop or AR did so 8 cycles after acceptance. The
+throughput was 0.449 (`throughput_ref` and `throughput_link2`), 0.364 (`throughput_link3`), 0.490
+(`throughput_allread`) and 0.444 (`throughput_owned`), with trackers at 27.4 on average (at most
+46) in `throughput_ref`. The slice still spent most slots with only refused heads, because every owed
+retry counted as a taken tracker. A backlog of owed retries drains only as fast as `m_rsp` carries
+RetryAck and PCrdGrant, so while it lasted every new request was refused and added to it. The
+design now counts at most four owed retries as held. That version has passed the unit tests but has
+not yet been measured at the top level.
