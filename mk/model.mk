@@ -1,10 +1,10 @@
-# Hsiao table check, Murphi models and mutation runs
+# Hsiao table check and Murphi models
 
 MODEL_BUILD   := $(BUILD)/model
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 
-.PHONY: test-ecc model-protocol model-pipeline mutants
+.PHONY: test-ecc model-protocol model-pipeline
 
 TEST_TARGETS  += test-ecc
 MODEL_TARGETS += model-protocol model-pipeline
@@ -33,6 +33,3 @@ model-protocol:
 
 model-pipeline:
 	$(call run_model,chx_pipeline)
-
-mutants:
-	bash dv/mutants/run.sh

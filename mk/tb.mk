@@ -15,5 +15,23 @@ $(TB_BUILD)/obj/tb_top: $(TB_DEPS)
 	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Wno-ASSIGNIN +define+CHX_SHADOW_INPUT=s_req_valid --top-module tb_top --Mdir $(TB_BUILD)/obj -o tb_top \
 	  -f rtl/chx_hn_sim.f $(TB_SOURCES)
 
+# One list line per run_top.sh call, TOP_JOBS side by side. The closing lines are summed, and a
+# part that exits non-zero or closes on no count line is counted as failed.
+TOP_JOBS ?= $(JOBS)
+
 test-top: $(TB_BUILD)/obj/tb_top
-	dv/tests/run_top.sh $(TB_BUILD)/obj/tb_top dv/tests/tests.txt $(TB_BUILD)/logs
+	@rm -rf $(TB_BUILD)/parts && mkdir -p $(TB_BUILD)/parts
+	@grep -vE '^[[:space:]]*(#|$$)' dv/tests/tests.txt | split -l 1 -d -a 3 - $(TB_BUILD)/parts/line_
+	@ls $(TB_BUILD)/parts/line_* | xargs -P $(TOP_JOBS) -I{} sh -c \
+	  'dv/tests/run_top.sh $(TB_BUILD)/obj/tb_top {} $(TB_BUILD)/logs >{}.out 2>&1; echo $$? >{}.rc'
+	@passed=0; failed=0; \
+	for part in $(TB_BUILD)/parts/line_???; do \
+	  grep -vE '^([0-9]+ passed, [0-9]+ failed|known-fail .*)$$' $$part.out; \
+	  count=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$part.out | tail -1); \
+	  set -- $${count:-0 passed, 1 failed}; \
+	  [ "$$(cat $$part.rc)" = 0 ] || [ "$$3" -gt 0 ] || set -- $$1 passed, 1 failed; \
+	  passed=$$((passed + $$1)); failed=$$((failed + $$3)); \
+	done; \
+	cat $(TB_BUILD)/parts/line_???.out | grep -E '^known-fail '; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]

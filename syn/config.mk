@@ -3,8 +3,13 @@
 CHX_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = chx_hn
-export DESIGN_NICKNAME = chx_hn
+# The whole node by default, or one slice (CHX_TOP=chx_slice) whose three siblings are identical
+CHX_TOP ?= chx_hn
+export DESIGN_NAME     = $(CHX_TOP)
+export DESIGN_NICKNAME = $(CHX_TOP)$(CHX_VARIANT)
+
+# optional top parameters for a reduced run, e.g. CHX_PARAMS="NUM_TRK 16 TRK_W 4" CHX_VARIANT=_reduced
+export VERILOG_TOP_PARAMS = $(CHX_PARAMS)
 
 # Sources from the synthesis file list, nested lists expanded
 export VERILOG_FILES = $(shell cd $(CHX_ROOT) && \
@@ -16,6 +21,9 @@ export SDC_FILE             = $(CHX_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# The data slots (64 x 256 bits per beat half) are flop arrays with byte enables, not a macro
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Tag-RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef

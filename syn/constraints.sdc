@@ -1,7 +1,5 @@
 # Chuxiong-HN timing constraints, one 400 MHz clock, units in ps
 
-current_design chx_hn
-
 set clk_period 2500
 create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks core_clock]

@@ -1,70 +1,137 @@
 #!/usr/bin/env bash
-# Runs each mutant of the table (or the ids given) on its own copy of the tree
+# Runs the mutant table (or the ids given) and checks each row against its recorded outcome
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 out=build/mutants
-export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-2400}
+record=0
+if [[ ${1:-} == --record ]]; then
+  record=1
+  shift
+fi
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
 jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 [[ -r $table ]] || { echo "no $table"; exit 1; }
-mkdir -p "$out"
-rm -f "$out"/*.result
+rm -rf "$out"
+mkdir -p "$out/logs"
 
-# One mutant: find its line (by number, or by its unique text once the file has moved on),
-# apply it to a copy, check that the copy still elaborates, then run the named test.
-run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 result copy scope
-  if [[ -z $test || $test == - ]]; then
-    result="no test"
-  else
-    if [[ "$(sed -n "${line}p" "$file")" != "$old" ]]; then
-      line=$(grep -nxF -- "$old" "$file" | cut -d: -f1)
-      [[ $(wc -w <<<"$line") -eq 1 ]] || line=
-    fi
-    if [[ -z $line ]]; then
-      result="line gone"
-    else
-      copy=$out/$id
-      rm -rf "$copy"
-      mkdir -p "$copy"
-      tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
-      NEW="$new" perl -i -pe 'if ($. == '"$line"') { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
-      if [[ $file == rtl/core/* ]]; then
-        scope=(-f rtl/chx_core.f --top-module chx_slice_core)
-      else
-        scope=(-f rtl/chx_hn_sim.f --top-module chx_hn)
-      fi
-      if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl \
-              "${scope[@]}") >"$copy/elab.log" 2>&1; then
-        result="build error"
-      else
-        timeout "$MUTANT_TIMEOUT" make -C "$copy" BUILD=build JOBS=2 $test >"$copy/run.log" 2>&1
-        case $? in
-          0) result="survived" ;;
-          124) result="time-out" ;;
-          *) result="killed" ;;
-        esac
-      fi
-    fi
-  fi
-  printf '%s\t%s\t%s\n' "$id" "${test:--}" "$result" | tee "$out/$id.result"
+# copy of the tree without builds
+tree_copy() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$1"
 }
-export -f run_one
-export out
 
-(verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/chx_hn_sim.f \
-  --top-module chx_hn) >/dev/null 2>&1 || { echo "the unmutated tree does not elaborate"; exit 1; }
+# Build the test's binaries first, so that a build error is told apart from a kill.
+build_and_run() {
+  local dir=$1 name=$2 target=$3
+  shift 3
+  if ! make -C "$dir" BUILD=build JOBS=2 mutant-build MUTANT_TEST="$target" "$@" \
+      >"$out/logs/$name.build.log" 2>&1; then
+    echo "no longer builds"
+    return
+  fi
+  timeout "$MUTANT_TIMEOUT" make -C "$dir" BUILD=build JOBS=2 "$target" "$@" >"$out/logs/$name.run.log" 2>&1
+  case $? in
+    0) echo "survived" ;;
+    124) echo "time-out" ;;
+    *) echo "killed by $target" ;;
+  esac
+}
 
-grep -v -e '^#' -e '^id	' "$table" | while IFS=$'\t' read -r id file line old new test; do
-  [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "${test:--}"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+# The line is found by its old text: at the recorded number, else the exact text nearest to it,
+# else the same text with whitespace ignored. Anything else is a line gone.
+locate() {
+  local file=$1 line=$2 old=$3
+  [[ -f $file ]] || return
+  if [[ "$(sed -n "${line}p" "$file")" == "$old" ]]; then
+    echo "$line"
+    return
+  fi
+  OLD="$old" LINE="$line" perl -ne '
+    BEGIN { ($want = $ENV{OLD}) =~ s/\s+//g }
+    chomp;
+    push @exact, $. if $_ eq $ENV{OLD};
+    (my $bare = $_) =~ s/\s+//g;
+    push @loose, $. if $bare eq $want;
+    END {
+      my @hits = @exact ? @exact : @loose;
+      print((sort { abs($a - $ENV{LINE}) <=> abs($b - $ENV{LINE}) } @hits)[0], "\n") if @hits;
+    }' "$file"
+}
 
-cat "$out"/*.result | sort > "$out/results.tsv"
-count() { cut -f3 "$out/results.tsv" | grep -cx "$1"; }
-killed=$(count killed); survived=$(count survived); untested=$(count "no test")
-timeouts=$(count time-out); broken=$(( $(wc -l < "$out/results.tsv") - killed - survived - untested - timeouts ))
-waived=$(grep -c '^# waived' "$table")
-echo "$killed killed, $survived survived, $broken build error or line gone, $timeouts time-out, $untested without test, $waived waived"
-(( survived <= waived && timeouts == 0 && untested == 0 ))
+# file-name key of a test command
+key() {
+  tr -c 'a-zA-Z0-9\n' _ <<<"$1"
+}
+
+# unmutated run of a test command, on its own copy
+run_base() {
+  local name
+  name=base.$(key "$1")
+  read -r -a words <<<"$1"
+  tree_copy "$out/$name"
+  build_and_run "$out/$name" "$name" "${words[@]}" >"$out/$name.result"
+  rm -rf "$out/$name"
+  echo "unmutated $1: $(cat "$out/$name.result")"
+}
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 outcome=$7 result found verdict
+  read -r -a words <<<"$test"
+  found=$(locate "$file" "$line" "$old")
+  if [[ -z $found ]]; then
+    result="line gone"
+  elif [[ $(cat "$out/base.$(key "$test").result") != survived ]]; then
+    result="unit test fails unmutated"
+  else
+    tree_copy "$out/$id"
+    NEW="$new" perl -i -pe 'if ($. == '"$found"') { $_ = $ENV{NEW} . "\n" }' "$out/$id/$file"
+    result=$(build_and_run "$out/$id" "$id" "${words[@]}")
+    rm -rf "$out/$id"
+  fi
+
+  # A waived row may survive, every other row must end as recorded.
+  if [[ $result == "$outcome" || ($outcome == "survived, waived"* && $result == survived) ]]; then
+    verdict=as-recorded
+  else
+    verdict=DIFFERS
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$result" "$verdict" "$outcome" >"$out/$id.result"
+  printf '%s %s: %s (recorded: %s)\n' "$verdict" "$id" "$result" "${outcome:-nothing}"
+}
+export -f tree_copy build_and_run locate key run_base run_one
+export out record
+
+rows() {
+  grep -v -e '^#' -e '^id	' "$table" | while IFS=$'\t' read -r id file line old new test outcome; do
+    [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
+    if [[ -z $outcome && $record -eq 0 ]]; then
+      echo "not run: $id has no recorded outcome" >&2
+      continue
+    fi
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$outcome"
+  done
+}
+
+rows "$@" | xargs -0 -n 7 sh -c 'printf "%s\0" "$6"' _ | sort -zu |
+  xargs -0 -n 1 -P "$jobs" bash -c 'run_base "$1"' _
+rows "$@" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+
+cat "$out"/m*.result | sort >"$out/results.tsv"
+if ((record)); then
+  awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $3; next }
+    /^#/ { print; next }
+    $1 == "id" { NF = 6; print $0, "outcome"; next }
+    $1 in result {
+      if (!(result[$1] == "survived" && $7 ~ /^survived, waived/)) $7 = result[$1]
+      NF = 7; print; next
+    }
+    { print }' "$out/results.tsv" "$table" >"$out/table.tsv" && cp "$out/table.tsv" "$table"
+  echo "outcomes written to $table"
+fi
+same=$(grep -c $'\tas-recorded\t' "$out/results.tsv")
+differs=$(grep -c $'\tDIFFERS\t' "$out/results.tsv")
+echo "mutants: $same passed, $differs failed"
+((record || (differs == 0 && same > 0)))

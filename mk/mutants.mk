@@ -1,0 +1,18 @@
+# Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each run on its own copy of the tree
+
+MUTANT_JOBS ?= $(JOBS)
+
+# binaries of each test command, built before the run so that a build error is no kill
+MUTANT_BUILD_test-tracker  = $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)
+MUTANT_BUILD_test-snpaxi   = $(SNPAXI_BUILD)/tb_snpaxi
+MUTANT_BUILD_test-sf-pipe  = $(FRONT_BUILD)/sf_pipe/Vtb_sf_pipe $(FRONT_BUILD)/sf_pipe_reduced/Vtb_sf_pipe
+MUTANT_BUILD_test-lockstep = $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD)/tag_ram/tb_tag_ram
+
+.PHONY: mutants mutant-build
+
+mutants:
+	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh
+
+mutant-build:
+	@test -n "$(MUTANT_BUILD_$(MUTANT_TEST))" || { echo "no binaries known for $(MUTANT_TEST)"; exit 1; }
+	$(MAKE) $(MUTANT_BUILD_$(MUTANT_TEST))
