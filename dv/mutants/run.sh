@@ -115,11 +115,12 @@ rows() {
   done
 }
 
-rows "$@" | xargs -0 -n 7 sh -c 'printf "%s\0" "$6"' _ | sort -zu |
-  xargs -0 -n 1 -P "$jobs" bash -c 'run_base "$1"' _
-rows "$@" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+rows "$@" >"$out/rows"
+xargs -0 -r -n 7 sh -c 'printf "%s\0" "$6"' _ <"$out/rows" | sort -zu |
+  xargs -0 -r -n 1 -P "$jobs" bash -c 'run_base "$1"' _
+xargs -0 -r -n 7 -P "$jobs" bash -c 'run_one "$@"' _ <"$out/rows"
 
-cat "$out"/m*.result | sort >"$out/results.tsv"
+cat "$out"/m*.result 2>/dev/null | sort >"$out/results.tsv"
 if ((record)); then
   awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $3; next }
     /^#/ { print; next }
