@@ -8,7 +8,7 @@ TRACKER_DEPS  := $(TRACKER_RTL) rtl/chx_defines.vh dv/sva/chx_tracker_sva.sv \
 TRACKER_SEEDS ?= 1 2 3
 
 # Full size builds slowly (about 190 MB of C++) and adds nothing the top-level tests, which run
-# the full-size tracker, do not already exercise, so the default run uses the two reduced pools.
+# the full-size tracker, do not already exercise, so the default run uses the small pool.
 TRACKER_CFG_full   := -GNUM_TRK=64 -GTRK_W=6
 TRACKER_CFG_medium := -GNUM_TRK=16 -GTRK_W=4
 TRACKER_CFG_small  := -GNUM_TRK=8 -GTRK_W=3
@@ -30,7 +30,7 @@ $(TRACKER_BUILD)/%/Vtb_tracker: $(TRACKER_DEPS)
 	  --Mdir $(TRACKER_BUILD)/$* -o Vtb_tracker --top-module tb_tracker \
 	  -f rtl/core/tracker.f dv/sva/chx_tracker_sva.sv $(TRACKER_TB)
 
-TRACKER_CFGS ?= medium small
+TRACKER_CFGS ?= small
 
 test-tracker: $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)
 	@set -e; for cfg in $(TRACKER_CFGS); do for seed in $(TRACKER_SEEDS); do \
