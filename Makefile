@@ -21,7 +21,7 @@ ELAB_TARGETS :=
 MODEL_TARGETS :=
 
 .PHONY: all lint test elab model clean print-targets
-all: lint test elab
+all: lint test elab mutants
 
 include $(sort $(wildcard mk/*.mk))
 
@@ -31,7 +31,7 @@ elab: $(ELAB_TARGETS)
 model: $(MODEL_TARGETS)
 
 print-targets:
-	@echo test-top test-tracker $(filter-out test-top test-tracker,$(TEST_TARGETS)) $(ELAB_TARGETS) \
+	@echo test-top test-tracker mutants $(filter-out test-top test-tracker,$(TEST_TARGETS)) $(ELAB_TARGETS) \
 	  $(LINT_TARGETS)
 
 clean:
