@@ -36,13 +36,5 @@ test-tracker: $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)
 	@set -e; for cfg in $(TRACKER_CFGS); do for seed in $(TRACKER_SEEDS); do \
 	  echo "tracker $$cfg seed $$seed"; \
 	  $(TRACKER_BUILD)/$$cfg/Vtb_tracker +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed +skip_waiter_way; \
+	    +seed=$$seed; \
 	done; done
-	@# known failure: a waiter with no way of its own does not take over the released head's way
-	@cfg=$(lastword $(TRACKER_CFGS)); \
-	if $(TRACKER_BUILD)/$$cfg/Vtb_tracker +verilator+rand+reset+2 +seed=1 +only_waiter_way \
-	    > $(TRACKER_BUILD)/waiter_way.log 2>&1; then \
-	  echo "known-fail waiter_way: known-fail now passes"; \
-	else \
-	  echo "known-fail waiter_way: fails as known (a waiter with no way of its own does not take over the released head's way)"; \
-	fi
