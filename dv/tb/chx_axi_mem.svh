@@ -14,6 +14,13 @@ typedef struct {
 } w_beat_t;
 
 typedef struct {
+  longint unsigned cycle;
+  bit              write;
+  int              id;
+  bit [1:0]        resp;
+} axi_err_t;
+
+typedef struct {
   bit [`CHX_AWID_W-1:0] id;
   line_t           line;
   longint unsigned due;
@@ -31,6 +38,7 @@ class chx_axi_mem;
   line_data_t          store[line_t];
   bit                  slverr_line[line_t];
   bit                  decerr_line[line_t];
+  bit [1:0]            bresp_line[line_t];
 
   rd_item_t rd_wait[$];
   rd_item_t rd_cur;
@@ -46,6 +54,17 @@ class chx_axi_mem;
   bit       ar_pending;     // ARVALID high without ARREADY in the last cycle
   longint unsigned ar_log[line_t][$];
   longint unsigned aw_log[line_t][$];
+
+  // protocol checker: payload of a valid still waiting for its handshake
+  bit              ar_wait, aw_wait, w_wait;
+  bit [`CHX_ARID_W+`CHX_AXI_ADDR_W-1:0] ar_held;
+  bit [`CHX_AWID_W+`CHX_AXI_ADDR_W-1:0] aw_held;
+  bit [`CHX_DATA_W+`CHX_BE_W:0] w_held;
+  longint unsigned ar_since, aw_since, w_since;
+  longint unsigned fence_at;      // cycle c of a safe state, 0 while running normally
+  int              violations;
+  axi_err_t        err_sent[$];
+  longint unsigned last_r, last_b;
 
   // occupancy for the monitors
   int rd_out, wr_out;
@@ -72,6 +91,11 @@ class chx_axi_mem;
     rd_out = 0;
     wr_out = 0;
     writes_seen = 0;
+    ar_wait = 0;
+    aw_wait = 0;
+    w_wait = 0;
+    fence_at = 0;
+    err_sent.delete();
     vif.arready = 0;
     vif.awready = 0;
     vif.wready  = 0;
@@ -108,6 +132,8 @@ class chx_axi_mem;
     longint unsigned now = chx_log::cycle;
     line_t line;
 
+    check_rules();
+
     if (vif.arvalid && vif.arready) begin
       rd_item_t r;
       line = vif.araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
@@ -132,6 +158,8 @@ class chx_axi_mem;
     end
 
     if (vif.rvalid && vif.rready) begin
+      if (vif.rresp[1]) err_sent.push_back('{cycle: now, write: 0, id: int'(vif.rid), resp: vif.rresp});
+      last_r = now;
       rd_beat++;
       if (rd_beat == 2) begin
         rd_id_busy.delete(int'(rd_cur.id));
@@ -187,6 +215,8 @@ class chx_axi_mem;
     if (w_q.size() > 8) chx_log::error($sformatf("slice %0d has %0d W beats without an AW", slice, w_q.size()));
 
     if (vif.bvalid && vif.bready) begin
+      if (vif.bresp[1]) err_sent.push_back('{cycle: now, write: 1, id: int'(vif.bid), resp: vif.bresp});
+      last_b = now;
       b_busy = 0;
       wr_id_busy.delete(int'(b_cur.id));
       wr_out--;
@@ -242,12 +272,54 @@ class chx_axi_mem;
     end
     vif.bvalid = b_busy;
     vif.bid    = b_cur.id;
-    vif.bresp  = `CHX_AXI_OKAY;
+    vif.bresp  = bresp_line.exists(b_cur.line) ? bresp_line[b_cur.line] : `CHX_AXI_OKAY;
 
     vif.arready = chance(cfg.ready_pct);
     vif.awready = chance(cfg.ready_pct);
     vif.wready  = chance(cfg.ready_pct);
     handshakes();
+  endfunction
+
+  // AXI rules on the node's side, checked every cycle and in the safe state too
+  function void check_rules();
+    longint unsigned now = chx_log::cycle;
+    bit [`CHX_ARID_W+`CHX_AXI_ADDR_W-1:0] ar = {vif.arid, vif.araddr};
+    bit [`CHX_AWID_W+`CHX_AXI_ADDR_W-1:0] aw = {vif.awid, vif.awaddr};
+    bit [`CHX_DATA_W+`CHX_BE_W:0] w = {vif.wdata, vif.wstrb, vif.wlast};
+
+    // valid held with a stable payload until its handshake
+    if (ar_wait && (!vif.arvalid || ar != ar_held)) violation("ARVALID dropped or AR payload changed before ARREADY");
+    if (aw_wait && (!vif.awvalid || aw != aw_held)) violation("AWVALID dropped or AW payload changed before AWREADY");
+    if (w_wait && (!vif.wvalid || w != w_held)) violation("WVALID dropped or W payload changed before WREADY");
+    if (vif.arvalid && !ar_wait) ar_since = now;
+    if (vif.awvalid && !aw_wait) aw_since = now;
+    if (vif.wvalid && !w_wait) w_since = now;
+
+    // in the safe state only what was presented in cycle c, and the W beats that close bursts
+    if (fence_at != 0) begin
+      if (vif.arvalid && ar_since > fence_at) violation("new AR after the fence");
+      if (vif.awvalid && vif.awready && aw_since > fence_at && w_q.size() == 0)
+        violation("AW after the fence without a waiting W beat");
+      if (vif.wvalid && vif.wready && w_since > fence_at && (vif.wstrb != 0 || vif.wdata != 0))
+        violation("W beat after the fence with data or strobes");
+    end
+
+    ar_wait = vif.arvalid && !vif.arready;
+    aw_wait = vif.awvalid && !vif.awready;
+    w_wait  = vif.wvalid && !vif.wready;
+    ar_held = ar;
+    aw_held = aw;
+    w_held  = w;
+  endfunction
+
+  function void violation(string what);
+    violations++;
+    chx_log::error($sformatf("slice %0d AXI: %s", slice, what));
+  endfunction
+
+  // Write bursts whose AW or W beats are still incomplete
+  function int open_bursts();
+    return aw_q.size() + (w_q.size() + 1) / 2;
   endfunction
 
   function int pending();
