@@ -231,6 +231,91 @@ reset and fault   request and APB access in the first cycle after reset, diverge
                   group
 ================  ====================================================================================
 
+Fault and register tests
+------------------------
+
+These tests drive the fault injection and the register window through APB and check the slice
+at its ports against the safe-state rules and a register model of their own. The register model
+(``chx_reg_model``) is written from the register table of the interface specification. It keeps
+the reset value, the stored, write-1-to-clear and write-to-clear bits of every offset, and the
+tests feed it the events they cause (AXI error responses as the memory model sent them,
+unmatched flits the test sent, RetryAcks counted at the port, injections that fired), so every
+expected register value comes from the model.
+
+In the safe-state tests, cycle ``c`` is the first cycle in which ``u_lockstep.divergence`` is
+high. From ``c+1`` on the test checks every cycle of the faulted slice: nothing but Comp FAULT,
+CompData FAULT (state I, zero data, beats in consecutive cycles) and PCrdGrant leaves it, no
+snoop leaves, ``fault`` is high in ``c+1`` and stays high, the other slices carry on, and from
+``c+2`` ``RREADY`` and ``BREADY`` are high. The memory model checks the AXI rules in every cycle
+and every test: a valid stays high with the same payload until its handshake, no AR is started
+after ``c``, an AW after ``c`` has a W beat waiting for it, and every W beat started after ``c``
+has zero strobes and data. An audit of the port record then checks that every request to the
+slice got exactly one final response (Comp, CompDBIDResp, both CompData beats in order, or a
+forward reported by SnpRespFwded) and that every RetryAck was matched by a PCrdGrant.
+
+Termination is the number of cycles from ``c`` to the cycle in which the faulted slice has no
+open transaction at any agent, no memory access in flight and no write burst open. The tests
+print it as ``TERMINATION <test> <cycles>`` and fail it above 64 cycles plus the memory bound.
+The memory bound is the memory model's latency and jitter plus 64 cycles for 32 queued two-beat
+reads, to which the test adds the fabric's link delay both ways and the agents' longest snoop and
+CompAck delay, because termination is seen at the agents.
+
+============================  ========================================  ==================================
+test                          what it does                              pass condition
+============================  ========================================  ==================================
+fault_safe_random             Random traffic, then a divergence at a    safe-state rules above,
+                              random cycle in every slice in turn       termination bound, STATUS and
+                              (pipeline test of either copy on          FAULT_CAUSE, on every seed
+                              ``s_req_valid`` or ``s_rsp`` lane 0, or
+                              a fencing comparator test), reset
+                              between slices.
+divergence_at_grant_hit       Holds 54 general trackers with            divergence in the grant's compare
+                              unanswered snoops and one ReadOnce miss   cycle (taken from a calibration
+                              with a long memory latency, so that the   round as the last R beat plus the
+                              56th request is retried. The PCrdGrant    measured delay), no grant at
+                              follows the ReadOnce's release. A         ``m_rsp``, the retried request is
+                              pipeline test with trigger GRANT, count   granted, resent and answered with
+                              1, flips the shadow's ``s_rsp`` lane 0    an error, safe-state rules
+                              valid.
+inj_array_single_write,       One check bit of one way flipped in the   CE_COUNT 1, CE_LOG set, way and
+inj_array_single_read         next row write or the next read of a      one-hot syndrome, UE untouched,
+                              set, then reads of the set and random     interrupt, data checks at the end
+                              traffic.
+inj_array_double_write,       Two bits of one way flipped, as above.    UE_COUNT 1, UE_LOG set and way,
+inj_array_double_read                                                   even-weight syndrome, quarantine
+                                                                        entries name the set, no fault,
+                                                                        data checks at the end
+inj_cmp_record                Comparator test without fence under       no divergence, CMP_FIRED,
+                              traffic.                                  CMP_SEEN, INJ interrupt
+inj_cmp_fence                 Comparator test with fence.               safe-state rules, cause 0
+inj_pipe_main_cycle,          Pipeline test on ``s_req_valid`` of       safe-state rules, PIPE_FIRED,
+inj_pipe_shadow_cycle,        either copy, at a cycle count or on the   cause 0
+inj_pipe_main_event,          next acceptance or snoop.
+inj_pipe_shadow_event
+fault_portbuf_parity,         Fails: the specification gives no point   none until a force point is
+fault_cfg_parity              at which the testbench could raise a      specified
+                              port-buffer or configuration parity
+                              error.
+fault_reset_safe_state        Safe state, then reset with an APB read   FAULT_CAUSE and STATUS cleared,
+                              whose setup phase is the first cycle      APB waits for the sweep, normal
+                              after reset, and a request as soon as     completion, no fault
+                              the first credit arrives.
+regs_reset_values             Every register of every slice after       reset values of the table
+                              reset.
+regs_write_strobe             Random data, strobes and PADDR[1:0] on    model read-back of every register
+                              every register.
+regs_pslverr                  Reads and writes in every unmapped gap.   PSLVERR, zero read, no change
+regs_logs_counters            Two failed reads, a failed write and      last capture with OVERFLOW,
+                              unmatched CompAcks, retries on slice 0.   clearing VALID, counters and
+                                                                        write-to-clear
+regs_irq                      Every interrupt source enabled and        ``irq`` against the model, low
+                              disabled, and enabling a pending source.  whenever disabled
+regs_counter_saturation,      Fail: no way to preset a counter or       none until a force point is
+regs_cfg_parity               change a stored bit is specified.         specified
+regs_first_cycle_after_reset  APB write whose setup phase is the first  waits for the sweep, takes effect
+                              cycle after a reset in mid-traffic.
+============================  ========================================  ==================================
+
 Other runs
 ----------
 

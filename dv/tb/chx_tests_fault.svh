@@ -63,9 +63,9 @@
     reg_write(k, chx_reg_model::INJ_ARM, 32'h2);
   endtask
 
-  task arm_array(int k, int set, int way, int bit0, int bit1, bit double, int target);
+  task arm_array(int k, int set, int way, int bit0, int bit1, bit two_bits, int target);
     reg_write(k, chx_reg_model::INJ_ARRAY_SET, 32'(set));
-    reg_write(k, chx_reg_model::INJ_ARRAY, {10'h0, 6'(bit1), 2'b0, 6'(bit0), 4'(way), 1'b0, double, 2'(target)});
+    reg_write(k, chx_reg_model::INJ_ARRAY, {10'h0, 6'(bit1), 2'b0, 6'(bit0), 4'(way), 1'b0, two_bits, 2'(target)});
     reg_write(k, chx_reg_model::INJ_ARM, 32'h1);
   endtask
 
@@ -402,11 +402,11 @@
   endtask
 
   // Array injection: single flips are corrected and counted, double flips are uncorrectable
-  task t_inj_array(bit double, int target);
+  task t_inj_array(bit two_bits, int target);
     int k = seed % 4;
     int set = 40 + $urandom_range(40);
     int way = $urandom_range(15);
-    int bit0 = double ? $urandom_range(41) : 35 + $urandom_range(6);
+    int bit0 = two_bits ? $urandom_range(41) : 35 + $urandom_range(6);
     int bit1 = (bit0 + 1 + $urandom_range(40)) % 42;
     bit [31:0] ce, ue, status;
     chx_txn t[$];
@@ -418,10 +418,10 @@
     foreach (t[i]) wait_txn(t[i]);
     t.delete();
     cycles(40);
-    arm_array(k, set, way, bit0, bit1, double, target);
+    arm_array(k, set, way, bit0, bit1, two_bits, target);
     cycles(10);
     chx_log::info($sformatf("slice %0d set %0d way %0d bits %0d%s, target %s", k, set, way, bit0,
-                            double ? $sformatf(" and %0d", bit1) : "", target == `CHX_INJ_ARRAY_WRITE ? "write" : "read"));
+                            two_bits ? $sformatf(" and %0d", bit1) : "", target == `CHX_INJ_ARRAY_WRITE ? "write" : "read"));
 
     // a write target needs a row write first, then a read
     if (target == `CHX_INJ_ARRAY_WRITE) begin
@@ -443,7 +443,7 @@
     regm[k].inj_event(0);
     apb.read_reg(k, chx_reg_model::CE_LOG, ce);
     apb.read_reg(k, chx_reg_model::UE_LOG, ue);
-    if (!double) begin
+    if (!two_bits) begin
       regm[k].ecc_event(0, set, way, 1 << (bit0 - 35), 0);
       reg_expect(k, chx_reg_model::CE_COUNT);
       reg_expect(k, chx_reg_model::CE_LOG);
@@ -457,7 +457,7 @@
       reg_expect(k, chx_reg_model::CE_COUNT);
       reg_expect(k, chx_reg_model::CE_LOG);
       if (weight == 0 || weight % 2 != 0)
-        chx_log::error($sformatf("double-error syndrome %h has odd or zero weight", ue[14:8]));
+        chx_log::error($sformatf("two_bits-error syndrome %h has odd or zero weight", ue[14:8]));
       // quarantine, where built, holds the set
       apb.read_reg(k, chx_reg_model::STATUS, status);
       chx_log::info($sformatf("quarantine entries in use: %0d", status[6:4]));

@@ -41,3 +41,17 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   rounds. In every round the outputs are low from the cycle after the divergence, the fault
   line rises in the next cycle and no PCrdGrant leaves the slice. This is a limit of the
   injection point, not a design fault.
+
+- No force point for port-buffer and configuration parity errors. Tests fault_portbuf_parity,
+  fault_cfg_parity and regs_cfg_parity, any seed. Expected: a testbench force that raises a
+  parity or pointer error in one AXI port buffer of a chosen slice, and one that flips a stored
+  bit of each configuration register (CTRL, SCRUB_INTERVAL, IRQ_ENABLE, INJ_ARRAY_SET,
+  INJ_ARRAY, INJ_CMP, INJ_PIPE and the arm pulses), each named in the interface specification,
+  section Observation points, so that the tests can check the safe state with causes 1 and 2.
+  Seen: the specification lists no such signal, so the tests stop with an error at cycle 0
+  after reset.
+
+- No way to reach counter saturation. Test regs_counter_saturation, any seed. Expected: a
+  specified way to preset a counter near 0xFFFFFFFF (a force point on the counter or a test
+  write), so that saturation can be checked. Seen: counters can only be cleared, and 2^32
+  events cannot be simulated.
