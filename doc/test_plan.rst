@@ -269,6 +269,11 @@ fault_safe_random             Random traffic, then a divergence at a    safe-sta
                               ``s_req_valid`` or ``s_rsp`` lane 0, or
                               a fencing comparator test), reset
                               between slices.
+fault_safe_force              As fault_safe_random on slice 0, with     as fault_safe_random
+                              the divergence from the testbench force
+                              on the shadow's ``s_req_valid``, so that
+                              it does not rely on the injection
+                              controller.
 divergence_at_grant_hit       Holds 54 general trackers with            divergence in the grant's compare
                               unanswered snoops and one ReadOnce miss   cycle (taken from a calibration
                               with a long memory latency, so that the   round as the last R beat plus the

@@ -11,6 +11,7 @@
     case (test)
       "fault_safe_random":        t_fault_safe_random();
       "divergence_at_grant_hit":  t_divergence_at_grant_hit();
+      "fault_safe_force":         t_fault_safe_force();
       "inj_array_single_write":   t_inj_array(0, `CHX_INJ_ARRAY_WRITE);
       "inj_array_single_read":    t_inj_array(0, `CHX_INJ_ARRAY_READ);
       "inj_array_double_write":   t_inj_array(1, `CHX_INJ_ARRAY_WRITE);
@@ -100,6 +101,16 @@
     if (c != 0) env.mem[k].fence_at = c;
   endtask
 
+  // A rule broken in many cycles is reported at its first cycle only
+  bit reported[string];
+
+  function void once(string msg);
+    string kind = msg.substr(0, 24);
+    if (reported.exists(kind)) return;
+    reported[kind] = 1;
+    chx_log::error(msg);
+  endfunction
+
   // Ports of slice k from cycle c+1 on, until every transaction of the slice has ended
   task safe_state_watch(int k, longint unsigned c, int gen_cycles = 40);
     longint unsigned now, fault_at = 0, dat_first = 0, last_open = 0;
@@ -107,47 +118,48 @@
     int term;
     bit first_beat_pending;
     dat_flit_t first_beat;
+    reported.delete();
     while (1) begin
       cycles(1);
       now = chx_log::cycle;
       if (now > c + gen_cycles) gen.stop = 1;
       if (fault_at == 0 && env.vif[k].fault) fault_at = now;
       if (now == c + 1) begin
-        if (!env.vif[k].fault) chx_log::error($sformatf("slice %0d fault low in c+1 (c %0d)", k, c));
+        if (!env.vif[k].fault) once($sformatf("slice %0d fault low in c+1 (c %0d)", k, c));
         if (env.vif[k].m_snp_valid || env.vif[k].m_rsp_valid || env.vif[k].m_dat_valid || env.vif[k].s_req_crd ||
             env.vif[k].s_rsp_crd != 0 || env.vif[k].s_dat_crd || env.vif[k].rready || env.vif[k].bready)
-          chx_log::error($sformatf("slice %0d output active in c+1 (cycle %0d)", k, now));
+          once($sformatf("slice %0d output active in c+1 (cycle %0d)", k, now));
       end
-      if (now > c + 1 && !env.vif[k].fault) chx_log::error($sformatf("slice %0d fault dropped in cycle %0d", k, now));
+      if (now > c + 1 && !env.vif[k].fault) once($sformatf("slice %0d fault dropped in cycle %0d", k, now));
       if (now >= c + 2 && !(env.vif[k].rready && env.vif[k].bready))
-        chx_log::error($sformatf("slice %0d RREADY or BREADY low in cycle %0d of the safe state", k, now));
-      if (env.vif[k].m_snp_valid) chx_log::error($sformatf("slice %0d snoop in the safe state, cycle %0d", k, now));
+        once($sformatf("slice %0d RREADY or BREADY low in cycle %0d of the safe state", k, now));
+      if (env.vif[k].m_snp_valid) once($sformatf("slice %0d snoop in the safe state, cycle %0d", k, now));
       if (env.vif[k].m_rsp_valid) begin
         rsp_flit_t r = rsp_unpack(env.vif[k].m_rsp_flit);
         if (!(r.opcode == `CHX_RSP_PCRD_GRANT ||
               (r.opcode == `CHX_RSP_COMP && r.err == `CHX_ERR_FAULT && r.state == `CHX_ST_I)))
-          chx_log::error($sformatf("slice %0d sent %s status %0d state %0d in the safe state, cycle %0d", k,
+          once($sformatf("slice %0d sent %s status %0d state %0d in the safe state, cycle %0d", k,
                                    rsp_name(r.opcode), r.err, r.state, now));
       end
       if (first_beat_pending && !env.vif[k].m_dat_valid)
-        chx_log::error($sformatf("slice %0d error CompData beat 1 not in the cycle after beat 0 (%0d)", k, now));
+        once($sformatf("slice %0d error CompData beat 1 not in the cycle after beat 0 (%0d)", k, now));
       if (env.vif[k].m_dat_valid) begin
         dat_flit_t d = dat_unpack(env.vif[k].m_dat_flit);
         if (d.opcode != `CHX_DAT_COMP_DATA || d.err != `CHX_ERR_FAULT || d.state != `CHX_ST_I || d.be != '1 ||
             d.data != 0)
-          chx_log::error($sformatf("slice %0d m_dat in the safe state is not an error CompData (cycle %0d)", k, now));
+          once($sformatf("slice %0d m_dat in the safe state is not an error CompData (cycle %0d)", k, now));
         if (first_beat_pending) begin
           if (d.beat != 1 || d.agent != first_beat.agent || d.txnid != first_beat.txnid)
-            chx_log::error($sformatf("slice %0d error CompData beats do not pair (cycle %0d)", k, now));
+            once($sformatf("slice %0d error CompData beats do not pair (cycle %0d)", k, now));
           first_beat_pending = 0;
-        end else if (d.beat != 0) chx_log::error($sformatf("slice %0d error CompData starts with beat 1 (%0d)", k, now));
+        end else if (d.beat != 0) once($sformatf("slice %0d error CompData starts with beat 1 (%0d)", k, now));
         else begin
           first_beat_pending = 1;
           first_beat = d;
         end
       end
       for (int j = 0; j < 4; j++)
-        if (j != k && env.vif[j].fault) chx_log::error($sformatf("slice %0d fault while slice %0d is fenced", j, k));
+        if (j != k && env.vif[j].fault) once($sformatf("slice %0d fault while slice %0d is fenced", j, k));
       if (slice_open(k) > 0) last_open = now;
       if (gen.stop && slice_open(k) == 0 && now > c + 8) break;
       if (now > c + bound + 2000) break;
@@ -311,6 +323,24 @@
     end
     fault_reset();
     env.mem[0].fence_at = 0;
+  endtask
+
+  // Divergence from the testbench force on the shadow's s_req_valid, slice 0 only
+  task t_fault_safe_force();
+    longint unsigned c;
+    allow_faults();
+    safe_traffic();
+    fault_reset();
+    gen.stop = 0;
+    cycles(300 + $urandom_range(1500));
+    env.inject_slice = 0;
+    wait_divergence(0, 200, c);
+    if (c == 0) begin
+      chx_log::error("no divergence from the forced shadow input");
+      return;
+    end
+    safe_state_watch(0, c);
+    expect_fatal_cause(0, 4'b0001);
   endtask
 
   // A divergence in the compare cycle of a PCrdGrant. The grant is sent when a ReadOnce miss
