@@ -414,6 +414,7 @@
     chx_log::info($sformatf("last R beat %0d, grant compare cycle expected %0d, divergence %0d", r_last, compare, c));
     if (c == 0) begin
       chx_log::error("no divergence from the grant trigger");
+      env.cl[0].hold_snoops = 0;
       return;
     end
     if (c != compare) chx_log::error($sformatf("divergence in %0d, not in the grant's compare cycle %0d", c, compare));

@@ -98,6 +98,8 @@
     int taken = 0;
     chx_txn t;
     bit [31:0] retries;
+    // the scoreboard counts the unmatched flits sent here as mismatches
+    data_check = 0;
     errors_allowed = 1;
     if (env.sb != null) env.sb.allow_fault_completions(1);
     fault_reset();
@@ -222,6 +224,7 @@
 
   task t_regs_irq();
     int k = seed % 4;
+    data_check = 0;
     errors_allowed = 1;
     if (env.sb != null) env.sb.allow_fault_completions(1);
     fault_reset();

@@ -55,3 +55,27 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   specified way to preset a counter near 0xFFFFFFFF (a force point on the counter or a test
   write), so that saturation can be checked. Seen: counters can only be cleared, and 2^32
   events cannot be simulated.
+
+Runs below are of this branch with the fault and register branches merged (no other change).
+
+- Register injection and event ports unconnected in the merged slice. Every injection test and
+  every fault_safe_random seed (1 to 6), for example inj_pipe_main_cycle, seed 3, slice 3, and
+  divergence_at_grant_hit, seed 1, slice 0 (GRANT trigger armed, grant compare cycle 3978
+  expected). Expected: the armed injection fires, the slice diverges and enters the safe state
+  (interface specification, fault injection). Seen: no divergence within 1,000 to 3,000 cycles,
+  and STATUS, IRQ_STATUS, the logs, the counters and the quarantine entries read non-zero values
+  right after reset (for example STATUS 0x00000e21 and CE_COUNT 0x000005e0 on slice 1 in
+  inj_array_single_write, seed 1, cycle 1516, where STATUS 0x00000101 and CE_COUNT 1 are
+  expected). The build reports 38 unconnected pins on ``u_regs`` in the slice (the ``ev_*``,
+  ``quar_*``, ``inj_*``, ``inj_fired``, ``cmp_test_seen`` and ``irq`` ports), so the
+  register and injection results say nothing yet about either block on its own.
+
+- Unmapped offsets answer without PSLVERR. Test regs_pslverr, seed 1, slice 0, cycle 1044:
+  a write to offset 0x01C. Expected: PSLVERR high, read data zero and no change (interface
+  specification, registers). Seen: PSLVERR low on every unmapped offset of every slice.
+
+- Core checker fires after the safe state. Test fault_safe_force, seed 1, slice 0. The shadow
+  input is forced, the divergence is at cycle 2524 and the fault line rises in 2525. Expected:
+  the slice stays in the safe state until reset with every checker quiet. Seen:
+  ``u_core_main.u_snoop.u_snoop_sva.a_rsp_credit_wrap`` fails in cycle 5145 and the simulation
+  stops. Seed 2 passes with termination 105 cycles against a bound of 264.
