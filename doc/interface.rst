@@ -740,16 +740,16 @@ The test measures latency from the probes. For every acceptance event seen in cy
 tracker ``n``, it takes ``t`` as the issue cycle. For the last acceptance of a transaction, the
 first flit on ``m_snp`` with TXNID ``n``, or the first cycle in which ``ARVALID`` is high with that
 line's address, must be in cycle ``t+8``. For every earlier acceptance, nothing of that
-transaction may appear before its next acceptance. The latency test keeps ``ARREADY`` high and
-gives the agents' ``m_snp`` buffer 16 entries with 2-cycle credit returns, so that the resources
-are always there, and it requires every pass to measure 8 with no variance. The random tests
-apply the same check to every pass accepted while fewer than 24 reads were outstanding at the
-port and ``ARREADY`` was high, and report how many passes they left out.
+transaction may appear before its next acceptance. Every top-level test applies this check to
+every pass it accepts, under any load, with ``ARREADY`` low and with the agents' ``m_snp``
+buffers full.
 
 Throughput is the number of first acceptances (acceptance events whose agent and TxnID were not
-already live) per cycle, counted over a window of at least 8,000 cycles after a warm-up of at
-least 2,000 cycles, while the testbench offers requests as fast as the ``s_req`` credits allow.
-The requirement is at least 0.85 per slice under the reference traffic below.
+already live) per cycle, counted over a window of at least 8,000 cycles. The window opens after a
+warm-up of at least 2,000 cycles that starts once traffic is flowing. The testbench offers
+requests as fast as the ``s_req`` credits allow, and an agent resends a retried request as soon as
+its PCrdGrant arrives, ahead of its new requests. The requirement is at least 0.85 per slice under
+the reference traffic below.
 
 Trackers and classes
 --------------------

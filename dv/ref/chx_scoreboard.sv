@@ -22,10 +22,8 @@
 // update, so inputs driven at the falling edge meet the outputs of the same
 // edge. A request is serialized at the last acceptance of its tracker before
 // the first flit of its flow, and the directory model moves in that order.
-// The first snoop or AR must be at the port 8 cycles after issue. A late snoop
-// is excused when m_snp ran out of credits from 32 cycles before issue to
-// cycle 5 of the pass, and a late AR when ARREADY was low or 24 reads were
-// open from 8 cycles before issue to cycle 5. Line data follow the testbench
+// The first snoop or AR must be at the port exactly 8 cycles after issue,
+// whatever the credits, ARREADY and open reads. Line data follow the testbench
 // layout: a store counter in bytes 0 to 7 and one 64-bit lane per I/O agent.
 // Before final_check() the testbench reports every line a cluster still holds
 // with load_done(), so dirty copies are compared with their real data.
@@ -39,11 +37,8 @@ package chx_ref_pkg;
 `include "chx_ref_model.svh"
 
   localparam int FIRST_LATENCY = 8;
-  localparam int EXCUSE_WINDOW = 32;
   localparam int HISTORY_DEPTH = 64;
   localparam int FIRST_CREDIT_LIMIT = 1100;
-  localparam int AR_BACKLOG = 24;
-  localparam int AR_DRAIN = 8;
   localparam int HISTORY_CYCLES = 256;
 
   typedef struct {
@@ -121,6 +116,8 @@ package chx_ref_pkg;
     // requester data
     bit [1:0]  data_mask;
     bit [1:0]  cancel_mask;
+    bit [1:0]  bad_mask;
+    bit        malformed;
     chx_data_t slot;
     bit [63:0] req_mask;
     bit        wr_pushed;
@@ -144,7 +141,7 @@ package chx_ref_pkg;
       if (!resolved) return 0;
       if (plan.snp1 && snp1_seen && wait1 != 0) return 0;
       if (plan.snp2 && snp2_seen && wait2 != 0) return 0;
-      if (plan.data_in && dbid_count + comp_count > 0 && (data_mask | cancel_mask) != 2'b11 &&
+      if (plan.data_in && dbid_count + comp_count > 0 && (data_mask | cancel_mask | bad_mask) != 2'b11 &&
           !fault_seen)
         return 0;
       if (plan.compack && compack_count == 0 && !fault_seen) return 0;
@@ -174,7 +171,6 @@ package chx_ref_pkg;
     longint cycle;
     longint stat[string];
     longint lat_hist[int];
-    longint lat_excused[int];
 
     // transactions
     int          serial;
@@ -228,8 +224,6 @@ package chx_ref_pkg;
     int     crd_snp[int];
     int     crd_mrsp[int];
     int     crd_mdat[int];
-    bit [HISTORY_CYCLES-1:0] snp_starved[int];
-    bit [HISTORY_CYCLES-1:0] ar_blocked[int];
     bit     in_reset[int];
     int     reset_cycles[int];
     int     since_reset[int];
@@ -341,8 +335,6 @@ package chx_ref_pkg;
       crd_snp[k]    = 0;
       crd_mrsp[k]   = 0;
       crd_mdat[k]   = 0;
-      snp_starved[k] = '0;
-      ar_blocked[k]  = '0;
       ar_wait[k] = 0;
       aw_wait[k] = 0;
       w_wait[k]  = 0;
@@ -512,6 +504,7 @@ package chx_ref_pkg;
       if (t.evict || t.rebuild) return t.wait1 == 0;
       if (!t.resolved) return 0;
       if (t.plan.fault) return t.comp_count > 0;
+      if (t.malformed) return t.fault_seen;
       if (t.fault_seen) return 1;
       data_ok = t.cdat_mask == 2'b11 || t.fwded;
       case (t.eff_op)
@@ -555,9 +548,9 @@ package chx_ref_pkg;
       if (!t.snoops_done()) return;
       w.serial = t.serial;
       if (!t.evict && !t.rebuild && t.plan.data_in) begin
-        if ((t.data_mask | t.cancel_mask) != 2'b11) return;
-        if (t.eff_op == `CHX_OP_WRITE_UNIQUE && t.excl && t.comp_count == 0) return;
-        if (t.plan.memwr && t.cancel_mask == 0) begin
+        if ((t.data_mask | t.cancel_mask | t.bad_mask) != 2'b11) return;
+        if (t.eff_op == `CHX_OP_WRITE_UNIQUE && t.excl && t.comp_count == 0 && !t.malformed) return;
+        if (t.plan.memwr && t.cancel_mask == 0 && !t.malformed) begin
           w.data   = merge(t.snp_data, t.slot, t.req_mask);
           w.strobe = (t.snp_mask != 0) ? 64'hffff_ffff_ffff_ffff : t.req_mask;
         end else if (t.snp_mask != 0) begin
@@ -604,36 +597,14 @@ package chx_ref_pkg;
     // ------------------------------------------------------------------
     // first-output latency
 
-    // Bit n of a history is cycle cycle-1-n, because the current cycle is
-    // shifted in only after its flits. A window older than the history
-    // counts as starved, so the pass is reported as excused.
-    function bit starved_between(bit [HISTORY_CYCLES-1:0] history, longint from, longint upto);
-      for (longint c = from; c <= upto; c++) begin
-        if (cycle - 1 - c >= HISTORY_CYCLES || c >= cycle) return 1;
-        if (c >= 0 && history[cycle-1-c]) return 1;
-      end
-      return 0;
-    endfunction
-
     function void first_output(chx_ref_txn t, bit is_snoop);
       int lat = int'(cycle - t.run_issue);
       string what = is_snoop ? "snoop" : "AR";
-      bit excused;
       if (t.issues.size() == 0) return;
-      excused = starved_between(is_snoop ? snp_starved[t.slice] : ar_blocked[t.slice],
-                                t.run_issue - (is_snoop ? EXCUSE_WINDOW : AR_DRAIN), t.run_issue + 5);
-      if (lat < FIRST_LATENCY)
-        fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue", t.name(), what, lat));
-      else if (excused) begin
-        if (!lat_excused.exists(lat)) lat_excused[lat] = 0;
-        lat_excused[lat]++;
-      end else begin
-        if (!lat_hist.exists(lat)) lat_hist[lat] = 0;
-        lat_hist[lat]++;
-        if (lat != FIRST_LATENCY)
-          fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue with the resource free",
-                                    t.name(), what, lat));
-      end
+      if (!lat_hist.exists(lat)) lat_hist[lat] = 0;
+      lat_hist[lat]++;
+      if (lat != FIRST_LATENCY)
+        fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue in %0d", t.name(), what, lat, t.run_issue));
     endfunction
 
     // ------------------------------------------------------------------
@@ -722,7 +693,6 @@ package chx_ref_pkg;
       for (int lane = 0; lane < 2; lane++)
         if (crd_rsp[k][lane] > `CHX_RSP_DEPTH)
           fail("CREDIT", $sformatf("slice %0d s_rsp lane %0d credits above depth", k, lane));
-      snp_starved[k] = {snp_starved[k][HISTORY_CYCLES-2:0], crd_snp[k] <= 0};
     endfunction
 
     function int take_credit(int credits, string what);
@@ -1024,16 +994,16 @@ package chx_ref_pkg;
       if (err == `CHX_ERR_FAULT) begin
         if (op != `CHX_RSP_COMP)
           fail("FIELD", $sformatf("%s: FAULT status on m_rsp op %0d", t.name(), op));
-        if (!t.plan.fault && !faults_allowed)
+        if (!t.plan.fault && !t.malformed && !faults_allowed)
           fail("UNEXPECTED_FAULT", $sformatf("%s: Comp FAULT, expected%s", t.name(), t.plan.show()));
-        if (t.comp_count > 0 || t.fault_seen)
+        if (t.fault_seen || (t.comp_count > 0 && !(t.malformed && t.eff_op == `CHX_OP_WRITE_BACK)))
           fail("DUP_COMPLETION", $sformatf("%s: second completion", t.name()));
         t.fault_seen = 1;
         t.comp_count++;
         try_finish(t);
         return;
       end
-      if (t.plan.fault) begin
+      if (t.plan.fault || t.malformed && op == `CHX_RSP_COMP) begin
         fail("MISSED_FAULT", $sformatf("%s: m_rsp op %0d status %0d, expected Comp FAULT", t.name(), op, err));
         return;
       end
@@ -1231,6 +1201,25 @@ package chx_ref_pkg;
       try_finish(t);
     endfunction
 
+    // A malformed beat in the requester's data slot is consumed as the beat it
+    // matched. None of the requester's bytes are written, and the transaction
+    // must end with Comp FAULT.
+    function bit requester_beat_malformed(chx_ref_txn t, int op, int agent, int beat, bit [`CHX_DAT_W-1:0] f);
+      bit wb = t.opcode == `CHX_OP_WRITE_BACK;
+      bit op_ok = wb ? op inside {`CHX_DAT_CB_WR_DATA, `CHX_DAT_CB_WR_CANCEL} : op == `CHX_DAT_NCB_WR_DATA;
+      bit [1:0] got = t.data_mask | t.cancel_mask | t.bad_mask;
+      bit repeated = got[beat];
+      if (t.evict || t.rebuild || t.done || !t.resolved || agent != t.agent || !t.plan.data_in) return 0;
+      if (t.dbid_count + t.comp_count == 0 || got == 2'b11) return 0;
+      if (op_ok && int'(f[`CHX_DAT_ERR]) == `CHX_ERR_OK && !repeated &&
+          !(op == `CHX_DAT_CB_WR_DATA && f[`CHX_DAT_BE] != '1))
+        return 0;
+      count("malformed requester beats");
+      t.malformed = 1;
+      t.bad_mask[repeated ? 1 - beat : beat] = 1'b1;
+      return 1;
+    endfunction
+
     function void on_sdat(int k, bit [`CHX_DAT_W-1:0] f);
       int op    = int'(f[`CHX_DAT_OPCODE]);
       int agent = int'(f[`CHX_DAT_AGENT]);
@@ -1249,6 +1238,11 @@ package chx_ref_pkg;
         return;
       end
       t = trk_map[tk];
+      if (requester_beat_malformed(t, op, agent, beat, f)) begin
+        try_push_write(t);
+        try_finish(t);
+        return;
+      end
 
       case (op)
         `CHX_DAT_SNP_RESP_DATA: begin
@@ -1322,7 +1316,6 @@ package chx_ref_pkg;
 
     function void on_axi(int k);
       virtual chx_slice_if v = ports[k];
-      int busy = 0;
 
       // AR
       if (ar_wait[k] && ar_last[k] !== {v.arvalid, v.arid, v.araddr, v.arlen, v.arsize, v.arburst})
@@ -1330,8 +1323,6 @@ package chx_ref_pkg;
       if (v.arvalid === 1'b1 && !ar_wait[k]) on_ar(k);
       ar_wait[k] = v.arvalid === 1'b1 && v.arready !== 1'b1;
       ar_last[k] = {v.arvalid, v.arid, v.araddr, v.arlen, v.arsize, v.arburst};
-      foreach (rd_ids[id]) if ((id >> 8) == k) busy++;
-      ar_blocked[k] = {ar_blocked[k][HISTORY_CYCLES-2:0], v.arready !== 1'b1 || busy >= AR_BACKLOG};
 
       // R
       if (v.rvalid === 1'b1 && v.rready === 1'b1) on_r(k);
@@ -1647,10 +1638,8 @@ package chx_ref_pkg;
     function void report();
       $display("REF scoreboard report at cycle %0d", cycle);
       foreach (stat[name]) $display("  %-34s %0d", name, stat[name]);
-      $display("  first snoop or AR latency with the resource free:");
+      $display("  first snoop or AR latency:");
       foreach (lat_hist[l]) $display("    %3d cycles  %0d", l, lat_hist[l]);
-      if (lat_excused.size() > 0) $display("  first output latency while starved:");
-      foreach (lat_excused[l]) $display("    %3d cycles  %0d", l, lat_excused[l]);
       foreach (tag_count[tag]) $display("  violations %-24s %0d", tag, tag_count[tag]);
       $display("REF scoreboard: %0d violations", errors);
     endfunction

@@ -147,7 +147,8 @@ class chx_agent;
     r.order      = t.order;
     r.allowretry = allowretry;
     r.pcrdtype   = 2'(pcrdtype);
-    fab.send_req(t.slice, r);
+    if (allowretry) fab.send_req(t.slice, r);
+    else fab.send_resend(t.slice, r);
     if (mon != null) mon.note_request(t.slice, r);
     chx_log::debug($sformatf("agent %0d %s %h txn %0d %s", id, req_name(t.op), t.line, t.txnid,
                              allowretry ? "first" : "resend"));

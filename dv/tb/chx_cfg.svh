@@ -30,6 +30,7 @@ class chx_cfg;
   int mrsp_depth    = 8;
   int mdat_depth    = 8;
   int hold_pct      = 0;     // chance per cycle that a full outbound buffer entry is held
+  int snp_hold_pct  = 0;     // same, for the m_snp buffer alone
   bit log_ports     = 0;
 
   // agents

@@ -29,6 +29,7 @@ class chx_fabric;
 
   // inbound queues and credits
   bit [`CHX_REQ_W-1:0] req_q[4][$];
+  bit [`CHX_REQ_W-1:0] resend_q[4][$];
   bit [`CHX_RSP_W-1:0] rsp_q[4][$];
   dat_flit_t           dat_q[4][$];
   int crd_req[4];
@@ -71,6 +72,7 @@ class chx_fabric;
   function void reset();
     for (int k = 0; k < 4; k++) begin
       req_q[k].delete();
+      resend_q[k].delete();
       rsp_q[k].delete();
       dat_q[k].delete();
       req_link[k].delete();
@@ -129,6 +131,11 @@ class chx_fabric;
   // agent side
   function void send_req(int slice, req_flit_t r);
     req_q[slice].push_back(req_pack(r));
+  endfunction
+
+  // A granted resend takes the next s_req credit, ahead of new requests
+  function void send_resend(int slice, req_flit_t r);
+    resend_q[slice].push_back(req_pack(r));
   endfunction
 
   function void send_rsp(int slice, rsp_flit_t r);
@@ -221,7 +228,8 @@ class chx_fabric;
       if (mdat_buf[k].size() > cfg.mdat_depth) chx_log::error($sformatf("slice %0d m_dat sent without credit", k));
 
       // snoops are replicated per target vector
-      if (snp_buf[k].size() > 0 && !hold()) begin
+      if (snp_buf[k].size() > 0 && !hold() && !(cfg.snp_hold_pct > 0 && $urandom_range(99) < cfg.snp_hold_pct))
+      begin
         snp_flit_t s = snp_unpack(snp_buf[k].pop_front());
         if (s.tgtvec == 0) chx_log::error($sformatf("slice %0d snoop with empty target vector", k));
         for (int a = 0; a < 8; a++)
@@ -281,10 +289,10 @@ class chx_fabric;
     longint unsigned now = chx_log::cycle;
     for (int k = 0; k < 4; k++) begin
       link_item_t it;
-      if (req_q[k].size() > 0 && crd_req[k] > 0) begin
+      if ((resend_q[k].size() > 0 || req_q[k].size() > 0) && crd_req[k] > 0) begin
         crd_req[k]--;
         it.due  = now + cfg.link_lat;
-        it.bits = req_q[k].pop_front();
+        it.bits = resend_q[k].size() > 0 ? resend_q[k].pop_front() : req_q[k].pop_front();
         req_link[k].push_back(it);
       end
       for (int l = 0; l < 2; l++)
@@ -375,7 +383,8 @@ class chx_fabric;
   function int pending();
     int n = fwd_link.size();
     for (int k = 0; k < 4; k++)
-      n += req_q[k].size() + rsp_q[k].size() + dat_q[k].size() + req_link[k].size() + dat_link[k].size()
+      n += req_q[k].size() + resend_q[k].size() + rsp_q[k].size() + dat_q[k].size() + req_link[k].size()
+         + dat_link[k].size()
          + rsp_link[k][0].size() + rsp_link[k][1].size() + snp_link[k].size() + mrsp_link[k].size()
          + mdat_link[k].size() + snp_buf[k].size() + mrsp_buf[k].size() + mdat_buf[k].size();
     return n;

@@ -5,7 +5,6 @@ typedef struct {
   longint unsigned issue;
   line_t           line;
   longint unsigned first_out;
-  bit              strict;
   string           what;
 } pass_t;
 
@@ -21,21 +20,18 @@ class chx_monitor;
   bit              trk_busy[4][256];
   int              trk_count[4];
   int              hist[int];
-  int              hist_loose[int];
-  longint unsigned passes, measured, strict_ok;
-  int              snp_crd_hist[4][16];
-  bit              ar_stall_hist[4][16];
-  int              rd_busy_hist[4][16];
+  longint unsigned passes, measured, on_time;
   bit              enable;
   bit              live[4][bit [11:0]];
   longint unsigned arrival[4][bit [11:0]];
   int              wait_hist[int];
   longint unsigned first_acc[4];
+  longint unsigned first_pass_cycle[4];
 
   // throughput window
   longint unsigned win_start, win_end;
   bit              in_window;
-  longint unsigned acc_count[4], done_count[4];
+  longint unsigned acc_count[4], done_count[4], retry_count[4];
   longint unsigned trk_sum[4], rd_sum[4], wr_sum[4], crd_sum[4], win_cycles;
   int              trk_max[4];
 
@@ -50,6 +46,7 @@ class chx_monitor;
       live[k].delete();
       arrival[k].delete();
       trk_count[k] = 0;
+      first_pass_cycle[k] = 0;
       for (int t = 0; t < 256; t++) begin
         pass[k][t].valid = 0;
         trk_busy[k][t] = 0;
@@ -65,53 +62,48 @@ class chx_monitor;
     req_line[slice][{r.srcid, r.txnid}] = r.addr;
   endfunction
 
-  function bit resource_clear(int k, longint unsigned issue);
-    longint unsigned now = chx_log::cycle;
-    for (longint unsigned c = issue; c < now && c + 16 > now; c++) begin
-      if (snp_crd_hist[k][c%16] < 1 || ar_stall_hist[k][c%16] || rd_busy_hist[k][c%16] >= 24)
-        return 0;
-    end
-    return 1;
-  endfunction
-
   // The first snoop or AR after the tracker's latest acceptance
   function void first_output(int k, int t, string what);
     if (pass[k][t].first_out != 0) return;
     pass[k][t].first_out = chx_log::cycle;
-    pass[k][t].strict = resource_clear(k, pass[k][t].issue);
     pass[k][t].what = what;
   endfunction
 
-  // Only the last acceptance decides a transaction, so a pass is judged at the release
+  // Only the last acceptance decides a transaction, so a pass is judged at the release. Every pass
+  // that sends a first snoop or AR sends it exactly 8 cycles after issue, whatever the load.
   function void judge(int k, int t);
     longint unsigned lat;
-    bit strict = pass[k][t].strict;
     pass[k][t].valid = 0;
     if (pass[k][t].first_out == 0) return;
     lat = pass[k][t].first_out - pass[k][t].issue;
     measured++;
-    if (strict) begin
-      strict_ok++;
-      hist[int'(lat)] = hist.exists(int'(lat)) ? hist[int'(lat)] + 1 : 1;
-    end else hist_loose[int'(lat)] = hist_loose.exists(int'(lat)) ? hist_loose[int'(lat)] + 1 : 1;
-    if (lat < 8 || (strict && lat != 8))
-      chx_log::error($sformatf("slice %0d tracker %0d line %h: %s %0d cycles after acceptance in %0d%s", k, t,
-                               pass[k][t].line, pass[k][t].what, lat, pass[k][t].issue,
-                               strict ? " with its resource free" : ""));
+    hist[int'(lat)] = hist.exists(int'(lat)) ? hist[int'(lat)] + 1 : 1;
+    if (lat == 8) on_time++;
+    else
+      chx_log::error($sformatf("slice %0d tracker %0d line %h: %s in cycle %0d, %0d cycles after issue in %0d, expected cycle %0d",
+                               k, t, pass[k][t].line, pass[k][t].what, pass[k][t].first_out, lat,
+                               pass[k][t].issue, pass[k][t].issue + 8));
+  endfunction
+
+  // Passes still open when the test ends
+  function void judge_open();
+    for (int k = 0; k < 4; k++)
+      for (int t = 0; t < 256; t++)
+        if (pass[k][t].valid) judge(k, t);
   endfunction
 
   function void sample();
     longint unsigned now = chx_log::cycle;
     if (!enable) return;
     for (int k = 0; k < 4; k++) begin
-      snp_crd_hist[k][now%16] = fab.dut_snp_crd[k] + (vif[k].m_snp_valid ? 1 : 0);
-      ar_stall_hist[k][now%16] = mem[k].ar_pending || !vif[k].arready;
-      rd_busy_hist[k][now%16] = mem[k].rd_out;
-
       // first snoop or AR of the pending passes
       if (vif[k].m_snp_valid) begin
         snp_flit_t s = snp_unpack(vif[k].m_snp_flit);
         if (pass[k][s.txnid].valid && pass[k][s.txnid].issue < now) first_output(k, s.txnid, snp_name(s.opcode));
+      end
+      if (vif[k].m_rsp_valid && in_window) begin
+        rsp_flit_t r = rsp_unpack(vif[k].m_rsp_flit);
+        if (r.opcode == `CHX_RSP_RETRY_ACK) retry_count[k]++;
       end
       if (vif[k].arvalid && !mem[k].ar_pending) begin
         line_t line = vif[k].araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
@@ -129,6 +121,12 @@ class chx_monitor;
         bit [11:0] key = {obs[k].acc_agent, obs[k].acc_txnid};
         int t = int'(obs[k].acc_trk);
         passes++;
+        if (first_pass_cycle[k] == 0) first_pass_cycle[k] = now;
+        // an earlier pass of this tracker must not have sent its snoop
+        if (pass[k][t].valid && pass[k][t].first_out != 0 && pass[k][t].what != "AR")
+          chx_log::error($sformatf("slice %0d tracker %0d line %h: %s in cycle %0d from the pass issued in %0d, which was accepted again in %0d",
+                                   k, t, pass[k][t].line, pass[k][t].what, pass[k][t].first_out,
+                                   pass[k][t].issue, now - 1));
         if (!live[k].exists(key)) begin
           live[k][key] = 1;
           if (arrival[k].exists(key)) begin
@@ -172,6 +170,7 @@ class chx_monitor;
       acc_count[k] = 0;
       first_acc[k] = 0;
       done_count[k] = 0;
+      retry_count[k] = 0;
       trk_sum[k] = 0;
       rd_sum[k] = 0;
       wr_sum[k] = 0;
@@ -188,30 +187,27 @@ class chx_monitor;
 
   function void report_latency();
     string line = "";
-    $display("latency: %0d passes, %0d with a first snoop or AR, %0d with the resource free, %0d left out",
-             passes, measured, strict_ok, measured - strict_ok);
+    judge_open();
+    $display("latency: %0d passes, %0d with a first snoop or AR, %0d of them at 8 cycles, %0d missed",
+             passes, measured, on_time, measured - on_time);
     foreach (hist[l]) line = {line, $sformatf(" %0d:%0d", l, hist[l])};
-    $display("latency histogram, resource free (cycles:count):%s", line);
+    $display("latency histogram (cycles:count):%s", line);
     line = "";
     foreach (wait_hist[w]) line = {line, $sformatf(" %0d:%0d", w, wait_hist[w])};
     $display("arrival to first acceptance (cycles:count):%s", line);
-    line = "";
-    foreach (hist_loose[l]) line = {line, $sformatf(" %0d:%0d", l, hist_loose[l])};
-    $display("latency histogram, resource held back (cycles:count):%s", line);
   endfunction
 
+  // One fixed-format line per measured slice, quoted by the README
   function void report_throughput(string name, int slice);
-    if (win_cycles == 0) return;
-    $display("throughput %s, slice %0d, %0d cycles:", name, slice, win_cycles);
-    $display("  first acceptances per cycle   %5.3f", real'(first_acc[slice]) / real'(win_cycles));
-    $display("  completions per cycle         %5.3f", real'(done_count[slice]) / real'(win_cycles));
-    $display("  passes per cycle              %5.3f", real'(acc_count[slice]) / real'(win_cycles));
-    $display("  request trackers avg/max      %5.1f / %0d", real'(trk_sum[slice]) / real'(win_cycles),
-             trk_max[slice]);
-    $display("  read IDs avg/max              %5.1f / %0d", real'(rd_sum[slice]) / real'(win_cycles),
-             mem[slice].rd_out_max);
-    $display("  write IDs avg/max             %5.1f / %0d", real'(wr_sum[slice]) / real'(win_cycles),
-             mem[slice].wr_out_max);
-    $display("  s_req credits unused avg      %5.1f", real'(crd_sum[slice]) / real'(win_cycles));
+    real cycles_r = real'(win_cycles);
+    if (win_cycles == 0) begin
+      chx_log::error("throughput window is empty");
+      return;
+    end
+    $display("THROUGHPUT %s %5.3f slice=%0d window=%0d completions=%5.3f passes=%5.3f trackers_avg=%0.1f trackers_max=%0d read_ids_avg=%0.1f read_ids_max=%0d write_ids_avg=%0.1f write_ids_max=%0d retries=%0d req_credits_unused_avg=%0.1f",
+             name, real'(first_acc[slice]) / cycles_r, slice, win_cycles, real'(done_count[slice]) / cycles_r,
+             real'(acc_count[slice]) / cycles_r, real'(trk_sum[slice]) / cycles_r, trk_max[slice],
+             real'(rd_sum[slice]) / cycles_r, mem[slice].rd_out_max, real'(wr_sum[slice]) / cycles_r,
+             mem[slice].wr_out_max, retry_count[slice], real'(crd_sum[slice]) / cycles_r);
   endfunction
 endclass

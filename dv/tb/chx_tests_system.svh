@@ -74,28 +74,59 @@
     expect_eq("lane in memory", lane_value(env.mem[2].peek(x), 1), 1);
   endtask
 
-  // Every pass with its resource free reaches the port 8 cycles after acceptance
-  task t_latency_constant();
+  // Every pass reaches the port 8 cycles after acceptance, also with ARREADY low in stretches
+  // (arready_low) or with the agents' m_snp buffers held nearly full (snp_full)
+  task t_latency_constant(bit arready_low, bit snp_full);
     chx_txn t[$];
-    cfg.snp_depth = 16;
+    bit     stop_stress;
+    cfg.snp_depth = snp_full ? 3 : 16;
     reset_dut();
-    for (int i = 0; i < 40; i++) begin
-      int a = i % 8;
-      line_t x = mk(i % 4, 34 + i, 1);
-      t.push_back(env.cl[a].load(x));
-      cycles(30);
-      t.push_back(env.cl[(a + 1) % 8].load(x));
-      cycles(30);
-      t.push_back(env.cl[(a + 2) % 8].store(x));
-      cycles(30);
-      t.push_back(env.io[i % 4].read_once(x));
-      cycles(30);
-    end
-    foreach (t[i]) wait_txn(t[i]);
-    if (env.mon.strict_ok < 100) chx_log::error($sformatf("only %0d passes measured", env.mon.strict_ok));
+    if (snp_full) cfg.snp_hold_pct = 85;
+    fork
+      while (arready_low && !stop_stress) begin
+        cfg.ready_pct = 0;
+        cycles($urandom_range(60, 10));
+        cfg.ready_pct = 100;
+        cycles($urandom_range(40, 5));
+      end
+      begin
+        for (int i = 0; i < 40; i++) begin
+          int a = i % 8;
+          line_t x = mk(i % 4, 34 + i, 1);
+          t.push_back(env.cl[a].load(x));
+          cycles(30);
+          t.push_back(env.cl[(a + 1) % 8].load(x));
+          cycles(30);
+          t.push_back(env.cl[(a + 2) % 8].store(x));
+          cycles(30);
+          t.push_back(env.io[i % 4].read_once(x));
+          cycles(30);
+        end
+        foreach (t[i]) wait_txn(t[i], 8000);
+        t.delete();
+
+        // bursts from every agent: 32 reads of new lines and 40 snooped ReadOnces per round
+        if (arready_low || snp_full)
+          for (int round = 0; round < 6; round++) begin
+            for (int a = 0; a < 8; a++)
+              for (int j = 0; j < 4; j++)
+                t.push_back(env.cl[a].load(mk((a + j) % 4, 300 + round * 8 + a, 20 + j)));
+            for (int a = 0; a < 4; a++)
+              for (int j = 0; j < 10; j++)
+                t.push_back(env.io[a].read_once(mk((a * 10 + j) % 4, 34 + a * 10 + j, 1)));
+            foreach (t[i]) wait_txn(t[i], 8000);
+            t.delete();
+          end
+        stop_stress = 1;
+      end
+    join
+    cfg.ready_pct = 100;
+    cfg.snp_hold_pct = 0;
+    if (env.mon.measured < 100) chx_log::error($sformatf("only %0d passes measured", env.mon.measured));
     // an idle slice issues a request in the cycle after it arrives
-    foreach (env.mon.wait_hist[w])
-      if (w != 1) chx_log::error($sformatf("%0d requests issued %0d cycles after arrival", env.mon.wait_hist[w], w));
+    if (!arready_low && !snp_full)
+      foreach (env.mon.wait_hist[w])
+        if (w != 1) chx_log::error($sformatf("%0d requests issued %0d cycles after arrival", env.mon.wait_hist[w], w));
   endtask
 
   // Reads return while the testbench withholds m_dat credits
@@ -228,8 +259,10 @@
     cycles(random_init ? 12000 : 20000);
   endtask
 
-  // Reference traffic on slice 0 at full offered load
+  // Reference traffic on slice 0 at full offered load, measured once the traffic is flowing
   task t_throughput(int link, bit all_read, bit owned);
+    int waited = 0;
+    real rate;
     cfg.link_lat = link;
     cfg.cache_lines = 64;
     cfg.snp_delay_min = 1;
@@ -244,13 +277,19 @@
     gen.max_out = 16;
     gen.per_cycle = 3;
     gen.stop = 0;
+    while (env.mon.first_pass_cycle[0] == 0 && waited < 1000) begin
+      cycles(1);
+      waited++;
+    end
+    if (env.mon.first_pass_cycle[0] == 0) chx_log::error("no acceptance on slice 0 before the warm-up");
+
+    // warm-up, then the window
     cycles(2000);
     env.mon.open_window();
     cycles(8000);
     env.mon.close_window();
     env.mon.report_throughput(name, 0);
     gen.report();
-    if (env.mon.first_acc[0] < 0.85 * env.mon.win_cycles)
-      chx_log::error($sformatf("%0.3f requests per cycle, below the 0.85 target",
-                               real'(env.mon.first_acc[0]) / real'(env.mon.win_cycles)));
+    rate = env.mon.win_cycles > 0 ? real'(env.mon.first_acc[0]) / real'(env.mon.win_cycles) : 0.0;
+    if (rate < 0.85) chx_log::error($sformatf("%0.3f requests per cycle, below the 0.85 target", rate));
   endtask

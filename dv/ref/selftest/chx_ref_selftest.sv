@@ -634,6 +634,50 @@ module chx_ref_selftest;
     check("second phase before invalidation answers caught", sb.tag_errors("TWO_PHASE") > earlier);
   endtask
 
+  // A WriteUnique whose second beat has the wrong opcode: the beat is consumed, the tracker may be
+  // released before the Comp FAULT leaves, and only a Comp FAULT ends the write
+  task automatic malformed_write_beat();
+    chx_line_t m = 34'h0000_0970;
+    chx_line_t n = 34'h0000_0a80;
+    chx_data_t vm = '0;
+    int        errors_before;
+    int        missed_before = sb.tag_errors("MISSED_FAULT");
+    restart();
+    vm[127:64] = 64'd1;
+    errors_before = sb.errors;
+    req(`CHX_OP_WRITE_UNIQUE, 8, 6, m);
+    tick(2);
+    accept(14, 8, 6);
+    tick(7);
+    home_rsp(`CHX_RSP_DBID_RESP, 8, 6, 14);
+    tick(3);
+    agent_data(`CHX_DAT_NCB_WR_DATA, 8, 14, 0, 32'hffff_ff00, vm);
+    tick();
+    agent_data(`CHX_DAT_COMP_DATA, 8, 14, 1, 32'h0, vm);
+    tick(2);
+    obs.rel_valid = 1;
+    obs.rel_trk   = 14;
+    tick(2);
+    home_rsp(`CHX_RSP_COMP, 8, 6, 14, 0, `CHX_ERR_FAULT);
+    tick(3);
+    check("malformed beat consumed and ended by Comp FAULT", sb.errors == errors_before);
+
+    // the same write ended by an ordinary Comp
+    req(`CHX_OP_WRITE_UNIQUE, 9, 7, n);
+    tick(2);
+    accept(15, 9, 7);
+    tick(7);
+    home_rsp(`CHX_RSP_DBID_RESP, 9, 7, 15);
+    tick(3);
+    agent_data(`CHX_DAT_NCB_WR_DATA, 9, 15, 0, 32'hffff_ff00, vm);
+    tick();
+    agent_data(`CHX_DAT_COMP_DATA, 9, 15, 1, 32'h0, vm);
+    tick(3);
+    home_rsp(`CHX_RSP_COMP, 9, 7, 15);
+    tick(3);
+    check("Comp without FAULT after a malformed beat caught", sb.tag_errors("MISSED_FAULT") > missed_before);
+  endtask
+
   initial begin
     rst_n = 0;
     idle_inputs();
@@ -649,6 +693,7 @@ module chx_ref_selftest;
     late_first_read();
     snoop_without_credit();
     early_second_phase();
+    malformed_write_beat();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference scoreboard self-test failed");
