@@ -738,11 +738,11 @@ have no fixed latency.
 
 The test measures latency from the probes. For every acceptance event seen in cycle ``t+1`` with
 tracker ``n``, it takes ``t`` as the issue cycle. For the last acceptance of a transaction, the
-first flit on ``m_snp`` with TXNID ``n``, or the first cycle in which ``ARVALID`` is high with that
-line's address, must be in cycle ``t+8``. For every earlier acceptance, nothing of that
-transaction may appear before its next acceptance. Every top-level test applies this check to
-every pass it accepts, under any load, with ``ARREADY`` low and with the agents' ``m_snp``
-buffers full.
+first flit on ``m_snp`` with TXNID ``n`` must be in cycle ``t+8``. The first cycle in which
+``ARVALID`` is high with that line's address must be cycle ``t+8``, or cycle ``c+1`` when the AR
+before it was accepted in a cycle ``c`` later than ``t+7``. For every earlier acceptance, nothing
+of that transaction may appear before its next acceptance. Every top-level test applies this check
+to every pass, under any load, with full ``m_snp`` buffers and with ``ARREADY`` low.
 
 Throughput is the number of first acceptances (acceptance events whose agent and TxnID were not
 already live) per cycle, counted over a window of at least 8,000 cycles. The window opens after a

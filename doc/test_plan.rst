@@ -20,7 +20,9 @@ checks these, whatever it does:
   model.
 * Every request gets exactly one final response and every TxnID is completed once.
 * Every pass that sends a first snoop or read reaches the port exactly 8 cycles after its
-  acceptance, with no pass left out for load, credits or ``ARREADY``.
+  acceptance, with no pass left out for load, credits or ``ARREADY``. The only other cycle allowed
+  is AXI's: an AR queued behind one that waited for ``ARREADY`` shows in the cycle after that one
+  was taken.
 * The agent rules and the credit, AXI and APB handshake rules hold at the ports (assertions).
 * ``fault`` stays low unless the test injects a fault.
 
@@ -143,10 +145,10 @@ rready_credit_hold           Read misses return while the testbench  RREADY low 
 latency_constant             Reads, stores and ReadOnces on idle     latency exactly 8 for every pass,
                              and busy slices, with clean and         clean and corrected lookups alike,
                              backdoor-corrected tag entries.         9 from arrival at an idle slice
-latency_arready_low          As latency_constant, then bursts of     latency exactly 8 for every pass
-                             ReadUniques and misses from every       while reads back up behind ARREADY
-                             agent, with ARREADY low in stretches
-                             of 10 to 60 cycles.
+latency_arready_low          As latency_constant, then bursts of     first AR in cycle 8, or in the cycle
+                             misses and snooped ReadOnces from       after the AR ahead was taken
+                             every agent, with ARREADY low in
+                             stretches of 10 to 60 cycles.
 latency_snp_full             As latency_arready_low with ARREADY     latency exactly 8 for every pass
                              high, and m_snp buffers of 3 entries    while m_snp credits run out
                              that drain in 15% of the cycles.
@@ -197,14 +199,24 @@ random_init                  As random_mix from random initial       no reliance
 The throughput tests start the reference traffic on slice 0 and wait for its first acceptance.
 After a further 2,000 cycles they count over a window of 8,000 cycles. Each agent resends a
 retried request as soon as its PCrdGrant arrives, ahead of its own new requests. The result is one
-line that the README quotes, for example::
+line that the README quotes, with these fields in this order:
 
-  THROUGHPUT throughput_ref 0.421 slice=0 window=8000 completions=0.420 passes=0.431
-    trackers_avg=33.1 trackers_max=39 read_ids_avg=19.4 read_ids_max=23 write_ids_avg=1.2
-    write_ids_max=4 retries=0 req_credits_unused_avg=0.0
+=======================  ===========================================================
+field                    value
+=======================  ===========================================================
+``THROUGHPUT <test>``    the line's tag and the test name
+first figure             first acceptances per cycle on slice 0
+``slice``, ``window``    the measured slice and the window length in cycles
+``completions``          final responses received per cycle
+``passes``               acceptance events per cycle, replays included
+``trackers_avg/max``     live trackers of the slice, average and maximum
+``read_ids_avg/max``     AXI reads outstanding, average and maximum
+``write_ids_avg/max``    AXI writes outstanding, average and maximum
+``retries``              RetryAck responses sent by the slice in the window
+``req_credits_unused``   average ``s_req`` credits held by the fabric and not used
+=======================  ===========================================================
 
-(printed on one line). The first figure is first acceptances per cycle, the figure the target
-applies to. A test whose figure is below 0.85 fails.
+The target applies to the first figure, and a test whose figure is below 0.85 fails.
 
 Corner cases
 ------------

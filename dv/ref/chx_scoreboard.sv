@@ -23,7 +23,9 @@
 // edge. A request is serialized at the last acceptance of its tracker before
 // the first flit of its flow, and the directory model moves in that order.
 // The first snoop or AR must be at the port exactly 8 cycles after issue,
-// whatever the credits, ARREADY and open reads. Line data follow the testbench
+// whatever the credits, ARREADY and open reads. The one exception is AXI's:
+// an AR queued behind one that waited for ARREADY past cycle 7 shows in the
+// cycle after that one was taken. Line data follow the testbench
 // layout: a store counter in bytes 0 to 7 and one 64-bit lane per I/O agent.
 // Before final_check() the testbench reports every line a cluster still holds
 // with load_done(), so dirty copies are compared with their real data.
@@ -230,6 +232,7 @@ package chx_ref_pkg;
     bit     seen_reset[int];
     bit     fenced[int];
     bit     got_credit[int];
+    longint ar_taken[int];
 
     // ------------------------------------------------------------------
     // reporting
@@ -338,6 +341,7 @@ package chx_ref_pkg;
       ar_wait[k] = 0;
       aw_wait[k] = 0;
       w_wait[k]  = 0;
+      ar_taken[k] = 0;
     endfunction
 
     // ------------------------------------------------------------------
@@ -600,11 +604,14 @@ package chx_ref_pkg;
     function void first_output(chx_ref_txn t, bit is_snoop);
       int lat = int'(cycle - t.run_issue);
       string what = is_snoop ? "snoop" : "AR";
+      longint due = t.run_issue + FIRST_LATENCY;
       if (t.issues.size() == 0) return;
+      if (!is_snoop && ar_taken.exists(t.slice) && ar_taken[t.slice] + 1 > due) due = ar_taken[t.slice] + 1;
       if (!lat_hist.exists(lat)) lat_hist[lat] = 0;
       lat_hist[lat]++;
-      if (lat != FIRST_LATENCY)
-        fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue in %0d", t.name(), what, lat, t.run_issue));
+      if (cycle != due)
+        fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue in %0d, due in %0d", t.name(), what, lat,
+                                  t.run_issue, due));
     endfunction
 
     // ------------------------------------------------------------------
@@ -1322,6 +1329,7 @@ package chx_ref_pkg;
         fail("AXI", $sformatf("slice %0d AR changed before ready", k));
       if (v.arvalid === 1'b1 && !ar_wait[k]) on_ar(k);
       ar_wait[k] = v.arvalid === 1'b1 && v.arready !== 1'b1;
+      if (v.arvalid === 1'b1 && v.arready === 1'b1) ar_taken[k] = cycle;
       ar_last[k] = {v.arvalid, v.arid, v.araddr, v.arlen, v.arsize, v.arburst};
 
       // R

@@ -57,6 +57,7 @@ class chx_agent;
   bit [7:0]            next_txnid;
   chx_txn              retry_q[4][2][$];
   int                  grants[4][2];
+  longint unsigned     grant_since[4][2];
   rsp_item_t           ack_q[$];
   longint unsigned     quiet_until[bit [7:0]];   // TxnIDs ended by Comp FAULT
 
@@ -82,6 +83,7 @@ class chx_agent;
       for (int c = 0; c < 2; c++) begin
         retry_q[k][c].delete();
         grants[k][c] = 0;
+        grant_since[k][c] = 0;
       end
     next_txnid = 8'($urandom);
   endfunction
@@ -198,7 +200,10 @@ class chx_agent;
     end
     if (r.opcode == `CHX_RSP_PCRD_GRANT) begin
       if (r.pcrdtype > 1) chx_log::error($sformatf("agent %0d PCrdGrant class %0d", id, r.pcrdtype));
-      else grants[slice][r.pcrdtype]++;
+      else begin
+        if (grants[slice][r.pcrdtype] == 0) grant_since[slice][r.pcrdtype] = chx_log::cycle;
+        grants[slice][r.pcrdtype]++;
+      end
       return 1;
     end
     return 0;
@@ -210,10 +215,12 @@ class chx_agent;
         while (grants[k][c] > 0 && retry_q[k][c].size() > 0) begin
           chx_txn t = retry_q[k][c].pop_front();
           grants[k][c]--;
+          grant_since[k][c] = chx_log::cycle;
           t.resends++;
           send_request(t, 0, c);
         end
-        if (grants[k][c] > 0 && retry_q[k][c].size() == 0) begin
+        // a grant may overtake its RetryAck, so it waits a while for one
+        if (grants[k][c] > 0 && retry_q[k][c].size() == 0 && chx_log::cycle > grant_since[k][c] + 64) begin
           chx_log::error($sformatf("agent %0d PCrdGrant class %0d from slice %0d with no retried request",
                                    id, c, k));
           grants[k][c] = 0;

@@ -5,6 +5,7 @@ typedef struct {
   longint unsigned issue;
   line_t           line;
   longint unsigned first_out;
+  longint unsigned due;
   string           what;
 } pass_t;
 
@@ -27,6 +28,7 @@ class chx_monitor;
   int              wait_hist[int];
   longint unsigned first_acc[4];
   longint unsigned first_pass_cycle[4];
+  longint unsigned ar_accepted[4];
 
   // throughput window
   longint unsigned win_start, win_end;
@@ -47,6 +49,7 @@ class chx_monitor;
       arrival[k].delete();
       trk_count[k] = 0;
       first_pass_cycle[k] = 0;
+      ar_accepted[k] = 0;
       for (int t = 0; t < 256; t++) begin
         pass[k][t].valid = 0;
         trk_busy[k][t] = 0;
@@ -62,11 +65,14 @@ class chx_monitor;
     req_line[slice][{r.srcid, r.txnid}] = r.addr;
   endfunction
 
-  // The first snoop or AR after the tracker's latest acceptance
+  // The first snoop or AR after the tracker's latest acceptance. An AR queued behind one that
+  // waited for ARREADY past cycle 7 is due in the cycle after that one was taken.
   function void first_output(int k, int t, string what);
     if (pass[k][t].first_out != 0) return;
     pass[k][t].first_out = chx_log::cycle;
     pass[k][t].what = what;
+    pass[k][t].due = pass[k][t].issue + 8;
+    if (what == "AR" && ar_accepted[k] + 1 > pass[k][t].due) pass[k][t].due = ar_accepted[k] + 1;
   endfunction
 
   // Only the last acceptance decides a transaction, so a pass is judged at the release. Every pass
@@ -78,18 +84,19 @@ class chx_monitor;
     lat = pass[k][t].first_out - pass[k][t].issue;
     measured++;
     hist[int'(lat)] = hist.exists(int'(lat)) ? hist[int'(lat)] + 1 : 1;
-    if (lat == 8) on_time++;
+    if (pass[k][t].first_out == pass[k][t].due) on_time++;
     else
       chx_log::error($sformatf("slice %0d tracker %0d line %h: %s in cycle %0d, %0d cycles after issue in %0d, expected cycle %0d",
                                k, t, pass[k][t].line, pass[k][t].what, pass[k][t].first_out, lat,
-                               pass[k][t].issue, pass[k][t].issue + 8));
+                               pass[k][t].issue, pass[k][t].due));
   endfunction
 
-  // Passes still open when the test ends
+  // Snoops of passes still open when the test ends. Their ARs are left to the scoreboard, because a
+  // waiting pass of the same line can take another tracker's AR.
   function void judge_open();
     for (int k = 0; k < 4; k++)
       for (int t = 0; t < 256; t++)
-        if (pass[k][t].valid) judge(k, t);
+        if (pass[k][t].valid && pass[k][t].first_out != 0 && pass[k][t].what != "AR") judge(k, t);
   endfunction
 
   function void sample();
@@ -105,11 +112,20 @@ class chx_monitor;
         rsp_flit_t r = rsp_unpack(vif[k].m_rsp_flit);
         if (r.opcode == `CHX_RSP_RETRY_ACK) retry_count[k]++;
       end
+      // An AR names no tracker. It goes to the open pass of its line issued 8 cycles before, else to
+      // the oldest one, so that a waiting pass rarely takes another tracker's AR.
       if (vif[k].arvalid && !mem[k].ar_pending) begin
         line_t line = vif[k].araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
+        int owner = -1;
         for (int t = 0; t < 256; t++)
-          if (pass[k][t].valid && pass[k][t].line == line && pass[k][t].issue < now) first_output(k, t, "AR");
+          if (pass[k][t].valid && pass[k][t].line == line && pass[k][t].issue < now && pass[k][t].first_out == 0)
+            if (owner < 0 || pass[k][t].issue + 8 == now ||
+                (pass[k][owner].issue + 8 != now && pass[k][t].issue < pass[k][owner].issue))
+              owner = t;
+        if (owner >= 0) first_output(k, owner, "AR");
       end
+
+      if (vif[k].arvalid && vif[k].arready) ar_accepted[k] = now;
 
       // acceptance is reported one cycle after issue
       if (obs[k].rel_valid) begin
@@ -188,7 +204,7 @@ class chx_monitor;
   function void report_latency();
     string line = "";
     judge_open();
-    $display("latency: %0d passes, %0d with a first snoop or AR, %0d of them at 8 cycles, %0d missed",
+    $display("latency: %0d passes, %0d with a first snoop or AR, %0d of them on time, %0d missed",
              passes, measured, on_time, measured - on_time);
     foreach (hist[l]) line = {line, $sformatf(" %0d:%0d", l, hist[l])};
     $display("latency histogram (cycles:count):%s", line);

@@ -2,33 +2,33 @@
 
 Each entry gives the test and seed, the cycle, what the specification expects and what the node did.
 
-- Malformed write beat hangs the transaction. Test malformed_beat, seed 1, slice 3. Agent 11
-  sends WriteUnique to line 0x305f, gets DBIDResp and sends beat 1 with opcode CompData (4) at
-  cycle 1062. Expected: the beat is consumed as a malformed match and the write ends with Comp,
-  status FAULT, without writing its bytes (interface specification, malformed flits). Seen: no
-  response at all, and the line stays locked, so a later WriteUnique and ReadShared to it never
-  complete (watchdog at cycle 4061).
+- First read or snoop leaves late under load. Every top-level test now checks every pass, with
+  no pass left out while reads are open, ``ARREADY`` is low or ``m_snp`` credits are short.
+  Expected: the first AR or snoop of a pass in cycle t+8, where t is its issue cycle (interface
+  specification, pipeline and latency). Seen, in the scoreboard's cycle count:
 
-- First read leaves late with its resources free. Test throughput_ref, seed 1, slice 0. The pass
-  of tracker 8 (line 0x109c28) is accepted in cycle 1056 and its AR first shows ARVALID in cycle
-  1085, 29 cycles later. Trackers 4, 13, 18 and 23 show 11, 25, 21 and 17 cycles in the same burst.
-  ARREADY is high in every cycle and fewer than 24 reads are outstanding. Expected: AR in cycle
-  t+8 (interface specification, pipeline and latency; the read is held before acceptance if the
-  read queue cannot take it). The same burst pattern appears in retry_general, retry_copyback and
-  rready_credit_hold at cycles 1050 to 1071. In reset_mid_traffic, seed 1, the first request
-  after the initial sweep (slice 2, tracker 4, line 0x1100e, accepted in cycle 1049) has its AR
-  10 cycles after acceptance.
+  ====================  ====  =====  =====  =============  =========================================
+  test                  seed  slice  issue  first out      case
+  ====================  ====  =====  =====  =============  =========================================
+  retry_general         1     0      1079   AR at +102     burst of misses, 44 late, up to +109
+  retry_copyback        1     0      1079   AR at +102     same burst, 44 late
+  latency_arready_low   1     0      5941   AR at +39      ARREADY low, 140 of 592 late, up to +46
+  latency_snp_full      1     2      5982   snoop at +12   m_snp credits short, 168 of 592 late, up to +52
+  random_mix            1     0      1050   AR at +9       AXI back-pressure, 43 late, up to +14
+  random_mix            2     2      1060   AR at +10      29 late, up to +12
+  random_init           5     3      1049   AR at +9       34 late, up to +11
+  throughput_ref        1     0      1082   AR at +100     reference traffic, 295 of 5193 late
+  ====================  ====  =====  =====  =============  =========================================
 
-- Tracker checker a_evict_line_unheld fires. Test random_mix, seed 1, cycle 19881, slice 2, and
-  seed 2, cycle 34439, slice 0 (u_tracker_sva). The simulation stops there.
+  The specification holds such a pass in stage I until the first-snoop queue and the read queue
+  can take it, so no accepted pass waits for ``ARREADY``, a read ID or an ``m_snp`` credit.
 
-- Throughput far below target. Tests throughput_ref, throughput_link2, throughput_link3,
-  throughput_allread and throughput_owned, seed 1, slice 0. First acceptances per cycle are 0.28
-  to 0.29 against 0.85, while the request buffer is full all the time (the fabric never holds an
-  unused s_req credit) and at most 33 to 39 trackers and 19 to 23 read IDs are in use. Requests
-  wait in the buffer from 1 to about 130 cycles between arrival and first acceptance (about half
-  issue in the cycle after arrival), so the issue stage, not the tracker or read pools, limits
-  the rate.
+- Throughput below target. Tests throughput_ref, throughput_link2, throughput_link3,
+  throughput_allread and throughput_owned, seed 1, slice 0, window of 8,000 cycles after a warm
+  start. First acceptances per cycle are 0.781, 0.781, 0.752, 0.806 and 0.722 against 0.85. The
+  request buffer is full all the time (the fabric never holds an unused ``s_req`` credit), about
+  50 trackers are live on average (57 at most), all 32 read IDs are in use at peak, and the slice
+  sends 550 to 760 RetryAck in the window.
 
 - Divergence never lands on the grant's compare cycle. Test divergence_at_grant, seed 1, slice 0.
   A PCrdGrant of class 0 to cluster 1 is compared in cycle 4343 (port cycle 4344), and the
