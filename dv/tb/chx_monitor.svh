@@ -29,6 +29,7 @@ class chx_monitor;
   longint unsigned first_acc[4];
   longint unsigned first_pass_cycle[4];
   longint unsigned ar_accepted[4];
+  bit              ar_was_valid[4];
 
   // throughput window
   longint unsigned win_start, win_end;
@@ -50,6 +51,7 @@ class chx_monitor;
       trk_count[k] = 0;
       first_pass_cycle[k] = 0;
       ar_accepted[k] = 0;
+      ar_was_valid[k] = 0;
       for (int t = 0; t < 256; t++) begin
         pass[k][t].valid = 0;
         trk_busy[k][t] = 0;
@@ -112,6 +114,10 @@ class chx_monitor;
         rsp_flit_t r = rsp_unpack(vif[k].m_rsp_flit);
         if (r.opcode == `CHX_RSP_RETRY_ACK) retry_count[k]++;
       end
+      // The memory model takes an AR after this sample, so a handshake shows one cycle later
+      if (ar_was_valid[k] && !mem[k].ar_pending) ar_accepted[k] = now - 1;
+      ar_was_valid[k] = vif[k].arvalid;
+
       // An AR names no tracker. It goes to the open pass of its line issued 8 cycles before, else to
       // the oldest one, so that a waiting pass rarely takes another tracker's AR.
       if (vif[k].arvalid && !mem[k].ar_pending) begin
@@ -124,8 +130,6 @@ class chx_monitor;
               owner = t;
         if (owner >= 0) first_output(k, owner, "AR");
       end
-
-      if (vif[k].arvalid && vif[k].arready) ar_accepted[k] = now;
 
       // acceptance is reported one cycle after issue
       if (obs[k].rel_valid) begin
