@@ -17,8 +17,7 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   ====================  ====  =====  =====  =============  =========================================
 
   An AR queued behind one that waits for ``ARREADY`` is due in the cycle after that one is taken.
-  With that rule the scoreboard finds no late AR in latency_arready_low and random_mix seed 1.
-  random_mix seed 2 and random_init seed 5 have not been run with it.
+  With that rule latency_arready_low, random_mix (seeds 1 and 2) and random_init pass.
 
   The specification holds such a pass in stage I until the first-snoop queue and the read queue
   can take it, so no accepted pass waits for ``ARREADY``, a read ID or an ``m_snp`` credit.
