@@ -861,9 +861,11 @@ of that transaction may appear before its next acceptance. Every top-level test 
 to every pass, under any load, with full ``m_snp`` buffers and with ``ARREADY`` low.
 
 Throughput is the number of first acceptances (acceptance events whose agent and TxnID were not
-already live) per cycle, counted over a window of at least 8,000 cycles after a warm-up of at
-least 2,000 cycles, while the testbench offers requests as fast as the ``s_req`` credits allow.
-The requirement is at least 0.85 per slice under the reference traffic below.
+already live) per cycle, counted over a window of at least 8,000 cycles. The window opens after a
+warm-up of at least 2,000 cycles that starts once traffic is flowing. The testbench offers
+requests as fast as the ``s_req`` credits allow, and an agent resends a retried request as soon as
+its PCrdGrant arrives, ahead of its new requests. The requirement is at least 0.85 per slice under
+the reference traffic below.
 
 Trackers and classes
 --------------------
