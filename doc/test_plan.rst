@@ -93,9 +93,9 @@ malformed_beat               A malformed second WriteUnique beat,    consumed as
                              an illegal snoop answer state, and an   FAULT, requester bytes not written,
                              unmatched flit.                         dirty snoop data written, unmatched
                                                                      flit dropped and credited
-excl_silent_store            Exclusive ReadOnce racing a silent      downgrading forward, EXFAIL, not
-                             E-to-M store, then an exclusive         yet written (exclusives not yet
-                             WriteUnique.                            built)
+excl_silent_store            Exclusive ReadOnce racing a silent      see `Exclusives and tag errors`_
+                             E-to-M store, then an exclusive
+                             WriteUnique.
 chain_link_end               Lands a CompAck in the cycle that a     link and release in one cycle,
                              same-line pass links behind it, at      waiter replays, no hang
                              every offset from two cycles before to
@@ -118,12 +118,12 @@ deferred_write_read2         Passes to one set from different        pending-row
 ram_index_fault              Tag-RAM model returns the row of        set-index mismatch in each macro,
                              another set index in one macro, for     whole row uncorrectable, bad ways
                              each of the three macros.               written invalid
-ue_then_readunique           Double-bit error in a shared line's     bad way invalid in the pending row,
-                             way, then a ReadUnique of that line     broadcast instead of hit, not yet
-                             two cycles later.                       written
-ue_own_pass                  Double-bit error in the way of the      own lookup quarantined, broadcast,
-                             line that the same pass looks up, the   forwarded dirty data, no memory
-                             line held M by a cluster.               read, not yet written
+ue_then_readunique           Double-bit error in a shared line's     see `Exclusives and tag errors`_
+                             way, then a ReadUnique of that line
+                             two cycles later.
+ue_own_pass                  Double-bit error in the way of the      see `Exclusives and tag errors`_
+                             line that the same pass looks up, the
+                             line held M by a cluster.
 rebuild_queue                Rebuild of a set with the same agent's  requests chained behind the rebuild
                              request queued ahead of its             tracker, copy-backs issue, rebuild
                              copy-backs, and with the buffer full    ends, not yet written
@@ -185,6 +185,71 @@ random_mix                   Constrained-random traffic from all     every home 
 random_init                  As random_mix from random initial       no reliance on initial values
                              state.
 ===========================  ======================================  ===================================
+
+Exclusives and tag errors
+-------------------------
+
+The exclusive tests drive load and store pairs from the agents. A cluster reads with an
+exclusive ReadShared and stores with an exclusive CleanUnique, and an I/O agent reads the counter
+bytes with an exclusive ReadOnce and writes the counter plus one with an exclusive WriteUnique
+(byte enables 0 to 7). The reference model keeps one monitor per agent in each slice and predicts
+EXOK or EXFAIL for every exclusive store, and the counter check fails if a passing store writes a
+value that another agent had already stored. A cluster whose store fails keeps its line as it was.
+
+The tag-error tests inject bit flips with the array test of the fault-injection registers over
+APB, because the specification names no tag-RAM observation point. The way that holds a line is
+free, so a test that needs the error in the line's own way repeats its scenario from reset with
+the next way until a round shows the broadcast that a lost entry causes. The scoreboard checks
+the passes of a quarantined set loosely and still checks every value read and the final memory
+and cache contents.
+
+======================  ======================================  ======================================
+test                    what it does                            checks
+======================  ======================================  ======================================
+excl_race               Clusters 1 and 2 read a line            exactly one EXOK and one EXFAIL, the
+                        exclusively and send their exclusive    winner in M and the loser in I, one
+                        CleanUniques in one cycle, then two     memory write for the I/O pair
+                        I/O agents do the same with ReadOnce
+                        and WriteUnique.
+excl_intervening_write  A cluster store, an I/O write and a     EXFAIL after each intervening write,
+                        cluster ReadUnique between an           no memory write for a failed store,
+                        exclusive read and its store, and one   EXOK for the clean pair
+                        clean pair.
+excl_two_slices         Exclusive pairs of one agent in two     monitors of different slices are
+                        slices at once, with a store by         independent
+                        another cluster in one of them.
+excl_backinv            An I/O pair around the back-            the monitor survives a back-
+                        invalidation of its line, and a         invalidation and the I/O store passes
+                        cluster exclusive CleanUnique sent
+                        while the SnpCleanInvalid of its line
+                        is unanswered.
+excl_silent_store       Design review row 5: an exclusive       SnpSharedFwd, not SnpOnceFwd, to the E
+                        ReadOnce of a line held E (and one      or M holder, which ends S or O, its
+                        held M), then the holder's store races  store is a CleanUnique, no lost store
+                        the exclusive WriteUnique.
+ue_own_pass             Cluster 1 holds a line M, the read of   cluster 0 gets cluster 1's counter, no
+                        cluster 0 finds two flipped bits in     memory read, broadcast to clusters 1
+                        the line's own way.                     to 7, UE_COUNT, UE_LOG, QUAR_COUNT
+ue_then_readunique      Design review row 8: two flipped bits   acceptances two cycles apart, no stale
+                        found by a ReadOnce of another line in  sharer, SnpUniqueFwd broadcast when
+                        the set of a line shared by clusters 1  the bad way was the line's own
+                        and 2, and a ReadUnique of that line
+                        from cluster 3 two cycles later.
+ue_set_traffic          Two flipped bits in a set where five    no data lost under random traffic
+                        clusters hold lines, one of them M,     from all twelve agents before and
+                        under traffic to that set.              after the error
+ue_two_sets             Two sets of one slice quarantined one   QUAR_COUNT 2, both sets in the table,
+                        after the other, then traffic to both.  no data lost
+ecc_latency             Misses and hits with a clean, a         first snoop or AR 8 cycles after
+                        corrected and an uncorrectable lookup.  acceptance in all six cases
+ce_writeback            One flipped bit stored in a row, then   CE_COUNT 1 after the first read and
+                        two reads of the set.                   still 1 after the second, CE_LOG
+scrub_ce                One flipped bit stored in a row, the    CE_COUNT 1 after the walk and no new
+                        scrubber enabled with an interval of    error on a later read
+                        one cycle.
+scrub_ue                Two flipped bits stored in the way of   set quarantined before any request
+                        an M line, the scrubber enabled.        reads it, then the line's value read
+======================  ======================================  ======================================
 
 Corner cases
 ------------

@@ -8,7 +8,13 @@
 -- Agents send requests in bursts of BURST, and the next burst starts only
 -- when the slice is quiet, which bounds the states.
 --
--- Left out: exclusive variants and monitors, partial writes (every
+-- Each agent has an exclusive monitor. Exclusive pairs run on line 0 only:
+-- ReadShared and CleanUnique from the two writing clusters, ReadOnce and
+-- unordered WriteUnique from the I/O agent. A ghost flag per agent says
+-- whether the value its exclusive read returned is still the latest, and a
+-- passing exclusive store asserts it.
+--
+-- Left out: exclusives on line 1 and ordered exclusive writes, partial writes (every
 -- WriteUnique is a full line), uncorrectable tag errors with quarantine and
 -- the set rebuild with SnpCleanInvSet, error completions and the safe state,
 -- repeated stores by a holder already in M, credits on the links (the
@@ -61,6 +67,8 @@ type
     state: Cst;
     fresh: boolean;
     fwd: Ag;
+    excl: boolean;
+    exok: boolean;
   end;
 
   Pend: record
@@ -74,6 +82,7 @@ type
     wb_state: Cst;
     wb_fresh: boolean;
     wb_cancel: boolean;
+    excl: boolean;
   end;
 
   Dir: record
@@ -109,6 +118,8 @@ type
     ack_due: boolean;
     dbid_sent: boolean;
     way: boolean;
+    excl: boolean;
+    exfail: boolean;
   end;
 
   Owt: record
@@ -129,6 +140,10 @@ var
   budget: 0..BURST;
   mem_fresh: array [Ln] of boolean;
   net: array [Slot] of Msg;
+  mon_valid: array [Ag] of boolean;
+  mon_line: array [Ag] of Ln;
+  xline: array [Ag] of Ln;
+  xfresh: array [Ag] of boolean;
 
 -- Network
 
@@ -144,14 +159,20 @@ begin
   error "network full";
 end;
 
-procedure SendReq(a: Ag; l: Ln; o: Op; allow: boolean; c: Cls; ordered: boolean);
+procedure SendReqX(a: Ag; l: Ln; o: Op; allow: boolean; c: Cls; ordered: boolean; excl: boolean);
 var m: Msg;
 begin
   undefine m;
   m.flit := REQ; m.agent := a; m.line := l; m.op := o; m.allow := allow;
   if !allow then m.cls := c; end;
   if o = WU then m.ordered := ordered; end;
+  if excl then m.excl := true; end;
   Send(m);
+end;
+
+procedure SendReq(a: Ag; l: Ln; o: Op; allow: boolean; c: Cls; ordered: boolean);
+begin
+  SendReqX(a, l, o, allow, c, ordered, false);
 end;
 
 procedure SendSnoop(f: Flit; c: Cl; l: Ln; t: Tk; requester: Ag);
@@ -190,6 +211,15 @@ begin
   Send(m);
 end;
 
+procedure SendExComp(a: Ag; l: Ln; t: Tk; s: Cst; ok: boolean);
+var m: Msg;
+begin
+  undefine m;
+  m.flit := COMP; m.agent := a; m.line := l; m.trk := t; m.exok := ok;
+  if a != IO then m.state := s; end;
+  Send(m);
+end;
+
 procedure SendCredit(f: Flit; a: Ag; l: Ln; c: Cls);
 var m: Msg;
 begin
@@ -211,8 +241,11 @@ end;
 
 -- Data value: a write makes every other copy of the line stale
 
-procedure Write(l: Ln);
+procedure Write(l: Ln; w: Ag);
 begin
+  for a: Ag do
+    if a != w & !isundefined(xline[a]) & xline[a] = l then xfresh[a] := false; end;
+  end;
   mem_fresh[l] := false;
   for c: Cl do
     if cache[c][l] != CI then cfresh[c][l] := false; end;
@@ -357,7 +390,10 @@ begin
   if !trk[t].written & (trk[t].snp_data | (trk[t].write_mem & !trk[t].req_cancel)) then
     if owt[l].busy then return; end;
     if trk[t].op = WU then
-      Write(l);
+      if trk[t].excl then
+        assert xfresh[trk[t].agent] "exclusive store overwrites another agent's store";
+      end;
+      Write(l, trk[t].agent);
       owt[l].fresh := true;
     elsif trk[t].req_data & !trk[t].req_cancel then
       owt[l].fresh := trk[t].req_fresh;
@@ -370,7 +406,11 @@ begin
   end;
 
   if trk[t].comp_after then
-    SendRsp(COMP, trk[t].agent, l, t, trk[t].grant);
+    if trk[t].excl then
+      SendExComp(trk[t].agent, l, t, trk[t].grant, !trk[t].exfail);
+    else
+      SendRsp(COMP, trk[t].agent, l, t, trk[t].grant);
+    end;
     trk[t].comp_after := false;
   end;
 
@@ -430,9 +470,25 @@ begin
   end;
 end;
 
+-- Exclusive monitors
+
+procedure ClearOtherMonitors(a: Ag; l: Ln);
+begin
+  for b: Ag do
+    if b != a & mon_valid[b] & mon_line[b] = l then
+      mon_valid[b] := false; undefine mon_line[b];
+    end;
+  end;
+end;
+
+function MonitorHolds(a: Ag; l: Ln): boolean;
+begin
+  return mon_valid[a] & mon_line[a] = l;
+end;
+
 -- Stage D of one pass
 procedure Pass(t: Tk);
-var a: Ag; l: Ln; f: Cl; o: Op;
+var a: Ag; l: Ln; f: Cl; o: Op; clear_others: boolean;
 begin
   a := trk[t].agent; l := trk[t].line; o := trk[t].op;
 
@@ -460,6 +516,30 @@ begin
     end;
     return;
   end;
+
+  -- a failed exclusive store changes nothing
+  if trk[t].excl & (o = CU | o = WU) then
+    trk[t].exfail := !MonitorHolds(a, l) | (o = CU & !Present(a, l));
+    if trk[t].exfail then
+      if o = CU then
+        SendExComp(a, l, t, CE, false);
+      else
+        if !trk[t].dbid_sent then
+          SendRsp(DBID_RESP, a, l, t, CI);
+          trk[t].dbid_sent := true; trk[t].data_due := true;
+        end;
+        trk[t].comp_after := true;
+      end;
+      trk[t].way := trk[t].way | Hit(l);
+      trk[t].st := T_RUN;
+      trk[t].in_cam := true;
+      Advance(t);
+      return;
+    end;
+  end;
+
+  -- monitor changes, applied once the pass is not replayed
+  clear_others := o = RU | o = CU | o = WU | (o = WB & Present(a, l)) | (o = RS & !HasOthers(a, l));
 
   if o = CU & !Present(a, l) then o := RU; trk[t].op := RU; end;
 
@@ -508,6 +588,8 @@ begin
     if HasOthers(a, l) then
       SnoopOthers(t, a, l, a);
       trk[t].comp_after := true; trk[t].grant := CE;
+    elsif trk[t].excl then
+      SendExComp(a, l, t, CE, true);
     else
       SendRsp(COMP, a, l, t, CE);
     end;
@@ -517,6 +599,13 @@ begin
   case RO:
     if !Hit(l) then
       SendCompData(a, l, t, CI, mem_fresh[l]);
+    elsif trk[t].excl & sf.st = DUNIQUE then
+      -- an exclusive read leaves nobody unique
+      f := sf.owner;
+      sf.st := DOWNED;
+      trk[t].snp[f] := true; trk[t].fwd_tgt := f;
+      trk[t].read_nofwd := true; trk[t].grant := CI;
+      SendSnoop(SNP_SHARED_FWD, f, l, t, a);
     else
       f := Forwarder(a);
       trk[t].snp[f] := true; trk[t].fwd_tgt := f;
@@ -549,6 +638,12 @@ begin
     trk[t].ack_due := trk[t].ordered;
   else
     error "bad pass";
+  end;
+
+  if clear_others then ClearOtherMonitors(a, l); end;
+  if trk[t].excl then
+    mon_valid[a] := (o = RS | o = RO);
+    if o = RS | o = RO then mon_line[a] := l; else undefine mon_line[a]; end;
   end;
 
   trk[t].way := trk[t].way | Hit(l) | (o = WU & SnoopsDue(t));
@@ -590,6 +685,8 @@ begin
   trk[t].req_data := false; trk[t].req_cancel := false; trk[t].snp_data := false;
   trk[t].write_mem := false; trk[t].written := false; trk[t].ack_due := false;
   trk[t].dbid_sent := false; trk[t].way := false;
+  trk[t].excl := !isundefined(m.excl);
+  trk[t].exfail := false;
   Pass(t);
 end;
 
@@ -744,6 +841,9 @@ begin
 
   switch m.flit
   case COMP_DATA:
+    if !isundefined(p.excl) then
+      xline[a] := l; xfresh[a] := m.fresh;
+    end;
     if a = IO then
       assert p.op = RO "unexpected CompData";
       ClearPend(a, l);
@@ -756,6 +856,13 @@ begin
     end;
 
   case COMP:
+    if !isundefined(p.excl) & (p.op = CU | p.op = WU) then
+      assert !isundefined(m.exok) "exclusive store without a status";
+      if m.exok & p.op = CU then
+        assert xfresh[a] "exclusive store overwrites another agent's store";
+      end;
+      undefine xline[a]; undefine xfresh[a];
+    end;
     if a = IO then
       assert p.op = WU & p.dbid & !p.comp "unexpected Comp";
       if p.ordered then
@@ -765,9 +872,17 @@ begin
       end;
     elsif p.op = EV then
       ClearPend(a, l);
+    elsif !isundefined(p.excl) & !m.exok then
+      -- failed exclusive store: the line stays as it was, no CompAck
+      assert p.op = CU "unexpected Comp";
+      ClearPend(a, l);
     else
       assert p.op = CU & (cache[a][l] = CS | cache[a][l] = CO) "unexpected Comp";
-      if cache[a][l] = CO then cache[a][l] := CM; else cache[a][l] := CE; end;
+      if !isundefined(p.excl) then
+        -- the exclusive store itself
+        Write(l, a);
+        cache[a][l] := CM; cfresh[a][l] := true;
+      elsif cache[a][l] = CO then cache[a][l] := CM; else cache[a][l] := CE; end;
       SendToHome(COMP_ACK, a, l, m.trk);
       ClearPend(a, l);
     end;
@@ -826,6 +941,10 @@ begin
     for k: Cls do credits[a][k] := 0; owed[a][k] := 0; end;
   end;
   for k: Cls do reserved[k] := 0; end;
+  for a: Ag do
+    mon_valid[a] := false; undefine mon_line[a];
+    undefine xline[a]; undefine xfresh[a];
+  end;
   budget := BURST;
   undefine sf;
   sf.st := DINV;
@@ -890,10 +1009,27 @@ ruleset c: Cl; l: Ln do
     SendReq(c, l, WB, true, CPB, false);
   end;
 
+  rule "exclusive ReadShared"
+    !Sharer(c) & l = 0 & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+  ==> begin
+    NewPend(c, l, RS);
+    pend[c][l].excl := true;
+    SendReqX(c, l, RS, true, GEN, false, true);
+  end;
+
+  rule "exclusive CleanUnique"
+    !Sharer(c) & l = 0 & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO) &
+    !isundefined(xline[c]) & xline[c] = l
+  ==> begin
+    NewPend(c, l, CU);
+    pend[c][l].excl := true;
+    SendReqX(c, l, CU, true, GEN, false, true);
+  end;
+
   rule "store"
     !Sharer(c) & cache[c][l] = CE
   ==> begin
-    Write(l);
+    Write(l, c);
     cache[c][l] := CM;
     cfresh[c][l] := true;
   end;
@@ -907,6 +1043,23 @@ ruleset l: Ln do
   ==> begin
     NewPend(IO, l, RO);
     SendReq(IO, l, RO, true, GEN, false);
+  end;
+
+  rule "exclusive ReadOnce"
+    l = 0 & budget > 0 & isundefined(pend[IO][l].op)
+  ==> begin
+    NewPend(IO, l, RO);
+    pend[IO][l].excl := true;
+    SendReqX(IO, l, RO, true, GEN, false, true);
+  end;
+
+  rule "exclusive WriteUnique"
+    l = 0 & budget > 0 & isundefined(pend[IO][l].op) & !isundefined(xline[IO]) & xline[IO] = l
+  ==> begin
+    NewPend(IO, l, WU);
+    pend[IO][l].excl := true;
+    pend[IO][l].ordered := false; pend[IO][l].dbid := false; pend[IO][l].comp := false;
+    SendReqX(IO, l, WU, true, GEN, false, true);
   end;
 
   rule "WriteUnique"
@@ -950,7 +1103,8 @@ ruleset a: Ag; l: Ln do
     if pend[a][l].op = WB | pend[a][l].op = EV then c := CPB; else c := GEN; end;
     credits[a][c] := credits[a][c] - 1;
     pend[a][l].retried := false;
-    SendReq(a, l, pend[a][l].op, false, c, !isundefined(pend[a][l].ordered) & pend[a][l].ordered);
+    SendReqX(a, l, pend[a][l].op, false, c, !isundefined(pend[a][l].ordered) & pend[a][l].ordered,
+             !isundefined(pend[a][l].excl));
   end;
 end;
 

@@ -171,6 +171,9 @@ class chx_dir_model;
       p.excl_known = mon_sure[slice][agent] || !mon_valid[slice][agent] ||
                      mon_line[slice][agent] != line;
       p.excl_pass  = mon_valid[slice][agent] && mon_line[slice][agent] == line;
+      // CleanUnique from an absent requester with its monitor set: served as
+      // ReadUnique in one text of the specification, failed in the other
+      if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent] && p.excl_pass) p.excl_known = 0;
     end
 
     if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent]) op = `CHX_OP_READ_UNIQUE;
@@ -330,7 +333,7 @@ class chx_dir_model;
       `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_UNIQUE, `CHX_OP_WRITE_BACK:
         mon_clear_others(slice, agent, line, 1);
       `CHX_OP_READ_SHARED:
-        if (p.state == `CHX_ST_E) mon_clear_others(slice, agent, line, 0);
+        if (p.state == `CHX_ST_E) mon_clear_others(slice, agent, line, 1);
       default: ;
     endcase
   endfunction

@@ -281,7 +281,7 @@ package chx_ref_pkg;
       probes[slice] = obs;
     endfunction
 
-    function void quarantine(int slice, int set, bit on);
+    virtual function void quarantine(int slice, int set, bit on);
       if (on) quarantined[slice * 65536 + set] = 1;
       else quarantined.delete(slice * 65536 + set);
     endfunction
@@ -295,6 +295,7 @@ package chx_ref_pkg;
 
     virtual function void reset();
       chx_line_t line;
+      quarantined.delete();
       act.delete();
       live.delete();
       done_key.delete();

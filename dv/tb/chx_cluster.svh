@@ -91,6 +91,22 @@ class chx_cluster extends chx_agent;
     return t;
   endfunction
 
+  // Exclusive pair: ReadShared with EXCL from I, then CleanUnique with EXCL from S or O
+  function chx_txn load_excl(line_t line);
+    chx_txn t = new_txn(`CHX_OP_READ_SHARED, line);
+    t.excl = 1;
+    issue(t);
+    return t;
+  endfunction
+
+  function chx_txn store_excl(line_t line);
+    chx_txn t = new_txn(`CHX_OP_CLEAN_UNIQUE, line);
+    t.excl  = 1;
+    t.store = 1;
+    issue(t);
+    return t;
+  endfunction
+
   // Evict a clean line, write back a dirty one
   function chx_txn evict(line_t line);
     int st = state_of(line);
@@ -157,6 +173,12 @@ class chx_cluster extends chx_agent;
       `CHX_RSP_COMP: begin
         if (t.op == `CHX_OP_EVICT) finish(t);
         else if (t.op == `CHX_OP_CLEAN_UNIQUE) begin
+          t.err = r.err;
+          // failed exclusive store: the line stays as it was and no CompAck follows
+          if (t.excl && r.err == `CHX_ERR_EXFAIL) begin
+            finish(t);
+            return;
+          end
           if (!cache.exists(t.line)) begin
             chx_log::error($sformatf("agent %0d CleanUnique %h got Comp after its copy was invalidated", id, t.line));
             cache[t.line] = '{state: `CHX_ST_I, data: '0};

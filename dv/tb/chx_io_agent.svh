@@ -23,6 +23,36 @@ class chx_io_agent extends chx_agent;
     return t;
   endfunction
 
+  // Exclusive pair: ReadOnce with EXCL, then a WriteUnique with EXCL of the counter bytes
+  function chx_txn read_once_excl(line_t line);
+    chx_txn t = new_txn(`CHX_OP_READ_ONCE, line);
+    t.excl = 1;
+    issue(t);
+    return t;
+  endfunction
+
+  function chx_txn write_excl(line_t line, longint unsigned value, bit ordered);
+    chx_txn t = new_txn(`CHX_OP_WRITE_UNIQUE, line);
+    t.excl  = 1;
+    t.store = 1;
+    t.order = ordered;
+    t.wdata = '0;
+    t.wdata[63:0] = value;
+    t.wmask = 64'hff;
+    if (ordered) begin
+      order_q.push_back(t);
+      if (ordered_blocked(t)) begin
+        t.txnid = alloc_txnid();
+        txns[t.txnid] = t;
+        busy[t.line] = t;
+        wait_dbid.push_back(t);
+        return t;
+      end
+    end
+    issue(t);
+    return t;
+  endfunction
+
   // Partial write of the own lane, or a whole-line pattern
   function chx_txn write_unique(line_t line, bit full, bit ordered);
     chx_txn t = new_txn(`CHX_OP_WRITE_UNIQUE, line);
@@ -127,7 +157,10 @@ class chx_io_agent extends chx_agent;
   endfunction
 
   function void complete_write(chx_txn t);
-    if (t.err != `CHX_ERR_FAULT) chk.lane_written(t.line, lane, t.lane_seq);
+    // a passing exclusive store writes the counter, a failed one nothing
+    if (t.excl && t.store) begin
+      if (t.err == `CHX_ERR_EXOK) chk.store(id, t.line, t.wdata[63:0]);
+    end else if (t.err != `CHX_ERR_FAULT && t.err != `CHX_ERR_EXFAIL) chk.lane_written(t.line, lane, t.lane_seq);
     if (sb != null) sb.write_done(id, t.line, t.wdata, t.wmask, t.order, t.err);
     finish(t);
   endfunction

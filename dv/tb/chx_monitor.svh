@@ -31,6 +31,8 @@ class chx_monitor;
   longint unsigned arrival[4][bit [11:0]];
   int              wait_hist[int];
   longint unsigned first_acc[4];
+  longint unsigned lat_of[line_t];     // latest judged pass of each line
+  longint unsigned acc_of[line_t];     // latest acceptance of each line
 
   // throughput window
   longint unsigned win_start, win_end;
@@ -45,6 +47,8 @@ class chx_monitor;
   endfunction
 
   function void reset();
+    lat_of.delete();
+    acc_of.delete();
     for (int k = 0; k < 4; k++) begin
       req_line[k].delete();
       live[k].delete();
@@ -89,6 +93,7 @@ class chx_monitor;
     pass[k][t].valid = 0;
     if (pass[k][t].first_out == 0) return;
     lat = pass[k][t].first_out - pass[k][t].issue;
+    lat_of[pass[k][t].line] = lat;
     measured++;
     if (strict) begin
       strict_ok++;
@@ -145,6 +150,7 @@ class chx_monitor;
           pass[k][t].issue = now - 1;
           pass[k][t].line  = req_line[k][key];
           pass[k][t].first_out = 0;
+          acc_of[req_line[k][key]] = now - 1;
         end else chx_log::error($sformatf("slice %0d accepted agent %0d txn %0d that was never sent", k,
                                           obs[k].acc_agent, obs[k].acc_txnid));
       end

@@ -28,6 +28,10 @@ package chx_sb_pkg;
     virtual function void allow_fault_completions(bit on);
     endfunction
 
+    // a set enters the quarantine table: its passes are checked loosely
+    virtual function void quarantine(int slice, int set, bit on);
+    endfunction
+
     virtual function void reset();
     endfunction
 

@@ -204,7 +204,11 @@ class chx_tests;
       "snoop_starvation":           t_snoop_starvation();
       "backinv_writeback_race":     t_backinv_writeback_race();
       "divergence_at_grant":        t_divergence_at_grant();
-      default: chx_log::error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_excl_ecc(found);
+        if (!found) chx_log::error($sformatf("unknown test %s", name));
+      end
     endcase
     if (!env.hung && !skip_drain) drain();
     if (data_check && !env.hung && !skip_drain) env.final_check();
@@ -220,4 +224,6 @@ class chx_tests;
 
   `include "chx_tests_directed.svh"
   `include "chx_tests_system.svh"
+  `include "chx_tests_excl.svh"
+  `include "chx_tests_ecc.svh"
 endclass

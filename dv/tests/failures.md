@@ -41,3 +41,41 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   rounds. In every round the outputs are low from the cycle after the divergence, the fault
   line rises in the next cycle and no PCrdGrant leaves the slice. This is a limit of the
   injection point, not a design fault.
+
+- Exclusive tests not run against monitors. Tests excl_race, excl_intervening_write,
+  excl_two_slices, excl_backinv and excl_silent_store, seed 1. The branch that builds the monitors
+  in the tracker conflicts with the snoop-filter pipeline branch in ``chx_slice_core``, so the
+  build of these tests has no monitors, and the specification says every exclusive store then
+  fails. Expected: EXOK wherever the reference model's monitor holds (interface specification,
+  exclusives). Seen: not run.
+
+- Two texts of the exclusive rules disagree. The snoop-filter pipeline's and the tracker's
+  versions of the interface specification, section Exclusives, differ in these cases, and the
+  reference model follows the first until one text is chosen:
+
+  ==========================================  =========================  ===========================
+  case                                        snoop-filter pipeline      tracker
+  ==========================================  =========================  ===========================
+  status of home CompData for an exclusive    EXOK                       OK
+  read
+  failed exclusive CleanUnique                Comp EXFAIL, state E       Comp EXFAIL, state I,
+                                              ignored, no CompAck        CompAck sent
+  ReadShared granted E                        clears other monitors      no change
+  exclusive CleanUnique, requester absent     passes as ReadUnique       fails
+  own monitor after a passing store           not stated                 cleared
+  ==========================================  =========================  ===========================
+
+  The ReadShared row matters. With the tracker's text, an I/O agent reads X exclusively while no
+  cluster holds it, cluster 1 reads X and is granted E, stores without telling the home, and the
+  I/O agent's exclusive WriteUnique still passes and overwrites that store. This is the case of
+  design review row 5 with a ReadShared in place of the exclusive read's own snoop. The reference
+  model takes the outcome of the absent-requester CleanUnique from the completion.
+
+- Tag-error and quarantine tests not run. Tests ue_own_pass, ue_then_readunique, ue_set_traffic,
+  ue_two_sets, ecc_latency and ce_writeback, seed 1. The top-level build did not finish in its
+  session. Seen: not run.
+
+- Protocol model with exclusives runs past its limit. ``make model-protocol`` with the exclusive
+  monitors was stopped by its 300-second time-out with no state count reported, on a machine
+  whose load average was about 50. The model without exclusives finished in 80 seconds with
+  280,285 states on the same machine earlier.
