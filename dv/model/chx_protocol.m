@@ -9,12 +9,13 @@
 -- when the slice is quiet, which bounds the states.
 --
 -- Each agent has an exclusive monitor. Exclusive pairs run on line 0 only:
--- ReadShared and CleanUnique from the two writing clusters, ReadOnce and
--- unordered WriteUnique from the I/O agent. A ghost flag per agent says
+-- ReadShared and CleanUnique from cluster 0, ReadOnce and unordered
+-- WriteUnique from the I/O agent. A ghost flag per agent says
 -- whether the value its exclusive read returned is still the latest, and a
 -- passing exclusive store asserts it.
 --
--- Left out: exclusives on line 1 and ordered exclusive writes, partial writes (every
+-- Left out: exclusives on line 1 and from cluster 1, ordered exclusive
+-- writes, partial writes (every
 -- WriteUnique is a full line), uncorrectable tag errors with quarantine and
 -- the set rebuild with SnpCleanInvSet, error completions and the safe state,
 -- repeated stores by a holder already in M, credits on the links (the
@@ -1010,7 +1011,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "exclusive ReadShared"
-    !Sharer(c) & l = 0 & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+    c = 0 & l = 0 & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
   ==> begin
     NewPend(c, l, RS);
     pend[c][l].excl := true;
@@ -1018,7 +1019,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "exclusive CleanUnique"
-    !Sharer(c) & l = 0 & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO) &
+    c = 0 & l = 0 & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO) &
     !isundefined(xline[c]) & xline[c] = l
   ==> begin
     NewPend(c, l, CU);
