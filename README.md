@@ -110,6 +110,15 @@ but does not fail on):
 - `divergence_at_grant`: the forced divergence lands 1 to 5 cycles off the grant's compare
   cycle, so the corner case of a divergence in the grant's own cycle is not yet hit. Fence and
   fault timing hold in every round.
+- The exclusive tests (`excl_*`) expect EXOK wherever the reference model's monitor holds, and
+  run against a build without monitors, in which every exclusive store fails. The tag-error tests
+  (`ue_*`, `ecc_latency`, `ce_writeback`) have not yet run at the top level. `scrub_ce` and
+  `scrub_ue` wait for the scrubber's background walk.
+- The two texts of the exclusive rules written with the snoop-filter pipeline and with the
+  tracker disagree on five cases (see `dv/tests/failures.md`). With the tracker's text, a
+  ReadShared granted E leaves an I/O agent's monitor set, so the I/O agent's exclusive store can
+  overwrite the cluster's silent store.
+- The message model with exclusive monitors has not finished within its 300-second limit here.
 
 Weaknesses found by reasoning, not by a failing test:
 
