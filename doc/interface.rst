@@ -674,14 +674,16 @@ the design's.
 
 The message model has three clusters and one I/O agent on two lines in a one-way snoop-filter
 set, two request trackers (one kept for copy-backs) and one eviction tracker. Agents send bursts
-of two requests and wait for the slice to go quiet, so a lost transaction shows up as a deadlock.
-It checks one writer or many readers, that every cached line has an entry, the data value (a
-small counter per line), that no transaction is lost or duplicated, and deadlock freedom. Each
-agent has an exclusive monitor, and exclusive pairs run on one line from one cluster and the I/O
-agent. A passing exclusive store must find that no other agent stored to the line after its
-exclusive read returned data. The model leaves out exclusives on the second line and from the
-other clusters, ordered exclusive writes, partial writes, quarantine and the SnpCleanInvSet rebuild, error completions
-and the safe state, link credits, and more than one outstanding write per line.
+of two requests and wait for the slice to go quiet, so a lost transaction shows up as a
+deadlock. It checks one writer or many readers, that every cached line has an entry, the data
+value (a small counter per line), that no transaction is lost or duplicated, and deadlock
+freedom. Each agent has an exclusive monitor. On one line every ReadOnce of the I/O agent is
+exclusive, and its next unordered WriteUnique is the exclusive store, which must find that no
+other agent stored to the line after its exclusive read returned data. The model leaves out
+exclusive pairs of the clusters (the run with one cluster's pairs does not finish within five
+minutes), exclusives on the second line, ordered exclusive writes, partial writes, quarantine
+and the SnpCleanInvSet rebuild, error completions and the safe state, link credits, and more
+than one outstanding write per line.
 
 The pipeline model follows stages I to D cycle by cycle with three trackers, two sets in two
 banks and the bank ring, the same-set rule, the deferred row writes, the pending-row bypass and

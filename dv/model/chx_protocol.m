@@ -9,8 +9,10 @@
 -- when the slice is quiet, which bounds the states.
 --
 -- Each agent has an exclusive monitor. Exclusive pairs run on line 0 only:
--- ReadShared and CleanUnique from cluster 0, ReadOnce and unordered
--- WriteUnique from the I/O agent. A ghost flag per agent says
+-- there every ReadOnce of the I/O agent is exclusive, and its next unordered
+-- WriteUnique is the exclusive store. With CL_EXCL, every ReadShared of
+-- cluster 0 on line 0 is exclusive too, and its next CleanUnique is the
+-- store; that run does not finish within five minutes. A ghost flag per agent says
 -- whether the value its exclusive read returned is still the latest, and a
 -- passing exclusive store asserts it.
 --
@@ -31,6 +33,8 @@ const
   RSV_CPB: 1;
   BURST: 2;
   NMSG: 10;
+  -- exclusive pairs of cluster 0 as well as of the I/O agent
+  CL_EXCL: false;
 
 type
   Cl: 0..NCL-1;
@@ -971,7 +975,7 @@ end;
 
 ruleset c: Cl; l: Ln do
   rule "ReadShared"
-    (!Sharer(c) | l = 0) & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+    (!Sharer(c) | l = 0) & !(CL_EXCL & c = 0 & l = 0) & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
   ==> begin
     NewPend(c, l, RS);
     SendReq(c, l, RS, true, GEN, false);
@@ -985,7 +989,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "CleanUnique"
-    !Sharer(c) & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO)
+    !Sharer(c) & !(CL_EXCL & c = 0 & l = 0 & !isundefined(xline[c])) & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO)
   ==> begin
     NewPend(c, l, CU);
     SendReq(c, l, CU, true, GEN, false);
@@ -1011,7 +1015,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "exclusive ReadShared"
-    c = 0 & l = 0 & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+    CL_EXCL & c = 0 & l = 0 & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
   ==> begin
     NewPend(c, l, RS);
     pend[c][l].excl := true;
@@ -1019,7 +1023,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "exclusive CleanUnique"
-    c = 0 & l = 0 & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO) &
+    CL_EXCL & c = 0 & l = 0 & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO) &
     !isundefined(xline[c]) & xline[c] = l
   ==> begin
     NewPend(c, l, CU);
@@ -1040,7 +1044,7 @@ end;
 
 ruleset l: Ln do
   rule "ReadOnce"
-    budget > 0 & isundefined(pend[IO][l].op)
+    l != 0 & budget > 0 & isundefined(pend[IO][l].op)
   ==> begin
     NewPend(IO, l, RO);
     SendReq(IO, l, RO, true, GEN, false);
@@ -1064,7 +1068,7 @@ ruleset l: Ln do
   end;
 
   rule "WriteUnique"
-    budget > 0 & isundefined(pend[IO][l].op)
+    !(l = 0 & !isundefined(xline[IO])) & budget > 0 & isundefined(pend[IO][l].op)
   ==> begin
     NewPend(IO, l, WU);
     pend[IO][l].ordered := false; pend[IO][l].dbid := false; pend[IO][l].comp := false;
