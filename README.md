@@ -68,7 +68,7 @@ Figures below were measured in this checkout on one machine. Targets are the req
 | same, every miss a memory read | at least 0.85 | 0.46 | `test-top` (`throughput_allread`) |
 | trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 25.5/40, 14.7/28, 7.3/16 | `test-top` (`throughput_ref`) |
 | Hsiao (42,35) H-matrix over GF(2) | single errors corrected, double detected | 992 checks passed | `test-ecc` |
-| Murphi message model | no error | 280,285 states, no error | `model` (`model-protocol`) |
+| Murphi message model | no error | 1,007,175 states in 262 s, no error (I/O agent's exclusive pairs in) | `model` (`model-protocol`) |
 | Murphi pipeline model | no error | 338,776 states, no error | `model` (`model-pipeline`) |
 | stuck-at faults detected or unobservable (Kyupy) | at least 99% | not run | none yet |
 
@@ -118,7 +118,8 @@ but does not fail on):
   tracker disagree on five cases (see `dv/tests/failures.md`). With the tracker's text, a
   ReadShared granted E leaves an I/O agent's monitor set, so the I/O agent's exclusive store can
   overwrite the cluster's silent store.
-- The message model with exclusive monitors has not finished within its 300-second limit here.
+- The message model checks exclusive pairs of the I/O agent only. With one cluster's pairs added it
+  passed 820,000 states without an error and did not finish within its 300-second limit.
 
 Weaknesses found by reasoning, not by a failing test:
 

@@ -75,7 +75,8 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   ue_two_sets, ecc_latency and ce_writeback, seed 1. The top-level build did not finish in its
   session. Seen: not run.
 
-- Protocol model with exclusives runs past its limit. ``make model-protocol`` with the exclusive
-  monitors was stopped by its 300-second time-out with no state count reported, on a machine
-  whose load average was about 50. The model without exclusives finished in 80 seconds with
-  280,285 states on the same machine earlier.
+- Protocol model with cluster exclusives runs past its limit. ``make model-protocol`` with
+  exclusive pairs of cluster 0 as well as the I/O agent (constant CL_EXCL) passed about 820,000
+  states without an error and was stopped by its 300-second time-out with about 67,000 states
+  still queued. With the I/O agent's pairs alone it finishes: 1,007,175 states in 262 seconds, no
+  error.
