@@ -68,8 +68,12 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   The ReadShared row matters. With the tracker's text, an I/O agent reads X exclusively while no
   cluster holds it, cluster 1 reads X and is granted E, stores without telling the home, and the
   I/O agent's exclusive WriteUnique still passes and overwrites that store. This is the case of
-  design review row 5 with a ReadShared in place of the exclusive read's own snoop. The reference
-  model takes the outcome of the absent-requester CleanUnique from the completion.
+  design review row 5 with a ReadShared in place of the exclusive read's own snoop. The message
+  model finds it when the ReadShared rule is taken out of the monitor clearing (on a copy): the
+  assertion that a passing exclusive store finds no later store of another agent fails after 15
+  steps and 145,922 states (I/O exclusive ReadOnce from memory, cluster 0 ReadShared granted E,
+  silent store, exclusive WriteUnique passes). The reference model takes the outcome of the
+  absent-requester CleanUnique from the completion.
 
 - Tag-error and quarantine tests not run. Tests ue_own_pass, ue_then_readunique, ue_set_traffic,
   ue_two_sets, ecc_latency and ce_writeback, seed 1. The top-level build did not finish in its
