@@ -75,9 +75,15 @@ Each entry gives the test and seed, the cycle, what the specification expects an
   silent store, exclusive WriteUnique passes). The reference model takes the outcome of the
   absent-requester CleanUnique from the completion.
 
-- Tag-error and quarantine tests not run. Tests ue_own_pass, ue_then_readunique, ue_set_traffic,
-  ue_two_sets, ecc_latency and ce_writeback, seed 1. The top-level build did not finish in its
-  session. Seen: not run.
+- Tag-error counters and logs do not follow the injections. Seed 1 on the merge of the
+  snoop-filter pipeline, fault and register branches (interface specification, array test,
+  counters, error logs). ce_writeback, slice 2, cycle 1216: after a row stored with one flipped
+  bit is read, expected CE_COUNT 1 and CE_LOG set 90, seen CE_COUNT 0 and CE_LOG clear.
+  ecc_latency, slice 1, cycle 2108: expected CE_COUNT 2 and UE_COUNT 2, seen 2096 and 0.
+  ue_own_pass, slice 1, cycle 1214: expected UE_COUNT 1 and QUAR_COUNT 1, seen 0 and 2. Not yet
+  settled whether the merge, the design or the register offsets in the test are at fault.
+  ue_then_readunique, cycle 21603: no round of 16 showed a broadcast, so the error never hit the
+  shared line's way, and no stale sharer was seen. ue_set_traffic and ue_two_sets not run.
 
 - Protocol model with cluster exclusives runs past its limit. ``make model-protocol`` with
   exclusive pairs of cluster 0 as well as the I/O agent (constant CL_EXCL) passed about 820,000
