@@ -112,7 +112,8 @@ but does not fail on):
   fault timing hold in every round.
 - The exclusive tests (`excl_*`) expect EXOK wherever the reference model's monitor holds, and
   run against a build without monitors, in which every exclusive store fails. The tag-error tests
-  (`ue_*`, `ecc_latency`, `ce_writeback`) have not yet run at the top level. `scrub_ce` and
+  (`ue_*`, `ecc_latency`, `ce_writeback`) see CE_COUNT, UE_COUNT and the logs disagree with the
+  injections on the merged build (see `dv/tests/failures.md`). `scrub_ce` and
   `scrub_ue` wait for the scrubber's background walk.
 - The two texts of the exclusive rules written with the snoop-filter pipeline and with the
   tracker disagree on five cases (see `dv/tests/failures.md`). With the tracker's text, a
