@@ -30,6 +30,8 @@ class chx_monitor;
   longint unsigned first_pass_cycle[4];
   longint unsigned ar_accepted[4];
   bit              ar_was_valid[4];
+  longint unsigned lat_of[line_t];     // latest judged pass of each line
+  longint unsigned acc_of[line_t];     // latest acceptance of each line
 
   // throughput window
   longint unsigned win_start, win_end;
@@ -44,6 +46,8 @@ class chx_monitor;
   endfunction
 
   function void reset();
+    lat_of.delete();
+    acc_of.delete();
     for (int k = 0; k < 4; k++) begin
       req_line[k].delete();
       live[k].delete();
@@ -84,6 +88,7 @@ class chx_monitor;
     pass[k][t].valid = 0;
     if (pass[k][t].first_out == 0) return;
     lat = pass[k][t].first_out - pass[k][t].issue;
+    lat_of[pass[k][t].line] = lat;
     measured++;
     hist[int'(lat)] = hist.exists(int'(lat)) ? hist[int'(lat)] + 1 : 1;
     if (pass[k][t].first_out == pass[k][t].due) on_time++;
@@ -163,6 +168,7 @@ class chx_monitor;
           pass[k][t].issue = now - 1;
           pass[k][t].line  = req_line[k][key];
           pass[k][t].first_out = 0;
+          acc_of[req_line[k][key]] = now - 1;
         end else chx_log::error($sformatf("slice %0d accepted agent %0d txn %0d that was never sent", k,
                                           obs[k].acc_agent, obs[k].acc_txnid));
       end

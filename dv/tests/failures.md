@@ -128,3 +128,51 @@ Runs below are of this branch with the fault and register branches merged (no ot
   the slice stays in the safe state until reset with every checker quiet. Seen:
   ``u_core_main.u_snoop.u_snoop_sva.a_rsp_credit_wrap`` fails in cycle 5145 and the simulation
   stops. Seed 2 passes with termination 105 cycles against a bound of 264.
+- Exclusive tests not run against monitors. Tests excl_race, excl_intervening_write,
+  excl_two_slices, excl_backinv and excl_silent_store, seed 1. The branch that builds the monitors
+  in the tracker conflicts with the snoop-filter pipeline branch in ``chx_slice_core``, so the
+  build of these tests has no monitors, and the specification says every exclusive store then
+  fails. Expected: EXOK wherever the reference model's monitor holds (interface specification,
+  exclusives). Seen: not run.
+
+- Two texts of the exclusive rules disagree. The snoop-filter pipeline's and the tracker's
+  versions of the interface specification, section Exclusives, differ in these cases, and the
+  reference model follows the first until one text is chosen:
+
+  ==========================================  =========================  ===========================
+  case                                        snoop-filter pipeline      tracker
+  ==========================================  =========================  ===========================
+  status of home CompData for an exclusive    EXOK                       OK
+  read
+  failed exclusive CleanUnique                Comp EXFAIL, state E       Comp EXFAIL, state I,
+                                              ignored, no CompAck        CompAck sent
+  ReadShared granted E                        clears other monitors      no change
+  exclusive CleanUnique, requester absent     passes as ReadUnique       fails
+  own monitor after a passing store           not stated                 cleared
+  ==========================================  =========================  ===========================
+
+  The ReadShared row matters. With the tracker's text, an I/O agent reads X exclusively while no
+  cluster holds it, cluster 1 reads X and is granted E, stores without telling the home, and the
+  I/O agent's exclusive WriteUnique still passes and overwrites that store. This is the case of
+  design review row 5 with a ReadShared in place of the exclusive read's own snoop. The message
+  model finds it when the ReadShared rule is taken out of the monitor clearing (on a copy): the
+  assertion that a passing exclusive store finds no later store of another agent fails after 15
+  steps and 145,922 states (I/O exclusive ReadOnce from memory, cluster 0 ReadShared granted E,
+  silent store, exclusive WriteUnique passes). The reference model takes the outcome of the
+  absent-requester CleanUnique from the completion.
+
+- Tag-error counters and logs do not follow the injections. Seed 1 on the merge of the
+  snoop-filter pipeline, fault and register branches (interface specification, array test,
+  counters, error logs). ce_writeback, slice 2, cycle 1216: after a row stored with one flipped
+  bit is read, expected CE_COUNT 1 and CE_LOG set 90, seen CE_COUNT 0 and CE_LOG clear.
+  ecc_latency, slice 1, cycle 2108: expected CE_COUNT 2 and UE_COUNT 2, seen 2096 and 0.
+  ue_own_pass, slice 1, cycle 1214: expected UE_COUNT 1 and QUAR_COUNT 1, seen 0 and 2. Not yet
+  settled whether the merge, the design or the register offsets in the test are at fault.
+  ue_then_readunique, cycle 21603: no round of 16 showed a broadcast, so the error never hit the
+  shared line's way, and no stale sharer was seen. ue_set_traffic and ue_two_sets not run.
+
+- Protocol model with cluster exclusives runs past its limit. ``make model-protocol`` with
+  exclusive pairs of cluster 0 as well as the I/O agent (constant CL_EXCL) passed about 820,000
+  states without an error and was stopped by its 300-second time-out with about 67,000 states
+  still queued. With the I/O agent's pairs alone it finishes: 1,007,175 states in 262 seconds, no
+  error.
