@@ -171,9 +171,11 @@ class chx_dir_model;
       p.excl_known = mon_sure[slice][agent] || !mon_valid[slice][agent] ||
                      mon_line[slice][agent] != line;
       p.excl_pass  = mon_valid[slice][agent] && mon_line[slice][agent] == line;
-      // CleanUnique from an absent requester with its monitor set: served as
-      // ReadUnique in one text of the specification, failed in the other
-      if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent] && p.excl_pass) p.excl_known = 0;
+      // an exclusive CleanUnique from an absent requester fails
+      if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent]) begin
+        p.excl_pass  = 0;
+        p.excl_known = 1;
+      end
     end
 
     if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent]) op = `CHX_OP_READ_UNIQUE;
@@ -310,8 +312,10 @@ class chx_dir_model;
     p.new_dir     = p.old_dir;
     if (p.data_in) p.rsp_op = `CHX_RSP_DBID_RESP;
     else begin
+      // a failed exclusive CleanUnique still ends with the requester's CompAck
       p.rsp_op  = `CHX_RSP_COMP;
-      p.compack = 0;
+      p.state   = `CHX_ST_I;
+      p.compack = 1;
     end
   endfunction
 

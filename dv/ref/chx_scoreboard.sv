@@ -1119,7 +1119,7 @@ package chx_ref_pkg;
         if (!faults_allowed) fail("UNEXPECTED_FAULT", $sformatf("%s: CompData FAULT", t.name()));
         t.cdat_fault = 1;
       end else begin
-        if (err != (t.excl && t.opcode != `CHX_OP_READ_UNIQUE ? `CHX_ERR_EXOK : `CHX_ERR_OK))
+        if (err != `CHX_ERR_OK)
           fail("STATUS", $sformatf("%s: CompData status %0d", t.name(), err));
         if (int'(f[`CHX_DAT_STATE]) != t.plan.state && !t.loose)
           fail("STATE", $sformatf("%s: CompData state %0d, expected %0d", t.name(), f[`CHX_DAT_STATE],

@@ -174,8 +174,9 @@ class chx_cluster extends chx_agent;
         if (t.op == `CHX_OP_EVICT) finish(t);
         else if (t.op == `CHX_OP_CLEAN_UNIQUE) begin
           t.err = r.err;
-          // failed exclusive store: the line stays as it was and no CompAck follows
+          // failed exclusive store: the line stays as it was, CompAck still follows
           if (t.excl && r.err == `CHX_ERR_EXFAIL) begin
+            send_ack(t.slice, r.dbid, t.txnid, t.line);
             finish(t);
             return;
           end
