@@ -659,13 +659,20 @@ package chx_ref_pkg;
         fail("RESET", $sformatf("slice %0d returns no request credit %0d cycles after reset", k,
                                 FIRST_CREDIT_LIMIT));
 
-      // A fenced slice keeps every output idle and answers nothing more
+      // A fenced slice sends no snoop and answers only with error completions and owed
+      // grants. Its AXI side is checked by the memory model's rule checker.
       if (v.fault === 1'b1) fenced[k] = 1;
       if (fenced[k]) begin
-        if (v.s_req_crd === 1'b1 || v.s_rsp_crd !== 2'b00 || v.s_dat_crd === 1'b1 || v.m_snp_valid === 1'b1 ||
-            v.m_rsp_valid === 1'b1 || v.m_dat_valid === 1'b1 || v.arvalid === 1'b1 || v.awvalid === 1'b1 ||
-            v.wvalid === 1'b1 || v.rready === 1'b1 || v.bready === 1'b1)
-          fail("FENCE", $sformatf("slice %0d output active after its fault line rose", k));
+        if (v.m_snp_valid === 1'b1)
+          fail("FENCE", $sformatf("slice %0d snoop after its fault line rose", k));
+        if (v.m_rsp_valid === 1'b1 &&
+            !((v.m_rsp_flit[`CHX_RSP_OPCODE] == `CHX_RSP_COMP &&
+               v.m_rsp_flit[`CHX_RSP_ERR] == `CHX_ERR_FAULT) ||
+              v.m_rsp_flit[`CHX_RSP_OPCODE] == `CHX_RSP_PCRD_GRANT))
+          fail("FENCE", $sformatf("slice %0d response other than Comp FAULT or PCrdGrant after its fault line rose", k));
+        if (v.m_dat_valid === 1'b1 && !(v.m_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA &&
+                                        v.m_dat_flit[`CHX_DAT_ERR] == `CHX_ERR_FAULT))
+          fail("FENCE", $sformatf("slice %0d data other than CompData FAULT after its fault line rose", k));
         return;
       end
 

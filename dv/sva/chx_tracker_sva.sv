@@ -77,7 +77,7 @@ module chx_tracker_sva #(
   logic               iss_alloc;
   logic [NUM_TRK-1:0] evict_line_hit;
 
-  assign iss_alloc = iss_valid && (iss_kind == `CHX_PASS_NEW || iss_kind == `CHX_PASS_SCRUB);
+  assign iss_alloc = iss_valid && iss_kind == `CHX_PASS_NEW;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin

@@ -4,16 +4,16 @@
     apb.read(14'(slice << 12) + 14'(offset), value);
   endtask
 
-  task reg_write(int slice, int offset, bit [31:0] value);
+  task ecc_reg_write(int slice, int offset, bit [31:0] value);
     apb.write(14'(slice << 12) + 14'(offset), value);
   endtask
 
   // Array test: target 0 next row write, 1 next read of the set
-  task arm_array(int slice, int set, int way, bit double_bit, int target, int bit0 = 3, int bit1 = 17);
-    reg_write(slice, 'h040, 32'(set));
-    reg_write(slice, 'h044, 32'(target) | (32'(double_bit) << 2) | (32'(way) << 4) | (32'(bit0) << 8) |
+  task ecc_arm_array(int slice, int set, int way, bit double_bit, int target, int bit0 = 3, int bit1 = 17);
+    ecc_reg_write(slice, 'h040, 32'(set));
+    ecc_reg_write(slice, 'h044, 32'(target) | (32'(double_bit) << 2) | (32'(way) << 4) | (32'(bit0) << 8) |
                             (32'(bit1) << 16));
-    reg_write(slice, 'h050, 32'h1);
+    ecc_reg_write(slice, 'h050, 32'h1);
     cycles(2);
   endtask
 
@@ -53,7 +53,7 @@
       reset_dut();
       wait_txn(env.cl[1].store(x));
       value = counter_of(env.cl[1].cache[x].data);
-      arm_array(1, 40, way, 1, 1);
+      ecc_arm_array(1, 40, way, 1, 1);
       note_quarantine(1, 40);
       since = chx_log::cycle;
       t = env.cl[0].load(x);
@@ -87,7 +87,7 @@
       reset_dut();
       wait_txn(env.cl[1].load(x));
       wait_txn(env.cl[2].load(x));
-      arm_array(2, 50, way, 1, 1);
+      ecc_arm_array(2, 50, way, 1, 1);
       note_quarantine(2, 50);
       since = chx_log::cycle;
       a = env.io[0].read_once(y);
@@ -141,7 +141,7 @@
     wait_txn(env.cl[3].load(mk(slice, set, 3)));
     wait_txn(env.cl[5].load(mk(slice, set, 5)));
     set_traffic(slice, set, 40);
-    arm_array(slice, set, seed % 16, 1, 1);
+    ecc_arm_array(slice, set, seed % 16, 1, 1);
     note_quarantine(slice, set);
     set_traffic(slice, set, 400);
     drain();
@@ -157,10 +157,10 @@
     reset_dut();
     wait_txn(env.cl[0].store(mk(slice, 70, 1)));
     wait_txn(env.cl[1].store(mk(slice, 71, 1)));
-    arm_array(slice, 70, seed % 16, 1, 1);
+    ecc_arm_array(slice, 70, seed % 16, 1, 1);
     note_quarantine(slice, 70);
     wait_txn(env.cl[2].load(mk(slice, 70, 1)));
-    arm_array(slice, 71, (seed + 5) % 16, 1, 1);
+    ecc_arm_array(slice, 71, (seed + 5) % 16, 1, 1);
     note_quarantine(slice, 71);
     wait_txn(env.cl[3].load(mk(slice, 71, 1)));
     expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 2);
@@ -187,9 +187,9 @@
     for (int i = 0; i < 6; i++) x[i] = mk(slice, 80 + i, 2);
     for (int i = 3; i < 6; i++) wait_txn(env.cl[2].store(x[i]));
     for (int i = 0; i < 6; i++) begin
-      if (i % 3 == 1) arm_array(slice, 80 + i, i, 0, 1, 5);
+      if (i % 3 == 1) ecc_arm_array(slice, 80 + i, i, 0, 1, 5);
       if (i % 3 == 2) begin
-        arm_array(slice, 80 + i, i, 1, 1);
+        ecc_arm_array(slice, 80 + i, i, 1, 1);
         note_quarantine(slice, 80 + i);
       end
       wait_txn(env.cl[3].load(x[i]));
@@ -207,7 +207,7 @@
     int    slice = 2, set = 90;
     line_t x = mk(slice, set, 2);
     reset_dut();
-    arm_array(slice, set, 0, 0, 0, 5);
+    ecc_arm_array(slice, set, 0, 0, 0, 5);
     wait_txn(env.cl[0].load(x));
     expect_reg("CE_COUNT after the corrupted write", slice, 'h0c0, 0, 32, 0);
     wait_txn(env.io[0].read_once(x));
@@ -220,8 +220,8 @@
   endtask
 
   task scrub_on(int slice);
-    reg_write(slice, 'h008, 32'd1);
-    reg_write(slice, 'h004, 32'd1);
+    ecc_reg_write(slice, 'h008, 32'd1);
+    ecc_reg_write(slice, 'h004, 32'd1);
   endtask
 
   // The walk finds a corrected error and writes the row back
@@ -229,7 +229,7 @@
     int    slice = 3, set = 95;
     line_t x = mk(slice, set, 2);
     reset_dut();
-    arm_array(slice, set, 1, 0, 0, 5);
+    ecc_arm_array(slice, set, 1, 0, 0, 5);
     wait_txn(env.cl[0].load(x));
     scrub_on(slice);
     cycles(3000);
@@ -245,7 +245,7 @@
     chx_txn t;
     longint unsigned value;
     reset_dut();
-    arm_array(slice, set, seed % 16, 1, 0);
+    ecc_arm_array(slice, set, seed % 16, 1, 0);
     wait_txn(env.cl[0].store(x));
     value = counter_of(env.cl[0].cache[x].data);
     note_quarantine(slice, set);

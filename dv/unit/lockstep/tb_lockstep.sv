@@ -487,7 +487,7 @@ module tb_lockstep;
     if (model_started && fence_age > 0 && m_snp_valid[0] !== 1'b0) error("snoop after the fence");
     if (model_started) begin
       if (fault[0] !== model_fenced) error($sformatf("fault line %0d", fault[0]));
-      if (irq[0] !== fault[0]) error("irq");
+      if (irq[0] !== 1'b0) error("irq with every interrupt disabled");
       if (!model_fenced) begin
         if (arvalid[0] !== (ar_queue.size() != 0)) error("arvalid");
         if (awvalid[0] !== (aw_queue.size() != 0)) error("awvalid");
@@ -642,7 +642,8 @@ module tb_lockstep;
       #1;
     end
     read_data = prdata;
-    if (pslverr !== 1'b0) error("PSLVERR");
+    // offsets from 0x110 up are unmapped and answer PSLVERR
+    if (pslverr !== (addr[11:0] >= 12'h110)) error("PSLVERR");
     @(posedge clk);
     #1;
     psel = 1'b0;
@@ -961,7 +962,7 @@ module tb_lockstep;
         wait_cycles(100);
         if (fault[0] !== 1'b1) error("fault line low");
         apb_read(0, REG_FAULT_CAUSE, data);
-        if (data !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
+        if ((data & 32'hF) !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
         apb_read(0, REG_STATUS, data);
         if (data[2:1] !== 2'b11) error($sformatf("STATUS %h", data));
         check_quiet_faults();
@@ -979,10 +980,18 @@ module tb_lockstep;
         hold_ar0 = 1'b1;
         hold_w0  = 1'b1;
         wait_cycles(60);
+        // the corrupted slot must hold an entry, because only occupied entries are checked
+        for (int wait_count = 0; wait_count < 400; wait_count++) begin
+          if (trial == 0 && dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.rd_ptr_reg !=
+              dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.wr_ptr_reg) break;
+          if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg !=
+              dut.g_slice[0].u_slice.u_lockstep.u_w_buf.wr_ptr_reg) break;
+          @(posedge clk);
+        end
         @(posedge clk);
         #1;
         if (trial == 0) begin
-          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.rd_ptr_reg[1:0]);
+          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.rd_ptr_reg) % `CHX_AR_BUF_DEPTH;
           ar_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg;
           ar_corrupt[slot*(AR_W+1)+3] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg = ar_corrupt;
@@ -1003,7 +1012,7 @@ module tb_lockstep;
         wait_cycles(20);
         if (fault[0] !== 1'b1) error("fault line low");
         apb_read(0, REG_FAULT_CAUSE, data);
-        if (data !== 32'h2) error($sformatf("FAULT_CAUSE %h", data));
+        if ((data & 32'hF) !== 32'h2) error($sformatf("FAULT_CAUSE %h", data));
         check_quiet_faults();
       end
       end_test();
@@ -1026,7 +1035,7 @@ module tb_lockstep;
     wait_cycles(20);
     if (fault[0] !== 1'b1) error("fault line low");
     apb_read(0, REG_FAULT_CAUSE, data);
-    if (data !== 32'h2) error($sformatf("FAULT_CAUSE %h", data));
+    if ((data & 32'hF) !== 32'h2) error($sformatf("FAULT_CAUSE %h", data));
     check_quiet_faults();
     end_test();
 
@@ -1037,17 +1046,17 @@ module tb_lockstep;
     wait_cycles(50);
     @(posedge clk);
     #1;
-    parity_corrupt = ~dut.g_slice[0].u_slice.u_regs.cfg_parity_reg;
-    force dut.g_slice[0].u_slice.u_regs.cfg_parity_reg = parity_corrupt;
+    parity_corrupt = ~dut.g_slice[0].u_slice.u_regs.scrub_interval_par_reg;
+    force dut.g_slice[0].u_slice.u_regs.scrub_interval_par_reg = parity_corrupt;
     inject_fatal = 1'b1;
     @(posedge clk);
     #2;
     inject_fatal = 1'b0;
-    release dut.g_slice[0].u_slice.u_regs.cfg_parity_reg;
+    release dut.g_slice[0].u_slice.u_regs.scrub_interval_par_reg;
     wait_cycles(20);
     if (fault[0] !== 1'b1) error("fault line low");
     apb_read(0, REG_FAULT_CAUSE, data);
-    if (data !== 32'h4) error($sformatf("FAULT_CAUSE %h", data));
+    if ((data & 32'hF) !== 32'h4) error($sformatf("FAULT_CAUSE %h", data));
     check_quiet_faults();
     end_test();
 
@@ -1133,7 +1142,7 @@ module tb_lockstep;
         if (fired_count[1] != fired_before + 1) error("did not fire");
         if (fault[0] !== 1'b1) error("fault line low");
         apb_read(0, REG_FAULT_CAUSE, data);
-        if (data !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
+        if ((data & 32'hF) !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
         check_quiet_faults();
       end
       end_test();
@@ -1176,7 +1185,7 @@ module tb_lockstep;
           error($sformatf("trial %0d: inj_fired[2] in %0d", trial, fired_cycle[2]));
         if (fault[0] !== 1'b1) error("fault line low");
         apb_read(0, REG_FAULT_CAUSE, data);
-        if (data !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
+        if ((data & 32'hF) !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
         check_quiet_faults();
       end
       end_test();

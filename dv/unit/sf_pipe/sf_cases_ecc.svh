@@ -236,7 +236,7 @@ task automatic ecc_cases();
   send(9, `CHX_OP_READ_ONCE, make_line(clean_set, 700), 1, 0);
   drain();
   check(log_by_key.exists(key) && log_by_key[key].snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_SHARED_FWD
-        && log_by_key[key].plan[`CHX_PLAN_ERR] == `CHX_ERR_EXOK
+        && log_by_key[key].plan[`CHX_PLAN_ERR] == `CHX_ERR_OK
         && log_by_key[key].plan[`CHX_PLAN_MON_SET], "exclusive ReadOnce downgrades the owner");
   key = next_key(10);
   send(10, `CHX_OP_READ_ONCE, make_line(quar_set_a, 420), 1, 0);
@@ -259,6 +259,9 @@ task automatic ecc_cases();
         && log_by_key[key].plan[`CHX_PLAN_DATA_IN] && !log_by_key[key].plan[`CHX_PLAN_MEMWR] &&
             !log_by_key[key].snp_valid,
         "failed exclusive WriteUnique");
+  // the store needs its requester present
+  send(3, `CHX_OP_READ_SHARED, make_line(clean_set, 200), 0, 0);
+  drain();
   excl_hold_clean = 1;
   key = next_key(3);
   send(3, `CHX_OP_CLEAN_UNIQUE, make_line(clean_set, 200), 1, 0);

@@ -308,8 +308,9 @@ class sf_model;
     error = !allowed || line[1:0] != 2'(slice_id);
     excl_read = excl && opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_ONCE};
     excl_store = excl && opcode inside {`CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_UNIQUE};
-    excl_fail = excl_store && !ans.excl_hold;
-    done_err = (excl_read || excl_store) ? `CHX_ERR_EXOK : `CHX_ERR_OK;
+    excl_fail = excl_store && (!ans.excl_hold ||
+                               (opcode == `CHX_OP_CLEAN_UNIQUE && (holders & me) == 0));
+    done_err = excl_store ? `CHX_ERR_EXOK : `CHX_ERR_OK;
     r.broadcast = !error && !excl_fail && hit_way < 0 && quarantine;
 
     // CleanUnique from an agent that no longer holds the line is a ReadUnique
@@ -329,8 +330,9 @@ class sf_model;
     end else if (excl_fail) begin
       r.plan[`CHX_PLAN_RSP_NOW] = 1;
       r.plan[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
-      r.plan[`CHX_PLAN_STATE] = `CHX_ST_E;
+      r.plan[`CHX_PLAN_STATE] = `CHX_ST_I;
       r.plan[`CHX_PLAN_ERR] = `CHX_ERR_EXFAIL;
+      r.plan[`CHX_PLAN_COMPACK] = 1;
     end else begin
       case (opcode)
         `CHX_OP_READ_SHARED: begin

@@ -33,9 +33,9 @@ chx_scrub #(
     .rst_n             (rst_n),
     .cfg_scrub_en      (scrub_en),
     .cfg_scrub_interval(scrub_interval),
-    .tap_scrub_req         (tap_scrub_req),
-    .tap_scrub_set         (tap_scrub_set),
-    .tap_scrub_take        (tap_scrub_take)
+    .scrub_req         (tap_scrub_req),
+    .scrub_set         (tap_scrub_set),
+    .scrub_take        (tap_scrub_take)
 );
 
 // The test opens the gate only while no request is queued, so the ingress never issues into

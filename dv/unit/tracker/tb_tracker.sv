@@ -648,7 +648,7 @@ module tb_tracker #(
     pipe.push_back(p);
     if (force_kind < 0) requests_left--;
     iss_valid = 1'b1;
-    iss_kind  = p.cls == `CHX_CLASS_SCRUB ? `CHX_PASS_SCRUB : `CHX_PASS_NEW;
+    iss_kind  = `CHX_PASS_NEW;
     iss_trk   = TRK_W'(p.trk);
     iss_class = `CHX_CLASS_W'(p.cls);
     iss_req   = p.req;
@@ -815,9 +815,10 @@ module tb_tracker #(
   function automatic void expect_report(int chan, bit hit, int reason, int agent, int op);
     if (!hit) return;
     cov_perr_reason[reason]++;
+    // lane 0 is reported first, then lane 1, then s_dat
     if (expect_perr.valid) begin
       expect_perr.more = 1;
-      return;
+      if (chan >= expect_perr.chan) return;
     end
     expect_perr.valid  = 1;
     expect_perr.chan   = chan;
@@ -1284,8 +1285,27 @@ module tb_tracker #(
       );
   endtask
 
-  // one clock cycle
+  // One clock cycle. The work runs in a single process that cycle() wakes, because Verilator
+  // inlines a task at every call site and forty copies of this body made the build take an hour.
+  int        step_kind = -1;
+  trk_line_t step_line = '0;
+  event      step_go;
+  event      step_done;
+
   task automatic cycle(input int force_kind = -1, input trk_line_t force_line = '0);
+    step_kind = force_kind;
+    step_line = force_line;
+    ->step_go;
+    @(step_done);
+  endtask
+
+  initial forever begin
+    @(step_go);
+    step_body(step_kind, step_line);
+    ->step_done;
+  end
+
+  task automatic step_body(input int force_kind, input trk_line_t force_line);
     @(posedge clk);
     #1;
     now++;

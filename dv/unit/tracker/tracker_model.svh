@@ -131,7 +131,8 @@ class tracker_model;
     trk_line_t l = e[i].line();
     bit store = excl && (op == `CHX_OP_CLEAN_UNIQUE || op == `CHX_OP_WRITE_UNIQUE);
     bit writes = op == `CHX_OP_READ_UNIQUE || op == `CHX_OP_CLEAN_UNIQUE ||
-        ((op == `CHX_OP_WRITE_UNIQUE || op == `CHX_OP_WRITE_BACK) && plan[`CHX_PLAN_MEMWR]);
+        ((op == `CHX_OP_WRITE_UNIQUE || op == `CHX_OP_WRITE_BACK) && plan[`CHX_PLAN_MEMWR]) ||
+        plan[`CHX_PLAN_MON_CLR];
     if (store && plan[`CHX_PLAN_ERR] == `CHX_ERR_EXFAIL) return;
     if (writes) begin
       foreach (mon_valid[a]) if (mon_valid[a] && mon_line[a] == l && (a != agent || store))

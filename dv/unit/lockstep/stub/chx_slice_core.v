@@ -101,7 +101,18 @@ module chx_slice_core #(
     output wire                    ev_ecc_index_err,
     output wire                    ev_axi_err_valid,
     output wire                    ev_axi_err_write,
+    output wire [ `CHX_ARID_W-1:0] ev_axi_err_id,
+    output wire [             1:0] ev_axi_err_resp,
     output wire                    ev_proto_err_valid,
+    output wire                    ev_proto_err_more,
+    output wire [`CHX_AGENT_W-1:0] ev_proto_err_agent,
+    output wire [`CHX_PCHAN_W-1:0] ev_proto_err_chan,
+    output wire [             2:0] ev_proto_err_opcode,
+    output wire [ `CHX_PERR_W-1:0] ev_proto_err_reason,
+    output wire                    ev_quar_overflow,
+    output wire [`CHX_QUAR_DEPTH-1:0] quar_valid,
+    output wire [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
+    output wire [`CHX_QUAR_DEPTH-1:0] quar_rebuild,
     output wire                    core_ready
 );
   /* verilator lint_on UNUSEDPARAM */
@@ -421,5 +432,18 @@ module chx_slice_core #(
   assign ev_axi_err_valid   = axi_err_reg;
   assign ev_axi_err_write   = axi_err_write_reg;
   assign ev_proto_err_valid = proto_err_reg;
+
+  // the stub raises no detailed error fields and no quarantine
+  assign ev_axi_err_id       = {`CHX_ARID_W{1'b0}};
+  assign ev_axi_err_resp     = 2'b00;
+  assign ev_proto_err_more   = 1'b0;
+  assign ev_proto_err_agent  = {`CHX_AGENT_W{1'b0}};
+  assign ev_proto_err_chan   = {`CHX_PCHAN_W{1'b0}};
+  assign ev_proto_err_opcode = 3'd0;
+  assign ev_proto_err_reason = {`CHX_PERR_W{1'b0}};
+  assign ev_quar_overflow    = 1'b0;
+  assign quar_valid          = {`CHX_QUAR_DEPTH{1'b0}};
+  assign quar_set            = {(`CHX_QUAR_DEPTH * SET_W) {1'b0}};
+  assign quar_rebuild        = {`CHX_QUAR_DEPTH{1'b0}};
 
 endmodule
