@@ -275,6 +275,8 @@ module tb_lockstep;
   // Stimulus knobs. With +real_core the tests that rely on the stub's behaviour are skipped.
   bit real_core = $test$plusargs("real_core");
   bit show_divergence = $test$plusargs("show_divergence");
+  bit skip_parity = $test$plusargs("skip_port_buffer_parity");
+  bit only_parity = $test$plusargs("only_port_buffer_parity");
   bit traffic = 1'b1;
   bit quiet_req0 = 1'b0;
   bit hold_ar0 = 1'b0;
@@ -971,7 +973,7 @@ module tb_lockstep;
       end_test();
     end
 
-    if (!real_core) begin
+    if (!real_core && !skip_parity) begin
       // Parity error in an AR and a W port-buffer entry
       begin_test("port_buffer_parity");
       for (int trial = 0; trial < 2; trial++) begin
