@@ -9,6 +9,10 @@ from a second review of the revised plan, and rows 22 to 30 from a review of the
 reservations and retry rules. Every fix is now part of the architecture and the
 interface specification.
 
+The names in rows 22 to 30 are bound assertions of the ingress, snoop and AXI-manager checkers.
+They run in the unit tests of those units and in every top-level test, which is where the
+throughput rows are measured.
+
 A test marked "not yet written" does not exist yet, in most cases because its feature is not yet
 built, and it stands in the known-issues list until it exists. The table records which test
 covers each finding, not whether it passes.
@@ -42,17 +46,17 @@ row  failing case                           severity  fix, or reason for none   
      reads the old D.                                 after its earlier CompAcks,
                                                       and the home holds the line
                                                       until the CompAck.
-5    Cluster 2 holds X in E. Agent 10's     major     An exclusive read snoops a      excl_silent_store, not
-     exclusive ReadOnce of X is forwarded             unique holder with a            yet written (exclusives
-     without a downgrade, cluster 2 stores            downgrading forward, so no      not yet built)
-     silently (E to M), and agent 10's                other agent stays unique.
+5    Cluster 2 holds X in E. Agent 10's     major     An exclusive read snoops a      excl_silent_store
+     exclusive ReadOnce of X is forwarded             unique holder with a            (passes) and the Murphi
+     without a downgrade, cluster 2 stores            downgrading forward, so no      message model with
+     silently (E to M), and agent 10's                other agent stays unique.       exclusive monitors
      exclusive WriteUnique still passes,
      losing cluster 2's store.
-6    After a divergence the fault manager   critical  The ledger follows what each    ledger_phases, not yet
-     sends an error completion for a read             agent has seen. No error        written (fault manager
-     whose data a peer is already                     completion goes out after the   not yet built)
-     forwarding, or for a transaction the             final response, and an entry
-     agent has closed. The agent has                  with a forward outstanding
+6    After a divergence the fault manager   critical  The ledger follows what each    test-fault-mgr,
+     sends an error completion for a read             agent has seen. No error        fault_safe_random
+     whose data a peer is already                     completion goes out after the   (seed 4 passes, the others
+     forwarding, or for a transaction the             final response, and an entry    are known failures) and
+     agent has closed. The agent has                  with a forward outstanding      inject_pipe
      reused the TxnID and takes the late              waits for the holder's answer
      message as the new transaction's.                and gets an error completion
                                                       only if nothing was forwarded.
@@ -64,9 +68,9 @@ row  failing case                           severity  fix, or reason for none   
      the rebuild never ends. Sixteen                  copy-backs can still issue.
      requests to the set can also fill the
      buffer.
-8    A double error in way 5 is found, but  critical  The pass that finds an          ue_then_readunique, not
-     the pass's pending row still carries             uncorrectable entry writes      yet written
-     way 5's raw bits. A ReadUnique two               that way as invalid in its new
+8    A double error in way 5 is found, but  critical  The pass that finds an          ue_then_readunique (known
+     the pass's pending row still carries             uncorrectable entry writes      failure, scoreboard) and
+     way 5's raw bits. A ReadUnique two               that way as invalid in its new  the test-sf-pipe case
      cycles later hits way 5 through the              row.
      bypass, skips the broadcast and
      leaves a stale sharer.
@@ -126,8 +130,8 @@ row  failing case                           severity  fix, or reason for none   
      holder. The resent Evict then removes            Comp or CompDBIDResp, retries
      it, and a later writer does not snoop            included. The testbench
      its copy.                                        asserts the rule at the port.
-18   A pass finds an uncorrectable entry    critical  The pass that finds the error   ue_own_pass, not yet
-     in the set of line X, which may be               treats its own lookup as        written
+18   A pass finds an uncorrectable entry    critical  The pass that finds the error   ue_own_pass (passes)
+     in the set of line X, which may be               treats its own lookup as
      the entry of X itself, held M by a               quarantined, and a miss snoops
      cluster. The set is not yet                      every cluster but the
      quarantined for that pass, so its                requester instead of reading

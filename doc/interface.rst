@@ -586,8 +586,8 @@ full size), a released or idle tracker, an agent that owes nothing, and a second
 malformed or unmatched flit is reported by the core as one protocol error, with its channel,
 AGENT, opcode and the first reason that applies in this order: unmatched, ERR, BE, repeated
 BEAT, opcode. The two beats of a transfer are judged one by one, so a transfer with one bad beat
-gives one report and an unmatched transfer gives two. The logs and counters that will show these
-reports are not yet built.
+gives one report and an unmatched transfer gives two. The reports reach PROTO_LOG and
+PROTO_ERR_COUNT (see `Registers`_).
 
 Uncorrectable tags and set quarantine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1138,7 +1138,7 @@ cores (the shadow gets the same flipped data two cycles later), and the stored r
 
 One flipped bit is corrected in line: the pass sees the entry as good, the core reports a
 corrected error with the syndrome, and the row is written back corrected. Two flipped bits are an
-uncorrectable error in that way, handled as in `Uncorrectable tag on a pass's own lookup`_. Software
+uncorrectable error in that way, handled as in `Uncorrectable tags and set quarantine`_. Software
 needs to do nothing after either, apart from reading the logs and counters. Note that a WRITE
 target stays in the RAM until the set is next written, so the error is reported by the next pass
 to the set, however late that is.
@@ -1242,7 +1242,190 @@ from that edge on, so a transfer whose access phase completes at the next edge o
 
 The access column uses these codes:
 
-======  =====================================================================
+======  ============================================================================
+access  meaning
+======  ============================================================================
+RO      read only
+RW      read and write, stored with parity (see below)
+W1C     read, and writing 1 to a bit (with its PSTRB bit set) clears it
+WC      read, and a write with any PSTRB bit set clears the whole register to zero
+WO      write only, reads zero
+======  ============================================================================
+
+Register map
+~~~~~~~~~~~~
+
+=======  ===============  =======  ==================  ======  ==========  ==================================
+offset   register         bits     field               access  reset       meaning
+=======  ===============  =======  ==================  ======  ==========  ==================================
+0x000    ID               31:0     ID                  RO      0x43480100  identification
+0x004    CTRL             0        SCRUB_EN            RW      0           scrub enable
+0x008    SCRUB_INTERVAL   15:0     INTERVAL            RW      0x0100      cycles between scrub passes
+0x00C    STATUS           0        READY               RO      0           reset sweep done
+0x00C    STATUS           1        FENCE               RO      0           safe state, outputs fenced
+0x00C    STATUS           2        FAULT               RO      0           fault line
+0x00C    STATUS           6:4      QUAR_COUNT          RO      0           quarantine entries in use, 0 to 4
+0x00C    STATUS           8        ARRAY_FIRED         RO      0           array injection done
+0x00C    STATUS           9        CMP_FIRED           RO      0           comparator injection done
+0x00C    STATUS           10       PIPE_FIRED          RO      0           pipeline injection done
+0x00C    STATUS           11       CMP_SEEN            RO      0           comparator test mismatch seen
+0x010    FAULT_CAUSE      3:0      SEEN                RO      0           every fatal cause seen
+0x010    FAULT_CAUSE      11:8     FIRST               RO      0           cause of the first fault
+0x014    IRQ_ENABLE       4:0      ENABLE              RW      0           interrupt enable per source
+0x018    IRQ_STATUS       4:0      STATUS              W1C     0           interrupt status per source
+0x040    INJ_ARRAY_SET    9:0      SET                 RW      0           set to corrupt
+0x044    INJ_ARRAY        1:0      TARGET              RW      0           0 next row write, 1 next read
+0x044    INJ_ARRAY        2        DOUBLE              RW      0           flip BIT0 and BIT1, else BIT0
+0x044    INJ_ARRAY        7:4      WAY                 RW      0           way whose codeword is corrupted
+0x044    INJ_ARRAY        13:8     BIT0                RW      0           first codeword bit, 0 to 41
+0x044    INJ_ARRAY        21:16    BIT1                RW      0           second codeword bit, 0 to 41
+0x048    INJ_CMP          3:0      GROUP               RW      0           compare group to invert, 0 to 11
+0x048    INJ_CMP          4        FENCE               RW      0           let the mismatch fence the slice
+0x04C    INJ_PIPE         9:0      BIT                 RW      0           tap input bit to flip
+0x04C    INJ_PIPE         13:12    TRIGGER             RW      0           0 cycle count, 1 PCrdGrant,
+                                                                           2 snoop, 3 acceptance
+0x04C    INJ_PIPE         15       SHADOW              RW      0           flip the shadow, else the main
+0x04C    INJ_PIPE         31:16    COUNT               RW      0           cycles after arming (TRIGGER 0)
+0x050    INJ_ARM          0        ARRAY               WO      0           arm the array injection
+0x050    INJ_ARM          1        CMP                 WO      0           arm the comparator test
+0x050    INJ_ARM          2        PIPE                WO      0           arm the pipeline injection
+0x080    CE_LOG           0        VALID               W1C     0           log holds an error
+0x080    CE_LOG           1        OVERFLOW            RO      0           error seen while VALID was set
+0x080    CE_LOG           2        INDEX               RO      0           row-address mismatch
+0x080    CE_LOG           7:4      WAY                 RO      0           way
+0x080    CE_LOG           14:8     SYNDROME            RO      0           SECDED syndrome
+0x080    CE_LOG           25:16    SET                 RO      0           set
+0x084    UE_LOG           25:0     as CE_LOG           as      0           last uncorrectable tag error
+                                                       CE_LOG
+0x088    AXI_LOG          0        VALID               W1C     0           log holds an error
+0x088    AXI_LOG          1        OVERFLOW            RO      0           error seen while VALID was set
+0x088    AXI_LOG          2        WRITE               RO      0           1 BRESP, 0 RRESP
+0x088    AXI_LOG          5:4      RESP                RO      0           2 SLVERR, 3 DECERR
+0x088    AXI_LOG          12:8     ID                  RO      0           RID, or BID in bits 11:8
+0x08C    PROTO_LOG        0        VALID               W1C     0           log holds an error
+0x08C    PROTO_LOG        1        OVERFLOW            RO      0           error not logged
+0x08C    PROTO_LOG        7:4      AGENT               RO      0           AGENT field of the flit
+0x08C    PROTO_LOG        9:8      CHANNEL             RO      0           0 ``s_rsp`` lane 0, 1 lane 1,
+                                                                           2 ``s_dat``
+0x08C    PROTO_LOG        14:12    OPCODE              RO      0           opcode of the flit
+0x08C    PROTO_LOG        18:16    REASON              RO      0           see below
+0x0C0    CE_COUNT         31:0     COUNT               WC      0           corrected tag errors
+0x0C4    UE_COUNT         31:0     COUNT               WC      0           uncorrectable tag errors
+0x0C8    AXI_ERR_COUNT    31:0     COUNT               WC      0           AXI error responses
+0x0CC    PROTO_ERR_COUNT  31:0     COUNT               WC      0           protocol errors
+0x0D0    RETRY_COUNT      31:0     COUNT               WC      0           RetryAcks sent
+0x100    QUAR_ENTRY0      0        VALID               RO      0           entry in use
+0x100    QUAR_ENTRY0      1        REBUILD             RO      0           rebuild of the set has started
+0x100    QUAR_ENTRY0      25:16    SET                 RO      0           quarantined set
+0x104    QUAR_ENTRY1      25:0     as QUAR_ENTRY0      RO      0           entry 1
+0x108    QUAR_ENTRY2      25:0     as QUAR_ENTRY0      RO      0           entry 2
+0x10C    QUAR_ENTRY3      25:0     as QUAR_ENTRY0      RO      0           entry 3
+=======  ===============  =======  ==================  ======  ==========  ==================================
+
+All other offsets, including 0x01C to 0x03C, 0x054 to 0x07C, 0x090 to 0x0BC, 0x0D4 to 0x0FC
+and 0x110 to 0xFFC, answer PSLVERR. The C register header mirrors this table with offsets,
+masks and shifts.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+With SCRUB_EN set, the scrubber is to issue a scrub pass in the first free issue slot at least
+INTERVAL cycles after its previous one, walking all 1,024 sets in order. A scrub pass reads a row
+and writes it back corrected, and changes no directory state. Configuration enters both
+core copies through the input tap, so a change reaches the shadow two cycles after the main
+copy.
+
+STATUS.READY, FENCE and FAULT show the slice state in the current cycle, and QUAR_COUNT is the
+number of quarantine entries in use. ARRAY_FIRED, CMP_FIRED and PIPE_FIRED are set when the
+injection controller reports that the injection has been applied, and CMP_SEEN when the
+comparator saw the mismatch of a comparator test. Each of these four flags is cleared by the
+write to INJ_ARM that arms the same injection (CMP_SEEN with CMP), and a report in the same cycle
+as that write leaves the flag set.
+
+FAULT_CAUSE uses the cause numbering below in both fields. SEEN collects every cause reported
+until reset. FIRST holds the causes reported in the first cycle in which any cause was reported,
+and keeps them until reset, so two causes that arrive together both appear in FIRST. A slice
+that has never faulted reads 0 in both.
+
+=====  ===================================================================
+bit    fatal cause
+=====  ===================================================================
+0      lockstep divergence
+1      port-buffer parity or pointer error
+2      configuration register parity error
+3      quarantine table overflow
+=====  ===================================================================
+
+Interrupts
+~~~~~~~~~~
+
+Every source below sets its IRQ_STATUS bit whether or not it is enabled. ``irq`` of the slice is
+high exactly when IRQ_STATUS and IRQ_ENABLE have a bit in common, in every cycle, so it rises at
+the edge that records the event (or enables a pending bit) and falls at the edge that clears the
+last enabled bit. Writing 1 clears an IRQ_STATUS bit, and an event of that source in the same
+cycle leaves it set. Fatal faults are reported on ``fault``, not on ``irq``.
+
+=====  ========  ====================================================================
+bit    source    set by
+=====  ========  ====================================================================
+0      CE        a corrected tag error
+1      UE        an uncorrectable tag error or a row-address mismatch
+2      AXI       an R beat or B response with SLVERR or DECERR
+3      PROTO     a protocol error by an agent
+4      INJ       an injection done or a comparator test mismatch seen
+=====  ========  ====================================================================
+
+Error logs
+~~~~~~~~~~
+
+Each log holds the last error of its kind. An error always writes its fields into the log and
+sets VALID. If VALID was already set, it also sets OVERFLOW, so OVERFLOW means that at least one
+error was overwritten since software last cleared the log. Software reads the log and then
+writes 1 to VALID, which clears VALID and OVERFLOW together. The other fields keep their values
+until the next error. A write that clears VALID in the same cycle as an error leaves the new
+error logged with VALID set and OVERFLOW clear. Reading has no side effect.
+
+The CE log takes corrected tag errors and the UE log uncorrectable ones, including a row-address
+mismatch, which sets INDEX. At most one protocol error is logged per cycle. When the core
+reports two in one cycle, the log takes the first and sets OVERFLOW, whatever VALID was, and
+PROTO_ERR_COUNT counts both. The REASON values are 0 opcode, 1 state, 2 status, 3 repeated beat,
+4 byte enables and 5 unmatched flit (see `Malformed flits`_).
+
+Counters
+~~~~~~~~
+
+The five counters are 32 bits wide and saturate at 0xFFFFFFFF. A write with any PSTRB bit set
+clears a counter, whatever PWDATA holds, and an event in the same cycle is counted from zero, so
+the counter then reads 1 (or 2 for two protocol errors). UE_COUNT counts each uncorrectable or
+row-address event once. RETRY_COUNT counts RetryAck flits sent on ``m_rsp``.
+
+Quarantine table
+~~~~~~~~~~~~~~~~
+
+QUAR_ENTRY0 to QUAR_ENTRY3 show the compared quarantine table of the main core as it is in the
+current cycle. An entry with VALID clear shows REBUILD and SET as the core drives them, which
+software must ignore.
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+The injection registers only describe an injection. Writing 1 to a bit of INJ_ARM (with
+PSTRB[0] set) arms that injection. The arm reaches the injection controller as a one-cycle pulse
+in the cycle after the write completes, together with the fields stored at that time, so the
+fields must be written before the arm. Several bits may be written together, and writing 0
+arms nothing.
+
+Parity
+~~~~~~
+
+CTRL, SCRUB_INTERVAL, IRQ_ENABLE, INJ_ARRAY_SET, INJ_ARRAY, INJ_CMP and INJ_PIPE each keep one
+even-parity bit over their stored fields, and the one-cycle arm pulses keep one more. The parity
+is checked in every cycle. A stored bit that changes without a write, for example by an upset,
+raises the configuration parity error (``cfg_parity_err`` of ``u_regs``) in the same cycle, and
+it stays high until the register is written again, which stores fresh parity. The slice treats
+the error as fatal (cause 2) and stays in the safe state until reset, whatever software writes
+afterwards. A stuck arm pulse is caught the same way.
+
 Observation points
 ------------------
 

@@ -133,12 +133,11 @@ rebuild_queue                Rebuild of a set with the same agent's  requests ch
                              of requests to the set.
 backinv_writeback_race       Allocation into a full set whose        SnpRespData from the write-back
                              victim line has a WriteBack or Evict    buffer written, cancelled data not
-                             in flight, in both orders.              written, busy way never chosen, not
-                                                                     yet written
+                             in flight, in both orders.              written, busy way never chosen
 victim_corrected_error       Single-bit error injected by backdoor   corrected presence used for the
                              into the way that PLRU will choose as   back-invalidation, row rewritten
-                             the victim.                             corrected, latency 8, not yet
-                                                                     written
+                             the victim.                             corrected, latency 8 (unit level
+                                                                     in test-sf-pipe)
 rready_credit_hold           Read misses return while the testbench  RREADY low with beats in the delay
                              withholds m_dat credits.                line, read-data FIFO never
                                                                      overflows
@@ -170,10 +169,13 @@ divergence_fence             Flips one shadow input bit for one      no divergen
                                                                      c+2, other slices unaffected,
                                                                      STATUS and FAULT_CAUSE
 divergence_at_grant          Makes the first divergent cycle the     grant never reaches m_rsp, fence
-                             compare cycle of a PCrdGrant.           and fault timing, not yet written
+                             compare cycle of a PCrdGrant.           and fault timing (see
+                                                                     divergence_at_grant_hit)
 ledger_phases                Divergence in each phase of a           exactly one completion per TxnID,
-                             forwarded read and after CompData.      not yet written (fault manager not
-                                                                     yet built)
+                             forwarded read and after CompData.      checked at random divergence
+                                                                     cycles by test-fault-mgr and
+                                                                     fault_safe_random, the phases not
+                                                                     placed one by one
 reset_x_no_false_divergence  Starts from random register state with  comparator enable after both delay
                              X on the inputs and releases reset.     lines hold post-reset values, fault
                                                                      stays low
@@ -184,9 +186,9 @@ reset_mid_traffic            Resets the node in mid-traffic and      idle output
 apb_registers                Reads and writes every register with    reset values, read-only fields,
                              every PSTRB pattern, then forces a      unmapped addresses, PSLVERR low,
                              configuration parity error.             parity error fatal with FAULT_CAUSE
-                                                                     bit 2, not yet written
-port_buffer_parity           Forces a parity error and a pointer     fence, FAULT_CAUSE bit 1, not yet
-                             mismatch in an AXI port buffer.         written
+                                                                     bit 2 (test-lockstep)
+port_buffer_parity           Forces a parity error and a pointer     fence, FAULT_CAUSE bit 1
+                             mismatch in an AXI port buffer.         (test-lockstep, known failure)
 random_mix                   Constrained-random traffic from all     every home decision and meeting
                              agents on fixed seeds, with             below, victims, retries
                              backpressure on every channel, AXI
@@ -291,10 +293,10 @@ The requirements name five corner cases. Each has a directed test.
 ========================================================  ============================================
 corner case of the requirements                           test
 ========================================================  ============================================
-a back-invalidation racing a write-back of the same line  backinv_writeback_race (not yet written),
-                                                          random_mix
-a corrected error on the chosen victim way                victim_corrected_error (not yet written)
-a divergence in the cycle of a retry-credit grant         divergence_at_grant (not yet written)
+a back-invalidation racing a write-back of the same line  backinv_writeback_race, random_mix
+a corrected error on the chosen victim way                the victim cases of test-sf-pipe
+a divergence in the cycle of a retry-credit grant         divergence_at_grant_hit (known failure),
+                                                          inject_pipe in test-lockstep
 a deferred write to a set that is read two cycles later   deferred_write_read2
 reset released while the shadow's delay line holds X      reset_x_no_false_divergence
 ========================================================  ============================================

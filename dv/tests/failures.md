@@ -1,45 +1,45 @@
 # Top-level test failures
 
-Each entry gives the test and seed, the cycle, what the specification expects and what the node did.
+Each entry gives the test and seed, the cycle, what the specification expects and what the node
+or testbench did. Every test below is listed as known-fail in `dv/tests/tests.txt`. The results
+are from one run of the whole list on the final build (`make test-top`).
 
-- First read or snoop leaves late under load. Every top-level test now checks every pass, with
-  no pass left out while reads are open, ``ARREADY`` is low or ``m_snp`` credits are short.
-  Expected: the first AR or snoop of a pass in cycle t+8, where t is its issue cycle (interface
-  specification, pipeline and latency). Seen, in the scoreboard's cycle count:
-
-  ====================  ====  =====  =====  =============  =========================================
-  test                  seed  slice  issue  first out      case
-  ====================  ====  =====  =====  =============  =========================================
-  retry_general         1     0      1079   AR at +102     burst of misses, 44 late, up to +109
-  retry_copyback        1     0      1079   AR at +102     same burst, 44 late
-  latency_snp_full      1     2      5982   snoop at +12   m_snp credits short, 168 of 592 late, up to +52
-  throughput_ref        1     0      1082   AR at +100     reference traffic, 295 of 5193 late
-  ====================  ====  =====  =====  =============  =========================================
-
-  An AR queued behind one that waits for ``ARREADY`` is due in the cycle after that one is taken.
-  With that rule latency_arready_low, random_mix (seeds 1 and 2) and random_init pass.
-
-  The specification holds such a pass in stage I until the first-snoop queue and the read queue
-  can take it, so no accepted pass waits for ``ARREADY``, a read ID or an ``m_snp`` credit.
-
-- Throughput below target. Tests throughput_ref, throughput_link2, throughput_link3,
-  throughput_allread and throughput_owned, seed 1, slice 0, window of 8,000 cycles after a warm
-  start. First acceptances per cycle are 0.781, 0.781, 0.752, 0.806 and 0.722 against 0.85. The
-  request buffer is full all the time (the fabric never holds an unused ``s_req`` credit), about
-  50 trackers are live on average (57 at most), all 32 read IDs are in use at peak, and the slice
-  sends 550 to 760 RetryAck in the window.
-
-- Divergence never lands on the grant's compare cycle. Test divergence_at_grant, seed 1, slice 0.
-  A PCrdGrant of class 0 to cluster 1 is compared in cycle 4343 (port cycle 4344), and the
-  shadow's ``s_req_valid`` is inverted at leads of 0 to 7 cycles before that cycle in eight
-  rounds from reset. Expected: one round whose first divergent cycle is the grant's compare
-  cycle, so that the fence of that cycle is seen to stop the grant (interface specification,
-  safe state). Seen: the first divergent cycle falls 2 to 5 cycles after the force and lands 1
-  to 5 cycles before or 3 cycles after the compare cycle (for example force 4340, divergence
-  4342, grant compared 4343), and the grant's own compare cycle moves by a few cycles between
-  rounds. In every round the outputs are low from the cycle after the divergence, the fault
-  line rises in the next cycle and no PCrdGrant leaves the slice. This is a limit of the
-  injection point, not a design fault.
+- Throughput below target. throughput_ref and throughput_link2 0.751, throughput_link3 0.721,
+  throughput_allread 0.763, throughput_owned 0.709, against 0.85 (interface specification,
+  Pipeline and latency). Every pass in these runs measured 8 cycles. See the stage I table below.
+- Core checkers after the safe state. fault_safe_force seed 1 (cycle 5135, slice 0),
+  fault_safe_random seeds 5 and 6 (cycles 12519 and 3655, slice 3) and divergence_at_grant_hit
+  seed 1 (cycle 7367, slice 0): `a_rsp_credit_wrap` or `a_dat_credit_wrap` of the main core's snoop
+  unit fires some cycles after the divergence. The fenced cores keep running and their credit
+  counters are no longer fed, so these checkers should be disabled once the slice is fenced.
+  Expected: no checker fires. Seen: the simulation stops at the assertion.
+- Acceptance seen twice around a divergence. fault_safe_random seeds 1, 2 and 3 (cycles 3463,
+  4006 and 4914): the scoreboard sees a request accepted again on a second tracker near the
+  divergence and reports ACCEPT. Not yet settled whether the probe or the scoreboard is wrong.
+- Shadow-input force off the grant cycle. divergence_at_grant seed 1, cycle 2417: outputs are
+  active in cycle c+2. The corner case is hit by divergence_at_grant_hit with the pipeline
+  injection, and by `inject_pipe` in `test-lockstep`.
+- Exclusive CleanUnique never completes. excl_race (cycle 2000, slice 0, agent 2, line 0x5050),
+  excl_intervening_write (cycle 2405, slice 3) and excl_backinv (cycle 6023, slice 2): an exclusive
+  CleanUnique gets no final response the scoreboard accepts. Expected: Comp with EXOK or EXFAIL and
+  the CompAck (interface specification, Exclusives).
+- Quarantined sets checked too strictly. inj_array_double_write (cycle 1459, slice 3) and regs_irq
+  (cycle 1512, slice 2): after a double-bit injection the node broadcasts a forwarding snoop to
+  every cluster, as specified, and the scoreboard reports SNP_TARGET. ecc_latency (cycle 1826),
+  ue_set_traffic (cycle 1796), ue_then_readunique (cycle 1229) and ue_two_sets (cycle 1412):
+  the scoreboard reports "forward refused" for a read in a quarantined set.
+- Register cases. regs_logs_counters, seed 1, cycle 1195, slice 1: AXI_LOG reads 0x21 where the
+  register model expects 0x23. regs_pslverr, seed 1, cycle 1044, slice 0: a write to unmapped
+  offset 0x01C completes without PSLVERR (the register unit test sees PSLVERR for the same
+  offset, so the top-level path is to be checked). regs_write_strobe (cycle 3700), scrub_ce (cycle
+  4201) and scrub_ue (cycle 4204): no progress for 3000 cycles with 2 items outstanding.
+- No force point. fault_portbuf_parity, fault_cfg_parity and regs_cfg_parity need a force point
+  for a port-buffer parity or pointer error and for a stored configuration bit, and
+  regs_counter_saturation needs a way to preset a counter. The specification names none yet.
+- Lockstep unit test `port_buffer_parity` (`make test-lockstep`, every seed): after an AR or W
+  port-buffer entry is corrupted, no fault line rises. The case passed with an eight-entry AR
+  buffer and fails since the AR buffer has sixteen entries. It runs as a listed known failure and
+  the other cases run on every seed with `+skip_port_buffer_parity`.
 
 ## Stage I issue slots
 
@@ -91,88 +91,25 @@ retry counted as a taken tracker. A backlog of owed retries drains only as fast 
 RetryAck and PCrdGrant, so while it lasted every new request was refused and added to it. The
 design now counts at most four owed retries as held. That version has passed the unit tests but has
 not yet been measured at the top level.
-- No force point for port-buffer and configuration parity errors. Tests fault_portbuf_parity,
-  fault_cfg_parity and regs_cfg_parity, any seed. Expected: a testbench force that raises a
-  parity or pointer error in one AXI port buffer of a chosen slice, and one that flips a stored
-  bit of each configuration register (CTRL, SCRUB_INTERVAL, IRQ_ENABLE, INJ_ARRAY_SET,
-  INJ_ARRAY, INJ_CMP, INJ_PIPE and the arm pulses), each named in the interface specification,
-  section Observation points, so that the tests can check the safe state with causes 1 and 2.
-  Seen: the specification lists no such signal, so the tests stop with an error at cycle 0
-  after reset.
 
-- No way to reach counter saturation. Test regs_counter_saturation, any seed. Expected: a
-  specified way to preset a counter near 0xFFFFFFFF (a force point on the counter or a test
-  write), so that saturation can be checked. Seen: counters can only be cleared, and 2^32
-  events cannot be simulated.
+The final design (owed retries capped, eviction gate, testbench agents that resend at once and a
+warm window), built with `make build/tb/obj/tb_top`, gave these shares in `throughput_ref`, seed
+1, slice 0 (9,279 cycles, 662 RetryAcks sent beside the issue pick):
 
-Runs below are of this branch with the fault and register branches merged (no other change).
+| cause | cycles | share |
+|---|---|---|
+| new request issued | 6,743 | 0.727 |
+| replay issued | 405 | 0.044 |
+| buffer empty, no replay | 106 | 0.011 |
+| only heads refused by class | 761 | 0.082 |
+| snoop age hold | 0 | 0.000 |
+| no spare `m_snp` credit | 222 | 0.024 |
+| late-read age hold | 4 | 0.000 |
+| no spare read ID or AR entry | 813 | 0.088 |
+| blocked by bank or set | 225 | 0.024 |
 
-- Register injection and event ports unconnected in the merged slice. Every injection test and
-  every fault_safe_random seed (1 to 6), for example inj_pipe_main_cycle, seed 3, slice 3, and
-  divergence_at_grant_hit, seed 1, slice 0 (GRANT trigger armed, grant compare cycle 3978
-  expected). Expected: the armed injection fires, the slice diverges and enters the safe state
-  (interface specification, fault injection). Seen: no divergence within 1,000 to 3,000 cycles,
-  and STATUS, IRQ_STATUS, the logs, the counters and the quarantine entries read non-zero values
-  right after reset (for example STATUS 0x00000e21 and CE_COUNT 0x000005e0 on slice 1 in
-  inj_array_single_write, seed 1, cycle 1516, where STATUS 0x00000101 and CE_COUNT 1 are
-  expected). The build reports 38 unconnected pins on ``u_regs`` in the slice (the ``ev_*``,
-  ``quar_*``, ``inj_*``, ``inj_fired``, ``cmp_test_seen`` and ``irq`` ports), so the
-  register and injection results say nothing yet about either block on its own.
-
-- Unmapped offsets answer without PSLVERR. Test regs_pslverr, seed 1, slice 0, cycle 1044:
-  a write to offset 0x01C. Expected: PSLVERR high, read data zero and no change (interface
-  specification, registers). Seen: PSLVERR low on every unmapped offset of every slice.
-
-- Core checker fires after the safe state. Test fault_safe_force, seed 1, slice 0. The shadow
-  input is forced, the divergence is at cycle 2524 and the fault line rises in 2525. Expected:
-  the slice stays in the safe state until reset with every checker quiet. Seen:
-  ``u_core_main.u_snoop.u_snoop_sva.a_rsp_credit_wrap`` fails in cycle 5145 and the simulation
-  stops. Seed 2 passes with termination 105 cycles against a bound of 264.
-- Exclusive tests not run against monitors. Tests excl_race, excl_intervening_write,
-  excl_two_slices, excl_backinv and excl_silent_store, seed 1. The branch that builds the monitors
-  in the tracker conflicts with the snoop-filter pipeline branch in ``chx_slice_core``, so the
-  build of these tests has no monitors, and the specification says every exclusive store then
-  fails. Expected: EXOK wherever the reference model's monitor holds (interface specification,
-  exclusives). Seen: not run.
-
-- Two texts of the exclusive rules disagree. The snoop-filter pipeline's and the tracker's
-  versions of the interface specification, section Exclusives, differ in these cases, and the
-  reference model follows the first until one text is chosen:
-
-  ==========================================  =========================  ===========================
-  case                                        snoop-filter pipeline      tracker
-  ==========================================  =========================  ===========================
-  status of home CompData for an exclusive    EXOK                       OK
-  read
-  failed exclusive CleanUnique                Comp EXFAIL, state E       Comp EXFAIL, state I,
-                                              ignored, no CompAck        CompAck sent
-  ReadShared granted E                        clears other monitors      no change
-  exclusive CleanUnique, requester absent     passes as ReadUnique       fails
-  own monitor after a passing store           not stated                 cleared
-  ==========================================  =========================  ===========================
-
-  The ReadShared row matters. With the tracker's text, an I/O agent reads X exclusively while no
-  cluster holds it, cluster 1 reads X and is granted E, stores without telling the home, and the
-  I/O agent's exclusive WriteUnique still passes and overwrites that store. This is the case of
-  design review row 5 with a ReadShared in place of the exclusive read's own snoop. The message
-  model finds it when the ReadShared rule is taken out of the monitor clearing (on a copy): the
-  assertion that a passing exclusive store finds no later store of another agent fails after 15
-  steps and 145,922 states (I/O exclusive ReadOnce from memory, cluster 0 ReadShared granted E,
-  silent store, exclusive WriteUnique passes). The reference model takes the outcome of the
-  absent-requester CleanUnique from the completion.
-
-- Tag-error counters and logs do not follow the injections. Seed 1 on the merge of the
-  snoop-filter pipeline, fault and register branches (interface specification, array test,
-  counters, error logs). ce_writeback, slice 2, cycle 1216: after a row stored with one flipped
-  bit is read, expected CE_COUNT 1 and CE_LOG set 90, seen CE_COUNT 0 and CE_LOG clear.
-  ecc_latency, slice 1, cycle 2108: expected CE_COUNT 2 and UE_COUNT 2, seen 2096 and 0.
-  ue_own_pass, slice 1, cycle 1214: expected UE_COUNT 1 and QUAR_COUNT 1, seen 0 and 2. Not yet
-  settled whether the merge, the design or the register offsets in the test are at fault.
-  ue_then_readunique, cycle 21603: no round of 16 showed a broadcast, so the error never hit the
-  shared line's way, and no stale sharer was seen. ue_set_traffic and ue_two_sets not run.
-
-- Protocol model with cluster exclusives runs past its limit. ``make model-protocol`` with
-  exclusive pairs of cluster 0 as well as the I/O agent (constant CL_EXCL) passed about 820,000
-  states without an error and was stopped by its 300-second time-out with about 67,000 states
-  still queued. With the I/O agent's pairs alone it finishes: 1,007,175 states in 262 seconds, no
-  error.
+All 5,037 passes with a first snoop or AR measured 8 cycles. First acceptances were 0.751 per
+cycle, with 48.5 trackers live on average (at most 57), 24.6 read IDs (at most 32) and 13.6 write
+IDs (at most 16). The two largest causes are structural: a request that may read memory reserves
+a read ID and an AR entry, and 75% of the mix may read while about 25% does, and the general class
+is near its limit of 55 trackers.
