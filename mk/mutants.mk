@@ -1,6 +1,6 @@
 # Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each run on its own copy of the tree
 
-MUTANT_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 
 # binaries of each test command, built before the run so that a build error is no kill
 MUTANT_BUILD_test-tracker  = $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)

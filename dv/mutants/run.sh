@@ -10,7 +10,7 @@ if [[ ${1:-} == --record ]]; then
   record=1
   shift
 fi
-export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
 jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 [[ -r $table ]] || { echo "no $table"; exit 1; }
 rm -rf "$out"

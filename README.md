@@ -11,20 +11,22 @@ behind, and compares every output before it leaves the slice.
              |     |       |                      ^     ^     ^           ^          |
              v     v       v                      |     |     |     port buffers     |
         +-------------------------+         +------------------------------------+  |
-        |        input tap        |         |   port registers, fence, compare   |<-+
+        |  input tap, injection   |         | port registers, fence, compare     |<-+
         +----+----------------+---+         +---^----------------------------^---+
-             |                |                  |                            |
-             |          2-cycle delay      2-cycle delay                      |
+             |                |                  |        fault manager       |
+             |          2-cycle delay      2-cycle delay  (ledger, safe state) |
              v                v                  |                            |
       +-------------+   +-------------+          |                            |
       |  main core  |   | shadow core |----------+----------------------------+
       +-------------+   +-------------+
-        ingress, SF pipeline, tag codec, tracker, snoop unit, AXI manager
+        ingress, SF pipeline, quarantine, scrubber, tag codec, tracker, exclusive
+        monitors, snoop unit, AXI manager
              |  read address (undelayed)                compared row writes
              v                                                   |
       +----------------------------------------------------------v---+
       |   tag RAM: 4 banks x 3 fakeram7_256x256, set index per word   |
       +---------------------------------------------------------------+
+                     APB registers, logs, counters (one window per slice)
 ```
 
 The specification is `doc/interface.rst`, the design is described in `doc/architecture.rst` and
@@ -34,32 +36,46 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
 ## Features that work now
 
 - Full-size slice: 16-entry request buffer with per-agent order, issue choice with the bank ring
-  and same-set rule, tracker classes with RetryAck and class-tagged PCrdGrant.
+  and same-set rule. Stage I reserves an `m_snp` credit, and for a request that may read memory
+  a read ID and an AR port-buffer entry, before it accepts a request, so every first snoop or
+  first AR reaches its port 8 cycles after acceptance. Deferred snoops and late reads take only
+  spare resources, with 32-cycle age holds. RetryAck and PCrdGrant use their own picks beside
+  the issue pick, owed retries hold at most four trackers, and evictions never take a tracker
+  promised to a resend.
 - Eight-stage directory pipeline with no stall after issue, 16 Hsiao (42,35) decoders with
   in-line correction, stored set-index check, PLRU parity, pending-row bypass of the deferred
   row writes, tree PLRU with a busy-way mask and back-invalidation of victims.
+- Set quarantine: a four-entry table per core. A set with an uncorrectable entry or a row-address
+  mismatch enters it, and a miss in a quarantined set broadcasts to every cluster and never
+  reads memory. A set that finds the table full is a fatal fault.
+- Scrubber: walks all sets at SCRUB_INTERVAL in issue slots nothing else uses, writes corrected
+  rows back and quarantines a set with an uncorrectable entry.
+- Exclusive monitors (one per agent), exclusive reads that never leave another agent unique,
+  exclusive CleanUnique and WriteUnique with EXOK and EXFAIL.
 - Every request flow of the specification: forwarding reads, the Owned state, two-phase
   ReadUnique and CleanUnique, CleanUnique served as ReadUnique, WriteBack with cancelled data,
   Evict, WriteUnique (full, partial, ordered), error completions for wrong-slice requests and
-  AXI read errors.
+  AXI read errors, malformed flits consumed as errors (write data checked against its request's
+  opcode) and protocol-error reports for every flit, unmatched ones included.
 - 64-entry tracker with a line CAM, hazard chains (including a link in the cycle the tail ends),
   waits on outstanding memory writes and registered action ports.
 - Snoop unit with first-snoop priority, two-lane response collection and data slots that merge
   snoop and requester bytes in either order. AXI manager with 32 read and 16 write IDs, an
-  outstanding-write table and RREADY accounting.
-- Lockstep shell: input tap, shadow reset delay, output delay, grouped comparator, fence in the
-  divergent cycle and fault line in the next, comparator enable after reset, AXI port buffers
-  with parity and duplicated pointers, deferred row writes, RREADY and BREADY held low until the
-  compared `core_ready`.
-- Fault manager: classification of the four fatal events, a ledger built from compared events
-  and port inputs (tracker entries, a mirror of the request buffer, owed retries, port credits),
-  and the safe state: error completions on `m_rsp` and `m_dat` side by side, owed PCrdGrants,
-  credits on every inbound channel, AXI valids kept until their handshake, write bursts
-  completed with WSTRB zero.
-- Fault injection: array test (write or read target), comparator test (recorded or fencing) and
-  pipeline test (count or GRANT, SNOOP, ACC trigger), verified in the shell unit test with the
-  controls forced, because the registers do not drive them yet.
-- APB registers (ID, CTRL, SCRUB_INTERVAL, STATUS, FAULT_CAUSE) with parity on configuration.
+  outstanding-write table and RREADY accounting. RREADY and BREADY stay low until the sweep ends.
+- Lockstep shell: input tap, shadow reset delay, output delay, twelve compare groups, fence in
+  the divergent cycle and fault line in the next, comparator enable after reset, AXI port
+  buffers (AR 16 entries) with parity and duplicated pointers, deferred row writes.
+- Fault manager: classification of the four fatal events, a ledger built only from compared
+  events and port inputs, and the safe state: error completions on `m_rsp` and `m_dat` side by
+  side, owed PCrdGrants, credits on every inbound channel, AXI valids kept until their
+  handshake, write bursts completed with WSTRB zero, R and B always accepted.
+- Fault injection over APB: array test (one or two bits of a chosen set and way, on the next row
+  write or read), comparator test (recorded, or fencing), pipeline test (one input bit of either
+  copy, after a cycle count or on the next PCrdGrant, snoop or acceptance).
+- APB window per slice: control, status, first and seen fatal causes, interrupt enable and
+  status (write 1 to clear) with `irq`, corrected, uncorrectable, AXI and protocol error logs
+  with overflow, five saturating counters, the quarantine table, parity on every configuration
+  register, PSLVERR on unmapped offsets.
 
 ## Measured results
 
@@ -67,114 +83,123 @@ Figures below were measured in this checkout on one machine. Targets are the req
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| acceptance to first snoop or AR, resource free | constant, at most 10 cycles | 8 cycles for every pass (160 of 160) | `test-top` (`latency_constant`) |
-| same, under the reference mix | constant | 2,732 of 2,846 passes at 8 cycles, the rest 16 to 106 cycles (see known issues) | `test-top` (`throughput_ref`) |
-| clean versus corrected-error lookup | zero variance | same decision in the same cycle | `test-sf-pipe` |
-| divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`), `test-lockstep` |
-| divergence to fault line | within 2 cycles | next cycle | `test-top` (`divergence_fence`), `test-lockstep` |
-| divergence to the last final response of a request in flight at the divergence, at the agent | 64 cycles plus the memory bound | 41 to 44 cycles over seeds 1 to 5 (about 50 trackers live, 2-cycle links, no memory reads involved) | `test-fault-mgr` |
-| same, for requests retried before the divergence (grant, resend, completion) | 64 cycles plus the memory bound | 314 to 327 cycles with about 100 retries owed | `test-fault-mgr` |
-| divergence placed in the compare cycle of a PCrdGrant by the pipeline test | that cycle | that cycle in both GRANT rounds per seed | `test-lockstep` (`inject_pipe`) |
-| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.42 | `test-top` (`throughput_ref`) |
-| same, 3-cycle link | at least 0.85 | 0.36 | `test-top` (`throughput_link3`) |
-| same, every miss a memory read | at least 0.85 | 0.46 | `test-top` (`throughput_allread`) |
-| trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 25.5/40, 14.7/28, 7.3/16 | `test-top` (`throughput_ref`) |
+| acceptance to first snoop or AR at the port | constant, at most 10 cycles | 8 cycles for all 57,147 passes with one, over the 85 runs of the list | `test-top` (every test) |
+| same, with ARREADY low for stretches and nearly full `m_snp` buffers | constant | 8 cycles (see known issues for ARs queued behind an unaccepted AR) | `test-top` (`latency_arready_low`, `latency_snp_full`) |
+| clean, corrected and uncorrectable lookups | zero variance | same decision cycle and same first-snoop cycle | `test-sf-pipe` |
+| divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep` |
+| divergence to fault line | within 2 cycles | next cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep` |
+| divergence to the last final response, random traffic | 64 cycles plus the memory bound | worst 222 cycles (`inj_cmp_fence`) over the safe-state and injection tests that ran to the end | `test-top` (`fault_safe_random`, `inj_*`, `fault_reset_safe_state`) |
+| same, requests retried before the divergence | 64 cycles plus the memory bound | 314 to 327 cycles with about 100 retries owed (see known issues) | `test-fault-mgr` |
+| divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle in both GRANT rounds of each seed | `test-lockstep` (`inject_pipe`) |
+| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.751 | `test-top` (`throughput_ref`) |
+| same, 3-cycle link | at least 0.85 | 0.721 | `test-top` (`throughput_link3`) |
+| same, every miss a memory read | at least 0.85 | 0.763 | `test-top` (`throughput_allread`) |
+| same, dirty holders raised | at least 0.85 | 0.709 | `test-top` (`throughput_owned`) |
+| trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 48.5/57, 24.6/32, 13.6/16 | `test-top` (`throughput_ref`) |
 | Hsiao (42,35) H-matrix over GF(2) | single errors corrected, double detected | 992 checks passed | `test-ecc` |
-| Murphi message model | no error | 1,007,175 states in 262 s, no error (I/O agent's exclusive pairs in) | `model` (`model-protocol`) |
+| Murphi message model with exclusive monitors (I/O agent pairs) | no error | 1,007,175 states, no error | `model` (`model-protocol`) |
 | Murphi pipeline model | no error | 338,776 states, no error | `model` (`model-pipeline`) |
 | stuck-at faults detected or unobservable (Kyupy) | at least 99% | not run | none yet |
+| CI wall time, `bash .ci/run` on a clean clone, 8 cores | about 10 minutes | CI_TIME | `.ci/run` |
 
-Synthesis (`make synth`) and layout have not been run, so no timing figure exists yet.
+Synthesis (`make synth`) did not finish in the time available, so no timing figure exists yet
+(see known issues).
 
 ## Known issues
 
-Features not yet built:
+Targets missed and features not yet built:
 
-- Exclusive monitors, the quarantine table with set rebuild (SnpCleanInvSet), the scrubber's
-  background walk, syndrome logs and error counters. `irq` follows `fault` until
-  recoverable-error interrupts exist.
-- The injection registers and the compared error events are not connected to `chx_regs` yet:
-  `chx_slice` ties the injection controls to zero and the new core event outputs
-  (`ev_axi_err_id`, `ev_proto_err_*`, `ev_quar_overflow`, `quar_*`) to zero for both copies until
-  those ports exist. FAULT_CAUSE shows three of the four cause bits (quarantine overflow is not
-  readable).
-- Coverage and formal targets, Kyupy fault simulation, synthesis and layout runs.
-- The mutant run is not yet part of CI, because each of the 30 rows rebuilds its unit test and
-  the whole run took over 30 minutes here. Rows m01 to m17 and m19 to m21 were run on this
-  design and all were killed, but m08 and m16 ran while other builds were being stopped, so
-  those two results are not trusted. Rows m18 and m22 to m30 have not run.
+- Throughput is 0.751 requests per cycle per slice in `throughput_ref` and 0.721 with a 3-cycle
+  link, against 0.85, after two rounds of work on stage I and the testbench agents. In the
+  reference mix stage I issues in 77% of cycles. It is held for want of a spare read ID or AR
+  entry in 8.8% of cycles, because 75% of requests may read memory and reserve one while only
+  25% do, and heads are refused by tracker class in 8.2%, with 48.5 trackers live on average.
+  The testbench agents also changed: with resends sent as soon as the grant arrives and a warm
+  window, the earlier design measured 0.781 but sent 295 of 5,193 first ARs late. The stage I
+  idle-cause table is in `dv/tests/failures.md`.
+- An AR queued behind an AR that memory has not yet accepted can only be presented in the cycle
+  after that handshake. The specification and the latency check count that cycle as on time,
+  so the 8-cycle figure holds for ARs only while memory accepts them.
+- Requests that were retried before a divergence end only after a grant, a resend and an error
+  completion, two `m_rsp` flits each, so with about 100 retries owed the last ends about 320
+  cycles after the divergence (`test-fault-mgr`), against 64 plus the memory bound.
+- The set rebuild with SnpCleanInvSet is not built, so a quarantined set stays quarantined until
+  reset and a fifth set with an uncorrectable entry is fatal.
+- Coverage and formal targets, Kyupy fault simulation, synthesis and layout runs are not done.
+  A full-size slice synthesis was still in Yosys coarse synthesis when it was stopped.
+- MUTANT_LINE
 
-Failing tests and missed figures (all in `dv/tests/tests.txt` as known-fail, which CI reports
-but does not fail on):
+Failing tests (all in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on,
+each with its short case in `dv/tests/failures.md`):
 
-- Throughput is 0.36 to 0.46 requests per cycle per slice against 0.85. Once the general tracker
-  reserve is reached, every new general request is retried while a retry is owed, so each
-  request costs two `m_rsp` flits and the slice stays in retry mode. The testbench also starts
-  the window cold and queues resends behind its backlog. One round of RTL fixes raised the
-  figure from 0.29.
-- In bursts of misses some first ARs leave 16 to 106 cycles after acceptance while reads wait for
-  a read ID. The monitor counts the resource as free from a 16-cycle window, so it is not yet
-  settled whether the design or the monitor is wrong (`retry_general`, `retry_copyback`,
-  `throughput_*`). One first AR in `random_mix` seed 2 leaves at 9 cycles.
-- `malformed_beat`: the design ends the write with Comp FAULT as specified, and the scoreboard
-  still reports the malformed beat as an early release.
-- The tracker unit test case in which a waiter that recorded no way of its own should take over
-  the released head's way fails. It runs on its own as a listed known failure of
-  `test-tracker`, and the other tracker cases run without it.
-- `divergence_at_grant`: the forced divergence lands 1 to 5 cycles off the grant's compare
-  cycle, so the corner case of a divergence in the grant's own cycle is not yet hit at the top
-  level. Fence and fault timing hold in every round. The pipeline injection places it exactly in
-  the shell unit test (`inject_pipe`).
+- `throughput_ref`, `throughput_link2`, `throughput_link3`, `throughput_allread`,
+  `throughput_owned`: below 0.85, as above.
+- `fault_safe_force` seed 1, `fault_safe_random` seeds 5 and 6, `divergence_at_grant_hit`: a
+  credit checker of the fenced main core's snoop unit fires after the divergence. The checkers
+  should be disabled once the slice is fenced.
+- `fault_safe_random` seeds 1, 2 and 3: the scoreboard sees a request accepted on a second
+  tracker around the divergence. Not yet settled whether the probe or the scoreboard is wrong.
+- `divergence_at_grant`: the shadow-input force lands off the grant's compare cycle. The corner
+  case is hit by `divergence_at_grant_hit` with the pipeline injection (which then stops on the
+  checker above) and by `inject_pipe` in `test-lockstep`.
+- `excl_race`, `excl_intervening_write`, `excl_backinv`: an exclusive CleanUnique gets no final
+  response that the scoreboard accepts.
+- `inj_array_double_write`, `regs_irq`, `ecc_latency`, `ue_set_traffic`, `ue_then_readunique`,
+  `ue_two_sets`: the scoreboard rejects the specified broadcast of a quarantined set.
+- `regs_logs_counters` (AXI_LOG RESP field), `regs_pslverr` (no PSLVERR on a write to 0x01C at
+  the top level), `regs_write_strobe`, `scrub_ce`, `scrub_ue` (no progress for 3,000 cycles).
+- `fault_portbuf_parity`, `fault_cfg_parity`, `regs_cfg_parity`, `regs_counter_saturation`: the
+  specification names no force point for these errors and no way to preset a counter.
+- `test-lockstep` case `port_buffer_parity`: no fault line after a corrupted AR or W entry since
+  the AR buffer grew to sixteen entries. It runs as a listed known failure.
 
 Weaknesses found by reasoning, not by a failing test:
 
-- A pass that finds an uncorrectable tag broadcasts its snoops but records no entry for the
-  line, so until quarantine exists a later writer will not snoop that copy.
 - A malformed requester beat can leave its good beat's bytes in a slot that also holds dirty
-  snoop data, and those bytes reach memory. The tracker accepts any write opcode for any write.
-- Requests that were retried before a divergence end only after a grant, a resend and an error
-  completion, two `m_rsp` flits each, so with about 100 retries owed the last ends about 320
-  cycles after the divergence in `test-fault-mgr`, against 64. Requests in flight end within
-  44 cycles there. The top-level tests do not yet measure termination.
+  snoop data, and those bytes reach memory. Fixing it needs a separate snoop byte store per data
+  slot (about 32k flops per core).
+- A response whose opcode is not a snoop answer or CompAck, sent to a waiting tracker, is dropped
+  as unmatched instead of being consumed as malformed, so that transaction waits. The STATE field
+  of snoop answers is not checked, and snoop answers are matched by count, not by sender.
 - A kept AXI valid keeps its payload even when a port-buffer parity error corrupted it, so a
-  corrupt AR, AW or W beat that was presented in the fencing cycle still reaches memory.
-- The ledger's mirror holds 20 requests. It relies on the ingress queueing at most two RetryAcks
-  behind a freed buffer entry; a mirror overflow is only caught by an assertion.
-- The fault manager's CompAck-expected marks are kept for the `drained` probe only; the
-  fault manager takes and drops every inbound flit whatever the marks say.
+  corrupt AR, AW or W beat presented in the fencing cycle still reaches memory.
+- The ledger's mirror holds 20 requests and relies on the ingress queueing at most two RetryAcks
+  behind a freed buffer entry; an overflow is only caught by an assertion.
+- One even-parity bit per configuration register misses an even number of flipped bits, and an
+  upset that sets an INJ_ARM bit still sends its one-cycle pulse.
+- A scrub pass can hold back a request to the same set, or to the same bank seven cycles later,
+  by one cycle before acceptance.
 - Both CompData beats carry FAULT only while memory interleaves at most seven read bursts.
-- Flits whose TxnID names no tracker are dropped without a protocol-error event.
-- Stage I, stage D and the comparator-to-port path are long for 400 MHz and have not been timed.
-- The tracker unit test at full size builds slowly (about 190 MB of generated C++), which
-  dominates CI time.
+- Stage I now also uses credits returned in the same cycle, and stage I, stage D and the
+  comparator-to-RAM path are long for 400 MHz. None of them has been timed.
 
 ## Build and test
 
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `bash .ci/run` installs the Python packages it needs (galois, in a virtual environment under
-`build/`) and runs the same targets, several side by side, ending with a `N passed, N failed` line. It needs
-Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make on the PATH.
+`build/`) and runs the same targets, several side by side, ending with a `N passed, N failed`
+line. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make on the PATH.
 
 | target | what it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on each unit, the core at full and reduced size, and the whole node |
-| `test` | unit testbenches (SF pipeline, tracker, snoop and AXI, lockstep shell with fault injection, fault manager, tag RAM), the reference-model self-test, the Hsiao check over GF(2) and the top-level test list `dv/tests/tests.txt` |
+| `lint` | Verilator `-Wall` and slang on each unit, the core at full and reduced size, the registers and the whole node |
+| `test` | unit testbenches (SF pipeline with quarantine, scrub and exclusive cases, tracker at 8 entries, snoop and AXI, lockstep shell with fault injection, fault manager, registers, tag RAM), the reference-model self-test, the Hsiao check over GF(2) and the top-level test list `dv/tests/tests.txt`, four tests side by side |
 | `elab` | Yosys reads the whole node and fails on any latch, combinational loop, undriven or multiply driven net |
+| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome, each on a copy of the tree, checked against that outcome |
 | `model` | the two Murphi models in `dv/model/` (needs `apt-get install rumur`, not in CI) |
-| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree (not yet in CI, see known issues) |
-| `synth` | the ASAP7 flow with `syn/config.mk` (not in CI) |
+| `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | `chx_defines.vh`, `chx_hsiao.vh`, file lists, `core/` (one slice copy), `shell/` (lockstep shell, registers, slice, top), `ram/` (tag RAM and macro wrapper), `sim/` (simulation model of the macro) |
+| `rtl/` | `chx_defines.vh`, `chx_hsiao.vh`, file lists, `core/` (one slice copy), `shell/` (lockstep shell, fault manager, fault injection, registers, slice, top), `ram/` (tag RAM and macro wrapper), `sim/` (simulation model of the macro) |
 | `dv/` | `tb/` (class-based top-level testbench), `ref/` (directory model and scoreboard), `sva/` (bound checkers), `unit/` (unit testbenches), `model/` (Murphi), `ecc/` (H-matrix generator and check), `mutants/`, `tests/` |
 | `doc/` | specification, architecture, design review, test plan |
-| `syn/` | flow configuration and constraints |
+| `syn/` | flow configuration, constraints and the timing report script |
 | `sw/` | register header |
