@@ -127,7 +127,13 @@ Targets missed and features not yet built:
   reset and a fifth set with an uncorrectable entry is fatal.
 - Coverage and formal targets, Kyupy fault simulation, synthesis and layout runs are not done.
   A full-size slice synthesis was still in Yosys coarse synthesis when it was stopped.
-- MUTANT_LINE
+- The mutant table keeps its 30 rows of deliberate test bugs. On this design 21 are killed (12 by
+  `test-snpaxi`, 6 by `test-tracker`, 2 by `test-lockstep`, 1 by `test-sf-pipe`) and run in CI
+  against their recorded outcome. Seven lines are gone after the redesign (m02, m09, m12, m13,
+  m15, m17, m24), so only 23 rows can still be applied and a new draw must add rows. Rows m04 and
+  m29 (late-read handshake and tracker number in the AXI manager) end in a wall-clock time-out of
+  `test-snpaxi`, which is no kill: that testbench needs a cycle watchdog, and neither row has a
+  new test or an equivalence proof yet.
 
 Failing tests (all in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on,
 each with its short case in `dv/tests/failures.md`):
