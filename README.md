@@ -100,7 +100,7 @@ Figures below were measured in this checkout on one machine. Targets are the req
 | Murphi message model with exclusive monitors (I/O agent pairs) | no error | 1,007,175 states, no error | `model` (`model-protocol`) |
 | Murphi pipeline model | no error | 338,776 states, no error | `model` (`model-pipeline`) |
 | stuck-at faults detected or unobservable (Kyupy) | at least 99% | not run | none yet |
-| CI wall time, `bash .ci/run` on a clean clone, 8 cores | about 10 minutes | CI_TIME | `.ci/run` |
+| CI wall time on a clean clone, 8 cores | about 10 minutes for lint, test and elab, half an hour with mutants | 11 min 41 s for `bash .ci/run` before the mutant outcomes were recorded, and 14 min 24 s for `make mutants` alone with every row recorded (30 as recorded); the two were not measured as one run | `.ci/run`, `mutants` |
 
 Synthesis (`make synth`) did not finish in the time available, so no timing figure exists yet
 (see known issues).
