@@ -518,6 +518,15 @@ set cannot have a tracker of its class, the home answers RetryAck with PCRDTYPE 
 class and counts one retry owed to that agent for that class. The request is dropped and must be
 sent again.
 
+A slice owes at most 4 retries of each class at a time, counting the retries that are not yet
+granted. A first send that cannot have a tracker while its class already has 4 retries owed is
+held in the request buffer, neither accepted nor retried. A held request no longer keeps its
+agent's later requests waiting, so they can be accepted past it, just as past a retried request.
+It is accepted as soon as its class admits it, or answered RetryAck once its class owes fewer
+than 4 retries, whichever comes first. Which of an agent's held requests goes first is free. When
+the buffer fills with held and waiting requests, the slice returns no ``s_req`` credit, so the
+fabric's request credits run out.
+
 Whenever a tracker of a class is available and retries of that class are owed, the home sends
 PCrdGrant of that class to the next owed agent in round-robin order and reserves the tracker (see
 `Trackers and classes`_). RetryAck and PCrdGrant are sent beside the issue of passes and never
@@ -902,7 +911,8 @@ general PCrdGrant sent            a general retry is owed and ``available`` is a
 copy-back PCrdGrant sent          a copy-back retry is owed and ``available`` is above 5
 ================================  ==============================================================
 
-A first send that is not admitted gets RetryAck. At most one PCrdGrant is sent per cycle, and when
+A first send that is not admitted gets RetryAck, or is held while its class owes 4 retries (see
+`Retry and PCrdGrant`_). At most one PCrdGrant is sent per cycle, and when
 both classes could have one they take turns. A first send is judged after the PCrdGrant of its
 cycle has been counted. While a retry is owed, a new request therefore always leaves a tracker for
 the next grant, and grants go out at the rate ``m_rsp`` allows. Once trackers beyond the held ones
@@ -1083,6 +1093,17 @@ later. The agent resends each granted request with ALLOWRETRY clear, and the res
 completion like any new request. A retried request therefore ends only after the grant, its
 resend and its completion, which takes two ``m_rsp`` flits for each retry owed at ``c``. An entry
 that waits on a forward adds the agent's snoop response time.
+
+The worst case is bounded as follows. The ledger holds at most 63 tracker entries or promised
+resends that still need an error completion (every tracker but the scrubber's), the mirror at most
+16 buffered requests, and at most 8 retries are owed (4 per class, RetryAcks still queued in the
+core included), each of which needs a PCrdGrant and then a completion of its resend. That is at
+most 87 error completions and 8 grants. When every one of them is a write or a copy-back, all 95
+flits use ``m_rsp`` and the last one leaves about 97 cycles after ``c``. When most of them are
+reads, as in the reference traffic, ``m_dat`` carries the reads and both channels together empty
+in about 65 cycles. Note that even with no retry owed, 79 Comp flits on ``m_rsp`` cannot all leave
+within 64 cycles, so the worst case uses part of the memory model's response bound (at least the
+120-cycle memory latency of `Reference traffic`_) whatever the retry rules are.
 
 Every transaction of the slice terminates within 64 cycles of ``c`` plus the memory model's
 response bound, with the agents returning credits within the link delays of `Reference traffic`_.
