@@ -518,12 +518,14 @@ set cannot have a tracker of its class, the home answers RetryAck with PCRDTYPE 
 class and counts one retry owed to that agent for that class. The request is dropped and must be
 sent again.
 
-A slice owes at most 4 retries of each class at a time, counting the retries that are not yet
-granted. A first send that cannot have a tracker while its class already has 4 retries owed is
-held in the request buffer, neither accepted nor retried. A held request no longer keeps its
-agent's later requests waiting, so they can be accepted past it, just as past a retried request.
-It is accepted as soon as its class admits it, or answered RetryAck once its class owes fewer
-than 4 retries, whichever comes first. Which of an agent's held requests goes first is free. When
+A retry is out from its RetryAck until its resend is accepted, so it is either owed or granted.
+A slice has at most 4 retries of each class out at a time. A first send that cannot have a
+tracker while its class already has 4 retries out is held in the request buffer, neither accepted
+nor retried. A held request no longer keeps its agent's later requests waiting, so they can be
+accepted past it, just as past a retried request. It is accepted as soon as its class admits it,
+or answered RetryAck once its class has fewer than 4 retries out, whichever comes first. Which of
+an agent's held requests goes first is free. Because the promised trackers never exceed 4 per
+class, a held request always finds room once the transactions in flight have ended. When
 the buffer fills with held and waiting requests, the slice returns no ``s_req`` credit, so the
 fabric's request credits run out.
 
@@ -911,7 +913,7 @@ general PCrdGrant sent            a general retry is owed and ``available`` is a
 copy-back PCrdGrant sent          a copy-back retry is owed and ``available`` is above 5
 ================================  ==============================================================
 
-A first send that is not admitted gets RetryAck, or is held while its class owes 4 retries (see
+A first send that is not admitted gets RetryAck, or is held while its class has 4 retries out (see
 `Retry and PCrdGrant`_). At most one PCrdGrant is sent per cycle, and when
 both classes could have one they take turns. A first send is judged after the PCrdGrant of its
 cycle has been counted. While a retry is owed, a new request therefore always leaves a tracker for
@@ -1096,8 +1098,8 @@ that waits on a forward adds the agent's snoop response time.
 
 The worst case is bounded as follows. The ledger holds at most 63 tracker entries or promised
 resends that still need an error completion (every tracker but the scrubber's), the mirror at most
-16 buffered requests, and at most 8 retries are owed (4 per class, RetryAcks still queued in the
-core included), each of which needs a PCrdGrant and then a completion of its resend. That is at
+16 buffered requests, and at most 8 retries are owed (4 per class out, RetryAcks still queued in
+the core included), each of which needs a PCrdGrant and then a completion of its resend. That is at
 most 87 error completions and 8 grants. When every one of them is a write or a copy-back, all 95
 flits use ``m_rsp`` and the last one leaves about 97 cycles after ``c``. When most of them are
 reads, as in the reference traffic, ``m_dat`` carries the reads and both channels together empty

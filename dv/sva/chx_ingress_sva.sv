@@ -54,7 +54,11 @@ module chx_ingress_sva #(
     input logic                           grant_class,
     input logic [              TRK_W+1:0] promised_total,
     input logic                           ev_room,
-    input logic [                    2:0] rsp_count_reg
+    input logic [                    2:0] rsp_count_reg,
+    input logic [          REQ_DEPTH-1:0] held_reg,
+    input logic [          REQ_DEPTH-1:0] hold,
+    input logic [    $clog2(REQ_DEPTH)-1:0] pick_entry,
+    input int                             retry_limit
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -294,7 +298,24 @@ module chx_ingress_sva #(
 
   a_releases_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      new_go && retry_go |-> pick_req[`CHX_REQ_SRCID] != retry_req[`CHX_REQ_SRCID]);
+      new_go && retry_go |-> pick_entry != retry_entry);
+
+  // retries out (owed or promised) stay within four per class, and requests are held only there
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed_model[0] <= retry_limit && owed_model[1] <= retry_limit);
+
+  a_out_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed_model[0] + owed_model[1] + int'(promised_total) <= 2 * retry_limit);
+
+  a_hold_only_at_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold != '0 |-> owed_model[0] + owed_model[1] + int'(promised_total) >= retry_limit);
+
+  a_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hold & ~buf_valid_reg) == '0);
 
   // general requests leave the copy-back, eviction and scrub reserves
 
@@ -341,8 +362,13 @@ module chx_ingress_sva #(
   logic [`CHX_AGENT_W-1:0] pick_agent;
   logic [`CHX_AGENT_W-1:0] retry_agent;
 
+  logic                    pick_held;
+  logic                    retry_held;
+
   assign pick_agent  = pick_req[`CHX_REQ_SRCID];
   assign retry_agent = retry_req[`CHX_REQ_SRCID];
+  assign pick_held   = held_reg[pick_entry];
+  assign retry_held  = held_reg[retry_entry];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -350,7 +376,17 @@ module chx_ingress_sva #(
       order_ok <= 1'b1;
     end else begin
       order_ok <= 1'b1;
-      if (new_go) begin
+      // a held request leaves its agent's order
+      for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+        if (hold[entry]) begin
+          automatic logic [`CHX_AGENT_W-1:0] agent = buf_req_reg[entry][`CHX_REQ_SRCID];
+          automatic int found[$] = arrival_order[agent].find_first_index(
+              txnid) with (txnid == buf_req_reg[entry][`CHX_REQ_TXNID]);
+          if (found.size() == 0) order_ok <= 1'b0;
+          else arrival_order[agent].delete(found[0]);
+        end
+      end
+      if (new_go && !pick_held) begin
         if (arrival_order[pick_agent].size() == 0
             || arrival_order[pick_agent][0] != pick_req[`CHX_REQ_TXNID]) begin
           order_ok <= 1'b0;
@@ -358,7 +394,7 @@ module chx_ingress_sva #(
           void'(arrival_order[pick_agent].pop_front());
         end
       end
-      if (retry_go) begin
+      if (retry_go && !retry_held) begin
         if (arrival_order[retry_agent].size() == 0
             || arrival_order[retry_agent][0] != retry_req[`CHX_REQ_TXNID]) begin
           order_ok <= 1'b0;
@@ -429,5 +465,9 @@ bind chx_ingress chx_ingress_sva #(
     .grant_class   (grant_class),
     .promised_total(promised_total),
     .ev_room       (ev_room),
-    .rsp_count_reg (rsp_count_reg)
+    .rsp_count_reg (rsp_count_reg),
+    .held_reg      (held_reg),
+    .hold          (hold),
+    .pick_entry    (pick_entry),
+    .retry_limit   (int'(RETRY_LIMIT))
 );

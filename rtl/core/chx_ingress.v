@@ -9,8 +9,6 @@
 
 `include "chx_defines.vh"
 
-// NUM_TRK is unused here but kept so every core unit takes the same sizes.
-/* verilator lint_off UNUSEDPARAM */
 module chx_ingress #(
     parameter SLICE_ID  = 0,
     parameter NUM_TRK   = `CHX_NUM_TRK,
@@ -72,7 +70,6 @@ module chx_ingress #(
 
     output wire sweep_done
 );
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = $clog2(REQ_DEPTH);
   localparam CRD_W = $clog2(REQ_DEPTH + 1);
@@ -91,6 +88,8 @@ module chx_ingress #(
   localparam [COUNT_W-1:0] ROOM_ERROR = `CHX_RSV_SCRUB;
   localparam [2:0] RSPQ_FULL = RSPQ_DEPTH;
   localparam [NEED_W-1:0] RETRY_ROOM = 4;
+  // Reduced sizes keep one retry out per class, so that the promises leave room above the reserves.
+  localparam [COUNT_W-1:0] RETRY_LIMIT = (NUM_TRK >= 32) ? 4 : 1;
 
   integer                    entry;
   integer                    source;
@@ -103,6 +102,8 @@ module chx_ingress #(
 
   // request buffer
   reg     [   REQ_DEPTH-1:0] buf_valid_reg;
+  // refused while its class had RETRY_LIMIT retries out, and out of its agent's order since
+  reg     [   REQ_DEPTH-1:0] held_reg;
   reg     [  `CHX_REQ_W-1:0] buf_req_reg    [ 0:REQ_DEPTH-1];
   // bit other of row entry: request other is from the same agent and arrived earlier
   reg     [   REQ_DEPTH-1:0] buf_ahead_reg  [ 0:REQ_DEPTH-1];
@@ -258,6 +259,14 @@ module chx_ingress #(
   wire [NEED_W-1:0] need_general = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_GENERAL} + held_general;
   wire [NEED_W-1:0] need_copyback = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_COPYBACK} + held_copyback;
   wire [1:0] room = {avail_wide > need_copyback, avail_wide > need_general};
+
+  // A retry is out from its RetryAck until its resend issues. A class with RETRY_LIMIT retries
+  // out sends no further RetryAck, and a head it would refuse is held in the buffer instead. The
+  // limit covers promised trackers as well as owed grants, so promises can never use up the
+  // trackers that held requests need to be admitted.
+  wire [COUNT_W-1:0] out_general = owed_total_reg[0][COUNT_W-1:0] + promised_reg[0];
+  wire [COUNT_W-1:0] out_copyback = owed_total_reg[1][COUNT_W-1:0] + promised_reg[1];
+  wire [1:0] retry_room = {out_copyback < RETRY_LIMIT, out_general < RETRY_LIMIT};
   wire room_error = avail_after > ROOM_ERROR;
 
   // An eviction in stage D may not take a tracker that a PCrdGrant has promised.
@@ -284,6 +293,8 @@ module chx_ingress #(
   reg [REQ_DEPTH-1:0] res_ok;
   reg [REQ_DEPTH-1:0] can_issue;
   reg [REQ_DEPTH-1:0] refuse;
+  reg [REQ_DEPTH-1:0] hold;
+  reg [REQ_DEPTH-1:0] candidate;
   reg [REQ_DEPTH-1:0] uses_promise;
   reg [REQ_DEPTH-1:0] entry_bad;
   reg [SOURCES-1:0] agent_issue;
@@ -298,7 +309,10 @@ module chx_ingress #(
     agent_issue  = {SOURCES{1'b0}};
     agent_refuse = {SOURCES{1'b0}};
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-      head[entry] = buf_valid_reg[entry] & ~|(buf_ahead_reg[entry] & buf_valid_reg);
+      // A held request no longer keeps its agent's later requests waiting, as after a RetryAck.
+      head[entry] = buf_valid_reg[entry] & ~held_reg[entry]
+                  & ~|(buf_ahead_reg[entry] & buf_valid_reg & ~held_reg);
+      candidate[entry] = head[entry] | (buf_valid_reg[entry] & held_reg[entry]);
 
       entry_agent = buf_req_reg[entry][`CHX_REQ_SRCID];
       entry_opcode = buf_req_reg[entry][`CHX_REQ_OPCODE];
@@ -323,9 +337,12 @@ module chx_ingress #(
         last_set_reg
       );
 
-      can_issue[entry] = sweep_done_reg & ~replay_go & head[entry] & admit[entry] & res_ok[entry]
-                       & path_ok[entry];
-      refuse[entry] = sweep_done_reg & head[entry] & ~admit[entry] & ~entry_bad[entry];
+      can_issue[entry] = sweep_done_reg & ~replay_go & candidate[entry] & admit[entry]
+                       & res_ok[entry] & path_ok[entry];
+      refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
+                    & retry_room[entry_class];
+      hold[entry] = sweep_done_reg & head[entry] & ~admit[entry] & ~entry_bad[entry]
+                  & ~retry_room[entry_class];
       if (can_issue[entry]) agent_issue[entry_agent] = 1'b1;
       if (refuse[entry]) agent_refuse[entry_agent] = 1'b1;
     end
@@ -453,10 +470,13 @@ module chx_ingress #(
   always @(posedge clk) begin
     if (!rst_n) begin
       buf_valid_reg <= {REQ_DEPTH{1'b0}};
+      held_reg      <= {REQ_DEPTH{1'b0}};
     end else begin
       if (new_go) buf_valid_reg[pick_entry] <= 1'b0;
       if (retry_go) buf_valid_reg[retry_entry] <= 1'b0;
       if (accept) buf_valid_reg[free_entry] <= 1'b1;
+      held_reg <= held_reg | hold;
+      if (accept) held_reg[free_entry] <= 1'b0;
     end
   end
 

@@ -792,6 +792,18 @@ module tb_sf_pipe #(
     scrub_percent = scrub_saved;
     check(waiting_requests() == 0 && replays.size() == 0, $sformatf(
           "%0d requests never issued", waiting_requests()));
+    // buffer state for a stuck drain
+    if (waiting_requests() != 0) begin
+      $display("stuck: avail %0d promised %0d %0d owed %0d %0d free %0d buf %b held %b send_q %0d credits %0d",
+               u_ingress.avail, u_ingress.promised_reg[0], u_ingress.promised_reg[1],
+               u_ingress.owed_total_reg[0], u_ingress.owed_total_reg[1], u_ingress.trk_free_count,
+               u_ingress.buf_valid_reg, u_ingress.held_reg, send_queue.size(), fabric_credits);
+      for (int e = 0; e < 16; e++)
+        $display("stuck: entry %0d agent %0d op %0d allow %0d pcrd %0d admit %b head %b res %b path %b",
+                 e, u_ingress.buf_req_reg[e][`CHX_REQ_SRCID], u_ingress.buf_req_reg[e][`CHX_REQ_OPCODE],
+                 u_ingress.buf_req_reg[e][`CHX_REQ_ALLOWRETRY], u_ingress.buf_req_reg[e][`CHX_REQ_PCRDTYPE],
+                 u_ingress.admit[e], u_ingress.head[e], u_ingress.res_ok[e], u_ingress.path_ok[e]);
+    end
   endtask
 
   task automatic fill_set(int set, int first_tag, int count);
