@@ -5,8 +5,8 @@ Before design work, the plan was reviewed by engineers who had no part in it and
 requirements and the plan. They worked concrete cases through it (operations meeting on the same
 state, full queues, errors and resets in mid-operation), recomputed its budgets and reported only
 faults they could show with a failing case. Rows 1 to 15 come from that review, rows 16 to 21
-from a second review of the revised plan, and rows 22 to 30 from a review of the stage I
-reservations and retry rules. Every fix is now part of the architecture and the
+from a second review of the revised plan, rows 22 to 30 from a review of the stage I
+reservations and retry rules, and rows 31 to 36 from a review of the bound on retries out. Every fix is now part of the architecture and the
 interface specification.
 
 The names in rows 22 to 30 are bound assertions of the ingress, snoop and AXI-manager checkers.
@@ -215,4 +215,47 @@ row  failing case                           severity  fix, or reason for none   
      credits during the reset sweep. A                counted from the first cycle
      core that ignores them until the                 after reset. Only inbound
      sweep ends loses them and hangs.                 credits wait for the sweep.
+31   55 general trackers are live, 16       critical  The bound counts retries out    sf_pipe unit test, tracker
+     general first sends are held and 4               (owed, or granted and not yet   pressure phase (its fabric
+     retries are owed. Each released                  resent), so at most 8 trackers  sends oldest first and hung
+     tracker sends a grant and frees one              are promised. A held request    on the first form of the
+     entry, which the oldest-first fabric             is admitted directly once its   bound), a_out_bound
+     fills with another first send, which             class admits it, so freed
+     is held. With 55 trackers promised,              trackers alone empty the
+     available stays at 9: no grant, no               buffer.
+     RetryAck, no admission, no credit,
+     and 55 resends wait forever.
+32   Set Q rebuilds and 55 general          critical  Not fixed here, because the     not yet written (the
+     requests to Q are chained behind it.             rebuild is not yet built. The   rebuild and its test come
+     16 held general requests fill the                rebuild must cap the requests   with the rebuild)
+     buffer, no general grant can go out,             chained behind it (41, so that
+     and the copy-backs that the rebuild              14 entries stay above the
+     waits for can never arrive.                      reserves) and retry requests
+                                                      beyond the cap outside the
+                                                      bound.
+33   Agent 8's ordered WriteUnique sits in  major     An agent's requests of one      a_held_oldest_issue,
+     a high buffer entry while its newer              class leave oldest first. A     a_held_oldest_retry,
+     requests, held in lower entries, win             head behind a held request of   a_held_age
+     every turn of a lowest-entry pick. It            its own class is held too, and
+     is never retried, and the agent's                only the oldest held request
+     ordered stream stops.                            of each class is a candidate.
+34   The spec said a held request is        major     Held requests compete like      sf_pipe unit test
+     accepted "as soon as" its class                  heads. Acceptance wins a tie,   (tracker pressure phase),
+     admits it and retried "once" room                and the spec gives the          a_retry_ack_first_send
+     appears, while one RetryAck per                  round-robin bound of 11 other
+     cycle goes round robin, and it did               agents' turns.
+     not say which wins a tie.
+35   The all-write safe-state worst case    major     The Safe state section states   test-fault-mgr (the fault
+     needs about 119 cycles and the                   that the figure assumes a       manager's unit test
+     reads case about 72, so the                      memory response bound of at     follows the bound)
+     termination figure holds only when               least 55 cycles. The 64-cycle
+     the memory model's response bound is             part alone is not met and is
+     at least 55 cycles.                              a known issue.
+36   Texts still said a refused first       minor     Pipeline, Where requests meet   review of the text
+     send always gets RetryAck, and the               and the directed test text
+     mirror's room of 20 seemed to assume             name held requests. The mirror
+     at most 4 RetryAcks queued in total              stays at 20, because RetryAcks
+     while 8 retries can be owed.                     and grants share the core's
+                                                      4-entry queue whatever the
+                                                      bound.
 ===  =====================================  ========  ==============================  ========================

@@ -521,13 +521,19 @@ sent again.
 A retry is out from its RetryAck until its resend is accepted, so it is either owed or granted.
 A slice has at most 4 retries of each class out at a time. A first send that cannot have a
 tracker while its class already has 4 retries out is held in the request buffer, neither accepted
-nor retried. A held request no longer keeps its agent's later requests waiting, so they can be
-accepted past it, just as past a retried request. It is accepted as soon as its class admits it,
-or answered RetryAck once its class has fewer than 4 retries out, whichever comes first. Which of
-an agent's held requests goes first is free. Because the promised trackers never exceed 4 per
-class, a held request always finds room once the transactions in flight have ended. When
-the buffer fills with held and waiting requests, the slice returns no ``s_req`` credit, so the
-fabric's request credits run out.
+nor retried. A later request of the same agent and class that reaches the head of the agent's
+order behind a held request is held as well, so an agent's requests of one class still leave
+oldest first. Requests of the other class, resends and requests that end with Comp FAULT are not
+held back, so they can be accepted past a held request, just as past a retried request.
+
+A held request competes in stage I like any head. It is accepted in a cycle in which its class
+admits it and it wins the issue pick, or, while its class has fewer than 4 retries out, it can
+get RetryAck from the retry pick. Acceptance wins a tie, because an admitted request is never a
+candidate for RetryAck. Both picks go round-robin over the agents, so the oldest held request of
+an agent waits at most 11 turns of the other agents in the pick that serves it. Because the
+promised trackers never exceed 4 per class, a held request always finds room once the
+transactions in flight have ended. When the buffer fills with held and waiting requests, the slice
+returns no ``s_req`` credit, so the fabric's request credits run out.
 
 Whenever a tracker of a class is available and retries of that class are owed, the home sends
 PCrdGrant of that class to the next owed agent in round-robin order and reserves the tracker (see
@@ -687,11 +693,13 @@ ordered and unordered writes of one agent  Only the ordered writes are ordered. 
                                            free.
 two requests of one agent                  Requests of one agent issue in arrival order. A retried
                                            request loses its place, and its resend is ordered by its
-                                           own arrival.
+                                           own arrival. A held request lets the agent's requests of
+                                           the other class pass, but not those of its own class.
 a first send and owed retries              The first send is admitted only while it leaves
                                            trackers for up to four owed retries of its class (for
                                            a general request, of the owed copy-backs too), so the
-                                           next grant never waits. Otherwise it gets RetryAck.
+                                           next grant never waits. Otherwise it gets RetryAck, or
+                                           is held while its class has 4 retries out.
 a grant and a new request                  A resend with a grant always gets its reserved tracker.
                                            Grants of one class go round-robin over owed agents. The
                                            order between the two classes is free.
@@ -845,8 +853,8 @@ back-invalidations and reads after a failed forward take only credits, read IDs 
 that no pass holds. Once one of them has waited 32 cycles, stage I makes no new reservation of that
 resource until it has gone, so it cannot be starved.
 
-A first send whose class has no tracker for it is answered with RetryAck and is not accepted.
-RetryAck and PCrdGrant never take the issue slot. In every cycle, beside the pass that issues,
+A first send whose class has no tracker for it is answered with RetryAck, or held (see `Retry
+and PCrdGrant`_), and is not accepted. RetryAck and PCrdGrant never take the issue slot. In every cycle, beside the pass that issues,
 stage I may move one such request out of the buffer with RetryAck and send one PCrdGrant.
 
 A request is accepted in the cycle its pass issues with a tracker. A request that waits behind
@@ -930,9 +938,10 @@ exist to resend it. It takes any free entry but the scrubber's for the few cycle
 has left.
 
 The reference model does not predict retries cycle by cycle. A directed test holds trackers by
-leaving snoops unanswered, and checks that the 56th live general request gets RetryAck while
-copy-backs are still accepted, that the 60th live tracker refuses a copy-back, and that every
-retried request is granted, resent and accepted.
+leaving snoops unanswered, and checks that the 56th live general request is not accepted (it
+gets RetryAck, or is held once 4 general retries are out) while copy-backs are still accepted,
+that the 60th live tracker refuses a copy-back, and that every retried or held request is
+accepted in the end.
 
 Reference traffic
 -----------------
@@ -1103,9 +1112,13 @@ the core included), each of which needs a PCrdGrant and then a completion of its
 most 87 error completions and 8 grants. When every one of them is a write or a copy-back, all 95
 flits use ``m_rsp`` and the last one leaves about 97 cycles after ``c``. When most of them are
 reads, as in the reference traffic, ``m_dat`` carries the reads and both channels together empty
-in about 65 cycles. Note that even with no retry owed, 79 Comp flits on ``m_rsp`` cannot all leave
-within 64 cycles, so the worst case uses part of the memory model's response bound (at least the
-120-cycle memory latency of `Reference traffic`_) whatever the retry rules are.
+in about 65 cycles, and the last resend's completion reaches its agent about 72 cycles after
+``c``. Note that even with no retry owed, 79 Comp flits on ``m_rsp`` cannot all leave within 64
+cycles. The termination figure therefore assumes that the memory model's response bound is at
+least 55 cycles, which leaves room for the all-write case (about 119 cycles until the agent sees
+the last completion). The bound of `Reference traffic`_ (120 cycles of latency) meets this. A
+memory model with a shorter bound does not, and the slice is not claimed to meet the figure
+with it.
 
 Every transaction of the slice terminates within 64 cycles of ``c`` plus the memory model's
 response bound, with the agents returning credits within the link delays of `Reference traffic`_.

@@ -58,7 +58,8 @@ module chx_ingress_sva #(
     input logic [          REQ_DEPTH-1:0] held_reg,
     input logic [          REQ_DEPTH-1:0] hold,
     input logic [    $clog2(REQ_DEPTH)-1:0] pick_entry,
-    input int                             retry_limit
+    input int                             retry_limit,
+    input logic [          REQ_DEPTH-1:0] older_held
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -313,6 +314,37 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       hold != '0 |-> owed_model[0] + owed_model[1] + int'(promised_total) >= retry_limit);
 
+  // an agent's held requests of one class leave oldest first, resends and Comp FAULT excepted
+  a_held_oldest_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go && !uses_promise[pick_entry] && well_formed(pick_req) |-> !older_held[pick_entry]);
+
+  a_held_oldest_retry :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !older_held[retry_entry]);
+
+  // No request stays held for long in any test. This is a watchdog on the fairness of the
+  // round-robin picks, not a bound that the specification gives.
+  int held_age[REQ_DEPTH];
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (!rst_n || !(held_reg[entry] && buf_valid_reg[entry])) held_age[entry] <= 0;
+      else held_age[entry] <= held_age[entry] + 1;
+    end
+  end
+
+  logic held_too_long;
+
+  always_comb begin
+    held_too_long = 1'b0;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (held_age[entry] >= 20000) held_too_long = 1'b1;
+    end
+  end
+
+  a_held_age :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_too_long);
+
   a_held_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       (hold & ~buf_valid_reg) == '0);
@@ -469,5 +501,6 @@ bind chx_ingress chx_ingress_sva #(
     .held_reg      (held_reg),
     .hold          (hold),
     .pick_entry    (pick_entry),
-    .retry_limit   (int'(RETRY_LIMIT))
+    .retry_limit   (int'(RETRY_LIMIT)),
+    .older_held    (older_held)
 );

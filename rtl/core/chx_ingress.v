@@ -286,8 +286,22 @@ module chx_ingress #(
       rpl_opcode, snoop_ok, read_ok
   ));
 
-  // candidates: each agent's oldest request
+  // copy-back entries, and the held requests of each class
+  reg [REQ_DEPTH-1:0] buf_copyback;
+
+  always @* begin
+    for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
+      buf_copyback[entry] = (buf_req_reg[entry][`CHX_REQ_OPCODE] == `CHX_OP_WRITE_BACK)
+                          | (buf_req_reg[entry][`CHX_REQ_OPCODE] == `CHX_OP_EVICT);
+    end
+  end
+
+  wire [REQ_DEPTH-1:0] held_buf_general = buf_valid_reg & held_reg & ~buf_copyback;
+  wire [REQ_DEPTH-1:0] held_buf_copyback = buf_valid_reg & held_reg & buf_copyback;
+
+  // candidates: each agent's oldest request, and its oldest held request of each class
   reg [REQ_DEPTH-1:0] head;
+  reg [REQ_DEPTH-1:0] older_held;
   reg [REQ_DEPTH-1:0] path_ok;
   reg [REQ_DEPTH-1:0] admit;
   reg [REQ_DEPTH-1:0] res_ok;
@@ -309,14 +323,9 @@ module chx_ingress #(
     agent_issue  = {SOURCES{1'b0}};
     agent_refuse = {SOURCES{1'b0}};
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-      // A held request no longer keeps its agent's later requests waiting, as after a RetryAck.
-      head[entry] = buf_valid_reg[entry] & ~held_reg[entry]
-                  & ~|(buf_ahead_reg[entry] & buf_valid_reg & ~held_reg);
-      candidate[entry] = head[entry] | (buf_valid_reg[entry] & held_reg[entry]);
-
       entry_agent = buf_req_reg[entry][`CHX_REQ_SRCID];
       entry_opcode = buf_req_reg[entry][`CHX_REQ_OPCODE];
-      entry_class = (entry_opcode == `CHX_OP_WRITE_BACK) | (entry_opcode == `CHX_OP_EVICT);
+      entry_class = buf_copyback[entry];
       entry_pcrd = buf_req_reg[entry][`CHX_REQ_PCRDTYPE];
       entry_allow = buf_req_reg[entry][`CHX_REQ_ALLOWRETRY];
       entry_bad[entry] =
@@ -328,6 +337,18 @@ module chx_ingress #(
       // takes any tracker but the scrubber's for a few cycles. Waiting for a class limit could
       // fill the buffer with such requests while granted resends wait behind them.
       admit[entry] = entry_bad[entry] ? room_error : (uses_promise[entry] | room[entry_class]);
+
+      // A held request no longer keeps its agent's later requests of the other class waiting,
+      // as after a RetryAck. Within a class an agent's requests still go oldest first, so a head
+      // behind a held request of its own class is held too. Resends and requests that end in
+      // Comp FAULT never wait for held requests.
+      head[entry] = buf_valid_reg[entry] & ~held_reg[entry]
+                  & ~|(buf_ahead_reg[entry] & buf_valid_reg & ~held_reg);
+      older_held[entry] =
+          |(buf_ahead_reg[entry] & (entry_class ? held_buf_copyback : held_buf_general));
+      candidate[entry] =
+          (head[entry] & (entry_bad[entry] | uses_promise[entry] | ~older_held[entry]))
+          | (buf_valid_reg[entry] & held_reg[entry] & ~older_held[entry]);
       res_ok[entry] = entry_bad[entry] | resources_ok(entry_opcode, snoop_ok, read_ok);
       path_ok[entry] = path_clear(
         buf_req_reg[entry][BANK_LSB+:SET_W],
@@ -341,8 +362,8 @@ module chx_ingress #(
                        & res_ok[entry] & path_ok[entry];
       refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
                     & retry_room[entry_class];
-      hold[entry] = sweep_done_reg & head[entry] & ~admit[entry] & ~entry_bad[entry]
-                  & ~retry_room[entry_class];
+      hold[entry] = sweep_done_reg & head[entry] & ~entry_bad[entry] & ~uses_promise[entry]
+                  & (older_held[entry] | ~admit[entry] & ~retry_room[entry_class]);
       if (can_issue[entry]) agent_issue[entry_agent] = 1'b1;
       if (refuse[entry]) agent_refuse[entry_agent] = 1'b1;
     end
