@@ -83,6 +83,14 @@ enter it in one cycle, each only if the count at the start of the cycle leaves r
 ``ing_rsp_ready`` stays out of stage I. A resend with ALLOWRETRY clear uses a grant only if its
 agent holds one of its opcode's class, and is treated as a first send otherwise.
 
+``held_reg`` marks buffer entries held by the retry limit. A class's retries out are
+``owed_total_reg`` plus ``promised_reg`` of that class, and the limit is 4 (1 at reduced sizes
+below 32 trackers, where 8 promised entries would leave no room above the reserves). A head is
+held when its class refuses it at the limit, or when an older request of its agent and class is
+held. The candidates of an agent are its head and its oldest held request of each class, and
+``older_held`` keeps every younger one out of both picks. A head that is a resend or that ends
+in Comp FAULT never waits for held requests.
+
 Reservations pass between ingress and the two output units as below. The rooms are computed from
 registered counts and the credit returned in the same cycle, and each unit shifts the
 reservation bits of stages A to D itself.
