@@ -20,7 +20,9 @@ export VERILOG_INCLUDE_DIRS = $(CHX_ROOT)/rtl
 export SDC_FILE             = $(CHX_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+# The SAT-based resource sharing pass ran for 13 minutes on a full-size slice without finishing,
+# while all of coarse synthesis of a core takes about two without it, so we skip it.
+export SYNTH_ARGS         = -noabc -noshare
 
 # The data slots (64 x 256 bits per beat half) are flop arrays with byte enables, not a macro
 export SYNTH_MEMORY_MAX_BITS = 16384

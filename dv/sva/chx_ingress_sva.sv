@@ -59,7 +59,10 @@ module chx_ingress_sva #(
     input logic [          REQ_DEPTH-1:0] hold,
     input logic [    $clog2(REQ_DEPTH)-1:0] pick_entry,
     input int                             retry_limit,
-    input logic [          REQ_DEPTH-1:0] older_held
+    input logic [          REQ_DEPTH-1:0] older_held,
+    input logic [          REQ_DEPTH-1:0] buf_copyback,
+    input logic [              TRK_W+1:0] promised_general,
+    input logic [              TRK_W+1:0] promised_copyback
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -310,9 +313,29 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       owed_model[0] + owed_model[1] + int'(promised_total) <= 2 * retry_limit);
 
+  // A head is held only when its class has the limit of retries out, or behind an older held
+  // request of its own agent and class.
+  int  out_model[2];
+  logic hold_ok;
+
+  assign out_model[0] = owed_model[0] + int'(promised_general);
+  assign out_model[1] = owed_model[1] + int'(promised_copyback);
+
+  always_comb begin
+    hold_ok = 1'b1;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (hold[entry] && !older_held[entry] && out_model[buf_copyback[entry]] < retry_limit) begin
+        hold_ok = 1'b0;
+      end
+    end
+  end
+
   a_hold_only_at_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_ok);
+
+  a_out_per_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold != '0 |-> owed_model[0] + owed_model[1] + int'(promised_total) >= retry_limit);
+      out_model[0] <= retry_limit && out_model[1] <= retry_limit);
 
   // an agent's held requests of one class leave oldest first, resends and Comp FAULT excepted
   a_held_oldest_issue :
@@ -502,5 +525,8 @@ bind chx_ingress chx_ingress_sva #(
     .hold          (hold),
     .pick_entry    (pick_entry),
     .retry_limit   (int'(RETRY_LIMIT)),
-    .older_held    (older_held)
+    .older_held    (older_held),
+    .buf_copyback  (buf_copyback),
+    .promised_general (promised_reg[0]),
+    .promised_copyback(promised_reg[1])
 );

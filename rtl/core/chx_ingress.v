@@ -83,11 +83,12 @@ module chx_ingress #(
   localparam BANK_LSB = ADDR_LSB + SET_LSB;
   localparam RING = 7;
   localparam RSPQ_DEPTH = 4;
-  localparam [COUNT_W-1:0] ROOM_GENERAL = `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
-  localparam [COUNT_W-1:0] ROOM_COPYBACK = `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
-  localparam [COUNT_W-1:0] ROOM_ERROR = `CHX_RSV_SCRUB;
+  localparam [NEED_W-1:0] BOUND_GENERAL = `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+  localparam [NEED_W-1:0] BOUND_COPYBACK = `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+  localparam [NEED_W-1:0] BOUND_ERROR = `CHX_RSV_SCRUB;
   localparam [2:0] RSPQ_FULL = RSPQ_DEPTH;
   localparam [NEED_W-1:0] RETRY_ROOM = 4;
+  localparam LIMIT_W = 3;
   // Reduced sizes keep one retry out per class, so that the promises leave room above the reserves.
   localparam [COUNT_W-1:0] RETRY_LIMIT = (NUM_TRK >= 32) ? 4 : 1;
 
@@ -202,8 +203,11 @@ module chx_ingress #(
   // trackers that can still be given out
   wire [COUNT_W-1:0] promised_total = promised_reg[0] + promised_reg[1];
   wire [COUNT_W-1:0] free_count = {1'b0, trk_free_count};
+  // The bound checker reads the available count, the logic compares bounds instead.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [COUNT_W-1:0] avail = (free_count > promised_total) ? free_count - promised_total
                                                             : {COUNT_W{1'b0}};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PCrdGrant
   reg [SOURCES-1:0] owed_general;
@@ -216,9 +220,45 @@ module chx_ingress #(
     end
   end
 
+  // Admission bounds. The tracker's free count arrives late in the cycle, so we compare it with
+  // bounds built from registered counts alone, one bound for each outcome of this cycle's grant,
+  // instead of subtracting from it. A bound of P + k stands for "available above k".
+  // The retry limit keeps every owed and promised count at 4 or less, so the bounds are built
+  // from the low bits of those counts only.
+  wire [NEED_W-1:0] free_wide = {{(NEED_W - TRK_W - 1) {1'b0}}, trk_free_count};
+  wire [NEED_W-1:0] promised_wide = {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[0][LIMIT_W-1:0]}
+                                  + {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[1][LIMIT_W-1:0]};
+  wire [NEED_W-1:0] owed_general_now = {{(NEED_W - LIMIT_W) {1'b0}},
+                                        owed_total_reg[0][LIMIT_W-1:0]};
+  wire [NEED_W-1:0] owed_copyback_now = {{(NEED_W - LIMIT_W) {1'b0}},
+                                         owed_total_reg[1][LIMIT_W-1:0]};
+  wire [NEED_W-1:0] owed_both_now = owed_general_now + owed_copyback_now;
+  wire [NEED_W-1:0] one_wide = {{(NEED_W - 1) {1'b0}}, 1'b1};
+
+  // Owed retries keep at most RETRY_ROOM trackers in hand. That is enough for the grant engine to
+  // run ahead of new requests, and a long backlog drains at the m_rsp rate without refusing
+  // every new request in the meantime.
+  function [NEED_W-1:0] capped;
+    input [NEED_W-1:0] count;
+    begin
+      capped = (count > RETRY_ROOM) ? RETRY_ROOM : count;
+    end
+  endfunction
+
+  wire [NEED_W-1:0] bound_general_idle = promised_wide + BOUND_GENERAL + capped(owed_both_now);
+  wire [NEED_W-1:0] bound_general_grant = promised_wide + BOUND_GENERAL + one_wide
+                                        + capped(owed_both_now - one_wide);
+  wire [NEED_W-1:0] bound_copyback_idle = promised_wide + BOUND_COPYBACK
+                                        + capped(owed_copyback_now);
+  wire [NEED_W-1:0] bound_copyback_other = promised_wide + BOUND_COPYBACK + one_wide
+                                         + capped(owed_copyback_now);
+  wire [NEED_W-1:0] bound_copyback_same = promised_wide + BOUND_COPYBACK + one_wide
+                                        + capped(owed_copyback_now - one_wide);
+
   wire [1:0] owed_any = {|owed_copyback, |owed_general};
   wire [1:0] grant_ready = {
-    owed_any[1] & (avail > ROOM_COPYBACK), owed_any[0] & (avail > ROOM_GENERAL)
+    owed_any[1] & (free_wide > promised_wide + BOUND_COPYBACK),
+    owed_any[0] & (free_wide > promised_wide + BOUND_GENERAL)
   };
   wire grant_fire = sweep_done_reg & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
   wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
@@ -243,22 +283,12 @@ module chx_ingress #(
   // Admission of a first send, counted after this cycle's grant. Owed retries count as taken,
   // so a new request gets a tracker only when every owed retry of its class can still be granted
   // after it. A general request also leaves room for the owed copy-backs.
-  wire [COUNT_W-1:0] avail_after = avail - {{(COUNT_W - 1) {1'b0}}, grant_fire};
-  wire [NEED_W-1:0] avail_wide = {{(NEED_W - COUNT_W) {1'b0}}, avail_after};
-  wire [NEED_W-1:0] owed_general_wide = {2'b00, owed_total_reg[0]}
-      - {{(NEED_W - 1) {1'b0}}, grant_fire & ~grant_class};
-  wire [NEED_W-1:0] owed_copyback_wide = {2'b00, owed_total_reg[1]}
-      - {{(NEED_W - 1) {1'b0}}, grant_fire & grant_class};
-  // Owed retries keep at most RETRY_ROOM trackers in hand. That is enough for the grant engine to
-  // run ahead of new requests, and a long backlog drains at the m_rsp rate without refusing
-  // every new request in the meantime.
-  wire [NEED_W-1:0] owed_both_wide = owed_general_wide + owed_copyback_wide;
-  wire [NEED_W-1:0] held_general = (owed_both_wide > RETRY_ROOM) ? RETRY_ROOM : owed_both_wide;
-  wire [NEED_W-1:0] held_copyback = (owed_copyback_wide > RETRY_ROOM) ? RETRY_ROOM
-                                                                      : owed_copyback_wide;
-  wire [NEED_W-1:0] need_general = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_GENERAL} + held_general;
-  wire [NEED_W-1:0] need_copyback = {{(NEED_W - COUNT_W) {1'b0}}, ROOM_COPYBACK} + held_copyback;
-  wire [1:0] room = {avail_wide > need_copyback, avail_wide > need_general};
+  wire room_general = grant_fire ? (free_wide > bound_general_grant)
+                                 : (free_wide > bound_general_idle);
+  wire room_copyback = ~grant_fire ? (free_wide > bound_copyback_idle)
+                     : grant_class ? (free_wide > bound_copyback_same)
+                                   : (free_wide > bound_copyback_other);
+  wire [1:0] room = {room_copyback, room_general};
 
   // A retry is out from its RetryAck until its resend issues. A class with RETRY_LIMIT retries
   // out sends no further RetryAck, and a head it would refuse is held in the buffer instead. The
@@ -267,10 +297,10 @@ module chx_ingress #(
   wire [COUNT_W-1:0] out_general = owed_total_reg[0][COUNT_W-1:0] + promised_reg[0];
   wire [COUNT_W-1:0] out_copyback = owed_total_reg[1][COUNT_W-1:0] + promised_reg[1];
   wire [1:0] retry_room = {out_copyback < RETRY_LIMIT, out_general < RETRY_LIMIT};
-  wire room_error = avail_after > ROOM_ERROR;
+  wire room_error = free_wide > promised_wide + BOUND_ERROR + {{(NEED_W - 1) {1'b0}}, grant_fire};
 
   // An eviction in stage D may not take a tracker that a PCrdGrant has promised.
-  assign ev_room = avail > ROOM_ERROR;
+  assign ev_room = free_wide > promised_wide + BOUND_ERROR;
 
   // replay
   wire [`CHX_REQ_OP_W-1:0] rpl_opcode = rpl_req[`CHX_REQ_OPCODE];
@@ -369,20 +399,40 @@ module chx_ingress #(
     end
   end
 
-  // issue pick, round-robin between agents
-  reg [`CHX_AGENT_W-1:0] pick_agent;
-  reg [`CHX_AGENT_W-1:0] pick_rotate;
-  reg                    pick_any;
+  // Issue pick, round-robin between agents: the lowest agent at or above rr_reg, else the
+  // lowest one. It feeds the tag-RAM address in the same cycle, so it is built as a masked
+  // find-first and a one-hot entry select rather than a rotating scan and an index mux.
+  wire [SOURCES-1:0] issue_upper = agent_issue & ({SOURCES{1'b1}} << rr_reg);
+  wire [SOURCES-1:0] issue_pool = (|issue_upper) ? issue_upper : agent_issue;
+  wire               pick_any = |agent_issue;
+  reg  [SOURCES-1:0] pick_onehot;
+  reg  [SOURCES-1:0] pick_lower;
+  reg  [`CHX_AGENT_W-1:0] pick_agent;
 
   always @* begin
+    pick_lower = {SOURCES{1'b0}};
     pick_agent = {`CHX_AGENT_W{1'b0}};
-    pick_any   = 1'b0;
     for (scan = 0; scan < SOURCES; scan = scan + 1) begin
-      pick_rotate = rr_reg + scan[`CHX_AGENT_W-1:0];
-      if (!pick_any && agent_issue[pick_rotate]) begin
-        pick_any   = 1'b1;
-        pick_agent = pick_rotate;
-      end
+      pick_onehot[scan] = issue_pool[scan] & ~|pick_lower;
+      pick_lower[scan] = issue_pool[scan];
+      if (pick_onehot[scan]) pick_agent = scan[`CHX_AGENT_W-1:0];
+    end
+  end
+
+  // the picked agent's candidate, the highest entry if it has more than one
+  reg [REQ_DEPTH-1:0] pick_match;
+  reg [REQ_DEPTH-1:0] pick_select;
+  reg [REQ_DEPTH-1:0] pick_higher;
+  reg [    SET_W-1:0] pick_set;
+
+  always @* begin
+    pick_higher = {REQ_DEPTH{1'b0}};
+    pick_set    = {SET_W{1'b0}};
+    for (slot = REQ_DEPTH - 1; slot >= 0; slot = slot - 1) begin
+      pick_match[slot]  = can_issue[slot] & pick_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]];
+      pick_select[slot] = pick_match[slot] & ~|pick_higher;
+      pick_higher[slot] = pick_match[slot];
+      pick_set = pick_set | ({SET_W{pick_select[slot]}} & buf_req_reg[slot][BANK_LSB+:SET_W]);
     end
   end
 
@@ -410,22 +460,28 @@ module chx_ingress #(
     pick_entry  = {IDX_W{1'b0}};
     retry_entry = {IDX_W{1'b0}};
     for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
-      if (can_issue[slot] && buf_req_reg[slot][`CHX_REQ_SRCID] == pick_agent) begin
-        pick_entry = slot[IDX_W-1:0];
-      end
+      if (pick_select[slot]) pick_entry = slot[IDX_W-1:0];
       if (refuse[slot] && buf_req_reg[slot][`CHX_REQ_SRCID] == retry_agent) begin
         retry_entry = slot[IDX_W-1:0];
       end
     end
   end
 
-  wire [`CHX_REQ_W-1:0] pick_req = buf_req_reg[pick_entry];
+  reg [`CHX_REQ_W-1:0] pick_req;
+
+  always @* begin
+    pick_req = {`CHX_REQ_W{1'b0}};
+    for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
+      pick_req = pick_req | ({`CHX_REQ_W{pick_select[slot]}} & buf_req_reg[slot]);
+    end
+  end
+
   wire [`CHX_REQ_OP_W-1:0] retry_opcode = buf_req_reg[retry_entry][`CHX_REQ_OPCODE];
   wire [`CHX_TXNID_W-1:0] retry_txnid = buf_req_reg[retry_entry][`CHX_REQ_TXNID];
   wire new_go = pick_any;
   wire retry_go = retry_any & (rsp_count_reg + {2'b00, grant_fire} < RSPQ_FULL);
-  wire pick_promise = uses_promise[pick_entry];
-  wire pick_copyback = class_of(pick_req[`CHX_REQ_OPCODE]) == `CHX_CLASS_COPYBACK;
+  wire pick_promise = |(pick_select & uses_promise);
+  wire pick_copyback = |(pick_select & buf_copyback);
   wire [`CHX_CLASS_W-1:0] retry_class = class_of(retry_opcode);
 
   // scrub step in a slot that nothing else uses
@@ -442,7 +498,10 @@ module chx_ingress #(
   wire [`CHX_REQ_W-1:0] walk_req = {{(`CHX_REQ_W - 16 - `CHX_LINE_W) {1'b0}}, walk_line, 16'd0};
   wire walk_go = sweep_go | scrub_go;
   wire [`CHX_REQ_W-1:0] chosen_req = walk_go ? walk_req : (replay_go ? rpl_req : pick_req);
-  wire [SET_W-1:0] chosen_set = chosen_req[BANK_LSB+:SET_W];
+  // The RAM set takes the short way round, the same set as chosen_req whenever a pass issues.
+  wire [SET_W-1:0] chosen_set = sweep_go ? sweep_set_reg
+                              : replay_go ? rpl_req[BANK_LSB+:SET_W]
+                              : pick_any ? pick_set : scrub_set;
   wire [`CHX_SET_W-1:0] chosen_set_full;
   wire [`CHX_REQ_OP_W-1:0] chosen_opcode = chosen_req[`CHX_REQ_OPCODE];
   wire request_go = replay_go | new_go;
