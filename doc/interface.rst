@@ -832,7 +832,10 @@ cycle 8.
 Stage I chooses among the tracker that the replay queue offers and the oldest waiting request of
 each agent. Replays go first, and agents are served round-robin. A candidate cannot issue when its
 tag-RAM bank is the bank of the pass issued seven cycles earlier, or its set is the set of the pass
-issued in the previous cycle. The scrubber uses only cycles in which no request or replay issues.
+issued in the previous cycle. The scrubber uses only cycles in which no request or replay issues,
+except that a scrub step that has waited 32 cycles goes ahead of new requests (not of replays) in
+the first cycle its bank and set checks allow. The last pass of a set rebuild is a scrub step, so
+a saturated slice still ends a rebuild.
 
 Before a request or replay issues, stage I reserves what its first snoop or first read could need,
 so that nothing can delay them once the request is accepted:

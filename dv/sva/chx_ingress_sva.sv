@@ -62,7 +62,8 @@ module chx_ingress_sva #(
     input logic [          REQ_DEPTH-1:0] older_held,
     input logic [          REQ_DEPTH-1:0] buf_copyback,
     input logic [              TRK_W+1:0] promised_general,
-    input logic [              TRK_W+1:0] promised_copyback
+    input logic [              TRK_W+1:0] promised_copyback,
+    input logic                           scrub_first
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -119,6 +120,11 @@ module chx_ingress_sva #(
   a_scrub_idle_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       scrub_take |-> !rpl_take && !new_go);
+
+  // a scrub step that has waited long enough goes ahead of new requests
+  a_scrub_waited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_done && scrub_first && !rpl_take |-> scrub_take);
 
   // sweep
   a_sweep_every_cycle :
@@ -528,5 +534,6 @@ bind chx_ingress chx_ingress_sva #(
     .older_held    (older_held),
     .buf_copyback  (buf_copyback),
     .promised_general (promised_reg[0]),
-    .promised_copyback(promised_reg[1])
+    .promised_copyback(promised_reg[1]),
+    .scrub_first      (scrub_first)
 );

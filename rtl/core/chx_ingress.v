@@ -89,6 +89,8 @@ module chx_ingress #(
   localparam [2:0] RSPQ_FULL = RSPQ_DEPTH;
   localparam [NEED_W-1:0] RETRY_ROOM = 4;
   localparam LIMIT_W = 3;
+  localparam SCRUB_WAIT = 32;
+  localparam SCRUB_WAIT_W = 6;
   // Reduced sizes keep one retry out per class, so that the promises leave room above the reserves.
   localparam [COUNT_W-1:0] RETRY_LIMIT = (NUM_TRK >= 32) ? 4 : 1;
 
@@ -329,6 +331,14 @@ module chx_ingress #(
   wire [REQ_DEPTH-1:0] held_buf_general = buf_valid_reg & held_reg & ~buf_copyback;
   wire [REQ_DEPTH-1:0] held_buf_copyback = buf_valid_reg & held_reg & buf_copyback;
 
+  // A scrub step that has waited SCRUB_WAIT cycles goes ahead of new requests, though not of
+  // replays, so a saturated slice still ends a set rebuild, whose last step is a scrub pass.
+  reg  [SCRUB_WAIT_W-1:0] scrub_wait_reg;
+  wire scrub_path = path_clear(
+      scrub_set, ring_valid_reg[RING-1], ring_bank_reg[RING-1], ring_valid_reg[0], last_set_reg
+  );
+  wire scrub_first = scrub_req & scrub_path & (scrub_wait_reg == SCRUB_WAIT[SCRUB_WAIT_W-1:0]);
+
   // candidates: each agent's oldest request, and its oldest held request of each class
   reg [REQ_DEPTH-1:0] head;
   reg [REQ_DEPTH-1:0] older_held;
@@ -388,8 +398,8 @@ module chx_ingress #(
         last_set_reg
       );
 
-      can_issue[entry] = sweep_done_reg & ~replay_go & candidate[entry] & admit[entry]
-                       & res_ok[entry] & path_ok[entry];
+      can_issue[entry] = sweep_done_reg & ~replay_go & ~scrub_first & candidate[entry]
+                       & admit[entry] & res_ok[entry] & path_ok[entry];
       refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
                     & retry_room[entry_class];
       hold[entry] = sweep_done_reg & head[entry] & ~entry_bad[entry] & ~uses_promise[entry]
@@ -484,10 +494,18 @@ module chx_ingress #(
   wire pick_copyback = |(pick_select & buf_copyback);
   wire [`CHX_CLASS_W-1:0] retry_class = class_of(retry_opcode);
 
-  // scrub step in a slot that nothing else uses
-  wire scrub_go = sweep_done_reg & scrub_req & ~replay_go & ~new_go & path_clear(
-      scrub_set, ring_valid_reg[RING-1], ring_bank_reg[RING-1], ring_valid_reg[0], last_set_reg
-  );
+  // scrub step in a slot that no request or replay uses
+  wire scrub_go = sweep_done_reg & scrub_req & ~replay_go & ~new_go & scrub_path;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_wait_reg <= {SCRUB_WAIT_W{1'b0}};
+    end else if (!scrub_req || scrub_go) begin
+      scrub_wait_reg <= {SCRUB_WAIT_W{1'b0}};
+    end else if (scrub_wait_reg != SCRUB_WAIT[SCRUB_WAIT_W-1:0]) begin
+      scrub_wait_reg <= scrub_wait_reg + 1'b1;
+    end
+  end
 
   // stage I outputs
   wire sweep_go = ~sweep_done_reg;
