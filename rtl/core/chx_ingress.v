@@ -314,9 +314,8 @@ module chx_ingress #(
       ring_valid_reg[0],
       last_set_reg
   );
-  wire replay_go = sweep_done_reg & rpl_valid & rpl_path & (rpl_bad | resources_ok(
-      rpl_opcode, snoop_ok, read_ok
-  ));
+  wire [3:0] variant_replay;
+  wire replay_go;
 
   // copy-back entries, and the held requests of each class
   reg [REQ_DEPTH-1:0] buf_copyback;
@@ -344,14 +343,14 @@ module chx_ingress #(
   reg [REQ_DEPTH-1:0] older_held;
   reg [REQ_DEPTH-1:0] path_ok;
   reg [REQ_DEPTH-1:0] admit;
-  reg [REQ_DEPTH-1:0] res_ok;
-  reg [REQ_DEPTH-1:0] can_issue;
+  reg [REQ_DEPTH-1:0] issue_base;
+  reg [REQ_DEPTH-1:0] needs_snoop;
+  reg [REQ_DEPTH-1:0] needs_read;
   reg [REQ_DEPTH-1:0] refuse;
   reg [REQ_DEPTH-1:0] hold;
   reg [REQ_DEPTH-1:0] candidate;
   reg [REQ_DEPTH-1:0] uses_promise;
   reg [REQ_DEPTH-1:0] entry_bad;
-  reg [SOURCES-1:0] agent_issue;
   reg [SOURCES-1:0] agent_refuse;
   reg [`CHX_AGENT_W-1:0] entry_agent;
   reg [`CHX_REQ_OP_W-1:0] entry_opcode;
@@ -360,7 +359,6 @@ module chx_ingress #(
   reg entry_allow;
 
   always @* begin
-    agent_issue  = {SOURCES{1'b0}};
     agent_refuse = {SOURCES{1'b0}};
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
       entry_agent = buf_req_reg[entry][`CHX_REQ_SRCID];
@@ -389,7 +387,6 @@ module chx_ingress #(
       candidate[entry] =
           (head[entry] & (entry_bad[entry] | uses_promise[entry] | ~older_held[entry]))
           | (buf_valid_reg[entry] & held_reg[entry] & ~older_held[entry]);
-      res_ok[entry] = entry_bad[entry] | resources_ok(entry_opcode, snoop_ok, read_ok);
       path_ok[entry] = path_clear(
         buf_req_reg[entry][BANK_LSB+:SET_W],
         ring_valid_reg[RING-1],
@@ -398,51 +395,97 @@ module chx_ingress #(
         last_set_reg
       );
 
-      can_issue[entry] = sweep_done_reg & ~replay_go & ~scrub_first & candidate[entry]
-                       & admit[entry] & res_ok[entry] & path_ok[entry];
+      issue_base[entry] = sweep_done_reg & ~scrub_first & candidate[entry] & admit[entry]
+                        & path_ok[entry];
+      needs_snoop[entry] = ~entry_bad[entry] & may_snoop(entry_opcode);
+      needs_read[entry] = ~entry_bad[entry] & may_read(entry_opcode);
       refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
                     & retry_room[entry_class];
       hold[entry] = sweep_done_reg & head[entry] & ~entry_bad[entry] & ~uses_promise[entry]
                   & (older_held[entry] | ~admit[entry] & ~retry_room[entry_class]);
-      if (can_issue[entry]) agent_issue[entry_agent] = 1'b1;
       if (refuse[entry]) agent_refuse[entry_agent] = 1'b1;
     end
   end
 
   // Issue pick, round-robin between agents: the lowest agent at or above rr_reg, else the
   // lowest one. It feeds the tag-RAM address in the same cycle, so it is built as a masked
-  // find-first and a one-hot entry select rather than a rotating scan and an index mux.
-  wire [SOURCES-1:0] issue_upper = agent_issue & ({SOURCES{1'b1}} << rr_reg);
-  wire [SOURCES-1:0] issue_pool = (|issue_upper) ? issue_upper : agent_issue;
-  wire               pick_any = |agent_issue;
-  reg  [SOURCES-1:0] pick_onehot;
-  reg  [SOURCES-1:0] pick_lower;
-  reg  [`CHX_AGENT_W-1:0] pick_agent;
+  // find-first and a one-hot entry select rather than a rotating scan and an index mux. The
+  // snoop and read rooms include credits returned in this cycle and arrive late, so we make the
+  // pick for each of their four values and select one at the end.
+  wire [                  3:0] variant_any;
+  wire [      REQ_DEPTH*4-1:0] variant_select;
+  wire [        SOURCES*4-1:0] variant_onehot;
+  wire [          SET_W*4-1:0] variant_set;
+
+  genvar variant;
+  generate
+    for (variant = 0; variant < 4; variant = variant + 1) begin : g_variant
+      wire snoop_case = variant[0];
+      wire read_case = variant[1];
+      reg [REQ_DEPTH-1:0] issue;
+      reg [  SOURCES-1:0] agents;
+      reg [  SOURCES-1:0] onehot;
+      reg [  SOURCES-1:0] lower;
+      reg [REQ_DEPTH-1:0] match;
+      reg [REQ_DEPTH-1:0] select;
+      reg [REQ_DEPTH-1:0] higher;
+      reg [    SET_W-1:0] set;
+      integer             index;
+
+      assign variant_replay[variant] = sweep_done_reg & rpl_valid & rpl_path
+          & (rpl_bad | resources_ok(rpl_opcode, snoop_case, read_case));
+
+      always @* begin
+        agents = {SOURCES{1'b0}};
+        for (index = 0; index < REQ_DEPTH; index = index + 1) begin
+          issue[index] = issue_base[index] & ~variant_replay[variant]
+                       & (~needs_snoop[index] | snoop_case) & (~needs_read[index] | read_case);
+          if (issue[index]) agents[buf_req_reg[index][`CHX_REQ_SRCID]] = 1'b1;
+        end
+      end
+
+      wire [SOURCES-1:0] upper = agents & ({SOURCES{1'b1}} << rr_reg);
+      wire [SOURCES-1:0] pool = (|upper) ? upper : agents;
+
+      always @* begin
+        lower = {SOURCES{1'b0}};
+        for (index = 0; index < SOURCES; index = index + 1) begin
+          onehot[index] = pool[index] & ~|lower;
+          lower[index]  = pool[index];
+        end
+      end
+
+      // the picked agent's candidate, the highest entry if it has more than one
+      always @* begin
+        higher = {REQ_DEPTH{1'b0}};
+        set    = {SET_W{1'b0}};
+        for (index = REQ_DEPTH - 1; index >= 0; index = index - 1) begin
+          match[index]  = issue[index] & onehot[buf_req_reg[index][`CHX_REQ_SRCID]];
+          select[index] = match[index] & ~|higher;
+          higher[index] = match[index];
+          set = set | ({SET_W{select[index]}} & buf_req_reg[index][BANK_LSB+:SET_W]);
+        end
+      end
+
+      assign variant_any[variant] = |agents;
+      assign variant_select[variant*REQ_DEPTH+:REQ_DEPTH] = select;
+      assign variant_onehot[variant*SOURCES+:SOURCES] = onehot;
+      assign variant_set[variant*SET_W+:SET_W] = set;
+    end
+  endgenerate
+
+  wire [1:0] room_case = {read_ok, snoop_ok};
+  assign replay_go = variant_replay[room_case];
+  wire pick_any = variant_any[room_case];
+  wire [REQ_DEPTH-1:0] pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH];
+  wire [SOURCES-1:0] pick_onehot = variant_onehot[room_case*SOURCES+:SOURCES];
+  wire [SET_W-1:0] pick_set = variant_set[room_case*SET_W+:SET_W];
+  reg [`CHX_AGENT_W-1:0] pick_agent;
 
   always @* begin
-    pick_lower = {SOURCES{1'b0}};
     pick_agent = {`CHX_AGENT_W{1'b0}};
     for (scan = 0; scan < SOURCES; scan = scan + 1) begin
-      pick_onehot[scan] = issue_pool[scan] & ~|pick_lower;
-      pick_lower[scan] = issue_pool[scan];
       if (pick_onehot[scan]) pick_agent = scan[`CHX_AGENT_W-1:0];
-    end
-  end
-
-  // the picked agent's candidate, the highest entry if it has more than one
-  reg [REQ_DEPTH-1:0] pick_match;
-  reg [REQ_DEPTH-1:0] pick_select;
-  reg [REQ_DEPTH-1:0] pick_higher;
-  reg [    SET_W-1:0] pick_set;
-
-  always @* begin
-    pick_higher = {REQ_DEPTH{1'b0}};
-    pick_set    = {SET_W{1'b0}};
-    for (slot = REQ_DEPTH - 1; slot >= 0; slot = slot - 1) begin
-      pick_match[slot]  = can_issue[slot] & pick_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]];
-      pick_select[slot] = pick_match[slot] & ~|pick_higher;
-      pick_higher[slot] = pick_match[slot];
-      pick_set = pick_set | ({SET_W{pick_select[slot]}} & buf_req_reg[slot][BANK_LSB+:SET_W]);
     end
   end
 

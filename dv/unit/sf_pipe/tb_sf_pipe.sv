@@ -799,10 +799,10 @@ module tb_sf_pipe #(
                u_ingress.owed_total_reg[0], u_ingress.owed_total_reg[1], u_ingress.trk_free_count,
                u_ingress.buf_valid_reg, u_ingress.held_reg, send_queue.size(), fabric_credits);
       for (int e = 0; e < 16; e++)
-        $display("stuck: entry %0d agent %0d op %0d allow %0d pcrd %0d admit %b head %b res %b path %b",
+        $display("stuck: entry %0d agent %0d op %0d allow %0d pcrd %0d admit %b head %b held %b path %b",
                  e, u_ingress.buf_req_reg[e][`CHX_REQ_SRCID], u_ingress.buf_req_reg[e][`CHX_REQ_OPCODE],
                  u_ingress.buf_req_reg[e][`CHX_REQ_ALLOWRETRY], u_ingress.buf_req_reg[e][`CHX_REQ_PCRDTYPE],
-                 u_ingress.admit[e], u_ingress.head[e], u_ingress.res_ok[e], u_ingress.path_ok[e]);
+                 u_ingress.admit[e], u_ingress.head[e], u_ingress.held_reg[e], u_ingress.path_ok[e]);
     end
   endtask
 
