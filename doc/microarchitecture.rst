@@ -57,6 +57,15 @@ end of cycle 0, so a pass may not issue to the bank used by the pass issued seve
 and a pass in M must merge the rows decided in D during the previous five cycles (six are kept).
 No pass issues to the set of the pass issued in the previous cycle.
 
+Stage I is the one place where a long decision feeds a RAM pin in the same cycle, so its logic is
+arranged for depth. The tracker's free count is compared with bounds built from the registered
+promised and owed counts, one bound for each outcome of the cycle's grant, rather than being
+reduced by them first. The agent pick is a masked find-first from ``rr_reg`` and the entry and
+its set come from a one-hot select. The snoop and read rooms count credits returned in the same
+cycle, which come from the ports, so the whole pick is made for each of their four values and
+the rooms only choose among the four results. A scrub step that has waited 32 cycles goes ahead
+of new requests.
+
 Issue to pipeline and tracker
 -----------------------------
 
