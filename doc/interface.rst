@@ -1110,6 +1110,20 @@ Nothing new reaches memory, and the AXI rules hold throughout.
 
 The memory model must still answer every AR and AW it accepted within its response bound.
 
+A port buffer checks an entry in the cycle it would present it, and presents it only if the
+check passes. An entry that fails its parity check never raises a valid, and a buffer whose
+pointer copies disagree presents nothing new at all, in cycle ``c`` or later. This includes the
+AWs that the fault manager releases for W beats, so W beats that ran ahead of a corrupted AW stay
+at the memory without their AW until reset, and ``u_fault_mgr.drained`` stays low.
+
+The check cannot help once the valid is up. An upset in the entry of a valid that waits for its
+handshake is detected in that cycle and fences the slice, but AXI requires the valid to stay high
+until the handshake, so the transfer completes with the upset payload. For an AR the slice reads
+a wrong line and drops the data. For an AW or a W beat, memory can write a wrong line or wrong
+bytes once. The buffer does not replace the payload (with WSTRB zero, for example), because the
+upset may have hit only the parity bit, and then the replacement would break the AXI rule on a
+correct transfer.
+
 Reset in the safe state
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1220,6 +1234,45 @@ compare cycle of a PCrdGrant, the test arms trigger GRANT with count 1 on the sh
 bit 1 (``s_rsp`` lane 0 valid) while that lane is idle and the slice owes no ``s_rsp`` credit.
 The shadow then returns an ``s_rsp`` credit one cycle later that the main copy does not, and the
 status group differs in cycle ``t+2``, the grant's own compare cycle.
+
+Test hooks
+----------
+
+Some fatal errors have no trigger that software or an agent can reach, so a testbench raises them
+by forcing a stored signal of slice ``k`` with ``force`` and ``release``. The signals below are
+named from ``g_slice[k].u_slice`` and keep their names and meaning, like the observation points.
+
+=========================================  ================================================  =====
+signal                                     forced value                                      cause
+=========================================  ================================================  =====
+``u_lockstep.u_ar_buf.parity_reg``         its inverse, while the AR buffer holds an entry   1
+``u_lockstep.u_aw_buf.parity_reg``         its inverse, while the AW buffer holds an entry   1
+``u_lockstep.u_w_buf.parity_reg``          its inverse, while the W buffer holds an entry    1
+``u_lockstep.u_ar_buf.wr_ptr_copy_reg``    any value other than ``u_ar_buf.wr_ptr_reg``      1
+``u_lockstep.u_aw_buf.wr_ptr_copy_reg``    any value other than ``u_aw_buf.wr_ptr_reg``      1
+``u_lockstep.u_w_buf.wr_ptr_copy_reg``     any value other than ``u_w_buf.wr_ptr_reg``       1
+=========================================  ================================================  =====
+
+Each AXI port buffer (AR 16 entries, AW 4, W 8) keeps one even-parity bit per entry in
+``parity_reg``, bit ``i`` for entry ``i``, and checks only the entries it holds. Inverting the
+whole vector therefore fails the check of every held entry, whichever entry is the oldest. A
+buffer holds an entry while its valid is high at the port, so a test can hold ARREADY, AWREADY
+or WREADY low after a valid rises and force in a later cycle. The write pointer copy is checked
+whether the buffer holds an entry or not.
+
+Let ``c`` be the first cycle in which a forced value is in effect. The buffer reports the error in cycle
+``c`` itself, and the slice enters the safe state exactly as in `Safe state`_:
+``u_fault_mgr.fatal`` is high in cycle ``c``, no output compared in cycle ``c`` or later reaches
+a port, ``fault`` rises in cycle ``c+1``, STATUS.FENCE and STATUS.FAULT read 1, and FAULT_CAUSE
+reads 0x00000202 (SEEN and FIRST both show cause 1). A valid that was high at the port in cycle
+``c`` without its handshake stays high with its payload until the handshake, as in `AXI in the
+safe state`_, so a buffer whose parity was forced under a waiting valid still completes that one
+transfer, with its true payload because only the parity bits were forced. No other entry of the
+buffer is presented afterwards.
+
+A force can be released after one cycle. The register keeps the forced value until the entry is
+written again, which changes nothing because the slice stays in the safe state until reset, and
+reset empties the buffer.
 
 Registers
 ---------
