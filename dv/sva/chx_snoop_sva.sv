@@ -7,6 +7,7 @@ module chx_snoop_sva #(
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  fenced,
     input logic                                  d_snp_valid,
     input logic [                `CHX_SNP_W-1:0] d_snp_flit,
     input logic                                  m_snp_valid,
@@ -51,7 +52,7 @@ module chx_snoop_sva #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || fenced);
 
   // verilog_format: off
 
@@ -195,11 +196,13 @@ module chx_snoop_slots_sva #(
 
 endmodule
 
+// Inside a slice, chx_slice_fence_sva forces fenced high once the slice is fenced
 bind chx_snoop chx_snoop_sva #(
     .TRK_W(TRK_W)
 ) u_snoop_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .fenced        (1'b0),
     .d_snp_valid   (d_snp_valid),
     .d_snp_flit    (d_snp_flit),
     .m_snp_valid   (m_snp_valid),

@@ -1,0 +1,17 @@
+// Core checkers of a fenced slice
+
+// Once a slice is fenced its cores are never trusted again, and the fault manager spends the
+// m_rsp and m_dat credits that the cores still count, so their credit checkers would fire on a
+// correct slice. We switch them off from the fence on. The unit testbenches of the same units
+// have no slice around them, so the checkers take the fence as a port tied low in their bind,
+// and this module forces it.
+module chx_slice_fence_sva;
+
+  initial begin
+    force u_core_main.u_snoop.u_snoop_sva.fenced = u_fault_mgr.safe;
+    force u_core_shadow.u_snoop.u_snoop_sva.fenced = u_fault_mgr.safe;
+  end
+
+endmodule
+
+bind chx_slice chx_slice_fence_sva u_slice_fence_sva ();
