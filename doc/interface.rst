@@ -1071,15 +1071,21 @@ An error completion is one of these two messages, and which one a request gets i
   ReadOnce, and never to a tracker whose first CompData beat already left. The requester of a
   ReadShared, ReadUnique or CleanUnique sends CompAck afterwards, as after an AXI read error.
 
+A tracker whose first CompData beat left before cycle ``c`` is therefore answered with Comp. Its
+requester sees that beat and then Comp with FAULT, which is the request's final response.
+
 TXNID is the requester's TxnID. DBID is the tracker for a tracker entry, and 64 plus the mirror
 slot for a request from the mirror, so a CompAck that follows never names a live tracker. Each
 request gets exactly one final response in total, counting the ones sent before cycle ``c``.
 
-Error completions use ``m_rsp`` and ``m_dat`` in the same cycle. Trackers are answered first,
-then the requests that were in the mirror in cycle ``c+1``, and ``m_rsp`` prefers an item that
-only Comp can answer, so that ``m_dat`` carries the reads. The owed PCrdGrants follow on
-``m_rsp`` once those items are answered, ahead of the error completions of requests that arrive
-later. The agent resends each granted request with ALLOWRETRY clear, and the resend gets an error
+Error completions use ``m_rsp`` and ``m_dat`` in the same cycle. The owed PCrdGrants go first on
+``m_rsp``, so that the agents' resends travel while the rest is answered. The trackers, the
+requests that were in the mirror in cycle ``c+1`` and the resends (requests with ALLOWRETRY
+clear) are answered next, in any order among them. Other requests that arrive from cycle ``c`` on
+are answered in batches: when none of the items above and no earlier batch is left, every
+request then waiting forms the next batch, so a request waits behind at most one batch of later
+arrivals. ``m_rsp`` prefers an item that only Comp can answer, so that ``m_dat`` carries the
+reads. The agent resends each granted request with ALLOWRETRY clear, and the resend gets an error
 completion like any new request. A retried request therefore ends only after the grant, its
 resend and its completion, which takes two ``m_rsp`` flits for each retry owed at ``c``. An entry
 that waits on a forward adds the agent's snoop response time.

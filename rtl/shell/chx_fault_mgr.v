@@ -144,7 +144,6 @@ module chx_fault_mgr #(
   wire [`CHX_AGENT_W-1:0] grant_agent;
   wire grant_class;
   wire [MIRROR_W:0] mirror_count;
-  wire trk_pending;
   wire ledger_idle;
   wire unused_mirror_overflow;
 
@@ -193,7 +192,6 @@ module chx_fault_mgr #(
       .grant_agent    (grant_agent),
       .grant_class    (grant_class),
       .grant_take     (grant_take),
-      .trk_pending    (trk_pending),
       .mirror_count   (mirror_count),
       .ledger_idle    (ledger_idle),
       .mirror_overflow(unused_mirror_overflow)
@@ -219,13 +217,11 @@ module chx_fault_mgr #(
     end
   end
 
-  // m_rsp: Comp FAULT to the highest pending item while trackers or requests buffered at the
-  // fence are owed answers, then the owed grants ahead of the requests that came later. The
-  // grants wait at most until the ledger's own items are answered, because nothing is added to
-  // them in the safe state.
+  // m_rsp: the owed grants first, so that the agents' resends travel while the other items are
+  // answered, then Comp FAULT to the highest pending item
   wire rsp_credit = (rsp_avail_reg != {CRD_W{1'b0}});
 
-  assign grant_take = active && rsp_credit && grant_valid && !trk_pending;
+  assign grant_take = active && rsp_credit && grant_valid;
   assign rsp_take = active && rsp_credit && !grant_take && rsp_item_valid;
 
   wire [`CHX_RSP_W-1:0] grant_flit = {

@@ -57,7 +57,6 @@ module chx_fault_mgr_ledger #(
     output wire                    grant_class,
     input  wire                    grant_take,
 
-    output wire              trk_pending,  // trackers and requests buffered at the fence
     output wire [MIRROR_W:0] mirror_count,
     output wire              ledger_idle,
     output wire              mirror_overflow
@@ -205,8 +204,13 @@ module chx_fault_mgr_ledger #(
   wire req_insert = s_req_valid && free_any;
 
   // Requests already buffered when the safe state begins are marked old, and are answered
-  // together with the trackers ahead of the owed grants.
+  // together with the trackers. So are resends, which were owed at the fence. Later requests
+  // wait until nothing old is left and then all become old together, so a request waits behind
+  // at most one such batch.
   wire [MIRROR-1:0] m_keep = m_valid_reg & ~(m_acc_hit | m_retry_hit | m_taken);
+  wire req_resend = !s_req_flit[`CHX_REQ_ALLOWRETRY];
+  wire old_pending;
+  wire batch_next = safe && (!safe_seen_reg || !old_pending);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -216,10 +220,10 @@ module chx_fault_mgr_ledger #(
     end else begin
       safe_seen_reg <= safe;
       m_valid_reg   <= m_keep;
-      m_old_reg     <= (safe && !safe_seen_reg) ? m_keep : (m_old_reg & m_keep);
+      m_old_reg     <= batch_next ? m_keep : (m_old_reg & m_keep);
       if (req_insert) begin
         m_valid_reg[free_slot] <= 1'b1;
-        m_old_reg[free_slot]   <= 1'b0;
+        m_old_reg[free_slot]   <= safe && req_resend;
       end
     end
   end
@@ -384,6 +388,8 @@ module chx_fault_mgr_ledger #(
   // prefers an item that only it can answer, and m_dat takes the reads.
   wire [ITEMS-1:0] pending = safe ? {t_pending, m_valid_reg} : {ITEMS{1'b0}};
   wire [ITEMS-1:0] urgent = pending & {{NUM_TRK{1'b1}}, m_old_reg};
+
+  assign old_pending = |urgent;
   wire [ITEMS-1:0] readable = {t_read_reg & ~t_started_reg, m_read_reg};
 
   // highest set bit of a vector
@@ -498,7 +504,6 @@ module chx_fault_mgr_ledger #(
   assign grant_class = grant_pick[0];
 
   assign ledger_idle = !(|t_busy) && !(|m_valid_reg) && !grant_found;
-  assign trk_pending = (|t_pending) || (|(m_valid_reg & m_old_reg));
 
   // unused flit fields
   wire unused_fields = ^{cmp_snp_flit, cmp_rsp_flit, cmp_dat_flit, s_req_flit, s_rsp_flit,

@@ -9,6 +9,8 @@ module tb_fault_mgr;
   localparam AGENTS = `CHX_NUM_AGENTS;
   localparam LINK = 2;
   localparam SNOOP_MAX = 12;
+  localparam RETRY_OUT = 4;
+  localparam MEM_BOUND = 120;
 
   // Clock, reset and DUT ports
   logic clk = 1'b0;
@@ -160,6 +162,9 @@ module tb_fault_mgr;
     int final_cycle;
     int beats;
     bit retried;
+    bit granted;
+    int first_sent;
+    int at_fault;
     bit ack_due;
     bit data_due;
     int dbid;
@@ -232,11 +237,14 @@ module tb_fault_mgr;
   trk_t trk[NUM_TRK];
   int core_buf[$];
   int core_buf_at[$];
+  bit core_buf_resend[$];
   int crd_lane_due[2][$];
   int crd_data_due[$];
   int core_retries;
   int core_owed[AGENTS][2];
+  int core_out[2];
   int core_promised;
+  int grant_next[2];
   int crd_out_due[$];
   int core_rsp_q[$];
   logic [`CHX_RSP_W-1:0] core_rsp_flit[$];
@@ -248,8 +256,10 @@ module tb_fault_mgr;
   int hold_min;
   int hold_max;
   int new_pct;
+  bit writes_only;
   int worst_done;
-  int worst_all;
+  int worst_retry;
+  int worst_new;
   bit faulted;
 
   // AXI write side: AW and W buffers of the shell as counts
@@ -288,6 +298,7 @@ module tb_fault_mgr;
       end
       k = retried_list[a][cls].pop_front();
       reqs[k].retried = 0;
+      reqs[k].granted = 1;
       reqs[k].sent = -1;
       send_request(reqs[k], 0, cls);
       return;
@@ -372,8 +383,10 @@ module tb_fault_mgr;
     int a = $urandom_range(AGENTS - 1);
     int ops[$];
     if (req_queued >= req_credits || outstanding[a] >= 16) return;
-    if (a < `CHX_NUM_CLUSTERS)
+    if (a < `CHX_NUM_CLUSTERS && writes_only) ops = '{`CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
+    else if (a < `CHX_NUM_CLUSTERS)
       ops = '{`CHX_OP_READ_SHARED, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
+    else if (writes_only) ops = '{`CHX_OP_WRITE_UNIQUE};
     else ops = '{`CHX_OP_READ_ONCE, `CHX_OP_WRITE_UNIQUE};
     r.agent = a;
     r.op = ops[$urandom_range(ops.size() - 1)];
@@ -387,6 +400,9 @@ module tb_fault_mgr;
     r.final_cycle = -1;
     r.beats = 0;
     r.retried = 0;
+    r.granted = 0;
+    r.first_sent = -1;
+    r.at_fault = 0;
     r.dbid = 0;
     reqs[key(a, r.txnid)] = r;
     outstanding[a]++;
@@ -446,51 +462,74 @@ module tb_fault_mgr;
     if (core_rsp_flit.size() > 0 && rsp_room > 0) begin
       cmp_rsp_valid = 1;
       cmp_rsp_flit = core_rsp_flit.pop_front();
-      if (cmp_rsp_flit[`CHX_RSP_OPCODE] == `CHX_RSP_RETRY_ACK) core_retries--;
+      if (cmp_rsp_flit[`CHX_RSP_OPCODE] inside {`CHX_RSP_RETRY_ACK, `CHX_RSP_PCRD_GRANT})
+        core_retries--;
     end
     if (core_dat_q.size() > 0 && dat_room > 0) begin
       cmp_dat_valid = 1;
       cmp_dat_flit = core_dat_q.pop_front();
     end
 
-    // take one request from the buffer: accept, or retry
-    // like the ingress, at most two RetryAcks wait for m_rsp
-    if (core_buf.size() > 0 && core_buf_at[0] <= cycle && $urandom_range(1) == 0 &&
-        core_retries < 2) begin
-      int k = core_buf.pop_front();
-      int cls = op_class(reqs[k].op);
-      int spare = cls == 0 ? 10 : 6;
-      void'(core_buf_at.pop_front());
-      crd_out_due.push_back(cycle + 1);
-      if (free_trackers() - core_promised > spare) begin
-        int n = pick_free();
-        trk[n].live = 1;
-        trk[n].agent = reqs[k].agent;
-        trk[n].txnid = reqs[k].txnid;
-        trk[n].op = reqs[k].op;
-        trk[n].ordered = reqs[k].ordered;
-        trk[n].step = 0;
-        trk[n].fwd = 0;
-        trk[n].wake = cycle + $urandom_range(hold_min, hold_max);
-        cmp_acc_valid = 1;
-        cmp_acc_trk = 6'(n);
-        cmp_acc_agent = 4'(reqs[k].agent);
-        cmp_acc_txnid = 8'(reqs[k].txnid);
-      end else begin
-        core_owed[reqs[k].agent][cls]++;
-        core_retries++;
-        core_rsp_flit.push_back(rsp(`CHX_RSP_RETRY_ACK, reqs[k].agent, reqs[k].txnid, 0, 0, 0, cls));
+    // Take the oldest request that can move: a resend onto its promised tracker, a first send
+    // that its class admits, or a RetryAck while the class has fewer than RETRY_OUT retries out.
+    // Other first sends stay held in the buffer. RetryAcks and grants share a four-entry queue.
+    if ($urandom_range(1) == 0) begin
+      for (int i = 0; i < core_buf.size(); i++) begin
+        int k = core_buf[i];
+        int cls = op_class(reqs[k].op);
+        int spare = cls == 0 ? 10 : 6;
+        bit take = 0;
+        if (core_buf_at[i] > cycle) break;
+        if (core_buf_resend[i]) begin
+          core_promised--;
+          core_out[cls]--;
+          take = 1;
+        end else if (free_trackers() - core_promised > spare) begin
+          take = 1;
+        end else if (core_out[cls] < RETRY_OUT && core_retries < 4) begin
+          core_owed[reqs[k].agent][cls]++;
+          core_out[cls]++;
+          core_retries++;
+          core_rsp_flit.push_back(rsp(`CHX_RSP_RETRY_ACK, reqs[k].agent, reqs[k].txnid, 0, 0, 0,
+                                      cls));
+        end else continue;
+        if (take) begin
+          int n = pick_free();
+          trk[n].live = 1;
+          trk[n].agent = reqs[k].agent;
+          trk[n].txnid = reqs[k].txnid;
+          trk[n].op = reqs[k].op;
+          trk[n].ordered = reqs[k].ordered;
+          trk[n].step = 0;
+          trk[n].fwd = 0;
+          trk[n].wake = cycle + $urandom_range(hold_min, hold_max);
+          cmp_acc_valid = 1;
+          cmp_acc_trk = 6'(n);
+          cmp_acc_agent = 4'(reqs[k].agent);
+          cmp_acc_txnid = 8'(reqs[k].txnid);
+        end
+        core_buf.delete(i);
+        core_buf_at.delete(i);
+        core_buf_resend.delete(i);
+        crd_out_due.push_back(cycle + 1);
+        break;
       end
-    end else if ($urandom_range(3) == 0) begin
-      // grant an owed retry when trackers are free
-      for (int a = 0; a < AGENTS; a++)
-        for (int c = 0; c < 2; c++)
-          if (core_owed[a][c] > 0 && free_trackers() - core_promised > 14) begin
-            core_owed[a][c]--;
-            core_rsp_flit.push_back(rsp(`CHX_RSP_PCRD_GRANT, a, 0, 0, 0, 0, c));
-            a = AGENTS;
-            break;
-          end
+    end
+
+    // one PCrdGrant per cycle, round robin over the agents, each promising a tracker
+    for (int c = 0; c < 2; c++) begin
+      if (free_trackers() - core_promised <= (c == 0 ? 9 : 5) || core_retries >= 4) continue;
+      for (int i = 0; i < AGENTS; i++) begin
+        int a = (grant_next[c] + i) % AGENTS;
+        if (core_owed[a][c] == 0) continue;
+        core_owed[a][c]--;
+        core_promised++;
+        core_retries++;
+        grant_next[c] = (a + 1) % AGENTS;
+        core_rsp_flit.push_back(rsp(`CHX_RSP_PCRD_GRANT, a, 0, 0, 0, 0, c));
+        c = 2;
+        break;
+      end
     end
 
     // advance one live tracker whose time has come
@@ -584,6 +623,7 @@ module tb_fault_mgr;
     if (kind == 0) begin
       core_buf.push_back(key(f[`CHX_REQ_SRCID], f[`CHX_REQ_TXNID]));
       core_buf_at.push_back(cycle + 3);
+      core_buf_resend.push_back(!f[`CHX_REQ_ALLOWRETRY]);
     end else if (kind == 1) begin
       int n = f[`CHX_RSP_TXNID] % NUM_TRK;
       int op = f[`CHX_RSP_OPCODE];
@@ -615,7 +655,12 @@ module tb_fault_mgr;
           s_req_flit = in_q[i].flit[`CHX_REQ_W-1:0];
           req_credits--;
           req_queued--;
-          reqs[key(s_req_flit[`CHX_REQ_SRCID], s_req_flit[`CHX_REQ_TXNID])].sent = cycle;
+          begin
+            int k = key(s_req_flit[`CHX_REQ_SRCID], s_req_flit[`CHX_REQ_TXNID]);
+            reqs[k].sent = cycle;
+            reqs[k].granted = 0;
+            if (reqs[k].first_sent < 0) reqs[k].first_sent = cycle;
+          end
           if (!faulted) core_sees(0, in_q[i].flit);
           in_q.delete(i);
           in_due.delete(i);
@@ -785,7 +830,11 @@ module tb_fault_mgr;
       if (divergence) begin
         faulted = 1;
         fault_cycle = cycle;
-        foreach (reqs[k]) reqs[k].in_flight = reqs[k].sent >= 0 && !reqs[k].retried && reqs[k].finals == 0;
+        foreach (reqs[k]) begin
+          reqs[k].in_flight = reqs[k].sent >= 0 && !reqs[k].retried && reqs[k].finals == 0;
+          reqs[k].at_fault = reqs[k].finals != 0 ? 0 : reqs[k].in_flight ? 1 :
+              (reqs[k].retried || reqs[k].granted) ? 2 : 0;
+        end
       end
       drive();
       #2;
@@ -800,6 +849,7 @@ module tb_fault_mgr;
     in_due.delete();
     core_buf.delete();
     core_buf_at.delete();
+    core_buf_resend.delete();
     crd_lane_due[0].delete();
     crd_lane_due[1].delete();
     crd_data_due.delete();
@@ -833,6 +883,10 @@ module tb_fault_mgr;
       retried_list[a][1].delete();
     end
     core_promised = 0;
+    core_out[0] = 0;
+    core_out[1] = 0;
+    grant_next[0] = 0;
+    grant_next[1] = 0;
     req_credits = 0;
     rsp_credits[0] = 0;
     rsp_credits[1] = 0;
@@ -894,6 +948,7 @@ module tb_fault_mgr;
   task automatic round(int run_cycles, int tail);
     int live_at_fault;
     int late;
+    int retried_at_fault = 0;
     start();
     fault_at = cycle + run_cycles;
     wait (faulted);
@@ -931,18 +986,24 @@ module tb_fault_mgr;
       end
       done = reqs[k].final_cycle - fault_cycle;
       if (reqs[k].in_flight && done > worst_done) worst_done = done;
+      if (reqs[k].at_fault == 2 && done > worst_retry) worst_retry = done;
+      if (reqs[k].at_fault == 2) retried_at_fault++;
+      if (reqs[k].at_fault == 0 && reqs[k].first_sent >= fault_cycle &&
+          reqs[k].final_cycle - reqs[k].first_sent > worst_new)
+        worst_new = reqs[k].final_cycle - reqs[k].first_sent;
       if (reqs[k].in_flight && done > 60 && $test$plusargs("show_late"))
         $display("  late: agent %0d txn %0d op %0d at the port %0d, ended %0d after the fault",
                  reqs[k].agent, reqs[k].txnid, reqs[k].op, reqs[k].sent - fault_cycle, done);
-      if (done > worst_all) worst_all = done;
     end
-    $display("round: %0d trackers live at the fault, %0d requests, worst termination %0d cycles in flight, %0d all",
-             live_at_fault, reqs.size(), worst_done, worst_all);
+    $display("round: %0d trackers live and %0d retries out at the fault, %0d requests, worst termination %0d cycles in flight, %0d retried",
+             live_at_fault, retried_at_fault, reqs.size(), worst_done, worst_retry);
   endtask
 
   initial begin
     worst_done = 0;
-    worst_all = 0;
+    worst_retry = 0;
+    worst_new = 0;
+    writes_only = 0;
 
     // Light traffic, short holds
     test_name = "safe_state_light";
@@ -972,10 +1033,41 @@ module tb_fault_mgr;
       $display("PASS %s", test_name);
     end else failed++;
 
-    $display("worst termination after the fault: %0d cycles for requests in flight, %0d for all",
-             worst_done, worst_all);
-    if (worst_done > 64 + SNOOP_MAX + 2 * LINK) begin
+    $display("worst termination after the fault: %0d cycles for requests in flight, %0d for retries out",
+             worst_done, worst_retry);
+    $display("worst answer to a request sent after the fault: %0d cycles after it reached the slice",
+             worst_new);
+    if (worst_done > 64 + SNOOP_MAX + 2 * LINK || worst_retry > 64 + SNOOP_MAX + 2 * LINK) begin
       $display("FAIL termination bound");
+      failed++;
+    end
+
+    // Only writes and copy-backs, so every answer and grant takes m_rsp. The figure is held to
+    // 64 cycles plus the 120-cycle memory latency of the reference traffic, which the
+    // specification's termination figure assumes, and not to this testbench's snoop bound.
+    test_name = "safe_state_writes";
+    errors = 0;
+    worst_done = 0;
+    worst_retry = 0;
+    worst_new = 0;
+    writes_only = 1;
+    hold_min = 200;
+    hold_max = 600;
+    for (int r = 0; r < 4; r++) begin
+      new_pct = 90;
+      round($urandom_range(600, 1200), 120);
+    end
+    writes_only = 0;
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else failed++;
+    $display("writes only: worst termination %0d cycles for requests in flight, %0d for retries out",
+             worst_done, worst_retry);
+    $display("writes only: worst answer to a request sent after the fault: %0d cycles after it reached the slice",
+             worst_new);
+    if (worst_done > 64 + MEM_BOUND || worst_retry > 64 + MEM_BOUND) begin
+      $display("FAIL termination bound with writes only");
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
