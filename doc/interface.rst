@@ -1266,8 +1266,8 @@ buffer holds an entry while its valid is high at the port, so a test can hold AR
 or WREADY low after a valid rises and force in a later cycle. The write pointer copy is checked
 whether the buffer holds an entry or not.
 
-Let ``c`` be the first cycle in which a forced value is in effect. The buffer reports the error in cycle
-``c`` itself, and the slice enters the safe state exactly as in `Safe state`_:
+Let ``c`` be the first cycle in which a forced value is in effect. The buffer reports the error
+in cycle ``c`` itself, and the slice enters the safe state exactly as in `Safe state`_:
 ``u_fault_mgr.fatal`` is high in cycle ``c``, no output compared in cycle ``c`` or later reaches
 a port, ``fault`` rises in cycle ``c+1``, STATUS.FENCE and STATUS.FAULT read 1, and FAULT_CAUSE
 reads 0x00000202 (SEEN and FIRST both show cause 1). A valid that was high at the port in cycle
