@@ -1221,6 +1221,65 @@ bit 1 (``s_rsp`` lane 0 valid) while that lane is idle and the slice owes no ``s
 The shadow then returns an ``s_rsp`` credit one cycle later that the main copy does not, and the
 status group differs in cycle ``t+2``, the grant's own compare cycle.
 
+Test hooks
+----------
+
+Some faults cannot be caused from a port, so a test causes them by depositing a value into a
+register of the slice by hierarchical name. A deposit is one procedural assignment made between
+two clock edges (a ``force`` released before the next edge does the same). The register keeps
+the deposited value until the logic next assigns it, as after an upset. The names below are
+under ``g_slice[k].u_slice.u_regs``, and the slice must have left reset.
+
+Configuration parity. Inverting one bit of a stored configuration field or of its parity bit in
+cycle ``c`` raises ``cfg_parity_err`` in that same cycle, which is then cycle ``c`` of `Safe
+state`_. ``u_fault_mgr.fatal`` is high in cycle ``c``, the outputs are fenced from that cycle,
+``fault`` is high from ``c+1`` and STATUS.FENCE and STATUS.FAULT read 1 from ``c+1``.
+FAULT_CAUSE reads 0x404 (cause 2 in FIRST and in SEEN) from ``c+1`` on, until reset.
+``inj_arm_reg`` is rewritten at every edge, so a 1 deposited into one of its bits lasts one
+cycle and raises ``cfg_parity_err`` in that cycle only. The fault is kept all the same.
+
+Counter preset. A value deposited into a counter register is the count from then on. The
+counters carry no parity, so a deposit raises no error. For example, a test deposits 0xFFFFFFFE
+into ``ce_count_reg``, causes two corrected errors and reads 0xFFFFFFFF from CE_COUNT, and a
+further event leaves it at 0xFFFFFFFF.
+
+==========================  ====  ========================  =======================
+register                    bits  held for                  deposit
+==========================  ====  ========================  =======================
+``scrub_en_reg``            1     CTRL                      invert one bit
+``scrub_interval_reg``      16    SCRUB_INTERVAL            invert one bit
+``irq_enable_reg``          5     IRQ_ENABLE                invert one bit
+``inj_array_set_reg``       10    INJ_ARRAY_SET             invert one bit
+``inj_array_target_reg``    2     INJ_ARRAY.TARGET          invert one bit
+``inj_array_double_reg``    1     INJ_ARRAY.DOUBLE          invert one bit
+``inj_array_way_reg``       4     INJ_ARRAY.WAY             invert one bit
+``inj_array_bit0_reg``      6     INJ_ARRAY.BIT0            invert one bit
+``inj_array_bit1_reg``      6     INJ_ARRAY.BIT1            invert one bit
+``inj_cmp_group_reg``       4     INJ_CMP.GROUP             invert one bit
+``inj_cmp_fence_reg``       1     INJ_CMP.FENCE             invert one bit
+``inj_pipe_bit_reg``        10    INJ_PIPE.BIT              invert one bit
+``inj_pipe_trigger_reg``    2     INJ_PIPE.TRIGGER          invert one bit
+``inj_pipe_shadow_reg``     1     INJ_PIPE.SHADOW           invert one bit
+``inj_pipe_count_reg``      16    INJ_PIPE.COUNT            invert one bit
+``scrub_en_par_reg``        1     parity of CTRL            invert
+``scrub_interval_par_reg``  1     parity of SCRUB_INTERVAL  invert
+``irq_enable_par_reg``      1     parity of IRQ_ENABLE      invert
+``inj_array_set_par_reg``   1     parity of INJ_ARRAY_SET   invert
+``inj_array_par_reg``       1     parity of INJ_ARRAY       invert
+``inj_cmp_par_reg``         1     parity of INJ_CMP         invert
+``inj_pipe_par_reg``        1     parity of INJ_PIPE        invert
+``inj_arm_reg``             3     arm pulses                set one bit (one cycle)
+``inj_arm_par_reg``         1     parity of the arm pulses  invert (one cycle)
+``ce_count_reg``            32    CE_COUNT                  any value
+``ue_count_reg``            32    UE_COUNT                  any value
+``axi_count_reg``           32    AXI_ERR_COUNT             any value
+``proto_count_reg``         32    PROTO_ERR_COUNT           any value
+``retry_count_reg``         32    RETRY_COUNT               any value
+==========================  ====  ========================  =======================
+
+A configuration field changed this way also reaches its user. SCRUB_EN and INTERVAL enter both
+core copies alike through the input tap, so they cause no divergence.
+
 Registers
 ---------
 
