@@ -344,6 +344,16 @@ module chx_slice #(
 
   wire unused_drained = drained;
 
+  // Causes for FAULT_CAUSE are taken straight from the detectors in every cycle. The fault
+  // manager's own cause vector freezes at the fence, and SEEN must still collect later causes.
+  wire [`CHX_CAUSE_W-1:0] cause_now;
+  wire [`CHX_CAUSE_W-1:0] unused_fm_cause = fault_cause;
+
+  assign cause_now[`CHX_CAUSE_DIVERGE]  = divergence;
+  assign cause_now[`CHX_CAUSE_PORTBUF]  = buf_error;
+  assign cause_now[`CHX_CAUSE_CFGPAR]   = cfg_parity_err;
+  assign cause_now[`CHX_CAUSE_QUAR_OVF] = quar_overflow;
+
   // Cores
   chx_slice_core #(
       .SLICE_ID  (SLICE_ID),
@@ -952,7 +962,7 @@ module chx_slice #(
       .status_ready      (status_ready),
       .status_fence      (status_fence),
       .status_fault      (status_fault),
-      .fault_cause       (fault_cause),
+      .fault_cause       (cause_now),
       .ev_ecc_ce_valid   (cmp_ecc_ce_valid),
       .ev_ecc_ue_valid   (cmp_ecc_ue_valid),
       .ev_ecc_set        (cmp_ecc_set),
