@@ -1450,6 +1450,12 @@ reports two in one cycle, the log takes the first and sets OVERFLOW, whatever VA
 PROTO_ERR_COUNT counts both. The REASON values are 0 opcode, 1 state, 2 status, 3 repeated beat,
 4 byte enables and 5 unmatched flit (see `Malformed flits`_).
 
+The AXI log and AXI_ERR_COUNT take one error for every R beat and every B response with SLVERR
+or DECERR. A read whose two beats both fail is therefore two errors, so it sets OVERFLOW and
+adds 2 to the count, and the log keeps the RESP of beat 1. R errors are logged a few cycles
+after the read's last beat, and the order in which R and B errors that arrive close together
+are logged is free.
+
 Counters
 ~~~~~~~~
 
