@@ -51,7 +51,7 @@
 
 /* STATUS */
 #define CHX_STATUS_READY            (1u << 0)
-#define CHX_STATUS_SAFE_STATE       (1u << 1)
+#define CHX_STATUS_FENCE            (1u << 1)
 #define CHX_STATUS_FAULT            (1u << 2)
 #define CHX_STATUS_QUAR_COUNT_MASK  0x00000070u
 #define CHX_STATUS_QUAR_COUNT_SHIFT 4
@@ -157,7 +157,7 @@
 #define CHX_PROTO_REASON_BE         4u
 #define CHX_PROTO_REASON_UNMATCHED  5u
 
-/* Counters saturate at all ones; any write clears */
+/* Counters saturate at all ones, and a write with any byte strobe clears them */
 #define CHX_COUNT_MAX               0xFFFFFFFFu
 
 /* QUAR_ENTRY */
