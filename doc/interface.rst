@@ -1110,6 +1110,20 @@ Nothing new reaches memory, and the AXI rules hold throughout.
 
 The memory model must still answer every AR and AW it accepted within its response bound.
 
+A port buffer checks an entry in the cycle it would present it, and presents it only if the
+check passes. An entry that fails its parity check never raises a valid, and a buffer whose
+pointer copies disagree presents nothing new at all, in cycle ``c`` or later. This includes the
+AWs that the fault manager releases for W beats, so W beats that ran ahead of a corrupted AW stay
+at the memory without their AW until reset, and ``u_fault_mgr.drained`` stays low.
+
+The check cannot help once the valid is up. An upset in the entry of a valid that waits for its
+handshake is detected in that cycle and fences the slice, but AXI requires the valid to stay high
+until the handshake, so the transfer completes with the upset payload. For an AR the slice reads
+a wrong line and drops the data. For an AW or a W beat, memory can write a wrong line or wrong
+bytes once. The buffer does not replace the payload (with WSTRB zero, for example), because the
+upset may have hit only the parity bit, and then the replacement would break the AXI rule on a
+correct transfer.
+
 Reset in the safe state
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1224,61 +1238,89 @@ status group differs in cycle ``t+2``, the grant's own compare cycle.
 Test hooks
 ----------
 
-Some faults cannot be caused from a port, so a test causes them by depositing a value into a
-register of the slice by hierarchical name. A deposit is one procedural assignment made between
-two clock edges (a ``force`` released before the next edge does the same). The register keeps
-the deposited value until the logic next assigns it, as after an upset. The names below are
-under ``g_slice[k].u_slice.u_regs``, and the slice must have left reset.
+Some fatal errors have no trigger that software or an agent can reach, and a counter would take
+too long to fill, so a testbench sets stored state of slice ``k`` by hierarchical name. It either
+forces a signal with ``force`` and ``release`` or deposits a value, which is one procedural
+assignment made between two clock edges. A register keeps a forced or deposited value until the
+logic next assigns it, as after an upset. The signals below are named from ``g_slice[k].u_slice``
+and keep their names and meaning, like the observation points. The result column gives the fatal
+cause that follows, numbered as in `Control and status`_, or the preset of a counter. The slice
+must have left reset.
 
-Configuration parity. Inverting one bit of a stored configuration field or of its parity bit in
-cycle ``c`` raises ``cfg_parity_err`` in that same cycle, which is then cycle ``c`` of `Safe
-state`_. ``u_fault_mgr.fatal`` is high in cycle ``c``, the outputs are fenced from that cycle,
-``fault`` is high from ``c+1`` and STATUS.FENCE and STATUS.FAULT read 1 from ``c+1``.
-FAULT_CAUSE reads 0x404 (cause 2 in FIRST and in SEEN) from ``c+1`` on, until reset.
-``inj_arm_reg`` is rewritten at every edge, so a 1 deposited into one of its bits lasts one
-cycle and raises ``cfg_parity_err`` in that cycle only. The fault is kept all the same.
+==================================================  ===============================================  ============
+signal                                              value                                            result
+==================================================  ===============================================  ============
+``u_lockstep.u_ar_buf.parity_reg``                  its inverse, while the AR buffer holds an entry  cause 1
+``u_lockstep.u_aw_buf.parity_reg``                  its inverse, while the AW buffer holds an entry  cause 1
+``u_lockstep.u_w_buf.parity_reg``                   its inverse, while the W buffer holds an entry   cause 1
+``u_lockstep.u_ar_buf.wr_ptr_copy_reg``             any value other than ``u_ar_buf.wr_ptr_reg``     cause 1
+``u_lockstep.u_aw_buf.wr_ptr_copy_reg``             any value other than ``u_aw_buf.wr_ptr_reg``     cause 1
+``u_lockstep.u_w_buf.wr_ptr_copy_reg``              any value other than ``u_w_buf.wr_ptr_reg``      cause 1
+``u_regs.scrub_en_reg`` (CTRL)                      one bit inverted                                 cause 2
+``u_regs.scrub_interval_reg`` (SCRUB_INTERVAL)      one bit inverted                                 cause 2
+``u_regs.irq_enable_reg`` (IRQ_ENABLE)              one bit inverted                                 cause 2
+``u_regs.inj_array_set_reg`` (INJ_ARRAY_SET)        one bit inverted                                 cause 2
+``u_regs.inj_array_target_reg`` (INJ_ARRAY)         one bit inverted                                 cause 2
+``u_regs.inj_array_double_reg`` (INJ_ARRAY)         one bit inverted                                 cause 2
+``u_regs.inj_array_way_reg`` (INJ_ARRAY)            one bit inverted                                 cause 2
+``u_regs.inj_array_bit0_reg`` (INJ_ARRAY)           one bit inverted                                 cause 2
+``u_regs.inj_array_bit1_reg`` (INJ_ARRAY)           one bit inverted                                 cause 2
+``u_regs.inj_cmp_group_reg`` (INJ_CMP)              one bit inverted                                 cause 2
+``u_regs.inj_cmp_fence_reg`` (INJ_CMP)              one bit inverted                                 cause 2
+``u_regs.inj_pipe_bit_reg`` (INJ_PIPE)              one bit inverted                                 cause 2
+``u_regs.inj_pipe_trigger_reg`` (INJ_PIPE)          one bit inverted                                 cause 2
+``u_regs.inj_pipe_shadow_reg`` (INJ_PIPE)           one bit inverted                                 cause 2
+``u_regs.inj_pipe_count_reg`` (INJ_PIPE)            one bit inverted                                 cause 2
+``u_regs.scrub_en_par_reg`` (CTRL)                  inverted                                         cause 2
+``u_regs.scrub_interval_par_reg`` (SCRUB_INTERVAL)  inverted                                         cause 2
+``u_regs.irq_enable_par_reg`` (IRQ_ENABLE)          inverted                                         cause 2
+``u_regs.inj_array_set_par_reg`` (INJ_ARRAY_SET)    inverted                                         cause 2
+``u_regs.inj_array_par_reg`` (INJ_ARRAY)            inverted                                         cause 2
+``u_regs.inj_cmp_par_reg`` (INJ_CMP)                inverted                                         cause 2
+``u_regs.inj_pipe_par_reg`` (INJ_PIPE)              inverted                                         cause 2
+``u_regs.inj_arm_reg`` (arm pulses)                 one bit set                                      cause 2
+``u_regs.inj_arm_par_reg`` (arm pulses)             inverted                                         cause 2
+``u_regs.ce_count_reg`` (CE_COUNT)                  any value                                        count preset
+``u_regs.ue_count_reg`` (UE_COUNT)                  any value                                        count preset
+``u_regs.axi_count_reg`` (AXI_ERR_COUNT)            any value                                        count preset
+``u_regs.proto_count_reg`` (PROTO_ERR_COUNT)        any value                                        count preset
+``u_regs.retry_count_reg`` (RETRY_COUNT)            any value                                        count preset
+==================================================  ===============================================  ============
+
+Each AXI port buffer (AR 16 entries, AW 4, W 8) keeps one even-parity bit per entry in
+``parity_reg``, bit ``i`` for entry ``i``, and checks only the entries it holds. Inverting the
+whole vector therefore fails the check of every held entry, whichever entry is the oldest. A
+buffer holds an entry while its valid is high at the port, so a test can hold ARREADY, AWREADY
+or WREADY low after a valid rises and force in a later cycle. The write pointer copy is checked
+whether the buffer holds an entry or not.
+
+Let ``c`` be the first cycle in which a forced value is in effect. The buffer reports the error in cycle
+``c`` itself, and the slice enters the safe state exactly as in `Safe state`_:
+``u_fault_mgr.fatal`` is high in cycle ``c``, no output compared in cycle ``c`` or later reaches
+a port, ``fault`` rises in cycle ``c+1``, STATUS.FENCE and STATUS.FAULT read 1, and FAULT_CAUSE
+reads 0x00000202 (SEEN and FIRST both show cause 1). A valid that was high at the port in cycle
+``c`` without its handshake stays high with its payload until the handshake, as in `AXI in the
+safe state`_, so a buffer whose parity was forced under a waiting valid still completes that one
+transfer, with its true payload because only the parity bits were forced. No other entry of the
+buffer is presented afterwards.
+
+A force can be released after one cycle. The register keeps the forced value until the entry is
+written again, which changes nothing because the slice stays in the safe state until reset, and
+reset empties the buffer.
+
+Configuration parity. Inverting one stored bit of a configuration field or of its parity bit in
+cycle ``c`` raises ``u_regs.cfg_parity_err`` in that same cycle, and the slice enters the safe
+state with ``c`` as its first cycle, as for a port buffer above. FAULT_CAUSE reads 0x00000404
+(SEEN and FIRST both show cause 2) from cycle ``c+1`` until reset. ``inj_arm_reg`` and its parity
+bit are rewritten at every edge, so a value put there lasts one cycle and raises
+``cfg_parity_err`` in that cycle only, while the fault stays. A configuration field changed this
+way also reaches its user. SCRUB_EN and INTERVAL enter both core copies alike through the input
+tap, so they cause no divergence.
 
 Counter preset. A value deposited into a counter register is the count from then on. The
 counters carry no parity, so a deposit raises no error. For example, a test deposits 0xFFFFFFFE
-into ``ce_count_reg``, causes two corrected errors and reads 0xFFFFFFFF from CE_COUNT, and a
-further event leaves it at 0xFFFFFFFF.
-
-==========================  ====  ========================  =======================
-register                    bits  held for                  deposit
-==========================  ====  ========================  =======================
-``scrub_en_reg``            1     CTRL                      invert one bit
-``scrub_interval_reg``      16    SCRUB_INTERVAL            invert one bit
-``irq_enable_reg``          5     IRQ_ENABLE                invert one bit
-``inj_array_set_reg``       10    INJ_ARRAY_SET             invert one bit
-``inj_array_target_reg``    2     INJ_ARRAY.TARGET          invert one bit
-``inj_array_double_reg``    1     INJ_ARRAY.DOUBLE          invert one bit
-``inj_array_way_reg``       4     INJ_ARRAY.WAY             invert one bit
-``inj_array_bit0_reg``      6     INJ_ARRAY.BIT0            invert one bit
-``inj_array_bit1_reg``      6     INJ_ARRAY.BIT1            invert one bit
-``inj_cmp_group_reg``       4     INJ_CMP.GROUP             invert one bit
-``inj_cmp_fence_reg``       1     INJ_CMP.FENCE             invert one bit
-``inj_pipe_bit_reg``        10    INJ_PIPE.BIT              invert one bit
-``inj_pipe_trigger_reg``    2     INJ_PIPE.TRIGGER          invert one bit
-``inj_pipe_shadow_reg``     1     INJ_PIPE.SHADOW           invert one bit
-``inj_pipe_count_reg``      16    INJ_PIPE.COUNT            invert one bit
-``scrub_en_par_reg``        1     parity of CTRL            invert
-``scrub_interval_par_reg``  1     parity of SCRUB_INTERVAL  invert
-``irq_enable_par_reg``      1     parity of IRQ_ENABLE      invert
-``inj_array_set_par_reg``   1     parity of INJ_ARRAY_SET   invert
-``inj_array_par_reg``       1     parity of INJ_ARRAY       invert
-``inj_cmp_par_reg``         1     parity of INJ_CMP         invert
-``inj_pipe_par_reg``        1     parity of INJ_PIPE        invert
-``inj_arm_reg``             3     arm pulses                set one bit (one cycle)
-``inj_arm_par_reg``         1     parity of the arm pulses  invert (one cycle)
-``ce_count_reg``            32    CE_COUNT                  any value
-``ue_count_reg``            32    UE_COUNT                  any value
-``axi_count_reg``           32    AXI_ERR_COUNT             any value
-``proto_count_reg``         32    PROTO_ERR_COUNT           any value
-``retry_count_reg``         32    RETRY_COUNT               any value
-==========================  ====  ========================  =======================
-
-A configuration field changed this way also reaches its user. SCRUB_EN and INTERVAL enter both
-core copies alike through the input tap, so they cause no divergence.
+into ``u_regs.ce_count_reg``, causes two corrected errors and reads 0xFFFFFFFF from CE_COUNT, and
+a further event leaves it at 0xFFFFFFFF.
 
 Registers
 ---------

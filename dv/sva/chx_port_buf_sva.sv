@@ -17,6 +17,9 @@ module chx_port_buf_sva #(
     input logic             empty,
     input logic             full,
     input logic [  PTR_W:0] count,
+    input logic [DEPTH-1:0] parity_err,
+    input logic [PTR_W-1:0] head,
+    input logic             pointer_err,
     input logic             error
 );
 
@@ -34,6 +37,11 @@ module chx_port_buf_sva #(
                    out_valid && !out_ready && !error |=> error || (out_valid && $stable(
       out_data
   )));
+
+  // A valid rises only for an entry whose check passes in that cycle
+  a_checked_before_presented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && !keep_reg |-> !parity_err[head] && !pointer_err);
 
   // A fenced buffer presents only a kept or drained entry
   a_fenced_new :
@@ -57,17 +65,20 @@ bind chx_port_buf chx_port_buf_sva #(
     .DEPTH(DEPTH),
     .PTR_W(PTR_W)
 ) u_port_buf_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(push_valid),
-    .fenced    (fenced),
-    .drain     (drain),
-    .keep_reg  (keep_reg),
-    .out_valid (out_valid),
-    .out_data  (out_data),
-    .out_ready (out_ready),
-    .empty     (empty),
-    .full      (full),
-    .count     (count),
-    .error     (error)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push_valid (push_valid),
+    .fenced     (fenced),
+    .drain      (drain),
+    .keep_reg   (keep_reg),
+    .out_valid  (out_valid),
+    .out_data   (out_data),
+    .out_ready  (out_ready),
+    .empty      (empty),
+    .full       (full),
+    .count      (count),
+    .parity_err (parity_err),
+    .head       (head),
+    .pointer_err(pointer_err),
+    .error      (error)
 );

@@ -21,27 +21,29 @@ module chx_port_buf #(
     output wire             error
 );
 
-  localparam ENTRY_W = WIDTH + 1;
   localparam [PTR_W:0] DEPTH_COUNT = DEPTH;
 
-  reg  [DEPTH*ENTRY_W-1:0] store_reg;
-  reg  [          PTR_W:0] wr_ptr_reg;
-  reg  [          PTR_W:0] wr_ptr_copy_reg;
-  reg  [          PTR_W:0] rd_ptr_reg;
-  reg  [          PTR_W:0] rd_ptr_copy_reg;
-  reg                      overflow_reg;
-  reg                      keep_reg;
+  reg  [DEPTH*WIDTH-1:0] store_reg;
+  reg  [      DEPTH-1:0] parity_reg;
+  reg  [        PTR_W:0] wr_ptr_reg;
+  reg  [        PTR_W:0] wr_ptr_copy_reg;
+  reg  [        PTR_W:0] rd_ptr_reg;
+  reg  [        PTR_W:0] rd_ptr_copy_reg;
+  reg                    overflow_reg;
+  reg                    keep_reg;
 
-  wire [          PTR_W:0] count = wr_ptr_reg - rd_ptr_reg;
-  wire                     empty = (count == {(PTR_W + 1) {1'b0}});
-  wire                     full = count[PTR_W];
-  wire                     pop = out_valid && out_ready;
-  wire                     push = push_valid && !full;
+  wire [        PTR_W:0] count = wr_ptr_reg - rd_ptr_reg;
+  wire                   empty = (count == {(PTR_W + 1) {1'b0}});
+  wire                   full = count[PTR_W];
+  wire                   pop = out_valid && out_ready;
+  wire                   push = push_valid && !full;
+  wire [      PTR_W-1:0] head = rd_ptr_reg[PTR_W-1:0];
 
   // storage
   always @(posedge clk) begin
     if (push) begin
-      store_reg[wr_ptr_reg[PTR_W-1:0]*ENTRY_W+:ENTRY_W] <= {^push_data, push_data};
+      store_reg[wr_ptr_reg[PTR_W-1:0]*WIDTH+:WIDTH] <= push_data;
+      parity_reg[wr_ptr_reg[PTR_W-1:0]] <= ^push_data;
     end
   end
 
@@ -77,16 +79,21 @@ module chx_port_buf #(
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_check
       localparam [PTR_W-1:0] SLOT = i;
-      wire [PTR_W-1:0] offset = SLOT - rd_ptr_reg[PTR_W-1:0];
+      wire [PTR_W-1:0] offset = SLOT - head;
       wire occupied = ({1'b0, offset} < count);
-      assign parity_err[i] = occupied && (^store_reg[i*ENTRY_W+:ENTRY_W]);
+      assign parity_err[i] = occupied && (parity_reg[i] ^ (^store_reg[i*WIDTH+:WIDTH]));
     end
   endgenerate
 
   wire pointer_err = (wr_ptr_reg != wr_ptr_copy_reg) || (rd_ptr_reg != rd_ptr_copy_reg) ||
       (count > DEPTH_COUNT);
-  assign error     = (|parity_err) || pointer_err || overflow_reg;
-  assign out_valid = !empty && (!fenced || keep_reg || drain);
-  assign out_data  = store_reg[rd_ptr_reg[PTR_W-1:0]*ENTRY_W+:WIDTH];
+  assign error = (|parity_err) || pointer_err || overflow_reg;
+
+  // A new entry is presented only after its parity has been checked, so a corrupted entry never
+  // raises a valid. A kept valid stays, because AXI forbids taking it back.
+  wire present_new = !parity_err[head] && !pointer_err && (!fenced || drain);
+
+  assign out_valid = !empty && (keep_reg || present_new);
+  assign out_data  = store_reg[head*WIDTH+:WIDTH];
 
 endmodule

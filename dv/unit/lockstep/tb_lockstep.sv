@@ -401,6 +401,9 @@ module tb_lockstep;
   bit model_fenced = 1'b0;
   int fence_age = 0;
   bit ar_kept = 1'b0;
+  bit ar_head_bad = 1'b0;
+  bit aw_kept = 1'b0;
+  bit aw_blocked = 1'b0;
   bit model_started = 1'b0;
   bit expect_port_valid[4];
   bit expect_crd[4];
@@ -491,14 +494,15 @@ module tb_lockstep;
       if (fault[0] !== model_fenced) error($sformatf("fault line %0d", fault[0]));
       if (irq[0] !== 1'b0) error("irq with every interrupt disabled");
       if (!model_fenced) begin
-        if (arvalid[0] !== (ar_queue.size() != 0)) error("arvalid");
-        if (awvalid[0] !== (aw_queue.size() != 0)) error("awvalid");
+        if (arvalid[0] !== (ar_queue.size() != 0 && !ar_head_bad)) error("arvalid");
+        if (awvalid[0] !== (aw_queue.size() != 0 && (aw_kept || !aw_blocked))) error("awvalid");
         if (wvalid[0] !== (w_queue.size() != 0)) error("wvalid");
       end else if (arvalid[0] !== (ar_kept && ar_queue.size() != 0)) begin
         error("arvalid after the fence");
       end
     end
     ar_kept = arvalid[0] && !arready[0];
+    aw_kept = awvalid[0] && !awready[0];
 
     // AXI handshakes this cycle
     if (model_started && arvalid[0] && arready[0] && ar_queue.size() != 0) begin
@@ -811,8 +815,9 @@ module tb_lockstep;
       grant_cycle = cycle;
   end
 
-  logic [`CHX_AR_BUF_DEPTH*(AR_W+1)-1:0] ar_corrupt;
-  logic [`CHX_W_BUF_DEPTH*(W_W+1)-1:0] w_corrupt;
+  logic [`CHX_AR_BUF_DEPTH*AR_W-1:0] ar_corrupt;
+  logic [`CHX_W_BUF_DEPTH*W_W-1:0] w_corrupt;
+  logic [`CHX_AR_BUF_DEPTH-1:0] ar_parity_corrupt;
   logic [$clog2(`CHX_AR_BUF_DEPTH):0] pointer_corrupt;
   logic parity_corrupt;
 
@@ -995,12 +1000,12 @@ module tb_lockstep;
         if (trial == 0) begin
           slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.rd_ptr_reg) % `CHX_AR_BUF_DEPTH;
           ar_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg;
-          ar_corrupt[slot*(AR_W+1)+3] ^= 1'b1;
+          ar_corrupt[slot*AR_W+3] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg = ar_corrupt;
         end else begin
           slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg[2:0]);
           w_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg;
-          w_corrupt[slot*(W_W+1)+100] ^= 1'b1;
+          w_corrupt[slot*W_W+100] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg = w_corrupt;
         end
         inject_fatal = 1'b1;
@@ -1020,6 +1025,40 @@ module tb_lockstep;
       end_test();
     end
 
+    if (!real_core) begin
+      // An AR whose parity fails in the cycle it would first be presented never raises ARVALID
+      begin_test("port_buffer_unpresented");
+      reset_slices(1);
+      wait_ready();
+      hold_ar0 = 1'b1;
+      for (int wait_count = 0; wait_count < 400; wait_count++) begin
+        @(posedge clk);
+        #1;
+        if (!dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.empty) break;
+      end
+      if (dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.empty)
+        error("AR buffer still empty, nothing to corrupt");
+      if (dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.keep_reg !== 1'b0)
+        error("AR entry already presented");
+      ar_parity_corrupt = ~dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg;
+      force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg = ar_parity_corrupt;
+      inject_fatal = 1'b1;
+      ar_head_bad  = 1'b1;
+      @(posedge clk);
+      #2;
+      inject_fatal = 1'b0;
+      ar_head_bad  = 1'b0;
+      release dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg;
+      wait_cycles(10);
+      hold_ar0 = 1'b0;
+      wait_cycles(20);
+      if (fault[0] !== 1'b1) error("fault line low");
+      apb_read(0, REG_FAULT_CAUSE, data);
+      if ((data & 32'hF0F) !== 32'h202) error($sformatf("FAULT_CAUSE %h", data));
+      check_quiet_faults();
+      end_test();
+    end
+
     // Pointer copy disagrees with its pointer
     begin_test("port_buffer_pointer");
     reset_slices(1);
@@ -1030,9 +1069,11 @@ module tb_lockstep;
     pointer_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.wr_ptr_copy_reg ^ 3'b001;
     force dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.wr_ptr_copy_reg = pointer_corrupt;
     inject_fatal = 1'b1;
+    aw_blocked   = 1'b1;
     @(posedge clk);
     #2;
     inject_fatal = 1'b0;
+    aw_blocked   = 1'b0;
     release dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.wr_ptr_copy_reg;
     wait_cycles(20);
     if (fault[0] !== 1'b1) error("fault line low");
