@@ -1487,7 +1487,9 @@ until the next error. A write that clears VALID in the same cycle as an error le
 error logged with VALID set and OVERFLOW clear. Reading has no side effect.
 
 The CE log takes corrected tag errors and the UE log uncorrectable ones, including a row-address
-mismatch, which sets INDEX. At most one protocol error is logged per cycle. When the core
+mismatch, which sets INDEX. A pass reports at most one tag error. When several ways of the row it
+reads have errors, it reports the lowest way with an uncorrectable entry, or else the lowest way
+with a corrected one, so CE_COUNT and UE_COUNT count passes with errors, not entries. At most one protocol error is logged per cycle. When the core
 reports two in one cycle, the log takes the first and sets OVERFLOW, whatever VALID was, and
 PROTO_ERR_COUNT counts both. The REASON values are 0 opcode, 1 state, 2 status, 3 repeated beat,
 4 byte enables and 5 unmatched flit (see `Malformed flits`_).
