@@ -37,15 +37,8 @@ test-lockstep: $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD)/tag_ram/tb_tag
 	$(SHELL_BUILD)/tag_ram/tb_tag_ram +verilator+rand+reset+2 +verilator+seed+1
 	for seed in $(SHELL_SEEDS); do \
 	  $(SHELL_BUILD)/lockstep/tb_lockstep +verilator+rand+reset+2 +verilator+seed+$$seed +chx_random_ports \
-	    +skip_port_buffer_parity || exit 1; \
+	    || exit 1; \
 	done
-	@# known failure: port_buffer_parity raises no fault line after the corrupted entry
-	@if $(SHELL_BUILD)/lockstep/tb_lockstep +verilator+rand+reset+2 +verilator+seed+1 +chx_random_ports \
-	    > $(SHELL_BUILD)/lockstep_parity.log 2>&1; then \
-	  echo "known-fail lockstep port_buffer_parity: known-fail now passes"; \
-	else \
-	  echo "known-fail lockstep port_buffer_parity: fails as known (no fault line after the corrupted entry)"; \
-	fi
 
 # The same testbench on the real cores, with protocol-keeping agents and memory. It skips the
 # tests that rely on the stub and takes several minutes to build, so it is not part of CI.

@@ -275,8 +275,6 @@ module tb_lockstep;
   // Stimulus knobs. With +real_core the tests that rely on the stub's behaviour are skipped.
   bit real_core = $test$plusargs("real_core");
   bit show_divergence = $test$plusargs("show_divergence");
-  bit skip_parity = $test$plusargs("skip_port_buffer_parity");
-  bit only_parity = $test$plusargs("only_port_buffer_parity");
   bit traffic = 1'b1;
   bit quiet_req0 = 1'b0;
   bit hold_ar0 = 1'b0;
@@ -978,7 +976,7 @@ module tb_lockstep;
       end_test();
     end
 
-    if (!real_core && !skip_parity) begin
+    if (!real_core) begin
       // Parity error in an AR and a W port-buffer entry
       begin_test("port_buffer_parity");
       for (int trial = 0; trial < 2; trial++) begin
@@ -995,6 +993,10 @@ module tb_lockstep;
               dut.g_slice[0].u_slice.u_lockstep.u_w_buf.wr_ptr_reg) break;
           @(posedge clk);
         end
+        if (trial == 0 && dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.empty)
+          error("AR buffer still empty, nothing to corrupt");
+        if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.empty)
+          error("W buffer still empty, nothing to corrupt");
         @(posedge clk);
         #1;
         if (trial == 0) begin
@@ -1003,7 +1005,7 @@ module tb_lockstep;
           ar_corrupt[slot*AR_W+3] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg = ar_corrupt;
         end else begin
-          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg[2:0]);
+          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg) % `CHX_W_BUF_DEPTH;
           w_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg;
           w_corrupt[slot*W_W+100] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg = w_corrupt;

@@ -257,13 +257,16 @@ module chx_slice_core #(
   assign core_ready   = sweep_done_reg;
 
   // AXI credits, full port-buffer depth after reset
-  reg [3:0] ar_credit_reg;
-  reg [3:0] aw_credit_reg;
-  reg [3:0] w_credit_reg;
+  localparam CRD_W = $clog2(`CHX_AR_BUF_DEPTH + 1);
+  localparam [CRD_W-2:0] CRD_PAD = 0;
 
-  wire ar_next = mix_next[3] && sweep_done_reg && (ar_credit_reg != 4'd0);
-  wire aw_next = mix_next[4] && sweep_done_reg && (aw_credit_reg != 4'd0);
-  wire w_next = mix_next[5] && sweep_done_reg && (w_credit_reg != 4'd0);
+  reg [CRD_W-1:0] ar_credit_reg;
+  reg [CRD_W-1:0] aw_credit_reg;
+  reg [CRD_W-1:0] w_credit_reg;
+
+  wire ar_next = mix_next[3] && sweep_done_reg && (ar_credit_reg != {CRD_W{1'b0}});
+  wire aw_next = mix_next[4] && sweep_done_reg && (aw_credit_reg != {CRD_W{1'b0}});
+  wire w_next = mix_next[5] && sweep_done_reg && (w_credit_reg != {CRD_W{1'b0}});
 
   // Control outputs
   reg s_req_crd_reg;
@@ -309,9 +312,9 @@ module chx_slice_core #(
       axi_err_reg     <= 1'b0;
       proto_err_reg   <= 1'b0;
     end else begin
-      ar_credit_reg   <= ar_credit_reg - {3'd0, ar_next} + {3'd0, ar_crd};
-      aw_credit_reg   <= aw_credit_reg - {3'd0, aw_next} + {3'd0, aw_crd};
-      w_credit_reg    <= w_credit_reg - {3'd0, w_next} + {3'd0, w_crd};
+      ar_credit_reg   <= ar_credit_reg - {CRD_PAD, ar_next} + {CRD_PAD, ar_crd};
+      aw_credit_reg   <= aw_credit_reg - {CRD_PAD, aw_next} + {CRD_PAD, aw_crd};
+      w_credit_reg    <= w_credit_reg - {CRD_PAD, w_next} + {CRD_PAD, w_crd};
       s_req_crd_reg   <= mix_next[6] && sweep_done_reg;
       s_rsp_crd_reg   <= mix_next[8:7] & {2{sweep_done_reg}};
       s_dat_crd_reg   <= mix_next[9] && sweep_done_reg;
