@@ -1283,20 +1283,54 @@ status group differs in cycle ``t+2``, the grant's own compare cycle.
 Test hooks
 ----------
 
-Some fatal errors have no trigger that software or an agent can reach, so a testbench raises them
-by forcing a stored signal of slice ``k`` with ``force`` and ``release``. The signals below are
-named from ``g_slice[k].u_slice`` and keep their names and meaning, like the observation points.
+Some fatal errors have no trigger that software or an agent can reach, and a counter would take
+too long to fill, so a testbench sets stored state of slice ``k`` by hierarchical name. It either
+forces a signal with ``force`` and ``release`` or deposits a value, which is one procedural
+assignment made between two clock edges. A register keeps a forced or deposited value until the
+logic next assigns it, as after an upset. The signals below are named from ``g_slice[k].u_slice``
+and keep their names and meaning, like the observation points. The result column gives the fatal
+cause that follows, numbered as in `Control and status`_, or the preset of a counter. The slice
+must have left reset.
 
-=========================================  ================================================  =====
-signal                                     forced value                                      cause
-=========================================  ================================================  =====
-``u_lockstep.u_ar_buf.parity_reg``         its inverse, while the AR buffer holds an entry   1
-``u_lockstep.u_aw_buf.parity_reg``         its inverse, while the AW buffer holds an entry   1
-``u_lockstep.u_w_buf.parity_reg``          its inverse, while the W buffer holds an entry    1
-``u_lockstep.u_ar_buf.wr_ptr_copy_reg``    any value other than ``u_ar_buf.wr_ptr_reg``      1
-``u_lockstep.u_aw_buf.wr_ptr_copy_reg``    any value other than ``u_aw_buf.wr_ptr_reg``      1
-``u_lockstep.u_w_buf.wr_ptr_copy_reg``     any value other than ``u_w_buf.wr_ptr_reg``       1
-=========================================  ================================================  =====
+==================================================  ===============================================  ============
+signal                                              value                                            result
+==================================================  ===============================================  ============
+``u_lockstep.u_ar_buf.parity_reg``                  its inverse, while the AR buffer holds an entry  cause 1
+``u_lockstep.u_aw_buf.parity_reg``                  its inverse, while the AW buffer holds an entry  cause 1
+``u_lockstep.u_w_buf.parity_reg``                   its inverse, while the W buffer holds an entry   cause 1
+``u_lockstep.u_ar_buf.wr_ptr_copy_reg``             any value other than ``u_ar_buf.wr_ptr_reg``     cause 1
+``u_lockstep.u_aw_buf.wr_ptr_copy_reg``             any value other than ``u_aw_buf.wr_ptr_reg``     cause 1
+``u_lockstep.u_w_buf.wr_ptr_copy_reg``              any value other than ``u_w_buf.wr_ptr_reg``      cause 1
+``u_regs.scrub_en_reg`` (CTRL)                      one bit inverted                                 cause 2
+``u_regs.scrub_interval_reg`` (SCRUB_INTERVAL)      one bit inverted                                 cause 2
+``u_regs.irq_enable_reg`` (IRQ_ENABLE)              one bit inverted                                 cause 2
+``u_regs.inj_array_set_reg`` (INJ_ARRAY_SET)        one bit inverted                                 cause 2
+``u_regs.inj_array_target_reg`` (INJ_ARRAY)         one bit inverted                                 cause 2
+``u_regs.inj_array_double_reg`` (INJ_ARRAY)         one bit inverted                                 cause 2
+``u_regs.inj_array_way_reg`` (INJ_ARRAY)            one bit inverted                                 cause 2
+``u_regs.inj_array_bit0_reg`` (INJ_ARRAY)           one bit inverted                                 cause 2
+``u_regs.inj_array_bit1_reg`` (INJ_ARRAY)           one bit inverted                                 cause 2
+``u_regs.inj_cmp_group_reg`` (INJ_CMP)              one bit inverted                                 cause 2
+``u_regs.inj_cmp_fence_reg`` (INJ_CMP)              one bit inverted                                 cause 2
+``u_regs.inj_pipe_bit_reg`` (INJ_PIPE)              one bit inverted                                 cause 2
+``u_regs.inj_pipe_trigger_reg`` (INJ_PIPE)          one bit inverted                                 cause 2
+``u_regs.inj_pipe_shadow_reg`` (INJ_PIPE)           one bit inverted                                 cause 2
+``u_regs.inj_pipe_count_reg`` (INJ_PIPE)            one bit inverted                                 cause 2
+``u_regs.scrub_en_par_reg`` (CTRL)                  inverted                                         cause 2
+``u_regs.scrub_interval_par_reg`` (SCRUB_INTERVAL)  inverted                                         cause 2
+``u_regs.irq_enable_par_reg`` (IRQ_ENABLE)          inverted                                         cause 2
+``u_regs.inj_array_set_par_reg`` (INJ_ARRAY_SET)    inverted                                         cause 2
+``u_regs.inj_array_par_reg`` (INJ_ARRAY)            inverted                                         cause 2
+``u_regs.inj_cmp_par_reg`` (INJ_CMP)                inverted                                         cause 2
+``u_regs.inj_pipe_par_reg`` (INJ_PIPE)              inverted                                         cause 2
+``u_regs.inj_arm_reg`` (arm pulses)                 one bit set                                      cause 2
+``u_regs.inj_arm_par_reg`` (arm pulses)             inverted                                         cause 2
+``u_regs.ce_count_reg`` (CE_COUNT)                  any value                                        count preset
+``u_regs.ue_count_reg`` (UE_COUNT)                  any value                                        count preset
+``u_regs.axi_count_reg`` (AXI_ERR_COUNT)            any value                                        count preset
+``u_regs.proto_count_reg`` (PROTO_ERR_COUNT)        any value                                        count preset
+``u_regs.retry_count_reg`` (RETRY_COUNT)            any value                                        count preset
+==================================================  ===============================================  ============
 
 Each AXI port buffer (AR 16 entries, AW 4, W 8) keeps one even-parity bit per entry in
 ``parity_reg``, bit ``i`` for entry ``i``, and checks only the entries it holds. Inverting the
@@ -1305,8 +1339,8 @@ buffer holds an entry while its valid is high at the port, so a test can hold AR
 or WREADY low after a valid rises and force in a later cycle. The write pointer copy is checked
 whether the buffer holds an entry or not.
 
-Let ``c`` be the first cycle in which a forced value is in effect. The buffer reports the error
-in cycle ``c`` itself, and the slice enters the safe state exactly as in `Safe state`_:
+Let ``c`` be the first cycle in which a forced value is in effect. The buffer reports the error in cycle
+``c`` itself, and the slice enters the safe state exactly as in `Safe state`_:
 ``u_fault_mgr.fatal`` is high in cycle ``c``, no output compared in cycle ``c`` or later reaches
 a port, ``fault`` rises in cycle ``c+1``, STATUS.FENCE and STATUS.FAULT read 1, and FAULT_CAUSE
 reads 0x00000202 (SEEN and FIRST both show cause 1). A valid that was high at the port in cycle
@@ -1318,6 +1352,20 @@ buffer is presented afterwards.
 A force can be released after one cycle. The register keeps the forced value until the entry is
 written again, which changes nothing because the slice stays in the safe state until reset, and
 reset empties the buffer.
+
+Configuration parity. Inverting one stored bit of a configuration field or of its parity bit in
+cycle ``c`` raises ``u_regs.cfg_parity_err`` in that same cycle, and the slice enters the safe
+state with ``c`` as its first cycle, as for a port buffer above. FAULT_CAUSE reads 0x00000404
+(SEEN and FIRST both show cause 2) from cycle ``c+1`` until reset. ``inj_arm_reg`` and its parity
+bit are rewritten at every edge, so a value put there lasts one cycle and raises
+``cfg_parity_err`` in that cycle only, while the fault stays. A configuration field changed this
+way also reaches its user. SCRUB_EN and INTERVAL enter both core copies alike through the input
+tap, so they cause no divergence.
+
+Counter preset. A value deposited into a counter register is the count from then on. The
+counters carry no parity, so a deposit raises no error. For example, a test deposits 0xFFFFFFFE
+into ``u_regs.ce_count_reg``, causes two corrected errors and reads 0xFFFFFFFF from CE_COUNT, and
+a further event leaves it at 0xFFFFFFFF.
 
 Registers
 ---------
@@ -1484,10 +1532,18 @@ until the next error. A write that clears VALID in the same cycle as an error le
 error logged with VALID set and OVERFLOW clear. Reading has no side effect.
 
 The CE log takes corrected tag errors and the UE log uncorrectable ones, including a row-address
-mismatch, which sets INDEX. At most one protocol error is logged per cycle. When the core
+mismatch, which sets INDEX. A pass reports at most one tag error. When several ways of the row it
+reads have errors, it reports the lowest way with an uncorrectable entry, or else the lowest way
+with a corrected one, so CE_COUNT and UE_COUNT count passes with errors, not entries. At most one protocol error is logged per cycle. When the core
 reports two in one cycle, the log takes the first and sets OVERFLOW, whatever VALID was, and
 PROTO_ERR_COUNT counts both. The REASON values are 0 opcode, 1 state, 2 status, 3 repeated beat,
 4 byte enables and 5 unmatched flit (see `Malformed flits`_).
+
+The AXI log and AXI_ERR_COUNT take one error for every R beat and every B response with SLVERR
+or DECERR. A read whose two beats both fail is therefore two errors, so it sets OVERFLOW and
+adds 2 to the count, and the log keeps the RESP of beat 1. R errors are logged a few cycles
+after the read's last beat, and the order in which R and B errors that arrive close together
+are logged is free.
 
 Counters
 ~~~~~~~~
