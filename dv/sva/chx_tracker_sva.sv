@@ -4,7 +4,8 @@
 
 module chx_tracker_sva #(
     parameter NUM_TRK = `CHX_NUM_TRK,
-    parameter TRK_W   = 6
+    parameter TRK_W   = 6,
+    parameter SET_W   = `CHX_SET_W
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -71,8 +72,20 @@ module chx_tracker_sva #(
     input logic [           `CHX_AGENT_W-1:0] d_req_agent,
     input logic [            `CHX_LINE_W-1:0] d_req_line,
     input logic [    `CHX_NUM_AGENTS-1:0] mon_valid,
-    input logic [`CHX_NUM_AGENTS*`CHX_LINE_W-1:0] mon_line
+    input logic [`CHX_NUM_AGENTS*`CHX_LINE_W-1:0] mon_line,
+    input logic [            NUM_TRK-1:0] park_reg,
+    input logic [NUM_TRK*`CHX_CLASS_W-1:0] class_reg,
+    input logic                           d_park,
+    input logic                           reb_start,
+    input logic                           reb_clear,
+    input logic                           reb_ready,
+    input logic                           reb_end,
+    input logic                           rebuild_cleared_reg,
+    input logic [                SET_W-1:0] rebuild_set
 );
+
+  localparam integer REBUILD = NUM_TRK - 1;
+  localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
 
   logic               iss_alloc;
   logic [NUM_TRK-1:0] evict_line_hit;
@@ -90,8 +103,10 @@ module chx_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
         iss_alloc |-> iss_trk == trk_alloc_idx && free_reg[iss_trk] && trk_free_count != 0);
 
+  // the rebuild tracker counts as free while it runs
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_free_count == $countones(free_reg));
+  assert property (@(posedge clk) disable iff (!rst_n)
+        trk_free_count == $countones(free_reg) + (TRK_W + 1)'(!free_reg[REBUILD]));
 
   a_evict_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,7 +118,8 @@ module chx_tracker_sva #(
 
   a_live_not_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-        ((run_reg | cam_reg | replay_reg | chain_wait_reg | write_wait_reg) & free_reg) == '0);
+        ((run_reg | cam_reg | replay_reg | chain_wait_reg | write_wait_reg | park_reg) &
+         free_reg) == '0);
 
   a_release_frees :
   assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> free_reg[rel_trk]);
@@ -116,6 +132,43 @@ module chx_tracker_sva #(
   a_replay_not_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
         (replay_reg & (chain_wait_reg | write_wait_reg | run_reg)) == '0);
+
+  // set rebuild
+  a_rebuild_entry_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        !(iss_alloc && iss_trk == TRK_W'(REBUILD)) && !(d_ev_valid && d_ev_trk == TRK_W'(REBUILD)));
+
+  a_rebuild_entry_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        !free_reg[REBUILD] |->
+        class_reg[REBUILD*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_SCRUB);
+
+  a_rebuild_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) reb_start |-> free_reg[REBUILD]);
+
+  a_rebuild_clear_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) reb_clear |-> reb_ready);
+
+  a_rebuild_end_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) reb_end |-> rebuild_cleared_reg);
+
+  // A parked entry holds no line and waits for nothing but the end of the rebuild.
+  a_park_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (park_reg & (cam_reg | tail_reg | chain_wait_reg | write_wait_reg | replay_reg |
+                     run_reg)) == '0);
+
+  a_park_only_in_rebuild :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (d_valid && d_park) || park_reg != '0 |-> !free_reg[REBUILD]);
+
+  // While the set is rebuilt, no general request of the set is decided on the row.
+  a_rebuild_set_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        !free_reg[REBUILD] && d_valid && d_action != `CHX_ACT_NONE &&
+        d_action != `CHX_ACT_ERROR &&
+        class_reg[d_trk*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_GENERAL |->
+        d_req_line[SET_LSB+:SET_W] != rebuild_set);
 
   // stage D
   a_decision_live :
@@ -206,7 +259,8 @@ endmodule
 
 bind chx_tracker chx_tracker_sva #(
     .NUM_TRK(NUM_TRK),
-    .TRK_W  (TRK_W)
+    .TRK_W  (TRK_W),
+    .SET_W  (SET_W)
 ) u_tracker_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -273,5 +327,14 @@ bind chx_tracker chx_tracker_sva #(
     .d_req_agent   (d_req[`CHX_REQ_SRCID]),
     .d_req_line    (d_req[`CHX_REQ_ADDR]),
     .mon_valid     (mon_valid),
-    .mon_line      (mon_line)
+    .mon_line      (mon_line),
+    .park_reg      (park_reg),
+    .class_reg     (class_reg),
+    .d_park        (d_park),
+    .reb_start     (reb_start),
+    .reb_clear     (reb_clear),
+    .reb_ready     (reb_ready),
+    .reb_end       (reb_end),
+    .rebuild_cleared_reg(rebuild_cleared_reg),
+    .rebuild_set   (rebuild_set)
 );

@@ -5,6 +5,8 @@
 // or read. Everything here is combinational and the owning units register it at the end of the
 // cycle. A miss in a quarantined set, or in a row with an uncorrectable way, is not trusted: the
 // bad ways are written invalid and the request snoops every cluster instead of reading memory.
+// While a set is rebuilt, its general requests are parked behind the rebuild tracker, and the
+// scrub pass that ends the rebuild writes the row all-invalid.
 
 `include "chx_defines.vh"
 
@@ -29,6 +31,11 @@ module chx_sf_decide #(
     input wire                           hit,
     input wire [              WAY_W-1:0] hit_way,
     input wire                           quar_hit,
+
+    // set under rebuild
+    input wire             reb_active,
+    input wire [SET_W-1:0] reb_set,
+    input wire             reb_ready,
 
     // lookup answers
     input wire                   cam_chain,
@@ -60,6 +67,8 @@ module chx_sf_decide #(
     output wire [      TRK_W-1:0] d_ar_trk,
     output wire [`CHX_LINE_W-1:0] d_ar_line,
     output wire                   broadcast,
+    output wire                   d_park,
+    output wire                   reb_clear,
 
     // new row
     output reg  [NUM_WAYS*`CHX_DIR_W-1:0] wr_entries,
@@ -79,6 +88,7 @@ module chx_sf_decide #(
 
   wire is_request = pass_valid & ((pass_kind == `CHX_PASS_NEW) | (pass_kind == `CHX_PASS_REPLAY));
   wire is_sweep = pass_valid & (pass_kind == `CHX_PASS_SWEEP);
+  wire is_scrub = pass_valid & (pass_kind == `CHX_PASS_SCRUB);
 
   wire op_read_shared = (opcode == `CHX_OP_READ_SHARED);
   wire op_read_unique = (opcode == `CHX_OP_READ_UNIQUE);
@@ -96,6 +106,12 @@ module chx_sf_decide #(
                       | (is_io & (op_read_once | op_write_unique));
   wire slice_ok = (line[`CHX_LINE_SLICE] == SLICE_ID[`CHX_BANK_W-1:0]);
   wire request_error = ~opcode_allowed | ~slice_ok;
+
+  // set under rebuild
+  wire [SET_W-1:0] pass_set = line[SET_LSB+:SET_W];
+  wire rebuild_set = reb_active & (pass_set == reb_set);
+  wire park = is_request & ~request_error & ~op_write_back & ~op_evict & rebuild_set;
+  wire clear = is_scrub & reb_ready & rebuild_set;
 
   // hit entry
   wire [`CHX_DIR_W-1:0] hit_entry = entries[hit_way*`CHX_DIR_W+:`CHX_DIR_W];
@@ -134,7 +150,7 @@ module chx_sf_decide #(
   // The line may sit in a bad way with a corrupt tag, so a miss cannot be trusted.
   wire any_ue = |ue_ways;
   wire quarantined = any_ue | quar_hit;
-  assign broadcast = is_request & ~request_error & ~excl_fail & ~hit & quarantined;
+  assign broadcast = is_request & ~request_error & ~park & ~excl_fail & ~hit & quarantined;
 
   // allocation on a miss
   wire read_unique_path = op_read_unique | (op_clean_unique & ~req_present);
@@ -192,6 +208,7 @@ module chx_sf_decide #(
   always @* begin
     if (!is_request) d_action = `CHX_ACT_NONE;
     else if (request_error) d_action = `CHX_ACT_ERROR;
+    else if (park) d_action = `CHX_ACT_NONE;
     else if (cam_chain) d_action = `CHX_ACT_CHAIN;
     else if (owt_hit) d_action = `CHX_ACT_WAIT_WR;
     else if (no_way || (evict && !ev_avail)) d_action = `CHX_ACT_REPLAY;
@@ -405,14 +422,14 @@ module chx_sf_decide #(
     d_way       = hit ? hit_way : alloc_way;
     // A waiting or chained pass reports its hit way as well, so that its line, which is already
     // in the line CAM, can be kept out of victim choice.
-    d_way_valid = is_request & ~request_error & (hit | (run & allocate));
+    d_way_valid = is_request & ~request_error & ~park & (hit | (run & allocate));
   end
 
   // new row: bad ways invalid, then the pass's own entry
   always @* begin
     wr_entries = entries;
     for (way_index = 0; way_index < NUM_WAYS; way_index = way_index + 1) begin
-      if (is_sweep || ue_ways[way_index]) begin
+      if (is_sweep || clear || ue_ways[way_index]) begin
         wr_entries[way_index*`CHX_DIR_W+:`CHX_DIR_W] = {`CHX_DIR_W{1'b0}};
       end
     end
@@ -421,14 +438,16 @@ module chx_sf_decide #(
     end
   end
 
-  assign wr_plru = is_sweep ? {`CHX_PLRU_W{1'b0}} : (run ? plru_touched : plru);
+  assign wr_plru = (is_sweep | clear) ? {`CHX_PLRU_W{1'b0}} : (run ? plru_touched : plru);
 
   // decision outputs
   assign d_valid = is_request;
   assign d_trk = pass_trk;
   assign d_tail = cam_tail;
+  assign d_park = park;
+  assign reb_clear = clear;
   assign d_wid = owt_wid;
-  assign d_set = line[SET_LSB+:SET_W];
+  assign d_set = pass_set;
 
   assign d_ev_valid = run & evict;
   assign d_ev_trk = ev_idx;

@@ -67,6 +67,16 @@ module chx_sf_pipe #(
     output wire                   d_ar_valid,
     output wire [      TRK_W-1:0] d_ar_trk,
     output wire [`CHX_LINE_W-1:0] d_ar_line,
+    output wire                   d_park,
+
+    // set rebuild
+    input  wire                   reb_idle,
+    input  wire                   reb_ready,
+    input  wire                   reb_end,
+    output wire                   reb_start,
+    output wire [`CHX_LINE_W-1:0] reb_start_line,
+    output wire [      SET_W-1:0] reb_set,
+    output wire                   reb_clear,
 
     // tag error events
     output wire                  ev_ecc_ce_valid,
@@ -210,6 +220,8 @@ module chx_sf_pipe #(
   wire m_quar_hit;
   reg  d_quar_reg;
   wire quar_insert;
+  wire reb_active;
+  wire [SET_W-1:0] reb_start_set;
 
   chx_sf_quar #(
       .SET_W(SET_W),
@@ -221,6 +233,12 @@ module chx_sf_pipe #(
       .look_hit        (m_quar_hit),
       .ins_valid       (quar_insert),
       .ins_set         (d_set),
+      .reb_idle        (reb_idle),
+      .reb_end         (reb_end),
+      .reb_start       (reb_start),
+      .reb_start_set   (reb_start_set),
+      .reb_active      (reb_active),
+      .reb_set         (reb_set),
       .quar_valid      (quar_valid),
       .quar_set        (quar_set),
       .quar_rebuild    (quar_rebuild),
@@ -242,6 +260,10 @@ module chx_sf_pipe #(
     d_hit_way_reg <= m_hit_way;
     d_quar_reg    <= m_quar_hit;
   end
+
+  assign reb_start_line = {
+    {(`CHX_LINE_W - SET_LSB - SET_W) {1'b0}}, reb_start_set, SLICE_ID[SET_LSB-1:0]
+  };
 
   // A sweep pass reads rows that are not yet initialized, so it never quarantines.
   assign quar_insert = d_valid_reg & (d_kind_reg != `CHX_PASS_SWEEP) & (|d_ue_ways_reg)
@@ -304,6 +326,9 @@ module chx_sf_pipe #(
       .hit        (d_hit_reg),
       .hit_way    (d_hit_way_reg),
       .quar_hit   (d_quar_reg),
+      .reb_active (reb_active),
+      .reb_set    (reb_set),
+      .reb_ready  (reb_ready),
       .cam_chain  (cam_chain),
       .cam_tail   (cam_tail),
       .busy_ways  (busy_ways),
@@ -331,6 +356,8 @@ module chx_sf_pipe #(
       .d_ar_trk   (d_ar_trk),
       .d_ar_line  (d_ar_line),
       .broadcast  (broadcast),
+      .d_park     (d_park),
+      .reb_clear  (reb_clear),
       .wr_entries (wr_entries),
       .wr_plru    (wr_plru)
   );

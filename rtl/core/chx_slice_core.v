@@ -149,6 +149,16 @@ module chx_slice_core #(
     wire [SET_W-1:0]           scrub_set;
     wire                       scrub_take;
 
+    // set rebuild
+    wire                       d_park;
+    wire                       reb_idle;
+    wire                       reb_ready;
+    wire                       reb_end;
+    wire                       reb_start;
+    wire [`CHX_LINE_W-1:0]     reb_start_line;
+    wire [SET_W-1:0]           reb_set;
+    wire                       reb_clear;
+
     // stage D lookups
     wire                       d_look_valid;
     wire [TRK_W-1:0]           d_look_trk;
@@ -345,6 +355,14 @@ module chx_slice_core #(
         .d_ar_valid      (d_ar_valid),
         .d_ar_trk        (d_ar_trk),
         .d_ar_line       (d_ar_line),
+        .d_park          (d_park),
+        .reb_idle        (reb_idle),
+        .reb_ready       (reb_ready),
+        .reb_end         (reb_end),
+        .reb_start       (reb_start),
+        .reb_start_line  (reb_start_line),
+        .reb_set         (reb_set),
+        .reb_clear       (reb_clear),
         .ev_ecc_ce_valid (ev_ecc_ce_valid),
         .ev_ecc_ue_valid (ev_ecc_ue_valid),
         .ev_ecc_set      (ev_ecc_set),
@@ -366,6 +384,8 @@ module chx_slice_core #(
         .rst_n             (rst_n),
         .cfg_scrub_en      (cfg_scrub_en),
         .cfg_scrub_interval(cfg_scrub_interval),
+        .reb_ready         (reb_ready),
+        .reb_set           (reb_set),
         .scrub_req         (scrub_req),
         .scrub_set         (scrub_set),
         .scrub_take        (scrub_take)
@@ -416,6 +436,13 @@ module chx_slice_core #(
         .d_ev_trk      (d_ev_trk),
         .d_ev_line     (d_ev_line),
         .d_ev_tgt      (d_ev_tgt),
+        .d_park        (d_park),
+        .reb_start     (reb_start),
+        .reb_start_line(reb_start_line),
+        .reb_clear     (reb_clear),
+        .reb_idle      (reb_idle),
+        .reb_ready     (reb_ready),
+        .reb_end       (reb_end),
         .trk_snp_valid (trk_snp_valid),
         .trk_snp_flit  (trk_snp_flit),
         .trk_snp_ready (trk_snp_ready),

@@ -5,6 +5,8 @@
 // per-line hazard chains and writes the plan, which the entries then execute through four
 // round-robin action ports. Events from the collector and the AXI manager retire the due items,
 // and a finished entry is released, one per cycle, handing its line to the chain successor.
+// The highest entry is the rebuild tracker. It empties a quarantined set with SnpCleanInvSet once
+// no other transaction but copy-backs and the requests parked behind it is left in the set.
 
 `include "chx_defines.vh"
 
@@ -63,6 +65,15 @@ module chx_tracker #(
     input wire [      TRK_W-1:0] d_ev_trk,
     input wire [`CHX_LINE_W-1:0] d_ev_line,
     input wire [`CHX_PRES_W-1:0] d_ev_tgt,
+    input wire                   d_park,
+
+    // set rebuild
+    input  wire                   reb_start,
+    input  wire [`CHX_LINE_W-1:0] reb_start_line,
+    input  wire                   reb_clear,
+    output wire                   reb_idle,
+    output wire                   reb_ready,
+    output wire                   reb_end,
 
     // action ports
     output wire                   trk_snp_valid,
@@ -128,6 +139,9 @@ module chx_tracker #(
     localparam LINE_W = `CHX_LINE_W;
     localparam REQ_W = `CHX_REQ_W;
     localparam PLAN_W = `CHX_PLAN_W;
+    localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
+    localparam integer REBUILD = NUM_TRK - 1;
+    localparam [NUM_TRK-1:0] REBUILD_BIT = ONE_TRK << REBUILD;
 
     // per-entry state
     reg [NUM_TRK-1:0] free_reg;
@@ -155,6 +169,7 @@ module chx_tracker #(
     reg [NUM_TRK-1:0] ack_reg;
     reg [NUM_TRK-1:0] fault_reg;
     reg [NUM_TRK-1:0] clear_reg;
+    reg [NUM_TRK-1:0] park_reg;
     reg [NUM_TRK*CNT_W-1:0] count_reg;
     reg [TRK_W:0] free_count_reg;
 
@@ -183,6 +198,7 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] ack_next;
     wire [NUM_TRK-1:0] fault_next;
     wire [NUM_TRK-1:0] clear_next;
+    wire [NUM_TRK-1:0] park_next;
     wire [NUM_TRK*CNT_W-1:0] count_next;
     reg [TRK_W:0] free_count_next;
 
@@ -208,6 +224,9 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] beat_match;
     wire [NUM_TRK-1:0] beat_op_bad;
     wire [NUM_TRK*NUM_WAYS-1:0] entry_busy;
+    wire [NUM_TRK-1:0] entry_in_set;
+    wire [SET_W-1:0] rebuild_set = entry_line[REBUILD*LINE_W+SET_LSB+:SET_W];
+    wire [CNT_W-1:0] rebuild_count = count_reg[REBUILD*CNT_W+:CNT_W];
 
     // action port requests and payloads
     wire [NUM_TRK-1:0] snp_req;
@@ -265,7 +284,11 @@ module chx_tracker #(
     wire act_wait;
     wire act_replay;
     wire act_error;
+    wire act_park;
     wire link_end;
+    wire park_link;
+    wire [NUM_TRK-1:0] park_successor_sel;
+    reg [TRK_W-1:0] park_successor;
     wire b_now;
     reg rel_link;
     reg [TRK_W-1:0] rel_successor;
@@ -274,6 +297,10 @@ module chx_tracker #(
     reg [WAY_W-1:0] rel_way;
     reg [`CHX_REQ_W-1:0] evict_req;
     reg [`CHX_PLAN_W-1:0] evict_plan;
+    reg [`CHX_REQ_W-1:0] rebuild_req;
+    reg [`CHX_PLAN_W-1:0] rebuild_plan;
+    reg rebuild_cleared_reg;
+    reg rebuild_quiet_reg;
     reg [`CHX_PLAN_W-1:0] d_plan_used;
     reg [`CHX_REQ_W-1:0] replay_req_mux;
     integer i;
@@ -319,6 +346,7 @@ module chx_tracker #(
     assign act_wait = d_valid && d_action == `CHX_ACT_WAIT_WR;
     assign act_replay = d_valid && d_action == `CHX_ACT_REPLAY;
     assign act_error = d_valid && d_action == `CHX_ACT_ERROR;
+    assign act_park = d_valid && d_park;
     assign b_now = ev_b_valid && d_wid == ev_b_wid;
 
     assign iss_sel = iss_alloc ? ONE_TRK << iss_trk : {NUM_TRK{1'b0}};
@@ -342,6 +370,14 @@ module chx_tracker #(
         evict_plan[`CHX_PLAN_SNP2] = 1'b1;
         evict_plan[`CHX_PLAN_SNP2_OP] = `CHX_SNP_CLEAN_INV;
         evict_plan[`CHX_PLAN_SNP2_TGT] = d_ev_tgt;
+
+        rebuild_req = {`CHX_REQ_W{1'b0}};
+        rebuild_req[`CHX_REQ_ADDR] = reb_start_line;
+
+        rebuild_plan = {`CHX_PLAN_W{1'b0}};
+        rebuild_plan[`CHX_PLAN_SNP2] = 1'b1;
+        rebuild_plan[`CHX_PLAN_SNP2_OP] = `CHX_SNP_CLEAN_INV_SET;
+        rebuild_plan[`CHX_PLAN_SNP2_TGT] = {`CHX_PRES_W{1'b1}};
 
         d_plan_used = d_plan;
         if (d_action == `CHX_ACT_ERROR) begin
@@ -388,6 +424,19 @@ module chx_tracker #(
 
     // A pass linked behind a tail that is released in the same cycle goes straight to replay.
     assign link_end = rel_fire && act_chain && d_tail == rel_idx;
+
+    // A parked entry gives up its line, so its chain successor replays at once and parks in turn.
+    // Left waiting, the successor would hold the line, and a copy-back that the rebuild depends
+    // on would chain behind it.
+    always @(*) begin
+        park_successor = {TRK_W{1'b0}};
+        for (i = 0; i < NUM_TRK; i = i + 1) begin
+            park_successor = park_successor | (next_reg[i*TRK_W+:TRK_W] & {TRK_W{d_sel[i]}});
+        end
+    end
+
+    assign park_link = act_park && |(link_reg & d_sel);
+    assign park_successor_sel = park_link ? ONE_TRK << park_successor : {NUM_TRK{1'b0}};
 
     // inbound flits, one cycle behind like the events
     localparam integer TRK_COUNT = NUM_TRK;
@@ -589,6 +638,8 @@ module chx_tracker #(
             wire plan_memwr = plan[`CHX_PLAN_MEMWR];
             wire [CNT_W-1:0] count = count_reg[g*CNT_W+:CNT_W];
             wire scrub = class_reg[g*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_SCRUB;
+            wire copyback = class_reg[g*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_COPYBACK;
+            localparam REBUILD_ENTRY = g == NUM_TRK - 1;
 
             // commands for this entry
             wire rel_here = rel_fire && rel_grant[g];
@@ -597,6 +648,8 @@ module chx_tracker #(
             wire wait_here = act_wait && d_sel[g];
             wire replay_here = act_replay && d_sel[g];
             wire error_here = act_error && d_sel[g];
+            wire park_here = act_park && d_sel[g];
+            wire start_here = REBUILD_ENTRY && reb_start;
             wire load_plan = run_here || error_here || evict_here;
             wire new_rsp_now = new_plan[`CHX_PLAN_RSP_NOW];
             wire new_snp1 = new_plan[`CHX_PLAN_SNP1];
@@ -620,7 +673,8 @@ module chx_tracker #(
             wire snoop0_ok = rsp0_sel[g] && snoop0 && run_reg[g] && count != 0;
             wire snoop1_ok = rsp1_sel[g] && snoop1 && run_reg[g] &&
                 count > {{(CNT_W - 1) {1'b0}}, snoop0_ok};
-            wire snoopd_ok = dat_sel[g] && ev_dat_op == `CHX_DAT_SNP_RESP_DATA && run_reg[g] &&
+            wire snoopd_ok = !REBUILD_ENTRY && dat_sel[g] &&
+                ev_dat_op == `CHX_DAT_SNP_RESP_DATA && run_reg[g] &&
                 count > {{(CNT_W - 1) {1'b0}}, snoop0_ok} + {{(CNT_W - 1) {1'b0}}, snoop1_ok};
             wire ack0_ok = rsp0_sel[g] && op0 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g];
             wire ack1_ok = rsp1_sel[g] && op1 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g] &&
@@ -645,7 +699,7 @@ module chx_tracker #(
             assign rsp1_taken[g] = snoop1_ok || ack1_ok;
             assign dat_taken[g] = snoopd_ok || data_ok;
             assign beat_match[g] = beat_sel[g] && run_reg[g] &&
-                (beat_snoop ? count != 0 : data_reg[g]);
+                (beat_snoop ? count != 0 && !REBUILD_ENTRY : data_reg[g]);
             assign beat_op_bad[g] = beat_sel[g] && !beat_snoop &&
                 !write_opcode_ok(req[`CHX_REQ_OPCODE], beat_op);
 
@@ -661,7 +715,8 @@ module chx_tracker #(
                 (trk_rsp_valid && rsp_out_idx == g) || (trk_rd_valid && trk_rd_trk == g) ||
                 (trk_wr_valid && trk_wr_trk == g);
 
-            assign snp_req[g] = run_reg[g] && snp2_reg[g] && count == 0;
+            assign snp_req[g] = run_reg[g] && snp2_reg[g] && count == 0 &&
+                (!REBUILD_ENTRY || rebuild_quiet_reg);
             assign rsp_req[g] = run_reg[g] && (rsp_now_reg[g] || comp_ready);
             assign read_req[g] = run_reg[g] && read_reg[g];
             assign write_req[g] = run_reg[g] && write_reg[g];
@@ -669,21 +724,26 @@ module chx_tracker #(
             assign done[g] = run_reg[g] && count == 0 && !held && !(rsp_now_reg[g] ||
                 comp_reg[g] || snp2_reg[g] || nofwd_reg[g] || read_reg[g] || cdat_reg[g] ||
                 data_reg[g] || write_check_reg[g] || write_reg[g] || wrq_reg[g] ||
-                (ack_reg[g] && !fault_reg[g]));
+                (ack_reg[g] && !fault_reg[g])) && (!REBUILD_ENTRY || rebuild_cleared_reg);
 
             // line, chain and pool state
-            assign free_next[g] = rel_here || (free_reg[g] && !iss_sel[g] && !evict_here);
-            assign cam_next[g] = !rel_here && (cam_reg[g] || enter);
-            assign tail_next[g] = !rel_here && ((tail_reg[g] && !tail_sel[g]) || enter);
-            assign link_next[g] = !rel_here && (link_reg[g] || tail_sel[g]);
+            assign free_next[g] = rel_here ||
+                (free_reg[g] && !iss_sel[g] && !evict_here && !start_here);
+            assign cam_next[g] = !rel_here && !park_here && (cam_reg[g] || enter);
+            assign tail_next[g] = !rel_here && !park_here &&
+                ((tail_reg[g] && !tail_sel[g]) || enter);
+            assign link_next[g] = !rel_here && !park_here && (link_reg[g] || tail_sel[g]);
             assign chain_wait_next[g] = !rel_here &&
-                ((chain_wait_reg[g] && !successor_sel[g]) || (chain_here && !link_end));
+                ((chain_wait_reg[g] && !successor_sel[g] && !park_successor_sel[g]) ||
+                 (chain_here && !link_end));
             assign write_wait_next[g] = !rel_here &&
                 ((write_wait_reg[g] && !b_here) || (wait_here && !b_now));
             assign replay_next[g] = !rel_here && ((replay_reg[g] && !take_sel[g]) || replay_here ||
                 successor_sel[g] || (chain_here && link_end) || (write_wait_reg[g] && b_here) ||
-                (wait_here && b_now));
-            assign run_next[g] = !rel_here && (run_reg[g] || load_plan);
+                (wait_here && b_now) || park_successor_sel[g] ||
+                ((park_reg[g] || park_here) && reb_end));
+            assign park_next[g] = !rel_here && (park_reg[g] || park_here) && !reb_end;
+            assign run_next[g] = !rel_here && (run_reg[g] || load_plan || start_here);
             assign way_valid_next[g] = !rel_here && (d_sel[g] ? d_way_valid :
                 (way_valid_reg[g] || (successor_sel[g] && rel_way_valid)));
             assign clear_next[g] = (clear_reg[g] && !clear_grant[g]) || rel_here;
@@ -692,10 +752,11 @@ module chx_tracker #(
             assign rsp_now_next[g] = !rel_here && (load_plan ? new_rsp_now :
                 rsp_now_reg[g] && !rsp_load[g]);
             assign comp_next[g] = !rel_here && (load_plan ? new_comp_after :
-                (comp_reg[g] && !(rsp_load[g] && !rsp_now_reg[g])) || fault_now);
+                (comp_reg[g] && !(rsp_load[g] && !rsp_now_reg[g])) ||
+                (fault_now && !REBUILD_ENTRY));
             assign snp2_next[g] = !rel_here && (load_plan ?
                 new_snp2 && |new_snp2_tgt :
-                snp2_reg[g] && !snp_load[g]);
+                start_here || (snp2_reg[g] && !snp_load[g]));
             assign count_next[g*CNT_W+:CNT_W] = rel_here ? {CNT_W{1'b0}} :
                 load_plan ? (new_snp1 ? count_targets(
                 new_snp1_tgt
@@ -730,6 +791,8 @@ module chx_tracker #(
             assign entry_txnid[g*`CHX_TXNID_W+:`CHX_TXNID_W] = txnid;
             assign entry_state[g*`CHX_ST_W+:`CHX_ST_W] = plan_state;
             assign cam_match[g] = cam_reg[g] && line == d_look_line;
+            assign entry_in_set[g] = !free_reg[g] && !park_reg[g] && !copyback && !REBUILD_ENTRY &&
+                line[SET_LSB+:SET_W] == rebuild_set;
             assign entry_busy[g*NUM_WAYS+:NUM_WAYS] =
                 (way_valid_reg[g] && set_reg[g*SET_W+:SET_W] == d_look_set) ?
                 ONE_WAY << way_reg[g*WAY_W+:WAY_W] : {NUM_WAYS{1'b0}};
@@ -809,7 +872,7 @@ module chx_tracker #(
         .W      (TRK_W),
         .HIGHEST(0)
     ) u_alloc_pick (
-        .vec   (free_reg),
+        .vec   (free_reg & ~REBUILD_BIT),
         .any   (alloc_any),
         .onehot(alloc_onehot),
         .idx   (trk_alloc_idx)
@@ -820,14 +883,33 @@ module chx_tracker #(
         .W      (TRK_W),
         .HIGHEST(1)
     ) u_evict_pick (
-        .vec   (free_reg),
+        .vec   (free_reg & ~REBUILD_BIT),
         .any   (evict_any),
         .onehot(evict_onehot),
         .idx   (ev_idx)
     );
 
-    assign trk_free_count = free_count_reg;
-    assign ev_avail = free_count_reg > `CHX_RSV_SCRUB && ev_idx != trk_alloc_idx;
+    // The rebuild tracker counts as free even while it runs, because no other class may take it.
+    assign trk_free_count = free_count_reg + {{TRK_W{1'b0}}, !free_reg[REBUILD]};
+    assign ev_avail = trk_free_count > `CHX_RSV_SCRUB && ev_idx != trk_alloc_idx;
+
+    // set rebuild
+    assign reb_idle = free_reg[REBUILD];
+    assign reb_ready = run_reg[REBUILD] && rebuild_count == 0 && !snp2_reg[REBUILD] &&
+        !rebuild_cleared_reg;
+    assign reb_end = rel_fire && rel_grant[REBUILD];
+
+    // The quiet flag is taken only from cycles in which the rebuild already ran, so a pass that
+    // decided in the start cycle is seen in the set.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rebuild_cleared_reg <= 1'b0;
+            rebuild_quiet_reg   <= 1'b0;
+        end else begin
+            rebuild_cleared_reg <= !reb_end && (rebuild_cleared_reg || reb_clear);
+            rebuild_quiet_reg   <= run_reg[REBUILD] && !(|entry_in_set);
+        end
+    end
 
     // CAM answer
     chx_tracker_first #(
@@ -983,6 +1065,7 @@ module chx_tracker #(
         free_count_next = free_count_reg;
         if (iss_alloc) free_count_next = free_count_next - 1'b1;
         if (d_ev_valid) free_count_next = free_count_next - 1'b1;
+        if (reb_start) free_count_next = free_count_next - 1'b1;
         if (rel_fire) free_count_next = free_count_next + 1'b1;
     end
 
@@ -1014,6 +1097,7 @@ module chx_tracker #(
             ack_reg            <= {NUM_TRK{1'b0}};
             fault_reg          <= {NUM_TRK{1'b0}};
             clear_reg          <= {NUM_TRK{1'b1}};
+            park_reg           <= {NUM_TRK{1'b0}};
             count_reg          <= {(NUM_TRK * CNT_W) {1'b0}};
             free_count_reg     <= NUM_TRK[TRK_W:0];
             rel_valid          <= 1'b0;
@@ -1044,6 +1128,7 @@ module chx_tracker #(
             ack_reg            <= ack_next;
             fault_reg          <= fault_next;
             clear_reg          <= clear_next;
+            park_reg           <= park_next;
             count_reg          <= count_next;
             free_count_reg     <= free_count_next;
             rel_valid          <= rel_fire;
@@ -1065,12 +1150,17 @@ module chx_tracker #(
             end else if (evict_sel[i]) begin
                 req_reg[i*REQ_W+:REQ_W] <= evict_req;
                 class_reg[i*`CHX_CLASS_W+:`CHX_CLASS_W] <= `CHX_CLASS_EVICT;
+            end else if (reb_start && i == NUM_TRK - 1) begin
+                req_reg[i*REQ_W+:REQ_W] <= rebuild_req;
+                class_reg[i*`CHX_CLASS_W+:`CHX_CLASS_W] <= `CHX_CLASS_SCRUB;
             end
 
             if (evict_sel[i]) begin
                 plan_reg[i*PLAN_W+:PLAN_W] <= evict_plan;
             end else if (d_sel[i] && (act_run || act_error)) begin
                 plan_reg[i*PLAN_W+:PLAN_W] <= d_plan_used;
+            end else if (reb_start && i == NUM_TRK - 1) begin
+                plan_reg[i*PLAN_W+:PLAN_W] <= rebuild_plan;
             end
 
             if (d_sel[i] && d_way_valid) begin
