@@ -33,6 +33,8 @@ chx_scrub #(
     .rst_n             (rst_n),
     .cfg_scrub_en      (scrub_en),
     .cfg_scrub_interval(scrub_interval),
+    .reb_ready         (reb_ready),
+    .reb_set           (reb_set),
     .scrub_req         (tap_scrub_req),
     .scrub_set         (tap_scrub_set),
     .scrub_take        (tap_scrub_take)

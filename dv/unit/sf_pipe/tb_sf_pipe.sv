@@ -94,6 +94,16 @@ module tb_sf_pipe #(
   wire  [             3:0] ev_ecc_way;
   wire  [  `CHX_ECC_W-1:0] ev_ecc_syndrome;
   wire                     ev_ecc_index_err;
+
+  // rebuild handshakes with the tracker stub
+  logic                    reb_idle = 0;
+  logic                    reb_ready = 0;
+  logic                    reb_end = 0;
+  wire                     reb_start;
+  wire  [ `CHX_LINE_W-1:0] reb_start_line;
+  wire  [       SET_W-1:0] reb_set;
+  wire                     reb_clear;
+  wire                     d_park;
   `include "sf_scrub_tap.svh"
 
   chx_ingress #(
@@ -191,6 +201,14 @@ module tb_sf_pipe #(
       .d_ar_valid      (d_ar_valid),
       .d_ar_trk        (d_ar_trk),
       .d_ar_line       (d_ar_line),
+      .d_park          (d_park),
+      .reb_idle        (reb_idle),
+      .reb_ready       (reb_ready),
+      .reb_end         (reb_end),
+      .reb_start       (reb_start),
+      .reb_start_line  (reb_start_line),
+      .reb_set         (reb_set),
+      .reb_clear       (reb_clear),
       .ev_ecc_ce_valid (ev_ecc_ce_valid),
       .ev_ecc_ue_valid (ev_ecc_ue_valid),
       .ev_ecc_set      (ev_ecc_set),

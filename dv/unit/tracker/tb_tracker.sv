@@ -44,6 +44,9 @@ module tb_tracker #(
   localparam EV_WRQ = 3;
   localparam EV_B = 4;
 
+  // stage D outcome that the testbench adds to the tracker actions
+  localparam A_PARK = 8;
+
   typedef struct {
     int       d_cycle;
     int       trk;
@@ -128,6 +131,13 @@ module tb_tracker #(
   logic [          TRK_W-1:0] d_ev_trk;
   logic [    `CHX_LINE_W-1:0] d_ev_line;
   logic [    `CHX_PRES_W-1:0] d_ev_tgt;
+  logic                       d_park;
+  logic                       reb_start;
+  logic [    `CHX_LINE_W-1:0] reb_start_line;
+  logic                       reb_clear;
+  logic                       reb_idle;
+  logic                       reb_ready;
+  logic                       reb_end;
   logic                       trk_snp_valid;
   logic [     `CHX_SNP_W-1:0] trk_snp_flit;
   logic                       trk_snp_ready;
@@ -221,6 +231,13 @@ module tb_tracker #(
       .d_ev_trk          (d_ev_trk),
       .d_ev_line         (d_ev_line),
       .d_ev_tgt          (d_ev_tgt),
+      .d_park            (d_park),
+      .reb_start         (reb_start),
+      .reb_start_line    (reb_start_line),
+      .reb_clear         (reb_clear),
+      .reb_idle          (reb_idle),
+      .reb_ready         (reb_ready),
+      .reb_end           (reb_end),
       .trk_snp_valid     (trk_snp_valid),
       .trk_snp_flit      (trk_snp_flit),
       .trk_snp_ready     (trk_snp_ready),
@@ -344,6 +361,14 @@ module tb_tracker #(
   int           cov_excl_pass;
   int           cov_excl_fail;
   int           cov_excl_hold;
+  int           cov_park;
+  int           cov_park_successor;
+  int           cov_rebuild;
+
+  // set rebuild knobs
+  int           rebuild_pct;
+  int           clear_pct;
+  int           rebuild_sets        [              $];
 
   function automatic int rand_range(int lo, int hi);
     return int'($urandom_range(hi, lo));
@@ -569,6 +594,18 @@ module tb_tracker #(
     end
   endfunction
 
+  // Every cluster answers SnpCleanInvSet once. Now and then one also sends snoop data, which
+  // names nothing the rebuild waits for.
+  function automatic void rebuild_answers(int trk);
+    cov_rebuild++;
+    for (int k = 0; k < `CHX_PRES_W; k++) begin
+      int op = chance(80) ? `CHX_RSP_SNP_RESP : `CHX_RSP_SNP_RESP_FWDED;
+      schedule(later() + 1, EV_RSP, trk, op, fault_or_ok(), 0, '0, k);
+    end
+    if (chance(inject_pct * 10))
+      schedule(later() + 1, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, rand_range(0, 7));
+  endfunction
+
   // The request's own write opcode, or now and then one that it must not carry.
   function automatic void write_data(int trk);
     int op;
@@ -626,9 +663,10 @@ module tb_tracker #(
       return;
     end
 
-    if (model.free_count() == 0) return;
+    if (model.lowest_free() < 0) return;
     if (force_kind < 0 && !(requests_left > 0 && chance(new_pct))) return;
-    if (force_kind < 0 && model.free_count() <= `CHX_RSV_SCRUB && !chance(5)) return;
+    // The rebuild tracker counts as free, so the scrubber's reserve is one entry more.
+    if (force_kind < 0 && model.free_count() <= `CHX_RSV_SCRUB + 1 && !chance(5)) return;
 
     p.kind = force_kind >= 0 ? force_kind : pick_kind();
     p.cls  = `CHX_CLASS_GENERAL;
@@ -652,6 +690,23 @@ module tb_tracker #(
     iss_trk   = TRK_W'(p.trk);
     iss_class = `CHX_CLASS_W'(p.cls);
     iss_req   = p.req;
+  endtask
+
+  // The quarantine table starts a rebuild when the tracker is idle, and the scrub pass that ends
+  // it reaches stage D some cycles after the answers are in.
+  task automatic rebuild_stage();
+    reb_start = 1'b0;
+    reb_clear = 1'b0;
+    if (!model.rebuild_active() && rebuild_sets.size() > 0 && chance(rebuild_pct)) begin
+      trk_line_t l = '0;
+      l[`CHX_LINE_SET] = SET_W'(rebuild_sets[rand_range(0, rebuild_sets.size() - 1)]);
+      reb_start = 1'b1;
+      reb_start_line = l;
+      model.rebuild_start(l);
+    end else if (model.rebuild_ready() && chance(clear_pct)) begin
+      reb_clear = 1'b1;
+      model.rebuild_clear();
+    end
   endtask
 
   // stage D
@@ -706,6 +761,7 @@ module tb_tracker #(
     d_action = `CHX_ACT_NONE;
     d_plan = '0;
     d_way_valid = 1'b0;
+    d_park = 1'b0;
     if (pipe.size() == 0 || pipe[0].d_cycle != now) return;
     p = pipe.pop_front();
     l = line_of(p.req);
@@ -739,6 +795,11 @@ module tb_tracker #(
     plan = '0;
     if (p.cls == `CHX_CLASS_SCRUB) begin
       action = `CHX_ACT_RUN;
+    end else if (p.cls == `CHX_CLASS_GENERAL && model.rebuild_active() && !reb_start &&
+                 set_of(l) == model.rebuild_set()) begin
+      action = A_PARK;
+      cov_park++;
+      if (model.e[p.trk].has_next) cov_park_successor++;
     end else if (want_chain) begin
       action = `CHX_ACT_CHAIN;
       cov_chain++;
@@ -786,7 +847,8 @@ module tb_tracker #(
 
     d_valid = 1'b1;
     d_trk = TRK_W'(p.trk);
-    d_action = `CHX_ACT_W'(action);
+    d_action = action == A_PARK ? `CHX_ACT_NONE : `CHX_ACT_W'(action);
+    d_park = action == A_PARK;
     d_tail = TRK_W'(want_tail);
     d_wid = `CHX_AWID_W'(wid);
     d_set = SET_W'(set_of(l));
@@ -801,7 +863,8 @@ module tb_tracker #(
       d_ev_tgt   = evict_tgt;
     end
 
-    model.decide(p.trk, action, want_tail, wid, set_of(l), way, way_ok, plan);
+    if (action == A_PARK) model.park(p.trk);
+    else model.decide(p.trk, action, want_tail, wid, set_of(l), way, way_ok, plan);
     trace(p.trk, $sformatf("D action %0d tail %0d plan %h", action, want_tail, plan));
     if (action == `CHX_ACT_CHAIN) chain_tail_last = want_tail;
     if (action == `CHX_ACT_RUN) on_run(p.trk, plan);
@@ -1178,6 +1241,10 @@ module tb_tracker #(
     if (start_highest >= 0 && ev_idx !== TRK_W'(start_highest))
       error($sformatf("ev_idx %0d, model %0d", ev_idx, start_highest));
     if (!start_evict_avail) cov_no_evict_avail++;
+    if (reb_idle !== !model.rebuild_active())
+      error($sformatf("reb_idle %b, model rebuild active %b", reb_idle, model.rebuild_active()));
+    if (reb_ready !== model.rebuild_ready())
+      error($sformatf("reb_ready %b, model %b", reb_ready, model.rebuild_ready()));
     if (rpl_valid !== (model.replay_count() > 0))
       error($sformatf(
             "rpl_valid %b with %0d in the model's replay vector", rpl_valid, model.replay_count()));
@@ -1207,7 +1274,8 @@ module tb_tracker #(
           trk_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_ONCE_FWD;
       trace(t, $sformatf("snoop flit %h", trk_snp_flit));
       model.snoop_flit(trk_snp_flit);
-      if (t < NUM_TRK) snoop_responses(t, trk_snp_flit[`CHX_SNP_TGTVEC], fwd);
+      if (t == NUM_TRK - 1) rebuild_answers(t);
+      else if (t < NUM_TRK) snoop_responses(t, trk_snp_flit[`CHX_SNP_TGTVEC], fwd);
     end
     if (trk_rsp_valid && trk_rsp_ready) begin
       int t = int'(trk_rsp_flit[`CHX_RSP_DBID]);
@@ -1318,6 +1386,7 @@ module tb_tracker #(
     end
     registered_checks();
     pool_checks();
+    rebuild_stage();
     trk_snp_ready = chance(ready_pct[PORT_SNP]);
     trk_rsp_ready = chance(ready_pct[PORT_RSP]);
     trk_rd_ready = chance(ready_pct[PORT_RD]);
@@ -1342,6 +1411,8 @@ module tb_tracker #(
     auto_issue = 1;
     requests_left = 0;
     take_pct = 100;
+    rebuild_pct = 0;
+    clear_pct = 100;
     while ((model.live_count() > 0 || pipe.size() > 0 || events.size() > 0) && now - start < limit)
       cycle();
     repeat (4) cycle();
@@ -1374,6 +1445,9 @@ module tb_tracker #(
     b_delay_max = 60;
     hit_way = -1;
     foreign_pct = 1;
+    rebuild_pct = 0;
+    clear_pct = 30;
+    rebuild_sets.delete();
     force_agent = -1;
     force_excl = -1;
     lines.delete();
@@ -1405,6 +1479,10 @@ module tb_tracker #(
     d_look_valid = 1'b0;
     d_valid = 1'b0;
     d_ev_valid = 1'b0;
+    d_park = 1'b0;
+    reb_start = 1'b0;
+    reb_start_line = '0;
+    reb_clear = 1'b0;
     ev_rsp_valid = '0;
     ev_dat_valid = 1'b0;
     ev_cdat_valid = 1'b0;
@@ -1616,8 +1694,10 @@ module tb_tracker #(
     int opcodes = cov_perr_reason[`CHX_PERR_OPCODE];
     quiet_knobs();
     foreign_pct = 100;
-    for (int k = 0; k < 4; k++) cycle(K_WRITE_UNIQUE, fresh_line());
-    for (int k = 0; k < 4; k++) cycle(K_WRITE_BACK, fresh_line());
+    for (int k = 0; k < 8; k++) begin
+      repeat (200) if (model.lowest_free() < 0) cycle();
+      cycle(k < 4 ? K_WRITE_UNIQUE : K_WRITE_BACK, fresh_line());
+    end
     drain(1000);
     if (cov_fault_comp - faults != 8)
       error($sformatf("%0d Comp FAULT for 8 malformed writes", cov_fault_comp - faults));
@@ -1749,14 +1829,138 @@ module tb_tracker #(
     quiet_knobs();
     auto_ack = 0;
     cov_min_free = NUM_TRK;
-    repeat (4 * NUM_TRK) if (model.free_count() > 0) cycle(K_ACK_ONLY, fresh_line());
+    repeat (4 * NUM_TRK) if (model.lowest_free() >= 0) cycle(K_ACK_ONLY, fresh_line());
     repeat (6) cycle();
-    if (trk_free_count !== 0) error("pool not empty");
+    if (trk_free_count !== 1) error("pool not empty but for the rebuild tracker");
     if (ev_avail !== 1'b0) error("eviction entry offered from an empty pool");
     foreach (model.e[i])
       if (model.e[i].ack) schedule(now + 1 + i, EV_RSP, i, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
     drain(2000);
-    finish_test("free count and reserves", cov_min_free == 0);
+    finish_test("free count and reserves", cov_min_free == 1);
+  endtask
+
+  // a line of the given set that no entry holds
+  function automatic trk_line_t line_in_set(int set);
+    trk_line_t l;
+    do begin
+      l = fresh_line();
+      l[`CHX_LINE_SET] = SET_W'(set);
+    end while (model.line_held(
+        l
+    ));
+    return l;
+  endfunction
+
+  task automatic start_rebuild(input int set);
+    rebuild_sets = '{set};
+    rebuild_pct  = 100;
+    clear_pct    = 0;
+    cycle();
+    rebuild_pct = 0;
+    if (!model.rebuild_active()) error("rebuild did not start");
+  endtask
+
+  // directed: general requests to the set park from the start and replay after the release,
+  // copy-backs run, and SnpCleanInvSet waits for the request that was active at the start
+  task automatic test_rebuild_park();
+    trk_line_t x;
+    trk_line_t y;
+    trk_line_t z;
+    int a;
+    int b;
+    int c;
+    int w;
+    int reb = NUM_TRK - 1;
+    quiet_knobs();
+    auto_ack = 0;
+    x = line_in_set(1);
+    y = line_in_set(1);
+    z = line_in_set(1);
+
+    // an active read and an Evict in the set before the start
+    a = model.lowest_free();
+    cycle(K_ACK_ONLY, x);
+    cycle(K_EVICT, y);
+    repeat (6) cycle();
+    start_rebuild(1);
+
+    // a new read of another line parks, a read of the active line parks instead of chaining,
+    // and a WriteBack of a third line runs
+    b = model.lowest_free();
+    cycle(K_READ_MISS, z);
+    c = model.lowest_free();
+    cycle(K_ACK_ONLY, x);
+    w = model.lowest_free();
+    cycle(K_WRITE_BACK, line_in_set(1));
+    repeat (30) cycle();
+    if (!model.e[b].park || !model.e[c].park) error("reads of the set did not park");
+    if (!model.e[reb].snp2) error("SnpCleanInvSet left while a read of the set was active");
+    if (model.e[w].used && !model.e[w].run) error("the WriteBack did not run");
+
+    // the active read ends, the snoop goes, the answers come in
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    repeat (200) if (!model.rebuild_ready()) cycle();
+    if (!model.rebuild_ready()) error("rebuild answers never complete");
+    repeat (10) cycle();
+    if (model.e[b].replay || model.e[c].replay) error("parked request replayed before the end");
+    if (!model.e[b].park) error("parked request lost its place");
+    clear_pct = 100;
+    cycle();
+    repeat (6) cycle();
+    if (model.rebuild_active()) error("rebuild tracker not released after the clear");
+    auto_ack = 1;
+    drain(1000);
+    finish_test("rebuild parks general requests and waits for the set", cov_rebuild > 0);
+  endtask
+
+  // directed: a chain head that parks hands the line on, so its successors park in turn and a
+  // copy-back of the line runs meanwhile
+  task automatic test_rebuild_chain();
+    trk_line_t x;
+    int h;
+    int s1;
+    int s2;
+    int parks = cov_park_successor;
+    quiet_knobs();
+    auto_ack = 0;
+    x = line_in_set(2);
+    h = model.lowest_free();
+    cycle(K_ACK_ONLY, x);
+    s1 = model.lowest_free();
+    cycle(K_ACK_ONLY, x);
+    s2 = model.lowest_free();
+    cycle(K_ACK_ONLY, x);
+    repeat (6) cycle();
+    if (!model.e[s1].chain_wait || !model.e[s2].chain_wait) error("chain not built");
+    start_rebuild(2);
+    auto_issue = 1;
+    schedule(now + 1, EV_RSP, h, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    repeat (40) cycle();
+    if (!model.e[s1].park || !model.e[s2].park) error("chained requests did not park");
+    if (model.line_held(x)) error("a parked request still holds its line");
+    cycle(K_EVICT, x);
+    repeat (20) cycle();
+    if (model.line_held(x)) error("the Evict did not run");
+    clear_pct = 100;
+    repeat (300) if (model.rebuild_active()) cycle();
+    if (model.rebuild_active()) error("rebuild never ended");
+    auto_ack = 1;
+    drain(1000);
+    finish_test("rebuild with a chain of waiters", cov_park_successor > parks);
+  endtask
+
+  // random traffic with rebuilds of the three sets in use
+  task automatic test_random_rebuild(int n);
+    int rebuilds = cov_rebuild;
+    default_knobs();
+    rebuild_sets = '{0, 1, 2};
+    rebuild_pct = 2;
+    requests_left = n;
+    while (requests_left > 0) cycle();
+    drain(8000);
+    if (cov_rebuild - rebuilds < 3)
+      error($sformatf("only %0d rebuilds sent their snoop", cov_rebuild - rebuilds));
+    finish_test($sformatf("random with rebuilds, %0d requests", n), 1);
   endtask
 
   // random traffic with every feature
@@ -1817,6 +2021,9 @@ module tb_tracker #(
     cov_no_evict_avail = 0;
     cov_replay = 0;
     cov_fault_comp = 0;
+    cov_park = 0;
+    cov_park_successor = 0;
+    cov_rebuild = 0;
     cycle_limit = 400000;
     default_knobs();
     reset_dut();
@@ -1834,6 +2041,9 @@ module tb_tracker #(
     test_random("random", NUM_TRK > 16 ? 4000 : 2000);
     test_random_one_line(400);
     test_reset_in_traffic();
+    test_rebuild_park();
+    test_rebuild_chain();
+    test_random_rebuild(NUM_TRK > 16 ? 3000 : 1500);
 
     $display("coverage: link-and-end %0d, chains %0d, write waits %0d, B in the wait cycle %0d",
              cov_link_end, cov_chain, cov_wait_wr, cov_wake_same_cycle);
@@ -1841,6 +2051,8 @@ module tb_tracker #(
              cov_evict, cov_evict_write, cov_multi_event, cov_replay);
     $display("coverage: protocol errors by reason %p, exclusive stores %0d passed %0d failed",
              cov_perr_reason, cov_excl_pass, cov_excl_fail);
+    $display("coverage: parked passes %0d, parked heads with a successor %0d, rebuild snoops %0d",
+             cov_park, cov_park_successor, cov_rebuild);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tracker unit test failed");
     $finish;

@@ -56,6 +56,12 @@ class trk_entry;
   bit        fault;
   bit        clear;
 
+  // set rebuild
+  bit        park;
+  bit        rebuild;
+  bit        cleared;
+  bit        fresh;
+
   int        wait_grants[5];
 
   function trk_line_t line();
@@ -90,6 +96,10 @@ class trk_entry;
     wrq = 0;
     ack = 0;
     fault = 0;
+    park = 0;
+    rebuild = 0;
+    cleared = 0;
+    fresh = 0;
     foreach (wait_grants[p]) wait_grants[p] = 0;
   endfunction
 endclass
@@ -154,7 +164,7 @@ class tracker_model;
 
   // a first data beat is expected from this source
   function bit beat_match(int i, bit snoop);
-    return e[i].run && (snoop ? e[i].count > 0 : e[i].data);
+    return e[i].run && (snoop ? e[i].count > 0 && !e[i].rebuild : e[i].data);
   endfunction
 
   function void fail(string msg);
@@ -167,21 +177,84 @@ class tracker_model;
     return c;
   endfunction
 
-  // pool
+  // pool, in which the highest entry belongs to the rebuild and always counts as free
   function int free_count();
-    int c = 0;
-    foreach (e[i]) if (!e[i].used) c++;
+    int c = 1;
+    for (int i = 0; i < n - 1; i++) if (!e[i].used) c++;
     return c;
   endfunction
 
   function int lowest_free();
-    foreach (e[i]) if (!e[i].used) return i;
+    for (int i = 0; i < n - 1; i++) if (!e[i].used) return i;
     return -1;
   endfunction
 
   function int highest_free();
-    for (int i = n - 1; i >= 0; i--) if (!e[i].used) return i;
+    for (int i = n - 2; i >= 0; i--) if (!e[i].used) return i;
     return -1;
+  endfunction
+
+  // set rebuild
+  function bit rebuild_active();
+    return e[n-1].used;
+  endfunction
+
+  function int rebuild_set();
+    trk_line_t l = e[n-1].line();
+    return int'(l[`CHX_LINE_SET]);
+  endfunction
+
+  // No entry other than copy-backs, parked requests and the rebuild itself holds the set. A
+  // request accepted after the start may still be on its way to stage D, where it will park.
+  function bit rebuild_quiet();
+    for (int i = 0; i < n - 1; i++) begin
+      trk_line_t l = e[i].line();
+      if (e[i].used && !e[i].park && e[i].cls != `CHX_CLASS_COPYBACK &&
+          !(e[i].fresh && e[i].in_pipe) &&
+          int'(l[`CHX_LINE_SET]) == rebuild_set())
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit rebuild_ready();
+    trk_entry x = e[n-1];
+    return x.used && x.run && x.count == 0 && !x.snp2 && !x.cleared;
+  endfunction
+
+  function void rebuild_start(trk_line_t l);
+    trk_plan_t plan = '0;
+    trk_entry x = e[n-1];
+    if (x.used) fail("rebuild started while the rebuild tracker is busy");
+    x.reset();
+    x.used = 1;
+    x.rebuild = 1;
+    x.cls = `CHX_CLASS_SCRUB;
+    x.req = '0;
+    x.req[`CHX_REQ_ADDR] = l;
+    plan[`CHX_PLAN_SNP2] = 1'b1;
+    plan[`CHX_PLAN_SNP2_OP] = `CHX_SNP_CLEAN_INV_SET;
+    plan[`CHX_PLAN_SNP2_TGT] = '1;
+    start_plan(n - 1, plan);
+  endfunction
+
+  function void rebuild_clear();
+    if (!rebuild_ready()) fail("rebuild cleared before its answers are in");
+    e[n-1].cleared = 1;
+  endfunction
+
+  // A parked pass gives up its line, and its chain successor replays at once.
+  function void park(int i);
+    e[i].in_pipe = 0;
+    e[i].way_valid = 0;
+    e[i].park = 1;
+    e[i].in_cam = 0;
+    e[i].tail = 0;
+    if (e[i].has_next) begin
+      e[e[i].next].chain_wait = 0;
+      e[e[i].next].replay = 1;
+      e[i].has_next = 0;
+    end
   endfunction
 
   function bit evict_avail();
@@ -246,7 +319,7 @@ class tracker_model;
     trk_entry x = e[i];
     if (!x.run) return 0;
     case (p)
-      PORT_SNP: return x.snp2 && x.count == 0;
+      PORT_SNP: return x.snp2 && x.count == 0 && (!x.rebuild || rebuild_quiet());
       PORT_RSP: return x.rsp_now || (x.comp && snoops_done(i) && !x.data);
       PORT_RD:  return x.read_due;
       PORT_WR:  return snoops_done(i) && !x.data && write_needed(i) && !x.write_sent;
@@ -260,7 +333,7 @@ class tracker_model;
         i
     ) && !x.nofwd && !x.read_due && !x.cdat && !x.data && (!write_needed(
         i
-    ) || x.write_sent) && !x.wrq && (!x.ack || x.fault);
+    ) || x.write_sent) && !x.wrq && (!x.ack || x.fault) && (!x.rebuild || x.cleared);
   endfunction
 
   // allocation by the issue stage
@@ -271,6 +344,7 @@ class tracker_model;
     e[i].req = req;
     e[i].cls = cls;
     e[i].in_pipe = 1;
+    e[i].fresh = e[n-1].used;
   endfunction
 
   function void take_replay(int i);
@@ -378,6 +452,14 @@ class tracker_model;
   function void release_entry(int i);
     if (!e[i].used) fail($sformatf("release of free entry %0d", i));
     else if (!done(i)) fail($sformatf("release of entry %0d with items still due", i));
+    if (e[i].rebuild) begin
+      foreach (e[k]) begin
+        if (e[k].park) begin
+          e[k].park = 0;
+          e[k].replay = 1;
+        end
+      end
+    end
     if (e[i].has_next) begin
       int s = e[i].next;
       e[s].chain_wait = 0;
@@ -422,7 +504,7 @@ class tracker_model;
       ok = 1;
       if (err != `CHX_ERR_OK) begin
         x.fault = 1;
-        x.comp  = 1;
+        x.comp  = !x.rebuild;
       end
     end else if (op == `CHX_RSP_COMP_ACK && x.run && x.ack) begin
       x.ack = 0;
@@ -435,7 +517,7 @@ class tracker_model;
     trk_entry x = e[i];
     bit ok = 0;
     if (x.run && x.clear) fail($sformatf("data for entry %0d before its slot was cleared", i));
-    if (op == `CHX_DAT_SNP_RESP_DATA && x.run && x.count > 0) begin
+    if (op == `CHX_DAT_SNP_RESP_DATA && x.run && x.count > 0 && !x.rebuild) begin
       x.count--;
       x.fwded = 1;
       if (err == `CHX_ERR_OK) x.snp_data = 1;
