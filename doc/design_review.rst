@@ -6,7 +6,9 @@ requirements and the plan. They worked concrete cases through it (operations mee
 state, full queues, errors and resets in mid-operation), recomputed its budgets and reported only
 faults they could show with a failing case. Rows 1 to 15 come from that review, rows 16 to 21
 from a second review of the revised plan, and rows 22 to 30 from a review of the stage I
-reservations and retry rules. Every fix is now part of the architecture and the
+reservations and retry rules. Rows 40 to 49 come from walking the set rebuild through concrete
+cases before its RTL was written, and rows with severity "none" record cases that needed no
+change. Every fix is now part of the architecture and the
 interface specification.
 
 The names in rows 22 to 30 are bound assertions of the ingress, snoop and AXI-manager checkers.
@@ -215,4 +217,82 @@ row  failing case                           severity  fix, or reason for none   
      credits during the reset sweep. A                counted from the first cycle
      core that ignores them until the                 after reset. Only inbound
      sweep ends loses them and hangs.                 credits wait for the sweep.
+40   The rebuild of set S has started.      critical  A parked request leaves the     tracker unit test
+     Cluster 3's ReadShared X (set S) is              line CAM and records no way. A  (rebuild with a chain of
+     chained behind the rebuild tracker               chain head that parks hands     waiters, random with
+     and registered in the line CAM.                  its line to its successor,      rebuilds),
+     Cluster 5, which holds X in M,                   which replays and parks in      a_park_unheld,
+     answers SnpCleanInvSet with a                    turn, so no copy-back of the    ue_set_traffic
+     WriteBack X, whose pass chains behind            set ever waits behind a parked
+     cluster 3's request. That request                request.
+     waits for the rebuild, which waits
+     for cluster 5's answer, so the slice
+     hangs.
+41   Cluster 3 holds X in S or O and its    critical  A cluster writes back or        rebuild_clean_unique,
+     CleanUnique of X is parked.                      evicts every line of the set    not yet written
+     SnpCleanInvSet asks for an Evict or              even while its own CleanUnique
+     WriteBack of X, which the one-                   of that line is outstanding,
+     request-per-line agent rule forbids.             the one exception to that
+     The cluster cannot answer and the                agent rule. The CleanUnique
+     rebuild hangs, or it answers keeping             later replays with its
+     X, and a stale copy (or dirty data)              requester absent and is served
+     survives the emptied set.                        as ReadUnique.
+42   A ReadShared of set S issues in the    major     The lookup of a stage M pass    ue_set_traffic
+     cycle before the rebuild tracker is              in the release cycle ignores
+     released. Its quarantine lookup in M             the entry that ends in that
+     saw the set still in the table, so it            cycle. The end of the rebuild
+     broadcasts after the end, although               is the release of its tracker,
+     the reference model places it after              seen on the probe, and passes
+     the rebuild and expects a memory                 are placed against it by their
+     read.                                            acceptance events.
+43   A pass of set S parks in the same      critical  A pass that parks in the        tracker unit test
+     cycle as the release of the rebuild              release cycle goes straight to  (random with rebuilds)
+     tracker, which moves every parked                the replay queue, like a chain
+     request to the replay queue. The new             link in the cycle its tail
+     one is not yet parked and waits                  ends.
+     forever.
+44   The rebuild tracker checks for a       critical  The quiet flag is taken only    tracker unit test (the
+     quiet set with a registered flag. A              from cycles in which the        model refuses an early
+     broadcast ReadUnique of set S decides            rebuild tracker was already     SnpCleanInvSet)
+     in the start cycle, and the flag of              running.
+     that cycle was computed before the
+     rebuild ran, so SnpCleanInvSet leaves
+     while the forward is in flight and
+     the requester ends up holding a line
+     of the emptied set.
+45   With refused requests held in the      critical  At most 32 requests are parked  rebuild_buffer_full, not
+     request buffer, 55 general requests              by choice. Beyond that stage I  yet written
+     parked behind a rebuild leave 8                  answers general first sends to
+     trackers available. No general grant             the set with RetryAck outside
+     or admission fires, 16 held general              the owed-retry limit, granted
+     requests fill the buffer, and the                after the rebuild ends, so at
+     clusters' copy-backs for                         most 40 trackers are parked
+     SnpCleanInvSet cannot arrive. The                and 16 stay available. Stage I
+     rebuild never ends.                              part not yet built.
+46   A WriteBack of X in set S arrives      none      None needed. Copy-backs are     ue_set_traffic
+     while the rebuild waits for a quiet              never parked, and a WriteBack
+     set, and X's way was the one dropped             that misses a quarantined set
+     as uncorrectable.                                counts its requester as
+                                                      present and writes its data.
+47   SnpCleanInvSet reaches cluster 2       none      None needed. The cluster        ue_set_traffic
+     while its WriteBack of X in set S is             answers only after that
+     still in flight or retried.                      WriteBack has its CompDBIDResp
+                                                      and its data is sent. A parked
+                                                      read of X replays behind the
+                                                      WriteBack's tracker or its
+                                                      write's B response.
+48   A second uncorrectable entry in set S  none      None needed. S is already in    ue_two_sets, tracker
+     during its rebuild, a second set                 the table, so no entry is       unit test (reset in
+     quarantined meanwhile, a reset in                added. Sets are rebuilt one at  traffic)
+     mid-rebuild, or a scrub walk pass of             a time. Reset clears the table
+     S.                                               and the trackers. A walk pass
+                                                      of S after the last answer
+                                                      ends the rebuild as the clear
+                                                      pass would.
+49   Stage I takes a scrub pass only in a   major     Not yet fixed. Stage I must     none yet
+     cycle that no request or replay uses,            give that scrub pass priority
+     so under saturating traffic the pass             over new requests once it has
+     that ends a rebuild, and every                   waited, like the 32-cycle age
+     request parked behind it, can wait               holds.
+     without bound.
 ===  =====================================  ========  ==============================  ========================

@@ -719,6 +719,17 @@ not request-buffer entries, so the buffer never fills with requests that cannot 
 cluster's copy-backs queued behind its own parked request still issue and find a copy-back
 tracker. When general trackers run out, new general requests get RetryAck as usual.
 
+At most 32 requests are parked by choice. While 32 or more requests are parked, stage I answers
+every further general first send to a line of the set under rebuild with RetryAck (PCRDTYPE 0) in
+place of accepting it. Such a retry is owed like any other, but it is not counted against the
+limit of owed retries that hold trackers, and its PCrdGrant is sent only after the release of
+the rebuild tracker. A resend that uses a grant is always accepted and parks if it reaches the
+set while the rebuild runs. Up to 4 passes between stage I and stage D and up to 4 granted
+resends can still park beyond the 32, so at most 40 trackers are parked, and with the 8 trackers
+that owed retries may hold, 16 remain for other requests once the transactions outside the set
+have ended. So general requests waiting in the request buffer are always admitted in the end,
+and the clusters' copy-backs can always reach the slice.
+
 Where requests meet
 -------------------
 
