@@ -64,7 +64,9 @@ Issue to pipeline and tracker
 (a tracker from the replay vector), SWEEP (reset sweep, writes the set in ``iss_req``'s set bits
 all-invalid) or SCRUB (rewrite the set in ``iss_req``'s set bits with its entries corrected).
 For NEW the tracker allocates entry ``iss_trk``, which equals ``trk_alloc_idx`` of that cycle,
-and stores ``iss_req`` and ``iss_class``. ``trk_free_count`` counts free entries. Ingress alone
+and stores ``iss_req`` and ``iss_class``. The highest entry is the rebuild tracker, which
+``trk_alloc_idx`` and ``ev_idx`` never name. ``trk_free_count`` counts free entries and counts the
+rebuild tracker as free even while it runs, so the class limits of ingress keep their values. Ingress alone
 applies the class reserves and subtracts the trackers it has promised with PCrdGrant, so the
 tracker never refuses an allocation. SWEEP and SCRUB passes carry no tracker and raise no
 ``d_valid``.
@@ -136,6 +138,8 @@ WAIT_WR    enters the CAM as head and waits for B of write ID ``d_wid``, then re
 REPLAY     goes straight back to the replay vector (all ways busy or no eviction entry); an
            entry already in the CAM keeps its place so that its waiters stay linked
 ERROR      sends Comp with status FAULT and releases; the row is untouched
+NONE       with ``d_park``, the entry is parked behind the rebuild (see below); without it, a
+           sweep or scrub pass, which names no entry
 =========  ====================================================================================
 
 If the tail of a chain is released in the cycle that D links a new entry behind it, the release
@@ -262,16 +266,47 @@ Quarantine table and scrub passes
 
 Stage D raises ``quar_insert`` for every pass other than SWEEP that found an uncorrectable way or
 a set-index mismatch in a set not yet in the table, and the table takes the set into its lowest
-free entry at the end of the cycle. Stage M compares its set with the registered table and
-registers the answer. A request that misses the valid ways while that answer or its own error is
+free entry at the end of the cycle (an entry whose rebuild ends in that cycle counts as free).
+Stage M compares its set with the registered table and registers the answer. A request that misses the valid ways while that answer or its own error is
 set gets the broadcast plan. Stage M of the pass two cycles behind an inserting pass runs in the
 cycle after the insert, so it already sees the set. A full table drops the insert and raises
-``ev_quar_overflow`` in the next cycle. ``quar_rebuild`` stays low until the rebuild is built.
+``ev_quar_overflow`` in the next cycle.
 
 A SCRUB pass goes through A to D like any pass. Stage D makes no decision for it and writes back
 the matched row with its uncorrectable ways invalid and its PLRU bits unchanged (or cleared after
 a PLRU parity error). Its corrected and uncorrectable events are reported like those of a
 request.
+
+We rebuild one quarantined set at a time with the rebuild tracker. The table (``chx_sf_quar``)
+starts the rebuild of its lowest waiting entry in a cycle where ``reb_idle`` shows the tracker
+free: it raises ``reb_start`` with the set's line (tag zero) on ``reb_start_line`` and sets the
+entry's REBUILD bit, and the tracker loads the rebuild tracker at the same edge. From the next
+cycle ``reb_set`` names the set, and stage D parks every general request pass of that set (it
+compares the set of the pass with the registered ``reb_set``, so the pass that decides in the
+start cycle is the last one served).
+
+A parked entry raises ``d_park`` with action NONE. It leaves the line CAM and records no way, so
+a copy-back of its line never chains behind it. If it was a chain head with a successor, the
+successor goes to the replay vector in the same cycle and parks when its replay decides. The CAM
+keeps nothing for a parked entry because the rebuild waits on the clusters' copy-backs, and those
+must never wait on anything that waits on the rebuild.
+
+The rebuild tracker's snoop port request is gated by a registered quiet flag: no live entry other
+than copy-backs, parked entries and the rebuild tracker has a line in the set. The flag is taken
+only from cycles in which the rebuild tracker already ran, because the pass deciding in the
+start cycle is live but may not have been seen. The flit is SnpCleanInvSet to all eight
+clusters, built like an eviction snoop (TXNID the rebuild tracker, FWDID and FWDTXNID zero), and
+it expects eight answers. The rebuild tracker never takes SnpRespData (its beats are UNMATCHED),
+and a malformed answer counts as an answer without sending any Comp.
+
+Once the answers are in, the tracker raises ``reb_ready`` and the scrubber asks for a scrub pass
+of ``reb_set`` in place of its next walk step, whether or not scrubbing is enabled. The first
+scrub pass of that set to decide while ``reb_ready`` is high raises ``reb_clear`` and writes the
+row with every way invalid and PLRU zero. The tracker then releases the rebuild tracker through
+the normal release arbiter, and ``reb_end`` in that cycle clears the table entry and moves every
+parked entry to the replay vector. A pass that parks in that same cycle goes to the replay vector
+at once. A stage M lookup in the ``reb_end`` cycle ignores the ending entry, so the pass that
+decides one cycle later already sees the set out of quarantine.
 
 Shell interfaces
 ----------------

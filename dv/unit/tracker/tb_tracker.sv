@@ -363,6 +363,7 @@ module tb_tracker #(
   int           cov_excl_hold;
   int           cov_park;
   int           cov_park_successor;
+  int           cov_park_at_end;
   int           cov_rebuild;
 
   // set rebuild knobs
@@ -799,6 +800,7 @@ module tb_tracker #(
                  set_of(l) == model.rebuild_set()) begin
       action = A_PARK;
       cov_park++;
+      if (reb_end) cov_park_at_end++;
       if (model.e[p.trk].has_next) cov_park_successor++;
     end else if (want_chain) begin
       action = `CHX_ACT_CHAIN;
@@ -2023,6 +2025,7 @@ module tb_tracker #(
     cov_fault_comp = 0;
     cov_park = 0;
     cov_park_successor = 0;
+    cov_park_at_end = 0;
     cov_rebuild = 0;
     cycle_limit = 400000;
     default_knobs();
@@ -2051,8 +2054,8 @@ module tb_tracker #(
              cov_evict, cov_evict_write, cov_multi_event, cov_replay);
     $display("coverage: protocol errors by reason %p, exclusive stores %0d passed %0d failed",
              cov_perr_reason, cov_excl_pass, cov_excl_fail);
-    $display("coverage: parked passes %0d, parked heads with a successor %0d, rebuild snoops %0d",
-             cov_park, cov_park_successor, cov_rebuild);
+    $display("coverage: parked passes %0d (%0d in the release cycle), parked heads with a successor %0d, rebuild snoops %0d",
+             cov_park, cov_park_at_end, cov_park_successor, cov_rebuild);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tracker unit test failed");
     $finish;
