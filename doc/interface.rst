@@ -578,16 +578,26 @@ invalidating snoop. A matching flit is malformed in any of these cases:
 * Its BE is not all ones on CopyBackWrData or SnpRespData.
 
 A malformed matching flit is consumed as the response or beat it matched and marked as an error.
-A malformed beat therefore counts as received: a transfer is complete once two beats have
-arrived for it, whatever their form, and the tracker may be released after that as for a
-well-formed transfer. Neither its bytes nor the requester's bytes are written, and the
-transaction ends with Comp,
-status FAULT, once every other expected response is in. Dirty data from a well-formed snoop
-answer in the same data slot is still written to memory, so no data is lost. A read requester
-discards any CompData of a transaction that ends with Comp FAULT, including forwarded data that
-arrives after it. A snooped agent that answered badly stays in the
+A response on ``s_rsp`` whose opcode the tracker cannot take is taken as the CompAck when the
+tracker waits for a CompAck and AGENT is the requester, and otherwise as one of the snoop answers
+the tracker waits for. A malformed beat counts as received: a transfer is complete once two
+beats have arrived for it, whatever their form, and the tracker may be released after that as for
+a well-formed transfer. Neither its bytes nor the requester's bytes are written, and the
+transaction ends with Comp, status FAULT, once every other expected response is in. Dirty data
+from a well-formed snoop answer in the same data slot is still written to memory, so no data is
+lost. A read requester discards any CompData of a transaction that ends with Comp FAULT,
+including forwarded data that arrives after it. A snooped agent that answered badly stays in the
 presence vector. A malformed CompAck is taken as the CompAck and no further completion is sent,
 because the requester already has its final response.
+
+One case departs from this. When a WriteUnique hits a dirty line and its write data is
+malformed, the requester's bytes that reached the data slot are written over the dirty line with
+it. Only a beat with a bad ERR, BE or repeated BEAT keeps its bytes out of the slot, so the bytes
+of a beat that is malformed only by its opcode, and those of the well-formed beat of a pair, get
+there. A data slot keeps one byte per position, and the requester's bytes replace the snoop's in
+either arrival order, so once a requester beat has landed the dirty bytes under it are gone. Keeping
+them would take a second 64-byte store in every data slot, 32,768 flip-flops in each core copy,
+for a case that only a faulty I/O agent can cause. The transaction still ends with Comp FAULT.
 
 A flit that matches nothing is dropped. This covers a TXNID above the last tracker (64 or more at
 full size), a released or idle tracker, an agent that owes nothing, and a second answer. Every

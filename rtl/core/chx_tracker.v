@@ -220,6 +220,8 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] done;
     wire [NUM_TRK-1:0] rsp0_taken;
     wire [NUM_TRK-1:0] rsp1_taken;
+    wire [NUM_TRK-1:0] rsp0_misfit;
+    wire [NUM_TRK-1:0] rsp1_misfit;
     wire [NUM_TRK-1:0] dat_taken;
     wire [NUM_TRK-1:0] beat_match;
     wire [NUM_TRK-1:0] beat_op_bad;
@@ -466,6 +468,7 @@ module chx_tracker #(
     wire [2*`CHX_RSP_W-1:0] rsp_in = s_rsp_flit;
     // verilator lint_on UNUSEDSIGNAL
     wire [1:0] rsp_taken_any = {|rsp1_taken, |rsp0_taken};
+    wire [1:0] rsp_misfit_any = {|rsp1_misfit, |rsp0_misfit};
     wire [`CHX_TXNID_W-1:0] dat_in_txnid = dat_in[`CHX_DAT_TXNID];
     wire [`CHX_DAT_OP_W-1:0] dat_in_op = dat_in[`CHX_DAT_OPCODE];
     wire dat_in_full = dat_in_op == `CHX_DAT_SNP_RESP_DATA || dat_in_op == `CHX_DAT_CB_WR_DATA;
@@ -536,6 +539,9 @@ module chx_tracker #(
                          ev_rsp_err[i*`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK) begin
                 perr_hit[i] = 1'b1;
                 perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_ERR;
+            end else if (ev_rsp_valid[i] && rsp_misfit_any[i]) begin
+                perr_hit[i] = 1'b1;
+                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_OPCODE;
             end
         end
 
@@ -670,15 +676,31 @@ module chx_tracker #(
             wire [`CHX_RSP_OP_W-1:0] op1 = ev_rsp_op[`CHX_RSP_OP_W+:`CHX_RSP_OP_W];
             wire snoop0 = op0 == `CHX_RSP_SNP_RESP || op0 == `CHX_RSP_SNP_RESP_FWDED;
             wire snoop1 = op1 == `CHX_RSP_SNP_RESP || op1 == `CHX_RSP_SNP_RESP_FWDED;
+            wire [`CHX_AGENT_W-1:0] agent0 = rsp_in_agent_reg[0+:`CHX_AGENT_W];
+            wire [`CHX_AGENT_W-1:0] agent1 = rsp_in_agent_reg[`CHX_AGENT_W+:`CHX_AGENT_W];
             wire snoop0_ok = rsp0_sel[g] && snoop0 && run_reg[g] && count != 0;
-            wire snoop1_ok = rsp1_sel[g] && snoop1 && run_reg[g] &&
-                count > {{(CNT_W - 1) {1'b0}}, snoop0_ok};
+            wire ack0_ok = rsp0_sel[g] && !snoop0_ok && op0 == `CHX_RSP_COMP_ACK && run_reg[g] &&
+                ack_reg[g];
+            // A response that fits nothing the entry waits for is taken as malformed: as the
+            // CompAck when its requester sends it, else as one of the snoop answers.
+            wire ack0_misfit = rsp0_sel[g] && !snoop0_ok && !ack0_ok && run_reg[g] &&
+                ack_reg[g] && agent0 == agent;
+            wire snoop0_misfit = rsp0_sel[g] && !snoop0_ok && !ack0_ok && !ack0_misfit &&
+                run_reg[g] && count != 0;
+            wire [CNT_W-1:0] count0 = {{(CNT_W - 1) {1'b0}}, snoop0_ok} +
+                {{(CNT_W - 1) {1'b0}}, snoop0_misfit};
+            wire ack0_taken = ack0_ok || ack0_misfit;
+            wire snoop1_ok = rsp1_sel[g] && snoop1 && run_reg[g] && count > count0;
+            wire ack1_ok = rsp1_sel[g] && !snoop1_ok && op1 == `CHX_RSP_COMP_ACK && run_reg[g] &&
+                ack_reg[g] && !ack0_taken;
+            wire ack1_misfit = rsp1_sel[g] && !snoop1_ok && !ack1_ok && run_reg[g] &&
+                ack_reg[g] && !ack0_taken && agent1 == agent;
+            wire snoop1_misfit = rsp1_sel[g] && !snoop1_ok && !ack1_ok && !ack1_misfit &&
+                run_reg[g] && count > count0;
+            wire [CNT_W-1:0] count1 = count0 + {{(CNT_W - 1) {1'b0}}, snoop1_ok} +
+                {{(CNT_W - 1) {1'b0}}, snoop1_misfit};
             wire snoopd_ok = !REBUILD_ENTRY && dat_sel[g] &&
-                ev_dat_op == `CHX_DAT_SNP_RESP_DATA && run_reg[g] &&
-                count > {{(CNT_W - 1) {1'b0}}, snoop0_ok} + {{(CNT_W - 1) {1'b0}}, snoop1_ok};
-            wire ack0_ok = rsp0_sel[g] && op0 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g];
-            wire ack1_ok = rsp1_sel[g] && op1 == `CHX_RSP_COMP_ACK && run_reg[g] && ack_reg[g] &&
-                !ack0_ok;
+                ev_dat_op == `CHX_DAT_SNP_RESP_DATA && run_reg[g] && count > count1;
             // The slots pair every beat that is not SnpRespData as requester data, so a pair
             // with another opcode than the request's own write opcode is taken as the write and
             // faulted.
@@ -690,13 +712,14 @@ module chx_tracker #(
             wire dat_fault = ev_dat_err != `CHX_ERR_OK || (requester_beat && !write_data);
             wire fault_now = (snoop0_ok && ev_rsp_err[0+:`CHX_ERR_W] != `CHX_ERR_OK) ||
                 (snoop1_ok && ev_rsp_err[`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK) ||
-                ((snoopd_ok || data_ok) && dat_fault);
-            wire [CNT_W-1:0] count_dec = {{(CNT_W - 1) {1'b0}}, snoop0_ok} +
-                {{(CNT_W - 1) {1'b0}}, snoop1_ok} + {{(CNT_W - 1) {1'b0}}, snoopd_ok};
+                snoop0_misfit || snoop1_misfit || ((snoopd_ok || data_ok) && dat_fault);
+            wire [CNT_W-1:0] count_dec = count1 + {{(CNT_W - 1) {1'b0}}, snoopd_ok};
 
             // what each inbound flit did here
-            assign rsp0_taken[g] = snoop0_ok || ack0_ok;
-            assign rsp1_taken[g] = snoop1_ok || ack1_ok;
+            assign rsp0_taken[g] = snoop0_ok || ack0_taken || snoop0_misfit;
+            assign rsp1_taken[g] = snoop1_ok || ack1_ok || ack1_misfit || snoop1_misfit;
+            assign rsp0_misfit[g] = ack0_misfit || snoop0_misfit;
+            assign rsp1_misfit[g] = ack1_misfit || snoop1_misfit;
             assign dat_taken[g] = snoopd_ok || data_ok;
             assign beat_match[g] = beat_sel[g] && run_reg[g] &&
                 (beat_snoop ? count != 0 && !REBUILD_ENTRY : data_reg[g]);
@@ -782,7 +805,7 @@ module chx_tracker #(
             assign wrq_next[g] = !rel_here && !load_plan &&
                 ((wrq_reg[g] && !wrq_sel[g]) || write_load[g]);
             assign ack_next[g] = !rel_here && (load_plan ? new_compack :
-                ack_reg[g] && !(ack0_ok || ack1_ok));
+                ack_reg[g] && !(ack0_taken || ack1_ok || ack1_misfit));
             assign fault_next[g] = !rel_here && !load_plan && (fault_reg[g] || fault_now);
 
             // lookups

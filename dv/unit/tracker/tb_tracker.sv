@@ -364,6 +364,9 @@ module tb_tracker #(
   int           cov_park;
   int           cov_park_successor;
   int           cov_park_at_end;
+  int           cov_misfit;
+  int           cov_rebuild_data;
+  int           rebuild_data_pct;
   int           cov_rebuild;
 
   // set rebuild knobs
@@ -596,15 +599,19 @@ module tb_tracker #(
   endfunction
 
   // Every cluster answers SnpCleanInvSet once. Now and then one also sends snoop data, which
-  // names nothing the rebuild waits for.
+  // names nothing the rebuild waits for. It goes ahead of the answers, so that it reaches the
+  // rebuild tracker that the snoop came from.
   function automatic void rebuild_answers(int trk);
+    bit stray = chance(rebuild_data_pct);
     cov_rebuild++;
+    if (stray) begin
+      schedule(now + 1, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, rand_range(0, 7));
+      cov_rebuild_data++;
+    end
     for (int k = 0; k < `CHX_PRES_W; k++) begin
       int op = chance(80) ? `CHX_RSP_SNP_RESP : `CHX_RSP_SNP_RESP_FWDED;
-      schedule(later() + 1, EV_RSP, trk, op, fault_or_ok(), 0, '0, k);
+      schedule(later() + (stray ? 8 : 1), EV_RSP, trk, op, fault_or_ok(), 0, '0, k);
     end
-    if (chance(inject_pct * 10))
-      schedule(later() + 1, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, rand_range(0, 7));
   endfunction
 
   // The request's own write opcode, or now and then one that it must not carry.
@@ -948,6 +955,21 @@ module tb_tracker #(
     return rand_range(NUM_TRK, (1 << `CHX_TXNID_W) - 1);
   endfunction
 
+  // A flit taken as a malformed answer stands for the answer its agent owed, so the well-formed
+  // one still scheduled for that entry is not sent.
+  function automatic void drop_answer(int trk, bit ack);
+    foreach (events[k]) begin
+      bit answer = events[k].kind == EV_RSP && (ack ? events[k].op == `CHX_RSP_COMP_ACK :
+          events[k].op == `CHX_RSP_SNP_RESP || events[k].op == `CHX_RSP_SNP_RESP_FWDED);
+      bit snoop_data = !ack && events[k].kind == EV_DAT && events[k].stage == 0 &&
+          events[k].op == `CHX_DAT_SNP_RESP_DATA;
+      if (events[k].trk == trk && (answer || snoop_data)) begin
+        events.delete(k);
+        return;
+      end
+    end
+  endfunction
+
   // events into the tracker
   task automatic event_stage();
     bit lane_used[2];
@@ -1106,6 +1128,9 @@ module tb_tracker #(
           t  = out_of_range_txnid();
           op = rand_range(0, 7);
         end else if (!model.e[t].used && !model.e[t].clear) op = rand_range(0, 7);
+        // An entry deciding or loading a second snoop changes what it takes in a cycle that
+        // the model sees one step apart, so flits that it may take go only to settled entries.
+        else if (model.e[t].in_pipe || model.e[t].snp2) op = -1;
         else if (model.e[t].run && !model.e[t].ack) op = `CHX_RSP_COMP_ACK;
         else if (model.e[t].used && !model.e[t].clear) op = `CHX_RSP_COMP;
         if (op >= 0) begin
@@ -1129,6 +1154,7 @@ module tb_tracker #(
     // model, in the order the tracker sees them
     for (int lane = 0; lane < 2; lane++) begin
       bit bad = 0;
+      int taken;
       if (rsp_in[lane].valid && rsp_in[lane].miss) begin
         expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1, 1, `CHX_PERR_UNMATCHED,
                       rsp_in[lane].agent, rsp_in[lane].op);
@@ -1141,16 +1167,22 @@ module tb_tracker #(
             ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W],
             ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]
             ));
-      bad = model.rsp_event(
+      taken = model.rsp_event(
           int'(ev_rsp_trk[lane*TRK_W+:TRK_W]),
           int'(ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W]),
-          int'(ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W])
+          int'(ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]),
+          rsp_in[lane].agent
       );
-      err_now |= bad;
+      bad = taken == tracker_model::RSP_UNMATCHED;
+      if (taken == tracker_model::RSP_MISFIT_ACK || taken == tracker_model::RSP_MISFIT_SNOOP) begin
+        cov_misfit++;
+        drop_answer(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]), taken == tracker_model::RSP_MISFIT_ACK);
+      end
+      err_now |= taken != tracker_model::RSP_TAKEN;
       expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1,
-                    bad || rsp_in[lane].err != `CHX_ERR_OK,
-                    bad ? `CHX_PERR_UNMATCHED : `CHX_PERR_ERR, rsp_in[lane].agent,
-                    rsp_in[lane].op);
+                    taken != tracker_model::RSP_TAKEN || rsp_in[lane].err != `CHX_ERR_OK,
+                    bad ? `CHX_PERR_UNMATCHED : rsp_in[lane].err != `CHX_ERR_OK ?
+                    `CHX_PERR_ERR : `CHX_PERR_OPCODE, rsp_in[lane].agent, rsp_in[lane].op);
     end
     if (dat_in.valid && dat_in.miss) begin
       expect_report(`CHX_PCHAN_DAT, 1, `CHX_PERR_UNMATCHED, dat_in.agent, dat_in.op);
@@ -1223,6 +1255,11 @@ module tb_tracker #(
         error($sformatf("release of entry %0d that is not executing", r));
       trace(r, "released");
       model.release_entry(r);
+      // A CompAck still on its way after a faulted end would meet the entry's next user in a
+      // cycle the model sees one step apart, so it is not sent.
+      for (int k = events.size() - 1; k >= 0; k--)
+        if (events[k].trk == r && events[k].kind == EV_RSP && events[k].op == `CHX_RSP_COMP_ACK)
+          events.delete(k);
       rel_order.push_back(r);
     end
     chain_tail_last = -1;
@@ -1259,7 +1296,7 @@ module tb_tracker #(
 
   task automatic info_check();
     int t = int'(info_trk);
-    if (model.e[t].used && model.e[t].run && !model.e[t].evict) begin
+    if (model.e[t].used && model.e[t].run && !model.e[t].evict && !model.e[t].rebuild) begin
       if (info_agent !== model.e[t].req[`CHX_REQ_SRCID] ||
           info_txnid !== model.e[t].req[`CHX_REQ_TXNID] ||
           info_state !== model.e[t].plan[`CHX_PLAN_STATE])
@@ -1449,6 +1486,7 @@ module tb_tracker #(
     foreign_pct = 1;
     rebuild_pct = 0;
     clear_pct = 30;
+    rebuild_data_pct = 20;
     rebuild_sets.delete();
     force_agent = -1;
     force_excl = -1;
@@ -1965,6 +2003,34 @@ module tb_tracker #(
     finish_test($sformatf("random with rebuilds, %0d requests", n), 1);
   endtask
 
+  // directed: a response with an opcode the entry cannot take is consumed as malformed, as the
+  // CompAck when the requester sends it, else as a snoop answer that ends in Comp FAULT
+  task automatic test_misfit_responses();
+    int a;
+    int b;
+    int misfits = cov_misfit;
+    int faults = cov_fault_comp;
+    quiet_knobs();
+    auto_ack = 0;
+    force_agent = 3;
+    a = model.lowest_free();
+    cycle(K_ACK_ONLY, fresh_line());
+    b = model.lowest_free();
+    cycle(K_READ_FWD, fresh_line());
+    force_agent = -1;
+    // in the cycle after the decision, ahead of the real snoop answer
+    schedule(now + 5, EV_RSP, b, `CHX_RSP_DBID_RESP, `CHX_ERR_OK, 0, '0, 6);
+    repeat (6) cycle();
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 3);
+    repeat (40) cycle();
+    if (model.e[a].used) error("a SnpResp from the requester did not end the CompAck wait");
+    if (cov_misfit - misfits != 2) error($sformatf("%0d misfit responses of 2", cov_misfit - misfits));
+    if (cov_fault_comp == faults) error("the misfit snoop answer sent no Comp FAULT");
+    auto_ack = 1;
+    drain(1000);
+    finish_test("responses with an opcode the entry cannot take", 1);
+  endtask
+
   // random traffic with every feature
   task automatic test_random(string name, int n);
     int flagged = cov_proto_err;
@@ -2026,6 +2092,8 @@ module tb_tracker #(
     cov_park = 0;
     cov_park_successor = 0;
     cov_park_at_end = 0;
+    cov_misfit = 0;
+    cov_rebuild_data = 0;
     cov_rebuild = 0;
     cycle_limit = 400000;
     default_knobs();
@@ -2044,6 +2112,7 @@ module tb_tracker #(
     test_random("random", NUM_TRK > 16 ? 4000 : 2000);
     test_random_one_line(400);
     test_reset_in_traffic();
+    test_misfit_responses();
     test_rebuild_park();
     test_rebuild_chain();
     test_random_rebuild(NUM_TRK > 16 ? 3000 : 1500);
@@ -2054,6 +2123,8 @@ module tb_tracker #(
              cov_evict, cov_evict_write, cov_multi_event, cov_replay);
     $display("coverage: protocol errors by reason %p, exclusive stores %0d passed %0d failed",
              cov_perr_reason, cov_excl_pass, cov_excl_fail);
+    $display("coverage: misfit responses taken as malformed %0d, snoop data to a rebuild %0d",
+             cov_misfit, cov_rebuild_data);
     $display("coverage: parked passes %0d (%0d in the release cycle), parked heads with a successor %0d, rebuild snoops %0d",
              cov_park, cov_park_at_end, cov_park_successor, cov_rebuild);
     $display("%0d passed, %0d failed", passed, failed);

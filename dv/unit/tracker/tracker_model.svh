@@ -494,23 +494,42 @@ class tracker_model;
   endfunction
 
   // Events return 1 when the flit is not expected, which the tracker must flag and drop.
-  function bit rsp_event(int i, int op, int err);
+  // Responses return RSP_TAKEN, RSP_UNMATCHED, or a misfit for a response that fits nothing the
+  // entry waits for and is taken as malformed: as the CompAck when the requester sends it, else
+  // as a snoop answer.
+  localparam int RSP_TAKEN = 0;
+  localparam int RSP_UNMATCHED = 1;
+  localparam int RSP_MISFIT_ACK = 2;
+  localparam int RSP_MISFIT_SNOOP = 3;
+
+  function int rsp_event(int i, int op, int err, int agent);
     trk_entry x = e[i];
-    bit ok = 0;
     if (x.run && x.clear) fail($sformatf("response for entry %0d before its slot was cleared", i));
-    if ((op == `CHX_RSP_SNP_RESP || op == `CHX_RSP_SNP_RESP_FWDED) && x.run && x.count > 0) begin
+    if (!x.run) return RSP_UNMATCHED;
+    if ((op == `CHX_RSP_SNP_RESP || op == `CHX_RSP_SNP_RESP_FWDED) && x.count > 0) begin
       x.count--;
       if (op == `CHX_RSP_SNP_RESP_FWDED) x.fwded = 1;
-      ok = 1;
       if (err != `CHX_ERR_OK) begin
         x.fault = 1;
         x.comp  = !x.rebuild;
       end
-    end else if (op == `CHX_RSP_COMP_ACK && x.run && x.ack) begin
-      x.ack = 0;
-      ok = 1;
+      return RSP_TAKEN;
     end
-    return !ok;
+    if (op == `CHX_RSP_COMP_ACK && x.ack) begin
+      x.ack = 0;
+      return RSP_TAKEN;
+    end
+    if (x.ack && agent == int'(x.req[`CHX_REQ_SRCID])) begin
+      x.ack = 0;
+      return RSP_MISFIT_ACK;
+    end
+    if (x.count > 0) begin
+      x.count--;
+      x.fault = 1;
+      x.comp  = !x.rebuild;
+      return RSP_MISFIT_SNOOP;
+    end
+    return RSP_UNMATCHED;
   endfunction
 
   function bit dat_event(int i, int op, int err);
