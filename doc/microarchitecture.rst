@@ -136,10 +136,9 @@ RUN        enters the line CAM as head and tail (if not already there), records 
 CHAIN      enters the CAM as the new tail behind ``d_tail``; waits until released
 WAIT_WR    enters the CAM as head and waits for B of write ID ``d_wid``, then replays
 REPLAY     goes straight back to the replay vector (all ways busy or no eviction entry); an
-           entry already in the CAM keeps its place so that its waiters stay linked
+           entry already in the CAM keeps its place so that its waiters stay linked. With
+           ``d_park`` the entry is parked behind the rebuild instead (see below)
 ERROR      sends Comp with status FAULT and releases; the row is untouched
-NONE       with ``d_park``, the entry is parked behind the rebuild (see below); without it, a
-           sweep or scrub pass, which names no entry
 =========  ====================================================================================
 
 If the tail of a chain is released in the cycle that D links a new entry behind it, the release
@@ -285,9 +284,10 @@ cycle ``reb_set`` names the set, and stage D parks every general request pass of
 compares the set of the pass with the registered ``reb_set``, so the pass that decides in the
 start cycle is the last one served).
 
-A parked entry raises ``d_park`` with action NONE. It leaves the line CAM and records no way, so
-a copy-back of its line never chains behind it. If it was a chain head with a successor, the
-successor goes to the replay vector in the same cycle and parks when its replay decides. The CAM
+A parked pass raises ``d_park`` with action REPLAY, and its entry waits for the end of the
+rebuild before it replays. It leaves the line CAM and records no way, so a copy-back of its line
+never chains behind it. If it was a chain head with a successor, the successor goes to the replay
+vector in the same cycle and parks when its replay decides. The CAM
 keeps nothing for a parked entry because the rebuild waits on the clusters' copy-backs, and those
 must never wait on anything that waits on the rebuild.
 

@@ -165,7 +165,7 @@ module chx_tracker_sva #(
   // While the set is rebuilt, no general request of the set is decided on the row.
   a_rebuild_set_parked :
   assert property (@(posedge clk) disable iff (!rst_n)
-        !free_reg[REBUILD] && d_valid && d_action != `CHX_ACT_NONE &&
+        !free_reg[REBUILD] && d_valid && !d_park && d_action != `CHX_ACT_NONE &&
         d_action != `CHX_ACT_ERROR &&
         class_reg[d_trk*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_GENERAL |->
         d_req_line[SET_LSB+:SET_W] != rebuild_set);

@@ -208,7 +208,7 @@ module chx_sf_decide #(
   always @* begin
     if (!is_request) d_action = `CHX_ACT_NONE;
     else if (request_error) d_action = `CHX_ACT_ERROR;
-    else if (park) d_action = `CHX_ACT_NONE;
+    else if (park) d_action = `CHX_ACT_REPLAY;
     else if (cam_chain) d_action = `CHX_ACT_CHAIN;
     else if (owt_hit) d_action = `CHX_ACT_WAIT_WR;
     else if (no_way || (evict && !ev_avail)) d_action = `CHX_ACT_REPLAY;

@@ -346,9 +346,10 @@ module chx_tracker #(
     assign act_run = d_valid && d_action == `CHX_ACT_RUN;
     assign act_chain = d_valid && d_action == `CHX_ACT_CHAIN;
     assign act_wait = d_valid && d_action == `CHX_ACT_WAIT_WR;
-    assign act_replay = d_valid && d_action == `CHX_ACT_REPLAY;
+    assign act_replay = d_valid && d_action == `CHX_ACT_REPLAY && !d_park;
     assign act_error = d_valid && d_action == `CHX_ACT_ERROR;
-    assign act_park = d_valid && d_park;
+    // A parked pass is a replay that waits for the end of the rebuild.
+    assign act_park = d_valid && d_action == `CHX_ACT_REPLAY && d_park;
     assign b_now = ev_b_valid && d_wid == ev_b_wid;
 
     assign iss_sel = iss_alloc ? ONE_TRK << iss_trk : {NUM_TRK{1'b0}};

@@ -856,7 +856,7 @@ module tb_tracker #(
 
     d_valid = 1'b1;
     d_trk = TRK_W'(p.trk);
-    d_action = action == A_PARK ? `CHX_ACT_NONE : `CHX_ACT_W'(action);
+    d_action = action == A_PARK ? `CHX_ACT_REPLAY : `CHX_ACT_W'(action);
     d_park = action == A_PARK;
     d_tail = TRK_W'(want_tail);
     d_wid = `CHX_AWID_W'(wid);
