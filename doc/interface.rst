@@ -630,11 +630,14 @@ reads memory on the strength of the miss:
 * The request records no entry for the line and allocates no way.
 
 A line that hits a valid way of a quarantined set is served from its entry as usual. The
-quarantine holds from the next pass on. For example, a ReadUnique of line X whose pass issues
-two cycles after a pass that found X's way uncorrectable takes the row from the pending writes
-(X's way now invalid), misses, and broadcasts SnpUniqueFwd. The first snoop of a quarantined
-request still leaves at cycle 8. A set that must enter a full table is a fatal fault, and the
-slice enters the safe state.
+quarantine holds from the next pass on. For example, while the rebuild of another set holds the
+rebuild tracker, a ReadUnique of line X whose pass issues two cycles after a pass that found X's
+way uncorrectable takes the row from the pending writes (X's way now invalid), misses, and
+broadcasts SnpUniqueFwd. With the rebuild tracker free, the rebuild of the set starts at once
+(see `Set rebuild`_) and that ReadUnique is parked, so the only general request of the set
+served as quarantined is then the one whose pass found the error. The first snoop of a
+quarantined request still leaves at cycle 8. A set that must enter a full table is a fatal
+fault, and the slice enters the safe state.
 
 Set rebuild
 ~~~~~~~~~~~
