@@ -838,7 +838,9 @@ exclusives and writes on one line          Monitors change in serialization orde
 Agent rules
 -----------
 
-* An agent has at most one outstanding request per line.
+* An agent has at most one outstanding request per line, except that a cluster sends the Evict or
+  WriteBack that SnpCleanInvSet asks for even while its own CleanUnique of that line is
+  outstanding (see `Set rebuild`_).
 * An agent sends no request for a line while its own Evict or WriteBack of that line awaits
   Comp or CompDBIDResp, retries included.
 * RetryAck and PCrdGrant carry the tracker class (0 general, 1 copy-back). A grant is used only
