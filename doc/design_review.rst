@@ -260,15 +260,15 @@ row  failing case                           severity  fix, or reason for none   
      while the forward is in flight and
      the requester ends up holding a line
      of the emptied set.
-45   With refused requests held in the      critical  At most 32 requests are parked  rebuild_buffer_full, not
-     request buffer, 55 general requests              by choice. Beyond that stage I  yet written
-     parked behind a rebuild leave 8                  answers general first sends to
-     trackers available. No general grant             the set with RetryAck outside
-     or admission fires, 16 held general              the owed-retry limit, granted
-     requests fill the buffer, and the                after the rebuild ends, so at
-     clusters' copy-backs for                         most 40 trackers are parked
-     SnpCleanInvSet cannot arrive. The                and 16 stay available. Stage I
-     rebuild never ends.                              part not yet built.
+45   With refused requests held in the      critical  Not yet fixed. Stage I would    rebuild_buffer_full, not
+     request buffer, 55 general requests              have to refuse requests to the  yet written
+     parked behind a rebuild leave 8                  set under rebuild beyond a
+     trackers available. No general grant             parking limit without holding
+     or admission fires, 16 held general              them, and a retry answered
+     requests fill the buffer, and the                outside the owed-retry limit
+     clusters' copy-backs for                         breaks that limit and the
+     SnpCleanInvSet cannot arrive. The                safe-state count, so no fix is
+     rebuild never ends.                              agreed yet.
 46   A WriteBack of X in set S arrives      none      None needed. Copy-backs are     ue_set_traffic
      while the rebuild waits for a quiet              never parked, and a WriteBack
      set, and X's way was the one dropped             that misses a quarantined set
@@ -289,10 +289,10 @@ row  failing case                           severity  fix, or reason for none   
                                                       of S after the last answer
                                                       ends the rebuild as the clear
                                                       pass would.
-49   Stage I takes a scrub pass only in a   major     Not yet fixed. Stage I must     none yet
-     cycle that no request or replay uses,            give that scrub pass priority
-     so under saturating traffic the pass             over new requests once it has
-     that ends a rebuild, and every                   waited, like the 32-cycle age
-     request parked behind it, can wait               holds.
+49   Stage I takes a scrub pass only in a   major     Stage I puts a scrub step that  none yet
+     cycle that no request or replay uses,            has waited 32 cycles ahead of
+     so under saturating traffic the pass             new requests.
+     that ends a rebuild, and every
+     request parked behind it, can wait
      without bound.
 ===  =====================================  ========  ==============================  ========================

@@ -673,9 +673,8 @@ The rebuild goes through these steps:
    request is put back in the replay queue.
 
 The pass that ends the rebuild is a scrub pass. The scrubber asks for it as soon as the eighth
-answer is in, instead of its next walk step, and stage I issues it like any scrub pass, in a cycle
-in which no request or replay issues and whose bank and set checks pass. The scrub walk then goes
-on from the set it had reached. Its corrected and uncorrectable events are reported like those
+answer is in, instead of its next walk step, and stage I issues it like any other scrub pass. The
+scrub walk then goes on from the set it had reached. Its corrected and uncorrectable events are reported like those
 of any pass, but it writes the all-invalid row whatever it read and never quarantines.
 
 A parked request replays after the end and is decided then, as if it had first arrived at that
@@ -727,21 +726,10 @@ Nothing in the rebuild has a fixed latency, but verification checks these limits
 * After the release, the set holds no valid entry, no cluster holds a line of it, and QUAR_ENTRY
   of its entry shows VALID clear.
 
-The copy-back reserve keeps the rebuild free of deadlock. Parked requests hold general trackers,
-not request-buffer entries, so the buffer never fills with requests that cannot be decided, and a
-cluster's copy-backs queued behind its own parked request still issue and find a copy-back
-tracker. When general trackers run out, new general requests get RetryAck as usual.
-
-At most 32 requests are parked by choice. While 32 or more requests are parked, stage I answers
-every further general first send to a line of the set under rebuild with RetryAck (PCRDTYPE 0) in
-place of accepting it. Such a retry is owed like any other, but it is not counted against the
-limit of owed retries that hold trackers, and its PCrdGrant is sent only after the release of
-the rebuild tracker. A resend that uses a grant is always accepted and parks if it reaches the
-set while the rebuild runs. Up to 4 passes between stage I and stage D and up to 4 granted
-resends can still park beyond the 32, so at most 40 trackers are parked, and with the 8 trackers
-that owed retries may hold, 16 remain for other requests once the transactions outside the set
-have ended. So general requests waiting in the request buffer are always admitted in the end,
-and the clusters' copy-backs can always reach the slice.
+Parked requests hold general trackers, not request-buffer entries, and copy-backs are never
+parked, so a cluster's copy-backs queued behind its own parked request still issue and find a
+tracker of the copy-back reserve. Up to every general tracker can be parked behind one rebuild,
+and further general requests then wait for a tracker like any other.
 
 Where requests meet
 -------------------
