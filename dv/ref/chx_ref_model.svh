@@ -35,12 +35,15 @@ class chx_ref_plan;
   bit                      excl;
   bit                      excl_known;
   bit                      excl_pass;
+  bit                      bcast;
+  int                      eff_op;
   chx_dir_t                old_dir;
   chx_dir_t                new_dir;
 
   function string show();
     string s;
     s = fault ? "fault" : "";
+    if (bcast) s = {s, " quarantined miss"};
     if (snp1) s = {s, $sformatf(" snp1 op%0d tgt %02h%s", snp1_op, snp1_tgt, snp1_fwd ? " fwd" : "")};
     if (snp2) s = {s, $sformatf(" snp2 op%0d tgt %02h", snp2_op, snp2_tgt)};
     if (memrd) s = {s, " memrd"};
@@ -59,20 +62,14 @@ class chx_dir_model;
   int        num_sets = `CHX_NUM_SETS;
   int        num_ways = `CHX_NUM_WAYS;
 
-  // Exclusive monitors, one per agent in each slice. A monitor whose
-  // clearing rule the documents leave open is marked unsure, and the
-  // outcome of the next exclusive is then taken from the completion.
+  // Exclusive monitors, one per agent in each slice
   bit        mon_valid[`CHX_NUM_SLICES][`CHX_NUM_AGENTS];
-  bit        mon_sure[`CHX_NUM_SLICES][`CHX_NUM_AGENTS];
   chx_line_t mon_line[`CHX_NUM_SLICES][`CHX_NUM_AGENTS];
 
   function void clear();
     dir.delete();
     set_fill.delete();
-    foreach (mon_valid[s, a]) begin
-      mon_valid[s][a] = 0;
-      mon_sure[s][a]  = 1;
-    end
+    foreach (mon_valid[s, a]) mon_valid[s][a] = 0;
   endfunction
 
   function new();
@@ -135,19 +132,17 @@ class chx_dir_model;
   endfunction
 
   // Clearing of other agents' monitors on a write or unique grant
-  function void mon_clear_others(int slice, int agent, chx_line_t line, bit sure);
+  function void mon_clear_others(int slice, int agent, chx_line_t line);
     for (int a = 0; a < `CHX_NUM_AGENTS; a++)
-      if (a != agent && mon_valid[slice][a] && mon_line[slice][a] == line) begin
-        if (sure) mon_valid[slice][a] = 0;
-        else mon_sure[slice][a] = 0;
-      end
+      if (a != agent && mon_valid[slice][a] && mon_line[slice][a] == line) mon_valid[slice][a] = 0;
   endfunction
 
   // Home decision for a request whose pass runs now. The entry is not
-  // changed here, so the caller can still fold in a completion status.
-  function chx_ref_plan decide(int slice, int agent, int opcode, bit excl, chx_line_t line);
+  // changed here. With quar_miss set the line misses the valid ways of a
+  // quarantined set, whatever the model still lists for it.
+  function chx_ref_plan decide(int slice, int agent, int opcode, bit excl, chx_line_t line, bit quar_miss = 0);
     chx_ref_plan p = new;
-    chx_dir_t e = lookup(line);
+    chx_dir_t e = quar_miss ? '0 : lookup(line);
     bit [`CHX_PRES_W-1:0] req_bit = (agent < `CHX_PRES_W) ? (`CHX_PRES_W'(1) << agent) : '0;
     bit [`CHX_PRES_W-1:0] others = e.pres & ~req_bit;
     int fwd = others[e.owner] ? int'(e.owner) : lowest(others);
@@ -155,9 +150,10 @@ class chx_dir_model;
     bit hit = e.state != `CHX_DIR_INVALID && e.pres != 0;
     int op = opcode;
 
-    p.old_dir = e;
+    p.old_dir = lookup(line);
     p.new_dir = e;
     p.excl = excl;
+    p.eff_op = opcode;
 
     if (int'(line[`CHX_LINE_SLICE]) != slice || !permitted(agent, opcode)) begin
       p.fault   = 1;
@@ -166,19 +162,23 @@ class chx_dir_model;
       return p;
     end
 
-    // exclusive store outcome
+    // exclusive store outcome, an exclusive CleanUnique from an absent requester failing
     if (excl && (op == `CHX_OP_CLEAN_UNIQUE || op == `CHX_OP_WRITE_UNIQUE)) begin
-      p.excl_known = mon_sure[slice][agent] || !mon_valid[slice][agent] ||
-                     mon_line[slice][agent] != line;
+      p.excl_known = 1;
       p.excl_pass  = mon_valid[slice][agent] && mon_line[slice][agent] == line;
-      // an exclusive CleanUnique from an absent requester fails
-      if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent]) begin
-        p.excl_pass  = 0;
-        p.excl_known = 1;
-      end
+      if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent]) p.excl_pass = 0;
     end
 
-    if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent]) op = `CHX_OP_READ_UNIQUE;
+    if (op == `CHX_OP_CLEAN_UNIQUE && !e.pres[agent]) begin
+      op = `CHX_OP_READ_UNIQUE;
+      if (!(p.excl_known && !p.excl_pass)) p.eff_op = op;
+    end
+
+    if (quar_miss) begin
+      quarantined_miss(p, agent, op, excl);
+      if (p.excl_known && !p.excl_pass) fail_exclusive(p);
+      return p;
+    end
 
     case (op)
       `CHX_OP_READ_SHARED: begin
@@ -299,6 +299,59 @@ class chx_dir_model;
     return p;
   endfunction
 
+  // A miss in a quarantined set acts as if every other cluster held the
+  // line, never reads memory on the strength of the miss and records no entry.
+  function void quarantined_miss(chx_ref_plan p, int agent, int op, bit excl);
+    bit [`CHX_PRES_W-1:0] req_bit = (agent < `CHX_PRES_W) ? (`CHX_PRES_W'(1) << agent) : '0;
+    bit [`CHX_PRES_W-1:0] others = ~req_bit;
+    p.bcast   = 1;
+    p.new_dir = '0;
+    case (op)
+      `CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_READ_ONCE: begin
+        p.snp1        = 1;
+        p.snp1_fwd    = 1;
+        p.snp1_tgt    = others;
+        p.memrd_nofwd = 1;
+        p.compack     = op != `CHX_OP_READ_ONCE;
+        case (op)
+          `CHX_OP_READ_SHARED: begin
+            p.snp1_op = `CHX_SNP_SHARED_FWD;
+            p.state   = `CHX_ST_S;
+          end
+          `CHX_OP_READ_UNIQUE: begin
+            p.snp1_op = `CHX_SNP_UNIQUE_FWD;
+            p.state   = `CHX_ST_E;
+          end
+          default: begin
+            p.snp1_op = excl ? `CHX_SNP_SHARED_FWD : `CHX_SNP_ONCE_FWD;
+            p.state   = `CHX_ST_I;
+          end
+        endcase
+      end
+      `CHX_OP_WRITE_BACK: begin
+        p.rsp_now = 1;
+        p.rsp_op  = `CHX_RSP_COMP_DBID_RESP;
+        p.data_in = 1;
+        p.memwr   = 1;
+      end
+      `CHX_OP_EVICT: begin
+        p.rsp_now = 1;
+        p.rsp_op  = `CHX_RSP_COMP;
+      end
+      `CHX_OP_WRITE_UNIQUE: begin
+        p.rsp_now    = 1;
+        p.rsp_op     = `CHX_RSP_DBID_RESP;
+        p.data_in    = 1;
+        p.memwr      = 1;
+        p.comp_after = 1;
+        p.snp1       = 1;
+        p.snp1_op    = `CHX_SNP_INVALID;
+        p.snp1_tgt   = '1;
+      end
+      default: ;
+    endcase
+  endfunction
+
   function void fail_exclusive(chx_ref_plan p);
     p.excl_known  = 1;
     p.excl_pass   = 0;
@@ -309,6 +362,7 @@ class chx_dir_model;
     p.memwr       = 0;
     p.comp_after  = 0;
     p.rsp_now     = 1;
+    p.bcast       = 0;
     p.new_dir     = p.old_dir;
     if (p.data_in) p.rsp_op = `CHX_RSP_DBID_RESP;
     else begin
@@ -327,24 +381,31 @@ class chx_dir_model;
 
     if (excl && (opcode == `CHX_OP_READ_SHARED || opcode == `CHX_OP_READ_ONCE)) begin
       mon_valid[slice][agent] = 1;
-      mon_sure[slice][agent]  = 1;
       mon_line[slice][agent]  = line;
     end
-    if (excl && (opcode == `CHX_OP_CLEAN_UNIQUE || opcode == `CHX_OP_WRITE_UNIQUE))
-      mon_sure[slice][agent] = 0;
 
+    // the WriteBack rule needs its requester present, which a pass planning a memory write shows
     case (opcode)
-      `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_UNIQUE, `CHX_OP_WRITE_BACK:
-        mon_clear_others(slice, agent, line, 1);
+      `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_UNIQUE:
+        mon_clear_others(slice, agent, line);
+      `CHX_OP_WRITE_BACK:
+        if (p.memwr) mon_clear_others(slice, agent, line);
       `CHX_OP_READ_SHARED:
-        if (p.state == `CHX_ST_E) mon_clear_others(slice, agent, line, 1);
+        if (p.state == `CHX_ST_E) mon_clear_others(slice, agent, line);
       default: ;
     endcase
+    if (p.excl_known && p.excl_pass) mon_valid[slice][agent] = 0;
   endfunction
 
   // Back-invalidation of a victim: the entry is gone from the snoop filter
   function void evict(chx_line_t line);
     store(line, '0);
+  endfunction
+
+  // Lines the model lists in one set
+  function void lines_of_set(int key, ref chx_line_t lines[$]);
+    lines.delete();
+    foreach (dir[l]) if (set_key(l) == key) lines.push_back(l);
   endfunction
 endclass
 /* verilator lint_on WIDTH */

@@ -12,6 +12,7 @@
 //   cache_state_changed, store_done,   from the agents, as chx_sb_if describes
 //   load_done, write_done,
 //   error_completion
+//   connect_apb(apb_vif)               once, to follow the array injections armed over APB
 //   quarantine(k, set, on)             a test that forces a tag error on a set
 //   allow_fault_completions(on)        a test that sends malformed flits
 //   final_check()                      after traffic has drained, prints the report
@@ -29,6 +30,16 @@
 // layout: a store counter in bytes 0 to 7 and one 64-bit lane per I/O agent.
 // Before final_check() the testbench reports every line a cluster still holds
 // with load_done(), so dirty copies are compared with their real data.
+//
+// A double-bit array injection armed over APB makes its set a suspect. Until a
+// broadcast shows the quarantine, a miss may read memory or broadcast, and any
+// line listed in the set may have lost its way. Once the set is quarantined a
+// miss must broadcast, and a listed line is settled by its next pass. The
+// rebuild ends the quarantine when every cluster has answered SnpCleanInvSet.
+//
+// Acceptance and release probes come from the main core, which a pipeline
+// injection can corrupt. A probe event is used only once its own compare cycle
+// (two cycles after the probe) has passed without a divergence.
 
 // Flit fields are narrower than the int agents, opcodes and trackers used here
 /* verilator lint_off WIDTH */
@@ -42,6 +53,22 @@ package chx_ref_pkg;
   localparam int HISTORY_DEPTH = 64;
   localparam int FIRST_CREDIT_LIMIT = 1100;
   localparam int HISTORY_CYCLES = 256;
+  localparam int PROBE_COMPARE_DELAY = 2;
+  localparam int INJ_ARRAY_SET_OFFSET = 'h040;
+  localparam int INJ_ARRAY_OFFSET = 'h044;
+  localparam int INJ_ARM_OFFSET = 'h050;
+  localparam int CODEWORD_BITS = 42;
+
+  typedef struct {
+    longint cycle;
+    int     slice;
+    bit     acc;
+    int     acc_trk;
+    int     acc_agent;
+    int     acc_txnid;
+    bit     rel;
+    int     rel_trk;
+  } chx_probe_t;
 
   typedef struct {
     longint    cycle;
@@ -78,7 +105,7 @@ package chx_ref_pkg;
     chx_line_t   line;
     bit          evict;
     bit          rebuild;
-    bit          loose;
+    longint      answered_at;
     longint      issues[$];
     int          trk = -1;
     bit          resolved;
@@ -162,6 +189,7 @@ package chx_ref_pkg;
     // connections
     virtual chx_slice_if ports[int];
     virtual chx_obs_if   probes[int];
+    virtual chx_apb_if   apb_vif;
     bit                  running;
     virtual chx_slice_if clk_vif;
 
@@ -183,7 +211,18 @@ package chx_ref_pkg;
     chx_ref_txn  unresolved[$];
     chx_ref_txn  line_owner[chx_line_t];
     bit [`CHX_PRES_W-1:0] line_stale[chx_line_t];
-    bit          quarantined[int];
+    bit          quar_on[int];
+    bit          quar_pending[int];
+    bit          entry_unsure[chx_line_t];
+    bit          rebuild_run[int];
+    int          rebuild_gap_max;
+    bit [31:0]   inj_set_reg[int];
+    bit [31:0]   inj_array_reg[int];
+    chx_probe_t  probe_q[$];
+    bit          diverged[int];
+    bit          snp_seen_valid;
+    int          snp_seen_op;
+    bit [`CHX_PRES_W-1:0] snp_seen_tgt;
     int          retry_owed[int];
     int          grant_held[int];
 
@@ -278,9 +317,64 @@ package chx_ref_pkg;
       probes[slice] = obs;
     endfunction
 
+    virtual function void connect_apb(virtual chx_apb_if apb);
+      apb_vif = apb;
+    endfunction
+
     virtual function void quarantine(int slice, int set, bit on);
-      if (on) quarantined[slice * 65536 + set] = 1;
-      else quarantined.delete(slice * 65536 + set);
+      if (on) suspect_set(slice * 65536 + set);
+    endfunction
+
+    // Every line the set lists may sit in the corrupted way
+    function void suspect_set(int key);
+      chx_line_t lines[$];
+      quar_pending[key] = 1;
+      model.lines_of_set(key, lines);
+      foreach (lines[i]) entry_unsure[lines[i]] = 1;
+      count("double-bit injections armed");
+    endfunction
+
+    function bit set_suspect(int key);
+      return quar_on.exists(key) || quar_pending.exists(key);
+    endfunction
+
+    function void quarantine_seen(int key);
+      if (quar_on.exists(key)) return;
+      quar_on[key] = 1;
+      quar_pending.delete(key);
+      count("quarantines seen");
+    endfunction
+
+    // Register writes that arm an array injection, as the slice stores them
+    function void on_apb();
+      int k, offset;
+      bit [31:0] value, mask;
+      if (apb_vif == null || apb_vif.rst_n !== 1'b1) begin
+        inj_set_reg.delete();
+        inj_array_reg.delete();
+        return;
+      end
+      if (!(apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && apb_vif.pready === 1'b1 &&
+            apb_vif.pwrite === 1'b1 && apb_vif.pslverr !== 1'b1))
+        return;
+      k = int'(apb_vif.paddr[13:12]);
+      offset = int'(apb_vif.paddr[11:0]) & ~3;
+      for (int b = 0; b < 4; b++) mask[b*8+:8] = apb_vif.pstrb[b] ? 8'hff : 8'h00;
+      value = apb_vif.pwdata;
+      if (!inj_set_reg.exists(k)) inj_set_reg[k] = 0;
+      if (!inj_array_reg.exists(k)) inj_array_reg[k] = 0;
+      case (offset)
+        INJ_ARRAY_SET_OFFSET: inj_set_reg[k] = (inj_set_reg[k] & ~mask) | (value & mask & 32'h3ff);
+        INJ_ARRAY_OFFSET:     inj_array_reg[k] = (inj_array_reg[k] & ~mask) | (value & mask & 32'h003f_3ff7);
+        INJ_ARM_OFFSET: begin
+          int bit0 = int'(inj_array_reg[k][13:8]);
+          int bit1 = int'(inj_array_reg[k][21:16]);
+          if (apb_vif.pstrb[0] && value[0] && inj_array_reg[k][2] && bit0 < CODEWORD_BITS &&
+              bit1 < CODEWORD_BITS && bit0 != bit1)
+            suspect_set(k * 65536 + int'(inj_set_reg[k][9:0]) % model.num_sets);
+        end
+        default: ;
+      endcase
     endfunction
 
     function void allow_fault_completions(bit on);
@@ -292,7 +386,12 @@ package chx_ref_pkg;
 
     virtual function void reset();
       chx_line_t line;
-      quarantined.delete();
+      quar_on.delete();
+      quar_pending.delete();
+      entry_unsure.delete();
+      rebuild_run.delete();
+      probe_q.delete();
+      diverged.delete();
       act.delete();
       live.delete();
       done_key.delete();
@@ -464,7 +563,10 @@ package chx_ref_pkg;
         t.run_issue = cycle;
       end else t.run_issue = t.issues[$];
 
-      t.plan = model.decide(t.slice, t.agent, t.opcode, t.excl, t.line);
+      t.plan = plan_for(t, why);
+      if (rebuild_run.exists(slice_set(t.line)) && !t.plan.fault &&
+          !(t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
+        fail("REBUILD", $sformatf("%s runs while its set is rebuilt (%s)", t.name(), why));
       if (t.opcode == `CHX_OP_WRITE_UNIQUE && t.order && !t.plan.fault) t.plan.compack = 1;
       if (!t.plan.fault) begin
         if (line_owner.exists(t.line)) begin
@@ -477,23 +579,81 @@ package chx_ref_pkg;
         line_stale[t.line] |= t.plan.old_dir.pres & ~t.plan.new_dir.pres &
                               ((t.plan.snp1 ? t.plan.snp1_tgt : '0) | (t.plan.snp2 ? t.plan.snp2_tgt : '0));
       end
-      t.eff_op = t.opcode;
-      if (t.opcode == `CHX_OP_CLEAN_UNIQUE && !t.plan.fault && !t.plan.old_dir.pres[t.agent])
-        t.eff_op = `CHX_OP_READ_UNIQUE;
+      t.eff_op = t.plan.eff_op;
       model.apply(t.slice, t.agent, t.opcode, t.excl, t.line, t.plan);
-
-      // A pass that met an uncorrectable entry broadcasts and records no
-      // entry, so only its completion is checked.
-      if (quarantined.exists(slice_set(t.line)) && !t.plan.fault) begin
-        t.loose = 1;
-        if (t.opcode != `CHX_OP_WRITE_BACK && t.opcode != `CHX_OP_EVICT) model.store(t.line, '0);
-      end
+      if (quar_pending.exists(slice_set(t.line)) && model.dir.exists(t.line)) entry_unsure[t.line] = 1;
       t.compack_optional = t.plan.excl && !t.plan.excl_known;
 
       if (t.opcode == `CHX_OP_READ_ONCE && t.agent < `CHX_NUM_AGENTS)
         ro_run[t.agent][t.line] = cycle;
       count($sformatf("run op %0d", t.opcode));
       if (verbose) $display("[%0d] REF run %s (%s):%s", cycle, t.name(), why, t.plan.show());
+    endfunction
+
+    // The plan for a request in a suspect set. A line the model lists for sure
+    // hits as usual, a miss in a quarantined set broadcasts, and the rest is
+    // settled by the first flit: a snoop that only the broadcast explains
+    // shows that the line missed the valid ways.
+    function chx_ref_plan plan_for(chx_ref_txn t, string why);
+      int key = slice_set(t.line);
+      bit listed = model.dir.exists(t.line);
+      bit unsure = entry_unsure.exists(t.line);
+      bit pb_match, pe_match;
+      chx_ref_plan pe, pb;
+      pe = model.decide(t.slice, t.agent, t.opcode, t.excl, t.line);
+      if (pe.fault || !set_suspect(key) || (listed && !unsure)) return pe;
+      pb = model.decide(t.slice, t.agent, t.opcode, t.excl, t.line, 1);
+      if (quar_on.exists(key) && !listed) return pb;
+
+      pb_match = why == "snoop" && pb.snp1 && snp_seen_op == pb.snp1_op && snp_seen_tgt == pb.snp1_tgt;
+      pe_match = why == "snoop" && pe.snp1 && snp_seen_op == pe.snp1_op && snp_seen_tgt == pe.snp1_tgt;
+      if ((pb_match && !pe_match) ||
+          (why == "response" && t.opcode == `CHX_OP_WRITE_BACK && !pe.memwr)) begin
+        if (pb_match) quarantine_seen(key);
+        entry_unsure.delete(t.line);
+        count("passes that missed a quarantined set");
+        return pb;
+      end
+      if (listed && !quar_pending.exists(key)) entry_unsure.delete(t.line);
+      return pe;
+    endfunction
+
+    // Rebuild: the release of the rebuild tracker marks the pass that emptied the set
+    function void rebuild_done(chx_ref_txn t, longint probe_cycle);
+      int key = slice_set(t.line);
+      int gap = int'(probe_cycle - t.answered_at);
+      chx_line_t lines[$];
+      if (gap < 5)
+        fail("REBUILD", $sformatf("rebuild of the set of %h released %0d cycles after the last answer", t.line, gap));
+      if (gap > rebuild_gap_max) rebuild_gap_max = gap;
+      rebuild_run.delete(key);
+      model.lines_of_set(key, lines);
+      foreach (lines[i]) begin
+        if (cache_st.exists(lines[i]) && cache_st[lines[i]].size() > 0)
+          fail("REBUILD", $sformatf("rebuild of the set of %h ends while a cluster holds %h", t.line, lines[i]));
+        model.store(lines[i], '0);
+      end
+      foreach (cache_st[l])
+        if (slice_set(l) == key && cache_st[l].size() > 0)
+          fail("REBUILD", $sformatf("rebuild of the set of %h ends while a cluster holds %h", t.line, l));
+      foreach (entry_unsure[l]) if (slice_set(l) == key) entry_unsure.delete(l);
+      quar_on.delete(key);
+      count("rebuilds done");
+    endfunction
+
+    // Before SnpCleanInvSet every transaction holding a line of the set, other
+    // than a copy-back or a parked request, has been released. A release whose
+    // probe event still waits for its compare cycle counts as seen.
+    function void rebuild_quiet_check(int k, chx_line_t line);
+      bit soon[int];
+      foreach (probe_q[i]) if (probe_q[i].slice == k && probe_q[i].rel) soon[probe_q[i].rel_trk] = 1;
+      foreach (trk_map[tk]) begin
+        chx_ref_txn u = trk_map[tk];
+        if (u.slice != k || u.released || soon.exists(u.trk) || !u.resolved || u.rebuild) continue;
+        if (slice_set(u.line) != slice_set(line)) continue;
+        if (!u.evict && u.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}) continue;
+        fail("REBUILD", $sformatf("SnpCleanInvSet to the set of %h while %s holds a line of it", line, u.name()));
+      end
     endfunction
 
     // The home reported an exclusive failure the model could not predict
@@ -622,6 +782,7 @@ package chx_ref_pkg;
       forever begin
         @(posedge clk_vif.clk);
         cycle++;
+        on_apb();
         foreach (ports[k]) sample(k);
       end
     endtask
@@ -682,14 +843,45 @@ package chx_ref_pkg;
         if (v.s_rsp_valid[lane] === 1'b1) on_srsp(k, lane, v.s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W]);
       if (v.s_dat_valid === 1'b1) on_sdat(k, v.s_dat_flit);
       if (v.s_req_valid === 1'b1) on_req(k, v.s_req_flit);
-      if (probes.exists(k) && probes[k].rel_valid === 1'b1) on_release(k, int'(probes[k].rel_trk));
-      if (probes.exists(k) && probes[k].acc_valid === 1'b1)
-        on_accept(k, int'(probes[k].acc_trk), int'(probes[k].acc_agent), int'(probes[k].acc_txnid));
+      if (probes.exists(k)) take_probes(k);
       if (v.m_snp_valid === 1'b1) on_snoop(k, v.m_snp_flit);
       if (v.m_rsp_valid === 1'b1) on_mrsp(k, v.m_rsp_flit);
       if (v.m_dat_valid === 1'b1) on_mdat(k, v.m_dat_flit);
       on_axi(k);
       on_credits(k);
+    endfunction
+
+    // A divergence drops every probe event whose compare cycle has not passed
+    function void take_probes(int k);
+      virtual chx_obs_if o = probes[k];
+      chx_probe_t e;
+      chx_probe_t keep[$];
+      if (o.divergence === 1'b1 && !diverged.exists(k)) begin
+        diverged[k] = 1;
+        foreach (probe_q[i])
+          if (probe_q[i].slice == k) count("probe events dropped at a divergence");
+          else keep.push_back(probe_q[i]);
+        probe_q = keep;
+      end
+      if (!diverged.exists(k) && (o.acc_valid === 1'b1 || o.rel_valid === 1'b1)) begin
+        e.cycle     = cycle;
+        e.slice     = k;
+        e.acc       = o.acc_valid === 1'b1;
+        e.acc_trk   = int'(o.acc_trk);
+        e.acc_agent = int'(o.acc_agent);
+        e.acc_txnid = int'(o.acc_txnid);
+        e.rel       = o.rel_valid === 1'b1;
+        e.rel_trk   = int'(o.rel_trk);
+        probe_q.push_back(e);
+      end
+      keep.delete();
+      foreach (probe_q[i])
+        if (probe_q[i].slice == k && probe_q[i].cycle + PROBE_COMPARE_DELAY <= cycle) begin
+          e = probe_q[i];
+          if (e.rel) on_release(k, e.rel_trk, e.cycle);
+          if (e.acc) on_accept(k, e.acc_trk, e.acc_agent, e.acc_txnid, e.cycle);
+        end else keep.push_back(probe_q[i]);
+      probe_q = keep;
     endfunction
 
     // ------------------------------------------------------------------
@@ -753,8 +945,11 @@ package chx_ref_pkg;
       t.excl   = f[`CHX_REQ_EXCL];
       t.order  = f[`CHX_REQ_ORDER];
       t.line   = f[`CHX_REQ_ADDR];
+      // the one exception: a copy-back beside a parked CleanUnique while the set is rebuilt
       foreach (act[other])
-        if (act[other].agent == agent && act[other].line == t.line && !agent_finished(act[other]))
+        if (act[other].agent == agent && act[other].line == t.line && !agent_finished(act[other]) &&
+            !(rebuild_run.exists(slice_set(t.line)) && act[other].opcode == `CHX_OP_CLEAN_UNIQUE &&
+              t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
           fail("AGENT_RULE", $sformatf("%s while %s is open", t.name(), act[other].name()));
       act[key] = t;
       live[t.serial] = t;
@@ -763,7 +958,7 @@ package chx_ref_pkg;
     endfunction
 
     // A release before the agents have answered lets a later request overtake
-    function void on_release(int k, int trk);
+    function void on_release(int k, int trk, longint probe_cycle);
       int tk = trk_key(k, trk);
       chx_ref_txn t;
       count("releases");
@@ -775,6 +970,7 @@ package chx_ref_pkg;
       t.released = 1;
       if (t.resolved && !t.inbound_done())
         fail("EARLY_RELEASE", $sformatf("%s released before its agents answered", t.name()));
+      else if (t.rebuild) rebuild_done(t, probe_cycle);
     endfunction
 
     // The agent's own view: its final response is in and any CompAck sent.
@@ -790,7 +986,7 @@ package chx_ref_pkg;
       endcase
     endfunction
 
-    function void on_accept(int k, int trk, int agent, int txnid);
+    function void on_accept(int k, int trk, int agent, int txnid, longint probe_cycle);
       int key = txn_key(k, agent, txnid);
       int tk = trk_key(k, trk);
       chx_ref_txn t;
@@ -808,7 +1004,7 @@ package chx_ref_pkg;
         fail("TRACKER", $sformatf("tracker %0d given to %s while %s is open", trk, t.name(),
                                   trk_map[tk].name()));
       t.trk = trk;
-      t.issues.push_back(cycle - 1);
+      t.issues.push_back(probe_cycle - 1);
       trk_map[tk] = t;
     endfunction
 
@@ -869,8 +1065,11 @@ package chx_ref_pkg;
 
       // rebuild of a quarantined set
       if (op == `CHX_SNP_CLEAN_INV_SET) begin
-        if (!quarantined.exists(slice_set(line)))
+        if (!set_suspect(slice_set(line)))
           fail("SNP_TARGET", $sformatf("SnpCleanInvSet to set of %h, which is not quarantined", line));
+        if (tgt != '1) fail("SNP_TARGET", $sformatf("SnpCleanInvSet to the set of %h targets %02h", line, tgt));
+        rebuild_quiet_check(k, line);
+        rebuild_run[slice_set(line)] = 1;
         t = new;
         t.serial = ++serial;
         t.slice = k;
@@ -892,32 +1091,30 @@ package chx_ref_pkg;
         return;
       end
       t = trk_map[tk];
+      snp_seen_valid = 1;
+      snp_seen_op    = op;
+      snp_seen_tgt   = tgt;
       if (!t.resolved) resolve(t, "snoop");
+      snp_seen_valid = 0;
       if (line != t.line) fail("FIELD", $sformatf("%s: snoop for line %h", t.name(), line));
-      if ((tgt & ~t.plan.old_dir.pres) != 0 && !t.loose)
+      if ((tgt & ~t.plan.old_dir.pres) != 0 && !t.plan.bcast)
         fail("SNP_TARGET", $sformatf("%s: snoop op %0d to %02h, holders %02h", t.name(), op, tgt,
                                      t.plan.old_dir.pres));
       if (!fwd_op && (f[`CHX_SNP_FWDID] != 0 || f[`CHX_SNP_FWDTXNID] != 0))
         fail("FIELD", $sformatf("%s: snoop op %0d carries FWDID %0d FWDTXNID %0d", t.name(), op,
                                 f[`CHX_SNP_FWDID], f[`CHX_SNP_FWDTXNID]));
-      if (fwd_op && $countones(tgt) != 1 && !t.loose)
+      if (fwd_op && $countones(tgt) != 1 && !t.plan.bcast)
         fail("FIELD", $sformatf("%s: forwarding snoop to %02h", t.name(), tgt));
       if (fwd_op && (int'(f[`CHX_SNP_FWDID]) != t.agent || int'(f[`CHX_SNP_FWDTXNID]) != t.txnid))
         fail("FIELD", $sformatf("%s: forward names agent %0d txn %0d", t.name(), f[`CHX_SNP_FWDID],
                                 f[`CHX_SNP_FWDTXNID]));
 
       if (!t.snp1_seen) begin
-        if (!t.plan.snp1 && !t.loose)
+        if (!t.plan.snp1)
           fail("UNEXPECTED_SNOOP", $sformatf("%s: snoop op %0d, expected%s", t.name(), op, t.plan.show()));
-        else if (!t.loose && (op != t.plan.snp1_op || tgt != t.plan.snp1_tgt))
+        else if (op != t.plan.snp1_op || tgt != t.plan.snp1_tgt)
           fail("SNP_MISMATCH", $sformatf("%s: snoop op %0d tgt %02h, expected op %0d tgt %02h", t.name(),
                                          op, tgt, t.plan.snp1_op, t.plan.snp1_tgt));
-        if (t.loose) begin
-          t.plan.snp1 = 1;
-          t.plan.snp1_op = op;
-          t.plan.snp1_tgt = tgt;
-          t.plan.snp1_fwd = fwd_op;
-        end
         first_output(t, 1);
         t.snp1_seen = 1;
         t.wait1 = tgt;
@@ -1027,7 +1224,7 @@ package chx_ref_pkg;
         `CHX_RSP_DBID_RESP: begin
           if (int'(f[`CHX_RSP_STATE]) != `CHX_ST_I) fail("STATE", $sformatf("%s: DBIDResp state %0d", t.name(),
                                                                           f[`CHX_RSP_STATE]));
-          if (!(t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_DBID_RESP) && !t.loose)
+          if (!(t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_DBID_RESP))
             fail("UNEXPECTED_RSP", $sformatf("%s: DBIDResp, expected%s", t.name(), t.plan.show()));
           if (t.dbid_count > 0) fail("DUP_COMPLETION", $sformatf("%s: second DBIDResp", t.name()));
           t.dbid_count++;
@@ -1057,7 +1254,7 @@ package chx_ref_pkg;
             if (t.opcode == `CHX_OP_WRITE_UNIQUE && t.plan.excl_known && !t.plan.excl_pass) after_ok = 1;
           end else if (err != `CHX_ERR_OK)
             fail("STATUS", $sformatf("%s: Comp status %0d", t.name(), err));
-          if (!now_ok && !after_ok && !t.loose)
+          if (!now_ok && !after_ok)
             fail("UNEXPECTED_RSP", $sformatf("%s: Comp, expected%s", t.name(), t.plan.show()));
           if (after_ok && !t.snoops_done())
             fail("EARLY_COMP", $sformatf("%s: Comp before every snoop answer", t.name()));
@@ -1111,9 +1308,9 @@ package chx_ref_pkg;
       if (err != `CHX_ERR_FAULT) t.cdat_ok_mask[beat] = 1'b1;
 
       late = t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() && !t.fwded;
-      if (!t.plan.memrd && !late && !t.loose)
+      if (!t.plan.memrd && !late)
         fail("UNEXPECTED_DATA", $sformatf("%s: CompData from the home, expected%s", t.name(), t.plan.show()));
-      else if (t.r_beats <= beat && !t.loose)
+      else if (t.r_beats <= beat)
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d before its memory beat", t.name(), beat));
       else if (data != t.rdata[beat*256+:256] && !(t.r_err && err == `CHX_ERR_FAULT))
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d differs from memory", t.name(), beat));
@@ -1128,7 +1325,7 @@ package chx_ref_pkg;
       end else begin
         if (err != `CHX_ERR_OK)
           fail("STATUS", $sformatf("%s: CompData status %0d", t.name(), err));
-        if (int'(f[`CHX_DAT_STATE]) != t.plan.state && !t.loose)
+        if (int'(f[`CHX_DAT_STATE]) != t.plan.state)
           fail("STATE", $sformatf("%s: CompData state %0d, expected %0d", t.name(), f[`CHX_DAT_STATE],
                                   t.plan.state));
       end
@@ -1200,12 +1397,20 @@ package chx_ref_pkg;
       if (phase2) t.wait2 &= ~bit_a;
       else t.wait1 &= ~bit_a;
       if (line_stale.exists(t.line)) line_stale[t.line] &= ~bit_a;
+      if (t.rebuild) begin
+        foreach (cache_st[l])
+          if (slice_set(l) == slice_set(t.line) && cache_st[l].exists(agent))
+            fail("REBUILD", $sformatf("agent %0d answers SnpCleanInvSet while it holds %h", agent, l));
+        if (t.wait1 == 0) t.answered_at = cycle;
+      end
 
       if (!t.evict && !t.rebuild) begin
         bit fwd_phase = t.plan.snp2 ? phase2 : t.plan.snp1_fwd;
         if (fwded && !fwd_phase)
           fail("FIELD", $sformatf("%s: SnpRespFwded to a snoop that does not forward", t.name()));
         if (fwd_phase) begin
+          if (fwded && t.fwded)
+            fail("FIELD", $sformatf("%s: second SnpRespFwded from agent %0d on a broadcast", t.name(), agent));
           t.fwd_answered = 1;
           t.fwded |= fwded;
           if (!fwded && !t.plan.memrd_nofwd)
@@ -1383,7 +1588,7 @@ package chx_ref_pkg;
       if (!t.resolved) resolve(t, "AR");
       if (t.ar_seen) fail("UNEXPECTED_AR", $sformatf("%s: second memory read", t.name()));
       else if (t.plan.memrd) first_output(t, 0);
-      else if (!(t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() && !t.fwded) && !t.loose)
+      else if (!(t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() && !t.fwded))
         fail("UNEXPECTED_AR", $sformatf("%s: memory read, expected%s", t.name(), t.plan.show()));
       t.ar_seen = 1;
       ar_map[id] = t;
@@ -1534,7 +1739,7 @@ package chx_ref_pkg;
       // inclusion: a holder is present, or its invalidation is still on the way
       e = model.lookup(line);
       if (!e.pres[agent] && !(line_stale.exists(line) && line_stale[line][agent]) &&
-          !quarantined.exists(slice_set(line)))
+          !set_suspect(slice_set(line)))
         fail("INCLUSION", $sformatf("agent %0d holds %h in state %0d without a snoop-filter entry", agent, line,
                                     state));
 
@@ -1654,6 +1859,7 @@ package chx_ref_pkg;
     function void report();
       $display("REF scoreboard report at cycle %0d", cycle);
       foreach (stat[name]) $display("  %-34s %0d", name, stat[name]);
+      if (rebuild_gap_max > 0) $display("  %-34s %0d", "last rebuild answer to release, max", rebuild_gap_max);
       $display("  first snoop or AR latency:");
       foreach (lat_hist[l]) $display("    %3d cycles  %0d", l, lat_hist[l]);
       foreach (tag_count[tag]) $display("  violations %-24s %0d", tag, tag_count[tag]);

@@ -59,11 +59,13 @@ class chx_env;
   function void set_scoreboard(chx_sb_pkg::chx_sb_if sb);
     this.sb = sb;
     foreach (agents[a]) agents[a].sb = sb;
-    if (sb != null)
+    if (sb != null) begin
       for (int k = 0; k < 4; k++) begin
         sb.connect(k, vif[k]);
         sb.connect_obs(k, obs[k]);
       end
+      sb.connect_apb(apb);
+    end
   endfunction
 
   function void reset_models();

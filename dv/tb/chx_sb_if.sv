@@ -7,7 +7,8 @@
 // hook has an empty default so a partial implementation still builds.
 //
 // connect() and connect_obs() are called once per slice with that slice's port
-// interface and acceptance probe, so the scoreboard can watch passively. Tests
+// interface and acceptance probe, and connect_apb() once with the APB port, so the
+// scoreboard can watch passively. Tests
 // that make the node answer with FAULT on purpose call allow_fault_completions().
 // Before final_check() every line still held by a cluster is reported once more
 // with load_done(), so dirty copies can be compared. reset() is called whenever the
@@ -25,10 +26,13 @@ package chx_sb_pkg;
     virtual function void connect_obs(int slice, virtual chx_obs_if obs);
     endfunction
 
+    virtual function void connect_apb(virtual chx_apb_if apb);
+    endfunction
+
     virtual function void allow_fault_completions(bit on);
     endfunction
 
-    // a set enters the quarantine table: its passes are checked loosely
+    // a double-bit error is injected into a set, which may enter the quarantine table
     virtual function void quarantine(int slice, int set, bit on);
     endfunction
 

@@ -122,6 +122,7 @@ module chx_ref_selftest;
     sif.irq         = 0;
     obs.acc_valid   = 0;
     obs.rel_valid   = 0;
+    obs.divergence  = 0;
   endtask
 
   task automatic tick(int n = 1);
