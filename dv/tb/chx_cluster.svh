@@ -21,6 +21,7 @@ class chx_cluster extends chx_agent;
   snp_item_t   snp_q[$];
   snp_flit_t   pending_set[$];
   bit          hold_snoops;    // answer nothing until released
+  bit          hold_set_snoops;  // keep SnpCleanInvSet unanswered until released
   bit          hold_wb_data;   // keep WriteBack data until released
   wb_send_t    held_wb[$];
 
@@ -36,6 +37,7 @@ class chx_cluster extends chx_agent;
     pending_set.delete();
     held_wb.delete();
     hold_snoops = 0;
+    hold_set_snoops = 0;
     hold_wb_data = 0;
   endfunction
 
@@ -337,20 +339,38 @@ class chx_cluster extends chx_agent;
     else if (new_st != st) set_state(line, new_st);
   endfunction
 
+  // A line of the set named by SnpCleanInvSet, whatever its tag
+  static function bit in_set(line_t line, line_t addr);
+    return line[11:0] == addr[11:0];
+  endfunction
+
   // Set rebuild: copy back every line held in the set, then answer
   function void flush_set(snp_flit_t s);
     line_t held[$];
-    foreach (cache[line])
-      if (slice_of(line) == slice_of(s.addr) && set_of(line) == set_of(s.addr)) held.push_back(line);
+    foreach (cache[line]) if (in_set(line, s.addr)) held.push_back(line);
     foreach (held[i])
-      if (!line_busy(held[i])) void'(evict(held[i]));
+      if (busy.exists(held[i])) copy_back_beside(held[i]);
+      else void'(evict(held[i]));
     pending_set.push_back(s);
   endfunction
 
+  // A line whose CleanUnique is parked behind the rebuild is still given up.
+  // The copy-back goes out beside the CleanUnique, which keeps the line busy.
+  function void copy_back_beside(line_t line);
+    int st = state_of(line);
+    chx_txn t = new_txn((st == `CHX_ST_M || st == `CHX_ST_O) ? `CHX_OP_WRITE_BACK : `CHX_OP_EVICT, line);
+    if (t.op == `CHX_OP_WRITE_BACK) wbb[line] = '{state: st, data: cache[line].data};
+    set_state(line, `CHX_ST_I);
+    t.txnid = alloc_txnid();
+    txns[t.txnid] = t;
+    send_request(t, 1, 0);
+  endfunction
+
+  // Every copy-back of the set is done at the cluster: Comp in, or CompDBIDResp in and data sent
   function bit set_flushed(snp_flit_t s);
-    foreach (busy[line])
-      if (slice_of(line) == slice_of(s.addr) && set_of(line) == set_of(s.addr) &&
-          (busy[line].op == `CHX_OP_WRITE_BACK || busy[line].op == `CHX_OP_EVICT))
+    if (hold_set_snoops || held_wb.size() > 0) return 0;
+    foreach (txns[id])
+      if (in_set(txns[id].line, s.addr) && (txns[id].op == `CHX_OP_WRITE_BACK || txns[id].op == `CHX_OP_EVICT))
         return 0;
     return 1;
   endfunction
