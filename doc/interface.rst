@@ -232,7 +232,8 @@ SnpInvalid        S or E         none                  I             SnpResp, st
 SnpInvalid        O or M         none                  I             SnpRespData (dirty line)
 SnpCleanInvalid   S or E         none                  I             SnpResp, state I
 SnpCleanInvalid   O or M         none                  I             SnpRespData (dirty line)
-SnpCleanInvSet    any            none                  see below     SnpResp, state I
+SnpCleanInvSet    any            none                  I, after      SnpResp, state I, after its
+                                                        copy-backs    copy-backs of the set
 ================  =============  ====================  ============  ===============================
 
 A forwarding snoop with more than one bit in TGTVEC is a broadcast, which only the handling of
@@ -243,10 +244,17 @@ CompData is forwarded.
 
 A forwarding holder sends its CompData to the requester before it answers the home. A line held
 in the write-back buffer is O or M. If the snoop leaves it in I, the WriteBack's data is later
-sent as CopyBackWrDataCancel, otherwise as CopyBackWrData. SnpCleanInvSet belongs to the
-rebuild of a quarantined set, which is not yet built. On it a cluster writes back or evicts
-every line it holds in that set, with ordinary WriteBack and Evict requests, and answers once
-they have all completed.
+sent as CopyBackWrDataCancel, otherwise as CopyBackWrData.
+
+SnpCleanInvSet empties one snoop-filter set of the slice (see `Set rebuild`_). Its ADDR names the
+set, and the cluster treats every line whose PA[17:6] equals PA[17:6] of ADDR as a line of that
+set, whatever its tag. It sends Evict for every such line it holds in S or E and WriteBack for
+every one it holds in O or M, as ordinary requests under the usual credit, retry and data rules.
+It answers SnpResp with state I only once every WriteBack and Evict it has outstanding for a line
+of the set has completed at the cluster, that is, once each Evict has its Comp and each WriteBack
+has its CompDBIDResp and both data beats have been sent. This includes copy-backs sent before the
+snoop arrived, and retried ones, which must first be granted and resent. A cluster that holds
+no line of the set and has no such copy-back outstanding answers at once.
 
 The Owned state exists so that memory is written only when dirty data leaves the caches. A
 dirty holder hit by ReadShared keeps its line in O and forwards a clean copy, so the downgrade
@@ -595,7 +603,8 @@ Uncorrectable tags and set quarantine
 A pass that finds an uncorrectable entry, or a set-index mismatch in any macro word of the row,
 writes the bad ways as invalid in its new row and puts the set into the slice's quarantine table,
 which holds 4 sets. Scrub passes do this too. Reset-sweep passes do not, because the rows they read
-are not yet initialized. A set stays in the table until reset.
+are not yet initialized, and neither does a pass of a set that is already in the table. A set
+leaves the table when its rebuild ends (see `Set rebuild`_) or at reset.
 
 A request whose line misses the valid ways of a quarantined set, including the request whose pass
 found the error, acts as if every cluster other than the requester held the line, and it never
@@ -617,8 +626,98 @@ two cycles after a pass that found X's way uncorrectable takes the row from the 
 request still leaves at cycle 8. A set that must enter a full table is a fatal fault, and the
 slice enters the safe state.
 
-The rebuild of a quarantined set (SnpCleanInvSet) is not yet built, so a quarantined set keeps
-broadcasting its misses until reset, and a fifth set with an uncorrectable entry is fatal.
+Set rebuild
+~~~~~~~~~~~
+
+A quarantined set is rebuilt by emptying it. The rebuild tracker (the highest-numbered tracker,
+63 at full size) asks every cluster to give up every line it holds in the set, and once they all
+have, the set is written with every way invalid and good check bits and leaves the table. The
+slice rebuilds one set at a time. The rebuild runs whether or not scrubbing is enabled.
+
+The rebuild goes through these steps:
+
+1. Start. When the rebuild tracker is free and the table holds a set whose rebuild has not
+   started, the rebuild of the lowest-numbered such entry starts in the next cycle, and the
+   entry's REBUILD bit is set (QUAR_ENTRY, see `Quarantine table`_).
+2. Parking. From the start, every pass of a general request (ReadShared, ReadUnique, CleanUnique,
+   ReadOnce, WriteUnique) to a line of the set that reaches its decision is parked behind the
+   rebuild tracker. A parked request keeps its tracker, gets no response, sends no snoop or read,
+   leaves the row and the monitors unchanged and does not hold its line against other requests.
+   WriteBack and Evict are never parked and are served as in any quarantined set.
+3. Quiet set. The rebuild waits until no transaction other than a WriteBack, an Evict or a parked
+   request holds a line of the set. Transactions decided before the start, requests waiting
+   behind them or behind a memory write, and back-invalidations of victims in the set all end
+   first.
+4. Snoop. The rebuild tracker sends one SnpCleanInvSet flit with TGTVEC 0xFF, TXNID the rebuild
+   tracker, FWDID and FWDTXNID 0, and ADDR with PA[39:18] zero, PA[17:8] the set and PA[7:6] the
+   slice. It is a deferred snoop: it takes an ``m_snp`` cycle and credit that no first snoop
+   holds, like a second-phase snoop.
+5. Answers. Each cluster writes back and evicts its lines of the set and answers SnpResp with
+   state I (see `Cluster caches`_). The eight answers arrive in any order.
+6. End. Once all eight answers are in, a scrub pass of the set writes the row with all 16 ways
+   invalid, good check bits and PLRU bits zero, and removes the set from the table. The rebuild
+   tracker is released in the same cycle, with a release event on the probe, and every parked
+   request is put back in the replay queue.
+
+The pass that ends the rebuild is a scrub pass. The scrubber asks for it as soon as the eighth
+answer is in, instead of its next walk step, and stage I issues it like any scrub pass, in a cycle
+in which no request or replay issues and whose bank and set checks pass. The scrub walk then goes
+on from the set it had reached. Its corrected and uncorrectable events are reported like those
+of any pass, but it writes the all-invalid row whatever it read and never quarantines.
+
+A parked request replays after the end and is decided then, as if it had first arrived at that
+point. On the emptied set a read misses and reads memory, allocating as usual. Parked requests
+replay in the order the replay queue takes them, so their order among themselves is free, and
+those of one line are serialized by its hazard as usual.
+
+The reference model places the end of the rebuild by the release event of the rebuild tracker.
+If that event is seen in cycle ``r``, the set was emptied by the pass decided in cycle ``r-1``. A
+pass whose acceptance event is seen in cycle ``r-5`` or earlier decided before the end, and one
+whose acceptance event is seen in cycle ``r-3`` or later decided after it. Between the start and
+the end the only passes of the set that decide are WriteBacks, Evicts and passes that were
+already active at the start, so every line of the set is listed for no agent at the end, and every
+cluster holds none of them.
+
+The slice never changes the outcome of a copy-back because of a rebuild, so these cases follow:
+
+* A WriteBack of a line of the set that arrives while the rebuild waits for a quiet set is served
+  at once (CompDBIDResp) and its data is written, even if the line's way was dropped.
+* A WriteBack already in flight when SnpCleanInvSet arrives completes first, and the cluster
+  answers afterwards. The line stays held by the WriteBack's tracker until its write has entered
+  the write queue, and by the write until its B response, so a parked read of that line replays
+  behind it and reads the written data.
+* A cluster whose CleanUnique for a line of the set is parked still holds the line in S or O and
+  sends Evict or WriteBack for it. This is the one case in which an agent has two requests
+  outstanding for one line. The CleanUnique later replays with its requester absent and is served
+  as ReadUnique.
+* A second uncorrectable entry in the set during the rebuild invalidates its way and adds nothing
+  to the table, because the set is already there. A WriteBack whose way was dropped is served as
+  a miss in a quarantined set.
+* Two quarantined sets are rebuilt one after the other. The second keeps broadcasting its misses
+  until its own rebuild starts, and its requests are parked only from then.
+* A reset in mid-rebuild ends it like any transaction. The table is cleared and the sweep writes
+  every set as invalid.
+
+A malformed answer to SnpCleanInvSet (another opcode on ``s_rsp``, a STATE other than I, or ERR
+not OK) is consumed as that cluster's answer and logged, and the rebuild goes on. SnpCleanInvSet
+announces no data beat, so SnpRespData with the rebuild tracker's TXNID matches nothing and is
+dropped. No agent gets an error completion from a rebuild.
+
+Nothing in the rebuild has a fixed latency, but verification checks these limits:
+
+* In QUAR_ENTRY, REBUILD of an entry rises one cycle after its VALID when no other rebuild runs,
+  and otherwise one cycle after VALID of the previous rebuild's entry falls.
+* SnpCleanInvSet leaves only after every transaction of step 3 has been released.
+* No parked request gets a response or replays before the release of the rebuild tracker.
+* The release comes at least 5 cycles after the eighth answer reaches the slice, and in a test
+  that sends no other requests at most 16 cycles after it.
+* After the release, the set holds no valid entry, no cluster holds a line of it, and QUAR_ENTRY
+  of its entry shows VALID clear.
+
+The copy-back reserve keeps the rebuild free of deadlock. Parked requests hold general trackers,
+not request-buffer entries, so the buffer never fills with requests that cannot be decided, and a
+cluster's copy-backs queued behind its own parked request still issue and find a copy-back
+tracker. When general trackers run out, new general requests get RetryAck as usual.
 
 Where requests meet
 -------------------
@@ -702,7 +801,11 @@ a request that may read and a full pool    The request is held before acceptance
 a RetryAck, a PCrdGrant and an issue       All three happen in one cycle if they are due. None of
                                            them delays another.
 a scrub pass and a request to one set      Serialized like any two passes. A scrub pass changes no
-                                           directory state and only rewrites the row.
+                                           directory state and only rewrites the row, except the
+                                           pass that ends a rebuild.
+a general request and a set under rebuild  Parked without a response from the start of the rebuild
+                                           to its end, then replayed and decided on the emptied set
+                                           (see `Set rebuild`_). A copy-back is served at once.
 exclusives and writes on one line          Monitors change in serialization order, and an exclusive
                                            store passes only on the monitor as the requests before
                                            it left it (see `Exclusives`_).
@@ -888,9 +991,10 @@ eviction      none      back-invalidation of a victim line      4
 scrubber      none      rebuild of a quarantined set            1
 ============  ========  ======================================  ================================
 
-Let ``available`` be the number of free entries minus the entries promised by PCrdGrants whose
-resend has not yet been accepted, and let ``owed_general`` and ``owed_copyback`` count the retries
-of each class that are owed and not yet granted. Owed retries hold up to 4 trackers:
+Let ``available`` be the number of free entries, counting the rebuild tracker as free even while
+a rebuild holds it, minus the entries promised by PCrdGrants whose resend has not yet been
+accepted, and let ``owed_general`` and ``owed_copyback`` count the retries of each class that are
+owed and not yet granted. Owed retries hold up to 4 trackers:
 
 ================================  ==============================================================
 event                             condition
@@ -1444,13 +1548,14 @@ signal of ``u_core_main``   meaning
 ``acc_agent``               its requester
 ``acc_txnid``               its TxnID
 ``rel_valid``               a tracker was released in the previous cycle, including eviction
-                            trackers
+                            trackers and the rebuild tracker
 ``rel_trk``                 the released tracker
 ``core_ready``              the reset sweep has finished
 ==========================  ==============================================================
 
 Acceptance and release are registered core outputs, so they are visible one cycle after the
-event. Sweep and scrub passes and eviction trackers raise no acceptance event. The main core
+event. Sweep and scrub passes, eviction trackers and the rebuild tracker raise no acceptance
+event. The main core
 sees each port input in the cycle it arrives at the slice, and the shadow two cycles later. Every
 outbound port signal, including the AXI valids from the port buffers, is registered after the
 fence, which is why a core output of cycle 5 is at the port in cycle 8.
