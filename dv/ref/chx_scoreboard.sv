@@ -68,6 +68,7 @@ package chx_ref_pkg;
     int     acc_txnid;
     bit     rel;
     int     rel_trk;
+    bit     rel_early;
   } chx_probe_t;
 
   typedef struct {
@@ -614,7 +615,9 @@ package chx_ref_pkg;
         count("passes that missed a quarantined set");
         return pb;
       end
-      if (listed && !quar_pending.exists(key)) entry_unsure.delete(t.line);
+      // only a flit that the broadcast cannot explain shows the entry intact
+      if (listed && !quar_pending.exists(key) && ((pe_match && !pb_match) || pe.memrd))
+        entry_unsure.delete(t.line);
       return pe;
     endfunction
 
@@ -872,13 +875,16 @@ package chx_ref_pkg;
         e.acc_txnid = int'(o.acc_txnid);
         e.rel       = o.rel_valid === 1'b1;
         e.rel_trk   = int'(o.rel_trk);
+        // the agents' answers are judged at the probe cycle itself
+        e.rel_early = e.rel && trk_map.exists(trk_key(k, e.rel_trk)) && trk_map[trk_key(k, e.rel_trk)].resolved &&
+                      !trk_map[trk_key(k, e.rel_trk)].inbound_done();
         probe_q.push_back(e);
       end
       keep.delete();
       foreach (probe_q[i])
         if (probe_q[i].slice == k && probe_q[i].cycle + PROBE_COMPARE_DELAY <= cycle) begin
           e = probe_q[i];
-          if (e.rel) on_release(k, e.rel_trk, e.cycle);
+          if (e.rel) on_release(k, e.rel_trk, e.cycle, e.rel_early);
           if (e.acc) on_accept(k, e.acc_trk, e.acc_agent, e.acc_txnid, e.cycle);
         end else keep.push_back(probe_q[i]);
       probe_q = keep;
@@ -958,7 +964,7 @@ package chx_ref_pkg;
     endfunction
 
     // A release before the agents have answered lets a later request overtake
-    function void on_release(int k, int trk, longint probe_cycle);
+    function void on_release(int k, int trk, longint probe_cycle, bit early);
       int tk = trk_key(k, trk);
       chx_ref_txn t;
       count("releases");
@@ -968,7 +974,7 @@ package chx_ref_pkg;
       end
       t = trk_map[tk];
       t.released = 1;
-      if (t.resolved && !t.inbound_done())
+      if (early || (t.resolved && !t.inbound_done()))
         fail("EARLY_RELEASE", $sformatf("%s released before its agents answered", t.name()));
       else if (t.rebuild) rebuild_done(t, probe_cycle);
     endfunction
@@ -1353,8 +1359,9 @@ package chx_ref_pkg;
         inbound_malformed($sformatf("slice %0d s_rsp op %0d from agent %0d", k, op, agent));
         return;
       end
+      // a flit that matches no tracker is dropped by the slice
       if (!trk_map.exists(tk)) begin
-        fail("UNKNOWN_TXN", $sformatf("slice %0d s_rsp op %0d for idle tracker %0d", k, op, trk));
+        inbound_malformed($sformatf("slice %0d s_rsp op %0d for idle tracker %0d", k, op, trk));
         return;
       end
       t = trk_map[tk];
@@ -1454,7 +1461,7 @@ package chx_ref_pkg;
       crd_dat[k] = take_credit(crd_dat[k], $sformatf("slice %0d s_dat", k));
       count("s_dat beats");
       if (!trk_map.exists(tk) || trk_map[tk].done) begin
-        fail("UNKNOWN_TXN", $sformatf("slice %0d s_dat op %0d for idle tracker %0d", k, op, trk));
+        inbound_malformed($sformatf("slice %0d s_dat op %0d for idle tracker %0d", k, op, trk));
         return;
       end
       t = trk_map[tk];
