@@ -146,36 +146,164 @@
     set_traffic(slice, set, 400);
     drain();
     expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 1);
-    expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 1);
   endtask
 
+  function void hold_rebuild_answers(bit on);
+    foreach (env.cl[a]) env.cl[a].hold_set_snoops = on;
+  endfunction
+
+  // The quarantine table entry of a set: valid, rebuild started
+  task quar_entry(int slice, int set, output bit valid, output bit rebuild);
+    bit [31:0] entry;
+    valid = 0;
+    rebuild = 0;
+    for (int i = 0; i < 4; i++) begin
+      reg_read(slice, 'h100 + 4 * i, entry);
+      if (entry[0] && int'(entry[25:16]) == set) begin
+        valid = 1;
+        rebuild = entry[1];
+      end
+    end
+  endtask
+
+  // The set is empty after its rebuild: a fresh line misses, reads memory and is granted E
+  task expect_rebuilt(int slice, int set, int tag, int agent);
+    line_t x = mk(slice, set, tag);
+    longint unsigned since = chx_log::cycle;
+    bit valid, rebuild;
+    quar_entry(slice, set, valid, rebuild);
+    if (valid) chx_log::error($sformatf("slice %0d set %0d still in the quarantine table", slice, set));
+    wait_txn(env.cl[agent].load(x));
+    expect_eq($sformatf("set %0d: snoops for a fresh line after the rebuild", set), count_snoops(-1, x, -1, since), 0);
+    expect_eq($sformatf("set %0d: memory reads of a fresh line after the rebuild", set), reads_of(x), 1);
+    expect_state(agent, x, `CHX_ST_E);
+  endtask
+
+  // An uncorrectable entry in a set where several clusters hold lines, one
+  // modified and one owned, found under traffic to the set. The rebuild
+  // empties the set while the traffic goes on, and no data is lost.
+  task t_ue_rebuild_traffic();
+    int slice = 2, set = 61;
+    longint unsigned since;
+    cfg.cache_lines = 16;
+    reset_dut();
+    wait_txn(env.cl[0].store(mk(slice, set, 1)));
+    wait_txn(env.cl[1].load(mk(slice, set, 2)));
+    wait_txn(env.cl[2].load(mk(slice, set, 2)));
+    wait_txn(env.cl[3].load(mk(slice, set, 3)));
+    wait_txn(env.cl[4].store(mk(slice, set, 4)));
+    wait_txn(env.cl[5].load(mk(slice, set, 4)));
+    expect_state(0, mk(slice, set, 1), `CHX_ST_M);
+    expect_state(4, mk(slice, set, 4), `CHX_ST_O);
+    since = chx_log::cycle;
+    ecc_arm_array(slice, set, seed % 16, 1, 1);
+    set_traffic(slice, set, 300);
+    drain();
+    expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 1);
+    expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
+    expect_eq("SnpCleanInvSet flits", count_snoops(`CHX_SNP_CLEAN_INV_SET, mk(slice, set, 0), 8'hff, since), 1);
+    expect_rebuilt(slice, set, 12, 6);
+  endtask
+
+  // Two sets quarantined at once. The clusters hold their SnpCleanInvSet
+  // answers, so both sets stay in the table: the first is under rebuild and
+  // parks its reads, the second still broadcasts. Released, they are rebuilt
+  // one after the other.
   task t_ue_two_sets();
     int slice = 0;
-    bit [31:0] entry;
-    bit seen[int];
+    bit valid, rebuild;
+    longint unsigned since, first_set, second_set;
+    chx_txn parked, open_read;
     cfg.cache_lines = 16;
     reset_dut();
     wait_txn(env.cl[0].store(mk(slice, 70, 1)));
     wait_txn(env.cl[1].store(mk(slice, 71, 1)));
+    wait_txn(env.cl[2].load(mk(slice, 70, 2)));
+    wait_txn(env.cl[3].load(mk(slice, 71, 2)));
+    hold_rebuild_answers(1);
+    since = chx_log::cycle;
     ecc_arm_array(slice, 70, seed % 16, 1, 1);
-    note_quarantine(slice, 70);
-    wait_txn(env.cl[2].load(mk(slice, 70, 1)));
+    wait_txn(env.cl[4].load(mk(slice, 70, 1)));
     ecc_arm_array(slice, 71, (seed + 5) % 16, 1, 1);
-    note_quarantine(slice, 71);
-    wait_txn(env.cl[3].load(mk(slice, 71, 1)));
+    wait_txn(env.cl[5].load(mk(slice, 71, 1)));
+    cycles(50);
     expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 2);
+    quar_entry(slice, 70, valid, rebuild);
+    if (!valid || !rebuild) chx_log::error($sformatf("set 70: entry valid %0d, rebuild %0d, expected 1 and 1", valid, rebuild));
+    quar_entry(slice, 71, valid, rebuild);
+    if (!valid || rebuild) chx_log::error($sformatf("set 71: entry valid %0d, rebuild %0d, expected 1 and 0", valid, rebuild));
+
+    // set 71 still broadcasts, a read of set 70 waits for the rebuild
+    open_read = env.io[0].read_once(mk(slice, 71, 6));
+    parked = env.cl[6].load(mk(slice, 70, 6));
+    wait_txn(open_read);
+    if (!broadcast_seen(mk(slice, 71, 6), since)) chx_log::error("no broadcast for a miss in set 71");
+    cycles(200);
+    if (parked.done) chx_log::error("a read of set 70 completed while the set was under rebuild");
+    hold_rebuild_answers(0);
+    wait_txn(parked);
+    drain();
+
+    first_set = 0;
+    second_set = 0;
+    foreach (env.fab.port_log[i])
+      if (env.fab.port_log[i].chan == CH_SNP && env.fab.port_log[i].cycle >= since) begin
+        snp_flit_t s = snp_unpack(env.fab.port_log[i].bits[`CHX_SNP_W-1:0]);
+        if (s.opcode == `CHX_SNP_CLEAN_INV_SET && s.addr == mk(slice, 70, 0) && first_set == 0)
+          first_set = env.fab.port_log[i].cycle;
+        if (s.opcode == `CHX_SNP_CLEAN_INV_SET && s.addr == mk(slice, 71, 0) && second_set == 0)
+          second_set = env.fab.port_log[i].cycle;
+      end
+    if (first_set == 0 || second_set == 0 || second_set < first_set)
+      chx_log::error($sformatf("SnpCleanInvSet of set 70 in cycle %0d and of set 71 in cycle %0d", first_set,
+                               second_set));
+    expect_eq("SnpCleanInvSet flits of set 70", count_snoops(`CHX_SNP_CLEAN_INV_SET, mk(slice, 70, 0), 8'hff, since), 1);
+    expect_eq("SnpCleanInvSet flits of set 71", count_snoops(`CHX_SNP_CLEAN_INV_SET, mk(slice, 71, 0), 8'hff, since), 1);
+    expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
+    expect_rebuilt(slice, 70, 12, 7);
+    expect_rebuilt(slice, 71, 12, 7);
+
     for (int i = 0; i < 4; i++) begin
-      reg_read(slice, 'h100 + 4 * i, entry);
-      if (entry[0]) seen[int'(entry[25:16])] = 1;
-    end
-    if (!seen.exists(70) || !seen.exists(71) || seen.size() != 2)
-      chx_log::error($sformatf("quarantine table holds %0d sets, expected 70 and 71", seen.size()));
-    for (int i = 0; i < 6; i++) begin
       set_traffic(slice, 70, 20);
       set_traffic(slice, 71, 20);
     end
     drain();
     expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 2);
+  endtask
+
+  // A fifth quarantined set with four rebuilds held is a fatal fault
+  task t_quar_overflow_safe_state();
+    int slice = 3;
+    longint unsigned fault_at = 0;
+    chx_txn t;
+    fault_expected = 1;
+    errors_allowed = 1;
+    data_check = 0;
+    if (env.sb != null) env.sb.allow_fault_completions(1);
+    reset_dut();
+    hold_rebuild_answers(1);
+    for (int i = 0; i < 4; i++) begin
+      ecc_arm_array(slice, 100 + i, (seed + i) % 16, 1, 1);
+      wait_txn(env.cl[i].load(mk(slice, 100 + i, 1)));
+    end
+    cycles(20);
+    expect_reg("STATUS.QUAR_COUNT with four sets", slice, 'h00c, 4, 3, 4);
+    expect_reg("STATUS.FAULT with four sets", slice, 'h00c, 2, 1, 0);
+    ecc_arm_array(slice, 104, seed % 16, 1, 1);
+    t = env.cl[4].load(mk(slice, 104, 1));
+    for (int n = 0; n < 100 && fault_at == 0; n++) begin
+      cycles(1);
+      if (env.vif[slice].fault) fault_at = chx_log::cycle;
+    end
+    if (fault_at == 0) chx_log::error("no fault line after a fifth quarantined set");
+    wait_txn(t);
+    if (t.err != `CHX_ERR_FAULT) chx_log::error($sformatf("read of the fifth set ended with status %0d", t.err));
+    expect_reg("STATUS.FENCE", slice, 'h00c, 1, 1, 1);
+    expect_reg("FAULT_CAUSE.SEEN", slice, 'h010, 0, 4, 4'b1000);
+    expect_reg("FAULT_CAUSE.FIRST", slice, 'h010, 8, 4, 4'b1000);
+    for (int k = 0; k < 4; k++)
+      if (k != slice && env.vif[k].fault) chx_log::error($sformatf("fault line of slice %0d", k));
+    hold_rebuild_answers(0);
   endtask
 
   // Clean, corrected and uncorrectable lookups, misses and hits, all at 8 cycles
@@ -200,6 +328,72 @@
     end
     expect_reg("CE_COUNT", slice, 'h0c0, 0, 32, 2);
     expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 2);
+  endtask
+
+  // Sixteen lines fill a set and a seventeenth evicts a victim, first with a
+  // clean row, then with one corrected bit in each way in turn, once a tag bit
+  // and once the presence bit of cluster 3, which holds nothing. One round
+  // corrects the victim's own way, and every round must evict the same line
+  // from its real holder with the allocation's read at 8 cycles.
+  task t_ecc_victim_ce();
+    int slice = 1, set = 33;
+    int holders[7] = '{0, 1, 2, 4, 5, 6, 7};
+    line_t victim0 = '0;
+    for (int round = 0; round <= 32; round++) begin
+      line_t x = mk(slice, set, 17);
+      line_t victim = '0;
+      int way = (round + 15) % 16;
+      int kind = (round - 1) / 16;
+      longint unsigned since;
+      reset_dut();
+      for (int tag = 1; tag <= 16; tag++) wait_txn(env.cl[holders[tag % 7]].load(mk(slice, set, tag)));
+      if (round > 0) ecc_arm_array(slice, set, way, 0, 1, kind == 0 ? 3 : 25);
+      since = chx_log::cycle;
+      wait_txn(env.cl[3].load(x));
+      cycles(40);
+      foreach (env.fab.port_log[i])
+        if (env.fab.port_log[i].chan == CH_SNP && env.fab.port_log[i].cycle >= since) begin
+          snp_flit_t s = snp_unpack(env.fab.port_log[i].bits[`CHX_SNP_W-1:0]);
+          if (s.opcode == `CHX_SNP_CLEAN_INV) victim = s.addr;
+        end
+      if (round == 0) victim0 = victim;
+      else if (victim != victim0)
+        chx_log::error($sformatf("way %0d, %s bit: victim %h, clean row evicts %h", way, kind == 0 ? "tag" : "presence",
+                                 victim, victim0));
+      if (victim == '0) chx_log::error($sformatf("round %0d: no back-invalidation", round));
+      expect_eq($sformatf("round %0d: allocation latency", round), env.mon.lat_of.exists(x) ? env.mon.lat_of[x] : 0, 8);
+      expect_reg($sformatf("round %0d: CE_COUNT", round), slice, 'h0c0, 0, 32, round > 0 ? 1 : 0);
+      expect_reg($sformatf("round %0d: UE_COUNT", round), slice, 'h0c4, 0, 32, 0);
+    end
+  endtask
+
+  // The back-to-back same-set passes of deferred_write_read2, with one
+  // corrected bit in the row before each round: on odd rounds in the read of
+  // the round's first pass, on even rounds in the first row write, which the
+  // next pass two cycles later must take from the pending rows.
+  task t_deferred_write_read2_ce();
+    chx_txn t[$];
+    bit [31:0] ce;
+    int reads = 0;
+    reset_dut();
+    for (int round = 0; round < 8; round++) begin
+      ecc_arm_array(0, 5, (round * 3) % 16, 0, round % 2, (round * 5) % 35);
+      if (round % 2) reads++;
+      for (int a = 0; a < 8; a++) t.push_back(env.cl[a].load(mk(0, 5, 200 + round * 8 + a)));
+      foreach (t[i]) wait_txn(t[i]);
+      t.delete();
+      for (int a = 0; a < 8; a++) t.push_back(env.cl[(a + 1) % 8].store(mk(0, 5, 200 + round * 8 + a)));
+      foreach (t[i]) wait_txn(t[i]);
+      t.delete();
+      for (int a = 0; a < 8; a++) expect_state(a, mk(0, 5, 200 + round * 8 + a), `CHX_ST_I);
+      for (int a = 0; a < 8; a++) t.push_back(env.cl[(a + 1) % 8].evict(mk(0, 5, 200 + round * 8 + a)));
+      foreach (t[i]) wait_txn(t[i]);
+      t.delete();
+    end
+    reg_read(0, 'h0c0, ce);
+    chx_log::info($sformatf("corrected errors reported: %0d of 8 injected, %0d on a read", ce, reads));
+    if (ce < reads || ce > 8) chx_log::error($sformatf("CE_COUNT %0d, expected %0d to 8", ce, reads));
+    expect_reg("UE_COUNT", 0, 'h0c4, 0, 32, 0);
   endtask
 
   // A corrected entry is written back, so a second read of the set finds it clean

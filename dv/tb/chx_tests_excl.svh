@@ -245,6 +245,10 @@
       "ue_then_readunique":       t_ue_then_readunique();
       "ue_set_traffic":           t_ue_set_traffic();
       "ue_two_sets":              t_ue_two_sets();
+      "ue_rebuild_traffic":       t_ue_rebuild_traffic();
+      "quar_overflow_safe_state": t_quar_overflow_safe_state();
+      "ecc_victim_ce":            t_ecc_victim_ce();
+      "deferred_write_read2_ce":  t_deferred_write_read2_ce();
       "ecc_latency":              t_ecc_latency();
       "ce_writeback":             t_ce_writeback();
       "scrub_ce":                 t_scrub_ce();
