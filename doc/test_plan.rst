@@ -233,57 +233,88 @@ value that another agent had already stored. A cluster whose store fails keeps i
 The tag-error tests inject bit flips with the array test of the fault-injection registers over
 APB, because the specification names no tag-RAM observation point. The way that holds a line is
 free, so a test that needs the error in the line's own way repeats its scenario from reset with
-the next way until a round shows the broadcast that a lost entry causes. The scoreboard checks
-the passes of a quarantined set loosely and still checks every value read and the final memory
-and cache contents.
+the next way until a round shows the broadcast that a lost entry causes.
 
-======================  ======================================  ======================================
-test                    what it does                            checks
-======================  ======================================  ======================================
-excl_race               Clusters 1 and 2 read a line            exactly one EXOK and one EXFAIL, the
-                        exclusively and send their exclusive    winner in M and the loser in I, one
-                        CleanUniques in one cycle, then two     memory write for the I/O pair
-                        I/O agents do the same with ReadOnce
-                        and WriteUnique.
-excl_intervening_write  A cluster store, an I/O write and a     EXFAIL after each intervening write,
-                        cluster ReadUnique between an           no memory write for a failed store,
-                        exclusive read and its store, and one   EXOK for the clean pair
-                        clean pair.
-excl_two_slices         Exclusive pairs of one agent in two     monitors of different slices are
-                        slices at once, with a store by         independent
-                        another cluster in one of them.
-excl_backinv            An I/O pair around the back-            the monitor survives a back-
-                        invalidation of its line, and a         invalidation and the I/O store passes
-                        cluster exclusive CleanUnique sent
-                        while the SnpCleanInvalid of its line
-                        is unanswered.
-excl_silent_store       Design review row 5: an exclusive       SnpSharedFwd, not SnpOnceFwd, to the E
-                        ReadOnce of a line held E (and one      or M holder, which ends S or O, its
-                        held M), then the holder's store races  store is a CleanUnique, no lost store
-                        the exclusive WriteUnique.
-ue_own_pass             Cluster 1 holds a line M, the read of   cluster 0 gets cluster 1's counter, no
-                        cluster 0 finds two flipped bits in     memory read, broadcast to clusters 1
-                        the line's own way.                     to 7, UE_COUNT, UE_LOG, QUAR_COUNT
-ue_then_readunique      Design review row 8: two flipped bits   acceptances two cycles apart, no stale
-                        found by a ReadOnce of another line in  sharer, SnpUniqueFwd broadcast when
-                        the set of a line shared by clusters 1  the bad way was the line's own
-                        and 2, and a ReadUnique of that line
-                        from cluster 3 two cycles later.
-ue_set_traffic          Two flipped bits in a set where five    no data lost under random traffic
-                        clusters hold lines, one of them M,     from all twelve agents before and
-                        under traffic to that set.              after the error
-ue_two_sets             Two sets of one slice quarantined one   QUAR_COUNT 2, both sets in the table,
-                        after the other, then traffic to both.  no data lost
-ecc_latency             Misses and hits with a clean, a         first snoop or AR 8 cycles after
-                        corrected and an uncorrectable lookup.  acceptance in all six cases
-ce_writeback            One flipped bit stored in a row, then   CE_COUNT 1 after the first read and
-                        two reads of the set.                   still 1 after the second, CE_LOG
-scrub_ce                One flipped bit stored in a row, the    CE_COUNT 1 after the walk and no new
-                        scrubber enabled with an interval of    error on a later read
-                        one cycle.
-scrub_ue                Two flipped bits stored in the way of   set quarantined before any request
-                        an M line, the scrubber enabled.        reads it, then the line's value read
-======================  ======================================  ======================================
+The scoreboard follows the array injections armed over APB. After a double-bit injection the set
+is a suspect, and every line it lists may have lost its way. Until a broadcast shows the
+quarantine, a miss may read memory or broadcast. From then on a miss must broadcast to every
+cluster but the requester, at most one cluster may answer SnpRespFwded, and a forward that is not
+made means a memory read once all answers are in. A listed line is checked against its entry
+unless its first snoop is the broadcast, which shows that its way was the one dropped. The
+rebuild ends at the release of the rebuild tracker, and from then the set is empty and checked
+as any other. A request of the set that runs between SnpCleanInvSet and that release, a
+SnpCleanInvSet sent while a transaction other than a copy-back holds a line of the set, and a
+cluster that answers it while still holding a line of the set are failures.
+
+========================  ======================================  ======================================
+test                      what it does                            checks
+========================  ======================================  ======================================
+excl_race                 Clusters 1 and 2 read a line            exactly one EXOK and one EXFAIL, the
+                          exclusively and send their exclusive    winner in M and the loser in I, one
+                          CleanUniques in one cycle, then two     memory write for the I/O pair
+                          I/O agents do the same with ReadOnce
+                          and WriteUnique.
+excl_intervening_write    A cluster store, an I/O write and a     EXFAIL after each intervening write,
+                          cluster ReadUnique between an           no memory write for a failed store,
+                          exclusive read and its store, and one   EXOK for the clean pair
+                          clean pair.
+excl_two_slices           Exclusive pairs of one agent in two     monitors of different slices are
+                          slices at once, with a store by         independent
+                          another cluster in one of them.
+excl_backinv              An I/O pair around the back-            the monitor survives a back-
+                          invalidation of its line, and a         invalidation and the I/O store passes
+                          cluster exclusive CleanUnique sent
+                          while the SnpCleanInvalid of its line
+                          is unanswered.
+excl_silent_store         Design review row 5: an exclusive       SnpSharedFwd, not SnpOnceFwd, to the E
+                          ReadOnce of a line held E (and one      or M holder, which ends S or O, its
+                          held M), then the holder's store races  store is a CleanUnique, no lost store
+                          the exclusive WriteUnique.
+ue_own_pass               Cluster 1 holds a line M, the read of   cluster 0 gets cluster 1's counter, no
+                          cluster 0 finds two flipped bits in     memory read, broadcast to clusters 1
+                          the line's own way.                     to 7, UE_COUNT, UE_LOG, QUAR_COUNT
+ue_then_readunique        Design review row 8: two flipped bits   acceptances two cycles apart, no stale
+                          found by a ReadOnce of another line in  sharer, SnpUniqueFwd broadcast when
+                          the set of a line shared by clusters 1  the bad way was the line's own
+                          and 2, and a ReadUnique of that line
+                          from cluster 3 two cycles later.
+ue_set_traffic            Two flipped bits in a set where five    no data lost under random traffic
+                          clusters hold lines, one of them M,     from all twelve agents before and
+                          under traffic to that set.              after the error
+ue_rebuild_traffic        Two flipped bits in a set where six     no data lost, one SnpCleanInvSet, the
+                          clusters hold lines (one M, one O),     rebuild rules of the scoreboard,
+                          found under traffic from all twelve     QUAR_COUNT 0 at the end and a fresh
+                          agents, which goes on through the       line of the set read from memory in E
+                          rebuild.
+ue_two_sets               Two sets of one slice quarantined one   QUAR_COUNT 2, REBUILD set only for the
+                          after the other while the clusters      first, a miss in the second broadcast,
+                          hold their SnpCleanInvSet answers,      a read of the first parked until the
+                          then released, then traffic to both.    answers come, the two rebuilds in
+                                                                  order, both sets empty afterwards
+quar_overflow_safe_state  Four sets quarantined with their        fault line, FENCE, FAULT_CAUSE SEEN
+                          rebuilds held, then a fifth             and FIRST both quarantine overflow,
+                          uncorrectable set.                      error completion for the fifth read,
+                                                                  no other slice faults
+ecc_latency               Misses and hits with a clean, a         first snoop or AR 8 cycles after
+                          corrected and an uncorrectable lookup.  acceptance in all six cases
+ce_writeback              One flipped bit stored in a row, then   CE_COUNT 1 after the first read and
+                          two reads of the set.                   still 1 after the second, CE_LOG
+scrub_ce                  One flipped bit stored in a row, the    CE_COUNT 1 after the walk and no new
+                          scrubber enabled with an interval of    error on a later read
+                          one cycle.
+scrub_ue                  Two flipped bits stored in the way of   set quarantined before any request
+                          an M line, the scrubber enabled.        reads it, then the line's value read
+ecc_victim_ce             A full set and a seventeenth            the same victim as with a clean row,
+                          allocation, repeated from reset with    its real holder only, first AR at 8
+                          one flipped tag bit and then one        cycles, CE_COUNT 1 and UE_COUNT 0 in
+                          flipped presence bit in each way in     every round
+                          turn.
+deferred_write_read2_ce   The passes of deferred_write_read2,     every line still found by its
+                          with one flipped bit per round in the   ReadUnique, CE_COUNT at least the
+                          first row write (read two cycles later  number of read rounds, UE_COUNT 0
+                          from the pending rows) or in the first
+                          read.
+========================  ======================================  ======================================
 
 Corner cases
 ------------
@@ -294,10 +325,12 @@ The requirements name five corner cases. Each has a directed test.
 corner case of the requirements                           test
 ========================================================  ============================================
 a back-invalidation racing a write-back of the same line  backinv_writeback_race, random_mix
-a corrected error on the chosen victim way                the victim cases of test-sf-pipe
+a corrected error on the chosen victim way                ecc_victim_ce, the victim cases of
+                                                          test-sf-pipe
 a divergence in the cycle of a retry-credit grant         divergence_at_grant_hit (known failure),
                                                           inject_pipe in test-lockstep
-a deferred write to a set that is read two cycles later   deferred_write_read2
+a deferred write to a set that is read two cycles later   deferred_write_read2,
+                                                          deferred_write_read2_ce
 reset released while the shadow's delay line holds X      reset_x_no_false_divergence
 ========================================================  ============================================
 

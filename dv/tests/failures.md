@@ -8,26 +8,20 @@ are from one run of the whole list on the final build (`make test-top`).
   throughput_allread 0.763, throughput_owned 0.709, against 0.85 (interface specification,
   Pipeline and latency). Every pass in these runs measured 8 cycles. See the stage I table below.
 - Core checkers after the safe state. fault_safe_force seed 1 (cycle 5135, slice 0),
-  fault_safe_random seeds 5 and 6 (cycles 12519 and 3655, slice 3) and divergence_at_grant_hit
-  seed 1 (cycle 7367, slice 0): `a_rsp_credit_wrap` or `a_dat_credit_wrap` of the main core's snoop
+  fault_safe_random seeds 1, 2, 3, 5 and 6 (cycles 7021 slice 0, 18185 slice 3, 9919 slice 0,
+  12519 slice 3 and 3655 slice 3) and divergence_at_grant_hit seed 1 (cycle 7367, slice 0): `a_rsp_credit_wrap` or `a_dat_credit_wrap` of the main core's snoop
   unit fires some cycles after the divergence. The fenced cores keep running and their credit
   counters are no longer fed, so these checkers should be disabled once the slice is fenced.
   Expected: no checker fires. Seen: the simulation stops at the assertion.
-- Acceptance seen twice around a divergence. fault_safe_random seeds 1, 2 and 3 (cycles 3463,
-  4006 and 4914): the scoreboard sees a request accepted again on a second tracker near the
-  divergence and reports ACCEPT. Not yet settled whether the probe or the scoreboard is wrong.
 - Shadow-input force off the grant cycle. divergence_at_grant seed 1, cycle 2417: outputs are
   active in cycle c+2. The corner case is hit by divergence_at_grant_hit with the pipeline
   injection, and by `inject_pipe` in `test-lockstep`.
-- Exclusive CleanUnique never completes. excl_race (cycle 2000, slice 0, agent 2, line 0x5050),
-  excl_intervening_write (cycle 2405, slice 3) and excl_backinv (cycle 6023, slice 2): an exclusive
-  CleanUnique gets no final response the scoreboard accepts. Expected: Comp with EXOK or EXFAIL and
-  the CompAck (interface specification, Exclusives).
-- Quarantined sets checked too strictly. inj_array_double_write (cycle 1459, slice 3) and regs_irq
-  (cycle 1512, slice 2): after a double-bit injection the node broadcasts a forwarding snoop to
-  every cluster, as specified, and the scoreboard reports SNP_TARGET. ecc_latency (cycle 1826),
-  ue_set_traffic (cycle 1796), ue_then_readunique (cycle 1229) and ue_two_sets (cycle 1412):
-  the scoreboard reports "forward refused" for a read in a quarantined set.
+- No set rebuild. ue_two_sets seed 1 (cycle 1728, slice 0): with the SnpCleanInvSet answers
+  held, QUAR_ENTRY of set 70 shows REBUILD clear and a ReadShared of set 70 completes instead of
+  waiting, and no SnpCleanInvSet is ever sent. ue_rebuild_traffic seeds 1 and 2 (cycles 3626 and
+  4014, slice 2): after the traffic QUAR_COUNT is still 1, no SnpCleanInvSet was sent and a fresh
+  line of the set is still broadcast. Expected: the rebuild steps of the interface specification,
+  section Set rebuild. The design under test has no rebuild yet.
 - Register cases. regs_logs_counters, seed 1, cycle 1195, slice 1: AXI_LOG reads 0x21 where the
   register model expects 0x23. regs_pslverr, seed 1, cycle 1044, slice 0: a write to unmapped
   offset 0x01C completes without PSLVERR (the register unit test sees PSLVERR for the same
