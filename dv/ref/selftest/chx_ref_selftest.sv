@@ -679,6 +679,72 @@ module chx_ref_selftest;
     check("Comp without FAULT after a malformed beat caught", sb.tag_errors("MISSED_FAULT") > missed_before);
   endtask
 
+  // ------------------------------------------------------------------
+  // quarantined sets
+
+  // ReadShared of agent 2 that misses a quarantined set: SnpSharedFwd to every
+  // other cluster, answered by the holders given in fwd_from (SnpRespFwded) and
+  // SnpResp from the rest, then memory if nobody forwarded
+  task automatic broadcast_read(chx_line_t q, int trk, bit [7:0] fwd_from, chx_data_t vq);
+    int lane = 0;
+    req(`CHX_OP_READ_SHARED, 2, 3, q);
+    tick(2);
+    accept(trk, 2, 3);
+    tick(7);
+    snoop(`CHX_SNP_SHARED_FWD, 8'hfb, trk, 2, 3, q);
+    tick(3);
+    for (int a = 0; a < 8; a++) begin
+      if (a == 2) continue;
+      agent_rsp(lane, fwd_from[a] ? `CHX_RSP_SNP_RESP_FWDED : `CHX_RSP_SNP_RESP, a, trk,
+                fwd_from[a] ? `CHX_ST_S : `CHX_ST_I);
+      lane++;
+      if (lane == 2) begin
+        lane = 0;
+        tick();
+      end
+    end
+    tick(2);
+    if (fwd_from == 0) begin
+      ar(6, q);
+      tick(6);
+      r(6, 0, vq);
+      tick();
+      r(6, 1, vq);
+      tick(2);
+      home_data(2, 3, trk, `CHX_ST_S, 0, vq);
+      tick();
+      home_data(2, 3, trk, `CHX_ST_S, 1, vq);
+      tick(2);
+    end
+    sb.cache_state_changed(2, q, `CHX_ST_S);
+    sb.load_done(2, q, vq);
+    agent_rsp(0, `CHX_RSP_COMP_ACK, 2, trk);
+    tick(3);
+  endtask
+
+  task automatic quarantined_sets();
+    chx_line_t q = 34'h0000_0b40;
+    chx_data_t vq = line_value(9, 2);
+    int errors_before, target_before, field_before;
+
+    restart();
+    sb.quarantine(0, int'(q[11:2]), 1);
+    errors_before = sb.errors;
+    broadcast_read(q, 20, 8'h00, vq);
+    check("quarantined miss broadcast and read from memory passes", sb.errors == errors_before);
+
+    restart();
+    target_before = sb.tag_errors("SNP_TARGET");
+    broadcast_read(q, 21, 8'h00, vq);
+    check("broadcast with no injection caught", sb.tag_errors("SNP_TARGET") > target_before);
+
+    restart();
+    sb.quarantine(0, int'(q[11:2]), 1);
+    field_before = sb.tag_errors("FIELD");
+    broadcast_read(q, 22, 8'h22, vq);
+    check("two forwards on one broadcast caught", sb.tag_errors("FIELD") > field_before);
+  endtask
+
   initial begin
     rst_n = 0;
     idle_inputs();
@@ -695,6 +761,7 @@ module chx_ref_selftest;
     snoop_without_credit();
     early_second_phase();
     malformed_write_beat();
+    quarantined_sets();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference scoreboard self-test failed");
