@@ -11,8 +11,11 @@ seeds, with the bound SystemVerilog checkers enabled.
 
 The scoreboard checks every flit that leaves the node against a transaction-level model of the
 directory, written from the interface specification alone. The model orders the transactions to
-one line by their last acceptance at the probe, so it needs no cycle timing. Every test also
-checks these, whatever it does:
+one line by their last acceptance at the probe, so it needs no cycle timing. The probe is an
+output of the main core, which a pipeline injection can corrupt, so the scoreboard uses a probe
+event only two cycles later, once the event has passed the comparator, and drops every event
+still waiting when ``u_lockstep.divergence`` rises. Every test also checks these, whatever it
+does:
 
 * Every read returns the value of the latest write in serialization order, and at the end every
   cache and memory agree with the model.
