@@ -32,6 +32,7 @@ class chx_monitor;
   bit              ar_was_valid[4];
   longint unsigned lat_of[line_t];     // latest judged pass of each line
   longint unsigned acc_of[line_t];     // latest acceptance of each line
+  longint unsigned rel_cycles[4][int][$];  // release events of each tracker
 
   // throughput window
   longint unsigned win_start, win_end;
@@ -48,6 +49,7 @@ class chx_monitor;
   function void reset();
     lat_of.delete();
     acc_of.delete();
+    foreach (rel_cycles[k]) rel_cycles[k].delete();
     for (int k = 0; k < 4; k++) begin
       req_line[k].delete();
       live[k].delete();
@@ -138,6 +140,7 @@ class chx_monitor;
 
       // acceptance is reported one cycle after issue
       if (obs[k].rel_valid) begin
+        rel_cycles[k][int'(obs[k].rel_trk)].push_back(chx_log::cycle);
         if (pass[k][obs[k].rel_trk].valid) judge(k, int'(obs[k].rel_trk));
         if (trk_busy[k][obs[k].rel_trk]) trk_count[k]--;
         trk_busy[k][obs[k].rel_trk] = 0;

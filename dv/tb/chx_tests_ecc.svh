@@ -257,6 +257,7 @@
     if (first_set == 0 || second_set == 0 || second_set < first_set)
       chx_log::error($sformatf("SnpCleanInvSet of set 70 in cycle %0d and of set 71 in cycle %0d", first_set,
                                second_set));
+    rebuild_release_gaps(slice, since);
     expect_eq("SnpCleanInvSet flits of set 70", count_snoops(`CHX_SNP_CLEAN_INV_SET, mk(slice, 70, 0), 8'hff, since), 1);
     expect_eq("SnpCleanInvSet flits of set 71", count_snoops(`CHX_SNP_CLEAN_INV_SET, mk(slice, 71, 0), 8'hff, since), 1);
     expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
@@ -270,6 +271,43 @@
     drain();
     expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 2);
   endtask
+
+  // In a quiet slice the rebuild tracker is released 5 to 16 cycles after the
+  // eighth SnpCleanInvSet answer reaches the slice. The port log has the answer
+  // one cycle before the slice takes it and the probe shows the release one
+  // cycle after it happens, so the bounds allow one cycle each way.
+  function void rebuild_release_gaps(int slice, longint unsigned since);
+    int rebuild_trk = `CHX_NUM_TRK - 1;
+    longint unsigned answers[$];
+    bit open = 0;
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      if (e.slice != slice || e.cycle < since) continue;
+      if (e.chan == CH_SNP) begin
+        snp_flit_t s = snp_unpack(e.bits[`CHX_SNP_W-1:0]);
+        if (s.opcode == `CHX_SNP_CLEAN_INV_SET) begin
+          open = 1;
+          answers.delete();
+        end
+      end else if (e.chan == CH_RSP && open) begin
+        rsp_flit_t r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+        if (r.opcode == `CHX_RSP_SNP_RESP && int'(r.txnid) == rebuild_trk) answers.push_back(e.cycle);
+        if (answers.size() == 8) begin
+          longint unsigned release_at = 0;
+          open = 0;
+          if (env.mon.rel_cycles[slice].exists(rebuild_trk))
+            foreach (env.mon.rel_cycles[slice][rebuild_trk][j])
+              if (release_at == 0 && env.mon.rel_cycles[slice][rebuild_trk][j] > answers[7])
+                release_at = env.mon.rel_cycles[slice][rebuild_trk][j];
+          chx_log::info($sformatf("rebuild: eighth answer in cycle %0d, release seen in cycle %0d", answers[7],
+                                  release_at));
+          if (release_at == 0 || release_at < answers[7] + 5 || release_at > answers[7] + 18)
+            chx_log::error($sformatf("rebuild release seen in cycle %0d after the eighth answer in cycle %0d",
+                                     release_at, answers[7]));
+        end
+      end
+    end
+  endfunction
 
   // A fifth quarantined set with four rebuilds held is a fatal fault
   task t_quar_overflow_safe_state();
