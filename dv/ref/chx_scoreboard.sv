@@ -1074,6 +1074,9 @@ package chx_ref_pkg;
         if (!set_suspect(slice_set(line)))
           fail("SNP_TARGET", $sformatf("SnpCleanInvSet to set of %h, which is not quarantined", line));
         if (tgt != '1) fail("SNP_TARGET", $sformatf("SnpCleanInvSet to the set of %h targets %02h", line, tgt));
+        if (trk != num_trk - 1 || f[`CHX_SNP_FWDID] != 0 || f[`CHX_SNP_FWDTXNID] != 0 || line[`CHX_LINE_TAG] != 0)
+          fail("FIELD", $sformatf("SnpCleanInvSet trk %0d FWDID %0d FWDTXNID %0d line %h", trk, f[`CHX_SNP_FWDID],
+                                  f[`CHX_SNP_FWDTXNID], line));
         rebuild_quiet_check(k, line);
         rebuild_run[slice_set(line)] = 1;
         t = new;
