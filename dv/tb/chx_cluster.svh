@@ -21,7 +21,8 @@ class chx_cluster extends chx_agent;
   snp_item_t   snp_q[$];
   snp_flit_t   pending_set[$];
   bit          hold_snoops;    // answer nothing until released
-  bit          hold_set_snoops;  // keep SnpCleanInvSet unanswered until released
+  bit          hold_set_snoops;  // leave SnpCleanInvSet untouched until released
+  snp_flit_t   held_set[$];
   bit          hold_wb_data;   // keep WriteBack data until released
   wb_send_t    held_wb[$];
 
@@ -35,6 +36,7 @@ class chx_cluster extends chx_agent;
     wbb.delete();
     snp_q.delete();
     pending_set.delete();
+    held_set.delete();
     held_wb.delete();
     hold_snoops = 0;
     hold_set_snoops = 0;
@@ -302,7 +304,8 @@ class chx_cluster extends chx_agent;
       `CHX_SNP_ONCE_FWD: if (st != `CHX_ST_I) fwd_state = `CHX_ST_I;
       `CHX_SNP_INVALID, `CHX_SNP_CLEAN_INV: new_st = `CHX_ST_I;
       `CHX_SNP_CLEAN_INV_SET: begin
-        flush_set(s);
+        if (hold_set_snoops) held_set.push_back(s);
+        else flush_set(s);
         return;
       end
       default: chx_log::error($sformatf("agent %0d snoop opcode %0d", id, s.opcode));
@@ -368,7 +371,7 @@ class chx_cluster extends chx_agent;
 
   // Every copy-back of the set is done at the cluster: Comp in, or CompDBIDResp in and data sent
   function bit set_flushed(snp_flit_t s);
-    if (hold_set_snoops || held_wb.size() > 0) return 0;
+    if (held_wb.size() > 0) return 0;
     foreach (txns[id])
       if (in_set(txns[id].line, s.addr) && (txns[id].op == `CHX_OP_WRITE_BACK || txns[id].op == `CHX_OP_EVICT))
         return 0;
@@ -386,6 +389,7 @@ class chx_cluster extends chx_agent;
       snp_item_t item = snp_q.pop_front();
       answer(item.slice, item.snp);
     end
+    while (!hold_set_snoops && held_set.size() > 0) flush_set(held_set.pop_front());
     while (pending_set.size() > 0 && set_flushed(pending_set[0])) begin
       snp_flit_t s = pending_set.pop_front();
       fab.send_rsp(slice_of(s.addr), '{opcode: `CHX_RSP_SNP_RESP, agent: 4'(id), txnid: s.txnid, default: 0});

@@ -17,7 +17,18 @@
     cycles(2);
   endtask
 
-  // The scoreboard checks passes of a quarantined set loosely
+  // The clusters leave SnpCleanInvSet untouched while held, so a quarantined
+  // set stays in the table with its lines where they are
+  function void hold_rebuild_answers(bit on);
+    foreach (env.cl[a]) env.cl[a].hold_set_snoops = on;
+  endfunction
+
+  task release_rebuilds();
+    hold_rebuild_answers(0);
+    cycles(300);
+  endtask
+
+  // The scoreboard follows double-bit injections from APB as well
   function void note_quarantine(int slice, int set);
     if (env.sb != null) env.sb.quarantine(slice, set, 1);
   endfunction
@@ -51,6 +62,7 @@
     bit own = 0;
     for (int way = 0; way < 16 && !own; way++) begin
       reset_dut();
+      hold_rebuild_answers(1);
       wait_txn(env.cl[1].store(x));
       value = counter_of(env.cl[1].cache[x].data);
       ecc_arm_array(1, 40, way, 1, 1);
@@ -71,12 +83,15 @@
         expect_eq("broadcast targets", snoop_targets(`CHX_SNP_SHARED_FWD, x, since), 8'hfe);
         chx_log::info($sformatf("line %h sits in way %0d", x, way));
       end
+      release_rebuilds();
     end
     if (!own) chx_log::error("no round corrupted the line's own way");
   endtask
 
   // Design review row 8: a ReadUnique two cycles after the pass that found the
-  // shared line's way uncorrectable leaves no stale sharer
+  // shared line's way uncorrectable leaves no stale sharer. Set 51 is
+  // quarantined first and its rebuild held, so the rebuild tracker is busy and
+  // set 50 is quarantined without being rebuilt, its ReadUnique not parked.
   task t_ue_then_readunique();
     line_t  x = mk(2, 50, 3);
     line_t  y = mk(2, 50, 4);
@@ -85,6 +100,9 @@
     bit own = 0;
     for (int way = 0; way < 16 && !own; way++) begin
       reset_dut();
+      hold_rebuild_answers(1);
+      ecc_arm_array(2, 51, way, 1, 1);
+      wait_txn(env.cl[0].load(mk(2, 51, 1)));
       wait_txn(env.cl[1].load(x));
       wait_txn(env.cl[2].load(x));
       ecc_arm_array(2, 50, way, 1, 1);
@@ -103,6 +121,7 @@
         own = 1;
         expect_eq("SnpUniqueFwd targets", snoop_targets(`CHX_SNP_UNIQUE_FWD, x, since), 8'hf7);
       end
+      release_rebuilds();
     end
     if (!own) chx_log::error("no round corrupted the shared line's way");
   endtask
@@ -147,10 +166,6 @@
     drain();
     expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 1);
   endtask
-
-  function void hold_rebuild_answers(bit on);
-    foreach (env.cl[a]) env.cl[a].hold_set_snoops = on;
-  endfunction
 
   // The quarantine table entry of a set: valid, rebuild started
   task quar_entry(int slice, int set, output bit valid, output bit rebuild);
@@ -341,7 +356,7 @@
     expect_reg("FAULT_CAUSE.FIRST", slice, 'h010, 8, 4, 4'b1000);
     for (int k = 0; k < 4; k++)
       if (k != slice && env.vif[k].fault) chx_log::error($sformatf("fault line of slice %0d", k));
-    hold_rebuild_answers(0);
+    release_rebuilds();
   endtask
 
   // Clean, corrected and uncorrectable lookups, misses and hits, all at 8 cycles
@@ -477,6 +492,7 @@
     chx_txn t;
     longint unsigned value;
     reset_dut();
+    hold_rebuild_answers(1);
     ecc_arm_array(slice, set, seed % 16, 1, 0);
     wait_txn(env.cl[0].store(x));
     value = counter_of(env.cl[0].cache[x].data);
@@ -485,6 +501,7 @@
     cycles(3000);
     expect_reg("STATUS.QUAR_COUNT after the walk", slice, 'h00c, 4, 3, 1);
     expect_reg("UE_COUNT after the walk", slice, 'h0c4, 0, 32, 1);
+    release_rebuilds();
     t = env.cl[1].load(x);
     wait_txn(t);
     expect_eq("counter read after the walk", counter_of(t.data), value);
