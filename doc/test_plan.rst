@@ -280,7 +280,9 @@ ue_then_readunique        Design review row 8: two flipped bits   acceptances tw
                           found by a ReadOnce of another line in  sharer, SnpUniqueFwd broadcast when
                           the set of a line shared by clusters 1  the bad way was the line's own
                           and 2, and a ReadUnique of that line
-                          from cluster 3 two cycles later.
+                          from cluster 3 two cycles later, while
+                          the held rebuild of another set keeps
+                          the rebuild tracker busy.
 ue_set_traffic            Two flipped bits in a set where five    no data lost under random traffic
                           clusters hold lines, one of them M,     from all twelve agents before and
                           under traffic to that set.              after the error
