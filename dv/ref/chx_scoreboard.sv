@@ -1079,6 +1079,7 @@ package chx_ref_pkg;
                                   f[`CHX_SNP_FWDTXNID], line));
         rebuild_quiet_check(k, line);
         rebuild_run[slice_set(line)] = 1;
+        quarantine_seen(slice_set(line));
         t = new;
         t.serial = ++serial;
         t.slice = k;
