@@ -146,10 +146,17 @@ class chx_env;
     return n;
   endfunction
 
+  // The stall is counted from the later of the last port activity and the end of the last idle
+  // spell, so a request issued after a long quiet period is not taken for a hang
   function void watchdog();
     longint unsigned last = fab.last_activity;
     foreach (mem[k]) if (mem[k].last_activity > last) last = mem[k].last_activity;
-    if (outstanding() == 0 || chx_log::cycle - last < cfg.wd_limit) return;
+    if (outstanding() == 0) begin
+      idle_since = chx_log::cycle;
+      return;
+    end
+    if (idle_since > last) last = idle_since;
+    if (chx_log::cycle - last < cfg.wd_limit) return;
     if (!hung) begin
       chx_log::error($sformatf("no progress for %0d cycles with %0d items outstanding", cfg.wd_limit,
                                outstanding()));
