@@ -29,13 +29,16 @@ class chx_apb_driver;
     apb.pstrb   = write ? strb : 4'h0;
     @(negedge apb.clk);
     apb.penable = 1;
+    // PSLVERR depends on PENABLE, so the completer's outputs are taken at the clock edge that ends
+    // the access phase, never in the time step that raised PENABLE
+    @(posedge apb.clk);
     while (!apb.pready) begin
-      @(negedge apb.clk);
       waited++;
       if (waited > timeout) begin
         chx_log::error($sformatf("APB %s %h gets no PREADY", write ? "write" : "read", addr));
         break;
       end
+      @(posedge apb.clk);
     end
     rdata  = apb.prdata;
     slverr = apb.pslverr;
@@ -66,10 +69,21 @@ class chx_apb_driver;
     write(addr_of(slice, offset), data, strb);
   endtask
 
-  // Setup phase in the first cycle after reset ends: PSEL rises with rst_n
+  // Setup phase in the first cycle after reset ends: PSEL rises with rst_n, and the first clock
+  // edge with rst_n high must see the setup phase at the port
+  bit first_setup_seen;
+
   task transfer_after_reset(bit write, bit [`CHX_APB_ADDR_W-1:0] addr, bit [31:0] wdata,
                             output bit [31:0] rdata, output bit slverr);
+    first_setup_seen = 0;
     @(posedge apb.rst_n);
+    fork
+      begin
+        @(posedge apb.clk);
+        first_setup_seen = apb.rst_n && apb.psel && !apb.penable && apb.paddr == addr && apb.pwrite == write;
+      end
+    join_none
     transfer(write, addr, wdata, rdata, slverr, 4'hf, 1);
+    if (!first_setup_seen) chx_log::error("APB setup phase not in the first cycle after reset");
   endtask
 endclass
