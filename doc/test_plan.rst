@@ -353,8 +353,13 @@ slice got exactly one final response (Comp, CompDBIDResp, both CompData beats in
 forward reported by SnpRespFwded) and that every RetryAck was matched by a PCrdGrant.
 
 Termination is the number of cycles from ``c`` to the cycle in which the faulted slice has no
-open transaction at any agent, no memory access in flight and no write burst open. The tests
-print it as ``TERMINATION <test> <cycles>`` and fail it above 64 cycles plus the memory bound.
+open transaction at any agent, no flit waiting at an agent for a credit, no memory access in
+flight and no write burst open. A request that was retried before ``c`` stays open at its agent
+through the grant, the resend and the error completion, so it is counted like any other. The
+tests print one line per test, ``TERMINATION <test> <cycles> bound=<cycles> open_at_c=<count>
+retried_at_c=<count> retried_worst=<cycles>``, with the worst figure over every round of the
+test and the worst end of the requests that were retried before ``c`` (-1 when there was none),
+and fail above 64 cycles plus the memory bound.
 The memory bound is the memory model's latency and jitter plus 64 cycles for 32 queued two-beat
 reads, to which the test adds the fabric's link delay both ways and the agents' longest snoop and
 CompAck delay, because termination is seen at the agents.
@@ -401,9 +406,10 @@ fault_cfg_parity              at which the testbench could raise a      specifie
                               port-buffer or configuration parity
                               error.
 fault_reset_safe_state        Safe state, then reset with an APB read   FAULT_CAUSE and STATUS cleared,
-                              whose setup phase is the first cycle      APB waits for the sweep, normal
-                              after reset, and a request as soon as     completion, no fault
-                              the first credit arrives.
+                              whose setup phase is the first cycle      APB waits for the sweep, request
+                              after reset, and a request at ``s_req``   at the port in the cycle after the
+                              in the cycle after the first credit       first credit and accepted in the
+                              leaves the slice.                         next, normal completion, no fault
 regs_reset_values             Every register of every slice after       reset values of the table
                               reset.
 regs_write_strobe             Random data, strobes and PADDR[1:0] on    model read-back of every register
@@ -416,8 +422,10 @@ regs_irq                      Every interrupt source enabled and        ``irq`` 
                               disabled, and enabling a pending source.  whenever disabled
 regs_counter_saturation,      Fail: no way to preset a counter or       none until a force point is
 regs_cfg_parity               change a stored bit is specified.         specified
-regs_first_cycle_after_reset  APB write whose setup phase is the first  waits for the sweep, takes effect
-                              cycle after a reset in mid-traffic.
+regs_first_cycle_after_reset  APB write whose setup phase is the first  waits for the sweep, takes effect,
+                              cycle after a reset in mid-traffic, and   request accepted in the cycle after
+                              a request in the cycle after the first    it arrives
+                              ``s_req`` credit.
 ============================  ========================================  ==================================
 
 Other runs

@@ -65,6 +65,7 @@ class chx_axi_mem;
   int              violations;
   axi_err_t        err_sent[$];
   longint unsigned last_r, last_b;
+  bit              hold_ar, hold_aw, hold_w;   // keep a ready low, so that a valid waits at the port
 
   // occupancy for the monitors
   int rd_out, wr_out;
@@ -95,6 +96,9 @@ class chx_axi_mem;
     aw_wait = 0;
     w_wait = 0;
     fence_at = 0;
+    hold_ar = 0;
+    hold_aw = 0;
+    hold_w = 0;
     err_sent.delete();
     vif.arready = 0;
     vif.awready = 0;
@@ -274,9 +278,9 @@ class chx_axi_mem;
     vif.bid    = b_cur.id;
     vif.bresp  = bresp_line.exists(b_cur.line) ? bresp_line[b_cur.line] : `CHX_AXI_OKAY;
 
-    vif.arready = chance(cfg.ready_pct);
-    vif.awready = chance(cfg.ready_pct);
-    vif.wready  = chance(cfg.ready_pct);
+    vif.arready = !hold_ar && chance(cfg.ready_pct);
+    vif.awready = !hold_aw && chance(cfg.ready_pct);
+    vif.wready  = !hold_w && chance(cfg.ready_pct);
     handshakes();
   endfunction
 

@@ -53,6 +53,13 @@ class chx_fabric;
   bit crd_enable;
   bit mdat_hold;
 
+  // first request after reset, sent in the cycle after the first s_req credit reaches the port
+  bit                  req_direct[4];
+  bit                  direct_pending[4];
+  bit [`CHX_REQ_W-1:0] direct_flit[4];
+  longint unsigned     first_crd_at[4];
+  longint unsigned     first_req_at[4];
+
   // agent to agent
   link_item_t fwd_link[$];
 
@@ -85,6 +92,10 @@ class chx_fabric;
       mdat_buf[k].delete();
       crd_req[k] = 0;
       crd_dat[k] = 0;
+      req_direct[k] = 0;
+      direct_pending[k] = 0;
+      first_crd_at[k] = 0;
+      first_req_at[k] = 0;
       dat_next[k] = 0;
       dut_snp_crd[k] = 0;
       for (int l = 0; l < 2; l++) begin
@@ -173,7 +184,14 @@ class chx_fabric;
     for (int k = 0; k < 4; k++) begin
       link_item_t it;
       it.target = k;
-      if (vif[k].s_req_crd) crd_in_link[k][0].push_back(now + cfg.link_lat);
+      if (vif[k].s_req_crd) begin
+        if (first_crd_at[k] == 0) first_crd_at[k] = now;
+        if (req_direct[k] && req_q[k].size() > 0) begin
+          direct_flit[k] = req_q[k].pop_front();
+          direct_pending[k] = 1;
+          req_direct[k] = 0;
+        end else crd_in_link[k][0].push_back(now + cfg.link_lat);
+      end
       if (vif[k].s_rsp_crd[0]) crd_in_link[k][1].push_back(now + cfg.link_lat);
       if (vif[k].s_rsp_crd[1]) crd_in_link[k][2].push_back(now + cfg.link_lat);
       if (vif[k].s_dat_crd) crd_in_link[k][3].push_back(now + cfg.link_lat);
@@ -330,6 +348,14 @@ class chx_fabric;
       vif[k].s_req_valid = 0;
       vif[k].s_rsp_valid = 0;
       vif[k].s_dat_valid = 0;
+      if (direct_pending[k] && first_crd_at[k] < now) begin
+        direct_pending[k] = 0;
+        first_req_at[k] = now;
+        it.due  = now;
+        it.bits = '0;
+        it.bits[`CHX_REQ_W-1:0] = direct_flit[k];
+        req_link[k].push_front(it);
+      end
       if (req_link[k].size() > 0 && req_link[k][0].due <= now) begin
         it = req_link[k].pop_front();
         check_rules(req_unpack(it.bits[`CHX_REQ_W-1:0]));
@@ -383,7 +409,8 @@ class chx_fabric;
   function int pending();
     int n = fwd_link.size();
     for (int k = 0; k < 4; k++)
-      n += req_q[k].size() + resend_q[k].size() + rsp_q[k].size() + dat_q[k].size() + req_link[k].size()
+      n += req_q[k].size() + resend_q[k].size() + direct_pending[k] + rsp_q[k].size() + dat_q[k].size()
+         + req_link[k].size()
          + dat_link[k].size()
          + rsp_link[k][0].size() + rsp_link[k][1].size() + snp_link[k].size() + mrsp_link[k].size()
          + mdat_link[k].size() + snp_buf[k].size() + mrsp_buf[k].size() + mdat_buf[k].size();

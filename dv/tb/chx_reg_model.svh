@@ -197,3 +197,21 @@ class chx_reg_model;
     list = '{'h01c, 'h03c, 'h054, 'h07c, 'h090, 'h0bc, 'h0d4, 'h0fc, 'h110, 'h200, 'h800, 'hffc};
   endfunction
 endclass
+
+// Test hooks of the specification, applied by the top level at the next falling edge. Applied
+// holds the cycle in which the forced or deposited value was first in effect.
+class chx_hook;
+  static string           name;
+  static int              slice = -1;
+  static int              index;
+  static bit [31:0]       value;
+  static longint unsigned applied;
+
+  static function void request(string name, int slice, int index = 0, bit [31:0] value = 0);
+    chx_hook::name = name;
+    chx_hook::index = index;
+    chx_hook::value = value;
+    chx_hook::applied = 0;
+    chx_hook::slice = slice;
+  endfunction
+endclass

@@ -704,7 +704,8 @@
       chx_log::error($sformatf("CompDBIDResp in %0d, eviction data in %0d", cdr, data_at));
   endtask
 
-  // Divergence forced as a PCrdGrant leaves the core
+  // Holds 55 general trackers with unanswered snoops so that a probe request is retried, then
+  // lets the snoops be answered; the PCrdGrant follows the first release
   task grant_round(int set_base, int tag, ref longint unsigned release_at, ref chx_txn probe, ref chx_txn held[$]);
     hold_general(set_base, tag, held);
     probe = env.cl[1].load(mk(0, set_base + 30, tag));
@@ -724,57 +725,28 @@
     return 0;
   endfunction
 
-  // Force the shadow input in cycle force_at and watch the fence
-  task force_and_watch(longint unsigned force_at, ref longint unsigned forced, ref longint unsigned c,
-                       ref longint unsigned fault_cycle);
-    forced = 0;
-    c = 0;
-    fault_cycle = 0;
-    // the injection lands two cycles after the request to the top level
+  // Invert the shadow's s_req_valid in cycle force_at and wait for the first divergent cycle
+  task force_shadow_at(longint unsigned force_at, output longint unsigned c);
+    // the force lands two cycles after the request to the top level
     while (chx_log::cycle + 2 < force_at) cycles(1);
     env.inject_slice = 0;
-    while (env.inject_slice >= 0) cycles(1);
-    forced = chx_log::cycle + 1;
-    for (int i = 0; i < 40; i++) begin
-      cycles(1);
-      if (c == 0 && env.obs[0].divergence) c = chx_log::cycle;
-      if (fault_cycle == 0 && env.vif[0].fault) fault_cycle = chx_log::cycle;
-      if (c != 0 && chx_log::cycle > c &&
-          (env.vif[0].m_snp_valid || env.vif[0].m_rsp_valid || env.vif[0].m_dat_valid || env.vif[0].s_req_crd ||
-           env.vif[0].s_rsp_crd != 0 || env.vif[0].s_dat_crd || env.vif[0].arvalid || env.vif[0].awvalid ||
-           env.vif[0].wvalid || env.vif[0].rready || env.vif[0].bready))
-        chx_log::error($sformatf("slice 0 output active in cycle c+%0d", chx_log::cycle - c));
-    end
-    if (c == 0) chx_log::error("no divergence seen");
-    else if (fault_cycle == 0 || fault_cycle > c + 2)
-      chx_log::error($sformatf("fault in cycle %0d after divergence in %0d", fault_cycle, c));
+    wait_divergence(0, 60, c);
   endtask
 
-  // Nothing, and no grant in particular, leaves the fenced slice
-  function void check_fenced_log(longint unsigned c, longint unsigned since);
-    int late = 0;
-    foreach (env.fab.port_log[i]) begin
-      port_event_t e = env.fab.port_log[i];
-      if (e.slice != 0 || e.cycle <= c || e.cycle < since || !(e.chan inside {CH_SNP, CH_MRSP, CH_MDAT})) continue;
-      late++;
-      if (e.chan == CH_MRSP && rsp_unpack(e.bits[`CHX_RSP_W-1:0]).opcode == `CHX_RSP_PCRD_GRANT)
-        chx_log::error($sformatf("PCrdGrant left the fenced slice in cycle %0d", e.cycle));
-    end
-    expect_eq("slice 0 port flits after the fence", late, 0);
-    if (!env.vif[0].fault) chx_log::error("fault line dropped");
-    for (int k = 1; k < 4; k++) if (env.vif[k].fault) chx_log::error($sformatf("slice %0d fault", k));
-  endfunction
-
+  // The grant is compared one cycle before it reaches m_rsp. A calibration round measures that
+  // cycle, and each later round from reset forces the shadow input a different number of cycles
+  // before it. The lag from the force to the first difference depends on what the request path is
+  // doing, so the test passes only in a round whose first divergent cycle is the compare cycle.
   task t_divergence_at_grant();
     chx_txn          probe, held[$];
-    longint unsigned release_at, grant_at, delay, leave, compare, forced, c, fault_cycle;
-    int              lead[] = '{3, 4, 1, 6, 0, 7, 2, 5};
-    reset_dut();
-    // fixed agent delays, so every round sees the grant at the same offset from the release
+    longint unsigned release_at, grant_at, delay, compare, c;
+    int              hit = 0;
+    foreach (regm[k]) if (regm[k] == null) regm[k] = new(k);
+    if (env.sb != null) env.sb.allow_fault_completions(1);
+    fault_reset();
     cfg.snp_delay_max = 0;
     cfg.ack_delay_max = 0;
 
-    // first round learns when the grant reaches m_rsp
     grant_round(100, 3, release_at, probe, held);
     for (int i = 0; i < 300 && first_grant(release_at) == 0; i++) cycles(1);
     grant_at = first_grant(release_at);
@@ -783,45 +755,46 @@
       return;
     end
     delay = grant_at - release_at;
+    chx_log::info($sformatf("calibration: snoops released in %0d, PCrdGrant at m_rsp in %0d", release_at, grant_at));
     wait_txn(probe, 2000);
     foreach (held[i]) wait_txn(held[i], 2000);
     held.delete();
-    cycles(100);
 
-    // second round forces the shadow input in the cycle the grant leaves the main core
-    grant_round(150, 4, release_at, probe, held);
-    leave = release_at + delay - 3;
     fault_expected = 1;
     data_check = 0;
-    skip_drain = 1;
     errors_allowed = 1;
-    force_and_watch(leave, forced, c, fault_cycle);
-    chx_log::info($sformatf("grant leaves the core in %0d, shadow input forced in %0d, divergence in %0d, fault in %0d",
-                            leave, forced, c, fault_cycle));
-    if (c == 0) return;
-    cycles(300);
-    check_fenced_log(c, release_at);
-
-    // Later rounds, each from reset, try force cycles before the grant's compare cycle until the
-    // first divergent cycle is that compare cycle. The lag from the force to the divergence depends
-    // on the state of the request path, so no single measured lag can be reused.
-    foreach (lead[i]) begin
-      reset_dut();
-      cfg.snp_delay_max = 0;
-      cfg.ack_delay_max = 0;
+    for (int lead = 0; lead <= 12 && !hit; lead++) begin
+      longint unsigned seen;
+      fault_reset();
       grant_round(100, 3, release_at, probe, held);
       held.delete();
       compare = release_at + delay - 1;
-      force_and_watch(compare - lead[i], forced, c, fault_cycle);
-      chx_log::info($sformatf("grant compared in %0d, shadow input forced in %0d, divergence in %0d, fault in %0d",
-                              compare, forced, c, fault_cycle));
-      if (c == 0) return;
-      cycles(300);
-      check_fenced_log(c, release_at);
-      if (c == compare) begin
-        if (first_grant(release_at) != 0) chx_log::error("the grant compared in the divergent cycle reached m_rsp");
+      force_shadow_at(compare - lead, c);
+      seen = first_grant(release_at);
+      chx_log::info($sformatf("lead %0d: grant compare cycle %0d, divergence in %0d, grant at m_rsp in %0d", lead,
+                              compare, c, seen));
+      if (c == 0) begin
+        chx_log::error($sformatf("lead %0d: no divergence from the forced shadow input", lead));
         return;
       end
+      // a grant compared before c reaches m_rsp, and its cycle must repeat the calibration
+      if (seen != 0 && seen <= c && seen != compare + 1)
+        chx_log::error($sformatf("lead %0d: PCrdGrant at m_rsp in %0d, calibration gave %0d", lead, seen, compare + 1));
+      hit = c == compare;
     end
-    chx_log::error("no round put the divergence in the grant's compare cycle");
+    if (!hit) begin
+      chx_log::error("no round put the first divergent cycle on the grant's compare cycle");
+      return;
+    end
+
+    // the grant compared in c never leaves, the fault manager grants the owed retry instead
+    safe_state_watch(0, c);
+    grant_at = first_grant(release_at);
+    if (grant_at == c + 1) chx_log::error($sformatf("the PCrdGrant compared in %0d reached m_rsp", c));
+    if (grant_at == 0) chx_log::error("the owed retry was never granted in the safe state");
+    if (!probe.done) chx_log::error("the retried request was never answered");
+    else if (probe.err != `CHX_ERR_FAULT) chx_log::error("the retried request was answered without error status");
+    if (probe.resends == 0) chx_log::error("the retried request was answered without a resend");
+    expect_fatal_cause(0, 4'b0001);
+    skip_drain = 1;
   endtask

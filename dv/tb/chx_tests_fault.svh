@@ -3,11 +3,18 @@
   chx_reg_model    regm[4];
   longint unsigned reset_at;
   int              worst_termination;
+  int              worst_retried;
+  int              open_at_fault;
+  int              retried_at_fault;
+  bit              orphan_w_ok;
 
   task t_fault(string test);
     foreach (regm[k]) if (regm[k] == null) regm[k] = new(k);
     if (env.sb != null) env.sb.allow_fault_completions(1);
     worst_termination = -1;
+    worst_retried = -1;
+    open_at_fault = 0;
+    retried_at_fault = 0;
     case (test)
       "fault_safe_random":        t_fault_safe_random();
       "divergence_at_grant_hit":  t_divergence_at_grant_hit();
@@ -22,12 +29,14 @@
       "inj_pipe_shadow_cycle":    t_inj_pipe(1, `CHX_PIPE_TRIG_CYCLE);
       "inj_pipe_main_event":      t_inj_pipe(0, `CHX_PIPE_TRIG_ACC);
       "inj_pipe_shadow_event":    t_inj_pipe(1, `CHX_PIPE_TRIG_SNOOP);
-      "fault_portbuf_parity":     t_no_force_point("AXI port-buffer parity or pointer error");
-      "fault_cfg_parity":         t_no_force_point("configuration register parity error");
+      "fault_portbuf_parity":     t_fault_portbuf_parity();
+      "fault_cfg_parity":         t_fault_cfg_parity();
       "fault_reset_safe_state":   t_fault_reset_safe_state();
       default: chx_log::error($sformatf("unknown fault test %s", test));
     endcase
-    if (worst_termination >= 0) $display("TERMINATION %s %0d", test, worst_termination);
+    if (worst_termination >= 0)
+      $display("TERMINATION %s %0d bound=%0d open_at_c=%0d retried_at_c=%0d retried_worst=%0d", test,
+               worst_termination, termination_bound(), open_at_fault, retried_at_fault, worst_retried);
   endtask
 
   // helpers
@@ -39,6 +48,53 @@
       regm[k].reset();
       regm[k].set_status(1, 0, 0);
     end
+  endtask
+
+  // Reset with the first access each port allows. The APB setup phase is the first cycle after
+  // reset, and the cluster's request reaches s_req in the cycle after the first s_req credit, so
+  // it must issue in the next cycle and be accepted as at an idle slice.
+  task reset_first_access(int k, bit write, int offset, bit [31:0] wdata, int agent, line_t line,
+                          output bit [31:0] rdata, output chx_txn t);
+    bit err, apb_done;
+    bit stopped = gen.stop;
+    bit [31:0] value;
+    longint unsigned arrival;
+    gen.stop = 1;
+    apb_done = 0;
+    fork
+      begin
+        apb.transfer_after_reset(write, chx_apb_driver::addr_of(k, offset), wdata, value, err);
+        apb_done = 1;
+      end
+    join_none
+    env.rst_count = 6;
+    while (env.rst_count > 0 || !env.running) cycles(1);
+    reset_at = chx_log::cycle;
+    env.mem[k].fence_at = 0;
+    foreach (regm[j]) regm[j].reset();
+    env.fab.req_direct[k] = 1;
+    t = env.cl[agent].load(line);
+
+    while (!apb_done) cycles(1);
+    rdata = value;
+    chx_log::info($sformatf("reset released in %0d, APB %s of %h completed after %0d wait states", reset_at,
+                            write ? "write" : "read", offset, apb.waited));
+    if (err) chx_log::error("APB transfer in the first cycle after reset answered with PSLVERR");
+    if (apb.waited < 1024) chx_log::error("APB transfer after reset completed before the sweep");
+    if (write) void'(regm[k].write(offset, wdata, 4'hf));
+    foreach (regm[j]) regm[j].set_status(1, 0, 0);
+
+    wait_txn(t);
+    arrival = env.fab.first_req_at[k];
+    chx_log::info($sformatf("slice %0d: first s_req credit in %0d, request at the port in %0d, accepted in %0d",
+                            k, env.fab.first_crd_at[k], arrival, env.mon.first_pass_cycle[k] - 1));
+    if (env.fab.first_crd_at[k] == 0 || arrival != env.fab.first_crd_at[k] + 1)
+      chx_log::error("first request not in the cycle after the first s_req credit");
+    if (env.mon.first_pass_cycle[k] != arrival + 2)
+      chx_log::error($sformatf("first request after reset accepted in %0d, expected issue in %0d", env.mon.first_pass_cycle[k] - 1,
+                               arrival + 1));
+    if (t.err != 0) chx_log::error("first request after reset answered with an error");
+    gen.stop = stopped;
   endtask
 
   task reg_write(int k, int offset, bit [31:0] data, bit [3:0] strb = 4'hf);
@@ -70,13 +126,15 @@
     reg_write(k, chx_reg_model::INJ_ARM, 32'h1);
   endtask
 
+  // Flits still to be sent count as open, so an agent left without a credit shows up here
   function int slice_open(int k);
     int n = 0;
     foreach (env.agents[a]) begin
       foreach (env.agents[a].txns[id]) if (env.agents[a].txns[id].slice == k) n++;
       foreach (env.agents[a].ack_q[i]) if (env.agents[a].ack_q[i].slice == k) n++;
     end
-    return n + env.mem[k].pending() + env.mem[k].open_bursts();
+    n += env.fab.req_q[k].size() + env.fab.resend_q[k].size() + env.fab.rsp_q[k].size() + env.fab.dat_q[k].size();
+    return n + env.mem[k].pending() + (orphan_w_ok ? 0 : env.mem[k].open_bursts());
   endfunction
 
   // Bound on one answer of the memory model: latency, jitter and 32 reads queued on R
@@ -118,7 +176,17 @@
     int term;
     bit first_beat_pending;
     dat_flit_t first_beat;
+    chx_txn at_fault[$];
     reported.delete();
+
+    // transactions open at c, retried ones included
+    foreach (env.agents[a])
+      foreach (env.agents[a].txns[id])
+        if (env.agents[a].txns[id].slice == k) begin
+          at_fault.push_back(env.agents[a].txns[id]);
+          open_at_fault++;
+          if (env.agents[a].txns[id].retried) retried_at_fault++;
+        end
     while (1) begin
       cycles(1);
       now = chx_log::cycle;
@@ -177,6 +245,16 @@
                             k, c, fault_at, term, bound));
     if (term > bound) chx_log::error($sformatf("slice %0d termination %0d cycles, bound %0d", k, term, bound));
     if (term > worst_termination) worst_termination = term;
+
+    // requests retried before c end only after their grant, resend and error completion
+    foreach (at_fault[i])
+      if (at_fault[i].retried) begin
+        int end_at = at_fault[i].done ? int'(at_fault[i].end_cycle - c) : int'(now - c);
+        if (!at_fault[i].done)
+          chx_log::error($sformatf("slice %0d: retried request of agent %0d txn %0d never ended", k,
+                                   at_fault[i].agent, at_fault[i].txnid));
+        if (end_at > worst_retried) worst_retried = end_at;
+      end
     completion_audit(k, reset_at);
   endtask
 
@@ -577,18 +655,103 @@
     reg_expect(k, chx_reg_model::STATUS, 32'h0400);
   endtask
 
-  // The specification lists no point at which the testbench could raise these errors
-  task t_no_force_point(string what);
+  // Apply a test hook of the specification. The hook takes effect at the next falling edge, so
+  // it is in effect from the cycle after this one, which is returned as c.
+  task hook_at(int k, string name, bit [31:0] value, output longint unsigned c);
+    c = chx_log::cycle + 1;
+    chx_hook::request(name, k, 0, value);
+    cycles(1);
+  endtask
+
+  // A fatal error from a hook under traffic: the safe state from c, then the cause in FAULT_CAUSE
+  task hook_fatal_round(int k, string name, bit [31:0] value, bit [3:0] cause);
+    longint unsigned c;
+    hook_at(k, name, value, c);
+    env.mem[k].fence_at = c;
+    chx_log::info($sformatf("slice %0d: %s in effect from cycle %0d", k, name, c));
+    // a held valid must still complete, so the ready comes back a few cycles into the safe state
+    fork
+      begin
+        repeat (4) @(posedge env.vif[k].clk);
+        env.mem[k].hold_ar = 0;
+        env.mem[k].hold_aw = 0;
+        env.mem[k].hold_w = 0;
+      end
+    join_none
+    safe_state_watch(k, c);
+    if (chx_hook::applied != c) chx_log::error($sformatf("hook %s applied in %0d, not %0d", name, chx_hook::applied, c));
+    expect_fatal_cause(k, cause);
+  endtask
+
+  // Wait until a valid of the chosen AXI channel is held at the port by its low ready
+  task hold_axi_valid(int k, int channel);
+    int waited = 0;
+    case (channel)
+      0: env.mem[k].hold_ar = 1;
+      1: env.mem[k].hold_aw = 1;
+      default: env.mem[k].hold_w = 1;
+    endcase
+    while (waited < 3000 && !(channel == 0 ? env.vif[k].arvalid : channel == 1 ? env.vif[k].awvalid : env.vif[k].wvalid))
+    begin
+      cycles(1);
+      waited++;
+    end
+    if (waited >= 3000) chx_log::error($sformatf("slice %0d: no %s valid to hold within 3000 cycles", k,
+                                                 channel == 0 ? "AR" : channel == 1 ? "AW" : "W"));
+    cycles(1 + $urandom_range(3));
+  endtask
+
+  // Parity and pointer hooks of the AR, AW and W port buffers, each from reset under traffic.
+  // Parity is forced while the buffer holds an entry, the pointer copy at any time.
+  task t_fault_portbuf_parity();
+    string names[6] = '{"ar_parity", "aw_parity", "w_parity", "ar_pointer", "aw_pointer", "w_pointer"};
+    int    k = seed % 4;
+    names.shuffle();
+    allow_faults();
+    foreach (names[i]) begin
+      int channel = names[i].substr(0, 1) == "ar" ? 0 : names[i].substr(0, 1) == "aw" ? 1 : 2;
+      fault_reset();
+      safe_traffic();
+      gen.stop = 0;
+      cycles(300 + $urandom_range(300));
+      if (names[i].substr(3, 8) == "parity" || names[i].substr(2, 7) == "parity") hold_axi_valid(k, channel);
+      // W beats that ran ahead of an AW are left at the memory once the AW buffer stops
+      orphan_w_ok = channel == 1;
+      hook_fatal_round(k, names[i], 0, 4'b0010);
+      orphan_w_ok = 0;
+      gen.stop = 1;
+    end
     fault_reset();
-    chx_log::error($sformatf("no observation or force point is specified for a %s", what));
+  endtask
+
+  // Configuration parity under traffic: a stored field bit, a parity bit and an arm pulse
+  task t_fault_cfg_parity();
+    string fields[4] = '{"scrub_interval_reg", "irq_enable_reg", "inj_pipe_count_reg", "inj_array_set_reg"};
+    string parity[4] = '{"scrub_interval_par_reg", "irq_enable_par_reg", "inj_pipe_par_reg", "inj_cmp_par_reg"};
+    int    widths[4] = '{16, 5, 16, 10};
+    int    k = seed % 4;
+    int    pick = $urandom_range(3);
+    allow_faults();
+    for (int round = 0; round < 3; round++) begin
+      fault_reset();
+      safe_traffic();
+      gen.stop = 0;
+      cycles(300 + $urandom_range(500));
+      case (round)
+        0: hook_fatal_round(k, fields[pick], 32'h1 << $urandom_range(widths[pick] - 1), 4'b0100);
+        1: hook_fatal_round(k, parity[pick], 32'h1, 4'b0100);
+        default: hook_fatal_round(k, "inj_arm_reg", 32'h1 << $urandom_range(2), 4'b0100);
+      endcase
+      gen.stop = 1;
+    end
+    fault_reset();
   endtask
 
   // Reset in the safe state, then an APB access and a request in the first cycle after it
   task t_fault_reset_safe_state();
     int k = seed % 4;
-    longint unsigned c, released;
+    longint unsigned c;
     bit [31:0] value;
-    bit err, apb_done;
     chx_txn t;
     allow_faults();
     fault_reset();
@@ -605,33 +768,10 @@
     safe_state_watch(k, c);
     expect_fatal_cause(k, 4'b0001);
 
-    // reset with traffic stopped; the access starts as rst_n rises
-    gen.stop = 1;
-    apb_done = 0;
-    fork
-      begin
-        apb.transfer_after_reset(0, chx_apb_driver::addr_of(k, chx_reg_model::FAULT_CAUSE), 0, value, err);
-        apb_done = 1;
-      end
-    join_none
-    env.rst_count = 6;
-    while (env.rst_count > 0 || !env.running) cycles(1);
-    released = chx_log::cycle;
-    reset_at = released;
-    env.mem[k].fence_at = 0;
-    foreach (regm[j]) regm[j].reset();
-    while (!apb_done) cycles(1);
-    chx_log::info($sformatf("reset released in %0d, APB read started then, completed after %0d wait states",
-                            released, apb.waited));
-    if (err) chx_log::error("APB read after reset answered with PSLVERR");
+    // reset in the safe state, then the first accesses
+    reset_first_access(k, 0, chx_reg_model::FAULT_CAUSE, 0, 0, mk(k, 9, 99), value, t);
     expect_eq("FAULT_CAUSE after reset", value, 0);
-    if (apb.waited < 1024) chx_log::error("APB read after reset completed before the sweep");
     if (env.vif[k].fault) chx_log::error("fault line still high after reset");
-    wait_open();
-    t = env.cl[0].load(mk(k, 9, 99));
-    wait_txn(t);
-    if (t.err != 0) chx_log::error("first request after reset answered with an error");
-    foreach (regm[j]) regm[j].set_status(1, 0, 0);
     reg_expect(k, chx_reg_model::STATUS);
     reg_expect(k, chx_reg_model::FAULT_CAUSE);
     fault_expected = 0;

@@ -8,8 +8,8 @@
       "regs_pslverr":             t_regs_pslverr();
       "regs_logs_counters":       t_regs_logs_counters();
       "regs_irq":                 t_regs_irq();
-      "regs_counter_saturation":  t_no_force_point("counter preset to its saturation value");
-      "regs_cfg_parity":          t_no_force_point("stored configuration register bit");
+      "regs_counter_saturation":  t_regs_counter_saturation();
+      "regs_cfg_parity":          t_regs_cfg_parity();
       "regs_first_cycle_after_reset": t_regs_first_cycle_after_reset();
       default: chx_log::error($sformatf("unknown register test %s", test));
     endcase
@@ -247,38 +247,179 @@
     if (env.vif[k].fault) chx_log::error("fault line after recoverable events");
   endtask
 
-  // A write whose setup phase is the first cycle after reset, in mid-traffic
+  // A write whose setup phase is the first cycle after a reset in mid-traffic, and a request in
+  // the cycle after the first s_req credit
   task t_regs_first_cycle_after_reset();
     bit [31:0] value;
-    bit err, done;
     chx_txn t;
     int k = seed % 4;
     fault_reset();
     gen.make_pool(32, 2, 0);
     gen.issue_pct = 25;
     cycles(800);
-    gen.stop = 1;
-    done = 0;
-    fork
-      begin
-        apb.transfer_after_reset(1, chx_apb_driver::addr_of(k, chx_reg_model::IRQ_ENABLE), 32'h15, value, err);
-        done = 1;
-      end
-    join_none
-    env.rst_count = 6;
-    while (env.rst_count > 0 || !env.running) cycles(1);
-    reset_at = chx_log::cycle;
-    foreach (regm[j]) regm[j].reset();
-    while (!done) cycles(1);
-    if (err) chx_log::error("first write after reset answered with PSLVERR");
-    if (apb.waited < 1024) chx_log::error($sformatf("first write after reset completed after %0d wait states", apb.waited));
-    void'(regm[k].write(chx_reg_model::IRQ_ENABLE, 32'h15, 4'hf));
-    foreach (regm[j]) regm[j].set_status(1, 0, 0);
+    reset_first_access(k, 1, chx_reg_model::IRQ_ENABLE, 32'h15, 2, mk(k, 11, 12), value, t);
     reg_expect(k, chx_reg_model::IRQ_ENABLE);
-    wait_open();
-    t = env.cl[2].load(mk(k, 11, 12));
-    wait_txn(t);
     regs_check_all(k);
-    gen.stop = 0;
     cycles(1000);
+  endtask
+
+  // Every configuration hook on a quiet slice: the stored bit flips, the slice is fenced with
+  // cause 2 in the cycle of the deposit, and a fresh write of the register does not clear it
+  typedef struct {
+    string name;
+    int    offset;
+    int    lsb;
+    int    width;    // 0 for a parity bit, which no read shows
+  } cfg_hook_t;
+
+  task t_regs_cfg_parity();
+    cfg_hook_t hooks[$] = '{
+      '{"scrub_en_reg", chx_reg_model::CTRL, 0, 1},
+      '{"scrub_interval_reg", chx_reg_model::SCRUB_INTERVAL, 0, 16},
+      '{"irq_enable_reg", chx_reg_model::IRQ_ENABLE, 0, 5},
+      '{"inj_array_set_reg", chx_reg_model::INJ_ARRAY_SET, 0, 10},
+      '{"inj_array_target_reg", chx_reg_model::INJ_ARRAY, 0, 2},
+      '{"inj_array_double_reg", chx_reg_model::INJ_ARRAY, 2, 1},
+      '{"inj_array_way_reg", chx_reg_model::INJ_ARRAY, 4, 4},
+      '{"inj_array_bit0_reg", chx_reg_model::INJ_ARRAY, 8, 6},
+      '{"inj_array_bit1_reg", chx_reg_model::INJ_ARRAY, 16, 6},
+      '{"inj_cmp_group_reg", chx_reg_model::INJ_CMP, 0, 4},
+      '{"inj_cmp_fence_reg", chx_reg_model::INJ_CMP, 4, 1},
+      '{"inj_pipe_bit_reg", chx_reg_model::INJ_PIPE, 0, 10},
+      '{"inj_pipe_trigger_reg", chx_reg_model::INJ_PIPE, 12, 2},
+      '{"inj_pipe_shadow_reg", chx_reg_model::INJ_PIPE, 15, 1},
+      '{"inj_pipe_count_reg", chx_reg_model::INJ_PIPE, 16, 16},
+      '{"scrub_en_par_reg", chx_reg_model::CTRL, 0, 0},
+      '{"scrub_interval_par_reg", chx_reg_model::SCRUB_INTERVAL, 0, 0},
+      '{"irq_enable_par_reg", chx_reg_model::IRQ_ENABLE, 0, 0},
+      '{"inj_array_set_par_reg", chx_reg_model::INJ_ARRAY_SET, 0, 0},
+      '{"inj_array_par_reg", chx_reg_model::INJ_ARRAY, 0, 0},
+      '{"inj_cmp_par_reg", chx_reg_model::INJ_CMP, 0, 0},
+      '{"inj_pipe_par_reg", chx_reg_model::INJ_PIPE, 0, 0},
+      '{"inj_arm_reg", chx_reg_model::INJ_ARM, 0, 0},
+      '{"inj_arm_par_reg", chx_reg_model::INJ_ARM, 0, 0}
+    };
+    int k = seed % 4;
+    allow_faults();
+    foreach (hooks[i]) begin
+      cfg_hook_t h = hooks[i];
+      longint unsigned c;
+      bit [31:0] data = $urandom;
+      int flip = h.width > 0 ? $urandom_range(h.width - 1) : 0;
+      fault_reset();
+      // a stored value first, so that the parity covers set bits; IRQ_ENABLE stays 0 to keep irq low
+      if (h.offset != chx_reg_model::INJ_ARM)
+        reg_write(k, h.offset, h.offset == chx_reg_model::IRQ_ENABLE ? 32'h0 : data);
+      hook_at(k, h.name, h.name == "inj_arm_reg" ? 32'h1 << $urandom_range(2) : 32'h1 << flip, c);
+      for (int n = 0; n < 3; n++) begin
+        if (n == 0 && env.vif[k].fault) chx_log::error($sformatf("%s: fault high in cycle c", h.name));
+        if (n == 1 && !env.vif[k].fault) chx_log::error($sformatf("%s: fault low in cycle c+1", h.name));
+        cycles(1);
+      end
+      if (chx_hook::applied != c) chx_log::error($sformatf("hook %s applied in %0d, not %0d", h.name, chx_hook::applied, c));
+      for (int j = 0; j < 4; j++)
+        if (j != k && env.vif[j].fault) chx_log::error($sformatf("%s: slice %0d fault as well", h.name, j));
+      if (h.width > 0) regm[k].value[h.offset] ^= 32'h1 << (h.lsb + flip);
+      expect_fatal_cause(k, 4'b0100);
+      reg_expect(k, chx_reg_model::STATUS, 32'h7);
+      if (h.offset != chx_reg_model::INJ_ARM) reg_expect(k, h.offset);
+
+      // a fresh write stores good parity, and the slice stays in the safe state
+      if (h.offset != chx_reg_model::INJ_ARM) reg_write(k, h.offset, h.offset == chx_reg_model::IRQ_ENABLE ? 32'h0 : ~data);
+      cycles(5);
+      reg_expect(k, chx_reg_model::FAULT_CAUSE);
+      reg_expect(k, chx_reg_model::STATUS, 32'h7);
+      if (!env.vif[k].fault) chx_log::error($sformatf("%s: fault dropped after the register was written", h.name));
+    end
+    fault_reset();
+  endtask
+
+  // Deposit a count near the top of a counter and keep the model in step
+  task preset_counter(int k, string name, int offset, bit [31:0] value);
+    longint unsigned c;
+    hook_at(k, name, value, c);
+    cycles(1);
+    regm[k].value[offset] = value;
+    reg_expect(k, offset);
+  endtask
+
+  // Single or double flip of way 3 in the next read of a set, found by the scrub walk
+  task scrub_array_event(int k, int set, bit two_bits);
+    bit [31:0] status;
+    int waited = 0;
+    arm_array(k, set, 3, 36, 37, two_bits, `CHX_INJ_ARRAY_READ);
+    do begin
+      cycles(50);
+      waited += 50;
+      apb.read_reg(k, chx_reg_model::STATUS, status);
+    end while (!status[chx_reg_model::ST_ARRAY_FIRED] && waited < 4000);
+    if (!status[chx_reg_model::ST_ARRAY_FIRED]) chx_log::error($sformatf("slice %0d: array injection on set %0d never fired", k, set));
+    regm[k].inj_event(0);
+    regm[k].ecc_event(two_bits, set, 3, two_bits ? 6 : 2, 0);
+  endtask
+
+  // Each counter preset to 0xFFFFFFFE counts to 0xFFFFFFFF and stays there, and clears to zero
+  task t_regs_counter_saturation();
+    int k = 0;
+    int taken = 0;
+    chx_txn t;
+    data_check = 0;
+    errors_allowed = 1;
+    if (env.sb != null) env.sb.allow_fault_completions(1);
+    fault_reset();
+
+    // tag errors from the scrub walk, so no request meets a quarantined set
+    preset_counter(k, "ce_count_reg", chx_reg_model::CE_COUNT, 32'hfffffffe);
+    preset_counter(k, "ue_count_reg", chx_reg_model::UE_COUNT, 32'hfffffffe);
+    reg_write(k, chx_reg_model::SCRUB_INTERVAL, 32'h1);
+    reg_write(k, chx_reg_model::CTRL, 32'h1);
+    for (int n = 0; n < 3; n++) scrub_array_event(k, 200 + 16 * n, 0);
+    for (int n = 0; n < 2; n++) scrub_array_event(k, 300 + 16 * n, 1);
+    reg_write(k, chx_reg_model::CTRL, 32'h0);
+    reg_expect(k, chx_reg_model::CE_COUNT);
+    reg_expect(k, chx_reg_model::UE_COUNT);
+
+    // two failed reads, two error beats each
+    preset_counter(k, "axi_count_reg", chx_reg_model::AXI_ERR_COUNT, 32'hfffffffe);
+    for (int n = 0; n < 2; n++) begin
+      env.mem[k].slverr_line[mk(k, 30 + n, 5)] = 1;
+      t = env.cl[1].load(mk(k, 30 + n, 5));
+      wait_txn(t);
+    end
+    cycles(20);
+    axi_events(k, taken);
+    reg_expect(k, chx_reg_model::AXI_ERR_COUNT);
+
+    preset_counter(k, "proto_count_reg", chx_reg_model::PROTO_ERR_COUNT, 32'hfffffffe);
+    for (int n = 0; n < 3; n++) begin
+      send_unmatched(k, 3 + n, 8'(230 + n));
+      cycles(20);
+      regm[k].proto_event(3 + n, `CHX_PCHAN_RSP0, `CHX_RSP_COMP_ACK, `CHX_PERR_UNMATCHED);
+    end
+    reg_expect(k, chx_reg_model::PROTO_ERR_COUNT);
+
+    // RetryAcks of two probes while 55 general trackers are held
+    preset_counter(k, "retry_count_reg", chx_reg_model::RETRY_COUNT, 32'hfffffffe);
+    begin
+      chx_txn held[$], probe[2];
+      int earlier = count_mrsp(`CHX_RSP_RETRY_ACK);
+      hold_general(160, 6, held);
+      probe[0] = env.cl[1].load(mk(0, 190, 6));
+      probe[1] = env.cl[2].load(mk(0, 191, 6));
+      cycles(100);
+      for (int n = earlier; n < count_mrsp(`CHX_RSP_RETRY_ACK); n++) regm[0].retry_event();
+      if (count_mrsp(`CHX_RSP_RETRY_ACK) - earlier < 2) chx_log::error("fewer than two RetryAcks in the retry part");
+      reg_expect(0, chx_reg_model::RETRY_COUNT);
+      env.cl[0].hold_snoops = 0;
+      foreach (held[i]) wait_txn(held[i], 3000);
+      foreach (probe[i]) wait_txn(probe[i], 3000);
+    end
+
+    // a saturated counter still clears on a write
+    foreach (chx_reg_model::desc[o])
+      if (chx_reg_model::desc[o].access == REG_WC) begin
+        reg_write(k, o, 32'h0, 4'h4);
+        reg_expect(k, o);
+      end
+    if (env.vif[k].fault) chx_log::error("fault line after counter presets");
   endtask
