@@ -168,9 +168,13 @@ divergence_fence             Flips one shadow input bit for one      no divergen
                              cycle under traffic.                    outputs idle from c+1, fault by
                                                                      c+2, other slices unaffected,
                                                                      STATUS and FAULT_CAUSE
-divergence_at_grant          Makes the first divergent cycle the     grant never reaches m_rsp, fence
-                             compare cycle of a PCrdGrant.           and fault timing (see
-                                                                     divergence_at_grant_hit)
+divergence_at_grant          Measures the compare cycle of a         first divergent cycle equal to the
+                             PCrdGrant in a calibration round. Each  grant's compare cycle in one round,
+                             later round starts from reset and       that grant never at m_rsp, the
+                             forces the shadow's ``s_req_valid`` 0   owed retry granted by the fault
+                             to 12 cycles before that cycle,         manager, resent and answered with
+                             because the lag from the force to the   an error, safe-state rules
+                             first difference is not specified.
 ledger_phases                Divergence in each phase of a           exactly one completion per TxnID,
                              forwarded read and after CompData.      checked at random divergence
                                                                      cycles by test-fault-mgr and
@@ -401,10 +405,15 @@ inj_pipe_main_cycle,          Pipeline test on ``s_req_valid`` of       safe-sta
 inj_pipe_shadow_cycle,        either copy, at a cycle count or on the   cause 0
 inj_pipe_main_event,          next acceptance or snoop.
 inj_pipe_shadow_event
-fault_portbuf_parity,         Fails: the specification gives no point   none until a force point is
-fault_cfg_parity              at which the testbench could raise a      specified
-                              port-buffer or configuration parity
-                              error.
+fault_portbuf_parity          Each of the six port-buffer hooks, from   safe-state rules from the cycle the
+                              reset under traffic: the parity of AR,    force takes effect, fault in c+1,
+                              AW and W with the valid held at the port  FAULT_CAUSE 0x202, the held valid
+                              by a low ready, and the three write       completes
+                              pointer copies.
+fault_cfg_parity              A stored field bit, a parity bit and an   safe-state rules from the deposit
+                              arm pulse of the configuration registers  cycle, FAULT_CAUSE 0x404
+                              deposited under traffic, each round
+                              from reset.
 fault_reset_safe_state        Safe state, then reset with an APB read   FAULT_CAUSE and STATUS cleared,
                               whose setup phase is the first cycle      APB waits for the sweep, request
                               after reset, and a request at ``s_req``   at the port in the cycle after the
@@ -420,8 +429,14 @@ regs_logs_counters            Two failed reads, a failed write and      last cap
                                                                         write-to-clear
 regs_irq                      Every interrupt source enabled and        ``irq`` against the model, low
                               disabled, and enabling a pending source.  whenever disabled
-regs_counter_saturation,      Fail: no way to preset a counter or       none until a force point is
-regs_cfg_parity               change a stored bit is specified.         specified
+regs_counter_saturation       Each counter preset to 0xFFFFFFFE, then   reads 0xFFFFFFFF and stays there,
+                              two or more events (tag errors found by   clears on a write
+                              the scrub walk, failed reads, unmatched
+                              CompAcks, RetryAcks).
+regs_cfg_parity               Every configuration hook on a quiet       fault in c+1 and not in c,
+                              slice, each from reset.                   FAULT_CAUSE 0x404, STATUS, the
+                                                                        flipped field reads back, a fresh
+                                                                        write leaves the fault
 regs_first_cycle_after_reset  APB write whose setup phase is the first  waits for the sweep, takes effect,
                               cycle after a reset in mid-traffic, and   request accepted in the cycle after
                               a request in the cycle after the first    it arrives

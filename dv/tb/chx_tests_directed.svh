@@ -788,7 +788,11 @@
     end
 
     // the grant compared in c never leaves, the fault manager grants the owed retry instead
+    worst_termination = -1;
+    worst_retried = -1;
     safe_state_watch(0, c);
+    $display("TERMINATION %s %0d bound=%0d open_at_c=%0d retried_at_c=%0d retried_worst=%0d", name,
+             worst_termination, termination_bound(), open_at_fault, retried_at_fault, worst_retried);
     grant_at = first_grant(release_at);
     if (grant_at == c + 1) chx_log::error($sformatf("the PCrdGrant compared in %0d reached m_rsp", c));
     if (grant_at == 0) chx_log::error("the owed retry was never granted in the safe state");

@@ -126,6 +126,22 @@
     reg_write(k, chx_reg_model::INJ_ARM, 32'h1);
   endtask
 
+  // What keeps slice k open, for a termination above the bound
+  function string open_summary(int k);
+    string items = "";
+    int acks = 0;
+    foreach (env.agents[a]) begin
+      foreach (env.agents[a].txns[id])
+        if (env.agents[a].txns[id].slice == k)
+          items = {items, $sformatf(" agent %0d %s txn %0d%s", a, req_name(env.agents[a].txns[id].op), id,
+                                    env.agents[a].txns[id].retried ? " (retried)" : "")};
+      foreach (env.agents[a].ack_q[i]) if (env.agents[a].ack_q[i].slice == k) acks++;
+    end
+    return $sformatf("CompAcks %0d, to send %0d, memory %0d, write bursts %0d,%s", acks,
+                     env.fab.req_q[k].size() + env.fab.resend_q[k].size() + env.fab.rsp_q[k].size() +
+                     env.fab.dat_q[k].size(), env.mem[k].pending(), env.mem[k].open_bursts(), items);
+  endfunction
+
   // Flits still to be sent count as open, so an agent left without a credit shows up here
   function int slice_open(int k);
     int n = 0;
@@ -177,6 +193,7 @@
     bit first_beat_pending;
     dat_flit_t first_beat;
     chx_txn at_fault[$];
+    string last_items;
     reported.delete();
 
     // transactions open at c, retried ones included
@@ -228,7 +245,10 @@
       end
       for (int j = 0; j < 4; j++)
         if (j != k && env.vif[j].fault) once($sformatf("slice %0d fault while slice %0d is fenced", j, k));
-      if (slice_open(k) > 0) last_open = now;
+      if (slice_open(k) > 0) begin
+        last_open = now;
+        last_items = open_summary(k);
+      end
       if (gen.stop && slice_open(k) == 0 && now > c + 8) break;
       if (now > c + bound + 2000) break;
     end
@@ -243,7 +263,8 @@
     end
     chx_log::info($sformatf("slice %0d: divergence %0d, fault %0d, last transaction ended %0d cycles later (bound %0d)",
                             k, c, fault_at, term, bound));
-    if (term > bound) chx_log::error($sformatf("slice %0d termination %0d cycles, bound %0d", k, term, bound));
+    if (term > bound)
+      chx_log::error($sformatf("slice %0d termination %0d cycles, bound %0d, open last: %s", k, term, bound, last_items));
     if (term > worst_termination) worst_termination = term;
 
     // requests retried before c end only after their grant, resend and error completion
@@ -658,6 +679,8 @@
   // Apply a test hook of the specification. The hook takes effect at the next falling edge, so
   // it is in effect from the cycle after this one, which is returned as c.
   task hook_at(int k, string name, bit [31:0] value, output longint unsigned c);
+    // an APB transfer returns at a falling edge, so start from a rising one
+    cycles(1);
     c = chx_log::cycle + 1;
     chx_hook::request(name, k, 0, value);
     cycles(1);
@@ -705,19 +728,20 @@
   // Parity is forced while the buffer holds an entry, the pointer copy at any time.
   task t_fault_portbuf_parity();
     string names[6] = '{"ar_parity", "aw_parity", "w_parity", "ar_pointer", "aw_pointer", "w_pointer"};
+    int    order[6] = '{0, 1, 2, 3, 4, 5};
     int    k = seed % 4;
-    names.shuffle();
+    order.shuffle();
     allow_faults();
-    foreach (names[i]) begin
-      int channel = names[i].substr(0, 1) == "ar" ? 0 : names[i].substr(0, 1) == "aw" ? 1 : 2;
+    foreach (order[i]) begin
+      int channel = order[i] % 3;
       fault_reset();
       safe_traffic();
       gen.stop = 0;
       cycles(300 + $urandom_range(300));
-      if (names[i].substr(3, 8) == "parity" || names[i].substr(2, 7) == "parity") hold_axi_valid(k, channel);
+      if (order[i] < 3) hold_axi_valid(k, channel);
       // W beats that ran ahead of an AW are left at the memory once the AW buffer stops
       orphan_w_ok = channel == 1;
-      hook_fatal_round(k, names[i], 0, 4'b0010);
+      hook_fatal_round(k, names[order[i]], 0, 4'b0010);
       orphan_w_ok = 0;
       gen.stop = 1;
     end
