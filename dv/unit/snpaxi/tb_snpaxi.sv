@@ -830,6 +830,19 @@ module tb_snpaxi;
     end
   end
 
+  // cycle watchdog
+  // A phase that never ends must fail here rather than run into a wall-clock time-out. A passing
+  // run ends after about 20,000 cycles.
+  localparam int CycleLimit = 100000;
+
+  always @(posedge clk) begin
+    if (cycle >= CycleLimit) begin
+      $display("[%0t] FAIL: cycle watchdog, no end after %0d cycles", $time, CycleLimit);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "unit test failed");
+    end
+  end
+
   // events from the core, sampled at the end of the cycle they were valid in
   task automatic check_events();
     // response events
@@ -1785,6 +1798,7 @@ module tb_snpaxi;
              max_rdata_level, early_first_beats);
     check(reservations_returned > 100, $sformatf("%0d reservations returned unused",
                                                  reservations_returned));
+    $display("%0d cycles", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");
     $finish;
