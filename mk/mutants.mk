@@ -3,10 +3,12 @@
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 
 # binaries of each test command, built before the run so that a build error is no kill
-MUTANT_BUILD_test-tracker  = $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)
-MUTANT_BUILD_test-snpaxi   = $(SNPAXI_BUILD)/tb_snpaxi
-MUTANT_BUILD_test-sf-pipe  = $(FRONT_BUILD)/sf_pipe/Vtb_sf_pipe $(FRONT_BUILD)/sf_pipe_reduced/Vtb_sf_pipe
-MUTANT_BUILD_test-lockstep = $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD)/tag_ram/tb_tag_ram
+MUTANT_BUILD_test-tracker   = $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)
+MUTANT_BUILD_test-snpaxi    = $(SNPAXI_BUILD)/tb_snpaxi
+MUTANT_BUILD_test-sf-pipe   = $(FRONT_BUILD)/sf_pipe/Vtb_sf_pipe $(FRONT_BUILD)/sf_pipe_reduced/Vtb_sf_pipe
+MUTANT_BUILD_test-lockstep  = $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD)/tag_ram/tb_tag_ram
+MUTANT_BUILD_test-fault-mgr = $(SHELL_BUILD)/fault_mgr/tb_fault_mgr
+MUTANT_BUILD_test-regs      = $(foreach w,$(REGS_WIDTHS),$(REGS_BUILD)/cnt$(w)/tb_regs)
 
 .PHONY: mutants mutant-build
 

@@ -1,16 +1,10 @@
 #!/usr/bin/env bash
-# Draws the mutant table once, 15 control lines and 15 others from the core and shell units
+# Draws the rows of the mutant table: the first 30, and later draws that only append
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 per_group=15
-
-# A drawn table is only ever extended by hand, so a second draw is refused.
-if [[ -e $table ]]; then
-  echo "$table exists, not drawing again"
-  exit 1
-fi
 shopt -s nullglob
 sources=(rtl/core/*.v rtl/shell/*.v)
 if (( ${#sources[@]} == 0 )); then
@@ -44,34 +38,114 @@ mutate='
 '
 
 # candidates: file, line, group, text
-candidates=$(perl -e "$mutate"'
-  for my $file (@ARGV) {
-    open my $in, "<", $file or die "$file: $!";
-    while (my $text = <$in>) {
-      chomp $text;
-      next if $text =~ m{^\s*(//|`|\*|/\*)} || $text =~ /\$|\bassert\b|\b(input|output|wire|reg|parameter|localparam|module)\b/;
-      next if $text =~ /\t/ || !applicable($text, 0);
-      my $group = ($text =~ /\b(if|case|assign)\b/ && $text =~ /(valid|ready|state|_st\b|_en\b|enable)/i) ? "control" : "other";
-      print "$file\t$.\t$group\t$text\n";
-    }
-  }' "${sources[@]}")
-
-draw() {
-  grep -P "\t$1\t" <<<"$candidates" | shuf -n "$per_group" --random-source=<(yes chuxiong-hn-mutants)
+# The first rule found no control line in chx_scrub.v or chx_fault_inject.v, so the second draw
+# counts a line as control when it is a condition or writes a handshake, state or enable signal.
+candidates() {
+  perl -e "$mutate"'
+    for my $file (@ARGV) {
+      open my $in, "<", $file or die "$file: $!";
+      while (my $text = <$in>) {
+        chomp $text;
+        next if $text =~ m{^\s*(//|`|\*|/\*)} || $text =~ /\$|\bassert\b|\b(input|output|wire|reg|parameter|localparam|module)\b/;
+        next if $text =~ /\t/ || !applicable($text, 0);
+        my $group;
+        if ($ENV{RULE} eq "first") {
+          $group = ($text =~ /\b(if|case|assign)\b/ && $text =~ /(valid|ready|state|_st\b|_en\b|enable)/i) ? "control" : "other";
+        } else {
+          my ($target) = $text =~ /^\s*(?:assign\s+)?(\w+)/;
+          $group = ($text =~ /^\s*(end else )?if\b|\bcase\b/ ||
+                    $target =~ /valid|ready|req|take|fire|grant|hold|busy|arm|state|_st\b|_en\b|enable|fence/i)
+                   ? "control" : "other";
+        }
+        print "$file\t$.\t$group\t$text\n";
+      }
+    }' "$@"
 }
 
-{
-  echo "# Deliberate test bugs: one-line RTL faults, applied only to copies under build/mutants"
-  printf 'id\tfile\tline\told\tnew\ttest\n'
-  { draw control; draw other; } | perl -e "$mutate"'
-    my $id = 0;
+# pick lines of one group with a fixed random source
+pick() {
+  grep -P "\t$1\t" | shuf -n "$2" --random-source=<(yes "$3") || true
+}
+
+# rows from picked lines, numbered from the given id
+rows_from() {
+  FIRST=$1 perl -e "$mutate"'
+    my $id = $ENV{FIRST} - 1;
     while (<STDIN>) {
       chomp;
       my ($file, $line, $group, $text) = split /\t/, $_, 4;
       my ($new) = applicable($text, $id);
       $id++;
-      printf "m%02d\t%s\t%d\t%s\t%s\t\n", $id, $file, $line, $text, $new;
+      printf "m%02d\t%s\t%d\t%s\t%s\t%s\n", $id, $file, $line, $text, $new, $ENV{"TEST_$id"} // "";
     }'
-} > "$table"
+}
 
-echo "$(( $(wc -l < "$table") - 2 )) mutants written to $table"
+# First draw: 15 control and 15 other lines over the core and shell units, tests filled in later.
+if [[ ! -e $table ]]; then
+  lines=$(RULE=first candidates "${sources[@]}")
+  {
+    echo "# Deliberate test bugs: one-line RTL faults, applied only to copies under build/mutants"
+    printf 'id\tfile\tline\told\tnew\ttest\n'
+    { pick control "$per_group" chuxiong-hn-mutants <<<"$lines"
+      pick other "$per_group" chuxiong-hn-mutants <<<"$lines"; } |
+      rows_from 1
+  } > "$table"
+  echo "$(( $(wc -l < "$table") - 2 )) mutants written to $table"
+  exit 0
+fi
+
+# Second draw, after seven lines of the first had gone and seven units had been added. Each new
+# unit gets one control and one other line, and 4 control and 4 other lines come from every core
+# and shell file. chx_slice_core.v is left out because only the top-level testbench builds it.
+if grep -q '^m31\b' "$table"; then
+  echo "$table already holds the second draw"
+  exit 1
+fi
+new_units=(rtl/shell/chx_fault_mgr.v rtl/shell/chx_fault_mgr_ledger.v rtl/shell/chx_fault_inject.v
+           rtl/shell/chx_regs.v rtl/core/chx_excl_mon.v rtl/core/chx_sf_quar.v rtl/core/chx_scrub.v)
+second_sources=()
+for file in "${sources[@]}"; do
+  [[ $file == rtl/core/chx_slice_core.v ]] || second_sources+=("$file")
+done
+seed=chuxiong-hn-mutants-2
+
+# A line that already has a row is not drawn again.
+taken=$(awk -F'\t' '/^m[0-9]/ { print $2 "\t" $4 }' "$table")
+fresh() {
+  awk -F'\t' 'NR == FNR { seen[$0] = 1; next } !(($1 "\t" $4) in seen)' <(echo "$taken") -
+}
+
+# The unit testbench that builds each file
+test_of() {
+  case $1 in
+    rtl/shell/chx_fault_mgr.v | rtl/shell/chx_fault_mgr_ledger.v) echo test-fault-mgr ;;
+    rtl/shell/chx_regs.v) echo test-regs ;;
+    rtl/shell/*) echo test-lockstep ;;
+    rtl/core/chx_tracker*.v | rtl/core/chx_excl_mon.v) echo "test-tracker TRACKER_SEEDS=1 TRACKER_CFGS=small" ;;
+    rtl/core/chx_snoop*.v | rtl/core/chx_axi*.v) echo test-snpaxi ;;
+    rtl/core/*) echo test-sf-pipe ;;
+  esac
+}
+
+drawn=$(
+  for file in "${new_units[@]}"; do
+    unit_lines=$(candidates "$file" | fresh)
+    pick control 1 "$seed-$file" <<<"$unit_lines"
+    pick other 1 "$seed-$file" <<<"$unit_lines"
+  done
+)
+lines=$(candidates "${second_sources[@]}" | fresh | grep -vxF -f <(echo "$drawn"))
+drawn+=$'\n'$(pick control 4 "$seed" <<<"$lines")
+drawn+=$'\n'$(pick other 4 "$seed" <<<"$lines")
+
+(( $(wc -l <<<"$drawn") == 2 * ${#new_units[@]} + 8 )) || { echo "too few candidate lines"; exit 1; }
+id=31
+while IFS=$'\t' read -r file _; do
+  export "TEST_$id=$(test_of "$file")"
+  id=$((id + 1))
+done <<<"$drawn"
+first_new=$(( $(grep -c '^m[0-9]' "$table") + 1 ))
+(( first_new == 31 )) || { echo "table holds $((first_new - 1)) rows, expected 30"; exit 1; }
+rows_from 31 <<<"$drawn" >> "$table"
+perl -i -pe 's/^#.*/# Deliberate test bugs: one-line RTL faults, applied only to copies under build\/mutants. m01-m30: first draw, 15 control and 15 other lines of the core and shell units. m31-m44: second draw, a control and then an other line of each of the seven units added since. m45-m52: second draw, 4 control and then 4 other lines of every core and shell file except chx_slice_core.v./ if $. == 1' "$table"
+echo "$(( id - 31 )) mutants added to $table"
