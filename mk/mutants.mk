@@ -10,10 +10,14 @@ MUTANT_BUILD_test-lockstep  = $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD)
 MUTANT_BUILD_test-fault-mgr = $(SHELL_BUILD)/fault_mgr/tb_fault_mgr
 MUTANT_BUILD_test-regs      = $(foreach w,$(REGS_WIDTHS),$(REGS_BUILD)/cnt$(w)/tb_regs)
 
-.PHONY: mutants mutant-build
+.PHONY: mutants mutants-record mutant-build
 
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh
+
+# writes every row's outcome into the table, to be reviewed and committed
+mutants-record:
+	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh --record
 
 mutant-build:
 	@test -n "$(MUTANT_BUILD_$(MUTANT_TEST))" || { echo "no binaries known for $(MUTANT_TEST)"; exit 1; }

@@ -24,16 +24,23 @@ tree_copy() {
 }
 
 # Build the test's binaries first, so that a build error is told apart from a kill.
+# The seconds taken by the build and by the run go to logs/NAME.time.
 build_and_run() {
-  local dir=$1 name=$2 target=$3
+  local dir=$1 name=$2 target=$3 start status
   shift 3
+  start=$SECONDS
   if ! make -C "$dir" BUILD=build JOBS=2 mutant-build MUTANT_TEST="$target" "$@" \
       >"$out/logs/$name.build.log" 2>&1; then
+    echo "$((SECONDS - start)) 0" >"$out/logs/$name.time"
     echo "no longer builds"
     return
   fi
+  echo -n "$((SECONDS - start)) " >"$out/logs/$name.time"
+  start=$SECONDS
   timeout "$MUTANT_TIMEOUT" make -C "$dir" BUILD=build JOBS=2 "$target" "$@" >"$out/logs/$name.run.log" 2>&1
-  case $? in
+  status=$?
+  echo "$((SECONDS - start))" >>"$out/logs/$name.time"
+  case $status in
     0) echo "survived" ;;
     124) echo "time-out" ;;
     *) echo "killed by $target" ;;
@@ -120,7 +127,15 @@ xargs -0 -r -n 7 sh -c 'printf "%s\0" "$6"' _ <"$out/rows" | sort -zu |
   xargs -0 -r -n 1 -P "$jobs" bash -c 'run_base "$1"' _
 xargs -0 -r -n 7 -P "$jobs" bash -c 'run_one "$@"' _ <"$out/rows"
 
-cat "$out"/m*.result 2>/dev/null | sort >"$out/results.tsv"
+cat "$out"/m*.result 2>/dev/null | sort -V >"$out/results.tsv"
+
+# one line per row, recorded against seen
+{
+  printf '%-4s %-8s %-24s %-24s %s\n' id verdict recorded seen test
+  while IFS=$'\t' read -r id test result verdict outcome; do
+    printf '%-4s %-8s %-24s %-24s %s\n' "$id" "${verdict/as-recorded/same}" "${outcome:-nothing}" "$result" "$test"
+  done <"$out/results.tsv"
+} | tee "$out/report.txt"
 if ((record)); then
   awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $3; next }
     /^#/ { print; next }
@@ -135,4 +150,5 @@ fi
 same=$(grep -c $'\tas-recorded\t' "$out/results.tsv")
 differs=$(grep -c $'\tDIFFERS\t' "$out/results.tsv")
 echo "mutants: $same passed, $differs failed"
+((record || differs == 0)) || echo "rows marked DIFFERS: fix the test, or record what is seen with make mutants-record"
 ((record || (differs == 0 && same > 0)))
