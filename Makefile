@@ -10,6 +10,14 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
+# Verilator builds go through ccache when it is installed. Every build compiles the same runtime
+# library, and a mutant's copy shares most of its generated C++ with the unmutated build.
+ifeq ($(origin OBJCACHE),undefined)
+  OBJCACHE := $(if $(shell command -v ccache),ccache)
+endif
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
 RTL_INC   := -Irtl
 VL_WARN   := -Wall
 VL_SIM    := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \

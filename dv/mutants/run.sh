@@ -11,6 +11,9 @@ if [[ ${1:-} == --record ]]; then
   shift
 fi
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
+
+# every copy compiles into the same cache as this tree
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 [[ -r $table ]] || { echo "no $table"; exit 1; }
 rm -rf "$out"
