@@ -721,6 +721,7 @@ module tb_snpaxi;
     logic [1:0]            err;
     bit                    last_of_transfer;
     bit                    transfer_bad;
+    bit                    no_write;
   } dat_beat_t;
 
   typedef struct {
@@ -1416,6 +1417,7 @@ module tb_snpaxi;
         item.beat = beat;
         item.last_of_transfer = 0;
         item.transfer_bad = 0;
+        item.no_write = 0;
         item.err = `CHX_ERR_OK;
         if (write.has_requester) begin
           item.op = full ? `CHX_DAT_CB_WR_DATA : `CHX_DAT_NCB_WR_DATA;
@@ -1508,11 +1510,13 @@ module tb_snpaxi;
         s_dat_flit <= flit;
         dat_credits--;
         if (item.last_of_transfer) begin
-          int serial = serial_of_trk[trk];
           expected_ev_dat[cycle+2].push_back(trk);
           expected_ev_dat_op[cycle+2].push_back(int'(item.op));
           expected_ev_dat_err[cycle+2].push_back(item.transfer_bad ? `CHX_ERR_FAULT :
                                                                       `CHX_ERR_OK);
+        end
+        if (item.last_of_transfer && !item.no_write) begin
+          int serial = serial_of_trk[trk];
           writes[serial].transfers_left--;
           if (writes[serial].transfers_left == 0) write_ready_queue.push_back(trk);
         end
@@ -1680,6 +1684,34 @@ module tb_snpaxi;
     end
   endtask
 
+  // Two transfers, a snoop's and a requester's, into the slot of a tracker that no write has
+  // cleared since reset. The pairing state starts empty, so the first beat of each raises no
+  // ev_dat and the second raises one.
+  task automatic slot_after_reset();
+    int trk = free_write_trk[0];
+    int op[2] = '{`CHX_DAT_SNP_RESP_DATA, `CHX_DAT_CB_WR_DATA};
+
+    beat_plan[trk] = {};
+    foreach (op[transfer]) begin
+      for (int beat = 0; beat < 2; beat++) begin
+        dat_beat_t item;
+        item.trk = trk;
+        item.op = 3'(op[transfer]);
+        item.beat = beat;
+        item.data = random_beat();
+        item.be = '1;
+        item.err = `CHX_ERR_OK;
+        item.last_of_transfer = beat == 1;
+        item.transfer_bad = 0;
+        item.no_write = 1;
+        beat_plan[trk].push_back(item);
+      end
+    end
+    while (beat_plan.exists(trk)) @(posedge clk);
+    repeat (10) @(posedge clk);
+    check(expected_ev_dat.size() == 0, "ev_dat for both transfers into a slot not cleared since reset");
+  endtask
+
   initial begin
     automatic int seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -1691,6 +1723,9 @@ module tb_snpaxi;
     rst_n <= 1'b1;
 
     finish_sweep();
+
+    $display("phase: data into a slot not cleared since reset");
+    slot_after_reset();
 
     // reads while CompData credits are withheld for long stretches
     $display("phase: reads with m_dat credits withheld");
