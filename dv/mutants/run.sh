@@ -88,30 +88,31 @@ run_base() {
 }
 
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 outcome=$7 result found verdict
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 outcome=$7 result found
   read -r -a words <<<"$test"
   found=$(locate "$file" "$line" "$old")
   if [[ -z $found ]]; then
     result="line gone"
-  elif [[ $(cat "$out/base.$(key "$test").result") != survived ]]; then
-    result="unit test fails unmutated"
   else
     tree_copy "$out/$id"
     NEW="$new" perl -i -pe 'if ($. == '"$found"') { $_ = $ENV{NEW} . "\n" }' "$out/$id/$file"
     result=$(build_and_run "$out/$id" "$id" "${words[@]}")
     rm -rf "$out/$id"
   fi
-
-  # A waived row may survive, every other row must end as recorded.
-  if [[ $result == "$outcome" || ($outcome == "survived, waived"* && $result == survived) ]]; then
-    verdict=as-recorded
-  else
-    verdict=DIFFERS
-  fi
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$result" "$verdict" "$outcome" >"$out/$id.result"
-  printf '%s %s: %s (recorded: %s)\n' "$verdict" "$id" "$result" "${outcome:-nothing}"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$result" "$outcome" >"$out/$id.seen"
+  printf '%s: %s (recorded: %s)\n' "$id" "$result" "${outcome:-nothing}"
 }
-export -f tree_copy build_and_run locate key run_base run_one
+
+# one queue entry: the unmutated run of a test command, or a row
+run_job() {
+  if [[ $1 == base ]]; then
+    run_base "$7"
+  else
+    shift
+    run_one "$@"
+  fi
+}
+export -f tree_copy build_and_run locate key run_base run_one run_job
 export out record
 
 rows() {
@@ -121,14 +122,35 @@ rows() {
       echo "not run: $id has no recorded outcome" >&2
       continue
     fi
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$outcome"
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' row "$id" "$file" "$line" "$old" "$new" "$test" "$outcome"
   done
 }
 
+# The unmutated runs go in the same queue as the rows, so no row waits for them. The slowest
+# testbenches are started first, to keep the end of the run short.
 rows "$@" >"$out/rows"
-xargs -0 -r -n 7 sh -c 'printf "%s\0" "$6"' _ <"$out/rows" | sort -zu |
-  xargs -0 -r -n 1 -P "$jobs" bash -c 'run_base "$1"' _
-xargs -0 -r -n 7 -P "$jobs" bash -c 'run_one "$@"' _ <"$out/rows"
+{
+  cut -f7 "$out/rows" | sort -u | awk '{ printf "base\t\t\t\t\t\t%s\t\n", $0 }'
+  cat "$out/rows"
+} | awk -F'\t' '{ print ($7 ~ /^test-lockstep/ ? 0 : $7 ~ /^test-sf-pipe/ ? 1 : 2) "\t" NR "\t" $0 }' |
+  sort -n -k1,1 -k2,2 | cut -f3- | tr '\t\n' '\0\0' |
+  xargs -0 -r -n 8 -P "$jobs" bash -c 'run_job "$@"' _
+
+# A row whose test fails unmutated proves nothing. A row recorded as a survivor with a reason
+# (waived, or proved equivalent) may survive, every other row must end as recorded.
+for seen in "$out"/m*.seen; do
+  [[ -e $seen ]] || continue
+  IFS=$'\t' read -r id test result outcome <"$seen"
+  if [[ $result != "line gone" && $(cat "$out/base.$(key "$test").result") != survived ]]; then
+    result="unit test fails unmutated"
+  fi
+  if [[ $result == "$outcome" || ($outcome == "survived, "* && $result == survived) ]]; then
+    verdict=as-recorded
+  else
+    verdict=DIFFERS
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$result" "$verdict" "$outcome" >"$out/$id.result"
+done
 
 cat "$out"/m*.result 2>/dev/null | sort -V >"$out/results.tsv"
 
@@ -144,7 +166,7 @@ if ((record)); then
     /^#/ { print; next }
     $1 == "id" { NF = 6; print $0, "outcome"; next }
     $1 in result {
-      if (!(result[$1] == "survived" && $7 ~ /^survived, waived/)) $7 = result[$1]
+      if (!(result[$1] == "survived" && $7 ~ /^survived, /)) $7 = result[$1]
       NF = 7; print; next
     }
     { print }' "$out/results.tsv" "$table" >"$out/table.tsv" && cp "$out/table.tsv" "$table"
