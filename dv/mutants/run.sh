@@ -10,7 +10,8 @@ if [[ ${1:-} == --record ]]; then
   record=1
   shift
 fi
-export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
+# wall-clock limit of one run, far above the unmutated lockstep run (about 200 s on a loaded machine)
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-600}
 
 # every copy compiles into the same cache as this tree
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
