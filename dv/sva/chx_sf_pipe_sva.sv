@@ -51,7 +51,9 @@ module chx_sf_pipe_sva #(
     input logic [                SET_W-1:0] d_set,
     input logic [      `CHX_QUAR_DEPTH-1:0] quar_valid,
     input logic [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
-    input logic                             ev_quar_overflow
+    input logic                             ev_quar_overflow,
+    input logic                             reb_clear,
+    input logic                             reb_end
 );
 
   localparam logic [`CHX_DIR_W-1:0] ROWS[`CHX_ECC_W] = '{
@@ -158,7 +160,10 @@ module chx_sf_pipe_sva #(
   assign excl_failed = d_valid && run_action && d_plan[`CHX_PLAN_ERR] == `CHX_ERR_EXFAIL;
   assign ue_found = d_valid_reg && d_kind_reg != `CHX_PASS_SWEEP && d_ue_ways_reg != '0;
 
+  logic reb_end_prev;
+
   always_ff @(posedge clk) begin
+    reb_end_prev     <= reb_end;
     ue_found_prev    <= ue_found;
     ue_set_prev      <= d_set;
     insert_full_prev <= quar_insert && &quar_valid;
@@ -172,7 +177,7 @@ module chx_sf_pipe_sva #(
 
   a_quarantine_entered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled && ue_found_prev |-> ev_quar_overflow || ue_set_listed);
+      settled && ue_found_prev && !reb_end_prev |-> ev_quar_overflow || ue_set_listed);
 
   a_quarantine_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,9 +186,10 @@ module chx_sf_pipe_sva #(
   a_quarantine_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_sets);
 
+  // a set leaves the table only when its rebuild ends
   a_quarantine_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled |-> (quar_valid & quar_valid_prev) == quar_valid_prev);
+      settled && !reb_end_prev |-> (quar_valid & quar_valid_prev) == quar_valid_prev);
 
   // a failed exclusive changes nothing, and an exclusive broadcast downgrades
   a_excl_fail :
@@ -199,7 +205,13 @@ module chx_sf_pipe_sva #(
   // a scrub pass decides nothing and writes back the corrected row
   a_scrub_no_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid_reg && d_kind_reg == `CHX_PASS_SCRUB |-> !d_valid && no_output && row_kept);
+      d_valid_reg && d_kind_reg == `CHX_PASS_SCRUB |-> !d_valid && no_output &&
+      (row_kept || reb_clear));
+
+  // the scrub pass that ends a rebuild writes the set all-invalid
+  a_rebuild_clear_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reb_clear |-> d_kind_reg == `CHX_PASS_SCRUB && wr_entries == '0 && wr_plru == '0);
 
   logic duplicate_sets;
   always_comb begin
@@ -322,5 +334,7 @@ bind chx_sf_pipe chx_sf_pipe_sva #(
     .d_set           (d_set),
     .quar_valid      (quar_valid),
     .quar_set        (quar_set),
-    .ev_quar_overflow(ev_quar_overflow)
+    .ev_quar_overflow(ev_quar_overflow),
+    .reb_clear       (reb_clear),
+    .reb_end         (reb_end)
 );
