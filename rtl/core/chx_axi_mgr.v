@@ -118,6 +118,7 @@ module chx_axi_mgr #(
   reg     [AXI_RD_IDS-1:0] rid_busy_reg;
   reg     [AXI_RD_IDS-1:0] rid_err_reg;
   reg     [AXI_RD_IDS-1:0] rid_report_reg;
+  reg     [AXI_RD_IDS-1:0] rid_second_reg;
   reg     [     TRK_W-1:0] rid_trk_reg    [0:AXI_RD_IDS-1];
   reg     [    USED_W-1:0] rid_used_reg;
   reg     [     RID_W-1:0] rid_free;
@@ -255,6 +256,11 @@ module chx_axi_mgr #(
   wire report_fire = ~wr_err & report_any;
   reg [RID_W-1:0] report_id;
 
+  // A read whose two beats both failed is reported twice, once per beat. The ID is freed with
+  // the last report.
+  wire rd_err_both = rd_err & rid_err_reg[r_id] & r_resp[1];
+  wire report_last = report_fire & ~rid_second_reg[report_id];
+
   always @* begin
     report_id = {RID_W{1'b0}};
     for (id = AXI_RD_IDS - 1; id >= 0; id = id - 1) begin
@@ -269,10 +275,11 @@ module chx_axi_mgr #(
       rid_busy_reg   <= {AXI_RD_IDS{1'b0}};
       rid_err_reg    <= {AXI_RD_IDS{1'b0}};
       rid_report_reg <= {AXI_RD_IDS{1'b0}};
+      rid_second_reg <= {AXI_RD_IDS{1'b0}};
       rid_used_reg   <= {USED_W{1'b0}};
     end else begin
       rid_used_reg <= rid_used_reg + {{(USED_W - 1) {1'b0}}, ar_send}
-                    - {{(USED_W - 1) {1'b0}}, rd_free} - {{(USED_W - 1) {1'b0}}, report_fire};
+                    - {{(USED_W - 1) {1'b0}}, rd_free} - {{(USED_W - 1) {1'b0}}, report_last};
       if (ar_send) begin
         rid_busy_reg[rid_free] <= 1'b1;
       end
@@ -281,8 +288,12 @@ module chx_axi_mgr #(
       end
       if (rd_err) begin
         rid_report_reg[r_id] <= 1'b1;
+        rid_second_reg[r_id] <= rd_err_both;
       end
       if (report_fire) begin
+        rid_second_reg[report_id] <= 1'b0;
+      end
+      if (report_last) begin
         rid_busy_reg[report_id]   <= 1'b0;
         rid_report_reg[report_id] <= 1'b0;
       end
@@ -292,8 +303,9 @@ module chx_axi_mgr #(
     end
   end
 
-  // response of the failed beat, the first one if both failed
+  // response of the failed beat to report next, and of beat 1 when both failed
   reg [1:0] rid_resp_reg[0:AXI_RD_IDS-1];
+  reg [1:0] rid_resp1_reg[0:AXI_RD_IDS-1];
 
   always @(posedge clk) begin
     if (ar_send) begin
@@ -301,6 +313,12 @@ module chx_axi_mgr #(
     end
     if (r_event && (!r_last || !rid_err_reg[r_id])) begin
       rid_resp_reg[r_id] <= r_resp;
+    end
+    if (r_event && r_last) begin
+      rid_resp1_reg[r_id] <= r_resp;
+    end
+    if (report_fire && rid_second_reg[report_id]) begin
+      rid_resp_reg[report_id] <= rid_resp1_reg[report_id];
     end
   end
 

@@ -988,7 +988,7 @@ module tb_snpaxi;
       read.error[1] = interleave_depth >= `CHX_RDATA_FIFO ? read.error[0] : chance(r_error_rate);
       read_error_of[request.line] = read.error[0] | read.error[1];
       if (read.error[0] | read.error[1]) begin
-        expected_read_errors++;
+        expected_read_errors += (read.error[0] && read.error[1]) ? 2 : 1;
         read_errors_total++;
       end
       mem_reads.push_back(read);
@@ -1033,7 +1033,8 @@ module tb_snpaxi;
       r_presenting = 0;
       if (beat == 0) first_resp[read.id] = beat_resp;
       if (beat == 1 && (read.error[0] || read.error[1])) begin
-        expected_read_err.push_back({read.id, read.error[0] ? first_resp[read.id] : beat_resp});
+        if (read.error[0]) expected_read_err.push_back({read.id, first_resp[read.id]});
+        if (read.error[1]) expected_read_err.push_back({read.id, beat_resp});
       end
       if (beat == 1) begin
         rid_in_use[read.id] = 0;
