@@ -10,8 +10,9 @@ if [[ ${1:-} == --record ]]; then
   record=1
   shift
 fi
-# wall-clock limit of one run, far above the unmutated lockstep run (about 200 s on a loaded machine)
-export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-600}
+# Wall-clock limit of one run. The unmutated lockstep run (four simulations) passed 300 s on a
+# machine loaded three times over, which made every lockstep row differ.
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
 
 # every copy compiles into the same cache as this tree
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
