@@ -156,10 +156,11 @@ done
 
 cat "$out"/m*.result 2>/dev/null | sort -V >"$out/results.tsv"
 
-# one line per row, recorded against seen
+# one line per row, recorded against seen, without the reason of a waiver
 {
   printf '%-4s %-8s %-24s %-24s %s\n' id verdict recorded seen test
   while IFS=$'\t' read -r id test result verdict outcome; do
+    outcome=${outcome%%:*}
     printf '%-4s %-8s %-24s %-24s %s\n' "$id" "${verdict/as-recorded/same}" "${outcome:-nothing}" "$result" "$test"
   done <"$out/results.tsv"
 } | tee "$out/report.txt"
