@@ -107,6 +107,7 @@ package chx_ref_pkg;
     bit          evict;
     bit          rebuild;
     longint      answered_at;
+    bit          parked;
     longint      issues[$];
     int          trk = -1;
     bit          resolved;
@@ -564,6 +565,7 @@ package chx_ref_pkg;
         t.run_issue = cycle;
       end else t.run_issue = t.issues[$];
 
+      if (t.parked) fail("REBUILD", $sformatf("%s runs after the rebuild without a new acceptance (%s)", t.name(), why));
       t.plan = plan_for(t, why);
       if (rebuild_run.exists(slice_set(t.line)) && !t.plan.fault &&
           !(t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
@@ -630,6 +632,15 @@ package chx_ref_pkg;
         fail("REBUILD", $sformatf("rebuild of the set of %h released %0d cycles after the last answer", t.line, gap));
       if (gap > rebuild_gap_max) rebuild_gap_max = gap;
       rebuild_run.delete(key);
+
+      // A general request of the set last accepted 5 or more cycles before the
+      // release event was parked, and runs only after a new acceptance.
+      foreach (unresolved[i]) begin
+        chx_ref_txn u = unresolved[i];
+        if (u.slice == t.slice && slice_set(u.line) == key && u.issues.size() > 0 &&
+            u.issues[$] + 1 <= probe_cycle - 5 && !(u.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
+          u.parked = 1;
+      end
       model.lines_of_set(key, lines);
       foreach (lines[i]) begin
         if (cache_st.exists(lines[i]) && cache_st[lines[i]].size() > 0)
@@ -1010,6 +1021,7 @@ package chx_ref_pkg;
         fail("TRACKER", $sformatf("tracker %0d given to %s while %s is open", trk, t.name(),
                                   trk_map[tk].name()));
       t.trk = trk;
+      t.parked = 0;
       t.issues.push_back(probe_cycle - 1);
       trk_map[tk] = t;
     endfunction
@@ -1538,7 +1550,7 @@ package chx_ref_pkg;
       end
       foreach (unresolved[i]) begin
         chx_ref_txn u = unresolved[i];
-        if (u.slice == k && u.line == line && u.issues.size() > 0 && u.issues[$] + FIRST_LATENCY <= cycle &&
+        if (u.slice == k && u.line == line && u.issues.size() > 0 && u.issues[$] + FIRST_LATENCY <= cycle && !u.parked &&
             (best == null || u.issues[0] < best.issues[0]))
           best = u;
       end

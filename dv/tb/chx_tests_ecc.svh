@@ -258,6 +258,7 @@
     hold_rebuild_answers(0);
     wait_txn(parked);
     drain();
+    cycles(100);
 
     first_set = 0;
     second_set = 0;
