@@ -245,7 +245,8 @@ cluster but the requester, at most one cluster may answer SnpRespFwded, and a fo
 made means a memory read once all answers are in. A listed line is checked against its entry
 unless its first snoop is the broadcast, which shows that its way was the one dropped. The
 rebuild ends at the release of the rebuild tracker, and from then the set is empty and checked
-as any other. A request of the set that runs between SnpCleanInvSet and that release, a
+as any other. A general request of the set whose last acceptance event came five or more cycles
+before that release was parked, and it may run only after a new acceptance. A request of the set that runs between SnpCleanInvSet and that release, a
 SnpCleanInvSet sent while a transaction other than a copy-back holds a line of the set, and a
 cluster that answers it while still holding a line of the set are failures.
 
