@@ -340,6 +340,10 @@ module tb_fault_mgr;
       return;
     end
     if (f[`CHX_DAT_BEAT] != (reqs[k].beats != 0)) error("CompData beat order");
+    if (f[`CHX_DAT_ERR] == `CHX_ERR_FAULT &&
+        (f[`CHX_DAT_DATA] != '0 || f[`CHX_DAT_BE] != '1)) begin
+      error($sformatf("FAULT CompData to agent %0d txn %0d with nonzero DATA or partial BE", a, t));
+    end
     reqs[k].beats++;
     if (reqs[k].beats == 2) begin
       reqs[k].dbid = f[`CHX_DAT_DBID];
