@@ -662,8 +662,21 @@ module chx_ingress #(
 
   assign sweep_done = sweep_done_reg;
 
-  // request credits, the full depth once the sweep ends and then one per freed entry
-  wire crd_pulse = sweep_done_reg & (crd_owed_reg != {CRD_W{1'b0}});
+  // Request credits, the full depth once the sweep ends and then one per freed entry. The first
+  // credit waits until the last sweep pass no longer holds its bank, so that the first request
+  // after reset issues as at an idle slice.
+  reg  [2:0] settle_reg;
+  wire       credit_open = (settle_reg == RING[2:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_reg <= 3'd0;
+    end else if (sweep_done_reg && !credit_open) begin
+      settle_reg <= settle_reg + 3'd1;
+    end
+  end
+
+  wire crd_pulse = credit_open & (crd_owed_reg != {CRD_W{1'b0}});
   wire [CRD_W-1:0] freed = {{(CRD_W - 1) {1'b0}}, new_go} + {{(CRD_W - 1) {1'b0}}, retry_go};
 
   always @(posedge clk) begin
