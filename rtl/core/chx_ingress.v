@@ -438,8 +438,8 @@ module chx_ingress #(
       always @* begin
         agents = {SOURCES{1'b0}};
         for (index = 0; index < REQ_DEPTH; index = index + 1) begin
-          issue[index] = issue_base[index] & ~variant_replay[variant]
-                       & (~needs_snoop[index] | snoop_case) & (~needs_read[index] | read_case);
+          issue[index] = issue_base[index] & (~needs_snoop[index] | snoop_case)
+                       & (~needs_read[index] | read_case);
           if (issue[index]) agents[buf_req_reg[index][`CHX_REQ_SRCID]] = 1'b1;
         end
       end
@@ -474,10 +474,12 @@ module chx_ingress #(
     end
   endgenerate
 
+  // A replay goes first. It arrives late from the tracker, so it only blocks the pick at the end.
   wire [1:0] room_case = {read_ok, snoop_ok};
   assign replay_go = variant_replay[room_case];
-  wire pick_any = variant_any[room_case];
-  wire [REQ_DEPTH-1:0] pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH];
+  wire pick_any = variant_any[room_case] & ~replay_go;
+  wire [REQ_DEPTH-1:0] pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH]
+                                   & {REQ_DEPTH{~replay_go}};
   wire [SOURCES-1:0] pick_onehot = variant_onehot[room_case*SOURCES+:SOURCES];
   wire [SET_W-1:0] pick_set = variant_set[room_case*SET_W+:SET_W];
   reg [`CHX_AGENT_W-1:0] pick_agent;
