@@ -438,8 +438,8 @@ module chx_ingress #(
       always @* begin
         agents = {SOURCES{1'b0}};
         for (index = 0; index < REQ_DEPTH; index = index + 1) begin
-          issue[index] = issue_base[index] & ~variant_replay[variant]
-                       & (~needs_snoop[index] | snoop_case) & (~needs_read[index] | read_case);
+          issue[index] = issue_base[index] & (~needs_snoop[index] | snoop_case)
+                       & (~needs_read[index] | read_case);
           if (issue[index]) agents[buf_req_reg[index][`CHX_REQ_SRCID]] = 1'b1;
         end
       end
@@ -474,10 +474,12 @@ module chx_ingress #(
     end
   endgenerate
 
+  // A replay goes first. It arrives late from the tracker, so it only blocks the pick at the end.
   wire [1:0] room_case = {read_ok, snoop_ok};
   assign replay_go = variant_replay[room_case];
-  wire pick_any = variant_any[room_case];
-  wire [REQ_DEPTH-1:0] pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH];
+  wire pick_any = variant_any[room_case] & ~replay_go;
+  wire [REQ_DEPTH-1:0] pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH]
+                                   & {REQ_DEPTH{~replay_go}};
   wire [SOURCES-1:0] pick_onehot = variant_onehot[room_case*SOURCES+:SOURCES];
   wire [SET_W-1:0] pick_set = variant_set[room_case*SET_W+:SET_W];
   reg [`CHX_AGENT_W-1:0] pick_agent;
@@ -662,8 +664,21 @@ module chx_ingress #(
 
   assign sweep_done = sweep_done_reg;
 
-  // request credits, the full depth once the sweep ends and then one per freed entry
-  wire crd_pulse = sweep_done_reg & (crd_owed_reg != {CRD_W{1'b0}});
+  // Request credits, the full depth once the sweep ends and then one per freed entry. The first
+  // credit waits until the last sweep pass no longer holds its bank, so that the first request
+  // after reset issues as at an idle slice.
+  reg  [2:0] settle_reg;
+  wire       credit_open = (settle_reg == RING[2:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_reg <= 3'd0;
+    end else if (sweep_done_reg && !credit_open) begin
+      settle_reg <= settle_reg + 3'd1;
+    end
+  end
+
+  wire crd_pulse = credit_open & (crd_owed_reg != {CRD_W{1'b0}});
   wire [CRD_W-1:0] freed = {{(CRD_W - 1) {1'b0}}, new_go} + {{(CRD_W - 1) {1'b0}}, retry_go};
 
   always @(posedge clk) begin
