@@ -205,8 +205,18 @@ of cycle 4 of one pass is visible to the pass in M one cycle later, which is the
 cycles behind it. That pass takes the row from the pending writes, with the bad way already
 invalid and no error flag, so the table is what tells it that the set is quarantined. Passes to
 one set are never issued in consecutive cycles, so no younger pass needs a bypass of the table.
-A set that must enter a full table raises ``ev_quar_overflow``, which is fatal in the shell. Sets
-leave the table only at reset, because the rebuild with SnpCleanInvSet is not yet built.
+A set that must enter a full table raises ``ev_quar_overflow``, which is fatal in the shell.
+
+**Set rebuild.** The highest tracker is kept for the rebuild and is never allocated to anything
+else. When it is idle, ``chx_sf_quar`` starts the rebuild of the oldest waiting entry. From then on
+D parks every general pass of that set: the request keeps its tracker but gives up its line in the
+CAM and records no way, so a copy-back of one of its lines is never chained behind it. A parked
+chain head hands its line to its successor, which replays and parks in turn. Copy-backs are never
+parked. Once only copy-backs are active in the set, SnpCleanInvSet goes to all eight clusters, and
+each one writes back or evicts every line it holds in the set with ordinary WriteBack and Evict
+requests before it answers. After the eighth answer the scrubber asks for the clear pass, which
+writes the row all-invalid with good check bits. The rebuild tracker is then released, the set
+leaves the table and every parked request replays.
 
 **Decision stage.** Stage D is where passes are serialized. A tracker is allocated in I, but its
 line enters the tracker's line CAM only in D, and D compares against the CAM as it stands after
@@ -234,12 +244,12 @@ check bits, one pass per cycle, before any credit is returned. Consecutive sets 
 different banks, so the sweep takes 1,024 cycles and a few more for the pipeline to drain. In
 normal operation the scrubber (``chx_scrub``), enabled by a register, asks stage I for a pass to
 the next set once SCRUB_INTERVAL cycles have passed since its previous one, and walks all sets in
-order. Stage I takes the request only in a cycle where nothing else issues, so a scrub pass never
-delays a request. A scrub pass carries no tracker and makes no decision. It reads its row,
+order. Stage I takes the request in a cycle where nothing else issues, and puts a scrub step that has
+waited 32 cycles ahead of new requests (never of replays), so the clear pass of a rebuild has a
+bound under saturating traffic. A scrub pass carries no tracker and makes no decision. It reads its row,
 corrects it, and writes it back, so a single-bit error is removed from the array and the next
 read finds the row clean. An uncorrectable entry found by a scrub pass quarantines its set like
-any other pass, before a request reads the set again. The scrubber is built, but stage I does not
-yet take its requests.
+any other pass, before a request reads the set again.
 
 Transaction tracker
 -------------------
@@ -320,7 +330,8 @@ which is why the cores bypass their own deferred writes. AXI needs AR, AW and W 
 stable until ready, which a core two cycles away cannot do, so each of these channels ends in a
 small port buffer after the comparator (16, 4 and 8 entries). The core sees each buffer as
 credits, and every handshake at the port returns a credit through the input tap. The port buffers
-carry parity per entry and duplicated pointers, and an error in either is fatal. Every outbound
+carry parity per entry and duplicated pointers, and an error in either is fatal. An entry is
+presented at the port only when its parity and both pointer copies check good in that cycle. Every outbound
 port signal is registered after the fence. An AR credit takes about five cycles to come back to
 the core, and stage I holds one more for every pass in stages A to D that could read, so about
 ten AR entries carry one read per cycle in a burst of misses. The AR buffer has sixteen, because
@@ -347,8 +358,6 @@ configuration-register parity error           fatal        safe state
 quarantine table overflow                     fatal        safe state
 ============================================  ===========  =========================================
 
-Not yet built: the set rebuild with SnpCleanInvSet.
-
 Recoverable events are handled inside the cores, where the transaction whose result became unsafe
 ends with FAULT and touches no other transaction, and they leave the cores as compared events for
 the registers to log and count. The fault manager takes every event from the comparator, never
@@ -372,8 +381,9 @@ forwarding snoop outstanding waits for its answers and gets an error completion 
 was forwarded. Every other entry, every mirrored request and every new request gets one error
 completion. Two pickers run side by side over the tracker entries and the mirror: ``m_rsp`` sends Comp
 FAULT, preferring items that only Comp can answer (copy-backs and writes), and ``m_dat`` sends two
-CompData FAULT beats to a pending read. Trackers and the requests buffered at the fence go first,
-then the owed PCrdGrants, then requests that arrived later. At one Comp and half a CompData per
+CompData FAULT beats to a pending read. The owed PCrdGrants go first. Trackers, the requests
+buffered at the fence and the resends of granted requests follow, and requests that arrive later
+are answered in batches, so none waits behind more than one batch. At one Comp and half a CompData per
 cycle, 64 trackers and a full request buffer need about 54 cycles when a third of them are reads.
 Inbound flits are taken and dropped and their credits returned.
 
