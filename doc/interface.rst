@@ -1374,23 +1374,23 @@ happens.
 
 The input-tap vector, bit 0 first:
 
-===========  =========================  ===========  =========================
-bits         input                      bits         input
-===========  =========================  ===========  =========================
-0            ``s_req_valid``            29 to 83     ``s_req_flit``
-1, 2         ``s_rsp_valid`` lanes 0, 1 84 to 143    ``s_rsp_flit``
-3            ``s_dat_valid``            144 to 147   BID
-4            ``m_snp_crd``              148, 149     BRESP
-5            ``m_rsp_crd``              150 to 154   RID
-6            ``m_dat_crd``              155, 156     RRESP
-7            AR credit (handshake)      157          RLAST
-8            AW credit (handshake)      158 to 474   ``s_dat_flit``
-9            W credit (handshake)       475 to 730   RDATA
-10           R handshake                731 to 1023  tag-RAM read data, bits 0 to
-11           B handshake                             292
+===========  ===========================  ===========  =========================
+bits         input                        bits         input
+===========  ===========================  ===========  =========================
+0            ``s_req_valid``              29 to 83     ``s_req_flit``
+1, 2         ``s_rsp_valid`` lanes 0, 1   84 to 143    ``s_rsp_flit``
+3            ``s_dat_valid``              144 to 147   BID
+4            ``m_snp_crd``                148, 149     BRESP
+5            ``m_rsp_crd``                150 to 154   RID
+6            ``m_dat_crd``                155, 156     RRESP
+7            AR credit (handshake)        157          RLAST
+8            AW credit (handshake)        158 to 474   ``s_dat_flit``
+9            W credit (handshake)         475 to 730   RDATA
+10           R handshake                  731 to 1023  tag-RAM read data, bits 0 to
+11           B handshake                               292
 12           scrub enable
 13 to 28     scrub interval
-===========  =========================  ===========  =========================
+===========  ===========================  ===========  =========================
 
 A divergence can be placed in a chosen compare cycle this way. For example, to put it in the
 compare cycle of a PCrdGrant, the test arms trigger GRANT with count 1 on the shadow copy and
@@ -1678,8 +1678,8 @@ QUAR_ENTRY0 to QUAR_ENTRY3 show the compared quarantine table of the main core a
 current cycle. An entry with VALID clear shows REBUILD and SET as the core drives them, which
 software must ignore.
 
-Fault injection
-~~~~~~~~~~~~~~~
+Injection registers
+~~~~~~~~~~~~~~~~~~~
 
 The injection registers only describe an injection. Writing 1 to a bit of INJ_ARM (with
 PSTRB[0] set) arms that injection. The arm reaches the injection controller as a one-cycle pulse

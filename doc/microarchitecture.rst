@@ -361,26 +361,26 @@ The registers take the compared events, the status and the fault cause (``CHX_CA
 drive the configuration and the injection controls. Injection controls are configuration: they
 carry parity and enter nothing but the injection controller.
 
-=========================  =====  ==================  ===============================================
-``chx_regs`` port          dir    width               meaning
-=========================  =====  ==================  ===============================================
-``inj_array_arm``          out    1                   one-cycle pulse, arms the array injection
-``inj_array_target``       out    ``CHX_INJ_TGT_W``   next compared row write, or next read, of the
-                                                      set
-``inj_array_set``          out    ``SET_W``           set to corrupt
-``inj_array_way``          out    4                   way whose codeword is corrupted
-``inj_array_bit0``         out    6                   first codeword bit to flip (0 to 41)
-``inj_array_bit1``         out    6                   second codeword bit to flip
-``inj_array_double``       out    1                   flip both bits, else only the first
-``inj_cmp_arm``            out    1                   one-cycle pulse, arms the comparator test
-``inj_cmp_group``          out    ``CHX_CMP_GROUP_W`` compare group to invert for one cycle
-``inj_cmp_fence``          out    1                   let the forced mismatch fence the slice
-``inj_pipe_arm``           out    1                   one-cycle pulse, arms the pipeline injection
-``inj_pipe_shadow``        out    1                   flip the shadow's input, else the main's
-``inj_pipe_bit``           out    ``CHX_PIPE_BIT_W``  input bit to flip, index into the tap vector
-``inj_pipe_trigger``       out    ``CHX_PIPE_TRIG_W`` ``CHX_PIPE_TRIG_*``
-``inj_pipe_count``         out    16                  cycles after arming for the CYCLE trigger
-``inj_fired``              in     3                   pulses: array, comparator, pipeline
-``cmp_test_seen``          in     1                   pulse: the comparator test's mismatch was seen
-``ev_retry_valid``         in     1                   a RetryAck left the slice
-=========================  =====  ==================  ===============================================
+=========================  =====  ===================  ===============================================
+``chx_regs`` port          dir    width                meaning
+=========================  =====  ===================  ===============================================
+``inj_array_arm``          out    1                    one-cycle pulse, arms the array injection
+``inj_array_target``       out    ``CHX_INJ_TGT_W``    next compared row write, or next read, of the
+                                                       set
+``inj_array_set``          out    ``SET_W``            set to corrupt
+``inj_array_way``          out    4                    way whose codeword is corrupted
+``inj_array_bit0``         out    6                    first codeword bit to flip (0 to 41)
+``inj_array_bit1``         out    6                    second codeword bit to flip
+``inj_array_double``       out    1                    flip both bits, else only the first
+``inj_cmp_arm``            out    1                    one-cycle pulse, arms the comparator test
+``inj_cmp_group``          out    ``CHX_CMP_GROUP_W``  compare group to invert for one cycle
+``inj_cmp_fence``          out    1                    let the forced mismatch fence the slice
+``inj_pipe_arm``           out    1                    one-cycle pulse, arms the pipeline injection
+``inj_pipe_shadow``        out    1                    flip the shadow's input, else the main's
+``inj_pipe_bit``           out    ``CHX_PIPE_BIT_W``   input bit to flip, index into the tap vector
+``inj_pipe_trigger``       out    ``CHX_PIPE_TRIG_W``  ``CHX_PIPE_TRIG_*``
+``inj_pipe_count``         out    16                   cycles after arming for the CYCLE trigger
+``inj_fired``              in     3                    pulses: array, comparator, pipeline
+``cmp_test_seen``          in     1                    pulse: the comparator test's mismatch was seen
+``ev_retry_valid``         in     1                    a RetryAck left the slice
+=========================  =====  ===================  ===============================================

@@ -210,7 +210,7 @@ After a further 2,000 cycles they count over a window of 8,000 cycles. Each agen
 retried request as soon as its PCrdGrant arrives, ahead of its own new requests. The result is one
 line that the README quotes, with these fields in this order:
 
-=======================  ====================================================
+=======================  ===========================================================
 field                    value
 =======================  ===========================================================
 ``THROUGHPUT <test>``    the line's tag and the test name
@@ -226,7 +226,7 @@ first figure             first acceptances per cycle on slice 0
 =======================  ===========================================================
 
 The target applies to the first figure, and a test whose figure is below 0.85 fails.
-=======
+
 Exclusives and tag errors
 -------------------------
 
