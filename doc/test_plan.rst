@@ -390,6 +390,10 @@ divergence_at_grant_hit       Holds 54 general trackers with            divergen
                               pipeline test with trigger GRANT, count   granted, resent and answered with
                               1, flips the shadow's ``s_rsp`` lane 0    an error, safe-state rules
                               valid.
+fault_retries_owed            Holds 55 general trackers with            every retried request granted,
+                              unanswered snoops, so that 22 requests    resent and answered with an error,
+                              of the other agents are retried, then a   safe-state rules, termination with
+                              pipeline test diverges the slice.         the retried requests counted
 inj_array_single_write,       One check bit of one way flipped in the   CE_COUNT 1, CE_LOG set, way and
 inj_array_single_read         next row write or the next read of a      one-hot syndrome, UE untouched,
                               set, then reads of the set and random     interrupt, data checks at the end

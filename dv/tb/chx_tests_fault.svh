@@ -18,6 +18,7 @@
     case (test)
       "fault_safe_random":        t_fault_safe_random();
       "divergence_at_grant_hit":  t_divergence_at_grant_hit();
+      "fault_retries_owed":       t_fault_retries_owed();
       "fault_safe_force":         t_fault_safe_force();
       "inj_array_single_write":   t_inj_array(0, `CHX_INJ_ARRAY_WRITE);
       "inj_array_single_read":    t_inj_array(0, `CHX_INJ_ARRAY_READ);
@@ -132,9 +133,13 @@
     int acks = 0;
     foreach (env.agents[a]) begin
       foreach (env.agents[a].txns[id])
-        if (env.agents[a].txns[id].slice == k)
-          items = {items, $sformatf(" agent %0d %s txn %0d%s", a, req_name(env.agents[a].txns[id].op), id,
-                                    env.agents[a].txns[id].retried ? " (retried)" : "")};
+        if (env.agents[a].txns[id].slice == k && txn_open(a, env.agents[a].txns[id])) begin
+          string item;
+          item = $sformatf(" agent %0d %s txn %0d from cycle %0d", a, req_name(env.agents[a].txns[id].op), id,
+                           env.agents[a].txns[id].start_cycle);
+          if (env.agents[a].txns[id].retried) item = {item, " retried"};
+          items = {items, item};
+        end
       foreach (env.agents[a].ack_q[i]) if (env.agents[a].ack_q[i].slice == k) acks++;
     end
     return $sformatf("CompAcks %0d, to send %0d, memory %0d, write bursts %0d,%s", acks,
@@ -142,11 +147,20 @@
                      env.fab.dat_q[k].size(), env.mem[k].pending(), env.mem[k].open_bursts(), items);
   endfunction
 
+  // A transaction is open from its first send to its final response. An ordered write that an
+  // I/O agent has not sent yet, or one that Comp FAULT has ended but that the agent keeps in its
+  // ordering queue behind writes to other slices, is not open at this slice.
+  function bit txn_open(int a, chx_txn t);
+    if (t.got_comp && t.err == `CHX_ERR_FAULT) return 0;
+    if (a >= 8) foreach (env.io[a - 8].wait_dbid[i]) if (env.io[a - 8].wait_dbid[i] == t) return 0;
+    return 1;
+  endfunction
+
   // Flits still to be sent count as open, so an agent left without a credit shows up here
   function int slice_open(int k);
     int n = 0;
     foreach (env.agents[a]) begin
-      foreach (env.agents[a].txns[id]) if (env.agents[a].txns[id].slice == k) n++;
+      foreach (env.agents[a].txns[id]) if (env.agents[a].txns[id].slice == k && txn_open(a, env.agents[a].txns[id])) n++;
       foreach (env.agents[a].ack_q[i]) if (env.agents[a].ack_q[i].slice == k) n++;
     end
     n += env.fab.req_q[k].size() + env.fab.resend_q[k].size() + env.fab.rsp_q[k].size() + env.fab.dat_q[k].size();
@@ -199,7 +213,7 @@
     // transactions open at c, retried ones included
     foreach (env.agents[a])
       foreach (env.agents[a].txns[id])
-        if (env.agents[a].txns[id].slice == k) begin
+        if (env.agents[a].txns[id].slice == k && txn_open(a, env.agents[a].txns[id])) begin
           at_fault.push_back(env.agents[a].txns[id]);
           open_at_fault++;
           if (env.agents[a].txns[id].retried) retried_at_fault++;
@@ -325,10 +339,11 @@
                                          r.pcrdtype, r.agent, e.cycle));
             end
             `CHX_RSP_COMP, `CHX_RSP_COMP_DBID_RESP: begin
+              // an error completion supersedes a CompData beat that already left
               if (!open.exists(key) || !open[key])
                 chx_log::error($sformatf("slice %0d %s to agent %0d txn %0d with no open request (cycle %0d)", k,
                                          rsp_name(r.opcode), r.agent, r.txnid, e.cycle));
-              else if (beats[key] != 0)
+              else if (beats[key] != 0 && !(r.opcode == `CHX_RSP_COMP && r.err == `CHX_ERR_FAULT))
                 chx_log::error($sformatf("slice %0d %s to agent %0d txn %0d after a CompData beat (cycle %0d)", k,
                                          rsp_name(r.opcode), r.agent, r.txnid, e.cycle));
               open[key] = 0;
@@ -529,6 +544,42 @@
     if (probe.resends == 0) chx_log::error("the retried request was answered without a resend");
     expect_fatal_cause(0, 4'b0001);
     reg_expect(0, chx_reg_model::STATUS, 32'h400);
+  endtask
+
+  // Divergence while many retries are owed: 55 general trackers are held by unanswered snoops and
+  // every other agent's request is retried, so each ends only after a grant, a resend and an error
+  task t_fault_retries_owed();
+    chx_txn          held[$], probes[$];
+    longint unsigned c;
+    int              owed = 0;
+    allow_faults();
+    fault_reset();
+    cfg.snp_delay_max = 0;
+    cfg.ack_delay_max = 0;
+    hold_general(100, 3, held);
+    for (int round = 0; round < 2; round++)
+      for (int a = 1; a < 12; a++)
+        probes.push_back(a < 8 ? env.cl[a].load(mk(0, 200 + round * 16 + a, 3)) :
+                                 env.io[a - 8].read_once(mk(0, 200 + round * 16 + a, 3)));
+    cycles(150);
+    foreach (probes[i]) if (probes[i].retried && !probes[i].done) owed++;
+    chx_log::info($sformatf("%0d of %0d requests retried before the divergence", owed, probes.size()));
+    if (owed < 10) chx_log::error($sformatf("only %0d requests retried before the divergence", owed));
+    arm_pipe(0, 0, 1, `CHX_PIPE_TRIG_CYCLE, 10);
+    wait_divergence(0, 500, c);
+    if (c == 0) begin
+      chx_log::error("no divergence from the pipeline test");
+      return;
+    end
+    // the held snoops are answered, so the forwarding entries can close
+    env.cl[0].hold_snoops = 0;
+    regm[0].inj_event(2);
+    safe_state_watch(0, c);
+    foreach (probes[i])
+      if (probes[i].retried && (!probes[i].done || probes[i].err != `CHX_ERR_FAULT || probes[i].resends == 0))
+        chx_log::error($sformatf("retried request of agent %0d not granted, resent and answered with an error",
+                                 probes[i].agent));
+    expect_fatal_cause(0, 4'b0001);
   endtask
 
   // Array injection: single flips are corrected and counted, double flips are uncorrectable
