@@ -781,10 +781,14 @@
     string names[6] = '{"ar_parity", "aw_parity", "w_parity", "ar_pointer", "aw_pointer", "w_pointer"};
     int    order[6] = '{0, 1, 2, 3, 4, 5};
     int    k = seed % 4;
+    int    channel;
+    string name;
     order.shuffle();
     allow_faults();
+    // No loop-local variables here: with them Verilator aborted in free() after the first round
     foreach (order[i]) begin
-      int channel = order[i] % 3;
+      channel = order[i] % 3;
+      name = names[order[i]];
       fault_reset();
       safe_traffic();
       gen.stop = 0;
@@ -792,7 +796,7 @@
       if (order[i] < 3) hold_axi_valid(k, channel);
       // W beats that ran ahead of an AW are left at the memory once the AW buffer stops
       orphan_w_ok = channel == 1;
-      hook_fatal_round(k, names[order[i]], 0, 4'b0010);
+      hook_fatal_round(k, name, 0, 4'b0010);
       orphan_w_ok = 0;
       gen.stop = 1;
     end
