@@ -35,6 +35,11 @@ are from one run of the whole list on the final build (`make test-top`).
   11 (tag-RAM bank 3) at `s_req` in 2878. It issues in 2880 (acceptance probe in 2881). Expected: issue in 2879, as at an idle slice (interface specification, Reset). The same
   check passes in fault_reset_safe_state seed 3 with a request to bank 1, so the bank hold against
   the last sweep pass (set 1023, bank 3) is the likely cause.
+- Port-buffer hooks. fault_portbuf_parity seed 1: the first round (w_pointer, slice 1, c 1422)
+  entered the safe state as specified (fault in c+1), then measured 318 cycles of termination
+  against 264 because it counted an ordered WriteUnique that agent 8 held back behind its earlier
+  ordered write to another slice and sent only in cycle 1728, and then Verilator aborted in
+  free(). Both are testbench faults and are fixed on the branch, with the re-run still to come.
 - Lockstep unit test `port_buffer_parity` (`make test-lockstep`, every seed): after an AR or W
   port-buffer entry is corrupted, no fault line rises. The case passed with an eight-entry AR
   buffer and fails since the AR buffer has sixteen entries. It runs as a listed known failure and
