@@ -358,7 +358,10 @@ forward reported by SnpRespFwded) and that every RetryAck was matched by a PCrdG
 
 Termination is the number of cycles from ``c`` to the cycle in which the faulted slice has no
 open transaction at any agent, no flit waiting at an agent for a credit, no memory access in
-flight and no write burst open. A request that was retried before ``c`` stays open at its agent
+flight and no write burst open. A transaction is open from its first send to its final response,
+so an ordered WriteUnique that an I/O agent still holds back behind a write to another slice, or
+keeps in its ordering queue after Comp FAULT, is not counted. A request that was retried before
+``c`` stays open at its agent
 through the grant, the resend and the error completion, so it is counted like any other. The
 tests print one line per test, ``TERMINATION <test> <cycles> bound=<cycles> open_at_c=<count>
 retried_at_c=<count> retried_worst=<cycles>``, with the worst figure over every round of the
