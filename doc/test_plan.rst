@@ -361,8 +361,8 @@ open transaction at any agent, no flit waiting at an agent for a credit, no memo
 flight and no write burst open. A transaction is open from its first send to its final response,
 so an ordered WriteUnique that an I/O agent still holds back behind a write to another slice, or
 keeps in its ordering queue after Comp FAULT, is not counted. A request that was retried before
-``c`` stays open at its agent
-through the grant, the resend and the error completion, so it is counted like any other. The
+``c`` stays open at its agent through the grant, the resend and the error completion, so it is
+counted like any other. The
 tests print one line per test, ``TERMINATION <test> <cycles> bound=<cycles> open_at_c=<count>
 retried_at_c=<count> retried_worst=<cycles>``, with the worst figure over every round of the
 test and the worst end of the requests that were retried before ``c`` (-1 when there was none),
