@@ -397,8 +397,11 @@ forward reported by SnpRespFwded) and that every RetryAck was matched by a PCrdG
 
 Termination is the number of cycles from ``c`` to the cycle in which the faulted slice has no
 open transaction at any agent, no flit waiting at an agent for a credit, no memory access in
-flight and no write burst open. A request that was retried before ``c`` stays open at its agent
-through the grant, the resend and the error completion, so it is counted like any other. The
+flight and no write burst open. A transaction is open from its first send to its final response,
+so an ordered WriteUnique that an I/O agent still holds back behind a write to another slice, or
+keeps in its ordering queue after Comp FAULT, is not counted. A request that was retried before
+``c`` stays open at its agent through the grant, the resend and the error completion, so it is
+counted like any other. The
 tests print one line per test, ``TERMINATION <test> <cycles> bound=<cycles> open_at_c=<count>
 retried_at_c=<count> retried_worst=<cycles>``, with the worst figure over every round of the
 test and the worst end of the requests that were retried before ``c`` (-1 when there was none),
@@ -429,6 +432,10 @@ divergence_at_grant_hit       Holds 54 general trackers with            divergen
                               pipeline test with trigger GRANT, count   granted, resent and answered with
                               1, flips the shadow's ``s_rsp`` lane 0    an error, safe-state rules
                               valid.
+fault_retries_owed            Holds 55 general trackers with            every retried request granted,
+                              unanswered snoops, so that 22 requests    resent and answered with an error,
+                              of the other agents are retried, then a   safe-state rules, termination with
+                              pipeline test diverges the slice.         the retried requests counted
 inj_array_single_write,       One check bit of one way flipped in the   CE_COUNT 1, CE_LOG set, way and
 inj_array_single_read         next row write or the next read of a      one-hot syndrome, UE untouched,
                               set, then reads of the set and random     interrupt, data checks at the end
