@@ -10,6 +10,7 @@ module chx_ingress_sva #(
 ) (
     input logic                           clk,
     input logic                           rst_n,
+    input logic                           fenced,
     input logic                           s_req_valid,
     input logic [         `CHX_REQ_W-1:0] s_req_flit,
     input logic                           s_req_crd,
@@ -409,11 +410,12 @@ module chx_ingress_sva #(
     else agent_credits <= agent_credits + 8'(s_req_crd) - 8'(s_req_valid);
   end
 
+  // A pipeline injection may flip this core's s_req_valid, so the agent-side checks stop there.
   a_no_flit_without_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> agent_credits != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) s_req_valid |-> agent_credits != 0);
 
   a_credit_conservation :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_done && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) sweep_done && $past(
       sweep_done
   ) |-> 8'(occupancy) + 8'(crd_owed_reg) + 8'(s_req_crd) + agent_credits == 8'(REQ_DEPTH));
 
@@ -482,6 +484,7 @@ bind chx_ingress chx_ingress_sva #(
 ) u_ingress_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .fenced        (1'b0),
     .s_req_valid   (s_req_valid),
     .s_req_flit    (s_req_flit),
     .s_req_crd     (s_req_crd),

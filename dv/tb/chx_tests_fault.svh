@@ -546,8 +546,9 @@
     reg_expect(0, chx_reg_model::STATUS, 32'h400);
   endtask
 
-  // Divergence while many retries are owed: 55 general trackers are held by unanswered snoops and
-  // every other agent's request is retried, so each ends only after a grant, a resend and an error
+  // Divergence while retries are owed: 55 general trackers are held by unanswered snoops, so the
+  // general class reaches its limit of four retries out and the other requests are held. Each
+  // retried request ends only after a grant, a resend and an error completion.
   task t_fault_retries_owed();
     chx_txn          held[$], probes[$];
     longint unsigned c;
@@ -564,7 +565,7 @@
     cycles(150);
     foreach (probes[i]) if (probes[i].retried && !probes[i].done) owed++;
     chx_log::info($sformatf("%0d of %0d requests retried before the divergence", owed, probes.size()));
-    if (owed < 10) chx_log::error($sformatf("only %0d requests retried before the divergence", owed));
+    if (owed < 4) chx_log::error($sformatf("only %0d requests retried before the divergence", owed));
     arm_pipe(0, 0, 1, `CHX_PIPE_TRIG_CYCLE, 10);
     wait_divergence(0, 500, c);
     if (c == 0) begin
