@@ -566,15 +566,17 @@
     foreach (probes[i]) if (probes[i].retried && !probes[i].done) owed++;
     chx_log::info($sformatf("%0d of %0d requests retried before the divergence", owed, probes.size()));
     if (owed < 4) chx_log::error($sformatf("only %0d requests retried before the divergence", owed));
-    arm_pipe(0, 0, 1, `CHX_PIPE_TRIG_CYCLE, 10);
+    // A flipped s_req_valid finds the request buffer full of held requests and may never
+    // diverge, so a fencing comparator test places the divergence.
+    arm_cmp(0, $urandom_range(11), 1);
     wait_divergence(0, 500, c);
     if (c == 0) begin
-      chx_log::error("no divergence from the pipeline test");
+      chx_log::error("no divergence from the comparator test");
       return;
     end
     // the held snoops are answered, so the forwarding entries can close
     env.cl[0].hold_snoops = 0;
-    regm[0].inj_event(2);
+    regm[0].inj_event(1);
     safe_state_watch(0, c);
     foreach (probes[i])
       if (probes[i].retried && (!probes[i].done || probes[i].err != `CHX_ERR_FAULT || probes[i].resends == 0))

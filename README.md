@@ -40,23 +40,32 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   a read ID and an AR port-buffer entry, before it accepts a request, so every first snoop or
   first AR reaches its port 8 cycles after acceptance. Deferred snoops and late reads take only
   spare resources, with 32-cycle age holds. RetryAck and PCrdGrant use their own picks beside
-  the issue pick, owed retries hold at most four trackers, and evictions never take a tracker
-  promised to a resend.
+  the issue pick. Each class has at most four retries out (owed or granted and not yet resent);
+  a refused request beyond that is held in the request buffer and accepted as soon as its class
+  admits it, oldest first per agent. Evictions never take a tracker promised to a resend. The
+  first `s_req` credit after reset comes late enough that the first request issues as at an idle
+  slice.
 - Eight-stage directory pipeline with no stall after issue, 16 Hsiao (42,35) decoders with
   in-line correction, stored set-index check, PLRU parity, pending-row bypass of the deferred
   row writes, tree PLRU with a busy-way mask and back-invalidation of victims.
-- Set quarantine: a four-entry table per core. A set with an uncorrectable entry or a row-address
-  mismatch enters it, and a miss in a quarantined set broadcasts to every cluster and never
-  reads memory. A set that finds the table full is a fatal fault.
-- Scrubber: walks all sets at SCRUB_INTERVAL in issue slots nothing else uses, writes corrected
-  rows back and quarantines a set with an uncorrectable entry.
+- Set quarantine and rebuild: a four-entry table per core. A set with an uncorrectable entry or a
+  row-address mismatch enters it, and a miss in a quarantined set broadcasts to every cluster and
+  never reads memory. The rebuild tracker empties one set at a time: general requests to the set
+  park behind it, holding their tracker but not their line or a buffer entry, while copy-backs
+  run. Once the set is quiet, SnpCleanInvSet goes to all eight clusters, and after their answers
+  a scrub pass writes the set all-invalid and it leaves the table. A set that finds the table
+  full is a fatal fault.
+- Scrubber: walks all sets at SCRUB_INTERVAL in issue slots nothing else uses (a step that has
+  waited 32 cycles goes ahead of new requests), writes corrected rows back and quarantines a set
+  with an uncorrectable entry.
 - Exclusive monitors (one per agent), exclusive reads that never leave another agent unique,
   exclusive CleanUnique and WriteUnique with EXOK and EXFAIL.
 - Every request flow of the specification: forwarding reads, the Owned state, two-phase
   ReadUnique and CleanUnique, CleanUnique served as ReadUnique, WriteBack with cancelled data,
   Evict, WriteUnique (full, partial, ordered), error completions for wrong-slice requests and
   AXI read errors, malformed flits consumed as errors (write data checked against its request's
-  opcode) and protocol-error reports for every flit, unmatched ones included.
+  opcode, and a response that a waiting tracker cannot take consumed as malformed) and
+  protocol-error reports for every flit, unmatched ones included.
 - 64-entry tracker with a line CAM, hazard chains (including a link in the cycle the tail ends),
   waits on outstanding memory writes and registered action ports.
 - Snoop unit with first-snoop priority, two-lane response collection and data slots that merge
@@ -64,18 +73,21 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   outstanding-write table and RREADY accounting. RREADY and BREADY stay low until the sweep ends.
 - Lockstep shell: input tap, shadow reset delay, output delay, twelve compare groups, fence in
   the divergent cycle and fault line in the next, comparator enable after reset, AXI port
-  buffers (AR 16 entries) with parity and duplicated pointers, deferred row writes.
+  buffers (AR 16 entries) with parity and duplicated pointers, checked before an entry is
+  presented, deferred row writes.
 - Fault manager: classification of the four fatal events, a ledger built only from compared
-  events and port inputs, and the safe state: error completions on `m_rsp` and `m_dat` side by
-  side, owed PCrdGrants, credits on every inbound channel, AXI valids kept until their
+  events and port inputs, and the safe state: owed PCrdGrants first, then error completions on
+  `m_rsp` and `m_dat` side by side (later arrivals in batches), credits on every inbound channel, AXI valids kept until their
   handshake, write bursts completed with WSTRB zero, R and B always accepted.
 - Fault injection over APB: array test (one or two bits of a chosen set and way, on the next row
   write or read), comparator test (recorded, or fencing), pipeline test (one input bit of either
   copy, after a cycle count or on the next PCrdGrant, snoop or acceptance).
 - APB window per slice: control, status, first and seen fatal causes, interrupt enable and
   status (write 1 to clear) with `irq`, corrected, uncorrectable, AXI and protocol error logs
-  with overflow, five saturating counters, the quarantine table, parity on every configuration
-  register, PSLVERR on unmapped offsets.
+  with overflow (every failed R beat or B response is one AXI error), five saturating counters,
+  the quarantine table, parity on every configuration register, PSLVERR on unmapped offsets.
+  FAULT_CAUSE keeps collecting causes after the fence. Test hooks for port-buffer and
+  configuration parity and for counter presets are named in the specification.
 
 ## Measured results
 
@@ -187,16 +199,18 @@ The test command is:
 make lint test elab mutants
 ```
 
-`bash .ci/run` installs the Python packages it needs (galois, in a virtual environment under
-`build/`) and runs the same targets, several side by side, ending with a `N passed, N failed`
-line. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make on the PATH.
+`bash .ci/run` installs what it needs (ccache with apt-get when it is missing, and galois in a
+virtual environment under `build/`) and runs the same targets, several side by side, ending with
+a `N passed, N failed` line. The top-level tests and the mutants start first and share the cores.
+It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make on the PATH. Verilator
+builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACHE=` turns it off).
 
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on each unit, the core at full and reduced size, the registers and the whole node |
 | `test` | unit testbenches (SF pipeline with quarantine, scrub and exclusive cases, tracker at 8 entries, snoop and AXI, lockstep shell with fault injection, fault manager, registers, tag RAM), the reference-model self-test, the Hsiao check over GF(2) and the top-level test list `dv/tests/tests.txt`, four tests side by side |
 | `elab` | Yosys reads the whole node and fails on any latch, combinational loop, undriven or multiply driven net |
-| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome, each on a copy of the tree, checked against that outcome |
+| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome, each on a copy of the tree, checked against that outcome (`make mutants-record` records what is seen) |
 | `model` | the two Murphi models in `dv/model/` (needs `apt-get install rumur`, not in CI) |
 | `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
 
