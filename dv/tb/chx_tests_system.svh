@@ -209,7 +209,6 @@
   // Reset in the middle of random traffic, then an APB read and a request in the first cycles
   task t_reset_mid_traffic();
     bit [31:0] value;
-    longint unsigned started, done_cycle;
     chx_txn t;
     gen.make_pool(48, 4, 4);
     gen.issue_pct = 30;
@@ -217,28 +216,10 @@
     cycles(1500);
     chx_log::info("reset in mid-traffic");
     gen.stop = 1;
-    env.rst_count = 6;
-    while (env.rst_count > 0 || !env.running) cycles(1);
-    started = chx_log::cycle;
-    apb.read(14'h0000, value);
-    done_cycle = chx_log::cycle;
+    reset_first_access(0, 0, 'h000, 0, 0, mk(0, 7, 77), value, t);
     expect_eq("ID read across the sweep", value, 32'h43480100);
-    if (done_cycle < started + 1024) chx_log::error("APB read completed during the sweep");
-    wait_open();
-    // first request as soon as the fabric has a credit
-    t = env.cl[0].load(mk(0, 7, 77));
-    wait_txn(t);
     gen.stop = 0;
     cycles(2000);
-  endtask
-
-  task wait_open();
-    int waited = 0;
-    while (!ports_open() && waited < 8000) begin
-      cycles(1);
-      waited++;
-    end
-    if (!ports_open()) chx_log::error("no credits after reset");
   endtask
 
   task t_random_mix(bit random_init);
