@@ -779,9 +779,9 @@ package chx_ref_pkg;
     function void first_output(chx_ref_txn t, bit is_snoop);
       int lat = int'(cycle - t.run_issue);
       string what = is_snoop ? "snoop" : "AR";
-      longint due = t.run_issue + FIRST_LATENCY;
+      longint due;
       if (t.issues.size() == 0) return;
-      if (!is_snoop && ar_taken.exists(t.slice) && ar_taken[t.slice] + 1 > due) due = ar_taken[t.slice] + 1;
+      due = is_snoop ? t.run_issue + FIRST_LATENCY : ar_due(t.slice, t);
       if (!lat_hist.exists(lat)) lat_hist[lat] = 0;
       lat_hist[lat]++;
       if (cycle != due)
@@ -1541,6 +1541,7 @@ package chx_ref_pkg;
 
     function chx_ref_txn read_owner(int k, chx_line_t line);
       chx_ref_txn best;
+      bit best_on_time;
       if (line_owner.exists(line)) begin
         chx_ref_txn t = line_owner[line];
         if (!t.evict && !t.rebuild && !t.done && t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() &&
@@ -1548,13 +1549,30 @@ package chx_ref_pkg;
             !t.ar_seen)
           return t;
       end
+      // The read belongs to the request whose last acceptance makes it due now.
+      // Others of the line may still wait behind a busy line or be parked by a
+      // rebuild the model has not yet seen end, so an older acceptance alone
+      // does not decide.
       foreach (unresolved[i]) begin
         chx_ref_txn u = unresolved[i];
-        if (u.slice == k && u.line == line && u.issues.size() > 0 && u.issues[$] + FIRST_LATENCY <= cycle && !u.parked &&
-            (best == null || u.issues[0] < best.issues[0]))
+        bit on_time;
+        if (u.slice != k || u.line != line || u.issues.size() == 0 || u.parked) continue;
+        if (u.issues[$] + FIRST_LATENCY > cycle) continue;
+        on_time = ar_due(k, u) == cycle;
+        if (best == null || (on_time && !best_on_time) ||
+            (on_time == best_on_time && u.issues[$] > best.issues[$])) begin
           best = u;
+          best_on_time = on_time;
+        end
       end
       return best;
+    endfunction
+
+    // An AR held by ARREADY pushes the next one to the cycle after the handshake
+    function longint ar_due(int k, chx_ref_txn t);
+      longint due = t.issues[$] + FIRST_LATENCY;
+      if (ar_taken.exists(k) && ar_taken[k] + 1 > due) due = ar_taken[k] + 1;
+      return due;
     endfunction
 
     function void on_axi(int k);
@@ -1854,6 +1872,14 @@ package chx_ref_pkg;
           fail("FINAL", $sformatf("line %h: memory content unknown at the end", line));
         else final_compare(line, mem_data[line], "memory");
       end
+    endfunction
+
+    // Work the node still owes: open transactions, rebuilds under way, memory
+    // writes due or without their B
+    virtual function int open_items();
+      int n = live.size() + rebuild_run.size() + wr_out.size() + rd_ids.size();
+      foreach (wr_expect[line]) n += wr_expect[line].size();
+      return n;
     endfunction
 
     virtual function int final_check();

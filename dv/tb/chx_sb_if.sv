@@ -60,6 +60,11 @@ package chx_sb_pkg;
     virtual function void error_completion(int agent, bit [33:0] line, int opcode);
     endfunction
 
+    // transactions, rebuilds and memory writes the node has yet to finish
+    virtual function int open_items();
+      return 0;
+    endfunction
+
     virtual function int final_check();
       return 0;
     endfunction
