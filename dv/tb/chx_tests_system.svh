@@ -210,6 +210,7 @@
   task t_reset_mid_traffic();
     bit [31:0] value;
     chx_txn t;
+    foreach (regm[k]) if (regm[k] == null) regm[k] = new(k);
     gen.make_pool(48, 4, 4);
     gen.issue_pct = 30;
     reset_dut();
