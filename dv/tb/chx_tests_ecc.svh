@@ -25,7 +25,27 @@
 
   task release_rebuilds();
     hold_rebuild_answers(0);
-    cycles(300);
+    settle_rebuilds();
+  endtask
+
+  // A rebuild runs on after the last request of a test, and the copy-backs it
+  // asks for are written to memory later still. We wait until every slice
+  // shows QUAR_COUNT 0 and the scoreboard owes nothing before any end check.
+  task settle_rebuilds(int limit = 20000);
+    bit [31:0] status;
+    longint unsigned start = chx_log::cycle;
+    bit quiet = 0;
+    while (!quiet && !env.hung && chx_log::cycle - start < limit) begin
+      drain(limit);
+      quiet = env.sb == null || env.sb.open_items() == 0;
+      for (int k = 0; k < 4 && quiet; k++) begin
+        reg_read(k, 'h00c, status);
+        if (status[6:4] != 0) quiet = 0;
+      end
+      if (!quiet) cycles(16);
+    end
+    if (!quiet && !env.hung)
+      chx_log::error($sformatf("rebuilds or their memory writes still open %0d cycles after the traffic", limit));
   endtask
 
   // The scoreboard follows double-bit injections from APB as well
@@ -357,7 +377,9 @@
     expect_reg("FAULT_CAUSE.FIRST", slice, 'h010, 8, 4, 4'b1000);
     for (int k = 0; k < 4; k++)
       if (k != slice && env.vif[k].fault) chx_log::error($sformatf("fault line of slice %0d", k));
-    release_rebuilds();
+    // the fenced slice owes its rebuilds nothing, so there is nothing to settle
+    hold_rebuild_answers(0);
+    cycles(300);
   endtask
 
   // Clean, corrected and uncorrectable lookups, misses and hits, all at 8 cycles
@@ -382,6 +404,7 @@
     end
     expect_reg("CE_COUNT", slice, 'h0c0, 0, 32, 2);
     expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 2);
+    settle_rebuilds();
   endtask
 
   // Sixteen lines fill a set and a seventeenth evicts a victim, first with a
