@@ -16,12 +16,6 @@ are from one run of the whole list on the final build (`make test-top`).
 - Shadow-input force off the grant cycle. divergence_at_grant seed 1, cycle 2417: outputs are
   active in cycle c+2. The corner case is hit by divergence_at_grant_hit with the pipeline
   injection, and by `inject_pipe` in `test-lockstep`.
-- No set rebuild. ue_two_sets seed 1 (cycle 1728, slice 0): with the SnpCleanInvSet answers
-  held, QUAR_ENTRY of set 70 shows REBUILD clear and a ReadShared of set 70 completes instead of
-  waiting, and no SnpCleanInvSet is ever sent. ue_rebuild_traffic seeds 1 and 2 (cycles 3626 and
-  4014, slice 2): after the traffic QUAR_COUNT is still 1, no SnpCleanInvSet was sent and a fresh
-  line of the set is still broadcast. Expected: the rebuild steps of the interface specification,
-  section Set rebuild. The design under test has no rebuild yet.
 - Register cases. regs_logs_counters, seed 1, cycle 1195, slice 1: AXI_LOG reads 0x21 where the
   register model expects 0x23. regs_pslverr, seed 1, cycle 1044, slice 0: a write to unmapped
   offset 0x01C completes without PSLVERR (the register unit test sees PSLVERR for the same
@@ -39,15 +33,6 @@ are from one run of the whole list on the final build (`make test-top`).
 - Acceptance seen twice around a divergence. fault_safe_random seeds 1, 2 and 3 (cycles 3463,
   4006 and 4914): the scoreboard sees a request accepted again on a second tracker near the
   divergence and reports ACCEPT. Not yet settled whether the probe or the scoreboard is wrong.
-- Exclusive CleanUnique never completes. excl_race (cycle 2000, slice 0, agent 2, line 0x5050),
-  excl_intervening_write (cycle 2405, slice 3) and excl_backinv (cycle 6023, slice 2): an exclusive
-  CleanUnique gets no final response the scoreboard accepts. Expected: Comp with EXOK or EXFAIL and
-  the CompAck (interface specification, Exclusives).
-- Quarantined sets checked too strictly. inj_array_double_write (cycle 1459, slice 3): after a
-  double-bit injection the node broadcasts a forwarding snoop to every cluster, as specified, and
-  the scoreboard reports SNP_TARGET. ecc_latency (cycle 1826),
-  ue_set_traffic (cycle 1796), ue_then_readunique (cycle 1229) and ue_two_sets (cycle 1412):
-  the scoreboard reports "forward refused" for a read in a quarantined set.
 - Register cases. regs_logs_counters, seed 1, cycle 1196, slice 1: after one read whose two R beats
   both carry SLVERR, AXI_LOG reads 0x21 and AXI_ERR_COUNT 1, where every failing beat is one error,
   so the register model expects 0x23 (OVERFLOW set) and 2 (interface specification, Interrupts and
@@ -57,7 +42,9 @@ are from one run of the whole list on the final build (`make test-top`).
   released in cycle 1849, the first `s_req` credit at the port in 2877, and the ReadShared of set
   11 (tag-RAM bank 3) at `s_req` in 2878. It issues in 2880 (acceptance probe in 2881). Expected: issue in 2879, as at an idle slice (interface specification, Reset). The same
   check passes in fault_reset_safe_state seed 3 with a request to bank 1, so the bank hold against
-  the last sweep pass (set 1023, bank 3) is the likely cause.
+  the last sweep pass (set 1023, bank 3) is the likely cause. reset_mid_traffic, seed 1, slice 0
+  shows the same: reset released in cycle 2549, the first `s_req` credit in 3577, and the
+  ReadShared of set 7 (bank 3) at `s_req` in 3578 issues in 3580 instead of 3579.
 - Lockstep unit test `port_buffer_parity` (`make test-lockstep`, every seed): after an AR or W
   port-buffer entry is corrupted, no fault line rises. The case passed with an eight-entry AR
   buffer and fails since the AR buffer has sixteen entries. It runs as a listed known failure and
