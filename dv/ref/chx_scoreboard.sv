@@ -710,7 +710,7 @@ package chx_ref_pkg;
       if (t.done || !finished(t)) return;
       t.done = 1;
       live.delete(t.serial);
-      count(t.evict ? "evictions done" : t.rebuild ? "rebuilds done" : "requests done");
+      count(t.evict ? "evictions done" : t.rebuild ? "rebuild answers complete" : "requests done");
       if (!t.evict && !t.rebuild) begin
         int key = txn_key(t.slice, t.agent, t.txnid);
         if (act.exists(key) && act[key] == t) begin
@@ -1541,7 +1541,7 @@ package chx_ref_pkg;
 
     function chx_ref_txn read_owner(int k, chx_line_t line);
       chx_ref_txn best;
-      bit best_on_time;
+      int best_rank;
       if (line_owner.exists(line)) begin
         chx_ref_txn t = line_owner[line];
         if (!t.evict && !t.rebuild && !t.done && t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() &&
@@ -1550,19 +1550,19 @@ package chx_ref_pkg;
           return t;
       end
       // The read belongs to the request whose last acceptance makes it due now.
-      // Others of the line may still wait behind a busy line or be parked by a
-      // rebuild the model has not yet seen end, so an older acceptance alone
-      // does not decide.
+      // An older acceptance may be a request parked by a rebuild the model has
+      // not yet seen end, so an exact 8 cycles wins. Behind a held AR several
+      // requests are due at once, and then the oldest wins, because a later
+      // one of the line is still waiting for it.
       foreach (unresolved[i]) begin
         chx_ref_txn u = unresolved[i];
-        bit on_time;
+        int rank;
         if (u.slice != k || u.line != line || u.issues.size() == 0 || u.parked) continue;
         if (u.issues[$] + FIRST_LATENCY > cycle) continue;
-        on_time = ar_due(k, u) == cycle;
-        if (best == null || (on_time && !best_on_time) ||
-            (on_time == best_on_time && u.issues[$] > best.issues[$])) begin
+        rank = u.issues[$] + FIRST_LATENCY == cycle ? 2 : ar_due(k, u) == cycle ? 1 : 0;
+        if (best == null || rank > best_rank || (rank == best_rank && u.issues[$] < best.issues[$])) begin
           best = u;
-          best_on_time = on_time;
+          best_rank = rank;
         end
       end
       return best;
