@@ -1552,15 +1552,15 @@ package chx_ref_pkg;
       // The read belongs to the request whose last acceptance makes it due now.
       // An older acceptance may be a request parked by a rebuild the model has
       // not yet seen end, so an exact 8 cycles wins. Behind a held AR several
-      // requests are due at once, and then the oldest wins, because a later
-      // one of the line is still waiting for it.
+      // requests can be due at once, and then the one that arrived first wins,
+      // as it did before the exact rule.
       foreach (unresolved[i]) begin
         chx_ref_txn u = unresolved[i];
         int rank;
         if (u.slice != k || u.line != line || u.issues.size() == 0 || u.parked) continue;
         if (u.issues[$] + FIRST_LATENCY > cycle) continue;
         rank = u.issues[$] + FIRST_LATENCY == cycle ? 2 : ar_due(k, u) == cycle ? 1 : 0;
-        if (best == null || rank > best_rank || (rank == best_rank && u.issues[$] < best.issues[$])) begin
+        if (best == null || rank > best_rank || (rank == best_rank && u.issues[0] < best.issues[0])) begin
           best = u;
           best_rank = rank;
         end
