@@ -45,6 +45,13 @@ are from one run of the whole list on the final build (`make test-top`).
   the last sweep pass (set 1023, bank 3) is the likely cause. reset_mid_traffic, seed 1, slice 0
   shows the same: reset released in cycle 2549, the first `s_req` credit in 3577, and the
   ReadShared of set 7 (bank 3) at `s_req` in 3578 issues in 3580 instead of 3579.
+- Memory read given to the wrong request. fault_safe_random, seed 3, cycle 4129, slice 1, line
+  0x3001025 (no fault on that slice): agent 2's ReadShared (sent in 3987) and agent 0's (sent in
+  3991) meet, and the scoreboard gives the AR to agent 0's, so it reports ORDER when agent 2 gets
+  its CompData from memory. The rule that picks the owner of an AR (exactly 8 cycles first, then
+  the first arrival among those due behind a held AR) is still wrong for this case. The run
+  before the exact rule had no error here, but it failed ue_set_traffic and ue_rebuild_traffic
+  seed 1 by giving the read to a parked request.
 - Lockstep unit test `port_buffer_parity` (`make test-lockstep`, every seed): after an AR or W
   port-buffer entry is corrupted, no fault line rises. The case passed with an eight-entry AR
   buffer and fails since the AR buffer has sixteen entries. It runs as a listed known failure and
