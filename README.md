@@ -95,101 +95,122 @@ Figures below were measured in this checkout on one machine. Targets are the req
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| acceptance to first snoop or AR at the port | constant, at most 10 cycles | 8 cycles for all 57,147 passes with one, over the 85 runs of the list | `test-top` (every test) |
-| same, with ARREADY low for stretches and nearly full `m_snp` buffers | constant | 8 cycles (see known issues for ARs queued behind an unaccepted AR) | `test-top` (`latency_arready_low`, `latency_snp_full`) |
-| clean, corrected and uncorrectable lookups | zero variance | same decision cycle and same first-snoop cycle | `test-sf-pipe` |
+| acceptance to first snoop or AR at the port | constant, at most 10 cycles | 8 cycles for 68,813 of the 69,267 passes with one, over the 91 runs of the list; the other 454 are ARs queued behind an AR that memory had not accepted, each presented the cycle after that handshake (see known issues) | `test-top` (every test) |
+| same, with ARREADY low for stretches and nearly full `m_snp` buffers | constant | 8 cycles, except ARs queued behind an AR that memory has not accepted (see known issues) | `test-top` (`latency_arready_low`, `latency_snp_full`) |
+| clean, corrected and uncorrectable lookups | zero variance | same decision cycle and same first-snoop cycle | `test-sf-pipe`, `test-top` (`ecc_latency`) |
 | divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep` |
 | divergence to fault line | within 2 cycles | next cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep` |
-| divergence to the last final response, random traffic | 64 cycles plus the memory bound | worst 222 cycles (`inj_cmp_fence`) over the safe-state and injection tests that ran to the end | `test-top` (`fault_safe_random`, `inj_*`, `fault_reset_safe_state`) |
-| same, requests retried before the divergence | 64 cycles plus the memory bound | 314 to 327 cycles with about 100 retries owed (see known issues) | `test-fault-mgr` |
-| divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle in both GRANT rounds of each seed | `test-lockstep` (`inject_pipe`) |
-| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.751 | `test-top` (`throughput_ref`) |
-| same, 3-cycle link | at least 0.85 | 0.721 | `test-top` (`throughput_link3`) |
+| divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory) | worst 121 cycles (`fault_portbuf_parity`), 120 (`inj_cmp_fence`), 117 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
+| same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed at the divergence, the retried ones ended within 50 (`fault_retries_owed`); unit test worst 63 cycles (mixed traffic) and 86 (writes only) with the retries out at their limit | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
+| divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the shadow-input force and with the pipeline injection | `test-top` (`divergence_at_grant`, `divergence_at_grant_hit`), `test-lockstep` (`inject_pipe`) |
+| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.759 | `test-top` (`throughput_ref`) |
+| same, 3-cycle link | at least 0.85 | 0.717 | `test-top` (`throughput_link3`) |
 | same, every miss a memory read | at least 0.85 | 0.763 | `test-top` (`throughput_allread`) |
-| same, dirty holders raised | at least 0.85 | 0.709 | `test-top` (`throughput_owned`) |
-| trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 48.5/57, 24.6/32, 13.6/16 | `test-top` (`throughput_ref`) |
+| same, dirty holders raised | at least 0.85 | 0.725 | `test-top` (`throughput_owned`) |
+| trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 49.4/58, 25.0/32, 13.6/16 | `test-top` (`throughput_ref`) |
 | Hsiao (42,35) H-matrix over GF(2) | single errors corrected, double detected | 992 checks passed | `test-ecc` |
-| Murphi message model with exclusive monitors (I/O agent pairs) | no error | 1,007,175 states, no error | `model` (`model-protocol`) |
-| Murphi pipeline model | no error | 338,776 states, no error | `model` (`model-pipeline`) |
+| Murphi message model with exclusive monitors (I/O agent pairs) | no error | 1,007,175 states, no error (not rerun since the rebuild) | `model` (`model-protocol`) |
+| Murphi pipeline model | no error | 338,776 states, no error (not rerun since the rebuild) | `model` (`model-pipeline`) |
 | stuck-at faults detected or unobservable (Kyupy) | at least 99% | not run | none yet |
-| CI wall time on a clean clone, 8 cores | about 10 minutes for lint, test and elab, half an hour with mutants | 11 min 41 s for `bash .ci/run` before the mutant outcomes were recorded, and 14 min 24 s for `make mutants` alone with every row recorded (30 as recorded); the two were not measured as one run | `.ci/run`, `mutants` |
+| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 52 rows: 37 killed, 2 waived, 12 lines gone, 1 no longer builds | `mutants` |
+| CI wall time on a clean clone, 8 cores | about 10 minutes for lint, test and elab, half an hour with mutants | CI_LINE | `.ci/run` |
 
-Synthesis (`make synth`) did not finish in the time available, so no timing figure exists yet
-(see known issues).
+Timing after synthesis (ASAP7 slow corner, 2.5 ns clock), each unit synthesized alone at full size
+with `make synth CHX_TOP=<unit>` and read with `syn/report.tcl` (`make synth-report`). A whole
+core or slice did not finish (see known issues). Port-to-port paths of a unit carry the SDC's 40%
+input and output budgets, so for in-core paths the register-to-register slack is the figure that
+counts.
+
+| unit | cells | WNS / TNS at the unit ports (ps) | worst register-to-register slack (ps) |
+|---|---|---|---|
+| `chx_ingress` before the stage I rework | 16,095 | -2212 / -852,585 | -519 |
+| `chx_ingress` now | 18,122 | -1518 / -413,455 | +130 |
+| `chx_sf_pipe` | 25,027 | -254 / -7,792 | +1310 |
+| `chx_lockstep` | 42,201 | -122 / -122 | +1726 |
+| `chx_tracker` | 79,193 | not recorded | +1241 |
+
+The stage I rework moved the slow inputs (tracker free count, snoop and read rooms, replay offer)
+to a final select in front of the tag-RAM address register, so the logic from the tracker's free
+count to the read address went from 2.66 ns to 1.85 ns and from the snoop room from 2.02 ns to
+0.81 ns. The worst `chx_ingress` endpoints now are `iss_snp_rsv` (-1518 ps), `iss_rd_rsv`,
+`iss_class[0]` and `iss_req[12]`, all outputs that end at registers of other units and are timed
+here against the 1 ns output budget. The comparator reaches the RAM write enable with +1132 ps
+register to register. Adding the shell's bank mux and the macro setup to the stage I path by hand
+gives about 2.15 ns against 2.45 ns, which is an estimate, not a measurement.
 
 ## Known issues
 
 Targets missed and features not yet built:
 
-- Throughput is 0.751 requests per cycle per slice in `throughput_ref` and 0.721 with a 3-cycle
-  link, against 0.85, after two rounds of work on stage I and the testbench agents. In the
-  reference mix stage I issues in 77% of cycles. It is held for want of a spare read ID or AR
-  entry in 8.8% of cycles, because 75% of requests may read memory and reserve one while only
-  25% do, and heads are refused by tracker class in 8.2%, with 48.5 trackers live on average.
-  The testbench agents also changed: with resends sent as soon as the grant arrives and a warm
-  window, the earlier design measured 0.781 but sent 295 of 5,193 first ARs late. The stage I
-  idle-cause table is in `dv/tests/failures.md`.
+- Throughput is 0.759 requests per cycle per slice in `throughput_ref` and 0.717 with a 3-cycle
+  link, against 0.85, after three rounds of work on stage I and the testbench agents (0.751
+  before the bound on retries out). A request that may read memory reserves a read ID and an AR
+  entry before acceptance, 75% of the mix may read while about 25% does, and the general class
+  is near its limit with 49.4 trackers live on average. The stage I idle-cause table is in
+  `dv/tests/failures.md`.
+- `make synth` of a whole slice or core has not completed in two attempts. Yosys's SHARE pass ran
+  without end on `chx_slice` (now `-noshare` in `syn/config.mk`), and ABC's technology mapping of
+  a flat full-size `chx_slice_core` ran for over an hour on a loaded machine without finishing.
+  Units synthesized alone at full size meet 400 MHz register to register (figures above), but
+  paths that cross units, the shell's bank mux and the macro setup are not timed.
 - An AR queued behind an AR that memory has not yet accepted can only be presented in the cycle
-  after that handshake. The specification and the latency check count that cycle as on time,
-  so the 8-cycle figure holds for ARs only while memory accepts them.
-- Requests that were retried before a divergence end only after a grant, a resend and an error
-  completion, two `m_rsp` flits each, so with about 100 retries owed the last ends about 320
-  cycles after the divergence (`test-fault-mgr`), against 64 plus the memory bound.
-- The set rebuild with SnpCleanInvSet is not built, so a quarantined set stays quarantined until
-  reset and a fifth set with an uncorrectable entry is fatal.
-- Coverage and formal targets, Kyupy fault simulation, synthesis and layout runs are not done.
-  A full-size slice synthesis was still in Yosys coarse synthesis when it was stopped.
-- The mutant table keeps its 30 rows of deliberate test bugs. On this design 21 are killed (12 by
-  `test-snpaxi`, 6 by `test-tracker`, 2 by `test-lockstep`, 1 by `test-sf-pipe`) and run in CI
-  against their recorded outcome. Seven lines are gone after the redesign (m02, m09, m12, m13,
-  m15, m17, m24), so only 23 rows can still be applied and a new draw must add rows. Rows m04 and
-  m29 (late-read handshake and tracker number in the AXI manager) end in a wall-clock time-out of
-  `test-snpaxi`, which is no kill: that testbench needs a cycle watchdog, and neither row has a
-  new test or an equivalence proof yet.
+  after that handshake. The specification and the latency check count that cycle as on time, so
+  the 8-cycle figure holds for ARs only while memory accepts them (454 such ARs in the last full
+  run, 9 to 46 cycles after acceptance, 140 of them in `latency_arready_low` and the rest in the
+  random and fault tests).
+- Requests parked behind a set rebuild can fill every general tracker. With refused requests held
+  in the request buffer under the four-retry bound, the clusters' copy-backs that the rebuild waits
+  for can then never arrive, and the slice hangs (design review row 45). Stage I would have to
+  retry, not hold, general requests to the set under rebuild beyond a cap, with those retries
+  counted apart. Not built.
+- The safe state meets 64 cycles plus the memory model's response bound only because that bound
+  is at least 55 cycles. With writes only, the unit test's worst case is 98 cycles, so 64 cycles
+  alone is not met.
+- Coverage, formal and Kyupy fault-simulation targets and the layout run are not done.
 
-Failing tests (all in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on,
-each with its short case in `dv/tests/failures.md`):
+Failing tests (in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on, each
+with its short case in `dv/tests/failures.md`):
 
 - `throughput_ref`, `throughput_link2`, `throughput_link3`, `throughput_allread`,
   `throughput_owned`: below 0.85, as above.
-- `fault_safe_force` seed 1, `fault_safe_random` seeds 5 and 6, `divergence_at_grant_hit`: a
-  credit checker of the fenced main core's snoop unit fires after the divergence. The checkers
-  should be disabled once the slice is fenced.
-- `fault_safe_random` seeds 1, 2 and 3: the scoreboard sees a request accepted on a second
-  tracker around the divergence. Not yet settled whether the probe or the scoreboard is wrong.
-- `divergence_at_grant`: the shadow-input force lands off the grant's compare cycle. The corner
-  case is hit by `divergence_at_grant_hit` with the pipeline injection (which then stops on the
-  checker above) and by `inject_pipe` in `test-lockstep`.
-- `excl_race`, `excl_intervening_write`, `excl_backinv`: an exclusive CleanUnique gets no final
-  response that the scoreboard accepts.
-- `inj_array_double_write`, `regs_irq`, `ecc_latency`, `ue_set_traffic`, `ue_then_readunique`,
-  `ue_two_sets`: the scoreboard rejects the specified broadcast of a quarantined set.
-- `regs_logs_counters` (AXI_LOG RESP field), `regs_pslverr` (no PSLVERR on a write to 0x01C at
-  the top level), `regs_write_strobe`, `scrub_ce`, `scrub_ue` (no progress for 3,000 cycles).
-- `fault_portbuf_parity`, `fault_cfg_parity`, `regs_cfg_parity`, `regs_counter_saturation`: the
-  specification names no force point for these errors and no way to preset a counter.
-- `test-lockstep` case `port_buffer_parity`: no fault line after a corrupted AR or W entry since
-  the AR buffer grew to sixteen entries. It runs as a listed known failure.
 
-Weaknesses found by reasoning, not by a failing test:
+The safe-state tests (`fault_safe_random`, `fault_portbuf_parity`) pass on the ports, registers
+and termination time, but the directory model reports errors in four of their runs that they do
+not judge: one ORDER report on a slice before any divergence, and reports on slices reset earlier
+in the same test. They are listed in `dv/tests/failures.md` and not yet explained.
 
-- A malformed requester beat can leave its good beat's bytes in a slot that also holds dirty
-  snoop data, and those bytes reach memory. Fixing it needs a separate snoop byte store per data
-  slot (about 32k flops per core).
-- A response whose opcode is not a snoop answer or CompAck, sent to a waiting tracker, is dropped
-  as unmatched instead of being consumed as malformed, so that transaction waits. The STATE field
-  of snoop answers is not checked, and snoop answers are matched by count, not by sender.
-- A kept AXI valid keeps its payload even when a port-buffer parity error corrupted it, so a
-  corrupt AR, AW or W beat presented in the fencing cycle still reaches memory.
-- The ledger's mirror holds 20 requests and relies on the ingress queueing at most two RetryAcks
-  behind a freed buffer entry; an overflow is only caught by an assertion.
+Weaknesses found by reasoning or by a helper run, not by a failing test:
+
+- When a WriteUnique that hits a dirty line has malformed write data, the requester's bytes that
+  reached the slot are written over the dirty line. The specification states this outcome and the
+  cost of a fix (a separate snoop byte store, 32,768 flops per core).
+- A data beat that matches no transaction but names a live tracker still writes its bytes into
+  that tracker's data slot. The STATE field of snoop answers is not checked, and snoop answers
+  are matched by count, not by sender.
+- A port-buffer entry upset while its valid already waits for a handshake can still reach memory
+  once with the wrong payload. After a corrupted AW, W beats that ran ahead of it stay at memory
+  without their AW until reset. The AXI valids now pass through the entry's parity check, a path
+  from the parity trees to the port that has not been timed.
+- Only the snoop unit's credit checkers and the ingress's agent-side checkers stop at the fence or
+  at a pipeline injection. Other core checkers could still fire in a fenced slice, though none did
+  in the runs listed here.
+- The ledger's mirror holds 20 requests and relies on RetryAcks and grants sharing the core's
+  four-entry response queue; an overflow is only caught by an assertion.
 - One even-parity bit per configuration register misses an even number of flipped bits, and an
-  upset that sets an INJ_ARM bit still sends its one-cycle pulse.
-- A scrub pass can hold back a request to the same set, or to the same bank seven cycles later,
-  by one cycle before acceptance.
+  upset that sets an INJ_ARM bit still sends its one-cycle pulse. CE_COUNT counts passes, not
+  entries, and a corrected way beside an uncorrectable one is not logged.
+- A scrub step that has waited 32 cycles goes ahead of new requests, so it can hold a request back
+  by a cycle before acceptance (the latency after acceptance is unchanged).
 - Both CompData beats carry FAULT only while memory interleaves at most seven read bursts.
-- Stage I now also uses credits returned in the same cycle, and stage I, stage D and the
-  comparator-to-RAM path are long for 400 MHz. None of them has been timed.
+- The held-request age check `a_held_age` is a 20,000-cycle watchdog, while the specification's
+  bound is eleven turns of the other agents. `a_hold_only_at_bound` fired once in `throughput_ref`
+  on a build of an intermediate version and did not recur after it was rewritten per entry; its
+  cause was not found.
+- The scoreboard accepts either behaviour after an array injection until a broadcast confirms the
+  quarantine, does not check that the one forwarder of a broadcast held the line in E, O or M, and
+  drops probe events of the last two cycles before a divergence.
+- The two Murphi models were not extended with the bound on retries out or the set rebuild and
+  were not rerun in this version.
 
 ## Build and test
 

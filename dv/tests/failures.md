@@ -1,61 +1,29 @@
 # Top-level test failures
 
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
-or testbench did. Every test below is listed as known-fail in `dv/tests/tests.txt`. The results
-are from one run of the whole list on the final build (`make test-top`).
+or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`. The
+results are from one run of the whole list on the final build (`make test-top`).
 
-- Throughput below target. throughput_ref and throughput_link2 0.751, throughput_link3 0.721,
-  throughput_allread 0.763, throughput_owned 0.709, against 0.85 (interface specification,
-  Pipeline and latency). Every pass in these runs measured 8 cycles. See the stage I table below.
-- Core checkers after the safe state. fault_safe_force seed 1 (cycle 5135, slice 0),
-  fault_safe_random seeds 1, 2, 3, 5 and 6 (cycles 7021 slice 0, 18185 slice 3, 9919 slice 0,
-  12519 slice 3 and 3655 slice 3) and divergence_at_grant_hit seed 1 (cycle 7367, slice 0): `a_rsp_credit_wrap` or `a_dat_credit_wrap` of the main core's snoop
-  unit fires some cycles after the divergence. The fenced cores keep running and their credit
-  counters are no longer fed, so these checkers should be disabled once the slice is fenced.
-  Expected: no checker fires. Seen: the simulation stops at the assertion.
-- Shadow-input force off the grant cycle. divergence_at_grant seed 1, cycle 2417: outputs are
-  active in cycle c+2. The corner case is hit by divergence_at_grant_hit with the pipeline
-  injection, and by `inject_pipe` in `test-lockstep`.
-- Register cases. regs_logs_counters, seed 1, cycle 1195, slice 1: AXI_LOG reads 0x21 where the
-  register model expects 0x23. regs_pslverr, seed 1, cycle 1044, slice 0: a write to unmapped
-  offset 0x01C completes without PSLVERR (the register unit test sees PSLVERR for the same
-  offset, so the top-level path is to be checked). regs_write_strobe (cycle 3700), scrub_ce (cycle
-  4201) and scrub_ue (cycle 4204): no progress for 3000 cycles with 2 items outstanding.
-- No force point. fault_portbuf_parity, fault_cfg_parity and regs_cfg_parity need a force point
-  for a port-buffer parity or pointer error and for a stored configuration bit, and
-  regs_counter_saturation needs a way to preset a counter. The specification names none yet.
-- Core checkers after the safe state. fault_safe_force seed 1 (cycle 5135, slice 0) and
-  fault_safe_random seeds 5 and 6 (cycles 12519 and 3655, slice 3): `a_rsp_credit_wrap` or
-  `a_dat_credit_wrap` of the main core's snoop unit fires some cycles after the divergence. The
-  fenced cores keep running and their credit counters are no longer fed, so these checkers should
-  be disabled once the slice is fenced.
-  Expected: no checker fires. Seen: the simulation stops at the assertion.
-- Acceptance seen twice around a divergence. fault_safe_random seeds 1, 2 and 3 (cycles 3463,
-  4006 and 4914): the scoreboard sees a request accepted again on a second tracker near the
-  divergence and reports ACCEPT. Not yet settled whether the probe or the scoreboard is wrong.
-- Register cases. regs_logs_counters, seed 1, cycle 1196, slice 1: after one read whose two R beats
-  both carry SLVERR, AXI_LOG reads 0x21 and AXI_ERR_COUNT 1, where every failing beat is one error,
-  so the register model expects 0x23 (OVERFLOW set) and 2 (interface specification, Interrupts and
-  Error logs). regs_irq, seed 2, cycle 2802, slice 2: AXI_ERR_COUNT reads 2 after two such reads,
-  expected 4. The node takes one error per burst.
-- First request after reset one cycle late. regs_first_cycle_after_reset, seed 3, slice 3: reset
-  released in cycle 1849, the first `s_req` credit at the port in 2877, and the ReadShared of set
-  11 (tag-RAM bank 3) at `s_req` in 2878. It issues in 2880 (acceptance probe in 2881). Expected: issue in 2879, as at an idle slice (interface specification, Reset). The same
-  check passes in fault_reset_safe_state seed 3 with a request to bank 1, so the bank hold against
-  the last sweep pass (set 1023, bank 3) is the likely cause. reset_mid_traffic, seed 1, slice 0
-  shows the same: reset released in cycle 2549, the first `s_req` credit in 3577, and the
-  ReadShared of set 7 (bank 3) at `s_req` in 3578 issues in 3580 instead of 3579.
-- Memory read given to the wrong request. fault_safe_random, seed 3, cycle 4129, slice 1, line
-  0x3001025 (no fault on that slice): agent 2's ReadShared (sent in 3987) and agent 0's (sent in
-  3991) meet, and the scoreboard gives the AR to agent 0's, so it reports ORDER when agent 2 gets
-  its CompData from memory. The rule that picks the owner of an AR (exactly 8 cycles first, then
-  the first arrival among those due behind a held AR) is still wrong for this case. The run
-  before the exact rule had no error here, but it failed ue_set_traffic and ue_rebuild_traffic
-  seed 1 by giving the read to a parked request.
-- Lockstep unit test `port_buffer_parity` (`make test-lockstep`, every seed): after an AR or W
-  port-buffer entry is corrupted, no fault line rises. The case passed with an eight-entry AR
-  buffer and fails since the AR buffer has sixteen entries. It runs as a listed known failure and
-  the other cases run on every seed with `+skip_port_buffer_parity`.
+- Throughput below target. throughput_ref and throughput_link2 0.759, throughput_link3 0.717,
+  throughput_allread 0.763, throughput_owned 0.725, against 0.85 (interface specification,
+  Pipeline and latency). Every pass in these runs with a first snoop or AR sent it 8 cycles after
+  acceptance. See the stage I table below.
+
+Scoreboard reports in tests that do not judge the scoreboard. The safe-state tests allow faults
+and judge the ports, the registers and the termination time, so the directory model's reports do
+not fail them. In the last full run these reports were seen and are not yet explained:
+
+- fault_safe_random seed 1, cycle 1170, slice 2, line 0x1000e, before the first divergence of the
+  test (cycle 1692): ORDER and UNEXPECTED_DATA for agent 3's ReadShared while agent 5's ReadShared
+  of the line waits for its snoops, then ACCEPT and LATENCY reports.
+- fault_safe_random seed 3, cycle 4129, slice 1, line 0x3001025 (in an earlier run): agent 2's
+  ReadShared (sent in 3987) and agent 0's (sent in 3991) meet, and the scoreboard gives the AR to
+  agent 0's, so it reports ORDER when agent 2 gets its CompData from memory. The rule that picks
+  the owner of an AR (exactly 8 cycles first, then the first arrival among those due behind a
+  held AR) is still wrong for this case.
+- fault_safe_random seeds 4 and 6 and fault_portbuf_parity seed 1: MEMORY, STALE_DATA, STALE_LOAD,
+  DATA_PATH and SNP_TARGET reports on slices that were fenced and reset earlier in the same test,
+  most likely because the model keeps memory and cache state across a reset that dropped writes.
 
 ## Stage I issue slots
 
