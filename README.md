@@ -38,7 +38,8 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
 - Full-size slice: 16-entry request buffer with per-agent order, issue choice with the bank ring
   and same-set rule. Stage I reserves an `m_snp` credit, and for a request that may read memory
   a read ID and an AR port-buffer entry, before it accepts a request, so every first snoop or
-  first AR reaches its port 8 cycles after acceptance. Deferred snoops and late reads take only
+  first AR reaches its port 8 cycles after acceptance (an AR queued behind one that memory has
+  not accepted follows in the cycle after that handshake). Deferred snoops and late reads take only
   spare resources, with 32-cycle age holds. RetryAck and PCrdGrant use their own picks beside
   the issue pick. Each class has at most four retries out (owed or granted and not yet resent);
   a refused request beyond that is held in the request buffer and accepted as soon as its class
@@ -54,7 +55,7 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   park behind it, holding their tracker but not their line or a buffer entry, while copy-backs
   run. Once the set is quiet, SnpCleanInvSet goes to all eight clusters, and after their answers
   a scrub pass writes the set all-invalid and it leaves the table. A set that finds the table
-  full is a fatal fault.
+  full is a fatal fault. One deadlock case of the rebuild is open (see known issues).
 - Scrubber: walks all sets at SCRUB_INTERVAL in issue slots nothing else uses (a step that has
   waited 32 cycles goes ahead of new requests), writes corrected rows back and quarantines a set
   with an uncorrectable entry.
@@ -77,8 +78,9 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   presented, deferred row writes.
 - Fault manager: classification of the four fatal events, a ledger built only from compared
   events and port inputs, and the safe state: owed PCrdGrants first, then error completions on
-  `m_rsp` and `m_dat` side by side (later arrivals in batches), credits on every inbound channel, AXI valids kept until their
-  handshake, write bursts completed with WSTRB zero, R and B always accepted.
+  `m_rsp` and `m_dat` side by side (later arrivals in batches), credits on every inbound
+  channel, AXI valids kept until their handshake, write bursts completed with WSTRB zero, R and
+  B always accepted.
 - Fault injection over APB: array test (one or two bits of a chosen set and way, on the next row
   write or read), comparator test (recorded, or fencing), pipeline test (one input bit of either
   copy, after a cycle count or on the next PCrdGrant, snoop or acceptance).
@@ -146,8 +148,8 @@ Targets missed and features not yet built:
   link, against 0.85, after three rounds of work on stage I and the testbench agents (0.751
   before the bound on retries out). A request that may read memory reserves a read ID and an AR
   entry before acceptance, 75% of the mix may read while about 25% does, and the general class
-  is near its limit with 49.4 trackers live on average. The stage I idle-cause table is in
-  `dv/tests/failures.md`.
+  is near its limit with 49.4 trackers live on average. The stage I idle-cause table in
+  `dv/tests/failures.md` was measured before the bound on retries out.
 - `make synth` of a whole slice or core has not completed in two attempts. Yosys's SHARE pass ran
   without end on `chx_slice` (now `-noshare` in `syn/config.mk`), and ABC's technology mapping of
   a flat full-size `chx_slice_core` ran for over an hour on a loaded machine without finishing.
@@ -179,7 +181,7 @@ and termination time, but the directory model reports errors in four of their ru
 not judge: one ORDER report on a slice before any divergence, and reports on slices reset earlier
 in the same test. They are listed in `dv/tests/failures.md` and not yet explained.
 
-Weaknesses found by reasoning or by a helper run, not by a failing test:
+Weaknesses found by reasoning or in runs, not by a failing test:
 
 - When a WriteUnique that hits a dirty line has malformed write data, the requester's bytes that
   reached the slot are written over the dirty line. The specification states this outcome and the
