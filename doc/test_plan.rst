@@ -14,7 +14,11 @@ directory, written from the interface specification alone. The model orders the 
 one line by their last acceptance at the probe, so it needs no cycle timing. The probe is an
 output of the main core, which a pipeline injection can corrupt, so the scoreboard uses a probe
 event only two cycles later, once the event has passed the comparator, and drops every event
-still waiting when ``u_lockstep.divergence`` rises. Every test also checks these, whatever it
+still waiting when ``u_lockstep.divergence`` rises. A memory read belongs to the request accepted
+exactly 8 cycles earlier, and behind a held AR to the request that arrived first among those
+due. The tag-error tests wait until QUAR_COUNT reads 0 in every slice and the scoreboard owes
+nothing before their end checks. The safe-state tests judge the ports, the registers and the
+termination time, not the scoreboard's reports. Every other test also checks these, whatever it
 does:
 
 * Every read returns the value of the latest write in serialization order, and at the end every
