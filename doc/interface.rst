@@ -607,20 +607,24 @@ including forwarded data that arrives after it. A snooped agent that answered ba
 presence vector. A malformed CompAck is taken as the CompAck and no further completion is sent,
 because the requester already has its final response.
 
-One case departs from this. When a WriteUnique hits a dirty line and its write data is
-malformed, the requester's bytes that reached the data slot are written over the dirty line with
-it. Only a beat with a bad ERR, BE or repeated BEAT keeps its bytes out of the slot, so the bytes
-of a beat that is malformed only by its opcode, and those of the well-formed beat of a pair, get
-there. A data slot keeps one byte per position, and the requester's bytes replace the snoop's in
-either arrival order, so once a requester beat has landed the dirty bytes under it are gone. Keeping
-them would take a second 64-byte store in every data slot, 32,768 flip-flops in each core copy,
-for a case that only a faulty I/O agent can cause. The transaction still ends with Comp FAULT.
+When a WriteUnique hits a dirty line and its write data is malformed, the requester's bytes that
+reached the data slot are written over the dirty line with it. Only a beat with a bad ERR, BE or
+repeated BEAT keeps its bytes out of the slot, so the bytes of a beat that is malformed only by its
+opcode, and those of the well-formed beat of a pair, get there. The slot keeps one byte per
+position, and the requester's bytes replace the snoop's in either arrival order. This is the
+intended outcome. A WriteUnique that ends with Comp FAULT leaves every byte that its BE enabled
+either unchanged or written with the requester's value, as after a write that memory answers with
+SLVERR, and every byte it did not enable unchanged. The only dirty bytes lost are bytes that the
+requester asked to overwrite, and no other agent's write is lost. For example, if cluster 2 holds
+the line in M and an I/O agent's WriteUnique with BE 0x0000_00FF on beat 0 has a good beat 0 and
+a beat 1 with ERR set, memory receives cluster 2's line with bytes 0 to 7 replaced by the I/O
+agent's bytes, and the I/O agent gets Comp FAULT.
 
 A flit that matches nothing is dropped. This covers a TXNID above the last tracker (64 or more at
 full size), a released or idle tracker, an agent that owes nothing, and a second answer. Every
 malformed or unmatched flit is reported by the core as one protocol error, with its channel,
 AGENT, opcode and the first reason that applies in this order: unmatched, ERR, BE, repeated
-BEAT, opcode. The two beats of a transfer are judged one by one, so a transfer with one bad beat
+BEAT, opcode, STATE. The two beats of a transfer are judged one by one, so a transfer with one bad beat
 gives one report and an unmatched transfer gives two. The reports reach PROTO_LOG and
 PROTO_ERR_COUNT (see `Registers`_).
 
