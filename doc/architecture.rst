@@ -135,6 +135,17 @@ fabric runs out of request credits, which is the intended back-pressure. Countin
 trackers in the limit matters: with owed retries alone limited, 55 promised trackers can hold
 available at 9 with the buffer full of held requests, and nothing moves again.
 
+Held requests must never take the whole buffer, because some trackers free only after a request
+arrives. The clearest case is a set rebuild with every general tracker parked: the rebuild waits
+for the clusters' WriteBacks and Evicts, and a retried copy-back waits for its resend. We keep
+that path open at the fabric rather than in the slice. The fabric sends a general first send only
+with 3 request credits in hand and a copy-back first send only with 2, while a resend may use the
+last one. At most 14 entries can then hold general first sends and 15 first sends of either class,
+and the fabric lets copy-backs and resends pass general requests that wait for credits. The
+ingress checker asserts both bounds. A retry beyond the bound for requests of the set under
+rebuild was the other option, but the number of such retries out has no bound, and the safe state
+would have to grant every one of them.
+
 **Tag RAM.** A set row is 16 entries of 42 bits (35 data, 7 check) plus 15 PLRU bits and a PLRU
 parity bit, 688 bits in all. The rows live in four banks selected by PA[9:8]. Each bank is three
 ``fakeram7_256x256`` macros side by side, so one 768-bit word holds a row. Each macro word also

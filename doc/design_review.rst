@@ -8,7 +8,7 @@ faults they could show with a failing case. Rows 1 to 15 come from that review, 
 from a second review of the revised plan, rows 22 to 30 from a review of the stage I
 reservations and retry rules, and rows 31 to 36 from a review of the bound on retries out.
 Rows 40 to 49 come from walking the set rebuild through concrete cases before its RTL was
-written, and rows with severity "none" record cases that needed no change. Every applied fix
+written, rows 50 to 55 from a review of the credit reserve that fixes row 45, and rows with severity "none" record cases that needed no change. Every applied fix
 is part of the architecture and the interface specification. A row whose fix column says it is
 not fixed stands in the known issues of the README.
 
@@ -304,15 +304,15 @@ row  failing case                           severity  fix, or reason for none   
      while the forward is in flight and
      the requester ends up holding a line
      of the emptied set.
-45   With refused requests held in the      critical  Not yet fixed. Stage I would    rebuild_buffer_full, not
-     request buffer, 55 general requests              have to refuse requests to the  yet written
-     parked behind a rebuild leave 8                  set under rebuild beyond a
-     trackers available. No general grant             parking limit without holding
-     or admission fires, 16 held general              them, and a retry answered
-     requests fill the buffer, and the                outside the owed-retry limit
-     clusters' copy-backs for                         breaks that limit and the
-     SnpCleanInvSet cannot arrive. The                safe-state count, so no fix is
-     rebuild never ends.                              agreed yet.
+45   With refused requests held in the      critical  The fabric keeps a reserve of   rebuild_buffer_full,
+     request buffer, 55 general requests              ``s_req`` credits (rows 50 to   the protocol model
+     parked behind a rebuild leave 8                  53). A general first send goes  (make model),
+     trackers available. No general grant             only with 3 credits in hand,    a_general_first_bound
+     or admission fires, 16 held general              so held general requests fill
+     requests fill the buffer, and the                at most 14 entries and the
+     clusters' copy-backs for                         copy-backs still arrive.
+     SnpCleanInvSet cannot arrive. The
+     rebuild never ends.
 46   A WriteBack of X in set S arrives      none      None needed. Copy-backs are     ue_set_traffic
      while the rebuild waits for a quiet              never parked, and a WriteBack
      set, and X's way was the one dropped             that misses a quarantined set
@@ -339,4 +339,39 @@ row  failing case                           severity  fix, or reason for none   
      that ends a rebuild, and every
      request parked behind it, can wait
      without bound.
+50   A one-level reserve of 2 credits for   critical  Three levels: a resend may use  rebuild_buffer_full,
+     copy-backs and resends. With 55                  any credit, a copy-back first   the protocol model
+     parked and 4 copy-back retries out,              send needs 2 credits in hand    (make model),
+     two Evict first sends take the                   and a general first send 3, so  a_first_send_bound
+     reserve and are held. Each freed                 one entry is always left to
+     copy-back tracker goes to a grant,               resends.
+     the granted resends find no credit,
+     and nothing moves again.
+51   Each agent has one in-order request    major     The fabric keeps resends,       rebuild_buffer_full (the
+     port. A ReadShared waiting for                   copy-backs and general          fabric checks its own
+     credits at its head blocks the                   requests of an agent apart,     reserve)
+     Evicts behind it, so the reserve is              and every agent presents them
+     never used.                                      that way (an agent rule).
+52   A cluster handles snoops in order.     major     A cluster takes every snoop as  ue_rebuild_traffic,
+     While its SnpCleanInvSet answer                  it arrives and answers every    rebuild_buffer_full
+     waits for its Evict, it takes no                 other snoop without waiting
+     other snoop, so the slice runs out               for its SnpCleanInvSet answer.
+     of ``m_snp`` credits and granted
+     general resends in the reserve
+     cannot issue.
+53   The first access after reset is a      minor     The first access goes in the    reset_mid_traffic,
+     general first send, which the                    cycle after the third credit    reset_x_no_false_divergence
+     reserve lets go only with 3 credits              arrives.
+     in hand, not after the first.
+54   Cluster 3's CleanUnique of X (set S)   minor     An agent-rule exception: that   rebuild_clean_unique
+     waits at the fabric for credits when             CleanUnique may reach the
+     SnpCleanInvSet arrives. Its Evict of             slice after the copy-back. It
+     X passes it, so the CleanUnique                  waits behind the copy-back's
+     reaches the slice while the Evict                tracker and is parked, or
+     still waits for Comp.                            after the end served as
+                                                      ReadUnique.
+55   The reserve under the reference        none      None needed. About 7 credits    throughput tests
+     traffic: general requests use about              are in use, so the reserve
+     7 of the 14 credits they may use.                binds only when stage I could
+                                                      not issue anyway.
 ===  =====================================  ========  ==============================  ========================

@@ -207,6 +207,22 @@ it drops as malformed. The testbench must take a credit in any cycle and must ne
 to arrive at a particular time. The request buffer is shared by all twelve agents, so the
 fabric model holds the ``s_req`` credits for all of them.
 
+The fabric keeps the last ``s_req`` credits for requests that can always make progress. A request
+with ALLOWRETRY clear (a resend) may use any credit. A WriteBack or Evict with ALLOWRETRY set may
+be sent only while the fabric holds at least 2 credits, and a general request (ReadShared,
+ReadUnique, CleanUnique, ReadOnce or WriteUnique) with ALLOWRETRY set only while it holds at least
+3. The request buffer therefore never holds more than 14 general first sends or 15 first sends in
+all, so one entry is always left to resends and one more to copy-backs. The fabric keeps an
+agent's resends, copy-backs and general requests apart, so that a resend or copy-back never waits
+behind a request that waits for credits, and a copy-back can pass an earlier general request of
+its own agent. Every agent presents its requests to the fabric in the same way.
+
+The reserve matters when general trackers are scarce for a long time. During a set rebuild, up to
+every general tracker can be parked, and refused general requests can then be held in the buffer
+until the rebuild ends (see `Retry and PCrdGrant`_). The rebuild waits for the clusters' WriteBacks
+and Evicts, and a retried copy-back for its resend. Without the reserve, held first sends could
+fill the buffer and stop both, so the slice would hang.
+
 Cluster caches
 --------------
 
@@ -216,7 +232,9 @@ never drops a line silently. It leaves an S or E line with Evict and an O or M l
 WriteBack. A cluster in E may move to M by storing, without telling the home.
 
 A snooped cluster answers every snoop exactly once, from its cache or, while its own WriteBack
-of the line is in flight, from its write-back buffer. A cluster that holds the line in neither
+of the line is in flight, from its write-back buffer. It takes every snoop as it arrives and
+returns its ``m_snp`` credit then, and it answers every other snoop without waiting for its answer
+to SnpCleanInvSet, so snoops of other sets go on during a rebuild. A cluster that holds the line in neither
 answers SnpResp with state I. Otherwise it answers as follows.
 
 ================  =============  ====================  ============  ===============================
@@ -722,7 +740,9 @@ The slice never changes the outcome of a copy-back because of a rebuild, so thes
 * A cluster whose CleanUnique for a line of the set is parked still holds the line in S or O and
   sends Evict or WriteBack for it. This is the one case in which an agent has two requests
   outstanding for one line. The CleanUnique later replays with its requester absent and is served
-  as ReadUnique.
+  as ReadUnique. A CleanUnique still waiting at the fabric when the copy-back is sent can reach
+  the slice after it. It then waits behind the copy-back's tracker like any request of the line,
+  and is parked, or after the end served as ReadUnique.
 * A second uncorrectable entry in the set during the rebuild invalidates its way and adds nothing
   to the table, because the set is already there. A WriteBack whose way was dropped is served as
   a miss in a quarantined set.
@@ -750,7 +770,9 @@ Nothing in the rebuild has a fixed latency, but verification checks these limits
 Parked requests hold general trackers, not request-buffer entries, and copy-backs are never
 parked, so a cluster's copy-backs queued behind its own parked request still issue and find a
 tracker of the copy-back reserve. Up to every general tracker can be parked behind one rebuild,
-and further general requests then wait for a tracker like any other.
+and further general requests then wait for a tracker like any other. Held general requests can
+fill at most 14 buffer entries, so the clusters' copy-backs and the resends of their retried
+copy-backs still reach the slice (see `Credits and buffers`_).
 
 Where requests meet
 -------------------
@@ -853,7 +875,10 @@ Agent rules
   WriteBack that SnpCleanInvSet asks for even while its own CleanUnique of that line is
   outstanding (see `Set rebuild`_).
 * An agent sends no request for a line while its own Evict or WriteBack of that line awaits
-  Comp or CompDBIDResp, retries included.
+  Comp or CompDBIDResp, retries included. The one exception is a CleanUnique that was outstanding
+  when the cluster sent the copy-back for SnpCleanInvSet. Because copy-backs pass general requests
+  at the fabric, that CleanUnique can reach the slice after the copy-back.
+* The fabric sends first sends and resends under the credit reserve of `Credits and buffers`_.
 * RetryAck and PCrdGrant carry the tracker class (0 general, 1 copy-back). A grant is used only
   for a retried request of that class.
 * An agent sends its next ordered WriteUnique only after the previous one's DBIDResp, and the
@@ -1011,7 +1036,7 @@ to every pass, under any load, with full ``m_snp`` buffers and with ``ARREADY`` 
 Throughput is the number of first acceptances (acceptance events whose agent and TxnID were not
 already live) per cycle, counted over a window of at least 8,000 cycles. The window opens after a
 warm-up of at least 2,000 cycles that starts once traffic is flowing. The testbench offers
-requests as fast as the ``s_req`` credits allow, and an agent resends a retried request as soon as
+requests as fast as the ``s_req`` credits and their reserve allow, and an agent resends a retried request as soon as
 its PCrdGrant arrives, ahead of its new requests. The requirement is at least 0.85 per slice under
 the reference traffic below.
 
@@ -1125,8 +1150,8 @@ STATUS.ready. Only then does it return credits, one per cycle on each inbound ch
 1,100 cycles of reset release. No port accepts a transfer while the logic behind it is in reset
 or sweeping, because no agent holds a credit and no APB transfer completes.
 
-The first access after reset is a request sent in the cycle after the first ``s_req`` credit
-arrives. It issues in the next cycle and behaves as at an idle slice. An APB transfer started in
+The first access after reset is a request sent in the cycle after the third ``s_req`` credit
+arrives, the first cycle in which the credit reserve lets a general first send go. It issues in the next cycle and behaves as at an idle slice. An APB transfer started in
 the first cycle after reset waits with ``PREADY`` low until the addressed slice has finished its
 sweep and then completes. A reset in mid-traffic loses every transaction in flight, and the
 agents' caches are emptied with it.
