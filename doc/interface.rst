@@ -610,7 +610,15 @@ invalidating snoop. A matching flit is malformed in any of these cases:
 * Its STATE is not one that the snoop rules above allow for that snoop.
 * Its ERR is not OK.
 * Its BEAT repeats a beat already received for that transfer.
+* It is the second beat of a transfer and its opcode differs from the first beat's.
 * Its BE is not all ones on CopyBackWrData or SnpRespData.
+
+An agent answers a snoop once, so its answer is complete with its SnpResp or SnpRespFwded, or
+with the first beat of its SnpRespData, and a later response on ``s_rsp`` from it for the same
+snoop matches nothing. A data beat from the requester while its write data is due is taken as
+write data, and one from a snooped agent that has not answered, or whose SnpRespData has started,
+as that agent's answer. STATE is checked only on snoop answers. A SnpResp with state S is allowed
+only on a broadcast, because a single holder in S must forward.
 
 A malformed matching flit is consumed as the response or beat it matched and marked as an error.
 A response on ``s_rsp`` whose opcode the tracker cannot take is taken as the CompAck when the
