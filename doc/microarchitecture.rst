@@ -91,8 +91,11 @@ ahead of new requests.
 
 RetryAck and PCrdGrant wait in a four-entry queue towards ``m_rsp``. A RetryAck and a grant can
 enter it in one cycle, each only if the count at the start of the cycle leaves room, so
-``ing_rsp_ready`` stays out of stage I. A resend with ALLOWRETRY clear uses a grant only if its
-agent holds one of its opcode's class, and is treated as a first send otherwise.
+``ing_rsp_ready`` stays out of stage I. When both enter together, the grant takes the first
+slot. It was chosen from the owed counts before that RetryAck, so if the RetryAck went first, an
+agent that saw the grant would find that it had skipped the agent just retried. A resend with
+ALLOWRETRY clear uses a grant only if its agent holds one of its opcode's class, and is treated
+as a first send otherwise.
 
 ``held_reg`` marks buffer entries held by the retry limit. A class's retries out are
 ``owed_total_reg`` plus ``promised_reg`` of that class, and the limit is 4 (1 at reduced sizes

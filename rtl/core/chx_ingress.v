@@ -732,9 +732,11 @@ module chx_ingress #(
     end
   end
 
+  // A grant goes ahead of a RetryAck queued in the same cycle. It was chosen before that retry
+  // was owed, so at the port it must not look as if it had skipped the newly owed agent.
   always @(posedge clk) begin
-    if (retry_go) rsp_flit_reg[rsp_tail_reg] <= retry_flit;
-    if (grant_fire) rsp_flit_reg[rsp_tail_reg+{1'b0, retry_go}] <= grant_flit;
+    if (grant_fire) rsp_flit_reg[rsp_tail_reg] <= grant_flit;
+    if (retry_go) rsp_flit_reg[rsp_tail_reg+{1'b0, grant_fire}] <= retry_flit;
   end
 
   assign ing_rsp_valid = (rsp_count_reg != 3'd0);
