@@ -105,6 +105,18 @@ held. The candidates of an agent are its head and its oldest held request of eac
 ``older_held`` keeps every younger one out of both picks. A head that is a resend or that ends
 in Comp FAULT never waits for held requests.
 
+When the picked agent has more than one candidate, the highest buffer entry wins, so a copy-back,
+a resend or a Comp FAULT request of the same agent can take its turn ahead of its held request.
+The checker counts the wait of each oldest held request in turns of the pick that serves it, and
+only over turns in which that request was eligible. For example, a held ReadShared that loses a
+turn to a bank conflict can see the pointer move past its agent in that turn, so its count starts
+again (``a_held_turns`` allows 11 turns of other agents).
+
+The checker also asserts the fabric's credit reserve from the buffer contents. At most 14 entries
+hold general requests with ALLOWRETRY set (``a_general_first_bound``), and at most 15 hold
+general requests, WriteBacks or Evicts with ALLOWRETRY set (``a_first_send_bound``). Requests that
+will end with Comp FAULT count as well, because the fabric sends them under the same reserve.
+
 Reservations pass between ingress and the two output units as below. The rooms are computed from
 registered counts and the credit returned in the same cycle, and each unit shifts the
 reservation bits of stages A to D itself.

@@ -6,7 +6,10 @@ module chx_ingress_sva #(
     parameter SLICE_ID  = 0,
     parameter TRK_W     = 6,
     parameter SET_W     = `CHX_SET_W,
-    parameter REQ_DEPTH = `CHX_REQ_DEPTH
+    parameter REQ_DEPTH = `CHX_REQ_DEPTH,
+    // s_req credits that the fabric keeps back from general first sends, and from all first sends
+    parameter GENERAL_RESERVE = 2,
+    parameter FIRST_SEND_RESERVE = 1
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -61,6 +64,10 @@ module chx_ingress_sva #(
     input logic [    $clog2(REQ_DEPTH)-1:0] pick_entry,
     input int                             retry_limit,
     input logic [          REQ_DEPTH-1:0] older_held,
+    input logic [          REQ_DEPTH-1:0] issue_base,
+    input logic [          REQ_DEPTH-1:0] needs_snoop,
+    input logic [          REQ_DEPTH-1:0] needs_read,
+    input logic [          REQ_DEPTH-1:0] refuse,
     input logic [          REQ_DEPTH-1:0] buf_copyback,
     input logic [              TRK_W+1:0] promised_general,
     input logic [              TRK_W+1:0] promised_copyback,
@@ -352,28 +359,69 @@ module chx_ingress_sva #(
   a_held_oldest_retry :
   assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !older_held[retry_entry]);
 
-  // No request stays held for long in any test. This is a watchdog on the fairness of the
-  // round-robin picks, not a bound that the specification gives.
-  int held_age[REQ_DEPTH];
+  // The oldest held request of an agent and class waits at most 11 turns of the other agents in
+  // the pick that serves it. A turn taken while it is not eligible in that pick may carry the
+  // round-robin pointer past its agent, so we count only unbroken runs of turns in which it was
+  // eligible. A turn its own agent takes with a request that may pass it (the other class, a
+  // resend or a Comp FAULT request) also starts the count again. Requests with a SRCID above 11
+  // are not agents, so their turns are not counted.
+  localparam int OTHER_AGENTS = `CHX_NUM_AGENTS - 1;
+
+  logic [REQ_DEPTH-1:0] oldest_held;
+  logic [REQ_DEPTH-1:0] issue_eligible;
+  int                   issue_turns   [REQ_DEPTH];
+  int                   retry_turns   [REQ_DEPTH];
+
+  assign oldest_held = buf_valid_reg & held_reg & ~older_held;
+  assign issue_eligible = issue_base & (~needs_snoop | {REQ_DEPTH{snp_room && !snp_age_hold}})
+                        & (~needs_read | {REQ_DEPTH{rd_room && !rd_age_hold}});
+
+  // the wait of a held entry after one turn of a pick
+  function automatic int turns_after(int turns, logic eligible, int held_entry, int winner_entry,
+                                     logic [`CHX_REQ_W-1:0] winner_req, logic winner_passes);
+    logic [`CHX_AGENT_W-1:0] agent = buf_req_reg[held_entry][`CHX_REQ_SRCID];
+    logic [`CHX_AGENT_W-1:0] winner = winner_req[`CHX_REQ_SRCID];
+    if (!eligible || winner_entry == held_entry) return 0;
+    if (winner == agent) begin
+      if (winner_passes || buf_copyback[winner_entry] != buf_copyback[held_entry]) return 0;
+      return turns + 1;
+    end
+    if (int'(winner) < `CHX_NUM_AGENTS) return turns + 1;
+    return turns;
+  endfunction
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < REQ_DEPTH; entry++) begin
-      if (!rst_n || !(held_reg[entry] && buf_valid_reg[entry])) held_age[entry] <= 0;
-      else held_age[entry] <= held_age[entry] + 1;
+      if (!rst_n || !oldest_held[entry]) begin
+        issue_turns[entry] <= 0;
+        retry_turns[entry] <= 0;
+      end else begin
+        if (new_go) begin
+          issue_turns[entry] <= turns_after(issue_turns[entry], issue_eligible[entry], entry,
+                                            int'(pick_entry), pick_req,
+                                            uses_promise[pick_entry] || !well_formed(pick_req));
+        end
+        if (retry_go) begin
+          retry_turns[entry] <= turns_after(retry_turns[entry], refuse[entry], entry,
+                                            int'(retry_entry), retry_req, 1'b0);
+        end
+      end
     end
   end
 
-  logic held_too_long;
+  logic held_turns_ok;
 
   always_comb begin
-    held_too_long = 1'b0;
+    held_turns_ok = 1'b1;
     for (int entry = 0; entry < REQ_DEPTH; entry++) begin
-      if (held_age[entry] >= 20000) held_too_long = 1'b1;
+      if (issue_turns[entry] > OTHER_AGENTS || retry_turns[entry] > OTHER_AGENTS) begin
+        held_turns_ok = 1'b0;
+      end
     end
   end
 
-  a_held_age :
-  assert property (@(posedge clk) disable iff (!rst_n) !held_too_long);
+  a_held_turns :
+  assert property (@(posedge clk) disable iff (!rst_n) held_turns_ok);
 
   a_held_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -418,6 +466,38 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || fenced) sweep_done && $past(
       sweep_done
   ) |-> 8'(occupancy) + 8'(crd_owed_reg) + 8'(s_req_crd) + agent_credits == 8'(REQ_DEPTH));
+
+  // The fabric sends a general first send only while it holds 3 credits or more, and a copy-back
+  // first send only while it holds 2 or more, so first sends never take the last entries. A
+  // request that will end with Comp FAULT counts as well when its opcode is one of the seven
+  // requests and ALLOWRETRY is set, because the fabric cannot tell it apart.
+  int general_first_sends;
+  int first_sends;
+
+  always_comb begin
+    general_first_sends = 0;
+    first_sends = 0;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (buf_valid_reg[entry] && buf_req_reg[entry][`CHX_REQ_ALLOWRETRY]) begin
+        if (buf_req_reg[entry][`CHX_REQ_OPCODE] inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE,
+                `CHX_OP_CLEAN_UNIQUE, `CHX_OP_READ_ONCE, `CHX_OP_WRITE_UNIQUE}) begin
+          general_first_sends++;
+          first_sends++;
+        end
+        if (buf_req_reg[entry][`CHX_REQ_OPCODE] inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}) begin
+          first_sends++;
+        end
+      end
+    end
+  end
+
+  a_general_first_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      general_first_sends <= REQ_DEPTH - GENERAL_RESERVE);
+
+  a_first_send_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      first_sends <= REQ_DEPTH - FIRST_SEND_RESERVE);
 
   // per-agent arrival order, kept by the checker as a TxnID queue per agent
   logic [`CHX_TXNID_W-1:0] arrival_order[SOURCES][$];
@@ -535,6 +615,10 @@ bind chx_ingress chx_ingress_sva #(
     .pick_entry    (pick_entry),
     .retry_limit   (int'(RETRY_LIMIT)),
     .older_held    (older_held),
+    .issue_base    (issue_base),
+    .needs_snoop   (needs_snoop),
+    .needs_read    (needs_read),
+    .refuse        (refuse),
     .buf_copyback  (buf_copyback),
     .promised_general (promised_reg[0]),
     .promised_copyback(promised_reg[1]),
