@@ -376,6 +376,17 @@ module tb_sf_pipe #(
     send_queue.push_back(req);
   endfunction
 
+  function automatic int credits_needed(bit [`CHX_REQ_W-1:0] req);
+    if (!req[`CHX_REQ_ALLOWRETRY]) return 1;
+    if (req[`CHX_REQ_OPCODE] inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}) return 2;
+    if (req[`CHX_REQ_OPCODE] inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE,
+                                     `CHX_OP_CLEAN_UNIQUE, `CHX_OP_READ_ONCE,
+                                     `CHX_OP_WRITE_UNIQUE}) begin
+      return 3;
+    end
+    return 1;
+  endfunction
+
   function automatic bit [`CHX_LINE_W-1:0] make_line(int set, int tag, int slice = SLICE_ID);
     return {22'(tag), 10'(set % NUM_SETS), 2'(slice)};
   endfunction
@@ -751,11 +762,21 @@ module tb_sf_pipe #(
         credits_returned++;
       end
       check(!(s_req_crd && !sweep_done), "credit during the sweep");
+      // Credit reserve: a general first send needs 3 credits in hand, a copy-back first send 2 and
+      // a resend 1. A request that may go passes the ones that wait.
       next_s_req_valid = 0;
-      if (sweep_done && fabric_credits > 0 && send_queue.size() != 0) begin
-        next_s_req_valid = 1;
-        next_s_req_flit  = send_queue.pop_front();
-        fabric_credits--;
+      if (sweep_done && fabric_credits > 0) begin
+        int chosen;
+        chosen = -1;
+        foreach (send_queue[index]) begin
+          if (chosen < 0 && fabric_credits >= credits_needed(send_queue[index])) chosen = index;
+        end
+        if (chosen >= 0) begin
+          next_s_req_valid = 1;
+          next_s_req_flit  = send_queue[chosen];
+          send_queue.delete(chosen);
+          fabric_credits--;
+        end
       end
 
       next_ready = $urandom_range(99) < ready_percent;
