@@ -91,8 +91,11 @@ ahead of new requests.
 
 RetryAck and PCrdGrant wait in a four-entry queue towards ``m_rsp``. A RetryAck and a grant can
 enter it in one cycle, each only if the count at the start of the cycle leaves room, so
-``ing_rsp_ready`` stays out of stage I. A resend with ALLOWRETRY clear uses a grant only if its
-agent holds one of its opcode's class, and is treated as a first send otherwise.
+``ing_rsp_ready`` stays out of stage I. When both enter together, the grant takes the first
+slot. It was chosen from the owed counts before that RetryAck, so if the RetryAck went first, an
+agent that saw the grant would find that it had skipped the agent just retried. A resend with
+ALLOWRETRY clear uses a grant only if its agent holds one of its opcode's class, and is treated
+as a first send otherwise.
 
 ``held_reg`` marks buffer entries held by the retry limit. A class's retries out are
 ``owed_total_reg`` plus ``promised_reg`` of that class, and the limit is 4 (1 at reduced sizes
@@ -101,6 +104,18 @@ held when its class refuses it at the limit, or when an older request of its age
 held. The candidates of an agent are its head and its oldest held request of each class, and
 ``older_held`` keeps every younger one out of both picks. A head that is a resend or that ends
 in Comp FAULT never waits for held requests.
+
+When the picked agent has more than one candidate, the highest buffer entry wins, so a copy-back,
+a resend or a Comp FAULT request of the same agent can take its turn ahead of its held request.
+The checker counts the wait of each oldest held request in turns of the pick that serves it, and
+only over turns in which that request was eligible. For example, a held ReadShared that loses a
+turn to a bank conflict can see the pointer move past its agent in that turn, so its count starts
+again (``a_held_turns`` allows 11 turns of other agents).
+
+The checker also asserts the fabric's credit reserve from the buffer contents. At most 14 entries
+hold general requests with ALLOWRETRY set (``a_general_first_bound``), and at most 15 hold
+general requests, WriteBacks or Evicts with ALLOWRETRY set (``a_first_send_bound``). Requests that
+will end with Comp FAULT count as well, because the fabric sends them under the same reserve.
 
 Reservations pass between ingress and the two output units as below. The rooms are computed from
 registered counts and the credit returned in the same cycle, and each unit shifts the
