@@ -530,3 +530,115 @@
     wait_txn(t);
     expect_eq("counter read after the walk", counter_of(t.data), value);
   endtask
+
+  // Design review row 45. Requests parked behind a rebuild take every general
+  // tracker, refused ones fill the request buffer, and the clusters' copy-backs
+  // for SnpCleanInvSet must still reach the slice. The clusters hold their
+  // answers until the buffer has stopped taking requests, so the copy-backs
+  // are sent only once it is as full as the fabric lets it get.
+  task t_rebuild_buffer_full();
+    int slice = 1, set = 45;
+    int rebuild_trk = `CHX_NUM_TRK - 1;
+    int tag = 100;
+    int released = 0;
+    int waited = 0;
+    int sent, retried, done, quiet, scanned;
+    line_t set_addr = mk(slice, set, 0);
+    longint unsigned since, release_at = 0;
+    chx_txn flood[$];
+    bit [31:0] status;
+
+    cfg.cache_lines = 64;
+    reset_dut();
+
+    // lines of the set in every state, two of them dirty in M and one in O
+    wait_txn(env.cl[0].store(mk(slice, set, 1)));
+    wait_txn(env.cl[1].store(mk(slice, set, 2)));
+    wait_txn(env.cl[2].load(mk(slice, set, 2)));
+    wait_txn(env.cl[3].load(mk(slice, set, 3)));
+    wait_txn(env.cl[4].load(mk(slice, set, 4)));
+    wait_txn(env.cl[5].load(mk(slice, set, 4)));
+    wait_txn(env.cl[6].store(mk(slice, set, 6)));
+    wait_txn(env.cl[7].load(mk(slice, set, 7)));
+    expect_state(0, mk(slice, set, 1), `CHX_ST_M);
+    expect_state(1, mk(slice, set, 2), `CHX_ST_O);
+    expect_state(6, mk(slice, set, 6), `CHX_ST_M);
+
+    hold_rebuild_answers(1);
+    ecc_arm_array(slice, set, seed % 16, 1, 1);
+    note_quarantine(slice, set);
+    since = chx_log::cycle;
+
+    // Eight general requests to fresh lines of the set from every agent, two
+    // to other sets, offered at once. The first one finds the error.
+    for (int round = 0; round < 10; round++)
+      for (int a = 0; a < 12; a++) begin
+        line_t x = round < 8 ? mk(slice, set, tag) : mk(slice, 200 + a * 2 + round, tag);
+        tag++;
+        if (a < 8) flood.push_back(round % 3 == 1 ? env.cl[a].store(x) : env.cl[a].load(x));
+        else if (round % 2 == 0) flood.push_back(env.io[a - 8].read_once(x));
+        else flood.push_back(env.io[a - 8].write_unique(x, 0, 0));
+      end
+
+    // wait until no request has crossed the port for 200 cycles
+    sent = 0;
+    quiet = 0;
+    scanned = 0;
+    while (quiet < 200 && waited < 2500 && !env.hung) begin
+      cycles(1);
+      waited++;
+      quiet++;
+      for (; scanned < env.fab.port_log.size(); scanned++)
+        if (env.fab.port_log[scanned].chan == CH_REQ && env.fab.port_log[scanned].slice == slice &&
+            env.fab.port_log[scanned].cycle >= since) begin
+          sent++;
+          quiet = 0;
+        end
+    end
+    retried = count_mrsp(`CHX_RSP_RETRY_ACK);
+    done = 0;
+    foreach (flood[i]) if (flood[i].done) done++;
+    chx_log::info($sformatf("buffer full: %0d requests at the port, %0d done, %0d live trackers, %0d RetryAcks, %0d held, %0d waiting at the fabric with %0d credits, SnpCleanInvSet %s",
+                            sent, done, env.mon.trk_count[slice], retried,
+                            sent - done - env.mon.trk_count[slice] - retried, env.fab.req_q[slice].size(),
+                            env.fab.crd_req[slice],
+                            count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since) > 0 ? "sent" : "not sent"));
+    if (env.mon.trk_count[slice] < 55)
+      chx_log::error($sformatf("only %0d live trackers before the answers, the general pool is not full",
+                               env.mon.trk_count[slice]));
+    if (env.fab.req_q[slice].size() == 0) chx_log::error("no request left waiting at the fabric");
+
+    // The answers go out. The rebuild must end with every line of the set
+    // given up, and every request must complete.
+    hold_rebuild_answers(0);
+    waited = 0;
+    while (!env.hung && waited < 40000) begin
+      int open = 0;
+      foreach (flood[i]) if (!flood[i].done) open++;
+      if (open == 0 && release_at != 0) break;
+      cycles(1);
+      waited++;
+      if (release_at == 0 && env.mon.rel_cycles[slice].exists(rebuild_trk) &&
+          env.mon.rel_cycles[slice][rebuild_trk].size() > 0) begin
+        release_at = chx_log::cycle;
+        foreach (env.cl[a])
+          foreach (env.cl[a].cache[l])
+            if (chx_cluster::in_set(l, set_addr))
+              chx_log::error($sformatf("cluster %0d holds %h in %s at the end of the rebuild", a, l,
+                                       state_name(env.cl[a].cache[l].state)));
+      end
+    end
+    if (env.hung) return;
+    if (release_at == 0) chx_log::error("the rebuild tracker was never released");
+    foreach (flood[i])
+      if (!flood[i].done)
+        chx_log::error($sformatf("agent %0d %s %h not done", flood[i].agent, req_name(flood[i].op), flood[i].line));
+    chx_log::info($sformatf("rebuild released in cycle %0d, every request done by cycle %0d", release_at,
+                            chx_log::cycle));
+
+    settle_rebuilds();
+    expect_eq("SnpCleanInvSet flits", count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since), 1);
+    expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 1);
+    expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
+    expect_rebuilt(slice, set, 12, 3);
+  endtask
