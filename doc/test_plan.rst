@@ -2,12 +2,16 @@ Test plan
 =========
 
 The top-level testbench (``dv/tb``) instantiates ``chx_hn`` with a fabric model, eight cluster
-agents, four I/O agents, an AXI memory model per slice and an APB driver. The fabric model holds
-the credits and adds the link latency on every channel. Each cluster model keeps an I, S, E, O, M
-cache and a write-back buffer and answers snoops by the rules of the interface specification. The
-memory model has a configurable latency with jitter, completes writes out of order, and can
-return SLVERR or DECERR on a chosen beat. Everything runs from random initial state on fixed
-seeds, with the bound SystemVerilog checkers enabled.
+agents, four I/O agents, an AXI memory model per slice and an APB driver. The fabric model holds the
+credits and adds the link latency on every channel. It keeps the last ``s_req`` credits of each
+slice (the reserve of the interface specification, Credits and buffers) for copy-backs and resends,
+which pass any general first send waiting for a credit. It also counts its general first sends from
+the cycle they take a credit until their acceptance event or their RetryAck is seen, and fails the
+test when a slice has more than 16 minus the reserve of them. Each cluster model keeps an I, S, E,
+O, M cache and a write-back buffer and answers snoops by the rules of the interface specification.
+The memory model has a configurable latency with jitter, completes writes out of order, and can
+return SLVERR or DECERR on a chosen beat. Everything runs from random initial state on fixed seeds,
+with the bound SystemVerilog checkers enabled.
 
 The scoreboard checks every flit that leaves the node against a transaction-level model of the
 directory, written from the interface specification alone. The model orders the transactions to
@@ -305,6 +309,15 @@ ue_two_sets               Two sets of one slice quarantined one   QUAR_COUNT 2, 
                           hold their SnpCleanInvSet answers,      a read of the first parked until the
                           then released, then traffic to both.    answers come, the two rebuilds in
                                                                   order, both sets empty afterwards
+rebuild_buffer_full       Design review row 45: eight clusters    55 general trackers live or promised
+                          hold lines of a set (two M, one O),     and requests waiting at the fabric
+                          the set is quarantined while they hold  before the answers, the rebuild ends,
+                          their SnpCleanInvSet answers, and 120   no cluster holds a line of the set at
+                          general requests from all twelve        its release, every request completes,
+                          agents, 96 of them to the set, park     no data lost, one SnpCleanInvSet,
+                          behind the rebuild and fill the         QUAR_COUNT 0 and a fresh line of the
+                          request buffer before the answers go    set read from memory in E
+                          out. A hang fails on the watchdog.
 quar_overflow_safe_state  Four sets quarantined with their        fault line, FENCE, FAULT_CAUSE SEEN
                           rebuilds held, then a fifth             and FIRST both quarantine overflow,
                           uncorrectable set.                      error completion for the fifth read,

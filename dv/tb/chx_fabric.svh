@@ -22,6 +22,9 @@ typedef enum int {
 } chan_t;
 
 class chx_fabric;
+  // s_req credits kept for copy-backs and resends
+  localparam int REQ_RESERVE = 2;
+
   chx_cfg cfg;
   virtual chx_slice_if vif[4];
   chx_agent agents[12];
@@ -72,6 +75,9 @@ class chx_fabric;
   line_t cb_line[int][bit [7:0]];
   int    ord_wait[int];
 
+  // general first sends on the link or in the request buffer, by agent and TxnID
+  bit    general_open[4][bit [11:0]];
+
   function new(chx_cfg cfg);
     this.cfg = cfg;
   endfunction
@@ -109,6 +115,7 @@ class chx_fabric;
       end
     end
     fwd_link.delete();
+    foreach (general_open[k]) general_open[k].delete();
     cb_line.delete();
     ord_wait.delete();
     crd_enable = 0;
@@ -203,10 +210,14 @@ class chx_fabric;
         dut_snp_crd[k]--;
         last_activity = now;
       end
+      if (mon != null && mon.obs[k].acc_valid)
+        general_open[k].delete({mon.obs[k].acc_agent, mon.obs[k].acc_txnid});
       if (vif[k].m_rsp_valid) begin
+        rsp_flit_t r = rsp_unpack(vif[k].m_rsp_flit);
         it.due  = now + cfg.link_lat;
         it.bits = vif[k].m_rsp_flit;
-        rule_rsp(rsp_unpack(vif[k].m_rsp_flit));
+        if (r.opcode != `CHX_RSP_PCRD_GRANT) general_open[k].delete({r.agent, r.txnid});
+        rule_rsp(r);
         mrsp_link[k].push_back(it);
         log_port(k, CH_MRSP, it.bits);
         last_activity = now;
@@ -298,6 +309,32 @@ class chx_fabric;
       ord_wait.delete(a);
   endfunction
 
+  static function bit general_first(bit [`CHX_REQ_W-1:0] bits);
+    req_flit_t r = req_unpack(bits);
+    return r.allowretry && r.opcode != `CHX_OP_WRITE_BACK && r.opcode != `CHX_OP_EVICT;
+  endfunction
+
+  // Every general first send stays below the reserve, so at most 16 - REQ_RESERVE of them are
+  // on the link or in the buffer. A RetryAck seen late keeps its request counted a little longer.
+  function void note_sent(int slice, bit [`CHX_REQ_W-1:0] bits);
+    req_flit_t r = req_unpack(bits);
+    if (!general_first(bits)) return;
+    general_open[slice][{r.srcid, r.txnid}] = 1;
+    if (general_open[slice].size() > 16 - REQ_RESERVE)
+      chx_log::error($sformatf("slice %0d has %0d general first sends on the link or in its buffer, above %0d",
+                               slice, general_open[slice].size(), 16 - REQ_RESERVE));
+  endfunction
+
+  // The next request for the link: a resend, else the oldest first send that the credits allow.
+  // Only copy-backs may take the reserve, so they pass general first sends waiting for a credit.
+  function int next_req(int slice);
+    if (crd_req[slice] == 0) return -2;
+    if (resend_q[slice].size() > 0) return -1;
+    for (int i = 0; i < req_q[slice].size(); i++)
+      if (crd_req[slice] > REQ_RESERVE || !general_first(req_q[slice][i])) return i;
+    return -2;
+  endfunction
+
   function bit hold();
     return cfg.hold_pct > 0 && ($urandom_range(99) < cfg.hold_pct);
   endfunction
@@ -307,10 +344,16 @@ class chx_fabric;
     longint unsigned now = chx_log::cycle;
     for (int k = 0; k < 4; k++) begin
       link_item_t it;
-      if ((resend_q[k].size() > 0 || req_q[k].size() > 0) && crd_req[k] > 0) begin
+      int pick = next_req(k);
+      if (pick >= -1) begin
         crd_req[k]--;
         it.due  = now + cfg.link_lat;
-        it.bits = resend_q[k].size() > 0 ? resend_q[k].pop_front() : req_q[k].pop_front();
+        if (pick < 0) it.bits = resend_q[k].pop_front();
+        else begin
+          it.bits = req_q[k][pick];
+          req_q[k].delete(pick);
+        end
+        note_sent(k, it.bits[`CHX_REQ_W-1:0]);
         req_link[k].push_back(it);
       end
       for (int l = 0; l < 2; l++)
@@ -354,6 +397,7 @@ class chx_fabric;
         it.due  = now;
         it.bits = '0;
         it.bits[`CHX_REQ_W-1:0] = direct_flit[k];
+        note_sent(k, direct_flit[k]);
         req_link[k].push_front(it);
       end
       if (req_link[k].size() > 0 && req_link[k][0].due <= now) begin

@@ -542,7 +542,7 @@
     int tag = 100;
     int released = 0;
     int waited = 0;
-    int sent, retried, done, quiet, scanned;
+    int sent, retried, granted, resent, done, quiet, scanned;
     line_t set_addr = mk(slice, set, 0);
     longint unsigned since, release_at = 0;
     chx_txn flood[$];
@@ -595,17 +595,23 @@
           quiet = 0;
         end
     end
+    // A granted resend still waiting at the fabric holds its promised tracker
     retried = count_mrsp(`CHX_RSP_RETRY_ACK);
+    granted = count_mrsp(`CHX_RSP_PCRD_GRANT);
+    resent = 0;
+    foreach (env.fab.port_log[i])
+      if (env.fab.port_log[i].chan == CH_REQ && env.fab.port_log[i].cycle >= since &&
+          !req_unpack(env.fab.port_log[i].bits[`CHX_REQ_W-1:0]).allowretry) resent++;
     done = 0;
     foreach (flood[i]) if (flood[i].done) done++;
-    chx_log::info($sformatf("buffer full: %0d requests at the port, %0d done, %0d live trackers, %0d RetryAcks, %0d held, %0d waiting at the fabric with %0d credits, SnpCleanInvSet %s",
-                            sent, done, env.mon.trk_count[slice], retried,
-                            sent - done - env.mon.trk_count[slice] - retried, env.fab.req_q[slice].size(),
-                            env.fab.crd_req[slice],
+    chx_log::info($sformatf("buffer full: %0d requests at the port, %0d done, %0d live trackers, %0d RetryAcks, %0d PCrdGrants, %0d resends, %0d held, %0d waiting at the fabric with %0d credits, SnpCleanInvSet %s",
+                            sent, done, env.mon.trk_count[slice], retried, granted, resent,
+                            sent - done - env.mon.trk_count[slice] - retried, env.fab.req_q[slice].size() +
+                            env.fab.resend_q[slice].size(), env.fab.crd_req[slice],
                             count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since) > 0 ? "sent" : "not sent"));
-    if (env.mon.trk_count[slice] < 55)
-      chx_log::error($sformatf("only %0d live trackers before the answers, the general pool is not full",
-                               env.mon.trk_count[slice]));
+    if (env.mon.trk_count[slice] + granted - resent < 55)
+      chx_log::error($sformatf("%0d live and %0d promised trackers before the answers, the general pool is not full",
+                               env.mon.trk_count[slice], granted - resent));
     if (env.fab.req_q[slice].size() == 0) chx_log::error("no request left waiting at the fabric");
 
     // The answers go out. The rebuild must end with every line of the set
