@@ -161,19 +161,13 @@ module chx_snoop_slots_sva #(
 ) (
     input logic                 clk,
     input logic                 rst_n,
-    input logic                 hit,
-    input logic                 seen_old,
-    input logic                 beat_bad,
+    input logic                 held_valid_reg,
+    input logic                 slot_wr_valid,
     input logic                 from_snoop,
     input logic                 from_requester,
     input logic [`CHX_BE_W-1:0] byte_we,
     input logic [`CHX_BE_W-1:0] be,
-    input logic [`CHX_BE_W-1:0] requester_half,
-    input logic                 slot_clr_valid,
-    input logic [    TRK_W-1:0] slot_clr_trk,
-    input logic [    TRK_W-1:0] slot,
-    input logic                 ev_dat_valid,
-    input logic [    TRK_W-1:0] ev_dat_trk
+    input logic [`CHX_BE_W-1:0] requester_half
 );
 
   default clocking @(posedge clk);
@@ -182,15 +176,10 @@ module chx_snoop_slots_sva #(
 
   // verilog_format: off
 
-  a_event_on_second: assert property (hit && seen_old |=> ev_dat_valid &&
-                                      ev_dat_trk == $past(slot));
-  a_no_event_on_first: assert property (!(hit && seen_old) |=> !ev_dat_valid);
-  a_requester_wins: assert property (hit && from_snoop |-> (byte_we & requester_half) == 0);
-  a_requester_lands: assert property (hit && from_requester && !beat_bad |-> byte_we == be);
-  a_bad_beat_dropped: assert property (beat_bad |-> byte_we == 0);
-  a_no_write_other: assert property (!(from_snoop || from_requester) |-> byte_we == 0);
-  a_no_write_miss: assert property (!hit |-> byte_we == 0);
-  a_clear_first: assert property (slot_clr_valid && hit && slot_clr_trk == slot |-> !seen_old);
+  a_verdict_on_beat: assert property (slot_wr_valid |-> held_valid_reg);
+  a_requester_wins: assert property (from_snoop |-> (byte_we & requester_half) == 0);
+  a_requester_lands: assert property (from_requester |-> byte_we == be);
+  a_unmatched_dropped: assert property (!(from_snoop || from_requester) |-> byte_we == 0);
 
   // verilog_format: on
 
@@ -258,17 +247,11 @@ bind chx_snoop_slots chx_snoop_slots_sva #(
 ) u_slots_sva (
     .clk           (clk),
     .rst_n         (rst_n),
-    .hit           (hit),
-    .seen_old      (seen_old),
-    .beat_bad      (beat_bad),
+    .held_valid_reg(held_valid_reg),
+    .slot_wr_valid (slot_wr_valid),
     .from_snoop    (from_snoop),
     .from_requester(from_requester),
     .byte_we       (byte_we),
     .be            (be),
-    .requester_half(requester_half),
-    .slot_clr_valid(slot_clr_valid),
-    .slot_clr_trk  (slot_clr_trk),
-    .slot          (slot),
-    .ev_dat_valid  (ev_dat_valid),
-    .ev_dat_trk    (ev_dat_trk)
+    .requester_half(requester_half)
 );

@@ -43,8 +43,14 @@ module chx_tracker_sva #(
     input logic                           trk_wr_ready,
     input logic [                    1:0] ev_rsp_valid,
     input logic [            2*TRK_W-1:0] ev_rsp_trk,
-    input logic                           ev_dat_valid,
-    input logic [              TRK_W-1:0] ev_dat_trk,
+    input logic [  2*`CHX_AGENT_W-1:0] rsp_in_agent_reg,
+    input logic                           beat_valid,
+    input logic [              TRK_W-1:0] dat_in_slot_reg,
+    input logic [     `CHX_AGENT_W-1:0] dat_in_agent_reg,
+    input logic [            NUM_TRK-1:0] dat_taken,
+    input logic                           slot_wr_valid,
+    input logic [NUM_TRK*`CHX_PRES_W-1:0] pend_reg,
+    input logic [NUM_TRK*`CHX_PRES_W-1:0] open_reg,
     input logic                           ev_cdat_valid,
     input logic [              TRK_W-1:0] ev_cdat_trk,
     input logic                           ev_wrq_valid,
@@ -197,8 +203,63 @@ module chx_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) ev_wrq_valid |-> wrq_reg[ev_wrq_trk]);
 
   a_slot_cleared_before_data :
+  assert property (@(posedge clk) disable iff (!rst_n) (dat_taken & clear_reg) == '0);
+
+  // matching by sender
+  a_beat_one_transfer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_dat_valid && run_reg[ev_dat_trk] |-> !clear_reg[ev_dat_trk]);
+        $countones(dat_taken) <= 1 && (dat_taken & ~run_reg) == '0 &&
+        (dat_taken == '0 || (beat_valid && dat_taken[dat_in_slot_reg])));
+
+  a_slot_write_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_wr_valid |-> dat_taken != '0);
+
+  for (genvar g = 0; g < NUM_TRK; g++) begin : g_answers
+    localparam P = `CHX_PRES_W;
+    wire [P-1:0] pend = pend_reg[g*P+:P];
+    wire [P-1:0] open = open_reg[g*P+:P];
+    logic [P-1:0] senders;
+
+    always_comb begin
+      senders = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (ev_rsp_valid[lane] && ev_rsp_trk[lane*TRK_W+:TRK_W] == TRK_W'(g) &&
+            !rsp_in_agent_reg[(lane+1)*`CHX_AGENT_W-1])
+          senders[rsp_in_agent_reg[lane*`CHX_AGENT_W+:3]] = 1'b1;
+      end
+      if (beat_valid && dat_in_slot_reg == TRK_W'(g) && !dat_in_agent_reg[`CHX_AGENT_W-1])
+        senders[dat_in_agent_reg[2:0]] = 1'b1;
+    end
+
+    // last cycle's view, kept here because $past inside this loop is not reliable in Verilator
+    logic         run_last;
+    logic [P-1:0] pend_last;
+    logic [P-1:0] open_last;
+    logic [P-1:0] senders_last;
+
+    always @(posedge clk) begin
+      run_last     <= run_reg[g];
+      pend_last    <= pend;
+      open_last    <= open;
+      senders_last <= senders;
+    end
+
+    // An answer is counted only from an agent that owed one and sent a flit to this entry. A
+    // running entry loads a new phase only once every answer is in, so a pending bit that falls
+    // while the entry runs was answered.
+    a_answer_from_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+          run_last && run_reg[g] |-> (pend_last & ~pend & ~senders_last) == '0 &&
+          (open_last & ~open & ~senders_last) == '0);
+
+    a_open_from_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+          run_last && run_reg[g] |-> (open & ~open_last & ~pend_last) == '0);
+
+    a_pending_or_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+          (pend & open) == '0 && (run_reg[g] || (pend == '0 && open == '0)));
+  end
 
   a_slot_cleared_before_rsp :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -298,8 +359,14 @@ bind chx_tracker chx_tracker_sva #(
     .trk_wr_ready  (trk_wr_ready),
     .ev_rsp_valid  (ev_rsp_valid),
     .ev_rsp_trk    (ev_rsp_trk),
-    .ev_dat_valid  (ev_dat_valid),
-    .ev_dat_trk    (ev_dat_trk),
+    .rsp_in_agent_reg(rsp_in_agent_reg),
+    .beat_valid    (beat_valid),
+    .dat_in_slot_reg(dat_in_slot_reg),
+    .dat_in_agent_reg(dat_in_agent_reg),
+    .dat_taken     (dat_taken),
+    .slot_wr_valid (slot_wr_valid),
+    .pend_reg      (pend_reg),
+    .open_reg      (open_reg),
     .ev_cdat_valid (ev_cdat_valid),
     .ev_cdat_trk   (ev_cdat_trk),
     .ev_wrq_valid  (ev_wrq_valid),

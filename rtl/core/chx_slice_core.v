@@ -227,10 +227,8 @@ module chx_slice_core #(
     wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op;
     wire [2*`CHX_ST_W-1:0]     ev_rsp_state;
     wire [2*`CHX_ERR_W-1:0]    ev_rsp_err;
-    wire                       ev_dat_valid;
-    wire [TRK_W-1:0]           ev_dat_trk;
-    wire [`CHX_DAT_OP_W-1:0]   ev_dat_op;
-    wire [`CHX_ERR_W-1:0]      ev_dat_err;
+    wire                       slot_wr_valid;
+    wire                       slot_wr_snoop;
     wire                       ev_cdat_valid;
     wire [TRK_W-1:0]           ev_cdat_trk;
     wire                       ev_wrq_valid;
@@ -432,6 +430,7 @@ module chx_slice_core #(
         .d_way         (d_way),
         .d_way_valid   (d_way_valid),
         .d_plan        (d_plan),
+        .d_snp_op      (d_snp_flit[`CHX_SNP_OPCODE]),
         .d_ev_valid    (d_ev_valid),
         .d_ev_trk      (d_ev_trk),
         .d_ev_line     (d_ev_line),
@@ -457,6 +456,8 @@ module chx_slice_core #(
         .trk_wr_trk    (trk_wr_trk),
         .trk_wr_line   (trk_wr_line),
         .trk_wr_ready  (trk_wr_ready),
+        .slot_wr_valid (slot_wr_valid),
+        .slot_wr_snoop (slot_wr_snoop),
         .slot_clr_valid(slot_clr_valid),
         .slot_clr_trk  (slot_clr_trk),
         .info_trk      (info_trk),
@@ -468,10 +469,6 @@ module chx_slice_core #(
         .ev_rsp_op     (ev_rsp_op),
         .ev_rsp_state  (ev_rsp_state),
         .ev_rsp_err    (ev_rsp_err),
-        .ev_dat_valid  (ev_dat_valid),
-        .ev_dat_trk    (ev_dat_trk),
-        .ev_dat_op     (ev_dat_op),
-        .ev_dat_err    (ev_dat_err),
         .ev_cdat_valid (ev_cdat_valid),
         .ev_cdat_trk   (ev_cdat_trk),
         .ev_wrq_valid  (ev_wrq_valid),
@@ -529,6 +526,8 @@ module chx_slice_core #(
         .ing_rsp_valid (ing_rsp_valid),
         .ing_rsp_flit  (ing_rsp_flit),
         .ing_rsp_ready (ing_rsp_ready),
+        .slot_wr_valid (slot_wr_valid),
+        .slot_wr_snoop (slot_wr_snoop),
         .slot_clr_valid(slot_clr_valid),
         .slot_clr_trk  (slot_clr_trk),
         .slot_rd_trk   (slot_rd_trk),
@@ -549,10 +548,6 @@ module chx_slice_core #(
         .ev_rsp_op     (ev_rsp_op),
         .ev_rsp_state  (ev_rsp_state),
         .ev_rsp_err    (ev_rsp_err),
-        .ev_dat_valid  (ev_dat_valid),
-        .ev_dat_trk    (ev_dat_trk),
-        .ev_dat_op     (ev_dat_op),
-        .ev_dat_err    (ev_dat_err),
         .ev_cdat_valid (ev_cdat_valid),
         .ev_cdat_trk   (ev_cdat_trk)
     );

@@ -3,8 +3,8 @@
 // Stage I reserves an m_snp credit for every pass that could send a first snoop, so the first
 // snoop from stage D always goes straight into the m_snp register. Tracker snoops are held in one
 // register and take the cycles and credits that first snoops leave free. Inbound responses become
-// tracker events one cycle later, data beats are merged into the per-tracker slots of
-// chx_snoop_slots, and CompData is built from the AXI manager's read-data FIFO.
+// tracker events one cycle later, data beats the tracker matched are merged into the per-tracker
+// slots of chx_snoop_slots, and CompData is built from the AXI manager's read-data FIFO.
 
 `include "chx_defines.vh"
 
@@ -54,6 +54,8 @@ module chx_snoop #(
     output wire                  ing_rsp_ready,
 
     // data slots
+    input  wire                     slot_wr_valid,
+    input  wire                     slot_wr_snoop,
     input  wire                     slot_clr_valid,
     input  wire [        TRK_W-1:0] slot_clr_trk,
     input  wire [        TRK_W-1:0] slot_rd_trk,
@@ -80,10 +82,6 @@ module chx_snoop #(
     output wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op,
     output wire [    2*`CHX_ST_W-1:0] ev_rsp_state,
     output wire [   2*`CHX_ERR_W-1:0] ev_rsp_err,
-    output wire                       ev_dat_valid,
-    output wire [          TRK_W-1:0] ev_dat_trk,
-    output wire [  `CHX_DAT_OP_W-1:0] ev_dat_op,
-    output wire [     `CHX_ERR_W-1:0] ev_dat_err,
     output wire                       ev_cdat_valid,
     output wire [          TRK_W-1:0] ev_cdat_trk
 );
@@ -376,15 +374,13 @@ module chx_snoop #(
       .rst_n         (rst_n),
       .s_dat_valid   (s_dat_valid),
       .s_dat_flit    (s_dat_flit),
+      .slot_wr_valid (slot_wr_valid),
+      .slot_wr_snoop (slot_wr_snoop),
       .slot_clr_valid(slot_clr_valid),
       .slot_clr_trk  (slot_clr_trk),
       .slot_rd_trk   (slot_rd_trk),
       .slot_rd_data  (slot_rd_data),
-      .slot_rd_mask  (slot_rd_mask),
-      .ev_dat_valid  (ev_dat_valid),
-      .ev_dat_trk    (ev_dat_trk),
-      .ev_dat_op     (ev_dat_op),
-      .ev_dat_err    (ev_dat_err)
+      .slot_rd_mask  (slot_rd_mask)
   );
 
 endmodule

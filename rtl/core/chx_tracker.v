@@ -5,6 +5,8 @@
 // per-line hazard chains and writes the plan, which the entries then execute through four
 // round-robin action ports. Events from the collector and the AXI manager retire the due items,
 // and a finished entry is released, one per cycle, handing its line to the chain successor.
+// Inbound responses and data beats are matched by TxnID and sender against the agents an entry
+// still waits for, and the entry pairs its own data beats and tells the slots which to keep.
 // The highest entry is the rebuild tracker. It empties a quarantined set with SnpCleanInvSet once
 // no other transaction but copy-backs and the requests parked behind it is left in the set.
 
@@ -61,6 +63,7 @@ module chx_tracker #(
     input wire [      WAY_W-1:0] d_way,
     input wire                   d_way_valid,
     input wire [`CHX_PLAN_W-1:0] d_plan,
+    input wire [`CHX_SNP_OP_W-1:0] d_snp_op,
     input wire                   d_ev_valid,
     input wire [      TRK_W-1:0] d_ev_trk,
     input wire [`CHX_LINE_W-1:0] d_ev_line,
@@ -90,6 +93,8 @@ module chx_tracker #(
     output wire [      TRK_W-1:0] trk_wr_trk,
     output wire [`CHX_LINE_W-1:0] trk_wr_line,
     input  wire                   trk_wr_ready,
+    output wire                   slot_wr_valid,
+    output wire                   slot_wr_snoop,
     output reg                    slot_clr_valid,
     output reg  [      TRK_W-1:0] slot_clr_trk,
 
@@ -105,10 +110,6 @@ module chx_tracker #(
     input wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op,
     input wire [    2*`CHX_ST_W-1:0] ev_rsp_state,
     input wire [   2*`CHX_ERR_W-1:0] ev_rsp_err,
-    input wire                       ev_dat_valid,
-    input wire [          TRK_W-1:0] ev_dat_trk,
-    input wire [  `CHX_DAT_OP_W-1:0] ev_dat_op,
-    input wire [     `CHX_ERR_W-1:0] ev_dat_err,
     input wire                       ev_cdat_valid,
     input wire [          TRK_W-1:0] ev_cdat_trk,
     input wire                       ev_wrq_valid,
@@ -133,7 +134,8 @@ module chx_tracker #(
     output reg [  `CHX_PERR_W-1:0] ev_proto_err_reason
 );
 
-    localparam CNT_W = 4;
+    localparam PRES_W = `CHX_PRES_W;
+    localparam OP_W = `CHX_DAT_OP_W;
     localparam [NUM_TRK-1:0] ONE_TRK = {{(NUM_TRK - 1) {1'b0}}, 1'b1};
     localparam [NUM_WAYS-1:0] ONE_WAY = {{(NUM_WAYS - 1) {1'b0}}, 1'b1};
     localparam LINE_W = `CHX_LINE_W;
@@ -170,7 +172,11 @@ module chx_tracker #(
     reg [NUM_TRK-1:0] fault_reg;
     reg [NUM_TRK-1:0] clear_reg;
     reg [NUM_TRK-1:0] park_reg;
-    reg [NUM_TRK*CNT_W-1:0] count_reg;
+    reg [NUM_TRK-1:0] req_open_reg;
+    reg [NUM_TRK-1:0] req_bad_reg;
+    reg [NUM_TRK-1:0] bcast_reg;
+    reg [NUM_TRK*PRES_W-1:0] pend_reg;
+    reg [NUM_TRK*PRES_W-1:0] open_reg;
     reg [TRK_W:0] free_count_reg;
 
     wire [NUM_TRK-1:0] free_next;
@@ -199,7 +205,16 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] fault_next;
     wire [NUM_TRK-1:0] clear_next;
     wire [NUM_TRK-1:0] park_next;
-    wire [NUM_TRK*CNT_W-1:0] count_next;
+    wire [NUM_TRK-1:0] req_open_next;
+    wire [NUM_TRK-1:0] req_bad_next;
+    wire [NUM_TRK-1:0] bcast_next;
+    wire [NUM_TRK*PRES_W-1:0] pend_next;
+    wire [NUM_TRK*PRES_W-1:0] open_next;
+    wire [NUM_TRK*`CHX_SNP_OP_W-1:0] kind_next;
+    wire [NUM_TRK-1:0] req_beat_next;
+    wire [NUM_TRK*OP_W-1:0] req_op_next;
+    wire [NUM_TRK*PRES_W-1:0] open_beat_next;
+    wire [NUM_TRK*PRES_W-1:0] open_bad_next;
     reg [TRK_W:0] free_count_next;
 
     // per-entry fields, written without reset
@@ -210,6 +225,11 @@ module chx_tracker #(
     reg [NUM_TRK*WAY_W-1:0] way_reg;
     reg [NUM_TRK*TRK_W-1:0] next_reg;
     reg [NUM_TRK*`CHX_AWID_W-1:0] wid_reg;
+    reg [NUM_TRK*`CHX_SNP_OP_W-1:0] kind_reg;
+    reg [NUM_TRK-1:0] req_beat_reg;
+    reg [NUM_TRK*OP_W-1:0] req_op_reg;
+    reg [NUM_TRK*PRES_W-1:0] open_beat_reg;
+    reg [NUM_TRK*PRES_W-1:0] open_bad_reg;
 
     // per-entry views
     wire [NUM_TRK*LINE_W-1:0] entry_line;
@@ -222,13 +242,18 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] rsp1_taken;
     wire [NUM_TRK-1:0] rsp0_misfit;
     wire [NUM_TRK-1:0] rsp1_misfit;
+    wire [NUM_TRK-1:0] rsp0_state_bad;
+    wire [NUM_TRK-1:0] rsp1_state_bad;
     wire [NUM_TRK-1:0] dat_taken;
-    wire [NUM_TRK-1:0] beat_match;
-    wire [NUM_TRK-1:0] beat_op_bad;
+    wire [NUM_TRK-1:0] dat_snoop;
+    wire [NUM_TRK-1:0] dat_repeat;
+    wire [NUM_TRK-1:0] dat_op_bad;
+    wire [NUM_TRK-1:0] dat_state_bad;
+    wire [NUM_TRK-1:0] dat_keep;
     wire [NUM_TRK*NUM_WAYS-1:0] entry_busy;
     wire [NUM_TRK-1:0] entry_in_set;
     wire [SET_W-1:0] rebuild_set = entry_line[REBUILD*LINE_W+SET_LSB+:SET_W];
-    wire [CNT_W-1:0] rebuild_count = count_reg[REBUILD*CNT_W+:CNT_W];
+    wire [PRES_W-1:0] rebuild_pend = pend_reg[REBUILD*PRES_W+:PRES_W];
 
     // action port requests and payloads
     wire [NUM_TRK-1:0] snp_req;
@@ -275,7 +300,6 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] look_sel;
     wire [NUM_TRK-1:0] rsp0_sel;
     wire [NUM_TRK-1:0] rsp1_sel;
-    wire [NUM_TRK-1:0] dat_sel;
     wire [NUM_TRK-1:0] cdat_sel;
     wire [NUM_TRK-1:0] wrq_sel;
     wire [NUM_TRK-1:0] beat_sel;
@@ -307,12 +331,8 @@ module chx_tracker #(
     reg [`CHX_REQ_W-1:0] replay_req_mux;
     integer i;
 
-    // The snoop response state is decided in stage D from the directory, and SNP1_FWD is implied
-    // by the response opcodes, so the tracker reads neither.
-    // verilator lint_off UNUSEDSIGNAL
-    wire unused_inputs = &{1'b0, ev_rsp_state, d_plan[`CHX_PLAN_SNP1_FWD]};
-
     // The pickers' one-hot outputs are not needed where only the index is used.
+    // verilator lint_off UNUSEDSIGNAL
     wire unused_pickers = &{1'b0, alloc_any, alloc_onehot, evict_any, evict_onehot, tail_onehot};
     // verilator lint_on UNUSEDSIGNAL
 
@@ -330,14 +350,41 @@ module chx_tracker #(
         end
     endfunction
 
-    function [CNT_W-1:0] count_targets;
-        input [`CHX_PRES_W-1:0] targets;
-        integer k;
+    // STATE of a snoop answer that the snoop rules allow. A broadcast holder in S answers
+    // SnpResp with its own state instead of forwarding.
+    function snoop_state_ok;
+        input [`CHX_SNP_OP_W-1:0] snoop_op;
+        input broadcast;
+        input fwded;
+        input [`CHX_ST_W-1:0] state;
         begin
-            count_targets = {CNT_W{1'b0}};
-            for (k = 0; k < `CHX_PRES_W; k = k + 1) begin
-                count_targets = count_targets + {{(CNT_W - 1) {1'b0}}, targets[k]};
+            if (!fwded) begin
+                snoop_state_ok = state == `CHX_ST_I || (state == `CHX_ST_S && broadcast &&
+                    (snoop_op == `CHX_SNP_SHARED_FWD || snoop_op == `CHX_SNP_ONCE_FWD));
+            end else if (snoop_op == `CHX_SNP_SHARED_FWD) begin
+                snoop_state_ok = state == `CHX_ST_S || state == `CHX_ST_O;
+            end else if (snoop_op == `CHX_SNP_UNIQUE_FWD) begin
+                snoop_state_ok = state == `CHX_ST_I;
+            end else begin
+                snoop_state_ok = state == `CHX_ST_S || state == `CHX_ST_E || state == `CHX_ST_O ||
+                    state == `CHX_ST_M;
             end
+        end
+    endfunction
+
+    function forwarding_snoop;
+        input [`CHX_SNP_OP_W-1:0] snoop_op;
+        begin
+            forwarding_snoop = snoop_op == `CHX_SNP_SHARED_FWD ||
+                snoop_op == `CHX_SNP_UNIQUE_FWD || snoop_op == `CHX_SNP_ONCE_FWD;
+        end
+    endfunction
+
+    function [PRES_W-1:0] agent_bit;
+        input [`CHX_AGENT_W-1:0] agent;
+        begin
+            agent_bit = {PRES_W{1'b0}};
+            if (!agent[`CHX_AGENT_W-1]) agent_bit[agent[2:0]] = 1'b1;
         end
     endfunction
 
@@ -359,7 +406,6 @@ module chx_tracker #(
     assign look_sel = ONE_TRK << d_look_trk;
     assign rsp0_sel = ev_rsp_valid[0] ? ONE_TRK << ev_rsp_trk[0+:TRK_W] : {NUM_TRK{1'b0}};
     assign rsp1_sel = ev_rsp_valid[1] ? ONE_TRK << ev_rsp_trk[TRK_W+:TRK_W] : {NUM_TRK{1'b0}};
-    assign dat_sel = ev_dat_valid ? ONE_TRK << ev_dat_trk : {NUM_TRK{1'b0}};
     assign cdat_sel = ev_cdat_valid ? ONE_TRK << ev_cdat_trk : {NUM_TRK{1'b0}};
     assign wrq_sel = ev_wrq_valid ? ONE_TRK << ev_wrq_trk : {NUM_TRK{1'b0}};
     assign take_sel = rpl_take ? replay_grant : {NUM_TRK{1'b0}};
@@ -444,7 +490,6 @@ module chx_tracker #(
     // inbound flits, one cycle behind like the events
     localparam integer TRK_COUNT = NUM_TRK;
     localparam [`CHX_TXNID_W:0] TXNID_LIMIT = TRK_COUNT[`CHX_TXNID_W:0];
-    localparam SOURCES = 2 * NUM_TRK;
 
     reg [1:0] rsp_in_valid_reg;
     reg [1:0] rsp_in_miss_reg;
@@ -453,15 +498,12 @@ module chx_tracker #(
     reg dat_in_valid_reg;
     reg dat_in_miss_reg;
     reg [`CHX_AGENT_W-1:0] dat_in_agent_reg;
-    reg [`CHX_DAT_OP_W-1:0] dat_in_op_reg;
+    reg [OP_W-1:0] dat_in_op_reg;
     reg [TRK_W-1:0] dat_in_slot_reg;
     reg dat_in_beat_reg;
     reg dat_in_err_reg;
     reg dat_in_be_reg;
-
-    // first beat of each slot and source, as the slots pair them
-    reg [SOURCES-1:0] first_bad_reg;
-    reg [SOURCES-1:0] first_beat_reg;
+    reg dat_in_state_reg;
 
     // Only the header fields of the inbound flits are read here.
     // verilator lint_off UNUSEDSIGNAL
@@ -470,8 +512,9 @@ module chx_tracker #(
     // verilator lint_on UNUSEDSIGNAL
     wire [1:0] rsp_taken_any = {|rsp1_taken, |rsp0_taken};
     wire [1:0] rsp_misfit_any = {|rsp1_misfit, |rsp0_misfit};
+    wire [1:0] rsp_state_any = {|rsp1_state_bad, |rsp0_state_bad};
     wire [`CHX_TXNID_W-1:0] dat_in_txnid = dat_in[`CHX_DAT_TXNID];
-    wire [`CHX_DAT_OP_W-1:0] dat_in_op = dat_in[`CHX_DAT_OPCODE];
+    wire [OP_W-1:0] dat_in_op = dat_in[`CHX_DAT_OPCODE];
     wire dat_in_full = dat_in_op == `CHX_DAT_SNP_RESP_DATA || dat_in_op == `CHX_DAT_CB_WR_DATA;
 
     always @(posedge clk) begin
@@ -508,19 +551,32 @@ module chx_tracker #(
         dat_in_beat_reg  <= dat_in[`CHX_DAT_BEAT];
         dat_in_err_reg   <= dat_in[`CHX_DAT_ERR] != `CHX_ERR_OK;
         dat_in_be_reg    <= dat_in_full && !(&dat_in[`CHX_DAT_BE]);
+        dat_in_state_reg <= dat_in[`CHX_DAT_STATE] != `CHX_ST_I;
     end
+
+    // senders as presence bits, zero for an I/O agent, which is never snooped
+    wire [`CHX_AGENT_W-1:0] agent0 = rsp_in_agent_reg[0+:`CHX_AGENT_W];
+    wire [`CHX_AGENT_W-1:0] agent1 = rsp_in_agent_reg[`CHX_AGENT_W+:`CHX_AGENT_W];
+    wire [PRES_W-1:0] sender0 = agent_bit(agent0);
+    wire [PRES_W-1:0] sender1 = agent_bit(agent1);
+    wire [PRES_W-1:0] sender_dat = agent_bit(dat_in_agent_reg);
+    wire [`CHX_RSP_OP_W-1:0] op0 = ev_rsp_op[0+:`CHX_RSP_OP_W];
+    wire [`CHX_RSP_OP_W-1:0] op1 = ev_rsp_op[`CHX_RSP_OP_W+:`CHX_RSP_OP_W];
+    wire [`CHX_ST_W-1:0] state0 = ev_rsp_state[0+:`CHX_ST_W];
+    wire [`CHX_ST_W-1:0] state1 = ev_rsp_state[`CHX_ST_W+:`CHX_ST_W];
 
     // beat under judgement
     wire beat_valid = dat_in_valid_reg && !dat_in_miss_reg;
-    wire beat_second = ev_dat_valid;
-    wire beat_snoop = dat_in_op_reg == `CHX_DAT_SNP_RESP_DATA;
-    wire [`CHX_DAT_OP_W-1:0] beat_op = dat_in_op_reg;
-    wire [TRK_W:0] beat_source = {dat_in_slot_reg, beat_snoop};
+    wire [OP_W-1:0] beat_op = dat_in_op_reg;
+    wire beat_taken = |dat_taken;
     assign beat_sel = beat_valid ? ONE_TRK << dat_in_slot_reg : {NUM_TRK{1'b0}};
 
-    // Every offending flit is reported once. A data transfer is judged beat by beat: the first
-    // beat by the entry's state, the second by the pair that the slot reports, so that a fault
-    // carried over from the first beat is not counted twice.
+    // A matched beat keeps its bytes unless its ERR, BE or BEAT is bad.
+    assign slot_wr_valid = |dat_keep && !dat_in_err_reg && !dat_in_be_reg;
+    assign slot_wr_snoop = |dat_snoop;
+
+    // Every offending flit is reported once, with the first reason that applies. A transfer is
+    // judged beat by beat, so a pair with one bad beat gives one report.
     reg [2:0] perr_hit;
     reg [3*`CHX_PERR_W-1:0] perr_reason;
 
@@ -543,17 +599,14 @@ module chx_tracker #(
             end else if (ev_rsp_valid[i] && rsp_misfit_any[i]) begin
                 perr_hit[i] = 1'b1;
                 perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_OPCODE;
+            end else if (ev_rsp_valid[i] && rsp_state_any[i]) begin
+                perr_hit[i] = 1'b1;
+                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_STATE;
             end
         end
 
         // data channel
-        if (dat_in_valid_reg && dat_in_miss_reg) begin
-            perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
-        end else if (beat_valid && !beat_second && !(|beat_match)) begin
-            perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
-        end else if (beat_valid && beat_second && !(|dat_taken)) begin
+        if (dat_in_valid_reg && (dat_in_miss_reg || !beat_taken)) begin
             perr_hit[2] = 1'b1;
             perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
         end else if (beat_valid && dat_in_err_reg) begin
@@ -562,30 +615,21 @@ module chx_tracker #(
         end else if (beat_valid && dat_in_be_reg) begin
             perr_hit[2] = 1'b1;
             perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_BE;
-        end else if (beat_valid && beat_second &&
-                     first_beat_reg[beat_source] == dat_in_beat_reg) begin
+        end else if (beat_valid && |dat_repeat) begin
             perr_hit[2] = 1'b1;
             perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_BEAT;
-        end else if (beat_valid && |beat_op_bad) begin
+        end else if (beat_valid && |dat_op_bad) begin
             perr_hit[2] = 1'b1;
             perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_OPCODE;
-        end else if (beat_valid && beat_second && ev_dat_err != `CHX_ERR_OK &&
-                     !first_bad_reg[beat_source]) begin
-            // only the two beats' opcodes differ
+        end else if (beat_valid && |dat_state_bad) begin
             perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_OPCODE;
+            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_STATE;
         end
     end
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            first_bad_reg  <= {SOURCES{1'b0}};
-            first_beat_reg <= {SOURCES{1'b0}};
-        end else if (beat_valid && !beat_second) begin
-            first_bad_reg[beat_source]  <= perr_hit[2];
-            first_beat_reg[beat_source] <= dat_in_beat_reg;
-        end
-    end
+    // a matched beat with any of the reasons above
+    wire beat_bad = dat_in_err_reg || dat_in_be_reg || |dat_repeat || |dat_op_bad ||
+        |dat_state_bad;
 
     // report register
     // The fields are reset as well, because both core copies are compared from reset on.
@@ -643,7 +687,6 @@ module chx_tracker #(
             wire [`CHX_SNP_OP_W-1:0] plan_snp2_op = plan[`CHX_PLAN_SNP2_OP];
             wire [`CHX_PRES_W-1:0] plan_snp2_tgt = plan[`CHX_PLAN_SNP2_TGT];
             wire plan_memwr = plan[`CHX_PLAN_MEMWR];
-            wire [CNT_W-1:0] count = count_reg[g*CNT_W+:CNT_W];
             wire scrub = class_reg[g*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_SCRUB;
             wire copyback = class_reg[g*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_COPYBACK;
             localparam REBUILD_ENTRY = g == NUM_TRK - 1;
@@ -661,6 +704,8 @@ module chx_tracker #(
             wire new_rsp_now = new_plan[`CHX_PLAN_RSP_NOW];
             wire new_snp1 = new_plan[`CHX_PLAN_SNP1];
             wire [`CHX_PRES_W-1:0] new_snp1_tgt = new_plan[`CHX_PLAN_SNP1_TGT];
+            wire new_bcast = new_snp1 && new_plan[`CHX_PLAN_SNP1_FWD] &&
+                |(new_snp1_tgt & (new_snp1_tgt - 1'b1));
             wire new_snp2 = new_plan[`CHX_PLAN_SNP2];
             wire [`CHX_PRES_W-1:0] new_snp2_tgt = new_plan[`CHX_PLAN_SNP2_TGT];
             wire new_memrd = new_plan[`CHX_PLAN_MEMRD];
@@ -672,63 +717,89 @@ module chx_tracker #(
                 ((run_here && !scrub || wait_here) && !cam_reg[g]);
             wire b_here = ev_b_valid && wid_reg[g*`CHX_AWID_W+:`CHX_AWID_W] == ev_b_wid;
 
-            // events
-            wire [`CHX_RSP_OP_W-1:0] op0 = ev_rsp_op[0+:`CHX_RSP_OP_W];
-            wire [`CHX_RSP_OP_W-1:0] op1 = ev_rsp_op[`CHX_RSP_OP_W+:`CHX_RSP_OP_W];
-            wire snoop0 = op0 == `CHX_RSP_SNP_RESP || op0 == `CHX_RSP_SNP_RESP_FWDED;
-            wire snoop1 = op1 == `CHX_RSP_SNP_RESP || op1 == `CHX_RSP_SNP_RESP_FWDED;
-            wire [`CHX_AGENT_W-1:0] agent0 = rsp_in_agent_reg[0+:`CHX_AGENT_W];
-            wire [`CHX_AGENT_W-1:0] agent1 = rsp_in_agent_reg[`CHX_AGENT_W+:`CHX_AGENT_W];
-            wire snoop0_ok = rsp0_sel[g] && snoop0 && run_reg[g] && count != 0;
-            wire ack0_ok = rsp0_sel[g] && !snoop0_ok && op0 == `CHX_RSP_COMP_ACK && run_reg[g] &&
-                ack_reg[g];
-            // A response that fits nothing the entry waits for is taken as malformed: as the
-            // CompAck when its requester sends it, else as one of the snoop answers.
-            wire ack0_misfit = rsp0_sel[g] && !snoop0_ok && !ack0_ok && run_reg[g] &&
-                ack_reg[g] && agent0 == agent;
-            wire snoop0_misfit = rsp0_sel[g] && !snoop0_ok && !ack0_ok && !ack0_misfit &&
-                run_reg[g] && count != 0;
-            wire [CNT_W-1:0] count0 = {{(CNT_W - 1) {1'b0}}, snoop0_ok} +
-                {{(CNT_W - 1) {1'b0}}, snoop0_misfit};
+            // snoop phase under way
+            wire [PRES_W-1:0] pend = pend_reg[g*PRES_W+:PRES_W];
+            wire [PRES_W-1:0] open = open_reg[g*PRES_W+:PRES_W];
+            wire [`CHX_SNP_OP_W-1:0] kind = kind_reg[g*`CHX_SNP_OP_W+:`CHX_SNP_OP_W];
+            wire kind_fwd = forwarding_snoop(kind);
+            wire kind_data = kind == `CHX_SNP_INVALID || kind == `CHX_SNP_CLEAN_INV;
+            wire snoops_idle = pend == {PRES_W{1'b0}} && open == {PRES_W{1'b0}};
+
+            // Responses are taken in lane order. A snoop answer is taken only from an agent
+            // that still owes one, and a CompAck only from the requester. A response that fits
+            // neither by opcode is taken as malformed: as the CompAck when its requester sends
+            // it, else as the answer its sender owes.
+            wire from_requester0 = run_reg[g] && ack_reg[g] && agent0 == agent;
+            wire owes0 = run_reg[g] && |(pend & sender0);
+            wire fits0 = op0 == `CHX_RSP_SNP_RESP || (op0 == `CHX_RSP_SNP_RESP_FWDED && kind_fwd);
+            wire snoop0_ok = rsp0_sel[g] && owes0 && fits0;
+            wire ack0_ok = rsp0_sel[g] && !snoop0_ok && op0 == `CHX_RSP_COMP_ACK && from_requester0;
+            wire ack0_misfit = rsp0_sel[g] && !snoop0_ok && !ack0_ok && from_requester0;
+            wire snoop0_misfit = rsp0_sel[g] && !snoop0_ok && !ack0_ok && !ack0_misfit && owes0;
             wire ack0_taken = ack0_ok || ack0_misfit;
-            wire snoop1_ok = rsp1_sel[g] && snoop1 && run_reg[g] && count > count0;
-            wire ack1_ok = rsp1_sel[g] && !snoop1_ok && op1 == `CHX_RSP_COMP_ACK && run_reg[g] &&
-                ack_reg[g] && !ack0_taken;
-            wire ack1_misfit = rsp1_sel[g] && !snoop1_ok && !ack1_ok && run_reg[g] &&
-                ack_reg[g] && !ack0_taken && agent1 == agent;
-            wire snoop1_misfit = rsp1_sel[g] && !snoop1_ok && !ack1_ok && !ack1_misfit &&
-                run_reg[g] && count > count0;
-            wire [CNT_W-1:0] count1 = count0 + {{(CNT_W - 1) {1'b0}}, snoop1_ok} +
-                {{(CNT_W - 1) {1'b0}}, snoop1_misfit};
-            wire snoopd_ok = !REBUILD_ENTRY && dat_sel[g] &&
-                ev_dat_op == `CHX_DAT_SNP_RESP_DATA && run_reg[g] && count > count1;
-            // The slots pair every beat that is not SnpRespData as requester data, so a pair
-            // with another opcode than the request's own write opcode is taken as the write and
-            // faulted.
-            wire requester_beat = ev_dat_op != `CHX_DAT_SNP_RESP_DATA;
-            wire write_data = write_opcode_ok(req[`CHX_REQ_OPCODE], ev_dat_op);
-            wire data_ok = dat_sel[g] && requester_beat && run_reg[g] && data_reg[g];
+            wire [PRES_W-1:0] pend1 = pend & ~(sender0 & {PRES_W{snoop0_ok || snoop0_misfit}});
+
+            wire from_requester1 = run_reg[g] && ack_reg[g] && !ack0_taken && agent1 == agent;
+            wire owes1 = run_reg[g] && |(pend1 & sender1);
+            wire fits1 = op1 == `CHX_RSP_SNP_RESP || (op1 == `CHX_RSP_SNP_RESP_FWDED && kind_fwd);
+            wire snoop1_ok = rsp1_sel[g] && owes1 && fits1;
+            wire ack1_ok = rsp1_sel[g] && !snoop1_ok && op1 == `CHX_RSP_COMP_ACK && from_requester1;
+            wire ack1_misfit = rsp1_sel[g] && !snoop1_ok && !ack1_ok && from_requester1;
+            wire snoop1_misfit = rsp1_sel[g] && !snoop1_ok && !ack1_ok && !ack1_misfit && owes1;
+            wire [PRES_W-1:0] pend2 = pend1 & ~(sender1 & {PRES_W{snoop1_ok || snoop1_misfit}});
+
+            wire state0_bad = !snoop_state_ok(kind, bcast_reg[g], op0 == `CHX_RSP_SNP_RESP_FWDED,
+                                              state0);
+            wire state1_bad = !snoop_state_ok(kind, bcast_reg[g], op1 == `CHX_RSP_SNP_RESP_FWDED,
+                                              state1);
+
+            // A data beat belongs to the requester's write transfer when it comes from the
+            // requester while write data is due, else to the snoop answer its sender owes or
+            // has started. SnpCleanInvSet announces no data, so the rebuild tracker takes none.
+            wire beat_here = beat_sel[g] && run_reg[g];
+            wire beat_requester = beat_here && data_reg[g] && dat_in_agent_reg == agent;
+            wire beat_snooper = beat_here && !beat_requester && !REBUILD_ENTRY &&
+                |((pend2 | open) & sender_dat);
+            wire beat_second = beat_requester ? req_open_reg[g] : |(open & sender_dat);
+            wire first_beat = beat_requester ? req_beat_reg[g] :
+                |(open_beat_reg[g*PRES_W+:PRES_W] & sender_dat);
+            wire first_bad = beat_requester ? req_bad_reg[g] :
+                |(open_bad_reg[g*PRES_W+:PRES_W] & sender_dat);
+            wire [OP_W-1:0] first_op = req_op_reg[g*OP_W+:OP_W];
+            wire requester_op_bad = !write_opcode_ok(req[`CHX_REQ_OPCODE], beat_op) ||
+                (beat_second && !req_bad_reg[g] && beat_op != first_op);
+            wire snooper_op_bad = beat_op != `CHX_DAT_SNP_RESP_DATA || !kind_data;
+            wire pair_done = (beat_requester || beat_snooper) && beat_second;
+            wire pair_bad = first_bad || beat_bad;
+
+            wire snoopd_done = beat_snooper && beat_second;
+            wire data_ok = beat_requester && beat_second;
             wire fwded_now = (snoop0_ok && op0 == `CHX_RSP_SNP_RESP_FWDED) ||
-                (snoop1_ok && op1 == `CHX_RSP_SNP_RESP_FWDED) || snoopd_ok;
-            wire dat_fault = ev_dat_err != `CHX_ERR_OK || (requester_beat && !write_data);
-            wire fault_now = (snoop0_ok && ev_rsp_err[0+:`CHX_ERR_W] != `CHX_ERR_OK) ||
-                (snoop1_ok && ev_rsp_err[`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK) ||
-                snoop0_misfit || snoop1_misfit || ((snoopd_ok || data_ok) && dat_fault);
-            wire [CNT_W-1:0] count_dec = count1 + {{(CNT_W - 1) {1'b0}}, snoopd_ok};
+                (snoop1_ok && op1 == `CHX_RSP_SNP_RESP_FWDED);
+            wire fault_now = (snoop0_ok && (ev_rsp_err[0+:`CHX_ERR_W] != `CHX_ERR_OK ||
+                state0_bad)) || (snoop1_ok && (ev_rsp_err[`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK ||
+                state1_bad)) || snoop0_misfit || snoop1_misfit || (pair_done && pair_bad);
 
             // what each inbound flit did here
             assign rsp0_taken[g] = snoop0_ok || ack0_taken || snoop0_misfit;
             assign rsp1_taken[g] = snoop1_ok || ack1_ok || ack1_misfit || snoop1_misfit;
             assign rsp0_misfit[g] = ack0_misfit || snoop0_misfit;
             assign rsp1_misfit[g] = ack1_misfit || snoop1_misfit;
-            assign dat_taken[g] = snoopd_ok || data_ok;
-            assign beat_match[g] = beat_sel[g] && run_reg[g] &&
-                (beat_snoop ? count != 0 && !REBUILD_ENTRY : data_reg[g]);
-            assign beat_op_bad[g] = beat_sel[g] && !beat_snoop &&
-                !write_opcode_ok(req[`CHX_REQ_OPCODE], beat_op);
+            assign rsp0_state_bad[g] = snoop0_ok && state0_bad;
+            assign rsp1_state_bad[g] = snoop1_ok && state1_bad;
+            assign dat_taken[g] = beat_requester || beat_snooper;
+            assign dat_snoop[g] = beat_snooper;
+            assign dat_repeat[g] = (beat_requester || beat_snooper) && beat_second &&
+                first_beat == dat_in_beat_reg;
+            assign dat_op_bad[g] = beat_requester ? requester_op_bad :
+                beat_snooper && snooper_op_bad;
+            assign dat_state_bad[g] = beat_snooper && dat_in_state_reg;
+            assign dat_keep[g] = !dat_repeat[g] && ((beat_requester &&
+                (beat_op == `CHX_DAT_CB_WR_DATA || beat_op == `CHX_DAT_NCB_WR_DATA)) ||
+                (beat_snooper && beat_op == `CHX_DAT_SNP_RESP_DATA));
 
             // progress from registered state
-            wire snoops_done = count == 0 && !snp2_reg[g];
+            wire snoops_done = snoops_idle && !snp2_reg[g];
             wire nofwd_fire = run_reg[g] && nofwd_reg[g] && snoops_done;
             wire late_read = nofwd_fire && !fwded_reg[g] && !fault_reg[g];
             wire write_fire = run_reg[g] && write_check_reg[g] && snoops_done && !data_reg[g];
@@ -739,13 +810,13 @@ module chx_tracker #(
                 (trk_rsp_valid && rsp_out_idx == g) || (trk_rd_valid && trk_rd_trk == g) ||
                 (trk_wr_valid && trk_wr_trk == g);
 
-            assign snp_req[g] = run_reg[g] && snp2_reg[g] && count == 0 &&
+            assign snp_req[g] = run_reg[g] && snp2_reg[g] && snoops_idle &&
                 (!REBUILD_ENTRY || rebuild_quiet_reg);
             assign rsp_req[g] = run_reg[g] && (rsp_now_reg[g] || comp_ready);
             assign read_req[g] = run_reg[g] && read_reg[g];
             assign write_req[g] = run_reg[g] && write_reg[g];
 
-            assign done[g] = run_reg[g] && count == 0 && !held && !(rsp_now_reg[g] ||
+            assign done[g] = run_reg[g] && snoops_idle && !held && !(rsp_now_reg[g] ||
                 comp_reg[g] || snp2_reg[g] || nofwd_reg[g] || read_reg[g] || cdat_reg[g] ||
                 data_reg[g] || write_check_reg[g] || write_reg[g] || wrq_reg[g] ||
                 (ack_reg[g] && !fault_reg[g])) && (!REBUILD_ENTRY || rebuild_cleared_reg);
@@ -781,12 +852,32 @@ module chx_tracker #(
             assign snp2_next[g] = !rel_here && (load_plan ?
                 new_snp2 && |new_snp2_tgt :
                 start_here || (snp2_reg[g] && !snp_load[g]));
-            assign count_next[g*CNT_W+:CNT_W] = rel_here ? {CNT_W{1'b0}} :
-                load_plan ? (new_snp1 ? count_targets(
-                new_snp1_tgt
-            ) : {CNT_W{1'b0}}) : snp_load[g] ? count_targets(
-                plan_snp2_tgt
-            ) : count - count_dec;
+            // An agent leaves the pending set with its answer, or with the first beat of its
+            // snoop data, which opens a transfer that its second beat closes.
+            assign pend_next[g*PRES_W+:PRES_W] = rel_here ? {PRES_W{1'b0}} :
+                load_plan ? (new_snp1_tgt & {PRES_W{new_snp1}}) : snp_load[g] ? plan_snp2_tgt :
+                pend2 & ~(sender_dat & {PRES_W{beat_snooper && !beat_second}});
+            assign open_next[g*PRES_W+:PRES_W] = (rel_here || load_plan || snp_load[g]) ?
+                {PRES_W{1'b0}} : (open | (sender_dat & {PRES_W{beat_snooper && !beat_second}})) &
+                ~(sender_dat & {PRES_W{snoopd_done}});
+            assign bcast_next[g] = !rel_here && (load_plan ? new_bcast :
+                bcast_reg[g] && !snp_load[g]);
+            assign req_open_next[g] = !rel_here && !load_plan &&
+                ((req_open_reg[g] && !data_ok) || (beat_requester && !beat_second));
+            assign req_bad_next[g] = (beat_requester && !beat_second) ? beat_bad :
+                req_bad_reg[g];
+            assign req_beat_next[g] = (beat_requester && !beat_second) ? dat_in_beat_reg :
+                req_beat_reg[g];
+            assign req_op_next[g*OP_W+:OP_W] = (beat_requester && !beat_second) ? beat_op :
+                first_op;
+            assign open_beat_next[g*PRES_W+:PRES_W] = (beat_snooper && !beat_second) ?
+                (open_beat_reg[g*PRES_W+:PRES_W] & ~sender_dat) |
+                (sender_dat & {PRES_W{dat_in_beat_reg}}) : open_beat_reg[g*PRES_W+:PRES_W];
+            assign open_bad_next[g*PRES_W+:PRES_W] = (beat_snooper && !beat_second) ?
+                (open_bad_reg[g*PRES_W+:PRES_W] & ~sender_dat) |
+                (sender_dat & {PRES_W{beat_bad}}) : open_bad_reg[g*PRES_W+:PRES_W];
+            assign kind_next[g*`CHX_SNP_OP_W+:`CHX_SNP_OP_W] = (load_plan && new_snp1) ? d_snp_op :
+                snp_load[g] ? plan_snp2_op : kind;
             assign nofwd_next[g] = !rel_here && (load_plan ? new_nofwd :
                 nofwd_reg[g] && !nofwd_fire);
             assign fwded_next[g] = !rel_here && !load_plan && (fwded_reg[g] || fwded_now);
@@ -796,9 +887,9 @@ module chx_tracker #(
                 (cdat_reg[g] && !cdat_sel[g]) || late_read);
             assign data_next[g] = !rel_here && (load_plan ? new_data_in : data_reg[g] && !data_ok);
             assign cancel_next[g] = !rel_here && !load_plan && (cancel_reg[g] ||
-                (data_ok && (ev_dat_op == `CHX_DAT_CB_WR_CANCEL || dat_fault)));
+                (data_ok && (beat_op == `CHX_DAT_CB_WR_CANCEL || pair_bad)));
             assign snp_data_next[g] = !rel_here && !load_plan &&
-                (snp_data_reg[g] || (snoopd_ok && !dat_fault));
+                (snp_data_reg[g] || (snoopd_done && !pair_bad));
             assign write_check_next[g] = !rel_here && (load_plan ? !error_here :
                 write_check_reg[g] && !write_fire);
             assign write_next[g] = !rel_here && !load_plan &&
@@ -919,7 +1010,7 @@ module chx_tracker #(
 
     // set rebuild
     assign reb_idle = free_reg[REBUILD];
-    assign reb_ready = run_reg[REBUILD] && rebuild_count == 0 && !snp2_reg[REBUILD] &&
+    assign reb_ready = run_reg[REBUILD] && rebuild_pend == {PRES_W{1'b0}} && !snp2_reg[REBUILD] &&
         !rebuild_cleared_reg;
     assign reb_end = rel_fire && rel_grant[REBUILD];
 
@@ -1122,7 +1213,11 @@ module chx_tracker #(
             fault_reg          <= {NUM_TRK{1'b0}};
             clear_reg          <= {NUM_TRK{1'b1}};
             park_reg           <= {NUM_TRK{1'b0}};
-            count_reg          <= {(NUM_TRK * CNT_W) {1'b0}};
+            pend_reg           <= {(NUM_TRK * PRES_W) {1'b0}};
+            open_reg           <= {(NUM_TRK * PRES_W) {1'b0}};
+            bcast_reg          <= {NUM_TRK{1'b0}};
+            req_open_reg       <= {NUM_TRK{1'b0}};
+            req_bad_reg        <= {NUM_TRK{1'b0}};
             free_count_reg     <= NUM_TRK[TRK_W:0];
             rel_valid          <= 1'b0;
             slot_clr_valid     <= 1'b0;
@@ -1153,7 +1248,11 @@ module chx_tracker #(
             fault_reg          <= fault_next;
             clear_reg          <= clear_next;
             park_reg           <= park_next;
-            count_reg          <= count_next;
+            pend_reg           <= pend_next;
+            open_reg           <= open_next;
+            bcast_reg          <= bcast_next;
+            req_open_reg       <= req_open_next;
+            req_bad_reg        <= req_bad_next;
             free_count_reg     <= free_count_next;
             rel_valid          <= rel_fire;
             slot_clr_valid     <= clear_any;
@@ -1163,6 +1262,15 @@ module chx_tracker #(
     always @(posedge clk) begin
         if (rel_fire) rel_trk <= rel_idx;
         if (clear_any) slot_clr_trk <= clear_idx;
+    end
+
+    // snoop kind and first beats, read only while their phase or transfer is open
+    always @(posedge clk) begin
+        kind_reg      <= kind_next;
+        req_beat_reg  <= req_beat_next;
+        req_op_reg    <= req_op_next;
+        open_beat_reg <= open_beat_next;
+        open_bad_reg  <= open_bad_next;
     end
 
     // entry fields

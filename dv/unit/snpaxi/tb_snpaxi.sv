@@ -54,6 +54,8 @@ module tb_snpaxi;
   logic                          ing_rsp_valid;
   logic [     `CHX_RSP_W-1:0]    ing_rsp_flit;
   logic                          ing_rsp_ready;
+  logic                          slot_wr_valid;
+  logic                          slot_wr_snoop;
   logic                          slot_clr_valid;
   logic [            TrkW-1:0]   slot_clr_trk;
   logic [            TrkW-1:0]   slot_rd_trk;
@@ -74,10 +76,6 @@ module tb_snpaxi;
   logic [2*`CHX_RSP_OP_W-1:0]    ev_rsp_op;
   logic [    2*`CHX_ST_W-1:0]    ev_rsp_state;
   logic [   2*`CHX_ERR_W-1:0]    ev_rsp_err;
-  logic                          ev_dat_valid;
-  logic [            TrkW-1:0]   ev_dat_trk;
-  logic [  `CHX_DAT_OP_W-1:0]    ev_dat_op;
-  logic [     `CHX_ERR_W-1:0]    ev_dat_err;
   logic                          ev_cdat_valid;
   logic [            TrkW-1:0]   ev_cdat_trk;
   logic [    `CHX_LINE_W-1:0]    d_look_line;
@@ -165,6 +163,8 @@ module tb_snpaxi;
       .ing_rsp_valid (ing_rsp_valid),
       .ing_rsp_flit  (ing_rsp_flit),
       .ing_rsp_ready (ing_rsp_ready),
+      .slot_wr_valid (slot_wr_valid),
+      .slot_wr_snoop (slot_wr_snoop),
       .slot_clr_valid(slot_clr_valid),
       .slot_clr_trk  (slot_clr_trk),
       .slot_rd_trk   (slot_rd_trk),
@@ -185,10 +185,6 @@ module tb_snpaxi;
       .ev_rsp_op     (ev_rsp_op),
       .ev_rsp_state  (ev_rsp_state),
       .ev_rsp_err    (ev_rsp_err),
-      .ev_dat_valid  (ev_dat_valid),
-      .ev_dat_trk    (ev_dat_trk),
-      .ev_dat_op     (ev_dat_op),
-      .ev_dat_err    (ev_dat_err),
       .ev_cdat_valid (ev_cdat_valid),
       .ev_cdat_trk   (ev_cdat_trk)
   );
@@ -298,6 +294,8 @@ module tb_snpaxi;
   logic [`CHX_RSP_W-1:0] trk_rsp_flit_shadow;
   logic ing_rsp_valid_shadow;
   logic [`CHX_RSP_W-1:0] ing_rsp_flit_shadow;
+  logic slot_wr_valid_shadow;
+  logic slot_wr_snoop_shadow;
   logic slot_clr_valid_shadow;
   logic [TrkW-1:0] slot_clr_trk_shadow;
   logic [`CHX_LINE_W-1:0] d_look_line_shadow;
@@ -362,7 +360,7 @@ module tb_snpaxi;
   logic rdf_err_shadow;
   logic rdf_pop_shadow;
 
-  localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp});
+  localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp});
   localparam int OutputW = $bits({s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold});
 
   logic [InputW-1:0] input_delay[2];
@@ -377,13 +375,13 @@ module tb_snpaxi;
   assign rst_n_shadow = rst_n_delayed && delay_filled == 2;
 
   always @(posedge clk) begin
-    input_delay[0] <= {rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp};
+    input_delay[0] <= {rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp};
     input_delay[1] <= input_delay[0];
     output_delay[0] <= {s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold};
     output_delay[1] <= output_delay[0];
   end
 
-  assign {rst_n_delayed, sweep_done_shadow, s_rsp_valid_shadow, s_rsp_flit_shadow, s_dat_valid_shadow, s_dat_flit_shadow, m_snp_crd_shadow, m_rsp_crd_shadow, m_dat_crd_shadow, iss_snp_rsv_shadow, iss_rd_rsv_shadow, d_snp_valid_shadow, d_snp_flit_shadow, trk_snp_valid_shadow, trk_snp_flit_shadow, trk_rsp_valid_shadow, trk_rsp_flit_shadow, ing_rsp_valid_shadow, ing_rsp_flit_shadow, slot_clr_valid_shadow, slot_clr_trk_shadow, d_look_line_shadow, d_ar_valid_shadow, d_ar_trk_shadow, d_ar_line_shadow, trk_rd_valid_shadow, trk_rd_trk_shadow, trk_rd_line_shadow, trk_wr_valid_shadow, trk_wr_trk_shadow, trk_wr_line_shadow, ar_crd_shadow, aw_crd_shadow, w_crd_shadow, r_event_shadow, r_id_shadow, r_data_shadow, r_resp_shadow, r_last_shadow, b_event_shadow, b_id_shadow, b_resp_shadow} = input_delay[1];
+  assign {rst_n_delayed, sweep_done_shadow, s_rsp_valid_shadow, s_rsp_flit_shadow, s_dat_valid_shadow, s_dat_flit_shadow, m_snp_crd_shadow, m_rsp_crd_shadow, m_dat_crd_shadow, iss_snp_rsv_shadow, iss_rd_rsv_shadow, d_snp_valid_shadow, d_snp_flit_shadow, trk_snp_valid_shadow, trk_snp_flit_shadow, trk_rsp_valid_shadow, trk_rsp_flit_shadow, ing_rsp_valid_shadow, ing_rsp_flit_shadow, slot_wr_valid_shadow, slot_wr_snoop_shadow, slot_clr_valid_shadow, slot_clr_trk_shadow, d_look_line_shadow, d_ar_valid_shadow, d_ar_trk_shadow, d_ar_line_shadow, trk_rd_valid_shadow, trk_rd_trk_shadow, trk_rd_line_shadow, trk_wr_valid_shadow, trk_wr_trk_shadow, trk_wr_line_shadow, ar_crd_shadow, aw_crd_shadow, w_crd_shadow, r_event_shadow, r_id_shadow, r_data_shadow, r_resp_shadow, r_last_shadow, b_event_shadow, b_id_shadow, b_resp_shadow} = input_delay[1];
 
   always @(posedge clk) begin
     if (!rst_n_shadow) shadow_compare <= 1'b1;
@@ -429,6 +427,8 @@ module tb_snpaxi;
       .ing_rsp_valid   (ing_rsp_valid_shadow),
       .ing_rsp_flit    (ing_rsp_flit_shadow),
       .ing_rsp_ready   (),
+      .slot_wr_valid   (slot_wr_valid_shadow),
+      .slot_wr_snoop   (slot_wr_snoop_shadow),
       .slot_clr_valid  (slot_clr_valid_shadow),
       .slot_clr_trk    (slot_clr_trk_shadow),
       .slot_rd_trk     (slot_rd_trk_shadow),
@@ -449,10 +449,6 @@ module tb_snpaxi;
       .ev_rsp_op       (),
       .ev_rsp_state    (),
       .ev_rsp_err      (),
-      .ev_dat_valid    (),
-      .ev_dat_trk      (),
-      .ev_dat_op       (),
-      .ev_dat_err      (),
       .ev_cdat_valid   (),
       .ev_cdat_trk     ()
   );
@@ -722,6 +718,8 @@ module tb_snpaxi;
     bit                    last_of_transfer;
     bit                    transfer_bad;
     bit                    no_write;
+    bit                    keep;
+    bit                    snoop;
   } dat_beat_t;
 
   typedef struct {
@@ -735,6 +733,7 @@ module tb_snpaxi;
   int        free_write_trk[$];
   dat_beat_t beat_plan[int][$];
   int        write_ready_queue[$];
+  int        write_judged[int][$];
   int        writes_accepted_order[$];
   int        writes_done = 0;
   int        writes_started = 0;
@@ -751,10 +750,10 @@ module tb_snpaxi;
   int        b_index;
   int        dat_credits = 0;
   int        dat_credits_total = 0;
-  int        expected_ev_dat[int][$];
-  int        expected_ev_dat_op[int][$];
-  int        expected_ev_dat_err[int][$];
   int        malformed_transfers = 0;
+  int        stray_beats = 0;
+  bit        verdict_valid = 0;
+  bit        verdict_snoop = 0;
   int        expected_write_errors = 0;
   int        seen_write_errors = 0;
   int        expected_ev_b[int][$];
@@ -866,19 +865,6 @@ module tb_snpaxi;
     if (s_rsp_sent_valid.exists(cycle - 3)) begin
       s_rsp_sent_valid.delete(cycle - 3);
       s_rsp_sent.delete(cycle - 3);
-    end
-
-    // data events
-    if (expected_ev_dat.exists(cycle)) begin
-      check(ev_dat_valid && ev_dat_trk == expected_ev_dat[cycle][0] &&
-            ev_dat_op == expected_ev_dat_op[cycle][0] &&
-            ev_dat_err == expected_ev_dat_err[cycle][0],
-            $sformatf("ev_dat for tracker %0d", expected_ev_dat[cycle][0]));
-      expected_ev_dat.delete(cycle);
-      expected_ev_dat_op.delete(cycle);
-      expected_ev_dat_err.delete(cycle);
-    end else begin
-      check(!ev_dat_valid, "no unexpected ev_dat");
     end
 
     // CompData sent
@@ -1419,6 +1405,8 @@ module tb_snpaxi;
         item.last_of_transfer = 0;
         item.transfer_bad = 0;
         item.no_write = 0;
+        item.keep = 1;
+        item.snoop = 0;
         item.err = `CHX_ERR_OK;
         if (write.has_requester) begin
           item.op = full ? `CHX_DAT_CB_WR_DATA : `CHX_DAT_NCB_WR_DATA;
@@ -1433,6 +1421,7 @@ module tb_snpaxi;
             if (full && chance(50)) item.be[$urandom_range(31)] = 1'b0;
             else item.err = 2'($urandom_range(3, 1));
             write.requester_mask[beat*32+:32] = '0;
+            item.keep = 0;
           end
           requester_beats.push_back(item);
         end
@@ -1440,6 +1429,8 @@ module tb_snpaxi;
           item.transfer_bad = 0;
           item.err = `CHX_ERR_OK;
           item.op = `CHX_DAT_SNP_RESP_DATA;
+          item.keep = 1;
+          item.snoop = 1;
           item.data = random_beat();
           item.be = '1;
           write.snoop_data[beat*256+:256] = item.data;
@@ -1489,6 +1480,12 @@ module tb_snpaxi;
       cleared_trk = trk;
     end
 
+    // The tracker's verdict on each beat follows it by one cycle. A beat that it did not match
+    // must leave the slot as it was.
+    slot_wr_valid <= verdict_valid;
+    slot_wr_snoop <= verdict_snoop;
+    verdict_valid = 0;
+
     // one data beat per cycle from any write with beats left, never in its clear cycle
     s_dat_valid <= 1'b0;
     if (dat_credits > 0 && beat_plan.size() != 0 && chance(70)) begin
@@ -1498,7 +1495,8 @@ module tb_snpaxi;
       end
       if (candidates.size() != 0) begin
         int trk = candidates[$urandom_range(candidates.size() - 1)];
-        dat_beat_t item = beat_plan[trk].pop_front();
+        bit stray = chance(8);
+        dat_beat_t item = stray ? beat_plan[trk][0] : beat_plan[trk].pop_front();
         logic [`CHX_DAT_W-1:0] flit = '0;
         flit[`CHX_DAT_OPCODE] = item.op;
         flit[`CHX_DAT_AGENT] = 4'($urandom);
@@ -1507,22 +1505,32 @@ module tb_snpaxi;
         flit[`CHX_DAT_BE] = item.be;
         flit[`CHX_DAT_ERR] = item.err;
         flit[`CHX_DAT_DATA] = item.data;
+        if (stray) begin
+          flit[`CHX_DAT_OPCODE] = chance(50) ? `CHX_DAT_SNP_RESP_DATA : `CHX_DAT_NCB_WR_DATA;
+          flit[`CHX_DAT_BE] = '1;
+          flit[`CHX_DAT_DATA] = random_beat();
+          item.keep = 0;
+          item.last_of_transfer = 0;
+          stray_beats++;
+        end
         s_dat_valid <= 1'b1;
         s_dat_flit <= flit;
         dat_credits--;
-        if (item.last_of_transfer) begin
-          expected_ev_dat[cycle+2].push_back(trk);
-          expected_ev_dat_op[cycle+2].push_back(int'(item.op));
-          expected_ev_dat_err[cycle+2].push_back(item.transfer_bad ? `CHX_ERR_FAULT :
-                                                                      `CHX_ERR_OK);
-        end
+        verdict_valid = item.keep;
+        verdict_snoop = item.snoop;
         if (item.last_of_transfer && !item.no_write) begin
           int serial = serial_of_trk[trk];
           writes[serial].transfers_left--;
-          if (writes[serial].transfers_left == 0) write_ready_queue.push_back(trk);
+          if (writes[serial].transfers_left == 0) write_judged[cycle+1].push_back(trk);
         end
         if (beat_plan[trk].size() == 0) beat_plan.delete(trk);
       end
+    end
+
+    // The tracker asks for the write at the earliest in the cycle after it judged the last beat.
+    if (write_judged.exists(cycle)) begin
+      foreach (write_judged[cycle][k]) write_ready_queue.push_back(write_judged[cycle][k]);
+      write_judged.delete(cycle);
     end
 
     // write requests once every transfer of the slot is in
@@ -1556,6 +1564,8 @@ module tb_snpaxi;
     trk_rsp_flit   <= '0;
     ing_rsp_valid  <= 1'b0;
     ing_rsp_flit   <= '0;
+    slot_wr_valid  <= 1'b0;
+    slot_wr_snoop  <= 1'b0;
     slot_clr_valid <= 1'b0;
     slot_clr_trk   <= '0;
     d_look_line    <= '0;
@@ -1614,9 +1624,8 @@ module tb_snpaxi;
     mem_w_last = {};
     mem_b = {};
     b_presenting = 0;
-    expected_ev_dat.delete();
-    expected_ev_dat_op.delete();
-    expected_ev_dat_err.delete();
+    verdict_valid = 0;
+    write_judged.delete();
     expected_ev_b.delete();
     owt_model.delete();
     wid_of_line.delete();
@@ -1686,8 +1695,7 @@ module tb_snpaxi;
   endtask
 
   // Two transfers, a snoop's and a requester's, into the slot of a tracker that no write has
-  // cleared since reset. The pairing state starts empty, so the first beat of each raises no
-  // ev_dat and the second raises one.
+  // cleared since reset. The tracker matches none of them, so nothing lands.
   task automatic slot_after_reset();
     int trk = free_write_trk[0];
     int op[2] = '{`CHX_DAT_SNP_RESP_DATA, `CHX_DAT_CB_WR_DATA};
@@ -1705,12 +1713,16 @@ module tb_snpaxi;
         item.last_of_transfer = beat == 1;
         item.transfer_bad = 0;
         item.no_write = 1;
+        item.keep = 0;
+        item.snoop = transfer == 0;
         beat_plan[trk].push_back(item);
       end
     end
     while (beat_plan.exists(trk)) @(posedge clk);
     repeat (10) @(posedge clk);
-    check(expected_ev_dat.size() == 0, "ev_dat for both transfers into a slot not cleared since reset");
+    check(u_snoop.u_slots.requester_mask_reg[trk*64+:64] == '0 &&
+          u_snoop.u_slots.snoop_mask_reg[trk*64+:64] == '0,
+          "no byte of unmatched beats lands in a slot");
   endtask
 
   initial begin
@@ -1829,6 +1841,8 @@ module tb_snpaxi;
     $display("reads %0d with %0d errors, writes %0d with %0d malformed transfers and %0d errors",
              reads_issued, read_errors_total, writes_started, malformed_transfers,
              write_errors_total);
+    $display("unmatched beats into live slots %0d", stray_beats);
+    check(stray_beats > 50, "unmatched beats sent into live slots");
     $display("snoops %0d, longest tracker snoop wait %0d", snoop_sequence, max_tracker_snoop_wait);
     $display("peak read-data level %0d, first beats released before their partner %0d",
              max_rdata_level, early_first_beats);

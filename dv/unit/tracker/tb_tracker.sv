@@ -36,6 +36,7 @@ module tb_tracker #(
   localparam D_BE_SECOND = 4;
   localparam D_REPEAT = 5;
   localparam D_MISMATCH = 6;
+  localparam D_STATE = 7;
 
   // scheduled event kinds
   localparam EV_RSP = 0;
@@ -67,6 +68,7 @@ module tb_tracker #(
     int        agent;
     int        defect;
     int        stage;
+    int        state;
   } event_t;
 
   // inbound flit seen by the tracker one cycle after the port
@@ -80,8 +82,9 @@ module tb_tracker #(
     bit second;
     bit err_bad;
     bit be_bad;
+    bit state_bad;
+    int state;
     int beat;
-    int pair_err;
   } flit_t;
 
   // protocol error report
@@ -127,6 +130,7 @@ module tb_tracker #(
   logic [          WAY_W-1:0] d_way;
   logic                       d_way_valid;
   logic [    `CHX_PLAN_W-1:0] d_plan;
+  logic [  `CHX_SNP_OP_W-1:0] d_snp_op;
   logic                       d_ev_valid;
   logic [          TRK_W-1:0] d_ev_trk;
   logic [    `CHX_LINE_W-1:0] d_ev_line;
@@ -152,6 +156,8 @@ module tb_tracker #(
   logic [          TRK_W-1:0] trk_wr_trk;
   logic [    `CHX_LINE_W-1:0] trk_wr_line;
   logic                       trk_wr_ready;
+  logic                       slot_wr_valid;
+  logic                       slot_wr_snoop;
   logic                       slot_clr_valid;
   logic [          TRK_W-1:0] slot_clr_trk;
   logic [          TRK_W-1:0] info_trk;
@@ -163,10 +169,6 @@ module tb_tracker #(
   logic [2*`CHX_RSP_OP_W-1:0] ev_rsp_op;
   logic [    2*`CHX_ST_W-1:0] ev_rsp_state;
   logic [   2*`CHX_ERR_W-1:0] ev_rsp_err;
-  logic                       ev_dat_valid;
-  logic [          TRK_W-1:0] ev_dat_trk;
-  logic [  `CHX_DAT_OP_W-1:0] ev_dat_op;
-  logic [     `CHX_ERR_W-1:0] ev_dat_err;
   logic                       ev_cdat_valid;
   logic [          TRK_W-1:0] ev_cdat_trk;
   logic                       ev_wrq_valid;
@@ -227,6 +229,7 @@ module tb_tracker #(
       .d_way             (d_way),
       .d_way_valid       (d_way_valid),
       .d_plan            (d_plan),
+      .d_snp_op          (d_snp_op),
       .d_ev_valid        (d_ev_valid),
       .d_ev_trk          (d_ev_trk),
       .d_ev_line         (d_ev_line),
@@ -252,6 +255,8 @@ module tb_tracker #(
       .trk_wr_trk        (trk_wr_trk),
       .trk_wr_line       (trk_wr_line),
       .trk_wr_ready      (trk_wr_ready),
+      .slot_wr_valid     (slot_wr_valid),
+      .slot_wr_snoop     (slot_wr_snoop),
       .slot_clr_valid    (slot_clr_valid),
       .slot_clr_trk      (slot_clr_trk),
       .info_trk          (info_trk),
@@ -263,10 +268,6 @@ module tb_tracker #(
       .ev_rsp_op         (ev_rsp_op),
       .ev_rsp_state      (ev_rsp_state),
       .ev_rsp_err        (ev_rsp_err),
-      .ev_dat_valid      (ev_dat_valid),
-      .ev_dat_trk        (ev_dat_trk),
-      .ev_dat_op         (ev_dat_op),
-      .ev_dat_err        (ev_dat_err),
       .ev_cdat_valid     (ev_cdat_valid),
       .ev_cdat_trk       (ev_cdat_trk),
       .ev_wrq_valid      (ev_wrq_valid),
@@ -302,8 +303,9 @@ module tb_tracker #(
   flit_t        rsp_stash           [              2];
   flit_t        dat_stash;
   bit           dat_open            [            int];
-  bit           first_bad           [        NUM_TRK][2];
-  int           first_beat          [        NUM_TRK][2];
+  bit           expect_wr_valid;
+  bit           expect_wr_snoop;
+  int           made_snp_op;
   int           chain_tail_last;
   int           rel_order           [              $];
   int           rsp_order           [              $];
@@ -338,6 +340,11 @@ module tb_tracker #(
   // way that passes issued from now on report in stage D (-1 any, -2 none)
   int           hit_way;
   int           foreign_pct;
+  int           force_target;
+  int           state_bad_pct;
+  int           cov_unmatched_live;
+  int           cov_bad_state;
+  int           cov_bcast_s;
   int           force_agent;
   int           force_excl;
   int           excl_results        [              $];
@@ -430,13 +437,18 @@ module tb_tracker #(
     return t;
   endfunction
 
+  // The first snoop's opcode goes to the tracker beside the plan, in made_snp_op. A forwarding
+  // read now and then broadcasts, as in a quarantined set.
   function automatic trk_plan_t make_plan(int kind);
     trk_plan_t p = '0;
     p[`CHX_PLAN_ERR] = `CHX_ERR_OK;
+    made_snp_op = `CHX_SNP_INVALID;
     case (kind)
       K_READ_FWD: begin
         p[`CHX_PLAN_SNP1] = 1'b1;
-        p[`CHX_PLAN_SNP1_TGT] = rand_targets(1, 1);
+        p[`CHX_PLAN_SNP1_TGT] = chance(20) ? rand_targets(7, 8) : rand_targets(1, 1);
+        if (force_target >= 0) p[`CHX_PLAN_SNP1_TGT] = `CHX_PRES_W'(1) << force_target;
+        made_snp_op = rand_range(`CHX_SNP_SHARED_FWD, `CHX_SNP_ONCE_FWD);
         p[`CHX_PLAN_SNP1_FWD] = 1'b1;
         p[`CHX_PLAN_MEMRD_NOFWD] = 1'b1;
         p[`CHX_PLAN_COMPACK] = 1'b1;
@@ -496,6 +508,7 @@ module tb_tracker #(
       K_RANDOM: begin
         p = trk_plan_t'({$urandom(), $urandom()});
         p[`CHX_PLAN_SNP2_OP] = 3'(rand_range(0, 4));
+        made_snp_op = rand_range(0, 4);
         if (p[`CHX_PLAN_DATA_IN]) p[`CHX_PLAN_RSP_NOW] = 1'b1;
         if (p[`CHX_PLAN_MEMRD]) p[`CHX_PLAN_MEMRD_NOFWD] = 1'b0;
       end
@@ -545,7 +558,8 @@ module tb_tracker #(
 
   // event scheduling
   function automatic void schedule(int at, int kind, int trk, int op, int err, int wid = 0,
-                                   trk_line_t l = '0, int agent = 0, int defect = D_NONE);
+                                   trk_line_t l = '0, int agent = 0, int defect = D_NONE,
+                                   int state = -1);
     event_t ev;
     ev.at     = at;
     ev.kind   = kind;
@@ -557,6 +571,7 @@ module tb_tracker #(
     ev.agent  = agent;
     ev.defect = defect;
     ev.stage  = 0;
+    ev.state  = state;
     events.push_back(ev);
   endfunction
 
@@ -568,10 +583,23 @@ module tb_tracker #(
   function automatic int pick_defect(int op);
     int d;
     if (!chance(fault_pct)) return D_NONE;
-    do d = rand_range(D_ERR_FIRST, D_MISMATCH);
-    while (((d == D_BE_FIRST || d == D_BE_SECOND) && !(op == `CHX_DAT_SNP_RESP_DATA ||
-            op == `CHX_DAT_CB_WR_DATA)) || (d == D_MISMATCH && op == `CHX_DAT_SNP_RESP_DATA));
+    do d = rand_range(D_ERR_FIRST, D_STATE);
+    while ((d == D_BE_FIRST || d == D_BE_SECOND) && !(op == `CHX_DAT_SNP_RESP_DATA ||
+           op == `CHX_DAT_CB_WR_DATA));
     return d;
+  endfunction
+
+  // STATE of a snoop answer sent now: one the rules allow for the entry's snoop (-1), one they
+  // forbid (-2), or the given one
+  function automatic int answer_state(int trk, int op, int want);
+    int st;
+    bit fwded = op == `CHX_RSP_SNP_RESP_FWDED;
+    if (want >= 0) return want;
+    if (!(op == `CHX_RSP_SNP_RESP || (fwded && tracker_model::forwarding(model.e[trk].kind))))
+      return rand_range(0, 7);
+    do st = rand_range(0, 7); while (model.state_ok(trk, fwded, st) != (want == -1));
+    if (!fwded && st == `CHX_ST_S && want == -1) cov_bcast_s++;
+    return st;
   endfunction
 
   function automatic int later();
@@ -582,19 +610,22 @@ module tb_tracker #(
     return chance(fault_pct) ? rand_range(1, 3) : `CHX_ERR_OK;
   endfunction
 
-  // one response per snoop target, each on a lane or as snoop data
-  function automatic void snoop_responses(int trk, logic [`CHX_PRES_W-1:0] tgt, bit fwd);
+  // One answer per snoop target, on a lane or as snoop data. Only an invalidating snoop is
+  // answered with data, unless the answer is to be malformed.
+  function automatic void snoop_responses(int trk, logic [`CHX_PRES_W-1:0] tgt);
+    bit fwd = tracker_model::forwarding(model.e[trk].kind);
     int at = later() + 1;
     for (int k = 0; k < `CHX_PRES_W; k++) begin
       int r = rand_range(0, 99);
+      int st = chance(state_bad_pct) ? -2 : -1;
       if (!tgt[k]) continue;
       if (!burst) at = later() + 1;
-      if (r < 25)
+      if (fwd ? chance(fault_pct) : r < 25)
         schedule(at, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, k,
-                 pick_defect(`CHX_DAT_SNP_RESP_DATA));
+                 st == -2 ? D_STATE : pick_defect(`CHX_DAT_SNP_RESP_DATA));
       else if (fwd && r < 70)
-        schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP_FWDED, fault_or_ok(), 0, '0, k);
-      else schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP, fault_or_ok(), 0, '0, k);
+        schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP_FWDED, fault_or_ok(), 0, '0, k, D_NONE, st);
+      else schedule(at, EV_RSP, trk, `CHX_RSP_SNP_RESP, fault_or_ok(), 0, '0, k, D_NONE, st);
     end
   endfunction
 
@@ -610,7 +641,8 @@ module tb_tracker #(
     end
     for (int k = 0; k < `CHX_PRES_W; k++) begin
       int op = chance(80) ? `CHX_RSP_SNP_RESP : `CHX_RSP_SNP_RESP_FWDED;
-      schedule(later() + (stray ? 8 : 1), EV_RSP, trk, op, fault_or_ok(), 0, '0, k);
+      schedule(later() + (stray ? 8 : 1), EV_RSP, trk, op, fault_or_ok(), 0, '0, k, D_NONE,
+               chance(state_bad_pct) ? -2 : -1);
     end
   endfunction
 
@@ -627,8 +659,7 @@ module tb_tracker #(
   endfunction
 
   function automatic void on_run(int trk, trk_plan_t p);
-    if (p[`CHX_PLAN_SNP1])
-      snoop_responses(trk, p[`CHX_PLAN_SNP1_TGT], p[`CHX_PLAN_SNP1_FWD] && !p[`CHX_PLAN_SNP2]);
+    if (p[`CHX_PLAN_SNP1]) snoop_responses(trk, p[`CHX_PLAN_SNP1_TGT]);
     if (p[`CHX_PLAN_MEMRD]) schedule(later() + 2, EV_CDAT, trk, 0, 0);
     if (p[`CHX_PLAN_DATA_IN] && !p[`CHX_PLAN_RSP_NOW]) write_data(trk);
     if (p[`CHX_PLAN_COMPACK] && !p[`CHX_PLAN_COMP_AFTER] && auto_ack)
@@ -801,6 +832,7 @@ module tb_tracker #(
     way_ok = 0;
     wid = 0;
     plan = '0;
+    made_snp_op = rand_range(0, 7);
     if (p.cls == `CHX_CLASS_SCRUB) begin
       action = `CHX_ACT_RUN;
     end else if (p.cls == `CHX_CLASS_GENERAL && model.rebuild_active() && !reb_start &&
@@ -864,6 +896,7 @@ module tb_tracker #(
     d_way = WAY_W'(way);
     d_way_valid = way_ok;
     d_plan = plan;
+    d_snp_op = `CHX_SNP_OP_W'(made_snp_op);
     if (!way_ok) d_way = WAY_W'(rand_range(0, NUM_WAYS - 1));
     if (evict_now) begin
       d_ev_valid = 1'b1;
@@ -873,7 +906,7 @@ module tb_tracker #(
     end
 
     if (action == A_PARK) model.park(p.trk);
-    else model.decide(p.trk, action, want_tail, wid, set_of(l), way, way_ok, plan);
+    else model.decide(p.trk, action, want_tail, wid, set_of(l), way, way_ok, plan, made_snp_op);
     trace(p.trk, $sformatf("D action %0d tail %0d plan %h", action, want_tail, plan));
     if (action == `CHX_ACT_CHAIN) chain_tail_last = want_tail;
     if (action == `CHX_ACT_RUN) on_run(p.trk, plan);
@@ -899,49 +932,28 @@ module tb_tracker #(
     expect_perr.op     = op;
   endfunction
 
-  // The tracker judges a data beat one cycle after the port: a first beat by the entry's
-  // state, a second beat by the pair the slot reports.
-  function automatic void judge_first_beat(flit_t f);
-    bit snoop = f.op == `CHX_DAT_SNP_RESP_DATA;
-    int reason = -1;
-    if (!model.beat_match(f.trk, snoop)) reason = `CHX_PERR_UNMATCHED;
-    else if (f.err_bad) reason = `CHX_PERR_ERR;
-    else if (f.be_bad) reason = `CHX_PERR_BE;
-    else if (!snoop && !model.write_op_ok(f.trk, f.op)) reason = `CHX_PERR_OPCODE;
-    first_bad[f.trk][snoop]  = reason >= 0;
-    first_beat[f.trk][snoop] = f.beat;
-    expect_report(`CHX_PCHAN_DAT, reason >= 0, reason, f.agent, f.op);
-  endfunction
-
-  function automatic void judge_second_beat(flit_t f, bit unmatched);
-    bit snoop = f.op == `CHX_DAT_SNP_RESP_DATA;
-    int reason = -1;
-    if (unmatched) reason = `CHX_PERR_UNMATCHED;
-    else if (f.err_bad) reason = `CHX_PERR_ERR;
-    else if (f.be_bad) reason = `CHX_PERR_BE;
-    else if (first_beat[f.trk][snoop] == f.beat) reason = `CHX_PERR_BEAT;
-    else if (!snoop && !model.write_op_ok(f.trk, f.op)) reason = `CHX_PERR_OPCODE;
-    else if (f.pair_err != `CHX_ERR_OK && !first_bad[f.trk][snoop]) reason = `CHX_PERR_OPCODE;
-    expect_report(`CHX_PCHAN_DAT, reason >= 0, reason, f.agent, f.op);
-  endfunction
-
   // raw flits at the port
-  function automatic logic [`CHX_RSP_W-1:0] rsp_flit_of(int trk, int op, int err, int agent);
+  function automatic logic [`CHX_RSP_W-1:0] rsp_flit_of(int trk, int op, int err, int agent,
+                                                       int state);
     logic [`CHX_RSP_W-1:0] f = '0;
     f[`CHX_RSP_OPCODE] = `CHX_RSP_OP_W'(op);
     f[`CHX_RSP_AGENT] = `CHX_AGENT_W'(agent);
     f[`CHX_RSP_TXNID] = `CHX_TXNID_W'(trk);
-    f[`CHX_RSP_STATE] = `CHX_ST_W'(rand_range(0, 4));
+    f[`CHX_RSP_STATE] = `CHX_ST_W'(state);
     f[`CHX_RSP_ERR] = `CHX_ERR_W'(err);
     return f;
   endfunction
 
+  // STATE is I on snoop data unless it is to be malformed, and anything on write data, which
+  // has no state to check.
   function automatic logic [`CHX_DAT_W-1:0] dat_flit_of(int trk, int op, bit err_bad, bit be_bad,
-                                                       int beat, int agent);
+                                                       int beat, int agent, bit state_bad = 0);
     logic [`CHX_DAT_W-1:0] f = '0;
     f[`CHX_DAT_OPCODE] = `CHX_DAT_OP_W'(op);
     f[`CHX_DAT_AGENT] = `CHX_AGENT_W'(agent);
     f[`CHX_DAT_TXNID] = `CHX_TXNID_W'(trk);
+    f[`CHX_DAT_STATE] = state_bad ? `CHX_ST_W'(rand_range(1, 7)) :
+        op == `CHX_DAT_SNP_RESP_DATA ? `CHX_ST_I : `CHX_ST_W'(rand_range(0, 7));
     f[`CHX_DAT_ERR] = err_bad ? `CHX_ERR_W'(rand_range(1, 3)) : `CHX_ERR_OK;
     f[`CHX_DAT_BEAT] = 1'(beat);
     f[`CHX_DAT_BE] = (op == `CHX_DAT_SNP_RESP_DATA || op == `CHX_DAT_CB_WR_DATA) ? '1 :
@@ -956,18 +968,31 @@ module tb_tracker #(
   endfunction
 
   // A flit taken as a malformed answer stands for the answer its agent owed, so the well-formed
-  // one still scheduled for that entry is not sent.
-  function automatic void drop_answer(int trk, bit ack);
+  // one still scheduled for that entry and agent is not sent.
+  function automatic void drop_answer(int trk, bit ack, int agent);
     foreach (events[k]) begin
       bit answer = events[k].kind == EV_RSP && (ack ? events[k].op == `CHX_RSP_COMP_ACK :
           events[k].op == `CHX_RSP_SNP_RESP || events[k].op == `CHX_RSP_SNP_RESP_FWDED);
       bit snoop_data = !ack && events[k].kind == EV_DAT && events[k].stage == 0 &&
           events[k].op == `CHX_DAT_SNP_RESP_DATA;
-      if (events[k].trk == trk && (answer || snoop_data)) begin
+      if (events[k].trk == trk && events[k].agent == agent && (answer || snoop_data)) begin
         events.delete(k);
         return;
       end
     end
+  endfunction
+
+  // A stray beat goes to a settled entry from an agent that it expects nothing from.
+  function automatic int stray_agent(int t);
+    int agent;
+    logic [`CHX_PRES_W-1:0] busy;
+    if (!model.e[t].used || model.e[t].in_pipe || model.e[t].snp2) return -1;
+    busy = model.e[t].pend | model.e[t].open;
+    repeat (8) begin
+      agent = rand_range(0, 11);
+      if (agent != requester_of(t) && !(agent < `CHX_PRES_W && busy[agent])) return agent;
+    end
+    return -1;
   endfunction
 
   // events into the tracker
@@ -984,7 +1009,6 @@ module tb_tracker #(
     dat_in = dat_stash;
     dat_stash = '{default: 0};
     ev_rsp_valid = '0;
-    ev_dat_valid = 1'b0;
     ev_cdat_valid = 1'b0;
     ev_wrq_valid = 1'b0;
     ev_b_valid = 1'b0;
@@ -998,6 +1022,8 @@ module tb_tracker #(
     b_used = 0;
     err_now = 0;
     expect_perr = '{default: 0};
+    expect_wr_valid = 0;
+    expect_wr_snoop = 0;
 
     // flits that reached the port last cycle become events now
     for (int lane = 0; lane < 2; lane++) begin
@@ -1005,22 +1031,14 @@ module tb_tracker #(
         ev_rsp_valid[lane] = 1'b1;
         ev_rsp_trk[lane*TRK_W+:TRK_W] = TRK_W'(rsp_in[lane].trk);
         ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] = `CHX_RSP_OP_W'(rsp_in[lane].op);
+        ev_rsp_state[lane*`CHX_ST_W+:`CHX_ST_W] = `CHX_ST_W'(rsp_in[lane].state);
         ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W] = `CHX_ERR_W'(rsp_in[lane].err);
         per_entry[rsp_in[lane].trk] = per_entry.exists(rsp_in[lane].trk) ?
             per_entry[rsp_in[lane].trk] + 1 : 1;
       end
     end
-    if (dat_in.valid && !dat_in.miss && dat_in.second) begin
-      ev_dat_valid = 1'b1;
-      ev_dat_trk = TRK_W'(dat_in.trk);
-      ev_dat_op = `CHX_DAT_OP_W'(dat_in.op);
-      ev_dat_err = `CHX_ERR_W'(dat_in.pair_err);
-      per_entry[dat_in.trk] = per_entry.exists(dat_in.trk) ?
-          per_entry[dat_in.trk] + 1 : 1;
-    end
-
-    // first beats are judged on the entry state before this cycle's events
-    if (dat_in.valid && !dat_in.miss && !dat_in.second) judge_first_beat(dat_in);
+    if (dat_in.valid && !dat_in.miss)
+      per_entry[dat_in.trk] = per_entry.exists(dat_in.trk) ? per_entry[dat_in.trk] + 1 : 1;
 
     foreach (events[k]) begin
       event_t ev = events[k];
@@ -1036,15 +1054,15 @@ module tb_tracker #(
           if (!lane_used[lane]) begin
             lane_used[lane] = 1;
             s_rsp_valid[lane] = 1'b1;
-            s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] = rsp_flit_of(ev.trk, ev.op, ev.err, ev.agent);
+            s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] = rsp_flit_of(
+                ev.trk, ev.op, ev.err, ev.agent, answer_state(ev.trk, ev.op, ev.state));
             sent = 1;
           end
         end
-        // The slots pair beats per entry and source in arrival order, so a transfer starts
-        // only when the previous one from that source is complete.
+        // A transfer starts only when the previous one from that agent to that entry is
+        // complete, so that the beats the tracker pairs are the ones sent together.
         EV_DAT:
-        if (!dat_used && (ev.stage == 1 ||
-                          !dat_open.exists(2 * ev.trk + (ev.op == `CHX_DAT_SNP_RESP_DATA)))) begin
+        if (!dat_used && (ev.stage == 1 || !dat_open.exists(16 * ev.trk + ev.agent))) begin
           // the first beat leaves now, the second one to three cycles later
           int first = rand_range(0, 1);
           int op = ev.op;
@@ -1052,13 +1070,14 @@ module tb_tracker #(
           int beat = second ? (ev.defect == D_REPEAT ? ev.wid : 1 - ev.wid) : first;
           bit err_bad = ev.defect == (second ? D_ERR_SECOND : D_ERR_FIRST);
           bit be_bad = ev.defect == (second ? D_BE_SECOND : D_BE_FIRST);
+          bit state_bad = !second && ev.defect == D_STATE;
           if (!second && ev.defect == D_MISMATCH)
-            do op = rand_range(`CHX_DAT_CB_WR_DATA, 7); while (op == ev.op);
+            do op = rand_range(`CHX_DAT_SNP_RESP_DATA, 7); while (op == ev.op);
           dat_used = 1;
           s_dat_valid = 1'b1;
-          s_dat_flit = dat_flit_of(ev.trk, op, err_bad, be_bad, beat, ev.agent);
-          if (!second) dat_open[2*ev.trk+(ev.op == `CHX_DAT_SNP_RESP_DATA)] = 1;
-          else dat_open.delete(2 * ev.trk + (ev.op == `CHX_DAT_SNP_RESP_DATA));
+          s_dat_flit = dat_flit_of(ev.trk, op, err_bad, be_bad, beat, ev.agent, state_bad);
+          if (!second) dat_open[16*ev.trk+ev.agent] = 1;
+          else dat_open.delete(16 * ev.trk + ev.agent);
           if (!second) begin
             ev.stage = 1;
             ev.wid = first;
@@ -1067,19 +1086,6 @@ module tb_tracker #(
           end else begin
             sent = 1;
           end
-          dat_stash = '{
-              valid: 1,
-              miss: 0,
-              trk: ev.trk,
-              op: op,
-              err: 0,
-              agent: ev.agent,
-              second: second,
-              err_bad: err_bad,
-              be_bad: be_bad,
-              beat: beat,
-              pair_err: ev.defect == D_NONE ? `CHX_ERR_OK : `CHX_ERR_FAULT
-          };
           if (!second) continue;
         end
         EV_CDAT:
@@ -1136,25 +1142,37 @@ module tb_tracker #(
         if (op >= 0) begin
           s_rsp_valid[lane] = 1'b1;
           s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] = rsp_flit_of(t, op, `CHX_ERR_OK,
-                                                                rand_range(0, 11));
+                                                                rand_range(0, 11),
+                                                                rand_range(0, 7));
           lane_used[lane] = 1;
         end
       end
     end
+
+    // a data beat beyond the pool, or into a live entry from an agent it expects nothing from
     if (chance(inject_pct) && !dat_used) begin
       int t = out_of_range_txnid();
       int op = rand_range(0, 7);
-      dat_used = 1;
-      s_dat_valid = 1'b1;
-      s_dat_flit = dat_flit_of(t, op, 0, 0, rand_range(0, 1), rand_range(0, 11));
+      int agent = rand_range(0, 11);
+      if (chance(60)) begin
+        t = rand_range(0, NUM_TRK - 1);
+        agent = stray_agent(t);
+      end
+      if (agent >= 0) begin
+        dat_used = 1;
+        s_dat_valid = 1'b1;
+        s_dat_flit = dat_flit_of(t, op, 0, 0, rand_range(0, 1), agent);
+      end
     end
 
     foreach (per_entry[t]) if (per_entry[t] >= 3) cov_multi_event++;
 
     // model, in the order the tracker sees them
     for (int lane = 0; lane < 2; lane++) begin
-      bit bad = 0;
       int taken;
+      bit bad_state;
+      int reason;
+      int t = int'(ev_rsp_trk[lane*TRK_W+:TRK_W]);
       if (rsp_in[lane].valid && rsp_in[lane].miss) begin
         expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1, 1, `CHX_PERR_UNMATCHED,
                       rsp_in[lane].agent, rsp_in[lane].op);
@@ -1162,40 +1180,44 @@ module tb_tracker #(
         continue;
       end
       if (!ev_rsp_valid[lane]) continue;
-      trace(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]), $sformatf(
-            "rsp op %0d err %0d",
-            ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W],
-            ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]
-            ));
-      taken = model.rsp_event(
-          int'(ev_rsp_trk[lane*TRK_W+:TRK_W]),
-          int'(ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W]),
-          int'(ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W]),
-          rsp_in[lane].agent
-      );
-      bad = taken == tracker_model::RSP_UNMATCHED;
+      trace(t, $sformatf("rsp op %0d err %0d agent %0d state %0d", rsp_in[lane].op,
+                         rsp_in[lane].err, rsp_in[lane].agent, rsp_in[lane].state));
+      taken = model.rsp_event(t, rsp_in[lane].op, rsp_in[lane].err, rsp_in[lane].agent,
+                              rsp_in[lane].state, bad_state);
       if (taken == tracker_model::RSP_MISFIT_ACK || taken == tracker_model::RSP_MISFIT_SNOOP) begin
         cov_misfit++;
-        drop_answer(int'(ev_rsp_trk[lane*TRK_W+:TRK_W]), taken == tracker_model::RSP_MISFIT_ACK);
+        drop_answer(t, taken == tracker_model::RSP_MISFIT_ACK, rsp_in[lane].agent);
       end
+      if (bad_state) cov_bad_state++;
+      if (taken == tracker_model::RSP_UNMATCHED) reason = `CHX_PERR_UNMATCHED;
+      else if (rsp_in[lane].err != `CHX_ERR_OK) reason = `CHX_PERR_ERR;
+      else if (taken != tracker_model::RSP_TAKEN) reason = `CHX_PERR_OPCODE;
+      else if (bad_state) reason = `CHX_PERR_STATE;
+      else reason = -1;
       err_now |= taken != tracker_model::RSP_TAKEN;
-      expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1,
-                    taken != tracker_model::RSP_TAKEN || rsp_in[lane].err != `CHX_ERR_OK,
-                    bad ? `CHX_PERR_UNMATCHED : rsp_in[lane].err != `CHX_ERR_OK ?
-                    `CHX_PERR_ERR : `CHX_PERR_OPCODE, rsp_in[lane].agent, rsp_in[lane].op);
+      expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1, reason >= 0, reason,
+                    rsp_in[lane].agent, rsp_in[lane].op);
     end
     if (dat_in.valid && dat_in.miss) begin
       expect_report(`CHX_PCHAN_DAT, 1, `CHX_PERR_UNMATCHED, dat_in.agent, dat_in.op);
       err_now = 1;
-    end
-    if (ev_dat_valid) begin
-      int t = int'(ev_dat_trk);
-      bit bad;
-      trace(t, $sformatf("dat op %0d err %0d", ev_dat_op, ev_dat_err));
-      if (ev_dat_op == `CHX_DAT_SNP_RESP_DATA && model.e[t].evict) cov_evict_write++;
-      bad = model.dat_event(t, int'(ev_dat_op), int'(ev_dat_err));
-      err_now |= bad;
-      judge_second_beat(dat_in, bad);
+    end else if (dat_in.valid) begin
+      int reason;
+      bit keep_bytes;
+      bit snoop;
+      trace(dat_in.trk, $sformatf("dat op %0d agent %0d beat %0d", dat_in.op, dat_in.agent,
+                                  dat_in.beat));
+      reason = model.dat_beat(dat_in.trk, dat_in.agent, dat_in.op, dat_in.beat, dat_in.err_bad,
+                              dat_in.be_bad, dat_in.state_bad, keep_bytes, snoop);
+      if (reason == `CHX_PERR_UNMATCHED && model.e[dat_in.trk].run) cov_unmatched_live++;
+      if (reason == `CHX_PERR_STATE) cov_bad_state++;
+      if (snoop && dat_in.op == `CHX_DAT_SNP_RESP_DATA && model.e[dat_in.trk].evict &&
+          !model.e[dat_in.trk].open[dat_in.agent])
+        cov_evict_write++;
+      expect_wr_valid = keep_bytes;
+      expect_wr_snoop = snoop;
+      expect_report(`CHX_PCHAN_DAT, reason >= 0, reason, dat_in.agent, dat_in.op);
+      err_now |= reason == `CHX_PERR_UNMATCHED;
     end
     if (ev_cdat_valid) model.cdat_event(int'(ev_cdat_trk));
     if (ev_wrq_valid) model.wrq_event(int'(ev_wrq_trk));
@@ -1212,21 +1234,29 @@ module tb_tracker #(
       rsp_stash[lane].op = int'(f[`CHX_RSP_OPCODE]);
       rsp_stash[lane].err = int'(f[`CHX_RSP_ERR]);
       rsp_stash[lane].agent = int'(f[`CHX_RSP_AGENT]);
+      rsp_stash[lane].state = int'(f[`CHX_RSP_STATE]);
     end
-    if (s_dat_valid && int'(s_dat_flit[`CHX_DAT_TXNID]) >= NUM_TRK)
-      dat_stash = '{
-          valid: 1,
-          miss: 1,
-          trk: int'(s_dat_flit[`CHX_DAT_TXNID]),
-          op: int'(s_dat_flit[`CHX_DAT_OPCODE]),
-          err: 0,
-          agent: int'(s_dat_flit[`CHX_DAT_AGENT]),
-          second: 0,
-          err_bad: 0,
-          be_bad: 0,
-          beat: 0,
-          pair_err: 0
-      };
+    if (s_dat_valid) begin
+      dat_stash = '{default: 0};
+      dat_stash.valid = 1;
+      dat_stash.trk = int'(s_dat_flit[`CHX_DAT_TXNID]);
+      dat_stash.miss = dat_stash.trk >= NUM_TRK;
+      dat_stash.op = int'(s_dat_flit[`CHX_DAT_OPCODE]);
+      dat_stash.agent = int'(s_dat_flit[`CHX_DAT_AGENT]);
+      dat_stash.err_bad = s_dat_flit[`CHX_DAT_ERR] != `CHX_ERR_OK;
+      dat_stash.be_bad = (dat_stash.op == `CHX_DAT_SNP_RESP_DATA ||
+                          dat_stash.op == `CHX_DAT_CB_WR_DATA) && !(&s_dat_flit[`CHX_DAT_BE]);
+      dat_stash.state_bad = s_dat_flit[`CHX_DAT_STATE] != `CHX_ST_I;
+      dat_stash.beat = int'(s_dat_flit[`CHX_DAT_BEAT]);
+    end
+  endtask
+
+  // the tracker's verdict on the beat it judges, after this cycle's responses
+  task automatic slot_check();
+    if (slot_wr_valid !== expect_wr_valid ||
+        (expect_wr_valid && slot_wr_snoop !== expect_wr_snoop))
+      error($sformatf("slot write %b snoop %b, model %b snoop %b", slot_wr_valid, slot_wr_snoop,
+                      expect_wr_valid, expect_wr_snoop));
   endtask
 
   // registered outputs, seen at the start of a cycle
@@ -1308,13 +1338,10 @@ module tb_tracker #(
   task automatic port_stage();
     if (trk_snp_valid && trk_snp_ready) begin
       int t = int'(trk_snp_flit[`CHX_SNP_TXNID]);
-      bit fwd = trk_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_SHARED_FWD ||
-          trk_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_UNIQUE_FWD ||
-          trk_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_ONCE_FWD;
       trace(t, $sformatf("snoop flit %h", trk_snp_flit));
       model.snoop_flit(trk_snp_flit);
       if (t == NUM_TRK - 1) rebuild_answers(t);
-      else if (t < NUM_TRK) snoop_responses(t, trk_snp_flit[`CHX_SNP_TGTVEC], fwd);
+      else if (t < NUM_TRK) snoop_responses(t, trk_snp_flit[`CHX_SNP_TGTVEC]);
     end
     if (trk_rsp_valid && trk_rsp_ready) begin
       int t = int'(trk_rsp_flit[`CHX_RSP_DBID]);
@@ -1358,7 +1385,7 @@ module tb_tracker #(
     foreach (model.e[i])
       if (model.e[i].used)
         $display(
-            "  entry %0d kind %0d run %b cam %b tail %b wait %b/%b replay %b pipe %b count %0d rsp %b comp %b snp2 %b nofwd %b data %b ack %b cdat %b wrq %b fault %b",
+            "  entry %0d kind %0d run %b cam %b tail %b wait %b/%b replay %b pipe %b pend %b open %b rsp %b comp %b snp2 %b nofwd %b data %b ack %b cdat %b wrq %b fault %b",
             i,
             entry_kind[i],
             model.e[i].run,
@@ -1368,7 +1395,8 @@ module tb_tracker #(
             model.e[i].write_wait,
             model.e[i].replay,
             model.e[i].in_pipe,
-            model.e[i].count,
+            model.e[i].pend,
+            model.e[i].open,
             model.e[i].rsp_now,
             model.e[i].comp,
             model.e[i].snp2,
@@ -1437,6 +1465,7 @@ module tb_tracker #(
     decision_stage();
     event_stage();
     #1;
+    slot_check();
     port_stage();
     b_stage();
     model.resolve();
@@ -1484,6 +1513,8 @@ module tb_tracker #(
     b_delay_max = 60;
     hit_way = -1;
     foreign_pct = 1;
+    force_target = -1;
+    state_bad_pct = 2;
     rebuild_pct = 0;
     clear_pct = 30;
     rebuild_data_pct = 20;
@@ -1505,6 +1536,7 @@ module tb_tracker #(
     evict_pct  = 0;
     cancel_pct = 0;
     foreign_pct = 0;
+    state_bad_pct = 0;
     replay_pct = 0;
     error_pct  = 0;
     fault_pct  = 0;
@@ -1524,7 +1556,6 @@ module tb_tracker #(
     reb_start_line = '0;
     reb_clear = 1'b0;
     ev_rsp_valid = '0;
-    ev_dat_valid = 1'b0;
     ev_cdat_valid = 1'b0;
     ev_wrq_valid = 1'b0;
     ev_b_valid = 1'b0;
@@ -1544,10 +1575,7 @@ module tb_tracker #(
     rsp_stash = '{default: '{default: 0}};
     dat_stash = '{default: 0};
     dat_open.delete();
-    foreach (first_bad[t, k]) begin
-      first_bad[t][k]  = 0;
-      first_beat[t][k] = 0;
-    end
+    expect_wr_valid = 0;
     s_rsp_valid = '0;
     s_dat_valid = 1'b0;
     chain_tail_last  = -1;
@@ -1600,7 +1628,8 @@ module tb_tracker #(
       repeat (5) cycle();
       auto_ack   = 1;
       link_cycle = now + 1 + 4;
-      schedule(link_cycle - 1 + offset, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+      schedule(link_cycle - 1 + offset, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
+               requester_of(a));
       hits = cov_link_end;
       cycle(K_ACK_ONLY, l);
       repeat (12) cycle();
@@ -1673,7 +1702,8 @@ module tb_tracker #(
     cycle(K_ACK_ONLY, l);
     repeat (6) cycle();
     expect_busy(l, 5, "chained waiter");
-    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
+               requester_of(a));
     repeat (4) cycle();
     if (!model.e[b].replay) error("waiter not released to the replay vector");
     expect_busy(l, 5, "released waiter");
@@ -1693,7 +1723,8 @@ module tb_tracker #(
     repeat (6) cycle();
     if (!model.e[b].chain_wait || model.e[b].way_valid)
       error("waiter did not chain without a way of its own");
-    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
+               requester_of(a));
     repeat (4) cycle();
     if (!model.e[b].replay) error("waiter not released to the replay vector");
     expect_busy(l, 7, "waiter after the head left");
@@ -1874,7 +1905,8 @@ module tb_tracker #(
     if (trk_free_count !== 1) error("pool not empty but for the rebuild tracker");
     if (ev_avail !== 1'b0) error("eviction entry offered from an empty pool");
     foreach (model.e[i])
-      if (model.e[i].ack) schedule(now + 1 + i, EV_RSP, i, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+      if (model.e[i].ack) schedule(now + 1 + i, EV_RSP, i, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
+               requester_of(i));
     drain(2000);
     finish_test("free count and reserves", cov_min_free == 1);
   endtask
@@ -1938,7 +1970,8 @@ module tb_tracker #(
     if (model.e[w].used && !model.e[w].run) error("the WriteBack did not run");
 
     // the active read ends, the snoop goes, the answers come in
-    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
+               requester_of(a));
     repeat (200) if (!model.rebuild_ready()) cycle();
     if (!model.rebuild_ready()) error("rebuild answers never complete");
     repeat (10) cycle();
@@ -1974,7 +2007,8 @@ module tb_tracker #(
     if (!model.e[s1].chain_wait || !model.e[s2].chain_wait) error("chain not built");
     start_rebuild(2);
     auto_issue = 1;
-    schedule(now + 1, EV_RSP, h, `CHX_RSP_COMP_ACK, `CHX_ERR_OK);
+    schedule(now + 1, EV_RSP, h, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
+               requester_of(h));
     repeat (40) cycle();
     if (!model.e[s1].park || !model.e[s2].park) error("chained requests did not park");
     if (model.line_held(x)) error("a parked request still holds its line");
@@ -2013,6 +2047,7 @@ module tb_tracker #(
     quiet_knobs();
     auto_ack = 0;
     force_agent = 3;
+    force_target = 6;
     a = model.lowest_free();
     cycle(K_ACK_ONLY, fresh_line());
     b = model.lowest_free();
@@ -2021,6 +2056,7 @@ module tb_tracker #(
     // in the cycle after the decision, ahead of the real snoop answer
     schedule(now + 5, EV_RSP, b, `CHX_RSP_DBID_RESP, `CHX_ERR_OK, 0, '0, 6);
     repeat (6) cycle();
+    force_target = -1;
     schedule(now + 1, EV_RSP, a, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 3);
     repeat (40) cycle();
     if (model.e[a].used) error("a SnpResp from the requester did not end the CompAck wait");
@@ -2029,6 +2065,100 @@ module tb_tracker #(
     auto_ack = 1;
     drain(1000);
     finish_test("responses with an opcode the entry cannot take", 1);
+  endtask
+
+  // directed: beats into live entries from agents they expect nothing from are dropped and
+  // reported one by one, and the entries end as if the beats had never come
+  task automatic test_unmatched_beats();
+    int unmatched = cov_perr_reason[`CHX_PERR_UNMATCHED];
+    int faults = cov_fault_comp;
+    int w;
+    int r;
+    int stranger;
+    quiet_knobs();
+    force_agent = 9;
+    w = model.lowest_free();
+    cycle(K_WRITE_UNIQUE, fresh_line());
+    force_agent = 2;
+    r = model.lowest_free();
+    cycle(K_READ_MISS, fresh_line());
+    force_agent = -1;
+    repeat (4) cycle();
+    // a cluster that the write did not snoop, and another I/O agent
+    stranger = 0;
+    while (model.e[w].pend[stranger]) stranger++;
+    schedule(now + 1, EV_DAT, w, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, stranger);
+    schedule(now + 1, EV_DAT, w, `CHX_DAT_NCB_WR_DATA, 0, 0, '0, 10);
+    // the read's own requester, which owes no data
+    schedule(now + 1, EV_DAT, r, `CHX_DAT_CB_WR_DATA, 0, 0, '0, 2);
+    drain(1000);
+    if (cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched != 6)
+      error($sformatf("%0d unmatched reports for 6 beats",
+                      cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched));
+    if (cov_fault_comp != faults) error("an unmatched beat ended a transaction with Comp FAULT");
+    finish_test("beats from agents that owe no data", 1);
+  endtask
+
+  // directed: a snoop answer from an agent that was not snooped, and a second answer from one
+  // that was, match nothing, and the entry goes on waiting for the answer it is owed
+  task automatic test_answers_by_sender();
+    int unmatched = cov_perr_reason[`CHX_PERR_UNMATCHED];
+    int faults = cov_fault_comp;
+    int b;
+    quiet_knobs();
+    auto_ack = 0;
+    force_agent = 3;
+    force_target = 5;
+    b = model.lowest_free();
+    cycle(K_READ_FWD, fresh_line());
+    force_agent = -1;
+    // ahead of the real answer, which comes at the earliest two cycles after the decision
+    schedule(now + 5, EV_RSP, b, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 2, D_NONE, `CHX_ST_I);
+    schedule(now + 5, EV_RSP, b, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 9, D_NONE, `CHX_ST_I);
+    repeat (46) cycle();
+    force_target = -1;
+    if (model.e[b].pend != 0) error("the snooped agent's answer was not taken");
+    schedule(now + 1, EV_RSP, b, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 5, D_NONE, `CHX_ST_I);
+    repeat (10) cycle();
+    if (!model.e[b].used) error("the entry ended before its CompAck");
+    schedule(now + 1, EV_RSP, b, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0, 3);
+    drain(1000);
+    if (cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched != 3)
+      error($sformatf("%0d unmatched reports for 3 answers",
+                      cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched));
+    if (cov_fault_comp != faults) error("an unmatched answer ended the transaction in a fault");
+    finish_test("snoop answers matched by sender", 1);
+  endtask
+
+  // directed: every snoop answer carries a STATE the rules forbid for its snoop, so each one is
+  // reported as STATE and every transaction ends with Comp FAULT
+  task automatic test_answer_states();
+    int states = cov_perr_reason[`CHX_PERR_STATE];
+    int faults = cov_fault_comp;
+    int answers = 0;
+    int snooped = 0;
+    quiet_knobs();
+    state_bad_pct = 100;
+    force_excl = 0;
+    for (int k = 0; k < 8; k++) begin
+      int t;
+      repeat (200) if (model.lowest_free() < 0) cycle();
+      t = model.lowest_free();
+      cycle(k % 2 ? K_CLEAN_UNIQUE : K_READ_FWD, fresh_line());
+      repeat (4) cycle();
+      repeat (100) if (!model.e[t].run) cycle();
+      answers += tracker_model::count_ones(model.e[t].pend);
+      if (model.e[t].pend != 0) snooped++;
+    end
+    force_excl = -1;
+    drain(2000);
+    if (cov_perr_reason[`CHX_PERR_STATE] - states != answers)
+      error($sformatf("%0d state reports for %0d answers", cov_perr_reason[`CHX_PERR_STATE] -
+                      states, answers));
+    if (cov_fault_comp - faults != snooped || snooped < 6)
+      error($sformatf("%0d Comp FAULT for %0d snooped transactions", cov_fault_comp - faults,
+                      snooped));
+    finish_test("snoop answers with a forbidden state", 1);
   endtask
 
   // random traffic with every feature
@@ -2041,8 +2171,10 @@ module tb_tracker #(
     drain(5000);
     if (cov_proto_err == flagged) error("no unexpected flit was flagged");
     if (cov_late_read == reads) error("no late read was sent");
+    if (cov_unmatched_live == 0) error("no beat reached a live entry unmatched");
+    if (cov_bcast_s == 0) error("no broadcast holder answered SnpResp S");
     foreach (cov_perr_reason[r])
-      if (r <= `CHX_PERR_UNMATCHED && r != `CHX_PERR_STATE && cov_perr_reason[r] == 0)
+      if (r <= `CHX_PERR_UNMATCHED && cov_perr_reason[r] == 0)
         error($sformatf("no protocol error with reason %0d", r));
     finish_test($sformatf("%s, %0d requests", name, n), 1);
   endtask
@@ -2095,6 +2227,9 @@ module tb_tracker #(
     cov_misfit = 0;
     cov_rebuild_data = 0;
     cov_rebuild = 0;
+    cov_unmatched_live = 0;
+    cov_bad_state = 0;
+    cov_bcast_s = 0;
     cycle_limit = 400000;
     default_knobs();
     reset_dut();
@@ -2113,6 +2248,9 @@ module tb_tracker #(
     test_random_one_line(400);
     test_reset_in_traffic();
     test_misfit_responses();
+    test_unmatched_beats();
+    test_answers_by_sender();
+    test_answer_states();
     test_rebuild_park();
     test_rebuild_chain();
     test_random_rebuild(NUM_TRK > 16 ? 3000 : 1500);
@@ -2125,6 +2263,8 @@ module tb_tracker #(
              cov_perr_reason, cov_excl_pass, cov_excl_fail);
     $display("coverage: misfit responses taken as malformed %0d, snoop data to a rebuild %0d",
              cov_misfit, cov_rebuild_data);
+    $display("coverage: unmatched beats into live entries %0d, forbidden states %0d, broadcast SnpResp S %0d",
+             cov_unmatched_live, cov_bad_state, cov_bcast_s);
     $display("coverage: parked passes %0d (%0d in the release cycle), parked heads with a successor %0d, rebuild snoops %0d",
              cov_park, cov_park_at_end, cov_park_successor, cov_rebuild);
     $display("%0d passed, %0d failed", passed, failed);

@@ -41,7 +41,20 @@ class trk_entry;
   bit        rsp_now;
   bit        comp;
   bit        snp2;
-  int        count;
+
+  // snoop phase: agents owing an answer, agents whose snoop data has started, and the snoop
+  bit [`CHX_PRES_W-1:0] pend;
+  bit [`CHX_PRES_W-1:0] open;
+  bit [`CHX_PRES_W-1:0] open_beat;
+  bit [`CHX_PRES_W-1:0] open_bad;
+  int        kind;
+  bit        bcast;
+
+  // requester's write transfer
+  bit        req_open;
+  int        req_beat;
+  bit        req_bad;
+  int        req_op;
   bit        nofwd;
   bit        fwded;
   bit        read_due;
@@ -83,7 +96,10 @@ class trk_entry;
     rsp_now = 0;
     comp = 0;
     snp2 = 0;
-    count = 0;
+    pend = '0;
+    open = '0;
+    req_open = 0;
+    bcast = 0;
     nofwd = 0;
     fwded = 0;
     read_due = 0;
@@ -162,9 +178,27 @@ class tracker_model;
     return op == `CHX_DAT_NCB_WR_DATA;
   endfunction
 
-  // a first data beat is expected from this source
-  function bit beat_match(int i, bit snoop);
-    return e[i].run && (snoop ? e[i].count > 0 && !e[i].rebuild : e[i].data);
+  static function bit forwarding(int kind);
+    return kind == `CHX_SNP_SHARED_FWD || kind == `CHX_SNP_UNIQUE_FWD || kind == `CHX_SNP_ONCE_FWD;
+  endfunction
+
+  // STATE of a snoop answer that the cluster rules allow for the entry's snoop
+  function bit state_ok(int i, bit fwded, int state);
+    int kind = e[i].kind;
+    if (!fwded)
+      return state == `CHX_ST_I || (state == `CHX_ST_S && e[i].bcast &&
+                                    (kind == `CHX_SNP_SHARED_FWD || kind == `CHX_SNP_ONCE_FWD));
+    case (kind)
+      `CHX_SNP_SHARED_FWD: return state == `CHX_ST_S || state == `CHX_ST_O;
+      `CHX_SNP_UNIQUE_FWD: return state == `CHX_ST_I;
+      `CHX_SNP_ONCE_FWD:
+      return state == `CHX_ST_S || state == `CHX_ST_E || state == `CHX_ST_O || state == `CHX_ST_M;
+      default: return 0;
+    endcase
+  endfunction
+
+  function bit owes(int i, int agent);
+    return e[i].run && agent < `CHX_PRES_W && e[i].pend[agent];
   endfunction
 
   function void fail(string msg);
@@ -219,7 +253,7 @@ class tracker_model;
 
   function bit rebuild_ready();
     trk_entry x = e[n-1];
-    return x.used && x.run && x.count == 0 && !x.snp2 && !x.cleared;
+    return x.used && x.run && x.pend == 0 && !x.snp2 && !x.cleared;
   endfunction
 
   function void rebuild_start(trk_line_t l);
@@ -235,7 +269,7 @@ class tracker_model;
     plan[`CHX_PLAN_SNP2] = 1'b1;
     plan[`CHX_PLAN_SNP2_OP] = `CHX_SNP_CLEAN_INV_SET;
     plan[`CHX_PLAN_SNP2_TGT] = '1;
-    start_plan(n - 1, plan);
+    start_plan(n - 1, plan, 0);
   endfunction
 
   function void rebuild_clear();
@@ -308,7 +342,7 @@ class tracker_model;
 
   // what an entry may send now
   function bit snoops_done(int i);
-    return e[i].count == 0 && !e[i].snp2;
+    return e[i].pend == 0 && e[i].open == 0 && !e[i].snp2;
   endfunction
 
   function bit write_needed(int i);
@@ -319,7 +353,7 @@ class tracker_model;
     trk_entry x = e[i];
     if (!x.run) return 0;
     case (p)
-      PORT_SNP: return x.snp2 && x.count == 0 && (!x.rebuild || rebuild_quiet());
+      PORT_SNP: return x.snp2 && x.pend == 0 && x.open == 0 && (!x.rebuild || rebuild_quiet());
       PORT_RSP: return x.rsp_now || (x.comp && snoops_done(i) && !x.data);
       PORT_RD:  return x.read_due;
       PORT_WR:  return snoops_done(i) && !x.data && write_needed(i) && !x.write_sent;
@@ -362,14 +396,19 @@ class tracker_model;
     e[i].wait_grants[PORT_RPL] = 0;
   endfunction
 
-  function void start_plan(int i, trk_plan_t plan);
+  function void start_plan(int i, trk_plan_t plan, int snp_op);
     trk_entry x = e[i];
     x.plan = plan;
     x.run = 1;
     x.rsp_now = plan[`CHX_PLAN_RSP_NOW];
     x.comp = plan[`CHX_PLAN_COMP_AFTER];
     x.snp2 = plan[`CHX_PLAN_SNP2] && plan[`CHX_PLAN_SNP2_TGT] != 0;
-    x.count = plan[`CHX_PLAN_SNP1] ? count_ones(plan[`CHX_PLAN_SNP1_TGT]) : 0;
+    x.pend = plan[`CHX_PLAN_SNP1] ? plan[`CHX_PLAN_SNP1_TGT] : '0;
+    x.open = '0;
+    x.kind = snp_op;
+    x.bcast = plan[`CHX_PLAN_SNP1] && plan[`CHX_PLAN_SNP1_FWD] &&
+        count_ones(plan[`CHX_PLAN_SNP1_TGT]) > 1;
+    x.req_open = 0;
     x.nofwd = plan[`CHX_PLAN_MEMRD_NOFWD];
     x.cdat = plan[`CHX_PLAN_MEMRD];
     x.data = plan[`CHX_PLAN_DATA_IN];
@@ -394,7 +433,7 @@ class tracker_model;
 
   // stage D decision
   function void decide(int i, int action, int tail, int wid, int set, int way, bit way_valid,
-                       trk_plan_t plan);
+                       trk_plan_t plan, int snp_op);
     trk_plan_t fault_plan = '0;
     e[i].in_pipe = 0;
     e[i].way_valid = way_valid;
@@ -403,7 +442,7 @@ class tracker_model;
     case (action)
       `CHX_ACT_RUN: begin
         if (e[i].cls != `CHX_CLASS_SCRUB) enter_line(i);
-        start_plan(i, plan);
+        start_plan(i, plan, snp_op);
         excl_update(i, plan);
       end
       `CHX_ACT_CHAIN: begin
@@ -426,7 +465,7 @@ class tracker_model;
         fault_plan[`CHX_PLAN_RSP_OP] = `CHX_RSP_COMP;
         fault_plan[`CHX_PLAN_STATE] = `CHX_ST_I;
         fault_plan[`CHX_PLAN_ERR] = `CHX_ERR_FAULT;
-        start_plan(i, fault_plan);
+        start_plan(i, fault_plan, 0);
       end
       default: ;
     endcase
@@ -445,7 +484,7 @@ class tracker_model;
     plan[`CHX_PLAN_SNP2_OP] = `CHX_SNP_CLEAN_INV;
     plan[`CHX_PLAN_SNP2_TGT] = tgt;
     enter_line(i);
-    start_plan(i, plan);
+    start_plan(i, plan, 0);
   endfunction
 
   // release seen on rel_valid
@@ -502,29 +541,35 @@ class tracker_model;
   localparam int RSP_MISFIT_ACK = 2;
   localparam int RSP_MISFIT_SNOOP = 3;
 
-  function int rsp_event(int i, int op, int err, int agent);
+  // Responses are matched by sender: a snoop answer only from an agent that owes one, a CompAck
+  // only from the requester. bad_state reports a taken answer whose STATE the rules forbid.
+  function int rsp_event(int i, int op, int err, int agent, int state, output bit bad_state);
     trk_entry x = e[i];
+    bit fits = op == `CHX_RSP_SNP_RESP || (op == `CHX_RSP_SNP_RESP_FWDED && forwarding(x.kind));
+    bit from_requester = x.run && x.ack && agent == int'(x.req[`CHX_REQ_SRCID]);
+    bad_state = 0;
     if (x.run && x.clear) fail($sformatf("response for entry %0d before its slot was cleared", i));
     if (!x.run) return RSP_UNMATCHED;
-    if ((op == `CHX_RSP_SNP_RESP || op == `CHX_RSP_SNP_RESP_FWDED) && x.count > 0) begin
-      x.count--;
+    if (owes(i, agent) && fits) begin
+      x.pend[agent] = 0;
       if (op == `CHX_RSP_SNP_RESP_FWDED) x.fwded = 1;
-      if (err != `CHX_ERR_OK) begin
+      bad_state = !state_ok(i, op == `CHX_RSP_SNP_RESP_FWDED, state);
+      if (err != `CHX_ERR_OK || bad_state) begin
         x.fault = 1;
         x.comp  = !x.rebuild;
       end
       return RSP_TAKEN;
     end
-    if (op == `CHX_RSP_COMP_ACK && x.ack) begin
+    if (op == `CHX_RSP_COMP_ACK && from_requester) begin
       x.ack = 0;
       return RSP_TAKEN;
     end
-    if (x.ack && agent == int'(x.req[`CHX_REQ_SRCID])) begin
+    if (from_requester) begin
       x.ack = 0;
       return RSP_MISFIT_ACK;
     end
-    if (x.count > 0) begin
-      x.count--;
+    if (owes(i, agent)) begin
+      x.pend[agent] = 0;
       x.fault = 1;
       x.comp  = !x.rebuild;
       return RSP_MISFIT_SNOOP;
@@ -532,27 +577,69 @@ class tracker_model;
     return RSP_UNMATCHED;
   endfunction
 
-  function bit dat_event(int i, int op, int err);
+  // One data beat, judged after the responses of its cycle. It belongs to the requester's write
+  // while write data is due from that agent, else to the snoop answer that its sender owes or has
+  // started. Returns the report reason or -1, and whether the slot keeps its bytes.
+  function int dat_beat(int i, int agent, int op, int beat, bit err_bad, bit be_bad,
+                        bit state_bad, output bit keep, output bit snoop);
     trk_entry x = e[i];
-    bit ok = 0;
+    bit req_side = x.run && x.data && agent == int'(x.req[`CHX_REQ_SRCID]);
+    bit snp_side = !req_side && x.run && !x.rebuild && agent < `CHX_PRES_W &&
+        (x.pend[agent] || x.open[agent]);
+    bit second;
+    bit first_bad;
+    bit repeated;
+    bit op_bad;
+    int reason = -1;
+    keep  = 0;
+    snoop = snp_side;
     if (x.run && x.clear) fail($sformatf("data for entry %0d before its slot was cleared", i));
-    if (op == `CHX_DAT_SNP_RESP_DATA && x.run && x.count > 0 && !x.rebuild) begin
-      x.count--;
-      x.fwded = 1;
-      if (err == `CHX_ERR_OK) x.snp_data = 1;
-      ok = 1;
-    end else if (op != `CHX_DAT_SNP_RESP_DATA && x.run && x.data) begin
-      // any other opcode is a requester beat, malformed unless it is the request's write opcode
-      x.data = 0;
-      if (!write_op_ok(i, op)) err = `CHX_ERR_FAULT;
-      if (op == `CHX_DAT_CB_WR_CANCEL) x.cancel = 1;
-      ok = 1;
+    if (!req_side && !snp_side) return `CHX_PERR_UNMATCHED;
+    second = req_side ? x.req_open : x.open[agent];
+    first_bad = req_side ? x.req_bad : x.open_bad[agent];
+    repeated = second && (req_side ? x.req_beat : int'(x.open_beat[agent])) == beat;
+    if (req_side)
+      op_bad = !write_op_ok(i, op) || (second && !x.req_bad && op != x.req_op);
+    else op_bad = op != `CHX_DAT_SNP_RESP_DATA ||
+        !(x.kind == `CHX_SNP_INVALID || x.kind == `CHX_SNP_CLEAN_INV);
+    if (err_bad) reason = `CHX_PERR_ERR;
+    else if (be_bad) reason = `CHX_PERR_BE;
+    else if (repeated) reason = `CHX_PERR_BEAT;
+    else if (op_bad) reason = `CHX_PERR_OPCODE;
+    else if (snp_side && state_bad) reason = `CHX_PERR_STATE;
+    keep = !err_bad && !be_bad && !repeated && (req_side ?
+        (op == `CHX_DAT_CB_WR_DATA || op == `CHX_DAT_NCB_WR_DATA) : op == `CHX_DAT_SNP_RESP_DATA);
+
+    if (!second) begin
+      if (req_side) begin
+        x.req_open = 1;
+        x.req_beat = beat;
+        x.req_bad  = reason >= 0;
+        x.req_op   = op;
+      end else begin
+        x.pend[agent] = 0;
+        x.open[agent] = 1;
+        x.open_beat[agent] = 1'(beat);
+        x.open_bad[agent] = reason >= 0;
+      end
+      return reason;
     end
-    if (ok && err != `CHX_ERR_OK) begin
+
+    // the second beat ends the transfer
+    first_bad = first_bad || reason >= 0;
+    if (req_side) begin
+      x.req_open = 0;
+      x.data = 0;
+      if (op == `CHX_DAT_CB_WR_CANCEL || first_bad) x.cancel = 1;
+    end else begin
+      x.open[agent] = 0;
+      if (!first_bad) x.snp_data = 1;
+    end
+    if (first_bad) begin
       x.fault = 1;
       x.comp  = 1;
     end
-    return !ok;
+    return reason;
   endfunction
 
   function void cdat_event(int i);
@@ -604,7 +691,9 @@ class tracker_model;
       fail($sformatf("snoop flit of entry %0d names the wrong requester: %h", i, f));
     granted(i, PORT_SNP);
     x.snp2  = 0;
-    x.count = count_ones(x.plan[`CHX_PLAN_SNP2_TGT]);
+    x.pend  = x.plan[`CHX_PLAN_SNP2_TGT];
+    x.kind  = int'(x.plan[`CHX_PLAN_SNP2_OP]);
+    x.bcast = 0;
   endfunction
 
   function void rsp_flit(logic [`CHX_RSP_W-1:0] f);
