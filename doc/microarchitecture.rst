@@ -222,12 +222,10 @@ ReadShared or ReadOnce sets its agent's monitor, ReadUnique, CleanUnique, and Wr
 WriteBack with ``MEMWR`` clear every other agent's monitor on the line, and an exclusive
 CleanUnique or WriteUnique clears its own too. An exclusive store with EXFAIL changes nothing.
 
-A response or data beat with any status other than OK is malformed. Write beats must carry the
-request's own write opcode (CopyBackWrData or CopyBackWrDataCancel for WriteBack,
-NonCopyBackWrData otherwise). The snoop unit passes it on
-with status FAULT, and the tracker ends the transaction with Comp (status FAULT, state I) in place
-of its planned completion, drops any late read and the requester's write, and stops waiting for
-CompAck. Dirty snoop data is still written.
+A matched response or data transfer that is malformed (see `Matching by sender`_ and
+`Reports`_) faults the entry. The tracker then ends the transaction with Comp (status FAULT,
+state I) in place of its planned completion, drops any late read and the requester's write, and
+stops waiting for CompAck. Dirty data from a well-formed snoop answer is still written.
 
 An entry is released when every due item is done, a required write has been accepted into the
 write queue (``ev_wrq``), and CompData has left (``ev_cdat``). The release frees the entry, drops
@@ -236,36 +234,86 @@ its CAM entry, moves its chain successor to the replay vector and raises ``rel_v
 Events
 ------
 
-``ev_rsp_*`` (two lanes) carry SnpResp, SnpRespFwded and CompAck for the tracker named in the
-flit's TxnID. ``ev_dat_*`` fires once per line, on the second beat, with the beat's opcode
-(SnpRespData counts as that snooper's response). ``ev_cdat_*`` fires when the second CompData
+``ev_rsp_*`` (two lanes) carry every ``s_rsp`` flit whose TxnID names a tracker, with its
+opcode, STATE and a status reduced to OK or FAULT. ``ev_cdat_*`` fires when the second CompData
 beat from memory has been sent. ``ev_wrq_*`` fires when AW and both W beats of the entry's write
 have been taken by the port buffers' credits. ``ev_b_*`` fires on every B.
 
-The tracker also takes the raw ``s_rsp`` and ``s_dat`` flits and registers their headers, so
-that in the cycle after arrival it judges each flit against the event it produced, and it
-registers one protocol error report (``ev_proto_err_*``) at the end of that cycle. A flit whose
-TxnID names no tracker produces no event and is reported as UNMATCHED. A response is UNMATCHED
-when no entry took its event and ERR when it was taken with a status other than OK. A first data
-beat is judged on the entry state (a snoop answer or write data still due) and a second beat on
-the pair event. Each beat is reported with the first reason that applies:
+The tracker also registers the headers of the raw ``s_rsp`` and ``s_dat`` flits, so in the cycle
+after arrival it sees each flit's sender (AGENT) beside its event. That is the cycle in which
+every inbound flit is matched, judged and reported. A data beat has no event of its own. The
+snoop unit holds the beat for that cycle and writes it into its slot only if the tracker raises
+``slot_wr_valid``.
+
+Matching by sender
+~~~~~~~~~~~~~~~~~~
+
+Each entry keeps two 8-bit vectors over the clusters for its current snoop phase. ``pend_reg``
+marks the agents that still owe an answer and ``open_reg`` those whose snoop data has started.
+A phase loads ``pend_reg`` with its targets, SNP1 at the decision and SNP2 when that snoop
+leaves, and a phase is over when both vectors are zero. The entry also keeps the snoop's opcode
+(``kind_reg``, from ``d_snp_op`` for SNP1 and from the plan for SNP2) and whether a forwarding
+SNP1 went to more than one cluster (``bcast_reg``), because the answers allowed depend on both.
+
+The two lanes are taken in order, then the data beat, so the second of two answers from one
+agent in a cycle finds the agent no longer pending. A response is taken as a snoop answer only
+from an agent whose ``pend_reg`` bit is set, and as the CompAck only from the requester while the
+CompAck is due. Anything else is UNMATCHED and changes nothing. A response from a pending agent
+or from the requester whose opcode does not fit is consumed as malformed, as the CompAck when the
+requester sends it and otherwise as that agent's answer. SnpRespFwded fits only a forwarding
+snoop, so SnpRespFwded to SnpInvalid, SnpCleanInvalid or SnpCleanInvSet is malformed by opcode.
+
+A data beat belongs to the requester's write while ``DATA_IN`` is due and AGENT is the requester,
+whatever its opcode. Otherwise it belongs to the answer of a cluster that is pending or has an
+open transfer. The rebuild tracker takes no data at all. A beat that belongs to nothing is
+UNMATCHED, is not written and leaves the entry as it was. The first beat of a snoop answer moves
+the agent from ``pend_reg`` to ``open_reg``, so a SnpResp from that agent afterwards is a second
+answer and is UNMATCHED. The second beat closes the transfer. The entry keeps the first beat's
+BEAT and whether it was malformed per open transfer (``open_beat_reg`` and ``open_bad_reg`` per
+cluster, ``req_beat_reg``, ``req_bad_reg`` and ``req_op_reg`` for the write).
+
+The STATE of a taken snoop answer must be one that the cluster rules allow:
+
+==================  ==========================  ======================================
+snoop               SnpResp                     SnpRespFwded
+==================  ==========================  ======================================
+SnpSharedFwd        I, or S on a broadcast      S or O
+SnpUniqueFwd        I                           I
+SnpOnceFwd          I, or S on a broadcast      S, E, O or M
+SnpInvalid,         I                           opcode does not fit
+SnpCleanInvalid,
+SnpCleanInvSet
+==================  ==========================  ======================================
+
+SnpRespData must carry state I and fits only SnpInvalid and SnpCleanInvalid. The STATE of write
+data is not checked.
+
+Reports
+~~~~~~~
+
+Every offending flit is registered as one protocol error report (``ev_proto_err_*``) at the end
+of its judging cycle. A response is reported with the first of UNMATCHED, ERR, OPCODE (consumed
+as malformed) and STATE that applies. A data beat is judged alone, with the first reason that
+applies:
 
 =========  ==========================================================================
 reason     data beat
 =========  ==========================================================================
-UNMATCHED  the entry expects nothing from that source, or the pair was not taken
+UNMATCHED  its TxnID names no tracker, or the entry expects nothing from its sender
 ERR        its ERR is not OK
 BE         BE is not all ones on SnpRespData or CopyBackWrData
 BEAT       a second beat whose BEAT repeats the first one's
-OPCODE     a write opcode other than the request's own, or a second beat whose opcode
-           differs from the first one's
+OPCODE     a write opcode other than the request's own, a second write beat whose opcode
+           differs from the first one's, or anything but SnpRespData in a snoop answer
+           (SnpRespData to a forwarding snoop included)
+STATE      SnpRespData with a state other than I
 =========  ==========================================================================
 
-A pair that is faulted only because of its first beat is reported once, at the first beat. To
-know that, the tracker keeps a first-beat mark and BEAT per slot and source, in the same
-arrival order in which the slots pair beats. With several offending flits in one cycle the
-report takes lane 0, then lane 1, then ``s_dat``, and ``ev_proto_err_more`` is set. STATE is not
-checked yet, and snoop answers are matched by count, not by agent.
+A transfer is faulted when either beat was malformed, so a pair with one bad beat gives one
+report. A malformed matched beat keeps its bytes out of the slot only for ERR, BE and BEAT, and
+only SnpRespData of a snoop answer and CopyBackWrData or NonCopyBackWrData of the write have
+bytes to keep. With several offending flits in one cycle the report takes lane 0, then lane 1,
+then ``s_dat``, and ``ev_proto_err_more`` is set.
 
 Data slots
 ----------
@@ -276,6 +324,13 @@ cycle and there is one clear port, so clearing at release keeps every slot clean
 A slot holds 64 bytes with two masks: bytes written by the requester and bytes written by snoop
 data. Requester bytes win in either arrival order. ``slot_rd_mask`` gives the write strobes: all
 bytes if any snoop data arrived, else the requester's bytes.
+
+An ``s_dat`` beat is registered in the snoop unit in its arrival cycle and written in the next,
+with ``slot_wr_valid`` and ``slot_wr_snoop`` (which mask it goes to) from the tracker. A write of
+the slot to memory is asked for at the earliest one cycle after the last beat was judged, so it
+always reads the bytes of that beat. Two clusters that both answer one snoop with data would
+share the snoop mask. Only one cluster can hold a line dirty, so that never happens with agents
+that follow the rules.
 
 Quarantine table and scrub passes
 ---------------------------------

@@ -306,6 +306,7 @@ module tb_tracker #(
   bit           expect_wr_valid;
   bit           expect_wr_snoop;
   int           made_snp_op;
+  int           last_issued;
   int           chain_tail_last;
   int           rel_order           [              $];
   int           rsp_order           [              $];
@@ -721,6 +722,7 @@ module tb_tracker #(
     p.d_cycle = now + 4;
     p.hit_way = hit_way;
     entry_kind[p.trk] = p.kind;
+    last_issued = p.trk;
     model.allocate(p.trk, p.req, p.cls);
     pipe.push_back(p);
     if (force_kind < 0) requests_left--;
@@ -2077,11 +2079,11 @@ module tb_tracker #(
     int stranger;
     quiet_knobs();
     force_agent = 9;
-    w = model.lowest_free();
     cycle(K_WRITE_UNIQUE, fresh_line());
+    w = last_issued;
     force_agent = 2;
-    r = model.lowest_free();
     cycle(K_READ_MISS, fresh_line());
+    r = last_issued;
     force_agent = -1;
     repeat (4) cycle();
     // a cluster that the write did not snoop, and another I/O agent
@@ -2109,8 +2111,8 @@ module tb_tracker #(
     auto_ack = 0;
     force_agent = 3;
     force_target = 5;
-    b = model.lowest_free();
     cycle(K_READ_FWD, fresh_line());
+    b = last_issued;
     force_agent = -1;
     // ahead of the real answer, which comes at the earliest two cycles after the decision
     schedule(now + 5, EV_RSP, b, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 2, D_NONE, `CHX_ST_I);
@@ -2143,8 +2145,8 @@ module tb_tracker #(
     for (int k = 0; k < 8; k++) begin
       int t;
       repeat (200) if (model.lowest_free() < 0) cycle();
-      t = model.lowest_free();
       cycle(k % 2 ? K_CLEAN_UNIQUE : K_READ_FWD, fresh_line());
+      t = last_issued;
       repeat (4) cycle();
       repeat (100) if (!model.e[t].run) cycle();
       answers += tracker_model::count_ones(model.e[t].pend);
