@@ -330,6 +330,64 @@ deferred_write_read2_ce   The passes of deferred_write_read2,     every line sti
                           read.
 ========================  ======================================  ======================================
 
+Malformed and unmatched flits
+-----------------------------
+
+These tests break the agent rules on purpose. The testbench agents have hooks for it: a cluster
+can give its next snoop answer a chosen STATE and leave out its forward, and an I/O agent can hold
+its write data back or send one write beat with ERR set. A helper of the tests puts any response
+or data beat on a slice's inbound channels and watches the port until it arrives, so the test
+knows the ``s_rsp`` lane of every flit it expects a report for. The test feeds each expected
+protocol error to the register model in arrival order and reads PROTO_LOG, PROTO_ERR_COUNT and
+IRQ_STATUS after every step. Stray flits go out one transfer at a time, several cycles apart, so
+that no two reports fall in one cycle.
+
+The scoreboard matches inbound flits as the interface specification does. A data beat is due
+from a cluster whose snoop answer is due, or from a requester whose write data was announced and
+is not yet complete. A snoop answer is due only from a cluster that was snooped and has not
+answered. Any other flit is counted and dropped. An answer on ``s_rsp`` whose STATE the cluster
+rules do not allow makes the transaction malformed. It must then end with Comp FAULT, and not
+before every other snoop answer and data beat is in, and the bad answerer stays in the model's
+presence vector. A faulted WriteUnique over dirty snoop data must write the whole line. Each byte
+that a good write beat enabled may be old or new, and every other byte must be the dirty value.
+Without dirty data, a WriteUnique that ends on a bad snoop answer may write its enabled bytes or
+nothing.
+
+==============================  ======================================  ==================================
+test                            what it does                            checks
+==============================  ======================================  ==================================
+proto_unmatched_live_beat       A ReadShared miss waiting for its       eight reports with REASON 5, the
+                                memory read gets a SnpRespData beat     read filled in E with memory data
+                                from a cluster that was not snooped, a  and no memory write, the write
+                                NonCopyBackWrData beat from an I/O      ends with Comp OK and only its
+                                agent and a whole CopyBackWrData        own lane written
+                                transfer from its own requester. A
+                                WriteUnique whose data is held back
+                                gets a NonCopyBackWrData pair from
+                                another I/O agent and single beats
+                                from two clusters.
+proto_snoop_answer_wrong_agent  While cluster 0 holds its answer to a   three reports with REASON 5, the
+                                SnpSharedFwd for 150 cycles, cluster 2  read served by cluster 0's forward
+                                and I/O agent 8 answer with its TXNID.  with no home CompData and no
+                                Then a WriteUnique snoops clusters 2    memory read, Comp only after
+                                and 3, cluster 3 answers late and       cluster 3's answer, status OK, the
+                                cluster 2 answers twice.                new lane in memory
+proto_snoop_bad_state           Cluster 4 answers the SnpInvalid of a   REASON 1 for each bad answer,
+                                WriteUnique with SnpResp state S while  Comp FAULT for the WriteUnique
+                                cluster 5 answers late. Cluster 6       after cluster 5's answer and both
+                                answers a SnpSharedFwd with             data beats, its lane old or new,
+                                SnpRespFwded state I and forwards       Comp FAULT for the ReadShared with
+                                nothing.                                no CompData, no other error
+                                                                        completion
+malformed_writeunique_dirty     A WriteUnique over a line that cluster  REASON 2 for the bad beat, Comp
+                                2 holds in M, with a good beat 0 and a  FAULT, one memory write holding
+                                beat 1 with ERR set (write data ahead   the dirty line with the good
+                                of the snoop data), then with a bad     beat's enabled bytes replaced
+                                beat 0 and a good beat 1 (snoop data
+                                first). The bad beat enables bytes
+                                too.
+==============================  ======================================  ==================================
+
 Corner cases
 ------------
 

@@ -88,10 +88,14 @@ package chx_ref_pkg;
     bit [63:0] strobe;
   } chx_write_t;
 
+  // A byte in either may hold data or alt. An optional write may also never come.
   typedef struct {
     chx_data_t data;
     bit [63:0] strobe;
     int        serial;
+    bit [63:0] either;
+    chx_data_t alt;
+    bit        optional;
   } chx_wr_expect_t;
 
   class chx_ref_txn;
@@ -124,6 +128,9 @@ package chx_ref_pkg;
     bit [`CHX_PRES_W-1:0] wait2;
     bit                   fwd_answered;
     bit                   fwded;
+    int                   snp1_op_seen;
+    int                   snp2_op_seen;
+    bit                   snp1_bcast;
     int                   snp_beats[int];
     chx_data_t            snp_data;
     bit [63:0]            snp_mask;
@@ -149,6 +156,7 @@ package chx_ref_pkg;
     bit [1:0]  cancel_mask;
     bit [1:0]  bad_mask;
     bit        malformed;
+    bit        bad_answer;
     chx_data_t slot;
     bit [63:0] req_mask;
     bit        wr_pushed;
@@ -289,6 +297,12 @@ package chx_ref_pkg;
     function void inbound_malformed(string msg);
       if (faults_allowed) count("malformed flits sent by the test");
       else fail("FIELD", msg);
+    endfunction
+
+    // A flit that matches nothing is dropped by the slice
+    function void inbound_unmatched(string msg);
+      if (faults_allowed) count("unmatched flits sent by the test");
+      else fail("UNMATCHED", msg);
     endfunction
 
     function void count(string name);
@@ -732,6 +746,20 @@ package chx_ref_pkg;
         if (t.plan.memwr && t.cancel_mask == 0 && !t.malformed) begin
           w.data   = merge(t.snp_data, t.slot, t.req_mask);
           w.strobe = (t.snp_mask != 0) ? 64'hffff_ffff_ffff_ffff : t.req_mask;
+        end else if (t.malformed && t.eff_op == `CHX_OP_WRITE_UNIQUE && t.plan.memwr && t.req_mask != 0 &&
+                     (t.snp_mask != 0 || t.bad_mask == 0)) begin
+          // A faulted WriteUnique leaves each enabled byte that reached the slot old or new. Over
+          // dirty snoop data the line must be written, and without it the write may not come.
+          if (t.snp_mask != 0) begin
+            w.data   = t.snp_data;
+            w.strobe = 64'hffff_ffff_ffff_ffff;
+            w.either = t.req_mask;
+            w.alt    = merge(t.snp_data, t.slot, t.req_mask);
+          end else begin
+            w.data     = t.slot;
+            w.strobe   = t.req_mask;
+            w.optional = 1;
+          end
         end else if (t.snp_mask != 0) begin
           w.data   = t.snp_data;
           w.strobe = 64'hffff_ffff_ffff_ffff;
@@ -1072,6 +1100,7 @@ package chx_ref_pkg;
         t.plan.snp1_tgt = tgt;
         t.snp1_seen = 1;
         t.wait1 = tgt;
+        t.snp1_op_seen = op;
         trk_map[tk] = t;
         live[t.serial] = t;
         line_owner[line] = t;
@@ -1102,6 +1131,7 @@ package chx_ref_pkg;
         t.plan = new;
         t.snp1_seen = 1;
         t.wait1 = tgt;
+        t.snp1_op_seen = op;
         trk_map[tk] = t;
         live[t.serial] = t;
         return;
@@ -1140,6 +1170,8 @@ package chx_ref_pkg;
         first_output(t, 1);
         t.snp1_seen = 1;
         t.wait1 = tgt;
+        t.snp1_op_seen = op;
+        t.snp1_bcast = $countones(tgt) > 1;
       end else if (t.plan.snp2 && !t.snp2_seen) begin
         if (t.wait1 != 0)
           fail("TWO_PHASE", $sformatf("%s: second snoop before %02h answered", t.name(), t.wait1));
@@ -1148,6 +1180,7 @@ package chx_ref_pkg;
                                          t.name(), op, tgt, t.plan.snp2_op, t.plan.snp2_tgt));
         t.snp2_seen = 1;
         t.wait2 = tgt;
+        t.snp2_op_seen = op;
       end else begin
         fail("UNEXPECTED_SNOOP", $sformatf("%s: extra snoop op %0d tgt %02h", t.name(), op, tgt));
         return;
@@ -1232,6 +1265,9 @@ package chx_ref_pkg;
           fail("UNEXPECTED_FAULT", $sformatf("%s: Comp FAULT, expected%s", t.name(), t.plan.show()));
         if (t.fault_seen || (t.comp_count > 0 && !(t.malformed && t.eff_op == `CHX_OP_WRITE_BACK)))
           fail("DUP_COMPLETION", $sformatf("%s: second completion", t.name()));
+        if (t.malformed && !(t.snoops_done() &&
+                             (!t.plan.data_in || (t.data_mask | t.cancel_mask | t.bad_mask) == 2'b11)))
+          fail("EARLY_COMP", $sformatf("%s: Comp FAULT before every other expected response", t.name()));
         t.fault_seen = 1;
         t.comp_count++;
         try_finish(t);
@@ -1385,7 +1421,8 @@ package chx_ref_pkg;
       if (op == `CHX_RSP_COMP_ACK) begin
         count("CompAck");
         if (t.evict || t.rebuild || agent != t.agent || !t.resolved) begin
-          fail("UNKNOWN_TXN", $sformatf("slice %0d CompAck from agent %0d for tracker %0d", k, agent, trk));
+          if (faults_allowed) inbound_unmatched("");
+          else fail("UNKNOWN_TXN", $sformatf("slice %0d CompAck from agent %0d for tracker %0d", k, agent, trk));
           return;
         end
         if (t.done && t.compack_count == 0 && t.compack_optional) begin
@@ -1406,17 +1443,58 @@ package chx_ref_pkg;
       end
 
       count("snoop responses");
-      snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED);
+      snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED, int'(f[`CHX_RSP_STATE]));
     endfunction
 
-    function void snoop_answer(chx_ref_txn t, int agent, bit fwded);
+    // States the cluster rules allow in an answer on s_rsp
+    static function bit answer_state_ok(int snp_op, bit bcast, bit fwded, int state);
+      case (snp_op)
+        `CHX_SNP_SHARED_FWD:
+          return fwded ? state inside {`CHX_ST_S, `CHX_ST_O} : state == `CHX_ST_I || (bcast && state == `CHX_ST_S);
+        `CHX_SNP_UNIQUE_FWD:
+          return state == `CHX_ST_I;
+        `CHX_SNP_ONCE_FWD:
+          return fwded ? state inside {`CHX_ST_S, `CHX_ST_E, `CHX_ST_O, `CHX_ST_M} :
+                         state == `CHX_ST_I || (bcast && state == `CHX_ST_S);
+        default:
+          return !fwded && state == `CHX_ST_I;
+      endcase
+    endfunction
+
+    // A snooped cluster that answered badly stays in the presence vector
+    function void keep_bad_answerer(chx_ref_txn t, int agent);
+      chx_dir_t e = model.lookup(t.line);
+      if (e.pres[agent]) return;
+      if (e.pres == 0) begin
+        e.state = `CHX_DIR_SHARED;
+        e.owner = agent;
+      end
+      e.pres[agent] = 1'b1;
+      model.store(t.line, e);
+    endfunction
+
+    // An answer from a cluster whose answer is not due matches nothing and is dropped. One that is
+    // due but carries a STATE the rules do not allow is consumed and ends the request with Comp FAULT.
+    function void snoop_answer(chx_ref_txn t, int agent, bit fwded, int state = -1);
       bit [`CHX_PRES_W-1:0] bit_a = `CHX_PRES_W'(1) << agent;
       bit phase2;
       if (t.done || agent >= `CHX_NUM_CLUSTERS || (t.wait1 & bit_a) == 0 && (t.wait2 & bit_a) == 0) begin
-        fail("UNEXPECTED_RSP", $sformatf("%s: snoop answer from agent %0d not due", t.name(), agent));
+        if (faults_allowed) inbound_unmatched("");
+        else fail("UNEXPECTED_RSP", $sformatf("%s: snoop answer from agent %0d not due", t.name(), agent));
         return;
       end
       phase2 = (t.wait1 & bit_a) == 0;
+      if (faults_allowed && state >= 0) begin
+        int snp_op = t.rebuild ? `CHX_SNP_CLEAN_INV_SET : phase2 ? t.snp2_op_seen : t.snp1_op_seen;
+        if (!answer_state_ok(snp_op, t.snp1_bcast && !phase2, fwded, state)) begin
+          count("snoop answers with a bad state");
+          t.bad_answer = 1;
+          if (!t.evict && !t.rebuild) begin
+            t.malformed = 1;
+            keep_bad_answerer(t, agent);
+          end
+        end
+      end
       if (phase2) t.wait2 &= ~bit_a;
       else t.wait1 &= ~bit_a;
       if (line_stale.exists(t.line)) line_stale[t.line] &= ~bit_a;
@@ -1429,7 +1507,7 @@ package chx_ref_pkg;
 
       if (!t.evict && !t.rebuild) begin
         bit fwd_phase = t.plan.snp2 ? phase2 : t.plan.snp1_fwd;
-        if (fwded && !fwd_phase)
+        if (fwded && !fwd_phase && !t.bad_answer)
           fail("FIELD", $sformatf("%s: SnpRespFwded to a snoop that does not forward", t.name()));
         if (fwd_phase) begin
           if (fwded && t.fwded)
@@ -1460,7 +1538,24 @@ package chx_ref_pkg;
       count("malformed requester beats");
       t.malformed = 1;
       t.bad_mask[repeated ? 1 - beat : beat] = 1'b1;
+      // a beat that is wrong only by its opcode still puts its bytes in the slot
+      if (!op_ok && int'(f[`CHX_DAT_ERR]) == `CHX_ERR_OK && !repeated &&
+          !(op inside {`CHX_DAT_CB_WR_DATA, `CHX_DAT_SNP_RESP_DATA} && f[`CHX_DAT_BE] != '1) &&
+          op != `CHX_DAT_CB_WR_CANCEL) begin
+        bit [63:0] be = expand_be(f[`CHX_DAT_BE], beat);
+        t.slot = merge(t.slot, {f[`CHX_DAT_DATA], f[`CHX_DAT_DATA]}, be);
+        t.req_mask |= be;
+      end
       return 1;
+    endfunction
+
+    // A data beat is due from a cluster whose snoop answer is due, or from a requester whose
+    // write data was announced and is not yet complete
+    function bit beat_matches(chx_ref_txn t, int agent);
+      if (t.rebuild) return 0;
+      if (agent < `CHX_NUM_CLUSTERS && ((t.wait1 | t.wait2) & (`CHX_PRES_W'(1) << agent)) != 0) return 1;
+      return !t.evict && t.resolved && agent == t.agent && t.plan.data_in &&
+             (t.data_mask | t.cancel_mask | t.bad_mask) != 2'b11;
     endfunction
 
     function void on_sdat(int k, bit [`CHX_DAT_W-1:0] f);
@@ -1481,6 +1576,11 @@ package chx_ref_pkg;
         return;
       end
       t = trk_map[tk];
+      if (!beat_matches(t, agent)) begin
+        inbound_unmatched($sformatf("%s: s_dat op %0d from agent %0d, which owes it no data", t.name(), op,
+                                    agent));
+        return;
+      end
       if (requester_beat_malformed(t, op, agent, beat, f)) begin
         try_push_write(t);
         try_finish(t);
@@ -1514,7 +1614,7 @@ package chx_ref_pkg;
             fail("ORDER", $sformatf("%s: write data before DBID", t.name()));
           if (((t.data_mask | t.cancel_mask) & (2'b01 << beat)) != 0)
             fail("DUP_COMPLETION", $sformatf("%s: write beat %0d twice", t.name(), beat));
-          if (beat == 1 && (t.data_mask | t.cancel_mask) == 0)
+          if (beat == 1 && (t.data_mask | t.cancel_mask | t.bad_mask) == 0)
             fail("FIELD", $sformatf("%s: write beat 1 first", t.name()));
           if (cancel) t.cancel_mask[beat] = 1'b1;
           else t.data_mask[beat] = 1'b1;
@@ -1618,7 +1718,7 @@ package chx_ref_pkg;
         fail("AXI", $sformatf("slice %0d AR fields for %h", k, v.araddr));
       if (rd_ids.exists(id)) fail("AXI", $sformatf("slice %0d ARID %0d reused while open", k, v.arid));
       rd_ids[id] = 1;
-      if (wr_busy.exists(line) || (wr_expect.exists(line) && wr_expect[line].size() > 0))
+      if (wr_busy.exists(line) || writes_due(line) > 0)
         fail("READ_PASSES_WRITE", $sformatf("slice %0d reads %h with a write to it in flight", k, line));
 
       t = read_owner(k, line);
@@ -1711,6 +1811,21 @@ package chx_ref_pkg;
       end else w_beat[k]++;
     endfunction
 
+    function bit write_fits(chx_wr_expect_t e, chx_write_t w);
+      if (e.strobe != w.strobe) return 0;
+      for (int i = 0; i < 64; i++)
+        if (e.strobe[i] && w.data[i*8+:8] != e.data[i*8+:8] && !(e.either[i] && w.data[i*8+:8] == e.alt[i*8+:8]))
+          return 0;
+      return 1;
+    endfunction
+
+    // Writes still owed to memory for a line, optional ones left out
+    function int writes_due(chx_line_t line);
+      int n = 0;
+      if (wr_expect.exists(line)) foreach (wr_expect[line][i]) if (!wr_expect[line][i].optional) n++;
+      return n;
+    endfunction
+
     function void pair_writes(int k);
       while (aw_q[k].size() > 0 && w_q[k].size() > 0) begin
         chx_aw_t a = aw_q[k].pop_front();
@@ -1720,6 +1835,9 @@ package chx_ref_pkg;
         if (wr_out.exists(id)) fail("AXI", $sformatf("slice %0d AWID %0d reused while open", k, a.awid));
         if (wr_busy.exists(a.line) && wr_busy[a.line] > 0)
           fail("WRITE_ORDER", $sformatf("slice %0d second write to %h before the first B", k, a.line));
+        while (wr_expect.exists(a.line) && wr_expect[a.line].size() > 0 && wr_expect[a.line][0].optional &&
+               !write_fits(wr_expect[a.line][0], w))
+          void'(wr_expect[a.line].pop_front());
         if (!wr_expect.exists(a.line) || wr_expect[a.line].size() == 0)
           fail("UNEXPECTED_WRITE", $sformatf("slice %0d memory write to %h that no flow asked for", k, a.line));
         else begin
@@ -1727,8 +1845,11 @@ package chx_ref_pkg;
           if (e.strobe != w.strobe)
             fail("WRITE_DATA", $sformatf("slice %0d write %h strobes %h, expected %h", k, a.line, w.strobe,
                                          e.strobe));
-          else if (!same_bytes(e.data, w.data, e.strobe))
+          else if (!write_fits(e, w))
             fail("WRITE_DATA", $sformatf("slice %0d write %h data differs from the merged line", k, a.line));
+          // the bytes a faulted write could leave old or new are now known
+          if (e.optional) gold_write(a.line, w.data, w.strobe);
+          else if (e.either != 0) gold_write(a.line, w.data, e.either);
         end
         wr_out[id] = w;
         if (!wr_busy.exists(a.line)) wr_busy[a.line] = 0;
@@ -1878,7 +1999,7 @@ package chx_ref_pkg;
     // writes due or without their B
     virtual function int open_items();
       int n = live.size() + rebuild_run.size() + wr_out.size() + rd_ids.size();
-      foreach (wr_expect[line]) n += wr_expect[line].size();
+      foreach (wr_expect[line]) n += writes_due(line);
       return n;
     endfunction
 
@@ -1891,8 +2012,8 @@ package chx_ref_pkg;
         if (is_fenced(live[n].slice)) count("open when the slice was fenced");
         else fail("LOST", $sformatf("%s never completed", live[n].name()));
       foreach (wr_expect[line])
-        if (wr_expect[line].size() > 0 && !is_fenced(int'(line[`CHX_LINE_SLICE])))
-          fail("LOST_WRITE", $sformatf("line %h: %0d memory writes never issued", line, wr_expect[line].size()));
+        if (writes_due(line) > 0 && !is_fenced(int'(line[`CHX_LINE_SLICE])))
+          fail("LOST_WRITE", $sformatf("line %h: %0d memory writes never issued", line, writes_due(line)));
       foreach (wr_out[id]) if (!is_fenced(id >> 8)) fail("LOST", $sformatf("AXI write %0h has no B", id));
       foreach (rd_ids[id]) if (!is_fenced(id >> 8)) fail("LOST", $sformatf("AXI read %0h has no last R", id));
       foreach (aw_q[k]) if (aw_q[k].size() > 0 && !is_fenced(k)) fail("AXI", $sformatf("slice %0d AW without W", k));

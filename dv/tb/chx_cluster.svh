@@ -25,6 +25,8 @@ class chx_cluster extends chx_agent;
   snp_flit_t   held_set[$];
   bit          hold_wb_data;   // keep WriteBack data until released
   wb_send_t    held_wb[$];
+  int          answer_state = -1;  // STATE of the next snoop answer on s_rsp, whatever the rules say
+  bit          answer_no_forward;  // the next forwarding answer sends no CompData
 
   function new(int id, chx_cfg cfg, chx_fabric fab, chx_check chk);
     super.new(id, cfg, fab, chk);
@@ -41,6 +43,8 @@ class chx_cluster extends chx_agent;
     hold_snoops = 0;
     hold_set_snoops = 0;
     hold_wb_data = 0;
+    answer_state = -1;
+    answer_no_forward = 0;
   endfunction
 
   function int state_of(line_t line);
@@ -321,13 +325,14 @@ class chx_cluster extends chx_agent;
       dat_flit_t fwd = '{opcode: `CHX_DAT_COMP_DATA, agent: s.fwdid, txnid: s.fwdtxnid, dbid: s.txnid,
                          state: 3'(fwd_state), default: 0};
       if (s.fwdid >= 12) chx_log::error($sformatf("agent %0d forward to agent %0d", id, s.fwdid));
+      else if (answer_no_forward) answer_no_forward = 0;
       else begin
         dat_split(fwd, data, '1, beats);
         fab.forward_dat(s.fwdid, beats);
       end
       r.opcode = `CHX_RSP_SNP_RESP_FWDED;
       r.state  = 3'(new_st);
-      fab.send_rsp(slice, r);
+      send_answer(slice, r);
     end else if (dirty && new_st == `CHX_ST_I) begin
       head.opcode = `CHX_DAT_SNP_RESP_DATA;
       head.state  = `CHX_ST_I;
@@ -335,11 +340,19 @@ class chx_cluster extends chx_agent;
       fab.send_dat(slice, beats);
     end else begin
       r.state = st == `CHX_ST_I ? `CHX_ST_I : 3'(new_st);
-      fab.send_rsp(slice, r);
+      send_answer(slice, r);
     end
 
     if (in_wbb) wbb[line].state = new_st;
     else if (new_st != st) set_state(line, new_st);
+  endfunction
+
+  function void send_answer(int slice, rsp_flit_t r);
+    if (answer_state >= 0) begin
+      r.state = 3'(answer_state);
+      answer_state = -1;
+    end
+    fab.send_rsp(slice, r);
   endfunction
 
   // A line of the set named by SnpCleanInvSet, whatever its tag

@@ -5,6 +5,9 @@ class chx_io_agent extends chx_agent;
   chx_txn          order_q[$];    // ordered writes in issue order
   chx_txn          wait_dbid[$];  // ordered writes not yet sent
   bit              malform_next;  // next write sends an illegal opcode on its second beat
+  int              err_beat = -1; // next write sends this beat with ERR FAULT
+  bit              hold_data;     // keep write data until released
+  wb_send_t        held_data[$];
 
   function new(int id, chx_cfg cfg, chx_fabric fab, chx_check chk);
     super.new(id, cfg, fab, chk);
@@ -15,6 +18,9 @@ class chx_io_agent extends chx_agent;
     super.reset();
     order_q.delete();
     wait_dbid.delete();
+    held_data.delete();
+    hold_data = 0;
+    err_beat = -1;
   endfunction
 
   function chx_txn read_once(line_t line);
@@ -139,7 +145,12 @@ class chx_io_agent extends chx_agent;
       beats[1].opcode = `CHX_DAT_COMP_DATA;
       malform_next = 0;
     end
-    fab.send_dat(t.slice, beats);
+    if (err_beat >= 0) begin
+      beats[err_beat].err = `CHX_ERR_FAULT;
+      err_beat = -1;
+    end
+    if (hold_data) held_data.push_back('{slice: t.slice, beats: beats});
+    else fab.send_dat(t.slice, beats);
     t.data_sent = 1;
   endfunction
 
@@ -188,6 +199,10 @@ class chx_io_agent extends chx_agent;
 
   virtual function void tick();
     tick_common();
+    while (!hold_data && held_data.size() > 0) begin
+      wb_send_t w = held_data.pop_front();
+      fab.send_dat(w.slice, w.beats);
+    end
     // release ordered writes held for the previous DBIDResp
     while (wait_dbid.size() > 0 && !ordered_blocked(wait_dbid[0])) begin
       chx_txn t = wait_dbid.pop_front();

@@ -183,6 +183,10 @@ class chx_tests;
       "error_wrong_slice":          t_error_wrong_slice();
       "error_slverr":               t_error_slverr();
       "malformed_beat":             t_malformed_beat();
+      "proto_unmatched_live_beat":  t_proto_unmatched_live_beat();
+      "proto_snoop_answer_wrong_agent": t_proto_snoop_answer_wrong_agent();
+      "proto_snoop_bad_state":      t_proto_snoop_bad_state();
+      "malformed_writeunique_dirty": t_malformed_writeunique_dirty();
       "chain_link_end":             t_chain_link_end();
       "litmus_mp_two_phase":        t_litmus_mp_two_phase();
       "wb_then_wu_ooo":             t_wb_then_wu_ooo();
@@ -232,4 +236,5 @@ class chx_tests;
   `include "chx_tests_regs.svh"
   `include "chx_tests_excl.svh"
   `include "chx_tests_ecc.svh"
+  `include "chx_tests_proto.svh"
 endclass

@@ -25,6 +25,30 @@ not fail them. In the last full run these reports were seen and are not yet expl
   DATA_PATH and SNP_TARGET reports on slices that were fenced and reset earlier in the same test,
   most likely because the model keeps memory and cache state across a reset that dropped writes.
 
+Protocol-error tests. These follow the interface specification, Malformed flits, which the RTL
+does not yet implement for flits that name a live tracker:
+
+- proto_unmatched_live_beat seed 1, slice 1, line 0x50a5. Agent 9 sends a NonCopyBackWrData
+  pair (lane 1 set to 0xdead000000000001) to the DBID of agent 8's WriteUnique, whose own data is
+  held back. Expected: both beats dropped and reported unmatched (REASON 5), Comp only after
+  agent 8's beats, only agent 8's lane written. Seen: the beats are taken as the write data, Comp
+  OK in cycle 1437 before agent 8 sent anything, memory gets agent 9's lane 1 and not agent 8's
+  lane 0, and agent 8's own beats are then reported unmatched (PROTO_LOG 0x00052283, expected
+  0x00051253). The first part, four stray beats to a ReadShared waiting for memory, passes.
+- proto_snoop_answer_wrong_agent seed 1, slice 2, line 0x50aa. Cluster 2, which was not snooped,
+  sends SnpResp I with the TXNID of the SnpSharedFwd held by cluster 0. Expected: dropped with
+  REASON 5, the read waits for cluster 0's forward. Seen: taken as the answer, an AR in cycle 1215
+  and CompData from the home in 1341 while cluster 0 still holds E (SWMR), and PROTO_ERR_COUNT 1
+  instead of 2. Second part, line 0x50ae: cluster 2's second SnpResp to a WriteUnique's
+  SnpInvalid is taken as cluster 3's answer, so Comp goes out in cycle 1597 before cluster 3
+  answers and memory is written while cluster 3 holds S.
+- proto_snoop_bad_state seed 1, slice 3, line 0x50b3. Cluster 4 answers SnpInvalid with SnpResp
+  state S. Expected: REASON 1 in PROTO_LOG (0x00010041) and Comp FAULT once cluster 5 has
+  answered. Seen: Comp OK in cycle 1313 and no protocol error. Line 0x50b7: cluster 6 answers
+  SnpSharedFwd with SnpRespFwded state I and forwards nothing (bad answer at the port in cycle
+  1791). Expected: REASON 1 and Comp FAULT to cluster 7. Seen: no report and no completion, and
+  the ReadShared never ends (watchdog in cycle 4791).
+
 ## Stage I issue slots
 
 The bound monitor `chx_ingress_idle_mon` (in `dv/sva/`) charges every cycle of the main core's
