@@ -1310,6 +1310,12 @@ Nothing new reaches memory, and the AXI rules hold throughout.
 
 The memory model must still answer every AR and AW it accepted within its response bound.
 
+A write burst cut by the fence can leave its line torn, with beat 0 written and beat 1 not, or a
+line with some writes of the last cycles before ``c`` applied and others not. Every write that can
+be cut this way belongs to a request that ends with an error completion, and each byte that such a
+request enabled holds either the value before it or the value it wrote. Bytes that no such
+request enabled keep their values.
+
 A port buffer checks an entry in the cycle it would present it, and presents it only if the
 check passes. An entry that fails its parity check never raises a valid, and a buffer whose
 pointer copies disagree presents nothing new at all, in cycle ``c`` or later. This includes the
