@@ -1310,11 +1310,12 @@ Nothing new reaches memory, and the AXI rules hold throughout.
 
 The memory model must still answer every AR and AW it accepted within its response bound.
 
-A write burst cut by the fence can leave its line torn, with beat 0 written and beat 1 not, or a
-line with some writes of the last cycles before ``c`` applied and others not. Every write that can
-be cut this way belongs to a request that ends with an error completion, and each byte that such a
-request enabled holds either the value before it or the value it wrote. Bytes that no such
-request enabled keep their values.
+A write burst cut by the fence can leave its line torn, with beat 0 written and beat 1 not, and
+of the writes still in the slice at cycle ``c`` some reach memory and others don't. So after a
+fence, each byte that a write in flight at cycle ``c`` enabled holds either its value before that
+write or a value one of those writes carried, and every other byte keeps its value. This includes
+copy-backs whose CompDBIDResp was already sent, because a slice that is fenced is reset before it
+is used again, and the reset empties the agents' caches too.
 
 A port buffer checks an entry in the cycle it would present it, and presents it only if the
 check passes. An entry that fails its parity check never raises a valid, and a buffer whose
