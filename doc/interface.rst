@@ -629,9 +629,18 @@ a well-formed transfer. Neither its bytes nor the requester's bytes are written,
 transaction ends with Comp, status FAULT, once every other expected response is in. Dirty data
 from a well-formed snoop answer in the same data slot is still written to memory, so no data is
 lost. A read requester discards any CompData of a transaction that ends with Comp FAULT,
-including forwarded data that arrives after it. A snooped agent that answered badly stays in the
-presence vector. A malformed CompAck is taken as the CompAck and no further completion is sent,
-because the requester already has its final response.
+including forwarded data that arrives after it. A malformed CompAck is taken as the CompAck and no
+further completion is sent, because the requester already has its final response.
+
+SnpRespFwded is the one answer that does not lead to Comp FAULT. The home takes it as the agent's
+word that it has sent CompData to the requester, and that CompData is the requester's final
+response. A SnpRespFwded with a STATE the table does not allow, or with ERR not OK, is therefore
+reported and otherwise handled like a well-formed one. An agent that sends SnpRespFwded without
+forwarding leaves its requester waiting, which the home cannot detect.
+
+The snoop-filter entry is the one that the request's decision wrote, before any answer arrived,
+and a malformed answer changes no entry. After a malformed answer to SnpInvalid for a WriteUnique,
+for example, the line is listed for no agent.
 
 When a WriteUnique hits a dirty line and its write data is malformed, the requester's bytes that
 reached the data slot are written over the dirty line with it. Only a beat with a bad ERR, BE or
