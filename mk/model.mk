@@ -4,23 +4,37 @@ MODEL_BUILD   := $(BUILD)/model
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 
-.PHONY: test-ecc model-protocol model-pipeline
+.PHONY: test-ecc model-protocol model-rebuild model-cluster-excl model-pipeline model-rebuild-hang
 
 TEST_TARGETS  += test-ecc
-MODEL_TARGETS += model-protocol model-pipeline
+MODEL_TARGETS += model-protocol model-rebuild model-cluster-excl model-pipeline
 
 test-ecc:
 	python3 dv/ecc/check_hsiao.py rtl/chx_hsiao.vh
 
+# The message model takes its run from constants that the target rewrites in
+# a copy, given as NAME=VALUE. A constant missing from the model fails the
+# target instead of running the default.
+define model_copy
+	@mkdir -p $(MODEL_BUILD)
+	@cp dv/model/chx_protocol.m $(MODEL_BUILD)/$(1).m
+	@for setting in $(2); do \
+	  name=$${setting%%=*}; value=$${setting#*=}; \
+	  grep -q "^  $$name: " $(MODEL_BUILD)/$(1).m || { echo "$$name not found in the model"; exit 1; }; \
+	  sed -i "s/^  $$name: .*;/  $$name: $$value;/" $(MODEL_BUILD)/$(1).m; \
+	done
+
+endef
+
 # A verifier run passes only on its own completion lines, so a crash or
 # time-out fails the target as well as a reported error. Scalarset schedules
-# are off because tracing them permutes all ten network slots per state.
+# are off because tracing them permutes all the network slots per state.
 define run_model
 	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
 	@command -v gcc >/dev/null || { echo "gcc not found"; exit 1; }
 	@mkdir -p $(MODEL_BUILD)
 	rumur --threads $(MODEL_THREADS) --colour off --scalarset-schedules off --pack-state off \
-	  --output $(MODEL_BUILD)/$(1).c dv/model/$(1).m
+	  --output $(MODEL_BUILD)/$(1).c $(2)
 	gcc -O2 -mcx16 -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
 	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; status=$$?; \
 	  grep -v "explored in" $(MODEL_BUILD)/$(1).log; exit $$status
@@ -29,7 +43,33 @@ define run_model
 endef
 
 model-protocol:
-	$(call run_model,chx_protocol)
+	$(call model_copy,chx_protocol,RUN=0)
+	$(call run_model,chx_protocol,$(MODEL_BUILD)/chx_protocol.m)
+
+model-rebuild:
+	$(call model_copy,chx_protocol_rebuild,RUN=1)
+	$(call run_model,chx_protocol_rebuild,$(MODEL_BUILD)/chx_protocol_rebuild.m)
+
+model-cluster-excl:
+	$(call model_copy,chx_protocol_excl,RUN=2)
+	$(call run_model,chx_protocol_excl,$(MODEL_BUILD)/chx_protocol_excl.m)
 
 model-pipeline:
-	$(call run_model,chx_pipeline)
+	$(call run_model,chx_pipeline,dv/model/chx_pipeline.m)
+
+# Without the credit reserve the rebuild run must end in the deadlock of a
+# full request buffer. These runs are not part of make model.
+define run_hang
+	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
+	rumur --colour off --pack-state off --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
+	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; \
+	  test $$? -ne 124 || { echo "time-out"; exit 1; }
+	@grep -q "^	deadlock" $(MODEL_BUILD)/$(1).log || { echo "no deadlock found"; exit 1; }
+	@grep "^Rule" $(MODEL_BUILD)/$(1).log
+	@grep "states, .* rules fired" $(MODEL_BUILD)/$(1).log
+endef
+
+model-rebuild-hang:
+	$(call model_copy,chx_protocol_hang,RUN=1 GENERAL_CREDITS=1 COPYBACK_CREDITS=1)
+	$(call run_hang,chx_protocol_hang)

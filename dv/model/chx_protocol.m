@@ -1,40 +1,81 @@
 -- Chuxiong-HN requester protocol at message level, one slice
 --
--- Three clusters and one I/O agent share two lines that fall in the one
+-- Clusters and one I/O agent share two lines that fall in the one
 -- snoop-filter set, which has a single way, so every allocation of the other
--- line evicts. The third cluster only reads and evicts line 0. The slice has
--- two request trackers (one kept for copy-backs) and one eviction tracker. A
--- home pass is atomic here, the pipeline timing is in the pipeline model.
--- Agents send requests in bursts of BURST, and the next burst starts only
--- when the slice is quiet, which bounds the states.
+-- line evicts. The last cluster only reads and evicts line 0. The slice has
+-- two request trackers (one kept for copy-backs), one eviction tracker, a
+-- request buffer of REQ_BUF entries whose credits the fabric holds, and at
+-- most RETRY_BOUND retries out per class. A refused first send gets RetryAck
+-- while its class may have another retry out and is held in the buffer
+-- otherwise. A home pass is atomic here, the pipeline timing is in the
+-- pipeline model. Agents send requests in bursts of BURST, and the next
+-- burst starts only when the slice is quiet, which bounds the states.
 --
--- Each agent has an exclusive monitor. Exclusive pairs run on line 0 only:
--- there every ReadOnce of the I/O agent is exclusive, and its next unordered
--- WriteUnique is the exclusive store. With CL_EXCL, every ReadShared of
--- cluster 0 on line 0 is exclusive too, and its next CleanUnique is the
--- store; that run does not finish within five minutes. A ghost flag per agent says
--- whether the value its exclusive read returned is still the latest, and a
--- passing exclusive store asserts it.
+-- RUN picks one of three runs, each small enough to finish within five
+-- minutes:
+--   0  three clusters, ordered writes, and exclusive pairs of the I/O agent
+--      on line 0 (every ReadOnce there is exclusive, and its next unordered
+--      WriteUnique is the store)
+--   1  the set rebuild, with two clusters, no ReadUnique and I/O reads
+--      only. An uncorrectable tag may clear the way once per burst, after
+--      at most ERROR_WINDOW of its requests, and the agents may then send
+--      REBUILD_BURST more, less those sent before the error. General
+--      requests park, SnpCleanInvSet goes out once the set is quiet, and
+--      each cluster answers after its copy-backs of the set, including the
+--      one for a line whose CleanUnique is parked.
+--   2  exclusive pairs of cluster 0 on line 0 (every ReadShared there is
+--      exclusive, and its next CleanUnique is the store), without ordered
+--      writes and without the I/O agent's pairs
+-- A ghost flag per agent says whether the value its exclusive read returned
+-- is still the latest, and a passing exclusive store asserts it.
+--
+-- The fabric sends a general first send only while it holds GENERAL_CREDITS
+-- request credits, a copy-back first send only with COPYBACK_CREDITS, and a
+-- resend with any credit, so one buffer entry is left to resends and one
+-- more to copy-backs. With both at 1, run 1 deadlocks because held general
+-- requests fill the buffer and the copy-backs that the rebuild waits for
+-- cannot be sent.
 --
 -- Left out: exclusives on line 1 and from cluster 1, ordered exclusive
--- writes, partial writes (every
--- WriteUnique is a full line), uncorrectable tag errors with quarantine and
--- the set rebuild with SnpCleanInvSet, error completions and the safe state,
--- repeated stores by a holder already in M, credits on the links (the
--- network is an unordered bag of flits), and AXI beyond one outstanding
--- write per line.
+-- writes, partial writes (every WriteUnique is a full line), requests served
+-- as quarantined before their rebuild starts (the error and the start are
+-- one step), a second quarantined set, error completions and the safe
+-- state, repeated stores by a holder already in M, credits on channels
+-- other than s_req (the network is an unordered bag of flits), the order of
+-- one agent's requests in the buffer, and AXI beyond one outstanding write
+-- per line.
 
 const
-  NCL: 3;
+  -- 0 the full message model, 1 the set rebuild, 2 exclusive pairs of clusters
+  RUN: 0;
+  -- request credits the fabric must hold to send a general or a copy-back
+  -- first send, a resend needs one. 1 and 1 turn the reserve off.
+  GENERAL_CREDITS: 3;
+  COPYBACK_CREDITS: 2;
+
+  REBUILD: RUN = 1;
+  CL_EXCL: RUN = 2;
+  IO_EXCL: RUN = 0;
+  ORDERED: RUN = 0;
+  IO_WRITES: RUN != 1;
+  -- ReadUnique of the clusters, which run 1 sees only as a CleanUnique
+  -- served as ReadUnique
+  READ_UNIQUE: RUN != 1;
+  NCL: (RUN = 1) ? 2 : 3;
   IO: NCL;
   NL: 2;
   NTRK: 2;
   EVT: NTRK;
   RSV_CPB: 1;
+  -- retries out per class
+  RETRY_BOUND: 1;
+  REQ_BUF: 3;
   BURST: 2;
-  NMSG: 10;
-  -- exclusive pairs of cluster 0 as well as of the I/O agent
-  CL_EXCL: false;
+  -- first sends that an uncorrectable tag adds to the burst
+  REBUILD_BURST: 2;
+  -- first sends of a burst that may go before the tag error
+  ERROR_WINDOW: 1;
+  NMSG: (RUN = 1) ? 12 : 10;
 
 type
   Cl: 0..NCL-1;
@@ -49,11 +90,13 @@ type
   Op: enum {RS, RU, CU, RO, WB, EV, WU, BINV};
   Cst: enum {CI, CS, CO, CE, CM};
   DirSt: enum {DINV, DSHARED, DOWNED, DUNIQUE};
-  TrkSt: enum {T_FREE, T_RUN, T_CHAIN, T_REPLAY, T_WAITWR};
+  TrkSt: enum {T_FREE, T_RUN, T_CHAIN, T_REPLAY, T_WAITWR, T_PARK};
+  RbSt: enum {RB_IDLE, RB_QUIET, RB_ANSWERS};
 
   Flit: enum {
     REQ,
     SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE_FWD, SNP_INVALID, SNP_CLEAN_INVALID,
+    SNP_CLEAN_INV_SET,
     SNP_RESP, SNP_RESP_FWDED, COMP_ACK,
     SNP_RESP_DATA, CB_WR_DATA, CB_WR_CANCEL, NCB_WR_DATA,
     COMP, DBID_RESP, COMP_DBID_RESP, RETRY_ACK, PCRD_GRANT, COMP_DATA
@@ -142,13 +185,22 @@ var
   sf: Dir;
   trk: array [Tk] of Trk;
   owt: array [Ln] of Owt;
-  budget: 0..BURST;
+  budget: 0..BURST+REBUILD_BURST;
+  rebuilt: boolean;
   mem_fresh: array [Ln] of boolean;
   net: array [Slot] of Msg;
   mon_valid: array [Ag] of boolean;
   mon_line: array [Ag] of Ln;
   xline: array [Ag] of Ln;
   xfresh: array [Ag] of boolean;
+  -- requests in the shared buffer, so the fabric holds REQ_BUF minus this
+  buffered: 0..REQ_BUF;
+  rebuild: RbSt;
+  answer_due: array [Cl] of boolean;
+  set_snooped: array [Cl] of boolean;
+  -- the Evict or WriteBack that SnpCleanInvSet asks for while the cluster's
+  -- own CleanUnique of the line is outstanding
+  set_cpb: array [Cl] of array [Ln] of Pend;
 
 -- Network
 
@@ -172,7 +224,20 @@ begin
   if !allow then m.cls := c; end;
   if o = WU then m.ordered := ordered; end;
   if excl then m.excl := true; end;
+  buffered := buffered + 1;
   Send(m);
+end;
+
+-- The fabric holds the request credits of every agent
+function CanSend(c: Cls; first: boolean): boolean;
+begin
+  if !first then
+    return buffered < REQ_BUF;
+  elsif c = GEN then
+    return REQ_BUF - buffered >= GENERAL_CREDITS;
+  else
+    return REQ_BUF - buffered >= COPYBACK_CREDITS;
+  end;
 end;
 
 procedure SendReq(a: Ag; l: Ln; o: Op; allow: boolean; c: Cls; ordered: boolean);
@@ -255,6 +320,7 @@ begin
   for c: Cl do
     if cache[c][l] != CI then cfresh[c][l] := false; end;
     if !isundefined(pend[c][l].wb_fresh) then pend[c][l].wb_fresh := false; end;
+    if !isundefined(set_cpb[c][l].wb_fresh) then set_cpb[c][l].wb_fresh := false; end;
   end;
   for t: Tk do
     if trk[t].st != T_FREE & trk[t].line = l then
@@ -340,12 +406,45 @@ begin
   return n;
 end;
 
-function Available(c: Cls): boolean;
+function Owed(c: Cls): 0..(NCL+1)*NL;
+var n: 0..(NCL+1)*NL;
+begin
+  n := 0;
+  for a: Ag do n := n + owed[a][c]; end;
+  return n;
+end;
+
+function RetriesOut(c: Cls): 0..(NCL+1)*NL+NTRK;
+begin
+  return Owed(c) + reserved[c];
+end;
+
+function Unpromised(): 0..NTRK;
+begin
+  return FreeTrackers() - reserved[GEN] - reserved[CPB];
+end;
+
+function Least(x: 0..(NCL+1)*NL*2; y: 0..(NCL+1)*NL*2): 0..(NCL+1)*NL*2;
+begin
+  if x < y then return x; else return y; end;
+end;
+
+-- a first send leaves trackers for the retries owed
+function Admit(c: Cls): boolean;
 begin
   if c = GEN then
-    return FreeTrackers() - reserved[GEN] - reserved[CPB] > RSV_CPB;
+    return Unpromised() > RSV_CPB + Least(RETRY_BOUND, Owed(GEN) + Owed(CPB));
   else
-    return FreeTrackers() - reserved[GEN] - reserved[CPB] > 0;
+    return Unpromised() > Least(RETRY_BOUND, Owed(CPB));
+  end;
+end;
+
+function GrantRoom(c: Cls): boolean;
+begin
+  if c = GEN then
+    return Unpromised() > RSV_CPB;
+  else
+    return Unpromised() > 0;
   end;
 end;
 
@@ -370,6 +469,20 @@ begin
   end;
   undefine trk[t];
   trk[t].st := T_FREE;
+end;
+
+-- A parked pass gives up its line, so a waiter behind it replays
+procedure Park(t: Tk);
+begin
+  for u: Tk do
+    if trk[u].st = T_CHAIN & trk[u].behind = t then
+      trk[u].st := T_REPLAY;
+      undefine trk[u].behind;
+    end;
+  end;
+  trk[t].st := T_PARK;
+  trk[t].in_cam := false;
+  trk[t].way := false;
 end;
 
 -- Memory writes and completions once every snoop response and data beat is in
@@ -522,6 +635,12 @@ begin
     return;
   end;
 
+  -- general requests of the set under rebuild wait for its end
+  if rebuild != RB_IDLE & o != WB & o != EV then
+    Park(t);
+    return;
+  end;
+
   -- a failed exclusive store changes nothing
   if trk[t].excl & (o = CU | o = WU) then
     trk[t].exfail := !MonitorHolds(a, l) | (o = CU & !Present(a, l));
@@ -619,7 +738,8 @@ begin
     end;
 
   case WB:
-    trk[t].write_mem := Present(a, l);
+    -- a quarantined set counts the requester as present
+    trk[t].write_mem := Present(a, l) | rebuild != RB_IDLE;
     if Present(a, l) then RemoveHolder(a); end;
     SendRsp(COMP_DBID_RESP, a, l, t, CI);
     trk[t].data_due := true;
@@ -663,8 +783,10 @@ var c: Cls; t: Tk; found: boolean;
 begin
   if m.op = WB | m.op = EV then c := CPB; else c := GEN; end;
 
+  buffered := buffered - 1;
   if m.allow then
-    if !Available(c) then
+    if !Admit(c) then
+      assert RetriesOut(c) < RETRY_BOUND "held request taken from the buffer";
       SendCredit(RETRY_ACK, m.agent, m.line, c);
       owed[m.agent][c] := owed[m.agent][c] + 1;
       return;
@@ -695,11 +817,39 @@ begin
   Pass(t);
 end;
 
+-- Set rebuild
+
+-- every tracker of the set is a copy-back, a parked request or free
+function SetQuiet(): boolean;
+begin
+  return forall t: Tk do
+    trk[t].st = T_FREE | trk[t].st = T_PARK | trk[t].op = WB | trk[t].op = EV
+  end;
+end;
+
+procedure SetAnswer(c: Cl);
+begin
+  assert rebuild = RB_ANSWERS & answer_due[c] "unexpected answer to SnpCleanInvSet";
+  answer_due[c] := false;
+  if exists d: Cl do answer_due[d] end then return; end;
+
+  -- the scrub pass that empties the set
+  assert forall d: Cl do forall l: Ln do cache[d][l] = CI end end
+    "a cluster keeps a line of the rebuilt set";
+  undefine sf;
+  sf.st := DINV;
+  rebuild := RB_IDLE;
+  for t: Tk do
+    if trk[t].st = T_PARK then trk[t].st := T_REPLAY; end;
+  end;
+end;
+
 -- Flits that reach the home
 procedure HomeReceive(m: Msg);
 var t: Tk;
 begin
   if m.flit = REQ then Accept(m); return; end;
+  if m.flit = SNP_RESP & isundefined(m.trk) then SetAnswer(m.agent); return; end;
 
   t := m.trk;
   assert trk[t].st != T_FREE "flit for a free tracker";
@@ -749,6 +899,7 @@ procedure ClusterSnoop(m: Msg);
 var c: Cl; l: Ln; s: Cst; dirty: boolean; fresh: boolean; in_wb: boolean;
 begin
   c := m.agent; l := m.line; s := cache[c][l];
+  assert isundefined(set_cpb[c][l].op) "snoop during a set copy-back";
   in_wb := !isundefined(pend[c][l].op) & pend[c][l].op = WB & !pend[c][l].wb_cancel;
   if in_wb then
     assert s = CI "write-back buffer and cache both hold the line";
@@ -819,13 +970,24 @@ var a: Ag; l: Ln; p: Pend; c: Cls;
 begin
   a := m.agent;
   switch m.flit
+  case SNP_CLEAN_INV_SET:
+    assert a != IO & !set_snooped[a] "unexpected SnpCleanInvSet";
+    set_snooped[a] := true;
+    return;
+
   case SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE_FWD, SNP_INVALID, SNP_CLEAN_INVALID:
     assert a != IO "snoop to the I/O agent";
     ClusterSnoop(m);
     return;
 
   case RETRY_ACK:
-    l := m.line; p := pend[a][l];
+    l := m.line;
+    if a != IO & m.cls = CPB & !isundefined(set_cpb[a][l].op) then
+      assert !set_cpb[a][l].retried "unexpected RetryAck";
+      set_cpb[a][l].retried := true;
+      return;
+    end;
+    p := pend[a][l];
     assert !isundefined(p.op) & !p.retried "unexpected RetryAck";
     if p.op = WB | p.op = EV then c := CPB; else c := GEN; end;
     assert c = m.cls "RetryAck of another class";
@@ -833,14 +995,37 @@ begin
     return;
 
   case PCRD_GRANT:
-    assert exists k: Ln do !isundefined(pend[a][k].op) &
-      ((pend[a][k].op = WB | pend[a][k].op = EV) = (m.cls = CPB)) end "PCrdGrant with no request of its class";
+    assert exists k: Ln do
+      (!isundefined(pend[a][k].op) & ((pend[a][k].op = WB | pend[a][k].op = EV) = (m.cls = CPB))) |
+      (a != IO & m.cls = CPB & !isundefined(set_cpb[a][k].op)) end "PCrdGrant with no request of its class";
     credits[a][m.cls] := credits[a][m.cls] + 1;
     return;
   else
   end;
 
-  l := m.line; p := pend[a][l];
+  l := m.line;
+
+  -- a parked CleanUnique gets nothing before the rebuild ends
+  if a != IO & !isundefined(set_cpb[a][l].op) then
+    p := set_cpb[a][l];
+    assert !p.retried "response to a retried request";
+    if m.flit = COMP then
+      assert p.op = EV "unexpected Comp";
+    elsif m.flit = COMP_DBID_RESP then
+      assert p.op = WB "unexpected CompDBIDResp";
+      if p.wb_cancel then
+        SendDataToHome(CB_WR_CANCEL, a, l, m.trk, false);
+      else
+        SendDataToHome(CB_WR_DATA, a, l, m.trk, p.wb_fresh);
+      end;
+    else
+      error "unexpected response during a set copy-back";
+    end;
+    undefine set_cpb[a][l];
+    return;
+  end;
+
+  p := pend[a][l];
   assert !isundefined(p.op) "response with no request outstanding";
   assert isundefined(p.retried) | !p.retried "response to a retried request";
 
@@ -930,6 +1115,7 @@ begin
   return (forall s: Slot do isundefined(net[s].flit) end) &
          (forall t: Tk do trk[t].st = T_FREE end) &
          (forall a: Ag do forall l: Ln do isundefined(pend[a][l].op) end end) &
+         (forall c: Cl do forall l: Ln do isundefined(set_cpb[c][l].op) end end) &
          (forall l: Ln do !owt[l].busy end);
 end;
 
@@ -951,6 +1137,14 @@ begin
     undefine xline[a]; undefine xfresh[a];
   end;
   budget := BURST;
+  rebuilt := false;
+  buffered := 0;
+  rebuild := RB_IDLE;
+  for c: Cl do
+    answer_due[c] := false;
+    set_snooped[c] := false;
+    for l: Ln do undefine set_cpb[c][l]; end;
+  end;
   undefine sf;
   sf.st := DINV;
   for t: Tk do
@@ -975,28 +1169,28 @@ end;
 
 ruleset c: Cl; l: Ln do
   rule "ReadShared"
-    (!Sharer(c) | l = 0) & !(CL_EXCL & c = 0 & l = 0) & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+    (!Sharer(c) | l = 0) & !(CL_EXCL & c = 0 & l = 0) & budget > 0 & CanSend(GEN, true) & isundefined(pend[c][l].op) & cache[c][l] = CI
   ==> begin
     NewPend(c, l, RS);
     SendReq(c, l, RS, true, GEN, false);
   end;
 
   rule "ReadUnique"
-    !Sharer(c) & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+    READ_UNIQUE & !Sharer(c) & budget > 0 & CanSend(GEN, true) & isundefined(pend[c][l].op) & cache[c][l] = CI
   ==> begin
     NewPend(c, l, RU);
     SendReq(c, l, RU, true, GEN, false);
   end;
 
   rule "CleanUnique"
-    !Sharer(c) & !(CL_EXCL & c = 0 & l = 0 & !isundefined(xline[c])) & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO)
+    !Sharer(c) & !(CL_EXCL & c = 0 & l = 0 & !isundefined(xline[c])) & budget > 0 & CanSend(GEN, true) & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO)
   ==> begin
     NewPend(c, l, CU);
     SendReq(c, l, CU, true, GEN, false);
   end;
 
   rule "Evict"
-    (!Sharer(c) | l = 0) & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CE)
+    (!Sharer(c) | l = 0) & budget > 0 & CanSend(CPB, true) & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CE)
   ==> begin
     NewPend(c, l, EV);
     cache[c][l] := CI; undefine cfresh[c][l];
@@ -1004,7 +1198,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "WriteBack"
-    !Sharer(c) & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CM | cache[c][l] = CO)
+    !Sharer(c) & budget > 0 & CanSend(CPB, true) & isundefined(pend[c][l].op) & (cache[c][l] = CM | cache[c][l] = CO)
   ==> begin
     NewPend(c, l, WB);
     pend[c][l].wb_state := cache[c][l];
@@ -1015,7 +1209,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "exclusive ReadShared"
-    CL_EXCL & c = 0 & l = 0 & budget > 0 & isundefined(pend[c][l].op) & cache[c][l] = CI
+    CL_EXCL & c = 0 & l = 0 & budget > 0 & CanSend(GEN, true) & isundefined(pend[c][l].op) & cache[c][l] = CI
   ==> begin
     NewPend(c, l, RS);
     pend[c][l].excl := true;
@@ -1023,7 +1217,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "exclusive CleanUnique"
-    CL_EXCL & c = 0 & l = 0 & budget > 0 & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO) &
+    CL_EXCL & c = 0 & l = 0 & budget > 0 & CanSend(GEN, true) & isundefined(pend[c][l].op) & (cache[c][l] = CS | cache[c][l] = CO) &
     !isundefined(xline[c]) & xline[c] = l
   ==> begin
     NewPend(c, l, CU);
@@ -1044,14 +1238,14 @@ end;
 
 ruleset l: Ln do
   rule "ReadOnce"
-    l != 0 & budget > 0 & isundefined(pend[IO][l].op)
+    (l != 0 | !IO_EXCL) & budget > 0 & CanSend(GEN, true) & isundefined(pend[IO][l].op)
   ==> begin
     NewPend(IO, l, RO);
     SendReq(IO, l, RO, true, GEN, false);
   end;
 
   rule "exclusive ReadOnce"
-    l = 0 & budget > 0 & isundefined(pend[IO][l].op)
+    IO_EXCL & l = 0 & budget > 0 & CanSend(GEN, true) & isundefined(pend[IO][l].op)
   ==> begin
     NewPend(IO, l, RO);
     pend[IO][l].excl := true;
@@ -1059,7 +1253,7 @@ ruleset l: Ln do
   end;
 
   rule "exclusive WriteUnique"
-    l = 0 & budget > 0 & isundefined(pend[IO][l].op) & !isundefined(xline[IO]) & xline[IO] = l
+    IO_EXCL & l = 0 & budget > 0 & CanSend(GEN, true) & isundefined(pend[IO][l].op) & !isundefined(xline[IO]) & xline[IO] = l
   ==> begin
     NewPend(IO, l, WU);
     pend[IO][l].excl := true;
@@ -1068,7 +1262,7 @@ ruleset l: Ln do
   end;
 
   rule "WriteUnique"
-    !(l = 0 & !isundefined(xline[IO])) & budget > 0 & isundefined(pend[IO][l].op)
+    IO_WRITES & !(l = 0 & !isundefined(xline[IO])) & budget > 0 & CanSend(GEN, true) & isundefined(pend[IO][l].op)
   ==> begin
     NewPend(IO, l, WU);
     pend[IO][l].ordered := false; pend[IO][l].dbid := false; pend[IO][l].comp := false;
@@ -1077,7 +1271,7 @@ ruleset l: Ln do
 
   -- the previous ordered write must have its DBIDResp
   rule "ordered WriteUnique"
-    budget > 0 & isundefined(pend[IO][l].op) &
+    ORDERED & budget > 0 & CanSend(GEN, true) & isundefined(pend[IO][l].op) &
     !(exists k: Ln do !isundefined(pend[IO][k].op) & pend[IO][k].op = WU &
         pend[IO][k].ordered & !pend[IO][k].dbid end)
   ==> begin
@@ -1102,7 +1296,7 @@ end;
 ruleset a: Ag; l: Ln do
   rule "resend with PCrdGrant"
     !isundefined(pend[a][l].op) & pend[a][l].retried &
-    credits[a][(pend[a][l].op = WB | pend[a][l].op = EV) ? CPB : GEN] > 0
+    credits[a][(pend[a][l].op = WB | pend[a][l].op = EV) ? CPB : GEN] > 0 & CanSend(GEN, false)
   ==> var c: Cls;
   begin
     if pend[a][l].op = WB | pend[a][l].op = EV then c := CPB; else c := GEN; end;
@@ -1113,24 +1307,113 @@ ruleset a: Ag; l: Ln do
   end;
 end;
 
+ruleset c: Cl; l: Ln do
+  rule "resend copy-back with PCrdGrant"
+    !isundefined(set_cpb[c][l].op) & set_cpb[c][l].retried & credits[c][CPB] > 0 & CanSend(CPB, false)
+  ==> begin
+    credits[c][CPB] := credits[c][CPB] - 1;
+    set_cpb[c][l].retried := false;
+    SendReq(c, l, set_cpb[c][l].op, false, CPB, false);
+  end;
+end;
+
+-- Clusters give up the set
+
+procedure SetCopyBack(c: Cl; l: Ln; o: Op);
+var p: Pend;
+begin
+  undefine p;
+  p.op := o;
+  p.retried := false;
+  if o = WB then
+    p.wb_state := cache[c][l];
+    p.wb_fresh := cfresh[c][l];
+    p.wb_cancel := false;
+  end;
+  if isundefined(pend[c][l].op) then
+    pend[c][l] := p;
+  else
+    assert pend[c][l].op = CU "two requests for one line";
+    set_cpb[c][l] := p;
+  end;
+  cache[c][l] := CI; undefine cfresh[c][l];
+  SendReq(c, l, o, true, CPB, false);
+end;
+
+ruleset c: Cl; l: Ln do
+  rule "Evict for SnpCleanInvSet"
+    set_snooped[c] & CanSend(CPB, true) & (cache[c][l] = CS | cache[c][l] = CE)
+  ==> begin
+    SetCopyBack(c, l, EV);
+  end;
+
+  rule "WriteBack for SnpCleanInvSet"
+    set_snooped[c] & CanSend(CPB, true) & (cache[c][l] = CO | cache[c][l] = CM)
+  ==> begin
+    SetCopyBack(c, l, WB);
+  end;
+end;
+
+ruleset c: Cl do
+  rule "answer SnpCleanInvSet"
+    set_snooped[c] &
+    forall l: Ln do
+      cache[c][l] = CI & isundefined(set_cpb[c][l].op) &
+      (isundefined(pend[c][l].op) | (pend[c][l].op != WB & pend[c][l].op != EV))
+    end
+  ==> var m: Msg;
+  begin
+    set_snooped[c] := false;
+    undefine m;
+    m.flit := SNP_RESP; m.agent := c;
+    Send(m);
+  end;
+end;
+
 -- A lost transaction keeps the slice from ever going quiet, so the verifier's
 -- deadlock check catches it once the burst is spent.
 rule "next burst"
-  budget < BURST & Quiet()
+  (budget < BURST | rebuilt) & Quiet()
 ==> begin
   budget := BURST;
+  rebuilt := false;
 end;
 
 -- Home
 
 ruleset a: Ag; c: Cls do
   rule "PCrdGrant"
-    owed[a][c] > 0 & Available(c)
+    owed[a][c] > 0 & GrantRoom(c)
   ==> begin
     owed[a][c] := owed[a][c] - 1;
     reserved[c] := reserved[c] + 1;
     SendCredit(PCRD_GRANT, a, 0, c);
   end;
+end;
+
+-- One rebuild per burst, with room for the requests that park behind it.
+-- Each request sent before the error takes one from that room.
+rule "uncorrectable tag"
+  REBUILD & rebuild = RB_IDLE & !rebuilt & budget + ERROR_WINDOW >= BURST
+==> begin
+  rebuilt := true;
+  budget := budget + REBUILD_BURST - (BURST - budget);
+  undefine sf;
+  sf.st := DINV;
+  rebuild := RB_QUIET;
+end;
+
+rule "SnpCleanInvSet"
+  rebuild = RB_QUIET & SetQuiet()
+==> var m: Msg;
+begin
+  for c: Cl do
+    answer_due[c] := true;
+    undefine m;
+    m.flit := SNP_CLEAN_INV_SET; m.agent := c;
+    Send(m);
+  end;
+  rebuild := RB_ANSWERS;
 end;
 
 ruleset t: Tk do
@@ -1159,9 +1442,19 @@ end;
 
 -- Delivery in any order
 
+-- A refused first send is held in the buffer while its class has all its
+-- retries out. The buffer is a bag, so one agent's order is not kept.
+function Issuable(m: Msg): boolean;
+var c: Cls;
+begin
+  if !m.allow then return true; end;
+  if m.op = WB | m.op = EV then c := CPB; else c := GEN; end;
+  return Admit(c) | RetriesOut(c) < RETRY_BOUND;
+end;
+
 ruleset s: Slot do
   rule "deliver"
-    !isundefined(net[s].flit)
+    !isundefined(net[s].flit) & (net[s].flit != REQ | Issuable(net[s]))
   ==> var m: Msg;
   begin
     m := net[s];
@@ -1188,7 +1481,7 @@ invariant "one dirty copy"
 
 invariant "every cached line has a snoop-filter entry"
   forall c: Cl do forall l: Ln do
-    cache[c][l] != CI ->
+    cache[c][l] != CI & rebuild = RB_IDLE ->
       ((sf.st != DINV & sf.line = l & sf.pres[c]) |
        (exists t: Tk do trk[t].st != T_FREE & trk[t].line = l &
           (trk[t].snp[c] | (!isundefined(trk[t].phase2) & trk[t].phase2 = c)) end))
