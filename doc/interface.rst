@@ -899,21 +899,66 @@ Protocol models
 ---------------
 
 Two Murphi models check the protocol before and beside the RTL (``make model``, run with
-rumur, not in CI). They fixed several rules of this specification, and their two findings are
-the design's.
+rumur, not in CI). They fixed several rules of this specification, and their findings are the
+design's.
 
-The message model has three clusters and one I/O agent on two lines in a one-way snoop-filter
-set, two request trackers (one kept for copy-backs) and one eviction tracker. Agents send bursts
-of two requests and wait for the slice to go quiet, so a lost transaction shows up as a
-deadlock. It checks one writer or many readers, that every cached line has an entry, the data
-value (a small counter per line), that no transaction is lost or duplicated, and deadlock
-freedom. Each agent has an exclusive monitor. On one line every ReadOnce of the I/O agent is
-exclusive, and its next unordered WriteUnique is the exclusive store, which must find that no
-other agent stored to the line after its exclusive read returned data. The model leaves out
-exclusive pairs of the clusters (the run with one cluster's pairs does not finish within five
-minutes), exclusives on the second line, ordered exclusive writes, partial writes, quarantine
-and the SnpCleanInvSet rebuild, error completions and the safe state, link credits, and more
-than one outstanding write per line.
+The message model has clusters and one I/O agent on two lines in a one-way snoop-filter set,
+two request trackers (one kept for copy-backs), one eviction tracker, a three-entry request
+buffer whose credits the fabric holds, and a bound of one retry out per class. Agents send
+bursts of requests and wait for the slice to go quiet, so a lost transaction shows up as a
+deadlock. Every run checks one writer or many readers, that every cached line has an entry
+(outside a rebuild), the data value (a small counter per line), that no transaction is lost or
+duplicated, and deadlock freedom. ``make model`` runs the model file three times, with the
+constant ``RUN`` set by the make target, and the pipeline model once. Each run must finish
+within five minutes.
+
+=========  =======================================================  =========  ========
+run        what it contains                                         states     time (s)
+=========  =======================================================  =========  ========
+RUN 0      three clusters, bursts of two requests, ordered            992,271  112
+           WriteUnique, exclusive pairs of the I/O agent
+RUN 1      the set rebuild, with two clusters, no ReadUnique and      888,206  80
+           I/O ReadOnce only
+RUN 2      exclusive pairs of cluster 0, without ordered writes       770,102  47
+           and without the I/O agent's pairs
+pipeline   stages I to D (see below)                                  338,776  26
+=========  =======================================================  =========  ========
+
+The times are rumur's own, with three threads on a shared machine under heavy load. They show
+only the margin to the limit, and the whole of ``make model`` with compilation took 393 s.
+
+Retries follow `Retry and PCrdGrant`_ and `Trackers and classes`_ with the thresholds scaled
+down. A general first send is admitted while more than 1 + min(1, owed general + owed
+copy-back) trackers are neither busy nor promised, a copy-back first send while more than
+min(1, owed copy-back) are, and a grant of either class while more than 1 or 0 are. A refused
+first send gets RetryAck while its class has no retry out, and is held in the buffer otherwise.
+The fabric keeps the reserve of `Credits and buffers`_ with the same figures, which at this
+size take the whole buffer. A general first send goes only with 3 credits in hand, a copy-back
+first send with 2 and a resend with 1.
+
+In RUN 0 every ReadOnce of the I/O agent on line 0 is exclusive, and its next unordered
+WriteUnique is the exclusive store. In RUN 2 every ReadShared of cluster 0 on line 0 is
+exclusive, and its next CleanUnique is the store. A store must find that no other agent stored
+to the line after its exclusive read returned data. A run with the pairs of both agents was
+stopped after ten minutes on one thread with 1.8 million states explored, so RUN 2 checks the
+cluster's pairs against plain requests of the other agents and leaves out ordered writes as
+well.
+
+In RUN 1 an uncorrectable tag can clear the set's way and start its rebuild once per burst,
+before the burst's first request or after it. The agents can then send two more requests than
+the burst allows, or one more if a request went before the error. General requests of the set
+park, SnpCleanInvSet goes out once the set is quiet, and each cluster sends its Evicts and
+WriteBacks under the usual credit and retry rules and answers once they have completed. This
+includes the copy-back of a line whose CleanUnique is parked or still in the buffer. When the
+rebuild ends the model asserts that no cluster holds a line of the set, and the parked requests
+replay. ReadUnique is left out of this run to keep it within the limit, and its path is still
+taken by a CleanUnique served as ReadUnique, which every parked CleanUnique becomes.
+
+The message model leaves out exclusives on line 1 and from the other clusters, ordered
+exclusive writes, partial writes, requests served as quarantined before their rebuild starts, a
+second quarantined set, the rebuild together with WriteUnique, ordered writes or exclusives,
+error completions and the safe state, link credits other than those of ``s_req``, the order of
+one agent's requests in the buffer, and more than one outstanding write per line.
 
 The pipeline model follows stages I to D cycle by cycle with three trackers, two sets in two
 banks and the bank ring, the same-set rule, the deferred row writes, the pending-row bypass and
@@ -921,6 +966,23 @@ the line CAM with chain links and ends. It checks that no pass reads a stale row
 lost. It leaves out snoops, data, plans, classes, scrub and sweep passes, ECC and the shadow
 copy. Removing the bank ring, the same-set rule or two of the pending rows each gives a stale
 read.
+
+The writer of the message model had to decide these points:
+
+* A request enters the buffer when it is sent, and its credit comes back when it is accepted or
+  gets RetryAck. The buffer is a bag, so a held request does not hold back the agent's younger
+  requests of its class. We expect this to hide no hang, because admission and retry are
+  decided per class and a resend is always accepted.
+* The fabric keeps no queue. An agent sends a request once the credits allow it, so a copy-back
+  or a resend never waits behind a general request, as `Credits and buffers`_ requires.
+* The tag error and the start of the rebuild are one step, and the error clears the only way,
+  so no request of the set is served as quarantined by broadcast.
+* A cluster's answer to SnpCleanInvSet can overtake its CopyBackWrData, so the rebuild can end
+  while a WriteBack still waits for its data. A parked read of that line then replays behind
+  the WriteBack.
+* With one general tracker and a bound of one, a single granted general retry promises the
+  whole general pool, as 55 parked requests do at full size. At this size a hang without the
+  reserve therefore needs no parked request (see the findings).
 
 Rules that the models settled:
 
@@ -932,6 +994,7 @@ Rules that the models settled:
   for ReadUnique and I for ReadOnce.
 * ReadShared forwarded by an E owner leaves the entry Owned with a clean owner.
 * A memory write waits for the B response of an earlier write to the same line.
+* A parked request gives up its line, and a request waiting behind it replays at once.
 
 Findings, each now a rule of the design and a test:
 
@@ -948,7 +1011,25 @@ dirty data never reaches memory.
 A write's B response arriving in the cycle that D      The wake-up logic sees that cycle's decision,
 parks a pass on that write lost the waiter.            like a chain link. Covered by the tracker's
                                                        unit test at every offset.
+RUN 1 with a two-entry buffer and no credit reserve.   The reserve of `Credits and buffers`_. RUN 1
+Cluster 1 holds line 0 in E when the rebuild starts.   finds no deadlock with it.
+Cluster 0's ReadShared of line 0 parks on the          ``make model-rebuild-hang`` runs RUN 1 with
+general tracker, its ReadShared of line 1 gets         the reserve off and a two-entry buffer and
+RetryAck, and two ReadOnces of the I/O agent are held  passes only on this deadlock (214,320
+and fill the buffer. Cluster 1's Evict for             states). ``rebuild_buffer_full`` is the test.
+SnpCleanInvSet finds no credit, no grant or admission
+can fire, and the rebuild never ends.
+The same run with three entries and no reserve         The resend-only entry of the reserve. This
+deadlocks after the rebuild has ended. The general     run took 724,386 states and is not part of
+tracker is promised to cluster 0's granted             ``make model``.
+ReadShared, three held general requests fill the
+buffer, and the resend finds no credit.
 =====================================================  =============================================
+
+The model does not show the one-level reserve failing. RUN 1 with a general first send at 2
+credits and a copy-back first send at 1 also finds no deadlock (1,042,417 states), because the
+case in which held copy-backs fill the reserve needs more copy-backs in flight than the run
+allows. That case rests on row 50 of the design review and on ``rebuild_buffer_full``.
 
 Pipeline and latency
 --------------------

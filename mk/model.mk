@@ -1,7 +1,7 @@
 # Hsiao table check and Murphi models
 
 MODEL_BUILD   := $(BUILD)/model
-MODEL_THREADS ?= 2
+MODEL_THREADS ?= 3
 MODEL_TIMEOUT ?= 300
 
 .PHONY: test-ecc model-protocol model-rebuild model-cluster-excl model-pipeline model-rebuild-hang
@@ -57,19 +57,21 @@ model-cluster-excl:
 model-pipeline:
 	$(call run_model,chx_pipeline,dv/model/chx_pipeline.m)
 
-# Without the credit reserve the rebuild run must end in the deadlock of a
-# full request buffer. These runs are not part of make model.
-define run_hang
-	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
-	rumur --colour off --pack-state off --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
-	gcc -O2 -mcx16 -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
-	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; \
-	  test $$? -ne 124 || { echo "time-out"; exit 1; }
-	@grep -q "^	deadlock" $(MODEL_BUILD)/$(1).log || { echo "no deadlock found"; exit 1; }
-	@grep "^Rule" $(MODEL_BUILD)/$(1).log
-	@grep "states, .* rules fired" $(MODEL_BUILD)/$(1).log
-endef
-
+# With the credit reserve off and a two-entry buffer, the rebuild run must
+# end in the hang of a full request buffer, with the rebuild unfinished and a
+# request parked in the deadlocked state. One thread keeps the search order,
+# and so the trace, the same from run to run. It is not part of make model.
 model-rebuild-hang:
-	$(call model_copy,chx_protocol_hang,RUN=1 GENERAL_CREDITS=1 COPYBACK_CREDITS=1)
-	$(call run_hang,chx_protocol_hang)
+	$(call model_copy,chx_protocol_hang,RUN=1 REQ_BUF=2 GENERAL_CREDITS=1 COPYBACK_CREDITS=1)
+	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
+	rumur --threads 1 --colour off --scalarset-schedules off --pack-state off --counterexample-trace full \
+	  --output $(MODEL_BUILD)/chx_protocol_hang.c $(MODEL_BUILD)/chx_protocol_hang.m
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/chx_protocol_hang $(MODEL_BUILD)/chx_protocol_hang.c -lpthread
+	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/chx_protocol_hang > $(MODEL_BUILD)/chx_protocol_hang.log 2>&1; \
+	  test $$? -ne 124 || { echo "time-out"; exit 1; }
+	@grep -q "^	deadlock" $(MODEL_BUILD)/chx_protocol_hang.log || { echo "no deadlock found"; exit 1; }
+	@sed -n '/^Rule/h; /^Rule/!H; $${x;p}' $(MODEL_BUILD)/chx_protocol_hang.log > $(MODEL_BUILD)/chx_protocol_hang.last
+	@grep -q "^rebuild:RB_ANSWERS" $(MODEL_BUILD)/chx_protocol_hang.last || { echo "the deadlock is not in a rebuild"; exit 1; }
+	@grep -q "^trk\[.*\]\.st:T_PARK" $(MODEL_BUILD)/chx_protocol_hang.last || { echo "no parked request in the deadlock"; exit 1; }
+	@grep "^Rule" $(MODEL_BUILD)/chx_protocol_hang.log
+	@grep "states, .* rules fired" $(MODEL_BUILD)/chx_protocol_hang.log

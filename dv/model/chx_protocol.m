@@ -32,9 +32,10 @@
 -- The fabric sends a general first send only while it holds GENERAL_CREDITS
 -- request credits, a copy-back first send only with COPYBACK_CREDITS, and a
 -- resend with any credit, so one buffer entry is left to resends and one
--- more to copy-backs. With both at 1, run 1 deadlocks because held general
--- requests fill the buffer and the copy-backs that the rebuild waits for
--- cannot be sent.
+-- more to copy-backs. With both at 1 and a two-entry buffer, run 1
+-- deadlocks: the general tracker is parked behind the rebuild, a general
+-- retry is owed, and two held general requests fill the buffer, so the
+-- Evict that the rebuild waits for cannot be sent.
 --
 -- Left out: exclusives on line 1 and from cluster 1, ordered exclusive
 -- writes, partial writes (every WriteUnique is a full line), requests served
