@@ -1027,9 +1027,11 @@ buffer, and the resend finds no credit.
 =====================================================  =============================================
 
 The model does not show the one-level reserve failing. RUN 1 with a general first send at 2
-credits and a copy-back first send at 1 also finds no deadlock (1,042,417 states), because the
-case in which held copy-backs fill the reserve needs more copy-backs in flight than the run
-allows. That case rests on row 50 of the design review and on ``rebuild_buffer_full``.
+credits and a copy-back first send at 1 also finds no deadlock (1,042,417 states). The case in
+which held copy-backs fill the reserve needs three copy-backs in flight beside the parked and
+held general requests, one holding the copy-back tracker, one granted and one held. A one-way
+set leaves few lines in the clusters' caches, and the exhaustive run did not reach it. That case
+rests on row 50 of the design review and on ``rebuild_buffer_full``.
 
 Pipeline and latency
 --------------------
