@@ -952,7 +952,9 @@ WriteBacks under the usual credit and retry rules and answers once they have com
 includes the copy-back of a line whose CleanUnique is parked or still in the buffer. When the
 rebuild ends the model asserts that no cluster holds a line of the set, and the parked requests
 replay. ReadUnique is left out of this run to keep it within the limit, and its path is still
-taken by a CleanUnique served as ReadUnique, which every parked CleanUnique becomes.
+taken by a CleanUnique served as ReadUnique, which every parked CleanUnique becomes. The run
+with the I/O agent's WriteUnique added (``IO_WRITES`` true) found no error in 2,257,074 states
+but took 311 s, so it was run once and is not part of ``make model``.
 
 The message model leaves out exclusives on line 1 and from the other clusters, ordered
 exclusive writes, partial writes, requests served as quarantined before their rebuild starts, a
