@@ -958,9 +958,10 @@ but took 311 s, so it was run once and is not part of ``make model``.
 
 The message model leaves out exclusives on line 1 and from the other clusters, ordered
 exclusive writes, partial writes, requests served as quarantined before their rebuild starts, a
-second quarantined set, the rebuild together with WriteUnique, ordered writes or exclusives,
-error completions and the safe state, link credits other than those of ``s_req``, the order of
-one agent's requests in the buffer, and more than one outstanding write per line.
+second quarantined set, the rebuild together with ordered writes or exclusives (and, in ``make
+model``, with WriteUnique), error completions and the safe state, link credits other than those
+of ``s_req``, the order of one agent's requests in the buffer, and more than one outstanding
+write per line.
 
 The pipeline model follows stages I to D cycle by cycle with three trackers, two sets in two
 banks and the bank ring, the same-set rule, the deferred row writes, the pending-row bypass and
