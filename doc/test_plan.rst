@@ -3,15 +3,17 @@ Test plan
 
 The top-level testbench (``dv/tb``) instantiates ``chx_hn`` with a fabric model, eight cluster
 agents, four I/O agents, an AXI memory model per slice and an APB driver. The fabric model holds the
-credits and adds the link latency on every channel. It keeps the last ``s_req`` credits of each
-slice (the reserve of the interface specification, Credits and buffers) for copy-backs and resends,
-which pass any general first send waiting for a credit. It also counts its general first sends from
-the cycle they take a credit until their acceptance event or their RetryAck is seen, and fails the
-test when a slice has more than 16 minus the reserve of them. Each cluster model keeps an I, S, E,
-O, M cache and a write-back buffer and answers snoops by the rules of the interface specification.
-The memory model has a configurable latency with jitter, completes writes out of order, and can
-return SLVERR or DECERR on a chosen beat. Everything runs from random initial state on fixed seeds,
-with the bound SystemVerilog checkers enabled.
+credits and adds the link latency on every channel. It sends requests under the credit reserve of
+the interface specification (Credits and buffers), taking for each slice the oldest request that the
+credits in hand allow, so resends and copy-backs pass general first sends that wait for credits. It
+counts its first sends from the cycle they take a credit until their acceptance event or their
+RetryAck is seen, and fails the test when a slice has more general first sends, or more first sends
+in all, than the buffer may hold. A RetryAck can be seen a few cycles after the slice has returned
+the credit, so the count can only run ahead of the buffer. Each cluster model keeps an I, S, E, O, M
+cache and a write-back buffer and answers snoops by the rules of the interface specification. The
+memory model has a configurable latency with jitter, completes writes out of order, and can return
+SLVERR or DECERR on a chosen beat. Everything runs from random initial state on fixed seeds, with
+the bound SystemVerilog checkers enabled.
 
 The scoreboard checks every flit that leaves the node against a transaction-level model of the
 directory, written from the interface specification alone. The model orders the transactions to
@@ -314,10 +316,33 @@ rebuild_buffer_full       Design review row 45: eight clusters    55 general tra
                           the set is quarantined while they hold  before the answers, the rebuild ends,
                           their SnpCleanInvSet answers, and 120   no cluster holds a line of the set at
                           general requests from all twelve        its release, every request completes,
-                          agents, 96 of them to the set, park     no data lost, one SnpCleanInvSet,
-                          behind the rebuild and fill the         QUAR_COUNT 0 and a fresh line of the
-                          request buffer before the answers go    set read from memory in E
-                          out. A hang fails on the watchdog.
+                          agents, 96 of them to the set, park     the two CleanUniques served as
+                          behind the rebuild and fill the         ReadUnique, no data lost, one
+                          request buffer before the answers go    SnpCleanInvSet, QUAR_COUNT 0 and a
+                          out. Two CleanUniques of lines of the   fresh line of the set read from memory
+                          set come last and still wait at the     in E
+                          fabric. A hang fails on the watchdog.
+rebuild_clean_unique      Design review rows 41 and 54:           each cluster gives its line up, each
+                          CleanUniques of an S and an O line      CleanUnique served as ReadUnique with
+                          parked behind the rebuild, then a       data from memory (the O line's counter
+                          CleanUnique that waits at the fabric    kept), the waiting CleanUnique at the
+                          behind forty ReadOnces of one other     port after its Evict and before that
+                          set while its cluster's Evict of the    Evict's Comp, no agent-rule error, the
+                          line passes it.                         set empty afterwards
+rebuild_copyback_reserve  Design review row 50: as                59 live trackers and four copy-back
+                          rebuild_buffer_full with sixteen lines  RetryAcks while the AWs wait, the
+                          of the set held (eight M, eight E) and  granted copy-backs resent, the rebuild
+                          every write ID taken by writes of       ends, every request completes, no data
+                          other sets whose AWs wait at the port,  lost, one SnpCleanInvSet, QUAR_COUNT 0
+                          so four WriteBacks keep their           and a fresh line of the set read from
+                          trackers, four copy-backs are retried   memory in E
+                          and the next are held. Then the AWs
+                          are accepted.
+rebuild_snoop_traffic     Design review row 52: cluster 3 holds   all twenty SnpSharedFwd answered and
+                          an M line of the set under rebuild and  the reads complete while the set is
+                          keeps its SnpCleanInvSet untouched      still under rebuild, then the rebuild
+                          while reads of twenty lines it holds    ends and the set is empty
+                          in other sets snoop it.
 quar_overflow_safe_state  Four sets quarantined with their        fault line, FENCE, FAULT_CAUSE SEEN
                           rebuilds held, then a fifth             and FIRST both quarantine overflow,
                           uncorrectable set.                      error completion for the fifth read,

@@ -22,8 +22,10 @@ typedef enum int {
 } chan_t;
 
 class chx_fabric;
-  // s_req credits kept for copy-backs and resends
-  localparam int REQ_RESERVE = 2;
+  // s_req credits in hand that a first send needs, by class
+  localparam int GENERAL_CREDITS = 3;
+  localparam int COPY_BACK_CREDITS = 2;
+  localparam int REQ_DEPTH = 16;
 
   chx_cfg cfg;
   virtual chx_slice_if vif[4];
@@ -56,11 +58,14 @@ class chx_fabric;
   bit crd_enable;
   bit mdat_hold;
 
-  // first request after reset, sent in the cycle after the first s_req credit reaches the port
+  // First request after reset, sent in the cycle after the third s_req credit reaches the port,
+  // the first cycle in which the reserve lets a general first send go
   bit                  req_direct[4];
   bit                  direct_pending[4];
   bit [`CHX_REQ_W-1:0] direct_flit[4];
+  int                  crd_seen[4];
   longint unsigned     first_crd_at[4];
+  longint unsigned     open_crd_at[4];
   longint unsigned     first_req_at[4];
 
   // agent to agent
@@ -75,8 +80,14 @@ class chx_fabric;
   line_t cb_line[int][bit [7:0]];
   int    ord_wait[int];
 
-  // general first sends on the link or in the request buffer, by agent and TxnID
-  bit    general_open[4][bit [11:0]];
+  // SnpCleanInvSet delivered and not yet answered, by agent and set, with the snoop's TxnID
+  bit [7:0] set_snoop_open[int][bit [11:0]];
+  // CleanUniques of the line outstanding when a copy-back was sent for SnpCleanInvSet
+  bit    cb_beside[int][bit [7:0]][bit [7:0]];
+
+  // first sends on the link or in the request buffer, by agent and TxnID, and their class
+  bit    first_open[4][bit [11:0]];
+  int    general_count[4];
 
   function new(chx_cfg cfg);
     this.cfg = cfg;
@@ -100,7 +111,9 @@ class chx_fabric;
       crd_dat[k] = 0;
       req_direct[k] = 0;
       direct_pending[k] = 0;
+      crd_seen[k] = 0;
       first_crd_at[k] = 0;
+      open_crd_at[k] = 0;
       first_req_at[k] = 0;
       dat_next[k] = 0;
       dut_snp_crd[k] = 0;
@@ -115,8 +128,13 @@ class chx_fabric;
       end
     end
     fwd_link.delete();
-    foreach (general_open[k]) general_open[k].delete();
+    foreach (first_open[k]) begin
+      first_open[k].delete();
+      general_count[k] = 0;
+    end
     cb_line.delete();
+    set_snoop_open.delete();
+    cb_beside.delete();
     ord_wait.delete();
     crd_enable = 0;
     drive_idle();
@@ -148,6 +166,12 @@ class chx_fabric;
 
   // agent side
   function void send_req(int slice, req_flit_t r);
+    int a = int'(r.srcid);
+    if ((r.opcode == `CHX_OP_WRITE_BACK || r.opcode == `CHX_OP_EVICT) && a < 12 &&
+        set_snoop_open.exists(a) && set_snoop_open[a].exists(r.addr[11:0]))
+      foreach (agents[a].txns[id])
+        if (agents[a].txns[id].op == `CHX_OP_CLEAN_UNIQUE && agents[a].txns[id].line == r.addr)
+          cb_beside[a][r.txnid][id] = 1;
     req_q[slice].push_back(req_pack(r));
   endfunction
 
@@ -157,6 +181,10 @@ class chx_fabric;
   endfunction
 
   function void send_rsp(int slice, rsp_flit_t r);
+    int a = int'(r.agent);
+    if (r.opcode == `CHX_RSP_SNP_RESP && set_snoop_open.exists(a))
+      foreach (set_snoop_open[a][key])
+        if (key[1:0] == 2'(slice) && set_snoop_open[a][key] == r.txnid) set_snoop_open[a].delete(key);
     rsp_q[slice].push_back(rsp_pack(r));
   endfunction
 
@@ -193,7 +221,9 @@ class chx_fabric;
       it.target = k;
       if (vif[k].s_req_crd) begin
         if (first_crd_at[k] == 0) first_crd_at[k] = now;
-        if (req_direct[k] && req_q[k].size() > 0) begin
+        crd_seen[k]++;
+        if (crd_seen[k] == GENERAL_CREDITS) open_crd_at[k] = now;
+        if (req_direct[k] && crd_seen[k] >= GENERAL_CREDITS && req_q[k].size() > 0) begin
           direct_flit[k] = req_q[k].pop_front();
           direct_pending[k] = 1;
           req_direct[k] = 0;
@@ -210,13 +240,12 @@ class chx_fabric;
         dut_snp_crd[k]--;
         last_activity = now;
       end
-      if (mon != null && mon.obs[k].acc_valid)
-        general_open[k].delete({mon.obs[k].acc_agent, mon.obs[k].acc_txnid});
+      if (mon != null && mon.obs[k].acc_valid) close_first(k, {mon.obs[k].acc_agent, mon.obs[k].acc_txnid});
       if (vif[k].m_rsp_valid) begin
         rsp_flit_t r = rsp_unpack(vif[k].m_rsp_flit);
         it.due  = now + cfg.link_lat;
         it.bits = vif[k].m_rsp_flit;
-        if (r.opcode != `CHX_RSP_PCRD_GRANT) general_open[k].delete({r.agent, r.txnid});
+        if (r.opcode != `CHX_RSP_PCRD_GRANT) close_first(k, {r.agent, r.txnid});
         rule_rsp(r);
         mrsp_link[k].push_back(it);
         log_port(k, CH_MRSP, it.bits);
@@ -262,7 +291,10 @@ class chx_fabric;
         snp_flit_t s = snp_unpack(snp_buf[k].pop_front());
         if (s.tgtvec == 0) chx_log::error($sformatf("slice %0d snoop with empty target vector", k));
         for (int a = 0; a < 8; a++)
-          if (s.tgtvec[a]) agents[a].recv_snp(k, s);
+          if (s.tgtvec[a]) begin
+            if (s.opcode == `CHX_SNP_CLEAN_INV_SET) set_snoop_open[a][s.addr[11:0]] = s.txnid;
+            agents[a].recv_snp(k, s);
+          end
         crd_owed[k][0]++;
       end
       if (mrsp_buf[k].size() > 0 && !hold()) begin
@@ -287,9 +319,13 @@ class chx_fabric;
   // Agent rules: no request to a line with an own copy-back pending, ordered writes one DBIDResp apart
   function void check_rules(req_flit_t r);
     int a = int'(r.srcid);
+    // A CleanUnique outstanding when its cluster gave the line up for SnpCleanInvSet may arrive
+    // after that copy-back, because copy-backs pass general requests here
     if (cb_line.exists(a))
       foreach (cb_line[a][id])
-        if (cb_line[a][id] == r.addr && id != r.txnid)
+        if (cb_line[a][id] == r.addr && id != r.txnid &&
+            !(r.opcode == `CHX_OP_CLEAN_UNIQUE && cb_beside.exists(a) && cb_beside[a].exists(id) &&
+              cb_beside[a][id].exists(r.txnid)))
           chx_log::error($sformatf("agent %0d sent %s for %h while its copy-back is pending", a,
                                    req_name(r.opcode), r.addr));
     if (r.opcode == `CHX_OP_WRITE_BACK || r.opcode == `CHX_OP_EVICT) cb_line[a][r.txnid] = r.addr;
@@ -303,7 +339,10 @@ class chx_fabric;
   function void rule_rsp(rsp_flit_t r);
     int a = int'(r.agent);
     if (r.opcode == `CHX_RSP_COMP || r.opcode == `CHX_RSP_COMP_DBID_RESP)
-      if (cb_line.exists(a) && cb_line[a].exists(r.txnid)) cb_line[a].delete(r.txnid);
+      if (cb_line.exists(a) && cb_line[a].exists(r.txnid)) begin
+        cb_line[a].delete(r.txnid);
+        if (cb_beside.exists(a)) cb_beside[a].delete(r.txnid);
+      end
     if ((r.opcode == `CHX_RSP_DBID_RESP || r.opcode == `CHX_RSP_COMP) && ord_wait.exists(a) &&
         ord_wait[a] == int'(r.txnid))
       ord_wait.delete(a);
@@ -314,24 +353,40 @@ class chx_fabric;
     return r.allowretry && r.opcode != `CHX_OP_WRITE_BACK && r.opcode != `CHX_OP_EVICT;
   endfunction
 
-  // Every general first send stays below the reserve, so at most 16 - REQ_RESERVE of them are
-  // on the link or in the buffer. A RetryAck seen late keeps its request counted a little longer.
-  function void note_sent(int slice, bit [`CHX_REQ_W-1:0] bits);
+  static function int credits_needed(bit [`CHX_REQ_W-1:0] bits);
     req_flit_t r = req_unpack(bits);
-    if (!general_first(bits)) return;
-    general_open[slice][{r.srcid, r.txnid}] = 1;
-    if (general_open[slice].size() > 16 - REQ_RESERVE)
-      chx_log::error($sformatf("slice %0d has %0d general first sends on the link or in its buffer, above %0d",
-                               slice, general_open[slice].size(), 16 - REQ_RESERVE));
+    if (!r.allowretry) return 1;
+    return general_first(bits) ? GENERAL_CREDITS : COPY_BACK_CREDITS;
   endfunction
 
-  // The next request for the link: a resend, else the oldest first send that the credits allow.
-  // Only copy-backs may take the reserve, so they pass general first sends waiting for a credit.
+  // First sends are counted from their credit until their acceptance event or their RetryAck. A
+  // RetryAck is seen some cycles after the slice freed the entry, so the count can run ahead.
+  function void note_sent(int slice, bit [`CHX_REQ_W-1:0] bits);
+    req_flit_t r = req_unpack(bits);
+    if (!r.allowretry) return;
+    first_open[slice][{r.srcid, r.txnid}] = general_first(bits);
+    if (general_first(bits)) general_count[slice]++;
+    if (general_count[slice] > REQ_DEPTH + 1 - GENERAL_CREDITS)
+      chx_log::error($sformatf("slice %0d has %0d general first sends on the link or in its buffer, above %0d",
+                               slice, general_count[slice], REQ_DEPTH + 1 - GENERAL_CREDITS));
+    if (first_open[slice].size() > REQ_DEPTH + 1 - COPY_BACK_CREDITS)
+      chx_log::error($sformatf("slice %0d has %0d first sends on the link or in its buffer, above %0d",
+                               slice, first_open[slice].size(), REQ_DEPTH + 1 - COPY_BACK_CREDITS));
+  endfunction
+
+  function void close_first(int slice, bit [11:0] key);
+    if (!first_open[slice].exists(key)) return;
+    if (first_open[slice][key]) general_count[slice]--;
+    first_open[slice].delete(key);
+  endfunction
+
+  // The next request for the link: a resend, else the oldest first send that the credits in hand
+  // allow, so copy-backs pass general requests that wait for credits
   function int next_req(int slice);
     if (crd_req[slice] == 0) return -2;
     if (resend_q[slice].size() > 0) return -1;
     for (int i = 0; i < req_q[slice].size(); i++)
-      if (crd_req[slice] > REQ_RESERVE || !general_first(req_q[slice][i])) return i;
+      if (crd_req[slice] >= credits_needed(req_q[slice][i])) return i;
     return -2;
   endfunction
 
@@ -391,7 +446,7 @@ class chx_fabric;
       vif[k].s_req_valid = 0;
       vif[k].s_rsp_valid = 0;
       vif[k].s_dat_valid = 0;
-      if (direct_pending[k] && first_crd_at[k] < now) begin
+      if (direct_pending[k] && open_crd_at[k] < now) begin
         direct_pending[k] = 0;
         first_req_at[k] = now;
         it.due  = now;

@@ -546,7 +546,7 @@
     line_t set_addr = mk(slice, set, 0);
     longint unsigned since, release_at = 0;
     chx_txn flood[$];
-    bit [31:0] status;
+    chx_txn clean_unique[2];
 
     cfg.cache_lines = 64;
     reset_dut();
@@ -579,6 +579,12 @@
         else if (round % 2 == 0) flood.push_back(env.io[a - 8].read_once(x));
         else flood.push_back(env.io[a - 8].write_unique(x, 0, 0));
       end
+
+    // Last in line, CleanUniques of an O and an S line of the set, which the
+    // copy-backs for SnpCleanInvSet must pass at the fabric
+    clean_unique[0] = env.cl[1].store(mk(slice, set, 2));
+    clean_unique[1] = env.cl[4].store(mk(slice, set, 4));
+    foreach (clean_unique[i]) flood.push_back(clean_unique[i]);
 
     // wait until no request has crossed the port for 200 cycles
     sent = 0;
@@ -641,10 +647,277 @@
         chx_log::error($sformatf("agent %0d %s %h not done", flood[i].agent, req_name(flood[i].op), flood[i].line));
     chx_log::info($sformatf("rebuild released in cycle %0d, every request done by cycle %0d", release_at,
                             chx_log::cycle));
+    foreach (clean_unique[i])
+      if (clean_unique[i].beats != 2)
+        chx_log::error($sformatf("agent %0d CleanUnique %h of a line it gave up ended without data",
+                                 clean_unique[i].agent, clean_unique[i].line));
+    expect_state(1, mk(slice, set, 2), `CHX_ST_M);
+    expect_state(4, mk(slice, set, 4), `CHX_ST_M);
 
     settle_rebuilds();
     expect_eq("SnpCleanInvSet flits", count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since), 1);
     expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 1);
     expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
     expect_rebuilt(slice, set, 12, 3);
+  endtask
+
+  // Port log cycle of the first request of an agent for a line, by opcode, from a cycle on
+  function longint unsigned request_at(int agent, int op, line_t line, longint unsigned since);
+    foreach (env.fab.port_log[i])
+      if (env.fab.port_log[i].chan == CH_REQ && env.fab.port_log[i].cycle >= since) begin
+        req_flit_t r = req_unpack(env.fab.port_log[i].bits[`CHX_REQ_W-1:0]);
+        if (int'(r.srcid) == agent && int'(r.opcode) == op && r.addr == line) return env.fab.port_log[i].cycle;
+      end
+    return 0;
+  endfunction
+
+  // Design review rows 41 and 54. A cluster gives up a line of the set under
+  // rebuild while its own CleanUnique of that line is outstanding, and the
+  // CleanUnique is later served as ReadUnique with data from memory. First the
+  // CleanUniques are parked at the slice, then one still waits at the fabric
+  // for credits and its Evict passes it there.
+  task t_rebuild_clean_unique();
+    int slice = 2;
+    line_t x = mk(slice, 30, 1), y = mk(slice, 30, 2), z = mk(slice, 31, 1);
+    chx_txn cu_x, cu_y, cu_z, burst[$];
+    longint unsigned since, value_y, evict_at, cu_at, comp_at;
+    int reads_before, waited, pos;
+    bit released;
+    cfg.cache_lines = 64;
+
+    // parked at the slice: X shared by clusters 2 and 3, Y owned by 5 and shared by 6
+    reset_dut();
+    wait_txn(env.cl[2].load(x));
+    wait_txn(env.cl[3].load(x));
+    wait_txn(env.cl[5].store(y));
+    wait_txn(env.cl[6].load(y));
+    expect_state(3, x, `CHX_ST_S);
+    expect_state(5, y, `CHX_ST_O);
+    value_y = counter_of(env.cl[5].cache[y].data);
+    hold_rebuild_answers(1);
+    ecc_arm_array(slice, 30, seed % 16, 1, 1);
+    note_quarantine(slice, 30);
+    since = chx_log::cycle;
+    wait_txn(env.io[0].read_once(mk(slice, 30, 9)));
+    cu_x = env.cl[3].store(x);
+    cu_y = env.cl[5].store(y);
+    cycles(300);
+    if (cu_x.done || cu_y.done) chx_log::error("a CleanUnique of the set under rebuild completed before the answers");
+    reads_before = reads_of(x);
+    release_rebuilds();
+    wait_txn(cu_x);
+    wait_txn(cu_y);
+    if (cu_x.beats != 2 || cu_y.beats != 2) chx_log::error("a parked CleanUnique was not served as ReadUnique");
+    expect_eq("memory reads of X for its CleanUnique", reads_of(x) - reads_before, 1);
+    expect_state(2, x, `CHX_ST_I);
+    expect_state(3, x, `CHX_ST_M);
+    expect_state(5, y, `CHX_ST_M);
+    expect_state(6, y, `CHX_ST_I);
+    expect_eq("counter of Y after its WriteBack and CleanUnique", counter_of(env.cl[5].cache[y].data), value_y + 1);
+    expect_eq("SnpCleanInvSet flits of set 30", count_snoops(`CHX_SNP_CLEAN_INV_SET, mk(slice, 30, 0), 8'hff, since), 1);
+
+    // Waiting at the fabric: forty ReadOnces of one other set drain at one per
+    // two cycles and keep the credits below three, with cluster 3's
+    // CleanUnique of Z behind them
+    reset_dut();
+    wait_txn(env.cl[2].load(z));
+    wait_txn(env.cl[3].load(z));
+    hold_rebuild_answers(1);
+    ecc_arm_array(slice, 31, seed % 16, 1, 1);
+    note_quarantine(slice, 31);
+    since = chx_log::cycle;
+    wait_txn(env.io[0].read_once(mk(slice, 31, 9)));
+    waited = 0;
+    while (count_snoops(`CHX_SNP_CLEAN_INV_SET, mk(slice, 31, 0), 8'hff, since) == 0 && waited < 2000) begin
+      cycles(1);
+      waited++;
+    end
+    for (int i = 0; i < 40; i++) burst.push_back(env.io[i % 4].read_once(mk(slice, 40, 100 + i)));
+    cu_z = env.cl[3].store(z);
+    released = 0;
+    waited = 0;
+    while (!released && waited < 2000) begin
+      cycles(1);
+      waited++;
+      pos = -1;
+      foreach (env.fab.req_q[slice][i]) begin
+        req_flit_t r = req_unpack(env.fab.req_q[slice][i]);
+        if (pos < 0 && r.srcid == 4'd3 && r.txnid == cu_z.txnid) pos = i;
+      end
+      if (pos == 0 && env.fab.crd_req[slice] < 3) begin
+        hold_rebuild_answers(0);
+        released = 1;
+      end else if (pos < 0) break;
+    end
+    if (!released) begin
+      chx_log::error("cluster 3's CleanUnique left the fabric before it could be passed");
+      hold_rebuild_answers(0);
+    end
+    wait_txn(cu_z);
+    foreach (burst[i]) wait_txn(burst[i]);
+    settle_rebuilds();
+    evict_at = request_at(3, `CHX_OP_EVICT, z, since);
+    cu_at = request_at(3, `CHX_OP_CLEAN_UNIQUE, z, since);
+    comp_at = 0;
+    foreach (env.fab.port_log[i])
+      if (comp_at == 0 && env.fab.port_log[i].chan == CH_MRSP && env.fab.port_log[i].cycle > evict_at) begin
+        rsp_flit_t r = rsp_unpack(env.fab.port_log[i].bits[`CHX_RSP_W-1:0]);
+        if (r.opcode == `CHX_RSP_COMP && r.agent == 4'd3 && r.txnid != cu_z.txnid) comp_at = env.fab.port_log[i].cycle;
+      end
+    chx_log::info($sformatf("Evict of Z at the port in %0d, its Comp in %0d, the CleanUnique in %0d", evict_at,
+                            comp_at, cu_at));
+    if (evict_at == 0 || cu_at <= evict_at || comp_at <= cu_at)
+      chx_log::error("the CleanUnique did not reach the slice between its Evict and that Evict's Comp");
+    if (cu_z.beats != 2) chx_log::error("the overtaken CleanUnique was not served as ReadUnique");
+    expect_state(2, z, `CHX_ST_I);
+    expect_state(3, z, `CHX_ST_M);
+    expect_rebuilt(slice, 31, 12, 4);
+  endtask
+
+  // Wait until no request of the slice has crossed the port for a number of cycles
+  task wait_requests_quiet(int slice, int quiet_cycles, int limit, longint unsigned since);
+    int quiet = 0, waited = 0, scanned = 0;
+    while (quiet < quiet_cycles && waited < limit && !env.hung) begin
+      cycles(1);
+      waited++;
+      quiet++;
+      for (; scanned < env.fab.port_log.size(); scanned++)
+        if (env.fab.port_log[scanned].chan == CH_REQ && env.fab.port_log[scanned].slice == slice &&
+            env.fab.port_log[scanned].cycle >= since)
+          quiet = 0;
+    end
+  endtask
+
+  function int retry_acks(int cls, longint unsigned since);
+    int n = 0;
+    foreach (env.fab.port_log[i])
+      if (env.fab.port_log[i].chan == CH_MRSP && env.fab.port_log[i].cycle >= since) begin
+        rsp_flit_t r = rsp_unpack(env.fab.port_log[i].bits[`CHX_RSP_W-1:0]);
+        if (r.opcode == `CHX_RSP_RETRY_ACK && int'(r.pcrdtype) == cls) n++;
+      end
+    return n;
+  endfunction
+
+  // Design review row 50. With the general pool parked and the buffer full of
+  // held general requests, the write side is held, so four WriteBacks keep
+  // their trackers waiting for write IDs, four more copy-backs are retried and
+  // the next ones are held. Once the writes drain, the grants for the retried
+  // copy-backs must find a request credit for their resends.
+  task t_rebuild_copyback_reserve();
+    int slice = 1, set = 46;
+    int tag = 100;
+    int rebuild_trk = `CHX_NUM_TRK - 1;
+    int waited = 0, resent = 0;
+    line_t set_addr = mk(slice, set, 0);
+    chx_txn flood[$];
+    longint unsigned since, release_at = 0;
+    cfg.cache_lines = 64;
+    reset_dut();
+
+    // sixteen lines of the set, eight in M and eight in E
+    for (int a = 0; a < 8; a++) begin
+      wait_txn(env.cl[a].store(mk(slice, set, 1 + a)));
+      wait_txn(env.cl[a].load(mk(slice, set, 20 + a)));
+    end
+
+    // sixteen writes of other sets take every write ID and wait at the AW port
+    env.mem[slice].hold_aw = 1;
+    for (int i = 0; i < 16; i++) void'(env.io[i % 4].write_unique(mk(slice, 300 + i, 1), 0, 0));
+    cycles(200);
+
+    hold_rebuild_answers(1);
+    ecc_arm_array(slice, set, seed % 16, 1, 1);
+    note_quarantine(slice, set);
+    since = chx_log::cycle;
+    for (int round = 0; round < 8; round++)
+      for (int a = 0; a < 12; a++) begin
+        line_t x = mk(slice, set, tag);
+        tag++;
+        if (a < 8) flood.push_back(env.cl[a].load(x));
+        else flood.push_back(env.io[a - 8].read_once(x));
+      end
+    wait_requests_quiet(slice, 200, 2500, since);
+    chx_log::info($sformatf("general pool: %0d live trackers, %0d general RetryAcks, %0d waiting at the fabric",
+                            env.mon.trk_count[slice], retry_acks(0, since), env.fab.req_q[slice].size()));
+
+    hold_rebuild_answers(0);
+    wait_requests_quiet(slice, 100, 2500, since);
+    chx_log::info($sformatf("write side held: %0d live trackers, %0d copy-back RetryAcks, %0d waiting at the fabric with %0d credits",
+                            env.mon.trk_count[slice], retry_acks(1, since),
+                            env.fab.req_q[slice].size() + env.fab.resend_q[slice].size(), env.fab.crd_req[slice]));
+    if (env.mon.trk_count[slice] < 59)
+      chx_log::error($sformatf("%0d live trackers with the write side held, expected 55 parked and 4 WriteBacks",
+                               env.mon.trk_count[slice]));
+    if (retry_acks(1, since) < 4)
+      chx_log::error($sformatf("%0d copy-back RetryAcks with the write side held, expected 4", retry_acks(1, since)));
+
+    env.mem[slice].hold_aw = 0;
+    while (!env.hung && waited < 40000) begin
+      int open = 0;
+      foreach (flood[i]) if (!flood[i].done) open++;
+      if (open == 0 && release_at != 0) break;
+      cycles(1);
+      waited++;
+      if (release_at == 0 && env.mon.rel_cycles[slice].exists(rebuild_trk) &&
+          env.mon.rel_cycles[slice][rebuild_trk].size() > 0)
+        release_at = chx_log::cycle;
+    end
+    if (env.hung) return;
+    if (release_at == 0) chx_log::error("the rebuild tracker was never released");
+    foreach (flood[i])
+      if (!flood[i].done)
+        chx_log::error($sformatf("agent %0d %s %h not done", flood[i].agent, req_name(flood[i].op), flood[i].line));
+    chx_log::info($sformatf("rebuild released in cycle %0d, every request done by cycle %0d", release_at,
+                            chx_log::cycle));
+    settle_rebuilds();
+    resent = 0;
+    foreach (env.fab.port_log[i])
+      if (env.fab.port_log[i].chan == CH_REQ && env.fab.port_log[i].cycle >= since) begin
+        req_flit_t r = req_unpack(env.fab.port_log[i].bits[`CHX_REQ_W-1:0]);
+        if (!r.allowretry && r.pcrdtype == 2'd1) resent++;
+      end
+    expect_eq("copy-back resends", resent, retry_acks(1, since));
+    expect_eq("SnpCleanInvSet flits", count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since), 1);
+    expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
+    expect_rebuilt(slice, set, 40, 3);
+  endtask
+
+  // Design review row 52. Cluster 3 sits on its SnpCleanInvSet while reads of
+  // other sets snoop it twenty times, more than the slice has m_snp credits.
+  // It takes every snoop as it arrives and answers the others at once, so the
+  // reads complete while the rebuild still waits for its answer.
+  task t_rebuild_snoop_traffic();
+    int slice = 0, set = 47;
+    line_t set_addr = mk(slice, set, 0);
+    chx_txn reads[$];
+    bit valid, rebuild;
+    int snoops;
+    longint unsigned since;
+    cfg.cache_lines = 64;
+    reset_dut();
+    wait_txn(env.cl[3].store(mk(slice, set, 1)));
+    wait_txn(env.cl[4].load(mk(slice, set, 2)));
+    for (int i = 0; i < 20; i++) wait_txn(env.cl[3].load(mk(slice, 500 + i, 1)));
+
+    env.cl[3].hold_set_snoops = 1;
+    ecc_arm_array(slice, set, seed % 16, 1, 1);
+    note_quarantine(slice, set);
+    since = chx_log::cycle;
+    wait_txn(env.io[0].read_once(mk(slice, set, 9)));
+    while (count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since) == 0 && chx_log::cycle < since + 2000)
+      cycles(1);
+    for (int i = 0; i < 20; i++) reads.push_back(env.cl[4 + i % 4].load(mk(slice, 500 + i, 1)));
+    foreach (reads[i]) wait_txn(reads[i], 2000);
+    snoops = 0;
+    for (int i = 0; i < 20; i++) snoops += count_snoops(`CHX_SNP_SHARED_FWD, mk(slice, 500 + i, 1), 3, since);
+    expect_eq("snoops of cluster 3 answered during the rebuild", snoops, 20);
+    quar_entry(slice, set, valid, rebuild);
+    if (!valid || !rebuild)
+      chx_log::error($sformatf("set %0d: entry valid %0d, rebuild %0d while cluster 3 holds its answer", set, valid,
+                               rebuild));
+    env.cl[3].hold_set_snoops = 0;
+    settle_rebuilds();
+    expect_eq("SnpCleanInvSet flits", count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since), 1);
+    expect_state(3, mk(slice, set, 1), `CHX_ST_I);
+    expect_rebuilt(slice, set, 12, 5);
   endtask

@@ -52,7 +52,7 @@
   endtask
 
   // Reset with the first access each port allows. The APB setup phase is the first cycle after
-  // reset, and the cluster's request reaches s_req in the cycle after the first s_req credit, so
+  // reset, and the cluster's request reaches s_req in the cycle after the third s_req credit, so
   // it must issue in the next cycle and be accepted as at an idle slice.
   task reset_first_access(int k, bit write, int offset, bit [31:0] wdata, int agent, line_t line,
                           output bit [31:0] rdata, output chx_txn t);
@@ -87,10 +87,11 @@
 
     wait_txn(t);
     arrival = env.fab.first_req_at[k];
-    chx_log::info($sformatf("slice %0d: first s_req credit in %0d, request at the port in %0d, accepted in %0d",
-                            k, env.fab.first_crd_at[k], arrival, env.mon.first_pass_cycle[k] - 1));
-    if (env.fab.first_crd_at[k] == 0 || arrival != env.fab.first_crd_at[k] + 1)
-      chx_log::error("first request not in the cycle after the first s_req credit");
+    chx_log::info($sformatf("slice %0d: first s_req credit in %0d, third in %0d, request at the port in %0d, accepted in %0d",
+                            k, env.fab.first_crd_at[k], env.fab.open_crd_at[k], arrival,
+                            env.mon.first_pass_cycle[k] - 1));
+    if (env.fab.open_crd_at[k] == 0 || arrival != env.fab.open_crd_at[k] + 1)
+      chx_log::error("first request not in the cycle after the third s_req credit");
     if (env.mon.first_pass_cycle[k] != arrival + 2)
       chx_log::error($sformatf("first request after reset accepted in %0d, expected issue in %0d", env.mon.first_pass_cycle[k] - 1,
                                arrival + 1));

@@ -9,6 +9,14 @@ results are from one run of the whole list on the final build (`make test-top`).
   Pipeline and latency). Every pass in these runs with a first snoop or AR sent it 8 cycles after
   acceptance. See the stage I table below.
 
+- rebuild_clean_unique seed 1, cycle 3621, slice 2, line 0x107e. Cluster 3's CleanUnique of the
+  line waited at the fabric for credits, and the Evict of the line that cluster 3 sent for
+  SnpCleanInvSet passed it (Evict at the port in 3616, CleanUnique in 3620, the Evict's Comp in
+  3634). The interface specification allows this (Set rebuild, and the exception in Agent rules),
+  and the node served the CleanUnique as ReadUnique with data from memory. The reference
+  scoreboard reports AGENT_RULE, because it still treats the CleanUnique as a request sent while
+  its agent's Evict of the line is open.
+
 Scoreboard reports in tests that do not judge the scoreboard. The safe-state tests allow faults
 and judge the ports, the registers and the termination time, so the directory model's reports do
 not fail them. In the last full run these reports were seen and are not yet explained:
