@@ -140,10 +140,12 @@ ue_then_readunique           Double-bit error in a shared line's     see `Exclus
 ue_own_pass                  Double-bit error in the way of the      see `Exclusives and tag errors`_
                              line that the same pass looks up, the
                              line held M by a cluster.
-rebuild_queue                Rebuild of a set with the same agent's  requests chained behind the rebuild
-                             request queued ahead of its             tracker, copy-backs issue, rebuild
-                             copy-backs, and with the buffer full    ends, not yet written
-                             of requests to the set.
+rebuild_queue                Design review row 7: cluster 3's        no parked request done before the
+                             ReadShared of a set under rebuild       answers, the WriteBack issues and
+                             parked ahead of the WriteBack that      its counter is read back from
+                             SnpCleanInvSet then asks it for, with   memory, the ReadShared ends after
+                             sixteen more requests of the set        the release with a memory read,
+                             parked beside it.                       rebuild ends
 backinv_writeback_race       Allocation into a full set whose        SnpRespData from the write-back
                              victim line has a WriteBack or Evict    buffer written, cancelled data not
                              in flight, in both orders.              written, busy way never chosen

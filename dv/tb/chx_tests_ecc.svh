@@ -921,3 +921,53 @@
     expect_state(3, mk(slice, set, 1), `CHX_ST_I);
     expect_rebuilt(slice, set, 12, 5);
   endtask
+
+  // Design review row 7. Cluster 3's ReadShared of the set under rebuild is
+  // parked ahead of the WriteBack that SnpCleanInvSet then asks it for, with
+  // sixteen more requests of the set parked beside it. The WriteBack still
+  // issues and the rebuild ends.
+  task t_rebuild_queue();
+    int slice = 3, set = 48;
+    line_t a = mk(slice, set, 1), b = mk(slice, set, 2);
+    chx_txn read_b, t, parked[$];
+    longint unsigned since, value_a, release_at;
+    int reads_before;
+    cfg.cache_lines = 64;
+    reset_dut();
+    wait_txn(env.cl[3].store(a));
+    wait_txn(env.cl[6].load(mk(slice, set, 3)));
+    value_a = counter_of(env.cl[3].cache[a].data);
+
+    hold_rebuild_answers(1);
+    ecc_arm_array(slice, set, seed % 16, 1, 1);
+    note_quarantine(slice, set);
+    since = chx_log::cycle;
+    wait_txn(env.io[0].read_once(mk(slice, set, 9)));
+    read_b = env.cl[3].load(b);
+    for (int i = 0; i < 16; i++)
+      parked.push_back(i < 8 ? env.io[i % 4].read_once(mk(slice, set, 20 + i)) :
+                               env.cl[4 + i % 4].load(mk(slice, set, 20 + i)));
+    cycles(300);
+    if (read_b.done) chx_log::error("cluster 3's ReadShared of the set completed before the answers");
+    foreach (parked[i])
+      if (parked[i].done) chx_log::error($sformatf("agent %0d request of the set completed before the answers",
+                                                   parked[i].agent));
+    reads_before = reads_of(a);
+    release_rebuilds();
+    wait_txn(read_b);
+    foreach (parked[i]) wait_txn(parked[i]);
+    release_at = env.mon.rel_cycles[slice].exists(`CHX_NUM_TRK - 1) ?
+                 env.mon.rel_cycles[slice][`CHX_NUM_TRK - 1][0] : 0;
+    if (release_at == 0) chx_log::error("the rebuild tracker was never released");
+    if (request_at(3, `CHX_OP_WRITE_BACK, a, since) == 0) chx_log::error("no WriteBack of cluster 3's line");
+    if (read_b.end_cycle <= release_at)
+      chx_log::error($sformatf("cluster 3's ReadShared ended in %0d, before the release in %0d", read_b.end_cycle,
+                               release_at));
+    expect_eq("memory reads of the parked ReadShared", reads_of(b), 1);
+    expect_state(3, a, `CHX_ST_I);
+    expect_eq("SnpCleanInvSet flits", count_snoops(`CHX_SNP_CLEAN_INV_SET, mk(slice, set, 0), 8'hff, since), 1);
+    t = env.cl[5].load(a);
+    wait_txn(t);
+    expect_eq("counter of cluster 3's written-back line", counter_of(t.data), value_a);
+    expect_eq("memory reads of the written-back line after the rebuild", reads_of(a) - reads_before, 1);
+  endtask
