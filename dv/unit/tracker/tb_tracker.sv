@@ -862,6 +862,13 @@ module tb_tracker #(
     end else begin
       action = `CHX_ACT_RUN;
       plan   = make_plan(p.kind);
+      // The pipe never snoops the requester, whose beats would then be taken as its write.
+      if (p.kind == K_RANDOM && p.req[`CHX_REQ_SRCID] < `CHX_PRES_W) begin
+        plan[`CHX_PLAN_SNP1_TGT] = plan[`CHX_PLAN_SNP1_TGT] &
+            ~(`CHX_PRES_W'(1) << p.req[`CHX_REQ_SRCID]);
+        plan[`CHX_PLAN_SNP2_TGT] = plan[`CHX_PLAN_SNP2_TGT] &
+            ~(`CHX_PRES_W'(1) << p.req[`CHX_REQ_SRCID]);
+      end
       if ((p.kind == K_CLEAN_UNIQUE || p.kind == K_WRITE_UNIQUE) && p.req[`CHX_REQ_EXCL])
         plan = exclusive_store_plan(p.kind, plan, want_hold);
       if (p.hit_way >= 0) begin
