@@ -581,9 +581,10 @@ module tb_tracker #(
   endfunction
 
   // a defect of a data pair, or none
+  // Data pairs are fewer than responses, so their defects come twice as often.
   function automatic int pick_defect(int op);
     int d;
-    if (!chance(fault_pct)) return D_NONE;
+    if (!chance(2 * fault_pct)) return D_NONE;
     do d = rand_range(D_ERR_FIRST, D_STATE);
     while ((d == D_BE_FIRST || d == D_BE_SECOND) && !(op == `CHX_DAT_SNP_RESP_DATA ||
            op == `CHX_DAT_CB_WR_DATA));
