@@ -343,6 +343,8 @@ module tb_tracker #(
   int           foreign_pct;
   int           force_target;
   int           state_bad_pct;
+  int           force_answer_op;
+  int           cov_faulted;
   int           cov_unmatched_live;
   int           cov_bad_state;
   int           cov_bcast_s;
@@ -622,7 +624,9 @@ module tb_tracker #(
       int st = chance(state_bad_pct) ? -2 : -1;
       if (!tgt[k]) continue;
       if (!burst) at = later() + 1;
-      if (fwd ? chance(fault_pct) : r < 25)
+      if (force_answer_op >= 0)
+        schedule(at, EV_RSP, trk, force_answer_op, `CHX_ERR_OK, 0, '0, k, D_NONE, st);
+      else if (fwd ? chance(fault_pct) : r < 25)
         schedule(at, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, k,
                  st == -2 ? D_STATE : pick_defect(`CHX_DAT_SNP_RESP_DATA));
       else if (fwd && r < 70)
@@ -1294,6 +1298,7 @@ module tb_tracker #(
       if (model.e[r].in_pipe || model.e[r].replay || model.e[r].chain_wait || model.e[r].write_wait)
         error($sformatf("release of entry %0d that is not executing", r));
       trace(r, "released");
+      if (model.e[r].fault) cov_faulted++;
       model.release_entry(r);
       // A CompAck still on its way after a faulted end would meet the entry's next user in a
       // cycle the model sees one step apart, so it is not sent.
@@ -1524,6 +1529,7 @@ module tb_tracker #(
     hit_way = -1;
     foreign_pct = 1;
     force_target = -1;
+    force_answer_op = -1;
     state_bad_pct = 2;
     rebuild_pct = 0;
     clear_pct = 30;
@@ -2141,33 +2147,39 @@ module tb_tracker #(
   endtask
 
   // directed: every snoop answer carries a STATE the rules forbid for its snoop, so each one is
-  // reported as STATE and every transaction ends with Comp FAULT
+  // reported as STATE. A transaction ends with Comp FAULT unless the bad state came on the
+  // SnpRespFwded of a forward that was made, after which the requester already has its data.
   task automatic test_answer_states();
     int states = cov_perr_reason[`CHX_PERR_STATE];
     int faults = cov_fault_comp;
+    int faulted = cov_faulted;
     int answers = 0;
-    int snooped = 0;
+    int invalidated = 0;
     quiet_knobs();
     state_bad_pct = 100;
     force_excl = 0;
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 12; k++) begin
       int t;
+      // the last four forward and answer SnpRespFwded
+      if (k == 8) force_answer_op = `CHX_RSP_SNP_RESP_FWDED;
       repeat (200) if (model.lowest_free() < 0) cycle();
-      cycle(k % 2 ? K_CLEAN_UNIQUE : K_READ_FWD, fresh_line());
+      cycle(k % 2 && k < 8 ? K_CLEAN_UNIQUE : K_READ_FWD, fresh_line());
       t = last_issued;
       repeat (4) cycle();
       repeat (100) if (!model.e[t].run) cycle();
       answers += tracker_model::count_ones(model.e[t].pend);
-      if (model.e[t].pend != 0) snooped++;
+      if (k % 2 && k < 8 && model.e[t].pend != 0) invalidated++;
     end
-    force_excl = -1;
     drain(2000);
+    force_answer_op = -1;
+    force_excl = -1;
     if (cov_perr_reason[`CHX_PERR_STATE] - states != answers)
       error($sformatf("%0d state reports for %0d answers", cov_perr_reason[`CHX_PERR_STATE] -
                       states, answers));
-    if (cov_fault_comp - faults != snooped || snooped < 6)
-      error($sformatf("%0d Comp FAULT for %0d snooped transactions", cov_fault_comp - faults,
-                      snooped));
+    if (cov_fault_comp - faults != cov_faulted - faulted || cov_faulted - faulted < invalidated ||
+        invalidated < 3)
+      error($sformatf("%0d Comp FAULT for %0d faulted transactions, %0d invalidating",
+                      cov_fault_comp - faults, cov_faulted - faulted, invalidated));
     finish_test("snoop answers with a forbidden state", 1);
   endtask
 
@@ -2240,6 +2252,7 @@ module tb_tracker #(
     cov_unmatched_live = 0;
     cov_bad_state = 0;
     cov_bcast_s = 0;
+    cov_faulted = 0;
     cycle_limit = 400000;
     default_knobs();
     reset_dut();

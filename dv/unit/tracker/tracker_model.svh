@@ -548,13 +548,14 @@ class tracker_model;
     bit fits = op == `CHX_RSP_SNP_RESP || (op == `CHX_RSP_SNP_RESP_FWDED && forwarding(x.kind));
     bit from_requester = x.run && x.ack && agent == int'(x.req[`CHX_REQ_SRCID]);
     bad_state = 0;
-    if (x.run && x.clear) fail($sformatf("response for entry %0d before its slot was cleared", i));
-    if (!x.run) return RSP_UNMATCHED;
+    if (!x.run || !(owes(i, agent) || from_requester)) return RSP_UNMATCHED;
+    if (x.clear) fail($sformatf("response for entry %0d before its slot was cleared", i));
     if (owes(i, agent) && fits) begin
       x.pend[agent] = 0;
       if (op == `CHX_RSP_SNP_RESP_FWDED) x.fwded = 1;
       bad_state = !state_ok(i, op == `CHX_RSP_SNP_RESP_FWDED, state);
-      if (err != `CHX_ERR_OK || bad_state) begin
+      // after a forward the requester has its final response, so a bad state is only reported
+      if (err != `CHX_ERR_OK || (bad_state && op == `CHX_RSP_SNP_RESP)) begin
         x.fault = 1;
         x.comp  = !x.rebuild;
       end
