@@ -286,9 +286,9 @@ SnpCleanInvSet
 ==================  ==========================  ======================================
 
 SnpRespData must carry state I and fits only SnpInvalid and SnpCleanInvalid. The STATE of write
-data is not checked. A bad STATE on SnpRespFwded is reported but does not fault the entry,
-because the forwarder has already sent the requester its CompData, which is the final response.
-Every other malformed answer faults the entry.
+data is not checked. A bad STATE or ERR on SnpRespFwded is reported but does not fault the
+entry, because the forwarder has already sent the requester its CompData, which is the final
+response. Every other malformed answer faults the entry.
 
 Reports
 ~~~~~~~

@@ -776,12 +776,12 @@ module chx_tracker #(
             wire data_ok = beat_requester && beat_second;
             wire fwded_now = (snoop0_ok && op0 == `CHX_RSP_SNP_RESP_FWDED) ||
                 (snoop1_ok && op1 == `CHX_RSP_SNP_RESP_FWDED);
-            // SnpRespFwded means the requester already has its CompData, so a bad STATE on it is
-            // reported but sends no Comp FAULT after that final response.
-            wire fault_now = (snoop0_ok && (ev_rsp_err[0+:`CHX_ERR_W] != `CHX_ERR_OK ||
-                (state0_bad && op0 == `CHX_RSP_SNP_RESP))) ||
-                (snoop1_ok && (ev_rsp_err[`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK ||
-                (state1_bad && op1 == `CHX_RSP_SNP_RESP))) ||
+            // SnpRespFwded means the requester already has its CompData, so a bad STATE or ERR on
+            // it is reported but sends no Comp FAULT after that final response.
+            wire fault_now = (snoop0_ok && op0 == `CHX_RSP_SNP_RESP &&
+                (ev_rsp_err[0+:`CHX_ERR_W] != `CHX_ERR_OK || state0_bad)) ||
+                (snoop1_ok && op1 == `CHX_RSP_SNP_RESP &&
+                (ev_rsp_err[`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK || state1_bad)) ||
                 snoop0_misfit || snoop1_misfit || (pair_done && pair_bad);
 
             // what each inbound flit did here

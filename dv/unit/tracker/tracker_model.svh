@@ -554,8 +554,9 @@ class tracker_model;
       x.pend[agent] = 0;
       if (op == `CHX_RSP_SNP_RESP_FWDED) x.fwded = 1;
       bad_state = !state_ok(i, op == `CHX_RSP_SNP_RESP_FWDED, state);
-      // after a forward the requester has its final response, so a bad state is only reported
-      if (err != `CHX_ERR_OK || (bad_state && op == `CHX_RSP_SNP_RESP)) begin
+      // after a forward the requester has its final response, so a bad SnpRespFwded is only
+      // reported
+      if (op == `CHX_RSP_SNP_RESP && (err != `CHX_ERR_OK || bad_state)) begin
         x.fault = 1;
         x.comp  = !x.rebuild;
       end
