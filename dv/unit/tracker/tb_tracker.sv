@@ -716,7 +716,9 @@ module tb_tracker #(
     p.kind = force_kind >= 0 ? force_kind : pick_kind();
     p.cls  = `CHX_CLASS_GENERAL;
     if (p.kind == K_WRITE_BACK || p.kind == K_EVICT) p.cls = `CHX_CLASS_COPYBACK;
-    if (force_kind < 0 && chance(2)) begin
+    // An empty pass of the scrubber's class is neither parked nor a copy-back, so one that joined
+    // the set after the rebuild's snoop was loaded would look like a late arrival.
+    if (force_kind < 0 && chance(2) && !model.rebuild_active()) begin
       p.kind = K_EMPTY;
       p.cls  = `CHX_CLASS_SCRUB;
     end
