@@ -343,6 +343,8 @@ module tb_tracker #(
   int           foreign_pct;
   int           force_target;
   int           state_bad_pct;
+  int           force_answer_op;
+  int           cov_faulted;
   int           cov_unmatched_live;
   int           cov_bad_state;
   int           cov_bcast_s;
@@ -581,9 +583,10 @@ module tb_tracker #(
   endfunction
 
   // a defect of a data pair, or none
+  // Data pairs are fewer than responses, so their defects come twice as often.
   function automatic int pick_defect(int op);
     int d;
-    if (!chance(fault_pct)) return D_NONE;
+    if (!chance(2 * fault_pct)) return D_NONE;
     do d = rand_range(D_ERR_FIRST, D_STATE);
     while ((d == D_BE_FIRST || d == D_BE_SECOND) && !(op == `CHX_DAT_SNP_RESP_DATA ||
            op == `CHX_DAT_CB_WR_DATA));
@@ -621,7 +624,9 @@ module tb_tracker #(
       int st = chance(state_bad_pct) ? -2 : -1;
       if (!tgt[k]) continue;
       if (!burst) at = later() + 1;
-      if (fwd ? chance(fault_pct) : r < 25)
+      if (force_answer_op >= 0)
+        schedule(at, EV_RSP, trk, force_answer_op, `CHX_ERR_OK, 0, '0, k, D_NONE, st);
+      else if (fwd ? chance(fault_pct) : r < 25)
         schedule(at, EV_DAT, trk, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, k,
                  st == -2 ? D_STATE : pick_defect(`CHX_DAT_SNP_RESP_DATA));
       else if (fwd && r < 70)
@@ -711,7 +716,9 @@ module tb_tracker #(
     p.kind = force_kind >= 0 ? force_kind : pick_kind();
     p.cls  = `CHX_CLASS_GENERAL;
     if (p.kind == K_WRITE_BACK || p.kind == K_EVICT) p.cls = `CHX_CLASS_COPYBACK;
-    if (force_kind < 0 && chance(2)) begin
+    // An empty pass of the scrubber's class is neither parked nor a copy-back, so one that joined
+    // the set after the rebuild's snoop was loaded would look like a late arrival.
+    if (force_kind < 0 && chance(2) && !model.rebuild_active()) begin
       p.kind = K_EMPTY;
       p.cls  = `CHX_CLASS_SCRUB;
     end
@@ -862,6 +869,13 @@ module tb_tracker #(
     end else begin
       action = `CHX_ACT_RUN;
       plan   = make_plan(p.kind);
+      // The pipe never snoops the requester, whose beats would then be taken as its write.
+      if (p.kind == K_RANDOM && p.req[`CHX_REQ_SRCID] < `CHX_PRES_W) begin
+        plan[`CHX_PLAN_SNP1_TGT] = plan[`CHX_PLAN_SNP1_TGT] &
+            ~(`CHX_PRES_W'(1) << p.req[`CHX_REQ_SRCID]);
+        plan[`CHX_PLAN_SNP2_TGT] = plan[`CHX_PLAN_SNP2_TGT] &
+            ~(`CHX_PRES_W'(1) << p.req[`CHX_REQ_SRCID]);
+      end
       if ((p.kind == K_CLEAN_UNIQUE || p.kind == K_WRITE_UNIQUE) && p.req[`CHX_REQ_EXCL])
         plan = exclusive_store_plan(p.kind, plan, want_hold);
       if (p.hit_way >= 0) begin
@@ -1286,6 +1300,7 @@ module tb_tracker #(
       if (model.e[r].in_pipe || model.e[r].replay || model.e[r].chain_wait || model.e[r].write_wait)
         error($sformatf("release of entry %0d that is not executing", r));
       trace(r, "released");
+      if (model.e[r].fault) cov_faulted++;
       model.release_entry(r);
       // A CompAck still on its way after a faulted end would meet the entry's next user in a
       // cycle the model sees one step apart, so it is not sent.
@@ -1516,6 +1531,7 @@ module tb_tracker #(
     hit_way = -1;
     foreign_pct = 1;
     force_target = -1;
+    force_answer_op = -1;
     state_bad_pct = 2;
     rebuild_pct = 0;
     clear_pct = 30;
@@ -2133,33 +2149,39 @@ module tb_tracker #(
   endtask
 
   // directed: every snoop answer carries a STATE the rules forbid for its snoop, so each one is
-  // reported as STATE and every transaction ends with Comp FAULT
+  // reported as STATE. A transaction ends with Comp FAULT unless the bad state came on the
+  // SnpRespFwded of a forward that was made, after which the requester already has its data.
   task automatic test_answer_states();
     int states = cov_perr_reason[`CHX_PERR_STATE];
     int faults = cov_fault_comp;
+    int faulted = cov_faulted;
     int answers = 0;
-    int snooped = 0;
+    int invalidated = 0;
     quiet_knobs();
     state_bad_pct = 100;
     force_excl = 0;
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 12; k++) begin
       int t;
+      // the last four forward and answer SnpRespFwded
+      if (k == 8) force_answer_op = `CHX_RSP_SNP_RESP_FWDED;
       repeat (200) if (model.lowest_free() < 0) cycle();
-      cycle(k % 2 ? K_CLEAN_UNIQUE : K_READ_FWD, fresh_line());
+      cycle(k % 2 && k < 8 ? K_CLEAN_UNIQUE : K_READ_FWD, fresh_line());
       t = last_issued;
       repeat (4) cycle();
       repeat (100) if (!model.e[t].run) cycle();
       answers += tracker_model::count_ones(model.e[t].pend);
-      if (model.e[t].pend != 0) snooped++;
+      if (k % 2 && k < 8 && model.e[t].pend != 0) invalidated++;
     end
-    force_excl = -1;
     drain(2000);
+    force_answer_op = -1;
+    force_excl = -1;
     if (cov_perr_reason[`CHX_PERR_STATE] - states != answers)
       error($sformatf("%0d state reports for %0d answers", cov_perr_reason[`CHX_PERR_STATE] -
                       states, answers));
-    if (cov_fault_comp - faults != snooped || snooped < 6)
-      error($sformatf("%0d Comp FAULT for %0d snooped transactions", cov_fault_comp - faults,
-                      snooped));
+    if (cov_fault_comp - faults != cov_faulted - faulted || cov_faulted - faulted < invalidated ||
+        invalidated < 3)
+      error($sformatf("%0d Comp FAULT for %0d faulted transactions, %0d invalidating",
+                      cov_fault_comp - faults, cov_faulted - faulted, invalidated));
     finish_test("snoop answers with a forbidden state", 1);
   endtask
 
@@ -2232,6 +2254,7 @@ module tb_tracker #(
     cov_unmatched_live = 0;
     cov_bad_state = 0;
     cov_bcast_s = 0;
+    cov_faulted = 0;
     cycle_limit = 400000;
     default_knobs();
     reset_dut();

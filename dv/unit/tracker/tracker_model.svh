@@ -548,13 +548,15 @@ class tracker_model;
     bit fits = op == `CHX_RSP_SNP_RESP || (op == `CHX_RSP_SNP_RESP_FWDED && forwarding(x.kind));
     bit from_requester = x.run && x.ack && agent == int'(x.req[`CHX_REQ_SRCID]);
     bad_state = 0;
-    if (x.run && x.clear) fail($sformatf("response for entry %0d before its slot was cleared", i));
-    if (!x.run) return RSP_UNMATCHED;
+    if (!x.run || !(owes(i, agent) || from_requester)) return RSP_UNMATCHED;
+    if (x.clear) fail($sformatf("response for entry %0d before its slot was cleared", i));
     if (owes(i, agent) && fits) begin
       x.pend[agent] = 0;
       if (op == `CHX_RSP_SNP_RESP_FWDED) x.fwded = 1;
       bad_state = !state_ok(i, op == `CHX_RSP_SNP_RESP_FWDED, state);
-      if (err != `CHX_ERR_OK || bad_state) begin
+      // after a forward the requester has its final response, so a bad SnpRespFwded is only
+      // reported
+      if (op == `CHX_RSP_SNP_RESP && (err != `CHX_ERR_OK || bad_state)) begin
         x.fault = 1;
         x.comp  = !x.rebuild;
       end
@@ -593,8 +595,8 @@ class tracker_model;
     int reason = -1;
     keep  = 0;
     snoop = snp_side;
-    if (x.run && x.clear) fail($sformatf("data for entry %0d before its slot was cleared", i));
     if (!req_side && !snp_side) return `CHX_PERR_UNMATCHED;
+    if (x.clear) fail($sformatf("data for entry %0d before its slot was cleared", i));
     second = req_side ? x.req_open : x.open[agent];
     first_bad = req_side ? x.req_bad : x.open_bad[agent];
     repeated = second && (req_side ? x.req_beat : int'(x.open_beat[agent])) == beat;
