@@ -342,13 +342,14 @@ protocol error to the register model in arrival order and reads PROTO_LOG, PROTO
 IRQ_STATUS after every step. Stray flits go out one transfer at a time, several cycles apart, so
 that no two reports fall in one cycle.
 
-The scoreboard matches inbound flits as the interface specification does. A data beat is due
-from a cluster whose snoop answer is due, or from a requester whose write data was announced and
-is not yet complete. A snoop answer is due only from a cluster that was snooped and has not
-answered. Any other flit is counted and dropped. An answer on ``s_rsp`` whose STATE the cluster
-rules do not allow makes the transaction malformed. It must then end with Comp FAULT, and not
-before every other snoop answer and data beat is in, and the bad answerer stays in the model's
-presence vector. A faulted WriteUnique over dirty snoop data must write the whole line. Each byte
+The scoreboard matches inbound flits as the interface specification does. A data beat is write
+data when it comes from a requester whose write data was announced and is not yet complete, and a
+snoop answer when it comes from a cluster that was snooped and has not answered or whose
+SnpRespData has started. A response on ``s_rsp`` is a snoop answer only from a cluster that was
+snooped and has not begun to answer. Any other flit is counted and dropped. An answer on
+``s_rsp`` whose STATE the cluster rules do not allow, or a snoop data transfer with a bad beat,
+makes the transaction malformed. It must then end with Comp FAULT, and not before every other
+snoop answer and data beat is in, and the bad answerer stays in the model's presence vector. A faulted WriteUnique over dirty snoop data must write the whole line. Each byte
 that a good write beat enabled may be old or new, and every other byte must be the dirty value.
 Without dirty data, a WriteUnique that ends on a bad snoop answer may write its enabled bytes or
 nothing.

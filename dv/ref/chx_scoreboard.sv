@@ -132,6 +132,9 @@ package chx_ref_pkg;
     int                   snp2_op_seen;
     bit                   snp1_bcast;
     int                   snp_beats[int];
+    int                   snp_op0[int];
+    bit [1:0]             snp_got[int];
+    bit                   snp_bad[int];
     chx_data_t            snp_data;
     bit [63:0]            snp_mask;
 
@@ -157,6 +160,7 @@ package chx_ref_pkg;
     bit [1:0]  bad_mask;
     bit        malformed;
     bit        bad_answer;
+    int        req_op0 = -1;
     chx_data_t slot;
     bit [63:0] req_mask;
     bit        wr_pushed;
@@ -1443,6 +1447,11 @@ package chx_ref_pkg;
       end
 
       count("snoop responses");
+      // an answer that started as SnpRespData is complete with its first beat
+      if (t.snp_beats.exists(agent) && t.snp_beats[agent] > 0) begin
+        inbound_unmatched($sformatf("%s: s_rsp op %0d from agent %0d after its SnpRespData", t.name(), op, agent));
+        return;
+      end
       snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED, int'(f[`CHX_RSP_STATE]));
     endfunction
 
@@ -1530,8 +1539,12 @@ package chx_ref_pkg;
       bit op_ok = wb ? op inside {`CHX_DAT_CB_WR_DATA, `CHX_DAT_CB_WR_CANCEL} : op == `CHX_DAT_NCB_WR_DATA;
       bit [1:0] got = t.data_mask | t.cancel_mask | t.bad_mask;
       bit repeated = got[beat];
+      bit op_differs;
       if (t.evict || t.rebuild || t.done || !t.resolved || agent != t.agent || !t.plan.data_in) return 0;
       if (t.dbid_count + t.comp_count == 0 || got == 2'b11) return 0;
+      if (got == 0) t.req_op0 = op;
+      op_differs = got != 0 && op != t.req_op0;
+      op_ok &= !op_differs;
       if (op_ok && int'(f[`CHX_DAT_ERR]) == `CHX_ERR_OK && !repeated &&
           !(op == `CHX_DAT_CB_WR_DATA && f[`CHX_DAT_BE] != '1))
         return 0;
@@ -1547,6 +1560,41 @@ package chx_ref_pkg;
         t.req_mask |= be;
       end
       return 1;
+    endfunction
+
+    // A beat from a snooped cluster is its answer. A bad beat (ERR, BE, repeated BEAT, an opcode
+    // other than SnpRespData or than the first beat's, SnpRespData to a forwarding snoop, or a
+    // STATE other than I) keeps its bytes out, and the transfer still completes with two beats.
+    function void snoop_data_beat(chx_ref_txn t, int agent, int op, int beat, bit [`CHX_DAT_W-1:0] f);
+      bit [`CHX_PRES_W-1:0] bit_a = `CHX_PRES_W'(1) << agent;
+      int n = t.snp_beats.exists(agent) ? t.snp_beats[agent] : 0;
+      bit [1:0] got = t.snp_got.exists(agent) ? t.snp_got[agent] : 2'b00;
+      bit phase2 = (t.wait1 & bit_a) == 0;
+      int snp_op = t.rebuild ? `CHX_SNP_CLEAN_INV_SET : phase2 ? t.snp2_op_seen : t.snp1_op_seen;
+      bit bad;
+      if (n == 0) t.snp_op0[agent] = op;
+      bad = int'(f[`CHX_DAT_ERR]) != `CHX_ERR_OK || f[`CHX_DAT_BE] != '1 || got[beat] || op != t.snp_op0[agent] ||
+            op != `CHX_DAT_SNP_RESP_DATA || int'(f[`CHX_DAT_STATE]) != `CHX_ST_I ||
+            snp_op inside {`CHX_SNP_SHARED_FWD, `CHX_SNP_UNIQUE_FWD, `CHX_SNP_ONCE_FWD};
+      t.snp_beats[agent] = n + 1;
+      t.snp_got[agent] = got | (got[beat] ? 2'b11 : (2'b01 << beat));
+      if (bad) t.snp_bad[agent] = 1;
+      else begin
+        bit [63:0] bmask = beat_mask(beat);
+        t.snp_data = merge(t.snp_data, {f[`CHX_DAT_DATA], f[`CHX_DAT_DATA]}, bmask);
+        t.snp_mask |= bmask;
+      end
+      if (n + 1 < 2) return;
+      if (t.snp_bad.exists(agent)) begin
+        count("malformed snoop data answers");
+        t.bad_answer = 1;
+        if (!t.evict && !t.rebuild) begin
+          t.malformed = 1;
+          keep_bad_answerer(t, agent);
+        end
+      end else if (!gold_matches(t.line, t.snp_data, '1))
+        fail("STALE_DATA", $sformatf("%s: dirty snoop data from agent %0d is not the latest", t.name(), agent));
+      snoop_answer(t, agent, 0);
     endfunction
 
     // A data beat is due from a cluster whose snoop answer is due, or from a requester whose
@@ -1583,6 +1631,11 @@ package chx_ref_pkg;
       end
       if (requester_beat_malformed(t, op, agent, beat, f)) begin
         try_push_write(t);
+        try_finish(t);
+        return;
+      end
+      if (faults_allowed && !(agent == t.agent && !t.evict)) begin
+        snoop_data_beat(t, agent, op, beat, f);
         try_finish(t);
         return;
       end
