@@ -346,10 +346,11 @@ The scoreboard matches inbound flits as the interface specification does. A data
 data when it comes from a requester whose write data was announced and is not yet complete, and a
 snoop answer when it comes from a cluster that was snooped and has not answered or whose
 SnpRespData has started. A response on ``s_rsp`` is a snoop answer only from a cluster that was
-snooped and has not begun to answer. Any other flit is counted and dropped. An answer on
-``s_rsp`` whose STATE the cluster rules do not allow, or a snoop data transfer with a bad beat,
-makes the transaction malformed. It must then end with Comp FAULT, and not before every other
-snoop answer and data beat is in, and the bad answerer stays in the model's presence vector. A faulted WriteUnique over dirty snoop data must write the whole line. Each byte
+snooped and has not begun to answer. Any other flit is counted and dropped. A SnpResp whose
+STATE the cluster rules do not allow or whose ERR is not OK, or a snoop data transfer with a bad
+beat, makes the transaction malformed. It must then end with Comp FAULT, and not before every
+other snoop answer and data beat is in. A bad SnpRespFwded is only reported, and the forward
+counts as made. No answer changes the entry that the model's decision wrote. A faulted WriteUnique over dirty snoop data must write the whole line. Each byte
 that a good write beat enabled may be old or new, and every other byte must be the dirty value.
 Without dirty data, a WriteUnique that ends on a bad snoop answer may write its enabled bytes or
 nothing.
@@ -376,10 +377,10 @@ proto_snoop_answer_wrong_agent  While cluster 0 holds its answer to a   three re
 proto_snoop_bad_state           Cluster 4 answers the SnpInvalid of a   REASON 1 for each bad answer,
                                 WriteUnique with SnpResp state S while  Comp FAULT for the WriteUnique
                                 cluster 5 answers late. Cluster 6       after cluster 5's answer and both
-                                answers a SnpSharedFwd with             data beats, its lane old or new,
-                                SnpRespFwded state I and forwards       Comp FAULT for the ReadShared with
-                                nothing.                                no CompData, no other error
-                                                                        completion
+                                forwards for a SnpSharedFwd and         data beats, its lane old or new,
+                                answers SnpRespFwded with state I.      the ReadShared ended by the
+                                                                        forward and its CompAck with no
+                                                                        Comp, no other error completion
 malformed_writeunique_dirty     A WriteUnique over a line that cluster  REASON 2 for the bad beat, Comp
                                 2 holds in M, with a good beat 0 and a  FAULT, one memory write holding
                                 beat 1 with ERR set (write data ahead   the dirty line with the good

@@ -1452,7 +1452,7 @@ package chx_ref_pkg;
         inbound_unmatched($sformatf("%s: s_rsp op %0d from agent %0d after its SnpRespData", t.name(), op, agent));
         return;
       end
-      snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED, int'(f[`CHX_RSP_STATE]));
+      snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED, int'(f[`CHX_RSP_STATE]), int'(f[`CHX_RSP_ERR]));
     endfunction
 
     // States the cluster rules allow in an answer on s_rsp
@@ -1470,21 +1470,13 @@ package chx_ref_pkg;
       endcase
     endfunction
 
-    // A snooped cluster that answered badly stays in the presence vector
-    function void keep_bad_answerer(chx_ref_txn t, int agent);
-      chx_dir_t e = model.lookup(t.line);
-      if (e.pres[agent]) return;
-      if (e.pres == 0) begin
-        e.state = `CHX_DIR_SHARED;
-        e.owner = agent;
-      end
-      e.pres[agent] = 1'b1;
-      model.store(t.line, e);
-    endfunction
 
-    // An answer from a cluster whose answer is not due matches nothing and is dropped. One that is
-    // due but carries a STATE the rules do not allow is consumed and ends the request with Comp FAULT.
-    function void snoop_answer(chx_ref_txn t, int agent, bit fwded, int state = -1);
+
+    // An answer from a cluster whose answer is not due matches nothing and is dropped. A SnpResp
+    // that is due but carries a STATE the rules do not allow is consumed and ends the request with
+    // Comp FAULT. A bad SnpRespFwded is only reported, and the forward counts as made. No answer
+    // changes the entry that the decision wrote.
+    function void snoop_answer(chx_ref_txn t, int agent, bit fwded, int state = -1, int err = 0);
       bit [`CHX_PRES_W-1:0] bit_a = `CHX_PRES_W'(1) << agent;
       bit phase2;
       if (t.done || agent >= `CHX_NUM_CLUSTERS || (t.wait1 & bit_a) == 0 && (t.wait2 & bit_a) == 0) begin
@@ -1495,12 +1487,11 @@ package chx_ref_pkg;
       phase2 = (t.wait1 & bit_a) == 0;
       if (faults_allowed && state >= 0) begin
         int snp_op = t.rebuild ? `CHX_SNP_CLEAN_INV_SET : phase2 ? t.snp2_op_seen : t.snp1_op_seen;
-        if (!answer_state_ok(snp_op, t.snp1_bcast && !phase2, fwded, state)) begin
-          count("snoop answers with a bad state");
-          t.bad_answer = 1;
-          if (!t.evict && !t.rebuild) begin
-            t.malformed = 1;
-            keep_bad_answerer(t, agent);
+        if (!answer_state_ok(snp_op, t.snp1_bcast && !phase2, fwded, state) || err != `CHX_ERR_OK) begin
+          count("snoop answers with a bad state or status");
+          if (!fwded || !(snp_op inside {`CHX_SNP_SHARED_FWD, `CHX_SNP_UNIQUE_FWD, `CHX_SNP_ONCE_FWD})) begin
+            t.bad_answer = 1;
+            if (!t.evict && !t.rebuild) t.malformed = 1;
           end
         end
       end
@@ -1588,10 +1579,7 @@ package chx_ref_pkg;
       if (t.snp_bad.exists(agent)) begin
         count("malformed snoop data answers");
         t.bad_answer = 1;
-        if (!t.evict && !t.rebuild) begin
-          t.malformed = 1;
-          keep_bad_answerer(t, agent);
-        end
+        if (!t.evict && !t.rebuild) t.malformed = 1;
       end else if (!gold_matches(t.line, t.snp_data, '1))
         fail("STALE_DATA", $sformatf("%s: dirty snoop data from agent %0d is not the latest", t.name(), agent));
       snoop_answer(t, agent, 0);

@@ -26,7 +26,6 @@ class chx_cluster extends chx_agent;
   bit          hold_wb_data;   // keep WriteBack data until released
   wb_send_t    held_wb[$];
   int          answer_state = -1;  // STATE of the next snoop answer on s_rsp, whatever the rules say
-  bit          answer_no_forward;  // the next forwarding answer sends no CompData
 
   function new(int id, chx_cfg cfg, chx_fabric fab, chx_check chk);
     super.new(id, cfg, fab, chk);
@@ -44,7 +43,6 @@ class chx_cluster extends chx_agent;
     hold_set_snoops = 0;
     hold_wb_data = 0;
     answer_state = -1;
-    answer_no_forward = 0;
   endfunction
 
   function int state_of(line_t line);
@@ -325,7 +323,6 @@ class chx_cluster extends chx_agent;
       dat_flit_t fwd = '{opcode: `CHX_DAT_COMP_DATA, agent: s.fwdid, txnid: s.fwdtxnid, dbid: s.txnid,
                          state: 3'(fwd_state), default: 0};
       if (s.fwdid >= 12) chx_log::error($sformatf("agent %0d forward to agent %0d", id, s.fwdid));
-      else if (answer_no_forward) answer_no_forward = 0;
       else begin
         dat_split(fwd, data, '1, beats);
         fab.forward_dat(s.fwdid, beats);

@@ -306,10 +306,10 @@
     proto_check_regs(k);
     cfg.slow_snp_agent = -1;
 
-    // cluster 6 holds W in E and answers SnpSharedFwd with SnpRespFwded state I, forwarding nothing
+    // cluster 6 holds W in E, forwards and answers SnpRespFwded with state I. The home reports it
+    // and takes the forward as made, so the read ends normally.
     wait_txn(env.cl[6].load(w));
     env.cl[6].answer_state = `CHX_ST_I;
-    env.cl[6].answer_no_forward = 1;
     since = chx_log::cycle;
     rd = env.cl[7].load(w);
     proto_wait_snoop(k, `CHX_SNP_SHARED_FWD, w, since, s);
@@ -318,20 +318,32 @@
     if (lane >= 0) regm[k].proto_event(6, lane, `CHX_RSP_SNP_RESP_FWDED, `CHX_PERR_STATE);
 
     wait_txn(rd, 1000);
-    comp = rsp_cycle(CH_MRSP, k, `CHX_RSP_COMP, 7, rd.txnid, since);
-    expect_eq("ReadShared status", rd.err, `CHX_ERR_FAULT);
-    expect_eq("CompData beats at the requester", rd.beats, 0);
+    cycles(20);
+    expect_eq("ReadShared status", rd.err, `CHX_ERR_OK);
+    expect_eq("Comp to the requester", count_comp_to(k, 7, rd.txnid, since), 0);
     expect_eq("CompData from the home", mdat_to(k, 7, rd.txnid), 0);
-    if (comp <= at) chx_log::error($sformatf("Comp FAULT in %0d, bad answer in %0d", comp, at));
+    if (rsp_cycle(CH_RSP, k, `CHX_RSP_COMP_ACK, 7, s.txnid, since) == 0)
+      chx_log::error("no CompAck from cluster 7 at the slice");
     expect_state(6, w, `CHX_ST_S);
-    expect_state(7, w, `CHX_ST_I);
+    expect_state(7, w, `CHX_ST_S);
     proto_check_regs(k);
 
     cycles(100);
     expect_errors(10, 1);
-    expect_errors(7, 1);
-    foreach (env.agents[a]) if (a != 10 && a != 7) expect_errors(a, 0);
+    foreach (env.agents[a]) if (a != 10) expect_errors(a, 0);
   endtask
+
+  function int count_comp_to(int k, int agent, int txnid, longint unsigned since);
+    int n = 0;
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      rsp_flit_t   r;
+      if (e.chan != CH_MRSP || e.slice != k || e.cycle < since) continue;
+      r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+      if (r.opcode == `CHX_RSP_COMP && r.agent == 4'(agent) && r.txnid == 8'(txnid)) n++;
+    end
+    return n;
+  endfunction
 
   // A WriteUnique over a line held M, with one good and one bad (ERR) write beat. Memory gets the
   // dirty line with the good beat's enabled bytes replaced.
