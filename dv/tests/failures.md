@@ -44,10 +44,10 @@ does not yet implement for flits that name a live tracker:
   answers and memory is written while cluster 3 holds S.
 - proto_snoop_bad_state seed 1, slice 3, line 0x50b3. Cluster 4 answers SnpInvalid with SnpResp
   state S. Expected: REASON 1 in PROTO_LOG (0x00010041) and Comp FAULT once cluster 5 has
-  answered. Seen: Comp OK in cycle 1313 and no protocol error. Line 0x50b7: cluster 6 answers
-  SnpSharedFwd with SnpRespFwded state I and forwards nothing (bad answer at the port in cycle
-  1791). Expected: REASON 1 and Comp FAULT to cluster 7. Seen: no report and no completion, and
-  the ReadShared never ends (watchdog in cycle 4791).
+  answered. Seen: Comp OK in cycle 1313 and no protocol error. Line 0x50b7: cluster 6 forwards
+  and answers SnpSharedFwd with SnpRespFwded state I. Expected: a REASON 1 report (PROTO_LOG
+  0x00011063, PROTO_ERR_COUNT 2) and a normal end. Seen: the read ends normally but nothing is
+  reported (PROTO_LOG 0 in cycle 1826).
 
 ## Stage I issue slots
 
