@@ -114,6 +114,7 @@ package chx_ref_pkg;
     bit          retried;
     bit          done;
     bit          released;
+    longint      released_at;
     longint      run_issue;
     chx_ref_plan plan;
 
@@ -128,8 +129,12 @@ package chx_ref_pkg;
     chx_data_t            snp_data;
     bit [63:0]            snp_mask;
 
-    // memory read
-    bit        ar_seen;
+    // memory read, or an AR held until one of its candidate passes is shown to own it
+    bit          ar_seen;
+    bit          held_read;
+    chx_ref_txn  candidates[$];
+    longint      ar_at;
+    int          ar_id;
     int        r_beats;
     bit        r_err;
     chx_data_t rdata;
@@ -156,6 +161,7 @@ package chx_ref_pkg;
     function string name();
       if (evict) return $sformatf("eviction trk %0d line %h", trk, line);
       if (rebuild) return $sformatf("rebuild trk %0d line %h", trk, line);
+      if (held_read) return $sformatf("slice %0d AR of %h in %0d", slice, line, ar_at);
       return $sformatf("slice %0d agent %0d txn %0d op %0d line %h", slice, agent, txnid, opcode, line);
     endfunction
 
@@ -187,6 +193,8 @@ package chx_ref_pkg;
     int  max_shown = 10;
     bit  verbose;
     bit  faults_allowed;
+    bit        trace_on;
+    chx_line_t trace_line;
 
     // connections
     virtual chx_slice_if ports[int];
@@ -230,6 +238,7 @@ package chx_ref_pkg;
 
     // memory side, per slice
     chx_ref_txn      ar_map[int];
+    chx_ref_txn      held_reads[$];
     chx_aw_t         aw_q[int][$];
     chx_write_t      w_q[int][$];
     chx_data_t       w_data[int];
@@ -274,6 +283,7 @@ package chx_ref_pkg;
     bit     fenced[int];
     bit     got_credit[int];
     longint ar_taken[int];
+    longint ar_floor[int];
 
     // ------------------------------------------------------------------
     // reporting
@@ -298,6 +308,16 @@ package chx_ref_pkg;
 
     function int tag_errors(string tag);
       return tag_count.exists(tag) ? tag_count[tag] : 0;
+    endfunction
+
+    // +sb_verbose prints every run of the model, +sb_line=<hex> every port event of one line
+    function new();
+      if ($test$plusargs("sb_verbose")) verbose = 1;
+      if ($value$plusargs("sb_line=%h", trace_line)) trace_on = 1;
+    endfunction
+
+    function void trace(chx_line_t line, string msg);
+      if (trace_on && line == trace_line) $display("[%0d] REF trace %s", cycle, msg);
     endfunction
 
     // ------------------------------------------------------------------
@@ -404,6 +424,7 @@ package chx_ref_pkg;
       retry_owed.delete();
       grant_held.delete();
       ar_map.delete();
+      held_reads.delete();
       aw_q.delete();
       w_q.delete();
       w_beat.delete();
@@ -444,6 +465,7 @@ package chx_ref_pkg;
       aw_wait[k] = 0;
       w_wait[k]  = 0;
       ar_taken[k] = 0;
+      ar_floor[k] = 0;
     endfunction
 
     // ------------------------------------------------------------------
@@ -553,6 +575,8 @@ package chx_ref_pkg;
     function void resolve(chx_ref_txn t, string why);
       chx_ref_txn prev;
       if (t.resolved) return;
+      // a pass that runs by another flit did not take a held AR, which may leave one owner
+      if (held_read_of(t) != null) drop_candidate(t);
       t.resolved = 1;
       foreach (unresolved[i])
         if (unresolved[i] == t) begin
@@ -591,6 +615,7 @@ package chx_ref_pkg;
         ro_run[t.agent][t.line] = cycle;
       count($sformatf("run op %0d", t.opcode));
       if (verbose) $display("[%0d] REF run %s (%s):%s", cycle, t.name(), why, t.plan.show());
+      trace(t.line, $sformatf("run %s (%s):%s", t.name(), why, t.plan.show()));
     endfunction
 
     // The plan for a request in a suspect set. A line the model lists for sure
@@ -776,15 +801,17 @@ package chx_ref_pkg;
     // ------------------------------------------------------------------
     // first-output latency
 
-    function void first_output(chx_ref_txn t, bit is_snoop);
-      int lat = int'(cycle - t.run_issue);
+    // A held AR was shown in cycle at, which its queue order already allowed for the pass
+    function void first_output(chx_ref_txn t, bit is_snoop, longint at = -1);
+      longint seen = at >= 0 ? at : cycle;
+      int lat = int'(seen - t.run_issue);
       string what = is_snoop ? "snoop" : "AR";
       longint due;
       if (t.issues.size() == 0) return;
-      due = is_snoop ? t.run_issue + FIRST_LATENCY : ar_due(t.slice, t);
+      due = at >= 0 ? at : is_snoop ? t.run_issue + FIRST_LATENCY : ar_due(t.slice, t);
       if (!lat_hist.exists(lat)) lat_hist[lat] = 0;
       lat_hist[lat]++;
-      if (cycle != due)
+      if (seen != due)
         fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue in %0d, due in %0d", t.name(), what, lat,
                                   t.run_issue, due));
     endfunction
@@ -835,7 +862,8 @@ package chx_ref_pkg;
                                 FIRST_CREDIT_LIMIT));
 
       // A fenced slice sends no snoop and answers only with error completions and owed
-      // grants. Its AXI side is checked by the memory model's rule checker.
+      // grants. Its AXI rules are checked by the memory model, but we still follow its writes,
+      // because bursts released by the fault manager change memory for the rounds after reset.
       if (v.fault === 1'b1) fenced[k] = 1;
       if (fenced[k]) begin
         if (v.m_snp_valid === 1'b1)
@@ -848,6 +876,7 @@ package chx_ref_pkg;
         if (v.m_dat_valid === 1'b1 && !(v.m_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA &&
                                         v.m_dat_flit[`CHX_DAT_ERR] == `CHX_ERR_FAULT))
           fail("FENCE", $sformatf("slice %0d data other than CompData FAULT after its fault line rose", k));
+        on_axi(k);
         return;
       end
 
@@ -947,6 +976,7 @@ package chx_ref_pkg;
         t = act[key];
         t.retried = 0;
         unresolved.push_back(t);
+        trace(t.line, $sformatf("resend %s", t.name()));
         count("resends");
         return;
       end
@@ -972,6 +1002,7 @@ package chx_ref_pkg;
       live[t.serial] = t;
       done_key.delete(key);
       unresolved.push_back(t);
+      trace(t.line, $sformatf("request %s", t.name()));
     endfunction
 
     // A release before the agents have answered lets a later request overtake
@@ -985,6 +1016,8 @@ package chx_ref_pkg;
       end
       t = trk_map[tk];
       t.released = 1;
+      t.released_at = probe_cycle;
+      trace(t.line, $sformatf("release of %s seen in %0d", t.name(), probe_cycle));
       if (early || (t.resolved && !t.inbound_done()))
         fail("EARLY_RELEASE", $sformatf("%s released before its agents answered", t.name()));
       else if (t.rebuild) rebuild_done(t, probe_cycle);
@@ -1023,6 +1056,9 @@ package chx_ref_pkg;
       t.trk = trk;
       t.parked = 0;
       t.issues.push_back(probe_cycle - 1);
+      // accepted again, so the pass that might have read waited
+      if (held_read_of(t) != null) drop_candidate(t);
+      trace(t.line, $sformatf("acceptance of %s on tracker %0d seen in %0d", t.name(), trk, probe_cycle));
       trk_map[tk] = t;
     endfunction
 
@@ -1039,6 +1075,7 @@ package chx_ref_pkg;
       bit fwd_op = op == `CHX_SNP_SHARED_FWD || op == `CHX_SNP_UNIQUE_FWD || op == `CHX_SNP_ONCE_FWD;
 
       crd_snp[k] = take_credit(crd_snp[k], $sformatf("slice %0d m_snp", k));
+      trace(line, $sformatf("snoop op %0d tgt %02h trk %0d", op, tgt, trk));
       count($sformatf("snoop op %0d", op));
       if (op > `CHX_SNP_CLEAN_INV_SET || tgt == 0 || int'(line[`CHX_LINE_SLICE]) != k || trk >= num_trk) begin
         fail("FIELD", $sformatf("slice %0d bad snoop op %0d tgt %02h trk %0d line %h", k, op, tgt, trk, line));
@@ -1200,6 +1237,7 @@ package chx_ref_pkg;
 
       t = response_target(k, agent, txnid, $sformatf("m_rsp op %0d", op));
       if (t == null) return;
+      trace(t.line, $sformatf("m_rsp op %0d err %0d to %s", op, err, t.name()));
 
       if (op == `CHX_RSP_RETRY_ACK) begin
         int cls = (t.opcode == `CHX_OP_WRITE_BACK || t.opcode == `CHX_OP_EVICT) ? 1 : 0;
@@ -1318,7 +1356,12 @@ package chx_ref_pkg;
       end
       t = response_target(k, agent, txnid, "CompData");
       if (t == null) return;
-      if (!t.resolved) resolve(t, "CompData");
+      trace(t.line, $sformatf("CompData beat %0d err %0d to %s", beat, err, t.name()));
+      if (!t.resolved) begin
+        chx_ref_txn h = held_read_of(t);
+        if (h != null) claim_read(h, t);
+        else resolve(t, "CompData");
+      end
       if (int'(f[`CHX_DAT_DBID]) != t.trk)
         fail("FIELD", $sformatf("%s: CompData with DBID %0d", t.name(), f[`CHX_DAT_DBID]));
       if (t.cdat_mask[beat]) begin
@@ -1381,6 +1424,7 @@ package chx_ref_pkg;
         return;
       end
       t = trk_map[tk];
+      trace(t.line, $sformatf("s_rsp op %0d from agent %0d for %s", op, agent, t.name()));
 
       if (op == `CHX_RSP_COMP_ACK) begin
         count("CompAck");
@@ -1481,6 +1525,7 @@ package chx_ref_pkg;
         return;
       end
       t = trk_map[tk];
+      trace(t.line, $sformatf("s_dat op %0d beat %0d from agent %0d for %s", op, beat, agent, t.name()));
       if (requester_beat_malformed(t, op, agent, beat, f)) begin
         try_push_write(t);
         try_finish(t);
@@ -1539,33 +1584,124 @@ package chx_ref_pkg;
     // ------------------------------------------------------------------
     // AXI
 
-    function chx_ref_txn read_owner(int k, chx_line_t line);
+    // The AR port buffer is a queue. An AR shown with no handshake in the cycle before entered
+    // the buffer in this cycle, so its pass issued exactly 8 cycles ago. An AR shown in the cycle
+    // after a handshake may have waited, but it entered no earlier than the AR before it, whose
+    // entry cycle ar_floor bounds from below. A pass of the line that is still waiting for the
+    // line can look due as well, so when several passes fit, on_ar holds the AR.
+    function chx_ref_txn read_owner(int k, chx_line_t line, ref chx_ref_txn fits[$]);
       chx_ref_txn best;
       int best_rank;
+      bit queued = ar_taken.exists(k) && ar_taken[k] == cycle - 1;
+      longint floor = ar_floor.exists(k) ? ar_floor[k] : 0;
+      longint first_entry = -1;
       if (line_owner.exists(line)) begin
         chx_ref_txn t = line_owner[line];
         if (!t.evict && !t.rebuild && !t.done && t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() &&
             !t.fwded &&
-            !t.ar_seen)
+            !t.ar_seen) begin
+          if (!queued) ar_floor[k] = cycle;
           return t;
+        end
       end
-      // The read belongs to the request whose last acceptance makes it due now.
-      // An older acceptance may be a request parked by a rebuild the model has
-      // not yet seen end, so an exact 8 cycles wins. Behind a held AR several
-      // requests can be due at once, and then the one that arrived first wins,
-      // as it did before the exact rule.
+      // The passes within these bounds are returned in fits. When none fits, the one that arrived
+      // first among those due behind a held AR is taken, so that a late AR is reported against it.
       foreach (unresolved[i]) begin
         chx_ref_txn u = unresolved[i];
+        longint entry;
         int rank;
         if (u.slice != k || u.line != line || u.issues.size() == 0 || u.parked) continue;
-        if (u.issues[$] + FIRST_LATENCY > cycle) continue;
-        rank = u.issues[$] + FIRST_LATENCY == cycle ? 2 : ar_due(k, u) == cycle ? 1 : 0;
-        if (best == null || rank > best_rank || (rank == best_rank && u.issues[0] < best.issues[0])) begin
+        entry = u.issues[$] + FIRST_LATENCY;
+        if (entry > cycle) continue;
+        if ((queued ? entry >= floor : entry == cycle) && !waited_for_line(u)) begin
+          rank = 3;
+          fits.push_back(u);
+          if (first_entry < 0 || entry < first_entry) first_entry = entry;
+        end else rank = entry == cycle ? 2 : ar_due(k, u) == cycle ? 1 : 0;
+        if (best == null || rank > best_rank ||
+            (rank == best_rank && rank == 3 && entry < best.issues[$] + FIRST_LATENCY) ||
+            (rank == best_rank && rank < 3 && u.issues[0] < best.issues[0])) begin
           best = u;
           best_rank = rank;
         end
       end
+      if (!queued) ar_floor[k] = cycle;
+      else if (first_entry > floor) ar_floor[k] = first_entry;
       return best;
+    endfunction
+
+    // An AR that more than one pass may own is held until the ports name its pass: the CompData
+    // that carries its data, or later acceptances and flits that show the other passes waited.
+    function void hold_read(int k, int id, chx_line_t line, ref chx_ref_txn fits[$]);
+      chx_ref_txn h = new;
+      h.serial = ++serial;
+      h.slice = k;
+      h.agent = -1;
+      h.line = line;
+      h.held_read = 1;
+      h.ar_at = cycle;
+      h.ar_id = id;
+      h.candidates = fits;
+      held_reads.push_back(h);
+      ar_map[id] = h;
+      count("ARs held until their pass is known");
+      trace(line, $sformatf("AR id %0d held for %0d passes", id & 255, fits.size()));
+    endfunction
+
+    function chx_ref_txn held_read_of(chx_ref_txn t);
+      foreach (held_reads[i])
+        foreach (held_reads[i].candidates[j]) if (held_reads[i].candidates[j] == t) return held_reads[i];
+      return null;
+    endfunction
+
+    function void claim_read(chx_ref_txn h, chx_ref_txn t);
+      foreach (held_reads[i])
+        if (held_reads[i] == h) begin
+          held_reads.delete(i);
+          break;
+        end
+      trace(h.line, $sformatf("AR id %0d of cycle %0d given to %s", h.ar_id & 255, h.ar_at, t.name()));
+      if (!t.resolved) resolve(t, "AR");
+      if (t.ar_seen) begin
+        fail("UNEXPECTED_AR", $sformatf("%s: second memory read", t.name()));
+        return;
+      end
+      if (t.plan.memrd) first_output(t, 0, h.ar_at);
+      else fail("UNEXPECTED_AR", $sformatf("%s: memory read in %0d, expected%s", t.name(), h.ar_at, t.plan.show()));
+      t.ar_seen = 1;
+      t.rdata   = h.rdata;
+      t.r_beats = h.r_beats;
+      t.r_err   = h.r_err;
+      if (ar_map.exists(h.ar_id) && ar_map[h.ar_id] == h) ar_map[h.ar_id] = t;
+    endfunction
+
+    function void drop_candidate(chx_ref_txn t);
+      chx_ref_txn h = held_read_of(t);
+      if (h == null) return;
+      foreach (h.candidates[j])
+        if (h.candidates[j] == t) begin
+          h.candidates.delete(j);
+          break;
+        end
+      if (h.candidates.size() == 1) claim_read(h, h.candidates[0]);
+      else if (h.candidates.size() == 0) begin
+        foreach (held_reads[i])
+          if (held_reads[i] == h) begin
+            held_reads.delete(i);
+            break;
+          end
+        fail("UNEXPECTED_AR", $sformatf("%s: no pass it could belong to read memory", h.name()));
+      end
+    endfunction
+
+    // A pass decides in its cycle 4. If the transaction that last ran on the line had run before
+    // it and was released no earlier than that cycle, the pass found its line busy and waited.
+    function bit waited_for_line(chx_ref_txn u);
+      chx_ref_txn x;
+      if (!line_owner.exists(u.line)) return 0;
+      x = line_owner[u.line];
+      if (x == u || x.evict || x.rebuild || !x.resolved || x.run_issue >= u.issues[$]) return 0;
+      return !x.released || x.released_at - 1 >= u.issues[$] + 4;
     endfunction
 
     // An AR held by ARREADY pushes the next one to the cycle after the handshake
@@ -1612,16 +1748,23 @@ package chx_ref_pkg;
       chx_line_t line = v.araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
       int id = (k << 8) | int'(v.arid);
       chx_ref_txn t;
+      chx_ref_txn fits[$];
       count("AXI reads");
       if (v.arlen != `CHX_AXI_LEN || v.arsize != `CHX_AXI_SIZE || v.arburst != `CHX_AXI_BURST_INCR ||
           v.araddr[`CHX_OFFSET_W-1:0] != 0 || int'(line[`CHX_LINE_SLICE]) != k)
         fail("AXI", $sformatf("slice %0d AR fields for %h", k, v.araddr));
       if (rd_ids.exists(id)) fail("AXI", $sformatf("slice %0d ARID %0d reused while open", k, v.arid));
       rd_ids[id] = 1;
+      if (is_fenced(k)) return;
       if (wr_busy.exists(line) || (wr_expect.exists(line) && wr_expect[line].size() > 0))
         fail("READ_PASSES_WRITE", $sformatf("slice %0d reads %h with a write to it in flight", k, line));
 
-      t = read_owner(k, line);
+      t = read_owner(k, line, fits);
+      if (fits.size() > 1) begin
+        hold_read(k, id, line, fits);
+        return;
+      end
+      trace(line, $sformatf("AR id %0d given to %s", v.arid, t == null ? "nobody" : t.name()));
       if (t == null) begin
         fail("UNEXPECTED_AR", $sformatf("slice %0d AR for %h with no request that may read it", k, line));
         return;
@@ -1717,18 +1860,25 @@ package chx_ref_pkg;
         chx_write_t w = w_q[k].pop_front();
         int id = (k << 8) | a.awid;
         w.line = a.line;
+        trace(a.line, $sformatf("memory write id %0d strobes %h", a.awid, w.strobe));
         if (wr_out.exists(id)) fail("AXI", $sformatf("slice %0d AWID %0d reused while open", k, a.awid));
-        if (wr_busy.exists(a.line) && wr_busy[a.line] > 0)
-          fail("WRITE_ORDER", $sformatf("slice %0d second write to %h before the first B", k, a.line));
-        if (!wr_expect.exists(a.line) || wr_expect[a.line].size() == 0)
-          fail("UNEXPECTED_WRITE", $sformatf("slice %0d memory write to %h that no flow asked for", k, a.line));
-        else begin
-          chx_wr_expect_t e = wr_expect[a.line].pop_front();
-          if (e.strobe != w.strobe)
-            fail("WRITE_DATA", $sformatf("slice %0d write %h strobes %h, expected %h", k, a.line, w.strobe,
-                                         e.strobe));
-          else if (!same_bytes(e.data, w.data, e.strobe))
-            fail("WRITE_DATA", $sformatf("slice %0d write %h data differs from the merged line", k, a.line));
+        // bursts completed by the fault manager carry zero strobes, so they are only recorded
+        if (is_fenced(k)) begin
+          if (wr_expect.exists(a.line) && wr_expect[a.line].size() > 0) void'(wr_expect[a.line].pop_front());
+          count("memory writes after the fence");
+        end else begin
+          if (wr_busy.exists(a.line) && wr_busy[a.line] > 0)
+            fail("WRITE_ORDER", $sformatf("slice %0d second write to %h before the first B", k, a.line));
+          if (!wr_expect.exists(a.line) || wr_expect[a.line].size() == 0)
+            fail("UNEXPECTED_WRITE", $sformatf("slice %0d memory write to %h that no flow asked for", k, a.line));
+          else begin
+            chx_wr_expect_t e = wr_expect[a.line].pop_front();
+            if (e.strobe != w.strobe)
+              fail("WRITE_DATA", $sformatf("slice %0d write %h strobes %h, expected %h", k, a.line, w.strobe,
+                                           e.strobe));
+            else if (!same_bytes(e.data, w.data, e.strobe))
+              fail("WRITE_DATA", $sformatf("slice %0d write %h data differs from the merged line", k, a.line));
+          end
         end
         wr_out[id] = w;
         if (!wr_busy.exists(a.line)) wr_busy[a.line] = 0;
@@ -1746,6 +1896,7 @@ package chx_ref_pkg;
       end
       w = wr_out[id];
       wr_out.delete(id);
+      trace(w.line, $sformatf("B id %0d resp %0d", v.bid, v.bresp));
       wr_busy[w.line]--;
       if (wr_busy[w.line] == 0) wr_busy.delete(w.line);
       if (v.bresp != `CHX_AXI_OKAY) begin
@@ -1890,6 +2041,9 @@ package chx_ref_pkg;
       foreach (live[n])
         if (is_fenced(live[n].slice)) count("open when the slice was fenced");
         else fail("LOST", $sformatf("%s never completed", live[n].name()));
+      foreach (held_reads[i])
+        if (!is_fenced(held_reads[i].slice))
+          fail("UNEXPECTED_AR", $sformatf("%s: no pass was shown to own it", held_reads[i].name()));
       foreach (wr_expect[line])
         if (wr_expect[line].size() > 0 && !is_fenced(int'(line[`CHX_LINE_SLICE])))
           fail("LOST_WRITE", $sformatf("line %h: %0d memory writes never issued", line, wr_expect[line].size()));

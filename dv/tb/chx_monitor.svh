@@ -29,6 +29,7 @@ class chx_monitor;
   longint unsigned first_acc[4];
   longint unsigned first_pass_cycle[4];
   longint unsigned ar_accepted[4];
+  longint unsigned ar_floor[4];
   bit              ar_was_valid[4];
   longint unsigned lat_of[line_t];     // latest judged pass of each line
   longint unsigned acc_of[line_t];     // latest acceptance of each line
@@ -57,6 +58,7 @@ class chx_monitor;
       trk_count[k] = 0;
       first_pass_cycle[k] = 0;
       ar_accepted[k] = 0;
+      ar_floor[k] = 0;
       ar_was_valid[k] = 0;
       for (int t = 0; t < 256; t++) begin
         pass[k][t].valid = 0;
@@ -125,16 +127,30 @@ class chx_monitor;
       if (ar_was_valid[k] && !mem[k].ar_pending) ar_accepted[k] = now - 1;
       ar_was_valid[k] = vif[k].arvalid;
 
-      // An AR names no tracker. It goes to the open pass of its line issued 8 cycles before, else to
-      // the oldest one, so that a waiting pass rarely takes another tracker's AR.
+      // An AR names no tracker, and a pass of its line that waits for the line can look due too.
+      // The AR buffer is a queue, so an AR shown with no handshake in the cycle before entered it
+      // in this cycle, and one shown behind a handshake entered no earlier than the AR before it.
+      // The oldest pass within those bounds takes the AR. When none fits, the pass issued 8
+      // cycles before, else the oldest one, takes it and is judged late.
       if (vif[k].arvalid && !mem[k].ar_pending) begin
         line_t line = vif[k].araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
+        bit queued = ar_accepted[k] == now - 1;
         int owner = -1;
+        bit owner_fits;
         for (int t = 0; t < 256; t++)
-          if (pass[k][t].valid && pass[k][t].line == line && pass[k][t].issue < now && pass[k][t].first_out == 0)
-            if (owner < 0 || pass[k][t].issue + 8 == now ||
-                (pass[k][owner].issue + 8 != now && pass[k][t].issue < pass[k][owner].issue))
+          if (pass[k][t].valid && pass[k][t].line == line && pass[k][t].issue < now && pass[k][t].first_out == 0) begin
+            longint unsigned entry = pass[k][t].issue + 8;
+            bit fits = queued ? entry >= ar_floor[k] && entry <= now : entry == now;
+            if (owner < 0 || (fits && !owner_fits) ||
+                (fits == owner_fits && (fits ? pass[k][t].issue < pass[k][owner].issue :
+                                        pass[k][t].issue + 8 == now ||
+                                        (pass[k][owner].issue + 8 != now && pass[k][t].issue < pass[k][owner].issue)))) begin
               owner = t;
+              owner_fits = fits;
+            end
+          end
+        if (!queued) ar_floor[k] = now;
+        else if (owner >= 0 && owner_fits && pass[k][owner].issue + 8 > ar_floor[k]) ar_floor[k] = pass[k][owner].issue + 8;
         if (owner >= 0) first_output(k, owner, "AR");
       end
 

@@ -590,6 +590,83 @@ module chx_ref_selftest;
     check("late first AR caught", sb.tag_errors("LATENCY") > earlier);
   endtask
 
+  // Agent 3's AR waits behind an AR that memory holds, so it shows exactly 8 cycles after the
+  // pass of agent 5, which waits behind agent 3 on the same line. The AR belongs to agent 3.
+  task automatic queued_read();
+    chx_line_t z = 34'h0000_0c40;
+    chx_line_t x = 34'h0000_0d40;
+    chx_data_t vz = line_value(20, 7);
+    chx_data_t vx = line_value(30, 8);
+    int earlier;
+    restart();
+    earlier = sb.errors;
+
+    req(`CHX_OP_READ_SHARED, 4, 5, z);
+    tick(2);
+    accept(20, 4, 5);
+    tick();
+    req(`CHX_OP_READ_SHARED, 3, 96, x);
+    tick();
+    req(`CHX_OP_READ_SHARED, 5, 51, x);
+    tick();
+    accept(8, 3, 96);
+    tick(2);
+    accept(10, 5, 51);
+    tick(2);
+    // z's AR is held by ARREADY for four cycles, x's follows the handshake
+    repeat (4) begin
+      ar(2, z);
+      sif.arready = 0;
+      tick();
+    end
+    ar(2, z);
+    tick();
+    ar(3, x);
+    tick(2);
+    r(2, 0, vz);
+    tick();
+    r(2, 1, vz);
+    tick(2);
+    home_data(4, 5, 20, `CHX_ST_E, 0, vz);
+    tick();
+    home_data(4, 5, 20, `CHX_ST_E, 1, vz);
+    tick();
+    sb.cache_state_changed(4, z, `CHX_ST_E);
+    sb.load_done(4, z, vz);
+    agent_rsp(0, `CHX_RSP_COMP_ACK, 4, 20);
+    tick(2);
+    r(3, 0, vx);
+    tick();
+    r(3, 1, vx);
+    tick(2);
+    home_data(3, 96, 8, `CHX_ST_E, 0, vx);
+    tick();
+    home_data(3, 96, 8, `CHX_ST_E, 1, vx);
+    tick();
+    sb.cache_state_changed(3, x, `CHX_ST_E);
+    sb.load_done(3, x, vx);
+    agent_rsp(0, `CHX_RSP_COMP_ACK, 3, 8);
+    tick(2);
+
+    // agent 5 replays after agent 3's release and is served by a forward
+    obs.rel_valid = 1;
+    obs.rel_trk   = 8;
+    tick(2);
+    accept(10, 5, 51);
+    tick(7);
+    snoop(`CHX_SNP_SHARED_FWD, 8'h08, 10, 5, 51, x);
+    tick(2);
+    sb.cache_state_changed(3, x, `CHX_ST_S);
+    tick(2);
+    sb.cache_state_changed(5, x, `CHX_ST_S);
+    sb.load_done(5, x, vx);
+    agent_rsp(0, `CHX_RSP_SNP_RESP_FWDED, 3, 10, `CHX_ST_S);
+    agent_rsp(1, `CHX_RSP_COMP_ACK, 5, 10);
+    tick(3);
+    void'(sb.final_check());
+    check("AR queued behind a held AR given to the pass that read", sb.errors == earlier);
+  endtask
+
   task automatic snoop_without_credit();
     chx_line_t g = 34'h0000_0750;
     int earlier = sb.tag_errors("CREDIT");
@@ -758,6 +835,7 @@ module chx_ref_selftest;
     double_completion();
     stale_snoop_target();
     late_first_read();
+    queued_read();
     snoop_without_credit();
     early_second_phase();
     malformed_write_beat();
