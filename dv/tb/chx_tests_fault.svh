@@ -9,8 +9,11 @@
   bit              orphan_w_ok;
 
   task t_fault(string test);
+    // In these tests the scoreboard judges every slice up to its fence, and nothing but the
+    // fault manager sends an error completion
+    bit model_judged = test inside {"fault_safe_random", "fault_portbuf_parity"} || $test$plusargs("judge_model");
     foreach (regm[k]) if (regm[k] == null) regm[k] = new(k);
-    if (env.sb != null) env.sb.allow_fault_completions(1);
+    if (env.sb != null) env.sb.allow_fault_completions(!model_judged);
     worst_termination = -1;
     worst_retried = -1;
     open_at_fault = 0;
@@ -35,12 +38,25 @@
       "fault_reset_safe_state":   t_fault_reset_safe_state();
       default: chx_log::error($sformatf("unknown fault test %s", test));
     endcase
+    if (model_judged) model_verdict();
     if (worst_termination >= 0)
       $display("TERMINATION %s %0d bound=%0d open_at_c=%0d retried_at_c=%0d retried_worst=%0d", test,
                worst_termination, termination_bound(), open_at_fault, retried_at_fault, worst_retried);
   endtask
 
   // helpers
+
+  // The directory model's reports on every slice up to its fence
+  task model_verdict();
+    int n;
+    if (env.sb == null) begin
+      chx_log::error("no scoreboard to judge the directory model");
+      return;
+    end
+    drain();
+    n = env.sb.final_check();
+    if (n != 0) chx_log::error($sformatf("scoreboard reports %0d mismatches", n));
+  endtask
 
   task fault_reset();
     reset_dut();
@@ -760,23 +776,34 @@
     expect_fatal_cause(k, cause);
   endtask
 
-  // Wait until a valid of the chosen AXI channel is held at the port by its low ready
+  // Wait until a valid of the chosen AXI channel is held at the port by its low ready. A valid
+  // seen with its ready still high may be taken in that cycle and leave the buffer empty, so
+  // only a valid with its ready low counts.
   task hold_axi_valid(int k, int channel);
     int waited = 0;
+    string what = channel == 0 ? "AR" : channel == 1 ? "AW" : "W";
     case (channel)
       0: env.mem[k].hold_ar = 1;
       1: env.mem[k].hold_aw = 1;
       default: env.mem[k].hold_w = 1;
     endcase
-    while (waited < 3000 && !(channel == 0 ? env.vif[k].arvalid : channel == 1 ? env.vif[k].awvalid : env.vif[k].wvalid))
-    begin
+    while (waited < 3000 && !axi_valid_held(k, channel)) begin
       cycles(1);
       waited++;
     end
-    if (waited >= 3000) chx_log::error($sformatf("slice %0d: no %s valid to hold within 3000 cycles", k,
-                                                 channel == 0 ? "AR" : channel == 1 ? "AW" : "W"));
+    if (waited >= 3000) chx_log::error($sformatf("slice %0d: no %s valid to hold within 3000 cycles", k, what));
     cycles(1 + $urandom_range(3));
+    if (!axi_valid_held(k, channel))
+      chx_log::error($sformatf("slice %0d: %s valid not held when the hook is applied", k, what));
   endtask
+
+  function bit axi_valid_held(int k, int channel);
+    case (channel)
+      0: return env.vif[k].arvalid && !env.vif[k].arready;
+      1: return env.vif[k].awvalid && !env.vif[k].awready;
+      default: return env.vif[k].wvalid && !env.vif[k].wready;
+    endcase
+  endfunction
 
   // Parity and pointer hooks of the AR, AW and W port buffers, each from reset under traffic.
   // Parity is forced while the buffer holds an entry, the pointer copy at any time.
