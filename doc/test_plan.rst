@@ -14,12 +14,23 @@ directory, written from the interface specification alone. The model orders the 
 one line by their last acceptance at the probe, so it needs no cycle timing. The probe is an
 output of the main core, which a pipeline injection can corrupt, so the scoreboard uses a probe
 event only two cycles later, once the event has passed the comparator, and drops every event
-still waiting when ``u_lockstep.divergence`` rises. A memory read belongs to the request accepted
-exactly 8 cycles earlier, and behind a held AR to the request that arrived first among those
-due. The tag-error tests wait until QUAR_COUNT reads 0 in every slice and the scoreboard owes
-nothing before their end checks. The safe-state tests judge the ports, the registers and the
-termination time, not the scoreboard's reports. Every other test also checks these, whatever it
-does:
+still waiting when ``u_lockstep.divergence`` rises.
+
+An AR names no tracker, so the scoreboard finds its request from the order of the AR port
+buffer, which is a queue. An AR shown with no handshake in the cycle before entered the buffer
+in that cycle, so it belongs to the pass accepted exactly 8 cycles earlier. An AR shown in the
+cycle after a handshake may have waited, and it belongs to a pass of its line that entered the
+buffer no earlier than the AR before it. A pass that found its line held by an earlier
+transaction, not yet released in the pass's cycle 4, is left out, because it waited. When more
+than one pass is left, the scoreboard holds the AR until the ports name its pass: the CompData
+that carries its data, or later acceptances and flits that show the other passes waited. For
+example, ReadShareds of one line from agents 3 and 5 issue in cycles 1062 and 1064, and agent
+3's AR waits behind an AR that memory takes in cycle 1071. It shows in cycle 1072, exactly 8
+cycles after agent 5's pass, which waits behind agent 3 and reads nothing. The CompData to
+agent 3 gives the AR to agent 3.
+
+The tag-error tests wait until QUAR_COUNT reads 0 in every slice and the scoreboard owes nothing
+before their end checks. Every test but those that raise a fault checks these, whatever it does:
 
 * Every read returns the value of the latest write in serialization order, and at the end every
   cache and memory agree with the model.
@@ -32,6 +43,8 @@ does:
   was taken.
 * The agent rules and the credit, AXI and APB handshake rules hold at the ports (assertions).
 * ``fault`` stays low unless the test injects a fault.
+
+Of the fault tests, two also judge the scoreboard (see `Fault and register tests`_).
 
 A test marked "not yet written" does not exist yet, in most cases because its feature is not yet
 built, and it stands in the known-issues list until it exists. This plan says what each test must check, not whether it
@@ -399,6 +412,18 @@ has zero strobes and data. An audit of the port record then checks that every re
 slice got exactly one final response (Comp, CompDBIDResp, both CompData beats in order, or a
 forward reported by SnpRespFwded) and that every RetryAck was matched by a PCrdGrant.
 
+In fault_safe_random and fault_portbuf_parity the scoreboard judges every slice up to the cycle in
+which its fault line rises, and any of its reports fails the test. These tests send no request that
+the specification answers with an error, so an error completion before the fence fails too. After
+that the fenced slice's outcome is free within the safe-state rules, so it is checked only at the
+ports as above. The scoreboard still follows its AXI writes, because the bursts that the fault
+manager completes change memory for the rounds after the reset. Each round starts from a reset, and
+the model then starts from the state that the reset rules of the specification give: no
+transaction, no owed retry, an empty snoop filter, clear monitors and quarantine table, empty
+caches, and memory as the writes with a B response left it. A line whose write had been handshaken
+but had no B response at the reset may hold either value, so its contents are not judged after
+that.
+
 Termination is the number of cycles from ``c`` to the cycle in which the faulted slice has no
 open transaction at any agent, no flit waiting at an agent for a credit, no memory access in
 flight and no write burst open. A transaction is open from its first send to its final response,
@@ -419,12 +444,12 @@ test                          what it does                              pass con
 ============================  ========================================  ==================================
 fault_safe_random             Random traffic, then a divergence at a    safe-state rules above,
                               random cycle in every slice in turn       termination bound, STATUS and
-                              (pipeline test of either copy on          FAULT_CAUSE, on every seed
-                              ``s_req_valid`` or ``s_rsp`` lane 0, or
+                              (pipeline test of either copy on          FAULT_CAUSE, no scoreboard
+                              ``s_req_valid`` or ``s_rsp`` lane 0, or   report, on every seed
                               a fencing comparator test), reset
                               between slices.
-fault_safe_force              As fault_safe_random on slice 0, with     as fault_safe_random
-                              the divergence from the testbench force
+fault_safe_force              As fault_safe_random on slice 0, with     safe-state rules, termination
+                              the divergence from the testbench force   bound, FAULT_CAUSE
                               on the shadow's ``s_req_valid``, so that
                               it does not rely on the injection
                               controller.
@@ -458,7 +483,7 @@ inj_pipe_shadow_event
 fault_portbuf_parity          Each of the six port-buffer hooks, from   safe-state rules from the cycle the
                               reset under traffic: the parity of AR,    force takes effect, fault in c+1,
                               AW and W with the valid held at the port  FAULT_CAUSE 0x202, the held valid
-                              by a low ready, and the three write       completes
+                              by a low ready, and the three write       completes, no scoreboard report
                               pointer copies.
 fault_cfg_parity              A stored field bit, a parity bit and an   safe-state rules from the deposit
                               arm pulse of the configuration registers  cycle, FAULT_CAUSE 0x404

@@ -9,22 +9,6 @@ results are from one run of the whole list on the final build (`make test-top`).
   Pipeline and latency). Every pass in these runs with a first snoop or AR sent it 8 cycles after
   acceptance. See the stage I table below.
 
-Scoreboard reports in tests that do not judge the scoreboard. The safe-state tests allow faults
-and judge the ports, the registers and the termination time, so the directory model's reports do
-not fail them. In the last full run these reports were seen and are not yet explained:
-
-- fault_safe_random seed 1, cycle 1170, slice 2, line 0x1000e, before the first divergence of the
-  test (cycle 1692): ORDER and UNEXPECTED_DATA for agent 3's ReadShared while agent 5's ReadShared
-  of the line waits for its snoops, then ACCEPT and LATENCY reports.
-- fault_safe_random seed 3, cycle 4129, slice 1, line 0x3001025 (in an earlier run): agent 2's
-  ReadShared (sent in 3987) and agent 0's (sent in 3991) meet, and the scoreboard gives the AR to
-  agent 0's, so it reports ORDER when agent 2 gets its CompData from memory. The rule that picks
-  the owner of an AR (exactly 8 cycles first, then the first arrival among those due behind a
-  held AR) is still wrong for this case.
-- fault_safe_random seeds 4 and 6 and fault_portbuf_parity seed 1: MEMORY, STALE_DATA, STALE_LOAD,
-  DATA_PATH and SNP_TARGET reports on slices that were fenced and reset earlier in the same test,
-  most likely because the model keeps memory and cache state across a reset that dropped writes.
-
 ## Stage I issue slots
 
 The bound monitor `chx_ingress_idle_mon` (in `dv/sva/`) charges every cycle of the main core's
