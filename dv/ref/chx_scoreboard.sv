@@ -992,11 +992,14 @@ package chx_ref_pkg;
       t.excl   = f[`CHX_REQ_EXCL];
       t.order  = f[`CHX_REQ_ORDER];
       t.line   = f[`CHX_REQ_ADDR];
-      // the one exception: a copy-back beside a parked CleanUnique while the set is rebuilt
+      // The one exception: while the set is rebuilt, a CleanUnique and the copy-back that
+      // SnpCleanInvSet asks for, in either order, because the copy-back can pass the CleanUnique
+      // at the fabric
       foreach (act[other])
         if (act[other].agent == agent && act[other].line == t.line && !agent_finished(act[other]) &&
-            !(rebuild_run.exists(slice_set(t.line)) && act[other].opcode == `CHX_OP_CLEAN_UNIQUE &&
-              t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
+            !(rebuild_run.exists(slice_set(t.line)) &&
+              ((act[other].opcode == `CHX_OP_CLEAN_UNIQUE && t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}) ||
+               (t.opcode == `CHX_OP_CLEAN_UNIQUE && act[other].opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))))
           fail("AGENT_RULE", $sformatf("%s while %s is open", t.name(), act[other].name()));
       act[key] = t;
       live[t.serial] = t;
