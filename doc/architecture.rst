@@ -296,8 +296,11 @@ Second-phase snoops and back-invalidations use the cycles and credits it leaves 
 them has waited 32 cycles, stage I reserves no more ``m_snp`` credits until it has gone. The hold
 acts before acceptance, so it changes no pass's latency.
 
-The collector takes two response flits per cycle and one data beat, and counts the expected
-responses per tracker. Every response that can carry data has a data slot before its snoop is
+The collector takes two response flits per cycle and one data beat. Each tracker keeps a vector
+of the clusters that still owe it an answer and one of those whose snoop data has started, so an
+answer or beat is matched by its sender, and a flit from any other agent is dropped and reported.
+A data beat waits one cycle in front of its slot and is written only once the tracker has matched
+it. Every response that can carry data has a data slot before its snoop is
 sent, and write data has one before DBIDResp is sent, so ``s_rsp`` and ``s_dat`` never block.
 Slot ``n`` belongs to tracker ``n``. Slots are flip-flop line buffers with per-byte masks, so
 partial write data and dirty snoop data merge in either order, the requester's bytes winning.

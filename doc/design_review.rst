@@ -63,11 +63,11 @@ row  failing case                           severity  fix, or reason for none   
      reused the TxnID and takes the late              waits for the holder's answer
      message as the new transaction's.                and gets an error completion
                                                       only if nothing was forwarded.
-7    A set is being rebuilt. Cluster 3's    critical  Stage D chains new requests to  rebuild_queue, not yet
-     ReadShared to the set waits in the               a set under rebuild behind the  written (rebuild not yet
-     request buffer, and the WriteBack                rebuild tracker, copy-backs     built), and the protocol
-     that SnpCleanInvSet makes it send                excepted. They hold trackers    model once the rebuild
-     queues behind it in arrival order, so            instead of buffer entries, and  is in it
+7    A set is being rebuilt. Cluster 3's    critical  Stage D chains new requests to  rebuild_queue,
+     ReadShared to the set waits in the               a set under rebuild behind the  rebuild_buffer_full, the
+     request buffer, and the WriteBack                rebuild tracker, copy-backs     protocol model (make
+     that SnpCleanInvSet makes it send                excepted. They hold trackers    model, rebuild run)
+     queues behind it in arrival order, so            instead of buffer entries, and
      the rebuild never ends. Sixteen                  copy-backs can still issue.
      requests to the set can also fill the
      buffer.
@@ -228,17 +228,16 @@ row  failing case                           severity  fix, or reason for none   
      available stays at 9: no grant, no               buffer.
      RetryAck, no admission, no credit,
      and 55 resends wait forever.
-32   Set Q rebuilds and 55 general          critical  Not fixed here, because the     not yet written (the
-     requests to Q are chained behind it.             rebuild is not yet built. The   rebuild and its test come
-     16 held general requests fill the                rebuild must cap the requests   with the rebuild)
-     buffer, no general grant can go out,             chained behind it (41, so that
-     and the copy-backs that the rebuild              14 entries stay above the
-     waits for can never arrive.                      reserves) and retry requests
-                                                      beyond the cap outside the
+32   Set Q rebuilds and 55 general          critical  The same case as row 45, fixed  rebuild_buffer_full
+     requests to Q are chained behind it.             there by the fabric's credit
+     16 held general requests fill the                reserve. The cap and the
+     buffer, no general grant can go out,             retries beyond the bound first
+     and the copy-backs that the rebuild              proposed here were not built,
+     waits for can never arrive.                      because such retries have no
                                                       bound.
 33   Agent 8's ordered WriteUnique sits in  major     An agent's requests of one      a_held_oldest_issue,
      a high buffer entry while its newer              class leave oldest first. A     a_held_oldest_retry,
-     requests, held in lower entries, win             head behind a held request of   a_held_age
+     requests, held in lower entries, win             head behind a held request of   a_held_turns
      every turn of a lowest-entry pick. It            its own class is held too, and
      is never retried, and the agent's                only the oldest held request
      ordered stream stops.                            of each class is a candidate.
@@ -273,8 +272,8 @@ row  failing case                           severity  fix, or reason for none   
      for cluster 5's answer, so the slice
      hangs.
 41   Cluster 3 holds X in S or O and its    critical  A cluster writes back or        rebuild_clean_unique,
-     CleanUnique of X is parked.                      evicts every line of the set    not yet written
-     SnpCleanInvSet asks for an Evict or              even while its own CleanUnique
+     CleanUnique of X is parked.                      evicts every line of the set    the protocol model (make
+     SnpCleanInvSet asks for an Evict or              even while its own CleanUnique  model, rebuild run)
      WriteBack of X, which the one-                   of that line is outstanding,
      request-per-line agent rule forbids.             the one exception to that
      The cluster cannot answer and the                agent rule. The CleanUnique
@@ -339,9 +338,9 @@ row  failing case                           severity  fix, or reason for none   
      that ends a rebuild, and every
      request parked behind it, can wait
      without bound.
-50   A one-level reserve of 2 credits for   critical  Three levels: a resend may use  rebuild_buffer_full,
-     copy-backs and resends. With 55                  any credit, a copy-back first   the protocol model
-     parked and 4 copy-back retries out,              send needs 2 credits in hand    (make model),
+50   A one-level reserve of 2 credits for   critical  Three levels: a resend may use  rebuild_copyback_reserve,
+     copy-backs and resends. With 55                  any credit, a copy-back first   rebuild_buffer_full,
+     parked and 4 copy-back retries out,              send needs 2 credits in hand    the protocol model,
      two Evict first sends take the                   and a general first send 3, so  a_first_send_bound
      reserve and are held. Each freed                 one entry is always left to
      copy-back tracker goes to a grant,               resends.
@@ -352,15 +351,15 @@ row  failing case                           severity  fix, or reason for none   
      credits at its head blocks the                   requests of an agent apart,     reserve)
      Evicts behind it, so the reserve is              and every agent presents them
      never used.                                      that way (an agent rule).
-52   A cluster handles snoops in order.     major     A cluster takes every snoop as  ue_rebuild_traffic,
-     While its SnpCleanInvSet answer                  it arrives and answers every    rebuild_buffer_full
+52   A cluster handles snoops in order.     major     A cluster takes every snoop as  rebuild_snoop_traffic,
+     While its SnpCleanInvSet answer                  it arrives and answers every    ue_rebuild_traffic
      waits for its Evict, it takes no                 other snoop without waiting
      other snoop, so the slice runs out               for its SnpCleanInvSet answer.
      of ``m_snp`` credits and granted
      general resends in the reserve
      cannot issue.
-53   The first access after reset is a      minor     The first access goes in the    reset_mid_traffic,
-     general first send, which the                    cycle after the third credit    reset_x_no_false_divergence
+53   The first access after reset is a      minor     The first access goes in the    regs_first_cycle_after_reset,
+     general first send, which the                    cycle after the third credit    fault_reset_safe_state
      reserve lets go only with 3 credits              arrives.
      in hand, not after the first.
 54   Cluster 3's CleanUnique of X (set S)   minor     An agent-rule exception: that   rebuild_clean_unique
