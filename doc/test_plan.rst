@@ -422,7 +422,10 @@ the model then starts from the state that the reset rules of the specification g
 transaction, no owed retry, an empty snoop filter, clear monitors and quarantine table, empty
 caches, and memory as the writes with a B response left it. A line whose write had been handshaken
 but had no B response at the reset may hold either value, so its contents are not judged after
-that.
+that. The scoreboard follows memory through the AXI port, so it knows a line that the fence left
+torn. The testbench's own data checks cannot see which writes were still inside the slice at the
+fence, so from then on they accept a whole-line write line of the fenced slice whose two 32-byte
+beats come from different writes, as long as each beat is whole.
 
 Termination is the number of cycles from ``c`` to the cycle in which the faulted slice has no
 open transaction at any agent, no flit waiting at an agent for a credit, no memory access in

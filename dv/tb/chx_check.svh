@@ -8,6 +8,7 @@ class chx_check;
   longint unsigned stores[line_t];
   bit              store_seen[line_t][longint unsigned];
   bit              full_line[line_t];
+  bit              cut_line[line_t];
   longint unsigned seen_counter[int][line_t];
   longint unsigned seen_lane[int][line_t][4];
   longint unsigned lane_issued[line_t][4];
@@ -49,6 +50,25 @@ class chx_check;
     return d[48+:8] == 0;
   endfunction
 
+  // A fence can cut a burst between its beats, so each 32-byte beat may come from another write
+  function bit beats_consistent(line_data_t d);
+    for (int b = 0; b < 2; b++)
+      for (int w = 4 * b; w < 4 * b + 4; w++)
+        if (d[w*64+56+:8] != d[b*256+56+:8] || d[w*64+:48] != d[b*256+:48] || d[w*64+48+:8] != 8'(w)) return 0;
+    return 1;
+  endfunction
+
+  function bit whole_line_ok(line_t line, line_data_t d);
+    return full_consistent(d) || (cut_line.exists(line) && beats_consistent(d));
+  endfunction
+
+  // Writes in flight when a slice is fenced may reach memory or not, each burst beat on its own.
+  // The testbench cannot see which writes were still inside the slice, so every whole-line write
+  // line of the slice may stay torn from then on.
+  function void fence_slice(int slice);
+    foreach (full_line[line]) if (slice_of(line) == slice) cut_line[line] = 1;
+  endfunction
+
   // Counter base is taken from memory the first time a line is used after reset
   function void touch(line_t line);
     if (!base.exists(line)) base[line] = counter_of(mem[slice_of(line)].peek(line));
@@ -67,7 +87,7 @@ class chx_check;
 
   function void load(int agent, line_t line, line_data_t data);
     if (full_line.exists(line)) begin
-      if (!full_consistent(data))
+      if (!whole_line_ok(line, data))
         chx_log::error($sformatf("agent %0d line %h: torn whole-line write %h", agent, line, data[127:0]));
       return;
     end
@@ -105,7 +125,7 @@ class chx_check;
   // Final contents of a line once traffic has drained
   function void final_line(line_t line, line_data_t data, string where);
     if (full_line.exists(line)) begin
-      if (!full_consistent(data)) chx_log::error($sformatf("line %h torn at end (%s)", line, where));
+      if (!whole_line_ok(line, data)) chx_log::error($sformatf("line %h torn at end (%s)", line, where));
       return;
     end
     if (base.exists(line)) begin

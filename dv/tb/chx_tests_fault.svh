@@ -225,6 +225,7 @@
     chx_txn at_fault[$];
     string last_items;
     reported.delete();
+    env.chk.fence_slice(k);
 
     // transactions open at c, retried ones included
     foreach (env.agents[a])
