@@ -187,7 +187,8 @@ package chx_ref_pkg;
       if (plan.data_in && dbid_count + comp_count > 0 && (data_mask | cancel_mask | bad_mask) != 2'b11 &&
           !fault_seen)
         return 0;
-      if (plan.compack && compack_count == 0 && !fault_seen) return 0;
+      // a malformed transaction ends with Comp FAULT and no CompAck
+      if (plan.compack && compack_count == 0 && !fault_seen && !malformed) return 0;
       return 1;
     endfunction
   endclass
