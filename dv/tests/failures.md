@@ -11,38 +11,6 @@ results are from one run of the whole list on the final build (`make test-top`).
   were 0.759, 0.759, 0.717, 0.763 and 0.725. throughput_owned lost more than noise explains:
   seeds 2 and 3 gave 0.721 and 0.719 before and 0.680 and 0.701 with the reserve.
 
-- rebuild_clean_unique seed 1, cycle 3621, slice 2, line 0x107e. Cluster 3's CleanUnique of the
-  line waited at the fabric for credits, and the Evict of the line that cluster 3 sent for
-  SnpCleanInvSet passed it (Evict at the port in 3616, CleanUnique in 3620, the Evict's Comp in
-  3634). The interface specification allows this (Set rebuild, and the exception in Agent rules),
-  and the node served the CleanUnique as ReadUnique with data from memory. The reference
-  scoreboard reports AGENT_RULE, because it still treats the CleanUnique as a request sent while
-  its agent's Evict of the line is open.
-
-Protocol-error tests. These follow the interface specification, Malformed flits, which the RTL
-does not yet implement for flits that name a live tracker:
-
-- proto_unmatched_live_beat seed 1, slice 1, line 0x50a5. Agent 9 sends a NonCopyBackWrData
-  pair (lane 1 set to 0xdead000000000001) to the DBID of agent 8's WriteUnique, whose own data is
-  held back. Expected: both beats dropped and reported unmatched (REASON 5), Comp only after
-  agent 8's beats, only agent 8's lane written. Seen: the beats are taken as the write data, Comp
-  OK in cycle 1437 before agent 8 sent anything, memory gets agent 9's lane 1 and not agent 8's
-  lane 0, and agent 8's own beats are then reported unmatched (PROTO_LOG 0x00052283, expected
-  0x00051253). The first part, four stray beats to a ReadShared waiting for memory, passes.
-- proto_snoop_answer_wrong_agent seed 1, slice 2, line 0x50aa. Cluster 2, which was not snooped,
-  sends SnpResp I with the TXNID of the SnpSharedFwd held by cluster 0. Expected: dropped with
-  REASON 5, the read waits for cluster 0's forward. Seen: taken as the answer, an AR in cycle 1215
-  and CompData from the home in 1341 while cluster 0 still holds E (SWMR), and PROTO_ERR_COUNT 1
-  instead of 2. Second part, line 0x50ae: cluster 2's second SnpResp to a WriteUnique's
-  SnpInvalid is taken as cluster 3's answer, so Comp goes out in cycle 1597 before cluster 3
-  answers and memory is written while cluster 3 holds S.
-- proto_snoop_bad_state seed 1, slice 3, line 0x50b3. Cluster 4 answers SnpInvalid with SnpResp
-  state S. Expected: REASON 1 in PROTO_LOG (0x00010041) and Comp FAULT once cluster 5 has
-  answered. Seen: Comp OK in cycle 1313 and no protocol error. Line 0x50b7: cluster 6 forwards
-  and answers SnpSharedFwd with SnpRespFwded state I. Expected: a REASON 1 report (PROTO_LOG
-  0x00011063, PROTO_ERR_COUNT 2) and a normal end. Seen: the read ends normally but nothing is
-  reported (PROTO_LOG 0 in cycle 1826).
-
 ## Stage I issue slots
 
 The bound monitor `chx_ingress_idle_mon` (in `dv/sva/`) charges every cycle of the main core's
