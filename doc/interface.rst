@@ -209,9 +209,8 @@ fabric model holds the ``s_req`` credits for all of them.
 
 The fabric keeps the last ``s_req`` credits for requests that can always make progress. A request
 with ALLOWRETRY clear (a resend) may use any credit. A WriteBack or Evict with ALLOWRETRY set may
-be sent only while the fabric holds at least 2 credits, and a general request (ReadShared,
-ReadUnique, CleanUnique, ReadOnce or WriteUnique) with ALLOWRETRY set only while it holds at least
-3. The request buffer therefore never holds more than 14 general first sends or 15 first sends in
+be sent only while the fabric holds at least 2 credits, and any other request with ALLOWRETRY set
+(a general request, or one with a reserved opcode) only while it holds at least 3. The request buffer therefore never holds more than 14 general first sends or 15 first sends in
 all, so one entry is always left to resends and one more to copy-backs. The fabric keeps an
 agent's resends, copy-backs and general requests apart, so that a resend or copy-back never waits
 behind a request that waits for credits, and a copy-back can pass an earlier general request of
@@ -556,7 +555,10 @@ A held request competes in stage I like any head. It is accepted in a cycle in w
 admits it and it wins the issue pick, or, while its class has fewer than 4 retries out, it can
 get RetryAck from the retry pick. Acceptance wins a tie, because an admitted request is never a
 candidate for RetryAck. Both picks go round-robin over the agents, so the oldest held request of
-an agent waits at most 11 turns of the other agents in the pick that serves it. Because the
+an agent waits at most 11 turns of the other agents in the pick that serves it. The turns are
+counted over an unbroken run in which it could have been picked (its class admits it, or it can
+have RetryAck, and its bank, set and reservations allow it). A turn in which it could not, or in
+which another request of its own agent was picked, starts the count again. Because the
 promised trackers never exceed 4 per class, a held request always finds room once the
 transactions in flight have ended. When the buffer fills with held and waiting requests, the slice
 returns no ``s_req`` credit, so the fabric's request credits run out.

@@ -26,6 +26,7 @@ class chx_fabric;
   localparam int GENERAL_CREDITS = 3;
   localparam int COPY_BACK_CREDITS = 2;
   localparam int REQ_DEPTH = 16;
+  localparam int RETRY_LAG = 7;
 
   chx_cfg cfg;
   virtual chx_slice_if vif[4];
@@ -360,18 +361,24 @@ class chx_fabric;
   endfunction
 
   // First sends are counted from their credit until their acceptance event or their RetryAck. A
-  // RetryAck is seen some cycles after the slice freed the entry, so the count can run ahead.
-  function void note_sent(int slice, bit [`CHX_REQ_W-1:0] bits);
+  // RetryAck leaves the slice some cycles after it freed the entry (up to four in the core's
+  // response queue and two in the output delay), and an acceptance event comes a cycle late, so
+  // this count may run up to 7 above the buffer's. The exact bounds of 14 and 15 are asserted on
+  // the buffer itself by the ingress checker.
+  function void note_sent(int slice, bit [`CHX_REQ_W-1:0] bits, int credits);
     req_flit_t r = req_unpack(bits);
+    if (credits < credits_needed(bits))
+      chx_log::error($sformatf("slice %0d: request sent with %0d credits in hand, the reserve asks for %0d",
+                               slice, credits, credits_needed(bits)));
     if (!r.allowretry) return;
     first_open[slice][{r.srcid, r.txnid}] = general_first(bits);
     if (general_first(bits)) general_count[slice]++;
-    if (general_count[slice] > REQ_DEPTH + 1 - GENERAL_CREDITS)
+    if (general_count[slice] > REQ_DEPTH + 1 - GENERAL_CREDITS + RETRY_LAG)
       chx_log::error($sformatf("slice %0d has %0d general first sends on the link or in its buffer, above %0d",
-                               slice, general_count[slice], REQ_DEPTH + 1 - GENERAL_CREDITS));
-    if (first_open[slice].size() > REQ_DEPTH + 1 - COPY_BACK_CREDITS)
+                               slice, general_count[slice], REQ_DEPTH + 1 - GENERAL_CREDITS + RETRY_LAG));
+    if (first_open[slice].size() > REQ_DEPTH + 1 - COPY_BACK_CREDITS + RETRY_LAG)
       chx_log::error($sformatf("slice %0d has %0d first sends on the link or in its buffer, above %0d",
-                               slice, first_open[slice].size(), REQ_DEPTH + 1 - COPY_BACK_CREDITS));
+                               slice, first_open[slice].size(), REQ_DEPTH + 1 - COPY_BACK_CREDITS + RETRY_LAG));
   endfunction
 
   function void close_first(int slice, bit [11:0] key);
@@ -401,14 +408,14 @@ class chx_fabric;
       link_item_t it;
       int pick = next_req(k);
       if (pick >= -1) begin
-        crd_req[k]--;
         it.due  = now + cfg.link_lat;
         if (pick < 0) it.bits = resend_q[k].pop_front();
         else begin
           it.bits = req_q[k][pick];
           req_q[k].delete(pick);
         end
-        note_sent(k, it.bits[`CHX_REQ_W-1:0]);
+        note_sent(k, it.bits[`CHX_REQ_W-1:0], crd_req[k]);
+        crd_req[k]--;
         req_link[k].push_back(it);
       end
       for (int l = 0; l < 2; l++)
@@ -452,7 +459,7 @@ class chx_fabric;
         it.due  = now;
         it.bits = '0;
         it.bits[`CHX_REQ_W-1:0] = direct_flit[k];
-        note_sent(k, direct_flit[k]);
+        note_sent(k, direct_flit[k], crd_seen[k]);
         req_link[k].push_front(it);
       end
       if (req_link[k].size() > 0 && req_link[k][0].due <= now) begin

@@ -44,8 +44,10 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   the issue pick. Each class has at most four retries out (owed or granted and not yet resent);
   a refused request beyond that is held in the request buffer and accepted as soon as its class
   admits it, oldest first per agent. Evictions never take a tracker promised to a resend. The
-  first `s_req` credit after reset comes late enough that the first request issues as at an idle
-  slice.
+  fabric keeps a reserve of request credits (a general first send goes only with 3 in hand, a
+  copy-back first send with 2, a resend with any), so held requests never take the whole buffer
+  and copy-backs and resends always reach the slice. The first `s_req` credit after reset comes
+  late enough that the first request issues as at an idle slice.
 - Eight-stage directory pipeline with no stall after issue, 16 Hsiao (42,35) decoders with
   in-line correction, stored set-index check, PLRU parity, pending-row bypass of the deferred
   row writes, tree PLRU with a busy-way mask and back-invalidation of victims.
@@ -55,7 +57,8 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   park behind it, holding their tracker but not their line or a buffer entry, while copy-backs
   run. Once the set is quiet, SnpCleanInvSet goes to all eight clusters, and after their answers
   a scrub pass writes the set all-invalid and it leaves the table. A set that finds the table
-  full is a fatal fault. One deadlock case of the rebuild is open (see known issues).
+  full is a fatal fault. With every general tracker parked behind a rebuild, the credit reserve
+  still lets the clusters' copy-backs in, so the rebuild ends.
 - Scrubber: walks all sets at SCRUB_INTERVAL in issue slots nothing else uses (a step that has
   waited 32 cycles goes ahead of new requests), writes corrected rows back and quarantines a set
   with an uncorrectable entry.
@@ -65,8 +68,10 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   ReadUnique and CleanUnique, CleanUnique served as ReadUnique, WriteBack with cancelled data,
   Evict, WriteUnique (full, partial, ordered), error completions for wrong-slice requests and
   AXI read errors, malformed flits consumed as errors (write data checked against its request's
-  opcode, and a response that a waiting tracker cannot take consumed as malformed) and
-  protocol-error reports for every flit, unmatched ones included.
+  opcode, snoop answers checked against the allowed states, and a response that a waiting tracker
+  cannot take consumed as malformed) and protocol-error reports for every flit, unmatched ones
+  included. Responses and data beats are matched by their sender, so a flit from an agent that owes
+  the tracker nothing is dropped and leaves the tracker and its data slot untouched.
 - 64-entry tracker with a line CAM, hazard chains (including a link in the cycle the tail ends),
   waits on outstanding memory writes and registered action ports.
 - Snoop unit with first-snoop priority, two-lane response collection and data slots that merge
@@ -111,8 +116,11 @@ Figures below were measured in this checkout on one machine. Targets are the req
 | same, dirty holders raised | at least 0.85 | 0.725 | `test-top` (`throughput_owned`) |
 | trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 49.4/58, 25.0/32, 13.6/16 | `test-top` (`throughput_ref`) |
 | Hsiao (42,35) H-matrix over GF(2) | single errors corrected, double detected | 992 checks passed | `test-ecc` |
-| Murphi message model with exclusive monitors (I/O agent pairs) | no error | 1,007,175 states, no error (not rerun since the rebuild) | `model` (`model-protocol`) |
-| Murphi pipeline model | no error | 338,776 states, no error (not rerun since the rebuild) | `model` (`model-pipeline`) |
+| Murphi message model: retry bound, held requests, request buffer with the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 992,271 states, no error | `model` (`model-protocol`) |
+| same, set rebuild with parking and SnpCleanInvSet | no error | 888,206 states, no error | `model` (`model-rebuild`) |
+| same, cluster exclusive monitors | no error | 770,102 states, no error | `model` (`model-cluster-excl`) |
+| same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 214,320 states (parked request, held requests fill the buffer, the Evict finds no credit) | `model` (`model-rebuild-hang`) |
+| Murphi pipeline model | no error | 338,776 states, no error | `model` (`model-pipeline`) |
 | stuck-at faults detected or unobservable (Kyupy) | at least 99% | not run | none yet |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 52 rows: 37 killed, 2 waived, 12 lines gone, 1 no longer builds | `mutants` |
 | CI wall time on a clean clone, 8 cores | about 10 minutes for lint, test and elab, half an hour with mutants | 12 min 2 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 17 targets passing; the longest targets were `test-top` (701 s, 86 passed and the 5 throughput tests failing as known) and `mutants` (590 s, 52 rows as recorded), which run side by side | `.ci/run` |
@@ -144,11 +152,12 @@ gives about 2.15 ns against 2.45 ns, which is an estimate, not a measurement.
 
 Targets missed and features not yet built:
 
-- Throughput is 0.759 requests per cycle per slice in `throughput_ref` and 0.717 with a 3-cycle
-  link, against 0.85, after three rounds of work on stage I and the testbench agents (0.751
-  before the bound on retries out). A request that may read memory reserves a read ID and an AR
-  entry before acceptance, 75% of the mix may read while about 25% does, and the general class
-  is near its limit with 49.4 trackers live on average. The stage I idle-cause table in
+- Throughput is THR_REF requests per cycle per slice in `throughput_ref` and THR_LINK3 with a
+  3-cycle link, against 0.85, after three rounds of work on stage I and the testbench agents. A
+  request that may read memory reserves a read ID and an AR entry before acceptance, 75% of the
+  mix may read while about 25% does, and the general class is near its limit. The credit reserve
+  raised the reference figure (0.759 before) but lowered `throughput_owned` from 0.725 to
+  THR_OWNED, which design review row 55 did not predict. The stage I idle-cause table in
   `dv/tests/failures.md` was measured before the bound on retries out.
 - `make synth` of a whole slice or core has not completed in two attempts. Yosys's SHARE pass ran
   without end on `chx_slice` (now `-noshare` in `syn/config.mk`), and ABC's technology mapping of
@@ -157,17 +166,14 @@ Targets missed and features not yet built:
   paths that cross units, the shell's bank mux and the macro setup are not timed.
 - An AR queued behind an AR that memory has not yet accepted can only be presented in the cycle
   after that handshake. The specification and the latency check count that cycle as on time, so
-  the 8-cycle figure holds for ARs only while memory accepts them (454 such ARs in the last full
-  run, 9 to 46 cycles after acceptance, 140 of them in `latency_arready_low` and the rest in the
-  random and fault tests).
-- Requests parked behind a set rebuild can fill every general tracker. With refused requests held
-  in the request buffer under the four-retry bound, the clusters' copy-backs that the rebuild waits
-  for can then never arrive, and the slice hangs (design review row 45). Stage I would have to
-  retry, not hold, general requests to the set under rebuild beyond a cap, with those retries
-  counted apart. Not built.
+  the 8-cycle figure holds for ARs only while memory accepts them (LAT_LATE such ARs in the last
+  full run).
 - The safe state meets 64 cycles plus the memory model's response bound only because that bound
   is at least 55 cycles. With writes only, the unit test's worst case is 98 cycles, so 64 cycles
   alone is not met.
+- Design review row 49 (a scrub step that has waited 32 cycles goes ahead of new requests, so the
+  pass that ends a rebuild cannot wait without bound under saturating traffic) has no test of its
+  own yet.
 - Coverage, formal and Kyupy fault-simulation targets and the layout run are not done.
 
 Failing tests (in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on, each
@@ -176,19 +182,19 @@ with its short case in `dv/tests/failures.md`):
 - `throughput_ref`, `throughput_link2`, `throughput_link3`, `throughput_allread`,
   `throughput_owned`: below 0.85, as above.
 
-The safe-state tests (`fault_safe_random`, `fault_portbuf_parity`) pass on the ports, registers
-and termination time, but the directory model reports errors in four of their runs that they do
-not judge: one ORDER report on a slice before any divergence, and reports on slices reset earlier
-in the same test. They are listed in `dv/tests/failures.md` and not yet explained.
-
 Weaknesses found by reasoning or in runs, not by a failing test:
 
-- When a WriteUnique that hits a dirty line has malformed write data, the requester's bytes that
-  reached the slot are written over the dirty line. The specification states this outcome and the
-  cost of a fix (a separate snoop byte store, 32,768 flops per core).
-- A data beat that matches no transaction but names a live tracker still writes its bytes into
-  that tracker's data slot. The STATE field of snoop answers is not checked, and snoop answers
-  are matched by count, not by sender.
+- The credit reserve is a rule for the fabric and every agent: general first sends need 3
+  credits in hand, copy-back first sends 2, and resends and copy-backs must be able to pass a
+  waiting general request. The slice does not enforce it. The ingress checker asserts its bounds
+  (`a_general_first_bound`, `a_first_send_bound`), and a fabric that breaks it can still hang a
+  rebuild. A cluster that sends SnpRespFwded without forwarding leaves its requester waiting,
+  which the home cannot detect.
+- The Murphi message model checks the reserve at a three-entry buffer with one general tracker,
+  where a one-level reserve also passes, so it does not show design review row 50; that row
+  rests on `rebuild_copyback_reserve`. The rebuild run leaves out WriteUnique, exclusives and
+  ordered writes, and no model has credits on channels other than `s_req` (row 52 rests on
+  `rebuild_snoop_traffic`).
 - A port-buffer entry upset while its valid already waits for a handshake can still reach memory
   once with the wrong payload. After a corrupted AW, W beats that ran ahead of it stay at memory
   without their AW until reset. The AXI valids now pass through the entry's parity check, a path
@@ -204,15 +210,19 @@ Weaknesses found by reasoning or in runs, not by a failing test:
 - A scrub step that has waited 32 cycles goes ahead of new requests, so it can hold a request back
   by a cycle before acceptance (the latency after acceptance is unchanged).
 - Both CompData beats carry FAULT only while memory interleaves at most seven read bursts.
-- The held-request age check `a_held_age` is a 20,000-cycle watchdog, while the specification's
-  bound is eleven turns of the other agents. `a_hold_only_at_bound` fired once in `throughput_ref`
-  on a build of an intermediate version and did not recur after it was rewritten per entry; its
-  cause was not found.
+- `a_hold_only_at_bound` fired once in `throughput_ref` on a build of an intermediate version and
+  did not recur after it was rewritten per entry; its cause was not found.
 - The scoreboard accepts either behaviour after an array injection until a broadcast confirms the
   quarantine, does not check that the one forwarder of a broadcast held the line in E, O or M, and
-  drops probe events of the last two cycles before a divergence.
-- The two Murphi models were not extended with the bound on retries out or the set rebuild and
-  were not rerun in this version.
+  drops probe events of the last two cycles before a divergence. Only `fault_safe_random` and
+  `fault_portbuf_parity` among the fault tests fail on the directory model's reports. After a
+  fence the testbench's data check accepts a line whose two beats come from different writes,
+  which is looser than the specification's per-byte rule.
+- Two clusters answering one snoop with dirty data would share the data slot's snoop byte mask.
+  Agents that follow the rules cannot do this, and the tracker does not flag it.
+- `chx_tracker.v` (about 1,300 lines), `chx_lockstep.v` and `chx_slice.v` are past the 600-line
+  split that the house style asks for. The tracker's new path from response matching to the data
+  slot's write enable is timed only in the unit synthesis below.
 
 ## Build and test
 
@@ -234,7 +244,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | `test` | unit testbenches (SF pipeline with quarantine, scrub and exclusive cases, tracker at 8 entries, snoop and AXI, lockstep shell with fault injection, fault manager, registers, tag RAM), the reference-model self-test, the Hsiao check over GF(2) and the top-level test list `dv/tests/tests.txt`, four tests side by side |
 | `elab` | Yosys reads the whole node and fails on any latch, combinational loop, undriven or multiply driven net |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome, each on a copy of the tree, checked against that outcome (`make mutants-record` records what is seen) |
-| `model` | the two Murphi models in `dv/model/` (needs `apt-get install rumur`, not in CI) |
+| `model` | the two Murphi models in `dv/model/`, the message model in four configurations (needs `apt-get install rumur`, not in CI) |
 | `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
 
 ## Layout
