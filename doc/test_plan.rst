@@ -118,10 +118,9 @@ error_wrong_slice            Requests to another slice, reserved     Comp FAULT 
 error_slverr                 SLVERR and DECERR on one or both R      CompData FAULT on both beats,
                              beats of a read miss.                   CompAck still sent, later snoop of
                                                                      the listed requester answered I
-malformed_beat               A malformed second WriteUnique beat,    consumed as the expected beat, Comp
-                             an illegal snoop answer state, and an   FAULT, requester bytes not written,
-                             unmatched flit.                         dirty snoop data written, unmatched
-                                                                     flit dropped and credited
+malformed_beat               A malformed second WriteUnique beat.    consumed as the expected beat, Comp
+                             Bad answer states and unmatched flits   FAULT, requester bytes not written
+                             are in the proto tests.
 excl_silent_store            Exclusive ReadOnce racing a silent      see `Exclusives and tag errors`_
                              E-to-M store, then an exclusive
                              WriteUnique.

@@ -97,10 +97,6 @@ fi
 # Second draw, after seven lines of the first had gone and seven units had been added. Each new
 # unit gets one control and one other line, and 4 control and 4 other lines come from every core
 # and shell file. chx_slice_core.v is left out because only the top-level testbench builds it.
-if grep -q '^m31\b' "$table"; then
-  echo "$table already holds the second draw"
-  exit 1
-fi
 new_units=(rtl/shell/chx_fault_mgr.v rtl/shell/chx_fault_mgr_ledger.v rtl/shell/chx_fault_inject.v
            rtl/shell/chx_regs.v rtl/core/chx_excl_mon.v rtl/core/chx_sf_quar.v rtl/core/chx_scrub.v)
 second_sources=()
@@ -126,6 +122,30 @@ test_of() {
     rtl/core/*) echo test-sf-pipe ;;
   esac
 }
+
+# Third draw, after the tracker and the snoop slots were rewritten to match flits by sender and
+# three rows of theirs lost their lines: 3 control and 3 other lines of those two files.
+if grep -q '^m31\b' "$table"; then
+  if grep -q '^m53\b' "$table"; then
+    echo "$table already holds the third draw"
+    exit 1
+  fi
+  third_sources=(rtl/core/chx_tracker.v rtl/core/chx_snoop_slots.v)
+  lines=$(candidates "${third_sources[@]}" | fresh)
+  drawn=$(pick control 3 chuxiong-hn-mutants-3 <<<"$lines")
+  drawn+=$'\n'$(pick other 3 chuxiong-hn-mutants-3 <<<"$lines")
+  (( $(wc -l <<<"$drawn") == 6 )) || { echo "too few candidate lines"; exit 1; }
+  id=53
+  while IFS=$'\t' read -r file _; do
+    export "TEST_$id=$(test_of "$file")"
+    id=$((id + 1))
+  done <<<"$drawn"
+  (( $(grep -c '^m[0-9]' "$table") == 52 )) || { echo "table does not hold 52 rows"; exit 1; }
+  rows_from 53 <<<"$drawn" >> "$table"
+  perl -i -pe 's/\.$/. m53-m58: third draw, 3 control and then 3 other lines of chx_tracker.v and chx_snoop_slots.v after their rewrite./ if $. == 1' "$table"
+  echo "$(( id - 53 )) mutants added to $table"
+  exit 0
+fi
 
 drawn=$(
   for file in "${new_units[@]}"; do
