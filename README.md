@@ -102,19 +102,19 @@ Figures below were measured in this checkout on one machine. Targets are the req
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| acceptance to first snoop or AR at the port | constant, at most 10 cycles | 8 cycles for 68,813 of the 69,267 passes with one, over the 91 runs of the list; the other 454 are ARs queued behind an AR that memory had not accepted, each presented the cycle after that handshake (see known issues) | `test-top` (every test) |
+| acceptance to first snoop or AR at the port | constant, at most 10 cycles | 8 cycles for 69,519 of the 70,021 passes with one, over the 102 runs of the list; the other 502 are ARs queued behind an AR that memory had not accepted, each presented the cycle after that handshake (9 to 46 cycles, see known issues) | `test-top` (every test) |
 | same, with ARREADY low for stretches and nearly full `m_snp` buffers | constant | 8 cycles, except ARs queued behind an AR that memory has not accepted (see known issues) | `test-top` (`latency_arready_low`, `latency_snp_full`) |
 | clean, corrected and uncorrectable lookups | zero variance | same decision cycle and same first-snoop cycle | `test-sf-pipe`, `test-top` (`ecc_latency`) |
 | divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep` |
 | divergence to fault line | within 2 cycles | next cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep` |
-| divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory) | worst 121 cycles (`fault_portbuf_parity`), 120 (`inj_cmp_fence`), 117 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
+| divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory) | worst 121 cycles (`fault_portbuf_parity`), 120 (`inj_cmp_fence`), 114 (`inj_pipe_shadow_event`), 113 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
 | same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed at the divergence, the retried ones ended within 50 (`fault_retries_owed`); unit test worst 63 cycles (mixed traffic) and 86 (writes only) with the retries out at their limit | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
 | divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the shadow-input force and with the pipeline injection | `test-top` (`divergence_at_grant`, `divergence_at_grant_hit`), `test-lockstep` (`inject_pipe`) |
-| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.759 | `test-top` (`throughput_ref`) |
-| same, 3-cycle link | at least 0.85 | 0.717 | `test-top` (`throughput_link3`) |
-| same, every miss a memory read | at least 0.85 | 0.763 | `test-top` (`throughput_allread`) |
-| same, dirty holders raised | at least 0.85 | 0.725 | `test-top` (`throughput_owned`) |
-| trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 49.4/58, 25.0/32, 13.6/16 | `test-top` (`throughput_ref`) |
+| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.784 | `test-top` (`throughput_ref`) |
+| same, 3-cycle link | at least 0.85 | 0.758 | `test-top` (`throughput_link3`) |
+| same, every miss a memory read | at least 0.85 | 0.762 | `test-top` (`throughput_allread`) |
+| same, dirty holders raised | at least 0.85 | 0.675 | `test-top` (`throughput_owned`) |
+| trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 48.7/58, 25.1/32, 13.5/16 | `test-top` (`throughput_ref`) |
 | Hsiao (42,35) H-matrix over GF(2) | single errors corrected, double detected | 992 checks passed | `test-ecc` |
 | Murphi message model: retry bound, held requests, request buffer with the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 992,271 states, no error | `model` (`model-protocol`) |
 | same, set rebuild with parking and SnpCleanInvSet | no error | 888,206 states, no error | `model` (`model-rebuild`) |
@@ -122,7 +122,7 @@ Figures below were measured in this checkout on one machine. Targets are the req
 | same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 214,320 states (parked request, held requests fill the buffer, the Evict finds no credit) | `model` (`model-rebuild-hang`) |
 | Murphi pipeline model | no error | 338,776 states, no error | `model` (`model-pipeline`) |
 | stuck-at faults detected or unobservable (Kyupy) | at least 99% | not run | none yet |
-| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 52 rows: 37 killed, 2 waived, 12 lines gone, 1 no longer builds | `mutants` |
+| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 58 rows: 40 killed, 2 waived, 15 lines gone, 1 no longer builds | `mutants` |
 | CI wall time on a clean clone, 8 cores | about 10 minutes for lint, test and elab, half an hour with mutants | 12 min 2 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 17 targets passing; the longest targets were `test-top` (701 s, 86 passed and the 5 throughput tests failing as known) and `mutants` (590 s, 52 rows as recorded), which run side by side | `.ci/run` |
 
 Timing after synthesis (ASAP7 slow corner, 2.5 ns clock), each unit synthesized alone at full size
@@ -152,12 +152,12 @@ gives about 2.15 ns against 2.45 ns, which is an estimate, not a measurement.
 
 Targets missed and features not yet built:
 
-- Throughput is THR_REF requests per cycle per slice in `throughput_ref` and THR_LINK3 with a
+- Throughput is 0.784 requests per cycle per slice in `throughput_ref` and 0.758 with a
   3-cycle link, against 0.85, after three rounds of work on stage I and the testbench agents. A
   request that may read memory reserves a read ID and an AR entry before acceptance, 75% of the
   mix may read while about 25% does, and the general class is near its limit. The credit reserve
   raised the reference figure (0.759 before) but lowered `throughput_owned` from 0.725 to
-  THR_OWNED, which design review row 55 did not predict. The stage I idle-cause table in
+  0.675, which design review row 55 did not predict. The stage I idle-cause table in
   `dv/tests/failures.md` was measured before the bound on retries out.
 - `make synth` of a whole slice or core has not completed in two attempts. Yosys's SHARE pass ran
   without end on `chx_slice` (now `-noshare` in `syn/config.mk`), and ABC's technology mapping of
@@ -166,8 +166,8 @@ Targets missed and features not yet built:
   paths that cross units, the shell's bank mux and the macro setup are not timed.
 - An AR queued behind an AR that memory has not yet accepted can only be presented in the cycle
   after that handshake. The specification and the latency check count that cycle as on time, so
-  the 8-cycle figure holds for ARs only while memory accepts them (LAT_LATE such ARs in the last
-  full run).
+  the 8-cycle figure holds for ARs only while memory accepts them (502 such ARs in the last
+  full run, 140 of them in `latency_arready_low`).
 - The safe state meets 64 cycles plus the memory model's response bound only because that bound
   is at least 55 cycles. With writes only, the unit test's worst case is 98 cycles, so 64 cycles
   alone is not met.

@@ -4,12 +4,14 @@ Each entry gives the test and seed, the cycle, what the specification expects an
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`. The
 results are from one run of the whole list on the final build (`make test-top`).
 
-- Throughput below target. throughput_ref and throughput_link2 0.774, throughput_link3 0.741,
-  throughput_allread 0.756, throughput_owned 0.671, against 0.85 (interface specification,
+- Throughput below target. throughput_ref and throughput_link2 0.784, throughput_link3 0.758,
+  throughput_allread 0.762, throughput_owned 0.675, against 0.85 (interface specification,
   Pipeline and latency). Every pass in these runs with a first snoop or AR sent it 8 cycles after
-  acceptance. See the stage I table below. Before the fabric kept its credit reserve the figures
-  were 0.759, 0.759, 0.717, 0.763 and 0.725. throughput_owned lost more than noise explains:
-  seeds 2 and 3 gave 0.721 and 0.719 before and 0.680 and 0.701 with the reserve.
+  acceptance. See the stage I table below. Before the fabric kept its credit reserve, and before
+  the ingress sent a PCrdGrant ahead of a RetryAck queued in the same cycle, the figures were
+  0.759, 0.759, 0.717, 0.763 and 0.725. throughput_owned lost more than noise explains: on the
+  branch with the reserve alone, seeds 2 and 3 gave 0.680 and 0.701 against 0.721 and 0.719
+  before.
 
 ## Stage I issue slots
 
