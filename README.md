@@ -137,7 +137,8 @@ counts.
 | `chx_ingress` now | 18,122 | -1518 / -413,455 | +130 |
 | `chx_sf_pipe` | 25,027 | -254 / -7,792 | +1310 |
 | `chx_lockstep` | 42,201 | -122 / -122 | +1726 |
-| `chx_tracker` | 79,193 | not recorded | +1241 |
+| `chx_tracker` before matching by sender | 79,193 | not recorded | +1241 |
+| `chx_tracker` now | 98,062 | -547 / -11,793 | +1176 |
 
 The stage I rework moved the slow inputs (tracker free count, snoop and read rooms, replay offer)
 to a final select in front of the tag-RAM address register, so the logic from the tracker's free
@@ -221,8 +222,11 @@ Weaknesses found by reasoning or in runs, not by a failing test:
 - Two clusters answering one snoop with dirty data would share the data slot's snoop byte mask.
   Agents that follow the rules cannot do this, and the tracker does not flag it.
 - `chx_tracker.v` (about 1,300 lines), `chx_lockstep.v` and `chx_slice.v` are past the 600-line
-  split that the house style asks for. The tracker's new path from response matching to the data
-  slot's write enable is timed only in the unit synthesis below.
+  split that the house style asks for. The tracker's worst port path is new: from an inbound
+  response's opcode (`ev_rsp_op`) through the matching by sender to the data slot's write enable
+  (`slot_wr_valid`), about 1.0 ns inside the tracker between the SDC's input and output budgets.
+  It runs from a register of the snoop unit to a register of the slots, and that whole path has
+  not been timed.
 
 ## Build and test
 
