@@ -123,7 +123,7 @@ Figures below were measured in this checkout on one machine. Targets are the req
 | Murphi pipeline model | no error | 338,776 states, no error | `model` (`model-pipeline`) |
 | stuck-at faults detected or unobservable (Kyupy) | at least 99% | not run | none yet |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 58 rows: 40 killed, 2 waived, 15 lines gone, 1 no longer builds | `mutants` |
-| CI wall time on a clean clone, 8 cores | about 10 minutes for lint, test and elab, half an hour with mutants | 12 min 2 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 17 targets passing; the longest targets were `test-top` (701 s, 86 passed and the 5 throughput tests failing as known) and `mutants` (590 s, 52 rows as recorded), which run side by side | `.ci/run` |
+| CI wall time on a clean clone, 8 cores | about 10 minutes for lint, test and elab, half an hour with mutants | 20 min 15 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 17 targets passing; the longest targets were `test-top` (1,187 s, of which 844 s building the testbench beside the mutants; 97 passed and the 5 throughput tests failing as known) and `mutants` (774 s, 58 rows as recorded), which run side by side. Lint, test and elab alone miss the ten-minute aim | `.ci/run` |
 
 Timing after synthesis (ASAP7 slow corner, 2.5 ns clock), each unit synthesized alone at full size
 with `make synth CHX_TOP=<unit>` and read with `syn/report.tcl` (`make synth-report`). A whole
