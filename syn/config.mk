@@ -44,3 +44,6 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
+
+# Per-corner setup and hold figures beside the final report
+export POST_FINAL_REPORT_TCL = $(CHX_ROOT)/syn/corners.tcl

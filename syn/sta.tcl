@@ -1,0 +1,88 @@
+# Whole-slice setup timing of the hierarchical synthesis netlist at the slow corner
+
+foreach lib $::env(CHX_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(CHX_NETLIST)
+link_design $::env(CHX_TOP)
+read_sdc $::env(CHX_SDC)
+
+# Resets are unbuffered before placement, so only data pins are timed.
+set_false_path -from [get_ports rst_n]
+
+# The unit of a pin or cell is its instance path, two levels deep at most
+proc unit_of {name} {
+  set parts [lrange [split $name /] 0 end-1]
+  if {[llength $parts] == 0} {
+    return $::env(CHX_TOP)
+  }
+  return [join [lrange $parts 0 1] /]
+}
+
+proc unit_of_pin {name} {
+  if {[string first / $name] < 0} {
+    return $::env(CHX_TOP)
+  }
+  return [unit_of [join [lrange [split $name /] 0 end-1] /]]
+}
+
+# Cells per unit
+set total 0
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set unit [unit_of [get_full_name $cell]]
+  if {![info exists count($unit)]} {
+    set count($unit) 0
+  }
+  incr count($unit)
+  incr total
+}
+puts "Cells per unit"
+foreach unit [lsort [array names count]] {
+  puts [format "  %-36s %8d" $unit $count($unit)]
+}
+puts [format "  %-36s %8d" "slice total" $total]
+puts [format "  %-36s %8d" "node estimate (4 slices)" [expr {4 * $total}]]
+
+# Ten worst endpoints
+puts "\nTen worst setup paths"
+puts [format "  %9s  %-52s %-52s %s" "slack" "start" "end" "units crossed"]
+foreach path_end [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+    -sort_by_slack] {
+  set units {}
+  foreach point [get_property $path_end points] {
+    set unit [unit_of_pin [get_full_name [get_property $point pin]]]
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  puts [format "  %9.1f  %-52s %-52s %s" [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] [join $units " > "]]
+}
+
+# Worst path between each pair of units, so that every crossing is seen
+set path_count $::env(CHX_PAIR_PATHS)
+foreach path_end [find_timing_paths -path_delay max -group_path_count $path_count \
+    -endpoint_path_count 1 -sort_by_slack] {
+  set from [unit_of_pin [get_full_name [get_property $path_end startpoint]]]
+  set to [unit_of_pin [get_full_name [get_property $path_end endpoint]]]
+  if {$from eq $to || [info exists pair($from,$to)]} {
+    continue
+  }
+  set pair($from,$to) [list [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+puts "\nWorst path from unit to unit (among the $path_count worst endpoints)"
+foreach key [lsort [array names pair]] {
+  lassign [split $key ,] from to
+  lassign $pair($key) slack start end
+  puts [format "  %9.1f  %-28s > %-28s %s > %s" $slack $from $to $start $end]
+}
+
+puts "\nSummary"
+report_wns -digits 1
+report_tns -digits 1
