@@ -30,3 +30,20 @@ sta: synth-slice
 	  CHX_NETLIST=$(STA_BUILD)/orfs/results/asap7/chx_slice_hier/base/1_2_yosys.v \
 	  CHX_PAIR_PATHS=$(STA_PAIR_PATHS) $(STA) -no_init -exit syn/sta.tcl > $(STA_BUILD)/sta.rpt
 	cat $(STA_BUILD)/sta.rpt
+
+# Reset from X of the synthesized slice in Icarus, with every input idle and the project's
+# macro model
+GATE_NETLIST ?= $(STA_BUILD)/orfs/results/asap7/chx_slice_hier/base/1_2_yosys.v
+GATE_BUILD   := $(SHELL_BUILD)/gate
+ASAP7_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+.PHONY: gate-reset
+
+gate-reset:
+	@test -s $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make synth-slice"; exit 1; }
+	@mkdir -p $(GATE_BUILD)
+	iverilog -g2005 $(RTL_INC) -s chx_gate_reset_tb -o $(GATE_BUILD)/gate_reset \
+	  syn/gate_reset_tb.v $(GATE_NETLIST) rtl/sim/fakeram7_256x256.v $(ASAP7_CELLS)
+	vvp -n $(GATE_BUILD)/gate_reset > $(GATE_BUILD)/gate_reset.log
+	cat $(GATE_BUILD)/gate_reset.log
+	grep -q '^PASS$$' $(GATE_BUILD)/gate_reset.log
