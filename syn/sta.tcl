@@ -46,11 +46,8 @@ foreach unit [lsort [array names count]] {
 puts [format "  %-36s %8d" "slice total" $total]
 puts [format "  %-36s %8d" "node estimate (4 slices)" [expr {4 * $total}]]
 
-# Ten worst endpoints
-puts "\nTen worst setup paths"
-puts [format "  %9s  %-52s %-52s %s" "slack" "start" "end" "units crossed"]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
-    -sort_by_slack] {
+# Ten worst endpoints, then the ten worst that start and end inside the slice
+proc print_path {path_end} {
   set units {}
   foreach point [get_property $path_end points] {
     set unit [unit_of_pin [get_full_name [get_property $point pin]]]
@@ -63,10 +60,35 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 10 -endpoi
     [get_full_name [get_property $path_end endpoint]] [join $units " > "]]
 }
 
-# Worst path between each pair of units, so that every crossing is seen
 set path_count $::env(CHX_PAIR_PATHS)
-foreach path_end [find_timing_paths -path_delay max -group_path_count $path_count \
-    -endpoint_path_count 1 -sort_by_slack] {
+set worst [find_timing_paths -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
+  -sort_by_slack]
+set header [format "  %9s  %-52s %-52s %s" "slack" "start" "end" "units crossed"]
+
+puts "\nTen worst setup paths"
+puts $header
+foreach path_end [lrange $worst 0 9] {
+  print_path $path_end
+}
+
+puts "\nTen worst setup paths between registers or macros"
+puts $header
+set printed 0
+foreach path_end $worst {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  if {[string first / $start] < 0 || [string first / $end] < 0} {
+    continue
+  }
+  print_path $path_end
+  incr printed
+  if {$printed == 10} {
+    break
+  }
+}
+
+# Worst path between each pair of units, so that every crossing is seen
+foreach path_end $worst {
   set from [unit_of_pin [get_full_name [get_property $path_end startpoint]]]
   set to [unit_of_pin [get_full_name [get_property $path_end endpoint]]]
   if {$from eq $to || [info exists pair($from,$to)]} {
