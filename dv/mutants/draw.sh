@@ -38,6 +38,9 @@ mutate='
 '
 
 # candidates: file, line, group, text
+# Until the fourth draw, a line whose first operator was the equality flip was dropped, because
+# applicable() in scalar context gives the operator index, which is then zero. The fourth draw
+# takes the result in list context, and the earlier draws keep the rule they were drawn with.
 # The first rule found no control line in chx_scrub.v or chx_fault_inject.v, so the second draw
 # counts a line as control when it is a condition or writes a handshake, state or enable signal.
 candidates() {
@@ -47,7 +50,7 @@ candidates() {
       while (my $text = <$in>) {
         chomp $text;
         next if $text =~ m{^\s*(//|`|\*|/\*)} || $text =~ /\$|\bassert\b|\b(input|output|wire|reg|parameter|localparam|module)\b/;
-        next if $text =~ /\t/ || !applicable($text, 0);
+        next if $text =~ /\t/ || !($ENV{RULE} eq "fourth" ? (() = applicable($text, 0)) : applicable($text, 0));
         my $group;
         if ($ENV{RULE} eq "first") {
           $group = ($text =~ /\b(if|case|assign)\b/ && $text =~ /(valid|ready|state|_st\b|_en\b|enable)/i) ? "control" : "other";
@@ -116,20 +119,45 @@ test_of() {
   case $1 in
     rtl/shell/chx_fault_mgr.v | rtl/shell/chx_fault_mgr_ledger.v) echo test-fault-mgr ;;
     rtl/shell/chx_regs.v) echo test-regs ;;
-    rtl/shell/*) echo test-lockstep ;;
+    rtl/shell/* | rtl/ram/*) echo test-lockstep ;;
     rtl/core/chx_tracker*.v | rtl/core/chx_excl_mon.v) echo "test-tracker TRACKER_SEEDS=1 TRACKER_CFGS=small" ;;
     rtl/core/chx_snoop*.v | rtl/core/chx_axi*.v) echo test-snpaxi ;;
     rtl/core/*) echo test-sf-pipe ;;
   esac
 }
 
+# Fourth draw, over the units still without rows that were not being rewritten: a control and then
+# an other line of each, or the one group it has. chx_ram_sp_256x256.v holds only its macro
+# instance and has no candidate line.
+fourth_units=(rtl/core/chx_ecc_enc.v rtl/core/chx_ecc_dec.v rtl/core/chx_plru.v rtl/core/chx_tag_array.v
+              rtl/shell/chx_lockstep_cmp.v rtl/shell/chx_lockstep_tap.v rtl/ram/chx_tag_ram.v)
+if grep -q '^m53\b' "$table"; then
+  if grep -q '^m59\b' "$table"; then
+    echo "$table already holds the fourth draw"
+    exit 1
+  fi
+  drawn=$(
+    for file in "${fourth_units[@]}"; do
+      unit_lines=$(RULE=fourth candidates "$file" | fresh)
+      pick control 1 "chuxiong-hn-mutants-4-$file" <<<"$unit_lines"
+      pick other 1 "chuxiong-hn-mutants-4-$file" <<<"$unit_lines"
+    done
+  )
+  id=59
+  while IFS=$'\t' read -r file _; do
+    export "TEST_$id=$(test_of "$file")"
+    id=$((id + 1))
+  done <<<"$drawn"
+  (( $(grep -c '^m[0-9]' "$table") == 58 )) || { echo "table does not hold 58 rows"; exit 1; }
+  rows_from 59 <<<"$drawn" >> "$table"
+  perl -i -pe 's/\.$/. m59-m'"$((id - 1))"': fourth draw, a control and then an other line, where the unit has both, of chx_ecc_enc.v, chx_ecc_dec.v, chx_plru.v, chx_tag_array.v, chx_lockstep_cmp.v, chx_lockstep_tap.v and chx_tag_ram.v, with lines whose first operator is the equality flip now among the candidates./ if $. == 1' "$table"
+  echo "$(( id - 59 )) mutants added to $table"
+  exit 0
+fi
+
 # Third draw, after the tracker and the snoop slots were rewritten to match flits by sender and
 # three rows of theirs lost their lines: 3 control and 3 other lines of those two files.
 if grep -q '^m31\b' "$table"; then
-  if grep -q '^m53\b' "$table"; then
-    echo "$table already holds the third draw"
-    exit 1
-  fi
   third_sources=(rtl/core/chx_tracker.v rtl/core/chx_snoop_slots.v)
   lines=$(candidates "${third_sources[@]}" | fresh)
   drawn=$(pick control 3 chuxiong-hn-mutants-3 <<<"$lines")
