@@ -29,7 +29,7 @@ ELAB_TARGETS :=
 MODEL_TARGETS :=
 
 .PHONY: all lint test elab model clean print-targets
-all: lint test elab mutants
+all: lint test elab mutants formal
 
 include $(sort $(wildcard mk/*.mk))
 
@@ -40,7 +40,7 @@ model: $(MODEL_TARGETS)
 
 print-targets:
 	@echo test-top test-tracker mutants $(filter-out test-top test-tracker,$(TEST_TARGETS)) $(ELAB_TARGETS) \
-	  $(LINT_TARGETS)
+	  $(LINT_TARGETS) formal
 
 clean:
 	rm -rf $(BUILD)

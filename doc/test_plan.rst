@@ -620,6 +620,47 @@ regs_first_cycle_after_reset  APB write whose setup phase is the first  waits fo
                               ``s_req`` credit.
 ============================  ========================================  ==================================
 
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys on harnesses in ``dv/formal``, each at a reduced size. A harness
+instantiates the unit, drives its inputs freely within a few stated assumptions, and states the
+property as immediate assertions, which is the form the open-source flow accepts. The same
+properties are written again as concurrent SVA in a checker bound to the harness, and a short
+Verilator run drives the harness with random legal stimulus, so each property is also checked in
+simulation (``make formal-sva-<name>``). A proof passes only when sby reports PASS. An undecided
+result, a time-out or a tool error fails its make target. ``make formal`` runs the proofs that
+finish within a few minutes, and ``make formal-long`` runs the rest.
+
+==================  ==============================================  ===============================
+proof               property                                        rule it stands for
+==================  ==============================================  ===============================
+ecc                 The decoder returns the encoder's data word     SECDED of every snoop-filter
+                    unchanged and flags nothing for a clean         entry (architecture, ECC), which
+                    codeword. It corrects every single-bit error of the tag-error handling of the
+                    the 42-bit codeword and flags every double-bit  interface specification relies
+                    error as uncorrectable, for any data word.      on
+port_buf            A valid at the port stays high with the same    AXI valid stability in Safe
+                    payload until its handshake, fenced or not.     state and the port buffer's
+                    The sender's credits, the two-cycle comparator  credits (interface
+                    delay, the buffer and the credits owed back     specification, Safe state and
+                    always add up to the depth, so neither the      Test hooks), and the fourth
+                    credit count nor the occupancy exceeds it, and  event of Safe state, which
+                    no parity, pointer or overflow error is raised  must never fire without a fault
+                    without a fault.
+==================  ==============================================  ===============================
+
+The sizes, engines and results are:
+
+=====================  ==========================  ==========================  ======================
+make target            size                        engine, depth               result
+=====================  ==========================  ==========================  ======================
+formal-ecc             full code (42,35)           smtbmc yices, induction     proved
+formal-port-buf-aw     4 entries, 4-bit payload    abc pdr                     proved
+formal-port-buf-w      8 entries, 4-bit payload    abc pdr                     proved
+formal-port-buf-ar     16 entries, 4-bit payload   abc pdr                     proved (formal-long)
+=====================  ==========================  ==========================  ======================
+
 Other runs
 ----------
 
@@ -629,4 +670,4 @@ The unit testbenches of the snoop-filter pipeline (``make test-sf-pipe``) and th
 single error corrected and every double error detected. ``make model`` runs the two Murphi
 models, one of the requester protocol at message level and one of the directory pipeline cycle by
 cycle, which check ownership, data, order and deadlock. Each model lists what it leaves out in its
-header. Formal proofs and the mutant table are not part of this plan.
+header. The mutant table is not part of this plan.

@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 1
+timeout 120
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL chx_ecc_enc.v chx_ecc_dec.v fv_ecc.sv --top fv_ecc
+prep -top fv_ecc
+
+[files]
+rtl/chx_defines.vh
+rtl/chx_hsiao.vh
+rtl/core/chx_ecc_enc.v
+rtl/core/chx_ecc_dec.v
+dv/formal/ecc/fv_ecc.sv
