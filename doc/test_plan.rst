@@ -623,43 +623,105 @@ regs_first_cycle_after_reset  APB write whose setup phase is the first  waits fo
 Formal proofs
 -------------
 
-The proofs run in SymbiYosys on harnesses in ``dv/formal``, each at a reduced size. A harness
-instantiates the unit, drives its inputs freely within a few stated assumptions, and states the
-property as immediate assertions, which is the form the open-source flow accepts. The same
-properties are written again as concurrent SVA in a checker bound to the harness, and a short
-Verilator run drives the harness with random legal stimulus, so each property is also checked in
-simulation (``make formal-sva-<name>``). A proof passes only when sby reports PASS. An undecided
-result, a time-out or a tool error fails its make target. ``make formal`` runs the proofs that
-finish within a few minutes, and ``make formal-long`` runs the rest.
+The proofs run in SymbiYosys on harnesses in ``dv/formal``, at reduced sizes. A harness
+instantiates the unit, leaves its inputs free within a few stated assumptions, and states each
+property as an immediate assertion, the form that the open-source flow accepts. Every property is
+also written as a concurrent SVA assertion and run in Verilator, either in a checker bound into a
+unit testbench or in a short random run of the harness. A proof passes only when sby reports
+PASS, so an undecided result, a time-out or a tool error fails its make target. ``make formal``
+runs the proofs that finish within a few minutes and the simulation twins, and ``make
+formal-long`` runs the others.
 
-==================  ==============================================  ===============================
-proof               property                                        rule it stands for
-==================  ==============================================  ===============================
-ecc                 The decoder returns the encoder's data word     SECDED of every snoop-filter
-                    unchanged and flags nothing for a clean         entry (architecture, ECC), which
-                    codeword. It corrects every single-bit error of the tag-error handling of the
-                    the 42-bit codeword and flags every double-bit  interface specification relies
-                    error as uncorrectable, for any data word.      on
-port_buf            A valid at the port stays high with the same    AXI valid stability in Safe
-                    payload until its handshake, fenced or not.     state and the port buffer's
-                    The sender's credits, the two-cycle comparator  credits (interface
-                    delay, the buffer and the credits owed back     specification, Safe state and
-                    always add up to the depth, so neither the      Test hooks), and the fourth
-                    credit count nor the occupancy exceeds it, and  event of Safe state, which
-                    no parity, pointer or overflow error is raised  must never fire without a fault
-                    without a fault.
-==================  ==============================================  ===============================
+===========  ===========================================  ====================================
+proof        property                                     rule it stands for
+===========  ===========================================  ====================================
+ecc          For any data word, the decoder returns it    the SECDED code of every
+             unchanged and flags nothing on a clean       snoop-filter entry (architecture,
+             codeword, corrects every single-bit error    ECC), on which Uncorrectable tags
+             of the 42-bit codeword, and flags every      and set quarantine in the interface
+             double-bit error as uncorrectable.           specification rests
+port_buf     A valid at the port stays high with the      Safe state (a valid stays until its
+             same payload until its handshake, fenced or  handshake), the port buffers of Test
+             not. The sender's credits, the two-cycle     hooks, and the second fatal event
+             compare delay, the buffer and the credits    of Safe state, which must never
+             owed back always add up to the depth, so     fire without a fault
+             neither the credit count nor the occupancy
+             exceeds it, and the buffer never reports an
+             error without a fault.
+fence        For any main and shadow output streams, in   Safe state: nothing compared in
+             the first cycle in which they differ after   cycle c or later reaches a port or
+             the comparator is enabled, no flit valid,    the tag RAM, quiet ports in c+1,
+             credit, event, port-buffer push or row       ``fault`` high in c+1 until reset
+             write passes the fence, and none does
+             later. ``fault`` is high in the next cycle
+             and stays high until reset. In that next
+             cycle every flit valid, credit, RREADY and
+             BREADY is low, and ARVALID, AWVALID and
+             WVALID are high only if they were waiting
+             for a handshake.
+dir_row      For any row that meets the directory         the first two invariants of the
+             invariants (no tag in two valid ways, a      requirements at the level of one
+             Unique entry held by its owner alone, every  row, and Home decisions of the
+             valid entry held by its owner), the row      interface specification
+             that stage D writes meets them again. A
+             cluster granted a copy is listed in it, in
+             Unique with itself as owner when granted E,
+             an I/O agent never adds a presence bit,
+             ways other than the pass's own are left
+             alone, and every holder dropped from the
+             hit entry or the victim gets an
+             invalidating snoop.
+tracker      No two live entries on one line are both     the third invariant of the
+             outside a hazard chain, a new pass and an    requirements and Trackers and
+             eviction take only free entries and never    classes, Where requests meet in the
+             the same one, and a free entry holds no      interface specification
+             line and waits for nothing.
+copies       Two cores start from independent arbitrary   the fourth invariant of the
+             register state, and the second sees the      requirements and Reset in the
+             first's inputs and reset two cycles late.    interface specification
+             From the cycle in which the shell enables
+             its comparator, the second's outputs equal
+             the first's of two cycles before, compared
+             as the shell compares them (control bits in
+             every cycle, payload with its valid).
+===========  ===========================================  ====================================
 
-The sizes, engines and results are:
+The tracker harness stands in for ingress and stage D. A new pass takes the entry that the
+tracker offers, a replay the entry of the replay vector, and four cycles later stage D takes any
+action that the decision could take for the lookup. A victim is another line of the same set that
+no live entry holds. Events, readies and inbound flits are free, and no set rebuild is started.
+The harness reads these tracker names: ``free_reg``, ``cam_reg``, ``chain_wait_reg``,
+``run_reg``, ``replay_reg``, ``write_wait_reg`` and ``entry_line``.
 
-=====================  ==========================  ==========================  ======================
-make target            size                        engine, depth               result
-=====================  ==========================  ==========================  ======================
-formal-ecc             full code (42,35)           smtbmc yices, induction     proved
-formal-port-buf-aw     4 entries, 4-bit payload    abc pdr                     proved
-formal-port-buf-w      8 entries, 4-bit payload    abc pdr                     proved
-formal-port-buf-ar     16 entries, 4-bit payload   abc pdr                     proved (formal-long)
-=====================  ==========================  ==========================  ======================
+The fence harness holds the lockstep shell and the fault manager. Both cores' outputs, the port
+inputs and the tag-RAM read data are free, and the fault-injection controls are tied off. The
+copies harness holds two ``chx_slice_core`` instances at 8 trackers and 4 sets, with every input
+free and reset held for the first four cycles. The AXI ID pools stay at their full size, because
+the core's ID fields do not shrink with them.
+
+=====================  ============================  ====================  =====================
+make target            size                          engine, depth         result
+=====================  ============================  ====================  =====================
+formal-ecc             the full (42,35) code         abc pdr, complete     proved
+formal-port-buf-aw     4 entries, 4-bit payload      abc pdr, complete     proved
+formal-port-buf-w      8 entries, 4-bit payload      abc pdr, complete     proved
+formal-port-buf-ar     16 entries, 4-bit payload     abc pdr, complete     proved
+formal-fence           8 trackers, 4 sets            smtbmc yices,         proved
+                                                     induction
+formal-dir-row         16 ways, 4 sets               smtbmc bitwuzla,      RESULT_DIR_ROW
+                                                     one step (no state)
+formal-tracker-bmc     8 trackers, 4 sets            smtbmc bitwuzla,      time-out, failure
+                                                     24 steps
+formal-tracker-pdr     8 trackers, 4 sets            abc pdr, complete     time-out, failure
+formal-copies-bmc      8 trackers, 4 sets            abc bmc3, 40 steps    RESULT_COPIES_BMC
+formal-copies-prove    8 trackers, 4 sets            smtbmc bitwuzla,      not run
+                                                     induction
+=====================  ============================  ====================  =====================
+
+The twins run with ``make formal-sva-ecc``, ``formal-sva-port-buf`` (random runs of the
+harnesses), ``formal-sva-fence`` (bound into the lockstep unit testbench), ``formal-sva-dir-row``
+(bound into the snoop-filter pipeline testbench at its reduced size) and ``formal-sva-tracker``
+(bound into the tracker testbench at 8 trackers). The copies property has no twin yet.
 
 Other runs
 ----------

@@ -4,17 +4,18 @@ FORMAL_BUILD := $(BUILD)/formal
 SBY          ?= sby
 
 # Each proof is named <dir>:<task> or <dir> for a .sby file without tasks.
-FORMAL_PROOFS      := ecc port_buf:aw port_buf:w
-FORMAL_LONG_PROOFS := port_buf:ar
+FORMAL_PROOFS      := ecc port_buf:aw port_buf:w fence
+FORMAL_LONG_PROOFS := port_buf:ar dir_row tracker:bmc tracker:pdr copies:bmc copies:prove
 FORMAL_SIMS        := ecc port_buf
 
 FORMAL_TARGETS      := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_PROOFS))))
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_LONG_PROOFS))))
 FORMAL_SIM_TARGETS  := $(addprefix formal-sva-,$(subst _,-,$(FORMAL_SIMS)))
 
-.PHONY: formal formal-long $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS) $(FORMAL_SIM_TARGETS)
+.PHONY: formal formal-long $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS) $(FORMAL_SIM_TARGETS) \
+        formal-sva-dir-row formal-sva-tracker formal-sva-fence
 
-formal: $(FORMAL_TARGETS) $(FORMAL_SIM_TARGETS)
+formal: $(FORMAL_TARGETS) $(FORMAL_SIM_TARGETS) formal-sva-dir-row formal-sva-tracker formal-sva-fence
 formal-long: $(FORMAL_LONG_TARGETS)
 
 # sby writes PASS, FAIL, UNKNOWN, TIMEOUT or ERROR to the status file of its work folder. Only
@@ -58,3 +59,43 @@ formal-sva-$(subst _,-,$(1)): $(FORMAL_BUILD)/sim/$(1)/tb_fv_$(1)
 endef
 
 $(foreach sim,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(sim))))
+
+# The other twins are checkers bound into the unit testbenches, built here with the testbench's
+# own sources. Each run must end on the testbench's count line with no failure.
+FORMAL_SVA_SEED ?= 1
+
+$(FORMAL_BUILD)/sim/dir_row/tb_sf_pipe: $(FRONT_DEPS) $(wildcard dv/formal/dir_row/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/unit/sf_pipe --top-module tb_sf_pipe $(FRONT_REDUCED) \
+	  -Mdir $(@D) -o tb_sf_pipe -f rtl/core/front.f dv/sva/chx_ingress_sva.sv dv/sva/chx_sf_pipe_sva.sv \
+	  dv/formal/dir_row/fv_dir_row_check.sv dv/formal/dir_row/fv_dir_row_bind.sv \
+	  dv/unit/sf_pipe/tb_sf_pipe.sv > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+formal-sva-dir-row: $(FORMAL_BUILD)/sim/dir_row/tb_sf_pipe
+	set -o pipefail; $< +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SVA_SEED) +seed=$(FORMAL_SVA_SEED) \
+	  | tee $(FORMAL_BUILD)/sim/dir_row/run.log
+	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(FORMAL_BUILD)/sim/dir_row/run.log
+
+$(FORMAL_BUILD)/sim/tracker/Vtb_tracker: $(TRACKER_DEPS) $(wildcard dv/formal/tracker/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/unit/tracker $(TRACKER_CFG_small) --Mdir $(@D) -o Vtb_tracker \
+	  --top-module tb_tracker -f rtl/core/tracker.f dv/sva/chx_tracker_sva.sv \
+	  dv/formal/tracker/fv_tracker_check.sv dv/formal/tracker/fv_tracker_bind.sv $(TRACKER_TB) \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+formal-sva-tracker: $(FORMAL_BUILD)/sim/tracker/Vtb_tracker
+	set -o pipefail; $< +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SVA_SEED) +seed=$(FORMAL_SVA_SEED) \
+	  | tee $(FORMAL_BUILD)/sim/tracker/run.log
+	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(FORMAL_BUILD)/sim/tracker/run.log
+
+$(FORMAL_BUILD)/sim/fence/tb_lockstep: $(SHELL_BUILD)/stub.f $(wildcard rtl/shell/*.v rtl/ram/*.v rtl/sim/*.v) \
+    $(SHELL_STUB) $(SHELL_SVA) dv/unit/lockstep/tb_lockstep.sv dv/formal/fv_groups.svh dv/formal/fence/fv_fence_sva.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/formal --top-module tb_lockstep -Mdir $(@D) -o tb_lockstep \
+	  -f $(SHELL_BUILD)/stub.f $(SHELL_SVA) dv/formal/fence/fv_fence_sva.sv dv/unit/lockstep/tb_lockstep.sv \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+formal-sva-fence: $(FORMAL_BUILD)/sim/fence/tb_lockstep
+	set -o pipefail; $< +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SVA_SEED) +chx_random_ports \
+	  | tee $(FORMAL_BUILD)/sim/fence/run.log
+	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(FORMAL_BUILD)/sim/fence/run.log

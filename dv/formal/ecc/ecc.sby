@@ -1,10 +1,9 @@
 [options]
 mode prove
-depth 1
-timeout 120
+timeout 600
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL chx_ecc_enc.v chx_ecc_dec.v fv_ecc.sv --top fv_ecc

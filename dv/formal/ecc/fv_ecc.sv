@@ -65,7 +65,7 @@ module fv_ecc (
     assume (positions_legal);
   end
 
-  always @(posedge clk) begin
+  always @(*) begin
     a_clean : assert (clean_data == data && !clean_corrected && !clean_uncorrectable);
     a_single : assert (single_data == data && single_corrected && !single_uncorrectable);
     a_double : assert (double_uncorrectable && !double_corrected);

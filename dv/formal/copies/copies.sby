@@ -1,0 +1,28 @@
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+prove: mode prove
+prove: depth 12
+timeout 3600
+
+[engines]
+bmc: abc bmc3
+prove: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I rtl -f rtl/chx_core.f fv_copies.sv --top fv_copies -G NUM_TRK=8 -G TRK_W=3 -G NUM_SETS=4 -G SET_W=2
+prep -top fv_copies
+memory_map
+flatten
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+rtl
+dv/formal/copies/fv_copies.sv
+dv/formal/fv_groups.svh
