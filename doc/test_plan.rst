@@ -708,12 +708,12 @@ formal-port-buf-w      8 entries, 4-bit payload      abc pdr, complete     prove
 formal-port-buf-ar     16 entries, 4-bit payload     abc pdr, complete     proved
 formal-fence           8 trackers, 4 sets            smtbmc yices,         proved
                                                      induction
-formal-dir-row         16 ways, 4 sets               smtbmc bitwuzla,      RESULT_DIR_ROW
+formal-dir-row         16 ways, 4 sets               smtbmc bitwuzla,      time-out, failure
                                                      one step (no state)
 formal-tracker-bmc     8 trackers, 4 sets            smtbmc bitwuzla,      time-out, failure
                                                      24 steps
 formal-tracker-pdr     8 trackers, 4 sets            abc pdr, complete     time-out, failure
-formal-copies-bmc      8 trackers, 4 sets            abc bmc3, 40 steps    RESULT_COPIES_BMC
+formal-copies-bmc      8 trackers, 4 sets            abc bmc3, 40 steps    time-out, failure
 formal-copies-prove    8 trackers, 4 sets            smtbmc bitwuzla,      not run
                                                      induction
 =====================  ============================  ====================  =====================
