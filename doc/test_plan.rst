@@ -708,7 +708,7 @@ formal-port-buf-w      8 entries, 4-bit payload      abc pdr, complete     prove
 formal-port-buf-ar     16 entries, 4-bit payload     abc pdr, complete     proved
 formal-fence           8 trackers, 4 sets            smtbmc yices,         proved
                                                      induction
-formal-dir-row         16 ways, 4 sets               smtbmc bitwuzla,      time-out, failure
+formal-dir-row         16 ways, 4 sets               smtbmc bitwuzla,      proved
                                                      one step (no state)
 formal-tracker-bmc     8 trackers, 4 sets            smtbmc bitwuzla,      time-out, failure
                                                      24 steps
