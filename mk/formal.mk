@@ -61,10 +61,13 @@ endef
 $(foreach sim,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(sim))))
 
 # The other twins are checkers bound into the unit testbenches, built here with the testbench's
-# own sources. Each run must end on the testbench's count line with no failure.
+# own sources. Each run must end on the testbench's count line with no failure. This file is read
+# before the units' own, so the prerequisites below are spelled out rather than taken from them.
 FORMAL_SVA_SEED ?= 1
+FORMAL_UNIT_SVA := $(wildcard dv/sva/*.sv) rtl/chx_defines.vh
 
-$(FORMAL_BUILD)/sim/dir_row/tb_sf_pipe: $(FRONT_DEPS) $(wildcard dv/formal/dir_row/*.sv)
+$(FORMAL_BUILD)/sim/dir_row/tb_sf_pipe: $(shell cat rtl/core/front.f) $(FORMAL_UNIT_SVA) \
+    $(wildcard dv/unit/sf_pipe/*.sv dv/unit/sf_pipe/*.svh dv/formal/dir_row/*.sv)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/unit/sf_pipe --top-module tb_sf_pipe $(FRONT_REDUCED) \
 	  -Mdir $(@D) -o tb_sf_pipe -f rtl/core/front.f dv/sva/chx_ingress_sva.sv dv/sva/chx_sf_pipe_sva.sv \
@@ -76,7 +79,8 @@ formal-sva-dir-row: $(FORMAL_BUILD)/sim/dir_row/tb_sf_pipe
 	  | tee $(FORMAL_BUILD)/sim/dir_row/run.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(FORMAL_BUILD)/sim/dir_row/run.log
 
-$(FORMAL_BUILD)/sim/tracker/Vtb_tracker: $(TRACKER_DEPS) $(wildcard dv/formal/tracker/*.sv)
+$(FORMAL_BUILD)/sim/tracker/Vtb_tracker: $(shell cat rtl/core/tracker.f) $(FORMAL_UNIT_SVA) \
+    $(wildcard dv/unit/tracker/*.sv dv/unit/tracker/*.svh dv/formal/tracker/*.sv)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/unit/tracker $(TRACKER_CFG_small) --Mdir $(@D) -o Vtb_tracker \
 	  --top-module tb_tracker -f rtl/core/tracker.f dv/sva/chx_tracker_sva.sv \
@@ -88,11 +92,12 @@ formal-sva-tracker: $(FORMAL_BUILD)/sim/tracker/Vtb_tracker
 	  | tee $(FORMAL_BUILD)/sim/tracker/run.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(FORMAL_BUILD)/sim/tracker/run.log
 
-$(FORMAL_BUILD)/sim/fence/tb_lockstep: $(SHELL_BUILD)/stub.f $(wildcard rtl/shell/*.v rtl/ram/*.v rtl/sim/*.v) \
-    $(SHELL_STUB) $(SHELL_SVA) dv/unit/lockstep/tb_lockstep.sv dv/formal/fv_groups.svh dv/formal/fence/fv_fence_sva.sv
+$(FORMAL_BUILD)/sim/fence/tb_lockstep: $(BUILD)/shell/stub.f $(wildcard rtl/shell/*.v rtl/ram/*.v rtl/sim/*.v) \
+    dv/unit/lockstep/stub/chx_slice_core.v $(FORMAL_UNIT_SVA) dv/unit/lockstep/tb_lockstep.sv \
+    dv/formal/fv_groups.svh dv/formal/fence/fv_fence_sva.sv
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/formal --top-module tb_lockstep -Mdir $(@D) -o tb_lockstep \
-	  -f $(SHELL_BUILD)/stub.f $(SHELL_SVA) dv/formal/fence/fv_fence_sva.sv dv/unit/lockstep/tb_lockstep.sv \
+	  -f $(BUILD)/shell/stub.f $(SHELL_SVA) dv/formal/fence/fv_fence_sva.sv dv/unit/lockstep/tb_lockstep.sv \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 formal-sva-fence: $(FORMAL_BUILD)/sim/fence/tb_lockstep

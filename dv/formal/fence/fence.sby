@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 6
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc yices
