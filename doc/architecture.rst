@@ -321,6 +321,34 @@ copy is sent with WSTRB and needs no read. A WriteBack or WriteUnique releases i
 data is in the write queue. From then until B its line is held in the outstanding-write table
 that stage D checks.
 
+We keep memory latency out of the trackers. A read miss that held its tracker through the
+120-cycle round trip made the tracker pool the limit on throughput (48.5 of 64 live at 0.75
+requests per cycle), so every memory read now moves to the AXI manager's read queue when its AR
+is sent, and its tracker is released. The queue has 48 entries, numbered apart from the 32 ARIDs.
+An entry keeps the line, its set and way, the requester, its TxnID, the granted state and
+whether a CompAck is due. It sends CompData from the R beats (CompData FAULT after SLVERR or
+DECERR) and holds the line until the CompAck, or for a ReadOnce until its CompData has left.
+CompData names the entry by a home ID above the trackers' (64 to 111), so a CompAck that comes
+after the ARID has been reused still finds its own entry, which cannot be given away before that
+CompAck. Stage I reserves an entry with the read ID and AR buffer entry, so a first read never
+waits for one, and ``RREADY`` needs only FIFO room because every R beat already has its entry.
+
+Stage D checks the read queue as it checks the tracker CAM and the outstanding-write table. A
+pass whose line has a queued read waits for that entry to end and then replays, and the set and
+way of every entry enter the busy-way mask, so a victim is never chosen under a read in flight.
+The move hands the hazard chain over: a pass that chained behind the read's tracker, up to and
+including the cycle of the move, waits on the read-queue entry once that tracker is released.
+The rebuild's quiet-set condition counts queued reads of the set.
+
+The move is a compared core output carrying the tracker, the entry, the requester, its TxnID and
+whether a CompAck is due, and the end of each entry is one too. The fault manager's ledger uses
+them to follow a read from tracker to read queue to its end, and it is sized for 64 trackers,
+48 read-queue entries and the 16 requests of the buffer.
+
+WriteBack and WriteUnique keep their trackers until the write has entered the AXI write path,
+which waits for a free AWID. A write-back queue that would release them while they wait for an
+AWID is not part of the design yet. The write pool, not the trackers, limits writes.
+
 Read data goes to ``m_dat`` through an 8-entry FIFO. RREADY reaches the port three cycles after
 it leaves the core, so the core counts the RREADY cycles still in the delay line as taken and
 asserts RREADY only when the FIFO has room for every beat they could bring.
@@ -429,14 +457,39 @@ request kind                   share  held for   entries at 0.85 per cycle
 =============================  =====  =========  ======================================
 ReadShared or ReadUnique hit   0.352  about 38   11.4
 ReadOnce hit                   0.096  about 29   2.4
-ReadShared or ReadUnique miss  0.198  about 146  24.6
-ReadOnce miss                  0.054  about 134  6.2
+ReadShared or ReadUnique miss  0.198  about 6    1.0
+ReadOnce miss                  0.054  about 6    0.3
 CleanUnique                    0.05   about 32   1.4
 Evict                          0.15   about 8    1.0
 WriteBack                      0.04   about 20   0.7
 WriteUnique                    0.06   about 22   1.1
-total                                            about 49 of 64 (47 of the 55 general)
+total                                            about 19 of 64
 =============================  =====  =========  ======================================
+
+A read miss holds its tracker from acceptance to the move in cycle 4 and its release one or two
+cycles later. Before the read queue it held it for about 146 cycles (134 for ReadOnce), and the
+total was about 49 of 64, of which 47 were general against 55. The measured figure at 0.75
+requests per cycle was 48.5.
+
+The read queue holds each miss from the move to its end:
+
+=============================  ====================================================  ======
+read                           move to end                                            cycles
+=============================  ====================================================  ======
+ReadShared or ReadUnique       4 to the port, 120 memory, 2 beats, about 6 from R     about
+                               to ``m_dat``, 2 link, 4.5 CompAck, 2 link, 2 into the  142
+                               core
+ReadOnce                       4 to the port, 120 memory, 2 beats, about 3 to the     about
+                               second CompData beat leaving the core                  129
+=============================  ====================================================  ======
+
+At 0.85 requests per cycle that is 0.198 x 0.85 x 142 + 0.054 x 0.85 x 129, about 30 entries in
+use on average. The size follows from the ID pool rather than from the average. At most 32 reads
+have an ID, and a read leaves its ID at the last R beat but keeps its entry for at most about 20
+more cycles (6 to ``m_dat``, 2 link, 8 CompAck, 2 link, 2 into the core). With the ID pool as the
+only limit, reads finish at most 32 / 131 = 0.244 per cycle, so about 0.244 x 20 = 4.9 entries
+wait for CompAck, and up to 4 more are reserved by passes in stages A to D. 32 + 5 + 4 = 41, and
+we take 48 to leave room for CompData held back by ``m_dat`` credits.
 
 The memory write budget is the one that changed. Writes come from WriteBack (4% of requests),
 WriteUnique (6%, each one write even when it merges dirty snoop data) and CleanUnique requests
@@ -451,10 +504,13 @@ could carry only 0.53 requests per cycle.
 budget                             figure                      basis
 =================================  ==========================  =====================================
 acceptance to first snoop or AR    8 cycles, constant          stage table
-trackers                           about 49 of 64              table above
-AXI reads outstanding              about 26 of 32              0.214 misses per cycle, about 123
-                                                               cycles from port buffer to last R
-                                                               beat
+trackers                           about 19 of 64              table above
+AXI read IDs                       about 29.5 of 32            0.214 misses per cycle, each ID held
+                                                               about 131 cycles from its
+                                                               reservation at stage I to the last R
+                                                               beat, plus about 1.5 held by read
+                                                               hits from I to D
+read-queue entries                 about 30 of 48              table above
 AXI writes outstanding             10.5 to 15.7 of 16          0.085 to 0.128 writes per cycle (10%
                                                                to 15% of requests), about 123 cycles
                                                                each

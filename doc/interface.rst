@@ -125,9 +125,16 @@ Data flit (317 bits), used on ``s_dat`` and ``m_dat``: OPCODE 2:0, AGENT 6:3, TX
 DBID 22:15, STATE 25:23, ERR 27:26, BEAT 28, BE 60:29, DATA 316:61. Beat 0 carries bytes 0 to
 31 of the line.
 
-On flits that an agent sends to the home, TXNID carries the home tracker (the DBID or snoop
-TxnID it received). On flits that the home sends to an agent, TXNID carries the requester's
-TxnID and DBID the home tracker.
+On flits that an agent sends to the home, TXNID carries the home ID (the DBID or snoop TxnID it
+received). On flits that the home sends to an agent, TXNID carries the requester's TxnID and DBID
+the home ID.
+
+A home ID names either a tracker or an entry of the read queue (see `Misses`_). IDs 0 to 63
+name trackers 0 to 63 and IDs 64 to 111 name read-queue entries 0 to 47. IDs 112 to 255 name
+nothing. Builds with fewer trackers keep the same rule: with ``T`` trackers, ID ``n`` below ``T``
+is tracker ``n`` and ID ``T+q`` is read-queue entry ``q``. Only CompData from memory carries a
+read-queue ID, and only the CompAck that follows it is sent to one. Snoops, Comp, DBIDResp and
+CompDBIDResp always carry a tracker.
 
 The table below gives the fields of every message. A field shown as 0 is sent as zero and
 ignored on receipt, and ERR is OK unless the table says otherwise. A snoop carries FWDID and
@@ -137,8 +144,8 @@ FWDTXNID only when it forwards, and its TGTVEC has exactly one bit set for a for
 ======================  ========  =========  ==============  ============  =========  ====================
 message                 channel   AGENT      TXNID           DBID          STATE      other
 ======================  ========  =========  ==============  ============  =========  ====================
-CompData (home)         m_dat     requester  requester's     home tracker  granted    BE all ones, ERR OK
-                                             TxnID                                    or FAULT
+CompData (home)         m_dat     requester  requester's     read-queue    granted    BE all ones, ERR OK
+                                             TxnID           entry                    or FAULT
 CompData (forwarder)    agent to  FWDID      FWDTXNID of     TXNID of the  see        BE all ones, never
                         agent                the snoop       snoop         snoops     at the slice ports
 Comp                    m_rsp     requester  requester's     home tracker  granted    ERR any status
@@ -381,11 +388,42 @@ two-beat burst. The slice sends the two CompData beats as the R beats arrive, th
 FIFO. ``RREADY`` is low whenever that FIFO might not have room for every beat that could
 arrive.
 
+Every memory read moves its transaction from the tracker to the read queue. The move happens
+when the AR is sent, both for a first read from the pass's decision and for a late read after a
+failed forward. The read queue has 48 entries, more than the 32 ARIDs. The move takes the
+lowest free entry, which keeps the line, its snoop-filter set and way, the requester, its TxnID,
+the granted state and whether a CompAck is due. CompData carries the entry's home ID as DBID
+(64 plus the entry at full size), so the requester's CompAck names the entry, not the tracker.
+The ARID goes back at the last R beat. The entry ends when its second CompData beat has left
+for a ReadOnce, and when the CompAck has arrived for the other reads. It is never given to
+another read before it ends, so a late CompAck can never match a newer read.
+
+A tracker whose read has moved is released as soon as it has nothing else to do, which for a
+plain miss is the cycle after the move. The release event of that tracker always comes at least
+one cycle after the move event (see `Observation points`_). A tracker that still has work after
+the move, for example a ReadUnique whose first phase returned dirty data that it must write, is
+released once that work is done, as before.
+
+A CompAck is taken by the entry only from the requester and only after the second CompData beat
+has left. Any other response to the entry, and any data beat with a read-queue ID, matches
+nothing. A response from the requester that is not a CompAck, or that has ERR other than OK, is
+taken as the CompAck and reported (see `Malformed flits`_). With SLVERR or DECERR on either R
+beat the entry sends CompData with status FAULT on both beats and then ends in the same way.
+
+The line stays held from the move until the entry ends. The read queue is part of the line's
+hazard, so a later request for the line waits for the entry to end and then replays (see
+`Where requests meet`_). The way of the line is busy for victim choice while the entry lives.
+
+A request that may read memory reserves a read-queue entry at stage I together with its read ID
+and AR port-buffer entry, so a first read always finds one. ``RREADY`` depends only on the room
+in the read-data FIFO, because every R beat belongs to an entry allocated before its AR left.
+
 CompAck
 ~~~~~~~
 
 ReadShared, ReadUnique and CleanUnique end with a CompAck from the requester, sent after its
-CompData (both beats) or its Comp, with TXNID set to the DBID it received. An ordered
+CompData (both beats) or its Comp, with TXNID set to the DBID it received. That DBID names a
+tracker, or a read-queue entry for CompData from memory. An ordered
 WriteUnique also ends with a CompAck (see below), and ReadOnce and unordered WriteUnique have
 none. The slice holds the
 line until the CompAck arrives, so no later snoop to that requester can overtake its data. The
@@ -657,8 +695,10 @@ the line in M and an I/O agent's WriteUnique with BE 0x0000_00FF on beat 0 has a
 a beat 1 with ERR set, memory receives cluster 2's line with bytes 0 to 7 replaced by the I/O
 agent's bytes, and the I/O agent gets Comp FAULT.
 
-A flit that matches nothing is dropped. This covers a TXNID above the last tracker (64 or more at
-full size), a released or idle tracker, an agent that owes nothing, and a second answer. Every
+A flit that matches nothing is dropped. This covers a TXNID that names neither a tracker nor a
+read-queue entry (112 or more at full size), a released or idle tracker or entry, an agent that
+owes nothing, a second answer, any data beat to a read-queue entry, and a response to a
+read-queue entry before its second CompData beat has left. Every
 malformed or unmatched flit is reported by the core as one protocol error, with its channel,
 AGENT, opcode and the first reason that applies in this order: unmatched, ERR, BE, repeated
 BEAT, opcode, STATE. The two beats of a transfer are judged one by one, so a transfer with one bad beat
@@ -716,9 +756,9 @@ The rebuild goes through these steps:
    leaves the row and the monitors unchanged and does not hold its line against other requests.
    WriteBack and Evict are never parked and are served as in any quarantined set.
 3. Quiet set. The rebuild waits until no transaction other than a WriteBack, an Evict or a parked
-   request holds a line of the set. Transactions decided before the start, requests waiting
-   behind them or behind a memory write, and back-invalidations of victims in the set all end
-   first.
+   request holds a line of the set, and no read-queue entry holds one. Transactions decided before
+   the start, requests waiting behind them, behind a memory write or behind a queued read,
+   queued reads and back-invalidations of victims in the set all end first.
 4. Snoop. The rebuild tracker sends one SnpCleanInvSet flit with TGTVEC 0xFF, TXNID the rebuild
    tracker, FWDID and FWDTXNID 0, and ADDR with PA[39:18] zero, PA[17:8] the set and PA[7:6] the
    slice. It is a deferred snoop: it takes an ``m_snp`` cycle and credit that no first snoop
@@ -815,6 +855,22 @@ a request and a memory write in flight     The request waits for the write's B r
                                            replays, so reads see the written data. Writes to one
                                            line reach AXI one at a time in serialization order.
                                            Writes to different lines may complete in any order.
+a request and a queued read                The request waits for the read-queue entry to end
+                                           (its CompAck, or for ReadOnce its second CompData
+                                           beat) and then replays, before or after that entry's
+                                           CompData alike. It then sees the snoop filter as the
+                                           read left it, so a ReadShared or ReadUnique after a
+                                           queued ReadUnique snoops the first requester and gets
+                                           the data it holds.
+a link in the cycle of the move            A request that joins the chain behind a read's tracker
+                                           in any cycle up to the move, or in the cycle of the
+                                           move, waits on the read-queue entry once the tracker
+                                           is released, and replays when the entry ends. If the
+                                           entry has already ended, it replays at once.
+a CompAck and the last CompData beat       A CompAck to a read-queue entry is taken only after the
+                                           entry's second CompData beat has left the core. A
+                                           CompAck that reaches the slice in the cycle that beat
+                                           is at ``m_dat``, or later, ends the entry.
 two requests for one set                   Serialized in issue order, each seeing the row the
                                            earlier left, with PLRU updated in that order. Two passes
                                            to one set never issue in consecutive cycles, so the
@@ -823,7 +879,8 @@ two requests for one set                   Serialized in issue order, each seein
 two passes to one tag-RAM bank             The later cannot issue seven cycles after the earlier. It
                                            is held before acceptance. Only acceptance time changes.
 allocation and victim way                  An invalid way is taken first. Otherwise the victim is
-                                           chosen among ways that no live transaction uses. Which
+                                           chosen among ways that no live transaction and no
+                                           read-queue entry uses. Which
                                            valid line becomes the victim is free, and the testbench
                                            learns it from the SnpCleanInvalid. If every way is in
                                            use, or no eviction tracker is free, the request replays
@@ -869,8 +926,9 @@ a first snoop and deferred snoops          A pass's first snoop always takes ``m
                                            and back-invalidations use cycles and credits that no
                                            pass holds, in any order. Once one has waited 32 cycles,
                                            stage I reserves no ``m_snp`` credit until it has gone.
-a request that may read and a full pool    The request is held before acceptance until a read ID
-                                           and an AR port-buffer entry can be reserved for it.
+a request that may read and a full pool    The request is held before acceptance until a read ID,
+                                           an AR port-buffer entry and a read-queue entry can be
+                                           reserved for it.
                                            Reads after a failed forward use IDs and entries that no
                                            pass holds. Once one has waited 32 cycles, stage I
                                            reserves none until it has gone.
@@ -1094,8 +1152,9 @@ so that nothing can delay them once the request is accepted:
 ==============================================  =============================================
 request                                         reserved for the pass
 ==============================================  =============================================
-ReadShared, ReadUnique, CleanUnique, ReadOnce   one ``m_snp`` credit, one read ID and one
-                                                entry of the AR port buffer
+ReadShared, ReadUnique, CleanUnique, ReadOnce   one ``m_snp`` credit, one read ID, one
+                                                entry of the AR port buffer and one
+                                                read-queue entry
 WriteUnique                                     one ``m_snp`` credit
 WriteBack, Evict                                nothing
 ==============================================  =============================================
@@ -1149,7 +1208,9 @@ Trackers and classes
 --------------------
 
 Each slice has 64 trackers in one pool with reserves. An entry is held from acceptance until the
-transaction is released, and a waiting request keeps its tracker while it waits.
+transaction is released, and a waiting request keeps its tracker while it waits. A read that goes
+to memory gives its tracker up after the move to the read queue (see `Misses`_), so memory
+latency is not spent in a tracker.
 
 ============  ========  ======================================  ================================
 class         PCRDTYPE  used by                                 entries kept free for the class
@@ -1859,8 +1920,28 @@ signal of ``u_core_main``   meaning
 ``rel_valid``               a tracker was released in the previous cycle, including eviction
                             trackers and the rebuild tracker
 ``rel_trk``                 the released tracker
+``ev_move_valid``           a read moved from its tracker to the read queue. High exactly in
+                            the cycles in which the core presents a new AR, one cycle after
+                            the move, so it is seen 3 cycles before that AR reaches the
+                            AR port buffer
+``ev_move_trk``             the tracker the read left
+``ev_move_rdq``             the read-queue entry it moved to (its home ID less 64 at full
+                            size)
+``ev_move_agent``           the requester
+``ev_move_txnid``           the requester's TxnID
+``ev_move_ack``             a CompAck is due (ReadShared, ReadUnique, CleanUnique)
+``rdq_rel_valid``           a read-queue entry ended in the previous cycle
+``rdq_rel_idx``             the entry
+``rdq_count``               read-queue entries in use in this cycle
+``rid_count``               read IDs in use in this cycle, counted from the AR to the
+                            last R beat
 ``core_ready``              the reset sweep has finished
 ==========================  ==============================================================
+
+A read's tracker release event is never earlier than the cycle after its move event, and an entry
+is never named by a second move event before its ``rdq_rel_valid``. ``rdq_count`` and
+``rid_count`` are probes only. The move and the entry release are compared core outputs, which
+the fault manager uses to follow each read from tracker to read queue to its end.
 
 Acceptance and release are registered core outputs, so they are visible one cycle after the
 event. Sweep and scrub passes, eviction trackers and the rebuild tracker raise no acceptance

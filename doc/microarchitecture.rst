@@ -28,7 +28,8 @@ unit                owns
                     the read-data FIFO
 ``chx_axi_mgr``     AR, AW and W towards the shell's port buffers, read and write ID pools, read
                     reservations and the late-read age hold, the outstanding-write table, the
-                    read-data FIFO and RREADY accounting, B handling, AXI error events
+                    read queue (``chx_axi_rdq``), the read-data FIFO and RREADY accounting, B
+                    handling, AXI error events
 ==================  ===========================================================================
 
 Every core output is driven from a register, except the tag-RAM read address, which is driven
@@ -152,6 +153,8 @@ In stage D the pipe drives ``d_look_valid``, ``d_look_trk`` (the pass's own trac
   ingress's ``ev_room`` shows more than the scrubber's entry free beyond the trackers promised to
   PCrdGrant resends, so an eviction never takes a promised tracker.
 * ``owt_hit`` and ``owt_wid`` (from the AXI manager): a write to the line is in flight.
+* ``rdq_hit`` and ``rdq_idx`` (from the read queue): an entry holds the line. ``rdq_ways`` adds
+  the ways of ``d_look_set`` that read-queue entries hold to ``busy_ways``.
 * ``excl_hold``: the exclusive monitor of the requester of ``d_look_trk`` is valid and holds
   ``d_look_line``. Stage D uses it to pass or fail an exclusive store.
 
@@ -167,6 +170,8 @@ RUN        enters the line CAM as head and tail (if not already there), records 
            ``d_way`` when ``d_way_valid``, and executes ``d_plan``
 CHAIN      enters the CAM as the new tail behind ``d_tail``; waits until released
 WAIT_WR    enters the CAM as head and waits for B of write ID ``d_wid``, then replays
+WAIT_RD    enters the CAM as head and waits for the end of read-queue entry ``d_rdq``, then
+           replays
 REPLAY     goes straight back to the replay vector (all ways busy or no eviction entry); an
            entry already in the CAM keeps its place so that its waiters stay linked. With
            ``d_park`` the entry is parked behind the rebuild instead (see below)
@@ -177,6 +182,10 @@ If the tail of a chain is released in the cycle that D links a new entry behind 
 logic sees the link and moves the new entry to the replay vector in that cycle. Likewise, a B
 response in the cycle that D parks a pass with WAIT_WR on that write sends the pass straight to
 replay, because the AXI manager drops the outstanding-write entry at the end of that cycle.
+
+The checks go in the order CAM, outstanding write, read queue, so a pass waits on the newest
+holder of its line first and meets the others on its replays. A read-queue end in the cycle that
+D parks a pass with WAIT_RD on that entry sends the pass straight to replay, as for B.
 
 Stage D drives ``d_way_valid`` and ``d_way`` for CHAIN and WAIT_WR passes that hit as well as
 for RUN, and the tracker records set and way at every decision (a REPLAY decision clears them).
@@ -245,6 +254,40 @@ stops waiting for CompAck. Dirty data from a well-formed snoop answer is still w
 An entry is released when every due item is done, a required write has been accepted into the
 write queue (``ev_wrq``), and CompData has left (``ev_cdat``). The release frees the entry, drops
 its CAM entry, moves its chain successor to the replay vector and raises ``rel_valid``.
+
+Read queue and the move
+-----------------------
+
+Every AR that the AXI manager loads into its output register is a move. In that cycle the read
+queue takes its lowest free entry for the read, and the ARID table records the entry instead of
+the tracker. A first read brings its fields from stage D (``d_ar_*``), a late read from the
+tracker's read port (``trk_rd_*``). Both carry the tracker, line, set, way, way valid,
+requester, TxnID, granted state and whether a CompAck is due. The tracker learns of the move
+through ``rd_move_valid`` and ``rd_move_trk`` at the same edge. It then drops its CompData and
+CompAck items, records the entry in ``moved_reg`` and ``moved_idx_reg``, and is released once
+nothing else is due, with the usual release event. For a first read the plan is loaded at the
+same edge, so the tracker clears those items while loading it.
+
+A tracker whose read moved keeps ``moved_reg`` until release or until its entry ends
+(``rdq_end_valid`` with its index). When it is released with a chain successor and
+``moved_reg`` is still set, the successor goes to WAIT_RD on that entry instead of the replay
+vector, and an entry end in that same cycle sends it to replay at once. This is the chain
+hand-over, and it covers a pass that linked in the cycle of the move, because that pass is in
+the chain when the tracker is released.
+
+The read-data FIFO carries the entry index instead of the tracker, and ``chx_snoop`` takes the
+CompData fields from the read queue (``info_rdq`` in, ``info_agent``, ``info_txnid`` and
+``info_state`` out) and puts the home ID (``NUM_TRK`` plus the entry) in DBID. ``ev_cdat``
+names the entry. The response events of ``chx_snoop`` carry every ``s_rsp`` flit whose TXNID is
+a tracker or an entry (``ev_rsp_hid``, ``CHX_HID_W`` bits). The read queue takes the CompAck of an
+entry whose CompData has left and whose CompAck is due, from the requester only, and tells the
+tracker's flit check (``rdq_rsp_taken``, ``rdq_rsp_misfit``) so that reports keep one place. The
+entry is freed at the edge that takes its CompAck, or at the ``ev_cdat`` edge when no CompAck is
+due, and ``rdq_end_valid`` with ``rdq_end_idx`` is high in that cycle.
+
+``rd_room`` now also needs more free read-queue entries than the reservations of stages A to
+D, and a late read needs two spare entries, like IDs and AR credits. Free entries do not gate
+``RREADY``.
 
 Events
 ------
@@ -420,11 +463,27 @@ core output                width                   meaning
 ``ev_proto_err_opcode``    3                       opcode of the offending flit
 ``ev_proto_err_reason``    ``CHX_PERR_W``          ``CHX_PERR_*`` (unmatched flits included)
 ``ev_quar_overflow``       1                       a set had to enter a full quarantine table
+``ev_move_valid``          1                       a read moved to the read queue; high exactly
+                                                   when ``ar_valid`` of the core is high
+``ev_move_trk``            ``TRK_W``               tracker the read left
+``ev_move_rdq``            ``CHX_RDQ_W``           read-queue entry (home ID ``NUM_TRK`` plus it)
+``ev_move_agent``          ``CHX_AGENT_W``         requester
+``ev_move_txnid``          ``CHX_TXNID_W``         requester's TxnID
+``ev_move_ack``            1                       a CompAck is due
+``rdq_rel_valid``          1                       a read-queue entry ended in the previous cycle
+``rdq_rel_idx``            ``CHX_RDQ_W``           that entry
 ``quar_valid``             ``CHX_QUAR_DEPTH``      quarantine table entries in use
 ``quar_set``               ``CHX_QUAR_DEPTH`` x    set of each entry
                            ``SET_W``
 ``quar_rebuild``           ``CHX_QUAR_DEPTH``      entry whose rebuild has started
 =========================  ======================  ===================================================
+
+The move outputs are registered in the AXI manager together with the AR, so a move shows in
+the cycle after it happened (cycle 5 for a first read), 3 cycles before its AR is at the port.
+The tracker's release event for that read is at least one cycle later. The move output is 26
+bits at full size (1 + 6 + 6 + 4 + 8 + 1) and the entry release 7 bits. ``CHX_RDQ_DEPTH`` is 48
+and ``CHX_RDQ_W`` is 6. The core also has the probes ``rdq_count`` and ``rid_count``, which are
+not outputs and are not compared.
 
 The existing ``ev_ecc_*`` outputs keep their meaning. RetryAcks sent are counted by the shell from
 the compared ``m_rsp`` flits, so no core output carries them.
