@@ -365,8 +365,8 @@ and the CompAck are in. Memory is not written.
 
 ReadOnce from an I/O agent is served the same way with SnpOnceFwd. The forwarder keeps its
 state, the I/O agent gets CompData with state I and sends no CompAck, and the tracker is
-released when the SnpRespFwded arrives (or, after a failed forward, when the home's CompData has
-left).
+released when the SnpRespFwded arrives. After a failed forward the home reads memory, and the
+read moves to the read queue like any miss (see `Misses`_).
 
 Two-phase ReadUnique and CleanUnique
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -398,17 +398,31 @@ The ARID goes back at the last R beat. The entry ends when its second CompData b
 for a ReadOnce, and when the CompAck has arrived for the other reads. It is never given to
 another read before it ends, so a late CompAck can never match a newer read.
 
-A tracker whose read has moved is released as soon as it has nothing else to do, which for a
-plain miss is the cycle after the move. The release event of that tracker always comes at least
-one cycle after the move event (see `Observation points`_). A tracker that still has work after
-the move, for example a ReadUnique whose first phase returned dirty data that it must write, is
-released once that work is done, as before.
+A tracker whose read has moved has nothing left to do and is released within a few cycles, one
+or two after the move for a plain miss. Its release event always comes at least one cycle after
+its move event (see `Observation points`_). The snoop rules never let a transaction that reads
+memory also owe a memory write, because an invalidated holder that is not the forwarder never
+holds the line dirty. If a misbehaving cluster answers such a snoop with SnpRespData anyway, the
+tracker writes that data after the move and the order between that write and the read is free.
 
-A CompAck is taken by the entry only from the requester and only after the second CompData beat
-has left. Any other response to the entry, and any data beat with a read-queue ID, matches
-nothing. A response from the requester that is not a CompAck, or that has ERR other than OK, is
-taken as the CompAck and reported (see `Malformed flits`_). With SLVERR or DECERR on either R
-beat the entry sends CompData with status FAULT on both beats and then ends in the same way.
+The entry takes one response from the requester while a CompAck is due, whenever it arrives,
+also before the CompData has left. Any other response to the entry, and any data beat with a
+read-queue ID, matches nothing. A response from the requester that is not a CompAck, or that has
+ERR other than OK, is taken as the CompAck and reported (see `Malformed flits`_). The entry ends
+once its second CompData beat has left and its CompAck, if one is due, has been taken, so an
+early CompAck ends it at the CompData. CompData beat 0 leaves only once R beat 1 has arrived. With
+SLVERR or DECERR on either R beat the entry sends CompData with status FAULT on both beats and
+ends in the same way.
+
+For the agent, a queued read is over when its CompAck reaches the slice, and the agent may then
+reuse its TxnID. The entry's release event (``rdq_rel_valid``) can come in the same cycle as the
+acceptance event of that next request, or a few cycles later when several entries end together,
+because entries end one per cycle.
+
+A forwarder that sends CompData and then answers SnpResp instead of SnpRespFwded breaks the
+snoop rules. The home reads memory, the requester's CompAck to the tracker matches nothing, and
+the entry keeps the line until reset unless the requester also acknowledges the home's CompData.
+Like a SnpRespFwded without forwarding, the home cannot detect this.
 
 The line stays held from the move until the entry ends. The read queue is part of the line's
 hazard, so a later request for the line waits for the entry to end and then replays (see
@@ -637,8 +651,8 @@ so they never stop the slice but have no defined outcome beyond that.
 Malformed flits
 ~~~~~~~~~~~~~~~
 
-An inbound flit on ``s_rsp`` or ``s_dat`` matches when its TXNID names a tracker that is waiting
-for a response or data beat from the agent in AGENT: an answer to a snoop sent to that agent, a
+An inbound flit on ``s_rsp`` or ``s_dat`` matches when its TXNID names a tracker or a read-queue
+entry that is waiting for a response or data beat from the agent in AGENT: an answer to a snoop sent to that agent, a
 CompAck from the requester, or a data beat announced by DBIDResp, CompDBIDResp or an
 invalidating snoop. A matching flit is malformed in any of these cases:
 
@@ -863,14 +877,21 @@ a request and a queued read                The request waits for the read-queue 
                                            queued ReadUnique snoops the first requester and gets
                                            the data it holds.
 a link in the cycle of the move            A request that joins the chain behind a read's tracker
-                                           in any cycle up to the move, or in the cycle of the
-                                           move, waits on the read-queue entry once the tracker
-                                           is released, and replays when the entry ends. If the
-                                           entry has already ended, it replays at once.
-a CompAck and the last CompData beat       A CompAck to a read-queue entry is taken only after the
-                                           entry's second CompData beat has left the core. A
-                                           CompAck that reaches the slice in the cycle that beat
-                                           is at ``m_dat``, or later, ends the entry.
+                                           in any cycle up to the move, in the cycle of the move
+                                           or in the tracker's release cycle, waits on the
+                                           read-queue entry once the tracker is released, and
+                                           replays when the entry ends. If the entry has already
+                                           ended, it replays at once. A waiting request can
+                                           raise more acceptance events than before (each replay
+                                           is one), and only its last one decides it.
+a queued read and a set under rebuild      A general request to a line of the set is parked, as
+                                           any general request of the set, whether or not its
+                                           line has a queued read. The queued read ends
+                                           normally, and the rebuild waits for it.
+a CompAck and the last CompData beat       A CompAck to a read-queue entry is taken whenever it
+                                           arrives. It ends the entry in the cycle after it
+                                           reaches the core if the second CompData beat has
+                                           left by then, and otherwise when that beat leaves.
 two requests for one set                   Serialized in issue order, each seeing the row the
                                            earlier left, with PLRU updated in that order. Two passes
                                            to one set never issue in consecutive cycles, so the

@@ -252,7 +252,7 @@ state I) in place of its planned completion, drops any late read and the request
 stops waiting for CompAck. Dirty data from a well-formed snoop answer is still written.
 
 An entry is released when every due item is done, a required write has been accepted into the
-write queue (``ev_wrq``), and CompData has left (``ev_cdat``). The release frees the entry, drops
+write queue (``ev_wrq``), and a read, if any, has moved to the read queue (``rd_move``). The release frees the entry, drops
 its CAM entry, moves its chain successor to the replay vector and raises ``rel_valid``.
 
 Read queue and the move
@@ -261,29 +261,32 @@ Read queue and the move
 Every AR that the AXI manager loads into its output register is a move. In that cycle the read
 queue takes its lowest free entry for the read, and the ARID table records the entry instead of
 the tracker. A first read brings its fields from stage D (``d_ar_*``), a late read from the
-tracker's read port (``trk_rd_*``). Both carry the tracker, line, set, way, way valid,
-requester, TxnID, granted state and whether a CompAck is due. The tracker learns of the move
-through ``rd_move_valid`` and ``rd_move_trk`` at the same edge. It then drops its CompData and
-CompAck items, records the entry in ``moved_reg`` and ``moved_idx_reg``, and is released once
-nothing else is due, with the usual release event. For a first read the plan is loaded at the
+tracker's read port (``trk_rd_rec``). Both carry a ``CHX_MV_*`` record of the line, way, way
+valid, requester, TxnID, granted state and whether a CompAck is due (the set is part of the
+line). The tracker learns of the move through ``rd_move_valid``, ``rd_move_trk`` and
+``rd_move_idx`` at the same edge. It then drops its CompData and CompAck items, records the entry
+in ``moved_reg`` and ``rdq_idx_reg``, and is released once nothing else is due, with the usual
+release event. For a first read the plan is loaded at the
 same edge, so the tracker clears those items while loading it.
 
 A tracker whose read moved keeps ``moved_reg`` until release or until its entry ends
 (``rdq_end_valid`` with its index). When it is released with a chain successor and
-``moved_reg`` is still set, the successor goes to WAIT_RD on that entry instead of the replay
-vector, and an entry end in that same cycle sends it to replay at once. This is the chain
-hand-over, and it covers a pass that linked in the cycle of the move, because that pass is in
-the chain when the tracker is released.
+``moved_reg`` is still set, the successor waits on that entry (``read_wait_reg``, as after a
+WAIT_RD decision) instead of going to the replay vector, and an entry end in that same cycle
+sends it to replay at once. A pass that links behind the tracker in its release cycle is handed
+over the same way. This is the chain hand-over, and it covers a pass that linked in the cycle of
+the move, because that pass is in the chain when the tracker is released.
 
 The read-data FIFO carries the entry index instead of the tracker, and ``chx_snoop`` takes the
 CompData fields from the read queue (``info_rdq`` in, ``info_agent``, ``info_txnid`` and
 ``info_state`` out) and puts the home ID (``NUM_TRK`` plus the entry) in DBID. ``ev_cdat``
 names the entry. The response events of ``chx_snoop`` carry every ``s_rsp`` flit whose TXNID is
-a tracker or an entry (``ev_rsp_hid``, ``CHX_HID_W`` bits). The read queue takes the CompAck of an
-entry whose CompData has left and whose CompAck is due, from the requester only, and tells the
-tracker's flit check (``rdq_rsp_taken``, ``rdq_rsp_misfit``) so that reports keep one place. The
-entry is freed at the edge that takes its CompAck, or at the ``ev_cdat`` edge when no CompAck is
-due, and ``rdq_end_valid`` with ``rdq_end_idx`` is high in that cycle.
+a tracker or an entry (``ev_rsp_hid``, ``CHX_TXNID_W`` bits). The read queue takes the CompAck of
+an entry whose CompAck is due, from the requester only and also before its CompData has left, and
+tells the tracker's flit check (``rdq_rsp_taken``, ``rdq_rsp_misfit``) so that reports keep one
+place. Entries whose CompData has left and whose CompAck is in (or not due) end one per cycle, the
+lowest first, and ``rdq_end_valid`` with ``rdq_end_idx`` is high in the cycle that frees the
+entry.
 
 ``rd_room`` now also needs more free read-queue entries than the reservations of stages A to
 D, and a late read needs two spare entries, like IDs and AR credits. Free entries do not gate
@@ -292,9 +295,10 @@ D, and a late read needs two spare entries, like IDs and AR credits. Free entrie
 Events
 ------
 
-``ev_rsp_*`` (two lanes) carry every ``s_rsp`` flit whose TxnID names a tracker, with its
-opcode, STATE and a status reduced to OK or FAULT. ``ev_cdat_*`` fires when the second CompData
-beat from memory has been sent. ``ev_wrq_*`` fires when AW and both W beats of the entry's write
+``ev_rsp_*`` (two lanes) carry every ``s_rsp`` flit whose TxnID names a tracker or a
+read-queue entry (``ev_rsp_hid``), with its opcode, STATE and a status reduced to OK or FAULT.
+``ev_cdat_*`` fires when the second CompData beat from memory has been sent and names the
+read-queue entry. ``ev_wrq_*`` fires when AW and both W beats of the entry's write
 have been taken by the port buffers' credits. ``ev_b_*`` fires on every B.
 
 The tracker also registers the headers of the raw ``s_rsp`` and ``s_dat`` flits, so in the cycle
@@ -424,7 +428,8 @@ keeps nothing for a parked entry because the rebuild waits on the clusters' copy
 must never wait on anything that waits on the rebuild.
 
 The rebuild tracker's snoop port request is gated by a registered quiet flag: no live entry other
-than copy-backs, parked entries and the rebuild tracker has a line in the set. The flag is taken
+than copy-backs, parked entries and the rebuild tracker has a line in the set, and no read-queue
+entry holds one (``rdq_reb_busy`` for ``rebuild_set``). The flag is taken
 only from cycles in which the rebuild tracker already ran, because the pass deciding in the
 start cycle is live but may not have been seen. The flit is SnpCleanInvSet to all eight
 clusters, built like an eviction snoop (TXNID the rebuild tracker, FWDID and FWDTXNID zero), and

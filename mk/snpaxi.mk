@@ -1,7 +1,7 @@
 # Snoop dispatcher and AXI manager: lint and unit test
 
 SNPAXI_BUILD := $(BUILD)/snpaxi
-SNPAXI_SVA   := dv/sva/chx_snoop_sva.sv dv/sva/chx_axi_mgr_sva.sv
+SNPAXI_SVA   := dv/sva/chx_snoop_sva.sv dv/sva/chx_axi_mgr_sva.sv dv/sva/chx_axi_rdq_sva.sv
 SNPAXI_SEED  ?= 1
 
 .PHONY: lint-snpaxi test-snpaxi

@@ -19,6 +19,18 @@
 `define CHX_AW_BUF_DEPTH    4
 `define CHX_W_BUF_DEPTH     8
 `define CHX_RDATA_FIFO      8
+`define CHX_RDQ_DEPTH       48
+`define CHX_RDQ_W           6
+
+// Read moved to the read queue: the entry's fields
+`define CHX_MV_W            55
+`define CHX_MV_LINE         33:0
+`define CHX_MV_WAY          37:34
+`define CHX_MV_WAY_VALID    38
+`define CHX_MV_AGENT        42:39
+`define CHX_MV_TXNID        50:43
+`define CHX_MV_STATE        53:51
+`define CHX_MV_ACK          54
 `define CHX_PENDING_ROWS    6
 
 // Tracker reserves (entries kept free for each class)
@@ -221,6 +233,7 @@
 `define CHX_ACT_REPLAY      3'd3
 `define CHX_ACT_ERROR       3'd4
 `define CHX_ACT_NONE        3'd5
+`define CHX_ACT_WAIT_RD     3'd6
 
 // Transaction plan written by stage D into the tracker entry
 `define CHX_PLAN_W          39

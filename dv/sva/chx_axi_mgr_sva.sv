@@ -4,7 +4,8 @@
 
 module chx_axi_mgr_sva #(
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
-    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS,
+    parameter RDQ_W      = `CHX_RDQ_W
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -54,7 +55,10 @@ module chx_axi_mgr_sva #(
     input logic                            ev_wrq_valid,
     input logic                            b_event,
     input logic [         `CHX_AWID_W-1:0] b_id,
-    input logic                            bready
+    input logic                            bready,
+    input logic [               RDQ_W:0] rdq_free,
+    input logic                            rd_move_valid,
+    input logic                            ev_move_valid
 );
 
   default clocking @(posedge clk);
@@ -85,10 +89,17 @@ module chx_axi_mgr_sva #(
   a_used_count: assert property (int'(rid_used_reg) == $countones(rid_busy_reg));
   spare_credit_same_cycle: assert property (credits >= reserved);
   a_reserve_ids: assert property (spare_ids >= reserved);
-  a_room: assert property (rd_room == (credits > reserved && spare_ids > reserved));
+  a_room: assert property (rd_room == (credits > reserved && spare_ids > reserved &&
+                                      int'(rdq_free) > reserved));
+  a_reserve_entries: assert property (int'(rdq_free) >= reserved);
   a_reserve_with_room: assert property (iss_rd_rsv |-> rd_room && !rd_age_hold);
   a_late_spare: assert property (send_late |-> credits >= reserved + (rd_age_hold ? 1 : 2)
-                                 && spare_ids >= reserved + (rd_age_hold ? 1 : 2));
+                                 && spare_ids >= reserved + (rd_age_hold ? 1 : 2)
+                                 && int'(rdq_free) >= reserved + (rd_age_hold ? 1 : 2));
+
+  // every AR is a move, shown beside the AR
+  a_move_is_ar: assert property (rd_move_valid == ar_send);
+  a_move_event: assert property (ev_move_valid == ar_valid);
   a_age_hold_until_sent: assert property (rd_age_hold && !send_late |=> rd_age_hold);
   late_read_starve: assert property (rd_age_hold && late_valid_reg && !d_ar_valid &&
                                      credits > reserved && spare_ids > reserved |-> send_late);
@@ -173,12 +184,13 @@ endmodule
 
 bind chx_axi_mgr chx_axi_mgr_sva #(
     .AXI_RD_IDS(AXI_RD_IDS),
-    .AXI_WR_IDS(AXI_WR_IDS)
+    .AXI_WR_IDS(AXI_WR_IDS),
+    .RDQ_W     (RDQ_W)
 ) u_axi_mgr_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .d_ar_valid     (d_ar_valid),
-    .d_ar_line      (d_ar_line),
+    .d_ar_line      (d_ar_rec[`CHX_MV_LINE]),
     .ar_send        (ar_send),
     .send_late      (send_late),
     .late_valid_reg (late_valid_reg),
@@ -223,7 +235,10 @@ bind chx_axi_mgr chx_axi_mgr_sva #(
     .ev_wrq_valid   (ev_wrq_valid),
     .b_event        (b_event),
     .b_id           (b_id),
-    .bready         (bready)
+    .bready         (bready),
+    .rdq_free       (rdq_free),
+    .rd_move_valid  (rd_move_valid),
+    .ev_move_valid  (ev_move_valid)
 );
 
 bind chx_axi_rdata chx_axi_rdata_sva #(

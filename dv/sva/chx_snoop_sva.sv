@@ -36,13 +36,13 @@ module chx_snoop_sva #(
     input logic                                  rdf_valid,
     input logic                                  rdf_pop,
     input logic                                  rdf_beat,
-    input logic [                     TRK_W-1:0] rdf_trk,
+    input logic [                 `CHX_RDQ_W-1:0] rdf_rdq,
     input logic                                  m_dat_valid,
     input logic [                `CHX_DAT_W-1:0] m_dat_flit,
     input logic                                  m_dat_crd,
     input logic [            `CHX_OUT_CRD_W-1:0] dat_crd_reg,
     input logic                                  ev_cdat_valid,
-    input logic [                     TRK_W-1:0] ev_cdat_trk,
+    input logic [                 `CHX_RDQ_W-1:0] ev_cdat_rdq,
     input logic [                           1:0] s_rsp_valid,
     input logic [                           1:0] ev_rsp_valid
 );
@@ -114,7 +114,9 @@ module chx_snoop_sva #(
                                   m_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA);
   a_cdat_strobes: assert property (m_dat_valid |-> &m_dat_flit[`CHX_DAT_BE]);
   a_cdat_event: assert property (rdf_pop && rdf_beat |=> ev_cdat_valid &&
-                                 ev_cdat_trk == $past(rdf_trk));
+                                 ev_cdat_rdq == $past(rdf_rdq));
+  a_cdat_names_entry: assert property (m_dat_valid |->
+                                       m_dat_flit[`CHX_DAT_DBID] >= `CHX_DBID_W'(1 << TRK_W));
   a_cdat_after_second: assert property (ev_cdat_valid |-> m_dat_valid &&
                                         m_dat_flit[`CHX_DAT_BEAT]);
 
@@ -220,13 +222,13 @@ bind chx_snoop chx_snoop_sva #(
     .rdf_valid     (rdf_valid),
     .rdf_pop       (rdf_pop),
     .rdf_beat      (rdf_beat),
-    .rdf_trk       (rdf_trk),
+    .rdf_rdq       (rdf_rdq),
     .m_dat_valid   (m_dat_valid),
     .m_dat_flit    (m_dat_flit),
     .m_dat_crd     (m_dat_crd),
     .dat_crd_reg   (dat_crd_reg),
     .ev_cdat_valid (ev_cdat_valid),
-    .ev_cdat_trk   (ev_cdat_trk),
+    .ev_cdat_rdq   (ev_cdat_rdq),
     .s_rsp_valid   (s_rsp_valid),
     .ev_rsp_valid  (ev_rsp_valid)
 );

@@ -5,7 +5,8 @@
 module chx_tracker_sva #(
     parameter NUM_TRK = `CHX_NUM_TRK,
     parameter TRK_W   = 6,
-    parameter SET_W   = `CHX_SET_W
+    parameter SET_W   = `CHX_SET_W,
+    parameter RDQ_W   = `CHX_RDQ_W
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -35,24 +36,30 @@ module chx_tracker_sva #(
     input logic                           trk_rsp_ready,
     input logic                           trk_rd_valid,
     input logic [              TRK_W-1:0] trk_rd_trk,
-    input logic [        `CHX_LINE_W-1:0] trk_rd_line,
+    input logic [          `CHX_MV_W-1:0] trk_rd_rec,
     input logic                           trk_rd_ready,
     input logic                           trk_wr_valid,
     input logic [              TRK_W-1:0] trk_wr_trk,
     input logic [        `CHX_LINE_W-1:0] trk_wr_line,
     input logic                           trk_wr_ready,
     input logic [                    1:0] ev_rsp_valid,
-    input logic [            2*TRK_W-1:0] ev_rsp_trk,
-    input logic [  2*`CHX_AGENT_W-1:0] rsp_in_agent_reg,
+    input logic [     2*`CHX_TXNID_W-1:0] ev_rsp_hid,
+    input logic [     2*`CHX_AGENT_W-1:0] rsp_agent,
     input logic                           beat_valid,
-    input logic [              TRK_W-1:0] dat_in_slot_reg,
-    input logic [     `CHX_AGENT_W-1:0] dat_in_agent_reg,
+    input logic [              TRK_W-1:0] beat_slot,
+    input logic [       `CHX_AGENT_W-1:0] beat_agent,
     input logic [            NUM_TRK-1:0] dat_taken,
     input logic                           slot_wr_valid,
     input logic [NUM_TRK*`CHX_PRES_W-1:0] pend_reg,
     input logic [NUM_TRK*`CHX_PRES_W-1:0] open_reg,
-    input logic                           ev_cdat_valid,
-    input logic [              TRK_W-1:0] ev_cdat_trk,
+    input logic                           rd_move_valid,
+    input logic [              TRK_W-1:0] rd_move_trk,
+    input logic                           rdq_end_valid,
+    input logic [              RDQ_W-1:0] rdq_end_idx,
+    input logic [            NUM_TRK-1:0] moved_reg,
+    input logic [            NUM_TRK-1:0] read_wait_reg,
+    input logic [            NUM_TRK-1:0] ack_reg,
+    input logic [      NUM_TRK*RDQ_W-1:0] rdq_idx_reg,
     input logic                           ev_wrq_valid,
     input logic [              TRK_W-1:0] ev_wrq_trk,
     input logic                           rel_valid,
@@ -68,7 +75,7 @@ module chx_tracker_sva #(
     input logic [            NUM_TRK-1:0] wrq_reg,
     input logic [            NUM_TRK-1:0] clear_reg,
     input logic [            NUM_TRK-1:0] cam_match,
-    input logic [NUM_TRK*`CHX_LINE_W-1:0] entry_line,
+    input logic [ NUM_TRK*`CHX_REQ_W-1:0] req_reg,
     input logic                           ev_proto_err_valid,
     input logic                           ev_proto_err_more,
     input logic [        `CHX_PERR_W-1:0] ev_proto_err_reason,
@@ -95,12 +102,16 @@ module chx_tracker_sva #(
 
   logic               iss_alloc;
   logic [NUM_TRK-1:0] evict_line_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [`CHX_REQ_W-1:0] entry_req;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign iss_alloc = iss_valid && iss_kind == `CHX_PASS_NEW;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      evict_line_hit[i] = cam_reg[i] && entry_line[i*`CHX_LINE_W+:`CHX_LINE_W] == d_ev_line;
+      entry_req = req_reg[i*`CHX_REQ_W+:`CHX_REQ_W];
+      evict_line_hit[i] = cam_reg[i] && entry_req[`CHX_REQ_ADDR] == d_ev_line;
     end
   end
 
@@ -124,8 +135,8 @@ module chx_tracker_sva #(
 
   a_live_not_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-        ((run_reg | cam_reg | replay_reg | chain_wait_reg | write_wait_reg | park_reg) &
-         free_reg) == '0);
+        ((run_reg | cam_reg | replay_reg | chain_wait_reg | write_wait_reg | read_wait_reg |
+          park_reg | moved_reg) & free_reg) == '0);
 
   a_release_frees :
   assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> free_reg[rel_trk]);
@@ -137,7 +148,13 @@ module chx_tracker_sva #(
 
   a_replay_not_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-        (replay_reg & (chain_wait_reg | write_wait_reg | run_reg)) == '0);
+        (replay_reg & (chain_wait_reg | write_wait_reg | read_wait_reg | run_reg)) == '0);
+
+  // a waiting entry waits for one thing only
+  a_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (chain_wait_reg & write_wait_reg) == '0 && (chain_wait_reg & read_wait_reg) == '0 &&
+        (write_wait_reg & read_wait_reg) == '0);
 
   // set rebuild
   a_rebuild_entry_own :
@@ -161,8 +178,8 @@ module chx_tracker_sva #(
   // A parked entry holds no line and waits for nothing but the end of the rebuild.
   a_park_unheld :
   assert property (@(posedge clk) disable iff (!rst_n)
-        (park_reg & (cam_reg | tail_reg | chain_wait_reg | write_wait_reg | replay_reg |
-                     run_reg)) == '0);
+        (park_reg & (cam_reg | tail_reg | chain_wait_reg | write_wait_reg | read_wait_reg |
+                     replay_reg | run_reg)) == '0);
 
   a_park_only_in_rebuild :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,9 +212,28 @@ module chx_tracker_sva #(
   a_evict_line_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) d_ev_valid |-> evict_line_hit == '0);
 
+  // the move to the read queue
+  a_move_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        rd_move_valid |-> cdat_reg[rd_move_trk] || (act_run && d_trk == rd_move_trk));
+
+  a_move_hands_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (moved_reg & (cdat_reg | ack_reg)) == '0);
+
+  a_move_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        rd_move_valid |=> !rel_valid || rel_trk != $past(rd_move_trk));
+
+  // A queued read that ends is no longer recorded by any entry in the next cycle.
+  for (genvar q = 0; q < NUM_TRK; q++) begin : g_read_wait
+    a_read_wait_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+          rdq_end_valid && rdq_idx_reg[q*RDQ_W+:RDQ_W] == rdq_end_idx |=>
+          !read_wait_reg[q] && !moved_reg[q]);
+  end
+
   // events
-  a_cdat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_cdat_valid |-> cdat_reg[ev_cdat_trk]);
 
   a_wrq_expected :
   assert property (@(posedge clk) disable iff (!rst_n) ev_wrq_valid |-> wrq_reg[ev_wrq_trk]);
@@ -209,7 +245,7 @@ module chx_tracker_sva #(
   a_beat_one_transfer :
   assert property (@(posedge clk) disable iff (!rst_n)
         $countones(dat_taken) <= 1 && (dat_taken & ~run_reg) == '0 &&
-        (dat_taken == '0 || (beat_valid && dat_taken[dat_in_slot_reg])));
+        (dat_taken == '0 || (beat_valid && dat_taken[beat_slot])));
 
   a_slot_write_matched :
   assert property (@(posedge clk) disable iff (!rst_n) slot_wr_valid |-> dat_taken != '0);
@@ -223,12 +259,12 @@ module chx_tracker_sva #(
     always_comb begin
       senders = '0;
       for (int lane = 0; lane < 2; lane++) begin
-        if (ev_rsp_valid[lane] && ev_rsp_trk[lane*TRK_W+:TRK_W] == TRK_W'(g) &&
-            !rsp_in_agent_reg[(lane+1)*`CHX_AGENT_W-1])
-          senders[rsp_in_agent_reg[lane*`CHX_AGENT_W+:3]] = 1'b1;
+        if (ev_rsp_valid[lane] && ev_rsp_hid[lane*`CHX_TXNID_W+:`CHX_TXNID_W] ==
+            `CHX_TXNID_W'(g) && !rsp_agent[(lane+1)*`CHX_AGENT_W-1])
+          senders[rsp_agent[lane*`CHX_AGENT_W+:3]] = 1'b1;
       end
-      if (beat_valid && dat_in_slot_reg == TRK_W'(g) && !dat_in_agent_reg[`CHX_AGENT_W-1])
-        senders[dat_in_agent_reg[2:0]] = 1'b1;
+      if (beat_valid && beat_slot == TRK_W'(g) && !beat_agent[`CHX_AGENT_W-1])
+        senders[beat_agent[2:0]] = 1'b1;
     end
 
     // last cycle's view, kept here because $past inside this loop is not reliable in Verilator
@@ -261,11 +297,15 @@ module chx_tracker_sva #(
           (pend & open) == '0 && (run_reg[g] || (pend == '0 && open == '0)));
   end
 
+  wire [`CHX_TXNID_W-1:0] hid0 = ev_rsp_hid[0+:`CHX_TXNID_W];
+  wire [`CHX_TXNID_W-1:0] hid1 = ev_rsp_hid[`CHX_TXNID_W+:`CHX_TXNID_W];
+
   a_slot_cleared_before_rsp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_rsp_valid[0] && run_reg[ev_rsp_trk[0+:TRK_W]] |-> !clear_reg[ev_rsp_trk[0+:TRK_W]]) and
-      (ev_rsp_valid[1] && run_reg[ev_rsp_trk[TRK_W+:TRK_W]] |->
-          !clear_reg[ev_rsp_trk[TRK_W+:TRK_W]]));
+      (ev_rsp_valid[0] && hid0 < NUM_TRK && run_reg[hid0[TRK_W-1:0]] |->
+          !clear_reg[hid0[TRK_W-1:0]]) and
+      (ev_rsp_valid[1] && hid1 < NUM_TRK && run_reg[hid1[TRK_W-1:0]] |->
+          !clear_reg[hid1[TRK_W-1:0]]));
 
   // action port handshakes
   a_snp_hold :
@@ -283,7 +323,7 @@ module chx_tracker_sva #(
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
         trk_rd_valid && !trk_rd_ready |=> trk_rd_valid && $stable(
-      {trk_rd_trk, trk_rd_line}
+      {trk_rd_trk, trk_rd_rec}
   ));
 
   a_wr_hold :
@@ -321,7 +361,8 @@ endmodule
 bind chx_tracker chx_tracker_sva #(
     .NUM_TRK(NUM_TRK),
     .TRK_W  (TRK_W),
-    .SET_W  (SET_W)
+    .SET_W  (SET_W),
+    .RDQ_W  (RDQ_W)
 ) u_tracker_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -351,24 +392,30 @@ bind chx_tracker chx_tracker_sva #(
     .trk_rsp_ready (trk_rsp_ready),
     .trk_rd_valid  (trk_rd_valid),
     .trk_rd_trk    (trk_rd_trk),
-    .trk_rd_line   (trk_rd_line),
+    .trk_rd_rec    (trk_rd_rec),
     .trk_rd_ready  (trk_rd_ready),
     .trk_wr_valid  (trk_wr_valid),
     .trk_wr_trk    (trk_wr_trk),
     .trk_wr_line   (trk_wr_line),
     .trk_wr_ready  (trk_wr_ready),
     .ev_rsp_valid  (ev_rsp_valid),
-    .ev_rsp_trk    (ev_rsp_trk),
-    .rsp_in_agent_reg(rsp_in_agent_reg),
+    .ev_rsp_hid    (ev_rsp_hid),
+    .rsp_agent     (rsp_agent),
     .beat_valid    (beat_valid),
-    .dat_in_slot_reg(dat_in_slot_reg),
-    .dat_in_agent_reg(dat_in_agent_reg),
+    .beat_slot     (beat_slot),
+    .beat_agent    (beat_agent),
     .dat_taken     (dat_taken),
     .slot_wr_valid (slot_wr_valid),
     .pend_reg      (pend_reg),
     .open_reg      (open_reg),
-    .ev_cdat_valid (ev_cdat_valid),
-    .ev_cdat_trk   (ev_cdat_trk),
+    .rd_move_valid (rd_move_valid),
+    .rd_move_trk   (rd_move_trk),
+    .rdq_end_valid (rdq_end_valid),
+    .rdq_end_idx   (rdq_end_idx),
+    .moved_reg     (moved_reg),
+    .read_wait_reg (read_wait_reg),
+    .ack_reg       (ack_reg),
+    .rdq_idx_reg   (rdq_idx_reg),
     .ev_wrq_valid  (ev_wrq_valid),
     .ev_wrq_trk    (ev_wrq_trk),
     .rel_valid     (rel_valid),
@@ -383,18 +430,18 @@ bind chx_tracker chx_tracker_sva #(
     .cdat_reg      (cdat_reg),
     .wrq_reg       (wrq_reg),
     .clear_reg     (clear_reg),
-    .cam_match     (cam_match),
-    .entry_line    (entry_line),
+    .cam_match     (u_look.cam_match),
+    .req_reg       (req_reg),
     .ev_proto_err_valid (ev_proto_err_valid),
     .ev_proto_err_more  (ev_proto_err_more),
     .ev_proto_err_reason(ev_proto_err_reason),
     .ev_proto_err_chan  (ev_proto_err_chan),
     .act_run       (act_run),
-    .d_excl_read   (d_excl_read),
-    .d_req_agent   (d_req[`CHX_REQ_SRCID]),
-    .d_req_line    (d_req[`CHX_REQ_ADDR]),
-    .mon_valid     (mon_valid),
-    .mon_line      (mon_line),
+    .d_excl_read   (u_look.d_excl_read),
+    .d_req_agent   (u_look.d_req[`CHX_REQ_SRCID]),
+    .d_req_line    (u_look.d_req[`CHX_REQ_ADDR]),
+    .mon_valid     (u_look.mon_valid),
+    .mon_line      (u_look.mon_line),
     .park_reg      (park_reg),
     .class_reg     (class_reg),
     .d_park        (d_park),

@@ -1,20 +1,26 @@
 // AXI4 memory manager of one slice core.
 //
-// Stage I reserves a read ID and an AR credit for every pass that could read memory, so the first
-// read from stage D always goes straight to the AR register. The tracker's late reads take the
-// IDs and credits that no pass holds. A write takes a write ID, records its line in the
-// outstanding-write table and sends AW and two W beats read from the tracker's data slot. B frees
-// both again. RREADY and BREADY stay low until the reset sweep is over.
+// Stage I reserves a read ID, an AR credit and a read-queue entry for every pass that could read
+// memory, so the first read from stage D always goes straight to the AR register. The tracker's
+// late reads take what no pass holds. Every AR moves its read into the read queue, which sends
+// CompData and waits for the CompAck, so the tracker can be released. A write takes a write ID,
+// records its line in the outstanding-write table and sends AW and two W beats read from the
+// tracker's data slot. B frees both again. RREADY and BREADY stay low until the reset sweep is over.
 
 `include "chx_defines.vh"
 
 module chx_axi_mgr #(
-    // lint_off: the slice number and tracker count do not change this unit's logic
+    // lint_off: the slice number does not change this unit's logic
     /* verilator lint_off UNUSEDPARAM */
     parameter SLICE_ID   = 0,
-    parameter NUM_TRK    = `CHX_NUM_TRK,
     /* verilator lint_on UNUSEDPARAM */
+    parameter NUM_TRK    = `CHX_NUM_TRK,
     parameter TRK_W      = 6,
+    parameter SET_W      = `CHX_SET_W,
+    parameter NUM_WAYS   = `CHX_NUM_WAYS,
+    parameter WAY_W      = 4,
+    parameter RDQ_DEPTH  = `CHX_RDQ_DEPTH,
+    parameter RDQ_W      = `CHX_RDQ_W,
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
     parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
 ) (
@@ -22,23 +28,29 @@ module chx_axi_mgr #(
     input wire rst_n,
     input wire sweep_done,
 
-    // stage D lookup of the outstanding-write table
+    // stage D lookups of the outstanding-write table and the read queue
     input  wire [`CHX_LINE_W-1:0] d_look_line,
+    input  wire [      SET_W-1:0] d_look_set,
     output wire                   owt_hit,
     output wire [`CHX_AWID_W-1:0] owt_wid,
+    output wire                   rdq_hit,
+    output wire [      RDQ_W-1:0] rdq_idx,
+    output wire [   NUM_WAYS-1:0] rdq_ways,
+    input  wire [      SET_W-1:0] reb_set,
+    output wire                   rdq_reb_busy,
 
     // first read of a pass and its reservation
     input  wire                   iss_rd_rsv,
     input  wire                   d_ar_valid,
     input  wire [      TRK_W-1:0] d_ar_trk,
-    input  wire [`CHX_LINE_W-1:0] d_ar_line,
+    input  wire [  `CHX_MV_W-1:0] d_ar_rec,
     output wire                   rd_room,
     output wire                   rd_age_hold,
 
     // tracker reads and writes
     input  wire                   trk_rd_valid,
     input  wire [      TRK_W-1:0] trk_rd_trk,
-    input  wire [`CHX_LINE_W-1:0] trk_rd_line,
+    input  wire [  `CHX_MV_W-1:0] trk_rd_rec,
     output wire                   trk_rd_ready,
     input  wire                   trk_wr_valid,
     input  wire [      TRK_W-1:0] trk_wr_trk,
@@ -56,9 +68,40 @@ module chx_axi_mgr #(
     output wire                   ev_b_valid,
     output wire [`CHX_AWID_W-1:0] ev_b_wid,
 
+    // the move, towards the tracker now and the shell one cycle later
+    output wire                    rd_move_valid,
+    output wire [       TRK_W-1:0] rd_move_trk,
+    output wire [       RDQ_W-1:0] rd_move_idx,
+    output reg                     ev_move_valid,
+    output reg  [       TRK_W-1:0] ev_move_trk,
+    output reg  [       RDQ_W-1:0] ev_move_rdq,
+    output reg  [`CHX_AGENT_W-1:0] ev_move_agent,
+    output reg  [`CHX_TXNID_W-1:0] ev_move_txnid,
+    output reg                     ev_move_ack,
+
+    // read-queue entries
+    input  wire [        RDQ_W-1:0] info_rdq,
+    output wire [ `CHX_AGENT_W-1:0] info_agent,
+    output wire [ `CHX_TXNID_W-1:0] info_txnid,
+    output wire [    `CHX_ST_W-1:0] info_state,
+    input  wire                     ev_cdat_valid,
+    input  wire [        RDQ_W-1:0] ev_cdat_rdq,
+    input  wire [              1:0] rdq_rsp_valid,
+    input  wire [2*`CHX_TXNID_W-1:0] rdq_rsp_hid,
+    input  wire [2*`CHX_RSP_OP_W-1:0] rdq_rsp_op,
+    input  wire [2*`CHX_AGENT_W-1:0] rdq_rsp_agent,
+    output wire [              1:0] rdq_rsp_taken,
+    output wire [              1:0] rdq_rsp_misfit,
+    output wire                     rdq_end_valid,
+    output wire [        RDQ_W-1:0] rdq_end_idx,
+    output wire                     rdq_rel_valid,
+    output wire [        RDQ_W-1:0] rdq_rel_idx,
+    output wire [          RDQ_W:0] rdq_count,
+    output wire [  `CHX_ARID_W:0]   rid_count,
+
     // read data towards CompData
     output wire                   rdf_valid,
-    output wire [      TRK_W-1:0] rdf_trk,
+    output wire [      RDQ_W-1:0] rdf_rdq,
     output wire                   rdf_beat,
     output wire [`CHX_DATA_W-1:0] rdf_data,
     output wire                   rdf_err,
@@ -119,7 +162,7 @@ module chx_axi_mgr #(
   reg     [AXI_RD_IDS-1:0] rid_err_reg;
   reg     [AXI_RD_IDS-1:0] rid_report_reg;
   reg     [AXI_RD_IDS-1:0] rid_second_reg;
-  reg     [     TRK_W-1:0] rid_trk_reg    [0:AXI_RD_IDS-1];
+  reg     [     RDQ_W-1:0] rid_rdq_reg    [0:AXI_RD_IDS-1];
   reg     [    USED_W-1:0] rid_used_reg;
   reg     [     RID_W-1:0] rid_free;
 
@@ -136,6 +179,7 @@ module chx_axi_mgr #(
   reg [CRD_W-1:0] ar_crd_reg;
   wire [CRD_W:0] ar_credits = {1'b0, ar_crd_reg} + {{CRD_W{1'b0}}, ar_crd};
   wire [USED_W-1:0] rid_spare = RD_IDS - rid_used_reg;
+  wire [RDQ_W:0] rdq_free;
 
   // reservations of the passes in stages A to D, index 3 in D
   reg [3:0] rsv_pipe_reg;
@@ -143,6 +187,7 @@ module chx_axi_mgr #(
                              + {2'b00, rsv_pipe_reg[2]} + {2'b00, rsv_pipe_reg[3]};
   wire [CRD_W:0] rsv_crd = {{(CRD_W + 1 - RSV_W) {1'b0}}, rsv_count};
   wire [USED_W-1:0] rsv_ids = {{(USED_W - RSV_W) {1'b0}}, rsv_count};
+  wire [RDQ_W:0] rsv_entries = {{(RDQ_W + 1 - RSV_W) {1'b0}}, rsv_count};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -154,14 +199,15 @@ module chx_axi_mgr #(
 
   // A late read takes only an ID and an AR credit that no pass holds, with one more to spare for
   // the pass stage I may reserve in this cycle unless the age hold stops it.
-  wire spare_one = (ar_credits > rsv_crd) & (rid_spare > rsv_ids);
+  wire spare_one = (ar_credits > rsv_crd) & (rid_spare > rsv_ids) & (rdq_free > rsv_entries);
   wire spare_two = (ar_credits > rsv_crd + {{CRD_W{1'b0}}, 1'b1})
-                 & (rid_spare > rsv_ids + {{(USED_W - 1) {1'b0}}, 1'b1});
+                 & (rid_spare > rsv_ids + {{(USED_W - 1) {1'b0}}, 1'b1})
+                 & (rdq_free > rsv_entries + {{RDQ_W{1'b0}}, 1'b1});
 
   // held late read
   reg late_valid_reg;
   reg [TRK_W-1:0] late_trk_reg;
-  reg [LINE_W-1:0] late_line_reg;
+  reg [`CHX_MV_W-1:0] late_rec_reg;
   reg [AGE_W-1:0] late_age_reg;
   reg age_hold_reg;
 
@@ -171,10 +217,78 @@ module chx_axi_mgr #(
   wire ar_send = send_first | send_late;
   wire late_take = trk_rd_valid & ~late_valid_reg;
   wire [TRK_W-1:0] send_trk = send_first ? d_ar_trk : late_trk_reg;
-  wire [LINE_W-1:0] send_line = send_first ? d_ar_line : late_line_reg;
+  wire [`CHX_MV_W-1:0] send_rec = send_first ? d_ar_rec : late_rec_reg;
+  wire [LINE_W-1:0] send_line = send_rec[`CHX_MV_LINE];
+  wire [RDQ_W-1:0] send_rdq;
+
+  // the move
+  assign rd_move_valid = ar_send;
+  assign rd_move_trk   = send_trk;
+  assign rd_move_idx   = send_rdq;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_move_valid <= 1'b0;
+      ev_move_trk   <= {TRK_W{1'b0}};
+      ev_move_rdq   <= {RDQ_W{1'b0}};
+      ev_move_agent <= {`CHX_AGENT_W{1'b0}};
+      ev_move_txnid <= {`CHX_TXNID_W{1'b0}};
+      ev_move_ack   <= 1'b0;
+    end else begin
+      ev_move_valid <= ar_send;
+      if (ar_send) begin
+        ev_move_trk   <= send_trk;
+        ev_move_rdq   <= send_rdq;
+        ev_move_agent <= send_rec[`CHX_MV_AGENT];
+        ev_move_txnid <= send_rec[`CHX_MV_TXNID];
+        ev_move_ack   <= send_rec[`CHX_MV_ACK];
+      end
+    end
+  end
+
+  chx_axi_rdq #(
+      .DEPTH   (RDQ_DEPTH),
+      .IDX_W   (RDQ_W),
+      .NUM_TRK (NUM_TRK),
+      .SET_W   (SET_W),
+      .NUM_WAYS(NUM_WAYS),
+      .WAY_W   (WAY_W)
+  ) u_rdq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(ar_send),
+      .alloc_rec  (send_rec),
+      .free_idx   (send_rdq),
+      .free_count (rdq_free),
+      .d_look_line(d_look_line),
+      .d_look_set (d_look_set),
+      .look_hit   (rdq_hit),
+      .look_idx   (rdq_idx),
+      .look_ways  (rdq_ways),
+      .reb_set    (reb_set),
+      .reb_busy   (rdq_reb_busy),
+      .info_idx   (info_rdq),
+      .info_agent (info_agent),
+      .info_txnid (info_txnid),
+      .info_state (info_state),
+      .cdat_valid (ev_cdat_valid),
+      .cdat_idx   (ev_cdat_rdq),
+      .rsp_valid  (rdq_rsp_valid),
+      .rsp_hid    (rdq_rsp_hid),
+      .rsp_op     (rdq_rsp_op),
+      .rsp_agent  (rdq_rsp_agent),
+      .rsp_taken  (rdq_rsp_taken),
+      .rsp_misfit (rdq_rsp_misfit),
+      .end_valid  (rdq_end_valid),
+      .end_idx    (rdq_end_idx),
+      .rel_valid  (rdq_rel_valid),
+      .rel_idx    (rdq_rel_idx),
+      .count      (rdq_count)
+  );
 
   assign trk_rd_ready = ~late_valid_reg;
   assign rd_room = spare_one;
+  assign rid_count = rid_used_reg;
   assign rd_age_hold = age_hold_reg;
 
   // AR output
@@ -222,8 +336,8 @@ module chx_axi_mgr #(
 
   always @(posedge clk) begin
     if (late_take) begin
-      late_trk_reg  <= trk_rd_trk;
-      late_line_reg <= trk_rd_line;
+      late_trk_reg <= trk_rd_trk;
+      late_rec_reg <= trk_rd_rec;
     end
   end
 
@@ -309,7 +423,7 @@ module chx_axi_mgr #(
 
   always @(posedge clk) begin
     if (ar_send) begin
-      rid_trk_reg[rid_free] <= send_trk;
+      rid_rdq_reg[rid_free] <= send_rdq;
     end
     if (r_event && (!r_last || !rid_err_reg[r_id])) begin
       rid_resp_reg[r_id] <= r_resp;
@@ -325,19 +439,19 @@ module chx_axi_mgr #(
   // read data
   chx_axi_rdata #(
       .DEPTH(`CHX_RDATA_FIFO),
-      .TRK_W(TRK_W),
+      .TRK_W(RDQ_W),
       .RID_W(RID_W)
   ) u_rdata (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(r_event),
       .push_rid  (r_id),
-      .push_trk  (rid_trk_reg[r_id]),
+      .push_trk  (rid_rdq_reg[r_id]),
       .push_last (r_last),
       .push_data (r_data),
       .push_err  (r_beat_err),
       .rdf_valid (rdf_valid),
-      .rdf_trk   (rdf_trk),
+      .rdf_trk   (rdf_rdq),
       .rdf_beat  (rdf_beat),
       .rdf_data  (rdf_data),
       .rdf_err   (rdf_err),

@@ -45,6 +45,8 @@ module chx_sf_decide #(
     input wire [      TRK_W-1:0] ev_idx,
     input wire                   owt_hit,
     input wire [`CHX_AWID_W-1:0] owt_wid,
+    input wire                   rdq_hit,
+    input wire [ `CHX_RDQ_W-1:0] rdq_idx,
     input wire                   excl_hold,
 
     // decision
@@ -53,6 +55,7 @@ module chx_sf_decide #(
     output reg  [ `CHX_ACT_W-1:0] d_action,
     output wire [      TRK_W-1:0] d_tail,
     output wire [`CHX_AWID_W-1:0] d_wid,
+    output wire [ `CHX_RDQ_W-1:0] d_rdq,
     output wire [      SET_W-1:0] d_set,
     output reg  [      WAY_W-1:0] d_way,
     output reg                    d_way_valid,
@@ -65,7 +68,7 @@ module chx_sf_decide #(
     output wire [ `CHX_SNP_W-1:0] d_snp_flit,
     output wire                   d_ar_valid,
     output wire [      TRK_W-1:0] d_ar_trk,
-    output wire [`CHX_LINE_W-1:0] d_ar_line,
+    output reg  [  `CHX_MV_W-1:0] d_ar_rec,
     output wire                   broadcast,
     output wire                   d_park,
     output wire                   reb_clear,
@@ -211,6 +214,7 @@ module chx_sf_decide #(
     else if (park) d_action = `CHX_ACT_REPLAY;
     else if (cam_chain) d_action = `CHX_ACT_CHAIN;
     else if (owt_hit) d_action = `CHX_ACT_WAIT_WR;
+    else if (rdq_hit) d_action = `CHX_ACT_WAIT_RD;
     else if (no_way || (evict && !ev_avail)) d_action = `CHX_ACT_REPLAY;
     else d_action = `CHX_ACT_RUN;
   end
@@ -447,6 +451,7 @@ module chx_sf_decide #(
   assign d_park = park;
   assign reb_clear = clear;
   assign d_wid = owt_wid;
+  assign d_rdq = rdq_idx;
   assign d_set = pass_set;
 
   assign d_ev_valid = run & evict;
@@ -467,6 +472,17 @@ module chx_sf_decide #(
 
   assign d_ar_valid = run & d_plan[`CHX_PLAN_MEMRD];
   assign d_ar_trk = pass_trk;
-  assign d_ar_line = line;
+
+  // fields that the read queue keeps after the move
+  always @* begin
+    d_ar_rec = {`CHX_MV_W{1'b0}};
+    d_ar_rec[`CHX_MV_LINE] = line;
+    d_ar_rec[`CHX_MV_WAY] = d_way;
+    d_ar_rec[`CHX_MV_WAY_VALID] = d_way_valid;
+    d_ar_rec[`CHX_MV_AGENT] = srcid;
+    d_ar_rec[`CHX_MV_TXNID] = txnid;
+    d_ar_rec[`CHX_MV_STATE] = d_plan[`CHX_PLAN_STATE];
+    d_ar_rec[`CHX_MV_ACK] = d_plan[`CHX_PLAN_COMPACK];
+  end
 
 endmodule

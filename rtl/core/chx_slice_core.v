@@ -16,7 +16,9 @@ module chx_slice_core #(
     parameter WAY_W        = 4,
     parameter REQ_DEPTH    = `CHX_REQ_DEPTH,
     parameter AXI_RD_IDS   = `CHX_AXI_RD_IDS,
-    parameter AXI_WR_IDS   = `CHX_AXI_WR_IDS
+    parameter AXI_WR_IDS   = `CHX_AXI_WR_IDS,
+    parameter RDQ_DEPTH    = `CHX_RDQ_DEPTH,
+    parameter RDQ_W        = `CHX_RDQ_W
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -93,6 +95,14 @@ module chx_slice_core #(
     output wire [`CHX_TXNID_W-1:0]       acc_txnid,
     output wire                          rel_valid,
     output wire [TRK_W-1:0]              rel_trk,
+    output wire                          ev_move_valid,
+    output wire [TRK_W-1:0]              ev_move_trk,
+    output wire [RDQ_W-1:0]              ev_move_rdq,
+    output wire [`CHX_AGENT_W-1:0]       ev_move_agent,
+    output wire [`CHX_TXNID_W-1:0]       ev_move_txnid,
+    output wire                          ev_move_ack,
+    output wire                          rdq_rel_valid,
+    output wire [RDQ_W-1:0]              rdq_rel_idx,
     output wire                          ev_ecc_ce_valid,
     output wire                          ev_ecc_ue_valid,
     output wire [SET_W-1:0]              ev_ecc_set,
@@ -167,6 +177,11 @@ module chx_slice_core #(
     wire                       cam_chain;
     wire [TRK_W-1:0]           cam_tail;
     wire [NUM_WAYS-1:0]        busy_ways;
+    wire                       rdq_hit;
+    wire [RDQ_W-1:0]           rdq_idx;
+    wire [NUM_WAYS-1:0]        rdq_ways;
+    wire [SET_W-1:0]           rebuild_set;
+    wire                       rdq_reb_busy;
     wire                       ev_avail;
     wire                       ev_room;
     wire                       ev_allowed = ev_avail & ev_room;
@@ -181,6 +196,7 @@ module chx_slice_core #(
     wire [`CHX_ACT_W-1:0]      d_action;
     wire [TRK_W-1:0]           d_tail;
     wire [`CHX_AWID_W-1:0]     d_wid;
+    wire [RDQ_W-1:0]           d_rdq;
     wire [SET_W-1:0]           d_set;
     wire [WAY_W-1:0]           d_way;
     wire                       d_way_valid;
@@ -195,7 +211,7 @@ module chx_slice_core #(
     wire [`CHX_SNP_W-1:0]      d_snp_flit;
     wire                       d_ar_valid;
     wire [TRK_W-1:0]           d_ar_trk;
-    wire [`CHX_LINE_W-1:0]     d_ar_line;
+    wire [`CHX_MV_W-1:0]       d_ar_rec;
 
     // tracker actions
     wire                       trk_snp_valid;
@@ -206,7 +222,7 @@ module chx_slice_core #(
     wire                       trk_rsp_ready;
     wire                       trk_rd_valid;
     wire [TRK_W-1:0]           trk_rd_trk;
-    wire [`CHX_LINE_W-1:0]     trk_rd_line;
+    wire [`CHX_MV_W-1:0]       trk_rd_rec;
     wire                       trk_rd_ready;
     wire                       trk_wr_valid;
     wire [TRK_W-1:0]           trk_wr_trk;
@@ -215,26 +231,42 @@ module chx_slice_core #(
     wire                       slot_clr_valid;
     wire [TRK_W-1:0]           slot_clr_trk;
 
-    // tracker entry fields for CompData
-    wire [TRK_W-1:0]           info_trk;
+    // read-queue fields for CompData
+    wire [RDQ_W-1:0]           info_rdq;
     wire [`CHX_AGENT_W-1:0]    info_agent;
     wire [`CHX_TXNID_W-1:0]    info_txnid;
     wire [`CHX_ST_W-1:0]       info_state;
 
     // events into the tracker
     wire [1:0]                 ev_rsp_valid;
-    wire [2*TRK_W-1:0]         ev_rsp_trk;
+    wire [2*`CHX_TXNID_W-1:0]  ev_rsp_hid;
     wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op;
     wire [2*`CHX_ST_W-1:0]     ev_rsp_state;
     wire [2*`CHX_ERR_W-1:0]    ev_rsp_err;
     wire                       slot_wr_valid;
     wire                       slot_wr_snoop;
     wire                       ev_cdat_valid;
-    wire [TRK_W-1:0]           ev_cdat_trk;
+    wire [RDQ_W-1:0]           ev_cdat_rdq;
     wire                       ev_wrq_valid;
     wire [TRK_W-1:0]           ev_wrq_trk;
     wire                       ev_b_valid;
     wire [`CHX_AWID_W-1:0]     ev_b_wid;
+
+    // the move to the read queue and queued reads
+    wire                       rd_move_valid;
+    wire [TRK_W-1:0]           rd_move_trk;
+    wire [RDQ_W-1:0]           rd_move_idx;
+    wire                       rdq_end_valid;
+    wire [RDQ_W-1:0]           rdq_end_idx;
+    wire [2*`CHX_AGENT_W-1:0]  rsp_agent;
+    wire [1:0]                 rdq_rsp_taken;
+    wire [1:0]                 rdq_rsp_misfit;
+
+    // Pool occupancy, read by the testbench and compared nowhere.
+    // verilator lint_off UNUSEDSIGNAL
+    wire [RDQ_W:0]             rdq_count;
+    wire [`CHX_ARID_W:0]       rid_count;
+    // verilator lint_on UNUSEDSIGNAL
 
     // data slot read for memory writes
     wire [TRK_W-1:0]           slot_rd_trk;
@@ -243,7 +275,7 @@ module chx_slice_core #(
 
     // read data from memory towards m_dat
     wire                       rdf_valid;
-    wire [TRK_W-1:0]           rdf_trk;
+    wire [RDQ_W-1:0]           rdf_rdq;
     wire                       rdf_beat;
     wire [`CHX_DATA_W-1:0]     rdf_data;
     wire                       rdf_err;
@@ -334,12 +366,15 @@ module chx_slice_core #(
         .ev_idx          (ev_idx),
         .owt_hit         (owt_hit),
         .owt_wid         (owt_wid),
+        .rdq_hit         (rdq_hit),
+        .rdq_idx         (rdq_idx),
         .excl_hold       (excl_hold),
         .d_valid         (d_valid),
         .d_trk           (d_trk),
         .d_action        (d_action),
         .d_tail          (d_tail),
         .d_wid           (d_wid),
+        .d_rdq           (d_rdq),
         .d_set           (d_set),
         .d_way           (d_way),
         .d_way_valid     (d_way_valid),
@@ -352,7 +387,7 @@ module chx_slice_core #(
         .d_snp_flit      (d_snp_flit),
         .d_ar_valid      (d_ar_valid),
         .d_ar_trk        (d_ar_trk),
-        .d_ar_line       (d_ar_line),
+        .d_ar_rec        (d_ar_rec),
         .d_park          (d_park),
         .reb_idle        (reb_idle),
         .reb_ready       (reb_ready),
@@ -396,7 +431,9 @@ module chx_slice_core #(
         .NUM_SETS(NUM_SETS),
         .SET_W   (SET_W),
         .NUM_WAYS(NUM_WAYS),
-        .WAY_W   (WAY_W)
+        .WAY_W   (WAY_W),
+        .RDQ_DEPTH(RDQ_DEPTH),
+        .RDQ_W   (RDQ_W)
     ) u_tracker (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -415,6 +452,7 @@ module chx_slice_core #(
         .d_look_trk    (d_look_trk),
         .d_look_line   (d_look_line),
         .d_look_set    (d_look_set),
+        .rdq_ways      (rdq_ways),
         .cam_chain     (cam_chain),
         .cam_tail      (cam_tail),
         .busy_ways     (busy_ways),
@@ -426,6 +464,7 @@ module chx_slice_core #(
         .d_action      (d_action),
         .d_tail        (d_tail),
         .d_wid         (d_wid),
+        .d_rdq         (d_rdq),
         .d_set         (d_set),
         .d_way         (d_way),
         .d_way_valid   (d_way_valid),
@@ -442,6 +481,8 @@ module chx_slice_core #(
         .reb_idle      (reb_idle),
         .reb_ready     (reb_ready),
         .reb_end       (reb_end),
+        .rebuild_set   (rebuild_set),
+        .rdq_reb_busy  (rdq_reb_busy),
         .trk_snp_valid (trk_snp_valid),
         .trk_snp_flit  (trk_snp_flit),
         .trk_snp_ready (trk_snp_ready),
@@ -450,7 +491,7 @@ module chx_slice_core #(
         .trk_rsp_ready (trk_rsp_ready),
         .trk_rd_valid  (trk_rd_valid),
         .trk_rd_trk    (trk_rd_trk),
-        .trk_rd_line   (trk_rd_line),
+        .trk_rd_rec    (trk_rd_rec),
         .trk_rd_ready  (trk_rd_ready),
         .trk_wr_valid  (trk_wr_valid),
         .trk_wr_trk    (trk_wr_trk),
@@ -460,21 +501,23 @@ module chx_slice_core #(
         .slot_wr_snoop (slot_wr_snoop),
         .slot_clr_valid(slot_clr_valid),
         .slot_clr_trk  (slot_clr_trk),
-        .info_trk      (info_trk),
-        .info_agent    (info_agent),
-        .info_txnid    (info_txnid),
-        .info_state    (info_state),
+        .rd_move_valid (rd_move_valid),
+        .rd_move_trk   (rd_move_trk),
+        .rd_move_idx   (rd_move_idx),
+        .rdq_end_valid (rdq_end_valid),
+        .rdq_end_idx   (rdq_end_idx),
         .ev_rsp_valid  (ev_rsp_valid),
-        .ev_rsp_trk    (ev_rsp_trk),
+        .ev_rsp_hid    (ev_rsp_hid),
         .ev_rsp_op     (ev_rsp_op),
         .ev_rsp_state  (ev_rsp_state),
         .ev_rsp_err    (ev_rsp_err),
-        .ev_cdat_valid (ev_cdat_valid),
-        .ev_cdat_trk   (ev_cdat_trk),
         .ev_wrq_valid  (ev_wrq_valid),
         .ev_wrq_trk    (ev_wrq_trk),
         .ev_b_valid    (ev_b_valid),
         .ev_b_wid      (ev_b_wid),
+        .rsp_agent     (rsp_agent),
+        .rdq_rsp_taken (rdq_rsp_taken),
+        .rdq_rsp_misfit(rdq_rsp_misfit),
         .s_rsp_valid   (s_rsp_valid),
         .s_rsp_flit    (s_rsp_flit),
         .s_dat_valid   (s_dat_valid),
@@ -491,8 +534,10 @@ module chx_slice_core #(
 
     // snoop dispatcher, response collector and data slots
     chx_snoop #(
-        .NUM_TRK(NUM_TRK),
-        .TRK_W  (TRK_W)
+        .NUM_TRK  (NUM_TRK),
+        .TRK_W    (TRK_W),
+        .RDQ_DEPTH(RDQ_DEPTH),
+        .RDQ_W    (RDQ_W)
     ) u_snoop (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -533,23 +578,23 @@ module chx_slice_core #(
         .slot_rd_trk   (slot_rd_trk),
         .slot_rd_data  (slot_rd_data),
         .slot_rd_mask  (slot_rd_mask),
-        .info_trk      (info_trk),
+        .info_rdq      (info_rdq),
         .info_agent    (info_agent),
         .info_txnid    (info_txnid),
         .info_state    (info_state),
         .rdf_valid     (rdf_valid),
-        .rdf_trk       (rdf_trk),
+        .rdf_rdq       (rdf_rdq),
         .rdf_beat      (rdf_beat),
         .rdf_data      (rdf_data),
         .rdf_err       (rdf_err),
         .rdf_pop       (rdf_pop),
         .ev_rsp_valid  (ev_rsp_valid),
-        .ev_rsp_trk    (ev_rsp_trk),
+        .ev_rsp_hid    (ev_rsp_hid),
         .ev_rsp_op     (ev_rsp_op),
         .ev_rsp_state  (ev_rsp_state),
         .ev_rsp_err    (ev_rsp_err),
         .ev_cdat_valid (ev_cdat_valid),
-        .ev_cdat_trk   (ev_cdat_trk)
+        .ev_cdat_rdq   (ev_cdat_rdq)
     );
 
     // AXI4 memory manager
@@ -557,6 +602,11 @@ module chx_slice_core #(
         .SLICE_ID  (SLICE_ID),
         .NUM_TRK   (NUM_TRK),
         .TRK_W     (TRK_W),
+        .SET_W     (SET_W),
+        .NUM_WAYS  (NUM_WAYS),
+        .WAY_W     (WAY_W),
+        .RDQ_DEPTH (RDQ_DEPTH),
+        .RDQ_W     (RDQ_W),
         .AXI_RD_IDS(AXI_RD_IDS),
         .AXI_WR_IDS(AXI_WR_IDS)
     ) u_axi_mgr (
@@ -564,17 +614,23 @@ module chx_slice_core #(
         .rst_n           (rst_n),
         .sweep_done      (sweep_done),
         .d_look_line     (d_look_line),
+        .d_look_set      (d_look_set),
         .owt_hit         (owt_hit),
         .owt_wid         (owt_wid),
+        .rdq_hit         (rdq_hit),
+        .rdq_idx         (rdq_idx),
+        .rdq_ways        (rdq_ways),
+        .reb_set         (rebuild_set),
+        .rdq_reb_busy    (rdq_reb_busy),
         .iss_rd_rsv      (iss_rd_rsv),
         .d_ar_valid      (d_ar_valid),
         .d_ar_trk        (d_ar_trk),
-        .d_ar_line       (d_ar_line),
+        .d_ar_rec        (d_ar_rec),
         .rd_room         (rd_room),
         .rd_age_hold     (rd_age_hold),
         .trk_rd_valid    (trk_rd_valid),
         .trk_rd_trk      (trk_rd_trk),
-        .trk_rd_line     (trk_rd_line),
+        .trk_rd_rec      (trk_rd_rec),
         .trk_rd_ready    (trk_rd_ready),
         .trk_wr_valid    (trk_wr_valid),
         .trk_wr_trk      (trk_wr_trk),
@@ -587,8 +643,35 @@ module chx_slice_core #(
         .ev_wrq_trk      (ev_wrq_trk),
         .ev_b_valid      (ev_b_valid),
         .ev_b_wid        (ev_b_wid),
+        .rd_move_valid   (rd_move_valid),
+        .rd_move_trk     (rd_move_trk),
+        .rd_move_idx     (rd_move_idx),
+        .ev_move_valid   (ev_move_valid),
+        .ev_move_trk     (ev_move_trk),
+        .ev_move_rdq     (ev_move_rdq),
+        .ev_move_agent   (ev_move_agent),
+        .ev_move_txnid   (ev_move_txnid),
+        .ev_move_ack     (ev_move_ack),
+        .info_rdq        (info_rdq),
+        .info_agent      (info_agent),
+        .info_txnid      (info_txnid),
+        .info_state      (info_state),
+        .ev_cdat_valid   (ev_cdat_valid),
+        .ev_cdat_rdq     (ev_cdat_rdq),
+        .rdq_rsp_valid   (ev_rsp_valid),
+        .rdq_rsp_hid     (ev_rsp_hid),
+        .rdq_rsp_op      (ev_rsp_op),
+        .rdq_rsp_agent   (rsp_agent),
+        .rdq_rsp_taken   (rdq_rsp_taken),
+        .rdq_rsp_misfit  (rdq_rsp_misfit),
+        .rdq_end_valid   (rdq_end_valid),
+        .rdq_end_idx     (rdq_end_idx),
+        .rdq_rel_valid   (rdq_rel_valid),
+        .rdq_rel_idx     (rdq_rel_idx),
+        .rdq_count       (rdq_count),
+        .rid_count       (rid_count),
         .rdf_valid       (rdf_valid),
-        .rdf_trk         (rdf_trk),
+        .rdf_rdq         (rdf_rdq),
         .rdf_beat        (rdf_beat),
         .rdf_data        (rdf_data),
         .rdf_err         (rdf_err),

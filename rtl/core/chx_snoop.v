@@ -9,8 +9,10 @@
 `include "chx_defines.vh"
 
 module chx_snoop #(
-    parameter NUM_TRK = `CHX_NUM_TRK,
-    parameter TRK_W   = 6
+    parameter NUM_TRK   = `CHX_NUM_TRK,
+    parameter TRK_W     = 6,
+    parameter RDQ_DEPTH = `CHX_RDQ_DEPTH,
+    parameter RDQ_W     = `CHX_RDQ_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -62,15 +64,15 @@ module chx_snoop #(
     output wire [2*`CHX_DATA_W-1:0] slot_rd_data,
     output wire [  2*`CHX_BE_W-1:0] slot_rd_mask,
 
-    // tracker fields for CompData
-    output wire [       TRK_W-1:0] info_trk,
+    // read-queue fields for CompData
+    output wire [       RDQ_W-1:0] info_rdq,
     input  wire [`CHX_AGENT_W-1:0] info_agent,
     input  wire [`CHX_TXNID_W-1:0] info_txnid,
     input  wire [   `CHX_ST_W-1:0] info_state,
 
     // read data from memory
     input  wire                   rdf_valid,
-    input  wire [      TRK_W-1:0] rdf_trk,
+    input  wire [      RDQ_W-1:0] rdf_rdq,
     input  wire                   rdf_beat,
     input  wire [`CHX_DATA_W-1:0] rdf_data,
     input  wire                   rdf_err,
@@ -78,12 +80,12 @@ module chx_snoop #(
 
     // events into the tracker
     output wire [                1:0] ev_rsp_valid,
-    output wire [        2*TRK_W-1:0] ev_rsp_trk,
+    output wire [ 2*`CHX_TXNID_W-1:0] ev_rsp_hid,
     output wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op,
     output wire [    2*`CHX_ST_W-1:0] ev_rsp_state,
     output wire [   2*`CHX_ERR_W-1:0] ev_rsp_err,
     output wire                       ev_cdat_valid,
-    output wire [          TRK_W-1:0] ev_cdat_trk
+    output wire [          RDQ_W-1:0] ev_cdat_rdq
 );
 
   localparam CRD_W = `CHX_OUT_CRD_W;
@@ -91,8 +93,9 @@ module chx_snoop #(
   localparam AGE_W = $clog2(`CHX_SNP_AGE_LIMIT);
   localparam integer LAST_AGE = `CHX_SNP_AGE_LIMIT - 1;
   localparam integer ONE = 1;
-  localparam integer TRK_COUNT = NUM_TRK;
-  localparam [`CHX_TXNID_W:0] TXNID_LIMIT = TRK_COUNT[`CHX_TXNID_W:0];
+  localparam integer HID_COUNT = NUM_TRK + RDQ_DEPTH;
+  localparam [`CHX_TXNID_W:0] TXNID_LIMIT = HID_COUNT[`CHX_TXNID_W:0];
+  localparam [`CHX_DBID_W-1:0] RDQ_BASE = NUM_TRK[`CHX_DBID_W-1:0];
   localparam [AGE_W-1:0] AGE_LAST = LAST_AGE[AGE_W-1:0];
   localparam [CRD_W-1:0] CRD_ONE = ONE[CRD_W-1:0];
 
@@ -247,24 +250,24 @@ module chx_snoop #(
   reg  [`CHX_DAT_W-1:0] m_dat_flit_reg;
   reg  [     CRD_W-1:0] dat_crd_reg;
   reg                   ev_cdat_valid_reg;
-  reg  [     TRK_W-1:0] ev_cdat_trk_reg;
+  reg  [     RDQ_W-1:0] ev_cdat_rdq_reg;
   reg  [`CHX_DAT_W-1:0] comp_data_flit;
 
   wire                  dat_crd_ok = dat_crd_reg != {CRD_W{1'b0}};
 
   assign rdf_pop       = rdf_valid & dat_crd_ok;
-  assign info_trk      = rdf_trk;
+  assign info_rdq      = rdf_rdq;
   assign m_dat_valid   = m_dat_valid_reg;
   assign m_dat_flit    = m_dat_flit_reg;
   assign ev_cdat_valid = ev_cdat_valid_reg;
-  assign ev_cdat_trk   = ev_cdat_trk_reg;
+  assign ev_cdat_rdq   = ev_cdat_rdq_reg;
 
   always @* begin
     comp_data_flit = {`CHX_DAT_W{1'b0}};
     comp_data_flit[`CHX_DAT_OPCODE] = `CHX_DAT_COMP_DATA;
     comp_data_flit[`CHX_DAT_AGENT] = info_agent;
     comp_data_flit[`CHX_DAT_TXNID] = info_txnid;
-    comp_data_flit[`CHX_DAT_DBID] = {{(`CHX_DBID_W - TRK_W) {1'b0}}, rdf_trk};
+    comp_data_flit[`CHX_DAT_DBID] = RDQ_BASE + {{(`CHX_DBID_W - RDQ_W) {1'b0}}, rdf_rdq};
     comp_data_flit[`CHX_DAT_STATE] = info_state;
     comp_data_flit[`CHX_DAT_ERR] = rdf_err ? `CHX_ERR_FAULT : `CHX_ERR_OK;
     comp_data_flit[`CHX_DAT_BEAT] = rdf_beat;
@@ -277,13 +280,13 @@ module chx_snoop #(
       m_dat_valid_reg <= 1'b0;
       m_dat_flit_reg <= {`CHX_DAT_W{1'b0}};
       ev_cdat_valid_reg <= 1'b0;
-      ev_cdat_trk_reg <= {TRK_W{1'b0}};
+      ev_cdat_rdq_reg <= {RDQ_W{1'b0}};
     end else begin
       m_dat_valid_reg   <= rdf_pop;
       ev_cdat_valid_reg <= rdf_pop & rdf_beat;
       if (rdf_pop) begin
         m_dat_flit_reg  <= comp_data_flit;
-        ev_cdat_trk_reg <= rdf_trk;
+        ev_cdat_rdq_reg <= rdf_rdq;
       end
     end
   end
@@ -300,14 +303,14 @@ module chx_snoop #(
 
   // response events
   reg  [                1:0] ev_rsp_valid_reg;
-  reg  [        2*TRK_W-1:0] ev_rsp_trk_reg;
+  reg  [ 2*`CHX_TXNID_W-1:0] ev_rsp_hid_reg;
   reg  [2*`CHX_RSP_OP_W-1:0] ev_rsp_op_reg;
   reg  [    2*`CHX_ST_W-1:0] ev_rsp_state_reg;
   reg  [   2*`CHX_ERR_W-1:0] ev_rsp_err_reg;
   wire [                1:0] rsp_hit;
 
   assign ev_rsp_valid = ev_rsp_valid_reg;
-  assign ev_rsp_trk   = ev_rsp_trk_reg;
+  assign ev_rsp_hid   = ev_rsp_hid_reg;
   assign ev_rsp_op    = ev_rsp_op_reg;
   assign ev_rsp_state = ev_rsp_state_reg;
   assign ev_rsp_err   = ev_rsp_err_reg;
@@ -321,7 +324,8 @@ module chx_snoop #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire [`CHX_TXNID_W-1:0] txnid = flit[`CHX_RSP_TXNID];
 
-      // A TxnID that names no tracker matches nothing, so the flit is dropped here. Any status
+      // A TxnID that names no tracker or read-queue entry matches nothing, so the flit is dropped
+      // here. Any status
       // other than OK makes the response malformed, and it is passed on as FAULT.
       assign rsp_hit[lane] = s_rsp_valid[lane] & ({1'b0, txnid} < TXNID_LIMIT);
 
@@ -335,7 +339,7 @@ module chx_snoop #(
 
       always @(posedge clk) begin
         if (rsp_hit[lane]) begin
-          ev_rsp_trk_reg[lane*TRK_W+:TRK_W] <= txnid[TRK_W-1:0];
+          ev_rsp_hid_reg[lane*`CHX_TXNID_W+:`CHX_TXNID_W] <= txnid;
           ev_rsp_op_reg[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] <= flit[`CHX_RSP_OPCODE];
           ev_rsp_state_reg[lane*`CHX_ST_W+:`CHX_ST_W] <= flit[`CHX_RSP_STATE];
           ev_rsp_err_reg[lane*`CHX_ERR_W+:`CHX_ERR_W] <= (flit[`CHX_RSP_ERR] == `CHX_ERR_OK) ?

@@ -1,27 +1,26 @@
 // Transaction tracker of one slice core.
 //
 // Each of the NUM_TRK entries holds one request (or one eviction) from allocation to release.
-// Stage D compares its line against the entries' address CAM, links same-line passes into
-// per-line hazard chains and writes the plan, which the entries then execute through four
-// round-robin action ports. Events from the collector and the AXI manager retire the due items,
-// and a finished entry is released, one per cycle, handing its line to the chain successor.
-// Inbound responses and data beats are matched by TxnID and sender against the agents an entry
-// still waits for, and the entry pairs its own data beats and tells the slots which to keep.
-// The highest entry is the rebuild tracker. It empties a quarantined set with SnpCleanInvSet once
-// no other transaction but copy-backs and the requests parked behind it is left in the set.
+// Stage D links same-line passes into per-line hazard chains and writes the plan, which the
+// entries execute through four round-robin action ports, and events retire the due items. A read
+// moves to the AXI manager's read queue when its AR is sent, so its entry is released soon after,
+// and a chain successor then waits on the queued read. The highest entry is the rebuild tracker,
+// which empties a quarantined set once only copy-backs and requests parked behind it are left.
 
 `include "chx_defines.vh"
 
 module chx_tracker #(
-    parameter NUM_TRK  = `CHX_NUM_TRK,
-    parameter TRK_W    = 6,
+    parameter NUM_TRK   = `CHX_NUM_TRK,
+    parameter TRK_W     = 6,
     // NUM_SETS keeps the parameter list uniform across the core's units, sets are SET_W wide.
     // verilator lint_off UNUSEDPARAM
-    parameter NUM_SETS = `CHX_NUM_SETS,
+    parameter NUM_SETS  = `CHX_NUM_SETS,
     // verilator lint_on UNUSEDPARAM
-    parameter SET_W    = `CHX_SET_W,
-    parameter NUM_WAYS = `CHX_NUM_WAYS,
-    parameter WAY_W    = 4
+    parameter SET_W     = `CHX_SET_W,
+    parameter NUM_WAYS  = `CHX_NUM_WAYS,
+    parameter WAY_W     = 4,
+    parameter RDQ_DEPTH = `CHX_RDQ_DEPTH,
+    parameter RDQ_W     = `CHX_RDQ_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -46,29 +45,31 @@ module chx_tracker #(
     input  wire [      TRK_W-1:0] d_look_trk,
     input  wire [`CHX_LINE_W-1:0] d_look_line,
     input  wire [      SET_W-1:0] d_look_set,
+    input  wire [   NUM_WAYS-1:0] rdq_ways,
     output wire                   cam_chain,
     output wire [      TRK_W-1:0] cam_tail,
-    output reg  [   NUM_WAYS-1:0] busy_ways,
+    output wire [   NUM_WAYS-1:0] busy_ways,
     output wire                   ev_avail,
     output wire [      TRK_W-1:0] ev_idx,
     output wire                   excl_hold,
 
     // stage D decision
-    input wire                   d_valid,
-    input wire [      TRK_W-1:0] d_trk,
-    input wire [ `CHX_ACT_W-1:0] d_action,
-    input wire [      TRK_W-1:0] d_tail,
-    input wire [`CHX_AWID_W-1:0] d_wid,
-    input wire [      SET_W-1:0] d_set,
-    input wire [      WAY_W-1:0] d_way,
-    input wire                   d_way_valid,
-    input wire [`CHX_PLAN_W-1:0] d_plan,
+    input wire                     d_valid,
+    input wire [        TRK_W-1:0] d_trk,
+    input wire [   `CHX_ACT_W-1:0] d_action,
+    input wire [        TRK_W-1:0] d_tail,
+    input wire [  `CHX_AWID_W-1:0] d_wid,
+    input wire [        RDQ_W-1:0] d_rdq,
+    input wire [        SET_W-1:0] d_set,
+    input wire [        WAY_W-1:0] d_way,
+    input wire                     d_way_valid,
+    input wire [  `CHX_PLAN_W-1:0] d_plan,
     input wire [`CHX_SNP_OP_W-1:0] d_snp_op,
-    input wire                   d_ev_valid,
-    input wire [      TRK_W-1:0] d_ev_trk,
-    input wire [`CHX_LINE_W-1:0] d_ev_line,
-    input wire [`CHX_PRES_W-1:0] d_ev_tgt,
-    input wire                   d_park,
+    input wire                     d_ev_valid,
+    input wire [        TRK_W-1:0] d_ev_trk,
+    input wire [  `CHX_LINE_W-1:0] d_ev_line,
+    input wire [  `CHX_PRES_W-1:0] d_ev_tgt,
+    input wire                     d_park,
 
     // set rebuild
     input  wire                   reb_start,
@@ -77,6 +78,8 @@ module chx_tracker #(
     output wire                   reb_idle,
     output wire                   reb_ready,
     output wire                   reb_end,
+    output wire [      SET_W-1:0] rebuild_set,
+    input  wire                   rdq_reb_busy,
 
     // action ports
     output wire                   trk_snp_valid,
@@ -87,7 +90,7 @@ module chx_tracker #(
     input  wire                   trk_rsp_ready,
     output wire                   trk_rd_valid,
     output wire [      TRK_W-1:0] trk_rd_trk,
-    output wire [`CHX_LINE_W-1:0] trk_rd_line,
+    output wire [  `CHX_MV_W-1:0] trk_rd_rec,
     input  wire                   trk_rd_ready,
     output wire                   trk_wr_valid,
     output wire [      TRK_W-1:0] trk_wr_trk,
@@ -95,27 +98,31 @@ module chx_tracker #(
     input  wire                   trk_wr_ready,
     output wire                   slot_wr_valid,
     output wire                   slot_wr_snoop,
-    output reg                    slot_clr_valid,
-    output reg  [      TRK_W-1:0] slot_clr_trk,
+    output wire                   slot_clr_valid,
+    output wire [      TRK_W-1:0] slot_clr_trk,
 
-    // entry fields for CompData
-    input  wire [       TRK_W-1:0] info_trk,
-    output reg  [`CHX_AGENT_W-1:0] info_agent,
-    output reg  [`CHX_TXNID_W-1:0] info_txnid,
-    output reg  [   `CHX_ST_W-1:0] info_state,
+    // the move to the read queue and the end of a queued read
+    input wire             rd_move_valid,
+    input wire [TRK_W-1:0] rd_move_trk,
+    input wire [RDQ_W-1:0] rd_move_idx,
+    input wire             rdq_end_valid,
+    input wire [RDQ_W-1:0] rdq_end_idx,
 
     // events
-    input wire [                1:0] ev_rsp_valid,
-    input wire [        2*TRK_W-1:0] ev_rsp_trk,
-    input wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op,
-    input wire [    2*`CHX_ST_W-1:0] ev_rsp_state,
-    input wire [   2*`CHX_ERR_W-1:0] ev_rsp_err,
-    input wire                       ev_cdat_valid,
-    input wire [          TRK_W-1:0] ev_cdat_trk,
-    input wire                       ev_wrq_valid,
-    input wire [          TRK_W-1:0] ev_wrq_trk,
-    input wire                       ev_b_valid,
-    input wire [    `CHX_AWID_W-1:0] ev_b_wid,
+    input  wire [                1:0] ev_rsp_valid,
+    input  wire [ 2*`CHX_TXNID_W-1:0] ev_rsp_hid,
+    input  wire [2*`CHX_RSP_OP_W-1:0] ev_rsp_op,
+    input  wire [    2*`CHX_ST_W-1:0] ev_rsp_state,
+    input  wire [   2*`CHX_ERR_W-1:0] ev_rsp_err,
+    input  wire                       ev_wrq_valid,
+    input  wire [          TRK_W-1:0] ev_wrq_trk,
+    input  wire                       ev_b_valid,
+    input  wire [    `CHX_AWID_W-1:0] ev_b_wid,
+
+    // responses to the read queue, judged there
+    output wire [2*`CHX_AGENT_W-1:0] rsp_agent,
+    input  wire [               1:0] rdq_rsp_taken,
+    input  wire [               1:0] rdq_rsp_misfit,
 
     // inbound flits, for protocol error reports
     input wire [             1:0] s_rsp_valid,
@@ -124,26 +131,24 @@ module chx_tracker #(
     input wire [  `CHX_DAT_W-1:0] s_dat_flit,
 
     // release and errors
-    output reg                     rel_valid,
-    output reg [        TRK_W-1:0] rel_trk,
-    output reg                     ev_proto_err_valid,
-    output reg                     ev_proto_err_more,
-    output reg [ `CHX_AGENT_W-1:0] ev_proto_err_agent,
-    output reg [ `CHX_PCHAN_W-1:0] ev_proto_err_chan,
-    output reg [`CHX_DAT_OP_W-1:0] ev_proto_err_opcode,
-    output reg [  `CHX_PERR_W-1:0] ev_proto_err_reason
+    output wire                     rel_valid,
+    output wire [        TRK_W-1:0] rel_trk,
+    output wire                     ev_proto_err_valid,
+    output wire                     ev_proto_err_more,
+    output wire [ `CHX_AGENT_W-1:0] ev_proto_err_agent,
+    output wire [ `CHX_PCHAN_W-1:0] ev_proto_err_chan,
+    output wire [`CHX_DAT_OP_W-1:0] ev_proto_err_opcode,
+    output wire [  `CHX_PERR_W-1:0] ev_proto_err_reason
 );
 
     localparam PRES_W = `CHX_PRES_W;
     localparam OP_W = `CHX_DAT_OP_W;
     localparam [NUM_TRK-1:0] ONE_TRK = {{(NUM_TRK - 1) {1'b0}}, 1'b1};
-    localparam [NUM_WAYS-1:0] ONE_WAY = {{(NUM_WAYS - 1) {1'b0}}, 1'b1};
     localparam LINE_W = `CHX_LINE_W;
     localparam REQ_W = `CHX_REQ_W;
     localparam PLAN_W = `CHX_PLAN_W;
     localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
     localparam integer REBUILD = NUM_TRK - 1;
-    localparam [NUM_TRK-1:0] REBUILD_BIT = ONE_TRK << REBUILD;
 
     // per-entry state
     reg [NUM_TRK-1:0] free_reg;
@@ -152,6 +157,8 @@ module chx_tracker #(
     reg [NUM_TRK-1:0] link_reg;
     reg [NUM_TRK-1:0] chain_wait_reg;
     reg [NUM_TRK-1:0] write_wait_reg;
+    reg [NUM_TRK-1:0] read_wait_reg;
+    reg [NUM_TRK-1:0] moved_reg;
     reg [NUM_TRK-1:0] replay_reg;
     reg [NUM_TRK-1:0] run_reg;
     reg [NUM_TRK-1:0] way_valid_reg;
@@ -177,7 +184,6 @@ module chx_tracker #(
     reg [NUM_TRK-1:0] bcast_reg;
     reg [NUM_TRK*PRES_W-1:0] pend_reg;
     reg [NUM_TRK*PRES_W-1:0] open_reg;
-    reg [TRK_W:0] free_count_reg;
 
     wire [NUM_TRK-1:0] free_next;
     wire [NUM_TRK-1:0] cam_next;
@@ -185,6 +191,8 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] link_next;
     wire [NUM_TRK-1:0] chain_wait_next;
     wire [NUM_TRK-1:0] write_wait_next;
+    wire [NUM_TRK-1:0] read_wait_next;
+    wire [NUM_TRK-1:0] moved_next;
     wire [NUM_TRK-1:0] replay_next;
     wire [NUM_TRK-1:0] run_next;
     wire [NUM_TRK-1:0] way_valid_next;
@@ -215,7 +223,7 @@ module chx_tracker #(
     wire [NUM_TRK*OP_W-1:0] req_op_next;
     wire [NUM_TRK*PRES_W-1:0] open_beat_next;
     wire [NUM_TRK*PRES_W-1:0] open_bad_next;
-    reg [TRK_W:0] free_count_next;
+    wire [NUM_TRK*RDQ_W-1:0] rdq_idx_next;
 
     // per-entry fields, written without reset
     reg [NUM_TRK*REQ_W-1:0] req_reg;
@@ -225,18 +233,14 @@ module chx_tracker #(
     reg [NUM_TRK*WAY_W-1:0] way_reg;
     reg [NUM_TRK*TRK_W-1:0] next_reg;
     reg [NUM_TRK*`CHX_AWID_W-1:0] wid_reg;
+    reg [NUM_TRK*RDQ_W-1:0] rdq_idx_reg;
     reg [NUM_TRK*`CHX_SNP_OP_W-1:0] kind_reg;
     reg [NUM_TRK-1:0] req_beat_reg;
     reg [NUM_TRK*OP_W-1:0] req_op_reg;
     reg [NUM_TRK*PRES_W-1:0] open_beat_reg;
     reg [NUM_TRK*PRES_W-1:0] open_bad_reg;
 
-    // per-entry views
-    wire [NUM_TRK*LINE_W-1:0] entry_line;
-    wire [NUM_TRK*`CHX_AGENT_W-1:0] entry_agent;
-    wire [NUM_TRK*`CHX_TXNID_W-1:0] entry_txnid;
-    wire [NUM_TRK*`CHX_ST_W-1:0] entry_state;
-    wire [NUM_TRK-1:0] cam_match;
+    // what each entry did with the flits of this cycle
     wire [NUM_TRK-1:0] done;
     wire [NUM_TRK-1:0] rsp0_taken;
     wire [NUM_TRK-1:0] rsp1_taken;
@@ -250,9 +254,7 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] dat_op_bad;
     wire [NUM_TRK-1:0] dat_state_bad;
     wire [NUM_TRK-1:0] dat_keep;
-    wire [NUM_TRK*NUM_WAYS-1:0] entry_busy;
     wire [NUM_TRK-1:0] entry_in_set;
-    wire [SET_W-1:0] rebuild_set = entry_line[REBUILD*LINE_W+SET_LSB+:SET_W];
     wire [PRES_W-1:0] rebuild_pend = pend_reg[REBUILD*PRES_W+:PRES_W];
 
     // action port requests and payloads
@@ -262,6 +264,8 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] write_req;
     wire [NUM_TRK*`CHX_SNP_W-1:0] snp_payload;
     wire [NUM_TRK*`CHX_RSP_W-1:0] rsp_payload;
+    wire [NUM_TRK*`CHX_MV_W-1:0] read_payload;
+    wire [NUM_TRK*LINE_W-1:0] write_payload;
     wire [NUM_TRK-1:0] snp_load;
     wire [NUM_TRK-1:0] rsp_load;
     wire [NUM_TRK-1:0] read_load;
@@ -269,27 +273,32 @@ module chx_tracker #(
     wire [TRK_W-1:0] snp_out_idx;
     wire [TRK_W-1:0] rsp_out_idx;
 
-    // pool pickers
-    wire alloc_any;
-    wire [NUM_TRK-1:0] alloc_onehot;
-    wire evict_any;
-    wire [NUM_TRK-1:0] evict_onehot;
-    wire tail_any;
-    wire [NUM_TRK-1:0] tail_onehot;
-
-    // replay, release and slot-clear arbiters
+    // pool
     wire [NUM_TRK-1:0] replay_grant;
     wire [NUM_TRK-1:0] rel_grant;
     wire [TRK_W-1:0] rel_idx;
     wire rel_fire;
-    wire clear_any;
     wire [NUM_TRK-1:0] clear_grant;
-    wire [TRK_W-1:0] clear_idx;
-    wire clear_urgent_any;
-    wire [NUM_TRK-1:0] clear_urgent_onehot;
-    wire [TRK_W-1:0] clear_urgent_idx;
-    wire [NUM_TRK-1:0] clear_plain_onehot;
-    wire [TRK_W-1:0] clear_plain_idx;
+    wire rel_link;
+    wire [TRK_W-1:0] rel_successor;
+    wire rel_way_valid;
+    wire [SET_W-1:0] rel_set;
+    wire [WAY_W-1:0] rel_way;
+    wire rel_moved;
+    wire [RDQ_W-1:0] rel_moved_idx;
+    wire rebuild_cleared_reg;
+    wire rebuild_quiet_reg;
+
+    // inbound headers
+    wire beat_valid;
+    wire [`CHX_AGENT_W-1:0] beat_agent;
+    wire [OP_W-1:0] beat_op;
+    wire [TRK_W-1:0] beat_slot;
+    wire beat_index;
+    wire beat_err;
+    wire beat_be_bad;
+    wire beat_state_bad;
+    wire beat_bad;
 
     // decoded inputs
     wire iss_alloc;
@@ -297,10 +306,8 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] d_sel;
     wire [NUM_TRK-1:0] tail_sel;
     wire [NUM_TRK-1:0] evict_sel;
-    wire [NUM_TRK-1:0] look_sel;
     wire [NUM_TRK-1:0] rsp0_sel;
     wire [NUM_TRK-1:0] rsp1_sel;
-    wire [NUM_TRK-1:0] cdat_sel;
     wire [NUM_TRK-1:0] wrq_sel;
     wire [NUM_TRK-1:0] beat_sel;
     wire [NUM_TRK-1:0] take_sel;
@@ -308,6 +315,7 @@ module chx_tracker #(
     wire act_run;
     wire act_chain;
     wire act_wait;
+    wire act_wait_rd;
     wire act_replay;
     wire act_error;
     wire act_park;
@@ -316,25 +324,14 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] park_successor_sel;
     reg [TRK_W-1:0] park_successor;
     wire b_now;
-    reg rel_link;
-    reg [TRK_W-1:0] rel_successor;
-    reg rel_way_valid;
-    reg [SET_W-1:0] rel_set;
-    reg [WAY_W-1:0] rel_way;
+    wire rdq_end_now;
+    wire handover_end;
     reg [`CHX_REQ_W-1:0] evict_req;
     reg [`CHX_PLAN_W-1:0] evict_plan;
     reg [`CHX_REQ_W-1:0] rebuild_req;
     reg [`CHX_PLAN_W-1:0] rebuild_plan;
-    reg rebuild_cleared_reg;
-    reg rebuild_quiet_reg;
     reg [`CHX_PLAN_W-1:0] d_plan_used;
-    reg [`CHX_REQ_W-1:0] replay_req_mux;
     integer i;
-
-    // The pickers' one-hot outputs are not needed where only the index is used.
-    // verilator lint_off UNUSEDSIGNAL
-    wire unused_pickers = &{1'b0, alloc_any, alloc_onehot, evict_any, evict_onehot, tail_onehot};
-    // verilator lint_on UNUSEDSIGNAL
 
     // write opcode that the request's data must carry
     function write_opcode_ok;
@@ -387,26 +384,33 @@ module chx_tracker #(
             if (!agent[`CHX_AGENT_W-1]) agent_bit[agent[2:0]] = 1'b1;
         end
     endfunction
-
     // input decode
     assign iss_alloc = iss_valid && iss_kind == `CHX_PASS_NEW;
     assign act_run = d_valid && d_action == `CHX_ACT_RUN;
     assign act_chain = d_valid && d_action == `CHX_ACT_CHAIN;
     assign act_wait = d_valid && d_action == `CHX_ACT_WAIT_WR;
+    assign act_wait_rd = d_valid && d_action == `CHX_ACT_WAIT_RD;
     assign act_replay = d_valid && d_action == `CHX_ACT_REPLAY && !d_park;
     assign act_error = d_valid && d_action == `CHX_ACT_ERROR;
     // A parked pass is a replay that waits for the end of the rebuild.
     assign act_park = d_valid && d_action == `CHX_ACT_REPLAY && d_park;
     assign b_now = ev_b_valid && d_wid == ev_b_wid;
+    assign rdq_end_now = rdq_end_valid && d_rdq == rdq_end_idx;
+
+    // Home IDs above the trackers name read-queue entries, which take their own responses.
+    wire [`CHX_TXNID_W-1:0] hid0 = ev_rsp_hid[0+:`CHX_TXNID_W];
+    wire [`CHX_TXNID_W-1:0] hid1 = ev_rsp_hid[`CHX_TXNID_W+:`CHX_TXNID_W];
+    wire hid0_trk = hid0[`CHX_TXNID_W-1:TRK_W] == {(`CHX_TXNID_W - TRK_W) {1'b0}};
+    wire hid1_trk = hid1[`CHX_TXNID_W-1:TRK_W] == {(`CHX_TXNID_W - TRK_W) {1'b0}};
 
     assign iss_sel = iss_alloc ? ONE_TRK << iss_trk : {NUM_TRK{1'b0}};
     assign d_sel = d_valid ? ONE_TRK << d_trk : {NUM_TRK{1'b0}};
     assign tail_sel = act_chain ? ONE_TRK << d_tail : {NUM_TRK{1'b0}};
     assign evict_sel = d_ev_valid ? ONE_TRK << d_ev_trk : {NUM_TRK{1'b0}};
-    assign look_sel = ONE_TRK << d_look_trk;
-    assign rsp0_sel = ev_rsp_valid[0] ? ONE_TRK << ev_rsp_trk[0+:TRK_W] : {NUM_TRK{1'b0}};
-    assign rsp1_sel = ev_rsp_valid[1] ? ONE_TRK << ev_rsp_trk[TRK_W+:TRK_W] : {NUM_TRK{1'b0}};
-    assign cdat_sel = ev_cdat_valid ? ONE_TRK << ev_cdat_trk : {NUM_TRK{1'b0}};
+    assign rsp0_sel = (ev_rsp_valid[0] && hid0_trk) ? ONE_TRK << hid0[TRK_W-1:0] :
+        {NUM_TRK{1'b0}};
+    assign rsp1_sel = (ev_rsp_valid[1] && hid1_trk) ? ONE_TRK << hid1[TRK_W-1:0] :
+        {NUM_TRK{1'b0}};
     assign wrq_sel = ev_wrq_valid ? ONE_TRK << ev_wrq_trk : {NUM_TRK{1'b0}};
     assign take_sel = rpl_take ? replay_grant : {NUM_TRK{1'b0}};
 
@@ -438,41 +442,15 @@ module chx_tracker #(
         end
     end
 
-    // release choice and chain hand-over
-    chx_tracker_arb #(
-        .N(NUM_TRK),
-        .W(TRK_W)
-    ) u_rel_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (done),
-        .advance    (1'b1),
-        .grant_valid(rel_fire),
-        .grant      (rel_grant),
-        .grant_idx  (rel_idx)
-    );
-
-    // The successor inherits the released head's way, because it may have joined the chain
-    // before the head allocated the line and so recorded none of its own.
-    always @(*) begin
-        rel_link = 1'b0;
-        rel_successor = {TRK_W{1'b0}};
-        rel_way_valid = 1'b0;
-        rel_set = {SET_W{1'b0}};
-        rel_way = {WAY_W{1'b0}};
-        for (i = 0; i < NUM_TRK; i = i + 1) begin
-            rel_link = rel_link | (link_reg[i] & rel_grant[i]);
-            rel_successor = rel_successor | (next_reg[i*TRK_W+:TRK_W] & {TRK_W{rel_grant[i]}});
-            rel_way_valid = rel_way_valid | (way_valid_reg[i] & rel_grant[i]);
-            rel_set = rel_set | (set_reg[i*SET_W+:SET_W] & {SET_W{rel_grant[i]}});
-            rel_way = rel_way | (way_reg[i*WAY_W+:WAY_W] & {WAY_W{rel_grant[i]}});
-        end
-    end
-
+    // chain hand-over at release
     assign successor_sel = (rel_fire && rel_link) ? ONE_TRK << rel_successor : {NUM_TRK{1'b0}};
 
-    // A pass linked behind a tail that is released in the same cycle goes straight to replay.
+    // A pass linked behind a tail that is released in the same cycle is handed over at once.
     assign link_end = rel_fire && act_chain && d_tail == rel_idx;
+
+    // A released head whose read is still queued hands that entry to its successor, which waits
+    // for its end. If the entry ends in this very cycle the successor replays instead.
+    assign handover_end = rdq_end_valid && rel_moved_idx == rdq_end_idx;
 
     // A parked entry gives up its line, so its chain successor replays at once and parks in turn.
     // Left waiting, the successor would hold the line, and a copy-back that the rebuild depends
@@ -487,182 +465,62 @@ module chx_tracker #(
     assign park_link = act_park && |(link_reg & d_sel);
     assign park_successor_sel = park_link ? ONE_TRK << park_successor : {NUM_TRK{1'b0}};
 
-    // inbound flits, one cycle behind like the events
-    localparam integer TRK_COUNT = NUM_TRK;
-    localparam [`CHX_TXNID_W:0] TXNID_LIMIT = TRK_COUNT[`CHX_TXNID_W:0];
-
-    reg [1:0] rsp_in_valid_reg;
-    reg [1:0] rsp_in_miss_reg;
-    reg [2*`CHX_AGENT_W-1:0] rsp_in_agent_reg;
-    reg [2*`CHX_RSP_OP_W-1:0] rsp_in_op_reg;
-    reg dat_in_valid_reg;
-    reg dat_in_miss_reg;
-    reg [`CHX_AGENT_W-1:0] dat_in_agent_reg;
-    reg [OP_W-1:0] dat_in_op_reg;
-    reg [TRK_W-1:0] dat_in_slot_reg;
-    reg dat_in_beat_reg;
-    reg dat_in_err_reg;
-    reg dat_in_be_reg;
-    reg dat_in_state_reg;
-
-    // Only the header fields of the inbound flits are read here.
-    // verilator lint_off UNUSEDSIGNAL
-    wire [`CHX_DAT_W-1:0] dat_in = s_dat_flit;
-    wire [2*`CHX_RSP_W-1:0] rsp_in = s_rsp_flit;
-    // verilator lint_on UNUSEDSIGNAL
-    wire [1:0] rsp_taken_any = {|rsp1_taken, |rsp0_taken};
-    wire [1:0] rsp_misfit_any = {|rsp1_misfit, |rsp0_misfit};
-    wire [1:0] rsp_state_any = {|rsp1_state_bad, |rsp0_state_bad};
-    wire [`CHX_TXNID_W-1:0] dat_in_txnid = dat_in[`CHX_DAT_TXNID];
-    wire [OP_W-1:0] dat_in_op = dat_in[`CHX_DAT_OPCODE];
-    wire dat_in_full = dat_in_op == `CHX_DAT_SNP_RESP_DATA || dat_in_op == `CHX_DAT_CB_WR_DATA;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            rsp_in_valid_reg <= 2'b00;
-            dat_in_valid_reg <= 1'b0;
-        end else begin
-            rsp_in_valid_reg <= s_rsp_valid;
-            dat_in_valid_reg <= s_dat_valid;
-        end
-    end
-
-    genvar lane;
-    generate
-        for (lane = 0; lane < 2; lane = lane + 1) begin : g_rsp_in
-            // verilator lint_off UNUSEDSIGNAL
-            wire [`CHX_RSP_W-1:0] flit = rsp_in[lane*`CHX_RSP_W+:`CHX_RSP_W];
-            // verilator lint_on UNUSEDSIGNAL
-            wire [`CHX_TXNID_W-1:0] txnid = flit[`CHX_RSP_TXNID];
-
-            always @(posedge clk) begin
-                rsp_in_miss_reg[lane] <= {1'b0, txnid} >= TXNID_LIMIT;
-                rsp_in_agent_reg[lane*`CHX_AGENT_W+:`CHX_AGENT_W] <= flit[`CHX_RSP_AGENT];
-                rsp_in_op_reg[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] <= flit[`CHX_RSP_OPCODE];
-            end
-        end
-    endgenerate
-
-    always @(posedge clk) begin
-        dat_in_miss_reg  <= {1'b0, dat_in_txnid} >= TXNID_LIMIT;
-        dat_in_agent_reg <= dat_in[`CHX_DAT_AGENT];
-        dat_in_op_reg    <= dat_in_op;
-        dat_in_slot_reg  <= dat_in_txnid[TRK_W-1:0];
-        dat_in_beat_reg  <= dat_in[`CHX_DAT_BEAT];
-        dat_in_err_reg   <= dat_in[`CHX_DAT_ERR] != `CHX_ERR_OK;
-        dat_in_be_reg    <= dat_in_full && !(&dat_in[`CHX_DAT_BE]);
-        dat_in_state_reg <= dat_in[`CHX_DAT_STATE] != `CHX_ST_I;
-    end
+    // inbound flits, judged one cycle behind the port like the events
+    chx_tracker_check #(
+        .NUM_TRK  (NUM_TRK),
+        .TRK_W    (TRK_W),
+        .RDQ_DEPTH(RDQ_DEPTH)
+    ) u_check (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .s_rsp_valid        (s_rsp_valid),
+        .s_rsp_flit         (s_rsp_flit),
+        .s_dat_valid        (s_dat_valid),
+        .s_dat_flit         (s_dat_flit),
+        .rsp_agent          (rsp_agent),
+        .beat_valid         (beat_valid),
+        .beat_agent         (beat_agent),
+        .beat_op            (beat_op),
+        .beat_slot          (beat_slot),
+        .beat_index         (beat_index),
+        .beat_err           (beat_err),
+        .beat_be_bad        (beat_be_bad),
+        .beat_state_bad     (beat_state_bad),
+        .beat_bad           (beat_bad),
+        .ev_rsp_valid       (ev_rsp_valid),
+        .ev_rsp_err         (ev_rsp_err),
+        .rsp_taken          ({|rsp1_taken, |rsp0_taken} | rdq_rsp_taken),
+        .rsp_misfit         ({|rsp1_misfit, |rsp0_misfit} | rdq_rsp_misfit),
+        .rsp_state_bad      ({|rsp1_state_bad, |rsp0_state_bad}),
+        .dat_taken          (|dat_taken),
+        .dat_repeat         (|dat_repeat),
+        .dat_op_bad         (|dat_op_bad),
+        .dat_state_bad      (|dat_state_bad),
+        .ev_proto_err_valid (ev_proto_err_valid),
+        .ev_proto_err_more  (ev_proto_err_more),
+        .ev_proto_err_agent (ev_proto_err_agent),
+        .ev_proto_err_chan  (ev_proto_err_chan),
+        .ev_proto_err_opcode(ev_proto_err_opcode),
+        .ev_proto_err_reason(ev_proto_err_reason)
+    );
 
     // senders as presence bits, zero for an I/O agent, which is never snooped
-    wire [`CHX_AGENT_W-1:0] agent0 = rsp_in_agent_reg[0+:`CHX_AGENT_W];
-    wire [`CHX_AGENT_W-1:0] agent1 = rsp_in_agent_reg[`CHX_AGENT_W+:`CHX_AGENT_W];
+    wire [`CHX_AGENT_W-1:0] agent0 = rsp_agent[0+:`CHX_AGENT_W];
+    wire [`CHX_AGENT_W-1:0] agent1 = rsp_agent[`CHX_AGENT_W+:`CHX_AGENT_W];
     wire [PRES_W-1:0] sender0 = agent_bit(agent0);
     wire [PRES_W-1:0] sender1 = agent_bit(agent1);
-    wire [PRES_W-1:0] sender_dat = agent_bit(dat_in_agent_reg);
+    wire [PRES_W-1:0] sender_dat = agent_bit(beat_agent);
     wire [`CHX_RSP_OP_W-1:0] op0 = ev_rsp_op[0+:`CHX_RSP_OP_W];
     wire [`CHX_RSP_OP_W-1:0] op1 = ev_rsp_op[`CHX_RSP_OP_W+:`CHX_RSP_OP_W];
     wire [`CHX_ST_W-1:0] state0 = ev_rsp_state[0+:`CHX_ST_W];
     wire [`CHX_ST_W-1:0] state1 = ev_rsp_state[`CHX_ST_W+:`CHX_ST_W];
 
     // beat under judgement
-    wire beat_valid = dat_in_valid_reg && !dat_in_miss_reg;
-    wire [OP_W-1:0] beat_op = dat_in_op_reg;
-    wire beat_taken = |dat_taken;
-    assign beat_sel = beat_valid ? ONE_TRK << dat_in_slot_reg : {NUM_TRK{1'b0}};
+    assign beat_sel = beat_valid ? ONE_TRK << beat_slot : {NUM_TRK{1'b0}};
 
     // A matched beat keeps its bytes unless its ERR, BE or BEAT is bad.
-    assign slot_wr_valid = |dat_keep && !dat_in_err_reg && !dat_in_be_reg;
+    assign slot_wr_valid = |dat_keep && !beat_err && !beat_be_bad;
     assign slot_wr_snoop = |dat_snoop;
-
-    // Every offending flit is reported once, with the first reason that applies. A transfer is
-    // judged beat by beat, so a pair with one bad beat gives one report.
-    reg [2:0] perr_hit;
-    reg [3*`CHX_PERR_W-1:0] perr_reason;
-
-    always @(*) begin
-        perr_hit = 3'b000;
-        perr_reason = {(3 * `CHX_PERR_W) {1'b0}};
-
-        // response lanes
-        for (i = 0; i < 2; i = i + 1) begin
-            if (rsp_in_valid_reg[i] && rsp_in_miss_reg[i]) begin
-                perr_hit[i] = 1'b1;
-                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
-            end else if (ev_rsp_valid[i] && !rsp_taken_any[i]) begin
-                perr_hit[i] = 1'b1;
-                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
-            end else if (ev_rsp_valid[i] &&
-                         ev_rsp_err[i*`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK) begin
-                perr_hit[i] = 1'b1;
-                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_ERR;
-            end else if (ev_rsp_valid[i] && rsp_misfit_any[i]) begin
-                perr_hit[i] = 1'b1;
-                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_OPCODE;
-            end else if (ev_rsp_valid[i] && rsp_state_any[i]) begin
-                perr_hit[i] = 1'b1;
-                perr_reason[i*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_STATE;
-            end
-        end
-
-        // data channel
-        if (dat_in_valid_reg && (dat_in_miss_reg || !beat_taken)) begin
-            perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_UNMATCHED;
-        end else if (beat_valid && dat_in_err_reg) begin
-            perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_ERR;
-        end else if (beat_valid && dat_in_be_reg) begin
-            perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_BE;
-        end else if (beat_valid && |dat_repeat) begin
-            perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_BEAT;
-        end else if (beat_valid && |dat_op_bad) begin
-            perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_OPCODE;
-        end else if (beat_valid && |dat_state_bad) begin
-            perr_hit[2] = 1'b1;
-            perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W] = `CHX_PERR_STATE;
-        end
-    end
-
-    // a matched beat with any of the reasons above
-    wire beat_bad = dat_in_err_reg || dat_in_be_reg || |dat_repeat || |dat_op_bad ||
-        |dat_state_bad;
-
-    // report register
-    // The fields are reset as well, because both core copies are compared from reset on.
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            ev_proto_err_valid  <= 1'b0;
-            ev_proto_err_more   <= 1'b0;
-            ev_proto_err_agent  <= {`CHX_AGENT_W{1'b0}};
-            ev_proto_err_chan   <= {`CHX_PCHAN_W{1'b0}};
-            ev_proto_err_opcode <= {`CHX_DAT_OP_W{1'b0}};
-            ev_proto_err_reason <= {`CHX_PERR_W{1'b0}};
-        end else begin
-            ev_proto_err_valid <= |perr_hit;
-            ev_proto_err_more  <= (perr_hit[0] && perr_hit[1]) || (perr_hit[0] && perr_hit[2]) ||
-                (perr_hit[1] && perr_hit[2]);
-            if (perr_hit[0]) begin
-                ev_proto_err_agent  <= rsp_in_agent_reg[0+:`CHX_AGENT_W];
-                ev_proto_err_chan   <= `CHX_PCHAN_RSP0;
-                ev_proto_err_opcode <= rsp_in_op_reg[0+:`CHX_RSP_OP_W];
-                ev_proto_err_reason <= perr_reason[0+:`CHX_PERR_W];
-            end else if (perr_hit[1]) begin
-                ev_proto_err_agent  <= rsp_in_agent_reg[`CHX_AGENT_W+:`CHX_AGENT_W];
-                ev_proto_err_chan   <= `CHX_PCHAN_RSP1;
-                ev_proto_err_opcode <= rsp_in_op_reg[`CHX_RSP_OP_W+:`CHX_RSP_OP_W];
-                ev_proto_err_reason <= perr_reason[`CHX_PERR_W+:`CHX_PERR_W];
-            end else if (perr_hit[2]) begin
-                ev_proto_err_agent  <= dat_in_agent_reg;
-                ev_proto_err_chan   <= `CHX_PCHAN_DAT;
-                ev_proto_err_opcode <= dat_in_op_reg;
-                ev_proto_err_reason <= perr_reason[2*`CHX_PERR_W+:`CHX_PERR_W];
-            end
-        end
-    end
 
     // entries
     genvar g;
@@ -696,6 +554,10 @@ module chx_tracker #(
             wire run_here = act_run && d_sel[g];
             wire chain_here = act_chain && d_sel[g];
             wire wait_here = act_wait && d_sel[g];
+            wire wait_rd_here = act_wait_rd && d_sel[g];
+            wire move_here = rd_move_valid && rd_move_trk == g;
+            wire handover_here = successor_sel[g] || (chain_here && link_end);
+            wire rdq_end_here = rdq_end_valid && rdq_idx_reg[g*RDQ_W+:RDQ_W] == rdq_end_idx;
             wire replay_here = act_replay && d_sel[g];
             wire error_here = act_error && d_sel[g];
             wire park_here = act_park && d_sel[g];
@@ -714,7 +576,7 @@ module chx_tracker #(
             wire new_data_in = new_plan[`CHX_PLAN_DATA_IN];
             wire new_compack = new_plan[`CHX_PLAN_COMPACK];
             wire enter = chain_here || evict_here ||
-                ((run_here && !scrub || wait_here) && !cam_reg[g]);
+                ((run_here && !scrub || wait_here || wait_rd_here) && !cam_reg[g]);
             wire b_here = ev_b_valid && wid_reg[g*`CHX_AWID_W+:`CHX_AWID_W] == ev_b_wid;
 
             // snoop phase under way
@@ -757,7 +619,7 @@ module chx_tracker #(
             // requester while write data is due, else to the snoop answer its sender owes or
             // has started. SnpCleanInvSet announces no data, so the rebuild tracker takes none.
             wire beat_here = beat_sel[g] && run_reg[g];
-            wire beat_requester = beat_here && data_reg[g] && dat_in_agent_reg == agent;
+            wire beat_requester = beat_here && data_reg[g] && beat_agent == agent;
             wire beat_snooper = beat_here && !beat_requester && !REBUILD_ENTRY &&
                 |((pend2 | open) & sender_dat);
             wire beat_second = beat_requester ? req_open_reg[g] : |(open & sender_dat);
@@ -794,10 +656,10 @@ module chx_tracker #(
             assign dat_taken[g] = beat_requester || beat_snooper;
             assign dat_snoop[g] = beat_snooper;
             assign dat_repeat[g] = (beat_requester || beat_snooper) && beat_second &&
-                first_beat == dat_in_beat_reg;
+                first_beat == beat_index;
             assign dat_op_bad[g] = beat_requester ? requester_op_bad :
                 beat_snooper && snooper_op_bad;
-            assign dat_state_bad[g] = beat_snooper && dat_in_state_reg;
+            assign dat_state_bad[g] = beat_snooper && beat_state_bad;
             assign dat_keep[g] = !dat_repeat[g] && ((beat_requester &&
                 (beat_op == `CHX_DAT_CB_WR_DATA || beat_op == `CHX_DAT_NCB_WR_DATA)) ||
                 (beat_snooper && beat_op == `CHX_DAT_SNP_RESP_DATA));
@@ -813,6 +675,7 @@ module chx_tracker #(
             wire held = (trk_snp_valid && snp_out_idx == g) ||
                 (trk_rsp_valid && rsp_out_idx == g) || (trk_rd_valid && trk_rd_trk == g) ||
                 (trk_wr_valid && trk_wr_trk == g);
+            wire handover_wait = handover_here && rel_moved && !handover_end;
 
             assign snp_req[g] = run_reg[g] && snp2_reg[g] && snoops_idle &&
                 (!REBUILD_ENTRY || rebuild_quiet_reg);
@@ -838,9 +701,16 @@ module chx_tracker #(
             assign write_wait_next[g] = !rel_here &&
                 ((write_wait_reg[g] && !b_here) || (wait_here && !b_now));
             assign replay_next[g] = !rel_here && ((replay_reg[g] && !take_sel[g]) || replay_here ||
-                successor_sel[g] || (chain_here && link_end) || (write_wait_reg[g] && b_here) ||
-                (wait_here && b_now) || park_successor_sel[g] ||
+                (handover_here && !handover_wait) || (write_wait_reg[g] && b_here) ||
+                (wait_here && b_now) || (read_wait_reg[g] && rdq_end_here) ||
+                (wait_rd_here && rdq_end_now) || park_successor_sel[g] ||
                 ((park_reg[g] || park_here) && reb_end));
+            assign read_wait_next[g] = !rel_here && ((read_wait_reg[g] && !rdq_end_here) ||
+                (wait_rd_here && !rdq_end_now) || handover_wait);
+            assign moved_next[g] = !rel_here && ((moved_reg[g] && !rdq_end_here) || move_here);
+            assign rdq_idx_next[g*RDQ_W+:RDQ_W] = wait_rd_here ? d_rdq :
+                handover_wait ? rel_moved_idx : move_here ? rd_move_idx :
+                rdq_idx_reg[g*RDQ_W+:RDQ_W];
             assign park_next[g] = !rel_here && (park_reg[g] || park_here) && !reb_end;
             assign run_next[g] = !rel_here && (run_reg[g] || load_plan || start_here);
             assign way_valid_next[g] = !rel_here && (d_sel[g] ? d_way_valid :
@@ -870,13 +740,13 @@ module chx_tracker #(
                 ((req_open_reg[g] && !data_ok) || (beat_requester && !beat_second));
             assign req_bad_next[g] = (beat_requester && !beat_second) ? beat_bad :
                 req_bad_reg[g];
-            assign req_beat_next[g] = (beat_requester && !beat_second) ? dat_in_beat_reg :
+            assign req_beat_next[g] = (beat_requester && !beat_second) ? beat_index :
                 req_beat_reg[g];
             assign req_op_next[g*OP_W+:OP_W] = (beat_requester && !beat_second) ? beat_op :
                 first_op;
             assign open_beat_next[g*PRES_W+:PRES_W] = (beat_snooper && !beat_second) ?
                 (open_beat_reg[g*PRES_W+:PRES_W] & ~sender_dat) |
-                (sender_dat & {PRES_W{dat_in_beat_reg}}) : open_beat_reg[g*PRES_W+:PRES_W];
+                (sender_dat & {PRES_W{beat_index}}) : open_beat_reg[g*PRES_W+:PRES_W];
             assign open_bad_next[g*PRES_W+:PRES_W] = (beat_snooper && !beat_second) ?
                 (open_bad_reg[g*PRES_W+:PRES_W] & ~sender_dat) |
                 (sender_dat & {PRES_W{beat_bad}}) : open_bad_reg[g*PRES_W+:PRES_W];
@@ -887,8 +757,9 @@ module chx_tracker #(
             assign fwded_next[g] = !rel_here && !load_plan && (fwded_reg[g] || fwded_now);
             assign read_next[g] = !rel_here && !load_plan &&
                 ((read_reg[g] && !read_load[g]) || late_read);
-            assign cdat_next[g] = !rel_here && (load_plan ? new_memrd :
-                (cdat_reg[g] && !cdat_sel[g]) || late_read);
+            // The move hands CompData and the CompAck to the read queue.
+            assign cdat_next[g] = !rel_here && !move_here && (load_plan ? new_memrd :
+                cdat_reg[g] || late_read);
             assign data_next[g] = !rel_here && (load_plan ? new_data_in : data_reg[g] && !data_ok);
             assign cancel_next[g] = !rel_here && !load_plan && (cancel_reg[g] ||
                 (data_ok && (beat_op == `CHX_DAT_CB_WR_CANCEL || pair_bad)));
@@ -900,21 +771,26 @@ module chx_tracker #(
                 ((write_reg[g] && !write_load[g]) || (write_fire && write_need));
             assign wrq_next[g] = !rel_here && !load_plan &&
                 ((wrq_reg[g] && !wrq_sel[g]) || write_load[g]);
-            assign ack_next[g] = !rel_here && (load_plan ? new_compack :
+            assign ack_next[g] = !rel_here && !move_here && (load_plan ? new_compack :
                 ack_reg[g] && !(ack0_taken || ack1_ok || ack1_misfit));
             assign fault_next[g] = !rel_here && !load_plan && (fault_reg[g] || fault_now);
 
             // lookups
-            assign entry_line[g*LINE_W+:LINE_W] = line;
-            assign entry_agent[g*`CHX_AGENT_W+:`CHX_AGENT_W] = agent;
-            assign entry_txnid[g*`CHX_TXNID_W+:`CHX_TXNID_W] = txnid;
-            assign entry_state[g*`CHX_ST_W+:`CHX_ST_W] = plan_state;
-            assign cam_match[g] = cam_reg[g] && line == d_look_line;
             assign entry_in_set[g] = !free_reg[g] && !park_reg[g] && !copyback && !REBUILD_ENTRY &&
                 line[SET_LSB+:SET_W] == rebuild_set;
-            assign entry_busy[g*NUM_WAYS+:NUM_WAYS] =
-                (way_valid_reg[g] && set_reg[g*SET_W+:SET_W] == d_look_set) ?
-                ONE_WAY << way_reg[g*WAY_W+:WAY_W] : {NUM_WAYS{1'b0}};
+
+            assign write_payload[g*LINE_W+:LINE_W] = line;
+
+            // late read with the fields that the read queue keeps
+            assign read_payload[g*`CHX_MV_W+:`CHX_MV_W] = {
+                ack_reg[g],
+                plan_state,
+                txnid,
+                agent,
+                way_valid_reg[g],
+                way_reg[g*WAY_W+:WAY_W],
+                line
+            };
 
             // second snoop or eviction snoop
             assign snp_payload[g*`CHX_SNP_W+:`CHX_SNP_W] = {
@@ -937,155 +813,107 @@ module chx_tracker #(
         end
     endgenerate
 
-    // exclusive monitors
-    reg [`CHX_AGENT_W-1:0] look_agent;
-    reg [REQ_W-1:0] d_req;
-
-    always @(*) begin
-        look_agent = {`CHX_AGENT_W{1'b0}};
-        d_req = {REQ_W{1'b0}};
-        for (i = 0; i < NUM_TRK; i = i + 1) begin
-            look_agent = look_agent |
-                (entry_agent[i*`CHX_AGENT_W+:`CHX_AGENT_W] & {`CHX_AGENT_W{look_sel[i]}});
-            d_req = d_req | (req_reg[i*REQ_W+:REQ_W] & {REQ_W{d_sel[i]}});
-        end
-    end
-
-    wire [`CHX_REQ_OP_W-1:0] d_req_op = d_req[`CHX_REQ_OPCODE];
-    wire d_req_excl = d_req[`CHX_REQ_EXCL];
-    wire d_excl_fail = d_plan[`CHX_PLAN_ERR] == `CHX_ERR_EXFAIL;
-    wire d_excl_read = d_req_excl &&
-        (d_req_op == `CHX_OP_READ_SHARED || d_req_op == `CHX_OP_READ_ONCE);
-    wire d_excl_store = d_req_excl &&
-        (d_req_op == `CHX_OP_CLEAN_UNIQUE || d_req_op == `CHX_OP_WRITE_UNIQUE);
-    wire d_writes = d_req_op == `CHX_OP_READ_UNIQUE || d_req_op == `CHX_OP_CLEAN_UNIQUE ||
-        ((d_req_op == `CHX_OP_WRITE_UNIQUE || d_req_op == `CHX_OP_WRITE_BACK) &&
-         d_plan[`CHX_PLAN_MEMWR]);
-
+    // lookups, monitors and the rebuild's quiet flag
     // verilator lint_off UNUSEDSIGNAL
-    wire [`CHX_NUM_AGENTS-1:0] mon_valid;
-    wire [`CHX_NUM_AGENTS*LINE_W-1:0] mon_line;
+    wire [REQ_W-1:0] rebuild_entry_req = req_reg[REBUILD*REQ_W+:REQ_W];
+    wire [LINE_W-1:0] rebuild_line = rebuild_entry_req[`CHX_REQ_ADDR];
     // verilator lint_on UNUSEDSIGNAL
+    assign rebuild_set = rebuild_line[SET_LSB+:SET_W];
 
-    chx_excl_mon #(
-        .NUM_AGENTS(`CHX_NUM_AGENTS)
-    ) u_excl_mon (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .look_agent   (look_agent),
-        .look_line    (d_look_line),
-        .hold         (excl_hold),
-        .upd_valid    (act_run),
-        .upd_agent    (d_req[`CHX_REQ_SRCID]),
-        .upd_line     (d_req[`CHX_REQ_ADDR]),
-        .upd_set      (d_excl_read),
-        .upd_clear    ((d_writes || d_plan[`CHX_PLAN_MON_CLR]) && !(d_excl_store && d_excl_fail)),
-        .upd_clear_own(d_excl_store),
-        .mon_valid    (mon_valid),
-        .mon_line     (mon_line)
+    chx_tracker_look #(
+        .NUM_TRK (NUM_TRK),
+        .TRK_W   (TRK_W),
+        .SET_W   (SET_W),
+        .NUM_WAYS(NUM_WAYS),
+        .WAY_W   (WAY_W)
+    ) u_look (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .cam            (cam_reg),
+        .tail           (tail_reg),
+        .way_valid      (way_valid_reg),
+        .set            (set_reg),
+        .way            (way_reg),
+        .req            (req_reg),
+        .d_look_valid   (d_look_valid),
+        .d_look_trk     (d_look_trk),
+        .d_look_line    (d_look_line),
+        .d_look_set     (d_look_set),
+        .rdq_ways       (rdq_ways),
+        .cam_chain      (cam_chain),
+        .cam_tail       (cam_tail),
+        .busy_ways      (busy_ways),
+        .excl_hold      (excl_hold),
+        .act_run        (act_run),
+        .d_trk          (d_trk),
+        .d_plan_err     (d_plan[`CHX_PLAN_ERR]),
+        .d_plan_memwr   (d_plan[`CHX_PLAN_MEMWR]),
+        .d_plan_mon_clr (d_plan[`CHX_PLAN_MON_CLR]),
+        .rebuild_run    (run_reg[REBUILD]),
+        .in_set         (entry_in_set),
+        .rdq_in_set     (rdq_reb_busy),
+        .reb_clear      (reb_clear),
+        .reb_end        (reb_end),
+        .rebuild_cleared(rebuild_cleared_reg),
+        .rebuild_quiet  (rebuild_quiet_reg)
     );
 
-    // pool pickers
-    chx_tracker_first #(
-        .N      (NUM_TRK),
-        .W      (TRK_W),
-        .HIGHEST(0)
-    ) u_alloc_pick (
-        .vec   (free_reg & ~REBUILD_BIT),
-        .any   (alloc_any),
-        .onehot(alloc_onehot),
-        .idx   (trk_alloc_idx)
+    // allocation, release, replay and slot clearing
+    chx_tracker_pool #(
+        .NUM_TRK(NUM_TRK),
+        .TRK_W  (TRK_W),
+        .SET_W  (SET_W),
+        .WAY_W  (WAY_W),
+        .RDQ_W  (RDQ_W)
+    ) u_pool (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .free          (free_reg),
+        .done          (done),
+        .replay        (replay_reg),
+        .clear         (clear_reg),
+        .link          (link_reg),
+        .next          (next_reg),
+        .way_valid     (way_valid_reg),
+        .set           (set_reg),
+        .way           (way_reg),
+        .moved         (moved_reg),
+        .moved_idx     (rdq_idx_reg),
+        .req           (req_reg),
+        .iss_alloc     (iss_alloc),
+        .ev_alloc      (d_ev_valid),
+        .reb_alloc     (reb_start),
+        .trk_free_count(trk_free_count),
+        .trk_alloc_idx (trk_alloc_idx),
+        .ev_avail      (ev_avail),
+        .ev_idx        (ev_idx),
+        .rel_fire      (rel_fire),
+        .rel_grant     (rel_grant),
+        .rel_idx       (rel_idx),
+        .rel_link      (rel_link),
+        .rel_successor (rel_successor),
+        .rel_way_valid (rel_way_valid),
+        .rel_set       (rel_set),
+        .rel_way       (rel_way),
+        .rel_moved     (rel_moved),
+        .rel_moved_idx (rel_moved_idx),
+        .rel_valid     (rel_valid),
+        .rel_trk       (rel_trk),
+        .rpl_take      (rpl_take),
+        .rpl_valid     (rpl_valid),
+        .rpl_trk       (rpl_trk),
+        .rpl_req       (rpl_req),
+        .replay_grant  (replay_grant),
+        .clear_grant   (clear_grant),
+        .slot_clr_valid(slot_clr_valid),
+        .slot_clr_trk  (slot_clr_trk)
     );
-
-    chx_tracker_first #(
-        .N      (NUM_TRK),
-        .W      (TRK_W),
-        .HIGHEST(1)
-    ) u_evict_pick (
-        .vec   (free_reg & ~REBUILD_BIT),
-        .any   (evict_any),
-        .onehot(evict_onehot),
-        .idx   (ev_idx)
-    );
-
-    // The rebuild tracker counts as free even while it runs, because no other class may take it.
-    assign trk_free_count = free_count_reg + {{TRK_W{1'b0}}, !free_reg[REBUILD]};
-    assign ev_avail = trk_free_count > `CHX_RSV_SCRUB && ev_idx != trk_alloc_idx;
 
     // set rebuild
     assign reb_idle = free_reg[REBUILD];
     assign reb_ready = run_reg[REBUILD] && rebuild_pend == {PRES_W{1'b0}} && !snp2_reg[REBUILD] &&
         !rebuild_cleared_reg;
     assign reb_end = rel_fire && rel_grant[REBUILD];
-
-    // The quiet flag is taken only from cycles in which the rebuild already ran, so a pass that
-    // decided in the start cycle is seen in the set.
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            rebuild_cleared_reg <= 1'b0;
-            rebuild_quiet_reg   <= 1'b0;
-        end else begin
-            rebuild_cleared_reg <= !reb_end && (rebuild_cleared_reg || reb_clear);
-            rebuild_quiet_reg   <= run_reg[REBUILD] && !(|entry_in_set);
-        end
-    end
-
-    // CAM answer
-    chx_tracker_first #(
-        .N      (NUM_TRK),
-        .W      (TRK_W),
-        .HIGHEST(0)
-    ) u_tail_pick (
-        .vec   (cam_match & tail_reg),
-        .any   (tail_any),
-        .onehot(tail_onehot),
-        .idx   (cam_tail)
-    );
-
-    assign cam_chain = d_look_valid && tail_any && !(|(cam_reg & look_sel));
-
-    always @(*) begin
-        busy_ways = {NUM_WAYS{1'b0}};
-        for (i = 0; i < NUM_TRK; i = i + 1)
-        busy_ways = busy_ways | entry_busy[i*NUM_WAYS+:NUM_WAYS];
-    end
-
-    // replay vector
-    chx_tracker_arb #(
-        .N(NUM_TRK),
-        .W(TRK_W)
-    ) u_replay_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (replay_reg),
-        .advance    (rpl_take),
-        .grant_valid(rpl_valid),
-        .grant      (replay_grant),
-        .grant_idx  (rpl_trk)
-    );
-
-    always @(*) begin
-        replay_req_mux = {`CHX_REQ_W{1'b0}};
-        for (i = 0; i < NUM_TRK; i = i + 1) begin
-            replay_req_mux = replay_req_mux | (req_reg[i*REQ_W+:REQ_W] & {REQ_W{replay_grant[i]}});
-        end
-    end
-
-    assign rpl_req = replay_req_mux;
-
-    // CompData fields
-    always @(*) begin
-        info_agent = {`CHX_AGENT_W{1'b0}};
-        info_txnid = {`CHX_TXNID_W{1'b0}};
-        info_state = {`CHX_ST_W{1'b0}};
-        for (i = 0; i < NUM_TRK; i = i + 1) begin
-            if (info_trk == i[TRK_W-1:0]) begin
-                info_agent = entry_agent[i*`CHX_AGENT_W+:`CHX_AGENT_W];
-                info_txnid = entry_txnid[i*`CHX_TXNID_W+:`CHX_TXNID_W];
-                info_state = entry_state[i*`CHX_ST_W+:`CHX_ST_W];
-            end
-        end
-    end
 
     // action ports
     chx_tracker_port #(
@@ -1123,15 +951,15 @@ module chx_tracker #(
     chx_tracker_port #(
         .N    (NUM_TRK),
         .W    (TRK_W),
-        .PAY_W(LINE_W)
+        .PAY_W(`CHX_MV_W)
     ) u_read_port (
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (read_req),
-        .payload    (entry_line),
+        .payload    (read_payload),
         .load       (read_load),
         .out_valid  (trk_rd_valid),
-        .out_payload(trk_rd_line),
+        .out_payload(trk_rd_rec),
         .out_idx    (trk_rd_trk),
         .out_ready  (trk_rd_ready)
     );
@@ -1144,49 +972,13 @@ module chx_tracker #(
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (write_req),
-        .payload    (entry_line),
+        .payload    (write_payload),
         .load       (write_load),
         .out_valid  (trk_wr_valid),
         .out_payload(trk_wr_line),
         .out_idx    (trk_wr_trk),
         .out_ready  (trk_wr_ready)
     );
-
-    // Slots are cleared after release and after reset, one per cycle, so both allocations of
-    // one cycle find clean slots. An entry allocated while its clear is still queued goes first.
-    chx_tracker_first #(
-        .N      (NUM_TRK),
-        .W      (TRK_W),
-        .HIGHEST(0)
-    ) u_clear_urgent (
-        .vec   (clear_reg & ~free_reg),
-        .any   (clear_urgent_any),
-        .onehot(clear_urgent_onehot),
-        .idx   (clear_urgent_idx)
-    );
-
-    chx_tracker_first #(
-        .N      (NUM_TRK),
-        .W      (TRK_W),
-        .HIGHEST(0)
-    ) u_clear_any (
-        .vec   (clear_reg),
-        .any   (clear_any),
-        .onehot(clear_plain_onehot),
-        .idx   (clear_plain_idx)
-    );
-
-    assign clear_grant = clear_urgent_any ? clear_urgent_onehot : clear_plain_onehot;
-    assign clear_idx   = clear_urgent_any ? clear_urgent_idx : clear_plain_idx;
-
-    // free count
-    always @(*) begin
-        free_count_next = free_count_reg;
-        if (iss_alloc) free_count_next = free_count_next - 1'b1;
-        if (d_ev_valid) free_count_next = free_count_next - 1'b1;
-        if (reb_start) free_count_next = free_count_next - 1'b1;
-        if (rel_fire) free_count_next = free_count_next + 1'b1;
-    end
 
     // control registers
     always @(posedge clk) begin
@@ -1197,6 +989,8 @@ module chx_tracker #(
             link_reg           <= {NUM_TRK{1'b0}};
             chain_wait_reg     <= {NUM_TRK{1'b0}};
             write_wait_reg     <= {NUM_TRK{1'b0}};
+            read_wait_reg      <= {NUM_TRK{1'b0}};
+            moved_reg          <= {NUM_TRK{1'b0}};
             replay_reg         <= {NUM_TRK{1'b0}};
             run_reg            <= {NUM_TRK{1'b0}};
             way_valid_reg      <= {NUM_TRK{1'b0}};
@@ -1222,9 +1016,6 @@ module chx_tracker #(
             bcast_reg          <= {NUM_TRK{1'b0}};
             req_open_reg       <= {NUM_TRK{1'b0}};
             req_bad_reg        <= {NUM_TRK{1'b0}};
-            free_count_reg     <= NUM_TRK[TRK_W:0];
-            rel_valid          <= 1'b0;
-            slot_clr_valid     <= 1'b0;
         end else begin
             free_reg           <= free_next;
             cam_reg            <= cam_next;
@@ -1232,6 +1023,8 @@ module chx_tracker #(
             link_reg           <= link_next;
             chain_wait_reg     <= chain_wait_next;
             write_wait_reg     <= write_wait_next;
+            read_wait_reg      <= read_wait_next;
+            moved_reg          <= moved_next;
             replay_reg         <= replay_next;
             run_reg            <= run_next;
             way_valid_reg      <= way_valid_next;
@@ -1257,24 +1050,18 @@ module chx_tracker #(
             bcast_reg          <= bcast_next;
             req_open_reg       <= req_open_next;
             req_bad_reg        <= req_bad_next;
-            free_count_reg     <= free_count_next;
-            rel_valid          <= rel_fire;
-            slot_clr_valid     <= clear_any;
         end
     end
 
-    always @(posedge clk) begin
-        if (rel_fire) rel_trk <= rel_idx;
-        if (clear_any) slot_clr_trk <= clear_idx;
-    end
-
-    // snoop kind and first beats, read only while their phase or transfer is open
+    // snoop kind, first beats and read-queue entry, read only while their phase, transfer, wait
+    // or move is open
     always @(posedge clk) begin
         kind_reg      <= kind_next;
         req_beat_reg  <= req_beat_next;
         req_op_reg    <= req_op_next;
         open_beat_reg <= open_beat_next;
         open_bad_reg  <= open_bad_next;
+        rdq_idx_reg   <= rdq_idx_next;
     end
 
     // entry fields

@@ -7,6 +7,8 @@ module tb_snpaxi;
   localparam int NumTrk = `CHX_NUM_TRK;
   localparam int TrkW = 6;
   localparam int ReadTrackers = NumTrk / 2;
+  localparam int RdqDepth = `CHX_RDQ_DEPTH;
+  localparam int RdqW = `CHX_RDQ_W;
   localparam int ArBufDepth = `CHX_AR_BUF_DEPTH;
   localparam int AwBufDepth = `CHX_AW_BUF_DEPTH;
   localparam int WBufDepth = `CHX_W_BUF_DEPTH;
@@ -61,23 +63,30 @@ module tb_snpaxi;
   logic [            TrkW-1:0]   slot_rd_trk;
   logic [  2*`CHX_DATA_W-1:0]    slot_rd_data;
   logic [    2*`CHX_BE_W-1:0]    slot_rd_mask;
-  logic [            TrkW-1:0]   info_trk;
+  logic [            RdqW-1:0]   info_rdq;
   logic [   `CHX_AGENT_W-1:0]    info_agent;
   logic [   `CHX_TXNID_W-1:0]    info_txnid;
   logic [      `CHX_ST_W-1:0]    info_state;
   logic                          rdf_valid;
-  logic [            TrkW-1:0]   rdf_trk;
+  logic [            RdqW-1:0]   rdf_rdq;
   logic                          rdf_beat;
   logic [    `CHX_DATA_W-1:0]    rdf_data;
   logic                          rdf_err;
   logic                          rdf_pop;
   logic [                   1:0] ev_rsp_valid;
-  logic [          2*TrkW-1:0]   ev_rsp_trk;
+  logic [ 2*`CHX_TXNID_W-1:0]   ev_rsp_hid;
   logic [2*`CHX_RSP_OP_W-1:0]    ev_rsp_op;
   logic [    2*`CHX_ST_W-1:0]    ev_rsp_state;
   logic [   2*`CHX_ERR_W-1:0]    ev_rsp_err;
   logic                          ev_cdat_valid;
-  logic [            TrkW-1:0]   ev_cdat_trk;
+  logic [            RdqW-1:0]   ev_cdat_rdq;
+  logic                          rd_move_valid;
+  logic [            TrkW-1:0]   rd_move_trk;
+  logic [            RdqW-1:0]   rd_move_idx;
+  logic                          ev_move_valid;
+  logic                          rdq_end_valid;
+  logic [            RdqW-1:0]   rdq_end_idx;
+  logic [              RdqW:0]   rdq_count;
   logic [    `CHX_LINE_W-1:0]    d_look_line;
   logic                          owt_hit;
   logic [    `CHX_AWID_W-1:0]    owt_wid;
@@ -170,23 +179,23 @@ module tb_snpaxi;
       .slot_rd_trk   (slot_rd_trk),
       .slot_rd_data  (slot_rd_data),
       .slot_rd_mask  (slot_rd_mask),
-      .info_trk      (info_trk),
+      .info_rdq      (info_rdq),
       .info_agent    (info_agent),
       .info_txnid    (info_txnid),
       .info_state    (info_state),
       .rdf_valid     (rdf_valid),
-      .rdf_trk       (rdf_trk),
+      .rdf_rdq       (rdf_rdq),
       .rdf_beat      (rdf_beat),
       .rdf_data      (rdf_data),
       .rdf_err       (rdf_err),
       .rdf_pop       (rdf_pop),
       .ev_rsp_valid  (ev_rsp_valid),
-      .ev_rsp_trk    (ev_rsp_trk),
+      .ev_rsp_hid    (ev_rsp_hid),
       .ev_rsp_op     (ev_rsp_op),
       .ev_rsp_state  (ev_rsp_state),
       .ev_rsp_err    (ev_rsp_err),
       .ev_cdat_valid (ev_cdat_valid),
-      .ev_cdat_trk   (ev_cdat_trk)
+      .ev_cdat_rdq   (ev_cdat_rdq)
   );
 
   chx_axi_mgr #(
@@ -197,17 +206,23 @@ module tb_snpaxi;
       .rst_n           (rst_n),
       .sweep_done      (sweep_done),
       .d_look_line     (d_look_line),
+      .d_look_set      ('0),
       .owt_hit         (owt_hit),
       .owt_wid         (owt_wid),
+      .rdq_hit         (),
+      .rdq_idx         (),
+      .rdq_ways        (),
+      .reb_set         ('0),
+      .rdq_reb_busy    (),
       .d_ar_valid      (d_ar_valid),
       .d_ar_trk        (d_ar_trk),
-      .d_ar_line       (d_ar_line),
+      .d_ar_rec        (rec_of(d_ar_trk, d_ar_line)),
       .iss_rd_rsv      (iss_rd_rsv),
       .rd_room         (rd_room),
       .rd_age_hold     (rd_age_hold),
       .trk_rd_valid    (trk_rd_valid),
       .trk_rd_trk      (trk_rd_trk),
-      .trk_rd_line     (trk_rd_line),
+      .trk_rd_rec      (rec_of(trk_rd_trk, trk_rd_line)),
       .trk_rd_ready    (trk_rd_ready),
       .trk_wr_valid    (trk_wr_valid),
       .trk_wr_trk      (trk_wr_trk),
@@ -220,8 +235,35 @@ module tb_snpaxi;
       .ev_wrq_trk      (ev_wrq_trk),
       .ev_b_valid      (ev_b_valid),
       .ev_b_wid        (ev_b_wid),
+      .rd_move_valid   (rd_move_valid),
+      .rd_move_trk     (rd_move_trk),
+      .rd_move_idx     (rd_move_idx),
+      .ev_move_valid   (ev_move_valid),
+      .ev_move_trk     (),
+      .ev_move_rdq     (),
+      .ev_move_agent   (),
+      .ev_move_txnid   (),
+      .ev_move_ack     (),
+      .info_rdq        (info_rdq),
+      .info_agent      (info_agent),
+      .info_txnid      (info_txnid),
+      .info_state      (info_state),
+      .ev_cdat_valid   (ev_cdat_valid),
+      .ev_cdat_rdq     (ev_cdat_rdq),
+      .rdq_rsp_valid   (2'b00),
+      .rdq_rsp_hid     ('0),
+      .rdq_rsp_op      ('0),
+      .rdq_rsp_agent   ('0),
+      .rdq_rsp_taken   (),
+      .rdq_rsp_misfit  (),
+      .rdq_end_valid   (rdq_end_valid),
+      .rdq_end_idx     (rdq_end_idx),
+      .rdq_rel_valid   (),
+      .rdq_rel_idx     (),
+      .rdq_count       (rdq_count),
+      .rid_count       (),
       .rdf_valid       (rdf_valid),
-      .rdf_trk         (rdf_trk),
+      .rdf_rdq         (rdf_rdq),
       .rdf_beat        (rdf_beat),
       .rdf_data        (rdf_data),
       .rdf_err         (rdf_err),
@@ -268,9 +310,16 @@ module tb_snpaxi;
     return 3'(trk % 5);
   endfunction
 
-  assign info_agent = agent_of(int'(info_trk));
-  assign info_txnid = txnid_of(int'(info_trk));
-  assign info_state = state_of(int'(info_trk));
+  // Reads in this test need no CompAck, so every queue entry ends at its CompData.
+  function automatic logic [`CHX_MV_W-1:0] rec_of(logic [TrkW-1:0] trk, line_t line);
+    logic [`CHX_MV_W-1:0] rec;
+    rec = '0;
+    rec[`CHX_MV_LINE] = line;
+    rec[`CHX_MV_AGENT] = agent_of(int'(trk));
+    rec[`CHX_MV_TXNID] = txnid_of(int'(trk));
+    rec[`CHX_MV_STATE] = state_of(int'(trk));
+    return rec;
+  endfunction
 
   // ------------------------------------------------------------------
   // A second copy sees every input two cycles late, as the shadow core does. Its outputs must
@@ -349,16 +398,21 @@ module tb_snpaxi;
   logic iss_rd_rsv_shadow;
   logic rd_room_shadow;
   logic rd_age_hold_shadow;
-  logic [TrkW-1:0] info_trk_shadow;
+  logic [RdqW-1:0] info_rdq_shadow;
+  logic [`CHX_AGENT_W-1:0] info_agent_shadow;
+  logic [`CHX_TXNID_W-1:0] info_txnid_shadow;
+  logic [`CHX_ST_W-1:0] info_state_shadow;
   logic [TrkW-1:0] slot_rd_trk_shadow;
   logic [2*`CHX_DATA_W-1:0] slot_rd_data_shadow;
   logic [2*`CHX_BE_W-1:0] slot_rd_mask_shadow;
   logic rdf_valid_shadow;
-  logic [TrkW-1:0] rdf_trk_shadow;
+  logic [RdqW-1:0] rdf_rdq_shadow;
   logic rdf_beat_shadow;
   logic [`CHX_DATA_W-1:0] rdf_data_shadow;
   logic rdf_err_shadow;
   logic rdf_pop_shadow;
+  logic ev_cdat_valid_shadow;
+  logic [RdqW-1:0] ev_cdat_rdq_shadow;
 
   localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp});
   localparam int OutputW = $bits({s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold});
@@ -434,23 +488,23 @@ module tb_snpaxi;
       .slot_rd_trk     (slot_rd_trk_shadow),
       .slot_rd_data    (slot_rd_data_shadow),
       .slot_rd_mask    (slot_rd_mask_shadow),
-      .info_trk        (info_trk_shadow),
-      .info_agent      (agent_of(int'(info_trk_shadow))),
-      .info_txnid      (txnid_of(int'(info_trk_shadow))),
-      .info_state      (state_of(int'(info_trk_shadow))),
+      .info_rdq        (info_rdq_shadow),
+      .info_agent      (info_agent_shadow),
+      .info_txnid      (info_txnid_shadow),
+      .info_state      (info_state_shadow),
       .rdf_valid       (rdf_valid_shadow),
-      .rdf_trk         (rdf_trk_shadow),
+      .rdf_rdq         (rdf_rdq_shadow),
       .rdf_beat        (rdf_beat_shadow),
       .rdf_data        (rdf_data_shadow),
       .rdf_err         (rdf_err_shadow),
       .rdf_pop         (rdf_pop_shadow),
       .ev_rsp_valid    (),
-      .ev_rsp_trk      (),
+      .ev_rsp_hid      (),
       .ev_rsp_op       (),
       .ev_rsp_state    (),
       .ev_rsp_err      (),
-      .ev_cdat_valid   (),
-      .ev_cdat_trk     ()
+      .ev_cdat_valid   (ev_cdat_valid_shadow),
+      .ev_cdat_rdq     (ev_cdat_rdq_shadow)
   );
 
   chx_axi_mgr #(
@@ -461,17 +515,23 @@ module tb_snpaxi;
       .rst_n           (rst_n_shadow),
       .sweep_done      (sweep_done_shadow),
       .d_look_line     (d_look_line_shadow),
+      .d_look_set      ('0),
       .owt_hit         (),
       .owt_wid         (),
+      .rdq_hit         (),
+      .rdq_idx         (),
+      .rdq_ways        (),
+      .reb_set         ('0),
+      .rdq_reb_busy    (),
       .d_ar_valid      (d_ar_valid_shadow),
       .d_ar_trk        (d_ar_trk_shadow),
-      .d_ar_line       (d_ar_line_shadow),
+      .d_ar_rec        (rec_of(d_ar_trk_shadow, d_ar_line_shadow)),
       .iss_rd_rsv      (iss_rd_rsv_shadow),
       .rd_room         (rd_room_shadow),
       .rd_age_hold     (rd_age_hold_shadow),
       .trk_rd_valid    (trk_rd_valid_shadow),
       .trk_rd_trk      (trk_rd_trk_shadow),
-      .trk_rd_line     (trk_rd_line_shadow),
+      .trk_rd_rec      (rec_of(trk_rd_trk_shadow, trk_rd_line_shadow)),
       .trk_rd_ready    (),
       .trk_wr_valid    (trk_wr_valid_shadow),
       .trk_wr_trk      (trk_wr_trk_shadow),
@@ -484,8 +544,35 @@ module tb_snpaxi;
       .ev_wrq_trk      (),
       .ev_b_valid      (),
       .ev_b_wid        (),
+      .rd_move_valid   (),
+      .rd_move_trk     (),
+      .rd_move_idx     (),
+      .ev_move_valid   (),
+      .ev_move_trk     (),
+      .ev_move_rdq     (),
+      .ev_move_agent   (),
+      .ev_move_txnid   (),
+      .ev_move_ack     (),
+      .info_rdq        (info_rdq_shadow),
+      .info_agent      (info_agent_shadow),
+      .info_txnid      (info_txnid_shadow),
+      .info_state      (info_state_shadow),
+      .ev_cdat_valid   (ev_cdat_valid_shadow),
+      .ev_cdat_rdq     (ev_cdat_rdq_shadow),
+      .rdq_rsp_valid   (2'b00),
+      .rdq_rsp_hid     ('0),
+      .rdq_rsp_op      ('0),
+      .rdq_rsp_agent   ('0),
+      .rdq_rsp_taken   (),
+      .rdq_rsp_misfit  (),
+      .rdq_end_valid   (),
+      .rdq_end_idx     (),
+      .rdq_rel_valid   (),
+      .rdq_rel_idx     (),
+      .rdq_count       (),
+      .rid_count       (),
       .rdf_valid       (rdf_valid_shadow),
-      .rdf_trk         (rdf_trk_shadow),
+      .rdf_rdq         (rdf_rdq_shadow),
       .rdf_beat        (rdf_beat_shadow),
       .rdf_data        (rdf_data_shadow),
       .rdf_err         (rdf_err_shadow),
@@ -658,6 +745,9 @@ module tb_snpaxi;
   } addr_t;
 
   read_t     reads[int];
+  int        rdq_model[int];
+  int        moved_to[int];
+  bit        rdq_sent[int];
   bit        read_error_of[line_t];
   int        free_read_trk[$];
   addr_t     ar_buffer[$];
@@ -852,10 +942,10 @@ module tb_snpaxi;
       bit in_range;
       sent = s_rsp_sent_valid.exists(cycle - 2) && s_rsp_sent_valid[cycle-2][lane];
       flit = sent ? s_rsp_sent[cycle-2][lane] : '0;
-      in_range = flit[`CHX_RSP_TXNID] < NumTrk;
+      in_range = flit[`CHX_RSP_TXNID] < NumTrk + RdqDepth;
       check(ev_rsp_valid[lane] == (sent && in_range), $sformatf("ev_rsp lane %0d valid", lane));
       if (ev_rsp_valid[lane] && sent) begin
-        check(ev_rsp_trk[lane*TrkW+:TrkW] == flit[`CHX_RSP_TXNID] &&
+        check(ev_rsp_hid[lane*8+:8] == flit[`CHX_RSP_TXNID] &&
               ev_rsp_op[lane*3+:3] == flit[`CHX_RSP_OPCODE] &&
               ev_rsp_state[lane*3+:3] == flit[`CHX_RSP_STATE] &&
               ev_rsp_err[lane*2+:2] == (flit[`CHX_RSP_ERR] == `CHX_ERR_OK ? `CHX_ERR_OK :
@@ -868,8 +958,26 @@ module tb_snpaxi;
     end
 
     // CompData sent
+    // moves and queue entries, modelled here as lowest free first
+    check(int'(rdq_count) == rdq_model.size(), "read-queue occupancy");
+    if (rd_move_valid) begin
+      int lowest = -1;
+      for (int q = RdqDepth - 1; q >= 0; q--) if (!rdq_model.exists(q)) lowest = q;
+      check(int'(rd_move_idx) == lowest, $sformatf("move of %0d takes the lowest free entry %0d",
+                                                   rd_move_trk, lowest));
+      rdq_model[int'(rd_move_idx)] = int'(rd_move_trk);
+      moved_to[int'(rd_move_trk)] = int'(rd_move_idx);
+    end
+    if (rdq_end_valid) begin
+      int q = int'(rdq_end_idx);
+      check(rdq_model.exists(q) && rdq_sent.exists(q), $sformatf("entry %0d ends after its CompData", q));
+      rdq_model.delete(q);
+      rdq_sent.delete(q);
+    end
+
     if (ev_cdat_valid) begin
-      int trk = int'(ev_cdat_trk);
+      int trk = rdq_model.exists(int'(ev_cdat_rdq)) ? rdq_model[int'(ev_cdat_rdq)] : -1;
+      rdq_sent[int'(ev_cdat_rdq)] = 1;
       check(reads.exists(trk), $sformatf("ev_cdat for live read %0d", trk));
       if (reads.exists(trk)) reads[trk].cdat_seen++;
     end
@@ -1033,8 +1141,14 @@ module tb_snpaxi;
     // CompData at the requester
     if (port.m_dat_valid) begin
       logic [`CHX_DAT_W-1:0] flit = port.m_dat_flit;
-      int trk = int'(flit[`CHX_DAT_DBID]);
+      // The port sees CompData a few cycles late, when its entry may already be reused, so the
+      // read is found by its TxnID, which is a one-to-one function of the tracker here.
+      int trk = -1;
       int beat = int'(flit[`CHX_DAT_BEAT]);
+      for (int t = 0; t < NumTrk; t++) if (txnid_of(t) == flit[`CHX_DAT_TXNID]) trk = t;
+      check(trk >= 0 && moved_to.exists(trk) &&
+            int'(flit[`CHX_DAT_DBID]) == NumTrk + moved_to[trk],
+            $sformatf("CompData of read %0d names its read-queue entry", trk));
       check(dat_agent_out > 0, "m_dat flit has a credit");
       dat_agent_out--;
       dat_agent_owed++;
@@ -1596,6 +1710,9 @@ module tb_snpaxi;
     for (int stage = 0; stage < 3; stage++) delay_line[stage] = '{default: '0};
     port = '{default: '0};
     reads.delete();
+    rdq_model.delete();
+    rdq_sent.delete();
+    moved_to.delete();
     read_error_of.delete();
     expected_read_err = {};
     expected_write_err = {};
