@@ -109,7 +109,7 @@ module chx_sf_pipe_sva #(
   a_action_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       d_valid |-> d_action inside {`CHX_ACT_RUN, `CHX_ACT_CHAIN, `CHX_ACT_WAIT_WR,
-                                   `CHX_ACT_REPLAY, `CHX_ACT_ERROR});
+                                   `CHX_ACT_WAIT_RD, `CHX_ACT_REPLAY, `CHX_ACT_ERROR});
 
   a_lookup_with_decision :
   assert property (@(posedge clk) disable iff (!rst_n) d_look_valid == d_valid);

@@ -230,7 +230,8 @@ module chx_tracker_sva #(
     a_read_wait_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
           rdq_end_valid && rdq_idx_reg[q*RDQ_W+:RDQ_W] == rdq_end_idx |=>
-          !read_wait_reg[q] && !moved_reg[q]);
+          !((read_wait_reg[q] || moved_reg[q]) &&
+            rdq_idx_reg[q*RDQ_W+:RDQ_W] == $past(rdq_end_idx)));
   end
 
   // events

@@ -72,6 +72,7 @@ module chx_axi_mgr #(
     output wire                    rd_move_valid,
     output wire [       TRK_W-1:0] rd_move_trk,
     output wire [       RDQ_W-1:0] rd_move_idx,
+    input  wire                    rd_move_ack,
     output reg                     ev_move_valid,
     output reg  [       TRK_W-1:0] ev_move_trk,
     output reg  [       RDQ_W-1:0] ev_move_rdq,
@@ -217,7 +218,14 @@ module chx_axi_mgr #(
   wire ar_send = send_first | send_late;
   wire late_take = trk_rd_valid & ~late_valid_reg;
   wire [TRK_W-1:0] send_trk = send_first ? d_ar_trk : late_trk_reg;
-  wire [`CHX_MV_W-1:0] send_rec = send_first ? d_ar_rec : late_rec_reg;
+  reg [`CHX_MV_W-1:0] send_rec;
+
+  // A first read's CompAck is due as planned. For a late read the tracker tells whether the
+  // CompAck is still due, because it may have come in while the read waited here.
+  always @* begin
+    send_rec = send_first ? d_ar_rec : late_rec_reg;
+    if (!send_first) send_rec[`CHX_MV_ACK] = rd_move_ack;
+  end
   wire [LINE_W-1:0] send_line = send_rec[`CHX_MV_LINE];
   wire [RDQ_W-1:0] send_rdq;
 

@@ -256,6 +256,7 @@ module chx_slice_core #(
     wire                       rd_move_valid;
     wire [TRK_W-1:0]           rd_move_trk;
     wire [RDQ_W-1:0]           rd_move_idx;
+    wire                       rd_move_ack;
     wire                       rdq_end_valid;
     wire [RDQ_W-1:0]           rdq_end_idx;
     wire [2*`CHX_AGENT_W-1:0]  rsp_agent;
@@ -504,6 +505,7 @@ module chx_slice_core #(
         .rd_move_valid (rd_move_valid),
         .rd_move_trk   (rd_move_trk),
         .rd_move_idx   (rd_move_idx),
+        .rd_move_ack   (rd_move_ack),
         .rdq_end_valid (rdq_end_valid),
         .rdq_end_idx   (rdq_end_idx),
         .ev_rsp_valid  (ev_rsp_valid),
@@ -646,6 +648,7 @@ module chx_slice_core #(
         .rd_move_valid   (rd_move_valid),
         .rd_move_trk     (rd_move_trk),
         .rd_move_idx     (rd_move_idx),
+        .rd_move_ack     (rd_move_ack),
         .ev_move_valid   (ev_move_valid),
         .ev_move_trk     (ev_move_trk),
         .ev_move_rdq     (ev_move_rdq),

@@ -105,6 +105,7 @@ module chx_tracker #(
     input wire             rd_move_valid,
     input wire [TRK_W-1:0] rd_move_trk,
     input wire [RDQ_W-1:0] rd_move_idx,
+    output wire            rd_move_ack,
     input wire             rdq_end_valid,
     input wire [RDQ_W-1:0] rdq_end_idx,
 
@@ -255,6 +256,7 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] dat_state_bad;
     wire [NUM_TRK-1:0] dat_keep;
     wire [NUM_TRK-1:0] entry_in_set;
+    wire [NUM_TRK-1:0] ack_left;
     wire [PRES_W-1:0] rebuild_pend = pend_reg[REBUILD*PRES_W+:PRES_W];
 
     // action port requests and payloads
@@ -396,6 +398,10 @@ module chx_tracker #(
     assign act_park = d_valid && d_action == `CHX_ACT_REPLAY && d_park;
     assign b_now = ev_b_valid && d_wid == ev_b_wid;
     assign rdq_end_now = rdq_end_valid && d_rdq == rdq_end_idx;
+
+    // A late read may meet its CompAck before it moves, so the queue learns at the move whether
+    // one is still due.
+    assign rd_move_ack = |(ack_left & (ONE_TRK << rd_move_trk));
 
     // Home IDs above the trackers name read-queue entries, which take their own responses.
     wire [`CHX_TXNID_W-1:0] hid0 = ev_rsp_hid[0+:`CHX_TXNID_W];
@@ -771,8 +777,9 @@ module chx_tracker #(
                 ((write_reg[g] && !write_load[g]) || (write_fire && write_need));
             assign wrq_next[g] = !rel_here && !load_plan &&
                 ((wrq_reg[g] && !wrq_sel[g]) || write_load[g]);
+            assign ack_left[g] = ack_reg[g] && !(ack0_taken || ack1_ok || ack1_misfit);
             assign ack_next[g] = !rel_here && !move_here && (load_plan ? new_compack :
-                ack_reg[g] && !(ack0_taken || ack1_ok || ack1_misfit));
+                ack_left[g]);
             assign fault_next[g] = !rel_here && !load_plan && (fault_reg[g] || fault_now);
 
             // lookups

@@ -44,6 +44,9 @@ module tb_tracker #(
   localparam EV_CDAT = 2;
   localparam EV_WRQ = 3;
   localparam EV_B = 4;
+  localparam EV_RDQ_END = 5;
+  localparam RDQ_DEPTH = `CHX_RDQ_DEPTH;
+  localparam RDQ_W = `CHX_RDQ_W;
 
   // stage D outcome that the testbench adds to the tracker actions
   localparam A_PARK = 8;
@@ -150,7 +153,8 @@ module tb_tracker #(
   logic                       trk_rsp_ready;
   logic                       trk_rd_valid;
   logic [          TRK_W-1:0] trk_rd_trk;
-  logic [    `CHX_LINE_W-1:0] trk_rd_line;
+  logic [      `CHX_MV_W-1:0] trk_rd_rec;
+  wire  [    `CHX_LINE_W-1:0] trk_rd_line = trk_rd_rec[`CHX_MV_LINE];
   logic                       trk_rd_ready;
   logic                       trk_wr_valid;
   logic [          TRK_W-1:0] trk_wr_trk;
@@ -160,17 +164,22 @@ module tb_tracker #(
   logic                       slot_wr_snoop;
   logic                       slot_clr_valid;
   logic [          TRK_W-1:0] slot_clr_trk;
-  logic [          TRK_W-1:0] info_trk;
-  logic [   `CHX_AGENT_W-1:0] info_agent;
-  logic [   `CHX_TXNID_W-1:0] info_txnid;
-  logic [      `CHX_ST_W-1:0] info_state;
+  logic                       rd_move_valid;
+  logic [          TRK_W-1:0] rd_move_trk;
+  logic [          RDQ_W-1:0] rd_move_idx;
+  logic                       rd_move_ack;
+  logic                       rdq_end_valid;
+  logic [          RDQ_W-1:0] rdq_end_idx;
+  logic [          RDQ_W-1:0] d_rdq;
+  logic [       NUM_WAYS-1:0] rdq_ways;
+  logic                       rdq_reb_busy;
+  logic [          SET_W-1:0] rebuild_set;
+  logic [ 2*`CHX_AGENT_W-1:0] rsp_agent;
   logic [                1:0] ev_rsp_valid;
-  logic [        2*TRK_W-1:0] ev_rsp_trk;
+  logic [ 2*`CHX_TXNID_W-1:0] ev_rsp_hid;
   logic [2*`CHX_RSP_OP_W-1:0] ev_rsp_op;
   logic [    2*`CHX_ST_W-1:0] ev_rsp_state;
   logic [   2*`CHX_ERR_W-1:0] ev_rsp_err;
-  logic                       ev_cdat_valid;
-  logic [          TRK_W-1:0] ev_cdat_trk;
   logic                       ev_wrq_valid;
   logic [          TRK_W-1:0] ev_wrq_trk;
   logic                       ev_b_valid;
@@ -214,6 +223,7 @@ module tb_tracker #(
       .d_look_trk        (d_look_trk),
       .d_look_line       (d_look_line),
       .d_look_set        (d_look_set),
+      .rdq_ways          (rdq_ways),
       .cam_chain         (cam_chain),
       .cam_tail          (cam_tail),
       .busy_ways         (busy_ways),
@@ -225,6 +235,7 @@ module tb_tracker #(
       .d_action          (d_action),
       .d_tail            (d_tail),
       .d_wid             (d_wid),
+      .d_rdq             (d_rdq),
       .d_set             (d_set),
       .d_way             (d_way),
       .d_way_valid       (d_way_valid),
@@ -241,6 +252,8 @@ module tb_tracker #(
       .reb_idle          (reb_idle),
       .reb_ready         (reb_ready),
       .reb_end           (reb_end),
+      .rebuild_set       (rebuild_set),
+      .rdq_reb_busy      (rdq_reb_busy),
       .trk_snp_valid     (trk_snp_valid),
       .trk_snp_flit      (trk_snp_flit),
       .trk_snp_ready     (trk_snp_ready),
@@ -249,7 +262,7 @@ module tb_tracker #(
       .trk_rsp_ready     (trk_rsp_ready),
       .trk_rd_valid      (trk_rd_valid),
       .trk_rd_trk        (trk_rd_trk),
-      .trk_rd_line       (trk_rd_line),
+      .trk_rd_rec        (trk_rd_rec),
       .trk_rd_ready      (trk_rd_ready),
       .trk_wr_valid      (trk_wr_valid),
       .trk_wr_trk        (trk_wr_trk),
@@ -259,21 +272,24 @@ module tb_tracker #(
       .slot_wr_snoop     (slot_wr_snoop),
       .slot_clr_valid    (slot_clr_valid),
       .slot_clr_trk      (slot_clr_trk),
-      .info_trk          (info_trk),
-      .info_agent        (info_agent),
-      .info_txnid        (info_txnid),
-      .info_state        (info_state),
+      .rd_move_valid     (rd_move_valid),
+      .rd_move_trk       (rd_move_trk),
+      .rd_move_idx       (rd_move_idx),
+      .rd_move_ack       (rd_move_ack),
+      .rdq_end_valid     (rdq_end_valid),
+      .rdq_end_idx       (rdq_end_idx),
       .ev_rsp_valid      (ev_rsp_valid),
-      .ev_rsp_trk        (ev_rsp_trk),
+      .ev_rsp_hid        (ev_rsp_hid),
       .ev_rsp_op         (ev_rsp_op),
       .ev_rsp_state      (ev_rsp_state),
       .ev_rsp_err        (ev_rsp_err),
-      .ev_cdat_valid     (ev_cdat_valid),
-      .ev_cdat_trk       (ev_cdat_trk),
       .ev_wrq_valid      (ev_wrq_valid),
       .ev_wrq_trk        (ev_wrq_trk),
       .ev_b_valid        (ev_b_valid),
       .ev_b_wid          (ev_b_wid),
+      .rsp_agent         (rsp_agent),
+      .rdq_rsp_taken     (2'b00),
+      .rdq_rsp_misfit    (2'b00),
       .s_rsp_valid       (s_rsp_valid),
       .s_rsp_flit        (s_rsp_flit),
       .s_dat_valid       (s_dat_valid),
@@ -298,6 +314,17 @@ module tb_tracker #(
   int           entry_kind          [        NUM_TRK];
   event_t       events              [              $];
   int           owt_wid             [     trk_line_t];
+  trk_line_t    rdq_line            [int];
+  int           rdq_hold_max = 40;
+  int           cov_wait_rd = 0;
+  bit           expect_move_ack;
+  int           cov_handover = 0;
+
+  // the queued read that holds a line, or -1
+  function automatic int rdq_holds(trk_line_t l);
+    foreach (rdq_line[q]) if (rdq_line[q] == l) return q;
+    return -1;
+  endfunction
   bit           wid_busy            [`CHX_AXI_WR_IDS];
   perr_t        expect_perr;
   flit_t        rsp_stash           [              2];
@@ -818,8 +845,10 @@ module tb_tracker #(
     d_look_trk = TRK_W'(p.trk);
     d_look_line = l;
     d_look_set = SET_W'(set_of(l));
+    rdq_ways = chance(20) ? NUM_WAYS'($urandom) & NUM_WAYS'($urandom) : '0;
     #1;
     model.lookup(p.trk, l, set_of(l), want_chain, want_tail, want_busy);
+    want_busy |= rdq_ways;
     if (cam_chain !== want_chain || (want_chain && cam_tail !== TRK_W'(want_tail)))
       error($sformatf(
             "entry %0d line %h: cam_chain %b tail %0d, model %b tail %0d",
@@ -861,6 +890,14 @@ module tb_tracker #(
       waiter_way(l, p.hit_way, way_ok, way);
       foreach (events[k])
       if (events[k].kind == EV_B && events[k].at == now && events[k].wid == wid)
+        cov_wake_same_cycle++;
+    end else if (rdq_holds(l) >= 0) begin
+      action = `CHX_ACT_WAIT_RD;
+      wid = rdq_holds(l);
+      cov_wait_rd++;
+      waiter_way(l, p.hit_way, way_ok, way);
+      foreach (events[k])
+      if (events[k].kind == EV_RDQ_END && events[k].at == now && events[k].wid == wid)
         cov_wake_same_cycle++;
     end else if (chance(replay_pct)) begin
       action = `CHX_ACT_REPLAY;
@@ -908,6 +945,7 @@ module tb_tracker #(
     d_park = action == A_PARK;
     d_tail = TRK_W'(want_tail);
     d_wid = `CHX_AWID_W'(wid);
+    d_rdq = RDQ_W'(wid);
     d_set = SET_W'(set_of(l));
     d_way = WAY_W'(way);
     d_way_valid = way_ok;
@@ -1014,7 +1052,7 @@ module tb_tracker #(
   // events into the tracker
   task automatic event_stage();
     bit lane_used[2];
-    bit dat_used, cdat_used, wrq_used, b_used;
+    bit dat_used, cdat_used, wrq_used, b_used, rdq_end_used;
     int per_entry[int];
     event_t keep[$];
     bit err_now;
@@ -1025,7 +1063,9 @@ module tb_tracker #(
     dat_in = dat_stash;
     dat_stash = '{default: 0};
     ev_rsp_valid = '0;
-    ev_cdat_valid = 1'b0;
+    rd_move_valid = 1'b0;
+    rdq_end_valid = 1'b0;
+    rdq_end_used = 0;
     ev_wrq_valid = 1'b0;
     ev_b_valid = 1'b0;
     s_rsp_valid = '0;
@@ -1045,12 +1085,13 @@ module tb_tracker #(
     for (int lane = 0; lane < 2; lane++) begin
       if (rsp_in[lane].valid && !rsp_in[lane].miss) begin
         ev_rsp_valid[lane] = 1'b1;
-        ev_rsp_trk[lane*TRK_W+:TRK_W] = TRK_W'(rsp_in[lane].trk);
+        ev_rsp_hid[lane*`CHX_TXNID_W+:`CHX_TXNID_W] = `CHX_TXNID_W'(rsp_in[lane].trk);
         ev_rsp_op[lane*`CHX_RSP_OP_W+:`CHX_RSP_OP_W] = `CHX_RSP_OP_W'(rsp_in[lane].op);
         ev_rsp_state[lane*`CHX_ST_W+:`CHX_ST_W] = `CHX_ST_W'(rsp_in[lane].state);
         ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W] = `CHX_ERR_W'(rsp_in[lane].err);
-        per_entry[rsp_in[lane].trk] = per_entry.exists(rsp_in[lane].trk) ?
-            per_entry[rsp_in[lane].trk] + 1 : 1;
+        if (rsp_in[lane].trk < NUM_TRK)
+          per_entry[rsp_in[lane].trk] = per_entry.exists(rsp_in[lane].trk) ?
+              per_entry[rsp_in[lane].trk] + 1 : 1;
       end
     end
     if (dat_in.valid && !dat_in.miss)
@@ -1104,11 +1145,26 @@ module tb_tracker #(
           end
           if (!second) continue;
         end
+        // The read moves to the queue, which ends it some cycles later.
         EV_CDAT:
         if (!cdat_used) begin
-          cdat_used = 1;
-          ev_cdat_valid = 1'b1;
-          ev_cdat_trk = TRK_W'(ev.trk);
+          int q = -1;
+          for (int k = RDQ_DEPTH - 1; k >= 0; k--) if (!rdq_line.exists(k)) q = k;
+          if (q >= 0) begin
+            cdat_used = 1;
+            rd_move_valid = 1'b1;
+            rd_move_trk = TRK_W'(ev.trk);
+            rd_move_idx = RDQ_W'(q);
+            rdq_line[q] = model.e[ev.trk].line();
+            schedule(now + rand_range(1, rdq_hold_max), EV_RDQ_END, 0, 0, 0, q);
+            sent = 1;
+          end
+        end
+        EV_RDQ_END:
+        if (!rdq_end_used) begin
+          rdq_end_used = 1;
+          rdq_end_valid = 1'b1;
+          rdq_end_idx = RDQ_W'(ev.wid);
           sent = 1;
         end
         EV_WRQ: begin
@@ -1188,7 +1244,7 @@ module tb_tracker #(
       int taken;
       bit bad_state;
       int reason;
-      int t = int'(ev_rsp_trk[lane*TRK_W+:TRK_W]);
+      int t = int'(ev_rsp_hid[lane*`CHX_TXNID_W+:`CHX_TXNID_W]);
       if (rsp_in[lane].valid && rsp_in[lane].miss) begin
         expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1, 1, `CHX_PERR_UNMATCHED,
                       rsp_in[lane].agent, rsp_in[lane].op);
@@ -1196,6 +1252,13 @@ module tb_tracker #(
         continue;
       end
       if (!ev_rsp_valid[lane]) continue;
+      // A read-queue ID reaches the tracker's check, and no queue takes it here.
+      if (t >= NUM_TRK) begin
+        expect_report(lane == 0 ? `CHX_PCHAN_RSP0 : `CHX_PCHAN_RSP1, 1, `CHX_PERR_UNMATCHED,
+                      rsp_in[lane].agent, rsp_in[lane].op);
+        err_now = 1;
+        continue;
+      end
       trace(t, $sformatf("rsp op %0d err %0d agent %0d state %0d", rsp_in[lane].op,
                          rsp_in[lane].err, rsp_in[lane].agent, rsp_in[lane].state));
       taken = model.rsp_event(t, rsp_in[lane].op, rsp_in[lane].err, rsp_in[lane].agent,
@@ -1235,7 +1298,11 @@ module tb_tracker #(
       expect_report(`CHX_PCHAN_DAT, reason >= 0, reason, dat_in.agent, dat_in.op);
       err_now |= reason == `CHX_PERR_UNMATCHED;
     end
-    if (ev_cdat_valid) model.cdat_event(int'(ev_cdat_trk));
+    if (rd_move_valid) begin
+      int mt = int'(rd_move_trk);
+      expect_move_ack = model.e[mt].ack;
+      model.move_event(mt, int'(rd_move_idx));
+    end
     if (ev_wrq_valid) model.wrq_event(int'(ev_wrq_trk));
     if (err_now) cov_proto_err++;
 
@@ -1246,7 +1313,7 @@ module tb_tracker #(
       if (!s_rsp_valid[lane]) continue;
       rsp_stash[lane].valid = 1;
       rsp_stash[lane].trk = int'(f[`CHX_RSP_TXNID]);
-      rsp_stash[lane].miss = rsp_stash[lane].trk >= NUM_TRK;
+      rsp_stash[lane].miss = rsp_stash[lane].trk >= NUM_TRK + RDQ_DEPTH;
       rsp_stash[lane].op = int'(f[`CHX_RSP_OPCODE]);
       rsp_stash[lane].err = int'(f[`CHX_RSP_ERR]);
       rsp_stash[lane].agent = int'(f[`CHX_RSP_AGENT]);
@@ -1269,6 +1336,9 @@ module tb_tracker #(
 
   // the tracker's verdict on the beat it judges, after this cycle's responses
   task automatic slot_check();
+    if (rd_move_valid && rd_move_ack !== expect_move_ack)
+      error($sformatf("move of entry %0d: CompAck due %b, model %b", rd_move_trk, rd_move_ack,
+                      expect_move_ack));
     if (slot_wr_valid !== expect_wr_valid ||
         (expect_wr_valid && slot_wr_snoop !== expect_wr_snoop))
       error($sformatf("slot write %b snoop %b, model %b snoop %b", slot_wr_valid, slot_wr_snoop,
@@ -1297,7 +1367,8 @@ module tb_tracker #(
     if (rel_valid) begin
       int r = int'(rel_trk);
       if (chain_tail_last == r) cov_link_end++;
-      if (model.e[r].in_pipe || model.e[r].replay || model.e[r].chain_wait || model.e[r].write_wait)
+      if (model.e[r].in_pipe || model.e[r].replay || model.e[r].chain_wait ||
+          model.e[r].write_wait || model.e[r].read_wait)
         error($sformatf("release of entry %0d that is not executing", r));
       trace(r, "released");
       if (model.e[r].fault) cov_faulted++;
@@ -1341,13 +1412,14 @@ module tb_tracker #(
     end
   endtask
 
-  task automatic info_check();
-    int t = int'(info_trk);
-    if (model.e[t].used && model.e[t].run && !model.e[t].evict && !model.e[t].rebuild) begin
-      if (info_agent !== model.e[t].req[`CHX_REQ_SRCID] ||
-          info_txnid !== model.e[t].req[`CHX_REQ_TXNID] ||
-          info_state !== model.e[t].plan[`CHX_PLAN_STATE])
-        error($sformatf("info port of entry %0d", t));
+  // the fields a late read carries into the read queue
+  task automatic read_record_check();
+    int t = int'(trk_rd_trk);
+    if (trk_rd_valid && model.e[t].used) begin
+      if (trk_rd_rec[`CHX_MV_AGENT] !== model.e[t].req[`CHX_REQ_SRCID] ||
+          trk_rd_rec[`CHX_MV_TXNID] !== model.e[t].req[`CHX_REQ_TXNID] ||
+          trk_rd_rec[`CHX_MV_STATE] !== model.e[t].plan[`CHX_PLAN_STATE])
+        error($sformatf("read record of entry %0d", t));
     end
   endtask
 
@@ -1387,6 +1459,14 @@ module tb_tracker #(
 
   // B ends the outstanding write at the end of its cycle
   task automatic b_stage();
+    if (rdq_end_valid) begin
+      rdq_line.delete(int'(rdq_end_idx));
+      model.rdq_end(int'(rdq_end_idx));
+    end
+    rdq_reb_busy = 1'b0;
+    if (model.rebuild_active())
+      foreach (rdq_line[q]) if (set_of(rdq_line[q]) == model.rebuild_set()) rdq_reb_busy = 1'b1;
+    model.rdq_in_set = rdq_reb_busy;
     if (ev_b_valid) begin
       int w = int'(ev_b_wid);
       trk_line_t found[$];
@@ -1475,9 +1555,8 @@ module tb_tracker #(
     trk_rsp_ready = chance(ready_pct[PORT_RSP]);
     trk_rd_ready = chance(ready_pct[PORT_RD]);
     trk_wr_ready = chance(ready_pct[PORT_WR]);
-    info_trk = TRK_W'(rand_range(0, NUM_TRK - 1));
     #1;
-    info_check();
+    read_record_check();
     issue_stage(force_kind, force_line);
     decision_stage();
     event_stage();
@@ -1574,7 +1653,8 @@ module tb_tracker #(
     reb_start_line = '0;
     reb_clear = 1'b0;
     ev_rsp_valid = '0;
-    ev_cdat_valid = 1'b0;
+    rd_move_valid = 1'b0;
+    rdq_end_valid = 1'b0;
     ev_wrq_valid = 1'b0;
     ev_b_valid = 1'b0;
     trk_snp_ready = 1'b0;
@@ -1588,6 +1668,7 @@ module tb_tracker #(
     pipe.delete();
     events.delete();
     owt_wid.delete();
+    rdq_line.delete();
     foreach (wid_busy[w]) wid_busy[w] = 0;
     expect_perr = '{default: 0};
     rsp_stash = '{default: '{default: 0}};
@@ -2292,6 +2373,12 @@ module tb_tracker #(
              cov_unmatched_live, cov_bad_state, cov_bcast_s);
     $display("coverage: parked passes %0d (%0d in the release cycle), parked heads with a successor %0d, rebuild snoops %0d",
              cov_park, cov_park_at_end, cov_park_successor, cov_rebuild);
+    $display("coverage: read-queue waits %0d, chains handed to a queued read %0d",
+             cov_wait_rd, model.handovers);
+    if (cov_wait_rd == 0 || model.handovers == 0) begin
+      $display("ERROR: no pass waited on a queued read, or no chain was handed to one");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tracker unit test failed");
     $finish;

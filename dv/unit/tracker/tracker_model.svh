@@ -66,6 +66,9 @@ class trk_entry;
   bit        write_sent;
   bit        wrq;
   bit        ack;
+  bit        moved;
+  bit        read_wait;
+  int        rdq_idx;
   bit        fault;
   bit        clear;
 
@@ -111,6 +114,9 @@ class trk_entry;
     write_sent = 0;
     wrq = 0;
     ack = 0;
+    moved = 0;
+    read_wait = 0;
+    rdq_idx = 0;
     fault = 0;
     park = 0;
     rebuild = 0;
@@ -122,6 +128,8 @@ endclass
 
 class tracker_model;
   int       n;
+  bit       rdq_in_set;
+  int       handovers;
   trk_entry e          [];
   string    errors     [$ ];
   int       fair_limit;
@@ -241,6 +249,7 @@ class tracker_model;
   // No entry other than copy-backs, parked requests and the rebuild itself holds the set. A
   // request accepted after the start may still be on its way to stage D, where it will park.
   function bit rebuild_quiet();
+    if (rdq_in_set) return 0;
     for (int i = 0; i < n - 1; i++) begin
       trk_line_t l = e[i].line();
       if (e[i].used && !e[i].park && e[i].cls != `CHX_CLASS_COPYBACK &&
@@ -459,6 +468,11 @@ class tracker_model;
         e[i].write_wait = 1;
         e[i].wid = wid;
       end
+      `CHX_ACT_WAIT_RD: begin
+        enter_line(i);
+        e[i].read_wait = 1;
+        e[i].rdq_idx = wid;
+      end
       `CHX_ACT_REPLAY: e[i].replay = 1;
       `CHX_ACT_ERROR: begin
         fault_plan[`CHX_PLAN_RSP_NOW] = 1'b1;
@@ -502,7 +516,14 @@ class tracker_model;
     if (e[i].has_next) begin
       int s = e[i].next;
       e[s].chain_wait = 0;
-      e[s].replay = 1;
+      // A head whose read is still queued hands the queue entry to its successor.
+      if (e[i].moved) begin
+        e[s].read_wait = 1;
+        e[s].rdq_idx = e[i].rdq_idx;
+        handovers++;
+      end else begin
+        e[s].replay = 1;
+      end
       if (e[i].way_valid) begin
         e[s].way_valid = 1;
         e[s].set = e[i].set;
@@ -644,9 +665,23 @@ class tracker_model;
     return reason;
   endfunction
 
-  function void cdat_event(int i);
-    if (!e[i].cdat) fail($sformatf("CompData sent event for entry %0d that expects none", i));
+  // The read moves to the queue, which takes its CompData and its CompAck.
+  function void move_event(int i, int q);
+    if (!e[i].cdat) fail($sformatf("move of entry %0d that has no read", i));
     e[i].cdat = 0;
+    e[i].ack = 0;
+    e[i].moved = 1;
+    e[i].rdq_idx = q;
+  endfunction
+
+  function void rdq_end(int q);
+    foreach (e[i]) begin
+      if (e[i].read_wait && e[i].rdq_idx == q) begin
+        e[i].read_wait = 0;
+        e[i].replay = 1;
+      end
+      if (e[i].moved && e[i].rdq_idx == q) e[i].moved = 0;
+    end
   endfunction
 
   function void wrq_event(int i);
