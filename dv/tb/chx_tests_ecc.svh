@@ -971,3 +971,149 @@
     expect_eq("counter of cluster 3's written-back line", counter_of(t.data), value_a);
     expect_eq("memory reads of the written-back line after the rebuild", reads_of(a) - reads_before, 1);
   endtask
+
+  // Design review row 49. Four sets of slice 0 are quarantined one after the other under
+  // saturating traffic, and each rebuild must end with its scrub pass even though new requests
+  // want every issue slot.
+  task t_rebuild_end_saturated();
+    int slice = 0;
+    int sets[4] = '{301, 302, 303, 304};
+    int aged = 0;
+    longint unsigned since, start, window_start;
+    cfg.cache_lines = 64;
+    cfg.snp_delay_min = 0;
+    cfg.snp_delay_max = 2;
+    cfg.ack_delay_min = 0;
+    cfg.ack_delay_max = 1;
+    cfg.rd_lat = 24;
+    cfg.wr_lat = 24;
+    cfg.wd_limit = 6000;
+    reset_dut();
+    foreach (sets[i]) begin
+      wait_txn(env.cl[i].store(mk(slice, sets[i], 1)));
+      wait_txn(env.cl[i + 4].load(mk(slice, sets[i], 2)));
+    end
+
+    env.mon.log_issues = 1;
+    gen.ref_mix = 1;
+    gen.max_out = 16;
+    gen.per_cycle = 4;
+    gen.stop = 0;
+    cycles(1500);
+    window_start = chx_log::cycle;
+    since = chx_log::cycle;
+    foreach (sets[i]) begin
+      int releases = env.mon.rel_cycles[slice].exists(`CHX_NUM_TRK - 1) ?
+                     env.mon.rel_cycles[slice][`CHX_NUM_TRK - 1].size() : 0;
+      ecc_arm_array(slice, sets[i], (seed + i) % 16, 1, 1);
+      note_quarantine(slice, sets[i]);
+      void'(env.io[i].read_once(mk(slice, sets[i], 9)));
+      start = chx_log::cycle;
+      while (!env.hung && chx_log::cycle < start + 6000 &&
+             (!env.mon.rel_cycles[slice].exists(`CHX_NUM_TRK - 1) ||
+              env.mon.rel_cycles[slice][`CHX_NUM_TRK - 1].size() == releases))
+        cycles(1);
+      if (chx_log::cycle >= start + 6000)
+        chx_log::error($sformatf("set %0d: no rebuild release within 6000 cycles of saturating traffic", sets[i]));
+      cycles(200);
+    end
+    chx_log::info($sformatf("issue slots used while the sets were rebuilt: %0.3f",
+                            issue_share(slice, window_start, chx_log::cycle)));
+    gen.stop = 1;
+    settle_rebuilds();
+    foreach (sets[i]) aged += rebuild_end_order(slice, sets[i], since);
+    if (aged == 0)
+      chx_log::error("no rebuild end pass had to wait 32 cycles, so the traffic did not saturate stage I");
+    expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 4);
+    expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
+    env.mon.log_issues = 0;
+    foreach (sets[i]) expect_rebuilt(slice, sets[i], 40, 7);
+  endtask
+
+  function real issue_share(int slice, longint unsigned from, longint unsigned to);
+    int n = 0;
+    for (longint unsigned c = from; c < to; c++) if (env.mon.issue_log[slice].exists(c)) n++;
+    return to > from ? real'(n) / real'(to - from) : 0.0;
+  endfunction
+
+  // One letter per cycle: N a new request, R a replay, . no acceptance
+  function string slot_map(int slice, longint unsigned from, longint unsigned to);
+    string m = "";
+    for (longint unsigned c = from; c < to; c++)
+      m = {m, !env.mon.issue_log[slice].exists(c) ? "." : env.mon.issue_log[slice][c].replay ? "R" : "N"};
+    return m;
+  endfunction
+
+  function bit bank_passed(int slice, int bank, longint unsigned c);
+    return env.mon.issue_log[slice].exists(c) && int'(env.mon.issue_log[slice][c].line[`CHX_LINE_BANK]) == bank;
+  endfunction
+
+  function bit set_passed(int slice, int set, longint unsigned c);
+    return env.mon.issue_log[slice].exists(c) && int'(env.mon.issue_log[slice][c].line[`CHX_LINE_SET]) == set;
+  endfunction
+
+  // The end pass of a rebuild seen released in cycle r issued in cycle r-5. In a quiet slice it
+  // issues at most 13 cycles after the eighth answer shows in the port log, so by 45 cycles
+  // after it the step has waited 32 and may lose its slot only to a replay, or to the bank rule
+  // (a pass of its bank seven cycles before) or the set rule (a pass of its set in the cycle
+  // before). Each rule is given one cycle of slack either way. Returns 1 when the end pass was
+  // still waiting at that age.
+  function int rebuild_end_order(int slice, int set, longint unsigned since);
+    int rebuild_trk = `CHX_NUM_TRK - 1;
+    int bank = set % 4;
+    line_t set_addr = mk(slice, set, 0);
+    longint unsigned snoop_at = 0, answer_at = 0, release_at = 0, end_issue, aged_from;
+    int answers = 0, lost = 0, explained = 0;
+    foreach (env.fab.port_log[i]) begin
+      port_event_t e = env.fab.port_log[i];
+      if (e.slice != slice || e.cycle < since) continue;
+      if (e.chan == CH_SNP && snoop_at == 0) begin
+        snp_flit_t s = snp_unpack(e.bits[`CHX_SNP_W-1:0]);
+        if (s.opcode == `CHX_SNP_CLEAN_INV_SET && s.addr == set_addr) snoop_at = e.cycle;
+      end else if (e.chan == CH_RSP && snoop_at != 0 && answers < 8) begin
+        rsp_flit_t r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+        if (r.opcode == `CHX_RSP_SNP_RESP && int'(r.txnid) == rebuild_trk) begin
+          answers++;
+          if (answers == 8) answer_at = e.cycle;
+        end
+      end
+    end
+    if (answer_at == 0) begin
+      chx_log::error($sformatf("set %0d: SnpCleanInvSet in cycle %0d, %0d answers seen", set, snoop_at, answers));
+      return 0;
+    end
+    if (env.mon.rel_cycles[slice].exists(rebuild_trk))
+      foreach (env.mon.rel_cycles[slice][rebuild_trk][j])
+        if (release_at == 0 && env.mon.rel_cycles[slice][rebuild_trk][j] > answer_at)
+          release_at = env.mon.rel_cycles[slice][rebuild_trk][j];
+    if (release_at == 0) begin
+      chx_log::error($sformatf("set %0d: no release after the eighth answer in cycle %0d", set, answer_at));
+      return 0;
+    end
+    end_issue = release_at - 5;
+    aged_from = answer_at + 46;
+    if (env.mon.issue_log[slice].exists(end_issue))
+      chx_log::error($sformatf("set %0d: agent %0d's pass holds cycle %0d, the end pass's issue slot", set,
+                               env.mon.issue_log[slice][end_issue].agent, end_issue));
+    for (longint unsigned c = aged_from; c < end_issue; c++) begin
+      bit replay = env.mon.issue_log[slice].exists(c) && env.mon.issue_log[slice][c].replay;
+      bit bank_rule = bank_passed(slice, bank, c - 8) || bank_passed(slice, bank, c - 7) ||
+                      bank_passed(slice, bank, c - 6);
+      bit set_rule = set_passed(slice, set, c - 2) || set_passed(slice, set, c - 1);
+      if (replay || bank_rule || set_rule) begin
+        explained++;
+        continue;
+      end
+      lost++;
+      if (lost <= 5)
+        chx_log::error($sformatf("set %0d: aged end pass not issued in cycle %0d, which %s", set, c,
+                                 env.mon.issue_log[slice].exists(c) ?
+                                 $sformatf("agent %0d's new request took", env.mon.issue_log[slice][c].agent) :
+                                 "nothing used"));
+    end
+    chx_log::info($sformatf("set %0d: eighth answer in cycle %0d, end pass issued in %0d (%0d cycles), %0d aged cycles lost to replays or the bank and set rules",
+                            set, answer_at, end_issue, end_issue - answer_at, explained));
+    chx_log::info($sformatf("set %0d: issue slots from the eighth answer to the release in %0d: %s", set,
+                            release_at, slot_map(slice, answer_at, release_at)));
+    return end_issue >= aged_from ? 1 : 0;
+  endfunction

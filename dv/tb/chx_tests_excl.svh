@@ -253,6 +253,7 @@
       "ce_writeback":             t_ce_writeback();
       "scrub_ce":                 t_scrub_ce();
       "scrub_ue":                 t_scrub_ue();
+      "rebuild_end_saturated":    t_rebuild_end_saturated();
       default:                    found = 0;
     endcase
   endtask
