@@ -22,18 +22,20 @@ output of the main core, which a pipeline injection can corrupt, so the scoreboa
 event only two cycles later, once the event has passed the comparator, and drops every event
 still waiting when ``u_lockstep.divergence`` rises.
 
-An AR names no tracker, so the scoreboard finds its request from the order of the AR port
-buffer, which is a queue. An AR shown with no handshake in the cycle before entered the buffer
-in that cycle, so it belongs to the pass accepted exactly 8 cycles earlier. An AR shown in the
-cycle after a handshake may have waited, and it belongs to a pass of its line that entered the
-buffer no earlier than the AR before it. A pass that found its line held by an earlier
-transaction, not yet released in the pass's cycle 4, is left out, because it waited. When more
-than one pass is left, the scoreboard holds the AR until the ports name its pass: the CompData
-that carries its data, or later acceptances and flits that show the other passes waited. For
-example, ReadShareds of one line from agents 3 and 5 issue in cycles 1062 and 1064, and agent
-3's AR waits behind an AR that memory takes in cycle 1071. It shows in cycle 1072, exactly 8
-cycles after agent 5's pass, which waits behind agent 3 and reads nothing. The CompData to
-agent 3 gives the AR to agent 3.
+An AR names no tracker, but every memory read first moves its transaction from the tracker to
+the read queue, and the probe's move event names the requester, its TxnID, the tracker and the
+read-queue entry. The AR port buffer is a queue, so the scoreboard gives each AR to the oldest
+move not yet matched. The AR must show 3 cycles after its move event, or in the cycle after the
+handshake of an AR ahead of it that waited for ``ARREADY``. From the move on, the scoreboard
+expects CompData from memory to carry the entry's home ID (64 plus the entry) as DBID, and the
+CompAck to name that ID. It checks that a move takes the lowest free entry (with one cycle of
+slack for an entry that ended in the cycle of the move), that no entry is named by a second move
+before its end event, that an entry ends only after its CompAck reached the slice (or, for
+ReadOnce, with its second CompData beat), that the read's tracker is released after its move,
+and that no later pass of the line runs before the entry has ended. For example, agent 3's
+ReadShared of X issues in cycle 1062 and its move shows in 1067. Its tracker is released in
+1068 and taken by another request, its CompData carries DBID 64 plus the entry, and a ReadUnique
+of X from agent 5 runs only after agent 3's CompAck to that entry.
 
 The tag-error tests wait until QUAR_COUNT reads 0 in every slice and the scoreboard owes nothing
 before their end checks. Every test but those that raise a fault checks these, whatever it does:
@@ -227,7 +229,60 @@ random_mix                   Constrained-random traffic from all     every home 
                              and many lines in one set.
 random_init                  As random_mix from random initial       no reliance on initial values
                              state.
+rdq_ack_after_arid_reuse     Design review row 16: cluster 0 holds   the ARID is reused while the entry
+                             the CompAck of its read of X while 40   lives, X stays held until the
+                             more reads take and return ARIDs, then  CompAck, the ReadUnique gets
+                             cluster 2 stores to X.                  cluster 0's data by forward
+rdq_all_entries_wait_ack     Design review row 16: every cluster     exactly 48 reads get data while the
+                             holds its CompAcks while 56 reads miss  CompAcks are held, ``rdq_count``
+                             on slice 2.                             peaks at 48, R beats keep flowing,
+                                                                     every read ends after the release
+rdq_ordered_litmus           Design review row 17: an ordered        the new F is never seen with the
+                             WriteUnique of D held behind cluster    old D, the writes complete in order
+                             2's queued read of D, then one of F on
+                             slice 1, whose B returns early.
+fault_rdq_random             Design review row 18: divergence at a   one error completion per open
+                             random cycle under read-heavy traffic   transaction, reads in the queue
+                             with 120-cycle memory, once in every    before and after CompData
+                             slice, on several seeds.                answered, worst termination
+                                                                     reported against the bound
+rdq_chain_handover           Design review row 19: cluster 1's       the second request ends after the
+                             ReadShared or ReadUnique of X follows   first's CompAck, sees its stored
+                             cluster 0's read miss of X by 0 to 12   counter, one memory read
+                             cycles.
+rdq_hazard_read              A ReadShared and a ReadUnique of a line both wait for the entry, then
+                             whose ReadUnique is in the read queue,  read the counter stored by the
+                             before its CompData and after it with   queued read's requester
+                             the CompAck held.
+rdq_ack_last_beat            The CompAck of a queued read reaches    the entry ends, so a later
+                             the slice in the cycle that the second  ReadUnique of the line completes
+                             CompData beat is at ``m_dat``, and one
+                             cycle later.
+rdq_victim_busy              Every way of a set holds a line whose   no back-invalidation while every
+                             read is queued, and a further miss      way is busy, then exactly the line
+                             allocates there. One cluster's          whose entry ended is evicted
+                             CompAck is then let go.
+rdq_read_error               SLVERR on a ReadShared and DECERR on a  CompData FAULT on both beats from
+                             ReadOnce, each followed by a ReadUnique the entry, CompAck to the entry,
+                             of the line.                            the line is free again
+rdq_rebuild_queued           A set is quarantined while two queued   no SnpCleanInvSet until the
+                             reads of it hold their CompAcks and a   entries end, the set is empty
+                             WriteBack of it is on its way to        after the rebuild
+                             memory.
+rebuild_end_saturated        Design review row 49: four sets of      every end pass issues within the
+                             slice 0 are quarantined one after the   aging rule (below), at least one
+                             other under saturating traffic with     waited 32 cycles
+                             fast memory and agents.
 ===========================  ======================================  ===================================
+
+In rebuild_end_saturated the testbench finds each rebuild's end pass from the rebuild tracker's
+release event (seen in cycle ``r``, so the pass issued in cycle ``r-5``) and the eighth answer to
+SnpCleanInvSet in the port log. In a quiet slice the end pass issues at most 13 cycles after that
+answer, so from 45 cycles after it the pass has waited 32 cycles. From there on every cycle
+before the end pass must be taken by a replay, or be blocked by the bank rule (a pass of the
+set's bank 7 cycles before) or the same-set rule (a pass of the set in the cycle before), each
+given one cycle of slack. A new request in any other cycle, or a cycle with no pass, fails the
+test.
 
 The throughput tests start the reference traffic on slice 0 and wait for its first acceptance.
 After a further 2,000 cycles they count over a window of 8,000 cycles. Each agent resends a
@@ -250,6 +305,22 @@ first figure             first acceptances per cycle on slice 0
 =======================  ===========================================================
 
 The target applies to the first figure, and a test whose figure is below 0.85 fails.
+
+The throughput tests also print one ``POOL`` line per pool of slice 0, with the pool's size,
+average and maximum occupancy over the window, the mean lifetime of an entry and the average
+scaled to 0.85 requests per cycle at the same lifetime. Trackers are classed by the request that
+holds them (copy-backs are WriteBack and Evict), and eviction trackers are counted from their
+SnpCleanInvalid, because their pass raises no acceptance event. Read IDs, AR port-buffer entries,
+read-queue entries and ``m_snp`` credits include the reservations of the stage I table: a pass that
+may read holds an ID, an AR entry and a read-queue entry from its issue, and one that may snoop an
+``m_snp`` credit, and what it does not use goes back in stage D. A first read keeps its ID and
+entry until its move, after which ``rid_count`` and ``rdq_count`` count them, and its AR entry
+until the AR handshake. A first snoop keeps its credit until it leaves in cycle 8, and a credit
+then counts until the agent returns it. The request buffer is the requests that reached
+``s_req`` less the credits returned beyond the 16 of the reset. Data slots are not a pool of their
+own, because slot ``n`` belongs to tracker ``n``. Lifetimes of trackers and read-queue entries are
+measured entry by entry, and the others follow from Little's law (average occupancy over
+allocations per cycle).
 
 Exclusives and tag errors
 -------------------------

@@ -23,6 +23,9 @@
 // update, so inputs driven at the falling edge meet the outputs of the same
 // edge. A request is serialized at the last acceptance of its tracker before
 // the first flit of its flow, and the directory model moves in that order.
+// Every AR follows a move event of the probe, which names its transaction,
+// and CompData from memory and its CompAck carry the read-queue entry that
+// the move named (home ID 64 plus the entry).
 // The first snoop or AR must be at the port exactly 8 cycles after issue,
 // whatever the credits, ARREADY and open reads. The one exception is AXI's:
 // an AR queued behind one that waited for ARREADY past cycle 7 shows in the
@@ -58,6 +61,8 @@ package chx_ref_pkg;
   localparam int INJ_ARRAY_OFFSET = 'h044;
   localparam int INJ_ARM_OFFSET = 'h050;
   localparam int CODEWORD_BITS = 42;
+  localparam int RDQ_DEPTH = 48;
+  localparam int MOVE_TO_AR = 3;
 
   typedef struct {
     longint cycle;
@@ -69,6 +74,14 @@ package chx_ref_pkg;
     bit     rel;
     int     rel_trk;
     bit     rel_early;
+    bit     move;
+    int     move_trk;
+    int     move_rdq;
+    int     move_agent;
+    int     move_txnid;
+    bit     move_ack;
+    bit     rdq_end;
+    int     rdq_idx;
   } chx_probe_t;
 
   typedef struct {
@@ -139,12 +152,13 @@ package chx_ref_pkg;
     chx_data_t            snp_data;
     bit [63:0]            snp_mask;
 
-    // memory read, or an AR held until one of its candidate passes is shown to own it
+    // memory read and the read-queue entry it moved to
     bit          ar_seen;
-    bit          held_read;
-    chx_ref_txn  candidates[$];
-    longint      ar_at;
-    int          ar_id;
+    bit          moved;
+    int          rdq = -1;
+    longint      move_at;
+    longint      compack_at;
+    bit          rdq_ended;
     int        r_beats;
     bit        r_err;
     chx_data_t rdata;
@@ -173,7 +187,6 @@ package chx_ref_pkg;
     function string name();
       if (evict) return $sformatf("eviction trk %0d line %h", trk, line);
       if (rebuild) return $sformatf("rebuild trk %0d line %h", trk, line);
-      if (held_read) return $sformatf("slice %0d AR of %h in %0d", slice, line, ar_at);
       return $sformatf("slice %0d agent %0d txn %0d op %0d line %h", slice, agent, txnid, opcode, line);
     endfunction
 
@@ -195,6 +208,19 @@ package chx_ref_pkg;
         return 0;
       // a malformed transaction ends with Comp FAULT and no CompAck
       if (plan.compack && compack_count == 0 && !fault_seen && !malformed) return 0;
+      return 1;
+    endfunction
+
+    // What the tracker itself still waits for. After the move the CompAck is owed to the
+    // read-queue entry, so a moved read's tracker may go before it.
+    function bit tracker_done(bit move_pending = 0);
+      if (!(moved || move_pending) || evict || rebuild) return inbound_done();
+      if (!resolved) return 0;
+      if (plan.snp1 && snp1_seen && wait1 != 0) return 0;
+      if (plan.snp2 && snp2_seen && wait2 != 0) return 0;
+      if (plan.data_in && dbid_count + comp_count > 0 && (data_mask | cancel_mask | bad_mask) != 2'b11 &&
+          !fault_seen)
+        return 0;
       return 1;
     endfunction
   endclass
@@ -251,7 +277,10 @@ package chx_ref_pkg;
 
     // memory side, per slice
     chx_ref_txn      ar_map[int];
-    chx_ref_txn      held_reads[$];
+    chx_ref_txn      rdq[int][int];
+    longint          rdq_free_at[int][int];
+    chx_ref_txn      move_q[int][$];
+    longint          move_seen[int][$];
     chx_aw_t         aw_q[int][$];
     chx_write_t      w_q[int][$];
     chx_data_t       w_data[int];
@@ -296,7 +325,6 @@ package chx_ref_pkg;
     bit     fenced[int];
     bit     got_credit[int];
     longint ar_taken[int];
-    longint ar_floor[int];
 
     // ------------------------------------------------------------------
     // reporting
@@ -443,7 +471,10 @@ package chx_ref_pkg;
       retry_owed.delete();
       grant_held.delete();
       ar_map.delete();
-      held_reads.delete();
+      rdq.delete();
+      rdq_free_at.delete();
+      move_q.delete();
+      move_seen.delete();
       aw_q.delete();
       w_q.delete();
       w_beat.delete();
@@ -484,7 +515,6 @@ package chx_ref_pkg;
       aw_wait[k] = 0;
       w_wait[k]  = 0;
       ar_taken[k] = 0;
-      ar_floor[k] = 0;
     endfunction
 
     // ------------------------------------------------------------------
@@ -594,8 +624,6 @@ package chx_ref_pkg;
     function void resolve(chx_ref_txn t, string why);
       chx_ref_txn prev;
       if (t.resolved) return;
-      // a pass that runs by another flit did not take a held AR, which may leave one owner
-      if (held_read_of(t) != null) drop_candidate(t);
       t.resolved = 1;
       foreach (unresolved[i])
         if (unresolved[i] == t) begin
@@ -700,11 +728,19 @@ package chx_ref_pkg;
     endfunction
 
     // Before SnpCleanInvSet every transaction holding a line of the set, other
-    // than a copy-back or a parked request, has been released. A release whose
-    // probe event still waits for its compare cycle counts as seen.
+    // than a copy-back or a parked request, has been released, and every
+    // read-queue entry of the set has ended. A release whose probe event still
+    // waits for its compare cycle counts as seen.
     function void rebuild_quiet_check(int k, chx_line_t line);
       bit soon[int];
+      bit soon_rdq[int];
       foreach (probe_q[i]) if (probe_q[i].slice == k && probe_q[i].rel) soon[probe_q[i].rel_trk] = 1;
+      foreach (probe_q[i]) if (probe_q[i].slice == k && probe_q[i].rdq_end) soon_rdq[probe_q[i].rdq_idx] = 1;
+      if (rdq.exists(k))
+        foreach (rdq[k][q])
+          if (!soon_rdq.exists(q) && slice_set(rdq[k][q].line) == slice_set(line))
+            fail("REBUILD", $sformatf("SnpCleanInvSet to the set of %h while read-queue entry %0d holds %h", line,
+                                      q, rdq[k][q].line));
       foreach (trk_map[tk]) begin
         chx_ref_txn u = trk_map[tk];
         if (u.slice != k || u.released || soon.exists(u.trk) || !u.resolved || u.rebuild) continue;
@@ -834,14 +870,13 @@ package chx_ref_pkg;
     // ------------------------------------------------------------------
     // first-output latency
 
-    // A held AR was shown in cycle at, which its queue order already allowed for the pass
-    function void first_output(chx_ref_txn t, bit is_snoop, longint at = -1);
-      longint seen = at >= 0 ? at : cycle;
+    function void first_output(chx_ref_txn t, bit is_snoop);
+      longint seen = cycle;
       int lat = int'(seen - t.run_issue);
       string what = is_snoop ? "snoop" : "AR";
       longint due;
       if (t.issues.size() == 0) return;
-      due = at >= 0 ? at : is_snoop ? t.run_issue + FIRST_LATENCY : ar_due(t.slice, t);
+      due = is_snoop ? t.run_issue + FIRST_LATENCY : ar_due(t.slice, t);
       if (!lat_hist.exists(lat)) lat_hist[lat] = 0;
       lat_hist[lat]++;
       if (seen != due)
@@ -939,7 +974,8 @@ package chx_ref_pkg;
           else keep.push_back(probe_q[i]);
         probe_q = keep;
       end
-      if (!diverged.exists(k) && (o.acc_valid === 1'b1 || o.rel_valid === 1'b1)) begin
+      if (!diverged.exists(k) && (o.acc_valid === 1'b1 || o.rel_valid === 1'b1 || o.move_valid === 1'b1 ||
+                                  o.rdq_rel_valid === 1'b1)) begin
         e.cycle     = cycle;
         e.slice     = k;
         e.acc       = o.acc_valid === 1'b1;
@@ -948,15 +984,30 @@ package chx_ref_pkg;
         e.acc_txnid = int'(o.acc_txnid);
         e.rel       = o.rel_valid === 1'b1;
         e.rel_trk   = int'(o.rel_trk);
+        e.move       = o.move_valid === 1'b1;
+        e.move_trk   = int'(o.move_trk);
+        e.move_rdq   = int'(o.move_rdq);
+        e.move_agent = int'(o.move_agent);
+        e.move_txnid = int'(o.move_txnid);
+        e.move_ack   = o.move_ack === 1'b1;
+        e.rdq_end    = o.rdq_rel_valid === 1'b1;
+        e.rdq_idx    = int'(o.rdq_rel_idx);
         // the agents' answers are judged at the probe cycle itself
-        e.rel_early = e.rel && trk_map.exists(trk_key(k, e.rel_trk)) && trk_map[trk_key(k, e.rel_trk)].resolved &&
-                      !trk_map[trk_key(k, e.rel_trk)].inbound_done();
+        if (e.rel && trk_map.exists(trk_key(k, e.rel_trk))) begin
+          chx_ref_txn u = trk_map[trk_key(k, e.rel_trk)];
+          bit move_pending = 0;
+          foreach (probe_q[i])
+            if (probe_q[i].slice == k && probe_q[i].move && probe_q[i].move_trk == e.rel_trk) move_pending = 1;
+          e.rel_early = u.resolved && !u.tracker_done(move_pending);
+        end
         probe_q.push_back(e);
       end
       keep.delete();
       foreach (probe_q[i])
         if (probe_q[i].slice == k && probe_q[i].cycle + PROBE_COMPARE_DELAY <= cycle) begin
           e = probe_q[i];
+          if (e.rdq_end) on_rdq_end(k, e.rdq_idx, e.cycle);
+          if (e.move) on_move(k, e, e.cycle);
           if (e.rel) on_release(k, e.rel_trk, e.cycle, e.rel_early);
           if (e.acc) on_accept(k, e.acc_trk, e.acc_agent, e.acc_txnid, e.cycle);
         end else keep.push_back(probe_q[i]);
@@ -1054,9 +1105,76 @@ package chx_ref_pkg;
       t.released = 1;
       t.released_at = probe_cycle;
       trace(t.line, $sformatf("release of %s seen in %0d", t.name(), probe_cycle));
-      if (early || (t.resolved && !t.inbound_done()))
+      if (t.moved && t.move_at >= probe_cycle && t.trk == trk)
+        fail("MOVE", $sformatf("%s: tracker released in cycle %0d, its move was seen in %0d", t.name(),
+                               probe_cycle, t.move_at));
+      if (early || (t.resolved && !t.tracker_done()))
         fail("EARLY_RELEASE", $sformatf("%s released before its agents answered", t.name()));
       else if (t.rebuild) rebuild_done(t, probe_cycle);
+    endfunction
+
+    // A read moves from its tracker to the lowest free read-queue entry when its AR is sent. The
+    // entry is named by no other move until it ends.
+    function void on_move(int k, chx_probe_t e, longint probe_cycle);
+      int key = txn_key(k, e.move_agent, e.move_txnid);
+      chx_ref_txn t;
+      count("moves to the read queue");
+      if (e.move_rdq >= RDQ_DEPTH || e.move_trk >= num_trk) begin
+        fail("FIELD", $sformatf("slice %0d move of tracker %0d to entry %0d", k, e.move_trk, e.move_rdq));
+        return;
+      end
+      if (rdq.exists(k) && rdq[k].exists(e.move_rdq))
+        fail("RDQ", $sformatf("slice %0d read-queue entry %0d given to agent %0d txn %0d while %s holds it", k,
+                              e.move_rdq, e.move_agent, e.move_txnid, rdq[k][e.move_rdq].name()));
+      for (int q = 0; q < e.move_rdq; q++)
+        if (!(rdq.exists(k) && rdq[k].exists(q)) && rdq_free_at.exists(k) && rdq_free_at[k].exists(q) &&
+            rdq_free_at[k][q] + 2 <= probe_cycle) begin
+          fail("RDQ", $sformatf("slice %0d move to entry %0d while entry %0d has been free since %0d", k,
+                                e.move_rdq, q, rdq_free_at[k][q]));
+          break;
+        end
+      if (!act.exists(key)) begin
+        fail("MOVE", $sformatf("slice %0d move of agent %0d txn %0d, which is not open", k, e.move_agent,
+                               e.move_txnid));
+        return;
+      end
+      t = act[key];
+      trace(t.line, $sformatf("move of %s to entry %0d seen in %0d", t.name(), e.move_rdq, probe_cycle));
+      if (t.moved) fail("MOVE", $sformatf("%s: second move, to entry %0d", t.name(), e.move_rdq));
+      if (t.trk != e.move_trk)
+        fail("MOVE", $sformatf("%s: move names tracker %0d", t.name(), e.move_trk));
+      if (!(t.opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_READ_ONCE}))
+        fail("MOVE", $sformatf("%s: moved to the read queue", t.name()));
+      if (e.move_ack != (t.opcode != `CHX_OP_READ_ONCE))
+        fail("MOVE", $sformatf("%s: move with CompAck due %0d", t.name(), e.move_ack));
+      t.moved = 1;
+      t.rdq = e.move_rdq;
+      t.move_at = probe_cycle;
+      rdq[k][e.move_rdq] = t;
+      move_q[k].push_back(t);
+      move_seen[k].push_back(probe_cycle);
+    endfunction
+
+    // An entry ends at the CompAck, or for ReadOnce once its second CompData beat has left. The
+    // end event comes one cycle after the CompAck reached the slice at the earliest.
+    function void on_rdq_end(int k, int idx, longint probe_cycle);
+      chx_ref_txn t;
+      count("read-queue entries ended");
+      if (!(rdq.exists(k) && rdq[k].exists(idx))) begin
+        fail("RDQ", $sformatf("slice %0d end of idle read-queue entry %0d", k, idx));
+        return;
+      end
+      t = rdq[k][idx];
+      rdq[k].delete(idx);
+      rdq_free_at[k][idx] = probe_cycle;
+      t.rdq_ended = 1;
+      trace(t.line, $sformatf("end of entry %0d of %s seen in %0d", idx, t.name(), probe_cycle));
+      if (t.opcode == `CHX_OP_READ_ONCE) return;
+      if (t.compack_count == 0 && !t.fault_seen)
+        fail("EARLY_RELEASE", $sformatf("%s: read-queue entry %0d ended before its CompAck", t.name(), idx));
+      else if (t.compack_count > 0 && t.compack_at >= probe_cycle)
+        fail("EARLY_RELEASE", $sformatf("%s: read-queue entry %0d ended in %0d, CompAck in %0d", t.name(), idx,
+                                        probe_cycle - 1, t.compack_at));
     endfunction
 
     // The agent's own view: its final response is in and any CompAck sent.
@@ -1092,8 +1210,6 @@ package chx_ref_pkg;
       t.trk = trk;
       t.parked = 0;
       t.issues.push_back(probe_cycle - 1);
-      // accepted again, so the pass that might have read waited
-      if (held_read_of(t) != null) drop_candidate(t);
       trace(t.line, $sformatf("acceptance of %s on tracker %0d seen in %0d", t.name(), trk, probe_cycle));
       trk_map[tk] = t;
     endfunction
@@ -1401,13 +1517,11 @@ package chx_ref_pkg;
       t = response_target(k, agent, txnid, "CompData");
       if (t == null) return;
       trace(t.line, $sformatf("CompData beat %0d err %0d to %s", beat, err, t.name()));
-      if (!t.resolved) begin
-        chx_ref_txn h = held_read_of(t);
-        if (h != null) claim_read(h, t);
-        else resolve(t, "CompData");
-      end
-      if (int'(f[`CHX_DAT_DBID]) != t.trk)
-        fail("FIELD", $sformatf("%s: CompData with DBID %0d", t.name(), f[`CHX_DAT_DBID]));
+      if (!t.resolved) resolve(t, "CompData");
+      if (!t.moved)
+        fail("MOVE", $sformatf("%s: CompData from the home with no move to the read queue", t.name()));
+      else if (int'(f[`CHX_DAT_DBID]) != num_trk + t.rdq)
+        fail("FIELD", $sformatf("%s: CompData with DBID %0d, entry %0d", t.name(), f[`CHX_DAT_DBID], t.rdq));
       if (t.cdat_mask[beat]) begin
         fail("DUP_COMPLETION", $sformatf("%s: CompData beat %0d twice", t.name(), beat));
         return;
@@ -1462,6 +1576,27 @@ package chx_ref_pkg;
         inbound_malformed($sformatf("slice %0d s_rsp op %0d from agent %0d", k, op, agent));
         return;
       end
+      // a home ID of a read-queue entry takes only the requester's CompAck after both CompData beats
+      if (trk >= num_trk && trk < num_trk + RDQ_DEPTH) begin
+        int q = trk - num_trk;
+        virtual chx_slice_if v = ports[k];
+        bit last_beat_now = v.m_dat_valid === 1'b1 && int'(v.m_dat_flit[`CHX_DAT_DBID]) == trk &&
+                            v.m_dat_flit[`CHX_DAT_BEAT] === 1'b1;
+        if (!(rdq.exists(k) && rdq[k].exists(q)) || agent != rdq[k][q].agent ||
+            !(rdq[k][q].cdat_mask == 2'b11 || (rdq[k][q].cdat_mask == 2'b01 && last_beat_now))) begin
+          inbound_unmatched($sformatf("slice %0d s_rsp op %0d from agent %0d for read-queue entry %0d, which owes it nothing",
+                                      k, op, agent, q));
+          return;
+        end
+        t = rdq[k][q];
+        trace(t.line, $sformatf("s_rsp op %0d from agent %0d for entry %0d of %s", op, agent, q, t.name()));
+        if (op != `CHX_RSP_COMP_ACK || int'(f[`CHX_RSP_ERR]) != `CHX_ERR_OK)
+          inbound_malformed($sformatf("%s: s_rsp op %0d status %0d taken as its CompAck", t.name(), op,
+                                      f[`CHX_RSP_ERR]));
+        take_compack(t, k, agent, trk, last_beat_now);
+        return;
+      end
+
       // a flit that matches no tracker is dropped by the slice
       if (!trk_map.exists(tk)) begin
         inbound_malformed($sformatf("slice %0d s_rsp op %0d for idle tracker %0d", k, op, trk));
@@ -1471,26 +1606,11 @@ package chx_ref_pkg;
       trace(t.line, $sformatf("s_rsp op %0d from agent %0d for %s", op, agent, t.name()));
 
       if (op == `CHX_RSP_COMP_ACK) begin
-        count("CompAck");
-        if (t.evict || t.rebuild || agent != t.agent || !t.resolved) begin
-          if (faults_allowed) inbound_unmatched("");
-          else fail("UNKNOWN_TXN", $sformatf("slice %0d CompAck from agent %0d for tracker %0d", k, agent, trk));
+        if (t.moved && t.cdat_mask != 0) begin
+          fail("FIELD", $sformatf("%s: CompAck names tracker %0d, not its read-queue entry", t.name(), trk));
           return;
         end
-        if (t.done && t.compack_count == 0 && t.compack_optional) begin
-          t.compack_count++;
-          return;
-        end
-        if (t.done || t.compack_count > 0) begin
-          fail("DUP_COMPLETION", $sformatf("%s: second CompAck", t.name()));
-          return;
-        end
-        if (!t.plan.compack && !t.order && !t.compack_optional)
-          fail("UNEXPECTED_RSP", $sformatf("%s: CompAck not expected", t.name()));
-        if (t.comp_count == 0 && t.cdat_mask != 2'b11 && !(t.plan.snp1_fwd || t.plan.snp2))
-          fail("ORDER", $sformatf("%s: CompAck before any completion", t.name()));
-        t.compack_count++;
-        try_finish(t);
+        take_compack(t, k, agent, trk);
         return;
       end
 
@@ -1501,6 +1621,32 @@ package chx_ref_pkg;
         return;
       end
       snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED, int'(f[`CHX_RSP_STATE]), int'(f[`CHX_RSP_ERR]));
+    endfunction
+
+    // The read queue also takes a CompAck that reaches the slice with the second CompData beat
+    function void take_compack(chx_ref_txn t, int k, int agent, int hid, bit data_now = 0);
+      count("CompAck");
+      if (t.evict || t.rebuild || agent != t.agent || !t.resolved) begin
+        if (faults_allowed) inbound_unmatched("");
+        else fail("UNKNOWN_TXN", $sformatf("slice %0d CompAck from agent %0d for home ID %0d", k, agent, hid));
+        return;
+      end
+      if (t.done && t.compack_count == 0 && t.compack_optional) begin
+        t.compack_count++;
+        t.compack_at = cycle;
+        return;
+      end
+      if (t.done || t.compack_count > 0) begin
+        fail("DUP_COMPLETION", $sformatf("%s: second CompAck", t.name()));
+        return;
+      end
+      if (!t.plan.compack && !t.order && !t.compack_optional)
+        fail("UNEXPECTED_RSP", $sformatf("%s: CompAck not expected", t.name()));
+      if (t.comp_count == 0 && t.cdat_mask != 2'b11 && !data_now && !(t.plan.snp1_fwd || t.plan.snp2))
+        fail("ORDER", $sformatf("%s: CompAck before any completion", t.name()));
+      t.compack_count++;
+      t.compack_at = cycle;
+      try_finish(t);
     endfunction
 
     // States the cluster rules allow in an answer on s_rsp
@@ -1655,6 +1801,10 @@ package chx_ref_pkg;
 
       crd_dat[k] = take_credit(crd_dat[k], $sformatf("slice %0d s_dat", k));
       count("s_dat beats");
+      if (trk >= num_trk) begin
+        inbound_unmatched($sformatf("slice %0d s_dat op %0d for home ID %0d, which takes no data", k, op, trk));
+        return;
+      end
       if (!trk_map.exists(tk) || trk_map[tk].done) begin
         inbound_malformed($sformatf("slice %0d s_dat op %0d for idle tracker %0d", k, op, trk));
         return;
@@ -1729,126 +1879,6 @@ package chx_ref_pkg;
     // ------------------------------------------------------------------
     // AXI
 
-    // The AR port buffer is a queue. An AR shown with no handshake in the cycle before entered
-    // the buffer in this cycle, so its pass issued exactly 8 cycles ago. An AR shown in the cycle
-    // after a handshake may have waited, but it entered no earlier than the AR before it, whose
-    // entry cycle ar_floor bounds from below. A pass of the line that is still waiting for the
-    // line can look due as well, so when several passes fit, on_ar holds the AR.
-    function chx_ref_txn read_owner(int k, chx_line_t line, ref chx_ref_txn fits[$]);
-      chx_ref_txn best;
-      int best_rank;
-      bit queued = ar_taken.exists(k) && ar_taken[k] == cycle - 1;
-      longint floor = ar_floor.exists(k) ? ar_floor[k] : 0;
-      longint first_entry = -1;
-      if (line_owner.exists(line)) begin
-        chx_ref_txn t = line_owner[line];
-        if (!t.evict && !t.rebuild && !t.done && t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() &&
-            !t.fwded &&
-            !t.ar_seen) begin
-          if (!queued) ar_floor[k] = cycle;
-          return t;
-        end
-      end
-      // The passes within these bounds are returned in fits. When none fits, the one that arrived
-      // first among those due behind a held AR is taken, so that a late AR is reported against it.
-      foreach (unresolved[i]) begin
-        chx_ref_txn u = unresolved[i];
-        longint entry;
-        int rank;
-        if (u.slice != k || u.line != line || u.issues.size() == 0 || u.parked) continue;
-        entry = u.issues[$] + FIRST_LATENCY;
-        if (entry > cycle) continue;
-        if ((queued ? entry >= floor : entry == cycle) && !waited_for_line(u)) begin
-          rank = 3;
-          fits.push_back(u);
-          if (first_entry < 0 || entry < first_entry) first_entry = entry;
-        end else rank = entry == cycle ? 2 : ar_due(k, u) == cycle ? 1 : 0;
-        if (best == null || rank > best_rank ||
-            (rank == best_rank && rank == 3 && entry < best.issues[$] + FIRST_LATENCY) ||
-            (rank == best_rank && rank < 3 && u.issues[0] < best.issues[0])) begin
-          best = u;
-          best_rank = rank;
-        end
-      end
-      if (!queued) ar_floor[k] = cycle;
-      else if (first_entry > floor) ar_floor[k] = first_entry;
-      return best;
-    endfunction
-
-    // An AR that more than one pass may own is held until the ports name its pass: the CompData
-    // that carries its data, or later acceptances and flits that show the other passes waited.
-    function void hold_read(int k, int id, chx_line_t line, ref chx_ref_txn fits[$]);
-      chx_ref_txn h = new;
-      h.serial = ++serial;
-      h.slice = k;
-      h.agent = -1;
-      h.line = line;
-      h.held_read = 1;
-      h.ar_at = cycle;
-      h.ar_id = id;
-      h.candidates = fits;
-      held_reads.push_back(h);
-      ar_map[id] = h;
-      count("ARs held until their pass is known");
-      trace(line, $sformatf("AR id %0d held for %0d passes", id & 255, fits.size()));
-    endfunction
-
-    function chx_ref_txn held_read_of(chx_ref_txn t);
-      foreach (held_reads[i])
-        foreach (held_reads[i].candidates[j]) if (held_reads[i].candidates[j] == t) return held_reads[i];
-      return null;
-    endfunction
-
-    function void claim_read(chx_ref_txn h, chx_ref_txn t);
-      foreach (held_reads[i])
-        if (held_reads[i] == h) begin
-          held_reads.delete(i);
-          break;
-        end
-      trace(h.line, $sformatf("AR id %0d of cycle %0d given to %s", h.ar_id & 255, h.ar_at, t.name()));
-      if (!t.resolved) resolve(t, "AR");
-      if (t.ar_seen) begin
-        fail("UNEXPECTED_AR", $sformatf("%s: second memory read", t.name()));
-        return;
-      end
-      if (t.plan.memrd) first_output(t, 0, h.ar_at);
-      else fail("UNEXPECTED_AR", $sformatf("%s: memory read in %0d, expected%s", t.name(), h.ar_at, t.plan.show()));
-      t.ar_seen = 1;
-      t.rdata   = h.rdata;
-      t.r_beats = h.r_beats;
-      t.r_err   = h.r_err;
-      if (ar_map.exists(h.ar_id) && ar_map[h.ar_id] == h) ar_map[h.ar_id] = t;
-    endfunction
-
-    function void drop_candidate(chx_ref_txn t);
-      chx_ref_txn h = held_read_of(t);
-      if (h == null) return;
-      foreach (h.candidates[j])
-        if (h.candidates[j] == t) begin
-          h.candidates.delete(j);
-          break;
-        end
-      if (h.candidates.size() == 1) claim_read(h, h.candidates[0]);
-      else if (h.candidates.size() == 0) begin
-        foreach (held_reads[i])
-          if (held_reads[i] == h) begin
-            held_reads.delete(i);
-            break;
-          end
-        fail("UNEXPECTED_AR", $sformatf("%s: no pass it could belong to read memory", h.name()));
-      end
-    endfunction
-
-    // A pass decides in its cycle 4. If the transaction that last ran on the line had run before
-    // it and was released no earlier than that cycle, the pass found its line busy and waited.
-    function bit waited_for_line(chx_ref_txn u);
-      chx_ref_txn x;
-      if (!line_owner.exists(u.line)) return 0;
-      x = line_owner[u.line];
-      if (x == u || x.evict || x.rebuild || !x.resolved || x.run_issue >= u.issues[$]) return 0;
-      return !x.released || x.released_at - 1 >= u.issues[$] + 4;
-    endfunction
-
     // An AR held by ARREADY pushes the next one to the cycle after the handshake
     function longint ar_due(int k, chx_ref_txn t);
       longint due = t.issues[$] + FIRST_LATENCY;
@@ -1888,12 +1918,16 @@ package chx_ref_pkg;
       if (v.bvalid === 1'b1 && v.bready === 1'b1) on_b(k);
     endfunction
 
+    // The AR port buffer is a queue, so ARs follow their move events in order. An AR enters the
+    // buffer 3 cycles after its move is seen and shows at once, unless the AR ahead of it still
+    // waits for ARREADY, in which case it shows in the cycle after that handshake.
     function void on_ar(int k);
       virtual chx_slice_if v = ports[k];
       chx_line_t line = v.araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
       int id = (k << 8) | int'(v.arid);
+      bit queued = ar_taken.exists(k) && ar_taken[k] == cycle - 1;
       chx_ref_txn t;
-      chx_ref_txn fits[$];
+      longint seen;
       count("AXI reads");
       if (v.arlen != `CHX_AXI_LEN || v.arsize != `CHX_AXI_SIZE || v.arburst != `CHX_AXI_BURST_INCR ||
           v.araddr[`CHX_OFFSET_W-1:0] != 0 || int'(line[`CHX_LINE_SLICE]) != k)
@@ -1904,16 +1938,19 @@ package chx_ref_pkg;
       if (wr_busy.exists(line) || writes_due(line) > 0)
         fail("READ_PASSES_WRITE", $sformatf("slice %0d reads %h with a write to it in flight", k, line));
 
-      t = read_owner(k, line, fits);
-      if (fits.size() > 1) begin
-        hold_read(k, id, line, fits);
+      if (!move_q.exists(k) || move_q[k].size() == 0) begin
+        fail("MOVE", $sformatf("slice %0d AR for %h with no move event before it", k, line));
         return;
       end
-      trace(line, $sformatf("AR id %0d given to %s", v.arid, t == null ? "nobody" : t.name()));
-      if (t == null) begin
-        fail("UNEXPECTED_AR", $sformatf("slice %0d AR for %h with no request that may read it", k, line));
+      t = move_q[k].pop_front();
+      seen = move_seen[k].pop_front();
+      trace(line, $sformatf("AR id %0d of %s", v.arid, t.name()));
+      if (t.line != line) begin
+        fail("MOVE", $sformatf("slice %0d AR for %h, its move was %s", k, line, t.name()));
         return;
       end
+      if (!(cycle == seen + MOVE_TO_AR || (queued && cycle > seen + MOVE_TO_AR)))
+        fail("MOVE", $sformatf("%s: AR in cycle %0d, its move seen in %0d", t.name(), cycle, seen));
       if (!t.resolved) resolve(t, "AR");
       if (t.ar_seen) fail("UNEXPECTED_AR", $sformatf("%s: second memory read", t.name()));
       else if (t.plan.memrd) first_output(t, 0);
@@ -2195,6 +2232,7 @@ package chx_ref_pkg;
     // writes due or without their B
     virtual function int open_items();
       int n = live.size() + rebuild_run.size() + wr_out.size() + rd_ids.size();
+      foreach (rdq[k]) n += rdq[k].size();
       foreach (wr_expect[line]) n += writes_due(line);
       return n;
     endfunction
@@ -2207,9 +2245,12 @@ package chx_ref_pkg;
       foreach (live[n])
         if (is_fenced(live[n].slice)) count("open when the slice was fenced");
         else fail("LOST", $sformatf("%s never completed", live[n].name()));
-      foreach (held_reads[i])
-        if (!is_fenced(held_reads[i].slice))
-          fail("UNEXPECTED_AR", $sformatf("%s: no pass was shown to own it", held_reads[i].name()));
+      foreach (rdq[k])
+        foreach (rdq[k][q])
+          if (!is_fenced(k)) fail("LOST", $sformatf("%s: read-queue entry %0d never ended", rdq[k][q].name(), q));
+      foreach (move_q[k])
+        if (move_q[k].size() > 0 && !is_fenced(k))
+          fail("MOVE", $sformatf("slice %0d: %0d moves with no AR", k, move_q[k].size()));
       foreach (wr_expect[line])
         if (writes_due(line) > 0 && !is_fenced(int'(line[`CHX_LINE_SLICE])))
           fail("LOST_WRITE", $sformatf("line %h: %0d memory writes never issued", line, writes_due(line)));

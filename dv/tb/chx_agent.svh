@@ -60,6 +60,7 @@ class chx_agent;
   longint unsigned     grant_since[4][2];
   rsp_item_t           ack_q[$];
   longint unsigned     quiet_until[bit [7:0]];   // TxnIDs ended by Comp FAULT
+  bit                  hold_acks;                 // keep every CompAck in ack_q
 
   // statistics
   longint unsigned     completed;
@@ -79,6 +80,7 @@ class chx_agent;
     busy.delete();
     ack_q.delete();
     quiet_until.delete();
+    hold_acks = 0;
     for (int k = 0; k < 4; k++)
       for (int c = 0; c < 2; c++) begin
         retry_q[k][c].delete();
@@ -95,6 +97,15 @@ class chx_agent;
   // A line stays busy until the CompAck of its last request has left
   function bit line_busy(line_t line);
     return busy.exists(line) || ack_pending(line);
+  endfunction
+
+  // A test that sent the CompAck of a line itself drops the agent's own
+  function void drop_ack(line_t line);
+    foreach (ack_q[i])
+      if (ack_q[i].line == line) begin
+        ack_q.delete(i);
+        return;
+      end
   endfunction
 
   function bit ack_pending(line_t line);
@@ -226,7 +237,7 @@ class chx_agent;
           grants[k][c] = 0;
         end
       end
-    while (ack_q.size() > 0 && ack_q[0].due <= chx_log::cycle) begin
+    while (!hold_acks && ack_q.size() > 0 && ack_q[0].due <= chx_log::cycle) begin
       rsp_item_t a = ack_q.pop_front();
       fab.send_rsp(a.slice, a.rsp);
     end

@@ -61,6 +61,9 @@ class chx_fabric;
 
   // First request after reset, sent in the cycle after the third s_req credit reaches the port,
   // the first cycle in which the reserve lets a general first send go
+  int                  ack_watch_agent[4] = '{-1, -1, -1, -1};
+  int                  ack_watch_offset[4];
+  bit                  ack_watch_done[4];
   bit                  req_direct[4];
   bit                  direct_pending[4];
   bit [`CHX_REQ_W-1:0] direct_flit[4];
@@ -112,6 +115,8 @@ class chx_fabric;
       crd_dat[k] = 0;
       req_direct[k] = 0;
       direct_pending[k] = 0;
+      ack_watch_agent[k] = -1;
+      ack_watch_done[k] = 0;
       crd_seen[k] = 0;
       first_crd_at[k] = 0;
       open_crd_at[k] = 0;
@@ -179,6 +184,21 @@ class chx_fabric;
   // A granted resend takes the next s_req credit, ahead of new requests
   function void send_resend(int slice, req_flit_t r);
     resend_q[slice].push_back(req_pack(r));
+  endfunction
+
+  // Put a response on the s_rsp port in the cycle given, ahead of the link, with a credit in hand
+  function bit inject_rsp(int slice, rsp_flit_t r, longint unsigned at);
+    link_item_t it;
+    for (int l = 0; l < 2; l++)
+      if (crd_rsp[slice][l] > 0) begin
+        crd_rsp[slice][l]--;
+        it.due  = at;
+        it.bits = rsp_pack(r);
+        it.target = slice;
+        rsp_link[slice][l].push_front(it);
+        return 1;
+      end
+    return 0;
   endfunction
 
   function void send_rsp(int slice, rsp_flit_t r);
@@ -253,6 +273,15 @@ class chx_fabric;
         last_activity = now;
       end
       if (vif[k].m_dat_valid) begin
+        dat_flit_t d = dat_unpack(vif[k].m_dat_flit);
+        // CompAck of a watched agent's read, at the slice a set number of cycles after beat 1
+        if (d.beat && int'(d.agent) == ack_watch_agent[k] && d.dbid >= `CHX_NUM_TRK) begin
+          rsp_flit_t a = '{opcode: `CHX_RSP_COMP_ACK, agent: d.agent, txnid: d.dbid, default: 0};
+          if (!inject_rsp(k, a, now + ack_watch_offset[k]))
+            chx_log::error($sformatf("slice %0d: no s_rsp credit for the timed CompAck", k));
+          ack_watch_agent[k] = -1;
+          ack_watch_done[k] = 1;
+        end
         it.due  = now + cfg.link_lat;
         it.bits = vif[k].m_dat_flit;
         mdat_link[k].push_back(it);

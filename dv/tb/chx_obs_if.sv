@@ -1,4 +1,4 @@
-// Acceptance, release and lockstep probes of one slice
+// Acceptance, release, read-queue and lockstep probes of one slice
 
 interface chx_obs_if (
     input logic clk
@@ -9,6 +9,16 @@ interface chx_obs_if (
   logic [7:0] acc_txnid;
   logic       rel_valid;
   logic [7:0] rel_trk;
+  logic       move_valid;
+  logic [7:0] move_trk;
+  logic [7:0] move_rdq;
+  logic [3:0] move_agent;
+  logic [7:0] move_txnid;
+  logic       move_ack;
+  logic       rdq_rel_valid;
+  logic [7:0] rdq_rel_idx;
+  logic [7:0] rdq_count;
+  logic [7:0] rid_count;
   logic       core_ready;
   logic       divergence;
 endinterface

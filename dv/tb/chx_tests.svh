@@ -161,7 +161,7 @@ class chx_tests;
   task run();
     chx_log::info($sformatf("test %s seed %0d", name, seed));
     cfg.log_ports = 1;
-    if (name inside {"error_wrong_slice", "error_slverr", "malformed_beat"} &&
+    if (name inside {"error_wrong_slice", "error_slverr", "malformed_beat", "rdq_read_error"} &&
         env.sb != null)
       env.sb.allow_fault_completions(1);
     case (name)
@@ -215,11 +215,12 @@ class chx_tests;
       "rebuild_copyback_reserve":   t_rebuild_copyback_reserve();
       "rebuild_snoop_traffic":      t_rebuild_snoop_traffic();
       "rebuild_queue":              t_rebuild_queue();
-      "fault_safe_random", "fault_safe_force", "divergence_at_grant_hit", "inj_array_single_write", "inj_array_single_read", "inj_array_double_write", "inj_array_double_read", "inj_cmp_record", "inj_cmp_fence", "inj_pipe_main_cycle", "inj_pipe_shadow_cycle", "inj_pipe_main_event", "inj_pipe_shadow_event", "fault_portbuf_parity", "fault_cfg_parity", "fault_reset_safe_state", "fault_retries_owed": t_fault(name);
+      "fault_safe_random", "fault_rdq_random", "fault_safe_force", "divergence_at_grant_hit", "inj_array_single_write", "inj_array_single_read", "inj_array_double_write", "inj_array_double_read", "inj_cmp_record", "inj_cmp_fence", "inj_pipe_main_cycle", "inj_pipe_shadow_cycle", "inj_pipe_main_event", "inj_pipe_shadow_event", "fault_portbuf_parity", "fault_cfg_parity", "fault_reset_safe_state", "fault_retries_owed": t_fault(name);
       "regs_reset_values", "regs_write_strobe", "regs_pslverr", "regs_logs_counters", "regs_irq", "regs_counter_saturation", "regs_cfg_parity", "regs_first_cycle_after_reset": t_regs(name);
       default: begin
         bit found;
         run_excl_ecc(found);
+        if (!found) run_rdq(found);
         if (!found) chx_log::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -242,4 +243,5 @@ class chx_tests;
   `include "chx_tests_excl.svh"
   `include "chx_tests_ecc.svh"
   `include "chx_tests_proto.svh"
+  `include "chx_tests_rdq.svh"
 endclass

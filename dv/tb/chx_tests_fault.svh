@@ -11,7 +11,8 @@
   task t_fault(string test);
     // In these tests the scoreboard judges every slice up to its fence, and nothing but the
     // fault manager sends an error completion
-    bit model_judged = test inside {"fault_safe_random", "fault_portbuf_parity"} || $test$plusargs("judge_model");
+    bit model_judged = test inside {"fault_safe_random", "fault_rdq_random", "fault_portbuf_parity"} ||
+                       $test$plusargs("judge_model");
     foreach (regm[k]) if (regm[k] == null) regm[k] = new(k);
     if (env.sb != null) env.sb.allow_fault_completions(!model_judged);
     worst_termination = -1;
@@ -20,6 +21,7 @@
     retried_at_fault = 0;
     case (test)
       "fault_safe_random":        t_fault_safe_random();
+      "fault_rdq_random":         t_fault_rdq_random();
       "divergence_at_grant_hit":  t_divergence_at_grant_hit();
       "fault_retries_owed":       t_fault_retries_owed();
       "fault_safe_force":         t_fault_safe_force();
@@ -441,6 +443,57 @@
       chx_log::info($sformatf("round %0d: slice %0d, %s, divergence in %0d", i, k,
                               kind == 3 ? "comparator test" : kind == 0 ? "main s_req_valid" :
                               kind == 1 ? "shadow s_req_valid" : "shadow s_rsp lane 0 valid", c));
+      if (c == 0) begin
+        chx_log::error($sformatf("slice %0d: no divergence within 1000 cycles of the injection", k));
+        continue;
+      end
+      if (kind == 3) regm[k].inj_event(1);
+      else regm[k].inj_event(2);
+      safe_state_watch(k, c);
+      expect_fatal_cause(k, 4'b0001);
+      reg_expect(k, chx_reg_model::STATUS, kind == 3 ? 32'h200 : 32'h400);
+      gen.stop = 1;
+      drain(4000);
+    end
+    fault_reset();
+    env.mem[0].fence_at = 0;
+  endtask
+
+  // Design review row 18. Divergence at a random cycle under read-heavy traffic on many lines, so
+  // that reads sit in the read queue before and after their CompData when the slice is fenced
+  task t_fault_rdq_random();
+    int order[4] = '{0, 1, 2, 3};
+    order.shuffle();
+    allow_faults();
+    gen.make_pool(256, 32, 4);
+    gen.issue_pct = 30;
+    gen.max_out = 6;
+    gen.load_w = 70;
+    gen.store_w = 20;
+    gen.evict_w = 10;
+    gen.io_read_w = 80;
+    gen.io_part_w = 15;
+    gen.io_full_w = 5;
+    cfg.snp_delay_max = 8;
+    cfg.ack_delay_min = 2;
+    cfg.ack_delay_max = 12;
+    cfg.rd_lat = 120;
+    cfg.wr_lat = 120;
+    cfg.ready_pct = 90;
+    foreach (order[i]) begin
+      int k = order[i];
+      longint unsigned c;
+      int kind = $urandom_range(3);
+      int queued;
+      fault_reset();
+      gen.stop = 0;
+      cycles(300 + $urandom_range(900));
+      if (kind == 3) arm_cmp(k, $urandom_range(11), 1);
+      else arm_pipe(k, kind == 2 ? 1 : 0, kind != 0, `CHX_PIPE_TRIG_CYCLE, $urandom_range(300));
+      wait_divergence(k, 1000, c);
+      queued = int'(env.obs[k].rdq_count);
+      chx_log::info($sformatf("round %0d: slice %0d, divergence in %0d with %0d read-queue entries in use", i, k, c,
+                              queued));
       if (c == 0) begin
         chx_log::error($sformatf("slice %0d: no divergence within 1000 cycles of the injection", k));
         continue;

@@ -271,6 +271,7 @@
     cycles(8000);
     env.mon.close_window();
     env.mon.report_throughput(name, 0);
+    env.mon.report_pools(name, 0);
     gen.report();
     rate = env.mon.win_cycles > 0 ? real'(env.mon.first_acc[0]) / real'(env.mon.win_cycles) : 0.0;
     if (rate < 0.85) chx_log::error($sformatf("%0.3f requests per cycle, below the 0.85 target", rate));

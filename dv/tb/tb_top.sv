@@ -187,6 +187,16 @@ module tb_top;
     assign obs[k].rel_valid = u_dut.g_slice[k].u_slice.u_core_main.rel_valid;
     assign obs[k].rel_trk   = 8'(u_dut.g_slice[k].u_slice.u_core_main.rel_trk);
     assign obs[k].core_ready = u_dut.g_slice[k].u_slice.u_core_main.core_ready;
+    assign obs[k].move_valid    = u_dut.g_slice[k].u_slice.u_core_main.ev_move_valid;
+    assign obs[k].move_trk      = 8'(u_dut.g_slice[k].u_slice.u_core_main.ev_move_trk);
+    assign obs[k].move_rdq      = 8'(u_dut.g_slice[k].u_slice.u_core_main.ev_move_rdq);
+    assign obs[k].move_agent    = 4'(u_dut.g_slice[k].u_slice.u_core_main.ev_move_agent);
+    assign obs[k].move_txnid    = 8'(u_dut.g_slice[k].u_slice.u_core_main.ev_move_txnid);
+    assign obs[k].move_ack      = u_dut.g_slice[k].u_slice.u_core_main.ev_move_ack;
+    assign obs[k].rdq_rel_valid = u_dut.g_slice[k].u_slice.u_core_main.rdq_rel_valid;
+    assign obs[k].rdq_rel_idx   = 8'(u_dut.g_slice[k].u_slice.u_core_main.rdq_rel_idx);
+    assign obs[k].rdq_count     = 8'(u_dut.g_slice[k].u_slice.u_core_main.rdq_count);
+    assign obs[k].rid_count     = 8'(u_dut.g_slice[k].u_slice.u_core_main.rid_count);
     assign obs[k].divergence = u_dut.g_slice[k].u_slice.u_lockstep.divergence;
   end
 

@@ -25,6 +25,10 @@ module chx_ref_selftest;
   int owe_req, owe_rsp0, owe_rsp1, owe_dat, owe_snp, owe_mrsp, owe_mdat;
   bit auto_snp_credit;
 
+  // read-queue entries of the scripted slice, and the entry of the latest move
+  bit rdq_busy[48];
+  int last_rdq;
+
   initial begin
     clk = 0;
     forever #1 clk = ~clk;
@@ -122,6 +126,8 @@ module chx_ref_selftest;
     sif.irq         = 0;
     obs.acc_valid   = 0;
     obs.rel_valid   = 0;
+    obs.move_valid  = 0;
+    obs.rdq_rel_valid = 0;
     obs.divergence  = 0;
   endtask
 
@@ -171,6 +177,35 @@ module chx_ref_selftest;
     obs.acc_trk   = trk;
     obs.acc_agent = agent;
     obs.acc_txnid = txnid;
+  endtask
+
+  // A read moves to the lowest free read-queue entry, 3 cycles before its AR
+  task automatic move(int trk, int agent, int txnid, bit ack, int entry = -1);
+    if (entry < 0) begin
+      entry = 0;
+      while (rdq_busy[entry]) entry++;
+    end
+    rdq_busy[entry] = 1;
+    last_rdq = entry;
+    obs.move_valid = 1;
+    obs.move_trk   = trk;
+    obs.move_rdq   = entry;
+    obs.move_agent = agent;
+    obs.move_txnid = txnid;
+    obs.move_ack   = ack;
+  endtask
+
+  task automatic rdq_end(int entry);
+    rdq_busy[entry] = 0;
+    obs.rdq_rel_valid = 1;
+    obs.rdq_rel_idx   = entry;
+  endtask
+
+  // The requester's CompAck to the entry of its read, which ends the entry a cycle later
+  task automatic read_ack(int lane, int agent, int entry);
+    agent_rsp(lane, `CHX_RSP_COMP_ACK, agent, 64 + entry);
+    tick();
+    rdq_end(entry);
   endtask
 
   task automatic snoop(int op, bit [7:0] tgt, int trk, int fwdid, int fwdtxn, chx_line_t line);
@@ -268,6 +303,7 @@ module chx_ref_selftest;
     idle_inputs();
     tick(4);
     rst_n = 1;
+    foreach (rdq_busy[q]) rdq_busy[q] = 0;
     owe_req  = `CHX_REQ_DEPTH;
     owe_rsp0 = `CHX_RSP_DEPTH;
     owe_rsp1 = `CHX_RSP_DEPTH;
@@ -278,23 +314,31 @@ module chx_ref_selftest;
     tick(`CHX_REQ_DEPTH + 2);
   endtask
 
-  // Memory read served by the home: request, acceptance, AR 8 cycles
-  // after issue, two R beats and two CompData beats.
+  // Memory read served by the home: request, acceptance, move to the read
+  // queue and AR 8 cycles after issue, tracker release, two R beats and two
+  // CompData beats from the entry.
   task automatic read_miss(int op, int agent, int txnid, int trk, chx_line_t line, int arid, int state,
                            chx_data_t data, int ar_delay = 8);
+    int entry;
     req(op, agent, txnid, line);
     tick(2);
     accept(trk, agent, txnid);
-    tick(ar_delay - 1);
+    tick(4);
+    move(trk, agent, txnid, op != `CHX_OP_READ_ONCE);
+    entry = last_rdq;
+    tick();
+    obs.rel_valid = 1;
+    obs.rel_trk   = trk;
+    tick(ar_delay - 6);
     ar(arid, line);
     tick(6);
     r(arid, 0, data);
     tick();
     r(arid, 1, data);
     tick(2);
-    home_data(agent, txnid, trk, state, 0, data);
+    home_data(agent, txnid, 64 + entry, state, 0, data);
     tick();
-    home_data(agent, txnid, trk, state, 1, data);
+    home_data(agent, txnid, 64 + entry, state, 1, data);
     tick(2);
   endtask
 
@@ -324,7 +368,7 @@ module chx_ref_selftest;
     read_miss(`CHX_OP_READ_SHARED, 0, 1, 5, a, 3, `CHX_ST_E, va);
     sb.cache_state_changed(0, a, `CHX_ST_E);
     sb.load_done(0, a, va);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 0, 5);
+    read_ack(0, 0, last_rdq);
     tick(2);
     sb.cache_state_changed(0, a, `CHX_ST_M);
     va[63:0] = 101;
@@ -412,7 +456,7 @@ module chx_ref_selftest;
     // agent 0 owns J dirty, agent 1 shares it
     read_miss(`CHX_OP_READ_SHARED, 0, 1, 3, j, 1, `CHX_ST_E, vj);
     sb.cache_state_changed(0, j, `CHX_ST_E);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 0, 3);
+    read_ack(0, 0, last_rdq);
     tick(2);
     sb.cache_state_changed(0, j, `CHX_ST_M);
     vj[63:0] = 21;
@@ -452,7 +496,7 @@ module chx_ref_selftest;
     // I/O agent 10 writes its lane of K while agent 2 holds K dirty
     read_miss(`CHX_OP_READ_UNIQUE, 2, 1, 6, k, 2, `CHX_ST_E, vk);
     sb.cache_state_changed(2, k, `CHX_ST_E);
-    agent_rsp(1, `CHX_RSP_COMP_ACK, 2, 6);
+    read_ack(1, 2, last_rdq);
     tick(2);
     sb.cache_state_changed(2, k, `CHX_ST_M);
     vk[63:0] = 31;
@@ -484,12 +528,14 @@ module chx_ref_selftest;
     sb.model.num_ways = 1;
     read_miss(`CHX_OP_READ_SHARED, 3, 1, 8, p, 4, `CHX_ST_E, line_value(40, 12));
     sb.cache_state_changed(3, p, `CHX_ST_E);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 3, 8);
+    read_ack(0, 3, last_rdq);
     tick(2);
     req(`CHX_OP_READ_SHARED, 4, 2, q);
     tick(2);
     accept(9, 4, 2);
-    tick(7);
+    tick(4);
+    move(9, 4, 2, 1);
+    tick(3);
     ar(5, q);
     tick();
     snoop(`CHX_SNP_CLEAN_INV, 8'h08, 20, 0, 0, p);
@@ -501,12 +547,12 @@ module chx_ref_selftest;
     tick();
     r(5, 1, line_value(50, 13));
     tick(2);
-    home_data(4, 2, 9, `CHX_ST_E, 0, line_value(50, 13));
+    home_data(4, 2, 64 + last_rdq, `CHX_ST_E, 0, line_value(50, 13));
     tick();
-    home_data(4, 2, 9, `CHX_ST_E, 1, line_value(50, 13));
+    home_data(4, 2, 64 + last_rdq, `CHX_ST_E, 1, line_value(50, 13));
     tick(2);
     sb.cache_state_changed(4, q, `CHX_ST_E);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 4, 9);
+    read_ack(0, 4, last_rdq);
     tick(3);
 
     void'(sb.final_check());
@@ -524,7 +570,7 @@ module chx_ref_selftest;
     restart();
     read_miss(`CHX_OP_READ_SHARED, 2, 1, 4, c, 1, `CHX_ST_E, vc);
     sb.cache_state_changed(2, c, `CHX_ST_E);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 2, 4);
+    read_ack(0, 2, last_rdq);
     tick();
     sb.cache_state_changed(2, c, `CHX_ST_M);
     sb.store_done(2, c, 51);
@@ -569,7 +615,7 @@ module chx_ref_selftest;
     restart();
     read_miss(`CHX_OP_READ_SHARED, 5, 1, 8, e, 2, `CHX_ST_E, ve);
     sb.cache_state_changed(5, e, `CHX_ST_E);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 5, 8);
+    read_ack(0, 5, last_rdq);
     tick(2);
 
     // the forward goes to agent 7, which never had the line
@@ -590,14 +636,15 @@ module chx_ref_selftest;
     check("late first AR caught", sb.tag_errors("LATENCY") > earlier);
   endtask
 
-  // Agent 3's AR waits behind an AR that memory holds, so it shows exactly 8 cycles after the
-  // pass of agent 5, which waits behind agent 3 on the same line. The AR belongs to agent 3.
+  // Agent 3's AR waits behind an AR that memory holds, so it shows in the cycle after that
+  // handshake, later than 8 cycles after its pass. Agent 5's pass of the same line waits behind
+  // agent 3 and replays after agent 3's entry has ended.
   task automatic queued_read();
     chx_line_t z = 34'h0000_0c40;
     chx_line_t x = 34'h0000_0d40;
     chx_data_t vz = line_value(20, 7);
     chx_data_t vx = line_value(30, 8);
-    int earlier;
+    int earlier, entry_z, entry_x;
     restart();
     earlier = sb.errors;
 
@@ -610,9 +657,14 @@ module chx_ref_selftest;
     req(`CHX_OP_READ_SHARED, 5, 51, x);
     tick();
     accept(8, 3, 96);
-    tick(2);
+    tick();
+    move(20, 4, 5, 1);
+    entry_z = last_rdq;
+    tick();
     accept(10, 5, 51);
     tick(2);
+    move(8, 3, 96, 1);
+    entry_x = last_rdq;
     // z's AR is held by ARREADY for four cycles, x's follows the handshake
     repeat (4) begin
       ar(2, z);
@@ -627,31 +679,28 @@ module chx_ref_selftest;
     tick();
     r(2, 1, vz);
     tick(2);
-    home_data(4, 5, 20, `CHX_ST_E, 0, vz);
+    home_data(4, 5, 64 + entry_z, `CHX_ST_E, 0, vz);
     tick();
-    home_data(4, 5, 20, `CHX_ST_E, 1, vz);
+    home_data(4, 5, 64 + entry_z, `CHX_ST_E, 1, vz);
     tick();
     sb.cache_state_changed(4, z, `CHX_ST_E);
     sb.load_done(4, z, vz);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 4, 20);
+    read_ack(0, 4, entry_z);
     tick(2);
     r(3, 0, vx);
     tick();
     r(3, 1, vx);
     tick(2);
-    home_data(3, 96, 8, `CHX_ST_E, 0, vx);
+    home_data(3, 96, 64 + entry_x, `CHX_ST_E, 0, vx);
     tick();
-    home_data(3, 96, 8, `CHX_ST_E, 1, vx);
+    home_data(3, 96, 64 + entry_x, `CHX_ST_E, 1, vx);
     tick();
     sb.cache_state_changed(3, x, `CHX_ST_E);
     sb.load_done(3, x, vx);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 3, 8);
+    read_ack(0, 3, entry_x);
     tick(2);
 
-    // agent 5 replays after agent 3's release and is served by a forward
-    obs.rel_valid = 1;
-    obs.rel_trk   = 8;
-    tick(2);
+    // agent 5 replays after the end of agent 3's entry and is served by a forward
     accept(10, 5, 51);
     tick(7);
     snoop(`CHX_SNP_SHARED_FWD, 8'h08, 10, 5, 51, x);
@@ -664,7 +713,43 @@ module chx_ref_selftest;
     agent_rsp(1, `CHX_RSP_COMP_ACK, 5, 10);
     tick(3);
     void'(sb.final_check());
-    check("AR queued behind a held AR given to the pass that read", sb.errors == earlier);
+    check("AR queued behind a held AR follows its move", sb.errors == earlier);
+  endtask
+
+  // A CompAck that names the tracker instead of the read-queue entry, a move into an entry that
+  // has not ended, and an entry that ends before its CompAck
+  task automatic read_queue_errors();
+    chx_line_t u = 34'h0000_0e50;
+    chx_line_t w = 34'h0000_0f50;
+    chx_data_t vu = line_value(11, 3);
+    int field_before, rdq_before, early_before;
+    restart();
+    field_before = sb.tag_errors("FIELD");
+    read_miss(`CHX_OP_READ_SHARED, 1, 4, 12, u, 7, `CHX_ST_E, vu);
+    sb.cache_state_changed(1, u, `CHX_ST_E);
+    agent_rsp(0, `CHX_RSP_COMP_ACK, 1, 12);
+    tick(3);
+    check("CompAck to the tracker of a moved read caught", sb.tag_errors("FIELD") > field_before);
+
+    restart();
+    rdq_before = sb.tag_errors("RDQ");
+    early_before = sb.tag_errors("EARLY_RELEASE");
+    req(`CHX_OP_READ_SHARED, 2, 5, u);
+    tick();
+    req(`CHX_OP_READ_SHARED, 3, 6, w);
+    tick();
+    accept(12, 2, 5);
+    tick();
+    accept(13, 3, 6);
+    tick(3);
+    move(12, 2, 5, 1, 0);
+    tick();
+    move(13, 3, 6, 1, 0);
+    tick();
+    rdq_end(0);
+    tick(3);
+    check("move into a busy read-queue entry caught", sb.tag_errors("RDQ") > rdq_before);
+    check("read-queue entry ended before its CompAck caught", sb.tag_errors("EARLY_RELEASE") > early_before);
   endtask
 
   task automatic snoop_without_credit();
@@ -686,7 +771,7 @@ module chx_ref_selftest;
     // agents 0 and 1 share H
     read_miss(`CHX_OP_READ_SHARED, 0, 1, 3, h, 1, `CHX_ST_E, vh);
     sb.cache_state_changed(0, h, `CHX_ST_E);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 0, 3);
+    read_ack(0, 0, last_rdq);
     tick(2);
     req(`CHX_OP_READ_SHARED, 1, 2, h);
     tick(2);
@@ -782,20 +867,23 @@ module chx_ref_selftest;
     end
     tick(2);
     if (fwd_from == 0) begin
+      move(trk, 2, 3, 1);
+      tick(3);
       ar(6, q);
       tick(6);
       r(6, 0, vq);
       tick();
       r(6, 1, vq);
       tick(2);
-      home_data(2, 3, trk, `CHX_ST_S, 0, vq);
+      home_data(2, 3, 64 + last_rdq, `CHX_ST_S, 0, vq);
       tick();
-      home_data(2, 3, trk, `CHX_ST_S, 1, vq);
+      home_data(2, 3, 64 + last_rdq, `CHX_ST_S, 1, vq);
       tick(2);
     end
     sb.cache_state_changed(2, q, `CHX_ST_S);
     sb.load_done(2, q, vq);
-    agent_rsp(0, `CHX_RSP_COMP_ACK, 2, trk);
+    if (fwd_from == 0) read_ack(0, 2, last_rdq);
+    else agent_rsp(0, `CHX_RSP_COMP_ACK, 2, trk);
     tick(3);
   endtask
 
@@ -836,6 +924,7 @@ module chx_ref_selftest;
     stale_snoop_target();
     late_first_read();
     queued_read();
+    read_queue_errors();
     snoop_without_credit();
     early_second_phase();
     malformed_write_beat();
