@@ -343,7 +343,7 @@ The rebuild's quiet-set condition counts queued reads of the set.
 The move is a compared core output carrying the tracker, the entry, the requester, its TxnID and
 whether a CompAck is due, and the end of each entry is one too. The fault manager's ledger uses
 them to follow a read from tracker to read queue to its end, and it is sized for 64 trackers,
-48 read-queue entries and the 16 requests of the buffer.
+48 read-queue entries and a 24-entry mirror of the requests not yet accepted.
 
 WriteBack and WriteUnique keep their trackers until the write has entered the AXI write path,
 which waits for a free AWID. A write-back queue that would release them while they wait for an
@@ -410,7 +410,9 @@ and records the cause.
 keeps one entry per live tracker (requester, TxnID, opcode class, and the marks final response
 sent, first data beat sent, forwarding snoop outstanding per target, CompAck expected), built from
 compared acceptance and release events and compared outbound flits, and it follows snoop answers
-and CompAcks at the inbound ports. A 20-entry mirror of the request buffer holds every request
+and CompAcks at the inbound ports. It also keeps one item per read-queue entry, which the
+compared move creates and the compared entry release clears, and the move marks the tracker's
+entry as answered. A 24-entry mirror (16 request credits and 8 retries out) holds every request
 that arrived and was neither accepted nor retried, keyed by agent and TxnID. Owed retries per
 agent and class come from the compared RetryAck and PCrdGrant flits, and its own credit counters
 follow every channel at the ports. Nothing in the ledger depends on a core's state, so it stays
@@ -421,16 +423,18 @@ blocked. The fault line rises in ``c+1``, and from ``c+2`` the fault manager dri
 Entries whose final response left get nothing and their CompAck is dropped. An entry with a
 forwarding snoop outstanding waits for its answers and gets an error completion only if nothing
 was forwarded. Every other entry, every mirrored request and every new request gets one error
-completion. Two pickers run side by side over the tracker entries and the mirror: ``m_rsp`` sends Comp
+completion, and so does every queued read whose CompData has not left. Two pickers run side by
+side over the ledger items and the mirror: ``m_rsp`` sends Comp
 FAULT, preferring items that only Comp can answer (copy-backs and writes), and ``m_dat`` sends two
 CompData FAULT beats to a pending read. The owed PCrdGrants go first. Trackers, the requests
 buffered at the fence and the resends of granted requests follow, and requests that arrive later
-are answered in batches, so none waits behind more than one batch. At one Comp and half a CompData per
-cycle, 64 trackers and a full request buffer need about 54 cycles when a third of them are reads.
+are answered in batches, so none waits behind more than one batch. The interface specification
+(Safe state) gives the worst count with 48 queued reads and the cycles it takes.
 Inbound flits are taken and dropped and their credits returned.
 
 On AXI the port buffers keep any valid that was up in cycle ``c`` until its handshake and send
-nothing new, except AWs that W beats already sent are waiting for. The fault manager completes
+nothing new. A W beat waits for its AW's handshake in normal operation, so no AW is left for
+after the fence. The fault manager completes
 every AW with W beats of WSTRB zero, so no byte of memory changes, and holds RREADY and BREADY
 high. The slice stays in the safe state until reset.
 
@@ -473,15 +477,14 @@ requests per cycle was 48.5.
 
 The read queue holds each miss from the move to its end:
 
-=============================  ====================================================  ======
-read                           move to end                                            cycles
-=============================  ====================================================  ======
-ReadShared or ReadUnique       4 to the port, 120 memory, 2 beats, about 6 from R     about
-                               to ``m_dat``, 2 link, 4.5 CompAck, 2 link, 2 into the  142
-                               core
-ReadOnce                       4 to the port, 120 memory, 2 beats, about 3 to the     about
-                               second CompData beat leaving the core                  129
-=============================  ====================================================  ======
+============================  =========================================================  ======
+read                          move to end                                                cycles
+============================  =========================================================  ======
+ReadShared or ReadUnique      4 to the port, 120 memory, 2 beats, about 6 from R to      142
+                              ``m_dat``, 2 link, 4.5 CompAck, 2 link, 2 into the core
+ReadOnce                      4 to the port, 120 memory, 2 beats, about 3 to the         129
+                              second CompData beat leaving the core
+============================  =========================================================  ======
 
 At 0.85 requests per cycle that is 0.198 x 0.85 x 142 + 0.054 x 0.85 x 129, about 30 entries in
 use on average. The size follows from the ID pool rather than from the average. At most 32 reads

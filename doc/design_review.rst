@@ -8,7 +8,7 @@ faults they could show with a failing case. Rows 1 to 15 come from that review, 
 from a second review of the revised plan, rows 22 to 30 from a review of the stage I
 reservations and retry rules, and rows 31 to 36 from a review of the bound on retries out.
 Rows 40 to 49 come from walking the set rebuild through concrete cases before its RTL was
-written, rows 50 to 55 from a review of the credit reserve that fixes row 45, and rows with severity "none" record cases that needed no change. Every applied fix
+written, rows 50 to 55 from a review of the credit reserve that fixes row 45, and rows with severity "none" record cases that needed no change. Rows 56 to 60 come from the review of the plan that moves reads to the read queue, and rows 61 to 67 from a review of the interface specification of that change, made by a reviewer who read only the requirements and the documents. Every applied fix
 is part of the architecture and the interface specification. A row whose fix column says it is
 not fixed stands in the known issues of the README.
 
@@ -377,4 +377,80 @@ row  failing case                           severity  fix, or reason for none   
                                                       0.725 to 0.675. Not fixed, and
                                                       listed with the throughput
                                                       miss.
+56   The CompAck of a queued read named     critical  Read-queue entries are          rdq_ack_after_arid_reuse,
+     the read by its ARID. The ARID went              numbered apart from the ARIDs   rdq_all_entries_wait_ack,
+     back at the last R beat and the next             (home IDs 64 to 111) and        a_alloc_free
+     read took it, so a late CompAck                  outnumber them. CompData names
+     released the new read's line early,              the entry, which is allocated
+     or matched nothing and held the line             before its AR and not reused
+     forever.                                         before its CompAck. RREADY
+                                                      needs only FIFO room, because
+                                                      the AR waits for a free entry.
+57   An ordered WriteUnique to Y released   critical  No write-back queue is built,   rdq_ordered_litmus,
+     its tracker when its data was queued             so every WriteUnique keeps its  ordered_litmus_two_slice
+     and its line at the B response.                  tracker until its write has
+     Another agent read the new Y and then            entered the write path and an
+     the old X before the writer's                    ordered one until its CompAck
+     CompAck.                                         as well.
+58   A divergence came while a read sat in  critical  The move is a compared core     fault_rdq_random (seeds
+     the read queue. The ledger had                   output with the tracker,        1 to 3), test-fault-mgr
+     dropped it at its tracker's release,             entry, requester, TxnID and
+     and the AR carries no requester, so              CompAck due, and the entry
+     no error completion was sent.                    release is one too. The ledger
+                                                      follows each read to its end.
+59   A ReadUnique chained behind a read     major     A released head with a queued   rdq_chain_handover,
+     miss's tracker in the cycle before               read hands the entry to its     test-tracker (hand-over
+     the move. The tracker was freed and              successor, which waits for the  count), a_read_wait_ends
+     reused, so the waiter was released by            entry's end. A link in the
+     the wrong transaction or never.                  release cycle is handed over
+                                                      the same way.
+60   The read-ID budget counted IDs from    major     Budget corrected to about 29.5  throughput tests
+     the AR, not from their reservation at            of 32. Stage I skips a          (read-ID occupancy)
+     stage I, and left out read hits                  read-class head when no ID is
+     holding IDs from I to D.                         free.
+61   A queued read got no error completion  critical  The ledger keeps one item per   test-fault-mgr
+     in the safe state, or got two, one               read-queue entry, made by the   (safe_state_queued_reads),
+     for its tracker and one for its                  compared move, which marks the  fault_rdq_random
+     entry.                                           tracker's item as answered.
+                                                      CompData and CompAck with ID
+                                                      64 plus the entry update it,
+                                                      and the entry release clears
+                                                      it.
+62   Safe-state answers to mirrored         minor     Mirror answers carry DBID 112   test-fault-mgr
+     requests used DBID 64 plus the slot,             plus the slot.
+     which are read-queue IDs, so two
+     CompAcks with one TXNID could clear
+     each other.
+63   A CompAck that arrived after CompData  major     The entry takes one response    rdq_ack_last_beat,
+     beat 0 but before beat 1 left was                from its requester whenever a   a_end_done
+     dropped as unmatched, so the entry               CompAck is due and ends once
+     and its line stayed held for ever.               its second beat has left. A
+                                                      forwarder that sends CompData
+                                                      and answers SnpResp still
+                                                      holds the line, like a false
+                                                      SnpRespFwded, and the
+                                                      specification says so.
+64   The specification's example of a       minor     Example dropped. The            none needed (text)
+     tracker with work after the move (a              specification says that such
+     ReadUnique whose first phase returned            data only comes from a
+     dirty data) cannot happen under the              misbehaving cluster and that
+     snoop rules, and would race its own              the order of that write and
+     write.                                           the read is then free.
+65   Stale text after the move: the         minor     Text updated in the interface   none needed (text)
+     ReadOnce release after a failed                  specification and the
+     forward, the ledger's CompData DBID,             microarchitecture note.
+     matching names a tracker only, the
+     event list and the rebuild quiet
+     flag.
+66   The comparator test could not be       minor     The move is compared in group   test-lockstep (all
+     aimed at the move and entry-release              9 with the acceptance events    groups)
+     outputs.                                         and the entry release in group
+                                                      10 with the tracker releases.
+67   Silent spots: the order of an entry's  minor     Specified: the release may      rdq_read_error,
+     release and the next request with its            come with or after the next     rdq_rebuild_queued,
+     TxnID, SLVERR on beat 1 only, a link             acceptance, beat 0 waits for    rdq_chain_handover
+     in the release cycle, and a queued               beat 1, a link in the release
+     read in a set under rebuild.                     cycle is handed over, and a
+                                                      general request of the set
+                                                      parks.
 ===  =====================================  ========  ==============================  ========================

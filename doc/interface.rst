@@ -794,10 +794,12 @@ point. On the emptied set a read misses and reads memory, allocating as usual. P
 replay in the order the replay queue takes them, so their order among themselves is free, and
 those of one line are serialized by its hazard as usual.
 
-The reference model places the end of the rebuild by the release event of the rebuild tracker.
-If that event is seen in cycle ``r``, the set was emptied by the pass decided in cycle ``r-1``. A
-pass whose acceptance event is seen in cycle ``r-5`` or earlier decided before the end, and one
-whose acceptance event is seen in cycle ``r-3`` or later decided after it. Between the start and
+The reference model places the end of the rebuild by the release event of the rebuild tracker,
+whose release goes ahead of every other release. If that event is seen in cycle ``r``, the set
+was emptied by the pass decided in cycle ``r-2``. A pass whose acceptance event is seen in cycle
+``r-6`` or earlier decided before the end, and one whose acceptance event is seen in cycle
+``r-4`` or later decided after it. No acceptance event is seen in cycle ``r-5``, because the
+emptying scrub pass took that issue slot. Between the start and
 the end the only passes of the set that decide are WriteBacks, Evicts and passes that were
 already active at the start, so every line of the set is listed for no agent at the end, and every
 cluster holds none of them.

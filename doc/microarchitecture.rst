@@ -32,6 +32,14 @@ unit                owns
                     handling, AXI error events
 ==================  ===========================================================================
 
+The tracker is split by function. ``chx_tracker`` keeps the per-entry state, the due items and
+the four action ports. ``chx_tracker_match`` matches responses and data beats by sender and keeps
+each entry's snoop phase and open transfers, ``chx_tracker_check`` registers the inbound headers
+and turns what the entries and the read queue made of each flit into protocol error reports,
+``chx_tracker_look`` answers the stage D lookups and holds the exclusive monitors and the
+rebuild's quiet flag, and ``chx_tracker_pool`` allocates, releases, hands chains over and picks
+replays and slot clears. The read queue is ``chx_axi_rdq`` inside the AXI manager.
+
 Every core output is driven from a register, except the tag-RAM read address, which is driven
 from stage I in cycle 0 so that the RAM samples it at the end of that cycle.
 

@@ -180,11 +180,6 @@ module chx_tracker #(
     reg [NUM_TRK-1:0] fault_reg;
     reg [NUM_TRK-1:0] clear_reg;
     reg [NUM_TRK-1:0] park_reg;
-    reg [NUM_TRK-1:0] req_open_reg;
-    reg [NUM_TRK-1:0] req_bad_reg;
-    reg [NUM_TRK-1:0] bcast_reg;
-    reg [NUM_TRK*PRES_W-1:0] pend_reg;
-    reg [NUM_TRK*PRES_W-1:0] open_reg;
 
     wire [NUM_TRK-1:0] free_next;
     wire [NUM_TRK-1:0] cam_next;
@@ -214,16 +209,6 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] fault_next;
     wire [NUM_TRK-1:0] clear_next;
     wire [NUM_TRK-1:0] park_next;
-    wire [NUM_TRK-1:0] req_open_next;
-    wire [NUM_TRK-1:0] req_bad_next;
-    wire [NUM_TRK-1:0] bcast_next;
-    wire [NUM_TRK*PRES_W-1:0] pend_next;
-    wire [NUM_TRK*PRES_W-1:0] open_next;
-    wire [NUM_TRK*`CHX_SNP_OP_W-1:0] kind_next;
-    wire [NUM_TRK-1:0] req_beat_next;
-    wire [NUM_TRK*OP_W-1:0] req_op_next;
-    wire [NUM_TRK*PRES_W-1:0] open_beat_next;
-    wire [NUM_TRK*PRES_W-1:0] open_bad_next;
     wire [NUM_TRK*RDQ_W-1:0] rdq_idx_next;
 
     // per-entry fields, written without reset
@@ -235,11 +220,6 @@ module chx_tracker #(
     reg [NUM_TRK*TRK_W-1:0] next_reg;
     reg [NUM_TRK*`CHX_AWID_W-1:0] wid_reg;
     reg [NUM_TRK*RDQ_W-1:0] rdq_idx_reg;
-    reg [NUM_TRK*`CHX_SNP_OP_W-1:0] kind_reg;
-    reg [NUM_TRK-1:0] req_beat_reg;
-    reg [NUM_TRK*OP_W-1:0] req_op_reg;
-    reg [NUM_TRK*PRES_W-1:0] open_beat_reg;
-    reg [NUM_TRK*PRES_W-1:0] open_bad_reg;
 
     // what each entry did with the flits of this cycle
     wire [NUM_TRK-1:0] done;
@@ -257,7 +237,15 @@ module chx_tracker #(
     wire [NUM_TRK-1:0] dat_keep;
     wire [NUM_TRK-1:0] entry_in_set;
     wire [NUM_TRK-1:0] ack_left;
-    wire [PRES_W-1:0] rebuild_pend = pend_reg[REBUILD*PRES_W+:PRES_W];
+    wire [NUM_TRK-1:0] load_vec;
+    wire [NUM_TRK-1:0] snoops_idle;
+    wire [NUM_TRK-1:0] ack_taken;
+    wire [NUM_TRK-1:0] fwded_now;
+    wire [NUM_TRK-1:0] fault_now;
+    wire [NUM_TRK-1:0] data_done;
+    wire [NUM_TRK-1:0] data_cancel;
+    wire [NUM_TRK-1:0] snoop_data_done;
+    wire [PRES_W-1:0] rebuild_pend;
 
     // action port requests and payloads
     wire [NUM_TRK-1:0] snp_req;
@@ -335,57 +323,6 @@ module chx_tracker #(
     reg [`CHX_PLAN_W-1:0] d_plan_used;
     integer i;
 
-    // write opcode that the request's data must carry
-    function write_opcode_ok;
-        input [`CHX_REQ_OP_W-1:0] request_op;
-        input [`CHX_DAT_OP_W-1:0] data_op;
-        begin
-            if (request_op == `CHX_OP_WRITE_BACK) begin
-                write_opcode_ok = data_op == `CHX_DAT_CB_WR_DATA ||
-                    data_op == `CHX_DAT_CB_WR_CANCEL;
-            end else begin
-                write_opcode_ok = data_op == `CHX_DAT_NCB_WR_DATA;
-            end
-        end
-    endfunction
-
-    // STATE of a snoop answer that the snoop rules allow. A broadcast holder in S answers
-    // SnpResp with its own state instead of forwarding.
-    function snoop_state_ok;
-        input [`CHX_SNP_OP_W-1:0] snoop_op;
-        input broadcast;
-        input fwded;
-        input [`CHX_ST_W-1:0] state;
-        begin
-            if (!fwded) begin
-                snoop_state_ok = state == `CHX_ST_I || (state == `CHX_ST_S && broadcast &&
-                    (snoop_op == `CHX_SNP_SHARED_FWD || snoop_op == `CHX_SNP_ONCE_FWD));
-            end else if (snoop_op == `CHX_SNP_SHARED_FWD) begin
-                snoop_state_ok = state == `CHX_ST_S || state == `CHX_ST_O;
-            end else if (snoop_op == `CHX_SNP_UNIQUE_FWD) begin
-                snoop_state_ok = state == `CHX_ST_I;
-            end else begin
-                snoop_state_ok = state == `CHX_ST_S || state == `CHX_ST_E || state == `CHX_ST_O ||
-                    state == `CHX_ST_M;
-            end
-        end
-    endfunction
-
-    function forwarding_snoop;
-        input [`CHX_SNP_OP_W-1:0] snoop_op;
-        begin
-            forwarding_snoop = snoop_op == `CHX_SNP_SHARED_FWD ||
-                snoop_op == `CHX_SNP_UNIQUE_FWD || snoop_op == `CHX_SNP_ONCE_FWD;
-        end
-    endfunction
-
-    function [PRES_W-1:0] agent_bit;
-        input [`CHX_AGENT_W-1:0] agent;
-        begin
-            agent_bit = {PRES_W{1'b0}};
-            if (!agent[`CHX_AGENT_W-1]) agent_bit[agent[2:0]] = 1'b1;
-        end
-    endfunction
     // input decode
     assign iss_alloc = iss_valid && iss_kind == `CHX_PASS_NEW;
     assign act_run = d_valid && d_action == `CHX_ACT_RUN;
@@ -510,16 +447,58 @@ module chx_tracker #(
         .ev_proto_err_reason(ev_proto_err_reason)
     );
 
-    // senders as presence bits, zero for an I/O agent, which is never snooped
-    wire [`CHX_AGENT_W-1:0] agent0 = rsp_agent[0+:`CHX_AGENT_W];
-    wire [`CHX_AGENT_W-1:0] agent1 = rsp_agent[`CHX_AGENT_W+:`CHX_AGENT_W];
-    wire [PRES_W-1:0] sender0 = agent_bit(agent0);
-    wire [PRES_W-1:0] sender1 = agent_bit(agent1);
-    wire [PRES_W-1:0] sender_dat = agent_bit(beat_agent);
-    wire [`CHX_RSP_OP_W-1:0] op0 = ev_rsp_op[0+:`CHX_RSP_OP_W];
-    wire [`CHX_RSP_OP_W-1:0] op1 = ev_rsp_op[`CHX_RSP_OP_W+:`CHX_RSP_OP_W];
-    wire [`CHX_ST_W-1:0] state0 = ev_rsp_state[0+:`CHX_ST_W];
-    wire [`CHX_ST_W-1:0] state1 = ev_rsp_state[`CHX_ST_W+:`CHX_ST_W];
+    // matching by sender
+    chx_tracker_match #(
+        .NUM_TRK(NUM_TRK)
+    ) u_match (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .run            (run_reg),
+        .ack_due        (ack_reg),
+        .data_due       (data_reg),
+        .req            (req_reg),
+        .plan           (plan_reg),
+        .rel            (rel_fire ? rel_grant : {NUM_TRK{1'b0}}),
+        .load           (load_vec),
+        .evict          (evict_sel),
+        .snp_load       (snp_load),
+        .d_snp1         (d_plan_used[`CHX_PLAN_SNP1]),
+        .d_snp1_tgt     (d_plan_used[`CHX_PLAN_SNP1_TGT]),
+        .d_snp1_fwd     (d_plan_used[`CHX_PLAN_SNP1_FWD]),
+        .d_snp_op       (d_snp_op),
+        .rsp0_sel       (rsp0_sel),
+        .rsp1_sel       (rsp1_sel),
+        .ev_rsp_op      (ev_rsp_op),
+        .ev_rsp_state   (ev_rsp_state),
+        .ev_rsp_err     (ev_rsp_err),
+        .rsp_agent      (rsp_agent),
+        .beat_sel       (beat_sel),
+        .beat_agent     (beat_agent),
+        .beat_op        (beat_op),
+        .beat_index     (beat_index),
+        .beat_bad       (beat_bad),
+        .beat_state_bad (beat_state_bad),
+        .rebuild_pend   (rebuild_pend),
+        .snoops_idle    (snoops_idle),
+        .ack_taken      (ack_taken),
+        .fwded_now      (fwded_now),
+        .fault_now      (fault_now),
+        .data_done      (data_done),
+        .data_cancel    (data_cancel),
+        .snoop_data_done(snoop_data_done),
+        .rsp0_taken     (rsp0_taken),
+        .rsp1_taken     (rsp1_taken),
+        .rsp0_misfit    (rsp0_misfit),
+        .rsp1_misfit    (rsp1_misfit),
+        .rsp0_state_bad (rsp0_state_bad),
+        .rsp1_state_bad (rsp1_state_bad),
+        .dat_taken      (dat_taken),
+        .dat_snoop      (dat_snoop),
+        .dat_repeat     (dat_repeat),
+        .dat_op_bad     (dat_op_bad),
+        .dat_state_bad  (dat_state_bad),
+        .dat_keep       (dat_keep)
+    );
 
     // beat under judgement
     assign beat_sel = beat_valid ? ONE_TRK << beat_slot : {NUM_TRK{1'b0}};
@@ -569,11 +548,8 @@ module chx_tracker #(
             wire park_here = act_park && d_sel[g];
             wire start_here = REBUILD_ENTRY && reb_start;
             wire load_plan = run_here || error_here || evict_here;
+            assign load_vec[g] = load_plan;
             wire new_rsp_now = new_plan[`CHX_PLAN_RSP_NOW];
-            wire new_snp1 = new_plan[`CHX_PLAN_SNP1];
-            wire [`CHX_PRES_W-1:0] new_snp1_tgt = new_plan[`CHX_PLAN_SNP1_TGT];
-            wire new_bcast = new_snp1 && new_plan[`CHX_PLAN_SNP1_FWD] &&
-                |(new_snp1_tgt & (new_snp1_tgt - 1'b1));
             wire new_snp2 = new_plan[`CHX_PLAN_SNP2];
             wire [`CHX_PRES_W-1:0] new_snp2_tgt = new_plan[`CHX_PLAN_SNP2_TGT];
             wire new_memrd = new_plan[`CHX_PLAN_MEMRD];
@@ -585,93 +561,8 @@ module chx_tracker #(
                 ((run_here && !scrub || wait_here || wait_rd_here) && !cam_reg[g]);
             wire b_here = ev_b_valid && wid_reg[g*`CHX_AWID_W+:`CHX_AWID_W] == ev_b_wid;
 
-            // snoop phase under way
-            wire [PRES_W-1:0] pend = pend_reg[g*PRES_W+:PRES_W];
-            wire [PRES_W-1:0] open = open_reg[g*PRES_W+:PRES_W];
-            wire [`CHX_SNP_OP_W-1:0] kind = kind_reg[g*`CHX_SNP_OP_W+:`CHX_SNP_OP_W];
-            wire kind_fwd = forwarding_snoop(kind);
-            wire kind_data = kind == `CHX_SNP_INVALID || kind == `CHX_SNP_CLEAN_INV;
-            wire snoops_idle = pend == {PRES_W{1'b0}} && open == {PRES_W{1'b0}};
-
-            // Responses are taken in lane order. A snoop answer is taken only from an agent
-            // that still owes one, and a CompAck only from the requester. A response that fits
-            // neither by opcode is taken as malformed: as the CompAck when its requester sends
-            // it, else as the answer its sender owes.
-            wire from_requester0 = run_reg[g] && ack_reg[g] && agent0 == agent;
-            wire owes0 = run_reg[g] && |(pend & sender0);
-            wire fits0 = op0 == `CHX_RSP_SNP_RESP || (op0 == `CHX_RSP_SNP_RESP_FWDED && kind_fwd);
-            wire snoop0_ok = rsp0_sel[g] && owes0 && fits0;
-            wire ack0_ok = rsp0_sel[g] && !snoop0_ok && op0 == `CHX_RSP_COMP_ACK && from_requester0;
-            wire ack0_misfit = rsp0_sel[g] && !snoop0_ok && !ack0_ok && from_requester0;
-            wire snoop0_misfit = rsp0_sel[g] && !snoop0_ok && !ack0_ok && !ack0_misfit && owes0;
-            wire ack0_taken = ack0_ok || ack0_misfit;
-            wire [PRES_W-1:0] pend1 = pend & ~(sender0 & {PRES_W{snoop0_ok || snoop0_misfit}});
-
-            wire from_requester1 = run_reg[g] && ack_reg[g] && !ack0_taken && agent1 == agent;
-            wire owes1 = run_reg[g] && |(pend1 & sender1);
-            wire fits1 = op1 == `CHX_RSP_SNP_RESP || (op1 == `CHX_RSP_SNP_RESP_FWDED && kind_fwd);
-            wire snoop1_ok = rsp1_sel[g] && owes1 && fits1;
-            wire ack1_ok = rsp1_sel[g] && !snoop1_ok && op1 == `CHX_RSP_COMP_ACK && from_requester1;
-            wire ack1_misfit = rsp1_sel[g] && !snoop1_ok && !ack1_ok && from_requester1;
-            wire snoop1_misfit = rsp1_sel[g] && !snoop1_ok && !ack1_ok && !ack1_misfit && owes1;
-            wire [PRES_W-1:0] pend2 = pend1 & ~(sender1 & {PRES_W{snoop1_ok || snoop1_misfit}});
-
-            wire state0_bad = !snoop_state_ok(kind, bcast_reg[g], op0 == `CHX_RSP_SNP_RESP_FWDED,
-                                              state0);
-            wire state1_bad = !snoop_state_ok(kind, bcast_reg[g], op1 == `CHX_RSP_SNP_RESP_FWDED,
-                                              state1);
-
-            // A data beat belongs to the requester's write transfer when it comes from the
-            // requester while write data is due, else to the snoop answer its sender owes or
-            // has started. SnpCleanInvSet announces no data, so the rebuild tracker takes none.
-            wire beat_here = beat_sel[g] && run_reg[g];
-            wire beat_requester = beat_here && data_reg[g] && beat_agent == agent;
-            wire beat_snooper = beat_here && !beat_requester && !REBUILD_ENTRY &&
-                |((pend2 | open) & sender_dat);
-            wire beat_second = beat_requester ? req_open_reg[g] : |(open & sender_dat);
-            wire first_beat = beat_requester ? req_beat_reg[g] :
-                |(open_beat_reg[g*PRES_W+:PRES_W] & sender_dat);
-            wire first_bad = beat_requester ? req_bad_reg[g] :
-                |(open_bad_reg[g*PRES_W+:PRES_W] & sender_dat);
-            wire [OP_W-1:0] first_op = req_op_reg[g*OP_W+:OP_W];
-            wire requester_op_bad = !write_opcode_ok(req[`CHX_REQ_OPCODE], beat_op) ||
-                (beat_second && !req_bad_reg[g] && beat_op != first_op);
-            wire snooper_op_bad = beat_op != `CHX_DAT_SNP_RESP_DATA || !kind_data;
-            wire pair_done = (beat_requester || beat_snooper) && beat_second;
-            wire pair_bad = first_bad || beat_bad;
-
-            wire snoopd_done = beat_snooper && beat_second;
-            wire data_ok = beat_requester && beat_second;
-            wire fwded_now = (snoop0_ok && op0 == `CHX_RSP_SNP_RESP_FWDED) ||
-                (snoop1_ok && op1 == `CHX_RSP_SNP_RESP_FWDED);
-            // SnpRespFwded means the requester already has its CompData, so a bad STATE or ERR on
-            // it is reported but sends no Comp FAULT after that final response.
-            wire fault_now = (snoop0_ok && op0 == `CHX_RSP_SNP_RESP &&
-                (ev_rsp_err[0+:`CHX_ERR_W] != `CHX_ERR_OK || state0_bad)) ||
-                (snoop1_ok && op1 == `CHX_RSP_SNP_RESP &&
-                (ev_rsp_err[`CHX_ERR_W+:`CHX_ERR_W] != `CHX_ERR_OK || state1_bad)) ||
-                snoop0_misfit || snoop1_misfit || (pair_done && pair_bad);
-
-            // what each inbound flit did here
-            assign rsp0_taken[g] = snoop0_ok || ack0_taken || snoop0_misfit;
-            assign rsp1_taken[g] = snoop1_ok || ack1_ok || ack1_misfit || snoop1_misfit;
-            assign rsp0_misfit[g] = ack0_misfit || snoop0_misfit;
-            assign rsp1_misfit[g] = ack1_misfit || snoop1_misfit;
-            assign rsp0_state_bad[g] = snoop0_ok && state0_bad;
-            assign rsp1_state_bad[g] = snoop1_ok && state1_bad;
-            assign dat_taken[g] = beat_requester || beat_snooper;
-            assign dat_snoop[g] = beat_snooper;
-            assign dat_repeat[g] = (beat_requester || beat_snooper) && beat_second &&
-                first_beat == beat_index;
-            assign dat_op_bad[g] = beat_requester ? requester_op_bad :
-                beat_snooper && snooper_op_bad;
-            assign dat_state_bad[g] = beat_snooper && beat_state_bad;
-            assign dat_keep[g] = !dat_repeat[g] && ((beat_requester &&
-                (beat_op == `CHX_DAT_CB_WR_DATA || beat_op == `CHX_DAT_NCB_WR_DATA)) ||
-                (beat_snooper && beat_op == `CHX_DAT_SNP_RESP_DATA));
-
             // progress from registered state
-            wire snoops_done = snoops_idle && !snp2_reg[g];
+            wire snoops_done = snoops_idle[g] && !snp2_reg[g];
             wire nofwd_fire = run_reg[g] && nofwd_reg[g] && snoops_done;
             wire late_read = nofwd_fire && !fwded_reg[g] && !fault_reg[g];
             wire write_fire = run_reg[g] && write_check_reg[g] && snoops_done && !data_reg[g];
@@ -683,13 +574,13 @@ module chx_tracker #(
                 (trk_wr_valid && trk_wr_trk == g);
             wire handover_wait = handover_here && rel_moved && !handover_end;
 
-            assign snp_req[g] = run_reg[g] && snp2_reg[g] && snoops_idle &&
+            assign snp_req[g] = run_reg[g] && snp2_reg[g] && snoops_idle[g] &&
                 (!REBUILD_ENTRY || rebuild_quiet_reg);
             assign rsp_req[g] = run_reg[g] && (rsp_now_reg[g] || comp_ready);
             assign read_req[g] = run_reg[g] && read_reg[g];
             assign write_req[g] = run_reg[g] && write_reg[g];
 
-            assign done[g] = run_reg[g] && snoops_idle && !held && !(rsp_now_reg[g] ||
+            assign done[g] = run_reg[g] && snoops_idle[g] && !held && !(rsp_now_reg[g] ||
                 comp_reg[g] || snp2_reg[g] || nofwd_reg[g] || read_reg[g] || cdat_reg[g] ||
                 data_reg[g] || write_check_reg[g] || write_reg[g] || wrq_reg[g] ||
                 (ack_reg[g] && !fault_reg[g])) && (!REBUILD_ENTRY || rebuild_cleared_reg);
@@ -728,59 +619,34 @@ module chx_tracker #(
                 rsp_now_reg[g] && !rsp_load[g]);
             assign comp_next[g] = !rel_here && (load_plan ? new_comp_after :
                 (comp_reg[g] && !(rsp_load[g] && !rsp_now_reg[g])) ||
-                (fault_now && !REBUILD_ENTRY));
+                (fault_now[g] && !REBUILD_ENTRY));
             assign snp2_next[g] = !rel_here && (load_plan ?
                 new_snp2 && |new_snp2_tgt :
                 start_here || (snp2_reg[g] && !snp_load[g]));
-            // An agent leaves the pending set with its answer, or with the first beat of its
-            // snoop data, which opens a transfer that its second beat closes.
-            assign pend_next[g*PRES_W+:PRES_W] = rel_here ? {PRES_W{1'b0}} :
-                load_plan ? (new_snp1_tgt & {PRES_W{new_snp1}}) : snp_load[g] ? plan_snp2_tgt :
-                pend2 & ~(sender_dat & {PRES_W{beat_snooper && !beat_second}});
-            assign open_next[g*PRES_W+:PRES_W] = (rel_here || load_plan || snp_load[g]) ?
-                {PRES_W{1'b0}} : (open | (sender_dat & {PRES_W{beat_snooper && !beat_second}})) &
-                ~(sender_dat & {PRES_W{snoopd_done}});
-            assign bcast_next[g] = !rel_here && (load_plan ? new_bcast :
-                bcast_reg[g] && !snp_load[g]);
-            assign req_open_next[g] = !rel_here && !load_plan &&
-                ((req_open_reg[g] && !data_ok) || (beat_requester && !beat_second));
-            assign req_bad_next[g] = (beat_requester && !beat_second) ? beat_bad :
-                req_bad_reg[g];
-            assign req_beat_next[g] = (beat_requester && !beat_second) ? beat_index :
-                req_beat_reg[g];
-            assign req_op_next[g*OP_W+:OP_W] = (beat_requester && !beat_second) ? beat_op :
-                first_op;
-            assign open_beat_next[g*PRES_W+:PRES_W] = (beat_snooper && !beat_second) ?
-                (open_beat_reg[g*PRES_W+:PRES_W] & ~sender_dat) |
-                (sender_dat & {PRES_W{beat_index}}) : open_beat_reg[g*PRES_W+:PRES_W];
-            assign open_bad_next[g*PRES_W+:PRES_W] = (beat_snooper && !beat_second) ?
-                (open_bad_reg[g*PRES_W+:PRES_W] & ~sender_dat) |
-                (sender_dat & {PRES_W{beat_bad}}) : open_bad_reg[g*PRES_W+:PRES_W];
-            assign kind_next[g*`CHX_SNP_OP_W+:`CHX_SNP_OP_W] = (load_plan && new_snp1) ? d_snp_op :
-                snp_load[g] ? plan_snp2_op : kind;
             assign nofwd_next[g] = !rel_here && (load_plan ? new_nofwd :
                 nofwd_reg[g] && !nofwd_fire);
-            assign fwded_next[g] = !rel_here && !load_plan && (fwded_reg[g] || fwded_now);
+            assign fwded_next[g] = !rel_here && !load_plan && (fwded_reg[g] || fwded_now[g]);
             assign read_next[g] = !rel_here && !load_plan &&
                 ((read_reg[g] && !read_load[g]) || late_read);
             // The move hands CompData and the CompAck to the read queue.
             assign cdat_next[g] = !rel_here && !move_here && (load_plan ? new_memrd :
                 cdat_reg[g] || late_read);
-            assign data_next[g] = !rel_here && (load_plan ? new_data_in : data_reg[g] && !data_ok);
+            assign data_next[g] = !rel_here && (load_plan ? new_data_in :
+                data_reg[g] && !data_done[g]);
             assign cancel_next[g] = !rel_here && !load_plan && (cancel_reg[g] ||
-                (data_ok && (beat_op == `CHX_DAT_CB_WR_CANCEL || pair_bad)));
+                data_cancel[g]);
             assign snp_data_next[g] = !rel_here && !load_plan &&
-                (snp_data_reg[g] || (snoopd_done && !pair_bad));
+                (snp_data_reg[g] || snoop_data_done[g]);
             assign write_check_next[g] = !rel_here && (load_plan ? !error_here :
                 write_check_reg[g] && !write_fire);
             assign write_next[g] = !rel_here && !load_plan &&
                 ((write_reg[g] && !write_load[g]) || (write_fire && write_need));
             assign wrq_next[g] = !rel_here && !load_plan &&
                 ((wrq_reg[g] && !wrq_sel[g]) || write_load[g]);
-            assign ack_left[g] = ack_reg[g] && !(ack0_taken || ack1_ok || ack1_misfit);
+            assign ack_left[g] = ack_reg[g] && !ack_taken[g];
             assign ack_next[g] = !rel_here && !move_here && (load_plan ? new_compack :
                 ack_left[g]);
-            assign fault_next[g] = !rel_here && !load_plan && (fault_reg[g] || fault_now);
+            assign fault_next[g] = !rel_here && !load_plan && (fault_reg[g] || fault_now[g]);
 
             // lookups
             assign entry_in_set[g] = !free_reg[g] && !park_reg[g] && !copyback && !REBUILD_ENTRY &&
@@ -1018,11 +884,6 @@ module chx_tracker #(
             fault_reg          <= {NUM_TRK{1'b0}};
             clear_reg          <= {NUM_TRK{1'b1}};
             park_reg           <= {NUM_TRK{1'b0}};
-            pend_reg           <= {(NUM_TRK * PRES_W) {1'b0}};
-            open_reg           <= {(NUM_TRK * PRES_W) {1'b0}};
-            bcast_reg          <= {NUM_TRK{1'b0}};
-            req_open_reg       <= {NUM_TRK{1'b0}};
-            req_bad_reg        <= {NUM_TRK{1'b0}};
         end else begin
             free_reg           <= free_next;
             cam_reg            <= cam_next;
@@ -1052,22 +913,11 @@ module chx_tracker #(
             fault_reg          <= fault_next;
             clear_reg          <= clear_next;
             park_reg           <= park_next;
-            pend_reg           <= pend_next;
-            open_reg           <= open_next;
-            bcast_reg          <= bcast_next;
-            req_open_reg       <= req_open_next;
-            req_bad_reg        <= req_bad_next;
         end
     end
 
-    // snoop kind, first beats and read-queue entry, read only while their phase, transfer, wait
-    // or move is open
+    // read-queue entry, read only while a wait or a move is open
     always @(posedge clk) begin
-        kind_reg      <= kind_next;
-        req_beat_reg  <= req_beat_next;
-        req_op_reg    <= req_op_next;
-        open_beat_reg <= open_beat_next;
-        open_bad_reg  <= open_bad_next;
         rdq_idx_reg   <= rdq_idx_next;
     end
 

@@ -122,18 +122,29 @@ module chx_tracker_pool #(
   assign ev_avail = trk_free_count > `CHX_RSV_SCRUB && ev_idx != trk_alloc_idx;
 
   // release choice
+  // A finished rebuild goes ahead of the round-robin, so its release event comes a fixed two
+  // cycles after the pass that emptied the set, which is how the testbench places the end.
+  wire rebuild_done = done[REBUILD];
+  wire arb_fire;
+  wire [NUM_TRK-1:0] arb_grant;
+  wire [TRK_W-1:0] arb_idx;
+
   chx_tracker_arb #(
       .N(NUM_TRK),
       .W(TRK_W)
   ) u_rel_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (done),
-      .advance    (1'b1),
-      .grant_valid(rel_fire),
-      .grant      (rel_grant),
-      .grant_idx  (rel_idx)
+      .req        (done & ~REBUILD_BIT),
+      .advance    (!rebuild_done),
+      .grant_valid(arb_fire),
+      .grant      (arb_grant),
+      .grant_idx  (arb_idx)
   );
+
+  assign rel_fire  = rebuild_done || arb_fire;
+  assign rel_grant = rebuild_done ? REBUILD_BIT : arb_grant;
+  assign rel_idx   = rebuild_done ? REBUILD[TRK_W-1:0] : arb_idx;
 
   // The successor inherits the released head's way, because it may have joined the chain before
   // the head allocated the line and so recorded none of its own. It also learns of the head's
