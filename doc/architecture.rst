@@ -534,6 +534,12 @@ tag-RAM bank use                   about 0.45 per bank         one read and one 
                                                                banks
 =================================  ==========================  =====================================
 
+With the read queue in place, ``throughput_ref`` of ``make test-top`` (seed 1) measured 0.798
+requests per cycle, with 20.0 general trackers live on average (39 at most), 31.9 read-queue
+entries (39 at most, each held 139 cycles), 29.1 read IDs (32 at most, each held 138 cycles from
+its reservation) and 14.0 AWIDs. Stage I found no spare read ID in 13% of its cycles, so the read
+ID pool, not the trackers, now limits throughput.
+
 The AXI read pool is the tightest budget. It is why a read hit never goes to memory. With 32
 reads of about 123 cycles, no slice can exceed 0.26 read misses per cycle whatever the pipeline
 does, so a mix in which every miss is a read (30% of requests) sits at the limit. The throughput
