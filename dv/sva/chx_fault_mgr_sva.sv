@@ -23,6 +23,7 @@ module chx_fault_mgr_sva #(
     input logic signed [BAL_W-1:0] balance_reg,
     input logic                    mirror_overflow,
     input logic                    w_buf_valid,
+    input logic                    w_handshake,
     input logic                    fm_req_crd,
     input logic [             1:0] fm_rsp_crd,
     input logic                    fm_dat_crd,
@@ -31,7 +32,6 @@ module chx_fault_mgr_sva #(
     input logic [  `CHX_DAT_W-1:0] fm_dat_flit,
     input logic                    fm_rready,
     input logic                    fm_bready,
-    input logic                    fm_aw_release,
     input logic                    fm_w_valid
 );
 
@@ -45,7 +45,7 @@ module chx_fault_mgr_sva #(
   initial env_checks = !$test$plusargs("chx_random_ports");
 
   wire fm_any = fm_req_crd || (|fm_rsp_crd) || fm_dat_crd || fm_rsp_valid || fm_dat_valid ||
-      fm_rready || fm_bready || fm_aw_release || fm_w_valid;
+      fm_rready || fm_bready || fm_w_valid;
 
   // Fence and fault line in the cycle after the first fatal event, both until reset
   a_fatal_fence :
@@ -101,6 +101,8 @@ module chx_fault_mgr_sva #(
   // A zero-strobe W beat never competes with a buffered one, and W beats are owed only to AWs
   a_w_one_source :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fm_w_valid |-> !w_buf_valid);
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) w_handshake |-> balance_reg > 0);
   a_w_owed :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fm_w_valid |-> balance_reg > 0);
 
@@ -116,7 +118,7 @@ module chx_fault_mgr_sva #(
                    dat_held_reg <= `CHX_DAT_DEPTH);
   a_balance_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !env_checks)
-                   balance_reg >= -(2 * `CHX_W_BUF_DEPTH) && balance_reg <= 2 * `CHX_AXI_WR_IDS);
+                   balance_reg >= 0 && balance_reg <= 2 * `CHX_AXI_WR_IDS);
 
 endmodule
 
@@ -143,6 +145,7 @@ bind chx_fault_mgr chx_fault_mgr_sva #(
     .balance_reg    (balance_reg),
     .mirror_overflow(unused_mirror_overflow),
     .w_buf_valid    (w_buf_valid),
+    .w_handshake    (w_handshake),
     .fm_req_crd     (fm_req_crd),
     .fm_rsp_crd     (fm_rsp_crd),
     .fm_dat_crd     (fm_dat_crd),
@@ -151,6 +154,5 @@ bind chx_fault_mgr chx_fault_mgr_sva #(
     .fm_dat_flit    (fm_dat_flit),
     .fm_rready      (fm_rready),
     .fm_bready      (fm_bready),
-    .fm_aw_release  (fm_aw_release),
     .fm_w_valid     (fm_w_valid)
 );

@@ -31,7 +31,8 @@ module chx_lockstep_sva (
     input logic                       m_axi_wready,
     input logic [    `CHX_DATA_W-1:0] m_axi_wdata,
     input logic [      `CHX_BE_W-1:0] m_axi_wstrb,
-    input logic                       m_axi_wlast
+    input logic                       m_axi_wlast,
+    input logic                       w_strip
 );
 
   // Nothing is known before the first reset, nor the reset history before three cycles
@@ -113,6 +114,11 @@ module chx_lockstep_sva (
                    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
                    $stable(m_axi_wstrb) && $stable(m_axi_wlast));
 
+  // A W beat that has failed its port-buffer check carries no strobes
+  a_w_stripped :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   m_axi_wvalid && w_strip |-> m_axi_wstrb == '0);
+
   // RREADY and BREADY stay low until the compared core_ready, unless the fault manager drives
   a_rready_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -154,5 +160,6 @@ bind chx_lockstep chx_lockstep_sva u_lockstep_sva (
     .m_axi_wready      (m_axi_wready),
     .m_axi_wdata       (m_axi_wdata),
     .m_axi_wstrb       (m_axi_wstrb),
-    .m_axi_wlast       (m_axi_wlast)
+    .m_axi_wlast       (m_axi_wlast),
+    .w_strip           (w_strip)
 );

@@ -9,7 +9,7 @@ module chx_port_buf_sva #(
     input logic             rst_n,
     input logic             push_valid,
     input logic             fenced,
-    input logic             drain,
+    input logic             allow,
     input logic             keep_reg,
     input logic             out_valid,
     input logic [WIDTH-1:0] out_data,
@@ -43,9 +43,11 @@ module chx_port_buf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && !keep_reg |-> !parity_err[head] && !pointer_err);
 
-  // A fenced buffer presents only a kept or drained entry
+  // A fenced buffer presents only a kept entry, and a new entry waits for its owner
   a_fenced_new :
-  assert property (@(posedge clk) disable iff (!rst_n) fenced && out_valid |-> keep_reg || drain);
+  assert property (@(posedge clk) disable iff (!rst_n) fenced && out_valid |-> keep_reg);
+  a_allowed_new :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !keep_reg |-> allow);
 
   // Occupancy follows pushes and pops
   a_count_step :
@@ -69,7 +71,7 @@ bind chx_port_buf chx_port_buf_sva #(
     .rst_n      (rst_n),
     .push_valid (push_valid),
     .fenced     (fenced),
-    .drain      (drain),
+    .allow      (allow),
     .keep_reg   (keep_reg),
     .out_valid  (out_valid),
     .out_data   (out_data),

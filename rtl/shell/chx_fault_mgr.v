@@ -2,14 +2,17 @@
 // and keeps a ledger of what every agent has seen, built only from compared flits and events and
 // from port inputs. Once fenced it never trusts the cores again: from the cycle after the fence it
 // drives the ports itself, answering every owed transaction with an error completion, sending
-// owed PCrdGrants, returning credits and completing every AXI write burst with WSTRB zero.
+// owed PCrdGrants, returning credits and completing every AXI write burst with WSTRB zero. It also
+// counts the W beats owed to accepted AWs, which paces the W port buffer.
 
 `include "chx_defines.vh"
 
 module chx_fault_mgr #(
     parameter NUM_TRK   = `CHX_NUM_TRK,
     parameter TRK_W     = 6,
-    parameter REQ_DEPTH = `CHX_REQ_DEPTH
+    parameter REQ_DEPTH = `CHX_REQ_DEPTH,
+    // retries out per class (owed or granted and not yet resent), the ingress's limit
+    parameter RETRY_OUT = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -69,12 +72,14 @@ module chx_fault_mgr #(
     output wire [`CHX_DAT_W-1:0] fm_dat_flit,
     output wire                  fm_rready,
     output wire                  fm_bready,
-    output wire                  fm_aw_release,
+    output wire                  fm_w_open,
     output wire                  fm_w_valid,
     output wire                  fm_w_last
 );
 
-  localparam MIRROR = REQ_DEPTH + 4;
+  // A mirrored request holds an s_req credit or one of the retries out, so the mirror is sized
+  // from those two and cannot overflow.
+  localparam MIRROR = REQ_DEPTH + 2 * RETRY_OUT;
   localparam MIRROR_W = $clog2(MIRROR);
   localparam CRD_W = `CHX_OUT_CRD_W;
   localparam BAL_W = 7;
@@ -326,7 +331,8 @@ module chx_fault_mgr #(
     end
   end
 
-  // AXI writes: W beats owed to handshaken AWs (negative when W ran ahead of AW)
+  // AXI writes: W beats owed to handshaken AWs. The W port buffer presents a beat only while
+  // this is positive, in normal operation too.
   reg signed [BAL_W-1:0] balance_reg;
   reg second_beat_reg;
 
@@ -342,7 +348,7 @@ module chx_fault_mgr #(
     end
   end
 
-  assign fm_aw_release = axi_active && (balance_reg < 0);
+  assign fm_w_open = (balance_reg > 0);
   assign fm_w_valid = axi_active && (balance_reg > 0) && !w_buf_valid;
   assign fm_w_last = second_beat_reg;
   assign fm_rready = active;

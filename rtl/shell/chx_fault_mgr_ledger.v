@@ -8,7 +8,7 @@
 module chx_fault_mgr_ledger #(
     parameter NUM_TRK   = `CHX_NUM_TRK,
     parameter TRK_W     = 6,
-    parameter MIRROR    = `CHX_REQ_DEPTH + 4,
+    parameter MIRROR    = `CHX_REQ_DEPTH + 8,
     parameter MIRROR_W  = 5
 ) (
     input wire clk,

@@ -297,7 +297,7 @@ module chx_lockstep #(
     input  wire [`CHX_DAT_W-1:0] fm_dat_flit,
     input  wire                  fm_rready,
     input  wire                  fm_bready,
-    input  wire                  fm_aw_release,
+    input  wire                  fm_w_open,
     input  wire                  fm_w_valid,
     input  wire                  fm_w_last,
     output wire                  w_buf_valid,
@@ -934,10 +934,14 @@ module chx_lockstep #(
   assign m_axi_bready = bready_reg;
 
   // AXI port buffers. Once fenced, a buffer keeps a valid that has not had its handshake and
-  // presents nothing new, except AWs that the fault manager releases for W beats already sent.
+  // presents nothing new. A W beat is presented only once its AW has been accepted, so no beat
+  // can reach memory ahead of an AW that later fails its check.
   wire ar_error;
   wire aw_error;
   wire w_error;
+  wire ar_bad;
+  wire aw_bad;
+  wire w_bad;
   wire [`CHX_LINE_W-1:0] ar_port_line;
   wire [`CHX_LINE_W-1:0] aw_port_line;
   wire [W_W-1:0] w_buf_data;
@@ -954,9 +958,10 @@ module chx_lockstep #(
       .push_valid(ar_valid_delayed && pass),
       .push_data (ar_delayed),
       .fenced    (safe),
-      .drain     (1'b0),
+      .allow     (1'b1),
       .out_valid (m_axi_arvalid),
       .out_data  ({m_axi_arid, ar_port_line}),
+      .out_bad   (ar_bad),
       .out_ready (m_axi_arready),
       .error     (ar_error)
   );
@@ -971,9 +976,10 @@ module chx_lockstep #(
       .push_valid(aw_valid_delayed && pass),
       .push_data (aw_delayed),
       .fenced    (safe),
-      .drain     (fm_aw_release),
+      .allow     (1'b1),
       .out_valid (m_axi_awvalid),
       .out_data  ({m_axi_awid, aw_port_line}),
+      .out_bad   (aw_bad),
       .out_ready (m_axi_awready),
       .error     (aw_error)
   );
@@ -988,17 +994,35 @@ module chx_lockstep #(
       .push_valid(w_valid_delayed && pass),
       .push_data (w_delayed),
       .fenced    (safe),
-      .drain     (1'b0),
+      .allow     (fm_w_open),
       .out_valid (w_buf_valid),
       .out_data  (w_buf_data),
+      .out_bad   (w_bad),
       .out_ready (m_axi_wready),
       .error     (w_error)
   );
 
+  // A W beat that fails its check after its valid rose keeps the valid but loses its strobes,
+  // so memory writes no byte of it. This is the only payload that changes under a valid. A
+  // presented AR or AW keeps its payload, and the burst of a failed AW gets zero-strobe beats.
+  reg  w_strip_reg;
+  wire w_strip = w_bad || w_strip_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_strip_reg <= 1'b0;
+    end else if (w_buf_valid && w_bad) begin
+      w_strip_reg <= 1'b1;
+    end
+  end
+
+  wire unused_bad = ar_bad || aw_bad;
+
   // zero-strobe W beats of the fault manager when the buffer presents nothing
   assign m_axi_wvalid = w_buf_valid || fm_w_valid;
-  assign {m_axi_wdata, m_axi_wstrb, m_axi_wlast} = w_buf_valid ? w_buf_data :
-      {{`CHX_DATA_W{1'b0}}, {`CHX_BE_W{1'b0}}, fm_w_last};
+  assign m_axi_wdata = w_buf_valid ? w_buf_data[W_W-1-:`CHX_DATA_W] : {`CHX_DATA_W{1'b0}};
+  assign m_axi_wstrb = (w_buf_valid && !w_strip) ? w_buf_data[`CHX_BE_W:1] : {`CHX_BE_W{1'b0}};
+  assign m_axi_wlast = w_buf_valid ? w_buf_data[0] : fm_w_last;
 
   assign m_axi_araddr = {ar_port_line, {`CHX_OFFSET_W{1'b0}}};
   assign m_axi_arlen = `CHX_AXI_LEN;

@@ -1,8 +1,8 @@
 // AXI port buffer behind the comparator. Entries carry even parity and both pointers are kept
 // twice. Every occupied entry is checked in every cycle and a parity or pointer error is reported
 // at once. A push into a full buffer is dropped and reported from the next cycle, which keeps the
-// error off the push path. Once the slice is fenced the buffer keeps a valid that has not had its
-// handshake, as AXI requires, and presents a new entry only while its owner drains it.
+// error off the push path. A new entry is presented only while its owner allows it and never once
+// the slice is fenced, but a valid that has not had its handshake stays, as AXI requires.
 
 module chx_port_buf #(
     parameter WIDTH = 1,
@@ -14,9 +14,10 @@ module chx_port_buf #(
     input  wire             push_valid,
     input  wire [WIDTH-1:0] push_data,
     input  wire             fenced,
-    input  wire             drain,
+    input  wire             allow,
     output wire             out_valid,
     output wire [WIDTH-1:0] out_data,
+    output wire             out_bad,
     input  wire             out_ready,
     output wire             error
 );
@@ -91,9 +92,12 @@ module chx_port_buf #(
 
   // A new entry is presented only after its parity has been checked, so a corrupted entry never
   // raises a valid. A kept valid stays, because AXI forbids taking it back.
-  wire present_new = !parity_err[head] && !pointer_err && (!fenced || drain);
+  wire present_new = !parity_err[head] && !pointer_err && !fenced && allow;
 
   assign out_valid = !empty && (keep_reg || present_new);
   assign out_data  = store_reg[head*WIDTH+:WIDTH];
+
+  // the presented entry fails its check, possibly after the valid rose
+  assign out_bad   = !empty && (parity_err[head] || pointer_err);
 
 endmodule

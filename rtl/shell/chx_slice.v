@@ -312,7 +312,7 @@ module chx_slice #(
   wire [  `CHX_DAT_W-1:0] fm_dat_flit;
   wire                    fm_rready;
   wire                    fm_bready;
-  wire                    fm_aw_release;
+  wire                    fm_w_open;
   wire                    fm_w_valid;
   wire                    fm_w_last;
   wire                    w_buf_valid;
@@ -811,7 +811,7 @@ module chx_slice #(
       .fm_dat_flit              (fm_dat_flit),
       .fm_rready                (fm_rready),
       .fm_bready                (fm_bready),
-      .fm_aw_release            (fm_aw_release),
+      .fm_w_open            (fm_w_open),
       .fm_w_valid               (fm_w_valid),
       .fm_w_last                (fm_w_last),
       .w_buf_valid              (w_buf_valid),
@@ -878,7 +878,7 @@ module chx_slice #(
       .fm_dat_flit   (fm_dat_flit),
       .fm_rready     (fm_rready),
       .fm_bready     (fm_bready),
-      .fm_aw_release (fm_aw_release),
+      .fm_w_open (fm_w_open),
       .fm_w_valid    (fm_w_valid),
       .fm_w_last     (fm_w_last)
   );

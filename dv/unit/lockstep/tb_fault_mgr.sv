@@ -65,7 +65,7 @@ module tb_fault_mgr;
   wire [`CHX_DAT_W-1:0] fm_dat_flit;
   wire fm_rready;
   wire fm_bready;
-  wire fm_aw_release;
+  wire fm_w_open;
   wire fm_w_valid;
   wire fm_w_last;
 
@@ -122,7 +122,7 @@ module tb_fault_mgr;
       .fm_dat_flit   (fm_dat_flit),
       .fm_rready     (fm_rready),
       .fm_bready     (fm_bready),
-      .fm_aw_release (fm_aw_release),
+      .fm_w_open     (fm_w_open),
       .fm_w_valid    (fm_w_valid),
       .fm_w_last     (fm_w_last)
   );
@@ -261,6 +261,10 @@ module tb_fault_mgr;
   int worst_retry;
   int worst_new;
   bit faulted;
+  int retry_queue = 4;
+  int rsp_stall_for = 0;
+  int rsp_stall_until = 0;
+  int mirror_max = 0;
 
   // AXI write side: AW and W buffers of the shell as counts
   int aw_buf;
@@ -490,7 +494,7 @@ module tb_fault_mgr;
           take = 1;
         end else if (free_trackers() - core_promised > spare) begin
           take = 1;
-        end else if (core_out[cls] < RETRY_OUT && core_retries < 4) begin
+        end else if (core_out[cls] < RETRY_OUT && core_retries < retry_queue) begin
           core_owed[reqs[k].agent][cls]++;
           core_out[cls]++;
           core_retries++;
@@ -522,7 +526,8 @@ module tb_fault_mgr;
 
     // one PCrdGrant per cycle, round robin over the agents, each promising a tracker
     for (int c = 0; c < 2; c++) begin
-      if (free_trackers() - core_promised <= (c == 0 ? 9 : 5) || core_retries >= 4) continue;
+      if (free_trackers() - core_promised <= (c == 0 ? 9 : 5) || core_retries >= retry_queue)
+        continue;
       for (int i = 0; i < AGENTS; i++) begin
         int a = (grant_next[c] + i) % AGENTS;
         if (core_owed[a][c] == 0) continue;
@@ -693,8 +698,8 @@ module tb_fault_mgr;
       endcase
     end
 
-    // the agents' buffers return m_rsp and m_dat credits
-    if (crd_rsp_due.size() > 0 && crd_rsp_due[0] <= cycle) begin
+    // the agents' buffers return m_rsp and m_dat credits, m_rsp not while a stall lasts
+    if (crd_rsp_due.size() > 0 && crd_rsp_due[0] <= cycle && cycle >= rsp_stall_until) begin
       void'(crd_rsp_due.pop_front());
       m_rsp_crd = 1;
       rsp_room++;
@@ -727,8 +732,9 @@ module tb_fault_mgr;
       aw_buf++;
       w_buf += 2;
     end
-    w_buf_valid = (w_buf > 0) && (!safe || w_kept);
-    if ((aw_buf > 0) && (!safe || aw_kept || fm_aw_release)) begin
+    // a buffered W beat is presented only once its AW has been accepted
+    w_buf_valid = (w_buf > 0) && ((!safe && fm_w_open) || w_kept);
+    if ((aw_buf > 0) && (!safe || aw_kept)) begin
       aw_handshake = $urandom_range(2) == 0;
       aw_kept = !aw_handshake;
       if (aw_handshake) begin
@@ -751,7 +757,7 @@ module tb_fault_mgr;
       w_kept = w_buf_valid && !w_handshake;
       if (w_handshake) w_sent++;
     end else w_kept = 0;
-    if (w_sent > 2 * aw_sent + 2 * aw_buf) error("W beat without an AW");
+    if (w_sent > 2 * aw_sent) error("W beat ahead of its AW");
 
     // port flits of the fault manager, seen by the agents after the link
     if (fm_rsp_valid) begin
@@ -824,6 +830,15 @@ module tb_fault_mgr;
   endtask
 
   bit running = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.u_ledger.mirror_count) > mirror_max) mirror_max = int'(dut.u_ledger.mirror_count);
+    if (rst_n && dut.u_ledger.mirror_overflow === 1'b1) error("request mirror overflow");
+    if ($test$plusargs("show_mirror") && running && cycle % 50 == 0)
+      $display("[%0d] mirror %0d buf %0d agent credits %0d queued %0d out %0d/%0d retries %0d",
+               cycle, dut.u_ledger.mirror_count, core_buf.size(), req_credits, req_queued,
+               core_out[0], core_out[1], core_retries);
+  end
 
   always @(posedge clk) begin
     #1;
@@ -937,6 +952,7 @@ module tb_fault_mgr;
     @(posedge clk);
     #1;
     status_ready = 1;
+    rsp_stall_until = cycle + rsp_stall_for;
     // the slice and the agents return their buffer depths after the sweep
     for (int i = 0; i < `CHX_REQ_DEPTH; i++) crd_out_due.push_back(cycle + i);
     for (int i = 0; i < 8; i++) begin
@@ -1074,6 +1090,35 @@ module tb_fault_mgr;
       $display("FAIL termination bound with writes only");
       failed++;
     end
+    // Every tracker busy and RetryAcks stuck behind withheld m_rsp credits, with a core whose
+    // RetryAck queue can hold every retry out and its grants. The agents refill the buffer with the credits of
+    // the retried requests, so the mirror reaches its size of 16 requests and 8 retries.
+    test_name = "mirror_full";
+    errors = 0;
+    worst_done = 0;
+    worst_retry = 0;
+    retry_queue = 4 * RETRY_OUT;
+    rsp_stall_for = 400;
+    hold_min = 600;
+    hold_max = 900;
+    mirror_max = 0;
+    writes_only = 1;
+    for (int r = 0; r < 2; r++) begin
+      new_pct = 90;
+      round(500, 120);
+    end
+    writes_only = 0;
+    retry_queue = 4;
+    rsp_stall_for = 0;
+    if (mirror_max != `CHX_REQ_DEPTH + 2 * RETRY_OUT)
+      error($sformatf("mirror held at most %0d requests", mirror_max));
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else failed++;
+    $display("mirror_full: at most %0d mirrored requests, worst termination %0d cycles", mirror_max,
+             worst_done);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "fault manager test failed");
     $finish;

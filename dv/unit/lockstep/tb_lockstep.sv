@@ -279,6 +279,7 @@ module tb_lockstep;
   bit quiet_req0 = 1'b0;
   bit hold_ar0 = 1'b0;
   bit hold_w0 = 1'b0;
+  bit hold_aw0 = 1'b0;
   logic directed_req_valid = 1'b0;
   logic [`CHX_REQ_W-1:0] directed_req_flit = '0;
 
@@ -316,6 +317,7 @@ module tb_lockstep;
     end
     if (hold_ar0) arready[0] = 1'b0;
     if (hold_w0) wready[0] = 1'b0;
+    if (hold_aw0) awready[0] = 1'b0;
   endtask
 
   // With the real core, agents and memory keep to the protocol: requests only with a credit,
@@ -402,6 +404,8 @@ module tb_lockstep;
   bit ar_head_bad = 1'b0;
   bit aw_kept = 1'b0;
   bit aw_blocked = 1'b0;
+  int w_owed = 0;
+  int w_waited_for_aw = 0;
   bit model_started = 1'b0;
   bit expect_port_valid[4];
   bit expect_crd[4];
@@ -494,7 +498,9 @@ module tb_lockstep;
       if (!model_fenced) begin
         if (arvalid[0] !== (ar_queue.size() != 0 && !ar_head_bad)) error("arvalid");
         if (awvalid[0] !== (aw_queue.size() != 0 && (aw_kept || !aw_blocked))) error("awvalid");
-        if (wvalid[0] !== (w_queue.size() != 0)) error("wvalid");
+        // a W beat waits until its AW has been accepted
+        if (wvalid[0] !== (w_queue.size() != 0 && w_owed > 0)) error("wvalid");
+        if (w_queue.size() != 0 && w_owed == 0) w_waited_for_aw++;
       end else if (arvalid[0] !== (ar_kept && ar_queue.size() != 0)) begin
         error("arvalid after the fence");
       end
@@ -518,6 +524,9 @@ module tb_lockstep;
           awlen[7:0] !== 8'd1 || awsize[2:0] !== 3'd5 || awburst[1:0] !== 2'b01))
         error("AW payload");
     end
+    if (awvalid[0] && awready[0]) w_owed += 2;
+    if (wvalid[0] && wready[0]) w_owed--;
+    if (model_started && w_owed < 0) error("W beat ahead of its AW");
     if (model_started && wvalid[0] && wready[0] && w_queue.size() != 0 && !model_fenced) begin
       logic [W_W-1:0] head = w_queue.pop_front();
       if ({wdata[0+:`CHX_DATA_W], wstrb[0+:`CHX_BE_W], wlast[0]} !== head) error("W payload");
@@ -598,6 +607,7 @@ module tb_lockstep;
       ar_queue.delete();
       aw_queue.delete();
       w_queue.delete();
+      w_owed = 0;
       model_fenced = 1'b0;
       fence_age = 0;
     end else begin
@@ -812,6 +822,112 @@ module tb_lockstep;
         dut.g_slice[0].u_slice.u_core_main.m_rsp_flit[`CHX_RSP_OPCODE] === `CHX_RSP_PCRD_GRANT)
       grant_cycle = cycle;
   end
+
+
+  // Parity of a port-buffer entry inverted while its valid waits for the handshake (0 AR, 1 AW,
+  // 2 W). The valid stays until its handshake with the same payload, except that a W beat loses
+  // its strobes from the failing cycle on. Nothing new is presented, and every W beat sent after
+  // the fence carries no strobes.
+  task automatic presented_parity(int which);
+    logic [`CHX_DATA_W+`CHX_BE_W+`CHX_AXI_ADDR_W+`CHX_ARID_W:0] held;
+    logic [`CHX_DATA_W+`CHX_BE_W+`CHX_AXI_ADDR_W+`CHX_ARID_W:0] now_payload;
+    logic [31:0] data;
+    int fail_cycle;
+    int waited;
+    bit kept_w_done;
+    reset_slices(1);
+    wait_ready();
+    wait_cycles(20);
+    hold_ar0  = which == 0;
+    hold_aw0  = which == 1;
+    hold_w0   = which == 2;
+    waited = 0;
+    forever begin
+      @(posedge clk);
+      #4;
+      if (which == 0 && arvalid[0]) break;
+      if (which == 1 && awvalid[0]) break;
+      if (which == 2 && wvalid[0]) break;
+      if (++waited > 2000) begin
+        error("no valid to corrupt");
+        return;
+      end
+    end
+    @(posedge clk);
+    #1;
+    case (which)
+      0: begin
+        held = {arid[0+:`CHX_ARID_W], araddr[0+:`CHX_AXI_ADDR_W]};
+        force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg =
+            ~dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg;
+      end
+      1: begin
+        held = {awid[0+:`CHX_AWID_W], awaddr[0+:`CHX_AXI_ADDR_W]};
+        force dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.parity_reg =
+            ~dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.parity_reg;
+      end
+      default: begin
+        held = {wdata[0+:`CHX_DATA_W], wlast[0]};
+        force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg =
+            ~dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg;
+      end
+    endcase
+    inject_fatal = 1'b1;
+    fail_cycle = cycle;
+    #3;
+    if (dut.g_slice[0].u_slice.u_fault_mgr.fatal !== 1'b1) error("no fatal event in the forced cycle");
+    if (which == 2 && wstrb[0+:`CHX_BE_W] !== '0) error("WSTRB of the failing W beat");
+    @(posedge clk);
+    #2;
+    inject_fatal = 1'b0;
+    release dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg;
+    release dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.parity_reg;
+    release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg;
+
+    // the valid and its payload stay while the ready is held low
+    repeat (10) begin
+      #2;
+      case (which)
+        0: now_payload = {arid[0+:`CHX_ARID_W], araddr[0+:`CHX_AXI_ADDR_W]};
+        1: now_payload = {awid[0+:`CHX_AWID_W], awaddr[0+:`CHX_AXI_ADDR_W]};
+        default: now_payload = {wdata[0+:`CHX_DATA_W], wlast[0]};
+      endcase
+      if (which == 0 && arvalid[0] !== 1'b1) error("ARVALID dropped");
+      if (which == 1 && awvalid[0] !== 1'b1) error("AWVALID dropped");
+      if (which == 2 && wvalid[0] !== 1'b1) error("WVALID dropped");
+      if (which == 2 && wstrb[0+:`CHX_BE_W] !== '0) error("WSTRB of the kept W beat");
+      if (now_payload !== held) error("payload changed under its valid");
+      @(posedge clk);
+    end
+
+    // after the handshake only zero-strobe beats, and every accepted AW gets both beats
+    hold_ar0 = 1'b0;
+    hold_aw0 = 1'b0;
+    hold_w0 = 1'b0;
+    kept_w_done = which != 2 && !(wvalid[0] && !wready[0]);
+    waited = 0;
+    repeat (200) begin
+      #2;
+      if (wvalid[0] && wready[0]) begin
+        if (kept_w_done && (wstrb[0+:`CHX_BE_W] !== '0 || wdata[0+:`CHX_DATA_W] !== '0))
+          error("W beat with data after the fence");
+        if (!kept_w_done && wstrb[0+:`CHX_BE_W] !== '0 && which == 2)
+          error("WSTRB of the kept W beat at its handshake");
+        kept_w_done = 1'b1;
+      end
+      if (which == 0 && arvalid[0] && arready[0]) waited = 1;
+      else if (which == 0 && waited != 0 && arvalid[0]) error("AR after the kept one");
+      if (which == 1 && awvalid[0] && awready[0]) waited = 1;
+      else if (which == 1 && waited != 0 && awvalid[0]) error("AW after the kept one");
+      @(posedge clk);
+    end
+    if (dut.g_slice[0].u_slice.u_fault_mgr.balance_reg !== 0)
+      error($sformatf("%0d W beats still owed", dut.g_slice[0].u_slice.u_fault_mgr.balance_reg));
+    if (fault[0] !== 1'b1) error("fault line low");
+    apb_read(0, REG_FAULT_CAUSE, data);
+    if ((data & 32'hF0F) !== 32'h202) error($sformatf("FAULT_CAUSE %h", data));
+    check_quiet_faults();
+  endtask
 
   logic [`CHX_AR_BUF_DEPTH*AR_W-1:0] ar_corrupt;
   logic [`CHX_W_BUF_DEPTH*W_W-1:0] w_corrupt;
@@ -1058,6 +1174,29 @@ module tb_lockstep;
       apb_read(0, REG_FAULT_CAUSE, data);
       if ((data & 32'hF0F) !== 32'h202) error($sformatf("FAULT_CAUSE %h", data));
       check_quiet_faults();
+      end_test();
+    end
+
+    if (!real_core) begin
+      // A W beat waits for its AW, whatever the W buffer holds
+      begin_test("port_buffer_w_after_aw");
+      reset_slices(1);
+      wait_ready();
+      w_waited_for_aw = 0;
+      hold_aw0 = 1'b1;
+      wait_cycles(300);
+      if (wvalid[0] !== 1'b0) error("WVALID while no AW was accepted");
+      hold_aw0 = 1'b0;
+      wait_cycles(300);
+      if (w_waited_for_aw < 100) error($sformatf("W beats waited for an AW in only %0d cycles",
+                                                 w_waited_for_aw));
+      if (fault !== '0) error("fault line");
+      check_quiet_faults();
+      end_test();
+
+      // Parity of a presented AR, AW and W entry
+      begin_test("port_buffer_presented");
+      for (int which = 0; which < 3; which++) presented_parity(which);
       end_test();
     end
 

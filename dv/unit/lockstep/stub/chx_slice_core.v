@@ -265,8 +265,28 @@ module chx_slice_core #(
   reg [CRD_W-1:0] w_credit_reg;
 
   wire ar_next = mix_next[3] && sweep_done_reg && (ar_credit_reg != {CRD_W{1'b0}});
-  wire aw_next = mix_next[4] && sweep_done_reg && (aw_credit_reg != {CRD_W{1'b0}});
-  wire w_next = mix_next[5] && sweep_done_reg && (w_credit_reg != {CRD_W{1'b0}});
+  // Two W beats follow each AW, and at most 16 writes have beats still to send
+  localparam DUE_W = 6;
+  localparam [DUE_W-1:0] DUE_LIMIT = 2 * `CHX_AXI_WR_IDS;
+  reg  [DUE_W-1:0] w_due_reg;
+  reg              w_beat_reg;
+
+  wire aw_next = mix_next[4] && sweep_done_reg && (aw_credit_reg != {CRD_W{1'b0}}) &&
+      (w_due_reg < DUE_LIMIT);
+  wire w_next = mix_next[5] && sweep_done_reg && (w_credit_reg != {CRD_W{1'b0}}) &&
+      (w_due_reg != {DUE_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_due_reg  <= {DUE_W{1'b0}};
+      w_beat_reg <= 1'b0;
+    end else begin
+      w_due_reg <= w_due_reg + (aw_next ? 6'd2 : 6'd0) - {5'd0, w_next};
+      if (w_next) begin
+        w_beat_reg <= !w_beat_reg;
+      end
+    end
+  end
 
   // Control outputs
   reg s_req_crd_reg;
@@ -377,7 +397,7 @@ module chx_slice_core #(
     if (w_next) begin
       w_data_reg <= {4{mix_next}};
       w_strb_reg <= mix_next[`CHX_BE_W+31:32];
-      w_last_reg <= mix_next[30];
+      w_last_reg <= w_beat_reg;
     end
     if (mix_next[14] && mix_next[15]) begin
       acc_trk_reg   <= mix_next[TRK_W+39:40];
