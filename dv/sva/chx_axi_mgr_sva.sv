@@ -8,6 +8,7 @@ module chx_axi_mgr_sva #(
 ) (
     input logic                            clk,
     input logic                            rst_n,
+    input logic                            fenced,
     input logic                            d_ar_valid,
     input logic [         `CHX_LINE_W-1:0] d_ar_line,
     input logic                            ar_send,
@@ -59,7 +60,7 @@ module chx_axi_mgr_sva #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || fenced);
 
   // verilog_format: off
 
@@ -132,6 +133,7 @@ module chx_axi_rdata_sva #(
 ) (
     input logic                         clk,
     input logic                         rst_n,
+    input logic                         fenced,
     input logic                         push_valid,
     input logic                         rdf_valid,
     input logic                         rdf_pop,
@@ -149,7 +151,7 @@ module chx_axi_rdata_sva #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || fenced);
 
   // verilog_format: off
 
@@ -177,6 +179,7 @@ bind chx_axi_mgr chx_axi_mgr_sva #(
 ) u_axi_mgr_sva (
     .clk            (clk),
     .rst_n          (rst_n),
+    .fenced         (1'b0),
     .d_ar_valid     (d_ar_valid),
     .d_ar_line      (d_ar_line),
     .ar_send        (ar_send),
@@ -231,6 +234,7 @@ bind chx_axi_rdata chx_axi_rdata_sva #(
 ) u_rdata_sva (
     .clk          (clk),
     .rst_n        (rst_n),
+    .fenced       (1'b0),
     .push_valid   (push_valid),
     .rdf_valid    (rdf_valid),
     .rdf_pop      (rdf_pop),

@@ -93,65 +93,65 @@ module chx_ingress_sva #(
 
   // stage I and the RAM read
   a_read_with_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en == iss_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) ram_rd_en == iss_valid);
 
   a_read_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       iss_valid |-> {ram_rd_index, ram_rd_bank} == iss_set);
 
   a_bank_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && iss_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) settled && iss_valid && $past(
       iss_valid, 7
   ) |-> ram_rd_bank != $past(
       ram_rd_bank, 7
   ));
 
   a_same_set :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && iss_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) settled && iss_valid && $past(
       iss_valid
   ) |-> iss_set != $past(
       iss_set
   ));
 
   a_new_takes_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       iss_valid && iss_kind == `CHX_PASS_NEW |-> iss_trk == trk_alloc_idx);
 
   // scrub steps take only slots that nothing else wants
   a_scrub_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       scrub_take == (iss_valid && iss_kind == `CHX_PASS_SCRUB));
 
   a_scrub_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_take |-> scrub_req && sweep_done);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) scrub_take |-> scrub_req && sweep_done);
 
   a_scrub_idle_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       scrub_take |-> !rpl_take && !new_go);
 
   // a scrub step that has waited long enough goes ahead of new requests
   a_scrub_waited :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       sweep_done && scrub_first && !rpl_take |-> scrub_take);
 
   // sweep
   a_sweep_every_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       !sweep_done |-> iss_valid && iss_kind == `CHX_PASS_SWEEP);
 
   a_sweep_done_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |=> sweep_done);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) sweep_done |=> sweep_done);
 
   a_no_credit_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> !s_req_crd);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) !sweep_done |-> !s_req_crd);
 
   // replays and holds
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       rpl_take |-> rpl_valid && iss_valid && iss_kind == `CHX_PASS_REPLAY && iss_trk == rpl_trk);
 
   a_replay_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       iss_valid && iss_kind == `CHX_PASS_NEW |-> !rpl_take);
 
   // reservations for the first snoop and the first read
@@ -178,39 +178,39 @@ module chx_ingress_sva #(
   endfunction
 
   a_snoop_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       iss_snp_rsv == (request_pass && well_formed(iss_req) && iss_may_snoop));
 
   a_read_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       iss_rd_rsv == (request_pass && well_formed(iss_req) && iss_may_read));
 
   a_snoop_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       iss_snp_rsv |-> snp_room && !snp_age_hold);
 
   a_read_room :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_rd_rsv |-> rd_room && !rd_age_hold);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) iss_rd_rsv |-> rd_room && !rd_age_hold);
 
   // RetryAck and PCrdGrant queue
   a_rsp_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       32'(rsp_count_reg) + 32'(retry_go) + 32'(grant_fire) <= 4);
 
   a_rsp_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_rsp_valid == (rsp_count_reg != 3'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) ing_rsp_valid == (rsp_count_reg != 3'd0));
 
   a_acceptance :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> acc_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) settled |-> acc_valid == $past(
       request_pass
   ));
 
   a_acceptance_trk :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc_trk == $past(iss_trk));
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) acc_valid |-> acc_trk == $past(iss_trk));
 
   // RetryAck and PCrdGrant handshake
   a_rsp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       ing_rsp_valid && !ing_rsp_ready |=> ing_rsp_valid && $stable(
       ing_rsp_flit
   ));
@@ -258,10 +258,10 @@ module chx_ingress_sva #(
   end
 
   a_grant_honoured :
-  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !retry_granted);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_go |-> !retry_granted);
 
   a_retry_ack_first_send :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       retry_go |-> !uses_promise[retry_entry] && !admit[retry_entry] && well_formed(retry_req));
 
   logic [TRK_W+1:0] avail_after;
@@ -269,15 +269,15 @@ module chx_ingress_sva #(
   assign avail_after = avail - (TRK_W + 2)'(grant_fire);
 
   retry_bad_request :
-  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> well_formed(retry_req));
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_go |-> well_formed(retry_req));
 
   // promised trackers are never taken by anything else, evictions included
   grant_vs_eviction :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       int'(trk_free_count) >= int'(promised_total));
 
   a_eviction_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       ev_room == (int'(trk_free_count) - int'(promised_total) > `CHX_RSV_SCRUB));
 
   // A copy-back is retried only when the copy-back room is used up, whatever the general
@@ -304,27 +304,27 @@ module chx_ingress_sva #(
   end
 
   retry_class_independent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       retry_go && retry_copyback
       |-> int'(avail_after) <= `CHX_RSV_EVICT + `CHX_RSV_SCRUB + owed_after[1]);
 
   a_retry_general_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       retry_go && !retry_copyback
       |-> int'(avail_after) <= `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB
                                + owed_after[0] + owed_after[1]);
 
   a_releases_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       new_go && retry_go |-> pick_entry != retry_entry);
 
   // retries out (owed or promised) stay within four per class, and requests are held only there
   a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       owed_model[0] <= retry_limit && owed_model[1] <= retry_limit);
 
   a_out_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       owed_model[0] + owed_model[1] + int'(promised_total) <= 2 * retry_limit);
 
   // A head is held only when its class has the limit of retries out, or behind an older held
@@ -345,19 +345,19 @@ module chx_ingress_sva #(
   end
 
   a_hold_only_at_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) hold_ok);
 
   a_out_per_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       out_model[0] <= retry_limit && out_model[1] <= retry_limit);
 
   // an agent's held requests of one class leave oldest first, resends and Comp FAULT excepted
   a_held_oldest_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       new_go && !uses_promise[pick_entry] && well_formed(pick_req) |-> !older_held[pick_entry]);
 
   a_held_oldest_retry :
-  assert property (@(posedge clk) disable iff (!rst_n) retry_go |-> !older_held[retry_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_go |-> !older_held[retry_entry]);
 
   // The oldest held request of an agent and class waits at most 11 turns of the other agents in
   // the pick that serves it. A turn taken while it is not eligible in that pick may carry the
@@ -421,26 +421,26 @@ module chx_ingress_sva #(
   end
 
   a_held_turns :
-  assert property (@(posedge clk) disable iff (!rst_n) held_turns_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) held_turns_ok);
 
   a_held_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       (hold & ~buf_valid_reg) == '0);
 
   // general requests leave the copy-back, eviction and scrub reserves
 
   a_general_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       new_go && !pick_promise && !pick_copyback && well_formed(pick_req)
       |-> avail_after > (`CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB));
 
   a_copyback_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       new_go && !pick_promise && well_formed(pick_req)
       |-> avail_after > (`CHX_RSV_EVICT + `CHX_RSV_SCRUB));
 
   a_error_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       new_go && !pick_promise |-> avail_after > `CHX_RSV_SCRUB);
 
   // request buffer and credits: credits at the agent, entries held and credits still owed always
@@ -552,7 +552,7 @@ module chx_ingress_sva #(
   end
 
   a_arrival_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) order_ok);
 
 endmodule
 

@@ -11,6 +11,7 @@ module chx_sf_pipe_sva #(
 ) (
     input logic                             clk,
     input logic                             rst_n,
+    input logic                             fenced,
     input logic                             iss_valid,
     input logic [          `CHX_PASS_W-1:0] iss_kind,
     input logic                             ram_wr_en,
@@ -78,20 +79,20 @@ module chx_sf_pipe_sva #(
 
   // fixed latency: decision four cycles and row write five cycles after issue
   a_decision_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> d_valid_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) settled |-> d_valid_reg == $past(
       iss_valid, 4
   ));
 
   a_write_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> ram_wr_en == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) settled |-> ram_wr_en == $past(
       iss_valid, 5
   ));
 
   a_write_every_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid == d_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) wr_valid == d_valid_reg);
 
   a_write_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && ram_wr_en |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) settled && ram_wr_en |-> $past(
       iss_kind, 5
   ) == $past(
       d_kind_reg
@@ -99,7 +100,7 @@ module chx_sf_pipe_sva #(
 
   // adjacent passes never share a set, so M never needs the row D decides in the same cycle
   a_adjacent_sets :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid_reg && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) m_valid_reg && $past(
       m_valid_reg
   ) |-> m_set != $past(
       m_set
@@ -107,36 +108,36 @@ module chx_sf_pipe_sva #(
 
   // decisions
   a_action_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_valid |-> d_action inside {`CHX_ACT_RUN, `CHX_ACT_CHAIN, `CHX_ACT_WAIT_WR,
                                    `CHX_ACT_REPLAY, `CHX_ACT_ERROR});
 
   a_lookup_with_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) d_look_valid == d_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) d_look_valid == d_valid);
 
   a_eviction :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_ev_valid |-> d_valid && d_action == `CHX_ACT_RUN && ev_avail && d_ev_trk == ev_idx
                      && d_way_valid && !busy_ways[d_way]);
 
   a_first_snoop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_snp_valid |-> d_action == `CHX_ACT_RUN && d_plan[`CHX_PLAN_SNP1]
                       && d_snp_flit[`CHX_SNP_TGTVEC] == d_plan[`CHX_PLAN_SNP1_TGT]
                       && d_snp_flit[`CHX_SNP_TGTVEC] != '0);
 
   a_snoop_forward_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_snp_valid && !(d_snp_flit[`CHX_SNP_OPCODE] inside {`CHX_SNP_SHARED_FWD, `CHX_SNP_UNIQUE_FWD,
                                                          `CHX_SNP_ONCE_FWD})
       |-> d_snp_flit[`CHX_SNP_FWDID] == '0 && d_snp_flit[`CHX_SNP_FWDTXNID] == '0);
 
   a_first_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_ar_valid |-> d_action == `CHX_ACT_RUN && d_plan[`CHX_PLAN_MEMRD] && !d_snp_valid);
 
   a_broadcast :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       broadcast && d_action == `CHX_ACT_RUN |-> !d_ar_valid && !d_way_valid);
 
   // pass outcomes and the previous cycle's table
@@ -172,45 +173,45 @@ module chx_sf_pipe_sva #(
 
   // quarantine: a miss in a quarantined set never reads memory, and the table holds each set once
   a_quarantine_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_ar_valid |-> d_hit_reg || (!d_quar_reg && d_ue_ways_reg == '0));
 
   a_quarantine_entered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       settled && ue_found_prev && !reb_end_prev |-> ev_quar_overflow || ue_set_listed);
 
   a_quarantine_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       settled |-> ev_quar_overflow == insert_full_prev);
 
   a_quarantine_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_sets);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) !duplicate_sets);
 
   // a set leaves the table only when its rebuild ends
   a_quarantine_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       settled && !reb_end_prev |-> (quar_valid & quar_valid_prev) == quar_valid_prev);
 
   // a failed exclusive changes nothing, and an exclusive broadcast downgrades
   a_excl_fail :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       excl_failed |-> no_output && row_kept && !d_plan[`CHX_PLAN_MEMWR]
                       && !d_plan[`CHX_PLAN_MON_SET] && !d_plan[`CHX_PLAN_MON_CLR]);
 
   a_excl_broadcast :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_snp_valid && broadcast && d_req_reg[`CHX_REQ_EXCL]
       |-> d_snp_flit[`CHX_SNP_OPCODE] != `CHX_SNP_ONCE_FWD);
 
   // a scrub pass decides nothing and writes back the corrected row
   a_scrub_no_decision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_valid_reg && d_kind_reg == `CHX_PASS_SCRUB |-> !d_valid && no_output &&
       (row_kept || reb_clear));
 
   // the scrub pass that ends a rebuild writes the set all-invalid
   a_rebuild_clear_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       reb_clear |-> d_kind_reg == `CHX_PASS_SCRUB && wr_entries == '0 && wr_plru == '0);
 
   logic duplicate_sets;
@@ -235,12 +236,12 @@ module chx_sf_pipe_sva #(
 
   // bad ways and sweep rows are written invalid
   a_bad_ways_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) d_valid_reg |-> (wr_entries & bad_mask(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) d_valid_reg |-> (wr_entries & bad_mask(
       d_ue_ways_reg
   )) == '0);
 
   a_sweep_row_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       d_valid_reg && d_kind_reg == `CHX_PASS_SWEEP |-> wr_entries == '0);
 
   // row word: good check bits and the set index in every macro word
@@ -266,17 +267,17 @@ module chx_sf_pipe_sva #(
   end
 
   a_row_check_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_wr_en |-> row_good);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) ram_wr_en |-> row_good);
 
   a_row_set_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       ram_wr_en |-> ram_wr_data[`CHX_RAM_M0_SET] == wr_set
                     && ram_wr_data[`CHX_RAM_M1_SET] == wr_set
                     && ram_wr_data[`CHX_RAM_M2_SET] == wr_set
                     && ram_wr_data[`CHX_RAM_M2_SPARE] == '0);
 
   a_ecc_events :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ev_ecc_ce_valid && ev_ecc_ue_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) !(ev_ecc_ce_valid && ev_ecc_ue_valid));
 
   function automatic logic [NUM_WAYS*`CHX_DIR_W-1:0] bad_mask(input logic [NUM_WAYS-1:0] ways);
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -294,6 +295,7 @@ bind chx_sf_pipe chx_sf_pipe_sva #(
 ) u_sf_pipe_sva (
     .clk             (clk),
     .rst_n           (rst_n),
+    .fenced          (1'b0),
     .iss_valid       (iss_valid),
     .iss_kind        (iss_kind),
     .ram_wr_en       (ram_wr_en),

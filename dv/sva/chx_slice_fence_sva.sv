@@ -1,27 +1,44 @@
 // Core checkers of a fenced slice
 
 // Once a slice is fenced its cores are never trusted again, and the fault manager spends the
-// m_rsp and m_dat credits that the cores still count, so their credit checkers would fire on a
-// correct slice. We switch them off from the fence on. The unit testbenches of the same units
-// have no slice around them, so the checkers take the fence as a port tied low in their bind,
-// and this module forces it. A pipeline injection flips an input of one core on purpose, so
-// that core's agent-side ingress checks stop from the cycle the injection fires.
+// m_rsp and m_dat credits that the cores still count, so their checkers would fire on a correct
+// slice. A pipeline injection flips an input of one core on purpose, which can break any input
+// rule a core checker relies on. We switch every core checker off from the fence or from the
+// cycle the injection fires. The unit testbenches of the same units have no slice around them,
+// so the checkers take the gate as a port tied low in their bind, and this module forces it.
 module chx_slice_fence_sva;
 
   logic injected_reg;
+  logic gate;
 
   always_ff @(posedge u_fault_inject.clk) begin
     if (!u_fault_inject.rst_n) injected_reg <= 1'b0;
     else if (u_fault_inject.pipe_fire) injected_reg <= 1'b1;
   end
 
+  assign gate = u_fault_mgr.safe || injected_reg || u_fault_inject.pipe_fire;
+
   initial begin
-    force u_core_main.u_snoop.u_snoop_sva.fenced = u_fault_mgr.safe;
-    force u_core_shadow.u_snoop.u_snoop_sva.fenced = u_fault_mgr.safe;
-    force u_core_main.u_ingress.u_ingress_sva.fenced = u_fault_mgr.safe || injected_reg ||
-        u_fault_inject.pipe_fire;
-    force u_core_shadow.u_ingress.u_ingress_sva.fenced = u_fault_mgr.safe || injected_reg ||
-        u_fault_inject.pipe_fire;
+    force u_core_main.u_ingress.u_ingress_sva.fenced = gate;
+    force u_core_shadow.u_ingress.u_ingress_sva.fenced = gate;
+    force u_core_main.u_sf_pipe.u_sf_pipe_sva.fenced = gate;
+    force u_core_shadow.u_sf_pipe.u_sf_pipe_sva.fenced = gate;
+    force u_core_main.u_tracker.u_tracker_sva.fenced = gate;
+    force u_core_shadow.u_tracker.u_tracker_sva.fenced = gate;
+    force u_core_main.u_snoop.u_snoop_sva.fenced = gate;
+    force u_core_shadow.u_snoop.u_snoop_sva.fenced = gate;
+    force u_core_main.u_snoop.g_rsp_lane[0].u_rsp_credit.u_credit_sva.fenced = gate;
+    force u_core_shadow.u_snoop.g_rsp_lane[0].u_rsp_credit.u_credit_sva.fenced = gate;
+    force u_core_main.u_snoop.g_rsp_lane[1].u_rsp_credit.u_credit_sva.fenced = gate;
+    force u_core_shadow.u_snoop.g_rsp_lane[1].u_rsp_credit.u_credit_sva.fenced = gate;
+    force u_core_main.u_snoop.u_dat_credit.u_credit_sva.fenced = gate;
+    force u_core_shadow.u_snoop.u_dat_credit.u_credit_sva.fenced = gate;
+    force u_core_main.u_snoop.u_slots.u_slots_sva.fenced = gate;
+    force u_core_shadow.u_snoop.u_slots.u_slots_sva.fenced = gate;
+    force u_core_main.u_axi_mgr.u_axi_mgr_sva.fenced = gate;
+    force u_core_shadow.u_axi_mgr.u_axi_mgr_sva.fenced = gate;
+    force u_core_main.u_axi_mgr.u_rdata.u_rdata_sva.fenced = gate;
+    force u_core_shadow.u_axi_mgr.u_rdata.u_rdata_sva.fenced = gate;
   end
 
 endmodule

@@ -132,6 +132,7 @@ module chx_snoop_credit_sva #(
 ) (
     input logic                         clk,
     input logic                         rst_n,
+    input logic                         fenced,
     input logic                         sweep_done,
     input logic                         flit_in,
     input logic                         crd,
@@ -140,7 +141,7 @@ module chx_snoop_credit_sva #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || fenced);
 
   // verilog_format: off
 
@@ -161,6 +162,7 @@ module chx_snoop_slots_sva #(
 ) (
     input logic                 clk,
     input logic                 rst_n,
+    input logic                 fenced,
     input logic                 held_valid_reg,
     input logic                 slot_wr_valid,
     input logic                 from_snoop,
@@ -172,7 +174,7 @@ module chx_snoop_slots_sva #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || fenced);
 
   // verilog_format: off
 
@@ -236,6 +238,7 @@ bind chx_snoop_credit chx_snoop_credit_sva #(
 ) u_credit_sva (
     .clk       (clk),
     .rst_n     (rst_n),
+    .fenced    (1'b0),
     .sweep_done(sweep_done),
     .flit_in   (flit_in),
     .crd       (crd),
@@ -247,6 +250,7 @@ bind chx_snoop_slots chx_snoop_slots_sva #(
 ) u_slots_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .fenced        (1'b0),
     .held_valid_reg(held_valid_reg),
     .slot_wr_valid (slot_wr_valid),
     .from_snoop    (from_snoop),

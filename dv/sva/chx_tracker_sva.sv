@@ -9,6 +9,7 @@ module chx_tracker_sva #(
 ) (
     input logic                           clk,
     input logic                           rst_n,
+    input logic                           fenced,
     input logic                           iss_valid,
     input logic [        `CHX_PASS_W-1:0] iss_kind,
     input logic [              TRK_W-1:0] iss_trk,
@@ -106,71 +107,71 @@ module chx_tracker_sva #(
 
   // pool
   a_alloc_lowest_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         iss_alloc |-> iss_trk == trk_alloc_idx && free_reg[iss_trk] && trk_free_count != 0);
 
   // the rebuild tracker counts as free while it runs
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         trk_free_count == $countones(free_reg) + (TRK_W + 1)'(!free_reg[REBUILD]));
 
   a_evict_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         d_ev_valid |-> ev_avail && d_ev_trk == ev_idx);
 
   a_evict_not_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         ev_avail |-> ev_idx != trk_alloc_idx && free_reg[ev_idx]);
 
   a_live_not_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         ((run_reg | cam_reg | replay_reg | chain_wait_reg | write_wait_reg | park_reg) &
          free_reg) == '0);
 
   a_release_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> free_reg[rel_trk]);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) rel_valid |-> free_reg[rel_trk]);
 
   // replay vector
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         rpl_take |-> rpl_valid && iss_valid && iss_kind == `CHX_PASS_REPLAY && iss_trk == rpl_trk);
 
   a_replay_not_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         (replay_reg & (chain_wait_reg | write_wait_reg | run_reg)) == '0);
 
   // set rebuild
   a_rebuild_entry_own :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         !(iss_alloc && iss_trk == TRK_W'(REBUILD)) && !(d_ev_valid && d_ev_trk == TRK_W'(REBUILD)));
 
   a_rebuild_entry_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         !free_reg[REBUILD] |->
         class_reg[REBUILD*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_SCRUB);
 
   a_rebuild_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) reb_start |-> free_reg[REBUILD]);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) reb_start |-> free_reg[REBUILD]);
 
   a_rebuild_clear_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) reb_clear |-> reb_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) reb_clear |-> reb_ready);
 
   a_rebuild_end_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) reb_end |-> rebuild_cleared_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) reb_end |-> rebuild_cleared_reg);
 
   // A parked entry holds no line and waits for nothing but the end of the rebuild.
   a_park_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         (park_reg & (cam_reg | tail_reg | chain_wait_reg | write_wait_reg | replay_reg |
                      run_reg)) == '0);
 
   a_park_only_in_rebuild :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         (d_valid && d_park) || park_reg != '0 |-> !free_reg[REBUILD]);
 
   // While the set is rebuilt, no general request of the set is decided on the row.
   a_rebuild_set_parked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         !free_reg[REBUILD] && d_valid && !d_park && d_action != `CHX_ACT_NONE &&
         d_action != `CHX_ACT_ERROR &&
         class_reg[d_trk*`CHX_CLASS_W+:`CHX_CLASS_W] == `CHX_CLASS_GENERAL |->
@@ -178,41 +179,41 @@ module chx_tracker_sva #(
 
   // stage D
   a_decision_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         d_valid && d_action != `CHX_ACT_NONE |-> !free_reg[d_trk] && !chain_wait_reg[d_trk] &&
         !run_reg[d_trk] && !replay_reg[d_trk]);
 
   a_chain_behind_tail :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         d_valid && d_action == `CHX_ACT_CHAIN |-> cam_reg[d_tail] && tail_reg[d_tail] &&
         d_tail != d_trk);
 
   a_one_tail_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) d_look_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) d_look_valid |-> $countones(
       cam_match & tail_reg
   ) <= 1);
 
   a_evict_line_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n) d_ev_valid |-> evict_line_hit == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) d_ev_valid |-> evict_line_hit == '0);
 
   // events
   a_cdat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_cdat_valid |-> cdat_reg[ev_cdat_trk]);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) ev_cdat_valid |-> cdat_reg[ev_cdat_trk]);
 
   a_wrq_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_wrq_valid |-> wrq_reg[ev_wrq_trk]);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) ev_wrq_valid |-> wrq_reg[ev_wrq_trk]);
 
   a_slot_cleared_before_data :
-  assert property (@(posedge clk) disable iff (!rst_n) (dat_taken & clear_reg) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) (dat_taken & clear_reg) == '0);
 
   // matching by sender
   a_beat_one_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         $countones(dat_taken) <= 1 && (dat_taken & ~run_reg) == '0 &&
         (dat_taken == '0 || (beat_valid && dat_taken[dat_in_slot_reg])));
 
   a_slot_write_matched :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_wr_valid |-> dat_taken != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) slot_wr_valid |-> dat_taken != '0);
 
   for (genvar g = 0; g < NUM_TRK; g++) begin : g_answers
     localparam P = `CHX_PRES_W;
@@ -248,72 +249,72 @@ module chx_tracker_sva #(
     // running entry loads a new phase only once every answer is in, so a pending bit that falls
     // while the entry runs was answered.
     a_answer_from_pending :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || fenced)
           run_last && run_reg[g] |-> (pend_last & ~pend & ~senders_last) == '0 &&
           (open_last & ~open & ~senders_last) == '0);
 
     a_open_from_pending :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || fenced)
           run_last && run_reg[g] |-> (open & ~open_last & ~pend_last) == '0);
 
     a_pending_or_open :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || fenced)
           (pend & open) == '0 && (run_reg[g] || (pend == '0 && open == '0)));
   end
 
   a_slot_cleared_before_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
       (ev_rsp_valid[0] && run_reg[ev_rsp_trk[0+:TRK_W]] |-> !clear_reg[ev_rsp_trk[0+:TRK_W]]) and
       (ev_rsp_valid[1] && run_reg[ev_rsp_trk[TRK_W+:TRK_W]] |->
           !clear_reg[ev_rsp_trk[TRK_W+:TRK_W]]));
 
   // action port handshakes
   a_snp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         trk_snp_valid && !trk_snp_ready |=> trk_snp_valid && $stable(
       trk_snp_flit
   ));
 
   a_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         trk_rsp_valid && !trk_rsp_ready |=> trk_rsp_valid && $stable(
       trk_rsp_flit
   ));
 
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         trk_rd_valid && !trk_rd_ready |=> trk_rd_valid && $stable(
       {trk_rd_trk, trk_rd_line}
   ));
 
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         trk_wr_valid && !trk_wr_ready |=> trk_wr_valid && $stable(
       {trk_wr_trk, trk_wr_line}
   ));
 
   a_snp_targets :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         trk_snp_valid |-> trk_snp_flit[`CHX_SNP_TGTVEC] != '0);
 
   // protocol error reports
   a_proto_err_more :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_proto_err_more |-> ev_proto_err_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) ev_proto_err_more |-> ev_proto_err_valid);
 
   a_proto_err_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         ev_proto_err_valid |-> ev_proto_err_reason <= `CHX_PERR_UNMATCHED &&
         ev_proto_err_chan <= `CHX_PCHAN_DAT);
 
   // exclusive monitors
   a_excl_read_sets :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         act_run && d_excl_read && d_req_agent < `CHX_NUM_AGENTS |=>
         mon_valid[$past(d_req_agent)] &&
         mon_line[$past(d_req_agent)*`CHX_LINE_W+:`CHX_LINE_W] == $past(d_req_line));
 
   a_rsp_dbid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
         trk_rsp_valid |-> trk_rsp_flit[`CHX_RSP_DBID] < NUM_TRK);
 
 endmodule
@@ -325,6 +326,7 @@ bind chx_tracker chx_tracker_sva #(
 ) u_tracker_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .fenced        (1'b0),
     .iss_valid     (iss_valid),
     .iss_kind      (iss_kind),
     .iss_trk       (iss_trk),
