@@ -19,6 +19,8 @@
 `define CHX_AW_BUF_DEPTH    4
 `define CHX_W_BUF_DEPTH     8
 `define CHX_RDATA_FIFO      8
+`define CHX_RDQ_DEPTH       48
+`define CHX_RDQ_W           6
 `define CHX_PENDING_ROWS    6
 
 // Tracker reserves (entries kept free for each class)

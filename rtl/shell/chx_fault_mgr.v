@@ -1,6 +1,6 @@
 // Fault manager of one slice. It classifies the fatal events, holds the fence and the fault line,
 // and keeps a ledger of what every agent has seen, built only from compared flits and events and
-// from port inputs. Once fenced it never trusts the cores again: from the cycle after the fence it
+// from port inputs, which follows every read from its tracker to the read queue. Once fenced it never trusts the cores again: from the cycle after the fence it
 // drives the ports itself, answering every owed transaction with an error completion, sending
 // owed PCrdGrants, returning credits and completing every AXI write burst with WSTRB zero. It also
 // counts the W beats owed to accepted AWs, which paces the W port buffer.
@@ -10,6 +10,8 @@
 module chx_fault_mgr #(
     parameter NUM_TRK   = `CHX_NUM_TRK,
     parameter TRK_W     = 6,
+    parameter RDQ_DEPTH = `CHX_RDQ_DEPTH,
+    parameter RDQ_W     = `CHX_RDQ_W,
     parameter REQ_DEPTH = `CHX_REQ_DEPTH,
     // retries out per class (owed or granted and not yet resent), the ingress's limit
     parameter RETRY_OUT = 4
@@ -40,6 +42,14 @@ module chx_fault_mgr #(
     input wire [`CHX_TXNID_W-1:0] cmp_acc_txnid,
     input wire                    cmp_rel_valid,
     input wire [       TRK_W-1:0] cmp_rel_trk,
+    input wire                    cmp_move_valid,
+    input wire [       TRK_W-1:0] cmp_move_trk,
+    input wire [       RDQ_W-1:0] cmp_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] cmp_move_agent,
+    input wire [`CHX_TXNID_W-1:0] cmp_move_txnid,
+    input wire                    cmp_move_ack,
+    input wire                    cmp_rdq_rel_valid,
+    input wire [       RDQ_W-1:0] cmp_rdq_rel_idx,
 
     // port inputs
     input wire                    s_req_valid,
@@ -159,6 +169,8 @@ module chx_fault_mgr #(
   chx_fault_mgr_ledger #(
       .NUM_TRK  (NUM_TRK),
       .TRK_W    (TRK_W),
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .RDQ_W    (RDQ_W),
       .MIRROR   (MIRROR),
       .MIRROR_W (MIRROR_W)
   ) u_ledger (
@@ -177,6 +189,14 @@ module chx_fault_mgr #(
       .cmp_acc_txnid  (cmp_acc_txnid),
       .cmp_rel_valid  (cmp_rel_valid),
       .cmp_rel_trk    (cmp_rel_trk),
+      .cmp_move_valid (cmp_move_valid),
+      .cmp_move_trk   (cmp_move_trk),
+      .cmp_move_rdq   (cmp_move_rdq),
+      .cmp_move_agent (cmp_move_agent),
+      .cmp_move_txnid (cmp_move_txnid),
+      .cmp_move_ack   (cmp_move_ack),
+      .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx(cmp_rdq_rel_idx),
       .s_req_valid    (s_req_valid),
       .s_req_flit     (s_req_flit),
       .s_rsp_valid    (s_rsp_valid),

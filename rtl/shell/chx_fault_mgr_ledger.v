@@ -1,13 +1,17 @@
 // Transaction ledger of the fault manager. It follows what every agent has seen, using only
-// compared events and flits and the slice's port inputs: one entry per live tracker, a mirror of
-// the request buffer and the retries owed per agent and class. In the safe state it offers the
-// items still owed a final response to the two answer pickers and the owed grants to m_rsp.
+// compared events and flits and the slice's port inputs: one entry per live tracker, one per
+// read-queue entry, a mirror of the request buffer and the retries owed per agent and class. A
+// read's compared move hands its answer from the tracker entry to the read-queue entry. In the
+// safe state the ledger offers the items still owed a final response to the two answer pickers
+// and the owed grants to m_rsp.
 
 `include "chx_defines.vh"
 
 module chx_fault_mgr_ledger #(
     parameter NUM_TRK   = `CHX_NUM_TRK,
     parameter TRK_W     = 6,
+    parameter RDQ_DEPTH = `CHX_RDQ_DEPTH,
+    parameter RDQ_W     = `CHX_RDQ_W,
     parameter MIRROR    = `CHX_REQ_DEPTH + 8,
     parameter MIRROR_W  = 5
 ) (
@@ -28,6 +32,14 @@ module chx_fault_mgr_ledger #(
     input wire [`CHX_TXNID_W-1:0] cmp_acc_txnid,
     input wire                    cmp_rel_valid,
     input wire [       TRK_W-1:0] cmp_rel_trk,
+    input wire                    cmp_move_valid,
+    input wire [       TRK_W-1:0] cmp_move_trk,
+    input wire [       RDQ_W-1:0] cmp_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] cmp_move_agent,
+    input wire [`CHX_TXNID_W-1:0] cmp_move_txnid,
+    input wire                    cmp_move_ack,
+    input wire                    cmp_rdq_rel_valid,
+    input wire [       RDQ_W-1:0] cmp_rdq_rel_idx,
 
     // port inputs
     input wire                    s_req_valid,
@@ -62,7 +74,7 @@ module chx_fault_mgr_ledger #(
     output wire              mirror_overflow
 );
 
-  localparam ITEMS = NUM_TRK + MIRROR;
+  localparam ITEMS = RDQ_DEPTH + NUM_TRK + MIRROR;
   localparam ITEM_W = $clog2(ITEMS);
   localparam SOURCES = 1 << `CHX_AGENT_W;
   localparam OWED_W = `CHX_TXNID_W + 1;
@@ -70,8 +82,14 @@ module chx_fault_mgr_ledger #(
   localparam OWED_IDX_W = `CHX_AGENT_W + 1;
   localparam TRK_HI_W = `CHX_DBID_W - TRK_W;
   localparam CLUSTER_W = 3;
-  localparam [ITEM_W-1:0] TRK_ITEMS = NUM_TRK;
   localparam [ITEM_W-1:0] MIRROR_ITEMS = MIRROR[ITEM_W-1:0];
+  localparam TRK_END = MIRROR + NUM_TRK;
+  localparam RDQ_ID = NUM_TRK;
+  localparam MIRROR_ID = NUM_TRK + RDQ_DEPTH;
+  localparam [ITEM_W-1:0] TRK_TOP = TRK_END[ITEM_W-1:0];
+  // home IDs: trackers from 0, read-queue entries from NUM_TRK, mirror slots after both
+  localparam [`CHX_DBID_W-1:0] RDQ_BASE = RDQ_ID[`CHX_DBID_W-1:0];
+  localparam [`CHX_DBID_W-1:0] MIRROR_BASE = MIRROR_ID[`CHX_DBID_W-1:0];
 
   // Flit fields
   wire [`CHX_SNP_OP_W-1:0] snp_op = cmp_snp_flit[`CHX_SNP_OPCODE];
@@ -98,6 +116,8 @@ module chx_fault_mgr_ledger #(
   wire dat_compdata = cmp_dat_valid && (cmp_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA) &&
       (dat_dbid[`CHX_DBID_W-1:TRK_W] == {TRK_HI_W{1'b0}});
   wire dat_beat = cmp_dat_flit[`CHX_DAT_BEAT];
+  wire dat_compdata_any = cmp_dat_valid &&
+      (cmp_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA);
 
   // Inbound answers: snoop responses and CompAck on both lanes, snoop data on s_dat
   wire [1:0] in_snp_answer;
@@ -282,6 +302,8 @@ module chx_fault_mgr_ledger #(
       wire acc_new = acc_hit && (!t_live_reg[t] || (agent != cmp_acc_agent) ||
           (txnid != cmp_acc_txnid));
       wire rel_hit = cmp_rel_valid && (cmp_rel_trk == IDX);
+      // after its move the tracker owes the agent nothing, the read-queue entry answers
+      wire move_hit = cmp_move_valid && (cmp_move_trk == IDX);
       wire final_rsp = rsp_final && (rsp_dbid[TRK_W-1:0] == IDX);
       wire dat_hit = dat_compdata && (dat_dbid[TRK_W-1:0] == IDX);
       wire snp_hit = snp_fwd && (snp_txnid[TRK_W-1:0] == IDX);
@@ -335,7 +357,7 @@ module chx_fault_mgr_ledger #(
         end
       end
 
-      wire final_seen = final_rsp || (dat_hit && dat_beat) || (fwd_done && fwded);
+      wire final_seen = final_rsp || (dat_hit && dat_beat) || (fwd_done && fwded) || move_hit;
       wire ack_due = t_ack_reg[t] && (((final_rsp && !rsp_fault) || (dat_hit && dat_beat) ||
           (fwd_done && fwded)) || t_dat_taken[t]);
 
@@ -383,14 +405,104 @@ module chx_fault_mgr_ledger #(
     end
   endgenerate
 
-  // Answer pickers over the mirror (low items) and the trackers (high items). Trackers and the
-  // requests buffered at the fence are urgent and go ahead of requests that came later. m_rsp
-  // prefers an item that only it can answer, and m_dat takes the reads.
-  wire [ITEMS-1:0] pending = safe ? {t_pending, m_valid_reg} : {ITEMS{1'b0}};
-  wire [ITEMS-1:0] urgent = pending & {{NUM_TRK{1'b1}}, m_old_reg};
+  // Read-queue entries, created by a compared move and ended by a compared entry release
+  reg  [      RDQ_DEPTH-1:0] q_live_reg;
+  reg  [      RDQ_DEPTH-1:0] q_final_reg;
+  reg  [      RDQ_DEPTH-1:0] q_started_reg;
+  reg  [      RDQ_DEPTH-1:0] q_ack_reg;
+  reg  [      RDQ_DEPTH-1:0] q_ack_wait_reg;
+  reg  [      RDQ_DEPTH-1:0] q_acked_reg;
+  reg  [RDQ_DEPTH*`CHX_AGENT_W-1:0] q_agent_reg;
+  reg  [RDQ_DEPTH*`CHX_TXNID_W-1:0] q_txnid_reg;
+
+  wire [      RDQ_DEPTH-1:0] q_rsp_taken;
+  wire [      RDQ_DEPTH-1:0] q_dat_taken;
+  wire [      RDQ_DEPTH-1:0] q_pending;
+  wire [      RDQ_DEPTH-1:0] q_busy;
+
+  genvar q;
+  generate
+    for (q = 0; q < RDQ_DEPTH; q = q + 1) begin : g_rdq
+      localparam [RDQ_W-1:0] IDX = q;
+      localparam [`CHX_DBID_W-1:0] HOME_ID = RDQ_BASE + q;
+
+      wire [`CHX_AGENT_W-1:0] agent = q_agent_reg[q*`CHX_AGENT_W+:`CHX_AGENT_W];
+      wire move_hit = cmp_move_valid && (cmp_move_rdq == IDX);
+      wire rel_hit = cmp_rdq_rel_valid && (cmp_rdq_rel_idx == IDX);
+      wire dat_hit = dat_compdata_any && (dat_dbid == HOME_ID);
+
+      reg ack_now;
+      integer l;
+
+      always @(*) begin
+        ack_now = 1'b0;
+        for (l = 0; l < 2; l = l + 1) begin
+          if (in_compack[l] && (in_txnid[l*`CHX_TXNID_W+:`CHX_TXNID_W] == HOME_ID) &&
+              (in_agent[l*`CHX_AGENT_W+:`CHX_AGENT_W] == agent)) begin
+            ack_now = 1'b1;
+          end
+        end
+      end
+
+      wire final_seen = (dat_hit && dat_beat) || q_rsp_taken[q] || q_dat_taken[q];
+      wire ack_due = q_ack_reg[q] && ((dat_hit && dat_beat) || q_dat_taken[q]);
+
+      assign q_pending[q] = q_live_reg[q] && !q_final_reg[q];
+      assign q_busy[q] = q_live_reg[q] && (!q_final_reg[q] || q_ack_wait_reg[q]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          q_live_reg[q] <= 1'b0;
+        end else if (move_hit) begin
+          q_live_reg[q] <= 1'b1;
+        end else if (rel_hit) begin
+          q_live_reg[q] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (move_hit) begin
+          q_agent_reg[q*`CHX_AGENT_W+:`CHX_AGENT_W] <= cmp_move_agent;
+          q_txnid_reg[q*`CHX_TXNID_W+:`CHX_TXNID_W] <= cmp_move_txnid;
+          q_ack_reg[q] <= cmp_move_ack;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || move_hit) begin
+          q_final_reg[q]    <= 1'b0;
+          q_started_reg[q]  <= 1'b0;
+          q_ack_wait_reg[q] <= 1'b0;
+          q_acked_reg[q]    <= 1'b0;
+        end else begin
+          if (final_seen) begin
+            q_final_reg[q] <= 1'b1;
+          end
+          if (dat_hit) begin
+            q_started_reg[q] <= !dat_beat;
+          end
+          if (ack_now) begin
+            q_acked_reg[q] <= 1'b1;
+          end
+          if (ack_due && !q_acked_reg[q] && !ack_now) begin
+            q_ack_wait_reg[q] <= 1'b1;
+          end else if (ack_now) begin
+            q_ack_wait_reg[q] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Answer pickers over the mirror (low items), the trackers and the read-queue entries (high
+  // items). Trackers, queued reads and the requests buffered at the fence are urgent and go ahead
+  // of requests that came later. m_rsp prefers an item that only it can answer, and m_dat takes
+  // the reads.
+  wire [ITEMS-1:0] pending = safe ? {q_pending, t_pending, m_valid_reg} : {ITEMS{1'b0}};
+  wire [ITEMS-1:0] urgent = pending & {{(RDQ_DEPTH + NUM_TRK) {1'b1}}, m_old_reg};
 
   assign old_pending = |urgent;
-  wire [ITEMS-1:0] readable = {t_read_reg & ~t_started_reg, m_read_reg};
+  wire [ITEMS-1:0] readable = {~q_started_reg, t_read_reg & ~t_started_reg, m_read_reg};
 
   // highest set bit of a vector
   function [ITEM_W:0] highest;
@@ -425,21 +537,31 @@ module chx_fault_mgr_ledger #(
 
   wire [ITEMS-1:0] dat_onehot = {{(ITEMS - 1) {1'b0}}, dat_take} << dat_pick;
 
-  assign t_rsp_taken = rsp_onehot[ITEMS-1:MIRROR];
-  assign t_dat_taken = dat_onehot[ITEMS-1:MIRROR];
+  assign q_rsp_taken = rsp_onehot[ITEMS-1:TRK_TOP];
+  assign q_dat_taken = dat_onehot[ITEMS-1:TRK_TOP];
+  assign t_rsp_taken = rsp_onehot[TRK_TOP-1:MIRROR];
+  assign t_dat_taken = dat_onehot[TRK_TOP-1:MIRROR];
   assign m_taken = rsp_onehot[MIRROR-1:0] | dat_onehot[MIRROR-1:0];
 
-  // agent, TxnID and DBID of an item: a tracker's DBID is the tracker, a mirror slot's is NUM_TRK
-  // plus the slot, so a CompAck that follows never names a live tracker
+  // agent, TxnID and DBID of an item: a tracker's and a read-queue entry's DBID are their home
+  // IDs, a mirror slot's is the first ID above both plus the slot, so a CompAck that follows never
+  // names a live tracker or entry
   function [`CHX_AGENT_W+`CHX_TXNID_W+`CHX_DBID_W-1:0] item_id;
     input [ITEM_W-1:0] item;
     input [NUM_TRK*`CHX_AGENT_W-1:0] trk_agent;
     input [NUM_TRK*`CHX_TXNID_W-1:0] trk_txnid;
+    input [RDQ_DEPTH*`CHX_AGENT_W-1:0] rdq_agent;
+    input [RDQ_DEPTH*`CHX_TXNID_W-1:0] rdq_txnid;
     input [MIRROR*`CHX_AGENT_W-1:0] req_agent;
     input [MIRROR*`CHX_TXNID_W-1:0] req_txnid;
     reg [ITEM_W-1:0] slot;
     begin
-      if (item >= MIRROR_ITEMS) begin
+      if (item >= TRK_TOP) begin
+        slot = item - TRK_TOP;
+        item_id = {rdq_agent[slot*`CHX_AGENT_W+:`CHX_AGENT_W],
+                   rdq_txnid[slot*`CHX_TXNID_W+:`CHX_TXNID_W],
+                   RDQ_BASE + {{(`CHX_DBID_W - ITEM_W) {1'b0}}, slot}};
+      end else if (item >= MIRROR_ITEMS) begin
         slot = item - MIRROR_ITEMS;
         item_id = {trk_agent[slot*`CHX_AGENT_W+:`CHX_AGENT_W],
                    trk_txnid[slot*`CHX_TXNID_W+:`CHX_TXNID_W],
@@ -447,19 +569,19 @@ module chx_fault_mgr_ledger #(
       end else begin
         item_id = {req_agent[item*`CHX_AGENT_W+:`CHX_AGENT_W],
                    req_txnid[item*`CHX_TXNID_W+:`CHX_TXNID_W],
-                   {{(`CHX_DBID_W - ITEM_W) {1'b0}}, item + TRK_ITEMS}};
+                   MIRROR_BASE + {{(`CHX_DBID_W - ITEM_W) {1'b0}}, item}};
       end
     end
   endfunction
 
   assign rsp_item_valid = rsp_any;
   assign {rsp_item_agent, rsp_item_txnid, rsp_item_dbid} = item_id(
-      rsp_pick, t_agent_reg, t_txnid_reg, m_agent_reg, m_txnid_reg
+      rsp_pick, t_agent_reg, t_txnid_reg, q_agent_reg, q_txnid_reg, m_agent_reg, m_txnid_reg
   );
 
   assign dat_item_valid = dat_any;
   assign {dat_item_agent, dat_item_txnid, dat_item_dbid} = item_id(
-      dat_pick, t_agent_reg, t_txnid_reg, m_agent_reg, m_txnid_reg
+      dat_pick, t_agent_reg, t_txnid_reg, q_agent_reg, q_txnid_reg, m_agent_reg, m_txnid_reg
   );
 
   // Owed retries per agent and class
@@ -503,7 +625,7 @@ module chx_fault_mgr_ledger #(
   assign grant_agent = grant_pick[OWED_IDX_W-1:1];
   assign grant_class = grant_pick[0];
 
-  assign ledger_idle = !(|t_busy) && !(|m_valid_reg) && !grant_found;
+  assign ledger_idle = !(|t_busy) && !(|q_busy) && !(|m_valid_reg) && !grant_found;
 
   // unused flit fields
   wire unused_fields = ^{cmp_snp_flit, cmp_rsp_flit, cmp_dat_flit, s_req_flit, s_rsp_flit,

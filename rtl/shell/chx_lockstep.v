@@ -9,6 +9,7 @@
 
 module chx_lockstep #(
     parameter TRK_W = 6,
+    parameter RDQ_W = `CHX_RDQ_W,
     parameter SET_W = `CHX_SET_W,
     parameter WAY_W = 4
 ) (
@@ -126,6 +127,14 @@ module chx_lockstep #(
     input wire [`CHX_TXNID_W-1:0] main_acc_txnid,
     input wire                    main_rel_valid,
     input wire [       TRK_W-1:0] main_rel_trk,
+    input wire                    main_ev_move_valid,
+    input wire [       TRK_W-1:0] main_ev_move_trk,
+    input wire [       RDQ_W-1:0] main_ev_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] main_ev_move_agent,
+    input wire [`CHX_TXNID_W-1:0] main_ev_move_txnid,
+    input wire                    main_ev_move_ack,
+    input wire                    main_rdq_rel_valid,
+    input wire [       RDQ_W-1:0] main_rdq_rel_idx,
     input wire                    main_ev_ecc_ce_valid,
     input wire                    main_ev_ecc_ue_valid,
     input wire [       SET_W-1:0] main_ev_ecc_set,
@@ -209,6 +218,14 @@ module chx_lockstep #(
     input wire [`CHX_TXNID_W-1:0] shadow_acc_txnid,
     input wire                    shadow_rel_valid,
     input wire [       TRK_W-1:0] shadow_rel_trk,
+    input wire                    shadow_ev_move_valid,
+    input wire [       TRK_W-1:0] shadow_ev_move_trk,
+    input wire [       RDQ_W-1:0] shadow_ev_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] shadow_ev_move_agent,
+    input wire [`CHX_TXNID_W-1:0] shadow_ev_move_txnid,
+    input wire                    shadow_ev_move_ack,
+    input wire                    shadow_rdq_rel_valid,
+    input wire [       RDQ_W-1:0] shadow_rdq_rel_idx,
     input wire                    shadow_ev_ecc_ce_valid,
     input wire                    shadow_ev_ecc_ue_valid,
     input wire [       SET_W-1:0] shadow_ev_ecc_set,
@@ -265,6 +282,14 @@ module chx_lockstep #(
     output wire [`CHX_TXNID_W-1:0] cmp_acc_txnid,
     output wire                    cmp_rel_valid,
     output wire [       TRK_W-1:0] cmp_rel_trk,
+    output wire                    cmp_move_valid,
+    output wire [       TRK_W-1:0] cmp_move_trk,
+    output wire [       RDQ_W-1:0] cmp_move_rdq,
+    output wire [`CHX_AGENT_W-1:0] cmp_move_agent,
+    output wire [`CHX_TXNID_W-1:0] cmp_move_txnid,
+    output wire                    cmp_move_ack,
+    output wire                    cmp_rdq_rel_valid,
+    output wire [       RDQ_W-1:0] cmp_rdq_rel_idx,
     output wire                    cmp_ecc_ce_valid,
     output wire                    cmp_ecc_ue_valid,
     output wire [       SET_W-1:0] cmp_ecc_set,
@@ -320,6 +345,7 @@ module chx_lockstep #(
   localparam RAM_RD_W = `CHX_BANK_W + `CHX_INDEX_W;
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
   localparam ACC_W = TRK_W + `CHX_AGENT_W + `CHX_TXNID_W;
+  localparam MOVE_W = TRK_W + RDQ_W + `CHX_AGENT_W + `CHX_TXNID_W + 1;
   localparam ECC_W = SET_W + WAY_W + `CHX_ECC_W + 1;
   localparam AXI_ERR_W = 1 + `CHX_ARID_W + 2;
   localparam PROTO_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
@@ -673,10 +699,19 @@ module chx_lockstep #(
       .quiet       (group_quiet[GROUP_RAM_WR])
   );
 
-  // Acceptance and release events
+  // Acceptance and move events form one group, tracker and read-queue releases another. Each
+  // event's payload is compared only with its own valid, and the comparator test inverts the
+  // first event of a group.
   wire acc_valid_delayed;
   wire [ACC_W-1:0] acc_delayed;
+  wire move_valid_delayed;
+  wire [MOVE_W-1:0] move_delayed;
   wire rel_valid_delayed;
+  wire rdq_rel_valid_delayed;
+  wire [1:0] acc_mismatch;
+  wire [1:0] acc_quiet;
+  wire [1:0] rel_mismatch;
+  wire [1:0] rel_quiet;
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
@@ -690,9 +725,36 @@ module chx_lockstep #(
       .invert      (cmp_invert[GROUP_ACC]),
       .delayed_ctrl(acc_valid_delayed),
       .delayed_data(acc_delayed),
-      .mismatch    (group_mismatch[GROUP_ACC]),
-      .quiet       (group_quiet[GROUP_ACC])
+      .mismatch    (acc_mismatch[0]),
+      .quiet       (acc_quiet[0])
   );
+
+  chx_lockstep_cmp #(
+      .CTRL_W(1),
+      .DATA_W(MOVE_W)
+  ) u_cmp_move (
+      .clk(clk),
+      .main_ctrl(main_ev_move_valid),
+      .main_data({
+        main_ev_move_trk, main_ev_move_rdq, main_ev_move_agent, main_ev_move_txnid, main_ev_move_ack
+      }),
+      .shadow_ctrl(shadow_ev_move_valid),
+      .shadow_data({
+        shadow_ev_move_trk,
+        shadow_ev_move_rdq,
+        shadow_ev_move_agent,
+        shadow_ev_move_txnid,
+        shadow_ev_move_ack
+      }),
+      .invert(1'b0),
+      .delayed_ctrl(move_valid_delayed),
+      .delayed_data(move_delayed),
+      .mismatch(acc_mismatch[1]),
+      .quiet(acc_quiet[1])
+  );
+
+  assign group_mismatch[GROUP_ACC] = |acc_mismatch;
+  assign group_quiet[GROUP_ACC] = &acc_quiet;
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
@@ -706,9 +768,28 @@ module chx_lockstep #(
       .invert      (cmp_invert[GROUP_REL]),
       .delayed_ctrl(rel_valid_delayed),
       .delayed_data(cmp_rel_trk),
-      .mismatch    (group_mismatch[GROUP_REL]),
-      .quiet       (group_quiet[GROUP_REL])
+      .mismatch    (rel_mismatch[0]),
+      .quiet       (rel_quiet[0])
   );
+
+  chx_lockstep_cmp #(
+      .CTRL_W(1),
+      .DATA_W(RDQ_W)
+  ) u_cmp_rdq_rel (
+      .clk         (clk),
+      .main_ctrl   (main_rdq_rel_valid),
+      .main_data   (main_rdq_rel_idx),
+      .shadow_ctrl (shadow_rdq_rel_valid),
+      .shadow_data (shadow_rdq_rel_idx),
+      .invert      (1'b0),
+      .delayed_ctrl(rdq_rel_valid_delayed),
+      .delayed_data(cmp_rdq_rel_idx),
+      .mismatch    (rel_mismatch[1]),
+      .quiet       (rel_quiet[1])
+  );
+
+  assign group_mismatch[GROUP_REL] = |rel_mismatch;
+  assign group_quiet[GROUP_REL] = &rel_quiet;
 
   // Error and quarantine events form one group of four comparators. Each event's payload is
   // compared only with its own valid, because payload flops carry no reset.
@@ -864,6 +945,9 @@ module chx_lockstep #(
   assign cmp_acc_valid = acc_valid_delayed && pass;
   assign {cmp_acc_trk, cmp_acc_agent, cmp_acc_txnid} = acc_delayed;
   assign cmp_rel_valid = rel_valid_delayed && pass;
+  assign cmp_move_valid = move_valid_delayed && pass;
+  assign {cmp_move_trk, cmp_move_rdq, cmp_move_agent, cmp_move_txnid, cmp_move_ack} = move_delayed;
+  assign cmp_rdq_rel_valid = rdq_rel_valid_delayed && pass;
   assign cmp_ecc_ce_valid = ecc_valid_delayed[1] && pass;
   assign cmp_ecc_ue_valid = ecc_valid_delayed[0] && pass;
   assign {cmp_ecc_set, cmp_ecc_way, cmp_ecc_syndrome, cmp_ecc_index_err} = ecc_delayed;

@@ -12,7 +12,9 @@ module chx_slice #(
     parameter WAY_W      = 4,
     parameter REQ_DEPTH  = `CHX_REQ_DEPTH,
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
-    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS,
+    parameter RDQ_DEPTH  = `CHX_RDQ_DEPTH,
+    parameter RDQ_W      = `CHX_RDQ_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -141,6 +143,14 @@ module chx_slice #(
   wire [`CHX_TXNID_W-1:0] main_acc_txnid;
   wire                    main_rel_valid;
   wire [       TRK_W-1:0] main_rel_trk;
+  wire                    main_ev_move_valid;
+  wire [       TRK_W-1:0] main_ev_move_trk;
+  wire [       RDQ_W-1:0] main_ev_move_rdq;
+  wire [`CHX_AGENT_W-1:0] main_ev_move_agent;
+  wire [`CHX_TXNID_W-1:0] main_ev_move_txnid;
+  wire                    main_ev_move_ack;
+  wire                    main_rdq_rel_valid;
+  wire [       RDQ_W-1:0] main_rdq_rel_idx;
   wire                    main_ev_ecc_ce_valid;
   wire                    main_ev_ecc_ue_valid;
   wire [       SET_W-1:0] main_ev_ecc_set;
@@ -221,6 +231,14 @@ module chx_slice #(
   wire [`CHX_TXNID_W-1:0] shadow_acc_txnid;
   wire                    shadow_rel_valid;
   wire [       TRK_W-1:0] shadow_rel_trk;
+  wire                    shadow_ev_move_valid;
+  wire [       TRK_W-1:0] shadow_ev_move_trk;
+  wire [       RDQ_W-1:0] shadow_ev_move_rdq;
+  wire [`CHX_AGENT_W-1:0] shadow_ev_move_agent;
+  wire [`CHX_TXNID_W-1:0] shadow_ev_move_txnid;
+  wire                    shadow_ev_move_ack;
+  wire                    shadow_rdq_rel_valid;
+  wire [       RDQ_W-1:0] shadow_rdq_rel_idx;
   wire                    shadow_ev_ecc_ce_valid;
   wire                    shadow_ev_ecc_ue_valid;
   wire [       SET_W-1:0] shadow_ev_ecc_set;
@@ -279,6 +297,14 @@ module chx_slice #(
   wire [`CHX_TXNID_W-1:0] cmp_acc_txnid;
   wire                    cmp_rel_valid;
   wire [       TRK_W-1:0] cmp_rel_trk;
+  wire                    cmp_move_valid;
+  wire [       TRK_W-1:0] cmp_move_trk;
+  wire [       RDQ_W-1:0] cmp_move_rdq;
+  wire [`CHX_AGENT_W-1:0] cmp_move_agent;
+  wire [`CHX_TXNID_W-1:0] cmp_move_txnid;
+  wire                    cmp_move_ack;
+  wire                    cmp_rdq_rel_valid;
+  wire [       RDQ_W-1:0] cmp_rdq_rel_idx;
   wire                    cmp_ecc_ce_valid;
   wire                    cmp_ecc_ue_valid;
   wire [       SET_W-1:0] cmp_ecc_set;
@@ -364,6 +390,8 @@ module chx_slice #(
       .NUM_WAYS  (NUM_WAYS),
       .WAY_W     (WAY_W),
       .REQ_DEPTH (REQ_DEPTH),
+      .RDQ_DEPTH (RDQ_DEPTH),
+      .RDQ_W     (RDQ_W),
       .AXI_RD_IDS(AXI_RD_IDS),
       .AXI_WR_IDS(AXI_WR_IDS)
   ) u_core_main (
@@ -426,6 +454,14 @@ module chx_slice #(
       .acc_txnid(main_acc_txnid),
       .rel_valid(main_rel_valid),
       .rel_trk(main_rel_trk),
+      .ev_move_valid(main_ev_move_valid),
+      .ev_move_trk(main_ev_move_trk),
+      .ev_move_rdq(main_ev_move_rdq),
+      .ev_move_agent(main_ev_move_agent),
+      .ev_move_txnid(main_ev_move_txnid),
+      .ev_move_ack(main_ev_move_ack),
+      .rdq_rel_valid(main_rdq_rel_valid),
+      .rdq_rel_idx(main_rdq_rel_idx),
       .ev_ecc_ce_valid(main_ev_ecc_ce_valid),
       .ev_ecc_ue_valid(main_ev_ecc_ue_valid),
       .ev_ecc_set(main_ev_ecc_set),
@@ -458,6 +494,8 @@ module chx_slice #(
       .NUM_WAYS  (NUM_WAYS),
       .WAY_W     (WAY_W),
       .REQ_DEPTH (REQ_DEPTH),
+      .RDQ_DEPTH (RDQ_DEPTH),
+      .RDQ_W     (RDQ_W),
       .AXI_RD_IDS(AXI_RD_IDS),
       .AXI_WR_IDS(AXI_WR_IDS)
   ) u_core_shadow (
@@ -520,6 +558,14 @@ module chx_slice #(
       .acc_txnid(shadow_acc_txnid),
       .rel_valid(shadow_rel_valid),
       .rel_trk(shadow_rel_trk),
+      .ev_move_valid(shadow_ev_move_valid),
+      .ev_move_trk(shadow_ev_move_trk),
+      .ev_move_rdq(shadow_ev_move_rdq),
+      .ev_move_agent(shadow_ev_move_agent),
+      .ev_move_txnid(shadow_ev_move_txnid),
+      .ev_move_ack(shadow_ev_move_ack),
+      .rdq_rel_valid(shadow_rdq_rel_valid),
+      .rdq_rel_idx(shadow_rdq_rel_idx),
       .ev_ecc_ce_valid(shadow_ev_ecc_ce_valid),
       .ev_ecc_ue_valid(shadow_ev_ecc_ue_valid),
       .ev_ecc_set(shadow_ev_ecc_set),
@@ -545,6 +591,7 @@ module chx_slice #(
   // Lockstep shell
   chx_lockstep #(
       .TRK_W(TRK_W),
+      .RDQ_W(RDQ_W),
       .SET_W(SET_W),
       .WAY_W(WAY_W)
   ) u_lockstep (
@@ -654,6 +701,14 @@ module chx_slice #(
       .main_acc_txnid           (main_acc_txnid),
       .main_rel_valid           (main_rel_valid),
       .main_rel_trk             (main_rel_trk),
+      .main_ev_move_valid       (main_ev_move_valid),
+      .main_ev_move_trk         (main_ev_move_trk),
+      .main_ev_move_rdq         (main_ev_move_rdq),
+      .main_ev_move_agent       (main_ev_move_agent),
+      .main_ev_move_txnid       (main_ev_move_txnid),
+      .main_ev_move_ack         (main_ev_move_ack),
+      .main_rdq_rel_valid       (main_rdq_rel_valid),
+      .main_rdq_rel_idx         (main_rdq_rel_idx),
       .main_ev_ecc_ce_valid     (main_ev_ecc_ce_valid),
       .main_ev_ecc_ue_valid     (main_ev_ecc_ue_valid),
       .main_ev_ecc_set          (main_ev_ecc_set),
@@ -732,6 +787,14 @@ module chx_slice #(
       .shadow_acc_txnid         (shadow_acc_txnid),
       .shadow_rel_valid         (shadow_rel_valid),
       .shadow_rel_trk           (shadow_rel_trk),
+      .shadow_ev_move_valid     (shadow_ev_move_valid),
+      .shadow_ev_move_trk       (shadow_ev_move_trk),
+      .shadow_ev_move_rdq       (shadow_ev_move_rdq),
+      .shadow_ev_move_agent     (shadow_ev_move_agent),
+      .shadow_ev_move_txnid     (shadow_ev_move_txnid),
+      .shadow_ev_move_ack       (shadow_ev_move_ack),
+      .shadow_rdq_rel_valid     (shadow_rdq_rel_valid),
+      .shadow_rdq_rel_idx       (shadow_rdq_rel_idx),
       .shadow_ev_ecc_ce_valid   (shadow_ev_ecc_ce_valid),
       .shadow_ev_ecc_ue_valid   (shadow_ev_ecc_ue_valid),
       .shadow_ev_ecc_set        (shadow_ev_ecc_set),
@@ -781,6 +844,14 @@ module chx_slice #(
       .cmp_acc_txnid            (cmp_acc_txnid),
       .cmp_rel_valid            (cmp_rel_valid),
       .cmp_rel_trk              (cmp_rel_trk),
+      .cmp_move_valid           (cmp_move_valid),
+      .cmp_move_trk             (cmp_move_trk),
+      .cmp_move_rdq             (cmp_move_rdq),
+      .cmp_move_agent           (cmp_move_agent),
+      .cmp_move_txnid           (cmp_move_txnid),
+      .cmp_move_ack             (cmp_move_ack),
+      .cmp_rdq_rel_valid        (cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx          (cmp_rdq_rel_idx),
       .cmp_ecc_ce_valid         (cmp_ecc_ce_valid),
       .cmp_ecc_ue_valid         (cmp_ecc_ue_valid),
       .cmp_ecc_set              (cmp_ecc_set),
@@ -828,6 +899,8 @@ module chx_slice #(
   chx_fault_mgr #(
       .NUM_TRK  (NUM_TRK),
       .TRK_W    (TRK_W),
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .RDQ_W    (RDQ_W),
       .REQ_DEPTH(REQ_DEPTH)
   ) u_fault_mgr (
       .clk           (clk),
@@ -852,6 +925,14 @@ module chx_slice #(
       .cmp_acc_txnid (cmp_acc_txnid),
       .cmp_rel_valid (cmp_rel_valid),
       .cmp_rel_trk   (cmp_rel_trk),
+      .cmp_move_valid(cmp_move_valid),
+      .cmp_move_trk  (cmp_move_trk),
+      .cmp_move_rdq  (cmp_move_rdq),
+      .cmp_move_agent(cmp_move_agent),
+      .cmp_move_txnid(cmp_move_txnid),
+      .cmp_move_ack  (cmp_move_ack),
+      .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx(cmp_rdq_rel_idx),
       .s_req_valid   (s_req_valid),
       .s_req_flit    (s_req_flit),
       .s_rsp_valid   (s_rsp_valid),

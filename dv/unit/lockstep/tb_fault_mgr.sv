@@ -11,6 +11,7 @@ module tb_fault_mgr;
   localparam SNOOP_MAX = 12;
   localparam RETRY_OUT = 4;
   localparam MEM_BOUND = 120;
+  localparam RDQ_DEPTH = `CHX_RDQ_DEPTH;
 
   // Clock, reset and DUT ports
   logic clk = 1'b0;
@@ -38,6 +39,14 @@ module tb_fault_mgr;
   logic [`CHX_TXNID_W-1:0] cmp_acc_txnid;
   logic cmp_rel_valid;
   logic [TRK_W-1:0] cmp_rel_trk;
+  logic cmp_move_valid;
+  logic [TRK_W-1:0] cmp_move_trk;
+  logic [`CHX_RDQ_W-1:0] cmp_move_rdq;
+  logic [`CHX_AGENT_W-1:0] cmp_move_agent;
+  logic [`CHX_TXNID_W-1:0] cmp_move_txnid;
+  logic cmp_move_ack;
+  logic cmp_rdq_rel_valid;
+  logic [`CHX_RDQ_W-1:0] cmp_rdq_rel_idx;
   logic s_req_valid;
   logic [`CHX_REQ_W-1:0] s_req_flit;
   logic [1:0] s_rsp_valid;
@@ -96,6 +105,14 @@ module tb_fault_mgr;
       .cmp_acc_txnid (cmp_acc_txnid),
       .cmp_rel_valid (cmp_rel_valid),
       .cmp_rel_trk   (cmp_rel_trk),
+      .cmp_move_valid(cmp_move_valid),
+      .cmp_move_trk  (cmp_move_trk),
+      .cmp_move_rdq  (cmp_move_rdq),
+      .cmp_move_agent(cmp_move_agent),
+      .cmp_move_txnid(cmp_move_txnid),
+      .cmp_move_ack  (cmp_move_ack),
+      .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx(cmp_rdq_rel_idx),
       .s_req_valid   (s_req_valid),
       .s_req_flit    (s_req_flit),
       .s_rsp_valid   (s_rsp_valid),
@@ -257,11 +274,15 @@ module tb_fault_mgr;
   int hold_max;
   int new_pct;
   bit writes_only;
+  bit reads_only = 0;
   int worst_done;
   int worst_retry;
   int worst_new;
   bit faulted;
   int retry_queue = 4;
+  int fwd_pct = 50;
+  int mem_min = 20;
+  int queued_max = 0;
   int rsp_stall_for = 0;
   int rsp_stall_until = 0;
   int mirror_max = 0;
@@ -391,7 +412,9 @@ module tb_fault_mgr;
     int a = $urandom_range(AGENTS - 1);
     int ops[$];
     if (req_queued >= req_credits || outstanding[a] >= 16) return;
-    if (a < `CHX_NUM_CLUSTERS && writes_only) ops = '{`CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
+    if (a < `CHX_NUM_CLUSTERS && reads_only) ops = '{`CHX_OP_READ_SHARED, `CHX_OP_CLEAN_UNIQUE};
+    else if (reads_only) ops = '{`CHX_OP_READ_ONCE};
+    else if (a < `CHX_NUM_CLUSTERS && writes_only) ops = '{`CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
     else if (a < `CHX_NUM_CLUSTERS)
       ops = '{`CHX_OP_READ_SHARED, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
     else if (writes_only) ops = '{`CHX_OP_WRITE_UNIQUE};
@@ -443,6 +466,8 @@ module tb_fault_mgr;
     cmp_dat_valid = 0;
     cmp_acc_valid = 0;
     cmp_rel_valid = 0;
+    cmp_move_valid = 0;
+    cmp_rdq_rel_valid = 0;
     cmp_req_crd = 0;
     cmp_rsp_crd = 2'b00;
     cmp_dat_crd = 0;
@@ -476,6 +501,7 @@ module tb_fault_mgr;
     if (core_dat_q.size() > 0 && dat_room > 0) begin
       cmp_dat_valid = 1;
       cmp_dat_flit = core_dat_q.pop_front();
+      if (cmp_dat_flit[`CHX_DAT_DBID] >= NUM_TRK) rdq_beats[cmp_dat_flit[`CHX_DAT_DBID] - NUM_TRK]--;
     end
 
     // Take the oldest request that can move: a resend onto its promised tracker, a first send
@@ -541,6 +567,8 @@ module tb_fault_mgr;
       end
     end
 
+    rdq_step();
+
     // advance one live tracker whose time has come
     if (!cmp_acc_valid) begin
       foreach (trk[n]) begin
@@ -564,7 +592,7 @@ module tb_fault_mgr;
         snoop_answer[n] = 0;
         acked[n] = 0;
         data_in[n] = 0;
-        if (is_read(trk[n].op) && trk[n].agent < 8 && $urandom_range(1) == 0) begin
+        if (is_read(trk[n].op) && trk[n].agent < 8 && $urandom_range(99) < fwd_pct) begin
           logic [`CHX_SNP_W-1:0] s = '0;
           int holder = (trk[n].agent + 1 + $urandom_range(6)) % 8;
           s[`CHX_SNP_OPCODE] = `CHX_SNP_SHARED_FWD;
@@ -580,9 +608,7 @@ module tb_fault_mgr;
           deliver_snp_at.push_back(cycle + 1);
           trk[n].step = 1;
         end else if (is_read(trk[n].op)) begin
-          core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, trk[n].agent, trk[n].txnid, n, 0, 0));
-          core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, trk[n].agent, trk[n].txnid, n, 1, 0));
-          trk[n].step = 2;
+          if (!move_read(n)) trk[n].wake = cycle + 1;
         end else if (trk[n].op == `CHX_OP_EVICT) begin
           core_rsp_flit.push_back(rsp(`CHX_RSP_COMP, trk[n].agent, trk[n].txnid, n, 0, 0, 0));
           trk[n].step = 3;
@@ -599,12 +625,11 @@ module tb_fault_mgr;
         // forwarding snoop answered?
         if (snoop_answer[n] == 2) trk[n].step = 2;
         else if (snoop_answer[n] == 1) begin
-          core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, trk[n].agent, trk[n].txnid, n, 0, 0));
-          core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, trk[n].agent, trk[n].txnid, n, 1, 0));
-          trk[n].step = 2;
+          if (!move_read(n)) trk[n].wake = cycle + 1;
         end
       end
       2: if (!op_ack(trk[n].op, trk[n].ordered) || acked[n]) release_trk(n);
+      6: release_trk(n);
       3: release_trk(n);
       4: if (data_in[n] >= 2) release_trk(n);
       5: begin
@@ -619,6 +644,62 @@ module tb_fault_mgr;
 
   logic [`CHX_SNP_W-1:0] deliver_snp[$];
   int deliver_snp_at[$];
+
+  // Read queue of the abstract core: a read that goes to memory moves there with its requester,
+  // its tracker is released at least one cycle later, and the entry ends after its CompData (and
+  // its CompAck when one is due)
+  typedef struct {
+    bit live;
+    int agent;
+    int txnid;
+    bit ack;
+    int step;
+    int due;
+  } rdq_t;
+
+  rdq_t rdq[RDQ_DEPTH];
+  int rdq_beats[RDQ_DEPTH];
+  bit rdq_acked[RDQ_DEPTH];
+
+  function automatic bit move_read(int n);
+    int q = -1;
+    if (cmp_move_valid) return 0;
+    foreach (rdq[i]) if (!rdq[i].live && q < 0) q = i;
+    if (q < 0) return 0;
+    rdq[q].live = 1;
+    rdq[q].agent = trk[n].agent;
+    rdq[q].txnid = trk[n].txnid;
+    rdq[q].ack = op_ack(trk[n].op, trk[n].ordered);
+    rdq[q].step = 0;
+    rdq[q].due = cycle + $urandom_range(mem_min, MEM_BOUND);
+    rdq_acked[q] = 0;
+    cmp_move_valid = 1;
+    cmp_move_trk = 6'(n);
+    cmp_move_rdq = 6'(q);
+    cmp_move_agent = 4'(trk[n].agent);
+    cmp_move_txnid = 8'(trk[n].txnid);
+    cmp_move_ack = rdq[q].ack;
+    trk[n].step = 6;
+    trk[n].wake = cycle + $urandom_range(1, 3);
+    return 1;
+  endfunction
+
+  function automatic void rdq_step();
+    foreach (rdq[q]) begin
+      if (!rdq[q].live) continue;
+      if (rdq[q].step == 0 && rdq[q].due <= cycle) begin
+        core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, rdq[q].agent, rdq[q].txnid, NUM_TRK + q, 0, 0));
+        core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, rdq[q].agent, rdq[q].txnid, NUM_TRK + q, 1, 0));
+        rdq_beats[q] = 2;
+        rdq[q].step = 1;
+      end else if (rdq[q].step == 1 && rdq_beats[q] == 0 && (!rdq[q].ack || rdq_acked[q]) &&
+                   !cmp_rdq_rel_valid) begin
+        rdq[q].live = 0;
+        cmp_rdq_rel_valid = 1;
+        cmp_rdq_rel_idx = 6'(q);
+      end
+    end
+  endfunction
 
   function automatic void release_trk(int n);
     if (cmp_rel_valid) return;
@@ -636,6 +717,11 @@ module tb_fault_mgr;
     end else if (kind == 1) begin
       int n = f[`CHX_RSP_TXNID] % NUM_TRK;
       int op = f[`CHX_RSP_OPCODE];
+      if (f[`CHX_RSP_TXNID] >= NUM_TRK) begin
+        if (op == `CHX_RSP_COMP_ACK && f[`CHX_RSP_TXNID] < NUM_TRK + RDQ_DEPTH)
+          rdq_acked[f[`CHX_RSP_TXNID] - NUM_TRK] = 1;
+        return;
+      end
       if (op == `CHX_RSP_SNP_RESP) snoop_answer[n] = 1;
       if (op == `CHX_RSP_SNP_RESP_FWDED) snoop_answer[n] = 2;
       if (op == `CHX_RSP_COMP_ACK) acked[n] = 1;
@@ -893,6 +979,9 @@ module tb_fault_mgr;
     crd_dat_due.delete();
     reqs.delete();
     foreach (trk[i]) trk[i].live = 0;
+    foreach (rdq[i]) rdq[i].live = 0;
+    cmp_move_valid = 0;
+    cmp_rdq_rel_valid = 0;
     for (int a = 0; a < AGENTS; a++) begin
       next_txnid[a] = $urandom_range(255);
       outstanding[a] = 0;
@@ -967,6 +1056,7 @@ module tb_fault_mgr;
   // One round: traffic, a divergence, then every request must end exactly once
   task automatic round(int run_cycles, int tail);
     int live_at_fault;
+    int queued_at_fault;
     int late;
     int retried_at_fault = 0;
     start();
@@ -974,6 +1064,9 @@ module tb_fault_mgr;
     wait (faulted);
     live_at_fault = 0;
     foreach (trk[i]) if (trk[i].live) live_at_fault++;
+    queued_at_fault = 0;
+    foreach (rdq[i]) if (rdq[i].live) queued_at_fault++;
+    if (queued_at_fault > queued_max) queued_max = queued_at_fault;
     repeat (tail) @(posedge clk);
     new_pct = 0;
     repeat (800) @(posedge clk);
@@ -1015,8 +1108,8 @@ module tb_fault_mgr;
         $display("  late: agent %0d txn %0d op %0d at the port %0d, ended %0d after the fault",
                  reqs[k].agent, reqs[k].txnid, reqs[k].op, reqs[k].sent - fault_cycle, done);
     end
-    $display("round: %0d trackers live and %0d retries out at the fault, %0d requests, worst termination %0d cycles in flight, %0d retried",
-             live_at_fault, retried_at_fault, reqs.size(), worst_done, worst_retry);
+    $display("round: %0d trackers live, %0d reads queued and %0d retries out at the fault, %0d requests, worst termination %0d cycles in flight, %0d retried",
+             live_at_fault, queued_at_fault, retried_at_fault, reqs.size(), worst_done, worst_retry);
   endtask
 
   initial begin
@@ -1090,6 +1183,34 @@ module tb_fault_mgr;
       $display("FAIL termination bound with writes only");
       failed++;
     end
+    // Every read goes to memory at the full latency, so the read queue is full at the fault and
+    // further reads wait in their trackers. The queued reads take m_dat beside the trackers.
+    test_name = "safe_state_queued_reads";
+    errors = 0;
+    worst_done = 0;
+    worst_retry = 0;
+    queued_max = 0;
+    fwd_pct = 0;
+    reads_only = 1;
+    mem_min = MEM_BOUND - 10;
+    hold_min = 5;
+    hold_max = 20;
+    for (int r = 0; r < 4; r++) begin
+      new_pct = 95;
+      round($urandom_range(600, 1200), 120);
+    end
+    fwd_pct = 50;
+    reads_only = 0;
+    mem_min = 20;
+    if (queued_max < RDQ_DEPTH * 3 / 4) error($sformatf("at most %0d reads queued at a fault", queued_max));
+    if (worst_done > 64 + MEM_BOUND) error($sformatf("termination %0d cycles", worst_done));
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else failed++;
+    $display("queued reads: at most %0d queued at the fault, worst termination %0d cycles", queued_max,
+             worst_done);
+
     // Every tracker busy and RetryAcks stuck behind withheld m_rsp credits, with a core whose
     // RetryAck queue can hold every retry out and its grants. The agents refill the buffer with the credits of
     // the retried requests, so the mirror reaches its size of 16 requests and 8 retries.

@@ -175,6 +175,10 @@ module tb_lockstep;
     logic [`CHX_SET_W+4+`CHX_ECC_W:0] ecc;
     logic axe_v;
     logic axe;
+    logic mv_v;
+    logic [6+6+`CHX_AGENT_W+`CHX_TXNID_W:0] mv;
+    logic rq_v;
+    logic [5:0] rq;
   } core_out_t;
 
   `define CORE_OUT(C) '{ \
@@ -188,7 +192,9 @@ module tb_lockstep;
     acc: {C.acc_trk, C.acc_agent, C.acc_txnid}, rel_v: C.rel_valid, rel: C.rel_trk, \
     ecc_v: {C.ev_ecc_ce_valid, C.ev_ecc_ue_valid}, \
     ecc: {C.ev_ecc_set, C.ev_ecc_way, C.ev_ecc_syndrome, C.ev_ecc_index_err}, \
-    axe_v: C.ev_axi_err_valid, axe: C.ev_axi_err_write}
+    axe_v: C.ev_axi_err_valid, axe: C.ev_axi_err_write, mv_v: C.ev_move_valid, \
+    mv: {C.ev_move_trk, C.ev_move_rdq, C.ev_move_agent, C.ev_move_txnid, C.ev_move_ack}, \
+    rq_v: C.rdq_rel_valid, rq: C.rdq_rel_idx}
 
   `define CORE_IN(C) { \
     C.s_req_valid, C.s_req_flit, C.s_rsp_valid, C.s_rsp_flit, C.s_dat_valid, C.s_dat_flit, \
@@ -214,6 +220,8 @@ module tb_lockstep;
     if (a.rel_v != b.rel_v || (a.rel_v && a.rel != b.rel)) return 1;
     if (a.ecc_v != b.ecc_v || ((|a.ecc_v) && a.ecc != b.ecc)) return 1;
     if (a.axe_v != b.axe_v || (a.axe_v && a.axe != b.axe)) return 1;
+    if (a.mv_v != b.mv_v || (a.mv_v && a.mv != b.mv)) return 1;
+    if (a.rq_v != b.rq_v || (a.rq_v && a.rq != b.rq)) return 1;
     return 0;
   endfunction
 
@@ -233,6 +241,8 @@ module tb_lockstep;
     if (a.rel_v != b.rel_v || (a.rel_v && a.rel != b.rel)) names = {names, " rel"};
     if (a.ecc_v != b.ecc_v || ((|a.ecc_v) && a.ecc != b.ecc)) names = {names, " ecc"};
     if (a.axe_v != b.axe_v || (a.axe_v && a.axe != b.axe)) names = {names, " axi_err"};
+    if (a.mv_v != b.mv_v || (a.mv_v && a.mv != b.mv)) names = {names, " move"};
+    if (a.rq_v != b.rq_v || (a.rq_v && a.rq != b.rq)) names = {names, " rdq_rel"};
     return names;
   endfunction
 

@@ -18,7 +18,9 @@ module chx_slice_core #(
     parameter WAY_W      = 4,
     parameter REQ_DEPTH  = `CHX_REQ_DEPTH,
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
-    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS,
+    parameter RDQ_DEPTH  = `CHX_RDQ_DEPTH,
+    parameter RDQ_W      = `CHX_RDQ_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -93,6 +95,14 @@ module chx_slice_core #(
     output wire [`CHX_TXNID_W-1:0] acc_txnid,
     output wire                    rel_valid,
     output wire [       TRK_W-1:0] rel_trk,
+    output wire                    ev_move_valid,
+    output wire [       TRK_W-1:0] ev_move_trk,
+    output wire [       RDQ_W-1:0] ev_move_rdq,
+    output wire [`CHX_AGENT_W-1:0] ev_move_agent,
+    output wire [`CHX_TXNID_W-1:0] ev_move_txnid,
+    output wire                    ev_move_ack,
+    output wire                    rdq_rel_valid,
+    output wire [       RDQ_W-1:0] rdq_rel_idx,
     output wire                    ev_ecc_ce_valid,
     output wire                    ev_ecc_ue_valid,
     output wire [       SET_W-1:0] ev_ecc_set,
@@ -455,6 +465,45 @@ module chx_slice_core #(
   assign ev_axi_err_valid   = axi_err_reg;
   assign ev_axi_err_write   = axi_err_write_reg;
   assign ev_proto_err_valid = proto_err_reg;
+
+  // A move comes with every AR, as in the core, and entries end at random
+  reg                    rdq_rel_reg;
+  reg [       TRK_W-1:0] move_trk_reg;
+  reg [       RDQ_W-1:0] move_rdq_reg;
+  reg [`CHX_AGENT_W-1:0] move_agent_reg;
+  reg [`CHX_TXNID_W-1:0] move_txnid_reg;
+  reg                    move_ack_reg;
+  reg [       RDQ_W-1:0] rdq_rel_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdq_rel_reg <= 1'b0;
+    end else begin
+      rdq_rel_reg <= mix_next[33] && mix_next[34];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_next) begin
+      move_trk_reg   <= mix_next[TRK_W+1:2];
+      move_rdq_reg   <= mix_next[RDQ_W+9:10];
+      move_agent_reg <= mix_next[`CHX_AGENT_W+19:20];
+      move_txnid_reg <= mix_next[`CHX_TXNID_W+27:28];
+      move_ack_reg   <= mix_next[40];
+    end
+    if (mix_next[33] && mix_next[34]) begin
+      rdq_rel_idx_reg <= mix_next[RDQ_W+41:42];
+    end
+  end
+
+  assign ev_move_valid = ar_valid_reg;
+  assign ev_move_trk   = move_trk_reg;
+  assign ev_move_rdq   = move_rdq_reg;
+  assign ev_move_agent = move_agent_reg;
+  assign ev_move_txnid = move_txnid_reg;
+  assign ev_move_ack   = move_ack_reg;
+  assign rdq_rel_valid = rdq_rel_reg;
+  assign rdq_rel_idx   = rdq_rel_idx_reg;
 
   // the stub raises no detailed error fields and no quarantine
   assign ev_axi_err_id       = {`CHX_ARID_W{1'b0}};
