@@ -1277,7 +1277,8 @@ cores are never trusted again, and the slice is answered for by the fault manage
 * No output compared in cycle ``c`` or later reaches a port or the tag RAM.
 * In cycle ``c+1`` every flit valid, credit return, ``RREADY`` and ``BREADY`` of the slice is
   low. ``ARVALID``, ``AWVALID`` and ``WVALID`` are low too, except that a valid that was high in
-  cycle ``c`` without its handshake stays high with the same payload until its handshake.
+  cycle ``c`` without its handshake stays high until its handshake, with the same payload (a W
+  beat whose own port-buffer check failed loses its strobes, see `AXI in the safe state`_).
 * ``fault`` of the slice is high in cycle ``c+1`` and stays high until reset, and STATUS and
   FAULT_CAUSE show the state and its cause.
 * From cycle ``c+2`` the fault manager drives the ports as described below.
@@ -1297,20 +1298,33 @@ per tracker, set by the tracker's first acceptance event and cleared by its rele
 the requester, its TxnID, the request's opcode (taken from the request flit as it arrived) and
 these marks:
 
-* final response sent: Comp or CompDBIDResp with DBID equal to the tracker, or the second
-  CompData beat with that DBID, has left on ``m_rsp`` or ``m_dat``, or a forwarding snoop of the
-  tracker was answered SnpRespFwded;
-* data started: the first CompData beat has left but not the second;
+* final response sent: Comp or CompDBIDResp with DBID equal to the tracker has left on
+  ``m_rsp``, or a forwarding snoop of the tracker was answered SnpRespFwded, or the read has
+  moved to the read queue;
 * forwarding snoop outstanding: the agents of a SnpSharedFwd, SnpUniqueFwd or SnpOnceFwd with
   TXNID equal to the tracker that have not yet answered it on ``s_rsp`` (SnpResp or SnpRespFwded)
   or ``s_dat`` (the second beat of SnpRespData);
 * CompAck expected: the final response of a ReadShared, ReadUnique, CleanUnique or ordered
   WriteUnique has left and its CompAck (TXNID equal to the tracker) has not arrived.
 
+It also holds one entry per read-queue entry. The compared move event (``ev_move_valid``) sets
+entry ``q`` with the requester, its TxnID and whether a CompAck is due, and marks the tracker's
+entry as answered, so that from then on only the read-queue entry owes the requester a final
+response. The compared entry release (``rdq_rel_valid``) clears it. Its marks are data started
+(the first CompData beat with DBID ``64+q`` has left but not the second), final response sent
+(the second beat has left) and CompAck expected (the final response has left, a CompAck is due
+and no CompAck with TXNID ``64+q`` from the requester has arrived). If cycle ``c`` falls between
+a move and the tracker's release, the tracker's entry is already answered and the read is owed
+exactly once, by the read-queue entry. If the move itself is blocked in cycle ``c``, no read-queue
+entry exists and the tracker's entry answers.
+
 It also mirrors the request buffer. Every request flit that arrives on ``s_req`` enters the
 mirror, and leaves it when an acceptance event or a RetryAck with the same agent and TxnID passes
-the comparator. The mirror has room for 20 requests (the buffer depth plus the RetryAcks that can
-still be queued in the core when the buffer entry is freed).
+the comparator. The mirror has room for 24 requests, so it cannot overflow. A mirrored request
+still holds its request buffer entry, whose credit the agents cannot use again (16 at most), or
+it was refused with RetryAck and counts among the retries out (4 per class, 8 at most) until its
+resend issues. An accepted request leaves the mirror before its entry's credit can reach the
+port, because its acceptance event leaves the core at least one cycle ahead of that credit.
 
 For every agent and class the ledger counts the retries owed: RetryAcks minus PCrdGrants that
 passed the comparator. It keeps its own credit counts as well: credits returned at the ports on
@@ -1327,10 +1341,15 @@ of its channel in hand.
 ledger item                                         answer
 ==================================================  ============================================
 tracker entry with its final response sent          nothing, and its CompAck is taken and dropped
+(a moved read included)
 tracker entry with a forwarding snoop outstanding   waits for every addressed agent to answer.
                                                     If one answers SnpRespFwded, nothing more is
                                                     sent, otherwise an error completion
 any other tracker entry                             error completion
+read-queue entry with its final response sent       nothing, and its CompAck is taken and dropped
+any other read-queue entry                          error completion at once, without waiting for
+                                                    memory, and the CompAck that follows
+                                                    CompData FAULT is taken and dropped
 request in the mirror (arrived but neither          error completion
 accepted nor retried before ``c``)
 request arriving from cycle ``c`` on                error completion
@@ -1344,42 +1363,61 @@ An error completion is one of these two messages, and which one a request gets i
   CompAck.
 * CompData with status FAULT and state I on both beats on ``m_dat`` (beat 0 then beat 1 in
   consecutive cycles, BE all ones, DATA zero), only for ReadShared, ReadUnique, CleanUnique and
-  ReadOnce, and never to a tracker whose first CompData beat already left. The requester of a
+  ReadOnce, and never to an entry whose first CompData beat already left. The requester of a
   ReadShared, ReadUnique or CleanUnique sends CompAck afterwards, as after an AXI read error.
 
-A tracker whose first CompData beat left before cycle ``c`` is therefore answered with Comp. Its
-requester sees that beat and then Comp with FAULT, which is the request's final response.
+A tracker or read-queue entry whose first CompData beat left before cycle ``c`` is therefore
+answered with Comp. Its requester sees that beat and then Comp with FAULT, which is the request's
+final response.
 
-TXNID is the requester's TxnID. DBID is the tracker for a tracker entry, and 64 plus the mirror
-slot for a request from the mirror, so a CompAck that follows never names a live tracker. Each
-request gets exactly one final response in total, counting the ones sent before cycle ``c``.
+TXNID is the requester's TxnID. DBID is the home ID of the entry: the tracker for a tracker
+entry and ``64+q`` for read-queue entry ``q``. A request from the mirror gets 112 plus its mirror
+slot (0 to 23), an ID that names neither a tracker nor a read-queue entry, so a CompAck that
+follows never names a live one. Builds with ``T`` trackers and ``R`` read-queue entries use
+``T+R`` plus the slot. Each request gets exactly one final response in total, counting the ones
+sent before cycle ``c``.
 
 Error completions use ``m_rsp`` and ``m_dat`` in the same cycle. The owed PCrdGrants go first on
 ``m_rsp``, so that the agents' resends travel while the rest is answered. The trackers, the
-requests that were in the mirror in cycle ``c+1`` and the resends (requests with ALLOWRETRY
-clear) are answered next, in any order among them. Other requests that arrive from cycle ``c`` on
-are answered in batches: when none of the items above and no earlier batch is left, every
-request then waiting forms the next batch, so a request waits behind at most one batch of later
-arrivals. ``m_rsp`` prefers an item that only Comp can answer, so that ``m_dat`` carries the
+read-queue entries, the requests that were in the mirror in cycle ``c+1`` and the resends
+(requests with ALLOWRETRY clear) are answered next, in any order among them. Other requests that
+arrive from cycle ``c`` on are answered in batches: when none of the items above and no earlier
+batch is left, every request then waiting forms the next batch, so a request waits behind at most
+one batch of later arrivals. ``m_rsp`` prefers an item that only Comp can answer, so that ``m_dat`` carries the
 reads. The agent resends each granted request with ALLOWRETRY clear, and the resend gets an error
 completion like any new request. A retried request therefore ends only after the grant, its
 resend and its completion, which takes two ``m_rsp`` flits for each retry owed at ``c``. An entry
 that waits on a forward adds the agent's snoop response time.
 
-The worst case is bounded as follows. The ledger holds at most 63 tracker entries or promised
-resends that still need an error completion (every tracker but the scrubber's), the mirror at most
-16 buffered requests, and at most 8 retries are owed (4 per class out, RetryAcks still queued in
-the core included), each of which needs a PCrdGrant and then a completion of its resend. That is at
-most 87 error completions and 8 grants. When every one of them is a write or a copy-back, all 95
-flits use ``m_rsp`` and the last one leaves about 97 cycles after ``c``. When most of them are
-reads, as in the reference traffic, ``m_dat`` carries the reads and both channels together empty
-in about 65 cycles, and the last resend's completion reaches its agent about 72 cycles after
-``c``. Note that even with no retry owed, 79 Comp flits on ``m_rsp`` cannot all leave within 64
-cycles. The termination figure therefore assumes that the memory model's response bound is at
-least 55 cycles, which leaves room for the all-write case (about 119 cycles until the agent sees
-the last completion). The bound of `Reference traffic`_ (120 cycles of latency) meets this. A
-memory model with a shorter bound does not, and the slice is not claimed to meet the figure
-with it.
+The worst case is bounded as follows. At cycle ``c`` at most these items still need an error
+completion:
+
+==========================================================  ======  ==========================
+item                                                        count   needs
+==========================================================  ======  ==========================
+tracker entries and promised resends (every tracker but     63      Comp or CompData FAULT
+the scrubber's)
+read-queue entries                                          48      Comp or CompData FAULT
+buffered requests in the mirror                             16      Comp or CompData FAULT
+retries out (RetryAck in the mirror, or owed)               8       PCrdGrant if owed, then an
+                                                                    answer to the resend
+==========================================================  ======  ==========================
+
+That is at most 135 error completions and 8 grants. ``m_rsp`` sends one flit a cycle and ``m_dat``
+one CompData FAULT every two cycles, and only reads can use ``m_dat``. The read-queue entries are
+all reads. The slowest case is the one in which every other item is a write or a copy-back: the
+87 Comp and 8 grants take ``m_rsp`` for 95 cycles, while the 48 queued reads take ``m_dat`` for
+96 cycles beside them, so both channels empty about 98 cycles after ``c`` and the agent sees the
+last answer about 119 cycles after ``c``, counting the resends of granted requests and the credit
+loop of `Reference traffic`_. When most items are reads, as in the reference traffic, the 143
+flits share both channels at one and a half completions a cycle and empty in about 96 cycles.
+Note that the 87 Comp flits on ``m_rsp`` alone cannot leave within 64 cycles. The termination
+figure therefore assumes that the memory model's response bound is at least 55 cycles, which
+covers the slowest case. The bound of `Reference traffic`_ (120 cycles of latency) meets this. A
+memory model with a shorter bound does not, and the slice is not claimed to meet the figure with
+it. The unit test of the fault manager (``make test-fault-mgr``) measures 94 cycles for writes
+and copy-backs only, 81 cycles with up to 45 reads queued at the fault, and 99 cycles with the
+mirror full, from ``c`` to the last final response at the agent.
 
 Every transaction of the slice terminates within 64 cycles of ``c`` plus the memory model's
 response bound, with the agents returning credits within the link delays of `Reference traffic`_.
@@ -1394,12 +1432,16 @@ waits for a credit or a response.
 AXI in the safe state
 ~~~~~~~~~~~~~~~~~~~~~
 
-Nothing new reaches memory, and the AXI rules hold throughout.
+In normal operation the W port buffer presents a beat only once the AW of its burst has been
+handshaken, so no W beat is ever accepted ahead of its AW. A beat waits at least until the cycle
+after that AW handshake. Note that AXI lets a subordinate wait for ``WVALID`` before it asserts
+``AWREADY``. The memory of this slice must not, because the slice holds ``WVALID`` low until the
+AW has been accepted.
 
-* An AR, AW or W presented in cycle ``c`` stays valid and stable until its handshake. No other
-  AR is sent.
-* Further AWs already in the port buffer are sent only while more W beats have been handshaken
-  than the AWs sent so far cover (two beats per AW), so that every W beat has its AW.
+From cycle ``c`` nothing new reaches memory, and the AXI rules hold throughout.
+
+* An AR, AW or W presented in cycle ``c`` stays valid until its handshake, with its payload. No
+  other AR or AW is sent.
 * Every write burst whose AW was handshaken is completed with W beats of WSTRB zero and WDATA
   zero, WLAST on the second beat, from cycle ``c+2`` on.
 * ``RREADY`` and ``BREADY`` are high from cycle ``c+2`` until reset, so every R beat and B
@@ -1416,17 +1458,22 @@ is used again, and the reset empties the agents' caches too.
 
 A port buffer checks an entry in the cycle it would present it, and presents it only if the
 check passes. An entry that fails its parity check never raises a valid, and a buffer whose
-pointer copies disagree presents nothing new at all, in cycle ``c`` or later. This includes the
-AWs that the fault manager releases for W beats, so W beats that ran ahead of a corrupted AW stay
-at the memory without their AW until reset, and ``u_fault_mgr.drained`` stays low.
+pointer copies disagree presents nothing new at all, in cycle ``c`` or later.
 
-The check cannot help once the valid is up. An upset in the entry of a valid that waits for its
-handshake is detected in that cycle and fences the slice, but AXI requires the valid to stay high
-until the handshake, so the transfer completes with the upset payload. For an AR the slice reads
-a wrong line and drops the data. For an AW or a W beat, memory can write a wrong line or wrong
-bytes once. The buffer does not replace the payload (with WSTRB zero, for example), because the
-upset may have hit only the parity bit, and then the replacement would break the AXI rule on a
-correct transfer.
+An upset in the entry of a valid that waits for its handshake is detected in that cycle and
+fences the slice, but AXI requires the valid to stay high until the handshake. The three buffers
+handle it as follows.
+
+* AR: the transfer completes with its payload as stored. The slice may read a wrong line, and
+  the data is dropped.
+* AW: the transfer completes with its payload as stored, and every beat of its burst is sent
+  with WSTRB zero, so memory writes nothing for it. No W beat of that burst can have left
+  earlier, because a W beat waits for its AW.
+* W: ``WVALID``, ``WDATA`` and ``WLAST`` stay, but ``WSTRB`` is zero from the cycle of the
+  failed check until the handshake, and the rest of the burst is sent with WSTRB zero. This is
+  the only case in which a presented payload changes. A W beat carries no address, so a zero
+  strobe is the only way to keep the upset bytes out of memory, and with zero strobes the
+  transfer writes nothing whatever else was upset.
 
 Reset in the safe state
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1475,13 +1522,15 @@ group  compared outputs                  group  compared outputs
 0      credits, RREADY, BREADY, ready    6      W to the port buffer
 1      ``m_snp``                         7      tag-RAM read address
 2      ``m_rsp``                         8      tag-RAM row write
-3      ``m_dat``                         9      acceptance events
-4      AR to the port buffer             10     release events
+3      ``m_dat``                         9      acceptance and move events
+4      AR to the port buffer             10     tracker and read-queue releases
 5      AW to the port buffer             11     ECC, AXI error, protocol error and
                                                 quarantine events
 =====  ================================  =====  ================================
 
-A group number above 11 selects nothing, and the test never fires. With ``inj_cmp_fence`` clear
+In groups 9 and 10 the test inverts the acceptance and the tracker release valid, and the group
+is quiet only when its other events are quiet too. A group number above 11 selects nothing, and
+the test never fires. With ``inj_cmp_fence`` clear
 the forced mismatch is only recorded: ``cmp_test_seen`` pulses in the cycle after it, and nothing
 is fenced. A real difference in another group in the same cycle still fences the slice. With
 ``inj_cmp_fence`` set the forced mismatch is handled exactly like a divergence in that cycle
@@ -1595,7 +1644,8 @@ Each AXI port buffer (AR 16 entries, AW 4, W 8) keeps one even-parity bit per en
 ``parity_reg``, bit ``i`` for entry ``i``, and checks only the entries it holds. Inverting the
 whole vector therefore fails the check of every held entry, whichever entry is the oldest. A
 buffer holds an entry while its valid is high at the port, so a test can hold ARREADY, AWREADY
-or WREADY low after a valid rises and force in a later cycle. The write pointer copy is checked
+or WREADY low after a valid rises and force in a later cycle. A W beat is presented only after
+its AW has been handshaken, so a test that forces the W buffer under a valid lets AWREADY rise. The write pointer copy is checked
 whether the buffer holds an entry or not.
 
 Let ``c`` be the first cycle in which a forced value is in effect. The buffer reports the error in cycle
@@ -1603,10 +1653,11 @@ Let ``c`` be the first cycle in which a forced value is in effect. The buffer re
 ``u_fault_mgr.fatal`` is high in cycle ``c``, no output compared in cycle ``c`` or later reaches
 a port, ``fault`` rises in cycle ``c+1``, STATUS.FENCE and STATUS.FAULT read 1, and FAULT_CAUSE
 reads 0x00000202 (SEEN and FIRST both show cause 1). A valid that was high at the port in cycle
-``c`` without its handshake stays high with its payload until the handshake, as in `AXI in the
-safe state`_, so a buffer whose parity was forced under a waiting valid still completes that one
-transfer, with its true payload because only the parity bits were forced. No other entry of the
-buffer is presented afterwards.
+``c`` without its handshake stays high until the handshake, as in `AXI in the safe state`_, so a
+buffer whose parity was forced under a waiting valid still completes that one transfer. An AR or
+AW keeps its payload. A W beat keeps ``WDATA`` and ``WLAST``, and ``WSTRB`` reads zero from
+cycle ``c`` on. After a forced AW, both beats of its burst are sent with WSTRB zero once the AW
+has been handshaken. No other entry of the buffer is presented afterwards.
 
 A force can be released after one cycle. The register keeps the forced value until the entry is
 written again, which changes nothing because the slice stays in the safe state until reset, and
