@@ -1765,8 +1765,8 @@ offset   register         bits     field               access  reset       meani
                                                                            2 ``s_dat``
 0x08C    PROTO_LOG        14:12    OPCODE              RO      0           opcode of the flit
 0x08C    PROTO_LOG        18:16    REASON              RO      0           see below
-0x0C0    CE_COUNT         31:0     COUNT               WC      0           corrected tag errors
-0x0C4    UE_COUNT         31:0     COUNT               WC      0           uncorrectable tag errors
+0x0C0    CE_COUNT         31:0     COUNT               WC      0           corrected tag entries
+0x0C4    UE_COUNT         31:0     COUNT               WC      0           uncorrectable tag entries
 0x0C8    AXI_ERR_COUNT    31:0     COUNT               WC      0           AXI error responses
 0x0CC    PROTO_ERR_COUNT  31:0     COUNT               WC      0           protocol errors
 0x0D0    RETRY_COUNT      31:0     COUNT               WC      0           RetryAcks sent
@@ -1842,11 +1842,19 @@ until the next error. A write that clears VALID in the same cycle as an error le
 error logged with VALID set and OVERFLOW clear. Reading has no side effect.
 
 The CE log takes corrected tag errors and the UE log uncorrectable ones, including a row-address
-mismatch, which sets INDEX. A pass reports at most one tag error. When several ways of the row it
-reads have errors, it reports the lowest way with an uncorrectable entry, or else the lowest way
-with a corrected one, so CE_COUNT and UE_COUNT count passes with errors, not entries. At most one protocol error is logged per cycle. When the core
-reports two in one cycle, the log takes the first and sets OVERFLOW, whatever VALID was, and
-PROTO_ERR_COUNT counts both. The REASON values are 0 opcode, 1 state, 2 status, 3 repeated beat,
+mismatch, which sets INDEX. A pass that reads a row with errors reports them together. It writes
+the CE log with the lowest way that held a corrected entry, and the UE log with the lowest way
+that held an uncorrectable one, so a corrected way beside an uncorrectable one is logged too.
+CE_COUNT and UE_COUNT count entries, not passes. For example, a pass that finds corrected entries
+in ways 2 and 7 and an uncorrectable one in way 9 writes WAY 2 to the CE log and WAY 9 to the UE
+log, adds 2 to CE_COUNT and 1 to UE_COUNT, and sets both IRQ_STATUS bits. A row-address mismatch
+makes every way of the row unreadable. It counts as one uncorrectable error, writes the UE log
+with INDEX set, and reports no corrected entry, whatever the decoders of that row found. Sweep
+passes report nothing, and a pass whose row comes from a deferred write of a younger pass
+reports nothing either, because that row never came from the RAM.
+
+At most one protocol error is logged per cycle. When the core reports two in one cycle, the log
+takes the first and sets OVERFLOW, whatever VALID was, and PROTO_ERR_COUNT counts both. The REASON values are 0 opcode, 1 state, 2 status, 3 repeated beat,
 4 byte enables and 5 unmatched flit (see `Malformed flits`_).
 
 The AXI log and AXI_ERR_COUNT take one error for every R beat and every B response with SLVERR
@@ -1860,8 +1868,9 @@ Counters
 
 The five counters are 32 bits wide and saturate at 0xFFFFFFFF. A write with any PSTRB bit set
 clears a counter, whatever PWDATA holds, and an event in the same cycle is counted from zero, so
-the counter then reads 1 (or 2 for two protocol errors). UE_COUNT counts each uncorrectable or
-row-address event once. RETRY_COUNT counts RetryAck flits sent on ``m_rsp``.
+the counter then reads 1 (or 2 for two protocol errors). CE_COUNT and UE_COUNT add the entries
+of their kind that a pass found, so one pass can add up to 16 (see `Error logs`_). RETRY_COUNT
+counts RetryAck flits sent on ``m_rsp``.
 
 Quarantine table
 ~~~~~~~~~~~~~~~~

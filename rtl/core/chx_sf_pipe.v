@@ -85,6 +85,10 @@ module chx_sf_pipe #(
     output wire [     WAY_W-1:0] ev_ecc_way,
     output wire [`CHX_ECC_W-1:0] ev_ecc_syndrome,
     output wire                  ev_ecc_index_err,
+    output wire [     WAY_W-1:0] ev_ecc_ce_way,
+    output wire [`CHX_ECC_W-1:0] ev_ecc_ce_syndrome,
+    output wire [       WAY_W:0] ev_ecc_ce_count,
+    output wire [       WAY_W:0] ev_ecc_ue_count,
 
     // quarantine table
     output wire [      `CHX_QUAR_DEPTH-1:0] quar_valid,
@@ -164,6 +168,10 @@ module chx_sf_pipe #(
   wire                   m_index_err;
   wire [      WAY_W-1:0] m_err_way;
   wire [ `CHX_ECC_W-1:0] m_syndrome;
+  wire [      WAY_W-1:0] m_ce_way;
+  wire [ `CHX_ECC_W-1:0] m_ce_syndrome;
+  wire [        WAY_W:0] m_ce_count;
+  wire [        WAY_W:0] m_ue_count;
   wire                   wr_valid;
   wire [  ENTRIES_W-1:0] wr_entries;
   wire [`CHX_PLRU_W-1:0] wr_plru;
@@ -187,6 +195,10 @@ module chx_sf_pipe #(
       .m_index_err (m_index_err),
       .m_err_way   (m_err_way),
       .m_syndrome  (m_syndrome),
+      .m_ce_way    (m_ce_way),
+      .m_ce_syndrome(m_ce_syndrome),
+      .m_ce_count  (m_ce_count),
+      .m_ue_count  (m_ue_count),
       .wr_valid    (wr_valid),
       .wr_set      (d_set),
       .wr_entries  (wr_entries),
@@ -277,6 +289,10 @@ module chx_sf_pipe #(
   reg  [     SET_W-1:0] ev_set_reg;
   reg  [     WAY_W-1:0] ev_way_reg;
   reg  [`CHX_ECC_W-1:0] ev_syndrome_reg;
+  reg  [     WAY_W-1:0] ev_ce_way_reg;
+  reg  [`CHX_ECC_W-1:0] ev_ce_syndrome_reg;
+  reg  [       WAY_W:0] ev_ce_count_reg;
+  reg  [       WAY_W:0] ev_ue_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -284,7 +300,7 @@ module chx_sf_pipe #(
       ev_ue_reg        <= 1'b0;
       ev_index_err_reg <= 1'b0;
     end else begin
-      ev_ce_reg        <= m_report & m_ce & ~m_ue;
+      ev_ce_reg        <= m_report & m_ce;
       ev_ue_reg        <= m_report & m_ue;
       ev_index_err_reg <= m_report & m_index_err;
     end
@@ -294,6 +310,10 @@ module chx_sf_pipe #(
     ev_set_reg      <= m_set;
     ev_way_reg      <= m_err_way;
     ev_syndrome_reg <= m_syndrome;
+    ev_ce_way_reg      <= m_ce_way;
+    ev_ce_syndrome_reg <= m_ce_syndrome;
+    ev_ce_count_reg    <= m_ce_count;
+    ev_ue_count_reg    <= m_ue_count;
   end
 
   assign ev_ecc_ce_valid  = ev_ce_reg;
@@ -302,6 +322,10 @@ module chx_sf_pipe #(
   assign ev_ecc_set       = ev_set_reg;
   assign ev_ecc_way       = ev_way_reg;
   assign ev_ecc_syndrome  = ev_syndrome_reg;
+  assign ev_ecc_ce_way      = ev_ce_way_reg;
+  assign ev_ecc_ce_syndrome = ev_ce_syndrome_reg;
+  assign ev_ecc_ce_count    = ev_ce_count_reg;
+  assign ev_ecc_ue_count    = ev_ue_count_reg;
 
   // stage D
   // The broadcast flag is watched by the bound checker only.

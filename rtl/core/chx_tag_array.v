@@ -31,6 +31,10 @@ module chx_tag_array #(
     output wire                           m_index_err,
     output wire [              WAY_W-1:0] m_err_way,
     output wire [         `CHX_ECC_W-1:0] m_syndrome,
+    output wire [              WAY_W-1:0] m_ce_way,
+    output wire [         `CHX_ECC_W-1:0] m_ce_syndrome,
+    output wire [                WAY_W:0] m_ce_count,
+    output wire [                WAY_W:0] m_ue_count,
 
     // row write from stage D
     input  wire                           wr_valid,
@@ -124,6 +128,37 @@ module chx_tag_array #(
     end
   end
 
+  // Corrected and uncorrectable entries of the row, and the lowest corrected way. A row-address
+  // mismatch counts as one uncorrectable event and no corrected one, because the decoders then
+  // judge words of another row.
+  reg     [     WAY_W:0] e_ce_count;
+  reg     [     WAY_W:0] e_ue_count;
+  reg     [   WAY_W-1:0] e_ce_way;
+  reg  [`CHX_ECC_W-1:0] e_ce_syndrome;
+  reg                    e_ce_found;
+  integer                way_scan;
+
+  always @* begin
+    e_ce_count    = {(WAY_W + 1) {1'b0}};
+    e_ue_count    = {(WAY_W + 1) {1'b0}};
+    e_ce_way      = {WAY_W{1'b0}};
+    e_ce_syndrome = {`CHX_ECC_W{1'b0}};
+    e_ce_found    = 1'b0;
+    for (way_scan = 0; way_scan < NUM_WAYS; way_scan = way_scan + 1) begin
+      e_ce_count = e_ce_count + {{WAY_W{1'b0}}, e_ce_ways[way_scan]};
+      e_ue_count = e_ue_count + {{WAY_W{1'b0}}, e_bad_ways[way_scan]};
+      if (!e_ce_found && e_ce_ways[way_scan]) begin
+        e_ce_found    = 1'b1;
+        e_ce_way      = way_scan[WAY_W-1:0];
+        e_ce_syndrome = e_syndromes[way_scan*`CHX_ECC_W+:`CHX_ECC_W];
+      end
+    end
+    if (e_index_err) begin
+      e_ce_count = {(WAY_W + 1) {1'b0}};
+      e_ue_count = {{WAY_W{1'b0}}, 1'b1};
+    end
+  end
+
   // stage E register
   reg [  ENTRIES_W-1:0] row_entries_reg;
   reg [   NUM_WAYS-1:0] row_ue_ways_reg;
@@ -132,16 +167,24 @@ module chx_tag_array #(
   reg                   row_index_err_reg;
   reg [      WAY_W-1:0] row_err_way_reg;
   reg [ `CHX_ECC_W-1:0] row_syndrome_reg;
+  reg [      WAY_W-1:0] row_ce_way_reg;
+  reg [ `CHX_ECC_W-1:0] row_ce_syndrome_reg;
+  reg [        WAY_W:0] row_ce_count_reg;
+  reg [        WAY_W:0] row_ue_count_reg;
 
   // The PLRU bits are only a hint, so a parity error restarts them from zero.
   always @(posedge clk) begin
     row_entries_reg   <= e_entries;
     row_ue_ways_reg   <= e_ue_ways;
     row_plru_reg      <= e_plru_err ? {`CHX_PLRU_W{1'b0}} : rd_row[`CHX_ROW_PLRU];
-    row_ce_reg        <= |e_ce_ways;
+    row_ce_reg        <= (|e_ce_ways) & ~e_index_err;
     row_index_err_reg <= e_index_err;
     row_err_way_reg   <= e_err_way;
     row_syndrome_reg  <= e_syndrome;
+    row_ce_way_reg      <= e_ce_way;
+    row_ce_syndrome_reg <= e_ce_syndrome;
+    row_ce_count_reg    <= e_ce_count;
+    row_ue_count_reg    <= e_ue_count;
   end
 
   // pending rows, index 0 youngest
@@ -191,6 +234,10 @@ module chx_tag_array #(
   assign m_index_err = row_index_err_reg & ~m_merged;
   assign m_err_way   = row_err_way_reg;
   assign m_syndrome  = row_syndrome_reg;
+  assign m_ce_way      = row_ce_way_reg;
+  assign m_ce_syndrome = row_ce_syndrome_reg;
+  assign m_ce_count    = m_merged ? {(WAY_W + 1) {1'b0}} : row_ce_count_reg;
+  assign m_ue_count    = m_merged ? {(WAY_W + 1) {1'b0}} : row_ue_count_reg;
 
   // row write encoders
   wire [NUM_WAYS*`CHX_CW_W-1:0] wr_codewords;

@@ -141,6 +141,10 @@ module chx_lockstep #(
     input wire [       WAY_W-1:0] main_ev_ecc_way,
     input wire [  `CHX_ECC_W-1:0] main_ev_ecc_syndrome,
     input wire                    main_ev_ecc_index_err,
+    input wire [       WAY_W-1:0] main_ev_ecc_ce_way,
+    input wire [  `CHX_ECC_W-1:0] main_ev_ecc_ce_syndrome,
+    input wire [         WAY_W:0] main_ev_ecc_ce_count,
+    input wire [         WAY_W:0] main_ev_ecc_ue_count,
     input wire                    main_ev_axi_err_valid,
     input wire                    main_ev_axi_err_write,
     input wire                    main_ev_proto_err_valid,
@@ -232,6 +236,10 @@ module chx_lockstep #(
     input wire [       WAY_W-1:0] shadow_ev_ecc_way,
     input wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_syndrome,
     input wire                    shadow_ev_ecc_index_err,
+    input wire [       WAY_W-1:0] shadow_ev_ecc_ce_way,
+    input wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_ce_syndrome,
+    input wire [         WAY_W:0] shadow_ev_ecc_ce_count,
+    input wire [         WAY_W:0] shadow_ev_ecc_ue_count,
     input wire                    shadow_ev_axi_err_valid,
     input wire                    shadow_ev_axi_err_write,
     input wire                    shadow_ev_proto_err_valid,
@@ -296,6 +304,10 @@ module chx_lockstep #(
     output wire [       WAY_W-1:0] cmp_ecc_way,
     output wire [  `CHX_ECC_W-1:0] cmp_ecc_syndrome,
     output wire                    cmp_ecc_index_err,
+    output wire [       WAY_W-1:0] cmp_ecc_ce_way,
+    output wire [  `CHX_ECC_W-1:0] cmp_ecc_ce_syndrome,
+    output wire [         WAY_W:0] cmp_ecc_ce_count,
+    output wire [         WAY_W:0] cmp_ecc_ue_count,
     output wire                    cmp_axi_err_valid,
     output wire                    cmp_axi_err_write,
     output wire [ `CHX_ARID_W-1:0] cmp_axi_err_id,
@@ -346,7 +358,7 @@ module chx_lockstep #(
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
   localparam ACC_W = TRK_W + `CHX_AGENT_W + `CHX_TXNID_W;
   localparam MOVE_W = TRK_W + RDQ_W + `CHX_AGENT_W + `CHX_TXNID_W + 1;
-  localparam ECC_W = SET_W + WAY_W + `CHX_ECC_W + 1;
+  localparam ECC_W = SET_W + 2 * WAY_W + 2 * `CHX_ECC_W + 1 + 2 * (WAY_W + 1);
   localparam AXI_ERR_W = 1 + `CHX_ARID_W + 2;
   localparam PROTO_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
   localparam QUAR_W = `CHX_QUAR_DEPTH * (2 + SET_W);
@@ -810,10 +822,26 @@ module chx_lockstep #(
   ) u_cmp_ecc (
       .clk(clk),
       .main_ctrl({main_ev_ecc_ce_valid, main_ev_ecc_ue_valid}),
-      .main_data({main_ev_ecc_set, main_ev_ecc_way, main_ev_ecc_syndrome, main_ev_ecc_index_err}),
+      .main_data({
+        main_ev_ecc_set,
+        main_ev_ecc_way,
+        main_ev_ecc_syndrome,
+        main_ev_ecc_index_err,
+        main_ev_ecc_ce_way,
+        main_ev_ecc_ce_syndrome,
+        main_ev_ecc_ce_count,
+        main_ev_ecc_ue_count
+      }),
       .shadow_ctrl({shadow_ev_ecc_ce_valid, shadow_ev_ecc_ue_valid}),
       .shadow_data({
-        shadow_ev_ecc_set, shadow_ev_ecc_way, shadow_ev_ecc_syndrome, shadow_ev_ecc_index_err
+        shadow_ev_ecc_set,
+        shadow_ev_ecc_way,
+        shadow_ev_ecc_syndrome,
+        shadow_ev_ecc_index_err,
+        shadow_ev_ecc_ce_way,
+        shadow_ev_ecc_ce_syndrome,
+        shadow_ev_ecc_ce_count,
+        shadow_ev_ecc_ue_count
       }),
       .invert(cmp_invert[GROUP_EVENTS]),
       .delayed_ctrl(ecc_valid_delayed),
@@ -950,7 +978,16 @@ module chx_lockstep #(
   assign cmp_rdq_rel_valid = rdq_rel_valid_delayed && pass;
   assign cmp_ecc_ce_valid = ecc_valid_delayed[1] && pass;
   assign cmp_ecc_ue_valid = ecc_valid_delayed[0] && pass;
-  assign {cmp_ecc_set, cmp_ecc_way, cmp_ecc_syndrome, cmp_ecc_index_err} = ecc_delayed;
+  assign {
+    cmp_ecc_set,
+    cmp_ecc_way,
+    cmp_ecc_syndrome,
+    cmp_ecc_index_err,
+    cmp_ecc_ce_way,
+    cmp_ecc_ce_syndrome,
+    cmp_ecc_ce_count,
+    cmp_ecc_ue_count
+  } = ecc_delayed;
   assign cmp_axi_err_valid = axi_err_valid_delayed && pass;
   assign {cmp_axi_err_write, cmp_axi_err_id, cmp_axi_err_resp} = axi_err_delayed;
   assign cmp_proto_err_valid = proto_valid_delayed[1] && pass;

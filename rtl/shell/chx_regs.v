@@ -38,6 +38,10 @@ module chx_regs #(
     input wire [     WAY_W-1:0] ev_ecc_way,
     input wire [`CHX_ECC_W-1:0] ev_ecc_syndrome,
     input wire                  ev_ecc_index_err,
+    input wire [     WAY_W-1:0] ev_ecc_ce_way,
+    input wire [`CHX_ECC_W-1:0] ev_ecc_ce_syndrome,
+    input wire [       WAY_W:0] ev_ecc_ce_count,
+    input wire [       WAY_W:0] ev_ecc_ue_count,
 
     // compared AXI errors
     input wire                   ev_axi_err_valid,
@@ -434,8 +438,11 @@ module chx_regs #(
   end
 
   // Event decode
+  // A pass can report corrected and uncorrectable entries together. Each log takes the lowest way
+  // of its own kind, and each counter adds the pass's entries of its kind.
   wire ue_event = ev_ecc_ue_valid || ev_ecc_index_err;
-  wire [ECC_LOG_W-1:0] ecc_fields = {ev_ecc_set, ev_ecc_syndrome, ev_ecc_way, ev_ecc_index_err};
+  wire [ECC_LOG_W-1:0] ue_fields = {ev_ecc_set, ev_ecc_syndrome, ev_ecc_way, ev_ecc_index_err};
+  wire [ECC_LOG_W-1:0] ce_fields = {ev_ecc_set, ev_ecc_ce_syndrome, ev_ecc_ce_way, 1'b0};
   wire [AXI_LOG_W-1:0] axi_fields = {ev_axi_err_id, ev_axi_err_resp, ev_axi_err_write};
   wire [PROTO_LOG_W-1:0] proto_fields = {
     ev_proto_err_reason, ev_proto_err_opcode, ev_proto_err_chan, ev_proto_err_agent
@@ -484,11 +491,11 @@ module chx_regs #(
     end else begin
       ce_valid_reg    <= ce_held || ev_ecc_ce_valid;
       ce_overflow_reg <= (ce_overflow_reg && !ce_clear) || (ce_held && ev_ecc_ce_valid);
-      if (ev_ecc_ce_valid) ce_fields_reg <= ecc_fields;
+      if (ev_ecc_ce_valid) ce_fields_reg <= ce_fields;
 
       ue_valid_reg    <= ue_held || ue_event;
       ue_overflow_reg <= (ue_overflow_reg && !ue_clear) || (ue_held && ue_event);
-      if (ue_event) ue_fields_reg <= ecc_fields;
+      if (ue_event) ue_fields_reg <= ue_fields;
 
       axi_valid_reg    <= axi_held || ev_axi_err_valid;
       axi_overflow_reg <= (axi_overflow_reg && !axi_clear) || (axi_held && ev_axi_err_valid);
@@ -524,8 +531,11 @@ module chx_regs #(
   wire [1:0] proto_increment = {1'b0, ev_proto_err_valid} +
       {1'b0, ev_proto_err_valid && ev_proto_err_more};
 
-  wire [CNT_W:0] ce_sum = {1'b0, ce_base} + {{CNT_W{1'b0}}, ev_ecc_ce_valid};
-  wire [CNT_W:0] ue_sum = {1'b0, ue_base} + {{CNT_W{1'b0}}, ue_event};
+  wire [WAY_W:0] ce_increment = ev_ecc_ce_valid ? ev_ecc_ce_count : {(WAY_W + 1) {1'b0}};
+  wire [WAY_W:0] ue_increment = ue_event ? ev_ecc_ue_count : {(WAY_W + 1) {1'b0}};
+
+  wire [CNT_W:0] ce_sum = {1'b0, ce_base} + {{(CNT_W - WAY_W) {1'b0}}, ce_increment};
+  wire [CNT_W:0] ue_sum = {1'b0, ue_base} + {{(CNT_W - WAY_W) {1'b0}}, ue_increment};
   wire [CNT_W:0] axi_sum = {1'b0, axi_base} + {{CNT_W{1'b0}}, ev_axi_err_valid};
   wire [CNT_W:0] proto_sum = {1'b0, proto_base} + {{(CNT_W - 1) {1'b0}}, proto_increment};
   wire [CNT_W:0] retry_sum = {1'b0, retry_base} + {{CNT_W{1'b0}}, ev_retry_valid};

@@ -157,6 +157,10 @@ module chx_slice #(
   wire [       WAY_W-1:0] main_ev_ecc_way;
   wire [  `CHX_ECC_W-1:0] main_ev_ecc_syndrome;
   wire                    main_ev_ecc_index_err;
+  wire [       WAY_W-1:0] main_ev_ecc_ce_way;
+  wire [  `CHX_ECC_W-1:0] main_ev_ecc_ce_syndrome;
+  wire [         WAY_W:0] main_ev_ecc_ce_count;
+  wire [         WAY_W:0] main_ev_ecc_ue_count;
   wire                    main_ev_axi_err_valid;
   wire                    main_ev_axi_err_write;
   wire                    main_ev_proto_err_valid;
@@ -245,6 +249,10 @@ module chx_slice #(
   wire [       WAY_W-1:0] shadow_ev_ecc_way;
   wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_syndrome;
   wire                    shadow_ev_ecc_index_err;
+  wire [       WAY_W-1:0] shadow_ev_ecc_ce_way;
+  wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_ce_syndrome;
+  wire [         WAY_W:0] shadow_ev_ecc_ce_count;
+  wire [         WAY_W:0] shadow_ev_ecc_ue_count;
   wire                    shadow_ev_axi_err_valid;
   wire                    shadow_ev_axi_err_write;
   wire                    shadow_ev_proto_err_valid;
@@ -311,6 +319,10 @@ module chx_slice #(
   wire [       WAY_W-1:0] cmp_ecc_way;
   wire [  `CHX_ECC_W-1:0] cmp_ecc_syndrome;
   wire                    cmp_ecc_index_err;
+  wire [       WAY_W-1:0] cmp_ecc_ce_way;
+  wire [  `CHX_ECC_W-1:0] cmp_ecc_ce_syndrome;
+  wire [         WAY_W:0] cmp_ecc_ce_count;
+  wire [         WAY_W:0] cmp_ecc_ue_count;
   wire                    cmp_axi_err_valid;
   wire                    cmp_axi_err_write;
   wire [ `CHX_ARID_W-1:0] cmp_axi_err_id;
@@ -468,6 +480,10 @@ module chx_slice #(
       .ev_ecc_way(main_ev_ecc_way),
       .ev_ecc_syndrome(main_ev_ecc_syndrome),
       .ev_ecc_index_err(main_ev_ecc_index_err),
+      .ev_ecc_ce_way(main_ev_ecc_ce_way),
+      .ev_ecc_ce_syndrome(main_ev_ecc_ce_syndrome),
+      .ev_ecc_ce_count(main_ev_ecc_ce_count),
+      .ev_ecc_ue_count(main_ev_ecc_ue_count),
       .ev_axi_err_valid(main_ev_axi_err_valid),
       .ev_axi_err_write(main_ev_axi_err_write),
       .ev_axi_err_id(main_ev_axi_err_id),
@@ -572,6 +588,10 @@ module chx_slice #(
       .ev_ecc_way(shadow_ev_ecc_way),
       .ev_ecc_syndrome(shadow_ev_ecc_syndrome),
       .ev_ecc_index_err(shadow_ev_ecc_index_err),
+      .ev_ecc_ce_way(shadow_ev_ecc_ce_way),
+      .ev_ecc_ce_syndrome(shadow_ev_ecc_ce_syndrome),
+      .ev_ecc_ce_count(shadow_ev_ecc_ce_count),
+      .ev_ecc_ue_count(shadow_ev_ecc_ue_count),
       .ev_axi_err_valid(shadow_ev_axi_err_valid),
       .ev_axi_err_write(shadow_ev_axi_err_write),
       .ev_axi_err_id(shadow_ev_axi_err_id),
@@ -715,6 +735,10 @@ module chx_slice #(
       .main_ev_ecc_way          (main_ev_ecc_way),
       .main_ev_ecc_syndrome     (main_ev_ecc_syndrome),
       .main_ev_ecc_index_err    (main_ev_ecc_index_err),
+      .main_ev_ecc_ce_way       (main_ev_ecc_ce_way),
+      .main_ev_ecc_ce_syndrome  (main_ev_ecc_ce_syndrome),
+      .main_ev_ecc_ce_count     (main_ev_ecc_ce_count),
+      .main_ev_ecc_ue_count     (main_ev_ecc_ue_count),
       .main_ev_axi_err_valid    (main_ev_axi_err_valid),
       .main_ev_axi_err_write    (main_ev_axi_err_write),
       .main_ev_proto_err_valid  (main_ev_proto_err_valid),
@@ -801,6 +825,10 @@ module chx_slice #(
       .shadow_ev_ecc_way        (shadow_ev_ecc_way),
       .shadow_ev_ecc_syndrome   (shadow_ev_ecc_syndrome),
       .shadow_ev_ecc_index_err  (shadow_ev_ecc_index_err),
+      .shadow_ev_ecc_ce_way     (shadow_ev_ecc_ce_way),
+      .shadow_ev_ecc_ce_syndrome(shadow_ev_ecc_ce_syndrome),
+      .shadow_ev_ecc_ce_count   (shadow_ev_ecc_ce_count),
+      .shadow_ev_ecc_ue_count   (shadow_ev_ecc_ue_count),
       .shadow_ev_axi_err_valid  (shadow_ev_axi_err_valid),
       .shadow_ev_axi_err_write  (shadow_ev_axi_err_write),
       .shadow_ev_proto_err_valid(shadow_ev_proto_err_valid),
@@ -858,6 +886,10 @@ module chx_slice #(
       .cmp_ecc_way              (cmp_ecc_way),
       .cmp_ecc_syndrome         (cmp_ecc_syndrome),
       .cmp_ecc_index_err        (cmp_ecc_index_err),
+      .cmp_ecc_ce_way           (cmp_ecc_ce_way),
+      .cmp_ecc_ce_syndrome      (cmp_ecc_ce_syndrome),
+      .cmp_ecc_ce_count         (cmp_ecc_ce_count),
+      .cmp_ecc_ue_count         (cmp_ecc_ue_count),
       .cmp_axi_err_valid        (cmp_axi_err_valid),
       .cmp_axi_err_write        (cmp_axi_err_write),
       .cmp_axi_err_id           (cmp_axi_err_id),
@@ -1050,6 +1082,10 @@ module chx_slice #(
       .ev_ecc_way        (cmp_ecc_way),
       .ev_ecc_syndrome   (cmp_ecc_syndrome),
       .ev_ecc_index_err  (cmp_ecc_index_err),
+      .ev_ecc_ce_way     (cmp_ecc_ce_way),
+      .ev_ecc_ce_syndrome(cmp_ecc_ce_syndrome),
+      .ev_ecc_ce_count   (cmp_ecc_ce_count),
+      .ev_ecc_ue_count   (cmp_ecc_ue_count),
       .ev_axi_err_valid  (cmp_axi_err_valid),
       .ev_axi_err_write  (cmp_axi_err_write),
       .ev_axi_err_id     (cmp_axi_err_id),

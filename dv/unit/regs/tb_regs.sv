@@ -27,6 +27,10 @@ interface regs_if #(
   logic [                      3:0] ecc_way;
   logic [           `CHX_ECC_W-1:0] ecc_syndrome;
   logic                             ecc_index_err;
+  logic [                      3:0] ecc_ce_way;
+  logic [           `CHX_ECC_W-1:0] ecc_ce_syndrome;
+  logic [                      4:0] ecc_ce_count;
+  logic [                      4:0] ecc_ue_count;
   logic                             axi_err_valid;
   logic                             axi_err_write;
   logic [          `CHX_ARID_W-1:0] axi_err_id;
@@ -136,6 +140,10 @@ package regs_tb_pkg;
     bit [9:0] set;
     bit [3:0] way;
     bit [6:0] syndrome;
+    bit [3:0] ce_way;
+    bit [6:0] ce_syndrome;
+    bit [4:0] ce_count;
+    bit [4:0] ue_count;
     bit axi;
     bit axi_write;
     bit [`CHX_ARID_W-1:0] axi_id;
@@ -279,6 +287,15 @@ package regs_tb_pkg;
       return word;
     endfunction
 
+    // the CE log takes the lowest corrected way, also beside an uncorrectable one
+    function bit [31:0] ce_word(regs_inputs in);
+      bit [31:0] word = 0;
+      word[7:4] = in.ce_way;
+      word[14:8] = in.ce_syndrome;
+      word[25:16] = in.set;
+      return word;
+    endfunction
+
     function bit [31:0] axi_word(regs_inputs in);
       bit [31:0] word = 0;
       word[2] = in.axi_write;
@@ -352,7 +369,7 @@ package regs_tb_pkg;
           log_overflow[i] = 0;
         end
       end
-      log_event(LOG_CE, in.ce, 0, ecc_word(in));
+      log_event(LOG_CE, in.ce, 0, ce_word(in));
       log_event(LOG_UE, in.ue || in.index_err, 0, ecc_word(in));
       log_event(LOG_AXI, in.axi, 0, axi_word(in));
       log_event(LOG_PROTO, in.proto, in.proto_more, proto_word(in));
@@ -362,8 +379,8 @@ package regs_tb_pkg;
         bit clear = in.write && word == COUNT_OFFSET[i] && in.strb != 0;
         int increment;
         case (i)
-          LOG_CE: increment = int'(in.ce);
-          LOG_UE: increment = int'(in.ue || in.index_err);
+          LOG_CE: increment = in.ce ? int'(in.ce_count) : 0;
+          LOG_UE: increment = (in.ue || in.index_err) ? int'(in.ue_count) : 0;
           LOG_AXI: increment = int'(in.axi);
           LOG_PROTO: increment = in.proto ? 1 + in.proto_more : 0;
           default: increment = int'(in.retry);
@@ -450,6 +467,10 @@ module tb_regs;
       .ev_ecc_way         (vif.ecc_way),
       .ev_ecc_syndrome    (vif.ecc_syndrome),
       .ev_ecc_index_err   (vif.ecc_index_err),
+      .ev_ecc_ce_way      (vif.ecc_ce_way),
+      .ev_ecc_ce_syndrome (vif.ecc_ce_syndrome),
+      .ev_ecc_ce_count    (vif.ecc_ce_count),
+      .ev_ecc_ue_count    (vif.ecc_ue_count),
       .ev_axi_err_valid   (vif.axi_err_valid),
       .ev_axi_err_write   (vif.axi_err_write),
       .ev_axi_err_id      (vif.axi_err_id),
@@ -563,6 +584,10 @@ module tb_regs;
     in.set = 10'(vif.ecc_set);
     in.way = vif.ecc_way;
     in.syndrome = vif.ecc_syndrome;
+    in.ce_way = vif.ecc_ce_way;
+    in.ce_syndrome = vif.ecc_ce_syndrome;
+    in.ce_count = vif.ecc_ce_count;
+    in.ue_count = vif.ecc_ue_count;
     in.axi = vif.axi_err_valid;
     in.axi_write = vif.axi_err_write;
     in.axi_id = vif.axi_err_id;
@@ -641,6 +666,10 @@ module tb_regs;
     vif.ecc_set = SetW'($urandom);
     vif.ecc_way = 4'($urandom);
     vif.ecc_syndrome = 7'($urandom);
+    vif.ecc_ce_way = 4'($urandom);
+    vif.ecc_ce_syndrome = 7'($urandom);
+    vif.ecc_ce_count = 5'(1 + $urandom % 16);
+    vif.ecc_ue_count = 5'(1 + $urandom % 16);
     vif.axi_err_write = 1'($urandom);
     vif.axi_err_id = 5'($urandom);
     vif.axi_err_resp = 2'($urandom);
@@ -653,9 +682,12 @@ module tb_regs;
   // One cycle of events with probability percent each
   task automatic random_events(int percent);
     random_fields();
+    // a pass may report corrected and uncorrectable entries together, a row-address mismatch
+    // counts once and reports no corrected entry
     vif.ecc_ce_valid = ($urandom % 100) < percent;
-    vif.ecc_ue_valid = !vif.ecc_ce_valid && ($urandom % 100) < percent;
+    vif.ecc_ue_valid = ($urandom % 100) < percent;
     vif.ecc_index_err = !vif.ecc_ce_valid && ($urandom % 100) < percent;
+    if (vif.ecc_index_err) vif.ecc_ue_count = 1;
     vif.axi_err_valid = ($urandom % 100) < percent;
     vif.proto_err_valid = ($urandom % 100) < percent;
     vif.proto_err_more = vif.proto_err_valid && ($urandom % 3 == 0);
@@ -675,6 +707,8 @@ module tb_regs;
   // 6 retry, 7 injection fired, 8 comparator test seen
   task automatic pulse_event(int kind);
     random_fields();
+    vif.ecc_ce_count = 1;
+    vif.ecc_ue_count = 1;
     case (kind)
       0: vif.ecc_ce_valid = 1;
       1: vif.ecc_ue_valid = 1;
@@ -938,6 +972,31 @@ module tb_regs;
     pulse_event(2);
     apb.read(UE_LOG, data);
     if (data[2] !== 1'b1) report.error("INDEX flag");
+    report.end_test();
+
+    // One pass with three corrected entries beside two uncorrectable ones: each log takes its own
+    // lowest way and each counter adds the entries of its kind
+    report.begin_test("log_corrected_beside_uncorrectable");
+    apb.write(CE_LOG, 32'h1);
+    apb.write(UE_LOG, 32'h1);
+    apb.write(CE_COUNT, 0);
+    apb.write(UE_COUNT, 0);
+    random_fields();
+    vif.ecc_set = SetW'(5);
+    vif.ecc_way = 4'd9;
+    vif.ecc_syndrome = 7'h31;
+    vif.ecc_ce_way = 4'd2;
+    vif.ecc_ce_syndrome = 7'h0B;
+    vif.ecc_ce_count = 5'd3;
+    vif.ecc_ue_count = 5'd2;
+    vif.ecc_ce_valid = 1;
+    vif.ecc_ue_valid = 1;
+    next_cycle();
+    idle_events();
+    check_read(CE_LOG, 32'h0005_0B21, "CE_LOG");
+    check_read(UE_LOG, 32'h0005_3191, "UE_LOG");
+    check_read(CE_COUNT, 3, "CE_COUNT after three corrected entries");
+    check_read(UE_COUNT, 2, "UE_COUNT after two uncorrectable entries");
     report.end_test();
   endtask
 

@@ -39,6 +39,10 @@ typedef struct {
   bit                   index_err;
   bit [3:0]             err_way;
   bit [`CHX_ECC_W-1:0]  syndrome;
+  bit [3:0]             ce_way;
+  bit [`CHX_ECC_W-1:0]  ce_syndrome;
+  int                   ce_count;
+  int                   ue_count;
   bit                   quar_overflow;
 } sf_result_t;
 
@@ -231,13 +235,19 @@ class sf_model;
     if (fault[set] && !sweep && fault_plru[set]) r.plru = '0;
     if (fault[set] && !sweep) begin
       bad = fault_index[set] ? 16'hffff : fault_bad[set];
+      // corrected entries count beside uncorrectable ones, and a row-address mismatch counts
+      // once with no corrected entry
       r.ue = bad != 0;
-      r.ce = !r.ue && fault_fixed[set] != 0;
       r.index_err = fault_index[set];
+      r.ce = !r.index_err && (fault_fixed[set] & ~fault_bad[set]) != 0;
+      r.ce_count = r.index_err ? 0 : $countones(fault_fixed[set] & ~fault_bad[set]);
+      r.ue_count = r.index_err ? 1 : $countones(fault_bad[set]);
       for (int w = 15; w >= 0; w--) begin
         if (fault_fixed[set][w] && !fault_bad[set][w]) begin
           r.err_way  = w;
           r.syndrome = fault_syndrome[set][w];
+          r.ce_way = w;
+          r.ce_syndrome = fault_syndrome[set][w];
         end
       end
       for (int w = 15; w >= 0; w--) begin

@@ -94,6 +94,10 @@ module tb_sf_pipe #(
   wire  [             3:0] ev_ecc_way;
   wire  [  `CHX_ECC_W-1:0] ev_ecc_syndrome;
   wire                     ev_ecc_index_err;
+  wire  [             3:0] ev_ecc_ce_way;
+  wire  [  `CHX_ECC_W-1:0] ev_ecc_ce_syndrome;
+  wire  [             4:0] ev_ecc_ce_count;
+  wire  [             4:0] ev_ecc_ue_count;
 
   // rebuild handshakes with the tracker stub
   logic                    reb_idle = 0;
@@ -215,6 +219,10 @@ module tb_sf_pipe #(
       .ev_ecc_way      (ev_ecc_way),
       .ev_ecc_syndrome (ev_ecc_syndrome),
       .ev_ecc_index_err(ev_ecc_index_err),
+      .ev_ecc_ce_way   (ev_ecc_ce_way),
+      .ev_ecc_ce_syndrome(ev_ecc_ce_syndrome),
+      .ev_ecc_ce_count (ev_ecc_ce_count),
+      .ev_ecc_ue_count (ev_ecc_ue_count),
       .quar_valid      (quar_valid),
       .quar_set        (quar_set),
       .quar_rebuild    (quar_rebuild),
@@ -511,6 +519,15 @@ module tb_sf_pipe #(
       check(ev_ecc_set == set_of(pass.req
             ) && ev_ecc_way == r.err_way && ev_ecc_syndrome == r.syndrome, {"ecc event fields ", tag
             });
+    end
+    if (r.ce || r.ue) begin
+      check(int'(ev_ecc_ce_count) == r.ce_count && int'(ev_ecc_ue_count) == r.ue_count,
+            $sformatf("ecc counts %0d/%0d want %0d/%0d %s", ev_ecc_ce_count, ev_ecc_ue_count,
+                      r.ce_count, r.ue_count, tag));
+    end
+    if (r.ce) begin
+      check(ev_ecc_ce_way == r.ce_way && ev_ecc_ce_syndrome == r.ce_syndrome, {
+            "corrected way fields ", tag});
     end
     if (r.ce) corrected++;
     if (r.ue) uncorrectable++;

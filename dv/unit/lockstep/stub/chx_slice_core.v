@@ -109,6 +109,10 @@ module chx_slice_core #(
     output wire [       WAY_W-1:0] ev_ecc_way,
     output wire [  `CHX_ECC_W-1:0] ev_ecc_syndrome,
     output wire                    ev_ecc_index_err,
+    output wire [       WAY_W-1:0] ev_ecc_ce_way,
+    output wire [  `CHX_ECC_W-1:0] ev_ecc_ce_syndrome,
+    output wire [         WAY_W:0] ev_ecc_ce_count,
+    output wire [         WAY_W:0] ev_ecc_ue_count,
     output wire                    ev_axi_err_valid,
     output wire                    ev_axi_err_write,
     output wire [ `CHX_ARID_W-1:0] ev_axi_err_id,
@@ -462,6 +466,10 @@ module chx_slice_core #(
   assign ev_ecc_way         = ecc_way_reg;
   assign ev_ecc_syndrome    = ecc_syndrome_reg;
   assign ev_ecc_index_err   = ecc_index_err_reg;
+  assign ev_ecc_ce_way      = ecc_way_reg;
+  assign ev_ecc_ce_syndrome = ecc_syndrome_reg;
+  assign ev_ecc_ce_count    = {ecc_way_reg[0], ecc_syndrome_reg[3:0]};
+  assign ev_ecc_ue_count    = {ecc_way_reg[1], ecc_syndrome_reg[6:3]};
   assign ev_axi_err_valid   = axi_err_reg;
   assign ev_axi_err_write   = axi_err_write_reg;
   assign ev_proto_err_valid = proto_err_reg;
