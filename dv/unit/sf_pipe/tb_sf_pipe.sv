@@ -87,7 +87,11 @@ module tb_sf_pipe #(
   wire  [  `CHX_SNP_W-1:0] d_snp_flit;
   wire                     d_ar_valid;
   wire  [       TRK_W-1:0] d_ar_trk;
-  wire  [ `CHX_LINE_W-1:0] d_ar_line;
+  wire  [   `CHX_MV_W-1:0] d_ar_rec;
+  wire  [  `CHX_RDQ_W-1:0] d_rdq;
+  // no read is queued in this testbench, so the read-queue hazard is never hit
+  logic                    rdq_hit = 1'b0;
+  logic [  `CHX_RDQ_W-1:0] rdq_idx = '0;
   wire                     ev_ecc_ce_valid;
   wire                     ev_ecc_ue_valid;
   wire  [       SET_W-1:0] ev_ecc_set;
@@ -186,12 +190,15 @@ module tb_sf_pipe #(
       .ev_idx          (ev_idx),
       .owt_hit         (owt_hit),
       .owt_wid         (owt_wid),
+      .rdq_hit         (rdq_hit),
+      .rdq_idx         (rdq_idx),
       .excl_hold       (excl_hold),
       .d_valid         (d_valid),
       .d_trk           (d_trk),
       .d_action        (d_action),
       .d_tail          (d_tail),
       .d_wid           (d_wid),
+      .d_rdq           (d_rdq),
       .d_set           (d_set),
       .d_way           (d_way),
       .d_way_valid     (d_way_valid),
@@ -204,7 +211,7 @@ module tb_sf_pipe #(
       .d_snp_flit      (d_snp_flit),
       .d_ar_valid      (d_ar_valid),
       .d_ar_trk        (d_ar_trk),
-      .d_ar_line       (d_ar_line),
+      .d_ar_rec        (d_ar_rec),
       .d_park          (d_park),
       .reb_idle        (reb_idle),
       .reb_ready       (reb_ready),
@@ -497,7 +504,7 @@ module tb_sf_pipe #(
       if (r.snp_valid) check(d_snp_flit == r.snp_flit, {"d_snp_flit ", tag});
       check(d_ar_valid == r.ar_valid, {"d_ar_valid ", tag});
       if (r.ar_valid) begin
-        check(d_ar_trk == pass.trk && d_ar_line == pass.req[`CHX_REQ_ADDR], {"d_ar ", tag});
+        check(d_ar_trk == pass.trk && d_ar_rec[`CHX_MV_LINE] == pass.req[`CHX_REQ_ADDR], {"d_ar ", tag});
       end
       if (r.broadcast && r.action == `CHX_ACT_RUN) broadcasts++;
       actions[r.action]++;
