@@ -192,6 +192,17 @@ module chx_ingress_sva #(
   a_read_room :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) iss_rd_rsv |-> rd_room && !rd_age_hold);
 
+  // With no read ID or read-queue entry to reserve, a read-class head is skipped and another
+  // agent's head that needs none issues, unless a replay takes the slot
+  logic [REQ_DEPTH-1:0] issue_without_read;
+
+  assign issue_without_read = issue_base & ~needs_read &
+      ~(needs_snoop & {REQ_DEPTH{!(snp_room && !snp_age_hold)}});
+
+  a_read_head_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      !(rd_room && !rd_age_hold) && !rpl_take && (|issue_without_read) |-> new_go);
+
   // RetryAck and PCrdGrant queue
   a_rsp_room :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
