@@ -8,6 +8,7 @@ module chx_axi_rdq_sva #(
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             fenced,
     input logic             alloc_valid,
     input logic [IDX_W-1:0] free_idx,
     input logic [  IDX_W:0] free_count,
@@ -29,7 +30,7 @@ module chx_axi_rdq_sva #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || fenced);
 
   // verilog_format: off
 
@@ -70,6 +71,7 @@ bind chx_axi_rdq chx_axi_rdq_sva #(
 ) u_rdq_sva (
     .clk        (clk),
     .rst_n      (rst_n),
+    .fenced     (1'b0),
     .alloc_valid(alloc_valid),
     .free_idx   (free_idx),
     .free_count (free_count),
