@@ -1,15 +1,20 @@
 // Fault manager of one slice. It classifies the fatal events, holds the fence and the fault line,
 // and keeps a ledger of what every agent has seen, built only from compared flits and events and
-// from port inputs. Once fenced it never trusts the cores again: from the cycle after the fence it
+// from port inputs, which follows every read from its tracker to the read queue. Once fenced it never trusts the cores again: from the cycle after the fence it
 // drives the ports itself, answering every owed transaction with an error completion, sending
-// owed PCrdGrants, returning credits and completing every AXI write burst with WSTRB zero.
+// owed PCrdGrants, returning credits and completing every AXI write burst with WSTRB zero. It also
+// counts the W beats owed to accepted AWs, which paces the W port buffer.
 
 `include "chx_defines.vh"
 
 module chx_fault_mgr #(
     parameter NUM_TRK   = `CHX_NUM_TRK,
     parameter TRK_W     = 6,
-    parameter REQ_DEPTH = `CHX_REQ_DEPTH
+    parameter RDQ_DEPTH = `CHX_RDQ_DEPTH,
+    parameter RDQ_W     = `CHX_RDQ_W,
+    parameter REQ_DEPTH = `CHX_REQ_DEPTH,
+    // retries out per class (owed or granted and not yet resent), the ingress's limit
+    parameter RETRY_OUT = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,6 +42,14 @@ module chx_fault_mgr #(
     input wire [`CHX_TXNID_W-1:0] cmp_acc_txnid,
     input wire                    cmp_rel_valid,
     input wire [       TRK_W-1:0] cmp_rel_trk,
+    input wire                    cmp_move_valid,
+    input wire [       TRK_W-1:0] cmp_move_trk,
+    input wire [       RDQ_W-1:0] cmp_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] cmp_move_agent,
+    input wire [`CHX_TXNID_W-1:0] cmp_move_txnid,
+    input wire                    cmp_move_ack,
+    input wire                    cmp_rdq_rel_valid,
+    input wire [       RDQ_W-1:0] cmp_rdq_rel_idx,
 
     // port inputs
     input wire                    s_req_valid,
@@ -69,12 +82,14 @@ module chx_fault_mgr #(
     output wire [`CHX_DAT_W-1:0] fm_dat_flit,
     output wire                  fm_rready,
     output wire                  fm_bready,
-    output wire                  fm_aw_release,
+    output wire                  fm_w_open,
     output wire                  fm_w_valid,
     output wire                  fm_w_last
 );
 
-  localparam MIRROR = REQ_DEPTH + 4;
+  // A mirrored request holds an s_req credit or one of the retries out, so the mirror is sized
+  // from those two and cannot overflow.
+  localparam MIRROR = REQ_DEPTH + 2 * RETRY_OUT;
   localparam MIRROR_W = $clog2(MIRROR);
   localparam CRD_W = `CHX_OUT_CRD_W;
   localparam BAL_W = 7;
@@ -154,6 +169,8 @@ module chx_fault_mgr #(
   chx_fault_mgr_ledger #(
       .NUM_TRK  (NUM_TRK),
       .TRK_W    (TRK_W),
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .RDQ_W    (RDQ_W),
       .MIRROR   (MIRROR),
       .MIRROR_W (MIRROR_W)
   ) u_ledger (
@@ -172,6 +189,14 @@ module chx_fault_mgr #(
       .cmp_acc_txnid  (cmp_acc_txnid),
       .cmp_rel_valid  (cmp_rel_valid),
       .cmp_rel_trk    (cmp_rel_trk),
+      .cmp_move_valid (cmp_move_valid),
+      .cmp_move_trk   (cmp_move_trk),
+      .cmp_move_rdq   (cmp_move_rdq),
+      .cmp_move_agent (cmp_move_agent),
+      .cmp_move_txnid (cmp_move_txnid),
+      .cmp_move_ack   (cmp_move_ack),
+      .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx(cmp_rdq_rel_idx),
       .s_req_valid    (s_req_valid),
       .s_req_flit     (s_req_flit),
       .s_rsp_valid    (s_rsp_valid),
@@ -326,7 +351,8 @@ module chx_fault_mgr #(
     end
   end
 
-  // AXI writes: W beats owed to handshaken AWs (negative when W ran ahead of AW)
+  // AXI writes: W beats owed to handshaken AWs. The W port buffer presents a beat only while
+  // this is positive, in normal operation too.
   reg signed [BAL_W-1:0] balance_reg;
   reg second_beat_reg;
 
@@ -342,7 +368,7 @@ module chx_fault_mgr #(
     end
   end
 
-  assign fm_aw_release = axi_active && (balance_reg < 0);
+  assign fm_w_open = (balance_reg > 0);
   assign fm_w_valid = axi_active && (balance_reg > 0) && !w_buf_valid;
   assign fm_w_last = second_beat_reg;
   assign fm_rready = active;
