@@ -275,14 +275,17 @@ rebuild_end_saturated        Design review row 49: four sets of      every end p
                              fast memory and agents.
 ===========================  ======================================  ===================================
 
-In rebuild_end_saturated the testbench finds each rebuild's end pass from the rebuild tracker's
-release event (seen in cycle ``r``, so the pass issued in cycle ``r-5``) and the eighth answer to
-SnpCleanInvSet in the port log. In a quiet slice the end pass issues at most 13 cycles after that
-answer, so from 45 cycles after it the pass has waited 32 cycles. From there on every cycle
-before the end pass must be taken by a replay, or be blocked by the bank rule (a pass of the
-set's bank 7 cycles before) or the same-set rule (a pass of the set in the cycle before), each
-given one cycle of slack. A new request in any other cycle, or a cycle with no pass, fails the
-test.
+In rebuild_end_saturated the testbench finds each rebuild's end pass from the port log and the
+probes. The end pass is a scrub pass, so it raises no acceptance event, and the rebuild tracker's
+release event (seen in cycle ``r``) comes at least 5 cycles after its issue. The end pass
+therefore took the first issue slot after the eighth answer to SnpCleanInvSet that carries no
+acceptance and is not barred by the bank rule (a pass of the set's bank 7 cycles before) or the
+same-set rule (a pass of the set in the cycle before), each given one cycle of slack, and that
+slot is no later than ``r-5``. In a quiet slice the end pass issues at most 13 cycles after the
+answer shows in the port log, so from 45 cycles after it the pass has waited 32 cycles. When the
+slot is later than that, every cycle from there to the slot must have gone to a replay or been
+barred, and a new request in any of them fails the test. The test also fails when no rebuild of
+the four waited that long, because then the traffic did not saturate stage I.
 
 The throughput tests start the reference traffic on slice 0 and wait for its first acceptance.
 After a further 2,000 cycles they count over a window of 8,000 cycles. Each agent resends a

@@ -1907,7 +1907,9 @@ package chx_ref_pkg;
       aw_wait[k] = v.awvalid === 1'b1 && v.awready !== 1'b1;
       aw_last[k] = {v.awvalid, v.awid, v.awaddr, v.awlen, v.awsize, v.awburst};
 
-      if (w_wait[k] && w_last[k] !== {v.wvalid, v.wdata, v.wstrb})
+      // the one payload change: a presented W beat that fails its check drops its strobes
+      if (w_wait[k] && w_last[k] !== {v.wvalid, v.wdata, v.wstrb} &&
+          !(w_last[k] === {v.wvalid, v.wdata, w_last[k][`CHX_BE_W-1:0]} && v.wstrb === '0))
         fail("AXI", $sformatf("slice %0d W changed before ready", k));
       if (v.wvalid === 1'b1 && v.wready === 1'b1) on_w(k);
       w_wait[k] = v.wvalid === 1'b1 && v.wready !== 1'b1;

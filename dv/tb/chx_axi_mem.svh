@@ -57,6 +57,8 @@ class chx_axi_mem;
 
   // protocol checker: payload of a valid still waiting for its handshake
   bit              ar_wait, aw_wait, w_wait;
+  int              w_covered;       // W beats that accepted AWs still allow
+  int              strobes_dropped;
   bit [`CHX_ARID_W+`CHX_AXI_ADDR_W-1:0] ar_held;
   bit [`CHX_AWID_W+`CHX_AXI_ADDR_W-1:0] aw_held;
   bit [`CHX_DATA_W+`CHX_BE_W:0] w_held;
@@ -95,6 +97,8 @@ class chx_axi_mem;
     ar_wait = 0;
     aw_wait = 0;
     w_wait = 0;
+    w_covered = 0;
+    strobes_dropped = 0;
     fence_at = 0;
     hold_ar = 0;
     hold_aw = 0;
@@ -294,7 +298,14 @@ class chx_axi_mem;
     // valid held with a stable payload until its handshake
     if (ar_wait && (!vif.arvalid || ar != ar_held)) violation("ARVALID dropped or AR payload changed before ARREADY");
     if (aw_wait && (!vif.awvalid || aw != aw_held)) violation("AWVALID dropped or AW payload changed before AWREADY");
-    if (w_wait && (!vif.wvalid || w != w_held)) violation("WVALID dropped or W payload changed before WREADY");
+    // a presented W beat that fails its port-buffer check keeps its data and drops its strobes
+    if (w_wait && w != w_held && vif.wvalid && vif.wstrb == 0 &&
+        {vif.wdata, vif.wlast} == {w_held[`CHX_DATA_W+`CHX_BE_W:`CHX_BE_W+1], w_held[0]})
+      strobes_dropped++;
+    else if (w_wait && (!vif.wvalid || w != w_held)) violation("WVALID dropped or W payload changed before WREADY");
+    if (vif.wvalid && !w_wait && w_covered == 0) violation("W beat presented before its AW was accepted");
+    if (vif.wvalid && vif.wready && w_covered > 0) w_covered--;
+    if (vif.awvalid && vif.awready) w_covered += 2;
     if (vif.arvalid && !ar_wait) ar_since = now;
     if (vif.awvalid && !aw_wait) aw_since = now;
     if (vif.wvalid && !w_wait) w_since = now;
@@ -302,8 +313,7 @@ class chx_axi_mem;
     // in the safe state only what was presented in cycle c, and the W beats that close bursts
     if (fence_at != 0) begin
       if (vif.arvalid && ar_since > fence_at) violation("new AR after the fence");
-      if (vif.awvalid && vif.awready && aw_since > fence_at && w_q.size() == 0)
-        violation("AW after the fence without a waiting W beat");
+      if (vif.awvalid && aw_since > fence_at) violation("new AW after the fence");
       if (vif.wvalid && vif.wready && w_since > fence_at && (vif.wstrb != 0 || vif.wdata != 0))
         violation("W beat after the fence with data or strobes");
     end

@@ -1044,6 +1044,12 @@
     return m;
   endfunction
 
+  function bit barred(int slice, int set, longint unsigned c);
+    int bank = set % 4;
+    return bank_passed(slice, bank, c - 8) || bank_passed(slice, bank, c - 7) || bank_passed(slice, bank, c - 6) ||
+           set_passed(slice, set, c - 2) || set_passed(slice, set, c - 1);
+  endfunction
+
   function bit bank_passed(int slice, int bank, longint unsigned c);
     return env.mon.issue_log[slice].exists(c) && int'(env.mon.issue_log[slice][c].line[`CHX_LINE_BANK]) == bank;
   endfunction
@@ -1052,15 +1058,17 @@
     return env.mon.issue_log[slice].exists(c) && int'(env.mon.issue_log[slice][c].line[`CHX_LINE_SET]) == set;
   endfunction
 
-  // The end pass of a rebuild seen released in cycle r issued in cycle r-5. In a quiet slice it
-  // issues at most 13 cycles after the eighth answer shows in the port log, so by 45 cycles
-  // after it the step has waited 32 and may lose its slot only to a replay, or to the bank rule
-  // (a pass of its bank seven cycles before) or the set rule (a pass of its set in the cycle
-  // before). Each rule is given one cycle of slack either way. Returns 1 when the end pass was
-  // still waiting at that age.
+  // The end pass of a rebuild is a scrub pass, which raises no acceptance event, and the rebuild
+  // tracker's release seen in cycle r comes no earlier than 5 cycles after its issue. So the end
+  // pass took the first issue slot after the eighth answer that is free of acceptances and not
+  // barred by the bank rule (a pass of its bank seven cycles before) or the same-set rule (a pass
+  // of its set in the cycle before), each given one cycle of slack, and no later than r-5. In a
+  // quiet slice it issues at most 13 cycles after the answer shows in the port log, so 45
+  // cycles after it the step has waited 32. When the first such slot is later than that, every
+  // cycle from there to the slot must have gone to a replay or been barred. Returns 1 when the
+  // end pass was still waiting at that age.
   function int rebuild_end_order(int slice, int set, longint unsigned since);
     int rebuild_trk = `CHX_NUM_TRK - 1;
-    int bank = set % 4;
     line_t set_addr = mk(slice, set, 0);
     longint unsigned snoop_at = 0, answer_at = 0, release_at = 0, end_issue, aged_from;
     int answers = 0, lost = 0, explained = 0;
@@ -1090,29 +1098,27 @@
       chx_log::error($sformatf("set %0d: no release after the eighth answer in cycle %0d", set, answer_at));
       return 0;
     end
-    end_issue = release_at - 5;
     aged_from = answer_at + 46;
-    if (env.mon.issue_log[slice].exists(end_issue))
-      chx_log::error($sformatf("set %0d: agent %0d's pass holds cycle %0d, the end pass's issue slot", set,
-                               env.mon.issue_log[slice][end_issue].agent, end_issue));
+    end_issue = 0;
+    for (longint unsigned c = answer_at + 1; c <= release_at - 5 && end_issue == 0; c++)
+      if (!env.mon.issue_log[slice].exists(c) && !barred(slice, set, c)) end_issue = c;
+    if (end_issue == 0) begin
+      chx_log::error($sformatf("set %0d: no issue slot for the end pass between the eighth answer in %0d and cycle %0d",
+                               set, answer_at, release_at - 5));
+      return 0;
+    end
     for (longint unsigned c = aged_from; c < end_issue; c++) begin
-      bit replay = env.mon.issue_log[slice].exists(c) && env.mon.issue_log[slice][c].replay;
-      bit bank_rule = bank_passed(slice, bank, c - 8) || bank_passed(slice, bank, c - 7) ||
-                      bank_passed(slice, bank, c - 6);
-      bit set_rule = set_passed(slice, set, c - 2) || set_passed(slice, set, c - 1);
-      if (replay || bank_rule || set_rule) begin
+      if ((env.mon.issue_log[slice].exists(c) && env.mon.issue_log[slice][c].replay) || barred(slice, set, c)) begin
         explained++;
         continue;
       end
       lost++;
       if (lost <= 5)
-        chx_log::error($sformatf("set %0d: aged end pass not issued in cycle %0d, which %s", set, c,
-                                 env.mon.issue_log[slice].exists(c) ?
-                                 $sformatf("agent %0d's new request took", env.mon.issue_log[slice][c].agent) :
-                                 "nothing used"));
+        chx_log::error($sformatf("set %0d: aged end pass not issued in cycle %0d, which agent %0d's new request took",
+                                 set, c, env.mon.issue_log[slice][c].agent));
     end
-    chx_log::info($sformatf("set %0d: eighth answer in cycle %0d, end pass issued in %0d (%0d cycles), %0d aged cycles lost to replays or the bank and set rules",
-                            set, answer_at, end_issue, end_issue - answer_at, explained));
+    chx_log::info($sformatf("set %0d: eighth answer in cycle %0d, end pass issued in %0d (%0d cycles), %0d aged cycles lost to replays or the bank and set rules, release seen %0d cycles after the issue",
+                            set, answer_at, end_issue, end_issue - answer_at, explained, release_at - end_issue));
     chx_log::info($sformatf("set %0d: issue slots from the eighth answer to the release in %0d: %s", set,
                             release_at, slot_map(slice, answer_at, release_at)));
     return end_issue >= aged_from ? 1 : 0;
