@@ -109,6 +109,10 @@ module chx_slice_core #(
     output wire [WAY_W-1:0]              ev_ecc_way,
     output wire [`CHX_ECC_W-1:0]         ev_ecc_syndrome,
     output wire                          ev_ecc_index_err,
+    output wire [WAY_W-1:0]              ev_ecc_ce_way,
+    output wire [`CHX_ECC_W-1:0]         ev_ecc_ce_syndrome,
+    output wire [WAY_W:0]                ev_ecc_ce_count,
+    output wire [WAY_W:0]                ev_ecc_ue_count,
     output wire                          ev_axi_err_valid,
     output wire                          ev_axi_err_write,
     output wire [`CHX_ARID_W-1:0]        ev_axi_err_id,
@@ -256,6 +260,7 @@ module chx_slice_core #(
     wire                       rd_move_valid;
     wire [TRK_W-1:0]           rd_move_trk;
     wire [RDQ_W-1:0]           rd_move_idx;
+    wire                       rd_move_ack;
     wire                       rdq_end_valid;
     wire [RDQ_W-1:0]           rdq_end_idx;
     wire [2*`CHX_AGENT_W-1:0]  rsp_agent;
@@ -402,6 +407,10 @@ module chx_slice_core #(
         .ev_ecc_way      (ev_ecc_way),
         .ev_ecc_syndrome (ev_ecc_syndrome),
         .ev_ecc_index_err(ev_ecc_index_err),
+        .ev_ecc_ce_way   (ev_ecc_ce_way),
+        .ev_ecc_ce_syndrome(ev_ecc_ce_syndrome),
+        .ev_ecc_ce_count (ev_ecc_ce_count),
+        .ev_ecc_ue_count (ev_ecc_ue_count),
         .quar_valid      (quar_valid),
         .quar_set        (quar_set),
         .quar_rebuild    (quar_rebuild),
@@ -504,6 +513,7 @@ module chx_slice_core #(
         .rd_move_valid (rd_move_valid),
         .rd_move_trk   (rd_move_trk),
         .rd_move_idx   (rd_move_idx),
+        .rd_move_ack   (rd_move_ack),
         .rdq_end_valid (rdq_end_valid),
         .rdq_end_idx   (rdq_end_idx),
         .ev_rsp_valid  (ev_rsp_valid),
@@ -646,6 +656,7 @@ module chx_slice_core #(
         .rd_move_valid   (rd_move_valid),
         .rd_move_trk     (rd_move_trk),
         .rd_move_idx     (rd_move_idx),
+        .rd_move_ack     (rd_move_ack),
         .ev_move_valid   (ev_move_valid),
         .ev_move_trk     (ev_move_trk),
         .ev_move_rdq     (ev_move_rdq),

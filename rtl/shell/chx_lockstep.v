@@ -9,6 +9,7 @@
 
 module chx_lockstep #(
     parameter TRK_W = 6,
+    parameter RDQ_W = `CHX_RDQ_W,
     parameter SET_W = `CHX_SET_W,
     parameter WAY_W = 4
 ) (
@@ -126,12 +127,24 @@ module chx_lockstep #(
     input wire [`CHX_TXNID_W-1:0] main_acc_txnid,
     input wire                    main_rel_valid,
     input wire [       TRK_W-1:0] main_rel_trk,
+    input wire                    main_ev_move_valid,
+    input wire [       TRK_W-1:0] main_ev_move_trk,
+    input wire [       RDQ_W-1:0] main_ev_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] main_ev_move_agent,
+    input wire [`CHX_TXNID_W-1:0] main_ev_move_txnid,
+    input wire                    main_ev_move_ack,
+    input wire                    main_rdq_rel_valid,
+    input wire [       RDQ_W-1:0] main_rdq_rel_idx,
     input wire                    main_ev_ecc_ce_valid,
     input wire                    main_ev_ecc_ue_valid,
     input wire [       SET_W-1:0] main_ev_ecc_set,
     input wire [       WAY_W-1:0] main_ev_ecc_way,
     input wire [  `CHX_ECC_W-1:0] main_ev_ecc_syndrome,
     input wire                    main_ev_ecc_index_err,
+    input wire [       WAY_W-1:0] main_ev_ecc_ce_way,
+    input wire [  `CHX_ECC_W-1:0] main_ev_ecc_ce_syndrome,
+    input wire [         WAY_W:0] main_ev_ecc_ce_count,
+    input wire [         WAY_W:0] main_ev_ecc_ue_count,
     input wire                    main_ev_axi_err_valid,
     input wire                    main_ev_axi_err_write,
     input wire                    main_ev_proto_err_valid,
@@ -209,12 +222,24 @@ module chx_lockstep #(
     input wire [`CHX_TXNID_W-1:0] shadow_acc_txnid,
     input wire                    shadow_rel_valid,
     input wire [       TRK_W-1:0] shadow_rel_trk,
+    input wire                    shadow_ev_move_valid,
+    input wire [       TRK_W-1:0] shadow_ev_move_trk,
+    input wire [       RDQ_W-1:0] shadow_ev_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] shadow_ev_move_agent,
+    input wire [`CHX_TXNID_W-1:0] shadow_ev_move_txnid,
+    input wire                    shadow_ev_move_ack,
+    input wire                    shadow_rdq_rel_valid,
+    input wire [       RDQ_W-1:0] shadow_rdq_rel_idx,
     input wire                    shadow_ev_ecc_ce_valid,
     input wire                    shadow_ev_ecc_ue_valid,
     input wire [       SET_W-1:0] shadow_ev_ecc_set,
     input wire [       WAY_W-1:0] shadow_ev_ecc_way,
     input wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_syndrome,
     input wire                    shadow_ev_ecc_index_err,
+    input wire [       WAY_W-1:0] shadow_ev_ecc_ce_way,
+    input wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_ce_syndrome,
+    input wire [         WAY_W:0] shadow_ev_ecc_ce_count,
+    input wire [         WAY_W:0] shadow_ev_ecc_ue_count,
     input wire                    shadow_ev_axi_err_valid,
     input wire                    shadow_ev_axi_err_write,
     input wire                    shadow_ev_proto_err_valid,
@@ -265,12 +290,24 @@ module chx_lockstep #(
     output wire [`CHX_TXNID_W-1:0] cmp_acc_txnid,
     output wire                    cmp_rel_valid,
     output wire [       TRK_W-1:0] cmp_rel_trk,
+    output wire                    cmp_move_valid,
+    output wire [       TRK_W-1:0] cmp_move_trk,
+    output wire [       RDQ_W-1:0] cmp_move_rdq,
+    output wire [`CHX_AGENT_W-1:0] cmp_move_agent,
+    output wire [`CHX_TXNID_W-1:0] cmp_move_txnid,
+    output wire                    cmp_move_ack,
+    output wire                    cmp_rdq_rel_valid,
+    output wire [       RDQ_W-1:0] cmp_rdq_rel_idx,
     output wire                    cmp_ecc_ce_valid,
     output wire                    cmp_ecc_ue_valid,
     output wire [       SET_W-1:0] cmp_ecc_set,
     output wire [       WAY_W-1:0] cmp_ecc_way,
     output wire [  `CHX_ECC_W-1:0] cmp_ecc_syndrome,
     output wire                    cmp_ecc_index_err,
+    output wire [       WAY_W-1:0] cmp_ecc_ce_way,
+    output wire [  `CHX_ECC_W-1:0] cmp_ecc_ce_syndrome,
+    output wire [         WAY_W:0] cmp_ecc_ce_count,
+    output wire [         WAY_W:0] cmp_ecc_ue_count,
     output wire                    cmp_axi_err_valid,
     output wire                    cmp_axi_err_write,
     output wire [ `CHX_ARID_W-1:0] cmp_axi_err_id,
@@ -297,7 +334,7 @@ module chx_lockstep #(
     input  wire [`CHX_DAT_W-1:0] fm_dat_flit,
     input  wire                  fm_rready,
     input  wire                  fm_bready,
-    input  wire                  fm_aw_release,
+    input  wire                  fm_w_open,
     input  wire                  fm_w_valid,
     input  wire                  fm_w_last,
     output wire                  w_buf_valid,
@@ -320,7 +357,8 @@ module chx_lockstep #(
   localparam RAM_RD_W = `CHX_BANK_W + `CHX_INDEX_W;
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
   localparam ACC_W = TRK_W + `CHX_AGENT_W + `CHX_TXNID_W;
-  localparam ECC_W = SET_W + WAY_W + `CHX_ECC_W + 1;
+  localparam MOVE_W = TRK_W + RDQ_W + `CHX_AGENT_W + `CHX_TXNID_W + 1;
+  localparam ECC_W = SET_W + 2 * WAY_W + 2 * `CHX_ECC_W + 1 + 2 * (WAY_W + 1);
   localparam AXI_ERR_W = 1 + `CHX_ARID_W + 2;
   localparam PROTO_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
   localparam QUAR_W = `CHX_QUAR_DEPTH * (2 + SET_W);
@@ -673,10 +711,19 @@ module chx_lockstep #(
       .quiet       (group_quiet[GROUP_RAM_WR])
   );
 
-  // Acceptance and release events
+  // Acceptance and move events form one group, tracker and read-queue releases another. Each
+  // event's payload is compared only with its own valid, and the comparator test inverts the
+  // first event of a group.
   wire acc_valid_delayed;
   wire [ACC_W-1:0] acc_delayed;
+  wire move_valid_delayed;
+  wire [MOVE_W-1:0] move_delayed;
   wire rel_valid_delayed;
+  wire rdq_rel_valid_delayed;
+  wire [1:0] acc_mismatch;
+  wire [1:0] acc_quiet;
+  wire [1:0] rel_mismatch;
+  wire [1:0] rel_quiet;
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
@@ -690,9 +737,36 @@ module chx_lockstep #(
       .invert      (cmp_invert[GROUP_ACC]),
       .delayed_ctrl(acc_valid_delayed),
       .delayed_data(acc_delayed),
-      .mismatch    (group_mismatch[GROUP_ACC]),
-      .quiet       (group_quiet[GROUP_ACC])
+      .mismatch    (acc_mismatch[0]),
+      .quiet       (acc_quiet[0])
   );
+
+  chx_lockstep_cmp #(
+      .CTRL_W(1),
+      .DATA_W(MOVE_W)
+  ) u_cmp_move (
+      .clk(clk),
+      .main_ctrl(main_ev_move_valid),
+      .main_data({
+        main_ev_move_trk, main_ev_move_rdq, main_ev_move_agent, main_ev_move_txnid, main_ev_move_ack
+      }),
+      .shadow_ctrl(shadow_ev_move_valid),
+      .shadow_data({
+        shadow_ev_move_trk,
+        shadow_ev_move_rdq,
+        shadow_ev_move_agent,
+        shadow_ev_move_txnid,
+        shadow_ev_move_ack
+      }),
+      .invert(1'b0),
+      .delayed_ctrl(move_valid_delayed),
+      .delayed_data(move_delayed),
+      .mismatch(acc_mismatch[1]),
+      .quiet(acc_quiet[1])
+  );
+
+  assign group_mismatch[GROUP_ACC] = |acc_mismatch;
+  assign group_quiet[GROUP_ACC] = &acc_quiet;
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
@@ -706,9 +780,28 @@ module chx_lockstep #(
       .invert      (cmp_invert[GROUP_REL]),
       .delayed_ctrl(rel_valid_delayed),
       .delayed_data(cmp_rel_trk),
-      .mismatch    (group_mismatch[GROUP_REL]),
-      .quiet       (group_quiet[GROUP_REL])
+      .mismatch    (rel_mismatch[0]),
+      .quiet       (rel_quiet[0])
   );
+
+  chx_lockstep_cmp #(
+      .CTRL_W(1),
+      .DATA_W(RDQ_W)
+  ) u_cmp_rdq_rel (
+      .clk         (clk),
+      .main_ctrl   (main_rdq_rel_valid),
+      .main_data   (main_rdq_rel_idx),
+      .shadow_ctrl (shadow_rdq_rel_valid),
+      .shadow_data (shadow_rdq_rel_idx),
+      .invert      (1'b0),
+      .delayed_ctrl(rdq_rel_valid_delayed),
+      .delayed_data(cmp_rdq_rel_idx),
+      .mismatch    (rel_mismatch[1]),
+      .quiet       (rel_quiet[1])
+  );
+
+  assign group_mismatch[GROUP_REL] = |rel_mismatch;
+  assign group_quiet[GROUP_REL] = &rel_quiet;
 
   // Error and quarantine events form one group of four comparators. Each event's payload is
   // compared only with its own valid, because payload flops carry no reset.
@@ -729,10 +822,26 @@ module chx_lockstep #(
   ) u_cmp_ecc (
       .clk(clk),
       .main_ctrl({main_ev_ecc_ce_valid, main_ev_ecc_ue_valid}),
-      .main_data({main_ev_ecc_set, main_ev_ecc_way, main_ev_ecc_syndrome, main_ev_ecc_index_err}),
+      .main_data({
+        main_ev_ecc_set,
+        main_ev_ecc_way,
+        main_ev_ecc_syndrome,
+        main_ev_ecc_index_err,
+        main_ev_ecc_ce_way,
+        main_ev_ecc_ce_syndrome,
+        main_ev_ecc_ce_count,
+        main_ev_ecc_ue_count
+      }),
       .shadow_ctrl({shadow_ev_ecc_ce_valid, shadow_ev_ecc_ue_valid}),
       .shadow_data({
-        shadow_ev_ecc_set, shadow_ev_ecc_way, shadow_ev_ecc_syndrome, shadow_ev_ecc_index_err
+        shadow_ev_ecc_set,
+        shadow_ev_ecc_way,
+        shadow_ev_ecc_syndrome,
+        shadow_ev_ecc_index_err,
+        shadow_ev_ecc_ce_way,
+        shadow_ev_ecc_ce_syndrome,
+        shadow_ev_ecc_ce_count,
+        shadow_ev_ecc_ue_count
       }),
       .invert(cmp_invert[GROUP_EVENTS]),
       .delayed_ctrl(ecc_valid_delayed),
@@ -864,9 +973,21 @@ module chx_lockstep #(
   assign cmp_acc_valid = acc_valid_delayed && pass;
   assign {cmp_acc_trk, cmp_acc_agent, cmp_acc_txnid} = acc_delayed;
   assign cmp_rel_valid = rel_valid_delayed && pass;
+  assign cmp_move_valid = move_valid_delayed && pass;
+  assign {cmp_move_trk, cmp_move_rdq, cmp_move_agent, cmp_move_txnid, cmp_move_ack} = move_delayed;
+  assign cmp_rdq_rel_valid = rdq_rel_valid_delayed && pass;
   assign cmp_ecc_ce_valid = ecc_valid_delayed[1] && pass;
   assign cmp_ecc_ue_valid = ecc_valid_delayed[0] && pass;
-  assign {cmp_ecc_set, cmp_ecc_way, cmp_ecc_syndrome, cmp_ecc_index_err} = ecc_delayed;
+  assign {
+    cmp_ecc_set,
+    cmp_ecc_way,
+    cmp_ecc_syndrome,
+    cmp_ecc_index_err,
+    cmp_ecc_ce_way,
+    cmp_ecc_ce_syndrome,
+    cmp_ecc_ce_count,
+    cmp_ecc_ue_count
+  } = ecc_delayed;
   assign cmp_axi_err_valid = axi_err_valid_delayed && pass;
   assign {cmp_axi_err_write, cmp_axi_err_id, cmp_axi_err_resp} = axi_err_delayed;
   assign cmp_proto_err_valid = proto_valid_delayed[1] && pass;
@@ -934,10 +1055,14 @@ module chx_lockstep #(
   assign m_axi_bready = bready_reg;
 
   // AXI port buffers. Once fenced, a buffer keeps a valid that has not had its handshake and
-  // presents nothing new, except AWs that the fault manager releases for W beats already sent.
+  // presents nothing new. A W beat is presented only once its AW has been accepted, so no beat
+  // can reach memory ahead of an AW that later fails its check.
   wire ar_error;
   wire aw_error;
   wire w_error;
+  wire ar_bad;
+  wire aw_bad;
+  wire w_bad;
   wire [`CHX_LINE_W-1:0] ar_port_line;
   wire [`CHX_LINE_W-1:0] aw_port_line;
   wire [W_W-1:0] w_buf_data;
@@ -954,9 +1079,10 @@ module chx_lockstep #(
       .push_valid(ar_valid_delayed && pass),
       .push_data (ar_delayed),
       .fenced    (safe),
-      .drain     (1'b0),
+      .allow     (1'b1),
       .out_valid (m_axi_arvalid),
       .out_data  ({m_axi_arid, ar_port_line}),
+      .out_bad   (ar_bad),
       .out_ready (m_axi_arready),
       .error     (ar_error)
   );
@@ -971,9 +1097,10 @@ module chx_lockstep #(
       .push_valid(aw_valid_delayed && pass),
       .push_data (aw_delayed),
       .fenced    (safe),
-      .drain     (fm_aw_release),
+      .allow     (1'b1),
       .out_valid (m_axi_awvalid),
       .out_data  ({m_axi_awid, aw_port_line}),
+      .out_bad   (aw_bad),
       .out_ready (m_axi_awready),
       .error     (aw_error)
   );
@@ -988,17 +1115,35 @@ module chx_lockstep #(
       .push_valid(w_valid_delayed && pass),
       .push_data (w_delayed),
       .fenced    (safe),
-      .drain     (1'b0),
+      .allow     (fm_w_open),
       .out_valid (w_buf_valid),
       .out_data  (w_buf_data),
+      .out_bad   (w_bad),
       .out_ready (m_axi_wready),
       .error     (w_error)
   );
 
+  // A W beat that fails its check after its valid rose keeps the valid but loses its strobes,
+  // so memory writes no byte of it. This is the only payload that changes under a valid. A
+  // presented AR or AW keeps its payload, and the burst of a failed AW gets zero-strobe beats.
+  reg  w_strip_reg;
+  wire w_strip = w_bad || w_strip_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_strip_reg <= 1'b0;
+    end else if (w_buf_valid && w_bad) begin
+      w_strip_reg <= 1'b1;
+    end
+  end
+
+  wire unused_bad = ar_bad || aw_bad;
+
   // zero-strobe W beats of the fault manager when the buffer presents nothing
   assign m_axi_wvalid = w_buf_valid || fm_w_valid;
-  assign {m_axi_wdata, m_axi_wstrb, m_axi_wlast} = w_buf_valid ? w_buf_data :
-      {{`CHX_DATA_W{1'b0}}, {`CHX_BE_W{1'b0}}, fm_w_last};
+  assign m_axi_wdata = w_buf_valid ? w_buf_data[W_W-1-:`CHX_DATA_W] : {`CHX_DATA_W{1'b0}};
+  assign m_axi_wstrb = (w_buf_valid && !w_strip) ? w_buf_data[`CHX_BE_W:1] : {`CHX_BE_W{1'b0}};
+  assign m_axi_wlast = w_buf_valid ? w_buf_data[0] : fm_w_last;
 
   assign m_axi_araddr = {ar_port_line, {`CHX_OFFSET_W{1'b0}}};
   assign m_axi_arlen = `CHX_AXI_LEN;

@@ -12,7 +12,9 @@ module chx_slice #(
     parameter WAY_W      = 4,
     parameter REQ_DEPTH  = `CHX_REQ_DEPTH,
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
-    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS,
+    parameter RDQ_DEPTH  = `CHX_RDQ_DEPTH,
+    parameter RDQ_W      = `CHX_RDQ_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -141,12 +143,24 @@ module chx_slice #(
   wire [`CHX_TXNID_W-1:0] main_acc_txnid;
   wire                    main_rel_valid;
   wire [       TRK_W-1:0] main_rel_trk;
+  wire                    main_ev_move_valid;
+  wire [       TRK_W-1:0] main_ev_move_trk;
+  wire [       RDQ_W-1:0] main_ev_move_rdq;
+  wire [`CHX_AGENT_W-1:0] main_ev_move_agent;
+  wire [`CHX_TXNID_W-1:0] main_ev_move_txnid;
+  wire                    main_ev_move_ack;
+  wire                    main_rdq_rel_valid;
+  wire [       RDQ_W-1:0] main_rdq_rel_idx;
   wire                    main_ev_ecc_ce_valid;
   wire                    main_ev_ecc_ue_valid;
   wire [       SET_W-1:0] main_ev_ecc_set;
   wire [       WAY_W-1:0] main_ev_ecc_way;
   wire [  `CHX_ECC_W-1:0] main_ev_ecc_syndrome;
   wire                    main_ev_ecc_index_err;
+  wire [       WAY_W-1:0] main_ev_ecc_ce_way;
+  wire [  `CHX_ECC_W-1:0] main_ev_ecc_ce_syndrome;
+  wire [         WAY_W:0] main_ev_ecc_ce_count;
+  wire [         WAY_W:0] main_ev_ecc_ue_count;
   wire                    main_ev_axi_err_valid;
   wire                    main_ev_axi_err_write;
   wire                    main_ev_proto_err_valid;
@@ -221,12 +235,24 @@ module chx_slice #(
   wire [`CHX_TXNID_W-1:0] shadow_acc_txnid;
   wire                    shadow_rel_valid;
   wire [       TRK_W-1:0] shadow_rel_trk;
+  wire                    shadow_ev_move_valid;
+  wire [       TRK_W-1:0] shadow_ev_move_trk;
+  wire [       RDQ_W-1:0] shadow_ev_move_rdq;
+  wire [`CHX_AGENT_W-1:0] shadow_ev_move_agent;
+  wire [`CHX_TXNID_W-1:0] shadow_ev_move_txnid;
+  wire                    shadow_ev_move_ack;
+  wire                    shadow_rdq_rel_valid;
+  wire [       RDQ_W-1:0] shadow_rdq_rel_idx;
   wire                    shadow_ev_ecc_ce_valid;
   wire                    shadow_ev_ecc_ue_valid;
   wire [       SET_W-1:0] shadow_ev_ecc_set;
   wire [       WAY_W-1:0] shadow_ev_ecc_way;
   wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_syndrome;
   wire                    shadow_ev_ecc_index_err;
+  wire [       WAY_W-1:0] shadow_ev_ecc_ce_way;
+  wire [  `CHX_ECC_W-1:0] shadow_ev_ecc_ce_syndrome;
+  wire [         WAY_W:0] shadow_ev_ecc_ce_count;
+  wire [         WAY_W:0] shadow_ev_ecc_ue_count;
   wire                    shadow_ev_axi_err_valid;
   wire                    shadow_ev_axi_err_write;
   wire                    shadow_ev_proto_err_valid;
@@ -279,12 +305,24 @@ module chx_slice #(
   wire [`CHX_TXNID_W-1:0] cmp_acc_txnid;
   wire                    cmp_rel_valid;
   wire [       TRK_W-1:0] cmp_rel_trk;
+  wire                    cmp_move_valid;
+  wire [       TRK_W-1:0] cmp_move_trk;
+  wire [       RDQ_W-1:0] cmp_move_rdq;
+  wire [`CHX_AGENT_W-1:0] cmp_move_agent;
+  wire [`CHX_TXNID_W-1:0] cmp_move_txnid;
+  wire                    cmp_move_ack;
+  wire                    cmp_rdq_rel_valid;
+  wire [       RDQ_W-1:0] cmp_rdq_rel_idx;
   wire                    cmp_ecc_ce_valid;
   wire                    cmp_ecc_ue_valid;
   wire [       SET_W-1:0] cmp_ecc_set;
   wire [       WAY_W-1:0] cmp_ecc_way;
   wire [  `CHX_ECC_W-1:0] cmp_ecc_syndrome;
   wire                    cmp_ecc_index_err;
+  wire [       WAY_W-1:0] cmp_ecc_ce_way;
+  wire [  `CHX_ECC_W-1:0] cmp_ecc_ce_syndrome;
+  wire [         WAY_W:0] cmp_ecc_ce_count;
+  wire [         WAY_W:0] cmp_ecc_ue_count;
   wire                    cmp_axi_err_valid;
   wire                    cmp_axi_err_write;
   wire [ `CHX_ARID_W-1:0] cmp_axi_err_id;
@@ -312,7 +350,7 @@ module chx_slice #(
   wire [  `CHX_DAT_W-1:0] fm_dat_flit;
   wire                    fm_rready;
   wire                    fm_bready;
-  wire                    fm_aw_release;
+  wire                    fm_w_open;
   wire                    fm_w_valid;
   wire                    fm_w_last;
   wire                    w_buf_valid;
@@ -364,6 +402,8 @@ module chx_slice #(
       .NUM_WAYS  (NUM_WAYS),
       .WAY_W     (WAY_W),
       .REQ_DEPTH (REQ_DEPTH),
+      .RDQ_DEPTH (RDQ_DEPTH),
+      .RDQ_W     (RDQ_W),
       .AXI_RD_IDS(AXI_RD_IDS),
       .AXI_WR_IDS(AXI_WR_IDS)
   ) u_core_main (
@@ -426,12 +466,24 @@ module chx_slice #(
       .acc_txnid(main_acc_txnid),
       .rel_valid(main_rel_valid),
       .rel_trk(main_rel_trk),
+      .ev_move_valid(main_ev_move_valid),
+      .ev_move_trk(main_ev_move_trk),
+      .ev_move_rdq(main_ev_move_rdq),
+      .ev_move_agent(main_ev_move_agent),
+      .ev_move_txnid(main_ev_move_txnid),
+      .ev_move_ack(main_ev_move_ack),
+      .rdq_rel_valid(main_rdq_rel_valid),
+      .rdq_rel_idx(main_rdq_rel_idx),
       .ev_ecc_ce_valid(main_ev_ecc_ce_valid),
       .ev_ecc_ue_valid(main_ev_ecc_ue_valid),
       .ev_ecc_set(main_ev_ecc_set),
       .ev_ecc_way(main_ev_ecc_way),
       .ev_ecc_syndrome(main_ev_ecc_syndrome),
       .ev_ecc_index_err(main_ev_ecc_index_err),
+      .ev_ecc_ce_way(main_ev_ecc_ce_way),
+      .ev_ecc_ce_syndrome(main_ev_ecc_ce_syndrome),
+      .ev_ecc_ce_count(main_ev_ecc_ce_count),
+      .ev_ecc_ue_count(main_ev_ecc_ue_count),
       .ev_axi_err_valid(main_ev_axi_err_valid),
       .ev_axi_err_write(main_ev_axi_err_write),
       .ev_axi_err_id(main_ev_axi_err_id),
@@ -458,6 +510,8 @@ module chx_slice #(
       .NUM_WAYS  (NUM_WAYS),
       .WAY_W     (WAY_W),
       .REQ_DEPTH (REQ_DEPTH),
+      .RDQ_DEPTH (RDQ_DEPTH),
+      .RDQ_W     (RDQ_W),
       .AXI_RD_IDS(AXI_RD_IDS),
       .AXI_WR_IDS(AXI_WR_IDS)
   ) u_core_shadow (
@@ -520,12 +574,24 @@ module chx_slice #(
       .acc_txnid(shadow_acc_txnid),
       .rel_valid(shadow_rel_valid),
       .rel_trk(shadow_rel_trk),
+      .ev_move_valid(shadow_ev_move_valid),
+      .ev_move_trk(shadow_ev_move_trk),
+      .ev_move_rdq(shadow_ev_move_rdq),
+      .ev_move_agent(shadow_ev_move_agent),
+      .ev_move_txnid(shadow_ev_move_txnid),
+      .ev_move_ack(shadow_ev_move_ack),
+      .rdq_rel_valid(shadow_rdq_rel_valid),
+      .rdq_rel_idx(shadow_rdq_rel_idx),
       .ev_ecc_ce_valid(shadow_ev_ecc_ce_valid),
       .ev_ecc_ue_valid(shadow_ev_ecc_ue_valid),
       .ev_ecc_set(shadow_ev_ecc_set),
       .ev_ecc_way(shadow_ev_ecc_way),
       .ev_ecc_syndrome(shadow_ev_ecc_syndrome),
       .ev_ecc_index_err(shadow_ev_ecc_index_err),
+      .ev_ecc_ce_way(shadow_ev_ecc_ce_way),
+      .ev_ecc_ce_syndrome(shadow_ev_ecc_ce_syndrome),
+      .ev_ecc_ce_count(shadow_ev_ecc_ce_count),
+      .ev_ecc_ue_count(shadow_ev_ecc_ue_count),
       .ev_axi_err_valid(shadow_ev_axi_err_valid),
       .ev_axi_err_write(shadow_ev_axi_err_write),
       .ev_axi_err_id(shadow_ev_axi_err_id),
@@ -545,6 +611,7 @@ module chx_slice #(
   // Lockstep shell
   chx_lockstep #(
       .TRK_W(TRK_W),
+      .RDQ_W(RDQ_W),
       .SET_W(SET_W),
       .WAY_W(WAY_W)
   ) u_lockstep (
@@ -654,12 +721,24 @@ module chx_slice #(
       .main_acc_txnid           (main_acc_txnid),
       .main_rel_valid           (main_rel_valid),
       .main_rel_trk             (main_rel_trk),
+      .main_ev_move_valid       (main_ev_move_valid),
+      .main_ev_move_trk         (main_ev_move_trk),
+      .main_ev_move_rdq         (main_ev_move_rdq),
+      .main_ev_move_agent       (main_ev_move_agent),
+      .main_ev_move_txnid       (main_ev_move_txnid),
+      .main_ev_move_ack         (main_ev_move_ack),
+      .main_rdq_rel_valid       (main_rdq_rel_valid),
+      .main_rdq_rel_idx         (main_rdq_rel_idx),
       .main_ev_ecc_ce_valid     (main_ev_ecc_ce_valid),
       .main_ev_ecc_ue_valid     (main_ev_ecc_ue_valid),
       .main_ev_ecc_set          (main_ev_ecc_set),
       .main_ev_ecc_way          (main_ev_ecc_way),
       .main_ev_ecc_syndrome     (main_ev_ecc_syndrome),
       .main_ev_ecc_index_err    (main_ev_ecc_index_err),
+      .main_ev_ecc_ce_way       (main_ev_ecc_ce_way),
+      .main_ev_ecc_ce_syndrome  (main_ev_ecc_ce_syndrome),
+      .main_ev_ecc_ce_count     (main_ev_ecc_ce_count),
+      .main_ev_ecc_ue_count     (main_ev_ecc_ue_count),
       .main_ev_axi_err_valid    (main_ev_axi_err_valid),
       .main_ev_axi_err_write    (main_ev_axi_err_write),
       .main_ev_proto_err_valid  (main_ev_proto_err_valid),
@@ -732,12 +811,24 @@ module chx_slice #(
       .shadow_acc_txnid         (shadow_acc_txnid),
       .shadow_rel_valid         (shadow_rel_valid),
       .shadow_rel_trk           (shadow_rel_trk),
+      .shadow_ev_move_valid     (shadow_ev_move_valid),
+      .shadow_ev_move_trk       (shadow_ev_move_trk),
+      .shadow_ev_move_rdq       (shadow_ev_move_rdq),
+      .shadow_ev_move_agent     (shadow_ev_move_agent),
+      .shadow_ev_move_txnid     (shadow_ev_move_txnid),
+      .shadow_ev_move_ack       (shadow_ev_move_ack),
+      .shadow_rdq_rel_valid     (shadow_rdq_rel_valid),
+      .shadow_rdq_rel_idx       (shadow_rdq_rel_idx),
       .shadow_ev_ecc_ce_valid   (shadow_ev_ecc_ce_valid),
       .shadow_ev_ecc_ue_valid   (shadow_ev_ecc_ue_valid),
       .shadow_ev_ecc_set        (shadow_ev_ecc_set),
       .shadow_ev_ecc_way        (shadow_ev_ecc_way),
       .shadow_ev_ecc_syndrome   (shadow_ev_ecc_syndrome),
       .shadow_ev_ecc_index_err  (shadow_ev_ecc_index_err),
+      .shadow_ev_ecc_ce_way     (shadow_ev_ecc_ce_way),
+      .shadow_ev_ecc_ce_syndrome(shadow_ev_ecc_ce_syndrome),
+      .shadow_ev_ecc_ce_count   (shadow_ev_ecc_ce_count),
+      .shadow_ev_ecc_ue_count   (shadow_ev_ecc_ue_count),
       .shadow_ev_axi_err_valid  (shadow_ev_axi_err_valid),
       .shadow_ev_axi_err_write  (shadow_ev_axi_err_write),
       .shadow_ev_proto_err_valid(shadow_ev_proto_err_valid),
@@ -781,12 +872,24 @@ module chx_slice #(
       .cmp_acc_txnid            (cmp_acc_txnid),
       .cmp_rel_valid            (cmp_rel_valid),
       .cmp_rel_trk              (cmp_rel_trk),
+      .cmp_move_valid           (cmp_move_valid),
+      .cmp_move_trk             (cmp_move_trk),
+      .cmp_move_rdq             (cmp_move_rdq),
+      .cmp_move_agent           (cmp_move_agent),
+      .cmp_move_txnid           (cmp_move_txnid),
+      .cmp_move_ack             (cmp_move_ack),
+      .cmp_rdq_rel_valid        (cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx          (cmp_rdq_rel_idx),
       .cmp_ecc_ce_valid         (cmp_ecc_ce_valid),
       .cmp_ecc_ue_valid         (cmp_ecc_ue_valid),
       .cmp_ecc_set              (cmp_ecc_set),
       .cmp_ecc_way              (cmp_ecc_way),
       .cmp_ecc_syndrome         (cmp_ecc_syndrome),
       .cmp_ecc_index_err        (cmp_ecc_index_err),
+      .cmp_ecc_ce_way           (cmp_ecc_ce_way),
+      .cmp_ecc_ce_syndrome      (cmp_ecc_ce_syndrome),
+      .cmp_ecc_ce_count         (cmp_ecc_ce_count),
+      .cmp_ecc_ue_count         (cmp_ecc_ue_count),
       .cmp_axi_err_valid        (cmp_axi_err_valid),
       .cmp_axi_err_write        (cmp_axi_err_write),
       .cmp_axi_err_id           (cmp_axi_err_id),
@@ -811,7 +914,7 @@ module chx_slice #(
       .fm_dat_flit              (fm_dat_flit),
       .fm_rready                (fm_rready),
       .fm_bready                (fm_bready),
-      .fm_aw_release            (fm_aw_release),
+      .fm_w_open            (fm_w_open),
       .fm_w_valid               (fm_w_valid),
       .fm_w_last                (fm_w_last),
       .w_buf_valid              (w_buf_valid),
@@ -828,6 +931,8 @@ module chx_slice #(
   chx_fault_mgr #(
       .NUM_TRK  (NUM_TRK),
       .TRK_W    (TRK_W),
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .RDQ_W    (RDQ_W),
       .REQ_DEPTH(REQ_DEPTH)
   ) u_fault_mgr (
       .clk           (clk),
@@ -852,6 +957,14 @@ module chx_slice #(
       .cmp_acc_txnid (cmp_acc_txnid),
       .cmp_rel_valid (cmp_rel_valid),
       .cmp_rel_trk   (cmp_rel_trk),
+      .cmp_move_valid(cmp_move_valid),
+      .cmp_move_trk  (cmp_move_trk),
+      .cmp_move_rdq  (cmp_move_rdq),
+      .cmp_move_agent(cmp_move_agent),
+      .cmp_move_txnid(cmp_move_txnid),
+      .cmp_move_ack  (cmp_move_ack),
+      .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx(cmp_rdq_rel_idx),
       .s_req_valid   (s_req_valid),
       .s_req_flit    (s_req_flit),
       .s_rsp_valid   (s_rsp_valid),
@@ -878,7 +991,7 @@ module chx_slice #(
       .fm_dat_flit   (fm_dat_flit),
       .fm_rready     (fm_rready),
       .fm_bready     (fm_bready),
-      .fm_aw_release (fm_aw_release),
+      .fm_w_open (fm_w_open),
       .fm_w_valid    (fm_w_valid),
       .fm_w_last     (fm_w_last)
   );
@@ -969,6 +1082,10 @@ module chx_slice #(
       .ev_ecc_way        (cmp_ecc_way),
       .ev_ecc_syndrome   (cmp_ecc_syndrome),
       .ev_ecc_index_err  (cmp_ecc_index_err),
+      .ev_ecc_ce_way     (cmp_ecc_ce_way),
+      .ev_ecc_ce_syndrome(cmp_ecc_ce_syndrome),
+      .ev_ecc_ce_count   (cmp_ecc_ce_count),
+      .ev_ecc_ue_count   (cmp_ecc_ue_count),
       .ev_axi_err_valid  (cmp_axi_err_valid),
       .ev_axi_err_write  (cmp_axi_err_write),
       .ev_axi_err_id     (cmp_axi_err_id),

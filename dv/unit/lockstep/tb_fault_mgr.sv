@@ -11,6 +11,7 @@ module tb_fault_mgr;
   localparam SNOOP_MAX = 12;
   localparam RETRY_OUT = 4;
   localparam MEM_BOUND = 120;
+  localparam RDQ_DEPTH = `CHX_RDQ_DEPTH;
 
   // Clock, reset and DUT ports
   logic clk = 1'b0;
@@ -38,6 +39,14 @@ module tb_fault_mgr;
   logic [`CHX_TXNID_W-1:0] cmp_acc_txnid;
   logic cmp_rel_valid;
   logic [TRK_W-1:0] cmp_rel_trk;
+  logic cmp_move_valid;
+  logic [TRK_W-1:0] cmp_move_trk;
+  logic [`CHX_RDQ_W-1:0] cmp_move_rdq;
+  logic [`CHX_AGENT_W-1:0] cmp_move_agent;
+  logic [`CHX_TXNID_W-1:0] cmp_move_txnid;
+  logic cmp_move_ack;
+  logic cmp_rdq_rel_valid;
+  logic [`CHX_RDQ_W-1:0] cmp_rdq_rel_idx;
   logic s_req_valid;
   logic [`CHX_REQ_W-1:0] s_req_flit;
   logic [1:0] s_rsp_valid;
@@ -65,7 +74,7 @@ module tb_fault_mgr;
   wire [`CHX_DAT_W-1:0] fm_dat_flit;
   wire fm_rready;
   wire fm_bready;
-  wire fm_aw_release;
+  wire fm_w_open;
   wire fm_w_valid;
   wire fm_w_last;
 
@@ -96,6 +105,14 @@ module tb_fault_mgr;
       .cmp_acc_txnid (cmp_acc_txnid),
       .cmp_rel_valid (cmp_rel_valid),
       .cmp_rel_trk   (cmp_rel_trk),
+      .cmp_move_valid(cmp_move_valid),
+      .cmp_move_trk  (cmp_move_trk),
+      .cmp_move_rdq  (cmp_move_rdq),
+      .cmp_move_agent(cmp_move_agent),
+      .cmp_move_txnid(cmp_move_txnid),
+      .cmp_move_ack  (cmp_move_ack),
+      .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx(cmp_rdq_rel_idx),
       .s_req_valid   (s_req_valid),
       .s_req_flit    (s_req_flit),
       .s_rsp_valid   (s_rsp_valid),
@@ -122,7 +139,7 @@ module tb_fault_mgr;
       .fm_dat_flit   (fm_dat_flit),
       .fm_rready     (fm_rready),
       .fm_bready     (fm_bready),
-      .fm_aw_release (fm_aw_release),
+      .fm_w_open     (fm_w_open),
       .fm_w_valid    (fm_w_valid),
       .fm_w_last     (fm_w_last)
   );
@@ -257,10 +274,18 @@ module tb_fault_mgr;
   int hold_max;
   int new_pct;
   bit writes_only;
+  bit reads_only = 0;
   int worst_done;
   int worst_retry;
   int worst_new;
   bit faulted;
+  int retry_queue = 4;
+  int fwd_pct = 50;
+  int mem_min = 20;
+  int queued_max = 0;
+  int rsp_stall_for = 0;
+  int rsp_stall_until = 0;
+  int mirror_max = 0;
 
   // AXI write side: AW and W buffers of the shell as counts
   int aw_buf;
@@ -387,7 +412,9 @@ module tb_fault_mgr;
     int a = $urandom_range(AGENTS - 1);
     int ops[$];
     if (req_queued >= req_credits || outstanding[a] >= 16) return;
-    if (a < `CHX_NUM_CLUSTERS && writes_only) ops = '{`CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
+    if (a < `CHX_NUM_CLUSTERS && reads_only) ops = '{`CHX_OP_READ_SHARED, `CHX_OP_CLEAN_UNIQUE};
+    else if (reads_only) ops = '{`CHX_OP_READ_ONCE};
+    else if (a < `CHX_NUM_CLUSTERS && writes_only) ops = '{`CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
     else if (a < `CHX_NUM_CLUSTERS)
       ops = '{`CHX_OP_READ_SHARED, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
     else if (writes_only) ops = '{`CHX_OP_WRITE_UNIQUE};
@@ -439,6 +466,8 @@ module tb_fault_mgr;
     cmp_dat_valid = 0;
     cmp_acc_valid = 0;
     cmp_rel_valid = 0;
+    cmp_move_valid = 0;
+    cmp_rdq_rel_valid = 0;
     cmp_req_crd = 0;
     cmp_rsp_crd = 2'b00;
     cmp_dat_crd = 0;
@@ -472,6 +501,7 @@ module tb_fault_mgr;
     if (core_dat_q.size() > 0 && dat_room > 0) begin
       cmp_dat_valid = 1;
       cmp_dat_flit = core_dat_q.pop_front();
+      if (cmp_dat_flit[`CHX_DAT_DBID] >= NUM_TRK) rdq_beats[cmp_dat_flit[`CHX_DAT_DBID] - NUM_TRK]--;
     end
 
     // Take the oldest request that can move: a resend onto its promised tracker, a first send
@@ -490,7 +520,7 @@ module tb_fault_mgr;
           take = 1;
         end else if (free_trackers() - core_promised > spare) begin
           take = 1;
-        end else if (core_out[cls] < RETRY_OUT && core_retries < 4) begin
+        end else if (core_out[cls] < RETRY_OUT && core_retries < retry_queue) begin
           core_owed[reqs[k].agent][cls]++;
           core_out[cls]++;
           core_retries++;
@@ -522,7 +552,8 @@ module tb_fault_mgr;
 
     // one PCrdGrant per cycle, round robin over the agents, each promising a tracker
     for (int c = 0; c < 2; c++) begin
-      if (free_trackers() - core_promised <= (c == 0 ? 9 : 5) || core_retries >= 4) continue;
+      if (free_trackers() - core_promised <= (c == 0 ? 9 : 5) || core_retries >= retry_queue)
+        continue;
       for (int i = 0; i < AGENTS; i++) begin
         int a = (grant_next[c] + i) % AGENTS;
         if (core_owed[a][c] == 0) continue;
@@ -535,6 +566,8 @@ module tb_fault_mgr;
         break;
       end
     end
+
+    rdq_step();
 
     // advance one live tracker whose time has come
     if (!cmp_acc_valid) begin
@@ -559,7 +592,7 @@ module tb_fault_mgr;
         snoop_answer[n] = 0;
         acked[n] = 0;
         data_in[n] = 0;
-        if (is_read(trk[n].op) && trk[n].agent < 8 && $urandom_range(1) == 0) begin
+        if (is_read(trk[n].op) && trk[n].agent < 8 && $urandom_range(99) < fwd_pct) begin
           logic [`CHX_SNP_W-1:0] s = '0;
           int holder = (trk[n].agent + 1 + $urandom_range(6)) % 8;
           s[`CHX_SNP_OPCODE] = `CHX_SNP_SHARED_FWD;
@@ -575,9 +608,7 @@ module tb_fault_mgr;
           deliver_snp_at.push_back(cycle + 1);
           trk[n].step = 1;
         end else if (is_read(trk[n].op)) begin
-          core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, trk[n].agent, trk[n].txnid, n, 0, 0));
-          core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, trk[n].agent, trk[n].txnid, n, 1, 0));
-          trk[n].step = 2;
+          if (!move_read(n)) trk[n].wake = cycle + 1;
         end else if (trk[n].op == `CHX_OP_EVICT) begin
           core_rsp_flit.push_back(rsp(`CHX_RSP_COMP, trk[n].agent, trk[n].txnid, n, 0, 0, 0));
           trk[n].step = 3;
@@ -594,12 +625,11 @@ module tb_fault_mgr;
         // forwarding snoop answered?
         if (snoop_answer[n] == 2) trk[n].step = 2;
         else if (snoop_answer[n] == 1) begin
-          core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, trk[n].agent, trk[n].txnid, n, 0, 0));
-          core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, trk[n].agent, trk[n].txnid, n, 1, 0));
-          trk[n].step = 2;
+          if (!move_read(n)) trk[n].wake = cycle + 1;
         end
       end
       2: if (!op_ack(trk[n].op, trk[n].ordered) || acked[n]) release_trk(n);
+      6: release_trk(n);
       3: release_trk(n);
       4: if (data_in[n] >= 2) release_trk(n);
       5: begin
@@ -614,6 +644,62 @@ module tb_fault_mgr;
 
   logic [`CHX_SNP_W-1:0] deliver_snp[$];
   int deliver_snp_at[$];
+
+  // Read queue of the abstract core: a read that goes to memory moves there with its requester,
+  // its tracker is released at least one cycle later, and the entry ends after its CompData (and
+  // its CompAck when one is due)
+  typedef struct {
+    bit live;
+    int agent;
+    int txnid;
+    bit ack;
+    int step;
+    int due;
+  } rdq_t;
+
+  rdq_t rdq[RDQ_DEPTH];
+  int rdq_beats[RDQ_DEPTH];
+  bit rdq_acked[RDQ_DEPTH];
+
+  function automatic bit move_read(int n);
+    int q = -1;
+    if (cmp_move_valid) return 0;
+    foreach (rdq[i]) if (!rdq[i].live && q < 0) q = i;
+    if (q < 0) return 0;
+    rdq[q].live = 1;
+    rdq[q].agent = trk[n].agent;
+    rdq[q].txnid = trk[n].txnid;
+    rdq[q].ack = op_ack(trk[n].op, trk[n].ordered);
+    rdq[q].step = 0;
+    rdq[q].due = cycle + $urandom_range(mem_min, MEM_BOUND);
+    rdq_acked[q] = 0;
+    cmp_move_valid = 1;
+    cmp_move_trk = 6'(n);
+    cmp_move_rdq = 6'(q);
+    cmp_move_agent = 4'(trk[n].agent);
+    cmp_move_txnid = 8'(trk[n].txnid);
+    cmp_move_ack = rdq[q].ack;
+    trk[n].step = 6;
+    trk[n].wake = cycle + $urandom_range(1, 3);
+    return 1;
+  endfunction
+
+  function automatic void rdq_step();
+    foreach (rdq[q]) begin
+      if (!rdq[q].live) continue;
+      if (rdq[q].step == 0 && rdq[q].due <= cycle) begin
+        core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, rdq[q].agent, rdq[q].txnid, NUM_TRK + q, 0, 0));
+        core_dat_q.push_back(dat(`CHX_DAT_COMP_DATA, rdq[q].agent, rdq[q].txnid, NUM_TRK + q, 1, 0));
+        rdq_beats[q] = 2;
+        rdq[q].step = 1;
+      end else if (rdq[q].step == 1 && rdq_beats[q] == 0 && (!rdq[q].ack || rdq_acked[q]) &&
+                   !cmp_rdq_rel_valid) begin
+        rdq[q].live = 0;
+        cmp_rdq_rel_valid = 1;
+        cmp_rdq_rel_idx = 6'(q);
+      end
+    end
+  endfunction
 
   function automatic void release_trk(int n);
     if (cmp_rel_valid) return;
@@ -631,6 +717,11 @@ module tb_fault_mgr;
     end else if (kind == 1) begin
       int n = f[`CHX_RSP_TXNID] % NUM_TRK;
       int op = f[`CHX_RSP_OPCODE];
+      if (f[`CHX_RSP_TXNID] >= NUM_TRK) begin
+        if (op == `CHX_RSP_COMP_ACK && f[`CHX_RSP_TXNID] < NUM_TRK + RDQ_DEPTH)
+          rdq_acked[f[`CHX_RSP_TXNID] - NUM_TRK] = 1;
+        return;
+      end
       if (op == `CHX_RSP_SNP_RESP) snoop_answer[n] = 1;
       if (op == `CHX_RSP_SNP_RESP_FWDED) snoop_answer[n] = 2;
       if (op == `CHX_RSP_COMP_ACK) acked[n] = 1;
@@ -693,8 +784,8 @@ module tb_fault_mgr;
       endcase
     end
 
-    // the agents' buffers return m_rsp and m_dat credits
-    if (crd_rsp_due.size() > 0 && crd_rsp_due[0] <= cycle) begin
+    // the agents' buffers return m_rsp and m_dat credits, m_rsp not while a stall lasts
+    if (crd_rsp_due.size() > 0 && crd_rsp_due[0] <= cycle && cycle >= rsp_stall_until) begin
       void'(crd_rsp_due.pop_front());
       m_rsp_crd = 1;
       rsp_room++;
@@ -727,8 +818,9 @@ module tb_fault_mgr;
       aw_buf++;
       w_buf += 2;
     end
-    w_buf_valid = (w_buf > 0) && (!safe || w_kept);
-    if ((aw_buf > 0) && (!safe || aw_kept || fm_aw_release)) begin
+    // a buffered W beat is presented only once its AW has been accepted
+    w_buf_valid = (w_buf > 0) && ((!safe && fm_w_open) || w_kept);
+    if ((aw_buf > 0) && (!safe || aw_kept)) begin
       aw_handshake = $urandom_range(2) == 0;
       aw_kept = !aw_handshake;
       if (aw_handshake) begin
@@ -751,7 +843,7 @@ module tb_fault_mgr;
       w_kept = w_buf_valid && !w_handshake;
       if (w_handshake) w_sent++;
     end else w_kept = 0;
-    if (w_sent > 2 * aw_sent + 2 * aw_buf) error("W beat without an AW");
+    if (w_sent > 2 * aw_sent) error("W beat ahead of its AW");
 
     // port flits of the fault manager, seen by the agents after the link
     if (fm_rsp_valid) begin
@@ -826,6 +918,15 @@ module tb_fault_mgr;
   bit running = 0;
 
   always @(posedge clk) begin
+    if (rst_n && int'(dut.u_ledger.mirror_count) > mirror_max) mirror_max = int'(dut.u_ledger.mirror_count);
+    if (rst_n && dut.u_ledger.mirror_overflow === 1'b1) error("request mirror overflow");
+    if ($test$plusargs("show_mirror") && running && cycle % 50 == 0)
+      $display("[%0d] mirror %0d buf %0d agent credits %0d queued %0d out %0d/%0d retries %0d",
+               cycle, dut.u_ledger.mirror_count, core_buf.size(), req_credits, req_queued,
+               core_out[0], core_out[1], core_retries);
+  end
+
+  always @(posedge clk) begin
     #1;
     if (running) begin
       arrive();
@@ -878,6 +979,9 @@ module tb_fault_mgr;
     crd_dat_due.delete();
     reqs.delete();
     foreach (trk[i]) trk[i].live = 0;
+    foreach (rdq[i]) rdq[i].live = 0;
+    cmp_move_valid = 0;
+    cmp_rdq_rel_valid = 0;
     for (int a = 0; a < AGENTS; a++) begin
       next_txnid[a] = $urandom_range(255);
       outstanding[a] = 0;
@@ -937,6 +1041,7 @@ module tb_fault_mgr;
     @(posedge clk);
     #1;
     status_ready = 1;
+    rsp_stall_until = cycle + rsp_stall_for;
     // the slice and the agents return their buffer depths after the sweep
     for (int i = 0; i < `CHX_REQ_DEPTH; i++) crd_out_due.push_back(cycle + i);
     for (int i = 0; i < 8; i++) begin
@@ -951,6 +1056,7 @@ module tb_fault_mgr;
   // One round: traffic, a divergence, then every request must end exactly once
   task automatic round(int run_cycles, int tail);
     int live_at_fault;
+    int queued_at_fault;
     int late;
     int retried_at_fault = 0;
     start();
@@ -958,6 +1064,9 @@ module tb_fault_mgr;
     wait (faulted);
     live_at_fault = 0;
     foreach (trk[i]) if (trk[i].live) live_at_fault++;
+    queued_at_fault = 0;
+    foreach (rdq[i]) if (rdq[i].live) queued_at_fault++;
+    if (queued_at_fault > queued_max) queued_max = queued_at_fault;
     repeat (tail) @(posedge clk);
     new_pct = 0;
     repeat (800) @(posedge clk);
@@ -999,8 +1108,8 @@ module tb_fault_mgr;
         $display("  late: agent %0d txn %0d op %0d at the port %0d, ended %0d after the fault",
                  reqs[k].agent, reqs[k].txnid, reqs[k].op, reqs[k].sent - fault_cycle, done);
     end
-    $display("round: %0d trackers live and %0d retries out at the fault, %0d requests, worst termination %0d cycles in flight, %0d retried",
-             live_at_fault, retried_at_fault, reqs.size(), worst_done, worst_retry);
+    $display("round: %0d trackers live, %0d reads queued and %0d retries out at the fault, %0d requests, worst termination %0d cycles in flight, %0d retried",
+             live_at_fault, queued_at_fault, retried_at_fault, reqs.size(), worst_done, worst_retry);
   endtask
 
   initial begin
@@ -1074,6 +1183,63 @@ module tb_fault_mgr;
       $display("FAIL termination bound with writes only");
       failed++;
     end
+    // Every read goes to memory at the full latency, so the read queue is full at the fault and
+    // further reads wait in their trackers. The queued reads take m_dat beside the trackers.
+    test_name = "safe_state_queued_reads";
+    errors = 0;
+    worst_done = 0;
+    worst_retry = 0;
+    queued_max = 0;
+    fwd_pct = 0;
+    reads_only = 1;
+    mem_min = MEM_BOUND - 10;
+    hold_min = 5;
+    hold_max = 20;
+    for (int r = 0; r < 4; r++) begin
+      new_pct = 95;
+      round($urandom_range(600, 1200), 120);
+    end
+    fwd_pct = 50;
+    reads_only = 0;
+    mem_min = 20;
+    if (queued_max < RDQ_DEPTH * 3 / 4) error($sformatf("at most %0d reads queued at a fault", queued_max));
+    if (worst_done > 64 + MEM_BOUND) error($sformatf("termination %0d cycles", worst_done));
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else failed++;
+    $display("queued reads: at most %0d queued at the fault, worst termination %0d cycles", queued_max,
+             worst_done);
+
+    // Every tracker busy and RetryAcks stuck behind withheld m_rsp credits, with a core whose
+    // RetryAck queue can hold every retry out and its grants. The agents refill the buffer with the credits of
+    // the retried requests, so the mirror reaches its size of 16 requests and 8 retries.
+    test_name = "mirror_full";
+    errors = 0;
+    worst_done = 0;
+    worst_retry = 0;
+    retry_queue = 4 * RETRY_OUT;
+    rsp_stall_for = 400;
+    hold_min = 600;
+    hold_max = 900;
+    mirror_max = 0;
+    writes_only = 1;
+    for (int r = 0; r < 2; r++) begin
+      new_pct = 90;
+      round(500, 120);
+    end
+    writes_only = 0;
+    retry_queue = 4;
+    rsp_stall_for = 0;
+    if (mirror_max != `CHX_REQ_DEPTH + 2 * RETRY_OUT)
+      error($sformatf("mirror held at most %0d requests", mirror_max));
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else failed++;
+    $display("mirror_full: at most %0d mirrored requests, worst termination %0d cycles", mirror_max,
+             worst_done);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "fault manager test failed");
     $finish;

@@ -18,7 +18,9 @@ module chx_slice_core #(
     parameter WAY_W      = 4,
     parameter REQ_DEPTH  = `CHX_REQ_DEPTH,
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
-    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS,
+    parameter RDQ_DEPTH  = `CHX_RDQ_DEPTH,
+    parameter RDQ_W      = `CHX_RDQ_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -93,12 +95,24 @@ module chx_slice_core #(
     output wire [`CHX_TXNID_W-1:0] acc_txnid,
     output wire                    rel_valid,
     output wire [       TRK_W-1:0] rel_trk,
+    output wire                    ev_move_valid,
+    output wire [       TRK_W-1:0] ev_move_trk,
+    output wire [       RDQ_W-1:0] ev_move_rdq,
+    output wire [`CHX_AGENT_W-1:0] ev_move_agent,
+    output wire [`CHX_TXNID_W-1:0] ev_move_txnid,
+    output wire                    ev_move_ack,
+    output wire                    rdq_rel_valid,
+    output wire [       RDQ_W-1:0] rdq_rel_idx,
     output wire                    ev_ecc_ce_valid,
     output wire                    ev_ecc_ue_valid,
     output wire [       SET_W-1:0] ev_ecc_set,
     output wire [       WAY_W-1:0] ev_ecc_way,
     output wire [  `CHX_ECC_W-1:0] ev_ecc_syndrome,
     output wire                    ev_ecc_index_err,
+    output wire [       WAY_W-1:0] ev_ecc_ce_way,
+    output wire [  `CHX_ECC_W-1:0] ev_ecc_ce_syndrome,
+    output wire [         WAY_W:0] ev_ecc_ce_count,
+    output wire [         WAY_W:0] ev_ecc_ue_count,
     output wire                    ev_axi_err_valid,
     output wire                    ev_axi_err_write,
     output wire [ `CHX_ARID_W-1:0] ev_axi_err_id,
@@ -265,8 +279,28 @@ module chx_slice_core #(
   reg [CRD_W-1:0] w_credit_reg;
 
   wire ar_next = mix_next[3] && sweep_done_reg && (ar_credit_reg != {CRD_W{1'b0}});
-  wire aw_next = mix_next[4] && sweep_done_reg && (aw_credit_reg != {CRD_W{1'b0}});
-  wire w_next = mix_next[5] && sweep_done_reg && (w_credit_reg != {CRD_W{1'b0}});
+  // Two W beats follow each AW, and at most 16 writes have beats still to send
+  localparam DUE_W = 6;
+  localparam [DUE_W-1:0] DUE_LIMIT = 2 * `CHX_AXI_WR_IDS;
+  reg  [DUE_W-1:0] w_due_reg;
+  reg              w_beat_reg;
+
+  wire aw_next = mix_next[4] && sweep_done_reg && (aw_credit_reg != {CRD_W{1'b0}}) &&
+      (w_due_reg < DUE_LIMIT);
+  wire w_next = mix_next[5] && sweep_done_reg && (w_credit_reg != {CRD_W{1'b0}}) &&
+      (w_due_reg != {DUE_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_due_reg  <= {DUE_W{1'b0}};
+      w_beat_reg <= 1'b0;
+    end else begin
+      w_due_reg <= w_due_reg + (aw_next ? 6'd2 : 6'd0) - {5'd0, w_next};
+      if (w_next) begin
+        w_beat_reg <= !w_beat_reg;
+      end
+    end
+  end
 
   // Control outputs
   reg s_req_crd_reg;
@@ -377,7 +411,7 @@ module chx_slice_core #(
     if (w_next) begin
       w_data_reg <= {4{mix_next}};
       w_strb_reg <= mix_next[`CHX_BE_W+31:32];
-      w_last_reg <= mix_next[30];
+      w_last_reg <= w_beat_reg;
     end
     if (mix_next[14] && mix_next[15]) begin
       acc_trk_reg   <= mix_next[TRK_W+39:40];
@@ -432,9 +466,52 @@ module chx_slice_core #(
   assign ev_ecc_way         = ecc_way_reg;
   assign ev_ecc_syndrome    = ecc_syndrome_reg;
   assign ev_ecc_index_err   = ecc_index_err_reg;
+  assign ev_ecc_ce_way      = ecc_way_reg;
+  assign ev_ecc_ce_syndrome = ecc_syndrome_reg;
+  assign ev_ecc_ce_count    = {ecc_way_reg[0], ecc_syndrome_reg[3:0]};
+  assign ev_ecc_ue_count    = {ecc_way_reg[1], ecc_syndrome_reg[6:3]};
   assign ev_axi_err_valid   = axi_err_reg;
   assign ev_axi_err_write   = axi_err_write_reg;
   assign ev_proto_err_valid = proto_err_reg;
+
+  // A move comes with every AR, as in the core, and entries end at random
+  reg                    rdq_rel_reg;
+  reg [       TRK_W-1:0] move_trk_reg;
+  reg [       RDQ_W-1:0] move_rdq_reg;
+  reg [`CHX_AGENT_W-1:0] move_agent_reg;
+  reg [`CHX_TXNID_W-1:0] move_txnid_reg;
+  reg                    move_ack_reg;
+  reg [       RDQ_W-1:0] rdq_rel_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdq_rel_reg <= 1'b0;
+    end else begin
+      rdq_rel_reg <= mix_next[33] && mix_next[34];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_next) begin
+      move_trk_reg   <= mix_next[TRK_W+1:2];
+      move_rdq_reg   <= mix_next[RDQ_W+9:10];
+      move_agent_reg <= mix_next[`CHX_AGENT_W+19:20];
+      move_txnid_reg <= mix_next[`CHX_TXNID_W+27:28];
+      move_ack_reg   <= mix_next[40];
+    end
+    if (mix_next[33] && mix_next[34]) begin
+      rdq_rel_idx_reg <= mix_next[RDQ_W+41:42];
+    end
+  end
+
+  assign ev_move_valid = ar_valid_reg;
+  assign ev_move_trk   = move_trk_reg;
+  assign ev_move_rdq   = move_rdq_reg;
+  assign ev_move_agent = move_agent_reg;
+  assign ev_move_txnid = move_txnid_reg;
+  assign ev_move_ack   = move_ack_reg;
+  assign rdq_rel_valid = rdq_rel_reg;
+  assign rdq_rel_idx   = rdq_rel_idx_reg;
 
   // the stub raises no detailed error fields and no quarantine
   assign ev_axi_err_id       = {`CHX_ARID_W{1'b0}};
