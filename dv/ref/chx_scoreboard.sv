@@ -2242,6 +2242,15 @@ package chx_ref_pkg;
     virtual function int final_check();
       foreach (ports[k])
         if (!probes.exists(k)) fail("SETUP", $sformatf("slice %0d has no acceptance probe", k));
+      // Traffic has drained, so probe events still in their compare window are taken as they are
+      foreach (probe_q[i]) begin
+        chx_probe_t e = probe_q[i];
+        if (e.rdq_end) on_rdq_end(e.slice, e.rdq_idx, e.cycle);
+        if (e.move) on_move(e.slice, e, e.cycle);
+        if (e.rel) on_release(e.slice, e.rel_trk, e.cycle, e.rel_early);
+        if (e.acc) on_accept(e.slice, e.acc_trk, e.acc_agent, e.acc_txnid, e.cycle);
+      end
+      probe_q.delete();
       // The safe state does not yet answer what was in flight, so those are
       // counted, not failed.
       foreach (live[n])
