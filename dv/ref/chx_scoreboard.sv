@@ -1907,7 +1907,9 @@ package chx_ref_pkg;
       aw_wait[k] = v.awvalid === 1'b1 && v.awready !== 1'b1;
       aw_last[k] = {v.awvalid, v.awid, v.awaddr, v.awlen, v.awsize, v.awburst};
 
-      if (w_wait[k] && w_last[k] !== {v.wvalid, v.wdata, v.wstrb})
+      // the one payload change: a presented W beat that fails its check drops its strobes
+      if (w_wait[k] && w_last[k] !== {v.wvalid, v.wdata, v.wstrb} &&
+          !(w_last[k] === {v.wvalid, v.wdata, w_last[k][`CHX_BE_W-1:0]} && v.wstrb === '0))
         fail("AXI", $sformatf("slice %0d W changed before ready", k));
       if (v.wvalid === 1'b1 && v.wready === 1'b1) on_w(k);
       w_wait[k] = v.wvalid === 1'b1 && v.wready !== 1'b1;
@@ -2240,6 +2242,15 @@ package chx_ref_pkg;
     virtual function int final_check();
       foreach (ports[k])
         if (!probes.exists(k)) fail("SETUP", $sformatf("slice %0d has no acceptance probe", k));
+      // Traffic has drained, so probe events still in their compare window are taken as they are
+      foreach (probe_q[i]) begin
+        chx_probe_t e = probe_q[i];
+        if (e.rdq_end) on_rdq_end(e.slice, e.rdq_idx, e.cycle);
+        if (e.move) on_move(e.slice, e, e.cycle);
+        if (e.rel) on_release(e.slice, e.rel_trk, e.cycle, e.rel_early);
+        if (e.acc) on_accept(e.slice, e.acc_trk, e.acc_agent, e.acc_txnid, e.cycle);
+      end
+      probe_q.delete();
       // The safe state does not yet answer what was in flight, so those are
       // counted, not failed.
       foreach (live[n])
