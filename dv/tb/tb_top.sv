@@ -196,6 +196,10 @@ module tb_top;
   chx_env   env;
   chx_tests tests;
 
+`ifdef CHX_COVERAGE
+  `include "chx_coverage.svh"
+`endif
+
   // Bound checkers start once the first reset has been held for a few cycles
   bit asserts_on;
 
@@ -204,6 +208,9 @@ module tb_top;
   task automatic clock_env();
     forever begin
       @(negedge clk);
+`ifdef CHX_COVERAGE
+      cover_sample();
+`endif
       env.tick();
       rst_n <= env.rst_drive;
       if (!asserts_on && env.rst_low >= 3) begin
