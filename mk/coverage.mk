@@ -12,6 +12,10 @@ COV_TOP_FLAGS  := --coverage-line --coverage-user +define+CHX_COVERAGE $(COV_VLT
 
 cov_make = $(MAKE) --no-print-directory BUILD=$(COV_BUILD) VL_SIM='$(VL_SIM) $(1)' $(2)
 
+# The top level's coverage setup is one function of some 30,000 calls, which gcc takes over an
+# hour to compile at -O1 on a loaded machine, so the run-once code is compiled at -O0.
+COV_TOP_SIM := $(subst -CFLAGS -O1,-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0,$(VL_SIM))
+
 COV_UNIT_BINS := $(COV_BUILD)/tracker/small/Vtb_tracker $(COV_BUILD)/front/sf_pipe/Vtb_sf_pipe \
                  $(COV_BUILD)/front/sf_pipe_reduced/Vtb_sf_pipe $(COV_BUILD)/snpaxi/tb_snpaxi \
                  $(COV_BUILD)/shell/lockstep/tb_lockstep $(COV_BUILD)/shell/tag_ram/tb_tag_ram \
@@ -19,6 +23,7 @@ COV_UNIT_BINS := $(COV_BUILD)/tracker/small/Vtb_tracker $(COV_BUILD)/front/sf_pi
                  $(COV_BUILD)/regs/cnt32/tb_regs
 COV_TOP_BIN   := $(COV_BUILD)/tb/obj/tb_top
 COV_TOP_JOBS  ?= 3
+COV_TOP_DIR   ?= $(COV_BUILD)/top
 
 # name, binary, plusargs: one unit run with its own data file
 cov_unit = $(2) +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DATA)/$(1).dat $(3) \
@@ -37,7 +42,7 @@ coverage-build-unit: $(COV_VLT)
 	$(call cov_make,$(COV_UNIT_FLAGS),$(COV_UNIT_BINS))
 
 coverage-build-top: $(COV_VLT)
-	$(call cov_make,$(COV_TOP_FLAGS),$(COV_TOP_BIN))
+	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) VL_SIM='$(COV_TOP_SIM) $(COV_TOP_FLAGS)' $(COV_TOP_BIN)
 
 coverage-unit: coverage-build-unit
 	@mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/unit_* $(COV_DATA)/failed
@@ -55,18 +60,18 @@ coverage-unit: coverage-build-unit
 # The top-level list as in test-top, each line in its own folder so that every run keeps its
 # coverage.dat. Failing tests are reported, and a run that leaves no data fails the target.
 coverage-top: coverage-build-top
-	@rm -rf $(COV_BUILD)/top && mkdir -p $(COV_BUILD)/top
-	@grep -vE '^[[:space:]]*(#|$$)' dv/tests/tests.txt | split -l 1 -d -a 3 - $(COV_BUILD)/top/line_
-	@ls $(COV_BUILD)/top/line_* | xargs -P $(COV_TOP_JOBS) -I{} sh -c \
+	@rm -rf $(COV_TOP_DIR) && mkdir -p $(COV_TOP_DIR)
+	@grep -vE '^[[:space:]]*(#|$$)' dv/tests/tests.txt | split -l 1 -d -a 3 - $(COV_TOP_DIR)/line_
+	@ls $(COV_TOP_DIR)/line_* | xargs -P $(COV_TOP_JOBS) -I{} sh -c \
 	  'mkdir -p {}.run && cd {}.run && $(CURDIR)/dv/tests/run_top.sh $(COV_TOP_BIN) {} {}.run >{}.out 2>&1'
-	@cat $(COV_BUILD)/top/line_???.out | grep -E '^(PASS|FAIL|known-fail) '
-	@missing=0; for part in $(COV_BUILD)/top/line_???; do \
+	@cat $(COV_TOP_DIR)/line_???.out | grep -E '^(PASS|FAIL|known-fail) '
+	@missing=0; for part in $(COV_TOP_DIR)/line_???; do \
 	  [ -s $$part.run/coverage.dat ] || { echo "no coverage data: $$(head -1 $$part)"; missing=1; }; \
 	done; [ $$missing -eq 0 ]
 
 coverage-report:
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(wildcard $(COV_DATA)/*.dat) \
-	  $(wildcard $(COV_BUILD)/top/line_*.run/coverage.dat)
+	  $(wildcard $(COV_TOP_DIR)/line_*.run/coverage.dat)
 	rm -rf $(COV_BUILD)/annotated
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat
 	python3 dv/cov/cov_report.py $(COV_BUILD)/merged.dat

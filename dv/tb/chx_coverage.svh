@@ -277,6 +277,9 @@
       cov_released = 1;
     end
 
+    // Before the first reset the node runs from its random initial state, so nothing counts.
+    if (!cov_released) return;
+
     for (int k = 0; k < 4; k++) begin
       if (!rst_n) break;
 
