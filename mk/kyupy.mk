@@ -1,0 +1,78 @@
+# Stuck-at fault simulation of one slice at reduced sizes with KyuPy (not part of CI)
+
+KYUPY_BUILD  := $(BUILD)/kyupy
+KYUPY_PYTHON ?= $(firstword $(shell command -v python3.13 python3.12))
+KYUPY_SIZES  := NUM_TRK=16 TRK_W=4 NUM_SETS=64 SET_W=6
+KYUPY_TEST   ?= random_mix
+KYUPY_SEED   ?= 1
+KYUPY_CYCLES ?= 2000
+KYUPY_FAULTS ?= 2047
+KYUPY_SIMS   ?= 2048
+
+.PHONY: kyupy
+
+# KyuPy 0.0.6 needs Python 3.12 or 3.13, newer than the interpreter that runs the other checks,
+# so it gets a virtual environment of its own.
+$(KYUPY_BUILD)/venv/installed:
+	@test -n "$(KYUPY_PYTHON)" || { echo "python3.13 or python3.12 not found"; exit 1; }
+	@mkdir -p $(KYUPY_BUILD)
+	$(KYUPY_PYTHON) -m venv $(KYUPY_BUILD)/venv
+	$(KYUPY_BUILD)/venv/bin/pip install --quiet 'kyupy==0.0.6' 'numba>=0.61'
+	touch $@
+
+# The top-level testbench at the reduced sizes. Its copies of tb_top.sv and chx_defines.vh
+# differ only in the sizes, and the probe writes slice 0's ports in every cycle.
+KYUPY_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/sva/*.sv rtl/*.vh rtl/*/*.v) \
+                 rtl/chx_hn_sim.f dv/ref/chx_ref.f dv/kyupy/chx_kyupy_probe.sv mk/kyupy.mk
+
+$(KYUPY_BUILD)/tb/obj/tb_top: $(KYUPY_TB_DEPS)
+	@mkdir -p $(KYUPY_BUILD)/tb/inc
+	sed -e 's/^`define CHX_NUM_TRK .*/`define CHX_NUM_TRK 16/' \
+	  -e 's/^`define CHX_NUM_SETS .*/`define CHX_NUM_SETS 64/' rtl/chx_defines.vh > $(KYUPY_BUILD)/tb/inc/chx_defines.vh
+	sed 's/^  chx_hn u_dut (/  chx_hn #(.NUM_TRK(16), .TRK_W(4), .NUM_SETS(64), .SET_W(6)) u_dut (/' \
+	  dv/tb/tb_top.sv > $(KYUPY_BUILD)/tb/tb_top.sv
+	grep -q 'NUM_TRK(16)' $(KYUPY_BUILD)/tb/tb_top.sv
+	grep -q 'CHX_NUM_SETS 64' $(KYUPY_BUILD)/tb/inc/chx_defines.vh
+	$(VERILATOR) $(VL_SIM) -I$(KYUPY_BUILD)/tb/inc $(RTL_INC) -Wno-ASSIGNIN +define+CHX_SHADOW_INPUT=s_req_valid \
+	  --top-module tb_top --Mdir $(KYUPY_BUILD)/tb/obj -o tb_top -f rtl/chx_hn_sim.f \
+	  $(filter-out dv/tb/tb_top.sv,$(TB_SOURCES)) dv/kyupy/chx_kyupy_probe.sv $(KYUPY_BUILD)/tb/tb_top.sv \
+	  > $(KYUPY_BUILD)/tb/build.log 2>&1 || { tail -40 $(KYUPY_BUILD)/tb/build.log; exit 1; }
+
+# Every flop starts at zero, as in the fault simulation.
+$(KYUPY_BUILD)/trace.txt: $(KYUPY_BUILD)/tb/obj/tb_top
+	$(KYUPY_BUILD)/tb/obj/tb_top +test=$(KYUPY_TEST) +seed=$(KYUPY_SEED) +verilator+rand+reset+0 \
+	  +kyupy_trace=$@.part > $(KYUPY_BUILD)/trace.log 2>&1 || { tail -20 $(KYUPY_BUILD)/trace.log; exit 1; }
+	grep -q '^PASS $(KYUPY_TEST)$$' $(KYUPY_BUILD)/trace.log || { tail -20 $(KYUPY_BUILD)/trace.log; exit 1; }
+	mv $@.part $@
+
+# Gate netlist in KyuPy's primitive cells. The hierarchy is kept through mapping so that every
+# cell name still carries its instance path after flattening. The tag RAM is cut out, and its
+# ports become ports of the netlist. The core ports, the main copy's delayed outputs and the
+# comparator result are exposed for observation.
+KYUPY_YOSYS = read_verilog -lib rtl/sim/fakeram7_256x256.v; \
+  read_slang $(RTL_INC) -f rtl/chx_hn.f --top chx_slice $(addprefix -G ,$(KYUPY_SIZES)) \
+    --keep-hierarchy --blackboxed-module chx_tag_ram; \
+  hierarchy -check -top chx_slice; \
+  synth -top chx_slice -noabc; \
+  dffunmap; \
+  abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX,AOI3,OAI3,AOI4,OAI4; \
+  opt_clean; \
+  techmap -map dv/kyupy/kyupy_cells.v; \
+  select -assert-none t:$$* %% t:$$scopeinfo %d; \
+  expose w:main_* w:shadow_* w:divergence w:status_fence; \
+  flatten; \
+  expose w:u_lockstep.*_delayed; \
+  expose -evert t:chx_tag_ram; \
+  opt_clean -purge; \
+  stat; \
+  write_verilog -noattr -noexpr -norename $@.part
+
+$(KYUPY_BUILD)/slice.v: $(wildcard rtl/*.vh rtl/*/*.v) rtl/chx_hn.f dv/kyupy/kyupy_cells.v mk/kyupy.mk
+	@mkdir -p $(KYUPY_BUILD)
+	$(YOSYS) -q -l $(KYUPY_BUILD)/synth.log -p '$(KYUPY_YOSYS)'
+	mv $@.part $@
+
+kyupy: $(KYUPY_BUILD)/venv/installed $(KYUPY_BUILD)/slice.v $(KYUPY_BUILD)/trace.txt
+	$(KYUPY_BUILD)/venv/bin/python -u dv/kyupy/fault_sim.py $(KYUPY_BUILD)/slice.v $(KYUPY_BUILD)/trace.txt \
+	  --core rtl/core/chx_slice_core.v --cycles $(KYUPY_CYCLES) --faults $(KYUPY_FAULTS) \
+	  --sims $(KYUPY_SIMS) --report $(KYUPY_BUILD)/report.txt
