@@ -630,3 +630,73 @@ single error corrected and every double error detected. ``make model`` runs the 
 models, one of the requester protocol at message level and one of the directory pipeline cycle by
 cycle, which check ownership, data, order and deadlock. Each model lists what it leaves out in its
 header. Formal proofs and the mutant table are not part of this plan.
+
+Fault simulation
+----------------
+
+``make kyupy`` puts stuck-at faults into one slice's duplicated pipeline and checks that the
+comparator catches them. It runs at reduced sizes (``NUM_TRK=16``, ``TRK_W=4``, ``NUM_SETS=64``,
+``SET_W=6``, every other size full), because the slice is about 300,000 gates even then. It is
+not part of CI. A full run from a clean build takes about 40 minutes on a loaded machine, most of
+it in synthesis.
+
+We synthesize ``chx_slice`` with Yosys (``read_slang``) onto KyuPy's own primitive cells, which
+are a small generic gate set (AND, NAND, OR, NOR, XOR, XNOR, AOI, OAI, MUX and a D flop). The
+hierarchy is kept through mapping, so that every cell name still carries its instance path after
+flattening, and the sequential cells with enables or synchronous resets are split into a plain
+flop and its logic. The tag RAM is cut out of the netlist. Its ports become ports of the netlist,
+and the simulation models it once per simulated machine: four banks of read-first rows, read
+data in the cycle after the read, taken from the bank last read.
+
+The input sequence is the top-level test ``random_mix`` (seed 1), built at the same sizes from
+copies of the testbench top and of ``chx_defines.vh`` that differ only in those sizes. A bound
+probe writes slice 0's inputs and outputs at every rising clock edge, from zero initial state as
+in the fault simulation. The test passes at this size. The fault simulation uses its first 2,000
+cycles, which hold the reset, the tag-RAM sweep and about 1,900 cycles of random traffic. The
+fault-free netlist must reproduce every recorded output in every cycle, or the run fails.
+
+KyuPy's simulators are combinational, so we carry the flops from cycle to cycle ourselves. Each
+pass runs 2,048 machines side by side in KyuPy's two-valued bit-parallel simulator: machine 0
+is fault-free and every other machine carries one fault. The propagation of a cycle is split at
+the fault sites, so that each segment injects the fault of one machine.
+
+A stuck-at-0 and a stuck-at-1 fault is placed on the output of every cell of both cores, of the
+shadow's input tap and of the main copy's output delay flops, 509,526 faults in all. Each fault
+ends in exactly one class:
+
+==================================  ===========================================================
+class                               rule
+==================================  ===========================================================
+detected                            the machine's ``divergence`` rises
+escaped                             a slice output differs from the fault-free machine in a
+                                    cycle in which neither ``divergence`` nor the safe state
+                                    fences the slice
+never reaching an output            no output of the fault's own copy ever differs (core ports,
+                                    and for the main copy also its delayed outputs)
+reaching an output, not detected    an output of its copy differs, but neither of the above
+==================================  ===========================================================
+
+A difference counts on every bit, payload included, whatever the valid beside it. The report
+(``build/kyupy/report.txt``) lists every escape and every fault of the last class in full, with
+its cycle and outputs. It also counts the faults whose stuck value never differed from the
+fault-free value at their site, and the unfenced row writes that differ from the fault-free
+run without detection.
+
+Results
+~~~~~~~
+
+RESULTS_TABLE
+
+Gate netlist from X
+~~~~~~~~~~~~~~~~~~~
+
+``make netlist-sim`` runs the same netlist in Icarus, which keeps X in every flop until it is
+loaded, with simple models of the primitive cells and the tag RAM on its own simulation model.
+Every input is held idle, ``rst_n`` is low for 4 cycles in one run and 8 in the other, and each
+run then goes on for 1,500 cycles. When reset is released, the shadow's input tap still holds X,
+because the tap flops carry no reset and the RAM read data is X until its first read. From the
+first cycle after reset, ``divergence`` must be 0 and every control output must be known (the
+credits, every valid and ready, ``PREADY``, ``PSLVERR``, ``fault``, ``irq`` and the safe state),
+and ``s_req`` credits must arrive. Both runs pass. Compiling the netlist in Icarus takes about 20
+minutes of processor time, and each run about one minute. No traffic test has been run on the
+netlist, and the ASAP7 cell models are not used.

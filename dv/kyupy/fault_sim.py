@@ -311,6 +311,8 @@ def main():
 
             if number > 0 and not open_slots[1:slots].any():
                 break
+            if cycle % 500 == 499:
+                print(f'batch {number + 1}: cycle {cycle + 1}, {time.time() - batch_start:.0f} s', flush=True)
 
         for slot, fault in enumerate(batch, start=1):
             record = {key: int(state[key][slot]) for key in state}
