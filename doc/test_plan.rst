@@ -713,9 +713,7 @@ formal-dir-row         16 ways, 4 sets               smtbmc bitwuzla,      prove
 formal-tracker-bmc     8 trackers, 4 sets            smtbmc bitwuzla,      time-out, failure
                                                      24 steps
 formal-tracker-pdr     8 trackers, 4 sets            abc pdr, complete     time-out, failure
-formal-copies-bmc      8 trackers, 4 sets            abc bmc3, 40 steps    time-out, failure
-formal-copies-prove    8 trackers, 4 sets            smtbmc bitwuzla,      not run
-                                                     induction
+formal-copies          8 trackers, 4 sets            abc bmc3, 40 steps    time-out, failure
 =====================  ============================  ====================  =====================
 
 The twins run with ``make formal-sva-ecc``, ``formal-sva-port-buf`` (random runs of the

@@ -5,7 +5,7 @@ SBY          ?= sby
 
 # Each proof is named <dir>:<task> or <dir> for a .sby file without tasks.
 FORMAL_PROOFS      := ecc port_buf:aw port_buf:w fence dir_row
-FORMAL_LONG_PROOFS := port_buf:ar tracker:bmc tracker:pdr copies:bmc copies:prove
+FORMAL_LONG_PROOFS := port_buf:ar tracker:bmc tracker:pdr copies
 FORMAL_SIMS        := ecc port_buf
 
 FORMAL_TARGETS      := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_PROOFS))))

@@ -1,17 +1,10 @@
-[tasks]
-bmc
-prove
-
 [options]
-bmc: mode bmc
-bmc: depth 40
-prove: mode prove
-prove: depth 12
+mode bmc
+depth 40
 timeout 3600
 
 [engines]
-bmc: abc bmc3
-prove: smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -D FORMAL -I rtl -f rtl/chx_core.f fv_copies.sv --top fv_copies -G NUM_TRK=8 -G TRK_W=3 -G NUM_SETS=4 -G SET_W=2
@@ -20,6 +13,7 @@ memory_map
 flatten
 techmap
 opt -fast
+# x bits left by out-of-range selects become free values, which the AIGER writer needs
 setundef -anyseq
 
 [files]

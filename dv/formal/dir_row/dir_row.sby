@@ -13,6 +13,7 @@ prep -top fv_dir_row
 flatten
 techmap
 opt -fast
+# x bits left by out-of-range selects become free values, which the AIGER writer needs
 setundef -anyseq
 
 [files]

@@ -20,6 +20,7 @@ prep -top fv_port_buf
 flatten
 techmap
 opt -fast
+# x bits left by out-of-range selects become free values, which the AIGER writer needs
 setundef -anyseq
 
 [files]

@@ -19,6 +19,7 @@ memory_map
 flatten
 techmap
 opt -fast
+# x bits left by out-of-range selects become free values, which the AIGER writer needs
 setundef -anyseq
 
 [files]
