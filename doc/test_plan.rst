@@ -699,22 +699,38 @@ copies harness holds two ``chx_slice_core`` instances at 8 trackers and 4 sets, 
 free and reset held for the first four cycles. The AXI ID pools stay at their full size, because
 the core's ID fields do not shrink with them.
 
-=====================  ============================  ====================  =====================
-make target            size                          engine, depth         result
-=====================  ============================  ====================  =====================
-formal-ecc             the full (42,35) code         abc pdr, complete     proved
-formal-port-buf-aw     4 entries, 4-bit payload      abc pdr, complete     proved
-formal-port-buf-w      8 entries, 4-bit payload      abc pdr, complete     proved
-formal-port-buf-ar     16 entries, 4-bit payload     abc pdr, complete     proved
-formal-fence           8 trackers, 4 sets            smtbmc yices,         proved
-                                                     induction
-formal-dir-row         16 ways, 4 sets               smtbmc bitwuzla,      proved
-                                                     one step (no state)
-formal-tracker-bmc     8 trackers, 4 sets            smtbmc bitwuzla,      time-out, failure
-                                                     24 steps
-formal-tracker-pdr     8 trackers, 4 sets            abc pdr, complete     time-out, failure
-formal-copies          8 trackers, 4 sets            abc bmc3, 40 steps    time-out, failure
-=====================  ============================  ====================  =====================
+The last runs, on a shared machine under heavy load, gave these results. The times are wall-clock
+times of that run.
+
+=====================  ==========================  ====================  ===========================
+make target            size                        engine, depth         result
+=====================  ==========================  ====================  ===========================
+formal-ecc             the full (42,35) code       abc pdr, complete     proved, 55 s
+formal-port-buf-aw     4 entries, 4-bit payload    abc pdr, complete     proved, 10 s
+formal-port-buf-w      8 entries, 4-bit payload    abc pdr, complete     proved, 93 s
+formal-port-buf-ar     16 entries, 4-bit payload   abc pdr, complete     time-out at 1,200 s,
+                                                                         failure (limit now 3,600 s)
+formal-fence           8 trackers, 4 sets          smtbmc yices,         proved, 539 s
+                                                   induction
+formal-dir-row         16 ways, 4 sets             smtbmc bitwuzla, one  proved, 448 s
+                                                   step (no state)
+formal-tracker-bmc     8 trackers, 4 sets          smtbmc bitwuzla, 24   time-out at 3,600 s after
+                                                   steps                 steps 0 to 13 passed,
+                                                                         failure
+formal-tracker-pdr     8 trackers, 4 sets          abc pdr, complete     time-out at 3,600 s in
+                                                                         frame 11, failure
+formal-copies          8 trackers, 4 sets          abc bmc3, 40 steps    counterexample at step 8,
+                                                                         failure (see below)
+=====================  ==========================  ====================  ===========================
+
+The copies counterexample comes from the harness, not the cores. With every input free, it drives
+an R beat in the first two cycles after reset, while the core's RREADY is still low, together
+with response and data flits for which no credit was given. The main core then sends a CompData
+whose agent field comes from a register that has no reset and was never loaded, and the copies
+differ in that field (bit 3 of ``DAT_AGENT``). The specification excludes these inputs, so the harness now
+assumes that agents send only with a credit and that an R or B handshake needs the core's
+RREADY or BREADY. That version has not been run yet. The harness still allows an R or B beat for
+an ID with no outstanding burst, which the memory model never sends.
 
 The twins run with ``make formal-sva-ecc``, ``formal-sva-port-buf`` (random runs of the
 harnesses), ``formal-sva-fence`` (bound into the lockstep unit testbench), ``formal-sva-dir-row``

@@ -447,6 +447,35 @@ module fv_copies #(
     assume (rst_n == (cycle_reg >= 3'd4));
   end
 
+  // Agents send only with a credit, and AXI handshakes need the core's RREADY or BREADY.
+  reg [4:0] req_credits_reg;
+  reg [3:0] rsp0_credits_reg;
+  reg [3:0] rsp1_credits_reg;
+  reg [3:0] dat_credits_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_credits_reg  <= 5'd0;
+      rsp0_credits_reg <= 4'd0;
+      rsp1_credits_reg <= 4'd0;
+      dat_credits_reg  <= 4'd0;
+    end else begin
+      req_credits_reg  <= req_credits_reg + {4'd0, main_s_req_crd} - {4'd0, s_req_valid};
+      rsp0_credits_reg <= rsp0_credits_reg + {3'd0, main_s_rsp_crd[0]} - {3'd0, s_rsp_valid[0]};
+      rsp1_credits_reg <= rsp1_credits_reg + {3'd0, main_s_rsp_crd[1]} - {3'd0, s_rsp_valid[1]};
+      dat_credits_reg  <= dat_credits_reg + {3'd0, main_s_dat_crd} - {3'd0, s_dat_valid};
+    end
+  end
+
+  always @(*) begin
+    if (s_req_valid) assume (req_credits_reg != 5'd0);
+    if (s_rsp_valid[0]) assume (rsp0_credits_reg != 4'd0);
+    if (s_rsp_valid[1]) assume (rsp1_credits_reg != 4'd0);
+    if (s_dat_valid) assume (dat_credits_reg != 4'd0);
+    if (r_event) assume (main_rready);
+    if (b_event) assume (main_bready);
+  end
+
   // The comparator mirror starts from an arbitrary value, so its first cycles are not trusted.
   always @(*) begin
     if (compare_reg && cycle_reg == 3'd7) begin

@@ -7,7 +7,7 @@ ar
 mode prove
 aw: timeout 300
 w: timeout 300
-ar: timeout 1200
+ar: timeout 3600
 
 [engines]
 abc pdr
