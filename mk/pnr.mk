@@ -31,7 +31,7 @@ pnr-tree:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_BUILD)/tree
 	mkdir -p $(PNR_BUILD)/tree
-	cp -r rtl syn $(PNR_BUILD)/tree/
+	cp -rp rtl syn $(PNR_BUILD)/tree/
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-tree
 	$(call pnr_flow,$*)

@@ -8,32 +8,35 @@ synth-report:
 	  WORK_HOME=$(abspath $(SHELL_BUILD)/orfs) CHX_ROOT=$(abspath .) \
 	  RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=synth_report run
 
-# Whole slice at full size with the hierarchy kept, so that the two cores share one mapped module,
+# Whole slice at full size with the hierarchy kept, so that each module is mapped on its own,
 # then timed with OpenSTA at the slow corner (not part of CI)
 STA       ?= sta
 STA_BUILD := $(SHELL_BUILD)/sta
-STA_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(STA_BUILD))/orfs CHX_ROOT=$(abspath .) \
-  CHX_TOP=chx_slice CHX_VARIANT=_hier SYNTH_HIERARCHICAL=1
+# STA_PARAMS gives a reduced size, e.g. "NUM_TRK 16 TRK_W 4 NUM_SETS 64 SET_W 6"
+STA_PARAMS ?=
+STA_NAME    = chx_slice_hier$(if $(STA_PARAMS),_reduced)
+STA_FLOW    = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(STA_BUILD))/orfs CHX_ROOT=$(abspath .) CHX_TOP=chx_slice \
+  CHX_VARIANT=$(patsubst chx_slice%,%,$(STA_NAME)) CHX_PARAMS="$(STA_PARAMS)" SYNTH_HIERARCHICAL=1
 STA_PAIR_PATHS ?= 5000
 
 .PHONY: synth-slice sta
 
 synth-slice:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(STA_FLOW) $(abspath $(STA_BUILD))/orfs/results/asap7/chx_slice_hier/base/1_2_yosys.v
+	$(STA_FLOW) $(abspath $(STA_BUILD))/orfs/results/asap7/$(STA_NAME)/base/1_2_yosys.v
 
 sta: synth-slice
 	$(STA_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(STA_BUILD)/libs.txt
 	test -s $(STA_BUILD)/libs.txt
 	CHX_LIBS="$$(cat $(STA_BUILD)/libs.txt)" CHX_TOP=chx_slice CHX_SDC=syn/constraints.sdc \
-	  CHX_NETLIST=$(STA_BUILD)/orfs/results/asap7/chx_slice_hier/base/1_2_yosys.v \
-	  CHX_PAIR_PATHS=$(STA_PAIR_PATHS) $(STA) -no_init -exit syn/sta.tcl > $(STA_BUILD)/sta.rpt
-	cat $(STA_BUILD)/sta.rpt
+	  CHX_NETLIST=$(STA_BUILD)/orfs/results/asap7/$(STA_NAME)/base/1_2_yosys.v \
+	  CHX_PAIR_PATHS=$(STA_PAIR_PATHS) $(STA) -no_init -exit syn/sta.tcl > $(STA_BUILD)/$(STA_NAME).rpt
+	cat $(STA_BUILD)/$(STA_NAME).rpt
 
 # Reset from X of the synthesized slice in Icarus, with every input idle and the project's
 # macro model
-GATE_NETLIST ?= $(STA_BUILD)/orfs/results/asap7/chx_slice_hier/base/1_2_yosys.v
+GATE_NETLIST ?= $(STA_BUILD)/orfs/results/asap7/$(STA_NAME)/base/1_2_yosys.v
 GATE_BUILD   := $(SHELL_BUILD)/gate
 ASAP7_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 

@@ -45,5 +45,16 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
 
+# The tag RAM alone is twelve macros with 6,144 data pins and a few thousand cells between them.
+# At 40% the router congests beside the macro pins and CTS cannot place its buffers there.
+ifeq ($(CHX_TOP),chx_tag_ram)
+export CORE_UTILIZATION = 25
+endif
+
+# Timing repair works on the worst 5% of failing endpoints and skips the last gasp, which keeps a
+# unit's layout within about an hour
+export TNS_END_PERCENT = 5
+export SKIP_LAST_GASP  = 1
+
 # Per-corner setup and hold figures beside the final report
 export POST_FINAL_REPORT_TCL = $(CHX_ROOT)/syn/corners.tcl
