@@ -18,7 +18,7 @@ STA_NAME    = chx_slice_hier$(if $(STA_PARAMS),_reduced)
 STA_FLOW    = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(STA_BUILD))/orfs CHX_ROOT=$(abspath .) CHX_TOP=chx_slice \
   CHX_VARIANT=$(patsubst chx_slice%,%,$(STA_NAME)) CHX_PARAMS="$(STA_PARAMS)" SYNTH_HIERARCHICAL=1
-STA_PAIR_PATHS ?= 5000
+STA_PAIR_PATHS ?= 500
 
 .PHONY: synth-slice sta
 

@@ -10,13 +10,14 @@ read_sdc $::env(CHX_SDC)
 # Resets are unbuffered before placement, so only data pins are timed.
 set_false_path -from [get_ports rst_n]
 
-# The unit of a pin or cell is its instance path, two levels deep at most
+# The unit of a cell is its instance path, two levels deep at most. Modules that synthesis
+# flattened leave their instance names in the cell name, joined by dots, so dots count as levels.
 proc unit_of {name} {
-  set parts [lrange [split $name /] 0 end-1]
+  set parts [lrange [split [string map {/ .} $name] .] 0 end-1]
   if {[llength $parts] == 0} {
     return $::env(CHX_TOP)
   }
-  return [join [lrange $parts 0 1] /]
+  return [join [lrange $parts 0 1] .]
 }
 
 proc unit_of_pin {name} {
@@ -26,7 +27,10 @@ proc unit_of_pin {name} {
   return [unit_of [join [lrange [split $name /] 0 end-1] /]]
 }
 
-# Cells per unit
+# Cells per unit, and the registers and macros that start paths in each
+foreach cell [all_registers -cells] {
+  set is_start([get_full_name $cell]) 1
+}
 set total 0
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
@@ -38,6 +42,13 @@ foreach cell [get_cells -hierarchical *] {
   }
   incr count($unit)
   incr total
+  set name [get_full_name $cell]
+  if {[info exists is_start($name)] || [string match fakeram* [get_property $cell ref_name]]} {
+    lappend starts($unit) $cell
+  }
+}
+foreach port [all_inputs -no_clocks] {
+  lappend starts($::env(CHX_TOP)) $port
 }
 puts "Cells per unit"
 foreach unit [lsort [array names count]] {
@@ -60,8 +71,7 @@ proc print_path {path_end} {
     [get_full_name [get_property $path_end endpoint]] [join $units " > "]]
 }
 
-set path_count $::env(CHX_PAIR_PATHS)
-set worst [find_timing_paths -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
+set worst [find_timing_paths -path_delay max -group_path_count 2000 -endpoint_path_count 1 \
   -sort_by_slack]
 set header [format "  %9s  %-52s %-52s %s" "slack" "start" "end" "units crossed"]
 
@@ -87,18 +97,21 @@ foreach path_end $worst {
   }
 }
 
-# Worst path between each pair of units, so that every crossing is seen
-foreach path_end $worst {
-  set from [unit_of_pin [get_full_name [get_property $path_end startpoint]]]
-  set to [unit_of_pin [get_full_name [get_property $path_end endpoint]]]
-  if {$from eq $to || [info exists pair($from,$to)]} {
-    continue
+# Worst path from each unit to every other unit it reaches
+set path_count $::env(CHX_PAIR_PATHS)
+foreach from [lsort [array names starts]] {
+  foreach path_end [find_timing_paths -from $starts($from) -path_delay max \
+      -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack] {
+    set to [unit_of_pin [get_full_name [get_property $path_end endpoint]]]
+    if {$to eq $from || [info exists pair($from,$to)]} {
+      continue
+    }
+    set pair($from,$to) [list [get_property $path_end slack] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
   }
-  set pair($from,$to) [list [get_property $path_end slack] \
-    [get_full_name [get_property $path_end startpoint]] \
-    [get_full_name [get_property $path_end endpoint]]]
 }
-puts "\nWorst path from unit to unit (among the $path_count worst endpoints)"
+puts "\nWorst path from unit to unit (among the $path_count worst endpoints of each start unit)"
 foreach key [lsort [array names pair]] {
   lassign [split $key ,] from to
   lassign $pair($key) slack start end
