@@ -636,9 +636,8 @@ Fault simulation
 
 ``make kyupy`` puts stuck-at faults into one slice's duplicated pipeline and checks that the
 comparator catches them. It runs at reduced sizes (``NUM_TRK=16``, ``TRK_W=4``, ``NUM_SETS=64``,
-``SET_W=6``, every other size full), because the slice is about 300,000 gates even then. It is
-not part of CI. A full run from a clean build takes about 40 minutes on a loaded machine, most of
-it in synthesis.
+``SET_W=6``, every other size full), where the slice is still about 300,000 cells. It is not
+part of CI, because a run from a clean build takes about 40 minutes.
 
 We synthesize ``chx_slice`` with Yosys (``read_slang``) onto KyuPy's own primitive cells, which
 are a small generic gate set (AND, NAND, OR, NOR, XOR, XNOR, AOI, OAI, MUX and a D flop). The
@@ -685,7 +684,39 @@ run without detection.
 Results
 ~~~~~~~
 
-RESULTS_TABLE
+The figures below come from one ``make kyupy`` run with its default settings: a random sample
+of 2,047 of the 509,526 faults (seed 1), over 2,000 cycles. The 95 % interval is that of the
+sample. The fault simulation itself took 19 minutes on a loaded machine, after about 12 minutes
+of synthesis and 7 minutes of testbench build.
+
+=============================================  ==================================
+result                                         value
+=============================================  ==================================
+faults simulated                               2,047 of 509,526
+detected                                       787
+escaped                                        0
+never reaching an output of its copy           1,250
+of these, never activated                      615
+reaching an output, not detected               10
+detected or never reaching an output           99.51 % (+-0.30 %), target 99 %
+detected alone                                 38.45 %
+toggle coverage, every cell output             33.4 %
+toggle coverage, cells in scope                34.7 %
+=============================================  ==================================
+
+The target is met on the sample, with no escape. Note that the share rests more on the sequence
+than on the comparator. Only a third of the cell outputs toggle in the 2,000 cycles, and half of
+the faults that never reach an output are never even activated, because the fault-free value at
+their site never differs from the stuck value. Most of these sit in the 256-bit data paths and
+the wide flit fields, which one short random test at 64 sets leaves largely constant. A longer
+or more varied sequence will activate more faults, and the share detected alone will then grow
+at the expense of the silent class.
+
+Six of the ten faults that reach an output without detection do so in the first two cycles,
+before the first reset, when the flops still hold their start-up zeros. The other four sit in
+the tag-array and scrub logic of either copy and first differ in cycles 78 to 124. They have not
+been analysed one by one. The likely cause is payload bits that differ while their valid is low,
+which the comparator ignores by design.
 
 Gate netlist from X
 ~~~~~~~~~~~~~~~~~~~
@@ -693,8 +724,9 @@ Gate netlist from X
 ``make netlist-sim`` runs the same netlist in Icarus, which keeps X in every flop until it is
 loaded, with simple models of the primitive cells and the tag RAM on its own simulation model.
 Every input is held idle, ``rst_n`` is low for 4 cycles in one run and 8 in the other, and each
-run then goes on for 1,500 cycles. When reset is released, the shadow's input tap still holds X,
-because the tap flops carry no reset and the RAM read data is X until its first read. From the
+run then goes on for 1,500 cycles. The tap flops carry no reset and the RAM read data is X until the
+sweep has written the rows, so the shadow's input tap still holds X when reset is released. The
+testbench does not check that X itself. From the
 first cycle after reset, ``divergence`` must be 0 and every control output must be known (the
 credits, every valid and ready, ``PREADY``, ``PSLVERR``, ``fault``, ``irq`` and the safe state),
 and ``s_req`` credits must arrive. Both runs pass. Compiling the netlist in Icarus takes about 20

@@ -290,7 +290,9 @@ def main():
             open_slots[slots:] = False
             reached = np.where(is_main, differs(main_obs), differs(shadow_obs))
             state['reached'][open_slots & reached & (state['reached'] < 0)] = cycle
-            ram_diff = differs(ram_wr_obs) & ~fenced & open_slots
+            # a row write counts only where either machine writes
+            writes = unpack(sim.c, ram['wr_en'], args.sims)[0].astype(bool)
+            ram_diff = differs(ram_wr_obs) & (writes | writes[0]) & ~fenced & open_slots
             state['ram_write'][ram_diff & (state['ram_write'] < 0)] = cycle
             state['detected'][open_slots & own[0].astype(bool)] = cycle
             out_diff = differs(trace_out) & ~fenced & open_slots
@@ -374,6 +376,9 @@ def write_report(args, circuit, sim, scope, total_faults, results, rise, fall, c
     for fault, record in masked:
         lines.append(f'  {fault[0]} stuck-at-{fault[3]} ({fault[1]} copy): first reached in cycle '
                      f'{record["reached"]}')
+    lines.append('unfenced tag RAM write difference without detection:')
+    for fault, record in ram_only:
+        lines.append(f'  {fault[0]} stuck-at-{fault[3]} ({fault[1]} copy): cycle {record["ram_write"]}')
     with open(args.report, 'w') as report:
         report.write('\n'.join(lines) + '\n')
     print('\n'.join(lines[:15]))
