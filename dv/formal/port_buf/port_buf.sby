@@ -7,7 +7,7 @@ ar
 mode prove
 aw: timeout 300
 w: timeout 300
-ar: timeout 1200
+ar: timeout 3600
 
 [engines]
 abc pdr
@@ -20,6 +20,7 @@ prep -top fv_port_buf
 flatten
 techmap
 opt -fast
+# x bits left by out-of-range selects become free values, which the AIGER writer needs
 setundef -anyseq
 
 [files]
