@@ -16,6 +16,8 @@ typedef struct {
   bit [7:0]             ev_idx;
   bit                   owt;
   bit [`CHX_AWID_W-1:0] wid;
+  bit                   rdq;
+  bit [`CHX_RDQ_W-1:0]  rdq_idx;
   bit                   excl_hold;
 } sf_answers_t;
 
@@ -473,6 +475,7 @@ class sf_model;
     if (error) r.action = `CHX_ACT_ERROR;
     else if (ans.chain) r.action = `CHX_ACT_CHAIN;
     else if (ans.owt) r.action = `CHX_ACT_WAIT_WR;
+    else if (ans.rdq) r.action = `CHX_ACT_WAIT_RD;
     else r.action = `CHX_ACT_RUN;
 
     target_way = hit_way;

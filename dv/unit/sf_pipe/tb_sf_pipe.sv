@@ -70,6 +70,9 @@ module tb_sf_pipe #(
   logic [       TRK_W-1:0] ev_idx;
   logic                    owt_hit;
   logic [ `CHX_AWID_W-1:0] owt_wid;
+  logic                    rdq_hit;
+  logic [  `CHX_RDQ_W-1:0] rdq_idx;
+  wire  [  `CHX_RDQ_W-1:0] d_rdq;
   wire                     d_valid;
   wire  [       TRK_W-1:0] d_trk;
   wire  [  `CHX_ACT_W-1:0] d_action;
@@ -87,7 +90,8 @@ module tb_sf_pipe #(
   wire  [  `CHX_SNP_W-1:0] d_snp_flit;
   wire                     d_ar_valid;
   wire  [       TRK_W-1:0] d_ar_trk;
-  wire  [ `CHX_LINE_W-1:0] d_ar_line;
+  wire  [   `CHX_MV_W-1:0] d_ar_rec;
+  wire  [ `CHX_LINE_W-1:0] d_ar_line = d_ar_rec[`CHX_MV_LINE];
   wire                     ev_ecc_ce_valid;
   wire                     ev_ecc_ue_valid;
   wire  [       SET_W-1:0] ev_ecc_set;
@@ -182,12 +186,15 @@ module tb_sf_pipe #(
       .ev_idx          (ev_idx),
       .owt_hit         (owt_hit),
       .owt_wid         (owt_wid),
+      .rdq_hit         (rdq_hit),
+      .rdq_idx         (rdq_idx),
       .excl_hold       (excl_hold),
       .d_valid         (d_valid),
       .d_trk           (d_trk),
       .d_action        (d_action),
       .d_tail          (d_tail),
       .d_wid           (d_wid),
+      .d_rdq           (d_rdq),
       .d_set           (d_set),
       .d_way           (d_way),
       .d_way_valid     (d_way_valid),
@@ -200,7 +207,7 @@ module tb_sf_pipe #(
       .d_snp_flit      (d_snp_flit),
       .d_ar_valid      (d_ar_valid),
       .d_ar_trk        (d_ar_trk),
-      .d_ar_line       (d_ar_line),
+      .d_ar_rec        (d_ar_rec),
       .d_park          (d_park),
       .reb_idle        (reb_idle),
       .reb_ready       (reb_ready),
@@ -301,6 +308,8 @@ module tb_sf_pipe #(
     busy_ways = a.busy;
     owt_hit = a.owt;
     owt_wid = a.wid;
+    rdq_hit = a.rdq;
+    rdq_idx = a.rdq_idx;
     excl_hold = a.excl_hold;
     ev_avail = a.ev_avail && have_second;
     ev_idx = second_free[TRK_W-1:0];
@@ -325,6 +334,8 @@ module tb_sf_pipe #(
     a.tail  = $urandom_range(NUM_TRK - 1);
     a.owt   = !a.chain && ($urandom_range(99) < (first ? 5 : 2));
     a.wid   = $urandom;
+    a.rdq   = !a.chain && !a.owt && ($urandom_range(99) < (first ? 5 : 2));
+    a.rdq_idx = $urandom;
     if ($urandom_range(99) < 2) a.busy = 16'hffff;
     else for (int w = 0; w < 16; w++) a.busy[w] = $urandom_range(99) < 12;
     a.ev_avail = $urandom_range(99) >= 8;
@@ -461,6 +472,8 @@ module tb_sf_pipe #(
         ev_idx: ev_idx,
         owt: owt_hit,
         wid: owt_wid,
+        rdq: rdq_hit,
+        rdq_idx: rdq_idx,
         excl_hold: excl_hold
     };
     r = model.decide(pass, a);
@@ -473,6 +486,7 @@ module tb_sf_pipe #(
       check(d_action == r.action, $sformatf("d_action %0d want %0d %s", d_action, r.action, tag));
       if (r.action == `CHX_ACT_CHAIN) check(d_tail == a.tail, {"d_tail ", tag});
       if (r.action == `CHX_ACT_WAIT_WR) check(d_wid == a.wid, {"d_wid ", tag});
+      if (r.action == `CHX_ACT_WAIT_RD) check(d_rdq == a.rdq_idx, {"d_rdq ", tag});
       check(d_set == set_of(pass.req), {"d_set ", tag});
       check(d_way_valid == r.way_valid, {"d_way_valid ", tag});
       if (r.way_valid) check(d_way == r.way, $sformatf("d_way %0d want %0d %s", d_way, r.way, tag));
@@ -490,6 +504,12 @@ module tb_sf_pipe #(
       check(d_ar_valid == r.ar_valid, {"d_ar_valid ", tag});
       if (r.ar_valid) begin
         check(d_ar_trk == pass.trk && d_ar_line == pass.req[`CHX_REQ_ADDR], {"d_ar ", tag});
+        check(d_ar_rec[`CHX_MV_AGENT] == pass.req[`CHX_REQ_SRCID] &&
+              d_ar_rec[`CHX_MV_TXNID] == pass.req[`CHX_REQ_TXNID] &&
+              d_ar_rec[`CHX_MV_STATE] == r.plan[`CHX_PLAN_STATE] &&
+              d_ar_rec[`CHX_MV_ACK] == r.plan[`CHX_PLAN_COMPACK] &&
+              d_ar_rec[`CHX_MV_WAY_VALID] == r.way_valid &&
+              (!r.way_valid || d_ar_rec[`CHX_MV_WAY] == r.way), {"d_ar record ", tag});
       end
       if (r.broadcast && r.action == `CHX_ACT_RUN) broadcasts++;
       actions[r.action]++;
