@@ -280,12 +280,12 @@ probes. The end pass is a scrub pass, so it raises no acceptance event, and the 
 release event (seen in cycle ``r``) comes at least 5 cycles after its issue. The end pass
 therefore took the first issue slot after the eighth answer to SnpCleanInvSet that carries no
 acceptance and is not barred by the bank rule (a pass of the set's bank 7 cycles before) or the
-same-set rule (a pass of the set in the cycle before), each given one cycle of slack, and that
-slot is no later than ``r-5``. In a quiet slice the end pass issues at most 13 cycles after the
+same-set rule (a pass of the set in the cycle before), and that slot is no later than ``r-5``. In a quiet slice the end pass issues at most 13 cycles after the
 answer shows in the port log, so from 45 cycles after it the pass has waited 32 cycles. When the
 slot is later than that, every cycle from there to the slot must have gone to a replay or been
-barred, and a new request in any of them fails the test. The test also fails when no rebuild of
-the four waited that long, because then the traffic did not saturate stage I.
+barred (each rule given one cycle of slack here), and a new request in any of them fails the
+test. The test also fails when no end pass of the four issued 32 or more cycles after its eighth
+answer, because then the traffic did not saturate stage I.
 
 The throughput tests start the reference traffic on slice 0 and wait for its first acceptance.
 After a further 2,000 cycles they count over a window of 8,000 cycles. Each agent resends a

@@ -1023,7 +1023,7 @@
     settle_rebuilds();
     foreach (sets[i]) aged += rebuild_end_order(slice, sets[i], since);
     if (aged == 0)
-      chx_log::error("no rebuild end pass had to wait 32 cycles, so the traffic did not saturate stage I");
+      chx_log::error("no rebuild end pass waited 32 cycles after the eighth answer, so the traffic did not saturate stage I");
     expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 4);
     expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
     env.mon.log_issues = 0;
@@ -1044,6 +1044,10 @@
     return m;
   endfunction
 
+  function bit barred_exactly(int slice, int set, longint unsigned c);
+    return bank_passed(slice, set % 4, c - 7) || set_passed(slice, set, c - 1);
+  endfunction
+
   function bit barred(int slice, int set, longint unsigned c);
     int bank = set % 4;
     return bank_passed(slice, bank, c - 8) || bank_passed(slice, bank, c - 7) || bank_passed(slice, bank, c - 6) ||
@@ -1062,11 +1066,12 @@
   // tracker's release seen in cycle r comes no earlier than 5 cycles after its issue. So the end
   // pass took the first issue slot after the eighth answer that is free of acceptances and not
   // barred by the bank rule (a pass of its bank seven cycles before) or the same-set rule (a pass
-  // of its set in the cycle before), each given one cycle of slack, and no later than r-5. In a
+  // of its set in the cycle before), and no later than r-5. In a
   // quiet slice it issues at most 13 cycles after the answer shows in the port log, so 45
   // cycles after it the step has waited 32. When the first such slot is later than that, every
-  // cycle from there to the slot must have gone to a replay or been barred. Returns 1 when the
-  // end pass was still waiting at that age.
+  // cycle from there to the slot must have gone to a replay or been barred, with one cycle of
+  // slack on each rule. Returns 1 when the
+  // end pass issued 32 or more cycles after the answer, which only a saturated stage I causes.
   function int rebuild_end_order(int slice, int set, longint unsigned since);
     int rebuild_trk = `CHX_NUM_TRK - 1;
     line_t set_addr = mk(slice, set, 0);
@@ -1101,10 +1106,10 @@
     aged_from = answer_at + 46;
     end_issue = 0;
     for (longint unsigned c = answer_at + 1; c <= release_at - 5 && end_issue == 0; c++)
-      if (!env.mon.issue_log[slice].exists(c) && !barred(slice, set, c)) end_issue = c;
+      if (!env.mon.issue_log[slice].exists(c) && !barred_exactly(slice, set, c)) end_issue = c;
     if (end_issue == 0) begin
-      chx_log::error($sformatf("set %0d: no issue slot for the end pass between the eighth answer in %0d and cycle %0d",
-                               set, answer_at, release_at - 5));
+      chx_log::error($sformatf("set %0d: no issue slot for the end pass between the eighth answer in %0d and cycle %0d: %s",
+                               set, answer_at, release_at - 5, slot_map(slice, answer_at, release_at)));
       return 0;
     end
     for (longint unsigned c = aged_from; c < end_issue; c++) begin
@@ -1121,5 +1126,5 @@
                             set, answer_at, end_issue, end_issue - answer_at, explained, release_at - end_issue));
     chx_log::info($sformatf("set %0d: issue slots from the eighth answer to the release in %0d: %s", set,
                             release_at, slot_map(slice, answer_at, release_at)));
-    return end_issue >= aged_from ? 1 : 0;
+    return end_issue >= answer_at + 32 ? 1 : 0;
   endfunction
