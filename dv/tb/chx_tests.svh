@@ -91,6 +91,8 @@ class chx_tests;
       end
     end
     cycles(4);
+    // A read-queue entry can end some cycles after its CompAck when several arrive together
+    for (int i = 0; i < 64 && env.sb != null && env.sb.open_items() > 0; i++) cycles(1);
   endtask
 
   function int count_snoops(int op, line_t line, int tgt = -1, longint unsigned since = 0);
