@@ -1,19 +1,48 @@
 # Top-level test failures
 
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
-or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`. The
-results are from one run of the whole list on the final build (`make test-top`).
+or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- Throughput below target. throughput_ref and throughput_link2 0.784, throughput_link3 0.758,
-  throughput_allread 0.762, throughput_owned 0.675, against 0.85 (interface specification,
-  Pipeline and latency). Every pass in these runs with a first snoop or AR sent it 8 cycles after
-  acceptance. See the stage I table below. Before the fabric kept its credit reserve, and before
-  the ingress sent a PCrdGrant ahead of a RetryAck queued in the same cycle, the figures were
-  0.759, 0.759, 0.717, 0.763 and 0.725. throughput_owned lost more than noise explains: on the
-  branch with the reserve alone, seeds 2 and 3 gave 0.680 and 0.701 against 0.721 and 0.719
-  before.
+- Throughput below target with the read queue. throughput_ref 0.766 and throughput_link3 0.781
+  against 0.85 (interface specification, Pipeline and latency), seed 1, one run each on the
+  testbench build of the read-queue design. Every pass with a first snoop or AR sent it 8 cycles
+  after acceptance (5,085 in throughput_ref). The binding pool is the read IDs: 28.6 of 32 in use
+  on average and 32 at most in throughput_ref, 31.8 when scaled to 0.85, and stage I found no spare
+  read ID or AR entry in 13.2% of its cycles (table below). Before the read queue the figures were
+  0.784 and 0.758. throughput_link2, throughput_allread and throughput_owned were not rerun on the
+  read-queue build before this list was written, and keep their earlier figures (0.784, 0.762,
+  0.675).
+- rebuild_end_saturated (design review row 49), seeds 1 and 2. Written for this change and run on
+  the read-queue build with an earlier form of its end-pass check, which failed for the check's own
+  reasons (it bounded the scrubber's request time too loosely and, in seed 1, found no slot for the
+  end pass with one cycle of slack on the bank and set rules). The corrected check has not been run
+  yet. In those runs the end pass issued 7 to 40 cycles after the eighth answer with 92% of the issue
+  slots taken, and the rebuild tracker's release event came 6 to 33 cycles after the end pass's issue,
+  where the interface specification (Set rebuild) has it in the cycle after that pass decides.
+- fault_rdq_random (design review row 18), seed 2, cycle 18133. After four divergence rounds whose
+  last final response came at most 122 cycles after the divergence (bound 272), the bound checker
+  `a_count_valid` of the shadow core's read-data FIFO fires after the reset that ends the last
+  safe state. Expected: the slice starts from reset as after any reset (Reset in the safe state).
+  Seeds 1 and 3 pass.
 
 ## Stage I issue slots
+
+With the read queue, `throughput_ref`, seed 1, slice 0 (9,543 cycles, 213 RetryAcks sent beside
+the issue pick):
+
+| cause | cycles | share |
+|---|---|---|
+| new request issued | 6,971 | 0.730 |
+| replay issued | 373 | 0.039 |
+| buffer empty, no replay | 400 | 0.042 |
+| only heads refused by class | 292 | 0.031 |
+| snoop age hold | 0 | 0.000 |
+| no spare `m_snp` credit | 242 | 0.025 |
+| late-read age hold | 0 | 0.000 |
+| no spare read ID or AR entry | 1,259 | 0.132 |
+| blocked by bank or set | 6 | 0.001 |
+
+The tables below are from the builds before the read queue.
 
 The bound monitor `chx_ingress_idle_mon` (in `dv/sva/`) charges every cycle of the main core's
 stage I to one cause and prints the table at the end of a top-level run. It starts counting 1,000
