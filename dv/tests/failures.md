@@ -9,9 +9,9 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   after acceptance (5,085 in throughput_ref). The binding pool is the read IDs: 28.6 of 32 in use
   on average and 32 at most in throughput_ref, 31.8 when scaled to 0.85, and stage I found no spare
   read ID or AR entry in 13.2% of its cycles (table below). Before the read queue the figures were
-  0.784 and 0.758. throughput_link2, throughput_allread and throughput_owned were not rerun on the
-  read-queue build before this list was written, and keep their earlier figures (0.784, 0.762,
-  0.675).
+  0.784 and 0.758. On the same build throughput_allread gave 0.769 (read IDs 30.2 on average, 33.4
+  scaled to 0.85) and throughput_owned 0.703 (read IDs 29.8, write IDs 12.1 of 16), up from 0.762
+  and 0.675. throughput_link2 was not rerun and keeps its earlier figure (0.784).
 - rebuild_end_saturated (design review row 49), seeds 1 and 2. Written for this change and run on
   the read-queue build with an earlier form of its end-pass check, which failed for the check's own
   reasons (it bounded the scrubber's request time too loosely and, in seed 1, found no slot for the
