@@ -116,10 +116,13 @@
     proto_setup();
     for (int w = 0; w < 16; w++) junk[w*32+:32] = 32'hbad0_0000 | 32'(w);
 
-    // ReadShared miss of cluster 1, waiting for its memory read
+    // ReadShared of cluster 1, waiting for cluster 0's answer to its forwarding snoop. A read
+    // miss would leave its tracker at the move to the read queue.
+    wait_txn(env.cl[0].load(x));
+    env.cl[0].hold_snoops = 1;
     rd = env.cl[1].load(x);
-    for (int i = 0; i < 100 && reads_of(x) == 0; i++) cycles(1);
     proto_wait_tracker(k, x, trk);
+    for (int i = 0; i < 100 && count_snoops(`CHX_SNP_SHARED_FWD, x, 0) == 0; i++) cycles(1);
     if (trk < 0) return;
 
     // one beat from a cluster that was never snooped and one from an I/O agent
@@ -135,12 +138,13 @@
     proto_send_dat(k, beats, at);
     regm[k].proto_event(1, `CHX_PCHAN_DAT, `CHX_DAT_CB_WR_DATA, `CHX_PERR_UNMATCHED);
     regm[k].proto_event(1, `CHX_PCHAN_DAT, `CHX_DAT_CB_WR_DATA, `CHX_PERR_UNMATCHED);
-    if (rd.done) chx_log::error("ReadShared of X ended before its memory read returned");
+    if (rd.done) chx_log::error("ReadShared of X ended before cluster 0 answered its snoop");
 
+    env.cl[0].hold_snoops = 0;
     wait_txn(rd);
     expect_eq("ReadShared status", rd.err, `CHX_ERR_OK);
-    expect_state(1, x, `CHX_ST_E);
-    if (env.cl[1].state_of(x) == `CHX_ST_E && env.cl[1].cache[x].data != env.mem[k].peek(x))
+    expect_state(1, x, `CHX_ST_S);
+    if (env.cl[1].state_of(x) == `CHX_ST_S && env.cl[1].cache[x].data != env.mem[k].peek(x))
       chx_log::error("ReadShared data differs from memory");
     cycles(200);
     expect_eq("memory writes of X", writes_of(x), 0);
