@@ -678,15 +678,15 @@ reaching an output, not detected    an output of its copy differs, but neither o
 A difference counts on every bit, payload included, whatever the valid beside it. The report
 (``build/kyupy/report.txt``) lists every escape and every fault of the last class in full, with
 its cycle and outputs. It also counts the faults whose stuck value never differed from the
-fault-free value at their site, and the unfenced row writes that differ from the fault-free
-run without detection.
+fault-free value at their site, and the faults that change an unfenced row write (in a cycle
+in which either machine writes a row) without being detected.
 
 Results
 ~~~~~~~
 
 The figures below come from one ``make kyupy`` run with its default settings: a random sample
 of 2,047 of the 509,526 faults (seed 1), over 2,000 cycles. The 95 % interval is that of the
-sample. The fault simulation itself took 19 minutes on a loaded machine, after about 12 minutes
+sample. The fault simulation itself took 15 minutes on a loaded machine, after about 12 minutes
 of synthesis and 7 minutes of testbench build.
 
 =============================================  ==================================
@@ -698,6 +698,7 @@ escaped                                        0
 never reaching an output of its copy           1,250
 of these, never activated                      615
 reaching an output, not detected               10
+undetected change of a row write               0
 detected or never reaching an output           99.51 % (+-0.30 %), target 99 %
 detected alone                                 38.45 %
 toggle coverage, every cell output             33.4 %
