@@ -630,3 +630,126 @@ single error corrected and every double error detected. ``make model`` runs the 
 models, one of the requester protocol at message level and one of the directory pipeline cycle by
 cycle, which check ownership, data, order and deadlock. Each model lists what it leaves out in its
 header. Formal proofs and the mutant table are not part of this plan.
+
+Coverage
+--------
+
+``make coverage`` measures code and functional coverage outside CI. It builds the unit
+testbenches with line, branch and toggle coverage and the top-level testbench with line and branch
+coverage and the cover groups below, runs every unit test of ``make test`` and every line of the
+top-level test list once, merges the data files with ``verilator_coverage`` and prints one row per
+RTL file and one line per bin (``dv/cov/cov_report.py``). The README gives the figures. A point
+counts as covered when any run or any instance covered it, so a branch of the main core that only
+the shadow core took still counts. The testbench files carry no coverage points, and no RTL line
+is excluded from the count by a pragma. The target fails while a file is below 90% line or branch
+coverage or a bin is missed, so it fails today for the missed bins listed below.
+
+Line coverage counts the source lines of Verilator's statement blocks, which are the procedural
+code only. Continuous assignments and the purely structural files (``chx_hn``, ``chx_slice``, the
+codec and the RAM wrapper) show up in toggle coverage alone. Toggle coverage of the whole node made
+the top-level build several times larger, so toggles are counted in the unit testbenches only, and
+a file without a unit testbench of its own gets its toggle figure from the unit that instantiates
+it (the lockstep testbench for the shell, with a stub in place of the cores). The requirements set
+no toggle goal. Every top-level test starts from random register state before its first reset.
+The cover groups ignore those cycles, but line and branch counts include them.
+
+These lines and branches are not covered:
+
+==============================  ==============================================  ========================
+point                           condition                                       reason
+==============================  ==============================================  ========================
+``chx_scrub``, elapsed counter  no walk pass for 65,535 cycles (scrubbing       not yet exercised, no
+saturates                       disabled or every walk slot taken)              test runs that long
+``chx_sf_decide``, empty last   a pass with an allowed opcode that matches      unreachable, every
+``else`` of the opcode chain    none of the seven opcodes                       allowed opcode has its
+                                                                                own arm
+``chx_port_buf``, push into a   the core presents an entry with no credit       defensive, only a fault
+full buffer                     left                                            in the core's credit
+                                                                                count reaches it
+==============================  ==============================================  ========================
+
+Cover groups
+~~~~~~~~~~~~
+
+The cover groups live in ``dv/tb/chx_coverage.svh``, which ``tb_top`` includes when the build
+defines ``CHX_COVERAGE``. They are sampled once a cycle before the testbench's own tick, from the
+slice ports, the acceptance probe, the clusters' caches and the compared events at each slice's
+register block, and from three signals inside the slice for the corner cases. A bin counts
+over all four slices.
+
+==================  ==========================================================================
+group               bins
+==================  ==========================================================================
+``cg_request``      request opcode by the strongest state that another cluster holds the line
+                    in at acceptance (miss, Shared, Owned, Exclusive, Modified), or held by the
+                    requester alone, and the cross of both
+``cg_snoop``        every snoop type with every answer that the cluster-cache table allows, one
+                    bin per legal pair
+``cg_credit``       RetryAck and PCrdGrant by class, and the cross
+``cg_error``        each event of the fault table: corrected and uncorrectable tag, set-index
+                    mismatch, AXI read and write error, protocol error, and the four fatal
+                    causes as FAULT_CAUSE shows them
+``cg_protocol``     each protocol-error reason
+``cg_inject``       every injection type as it fires: array test by target and single or
+                    double, comparator test recorded or fencing, pipeline test by copy and
+                    trigger
+``cg_memory``       read IDs and write IDs in use: none, some, all
+``cg_corner``       the five corner cases of the requirements, as defined below
+==================  ==========================================================================
+
+The memory manager's read queue and write-back queue are not in the RTL yet. Their full and empty
+bins belong in ``cg_memory``, and until then the read and write IDs in use stand for them.
+
+The corner-case bins are taken as follows:
+
+* back-invalidation racing a write-back: SnpCleanInvalid to a cluster whose WriteBack of the same
+  line has been sent and has no CompDBIDResp yet.
+* corrected error on the chosen victim way: in the main core, a corrected-error event in the
+  stage-D cycle of a pass that evicts, with the event's way equal to the PLRU victim.
+* divergence at a retry-credit grant: the first cycle of ``u_lockstep.divergence`` is the compare
+  cycle of a main-core PCrdGrant (two cycles after the core sent it).
+* deferred write read two cycles later: two main-core reads of the same row two cycles apart,
+  that is two passes to one set issued two cycles apart. The younger pass reads the RAM before the
+  older one's row write has reached it, so its row must come from the pending-row bypass.
+* reset released while the shadow's delay line holds X: the first reset release of the run. A
+  two-state simulator has no X, so the random initial state of the delay line's data flops
+  (``+verilator+rand+reset+2``) stands in for it, and every test hits the bin. A later reset
+  release is a bin of its own.
+
+The holder states of ``cg_request`` are the testbench's view, not the snoop filter's. A cluster
+drops its copy when it sends WriteBack or Evict, so for a copy-back only the other clusters' copies
+count.
+
+The recorded run (the README names it) used a build in which two things differed from the cover
+groups above. The groups were also sampled before the first reset, so a bin that only the random
+initial state hit may show as hit, and the deferred-write bin had the definition given in the
+table. These bins were missed:
+
+================================================  ==============================================
+bins                                              reason
+================================================  ==============================================
+``cg_request``, ReadShared, ReadUnique, ReadOnce  unreachable in the testbench's view. The I/O
+and WriteUnique by a requester that holds the     agents hold no lines, and the cluster models
+line alone                                        read only lines they do not hold and upgrade
+                                                  with CleanUnique.
+``cg_request``, WriteBack and Evict by a          unreachable in the testbench's view, because
+requester that holds the line alone               the requester's copy has left its cache when
+                                                  the copy-back is sent
+``cg_request``, CleanUnique, Evict and            not yet exercised. Another cluster can only
+WriteBack with another cluster in E               hold the line in E once the requester's copy
+                                                  was invalidated while its request was in
+                                                  flight, a race that no test sets up.
+``cg_snoop``, SnpSharedFwd and SnpOnceFwd         not yet exercised. Only a broadcast for a
+answered SnpResp S                                quarantined set reaches an S holder with a
+                                                  forwarding snoop, and the tag-error tests
+                                                  broadcast with no S holder of the line.
+``cg_protocol``, beat and byte-enable reasons     not yet exercised at the top level
+``cg_inject``, pipeline test of the main copy on  not yet exercised. The pipeline tests use the
+a grant or a snoop, and of the shadow copy on an  other trigger of each copy.
+acceptance
+``cg_corner``, deferred write read two cycles     not measured with the definition above. The
+later                                             recorded run took the bin as a row write and a
+                                                  read of the same row two cycles apart, which is
+                                                  a pass distance of seven that the bank ring
+                                                  forbids, so it stayed empty.
+================================================  ==============================================

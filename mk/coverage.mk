@@ -70,7 +70,8 @@ coverage-top: coverage-build-top
 	done; [ $$missing -eq 0 ]
 
 coverage-report:
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(wildcard $(COV_DATA)/*.dat) \
+	@echo "merging $(words $(wildcard $(COV_DATA)/*.dat $(COV_TOP_DIR)/line_*.run/coverage.dat)) data files"
+	@verilator_coverage --write $(COV_BUILD)/merged.dat $(wildcard $(COV_DATA)/*.dat) \
 	  $(wildcard $(COV_TOP_DIR)/line_*.run/coverage.dat)
 	rm -rf $(COV_BUILD)/annotated
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat

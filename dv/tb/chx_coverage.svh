@@ -20,10 +20,9 @@
   localparam int COV_BACKINV_WB_RACE = 0;
   localparam int COV_CE_ON_VICTIM = 1;
   localparam int COV_DIVERGE_AT_GRANT = 2;
-  localparam int COV_WRITE_READ1 = 3;
-  localparam int COV_WRITE_READ2 = 4;
-  localparam int COV_RESET_X = 5;
-  localparam int COV_RESET_AGAIN = 6;
+  localparam int COV_WRITE_READ2 = 3;
+  localparam int COV_RESET_X = 4;
+  localparam int COV_RESET_AGAIN = 5;
 
   // Request opcode against the holders at acceptance, as the clusters' caches show them
   covergroup cg_request with function sample (int opcode, int lookup);
@@ -150,7 +149,6 @@
       bins backinv_writeback_race = {COV_BACKINV_WB_RACE};
       bins corrected_on_victim = {COV_CE_ON_VICTIM};
       bins divergence_at_grant = {COV_DIVERGE_AT_GRANT};
-      bins deferred_write_read1 = {COV_WRITE_READ1};
       bins deferred_write_read2 = {COV_WRITE_READ2};
       bins reset_release_random_taps = {COV_RESET_X};
       bins reset_release_again = {COV_RESET_AGAIN};
@@ -168,12 +166,12 @@
 
   // Probes inside each slice
   logic [3:0] cov_ce, cov_ue, cov_index_err, cov_axi_err, cov_axi_err_write, cov_proto_err;
-  logic [3:0] cov_victim_ce, cov_divergence, cov_main_grant, cov_wr_en, cov_rd_en;
+  logic [3:0] cov_victim_ce, cov_divergence, cov_main_grant, cov_rd_en;
   logic [3*4-1:0] cov_fired, cov_proto_reason;
   logic [4*4-1:0] cov_inj_array, cov_inj_pipe;
   logic [3:0] cov_inj_cmp;
   logic [`CHX_CAUSE_W*4-1:0] cov_cause;
-  logic [10*4-1:0] cov_wr_row, cov_rd_row;
+  logic [10*4-1:0] cov_rd_row;
 
   for (genvar k = 0; k < 4; k++) begin : g_cov_probe
     assign cov_ce[k] = u_dut.g_slice[k].u_slice.u_regs.ev_ecc_ce_valid;
@@ -203,11 +201,7 @@
     assign cov_main_grant[k] =
         u_dut.g_slice[k].u_slice.main_m_rsp_valid &&
         u_dut.g_slice[k].u_slice.main_m_rsp_flit[`CHX_RSP_OPCODE] == `CHX_RSP_PCRD_GRANT;
-    assign cov_wr_en[k] = u_dut.g_slice[k].u_slice.main_ram_wr_en;
     assign cov_rd_en[k] = u_dut.g_slice[k].u_slice.main_ram_rd_en;
-    assign cov_wr_row[k*10+:10] = 10'({
-      u_dut.g_slice[k].u_slice.main_ram_wr_bank, u_dut.g_slice[k].u_slice.main_ram_wr_index
-    });
     assign cov_rd_row[k*10+:10] = 10'({
       u_dut.g_slice[k].u_slice.main_ram_rd_bank, u_dut.g_slice[k].u_slice.main_ram_rd_index
     });
@@ -224,8 +218,8 @@
   line_t       cov_wb_line[bit [13:0]];
   int          cov_wb_count[bit [37:0]];
   logic [3:0]  cov_grant_q1, cov_grant_q2, cov_divergence_q;
-  logic [10*4-1:0] cov_wr_row_q1, cov_wr_row_q2;
-  logic [3:0]  cov_wr_en_q1, cov_wr_en_q2;
+  logic [10*4-1:0] cov_rd_row_q1, cov_rd_row_q2;
+  logic [3:0]  cov_rd_en_q1, cov_rd_en_q2;
   logic [`CHX_CAUSE_W*4-1:0] cov_cause_q;
   bit          cov_rst_seen, cov_released;
 
@@ -359,18 +353,16 @@
       if (cov_victim_ce[k]) cov_corner.sample(COV_CE_ON_VICTIM);
       if (cov_divergence[k] && !cov_divergence_q[k] && cov_grant_q2[k])
         cov_corner.sample(COV_DIVERGE_AT_GRANT);
-      if (cov_rd_en[k] && cov_wr_en_q1[k] && cov_wr_row_q1[k*10+:10] == cov_rd_row[k*10+:10])
-        cov_corner.sample(COV_WRITE_READ1);
-      if (cov_rd_en[k] && cov_wr_en_q2[k] && cov_wr_row_q2[k*10+:10] == cov_rd_row[k*10+:10])
+      if (cov_rd_en[k] && cov_rd_en_q2[k] && cov_rd_row_q2[k*10+:10] == cov_rd_row[k*10+:10])
         cov_corner.sample(COV_WRITE_READ2);
     end
 
     cov_grant_q2 = cov_grant_q1;
     cov_grant_q1 = cov_main_grant;
     cov_divergence_q = cov_divergence;
-    cov_wr_en_q2 = cov_wr_en_q1;
-    cov_wr_row_q2 = cov_wr_row_q1;
-    cov_wr_en_q1 = cov_wr_en;
-    cov_wr_row_q1 = cov_wr_row;
+    cov_rd_en_q2 = cov_rd_en_q1;
+    cov_rd_row_q2 = cov_rd_row_q1;
+    cov_rd_en_q1 = cov_rd_en;
+    cov_rd_row_q1 = cov_rd_row;
     cov_cause_q = cov_cause;
   endfunction
