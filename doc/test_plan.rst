@@ -854,73 +854,127 @@ A stuck-at-0 and a stuck-at-1 fault is placed on the output of every cell of bot
 shadow's input tap and of the main copy's output delay flops, 509,526 faults in all. Each fault
 ends in exactly one class:
 
-==================================  ===========================================================
-class                               rule
-==================================  ===========================================================
-detected                            the machine's ``divergence`` rises
-escaped                             a slice output differs from the fault-free machine in a
-                                    cycle in which neither ``divergence`` nor the safe state
-                                    fences the slice
-never reaching an output            no output of the fault's own copy ever differs (core ports,
-                                    and for the main copy also its delayed outputs)
-reaching an output, not detected    an output of its copy differs, but neither of the above
-==================================  ===========================================================
+==================================  ====================================================
 
-A difference counts on every bit, payload included, whatever the valid beside it. The report
-(``build/kyupy/report.txt``) lists every escape and every fault of the last class in full, with
-its cycle and outputs. It also counts the faults whose stuck value never differed from the
-fault-free value at their site, and the faults that change an unfenced row write (in a cycle
-in which either machine writes a row) without being detected.
+Coverage
+--------
 
-Results
-~~~~~~~
+``make coverage`` measures code and functional coverage outside CI. It builds the unit
+testbenches with line, branch and toggle coverage and the top-level testbench with line and branch
+coverage and the cover groups below, runs every unit test of ``make test`` and every line of the
+top-level test list once, merges the data files with ``verilator_coverage`` and prints one row per
+RTL file and one line per bin (``dv/cov/cov_report.py``). The README gives the figures. A point
+counts as covered when any run or any instance covered it, so a branch of the main core that only
+the shadow core took still counts. The testbench files carry no coverage points, and no RTL line
+is excluded from the count by a pragma. The target fails while a file is below 90% line or branch
+coverage or a bin is missed, so it fails today for the missed bins listed below.
 
-The figures below come from one ``make kyupy`` run with its default settings: a random sample
-of 2,047 of the 509,526 faults (seed 1), over 2,000 cycles. The 95 % interval is that of the
-sample. The fault simulation itself took 15 minutes on a loaded machine, after about 12 minutes
-of synthesis and 7 minutes of testbench build.
+Line coverage counts the source lines of Verilator's statement blocks, which are the procedural
+code only. Continuous assignments and the purely structural files (``chx_hn``, ``chx_slice``, the
+codec and the RAM wrapper) show up in toggle coverage alone. Toggle coverage of the whole node made
+the top-level build several times larger, so toggles are counted in the unit testbenches only, and
+a file without a unit testbench of its own gets its toggle figure from the unit that instantiates
+it (the lockstep testbench for the shell, with a stub in place of the cores). The requirements set
+no toggle goal. Every top-level test starts from random register state before its first reset.
+The cover groups ignore those cycles, but line and branch counts include them.
 
-=============================================  ==================================
-result                                         value
-=============================================  ==================================
-faults simulated                               2,047 of 509,526
-detected                                       787
-escaped                                        0
-never reaching an output of its copy           1,250
-of these, never activated                      615
-reaching an output, not detected               10
-undetected change of a row write               0
-detected or never reaching an output           99.51 % (+-0.30 %), target 99 %
-detected alone                                 38.45 %
-toggle coverage, every cell output             33.4 %
-toggle coverage, cells in scope                34.7 %
-=============================================  ==================================
+These lines and branches are not covered:
 
-The target is met on the sample, with no escape. Note that the share rests more on the sequence
-than on the comparator. Only a third of the cell outputs toggle in the 2,000 cycles, and half of
-the faults that never reach an output are never even activated, because the fault-free value at
-their site never differs from the stuck value. Most of these sit in the 256-bit data paths and
-the wide flit fields, which one short random test at 64 sets leaves largely constant. A longer
-or more varied sequence will activate more faults, and the share detected alone will then grow
-at the expense of the silent class.
+==============================  ==============================================  ========================
+point                           condition                                       reason
+==============================  ==============================================  ========================
+``chx_scrub``, elapsed counter  no walk pass for 65,535 cycles (scrubbing       not yet exercised, no
+saturates                       disabled or every walk slot taken)              test runs that long
+``chx_sf_decide``, empty last   a pass with an allowed opcode that matches      unreachable, every
+``else`` of the opcode chain    none of the seven opcodes                       allowed opcode has its
+                                                                                own arm
+``chx_port_buf``, push into a   the core presents an entry with no credit       defensive, only a fault
+full buffer                     left                                            in the core's credit
+                                                                                count reaches it
+==============================  ==============================================  ========================
 
-Six of the ten faults that reach an output without detection do so in the first two cycles,
-before the first reset, when the flops still hold their start-up zeros. The other four sit in
-the tag-array and scrub logic of either copy and first differ in cycles 78 to 124. They have not
-been analysed one by one. The likely cause is payload bits that differ while their valid is low,
-which the comparator ignores by design.
+Cover groups
+~~~~~~~~~~~~
 
-Gate netlist from X
-~~~~~~~~~~~~~~~~~~~
+The cover groups live in ``dv/tb/chx_coverage.svh``, which ``tb_top`` includes when the build
+defines ``CHX_COVERAGE``. They are sampled once a cycle before the testbench's own tick, from the
+slice ports, the acceptance probe, the clusters' caches and the compared events at each slice's
+register block, and from three signals inside the slice for the corner cases. A bin counts
+over all four slices.
 
-``make netlist-sim`` runs the same netlist in Icarus, which keeps X in every flop until it is
-loaded, with simple models of the primitive cells and the tag RAM on its own simulation model.
-Every input is held idle, ``rst_n`` is low for 4 cycles in one run and 8 in the other, and each
-run then goes on for 1,500 cycles. The tap flops carry no reset and the RAM read data is X until the
-sweep has written the rows, so the shadow's input tap still holds X when reset is released. The
-testbench does not check that X itself. From the
-first cycle after reset, ``divergence`` must be 0 and every control output must be known (the
-credits, every valid and ready, ``PREADY``, ``PSLVERR``, ``fault``, ``irq`` and the safe state),
-and ``s_req`` credits must arrive. Both runs pass. Compiling the netlist in Icarus takes about 20
-minutes of processor time, and each run about one minute. No traffic test has been run on the
-netlist, and the ASAP7 cell models are not used.
+==================  ==========================================================================
+group               bins
+==================  ==========================================================================
+``cg_request``      request opcode by the strongest state that another cluster holds the line
+                    in at acceptance (miss, Shared, Owned, Exclusive, Modified), or held by the
+                    requester alone, and the cross of both
+``cg_snoop``        every snoop type with every answer that the cluster-cache table allows, one
+                    bin per legal pair
+``cg_credit``       RetryAck and PCrdGrant by class, and the cross
+``cg_error``        each event of the fault table: corrected and uncorrectable tag, set-index
+                    mismatch, AXI read and write error, protocol error, and the four fatal
+                    causes as FAULT_CAUSE shows them
+``cg_protocol``     each protocol-error reason
+``cg_inject``       every injection type as it fires: array test by target and single or
+                    double, comparator test recorded or fencing, pipeline test by copy and
+                    trigger
+``cg_memory``       read IDs and write IDs in use: none, some, all
+``cg_corner``       the five corner cases of the requirements, as defined below
+==================  ==========================================================================
+
+The memory manager's read queue and write-back queue are not in the RTL yet. Their full and empty
+bins belong in ``cg_memory``, and until then the read and write IDs in use stand for them.
+
+The corner-case bins are taken as follows:
+
+* back-invalidation racing a write-back: SnpCleanInvalid to a cluster whose WriteBack of the same
+  line has been sent and has no CompDBIDResp yet.
+* corrected error on the chosen victim way: in the main core, a corrected-error event in the
+  stage-D cycle of a pass that evicts, with the event's way equal to the PLRU victim.
+* divergence at a retry-credit grant: the first cycle of ``u_lockstep.divergence`` is the compare
+  cycle of a main-core PCrdGrant (two cycles after the core sent it).
+* deferred write read two cycles later: two main-core reads of the same row two cycles apart,
+  that is two passes to one set issued two cycles apart. The younger pass reads the RAM before the
+  older one's row write has reached it, so its row must come from the pending-row bypass.
+* reset released while the shadow's delay line holds X: the first reset release of the run. A
+  two-state simulator has no X, so the random initial state of the delay line's data flops
+  (``+verilator+rand+reset+2``) stands in for it, and every test hits the bin. A later reset
+  release is a bin of its own.
+
+The holder states of ``cg_request`` are the testbench's view, not the snoop filter's. A cluster
+drops its copy when it sends WriteBack or Evict, so for a copy-back only the other clusters' copies
+count.
+
+The recorded run (the README names it) used a build in which two things differed from the cover
+groups above. The groups were also sampled before the first reset, so a bin that only the random
+initial state hit may show as hit, and the deferred-write bin had the definition given in the
+table. These bins were missed:
+
+================================================  ==============================================
+bins                                              reason
+================================================  ==============================================
+``cg_request``, ReadShared, ReadUnique, ReadOnce  unreachable in the testbench's view. The I/O
+and WriteUnique by a requester that holds the     agents hold no lines, and the cluster models
+line alone                                        read only lines they do not hold and upgrade
+                                                  with CleanUnique.
+``cg_request``, WriteBack and Evict by a          unreachable in the testbench's view, because
+requester that holds the line alone               the requester's copy has left its cache when
+                                                  the copy-back is sent
+``cg_request``, CleanUnique, Evict and            not yet exercised. Another cluster can only
+WriteBack with another cluster in E               hold the line in E once the requester's copy
+                                                  was invalidated while its request was in
+                                                  flight, a race that no test sets up.
+``cg_snoop``, SnpSharedFwd and SnpOnceFwd         not yet exercised. Only a broadcast for a
+answered SnpResp S                                quarantined set reaches an S holder with a
+                                                  forwarding snoop, and the tag-error tests
+                                                  broadcast with no S holder of the line.
+``cg_protocol``, beat and byte-enable reasons     not yet exercised at the top level
+``cg_inject``, pipeline test of the main copy on  not yet exercised. The pipeline tests use the
+a grant or a snoop, and of the shadow copy on an  other trigger of each copy.
+acceptance
+``cg_corner``, deferred write read two cycles     not measured with the definition above. The
+later                                             recorded run took the bin as a row write and a
+                                                  read of the same row two cycles apart, which is
+                                                  a pass distance of seven that the bank ring
+                                                  forbids, so it stayed empty.
+================================================  ==============================================
