@@ -721,9 +721,13 @@ drops its copy when it sends WriteBack or Evict, so for a copy-back only the oth
 count.
 
 The recorded run (the README names it) used a build in which two things differed from the cover
-groups above. The groups were also sampled before the first reset, so a bin that only the random
-initial state hit may show as hit, and the deferred-write bin had the definition given in the
-table. These bins were missed:
+groups above. The groups were also sampled before the first reset, and the deferred-write bin had
+the definition given in the table. Eight bins were hit in nearly every test, the signature of the
+random state before reset. Thirteen tests were run again with the current cover groups, and seven
+of those bins were hit there by the test made for them (``divergence_at_grant``,
+``fault_cfg_parity``, ``fault_portbuf_parity``, ``quar_overflow_safe_state``,
+``inj_array_single_write``, ``retry_copyback``, ``divergence_fence``). The eighth, the set-index
+mismatch, was not, and it is counted as missed. These bins are missed:
 
 ================================================  ==============================================
 bins                                              reason
@@ -744,6 +748,8 @@ answered SnpResp S                                quarantined set reaches an S h
                                                   forwarding snoop, and the tag-error tests
                                                   broadcast with no S holder of the line.
 ``cg_protocol``, beat and byte-enable reasons     not yet exercised at the top level
+``cg_error``, set-index mismatch                  not yet exercised at the top level, because
+                                                  ``ram_index_fault`` is not in the test list
 ``cg_inject``, pipeline test of the main copy on  not yet exercised. The pipeline tests use the
 a grant or a snoop, and of the shadow copy on an  other trigger of each copy.
 acceptance

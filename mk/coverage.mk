@@ -1,5 +1,4 @@
-# Code and functional coverage: the unit and top-level testbenches built with coverage, every
-# test of the list run once, the data merged and reported per RTL file (not part of CI)
+# Code and functional coverage over the unit and top-level tests, per RTL file (not part of CI)
 
 COV_BUILD := $(abspath $(BUILD))/cov
 COV_DATA  := $(COV_BUILD)/data
@@ -12,8 +11,8 @@ COV_TOP_FLAGS  := --coverage-line --coverage-user +define+CHX_COVERAGE $(COV_VLT
 
 cov_make = $(MAKE) --no-print-directory BUILD=$(COV_BUILD) VL_SIM='$(VL_SIM) $(1)' $(2)
 
-# The top level's coverage setup is one function of some 30,000 calls, which gcc takes over an
-# hour to compile at -O1 on a loaded machine, so the run-once code is compiled at -O0.
+# The top level's coverage set-up is one function of some 30,000 calls, which gcc had not finished
+# after 50 minutes at -O1, so the run-once code is compiled at -O0.
 COV_TOP_SIM := $(subst -CFLAGS -O1,-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0,$(VL_SIM))
 
 COV_UNIT_BINS := $(COV_BUILD)/tracker/small/Vtb_tracker $(COV_BUILD)/front/sf_pipe/Vtb_sf_pipe \
