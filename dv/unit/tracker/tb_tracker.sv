@@ -1302,6 +1302,11 @@ module tb_tracker #(
       int mt = int'(rd_move_trk);
       expect_move_ack = model.e[mt].ack;
       model.move_event(mt, int'(rd_move_idx));
+      // The requester now acknowledges the queue entry, so a CompAck still scheduled for the
+      // tracker is not sent.
+      for (int k = events.size() - 1; k >= 0; k--)
+        if (events[k].trk == mt && events[k].kind == EV_RSP && events[k].op == `CHX_RSP_COMP_ACK)
+          events.delete(k);
     end
     if (ev_wrq_valid) model.wrq_event(int'(ev_wrq_trk));
     if (err_now) cov_proto_err++;
