@@ -12,18 +12,30 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   0.784 and 0.758. On the same build throughput_allread gave 0.769 (read IDs 30.2 on average, 33.4
   scaled to 0.85) and throughput_owned 0.703 (read IDs 29.8, write IDs 12.1 of 16), up from 0.762
   and 0.675. throughput_link2 was not rerun and keeps its earlier figure (0.784).
-- rebuild_end_saturated (design review row 49), seeds 1 and 2. Written for this change and run on
-  the read-queue build with an earlier form of its end-pass check, which failed for the check's own
-  reasons (it bounded the scrubber's request time too loosely and, in seed 1, found no slot for the
-  end pass with one cycle of slack on the bank and set rules). The corrected check has not been run
-  yet. In those runs the end pass issued 7 to 40 cycles after the eighth answer with 92% of the issue
-  slots taken, and the rebuild tracker's release event came 6 to 33 cycles after the end pass's issue,
-  where the interface specification (Set rebuild) has it in the cycle after that pass decides.
-- fault_rdq_random (design review row 18), seed 2, cycle 18133. After four divergence rounds whose
-  last final response came at most 122 cycles after the divergence (bound 272), the bound checker
-  `a_count_valid` of the shadow core's read-data FIFO fires after the reset that ends the last
-  safe state. Expected: the slice starts from reset as after any reset (Reset in the safe state).
-  Seeds 1 and 3 pass.
+- rebuild_end_saturated (design review row 49), seeds 1 and 2, on the read-queue build (vmem with
+  the mem and shell branches merged). The end pass of a rebuild is a scrub pass, which shows at no
+  port or probe, so the test places it from the rebuild tracker's release event, which the
+  interface specification (Set rebuild) puts in the cycle after that pass decides. Under this load
+  (92% of issue slots taken) the release came 9 to 43 cycles after the first free issue slot that
+  the bank and set rules allowed, so the end pass cannot be placed and the test cannot show that it
+  waited 32 cycles. It reports that no end pass waited 32 cycles. In an earlier run of the same
+  traffic one end pass came 40 cycles after its eighth answer, and in none of the runs did a new
+  request take a slot from a step known to have waited 32 cycles. The release delay comes from the
+  tracker's release arbiter (microarchitecture, Set rebuild) and has been handed to the designer.
+- proto_unmatched_live_beat, seed 1, cycle 1262: "no acceptance of 0000050a1". The test kept a
+  ReadShared miss in its tracker while it waited for memory, which the read queue no longer does.
+  The test now holds a forwarding snoop instead, but that version has not been run yet.
+- divergence_at_grant_hit, seed 1: "the 56th general request was not retried" (cycle 1470) and no
+  progress from cycle 1733. The test fills the general trackers with ReadOnce misses waiting for
+  memory, and with the read queue a miss leaves its tracker at the move. It needs trackers held by
+  unanswered snoops instead. Not reworked yet.
+- fault_portbuf_parity, seed 4, slice 0, W pointer fault forced in cycle 6273: in cycle 6274 the
+  memory model sees WVALID fall or WDATA or WLAST change before WREADY. Expected (AXI in the safe
+  state): a presented W beat stays valid and stable until its handshake, WSTRB alone may drop to
+  zero.
+- fault_portbuf_parity, seed 1, slice 1, AR pointer fault forced in cycle 6372: R beats in cycles
+  6478 and 6479 for ARID 3, whose AR the scoreboard never saw at the port. Expected: no AR after the
+  fence except one presented in cycle c.
 
 ## Stage I issue slots
 
