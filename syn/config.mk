@@ -56,5 +56,10 @@ endif
 export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP  = 1
 
+# A unit laid out alone carries the slice's 40% port budgets on paths that stay inside the slice,
+# and setup repair after CTS spent over half an hour on them in vain. Setup repair therefore stops
+# at -1.7 ns, while hold repair still runs. The reports still time every path against 2.5 ns.
+export SETUP_SLACK_MARGIN = -1700
+
 # Per-corner setup and hold figures beside the final report
 export POST_FINAL_REPORT_TCL = $(CHX_ROOT)/syn/corners.tcl
