@@ -522,6 +522,7 @@ module tb_tracker #(
         p[`CHX_PLAN_RSP_OP] = `CHX_RSP_DBID_RESP;
         p[`CHX_PLAN_SNP1] = 1'(chance(60));
         p[`CHX_PLAN_SNP1_TGT] = rand_targets(1, 8);
+        if (force_target >= 0) p[`CHX_PLAN_SNP1_TGT] = `CHX_PRES_W'(1) << force_target;
         p[`CHX_PLAN_DATA_IN] = 1'b1;
         p[`CHX_PLAN_COMP_AFTER] = 1'b1;
         p[`CHX_PLAN_MEMWR] = 1'b1;
@@ -1542,6 +1543,25 @@ module tb_tracker #(
     ->step_done;
   end
 
+  // The limits in step_body only run while the bench calls cycle(), so this one counts clocks
+  // that pass with no cycle, as when the bench waits on something that never comes.
+  int stall_clocks = 0;
+  int stall_now = 0;
+
+  always @(posedge clk) begin
+    if (now != stall_now) begin
+      stall_now = now;
+      stall_clocks = 0;
+    end else begin
+      stall_clocks++;
+      if (stall_clocks > 1000) begin
+        $display("ERROR cycle %0d: 1000 clocks without a testbench cycle", now);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "tracker unit test failed");
+      end
+    end
+  end
+
   task automatic step_body(input int force_kind, input trk_line_t force_line);
     @(posedge clk);
     #1;
@@ -2180,6 +2200,8 @@ module tb_tracker #(
     int r;
     int stranger;
     quiet_knobs();
+    // A write may snoop all eight clusters, which leaves no stranger, so it snoops one at most.
+    force_target = rand_range(0, `CHX_PRES_W - 1);
     force_agent = 9;
     cycle(K_WRITE_UNIQUE, fresh_line());
     w = last_issued;
@@ -2188,9 +2210,15 @@ module tb_tracker #(
     r = last_issued;
     force_agent = -1;
     repeat (4) cycle();
+    force_target = -1;
+
     // a cluster that the write did not snoop, and another I/O agent
     stranger = 0;
-    while (model.e[w].pend[stranger]) stranger++;
+    while (stranger < `CHX_PRES_W && model.e[w].pend[stranger]) stranger++;
+    if (stranger == `CHX_PRES_W) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "the write snooped every cluster, so no cluster can send it a stray beat");
+    end
     schedule(now + 1, EV_DAT, w, `CHX_DAT_SNP_RESP_DATA, 0, 0, '0, stranger);
     schedule(now + 1, EV_DAT, w, `CHX_DAT_NCB_WR_DATA, 0, 0, '0, 10);
     // the read's own requester, which owes no data
@@ -2213,6 +2241,9 @@ module tb_tracker #(
     auto_ack = 0;
     force_agent = 3;
     force_target = 5;
+    // A plain SnpResp would send the read to memory and move it, and the tracker would end
+    // without its CompAck, so the owed answer always forwards.
+    force_answer_op = `CHX_RSP_SNP_RESP_FWDED;
     cycle(K_READ_FWD, fresh_line());
     b = last_issued;
     force_agent = -1;
@@ -2221,6 +2252,7 @@ module tb_tracker #(
     schedule(now + 5, EV_RSP, b, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 9, D_NONE, `CHX_ST_I);
     repeat (46) cycle();
     force_target = -1;
+    force_answer_op = -1;
     if (model.e[b].pend != 0) error("the snooped agent's answer was not taken");
     schedule(now + 1, EV_RSP, b, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 5, D_NONE, `CHX_ST_I);
     repeat (10) cycle();
