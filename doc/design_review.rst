@@ -8,7 +8,11 @@ faults they could show with a failing case. Rows 1 to 15 come from that review, 
 from a second review of the revised plan, rows 22 to 30 from a review of the stage I
 reservations and retry rules, and rows 31 to 36 from a review of the bound on retries out.
 Rows 40 to 49 come from walking the set rebuild through concrete cases before its RTL was
-written, rows 50 to 55 from a review of the credit reserve that fixes row 45, and rows with severity "none" record cases that needed no change. Rows 56 to 60 come from the review of the plan that moves reads to the read queue, and rows 61 to 67 from a review of the interface specification of that change, made by a reviewer who read only the requirements and the documents. Every applied fix
+written, and rows 50 to 55 from a review of the credit reserve that fixes row 45. Rows 56 to 60
+come from the review of the plan that moves reads to the read queue, and rows 61 to 67 from a
+review of the interface specification of that change by a reviewer who read only the
+requirements and the documents. Rows with severity "none" record cases that needed no change.
+Every applied fix
 is part of the architecture and the interface specification. A row whose fix column says it is
 not fixed stands in the known issues of the README.
 

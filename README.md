@@ -20,7 +20,7 @@ behind, and compares every output before it leaves the slice.
       |  main core  |   | shadow core |----------+----------------------------+
       +-------------+   +-------------+
         ingress, SF pipeline, quarantine, scrubber, tag codec, tracker, exclusive
-        monitors, snoop unit, AXI manager
+        monitors, snoop unit, AXI manager with its read queue
              |  read address (undelayed)                compared row writes
              v                                                   |
       +----------------------------------------------------------v---+
@@ -37,7 +37,8 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
 
 - Full-size slice: 16-entry request buffer with per-agent order, issue choice with the bank ring
   and same-set rule. Stage I reserves an `m_snp` credit, and for a request that may read memory
-  a read ID and an AR port-buffer entry, before it accepts a request, so every first snoop or
+  a read ID, a read-queue entry and an AR port-buffer entry, before it accepts a request (a
+  read-class head with no read ID free is skipped for another agent's), so every first snoop or
   first AR reaches its port 8 cycles after acceptance (an AR queued behind one that memory has
   not accepted follows in the cycle after that handshake). Deferred snoops and late reads take only
   spare resources, with 32-cycle age holds. RetryAck and PCrdGrant use their own picks beside
@@ -73,16 +74,29 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   included. Responses and data beats are matched by their sender, so a flit from an agent that owes
   the tracker nothing is dropped and leaves the tracker and its data slot untouched.
 - 64-entry tracker with a line CAM, hazard chains (including a link in the cycle the tail ends),
-  waits on outstanding memory writes and registered action ports.
+  waits on outstanding memory writes and on queued reads, and registered action ports, split into
+  pool, match, check and port modules.
+- Read queue (48 entries) in the AXI manager. When a read's AR is sent, first or late, the
+  transaction moves to the queue and its tracker is released. The entry keeps line, way,
+  requester, TxnID and granted state, sends CompData (or CompData FAULT on SLVERR or DECERR)
+  named by home ID 64 plus the entry, and holds the line for stage D until the CompAck. The ARID
+  goes back at the last R beat. The move hands the line's hazard chain over, queued reads enter
+  the busy-way mask and the rebuild's quiet count, and the move and the entry's end are compared
+  core outputs.
 - Snoop unit with first-snoop priority, two-lane response collection and data slots that merge
   snoop and requester bytes in either order. AXI manager with 32 read and 16 write IDs, an
-  outstanding-write table and RREADY accounting. RREADY and BREADY stay low until the sweep ends.
+  outstanding-write table and RREADY accounting. There is no write-back queue: writes keep their
+  trackers until their data is in the AXI write path. RREADY and BREADY stay low until the sweep ends.
 - Lockstep shell: input tap, shadow reset delay, output delay, twelve compare groups, fence in
   the divergent cycle and fault line in the next, comparator enable after reset, AXI port
   buffers (AR 16 entries) with parity and duplicated pointers, checked before an entry is
-  presented, deferred row writes.
+  presented, deferred row writes. A W beat is presented only after its AW has been accepted, and
+  a presented W beat that fails its check keeps its valid but loses its strobes. Every core
+  checker stops at the fence and at a pipeline injection.
 - Fault manager: classification of the four fatal events, a ledger built only from compared
-  events and port inputs, and the safe state: owed PCrdGrants first, then error completions on
+  events and port inputs that follows each read from its tracker into the read queue, a request
+  mirror of 24 entries (the 16 request credits and 8 retries out, so it cannot overflow), and the
+  safe state (queued reads answered without waiting for memory): owed PCrdGrants first, then error completions on
   `m_rsp` and `m_dat` side by side (later arrivals in batches), credits on every inbound
   channel, AXI valids kept until their handshake, write bursts completed with WSTRB zero, R and
   B always accepted.
@@ -91,172 +105,221 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   copy, after a cycle count or on the next PCrdGrant, snoop or acceptance).
 - APB window per slice: control, status, first and seen fatal causes, interrupt enable and
   status (write 1 to clear) with `irq`, corrected, uncorrectable, AXI and protocol error logs
-  with overflow (every failed R beat or B response is one AXI error), five saturating counters,
+  with overflow (every failed R beat or B response is one AXI error), five saturating counters
+  (CE_COUNT and UE_COUNT count entries, and a corrected way beside an uncorrectable one is logged),
   the quarantine table, parity on every configuration register, PSLVERR on unmapped offsets.
   FAULT_CAUSE keeps collecting causes after the fence. Test hooks for port-buffer and
   configuration parity and for counter presets are named in the specification.
 
 ## Measured results
 
-Figures below were measured in this checkout on one machine. Targets are the requirements'.
+Figures below were measured in this checkout on one machine, loaded by other builds while they
+ran. Targets are the requirements'. Top-level figures come from one run of the whole test list
+on the integrated design.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| acceptance to first snoop or AR at the port | constant, at most 10 cycles | 8 cycles for 69,519 of the 70,021 passes with one, over the 102 runs of the list; the other 502 are ARs queued behind an AR that memory had not accepted, each presented the cycle after that handshake (9 to 46 cycles, see known issues) | `test-top` (every test) |
-| same, with ARREADY low for stretches and nearly full `m_snp` buffers | constant | 8 cycles, except ARs queued behind an AR that memory has not accepted (see known issues) | `test-top` (`latency_arready_low`, `latency_snp_full`) |
+| acceptance to first snoop or AR at the port | constant, at most 10 cycles | 8 cycles for 78,656 of the 79,333 passes with one, over the 116 runs of the list; the other 677 are ARs queued behind an AR that memory had not accepted, each presented the cycle after that handshake (9 to 46 cycles, see known issues) | `test-top` (every test) |
+| same, with ARREADY low for stretches and nearly full `m_snp` buffers | constant | 8 cycles, except ARs queued behind an AR that memory has not accepted | `test-top` (`latency_arready_low`, `latency_snp_full`) |
 | clean, corrected and uncorrectable lookups | zero variance | same decision cycle and same first-snoop cycle | `test-sf-pipe`, `test-top` (`ecc_latency`) |
-| divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep` |
-| divergence to fault line | within 2 cycles | next cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep` |
-| divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory) | worst 121 cycles (`fault_portbuf_parity`), 120 (`inj_cmp_fence`), 114 (`inj_pipe_shadow_event`), 113 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
-| same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed at the divergence, the retried ones ended within 50 (`fault_retries_owed`); unit test worst 63 cycles (mixed traffic) and 86 (writes only) with the retries out at their limit | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
-| divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the shadow-input force and with the pipeline injection | `test-top` (`divergence_at_grant`, `divergence_at_grant_hit`), `test-lockstep` (`inject_pipe`) |
-| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.784 | `test-top` (`throughput_ref`) |
-| same, 3-cycle link | at least 0.85 | 0.758 | `test-top` (`throughput_link3`) |
-| same, every miss a memory read | at least 0.85 | 0.762 | `test-top` (`throughput_allread`) |
-| same, dirty holders raised | at least 0.85 | 0.675 | `test-top` (`throughput_owned`) |
-| trackers, read IDs, write IDs in use (avg/max), reference mix | 64, 32, 16 available | 48.7/58, 25.1/32, 13.5/16 | `test-top` (`throughput_ref`) |
+| divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep`, `formal` (`formal-fence`) |
+| divergence to fault line | within 2 cycles | next cycle | same, and `formal-fence` |
+| divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory, 272 in `fault_rdq_random`) | worst 122 cycles (`fault_rdq_random`, reads in the queue at the divergence), 120 (`fault_portbuf_parity`), 114 (`inj_pipe_shadow_event`), 111 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
+| same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed (`fault_retries_owed`); unit test worst 94 cycles (writes and copy-backs only), 81 (up to 45 reads queued), 99 (request mirror full) | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
+| divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the pipeline injection (`divergence_at_grant`, `test-lockstep`); `divergence_at_grant_hit` is a known failure | `test-top`, `test-lockstep` (`inject_pipe`) |
+| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.766 (0.784 before the read queue; the read-queue branch alone gave 0.798) | `test-top` (`throughput_ref`) |
+| same, 3-cycle link | at least 0.85 | 0.781 (0.758 before) | `test-top` (`throughput_link3`) |
+| same, every miss a memory read | at least 0.85 | 0.769 (0.762 before) | `test-top` (`throughput_allread`) |
+| same, dirty holders raised | at least 0.85 | 0.703 (0.675 before) | `test-top` (`throughput_owned`) |
 | Hsiao (42,35) H-matrix over GF(2) | single errors corrected, double detected | 992 checks passed | `test-ecc` |
-| Murphi message model: retry bound, held requests, request buffer with the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 992,271 states, no error | `model` (`model-protocol`) |
-| same, set rebuild with parking and SnpCleanInvSet | no error | 888,206 states, no error | `model` (`model-rebuild`) |
+| Hsiao encoder and decoder, any data word | single errors corrected, double flagged | proved (abc pdr, 55 s) | `formal` (`formal-ecc`) |
+| Murphi message model: retry bound, held requests, request buffer with the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 992,271 states, no error (before the read queue) | `model` (`model-protocol`) |
+| same, set rebuild with parking and SnpCleanInvSet | no error | 888,206 states, no error (before the read queue) | `model` (`model-rebuild`) |
 | same, cluster exclusive monitors | no error | 770,102 states, no error | `model` (`model-cluster-excl`) |
-| same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 214,320 states (parked request, held requests fill the buffer, the Evict finds no credit) | `model` (`model-rebuild-hang`) |
-| Murphi pipeline model | no error | 338,776 states, no error | `model` (`model-pipeline`) |
-| stuck-at faults detected or unobservable (Kyupy) | at least 99% | not run | none yet |
-| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 58 rows: 40 killed, 2 waived, 15 lines gone, 1 no longer builds | `mutants` |
-| CI wall time on a clean clone, 8 cores | about 10 minutes for lint, test and elab, half an hour with mutants | 20 min 15 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 17 targets passing; the longest targets were `test-top` (1,187 s, of which 844 s building the testbench beside the mutants; 97 passed and the 5 throughput tests failing as known) and `mutants` (774 s, 58 rows as recorded), which run side by side. Lint, test and elab alone miss the ten-minute aim | `.ci/run` |
+| same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 214,320 states | `model` (`model-rebuild-hang`) |
+| Murphi pipeline model | no error | 338,776 states, no error (before the read queue) | `model` (`model-pipeline`) |
+| stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99% | 99.51% (±0.30% at 95%) on a random sample of 2,047 of 509,526 faults over 2,000 cycles of `random_mix`; 0 escapes; 38.45% detected alone; toggle coverage of the sequence 33.4% of cell outputs | `kyupy` |
+| code coverage per RTL file, line and branch | at least 90% each | every file at or above 90% line and branch, measured on the design before the read queue (the read-queue files have no figure yet); 104 of 122 cover bins hit | `coverage` |
+| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 68 rows: 50 killed, 2 waived, 15 lines gone, 1 no longer builds, recorded before the read queue; rows on lines moved by the tracker split follow their lines, and one row's line is gone since | `mutants` |
+| CI wall time on a clean clone, 8 cores | about half an hour | see known issues | `.ci/run` |
 
-Timing after synthesis (ASAP7 slow corner, 2.5 ns clock), each unit synthesized alone at full size
-with `make synth CHX_TOP=<unit>` and read with `syn/report.tcl` (`make synth-report`). A whole
-core or slice did not finish (see known issues). Port-to-port paths of a unit carry the SDC's 40%
-input and output budgets, so for in-core paths the register-to-register slack is the figure that
-counts.
+Formal proofs (SymbiYosys), each at the size given. An undecided proof or a time-out fails its
+target.
 
-| unit | cells | WNS / TNS at the unit ports (ps) | worst register-to-register slack (ps) |
-|---|---|---|---|
-| `chx_ingress` before the stage I rework | 16,095 | -2212 / -852,585 | -519 |
-| `chx_ingress` now | 18,122 | -1518 / -413,455 | +130 |
-| `chx_sf_pipe` | 25,027 | -254 / -7,792 | +1310 |
-| `chx_lockstep` | 42,201 | -122 / -122 | +1726 |
-| `chx_tracker` before matching by sender | 79,193 | not recorded | +1241 |
-| `chx_tracker` now | 98,062 | -547 / -11,793 | +1176 |
+| proof | size | depth | engine | result | make target |
+|---|---|---|---|---|---|
+| ECC: every single-bit error corrected, every double-bit error flagged | (42,35) code | complete | abc pdr | proved | `formal-ecc` |
+| port buffer: a presented entry is held until its handshake, credits never exceed the depth | 4 and 8 entries | complete | abc pdr | proved | `formal-port-buf-aw`, `formal-port-buf-w` |
+| same | 16 entries (AR) | complete | abc pdr | time-out at 1,200 s | `formal-port-buf-ar` (long) |
+| fence and fault line | shell and fault manager, 8 trackers, 4 sets | k-induction, depth 6 | smtbmc yices | proved | `formal-fence` |
+| directory row through stage D | 16 ways, 4 sets | complete | smtbmc bitwuzla | proved | `formal-dir-row` |
+| tracker: no two live entries of a line outside a chain, no double allocation | 8 trackers, 4 sets | BMC steps 0 to 13 passed, then time-out | smtbmc bitwuzla, abc pdr | undecided, a failure | `formal-tracker-bmc`, `formal-tracker-pdr` (long) |
+| the two copies agree | 8 trackers, 4 sets | BMC | abc bmc3 | counterexample at step 8 from the harness (inputs the specification excludes), not rerun with the fixed harness | `formal-copies-bmc` (long) |
 
-The stage I rework moved the slow inputs (tracker free count, snoop and read rooms, replay offer)
-to a final select in front of the tag-RAM address register, so the logic from the tracker's free
-count to the read address went from 2.66 ns to 1.85 ns and from the snoop room from 2.02 ns to
-0.81 ns. The worst `chx_ingress` endpoints now are `iss_snp_rsv` (-1518 ps), `iss_rd_rsv`,
-`iss_class[0]` and `iss_req[12]`, all outputs that end at registers of other units and are timed
-here against the 1 ns output budget. The comparator reaches the RAM write enable with +1132 ps
-register to register. Adding the shell's bank mux and the macro setup to the stage I path by hand
-gives about 2.15 ns against 2.45 ns, which is an estimate, not a measurement.
+`make formal` runs the proofs that finish within minutes and their concurrent twins in
+Verilator. The tracker proof was written against the tracker before its split into modules.
+
+Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). A whole slice at the tests' reduced size
+(16 trackers, 64 sets) is 377,996 cells: each core about 157,500 (snoop unit 67,900, tracker
+28,500, SF pipeline 23,700, AXI manager 19,600, ingress 17,900), lockstep shell 37,600, fault
+manager 11,000, tag RAM 6,000 cells and 12 macros, fault injection 5,300, registers 2,300, so
+about 1.5 million cells for four slices at that size. The full-size slice did not finish
+synthesis (see known issues). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4 NUM_SETS 64 SET_W 6"`
+times the reduced slice with the hierarchy kept:
+
+| path | slack (ps) |
+|---|---|
+| `s_apb_prdata` outputs through the fence cone and the registers (ten worst overall, 1 ns output budget) | -1571 to -1416 |
+| shadow tracker free count, shadow stage I, RAM read index compare, divergence, fence, ledger (worst register to register) | -961 |
+| same fence cone to the shadow scrub and quarantine start points | -832 to -781 |
+| same cone to the registers' protocol counter | -732 |
+| same cone to the tag-RAM macro write data | -697 |
+| same cone to the W and AR port buffers, the fault injection | -578 to -530 |
+| fault manager's safe register to the ledger | -501 |
+| tracker to snoop unit | +291 |
+| SF pipeline and tracker to the macro address | +254 to +345 |
+| comparator to the macro | +961 |
 
 ## Known issues
 
 Targets missed and features not yet built:
 
-- Throughput is 0.784 requests per cycle per slice in `throughput_ref` and 0.758 with a
-  3-cycle link, against 0.85, after three rounds of work on stage I and the testbench agents. A
-  request that may read memory reserves a read ID and an AR entry before acceptance, 75% of the
-  mix may read while about 25% does, and the general class is near its limit. The credit reserve
-  raised the reference figure (0.759 before) but lowered `throughput_owned` from 0.725 to
-  0.675, which design review row 55 did not predict. The stage I idle-cause table in
-  `dv/tests/failures.md` was measured before the bound on retries out.
-- `make synth` of a whole slice or core has not completed in two attempts. Yosys's SHARE pass ran
-  without end on `chx_slice` (now `-noshare` in `syn/config.mk`), and ABC's technology mapping of
-  a flat full-size `chx_slice_core` ran for over an hour on a loaded machine without finishing.
-  Units synthesized alone at full size meet 400 MHz register to register (figures above), but
-  paths that cross units, the shell's bank mux and the macro setup are not timed.
+- Throughput is 0.766 requests per cycle per slice in `throughput_ref` and 0.781 with a 3-cycle
+  link, against 0.85, after the read queue took memory latency out of the trackers (general
+  trackers now 19.8 of 55 on average). The read IDs bind: 28.6 of 32 on average and 32 at most,
+  31.8 when scaled to 0.85, and stage I finds no spare read ID or AR entry in 13.2% of its
+  cycles. The generated mix has 20.7% ReadOnce where the reference mix has 15%, which raises the
+  read load. The read-queue branch alone measured 0.798, so part of the loss on the integrated
+  design is unexplained; the W-after-AW rule below holds AWIDs longer and is a suspect.
+- The write-back queue is not built. WriteBack and WriteUnique keep their trackers until their
+  data is in the AXI write path, and the early return of an unneeded read ID at stage M is not
+  built either.
+- No slice can be laid out here. The smallest legal slice is 377,996 cells, far past what routes
+  in 20 GB (16 trackers is the floor, because the ingress keeps nine trackers in reserve, and the
+  data slots and the shell do not shrink). `make pnr` therefore lays out unit by unit. No unit
+  had finished routing when this checkout was made: `chx_ingress` (full size) was in detailed
+  routing with WNS -1718 ps at its outputs after global routing, which come from the SDC's 1 ns
+  output budget, and `chx_tag_ram` failed clock-tree synthesis at 40% utilisation (DPL-0036,
+  congestion 1.40 beside the macro pins) and was rerun at 25%.
+- The full-size slice did not finish synthesis in two attempts (killed for lack of memory after
+  32 minutes, then still mapping the shadow core's data slots). The reduced slice was timed, and
+  the fence cone fails by up to 961 ps register to register: the shadow's stage I output is
+  compared in the same cycle, and the divergence gates every output, the ledger and the
+  registers after it. The fault manager's own safe register to the ledger fails by 501 ps. No
+  path has been pipelined yet.
 - An AR queued behind an AR that memory has not yet accepted can only be presented in the cycle
   after that handshake. The specification and the latency check count that cycle as on time, so
-  the 8-cycle figure holds for ARs only while memory accepts them (502 such ARs in the last
-  full run, 140 of them in `latency_arready_low`).
+  the 8-cycle figure holds for ARs only while memory accepts them (677 such ARs in the last full
+  run).
 - The safe state meets 64 cycles plus the memory model's response bound only because that bound
-  is at least 55 cycles. With writes only, the unit test's worst case is 98 cycles, so 64 cycles
-  alone is not met.
-- Design review row 49 (a scrub step that has waited 32 cycles goes ahead of new requests, so the
-  pass that ends a rebuild cannot wait without bound under saturating traffic) has no test of its
-  own yet.
-- Coverage, formal and Kyupy fault-simulation targets and the layout run are not done.
+  is at least 55 cycles (unit test worst 99 cycles with the request mirror full).
+- The formal proofs of the tracker and of the two copies agreeing are undecided, and the AR port
+  buffer proof at 16 entries timed out. `make formal-long` fails on them.
+- Kyupy's figure is from a sample of 2,047 faults over 2,000 cycles of one test, in which a third
+  of the nets toggle. Ten sampled faults reach their copy's outputs undetected without changing a
+  slice output in an unfenced cycle; four of them, in the tag-array and scrub logic, are not
+  analysed. The netlist simulation (`make netlist-sim`) uses Kyupy's generic gates, not the ASAP7
+  cells, and runs only the reset from X with idle inputs.
+- `make coverage` fails: 18 of 122 cover bins are missed (each listed with its reason in the test
+  plan), and its figures predate the read queue.
+- `chx_tracker.v` (about 820 lines, of which about 265 are logic), `chx_axi_mgr.v`,
+  `chx_slice_core.v`, `chx_ingress.v`, `chx_lockstep.v`, `chx_slice.v` and `chx_regs.v` are past
+  the 600-line split that the house style asks for. Only the tracker was split.
 
 Failing tests (in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on, each
 with its short case in `dv/tests/failures.md`):
 
 - `throughput_ref`, `throughput_link2`, `throughput_link3`, `throughput_allread`,
   `throughput_owned`: below 0.85, as above.
+- `divergence_at_grant_hit`: passed before the read queue. It fills the general trackers with
+  read misses waiting for memory, which no longer hold trackers, and needs trackers held by
+  unanswered snoops instead.
+- `fault_portbuf_parity` seeds 1 and 4: seed 1 passed before the W-after-AW change. After an AR
+  pointer fault, R beats arrive for an ARID whose AR the port never showed (seed 1), and after a
+  W pointer fault the held W beat changes beyond its strobes (seed 4).
+- `rebuild_end_saturated` seed 1: the seed never makes a rebuild's end pass wait 32 cycles, so it
+  cannot show design review row 49; seed 2 does and passes.
 
 Weaknesses found by reasoning or in runs, not by a failing test:
 
+- A W beat is presented only after its AW has been accepted. AXI4 forbids a manager to wait for
+  AWREADY before WVALID, so a memory that waits for WVALID before AWREADY would deadlock with this
+  slice; the specification states the restriction. Presenting W once its AW is presented, rather
+  than accepted, would keep the protection and the AXI rule.
+- A forwarder that sends CompData but answers SnpResp leaves its read-queue entry holding the line
+  until reset. Read-queue entries end one per cycle, so after a burst of CompAcks a line can stay
+  held up to 48 cycles longer.
 - The credit reserve is a rule for the fabric and every agent: general first sends need 3
   credits in hand, copy-back first sends 2, and resends and copy-backs must be able to pass a
   waiting general request. The slice does not enforce it. The ingress checker asserts its bounds
   (`a_general_first_bound`, `a_first_send_bound`), and a fabric that breaks it can still hang a
   rebuild. A cluster that sends SnpRespFwded without forwarding leaves its requester waiting,
   which the home cannot detect.
-- The Murphi message model checks the reserve at a three-entry buffer with one general tracker,
-  where a one-level reserve also passes, so it does not show design review row 50; that row
-  rests on `rebuild_copyback_reserve`. The rebuild run leaves out WriteUnique, exclusives and
-  ordered writes, and no model has credits on channels other than `s_req` (row 52 rests on
-  `rebuild_snoop_traffic`).
-- A port-buffer entry upset while its valid already waits for a handshake can still reach memory
-  once with the wrong payload. After a corrupted AW, W beats that ran ahead of it stay at memory
-  without their AW until reset. The AXI valids now pass through the entry's parity check, a path
-  from the parity trees to the port that has not been timed.
-- Only the snoop unit's credit checkers and the ingress's agent-side checkers stop at the fence or
-  at a pipeline injection. Other core checkers could still fire in a fenced slice, though none did
-  in the runs listed here.
-- The ledger's mirror holds 20 requests and relies on RetryAcks and grants sharing the core's
-  four-entry response queue; an overflow is only caught by an assertion.
+- The Murphi models were not extended with the read queue or rerun. The message model checks the
+  reserve at a three-entry buffer with one general tracker, where a one-level reserve also
+  passes, so it does not show design review row 50; that row rests on `rebuild_copyback_reserve`.
+  No model has credits on channels other than `s_req`.
+- A corrupted read pointer of a port buffer can still change which entry a held AR or AW
+  presents; only the W strobes are protected against it. The AXI valids pass through the entry's
+  parity check, a path that has not been timed at full size.
+- In Icarus the RTL (not the netlist) shows `fault` and `s_apb_pready` going X two cycles after
+  reset release, because the comparator's group mismatches are X when it is enabled and the fault
+  injection shifts by `cmp_group_reg`, which has no reset. The synthesized reduced slice passes
+  the same check (`make gate-reset`).
 - One even-parity bit per configuration register misses an even number of flipped bits, and an
-  upset that sets an INJ_ARM bit still sends its one-cycle pulse. CE_COUNT counts passes, not
-  entries, and a corrected way beside an uncorrectable one is not logged.
+  upset that sets an INJ_ARM bit still sends its one-cycle pulse. The register model of the
+  testbench was not updated for per-entry CE_COUNT and UE_COUNT; the top-level tests inject one
+  way at a time.
 - A scrub step that has waited 32 cycles goes ahead of new requests, so it can hold a request back
   by a cycle before acceptance (the latency after acceptance is unchanged).
-- Both CompData beats carry FAULT only while memory interleaves at most seven read bursts.
-- `a_hold_only_at_bound` fired once in `throughput_ref` on a build of an intermediate version and
-  did not recur after it was rewritten per entry; its cause was not found.
+- CompData beat 0 of a queued read waits for R beat 1 (design review row 67); the worst
+  interleaving of 32 read IDs has not been tested.
 - The scoreboard accepts either behaviour after an array injection until a broadcast confirms the
   quarantine, does not check that the one forwarder of a broadcast held the line in E, O or M, and
-  drops probe events of the last two cycles before a divergence. Only `fault_safe_random` and
-  `fault_portbuf_parity` among the fault tests fail on the directory model's reports. After a
-  fence the testbench's data check accepts a line whose two beats come from different writes,
-  which is looser than the specification's per-byte rule.
+  drops probe events of the last two cycles before a divergence. After a fence the testbench's
+  data check accepts a line whose two beats come from different writes, which is looser than the
+  specification's per-byte rule. The generator's mix drifts from the reference mix, which
+  inflates the read and write pools.
 - Two clusters answering one snoop with dirty data would share the data slot's snoop byte mask.
   Agents that follow the rules cannot do this, and the tracker does not flag it.
-- `chx_tracker.v` (about 1,300 lines), `chx_lockstep.v` and `chx_slice.v` are past the 600-line
-  split that the house style asks for. The tracker's worst port path is new: from an inbound
-  response's opcode (`ev_rsp_op`) through the matching by sender to the data slot's write enable
-  (`slot_wr_valid`), about 1.0 ns inside the tracker between the SDC's input and output budgets.
-  It runs from a register of the snoop unit to a register of the slots, and that whole path has
-  not been timed.
+- Two mutant rows are waived (the table's limit), so a future survivor needs a test or a proof.
 
 ## Build and test
 
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 `bash .ci/run` installs what it needs (ccache with apt-get when it is missing, and galois in a
 virtual environment under `build/`) and runs the same targets, several side by side, ending with
 a `N passed, N failed` line. The top-level tests and the mutants start first and share the cores.
-It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make on the PATH. Verilator
+It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with its solvers, Verible,
+Python 3 and make on the PATH. Verilator
 builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACHE=` turns it off).
 
 | target | what it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on each unit, the core at full and reduced size, the registers and the whole node |
+| `lint` | Verilator `-Wall` and slang on each unit, the core at full and reduced size, the registers and the whole node; `lint-style` fails on any file that `verible-verilog-format --verify` would change (flags in `mk/verible.flags`) and runs Verible's lint (rules switched off in `mk/verible.rules` and `mk/verible.mk`, each with its reason) |
 | `test` | unit testbenches (SF pipeline with quarantine, scrub and exclusive cases, tracker at 8 entries, snoop and AXI, lockstep shell with fault injection, fault manager, registers, tag RAM), the reference-model self-test, the Hsiao check over GF(2) and the top-level test list `dv/tests/tests.txt`, four tests side by side |
 | `elab` | Yosys reads the whole node and fails on any latch, combinational loop, undriven or multiply driven net |
+| `formal` | the SymbiYosys proofs that finish within minutes (ECC, port buffers, fence and fault line, directory row) and their concurrent twins in Verilator; `formal-long` runs the AR port buffer, tracker and two-copies proofs (not in CI) |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome, each on a copy of the tree, checked against that outcome (`make mutants-record` records what is seen) |
 | `model` | the two Murphi models in `dv/model/`, the message model in four configurations (needs `apt-get install rumur`, not in CI) |
 | `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
+| `sta`, `gate-reset` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, data pins only (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus (not in CI) |
+| `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
+| `coverage` | unit and top-level testbenches built with Verilator coverage, every run merged, line, branch and toggle per RTL file and every cover bin reported by `dv/cov/cov_report.py` (not in CI) |
+| `kyupy`, `netlist-sim` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy, and that netlist started from X in Icarus (not in CI; needs Python 3.12 or later for Kyupy) |
+| `format` | rewrites every RTL and testbench source with Verible and the project's flags |
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | `chx_defines.vh`, `chx_hsiao.vh`, file lists, `core/` (one slice copy), `shell/` (lockstep shell, fault manager, fault injection, registers, slice, top), `ram/` (tag RAM and macro wrapper), `sim/` (simulation model of the macro) |
-| `dv/` | `tb/` (class-based top-level testbench), `ref/` (directory model and scoreboard), `sva/` (bound checkers), `unit/` (unit testbenches), `model/` (Murphi), `ecc/` (H-matrix generator and check), `mutants/`, `tests/` |
+| `dv/` | `tb/` (class-based top-level testbench), `ref/` (directory model and scoreboard), `sva/` (bound checkers), `unit/` (unit testbenches), `formal/` (proof harnesses), `model/` (Murphi), `ecc/` (H-matrix generator and check), `cov/` (coverage report), `kyupy/` (fault simulation), `mutants/`, `tests/` |
 | `doc/` | specification, architecture, design review, test plan |
-| `syn/` | flow configuration, constraints and the timing report script |
+| `syn/` | flow configuration, constraints, the timing and layout report scripts and the gate-level reset bench |
 | `sw/` | register header |

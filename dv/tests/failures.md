@@ -12,19 +12,14 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   0.784 and 0.758. On the same build throughput_allread gave 0.769 (read IDs 30.2 on average, 33.4
   scaled to 0.85) and throughput_owned 0.703 (read IDs 29.8, write IDs 12.1 of 16), up from 0.762
   and 0.675. throughput_link2 was not rerun and keeps its earlier figure (0.784).
-- rebuild_end_saturated (design review row 49), seeds 1 and 2, on the read-queue build (vmem with
-  the mem and shell branches merged). The end pass of a rebuild is a scrub pass, which shows at no
-  port or probe, so the test places it from the rebuild tracker's release event, which the
-  interface specification (Set rebuild) puts in the cycle after that pass decides. Under this load
-  (92% of issue slots taken) the release came 9 to 43 cycles after the first free issue slot that
-  the bank and set rules allowed, so the end pass cannot be placed and the test cannot show that it
-  waited 32 cycles. It reports that no end pass waited 32 cycles. In an earlier run of the same
-  traffic one end pass came 40 cycles after its eighth answer, and in none of the runs did a new
-  request take a slot from a step known to have waited 32 cycles. The release delay comes from the
-  tracker's release arbiter (microarchitecture, Set rebuild) and has been handed to the designer.
-- proto_unmatched_live_beat, seed 1, cycle 1262: "no acceptance of 0000050a1". The test kept a
-  ReadShared miss in its tracker while it waited for memory, which the read queue no longer does.
-  The test now holds a forwarding snoop instead, but that version has not been run yet.
+- rebuild_end_saturated (design review row 49), seed 1, on the integrated build, cycle 5120: "no
+  rebuild end pass waited 32 cycles after the eighth answer". The end pass of a rebuild is a scrub
+  pass, which shows at no port or probe, so the test places it from the rebuild tracker's release
+  event (interface specification, Set rebuild). In this seed every end pass found a free issue
+  slot within 32 cycles, so the run never reaches the case that the row is about, and the test
+  fails rather than pass without it. Seed 2 reaches it and passes. An earlier build, in which the
+  rebuild release went through the ordinary release arbiter, failed both seeds because the release
+  came 9 to 43 cycles late; the release now goes ahead of every other.
 - divergence_at_grant_hit, seed 1: "the 56th general request was not retried" (cycle 1470) and no
   progress from cycle 1733. The test fills the general trackers with ReadOnce misses waiting for
   memory, and with the read queue a miss leaves its tracker at the move. It needs trackers held by
