@@ -319,7 +319,8 @@ module chx_fault_mgr_ledger #(
         fwded_now = 1'b0;
         ack_now   = 1'b0;
         for (l = 0; l < 2; l = l + 1) begin
-          if (in_txnid[l*`CHX_TXNID_W+:`CHX_TXNID_W] == {{(`CHX_TXNID_W - TRK_W) {1'b0}}, IDX}) begin
+          if (in_txnid[l*`CHX_TXNID_W+:`CHX_TXNID_W] ==
+              {{(`CHX_TXNID_W - TRK_W) {1'b0}}, IDX}) begin
             if (in_snp_answer[l] &&
                 (in_agent[l*`CHX_AGENT_W+:`CHX_AGENT_W] < `CHX_NUM_CLUSTERS)) begin
               answered[in_agent[l*`CHX_AGENT_W+:CLUSTER_W]] = 1'b1;
