@@ -15,56 +15,66 @@ typedef struct packed {
 // What the home must do for one request, decided from the directory entry
 // that the request finds when its pass runs.
 class chx_ref_plan;
-  bit                      fault;
-  bit                      snp1;
-  bit [`CHX_SNP_OP_W-1:0]  snp1_op;
-  bit [`CHX_PRES_W-1:0]    snp1_tgt;
-  bit                      snp1_fwd;
-  bit                      snp2;
-  bit [`CHX_SNP_OP_W-1:0]  snp2_op;
-  bit [`CHX_PRES_W-1:0]    snp2_tgt;
-  bit                      memrd;
-  bit                      memrd_nofwd;
-  bit                      rsp_now;
-  bit [`CHX_RSP_OP_W-1:0]  rsp_op;
-  bit                      comp_after;
-  bit [`CHX_ST_W-1:0]      state;
-  bit                      data_in;
-  bit                      memwr;
-  bit                      compack;
-  bit                      excl;
-  bit                      excl_known;
-  bit                      excl_pass;
-  bit                      bcast;
-  int                      eff_op;
-  chx_dir_t                old_dir;
-  chx_dir_t                new_dir;
+  bit                           fault;
+  bit                           snp1;
+  bit       [`CHX_SNP_OP_W-1:0] snp1_op;
+  bit       [  `CHX_PRES_W-1:0] snp1_tgt;
+  bit                           snp1_fwd;
+  bit                           snp2;
+  bit       [`CHX_SNP_OP_W-1:0] snp2_op;
+  bit       [  `CHX_PRES_W-1:0] snp2_tgt;
+  bit                           memrd;
+  bit                           memrd_nofwd;
+  bit                           rsp_now;
+  bit       [`CHX_RSP_OP_W-1:0] rsp_op;
+  bit                           comp_after;
+  bit       [    `CHX_ST_W-1:0] state;
+  bit                           data_in;
+  bit                           memwr;
+  bit                           compack;
+  bit                           excl;
+  bit                           excl_known;
+  bit                           excl_pass;
+  bit                           bcast;
+  int                           eff_op;
+  chx_dir_t                     old_dir;
+  chx_dir_t                     new_dir;
 
   function string show();
     string s;
     s = fault ? "fault" : "";
     if (bcast) s = {s, " quarantined miss"};
-    if (snp1) s = {s, $sformatf(" snp1 op%0d tgt %02h%s", snp1_op, snp1_tgt, snp1_fwd ? " fwd" : "")};
+    if (snp1)
+      s = {s, $sformatf(" snp1 op%0d tgt %02h%s", snp1_op, snp1_tgt, snp1_fwd ? " fwd" : "")};
     if (snp2) s = {s, $sformatf(" snp2 op%0d tgt %02h", snp2_op, snp2_tgt)};
     if (memrd) s = {s, " memrd"};
     if (rsp_now) s = {s, $sformatf(" rsp%0d", rsp_op)};
     if (comp_after) s = {s, " comp_after"};
     if (compack) s = {s, " compack"};
     if (memwr) s = {s, " memwr"};
-    return $sformatf("%s state %0d dir %0d/%02h/%0d -> %0d/%02h/%0d", s, state, old_dir.state,
-                     old_dir.pres, old_dir.owner, new_dir.state, new_dir.pres, new_dir.owner);
+    return $sformatf(
+        "%s state %0d dir %0d/%02h/%0d -> %0d/%02h/%0d",
+        s,
+        state,
+        old_dir.state,
+        old_dir.pres,
+        old_dir.owner,
+        new_dir.state,
+        new_dir.pres,
+        new_dir.owner
+    );
   endfunction
 endclass
 
 class chx_dir_model;
-  chx_dir_t  dir[chx_line_t];
+  chx_dir_t  dir           [     chx_line_t];
   int        set_fill[int];
-  int        num_sets = `CHX_NUM_SETS;
-  int        num_ways = `CHX_NUM_WAYS;
+  int        num_sets                                           = `CHX_NUM_SETS;
+  int        num_ways                                           = `CHX_NUM_WAYS;
 
   // Exclusive monitors, one per agent in each slice
-  bit        mon_valid[`CHX_NUM_SLICES][`CHX_NUM_AGENTS];
-  chx_line_t mon_line[`CHX_NUM_SLICES][`CHX_NUM_AGENTS];
+  bit        mon_valid     [`CHX_NUM_SLICES] [`CHX_NUM_AGENTS];
+  chx_line_t mon_line      [`CHX_NUM_SLICES] [`CHX_NUM_AGENTS];
 
   function void clear();
     dir.delete();
@@ -109,11 +119,9 @@ class chx_dir_model;
     case (opcode)
       `CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE,
       `CHX_OP_WRITE_BACK, `CHX_OP_EVICT:
-        return cluster;
-      `CHX_OP_READ_ONCE, `CHX_OP_WRITE_UNIQUE:
-        return !cluster;
-      default:
-        return 0;
+      return cluster;
+      `CHX_OP_READ_ONCE, `CHX_OP_WRITE_UNIQUE: return !cluster;
+      default: return 0;
     endcase
   endfunction
 
@@ -134,13 +142,14 @@ class chx_dir_model;
   // Clearing of other agents' monitors on a write or unique grant
   function void mon_clear_others(int slice, int agent, chx_line_t line);
     for (int a = 0; a < `CHX_NUM_AGENTS; a++)
-      if (a != agent && mon_valid[slice][a] && mon_line[slice][a] == line) mon_valid[slice][a] = 0;
+    if (a != agent && mon_valid[slice][a] && mon_line[slice][a] == line) mon_valid[slice][a] = 0;
   endfunction
 
   // Home decision for a request whose pass runs now. The entry is not
   // changed here. With quar_miss set the line misses the valid ways of a
   // quarantined set, whatever the model still lists for it.
-  function chx_ref_plan decide(int slice, int agent, int opcode, bit excl, chx_line_t line, bit quar_miss = 0);
+  function chx_ref_plan decide(int slice, int agent, int opcode, bit excl, chx_line_t line,
+                               bit quar_miss = 0);
     chx_ref_plan p = new;
     chx_dir_t e = quar_miss ? '0 : lookup(line);
     bit [`CHX_PRES_W-1:0] req_bit = (agent < `CHX_PRES_W) ? (`CHX_PRES_W'(1) << agent) : '0;
@@ -190,12 +199,12 @@ class chx_dir_model;
           p.new_dir.owner = agent;
           p.new_dir.state = `CHX_DIR_UNIQUE;
         end else begin
-          p.snp1       = 1;
-          p.snp1_op    = `CHX_SNP_SHARED_FWD;
-          p.snp1_fwd   = 1;
-          p.snp1_tgt   = (e.state == `CHX_DIR_UNIQUE) ? (`CHX_PRES_W'(1) << e.owner) : fwd_bit;
-          p.memrd_nofwd = 1;
-          p.state      = `CHX_ST_S;
+          p.snp1         = 1;
+          p.snp1_op      = `CHX_SNP_SHARED_FWD;
+          p.snp1_fwd     = 1;
+          p.snp1_tgt     = (e.state == `CHX_DIR_UNIQUE) ? (`CHX_PRES_W'(1) << e.owner) : fwd_bit;
+          p.memrd_nofwd  = 1;
+          p.state        = `CHX_ST_S;
           p.new_dir.pres = e.pres | req_bit;
           if (e.state == `CHX_DIR_UNIQUE) p.new_dir.state = `CHX_DIR_OWNED;
         end
@@ -387,11 +396,9 @@ class chx_dir_model;
     // the WriteBack rule needs its requester present, which a pass planning a memory write shows
     case (opcode)
       `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE, `CHX_OP_WRITE_UNIQUE:
-        mon_clear_others(slice, agent, line);
-      `CHX_OP_WRITE_BACK:
-        if (p.memwr) mon_clear_others(slice, agent, line);
-      `CHX_OP_READ_SHARED:
-        if (p.state == `CHX_ST_E) mon_clear_others(slice, agent, line);
+      mon_clear_others(slice, agent, line);
+      `CHX_OP_WRITE_BACK: if (p.memwr) mon_clear_others(slice, agent, line);
+      `CHX_OP_READ_SHARED: if (p.state == `CHX_ST_E) mon_clear_others(slice, agent, line);
       default: ;
     endcase
     if (p.excl_known && p.excl_pass) mon_valid[slice][agent] = 0;

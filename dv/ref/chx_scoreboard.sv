@@ -49,8 +49,8 @@
 package chx_ref_pkg;
   import chx_sb_pkg::*;
 
-`include "chx_defines.vh"
-`include "chx_ref_model.svh"
+  `include "chx_defines.vh"
+  `include "chx_ref_model.svh"
 
   localparam int FIRST_LATENCY = 8;
   localparam int HISTORY_DEPTH = 64;
@@ -112,82 +112,84 @@ package chx_ref_pkg;
   } chx_wr_expect_t;
 
   class chx_ref_txn;
-    int          serial;
-    int          slice;
-    int          agent;
-    int          txnid;
-    int          opcode;
-    int          eff_op;
-    bit          excl;
-    bit          order;
-    chx_line_t   line;
-    bit          evict;
-    bit          rebuild;
-    longint      answered_at;
-    bit          parked;
-    longint      issues[$];
-    int          trk = -1;
-    bit          resolved;
-    bit          retried;
-    bit          done;
-    bit          released;
-    longint      released_at;
-    longint      run_issue;
-    chx_ref_plan plan;
+    int                            serial;
+    int                            slice;
+    int                            agent;
+    int                            txnid;
+    int                            opcode;
+    int                            eff_op;
+    bit                            excl;
+    bit                            order;
+    chx_line_t                     line;
+    bit                            evict;
+    bit                            rebuild;
+    longint                        answered_at;
+    bit                            parked;
+    longint                        issues           [$];
+    int                            trk                   = -1;
+    bit                            resolved;
+    bit                            retried;
+    bit                            done;
+    bit                            released;
+    longint                        released_at;
+    longint                        run_issue;
+    chx_ref_plan                   plan;
 
     // snoop phases
-    bit                   snp1_seen;
-    bit                   snp2_seen;
-    bit [`CHX_PRES_W-1:0] wait1;
-    bit [`CHX_PRES_W-1:0] wait2;
-    bit                   fwd_answered;
-    bit                   fwded;
-    int                   snp1_op_seen;
-    int                   snp2_op_seen;
-    bit                   snp1_bcast;
-    int                   snp_beats[int];
-    int                   snp_op0[int];
-    bit [1:0]             snp_got[int];
-    bit                   snp_bad[int];
-    chx_data_t            snp_data;
-    bit [63:0]            snp_mask;
+    bit                            snp1_seen;
+    bit                            snp2_seen;
+    bit          [`CHX_PRES_W-1:0] wait1;
+    bit          [`CHX_PRES_W-1:0] wait2;
+    bit                            fwd_answered;
+    bit                            fwded;
+    int                            snp1_op_seen;
+    int                            snp2_op_seen;
+    bit                            snp1_bcast;
+    int                            snp_beats[int];
+    int                            snp_op0[int];
+    bit          [            1:0] snp_got[int];
+    bit                            snp_bad[int];
+    chx_data_t                     snp_data;
+    bit          [           63:0] snp_mask;
 
     // memory read and the read-queue entry it moved to
-    bit          ar_seen;
-    bit          moved;
-    int          rdq = -1;
-    longint      move_at;
-    longint      compack_at;
-    bit          rdq_ended;
-    int        r_beats;
-    bit        r_err;
-    chx_data_t rdata;
+    bit                            ar_seen;
+    bit                            moved;
+    int                            rdq                   = -1;
+    longint                        move_at;
+    longint                        compack_at;
+    bit                            rdq_ended;
+    int                            r_beats;
+    bit                            r_err;
+    chx_data_t                     rdata;
 
     // toward the requester
-    bit [1:0] cdat_mask;
-    bit [1:0] cdat_ok_mask;
-    bit       cdat_fault;
-    int       comp_count;
-    int       dbid_count;
-    int       compack_count;
-    bit       fault_seen;
-    bit       compack_optional;
+    bit          [            1:0] cdat_mask;
+    bit          [            1:0] cdat_ok_mask;
+    bit                            cdat_fault;
+    int                            comp_count;
+    int                            dbid_count;
+    int                            compack_count;
+    bit                            fault_seen;
+    bit                            compack_optional;
 
     // requester data
-    bit [1:0]  data_mask;
-    bit [1:0]  cancel_mask;
-    bit [1:0]  bad_mask;
-    bit        malformed;
-    bit        bad_answer;
-    int        req_op0 = -1;
-    chx_data_t slot;
-    bit [63:0] req_mask;
-    bit        wr_pushed;
+    bit          [            1:0] data_mask;
+    bit          [            1:0] cancel_mask;
+    bit          [            1:0] bad_mask;
+    bit                            malformed;
+    bit                            bad_answer;
+    int                            req_op0               = -1;
+    chx_data_t                     slot;
+    bit          [           63:0] req_mask;
+    bit                            wr_pushed;
 
     function string name();
       if (evict) return $sformatf("eviction trk %0d line %h", trk, line);
       if (rebuild) return $sformatf("rebuild trk %0d line %h", trk, line);
-      return $sformatf("slice %0d agent %0d txn %0d op %0d line %h", slice, agent, txnid, opcode, line);
+      return $sformatf(
+          "slice %0d agent %0d txn %0d op %0d line %h", slice, agent, txnid, opcode, line
+      );
     endfunction
 
     function bit snoops_done();
@@ -228,102 +230,102 @@ package chx_ref_pkg;
   class chx_scoreboard extends chx_sb_if;
 
     // knobs
-    int  num_trk = `CHX_NUM_TRK;
-    int  max_shown = 10;
-    bit  verbose;
-    bit  faults_allowed;
-    bit        trace_on;
+    int num_trk = `CHX_NUM_TRK;
+    int max_shown = 10;
+    bit verbose;
+    bit faults_allowed;
+    bit trace_on;
     chx_line_t trace_line;
 
     // connections
     virtual chx_slice_if ports[int];
-    virtual chx_obs_if   probes[int];
-    virtual chx_apb_if   apb_vif;
-    bit                  running;
+    virtual chx_obs_if probes[int];
+    virtual chx_apb_if apb_vif;
+    bit running;
     virtual chx_slice_if clk_vif;
 
     chx_dir_model model = new();
 
     // results
-    int     errors;
-    int     tag_count[string];
+    int errors;
+    int tag_count[string];
     longint cycle;
     longint stat[string];
     longint lat_hist[int];
 
     // transactions
-    int          serial;
-    chx_ref_txn  act[int];
-    chx_ref_txn  live[int];
-    bit          done_key[int];
-    chx_ref_txn  trk_map[int];
-    chx_ref_txn  unresolved[$];
-    chx_ref_txn  line_owner[chx_line_t];
+    int serial;
+    chx_ref_txn act[int];
+    chx_ref_txn live[int];
+    bit done_key[int];
+    chx_ref_txn trk_map[int];
+    chx_ref_txn unresolved[$];
+    chx_ref_txn line_owner[chx_line_t];
     bit [`CHX_PRES_W-1:0] line_stale[chx_line_t];
-    bit          quar_on[int];
-    bit          quar_pending[int];
-    bit          entry_unsure[chx_line_t];
-    bit          rebuild_run[int];
-    int          rebuild_gap_max;
-    bit [31:0]   inj_set_reg[int];
-    bit [31:0]   inj_array_reg[int];
-    chx_probe_t  probe_q[$];
-    bit          diverged[int];
-    bit          snp_seen_valid;
-    int          snp_seen_op;
+    bit quar_on[int];
+    bit quar_pending[int];
+    bit entry_unsure[chx_line_t];
+    bit rebuild_run[int];
+    int rebuild_gap_max;
+    bit [31:0] inj_set_reg[int];
+    bit [31:0] inj_array_reg[int];
+    chx_probe_t probe_q[$];
+    bit diverged[int];
+    bit snp_seen_valid;
+    int snp_seen_op;
     bit [`CHX_PRES_W-1:0] snp_seen_tgt;
-    int          retry_owed[int];
-    int          grant_held[int];
+    int retry_owed[int];
+    int grant_held[int];
 
     // memory side, per slice
-    chx_ref_txn      ar_map[int];
-    chx_ref_txn      rdq[int][int];
-    longint          rdq_free_at[int][int];
-    chx_ref_txn      move_q[int][$];
-    longint          move_seen[int][$];
-    chx_aw_t         aw_q[int][$];
-    chx_write_t      w_q[int][$];
-    chx_data_t       w_data[int];
-    bit [63:0]       w_strobe[int];
-    int              w_beat[int];
-    chx_write_t      wr_out[int];
-    int              wr_busy[chx_line_t];
-    chx_wr_expect_t  wr_expect[chx_line_t][$];
-    int              rd_ids[int];
-    bit              ar_wait[int];
-    bit              aw_wait[int];
-    bit              w_wait[int];
-    logic [58:0]     ar_last[int];
-    logic [57:0]     aw_last[int];
-    logic [288:0]    w_last[int];
+    chx_ref_txn ar_map[int];
+    chx_ref_txn rdq[int][int];
+    longint rdq_free_at[int][int];
+    chx_ref_txn move_q[int][$];
+    longint move_seen[int][$];
+    chx_aw_t aw_q[int][$];
+    chx_write_t w_q[int][$];
+    chx_data_t w_data[int];
+    bit [63:0] w_strobe[int];
+    int w_beat[int];
+    chx_write_t wr_out[int];
+    int wr_busy[chx_line_t];
+    chx_wr_expect_t wr_expect[chx_line_t][$];
+    int rd_ids[int];
+    bit ar_wait[int];
+    bit aw_wait[int];
+    bit w_wait[int];
+    logic [58:0] ar_last[int];
+    logic [57:0] aw_last[int];
+    logic [288:0] w_last[int];
 
     // memory image from completed writes and the serial value of each line
-    chx_data_t    mem_data[chx_line_t];
-    bit [63:0]    mem_known[chx_line_t];
-    chx_data_t    gold_data[chx_line_t];
-    bit [63:0]    gold_known[chx_line_t];
+    chx_data_t mem_data[chx_line_t];
+    bit [63:0] mem_known[chx_line_t];
+    chx_data_t gold_data[chx_line_t];
+    bit [63:0] gold_known[chx_line_t];
     chx_version_t history[chx_line_t][$];
-    bit           line_unsure[chx_line_t];
+    bit line_unsure[chx_line_t];
 
     // agents' view
-    int           cache_st[chx_line_t][int];
-    chx_data_t    agent_val[int][chx_line_t];
-    longint       agent_seen[int][chx_line_t];
-    longint       ro_run[int][chx_line_t];
+    int cache_st[chx_line_t][int];
+    chx_data_t agent_val[int][chx_line_t];
+    longint agent_seen[int][chx_line_t];
+    longint ro_run[int][chx_line_t];
 
     // credits held by each sender, and the last cycle of starvation
-    int     crd_req[int];
-    int     crd_rsp[int][2];
-    int     crd_dat[int];
-    int     crd_snp[int];
-    int     crd_mrsp[int];
-    int     crd_mdat[int];
-    bit     in_reset[int];
-    int     reset_cycles[int];
-    int     since_reset[int];
-    bit     seen_reset[int];
-    bit     fenced[int];
-    bit     got_credit[int];
+    int crd_req[int];
+    int crd_rsp[int][2];
+    int crd_dat[int];
+    int crd_snp[int];
+    int crd_mrsp[int];
+    int crd_mdat[int];
+    bit in_reset[int];
+    int reset_cycles[int];
+    int since_reset[int];
+    bit seen_reset[int];
+    bit fenced[int];
+    bit got_credit[int];
     longint ar_taken[int];
 
     // ------------------------------------------------------------------
@@ -434,7 +436,8 @@ package chx_ref_pkg;
       if (!inj_array_reg.exists(k)) inj_array_reg[k] = 0;
       case (offset)
         INJ_ARRAY_SET_OFFSET: inj_set_reg[k] = (inj_set_reg[k] & ~mask) | (value & mask & 32'h3ff);
-        INJ_ARRAY_OFFSET:     inj_array_reg[k] = (inj_array_reg[k] & ~mask) | (value & mask & 32'h003f_3ff7);
+        INJ_ARRAY_OFFSET:
+        inj_array_reg[k] = (inj_array_reg[k] & ~mask) | (value & mask & 32'h003f_3ff7);
         INJ_ARM_OFFSET: begin
           int bit0 = int'(inj_array_reg[k][13:8]);
           int bit1 = int'(inj_array_reg[k][21:16]);
@@ -545,14 +548,12 @@ package chx_ref_pkg;
     endfunction
 
     static function bit same_bytes(chx_data_t a, chx_data_t b, bit [63:0] mask);
-      for (int i = 0; i < 64; i++)
-        if (mask[i] && a[i*8+:8] != b[i*8+:8]) return 0;
+      for (int i = 0; i < 64; i++) if (mask[i] && a[i*8+:8] != b[i*8+:8]) return 0;
       return 1;
     endfunction
 
     static function int first_diff(chx_data_t a, chx_data_t b, bit [63:0] mask);
-      for (int i = 0; i < 64; i++)
-        if (mask[i] && a[i*8+:8] != b[i*8+:8]) return i;
+      for (int i = 0; i < 64; i++) if (mask[i] && a[i*8+:8] != b[i*8+:8]) return i;
       return -1;
     endfunction
 
@@ -611,10 +612,10 @@ package chx_ref_pkg;
     function longint version_of(chx_line_t line, chx_data_t data, longint since);
       int first = 0;
       if (!history.exists(line) || history[line].size() == 0) return since;
-      for (int i = 0; i < history[line].size(); i++)
-        if (history[line][i].cycle <= since) first = i;
+      for (int i = 0; i < history[line].size(); i++) if (history[line][i].cycle <= since) first = i;
       for (int i = history[line].size() - 1; i >= first; i--)
-        if (same_bytes(history[line][i].data, data, history[line][i].known)) return history[line][i].cycle;
+      if (same_bytes(history[line][i].data, data, history[line][i].known))
+        return history[line][i].cycle;
       return -1;
     endfunction
 
@@ -626,27 +627,31 @@ package chx_ref_pkg;
       if (t.resolved) return;
       t.resolved = 1;
       foreach (unresolved[i])
-        if (unresolved[i] == t) begin
-          unresolved.delete(i);
-          break;
-        end
+      if (unresolved[i] == t) begin
+        unresolved.delete(i);
+        break;
+      end
 
       if (t.issues.size() == 0) begin
         fail("NO_ACCEPT", $sformatf("%s: %s before any acceptance", t.name(), why));
         t.run_issue = cycle;
       end else t.run_issue = t.issues[$];
 
-      if (t.parked) fail("REBUILD", $sformatf("%s runs after the rebuild without a new acceptance (%s)", t.name(), why));
+      if (t.parked)
+        fail("REBUILD", $sformatf(
+             "%s runs after the rebuild without a new acceptance (%s)", t.name(), why));
       t.plan = plan_for(t, why);
-      if (rebuild_run.exists(slice_set(t.line)) && !t.plan.fault &&
-          !(t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
+      if (rebuild_run.exists(
+              slice_set(t.line)
+          ) && !t.plan.fault && !(t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
         fail("REBUILD", $sformatf("%s runs while its set is rebuilt (%s)", t.name(), why));
       if (t.opcode == `CHX_OP_WRITE_UNIQUE && t.order && !t.plan.fault) t.plan.compack = 1;
       if (!t.plan.fault) begin
         if (line_owner.exists(t.line)) begin
           prev = line_owner[t.line];
           if (prev != t && !prev.inbound_done())
-            fail("ORDER", $sformatf("%s runs while %s still waits for its agents", t.name(), prev.name()));
+            fail("ORDER", $sformatf(
+                 "%s runs while %s still waits for its agents", t.name(), prev.name()));
         end
         line_owner[t.line] = t;
         if (!line_stale.exists(t.line)) line_stale[t.line] = '0;
@@ -655,7 +660,8 @@ package chx_ref_pkg;
       end
       t.eff_op = t.plan.eff_op;
       model.apply(t.slice, t.agent, t.opcode, t.excl, t.line, t.plan);
-      if (quar_pending.exists(slice_set(t.line)) && model.dir.exists(t.line)) entry_unsure[t.line] = 1;
+      if (quar_pending.exists(slice_set(t.line)) && model.dir.exists(t.line))
+        entry_unsure[t.line] = 1;
       t.compack_optional = t.plan.excl && !t.plan.excl_known;
 
       if (t.opcode == `CHX_OP_READ_ONCE && t.agent < `CHX_NUM_AGENTS)
@@ -701,7 +707,8 @@ package chx_ref_pkg;
       int gap = int'(probe_cycle - t.answered_at);
       chx_line_t lines[$];
       if (gap < 5)
-        fail("REBUILD", $sformatf("rebuild of the set of %h released %0d cycles after the last answer", t.line, gap));
+        fail("REBUILD", $sformatf(
+             "rebuild of the set of %h released %0d cycles after the last answer", t.line, gap));
       if (gap > rebuild_gap_max) rebuild_gap_max = gap;
       rebuild_run.delete(key);
 
@@ -709,19 +716,23 @@ package chx_ref_pkg;
       // release event was parked, and runs only after a new acceptance.
       foreach (unresolved[i]) begin
         chx_ref_txn u = unresolved[i];
-        if (u.slice == t.slice && slice_set(u.line) == key && u.issues.size() > 0 &&
-            u.issues[$] + 1 <= probe_cycle - 5 && !(u.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
+        if (u.slice == t.slice && slice_set(
+                u.line
+            ) == key && u.issues.size() > 0 && u.issues[$] + 1 <= probe_cycle - 5 &&
+                !(u.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))
           u.parked = 1;
       end
       model.lines_of_set(key, lines);
       foreach (lines[i]) begin
         if (cache_st.exists(lines[i]) && cache_st[lines[i]].size() > 0)
-          fail("REBUILD", $sformatf("rebuild of the set of %h ends while a cluster holds %h", t.line, lines[i]));
+          fail("REBUILD", $sformatf(
+               "rebuild of the set of %h ends while a cluster holds %h", t.line, lines[i]));
         model.store(lines[i], '0);
       end
       foreach (cache_st[l])
-        if (slice_set(l) == key && cache_st[l].size() > 0)
-          fail("REBUILD", $sformatf("rebuild of the set of %h ends while a cluster holds %h", t.line, l));
+      if (slice_set(l) == key && cache_st[l].size() > 0)
+        fail("REBUILD", $sformatf(
+             "rebuild of the set of %h ends while a cluster holds %h", t.line, l));
       foreach (entry_unsure[l]) if (slice_set(l) == key) entry_unsure.delete(l);
       quar_on.delete(key);
       count("rebuilds done");
@@ -734,19 +745,26 @@ package chx_ref_pkg;
     function void rebuild_quiet_check(int k, chx_line_t line);
       bit soon[int];
       bit soon_rdq[int];
-      foreach (probe_q[i]) if (probe_q[i].slice == k && probe_q[i].rel) soon[probe_q[i].rel_trk] = 1;
-      foreach (probe_q[i]) if (probe_q[i].slice == k && probe_q[i].rdq_end) soon_rdq[probe_q[i].rdq_idx] = 1;
+      foreach (probe_q[i])
+      if (probe_q[i].slice == k && probe_q[i].rel) soon[probe_q[i].rel_trk] = 1;
+      foreach (probe_q[i])
+      if (probe_q[i].slice == k && probe_q[i].rdq_end) soon_rdq[probe_q[i].rdq_idx] = 1;
       if (rdq.exists(k))
         foreach (rdq[k][q])
-          if (!soon_rdq.exists(q) && slice_set(rdq[k][q].line) == slice_set(line))
-            fail("REBUILD", $sformatf("SnpCleanInvSet to the set of %h while read-queue entry %0d holds %h", line,
-                                      q, rdq[k][q].line));
+        if (!soon_rdq.exists(q) && slice_set(rdq[k][q].line) == slice_set(line))
+          fail("REBUILD", $sformatf(
+               "SnpCleanInvSet to the set of %h while read-queue entry %0d holds %h",
+               line,
+               q,
+               rdq[k][q].line
+               ));
       foreach (trk_map[tk]) begin
         chx_ref_txn u = trk_map[tk];
         if (u.slice != k || u.released || soon.exists(u.trk) || !u.resolved || u.rebuild) continue;
         if (slice_set(u.line) != slice_set(line)) continue;
         if (!u.evict && u.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}) continue;
-        fail("REBUILD", $sformatf("SnpCleanInvSet to the set of %h while %s holds a line of it", line, u.name()));
+        fail("REBUILD", $sformatf(
+             "SnpCleanInvSet to the set of %h while %s holds a line of it", line, u.name()));
       end
     endfunction
 
@@ -768,21 +786,17 @@ package chx_ref_pkg;
       data_ok = t.cdat_mask == 2'b11 || t.fwded;
       case (t.eff_op)
         `CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE:
-          return t.snoops_done() && data_ok && t.compack_count > 0;
+        return t.snoops_done() && data_ok && t.compack_count > 0;
         `CHX_OP_CLEAN_UNIQUE:
-          return t.snoops_done() && t.comp_count > 0 &&
+        return t.snoops_done() && t.comp_count > 0 &&
                  (t.compack_count > 0 || !t.plan.compack || t.compack_optional);
-        `CHX_OP_READ_ONCE:
-          return t.snoops_done() && data_ok;
-        `CHX_OP_WRITE_BACK:
-          return t.comp_count > 0 && (t.data_mask | t.cancel_mask) == 2'b11;
-        `CHX_OP_EVICT:
-          return t.comp_count > 0;
+        `CHX_OP_READ_ONCE: return t.snoops_done() && data_ok;
+        `CHX_OP_WRITE_BACK: return t.comp_count > 0 && (t.data_mask | t.cancel_mask) == 2'b11;
+        `CHX_OP_EVICT: return t.comp_count > 0;
         `CHX_OP_WRITE_UNIQUE:
-          return t.dbid_count > 0 && (t.data_mask == 2'b11) && t.snoops_done() && t.comp_count > 0 &&
+        return t.dbid_count > 0 && (t.data_mask == 2'b11) && t.snoops_done() && t.comp_count > 0 &&
                  (!t.order || t.compack_count > 0);
-        default:
-          return t.comp_count > 0;
+        default: return t.comp_count > 0;
       endcase
     endfunction
 
@@ -850,10 +864,13 @@ package chx_ref_pkg;
     function int pending_allocations(int set);
       int n = 0;
       foreach (unresolved[i])
-        if (unresolved[i].issues.size() > 0 && slice_set(unresolved[i].line) == set &&
-            !model.dir.exists(unresolved[i].line) &&
-            unresolved[i].opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE})
-          n++;
+      if (unresolved[i].issues.size() > 0 && slice_set(
+              unresolved[i].line
+          ) == set && !model.dir.exists(
+              unresolved[i].line
+          ) && unresolved[i].opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE,
+                                            `CHX_OP_CLEAN_UNIQUE})
+        n++;
       return n;
     endfunction
 
@@ -861,9 +878,12 @@ package chx_ref_pkg;
     function int busy_absent(int set);
       int n = 0;
       foreach (live[i])
-        if (!live[i].evict && live[i].resolved && slice_set(live[i].line) == set &&
-            !model.dir.exists(live[i].line))
-          n++;
+      if (!live[i].evict && live[i].resolved && slice_set(
+              live[i].line
+          ) == set && !model.dir.exists(
+              live[i].line
+          ))
+        n++;
       return n;
     endfunction
 
@@ -880,8 +900,14 @@ package chx_ref_pkg;
       if (!lat_hist.exists(lat)) lat_hist[lat] = 0;
       lat_hist[lat]++;
       if (seen != due)
-        fail("LATENCY", $sformatf("%s: first %s %0d cycles after issue in %0d, due in %0d", t.name(), what, lat,
-                                  t.run_issue, due));
+        fail("LATENCY", $sformatf(
+             "%s: first %s %0d cycles after issue in %0d, due in %0d",
+             t.name(),
+             what,
+             lat,
+             t.run_issue,
+             due
+             ));
     endfunction
 
     // ------------------------------------------------------------------
@@ -892,11 +918,11 @@ package chx_ref_pkg;
         @(posedge clk_vif.clk);
         cycle++;
         on_apb();
-        foreach (ports[k]) sample(k);
+        foreach (ports[k]) sample (k);
       end
     endtask
 
-    function void sample(int k);
+    function void sample (int k);
       virtual chx_slice_if v = ports[k];
       if (v.rst_n !== 1'b1) seen_reset[k] = 1;
       if (!seen_reset[k]) return;
@@ -926,8 +952,8 @@ package chx_ref_pkg;
       since_reset[k]++;
       if (v.s_req_crd === 1'b1) got_credit[k] = 1;
       if (since_reset[k] == FIRST_CREDIT_LIMIT && !got_credit[k])
-        fail("RESET", $sformatf("slice %0d returns no request credit %0d cycles after reset", k,
-                                FIRST_CREDIT_LIMIT));
+        fail("RESET", $sformatf(
+             "slice %0d returns no request credit %0d cycles after reset", k, FIRST_CREDIT_LIMIT));
 
       // A fenced slice sends no snoop and answers only with error completions and owed
       // grants. Its AXI rules are checked by the memory model, but we still follow its writes,
@@ -940,10 +966,13 @@ package chx_ref_pkg;
             !((v.m_rsp_flit[`CHX_RSP_OPCODE] == `CHX_RSP_COMP &&
                v.m_rsp_flit[`CHX_RSP_ERR] == `CHX_ERR_FAULT) ||
               v.m_rsp_flit[`CHX_RSP_OPCODE] == `CHX_RSP_PCRD_GRANT))
-          fail("FENCE", $sformatf("slice %0d response other than Comp FAULT or PCrdGrant after its fault line rose", k));
+          fail("FENCE", $sformatf(
+               "slice %0d response other than Comp FAULT or PCrdGrant after its fault line rose", k
+               ));
         if (v.m_dat_valid === 1'b1 && !(v.m_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA &&
                                         v.m_dat_flit[`CHX_DAT_ERR] == `CHX_ERR_FAULT))
-          fail("FENCE", $sformatf("slice %0d data other than CompData FAULT after its fault line rose", k));
+          fail("FENCE", $sformatf(
+               "slice %0d data other than CompData FAULT after its fault line rose", k));
         on_axi(k);
         return;
       end
@@ -951,7 +980,7 @@ package chx_ref_pkg;
       // An agent may send a CompAck and its next request to the line in one
       // cycle, so inbound responses and data are taken before requests.
       for (int lane = 0; lane < 2; lane++)
-        if (v.s_rsp_valid[lane] === 1'b1) on_srsp(k, lane, v.s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W]);
+      if (v.s_rsp_valid[lane] === 1'b1) on_srsp(k, lane, v.s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W]);
       if (v.s_dat_valid === 1'b1) on_sdat(k, v.s_dat_flit);
       if (v.s_req_valid === 1'b1) on_req(k, v.s_req_flit);
       if (probes.exists(k)) take_probes(k);
@@ -970,20 +999,22 @@ package chx_ref_pkg;
       if (o.divergence === 1'b1 && !diverged.exists(k)) begin
         diverged[k] = 1;
         foreach (probe_q[i])
-          if (probe_q[i].slice == k) count("probe events dropped at a divergence");
-          else keep.push_back(probe_q[i]);
+        if (probe_q[i].slice == k) count("probe events dropped at a divergence");
+        else keep.push_back(probe_q[i]);
         probe_q = keep;
       end
-      if (!diverged.exists(k) && (o.acc_valid === 1'b1 || o.rel_valid === 1'b1 || o.move_valid === 1'b1 ||
-                                  o.rdq_rel_valid === 1'b1)) begin
-        e.cycle     = cycle;
-        e.slice     = k;
-        e.acc       = o.acc_valid === 1'b1;
-        e.acc_trk   = int'(o.acc_trk);
-        e.acc_agent = int'(o.acc_agent);
-        e.acc_txnid = int'(o.acc_txnid);
-        e.rel       = o.rel_valid === 1'b1;
-        e.rel_trk   = int'(o.rel_trk);
+      if (!diverged.exists(
+              k
+          ) && (o.acc_valid === 1'b1 || o.rel_valid === 1'b1 || o.move_valid === 1'b1 ||
+                o.rdq_rel_valid === 1'b1)) begin
+        e.cycle      = cycle;
+        e.slice      = k;
+        e.acc        = o.acc_valid === 1'b1;
+        e.acc_trk    = int'(o.acc_trk);
+        e.acc_agent  = int'(o.acc_agent);
+        e.acc_txnid  = int'(o.acc_txnid);
+        e.rel        = o.rel_valid === 1'b1;
+        e.rel_trk    = int'(o.rel_trk);
         e.move       = o.move_valid === 1'b1;
         e.move_trk   = int'(o.move_trk);
         e.move_rdq   = int'(o.move_rdq);
@@ -997,20 +1028,21 @@ package chx_ref_pkg;
           chx_ref_txn u = trk_map[trk_key(k, e.rel_trk)];
           bit move_pending = 0;
           foreach (probe_q[i])
-            if (probe_q[i].slice == k && probe_q[i].move && probe_q[i].move_trk == e.rel_trk) move_pending = 1;
+          if (probe_q[i].slice == k && probe_q[i].move && probe_q[i].move_trk == e.rel_trk)
+            move_pending = 1;
           e.rel_early = u.resolved && !u.tracker_done(move_pending);
         end
         probe_q.push_back(e);
       end
       keep.delete();
       foreach (probe_q[i])
-        if (probe_q[i].slice == k && probe_q[i].cycle + PROBE_COMPARE_DELAY <= cycle) begin
-          e = probe_q[i];
-          if (e.rdq_end) on_rdq_end(k, e.rdq_idx, e.cycle);
-          if (e.move) on_move(k, e, e.cycle);
-          if (e.rel) on_release(k, e.rel_trk, e.cycle, e.rel_early);
-          if (e.acc) on_accept(k, e.acc_trk, e.acc_agent, e.acc_txnid, e.cycle);
-        end else keep.push_back(probe_q[i]);
+      if (probe_q[i].slice == k && probe_q[i].cycle + PROBE_COMPARE_DELAY <= cycle) begin
+        e = probe_q[i];
+        if (e.rdq_end) on_rdq_end(k, e.rdq_idx, e.cycle);
+        if (e.move) on_move(k, e, e.cycle);
+        if (e.rel) on_release(k, e.rel_trk, e.cycle, e.rel_early);
+        if (e.acc) on_accept(k, e.acc_trk, e.acc_agent, e.acc_txnid, e.cycle);
+      end else keep.push_back(probe_q[i]);
       probe_q = keep;
     endfunction
 
@@ -1025,11 +1057,13 @@ package chx_ref_pkg;
       if (v.m_snp_crd === 1'b1) crd_snp[k]++;
       if (v.m_rsp_crd === 1'b1) crd_mrsp[k]++;
       if (v.m_dat_crd === 1'b1) crd_mdat[k]++;
-      if (crd_req[k] > `CHX_REQ_DEPTH) fail("CREDIT", $sformatf("slice %0d s_req credits above depth", k));
-      if (crd_dat[k] > `CHX_DAT_DEPTH) fail("CREDIT", $sformatf("slice %0d s_dat credits above depth", k));
+      if (crd_req[k] > `CHX_REQ_DEPTH)
+        fail("CREDIT", $sformatf("slice %0d s_req credits above depth", k));
+      if (crd_dat[k] > `CHX_DAT_DEPTH)
+        fail("CREDIT", $sformatf("slice %0d s_dat credits above depth", k));
       for (int lane = 0; lane < 2; lane++)
-        if (crd_rsp[k][lane] > `CHX_RSP_DEPTH)
-          fail("CREDIT", $sformatf("slice %0d s_rsp lane %0d credits above depth", k, lane));
+      if (crd_rsp[k][lane] > `CHX_RSP_DEPTH)
+        fail("CREDIT", $sformatf("slice %0d s_rsp lane %0d credits above depth", k, lane));
     endfunction
 
     function int take_credit(int credits, string what);
@@ -1051,7 +1085,8 @@ package chx_ref_pkg;
       if (f[`CHX_REQ_ALLOWRETRY] == 1'b0) begin
         int gkey = key & ~255 | int'(f[`CHX_REQ_PCRDTYPE]);
         if (!act.exists(key) || !act[key].retried) begin
-          fail("RETRY", $sformatf("slice %0d agent %0d txn %0d resent without a RetryAck", k, agent, txnid));
+          fail("RETRY", $sformatf(
+               "slice %0d agent %0d txn %0d resent without a RetryAck", k, agent, txnid));
           return;
         end
         if (!grant_held.exists(gkey) || grant_held[gkey] == 0)
@@ -1069,22 +1104,26 @@ package chx_ref_pkg;
         fail("AGENT_RULE", $sformatf("%s: TxnID reused while open", act[key].name()));
       t = new;
       t.serial = ++serial;
-      t.slice  = k;
-      t.agent  = agent;
-      t.txnid  = txnid;
+      t.slice = k;
+      t.agent = agent;
+      t.txnid = txnid;
       t.opcode = int'(f[`CHX_REQ_OPCODE]);
-      t.excl   = f[`CHX_REQ_EXCL];
-      t.order  = f[`CHX_REQ_ORDER];
-      t.line   = f[`CHX_REQ_ADDR];
+      t.excl = f[`CHX_REQ_EXCL];
+      t.order = f[`CHX_REQ_ORDER];
+      t.line = f[`CHX_REQ_ADDR];
       // The one exception: while the set is rebuilt, a CleanUnique and the copy-back that
       // SnpCleanInvSet asks for, in either order, because the copy-back can pass the CleanUnique
       // at the fabric
       foreach (act[other])
-        if (act[other].agent == agent && act[other].line == t.line && !agent_finished(act[other]) &&
-            !(rebuild_run.exists(slice_set(t.line)) &&
-              ((act[other].opcode == `CHX_OP_CLEAN_UNIQUE && t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}) ||
-               (t.opcode == `CHX_OP_CLEAN_UNIQUE && act[other].opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))))
-          fail("AGENT_RULE", $sformatf("%s while %s is open", t.name(), act[other].name()));
+      if (act[other].agent == agent && act[other].line == t.line && !agent_finished(
+              act[other]
+          ) && !(rebuild_run.exists(
+              slice_set(t.line)
+          ) && ((act[other].opcode == `CHX_OP_CLEAN_UNIQUE &&
+                 t.opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}) ||
+                (t.opcode == `CHX_OP_CLEAN_UNIQUE &&
+                 act[other].opcode inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT}))))
+        fail("AGENT_RULE", $sformatf("%s while %s is open", t.name(), act[other].name()));
       act[key] = t;
       live[t.serial] = t;
       done_key.delete(key);
@@ -1106,8 +1145,12 @@ package chx_ref_pkg;
       t.released_at = probe_cycle;
       trace(t.line, $sformatf("release of %s seen in %0d", t.name(), probe_cycle));
       if (t.moved && t.move_at >= probe_cycle && t.trk == trk)
-        fail("MOVE", $sformatf("%s: tracker released in cycle %0d, its move was seen in %0d", t.name(),
-                               probe_cycle, t.move_at));
+        fail("MOVE", $sformatf(
+             "%s: tracker released in cycle %0d, its move was seen in %0d",
+             t.name(),
+             probe_cycle,
+             t.move_at
+             ));
       if (early || (t.resolved && !t.tracker_done()))
         fail("EARLY_RELEASE", $sformatf("%s released before its agents answered", t.name()));
       else if (t.rebuild) rebuild_done(t, probe_cycle);
@@ -1120,26 +1163,47 @@ package chx_ref_pkg;
       chx_ref_txn t;
       count("moves to the read queue");
       if (e.move_rdq >= RDQ_DEPTH || e.move_trk >= num_trk) begin
-        fail("FIELD", $sformatf("slice %0d move of tracker %0d to entry %0d", k, e.move_trk, e.move_rdq));
+        fail("FIELD", $sformatf(
+             "slice %0d move of tracker %0d to entry %0d", k, e.move_trk, e.move_rdq));
         return;
       end
       if (rdq.exists(k) && rdq[k].exists(e.move_rdq))
-        fail("RDQ", $sformatf("slice %0d read-queue entry %0d given to agent %0d txn %0d while %s holds it", k,
-                              e.move_rdq, e.move_agent, e.move_txnid, rdq[k][e.move_rdq].name()));
+        fail("RDQ", $sformatf(
+             "slice %0d read-queue entry %0d given to agent %0d txn %0d while %s holds it",
+             k,
+             e.move_rdq,
+             e.move_agent,
+             e.move_txnid,
+             rdq[k][e.move_rdq].name()
+             ));
       for (int q = 0; q < e.move_rdq; q++)
-        if (!(rdq.exists(k) && rdq[k].exists(q)) && rdq_free_at.exists(k) && rdq_free_at[k].exists(q) &&
-            rdq_free_at[k][q] + 2 <= probe_cycle) begin
-          fail("RDQ", $sformatf("slice %0d move to entry %0d while entry %0d has been free since %0d", k,
-                                e.move_rdq, q, rdq_free_at[k][q]));
-          break;
-        end
+      if (!(rdq.exists(
+              k
+          ) && rdq[k].exists(
+              q
+          )) && rdq_free_at.exists(
+              k
+          ) && rdq_free_at[k].exists(
+              q
+          ) && rdq_free_at[k][q] + 2 <= probe_cycle) begin
+        fail("RDQ", $sformatf(
+             "slice %0d move to entry %0d while entry %0d has been free since %0d",
+             k,
+             e.move_rdq,
+             q,
+             rdq_free_at[k][q]
+             ));
+        break;
+      end
       if (!act.exists(key)) begin
-        fail("MOVE", $sformatf("slice %0d move of agent %0d txn %0d, which is not open", k, e.move_agent,
-                               e.move_txnid));
+        fail("MOVE", $sformatf(
+             "slice %0d move of agent %0d txn %0d, which is not open", k, e.move_agent, e.move_txnid
+             ));
         return;
       end
       t = act[key];
-      trace(t.line, $sformatf("move of %s to entry %0d seen in %0d", t.name(), e.move_rdq, probe_cycle));
+      trace(t.line, $sformatf(
+            "move of %s to entry %0d seen in %0d", t.name(), e.move_rdq, probe_cycle));
       if (t.moved) fail("MOVE", $sformatf("%s: second move, to entry %0d", t.name(), e.move_rdq));
       if (t.trk != e.move_trk)
         fail("MOVE", $sformatf("%s: move names tracker %0d", t.name(), e.move_trk));
@@ -1171,10 +1235,16 @@ package chx_ref_pkg;
       trace(t.line, $sformatf("end of entry %0d of %s seen in %0d", idx, t.name(), probe_cycle));
       if (t.opcode == `CHX_OP_READ_ONCE) return;
       if (t.compack_count == 0 && !t.fault_seen)
-        fail("EARLY_RELEASE", $sformatf("%s: read-queue entry %0d ended before its CompAck", t.name(), idx));
+        fail("EARLY_RELEASE", $sformatf(
+             "%s: read-queue entry %0d ended before its CompAck", t.name(), idx));
       else if (t.compack_count > 0 && t.compack_at >= probe_cycle)
-        fail("EARLY_RELEASE", $sformatf("%s: read-queue entry %0d ended in %0d, CompAck in %0d", t.name(), idx,
-                                        probe_cycle - 1, t.compack_at));
+        fail("EARLY_RELEASE", $sformatf(
+             "%s: read-queue entry %0d ended in %0d, CompAck in %0d",
+             t.name(),
+             idx,
+             probe_cycle - 1,
+             t.compack_at
+             ));
     endfunction
 
     // The agent's own view: its final response is in and any CompAck sent.
@@ -1196,21 +1266,24 @@ package chx_ref_pkg;
       chx_ref_txn t;
       count("acceptances");
       if (!act.exists(key)) begin
-        fail("ACCEPT", $sformatf("slice %0d accepted agent %0d txn %0d that is not open", k, agent, txnid));
+        fail("ACCEPT", $sformatf(
+             "slice %0d accepted agent %0d txn %0d that is not open", k, agent, txnid));
         return;
       end
       t = act[key];
-      if (t.resolved) fail("ACCEPT", $sformatf("%s accepted again after its flow started", t.name()));
+      if (t.resolved)
+        fail("ACCEPT", $sformatf("%s accepted again after its flow started", t.name()));
       if (t.trk >= 0 && t.trk != trk)
         fail("ACCEPT", $sformatf("%s replayed on tracker %0d, was %0d", t.name(), trk, t.trk));
       if (trk >= num_trk) fail("FIELD", $sformatf("slice %0d tracker %0d out of range", k, trk));
       if (trk_map.exists(tk) && trk_map[tk] != t && !trk_map[tk].released)
-        fail("TRACKER", $sformatf("tracker %0d given to %s while %s is open", trk, t.name(),
-                                  trk_map[tk].name()));
+        fail("TRACKER", $sformatf(
+             "tracker %0d given to %s while %s is open", trk, t.name(), trk_map[tk].name()));
       t.trk = trk;
       t.parked = 0;
       t.issues.push_back(probe_cycle - 1);
-      trace(t.line, $sformatf("acceptance of %s on tracker %0d seen in %0d", t.name(), trk, probe_cycle));
+      trace(t.line, $sformatf(
+            "acceptance of %s on tracker %0d seen in %0d", t.name(), trk, probe_cycle));
       trk_map[tk] = t;
     endfunction
 
@@ -1218,7 +1291,7 @@ package chx_ref_pkg;
     // snoops
 
     function void on_snoop(int k, bit [`CHX_SNP_W-1:0] f);
-      int op  = int'(f[`CHX_SNP_OPCODE]);
+      int op = int'(f[`CHX_SNP_OPCODE]);
       bit [`CHX_PRES_W-1:0] tgt = f[`CHX_SNP_TGTVEC];
       int trk = int'(f[`CHX_SNP_TXNID]);
       chx_line_t line = f[`CHX_SNP_ADDR];
@@ -1230,7 +1303,8 @@ package chx_ref_pkg;
       trace(line, $sformatf("snoop op %0d tgt %02h trk %0d", op, tgt, trk));
       count($sformatf("snoop op %0d", op));
       if (op > `CHX_SNP_CLEAN_INV_SET || tgt == 0 || int'(line[`CHX_LINE_SLICE]) != k || trk >= num_trk) begin
-        fail("FIELD", $sformatf("slice %0d bad snoop op %0d tgt %02h trk %0d line %h", k, op, tgt, trk, line));
+        fail("FIELD", $sformatf(
+             "slice %0d bad snoop op %0d tgt %02h trk %0d line %h", k, op, tgt, trk, line));
         return;
       end
 
@@ -1238,16 +1312,31 @@ package chx_ref_pkg;
       if (op == `CHX_SNP_CLEAN_INV) begin
         chx_dir_t e = model.lookup(line);
         if (line_owner.exists(line) && !line_owner[line].done && line_owner[line].resolved)
-          fail("ORDER", $sformatf("back-invalidation of %h while %s is open", line, line_owner[line].name()));
+          fail("ORDER", $sformatf(
+               "back-invalidation of %h while %s is open", line, line_owner[line].name()));
         if ((tgt & ~e.pres) != 0)
-          fail("SNP_TARGET", $sformatf("back-invalidation of %h targets %02h, holders %02h", line, tgt, e.pres));
+          fail("SNP_TARGET", $sformatf(
+               "back-invalidation of %h targets %02h, holders %02h", line, tgt, e.pres));
         else if (tgt != e.pres)
-          fail("INCLUSION", $sformatf("back-invalidation of %h targets %02h, leaves %02h", line, tgt,
-                                      e.pres & ~tgt));
-        if (model.set_fill.exists(slice_set(line)) &&
-            model.set_fill[slice_set(line)] + pending_allocations(slice_set(line)) < model.num_ways)
-          fail("EARLY_EVICTION", $sformatf("back-invalidation of %h from a set with %0d lines, %0d gone lines busy",
-                                           line, model.set_fill[slice_set(line)], busy_absent(slice_set(line))));
+          fail("INCLUSION", $sformatf(
+               "back-invalidation of %h targets %02h, leaves %02h", line, tgt, e.pres & ~tgt));
+        if (model.set_fill.exists(
+                slice_set(line)
+            ) && model.set_fill[slice_set(
+                line
+            )] + pending_allocations(
+                slice_set(line)
+            ) < model.num_ways)
+          fail("EARLY_EVICTION", $sformatf(
+               "back-invalidation of %h from a set with %0d lines, %0d gone lines busy",
+               line,
+               model.set_fill[slice_set(
+                   line
+               )],
+               busy_absent(
+                   slice_set(line)
+               )
+               ));
         t = new;
         t.serial = ++serial;
         t.slice = k;
@@ -1274,11 +1363,18 @@ package chx_ref_pkg;
       // rebuild of a quarantined set
       if (op == `CHX_SNP_CLEAN_INV_SET) begin
         if (!set_suspect(slice_set(line)))
-          fail("SNP_TARGET", $sformatf("SnpCleanInvSet to set of %h, which is not quarantined", line));
-        if (tgt != '1) fail("SNP_TARGET", $sformatf("SnpCleanInvSet to the set of %h targets %02h", line, tgt));
+          fail("SNP_TARGET", $sformatf("SnpCleanInvSet to set of %h, which is not quarantined", line
+               ));
+        if (tgt != '1)
+          fail("SNP_TARGET", $sformatf("SnpCleanInvSet to the set of %h targets %02h", line, tgt));
         if (trk != num_trk - 1 || f[`CHX_SNP_FWDID] != 0 || f[`CHX_SNP_FWDTXNID] != 0 || line[`CHX_LINE_TAG] != 0)
-          fail("FIELD", $sformatf("SnpCleanInvSet trk %0d FWDID %0d FWDTXNID %0d line %h", trk, f[`CHX_SNP_FWDID],
-                                  f[`CHX_SNP_FWDTXNID], line));
+          fail("FIELD", $sformatf(
+               "SnpCleanInvSet trk %0d FWDID %0d FWDTXNID %0d line %h",
+               trk,
+               f[`CHX_SNP_FWDID],
+               f[`CHX_SNP_FWDTXNID],
+               line
+               ));
         rebuild_quiet_check(k, line);
         rebuild_run[slice_set(line)] = 1;
         quarantine_seen(slice_set(line));
@@ -1299,8 +1395,8 @@ package chx_ref_pkg;
       end
 
       if (!trk_map.exists(tk) || trk_map[tk].evict || trk_map[tk].rebuild || trk_map[tk].done) begin
-        fail("UNKNOWN_SNOOP", $sformatf("slice %0d snoop op %0d from tracker %0d with no open request", k,
-                                        op, trk));
+        fail("UNKNOWN_SNOOP", $sformatf(
+             "slice %0d snoop op %0d from tracker %0d with no open request", k, op, trk));
         return;
       end
       t = trk_map[tk];
@@ -1311,23 +1407,37 @@ package chx_ref_pkg;
       snp_seen_valid = 0;
       if (line != t.line) fail("FIELD", $sformatf("%s: snoop for line %h", t.name(), line));
       if ((tgt & ~t.plan.old_dir.pres) != 0 && !t.plan.bcast)
-        fail("SNP_TARGET", $sformatf("%s: snoop op %0d to %02h, holders %02h", t.name(), op, tgt,
-                                     t.plan.old_dir.pres));
+        fail("SNP_TARGET", $sformatf(
+             "%s: snoop op %0d to %02h, holders %02h", t.name(), op, tgt, t.plan.old_dir.pres));
       if (!fwd_op && (f[`CHX_SNP_FWDID] != 0 || f[`CHX_SNP_FWDTXNID] != 0))
-        fail("FIELD", $sformatf("%s: snoop op %0d carries FWDID %0d FWDTXNID %0d", t.name(), op,
-                                f[`CHX_SNP_FWDID], f[`CHX_SNP_FWDTXNID]));
+        fail("FIELD", $sformatf(
+             "%s: snoop op %0d carries FWDID %0d FWDTXNID %0d",
+             t.name(),
+             op,
+             f[`CHX_SNP_FWDID],
+             f[`CHX_SNP_FWDTXNID]
+             ));
       if (fwd_op && $countones(tgt) != 1 && !t.plan.bcast)
         fail("FIELD", $sformatf("%s: forwarding snoop to %02h", t.name(), tgt));
       if (fwd_op && (int'(f[`CHX_SNP_FWDID]) != t.agent || int'(f[`CHX_SNP_FWDTXNID]) != t.txnid))
-        fail("FIELD", $sformatf("%s: forward names agent %0d txn %0d", t.name(), f[`CHX_SNP_FWDID],
-                                f[`CHX_SNP_FWDTXNID]));
+        fail(
+            "FIELD", $sformatf(
+            "%s: forward names agent %0d txn %0d", t.name(), f[`CHX_SNP_FWDID], f[`CHX_SNP_FWDTXNID]
+            ));
 
       if (!t.snp1_seen) begin
         if (!t.plan.snp1)
-          fail("UNEXPECTED_SNOOP", $sformatf("%s: snoop op %0d, expected%s", t.name(), op, t.plan.show()));
+          fail("UNEXPECTED_SNOOP", $sformatf(
+               "%s: snoop op %0d, expected%s", t.name(), op, t.plan.show()));
         else if (op != t.plan.snp1_op || tgt != t.plan.snp1_tgt)
-          fail("SNP_MISMATCH", $sformatf("%s: snoop op %0d tgt %02h, expected op %0d tgt %02h", t.name(),
-                                         op, tgt, t.plan.snp1_op, t.plan.snp1_tgt));
+          fail("SNP_MISMATCH", $sformatf(
+               "%s: snoop op %0d tgt %02h, expected op %0d tgt %02h",
+               t.name(),
+               op,
+               tgt,
+               t.plan.snp1_op,
+               t.plan.snp1_tgt
+               ));
         first_output(t, 1);
         t.snp1_seen = 1;
         t.wait1 = tgt;
@@ -1337,8 +1447,14 @@ package chx_ref_pkg;
         if (t.wait1 != 0)
           fail("TWO_PHASE", $sformatf("%s: second snoop before %02h answered", t.name(), t.wait1));
         if (op != t.plan.snp2_op || tgt != t.plan.snp2_tgt)
-          fail("SNP_MISMATCH", $sformatf("%s: second snoop op %0d tgt %02h, expected op %0d tgt %02h",
-                                         t.name(), op, tgt, t.plan.snp2_op, t.plan.snp2_tgt));
+          fail("SNP_MISMATCH", $sformatf(
+               "%s: second snoop op %0d tgt %02h, expected op %0d tgt %02h",
+               t.name(),
+               op,
+               tgt,
+               t.plan.snp2_op,
+               t.plan.snp2_tgt
+               ));
         t.snp2_seen = 1;
         t.wait2 = tgt;
         t.snp2_op_seen = op;
@@ -1356,11 +1472,11 @@ package chx_ref_pkg;
       int key = txn_key(k, agent, txnid);
       if (act.exists(key)) return act[key];
       if (done_key.exists(key))
-        fail("DUP_COMPLETION", $sformatf("slice %0d %s to agent %0d txn %0d after its completion", k, what,
-                                         agent, txnid));
+        fail("DUP_COMPLETION", $sformatf(
+             "slice %0d %s to agent %0d txn %0d after its completion", k, what, agent, txnid));
       else
-        fail("UNKNOWN_TXN", $sformatf("slice %0d %s to agent %0d txn %0d, no such request", k, what, agent,
-                                      txnid));
+        fail("UNKNOWN_TXN", $sformatf(
+             "slice %0d %s to agent %0d txn %0d, no such request", k, what, agent, txnid));
       return null;
     endfunction
 
@@ -1385,7 +1501,8 @@ package chx_ref_pkg;
       if (op == `CHX_RSP_PCRD_GRANT) begin
         if (pcrd > 1) fail("FIELD", $sformatf("slice %0d PCrdGrant class %0d", k, pcrd));
         if (!retry_owed.exists(gkey) || retry_owed[gkey] == 0)
-          fail("RETRY", $sformatf("slice %0d PCrdGrant class %0d to agent %0d owes none", k, pcrd, agent));
+          fail("RETRY", $sformatf(
+               "slice %0d PCrdGrant class %0d to agent %0d owes none", k, pcrd, agent));
         else retry_owed[gkey]--;
         if (!grant_held.exists(gkey)) grant_held[gkey] = 0;
         grant_held[gkey]++;
@@ -1404,10 +1521,10 @@ package chx_ref_pkg;
         t.retried = 1;
         t.issues.delete();
         foreach (unresolved[i])
-          if (unresolved[i] == t) begin
-            unresolved.delete(i);
-            break;
-          end
+        if (unresolved[i] == t) begin
+          unresolved.delete(i);
+          break;
+        end
         gkey = txn_key(k, agent, 0) | pcrd;
         if (!retry_owed.exists(gkey)) retry_owed[gkey] = 0;
         retry_owed[gkey]++;
@@ -1417,33 +1534,38 @@ package chx_ref_pkg;
 
       if (!t.resolved) resolve(t, "response");
       if (t.issues.size() > 0 && cycle - t.run_issue < FIRST_LATENCY)
-        fail("LATENCY", $sformatf("%s: m_rsp op %0d %0d cycles after issue", t.name(), op, cycle - t.run_issue));
-      if (dbid != t.trk) fail("FIELD", $sformatf("%s: m_rsp op %0d with DBID %0d", t.name(), op, dbid));
+        fail("LATENCY", $sformatf(
+             "%s: m_rsp op %0d %0d cycles after issue", t.name(), op, cycle - t.run_issue));
+      if (dbid != t.trk)
+        fail("FIELD", $sformatf("%s: m_rsp op %0d with DBID %0d", t.name(), op, dbid));
 
       if (err == `CHX_ERR_FAULT) begin
         if (op != `CHX_RSP_COMP)
           fail("FIELD", $sformatf("%s: FAULT status on m_rsp op %0d", t.name(), op));
         if (!t.plan.fault && !t.malformed && !faults_allowed)
-          fail("UNEXPECTED_FAULT", $sformatf("%s: Comp FAULT, expected%s", t.name(), t.plan.show()));
+          fail("UNEXPECTED_FAULT", $sformatf("%s: Comp FAULT, expected%s", t.name(), t.plan.show()
+               ));
         if (t.fault_seen || (t.comp_count > 0 && !(t.malformed && t.eff_op == `CHX_OP_WRITE_BACK)))
           fail("DUP_COMPLETION", $sformatf("%s: second completion", t.name()));
         if (t.malformed && !(t.snoops_done() &&
                              (!t.plan.data_in || (t.data_mask | t.cancel_mask | t.bad_mask) == 2'b11)))
-          fail("EARLY_COMP", $sformatf("%s: Comp FAULT before every other expected response", t.name()));
+          fail("EARLY_COMP", $sformatf(
+               "%s: Comp FAULT before every other expected response", t.name()));
         t.fault_seen = 1;
         t.comp_count++;
         try_finish(t);
         return;
       end
       if (t.plan.fault || t.malformed && op == `CHX_RSP_COMP) begin
-        fail("MISSED_FAULT", $sformatf("%s: m_rsp op %0d status %0d, expected Comp FAULT", t.name(), op, err));
+        fail("MISSED_FAULT", $sformatf(
+             "%s: m_rsp op %0d status %0d, expected Comp FAULT", t.name(), op, err));
         return;
       end
 
       case (op)
         `CHX_RSP_DBID_RESP: begin
-          if (int'(f[`CHX_RSP_STATE]) != `CHX_ST_I) fail("STATE", $sformatf("%s: DBIDResp state %0d", t.name(),
-                                                                          f[`CHX_RSP_STATE]));
+          if (int'(f[`CHX_RSP_STATE]) != `CHX_ST_I)
+            fail("STATE", $sformatf("%s: DBIDResp state %0d", t.name(), f[`CHX_RSP_STATE]));
           if (!(t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_DBID_RESP))
             fail("UNEXPECTED_RSP", $sformatf("%s: DBIDResp, expected%s", t.name(), t.plan.show()));
           if (t.dbid_count > 0) fail("DUP_COMPLETION", $sformatf("%s: second DBIDResp", t.name()));
@@ -1451,27 +1573,34 @@ package chx_ref_pkg;
         end
 
         `CHX_RSP_COMP_DBID_RESP: begin
-          if (int'(f[`CHX_RSP_STATE]) != `CHX_ST_I) fail("STATE", $sformatf("%s: CompDBIDResp state %0d",
-                                                                          t.name(), f[`CHX_RSP_STATE]));
+          if (int'(f[`CHX_RSP_STATE]) != `CHX_ST_I)
+            fail("STATE", $sformatf("%s: CompDBIDResp state %0d", t.name(), f[`CHX_RSP_STATE]));
           if (!(t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_COMP_DBID_RESP))
-            fail("UNEXPECTED_RSP", $sformatf("%s: CompDBIDResp, expected%s", t.name(), t.plan.show()));
-          if (t.comp_count > 0) fail("DUP_COMPLETION", $sformatf("%s: second CompDBIDResp", t.name()));
+            fail("UNEXPECTED_RSP", $sformatf("%s: CompDBIDResp, expected%s", t.name(), t.plan.show()
+                 ));
+          if (t.comp_count > 0)
+            fail("DUP_COMPLETION", $sformatf("%s: second CompDBIDResp", t.name()));
           t.comp_count++;
         end
 
         `CHX_RSP_COMP: begin
-          bit now_ok   = t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_COMP;
+          bit now_ok = t.plan.rsp_now && t.plan.rsp_op == `CHX_RSP_COMP;
           bit after_ok = t.plan.comp_after;
           if (t.comp_count > 0) fail("DUP_COMPLETION", $sformatf("%s: second Comp", t.name()));
           if (t.plan.excl && (t.opcode == `CHX_OP_CLEAN_UNIQUE || t.opcode == `CHX_OP_WRITE_UNIQUE)) begin
             if (err == `CHX_ERR_EXFAIL && !t.plan.excl_known) begin
               exclusive_failed(t);
-              now_ok = t.opcode == `CHX_OP_CLEAN_UNIQUE || t.dbid_count > 0;
+              now_ok   = t.opcode == `CHX_OP_CLEAN_UNIQUE || t.dbid_count > 0;
               after_ok = t.opcode == `CHX_OP_WRITE_UNIQUE;
             end else if (err != (t.plan.excl_pass || !t.plan.excl_known ? `CHX_ERR_EXOK : `CHX_ERR_EXFAIL))
-              fail("EXCLUSIVE", $sformatf("%s: Comp status %0d, monitor says %s", t.name(), err,
-                                          t.plan.excl_pass ? "pass" : "fail"));
-            if (t.opcode == `CHX_OP_WRITE_UNIQUE && t.plan.excl_known && !t.plan.excl_pass) after_ok = 1;
+              fail("EXCLUSIVE", $sformatf(
+                   "%s: Comp status %0d, monitor says %s",
+                   t.name(),
+                   err,
+                   t.plan.excl_pass ? "pass" : "fail"
+                   ));
+            if (t.opcode == `CHX_OP_WRITE_UNIQUE && t.plan.excl_known && !t.plan.excl_pass)
+              after_ok = 1;
           end else if (err != `CHX_ERR_OK)
             fail("STATUS", $sformatf("%s: Comp status %0d", t.name(), err));
           if (!now_ok && !after_ok)
@@ -1484,8 +1613,8 @@ package chx_ref_pkg;
             fail("STATE", $sformatf("%s: Comp state %0d", t.name(), f[`CHX_RSP_STATE]));
           if (t.eff_op == `CHX_OP_CLEAN_UNIQUE && !(t.plan.excl_known && !t.plan.excl_pass) &&
               int'(f[`CHX_RSP_STATE]) != t.plan.state)
-            fail("STATE", $sformatf("%s: Comp state %0d, expected %0d", t.name(), f[`CHX_RSP_STATE],
-                                    t.plan.state));
+            fail("STATE", $sformatf(
+                 "%s: Comp state %0d, expected %0d", t.name(), f[`CHX_RSP_STATE], t.plan.state));
           t.comp_count++;
           if (t.eff_op == `CHX_OP_WRITE_UNIQUE && t.plan.memwr && t.data_mask == 2'b11) begin
             gold_write(t.line, t.slot, t.req_mask);
@@ -1519,22 +1648,28 @@ package chx_ref_pkg;
       trace(t.line, $sformatf("CompData beat %0d err %0d to %s", beat, err, t.name()));
       if (!t.resolved) resolve(t, "CompData");
       if (!t.moved)
-        fail("MOVE", $sformatf("%s: CompData from the home with no move to the read queue", t.name()));
+        fail("MOVE", $sformatf("%s: CompData from the home with no move to the read queue", t.name()
+             ));
       else if (int'(f[`CHX_DAT_DBID]) != num_trk + t.rdq)
-        fail("FIELD", $sformatf("%s: CompData with DBID %0d, entry %0d", t.name(), f[`CHX_DAT_DBID], t.rdq));
+        fail("FIELD", $sformatf(
+             "%s: CompData with DBID %0d, entry %0d", t.name(), f[`CHX_DAT_DBID], t.rdq));
       if (t.cdat_mask[beat]) begin
         fail("DUP_COMPLETION", $sformatf("%s: CompData beat %0d twice", t.name(), beat));
         return;
       end
-      if (beat == 1 && !t.cdat_mask[0]) fail("FIELD", $sformatf("%s: CompData beat 1 first", t.name()));
-      if (f[`CHX_DAT_BE] != '1) fail("FIELD", $sformatf("%s: CompData BE %h", t.name(), f[`CHX_DAT_BE]));
+      if (beat == 1 && !t.cdat_mask[0])
+        fail("FIELD", $sformatf("%s: CompData beat 1 first", t.name()));
+      if (f[`CHX_DAT_BE] != '1)
+        fail("FIELD", $sformatf("%s: CompData BE %h", t.name(), f[`CHX_DAT_BE]));
       if (err != `CHX_ERR_FAULT) t.cdat_ok_mask[beat] = 1'b1;
 
       late = t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() && !t.fwded;
       if (!t.plan.memrd && !late)
-        fail("UNEXPECTED_DATA", $sformatf("%s: CompData from the home, expected%s", t.name(), t.plan.show()));
+        fail("UNEXPECTED_DATA", $sformatf(
+             "%s: CompData from the home, expected%s", t.name(), t.plan.show()));
       else if (t.r_beats <= beat)
-        fail("DATA_PATH", $sformatf("%s: CompData beat %0d before its memory beat", t.name(), beat));
+        fail("DATA_PATH", $sformatf("%s: CompData beat %0d before its memory beat", t.name(), beat
+             ));
       else if (data != t.rdata[beat*256+:256] && !(t.r_err && err == `CHX_ERR_FAULT))
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d differs from memory", t.name(), beat));
 
@@ -1546,11 +1681,10 @@ package chx_ref_pkg;
         if (!faults_allowed) fail("UNEXPECTED_FAULT", $sformatf("%s: CompData FAULT", t.name()));
         t.cdat_fault = 1;
       end else begin
-        if (err != `CHX_ERR_OK)
-          fail("STATUS", $sformatf("%s: CompData status %0d", t.name(), err));
+        if (err != `CHX_ERR_OK) fail("STATUS", $sformatf("%s: CompData status %0d", t.name(), err));
         if (int'(f[`CHX_DAT_STATE]) != t.plan.state)
-          fail("STATE", $sformatf("%s: CompData state %0d, expected %0d", t.name(), f[`CHX_DAT_STATE],
-                                  t.plan.state));
+          fail("STATE", $sformatf(
+               "%s: CompData state %0d, expected %0d", t.name(), f[`CHX_DAT_STATE], t.plan.state));
       end
       t.cdat_mask[beat] = 1'b1;
 
@@ -1571,7 +1705,8 @@ package chx_ref_pkg;
       int tk    = trk_key(k, trk);
       chx_ref_txn t;
 
-      crd_rsp[k][lane] = take_credit(crd_rsp[k][lane], $sformatf("slice %0d s_rsp lane %0d", k, lane));
+      crd_rsp[k][lane] =
+          take_credit(crd_rsp[k][lane], $sformatf("slice %0d s_rsp lane %0d", k, lane));
       if (op > `CHX_RSP_COMP_ACK || agent >= `CHX_NUM_AGENTS) begin
         inbound_malformed($sformatf("slice %0d s_rsp op %0d from agent %0d", k, op, agent));
         return;
@@ -1582,17 +1717,29 @@ package chx_ref_pkg;
         virtual chx_slice_if v = ports[k];
         bit last_beat_now = v.m_dat_valid === 1'b1 && int'(v.m_dat_flit[`CHX_DAT_DBID]) == trk &&
                             v.m_dat_flit[`CHX_DAT_BEAT] === 1'b1;
-        if (!(rdq.exists(k) && rdq[k].exists(q)) || agent != rdq[k][q].agent ||
-            !(rdq[k][q].cdat_mask == 2'b11 || (rdq[k][q].cdat_mask == 2'b01 && last_beat_now))) begin
-          inbound_unmatched($sformatf("slice %0d s_rsp op %0d from agent %0d for read-queue entry %0d, which owes it nothing",
-                                      k, op, agent, q));
+        if (!(rdq.exists(
+                k
+            ) && rdq[k].exists(
+                q
+            )) || agent != rdq[k][q].agent ||
+                !(rdq[k][q].cdat_mask == 2'b11 ||
+                  (rdq[k][q].cdat_mask == 2'b01 && last_beat_now))) begin
+          inbound_unmatched($sformatf(
+                            "slice %0d s_rsp op %0d from agent %0d for read-queue entry %0d, which owes it nothing",
+                            k,
+                            op,
+                            agent,
+                            q
+                            ));
           return;
         end
         t = rdq[k][q];
-        trace(t.line, $sformatf("s_rsp op %0d from agent %0d for entry %0d of %s", op, agent, q, t.name()));
+        trace(t.line, $sformatf(
+              "s_rsp op %0d from agent %0d for entry %0d of %s", op, agent, q, t.name()));
         if (op != `CHX_RSP_COMP_ACK || int'(f[`CHX_RSP_ERR]) != `CHX_ERR_OK)
-          inbound_malformed($sformatf("%s: s_rsp op %0d status %0d taken as its CompAck", t.name(), op,
-                                      f[`CHX_RSP_ERR]));
+          inbound_malformed(
+              $sformatf(
+              "%s: s_rsp op %0d status %0d taken as its CompAck", t.name(), op, f[`CHX_RSP_ERR]));
         take_compack(t, k, agent, trk, last_beat_now);
         return;
       end
@@ -1607,7 +1754,8 @@ package chx_ref_pkg;
 
       if (op == `CHX_RSP_COMP_ACK) begin
         if (t.moved && t.cdat_mask != 0) begin
-          fail("FIELD", $sformatf("%s: CompAck names tracker %0d, not its read-queue entry", t.name(), trk));
+          fail("FIELD", $sformatf(
+               "%s: CompAck names tracker %0d, not its read-queue entry", t.name(), trk));
           return;
         end
         take_compack(t, k, agent, trk);
@@ -1617,10 +1765,13 @@ package chx_ref_pkg;
       count("snoop responses");
       // an answer that started as SnpRespData is complete with its first beat
       if (t.snp_beats.exists(agent) && t.snp_beats[agent] > 0) begin
-        inbound_unmatched($sformatf("%s: s_rsp op %0d from agent %0d after its SnpRespData", t.name(), op, agent));
+        inbound_unmatched(
+            $sformatf("%s: s_rsp op %0d from agent %0d after its SnpRespData", t.name(), op, agent
+            ));
         return;
       end
-      snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED, int'(f[`CHX_RSP_STATE]), int'(f[`CHX_RSP_ERR]));
+      snoop_answer(t, agent, op == `CHX_RSP_SNP_RESP_FWDED, int'(f[`CHX_RSP_STATE]),
+                   int'(f[`CHX_RSP_ERR]));
     endfunction
 
     // The read queue also takes a CompAck that reaches the slice with the second CompData beat
@@ -1628,7 +1779,9 @@ package chx_ref_pkg;
       count("CompAck");
       if (t.evict || t.rebuild || agent != t.agent || !t.resolved) begin
         if (faults_allowed) inbound_unmatched("");
-        else fail("UNKNOWN_TXN", $sformatf("slice %0d CompAck from agent %0d for home ID %0d", k, agent, hid));
+        else
+          fail("UNKNOWN_TXN", $sformatf(
+               "slice %0d CompAck from agent %0d for home ID %0d", k, agent, hid));
         return;
       end
       if (t.done && t.compack_count == 0 && t.compack_optional) begin
@@ -1653,14 +1806,12 @@ package chx_ref_pkg;
     static function bit answer_state_ok(int snp_op, bit bcast, bit fwded, int state);
       case (snp_op)
         `CHX_SNP_SHARED_FWD:
-          return fwded ? state inside {`CHX_ST_S, `CHX_ST_O} : state == `CHX_ST_I || (bcast && state == `CHX_ST_S);
-        `CHX_SNP_UNIQUE_FWD:
-          return state == `CHX_ST_I;
+        return fwded ? state inside {`CHX_ST_S, `CHX_ST_O} : state == `CHX_ST_I || (bcast && state == `CHX_ST_S);
+        `CHX_SNP_UNIQUE_FWD: return state == `CHX_ST_I;
         `CHX_SNP_ONCE_FWD:
-          return fwded ? state inside {`CHX_ST_S, `CHX_ST_E, `CHX_ST_O, `CHX_ST_M} :
+        return fwded ? state inside {`CHX_ST_S, `CHX_ST_E, `CHX_ST_O, `CHX_ST_M} :
                          state == `CHX_ST_I || (bcast && state == `CHX_ST_S);
-        default:
-          return !fwded && state == `CHX_ST_I;
+        default: return !fwded && state == `CHX_ST_I;
       endcase
     endfunction
 
@@ -1675,13 +1826,17 @@ package chx_ref_pkg;
       bit phase2;
       if (t.done || agent >= `CHX_NUM_CLUSTERS || (t.wait1 & bit_a) == 0 && (t.wait2 & bit_a) == 0) begin
         if (faults_allowed) inbound_unmatched("");
-        else fail("UNEXPECTED_RSP", $sformatf("%s: snoop answer from agent %0d not due", t.name(), agent));
+        else
+          fail("UNEXPECTED_RSP", $sformatf(
+               "%s: snoop answer from agent %0d not due", t.name(), agent));
         return;
       end
       phase2 = (t.wait1 & bit_a) == 0;
       if (faults_allowed && state >= 0) begin
         int snp_op = t.rebuild ? `CHX_SNP_CLEAN_INV_SET : phase2 ? t.snp2_op_seen : t.snp1_op_seen;
-        if (!answer_state_ok(snp_op, t.snp1_bcast && !phase2, fwded, state) || err != `CHX_ERR_OK) begin
+        if (!answer_state_ok(
+                snp_op, t.snp1_bcast && !phase2, fwded, state
+            ) || err != `CHX_ERR_OK) begin
           count("snoop answers with a bad state or status");
           if (!fwded || !(snp_op inside {`CHX_SNP_SHARED_FWD, `CHX_SNP_UNIQUE_FWD, `CHX_SNP_ONCE_FWD})) begin
             t.bad_answer = 1;
@@ -1694,8 +1849,9 @@ package chx_ref_pkg;
       if (line_stale.exists(t.line)) line_stale[t.line] &= ~bit_a;
       if (t.rebuild) begin
         foreach (cache_st[l])
-          if (slice_set(l) == slice_set(t.line) && cache_st[l].exists(agent))
-            fail("REBUILD", $sformatf("agent %0d answers SnpCleanInvSet while it holds %h", agent, l));
+        if (slice_set(l) == slice_set(t.line) && cache_st[l].exists(agent))
+          fail("REBUILD", $sformatf("agent %0d answers SnpCleanInvSet while it holds %h", agent, l
+               ));
         if (t.wait1 == 0) t.answered_at = cycle;
       end
 
@@ -1705,7 +1861,8 @@ package chx_ref_pkg;
           fail("FIELD", $sformatf("%s: SnpRespFwded to a snoop that does not forward", t.name()));
         if (fwd_phase) begin
           if (fwded && t.fwded)
-            fail("FIELD", $sformatf("%s: second SnpRespFwded from agent %0d on a broadcast", t.name(), agent));
+            fail("FIELD", $sformatf(
+                 "%s: second SnpRespFwded from agent %0d on a broadcast", t.name(), agent));
           t.fwd_answered = 1;
           t.fwded |= fwded;
           if (!fwded && !t.plan.memrd_nofwd)
@@ -1719,13 +1876,15 @@ package chx_ref_pkg;
     // A malformed beat in the requester's data slot is consumed as the beat it
     // matched. None of the requester's bytes are written, and the transaction
     // must end with Comp FAULT.
-    function bit requester_beat_malformed(chx_ref_txn t, int op, int agent, int beat, bit [`CHX_DAT_W-1:0] f);
+    function bit requester_beat_malformed(chx_ref_txn t, int op, int agent, int beat,
+                                          bit [`CHX_DAT_W-1:0] f);
       bit wb = t.opcode == `CHX_OP_WRITE_BACK;
       bit op_ok = wb ? op inside {`CHX_DAT_CB_WR_DATA, `CHX_DAT_CB_WR_CANCEL} : op == `CHX_DAT_NCB_WR_DATA;
       bit [1:0] got = t.data_mask | t.cancel_mask | t.bad_mask;
       bit repeated = got[beat];
       bit op_differs;
-      if (t.evict || t.rebuild || t.done || !t.resolved || agent != t.agent || !t.plan.data_in) return 0;
+      if (t.evict || t.rebuild || t.done || !t.resolved || agent != t.agent || !t.plan.data_in)
+        return 0;
       if (t.dbid_count + t.comp_count == 0 || got == 2'b11) return 0;
       if (got == 0) t.req_op0 = op;
       op_differs = got != 0 && op != t.req_op0;
@@ -1735,7 +1894,7 @@ package chx_ref_pkg;
         return 0;
       count("malformed requester beats");
       t.malformed = 1;
-      t.bad_mask[repeated ? 1 - beat : beat] = 1'b1;
+      t.bad_mask[repeated?1-beat : beat] = 1'b1;
       // a beat that is wrong only by its opcode still puts its bytes in the slot
       if (!op_ok && int'(f[`CHX_DAT_ERR]) == `CHX_ERR_OK && !repeated &&
           !(op inside {`CHX_DAT_CB_WR_DATA, `CHX_DAT_SNP_RESP_DATA} && f[`CHX_DAT_BE] != '1) &&
@@ -1750,7 +1909,8 @@ package chx_ref_pkg;
     // A beat from a snooped cluster is its answer. A bad beat (ERR, BE, repeated BEAT, an opcode
     // other than SnpRespData or than the first beat's, SnpRespData to a forwarding snoop, or a
     // STATE other than I) keeps its bytes out, and the transfer still completes with two beats.
-    function void snoop_data_beat(chx_ref_txn t, int agent, int op, int beat, bit [`CHX_DAT_W-1:0] f);
+    function void snoop_data_beat(chx_ref_txn t, int agent, int op, int beat,
+                                  bit [`CHX_DAT_W-1:0] f);
       bit [`CHX_PRES_W-1:0] bit_a = `CHX_PRES_W'(1) << agent;
       int n = t.snp_beats.exists(agent) ? t.snp_beats[agent] : 0;
       bit [1:0] got = t.snp_got.exists(agent) ? t.snp_got[agent] : 2'b00;
@@ -1775,7 +1935,8 @@ package chx_ref_pkg;
         t.bad_answer = 1;
         if (!t.evict && !t.rebuild) t.malformed = 1;
       end else if (!gold_matches(t.line, t.snp_data, '1))
-        fail("STALE_DATA", $sformatf("%s: dirty snoop data from agent %0d is not the latest", t.name(), agent));
+        fail("STALE_DATA", $sformatf(
+             "%s: dirty snoop data from agent %0d is not the latest", t.name(), agent));
       snoop_answer(t, agent, 0);
     endfunction
 
@@ -1783,7 +1944,8 @@ package chx_ref_pkg;
     // write data was announced and is not yet complete
     function bit beat_matches(chx_ref_txn t, int agent);
       if (t.rebuild) return 0;
-      if (agent < `CHX_NUM_CLUSTERS && ((t.wait1 | t.wait2) & (`CHX_PRES_W'(1) << agent)) != 0) return 1;
+      if (agent < `CHX_NUM_CLUSTERS && ((t.wait1 | t.wait2) & (`CHX_PRES_W'(1) << agent)) != 0)
+        return 1;
       return !t.evict && t.resolved && agent == t.agent && t.plan.data_in &&
              (t.data_mask | t.cancel_mask | t.bad_mask) != 2'b11;
     endfunction
@@ -1802,7 +1964,8 @@ package chx_ref_pkg;
       crd_dat[k] = take_credit(crd_dat[k], $sformatf("slice %0d s_dat", k));
       count("s_dat beats");
       if (trk >= num_trk) begin
-        inbound_unmatched($sformatf("slice %0d s_dat op %0d for home ID %0d, which takes no data", k, op, trk));
+        inbound_unmatched(
+            $sformatf("slice %0d s_dat op %0d for home ID %0d, which takes no data", k, op, trk));
         return;
       end
       if (!trk_map.exists(tk) || trk_map[tk].done) begin
@@ -1810,10 +1973,12 @@ package chx_ref_pkg;
         return;
       end
       t = trk_map[tk];
-      trace(t.line, $sformatf("s_dat op %0d beat %0d from agent %0d for %s", op, beat, agent, t.name()));
+      trace(t.line, $sformatf(
+            "s_dat op %0d beat %0d from agent %0d for %s", op, beat, agent, t.name()));
       if (!beat_matches(t, agent)) begin
-        inbound_unmatched($sformatf("%s: s_dat op %0d from agent %0d, which owes it no data", t.name(), op,
-                                    agent));
+        inbound_unmatched(
+            $sformatf("%s: s_dat op %0d from agent %0d, which owes it no data", t.name(), op, agent
+            ));
         return;
       end
       if (requester_beat_malformed(t, op, agent, beat, f)) begin
@@ -1835,8 +2000,8 @@ package chx_ref_pkg;
           t.snp_mask |= bmask;
           if (t.snp_beats[agent] == 2) begin
             if (!gold_matches(t.line, t.snp_data, '1))
-              fail("STALE_DATA", $sformatf("%s: dirty snoop data from agent %0d is not the latest", t.name(),
-                                           agent));
+              fail("STALE_DATA", $sformatf(
+                   "%s: dirty snoop data from agent %0d is not the latest", t.name(), agent));
             snoop_answer(t, agent, 0);
           end
         end
@@ -1846,8 +2011,8 @@ package chx_ref_pkg;
           bit wb = op != `CHX_DAT_NCB_WR_DATA;
           if (t.evict || t.rebuild || agent != t.agent || !t.resolved || !t.plan.data_in ||
               wb != (t.opcode == `CHX_OP_WRITE_BACK)) begin
-            fail("UNKNOWN_TXN", $sformatf("slice %0d write data op %0d from agent %0d for tracker %0d", k, op,
-                                          agent, trk));
+            fail("UNKNOWN_TXN", $sformatf(
+                 "slice %0d write data op %0d from agent %0d for tracker %0d", k, op, agent, trk));
             return;
           end
           if (t.dbid_count + t.comp_count == 0)
@@ -1934,11 +2099,13 @@ package chx_ref_pkg;
       if (v.arlen != `CHX_AXI_LEN || v.arsize != `CHX_AXI_SIZE || v.arburst != `CHX_AXI_BURST_INCR ||
           v.araddr[`CHX_OFFSET_W-1:0] != 0 || int'(line[`CHX_LINE_SLICE]) != k)
         fail("AXI", $sformatf("slice %0d AR fields for %h", k, v.araddr));
-      if (rd_ids.exists(id)) fail("AXI", $sformatf("slice %0d ARID %0d reused while open", k, v.arid));
+      if (rd_ids.exists(id))
+        fail("AXI", $sformatf("slice %0d ARID %0d reused while open", k, v.arid));
       rd_ids[id] = 1;
       if (is_fenced(k)) return;
       if (wr_busy.exists(line) || writes_due(line) > 0)
-        fail("READ_PASSES_WRITE", $sformatf("slice %0d reads %h with a write to it in flight", k, line));
+        fail("READ_PASSES_WRITE", $sformatf(
+             "slice %0d reads %h with a write to it in flight", k, line));
 
       if (!move_q.exists(k) || move_q[k].size() == 0) begin
         fail("MOVE", $sformatf("slice %0d AR for %h with no move event before it", k, line));
@@ -1958,7 +2125,7 @@ package chx_ref_pkg;
       else if (t.plan.memrd) first_output(t, 0);
       else if (!(t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() && !t.fwded))
         fail("UNEXPECTED_AR", $sformatf("%s: memory read, expected%s", t.name(), t.plan.show()));
-      t.ar_seen = 1;
+      t.ar_seen  = 1;
       ar_map[id] = t;
     endfunction
 
@@ -1987,14 +2154,15 @@ package chx_ref_pkg;
         end
         t.r_beats++;
       end
-      if ((v.rlast === 1'b1) != (t.r_beats == 2)) fail("AXI", $sformatf("%s: RLAST on beat %0d", t.name(),
-                                                                          t.r_beats));
+      if ((v.rlast === 1'b1) != (t.r_beats == 2))
+        fail("AXI", $sformatf("%s: RLAST on beat %0d", t.name(), t.r_beats));
       if (v.rlast === 1'b1) begin
         rd_ids.delete(id);
         ar_map.delete(id);
         if (!t.r_err) begin
           if (mem_known.exists(line) && !same_bytes(mem_data[line], t.rdata, mem_known[line]))
-            fail("MEMORY", $sformatf("%s: memory returned data other than its last write", t.name()));
+            fail("MEMORY", $sformatf("%s: memory returned data other than its last write", t.name()
+                 ));
           if (!mem_known.exists(line)) begin
             mem_known[line] = '0;
             mem_data[line]  = '0;
@@ -2041,15 +2209,16 @@ package chx_ref_pkg;
     function bit write_fits(chx_wr_expect_t e, chx_write_t w);
       if (e.strobe != w.strobe) return 0;
       for (int i = 0; i < 64; i++)
-        if (e.strobe[i] && w.data[i*8+:8] != e.data[i*8+:8] && !(e.either[i] && w.data[i*8+:8] == e.alt[i*8+:8]))
-          return 0;
+      if (e.strobe[i] && w.data[i*8+:8] != e.data[i*8+:8] && !(e.either[i] && w.data[i*8+:8] == e.alt[i*8+:8]))
+        return 0;
       return 1;
     endfunction
 
     // Writes still owed to memory for a line, optional ones left out
     function int writes_due(chx_line_t line);
       int n = 0;
-      if (wr_expect.exists(line)) foreach (wr_expect[line][i]) if (!wr_expect[line][i].optional) n++;
+      if (wr_expect.exists(line))
+        foreach (wr_expect[line][i]) if (!wr_expect[line][i].optional) n++;
       return n;
     endfunction
 
@@ -2060,26 +2229,34 @@ package chx_ref_pkg;
         int id = (k << 8) | a.awid;
         w.line = a.line;
         trace(a.line, $sformatf("memory write id %0d strobes %h", a.awid, w.strobe));
-        if (wr_out.exists(id)) fail("AXI", $sformatf("slice %0d AWID %0d reused while open", k, a.awid));
+        if (wr_out.exists(id))
+          fail("AXI", $sformatf("slice %0d AWID %0d reused while open", k, a.awid));
         // bursts completed by the fault manager carry zero strobes, so they are only recorded
         if (is_fenced(k)) begin
-          if (wr_expect.exists(a.line) && wr_expect[a.line].size() > 0) void'(wr_expect[a.line].pop_front());
+          if (wr_expect.exists(a.line) && wr_expect[a.line].size() > 0)
+            void'(wr_expect[a.line].pop_front());
           count("memory writes after the fence");
         end else begin
           if (wr_busy.exists(a.line) && wr_busy[a.line] > 0)
-            fail("WRITE_ORDER", $sformatf("slice %0d second write to %h before the first B", k, a.line));
-          while (wr_expect.exists(a.line) && wr_expect[a.line].size() > 0 && wr_expect[a.line][0].optional &&
-                 !write_fits(wr_expect[a.line][0], w))
-            void'(wr_expect[a.line].pop_front());
+            fail("WRITE_ORDER", $sformatf(
+                 "slice %0d second write to %h before the first B", k, a.line));
+          while (wr_expect.exists(
+              a.line
+          ) && wr_expect[a.line].size() > 0 && wr_expect[a.line][0].optional && !write_fits(
+              wr_expect[a.line][0], w
+          ))
+          void'(wr_expect[a.line].pop_front());
           if (!wr_expect.exists(a.line) || wr_expect[a.line].size() == 0)
-            fail("UNEXPECTED_WRITE", $sformatf("slice %0d memory write to %h that no flow asked for", k, a.line));
+            fail("UNEXPECTED_WRITE", $sformatf(
+                 "slice %0d memory write to %h that no flow asked for", k, a.line));
           else begin
             chx_wr_expect_t e = wr_expect[a.line].pop_front();
             if (e.strobe != w.strobe)
-              fail("WRITE_DATA", $sformatf("slice %0d write %h strobes %h, expected %h", k, a.line, w.strobe,
-                                           e.strobe));
+              fail("WRITE_DATA", $sformatf(
+                   "slice %0d write %h strobes %h, expected %h", k, a.line, w.strobe, e.strobe));
             else if (!write_fits(e, w))
-              fail("WRITE_DATA", $sformatf("slice %0d write %h data differs from the merged line", k, a.line));
+              fail("WRITE_DATA", $sformatf(
+                   "slice %0d write %h data differs from the merged line", k, a.line));
             // the bytes a faulted write could leave old or new are now known
             if (e.optional) gold_write(a.line, w.data, w.strobe);
             else if (e.either != 0) gold_write(a.line, w.data, e.either);
@@ -2122,7 +2299,11 @@ package chx_ref_pkg;
     // agent hooks
 
     virtual function void cache_state_changed(int agent, bit [33:0] line, int state);
-      int old = (cache_st.exists(line) && cache_st[line].exists(agent)) ? cache_st[line][agent] : `CHX_ST_I;
+      int old = (cache_st.exists(
+          line
+      ) && cache_st[line].exists(
+          agent
+      )) ? cache_st[line][agent] : `CHX_ST_I;
       int unique_holders = 0, owners = 0, holders = 0;
       chx_dir_t e;
       if (agent >= `CHX_NUM_CLUSTERS) return;
@@ -2135,10 +2316,13 @@ package chx_ref_pkg;
 
       // inclusion: a holder is present, or its invalidation is still on the way
       e = model.lookup(line);
-      if (!e.pres[agent] && !(line_stale.exists(line) && line_stale[line][agent]) &&
-          !set_suspect(slice_set(line)))
-        fail("INCLUSION", $sformatf("agent %0d holds %h in state %0d without a snoop-filter entry", agent, line,
-                                    state));
+      if (!e.pres[agent] && !(line_stale.exists(
+              line
+          ) && line_stale[line][agent]) && !set_suspect(
+              slice_set(line)
+          ))
+        fail("INCLUSION", $sformatf(
+             "agent %0d holds %h in state %0d without a snoop-filter entry", agent, line, state));
 
       // one writer or many readers
       foreach (cache_st[line][a]) begin
@@ -2147,8 +2331,15 @@ package chx_ref_pkg;
         if (cache_st[line][a] == `CHX_ST_O) owners++;
       end
       if ((unique_holders > 0 && holders > 1) || owners > 1)
-        fail("SWMR", $sformatf("line %h: agent %0d goes to state %0d with %0d holders, %0d unique, %0d owned",
-                               line, agent, state, holders, unique_holders, owners));
+        fail("SWMR", $sformatf(
+             "line %h: agent %0d goes to state %0d with %0d holders, %0d unique, %0d owned",
+             line,
+             agent,
+             state,
+             holders,
+             unique_holders,
+             owners
+             ));
 
       if (old == `CHX_ST_I && gold_known.exists(line)) agent_val[agent][line] = gold_data[line];
     endfunction
@@ -2156,13 +2347,22 @@ package chx_ref_pkg;
     virtual function void store_done(int agent, bit [33:0] line, longint unsigned value);
       chx_data_t d;
       count("stores");
-      if (gold_known.exists(line) && gold_known[line][7:0] == 8'hff && !line_unsure.exists(line) &&
-          value != gold_data[line][63:0] + 1)
-        fail("LOST_UPDATE", $sformatf("agent %0d stores %0d to %h, the latest value is %0d", agent, value,
-                                      line, gold_data[line][63:0]));
+      if (gold_known.exists(
+              line
+          ) && gold_known[line][7:0] == 8'hff && !line_unsure.exists(
+              line
+          ) && value != gold_data[line][63:0] + 1)
+        fail("LOST_UPDATE", $sformatf(
+             "agent %0d stores %0d to %h, the latest value is %0d",
+             agent,
+             value,
+             line,
+             gold_data[line][63:0]
+             ));
       d[63:0] = value;
       gold_write(line, d, 64'hff);
-      if (agent_val.exists(agent) && agent_val[agent].exists(line)) agent_val[agent][line][63:0] = value;
+      if (agent_val.exists(agent) && agent_val[agent].exists(line))
+        agent_val[agent][line][63:0] = value;
       else agent_val[agent][line] = gold_data[line];
       agent_seen[agent][line] = cycle;
     endfunction
@@ -2175,20 +2375,34 @@ package chx_ref_pkg;
       if (line_unsure.exists(line)) return;
       if (agent < `CHX_NUM_CLUSTERS) begin
         if (!gold_matches(line, data, '1))
-          fail("STALE_LOAD", $sformatf("agent %0d loads %h counter %0d, latest %0d", agent, line, data[63:0],
-                                       gold_data[line][63:0]));
+          fail("STALE_LOAD", $sformatf(
+               "agent %0d loads %h counter %0d, latest %0d",
+               agent,
+               line,
+               data[63:0],
+               gold_data[line][63:0]
+               ));
         agent_val[agent][line] = data;
         since = cycle;
       end else if (ro_run.exists(agent) && ro_run[agent].exists(line)) since = ro_run[agent][line];
       seen = version_of(line, data, since);
       if (seen < 0) begin
         if (agent >= `CHX_NUM_CLUSTERS)
-          fail("STALE_LOAD", $sformatf("agent %0d reads %h counter %0d, not a value since its request", agent,
-                                       line, data[63:0]));
+          fail("STALE_LOAD", $sformatf(
+               "agent %0d reads %h counter %0d, not a value since its request",
+               agent,
+               line,
+               data[63:0]
+               ));
         return;
       end
-      if (agent_seen.exists(agent) && agent_seen[agent].exists(line) && seen < agent_seen[agent][line])
-        fail("STALE_LOAD", $sformatf("agent %0d sees %h go back to counter %0d", agent, line, data[63:0]));
+      if (agent_seen.exists(
+              agent
+          ) && agent_seen[agent].exists(
+              line
+          ) && seen < agent_seen[agent][line])
+        fail("STALE_LOAD", $sformatf(
+             "agent %0d sees %h go back to counter %0d", agent, line, data[63:0]));
       agent_seen[agent][line] = seen;
     endfunction
 
@@ -2208,23 +2422,38 @@ package chx_ref_pkg;
     function void final_compare(chx_line_t line, chx_data_t data, string where);
       int b = first_diff(data, gold_data[line], gold_known[line]);
       if (b < 0) return;
-      fail(b < 8 ? "LOST_UPDATE" : "LOST_WRITE",
-           $sformatf("line %h: %s byte %0d is %02h, latest %02h (counter %0d, latest %0d)", line, where, b,
-                     data[b*8+:8], gold_data[line][b*8+:8], data[63:0], gold_data[line][63:0]));
+      fail(b < 8 ? "LOST_UPDATE" : "LOST_WRITE", $sformatf(
+           "line %h: %s byte %0d is %02h, latest %02h (counter %0d, latest %0d)",
+           line,
+           where,
+           b,
+           data[b*8+:8],
+           gold_data[line][b*8+:8],
+           data[63:0],
+           gold_data[line][63:0]
+           ));
     endfunction
 
     function void final_values();
       foreach (gold_known[line]) begin
         int dirty = -1;
-        if (line_unsure.exists(line) || gold_known[line] == 0 || is_fenced(int'(line[`CHX_LINE_SLICE]))) continue;
+        if (line_unsure.exists(
+                line
+            ) || gold_known[line] == 0 || is_fenced(
+                int'(line[`CHX_LINE_SLICE])
+            ))
+          continue;
         if (cache_st.exists(line))
           foreach (cache_st[line][a])
-            if (cache_st[line][a] == `CHX_ST_M || cache_st[line][a] == `CHX_ST_O) dirty = a;
+          if (cache_st[line][a] == `CHX_ST_M || cache_st[line][a] == `CHX_ST_O) dirty = a;
         if (dirty >= 0) begin
           if (!agent_val.exists(dirty) || !agent_val[dirty].exists(line))
-            fail("FINAL", $sformatf("line %h: dirty in agent %0d with no known value", line, dirty));
+            fail("FINAL", $sformatf("line %h: dirty in agent %0d with no known value", line, dirty
+                 ));
           else final_compare(line, agent_val[dirty][line], $sformatf("agent %0d", dirty));
-        end else if (!mem_known.exists(line) || (mem_known[line] & gold_known[line]) != gold_known[line])
+        end else if (!mem_known.exists(
+                line
+            ) || (mem_known[line] & gold_known[line]) != gold_known[line])
           fail("FINAL", $sformatf("line %h: memory content unknown at the end", line));
         else final_compare(line, mem_data[line], "memory");
       end
@@ -2241,7 +2470,7 @@ package chx_ref_pkg;
 
     virtual function int final_check();
       foreach (ports[k])
-        if (!probes.exists(k)) fail("SETUP", $sformatf("slice %0d has no acceptance probe", k));
+      if (!probes.exists(k)) fail("SETUP", $sformatf("slice %0d has no acceptance probe", k));
       // Traffic has drained, so probe events still in their compare window are taken as they are
       foreach (probe_q[i]) begin
         chx_probe_t e = probe_q[i];
@@ -2254,24 +2483,30 @@ package chx_ref_pkg;
       // The safe state does not yet answer what was in flight, so those are
       // counted, not failed.
       foreach (live[n])
-        if (is_fenced(live[n].slice)) count("open when the slice was fenced");
-        else fail("LOST", $sformatf("%s never completed", live[n].name()));
+      if (is_fenced(live[n].slice)) count("open when the slice was fenced");
+      else fail("LOST", $sformatf("%s never completed", live[n].name()));
       foreach (rdq[k])
-        foreach (rdq[k][q])
-          if (!is_fenced(k)) fail("LOST", $sformatf("%s: read-queue entry %0d never ended", rdq[k][q].name(), q));
+      foreach (rdq[k][q])
+      if (!is_fenced(k))
+        fail("LOST", $sformatf("%s: read-queue entry %0d never ended", rdq[k][q].name(), q));
       foreach (move_q[k])
-        if (move_q[k].size() > 0 && !is_fenced(k))
-          fail("MOVE", $sformatf("slice %0d: %0d moves with no AR", k, move_q[k].size()));
+      if (move_q[k].size() > 0 && !is_fenced(k))
+        fail("MOVE", $sformatf("slice %0d: %0d moves with no AR", k, move_q[k].size()));
       foreach (wr_expect[line])
-        if (writes_due(line) > 0 && !is_fenced(int'(line[`CHX_LINE_SLICE])))
-          fail("LOST_WRITE", $sformatf("line %h: %0d memory writes never issued", line, writes_due(line)));
-      foreach (wr_out[id]) if (!is_fenced(id >> 8)) fail("LOST", $sformatf("AXI write %0h has no B", id));
-      foreach (rd_ids[id]) if (!is_fenced(id >> 8)) fail("LOST", $sformatf("AXI read %0h has no last R", id));
-      foreach (aw_q[k]) if (aw_q[k].size() > 0 && !is_fenced(k)) fail("AXI", $sformatf("slice %0d AW without W", k));
-      foreach (w_q[k]) if (w_q[k].size() > 0 && !is_fenced(k)) fail("AXI", $sformatf("slice %0d W without AW", k));
+      if (writes_due(line) > 0 && !is_fenced(int'(line[`CHX_LINE_SLICE])))
+        fail("LOST_WRITE", $sformatf(
+             "line %h: %0d memory writes never issued", line, writes_due(line)));
+      foreach (wr_out[id])
+      if (!is_fenced(id >> 8)) fail("LOST", $sformatf("AXI write %0h has no B", id));
+      foreach (rd_ids[id])
+      if (!is_fenced(id >> 8)) fail("LOST", $sformatf("AXI read %0h has no last R", id));
+      foreach (aw_q[k])
+      if (aw_q[k].size() > 0 && !is_fenced(k)) fail("AXI", $sformatf("slice %0d AW without W", k));
+      foreach (w_q[k])
+      if (w_q[k].size() > 0 && !is_fenced(k)) fail("AXI", $sformatf("slice %0d W without AW", k));
       foreach (model.set_fill[set])
-        if (model.set_fill[set] > model.num_ways)
-          fail("OVERFLOW", $sformatf("set %0h lists %0d lines", set, model.set_fill[set]));
+      if (model.set_fill[set] > model.num_ways)
+        fail("OVERFLOW", $sformatf("set %0h lists %0d lines", set, model.set_fill[set]));
       final_values();
       report();
       return errors;
@@ -2280,7 +2515,8 @@ package chx_ref_pkg;
     function void report();
       $display("REF scoreboard report at cycle %0d", cycle);
       foreach (stat[name]) $display("  %-34s %0d", name, stat[name]);
-      if (rebuild_gap_max > 0) $display("  %-34s %0d", "last rebuild answer to release, max", rebuild_gap_max);
+      if (rebuild_gap_max > 0)
+        $display("  %-34s %0d", "last rebuild answer to release, max", rebuild_gap_max);
       $display("  first snoop or AR latency:");
       foreach (lat_hist[l]) $display("    %3d cycles  %0d", l, lat_hist[l]);
       foreach (tag_count[tag]) $display("  violations %-24s %0d", tag, tag_count[tag]);

@@ -4,35 +4,35 @@ module chx_fault_mgr_sva #(
     parameter CRD_W = 5,
     parameter BAL_W = 7
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    fatal,
-    input logic                    divergence,
-    input logic                    buf_error,
-    input logic                    cfg_parity_err,
-    input logic                    quar_overflow,
-    input logic                    safe,
-    input logic                    fault,
-    input logic [`CHX_CAUSE_W-1:0] fault_cause,
-    input logic                    active,
-    input logic [       CRD_W-1:0] rsp_avail_reg,
-    input logic [       CRD_W-1:0] dat_avail_reg,
-    input logic [       CRD_W-1:0] req_held_reg,
-    input logic [       CRD_W-1:0] dat_held_reg,
-    input logic                    beat1_reg,
-    input logic signed [BAL_W-1:0] balance_reg,
-    input logic                    mirror_overflow,
-    input logic                    w_buf_valid,
-    input logic                    w_handshake,
-    input logic                    fm_req_crd,
-    input logic [             1:0] fm_rsp_crd,
-    input logic                    fm_dat_crd,
-    input logic                    fm_rsp_valid,
-    input logic                    fm_dat_valid,
-    input logic [  `CHX_DAT_W-1:0] fm_dat_flit,
-    input logic                    fm_rready,
-    input logic                    fm_bready,
-    input logic                    fm_w_valid
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           fatal,
+    input logic                           divergence,
+    input logic                           buf_error,
+    input logic                           cfg_parity_err,
+    input logic                           quar_overflow,
+    input logic                           safe,
+    input logic                           fault,
+    input logic        [`CHX_CAUSE_W-1:0] fault_cause,
+    input logic                           active,
+    input logic        [       CRD_W-1:0] rsp_avail_reg,
+    input logic        [       CRD_W-1:0] dat_avail_reg,
+    input logic        [       CRD_W-1:0] req_held_reg,
+    input logic        [       CRD_W-1:0] dat_held_reg,
+    input logic                           beat1_reg,
+    input logic signed [       BAL_W-1:0] balance_reg,
+    input logic                           mirror_overflow,
+    input logic                           w_buf_valid,
+    input logic                           w_handshake,
+    input logic                           fm_req_crd,
+    input logic        [             1:0] fm_rsp_crd,
+    input logic                           fm_dat_crd,
+    input logic                           fm_rsp_valid,
+    input logic                           fm_dat_valid,
+    input logic        [  `CHX_DAT_W-1:0] fm_dat_flit,
+    input logic                           fm_rready,
+    input logic                           fm_bready,
+    input logic                           fm_w_valid
 );
 
   logic reset_seen;
@@ -71,10 +71,11 @@ module chx_fault_mgr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    quar_overflow && !safe |=> fault_cause[`CHX_CAUSE_QUAR_OVF]);
   a_cause_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) safe |=> $stable(fault_cause));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) safe |=> $stable(
+      fault_cause
+  ));
   a_cause_fenced :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   (fault_cause != '0) == safe);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (fault_cause != '0) == safe);
 
   // The fault manager drives nothing before the fence, and only for a slice that was ready
   a_quiet_before_fence :

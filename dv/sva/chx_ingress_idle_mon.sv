@@ -58,9 +58,9 @@ module chx_ingress_idle_mon #(
   longint unsigned kept[CAUSES];
   longint unsigned cycle;
   longint unsigned first_arrival;
-  bit              arrived;
-  int              skip;
-  cause_e          cause;
+  bit arrived;
+  int skip;
+  cause_e cause;
 
   initial begin
     if (!$value$plusargs("idle_skip=%d", skip)) skip = 1000;
@@ -155,21 +155,21 @@ bind chx_ingress chx_ingress_idle_mon #(
     .SET_W    (SET_W),
     .REQ_DEPTH(REQ_DEPTH)
 ) u_ingress_idle_mon (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .sweep_done (sweep_done),
-    .s_req_valid(s_req_valid),
-    .iss_valid  (iss_valid),
-    .iss_kind   (iss_kind),
-    .head       (head),
-    .rpl_valid  (rpl_valid),
-    .rpl_req    (rpl_req),
-    .retry_go   (retry_go),
-    .snp_room   (snp_room),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sweep_done  (sweep_done),
+    .s_req_valid (s_req_valid),
+    .iss_valid   (iss_valid),
+    .iss_kind    (iss_kind),
+    .head        (head),
+    .rpl_valid   (rpl_valid),
+    .rpl_req     (rpl_req),
+    .retry_go    (retry_go),
+    .snp_room    (snp_room),
     .snp_age_hold(snp_age_hold),
-    .rd_room    (rd_room),
-    .rd_age_hold(rd_age_hold),
-    .path_ok    (path_ok),
-    .admit      (admit),
-    .res_ok     (res_ok)
+    .rd_room     (rd_room),
+    .rd_age_hold (rd_age_hold),
+    .path_ok     (path_ok),
+    .admit       (admit),
+    .res_ok      (res_ok)
 );

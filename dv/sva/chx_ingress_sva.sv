@@ -3,12 +3,12 @@
 `include "chx_defines.vh"
 
 module chx_ingress_sva #(
-    parameter SLICE_ID  = 0,
-    parameter TRK_W     = 6,
-    parameter SET_W     = `CHX_SET_W,
-    parameter REQ_DEPTH = `CHX_REQ_DEPTH,
+    parameter SLICE_ID           = 0,
+    parameter TRK_W              = 6,
+    parameter SET_W              = `CHX_SET_W,
+    parameter REQ_DEPTH          = `CHX_REQ_DEPTH,
     // s_req credits that the fabric keeps back from general first sends, and from all first sends
-    parameter GENERAL_RESERVE = 2,
+    parameter GENERAL_RESERVE    = 2,
     parameter FIRST_SEND_RESERVE = 1
 ) (
     input logic                           clk,
@@ -49,8 +49,8 @@ module chx_ingress_sva #(
     input logic                           retry_go,
     input logic                           pick_promise,
     input logic [         `CHX_REQ_W-1:0] pick_req,
-    input logic [    $clog2(REQ_DEPTH)-1:0] retry_entry,
-    input logic [         `CHX_REQ_W-1:0] buf_req_reg [REQ_DEPTH],
+    input logic [  $clog2(REQ_DEPTH)-1:0] retry_entry,
+    input logic [         `CHX_REQ_W-1:0] buf_req_reg      [REQ_DEPTH],
     input logic [          REQ_DEPTH-1:0] uses_promise,
     input logic [          REQ_DEPTH-1:0] admit,
     input logic [              TRK_W+1:0] avail,
@@ -61,7 +61,7 @@ module chx_ingress_sva #(
     input logic [                    2:0] rsp_count_reg,
     input logic [          REQ_DEPTH-1:0] held_reg,
     input logic [          REQ_DEPTH-1:0] hold,
-    input logic [    $clog2(REQ_DEPTH)-1:0] pick_entry,
+    input logic [  $clog2(REQ_DEPTH)-1:0] pick_entry,
     input int                             retry_limit,
     input logic [          REQ_DEPTH-1:0] older_held,
     input logic [          REQ_DEPTH-1:0] issue_base,
@@ -166,9 +166,9 @@ module chx_ingress_sva #(
 
   // a request that ends in Comp FAULT at once reserves nothing and is never retried
   function automatic logic well_formed(logic [`CHX_REQ_W-1:0] req);
-    logic [`CHX_AGENT_W-1:0] agent = req[`CHX_REQ_SRCID];
+    logic [ `CHX_AGENT_W-1:0] agent = req[`CHX_REQ_SRCID];
     logic [`CHX_REQ_OP_W-1:0] opcode = req[`CHX_REQ_OPCODE];
-    logic [`CHX_LINE_W-1:0] line = req[`CHX_REQ_ADDR];
+    logic [  `CHX_LINE_W-1:0] line = req[`CHX_REQ_ADDR];
     if (line[`CHX_LINE_SLICE] != SLICE_ID[1:0]) return 0;
     if (agent < `CHX_NUM_CLUSTERS)
       return opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE,
@@ -179,11 +179,15 @@ module chx_ingress_sva #(
 
   a_snoop_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      iss_snp_rsv == (request_pass && well_formed(iss_req) && iss_may_snoop));
+      iss_snp_rsv == (request_pass && well_formed(
+      iss_req
+  ) && iss_may_snoop));
 
   a_read_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      iss_rd_rsv == (request_pass && well_formed(iss_req) && iss_may_read));
+      iss_rd_rsv == (request_pass && well_formed(
+      iss_req
+  ) && iss_may_read));
 
   a_snoop_room :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
@@ -217,7 +221,9 @@ module chx_ingress_sva #(
   ));
 
   a_acceptance_trk :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced) acc_valid |-> acc_trk == $past(iss_trk));
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) acc_valid |-> acc_trk == $past(
+      iss_trk
+  ));
 
   // RetryAck and PCrdGrant handshake
   a_rsp_stable :
@@ -227,7 +233,7 @@ module chx_ingress_sva #(
   ));
 
   // a resend that holds a grant of its own class is never retried
-  logic [`CHX_TXNID_W:0] granted       [SOURCES][2];
+  logic [`CHX_TXNID_W:0] granted        [SOURCES][2];
   logic                  pick_copyback;
   logic                  pick_granted;
   logic [`CHX_REQ_W-1:0] retry_req;
@@ -273,14 +279,18 @@ module chx_ingress_sva #(
 
   a_retry_ack_first_send :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      retry_go |-> !uses_promise[retry_entry] && !admit[retry_entry] && well_formed(retry_req));
+      retry_go |-> !uses_promise[retry_entry] && !admit[retry_entry] && well_formed(
+      retry_req
+  ));
 
   logic [TRK_W+1:0] avail_after;
 
   assign avail_after = avail - (TRK_W + 2)'(grant_fire);
 
   retry_bad_request :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_go |-> well_formed(retry_req));
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_go |-> well_formed(
+      retry_req
+  ));
 
   // promised trackers are never taken by anything else, evictions included
   grant_vs_eviction :
@@ -322,8 +332,9 @@ module chx_ingress_sva #(
   a_retry_general_room :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       retry_go && !retry_copyback
-      |-> int'(avail_after) <= `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB
-                               + owed_after[0] + owed_after[1]);
+      |-> int'(avail_after) <= `CHX_RSV_COPYBACK + `CHX_RSV_EVICT +
+  `CHX_RSV_SCRUB
+  + owed_after[0] + owed_after[1]);
 
   a_releases_differ :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
@@ -340,7 +351,7 @@ module chx_ingress_sva #(
 
   // A head is held only when its class has the limit of retries out, or behind an older held
   // request of its own agent and class.
-  int  out_model[2];
+  int   out_model[2];
   logic hold_ok;
 
   assign out_model[0] = owed_model[0] + int'(promised_general);
@@ -365,7 +376,9 @@ module chx_ingress_sva #(
   // an agent's held requests of one class leave oldest first, resends and Comp FAULT excepted
   a_held_oldest_issue :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      new_go && !uses_promise[pick_entry] && well_formed(pick_req) |-> !older_held[pick_entry]);
+      new_go && !uses_promise[pick_entry] && well_formed(
+      pick_req
+  ) |-> !older_held[pick_entry]);
 
   a_held_oldest_retry :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_go |-> !older_held[retry_entry]);
@@ -380,8 +393,8 @@ module chx_ingress_sva #(
 
   logic [REQ_DEPTH-1:0] oldest_held;
   logic [REQ_DEPTH-1:0] issue_eligible;
-  int                   issue_turns   [REQ_DEPTH];
-  int                   retry_turns   [REQ_DEPTH];
+  int                   issue_turns    [REQ_DEPTH];
+  int                   retry_turns    [REQ_DEPTH];
 
   assign oldest_held = buf_valid_reg & held_reg & ~older_held;
   assign issue_eligible = issue_base & (~needs_snoop | {REQ_DEPTH{snp_room && !snp_age_hold}})
@@ -408,9 +421,15 @@ module chx_ingress_sva #(
         retry_turns[entry] <= 0;
       end else begin
         if (new_go) begin
-          issue_turns[entry] <= turns_after(issue_turns[entry], issue_eligible[entry], entry,
-                                            int'(pick_entry), pick_req,
-                                            uses_promise[pick_entry] || !well_formed(pick_req));
+          issue_turns[entry] <= turns_after(
+              issue_turns[entry],
+              issue_eligible[entry],
+              entry,
+              int'(pick_entry),
+              pick_req,
+              uses_promise[pick_entry] || !well_formed(
+                  pick_req)
+          );
         end
         if (retry_go) begin
           retry_turns[entry] <= turns_after(retry_turns[entry], refuse[entry], entry,
@@ -435,20 +454,21 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || fenced) held_turns_ok);
 
   a_held_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      (hold & ~buf_valid_reg) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) (hold & ~buf_valid_reg) == '0);
 
   // general requests leave the copy-back, eviction and scrub reserves
 
   a_general_reserve :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      new_go && !pick_promise && !pick_copyback && well_formed(pick_req)
-      |-> avail_after > (`CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+      new_go && !pick_promise && !pick_copyback && well_formed(
+      pick_req
+  ) |-> avail_after > (`CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB));
 
   a_copyback_reserve :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      new_go && !pick_promise && well_formed(pick_req)
-      |-> avail_after > (`CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+      new_go && !pick_promise && well_formed(
+      pick_req
+  ) |-> avail_after > (`CHX_RSV_EVICT + `CHX_RSV_SCRUB));
 
   a_error_reserve :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
@@ -534,8 +554,11 @@ module chx_ingress_sva #(
       for (int entry = 0; entry < REQ_DEPTH; entry++) begin
         if (hold[entry]) begin
           automatic logic [`CHX_AGENT_W-1:0] agent = buf_req_reg[entry][`CHX_REQ_SRCID];
-          automatic int found[$] = arrival_order[agent].find_first_index(
-              txnid) with (txnid == buf_req_reg[entry][`CHX_REQ_TXNID]);
+          automatic
+          int
+          found[$] = arrival_order[agent].find_first_index(
+          txnid
+          ) with (txnid == buf_req_reg[entry][`CHX_REQ_TXNID]);
           if (found.size() == 0) order_ok <= 1'b0;
           else arrival_order[agent].delete(found[0]);
         end
@@ -573,64 +596,64 @@ bind chx_ingress chx_ingress_sva #(
     .SET_W    (SET_W),
     .REQ_DEPTH(REQ_DEPTH)
 ) u_ingress_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .fenced        (1'b0),
-    .s_req_valid   (s_req_valid),
-    .s_req_flit    (s_req_flit),
-    .s_req_crd     (s_req_crd),
-    .iss_valid     (iss_valid),
-    .iss_kind      (iss_kind),
-    .iss_trk       (iss_trk),
-    .iss_req       (iss_req),
-    .ram_rd_en     (ram_rd_en),
-    .ram_rd_bank   (ram_rd_bank),
-    .ram_rd_index  (ram_rd_index),
-    .trk_free_count(trk_free_count),
-    .trk_alloc_idx (trk_alloc_idx),
-    .rpl_valid     (rpl_valid),
-    .rpl_trk       (rpl_trk),
-    .rpl_take      (rpl_take),
-    .ing_rsp_valid (ing_rsp_valid),
-    .ing_rsp_flit  (ing_rsp_flit),
-    .ing_rsp_ready (ing_rsp_ready),
-    .snp_room      (snp_room),
-    .snp_age_hold  (snp_age_hold),
-    .rd_room       (rd_room),
-    .rd_age_hold   (rd_age_hold),
-    .iss_snp_rsv   (iss_snp_rsv),
-    .iss_rd_rsv    (iss_rd_rsv),
-    .scrub_req     (scrub_req),
-    .scrub_take    (scrub_take),
-    .acc_valid     (acc_valid),
-    .acc_trk       (acc_trk),
-    .sweep_done    (sweep_done),
-    .buf_valid_reg (buf_valid_reg),
-    .crd_owed_reg  (crd_owed_reg),
-    .new_go        (new_go),
-    .retry_go      (retry_go),
-    .pick_promise  (pick_promise),
-    .pick_req      (pick_req),
-    .retry_entry   (retry_entry),
-    .buf_req_reg   (buf_req_reg),
-    .uses_promise  (uses_promise),
-    .admit         (admit),
-    .avail         (avail),
-    .grant_fire    (grant_fire),
-    .grant_class   (grant_class),
-    .promised_total(promised_total),
-    .ev_room       (ev_room),
-    .rsp_count_reg (rsp_count_reg),
-    .held_reg      (held_reg),
-    .hold          (hold),
-    .pick_entry    (pick_entry),
-    .retry_limit   (int'(RETRY_LIMIT)),
-    .older_held    (older_held),
-    .issue_base    (issue_base),
-    .needs_snoop   (needs_snoop),
-    .needs_read    (needs_read),
-    .refuse        (refuse),
-    .buf_copyback  (buf_copyback),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fenced           (1'b0),
+    .s_req_valid      (s_req_valid),
+    .s_req_flit       (s_req_flit),
+    .s_req_crd        (s_req_crd),
+    .iss_valid        (iss_valid),
+    .iss_kind         (iss_kind),
+    .iss_trk          (iss_trk),
+    .iss_req          (iss_req),
+    .ram_rd_en        (ram_rd_en),
+    .ram_rd_bank      (ram_rd_bank),
+    .ram_rd_index     (ram_rd_index),
+    .trk_free_count   (trk_free_count),
+    .trk_alloc_idx    (trk_alloc_idx),
+    .rpl_valid        (rpl_valid),
+    .rpl_trk          (rpl_trk),
+    .rpl_take         (rpl_take),
+    .ing_rsp_valid    (ing_rsp_valid),
+    .ing_rsp_flit     (ing_rsp_flit),
+    .ing_rsp_ready    (ing_rsp_ready),
+    .snp_room         (snp_room),
+    .snp_age_hold     (snp_age_hold),
+    .rd_room          (rd_room),
+    .rd_age_hold      (rd_age_hold),
+    .iss_snp_rsv      (iss_snp_rsv),
+    .iss_rd_rsv       (iss_rd_rsv),
+    .scrub_req        (scrub_req),
+    .scrub_take       (scrub_take),
+    .acc_valid        (acc_valid),
+    .acc_trk          (acc_trk),
+    .sweep_done       (sweep_done),
+    .buf_valid_reg    (buf_valid_reg),
+    .crd_owed_reg     (crd_owed_reg),
+    .new_go           (new_go),
+    .retry_go         (retry_go),
+    .pick_promise     (pick_promise),
+    .pick_req         (pick_req),
+    .retry_entry      (retry_entry),
+    .buf_req_reg      (buf_req_reg),
+    .uses_promise     (uses_promise),
+    .admit            (admit),
+    .avail            (avail),
+    .grant_fire       (grant_fire),
+    .grant_class      (grant_class),
+    .promised_total   (promised_total),
+    .ev_room          (ev_room),
+    .rsp_count_reg    (rsp_count_reg),
+    .held_reg         (held_reg),
+    .hold             (hold),
+    .pick_entry       (pick_entry),
+    .retry_limit      (int'(RETRY_LIMIT)),
+    .older_held       (older_held),
+    .issue_base       (issue_base),
+    .needs_snoop      (needs_snoop),
+    .needs_read       (needs_read),
+    .refuse           (refuse),
+    .buf_copyback     (buf_copyback),
     .promised_general (promised_reg[0]),
     .promised_copyback(promised_reg[1]),
     .scrub_first      (scrub_first)

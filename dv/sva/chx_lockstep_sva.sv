@@ -104,15 +104,28 @@ module chx_lockstep_sva (
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || buf_error)
                    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
-                   $stable(m_axi_arid) && $stable(m_axi_araddr));
+                   $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ));
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || buf_error)
                    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
-                   $stable(m_axi_awid) && $stable(m_axi_awaddr));
+                   $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ));
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || buf_error)
-                   m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
-                   $stable(m_axi_wstrb) && $stable(m_axi_wlast));
+                   m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
 
   // A W beat that has failed its port-buffer check carries no strobes
   a_w_stripped :
@@ -121,11 +134,17 @@ module chx_lockstep_sva (
 
   // RREADY and BREADY stay low until the compared core_ready, unless the fault manager drives
   a_rready_after_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   m_axi_rready |-> $past(core_ready_delayed) || $past(safe));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_rready |-> $past(
+      core_ready_delayed
+  ) || $past(
+      safe
+  ));
   a_bready_after_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   m_axi_bready |-> $past(core_ready_delayed) || $past(safe));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_bready |-> $past(
+      core_ready_delayed
+  ) || $past(
+      safe
+  ));
 
 endmodule
 

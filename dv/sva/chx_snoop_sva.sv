@@ -36,13 +36,13 @@ module chx_snoop_sva #(
     input logic                                  rdf_valid,
     input logic                                  rdf_pop,
     input logic                                  rdf_beat,
-    input logic [                 `CHX_RDQ_W-1:0] rdf_rdq,
+    input logic [                `CHX_RDQ_W-1:0] rdf_rdq,
     input logic                                  m_dat_valid,
     input logic [                `CHX_DAT_W-1:0] m_dat_flit,
     input logic                                  m_dat_crd,
     input logic [            `CHX_OUT_CRD_W-1:0] dat_crd_reg,
     input logic                                  ev_cdat_valid,
-    input logic [                 `CHX_RDQ_W-1:0] ev_cdat_rdq,
+    input logic [                `CHX_RDQ_W-1:0] ev_cdat_rdq,
     input logic [                           1:0] s_rsp_valid,
     input logic [                           1:0] ev_rsp_valid
 );

@@ -8,101 +8,101 @@ module chx_tracker_sva #(
     parameter SET_W   = `CHX_SET_W,
     parameter RDQ_W   = `CHX_RDQ_W
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           fenced,
-    input logic                           iss_valid,
-    input logic [        `CHX_PASS_W-1:0] iss_kind,
-    input logic [              TRK_W-1:0] iss_trk,
-    input logic [                TRK_W:0] trk_free_count,
-    input logic [              TRK_W-1:0] trk_alloc_idx,
-    input logic                           rpl_valid,
-    input logic [              TRK_W-1:0] rpl_trk,
-    input logic                           rpl_take,
-    input logic                           d_look_valid,
-    input logic                           ev_avail,
-    input logic [              TRK_W-1:0] ev_idx,
-    input logic                           d_valid,
-    input logic [              TRK_W-1:0] d_trk,
-    input logic [         `CHX_ACT_W-1:0] d_action,
-    input logic [              TRK_W-1:0] d_tail,
-    input logic                           d_ev_valid,
-    input logic [              TRK_W-1:0] d_ev_trk,
-    input logic [        `CHX_LINE_W-1:0] d_ev_line,
-    input logic                           trk_snp_valid,
-    input logic [         `CHX_SNP_W-1:0] trk_snp_flit,
-    input logic                           trk_snp_ready,
-    input logic                           trk_rsp_valid,
-    input logic [         `CHX_RSP_W-1:0] trk_rsp_flit,
-    input logic                           trk_rsp_ready,
-    input logic                           trk_rd_valid,
-    input logic [              TRK_W-1:0] trk_rd_trk,
-    input logic [          `CHX_MV_W-1:0] trk_rd_rec,
-    input logic                           trk_rd_ready,
-    input logic                           trk_wr_valid,
-    input logic [              TRK_W-1:0] trk_wr_trk,
-    input logic [        `CHX_LINE_W-1:0] trk_wr_line,
-    input logic                           trk_wr_ready,
-    input logic [                    1:0] ev_rsp_valid,
-    input logic [     2*`CHX_TXNID_W-1:0] ev_rsp_hid,
-    input logic [     2*`CHX_AGENT_W-1:0] rsp_agent,
-    input logic                           beat_valid,
-    input logic [              TRK_W-1:0] beat_slot,
-    input logic [       `CHX_AGENT_W-1:0] beat_agent,
-    input logic [            NUM_TRK-1:0] dat_taken,
-    input logic                           slot_wr_valid,
-    input logic [NUM_TRK*`CHX_PRES_W-1:0] pend_reg,
-    input logic [NUM_TRK*`CHX_PRES_W-1:0] open_reg,
-    input logic                           rd_move_valid,
-    input logic [              TRK_W-1:0] rd_move_trk,
-    input logic                           rdq_end_valid,
-    input logic [              RDQ_W-1:0] rdq_end_idx,
-    input logic [            NUM_TRK-1:0] moved_reg,
-    input logic [            NUM_TRK-1:0] read_wait_reg,
-    input logic [            NUM_TRK-1:0] ack_reg,
-    input logic [      NUM_TRK*RDQ_W-1:0] rdq_idx_reg,
-    input logic                           ev_wrq_valid,
-    input logic [              TRK_W-1:0] ev_wrq_trk,
-    input logic                           rel_valid,
-    input logic [              TRK_W-1:0] rel_trk,
-    input logic [            NUM_TRK-1:0] free_reg,
-    input logic [            NUM_TRK-1:0] cam_reg,
-    input logic [            NUM_TRK-1:0] tail_reg,
-    input logic [            NUM_TRK-1:0] chain_wait_reg,
-    input logic [            NUM_TRK-1:0] write_wait_reg,
-    input logic [            NUM_TRK-1:0] replay_reg,
-    input logic [            NUM_TRK-1:0] run_reg,
-    input logic [            NUM_TRK-1:0] cdat_reg,
-    input logic [            NUM_TRK-1:0] wrq_reg,
-    input logic [            NUM_TRK-1:0] clear_reg,
-    input logic [            NUM_TRK-1:0] cam_match,
-    input logic [ NUM_TRK*`CHX_REQ_W-1:0] req_reg,
-    input logic                           ev_proto_err_valid,
-    input logic                           ev_proto_err_more,
-    input logic [        `CHX_PERR_W-1:0] ev_proto_err_reason,
-    input logic [       `CHX_PCHAN_W-1:0] ev_proto_err_chan,
-    input logic                           act_run,
-    input logic                           d_excl_read,
-    input logic [           `CHX_AGENT_W-1:0] d_req_agent,
-    input logic [            `CHX_LINE_W-1:0] d_req_line,
-    input logic [    `CHX_NUM_AGENTS-1:0] mon_valid,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   fenced,
+    input logic                                   iss_valid,
+    input logic [                `CHX_PASS_W-1:0] iss_kind,
+    input logic [                      TRK_W-1:0] iss_trk,
+    input logic [                        TRK_W:0] trk_free_count,
+    input logic [                      TRK_W-1:0] trk_alloc_idx,
+    input logic                                   rpl_valid,
+    input logic [                      TRK_W-1:0] rpl_trk,
+    input logic                                   rpl_take,
+    input logic                                   d_look_valid,
+    input logic                                   ev_avail,
+    input logic [                      TRK_W-1:0] ev_idx,
+    input logic                                   d_valid,
+    input logic [                      TRK_W-1:0] d_trk,
+    input logic [                 `CHX_ACT_W-1:0] d_action,
+    input logic [                      TRK_W-1:0] d_tail,
+    input logic                                   d_ev_valid,
+    input logic [                      TRK_W-1:0] d_ev_trk,
+    input logic [                `CHX_LINE_W-1:0] d_ev_line,
+    input logic                                   trk_snp_valid,
+    input logic [                 `CHX_SNP_W-1:0] trk_snp_flit,
+    input logic                                   trk_snp_ready,
+    input logic                                   trk_rsp_valid,
+    input logic [                 `CHX_RSP_W-1:0] trk_rsp_flit,
+    input logic                                   trk_rsp_ready,
+    input logic                                   trk_rd_valid,
+    input logic [                      TRK_W-1:0] trk_rd_trk,
+    input logic [                  `CHX_MV_W-1:0] trk_rd_rec,
+    input logic                                   trk_rd_ready,
+    input logic                                   trk_wr_valid,
+    input logic [                      TRK_W-1:0] trk_wr_trk,
+    input logic [                `CHX_LINE_W-1:0] trk_wr_line,
+    input logic                                   trk_wr_ready,
+    input logic [                            1:0] ev_rsp_valid,
+    input logic [             2*`CHX_TXNID_W-1:0] ev_rsp_hid,
+    input logic [             2*`CHX_AGENT_W-1:0] rsp_agent,
+    input logic                                   beat_valid,
+    input logic [                      TRK_W-1:0] beat_slot,
+    input logic [               `CHX_AGENT_W-1:0] beat_agent,
+    input logic [                    NUM_TRK-1:0] dat_taken,
+    input logic                                   slot_wr_valid,
+    input logic [        NUM_TRK*`CHX_PRES_W-1:0] pend_reg,
+    input logic [        NUM_TRK*`CHX_PRES_W-1:0] open_reg,
+    input logic                                   rd_move_valid,
+    input logic [                      TRK_W-1:0] rd_move_trk,
+    input logic                                   rdq_end_valid,
+    input logic [                      RDQ_W-1:0] rdq_end_idx,
+    input logic [                    NUM_TRK-1:0] moved_reg,
+    input logic [                    NUM_TRK-1:0] read_wait_reg,
+    input logic [                    NUM_TRK-1:0] ack_reg,
+    input logic [              NUM_TRK*RDQ_W-1:0] rdq_idx_reg,
+    input logic                                   ev_wrq_valid,
+    input logic [                      TRK_W-1:0] ev_wrq_trk,
+    input logic                                   rel_valid,
+    input logic [                      TRK_W-1:0] rel_trk,
+    input logic [                    NUM_TRK-1:0] free_reg,
+    input logic [                    NUM_TRK-1:0] cam_reg,
+    input logic [                    NUM_TRK-1:0] tail_reg,
+    input logic [                    NUM_TRK-1:0] chain_wait_reg,
+    input logic [                    NUM_TRK-1:0] write_wait_reg,
+    input logic [                    NUM_TRK-1:0] replay_reg,
+    input logic [                    NUM_TRK-1:0] run_reg,
+    input logic [                    NUM_TRK-1:0] cdat_reg,
+    input logic [                    NUM_TRK-1:0] wrq_reg,
+    input logic [                    NUM_TRK-1:0] clear_reg,
+    input logic [                    NUM_TRK-1:0] cam_match,
+    input logic [         NUM_TRK*`CHX_REQ_W-1:0] req_reg,
+    input logic                                   ev_proto_err_valid,
+    input logic                                   ev_proto_err_more,
+    input logic [                `CHX_PERR_W-1:0] ev_proto_err_reason,
+    input logic [               `CHX_PCHAN_W-1:0] ev_proto_err_chan,
+    input logic                                   act_run,
+    input logic                                   d_excl_read,
+    input logic [               `CHX_AGENT_W-1:0] d_req_agent,
+    input logic [                `CHX_LINE_W-1:0] d_req_line,
+    input logic [            `CHX_NUM_AGENTS-1:0] mon_valid,
     input logic [`CHX_NUM_AGENTS*`CHX_LINE_W-1:0] mon_line,
-    input logic [            NUM_TRK-1:0] park_reg,
-    input logic [NUM_TRK*`CHX_CLASS_W-1:0] class_reg,
-    input logic                           d_park,
-    input logic                           reb_start,
-    input logic                           reb_clear,
-    input logic                           reb_ready,
-    input logic                           reb_end,
-    input logic                           rebuild_cleared_reg,
-    input logic [                SET_W-1:0] rebuild_set
+    input logic [                    NUM_TRK-1:0] park_reg,
+    input logic [       NUM_TRK*`CHX_CLASS_W-1:0] class_reg,
+    input logic                                   d_park,
+    input logic                                   reb_start,
+    input logic                                   reb_clear,
+    input logic                                   reb_ready,
+    input logic                                   reb_end,
+    input logic                                   rebuild_cleared_reg,
+    input logic [                      SET_W-1:0] rebuild_set
 );
 
   localparam integer REBUILD = NUM_TRK - 1;
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
 
-  logic               iss_alloc;
-  logic [NUM_TRK-1:0] evict_line_hit;
+  logic                  iss_alloc;
+  logic [   NUM_TRK-1:0] evict_line_hit;
   // verilator lint_off UNUSEDSIGNAL
   logic [`CHX_REQ_W-1:0] entry_req;
   // verilator lint_on UNUSEDSIGNAL
@@ -123,8 +123,9 @@ module chx_tracker_sva #(
 
   // the rebuild tracker counts as free while it runs
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced)
-        trk_free_count == $countones(free_reg) + (TRK_W + 1)'(!free_reg[REBUILD]));
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) trk_free_count == $countones(
+      free_reg
+  ) + (TRK_W + 1)'(!free_reg[REBUILD]));
 
   a_evict_entry :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
@@ -224,7 +225,9 @@ module chx_tracker_sva #(
 
   a_move_before_release :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-        rd_move_valid |=> !rel_valid || rel_trk != $past(rd_move_trk));
+        rd_move_valid |=> !rel_valid || rel_trk != $past(
+      rd_move_trk
+  ));
 
   // A queued read that ends is no longer recorded by any entry in the next cycle.
   for (genvar q = 0; q < NUM_TRK; q++) begin : g_read_wait
@@ -232,7 +235,9 @@ module chx_tracker_sva #(
     assert property (@(posedge clk) disable iff (!rst_n || fenced)
           rdq_end_valid && rdq_idx_reg[q*RDQ_W+:RDQ_W] == rdq_end_idx |=>
           !((read_wait_reg[q] || moved_reg[q]) &&
-            rdq_idx_reg[q*RDQ_W+:RDQ_W] == $past(rdq_end_idx)));
+            rdq_idx_reg[q*RDQ_W+:RDQ_W] == $past(
+        rdq_end_idx
+    )));
   end
 
   // events
@@ -245,17 +250,18 @@ module chx_tracker_sva #(
 
   // matching by sender
   a_beat_one_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced)
-        $countones(dat_taken) <= 1 && (dat_taken & ~run_reg) == '0 &&
-        (dat_taken == '0 || (beat_valid && dat_taken[beat_slot])));
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) $countones(
+      dat_taken
+  ) <= 1 && (dat_taken & ~run_reg) == '0 &&
+      (dat_taken == '0 || (beat_valid && dat_taken[beat_slot])));
 
   a_slot_write_matched :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) slot_wr_valid |-> dat_taken != '0);
 
   for (genvar g = 0; g < NUM_TRK; g++) begin : g_answers
     localparam P = `CHX_PRES_W;
-    wire [P-1:0] pend = pend_reg[g*P+:P];
-    wire [P-1:0] open = open_reg[g*P+:P];
+    wire  [P-1:0] pend = pend_reg[g*P+:P];
+    wire  [P-1:0] open = open_reg[g*P+:P];
     logic [P-1:0] senders;
 
     always_comb begin
@@ -351,8 +357,13 @@ module chx_tracker_sva #(
   a_excl_read_sets :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
         act_run && d_excl_read && d_req_agent < `CHX_NUM_AGENTS |=>
-        mon_valid[$past(d_req_agent)] &&
-        mon_line[$past(d_req_agent)*`CHX_LINE_W+:`CHX_LINE_W] == $past(d_req_line));
+        mon_valid[$past(
+      d_req_agent
+  )] && mon_line[$past(
+      d_req_agent
+  )*`CHX_LINE_W+:`CHX_LINE_W] == $past(
+      d_req_line
+  ));
 
   a_rsp_dbid :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
@@ -366,92 +377,92 @@ bind chx_tracker chx_tracker_sva #(
     .SET_W  (SET_W),
     .RDQ_W  (RDQ_W)
 ) u_tracker_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .fenced        (1'b0),
-    .iss_valid     (iss_valid),
-    .iss_kind      (iss_kind),
-    .iss_trk       (iss_trk),
-    .trk_free_count(trk_free_count),
-    .trk_alloc_idx (trk_alloc_idx),
-    .rpl_valid     (rpl_valid),
-    .rpl_trk       (rpl_trk),
-    .rpl_take      (rpl_take),
-    .d_look_valid  (d_look_valid),
-    .ev_avail      (ev_avail),
-    .ev_idx        (ev_idx),
-    .d_valid       (d_valid),
-    .d_trk         (d_trk),
-    .d_action      (d_action),
-    .d_tail        (d_tail),
-    .d_ev_valid    (d_ev_valid),
-    .d_ev_trk      (d_ev_trk),
-    .d_ev_line     (d_ev_line),
-    .trk_snp_valid (trk_snp_valid),
-    .trk_snp_flit  (trk_snp_flit),
-    .trk_snp_ready (trk_snp_ready),
-    .trk_rsp_valid (trk_rsp_valid),
-    .trk_rsp_flit  (trk_rsp_flit),
-    .trk_rsp_ready (trk_rsp_ready),
-    .trk_rd_valid  (trk_rd_valid),
-    .trk_rd_trk    (trk_rd_trk),
-    .trk_rd_rec    (trk_rd_rec),
-    .trk_rd_ready  (trk_rd_ready),
-    .trk_wr_valid  (trk_wr_valid),
-    .trk_wr_trk    (trk_wr_trk),
-    .trk_wr_line   (trk_wr_line),
-    .trk_wr_ready  (trk_wr_ready),
-    .ev_rsp_valid  (ev_rsp_valid),
-    .ev_rsp_hid    (ev_rsp_hid),
-    .rsp_agent     (rsp_agent),
-    .beat_valid    (beat_valid),
-    .beat_slot     (beat_slot),
-    .beat_agent    (beat_agent),
-    .dat_taken     (dat_taken),
-    .slot_wr_valid (slot_wr_valid),
-    .pend_reg      (u_match.pend_reg),
-    .open_reg      (u_match.open_reg),
-    .rd_move_valid (rd_move_valid),
-    .rd_move_trk   (rd_move_trk),
-    .rdq_end_valid (rdq_end_valid),
-    .rdq_end_idx   (rdq_end_idx),
-    .moved_reg     (moved_reg),
-    .read_wait_reg (read_wait_reg),
-    .ack_reg       (ack_reg),
-    .rdq_idx_reg   (rdq_idx_reg),
-    .ev_wrq_valid  (ev_wrq_valid),
-    .ev_wrq_trk    (ev_wrq_trk),
-    .rel_valid     (rel_valid),
-    .rel_trk       (rel_trk),
-    .free_reg      (free_reg),
-    .cam_reg       (cam_reg),
-    .tail_reg      (tail_reg),
-    .chain_wait_reg(chain_wait_reg),
-    .write_wait_reg(write_wait_reg),
-    .replay_reg    (replay_reg),
-    .run_reg       (run_reg),
-    .cdat_reg      (cdat_reg),
-    .wrq_reg       (wrq_reg),
-    .clear_reg     (clear_reg),
-    .cam_match     (u_look.cam_match),
-    .req_reg       (req_reg),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .fenced             (1'b0),
+    .iss_valid          (iss_valid),
+    .iss_kind           (iss_kind),
+    .iss_trk            (iss_trk),
+    .trk_free_count     (trk_free_count),
+    .trk_alloc_idx      (trk_alloc_idx),
+    .rpl_valid          (rpl_valid),
+    .rpl_trk            (rpl_trk),
+    .rpl_take           (rpl_take),
+    .d_look_valid       (d_look_valid),
+    .ev_avail           (ev_avail),
+    .ev_idx             (ev_idx),
+    .d_valid            (d_valid),
+    .d_trk              (d_trk),
+    .d_action           (d_action),
+    .d_tail             (d_tail),
+    .d_ev_valid         (d_ev_valid),
+    .d_ev_trk           (d_ev_trk),
+    .d_ev_line          (d_ev_line),
+    .trk_snp_valid      (trk_snp_valid),
+    .trk_snp_flit       (trk_snp_flit),
+    .trk_snp_ready      (trk_snp_ready),
+    .trk_rsp_valid      (trk_rsp_valid),
+    .trk_rsp_flit       (trk_rsp_flit),
+    .trk_rsp_ready      (trk_rsp_ready),
+    .trk_rd_valid       (trk_rd_valid),
+    .trk_rd_trk         (trk_rd_trk),
+    .trk_rd_rec         (trk_rd_rec),
+    .trk_rd_ready       (trk_rd_ready),
+    .trk_wr_valid       (trk_wr_valid),
+    .trk_wr_trk         (trk_wr_trk),
+    .trk_wr_line        (trk_wr_line),
+    .trk_wr_ready       (trk_wr_ready),
+    .ev_rsp_valid       (ev_rsp_valid),
+    .ev_rsp_hid         (ev_rsp_hid),
+    .rsp_agent          (rsp_agent),
+    .beat_valid         (beat_valid),
+    .beat_slot          (beat_slot),
+    .beat_agent         (beat_agent),
+    .dat_taken          (dat_taken),
+    .slot_wr_valid      (slot_wr_valid),
+    .pend_reg           (u_match.pend_reg),
+    .open_reg           (u_match.open_reg),
+    .rd_move_valid      (rd_move_valid),
+    .rd_move_trk        (rd_move_trk),
+    .rdq_end_valid      (rdq_end_valid),
+    .rdq_end_idx        (rdq_end_idx),
+    .moved_reg          (moved_reg),
+    .read_wait_reg      (read_wait_reg),
+    .ack_reg            (ack_reg),
+    .rdq_idx_reg        (rdq_idx_reg),
+    .ev_wrq_valid       (ev_wrq_valid),
+    .ev_wrq_trk         (ev_wrq_trk),
+    .rel_valid          (rel_valid),
+    .rel_trk            (rel_trk),
+    .free_reg           (free_reg),
+    .cam_reg            (cam_reg),
+    .tail_reg           (tail_reg),
+    .chain_wait_reg     (chain_wait_reg),
+    .write_wait_reg     (write_wait_reg),
+    .replay_reg         (replay_reg),
+    .run_reg            (run_reg),
+    .cdat_reg           (cdat_reg),
+    .wrq_reg            (wrq_reg),
+    .clear_reg          (clear_reg),
+    .cam_match          (u_look.cam_match),
+    .req_reg            (req_reg),
     .ev_proto_err_valid (ev_proto_err_valid),
     .ev_proto_err_more  (ev_proto_err_more),
     .ev_proto_err_reason(ev_proto_err_reason),
     .ev_proto_err_chan  (ev_proto_err_chan),
-    .act_run       (act_run),
-    .d_excl_read   (u_look.d_excl_read),
-    .d_req_agent   (u_look.d_req[`CHX_REQ_SRCID]),
-    .d_req_line    (u_look.d_req[`CHX_REQ_ADDR]),
-    .mon_valid     (u_look.mon_valid),
-    .mon_line      (u_look.mon_line),
-    .park_reg      (park_reg),
-    .class_reg     (class_reg),
-    .d_park        (d_park),
-    .reb_start     (reb_start),
-    .reb_clear     (reb_clear),
-    .reb_ready     (reb_ready),
-    .reb_end       (reb_end),
+    .act_run            (act_run),
+    .d_excl_read        (u_look.d_excl_read),
+    .d_req_agent        (u_look.d_req[`CHX_REQ_SRCID]),
+    .d_req_line         (u_look.d_req[`CHX_REQ_ADDR]),
+    .mon_valid          (u_look.mon_valid),
+    .mon_line           (u_look.mon_line),
+    .park_reg           (park_reg),
+    .class_reg          (class_reg),
+    .d_park             (d_park),
+    .reb_start          (reb_start),
+    .reb_clear          (reb_clear),
+    .reb_ready          (reb_ready),
+    .reb_end            (reb_end),
     .rebuild_cleared_reg(rebuild_cleared_reg),
-    .rebuild_set   (rebuild_set)
+    .rebuild_set        (rebuild_set)
 );

@@ -1,31 +1,31 @@
 // Common part of the cluster and I/O agents
 
 class chx_txn;
-  int              agent;
-  int              op;
-  line_t           line;
-  int              slice;
-  bit [7:0]        txnid;
-  bit              excl;
-  bit              order;
-  bit              store;       // cluster: store once unique
-  int              cls;
-  bit              retried;
-  int              resends;
-  int              beats;
-  line_data_t      data;
-  int              state;
-  int              err;
-  bit [7:0]        dbid;
-  bit              got_dbid;
-  bit              got_comp;
-  bit              data_sent;
-  bit              done;
-  line_data_t      wdata;
-  bit [63:0]       wmask;
-  longint unsigned lane_seq;
-  longint unsigned start_cycle;
-  longint unsigned end_cycle;
+  int                     agent;
+  int                     op;
+  line_t                  line;
+  int                     slice;
+  bit              [ 7:0] txnid;
+  bit                     excl;
+  bit                     order;
+  bit                     store;  // cluster: store once unique
+  int                     cls;
+  bit                     retried;
+  int                     resends;
+  int                     beats;
+  line_data_t             data;
+  int                     state;
+  int                     err;
+  bit              [ 7:0] dbid;
+  bit                     got_dbid;
+  bit                     got_comp;
+  bit                     data_sent;
+  bit                     done;
+  line_data_t             wdata;
+  bit              [63:0] wmask;
+  longint unsigned        lane_seq;
+  longint unsigned        start_cycle;
+  longint unsigned        end_cycle;
 endclass
 
 typedef struct {
@@ -45,28 +45,28 @@ typedef struct {
 typedef class chx_monitor;
 
 class chx_agent;
-  int                  id;
-  chx_monitor          mon;
-  chx_cfg              cfg;
-  chx_fabric           fab;
-  chx_check            chk;
+  int id;
+  chx_monitor mon;
+  chx_cfg cfg;
+  chx_fabric fab;
+  chx_check chk;
   chx_sb_pkg::chx_sb_if sb;
 
-  chx_txn              txns[bit [7:0]];
-  chx_txn              busy[line_t];
-  bit [7:0]            next_txnid;
-  chx_txn              retry_q[4][2][$];
-  int                  grants[4][2];
-  longint unsigned     grant_since[4][2];
-  rsp_item_t           ack_q[$];
-  longint unsigned     quiet_until[bit [7:0]];   // TxnIDs ended by Comp FAULT
-  bit                  hold_acks;                 // keep every CompAck in ack_q
+  chx_txn txns[bit [7:0]];
+  chx_txn busy[line_t];
+  bit [7:0] next_txnid;
+  chx_txn retry_q[4][2][$];
+  int grants[4][2];
+  longint unsigned grant_since[4][2];
+  rsp_item_t ack_q[$];
+  longint unsigned quiet_until[bit [7:0]];  // TxnIDs ended by Comp FAULT
+  bit hold_acks;  // keep every CompAck in ack_q
 
   // statistics
-  longint unsigned     completed;
-  longint unsigned     retries;
-  longint unsigned     errors_seen;
-  longint unsigned     latency_sum;
+  longint unsigned completed;
+  longint unsigned retries;
+  longint unsigned errors_seen;
+  longint unsigned latency_sum;
 
   function new(int id, chx_cfg cfg, chx_fabric fab, chx_check chk);
     this.id  = id;
@@ -82,11 +82,11 @@ class chx_agent;
     quiet_until.delete();
     hold_acks = 0;
     for (int k = 0; k < 4; k++)
-      for (int c = 0; c < 2; c++) begin
-        retry_q[k][c].delete();
-        grants[k][c] = 0;
-        grant_since[k][c] = 0;
-      end
+    for (int c = 0; c < 2; c++) begin
+      retry_q[k][c].delete();
+      grants[k][c] = 0;
+      grant_since[k][c] = 0;
+    end
     next_txnid = 8'($urandom);
   endfunction
 
@@ -102,10 +102,10 @@ class chx_agent;
   // A test that sent the CompAck of a line itself drops the agent's own
   function void drop_ack(line_t line);
     foreach (ack_q[i])
-      if (ack_q[i].line == line) begin
-        ack_q.delete(i);
-        return;
-      end
+    if (ack_q[i].line == line) begin
+      ack_q.delete(i);
+      return;
+    end
   endfunction
 
   function bit ack_pending(line_t line);
@@ -143,7 +143,8 @@ class chx_agent;
 
   // Send the first copy of a request
   function void issue(chx_txn t);
-    if (line_busy(t.line)) chx_log::error($sformatf("agent %0d second request to line %h", id, t.line));
+    if (line_busy(t.line))
+      chx_log::error($sformatf("agent %0d second request to line %h", id, t.line));
     t.txnid = alloc_txnid();
     txns[t.txnid] = t;
     busy[t.line] = t;
@@ -163,8 +164,16 @@ class chx_agent;
     if (allowretry) fab.send_req(t.slice, r);
     else fab.send_resend(t.slice, r);
     if (mon != null) mon.note_request(t.slice, r);
-    chx_log::debug($sformatf("agent %0d %s %h txn %0d %s", id, req_name(t.op), t.line, t.txnid,
-                             allowretry ? "first" : "resend"));
+    chx_log::debug($sformatf(
+                   "agent %0d %s %h txn %0d %s",
+                   id,
+                   req_name(
+                       t.op
+                   ),
+                   t.line,
+                   t.txnid,
+                   allowretry ? "first" : "resend"
+                   ));
   endfunction
 
   function void finish(chx_txn t);
@@ -185,7 +194,8 @@ class chx_agent;
   function void send_ack(int slice, bit [7:0] dbid, bit [7:0] owner, line_t line);
     rsp_item_t a;
     a.line = line;
-    a.due = chx_log::cycle + (cfg.ack_delay_max > 0 ? $urandom_range(cfg.ack_delay_max, cfg.ack_delay_min) : 0);
+    a.due = chx_log::cycle +
+        (cfg.ack_delay_max > 0 ? $urandom_range(cfg.ack_delay_max, cfg.ack_delay_min) : 0);
     a.slice = slice;
     a.owner = owner;
     a.rsp = '{opcode: `CHX_RSP_COMP_ACK, agent: 4'(id), txnid: dbid, default: 0};
@@ -202,15 +212,18 @@ class chx_agent;
       end
       t = txns[r.txnid];
       if (r.pcrdtype != 2'(t.cls))
-        chx_log::error($sformatf("agent %0d RetryAck class %0d for %s", id, r.pcrdtype, req_name(t.op)));
-      if (slice != t.slice) chx_log::error($sformatf("agent %0d RetryAck from slice %0d", id, slice));
+        chx_log::error($sformatf(
+                       "agent %0d RetryAck class %0d for %s", id, r.pcrdtype, req_name(t.op)));
+      if (slice != t.slice)
+        chx_log::error($sformatf("agent %0d RetryAck from slice %0d", id, slice));
       t.retried = 1;
       retries++;
       retry_q[slice][t.cls].push_back(t);
       return 1;
     end
     if (r.opcode == `CHX_RSP_PCRD_GRANT) begin
-      if (r.pcrdtype > 1) chx_log::error($sformatf("agent %0d PCrdGrant class %0d", id, r.pcrdtype));
+      if (r.pcrdtype > 1)
+        chx_log::error($sformatf("agent %0d PCrdGrant class %0d", id, r.pcrdtype));
       else begin
         if (grants[slice][r.pcrdtype] == 0) grant_since[slice][r.pcrdtype] = chx_log::cycle;
         grants[slice][r.pcrdtype]++;
@@ -222,21 +235,22 @@ class chx_agent;
 
   function void tick_common();
     for (int k = 0; k < 4; k++)
-      for (int c = 0; c < 2; c++) begin
-        while (grants[k][c] > 0 && retry_q[k][c].size() > 0) begin
-          chx_txn t = retry_q[k][c].pop_front();
-          grants[k][c]--;
-          grant_since[k][c] = chx_log::cycle;
-          t.resends++;
-          send_request(t, 0, c);
-        end
-        // a grant may overtake its RetryAck, so it waits a while for one
-        if (grants[k][c] > 0 && retry_q[k][c].size() == 0 && chx_log::cycle > grant_since[k][c] + 64) begin
-          chx_log::error($sformatf("agent %0d PCrdGrant class %0d from slice %0d with no retried request",
-                                   id, c, k));
-          grants[k][c] = 0;
-        end
+    for (int c = 0; c < 2; c++) begin
+      while (grants[k][c] > 0 && retry_q[k][c].size() > 0) begin
+        chx_txn t = retry_q[k][c].pop_front();
+        grants[k][c]--;
+        grant_since[k][c] = chx_log::cycle;
+        t.resends++;
+        send_request(t, 0, c);
       end
+      // a grant may overtake its RetryAck, so it waits a while for one
+      if (grants[k][c] > 0 && retry_q[k][c].size() == 0 && chx_log::cycle > grant_since[k][c] + 64) begin
+        chx_log::error(
+            $sformatf(
+            "agent %0d PCrdGrant class %0d from slice %0d with no retried request", id, c, k));
+        grants[k][c] = 0;
+      end
+    end
     while (!hold_acks && ack_q.size() > 0 && ack_q[0].due <= chx_log::cycle) begin
       rsp_item_t a = ack_q.pop_front();
       fab.send_rsp(a.slice, a.rsp);

@@ -4,9 +4,9 @@
 
 class chx_apb_driver;
   virtual chx_apb_if apb;
-  int                timeout = 20000;
-  int                waited;          // wait states of the last transfer
-  longint unsigned   done_cycle;      // cycle whose edge completed the last transfer
+  int                timeout                                                      = 20000;
+  int                waited;  // wait states of the last transfer
+  longint unsigned   done_cycle;  // cycle whose edge completed the last transfer
 
   function new(virtual chx_apb_if apb);
     this.apb = apb;
@@ -17,8 +17,9 @@ class chx_apb_driver;
   endfunction
 
   // Access phase held until PREADY; setup starts at the next falling edge unless now is set
-  task transfer(bit write, bit [`CHX_APB_ADDR_W-1:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
-                output bit slverr, input bit [3:0] strb = 4'hf, input bit now = 0);
+  task transfer(bit write, bit [`CHX_APB_ADDR_W-1:0] addr, bit [31:0] wdata,
+                output bit [31:0] rdata, output bit slverr, input bit [3:0] strb = 4'hf,
+                input bit now = 0);
     waited = 0;
     if (!now) @(negedge apb.clk);
     apb.psel    = 1;
@@ -40,7 +41,7 @@ class chx_apb_driver;
       end
       @(posedge apb.clk);
     end
-    rdata  = apb.prdata;
+    rdata = apb.prdata;
     slverr = apb.pslverr;
     done_cycle = chx_log::cycle;
     @(negedge apb.clk);

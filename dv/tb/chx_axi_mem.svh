@@ -2,9 +2,9 @@
 
 typedef struct {
   bit [`CHX_ARID_W-1:0] id;
-  line_t           line;
-  longint unsigned due;
-  bit [1:0]        resp;
+  line_t                line;
+  longint unsigned      due;
+  bit [1:0]             resp;
 } rd_item_t;
 
 typedef struct {
@@ -22,52 +22,52 @@ typedef struct {
 
 typedef struct {
   bit [`CHX_AWID_W-1:0] id;
-  line_t           line;
-  longint unsigned due;
-  line_data_t      data;
-  bit [63:0]       mask;
-  int              beats;
-  bit [1:0]        resp;
+  line_t                line;
+  longint unsigned      due;
+  line_data_t           data;
+  bit [63:0]            mask;
+  int                   beats;
+  bit [1:0]             resp;
 } wr_item_t;
 
 class chx_axi_mem;
-  int                  slice;
-  chx_cfg              cfg;
-  chx_check            chk;
+  int slice;
+  chx_cfg cfg;
+  chx_check chk;
   virtual chx_slice_if vif;
-  line_data_t          store[line_t];
-  bit                  slverr_line[line_t];
-  bit                  decerr_line[line_t];
-  bit [1:0]            bresp_line[line_t];
+  line_data_t store[line_t];
+  bit slverr_line[line_t];
+  bit decerr_line[line_t];
+  bit [1:0] bresp_line[line_t];
 
   rd_item_t rd_wait[$];
   rd_item_t rd_cur;
-  int       rd_beat;        // -1 when no burst is on R
-  wr_item_t aw_q[$];        // AW taken, W beats pending
-  w_beat_t  w_q[$];
+  int rd_beat;  // -1 when no burst is on R
+  wr_item_t aw_q[$];  // AW taken, W beats pending
+  w_beat_t w_q[$];
   wr_item_t wr_wait[$];
   wr_item_t b_cur;
-  bit       b_busy;
-  bit       rd_id_busy[int];
-  bit       wr_id_busy[int];
-  int       writes_seen;
-  bit       ar_pending;     // ARVALID high without ARREADY in the last cycle
+  bit b_busy;
+  bit rd_id_busy[int];
+  bit wr_id_busy[int];
+  int writes_seen;
+  bit ar_pending;  // ARVALID high without ARREADY in the last cycle
   longint unsigned ar_log[line_t][$];
   longint unsigned aw_log[line_t][$];
 
   // protocol checker: payload of a valid still waiting for its handshake
-  bit              ar_wait, aw_wait, w_wait;
-  int              w_covered;       // W beats that accepted AWs still allow
-  int              strobes_dropped;
+  bit ar_wait, aw_wait, w_wait;
+  int w_covered;  // W beats that accepted AWs still allow
+  int strobes_dropped;
   bit [`CHX_ARID_W+`CHX_AXI_ADDR_W-1:0] ar_held;
   bit [`CHX_AWID_W+`CHX_AXI_ADDR_W-1:0] aw_held;
   bit [`CHX_DATA_W+`CHX_BE_W:0] w_held;
   longint unsigned ar_since, aw_since, w_since;
-  longint unsigned fence_at;      // cycle c of a safe state, 0 while running normally
-  int              violations;
-  axi_err_t        err_sent[$];
+  longint unsigned fence_at;  // cycle c of a safe state, 0 while running normally
+  int violations;
+  axi_err_t err_sent[$];
   longint unsigned last_r, last_b;
-  bit              hold_ar, hold_aw, hold_w;   // keep a ready low, so that a valid waits at the port
+  bit hold_ar, hold_aw, hold_w;  // keep a ready low, so that a valid waits at the port
 
   // occupancy for the monitors
   int rd_out, wr_out;
@@ -76,8 +76,8 @@ class chx_axi_mem;
 
   function new(int slice, chx_cfg cfg, chx_check chk);
     this.slice = slice;
-    this.cfg = cfg;
-    this.chk = chk;
+    this.cfg   = cfg;
+    this.chk   = chk;
   endfunction
 
   // Drops every transfer in flight; the backing store survives a reset
@@ -147,18 +147,28 @@ class chx_axi_mem;
       line = vif.araddr[`CHX_PA_W-1:`CHX_OFFSET_W];
       if (vif.araddr[5:0] != 0 || vif.arlen != `CHX_AXI_LEN || vif.arsize != `CHX_AXI_SIZE ||
           vif.arburst != `CHX_AXI_BURST_INCR)
-        chx_log::error($sformatf("slice %0d AR %h len %0d size %0d burst %0d", slice, vif.araddr, vif.arlen,
-                                 vif.arsize, vif.arburst));
-      if (slice_of(line) != slice) chx_log::error($sformatf("slice %0d reads line %h", slice, line));
-      if (rd_id_busy.exists(int'(vif.arid))) chx_log::error($sformatf("slice %0d ARID %0d reused", slice, vif.arid));
-      if (write_pending(line)) chx_log::error($sformatf("slice %0d read of %h passes its write", slice, line));
+        chx_log::error($sformatf(
+                       "slice %0d AR %h len %0d size %0d burst %0d",
+                       slice,
+                       vif.araddr,
+                       vif.arlen,
+                       vif.arsize,
+                       vif.arburst
+                       ));
+      if (slice_of(line) != slice)
+        chx_log::error($sformatf("slice %0d reads line %h", slice, line));
+      if (rd_id_busy.exists(int'(vif.arid)))
+        chx_log::error($sformatf("slice %0d ARID %0d reused", slice, vif.arid));
+      if (write_pending(line))
+        chx_log::error($sformatf("slice %0d read of %h passes its write", slice, line));
       rd_id_busy[int'(vif.arid)] = 1;
       ar_log[line].push_back(now);
-      r.id = vif.arid;
+      r.id   = vif.arid;
       r.line = line;
-      r.due = now + lat(cfg.rd_lat);
+      r.due  = now + lat(cfg.rd_lat);
       r.resp = `CHX_AXI_OKAY;
-      if (slverr_line.exists(line) || (cfg.err_pct > 0 && $urandom_range(99) < cfg.err_pct)) r.resp = `CHX_AXI_SLVERR;
+      if (slverr_line.exists(line) || (cfg.err_pct > 0 && $urandom_range(99) < cfg.err_pct))
+        r.resp = `CHX_AXI_SLVERR;
       if (decerr_line.exists(line)) r.resp = `CHX_AXI_DECERR;
       rd_wait.push_back(r);
       rd_out++;
@@ -166,7 +176,8 @@ class chx_axi_mem;
     end
 
     if (vif.rvalid && vif.rready) begin
-      if (vif.rresp[1]) err_sent.push_back('{cycle: now, write: 0, id: int'(vif.rid), resp: vif.rresp});
+      if (vif.rresp[1])
+        err_sent.push_back('{cycle: now, write: 0, id: int'(vif.rid), resp: vif.rresp});
       last_r = now;
       rd_beat++;
       if (rd_beat == 2) begin
@@ -182,11 +193,20 @@ class chx_axi_mem;
       line = vif.awaddr[`CHX_PA_W-1:`CHX_OFFSET_W];
       if (vif.awaddr[5:0] != 0 || vif.awlen != `CHX_AXI_LEN || vif.awsize != `CHX_AXI_SIZE ||
           vif.awburst != `CHX_AXI_BURST_INCR)
-        chx_log::error($sformatf("slice %0d AW %h len %0d size %0d burst %0d", slice, vif.awaddr, vif.awlen,
-                                 vif.awsize, vif.awburst));
-      if (slice_of(line) != slice) chx_log::error($sformatf("slice %0d writes line %h", slice, line));
-      if (wr_id_busy.exists(int'(vif.awid))) chx_log::error($sformatf("slice %0d AWID %0d reused", slice, vif.awid));
-      if (write_pending(line)) chx_log::error($sformatf("slice %0d second write of %h in flight", slice, line));
+        chx_log::error($sformatf(
+                       "slice %0d AW %h len %0d size %0d burst %0d",
+                       slice,
+                       vif.awaddr,
+                       vif.awlen,
+                       vif.awsize,
+                       vif.awburst
+                       ));
+      if (slice_of(line) != slice)
+        chx_log::error($sformatf("slice %0d writes line %h", slice, line));
+      if (wr_id_busy.exists(int'(vif.awid)))
+        chx_log::error($sformatf("slice %0d AWID %0d reused", slice, vif.awid));
+      if (write_pending(line))
+        chx_log::error($sformatf("slice %0d second write of %h in flight", slice, line));
       wr_id_busy[int'(vif.awid)] = 1;
       aw_log[line].push_back(now);
       w.id = vif.awid;
@@ -209,7 +229,7 @@ class chx_axi_mem;
       w_beat_t wb = w_q.pop_front();
       int b = aw_q[0].beats;
       aw_q[0].data[b*256+:256] = wb.data;
-      aw_q[0].mask[b*32+:32] = wb.strb;
+      aw_q[0].mask[b*32+:32]   = wb.strb;
       aw_q[0].beats++;
       if (wb.last != (b == 1)) chx_log::error($sformatf("slice %0d WLAST on beat %0d", slice, b));
       if (b == 1) begin
@@ -220,10 +240,12 @@ class chx_axi_mem;
         wr_wait.push_back(w);
       end
     end
-    if (w_q.size() > 8) chx_log::error($sformatf("slice %0d has %0d W beats without an AW", slice, w_q.size()));
+    if (w_q.size() > 8)
+      chx_log::error($sformatf("slice %0d has %0d W beats without an AW", slice, w_q.size()));
 
     if (vif.bvalid && vif.bready) begin
-      if (vif.bresp[1]) err_sent.push_back('{cycle: now, write: 1, id: int'(vif.bid), resp: vif.bresp});
+      if (vif.bresp[1])
+        err_sent.push_back('{cycle: now, write: 1, id: int'(vif.bid), resp: vif.bresp});
       last_b = now;
       b_busy = 0;
       wr_id_busy.delete(int'(b_cur.id));
@@ -234,7 +256,7 @@ class chx_axi_mem;
     ar_pending = vif.arvalid && !vif.arready;
   endfunction
 
-  function void sample();
+  function void sample ();
     if (rd_out > rd_out_max) rd_out_max = rd_out;
     if (wr_out > wr_out_max) wr_out_max = wr_out;
   endfunction
@@ -248,7 +270,7 @@ class chx_axi_mem;
       int due_idx[$];
       foreach (rd_wait[i]) if (rd_wait[i].due <= now) due_idx.push_back(i);
       if (due_idx.size() > 0) begin
-        int pick = due_idx[$urandom_range(due_idx.size() - 1)];
+        int pick = due_idx[$urandom_range(due_idx.size()-1)];
         rd_cur = rd_wait[pick];
         rd_wait.delete(pick);
         rd_beat = 0;
@@ -268,7 +290,7 @@ class chx_axi_mem;
       int due_idx[$];
       foreach (wr_wait[i]) if (wr_wait[i].due <= now) due_idx.push_back(i);
       if (due_idx.size() > 0) begin
-        int pick = due_idx[$urandom_range(due_idx.size() - 1)];
+        int pick = due_idx[$urandom_range(due_idx.size()-1)];
         line_data_t d;
         b_cur = wr_wait[pick];
         wr_wait.delete(pick);
@@ -296,14 +318,18 @@ class chx_axi_mem;
     bit [`CHX_DATA_W+`CHX_BE_W:0] w = {vif.wdata, vif.wstrb, vif.wlast};
 
     // valid held with a stable payload until its handshake
-    if (ar_wait && (!vif.arvalid || ar != ar_held)) violation("ARVALID dropped or AR payload changed before ARREADY");
-    if (aw_wait && (!vif.awvalid || aw != aw_held)) violation("AWVALID dropped or AW payload changed before AWREADY");
+    if (ar_wait && (!vif.arvalid || ar != ar_held))
+      violation("ARVALID dropped or AR payload changed before ARREADY");
+    if (aw_wait && (!vif.awvalid || aw != aw_held))
+      violation("AWVALID dropped or AW payload changed before AWREADY");
     // a presented W beat that fails its port-buffer check keeps its data and drops its strobes
     if (w_wait && w != w_held && vif.wvalid && vif.wstrb == 0 &&
         {vif.wdata, vif.wlast} == {w_held[`CHX_DATA_W+`CHX_BE_W:`CHX_BE_W+1], w_held[0]})
       strobes_dropped++;
-    else if (w_wait && (!vif.wvalid || w != w_held)) violation("WVALID dropped or W payload changed before WREADY");
-    if (vif.wvalid && !w_wait && w_covered == 0) violation("W beat presented before its AW was accepted");
+    else if (w_wait && (!vif.wvalid || w != w_held))
+      violation("WVALID dropped or W payload changed before WREADY");
+    if (vif.wvalid && !w_wait && w_covered == 0)
+      violation("W beat presented before its AW was accepted");
     if (vif.wvalid && vif.wready && w_covered > 0) w_covered--;
     if (vif.awvalid && vif.awready) w_covered += 2;
     if (vif.arvalid && !ar_wait) ar_since = now;

@@ -3,16 +3,16 @@
 typedef class chx_axi_mem;
 
 class chx_check;
-  chx_axi_mem      mem[4];
-  longint unsigned base[line_t];
-  longint unsigned stores[line_t];
-  bit              store_seen[line_t][longint unsigned];
-  bit              full_line[line_t];
-  bit              cut_line[line_t];
-  longint unsigned seen_counter[int][line_t];
-  longint unsigned seen_lane[int][line_t][4];
-  longint unsigned lane_issued[line_t][4];
-  longint unsigned lane_done[line_t][int];
+  chx_axi_mem      mem              [     4];
+  longint unsigned base             [line_t];
+  longint unsigned stores           [line_t];
+  bit              store_seen       [line_t][longint unsigned];
+  bit              full_line        [line_t];
+  bit              cut_line         [line_t];
+  longint unsigned seen_counter[int]                           [line_t];
+  longint unsigned seen_lane[int]                              [line_t] [4];
+  longint unsigned lane_issued      [line_t]                   [     4];
+  longint unsigned lane_done        [line_t][int];
   bit              random_init;
   int              seed;
 
@@ -46,15 +46,16 @@ class chx_check;
 
   function bit full_consistent(line_data_t d);
     for (int w = 1; w < 8; w++)
-      if (d[w*64+56+:8] != d[56+:8] || d[w*64+:48] != d[0+:48] || d[w*64+48+:8] != 8'(w)) return 0;
+    if (d[w*64+56+:8] != d[56+:8] || d[w*64+:48] != d[0+:48] || d[w*64+48+:8] != 8'(w)) return 0;
     return d[48+:8] == 0;
   endfunction
 
   // A fence can cut a burst between its beats, so each 32-byte beat may come from another write
   function bit beats_consistent(line_data_t d);
     for (int b = 0; b < 2; b++)
-      for (int w = 4 * b; w < 4 * b + 4; w++)
-        if (d[w*64+56+:8] != d[b*256+56+:8] || d[w*64+:48] != d[b*256+:48] || d[w*64+48+:8] != 8'(w)) return 0;
+    for (int w = 4 * b; w < 4 * b + 4; w++)
+    if (d[w*64+56+:8] != d[b*256+56+:8] || d[w*64+:48] != d[b*256+:48] || d[w*64+48+:8] != 8'(w))
+      return 0;
     return 1;
   endfunction
 
@@ -76,38 +77,69 @@ class chx_check;
 
   function void store(int agent, line_t line, longint unsigned value);
     stores[line] = stores.exists(line) ? stores[line] + 1 : 1;
-    if (full_line.exists(line)) chx_log::error($sformatf("store to whole-line write line %h", line));
+    if (full_line.exists(line))
+      chx_log::error($sformatf("store to whole-line write line %h", line));
     if (store_seen.exists(line) && store_seen[line].exists(value))
-      chx_log::error($sformatf("agent %0d line %h: counter value %0d stored twice (lost update)", agent, line, value));
+      chx_log::error(
+          $sformatf(
+          "agent %0d line %h: counter value %0d stored twice (lost update)", agent, line, value));
     store_seen[line][value] = 1;
     if (base.exists(line) && value > base[line] + stores[line])
-      chx_log::error($sformatf("agent %0d line %h: counter %0d beyond %0d stores", agent, line, value, stores[line]));
+      chx_log::error(
+          $sformatf(
+          "agent %0d line %h: counter %0d beyond %0d stores", agent, line, value, stores[line]));
     seen_counter[agent][line] = value;
   endfunction
 
   function void load(int agent, line_t line, line_data_t data);
     if (full_line.exists(line)) begin
       if (!whole_line_ok(line, data))
-        chx_log::error($sformatf("agent %0d line %h: torn whole-line write %h", agent, line, data[127:0]));
+        chx_log::error($sformatf(
+                       "agent %0d line %h: torn whole-line write %h", agent, line, data[127:0]));
       return;
     end
     begin
       longint unsigned c = counter_of(data);
-      longint unsigned limit = (base.exists(line) ? base[line] : 0) + (stores.exists(line) ? stores[line] : 0);
-      if (seen_counter.exists(agent) && seen_counter[agent].exists(line) && c < seen_counter[agent][line])
-        chx_log::error($sformatf("agent %0d line %h: counter went back from %0d to %0d", agent, line,
-                                 seen_counter[agent][line], c));
+      longint unsigned limit = (base.exists(
+          line
+      ) ? base[line] : 0) + (stores.exists(
+          line
+      ) ? stores[line] : 0);
+      if (seen_counter.exists(
+              agent
+          ) && seen_counter[agent].exists(
+              line
+          ) && c < seen_counter[agent][line])
+        chx_log::error($sformatf(
+                       "agent %0d line %h: counter went back from %0d to %0d",
+                       agent,
+                       line,
+                       seen_counter[agent][line],
+                       c
+                       ));
       if (base.exists(line) && c > limit)
-        chx_log::error($sformatf("agent %0d line %h: counter %0d ahead of %0d stores", agent, line, c, limit));
+        chx_log::error(
+            $sformatf("agent %0d line %h: counter %0d ahead of %0d stores", agent, line, c, limit));
       seen_counter[agent][line] = c;
     end
     for (int io = 0; io < 4; io++) begin
       longint unsigned v = lane_value(data, io);
-      if (seen_lane.exists(agent) && seen_lane[agent].exists(line) && v < seen_lane[agent][line][io])
-        chx_log::error($sformatf("agent %0d line %h: lane %0d went back from %0d to %0d", agent, line, io,
-                                 seen_lane[agent][line][io], v));
+      if (seen_lane.exists(
+              agent
+          ) && seen_lane[agent].exists(
+              line
+          ) && v < seen_lane[agent][line][io])
+        chx_log::error($sformatf(
+                       "agent %0d line %h: lane %0d went back from %0d to %0d",
+                       agent,
+                       line,
+                       io,
+                       seen_lane[agent][line][io],
+                       v
+                       ));
       if (v > (lane_issued.exists(line) ? lane_issued[line][io] : 0))
-        chx_log::error($sformatf("agent %0d line %h: lane %0d value %0d never written", agent, line, io, v));
+        chx_log::error($sformatf(
+                       "agent %0d line %h: lane %0d value %0d never written", agent, line, io, v));
       seen_lane[agent][line][io] = v;
     end
   endfunction
@@ -125,19 +157,35 @@ class chx_check;
   // Final contents of a line once traffic has drained
   function void final_line(line_t line, line_data_t data, string where);
     if (full_line.exists(line)) begin
-      if (!whole_line_ok(line, data)) chx_log::error($sformatf("line %h torn at end (%s)", line, where));
+      if (!whole_line_ok(line, data))
+        chx_log::error($sformatf("line %h torn at end (%s)", line, where));
       return;
     end
     if (base.exists(line)) begin
       longint unsigned expect_value = base[line] + (stores.exists(line) ? stores[line] : 0);
       if (counter_of(data) != expect_value)
-        chx_log::error($sformatf("line %h counter %0d at end (%s), expected %0d", line, counter_of(data),
-                                 where, expect_value));
+        chx_log::error($sformatf(
+                       "line %h counter %0d at end (%s), expected %0d",
+                       line,
+                       counter_of(
+                           data
+                       ),
+                       where,
+                       expect_value
+                       ));
     end
     if (lane_done.exists(line))
       foreach (lane_done[line][io])
-        if (lane_value(data, io) != lane_done[line][io])
-          chx_log::error($sformatf("line %h lane %0d is %0d at end (%s), expected %0d", line, io,
-                                   lane_value(data, io), where, lane_done[line][io]));
+      if (lane_value(data, io) != lane_done[line][io])
+        chx_log::error($sformatf(
+                       "line %h lane %0d is %0d at end (%s), expected %0d",
+                       line,
+                       io,
+                       lane_value(
+                           data, io
+                       ),
+                       where,
+                       lane_done[line][io]
+                       ));
   endfunction
 endclass

@@ -6,26 +6,26 @@ typedef struct {
 } cache_line_t;
 
 typedef struct {
-  int         slice;
-  dat_flit_t  beats[2];
+  int        slice;
+  dat_flit_t beats[2];
 } wb_send_t;
 
 typedef struct {
-  int         state;       // M or O while valid, I once a snoop took the line
+  int         state;  // M or O while valid, I once a snoop took the line
   line_data_t data;
 } wb_entry_t;
 
 class chx_cluster extends chx_agent;
   cache_line_t cache[line_t];
-  wb_entry_t   wbb[line_t];
-  snp_item_t   snp_q[$];
-  snp_flit_t   pending_set[$];
-  bit          hold_snoops;    // answer nothing until released
-  bit          hold_set_snoops;  // leave SnpCleanInvSet untouched until released
-  snp_flit_t   held_set[$];
-  bit          hold_wb_data;   // keep WriteBack data until released
-  wb_send_t    held_wb[$];
-  int          answer_state = -1;  // STATE of the next snoop answer on s_rsp, whatever the rules say
+  wb_entry_t wbb[line_t];
+  snp_item_t snp_q[$];
+  snp_flit_t pending_set[$];
+  bit hold_snoops;  // answer nothing until released
+  bit hold_set_snoops;  // leave SnpCleanInvSet untouched until released
+  snp_flit_t held_set[$];
+  bit hold_wb_data;  // keep WriteBack data until released
+  wb_send_t held_wb[$];
+  int answer_state = -1;  // STATE of the next snoop answer on s_rsp, whatever the rules say
 
   function new(int id, chx_cfg cfg, chx_fabric fab, chx_check chk);
     super.new(id, cfg, fab, chk);
@@ -152,7 +152,7 @@ class chx_cluster extends chx_agent;
       cand.push_back(l);
     end
     if (cand.size() == 0) return 0;
-    line = cand[$urandom_range(cand.size() - 1)];
+    line = cand[$urandom_range(cand.size()-1)];
     return 1;
   endfunction
 
@@ -164,7 +164,8 @@ class chx_cluster extends chx_agent;
     chx_txn t;
     if (retry_rsp(slice, r)) return;
     if (!txns.exists(r.txnid)) begin
-      chx_log::error($sformatf("agent %0d %s for unknown txn %0d", id, rsp_name(r.opcode), r.txnid));
+      chx_log::error($sformatf("agent %0d %s for unknown txn %0d", id, rsp_name(r.opcode), r.txnid
+                     ));
       return;
     end
     t = txns[r.txnid];
@@ -187,11 +188,14 @@ class chx_cluster extends chx_agent;
             return;
           end
           if (!cache.exists(t.line)) begin
-            chx_log::error($sformatf("agent %0d CleanUnique %h got Comp after its copy was invalidated", id, t.line));
+            chx_log::error(
+                $sformatf(
+                "agent %0d CleanUnique %h got Comp after its copy was invalidated", id, t.line));
             cache[t.line] = '{state: `CHX_ST_I, data: '0};
           end
           if (r.state != `CHX_ST_E && r.state != `CHX_ST_M)
-            chx_log::error($sformatf("agent %0d CleanUnique Comp with state %s", id, state_name(r.state)));
+            chx_log::error($sformatf(
+                           "agent %0d CleanUnique Comp with state %s", id, state_name(r.state)));
           // an O copy stays dirty
           set_state(t.line, cache[t.line].state == `CHX_ST_O ? `CHX_ST_M : `CHX_ST_E);
           if (t.store) do_store(t.line);
@@ -255,7 +259,8 @@ class chx_cluster extends chx_agent;
       if (!(t.state inside {`CHX_ST_S, `CHX_ST_E}))
         chx_log::error($sformatf("agent %0d ReadShared filled in %s", id, state_name(t.state)));
     end else if (!(t.state inside {`CHX_ST_E, `CHX_ST_M}))
-      chx_log::error($sformatf("agent %0d %s filled in %s", id, req_name(t.op), state_name(t.state)));
+      chx_log::error($sformatf("agent %0d %s filled in %s", id, req_name(t.op), state_name(t.state)
+                     ));
     if (cache.exists(t.line) && t.op != `CHX_OP_CLEAN_UNIQUE)
       chx_log::error($sformatf("agent %0d fill of line %h already held", id, t.line));
     cache[t.line] = '{state: t.state, data: t.data};
@@ -280,26 +285,38 @@ class chx_cluster extends chx_agent;
 
   // Answer one snoop from the cache or the write-back buffer
   function void answer(int slice, snp_flit_t s);
-    line_t      line = s.addr;
-    bit         in_wbb = !cache.exists(line) && wbb.exists(line) && wbb[line].state != `CHX_ST_I;
-    int         st = in_wbb ? wbb[line].state : state_of(line);
+    line_t line = s.addr;
+    bit in_wbb = !cache.exists(line) && wbb.exists(line) && wbb[line].state != `CHX_ST_I;
+    int st = in_wbb ? wbb[line].state : state_of(line);
     line_data_t data = in_wbb ? wbb[line].data : (cache.exists(line) ? cache[line].data : '0);
-    int         new_st = st;
-    bit         dirty = st == `CHX_ST_M || st == `CHX_ST_O;
-    rsp_flit_t  r = '{agent: 4'(id), txnid: s.txnid, opcode: `CHX_RSP_SNP_RESP, default: 0};
-    dat_flit_t  head = '{agent: 4'(id), txnid: s.txnid, default: 0};
-    dat_flit_t  beats[2];
-    int         fwd_state = -1;
-    bit         broadcast = $countones(s.tgtvec) > 1;
+    int new_st = st;
+    bit dirty = st == `CHX_ST_M || st == `CHX_ST_O;
+    rsp_flit_t r = '{agent: 4'(id), txnid: s.txnid, opcode: `CHX_RSP_SNP_RESP, default: 0};
+    dat_flit_t head = '{agent: 4'(id), txnid: s.txnid, default: 0};
+    dat_flit_t beats[2];
+    int fwd_state = -1;
+    bit broadcast = $countones(s.tgtvec) > 1;
 
-    chx_log::debug($sformatf("agent %0d %s %h in %s%s", id, snp_name(s.opcode), line, state_name(st),
-                             in_wbb ? " (wb buffer)" : ""));
+    chx_log::debug($sformatf(
+                   "agent %0d %s %h in %s%s",
+                   id,
+                   snp_name(
+                       s.opcode
+                   ),
+                   line,
+                   state_name(
+                       st
+                   ),
+                   in_wbb ? " (wb buffer)" : ""
+                   ));
     case (s.opcode)
-      `CHX_SNP_SHARED_FWD: if (st != `CHX_ST_I) begin
+      `CHX_SNP_SHARED_FWD:
+      if (st != `CHX_ST_I) begin
         fwd_state = `CHX_ST_S;
         new_st = dirty ? `CHX_ST_O : `CHX_ST_S;
       end
-      `CHX_SNP_UNIQUE_FWD: if (st != `CHX_ST_I) begin
+      `CHX_SNP_UNIQUE_FWD:
+      if (st != `CHX_ST_I) begin
         fwd_state = dirty ? `CHX_ST_M : `CHX_ST_E;
         new_st = `CHX_ST_I;
       end
@@ -320,8 +337,14 @@ class chx_cluster extends chx_agent;
     end
 
     if (fwd_state >= 0) begin
-      dat_flit_t fwd = '{opcode: `CHX_DAT_COMP_DATA, agent: s.fwdid, txnid: s.fwdtxnid, dbid: s.txnid,
-                         state: 3'(fwd_state), default: 0};
+      dat_flit_t fwd = '{
+          opcode: `CHX_DAT_COMP_DATA,
+          agent: s.fwdid,
+          txnid: s.fwdtxnid,
+          dbid: s.txnid,
+          state: 3'(fwd_state),
+          default: 0
+      };
       if (s.fwdid >= 12) chx_log::error($sformatf("agent %0d forward to agent %0d", id, s.fwdid));
       else begin
         dat_split(fwd, data, '1, beats);
@@ -362,8 +385,8 @@ class chx_cluster extends chx_agent;
     line_t held[$];
     foreach (cache[line]) if (in_set(line, s.addr)) held.push_back(line);
     foreach (held[i])
-      if (busy.exists(held[i])) copy_back_beside(held[i]);
-      else void'(evict(held[i]));
+    if (busy.exists(held[i])) copy_back_beside(held[i]);
+    else void'(evict(held[i]));
     pending_set.push_back(s);
   endfunction
 
@@ -371,7 +394,9 @@ class chx_cluster extends chx_agent;
   // The copy-back goes out beside the CleanUnique, which keeps the line busy.
   function void copy_back_beside(line_t line);
     int st = state_of(line);
-    chx_txn t = new_txn((st == `CHX_ST_M || st == `CHX_ST_O) ? `CHX_OP_WRITE_BACK : `CHX_OP_EVICT, line);
+    chx_txn t = new_txn(
+        (st == `CHX_ST_M || st == `CHX_ST_O) ? `CHX_OP_WRITE_BACK : `CHX_OP_EVICT, line
+    );
     if (t.op == `CHX_OP_WRITE_BACK) wbb[line] = '{state: st, data: cache[line].data};
     set_state(line, `CHX_ST_I);
     t.txnid = alloc_txnid();
@@ -383,8 +408,10 @@ class chx_cluster extends chx_agent;
   function bit set_flushed(snp_flit_t s);
     if (held_wb.size() > 0) return 0;
     foreach (txns[id])
-      if (in_set(txns[id].line, s.addr) && (txns[id].op == `CHX_OP_WRITE_BACK || txns[id].op == `CHX_OP_EVICT))
-        return 0;
+    if (in_set(
+            txns[id].line, s.addr
+        ) && (txns[id].op == `CHX_OP_WRITE_BACK || txns[id].op == `CHX_OP_EVICT))
+      return 0;
     return 1;
   endfunction
 
@@ -400,9 +427,12 @@ class chx_cluster extends chx_agent;
       answer(item.slice, item.snp);
     end
     while (!hold_set_snoops && held_set.size() > 0) flush_set(held_set.pop_front());
-    while (pending_set.size() > 0 && set_flushed(pending_set[0])) begin
+    while (pending_set.size() > 0 && set_flushed(
+        pending_set[0]
+    )) begin
       snp_flit_t s = pending_set.pop_front();
-      fab.send_rsp(slice_of(s.addr), '{opcode: `CHX_RSP_SNP_RESP, agent: 4'(id), txnid: s.txnid, default: 0});
+      fab.send_rsp(slice_of(s.addr),
+                   '{opcode: `CHX_RSP_SNP_RESP, agent: 4'(id), txnid: s.txnid, default: 0});
     end
   endfunction
 endclass

@@ -1,29 +1,30 @@
 // Testbench environment: agents, fabric, memories, monitor and checks
 
 class chx_env;
-  chx_cfg              cfg;
-  chx_fabric           fab;
-  chx_check            chk;
-  chx_monitor          mon;
-  chx_axi_mem          mem[4];
-  chx_cluster          cl[8];
-  chx_io_agent         io[4];
-  chx_agent            agents[12];
+  chx_cfg               cfg;
+  chx_fabric            fab;
+  chx_check             chk;
+  chx_monitor           mon;
+  chx_axi_mem           mem         [ 4];
+  chx_cluster           cl          [ 8];
+  chx_io_agent          io          [ 4];
+  chx_agent             agents      [12];
   chx_sb_pkg::chx_sb_if sb;
-  virtual chx_slice_if vif[4];
-  virtual chx_apb_if   apb;
-  virtual chx_obs_if   obs[4];
+  virtual chx_slice_if  vif         [ 4];
+  virtual chx_apb_if    apb;
+  virtual chx_obs_if    obs         [ 4];
 
-  bit                  running;
-  int                  rst_count;
-  bit                  rst_drive;
-  int                  rst_low;
-  longint unsigned     idle_since;
-  bit                  hung;
-  int                  inject_slice = -1;
-  bit                  fence_check;
+  bit                   running;
+  int                   rst_count;
+  bit                   rst_drive;
+  int                   rst_low;
+  longint unsigned      idle_since;
+  bit                   hung;
+  int                   inject_slice      = -1;
+  bit                   fence_check;
 
-  function new(chx_cfg cfg, virtual chx_slice_if vif[4], virtual chx_apb_if apb, virtual chx_obs_if obs[4]);
+  function new(chx_cfg cfg, virtual chx_slice_if vif[4], virtual chx_apb_if apb,
+               virtual chx_obs_if obs[4]);
     this.cfg = cfg;
     this.vif = vif;
     this.apb = apb;
@@ -89,7 +90,7 @@ class chx_env;
     if (rst_count > 0) begin
       rst_count--;
       rst_drive = 0;
-      running = 0;
+      running   = 0;
       reset_models();
       closed_in_reset();
       return;
@@ -97,8 +98,8 @@ class chx_env;
     if (!rst_drive) begin
       // first cycle after reset: our buffers start returning credits at once
       rst_drive = 1;
-      running = 1;
-      rst_low = 0;
+      running   = 1;
+      rst_low   = 0;
       fab.start_credits();
       mon.enable = 1;
     end
@@ -120,10 +121,10 @@ class chx_env;
     rst_low++;
     if (rst_low < 2) return;
     for (int k = 0; k < 4; k++)
-      if (vif[k].s_req_crd || vif[k].s_rsp_crd != 0 || vif[k].s_dat_crd || vif[k].m_snp_valid ||
+    if (vif[k].s_req_crd || vif[k].s_rsp_crd != 0 || vif[k].s_dat_crd || vif[k].m_snp_valid ||
           vif[k].m_rsp_valid || vif[k].m_dat_valid || vif[k].arvalid || vif[k].awvalid || vif[k].wvalid ||
           vif[k].rready || vif[k].bready)
-        chx_log::error($sformatf("slice %0d port open during reset", k));
+      chx_log::error($sformatf("slice %0d port open during reset", k));
     if (apb.pready) chx_log::error("APB ready during reset");
   endfunction
 
@@ -137,7 +138,8 @@ class chx_env;
     end
     if (vif[0].m_dat_valid) begin
       dat_flit_t d = dat_unpack(vif[0].m_dat_flit);
-      if (d.err != `CHX_ERR_FAULT) chx_log::error("fenced slice sent CompData without error status");
+      if (d.err != `CHX_ERR_FAULT)
+        chx_log::error("fenced slice sent CompData without error status");
     end
   endfunction
 
@@ -160,8 +162,9 @@ class chx_env;
     if (idle_since > last) last = idle_since;
     if (chx_log::cycle - last < cfg.wd_limit) return;
     if (!hung) begin
-      chx_log::error($sformatf("no progress for %0d cycles with %0d items outstanding", cfg.wd_limit,
-                               outstanding()));
+      chx_log::error(
+          $sformatf(
+          "no progress for %0d cycles with %0d items outstanding", cfg.wd_limit, outstanding()));
       dump_outstanding();
     end
     hung = 1;
@@ -169,10 +172,18 @@ class chx_env;
 
   function void dump_outstanding();
     foreach (agents[a])
-      foreach (agents[a].txns[id])
-        $display("  agent %0d txn %0d %s line %h since %0d%s", a, id, req_name(agents[a].txns[id].op),
-                 agents[a].txns[id].line, agents[a].txns[id].start_cycle,
-                 agents[a].txns[id].retried ? " (retried)" : "");
+    foreach (agents[a].txns[id])
+    $display(
+        "  agent %0d txn %0d %s line %h since %0d%s",
+        a,
+        id,
+        req_name(
+            agents[a].txns[id].op
+        ),
+        agents[a].txns[id].line,
+        agents[a].txns[id].start_cycle,
+        agents[a].txns[id].retried ? " (retried)" : ""
+    );
   endfunction
 
   // Final contents and coherence of every line touched
@@ -192,13 +203,18 @@ class chx_env;
         if (st == `CHX_ST_M || st == `CHX_ST_E) uniques++;
       end
       if (owners > 1 || uniques > 1 || (uniques == 1 && holders > 1))
-        chx_log::error($sformatf("line %h held by %0d agents with %0d unique and %0d dirty", line, holders,
-                                 uniques, owners));
+        chx_log::error($sformatf(
+                       "line %h held by %0d agents with %0d unique and %0d dirty",
+                       line,
+                       holders,
+                       uniques,
+                       owners
+                       ));
       else begin
         // clean copies must match memory
         foreach (cl[a])
-          if (owners == 0 && cl[a].state_of(line) != `CHX_ST_I && cl[a].cache[line].data != d)
-            chx_log::error($sformatf("cluster %0d clean copy of %h differs from memory", a, line));
+        if (owners == 0 && cl[a].state_of(line) != `CHX_ST_I && cl[a].cache[line].data != d)
+          chx_log::error($sformatf("cluster %0d clean copy of %h differs from memory", a, line));
       end
       chk.final_line(line, d, where);
     end
@@ -218,7 +234,8 @@ class chx_env;
       errs += agents[a].errors_seen;
       lat += agents[a].latency_sum;
     end
-    $display("requests: %0d completed, %0d retried, %0d error completions, mean latency %0.1f cycles", done,
-             retries, errs, done > 0 ? real'(lat) / real'(done) : 0.0);
+    $display(
+        "requests: %0d completed, %0d retried, %0d error completions, mean latency %0.1f cycles",
+        done, retries, errs, done > 0 ? real'(lat) / real'(done) : 0.0);
   endfunction
 endclass

@@ -1,31 +1,31 @@
 // Random traffic: a mixed pool of contended lines, or the reference mix on fresh lines
 
 class chx_gen;
-  chx_env          env;
-  line_t           pool[$];
-  line_t           full_pool[$];
-  int              issue_pct   = 20;
-  int              max_out     = 4;
-  int              load_w      = 45;
-  int              store_w     = 35;
-  int              evict_w     = 20;
-  int              io_read_w   = 50;
-  int              io_part_w   = 35;
-  int              io_full_w   = 15;
-  int              ordered_pct = 30;
-  bit              io_enable   = 1;
-  bit              stop = 1;
+  chx_env env;
+  line_t pool[$];
+  line_t full_pool[$];
+  int issue_pct = 20;
+  int max_out = 4;
+  int load_w = 45;
+  int store_w = 35;
+  int evict_w = 20;
+  int io_read_w = 50;
+  int io_part_w = 35;
+  int io_full_w = 15;
+  int ordered_pct = 30;
+  bit io_enable = 1;
+  bit stop = 1;
 
   // reference mix
-  bit              ref_mix;
-  bit              all_read;    // every miss is a memory read (no WriteUnique, no WriteBack)
-  int              hit_pct = 64;
-  int              wu_hit_pct = 17;
-  int              per_cycle = 4;
-  bit [21:0]       fresh_tag = 22'h100;
-  int              ref_slice = 0;
-  bit              owned_bias;
-  int              op_count[7];
+  bit ref_mix;
+  bit all_read;  // every miss is a memory read (no WriteUnique, no WriteBack)
+  int hit_pct = 64;
+  int wu_hit_pct = 17;
+  int per_cycle = 4;
+  bit [21:0] fresh_tag = 22'h100;
+  int ref_slice = 0;
+  bit owned_bias;
+  int op_count[7];
 
   function new(chx_env env);
     this.env = env;
@@ -62,7 +62,7 @@ class chx_gen;
 
   function bit pick_free(chx_agent a, output line_t line);
     for (int tries = 0; tries < 8; tries++) begin
-      line = pool[$urandom_range(pool.size() - 1)];
+      line = pool[$urandom_range(pool.size()-1)];
       if (!a.line_busy(line)) return 1;
     end
     return 0;
@@ -87,7 +87,7 @@ class chx_gen;
       return;
     end
     if (pick < load_w && full_pool.size() > 0 && $urandom_range(9) == 0) begin
-      line = full_pool[$urandom_range(full_pool.size() - 1)];
+      line = full_pool[$urandom_range(full_pool.size()-1)];
       if (!c.line_busy(line)) void'(c.load(line));
       return;
     end
@@ -102,7 +102,7 @@ class chx_gen;
     bit ordered = $urandom_range(99) < ordered_pct;
     if (a.outstanding() >= max_out) return;
     if (pick >= io_read_w + io_part_w && full_pool.size() > 0) begin
-      line = full_pool[$urandom_range(full_pool.size() - 1)];
+      line = full_pool[$urandom_range(full_pool.size()-1)];
       if (a.line_busy(line)) return;
       void'(a.write_unique(line, 1, ordered));
       return;
@@ -129,7 +129,7 @@ class chx_gen;
       if (c.line_busy(line) || c.state_of(line) != `CHX_ST_I) return;
       if (p < 45) void'(c.load(line));
       else void'(c.store(line));
-      op_count[p < 45 ? `CHX_OP_READ_SHARED : `CHX_OP_READ_UNIQUE]++;
+      op_count[p<45?`CHX_OP_READ_SHARED : `CHX_OP_READ_UNIQUE]++;
     end else if (p < 70) begin
       if (io.outstanding() >= max_out) return;
       line = target_line(hit_pct, -1);
@@ -187,7 +187,8 @@ class chx_gen;
 
   function string mix_line(int total);
     string s = "";
-    foreach (op_count[i]) s = {s, $sformatf(" %s %0.1f%%", req_name(i), 100.0 * op_count[i] / total)};
+    foreach (op_count[i])
+    s = {s, $sformatf(" %s %0.1f%%", req_name(i), 100.0 * op_count[i] / total)};
     return s;
   endfunction
 endclass

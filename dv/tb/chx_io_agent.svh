@@ -1,13 +1,13 @@
 // I/O-coherent agent: ReadOnce and WriteUnique, plain or ordered
 
 class chx_io_agent extends chx_agent;
-  int              lane;          // own byte lane, 0 to 3
-  chx_txn          order_q[$];    // ordered writes in issue order
-  chx_txn          wait_dbid[$];  // ordered writes not yet sent
-  bit              malform_next;  // next write sends an illegal opcode on its second beat
-  int              err_beat = -1; // next write sends this beat with ERR FAULT
-  bit              hold_data;     // keep write data until released
-  wb_send_t        held_data[$];
+  int lane;  // own byte lane, 0 to 3
+  chx_txn order_q[$];  // ordered writes in issue order
+  chx_txn wait_dbid[$];  // ordered writes not yet sent
+  bit malform_next;  // next write sends an illegal opcode on its second beat
+  int err_beat = -1;  // next write sends this beat with ERR FAULT
+  bit hold_data;  // keep write data until released
+  wb_send_t held_data[$];
 
   function new(int id, chx_cfg cfg, chx_fabric fab, chx_check chk);
     super.new(id, cfg, fab, chk);
@@ -20,7 +20,7 @@ class chx_io_agent extends chx_agent;
     wait_dbid.delete();
     held_data.delete();
     hold_data = 0;
-    err_beat = -1;
+    err_beat  = -1;
   endfunction
 
   function chx_txn read_once(line_t line);
@@ -39,7 +39,7 @@ class chx_io_agent extends chx_agent;
 
   function chx_txn write_excl(line_t line, longint unsigned value, bit ordered);
     chx_txn t = new_txn(`CHX_OP_WRITE_UNIQUE, line);
-    t.excl  = 1;
+    t.excl = 1;
     t.store = 1;
     t.order = ordered;
     t.wdata = '0;
@@ -107,7 +107,8 @@ class chx_io_agent extends chx_agent;
     chx_txn t;
     if (retry_rsp(slice, r)) return;
     if (!txns.exists(r.txnid)) begin
-      chx_log::error($sformatf("agent %0d %s for unknown txn %0d", id, rsp_name(r.opcode), r.txnid));
+      chx_log::error($sformatf("agent %0d %s for unknown txn %0d", id, rsp_name(r.opcode), r.txnid
+                     ));
       return;
     end
     t = txns[r.txnid];
@@ -171,7 +172,8 @@ class chx_io_agent extends chx_agent;
     // a passing exclusive store writes the counter, a failed one nothing
     if (t.excl && t.store) begin
       if (t.err == `CHX_ERR_EXOK) chk.store(id, t.line, t.wdata[63:0]);
-    end else if (t.err != `CHX_ERR_FAULT && t.err != `CHX_ERR_EXFAIL) chk.lane_written(t.line, lane, t.lane_seq);
+    end else if (t.err != `CHX_ERR_FAULT && t.err != `CHX_ERR_EXFAIL)
+      chk.lane_written(t.line, lane, t.lane_seq);
     if (sb != null) sb.write_done(id, t.line, t.wdata, t.wmask, t.order, t.err);
     finish(t);
   endfunction
@@ -179,7 +181,9 @@ class chx_io_agent extends chx_agent;
   virtual function void recv_dat(int slice, dat_flit_t d);
     chx_txn t;
     if (d.opcode == `CHX_DAT_COMP_DATA && !txns.exists(d.txnid) && faulted(d.txnid)) return;
-    if (d.opcode != `CHX_DAT_COMP_DATA || !txns.exists(d.txnid) || txns[d.txnid].op != `CHX_OP_READ_ONCE) begin
+    if (d.opcode != `CHX_DAT_COMP_DATA || !txns.exists(
+            d.txnid
+        ) || txns[d.txnid].op != `CHX_OP_READ_ONCE) begin
       chx_log::error($sformatf("agent %0d data opcode %0d for txn %0d", id, d.opcode, d.txnid));
       return;
     end
@@ -204,7 +208,9 @@ class chx_io_agent extends chx_agent;
       fab.send_dat(w.slice, w.beats);
     end
     // release ordered writes held for the previous DBIDResp
-    while (wait_dbid.size() > 0 && !ordered_blocked(wait_dbid[0])) begin
+    while (wait_dbid.size() > 0 && !ordered_blocked(
+        wait_dbid[0]
+    )) begin
       chx_txn t = wait_dbid.pop_front();
       send_request(t, 1, 0);
     end

@@ -61,56 +61,56 @@ class chx_pool_stat;
   function void report(string test, longint unsigned window, real rate);
     real avg = real'(sum) / real'(window);
     real life = life_n > 0 ? real'(life_sum) / real'(life_n) : allocs > 0 ? avg * real'(window) / real'(allocs) : 0.0;
-    $display("POOL %s %-26s size=%0d avg=%0.1f max=%0d life=%0.1f at_0.85=%0.1f", test, name, size, avg, peak, life,
-             rate > 0.0 ? avg * 0.85 / rate : 0.0);
+    $display("POOL %s %-26s size=%0d avg=%0.1f max=%0d life=%0.1f at_0.85=%0.1f", test, name, size,
+             avg, peak, life, rate > 0.0 ? avg * 0.85 / rate : 0.0);
   endfunction
 endclass
 
 class chx_monitor;
-  chx_cfg            cfg;
-  chx_fabric         fab;
-  chx_axi_mem        mem[4];
+  chx_cfg cfg;
+  chx_fabric fab;
+  chx_axi_mem mem[4];
   virtual chx_obs_if obs[4];
   virtual chx_slice_if vif[4];
 
-  line_t           req_line[4][bit [11:0]];
-  pass_t           pass[4][256];
-  bit              trk_busy[4][256];
-  int              trk_count[4];
-  int              hist[int];
+  line_t req_line[4][bit [11:0]];
+  pass_t pass[4][256];
+  bit trk_busy[4][256];
+  int trk_count[4];
+  int hist[int];
   longint unsigned passes, measured, on_time;
-  bit              enable;
-  bit              live[4][bit [11:0]];
+  bit enable;
+  bit live[4][bit [11:0]];
   longint unsigned arrival[4][bit [11:0]];
-  int              wait_hist[int];
+  int wait_hist[int];
   longint unsigned first_acc[4];
   longint unsigned first_pass_cycle[4];
   longint unsigned ar_accepted[4];
-  bit              ar_was_valid[4];
-  moved_t          moved_q[4][$];
-  longint unsigned lat_of[line_t];     // latest judged pass of each line
-  longint unsigned acc_of[line_t];     // latest acceptance of each line
+  bit ar_was_valid[4];
+  moved_t moved_q[4][$];
+  longint unsigned lat_of[line_t];  // latest judged pass of each line
+  longint unsigned acc_of[line_t];  // latest acceptance of each line
   longint unsigned rel_cycles[4][int][$];  // release events of each tracker
-  bit              log_issues;
-  issue_t          issue_log[4][longint unsigned];
+  bit log_issues;
+  issue_t issue_log[4][longint unsigned];
 
   // pools of slice 0 under the reference traffic
-  chx_pool_stat    pools[string];
-  int              pool_of_trk[4][256];       // 0 free, 1 general, 2 copy-back, 3 eviction, 4 rebuild
+  chx_pool_stat pools[string];
+  int pool_of_trk[4][256];  // 0 free, 1 general, 2 copy-back, 3 eviction, 4 rebuild
   longint unsigned trk_since[4][256];
   longint unsigned rdq_since[4][256];
-  bit              req_op_read[4][bit [11:0]];
-  bit              req_op_snoop[4][bit [11:0]];
-  bit              req_op_copyback[4][bit [11:0]];
-  int              res_delta[4][longint unsigned][4];
+  bit req_op_read[4][bit [11:0]];
+  bit req_op_snoop[4][bit [11:0]];
+  bit req_op_copyback[4][bit [11:0]];
+  int res_delta[4][longint unsigned][4];
   longint unsigned req_arrived[4];
 
   // throughput window
   longint unsigned win_start, win_end;
-  bit              in_window;
+  bit in_window;
   longint unsigned acc_count[4], done_count[4], retry_count[4];
   longint unsigned trk_sum[4], rd_sum[4], wr_sum[4], crd_sum[4], win_cycles;
-  int              trk_max[4];
+  int trk_max[4];
 
   function new(chx_cfg cfg, chx_fabric fab);
     this.cfg = cfg;
@@ -140,7 +140,7 @@ class chx_monitor;
       moved_q[k].delete();
       for (int t = 0; t < 256; t++) begin
         pass[k][t].valid = 0;
-        trk_busy[k][t] = 0;
+        trk_busy[k][t]   = 0;
       end
     end
   endfunction
@@ -186,15 +186,24 @@ class chx_monitor;
     hist[int'(lat)] = hist.exists(int'(lat)) ? hist[int'(lat)] + 1 : 1;
     if (p.first_out == p.due) on_time++;
     else
-      chx_log::error($sformatf("slice %0d tracker %0d line %h: %s in cycle %0d, %0d cycles after issue in %0d, expected cycle %0d",
-                               k, t, p.line, p.what, p.first_out, lat, p.issue, p.due));
+      chx_log::error($sformatf(
+                     "slice %0d tracker %0d line %h: %s in cycle %0d, %0d cycles after issue in %0d, expected cycle %0d",
+                     k,
+                     t,
+                     p.line,
+                     p.what,
+                     p.first_out,
+                     lat,
+                     p.issue,
+                     p.due
+                     ));
   endfunction
 
   // Snoops of passes still open when the test ends
   function void judge_open();
     for (int k = 0; k < 4; k++)
-      for (int t = 0; t < 256; t++)
-        if (pass[k][t].valid && pass[k][t].first_out != 0 && pass[k][t].what != "AR") judge(k, t);
+    for (int t = 0; t < 256; t++)
+    if (pass[k][t].valid && pass[k][t].first_out != 0 && pass[k][t].what != "AR") judge(k, t);
   endfunction
 
   // Pools as the stage I table of the specification reserves them: a pass that may read holds a
@@ -204,10 +213,10 @@ class chx_monitor;
   // AR entry until the AR handshake. A first snoop keeps its credit until it leaves in cycle 8.
   // A reservation is known for sure only some cycles later, so the sums run 12 cycles behind.
   localparam int RES_ID = 0, RES_AR = 1, RES_RDQ = 2, RES_SNP = 3, RES_LAG = 12;
-  int              res_open[4][4];
-  int              in_use_then[4][longint unsigned][4];
-  int              cls_count[4][5];
-  longint unsigned ar_hold_q[4][$];
+  int              res_open   [4]                  [4];
+  int              in_use_then[4][longint unsigned]    [4];
+  int              cls_count  [4]                  [5];
+  longint unsigned ar_hold_q  [4]                  [$];
 
   function void bump(int k, int r, longint unsigned at, int by);
     if (!res_delta[k].exists(at)) for (int i = 0; i < 4; i++) res_delta[k][at][i] = 0;
@@ -220,7 +229,13 @@ class chx_monitor;
   endfunction
 
   function void pool_event_release(int k, int t, longint unsigned now);
-    string names[5] = '{"", "general trackers", "copy-back trackers", "eviction trackers", "rebuild tracker"};
+    string names[5] = '{
+        "",
+        "general trackers",
+        "copy-back trackers",
+        "eviction trackers",
+        "rebuild tracker"
+    };
     int c = pool_of_trk[k][t];
     if (c == 0) return;
     cls_count[k][c]--;
@@ -229,10 +244,16 @@ class chx_monitor;
   endfunction
 
   function void pool_event_alloc(int k, int t, int c, longint unsigned since);
-    string names[5] = '{"", "general trackers", "copy-back trackers", "eviction trackers", "rebuild tracker"};
+    string names[5] = '{
+        "",
+        "general trackers",
+        "copy-back trackers",
+        "eviction trackers",
+        "rebuild tracker"
+    };
     if (pool_of_trk[k][t] != 0) return;
     pool_of_trk[k][t] = c;
-    trk_since[k][t] = since;
+    trk_since[k][t]   = since;
     cls_count[k][c]++;
     if (in_window && k == 0) pools[names[c]].allocs++;
   endfunction
@@ -281,17 +302,24 @@ class chx_monitor;
       bit [11:0] key = {obs[k].acc_agent, obs[k].acc_txnid};
       int t = int'(obs[k].acc_trk);
       longint unsigned issue = now - 1;
-      pool_event_alloc(k, t, req_op_copyback[k].exists(key) && req_op_copyback[k][key] ? 2 : 1, issue);
+      pool_event_alloc(k, t, req_op_copyback[k].exists(key) && req_op_copyback[k][key] ? 2 : 1,
+                       issue);
       if (req_op_read[k].exists(key) && req_op_read[k][key]) begin
         reserve(k, RES_ID, issue, issue + 4);
         reserve(k, RES_AR, issue, issue + 4);
         reserve(k, RES_RDQ, issue, issue + 4);
       end
-      if (req_op_snoop[k].exists(key) && req_op_snoop[k][key]) reserve(k, RES_SNP, issue, issue + 4);
+      if (req_op_snoop[k].exists(key) && req_op_snoop[k][key])
+        reserve(k, RES_SNP, issue, issue + 4);
     end
 
     // what was in use RES_LAG cycles ago, now that its reservations are settled
-    in_use_then[k][now] = '{int'(obs[k].rid_count), 0, int'(obs[k].rdq_count), cfg.snp_depth - fab.dut_snp_crd[k]};
+    in_use_then[k][now] = '{
+        int'(obs[k].rid_count),
+        0,
+        int'(obs[k].rdq_count),
+        cfg.snp_depth - fab.dut_snp_crd[k]
+    };
     if (now >= RES_LAG && in_use_then[k].exists(now - RES_LAG)) begin
       longint unsigned then = now - RES_LAG;
       if (res_delta[k].exists(then)) begin
@@ -317,7 +345,7 @@ class chx_monitor;
     end
   endfunction
 
-  function void sample();
+  function void sample ();
     longint unsigned now = chx_log::cycle;
     if (!enable) return;
     for (int k = 0; k < 4; k++) begin
@@ -340,7 +368,8 @@ class chx_monitor;
       // ARs leave the port buffer in the order of their move events. A move of a pass that has
       // sent nothing is that pass's first read.
       if (vif[k].arvalid && !mem[k].ar_pending) begin
-        if (moved_q[k].size() == 0) chx_log::error($sformatf("slice %0d AR with no move event before it", k));
+        if (moved_q[k].size() == 0)
+          chx_log::error($sformatf("slice %0d AR with no move event before it", k));
         else begin
           moved_t m = moved_q[k].pop_front();
           if (m.has_pass) begin
@@ -375,11 +404,22 @@ class chx_monitor;
         if (first_pass_cycle[k] == 0) first_pass_cycle[k] = now;
         // an earlier pass of this tracker must not have sent its snoop
         if (pass[k][t].valid && pass[k][t].first_out != 0 && pass[k][t].what != "AR")
-          chx_log::error($sformatf("slice %0d tracker %0d line %h: %s in cycle %0d from the pass issued in %0d, which was accepted again in %0d",
-                                   k, t, pass[k][t].line, pass[k][t].what, pass[k][t].first_out,
-                                   pass[k][t].issue, now - 1));
+          chx_log::error($sformatf(
+                         "slice %0d tracker %0d line %h: %s in cycle %0d from the pass issued in %0d, which was accepted again in %0d",
+                         k,
+                         t,
+                         pass[k][t].line,
+                         pass[k][t].what,
+                         pass[k][t].first_out,
+                         pass[k][t].issue,
+                         now - 1
+                         ));
         if (log_issues && req_line[k].exists(key))
-          issue_log[k][now - 1] = '{line: req_line[k][key], agent: int'(obs[k].acc_agent), replay: live[k].exists(key)};
+          issue_log[k][now-1] = '{
+              line: req_line[k][key],
+              agent: int'(obs[k].acc_agent),
+              replay: live[k].exists(key)
+          };
         if (!live[k].exists(key)) begin
           live[k][key] = 1;
           if (arrival[k].exists(key)) begin
@@ -394,17 +434,22 @@ class chx_monitor;
         if (req_line[k].exists(key)) begin
           pass[k][t].valid = 1;
           pass[k][t].issue = now - 1;
-          pass[k][t].line  = req_line[k][key];
+          pass[k][t].line = req_line[k][key];
           pass[k][t].first_out = 0;
           acc_of[req_line[k][key]] = now - 1;
-        end else chx_log::error($sformatf("slice %0d accepted agent %0d txn %0d that was never sent", k,
-                                          obs[k].acc_agent, obs[k].acc_txnid));
+        end else
+          chx_log::error($sformatf(
+                         "slice %0d accepted agent %0d txn %0d that was never sent",
+                         k,
+                         obs[k].acc_agent,
+                         obs[k].acc_txnid
+                         ));
       end
 
       if (in_window) begin
         trk_sum[k] += trk_count[k];
-        rd_sum[k]  += mem[k].rd_out;
-        wr_sum[k]  += mem[k].wr_out;
+        rd_sum[k] += mem[k].rd_out;
+        wr_sum[k] += mem[k].wr_out;
         if (trk_count[k] > trk_max[k]) trk_max[k] = trk_count[k];
         crd_sum[k] += fab.crd_req[k];
       end
@@ -418,7 +463,7 @@ class chx_monitor;
   endfunction
 
   function void open_window();
-    in_window = 1;
+    in_window  = 1;
     win_cycles = 0;
     if (pools.size() == 0) begin
       pools["general trackers"] = new("general trackers", 55);
@@ -478,10 +523,12 @@ class chx_monitor;
       chx_log::error("throughput window is empty");
       return;
     end
-    $display("THROUGHPUT %s %5.3f slice=%0d window=%0d completions=%5.3f passes=%5.3f trackers_avg=%0.1f trackers_max=%0d read_ids_avg=%0.1f read_ids_max=%0d write_ids_avg=%0.1f write_ids_max=%0d retries=%0d req_credits_unused_avg=%0.1f",
-             name, real'(first_acc[slice]) / cycles_r, slice, win_cycles, real'(done_count[slice]) / cycles_r,
-             real'(acc_count[slice]) / cycles_r, real'(trk_sum[slice]) / cycles_r, trk_max[slice],
-             real'(rd_sum[slice]) / cycles_r, mem[slice].rd_out_max, real'(wr_sum[slice]) / cycles_r,
-             mem[slice].wr_out_max, retry_count[slice], real'(crd_sum[slice]) / cycles_r);
+    $display(
+        "THROUGHPUT %s %5.3f slice=%0d window=%0d completions=%5.3f passes=%5.3f trackers_avg=%0.1f trackers_max=%0d read_ids_avg=%0.1f read_ids_max=%0d write_ids_avg=%0.1f write_ids_max=%0d retries=%0d req_credits_unused_avg=%0.1f",
+        name, real'(first_acc[slice]) / cycles_r, slice, win_cycles,
+        real'(done_count[slice]) / cycles_r, real'(acc_count[slice]) / cycles_r,
+        real'(trk_sum[slice]) / cycles_r, trk_max[slice], real'(rd_sum[slice]) / cycles_r,
+        mem[slice].rd_out_max, real'(wr_sum[slice]) / cycles_r, mem[slice].wr_out_max,
+        retry_count[slice], real'(crd_sum[slice]) / cycles_r);
   endfunction
 endclass

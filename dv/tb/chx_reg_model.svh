@@ -1,24 +1,28 @@
 // Register window of one slice, written from the register table of the specification
 
 typedef enum int {
-  REG_RO, REG_RW, REG_W1C, REG_WC, REG_WO
+  REG_RO,
+  REG_RW,
+  REG_W1C,
+  REG_WC,
+  REG_WO
 } reg_access_t;
 
 typedef struct {
-  string       name;
-  bit [31:0]   reset;
-  bit [31:0]   rw_mask;    // stored read-write bits
-  bit [31:0]   w1c_mask;   // write-1-to-clear bits
-  bit [31:0]   ro_mask;    // read-only bits the design drives
-  reg_access_t access;     // WC and WO act on the whole register
-  bit          volatile_value;
-  bit          config_reg;
+  string               name;
+  bit [31:0]           reset;
+  bit [31:0]           rw_mask;         // stored read-write bits
+  bit [31:0]           w1c_mask;        // write-1-to-clear bits
+  bit [31:0]           ro_mask;         // read-only bits the design drives
+  reg_access_t access;                  // WC and WO act on the whole register
+  bit                  volatile_value;
+  bit                  config_reg;
 } reg_desc_t;
 
 class chx_reg_model;
-  static reg_desc_t desc[int];
-  bit [31:0]        value[int];
-  int               slice;
+  static reg_desc_t        desc[int];
+  bit               [31:0] value[int];
+  int                      slice;
 
   // offsets
   localparam int ID = 'h000, CTRL = 'h004, SCRUB_INTERVAL = 'h008, STATUS = 'h00c, FAULT_CAUSE = 'h010;
@@ -35,37 +39,46 @@ class chx_reg_model;
   localparam int ST_READY = 0, ST_FENCE = 1, ST_FAULT = 2, ST_ARRAY_FIRED = 8, ST_CMP_FIRED = 9;
   localparam int ST_PIPE_FIRED = 10, ST_CMP_SEEN = 11;
 
-  static function void add(int offset, string name, bit [31:0] reset, reg_access_t access, bit [31:0] rw,
-                           bit [31:0] w1c, bit [31:0] ro, bit volatile_value, bit config_reg);
-    desc[offset] = '{name: name, reset: reset, rw_mask: rw, w1c_mask: w1c, ro_mask: ro, access: access,
-                     volatile_value: volatile_value, config_reg: config_reg};
+  static function void add(int offset, string name, bit [31:0] reset, reg_access_t access,
+                           bit [31:0] rw, bit [31:0] w1c, bit [31:0] ro, bit volatile_value,
+                           bit config_reg);
+    desc[offset] = '{
+        name: name,
+        reset: reset,
+        rw_mask: rw,
+        w1c_mask: w1c,
+        ro_mask: ro,
+        access : access,
+        volatile_value: volatile_value,
+        config_reg: config_reg
+    };
   endfunction
 
   static function void build_table();
     if (desc.size() > 0) return;
-    add(ID,              "ID",              32'h43480100, REG_RO,  0,            0,  32'hffffffff, 0, 0);
-    add(CTRL,            "CTRL",            0,            REG_RW,  32'h1,        0,  0,            0, 1);
-    add(SCRUB_INTERVAL,  "SCRUB_INTERVAL",  32'h100,      REG_RW,  32'hffff,     0,  0,            0, 1);
-    add(STATUS,          "STATUS",          0,            REG_RO,  0,            0,  32'h0f77,     1, 0);
-    add(FAULT_CAUSE,     "FAULT_CAUSE",     0,            REG_RO,  0,            0,  32'h0f0f,     1, 0);
-    add(IRQ_ENABLE,      "IRQ_ENABLE",      0,            REG_RW,  32'h1f,       0,  0,            0, 1);
-    add(IRQ_STATUS,      "IRQ_STATUS",      0,            REG_W1C, 0,            32'h1f, 0,        1, 0);
-    add(INJ_ARRAY_SET,   "INJ_ARRAY_SET",   0,            REG_RW,  32'h3ff,      0,  0,            0, 1);
-    add(INJ_ARRAY,       "INJ_ARRAY",       0,            REG_RW,  32'h003f3ff7, 0,  0,            0, 1);
-    add(INJ_CMP,         "INJ_CMP",         0,            REG_RW,  32'h1f,       0,  0,            0, 1);
-    add(INJ_PIPE,        "INJ_PIPE",        0,            REG_RW,  32'hffffb3ff, 0,  0,            0, 1);
-    add(INJ_ARM,         "INJ_ARM",         0,            REG_WO,  0,            0,  0,            0, 0);
-    add(CE_LOG,          "CE_LOG",          0,            REG_W1C, 0,            32'h1, 32'h03ff7ff6, 1, 0);
-    add(UE_LOG,          "UE_LOG",          0,            REG_W1C, 0,            32'h1, 32'h03ff7ff6, 1, 0);
-    add(AXI_LOG,         "AXI_LOG",         0,            REG_W1C, 0,            32'h1, 32'h1f36,  1, 0);
-    add(PROTO_LOG,       "PROTO_LOG",       0,            REG_W1C, 0,            32'h1, 32'h000773f2, 1, 0);
-    add(CE_COUNT,        "CE_COUNT",        0,            REG_WC,  0,            0,  32'hffffffff, 1, 0);
-    add(UE_COUNT,        "UE_COUNT",        0,            REG_WC,  0,            0,  32'hffffffff, 1, 0);
-    add(AXI_ERR_COUNT,   "AXI_ERR_COUNT",   0,            REG_WC,  0,            0,  32'hffffffff, 1, 0);
-    add(PROTO_ERR_COUNT, "PROTO_ERR_COUNT", 0,            REG_WC,  0,            0,  32'hffffffff, 1, 0);
-    add(RETRY_COUNT,     "RETRY_COUNT",     0,            REG_WC,  0,            0,  32'hffffffff, 1, 0);
+    add(ID, "ID", 32'h43480100, REG_RO, 0, 0, 32'hffffffff, 0, 0);
+    add(CTRL, "CTRL", 0, REG_RW, 32'h1, 0, 0, 0, 1);
+    add(SCRUB_INTERVAL, "SCRUB_INTERVAL", 32'h100, REG_RW, 32'hffff, 0, 0, 0, 1);
+    add(STATUS, "STATUS", 0, REG_RO, 0, 0, 32'h0f77, 1, 0);
+    add(FAULT_CAUSE, "FAULT_CAUSE", 0, REG_RO, 0, 0, 32'h0f0f, 1, 0);
+    add(IRQ_ENABLE, "IRQ_ENABLE", 0, REG_RW, 32'h1f, 0, 0, 0, 1);
+    add(IRQ_STATUS, "IRQ_STATUS", 0, REG_W1C, 0, 32'h1f, 0, 1, 0);
+    add(INJ_ARRAY_SET, "INJ_ARRAY_SET", 0, REG_RW, 32'h3ff, 0, 0, 0, 1);
+    add(INJ_ARRAY, "INJ_ARRAY", 0, REG_RW, 32'h003f3ff7, 0, 0, 0, 1);
+    add(INJ_CMP, "INJ_CMP", 0, REG_RW, 32'h1f, 0, 0, 0, 1);
+    add(INJ_PIPE, "INJ_PIPE", 0, REG_RW, 32'hffffb3ff, 0, 0, 0, 1);
+    add(INJ_ARM, "INJ_ARM", 0, REG_WO, 0, 0, 0, 0, 0);
+    add(CE_LOG, "CE_LOG", 0, REG_W1C, 0, 32'h1, 32'h03ff7ff6, 1, 0);
+    add(UE_LOG, "UE_LOG", 0, REG_W1C, 0, 32'h1, 32'h03ff7ff6, 1, 0);
+    add(AXI_LOG, "AXI_LOG", 0, REG_W1C, 0, 32'h1, 32'h1f36, 1, 0);
+    add(PROTO_LOG, "PROTO_LOG", 0, REG_W1C, 0, 32'h1, 32'h000773f2, 1, 0);
+    add(CE_COUNT, "CE_COUNT", 0, REG_WC, 0, 0, 32'hffffffff, 1, 0);
+    add(UE_COUNT, "UE_COUNT", 0, REG_WC, 0, 0, 32'hffffffff, 1, 0);
+    add(AXI_ERR_COUNT, "AXI_ERR_COUNT", 0, REG_WC, 0, 0, 32'hffffffff, 1, 0);
+    add(PROTO_ERR_COUNT, "PROTO_ERR_COUNT", 0, REG_WC, 0, 0, 32'hffffffff, 1, 0);
+    add(RETRY_COUNT, "RETRY_COUNT", 0, REG_WC, 0, 0, 32'hffffffff, 1, 0);
     for (int n = 0; n < 4; n++)
-      add(QUAR_ENTRY0 + 4 * n, $sformatf("QUAR_ENTRY%0d", n), 0, REG_RO, 0, 0, 32'h03ff0003, 1, 0);
+    add(QUAR_ENTRY0 + 4 * n, $sformatf("QUAR_ENTRY%0d", n), 0, REG_RO, 0, 0, 32'h03ff0003, 1, 0);
   endfunction
 
   function new(int slice);
@@ -102,7 +115,8 @@ class chx_reg_model;
     offset &= 'hffc;
     if (!mapped(offset)) return 1;
     case (desc[offset].access)
-      REG_RW: value[offset] = (value[offset] & ~(m & desc[offset].rw_mask)) | (data & m & desc[offset].rw_mask);
+      REG_RW:
+      value[offset] = (value[offset] & ~(m & desc[offset].rw_mask)) | (data & m & desc[offset].rw_mask);
       REG_W1C: begin
         bit [31:0] clear = data & m & desc[offset].w1c_mask;
         value[offset] &= ~clear;
@@ -121,7 +135,7 @@ class chx_reg_model;
     if (which[0]) value[STATUS][ST_ARRAY_FIRED] = 0;
     if (which[1]) begin
       value[STATUS][ST_CMP_FIRED] = 0;
-      value[STATUS][ST_CMP_SEEN] = 0;
+      value[STATUS][ST_CMP_SEEN]  = 0;
     end
     if (which[2]) value[STATUS][ST_PIPE_FIRED] = 0;
   endfunction
@@ -147,7 +161,7 @@ class chx_reg_model;
     bit [31:0] f = {6'h0, 10'(set), 1'b0, 7'(syndrome), 4'(way), 1'b0, index, 2'b0};
     log(uncorrectable ? UE_LOG : CE_LOG, f);
     count(uncorrectable ? UE_COUNT : CE_COUNT);
-    value[IRQ_STATUS][uncorrectable ? IRQ_UE : IRQ_CE] = 1;
+    value[IRQ_STATUS][uncorrectable?IRQ_UE : IRQ_CE] = 1;
   endfunction
 
   function void axi_event(bit write, int id, int resp);
@@ -201,11 +215,11 @@ endclass
 // Test hooks of the specification, applied by the top level at the next falling edge. Applied
 // holds the cycle in which the forced or deposited value was first in effect.
 class chx_hook;
-  static string           name;
-  static int              slice = -1;
-  static int              index;
-  static bit [31:0]       value;
-  static longint unsigned applied;
+  static string                  name;
+  static int                     slice    = -1;
+  static int                     index;
+  static bit              [31:0] value;
+  static longint unsigned        applied;
 
   static function void request(string name, int slice, int index = 0, bit [31:0] value = 0);
     chx_hook::name = name;

@@ -52,8 +52,8 @@ package chx_sb_pkg;
     endfunction
 
     // I/O WriteUnique completed (Comp received): bytes written under mask
-    virtual function void write_done(int agent, bit [33:0] line, bit [511:0] data,
-                                     bit [63:0] mask, bit ordered, int err);
+    virtual function void write_done(int agent, bit [33:0] line, bit [511:0] data, bit [63:0] mask,
+                                     bit ordered, int err);
     endfunction
 
     // any completion with FAULT status (request opcode from chx_defines.vh)

@@ -7,14 +7,14 @@ class chx_tests;
   chx_apb_driver apb;
   string         name;
   int            seed;
-  bit            data_check = 1;
+  bit            data_check      = 1;
   bit            fault_expected;
   bit            errors_allowed;
   bit            skip_drain;
 
   function new(chx_env env, string name, int seed);
-    this.env  = env;
-    this.cfg  = env.cfg;
+    this.env = env;
+    this.cfg = env.cfg;
     this.name = name;
     this.seed = seed;
     gen = new(env);
@@ -36,10 +36,10 @@ class chx_tests;
       @(posedge env.vif[0].clk);
       if (!fault_expected && env.running)
         for (int k = 0; k < 4; k++)
-          if (env.vif[k].fault) begin
-            chx_log::error($sformatf("fault line of slice %0d raised", k));
-            fault_expected = 1;
-          end
+        if (env.vif[k].fault) begin
+          chx_log::error($sformatf("fault line of slice %0d raised", k));
+          fault_expected = 1;
+        end
       if (!gen.stop && env.running) gen.step();
     end
   endtask
@@ -62,7 +62,8 @@ class chx_tests;
   endtask
 
   function bit ports_open();
-    for (int k = 0; k < 4; k++) if (env.fab.crd_req[k] == 0 && env.fab.req_link[k].size() == 0) return 0;
+    for (int k = 0; k < 4; k++)
+    if (env.fab.crd_req[k] == 0 && env.fab.req_link[k].size() == 0) return 0;
     return 1;
   endfunction
 
@@ -72,8 +73,10 @@ class chx_tests;
       cycles(1);
       waited++;
     end
-    if (!t.done) chx_log::error($sformatf("agent %0d %s %h not done after %0d cycles", t.agent, req_name(t.op),
-                                          t.line, limit));
+    if (!t.done)
+      chx_log::error(
+          $sformatf(
+          "agent %0d %s %h not done after %0d cycles", t.agent, req_name(t.op), t.line, limit));
     while (env.agents[t.agent].ack_pending(t.line)) cycles(1);
   endtask
 
@@ -86,7 +89,8 @@ class chx_tests;
     end
     if (env.outstanding() > 0) begin
       if (!env.hung) begin
-        chx_log::error($sformatf("%0d items still outstanding after %0d cycles", env.outstanding(), limit));
+        chx_log::error($sformatf(
+                       "%0d items still outstanding after %0d cycles", env.outstanding(), limit));
         env.dump_outstanding();
       end
     end
@@ -99,7 +103,7 @@ class chx_tests;
     int n = 0;
     foreach (env.fab.port_log[i]) begin
       port_event_t e = env.fab.port_log[i];
-      snp_flit_t s;
+      snp_flit_t   s;
       if (e.chan != CH_SNP || e.cycle < since) continue;
       s = snp_unpack(e.bits[`CHX_SNP_W-1:0]);
       if (s.addr == line && (op < 0 || s.opcode == 3'(op)) && (tgt < 0 || s.tgtvec[tgt])) n++;
@@ -110,7 +114,7 @@ class chx_tests;
   function longint unsigned snoop_cycle(int op, line_t line);
     foreach (env.fab.port_log[i]) begin
       port_event_t e = env.fab.port_log[i];
-      snp_flit_t s = snp_unpack(e.bits[`CHX_SNP_W-1:0]);
+      snp_flit_t   s = snp_unpack(e.bits[`CHX_SNP_W-1:0]);
       if (e.chan == CH_SNP && s.addr == line && s.opcode == 3'(op)) return e.cycle;
     end
     return 0;
@@ -120,7 +124,7 @@ class chx_tests;
     int n = 0;
     foreach (env.fab.port_log[i]) begin
       port_event_t e = env.fab.port_log[i];
-      dat_flit_t d;
+      dat_flit_t   d;
       if (e.chan != CH_DAT) continue;
       d = dat_unpack(e.bits);
       if (d.opcode == 3'(op) && (agent < 0 || d.agent == 4'(agent))) n++;
@@ -132,7 +136,7 @@ class chx_tests;
     int n = 0;
     foreach (env.fab.port_log[i]) begin
       port_event_t e = env.fab.port_log[i];
-      rsp_flit_t r;
+      rsp_flit_t   r;
       if (e.chan != CH_MRSP) continue;
       r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
       if (r.opcode == 3'(op) && (agent < 0 || r.agent == 4'(agent))) n++;
@@ -141,11 +145,13 @@ class chx_tests;
   endfunction
 
   function int reads_of(line_t line);
-    return env.mem[slice_of(line)].ar_log.exists(line) ? env.mem[slice_of(line)].ar_log[line].size() : 0;
+    return env.mem[slice_of(line)].ar_log.exists(line) ?
+        env.mem[slice_of(line)].ar_log[line].size() : 0;
   endfunction
 
   function int writes_of(line_t line);
-    return env.mem[slice_of(line)].aw_log.exists(line) ? env.mem[slice_of(line)].aw_log[line].size() : 0;
+    return env.mem[slice_of(line)].aw_log.exists(line) ?
+        env.mem[slice_of(line)].aw_log[line].size() : 0;
   endfunction
 
   function void expect_eq(string what, longint got, longint want);
@@ -155,8 +161,9 @@ class chx_tests;
   function void expect_state(int agent, line_t line, int st);
     int got = env.cl[agent].state_of(line);
     if (got != st)
-      chx_log::error($sformatf("cluster %0d line %h in %s, expected %s", agent, line, state_name(got),
-                               state_name(st)));
+      chx_log::error(
+          $sformatf(
+          "cluster %0d line %h in %s, expected %s", agent, line, state_name(got), state_name(st)));
   endfunction
 
   // Run one test and print its verdict
@@ -167,58 +174,61 @@ class chx_tests;
         env.sb != null)
       env.sb.allow_fault_completions(1);
     case (name)
-      "smoke":                      t_smoke();
-      "read_miss":                  t_read_miss();
-      "read_hit_fwd":               t_read_hit_fwd();
-      "read_hit_owned":             t_read_hit_owned();
-      "read_unique_two_phase":      t_read_unique_two_phase();
-      "clean_unique":               t_clean_unique();
+      "smoke": t_smoke();
+      "read_miss": t_read_miss();
+      "read_hit_fwd": t_read_hit_fwd();
+      "read_hit_owned": t_read_hit_owned();
+      "read_unique_two_phase": t_read_unique_two_phase();
+      "clean_unique": t_clean_unique();
       "clean_unique_as_read_unique": t_clean_unique_as_read_unique();
-      "write_back":                 t_write_back();
-      "write_back_cancel":          t_write_back_cancel();
-      "evict":                      t_evict();
-      "write_unique_full":          t_write_unique_full();
-      "write_unique_partial":       t_write_unique_partial();
-      "ordered_litmus_two_slice":   t_ordered_write_litmus();
-      "retry_general":              t_retry(0);
-      "retry_copyback":             t_retry(1);
-      "error_wrong_slice":          t_error_wrong_slice();
-      "error_slverr":               t_error_slverr();
-      "malformed_beat":             t_malformed_beat();
-      "proto_unmatched_live_beat":  t_proto_unmatched_live_beat();
+      "write_back": t_write_back();
+      "write_back_cancel": t_write_back_cancel();
+      "evict": t_evict();
+      "write_unique_full": t_write_unique_full();
+      "write_unique_partial": t_write_unique_partial();
+      "ordered_litmus_two_slice": t_ordered_write_litmus();
+      "retry_general": t_retry(0);
+      "retry_copyback": t_retry(1);
+      "error_wrong_slice": t_error_wrong_slice();
+      "error_slverr": t_error_slverr();
+      "malformed_beat": t_malformed_beat();
+      "proto_unmatched_live_beat": t_proto_unmatched_live_beat();
       "proto_snoop_answer_wrong_agent": t_proto_snoop_answer_wrong_agent();
-      "proto_snoop_bad_state":      t_proto_snoop_bad_state();
+      "proto_snoop_bad_state": t_proto_snoop_bad_state();
       "malformed_writeunique_dirty": t_malformed_writeunique_dirty();
-      "chain_link_end":             t_chain_link_end();
-      "litmus_mp_two_phase":        t_litmus_mp_two_phase();
-      "wb_then_wu_ooo":             t_wb_then_wu_ooo();
-      "latency_constant":           t_latency_constant($test$plusargs("arready_low"), $test$plusargs("snp_full"));
-      "latency_arready_low":        t_latency_constant(1, 0);
-      "latency_snp_full":           t_latency_constant(0, 1);
-      "rready_credit_hold":         t_rready_credit_hold();
-      "divergence_fence":           t_divergence_fence();
+      "chain_link_end": t_chain_link_end();
+      "litmus_mp_two_phase": t_litmus_mp_two_phase();
+      "wb_then_wu_ooo": t_wb_then_wu_ooo();
+      "latency_constant":
+      t_latency_constant($test$plusargs("arready_low"), $test$plusargs("snp_full"));
+      "latency_arready_low": t_latency_constant(1, 0);
+      "latency_snp_full": t_latency_constant(0, 1);
+      "rready_credit_hold": t_rready_credit_hold();
+      "divergence_fence": t_divergence_fence();
       "reset_x_no_false_divergence": t_reset_x();
-      "deferred_write_read2":       t_deferred_write_read2();
-      "reset_mid_traffic":          t_reset_mid_traffic();
-      "random_mix":                 t_random_mix(0);
-      "random_init":                t_random_mix(1);
-      "throughput_ref":             t_throughput(2, 0, 0);
-      "throughput_link2":           t_throughput(2, 0, 0);
-      "throughput_link3":           t_throughput(3, 0, 0);
-      "throughput_allread":         t_throughput(2, 1, 0);
-      "throughput_owned":           t_throughput(2, 0, 1);
-      "ordered_cross_deadlock":     t_ordered_cross_deadlock();
-      "evict_retry_refetch":        t_evict_retry_refetch();
-      "snoop_starvation":           t_snoop_starvation();
-      "backinv_writeback_race":     t_backinv_writeback_race();
-      "divergence_at_grant":        t_divergence_at_grant();
-      "rebuild_buffer_full":        t_rebuild_buffer_full();
-      "rebuild_clean_unique":       t_rebuild_clean_unique();
-      "rebuild_copyback_reserve":   t_rebuild_copyback_reserve();
-      "rebuild_snoop_traffic":      t_rebuild_snoop_traffic();
-      "rebuild_queue":              t_rebuild_queue();
-      "fault_safe_random", "fault_rdq_random", "fault_safe_force", "divergence_at_grant_hit", "inj_array_single_write", "inj_array_single_read", "inj_array_double_write", "inj_array_double_read", "inj_cmp_record", "inj_cmp_fence", "inj_pipe_main_cycle", "inj_pipe_shadow_cycle", "inj_pipe_main_event", "inj_pipe_shadow_event", "fault_portbuf_parity", "fault_cfg_parity", "fault_reset_safe_state", "fault_retries_owed": t_fault(name);
-      "regs_reset_values", "regs_write_strobe", "regs_pslverr", "regs_logs_counters", "regs_irq", "regs_counter_saturation", "regs_cfg_parity", "regs_first_cycle_after_reset": t_regs(name);
+      "deferred_write_read2": t_deferred_write_read2();
+      "reset_mid_traffic": t_reset_mid_traffic();
+      "random_mix": t_random_mix(0);
+      "random_init": t_random_mix(1);
+      "throughput_ref": t_throughput(2, 0, 0);
+      "throughput_link2": t_throughput(2, 0, 0);
+      "throughput_link3": t_throughput(3, 0, 0);
+      "throughput_allread": t_throughput(2, 1, 0);
+      "throughput_owned": t_throughput(2, 0, 1);
+      "ordered_cross_deadlock": t_ordered_cross_deadlock();
+      "evict_retry_refetch": t_evict_retry_refetch();
+      "snoop_starvation": t_snoop_starvation();
+      "backinv_writeback_race": t_backinv_writeback_race();
+      "divergence_at_grant": t_divergence_at_grant();
+      "rebuild_buffer_full": t_rebuild_buffer_full();
+      "rebuild_clean_unique": t_rebuild_clean_unique();
+      "rebuild_copyback_reserve": t_rebuild_copyback_reserve();
+      "rebuild_snoop_traffic": t_rebuild_snoop_traffic();
+      "rebuild_queue": t_rebuild_queue();
+      "fault_safe_random", "fault_rdq_random", "fault_safe_force", "divergence_at_grant_hit", "inj_array_single_write", "inj_array_single_read", "inj_array_double_write", "inj_array_double_read", "inj_cmp_record", "inj_cmp_fence", "inj_pipe_main_cycle", "inj_pipe_shadow_cycle", "inj_pipe_main_event", "inj_pipe_shadow_event", "fault_portbuf_parity", "fault_cfg_parity", "fault_reset_safe_state", "fault_retries_owed":
+      t_fault(name);
+      "regs_reset_values", "regs_write_strobe", "regs_pslverr", "regs_logs_counters", "regs_irq", "regs_counter_saturation", "regs_cfg_parity", "regs_first_cycle_after_reset":
+      t_regs(name);
       default: begin
         bit found;
         run_excl_ecc(found);
@@ -232,7 +242,8 @@ class chx_tests;
     if (!errors_allowed)
       foreach (env.agents[a])
         if (env.agents[a].errors_seen > 0)
-          chx_log::error($sformatf("agent %0d got %0d error completions", a, env.agents[a].errors_seen));
+          chx_log::error($sformatf(
+                         "agent %0d got %0d error completions", a, env.agents[a].errors_seen));
     env.mon.report_latency();
     if (chx_log::errors == 0) $display("PASS %s", name);
     else $display("FAIL %s (%0d errors)", name, chx_log::errors);

@@ -1,278 +1,284 @@
-  // Design review cases, shell tests, random traffic and measurements
+// Design review cases, shell tests, random traffic and measurements
 
-  // CompAck of the chain tail meets a same-line pass in stage D, at every offset
-  task t_chain_link_end();
-    chx_txn t0, t1;
-    longint unsigned ref_lat;
-    cfg.ack_delay_max = 0;
-    cfg.snp_delay_max = 0;
-    reset_dut();
-    t0 = env.cl[0].load(mk(0, 30, 1));
+// CompAck of the chain tail meets a same-line pass in stage D, at every offset
+task t_chain_link_end();
+  chx_txn t0, t1;
+  longint unsigned ref_lat;
+  cfg.ack_delay_max = 0;
+  cfg.snp_delay_max = 0;
+  reset_dut();
+  t0 = env.cl[0].load(mk(0, 30, 1));
+  wait_txn(t0);
+  ref_lat = t0.end_cycle - t0.start_cycle;
+  for (int offset = -16; offset <= 6; offset++) begin
+    line_t x = mk(offset & 3, 31 + (offset + 16) / 4, 50 + offset + 16);
+    t0 = env.cl[0].load(x);
+    cycles(int'(ref_lat) + offset);
+    t1 = env.cl[1].load(x);
     wait_txn(t0);
-    ref_lat = t0.end_cycle - t0.start_cycle;
-    for (int offset = -16; offset <= 6; offset++) begin
-      line_t x = mk(offset & 3, 31 + (offset + 16) / 4, 50 + offset + 16);
-      t0 = env.cl[0].load(x);
-      cycles(int'(ref_lat) + offset);
-      t1 = env.cl[1].load(x);
-      wait_txn(t0);
-      wait_txn(t1);
-      wait_txn(env.cl[0].evict(x));
-      wait_txn(env.cl[1].evict(x));
-    end
-  endtask
-
-  // Message passing across a two-phase ReadUnique with a slow invalidation
-  task t_litmus_mp_two_phase();
-    line_t  x = mk(0, 32, 1);
-    line_t  y = mk(1, 32, 2);
-    chx_txn ta;
-    int     new_flag = 0;
-    reset_dut();
-    wait_txn(env.cl[1].load(x));
-    wait_txn(env.cl[2].load(x));
-    cfg.slow_snp_agent = 2;
-    cfg.slow_snp_cycles = 150;
-    // A stores data then flag
-    ta = env.cl[0].store(x);
-    fork
-      begin
-        wait_txn(ta);
-        wait_txn(env.cl[0].store(y), 6000);
-      end
-      begin
-        // C reads flag then data, many times
-        for (int i = 0; i < 200 && new_flag < 2; i++) begin
-          chx_txn r = env.cl[2].load(y);
-          wait_txn(r, 6000);
-          if (counter_of(r.done && env.cl[2].cache.exists(y) ? env.cl[2].cache[y].data : '0) >
-              env.chk.base[y]) begin
-            chx_txn rx = env.cl[2].load(x);
-            new_flag++;
-            wait_txn(rx);
-            if (counter_of(env.cl[2].cache[x].data) == env.chk.base[x])
-              chx_log::error("new flag seen with old data");
-          end
-          if (env.cl[2].cache.exists(y)) wait_txn(env.cl[2].evict(y));
-          cycles(4);
-        end
-      end
-    join
-    if (new_flag == 0) chx_log::error("flag store never observed");
-  endtask
-
-  // WriteBack then WriteUnique to one line with the first write completing late
-  task t_wb_then_wu_ooo();
-    line_t x = mk(2, 33, 1);
-    cfg.first_wr_extra = 400;
-    reset_dut();
-    wait_txn(env.cl[0].store(x));
+    wait_txn(t1);
     wait_txn(env.cl[0].evict(x));
-    wait_txn(env.io[1].write_unique(x, 0, 0), 3000);
-    cycles(900);
-    expect_eq("counter in memory", counter_of(env.mem[2].peek(x)), env.chk.base[x] + 1);
-    expect_eq("lane in memory", lane_value(env.mem[2].peek(x), 1), 1);
-  endtask
+    wait_txn(env.cl[1].evict(x));
+  end
+endtask
 
-  // Every pass reaches the port 8 cycles after acceptance, also with ARREADY low in stretches
-  // (arready_low) or with the agents' m_snp buffers held nearly full (snp_full)
-  task t_latency_constant(bit arready_low, bit snp_full);
-    chx_txn t[$];
-    bit     stop_stress;
-    cfg.snp_depth = snp_full ? 3 : 16;
-    reset_dut();
-    if (snp_full) cfg.snp_hold_pct = 85;
-    fork
-      while (arready_low && !stop_stress) begin
-        cfg.ready_pct = 0;
-        cycles($urandom_range(60, 10));
-        cfg.ready_pct = 100;
-        cycles($urandom_range(40, 5));
-      end
-      begin
-        for (int i = 0; i < 40; i++) begin
-          int a = i % 8;
-          line_t x = mk(i % 4, 34 + i, 1);
-          t.push_back(env.cl[a].load(x));
-          cycles(30);
-          t.push_back(env.cl[(a + 1) % 8].load(x));
-          cycles(30);
-          t.push_back(env.cl[(a + 2) % 8].store(x));
-          cycles(30);
-          t.push_back(env.io[i % 4].read_once(x));
-          cycles(30);
+// Message passing across a two-phase ReadUnique with a slow invalidation
+task t_litmus_mp_two_phase();
+  line_t  x = mk(0, 32, 1);
+  line_t  y = mk(1, 32, 2);
+  chx_txn ta;
+  int     new_flag = 0;
+  reset_dut();
+  wait_txn(env.cl[1].load(x));
+  wait_txn(env.cl[2].load(x));
+  cfg.slow_snp_agent = 2;
+  cfg.slow_snp_cycles = 150;
+  // A stores data then flag
+  ta = env.cl[0].store(x);
+  fork
+    begin
+      wait_txn(ta);
+      wait_txn(env.cl[0].store(y), 6000);
+    end
+    begin
+      // C reads flag then data, many times
+      for (int i = 0; i < 200 && new_flag < 2; i++) begin
+        chx_txn r = env.cl[2].load(y);
+        wait_txn(r, 6000);
+        if (counter_of(
+                r.done && env.cl[2].cache.exists(y) ? env.cl[2].cache[y].data : '0
+            ) > env.chk.base[y]) begin
+          chx_txn rx = env.cl[2].load(x);
+          new_flag++;
+          wait_txn(rx);
+          if (counter_of(env.cl[2].cache[x].data) == env.chk.base[x])
+            chx_log::error("new flag seen with old data");
         end
-        foreach (t[i]) wait_txn(t[i], 8000);
-        t.delete();
-
-        // bursts from every agent: 32 reads of new lines and 40 snooped ReadOnces per round
-        if (arready_low || snp_full)
-          for (int round = 0; round < 6; round++) begin
-            for (int a = 0; a < 8; a++)
-              for (int j = 0; j < 4; j++)
-                t.push_back(env.cl[a].load(mk((a + j) % 4, 300 + round * 8 + a, 20 + j)));
-            for (int a = 0; a < 4; a++)
-              for (int j = 0; j < 10; j++)
-                t.push_back(env.io[a].read_once(mk((a * 10 + j) % 4, 34 + a * 10 + j, 1)));
-            foreach (t[i]) wait_txn(t[i], 8000);
-            t.delete();
-          end
-        stop_stress = 1;
+        if (env.cl[2].cache.exists(y)) wait_txn(env.cl[2].evict(y));
+        cycles(4);
       end
-    join
-    cfg.ready_pct = 100;
-    cfg.snp_hold_pct = 0;
-    if (env.mon.measured < 100) chx_log::error($sformatf("only %0d passes measured", env.mon.measured));
-    // an idle slice issues a request in the cycle after it arrives
-    if (!arready_low && !snp_full)
-      foreach (env.mon.wait_hist[w])
-        if (w != 1) chx_log::error($sformatf("%0d requests issued %0d cycles after arrival", env.mon.wait_hist[w], w));
-  endtask
+    end
+  join
+  if (new_flag == 0) chx_log::error("flag store never observed");
+endtask
 
-  // Reads return while the testbench withholds m_dat credits
-  task t_rready_credit_hold();
-    chx_txn t[$];
-    reset_dut();
-    cfg.hold_pct = 0;
-    env.fab.mdat_hold = 1;
-    for (int i = 0; i < 24; i++) t.push_back(env.cl[i % 8].load(mk(0, 60 + i, 1)));
-    cycles(800);
-    env.fab.mdat_hold = 0;
-    foreach (t[i]) wait_txn(t[i]);
-  endtask
+// WriteBack then WriteUnique to one line with the first write completing late
+task t_wb_then_wu_ooo();
+  line_t x = mk(2, 33, 1);
+  cfg.first_wr_extra = 400;
+  reset_dut();
+  wait_txn(env.cl[0].store(x));
+  wait_txn(env.cl[0].evict(x));
+  wait_txn(env.io[1].write_unique(x, 0, 0), 3000);
+  cycles(900);
+  expect_eq("counter in memory", counter_of(env.mem[2].peek(x)), env.chk.base[x] + 1);
+  expect_eq("lane in memory", lane_value(env.mem[2].peek(x), 1), 1);
+endtask
 
-  // Flip one shadow input: no divergent output, outputs idle from c+1, fault by c+2
-  task t_divergence_fence();
-    longint unsigned c = 0, fault_cycle = 0;
-    bit [31:0] value;
-    reset_dut();
-    gen.make_pool(32, 4, 0);
-    gen.issue_pct = 20;
-    cycles(300);
-    fault_expected = 1;
-    data_check = 0;
-    skip_drain = 1;
-    errors_allowed = 1;
-    env.inject_slice = 0;
-    for (int i = 0; i < 20 && fault_cycle == 0; i++) begin
-      cycles(1);
-      if (c == 0 && env.obs[0].divergence) c = chx_log::cycle;
-      if (env.vif[0].fault) fault_cycle = chx_log::cycle;
-      if (c != 0 && chx_log::cycle > c) begin
-        if (env.vif[0].m_snp_valid || env.vif[0].m_rsp_valid || env.vif[0].m_dat_valid ||
+// Every pass reaches the port 8 cycles after acceptance, also with ARREADY low in stretches
+// (arready_low) or with the agents' m_snp buffers held nearly full (snp_full)
+task t_latency_constant(bit arready_low, bit snp_full);
+  chx_txn t           [$];
+  bit     stop_stress;
+  cfg.snp_depth = snp_full ? 3 : 16;
+  reset_dut();
+  if (snp_full) cfg.snp_hold_pct = 85;
+  fork
+    while (arready_low && !stop_stress) begin
+      cfg.ready_pct = 0;
+      cycles($urandom_range(60, 10));
+      cfg.ready_pct = 100;
+      cycles($urandom_range(40, 5));
+    end
+    begin
+      for (int i = 0; i < 40; i++) begin
+        int a = i % 8;
+        line_t x = mk(i % 4, 34 + i, 1);
+        t.push_back(env.cl[a].load(x));
+        cycles(30);
+        t.push_back(env.cl[(a+1)%8].load(x));
+        cycles(30);
+        t.push_back(env.cl[(a+2)%8].store(x));
+        cycles(30);
+        t.push_back(env.io[i%4].read_once(x));
+        cycles(30);
+      end
+      foreach (t[i]) wait_txn(t[i], 8000);
+      t.delete();
+
+      // bursts from every agent: 32 reads of new lines and 40 snooped ReadOnces per round
+      if (arready_low || snp_full)
+        for (int round = 0; round < 6; round++) begin
+          for (int a = 0; a < 8; a++)
+          for (int j = 0; j < 4; j++)
+          t.push_back(env.cl[a].load(mk((a + j) % 4, 300 + round * 8 + a, 20 + j)));
+          for (int a = 0; a < 4; a++)
+          for (int j = 0; j < 10; j++)
+          t.push_back(env.io[a].read_once(mk((a * 10 + j) % 4, 34 + a * 10 + j, 1)));
+          foreach (t[i]) wait_txn(t[i], 8000);
+          t.delete();
+        end
+      stop_stress = 1;
+    end
+  join
+  cfg.ready_pct = 100;
+  cfg.snp_hold_pct = 0;
+  if (env.mon.measured < 100)
+    chx_log::error($sformatf("only %0d passes measured", env.mon.measured));
+  // an idle slice issues a request in the cycle after it arrives
+  if (!arready_low && !snp_full)
+    foreach (env.mon.wait_hist[w])
+      if (w != 1)
+        chx_log::error($sformatf(
+                       "%0d requests issued %0d cycles after arrival", env.mon.wait_hist[w], w));
+endtask
+
+// Reads return while the testbench withholds m_dat credits
+task t_rready_credit_hold();
+  chx_txn t[$];
+  reset_dut();
+  cfg.hold_pct = 0;
+  env.fab.mdat_hold = 1;
+  for (int i = 0; i < 24; i++) t.push_back(env.cl[i%8].load(mk(0, 60 + i, 1)));
+  cycles(800);
+  env.fab.mdat_hold = 0;
+  foreach (t[i]) wait_txn(t[i]);
+endtask
+
+// Flip one shadow input: no divergent output, outputs idle from c+1, fault by c+2
+task t_divergence_fence();
+  longint unsigned c = 0, fault_cycle = 0;
+  bit [31:0] value;
+  reset_dut();
+  gen.make_pool(32, 4, 0);
+  gen.issue_pct = 20;
+  cycles(300);
+  fault_expected = 1;
+  data_check = 0;
+  skip_drain = 1;
+  errors_allowed = 1;
+  env.inject_slice = 0;
+  for (int i = 0; i < 20 && fault_cycle == 0; i++) begin
+    cycles(1);
+    if (c == 0 && env.obs[0].divergence) c = chx_log::cycle;
+    if (env.vif[0].fault) fault_cycle = chx_log::cycle;
+    if (c != 0 && chx_log::cycle > c) begin
+      if (env.vif[0].m_snp_valid || env.vif[0].m_rsp_valid || env.vif[0].m_dat_valid ||
             env.vif[0].s_req_crd || env.vif[0].s_rsp_crd != 0 || env.vif[0].s_dat_crd || env.vif[0].arvalid ||
             env.vif[0].awvalid || env.vif[0].wvalid || env.vif[0].rready || env.vif[0].bready)
-          chx_log::error($sformatf("slice 0 output active in cycle c+%0d", chx_log::cycle - c));
-      end
+        chx_log::error($sformatf("slice 0 output active in cycle c+%0d", chx_log::cycle - c));
     end
-    if (c == 0) chx_log::error("no divergence seen");
-    else if (fault_cycle == 0 || fault_cycle > c + 2)
-      chx_log::error($sformatf("fault in cycle %0d after divergence in %0d", fault_cycle, c));
-    gen.stop = 1;
-    // the other slices carry on and the APB port still answers
-    env.fence_check = 1;
-    apb.read(14'h00c, value);
-    expect_eq("STATUS safe state and fault", value & 6, 6);
-    apb.read(14'h010, value);
-    expect_eq("FAULT_CAUSE divergence", value & 1, 1);
-    for (int k = 1; k < 4; k++) if (env.vif[k].fault) chx_log::error($sformatf("slice %0d fault", k));
-  endtask
+  end
+  if (c == 0) chx_log::error("no divergence seen");
+  else if (fault_cycle == 0 || fault_cycle > c + 2)
+    chx_log::error($sformatf("fault in cycle %0d after divergence in %0d", fault_cycle, c));
+  gen.stop = 1;
+  // the other slices carry on and the APB port still answers
+  env.fence_check = 1;
+  apb.read(14'h00c, value);
+  expect_eq("STATUS safe state and fault", value & 6, 6);
+  apb.read(14'h010, value);
+  expect_eq("FAULT_CAUSE divergence", value & 1, 1);
+  for (int k = 1; k < 4; k++) if (env.vif[k].fault) chx_log::error($sformatf("slice %0d fault", k));
+endtask
 
-  // Random start-up state must not look like a divergence
-  task t_reset_x();
-    reset_dut();
-    gen.make_pool(32, 4, 0);
-    gen.issue_pct = 10;
-    cycles(3000);
-  endtask
+// Random start-up state must not look like a divergence
+task t_reset_x();
+  reset_dut();
+  gen.make_pool(32, 4, 0);
+  gen.issue_pct = 10;
+  cycles(3000);
+endtask
 
-  // Same-set passes two cycles apart must see each other's row
-  task t_deferred_write_read2();
-    chx_txn t[$];
-    reset_dut();
-    for (int round = 0; round < 6; round++) begin
-      // lines of one set issued back to back from different agents
-      for (int a = 0; a < 8; a++) t.push_back(env.cl[a].load(mk(0, 5, 200 + round * 8 + a)));
-      foreach (t[i]) wait_txn(t[i]);
-      t.delete();
-      // each line must still be known: a ReadUnique has to snoop its holder
-      for (int a = 0; a < 8; a++) t.push_back(env.cl[(a + 1) % 8].store(mk(0, 5, 200 + round * 8 + a)));
-      foreach (t[i]) wait_txn(t[i]);
-      t.delete();
-      for (int a = 0; a < 8; a++) expect_state(a, mk(0, 5, 200 + round * 8 + a), `CHX_ST_I);
-      for (int a = 0; a < 8; a++) t.push_back(env.cl[(a + 1) % 8].evict(mk(0, 5, 200 + round * 8 + a)));
-      foreach (t[i]) wait_txn(t[i]);
-      t.delete();
-    end
-  endtask
+// Same-set passes two cycles apart must see each other's row
+task t_deferred_write_read2();
+  chx_txn t[$];
+  reset_dut();
+  for (int round = 0; round < 6; round++) begin
+    // lines of one set issued back to back from different agents
+    for (int a = 0; a < 8; a++) t.push_back(env.cl[a].load(mk(0, 5, 200 + round * 8 + a)));
+    foreach (t[i]) wait_txn(t[i]);
+    t.delete();
+    // each line must still be known: a ReadUnique has to snoop its holder
+    for (int a = 0; a < 8; a++) t.push_back(env.cl[(a+1)%8].store(mk(0, 5, 200 + round * 8 + a)));
+    foreach (t[i]) wait_txn(t[i]);
+    t.delete();
+    for (int a = 0; a < 8; a++) expect_state(a, mk(0, 5, 200 + round * 8 + a), `CHX_ST_I);
+    for (int a = 0; a < 8; a++) t.push_back(env.cl[(a+1)%8].evict(mk(0, 5, 200 + round * 8 + a)));
+    foreach (t[i]) wait_txn(t[i]);
+    t.delete();
+  end
+endtask
 
-  // Reset in the middle of random traffic, then an APB read and a request in the first cycles
-  task t_reset_mid_traffic();
-    bit [31:0] value;
-    chx_txn t;
-    foreach (regm[k]) if (regm[k] == null) regm[k] = new(k);
-    gen.make_pool(48, 4, 4);
-    gen.issue_pct = 30;
-    reset_dut();
-    cycles(1500);
-    chx_log::info("reset in mid-traffic");
-    gen.stop = 1;
-    reset_first_access(0, 0, 'h000, 0, 0, mk(0, 7, 77), value, t);
-    expect_eq("ID read across the sweep", value, 32'h43480100);
-    gen.stop = 0;
-    cycles(2000);
-  endtask
+// Reset in the middle of random traffic, then an APB read and a request in the first cycles
+task t_reset_mid_traffic();
+  bit [31:0] value;
+  chx_txn t;
+  foreach (regm[k]) if (regm[k] == null) regm[k] = new(k);
+  gen.make_pool(48, 4, 4);
+  gen.issue_pct = 30;
+  reset_dut();
+  cycles(1500);
+  chx_log::info("reset in mid-traffic");
+  gen.stop = 1;
+  reset_first_access(0, 0, 'h000, 0, 0, mk(0, 7, 77), value, t);
+  expect_eq("ID read across the sweep", value, 32'h43480100);
+  gen.stop = 0;
+  cycles(2000);
+endtask
 
-  task t_random_mix(bit random_init);
-    cfg.hold_pct = 20;
-    cfg.ready_pct = 70;
-    cfg.rvalid_pct = 70;
-    cfg.snp_delay_max = 12;
-    cfg.ack_delay_max = 6;
-    cfg.lat_jitter = 60;
-    cfg.rd_lat = 60;
-    cfg.wr_lat = 60;
-    env.chk.random_init = random_init;
-    reset_dut();
-    // 20 lines share set 0 of each slice, so snoop-filter victims occur
-    gen.make_pool(random_init ? 64 : 96, random_init ? 2 : 1, 6);
-    gen.issue_pct = 25;
-    gen.max_out = 4;
-    cycles(random_init ? 12000 : 20000);
-  endtask
+task t_random_mix(bit random_init);
+  cfg.hold_pct = 20;
+  cfg.ready_pct = 70;
+  cfg.rvalid_pct = 70;
+  cfg.snp_delay_max = 12;
+  cfg.ack_delay_max = 6;
+  cfg.lat_jitter = 60;
+  cfg.rd_lat = 60;
+  cfg.wr_lat = 60;
+  env.chk.random_init = random_init;
+  reset_dut();
+  // 20 lines share set 0 of each slice, so snoop-filter victims occur
+  gen.make_pool(random_init ? 64 : 96, random_init ? 2 : 1, 6);
+  gen.issue_pct = 25;
+  gen.max_out   = 4;
+  cycles(random_init ? 12000 : 20000);
+endtask
 
-  // Reference traffic on slice 0 at full offered load, measured once the traffic is flowing
-  task t_throughput(int link, bit all_read, bit owned);
-    int waited = 0;
-    real rate;
-    cfg.link_lat = link;
-    cfg.cache_lines = 64;
-    cfg.snp_delay_min = 1;
-    cfg.snp_delay_max = 16;
-    cfg.ack_delay_min = 1;
-    cfg.ack_delay_max = 8;
-    cfg.wd_limit = 6000;
-    reset_dut();
-    gen.ref_mix = 1;
-    gen.all_read = all_read;
-    gen.owned_bias = owned;
-    gen.max_out = 16;
-    gen.per_cycle = 3;
-    gen.stop = 0;
-    while (env.mon.first_pass_cycle[0] == 0 && waited < 1000) begin
-      cycles(1);
-      waited++;
-    end
-    if (env.mon.first_pass_cycle[0] == 0) chx_log::error("no acceptance on slice 0 before the warm-up");
+// Reference traffic on slice 0 at full offered load, measured once the traffic is flowing
+task t_throughput(int link, bit all_read, bit owned);
+  int  waited = 0;
+  real rate;
+  cfg.link_lat = link;
+  cfg.cache_lines = 64;
+  cfg.snp_delay_min = 1;
+  cfg.snp_delay_max = 16;
+  cfg.ack_delay_min = 1;
+  cfg.ack_delay_max = 8;
+  cfg.wd_limit = 6000;
+  reset_dut();
+  gen.ref_mix = 1;
+  gen.all_read = all_read;
+  gen.owned_bias = owned;
+  gen.max_out = 16;
+  gen.per_cycle = 3;
+  gen.stop = 0;
+  while (env.mon.first_pass_cycle[0] == 0 && waited < 1000) begin
+    cycles(1);
+    waited++;
+  end
+  if (env.mon.first_pass_cycle[0] == 0)
+    chx_log::error("no acceptance on slice 0 before the warm-up");
 
-    // warm-up, then the window
-    cycles(2000);
-    env.mon.open_window();
-    cycles(8000);
-    env.mon.close_window();
-    env.mon.report_throughput(name, 0);
-    env.mon.report_pools(name, 0);
-    gen.report();
-    rate = env.mon.win_cycles > 0 ? real'(env.mon.first_acc[0]) / real'(env.mon.win_cycles) : 0.0;
-    if (rate < 0.85) chx_log::error($sformatf("%0.3f requests per cycle, below the 0.85 target", rate));
-  endtask
+  // warm-up, then the window
+  cycles(2000);
+  env.mon.open_window();
+  cycles(8000);
+  env.mon.close_window();
+  env.mon.report_throughput(name, 0);
+  env.mon.report_pools(name, 0);
+  gen.report();
+  rate = env.mon.win_cycles > 0 ? real'(env.mon.first_acc[0]) / real'(env.mon.win_cycles) : 0.0;
+  if (rate < 0.85)
+    chx_log::error($sformatf("%0.3f requests per cycle, below the 0.85 target", rate));
+endtask

@@ -40,12 +40,12 @@ module chx_axi_mgr #(
     output wire                   rdq_reb_busy,
 
     // first read of a pass and its reservation
-    input  wire                   iss_rd_rsv,
-    input  wire                   d_ar_valid,
-    input  wire [      TRK_W-1:0] d_ar_trk,
-    input  wire [  `CHX_MV_W-1:0] d_ar_rec,
-    output wire                   rd_room,
-    output wire                   rd_age_hold,
+    input  wire                 iss_rd_rsv,
+    input  wire                 d_ar_valid,
+    input  wire [    TRK_W-1:0] d_ar_trk,
+    input  wire [`CHX_MV_W-1:0] d_ar_rec,
+    output wire                 rd_room,
+    output wire                 rd_age_hold,
 
     // tracker reads and writes
     input  wire                   trk_rd_valid,
@@ -81,24 +81,24 @@ module chx_axi_mgr #(
     output reg                     ev_move_ack,
 
     // read-queue entries
-    input  wire [        RDQ_W-1:0] info_rdq,
-    output wire [ `CHX_AGENT_W-1:0] info_agent,
-    output wire [ `CHX_TXNID_W-1:0] info_txnid,
-    output wire [    `CHX_ST_W-1:0] info_state,
-    input  wire                     ev_cdat_valid,
-    input  wire [        RDQ_W-1:0] ev_cdat_rdq,
-    input  wire [              1:0] rdq_rsp_valid,
-    input  wire [2*`CHX_TXNID_W-1:0] rdq_rsp_hid,
+    input  wire [          RDQ_W-1:0] info_rdq,
+    output wire [   `CHX_AGENT_W-1:0] info_agent,
+    output wire [   `CHX_TXNID_W-1:0] info_txnid,
+    output wire [      `CHX_ST_W-1:0] info_state,
+    input  wire                       ev_cdat_valid,
+    input  wire [          RDQ_W-1:0] ev_cdat_rdq,
+    input  wire [                1:0] rdq_rsp_valid,
+    input  wire [ 2*`CHX_TXNID_W-1:0] rdq_rsp_hid,
     input  wire [2*`CHX_RSP_OP_W-1:0] rdq_rsp_op,
-    input  wire [2*`CHX_AGENT_W-1:0] rdq_rsp_agent,
-    output wire [              1:0] rdq_rsp_taken,
-    output wire [              1:0] rdq_rsp_misfit,
-    output wire                     rdq_end_valid,
-    output wire [        RDQ_W-1:0] rdq_end_idx,
-    output wire                     rdq_rel_valid,
-    output wire [        RDQ_W-1:0] rdq_rel_idx,
-    output wire [          RDQ_W:0] rdq_count,
-    output wire [  `CHX_ARID_W:0]   rid_count,
+    input  wire [ 2*`CHX_AGENT_W-1:0] rdq_rsp_agent,
+    output wire [                1:0] rdq_rsp_taken,
+    output wire [                1:0] rdq_rsp_misfit,
+    output wire                       rdq_end_valid,
+    output wire [          RDQ_W-1:0] rdq_end_idx,
+    output wire                       rdq_rel_valid,
+    output wire [          RDQ_W-1:0] rdq_rel_idx,
+    output wire [            RDQ_W:0] rdq_count,
+    output wire [      `CHX_ARID_W:0] rid_count,
 
     // read data towards CompData
     output wire                   rdf_valid,
@@ -227,7 +227,7 @@ module chx_axi_mgr #(
     if (!send_first) send_rec[`CHX_MV_ACK] = rd_move_ack;
   end
   wire [LINE_W-1:0] send_line = send_rec[`CHX_MV_LINE];
-  wire [RDQ_W-1:0] send_rdq;
+  wire [ RDQ_W-1:0] send_rdq;
 
   // the move
   assign rd_move_valid = ar_send;
@@ -426,7 +426,7 @@ module chx_axi_mgr #(
   end
 
   // response of the failed beat to report next, and of beat 1 when both failed
-  reg [1:0] rid_resp_reg[0:AXI_RD_IDS-1];
+  reg [1:0] rid_resp_reg [0:AXI_RD_IDS-1];
   reg [1:0] rid_resp1_reg[0:AXI_RD_IDS-1];
 
   always @(posedge clk) begin

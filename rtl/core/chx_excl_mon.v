@@ -27,60 +27,60 @@ module chx_excl_mon #(
     input wire                    upd_clear_own,
 
     // state for the checker
-    output wire [           NUM_AGENTS-1:0] mon_valid,
+    output wire [            NUM_AGENTS-1:0] mon_valid,
     output wire [NUM_AGENTS*`CHX_LINE_W-1:0] mon_line
 );
 
-    localparam LINE_W = `CHX_LINE_W;
+  localparam LINE_W = `CHX_LINE_W;
 
-    reg [NUM_AGENTS-1:0] valid_reg;
-    reg [NUM_AGENTS-1:0] valid_next;
-    reg [NUM_AGENTS*LINE_W-1:0] line_reg;
-    reg [NUM_AGENTS-1:0] hold_vec;
-    integer a;
+  reg [NUM_AGENTS-1:0] valid_reg;
+  reg [NUM_AGENTS-1:0] valid_next;
+  reg [NUM_AGENTS*LINE_W-1:0] line_reg;
+  reg [NUM_AGENTS-1:0] hold_vec;
+  integer a;
 
-    // question
-    always @(*) begin
-        for (a = 0; a < NUM_AGENTS; a = a + 1) begin
-            hold_vec[a] = valid_reg[a] && look_agent == a[`CHX_AGENT_W-1:0] &&
+  // question
+  always @(*) begin
+    for (a = 0; a < NUM_AGENTS; a = a + 1) begin
+      hold_vec[a] = valid_reg[a] && look_agent == a[`CHX_AGENT_W-1:0] &&
                 line_reg[a*LINE_W+:LINE_W] == look_line;
-        end
     end
+  end
 
-    assign hold = |hold_vec;
+  assign hold = |hold_vec;
 
-    // update
-    always @(*) begin
-        for (a = 0; a < NUM_AGENTS; a = a + 1) begin
-            valid_next[a] = valid_reg[a];
-            if (upd_valid && upd_clear && valid_reg[a] &&
+  // update
+  always @(*) begin
+    for (a = 0; a < NUM_AGENTS; a = a + 1) begin
+      valid_next[a] = valid_reg[a];
+      if (upd_valid && upd_clear && valid_reg[a] &&
                 line_reg[a*LINE_W+:LINE_W] == upd_line &&
                 (upd_clear_own || upd_agent != a[`CHX_AGENT_W-1:0])) begin
-                valid_next[a] = 1'b0;
-            end
-            if (upd_valid && upd_set && upd_agent == a[`CHX_AGENT_W-1:0]) begin
-                valid_next[a] = 1'b1;
-            end
-        end
+        valid_next[a] = 1'b0;
+      end
+      if (upd_valid && upd_set && upd_agent == a[`CHX_AGENT_W-1:0]) begin
+        valid_next[a] = 1'b1;
+      end
     end
+  end
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            valid_reg <= {NUM_AGENTS{1'b0}};
-        end else begin
-            valid_reg <= valid_next;
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {NUM_AGENTS{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
     end
+  end
 
-    always @(posedge clk) begin
-        for (a = 0; a < NUM_AGENTS; a = a + 1) begin
-            if (upd_valid && upd_set && upd_agent == a[`CHX_AGENT_W-1:0]) begin
-                line_reg[a*LINE_W+:LINE_W] <= upd_line;
-            end
-        end
+  always @(posedge clk) begin
+    for (a = 0; a < NUM_AGENTS; a = a + 1) begin
+      if (upd_valid && upd_set && upd_agent == a[`CHX_AGENT_W-1:0]) begin
+        line_reg[a*LINE_W+:LINE_W] <= upd_line;
+      end
     end
+  end
 
-    assign mon_valid = valid_reg;
-    assign mon_line  = line_reg;
+  assign mon_valid = valid_reg;
+  assign mon_line  = line_reg;
 
 endmodule

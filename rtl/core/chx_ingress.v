@@ -230,10 +230,12 @@ module chx_ingress #(
   wire [NEED_W-1:0] free_wide = {{(NEED_W - TRK_W - 1) {1'b0}}, trk_free_count};
   wire [NEED_W-1:0] promised_wide = {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[0][LIMIT_W-1:0]}
                                   + {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[1][LIMIT_W-1:0]};
-  wire [NEED_W-1:0] owed_general_now = {{(NEED_W - LIMIT_W) {1'b0}},
-                                        owed_total_reg[0][LIMIT_W-1:0]};
-  wire [NEED_W-1:0] owed_copyback_now = {{(NEED_W - LIMIT_W) {1'b0}},
-                                         owed_total_reg[1][LIMIT_W-1:0]};
+  wire [NEED_W-1:0] owed_general_now = {
+    {(NEED_W - LIMIT_W) {1'b0}}, owed_total_reg[0][LIMIT_W-1:0]
+  };
+  wire [NEED_W-1:0] owed_copyback_now = {
+    {(NEED_W - LIMIT_W) {1'b0}}, owed_total_reg[1][LIMIT_W-1:0]
+  };
   wire [NEED_W-1:0] owed_both_now = owed_general_now + owed_copyback_now;
   wire [NEED_W-1:0] one_wide = {{(NEED_W - 1) {1'b0}}, 1'b1};
 
@@ -248,14 +250,18 @@ module chx_ingress #(
   endfunction
 
   wire [NEED_W-1:0] bound_general_idle = promised_wide + BOUND_GENERAL + capped(owed_both_now);
-  wire [NEED_W-1:0] bound_general_grant = promised_wide + BOUND_GENERAL + one_wide
-                                        + capped(owed_both_now - one_wide);
-  wire [NEED_W-1:0] bound_copyback_idle = promised_wide + BOUND_COPYBACK
-                                        + capped(owed_copyback_now);
-  wire [NEED_W-1:0] bound_copyback_other = promised_wide + BOUND_COPYBACK + one_wide
-                                         + capped(owed_copyback_now);
-  wire [NEED_W-1:0] bound_copyback_same = promised_wide + BOUND_COPYBACK + one_wide
-                                        + capped(owed_copyback_now - one_wide);
+  wire [NEED_W-1:0] bound_general_grant = promised_wide + BOUND_GENERAL + one_wide + capped(
+      owed_both_now - one_wide
+  );
+  wire [NEED_W-1:0] bound_copyback_idle = promised_wide + BOUND_COPYBACK + capped(
+      owed_copyback_now
+  );
+  wire [NEED_W-1:0] bound_copyback_other = promised_wide + BOUND_COPYBACK + one_wide + capped(
+      owed_copyback_now
+  );
+  wire [NEED_W-1:0] bound_copyback_same = promised_wide + BOUND_COPYBACK + one_wide + capped(
+      owed_copyback_now - one_wide
+  );
 
   wire [1:0] owed_any = {|owed_copyback, |owed_general};
   wire [1:0] grant_ready = {
@@ -332,7 +338,7 @@ module chx_ingress #(
 
   // A scrub step that has waited SCRUB_WAIT cycles goes ahead of new requests, though not of
   // replays, so a saturated slice still ends a set rebuild, whose last step is a scrub pass.
-  reg  [SCRUB_WAIT_W-1:0] scrub_wait_reg;
+  reg [SCRUB_WAIT_W-1:0] scrub_wait_reg;
   wire scrub_path = path_clear(
       scrub_set, ring_valid_reg[RING-1], ring_bank_reg[RING-1], ring_valid_reg[0], last_set_reg
   );
@@ -412,28 +418,30 @@ module chx_ingress #(
   // find-first and a one-hot entry select rather than a rotating scan and an index mux. The
   // snoop and read rooms include credits returned in this cycle and arrive late, so we make the
   // pick for each of their four values and select one at the end.
-  wire [                  3:0] variant_any;
-  wire [      REQ_DEPTH*4-1:0] variant_select;
-  wire [        SOURCES*4-1:0] variant_onehot;
-  wire [          SET_W*4-1:0] variant_set;
+  wire [            3:0] variant_any;
+  wire [REQ_DEPTH*4-1:0] variant_select;
+  wire [  SOURCES*4-1:0] variant_onehot;
+  wire [    SET_W*4-1:0] variant_set;
 
   genvar variant;
   generate
     for (variant = 0; variant < 4; variant = variant + 1) begin : g_variant
-      wire snoop_case = variant[0];
-      wire read_case = variant[1];
-      reg [REQ_DEPTH-1:0] issue;
-      reg [  SOURCES-1:0] agents;
-      reg [  SOURCES-1:0] onehot;
-      reg [  SOURCES-1:0] lower;
-      reg [REQ_DEPTH-1:0] match;
-      reg [REQ_DEPTH-1:0] select;
-      reg [REQ_DEPTH-1:0] higher;
-      reg [    SET_W-1:0] set;
-      integer             index;
+      wire                    snoop_case = variant[0];
+      wire                    read_case = variant[1];
+      reg     [REQ_DEPTH-1:0] issue;
+      reg     [  SOURCES-1:0] agents;
+      reg     [  SOURCES-1:0] onehot;
+      reg     [  SOURCES-1:0] lower;
+      reg     [REQ_DEPTH-1:0] match;
+      reg     [REQ_DEPTH-1:0] select;
+      reg     [REQ_DEPTH-1:0] higher;
+      reg     [    SET_W-1:0] set;
+      integer                 index;
 
       assign variant_replay[variant] = sweep_done_reg & rpl_valid & rpl_path
-          & (rpl_bad | resources_ok(rpl_opcode, snoop_case, read_case));
+          & (rpl_bad | resources_ok(
+          rpl_opcode, snoop_case, read_case
+      ));
 
       always @* begin
         agents = {SOURCES{1'b0}};
@@ -460,7 +468,7 @@ module chx_ingress #(
         higher = {REQ_DEPTH{1'b0}};
         set    = {SET_W{1'b0}};
         for (index = REQ_DEPTH - 1; index >= 0; index = index - 1) begin
-          match[index]  = issue[index] & onehot[buf_req_reg[index][`CHX_REQ_SRCID]];
+          match[index] = issue[index] & onehot[buf_req_reg[index][`CHX_REQ_SRCID]];
           select[index] = match[index] & ~|higher;
           higher[index] = match[index];
           set = set | ({SET_W{select[index]}} & buf_req_reg[index][BANK_LSB+:SET_W]);

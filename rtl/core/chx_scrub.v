@@ -34,16 +34,16 @@ module chx_scrub #(
   localparam [INTERVAL_W-1:0] ELAPSED_MAX = {INTERVAL_W{1'b1}};
   localparam [SET_W-1:0] LAST_SET = NUM_SETS[SET_W-1:0] - 1'b1;
 
-  reg [INTERVAL_W-1:0] elapsed_reg;
-  reg [INTERVAL_W-1:0] elapsed_next;
-  reg [     SET_W-1:0] set_reg;
-  reg                  req_reg;
-  reg                  clear_req_reg;
-  reg                  clear_sent_reg;
+  reg  [INTERVAL_W-1:0] elapsed_reg;
+  reg  [INTERVAL_W-1:0] elapsed_next;
+  reg  [     SET_W-1:0] set_reg;
+  reg                   req_reg;
+  reg                   clear_req_reg;
+  reg                   clear_sent_reg;
 
-  wire walk_take = scrub_take & ~clear_req_reg;
-  wire walk_due;
-  wire clear_want = reb_ready & ~clear_sent_reg & ~(scrub_take & clear_req_reg);
+  wire                  walk_take = scrub_take & ~clear_req_reg;
+  wire                  walk_due;
+  wire                  clear_want = reb_ready & ~clear_sent_reg & ~(scrub_take & clear_req_reg);
 
   // cycles since the previous walk pass, saturating
   always @* begin

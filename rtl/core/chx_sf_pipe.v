@@ -184,32 +184,32 @@ module chx_sf_pipe #(
       .NUM_WAYS(NUM_WAYS),
       .WAY_W   (WAY_W)
   ) u_tag_array (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ram_rd_data (ram_rd_data),
-      .e_set       (e_set),
-      .m_set       (m_set),
-      .m_entries   (m_entries),
-      .m_ue_ways   (m_ue_ways),
-      .m_plru      (m_plru),
-      .m_merged    (m_merged),
-      .m_ce        (m_ce),
-      .m_ue        (m_ue),
-      .m_index_err (m_index_err),
-      .m_err_way   (m_err_way),
-      .m_syndrome  (m_syndrome),
-      .m_ce_way    (m_ce_way),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ram_rd_data  (ram_rd_data),
+      .e_set        (e_set),
+      .m_set        (m_set),
+      .m_entries    (m_entries),
+      .m_ue_ways    (m_ue_ways),
+      .m_plru       (m_plru),
+      .m_merged     (m_merged),
+      .m_ce         (m_ce),
+      .m_ue         (m_ue),
+      .m_index_err  (m_index_err),
+      .m_err_way    (m_err_way),
+      .m_syndrome   (m_syndrome),
+      .m_ce_way     (m_ce_way),
       .m_ce_syndrome(m_ce_syndrome),
-      .m_ce_count  (m_ce_count),
-      .m_ue_count  (m_ue_count),
-      .wr_valid    (wr_valid),
-      .wr_set      (d_set),
-      .wr_entries  (wr_entries),
-      .wr_plru     (wr_plru),
-      .ram_wr_en   (ram_wr_en),
-      .ram_wr_bank (ram_wr_bank),
-      .ram_wr_index(ram_wr_index),
-      .ram_wr_data (ram_wr_data)
+      .m_ce_count   (m_ce_count),
+      .m_ue_count   (m_ue_count),
+      .wr_valid     (wr_valid),
+      .wr_set       (d_set),
+      .wr_entries   (wr_entries),
+      .wr_plru      (wr_plru),
+      .ram_wr_en    (ram_wr_en),
+      .ram_wr_bank  (ram_wr_bank),
+      .ram_wr_index (ram_wr_index),
+      .ram_wr_data  (ram_wr_data)
   );
 
   // stage M tag match
@@ -233,7 +233,7 @@ module chx_sf_pipe #(
 
   // stage M quarantine lookup, insert from stage D
   wire m_quar_hit;
-  reg  d_quar_reg;
+  reg d_quar_reg;
   wire quar_insert;
   wire reb_active;
   wire [SET_W-1:0] reb_start_set;
@@ -310,21 +310,21 @@ module chx_sf_pipe #(
   end
 
   always @(posedge clk) begin
-    ev_set_reg      <= m_set;
-    ev_way_reg      <= m_err_way;
-    ev_syndrome_reg <= m_syndrome;
+    ev_set_reg         <= m_set;
+    ev_way_reg         <= m_err_way;
+    ev_syndrome_reg    <= m_syndrome;
     ev_ce_way_reg      <= m_ce_way;
     ev_ce_syndrome_reg <= m_ce_syndrome;
     ev_ce_count_reg    <= m_ce_count;
     ev_ue_count_reg    <= m_ue_count;
   end
 
-  assign ev_ecc_ce_valid  = ev_ce_reg;
-  assign ev_ecc_ue_valid  = ev_ue_reg;
-  assign ev_ecc_index_err = ev_index_err_reg;
-  assign ev_ecc_set       = ev_set_reg;
-  assign ev_ecc_way       = ev_way_reg;
-  assign ev_ecc_syndrome  = ev_syndrome_reg;
+  assign ev_ecc_ce_valid    = ev_ce_reg;
+  assign ev_ecc_ue_valid    = ev_ue_reg;
+  assign ev_ecc_index_err   = ev_index_err_reg;
+  assign ev_ecc_set         = ev_set_reg;
+  assign ev_ecc_way         = ev_way_reg;
+  assign ev_ecc_syndrome    = ev_syndrome_reg;
   assign ev_ecc_ce_way      = ev_ce_way_reg;
   assign ev_ecc_ce_syndrome = ev_ce_syndrome_reg;
   assign ev_ecc_ce_count    = ev_ce_count_reg;

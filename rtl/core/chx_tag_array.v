@@ -131,12 +131,12 @@ module chx_tag_array #(
   // Corrected and uncorrectable entries of the row, and the lowest corrected way. A row-address
   // mismatch counts as one uncorrectable event and no corrected one, because the decoders then
   // judge words of another row.
-  reg     [     WAY_W:0] e_ce_count;
-  reg     [     WAY_W:0] e_ue_count;
-  reg     [   WAY_W-1:0] e_ce_way;
-  reg  [`CHX_ECC_W-1:0] e_ce_syndrome;
-  reg                    e_ce_found;
-  integer                way_scan;
+  reg     [       WAY_W:0] e_ce_count;
+  reg     [       WAY_W:0] e_ue_count;
+  reg     [     WAY_W-1:0] e_ce_way;
+  reg     [`CHX_ECC_W-1:0] e_ce_syndrome;
+  reg                      e_ce_found;
+  integer                  way_scan;
 
   always @* begin
     e_ce_count    = {(WAY_W + 1) {1'b0}};
@@ -174,13 +174,13 @@ module chx_tag_array #(
 
   // The PLRU bits are only a hint, so a parity error restarts them from zero.
   always @(posedge clk) begin
-    row_entries_reg   <= e_entries;
-    row_ue_ways_reg   <= e_ue_ways;
-    row_plru_reg      <= e_plru_err ? {`CHX_PLRU_W{1'b0}} : rd_row[`CHX_ROW_PLRU];
-    row_ce_reg        <= (|e_ce_ways) & ~e_index_err;
-    row_index_err_reg <= e_index_err;
-    row_err_way_reg   <= e_err_way;
-    row_syndrome_reg  <= e_syndrome;
+    row_entries_reg     <= e_entries;
+    row_ue_ways_reg     <= e_ue_ways;
+    row_plru_reg        <= e_plru_err ? {`CHX_PLRU_W{1'b0}} : rd_row[`CHX_ROW_PLRU];
+    row_ce_reg          <= (|e_ce_ways) & ~e_index_err;
+    row_index_err_reg   <= e_index_err;
+    row_err_way_reg     <= e_err_way;
+    row_syndrome_reg    <= e_syndrome;
     row_ce_way_reg      <= e_ce_way;
     row_ce_syndrome_reg <= e_ce_syndrome;
     row_ce_count_reg    <= e_ce_count;
@@ -229,11 +229,11 @@ module chx_tag_array #(
     end
   end
 
-  assign m_ce        = row_ce_reg & ~m_merged;
-  assign m_ue        = (|row_ue_ways_reg) & ~m_merged;
-  assign m_index_err = row_index_err_reg & ~m_merged;
-  assign m_err_way   = row_err_way_reg;
-  assign m_syndrome  = row_syndrome_reg;
+  assign m_ce          = row_ce_reg & ~m_merged;
+  assign m_ue          = (|row_ue_ways_reg) & ~m_merged;
+  assign m_index_err   = row_index_err_reg & ~m_merged;
+  assign m_err_way     = row_err_way_reg;
+  assign m_syndrome    = row_syndrome_reg;
   assign m_ce_way      = row_ce_way_reg;
   assign m_ce_syndrome = row_ce_syndrome_reg;
   assign m_ce_count    = m_merged ? {(WAY_W + 1) {1'b0}} : row_ce_count_reg;

@@ -25,7 +25,7 @@ module chx_tracker_check #(
     output reg  [2*`CHX_AGENT_W-1:0] rsp_agent,
     output wire                      beat_valid,
     output reg  [  `CHX_AGENT_W-1:0] beat_agent,
-    output reg  [  `CHX_DAT_OP_W-1:0] beat_op,
+    output reg  [ `CHX_DAT_OP_W-1:0] beat_op,
     output reg  [         TRK_W-1:0] beat_slot,
     output reg                       beat_index,
     output reg                       beat_err,
@@ -90,7 +90,7 @@ module chx_tracker_check #(
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_rsp_in
       // verilator lint_off UNUSEDSIGNAL
-      wire [`CHX_RSP_W-1:0] flit = rsp_in[lane*`CHX_RSP_W+:`CHX_RSP_W];
+      wire [  `CHX_RSP_W-1:0] flit = rsp_in[lane*`CHX_RSP_W+:`CHX_RSP_W];
       // verilator lint_on UNUSEDSIGNAL
       wire [`CHX_TXNID_W-1:0] txnid = flit[`CHX_RSP_TXNID];
 
@@ -116,7 +116,7 @@ module chx_tracker_check #(
   assign beat_valid = dat_in_valid_reg && !dat_in_miss_reg;
 
   // a matched beat with any of the reasons below
-  assign beat_bad = beat_err || beat_be_bad || dat_repeat || dat_op_bad || dat_state_bad;
+  assign beat_bad   = beat_err || beat_be_bad || dat_repeat || dat_op_bad || dat_state_bad;
 
   // Every offending flit is reported once, with the first reason that applies. A transfer is
   // judged beat by beat, so a pair with one bad beat gives one report.

@@ -17,12 +17,12 @@ module chx_tracker_look #(
     input wire rst_n,
 
     // entry state
-    input wire [                NUM_TRK-1:0] cam,
-    input wire [                NUM_TRK-1:0] tail,
-    input wire [                NUM_TRK-1:0] way_valid,
-    input wire [          NUM_TRK*SET_W-1:0] set,
-    input wire [          NUM_TRK*WAY_W-1:0] way,
-    input wire [NUM_TRK*`CHX_REQ_W-1:0]      req,
+    input wire [           NUM_TRK-1:0] cam,
+    input wire [           NUM_TRK-1:0] tail,
+    input wire [           NUM_TRK-1:0] way_valid,
+    input wire [     NUM_TRK*SET_W-1:0] set,
+    input wire [     NUM_TRK*WAY_W-1:0] way,
+    input wire [NUM_TRK*`CHX_REQ_W-1:0] req,
 
     // stage D lookup
     input  wire                   d_look_valid,

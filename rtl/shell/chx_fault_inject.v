@@ -57,7 +57,7 @@ module chx_fault_inject #(
 
     // main-copy outputs that trigger the pipeline test
     input  wire                       main_m_rsp_valid,
-    input  wire [`CHX_RSP_OP_W-1:0]   main_m_rsp_opcode,
+    input  wire [  `CHX_RSP_OP_W-1:0] main_m_rsp_opcode,
     input  wire                       main_m_snp_valid,
     input  wire                       main_acc_valid,
     output wire                       pipe_flip_main,
@@ -178,18 +178,17 @@ module chx_fault_inject #(
 
   always @(*) begin
     case (pipe_trigger_reg)
-      `CHX_PIPE_TRIG_GRANT: trigger_seen = main_m_rsp_valid &&
-          (main_m_rsp_opcode == `CHX_RSP_PCRD_GRANT);
+      `CHX_PIPE_TRIG_GRANT:
+      trigger_seen = main_m_rsp_valid && (main_m_rsp_opcode == `CHX_RSP_PCRD_GRANT);
       `CHX_PIPE_TRIG_SNOOP: trigger_seen = main_m_snp_valid;
-      `CHX_PIPE_TRIG_ACC:   trigger_seen = main_acc_valid;
-      default:              trigger_seen = 1'b0;
+      `CHX_PIPE_TRIG_ACC: trigger_seen = main_acc_valid;
+      default: trigger_seen = 1'b0;
     endcase
   end
 
   wire pipe_live = pipe_armed_reg && !safe;
   wire pipe_triggered = pipe_live && !pipe_counting_reg && trigger_seen;
-  wire pipe_fire = pipe_live && (pipe_counting_reg || pipe_triggered) &&
-      (pipe_left_reg == 16'd0);
+  wire pipe_fire = pipe_live && (pipe_counting_reg || pipe_triggered) && (pipe_left_reg == 16'd0);
 
   always @(posedge clk) begin
     if (inj_pipe_arm) begin

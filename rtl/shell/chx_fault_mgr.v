@@ -65,12 +65,12 @@ module chx_fault_mgr #(
     input wire                    w_buf_valid,
 
     // state
-    output wire                   fatal,
-    output wire                   safe,
-    output wire                   fault,
+    output wire                    fatal,
+    output wire                    safe,
+    output wire                    fault,
     output wire [`CHX_CAUSE_W-1:0] fault_cause,
-    output wire                   drained,
-    output wire                   ev_retry_valid,
+    output wire                    drained,
+    output wire                    ev_retry_valid,
 
     // port drive in the safe state, registered by the shell's port registers
     output wire                  fm_req_crd,
@@ -174,52 +174,52 @@ module chx_fault_mgr #(
       .MIRROR   (MIRROR),
       .MIRROR_W (MIRROR_W)
   ) u_ledger (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .safe           (active),
-      .cmp_snp_valid  (cmp_snp_valid),
-      .cmp_snp_flit   (cmp_snp_flit),
-      .cmp_rsp_valid  (cmp_rsp_valid),
-      .cmp_rsp_flit   (cmp_rsp_flit),
-      .cmp_dat_valid  (cmp_dat_valid),
-      .cmp_dat_flit   (cmp_dat_flit),
-      .cmp_acc_valid  (cmp_acc_valid),
-      .cmp_acc_trk    (cmp_acc_trk),
-      .cmp_acc_agent  (cmp_acc_agent),
-      .cmp_acc_txnid  (cmp_acc_txnid),
-      .cmp_rel_valid  (cmp_rel_valid),
-      .cmp_rel_trk    (cmp_rel_trk),
-      .cmp_move_valid (cmp_move_valid),
-      .cmp_move_trk   (cmp_move_trk),
-      .cmp_move_rdq   (cmp_move_rdq),
-      .cmp_move_agent (cmp_move_agent),
-      .cmp_move_txnid (cmp_move_txnid),
-      .cmp_move_ack   (cmp_move_ack),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .safe             (active),
+      .cmp_snp_valid    (cmp_snp_valid),
+      .cmp_snp_flit     (cmp_snp_flit),
+      .cmp_rsp_valid    (cmp_rsp_valid),
+      .cmp_rsp_flit     (cmp_rsp_flit),
+      .cmp_dat_valid    (cmp_dat_valid),
+      .cmp_dat_flit     (cmp_dat_flit),
+      .cmp_acc_valid    (cmp_acc_valid),
+      .cmp_acc_trk      (cmp_acc_trk),
+      .cmp_acc_agent    (cmp_acc_agent),
+      .cmp_acc_txnid    (cmp_acc_txnid),
+      .cmp_rel_valid    (cmp_rel_valid),
+      .cmp_rel_trk      (cmp_rel_trk),
+      .cmp_move_valid   (cmp_move_valid),
+      .cmp_move_trk     (cmp_move_trk),
+      .cmp_move_rdq     (cmp_move_rdq),
+      .cmp_move_agent   (cmp_move_agent),
+      .cmp_move_txnid   (cmp_move_txnid),
+      .cmp_move_ack     (cmp_move_ack),
       .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
-      .cmp_rdq_rel_idx(cmp_rdq_rel_idx),
-      .s_req_valid    (s_req_valid),
-      .s_req_flit     (s_req_flit),
-      .s_rsp_valid    (s_rsp_valid),
-      .s_rsp_flit     (s_rsp_flit),
-      .s_dat_valid    (s_dat_valid),
-      .s_dat_flit     (s_dat_flit),
-      .rsp_item_valid (rsp_item_valid),
-      .rsp_item_agent (rsp_item_agent),
-      .rsp_item_txnid (rsp_item_txnid),
-      .rsp_item_dbid  (rsp_item_dbid),
-      .rsp_take       (rsp_take),
-      .dat_item_valid (dat_item_valid),
-      .dat_item_agent (dat_item_agent),
-      .dat_item_txnid (dat_item_txnid),
-      .dat_item_dbid  (dat_item_dbid),
-      .dat_take       (dat_take),
-      .grant_valid    (grant_valid),
-      .grant_agent    (grant_agent),
-      .grant_class    (grant_class),
-      .grant_take     (grant_take),
-      .mirror_count   (mirror_count),
-      .ledger_idle    (ledger_idle),
-      .mirror_overflow(unused_mirror_overflow)
+      .cmp_rdq_rel_idx  (cmp_rdq_rel_idx),
+      .s_req_valid      (s_req_valid),
+      .s_req_flit       (s_req_flit),
+      .s_rsp_valid      (s_rsp_valid),
+      .s_rsp_flit       (s_rsp_flit),
+      .s_dat_valid      (s_dat_valid),
+      .s_dat_flit       (s_dat_flit),
+      .rsp_item_valid   (rsp_item_valid),
+      .rsp_item_agent   (rsp_item_agent),
+      .rsp_item_txnid   (rsp_item_txnid),
+      .rsp_item_dbid    (rsp_item_dbid),
+      .rsp_take         (rsp_take),
+      .dat_item_valid   (dat_item_valid),
+      .dat_item_agent   (dat_item_agent),
+      .dat_item_txnid   (dat_item_txnid),
+      .dat_item_dbid    (dat_item_dbid),
+      .dat_take         (dat_take),
+      .grant_valid      (grant_valid),
+      .grant_agent      (grant_agent),
+      .grant_class      (grant_class),
+      .grant_take       (grant_take),
+      .mirror_count     (mirror_count),
+      .ledger_idle      (ledger_idle),
+      .mirror_overflow  (unused_mirror_overflow)
   );
 
   // Outbound credits, returned at the ports minus flits sent
@@ -247,7 +247,7 @@ module chx_fault_mgr #(
   wire rsp_credit = (rsp_avail_reg != {CRD_W{1'b0}});
 
   assign grant_take = active && rsp_credit && grant_valid;
-  assign rsp_take = active && rsp_credit && !grant_take && rsp_item_valid;
+  assign rsp_take   = active && rsp_credit && !grant_take && rsp_item_valid;
 
   wire [`CHX_RSP_W-1:0] grant_flit = {
     {(`CHX_CLASS_W - 1) {1'b0}},
@@ -300,7 +300,7 @@ module chx_fault_mgr #(
 
   wire [`CHX_AGENT_W-1:0] dat_agent = beat1_reg ? beat1_agent_reg : dat_item_agent;
   wire [`CHX_TXNID_W-1:0] dat_txnid = beat1_reg ? beat1_txnid_reg : dat_item_txnid;
-  wire [`CHX_DBID_W-1:0] dat_dbid = beat1_reg ? beat1_dbid_reg : dat_item_dbid;
+  wire [ `CHX_DBID_W-1:0] dat_dbid = beat1_reg ? beat1_dbid_reg : dat_item_dbid;
 
   assign fm_dat_valid = dat_take || dat_beat1;
   assign fm_dat_flit = {

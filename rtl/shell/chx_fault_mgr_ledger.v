@@ -116,8 +116,7 @@ module chx_fault_mgr_ledger #(
   wire dat_compdata = cmp_dat_valid && (cmp_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA) &&
       (dat_dbid[`CHX_DBID_W-1:TRK_W] == {TRK_HI_W{1'b0}});
   wire dat_beat = cmp_dat_flit[`CHX_DAT_BEAT];
-  wire dat_compdata_any = cmp_dat_valid &&
-      (cmp_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA);
+  wire dat_compdata_any = cmp_dat_valid && (cmp_dat_flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA);
 
   // Inbound answers: snoop responses and CompAck on both lanes, snoop data on s_dat
   wire [1:0] in_snp_answer;
@@ -165,17 +164,17 @@ module chx_fault_mgr_ledger #(
   endfunction
 
   // Mirror of the request buffer
-  reg  [                MIRROR-1:0] m_valid_reg;
-  reg  [   MIRROR*`CHX_AGENT_W-1:0] m_agent_reg;
-  reg  [   MIRROR*`CHX_TXNID_W-1:0] m_txnid_reg;
-  reg  [                MIRROR-1:0] m_read_reg;
-  reg  [                MIRROR-1:0] m_ack_reg;
-  reg  [                MIRROR-1:0] m_old_reg;
-  reg                               safe_seen_reg;
+  reg  [             MIRROR-1:0] m_valid_reg;
+  reg  [MIRROR*`CHX_AGENT_W-1:0] m_agent_reg;
+  reg  [MIRROR*`CHX_TXNID_W-1:0] m_txnid_reg;
+  reg  [             MIRROR-1:0] m_read_reg;
+  reg  [             MIRROR-1:0] m_ack_reg;
+  reg  [             MIRROR-1:0] m_old_reg;
+  reg                            safe_seen_reg;
 
-  wire [                MIRROR-1:0] m_acc_hit;
-  wire [                MIRROR-1:0] m_retry_hit;
-  wire [                MIRROR-1:0] m_taken;
+  wire [             MIRROR-1:0] m_acc_hit;
+  wire [             MIRROR-1:0] m_retry_hit;
+  wire [             MIRROR-1:0] m_taken;
 
   genvar m;
   generate
@@ -272,22 +271,22 @@ module chx_fault_mgr_ledger #(
   assign mirror_count = count;
 
   // Tracker entries
-  reg  [        NUM_TRK-1:0] t_live_reg;
-  reg  [        NUM_TRK-1:0] t_final_reg;
-  reg  [        NUM_TRK-1:0] t_started_reg;
-  reg  [        NUM_TRK-1:0] t_fwded_reg;
-  reg  [        NUM_TRK-1:0] t_ack_wait_reg;
-  reg  [        NUM_TRK-1:0] t_acked_reg;
-  reg  [        NUM_TRK-1:0] t_read_reg;
-  reg  [        NUM_TRK-1:0] t_ack_reg;
-  reg  [NUM_TRK*`CHX_PRES_W-1:0] t_fwd_reg;
+  reg  [             NUM_TRK-1:0] t_live_reg;
+  reg  [             NUM_TRK-1:0] t_final_reg;
+  reg  [             NUM_TRK-1:0] t_started_reg;
+  reg  [             NUM_TRK-1:0] t_fwded_reg;
+  reg  [             NUM_TRK-1:0] t_ack_wait_reg;
+  reg  [             NUM_TRK-1:0] t_acked_reg;
+  reg  [             NUM_TRK-1:0] t_read_reg;
+  reg  [             NUM_TRK-1:0] t_ack_reg;
+  reg  [ NUM_TRK*`CHX_PRES_W-1:0] t_fwd_reg;
   reg  [NUM_TRK*`CHX_AGENT_W-1:0] t_agent_reg;
   reg  [NUM_TRK*`CHX_TXNID_W-1:0] t_txnid_reg;
 
-  wire [        NUM_TRK-1:0] t_rsp_taken;
-  wire [        NUM_TRK-1:0] t_dat_taken;
-  wire [        NUM_TRK-1:0] t_pending;
-  wire [        NUM_TRK-1:0] t_busy;
+  wire [             NUM_TRK-1:0] t_rsp_taken;
+  wire [             NUM_TRK-1:0] t_dat_taken;
+  wire [             NUM_TRK-1:0] t_pending;
+  wire [             NUM_TRK-1:0] t_busy;
 
   genvar t;
   generate
@@ -407,19 +406,19 @@ module chx_fault_mgr_ledger #(
   endgenerate
 
   // Read-queue entries, created by a compared move and ended by a compared entry release
-  reg  [      RDQ_DEPTH-1:0] q_live_reg;
-  reg  [      RDQ_DEPTH-1:0] q_final_reg;
-  reg  [      RDQ_DEPTH-1:0] q_started_reg;
-  reg  [      RDQ_DEPTH-1:0] q_ack_reg;
-  reg  [      RDQ_DEPTH-1:0] q_ack_wait_reg;
-  reg  [      RDQ_DEPTH-1:0] q_acked_reg;
+  reg  [             RDQ_DEPTH-1:0] q_live_reg;
+  reg  [             RDQ_DEPTH-1:0] q_final_reg;
+  reg  [             RDQ_DEPTH-1:0] q_started_reg;
+  reg  [             RDQ_DEPTH-1:0] q_ack_reg;
+  reg  [             RDQ_DEPTH-1:0] q_ack_wait_reg;
+  reg  [             RDQ_DEPTH-1:0] q_acked_reg;
   reg  [RDQ_DEPTH*`CHX_AGENT_W-1:0] q_agent_reg;
   reg  [RDQ_DEPTH*`CHX_TXNID_W-1:0] q_txnid_reg;
 
-  wire [      RDQ_DEPTH-1:0] q_rsp_taken;
-  wire [      RDQ_DEPTH-1:0] q_dat_taken;
-  wire [      RDQ_DEPTH-1:0] q_pending;
-  wire [      RDQ_DEPTH-1:0] q_busy;
+  wire [             RDQ_DEPTH-1:0] q_rsp_taken;
+  wire [             RDQ_DEPTH-1:0] q_dat_taken;
+  wire [             RDQ_DEPTH-1:0] q_pending;
+  wire [             RDQ_DEPTH-1:0] q_busy;
 
   genvar q;
   generate
@@ -559,18 +558,24 @@ module chx_fault_mgr_ledger #(
     begin
       if (item >= TRK_TOP) begin
         slot = item - TRK_TOP;
-        item_id = {rdq_agent[slot*`CHX_AGENT_W+:`CHX_AGENT_W],
-                   rdq_txnid[slot*`CHX_TXNID_W+:`CHX_TXNID_W],
-                   RDQ_BASE + {{(`CHX_DBID_W - ITEM_W) {1'b0}}, slot}};
+        item_id = {
+          rdq_agent[slot*`CHX_AGENT_W+:`CHX_AGENT_W],
+          rdq_txnid[slot*`CHX_TXNID_W+:`CHX_TXNID_W],
+          RDQ_BASE + {{(`CHX_DBID_W - ITEM_W) {1'b0}}, slot}
+        };
       end else if (item >= MIRROR_ITEMS) begin
         slot = item - MIRROR_ITEMS;
-        item_id = {trk_agent[slot*`CHX_AGENT_W+:`CHX_AGENT_W],
-                   trk_txnid[slot*`CHX_TXNID_W+:`CHX_TXNID_W],
-                   {{(`CHX_DBID_W - ITEM_W) {1'b0}}, slot}};
+        item_id = {
+          trk_agent[slot*`CHX_AGENT_W+:`CHX_AGENT_W],
+          trk_txnid[slot*`CHX_TXNID_W+:`CHX_TXNID_W],
+          {{(`CHX_DBID_W - ITEM_W) {1'b0}}, slot}
+        };
       end else begin
-        item_id = {req_agent[item*`CHX_AGENT_W+:`CHX_AGENT_W],
-                   req_txnid[item*`CHX_TXNID_W+:`CHX_TXNID_W],
-                   MIRROR_BASE + {{(`CHX_DBID_W - ITEM_W) {1'b0}}, item}};
+        item_id = {
+          req_agent[item*`CHX_AGENT_W+:`CHX_AGENT_W],
+          req_txnid[item*`CHX_TXNID_W+:`CHX_TXNID_W],
+          MIRROR_BASE + {{(`CHX_DBID_W - ITEM_W) {1'b0}}, item}
+        };
       end
     end
   endfunction

@@ -167,7 +167,7 @@ module chx_hn #(
           .s_apb_pready(slice_pready[k]),
           .s_apb_pslverr(slice_pslverr[k]),
           .fault(fault[k]),
-          .irq  (irq[k])
+          .irq(irq[k])
       );
     end
   endgenerate
