@@ -28,18 +28,20 @@ module fv_dir_row #(
     input wire [              TRK_W-1:0] ev_idx,
     input wire                           owt_hit,
     input wire [        `CHX_AWID_W-1:0] owt_wid,
+    input wire                           rdq_hit,
+    input wire [         `CHX_RDQ_W-1:0] rdq_idx,
     input wire                           excl_hold
 );
 
   localparam DIR_W = `CHX_DIR_W;
 
   // stage M lookup of the line's tag, as the pipeline makes it
-  wire [`CHX_LINE_W-1:0] line = pass_req[`CHX_REQ_ADDR];
-  wire [ `CHX_TAG_W-1:0] line_tag = line[`CHX_LINE_TAG];
-  reg  [  NUM_WAYS-1:0] match;
-  reg                   hit;
-  reg  [     WAY_W-1:0] hit_way;
-  integer               way;
+  wire    [`CHX_LINE_W-1:0] line = pass_req[`CHX_REQ_ADDR];
+  wire    [ `CHX_TAG_W-1:0] line_tag = line[`CHX_LINE_TAG];
+  reg     [   NUM_WAYS-1:0] match;
+  reg                       hit;
+  reg     [      WAY_W-1:0] hit_way;
+  integer                   way;
 
   always @* begin
     for (way = 0; way < NUM_WAYS; way = way + 1) begin
@@ -53,29 +55,30 @@ module fv_dir_row #(
     end
   end
 
-  wire                            d_valid;
-  wire [               TRK_W-1:0] d_trk;
-  wire [          `CHX_ACT_W-1:0] d_action;
-  wire [               TRK_W-1:0] d_tail;
-  wire [         `CHX_AWID_W-1:0] d_wid;
-  wire [               SET_W-1:0] d_set;
-  wire [               WAY_W-1:0] d_way;
-  wire                            d_way_valid;
-  wire [         `CHX_PLAN_W-1:0] d_plan;
-  wire                            d_ev_valid;
-  wire [               TRK_W-1:0] d_ev_trk;
-  wire [         `CHX_LINE_W-1:0] d_ev_line;
-  wire [         `CHX_PRES_W-1:0] d_ev_tgt;
-  wire                            d_snp_valid;
-  wire [          `CHX_SNP_W-1:0] d_snp_flit;
-  wire                            d_ar_valid;
-  wire [               TRK_W-1:0] d_ar_trk;
-  wire [         `CHX_LINE_W-1:0] d_ar_line;
-  wire                            broadcast;
-  wire                            d_park;
-  wire                            reb_clear;
+  wire                           d_valid;
+  wire [              TRK_W-1:0] d_trk;
+  wire [         `CHX_ACT_W-1:0] d_action;
+  wire [              TRK_W-1:0] d_tail;
+  wire [        `CHX_AWID_W-1:0] d_wid;
+  wire [              SET_W-1:0] d_set;
+  wire [              WAY_W-1:0] d_way;
+  wire                           d_way_valid;
+  wire [        `CHX_PLAN_W-1:0] d_plan;
+  wire                           d_ev_valid;
+  wire [              TRK_W-1:0] d_ev_trk;
+  wire [        `CHX_LINE_W-1:0] d_ev_line;
+  wire [        `CHX_PRES_W-1:0] d_ev_tgt;
+  wire                           d_snp_valid;
+  wire [         `CHX_SNP_W-1:0] d_snp_flit;
+  wire                           d_ar_valid;
+  wire [              TRK_W-1:0] d_ar_trk;
+  wire [          `CHX_MV_W-1:0] d_ar_rec;
+  wire [         `CHX_RDQ_W-1:0] d_rdq;
+  wire                           broadcast;
+  wire                           d_park;
+  wire                           reb_clear;
   wire [NUM_WAYS*`CHX_DIR_W-1:0] wr_entries;
-  wire [         `CHX_PLRU_W-1:0] wr_plru;
+  wire [        `CHX_PLRU_W-1:0] wr_plru;
 
   chx_sf_decide #(
       .TRK_W   (TRK_W),
@@ -103,6 +106,8 @@ module fv_dir_row #(
       .ev_idx     (ev_idx),
       .owt_hit    (owt_hit),
       .owt_wid    (owt_wid),
+      .rdq_hit    (rdq_hit),
+      .rdq_idx    (rdq_idx),
       .excl_hold  (excl_hold),
       .d_valid    (d_valid),
       .d_trk      (d_trk),
@@ -121,7 +126,8 @@ module fv_dir_row #(
       .d_snp_flit (d_snp_flit),
       .d_ar_valid (d_ar_valid),
       .d_ar_trk   (d_ar_trk),
-      .d_ar_line  (d_ar_line),
+      .d_ar_rec   (d_ar_rec),
+      .d_rdq      (d_rdq),
       .broadcast  (broadcast),
       .d_park     (d_park),
       .reb_clear  (reb_clear),

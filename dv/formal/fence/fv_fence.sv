@@ -8,7 +8,9 @@ module fv_fence #(
     parameter TRK_W     = 3,
     parameter SET_W     = 2,
     parameter WAY_W     = 4,
-    parameter REQ_DEPTH = `CHX_REQ_DEPTH
+    parameter REQ_DEPTH = `CHX_REQ_DEPTH,
+    parameter RDQ_DEPTH = 4,
+    parameter RDQ_W     = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -83,6 +85,18 @@ module fv_fence #(
     input wire [2:0] main_ev_proto_err_opcode,
     input wire [`CHX_PERR_W-1:0] main_ev_proto_err_reason,
     input wire main_ev_quar_overflow,
+    input wire main_ev_move_valid,
+    input wire [TRK_W-1:0] main_ev_move_trk,
+    input wire [RDQ_W-1:0] main_ev_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] main_ev_move_agent,
+    input wire [`CHX_TXNID_W-1:0] main_ev_move_txnid,
+    input wire main_ev_move_ack,
+    input wire main_rdq_rel_valid,
+    input wire [RDQ_W-1:0] main_rdq_rel_idx,
+    input wire [WAY_W-1:0] main_ev_ecc_ce_way,
+    input wire [`CHX_ECC_W-1:0] main_ev_ecc_ce_syndrome,
+    input wire [WAY_W:0] main_ev_ecc_ce_count,
+    input wire [WAY_W:0] main_ev_ecc_ue_count,
     input wire [`CHX_QUAR_DEPTH-1:0] main_quar_valid,
     input wire [`CHX_QUAR_DEPTH*SET_W-1:0] main_quar_set,
     input wire [`CHX_QUAR_DEPTH-1:0] main_quar_rebuild,
@@ -138,6 +152,18 @@ module fv_fence #(
     input wire [2:0] shadow_ev_proto_err_opcode,
     input wire [`CHX_PERR_W-1:0] shadow_ev_proto_err_reason,
     input wire shadow_ev_quar_overflow,
+    input wire shadow_ev_move_valid,
+    input wire [TRK_W-1:0] shadow_ev_move_trk,
+    input wire [RDQ_W-1:0] shadow_ev_move_rdq,
+    input wire [`CHX_AGENT_W-1:0] shadow_ev_move_agent,
+    input wire [`CHX_TXNID_W-1:0] shadow_ev_move_txnid,
+    input wire shadow_ev_move_ack,
+    input wire shadow_rdq_rel_valid,
+    input wire [RDQ_W-1:0] shadow_rdq_rel_idx,
+    input wire [WAY_W-1:0] shadow_ev_ecc_ce_way,
+    input wire [`CHX_ECC_W-1:0] shadow_ev_ecc_ce_syndrome,
+    input wire [WAY_W:0] shadow_ev_ecc_ce_count,
+    input wire [WAY_W:0] shadow_ev_ecc_ue_count,
     input wire [`CHX_QUAR_DEPTH-1:0] shadow_quar_valid,
     input wire [`CHX_QUAR_DEPTH*SET_W-1:0] shadow_quar_set,
     input wire [`CHX_QUAR_DEPTH-1:0] shadow_quar_rebuild,
@@ -282,7 +308,15 @@ module fv_fence #(
   wire [`CHX_DAT_W-1:0] fm_dat_flit;
   wire fm_rready;
   wire fm_bready;
-  wire fm_aw_release;
+  wire fm_w_open;
+  wire cmp_move_valid;
+  wire [TRK_W-1:0] cmp_move_trk;
+  wire [RDQ_W-1:0] cmp_move_rdq;
+  wire [`CHX_AGENT_W-1:0] cmp_move_agent;
+  wire [`CHX_TXNID_W-1:0] cmp_move_txnid;
+  wire cmp_move_ack;
+  wire cmp_rdq_rel_valid;
+  wire [RDQ_W-1:0] cmp_rdq_rel_idx;
   wire fm_w_valid;
   wire fm_w_last;
   wire fault;
@@ -292,6 +326,7 @@ module fv_fence #(
 
   chx_lockstep #(
       .TRK_W(TRK_W),
+      .RDQ_W(RDQ_W),
       .SET_W(SET_W),
       .WAY_W(WAY_W)
   ) u_lockstep (
@@ -418,6 +453,18 @@ module fv_fence #(
       .main_ev_proto_err_opcode(main_ev_proto_err_opcode),
       .main_ev_proto_err_reason(main_ev_proto_err_reason),
       .main_ev_quar_overflow(main_ev_quar_overflow),
+      .main_ev_move_valid(main_ev_move_valid),
+      .main_ev_move_trk(main_ev_move_trk),
+      .main_ev_move_rdq(main_ev_move_rdq),
+      .main_ev_move_agent(main_ev_move_agent),
+      .main_ev_move_txnid(main_ev_move_txnid),
+      .main_ev_move_ack(main_ev_move_ack),
+      .main_rdq_rel_valid(main_rdq_rel_valid),
+      .main_rdq_rel_idx(main_rdq_rel_idx),
+      .main_ev_ecc_ce_way(main_ev_ecc_ce_way),
+      .main_ev_ecc_ce_syndrome(main_ev_ecc_ce_syndrome),
+      .main_ev_ecc_ce_count(main_ev_ecc_ce_count),
+      .main_ev_ecc_ue_count(main_ev_ecc_ue_count),
       .main_quar_valid(main_quar_valid),
       .main_quar_set(main_quar_set),
       .main_quar_rebuild(main_quar_rebuild),
@@ -497,6 +544,18 @@ module fv_fence #(
       .shadow_ev_proto_err_opcode(shadow_ev_proto_err_opcode),
       .shadow_ev_proto_err_reason(shadow_ev_proto_err_reason),
       .shadow_ev_quar_overflow(shadow_ev_quar_overflow),
+      .shadow_ev_move_valid(shadow_ev_move_valid),
+      .shadow_ev_move_trk(shadow_ev_move_trk),
+      .shadow_ev_move_rdq(shadow_ev_move_rdq),
+      .shadow_ev_move_agent(shadow_ev_move_agent),
+      .shadow_ev_move_txnid(shadow_ev_move_txnid),
+      .shadow_ev_move_ack(shadow_ev_move_ack),
+      .shadow_rdq_rel_valid(shadow_rdq_rel_valid),
+      .shadow_rdq_rel_idx(shadow_rdq_rel_idx),
+      .shadow_ev_ecc_ce_way(shadow_ev_ecc_ce_way),
+      .shadow_ev_ecc_ce_syndrome(shadow_ev_ecc_ce_syndrome),
+      .shadow_ev_ecc_ce_count(shadow_ev_ecc_ce_count),
+      .shadow_ev_ecc_ue_count(shadow_ev_ecc_ue_count),
       .shadow_quar_valid(shadow_quar_valid),
       .shadow_quar_set(shadow_quar_set),
       .shadow_quar_rebuild(shadow_quar_rebuild),
@@ -558,7 +617,19 @@ module fv_fence #(
       .fm_dat_flit(fm_dat_flit),
       .fm_rready(fm_rready),
       .fm_bready(fm_bready),
-      .fm_aw_release(fm_aw_release),
+      .fm_w_open(fm_w_open),
+      .cmp_move_valid(cmp_move_valid),
+      .cmp_move_trk(cmp_move_trk),
+      .cmp_move_rdq(cmp_move_rdq),
+      .cmp_move_agent(cmp_move_agent),
+      .cmp_move_txnid(cmp_move_txnid),
+      .cmp_move_ack(cmp_move_ack),
+      .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx(cmp_rdq_rel_idx),
+      .cmp_ecc_ce_way(),
+      .cmp_ecc_ce_syndrome(),
+      .cmp_ecc_ce_count(),
+      .cmp_ecc_ue_count(),
       .fm_w_valid(fm_w_valid),
       .fm_w_last(fm_w_last),
       .w_buf_valid(w_buf_valid),
@@ -574,59 +645,69 @@ module fv_fence #(
   chx_fault_mgr #(
       .NUM_TRK  (NUM_TRK),
       .TRK_W    (TRK_W),
-      .REQ_DEPTH(REQ_DEPTH)
+      .REQ_DEPTH(REQ_DEPTH),
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .RDQ_W    (RDQ_W)
   ) u_fault_mgr (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .divergence    (divergence),
-      .buf_error     (buf_error),
-      .cfg_parity_err(cfg_parity_err),
-      .quar_overflow (quar_overflow),
-      .status_ready  (status_ready),
-      .cmp_snp_valid (cmp_snp_valid),
-      .cmp_snp_flit  (cmp_snp_flit),
-      .cmp_rsp_valid (cmp_rsp_valid),
-      .cmp_rsp_flit  (cmp_rsp_flit),
-      .cmp_dat_valid (cmp_dat_valid),
-      .cmp_dat_flit  (cmp_dat_flit),
-      .cmp_req_crd   (cmp_req_crd),
-      .cmp_rsp_crd   (cmp_rsp_crd),
-      .cmp_dat_crd   (cmp_dat_crd),
-      .cmp_acc_valid (cmp_acc_valid),
-      .cmp_acc_trk   (cmp_acc_trk),
-      .cmp_acc_agent (cmp_acc_agent),
-      .cmp_acc_txnid (cmp_acc_txnid),
-      .cmp_rel_valid (cmp_rel_valid),
-      .cmp_rel_trk   (cmp_rel_trk),
-      .s_req_valid   (s_req_valid),
-      .s_req_flit    (s_req_flit),
-      .s_rsp_valid   (s_rsp_valid),
-      .s_rsp_flit    (s_rsp_flit),
-      .s_dat_valid   (s_dat_valid),
-      .s_dat_flit    (s_dat_flit),
-      .m_rsp_crd     (m_rsp_crd),
-      .m_dat_crd     (m_dat_crd),
-      .aw_handshake  (m_axi_awvalid && m_axi_awready),
-      .w_handshake   (m_axi_wvalid && m_axi_wready),
-      .w_buf_valid   (w_buf_valid),
-      .fatal         (fatal),
-      .safe          (safe),
-      .fault         (fault),
-      .fault_cause   (fault_cause),
-      .drained       (drained),
-      .ev_retry_valid(ev_retry_valid),
-      .fm_req_crd    (fm_req_crd),
-      .fm_rsp_crd    (fm_rsp_crd),
-      .fm_dat_crd    (fm_dat_crd),
-      .fm_rsp_valid  (fm_rsp_valid),
-      .fm_rsp_flit   (fm_rsp_flit),
-      .fm_dat_valid  (fm_dat_valid),
-      .fm_dat_flit   (fm_dat_flit),
-      .fm_rready     (fm_rready),
-      .fm_bready     (fm_bready),
-      .fm_aw_release (fm_aw_release),
-      .fm_w_valid    (fm_w_valid),
-      .fm_w_last     (fm_w_last)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .divergence       (divergence),
+      .buf_error        (buf_error),
+      .cfg_parity_err   (cfg_parity_err),
+      .quar_overflow    (quar_overflow),
+      .status_ready     (status_ready),
+      .cmp_snp_valid    (cmp_snp_valid),
+      .cmp_snp_flit     (cmp_snp_flit),
+      .cmp_rsp_valid    (cmp_rsp_valid),
+      .cmp_rsp_flit     (cmp_rsp_flit),
+      .cmp_dat_valid    (cmp_dat_valid),
+      .cmp_dat_flit     (cmp_dat_flit),
+      .cmp_req_crd      (cmp_req_crd),
+      .cmp_rsp_crd      (cmp_rsp_crd),
+      .cmp_dat_crd      (cmp_dat_crd),
+      .cmp_acc_valid    (cmp_acc_valid),
+      .cmp_acc_trk      (cmp_acc_trk),
+      .cmp_acc_agent    (cmp_acc_agent),
+      .cmp_acc_txnid    (cmp_acc_txnid),
+      .cmp_rel_valid    (cmp_rel_valid),
+      .cmp_rel_trk      (cmp_rel_trk),
+      .s_req_valid      (s_req_valid),
+      .s_req_flit       (s_req_flit),
+      .s_rsp_valid      (s_rsp_valid),
+      .s_rsp_flit       (s_rsp_flit),
+      .s_dat_valid      (s_dat_valid),
+      .s_dat_flit       (s_dat_flit),
+      .m_rsp_crd        (m_rsp_crd),
+      .m_dat_crd        (m_dat_crd),
+      .aw_handshake     (m_axi_awvalid && m_axi_awready),
+      .w_handshake      (m_axi_wvalid && m_axi_wready),
+      .w_buf_valid      (w_buf_valid),
+      .fatal            (fatal),
+      .safe             (safe),
+      .fault            (fault),
+      .fault_cause      (fault_cause),
+      .drained          (drained),
+      .ev_retry_valid   (ev_retry_valid),
+      .fm_req_crd       (fm_req_crd),
+      .fm_rsp_crd       (fm_rsp_crd),
+      .fm_dat_crd       (fm_dat_crd),
+      .fm_rsp_valid     (fm_rsp_valid),
+      .fm_rsp_flit      (fm_rsp_flit),
+      .fm_dat_valid     (fm_dat_valid),
+      .fm_dat_flit      (fm_dat_flit),
+      .fm_rready        (fm_rready),
+      .fm_bready        (fm_bready),
+      .fm_w_open        (fm_w_open),
+      .cmp_move_valid   (cmp_move_valid),
+      .cmp_move_trk     (cmp_move_trk),
+      .cmp_move_rdq     (cmp_move_rdq),
+      .cmp_move_agent   (cmp_move_agent),
+      .cmp_move_txnid   (cmp_move_txnid),
+      .cmp_move_ack     (cmp_move_ack),
+      .cmp_rdq_rel_valid(cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx  (cmp_rdq_rel_idx),
+      .fm_w_valid       (fm_w_valid),
+      .fm_w_last        (fm_w_last)
   );
 
   `include "fv_groups.svh"
@@ -694,9 +775,14 @@ module fv_fence #(
       end
       if ($past(difference && !safe)) begin
         a_ports_quiet : assert (!ports_busy);
-        a_axi_kept : assert ((!m_axi_arvalid || $past(m_axi_arvalid && !m_axi_arready))
-                             && (!m_axi_awvalid || $past(m_axi_awvalid && !m_axi_awready))
-                             && (!m_axi_wvalid || $past(m_axi_wvalid && !m_axi_wready)));
+        a_axi_kept :
+        assert ((!m_axi_arvalid || $past(
+            m_axi_arvalid && !m_axi_arready
+        )) && (!m_axi_awvalid || $past(
+            m_axi_awvalid && !m_axi_awready
+        )) && (!m_axi_wvalid || $past(
+            m_axi_wvalid && !m_axi_wready
+        )));
       end
     end
   end

@@ -12,7 +12,7 @@ module fv_port_buf #(
     input wire [WIDTH-1:0] send_data,
     input wire             return_now,
     input wire             fenced,
-    input wire             drain,
+    input wire             allow,
     input wire             out_ready
 );
 
@@ -66,9 +66,10 @@ module fv_port_buf #(
       .push_valid(send_stage2_reg),
       .push_data (data_stage2_reg),
       .fenced    (fenced),
-      .drain     (drain),
+      .allow     (allow),
       .out_valid (out_valid),
       .out_data  (out_data),
+      .out_bad   (),
       .out_ready (out_ready),
       .error     (error)
   );

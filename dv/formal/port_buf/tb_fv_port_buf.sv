@@ -1,4 +1,4 @@
-// Random sender, fence, drain and port ready for the port-buffer harness
+// Random sender, fence, allow and port ready for the port-buffer harness
 
 module tb_fv_port_buf;
 
@@ -13,7 +13,7 @@ module tb_fv_port_buf;
   logic [WIDTH-1:0] send_data;
   logic             return_now;
   logic             fenced;
-  logic             drain;
+  logic             allow;
   logic             out_ready;
 
   fv_port_buf #(
@@ -27,7 +27,7 @@ module tb_fv_port_buf;
       .send_data (send_data),
       .return_now(return_now),
       .fenced    (fenced),
-      .drain     (drain),
+      .allow     (allow),
       .out_ready (out_ready)
   );
 
@@ -50,7 +50,7 @@ module tb_fv_port_buf;
       send_want  = $urandom_range(3) != 0;
       send_data  = WIDTH'($urandom);
       return_now = $urandom_range(1) != 0;
-      drain      = $urandom_range(3) == 0;
+      allow      = $urandom_range(3) != 0;
       out_ready  = $urandom_range(2) == 0;
     end
     @(negedge clk);

@@ -98,18 +98,19 @@ module fv_tracker #(
   wire [`CHX_PERR_W-1:0] ev_proto_err_reason;
 
   // issue, as ingress makes it: a replay takes the offered entry, a new pass the lowest free one
-  wire                    rpl_take = issue_replay && rpl_valid;
-  wire                    new_go = issue_new && !rpl_take && trk_free_count > 1;
-  wire                    iss_valid = rpl_take || new_go;
-  wire [ `CHX_PASS_W-1:0] iss_kind = rpl_take ? `CHX_PASS_REPLAY : `CHX_PASS_NEW;
-  wire [       TRK_W-1:0] iss_trk = rpl_take ? rpl_trk : trk_alloc_idx;
-  wire [`CHX_CLASS_W-1:0] iss_class = issue_class == `CHX_CLASS_SCRUB ? `CHX_CLASS_GENERAL
-                                                                       : issue_class;
-  wire [  `CHX_REQ_W-1:0] iss_req = rpl_take ? rpl_req : issue_req;
+  wire rpl_take = issue_replay && rpl_valid;
+  wire new_go = issue_new && !rpl_take && trk_free_count > 1;
+  wire iss_valid = rpl_take || new_go;
+  wire [`CHX_PASS_W-1:0] iss_kind = rpl_take ? `CHX_PASS_REPLAY : `CHX_PASS_NEW;
+  wire [TRK_W-1:0] iss_trk = rpl_take ? rpl_trk : trk_alloc_idx;
+  wire [`CHX_CLASS_W-1:0] iss_class = issue_class == `CHX_CLASS_SCRUB ?
+  `CHX_CLASS_GENERAL
+  : issue_class;
+  wire [`CHX_REQ_W-1:0] iss_req = rpl_take ? rpl_req : issue_req;
 
   // passes on their way to stage D
-  reg [STAGES-1:0]        pass_valid_reg;
-  reg [STAGES*TRK_W-1:0]  pass_trk_reg;
+  reg [STAGES-1:0] pass_valid_reg;
+  reg [STAGES*TRK_W-1:0] pass_trk_reg;
   reg [STAGES*LINE_W-1:0] pass_line_reg;
 
   always @(posedge clk) begin
@@ -123,25 +124,25 @@ module fv_tracker #(
   end
 
   // stage D: an action that the decision could take for this lookup
-  wire                   d_valid = pass_valid_reg[STAGES-1];
-  wire [      TRK_W-1:0] d_trk = pass_trk_reg[(STAGES-1)*TRK_W+:TRK_W];
+  wire d_valid = pass_valid_reg[STAGES-1];
+  wire [TRK_W-1:0] d_trk = pass_trk_reg[(STAGES-1)*TRK_W+:TRK_W];
   wire [`CHX_LINE_W-1:0] d_line = pass_line_reg[(STAGES-1)*LINE_W+:LINE_W];
-  wire                   d_look_valid = d_valid;
-  wire [      TRK_W-1:0] d_look_trk = d_trk;
+  wire d_look_valid = d_valid;
+  wire [TRK_W-1:0] d_look_trk = d_trk;
   wire [`CHX_LINE_W-1:0] d_look_line = d_line;
-  wire [      SET_W-1:0] d_look_set = d_line[SET_LSB+:SET_W];
-  wire [      SET_W-1:0] d_set = d_look_set;
-  wire [      TRK_W-1:0] d_tail = cam_tail;
-  wire                   d_park = 1'b0;
+  wire [SET_W-1:0] d_look_set = d_line[SET_LSB+:SET_W];
+  wire [SET_W-1:0] d_set = d_look_set;
+  wire [TRK_W-1:0] d_tail = cam_tail;
+  wire d_park = 1'b0;
   wire [ `CHX_ACT_W-1:0] d_action = cam_chain ?
       (pick_action == `CHX_ACT_ERROR ? `CHX_ACT_ERROR : `CHX_ACT_CHAIN) :
       (pick_action == `CHX_ACT_CHAIN || pick_action > `CHX_ACT_ERROR ? `CHX_ACT_RUN : pick_action);
-  wire                   d_ev_valid = d_valid && d_action == `CHX_ACT_RUN && pick_evict && ev_avail;
-  wire [      TRK_W-1:0] d_ev_trk = ev_idx;
+  wire d_ev_valid = d_valid && d_action == `CHX_ACT_RUN && pick_evict && ev_avail;
+  wire [TRK_W-1:0] d_ev_trk = ev_idx;
 
   // no set rebuild
-  wire                   reb_start = 1'b0;
-  wire                   reb_clear = 1'b0;
+  wire reb_start = 1'b0;
+  wire reb_clear = 1'b0;
   wire [`CHX_LINE_W-1:0] reb_start_line = {`CHX_LINE_W{1'b0}};
 
   chx_tracker #(
@@ -286,6 +287,7 @@ module fv_tracker #(
       .free_reg      (u_tracker.free_reg),
       .cam_reg       (u_tracker.cam_reg),
       .chain_wait_reg(u_tracker.chain_wait_reg),
+      .read_wait_reg (u_tracker.read_wait_reg),
       .run_reg       (u_tracker.run_reg),
       .replay_reg    (u_tracker.replay_reg),
       .write_wait_reg(u_tracker.write_wait_reg),

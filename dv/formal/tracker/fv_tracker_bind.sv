@@ -14,6 +14,7 @@ bind chx_tracker fv_tracker_check #(
     .free_reg      (free_reg),
     .cam_reg       (cam_reg),
     .chain_wait_reg(chain_wait_reg),
+    .read_wait_reg (read_wait_reg),
     .run_reg       (run_reg),
     .replay_reg    (replay_reg),
     .write_wait_reg(write_wait_reg),

@@ -17,6 +17,7 @@ module fv_tracker_check #(
     input wire [            NUM_TRK-1:0] free_reg,
     input wire [            NUM_TRK-1:0] cam_reg,
     input wire [            NUM_TRK-1:0] chain_wait_reg,
+    input wire [            NUM_TRK-1:0] read_wait_reg,
     input wire [            NUM_TRK-1:0] run_reg,
     input wire [            NUM_TRK-1:0] replay_reg,
     input wire [            NUM_TRK-1:0] write_wait_reg,
@@ -26,15 +27,18 @@ module fv_tracker_check #(
   localparam LINE_W = `CHX_LINE_W;
 
   // two live entries of one line outside a chain
-  reg     unchained_pair;
-  integer first;
-  integer second;
+  reg                   unchained_pair;
+  integer               first;
+  integer               second;
+
+  // an entry behind a queued read of its line waits in that line's chain
+  wire    [NUM_TRK-1:0] waiting = chain_wait_reg | read_wait_reg;
 
   always @* begin
     unchained_pair = 1'b0;
     for (first = 0; first < NUM_TRK; first = first + 1) begin
       for (second = first + 1; second < NUM_TRK; second = second + 1) begin
-        if (cam_reg[first] && cam_reg[second] && !chain_wait_reg[first] && !chain_wait_reg[second]
+        if (cam_reg[first] && cam_reg[second] && !waiting[first] && !waiting[second]
             && entry_line[first*LINE_W+:LINE_W] == entry_line[second*LINE_W+:LINE_W]) begin
           unchained_pair = 1'b1;
         end
@@ -43,12 +47,11 @@ module fv_tracker_check #(
   end
 
   // allocations take free entries only, and never one entry twice in a cycle
-  wire               new_alloc = iss_valid && iss_kind == `CHX_PASS_NEW;
+  wire new_alloc = iss_valid && iss_kind == `CHX_PASS_NEW;
   wire [NUM_TRK-1:0] live = run_reg | cam_reg | replay_reg | chain_wait_reg | write_wait_reg;
-  wire               alloc_ok = !new_alloc || free_reg[iss_trk];
-  wire               evict_ok = !d_ev_valid
-                              || (free_reg[d_ev_trk] && !(new_alloc && iss_trk == d_ev_trk));
-  wire               idle_ok = (live & free_reg) == {NUM_TRK{1'b0}};
+  wire alloc_ok = !new_alloc || free_reg[iss_trk];
+  wire evict_ok = !d_ev_valid || (free_reg[d_ev_trk] && !(new_alloc && iss_trk == d_ev_trk));
+  wire idle_ok = (live & free_reg) == {NUM_TRK{1'b0}};
 
 `ifdef FORMAL
   always @(*) begin

@@ -151,13 +151,14 @@ target.
 | ECC: every single-bit error corrected, every double-bit error flagged | (42,35) code | complete | abc pdr | proved | `formal-ecc` |
 | port buffer: a presented entry is held until its handshake, credits never exceed the depth | 4 and 8 entries | complete | abc pdr | proved | `formal-port-buf-aw`, `formal-port-buf-w` |
 | same | 16 entries (AR) | complete | abc pdr | time-out at 1,200 s | `formal-port-buf-ar` (long) |
-| fence and fault line | shell and fault manager, 8 trackers, 4 sets | k-induction, depth 6 | smtbmc yices | proved | `formal-fence` |
+| fence and fault line | shell and fault manager, 8 trackers, 4 sets, 4 read-queue entries | k-induction, depth 6 | smtbmc yices | proved | `formal-fence` |
 | directory row through stage D | 16 ways, 4 sets | complete | smtbmc bitwuzla | proved | `formal-dir-row` |
 | tracker: no two live entries of a line outside a chain, no double allocation | 8 trackers, 4 sets | BMC steps 0 to 13 passed, then time-out | smtbmc bitwuzla, abc pdr | undecided, a failure | `formal-tracker-bmc`, `formal-tracker-pdr` (long) |
 | the two copies agree | 8 trackers, 4 sets | BMC | abc bmc3 | counterexample at step 8 from the harness (inputs the specification excludes), not rerun with the fixed harness | `formal-copies-bmc` (long) |
 
 `make formal` runs the proofs that finish within minutes and their concurrent twins in
-Verilator. The tracker proof was written against the tracker before its split into modules.
+Verilator. The tracker proof was written against the tracker before the read queue. Its twin,
+bound into the tracker testbench, fails (see known issues), so it runs in `formal-long`.
 
 Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). A whole slice at the tests' reduced size
 (16 trackers, 64 sets) is 377,996 cells: each core about 157,500 (snoop unit 67,900, tracker
@@ -215,6 +216,12 @@ Targets missed and features not yet built:
   is at least 55 cycles (unit test worst 99 cycles with the request mirror full).
 - The formal proofs of the tracker and of the two copies agreeing are undecided, and the AR port
   buffer proof at 16 entries timed out. `make formal-long` fails on them.
+- The tracker's hazard invariant (no two live entries of one line outside a hazard chain, with an
+  entry behind a queued read of its line counted as chained), bound into the tracker testbench
+  as `formal-sva-tracker`, fails at 9,525 ns of seed 1 on the tracker with the read queue, in the
+  directed test after "waiting entries keep the line's way". It is not yet known whether the
+  checker, written before the read queue, or the tracker is wrong. The tracker testbench's own
+  model and the top-level scoreboard pass on the same traffic.
 - Kyupy's figure is from a sample of 2,047 faults over 2,000 cycles of one test, in which a third
   of the nets toggle. Ten sampled faults reach their copy's outputs undetected without changing a
   slice output in an unfenced cycle; four of them, in the tag-array and scrub logic, are not
