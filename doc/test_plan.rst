@@ -537,9 +537,9 @@ reset released while the shadow's delay line holds X      reset_x_no_false_diver
 Cover points
 ------------
 
-These cover groups are sampled in every top-level test and read from the coverage data files.
-The random tests are expected to hit most bins, and the directed tests above are there for the
-rest.
+These are the cover points the plan asks for. The cover groups that are built are listed under
+Coverage below, with their bins hit or missed. A point here without a group there (meeting,
+bypass, response lanes and data slot among them) is not measured yet.
 
 ================  ====================================================================================
 cover group       bins

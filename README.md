@@ -141,7 +141,7 @@ on the integrated design.
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99% | 99.51% (±0.30% at 95%) on a random sample of 2,047 of 509,526 faults over 2,000 cycles of `random_mix`; 0 escapes; 38.45% detected alone; toggle coverage of the sequence 33.4% of cell outputs | `kyupy` |
 | code coverage per RTL file, line and branch | at least 90% each | every file at or above 90% line and branch, measured on the design before the read queue (the read-queue files have no figure yet); 104 of 122 cover bins hit | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 68 rows: 50 killed, 2 waived, 15 lines gone, 1 no longer builds, recorded before the read queue; rows on lines moved by the tracker split follow their lines, and one row's line is gone since | `mutants` |
-| CI wall time on a clean clone, 8 cores | about half an hour | see known issues | `.ci/run` |
+| CI wall time on a clean clone, 8 cores | about half an hour | 632 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 19 targets passing, the machine otherwise quiet; longest `test-top` (632 s, 107 passed, 0 failed, 9 known-fail lines), `mutants` (487 s, 68 as recorded) and `elab-hn` (177 s), with `formal` at 248 s | `.ci/run` |
 
 Formal proofs (SymbiYosys), each at the size given. An undecided proof or a time-out fails its
 target.
