@@ -433,10 +433,10 @@ are answered in batches, so none waits behind more than one batch. The interface
 Inbound flits are taken and dropped and their credits returned.
 
 On AXI the port buffers keep any valid that was up in cycle ``c`` until its handshake and send
-nothing new. A W beat waits for its AW's handshake in normal operation, so no AW is left for
-after the fence. The fault manager completes
-every AW with W beats of WSTRB zero, so no byte of memory changes, and holds RREADY and BREADY
-high. The slice stays in the safe state until reset.
+nothing new. A W beat waits until its AW is at the port, so every W beat that left belongs to
+an AW that is at the port or accepted, and that AW stays until its handshake. The fault manager
+completes every such AW with W beats of WSTRB zero, so no further byte of memory changes, and
+holds RREADY and BREADY high. The slice stays in the safe state until reset.
 
 **Fault injection.** The injection controller sits between the shell and the tag RAM and at the
 comparator and tap inputs. The array test flips one or two codeword bits of one way on the next

@@ -87,6 +87,16 @@ The AXI4 ports carry no cache, protection, QoS, lock or user signals. Every burs
 line (``ARADDR`` and ``AWADDR`` are the line address with PA[5:0] zero). The memory side of the
 testbench must follow AXI4 in full, also after the fault line rises (see `Safe state`_).
 
+The W port buffer presents a beat once the AW of its burst is presented, that is, while that AW
+is valid at the port or after it has been handshaken. AW bursts and W beats keep one order, so
+with ``n`` beats still owed to handshaken AWs the head beat belongs to a handshaken AW while
+``n > 0``, and otherwise to the AW at the port, whose two beats may go before its own handshake.
+A beat is never presented while its AW still waits in the AW buffer. For example, with AWREADY
+held low and two writes queued, both beats of the first write can be taken while its AW waits,
+and the beats of the second write wait until the first AW has been handshaken and the second is
+at the port. A memory may therefore wait for ``WVALID`` before it asserts ``AWREADY``, as AXI
+allows.
+
 Addresses
 ---------
 
@@ -1362,7 +1372,8 @@ cores are never trusted again, and the slice is answered for by the fault manage
 * In cycle ``c+1`` every flit valid, credit return, ``RREADY`` and ``BREADY`` of the slice is
   low. ``ARVALID``, ``AWVALID`` and ``WVALID`` are low too, except that a valid that was high in
   cycle ``c`` without its handshake stays high until its handshake, with the same payload (a W
-  beat whose own port-buffer check failed loses its strobes, see `AXI in the safe state`_).
+  beat whose own or whose AW's port-buffer check failed loses its strobes, see `AXI in the safe
+  state`_).
 * ``fault`` of the slice is high in cycle ``c+1`` and stays high until reset, and STATUS and
   FAULT_CAUSE show the state and its cause.
 * From cycle ``c+2`` the fault manager drives the ports as described below.
@@ -1516,12 +1527,6 @@ waits for a credit or a response.
 AXI in the safe state
 ~~~~~~~~~~~~~~~~~~~~~
 
-In normal operation the W port buffer presents a beat only once the AW of its burst has been
-handshaken, so no W beat is ever accepted ahead of its AW. A beat waits at least until the cycle
-after that AW handshake. Note that AXI lets a subordinate wait for ``WVALID`` before it asserts
-``AWREADY``. The memory of this slice must not, because the slice holds ``WVALID`` low until the
-AW has been accepted.
-
 From cycle ``c`` nothing new reaches memory, and the AXI rules hold throughout.
 
 * An AR, AW or W presented in cycle ``c`` stays valid until its handshake, with its payload. No
@@ -1540,24 +1545,30 @@ write or a value one of those writes carried, and every other byte keeps its val
 copy-backs whose CompDBIDResp was already sent, because a slice that is fenced is reset before it
 is used again, and the reset empties the agents' caches too.
 
-A port buffer checks an entry in the cycle it would present it, and presents it only if the
-check passes. An entry that fails its parity check never raises a valid, and a buffer whose
-pointer copies disagree presents nothing new at all, in cycle ``c`` or later.
+A port buffer checks every entry it holds in every cycle. It presents an entry only after the
+entry passed its check at the clock edge before, so ``ARVALID``, ``AWVALID`` and ``WVALID`` are
+decided by registers and never change between two edges. An entry that fails its check before it
+is presented never raises a valid. A buffer whose pointer copies disagree in cycle ``c``
+presents no entry after cycle ``c`` other than the one at its port in that cycle. The payload at
+the port comes from a copy of the entry taken when it was checked, which has its own parity bit.
+While that copy passes its check it is presented, otherwise the stored entry is. One upset in
+either therefore leaves the presented payload unchanged.
 
-An upset in the entry of a valid that waits for its handshake is detected in that cycle and
-fences the slice, but AXI requires the valid to stay high until the handshake. The three buffers
-handle it as follows.
+An upset in the entry of a valid that waits for its handshake, or in the entry's copy, is
+detected in that cycle and fences the slice, but AXI requires the valid to stay high until the
+handshake. The three buffers handle it as follows.
 
-* AR: the transfer completes with its payload as stored. The slice may read a wrong line, and
-  the data is dropped.
-* AW: the transfer completes with its payload as stored, and every beat of its burst is sent
-  with WSTRB zero, so memory writes nothing for it. No W beat of that burst can have left
-  earlier, because a W beat waits for its AW.
+* AR: the transfer completes with its payload as presented, and the data is dropped.
+* AW: the transfer completes with its payload as presented. Every beat of its burst that has not
+  been handshaken is sent with WSTRB zero, the beat at the port included, so memory writes at most
+  the beats it took before the failed check. Those beats were taken while the AW was presented
+  with the payload it keeps, so they are written to the right line.
 * W: ``WVALID``, ``WDATA`` and ``WLAST`` stay, but ``WSTRB`` is zero from the cycle of the
-  failed check until the handshake, and the rest of the burst is sent with WSTRB zero. This is
-  the only case in which a presented payload changes. A W beat carries no address, so a zero
-  strobe is the only way to keep the upset bytes out of memory, and with zero strobes the
-  transfer writes nothing whatever else was upset.
+  failed check until the handshake, and the rest of the burst is sent with WSTRB zero.
+
+Dropping ``WSTRB`` of a W beat at the port is the only case in which a presented payload
+changes. It happens in the cycle in which the beat's own check, or the check of the presented AW
+that the beat belongs to, first fails, and it lasts until reset.
 
 Reset in the safe state
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1728,8 +1739,7 @@ Each AXI port buffer (AR 16 entries, AW 4, W 8) keeps one even-parity bit per en
 ``parity_reg``, bit ``i`` for entry ``i``, and checks only the entries it holds. Inverting the
 whole vector therefore fails the check of every held entry, whichever entry is the oldest. A
 buffer holds an entry while its valid is high at the port, so a test can hold ARREADY, AWREADY
-or WREADY low after a valid rises and force in a later cycle. A W beat is presented only after
-its AW has been handshaken, so a test that forces the W buffer under a valid lets AWREADY rise. The write pointer copy is checked
+or WREADY low after a valid rises and force in a later cycle. The write pointer copy is checked
 whether the buffer holds an entry or not.
 
 Let ``c`` be the first cycle in which a forced value is in effect. The buffer reports the error in cycle
@@ -1740,8 +1750,9 @@ reads 0x00000202 (SEEN and FIRST both show cause 1). A valid that was high at th
 ``c`` without its handshake stays high until the handshake, as in `AXI in the safe state`_, so a
 buffer whose parity was forced under a waiting valid still completes that one transfer. An AR or
 AW keeps its payload. A W beat keeps ``WDATA`` and ``WLAST``, and ``WSTRB`` reads zero from
-cycle ``c`` on. After a forced AW, both beats of its burst are sent with WSTRB zero once the AW
-has been handshaken. No other entry of the buffer is presented afterwards.
+cycle ``c`` on. After a forced AW, every beat of its burst not yet handshaken is sent with WSTRB
+zero. No other entry of the buffer is presented afterwards. A force applied between two edges
+changes no valid before the next edge, because the valids come from registers.
 
 A force can be released after one cycle. The register keeps the forced value until the entry is
 written again, which changes nothing because the slice stays in the safe state until reset, and

@@ -528,3 +528,33 @@ carry parity and enter nothing but the injection controller.
 ``cmp_test_seen``          in     1                    pulse: the comparator test's mismatch was seen
 ``ev_retry_valid``         in     1                    a RetryAck left the slice
 =========================  =====  ===================  ===============================================
+
+AXI port buffers
+----------------
+
+Each of AR, AW and W ends in a ``chx_port_buf`` inside the lockstep shell. The buffer keeps its
+entries with one parity bit each and both pointers twice, and it checks every entry it holds in
+every cycle. At each clock edge it also checks the entry that will be its head in the next cycle
+(the entry behind a popped head, or the entry being pushed into an empty buffer) and loads a copy
+of it with its own parity bit into ``hold_reg``. ``ready_reg`` records that this check passed, or
+that the valid is kept because it had no handshake. The valid is ``ready_reg`` gated by the fence
+and by the owner's ``allow``, so it is made from registers only and an upset between two edges
+cannot pull it down. The port payload is ``hold_reg`` while its parity holds and the stored entry
+otherwise. A buffer keeps the latency of a pushed entry: an entry pushed into an empty buffer is
+at the port in the cycle after the push, as before.
+
+The fault manager paces the W buffer. ``balance_reg`` counts the W beats owed to handshaken AWs
+and goes down to -2 while the two beats of the AW at the port run ahead of its handshake, so
+``fm_w_open`` is ``balance > 0``, or ``AWVALID`` with ``balance > -2``. When a presented W beat
+fails its own check, or belongs to the AW at the port (``balance <= 0``) while that AW fails its
+check, ``fm_w_strip`` clears ``WSTRB`` in the same cycle and stays set until reset. The fence
+follows in that cycle, so the rest of the burst is sent by the fault manager with WSTRB zero.
+
+======================  =====  =============================================================
+signal                  dir    meaning
+======================  =====  =============================================================
+``aw_bad`` (lockstep)   out    the AW at the port fails its check in this cycle
+``w_bad`` (lockstep)    out    the W beat at the port fails its check in this cycle
+``fm_w_open``           in     the head W beat may be presented
+``fm_w_strip``          in     the W beat at the port is sent with WSTRB zero
+======================  =====  =============================================================

@@ -24,6 +24,10 @@ module chx_fault_mgr_sva #(
     input logic                           mirror_overflow,
     input logic                           w_buf_valid,
     input logic                           w_handshake,
+    input logic                           aw_valid,
+    input logic                           aw_bad,
+    input logic                           w_bad,
+    input logic                           fm_w_strip,
     input logic                           fm_req_crd,
     input logic        [             1:0] fm_rsp_crd,
     input logic                           fm_dat_crd,
@@ -99,11 +103,19 @@ module chx_fault_mgr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    fm_dat_valid |-> fm_dat_flit[`CHX_DAT_ERR] == `CHX_ERR_FAULT);
 
-  // A zero-strobe W beat never competes with a buffered one, and W beats are owed only to AWs
+  // A zero-strobe W beat never competes with a buffered one, and a W beat goes only with its AW
+  // at the port or accepted
   a_w_one_source :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fm_w_valid |-> !w_buf_valid);
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) w_handshake |-> balance_reg > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   w_handshake |-> balance_reg > 0 || (aw_valid && balance_reg > -2));
+
+  // A presented beat whose own check or whose AW at the port fails has no strobes
+  a_w_strip :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   w_buf_valid && (w_bad || (aw_valid && aw_bad && balance_reg <= 0)) |->
+                   fm_w_strip);
   a_w_owed :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fm_w_valid |-> balance_reg > 0);
 
@@ -119,7 +131,7 @@ module chx_fault_mgr_sva #(
                    dat_held_reg <= `CHX_DAT_DEPTH);
   a_balance_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !env_checks)
-                   balance_reg >= 0 && balance_reg <= 2 * `CHX_AXI_WR_IDS);
+                   balance_reg >= -2 && balance_reg <= 2 * `CHX_AXI_WR_IDS);
 
 endmodule
 
@@ -147,6 +159,10 @@ bind chx_fault_mgr chx_fault_mgr_sva #(
     .mirror_overflow(unused_mirror_overflow),
     .w_buf_valid    (w_buf_valid),
     .w_handshake    (w_handshake),
+    .aw_valid       (aw_valid),
+    .aw_bad         (aw_bad),
+    .w_bad          (w_bad),
+    .fm_w_strip     (fm_w_strip),
     .fm_req_crd     (fm_req_crd),
     .fm_rsp_crd     (fm_rsp_crd),
     .fm_dat_crd     (fm_dat_crd),

@@ -20,6 +20,7 @@ module chx_port_buf_sva #(
     input logic [DEPTH-1:0] parity_err,
     input logic [PTR_W-1:0] head,
     input logic             pointer_err,
+    input logic             head_checked,
     input logic             error
 );
 
@@ -31,17 +32,19 @@ module chx_port_buf_sva #(
   a_valid_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !empty);
 
-  // AXI valid and payload stay until the handshake, fenced or not, unless an error corrupts them
+  // AXI valid and payload stay until the handshake, fenced or not. One upset in the entry or in
+  // its checked copy changes neither.
   a_valid_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !out_ready && !error |=> error || (out_valid && $stable(
+                   out_valid && !out_ready |=> out_valid && $stable(
       out_data
-  )));
+  ));
 
-  // A valid rises only for an entry whose check passes in that cycle
+  // A valid rises only for an entry whose check passed at the edge before
   a_checked_before_presented :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !keep_reg |-> !parity_err[head] && !pointer_err);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !keep_reg |-> $past(
+      head_checked
+  ));
 
   // A fenced buffer presents only a kept entry, and a new entry waits for its owner
   a_fenced_new :
@@ -67,20 +70,21 @@ bind chx_port_buf chx_port_buf_sva #(
     .DEPTH(DEPTH),
     .PTR_W(PTR_W)
 ) u_port_buf_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (push_valid),
-    .fenced     (fenced),
-    .allow      (allow),
-    .keep_reg   (keep_reg),
-    .out_valid  (out_valid),
-    .out_data   (out_data),
-    .out_ready  (out_ready),
-    .empty      (empty),
-    .full       (full),
-    .count      (count),
-    .parity_err (parity_err),
-    .head       (head),
-    .pointer_err(pointer_err),
-    .error      (error)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid  (push_valid),
+    .fenced      (fenced),
+    .allow       (allow),
+    .keep_reg    (keep_reg),
+    .out_valid   (out_valid),
+    .out_data    (out_data),
+    .out_ready   (out_ready),
+    .empty       (empty),
+    .full        (full),
+    .count       (count),
+    .parity_err  (parity_err),
+    .head        (head),
+    .pointer_err (pointer_err),
+    .head_checked(head_checked),
+    .error       (error)
 );

@@ -57,7 +57,7 @@ class chx_axi_mem;
 
   // protocol checker: payload of a valid still waiting for its handshake
   bit ar_wait, aw_wait, w_wait;
-  int w_covered;  // W beats that accepted AWs still allow
+  int w_covered;  // W beats that presented AWs still allow
   int strobes_dropped;
   bit [`CHX_ARID_W+`CHX_AXI_ADDR_W-1:0] ar_held;
   bit [`CHX_AWID_W+`CHX_AXI_ADDR_W-1:0] aw_held;
@@ -328,10 +328,10 @@ class chx_axi_mem;
       strobes_dropped++;
     else if (w_wait && (!vif.wvalid || w != w_held))
       violation("WVALID dropped or W payload changed before WREADY");
-    if (vif.wvalid && !w_wait && w_covered == 0)
-      violation("W beat presented before its AW was accepted");
+    // a W beat may be presented once its AW is at the port
+    if (vif.awvalid && !aw_wait) w_covered += 2;
+    if (vif.wvalid && !w_wait && w_covered == 0) violation("W beat presented before its AW");
     if (vif.wvalid && vif.wready && w_covered > 0) w_covered--;
-    if (vif.awvalid && vif.awready) w_covered += 2;
     if (vif.arvalid && !ar_wait) ar_since = now;
     if (vif.awvalid && !aw_wait) aw_since = now;
     if (vif.wvalid && !w_wait) w_since = now;

@@ -3,7 +3,8 @@
 // from port inputs, which follows every read from its tracker to the read queue. Once fenced it never trusts the cores again: from the cycle after the fence it
 // drives the ports itself, answering every owed transaction with an error completion, sending
 // owed PCrdGrants, returning credits and completing every AXI write burst with WSTRB zero. It also
-// counts the W beats owed to accepted AWs, which paces the W port buffer.
+// counts the W beats owed to accepted AWs, which paces the W port buffer and decides when a W
+// beat loses its strobes.
 
 `include "chx_defines.vh"
 
@@ -60,9 +61,12 @@ module chx_fault_mgr #(
     input wire [  `CHX_DAT_W-1:0] s_dat_flit,
     input wire                    m_rsp_crd,
     input wire                    m_dat_crd,
+    input wire                    aw_valid,
+    input wire                    aw_bad,
     input wire                    aw_handshake,
     input wire                    w_handshake,
     input wire                    w_buf_valid,
+    input wire                    w_bad,
 
     // state
     output wire                    fatal,
@@ -83,6 +87,7 @@ module chx_fault_mgr #(
     output wire                  fm_rready,
     output wire                  fm_bready,
     output wire                  fm_w_open,
+    output wire                  fm_w_strip,
     output wire                  fm_w_valid,
     output wire                  fm_w_last
 );
@@ -351,10 +356,11 @@ module chx_fault_mgr #(
     end
   end
 
-  // AXI writes: W beats owed to handshaken AWs. The W port buffer presents a beat only while
-  // this is positive, in normal operation too.
+  // AXI writes: W beats owed to handshaken AWs, negative while beats run ahead of the AW at the
+  // port
   reg signed [BAL_W-1:0] balance_reg;
   reg second_beat_reg;
+  reg strip_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -368,8 +374,27 @@ module chx_fault_mgr #(
     end
   end
 
-  assign fm_w_open = (balance_reg > 0);
-  assign fm_w_valid = axi_active && (balance_reg > 0) && !w_buf_valid;
+  // The W buffer presents a beat once its AW is at the port or accepted. With nothing owed to
+  // accepted AWs, the head beat belongs to the AW at the port, which covers two beats.
+  wire w_of_port_aw = (balance_reg <= 7'sd0);
+
+  assign fm_w_open = (balance_reg > 7'sd0) || (aw_valid && (balance_reg > -7'sd2));
+
+  // A presented beat loses its strobes when its own check fails or the AW at the port that it
+  // belongs to fails. The fence follows in the same cycle, so the rest of the burst comes from
+  // the zero-strobe beats below and the mark can stay until reset.
+  wire strip_now = w_buf_valid && (w_bad || (aw_valid && aw_bad && w_of_port_aw));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      strip_reg <= 1'b0;
+    end else if (strip_now) begin
+      strip_reg <= 1'b1;
+    end
+  end
+
+  assign fm_w_strip = strip_now || strip_reg;
+  assign fm_w_valid = axi_active && (balance_reg > 7'sd0) && !w_buf_valid;
   assign fm_w_last = second_beat_reg;
   assign fm_rready = active;
   assign fm_bready = active;

@@ -335,9 +335,12 @@ module chx_lockstep #(
     input  wire                  fm_rready,
     input  wire                  fm_bready,
     input  wire                  fm_w_open,
+    input  wire                  fm_w_strip,
     input  wire                  fm_w_valid,
     input  wire                  fm_w_last,
     output wire                  w_buf_valid,
+    output wire                  aw_bad,
+    output wire                  w_bad,
 
     // fault injection
     input  wire [`CHX_CMP_GROUPS-1:0] cmp_invert,
@@ -1057,14 +1060,11 @@ module chx_lockstep #(
   assign m_axi_bready = bready_reg;
 
   // AXI port buffers. Once fenced, a buffer keeps a valid that has not had its handshake and
-  // presents nothing new. A W beat is presented only once its AW has been accepted, so no beat
-  // can reach memory ahead of an AW that later fails its check.
+  // presents nothing new. A W beat is presented only once its AW is at the port or accepted.
   wire ar_error;
   wire aw_error;
   wire w_error;
   wire ar_bad;
-  wire aw_bad;
-  wire w_bad;
   wire [`CHX_LINE_W-1:0] ar_port_line;
   wire [`CHX_LINE_W-1:0] aw_port_line;
   wire [W_W-1:0] w_buf_data;
@@ -1125,21 +1125,10 @@ module chx_lockstep #(
       .error     (w_error)
   );
 
-  // A W beat that fails its check after its valid rose keeps the valid but loses its strobes,
-  // so memory writes no byte of it. This is the only payload that changes under a valid. A
-  // presented AR or AW keeps its payload, and the burst of a failed AW gets zero-strobe beats.
-  reg  w_strip_reg;
-  wire w_strip = w_bad || w_strip_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w_strip_reg <= 1'b0;
-    end else if (w_buf_valid && w_bad) begin
-      w_strip_reg <= 1'b1;
-    end
-  end
-
-  wire unused_bad = ar_bad || aw_bad;
+  // A presented W beat whose check or AW fails keeps its valid but loses its strobes, so memory
+  // writes no byte of it
+  wire w_strip = fm_w_strip;
+  wire unused_bad = ar_bad;
 
   // zero-strobe W beats of the fault manager when the buffer presents nothing
   assign m_axi_wvalid = w_buf_valid || fm_w_valid;

@@ -1,8 +1,8 @@
 // AXI port buffer behind the comparator. Entries carry even parity and both pointers are kept
-// twice. Every occupied entry is checked in every cycle and a parity or pointer error is reported
-// at once. A push into a full buffer is dropped and reported from the next cycle, which keeps the
-// error off the push path. A new entry is presented only while its owner allows it and never once
-// the slice is fenced, but a valid that has not had its handshake stays, as AXI requires.
+// twice. Every occupied entry is checked in every cycle, and the head is checked at the edge
+// before it is presented, so the valid depends only on registers and never changes between two
+// edges. The presented payload comes from a checked copy of the head, with the stored entry as
+// the fallback, so one upset under a waiting valid leaves the payload as it was presented.
 
 module chx_port_buf #(
     parameter WIDTH = 1,
@@ -23,6 +23,7 @@ module chx_port_buf #(
 );
 
   localparam [PTR_W:0] DEPTH_COUNT = DEPTH;
+  localparam [PTR_W:0] ONE = 1;
 
   reg  [DEPTH*WIDTH-1:0] store_reg;
   reg  [      DEPTH-1:0] parity_reg;
@@ -32,6 +33,9 @@ module chx_port_buf #(
   reg  [        PTR_W:0] rd_ptr_copy_reg;
   reg                    overflow_reg;
   reg                    keep_reg;
+  reg                    ready_reg;
+  reg  [      WIDTH-1:0] hold_reg;
+  reg                    hold_parity_reg;
 
   wire [        PTR_W:0] count = wr_ptr_reg - rd_ptr_reg;
   wire                   empty = (count == {(PTR_W + 1) {1'b0}});
@@ -39,6 +43,7 @@ module chx_port_buf #(
   wire                   pop = out_valid && out_ready;
   wire                   push = push_valid && !full;
   wire [      PTR_W-1:0] head = rd_ptr_reg[PTR_W-1:0];
+  wire                   kept = out_valid && !out_ready;
 
   // storage
   always @(posedge clk) begin
@@ -48,7 +53,7 @@ module chx_port_buf #(
     end
   end
 
-  // duplicated pointers and the pending valid
+  // duplicated pointers
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_reg      <= {(PTR_W + 1) {1'b0}};
@@ -56,9 +61,7 @@ module chx_port_buf #(
       rd_ptr_reg      <= {(PTR_W + 1) {1'b0}};
       rd_ptr_copy_reg <= {(PTR_W + 1) {1'b0}};
       overflow_reg    <= 1'b0;
-      keep_reg        <= 1'b0;
     end else begin
-      keep_reg <= out_valid && !out_ready;
       if (push_valid && full) begin
         overflow_reg <= 1'b1;
       end
@@ -88,16 +91,44 @@ module chx_port_buf #(
 
   wire pointer_err = (wr_ptr_reg != wr_ptr_copy_reg) || (rd_ptr_reg != rd_ptr_copy_reg) ||
       (count > DEPTH_COUNT);
-  assign error = (|parity_err) || pointer_err || overflow_reg;
 
-  // A new entry is presented only after its parity has been checked, so a corrupted entry never
-  // raises a valid. A kept valid stays, because AXI forbids taking it back.
-  wire present_new = !parity_err[head] && !pointer_err && !fenced && allow;
+  // Head of the next cycle: the entry behind a popped head, or the pushed one when nothing else
+  // is left. A pushed entry needs no check, because its parity is made from the same bits.
+  wire [PTR_W-1:0] head_next = head + {{(PTR_W - 1) {1'b0}}, pop};
+  wire next_pushed = empty || (pop && (count == ONE));
+  wire next_exists = !next_pushed || push;
+  wire next_ok = next_pushed || !parity_err[head_next];
+  wire [WIDTH-1:0] next_data = next_pushed ? push_data : store_reg[head_next*WIDTH+:WIDTH];
+  wire next_parity = next_pushed ? ^push_data : parity_reg[head_next];
+  wire head_checked = next_exists && next_ok && !pointer_err;
 
-  assign out_valid = !empty && (keep_reg || present_new);
-  assign out_data  = store_reg[head*WIDTH+:WIDTH];
+  // A kept valid stays whatever the checks say, because AXI forbids taking it back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      keep_reg  <= 1'b0;
+      ready_reg <= 1'b0;
+    end else begin
+      keep_reg  <= kept;
+      ready_reg <= kept || head_checked;
+    end
+  end
 
-  // the presented entry fails its check, possibly after the valid rose
-  assign out_bad   = !empty && (parity_err[head] || pointer_err);
+  always @(posedge clk) begin
+    if (!kept) begin
+      hold_reg        <= next_data;
+      hold_parity_reg <= next_parity;
+    end
+  end
+
+  wire hold_ok = !(hold_parity_reg ^ (^hold_reg));
+
+  assign error = (|parity_err) || pointer_err || overflow_reg || (ready_reg && !hold_ok);
+
+  // A new entry is presented only while its owner allows it and never once the slice is fenced
+  assign out_valid = ready_reg && (keep_reg || (!fenced && allow));
+  assign out_data = hold_ok ? hold_reg : store_reg[head*WIDTH+:WIDTH];
+
+  // the presented entry fails a check, possibly after the valid rose
+  assign out_bad = ready_reg && (parity_err[head] || pointer_err || !hold_ok);
 
 endmodule

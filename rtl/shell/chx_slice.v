@@ -351,6 +351,9 @@ module chx_slice #(
   wire                             fm_rready;
   wire                             fm_bready;
   wire                             fm_w_open;
+  wire                             fm_w_strip;
+  wire                             aw_bad;
+  wire                             w_bad;
   wire                             fm_w_valid;
   wire                             fm_w_last;
   wire                             w_buf_valid;
@@ -915,9 +918,12 @@ module chx_slice #(
       .fm_rready                 (fm_rready),
       .fm_bready                 (fm_bready),
       .fm_w_open                 (fm_w_open),
+      .fm_w_strip                (fm_w_strip),
       .fm_w_valid                (fm_w_valid),
       .fm_w_last                 (fm_w_last),
       .w_buf_valid               (w_buf_valid),
+      .aw_bad                    (aw_bad),
+      .w_bad                     (w_bad),
       .cmp_invert                (cmp_invert),
       .cmp_test_nofence          (cmp_test_nofence),
       .group_quiet               (group_quiet),
@@ -973,9 +979,12 @@ module chx_slice #(
       .s_dat_flit       (s_dat_flit),
       .m_rsp_crd        (m_rsp_crd),
       .m_dat_crd        (m_dat_crd),
+      .aw_valid         (m_axi_awvalid),
+      .aw_bad           (aw_bad),
       .aw_handshake     (m_axi_awvalid && m_axi_awready),
       .w_handshake      (m_axi_wvalid && m_axi_wready),
       .w_buf_valid      (w_buf_valid),
+      .w_bad            (w_bad),
       .fatal            (fatal),
       .safe             (status_fence),
       .fault            (status_fault),
@@ -992,6 +1001,7 @@ module chx_slice #(
       .fm_rready        (fm_rready),
       .fm_bready        (fm_bready),
       .fm_w_open        (fm_w_open),
+      .fm_w_strip       (fm_w_strip),
       .fm_w_valid       (fm_w_valid),
       .fm_w_last        (fm_w_last)
   );

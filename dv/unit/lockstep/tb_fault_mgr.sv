@@ -55,9 +55,12 @@ module tb_fault_mgr;
   logic [`CHX_DAT_W-1:0] s_dat_flit;
   logic m_rsp_crd;
   logic m_dat_crd;
+  logic aw_valid;
+  logic aw_bad;
   logic aw_handshake;
   logic w_handshake;
   logic w_buf_valid;
+  logic w_bad;
 
   wire fatal;
   wire safe;
@@ -75,6 +78,7 @@ module tb_fault_mgr;
   wire fm_rready;
   wire fm_bready;
   wire fm_w_open;
+  wire fm_w_strip;
   wire fm_w_valid;
   wire fm_w_last;
 
@@ -121,9 +125,12 @@ module tb_fault_mgr;
       .s_dat_flit    (s_dat_flit),
       .m_rsp_crd     (m_rsp_crd),
       .m_dat_crd     (m_dat_crd),
+      .aw_valid      (aw_valid),
+      .aw_bad        (aw_bad),
       .aw_handshake  (aw_handshake),
       .w_handshake   (w_handshake),
       .w_buf_valid   (w_buf_valid),
+      .w_bad         (w_bad),
       .fatal         (fatal),
       .safe          (safe),
       .fault         (fault),
@@ -140,6 +147,7 @@ module tb_fault_mgr;
       .fm_rready     (fm_rready),
       .fm_bready     (fm_bready),
       .fm_w_open     (fm_w_open),
+      .fm_w_strip    (fm_w_strip),
       .fm_w_valid    (fm_w_valid),
       .fm_w_last     (fm_w_last)
   );
@@ -292,6 +300,7 @@ module tb_fault_mgr;
   int w_buf;
   int aw_sent;
   int w_sent;
+  int w_ahead_cycles = 0;
   bit w_kept;
   bit aw_kept;
   int w_pad_beats;
@@ -818,16 +827,22 @@ module tb_fault_mgr;
       aw_buf++;
       w_buf += 2;
     end
-    // a buffered W beat is presented only once its AW has been accepted
-    w_buf_valid = (w_buf > 0) && ((!safe && fm_w_open) || w_kept);
-    if ((aw_buf > 0) && (!safe || aw_kept)) begin
+    // The AW at the port is decided first, because a buffered W beat may go once its AW is
+    // presented. The W side follows in drive_w, after the fault manager has seen the AW.
+    aw_valid = (aw_buf > 0) && (!safe || aw_kept);
+    if (aw_valid) begin
       aw_handshake = $urandom_range(2) == 0;
       aw_kept = !aw_handshake;
-      if (aw_handshake) begin
-        aw_buf--;
-        aw_sent++;
-      end
     end else aw_kept = 0;
+  endtask
+
+  task automatic drive_w();
+    w_buf_valid = (w_buf > 0) && ((!safe && fm_w_open) || w_kept);
+    if (w_buf_valid && w_sent >= 2 * aw_sent) w_ahead_cycles++;
+    if (aw_handshake) begin
+      aw_buf--;
+      aw_sent++;
+    end
   endtask
 
   task automatic sample();
@@ -843,7 +858,8 @@ module tb_fault_mgr;
       w_kept = w_buf_valid && !w_handshake;
       if (w_handshake) w_sent++;
     end else w_kept = 0;
-    if (w_sent > 2 * aw_sent) error("W beat ahead of its AW");
+    // a W beat may go ahead of its AW's handshake only while that AW is presented
+    if (w_sent > 2 * aw_sent + (aw_valid && !aw_handshake ? 2 : 0)) error("W beat ahead of its AW");
 
     // port flits of the fault manager, seen by the agents after the link
     if (fm_rsp_valid) begin
@@ -942,7 +958,9 @@ module tb_fault_mgr;
         end
       end
       drive();
-      #2;
+      #1;
+      drive_w();
+      #1;
       sample();
     end
     cycle++;
@@ -1025,9 +1043,12 @@ module tb_fault_mgr;
     s_dat_valid = 0;
     m_rsp_crd = 0;
     m_dat_crd = 0;
+    aw_valid = 0;
+    aw_bad = 0;
     aw_handshake = 0;
     w_handshake = 0;
     w_buf_valid = 0;
+    w_bad = 0;
   endtask
 
   task automatic start();
@@ -1239,6 +1260,12 @@ module tb_fault_mgr;
     end else failed++;
     $display("mirror_full: at most %0d mirrored requests, worst termination %0d cycles", mirror_max,
              worst_done);
+
+    // W beats presented with their AW still at the port, over every test above
+    if (w_ahead_cycles == 0) begin
+      $display("FAIL no W beat was presented ahead of its AW handshake");
+      failed++;
+    end else $display("W beats presented ahead of their AW handshake in %0d cycles", w_ahead_cycles);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "fault manager test failed");

@@ -290,6 +290,8 @@ module tb_lockstep;
   bit hold_ar0 = 1'b0;
   bit hold_w0 = 1'b0;
   bit hold_aw0 = 1'b0;
+  bit aw_waits_w0 = 1'b0;
+  int aw_accepted0 = 0;
   logic directed_req_valid = 1'b0;
   logic [`CHX_REQ_W-1:0] directed_req_flit = '0;
 
@@ -328,6 +330,8 @@ module tb_lockstep;
     if (hold_ar0) arready[0] = 1'b0;
     if (hold_w0) wready[0] = 1'b0;
     if (hold_aw0) awready[0] = 1'b0;
+    // a memory that asserts AWREADY only once it has seen a W beat of the burst, as AXI allows
+    if (aw_waits_w0) awready[0] = awready[0] && (wvalid[0] || w_owed < 0);
   endtask
 
   // With the real core, agents and memory keep to the protocol: requests only with a credit,
@@ -411,11 +415,14 @@ module tb_lockstep;
   bit model_fenced = 1'b0;
   int fence_age = 0;
   bit ar_kept = 1'b0;
-  bit ar_head_bad = 1'b0;
-  bit aw_kept = 1'b0;
-  bit aw_blocked = 1'b0;
   int w_owed = 0;
   int w_waited_for_aw = 0;
+  int w_ahead_of_aw = 0;
+
+  // W beats may go to every accepted AW and to the two beats of the AW at the port
+  function automatic bit w_open(logic aw_at_port);
+    return w_owed > 0 || (aw_at_port && w_owed > -2);
+  endfunction
   bit model_started = 1'b0;
   bit expect_port_valid[4];
   bit expect_crd[4];
@@ -506,17 +513,17 @@ module tb_lockstep;
       if (fault[0] !== model_fenced) error($sformatf("fault line %0d", fault[0]));
       if (irq[0] !== 1'b0) error("irq with every interrupt disabled");
       if (!model_fenced) begin
-        if (arvalid[0] !== (ar_queue.size() != 0 && !ar_head_bad)) error("arvalid");
-        if (awvalid[0] !== (aw_queue.size() != 0 && (aw_kept || !aw_blocked))) error("awvalid");
-        // a W beat waits until its AW has been accepted
-        if (wvalid[0] !== (w_queue.size() != 0 && w_owed > 0)) error("wvalid");
-        if (w_queue.size() != 0 && w_owed == 0) w_waited_for_aw++;
+        if (arvalid[0] !== (ar_queue.size() != 0)) error("arvalid");
+        if (awvalid[0] !== (aw_queue.size() != 0)) error("awvalid");
+        // a W beat waits until its AW is at the port or accepted
+        if (wvalid[0] !== (w_queue.size() != 0 && w_open(awvalid[0]))) error("wvalid");
+        if (w_queue.size() != 0 && !w_open(awvalid[0])) w_waited_for_aw++;
+        if (wvalid[0] && w_owed <= 0) w_ahead_of_aw++;
       end else if (arvalid[0] !== (ar_kept && ar_queue.size() != 0)) begin
         error("arvalid after the fence");
       end
     end
     ar_kept = arvalid[0] && !arready[0];
-    aw_kept = awvalid[0] && !awready[0];
 
     // AXI handshakes this cycle
     if (model_started && arvalid[0] && arready[0] && ar_queue.size() != 0) begin
@@ -534,12 +541,20 @@ module tb_lockstep;
           awlen[7:0] !== 8'd1 || awsize[2:0] !== 3'd5 || awburst[1:0] !== 2'b01))
         error("AW payload");
     end
-    if (awvalid[0] && awready[0]) w_owed += 2;
+    if (model_started && wvalid[0] && wready[0] && !w_open(awvalid[0]))
+      error("W beat ahead of its AW");
+    if (awvalid[0] && awready[0]) begin
+      w_owed += 2;
+      aw_accepted0++;
+    end
     if (wvalid[0] && wready[0]) w_owed--;
-    if (model_started && w_owed < 0) error("W beat ahead of its AW");
+    // in the cycle of a forced port-buffer error the beat may already have lost its strobes
     if (model_started && wvalid[0] && wready[0] && w_queue.size() != 0 && !model_fenced) begin
       logic [W_W-1:0] head = w_queue.pop_front();
-      if ({wdata[0+:`CHX_DATA_W], wstrb[0+:`CHX_BE_W], wlast[0]} !== head) error("W payload");
+      if ({wdata[0+:`CHX_DATA_W], wstrb[0+:`CHX_BE_W], wlast[0]} !== head &&
+          !(inject_fatal && wstrb[0+:`CHX_BE_W] == '0 &&
+            {wdata[0+:`CHX_DATA_W], wlast[0]} === {head[W_W-1-:`CHX_DATA_W], head[0]}))
+        error("W payload");
     end
 
     // tag-RAM read data of a read issued in the previous cycle
@@ -1154,28 +1169,27 @@ module tb_lockstep;
     end
 
     if (!real_core) begin
-      // An AR whose parity fails in the cycle it would first be presented never raises ARVALID
+      // An AR entry that fails its check before it is presented never raises ARVALID. The head
+      // is held at the port, and the entry behind it is corrupted with it.
       begin_test("port_buffer_unpresented");
       reset_slices(1);
       wait_ready();
       hold_ar0 = 1'b1;
-      for (int wait_count = 0; wait_count < 400; wait_count++) begin
+      for (int wait_count = 0; wait_count < 2000; wait_count++) begin
         @(posedge clk);
         #1;
-        if (!dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.empty) break;
+        if (dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.count >= 2 &&
+            dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.keep_reg)
+          break;
       end
-      if (dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.empty)
-        error("AR buffer still empty, nothing to corrupt");
-      if (dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.keep_reg !== 1'b0)
-        error("AR entry already presented");
+      if (dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.count < 2)
+        error("AR buffer holds no entry behind its head");
       ar_parity_corrupt = ~dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg;
       force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg = ar_parity_corrupt;
       inject_fatal = 1'b1;
-      ar_head_bad  = 1'b1;
       @(posedge clk);
       #2;
       inject_fatal = 1'b0;
-      ar_head_bad  = 1'b0;
       release dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg;
       wait_cycles(10);
       hold_ar0 = 1'b0;
@@ -1188,18 +1202,30 @@ module tb_lockstep;
     end
 
     if (!real_core) begin
-      // A W beat waits for its AW, whatever the W buffer holds
-      begin_test("port_buffer_w_after_aw");
+      // W beats go once their AW is at the port. With AWREADY held low the two beats of the
+      // presented AW may go and the rest wait, and a memory that raises AWREADY only while it
+      // sees WVALID still takes every write.
+      begin_test("port_buffer_w_with_aw");
       reset_slices(1);
       wait_ready();
       w_waited_for_aw = 0;
+      w_ahead_of_aw = 0;
       hold_aw0 = 1'b1;
       wait_cycles(300);
-      if (wvalid[0] !== 1'b0) error("WVALID while no AW was accepted");
+      if (awvalid[0] !== 1'b1) error("no AW held at the port");
+      if (w_ahead_of_aw == 0) error("no W beat presented with its AW still at the port");
+      if (w_waited_for_aw < 100)
+        error($sformatf("W beats waited for an AW in only %0d cycles", w_waited_for_aw));
       hold_aw0 = 1'b0;
-      wait_cycles(300);
-      if (w_waited_for_aw < 100) error($sformatf("W beats waited for an AW in only %0d cycles",
-                                                 w_waited_for_aw));
+      aw_waits_w0 = 1'b1;
+      wait_cycles(20);
+      aw_accepted0 = 0;
+      wait_cycles(1000);
+      aw_waits_w0 = 1'b0;
+      if (aw_accepted0 < 50)
+        error($sformatf("only %0d AWs accepted by a memory that waits for WVALID", aw_accepted0));
+      $display("W ahead of AW in %0d cycles, %0d AWs accepted by a memory that waits for WVALID",
+               w_ahead_of_aw, aw_accepted0);
       if (fault !== '0) error("fault line");
       check_quiet_faults();
       end_test();
@@ -1220,11 +1246,9 @@ module tb_lockstep;
     pointer_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.wr_ptr_copy_reg ^ 3'b001;
     force dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.wr_ptr_copy_reg = pointer_corrupt;
     inject_fatal = 1'b1;
-    aw_blocked   = 1'b1;
     @(posedge clk);
     #2;
     inject_fatal = 1'b0;
-    aw_blocked   = 1'b0;
     release dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.wr_ptr_copy_reg;
     wait_cycles(20);
     if (fault[0] !== 1'b1) error("fault line low");
@@ -1364,6 +1388,8 @@ module tb_lockstep;
           arm_pipe(1'b1, 1, `CHX_PIPE_TRIG_GRANT, 1, arm_cycle);
           // the trigger counts from the cycle after the arm pulse
           grant_from = arm_cycle + 1;
+          // the stub's grants are random, so wait for one before the divergence window
+          for (int wait_count = 0; wait_count < 2000 && grant_cycle < 0; wait_count++) wait_cycles(1);
         end
         wait_cycles(60);
         pipe_test = 1'b0;

@@ -89,9 +89,10 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   trackers until their data is in the AXI write path. RREADY and BREADY stay low until the sweep ends.
 - Lockstep shell: input tap, shadow reset delay, output delay, twelve compare groups, fence in
   the divergent cycle and fault line in the next, comparator enable after reset, AXI port
-  buffers (AR 16 entries) with parity and duplicated pointers, checked before an entry is
-  presented, deferred row writes. A W beat is presented only after its AW has been accepted, and
-  a presented W beat that fails its check keeps its valid but loses its strobes. Every core
+  buffers (AR 16 entries) with parity and duplicated pointers, checked at the edge before an
+  entry is presented, with registered valids and a checked copy of the presented payload,
+  deferred row writes. A W beat is presented once its AW is at the port or accepted, and a
+  presented W beat whose own or whose AW's check fails keeps its valid but loses its strobes. Every core
   checker stops at the fence and at a pipeline injection.
 - Fault manager: classification of the four fatal events, a ledger built only from compared
   events and port inputs that follows each read from its tracker into the read queue, a request
@@ -249,10 +250,6 @@ with its short case in `dv/tests/failures.md`):
 
 Weaknesses found by reasoning or in runs, not by a failing test:
 
-- A W beat is presented only after its AW has been accepted. AXI4 forbids a manager to wait for
-  AWREADY before WVALID, so a memory that waits for WVALID before AWREADY would deadlock with this
-  slice; the specification states the restriction. Presenting W once its AW is presented, rather
-  than accepted, would keep the protection and the AXI rule.
 - A forwarder that sends CompData but answers SnpResp leaves its read-queue entry holding the line
   until reset. Read-queue entries end one per cycle, so after a burst of CompAcks a line can stay
   held up to 48 cycles longer.
@@ -266,9 +263,9 @@ Weaknesses found by reasoning or in runs, not by a failing test:
   reserve at a three-entry buffer with one general tracker, where a one-level reserve also
   passes, so it does not show design review row 50; that row rests on `rebuild_copyback_reserve`.
   No model has credits on channels other than `s_req`.
-- A corrupted read pointer of a port buffer can still change which entry a held AR or AW
-  presents; only the W strobes are protected against it. The AXI valids pass through the entry's
-  parity check, a path that has not been timed at full size.
+- A port buffer's presented payload survives one upset in the entry or in its checked copy,
+  not two. The copies add 40 (AR), 39 (AW) and 290 (W) flip-flops per slice, and the payload mux
+  behind the copy's parity tree has not been timed at full size.
 - In Icarus the RTL (not the netlist) shows `fault` and `s_apb_pready` going X two cycles after
   reset release, because the comparator's group mismatches are X when it is enabled and the fault
   injection shifts by `cmp_group_reg`, which has no reset. The synthesized reduced slice passes
