@@ -1,7 +1,7 @@
 # Register block: lint and unit test at a reduced and the full counter width
 
 REGS_BUILD := $(BUILD)/regs
-REGS_RTL   := rtl/shell/chx_regs.v
+REGS_RTL   := rtl/shell/chx_regs_logs.v rtl/shell/chx_regs.v
 REGS_SVA   := dv/sva/chx_regs_sva.sv
 REGS_TB    := dv/unit/regs/tb_regs.sv
 REGS_SEED  ?= 1

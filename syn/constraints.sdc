@@ -5,9 +5,11 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
 # The fabric and the memory interconnect register both sides of every link, so we give the
-# outside 40% of the cycle for setup and keep a small minimum for hold.
+# outside 40% of the cycle for setup.
 set io_max [expr {$clk_period * 0.4}]
-set io_min 20
+# The minimum stands for the launching flop's clock tree and clock-to-output delay outside the
+# block.
+set io_min [expr {$clk_period * 0.08}]
 
 set data_inputs [all_inputs -no_clocks]
 

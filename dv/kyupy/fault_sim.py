@@ -201,8 +201,8 @@ def main():
             copy = 'main'
         elif path.startswith('u_core_shadow.') or path.startswith('u_lockstep.u_tap.'):
             copy = 'shadow'
-        elif path.startswith('u_lockstep.u_cmp_') and cell.kind == 'DFF':
-            copy = 'main'
+        elif re.match(r'u_lockstep\.(u_axi\.|u_events\.)?u_cmp_', path) and cell.kind == 'DFF':
+            copy = 'shadow' if '.shadow_' in path else 'main'
         else:
             continue
         if cell.kind in ('__fork__', 'input', 'output') or len(cell.outs) == 0 or cell.outs[0] is None:

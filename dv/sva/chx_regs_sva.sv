@@ -38,8 +38,15 @@ module chx_regs_sva #(
   a_ready_gate :
   assert property (@(posedge clk) s_apb_pready |-> rst_n && (status_ready || status_fence));
 
-  a_no_wait_when_open :
-  assert property (@(posedge clk) rst_n && (status_ready || status_fence) |-> s_apb_pready);
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (status_ready || status_fence) && s_apb_psel && s_apb_penable && !s_apb_pready
+                   |=> s_apb_pready || !rst_n);
+
+  a_ready_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |-> $past(
+      s_apb_psel && s_apb_penable && !s_apb_pready
+  ));
 
   a_access_handshake :
   assert property (@(posedge clk) access |-> s_apb_psel && s_apb_penable);
@@ -126,11 +133,11 @@ bind chx_regs chx_regs_sva #(
     .irq_status_reg(irq_status_reg),
     .irq_enable_reg(irq_enable_reg),
     .irq(irq),
-    .log_valid({proto_valid_reg, axi_valid_reg, ue_valid_reg, ce_valid_reg}),
-    .log_overflow({proto_overflow_reg, axi_overflow_reg, ue_overflow_reg, ce_overflow_reg}),
-    .ce_count_reg(ce_count_reg),
+    .log_valid({proto_log_valid, axi_log_valid, ue_log_valid, ce_log_valid}),
+    .log_overflow({proto_log_overflow, axi_log_overflow, ue_log_overflow, ce_log_overflow}),
+    .ce_count_reg(ce_count),
     .clear_ce_count(clear_ce_count),
-    .proto_count_reg(proto_count_reg),
+    .proto_count_reg(proto_count),
     .clear_proto_count(clear_proto_count),
     .cause_seen_reg(cause_seen_reg),
     .cause_first_reg(cause_first_reg)

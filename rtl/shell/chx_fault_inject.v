@@ -99,7 +99,13 @@ module chx_fault_inject #(
   reg array_fired_reg;
 
   always @(posedge clk) begin
-    if (inj_array_arm) begin
+    if (!rst_n) begin
+      array_target_reg <= {`CHX_INJ_TGT_W{1'b0}};
+      array_set_reg    <= {SET_W{1'b0}};
+      array_bit0_reg   <= {(RAM_BIT_W + 1) {1'b0}};
+      array_bit1_reg   <= {(RAM_BIT_W + 1) {1'b0}};
+      array_double_reg <= 1'b0;
+    end else if (inj_array_arm) begin
       array_target_reg <= inj_array_target;
       array_set_reg    <= inj_array_set;
       array_bit0_reg   <= ram_bit(inj_array_way, inj_array_bit0);
@@ -115,8 +121,9 @@ module chx_fault_inject #(
 
   wire [SET_W-1:0] wr_set = {wr_index, wr_bank};
   wire [SET_W-1:0] rd_set = {rd_index, rd_bank};
-  wire write_hit = array_armed_reg && !safe && (array_target_reg == `CHX_INJ_ARRAY_WRITE) &&
-      wr_en && (wr_set == array_set_reg);
+  wire write_aim = array_armed_reg && !safe && (array_target_reg == `CHX_INJ_ARRAY_WRITE) &&
+      (wr_set == array_set_reg);
+  wire write_hit = write_aim && wr_en;
   wire read_hit = array_armed_reg && !safe && (array_target_reg == `CHX_INJ_ARRAY_READ) && rd_en &&
       (rd_set == array_set_reg);
 
@@ -132,7 +139,9 @@ module chx_fault_inject #(
     end
   end
 
-  assign wr_data_out = wr_data_in ^ (write_hit ? flip_mask : {`CHX_RAM_W{1'b0}});
+  // The flip leaves out the write enable, which carries the comparator's fence, so the fence
+  // does not reach the macro's data pins. Data without a write is ignored by the macro.
+  assign wr_data_out = wr_data_in ^ (write_aim ? flip_mask : {`CHX_RAM_W{1'b0}});
   assign rd_data_out = rd_data_in ^ (read_hit_reg ? flip_mask : {`CHX_RAM_W{1'b0}});
 
   // Comparator test
@@ -142,9 +151,14 @@ module chx_fault_inject #(
   reg cmp_fired_reg;
 
   always @(posedge clk) begin
-    if (inj_cmp_arm) begin
-      cmp_group_reg <= inj_cmp_group;
-      cmp_fence_reg <= inj_cmp_fence;
+    if (!rst_n) begin
+      cmp_group_reg <= {`CHX_CMP_GROUP_W{1'b0}};
+      cmp_fence_reg <= 1'b0;
+    end else begin
+      if (inj_cmp_arm) begin
+        cmp_group_reg <= inj_cmp_group;
+        cmp_fence_reg <= inj_cmp_fence;
+      end
     end
   end
 
@@ -191,7 +205,11 @@ module chx_fault_inject #(
   wire pipe_fire = pipe_live && (pipe_counting_reg || pipe_triggered) && (pipe_left_reg == 16'd0);
 
   always @(posedge clk) begin
-    if (inj_pipe_arm) begin
+    if (!rst_n) begin
+      pipe_shadow_reg  <= 1'b0;
+      pipe_bit_reg     <= {`CHX_PIPE_BIT_W{1'b0}};
+      pipe_trigger_reg <= {`CHX_PIPE_TRIG_W{1'b0}};
+    end else if (inj_pipe_arm) begin
       pipe_shadow_reg  <= inj_pipe_shadow;
       pipe_bit_reg     <= inj_pipe_bit;
       pipe_trigger_reg <= inj_pipe_trigger;

@@ -356,12 +356,6 @@ module chx_lockstep #(
   localparam W_W = `CHX_DATA_W + `CHX_BE_W + 1;
   localparam RAM_RD_W = `CHX_BANK_W + `CHX_INDEX_W;
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
-  localparam ACC_W = TRK_W + `CHX_AGENT_W + `CHX_TXNID_W;
-  localparam MOVE_W = TRK_W + RDQ_W + `CHX_AGENT_W + `CHX_TXNID_W + 1;
-  localparam ECC_W = SET_W + 2 * WAY_W + 2 * `CHX_ECC_W + 1 + 2 * (WAY_W + 1);
-  localparam AXI_ERR_W = 1 + `CHX_ARID_W + 2;
-  localparam PROTO_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
-  localparam QUAR_W = `CHX_QUAR_DEPTH * (2 + SET_W);
 
   localparam GROUPS = `CHX_CMP_GROUPS;
   localparam GROUP_STATUS = 0;
@@ -374,7 +368,6 @@ module chx_lockstep #(
   localparam GROUP_RAM_RD = 7;
   localparam GROUP_RAM_WR = 8;
   localparam GROUP_ACC = 9;
-  localparam GROUP_REL = 10;
   localparam GROUP_EVENTS = 11;
 
   localparam TAP_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DAT_W + 6 +
@@ -383,11 +376,13 @@ module chx_lockstep #(
   // Comparator state
   reg en_stage1_reg;
   reg cmp_en_reg;
+  reg late_en_reg;
   reg ready_reg;
   reg cmp_test_seen_reg;
 
   wire [GROUPS-1:0] group_mismatch;
   wire block;
+  wire pass;
 
   // Port registers
   reg s_req_crd_reg;
@@ -671,13 +666,16 @@ module chx_lockstep #(
       .quiet       (group_quiet[GROUP_W])
   );
 
-  // Tag-RAM read address, compared two cycles after it reached the RAM
+  // Tag-RAM read address. Both sides are registered first and compared three cycles after the
+  // address reached the RAM, which takes the shadow's issue choice off the fence path. The read
+  // data enters both copies alike and reaches no output within that cycle.
   wire unused_ram_rd_en;
   wire [RAM_RD_W-1:0] unused_ram_rd;
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
-      .DATA_W(RAM_RD_W)
+      .DATA_W(RAM_RD_W),
+      .LATE  (1)
   ) u_cmp_ram_rd (
       .clk         (clk),
       .main_ctrl   (main_ram_rd_en),
@@ -711,234 +709,145 @@ module chx_lockstep #(
       .quiet       (group_quiet[GROUP_RAM_WR])
   );
 
-  // Acceptance and move events form one group, tracker and read-queue releases another. Each
-  // event's payload is compared only with its own valid, and the comparator test inverts the
-  // first event of a group.
-  wire acc_valid_delayed;
-  wire [ACC_W-1:0] acc_delayed;
-  wire move_valid_delayed;
-  wire [MOVE_W-1:0] move_delayed;
-  wire rel_valid_delayed;
-  wire rdq_rel_valid_delayed;
-  wire [1:0] acc_mismatch;
-  wire [1:0] acc_quiet;
-  wire [1:0] rel_mismatch;
-  wire [1:0] rel_quiet;
+  // Event groups
+  wire quar_overflow_delayed;
 
-  chx_lockstep_cmp #(
-      .CTRL_W(1),
-      .DATA_W(ACC_W)
-  ) u_cmp_acc (
-      .clk         (clk),
-      .main_ctrl   (main_acc_valid),
-      .main_data   ({main_acc_trk, main_acc_agent, main_acc_txnid}),
-      .shadow_ctrl (shadow_acc_valid),
-      .shadow_data ({shadow_acc_trk, shadow_acc_agent, shadow_acc_txnid}),
-      .invert      (cmp_invert[GROUP_ACC]),
-      .delayed_ctrl(acc_valid_delayed),
-      .delayed_data(acc_delayed),
-      .mismatch    (acc_mismatch[0]),
-      .quiet       (acc_quiet[0])
+  chx_lockstep_events #(
+      .TRK_W(TRK_W),
+      .RDQ_W(RDQ_W),
+      .SET_W(SET_W),
+      .WAY_W(WAY_W)
+  ) u_events (
+      .clk                       (clk),
+      .main_acc_valid            (main_acc_valid),
+      .main_acc_trk              (main_acc_trk),
+      .main_acc_agent            (main_acc_agent),
+      .main_acc_txnid            (main_acc_txnid),
+      .main_rel_valid            (main_rel_valid),
+      .main_rel_trk              (main_rel_trk),
+      .main_ev_move_valid        (main_ev_move_valid),
+      .main_ev_move_trk          (main_ev_move_trk),
+      .main_ev_move_rdq          (main_ev_move_rdq),
+      .main_ev_move_agent        (main_ev_move_agent),
+      .main_ev_move_txnid        (main_ev_move_txnid),
+      .main_ev_move_ack          (main_ev_move_ack),
+      .main_rdq_rel_valid        (main_rdq_rel_valid),
+      .main_rdq_rel_idx          (main_rdq_rel_idx),
+      .main_ev_ecc_ce_valid      (main_ev_ecc_ce_valid),
+      .main_ev_ecc_ue_valid      (main_ev_ecc_ue_valid),
+      .main_ev_ecc_set           (main_ev_ecc_set),
+      .main_ev_ecc_way           (main_ev_ecc_way),
+      .main_ev_ecc_syndrome      (main_ev_ecc_syndrome),
+      .main_ev_ecc_index_err     (main_ev_ecc_index_err),
+      .main_ev_ecc_ce_way        (main_ev_ecc_ce_way),
+      .main_ev_ecc_ce_syndrome   (main_ev_ecc_ce_syndrome),
+      .main_ev_ecc_ce_count      (main_ev_ecc_ce_count),
+      .main_ev_ecc_ue_count      (main_ev_ecc_ue_count),
+      .main_ev_axi_err_valid     (main_ev_axi_err_valid),
+      .main_ev_axi_err_write     (main_ev_axi_err_write),
+      .main_ev_proto_err_valid   (main_ev_proto_err_valid),
+      .main_ev_axi_err_id        (main_ev_axi_err_id),
+      .main_ev_axi_err_resp      (main_ev_axi_err_resp),
+      .main_ev_proto_err_more    (main_ev_proto_err_more),
+      .main_ev_proto_err_agent   (main_ev_proto_err_agent),
+      .main_ev_proto_err_chan    (main_ev_proto_err_chan),
+      .main_ev_proto_err_opcode  (main_ev_proto_err_opcode),
+      .main_ev_proto_err_reason  (main_ev_proto_err_reason),
+      .main_ev_quar_overflow     (main_ev_quar_overflow),
+      .main_quar_valid           (main_quar_valid),
+      .main_quar_set             (main_quar_set),
+      .main_quar_rebuild         (main_quar_rebuild),
+      .shadow_acc_valid          (shadow_acc_valid),
+      .shadow_acc_trk            (shadow_acc_trk),
+      .shadow_acc_agent          (shadow_acc_agent),
+      .shadow_acc_txnid          (shadow_acc_txnid),
+      .shadow_rel_valid          (shadow_rel_valid),
+      .shadow_rel_trk            (shadow_rel_trk),
+      .shadow_ev_move_valid      (shadow_ev_move_valid),
+      .shadow_ev_move_trk        (shadow_ev_move_trk),
+      .shadow_ev_move_rdq        (shadow_ev_move_rdq),
+      .shadow_ev_move_agent      (shadow_ev_move_agent),
+      .shadow_ev_move_txnid      (shadow_ev_move_txnid),
+      .shadow_ev_move_ack        (shadow_ev_move_ack),
+      .shadow_rdq_rel_valid      (shadow_rdq_rel_valid),
+      .shadow_rdq_rel_idx        (shadow_rdq_rel_idx),
+      .shadow_ev_ecc_ce_valid    (shadow_ev_ecc_ce_valid),
+      .shadow_ev_ecc_ue_valid    (shadow_ev_ecc_ue_valid),
+      .shadow_ev_ecc_set         (shadow_ev_ecc_set),
+      .shadow_ev_ecc_way         (shadow_ev_ecc_way),
+      .shadow_ev_ecc_syndrome    (shadow_ev_ecc_syndrome),
+      .shadow_ev_ecc_index_err   (shadow_ev_ecc_index_err),
+      .shadow_ev_ecc_ce_way      (shadow_ev_ecc_ce_way),
+      .shadow_ev_ecc_ce_syndrome (shadow_ev_ecc_ce_syndrome),
+      .shadow_ev_ecc_ce_count    (shadow_ev_ecc_ce_count),
+      .shadow_ev_ecc_ue_count    (shadow_ev_ecc_ue_count),
+      .shadow_ev_axi_err_valid   (shadow_ev_axi_err_valid),
+      .shadow_ev_axi_err_write   (shadow_ev_axi_err_write),
+      .shadow_ev_proto_err_valid (shadow_ev_proto_err_valid),
+      .shadow_ev_axi_err_id      (shadow_ev_axi_err_id),
+      .shadow_ev_axi_err_resp    (shadow_ev_axi_err_resp),
+      .shadow_ev_proto_err_more  (shadow_ev_proto_err_more),
+      .shadow_ev_proto_err_agent (shadow_ev_proto_err_agent),
+      .shadow_ev_proto_err_chan  (shadow_ev_proto_err_chan),
+      .shadow_ev_proto_err_opcode(shadow_ev_proto_err_opcode),
+      .shadow_ev_proto_err_reason(shadow_ev_proto_err_reason),
+      .shadow_ev_quar_overflow   (shadow_ev_quar_overflow),
+      .shadow_quar_valid         (shadow_quar_valid),
+      .shadow_quar_set           (shadow_quar_set),
+      .shadow_quar_rebuild       (shadow_quar_rebuild),
+      .invert                    (cmp_invert[GROUP_EVENTS:GROUP_ACC]),
+      .pass                      (pass),
+      .mismatch                  (group_mismatch[GROUP_EVENTS:GROUP_ACC]),
+      .quiet                     (group_quiet[GROUP_EVENTS:GROUP_ACC]),
+      .cmp_acc_valid             (cmp_acc_valid),
+      .cmp_acc_trk               (cmp_acc_trk),
+      .cmp_acc_agent             (cmp_acc_agent),
+      .cmp_acc_txnid             (cmp_acc_txnid),
+      .cmp_rel_valid             (cmp_rel_valid),
+      .cmp_rel_trk               (cmp_rel_trk),
+      .cmp_move_valid            (cmp_move_valid),
+      .cmp_move_trk              (cmp_move_trk),
+      .cmp_move_rdq              (cmp_move_rdq),
+      .cmp_move_agent            (cmp_move_agent),
+      .cmp_move_txnid            (cmp_move_txnid),
+      .cmp_move_ack              (cmp_move_ack),
+      .cmp_rdq_rel_valid         (cmp_rdq_rel_valid),
+      .cmp_rdq_rel_idx           (cmp_rdq_rel_idx),
+      .quar_overflow_delayed     (quar_overflow_delayed),
+      .cmp_ecc_ce_valid          (cmp_ecc_ce_valid),
+      .cmp_ecc_ue_valid          (cmp_ecc_ue_valid),
+      .cmp_ecc_set               (cmp_ecc_set),
+      .cmp_ecc_way               (cmp_ecc_way),
+      .cmp_ecc_syndrome          (cmp_ecc_syndrome),
+      .cmp_ecc_index_err         (cmp_ecc_index_err),
+      .cmp_ecc_ce_way            (cmp_ecc_ce_way),
+      .cmp_ecc_ce_syndrome       (cmp_ecc_ce_syndrome),
+      .cmp_ecc_ce_count          (cmp_ecc_ce_count),
+      .cmp_ecc_ue_count          (cmp_ecc_ue_count),
+      .cmp_axi_err_valid         (cmp_axi_err_valid),
+      .cmp_axi_err_write         (cmp_axi_err_write),
+      .cmp_axi_err_id            (cmp_axi_err_id),
+      .cmp_axi_err_resp          (cmp_axi_err_resp),
+      .cmp_proto_err_valid       (cmp_proto_err_valid),
+      .cmp_proto_err_more        (cmp_proto_err_more),
+      .cmp_proto_err_agent       (cmp_proto_err_agent),
+      .cmp_proto_err_chan        (cmp_proto_err_chan),
+      .cmp_proto_err_opcode      (cmp_proto_err_opcode),
+      .cmp_proto_err_reason      (cmp_proto_err_reason),
+      .cmp_quar_valid            (cmp_quar_valid),
+      .cmp_quar_set              (cmp_quar_set),
+      .cmp_quar_rebuild          (cmp_quar_rebuild)
   );
-
-  chx_lockstep_cmp #(
-      .CTRL_W(1),
-      .DATA_W(MOVE_W)
-  ) u_cmp_move (
-      .clk(clk),
-      .main_ctrl(main_ev_move_valid),
-      .main_data({
-        main_ev_move_trk, main_ev_move_rdq, main_ev_move_agent, main_ev_move_txnid, main_ev_move_ack
-      }),
-      .shadow_ctrl(shadow_ev_move_valid),
-      .shadow_data({
-        shadow_ev_move_trk,
-        shadow_ev_move_rdq,
-        shadow_ev_move_agent,
-        shadow_ev_move_txnid,
-        shadow_ev_move_ack
-      }),
-      .invert(1'b0),
-      .delayed_ctrl(move_valid_delayed),
-      .delayed_data(move_delayed),
-      .mismatch(acc_mismatch[1]),
-      .quiet(acc_quiet[1])
-  );
-
-  assign group_mismatch[GROUP_ACC] = |acc_mismatch;
-  assign group_quiet[GROUP_ACC] = &acc_quiet;
-
-  chx_lockstep_cmp #(
-      .CTRL_W(1),
-      .DATA_W(TRK_W)
-  ) u_cmp_rel (
-      .clk         (clk),
-      .main_ctrl   (main_rel_valid),
-      .main_data   (main_rel_trk),
-      .shadow_ctrl (shadow_rel_valid),
-      .shadow_data (shadow_rel_trk),
-      .invert      (cmp_invert[GROUP_REL]),
-      .delayed_ctrl(rel_valid_delayed),
-      .delayed_data(cmp_rel_trk),
-      .mismatch    (rel_mismatch[0]),
-      .quiet       (rel_quiet[0])
-  );
-
-  chx_lockstep_cmp #(
-      .CTRL_W(1),
-      .DATA_W(RDQ_W)
-  ) u_cmp_rdq_rel (
-      .clk         (clk),
-      .main_ctrl   (main_rdq_rel_valid),
-      .main_data   (main_rdq_rel_idx),
-      .shadow_ctrl (shadow_rdq_rel_valid),
-      .shadow_data (shadow_rdq_rel_idx),
-      .invert      (1'b0),
-      .delayed_ctrl(rdq_rel_valid_delayed),
-      .delayed_data(cmp_rdq_rel_idx),
-      .mismatch    (rel_mismatch[1]),
-      .quiet       (rel_quiet[1])
-  );
-
-  assign group_mismatch[GROUP_REL] = |rel_mismatch;
-  assign group_quiet[GROUP_REL] = &rel_quiet;
-
-  // Error and quarantine events form one group of four comparators. Each event's payload is
-  // compared only with its own valid, because payload flops carry no reset.
-  wire [1:0] ecc_valid_delayed;
-  wire [ECC_W-1:0] ecc_delayed;
-  wire axi_err_valid_delayed;
-  wire [AXI_ERR_W-1:0] axi_err_delayed;
-  wire [1:0] proto_valid_delayed;
-  wire [PROTO_W-1:0] proto_delayed;
-  wire [QUAR_W:0] quar_delayed;
-  wire unused_quar_data;
-  wire [3:0] event_mismatch;
-  wire [3:0] event_quiet;
-
-  chx_lockstep_cmp #(
-      .CTRL_W(2),
-      .DATA_W(ECC_W)
-  ) u_cmp_ecc (
-      .clk(clk),
-      .main_ctrl({main_ev_ecc_ce_valid, main_ev_ecc_ue_valid}),
-      .main_data({
-        main_ev_ecc_set,
-        main_ev_ecc_way,
-        main_ev_ecc_syndrome,
-        main_ev_ecc_index_err,
-        main_ev_ecc_ce_way,
-        main_ev_ecc_ce_syndrome,
-        main_ev_ecc_ce_count,
-        main_ev_ecc_ue_count
-      }),
-      .shadow_ctrl({shadow_ev_ecc_ce_valid, shadow_ev_ecc_ue_valid}),
-      .shadow_data({
-        shadow_ev_ecc_set,
-        shadow_ev_ecc_way,
-        shadow_ev_ecc_syndrome,
-        shadow_ev_ecc_index_err,
-        shadow_ev_ecc_ce_way,
-        shadow_ev_ecc_ce_syndrome,
-        shadow_ev_ecc_ce_count,
-        shadow_ev_ecc_ue_count
-      }),
-      .invert(cmp_invert[GROUP_EVENTS]),
-      .delayed_ctrl(ecc_valid_delayed),
-      .delayed_data(ecc_delayed),
-      .mismatch(event_mismatch[0]),
-      .quiet(event_quiet[0])
-  );
-
-  chx_lockstep_cmp #(
-      .CTRL_W(1),
-      .DATA_W(AXI_ERR_W)
-  ) u_cmp_axi_err (
-      .clk         (clk),
-      .main_ctrl   (main_ev_axi_err_valid),
-      .main_data   ({main_ev_axi_err_write, main_ev_axi_err_id, main_ev_axi_err_resp}),
-      .shadow_ctrl (shadow_ev_axi_err_valid),
-      .shadow_data ({shadow_ev_axi_err_write, shadow_ev_axi_err_id, shadow_ev_axi_err_resp}),
-      .invert      (1'b0),
-      .delayed_ctrl(axi_err_valid_delayed),
-      .delayed_data(axi_err_delayed),
-      .mismatch    (event_mismatch[1]),
-      .quiet       (event_quiet[1])
-  );
-
-  chx_lockstep_cmp #(
-      .CTRL_W(2),
-      .DATA_W(PROTO_W)
-  ) u_cmp_proto (
-      .clk(clk),
-      .main_ctrl({main_ev_proto_err_valid, main_ev_proto_err_more}),
-      .main_data({
-        main_ev_proto_err_agent,
-        main_ev_proto_err_chan,
-        main_ev_proto_err_opcode,
-        main_ev_proto_err_reason
-      }),
-      .shadow_ctrl({shadow_ev_proto_err_valid, shadow_ev_proto_err_more}),
-      .shadow_data({
-        shadow_ev_proto_err_agent,
-        shadow_ev_proto_err_chan,
-        shadow_ev_proto_err_opcode,
-        shadow_ev_proto_err_reason
-      }),
-      .invert(1'b0),
-      .delayed_ctrl(proto_valid_delayed),
-      .delayed_data(proto_delayed),
-      .mismatch(event_mismatch[2]),
-      .quiet(event_quiet[2])
-  );
-
-  // quarantine table state, set fields masked by their valid bits so all of it is control
-  wire [QUAR_W:0] main_quar;
-  wire [QUAR_W:0] shadow_quar;
-
-  genvar q;
-  generate
-    for (q = 0; q < `CHX_QUAR_DEPTH; q = q + 1) begin : g_quar
-      assign main_quar[q*(2+SET_W)+:2+SET_W] = {
-        main_quar_valid[q],
-        main_quar_rebuild[q],
-        main_quar_set[q*SET_W+:SET_W] & {SET_W{main_quar_valid[q]}}
-      };
-      assign shadow_quar[q*(2+SET_W)+:2+SET_W] = {
-        shadow_quar_valid[q],
-        shadow_quar_rebuild[q],
-        shadow_quar_set[q*SET_W+:SET_W] & {SET_W{shadow_quar_valid[q]}}
-      };
-    end
-  endgenerate
-
-  assign main_quar[QUAR_W]   = main_ev_quar_overflow;
-  assign shadow_quar[QUAR_W] = shadow_ev_quar_overflow;
-
-  chx_lockstep_cmp #(
-      .CTRL_W(QUAR_W + 1),
-      .DATA_W(1)
-  ) u_cmp_quar (
-      .clk         (clk),
-      .main_ctrl   (main_quar),
-      .main_data   (1'b0),
-      .shadow_ctrl (shadow_quar),
-      .shadow_data (1'b0),
-      .invert      (1'b0),
-      .delayed_ctrl(quar_delayed),
-      .delayed_data(unused_quar_data),
-      .mismatch    (event_mismatch[3]),
-      .quiet       (event_quiet[3])
-  );
-
-  assign group_mismatch[GROUP_EVENTS] = |event_mismatch;
-  assign group_quiet[GROUP_EVENTS] = &event_quiet;
 
   // Divergence. A forced comparator-test mismatch counts only when the test asks for the fence.
   wire [GROUPS-1:0] test_mask = cmp_test_nofence ? cmp_invert : {GROUPS{1'b0}};
 
-  assign divergence = cmp_en_reg && (|(group_mismatch & ~test_mask));
-  assign quar_overflow = cmp_en_reg && quar_delayed[QUAR_W];
+  // The late group holds a pre-reset main value in the first enabled cycle, so it waits one more.
+  wire [GROUPS-1:0] group_live = ~({{(GROUPS - 1) {1'b0}}, !late_en_reg} << GROUP_RAM_RD);
+  wire [GROUPS-1:0] group_diverged = group_mismatch & group_live;
+
+  assign divergence = cmp_en_reg && (|(group_diverged & ~test_mask));
+  assign quar_overflow = cmp_en_reg && quar_overflow_delayed;
   assign block = !rst_n || !cmp_en_reg || safe || fatal;
   assign cmp_en = cmp_en_reg;
 
@@ -948,20 +857,22 @@ module chx_lockstep #(
     if (!rst_n) begin
       en_stage1_reg     <= 1'b0;
       cmp_en_reg        <= 1'b0;
+      late_en_reg       <= 1'b0;
       ready_reg         <= 1'b0;
       cmp_test_seen_reg <= 1'b0;
     end else begin
       en_stage1_reg     <= 1'b1;
       cmp_en_reg        <= en_stage1_reg;
       ready_reg         <= cmp_en_reg && core_ready_delayed;
-      cmp_test_seen_reg <= cmp_en_reg && (|(group_mismatch & test_mask));
+      late_en_reg       <= cmp_en_reg;
+      cmp_test_seen_reg <= cmp_en_reg && (|(group_diverged & test_mask));
     end
   end
 
   assign cmp_test_seen = cmp_test_seen_reg;
 
   // Compared outputs that passed the fence
-  wire pass = !block;
+  assign pass = !block;
 
   assign cmp_snp_valid = snp_valid_delayed && pass;
   assign cmp_snp_flit = snp_flit_delayed;
@@ -972,39 +883,6 @@ module chx_lockstep #(
   assign cmp_req_crd = s_req_crd_delayed && pass;
   assign cmp_rsp_crd = s_rsp_crd_delayed & {2{pass}};
   assign cmp_dat_crd = s_dat_crd_delayed && pass;
-  assign cmp_acc_valid = acc_valid_delayed && pass;
-  assign {cmp_acc_trk, cmp_acc_agent, cmp_acc_txnid} = acc_delayed;
-  assign cmp_rel_valid = rel_valid_delayed && pass;
-  assign cmp_move_valid = move_valid_delayed && pass;
-  assign {cmp_move_trk, cmp_move_rdq, cmp_move_agent, cmp_move_txnid, cmp_move_ack} = move_delayed;
-  assign cmp_rdq_rel_valid = rdq_rel_valid_delayed && pass;
-  assign cmp_ecc_ce_valid = ecc_valid_delayed[1] && pass;
-  assign cmp_ecc_ue_valid = ecc_valid_delayed[0] && pass;
-  assign {
-    cmp_ecc_set,
-    cmp_ecc_way,
-    cmp_ecc_syndrome,
-    cmp_ecc_index_err,
-    cmp_ecc_ce_way,
-    cmp_ecc_ce_syndrome,
-    cmp_ecc_ce_count,
-    cmp_ecc_ue_count
-  } = ecc_delayed;
-  assign cmp_axi_err_valid = axi_err_valid_delayed && pass;
-  assign {cmp_axi_err_write, cmp_axi_err_id, cmp_axi_err_resp} = axi_err_delayed;
-  assign cmp_proto_err_valid = proto_valid_delayed[1] && pass;
-  assign cmp_proto_err_more = proto_valid_delayed[0] && pass;
-  assign {cmp_proto_err_agent, cmp_proto_err_chan, cmp_proto_err_opcode, cmp_proto_err_reason} =
-      proto_delayed;
-
-  generate
-    for (q = 0; q < `CHX_QUAR_DEPTH; q = q + 1) begin : g_quar_out
-      assign cmp_quar_valid[q] = quar_delayed[q*(2+SET_W)+1+SET_W] && pass;
-      assign cmp_quar_rebuild[q] = quar_delayed[q*(2+SET_W)+SET_W] && pass;
-      assign cmp_quar_set[q*SET_W+:SET_W] = quar_delayed[q*(2+SET_W)+:SET_W];
-    end
-  endgenerate
-
   // Outbound port registers, from the cores until the fence and from the fault manager after it.
   // RREADY and BREADY also wait for the compared core_ready, so they stay low in the sweep.
   wire rsp_load = safe ? fm_rsp_valid : cmp_rsp_valid;

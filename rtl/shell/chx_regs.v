@@ -1,8 +1,8 @@
 // APB4 register block of one slice. Configuration and injection controls keep one parity bit
 // per register, checked in every cycle, and a mismatch is reported to the shell as a fatal
 // fault. The compared core events fill the error logs, the saturating counters and the
-// interrupt status. Transfers wait with PREADY low until the reset sweep is done or the slice
-// is fenced, and unmapped offsets answer PSLVERR.
+// interrupt status. Every transfer takes one wait state, and transfers wait with PREADY low until
+// the reset sweep is done or the slice is fenced. Unmapped offsets answer PSLVERR.
 
 `include "chx_defines.vh"
 
@@ -187,6 +187,7 @@ module chx_regs #(
   // Access decode
   wire [11:0] word_addr = {s_apb_paddr[11:2], 2'b00};
   wire access = s_apb_psel && s_apb_penable && s_apb_pready;
+  wire slice_up = status_ready || status_fence;
   wire write = access && s_apb_pwrite;
   wire write_ctrl = write && (word_addr == ADDR_CTRL);
   wire write_interval = write && (word_addr == ADDR_SCRUB_INTERVAL);
@@ -437,140 +438,106 @@ module chx_regs #(
     end
   end
 
-  // Event decode
-  // A pass can report corrected and uncorrectable entries together. Each log takes the lowest way
-  // of its own kind, and each counter adds the pass's entries of its kind.
-  wire ue_event = ev_ecc_ue_valid || ev_ecc_index_err;
-  wire [ECC_LOG_W-1:0] ue_fields = {ev_ecc_set, ev_ecc_syndrome, ev_ecc_way, ev_ecc_index_err};
-  wire [ECC_LOG_W-1:0] ce_fields = {ev_ecc_set, ev_ecc_ce_syndrome, ev_ecc_ce_way, 1'b0};
-  wire [AXI_LOG_W-1:0] axi_fields = {ev_axi_err_id, ev_axi_err_resp, ev_axi_err_write};
-  wire [PROTO_LOG_W-1:0] proto_fields = {
-    ev_proto_err_reason, ev_proto_err_opcode, ev_proto_err_chan, ev_proto_err_agent
-  };
-
-  // Error logs
-  // Writing 1 to VALID clears VALID and OVERFLOW. An event in the same cycle is then
-  // logged as the first one after the clear.
+  // Error logs and counters
   wire ce_clear = write_ce_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
   wire ue_clear = write_ue_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
   wire axi_clear = write_axi_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
   wire proto_clear = write_proto_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
 
-  reg ce_valid_reg;
-  reg ce_overflow_reg;
-  reg [ECC_LOG_W-1:0] ce_fields_reg;
-  reg ue_valid_reg;
-  reg ue_overflow_reg;
-  reg [ECC_LOG_W-1:0] ue_fields_reg;
-  reg axi_valid_reg;
-  reg axi_overflow_reg;
-  reg [AXI_LOG_W-1:0] axi_fields_reg;
-  reg proto_valid_reg;
-  reg proto_overflow_reg;
-  reg [PROTO_LOG_W-1:0] proto_fields_reg;
-
-  wire ce_held = ce_valid_reg && !ce_clear;
-  wire ue_held = ue_valid_reg && !ue_clear;
-  wire axi_held = axi_valid_reg && !axi_clear;
-  wire proto_held = proto_valid_reg && !proto_clear;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ce_valid_reg       <= 1'b0;
-      ce_overflow_reg    <= 1'b0;
-      ce_fields_reg      <= {ECC_LOG_W{1'b0}};
-      ue_valid_reg       <= 1'b0;
-      ue_overflow_reg    <= 1'b0;
-      ue_fields_reg      <= {ECC_LOG_W{1'b0}};
-      axi_valid_reg      <= 1'b0;
-      axi_overflow_reg   <= 1'b0;
-      axi_fields_reg     <= {AXI_LOG_W{1'b0}};
-      proto_valid_reg    <= 1'b0;
-      proto_overflow_reg <= 1'b0;
-      proto_fields_reg   <= {PROTO_LOG_W{1'b0}};
-    end else begin
-      ce_valid_reg    <= ce_held || ev_ecc_ce_valid;
-      ce_overflow_reg <= (ce_overflow_reg && !ce_clear) || (ce_held && ev_ecc_ce_valid);
-      if (ev_ecc_ce_valid) ce_fields_reg <= ce_fields;
-
-      ue_valid_reg    <= ue_held || ue_event;
-      ue_overflow_reg <= (ue_overflow_reg && !ue_clear) || (ue_held && ue_event);
-      if (ue_event) ue_fields_reg <= ue_fields;
-
-      axi_valid_reg    <= axi_held || ev_axi_err_valid;
-      axi_overflow_reg <= (axi_overflow_reg && !axi_clear) || (axi_held && ev_axi_err_valid);
-      if (ev_axi_err_valid) axi_fields_reg <= axi_fields;
-
-      proto_valid_reg <= proto_held || ev_proto_err_valid;
-      proto_overflow_reg <= (proto_overflow_reg && !proto_clear) ||
-          (ev_proto_err_valid && (proto_held || ev_proto_err_more));
-      if (ev_proto_err_valid) proto_fields_reg <= proto_fields;
-    end
-  end
-
-  // Saturating counters
+  wire ce_seen;
+  wire ue_seen;
+  wire axi_seen;
+  wire proto_seen;
+  wire ce_log_valid;
+  wire ce_log_overflow;
+  wire [ECC_LOG_W-1:0] ce_log_fields;
+  wire ue_log_valid;
+  wire ue_log_overflow;
+  wire [ECC_LOG_W-1:0] ue_log_fields;
+  wire axi_log_valid;
+  wire axi_log_overflow;
+  wire [AXI_LOG_W-1:0] axi_log_fields;
+  wire proto_log_valid;
+  wire proto_log_overflow;
+  wire [PROTO_LOG_W-1:0] proto_log_fields;
   wire [CNT_W-1:0] ce_count;
   wire [CNT_W-1:0] ue_count;
   wire [CNT_W-1:0] axi_count;
   wire [CNT_W-1:0] proto_count;
   wire [CNT_W-1:0] retry_count;
 
-  reg [CNT_W-1:0] ce_count_reg;
-  reg [CNT_W-1:0] ue_count_reg;
-  reg [CNT_W-1:0] axi_count_reg;
-  reg [CNT_W-1:0] proto_count_reg;
-  reg [CNT_W-1:0] retry_count_reg;
-
-  // A clear in the same cycle as an event counts the event from zero.
-  wire [CNT_W-1:0] ce_base = clear_ce_count ? {CNT_W{1'b0}} : ce_count_reg;
-  wire [CNT_W-1:0] ue_base = clear_ue_count ? {CNT_W{1'b0}} : ue_count_reg;
-  wire [CNT_W-1:0] axi_base = clear_axi_count ? {CNT_W{1'b0}} : axi_count_reg;
-  wire [CNT_W-1:0] proto_base = clear_proto_count ? {CNT_W{1'b0}} : proto_count_reg;
-  wire [CNT_W-1:0] retry_base = clear_retry_count ? {CNT_W{1'b0}} : retry_count_reg;
-
-  wire [1:0] proto_increment = {1'b0, ev_proto_err_valid} +
-      {1'b0, ev_proto_err_valid && ev_proto_err_more};
-
-  wire [WAY_W:0] ce_increment = ev_ecc_ce_valid ? ev_ecc_ce_count : {(WAY_W + 1) {1'b0}};
-  wire [WAY_W:0] ue_increment = ue_event ? ev_ecc_ue_count : {(WAY_W + 1) {1'b0}};
-
-  wire [CNT_W:0] ce_sum = {1'b0, ce_base} + {{(CNT_W - WAY_W) {1'b0}}, ce_increment};
-  wire [CNT_W:0] ue_sum = {1'b0, ue_base} + {{(CNT_W - WAY_W) {1'b0}}, ue_increment};
-  wire [CNT_W:0] axi_sum = {1'b0, axi_base} + {{CNT_W{1'b0}}, ev_axi_err_valid};
-  wire [CNT_W:0] proto_sum = {1'b0, proto_base} + {{(CNT_W - 1) {1'b0}}, proto_increment};
-  wire [CNT_W:0] retry_sum = {1'b0, retry_base} + {{CNT_W{1'b0}}, ev_retry_valid};
-
-  assign ce_count    = ce_sum[CNT_W] ? {CNT_W{1'b1}} : ce_sum[CNT_W-1:0];
-  assign ue_count    = ue_sum[CNT_W] ? {CNT_W{1'b1}} : ue_sum[CNT_W-1:0];
-  assign axi_count   = axi_sum[CNT_W] ? {CNT_W{1'b1}} : axi_sum[CNT_W-1:0];
-  assign proto_count = proto_sum[CNT_W] ? {CNT_W{1'b1}} : proto_sum[CNT_W-1:0];
-  assign retry_count = retry_sum[CNT_W] ? {CNT_W{1'b1}} : retry_sum[CNT_W-1:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ce_count_reg    <= {CNT_W{1'b0}};
-      ue_count_reg    <= {CNT_W{1'b0}};
-      axi_count_reg   <= {CNT_W{1'b0}};
-      proto_count_reg <= {CNT_W{1'b0}};
-      retry_count_reg <= {CNT_W{1'b0}};
-    end else begin
-      ce_count_reg    <= ce_count;
-      ue_count_reg    <= ue_count;
-      axi_count_reg   <= axi_count;
-      proto_count_reg <= proto_count;
-      retry_count_reg <= retry_count;
-    end
-  end
+  chx_regs_logs #(
+      .SET_W      (SET_W),
+      .WAY_W      (WAY_W),
+      .CNT_W      (CNT_W),
+      .ECC_LOG_W  (ECC_LOG_W),
+      .AXI_LOG_W  (AXI_LOG_W),
+      .PROTO_LOG_W(PROTO_LOG_W)
+  ) u_logs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ev_ecc_ce_valid    (ev_ecc_ce_valid),
+      .ev_ecc_ue_valid    (ev_ecc_ue_valid),
+      .ev_ecc_set         (ev_ecc_set),
+      .ev_ecc_way         (ev_ecc_way),
+      .ev_ecc_syndrome    (ev_ecc_syndrome),
+      .ev_ecc_index_err   (ev_ecc_index_err),
+      .ev_ecc_ce_way      (ev_ecc_ce_way),
+      .ev_ecc_ce_syndrome (ev_ecc_ce_syndrome),
+      .ev_ecc_ce_count    (ev_ecc_ce_count),
+      .ev_ecc_ue_count    (ev_ecc_ue_count),
+      .ev_axi_err_valid   (ev_axi_err_valid),
+      .ev_axi_err_write   (ev_axi_err_write),
+      .ev_axi_err_id      (ev_axi_err_id),
+      .ev_axi_err_resp    (ev_axi_err_resp),
+      .ev_proto_err_valid (ev_proto_err_valid),
+      .ev_proto_err_more  (ev_proto_err_more),
+      .ev_proto_err_agent (ev_proto_err_agent),
+      .ev_proto_err_chan  (ev_proto_err_chan),
+      .ev_proto_err_opcode(ev_proto_err_opcode),
+      .ev_proto_err_reason(ev_proto_err_reason),
+      .ev_retry_valid     (ev_retry_valid),
+      .ce_clear           (ce_clear),
+      .ue_clear           (ue_clear),
+      .axi_clear          (axi_clear),
+      .proto_clear        (proto_clear),
+      .clear_ce_count     (clear_ce_count),
+      .clear_ue_count     (clear_ue_count),
+      .clear_axi_count    (clear_axi_count),
+      .clear_proto_count  (clear_proto_count),
+      .clear_retry_count  (clear_retry_count),
+      .ce_seen            (ce_seen),
+      .ue_seen            (ue_seen),
+      .axi_seen           (axi_seen),
+      .proto_seen         (proto_seen),
+      .ce_log_valid       (ce_log_valid),
+      .ce_log_overflow    (ce_log_overflow),
+      .ce_log_fields      (ce_log_fields),
+      .ue_log_valid       (ue_log_valid),
+      .ue_log_overflow    (ue_log_overflow),
+      .ue_log_fields      (ue_log_fields),
+      .axi_log_valid      (axi_log_valid),
+      .axi_log_overflow   (axi_log_overflow),
+      .axi_log_fields     (axi_log_fields),
+      .proto_log_valid    (proto_log_valid),
+      .proto_log_overflow (proto_log_overflow),
+      .proto_log_fields   (proto_log_fields),
+      .ce_count           (ce_count),
+      .ue_count           (ue_count),
+      .axi_count          (axi_count),
+      .proto_count        (proto_count),
+      .retry_count        (retry_count)
+  );
 
   // Interrupt status
   wire [IRQ_W-1:0] irq_events;
   reg  [IRQ_W-1:0] irq_status_reg;
   reg              irq_reg;
 
-  assign irq_events[IRQ_CE]    = ev_ecc_ce_valid;
-  assign irq_events[IRQ_UE]    = ue_event;
-  assign irq_events[IRQ_AXI]   = ev_axi_err_valid;
-  assign irq_events[IRQ_PROTO] = ev_proto_err_valid;
+  assign irq_events[IRQ_CE]    = ce_seen;
+  assign irq_events[IRQ_UE]    = ue_seen;
+  assign irq_events[IRQ_AXI]   = axi_seen;
+  assign irq_events[IRQ_PROTO] = proto_seen;
   assign irq_events[IRQ_INJ]   = (|inj_fired) || cmp_test_seen;
 
   wire [IRQ_W-1:0] irq_clear = write_irq_status ? write_ones[IRQ_W-1:0] : {IRQ_W{1'b0}};
@@ -686,17 +653,17 @@ module chx_regs #(
       ADDR_INJ_CMP: read_data = inj_cmp_word;
       ADDR_INJ_PIPE: read_data = inj_pipe_word;
       ADDR_INJ_ARM: read_data = 32'd0;
-      ADDR_CE_LOG: read_data = ecc_log_word(ce_valid_reg, ce_overflow_reg, ce_fields_reg);
-      ADDR_UE_LOG: read_data = ecc_log_word(ue_valid_reg, ue_overflow_reg, ue_fields_reg);
-      ADDR_AXI_LOG: read_data = axi_log_word(axi_valid_reg, axi_overflow_reg, axi_fields_reg);
+      ADDR_CE_LOG: read_data = ecc_log_word(ce_log_valid, ce_log_overflow, ce_log_fields);
+      ADDR_UE_LOG: read_data = ecc_log_word(ue_log_valid, ue_log_overflow, ue_log_fields);
+      ADDR_AXI_LOG: read_data = axi_log_word(axi_log_valid, axi_log_overflow, axi_log_fields);
       ADDR_PROTO_LOG: begin
-        read_data = proto_log_word(proto_valid_reg, proto_overflow_reg, proto_fields_reg);
+        read_data = proto_log_word(proto_log_valid, proto_log_overflow, proto_log_fields);
       end
-      ADDR_CE_COUNT: read_data[CNT_W-1:0] = ce_count_reg;
-      ADDR_UE_COUNT: read_data[CNT_W-1:0] = ue_count_reg;
-      ADDR_AXI_COUNT: read_data[CNT_W-1:0] = axi_count_reg;
-      ADDR_PROTO_COUNT: read_data[CNT_W-1:0] = proto_count_reg;
-      ADDR_RETRY_COUNT: read_data[CNT_W-1:0] = retry_count_reg;
+      ADDR_CE_COUNT: read_data[CNT_W-1:0] = ce_count;
+      ADDR_UE_COUNT: read_data[CNT_W-1:0] = ue_count;
+      ADDR_AXI_COUNT: read_data[CNT_W-1:0] = axi_count;
+      ADDR_PROTO_COUNT: read_data[CNT_W-1:0] = proto_count;
+      ADDR_RETRY_COUNT: read_data[CNT_W-1:0] = retry_count;
       default: begin
         if (quar_hit) begin
           read_data[QUAR_VALID]      = quar_valid[quar_index];
@@ -709,8 +676,29 @@ module chx_regs #(
     endcase
   end
 
-  assign s_apb_prdata  = (s_apb_psel && !s_apb_pwrite) ? read_data : 32'd0;
-  assign s_apb_pready  = rst_n && (status_ready || status_fence);
-  assign s_apb_pslverr = access && !read_mapped;
+  // Every transfer has one wait state. Read data and the error are taken in the first access
+  // cycle and presented from registers with PREADY in the second.
+  reg         pready_reg;
+  reg  [31:0] prdata_reg;
+  reg         pslverr_reg;
+
+  wire        wait_cycle = s_apb_psel && s_apb_penable && !pready_reg && slice_up;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pready_reg  <= 1'b0;
+      prdata_reg  <= 32'd0;
+      pslverr_reg <= 1'b0;
+    end else begin
+      pready_reg  <= wait_cycle;
+      prdata_reg  <= (wait_cycle && !s_apb_pwrite) ? read_data : 32'd0;
+      pslverr_reg <= wait_cycle && !read_mapped;
+    end
+  end
+
+  // PREADY falls in the first cycle of reset, so no transfer completes into a reset.
+  assign s_apb_pready  = pready_reg && rst_n;
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pslverr = pslverr_reg && s_apb_pready;
 
 endmodule

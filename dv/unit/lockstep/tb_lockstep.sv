@@ -214,7 +214,6 @@ module tb_lockstep;
     if (a.ar_v != b.ar_v || (a.ar_v && a.ar != b.ar)) return 1;
     if (a.aw_v != b.aw_v || (a.aw_v && a.aw != b.aw)) return 1;
     if (a.w_v != b.w_v || (a.w_v && a.w != b.w)) return 1;
-    if (a.rd_v != b.rd_v || (a.rd_v && a.rd != b.rd)) return 1;
     if (a.wr_v != b.wr_v || (a.wr_v && a.wr != b.wr)) return 1;
     if (a.acc_v != b.acc_v || (a.acc_v && a.acc != b.acc)) return 1;
     if (a.rel_v != b.rel_v || (a.rel_v && a.rel != b.rel)) return 1;
@@ -223,6 +222,12 @@ module tb_lockstep;
     if (a.mv_v != b.mv_v || (a.mv_v && a.mv != b.mv)) return 1;
     if (a.rq_v != b.rq_v || (a.rq_v && a.rq != b.rq)) return 1;
     return 0;
+  endfunction
+
+  // The tag-RAM read address is compared one cycle later than the other groups, from registered
+  // copies of both sides
+  function automatic bit read_differs(core_out_t a, core_out_t b);
+    return a.rd_v != b.rd_v || (a.rd_v && a.rd != b.rd);
   endfunction
 
   // Names of the groups in which two output sets differ
@@ -235,7 +240,6 @@ module tb_lockstep;
     if (a.ar_v != b.ar_v || (a.ar_v && a.ar != b.ar)) names = {names, " ar"};
     if (a.aw_v != b.aw_v || (a.aw_v && a.aw != b.aw)) names = {names, " aw"};
     if (a.w_v != b.w_v || (a.w_v && a.w != b.w)) names = {names, " w"};
-    if (a.rd_v != b.rd_v || (a.rd_v && a.rd != b.rd)) names = {names, " ram_rd"};
     if (a.wr_v != b.wr_v || (a.wr_v && a.wr != b.wr)) names = {names, " ram_wr"};
     if (a.acc_v != b.acc_v || (a.acc_v && a.acc != b.acc)) names = {names, " acc"};
     if (a.rel_v != b.rel_v || (a.rel_v && a.rel != b.rel)) names = {names, " rel"};
@@ -407,6 +411,7 @@ module tb_lockstep;
 
   // Reference model of slice 0's shell
   core_out_t main_hist[8];
+  core_out_t shadow_last;
   bit rst_hist[4];
   bit model_fenced = 1'b0;
   int fence_age = 0;
@@ -452,6 +457,7 @@ module tb_lockstep;
     logic [IN_W-1:0] shadow_in;
     logic [`CHX_RAM_W-1:0] rd_flip;
     bit enabled;
+    bit late_enabled;
     bit diverged;
     bit fatal;
     bit block;
@@ -542,8 +548,10 @@ module tb_lockstep;
       if ({wdata[0+:`CHX_DATA_W], wstrb[0+:`CHX_BE_W], wlast[0]} !== head) error("W payload");
     end
 
-    // tag-RAM read data of a read issued in the previous cycle
-    if (model_started && main_hist[(cycle+7)%8].rd_v) begin
+    // tag-RAM read data of a read issued in the previous cycle, unless the pipeline test flips
+    // an input bit of the main copy in this cycle, which may be a bit of the read data
+    if (model_started && main_hist[(cycle+7)%8].rd_v &&
+        dut.g_slice[0].u_slice.pipe_flip_main !== 1'b1) begin
       set = {main_hist[(cycle+7)%8].rd[`CHX_INDEX_W-1:0], main_hist[(cycle+7)%8].rd[RAM_RD_W-1-:2]};
       if (ram_known[set]) begin
         logic [`CHX_RAM_W-1:0] expect_row = ram_model[set];
@@ -560,13 +568,16 @@ module tb_lockstep;
 
     // comparator, fence and the loads at the end of this cycle
     enabled = rst_hist[(cycle+3)%4] && rst_hist[(cycle+2)%4];
-    diverged = enabled && copies_differ(main_old, shadow_now);
+    late_enabled = enabled && rst_hist[(cycle+1)%4];
+    diverged = enabled && (copies_differ(main_old, shadow_now) ||
+                           (late_enabled && read_differs(main_hist[(cycle+5)%8], shadow_last)));
     diverged = diverged || (cmp_fence_test && enabled && !model_fenced &&
                             (|dut.g_slice[0].u_slice.u_fault_inject.cmp_invert));
     fatal = diverged || inject_fatal;
     block = !rst_n || !enabled || model_fenced || fatal;
     if (diverged && divergent_cycle < 0 && show_divergence)
-      $display("[%0d] divergence in slice 0:%s", cycle, differing_fields(main_old, shadow_now));
+      $display("[%0d] divergence in slice 0:%s%s", cycle, differing_fields(main_old, shadow_now),
+               read_differs(main_hist[(cycle+5)%8], shadow_last) ? " ram_rd" : "");
     if (diverged && divergent_cycle < 0) begin
       divergent_cycle = cycle;
       blocked_in_divergent = $countones(
@@ -631,6 +642,7 @@ module tb_lockstep;
     for (int k = 1; k < S; k++) if (fault[k] !== 1'b0) other_fault_seen = 1'b1;
 
     main_hist[cycle%8] = main_now;
+    shadow_last = shadow_now;
     rst_hist[cycle%4]  = rst_n;
     if (!rst_n) model_started = 1'b1;
   endtask

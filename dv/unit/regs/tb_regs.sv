@@ -125,8 +125,10 @@ package regs_tb_pkg;
   // One cycle of inputs, as seen at a clock edge
   class regs_inputs;
     bit rst_n;
+    bit select;
     bit access;
     bit write;
+    bit write_dir;
     bit [11:0] addr;
     bit [31:0] wdata;
     bit [3:0] strb;
@@ -182,6 +184,9 @@ package regs_tb_pkg;
     bit log_overflow[4];
     bit [31:0] log_fields[4];
     longint unsigned count[5];
+    bit pready_reg;
+    bit [31:0] prdata_reg;
+    bit pslverr_reg;
     regs_inputs now;
 
     function new(int set_w, int cnt_w);
@@ -237,8 +242,9 @@ package regs_tb_pkg;
       return int'(word) >= int'(QUAR_ENTRY0) && int'(word) < int'(QUAR_ENTRY0) + 4 * QUAR_ENTRIES;
     endfunction
 
+    // one wait state on every transfer
     function bit pready();
-      return now.rst_n && (now.ready || now.fence);
+      return now.rst_n && pready_reg;
     endfunction
 
     function bit parity_err();
@@ -334,12 +340,22 @@ package regs_tb_pkg;
       bit [4:0] events;
       bit [2:0] arm_next;
       bit [3:0] old_seen;
+      bit wait_cycle;
       now = in;
       if (!in.rst_n) begin
         reset();
+        pready_reg = 0;
+        prdata_reg = 0;
+        pslverr_reg = 0;
         return;
       end
       word = {in.addr[11:2], 2'b00};
+
+      // APB wait state, read data and error from the state before this edge
+      wait_cycle = in.select && !pready_reg && (in.ready || in.fence);
+      prdata_reg = (wait_cycle && !in.write_dir) ? read(in.addr) : 0;
+      pslverr_reg = wait_cycle && !mapped(in.addr);
+      pready_reg = wait_cycle;
       byte_mask = {{8{in.strb[3]}}, {8{in.strb[2]}}, {8{in.strb[1]}}, {8{in.strb[0]}}};
       ones = in.write ? in.wdata & byte_mask : 0;
 
@@ -573,8 +589,10 @@ module tb_regs;
     in.fence = vif.status_fence;
     in.fault = vif.status_fault;
     in.cause = vif.fault_cause;
-    in.access = vif.psel && vif.penable && vif.rst_n && (vif.status_ready || vif.status_fence);
+    in.select = vif.psel && vif.penable;
+    in.access = in.select && vif.rst_n && model.pready_reg;
     in.write = in.access && vif.pwrite;
+    in.write_dir = vif.pwrite;
     in.addr = vif.paddr;
     in.wdata = vif.pwdata;
     in.strb = vif.pstrb;
@@ -607,8 +625,42 @@ module tb_regs;
     return in;
   endfunction
 
+  // The block registers the compared events before its logs, counters and interrupt status, so
+  // the model takes each edge's events at the next edge.
+  regs_inputs last_events;
+
+  function automatic regs_inputs delay_events(regs_inputs in);
+    regs_inputs out = new in;
+    bit live;
+    if (last_events == null) last_events = new;
+    live = last_events.rst_n;
+    out.ce = last_events.ce && live;
+    out.ue = last_events.ue && live;
+    out.index_err = last_events.index_err && live;
+    out.set = last_events.set;
+    out.way = last_events.way;
+    out.syndrome = last_events.syndrome;
+    out.ce_way = last_events.ce_way;
+    out.ce_syndrome = last_events.ce_syndrome;
+    out.ce_count = last_events.ce_count;
+    out.ue_count = last_events.ue_count;
+    out.axi = last_events.axi && live;
+    out.axi_write = last_events.axi_write;
+    out.axi_id = last_events.axi_id;
+    out.axi_resp = last_events.axi_resp;
+    out.proto = last_events.proto && live;
+    out.proto_more = last_events.proto_more && live;
+    out.proto_agent = last_events.proto_agent;
+    out.proto_chan = last_events.proto_chan;
+    out.proto_opcode = last_events.proto_opcode;
+    out.proto_reason = last_events.proto_reason;
+    out.retry = last_events.retry && live;
+    last_events = in;
+    return out;
+  endfunction
+
   always @(posedge clk) begin
-    if (model != null) model.step(sample());
+    if (model != null) model.step(delay_events(sample()));
     cycle++;
   end
 
@@ -625,9 +677,9 @@ module tb_regs;
       if (vif.pready !== model.pready()) report.error($sformatf("PREADY %b", vif.pready));
       if (vif.pslverr !== (in.access && !model.mapped(in.addr)))
         report.error($sformatf("PSLVERR %b at %h", vif.pslverr, in.addr));
-      if (vif.psel && !vif.pwrite && vif.prdata !== model.read(vif.paddr))
+      if (vif.prdata !== model.prdata_reg)
         report.error($sformatf("PRDATA %h at %h, model %h", vif.prdata, vif.paddr,
-                               model.read(vif.paddr)));
+                               model.prdata_reg));
       if (vif.irq !== model.irq) report.error($sformatf("irq %b", vif.irq));
       if (vif.cfg_parity_err !== model.parity_err())
         report.error($sformatf("cfg_parity_err %b", vif.cfg_parity_err));
@@ -728,6 +780,7 @@ module tb_regs;
     endcase
     next_cycle();
     idle_events();
+    next_cycle();
   endtask
 
   // The shell's status inputs are registers with the same reset, so they still show the old
@@ -837,7 +890,7 @@ module tb_regs;
     vif.status_ready = 0;
     vif.status_fence = 1;
     check_read(ID, ID_VALUE, "ID while fenced");
-    if (apb.last_wait != 0) report.error("wait state while fenced");
+    if (apb.last_wait != 1) report.error("more than one wait state while fenced");
     vif.status_fence = 0;
     vif.status_ready = 1;
     report.end_test();
@@ -1011,11 +1064,11 @@ module tb_regs;
       end else begin
         // start near the top, since 2**32 events cannot be simulated
         case (i)
-          0: dut.ce_count_reg = '1 - CNT_W'(2);
-          1: dut.ue_count_reg = '1 - CNT_W'(2);
-          2: dut.axi_count_reg = '1 - CNT_W'(2);
-          3: dut.proto_count_reg = '1 - CNT_W'(2);
-          default: dut.retry_count_reg = '1 - CNT_W'(2);
+          0: dut.u_logs.ce_count_reg = '1 - CNT_W'(2);
+          1: dut.u_logs.ue_count_reg = '1 - CNT_W'(2);
+          2: dut.u_logs.axi_count_reg = '1 - CNT_W'(2);
+          3: dut.u_logs.proto_count_reg = '1 - CNT_W'(2);
+          default: dut.u_logs.retry_count_reg = '1 - CNT_W'(2);
         endcase
         model.count[i] = model.count_max() - 2;
         repeat (4) pulse_event(kinds[i]);
