@@ -220,3 +220,24 @@ function automatic integer field_low(input integer index);
   end
 endfunction
 
+// The tag-RAM read address group is compared one cycle later, from registered copies of both
+// sides, and only from the second enabled compare cycle on
+localparam RD_CTRL = CTRL_SNP - 6;
+localparam RD_FIELD = 6;
+localparam RD_LOW = field_low(RD_FIELD);
+wire [CTRL_W-1:0] late_ctrl_mask = {{(CTRL_W - 1) {1'b0}}, 1'b1} << RD_CTRL;
+wire [DATA_W-1:0] late_data_mask = {{(DATA_W - RAM_RD_W) {1'b0}}, {RAM_RD_W{1'b1}}} << RD_LOW;
+reg rd_main_en_reg;
+reg [RAM_RD_W-1:0] rd_main_reg;
+reg rd_shadow_en_reg;
+reg [RAM_RD_W-1:0] rd_shadow_reg;
+
+always @(posedge clk) begin
+  rd_main_en_reg   <= ctrl_stage2_reg[RD_CTRL];
+  rd_main_reg      <= data_stage2_reg[RD_LOW+:RAM_RD_W];
+  rd_shadow_en_reg <= shadow_ram_rd_en;
+  rd_shadow_reg    <= {shadow_ram_rd_bank, shadow_ram_rd_index};
+end
+
+wire late_read_differs = (rd_main_en_reg != rd_shadow_en_reg) ||
+    (rd_main_en_reg && (rd_main_reg != rd_shadow_reg));

@@ -201,7 +201,7 @@ def main():
             copy = 'main'
         elif path.startswith('u_core_shadow.') or path.startswith('u_lockstep.u_tap.'):
             copy = 'shadow'
-        elif re.match(r'u_lockstep\.(u_axi\.|u_events\.)?u_cmp_', path) and cell.kind == 'DFF':
+        elif re.match(r'u_lockstep\.(u_events\.)?u_cmp_', path) and cell.kind == 'DFF':
             copy = 'shadow' if '.shadow_' in path else 'main'
         else:
             continue

@@ -715,21 +715,26 @@ module fv_fence #(
   // The difference is computed here from the two streams, apart from the shell's comparators.
   reg en_stage1_reg;
   reg compare_reg;
+  reg late_compare_reg;
   reg diverged_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      en_stage1_reg <= 1'b0;
-      compare_reg   <= 1'b0;
+      en_stage1_reg    <= 1'b0;
+      compare_reg      <= 1'b0;
+      late_compare_reg <= 1'b0;
     end else begin
-      en_stage1_reg <= 1'b1;
-      compare_reg   <= en_stage1_reg;
+      en_stage1_reg    <= 1'b1;
+      compare_reg      <= en_stage1_reg;
+      late_compare_reg <= compare_reg;
     end
   end
 
-  wire ctrl_agree = (ctrl_stage2_reg == shadow_ctrl);
-  wire data_agree = (((data_stage2_reg ^ shadow_data) & data_mask) == {DATA_W{1'b0}});
-  wire difference = rst_n && compare_reg && !(ctrl_agree && data_agree);
+  wire ctrl_agree = (((ctrl_stage2_reg ^ shadow_ctrl) & ~late_ctrl_mask) == {CTRL_W{1'b0}});
+  wire data_agree = (((data_stage2_reg ^ shadow_data) & data_mask & ~late_data_mask) ==
+      {DATA_W{1'b0}});
+  wire difference = rst_n && compare_reg &&
+      (!(ctrl_agree && data_agree) || (late_compare_reg && late_read_differs));
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -135,19 +135,23 @@ module fv_fence_sva #(
 
   logic en_stage1;
   logic compare;
+  logic late_compare;
   logic diverged;
 
-  wire difference = rst_n && compare && !(ctrl_stage2_reg == shadow_ctrl
-      && ((data_stage2_reg ^ shadow_data) & data_mask) == {DATA_W{1'b0}});
+  wire difference = rst_n && compare && (!(((ctrl_stage2_reg ^ shadow_ctrl) & ~late_ctrl_mask) ==
+      {CTRL_W{1'b0}} && ((data_stage2_reg ^ shadow_data) & data_mask & ~late_data_mask) ==
+      {DATA_W{1'b0}}) || (late_compare && late_read_differs));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      en_stage1 <= 1'b0;
-      compare   <= 1'b0;
-      diverged  <= 1'b0;
+      en_stage1    <= 1'b0;
+      compare      <= 1'b0;
+      late_compare <= 1'b0;
+      diverged     <= 1'b0;
     end else begin
-      en_stage1 <= 1'b1;
-      compare   <= en_stage1;
+      en_stage1    <= 1'b1;
+      compare      <= en_stage1;
+      late_compare <= compare;
       if (difference) diverged <= 1'b1;
     end
   end
