@@ -56,7 +56,7 @@ module chx_fault_mgr_ledger #(
     output wire [ `CHX_DBID_W-1:0] rsp_item_dbid,
     input  wire                    rsp_take,
 
-    // m_dat picker: highest read owed an answer, withheld while the m_rsp pick takes the same item
+    // m_dat picker: lowest read owed an answer, withheld while the m_rsp pick takes the same item
     output wire                    dat_item_valid,
     output wire [`CHX_AGENT_W-1:0] dat_item_agent,
     output wire [`CHX_TXNID_W-1:0] dat_item_txnid,
@@ -527,12 +527,27 @@ module chx_fault_mgr_ledger #(
   wire [ITEM_W-1:0] rsp_pick = rsp_choice[ITEM_W-1:0];
   wire rsp_any = rsp_choice[ITEM_W];
 
+  // lowest set bit of a vector
+  function [ITEM_W:0] lowest;
+    input [ITEMS-1:0] vector;
+    integer i;
+    begin
+      lowest = {(ITEM_W + 1) {1'b0}};
+      for (i = ITEMS - 1; i >= 0; i = i - 1) begin
+        if (vector[i]) begin
+          lowest = {1'b1, i[ITEM_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
   // The m_dat picker runs beside the m_rsp picker rather than after it, to keep the two
-  // priority chains off one path. When both pick the same item, m_dat waits a cycle.
+  // priority chains off one path. It searches from the low end, so the two meet only on the last
+  // readable item, and then m_dat waits a cycle.
   wire [ITEMS-1:0] rsp_onehot = {{(ITEMS - 1) {1'b0}}, rsp_take} << rsp_pick;
   wire [ITEMS-1:0] dat_pending = pending & readable;
-  wire [ITEM_W:0] dat_urgent = highest(dat_pending & urgent);
-  wire [ITEM_W:0] dat_late = highest(dat_pending);
+  wire [ITEM_W:0] dat_urgent = lowest(dat_pending & urgent);
+  wire [ITEM_W:0] dat_late = lowest(dat_pending);
   wire [ITEM_W:0] dat_choice = dat_urgent[ITEM_W] ? dat_urgent : dat_late;
   wire [ITEM_W-1:0] dat_pick = dat_choice[ITEM_W-1:0];
   wire dat_clash = rsp_take && (rsp_pick == dat_pick);
