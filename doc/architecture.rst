@@ -367,7 +367,8 @@ left reset and both delay lines hold values from after reset, so a delay line th
 unknown contents cannot raise a false divergence.
 
 The tag-RAM read address comes from the main core without delay, because a read has no side
-effect, and it is still compared two cycles later. Row writes reach the RAM only after comparison,
+effect. It is compared three cycles later, one cycle after the other groups, from registered
+copies of both sides, which is still well before anything built from the row can leave. Row writes reach the RAM only after comparison,
 which is why the cores bypass their own deferred writes. AXI needs AR, AW and W valid to stay
 stable until ready, which a core two cycles away cannot do, so each of these channels ends in a
 small port buffer after the comparator (16, 4 and 8 entries). The core sees each buffer as

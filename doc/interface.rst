@@ -1357,6 +1357,10 @@ parity error in a configuration register, and a set that has to enter a full qua
 (the compared ``ev_quar_overflow`` of the cores). Let cycle ``c`` be the first cycle in which the
 comparator sees a difference, or in which one of the other errors is detected. From then on the
 cores are never trusted again, and the slice is answered for by the fault manager until reset.
+The comparator sees a main core output two cycles after the main copy drove it, in the same cycle
+as the shadow's. The tag-RAM read address (compare group 7) is the exception: both copies' values
+are registered first, so it is compared one cycle later, three cycles after the main copy read
+the RAM with it. The address reaches no port, and the row it reads enters both copies alike.
 
 * No output compared in cycle ``c`` or later reaches a port or the tag RAM.
 * In cycle ``c+1`` every flit valid, credit return, ``RREADY`` and ``BREADY`` of the slice is
@@ -1500,7 +1504,7 @@ figure therefore assumes that the memory model's response bound is at least 55 c
 covers the slowest case. The bound of `Reference traffic`_ (120 cycles of latency) meets this. A
 memory model with a shorter bound does not, and the slice is not claimed to meet the figure with
 it. The unit test of the fault manager (``make test-fault-mgr``) measures 94 cycles for writes
-and copy-backs only, 81 cycles with up to 45 reads queued at the fault, and 99 cycles with the
+and copy-backs only, 82 cycles with up to 43 reads queued at the fault, and 101 cycles with the
 mirror full, from ``c`` to the last final response at the agent.
 
 Every transaction of the slice terminates within 64 cycles of ``c`` plus the memory model's
@@ -1770,15 +1774,24 @@ PADDR[1:0] is ignored. A write changes only the bytes whose PSTRB bit is set, an
 reserved read zero and ignore writes. Writes to read-only registers are ignored without an
 error.
 
-A transfer completes without wait states, except that ``PREADY`` stays low while ``rst_n`` is
-low and, after reset, until the addressed slice has finished its sweep (STATUS.READY) or has
-been fenced. A transfer started in the first cycle after reset therefore waits and then
-completes normally. A transfer to an offset that is not in the table below completes with
-``PSLVERR`` high, reads zero and changes nothing. ``PSLVERR`` is low for every listed offset.
+Every transfer has exactly one wait state, which is ordinary APB: ``PREADY`` is low in the
+first cycle of the access phase and high in the second, and ``PRDATA`` and ``PSLVERR`` come
+from registers loaded at the end of the first. ``PREADY`` also stays low while ``rst_n`` is low
+and, after reset, until the addressed slice has finished its sweep (STATUS.READY) or has been
+fenced. A transfer started in the first cycle after reset therefore waits and then completes
+normally, with its one wait state after the sweep. A transfer to an offset that is not in the
+table below completes with ``PSLVERR`` high, reads zero and changes nothing. ``PSLVERR`` is low
+for every listed offset.
 
 Timing is counted in clock edges. A write takes effect at the edge that completes its access
-phase, and an event input that is high at an edge is visible in the registers and on ``irq``
-from that edge on, so a transfer whose access phase completes at the next edge or later sees it.
+phase. A read returns the register as it stood at the edge that ends its wait state, one edge
+before the transfer completes. The compared events that fill the logs, the counters and the
+interrupt status (tag errors, AXI errors, protocol errors and RetryAcks) pass a register stage
+first, so an event that is high at an edge is visible in the registers and on ``irq`` from the
+next edge on. STATUS, FAULT_CAUSE, the quarantine table and the injection flags take their
+inputs at the edge itself. An event and a write that clears its log or counter meet when the
+event's edge is the one before the write's completing edge, and the event is then counted or
+logged as the first after the clear.
 
 The access column uses these codes:
 
@@ -1922,8 +1935,9 @@ Each log holds the last error of its kind. An error always writes its fields int
 sets VALID. If VALID was already set, it also sets OVERFLOW, so OVERFLOW means that at least one
 error was overwritten since software last cleared the log. Software reads the log and then
 writes 1 to VALID, which clears VALID and OVERFLOW together. The other fields keep their values
-until the next error. A write that clears VALID in the same cycle as an error leaves the new
-error logged with VALID set and OVERFLOW clear. Reading has no side effect.
+until the next error. A write that clears VALID together with an error (in the sense of
+`Registers`_) leaves the new error logged with VALID set and OVERFLOW clear. Reading has no side
+effect.
 
 The CE log takes corrected tag errors and the UE log uncorrectable ones, including a row-address
 mismatch, which sets INDEX. A pass that reads a row with errors reports them together. It writes
@@ -1951,10 +1965,10 @@ Counters
 ~~~~~~~~
 
 The five counters are 32 bits wide and saturate at 0xFFFFFFFF. A write with any PSTRB bit set
-clears a counter, whatever PWDATA holds, and an event in the same cycle is counted from zero, so
-the counter then reads 1 (or 2 for two protocol errors). CE_COUNT and UE_COUNT add the entries
-of their kind that a pass found, so one pass can add up to 16 (see `Error logs`_). RETRY_COUNT
-counts RetryAck flits sent on ``m_rsp``.
+clears a counter, whatever PWDATA holds, and an event that meets the clear (in the sense of
+`Registers`_) is counted from zero, so the counter then reads 1 (or 2 for two protocol errors).
+CE_COUNT and UE_COUNT add the entries of their kind that a pass found, so one pass can add up to
+16 (see `Error logs`_). RETRY_COUNT counts RetryAck flits sent on ``m_rsp``.
 
 Quarantine table
 ~~~~~~~~~~~~~~~~

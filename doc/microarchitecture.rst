@@ -528,3 +528,42 @@ carry parity and enter nothing but the injection controller.
 ``cmp_test_seen``          in     1                    pulse: the comparator test's mismatch was seen
 ``ev_retry_valid``         in     1                    a RetryAck left the slice
 =========================  =====  ===================  ===============================================
+
+Shell timing
+------------
+
+The fence is the one place where the comparator's result must act in the cycle it is formed.
+Every outbound valid, credit return, port-buffer push and row write enable is gated by that
+cycle's result, so the path from the last core register through the XOR and OR trees of the
+compare groups to those gates has to fit one cycle. Everything else that only reacts to a
+divergence takes a registered signal and acts a cycle later. These paths were cut for the
+2.5 ns clock:
+
+=============================  ===================================================================
+path                           treatment
+=============================  ===================================================================
+tag-RAM read address compare   both copies registered, compared one cycle later (group 7)
+logs, counters, ``irq``        a register stage on the compared events inside ``chx_regs_logs``
+APB read data                  ``PRDATA`` and ``PSLVERR`` registered, one wait state per transfer
+ledger answer pickers          the ``m_dat`` picker runs beside the ``m_rsp`` picker, not after it
+injected row-write data        the flip mask no longer waits for the gated write enable
+=============================  ===================================================================
+
+The read address is the only core output that is not driven from a register. It comes straight
+from stage I's choice, so comparing it in the cycle it left the shadow put the tracker's free
+count, the agent pick and the scrub step in front of the fence, the ledger and the registers. We
+now register the shadow's address and a third delayed copy of the main one and compare those.
+This is safe because the address has no effect outside the core in the cycle it is compared. A
+read has no side effect in the RAM, and the row it returns enters the main copy at once and the
+shadow two cycles later, both through the input tap, so a wrong address in either copy hands
+both copies the same row and the first difference it causes is in the address itself. For a read
+issued in cycle 0 the address is compared in cycle 3, while the earliest output that depends on
+its row is loaded in stage D and compared in cycle 7, so a corrupted address fences the slice
+four cycles before anything built from its row could leave. The group waits one cycle longer
+than the others after reset, because its third main stage still holds a value from reset in the
+first enabled cycle.
+
+The two ledger pickers run side by side. ``m_rsp`` takes the highest item of its class and
+``m_dat`` the lowest read, so they choose the same item only when one read is left, and then
+``m_dat`` sends nothing in that cycle. Neither pick waits for the other, which keeps the fault
+manager's fence register off a path through two priority chains.

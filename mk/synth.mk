@@ -50,3 +50,19 @@ gate-reset:
 	vvp -n $(GATE_BUILD)/gate_reset > $(GATE_BUILD)/gate_reset.log
 	cat $(GATE_BUILD)/gate_reset.log
 	grep -q '^PASS$$' $(GATE_BUILD)/gate_reset.log
+
+# The same reset bench on the RTL of the full-size slice, with the node's file list
+RTL_RESET_BUILD := $(SHELL_BUILD)/rtl_reset
+
+.PHONY: rtl-reset
+
+rtl-reset:
+	@mkdir -p $(RTL_RESET_BUILD)
+	expand() { while read -r a b; do if [ "$$a" = "-f" ]; then expand < "$$b"; \
+	  elif [ -n "$$a" ]; then echo "$$a"; fi; done; }; \
+	  expand < rtl/chx_hn.f | grep -v 'chx_hn\.v$$' > $(RTL_RESET_BUILD)/files.f
+	iverilog -g2005 $(RTL_INC) -s chx_gate_reset_tb -o $(RTL_RESET_BUILD)/rtl_reset \
+	  -c $(RTL_RESET_BUILD)/files.f rtl/sim/fakeram7_256x256.v syn/gate_reset_tb.v
+	vvp -n $(RTL_RESET_BUILD)/rtl_reset > $(RTL_RESET_BUILD)/rtl_reset.log
+	cat $(RTL_RESET_BUILD)/rtl_reset.log
+	grep -q '^PASS$$' $(RTL_RESET_BUILD)/rtl_reset.log

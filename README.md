@@ -125,7 +125,7 @@ on the integrated design.
 | divergence to fence | same cycle | same cycle | `test-top` (`divergence_fence`, `fault_safe_*`), `test-lockstep`, `formal` (`formal-fence`) |
 | divergence to fault line | within 2 cycles | next cycle | same, and `formal-fence` |
 | divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory, 272 in `fault_rdq_random`) | worst 122 cycles (`fault_rdq_random`, reads in the queue at the divergence), 120 (`fault_portbuf_parity`), 114 (`inj_pipe_shadow_event`), 111 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
-| same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed (`fault_retries_owed`); unit test worst 94 cycles (writes and copy-backs only), 81 (up to 45 reads queued), 99 (request mirror full) | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
+| same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed (`fault_retries_owed`); unit test worst 94 cycles (writes and copy-backs only), 82 (up to 43 reads queued), 101 (request mirror full) | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
 | divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the pipeline injection (`divergence_at_grant`, `test-lockstep`); `divergence_at_grant_hit` is a known failure | `test-top`, `test-lockstep` (`inject_pipe`) |
 | requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.766 (0.784 before the read queue; the read-queue branch alone gave 0.798) | `test-top` (`throughput_ref`) |
 | same, 3-cycle link | at least 0.85 | 0.781 (0.758 before) | `test-top` (`throughput_link3`) |
@@ -213,7 +213,7 @@ Targets missed and features not yet built:
   the 8-cycle figure holds for ARs only while memory accepts them (677 such ARs in the last full
   run).
 - The safe state meets 64 cycles plus the memory model's response bound only because that bound
-  is at least 55 cycles (unit test worst 99 cycles with the request mirror full).
+  is at least 55 cycles (unit test worst 101 cycles with the request mirror full).
 - The formal proofs of the tracker and of the two copies agreeing are undecided, and the AR port
   buffer proof at 16 entries timed out. `make formal-long` fails on them.
 - The tracker's hazard invariant (no two live entries of one line outside a hazard chain, with an
@@ -229,9 +229,11 @@ Targets missed and features not yet built:
   cells, and runs only the reset from X with idle inputs.
 - `make coverage` fails: 18 of 122 cover bins are missed (each listed with its reason in the test
   plan), and its figures predate the read queue.
-- `chx_tracker.v` (about 820 lines, of which about 265 are logic), `chx_axi_mgr.v`,
-  `chx_slice_core.v`, `chx_ingress.v`, `chx_lockstep.v`, `chx_slice.v` and `chx_regs.v` are past
-  the 600-line split that the house style asks for. Only the tracker was split.
+- `chx_axi_mgr.v`, `chx_slice_core.v`, `chx_ingress.v` and `chx_slice.v` are past the 600-line
+  split that the house style asks for. The tracker, the lockstep shell (the event compare groups
+  went to `chx_lockstep_events.v`) and the registers (logs and counters went to
+  `chx_regs_logs.v`) were split. The shell still has about 610 lines after its port list, about
+  a third of them instance connections.
 
 Failing tests (in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on, each
 with its short case in `dv/tests/failures.md`):
@@ -269,10 +271,6 @@ Weaknesses found by reasoning or in runs, not by a failing test:
 - A corrupted read pointer of a port buffer can still change which entry a held AR or AW
   presents; only the W strobes are protected against it. The AXI valids pass through the entry's
   parity check, a path that has not been timed at full size.
-- In Icarus the RTL (not the netlist) shows `fault` and `s_apb_pready` going X two cycles after
-  reset release, because the comparator's group mismatches are X when it is enabled and the fault
-  injection shifts by `cmp_group_reg`, which has no reset. The synthesized reduced slice passes
-  the same check (`make gate-reset`).
 - One even-parity bit per configuration register misses an even number of flipped bits, and an
   upset that sets an INJ_ARM bit still sends its one-cycle pulse. The register model of the
   testbench was not updated for per-entry CE_COUNT and UE_COUNT; the top-level tests inject one
@@ -315,7 +313,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome, each on a copy of the tree, checked against that outcome (`make mutants-record` records what is seen) |
 | `model` | the two Murphi models in `dv/model/`, the message model in four configurations (needs `apt-get install rumur`, not in CI) |
 | `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
-| `sta`, `gate-reset` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, data pins only (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus (not in CI) |
+| `sta`, `gate-reset`, `rtl-reset` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, data pins only (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus; the RTL of the full-size slice in the same reset bench (not in CI) |
 | `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
 | `coverage` | unit and top-level testbenches built with Verilator coverage, every run merged, line, branch and toggle per RTL file and every cover bin reported by `dv/cov/cov_report.py` (not in CI) |
 | `kyupy`, `netlist-sim` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy, and that netlist started from X in Icarus (not in CI; needs Python 3.12 or later for Kyupy) |
