@@ -309,6 +309,9 @@ module fv_fence #(
   wire fm_rready;
   wire fm_bready;
   wire fm_w_open;
+  wire fm_w_strip;
+  wire aw_bad;
+  wire w_bad;
   wire cmp_move_valid;
   wire [TRK_W-1:0] cmp_move_trk;
   wire [RDQ_W-1:0] cmp_move_rdq;
@@ -618,6 +621,7 @@ module fv_fence #(
       .fm_rready(fm_rready),
       .fm_bready(fm_bready),
       .fm_w_open(fm_w_open),
+      .fm_w_strip(fm_w_strip),
       .cmp_move_valid(cmp_move_valid),
       .cmp_move_trk(cmp_move_trk),
       .cmp_move_rdq(cmp_move_rdq),
@@ -633,6 +637,8 @@ module fv_fence #(
       .fm_w_valid(fm_w_valid),
       .fm_w_last(fm_w_last),
       .w_buf_valid(w_buf_valid),
+      .aw_bad(aw_bad),
+      .w_bad(w_bad),
       .cmp_invert({`CHX_CMP_GROUPS{1'b0}}),
       .cmp_test_nofence(1'b0),
       .group_quiet(group_quiet),
@@ -679,9 +685,12 @@ module fv_fence #(
       .s_dat_flit       (s_dat_flit),
       .m_rsp_crd        (m_rsp_crd),
       .m_dat_crd        (m_dat_crd),
+      .aw_valid         (m_axi_awvalid),
+      .aw_bad           (aw_bad),
       .aw_handshake     (m_axi_awvalid && m_axi_awready),
       .w_handshake      (m_axi_wvalid && m_axi_wready),
       .w_buf_valid      (w_buf_valid),
+      .w_bad            (w_bad),
       .fatal            (fatal),
       .safe             (safe),
       .fault            (fault),
@@ -698,6 +707,7 @@ module fv_fence #(
       .fm_rready        (fm_rready),
       .fm_bready        (fm_bready),
       .fm_w_open        (fm_w_open),
+      .fm_w_strip       (fm_w_strip),
       .cmp_move_valid   (cmp_move_valid),
       .cmp_move_trk     (cmp_move_trk),
       .cmp_move_rdq     (cmp_move_rdq),
