@@ -230,11 +230,15 @@ Targets missed and features not yet built:
   cells, and runs only the reset from X with idle inputs.
 - `make coverage` fails: 18 of 122 cover bins are missed (each listed with its reason in the test
   plan), and its figures predate the read queue.
-- `chx_axi_mgr.v`, `chx_slice_core.v`, `chx_ingress.v` and `chx_slice.v` are past the 600-line
-  split that the house style asks for. The tracker, the lockstep shell (the event compare groups
-  went to `chx_lockstep_events.v`) and the registers (logs and counters went to
-  `chx_regs_logs.v`) were split. The shell still has about 610 lines after its port list, about
-  a third of them instance connections.
+- `chx_axi_mgr.v`, `chx_slice_core.v` and `chx_ingress.v` are past the 600-line split that the
+  house style asks for. The tracker, the lockstep shell (the event compare groups went to
+  `chx_lockstep_events.v`) and the registers (logs and counters went to `chx_regs_logs.v`) were
+  split. The shell still has about 610 lines after its port list, about a third of them instance
+  connections. `chx_slice.v` (1,138 lines) was not split: it is wiring only, 290 net
+  declarations and 706 connections by name between seven instances, with five `assign` lines.
+  Its instance names are fixed by the specification's test hooks and observation points, the
+  top-level testbench and the fault-simulation flow, so a wrapper would rename them without
+  moving any logic.
 
 Failing tests (in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on, each
 with its short case in `dv/tests/failures.md`):
