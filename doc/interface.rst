@@ -429,13 +429,14 @@ beats of all 32 read IDs, so it can fill the FIFO with the first beats of eight 
 second beats have not arrived. Because ``RREADY`` stays low while the FIFO is full, waiting
 would deadlock. The oldest first beat then leaves alone, with the status of its own R beat, and
 so does each first beat while the FIFO stays full of first beats only. The second beat of such a
-read leaves when it arrives, with its own status. A requester whose read memory interleaves with
-seven or more other reads can therefore get CompData with status FAULT on one beat only, in
-either order (beat 0 OK and beat 1 FAULT, or beat 0 FAULT and beat 1 OK), with other CompData
-flits between the two beats. It must treat the read as failed when either beat carries FAULT,
-exactly as for FAULT on both beats: the data is undefined, the line stays in I and, for
-ReadShared, ReadUnique and CleanUnique, the CompAck is still sent after beat 1. Every beat with
-SLVERR or DECERR is logged and counted as usual (see `Error logs`_).
+read leaves when it arrives, with status FAULT if either R beat had SLVERR or DECERR. A read that
+memory interleaves with seven or more other reads therefore gets FAULT on both CompData beats
+when R beat 0 failed, as usual, but when only R beat 1 failed it can get CompData beat 0 with
+status OK and beat 1 with status FAULT, with other CompData flits between the two beats. The
+requester must treat a read as failed when either beat carries FAULT, exactly as for FAULT on
+both beats: the data is undefined, the line stays in I and, for ReadShared, ReadUnique and
+CleanUnique, the CompAck is still sent after beat 1. Every R beat with SLVERR or DECERR is logged
+and counted as usual (see `Error logs`_).
 
 For the agent, a queued read is over when its CompAck reaches the slice, and the agent may then
 reuse its TxnID. The entry's release event (``rdq_rel_valid``) can come in the same cycle as the
@@ -658,8 +659,8 @@ The home sends these:
   agent sending any other request) and a SRCID above 11. Nothing else happens, and a reply to a
   SRCID above 11 is discarded by the fabric.
 * CompData with status FAULT on both beats for a read whose AXI read returns SLVERR or DECERR
-  on either beat, or on one beat only when memory interleaves it with seven or more other reads
-  (see `Misses`_). The data is undefined. The requester keeps the line in I and, for ReadShared,
+  on either beat, or on beat 1 only when R beat 1 alone failed and memory interleaved the read
+  with seven or more other reads (see `Misses`_). The data is undefined. The requester keeps the line in I and, for ReadShared,
   ReadUnique and CleanUnique, still sends CompAck. The entry written by the pass stays, so the
   requester remains listed as a holder, and a later snoop to it is answered with state I.
 * Comp with status FAULT after a malformed flit was consumed (see below). For WriteUnique it

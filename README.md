@@ -280,8 +280,8 @@ Weaknesses found by reasoning or in runs, not by a failing test:
   by a cycle before acceptance (the latency after acceptance is unchanged).
 - CompData beat 0 of a queued read waits for R beat 1 (design review row 67) only while the
   read-data FIFO has room. When memory interleaves eight or more reads so that the FIFO holds only
-  first beats, a first beat leaves alone and an R error shows on one CompData beat only, as the
-  specification states (Misses). No top-level test interleaves R beats of different reads yet.
+  first beats, a first beat leaves alone, so an error on R beat 1 alone shows on CompData beat 1
+  only, as the specification states (Misses).
 - The scoreboard accepts either behaviour after an array injection until a broadcast confirms the
   quarantine, does not check that the one forwarder of a broadcast held the line in E, O or M, and
   drops probe events of the last two cycles before a divergence. After a fence the testbench's
