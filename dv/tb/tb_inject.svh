@@ -23,6 +23,7 @@
 
 `define CHX_HOOK_XOR(sig) `"sig`": u_dut.g_slice[k].u_slice.u_regs.sig = u_dut.g_slice[k].u_slice.u_regs.sig ^ chx_hook::value;
 `define CHX_HOOK_SET(sig) `"sig`": u_dut.g_slice[k].u_slice.u_regs.sig = chx_hook::value;
+`define CHX_HOOK_SET_LOG(sig) `"sig`": u_dut.g_slice[k].u_slice.u_regs.u_logs.sig = chx_hook::value;
 `define CHX_HOOK_FORCE(name, sig, expr) \
         name: begin \
           hook_hold = 32'(u_dut.g_slice[k].u_slice.u_lockstep.sig); \
@@ -73,11 +74,11 @@
               `CHX_HOOK_XOR(inj_pipe_par_reg)
               `CHX_HOOK_XOR(inj_arm_reg)
               `CHX_HOOK_XOR(inj_arm_par_reg)
-              `CHX_HOOK_SET(ce_count_reg)
-              `CHX_HOOK_SET(ue_count_reg)
-              `CHX_HOOK_SET(axi_count_reg)
-              `CHX_HOOK_SET(proto_count_reg)
-              `CHX_HOOK_SET(retry_count_reg)
+              `CHX_HOOK_SET_LOG(ce_count_reg)
+              `CHX_HOOK_SET_LOG(ue_count_reg)
+              `CHX_HOOK_SET_LOG(axi_count_reg)
+              `CHX_HOOK_SET_LOG(proto_count_reg)
+              `CHX_HOOK_SET_LOG(retry_count_reg)
               default: chx_log::error($sformatf("no test hook named %s", chx_hook::name));
             endcase
             @(posedge clk);
@@ -90,4 +91,5 @@
 
 `undef CHX_HOOK_XOR
 `undef CHX_HOOK_SET
+`undef CHX_HOOK_SET_LOG
 `undef CHX_HOOK_FORCE
