@@ -250,7 +250,10 @@ with its short case in `dv/tests/failures.md`):
   unanswered snoops instead.
 - `fault_portbuf_parity` seeds 1 and 4: seed 1 passed before the W-after-AW change. After an AR
   pointer fault, R beats arrive for an ARID whose AR the port never showed (seed 1), and after a
-  W pointer fault the held W beat changes beyond its strobes (seed 4).
+  W pointer fault the held W beat changes beyond its strobes (seed 4). The cause was a valid
+  that went through the entry's check combinationally and fell within the cycle of the forced
+  upset. The valids now come from registers, and the shell's unit tests pass, but the two seeds
+  have not been rerun at the top level.
 - `rebuild_end_saturated` seed 1: the seed never makes a rebuild's end pass wait 32 cycles, so it
   cannot show design review row 49; seed 2 does and passes.
 

@@ -31,6 +31,11 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
 - fault_portbuf_parity, seed 1, slice 1, AR pointer fault forced in cycle 6372: R beats in cycles
   6478 and 6479 for ARID 3, whose AR the scoreboard never saw at the port. Expected: no AR after the
   fence except one presented in cycle c.
+- Cause of both fault_portbuf_parity cases: the hook is forced between two clock edges, and the
+  port buffer's valid went through the entry's check combinationally, so a valid that the memory
+  model had already taken in that cycle fell before the edge. The port buffers now decide their
+  valids at the edge before and present a checked copy of the payload, and the shell's unit
+  tests pass with it, but the two seeds have not been rerun at the top level, so they stay listed.
 
 ## Stage I issue slots
 
