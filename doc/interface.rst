@@ -1688,45 +1688,45 @@ and keep their names and meaning, like the observation points. The result column
 cause that follows, numbered as in `Control and status`_, or the preset of a counter. The slice
 must have left reset.
 
-==================================================  ===============================================  ============
-signal                                              value                                            result
-==================================================  ===============================================  ============
-``u_lockstep.u_ar_buf.parity_reg``                  its inverse, while the AR buffer holds an entry  cause 1
-``u_lockstep.u_aw_buf.parity_reg``                  its inverse, while the AW buffer holds an entry  cause 1
-``u_lockstep.u_w_buf.parity_reg``                   its inverse, while the W buffer holds an entry   cause 1
-``u_lockstep.u_ar_buf.wr_ptr_copy_reg``             any value other than ``u_ar_buf.wr_ptr_reg``     cause 1
-``u_lockstep.u_aw_buf.wr_ptr_copy_reg``             any value other than ``u_aw_buf.wr_ptr_reg``     cause 1
-``u_lockstep.u_w_buf.wr_ptr_copy_reg``              any value other than ``u_w_buf.wr_ptr_reg``      cause 1
-``u_regs.scrub_en_reg`` (CTRL)                      one bit inverted                                 cause 2
-``u_regs.scrub_interval_reg`` (SCRUB_INTERVAL)      one bit inverted                                 cause 2
-``u_regs.irq_enable_reg`` (IRQ_ENABLE)              one bit inverted                                 cause 2
-``u_regs.inj_array_set_reg`` (INJ_ARRAY_SET)        one bit inverted                                 cause 2
-``u_regs.inj_array_target_reg`` (INJ_ARRAY)         one bit inverted                                 cause 2
-``u_regs.inj_array_double_reg`` (INJ_ARRAY)         one bit inverted                                 cause 2
-``u_regs.inj_array_way_reg`` (INJ_ARRAY)            one bit inverted                                 cause 2
-``u_regs.inj_array_bit0_reg`` (INJ_ARRAY)           one bit inverted                                 cause 2
-``u_regs.inj_array_bit1_reg`` (INJ_ARRAY)           one bit inverted                                 cause 2
-``u_regs.inj_cmp_group_reg`` (INJ_CMP)              one bit inverted                                 cause 2
-``u_regs.inj_cmp_fence_reg`` (INJ_CMP)              one bit inverted                                 cause 2
-``u_regs.inj_pipe_bit_reg`` (INJ_PIPE)              one bit inverted                                 cause 2
-``u_regs.inj_pipe_trigger_reg`` (INJ_PIPE)          one bit inverted                                 cause 2
-``u_regs.inj_pipe_shadow_reg`` (INJ_PIPE)           one bit inverted                                 cause 2
-``u_regs.inj_pipe_count_reg`` (INJ_PIPE)            one bit inverted                                 cause 2
-``u_regs.scrub_en_par_reg`` (CTRL)                  inverted                                         cause 2
-``u_regs.scrub_interval_par_reg`` (SCRUB_INTERVAL)  inverted                                         cause 2
-``u_regs.irq_enable_par_reg`` (IRQ_ENABLE)          inverted                                         cause 2
-``u_regs.inj_array_set_par_reg`` (INJ_ARRAY_SET)    inverted                                         cause 2
-``u_regs.inj_array_par_reg`` (INJ_ARRAY)            inverted                                         cause 2
-``u_regs.inj_cmp_par_reg`` (INJ_CMP)                inverted                                         cause 2
-``u_regs.inj_pipe_par_reg`` (INJ_PIPE)              inverted                                         cause 2
-``u_regs.inj_arm_reg`` (arm pulses)                 one bit set                                      cause 2
-``u_regs.inj_arm_par_reg`` (arm pulses)             inverted                                         cause 2
-``u_regs.ce_count_reg`` (CE_COUNT)                  any value                                        count preset
-``u_regs.ue_count_reg`` (UE_COUNT)                  any value                                        count preset
-``u_regs.axi_count_reg`` (AXI_ERR_COUNT)            any value                                        count preset
-``u_regs.proto_count_reg`` (PROTO_ERR_COUNT)        any value                                        count preset
-``u_regs.retry_count_reg`` (RETRY_COUNT)            any value                                        count preset
-==================================================  ===============================================  ============
+====================================================  ===============================================  ============
+signal                                                value                                            result
+====================================================  ===============================================  ============
+``u_lockstep.u_ar_buf.parity_reg``                    its inverse, while the AR buffer holds an entry  cause 1
+``u_lockstep.u_aw_buf.parity_reg``                    its inverse, while the AW buffer holds an entry  cause 1
+``u_lockstep.u_w_buf.parity_reg``                     its inverse, while the W buffer holds an entry   cause 1
+``u_lockstep.u_ar_buf.wr_ptr_copy_reg``               any value other than ``u_ar_buf.wr_ptr_reg``     cause 1
+``u_lockstep.u_aw_buf.wr_ptr_copy_reg``               any value other than ``u_aw_buf.wr_ptr_reg``     cause 1
+``u_lockstep.u_w_buf.wr_ptr_copy_reg``                any value other than ``u_w_buf.wr_ptr_reg``      cause 1
+``u_regs.scrub_en_reg`` (CTRL)                        one bit inverted                                 cause 2
+``u_regs.scrub_interval_reg`` (SCRUB_INTERVAL)        one bit inverted                                 cause 2
+``u_regs.irq_enable_reg`` (IRQ_ENABLE)                one bit inverted                                 cause 2
+``u_regs.inj_array_set_reg`` (INJ_ARRAY_SET)          one bit inverted                                 cause 2
+``u_regs.inj_array_target_reg`` (INJ_ARRAY)           one bit inverted                                 cause 2
+``u_regs.inj_array_double_reg`` (INJ_ARRAY)           one bit inverted                                 cause 2
+``u_regs.inj_array_way_reg`` (INJ_ARRAY)              one bit inverted                                 cause 2
+``u_regs.inj_array_bit0_reg`` (INJ_ARRAY)             one bit inverted                                 cause 2
+``u_regs.inj_array_bit1_reg`` (INJ_ARRAY)             one bit inverted                                 cause 2
+``u_regs.inj_cmp_group_reg`` (INJ_CMP)                one bit inverted                                 cause 2
+``u_regs.inj_cmp_fence_reg`` (INJ_CMP)                one bit inverted                                 cause 2
+``u_regs.inj_pipe_bit_reg`` (INJ_PIPE)                one bit inverted                                 cause 2
+``u_regs.inj_pipe_trigger_reg`` (INJ_PIPE)            one bit inverted                                 cause 2
+``u_regs.inj_pipe_shadow_reg`` (INJ_PIPE)             one bit inverted                                 cause 2
+``u_regs.inj_pipe_count_reg`` (INJ_PIPE)              one bit inverted                                 cause 2
+``u_regs.scrub_en_par_reg`` (CTRL)                    inverted                                         cause 2
+``u_regs.scrub_interval_par_reg`` (SCRUB_INTERVAL)    inverted                                         cause 2
+``u_regs.irq_enable_par_reg`` (IRQ_ENABLE)            inverted                                         cause 2
+``u_regs.inj_array_set_par_reg`` (INJ_ARRAY_SET)      inverted                                         cause 2
+``u_regs.inj_array_par_reg`` (INJ_ARRAY)              inverted                                         cause 2
+``u_regs.inj_cmp_par_reg`` (INJ_CMP)                  inverted                                         cause 2
+``u_regs.inj_pipe_par_reg`` (INJ_PIPE)                inverted                                         cause 2
+``u_regs.inj_arm_reg`` (arm pulses)                   one bit set                                      cause 2
+``u_regs.inj_arm_par_reg`` (arm pulses)               inverted                                         cause 2
+``u_regs.u_logs.ce_count_reg`` (CE_COUNT)             any value                                        count preset
+``u_regs.u_logs.ue_count_reg`` (UE_COUNT)             any value                                        count preset
+``u_regs.u_logs.axi_count_reg`` (AXI_ERR_COUNT)       any value                                        count preset
+``u_regs.u_logs.proto_count_reg`` (PROTO_ERR_COUNT)   any value                                        count preset
+``u_regs.u_logs.retry_count_reg`` (RETRY_COUNT)       any value                                        count preset
+====================================================  ===============================================  ============
 
 Each AXI port buffer (AR 16 entries, AW 4, W 8) keeps one even-parity bit per entry in
 ``parity_reg``, bit ``i`` for entry ``i``, and checks only the entries it holds. Inverting the
@@ -1762,7 +1762,7 @@ tap, so they cause no divergence.
 
 Counter preset. A value deposited into a counter register is the count from then on. The
 counters carry no parity, so a deposit raises no error. For example, a test deposits 0xFFFFFFFE
-into ``u_regs.ce_count_reg``, causes two corrected errors and reads 0xFFFFFFFF from CE_COUNT, and
+into ``u_regs.u_logs.ce_count_reg``, causes two corrected errors and reads 0xFFFFFFFF from CE_COUNT, and
 a further event leaves it at 0xFFFFFFFF.
 
 Registers

@@ -22,7 +22,7 @@
 // buffer force is held for one cycle and then released
 
 `define CHX_HOOK_XOR(sig) `"sig`": u_dut.g_slice[k].u_slice.u_regs.sig = u_dut.g_slice[k].u_slice.u_regs.sig ^ chx_hook::value;
-`define CHX_HOOK_SET(sig) `"sig`": u_dut.g_slice[k].u_slice.u_regs.sig = chx_hook::value;
+`define CHX_HOOK_SET(sig) `"sig`": u_dut.g_slice[k].u_slice.u_regs.u_logs.sig = chx_hook::value;
 `define CHX_HOOK_FORCE(name, sig, expr) \
         name: begin \
           hook_hold = 32'(u_dut.g_slice[k].u_slice.u_lockstep.sig); \
