@@ -160,26 +160,30 @@ target.
 Verilator. The tracker proof was written against the tracker before the read queue. Its twin,
 bound into the tracker testbench, fails (see known issues), so it runs in `formal-long`.
 
-Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). A whole slice at the tests' reduced size
-(16 trackers, 64 sets) is 377,996 cells: each core about 157,500 (snoop unit 67,900, tracker
-28,500, SF pipeline 23,700, AXI manager 19,600, ingress 17,900), lockstep shell 37,600, fault
-manager 11,000, tag RAM 6,000 cells and 12 macros, fault injection 5,300, registers 2,300, so
-about 1.5 million cells for four slices at that size. The full-size slice did not finish
-synthesis (see known issues). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4 NUM_SETS 64 SET_W 6"`
-times the reduced slice with the hierarchy kept:
+Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4
+NUM_SETS 64 SET_W 6"` synthesizes a whole slice at the tests' reduced size (16 trackers, 64 sets)
+with the hierarchy kept and times it with OpenSTA, data pins only. The slice is 431,439 cells:
+main core 179,586 (snoop unit 70,681, AXI manager 37,644, tracker 30,645, SF pipeline 23,496,
+ingress 17,095), shadow core 180,644, lockstep shell 37,950 (W port buffer 15,079), fault manager
+18,427 (ledger 18,364), tag RAM 6,000 cells and 12 macros, fault injection 5,326, registers 2,703,
+so about 1.73 million cells for four slices at that size. The full-size slice did not finish
+synthesis (see known issues). Every path of the reduced slice meets the clock (WNS and TNS 0)
+since the fence cone, the APB read data, the event counters and the ledger pickers were
+pipelined (core microarchitecture note, Shell timing). All figures are from `make sta`:
 
 | path | slack (ps) |
 |---|---|
-| `s_apb_prdata` outputs through the fence cone and the registers (ten worst overall, 1 ns output budget) | -1571 to -1416 |
-| shadow tracker free count, shadow stage I, RAM read index compare, divergence, fence, ledger (worst register to register) | -961 |
-| same fence cone to the shadow scrub and quarantine start points | -832 to -781 |
-| same cone to the registers' protocol counter | -732 |
-| same cone to the tag-RAM macro write data | -697 |
-| same cone to the W and AR port buffers, the fault injection | -578 to -530 |
-| fault manager's safe register to the ledger | -501 |
-| tracker to snoop unit | +291 |
-| SF pipeline and tracker to the macro address | +254 to +345 |
-| comparator to the macro | +961 |
+| tracker free count (`u_pool/free_count_reg[0]`) to the ingress owed counts (`owed_reg`), the ten worst endpoints of the slice | +22.6 to +47.0 |
+| shadow ingress to shadow tracker (request register) | +121.7 |
+| port inputs (`m_axi_arready`, `m_snp_crd`) to the tracker and the ingress | +159.8 to +185.8 |
+| SF pipeline and scrub to the macro address | +264.7 to +331.9 |
+| main `m_rsp` flit through the pipeline-test trigger and the shadow's input flip to the shadow tracker | +547.5 |
+| AXI manager's read queue to the row write data | +586.8 to +678.0 |
+| comparator and fence (`cmp_en`, compare groups) to the ledger | +604.9 to +997.1 |
+| fault manager's safe register to the ledger | +615.7 |
+| W and AW port buffers to `m_axi_wstrb` and `m_axi_awvalid` (1 ns output budget) | +642.7 to +959.3 |
+| APB outputs from the registered `PREADY` and read data (1 ns output budget) | +1315.5 |
+| macro read data to the SF pipeline | +2027.1 to +2033.1 |
 
 ## Known issues
 
@@ -203,11 +207,9 @@ Targets missed and features not yet built:
   output budget, and `chx_tag_ram` failed clock-tree synthesis at 40% utilisation (DPL-0036,
   congestion 1.40 beside the macro pins) and was rerun at 25%.
 - The full-size slice did not finish synthesis in two attempts (killed for lack of memory after
-  32 minutes, then still mapping the shadow core's data slots). The reduced slice was timed, and
-  the fence cone fails by up to 961 ps register to register: the shadow's stage I output is
-  compared in the same cycle, and the divergence gates every output, the ledger and the
-  registers after it. The fault manager's own safe register to the ledger fails by 501 ps. No
-  path has been pipelined yet.
+  32 minutes, then still mapping the shadow core's data slots) and was not tried again, so its
+  paths are timed only at the reduced size. There the worst path (tracker free count to the
+  ingress owed counts) has 22.6 ps of slack before placement, which leaves no margin for wires.
 - An AR queued behind an AR that memory has not yet accepted can only be presented in the cycle
   after that handshake. The specification and the latency check count that cycle as on time, so
   the 8-cycle figure holds for ARs only while memory accepts them (677 such ARs in the last full
