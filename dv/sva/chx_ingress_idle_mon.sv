@@ -22,7 +22,8 @@ module chx_ingress_idle_mon #(
     input logic                   rd_age_hold,
     input logic [  REQ_DEPTH-1:0] path_ok,
     input logic [  REQ_DEPTH-1:0] admit,
-    input logic [  REQ_DEPTH-1:0] res_ok
+    input logic [  REQ_DEPTH-1:0] needs_snoop,
+    input logic [  REQ_DEPTH-1:0] needs_read
 );
 
   typedef enum int {
@@ -69,11 +70,14 @@ module chx_ingress_idle_mon #(
   // Nothing issued although a replay or an admitted head was waiting. If any of them had its
   // resources, the bank or set rule stopped it. Otherwise the first missing resource is charged.
   logic [REQ_DEPTH-1:0] waiting;
+  logic [REQ_DEPTH-1:0] res_ok;
   logic [`CHX_REQ_OP_W-1:0] rpl_opcode;
   logic rpl_res_ok;
   logic rpl_may_read;
 
   assign waiting = head & admit;
+  assign res_ok = (~needs_snoop | {REQ_DEPTH{snp_room && !snp_age_hold}})
+                & (~needs_read | {REQ_DEPTH{rd_room && !rd_age_hold}});
   assign rpl_opcode = rpl_req[`CHX_REQ_OPCODE];
   assign rpl_may_read = rpl_opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE,
                                            `CHX_OP_CLEAN_UNIQUE, `CHX_OP_READ_ONCE};
@@ -171,5 +175,6 @@ bind chx_ingress chx_ingress_idle_mon #(
     .rd_age_hold (rd_age_hold),
     .path_ok     (path_ok),
     .admit       (admit),
-    .res_ok      (res_ok)
+    .needs_snoop (needs_snoop),
+    .needs_read  (needs_read)
 );
