@@ -1184,7 +1184,11 @@ WriteBack, Evict                                nothing
 
 A candidate whose reservation cannot be made waits before acceptance, and a candidate that needs
 nothing can issue past it. A pass that sends no first snoop or read (a hit that forwards, a chained
-or replayed pass, an error) gives its reservation back in stage D. Second-phase snoops,
+or replayed pass, an error) gives its reservation back in stage D. The read part goes back one
+cycle earlier, on the way from M to D, when the tag match in M already rules the read out: the
+line is held by an agent other than the requester, or a CleanUnique's requester still holds it.
+A read ID whose last R beat arrives in a cycle already counts as spare for stage I in that cycle,
+because the pass takes its ID no earlier than stage D. Second-phase snoops,
 back-invalidations and reads after a failed forward take only credits, read IDs and buffer entries
 that no pass holds. Once one of them has waited 32 cycles, stage I makes no new reservation of that
 resource until it has gone, so it cannot be starved.

@@ -18,6 +18,7 @@ module chx_axi_mgr_sva #(
     input logic                      iss_rd_rsv,
     input logic [               3:0] rsv_pipe_reg,
     input logic                      rd_room,
+    input logic                      rd_free,
     input logic                      rd_age_hold,
     input logic                      ar_crd,
     input logic [     `CHX_ARID_W:0] rid_used_reg,
@@ -90,8 +91,8 @@ module chx_axi_mgr_sva #(
   a_used_count: assert property (int'(rid_used_reg) == $countones(rid_busy_reg));
   spare_credit_same_cycle: assert property (credits >= reserved);
   a_reserve_ids: assert property (spare_ids >= reserved);
-  a_room: assert property (rd_room == (credits > reserved && spare_ids > reserved &&
-                                      int'(rdq_free) > reserved));
+  a_room: assert property (rd_room == (credits > reserved && spare_ids + int'(rd_free) > reserved
+                                      && int'(rdq_free) > reserved));
   a_reserve_entries: assert property (int'(rdq_free) >= reserved);
   a_reserve_with_room: assert property (iss_rd_rsv |-> rd_room && !rd_age_hold);
   a_late_spare: assert property (send_late |-> credits >= reserved + (rd_age_hold ? 1 : 2)
@@ -200,6 +201,7 @@ bind chx_axi_mgr chx_axi_mgr_sva #(
     .iss_rd_rsv      (iss_rd_rsv),
     .rsv_pipe_reg    (rsv_pipe_reg),
     .rd_room         (rd_room),
+    .rd_free         (rd_free),
     .rd_age_hold     (rd_age_hold),
     .ar_crd          (ar_crd),
     .rid_used_reg    (rid_used_reg),

@@ -41,6 +41,7 @@ module chx_axi_mgr #(
 
     // first read of a pass and its reservation
     input  wire                 iss_rd_rsv,
+    input  wire                 m_rd_unneeded,
     input  wire                 d_ar_valid,
     input  wire [    TRK_W-1:0] d_ar_trk,
     input  wire [`CHX_MV_W-1:0] d_ar_rec,
@@ -182,7 +183,8 @@ module chx_axi_mgr #(
   wire [USED_W-1:0] rid_spare = RD_IDS - rid_used_reg;
   wire [RDQ_W:0] rdq_free;
 
-  // reservations of the passes in stages A to D, index 3 in D
+  // reservations of the passes in stages A to D, index 3 in D, dropped on the way into D by a
+  // pass that stage M finds will not read
   reg [3:0] rsv_pipe_reg;
   wire [RSV_W-1:0] rsv_count = {2'b00, rsv_pipe_reg[0]} + {2'b00, rsv_pipe_reg[1]}
                              + {2'b00, rsv_pipe_reg[2]} + {2'b00, rsv_pipe_reg[3]};
@@ -194,7 +196,7 @@ module chx_axi_mgr #(
     if (!rst_n) begin
       rsv_pipe_reg <= 4'd0;
     end else begin
-      rsv_pipe_reg <= {rsv_pipe_reg[2:0], iss_rd_rsv};
+      rsv_pipe_reg <= {rsv_pipe_reg[2] & ~m_rd_unneeded, rsv_pipe_reg[1:0], iss_rd_rsv};
     end
   end
 
@@ -295,7 +297,6 @@ module chx_axi_mgr #(
   );
 
   assign trk_rd_ready = ~late_valid_reg;
-  assign rd_room = spare_one;
   assign rid_count = rid_used_reg;
   assign rd_age_hold = age_hold_reg;
 
@@ -373,6 +374,11 @@ module chx_axi_mgr #(
   wire r_beat_err = r_resp[1] | (r_last & rid_err_reg[r_id]);
   wire rd_err = r_done & r_beat_err;
   wire rd_free = r_done & ~r_beat_err;
+
+  // Stage I may count an ID whose last R beat arrives in this cycle, because its reservation
+  // takes an ID no earlier than stage D. A late read sent in this cycle cannot.
+  wire [USED_W-1:0] rid_spare_early = rid_spare + {{(USED_W - 1) {1'b0}}, rd_free};
+  assign rd_room = (ar_credits > rsv_crd) & (rid_spare_early > rsv_ids) & (rdq_free > rsv_entries);
   wire wr_err = b_event & b_resp[1];
   wire report_any = |rid_report_reg;
   wire report_fire = ~wr_err & report_any;

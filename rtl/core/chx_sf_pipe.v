@@ -71,6 +71,7 @@ module chx_sf_pipe #(
     output wire [      TRK_W-1:0] d_ar_trk,
     output wire [  `CHX_MV_W-1:0] d_ar_rec,
     output wire                   d_park,
+    output wire                   m_rd_unneeded,
 
     // set rebuild
     input  wire                   reb_idle,
@@ -230,6 +231,30 @@ module chx_sf_pipe #(
       if (m_match[way]) m_hit_way = way[WAY_W-1:0];
     end
   end
+
+  // A pass that hits a line held by another agent never sends a first read, and neither does a
+  // CleanUnique whose requester still holds the line. Stage D decides on the same row, so the
+  // read reservation of such a pass can go back before the pass enters D.
+  localparam [`CHX_AGENT_W-1:0] LAST_CLUSTER = `CHX_NUM_CLUSTERS - 1;
+  wire [`CHX_AGENT_W-1:0] m_srcid = m_req_reg[`CHX_REQ_SRCID];
+  wire [`CHX_PRES_W-1:0] m_req_bit = (m_srcid <= LAST_CLUSTER) ?
+      ({{(`CHX_PRES_W - 1) {1'b0}}, 1'b1} << m_srcid[`CHX_OWNER_W-1:0]) : {`CHX_PRES_W{1'b0}};
+  wire m_clean_unique = (m_req_reg[`CHX_REQ_OPCODE] == `CHX_OP_CLEAN_UNIQUE);
+  reg m_others;
+  reg m_present;
+
+  always @* begin
+    m_others  = 1'b0;
+    m_present = 1'b0;
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      m_others = m_others
+               | (m_match[way] & |(m_entries[way*`CHX_DIR_W+`CHX_TAG_W+:`CHX_PRES_W] & ~m_req_bit));
+      m_present = m_present
+                | (m_match[way] & |(m_entries[way*`CHX_DIR_W+`CHX_TAG_W+:`CHX_PRES_W] & m_req_bit));
+    end
+  end
+
+  assign m_rd_unneeded = m_valid_reg & (m_others | (m_clean_unique & m_present));
 
   // stage M quarantine lookup, insert from stage D
   wire m_quar_hit;

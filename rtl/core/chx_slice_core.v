@@ -214,6 +214,7 @@ module chx_slice_core #(
   wire                       d_snp_valid;
   wire [     `CHX_SNP_W-1:0] d_snp_flit;
   wire                       d_ar_valid;
+  wire                       m_rd_unneeded;
   wire [          TRK_W-1:0] d_ar_trk;
   wire [      `CHX_MV_W-1:0] d_ar_rec;
 
@@ -394,6 +395,7 @@ module chx_slice_core #(
       .d_ar_trk          (d_ar_trk),
       .d_ar_rec          (d_ar_rec),
       .d_park            (d_park),
+      .m_rd_unneeded     (m_rd_unneeded),
       .reb_idle          (reb_idle),
       .reb_ready         (reb_ready),
       .reb_end           (reb_end),
@@ -633,6 +635,7 @@ module chx_slice_core #(
       .reb_set         (rebuild_set),
       .rdq_reb_busy    (rdq_reb_busy),
       .iss_rd_rsv      (iss_rd_rsv),
+      .m_rd_unneeded   (m_rd_unneeded),
       .d_ar_valid      (d_ar_valid),
       .d_ar_trk        (d_ar_trk),
       .d_ar_rec        (d_ar_rec),

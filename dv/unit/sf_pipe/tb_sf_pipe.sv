@@ -213,6 +213,7 @@ module tb_sf_pipe #(
       .d_ar_trk        (d_ar_trk),
       .d_ar_rec        (d_ar_rec),
       .d_park          (d_park),
+      .m_rd_unneeded   (),
       .reb_idle        (reb_idle),
       .reb_ready       (reb_ready),
       .reb_end         (reb_end),
