@@ -40,6 +40,12 @@ and turns what the entries and the read queue made of each flit into protocol er
 rebuild's quiet flag, and ``chx_tracker_pool`` allocates, releases, hands chains over and picks
 replays and slot clears. The read queue is ``chx_axi_rdq`` inside the AXI manager.
 
+The ingress is split the same way. ``chx_ingress`` keeps the request buffer, the candidate and
+admission checks, the bank ring, the sweep, the credits and the acceptance events.
+``chx_ingress_pick`` makes the round-robin issue pick for each value of the late snoop and read
+rooms, and ``chx_ingress_grant`` keeps the owed retries and promised trackers, works out the
+admission rooms from them, and queues RetryAck and PCrdGrant towards ``m_rsp``.
+
 Every core output is driven from a register, except the tag-RAM read address, which is driven
 from stage I in cycle 0 so that the RAM samples it at the end of that cycle.
 

@@ -872,8 +872,9 @@ module tb_sf_pipe #(
     // buffer state for a stuck drain
     if (waiting_requests() != 0) begin
       $display("stuck: avail %0d promised %0d %0d owed %0d %0d free %0d buf %b held %b send_q %0d credits %0d",
-               u_ingress.avail, u_ingress.promised_reg[0], u_ingress.promised_reg[1],
-               u_ingress.owed_total_reg[0], u_ingress.owed_total_reg[1], u_ingress.trk_free_count,
+               u_ingress.u_grant.avail, u_ingress.u_grant.promised_reg[0],
+               u_ingress.u_grant.promised_reg[1], u_ingress.u_grant.owed_total_reg[0],
+               u_ingress.u_grant.owed_total_reg[1], u_ingress.trk_free_count,
                u_ingress.buf_valid_reg, u_ingress.held_reg, send_queue.size(), fabric_credits);
       for (int e = 0; e < 16; e++)
         $display("stuck: entry %0d agent %0d op %0d allow %0d pcrd %0d admit %b head %b held %b path %b",

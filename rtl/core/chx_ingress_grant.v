@@ -1,0 +1,317 @@
+// Retry and grant side of the request ingress: admission rooms, RetryAck and PCrdGrant.
+//
+// We count the retries owed to each agent and class and the trackers promised by PCrdGrants, and
+// compare them and the tracker's free count with the reserves to decide whether stage I may admit
+// a first send. The grant engine sends PCrdGrant to owed agents in round-robin order, and the
+// retry pick moves one refused head a cycle out of the buffer with RetryAck. Both flits share a
+// small queue towards m_rsp, so neither ever takes an issue slot.
+
+`include "chx_defines.vh"
+
+module chx_ingress_grant #(
+    parameter NUM_TRK = `CHX_NUM_TRK,
+    parameter TRK_W   = 6,
+    parameter SOURCES = 1 << `CHX_AGENT_W
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire sweep_done,
+
+    // tracker pool and the rooms stage I admits against
+    input  wire [      TRK_W:0] trk_free_count,
+    output wire [          1:0] room,
+    output wire                 room_error,
+    output wire [          1:0] retry_room,
+    output wire                 ev_room,
+    output reg  [2*SOURCES-1:0] granted,
+
+    // retry pick among the agents with a refused head
+    input  wire [     SOURCES-1:0] agent_refuse,
+    input  wire [`CHX_CLASS_W-1:0] retry_class,
+    input  wire [`CHX_TXNID_W-1:0] retry_txnid,
+    output wire                    retry_go,
+    output reg  [`CHX_AGENT_W-1:0] retry_agent,
+
+    // the pass that issues
+    input wire                    new_go,
+    input wire                    pick_promise,
+    input wire                    pick_copyback,
+    input wire [`CHX_AGENT_W-1:0] pick_agent,
+
+    // RetryAck and PCrdGrant
+    output wire                  ing_rsp_valid,
+    output wire [`CHX_RSP_W-1:0] ing_rsp_flit,
+    input  wire                  ing_rsp_ready
+);
+
+  localparam OWED_W = `CHX_TXNID_W + 1;
+  localparam TOTAL_W = OWED_W + `CHX_AGENT_W;
+  localparam COUNT_W = TRK_W + 2;
+  localparam NEED_W = TOTAL_W + 2;
+  localparam RSPQ_DEPTH = 4;
+  localparam [NEED_W-1:0] BOUND_GENERAL = `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+  localparam [NEED_W-1:0] BOUND_COPYBACK = `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+  localparam [NEED_W-1:0] BOUND_ERROR = `CHX_RSV_SCRUB;
+  localparam [2:0] RSPQ_FULL = RSPQ_DEPTH;
+  localparam [NEED_W-1:0] RETRY_ROOM = 4;
+  localparam LIMIT_W = 3;
+  // Reduced sizes keep one retry out per class, so that the promises leave room above the reserves.
+  localparam [COUNT_W-1:0] RETRY_LIMIT = (NUM_TRK >= 32) ? 4 : 1;
+
+  integer source;
+  integer step;
+  integer scan;
+  integer class_index;
+
+  // owed retries, promised trackers, grants and the m_rsp queue
+  reg [2:0] rsp_count_reg;
+  reg [1:0] rsp_head_reg;
+  reg [1:0] rsp_tail_reg;
+  reg [`CHX_RSP_W-1:0] rsp_flit_reg[0:RSPQ_DEPTH-1];
+  reg [OWED_W-1:0] owed_reg[0:2*SOURCES-1];
+  reg [TOTAL_W-1:0] owed_total_reg[0:1];
+  reg [COUNT_W-1:0] promised_reg[0:1];
+  reg [OWED_W-1:0] granted_reg[0:2*SOURCES-1];
+  reg [`CHX_AGENT_W-1:0] grant_rr_reg[0:1];
+  reg grant_pref_reg;
+  reg [`CHX_AGENT_W-1:0] retry_rr_reg;
+
+  // trackers that can still be given out
+  wire [COUNT_W-1:0] promised_total = promised_reg[0] + promised_reg[1];
+  wire [COUNT_W-1:0] free_count = {1'b0, trk_free_count};
+  // The bound checker reads the available count, the logic compares bounds instead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [COUNT_W-1:0] avail = (free_count > promised_total) ? free_count - promised_total
+                                                            : {COUNT_W{1'b0}};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // PCrdGrant
+  reg [SOURCES-1:0] owed_general;
+  reg [SOURCES-1:0] owed_copyback;
+
+  always @* begin
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      owed_general[source]  = (owed_reg[2*source] != {OWED_W{1'b0}});
+      owed_copyback[source] = (owed_reg[2*source+1] != {OWED_W{1'b0}});
+    end
+  end
+
+  // Admission bounds. The tracker's free count arrives late in the cycle, so we compare it with
+  // bounds built from registered counts alone, one bound for each outcome of this cycle's grant,
+  // instead of subtracting from it. A bound of P + k stands for "available above k".
+  // The retry limit keeps every owed and promised count at 4 or less, so the bounds are built
+  // from the low bits of those counts only.
+  wire [NEED_W-1:0] free_wide = {{(NEED_W - TRK_W - 1) {1'b0}}, trk_free_count};
+  wire [NEED_W-1:0] promised_wide = {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[0][LIMIT_W-1:0]}
+                                  + {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[1][LIMIT_W-1:0]};
+  wire [NEED_W-1:0] owed_general_now = {
+    {(NEED_W - LIMIT_W) {1'b0}}, owed_total_reg[0][LIMIT_W-1:0]
+  };
+  wire [NEED_W-1:0] owed_copyback_now = {
+    {(NEED_W - LIMIT_W) {1'b0}}, owed_total_reg[1][LIMIT_W-1:0]
+  };
+  wire [NEED_W-1:0] owed_both_now = owed_general_now + owed_copyback_now;
+  wire [NEED_W-1:0] one_wide = {{(NEED_W - 1) {1'b0}}, 1'b1};
+
+  // Owed retries keep at most RETRY_ROOM trackers in hand. That is enough for the grant engine to
+  // run ahead of new requests, and a long backlog drains at the m_rsp rate without refusing
+  // every new request in the meantime.
+  function [NEED_W-1:0] capped;
+    input [NEED_W-1:0] count;
+    begin
+      capped = (count > RETRY_ROOM) ? RETRY_ROOM : count;
+    end
+  endfunction
+
+  wire [NEED_W-1:0] bound_general_idle = promised_wide + BOUND_GENERAL + capped(owed_both_now);
+  wire [NEED_W-1:0] bound_general_grant = promised_wide + BOUND_GENERAL + one_wide + capped(
+      owed_both_now - one_wide
+  );
+  wire [NEED_W-1:0] bound_copyback_idle = promised_wide + BOUND_COPYBACK + capped(
+      owed_copyback_now
+  );
+  wire [NEED_W-1:0] bound_copyback_other = promised_wide + BOUND_COPYBACK + one_wide + capped(
+      owed_copyback_now
+  );
+  wire [NEED_W-1:0] bound_copyback_same = promised_wide + BOUND_COPYBACK + one_wide + capped(
+      owed_copyback_now - one_wide
+  );
+
+  wire [1:0] owed_any = {|owed_copyback, |owed_general};
+  wire [1:0] grant_ready = {
+    owed_any[1] & (free_wide > promised_wide + BOUND_COPYBACK),
+    owed_any[0] & (free_wide > promised_wide + BOUND_GENERAL)
+  };
+  wire grant_fire = sweep_done & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
+  wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
+  wire [SOURCES-1:0] grant_owed = grant_class ? owed_copyback : owed_general;
+  wire [`CHX_AGENT_W-1:0] grant_rr = grant_rr_reg[grant_class];
+  reg [`CHX_AGENT_W-1:0] grant_agent;
+  reg [`CHX_AGENT_W-1:0] grant_rotate;
+  reg found;
+
+  always @* begin
+    grant_agent = {`CHX_AGENT_W{1'b0}};
+    found = 1'b0;
+    for (step = 0; step < SOURCES; step = step + 1) begin
+      grant_rotate = grant_rr + step[`CHX_AGENT_W-1:0];
+      if (!found && grant_owed[grant_rotate]) begin
+        found = 1'b1;
+        grant_agent = grant_rotate;
+      end
+    end
+  end
+
+  // Admission of a first send, counted after this cycle's grant. Owed retries count as taken,
+  // so a new request gets a tracker only when every owed retry of its class can still be granted
+  // after it. A general request also leaves room for the owed copy-backs.
+  wire room_general = grant_fire ? (free_wide > bound_general_grant)
+                                 : (free_wide > bound_general_idle);
+  wire room_copyback = ~grant_fire ? (free_wide > bound_copyback_idle)
+                     : grant_class ? (free_wide > bound_copyback_same)
+                                   : (free_wide > bound_copyback_other);
+  assign room = {room_copyback, room_general};
+
+  // A retry is out from its RetryAck until its resend issues. A class with RETRY_LIMIT retries
+  // out sends no further RetryAck, and a head it would refuse is held in the buffer instead. The
+  // limit covers promised trackers as well as owed grants, so promises can never use up the
+  // trackers that held requests need to be admitted.
+  wire [COUNT_W-1:0] out_general = owed_total_reg[0][COUNT_W-1:0] + promised_reg[0];
+  wire [COUNT_W-1:0] out_copyback = owed_total_reg[1][COUNT_W-1:0] + promised_reg[1];
+  assign retry_room = {out_copyback < RETRY_LIMIT, out_general < RETRY_LIMIT};
+  assign room_error = free_wide > promised_wide + BOUND_ERROR + {{(NEED_W - 1) {1'b0}}, grant_fire};
+
+  // An eviction in stage D may not take a tracker that a PCrdGrant has promised.
+  assign ev_room = free_wide > promised_wide + BOUND_ERROR;
+
+  // grants in hand of each agent and class
+  always @* begin
+    for (source = 0; source < 2 * SOURCES; source = source + 1) begin
+      granted[source] = (granted_reg[source] != {OWED_W{1'b0}});
+    end
+  end
+
+  // retry pick, its own round-robin
+  reg [`CHX_AGENT_W-1:0] retry_rotate;
+  reg                    retry_any;
+
+  always @* begin
+    retry_agent = {`CHX_AGENT_W{1'b0}};
+    retry_any   = 1'b0;
+    for (scan = 0; scan < SOURCES; scan = scan + 1) begin
+      retry_rotate = retry_rr_reg + scan[`CHX_AGENT_W-1:0];
+      if (!retry_any && agent_refuse[retry_rotate]) begin
+        retry_any   = 1'b1;
+        retry_agent = retry_rotate;
+      end
+    end
+  end
+
+  assign retry_go = retry_any & (rsp_count_reg + {2'b00, grant_fire} < RSPQ_FULL);
+
+  // RetryAck and PCrdGrant queue, two pushes and one pop a cycle
+  wire [`CHX_RSP_W-1:0] retry_flit = {
+    retry_class,
+    `CHX_ERR_OK,
+    `CHX_ST_I,
+    {`CHX_DBID_W{1'b0}},
+    retry_txnid,
+    retry_agent,
+    `CHX_RSP_RETRY_ACK
+  };
+  wire [`CHX_RSP_W-1:0] grant_flit = {
+    {1'b0, grant_class},
+    `CHX_ERR_OK,
+    `CHX_ST_I,
+    {`CHX_DBID_W{1'b0}},
+    {`CHX_TXNID_W{1'b0}},
+    grant_agent,
+    `CHX_RSP_PCRD_GRANT
+  };
+
+  wire rsp_pop = ing_rsp_valid & ing_rsp_ready;
+  wire [2:0] rsp_pushes = {2'b00, retry_go} + {2'b00, grant_fire};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_count_reg <= 3'd0;
+      rsp_head_reg  <= 2'd0;
+      rsp_tail_reg  <= 2'd0;
+    end else begin
+      rsp_count_reg <= rsp_count_reg + rsp_pushes - {2'b00, rsp_pop};
+      rsp_tail_reg  <= rsp_tail_reg + rsp_pushes[1:0];
+      if (rsp_pop) rsp_head_reg <= rsp_head_reg + 2'd1;
+    end
+  end
+
+  // A grant goes ahead of a RetryAck queued in the same cycle. It was chosen before that retry
+  // was owed, so at the port it must not look as if it had skipped the newly owed agent.
+  always @(posedge clk) begin
+    if (grant_fire) rsp_flit_reg[rsp_tail_reg] <= grant_flit;
+    if (retry_go) rsp_flit_reg[rsp_tail_reg+{1'b0, grant_fire}] <= retry_flit;
+  end
+
+  assign ing_rsp_valid = (rsp_count_reg != 3'd0);
+  assign ing_rsp_flit  = rsp_flit_reg[rsp_head_reg];
+
+  // owed retries per agent and class, promised trackers per class
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (source = 0; source < 2 * SOURCES; source = source + 1) begin
+        owed_reg[source] <= {OWED_W{1'b0}};
+      end
+      for (class_index = 0; class_index < 2; class_index = class_index + 1) begin
+        promised_reg[class_index]   <= {COUNT_W{1'b0}};
+        owed_total_reg[class_index] <= {TOTAL_W{1'b0}};
+      end
+      grant_rr_reg[0] <= {`CHX_AGENT_W{1'b0}};
+      grant_rr_reg[1] <= {`CHX_AGENT_W{1'b0}};
+      grant_pref_reg  <= 1'b0;
+    end else begin
+      for (source = 0; source < 2 * SOURCES; source = source + 1) begin
+        owed_reg[source] <= owed_reg[source]
+            + {{(OWED_W - 1) {1'b0}}, retry_go & (2 * retry_agent + retry_class[0] == source)}
+            - {{(OWED_W - 1) {1'b0}}, grant_fire & (2 * grant_agent + grant_class == source)};
+      end
+      if (grant_fire) begin
+        grant_rr_reg[grant_class] <= grant_agent + 1'b1;
+        grant_pref_reg <= ~grant_class;
+      end
+      for (class_index = 0; class_index < 2; class_index = class_index + 1) begin
+        owed_total_reg[class_index] <= owed_total_reg[class_index]
+            + {{(TOTAL_W - 1) {1'b0}}, retry_go & (retry_class[0] == class_index[0])}
+            - {{(TOTAL_W - 1) {1'b0}}, grant_fire & (grant_class == class_index[0])};
+        promised_reg[class_index] <= promised_reg[class_index]
+            + {{(COUNT_W - 1) {1'b0}}, grant_fire & (grant_class == class_index[0])}
+            - {{(COUNT_W - 1) {1'b0}}, new_go & pick_promise & (pick_copyback == class_index[0])};
+      end
+    end
+  end
+
+  // grants held by each agent and class until the resend issues
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (source = 0; source < 2 * SOURCES; source = source + 1) begin
+        granted_reg[source] <= {OWED_W{1'b0}};
+      end
+    end else begin
+      for (source = 0; source < 2 * SOURCES; source = source + 1) begin
+        granted_reg[source] <= granted_reg[source]
+            + {{(OWED_W - 1) {1'b0}}, grant_fire & (2 * grant_agent + grant_class == source)}
+            - {{(OWED_W - 1) {1'b0}}, new_go & pick_promise
+                                      & (2 * pick_agent + pick_copyback == source)};
+      end
+    end
+  end
+
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_rr_reg <= {`CHX_AGENT_W{1'b0}};
+    end else if (retry_go) begin
+      retry_rr_reg <= retry_agent + 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,122 @@
+// Issue choice of stage I: one request among the agents' candidates, round-robin by agent.
+
+`include "chx_defines.vh"
+
+module chx_ingress_pick #(
+    parameter SET_W     = `CHX_SET_W,
+    parameter REQ_DEPTH = `CHX_REQ_DEPTH,
+    parameter SOURCES   = 1 << `CHX_AGENT_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // candidates and what their first snoop or read needs
+    input wire [             REQ_DEPTH-1:0] issue_base,
+    input wire [             REQ_DEPTH-1:0] needs_snoop,
+    input wire [             REQ_DEPTH-1:0] needs_read,
+    input wire [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agent,
+    input wire [       REQ_DEPTH*SET_W-1:0] entry_set,
+
+    // replay ready for each value of the rooms, and the rooms of this cycle
+    input wire [3:0] variant_replay,
+    input wire       snoop_ok,
+    input wire       read_ok,
+
+    output wire                    replay_go,
+    output wire                    pick_any,
+    output wire [   REQ_DEPTH-1:0] pick_select,
+    output reg  [`CHX_AGENT_W-1:0] pick_agent,
+    output wire [       SET_W-1:0] pick_set
+);
+
+  integer                    scan;
+  reg     [`CHX_AGENT_W-1:0] rr_reg;
+
+  // Issue pick, round-robin between agents: the lowest agent at or above rr_reg, else the
+  // lowest one. It feeds the tag-RAM address in the same cycle, so it is built as a masked
+  // find-first and a one-hot entry select rather than a rotating scan and an index mux. The
+  // snoop and read rooms include credits returned in this cycle and arrive late, so we make the
+  // pick for each of their four values and select one at the end.
+  wire    [             3:0] variant_any;
+  wire    [ REQ_DEPTH*4-1:0] variant_select;
+  wire    [   SOURCES*4-1:0] variant_onehot;
+  wire    [     SET_W*4-1:0] variant_set;
+
+  genvar variant;
+  generate
+    for (variant = 0; variant < 4; variant = variant + 1) begin : g_variant
+      wire                    snoop_case = variant[0];
+      wire                    read_case = variant[1];
+      reg     [REQ_DEPTH-1:0] issue;
+      reg     [  SOURCES-1:0] agents;
+      reg     [  SOURCES-1:0] onehot;
+      reg     [  SOURCES-1:0] lower;
+      reg     [REQ_DEPTH-1:0] match;
+      reg     [REQ_DEPTH-1:0] select;
+      reg     [REQ_DEPTH-1:0] higher;
+      reg     [    SET_W-1:0] set;
+      integer                 index;
+
+      always @* begin
+        agents = {SOURCES{1'b0}};
+        for (index = 0; index < REQ_DEPTH; index = index + 1) begin
+          issue[index] = issue_base[index] & (~needs_snoop[index] | snoop_case)
+                       & (~needs_read[index] | read_case);
+          if (issue[index]) agents[entry_agent[index*`CHX_AGENT_W+:`CHX_AGENT_W]] = 1'b1;
+        end
+      end
+
+      wire [SOURCES-1:0] upper = agents & ({SOURCES{1'b1}} << rr_reg);
+      wire [SOURCES-1:0] pool = (|upper) ? upper : agents;
+
+      always @* begin
+        lower = {SOURCES{1'b0}};
+        for (index = 0; index < SOURCES; index = index + 1) begin
+          onehot[index] = pool[index] & ~|lower;
+          lower[index]  = pool[index];
+        end
+      end
+
+      // the picked agent's candidate, the highest entry if it has more than one
+      always @* begin
+        higher = {REQ_DEPTH{1'b0}};
+        set    = {SET_W{1'b0}};
+        for (index = REQ_DEPTH - 1; index >= 0; index = index - 1) begin
+          match[index] = issue[index] & onehot[entry_agent[index*`CHX_AGENT_W+:`CHX_AGENT_W]];
+          select[index] = match[index] & ~|higher;
+          higher[index] = match[index];
+          set = set | ({SET_W{select[index]}} & entry_set[index*SET_W+:SET_W]);
+        end
+      end
+
+      assign variant_any[variant] = |agents;
+      assign variant_select[variant*REQ_DEPTH+:REQ_DEPTH] = select;
+      assign variant_onehot[variant*SOURCES+:SOURCES] = onehot;
+      assign variant_set[variant*SET_W+:SET_W] = set;
+    end
+  endgenerate
+
+  // A replay goes first. It arrives late from the tracker, so it only blocks the pick at the end.
+  wire [1:0] room_case = {read_ok, snoop_ok};
+  assign replay_go = variant_replay[room_case];
+  assign pick_any = variant_any[room_case] & ~replay_go;
+  assign pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH] & {REQ_DEPTH{~replay_go}};
+  wire [SOURCES-1:0] pick_onehot = variant_onehot[room_case*SOURCES+:SOURCES];
+  assign pick_set = variant_set[room_case*SET_W+:SET_W];
+
+  always @* begin
+    pick_agent = {`CHX_AGENT_W{1'b0}};
+    for (scan = 0; scan < SOURCES; scan = scan + 1) begin
+      if (pick_onehot[scan]) pick_agent = scan[`CHX_AGENT_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_reg <= {`CHX_AGENT_W{1'b0}};
+    end else if (pick_any) begin
+      rr_reg <= pick_agent + 1'b1;
+    end
+  end
+
+endmodule
