@@ -1,9 +1,10 @@
-// Read ID lifetime probe: where the cycles of each read ID go, printed at the end of a run
+// Read and write ID lifetime probe: where the cycles of each AXI ID go, printed at the end of a run
 
 `include "chx_defines.vh"
 
 module chx_axi_rid_probe #(
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS,
     parameter RDQ_W      = `CHX_RDQ_W
 ) (
     input logic                    clk,
@@ -23,7 +24,20 @@ module chx_axi_rid_probe #(
     input logic [`CHX_OUT_CRD_W:0] ar_credits,
     input logic [   `CHX_ARID_W:0] rid_spare,
     input logic [         RDQ_W:0] rdq_free,
-    input logic                    spare_one
+    input logic                    spare_one,
+    input logic                    trk_wr_valid,
+    input logic                    wr_take,
+    input logic [ `CHX_AWID_W-1:0] wid_free,
+    input logic                    wid_any_free,
+    input logic [  AXI_WR_IDS-1:0] wid_busy_reg,
+    input logic                    aw_send,
+    input logic                    w_send,
+    input logic                    wr_beat_reg,
+    input logic [ `CHX_AWID_W-1:0] wr_wid_reg,
+    input logic                    aw_crd,
+    input logic                    w_crd,
+    input logic                    b_event,
+    input logic [ `CHX_AWID_W-1:0] b_id
 );
 
   localparam int STAGES = 4;
@@ -47,6 +61,15 @@ module chx_axi_rid_probe #(
   bit                                counted     [AXI_RD_IDS];
   bit              [`CHX_ARID_W-1:0] ar_order    [         $];
 
+  // per write ID, and the AW and W beats in port order
+  longint unsigned                   taken_at    [AXI_WR_IDS];
+  longint unsigned                   aw_at       [AXI_WR_IDS];
+  longint unsigned                   aw_hs_at    [AXI_WR_IDS];
+  longint unsigned                   w_hs_at     [AXI_WR_IDS];
+  bit                                wr_counted  [AXI_WR_IDS];
+  bit              [`CHX_AWID_W-1:0] aw_order    [         $];
+  bit              [  `CHX_AWID_W:0] w_order     [         $];
+
   // running sums and the copy kept at the last reservation
   typedef struct {
     longint unsigned cycles;
@@ -67,6 +90,15 @@ module chx_axi_rid_probe #(
     longint unsigned short_ar;
     longint unsigned short_rdq;
     longint unsigned short_any;
+    longint unsigned wid_sum;
+    int              wid_max;
+    longint unsigned wr_waiting;
+    longint unsigned wr_no_id;
+    longint unsigned writes;
+    longint unsigned to_aw;
+    longint unsigned to_aw_handshake;
+    longint unsigned to_w_last;
+    longint unsigned to_b;
   } sums_t;
 
   sums_t run;
@@ -81,10 +113,14 @@ module chx_axi_rid_probe #(
       run     <= '{default: 0};
       kept    <= '{default: 0};
       ar_order.delete();
+      aw_order.delete();
+      w_order.delete();
     end else if (sweep_done) begin
       sums_t next;
       int held;
       bit [`CHX_ARID_W-1:0] popped;
+      bit [`CHX_AWID_W-1:0] wid;
+      bit [`CHX_AWID_W:0] beat;
       next = run;
       cycle <= cycle + 1;
       if (iss_rd_rsv && !started) begin
@@ -106,6 +142,36 @@ module chx_axi_rid_probe #(
           if (int'(rdq_free) <= int'(rsv_count)) next.short_rdq++;
         end
         if (iss_rd_rsv) next.reservations++;
+        next.wid_sum += longint'($countones(wid_busy_reg));
+        if ($countones(wid_busy_reg) > next.wid_max) next.wid_max = $countones(wid_busy_reg);
+        if (trk_wr_valid && !wr_take) next.wr_waiting++;
+        if (trk_wr_valid && !wid_any_free) next.wr_no_id++;
+      end
+
+      // writes: ID taken, AW sent, AW and W handshakes in port order, B
+      if (wr_take) begin
+        taken_at[wid_free]   <= cycle;
+        wr_counted[wid_free] <= in_window;
+      end
+      if (aw_send) begin
+        aw_at[wr_wid_reg] <= cycle;
+        aw_order.push_back(wr_wid_reg);
+      end
+      if (w_send) w_order.push_back({wr_beat_reg, wr_wid_reg});
+      if (aw_crd && aw_order.size() > 0) begin
+        wid = aw_order.pop_front();
+        aw_hs_at[wid] <= cycle;
+      end
+      if (w_crd && w_order.size() > 0) begin
+        beat = w_order.pop_front();
+        if (beat[`CHX_AWID_W]) w_hs_at[beat[`CHX_AWID_W-1:0]] <= cycle;
+      end
+      if (b_event && wr_counted[b_id]) begin
+        next.writes++;
+        next.to_aw += aw_at[b_id] - taken_at[b_id];
+        next.to_aw_handshake += aw_hs_at[b_id] - aw_at[b_id];
+        next.to_w_last += w_hs_at[b_id] - aw_hs_at[b_id];
+        next.to_b += cycle - w_hs_at[b_id];
       end
 
       // AR from stage D or a late read, in port order
@@ -181,6 +247,19 @@ module chx_axi_rid_probe #(
                kept.late_life, kept.closed_late), kept.closed_late);
       $display("  no room at stage I %0d cycles: ID %0d, AR entry %0d, read-queue entry %0d",
                kept.short_any, kept.short_id, kept.short_ar, kept.short_rdq);
+      $display("write IDs, %s: in use avg %0.2f, max %0d", where, ratio(kept.wid_sum, kept.cycles),
+               kept.wid_max);
+      $display("  a write waited for the engine %0d cycles, %0d of them with no write ID free",
+               kept.wr_waiting, kept.wr_no_id);
+      $display("  write lifetime over %0d writes:", kept.writes);
+      $display("    ID taken to AW sent            %6.2f", ratio(kept.to_aw, kept.writes));
+      $display("    AW sent to AW handshake        %6.2f", ratio(kept.to_aw_handshake, kept.writes
+               ));
+      $display("    AW handshake to last W beat    %6.2f", ratio(kept.to_w_last, kept.writes));
+      $display("    last W beat to B               %6.2f", ratio(kept.to_b, kept.writes));
+      $display("    B to spare again               %6.2f", 1.0);
+      $display("    total                          %6.2f", ratio(
+               kept.to_aw + kept.to_aw_handshake + kept.to_w_last + kept.to_b, kept.writes) + 1.0);
     end
   end
 
@@ -188,6 +267,7 @@ endmodule
 
 bind chx_axi_mgr chx_axi_rid_probe #(
     .AXI_RD_IDS(AXI_RD_IDS),
+    .AXI_WR_IDS(AXI_WR_IDS),
     .RDQ_W     (RDQ_W)
 ) u_axi_rid_probe (
     .clk         (clk),
@@ -207,5 +287,18 @@ bind chx_axi_mgr chx_axi_rid_probe #(
     .ar_credits  (ar_credits),
     .rid_spare   (rid_spare),
     .rdq_free    (rdq_free),
-    .spare_one   (spare_one)
+    .spare_one   (spare_one),
+    .trk_wr_valid(trk_wr_valid),
+    .wr_take     (wr_take),
+    .wid_free    (wid_free),
+    .wid_any_free(wid_any_free),
+    .wid_busy_reg(wid_busy_reg),
+    .aw_send     (aw_send),
+    .w_send      (w_send),
+    .wr_beat_reg (wr_beat_reg),
+    .wr_wid_reg  (wr_wid_reg),
+    .aw_crd      (aw_crd),
+    .w_crd       (w_crd),
+    .b_event     (b_event),
+    .b_id        (b_id)
 );
