@@ -189,7 +189,7 @@ module chx_axi_rid_probe #(
         handshake_at[popped] <= cycle;
       end
 
-      // R beats, the ID is spare again in the cycle after the last one
+      // R beats, the ID is free in the core from the cycle after the last one
       if (r_event && !r_last) first_at[r_id] <= cycle;
       if (r_event && r_last && counted[r_id]) begin
         if (first_read[r_id]) begin
@@ -240,10 +240,10 @@ module chx_axi_rid_probe #(
       $display("    D to AR handshake at the port  %6.2f", handshake);
       $display("    AR handshake to first R beat   %6.2f", first_beat);
       $display("    first to last R beat           %6.2f", last_beat);
-      $display("    last R beat to spare again     %6.2f", 1.0);
+      $display("    last R beat to ID free         %6.2f", 1.0);
       $display("    total                          %6.2f",
                real'(STAGES) + handshake + first_beat + last_beat + 1.0);
-      $display("  late read lifetime, AR to spare again, %0.2f over %0d reads", ratio(
+      $display("  late read lifetime, AR to ID free, %0.2f over %0d reads", ratio(
                kept.late_life, kept.closed_late), kept.closed_late);
       $display("  no room at stage I %0d cycles: ID %0d, AR entry %0d, read-queue entry %0d",
                kept.short_any, kept.short_id, kept.short_ar, kept.short_rdq);
@@ -257,7 +257,7 @@ module chx_axi_rid_probe #(
                ));
       $display("    AW handshake to last W beat    %6.2f", ratio(kept.to_w_last, kept.writes));
       $display("    last W beat to B               %6.2f", ratio(kept.to_b, kept.writes));
-      $display("    B to spare again               %6.2f", 1.0);
+      $display("    B to ID free                   %6.2f", 1.0);
       $display("    total                          %6.2f", ratio(
                kept.to_aw + kept.to_aw_handshake + kept.to_w_last + kept.to_b, kept.writes) + 1.0);
     end
