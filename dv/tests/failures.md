@@ -3,15 +3,17 @@
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- Throughput below target with the read queue. throughput_ref 0.766 and throughput_link3 0.781
-  against 0.85 (interface specification, Pipeline and latency), seed 1, one run each on the
-  testbench build of the read-queue design. Every pass with a first snoop or AR sent it 8 cycles
-  after acceptance (5,085 in throughput_ref). The binding pool is the read IDs: 28.6 of 32 in use
-  on average and 32 at most in throughput_ref, 31.8 when scaled to 0.85, and stage I found no spare
-  read ID or AR entry in 13.2% of its cycles (table below). Before the read queue the figures were
-  0.784 and 0.758. On the same build throughput_allread gave 0.769 (read IDs 30.2 on average, 33.4
-  scaled to 0.85) and throughput_owned 0.703 (read IDs 29.8, write IDs 12.1 of 16), up from 0.762
-  and 0.675. throughput_link2 was not rerun and keeps its earlier figure (0.784).
+- Throughput below target. On the final design, seed 1, slice 0: throughput_ref and
+  throughput_link2 0.825, throughput_link3 0.760, throughput_allread 0.783, throughput_owned
+  0.740, against 0.85 (interface specification, Pipeline and latency). Every pass with a first
+  snoop or AR sent it 8 cycles after acceptance (5,379 in throughput_ref). One seed is not a
+  reliable figure here, because the traffic of a run changes with every cycle that the design
+  changes. Over seeds 1 to 5 the mean is 0.811 in throughput_ref (0.777 to 0.825), 0.784 in
+  throughput_link3, 0.775 in throughput_allread and 0.739 in throughput_owned. The read IDs bind:
+  28.6 of 32 held on average in throughput_ref (AR sent or reserved), and stage I finds every
+  waiting head short of a read ID in 8.7% of its slots. The write IDs are next, with 14.5 of 16 in
+  use and a write waiting for an AWID in 56% of the cycles. The tables below give the lifetimes,
+  the pools and the stage I slots.
 - rebuild_end_saturated (design review row 49), seed 1, on the integrated build, cycle 5120: "no
   rebuild end pass waited 32 cycles after the eighth answer". The end pass of a rebuild is a scrub
   pass, which shows at no port or probe, so the test places it from the rebuild tracker's release
@@ -32,22 +34,133 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   6478 and 6479 for ARID 3, whose AR the scoreboard never saw at the port. Expected: no AR after the
   fence except one presented in cycle c.
 
+## ID lifetimes
+
+The bound probe `chx_axi_rid_probe` (in `dv/sva/`) follows every read and write ID of the main
+core's AXI manager and prints where its cycles go at the end of a top-level run, over the same
+window as the stage I monitor below. The figures are from `throughput_ref`, seed 1, slice 0, on
+the final design. A read that stage I reserves for holds an ID as follows.
+
+| step | cycles | added by the design |
+|---|---|---|
+| stage I to D, reserved | 4 | yes, kept for the constant 8 cycles |
+| D to the AR handshake at the port | 4 | yes, O, the two delay stages and the port buffer |
+| AR handshake to the first R beat | 120.4 | 0.4 of R channel queueing in the memory model |
+| first to last R beat | 1 | no |
+| last R beat to the ID free in the core | 1 | no longer seen by stage I, which counts the ID in the beat's cycle |
+| total | 130.4 | 8 of them before the AR handshake |
+
+Both stage I steps are needed, because the ID must be in hand when stage D sends the AR and the
+AR leaves the port 8 cycles after acceptance in every case. Only the passes that do not read can
+give theirs back sooner. Stage M now returns the reservation of a pass that hits a line held by
+another agent (and of a CleanUnique whose requester still holds the line), so such a pass holds
+it for 3 cycles instead of 4 (64% of the reservations in this run were not used by a first read).
+Stage I also counts an ID as spare in the cycle of its last R beat. By the arithmetic under Pools,
+the two take about 0.6 IDs off the pool at 0.85 requests per cycle. A read after a failed forward holds its ID 126.5 cycles from its AR.
+
+A write holds its AWID as follows.
+
+| step | cycles | added by the design |
+|---|---|---|
+| ID taken to AW sent | 1 | yes, the write engine registers the take |
+| AW sent to the AW handshake at the port | 4 | yes, the compare delay and the port buffer |
+| AW handshake to the last W beat | 2 | 1, because a W beat waits for its AW's handshake |
+| last W beat to B | 120 | no |
+| B to the ID free in the core | 1 | yes, a B could free its ID for the next write in its own cycle |
+| total | 128 | 8 |
+
+Three of those cycles could go without touching the latency: the take and the AW in one cycle,
+the W beat presented once its AW is presented, and the ID reused in the cycle of its B. None of
+them is in the write path owned here.
+
+## Pools
+
+Measured in `throughput_ref`, seed 1, slice 0, on the final design at 0.825 requests per cycle.
+Read and write IDs come from the probe, the other pools from the testbench monitor's `POOL`
+lines. "At 0.85" scales the average by 0.85 over the measured rate.
+
+| pool | size | average | maximum | lifetime (cycles) | at 0.85 |
+|---|---|---|---|---|---|
+| general trackers | 55 | 20.3 | 42 | 31.5 | 20.9 |
+| copy-back trackers | 4 reserved, 59 at most | 6.8 | 20 | 30.0 | 7.0 |
+| eviction trackers | 4 reserved, 63 at most | 0.0 | 0 | none in the window | 0.0 |
+| read IDs (AR sent or reserved) | 32 | 28.6 | 32 | 130.4 | 29.4 |
+| read-queue entries | 48 | 32.2 | 40 | 138.7 | 33.2 |
+| AR port-buffer entries | 16 | 3.4 | 8 | 15.9 | 3.5 |
+| AWIDs | 16 | 14.5 | 16 | 128 | 15.0 |
+| write-back queue | not built | | | | |
+| `m_snp` credits | 8 | 5.8 | 9 | 16.1 | 6.0 |
+| request buffer | 16 | 10.1 | 15 | 12.3 | 10.5 |
+
+The monitor still ends every read reservation in stage D and counts an ID free one cycle after
+its last R beat, so its own read ID line reads 29.4 on average and 33 at most, which is above the
+probe by the returns it does not see. Its `m_snp` maximum of 9 comes from the same kind of
+accounting.
+
+The bounds at 0.85 from the requirements' own figures (32 reads and 16 writes outstanding,
+120-cycle memory):
+
+- Read IDs. The reference mix reads memory for 25.2% of its requests (70% reads, 36% of them
+  misses), so 0.85 requests per cycle bring 0.214 reads per cycle. At 130.4 cycles each they hold
+  0.214 x 130.4 = 27.9 IDs, and the reservations that stage M returns hold another
+  0.85 x 0.498 x 3 = 1.3, which is 29.2 of 32 (91%). The pool can carry at most
+  32 / 130.4 = 0.245 reads per cycle, or 32 / 122 = 0.262 if the design added nothing. The
+  generated traffic of this run made 2,240 memory reads for 7,871 completed requests (28.5%,
+  warm-up included).
+- AWIDs. The reference mix writes memory for about 14.6% of its requests, so 0.85 requests per
+  cycle bring 0.124 writes per cycle. At 128 cycles each they hold 15.9 of 16 (99%). The pool can
+  carry at most 16 / 128 = 0.125 writes per cycle, or 16 / 122 = 0.131 with nothing added. The
+  same run made 1,125 memory writes (14.3%).
+- Read-queue entries. Each read holds its entry from the move to its CompAck, about 139 cycles,
+  so 0.214 x 139 = 29.7 of 48.
+
 ## Stage I issue slots
 
-With the read queue, `throughput_ref`, seed 1, slice 0 (9,543 cycles, 213 RetryAcks sent beside
-the issue pick):
+The monitor's resource check had named a stage I signal that no longer existed since the pick was
+made for each value of the late rooms, so the read-queue table that stood here charged the slots
+blocked by the bank or set rule to the read ID cause (1,259 cycles, 13.2%). The monitor now works
+out each head's resources itself. Corrected, the same build gives the first table below, and the
+final design the second. Both are `throughput_ref`, seed 1, slice 0.
 
-| cause | cycles | share |
-|---|---|---|
-| new request issued | 6,971 | 0.730 |
-| replay issued | 373 | 0.039 |
-| buffer empty, no replay | 400 | 0.042 |
-| only heads refused by class | 292 | 0.031 |
-| snoop age hold | 0 | 0.000 |
-| no spare `m_snp` credit | 242 | 0.025 |
-| late-read age hold | 0 | 0.000 |
-| no spare read ID or AR entry | 1,259 | 0.132 |
-| blocked by bank or set | 6 | 0.001 |
+| cause | read queue, before | share | final design | share |
+|---|---|---|---|---|
+| new request issued | 6,971 | 0.730 | 7,432 | 0.787 |
+| replay issued | 373 | 0.039 | 464 | 0.049 |
+| buffer empty, no replay | 400 | 0.042 | 236 | 0.025 |
+| only heads refused by class | 292 | 0.031 | 16 | 0.002 |
+| snoop age hold | 0 | 0.000 | 0 | 0.000 |
+| no spare `m_snp` credit | 224 | 0.023 | 293 | 0.031 |
+| late-read age hold | 0 | 0.000 | 0 | 0.000 |
+| no spare read ID or AR entry | 1,063 | 0.111 | 822 | 0.087 |
+| blocked by bank or set | 220 | 0.023 | 183 | 0.019 |
+| cycles counted | 9,543 | | 9,446 | |
+| RetryAcks beside the issue pick | 213 | | 15 | |
+
+The probe finds stage I without a spare read ID in 1,985 of the final design's 9,445 cycles
+(21%), and never without an AR entry or a read-queue entry. Stage I lost the slot in 822 of them,
+because in the others a head that needs no read ID was waiting. That head already goes in place
+of the read-class heads of other agents, because the pick is made for each value of the read
+room.
+
+## Throughput over seeds
+
+A change of one cycle anywhere changes the traffic of the whole run, so one seed moves by up to
+0.03. These runs used one testbench build that holds the final design and, behind switches of
+that experiment build only, the design before the reservation change and a W beat that does not
+wait for its AW's handshake.
+
+| test | before, seeds 1 to 5 | mean | final design | mean |
+|---|---|---|---|---|
+| throughput_ref | 0.766 0.809 0.786 0.799 0.804 | 0.793 | 0.825 0.777 0.810 0.817 0.824 | 0.811 |
+| throughput_link3 | 0.781 0.780 0.788 0.779 0.793 | 0.784 | 0.760 0.790 0.797 0.787 0.787 | 0.784 |
+| throughput_allread | 0.769 0.774 0.755 0.780 0.775 | 0.771 | 0.783 0.766 0.779 0.772 0.775 | 0.775 |
+| throughput_owned | 0.703 0.703 0.731 0.727 0.733 | 0.719 | 0.740 0.733 0.730 0.749 0.741 | 0.739 |
+| throughput_ref, W not waiting for AW | 0.798 0.811 0.782 0.786 0.792 | 0.794 | 0.806 0.790 0.818 0.810 0.807 | 0.806 |
+
+The W beat's wait for its AW's handshake costs nothing measurable (0.793 against 0.794 before the
+change, 0.811 against 0.806 after). The read-queue branch's 0.798 and the integrated 0.766 were
+single runs of seed 1, and the W experiment gives exactly 0.798 on that seed, so the drop on
+integration was that seed's traffic, not a loss of capacity.
 
 The tables below are from the builds before the read queue.
 
