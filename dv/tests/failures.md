@@ -56,7 +56,8 @@ give theirs back sooner. Stage M now returns the reservation of a pass that hits
 another agent (and of a CleanUnique whose requester still holds the line), so such a pass holds
 it for 3 cycles instead of 4 (64% of the reservations in this run were not used by a first read).
 Stage I also counts an ID as spare in the cycle of its last R beat. By the arithmetic under Pools,
-the two take about 0.6 IDs off the pool at 0.85 requests per cycle. A read after a failed forward holds its ID 126.5 cycles from its AR.
+the two take about 0.6 IDs off the pool at 0.85 requests per cycle. A read after a failed forward
+holds its ID 126.5 cycles from its AR.
 
 A write holds its AWID as follows.
 
@@ -144,10 +145,11 @@ room.
 
 ## Throughput over seeds
 
-A change of one cycle anywhere changes the traffic of the whole run, so one seed moves by up to
-0.03. These runs used one testbench build that holds the final design and, behind switches of
-that experiment build only, the design before the reservation change and a W beat that does not
-wait for its AW's handshake.
+A change of one cycle anywhere changes the traffic of the whole run, so the figure of one seed
+moves by up to 0.05 between seeds. The runs below were made by hand (`tb_top +test=<test>
++seed=<n>`), not by a make target, on one testbench build that holds the final design and, behind
+switches of that experiment build only, the design before the reservation change and a W beat that
+does not wait for its AW's handshake. Their seed 1 figures of the final design match `test-top`.
 
 | test | before, seeds 1 to 5 | mean | final design | mean |
 |---|---|---|---|---|
@@ -159,8 +161,8 @@ wait for its AW's handshake.
 
 The W beat's wait for its AW's handshake costs nothing measurable (0.793 against 0.794 before the
 change, 0.811 against 0.806 after). The read-queue branch's 0.798 and the integrated 0.766 were
-single runs of seed 1, and the W experiment gives exactly 0.798 on that seed, so the drop on
-integration was that seed's traffic, not a loss of capacity.
+single runs of seed 1, and without the wait that seed gives exactly 0.798 again. The wait changed
+that seed's traffic, and the mean over five seeds shows no loss from it.
 
 The tables below are from the builds before the read queue.
 
