@@ -137,9 +137,10 @@ final design the second. Both are `throughput_ref`, seed 1, slice 0.
 | cycles counted | 9,543 | | 9,446 | |
 | RetryAcks beside the issue pick | 213 | | 15 | |
 
-The probe finds stage I without a spare read ID in 1,985 of the final design's 9,445 cycles
-(21%), and never without an AR entry or a read-queue entry. Stage I lost the slot in 822 of them,
-because in the others a head that needs no read ID was waiting. That head already goes in place
+The probe finds no spare read ID in 1,985 of the final design's 9,445 cycles (21%), not counting
+an ID whose last R beat arrives in that cycle, and never a shortage of AR entries or read-queue
+entries. Stage I lost the slot in 822 cycles, because otherwise a head that needs no read ID was
+waiting or a returning ID made the room. That head already goes in place
 of the read-class heads of other agents, because the pick is made for each value of the read
 room.
 
