@@ -159,11 +159,21 @@ does not wait for its AW's handshake. Their seed 1 figures of the final design m
 | throughput_allread | 0.769 0.774 0.755 0.780 0.775 | 0.771 | 0.783 0.766 0.779 0.772 0.775 | 0.775 |
 | throughput_owned | 0.703 0.703 0.731 0.727 0.733 | 0.719 | 0.740 0.733 0.730 0.749 0.741 | 0.739 |
 | throughput_ref, W not waiting for AW | 0.798 0.811 0.782 0.786 0.792 | 0.794 | 0.806 0.790 0.818 0.810 0.807 | 0.806 |
+| throughput_ref, generator pushing the reference shares | 0.800 0.787 0.817 0.806 0.792 | 0.800 | 0.795 0.804 0.815 0.824 0.822 | 0.812 |
 
 The W beat's wait for its AW's handshake costs nothing measurable (0.793 against 0.794 before the
 change, 0.811 against 0.806 after). The read-queue branch's 0.798 and the integrated 0.766 were
 single runs of seed 1, and without the wait that seed gives exactly 0.798 again. The wait changed
 that seed's traffic, and the mean over five seeds shows no loss from it.
+
+The generated mix has 20.7% ReadOnce against the reference 15%. For the last row the experiment
+build's generator first tries the request class that is furthest below its reference share and
+falls back to the random pick when that class cannot issue. ReadShared rose to 43%, but ReadOnce
+stayed at 21 to 22% and WriteBack fell to 2.2%, because most cluster attempts cannot issue (the
+cluster is at its outstanding limit or its cache is full, and a full cache sends an uncounted
+Evict instead), while the I/O agents can. So the excess ReadOnce comes from the clusters being
+held back, and the generator alone could not bring the mix to the reference in this experiment.
+The throughput moved by less than the seed spread (0.800 and 0.812 against 0.793 and 0.811).
 
 The tables below are from the builds before the read queue.
 
