@@ -15,11 +15,9 @@ FORMAL_SIM_TARGETS  := $(addprefix formal-sva-,$(subst _,-,$(FORMAL_SIMS)))
 .PHONY: formal formal-long $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS) $(FORMAL_SIM_TARGETS) \
         formal-sva-dir-row formal-sva-tracker formal-sva-fence
 
-formal: $(FORMAL_TARGETS) $(FORMAL_SIM_TARGETS) formal-sva-dir-row formal-sva-fence
+formal: $(FORMAL_TARGETS) $(FORMAL_SIM_TARGETS) formal-sva-dir-row formal-sva-fence formal-sva-tracker
 
-# The tracker's twin fails in the tracker testbench since the read queue (a known issue, not yet
-# analysed), so it runs with the long proofs, outside CI, and fails there.
-formal-long: $(FORMAL_LONG_TARGETS) formal-sva-tracker
+formal-long: $(FORMAL_LONG_TARGETS)
 
 # sby writes PASS, FAIL, UNKNOWN, TIMEOUT or ERROR to the status file of its work folder. Only
 # PASS passes, so an undecided proof or a time-out fails like a counterexample. The outer timeout
@@ -44,6 +42,10 @@ $(foreach proof,$(FORMAL_PROOFS) $(FORMAL_LONG_PROOFS),$(eval $(call formal_rule
 
 # Twins: each harness with its bound concurrent checker and a random-stimulus testbench. A run
 # passes only with its closing line, so an assertion stop or a crash fails it.
+# A bind or harness port that names a signal the design no longer has would otherwise become a
+# silent implicit net, so those warnings stop the twin builds.
+FORMAL_VL_STRICT := -Werror-IMPLICIT -Werror-PINNOTFOUND
+
 FORMAL_SIM_CYCLES_LINE = ^fv_$(1): [0-9]+ cycles$$$$
 FORMAL_SRC_ecc      := rtl/core/chx_ecc_enc.v rtl/core/chx_ecc_dec.v
 FORMAL_SRC_port_buf := rtl/shell/chx_port_buf.v
@@ -51,7 +53,7 @@ FORMAL_SRC_port_buf := rtl/shell/chx_port_buf.v
 define formal_sim_rule
 $(FORMAL_BUILD)/sim/$(1)/tb_fv_$(1): $(FORMAL_SRC_$(1)) $(wildcard dv/formal/$(1)/*.sv) rtl/chx_defines.vh
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VL_SIM) $(RTL_INC) --top-module tb_fv_$(1) -Mdir $$(@D) -o tb_fv_$(1) \
+	$(VERILATOR) $(VL_SIM) $(FORMAL_VL_STRICT) $(RTL_INC) --top-module tb_fv_$(1) -Mdir $$(@D) -o tb_fv_$(1) \
 	  $(FORMAL_SRC_$(1)) dv/formal/$(1)/fv_$(1).sv dv/formal/$(1)/fv_$(1)_sva.sv \
 	  dv/formal/$(1)/tb_fv_$(1).sv > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 
@@ -72,7 +74,7 @@ FORMAL_UNIT_SVA := $(wildcard dv/sva/*.sv) rtl/chx_defines.vh
 $(FORMAL_BUILD)/sim/dir_row/tb_sf_pipe: $(shell cat rtl/core/front.f) $(FORMAL_UNIT_SVA) \
     $(wildcard dv/unit/sf_pipe/*.sv dv/unit/sf_pipe/*.svh dv/formal/dir_row/*.sv)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/unit/sf_pipe --top-module tb_sf_pipe $(FRONT_REDUCED) \
+	$(VERILATOR) $(VL_SIM) $(FORMAL_VL_STRICT) $(RTL_INC) -Idv/unit/sf_pipe --top-module tb_sf_pipe $(FRONT_REDUCED) \
 	  -Mdir $(@D) -o tb_sf_pipe -f rtl/core/front.f dv/sva/chx_ingress_sva.sv dv/sva/chx_sf_pipe_sva.sv \
 	  dv/formal/dir_row/fv_dir_row_check.sv dv/formal/dir_row/fv_dir_row_bind.sv \
 	  dv/unit/sf_pipe/tb_sf_pipe.sv > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
@@ -85,7 +87,7 @@ formal-sva-dir-row: $(FORMAL_BUILD)/sim/dir_row/tb_sf_pipe
 $(FORMAL_BUILD)/sim/tracker/Vtb_tracker: $(shell cat rtl/core/tracker.f) $(FORMAL_UNIT_SVA) \
     $(wildcard dv/unit/tracker/*.sv dv/unit/tracker/*.svh dv/formal/tracker/*.sv)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/unit/tracker $(TRACKER_CFG_small) --Mdir $(@D) -o Vtb_tracker \
+	$(VERILATOR) $(VL_SIM) $(FORMAL_VL_STRICT) $(RTL_INC) -Idv/unit/tracker $(TRACKER_CFG_small) --Mdir $(@D) -o Vtb_tracker \
 	  --top-module tb_tracker -f rtl/core/tracker.f dv/sva/chx_tracker_sva.sv \
 	  dv/formal/tracker/fv_tracker_check.sv dv/formal/tracker/fv_tracker_bind.sv $(TRACKER_TB) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
@@ -99,7 +101,7 @@ $(FORMAL_BUILD)/sim/fence/tb_lockstep: $(BUILD)/shell/stub.f $(wildcard rtl/shel
     dv/unit/lockstep/stub/chx_slice_core.v $(FORMAL_UNIT_SVA) dv/unit/lockstep/tb_lockstep.sv \
     dv/formal/fv_groups.svh dv/formal/fence/fv_fence_sva.sv
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_SIM) $(RTL_INC) -Idv/formal --top-module tb_lockstep -Mdir $(@D) -o tb_lockstep \
+	$(VERILATOR) $(VL_SIM) $(FORMAL_VL_STRICT) $(RTL_INC) -Idv/formal --top-module tb_lockstep -Mdir $(@D) -o tb_lockstep \
 	  -f $(BUILD)/shell/stub.f $(SHELL_SVA) dv/formal/fence/fv_fence_sva.sv dv/unit/lockstep/tb_lockstep.sv \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 

@@ -18,5 +18,5 @@ bind chx_tracker fv_tracker_check #(
     .run_reg       (run_reg),
     .replay_reg    (replay_reg),
     .write_wait_reg(write_wait_reg),
-    .entry_line    (entry_line)
+    .req_reg       (req_reg)
 );

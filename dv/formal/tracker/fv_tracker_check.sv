@@ -21,10 +21,22 @@ module fv_tracker_check #(
     input wire [            NUM_TRK-1:0] run_reg,
     input wire [            NUM_TRK-1:0] replay_reg,
     input wire [            NUM_TRK-1:0] write_wait_reg,
-    input wire [NUM_TRK*`CHX_LINE_W-1:0] entry_line
+    input wire [ NUM_TRK*`CHX_REQ_W-1:0] req_reg
 );
 
   localparam LINE_W = `CHX_LINE_W;
+  localparam REQ_W = `CHX_REQ_W;
+
+  // line of each entry
+  wire [NUM_TRK*LINE_W-1:0] entry_line;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_TRK; g = g + 1) begin : gen_line
+      wire [REQ_W-1:0] req = req_reg[g*REQ_W+:REQ_W];
+      assign entry_line[g*LINE_W+:LINE_W] = req[`CHX_REQ_ADDR];
+    end
+  endgenerate
 
   // two live entries of one line outside a chain
   reg                   unchained_pair;
