@@ -120,11 +120,43 @@ test_of() {
     rtl/shell/chx_fault_mgr.v | rtl/shell/chx_fault_mgr_ledger.v) echo test-fault-mgr ;;
     rtl/shell/chx_regs.v) echo test-regs ;;
     rtl/shell/* | rtl/ram/*) echo test-lockstep ;;
+    rtl/core/chx_slice_core.v) echo mutant-top ;;
     rtl/core/chx_tracker*.v | rtl/core/chx_excl_mon.v) echo "test-tracker TRACKER_SEEDS=1 TRACKER_CFGS=small" ;;
     rtl/core/chx_snoop*.v | rtl/core/chx_axi*.v) echo test-snpaxi ;;
     rtl/core/*) echo test-sf-pipe ;;
   esac
 }
+
+# Fifth draw, after the read queue and the tracker split: a control and then an other line of each
+# unit still without a row of its own, or the one group it has. chx_ingress.v, chx_slice.v,
+# chx_lockstep.v and chx_regs.v were being split at the time and are left out.
+fifth_units=(rtl/core/chx_axi_rdq.v rtl/core/chx_axi_rdata.v rtl/core/chx_tracker_pool.v
+             rtl/core/chx_tracker_match.v rtl/core/chx_tracker_check.v rtl/core/chx_tracker_look.v
+             rtl/core/chx_tracker_first.v rtl/core/chx_tracker_port.v rtl/core/chx_sf_pipe.v
+             rtl/core/chx_slice_core.v)
+if grep -q '^m59\b' "$table"; then
+  if grep -q '^m69\b' "$table"; then
+    echo "$table already holds the fifth draw"
+    exit 1
+  fi
+  drawn=$(
+    for file in "${fifth_units[@]}"; do
+      unit_lines=$(RULE=fourth candidates "$file" | fresh)
+      pick control 1 "chuxiong-hn-mutants-5-$file" <<<"$unit_lines"
+      pick other 1 "chuxiong-hn-mutants-5-$file" <<<"$unit_lines"
+    done
+  )
+  id=69
+  while IFS=$'\t' read -r file _; do
+    export "TEST_$id=$(test_of "$file")"
+    id=$((id + 1))
+  done <<<"$drawn"
+  (( $(grep -c '^m[0-9]' "$table") == 68 )) || { echo "table does not hold 68 rows"; exit 1; }
+  rows_from 69 <<<"$drawn" >> "$table"
+  perl -i -pe 's/\.$/. m69-m'"$((id - 1))"': fifth draw, a control and then an other line, where the unit has both, of chx_axi_rdq.v, chx_axi_rdata.v, chx_tracker_pool.v, chx_tracker_match.v, chx_tracker_check.v, chx_tracker_look.v, chx_tracker_first.v, chx_tracker_port.v, chx_sf_pipe.v and chx_slice_core.v./ if $. == 1' "$table"
+  echo "$(( id - 69 )) mutants added to $table"
+  exit 0
+fi
 
 # Fourth draw, over the units still without rows that were not being rewritten: a control and then
 # an other line of each, or the one group it has. chx_ram_sp_256x256.v holds only its macro
