@@ -7,10 +7,15 @@ ar
 mode prove
 aw: timeout 300
 w: timeout 300
-ar: timeout 3600
+ar: timeout 300
+ar: depth 4
 
 [engines]
-abc pdr
+aw: abc pdr
+w: abc pdr
+# PDR ran past 1,200 s at 16 entries. The assertions themselves are inductive at depth 4, so
+# k-induction decides it in seconds.
+ar: smtbmc yices
 
 [script]
 aw: read_slang -D FORMAL chx_port_buf.v fv_port_buf.sv --top fv_port_buf -G WIDTH=4 -G DEPTH=4 -G PTR_W=2
