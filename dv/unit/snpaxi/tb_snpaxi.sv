@@ -86,6 +86,10 @@ module tb_snpaxi;
   logic                          ev_move_valid;
   logic                          rdq_end_valid;
   logic [            RdqW-1:0]   rdq_end_idx;
+  logic                          rdq_hit;
+  logic [            RdqW-1:0]   rdq_idx;
+  logic                          rdq_rel_valid;
+  logic [            RdqW-1:0]   rdq_rel_idx;
   logic [              RdqW:0]   rdq_count;
   logic [    `CHX_LINE_W-1:0]    d_look_line;
   logic                          owt_hit;
@@ -209,8 +213,8 @@ module tb_snpaxi;
       .d_look_set      ('0),
       .owt_hit         (owt_hit),
       .owt_wid         (owt_wid),
-      .rdq_hit         (),
-      .rdq_idx         (),
+      .rdq_hit         (rdq_hit),
+      .rdq_idx         (rdq_idx),
       .rdq_ways        (),
       .reb_set         ('0),
       .rdq_reb_busy    (),
@@ -259,8 +263,8 @@ module tb_snpaxi;
       .rdq_rsp_misfit  (),
       .rdq_end_valid   (rdq_end_valid),
       .rdq_end_idx     (rdq_end_idx),
-      .rdq_rel_valid   (),
-      .rdq_rel_idx     (),
+      .rdq_rel_valid   (rdq_rel_valid),
+      .rdq_rel_idx     (rdq_rel_idx),
       .rdq_count       (rdq_count),
       .rid_count       (),
       .rdf_valid       (rdf_valid),
@@ -760,6 +764,14 @@ module tb_snpaxi;
   int        reads_done = 0;
   int        max_rdata_level = 0;
   int        early_first_beats = 0;
+
+  // read-queue lookups and release events
+  line_t     rdq_line_of[int];
+  bit        look_queued_reads = 0;
+  int        rdq_look_hits = 0;
+  int        rdq_look_hits_above_zero = 0;
+  bit        rdq_end_seen = 0;
+  logic [RdqW-1:0] rdq_end_idx_seen;
   int        expected_read_errors = 0;
   int        read_errors_total = 0;
   int        write_errors_total = 0;
@@ -960,6 +972,26 @@ module tb_snpaxi;
     end
 
     // CompData sent
+    // read-queue lookup of the cycle just ended, against the entries before its moves and ends
+    begin
+      int hit_idx = -1;
+      foreach (rdq_model[q]) begin
+        if (rdq_line_of.exists(q) && rdq_line_of[q] == look_line_driven) hit_idx = q;
+      end
+      check(rdq_hit == (hit_idx >= 0), $sformatf("rdq_hit for line %h", look_line_driven));
+      if (rdq_hit && hit_idx >= 0) begin
+        check(int'(rdq_idx) == hit_idx, $sformatf("rdq_idx %0d for entry %0d", rdq_idx, hit_idx));
+        rdq_look_hits++;
+        if (hit_idx > 0) rdq_look_hits_above_zero++;
+      end
+    end
+
+    // An entry's release event comes in the cycle after its end, and at no other time.
+    check(rdq_rel_valid == rdq_end_seen && (!rdq_rel_valid || rdq_rel_idx == rdq_end_idx_seen),
+          "rdq_rel follows rdq_end by one cycle");
+    rdq_end_seen = rdq_end_valid;
+    rdq_end_idx_seen = rdq_end_idx;
+
     // moves and queue entries, modelled here as lowest free first
     check(int'(rdq_count) == rdq_model.size(), "read-queue occupancy");
     if (rd_move_valid) begin
@@ -968,6 +1000,7 @@ module tb_snpaxi;
       check(int'(rd_move_idx) == lowest, $sformatf("move of %0d takes the lowest free entry %0d",
                                                    rd_move_trk, lowest));
       rdq_model[int'(rd_move_idx)] = int'(rd_move_trk);
+      if (reads.exists(int'(rd_move_trk))) rdq_line_of[int'(rd_move_idx)] = reads[int'(rd_move_trk)].line;
       moved_to[int'(rd_move_trk)] = int'(rd_move_idx);
     end
     if (rdq_end_valid) begin
@@ -975,6 +1008,7 @@ module tb_snpaxi;
       check(rdq_model.exists(q) && rdq_sent.exists(q), $sformatf("entry %0d ends after its CompData", q));
       rdq_model.delete(q);
       rdq_sent.delete(q);
+      rdq_line_of.delete(q);
     end
 
     if (ev_cdat_valid) begin
@@ -1483,6 +1517,13 @@ module tb_snpaxi;
           pick--;
         end
       end
+      if (look_queued_reads && rdq_model.size() != 0 && chance(60)) begin
+        int pick = $urandom_range(rdq_model.size() - 1);
+        foreach (rdq_model[q]) begin
+          if (pick == 0 && rdq_line_of.exists(q)) line = rdq_line_of[q];
+          pick--;
+        end
+      end
       d_look_line <= line;
       look_line_driven = line;
     end
@@ -1714,6 +1755,8 @@ module tb_snpaxi;
     reads.delete();
     rdq_model.delete();
     rdq_sent.delete();
+    rdq_line_of.delete();
+    rdq_end_seen = 0;
     moved_to.delete();
     read_error_of.delete();
     expected_read_err = {};
@@ -1956,6 +1999,18 @@ module tb_snpaxi;
     run_responses = 1;
     repeat (1500) @(posedge clk);
     stop_and_drain("after reset");
+
+    // lookups that hit queued reads, with many reads in the queue
+    $display("phase: lookups of queued reads");
+    look_queued_reads = 1;
+    run_reads = 1;
+    dat_credit_rate = 20;
+    repeat (2000) @(posedge clk);
+    stop_and_drain("queued-read lookups");
+    look_queued_reads = 0;
+    $display("queued-read lookups that hit %0d, %0d of them above entry 0", rdq_look_hits,
+             rdq_look_hits_above_zero);
+    check(rdq_look_hits_above_zero > 50, "lookups hit queued reads above entry 0");
 
     $display("reads %0d with %0d errors, writes %0d with %0d malformed transfers and %0d errors",
              reads_issued, read_errors_total, writes_started, malformed_transfers,
