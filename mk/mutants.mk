@@ -11,10 +11,16 @@ MUTANT_BUILD_test-fault-mgr = $(SHELL_BUILD)/fault_mgr/tb_fault_mgr
 MUTANT_BUILD_test-regs      = $(foreach w,$(REGS_WIDTHS),$(REGS_BUILD)/cnt$(w)/tb_regs)
 MUTANT_BUILD_mutant-top     = $(TB_BUILD)/obj/tb_top
 
-.PHONY: mutants mutants-record mutant-build mutant-top
+.PHONY: mutants mutants-record mutant-build mutant-top mutants-equiv
 
-mutants:
+mutants: mutants-equiv
 	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh
+
+# Surviving rows shown equivalent, each by its own proof against the unmutated unit from reset
+MUTANT_EQUIV_ROWS := m72 m80
+
+mutants-equiv:
+	bash dv/mutants/equiv.sh $(MUTANT_EQUIV_ROWS)
 
 # writes every row's outcome into the table, to be reviewed and committed
 mutants-record:
