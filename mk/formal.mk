@@ -4,8 +4,8 @@ FORMAL_BUILD := $(BUILD)/formal
 SBY          ?= sby
 
 # Each proof is named <dir>:<task> or <dir> for a .sby file without tasks.
-FORMAL_PROOFS      := ecc port_buf:aw port_buf:w port_buf:ar fence dir_row
-FORMAL_LONG_PROOFS := tracker:bmc tracker:pdr tracker:pdr4 copies
+FORMAL_PROOFS      := ecc port_buf:aw port_buf:w port_buf:ar fence dir_row tracker:prove
+FORMAL_LONG_PROOFS := tracker:bmc tracker:pdr copies
 FORMAL_SIMS        := ecc port_buf
 
 FORMAL_TARGETS      := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_PROOFS))))
