@@ -118,8 +118,9 @@ module fv_tracker #(
 
   // New requests name lines of one tag bit and the set bits only, which still lets two passes meet
   // on a line or on a set.
-  localparam [LINE_W-1:0] LINE_MASK = {{(LINE_W - SET_LSB - SET_W - 1) {1'b0}}, {(SET_W + 1) {1'b1}},
-      {SET_LSB{1'b0}}};
+  localparam [LINE_W-1:0] LINE_MASK = {
+    {(LINE_W - SET_LSB - SET_W - 1) {1'b0}}, {(SET_W + 1) {1'b1}}, {SET_LSB{1'b0}}
+  };
   reg [`CHX_REQ_W-1:0] new_req;
 
   always @* begin
@@ -320,8 +321,14 @@ module fv_tracker #(
       wire tail = u_tracker.tail_reg[first];
       wire link = u_tracker.link_reg[first];
       wire chain_wait = u_tracker.chain_wait_reg[first];
-      wire [5:0] modes = {u_tracker.run_reg[first], u_tracker.replay_reg[first], chain_wait,
-          u_tracker.read_wait_reg[first], u_tracker.write_wait_reg[first], u_tracker.park_reg[first]};
+      wire [5:0] modes = {
+        u_tracker.run_reg[first],
+        u_tracker.replay_reg[first],
+        chain_wait,
+        u_tracker.read_wait_reg[first],
+        u_tracker.write_wait_reg[first],
+        u_tracker.park_reg[first]
+      };
 
       for (second = 0; second < NUM_TRK; second = second + 1) begin : gen_shape_second
         wire [`CHX_REQ_W-1:0] second_req = u_tracker.req_reg[second*`CHX_REQ_W+:`CHX_REQ_W];
@@ -417,7 +424,8 @@ module fv_tracker #(
       a_pass : assert (&pass_ok);
       a_loop_free : assert (&loop_free);
       a_free_count : assert (u_tracker.u_pool.free_count_reg == free_entries);
-      a_no_rebuild : assert (u_tracker.free_reg[NUM_TRK-1] && u_tracker.park_reg == {NUM_TRK{1'b0}});
+      a_no_rebuild :
+      assert (u_tracker.free_reg[NUM_TRK-1] && u_tracker.park_reg == {NUM_TRK{1'b0}});
     end
     if (d_ev_valid) begin
       assume (victim_held == {NUM_TRK{1'b0}});

@@ -7,21 +7,21 @@ module fv_tracker_check #(
     parameter NUM_TRK = 8,
     parameter TRK_W   = 3
 ) (
-    input wire                           clk,
-    input wire                           rst_n,
-    input wire                           iss_valid,
-    input wire [        `CHX_PASS_W-1:0] iss_kind,
-    input wire [              TRK_W-1:0] iss_trk,
-    input wire                           d_ev_valid,
-    input wire [              TRK_W-1:0] d_ev_trk,
-    input wire [            NUM_TRK-1:0] free_reg,
-    input wire [            NUM_TRK-1:0] cam_reg,
-    input wire [            NUM_TRK-1:0] chain_wait_reg,
-    input wire [            NUM_TRK-1:0] read_wait_reg,
-    input wire [            NUM_TRK-1:0] run_reg,
-    input wire [            NUM_TRK-1:0] replay_reg,
-    input wire [            NUM_TRK-1:0] write_wait_reg,
-    input wire [ NUM_TRK*`CHX_REQ_W-1:0] req_reg
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire                          iss_valid,
+    input wire [       `CHX_PASS_W-1:0] iss_kind,
+    input wire [             TRK_W-1:0] iss_trk,
+    input wire                          d_ev_valid,
+    input wire [             TRK_W-1:0] d_ev_trk,
+    input wire [           NUM_TRK-1:0] free_reg,
+    input wire [           NUM_TRK-1:0] cam_reg,
+    input wire [           NUM_TRK-1:0] chain_wait_reg,
+    input wire [           NUM_TRK-1:0] read_wait_reg,
+    input wire [           NUM_TRK-1:0] run_reg,
+    input wire [           NUM_TRK-1:0] replay_reg,
+    input wire [           NUM_TRK-1:0] write_wait_reg,
+    input wire [NUM_TRK*`CHX_REQ_W-1:0] req_reg
 );
 
   localparam LINE_W = `CHX_LINE_W;
