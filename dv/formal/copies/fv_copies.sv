@@ -6,8 +6,10 @@
 module fv_copies #(
     parameter NUM_TRK  = 8,
     parameter TRK_W    = 3,
-    parameter NUM_SETS = 4,
-    parameter SET_W    = 2
+    parameter NUM_SETS  = 4,
+    parameter SET_W     = 2,
+    parameter RDQ_DEPTH = 4,
+    parameter RDQ_W     = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -183,6 +185,18 @@ module fv_copies #(
   wire [`CHX_DAT_OP_W-1:0] main_ev_proto_err_opcode;
   wire [`CHX_PERR_W-1:0] main_ev_proto_err_reason;
   wire main_core_ready;
+  wire main_ev_move_valid;
+  wire [TRK_W-1:0] main_ev_move_trk;
+  wire [RDQ_W-1:0] main_ev_move_rdq;
+  wire [`CHX_AGENT_W-1:0] main_ev_move_agent;
+  wire [`CHX_TXNID_W-1:0] main_ev_move_txnid;
+  wire main_ev_move_ack;
+  wire main_rdq_rel_valid;
+  wire [RDQ_W-1:0] main_rdq_rel_idx;
+  wire [WAY_W-1:0] main_ev_ecc_ce_way;
+  wire [`CHX_ECC_W-1:0] main_ev_ecc_ce_syndrome;
+  wire [WAY_W:0] main_ev_ecc_ce_count;
+  wire [WAY_W:0] main_ev_ecc_ue_count;
 
   wire shadow_s_req_crd;
   wire [1:0] shadow_s_rsp_crd;
@@ -239,12 +253,26 @@ module fv_copies #(
   wire [`CHX_DAT_OP_W-1:0] shadow_ev_proto_err_opcode;
   wire [`CHX_PERR_W-1:0] shadow_ev_proto_err_reason;
   wire shadow_core_ready;
+  wire shadow_ev_move_valid;
+  wire [TRK_W-1:0] shadow_ev_move_trk;
+  wire [RDQ_W-1:0] shadow_ev_move_rdq;
+  wire [`CHX_AGENT_W-1:0] shadow_ev_move_agent;
+  wire [`CHX_TXNID_W-1:0] shadow_ev_move_txnid;
+  wire shadow_ev_move_ack;
+  wire shadow_rdq_rel_valid;
+  wire [RDQ_W-1:0] shadow_rdq_rel_idx;
+  wire [WAY_W-1:0] shadow_ev_ecc_ce_way;
+  wire [`CHX_ECC_W-1:0] shadow_ev_ecc_ce_syndrome;
+  wire [WAY_W:0] shadow_ev_ecc_ce_count;
+  wire [WAY_W:0] shadow_ev_ecc_ue_count;
 
   chx_slice_core #(
       .NUM_TRK (NUM_TRK),
       .TRK_W   (TRK_W),
-      .NUM_SETS(NUM_SETS),
-      .SET_W   (SET_W)
+      .NUM_SETS (NUM_SETS),
+      .SET_W    (SET_W),
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .RDQ_W    (RDQ_W)
   ) u_main (
       .clk  (clk),
       .rst_n(rst_n),
@@ -325,14 +353,28 @@ module fv_copies #(
       .ev_proto_err_chan(main_ev_proto_err_chan),
       .ev_proto_err_opcode(main_ev_proto_err_opcode),
       .ev_proto_err_reason(main_ev_proto_err_reason),
+      .ev_move_valid(main_ev_move_valid),
+      .ev_move_trk(main_ev_move_trk),
+      .ev_move_rdq(main_ev_move_rdq),
+      .ev_move_agent(main_ev_move_agent),
+      .ev_move_txnid(main_ev_move_txnid),
+      .ev_move_ack(main_ev_move_ack),
+      .rdq_rel_valid(main_rdq_rel_valid),
+      .rdq_rel_idx(main_rdq_rel_idx),
+      .ev_ecc_ce_way(main_ev_ecc_ce_way),
+      .ev_ecc_ce_syndrome(main_ev_ecc_ce_syndrome),
+      .ev_ecc_ce_count(main_ev_ecc_ce_count),
+      .ev_ecc_ue_count(main_ev_ecc_ue_count),
       .core_ready(main_core_ready)
   );
 
   chx_slice_core #(
       .NUM_TRK (NUM_TRK),
       .TRK_W   (TRK_W),
-      .NUM_SETS(NUM_SETS),
-      .SET_W   (SET_W)
+      .NUM_SETS (NUM_SETS),
+      .SET_W    (SET_W),
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .RDQ_W    (RDQ_W)
   ) u_shadow (
       .clk  (clk),
       .rst_n(rst_stage2_reg),
@@ -413,6 +455,18 @@ module fv_copies #(
       .ev_proto_err_chan(shadow_ev_proto_err_chan),
       .ev_proto_err_opcode(shadow_ev_proto_err_opcode),
       .ev_proto_err_reason(shadow_ev_proto_err_reason),
+      .ev_move_valid(shadow_ev_move_valid),
+      .ev_move_trk(shadow_ev_move_trk),
+      .ev_move_rdq(shadow_ev_move_rdq),
+      .ev_move_agent(shadow_ev_move_agent),
+      .ev_move_txnid(shadow_ev_move_txnid),
+      .ev_move_ack(shadow_ev_move_ack),
+      .rdq_rel_valid(shadow_rdq_rel_valid),
+      .rdq_rel_idx(shadow_rdq_rel_idx),
+      .ev_ecc_ce_way(shadow_ev_ecc_ce_way),
+      .ev_ecc_ce_syndrome(shadow_ev_ecc_ce_syndrome),
+      .ev_ecc_ce_count(shadow_ev_ecc_ce_count),
+      .ev_ecc_ue_count(shadow_ev_ecc_ue_count),
       .core_ready(shadow_core_ready)
   );
 
@@ -434,6 +488,49 @@ module fv_copies #(
 
   wire ctrl_agree = (ctrl_stage2_reg == shadow_ctrl);
   wire data_agree = (((data_stage2_reg ^ shadow_data) & data_mask) == {DATA_W{1'b0}});
+  // Outputs that the shell compares outside the shared groups: the move and read-queue release
+  // events and the ECC event counts. Each payload counts only with its delayed main valid.
+  localparam MOVE_W = TRK_W + RDQ_W + `CHX_AGENT_W + `CHX_TXNID_W + 1;
+  localparam CE_W = WAY_W + `CHX_ECC_W + 2 * (WAY_W + 1);
+
+  wire [2:0] main_extra_ctrl = {main_ev_move_valid, main_rdq_rel_valid, main_ev_ecc_ce_valid
+      | main_ev_ecc_ue_valid};
+  wire [2:0] shadow_extra_ctrl = {shadow_ev_move_valid, shadow_rdq_rel_valid,
+      shadow_ev_ecc_ce_valid | shadow_ev_ecc_ue_valid};
+  wire [MOVE_W-1:0] main_move = {main_ev_move_trk, main_ev_move_rdq, main_ev_move_agent,
+      main_ev_move_txnid, main_ev_move_ack};
+  wire [MOVE_W-1:0] shadow_move = {shadow_ev_move_trk, shadow_ev_move_rdq, shadow_ev_move_agent,
+      shadow_ev_move_txnid, shadow_ev_move_ack};
+  wire [CE_W-1:0] main_ce = {main_ev_ecc_ce_way, main_ev_ecc_ce_syndrome, main_ev_ecc_ce_count,
+      main_ev_ecc_ue_count};
+  wire [CE_W-1:0] shadow_ce = {shadow_ev_ecc_ce_way, shadow_ev_ecc_ce_syndrome,
+      shadow_ev_ecc_ce_count, shadow_ev_ecc_ue_count};
+
+  reg [2:0] extra_ctrl_stage1_reg;
+  reg [2:0] extra_ctrl_stage2_reg;
+  reg [MOVE_W-1:0] move_stage1_reg;
+  reg [MOVE_W-1:0] move_stage2_reg;
+  reg [RDQ_W-1:0] rdq_rel_stage1_reg;
+  reg [RDQ_W-1:0] rdq_rel_stage2_reg;
+  reg [CE_W-1:0] ce_stage1_reg;
+  reg [CE_W-1:0] ce_stage2_reg;
+
+  always @(posedge clk) begin
+    extra_ctrl_stage1_reg <= main_extra_ctrl;
+    extra_ctrl_stage2_reg <= extra_ctrl_stage1_reg;
+    move_stage1_reg <= main_move;
+    move_stage2_reg <= move_stage1_reg;
+    rdq_rel_stage1_reg <= main_rdq_rel_idx;
+    rdq_rel_stage2_reg <= rdq_rel_stage1_reg;
+    ce_stage1_reg <= main_ce;
+    ce_stage2_reg <= ce_stage1_reg;
+  end
+
+  wire extra_agree = extra_ctrl_stage2_reg == shadow_extra_ctrl
+      && (!extra_ctrl_stage2_reg[2] || move_stage2_reg == shadow_move)
+      && (!extra_ctrl_stage2_reg[1] || rdq_rel_stage2_reg == shadow_rdq_rel_idx)
+      && (!extra_ctrl_stage2_reg[0] || ce_stage2_reg == shadow_ce);
+
 
 `ifdef FORMAL
   // reset for the first four cycles, as the specification requires, then running
@@ -467,6 +564,84 @@ module fv_copies #(
     end
   end
 
+  // Memory answers only bursts that the main core has sent, with R beat 1 after beat 0 and B after
+  // the burst's last W beat. AXI credits come back only for transfers sent, and each agent returns
+  // its depth of 8 after reset and then one credit per flit it took.
+  localparam RD_IDS = 1 << `CHX_ARID_W;
+  localparam WR_IDS = 1 << `CHX_AWID_W;
+  localparam AGENT_DEPTH = 5'd8;
+
+  reg [RD_IDS-1:0] read_open_reg;
+  reg [RD_IDS-1:0] read_beat_reg;
+  reg [WR_IDS-1:0] write_open_reg;
+  reg [WR_IDS-1:0] write_done_reg;
+  reg [WR_IDS*`CHX_AWID_W-1:0] write_order_reg;
+  reg [4:0] write_order_count_reg;
+  reg [5:0] ar_owed_reg;
+  reg [5:0] aw_owed_reg;
+  reg [5:0] w_owed_reg;
+  reg [4:0] snp_allow_reg;
+  reg [4:0] rsp_allow_reg;
+  reg [4:0] dat_allow_reg;
+
+  wire [`CHX_AWID_W-1:0] write_oldest = write_order_reg[`CHX_AWID_W-1:0];
+  wire write_data_done = main_w_valid && main_w_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_open_reg         <= {RD_IDS{1'b0}};
+      read_beat_reg         <= {RD_IDS{1'b0}};
+      write_open_reg        <= {WR_IDS{1'b0}};
+      write_done_reg        <= {WR_IDS{1'b0}};
+      write_order_count_reg <= 5'd0;
+      ar_owed_reg           <= 6'd0;
+      aw_owed_reg           <= 6'd0;
+      w_owed_reg            <= 6'd0;
+      snp_allow_reg         <= AGENT_DEPTH;
+      rsp_allow_reg         <= AGENT_DEPTH;
+      dat_allow_reg         <= AGENT_DEPTH;
+    end else begin
+      if (r_event) begin
+        read_beat_reg[r_id] <= !r_last;
+        if (r_last) read_open_reg[r_id] <= 1'b0;
+      end
+      if (main_ar_valid) read_open_reg[main_ar_id] <= 1'b1;
+      if (b_event) begin
+        write_open_reg[b_id] <= 1'b0;
+        write_done_reg[b_id] <= 1'b0;
+      end
+      if (main_aw_valid) write_open_reg[main_aw_id] <= 1'b1;
+      if (write_data_done) write_done_reg[write_oldest] <= 1'b1;
+      if (main_aw_valid && !write_data_done) begin
+        write_order_reg[write_order_count_reg*`CHX_AWID_W+:`CHX_AWID_W] <= main_aw_id;
+        write_order_count_reg <= write_order_count_reg + 5'd1;
+      end else if (write_data_done && !main_aw_valid) begin
+        write_order_reg <= write_order_reg >> `CHX_AWID_W;
+        write_order_count_reg <= write_order_count_reg - 5'd1;
+      end else if (write_data_done && main_aw_valid) begin
+        write_order_reg <= write_order_reg >> `CHX_AWID_W;
+        write_order_reg[(write_order_count_reg-5'd1)*`CHX_AWID_W+:`CHX_AWID_W] <= main_aw_id;
+      end
+      ar_owed_reg   <= ar_owed_reg + {5'd0, main_ar_valid} - {5'd0, ar_crd};
+      aw_owed_reg   <= aw_owed_reg + {5'd0, main_aw_valid} - {5'd0, aw_crd};
+      w_owed_reg    <= w_owed_reg + {5'd0, main_w_valid} - {5'd0, w_crd};
+      snp_allow_reg <= snp_allow_reg + {4'd0, main_m_snp_valid} - {4'd0, m_snp_crd};
+      rsp_allow_reg <= rsp_allow_reg + {4'd0, main_m_rsp_valid} - {4'd0, m_rsp_crd};
+      dat_allow_reg <= dat_allow_reg + {4'd0, main_m_dat_valid} - {4'd0, m_dat_crd};
+    end
+  end
+
+  always @(*) begin
+    if (r_event) assume (read_open_reg[r_id] && r_last == read_beat_reg[r_id]);
+    if (b_event) assume (write_open_reg[b_id] && write_done_reg[b_id]);
+    if (ar_crd) assume (ar_owed_reg != 6'd0);
+    if (aw_crd) assume (aw_owed_reg != 6'd0);
+    if (w_crd) assume (w_owed_reg != 6'd0);
+    if (m_snp_crd) assume (snp_allow_reg != 5'd0);
+    if (m_rsp_crd) assume (rsp_allow_reg != 5'd0);
+    if (m_dat_crd) assume (dat_allow_reg != 5'd0);
+  end
+
   always @(*) begin
     if (s_req_valid) assume (req_credits_reg != 5'd0);
     if (s_rsp_valid[0]) assume (rsp0_credits_reg != 4'd0);
@@ -481,6 +656,7 @@ module fv_copies #(
     if (compare_reg && cycle_reg == 3'd7) begin
       a_ctrl : assert (ctrl_agree);
       a_data : assert (data_agree);
+      a_extra : assert (extra_agree);
     end
   end
 `endif
