@@ -760,18 +760,26 @@ copies       Two cores start from independent arbitrary   the fourth invariant o
              every cycle, payload with its valid).
 ===========  ===========================================  ====================================
 
-The tracker harness stands in for ingress and stage D. A new pass takes the entry that the
-tracker offers, a replay the entry of the replay vector, and four cycles later stage D takes any
-action that the decision could take for the lookup. A victim is another line of the same set that
-no live entry holds. Events, readies and inbound flits are free, and no set rebuild is started.
-The harness reads these tracker names: ``free_reg``, ``cam_reg``, ``chain_wait_reg``,
-``run_reg``, ``replay_reg``, ``write_wait_reg`` and ``entry_line``.
+The tracker harness stands in for ingress, stage D and the read queue. A new pass takes the entry
+that the tracker offers, a replay the entry of the replay vector, and four cycles later stage D
+takes any action that the decision could take for the lookup, WAIT_RD included. A victim is
+another line of the same set that no live entry holds. A read moves from a running entry to a
+free queue entry, and a live queue entry may end in any cycle. Events, readies and inbound flits
+are free, and no set rebuild is started. New requests name one of eight lines (one tag bit and the
+set bits), so two passes can still meet on a line or on a set. The harness reads these tracker
+names: ``free_reg``, ``cam_reg``, ``chain_wait_reg``, ``read_wait_reg``, ``run_reg``,
+``replay_reg``, ``write_wait_reg`` and ``req_reg``, whose address field gives each entry's line.
+An entry waiting on a queued read of its line (``read_wait_reg``) counts as chained, because the
+read queue is part of the line's hazard (interface specification, Misses).
 
 The fence harness holds the lockstep shell and the fault manager. Both cores' outputs, the port
 inputs and the tag-RAM read data are free, and the fault-injection controls are tied off. The
-copies harness holds two ``chx_slice_core`` instances at 8 trackers and 4 sets, with every input
-free and reset held for the first four cycles. The AXI ID pools stay at their full size, because
-the core's ID fields do not shrink with them.
+copies harness holds two ``chx_slice_core`` instances at 8 trackers, 4 sets and 4 read-queue
+entries, with reset held for the first four cycles. Agents send only with a credit, and an R or B
+beat comes only while the core drives RREADY or BREADY. Besides the shell's comparison groups it
+compares the move and read-queue release events and the ECC event counts, each payload with its
+valid. The AXI ID pools stay at their full size, because the core's ID fields do not shrink with
+them.
 
 The last runs, on a shared machine under heavy load, gave these results. The times are wall-clock
 times of that run.
@@ -782,34 +790,62 @@ make target            size                        engine, depth         result
 formal-ecc             the full (42,35) code       abc pdr, complete     proved, 55 s
 formal-port-buf-aw     4 entries, 4-bit payload    abc pdr, complete     proved, 10 s
 formal-port-buf-w      8 entries, 4-bit payload    abc pdr, complete     proved, 93 s
-formal-port-buf-ar     16 entries, 4-bit payload   abc pdr, complete     time-out at 1,200 s,
-                                                                         failure (limit now 3,600 s)
+formal-port-buf-ar     16 entries, 4-bit payload   smtbmc yices,         proved, 7 s
+                                                   induction depth 4
 formal-fence           8 trackers, 4 sets          smtbmc yices,         proved, 539 s
                                                    induction
 formal-dir-row         16 ways, 4 sets             smtbmc bitwuzla, one  proved, 448 s
                                                    step (no state)
+formal-tracker-prove   4 trackers, 4 ways, 4 sets  smtbmc yices,         proved, 12 s
+                                                   induction depth 3
 formal-tracker-bmc     8 trackers, 4 sets          smtbmc bitwuzla, 24   time-out at 3,600 s after
-                                                   steps                 steps 0 to 13 passed,
+                                                   steps                 steps 0 to 14 passed,
                                                                          failure
-formal-tracker-pdr     8 trackers, 4 sets          abc pdr, complete     time-out at 3,600 s in
-                                                                         frame 11, failure
-formal-copies          8 trackers, 4 sets          abc bmc3, 40 steps    counterexample at step 8,
-                                                                         failure (see below)
+formal-tracker-pdr     8 trackers, 4 sets          abc pdr, complete     not rerun since the read
+                                                                         queue (time-out at 3,600 s
+                                                                         in frame 11 before it)
+formal-copies          8 trackers, 4 sets, 4       abc bmc3, 30 steps    time-out at 2,400 s after
+                       read-queue entries                                steps 0 to 22 passed,
+                                                                         failure
 =====================  ==========================  ====================  ===========================
 
-The copies counterexample comes from the harness, not the cores. With every input free, it drives
-an R beat in the first two cycles after reset, while the core's RREADY is still low, together
-with response and data flits for which no credit was given. The main core then sends a CompData
-whose agent field comes from a register that has no reset and was never loaded, and the copies
-differ in that field (bit 3 of ``DAT_AGENT``). The specification excludes these inputs, so the harness now
-assumes that agents send only with a credit and that an R or B handshake needs the core's
-RREADY or BREADY. That version has not been run yet. The harness still allows an R or B beat for
-an ID with no outstanding burst, which the memory model never sends.
+PDR at 16 port-buffer entries ran past 1,200 s, while the port-buffer assertions are inductive by
+themselves at depth 4. The tracker's hazard property is not inductive alone. The harness adds
+invariants on the shape of the line CAM, which are proved with it: a CAM entry is live and is
+either its line's only tail or links to a successor, a successor waits in the chain of the same
+line and has exactly one predecessor, chains have no loops, the modes of an entry (running,
+offered for replay, waiting on a chain, a queued read or a write, parked) exclude each other and
+a free entry has none, the pool's free count matches the free entries, and a pass in flight
+belongs to an idle entry of its own line with no other pass. With these, induction at depth 3
+proves the property at 4 trackers in seconds. At 8 trackers the same induction ran past 20
+minutes and PDR at 4 trackers past 30 minutes, so 4 trackers is the size in ``make formal``. A
+copy of the tracker whose lookup never reports a chain fails the bounded check of the same
+harness at step 7, so the assumptions do not hide the property.
+
+The first copies counterexample came from the harness, not the cores. With every input free, it
+drove an R beat in the first two cycles after reset, while the core's RREADY was still low, together
+with response and data flits for which no credit was given. The main core then sent a CompData whose
+agent field came from a register that has no reset and was never loaded, and the copies differed in
+that field. With credits and RREADY and BREADY assumed, the next run gave a counterexample at step
+13 of the same kind. The main core had sent no AR, yet an R beat with an error response arrived
+three cycles after the sweep, and the core answered it with a CompData beat and an AXI error event,
+after which the payloads of the two copies differed. The memory model never sends such a beat. The
+harness now lets memory answer only bursts that the main core has sent, R beat 1 after beat 0 and B
+after the burst's last W beat, returns AXI credits only for transfers sent, and lets each agent
+return its depth of 8 and then one credit per flit. With these assumptions the copies agree in steps
+0 to 22, and the run then timed out at 2,400 s, so the property is not decided at the 30 steps that
+cover a first transaction. 23 steps hold the reset, the sweep (done by cycle 8), the credit return
+and a first request as far as stage D, but not every path to its first snoop or read at the shadow.
 
 The twins run with ``make formal-sva-ecc``, ``formal-sva-port-buf`` (random runs of the
 harnesses), ``formal-sva-fence`` (bound into the lockstep unit testbench), ``formal-sva-dir-row``
 (bound into the snoop-filter pipeline testbench at its reduced size) and ``formal-sva-tracker``
-(bound into the tracker testbench at 8 trackers). The copies property has no twin yet.
+(bound into the tracker testbench at 8 trackers). The copies property and the tracker harness's
+shape invariants have no twin yet. The tracker checker once took each entry's line from a vector
+that the tracker no longer has after its split. Verilator made that name an implicit one-bit net,
+so every two CAM entries looked like one line, and the twin failed at 9,525 ns of seed 1 with two
+running entries of different lines. The checker now reads the line from each entry's request
+word, and the twin builds stop on an implicit net or a missing port.
 
 Other runs
 ----------
@@ -820,7 +856,29 @@ The unit testbenches of the snoop-filter pipeline (``make test-sf-pipe``) and th
 single error corrected and every double error detected. ``make model`` runs the two Murphi
 models, one of the requester protocol at message level and one of the directory pipeline cycle by
 cycle, which check ownership, data, order and deadlock. Each model lists what it leaves out in its
-header. The mutant table is not part of this plan.
+header.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) and its outcomes are run by ``make mutants``. A row
+whose fault no test can see is shown equivalent by its own proof in ``dv/mutants/equiv``, run by
+``make mutants-equiv`` before the rows. The proof applies the row to a renamed copy of its file and
+compares that copy with the unmutated unit by k-induction from reset, with both fed the same
+inputs. Outputs are compared as their reader uses them, a payload only with its valid. The rows
+proved this way change a reset value that no output shows.
+
+=====  ====================  =========================================================
+row    unit                  why no output shows the change
+=====  ====================  =========================================================
+m72    ``chx_axi_rdata``     every push clears the entry's paired flag, and only live
+                             entries are read (the snoop unit pops only a presented
+                             entry, an assumption of the proof)
+m80    ``chx_tracker_look``  the tracker reads the quiet flag only together with the
+                             rebuild entry's run bit, which is still low in the cycle
+                             after reset (an assumption of the proof, from the run
+                             bit's reset)
+=====  ====================  =========================================================
 
 Fault simulation
 ----------------
