@@ -129,9 +129,8 @@
     }
   endgroup
 
-  // Memory side. The read queue and the write-back queue get their full and empty bins here once
-  // the memory manager has them, and until then the read and write IDs in use stand for them.
-  covergroup cg_memory with function sample (int reads, int writes);
+  // Memory side: read-queue entries from the probe, read and write IDs from the memory model
+  covergroup cg_memory with function sample (int reads, int writes, int queued);
     cp_read_ids: coverpoint reads {
       bins none = {0};
       bins some = {[1 : `CHX_AXI_RD_IDS - 1]};
@@ -141,6 +140,11 @@
       bins none = {0};
       bins some = {[1 : `CHX_AXI_WR_IDS - 1]};
       bins all = {`CHX_AXI_WR_IDS};
+    }
+    cp_read_queue: coverpoint queued {
+      bins empty = {0};
+      bins some = {[1 : `CHX_RDQ_DEPTH - 1]};
+      bins full = {`CHX_RDQ_DEPTH};
     }
   endgroup
 
@@ -347,7 +351,7 @@
       if (cov_fired[k*3+1]) cov_inject.sample(16 + int'(cov_inj_cmp[k]));
       if (cov_fired[k*3+2]) cov_inject.sample(32 + int'(cov_inj_pipe[k*4+:4]));
 
-      cov_memory.sample(env.mem[k].rd_out, env.mem[k].wr_out);
+      cov_memory.sample(env.mem[k].rd_out, env.mem[k].wr_out, int'(env.obs[k].rdq_count));
 
       // corner cases
       if (cov_victim_ce[k]) cov_corner.sample(COV_CE_ON_VICTIM);

@@ -233,6 +233,7 @@ class chx_tests;
         bit found;
         run_excl_ecc(found);
         if (!found) run_rdq(found);
+        if (!found) run_cov(found);
         if (!found) chx_log::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -257,4 +258,5 @@ class chx_tests;
   `include "chx_tests_ecc.svh"
   `include "chx_tests_proto.svh"
   `include "chx_tests_rdq.svh"
+  `include "chx_tests_cov.svh"
 endclass
