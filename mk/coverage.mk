@@ -74,4 +74,4 @@ coverage-report:
 	  $(wildcard $(COV_TOP_DIR)/line_*.run/coverage.dat)
 	rm -rf $(COV_BUILD)/annotated
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat
-	python3 dv/cov/cov_report.py $(COV_BUILD)/merged.dat
+	python3 dv/cov/cov_report.py $(COV_BUILD)/merged.dat doc/test_plan.rst
