@@ -6,7 +6,8 @@ task run_cov(output bit found);
     "proto_repeated_beat":           t_proto_repeated_beat();
     "proto_copyback_partial_be":     t_proto_copyback_partial_be();
     "snoop_shared_answer_broadcast": t_snoop_shared_answer_broadcast();
-    "inj_pipe_main_grant":           t_inj_pipe_main_grant();
+    "inj_pipe_main_grant":           t_inj_pipe_grant(0);
+    "inj_pipe_shadow_grant":         t_inj_pipe_grant(1);
     "inj_pipe_main_snoop":           cov_inj_pipe(0, `CHX_PIPE_TRIG_SNOOP);
     "inj_pipe_shadow_acceptance":    cov_inj_pipe(1, `CHX_PIPE_TRIG_ACC);
     default:                         found = 0;
@@ -154,9 +155,9 @@ task t_snoop_shared_answer_broadcast();
   if (!own) chx_log::error("no round corrupted the way of X");
 endtask
 
-// The pipeline test fired by the main copy's PCrdGrant. The general pool of slice 0 is filled
-// and released as in divergence_at_grant, so the grant follows the release.
-task t_inj_pipe_main_grant();
+// The pipeline test on either copy, fired by the main copy's PCrdGrant. The general pool of slice
+// 0 is filled and released as in divergence_at_grant, so the grant follows the release.
+task t_inj_pipe_grant(bit shadow);
   chx_txn probe, held[$];
   longint unsigned release_at, c;
   cov_fault_setup();
@@ -164,7 +165,7 @@ task t_inj_pipe_main_grant();
   cfg.snp_delay_max = 0;
   cfg.ack_delay_max = 0;
   allow_faults();
-  arm_pipe(0, 0, 0, `CHX_PIPE_TRIG_GRANT, 0);
+  arm_pipe(0, 0, shadow, `CHX_PIPE_TRIG_GRANT, 0);
   grant_round(100, 3, release_at, probe, held);
   wait_divergence(0, 1500, c);
   if (c == 0) begin
