@@ -458,9 +458,8 @@ WriteBack
 The home answers WriteBack with CompDBIDResp as soon as its pass decides, and the cluster then
 sends two beats of CopyBackWrData to that DBID. The home removes the requester from the entry,
 writes the line to memory if the requester was present and the data was not cancelled, and
-releases the tracker once the write has entered the AXI write queue (or, with no write, once the
-data is in). The line stays protected
-until the B response (see `Where requests meet`_).
+releases the tracker once the write has entered the write-back queue (or, with no write, once the
+data is in). The line stays protected until the B response (see `Write-back queue`_).
 
 While the WriteBack is in flight the cluster answers snoops for the line from its write-back
 buffer. If a snoop invalidated the line, it sends the data as CopyBackWrDataCancel and the home
@@ -482,15 +481,17 @@ An I/O agent's WriteUnique gets DBIDResp once its pass decides, and the agent th
 beats of NonCopyBackWrData with its byte enables (a beat with no bytes is still sent). On a hit,
 the same pass sends SnpInvalid to every holder and the entry becomes Invalid. Comp (state I) is
 sent only when both data beats and every snoop answer are in, so Comp means that no cache still
-holds an old copy. The merged line is then written to memory and the tracker released once the
-write has entered the write queue. A miss takes the same path without snoops.
+holds an old copy. The merged line is then written to memory, and the tracker is released once the
+write has entered the write-back queue and Comp has left. A miss takes the same path without
+snoops.
 
 Ordered WriteUnique
 ~~~~~~~~~~~~~~~~~~~
 
-A WriteUnique with ORDER set is made visible only after its CompAck. The home keeps the line's
-hazard until the write has entered the write queue and the CompAck has arrived, so no other
-request can observe the line before then. The agent sends the CompAck of an ordered write only
+A WriteUnique with ORDER set is made visible only after its CompAck. The home keeps the write's
+tracker, and with it the line's hazard, until the write has entered the write-back queue and the
+CompAck has arrived, so no other request can observe the line before then. From then on the
+queue holds the line until the B response. The agent sends the CompAck of an ordered write only
 after that write's Comp and after the CompAcks of its earlier ordered writes, and it sends its
 next ordered WriteUnique only after the previous one's DBIDResp. A chained ordered write gets
 its DBIDResp on its replay pass, when it heads its line's chain. This orders the writes across
@@ -502,6 +503,91 @@ The DBIDResp rule prevents a deadlock between two I/O agents whose ordered write
 agent 8 wrote X then Y and agent 9 wrote Y then X with both second writes sent early, each
 second write could head its line while each first write waited behind it, and each CompAck
 would wait on the other agent.
+
+Write-back queue
+~~~~~~~~~~~~~~~~
+
+Every memory write of the slice goes through the AXI manager's write-back queue: WriteBack data,
+the merged line of a WriteUnique, and dirty data that a snoop returned to a read or an eviction.
+The queue has 32 entries, twice the 16 AWIDs. A write enters it as soon as its tracker's data is
+complete, without waiting for an AWID. The entry takes the line, its snoop-filter set and way
+(when the tracker holds a way) and both beats with their byte strobes, so the tracker and its
+data slot are free to go. The queue then sends the write on AXI when an AWID is free, and the
+entry ends at its B response.
+
+None of the responses waits for the queue. WriteBack gets CompDBIDResp, and WriteUnique gets
+DBIDResp, at the pass that decides them, and the Comp of a WriteUnique leaves once both data
+beats and every snoop answer are in. The queue only decides when the tracker is released:
+
+======================  =================================================================
+transaction             tracker released once
+======================  =================================================================
+WriteBack               its write has entered the queue, or with no write (cancelled data,
+                        requester absent) its second data beat is in
+unordered WriteUnique   its write has entered the queue and its Comp has left
+ordered WriteUnique     its write has entered the queue, its Comp has left and its CompAck
+                        has arrived
+eviction                the victim's holders have answered and any dirty data they
+                        returned has entered the queue
+======================  =================================================================
+
+Writes enter the queue one per cycle, in the order the trackers offer them. A write waits in its
+tracker, which keeps the line, while the queue is full or while the queue holds another write of
+the same line, and the writes offered after it wait too. The queue sends writes in the order they
+entered it. A write takes the lowest free AWID, and its AW and first W beat go to the port buffers
+in one cycle and its second W beat in the next, credits permitting. When all 16 AWIDs are in
+use, writes wait in the queue. Waiting writes never stop issue, so requests that do not write
+memory go on being accepted at the latency of `Pipeline and latency`_. Only a full queue reaches
+back to the trackers, and it never reaches stage I other than through the tracker pool.
+
+The entry holds its line from the cycle it enters until the cycle after its B response reaches
+the slice, when its AWID and the entry are free again. A request for the line meanwhile waits
+without any response and replays after the B, so it sees the written data in memory. Writes to one
+line therefore reach AXI one at a time, in their serialization order, and writes to different
+lines complete in any order. An error on B (SLVERR or DECERR) is logged and counted with its AWID,
+and the entry ends in the same way. The agent that sent the write is not told, because its
+transaction had ended.
+
+While an entry lives, its way is busy for victim choice in its set, like the way of a live tracker,
+so the line of a queued WriteBack that keeps other holders (an O owner writing back beside S
+sharers) is never back-invalidated while its write is queued. An invalid way is still allocated
+even when marked busy, because no line sits there. A queued write whose line has no way in the
+snoop filter cannot meet a back-invalidation either, because a request that would bring the line
+back waits for the entry. Should a second write of a line still find a queued write of that line,
+it waits in its tracker as described above.
+
+A set under rebuild counts queue entries as it counts read-queue entries. The SnpCleanInvSet of
+step 3 of `Set rebuild`_ waits until no queue entry holds a line of the set. WriteBacks that the
+SnpCleanInvSet causes enter the queue normally, and the end of the rebuild does not wait for
+their B responses. A parked request of such a line replays after the end and waits for the entry.
+
+Sizing
+^^^^^^
+
+The architecture's budget puts memory writes at 14.6% of the requests of `Reference traffic`_.
+At 0.85 requests per cycle that is 0.124 writes per cycle. An AWID is held from the AW leaving the
+core to the B reaching it, about 3 cycles to the port, one cycle for the second beat, 120 cycles
+of memory latency and about 2 cycles back, so about 126 cycles. On average 0.124 x 126 = 15.6 of
+the 16 AWIDs are in use, and the AWID pool alone limits a slice to 16 / 126 = 0.127 writes per
+cycle, or 0.87 requests per cycle at this share. The queue has room for one full round of 16
+writes waiting behind the 16 in flight, which at 0.124 writes per cycle is 129 cycles of writes,
+about one memory round trip. With more writes than that the queue fills and trackers hold their
+writes, which the throughput tests report as queue occupancy.
+
+Queued writes in the safe state
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A queued write owes no agent a response, because every tracker that wrote it had sent its
+CompDBIDResp, or its Comp and DBIDResp, before its release. The ledger therefore keeps no entry for
+the queue, and the worst drain count and its cycles in `Answers in the safe state`_ do not change.
+From cycle ``c`` the queue sends nothing more. A queued write whose AW had not reached the port by
+cycle ``c`` is never written, and a burst whose AW had is completed as `AXI in the safe state`_
+describes. A request that waits for a queued write holds a tracker and is answered like any tracker
+entry. Every transaction still terminates within 64 cycles of ``c`` plus the memory model's response
+bound.
+
+A reset empties the queue like every other buffer, and the queued writes are lost with the agents'
+caches.
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
@@ -770,9 +856,10 @@ The rebuild goes through these steps:
    leaves the row and the monitors unchanged and does not hold its line against other requests.
    WriteBack and Evict are never parked and are served as in any quarantined set.
 3. Quiet set. The rebuild waits until no transaction other than a WriteBack, an Evict or a parked
-   request holds a line of the set, and no read-queue entry holds one. Transactions decided before
-   the start, requests waiting behind them, behind a memory write or behind a queued read,
-   queued reads and back-invalidations of victims in the set all end first.
+   request holds a line of the set, and no read-queue or write-back queue entry holds one.
+   Transactions decided before the start, requests waiting behind them, behind a queued write or
+   behind a queued read, queued reads and writes, and back-invalidations of victims in the set
+   all end first.
 4. Snoop. The rebuild tracker sends one SnpCleanInvSet flit with TGTVEC 0xFF, TXNID the rebuild
    tracker, FWDID and FWDTXNID 0, and ADDR with PA[39:18] zero, PA[17:8] the set and PA[7:6] the
    slice. It is a deferred snoop: it takes an ``m_snp`` cycle and credit that no first snoop
@@ -810,8 +897,8 @@ The slice never changes the outcome of a copy-back because of a rebuild, so thes
   at once (CompDBIDResp) and its data is written, even if the line's way was dropped.
 * A WriteBack already in flight when SnpCleanInvSet arrives completes first, and the cluster
   answers afterwards. The line stays held by the WriteBack's tracker until its write has entered
-  the write queue, and by the write until its B response, so a parked read of that line replays
-  behind it and reads the written data.
+  the write-back queue, and by the queue entry until its B response, so a parked read of that line
+  replays behind it and reads the written data.
 * A cluster whose CleanUnique for a line of the set is parked still holds the line in S or O and
   sends Evict or WriteBack for it. This is the one case in which an agent has two requests
   outstanding for one line. The CleanUnique later replays with its requester absent and is served
@@ -867,10 +954,12 @@ two requests for one line                  Serialized. The later one gets no res
                                            waiting requests of different agents the order is free.
 a link in the cycle the tail is released   The new request is released to replay at once and is
                                            never lost.
-a request and a memory write in flight     The request waits for the write's B response and then
-                                           replays, so reads see the written data. Writes to one
-                                           line reach AXI one at a time in serialization order.
-                                           Writes to different lines may complete in any order.
+a request and a queued write               The request waits for the write's B response and then
+                                           replays, so reads see the written data, whether the
+                                           write still waits for an AWID or is in flight. Writes
+                                           to one line reach AXI one at a time in serialization
+                                           order. Writes to different lines may complete in any
+                                           order (see `Write-back queue`_).
 a request and a queued read                The request waits for the read-queue entry to end
                                            (its CompAck, or for ReadOnce its second CompData
                                            beat) and then replays, before or after that entry's
@@ -902,8 +991,9 @@ two requests for one set                   Serialized in issue order, each seein
 two passes to one tag-RAM bank             The later cannot issue seven cycles after the earlier. It
                                            is held before acceptance. Only acceptance time changes.
 allocation and victim way                  An invalid way is taken first. Otherwise the victim is
-                                           chosen among ways that no live transaction and no
-                                           read-queue entry uses. Which
+                                           chosen among ways that no live transaction, no
+                                           read-queue entry and no write-back queue entry uses.
+                                           Which
                                            valid line becomes the victim is free, and the testbench
                                            learns it from the SnpCleanInvalid. If every way is in
                                            use, or no eviction tracker is free, the request replays
@@ -1534,7 +1624,8 @@ From cycle ``c`` nothing new reaches memory, and the AXI rules hold throughout.
 The memory model must still answer every AR and AW it accepted within its response bound.
 
 A write burst cut by the fence can leave its line torn, with beat 0 written and beat 1 not, and
-of the writes still in the slice at cycle ``c`` some reach memory and others don't. So after a
+of the writes still in the slice at cycle ``c``, queued ones included, some reach memory and
+others don't. So after a
 fence, each byte that a write in flight at cycle ``c`` enabled holds either its value before that
 write or a value one of those writes carried, and every other byte keeps its value. This includes
 copy-backs whose CompDBIDResp was already sent, because a slice that is fenced is reset before it
@@ -2018,12 +2109,16 @@ signal of ``u_core_main``   meaning
 ``rdq_count``               read-queue entries in use in this cycle
 ``rid_count``               read IDs in use in this cycle, counted from the AR to the
                             last R beat
+``wbq_count``               write-back queue entries in use in this cycle, counted from
+                            the write entering the queue to its B response
+``wid_count``               AWIDs in use in this cycle, counted from the AW to the B
+                            response
 ``core_ready``              the reset sweep has finished
 ==========================  ==============================================================
 
 A read's tracker release event is never earlier than the cycle after its move event, and an entry
-is never named by a second move event before its ``rdq_rel_valid``. ``rdq_count`` and
-``rid_count`` are probes only. The move and the entry release are compared core outputs, which
+is never named by a second move event before its ``rdq_rel_valid``. ``rdq_count``,
+``rid_count``, ``wbq_count`` and ``wid_count`` are probes only. The move and the entry release are compared core outputs, which
 the fault manager uses to follow each read from tracker to read queue to its end.
 
 Acceptance and release are registered core outputs, so they are visible one cycle after the
