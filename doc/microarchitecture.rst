@@ -20,16 +20,16 @@ unit                owns
                     of the pass, the row write
 ``chx_scrub``       scrub timer and set counter, requests towards stage I
 ``chx_tracker``     64 entries with request fields and plan, the line CAM, hazard chains, waits on
-                    outstanding writes, the replay vector, busy-way mask, execution of the plan
+                    queued writes and reads, the replay vector, busy-way mask, execution of the plan
                     (second snoops, responses, late reads, memory writes), release events
 ``chx_snoop``       ``m_snp``, ``m_rsp`` and ``m_dat`` output registers with their credit
                     counters, ``m_snp`` reservations and the snoop age hold, response collection on
                     both ``s_rsp`` lanes and ``s_dat``, data slots with byte masks, CompData from
                     the read-data FIFO
-``chx_axi_mgr``     AR, AW and W towards the shell's port buffers, read and write ID pools, read
-                    reservations and the late-read age hold, the outstanding-write table, the
-                    read queue (``chx_axi_rdq``), the read-data FIFO and RREADY accounting, B
-                    handling, AXI error events
+``chx_axi_mgr``     AR towards the shell's port buffer, the read ID pool, read reservations and
+                    the late-read age hold, the read queue (``chx_axi_rdq``), the write-back queue
+                    with the write ID pool, AW and W (``chx_axi_wbq``), the read-data FIFO and
+                    RREADY accounting, BREADY, AXI error events
 ==================  ===========================================================================
 
 The tracker is split by function. ``chx_tracker`` keeps the per-entry state, the due items and
@@ -38,7 +38,8 @@ each entry's snoop phase and open transfers, ``chx_tracker_check`` registers the
 and turns what the entries and the read queue made of each flit into protocol error reports,
 ``chx_tracker_look`` answers the stage D lookups and holds the exclusive monitors and the
 rebuild's quiet flag, and ``chx_tracker_pool`` allocates, releases, hands chains over and picks
-replays and slot clears. The read queue is ``chx_axi_rdq`` inside the AXI manager.
+replays and slot clears. The read queue is ``chx_axi_rdq`` and the write-back queue
+``chx_axi_wbq``, both inside the AXI manager.
 
 Every core output is driven from a register, except the tag-RAM read address, which is driven
 from stage I in cycle 0 so that the RAM samples it at the end of that cycle.
@@ -160,7 +161,9 @@ In stage D the pipe drives ``d_look_valid``, ``d_look_trk`` (the pass's own trac
   ingress allocates in the same cycle. The core passes ``ev_avail`` to the pipe only while
   ingress's ``ev_room`` shows more than the scrubber's entry free beyond the trackers promised to
   PCrdGrant resends, so an eviction never takes a promised tracker.
-* ``owt_hit`` and ``owt_wid`` (from the AXI manager): a write to the line is in flight.
+* ``wbq_hit`` and ``wbq_idx`` (from the write-back queue): an entry holds a write of the line,
+  waiting for its write ID or for its B. ``wbq_ways`` adds the ways of ``d_look_set`` that
+  write-back queue entries recorded to ``busy_ways``.
 * ``rdq_hit`` and ``rdq_idx`` (from the read queue): an entry holds the line. ``rdq_ways`` adds
   the ways of ``d_look_set`` that read-queue entries hold to ``busy_ways``.
 * ``excl_hold``: the exclusive monitor of the requester of ``d_look_trk`` is valid and holds
@@ -177,7 +180,8 @@ action     meaning for entry ``d_trk``
 RUN        enters the line CAM as head and tail (if not already there), records ``d_set`` and
            ``d_way`` when ``d_way_valid``, and executes ``d_plan``
 CHAIN      enters the CAM as the new tail behind ``d_tail``; waits until released
-WAIT_WR    enters the CAM as head and waits for B of write ID ``d_wid``, then replays
+WAIT_WR    enters the CAM as head and waits for the end of write-back queue entry ``d_wbq`` (its
+           B), then replays
 WAIT_RD    enters the CAM as head and waits for the end of read-queue entry ``d_rdq``, then
            replays
 REPLAY     goes straight back to the replay vector (all ways busy or no eviction entry); an
@@ -187,11 +191,12 @@ ERROR      sends Comp with status FAULT and releases; the row is untouched
 =========  ====================================================================================
 
 If the tail of a chain is released in the cycle that D links a new entry behind it, the release
-logic sees the link and moves the new entry to the replay vector in that cycle. Likewise, a B
-response in the cycle that D parks a pass with WAIT_WR on that write sends the pass straight to
-replay, because the AXI manager drops the outstanding-write entry at the end of that cycle.
+logic sees the link and moves the new entry to the replay vector in that cycle. Likewise, the end
+of a write-back queue entry (``wbq_rel_valid``) in the cycle that D parks a pass with WAIT_WR on
+that entry sends the pass straight to replay, because the queue drops the entry at the end of the
+cycle in which stage D saw it.
 
-The checks go in the order CAM, outstanding write, read queue, so a pass waits on the newest
+The checks go in the order CAM, write-back queue, read queue, so a pass waits on the newest
 holder of its line first and meets the others on its replays. A read-queue end in the cycle that
 D parks a pass with WAIT_RD on that entry sends the pass straight to replay, as for B.
 
@@ -203,10 +208,10 @@ never chosen as a victim. The successor has no way of its own when its pass was 
 behind the head's allocating pass: it merged pending rows in M while the head was still in D,
 so it missed the line that the head was about to write.
 
-Stage D checks the outstanding-write table only for the pass's own line, so an eviction can
-write back a victim whose earlier write has no B yet. The AXI manager holds such a write
-(``trk_wr_ready`` low) until that B, and writes to one line reach AXI one at a time. An
-invalid way is allocated even when the busy mask marks it, because no live line sits there.
+Stage D checks the write-back queue only for the pass's own line. Should a write reach the queue
+while an entry of its line is still there, the queue refuses it (``trk_wr_ready`` low) until that
+entry ends, and writes to one line reach AXI one at a time. An invalid way is allocated even when
+the busy mask marks it, because no live line sits there.
 
 With ``d_ev_valid`` the pass also starts an eviction in entry ``d_ev_trk`` (always ``ev_idx``)
 for line ``d_ev_line``: the entry enters the CAM as head, sends SnpCleanInvalid to ``d_ev_tgt``
@@ -260,7 +265,7 @@ state I) in place of its planned completion, drops any late read and the request
 stops waiting for CompAck. Dirty data from a well-formed snoop answer is still written.
 
 An entry is released when every due item is done, a required write has been accepted into the
-write queue (``ev_wrq``), and a read, if any, has moved to the read queue (``rd_move``). The release frees the entry, drops
+write-back queue (``ev_wrq``), and a read, if any, has moved to the read queue (``rd_move``). The release frees the entry, drops
 its CAM entry, moves its chain successor to the replay vector and raises ``rel_valid``.
 
 Read queue and the move
@@ -300,14 +305,48 @@ entry.
 D, and a late read needs two spare entries, like IDs and AR credits. Free entries do not gate
 ``RREADY``.
 
+Write-back queue
+----------------
+
+The tracker's write port offers one write at a time (``trk_wr_valid``, ``trk_wr_trk``,
+``trk_wr_line``, ``trk_wr_way``, ``trk_wr_way_valid``). The AXI manager points the slot read at
+``trk_wr_trk`` in that cycle, and when ``trk_wr_ready`` is high the queue copies the line, the
+way and both beats with their strobes into its lowest free entry at the edge. The tracker is
+never waiting on a write ID, only on a free entry, and ``ev_wrq`` follows one cycle later. The
+slot is complete by then, because the tracker raises its write request at least two cycles after
+it judged the last beat.
+
+Entries that wait for a write ID sit in a ring of entry numbers in the order they arrived. When a
+write ID is free and the send register is idle or finishing, the head of the ring takes the lowest
+free ID, the ID table records the entry, and the send register puts out AW and beat 0 (credits
+permitting) and then beat 1. A B looks the entry up by its ID, frees both at the edge and raises
+``wbq_rel_valid`` with the entry in the next cycle, which is when the tracker wakes its WAIT_WR
+waiters.
+
+=====================  ==============================================================
+register               contents
+=====================  ==============================================================
+``valid_reg``          entry holds a write, from the edge that takes it to the B
+``line_reg``           line, for the stage D and write-port compares
+``way_reg``            snoop-filter way, with ``way_valid_reg`` when the tracker had one
+``low_reg``            beat 0 data, ``high_reg`` beat 1, ``mask_reg`` both strobes
+``order_reg``          ring of entries waiting for a write ID, ``waiting_reg`` counts them
+``wid_entry_reg``      entry of each busy write ID
+``send_*_reg``         entry and write ID being sent, AW done, next beat
+=====================  ==============================================================
+
+An eviction's tracker records no way, because its victim way belongs to the allocating line by
+the time the write is queued. The queue's ways and its set match on ``reb_set`` join the
+tracker's busy mask and quiet flag through ``wbq_ways`` and ``wbq_reb_busy``.
+
 Events
 ------
 
 ``ev_rsp_*`` (two lanes) carry every ``s_rsp`` flit whose TxnID names a tracker or a
 read-queue entry (``ev_rsp_hid``), with its opcode, STATE and a status reduced to OK or FAULT.
 ``ev_cdat_*`` fires when the second CompData beat from memory has been sent and names the
-read-queue entry. ``ev_wrq_*`` fires when AW and both W beats of the entry's write
-have been taken by the port buffers' credits. ``ev_b_*`` fires on every B.
+read-queue entry. ``ev_wrq_*`` fires in the cycle after the write-back queue took the entry's
+write. ``wbq_rel_*`` fires in the cycle after a B and names the write-back queue entry it ended.
 
 The tracker also registers the headers of the raw ``s_rsp`` and ``s_dat`` flits, so in the cycle
 after arrival it sees each flit's sender (AGENT) beside its event. That is the cycle in which

@@ -1,7 +1,8 @@
 # Snoop dispatcher and AXI manager: lint and unit test
 
 SNPAXI_BUILD := $(BUILD)/snpaxi
-SNPAXI_SVA   := dv/sva/chx_snoop_sva.sv dv/sva/chx_axi_mgr_sva.sv dv/sva/chx_axi_rdq_sva.sv
+SNPAXI_SVA   := dv/sva/chx_snoop_sva.sv dv/sva/chx_axi_mgr_sva.sv dv/sva/chx_axi_rdq_sva.sv \
+               dv/sva/chx_axi_wbq_sva.sv
 SNPAXI_SEED  ?= 1
 
 .PHONY: lint-snpaxi test-snpaxi

@@ -38,21 +38,8 @@ module chx_axi_mgr_sva #(
     input logic [   `CHX_ARID_W-1:0] rid_free,
     input logic                      r_event,
     input logic [   `CHX_ARID_W-1:0] r_id,
-    input logic                      wr_take,
-    input logic                      wr_busy_reg,
-    input logic                      wr_aw_done_reg,
-    input logic [   `CHX_AWID_W-1:0] wr_wid_reg,
-    input logic                      aw_send,
-    input logic                      w_send,
-    input logic                      wr_done,
-    input logic [`CHX_OUT_CRD_W-1:0] aw_crd_reg,
-    input logic [`CHX_OUT_CRD_W-1:0] w_crd_reg,
-    input logic [    AXI_WR_IDS-1:0] wid_busy_reg,
-    input logic [   `CHX_AWID_W-1:0] wid_free,
-    input logic [    AXI_WR_IDS-1:0] owt_match,
-    input logic                      owt_hit,
-    input logic                      w_valid,
-    input logic                      w_last,
+    input logic                      trk_wr_valid,
+    input logic                      trk_wr_ready,
     input logic                      ev_wrq_valid,
     input logic                      b_event,
     input logic [   `CHX_AWID_W-1:0] b_id,
@@ -118,20 +105,9 @@ module chx_axi_mgr_sva #(
   a_sweep_no_ready: assert property (!sweep_done |-> !rready && !bready);
   a_r_outstanding: assert property (r_event |-> rid_busy_reg[r_id]);
 
-  // write path
-  a_aw_credit: assert property (aw_send |-> aw_crd_reg != 0);
-  a_w_credit: assert property (w_send |-> w_crd_reg != 0);
-  a_aw_credit_bound: assert property (int'(aw_crd_reg) <= `CHX_AW_BUF_DEPTH);
-  a_w_credit_bound: assert property (int'(w_crd_reg) <= `CHX_W_BUF_DEPTH);
-  a_wid_free: assert property (wr_take |-> !wid_busy_reg[wid_free]);
-  a_write_owns_id: assert property (wr_busy_reg |-> wid_busy_reg[wr_wid_reg]);
-  a_aw_once: assert property (aw_send |-> !wr_aw_done_reg);
-  a_w_after_aw: assert property (w_send |-> aw_send || wr_aw_done_reg);
-  a_wrq_done: assert property (wr_done |=> ev_wrq_valid);
-  a_wrq_after_last: assert property (ev_wrq_valid |-> w_valid && w_last);
-  a_owt_single: assert property ($onehot0(owt_match));
-  a_owt_hit: assert property (owt_hit == |owt_match);
-  a_b_outstanding: assert property (b_event |-> wid_busy_reg[b_id]);
+  // a write is queued in the cycle it is taken, and the tracker hears of it in the next
+  a_wrq_taken: assert property (trk_wr_valid && trk_wr_ready |=> ev_wrq_valid);
+  a_wrq_only: assert property (!(trk_wr_valid && trk_wr_ready) |=> !ev_wrq_valid);
   a_bready: assert property (sweep_done |=> bready);
 
   // verilog_format: on
@@ -220,21 +196,8 @@ bind chx_axi_mgr chx_axi_mgr_sva #(
     .rid_free        (rid_free),
     .r_event         (r_event),
     .r_id            (r_id),
-    .wr_take         (wr_take),
-    .wr_busy_reg     (wr_busy_reg),
-    .wr_aw_done_reg  (wr_aw_done_reg),
-    .wr_wid_reg      (wr_wid_reg),
-    .aw_send         (aw_send),
-    .w_send          (w_send),
-    .wr_done         (wr_done),
-    .aw_crd_reg      (aw_crd_reg),
-    .w_crd_reg       (w_crd_reg),
-    .wid_busy_reg    (wid_busy_reg),
-    .wid_free        (wid_free),
-    .owt_match       (owt_match),
-    .owt_hit         (owt_hit),
-    .w_valid         (w_valid),
-    .w_last          (w_last),
+    .trk_wr_valid    (trk_wr_valid),
+    .trk_wr_ready    (trk_wr_ready),
     .ev_wrq_valid    (ev_wrq_valid),
     .b_event         (b_event),
     .b_id            (b_id),

@@ -3,9 +3,9 @@
 // Stage I reserves a read ID, an AR credit and a read-queue entry for every pass that could read
 // memory, so the first read from stage D always goes straight to the AR register. The tracker's
 // late reads take what no pass holds. Every AR moves its read into the read queue, which sends
-// CompData and waits for the CompAck, so the tracker can be released. A write takes a write ID,
-// records its line in the outstanding-write table and sends AW and two W beats read from the
-// tracker's data slot. B frees both again. RREADY and BREADY stay low until the reset sweep is over.
+// CompData and waits for the CompAck, so the tracker can be released. A write copies the
+// tracker's data slot into the write-back queue, which waits for a write ID, sends AW and two W
+// beats and holds the line until B. RREADY and BREADY stay low until the reset sweep is over.
 
 `include "chx_defines.vh"
 
@@ -22,21 +22,25 @@ module chx_axi_mgr #(
     parameter RDQ_DEPTH  = `CHX_RDQ_DEPTH,
     parameter RDQ_W      = `CHX_RDQ_W,
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
+    parameter WBQ_DEPTH  = `CHX_WBQ_DEPTH,
+    parameter WBQ_W      = `CHX_WBQ_W,
     parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
 ) (
     input wire clk,
     input wire rst_n,
     input wire sweep_done,
 
-    // stage D lookups of the outstanding-write table and the read queue
+    // stage D lookups of the write-back queue and the read queue
     input  wire [`CHX_LINE_W-1:0] d_look_line,
     input  wire [      SET_W-1:0] d_look_set,
-    output wire                   owt_hit,
-    output wire [`CHX_AWID_W-1:0] owt_wid,
+    output wire                   wbq_hit,
+    output wire [      WBQ_W-1:0] wbq_idx,
+    output wire [   NUM_WAYS-1:0] wbq_ways,
     output wire                   rdq_hit,
     output wire [      RDQ_W-1:0] rdq_idx,
     output wire [   NUM_WAYS-1:0] rdq_ways,
     input  wire [      SET_W-1:0] reb_set,
+    output wire                   wbq_reb_busy,
     output wire                   rdq_reb_busy,
 
     // first read of a pass and its reservation
@@ -55,6 +59,8 @@ module chx_axi_mgr #(
     input  wire                   trk_wr_valid,
     input  wire [      TRK_W-1:0] trk_wr_trk,
     input  wire [`CHX_LINE_W-1:0] trk_wr_line,
+    input  wire [      WAY_W-1:0] trk_wr_way,
+    input  wire                   trk_wr_way_valid,
     output wire                   trk_wr_ready,
 
     // data slot read
@@ -63,10 +69,12 @@ module chx_axi_mgr #(
     input  wire [  2*`CHX_BE_W-1:0] slot_rd_mask,
 
     // events into the tracker
-    output wire                   ev_wrq_valid,
-    output wire [      TRK_W-1:0] ev_wrq_trk,
-    output wire                   ev_b_valid,
-    output wire [`CHX_AWID_W-1:0] ev_b_wid,
+    output wire                 ev_wrq_valid,
+    output wire [    TRK_W-1:0] ev_wrq_trk,
+    output wire                 wbq_rel_valid,
+    output wire [    WBQ_W-1:0] wbq_rel_idx,
+    output wire [      WBQ_W:0] wbq_count,
+    output wire [`CHX_AWID_W:0] wid_count,
 
     // the move, towards the tracker now and the shell one cycle later
     output wire                    rd_move_valid,
@@ -152,8 +160,6 @@ module chx_axi_mgr #(
   localparam [AGE_W-1:0] AGE_LAST = LAST_AGE[AGE_W-1:0];
   localparam [CRD_W-1:0] CRD_ONE = 1;
   localparam [CRD_W-1:0] AR_CRD_RESET = `CHX_AR_BUF_DEPTH;
-  localparam [CRD_W-1:0] AW_CRD_RESET = `CHX_AW_BUF_DEPTH;
-  localparam [CRD_W-1:0] W_CRD_RESET = `CHX_W_BUF_DEPTH;
   localparam [USED_W-1:0] RD_IDS = AXI_RD_IDS;
 
   integer                  id;
@@ -468,217 +474,82 @@ module chx_axi_mgr #(
       .rready    (rready)
   );
 
-  // write ID pool and outstanding-write table
-  reg [AXI_WR_IDS-1:0] wid_busy_reg;
-  reg [    LINE_W-1:0] owt_line_reg  [0:AXI_WR_IDS-1];
-  reg                  wid_any_free;
-  reg [     WID_W-1:0] wid_free;
-  reg [AXI_WR_IDS-1:0] owt_match;
-  reg [     WID_W-1:0] owt_match_wid;
+  // write-back queue
+  wire wbq_in_ready;
 
-  always @* begin
-    wid_any_free = 1'b0;
-    wid_free = {WID_W{1'b0}};
-    for (id = AXI_WR_IDS - 1; id >= 0; id = id - 1) begin
-      if (!wid_busy_reg[id]) begin
-        wid_any_free = 1'b1;
-        wid_free = id[WID_W-1:0];
-      end
-    end
-  end
+  assign trk_wr_ready = wbq_in_ready;
+  assign slot_rd_trk  = trk_wr_trk;
 
-  // At most one entry can match, because stage D never lets a second write to a line start
-  // while one is in flight.
-  always @* begin
-    owt_match_wid = {WID_W{1'b0}};
-    for (id = 0; id < AXI_WR_IDS; id = id + 1) begin
-      owt_match[id] = wid_busy_reg[id] & (owt_line_reg[id] == d_look_line);
-      if (owt_match[id]) begin
-        owt_match_wid = id[WID_W-1:0];
-      end
-    end
-  end
+  chx_axi_wbq #(
+      .DEPTH     (WBQ_DEPTH),
+      .IDX_W     (WBQ_W),
+      .AXI_WR_IDS(AXI_WR_IDS),
+      .SET_W     (SET_W),
+      .NUM_WAYS  (NUM_WAYS),
+      .WAY_W     (WAY_W)
+  ) u_wbq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (trk_wr_valid),
+      .in_line     (trk_wr_line),
+      .in_way      (trk_wr_way),
+      .in_way_valid(trk_wr_way_valid),
+      .in_data     (slot_rd_data),
+      .in_mask     (slot_rd_mask),
+      .in_ready    (wbq_in_ready),
+      .d_look_line (d_look_line),
+      .d_look_set  (d_look_set),
+      .look_hit    (wbq_hit),
+      .look_idx    (wbq_idx),
+      .look_ways   (wbq_ways),
+      .reb_set     (reb_set),
+      .reb_busy    (wbq_reb_busy),
+      .aw_valid    (aw_valid),
+      .aw_id       (aw_id),
+      .aw_line     (aw_line),
+      .aw_crd      (aw_crd),
+      .w_valid     (w_valid),
+      .w_data      (w_data),
+      .w_strb      (w_strb),
+      .w_last      (w_last),
+      .w_crd       (w_crd),
+      .b_event     (b_event),
+      .b_id        (b_id),
+      .rel_valid   (wbq_rel_valid),
+      .rel_idx     (wbq_rel_idx),
+      .count       (wbq_count),
+      .wid_count   (wid_count)
+  );
 
-  assign owt_hit = |owt_match;
-  assign owt_wid = owt_match_wid;
+  // The tracker learns in the next cycle that its write is queued, and may then be released.
+  reg             ev_wrq_valid_reg;
+  reg [TRK_W-1:0] ev_wrq_trk_reg;
 
-  // An eviction can write back a victim line whose earlier write has no B yet, because stage D
-  // checks only the pass's own line. We hold such a write here so that writes to one line still
-  // reach AXI one at a time.
-  reg [AXI_WR_IDS-1:0] wr_line_match;
-
-  always @* begin
-    for (id = 0; id < AXI_WR_IDS; id = id + 1) begin
-      wr_line_match[id] = wid_busy_reg[id] & (owt_line_reg[id] == trk_wr_line);
-    end
-  end
-
-  wire wr_line_busy = |wr_line_match;
-
-  // write in progress
-  reg wr_busy_reg;
-  reg [TRK_W-1:0] wr_trk_reg;
-  reg [LINE_W-1:0] wr_line_reg;
-  reg [WID_W-1:0] wr_wid_reg;
-  reg wr_aw_done_reg;
-  reg wr_beat_reg;
-  reg [CRD_W-1:0] aw_crd_reg;
-  reg [CRD_W-1:0] w_crd_reg;
-
-  wire wr_take = trk_wr_valid & ~wr_busy_reg & wid_any_free & ~wr_line_busy;
-  wire aw_send = wr_busy_reg & ~wr_aw_done_reg & (aw_crd_reg != {CRD_W{1'b0}});
-  wire w_send = wr_busy_reg & (wr_aw_done_reg | aw_send) & (w_crd_reg != {CRD_W{1'b0}});
-  wire wr_done = w_send & wr_beat_reg;
-
-  assign trk_wr_ready = ~wr_busy_reg & wid_any_free & ~wr_line_busy;
-  assign slot_rd_trk  = wr_trk_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_busy_reg    <= 1'b0;
-      wr_aw_done_reg <= 1'b0;
-      wr_beat_reg    <= 1'b0;
-    end else begin
-      if (wr_take) begin
-        wr_busy_reg    <= 1'b1;
-        wr_aw_done_reg <= 1'b0;
-        wr_beat_reg    <= 1'b0;
-      end else begin
-        if (aw_send) begin
-          wr_aw_done_reg <= 1'b1;
-        end
-        if (w_send) begin
-          wr_beat_reg <= ~wr_beat_reg;
-        end
-        if (wr_done) begin
-          wr_busy_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_trk_reg <= {TRK_W{1'b0}};
-    end else if (wr_take) begin
-      wr_trk_reg <= trk_wr_trk;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wr_take) begin
-      wr_line_reg <= trk_wr_line;
-      wr_wid_reg <= wid_free;
-      owt_line_reg[wid_free] <= trk_wr_line;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wid_busy_reg <= {AXI_WR_IDS{1'b0}};
-    end else begin
-      if (wr_take) begin
-        wid_busy_reg[wid_free] <= 1'b1;
-      end
-      if (b_event) begin
-        wid_busy_reg[b_id] <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_crd_reg <= AW_CRD_RESET;
-    end else if (aw_crd & ~aw_send) begin
-      aw_crd_reg <= aw_crd_reg + CRD_ONE;
-    end else if (~aw_crd & aw_send) begin
-      aw_crd_reg <= aw_crd_reg - CRD_ONE;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w_crd_reg <= W_CRD_RESET;
-    end else if (w_crd & ~w_send) begin
-      w_crd_reg <= w_crd_reg + CRD_ONE;
-    end else if (~w_crd & w_send) begin
-      w_crd_reg <= w_crd_reg - CRD_ONE;
-    end
-  end
-
-  // AW and W outputs
-  reg                   aw_valid_reg;
-  reg [      WID_W-1:0] aw_id_reg;
-  reg [     LINE_W-1:0] aw_line_reg;
-  reg                   w_valid_reg;
-  reg [`CHX_DATA_W-1:0] w_data_reg;
-  reg [  `CHX_BE_W-1:0] w_strb_reg;
-  reg                   w_last_reg;
-  reg                   ev_wrq_valid_reg;
-  reg [      TRK_W-1:0] ev_wrq_trk_reg;
-
-  assign aw_valid     = aw_valid_reg;
-  assign aw_id        = aw_id_reg;
-  assign aw_line      = aw_line_reg;
-  assign w_valid      = w_valid_reg;
-  assign w_data       = w_data_reg;
-  assign w_strb       = w_strb_reg;
-  assign w_last       = w_last_reg;
   assign ev_wrq_valid = ev_wrq_valid_reg;
   assign ev_wrq_trk   = ev_wrq_trk_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_valid_reg <= 1'b0;
-      aw_id_reg <= {WID_W{1'b0}};
-      aw_line_reg <= {LINE_W{1'b0}};
-      w_valid_reg <= 1'b0;
-      w_data_reg <= {`CHX_DATA_W{1'b0}};
-      w_strb_reg <= {`CHX_BE_W{1'b0}};
-      w_last_reg <= 1'b0;
       ev_wrq_valid_reg <= 1'b0;
-      ev_wrq_trk_reg <= {TRK_W{1'b0}};
+      ev_wrq_trk_reg   <= {TRK_W{1'b0}};
     end else begin
-      aw_valid_reg <= aw_send;
-      w_valid_reg <= w_send;
-      ev_wrq_valid_reg <= wr_done;
-      if (aw_send) begin
-        aw_id_reg   <= wr_wid_reg;
-        aw_line_reg <= wr_line_reg;
-      end
-      if (w_send) begin
-        w_data_reg <= wr_beat_reg ? slot_rd_data[2*`CHX_DATA_W-1:`CHX_DATA_W] :
-                                    slot_rd_data[`CHX_DATA_W-1:0];
-        w_strb_reg <= wr_beat_reg ? slot_rd_mask[2*`CHX_BE_W-1:`CHX_BE_W] :
-                                    slot_rd_mask[`CHX_BE_W-1:0];
-        w_last_reg <= wr_beat_reg;
-      end
-      if (wr_done) begin
-        ev_wrq_trk_reg <= wr_trk_reg;
+      ev_wrq_valid_reg <= trk_wr_valid & wbq_in_ready;
+      if (trk_wr_valid) begin
+        ev_wrq_trk_reg <= trk_wr_trk;
       end
     end
   end
 
   // B handling
-  reg             bready_reg;
-  reg             ev_b_valid_reg;
-  reg [WID_W-1:0] ev_b_wid_reg;
+  reg bready_reg;
 
-  assign bready     = bready_reg;
-  assign ev_b_valid = ev_b_valid_reg;
-  assign ev_b_wid   = ev_b_wid_reg;
+  assign bready = bready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bready_reg     <= 1'b0;
-      ev_b_valid_reg <= 1'b0;
-      ev_b_wid_reg   <= {WID_W{1'b0}};
+      bready_reg <= 1'b0;
     end else begin
-      bready_reg     <= sweep_done;
-      ev_b_valid_reg <= b_event;
-      if (b_event) begin
-        ev_b_wid_reg <= b_id;
-      end
+      bready_reg <= sweep_done;
     end
   end
 

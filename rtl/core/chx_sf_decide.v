@@ -38,23 +38,23 @@ module chx_sf_decide #(
     input wire             reb_ready,
 
     // lookup answers
-    input wire                   cam_chain,
-    input wire [      TRK_W-1:0] cam_tail,
-    input wire [   NUM_WAYS-1:0] busy_ways,
-    input wire                   ev_avail,
-    input wire [      TRK_W-1:0] ev_idx,
-    input wire                   owt_hit,
-    input wire [`CHX_AWID_W-1:0] owt_wid,
-    input wire                   rdq_hit,
-    input wire [ `CHX_RDQ_W-1:0] rdq_idx,
-    input wire                   excl_hold,
+    input wire                  cam_chain,
+    input wire [     TRK_W-1:0] cam_tail,
+    input wire [  NUM_WAYS-1:0] busy_ways,
+    input wire                  ev_avail,
+    input wire [     TRK_W-1:0] ev_idx,
+    input wire                  wbq_hit,
+    input wire [`CHX_WBQ_W-1:0] wbq_idx,
+    input wire                  rdq_hit,
+    input wire [`CHX_RDQ_W-1:0] rdq_idx,
+    input wire                  excl_hold,
 
     // decision
     output wire                   d_valid,
     output wire [      TRK_W-1:0] d_trk,
     output reg  [ `CHX_ACT_W-1:0] d_action,
     output wire [      TRK_W-1:0] d_tail,
-    output wire [`CHX_AWID_W-1:0] d_wid,
+    output wire [ `CHX_WBQ_W-1:0] d_wbq,
     output wire [ `CHX_RDQ_W-1:0] d_rdq,
     output wire [      SET_W-1:0] d_set,
     output reg  [      WAY_W-1:0] d_way,
@@ -213,7 +213,7 @@ module chx_sf_decide #(
     else if (request_error) d_action = `CHX_ACT_ERROR;
     else if (park) d_action = `CHX_ACT_REPLAY;
     else if (cam_chain) d_action = `CHX_ACT_CHAIN;
-    else if (owt_hit) d_action = `CHX_ACT_WAIT_WR;
+    else if (wbq_hit) d_action = `CHX_ACT_WAIT_WR;
     else if (rdq_hit) d_action = `CHX_ACT_WAIT_RD;
     else if (no_way || (evict && !ev_avail)) d_action = `CHX_ACT_REPLAY;
     else d_action = `CHX_ACT_RUN;
@@ -450,7 +450,7 @@ module chx_sf_decide #(
   assign d_tail = cam_tail;
   assign d_park = park;
   assign reb_clear = clear;
-  assign d_wid = owt_wid;
+  assign d_wbq = wbq_idx;
   assign d_rdq = rdq_idx;
   assign d_set = pass_set;
 

@@ -190,8 +190,10 @@ module chx_slice_core #(
   wire                       ev_room;
   wire                       ev_allowed = ev_avail & ev_room;
   wire [          TRK_W-1:0] ev_idx;
-  wire                       owt_hit;
-  wire [    `CHX_AWID_W-1:0] owt_wid;
+  wire                       wbq_hit;
+  wire [     `CHX_WBQ_W-1:0] wbq_idx;
+  wire [       NUM_WAYS-1:0] wbq_ways;
+  wire                       wbq_reb_busy;
   wire                       excl_hold;
 
   // stage D decision
@@ -199,7 +201,7 @@ module chx_slice_core #(
   wire [          TRK_W-1:0] d_trk;
   wire [     `CHX_ACT_W-1:0] d_action;
   wire [          TRK_W-1:0] d_tail;
-  wire [    `CHX_AWID_W-1:0] d_wid;
+  wire [     `CHX_WBQ_W-1:0] d_wbq;
   wire [          RDQ_W-1:0] d_rdq;
   wire [          SET_W-1:0] d_set;
   wire [          WAY_W-1:0] d_way;
@@ -231,6 +233,8 @@ module chx_slice_core #(
   wire                       trk_wr_valid;
   wire [          TRK_W-1:0] trk_wr_trk;
   wire [    `CHX_LINE_W-1:0] trk_wr_line;
+  wire [          WAY_W-1:0] trk_wr_way;
+  wire                       trk_wr_way_valid;
   wire                       trk_wr_ready;
   wire                       slot_clr_valid;
   wire [          TRK_W-1:0] slot_clr_trk;
@@ -253,8 +257,8 @@ module chx_slice_core #(
   wire [          RDQ_W-1:0] ev_cdat_rdq;
   wire                       ev_wrq_valid;
   wire [          TRK_W-1:0] ev_wrq_trk;
-  wire                       ev_b_valid;
-  wire [    `CHX_AWID_W-1:0] ev_b_wid;
+  wire                       wbq_rel_valid;
+  wire [     `CHX_WBQ_W-1:0] wbq_rel_idx;
 
   // the move to the read queue and queued reads
   wire                       rd_move_valid;
@@ -271,6 +275,8 @@ module chx_slice_core #(
   // verilator lint_off UNUSEDSIGNAL
   wire [            RDQ_W:0] rdq_count;
   wire [      `CHX_ARID_W:0] rid_count;
+  wire [       `CHX_WBQ_W:0] wbq_count;
+  wire [      `CHX_AWID_W:0] wid_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // data slot read for memory writes
@@ -369,8 +375,8 @@ module chx_slice_core #(
       .busy_ways         (busy_ways),
       .ev_avail          (ev_allowed),
       .ev_idx            (ev_idx),
-      .owt_hit           (owt_hit),
-      .owt_wid           (owt_wid),
+      .wbq_hit           (wbq_hit),
+      .wbq_idx           (wbq_idx),
       .rdq_hit           (rdq_hit),
       .rdq_idx           (rdq_idx),
       .excl_hold         (excl_hold),
@@ -378,7 +384,7 @@ module chx_slice_core #(
       .d_trk             (d_trk),
       .d_action          (d_action),
       .d_tail            (d_tail),
-      .d_wid             (d_wid),
+      .d_wbq             (d_wbq),
       .d_rdq             (d_rdq),
       .d_set             (d_set),
       .d_way             (d_way),
@@ -462,6 +468,7 @@ module chx_slice_core #(
       .d_look_line        (d_look_line),
       .d_look_set         (d_look_set),
       .rdq_ways           (rdq_ways),
+      .wbq_ways           (wbq_ways),
       .cam_chain          (cam_chain),
       .cam_tail           (cam_tail),
       .busy_ways          (busy_ways),
@@ -472,7 +479,7 @@ module chx_slice_core #(
       .d_trk              (d_trk),
       .d_action           (d_action),
       .d_tail             (d_tail),
-      .d_wid              (d_wid),
+      .d_wbq              (d_wbq),
       .d_rdq              (d_rdq),
       .d_set              (d_set),
       .d_way              (d_way),
@@ -492,6 +499,7 @@ module chx_slice_core #(
       .reb_end            (reb_end),
       .rebuild_set        (rebuild_set),
       .rdq_reb_busy       (rdq_reb_busy),
+      .wbq_reb_busy       (wbq_reb_busy),
       .trk_snp_valid      (trk_snp_valid),
       .trk_snp_flit       (trk_snp_flit),
       .trk_snp_ready      (trk_snp_ready),
@@ -505,6 +513,8 @@ module chx_slice_core #(
       .trk_wr_valid       (trk_wr_valid),
       .trk_wr_trk         (trk_wr_trk),
       .trk_wr_line        (trk_wr_line),
+      .trk_wr_way         (trk_wr_way),
+      .trk_wr_way_valid   (trk_wr_way_valid),
       .trk_wr_ready       (trk_wr_ready),
       .slot_wr_valid      (slot_wr_valid),
       .slot_wr_snoop      (slot_wr_snoop),
@@ -523,8 +533,8 @@ module chx_slice_core #(
       .ev_rsp_err         (ev_rsp_err),
       .ev_wrq_valid       (ev_wrq_valid),
       .ev_wrq_trk         (ev_wrq_trk),
-      .ev_b_valid         (ev_b_valid),
-      .ev_b_wid           (ev_b_wid),
+      .wbq_rel_valid      (wbq_rel_valid),
+      .wbq_rel_idx        (wbq_rel_idx),
       .rsp_agent          (rsp_agent),
       .rdq_rsp_taken      (rdq_rsp_taken),
       .rdq_rsp_misfit     (rdq_rsp_misfit),
@@ -625,12 +635,14 @@ module chx_slice_core #(
       .sweep_done      (sweep_done),
       .d_look_line     (d_look_line),
       .d_look_set      (d_look_set),
-      .owt_hit         (owt_hit),
-      .owt_wid         (owt_wid),
+      .wbq_hit         (wbq_hit),
+      .wbq_idx         (wbq_idx),
+      .wbq_ways        (wbq_ways),
       .rdq_hit         (rdq_hit),
       .rdq_idx         (rdq_idx),
       .rdq_ways        (rdq_ways),
       .reb_set         (rebuild_set),
+      .wbq_reb_busy    (wbq_reb_busy),
       .rdq_reb_busy    (rdq_reb_busy),
       .iss_rd_rsv      (iss_rd_rsv),
       .d_ar_valid      (d_ar_valid),
@@ -645,14 +657,18 @@ module chx_slice_core #(
       .trk_wr_valid    (trk_wr_valid),
       .trk_wr_trk      (trk_wr_trk),
       .trk_wr_line     (trk_wr_line),
+      .trk_wr_way      (trk_wr_way),
+      .trk_wr_way_valid(trk_wr_way_valid),
       .trk_wr_ready    (trk_wr_ready),
       .slot_rd_trk     (slot_rd_trk),
       .slot_rd_data    (slot_rd_data),
       .slot_rd_mask    (slot_rd_mask),
       .ev_wrq_valid    (ev_wrq_valid),
       .ev_wrq_trk      (ev_wrq_trk),
-      .ev_b_valid      (ev_b_valid),
-      .ev_b_wid        (ev_b_wid),
+      .wbq_rel_valid   (wbq_rel_valid),
+      .wbq_rel_idx     (wbq_rel_idx),
+      .wbq_count       (wbq_count),
+      .wid_count       (wid_count),
       .rd_move_valid   (rd_move_valid),
       .rd_move_trk     (rd_move_trk),
       .rd_move_idx     (rd_move_idx),

@@ -46,6 +46,7 @@ module chx_tracker #(
     input  wire [`CHX_LINE_W-1:0] d_look_line,
     input  wire [      SET_W-1:0] d_look_set,
     input  wire [   NUM_WAYS-1:0] rdq_ways,
+    input  wire [   NUM_WAYS-1:0] wbq_ways,
     output wire                   cam_chain,
     output wire [      TRK_W-1:0] cam_tail,
     output wire [   NUM_WAYS-1:0] busy_ways,
@@ -58,7 +59,7 @@ module chx_tracker #(
     input wire [        TRK_W-1:0] d_trk,
     input wire [   `CHX_ACT_W-1:0] d_action,
     input wire [        TRK_W-1:0] d_tail,
-    input wire [  `CHX_AWID_W-1:0] d_wid,
+    input wire [   `CHX_WBQ_W-1:0] d_wbq,
     input wire [        RDQ_W-1:0] d_rdq,
     input wire [        SET_W-1:0] d_set,
     input wire [        WAY_W-1:0] d_way,
@@ -80,6 +81,7 @@ module chx_tracker #(
     output wire                   reb_end,
     output wire [      SET_W-1:0] rebuild_set,
     input  wire                   rdq_reb_busy,
+    input  wire                   wbq_reb_busy,
 
     // action ports
     output wire                   trk_snp_valid,
@@ -95,6 +97,8 @@ module chx_tracker #(
     output wire                   trk_wr_valid,
     output wire [      TRK_W-1:0] trk_wr_trk,
     output wire [`CHX_LINE_W-1:0] trk_wr_line,
+    output wire [      WAY_W-1:0] trk_wr_way,
+    output wire                   trk_wr_way_valid,
     input  wire                   trk_wr_ready,
     output wire                   slot_wr_valid,
     output wire                   slot_wr_snoop,
@@ -117,8 +121,8 @@ module chx_tracker #(
     input wire [   2*`CHX_ERR_W-1:0] ev_rsp_err,
     input wire                       ev_wrq_valid,
     input wire [          TRK_W-1:0] ev_wrq_trk,
-    input wire                       ev_b_valid,
-    input wire [    `CHX_AWID_W-1:0] ev_b_wid,
+    input wire                       wbq_rel_valid,
+    input wire [     `CHX_WBQ_W-1:0] wbq_rel_idx,
 
     // responses to the read queue, judged there
     output wire [2*`CHX_AGENT_W-1:0] rsp_agent,
@@ -146,6 +150,7 @@ module chx_tracker #(
   localparam OP_W = `CHX_DAT_OP_W;
   localparam [NUM_TRK-1:0] ONE_TRK = {{(NUM_TRK - 1) {1'b0}}, 1'b1};
   localparam LINE_W = `CHX_LINE_W;
+  localparam WR_PAY_W = 1 + WAY_W + LINE_W;
   localparam REQ_W = `CHX_REQ_W;
   localparam PLAN_W = `CHX_PLAN_W;
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -218,7 +223,7 @@ module chx_tracker #(
   reg [NUM_TRK*SET_W-1:0] set_reg;
   reg [NUM_TRK*WAY_W-1:0] way_reg;
   reg [NUM_TRK*TRK_W-1:0] next_reg;
-  reg [NUM_TRK*`CHX_AWID_W-1:0] wid_reg;
+  reg [NUM_TRK*`CHX_WBQ_W-1:0] wbq_idx_reg;
   reg [NUM_TRK*RDQ_W-1:0] rdq_idx_reg;
 
   // what each entry did with the flits of this cycle
@@ -255,7 +260,7 @@ module chx_tracker #(
   wire [NUM_TRK*`CHX_SNP_W-1:0] snp_payload;
   wire [NUM_TRK*`CHX_RSP_W-1:0] rsp_payload;
   wire [NUM_TRK*`CHX_MV_W-1:0] read_payload;
-  wire [NUM_TRK*LINE_W-1:0] write_payload;
+  wire [NUM_TRK*WR_PAY_W-1:0] write_payload;
   wire [NUM_TRK-1:0] snp_load;
   wire [NUM_TRK-1:0] rsp_load;
   wire [NUM_TRK-1:0] read_load;
@@ -333,7 +338,7 @@ module chx_tracker #(
   assign act_error = d_valid && d_action == `CHX_ACT_ERROR;
   // A parked pass is a replay that waits for the end of the rebuild.
   assign act_park = d_valid && d_action == `CHX_ACT_REPLAY && d_park;
-  assign b_now = ev_b_valid && d_wid == ev_b_wid;
+  assign b_now = wbq_rel_valid && d_wbq == wbq_rel_idx;
   assign rdq_end_now = rdq_end_valid && d_rdq == rdq_end_idx;
 
   // A late read may meet its CompAck before it moves, so the queue learns at the move whether
@@ -557,7 +562,7 @@ module chx_tracker #(
       wire new_compack = new_plan[`CHX_PLAN_COMPACK];
       wire enter = chain_here || evict_here ||
                 ((run_here && !scrub || wait_here || wait_rd_here) && !cam_reg[g]);
-      wire b_here = ev_b_valid && wid_reg[g*`CHX_AWID_W+:`CHX_AWID_W] == ev_b_wid;
+      wire b_here = wbq_rel_valid && wbq_idx_reg[g*`CHX_WBQ_W+:`CHX_WBQ_W] == wbq_rel_idx;
 
       // progress from registered state
       wire snoops_done = snoops_idle[g] && !snp2_reg[g];
@@ -642,7 +647,9 @@ module chx_tracker #(
       assign entry_in_set[g] = !free_reg[g] && !park_reg[g] && !copyback && !REBUILD_ENTRY &&
                 line[SET_LSB+:SET_W] == rebuild_set;
 
-      assign write_payload[g*LINE_W+:LINE_W] = line;
+      assign write_payload[g*WR_PAY_W+:WR_PAY_W] = {
+        way_valid_reg[g], way_reg[g*WAY_W+:WAY_W], line
+      };
 
       // late read with the fields that the read queue keeps
       assign read_payload[g*`CHX_MV_W+:`CHX_MV_W] = {
@@ -697,6 +704,7 @@ module chx_tracker #(
       .d_look_line    (d_look_line),
       .d_look_set     (d_look_set),
       .rdq_ways       (rdq_ways),
+      .wbq_ways       (wbq_ways),
       .cam_chain      (cam_chain),
       .cam_tail       (cam_tail),
       .busy_ways      (busy_ways),
@@ -709,6 +717,7 @@ module chx_tracker #(
       .rebuild_run    (run_reg[REBUILD]),
       .in_set         (entry_in_set),
       .rdq_in_set     (rdq_reb_busy),
+      .wbq_in_set     (wbq_reb_busy),
       .reb_clear      (reb_clear),
       .reb_end        (reb_end),
       .rebuild_cleared(rebuild_cleared_reg),
@@ -824,7 +833,7 @@ module chx_tracker #(
   chx_tracker_port #(
       .N    (NUM_TRK),
       .W    (TRK_W),
-      .PAY_W(LINE_W)
+      .PAY_W(WR_PAY_W)
   ) u_write_port (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -832,7 +841,7 @@ module chx_tracker #(
       .payload    (write_payload),
       .load       (write_load),
       .out_valid  (trk_wr_valid),
-      .out_payload(trk_wr_line),
+      .out_payload({trk_wr_way_valid, trk_wr_way, trk_wr_line}),
       .out_idx    (trk_wr_trk),
       .out_ready  (trk_wr_ready)
   );
@@ -936,7 +945,7 @@ module chx_tracker #(
       end
 
       if (tail_sel[i]) next_reg[i*TRK_W+:TRK_W] <= d_trk;
-      if (d_sel[i] && act_wait) wid_reg[i*`CHX_AWID_W+:`CHX_AWID_W] <= d_wid;
+      if (d_sel[i] && act_wait) wbq_idx_reg[i*`CHX_WBQ_W+:`CHX_WBQ_W] <= d_wbq;
     end
   end
 

@@ -30,6 +30,7 @@ module chx_tracker_look #(
     input  wire [`CHX_LINE_W-1:0] d_look_line,
     input  wire [      SET_W-1:0] d_look_set,
     input  wire [   NUM_WAYS-1:0] rdq_ways,
+    input  wire [   NUM_WAYS-1:0] wbq_ways,
     output wire                   cam_chain,
     output wire [      TRK_W-1:0] cam_tail,
     output reg  [   NUM_WAYS-1:0] busy_ways,
@@ -46,6 +47,7 @@ module chx_tracker_look #(
     input  wire               rebuild_run,
     input  wire [NUM_TRK-1:0] in_set,
     input  wire               rdq_in_set,
+    input  wire               wbq_in_set,
     input  wire               reb_clear,
     input  wire               reb_end,
     output reg                rebuild_cleared,
@@ -74,7 +76,7 @@ module chx_tracker_look #(
   // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin
-    busy_ways = rdq_ways;
+    busy_ways = rdq_ways | wbq_ways;
     for (i = 0; i < NUM_TRK; i = i + 1) begin
       entry_req = req[i*REQ_W+:REQ_W];
       cam_match[i] = cam[i] && entry_req[`CHX_REQ_ADDR] == d_look_line;
@@ -146,14 +148,15 @@ module chx_tracker_look #(
   );
 
   // The quiet flag is taken only from cycles in which the rebuild already ran, so a pass that
-  // decided in the start cycle is seen in the set. Queued reads of the set count like entries.
+  // decided in the start cycle is seen in the set. Queued reads and writes of the set count like
+  // entries.
   always @(posedge clk) begin
     if (!rst_n) begin
       rebuild_cleared <= 1'b0;
       rebuild_quiet   <= 1'b0;
     end else begin
       rebuild_cleared <= !reb_end && (rebuild_cleared || reb_clear);
-      rebuild_quiet   <= rebuild_run && !(|in_set) && !rdq_in_set;
+      rebuild_quiet   <= rebuild_run && !(|in_set) && !rdq_in_set && !wbq_in_set;
     end
   end
 

@@ -3,4 +3,5 @@ rtl/core/chx_snoop_slots.v
 rtl/core/chx_snoop.v
 rtl/core/chx_axi_rdata.v
 rtl/core/chx_axi_rdq.v
+rtl/core/chx_axi_wbq.v
 rtl/core/chx_axi_mgr.v

@@ -14,8 +14,8 @@ typedef struct {
   bit [15:0]            busy;
   bit                   ev_avail;
   bit [7:0]             ev_idx;
-  bit                   owt;
-  bit [`CHX_AWID_W-1:0] wid;
+  bit                   wbq;
+  bit [`CHX_WBQ_W-1:0]  wbq_idx;
   bit                   rdq;
   bit [`CHX_RDQ_W-1:0]  rdq_idx;
   bit                   excl_hold;
@@ -484,7 +484,7 @@ class sf_model;
     // action, with a victim when the line needs a new way
     if (error) r.action = `CHX_ACT_ERROR;
     else if (ans.chain) r.action = `CHX_ACT_CHAIN;
-    else if (ans.owt) r.action = `CHX_ACT_WAIT_WR;
+    else if (ans.wbq) r.action = `CHX_ACT_WAIT_WR;
     else if (ans.rdq) r.action = `CHX_ACT_WAIT_RD;
     else r.action = `CHX_ACT_RUN;
 

@@ -68,8 +68,8 @@ module tb_sf_pipe #(
   logic [            15:0] busy_ways;
   logic                    ev_avail;
   logic [       TRK_W-1:0] ev_idx;
-  logic                    owt_hit;
-  logic [ `CHX_AWID_W-1:0] owt_wid;
+  logic                    wbq_hit;
+  logic [  `CHX_WBQ_W-1:0] wbq_idx;
   logic                    rdq_hit;
   logic [  `CHX_RDQ_W-1:0] rdq_idx;
   wire  [  `CHX_RDQ_W-1:0] d_rdq;
@@ -77,7 +77,7 @@ module tb_sf_pipe #(
   wire  [       TRK_W-1:0] d_trk;
   wire  [  `CHX_ACT_W-1:0] d_action;
   wire  [       TRK_W-1:0] d_tail;
-  wire  [ `CHX_AWID_W-1:0] d_wid;
+  wire  [  `CHX_WBQ_W-1:0] d_wbq;
   wire  [       SET_W-1:0] d_set;
   wire  [             3:0] d_way;
   wire                     d_way_valid;
@@ -188,8 +188,8 @@ module tb_sf_pipe #(
       .busy_ways       (busy_ways),
       .ev_avail        (ev_avail),
       .ev_idx          (ev_idx),
-      .owt_hit         (owt_hit),
-      .owt_wid         (owt_wid),
+      .wbq_hit         (wbq_hit),
+      .wbq_idx         (wbq_idx),
       .rdq_hit         (rdq_hit),
       .rdq_idx         (rdq_idx),
       .excl_hold       (excl_hold),
@@ -197,7 +197,7 @@ module tb_sf_pipe #(
       .d_trk           (d_trk),
       .d_action        (d_action),
       .d_tail          (d_tail),
-      .d_wid           (d_wid),
+      .d_wbq           (d_wbq),
       .d_rdq           (d_rdq),
       .d_set           (d_set),
       .d_way           (d_way),
@@ -314,8 +314,8 @@ module tb_sf_pipe #(
     cam_chain = a.chain;
     cam_tail = a.tail;
     busy_ways = a.busy;
-    owt_hit = a.owt;
-    owt_wid = a.wid;
+    wbq_hit = a.wbq;
+    wbq_idx = a.wbq_idx;
     rdq_hit = a.rdq;
     rdq_idx = a.rdq_idx;
     excl_hold = a.excl_hold;
@@ -340,9 +340,9 @@ module tb_sf_pipe #(
     if (clean_answers) return a;
     a.chain = first && ($urandom_range(99) < 8);
     a.tail  = $urandom_range(NUM_TRK - 1);
-    a.owt   = !a.chain && ($urandom_range(99) < (first ? 5 : 2));
-    a.wid   = $urandom;
-    a.rdq   = !a.chain && !a.owt && ($urandom_range(99) < (first ? 5 : 2));
+    a.wbq   = !a.chain && ($urandom_range(99) < (first ? 5 : 2));
+    a.wbq_idx   = $urandom;
+    a.rdq   = !a.chain && !a.wbq && ($urandom_range(99) < (first ? 5 : 2));
     a.rdq_idx = $urandom;
     if ($urandom_range(99) < 2) a.busy = 16'hffff;
     else for (int w = 0; w < 16; w++) a.busy[w] = $urandom_range(99) < 12;
@@ -478,8 +478,8 @@ module tb_sf_pipe #(
         busy: busy_ways,
         ev_avail: ev_avail,
         ev_idx: ev_idx,
-        owt: owt_hit,
-        wid: owt_wid,
+        wbq: wbq_hit,
+        wbq_idx: wbq_idx,
         rdq: rdq_hit,
         rdq_idx: rdq_idx,
         excl_hold: excl_hold
@@ -493,7 +493,7 @@ module tb_sf_pipe #(
       check(d_trk == pass.trk, {"d_trk ", tag});
       check(d_action == r.action, $sformatf("d_action %0d want %0d %s", d_action, r.action, tag));
       if (r.action == `CHX_ACT_CHAIN) check(d_tail == a.tail, {"d_tail ", tag});
-      if (r.action == `CHX_ACT_WAIT_WR) check(d_wid == a.wid, {"d_wid ", tag});
+      if (r.action == `CHX_ACT_WAIT_WR) check(d_wbq == a.wbq_idx, {"d_wbq ", tag});
       if (r.action == `CHX_ACT_WAIT_RD) check(d_rdq == a.rdq_idx, {"d_rdq ", tag});
       check(d_set == set_of(pass.req), {"d_set ", tag});
       check(d_way_valid == r.way_valid, {"d_way_valid ", tag});

@@ -88,8 +88,8 @@ module tb_snpaxi;
   logic [            RdqW-1:0]   rdq_end_idx;
   logic [              RdqW:0]   rdq_count;
   logic [    `CHX_LINE_W-1:0]    d_look_line;
-  logic                          owt_hit;
-  logic [    `CHX_AWID_W-1:0]    owt_wid;
+  logic                          wbq_hit;
+  logic [     `CHX_WBQ_W-1:0]    wbq_idx;
   logic                          d_ar_valid;
   logic [            TrkW-1:0]   d_ar_trk;
   logic [    `CHX_LINE_W-1:0]    d_ar_line;
@@ -106,8 +106,8 @@ module tb_snpaxi;
   logic                          trk_wr_ready;
   logic                          ev_wrq_valid;
   logic [            TrkW-1:0]   ev_wrq_trk;
-  logic                          ev_b_valid;
-  logic [    `CHX_AWID_W-1:0]    ev_b_wid;
+  logic                          wbq_rel_valid;
+  logic [     `CHX_WBQ_W-1:0]    wbq_rel_idx;
   logic                          ar_valid;
   logic [    `CHX_ARID_W-1:0]    ar_id;
   logic [    `CHX_LINE_W-1:0]    ar_line;
@@ -207,13 +207,15 @@ module tb_snpaxi;
       .sweep_done      (sweep_done),
       .d_look_line     (d_look_line),
       .d_look_set      ('0),
-      .owt_hit         (owt_hit),
-      .owt_wid         (owt_wid),
+      .wbq_hit         (wbq_hit),
+      .wbq_idx         (wbq_idx),
+      .wbq_ways        (),
       .rdq_hit         (),
       .rdq_idx         (),
       .rdq_ways        (),
       .reb_set         ('0),
       .rdq_reb_busy    (),
+      .wbq_reb_busy    (),
       .d_ar_valid      (d_ar_valid),
       .d_ar_trk        (d_ar_trk),
       .d_ar_rec        (rec_of(d_ar_trk, d_ar_line)),
@@ -227,14 +229,18 @@ module tb_snpaxi;
       .trk_wr_valid    (trk_wr_valid),
       .trk_wr_trk      (trk_wr_trk),
       .trk_wr_line     (trk_wr_line),
+      .trk_wr_way      (4'd0),
+      .trk_wr_way_valid(1'b0),
       .trk_wr_ready    (trk_wr_ready),
       .slot_rd_trk     (slot_rd_trk),
       .slot_rd_data    (slot_rd_data),
       .slot_rd_mask    (slot_rd_mask),
       .ev_wrq_valid    (ev_wrq_valid),
       .ev_wrq_trk      (ev_wrq_trk),
-      .ev_b_valid      (ev_b_valid),
-      .ev_b_wid        (ev_b_wid),
+      .wbq_rel_valid   (wbq_rel_valid),
+      .wbq_rel_idx     (wbq_rel_idx),
+      .wbq_count       (),
+      .wid_count       (),
       .rd_move_valid   (rd_move_valid),
       .rd_move_trk     (rd_move_trk),
       .rd_move_idx     (rd_move_idx),
@@ -517,13 +523,15 @@ module tb_snpaxi;
       .sweep_done      (sweep_done_shadow),
       .d_look_line     (d_look_line_shadow),
       .d_look_set      ('0),
-      .owt_hit         (),
-      .owt_wid         (),
+      .wbq_hit         (),
+      .wbq_idx         (),
+      .wbq_ways        (),
       .rdq_hit         (),
       .rdq_idx         (),
       .rdq_ways        (),
       .reb_set         ('0),
       .rdq_reb_busy    (),
+      .wbq_reb_busy    (),
       .d_ar_valid      (d_ar_valid_shadow),
       .d_ar_trk        (d_ar_trk_shadow),
       .d_ar_rec        (rec_of(d_ar_trk_shadow, d_ar_line_shadow)),
@@ -537,14 +545,18 @@ module tb_snpaxi;
       .trk_wr_valid    (trk_wr_valid_shadow),
       .trk_wr_trk      (trk_wr_trk_shadow),
       .trk_wr_line     (trk_wr_line_shadow),
+      .trk_wr_way      (4'd0),
+      .trk_wr_way_valid(1'b0),
       .trk_wr_ready    (),
       .slot_rd_trk     (slot_rd_trk_shadow),
       .slot_rd_data    (slot_rd_data_shadow),
       .slot_rd_mask    (slot_rd_mask_shadow),
       .ev_wrq_valid    (),
       .ev_wrq_trk      (),
-      .ev_b_valid      (),
-      .ev_b_wid        (),
+      .wbq_rel_valid   (),
+      .wbq_rel_idx     (),
+      .wbq_count       (),
+      .wid_count       (),
       .rd_move_valid   (),
       .rd_move_trk     (),
       .rd_move_idx     (),
@@ -664,6 +676,8 @@ module tb_snpaxi;
   int  r_gap_rate = 30;
   int  r_error_rate = 5;
   int  b_error_rate = 5;
+  int  b_delay_min = 10;
+  int  b_delay_max = 80;
   int  arready_rate = 70;
   int  awready_rate = 60;
   int  wready_rate = 60;
@@ -759,6 +773,9 @@ module tb_snpaxi;
   int        reads_issued = 0;
   int        reads_done = 0;
   int        max_rdata_level = 0;
+  int        max_wbq_level = 0;
+  int        max_wid_level = 0;
+  int        wbq_full_refusals = 0;
   int        early_first_beats = 0;
   int        expected_read_errors = 0;
   int        read_errors_total = 0;
@@ -798,6 +815,7 @@ module tb_snpaxi;
     bit           queued;
     bit           accepted;
     int           wid;
+    int           entry;
   } write_t;
 
   typedef struct {
@@ -850,7 +868,9 @@ module tb_snpaxi;
   int        seen_write_errors = 0;
   int        expected_ev_b[int][$];
   int        owt_model[line_t];
-  int        wid_of_line[line_t];
+  int        entry_of_line[line_t];
+  bit        entry_busy[`CHX_WBQ_DEPTH];
+  int        entry_free_pending[$];
   line_t     look_line_driven;
   line_t     owt_clear_pending[$];
   int        serial_of_trk[int];
@@ -997,12 +1017,13 @@ module tb_snpaxi;
       end
     end
 
-    // B events
+    // entry ends at B
     if (expected_ev_b.exists(cycle)) begin
-      check(ev_b_valid && ev_b_wid == expected_ev_b[cycle][0], "ev_b with its write ID");
+      check(wbq_rel_valid && wbq_rel_idx == expected_ev_b[cycle][0],
+            "write-back queue entry ends at its B");
       expected_ev_b.delete(cycle);
     end else begin
-      check(!ev_b_valid, "no unexpected ev_b");
+      check(!wbq_rel_valid, "no unexpected entry end");
     end
 
     // AXI error events
@@ -1025,29 +1046,43 @@ module tb_snpaxi;
     end
     if (rst_n && !sweep_done) check(!rready && !bready, "RREADY and BREADY low in the sweep");
 
-    // outstanding-write lookup of the cycle just ended, then the B seen in that cycle
+    // write-back queue lookup of the cycle just ended, then the B seen in that cycle
+    begin
+      int entries_in_use = 0;
+      foreach (entry_busy[e]) entries_in_use += int'(entry_busy[e]);
+      check(trk_wr_ready == (entries_in_use < `CHX_WBQ_DEPTH &&
+                             !owt_model.exists(trk_wr_line)),
+            "trk_wr_ready whenever an entry is free and the line is not queued");
+    end
     begin
       bit expect_hit = owt_model.exists(look_line_driven);
-      check(owt_hit == expect_hit, $sformatf("owt_hit for line %h", look_line_driven));
-      if (owt_hit && expect_hit && wid_of_line.exists(look_line_driven)) begin
-        check(int'(owt_wid) == wid_of_line[look_line_driven], "owt_wid");
+      check(wbq_hit == expect_hit, $sformatf("wbq_hit for line %h", look_line_driven));
+      if (wbq_hit && expect_hit) begin
+        check(int'(wbq_idx) == entry_of_line[look_line_driven], "wbq_idx");
       end
     end
     foreach (owt_clear_pending[i]) begin
       owt_model.delete(owt_clear_pending[i]);
-      wid_of_line.delete(owt_clear_pending[i]);
+      entry_of_line.delete(owt_clear_pending[i]);
     end
     owt_clear_pending = {};
 
-    // tracker handshakes of the cycle just ended
+    // tracker handshakes of the cycle just ended, each write to the lowest free entry
     if (trk_wr_valid && trk_wr_ready) begin
       int trk = int'(trk_wr_trk);
       int serial = serial_of_trk[trk];
+      int entry = -1;
+      foreach (entry_busy[e]) if (!entry_busy[e] && entry < 0) entry = e;
       owt_model[writes[serial].line] = trk;
+      entry_of_line[writes[serial].line] = entry;
+      if (entry >= 0) entry_busy[entry] = 1;
+      writes[serial].entry = entry;
       writes[serial].accepted = 1;
       writes_accepted_order.push_back(trk);
       void'(write_ready_queue.pop_front());
     end
+    foreach (entry_free_pending[i]) entry_busy[entry_free_pending[i]] = 0;
+    entry_free_pending = {};
     if (trk_rd_valid && trk_rd_ready) void'(late_read_queue.pop_front());
     if (trk_snp_valid && trk_snp_ready) begin
       tracker_snoop_accept_cycle[int'(trk_snp_flit[`CHX_SNP_ADDR] & 34'hfff_ffff)] = cycle;
@@ -1057,6 +1092,13 @@ module tb_snpaxi;
 
     if (rdf_pop && !rdf_beat && !u_axi_mgr.u_rdata.pick_paired) begin
       early_first_beats++;
+    end
+    if (int'(u_axi_mgr.u_wbq.count) > max_wbq_level) max_wbq_level = int'(u_axi_mgr.u_wbq.count);
+    if (int'(u_axi_mgr.u_wbq.wid_count) > max_wid_level) begin
+      max_wid_level = int'(u_axi_mgr.u_wbq.wid_count);
+    end
+    if (trk_wr_valid && !trk_wr_ready && int'(u_axi_mgr.u_wbq.count) == `CHX_WBQ_DEPTH) begin
+      wbq_full_refusals++;
     end
     if (int'(u_axi_mgr.u_rdata.count_reg) > max_rdata_level) begin
       max_rdata_level = int'(u_axi_mgr.u_rdata.count_reg);
@@ -1228,7 +1270,6 @@ module tb_snpaxi;
             writes[serial].wid < 0) begin
           found = 1;
           writes[serial].wid = int'(request.id);
-          wid_of_line[request.line] = int'(request.id);
           check(strb == writes[serial].strb, $sformatf("write strobes of tracker %0d",
                                                        writes[serial].trk));
           for (int byte_index = 0; byte_index < 64; byte_index++) begin
@@ -1251,7 +1292,7 @@ module tb_snpaxi;
         mem_b_t response;
         response.id = request.id;
         response.line = request.line;
-        response.ready_cycle = cycle + $urandom_range(80, 10);
+        response.ready_cycle = cycle + $urandom_range(b_delay_max, b_delay_min);
         response.error = chance(b_error_rate);
         if (response.error) begin
           expected_write_errors++;
@@ -1280,12 +1321,13 @@ module tb_snpaxi;
       if (response.error) expected_write_err.push_back({1'b0, response.id, `CHX_AXI_SLVERR});
       b_presenting = 0;
       mem_b.delete(b_index);
-      expected_ev_b[cycle+2].push_back(int'(response.id));
       begin
         int finished[$];
         foreach (writes[serial]) begin
           if (writes[serial].line == response.line && writes[serial].wid == int'(response.id)) begin
             check(writes[serial].queued, "B after the write was queued");
+            expected_ev_b[cycle+2].push_back(writes[serial].entry);
+            entry_free_pending.push_back(writes[serial].entry);
             finished.push_back(serial);
           end
         end
@@ -1637,7 +1679,7 @@ module tb_snpaxi;
         if (item.last_of_transfer && !item.no_write) begin
           int serial = serial_of_trk[trk];
           writes[serial].transfers_left--;
-          if (writes[serial].transfers_left == 0) write_judged[cycle+1].push_back(trk);
+          if (writes[serial].transfers_left == 0) write_judged[cycle+2].push_back(trk);
         end
         if (beat_plan[trk].size() == 0) beat_plan.delete(trk);
       end
@@ -1747,7 +1789,9 @@ module tb_snpaxi;
     write_judged.delete();
     expected_ev_b.delete();
     owt_model.delete();
-    wid_of_line.delete();
+    entry_of_line.delete();
+    foreach (entry_busy[e]) entry_busy[e] = 0;
+    entry_free_pending = {};
     owt_clear_pending = {};
     look_line_driven = '0;
     expected_read_errors = 0;
@@ -1884,6 +1928,24 @@ module tb_snpaxi;
           "writes completed (%0d of %0d)", writes_done, writes_started));
     check(seen_write_errors == expected_write_errors, $sformatf(
           "write errors reported (%0d of %0d)", seen_write_errors, expected_write_errors));
+
+    // B held back long enough that every write ID is taken and the write-back queue fills
+    $display("phase: writes behind slow B responses");
+    run_writes = 1;
+    b_delay_min = 300;
+    b_delay_max = 600;
+    writes_started = 0;
+    writes_done = 0;
+    repeat (4000) @(posedge clk);
+    stop_and_drain("slow B");
+    b_delay_min = 10;
+    b_delay_max = 80;
+    check(writes_done == writes_started, $sformatf("writes behind slow B completed (%0d of %0d)",
+                                                   writes_done, writes_started));
+    check(max_wid_level == `CHX_AXI_WR_IDS, "every write ID was in use");
+    check(max_wbq_level == `CHX_WBQ_DEPTH && wbq_full_refusals > 0,
+          $sformatf("write-back queue filled (%0d entries, %0d refusals)", max_wbq_level,
+                    wbq_full_refusals));
 
     // snoops and responses with withheld credits, reads with interleaved data
     $display("phase: snoops, responses and interleaved read data");

@@ -128,7 +128,7 @@ module tb_tracker #(
   logic [          TRK_W-1:0] d_trk;
   logic [     `CHX_ACT_W-1:0] d_action;
   logic [          TRK_W-1:0] d_tail;
-  logic [    `CHX_AWID_W-1:0] d_wid;
+  logic [     `CHX_WBQ_W-1:0] d_wbq;
   logic [          SET_W-1:0] d_set;
   logic [          WAY_W-1:0] d_way;
   logic                       d_way_valid;
@@ -172,6 +172,7 @@ module tb_tracker #(
   logic [          RDQ_W-1:0] rdq_end_idx;
   logic [          RDQ_W-1:0] d_rdq;
   logic [       NUM_WAYS-1:0] rdq_ways;
+  logic [       NUM_WAYS-1:0] wbq_ways;
   logic                       rdq_reb_busy;
   logic [          SET_W-1:0] rebuild_set;
   logic [ 2*`CHX_AGENT_W-1:0] rsp_agent;
@@ -182,8 +183,8 @@ module tb_tracker #(
   logic [   2*`CHX_ERR_W-1:0] ev_rsp_err;
   logic                       ev_wrq_valid;
   logic [          TRK_W-1:0] ev_wrq_trk;
-  logic                       ev_b_valid;
-  logic [    `CHX_AWID_W-1:0] ev_b_wid;
+  logic                       wbq_rel_valid;
+  logic [     `CHX_WBQ_W-1:0] wbq_rel_idx;
   logic                       rel_valid;
   logic [          TRK_W-1:0] rel_trk;
   logic                       ev_proto_err_valid;
@@ -224,6 +225,7 @@ module tb_tracker #(
       .d_look_line       (d_look_line),
       .d_look_set        (d_look_set),
       .rdq_ways          (rdq_ways),
+      .wbq_ways          (wbq_ways),
       .cam_chain         (cam_chain),
       .cam_tail          (cam_tail),
       .busy_ways         (busy_ways),
@@ -234,7 +236,7 @@ module tb_tracker #(
       .d_trk             (d_trk),
       .d_action          (d_action),
       .d_tail            (d_tail),
-      .d_wid             (d_wid),
+      .d_wbq             (d_wbq),
       .d_rdq             (d_rdq),
       .d_set             (d_set),
       .d_way             (d_way),
@@ -254,6 +256,7 @@ module tb_tracker #(
       .reb_end           (reb_end),
       .rebuild_set       (rebuild_set),
       .rdq_reb_busy      (rdq_reb_busy),
+      .wbq_reb_busy      (1'b0),
       .trk_snp_valid     (trk_snp_valid),
       .trk_snp_flit      (trk_snp_flit),
       .trk_snp_ready     (trk_snp_ready),
@@ -267,6 +270,8 @@ module tb_tracker #(
       .trk_wr_valid      (trk_wr_valid),
       .trk_wr_trk        (trk_wr_trk),
       .trk_wr_line       (trk_wr_line),
+      .trk_wr_way        (),
+      .trk_wr_way_valid  (),
       .trk_wr_ready      (trk_wr_ready),
       .slot_wr_valid     (slot_wr_valid),
       .slot_wr_snoop     (slot_wr_snoop),
@@ -285,8 +290,8 @@ module tb_tracker #(
       .ev_rsp_err        (ev_rsp_err),
       .ev_wrq_valid      (ev_wrq_valid),
       .ev_wrq_trk        (ev_wrq_trk),
-      .ev_b_valid        (ev_b_valid),
-      .ev_b_wid          (ev_b_wid),
+      .wbq_rel_valid     (wbq_rel_valid),
+      .wbq_rel_idx       (wbq_rel_idx),
       .rsp_agent         (rsp_agent),
       .rdq_rsp_taken     (2'b00),
       .rdq_rsp_misfit    (2'b00),
@@ -847,9 +852,10 @@ module tb_tracker #(
     d_look_line = l;
     d_look_set = SET_W'(set_of(l));
     rdq_ways = chance(20) ? NUM_WAYS'($urandom) & NUM_WAYS'($urandom) : '0;
+    wbq_ways = chance(20) ? NUM_WAYS'($urandom) & NUM_WAYS'($urandom) : '0;
     #1;
     model.lookup(p.trk, l, set_of(l), want_chain, want_tail, want_busy);
-    want_busy |= rdq_ways;
+    want_busy |= rdq_ways | wbq_ways;
     if (cam_chain !== want_chain || (want_chain && cam_tail !== TRK_W'(want_tail)))
       error($sformatf(
             "entry %0d line %h: cam_chain %b tail %0d, model %b tail %0d",
@@ -945,7 +951,7 @@ module tb_tracker #(
     d_action = action == A_PARK ? `CHX_ACT_REPLAY : `CHX_ACT_W'(action);
     d_park = action == A_PARK;
     d_tail = TRK_W'(want_tail);
-    d_wid = `CHX_AWID_W'(wid);
+    d_wbq = `CHX_WBQ_W'(wid);
     d_rdq = RDQ_W'(wid);
     d_set = SET_W'(set_of(l));
     d_way = WAY_W'(way);
@@ -1068,7 +1074,7 @@ module tb_tracker #(
     rdq_end_valid = 1'b0;
     rdq_end_used = 0;
     ev_wrq_valid = 1'b0;
-    ev_b_valid = 1'b0;
+    wbq_rel_valid = 1'b0;
     s_rsp_valid = '0;
     s_dat_valid = 1'b0;
     ev_rsp_state = 6'(rand_range(0, 63));
@@ -1186,8 +1192,8 @@ module tb_tracker #(
         EV_B:
         if (!b_used) begin
           b_used = 1;
-          ev_b_valid = 1'b1;
-          ev_b_wid = `CHX_AWID_W'(ev.wid);
+          wbq_rel_valid = 1'b1;
+          wbq_rel_idx = `CHX_WBQ_W'(ev.wid);
           sent = 1;
         end
         default: ;
@@ -1473,8 +1479,8 @@ module tb_tracker #(
     if (model.rebuild_active())
       foreach (rdq_line[q]) if (set_of(rdq_line[q]) == model.rebuild_set()) rdq_reb_busy = 1'b1;
     model.rdq_in_set = rdq_reb_busy;
-    if (ev_b_valid) begin
-      int w = int'(ev_b_wid);
+    if (wbq_rel_valid) begin
+      int w = int'(wbq_rel_idx);
       trk_line_t found[$];
       foreach (owt_wid[l]) if (owt_wid[l] == w) found.push_back(l);
       foreach (found[k]) owt_wid.delete(found[k]);
@@ -1681,7 +1687,7 @@ module tb_tracker #(
     rd_move_valid = 1'b0;
     rdq_end_valid = 1'b0;
     ev_wrq_valid = 1'b0;
-    ev_b_valid = 1'b0;
+    wbq_rel_valid = 1'b0;
     trk_snp_ready = 1'b0;
     trk_rsp_ready = 1'b0;
     trk_rd_ready = 1'b0;

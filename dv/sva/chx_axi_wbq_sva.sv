@@ -1,0 +1,145 @@
+// Bound checker for the write-back queue
+
+`include "chx_defines.vh"
+
+module chx_axi_wbq_sva #(
+    parameter DEPTH      = `CHX_WBQ_DEPTH,
+    parameter IDX_W      = `CHX_WBQ_W,
+    parameter AXI_WR_IDS = `CHX_AXI_WR_IDS
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      fenced,
+    input logic                      in_valid,
+    input logic                      in_ready,
+    input logic                      take,
+    input logic [         IDX_W-1:0] free_pick,
+    input logic [         DEPTH-1:0] in_match,
+    input logic [         DEPTH-1:0] valid_reg,
+    input logic [         DEPTH-1:0] line_match,
+    input logic [           IDX_W:0] count,
+    input logic [           IDX_W:0] waiting_reg,
+    input logic                      start,
+    input logic [         IDX_W-1:0] start_idx,
+    input logic                      send_busy_reg,
+    input logic [         IDX_W-1:0] send_idx_reg,
+    input logic [   `CHX_AWID_W-1:0] send_wid_reg,
+    input logic                      aw_done_reg,
+    input logic                      aw_send,
+    input logic                      w_send,
+    input logic                      send_done,
+    input logic [`CHX_OUT_CRD_W-1:0] aw_crd_reg,
+    input logic [`CHX_OUT_CRD_W-1:0] w_crd_reg,
+    input logic [    AXI_WR_IDS-1:0] wid_busy_reg,
+    input logic                      wid_any_free,
+    input logic [   `CHX_AWID_W-1:0] wid_free,
+    input logic [     `CHX_AWID_W:0] wid_count,
+    input logic                      b_event,
+    input logic [   `CHX_AWID_W-1:0] b_id,
+    input logic [         IDX_W-1:0] b_entry,
+    input logic                      rel_valid,
+    input logic [         IDX_W-1:0] rel_idx,
+    input logic                      w_valid,
+    input logic                      w_last
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || fenced);
+
+  // entries that entered and have no write ID yet
+  logic [DEPTH-1:0] queued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      queued <= (queued & ~(start ? DEPTH'(1) << start_idx : '0)) |
+          (take ? DEPTH'(1) << free_pick : '0);
+    end
+  end
+
+  // verilog_format: off
+
+  // occupancy, and no entry given out before its B
+  a_count: assert property (int'(count) == $countones(valid_reg));
+  a_no_overflow: assert property (int'(count) <= DEPTH);
+  a_full_refuses: assert property (int'(count) == DEPTH |-> !in_ready);
+  a_take_free: assert property (take |-> !valid_reg[free_pick]);
+  a_take_lowest: assert property (take |-> (valid_reg & ((1 << free_pick) - 1)) ==
+                                   ((1 << free_pick) - 1));
+  a_waiting: assert property (int'(waiting_reg) == $countones(queued));
+  a_queued_valid: assert property ((queued & ~valid_reg) == '0);
+
+  // one entry per line, and a second write of a line waits
+  a_one_line: assert property ($onehot0(line_match));
+  a_same_line_waits: assert property (in_match != '0 |-> !in_ready);
+
+  // write IDs: each start takes a free ID for an entry that waits, each entry is sent once
+  a_wid_count: assert property (int'(wid_count) == $countones(wid_busy_reg));
+  a_start_free_id: assert property (start |-> wid_any_free && !wid_busy_reg[wid_free]);
+  a_start_queued: assert property (start |-> queued[start_idx] && valid_reg[start_idx]);
+  a_start_progress: assert property (waiting_reg != 0 && wid_any_free && !send_busy_reg |->
+                                     start);
+  a_send_owns_id: assert property (send_busy_reg |-> wid_busy_reg[send_wid_reg] &&
+                                   valid_reg[send_idx_reg] && !queued[send_idx_reg]);
+
+  // AW and W handshakes towards the port buffers
+  a_aw_credit: assert property (aw_send |-> aw_crd_reg != 0);
+  a_w_credit: assert property (w_send |-> w_crd_reg != 0);
+  a_aw_credit_bound: assert property (int'(aw_crd_reg) <= `CHX_AW_BUF_DEPTH);
+  a_w_credit_bound: assert property (int'(w_crd_reg) <= `CHX_W_BUF_DEPTH);
+  a_aw_once: assert property (aw_send |-> !aw_done_reg);
+  a_w_after_aw: assert property (w_send |-> aw_send || aw_done_reg);
+  a_last_beat: assert property (send_done |=> w_valid && w_last);
+
+  // B ends the entry that holds its ID
+  a_b_outstanding: assert property (b_event |-> wid_busy_reg[b_id] && valid_reg[b_entry]);
+  a_b_after_send: assert property (b_event |-> !(send_busy_reg && send_wid_reg == b_id));
+  a_rel_follows: assert property (b_event |=> rel_valid && rel_idx == $past(b_entry));
+  a_rel_only: assert property (!b_event |=> !rel_valid);
+
+  // verilog_format: on
+
+endmodule
+
+bind chx_axi_wbq chx_axi_wbq_sva #(
+    .DEPTH     (DEPTH),
+    .IDX_W     (IDX_W),
+    .AXI_WR_IDS(AXI_WR_IDS)
+) u_wbq_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fenced       (1'b0),
+    .in_valid     (in_valid),
+    .in_ready     (in_ready),
+    .take         (take),
+    .free_pick    (free_pick),
+    .in_match     (in_match),
+    .valid_reg    (valid_reg),
+    .line_match   (line_match),
+    .count        (count),
+    .waiting_reg  (waiting_reg),
+    .start        (start),
+    .start_idx    (start_idx),
+    .send_busy_reg(send_busy_reg),
+    .send_idx_reg (send_idx_reg),
+    .send_wid_reg (send_wid_reg),
+    .aw_done_reg  (aw_done_reg),
+    .aw_send      (aw_send),
+    .w_send       (w_send),
+    .send_done    (send_done),
+    .aw_crd_reg   (aw_crd_reg),
+    .w_crd_reg    (w_crd_reg),
+    .wid_busy_reg (wid_busy_reg),
+    .wid_any_free (wid_any_free),
+    .wid_free     (wid_free),
+    .wid_count    (wid_count),
+    .b_event      (b_event),
+    .b_id         (b_id),
+    .b_entry      (b_entry),
+    .rel_valid    (rel_valid),
+    .rel_idx      (rel_idx),
+    .w_valid      (w_valid),
+    .w_last       (w_last)
+);
