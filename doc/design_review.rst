@@ -390,12 +390,13 @@ row  failing case                           severity  fix, or reason for none   
      forever.                                         before its CompAck. RREADY
                                                       needs only FIFO room, because
                                                       the AR waits for a free entry.
-57   An ordered WriteUnique to Y released   critical  No write-back queue is built,   rdq_ordered_litmus,
-     its tracker when its data was queued             so every WriteUnique keeps its  ordered_litmus_two_slice
-     and its line at the B response.                  tracker until its write has
-     Another agent read the new Y and then            entered the write path and an
-     the old X before the writer's                    ordered one until its CompAck
-     CompAck.                                         as well.
+57   An ordered WriteUnique to Y released   critical  An ordered WriteUnique keeps    rdq_ordered_litmus,
+     its tracker when its data was queued             its tracker until its write is  ordered_litmus_two_slice
+     and its line at the B response.                  in the write-back queue and
+     Another agent read the new Y and then            its CompAck has arrived. An
+     the old X before the writer's                    unordered one is released once
+     CompAck.                                         its write is queued and its
+                                                      Comp has left.
 58   A divergence came while a read sat in  critical  The move is a compared core     fault_rdq_random (seeds
      the read queue. The ledger had                   output with the tracker,        1 to 3), test-fault-mgr
      dropped it at its tracker's release,             entry, requester, TxnID and

@@ -21,8 +21,8 @@
 `define CHX_RDATA_FIFO 8
 `define CHX_RDQ_DEPTH 48
 `define CHX_RDQ_W 6
-`define CHX_WBQ_DEPTH 32
-`define CHX_WBQ_W 5
+`define CHX_WBQ_DEPTH 48
+`define CHX_WBQ_W 6
 
 // Read moved to the read queue: the entry's fields
 `define CHX_MV_W 55
