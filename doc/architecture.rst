@@ -57,7 +57,7 @@ snoop dispatcher and collector  chx_snoop         per core  ``m_snp``, ``m_rsp``
                                                             response collection, data slots and
                                                             merge
 AXI4 memory manager             chx_axi_mgr       per core  read and write queues, ID pools,
-                                                            outstanding-write table, read-data FIFO
+                                                            write-back queue, read-data FIFO
 lockstep shell                  chx_lockstep      once      input tap, delay lines, comparator,
                                                             fence, AXI port buffers
 tag RAM                         chx_tag_ram       once      four banks of three macros behind a RAM
@@ -283,7 +283,7 @@ stage D wrote, expected snoop responses and the AXI state. The tracker executes 
 sends second-phase snoops, completions and late reads, and queues memory writes. It releases the
 entry when every due item is done, which frees the entry, drops its CAM entry and moves its chain
 successor to the replay queue. An ordered WriteUnique keeps its hazard until both its data is in
-the write queue and its CompAck has arrived. A chained ordered write gets its DBIDResp only on its
+the write-back queue and its CompAck has arrived. A chained ordered write gets its DBIDResp only on its
 replay pass, when it heads its chain, and its agent sends the next ordered write only after that
 DBIDResp, so ordered writes of two agents cannot wait on each other.
 
@@ -317,9 +317,7 @@ Each slice drives one AXI4 256-bit manager. A line is one INCR burst of two beat
 ARIDs from a pool of 32 and writes AWIDs from a pool of 16, so every outstanding transaction has
 its own ID and no ordering between IDs is assumed. An ID is taken when its request enters the
 port buffer and returned with the last R beat or the B response. A partial write with no dirty
-copy is sent with WSTRB and needs no read. A WriteBack or WriteUnique releases its tracker once its
-data is in the write queue. From then until B its line is held in the outstanding-write table
-that stage D checks.
+copy is sent with WSTRB and needs no read.
 
 We keep memory latency out of the trackers. A read miss that held its tracker through the
 120-cycle round trip made the tracker pool the limit on throughput (48.5 of 64 live at 0.75
@@ -333,7 +331,7 @@ after the ARID has been reused still finds its own entry, which cannot be given 
 CompAck. Stage I reserves an entry with the read ID and AR buffer entry, so a first read never
 waits for one, and ``RREADY`` needs only FIFO room because every R beat already has its entry.
 
-Stage D checks the read queue as it checks the tracker CAM and the outstanding-write table. A
+Stage D checks the read queue as it checks the tracker CAM and the write-back queue. A
 pass whose line has a queued read waits for that entry to end and then replays, and the set and
 way of every entry enter the busy-way mask, so a victim is never chosen under a read in flight.
 The move hands the hazard chain over: a pass that chained behind the read's tracker, up to and
@@ -345,9 +343,13 @@ whether a CompAck is due, and the end of each entry is one too. The fault manage
 them to follow a read from tracker to read queue to its end, and it is sized for 64 trackers,
 48 read-queue entries and a 24-entry mirror of the requests not yet accepted.
 
-WriteBack and WriteUnique keep their trackers until the write has entered the AXI write path,
-which waits for a free AWID. A write-back queue that would release them while they wait for an
-AWID is not part of the design yet. The write pool, not the trackers, limits writes.
+Every memory write goes through the AXI manager's write-back queue, which has 48 entries. A
+write enters it as soon as its data is complete, without waiting for an AWID, and its tracker is
+released once nothing else is due. An ordered WriteUnique still waits for its CompAck, and an
+unordered one for its Comp to leave. The queue takes AWIDs in arrival order and holds the line
+from entry to the B response. Stage D waits on a queue entry as on a queued read, the entry's
+way is busy for victim choice, and the rebuild's quiet-set condition counts queued writes. The
+write pool, not the queue or the trackers, limits writes.
 
 Read data goes to ``m_dat`` through an 8-entry FIFO. RREADY reaches the port three cycles after
 it leaves the core, so the core counts the RREADY cycles still in the delay line as taken and

@@ -11,7 +11,8 @@ Rows 40 to 49 come from walking the set rebuild through concrete cases before it
 written, and rows 50 to 55 from a review of the credit reserve that fixes row 45. Rows 56 to 60
 come from the review of the plan that moves reads to the read queue, and rows 61 to 67 from a
 review of the interface specification of that change by a reviewer who read only the
-requirements and the documents. Rows with severity "none" record cases that needed no change.
+requirements and the documents. Rows 68 to 71 come from a review of the specification of the
+write-back queue by a reviewer who read only the specification and the architecture. Rows with severity "none" record cases that needed no change.
 Every applied fix
 is part of the architecture and the interface specification. A row whose fix column says it is
 not fixed stands in the known issues of the README.
@@ -458,4 +459,37 @@ row  failing case                           severity  fix, or reason for none   
      read in a set under rebuild.                     cycle is handed over, and a
                                                       general request of the set
                                                       parks.
+68   All 16 AWIDs are busy and cluster 3's  critical  Stage D matches every live      test-snpaxi (writes
+     WriteBack of X enters the write-back             queue entry, with or without    behind slow B
+     queue with no AWID. If stage D                   an AWID, and WAIT_WR waits for  responses),
+     matched only writes that hold an                 that entry's end. The           test-tracker, top-level
+     AWID, a ReadShared of X from cluster             tracker's write event fires     test of a read behind a
+     1 would miss, read memory and get the            when the queue takes the        queued write (not yet
+     old data.                                        write. Stale text on the        written)
+                                                      outstanding-write table
+                                                      removed.
+69   At 0.85 requests per cycle and 14.6%   major     The specification states the    throughput tests (queue
+     writes the AWIDs are 97.6% busy, and             AWID pool as the bound (0.127   and AWID occupancy)
+     a 32-entry queue is full in about a              writes per cycle, at most
+     third of cycles with up to 97 writes             14.9% writes at 0.85) and a
+     held in trackers. At 15% writes no               queueing estimate. The queue
+     queue reaches 0.85.                              has 48 entries, full in 0.2%
+                                                      of cycles at the measured
+                                                      share. The 15% end of the
+                                                      budget is a throughput limit.
+70   An entry's last cycle was stated two   minor     One end cycle, the cycle in     test-tracker (wait on an
+     ways, and a pass that stage D parked             which B reaches the slice.      outstanding write, B at
+     on an entry in the cycle of its B                Stage D sees the entry up to    six offsets),
+     could miss its wake-up and hang the              it, and a pass parked on the    a_rel_follows
+     line.                                            entry in that cycle replays at
+                                                      once. The probe counts the
+                                                      same cycles.
+71   The release table listed only          minor     One rule for every tracker      none needed (text)
+     WriteBack, WriteUnique and eviction.             with a memory write, with
+     A CleanUnique that invalidates a                 examples for CleanUnique and
+     dirty O holder also writes memory,               ReadUnique, failed exclusives
+     and a model that released it at its              and Comp FAULT. A
+     CompAck would expect a later read to             WriteUnique's data is complete
+     miss while the line is still held.               once both requester beats and
+                                                      every SnpRespData beat are in.
 ===  =====================================  ========  ==============================  ========================

@@ -509,24 +509,31 @@ Write-back queue
 
 Every memory write of the slice goes through the AXI manager's write-back queue: WriteBack data,
 the merged line of a WriteUnique, and dirty data that a snoop returned to a read or an eviction.
-The queue has 32 entries, twice the 16 AWIDs. A write enters it as soon as its tracker's data is
-complete, without waiting for an AWID. The entry takes the line, its snoop-filter set and way
+The queue has 48 entries, three times the 16 AWIDs. A write enters it as soon as its tracker's
+data is complete, without waiting for an AWID. For a WriteUnique the data is complete once both
+requester beats and every snoop answer, with both beats of any SnpRespData, are in. The entry takes the line, its snoop-filter set and way
 (when the tracker holds a way) and both beats with their byte strobes, so the tracker and its
 data slot are free to go. The queue then sends the write on AXI when an AWID is free, and the
 entry ends at its B response.
 
 None of the responses waits for the queue. WriteBack gets CompDBIDResp, and WriteUnique gets
 DBIDResp, at the pass that decides them, and the Comp of a WriteUnique leaves once both data
-beats and every snoop answer are in. The queue only decides when the tracker is released:
+beats and every snoop answer are in. The queue only decides when the tracker is released. The
+rule is the same for every transaction: a tracker with a memory write is released once all its
+other items are done and its write has entered the queue, and a tracker without one is released
+as before. For example:
 
 ======================  =================================================================
 transaction             tracker released once
 ======================  =================================================================
 WriteBack               its write has entered the queue, or with no write (cancelled data,
                         requester absent) its second data beat is in
-unordered WriteUnique   its write has entered the queue and its Comp has left
+unordered WriteUnique   its write has entered the queue and its Comp has left. A failed
+                        exclusive or a Comp FAULT has no write.
 ordered WriteUnique     its write has entered the queue, its Comp has left and its CompAck
                         has arrived
+CleanUnique or          its CompAck has arrived and the dirty data of an invalidated O
+ReadUnique              holder has entered the queue
 eviction                the victim's holders have answered and any dirty data they
                         returned has entered the queue
 ======================  =================================================================
@@ -540,9 +547,12 @@ use, writes wait in the queue. Waiting writes never stop issue, so requests that
 memory go on being accepted at the latency of `Pipeline and latency`_. Only a full queue reaches
 back to the trackers, and it never reaches stage I other than through the tracker pool.
 
-The entry holds its line from the cycle it enters until the cycle after its B response reaches
-the slice, when its AWID and the entry are free again. A request for the line meanwhile waits
-without any response and replays after the B, so it sees the written data in memory. Writes to one
+An entry lives from the cycle after its write enters to the cycle in which its B response reaches
+the slice, its end cycle. Its AWID and the entry are free from the next cycle. Stage D sees the
+entry in every cycle it lives, the end cycle included, and a request decided in the end cycle
+replays at once, like one that links behind a tracker in its release cycle. A request for the
+line meanwhile waits without any response and replays after the B, so it sees the written data in
+memory. Writes to one
 line therefore reach AXI one at a time, in their serialization order, and writes to different
 lines complete in any order. An error on B (SLVERR or DECERR) is logged and counted with its AWID,
 and the entry ends in the same way. The agent that sent the write is not told, because its
@@ -564,15 +574,29 @@ their B responses. A parked request of such a line replays after the end and wai
 Sizing
 ^^^^^^
 
-The architecture's budget puts memory writes at 14.6% of the requests of `Reference traffic`_.
-At 0.85 requests per cycle that is 0.124 writes per cycle. An AWID is held from the AW leaving the
-core to the B reaching it, about 3 cycles to the port, one cycle for the second beat, 120 cycles
-of memory latency and about 2 cycles back, so about 126 cycles. On average 0.124 x 126 = 15.6 of
-the 16 AWIDs are in use, and the AWID pool alone limits a slice to 16 / 126 = 0.127 writes per
-cycle, or 0.87 requests per cycle at this share. The queue has room for one full round of 16
-writes waiting behind the 16 in flight, which at 0.124 writes per cycle is 129 cycles of writes,
-about one memory round trip. With more writes than that the queue fills and trackers hold their
-writes, which the throughput tests report as queue occupancy.
+The AWID pool, not the queue, bounds the write rate. An AWID is held from the AW leaving the core
+to the B reaching it, about 3 cycles to the port, one cycle for the second beat, 120 cycles of
+memory latency and about 2 cycles back, so about 126 cycles. A slice can therefore complete at
+most 16 / 126 = 0.127 writes per cycle, and at 0.85 requests per cycle at most 14.9% of requests
+may write memory. The architecture's write budget is 10% to 15% of requests (Budgets), so its
+upper end is past the bound, and a mix with that many writes cannot reach 0.85 with any queue.
+
+The queue only smooths the arrivals. With writes arriving at random at a fixed rate, 16 AWIDs held
+126 cycles each and the queue in arrival order, a queueing estimate gives:
+
+======================  ===========  =================================  ========================
+writes per cycle        AWIDs used   entries in use                     cycles with a full queue
+======================  ===========  =================================  ========================
+0.106 (12.5% at 0.85)   13.4         about 14                           none seen
+0.118 (13.9% at 0.85)   14.9         about 19                           0.2%
+0.124 (14.6% at 0.85)   15.6         about 28                           13%, with 2 to 4 writes
+                                                                        waiting in trackers on
+                                                                        average
+======================  ===========  =================================  ========================
+
+The 13.9% row is the share that the throughput test last measured (14.0 AWIDs at 0.798 requests
+per cycle). At that rate 32 entries would be full in about 5% of cycles. We take 48, the size of
+the read queue. The throughput tests report the queue's occupancy beside the AWIDs'.
 
 Queued writes in the safe state
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2109,8 +2133,9 @@ signal of ``u_core_main``   meaning
 ``rdq_count``               read-queue entries in use in this cycle
 ``rid_count``               read IDs in use in this cycle, counted from the AR to the
                             last R beat
-``wbq_count``               write-back queue entries in use in this cycle, counted from
-                            the write entering the queue to its B response
+``wbq_count``               write-back queue entries live in this cycle, counted from the
+                            cycle after a write enters to its end cycle (see
+                            `Write-back queue`_)
 ``wid_count``               AWIDs in use in this cycle, counted from the AW to the B
                             response
 ``core_ready``              the reset sweep has finished

@@ -84,9 +84,11 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   the busy-way mask and the rebuild's quiet count, and the move and the entry's end are compared
   core outputs.
 - Snoop unit with first-snoop priority, two-lane response collection and data slots that merge
-  snoop and requester bytes in either order. AXI manager with 32 read and 16 write IDs, an
-  outstanding-write table and RREADY accounting. There is no write-back queue: writes keep their
-  trackers until their data is in the AXI write path. RREADY and BREADY stay low until the sweep ends.
+  snoop and requester bytes in either order. AXI manager with 32 read and 16 write IDs and
+  RREADY accounting. A 48-entry write-back queue takes each write with its data as soon as the
+  data is complete, so the tracker is released without waiting for a write ID. It sends writes in
+  arrival order and holds the line for stage D until the B response, and its ways enter the
+  busy-way mask and the rebuild's quiet count. RREADY and BREADY stay low until the sweep ends.
 - Lockstep shell: input tap, shadow reset delay, output delay, twelve compare groups, fence in
   the divergent cycle and fault line in the next, comparator enable after reset, AXI port
   buffers (AR 16 entries) with parity and duplicated pointers, checked before an entry is
@@ -192,9 +194,7 @@ Targets missed and features not yet built:
   cycles. The generated mix has 20.7% ReadOnce where the reference mix has 15%, which raises the
   read load. The read-queue branch alone measured 0.798, so part of the loss on the integrated
   design is unexplained; the W-after-AW rule below holds AWIDs longer and is a suspect.
-- The write-back queue is not built. WriteBack and WriteUnique keep their trackers until their
-  data is in the AXI write path, and the early return of an unneeded read ID at stage M is not
-  built either.
+- The early return of an unneeded read ID at stage M is not built.
 - No slice can be laid out here. The smallest legal slice is 377,996 cells, far past what routes
   in 20 GB (16 trackers is the floor, because the ingress keeps nine trackers in reserve, and the
   data slots and the shell do not shrink). `make pnr` therefore lays out unit by unit. No unit
