@@ -339,9 +339,11 @@ class chx_monitor;
       pools["copy-back trackers"].add(cls_count[k][2]);
       pools["eviction trackers"].add(cls_count[k][3]);
       pools["AWIDs"].add(mem[k].wr_out);
+      pools["write-back queue"].add(int'(obs[k].wbq_count));
       pools["request buffer"].add(`CHX_REQ_DEPTH - fab.crd_seen[k] + int'(req_arrived[k]));
       if (vif[k].s_req_valid) pools["request buffer"].allocs++;
       if (vif[k].awvalid && vif[k].awready) pools["AWIDs"].allocs++;
+      if (vif[k].awvalid && vif[k].awready) pools["write-back queue"].allocs++;
     end
   endfunction
 
@@ -473,6 +475,7 @@ class chx_monitor;
       pools["read IDs"] = new("read IDs", 32);
       pools["AR port-buffer entries"] = new("AR port-buffer entries", `CHX_AR_BUF_DEPTH);
       pools["AWIDs"] = new("AWIDs", 16);
+      pools["write-back queue"] = new("write-back queue", `CHX_WBQ_DEPTH);
       pools["m_snp credits"] = new("m_snp credits", cfg.snp_depth);
       pools["request buffer"] = new("request buffer", `CHX_REQ_DEPTH);
       pools["rebuild tracker"] = new("rebuild tracker", 1);

@@ -19,6 +19,7 @@ interface chx_obs_if (
   logic [7:0] rdq_rel_idx;
   logic [7:0] rdq_count;
   logic [7:0] rid_count;
+  logic [7:0] wbq_count;
   logic       core_ready;
   logic       divergence;
 endinterface

@@ -879,8 +879,8 @@ endfunction
 
 // Design review row 50. With the general pool parked and the buffer full of
 // held general requests, the write side is held, so four WriteBacks keep
-// their trackers waiting for write IDs, four more copy-backs are retried and
-// the next ones are held. Once the writes drain, the grants for the retried
+// their trackers waiting for room in the write-back queue, four more
+// copy-backs are retried and the next ones are held. Once the writes drain, the grants for the retried
 // copy-backs must find a request credit for their resends.
 task t_rebuild_copyback_reserve();
   int slice = 1, set = 46;
@@ -899,9 +899,11 @@ task t_rebuild_copyback_reserve();
     wait_txn(env.cl[a].load(mk(slice, set, 20 + a)));
   end
 
-  // sixteen writes of other sets take every write ID and wait at the AW port
+  // writes of other sets wait at the AW port and fill the write-back queue, and
+  // the last sixteen keep their trackers
   env.mem[slice].hold_aw = 1;
-  for (int i = 0; i < 16; i++) void'(env.io[i%4].write_unique(mk(slice, 300 + i, 1), 0, 0));
+  for (int i = 0; i < `CHX_WBQ_DEPTH + 16; i++)
+    void'(env.io[i%4].write_unique(mk(slice, 300 + i, 1), 0, 0));
   cycles(200);
 
   hold_rebuild_answers(1);

@@ -203,6 +203,7 @@ module tb_top;
     assign obs[k].rdq_rel_idx = 8'(u_dut.g_slice[k].u_slice.u_core_main.rdq_rel_idx);
     assign obs[k].rdq_count = 8'(u_dut.g_slice[k].u_slice.u_core_main.rdq_count);
     assign obs[k].rid_count = 8'(u_dut.g_slice[k].u_slice.u_core_main.rid_count);
+    assign obs[k].wbq_count = 8'(u_dut.g_slice[k].u_slice.u_core_main.wbq_count);
     assign obs[k].divergence = u_dut.g_slice[k].u_slice.u_lockstep.divergence;
   end
 
