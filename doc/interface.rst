@@ -511,10 +511,10 @@ Every memory write of the slice goes through the AXI manager's write-back queue:
 the merged line of a WriteUnique, and dirty data that a snoop returned to a read or an eviction.
 The queue has 48 entries, three times the 16 AWIDs. A write enters it as soon as its tracker's
 data is complete, without waiting for an AWID. For a WriteUnique the data is complete once both
-requester beats and every snoop answer, with both beats of any SnpRespData, are in. The entry takes the line, its snoop-filter set and way
-(when the tracker holds a way) and both beats with their byte strobes, so the tracker and its
-data slot are free to go. The queue then sends the write on AXI when an AWID is free, and the
-entry ends at its B response.
+requester beats and every snoop answer, with both beats of any SnpRespData, are in. The entry
+takes the line, its snoop-filter set and way (when the tracker holds a way) and both beats with
+their byte strobes, so the tracker and its data slot are free to go. The queue then sends the
+write on AXI when an AWID is free, and the entry ends at its B response.
 
 None of the responses waits for the queue. WriteBack gets CompDBIDResp, and WriteUnique gets
 DBIDResp, at the pass that decides them, and the Comp of a WriteUnique leaves once both data
@@ -550,13 +550,12 @@ back to the trackers, and it never reaches stage I other than through the tracke
 An entry lives from the cycle after its write enters to the cycle in which its B response reaches
 the slice, its end cycle. Its AWID and the entry are free from the next cycle. Stage D sees the
 entry in every cycle it lives, the end cycle included, and a request decided in the end cycle
-replays at once, like one that links behind a tracker in its release cycle. A request for the
-line meanwhile waits without any response and replays after the B, so it sees the written data in
-memory. Writes to one
-line therefore reach AXI one at a time, in their serialization order, and writes to different
-lines complete in any order. An error on B (SLVERR or DECERR) is logged and counted with its AWID,
-and the entry ends in the same way. The agent that sent the write is not told, because its
-transaction had ended.
+replays at once, like one that links behind a tracker in its release cycle. A request for the line
+meanwhile waits without any response and replays after the B, so it sees the written data in
+memory. Writes to one line therefore reach AXI one at a time, in their serialization order, and
+writes to different lines complete in any order. An error on B (SLVERR or DECERR) is logged and
+counted with its AWID, and the entry ends in the same way. The agent that sent the write is not
+told, because its transaction had ended.
 
 While an entry lives, its way is busy for victim choice in its set, like the way of a live tracker,
 so the line of a queued WriteBack that keeps other holders (an O owner writing back beside S

@@ -143,10 +143,13 @@ class chx_env;
     end
   endfunction
 
+  // Writes still in a slice's write-back queue have not reached the memory model yet. A fenced
+  // slice never sends them, so only running slices count them.
   function int outstanding();
     int n = fab.pending();
     foreach (agents[a]) n += agents[a].outstanding();
     foreach (mem[k]) n += mem[k].pending();
+    foreach (obs[k]) if (vif[k].fault !== 1'b1) n += int'(obs[k].wbq_count);
     return n;
   endfunction
 
