@@ -593,9 +593,10 @@ writes per cycle        AWIDs used   entries in use                     cycles w
                                                                         average
 ======================  ===========  =================================  ========================
 
-The 13.9% row is the share that the throughput test last measured (14.0 AWIDs at 0.798 requests
-per cycle). At that rate 32 entries would be full in about 5% of cycles. We take 48, the size of
-the read queue. The throughput tests report the queue's occupancy beside the AWIDs'.
+The reference traffic writes about 14.6% of its requests, the last row, where 32 entries would be
+full in about a third of cycles and 48 in 13%. We take 48, the size of the read queue. More entries
+buy little there, because the AWIDs themselves are 97.6% busy at 0.85 requests per cycle. The
+throughput tests report the queue's occupancy beside the AWIDs'.
 
 Queued writes in the safe state
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

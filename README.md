@@ -145,6 +145,22 @@ on the integrated design.
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 68 rows: 50 killed, 2 waived, 15 lines gone, 1 no longer builds, recorded before the read queue; rows on lines moved by the tracker split follow their lines, and one row's line is gone since | `mutants` |
 | CI wall time on a clean clone, 8 cores | about half an hour | 632 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 19 targets passing, the machine otherwise quiet; longest `test-top` (632 s, 107 passed, 0 failed, 9 known-fail lines), `mutants` (487 s, 68 as recorded) and `elab-hn` (177 s), with `formal` at 248 s | `.ci/run` |
 
+Pools of the memory side in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.797 requests
+per cycle). The occupancy at 0.85 scales the average by 0.85 / 0.797. The requirements' figures
+bound the write side: 16 writes of about 126 cycles each from AW to B in the core give at most
+16 / 126 = 0.127 writes per cycle, and the 0.117 writes per cycle measured here (14.2 / 121.9)
+are 14.6% of requests, so 0.85 requests per cycle would need 0.124 writes per cycle, 97.6% of
+that bound.
+
+| pool | size | average | maximum | lifetime (cycles) | at 0.85 |
+|---|---|---|---|---|---|
+| AWIDs, AW to B at the port | 16 | 14.2 | 16 | 121.9 | 15.2 |
+| write-back queue entries, entry to B | 48 | 24.8 | 47 | 212.8 | 26.5 |
+
+The queue entry lives about 90 cycles longer than its AWID because writes wait for one. In
+`throughput_link3` the queue reached all 48 entries (average 25.0), and in `throughput_owned`
+it held 13.1 on average and 27 at most.
+
 Formal proofs (SymbiYosys), each at the size given. An undecided proof or a time-out fails its
 target.
 
