@@ -2136,8 +2136,10 @@ signal of ``u_core_main``   meaning
 ``wbq_count``               write-back queue entries live in this cycle, counted from the
                             cycle after a write enters to its end cycle (see
                             `Write-back queue`_)
-``wid_count``               AWIDs in use in this cycle, counted from the AW to the B
-                            response
+``wid_count``               AWIDs in use in this cycle, counted from the cycle before
+                            the core presents the write's AW (earlier when the AW waits
+                            for a port-buffer credit) to the cycle its B response
+                            reaches the slice
 ``core_ready``              the reset sweep has finished
 ==========================  ==============================================================
 
