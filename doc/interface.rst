@@ -541,23 +541,21 @@ eviction                the victim's holders have answered and any dirty data th
 Writes enter the queue one per cycle, in the order the trackers offer them. A write waits in its
 tracker, which keeps the line, while the queue is full or while the queue holds another write of
 the same line, and the writes offered after it wait too. The queue sends writes in the order they
-entered it. A write takes the lowest free AWID, an AWID being free again in the cycle its B
-reaches the slice. Its AW goes to the port buffer in the cycle it takes the AWID, its first W beat
-in the same cycle unless the previous write's last beat takes the W channel, and its second W beat
-in the next cycle, credits permitting. When all 16 AWIDs are in
+entered it. A write takes the lowest free AWID, and its AW and first W beat go to the port buffers
+in one cycle and its second W beat in the next, credits permitting. When all 16 AWIDs are in
 use, writes wait in the queue. Waiting writes never stop issue, so requests that do not write
 memory go on being accepted at the latency of `Pipeline and latency`_. Only a full queue reaches
 back to the trackers, and it never reaches stage I other than through the tracker pool.
 
 An entry lives from the cycle after its write enters to the cycle in which its B response reaches
-the slice, its end cycle. The entry is free from the next cycle, and its AWID already in the end
-cycle. Stage D sees the entry in every cycle it lives, the end cycle included, and a request
-decided in the end cycle replays at once, like one that links behind a tracker in its release
-cycle. A request for the line meanwhile waits without any response and replays after the B, so it
-sees the written data in memory. Writes to one line therefore reach AXI one at a time, in their
-serialization order, and writes to different lines complete in any order. An error on B (SLVERR or
-DECERR) is logged and counted with its AWID, and the entry ends in the same way. The agent that
-sent the write is not told, because its transaction had ended.
+the slice, its end cycle. Its AWID and the entry are free from the next cycle. Stage D sees the
+entry in every cycle it lives, the end cycle included, and a request decided in the end cycle
+replays at once, like one that links behind a tracker in its release cycle. A request for the line
+meanwhile waits without any response and replays after the B, so it sees the written data in
+memory. Writes to one line therefore reach AXI one at a time, in their serialization order, and
+writes to different lines complete in any order. An error on B (SLVERR or DECERR) is logged and
+counted with its AWID, and the entry ends in the same way. The agent that sent the write is not
+told, because its transaction had ended.
 
 While an entry lives, its way is busy for victim choice in its set, like the way of a live tracker,
 so the line of a queued WriteBack that keeps other holders (an O owner writing back beside S
@@ -2138,7 +2136,7 @@ signal of ``u_core_main``   meaning
 ``wbq_count``               write-back queue entries live in this cycle, counted from the
                             cycle after a write enters to its end cycle (see
                             `Write-back queue`_)
-``wid_count``               AWIDs in use in this cycle, counted from the cycle in which
+``wid_count``               AWIDs in use in this cycle, counted from the cycle before
                             the core presents the write's AW (earlier when the AW waits
                             for a port-buffer credit) to the cycle its B response
                             reaches the slice

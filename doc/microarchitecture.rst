@@ -318,14 +318,10 @@ it judged the last beat.
 
 Entries that wait for a write ID sit in a ring of entry numbers in the order they arrived. When a
 write ID is free and the send register is idle or finishing, the head of the ring takes the lowest
-free ID, the ID table records the entry, and the AW goes out in that same cycle, with beat 0 when
-the W channel is not carrying the last beat of the write before (credits permitting). Beat 1
-follows from the send register. A B looks the entry up by its ID and frees both at the edge, and
-the ID of a B counts as free in the B's own cycle, so a waiting write can take it at once. The
-queue raises ``wbq_rel_valid`` with the entry in the next cycle, which is when the tracker wakes
-its WAIT_WR waiters. Both choices keep a write ID for exactly the cycles from its AW to its B, at
-the cost of a port-input path from ``b_id`` through the free-ID pick into the ring and the AW
-register.
+free ID, the ID table records the entry, and the send register puts out AW and beat 0 (credits
+permitting) and then beat 1. A B looks the entry up by its ID, frees both at the edge and raises
+``wbq_rel_valid`` with the entry in the next cycle, which is when the tracker wakes its WAIT_WR
+waiters.
 
 =====================  ==============================================================
 register               contents
