@@ -27,10 +27,6 @@ module chx_axi_wbq_sva #(
     input logic                      aw_done_reg,
     input logic                      aw_send,
     input logic                      w_send,
-    input logic                      old_aw,
-    input logic                      new_aw,
-    input logic                      old_w,
-    input logic                      new_w,
     input logic                      send_done,
     input logic [`CHX_OUT_CRD_W-1:0] aw_crd_reg,
     input logic [`CHX_OUT_CRD_W-1:0] w_crd_reg,
@@ -81,8 +77,7 @@ module chx_axi_wbq_sva #(
 
   // write IDs: each start takes a free ID for an entry that waits, each entry is sent once
   a_wid_count: assert property (int'(wid_count) == $countones(wid_busy_reg));
-  a_start_free_id: assert property (start |-> wid_any_free && (!wid_busy_reg[wid_free] ||
-                                    (b_event && b_id == wid_free)));
+  a_start_free_id: assert property (start |-> wid_any_free && !wid_busy_reg[wid_free]);
   a_start_queued: assert property (start |-> queued[start_idx] && valid_reg[start_idx]);
   a_start_progress: assert property (waiting_reg != 0 && wid_any_free && !send_busy_reg |->
                                      start);
@@ -94,10 +89,7 @@ module chx_axi_wbq_sva #(
   a_w_credit: assert property (w_send |-> w_crd_reg != 0);
   a_aw_credit_bound: assert property (int'(aw_crd_reg) <= `CHX_AW_BUF_DEPTH);
   a_w_credit_bound: assert property (int'(w_crd_reg) <= `CHX_W_BUF_DEPTH);
-  a_aw_once: assert property (old_aw |-> !aw_done_reg && !start);
-  a_one_aw: assert property (!(old_aw && new_aw));
-  a_one_w: assert property (!(old_w && new_w));
-  a_new_aw_at_start: assert property (new_aw |-> start);
+  a_aw_once: assert property (aw_send |-> !aw_done_reg);
   a_w_after_aw: assert property (w_send |-> aw_send || aw_done_reg);
   a_last_beat: assert property (send_done |=> w_valid && w_last);
 
@@ -136,10 +128,6 @@ bind chx_axi_wbq chx_axi_wbq_sva #(
     .aw_done_reg  (aw_done_reg),
     .aw_send      (aw_send),
     .w_send       (w_send),
-    .old_aw       (old_aw),
-    .new_aw       (new_aw),
-    .old_w        (old_w),
-    .new_w        (new_w),
     .send_done    (send_done),
     .aw_crd_reg   (aw_crd_reg),
     .w_crd_reg    (w_crd_reg),

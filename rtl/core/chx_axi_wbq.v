@@ -67,7 +67,6 @@ module chx_axi_wbq #(
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
   localparam [DEPTH-1:0] ONE = {{(DEPTH - 1) {1'b0}}, 1'b1};
   localparam [NUM_WAYS-1:0] ONE_WAY = {{(NUM_WAYS - 1) {1'b0}}, 1'b1};
-  localparam [AXI_WR_IDS-1:0] ONE_WID = {{(AXI_WR_IDS - 1) {1'b0}}, 1'b1};
   localparam integer LAST_ENTRY = DEPTH - 1;
   localparam [IDX_W-1:0] LAST_IDX = LAST_ENTRY[IDX_W-1:0];
   localparam [CRD_W-1:0] CRD_ONE = 1;
@@ -118,15 +117,11 @@ module chx_axi_wbq #(
   reg wid_any_free;
   reg [WID_W-1:0] wid_free;
 
-  // The ID of a B is free again in the cycle of that B, so the next write can take it at once.
-  wire [AXI_WR_IDS-1:0] b_sel = b_event ? ONE_WID << b_id : {AXI_WR_IDS{1'b0}};
-  wire [AXI_WR_IDS-1:0] wid_avail = ~wid_busy_reg | b_sel;
-
   always @* begin
     wid_any_free = 1'b0;
     wid_free = {WID_W{1'b0}};
     for (i = AXI_WR_IDS - 1; i >= 0; i = i - 1) begin
-      if (wid_avail[i]) begin
+      if (!wid_busy_reg[i]) begin
         wid_any_free = 1'b1;
         wid_free = i[WID_W-1:0];
       end
@@ -148,23 +143,11 @@ module chx_axi_wbq #(
   reg [CRD_W-1:0] aw_crd_reg;
   reg [CRD_W-1:0] w_crd_reg;
 
-  wire aw_ok = aw_crd_reg != {CRD_W{1'b0}};
-  wire w_ok = w_crd_reg != {CRD_W{1'b0}};
-
-  // write in progress
-  wire old_aw = send_busy_reg & ~aw_done_reg & aw_ok;
-  wire old_w = send_busy_reg & (aw_done_reg | old_aw) & w_ok;
-  wire send_done = old_w & beat_reg;
-
-  // A new write sends its AW in the cycle it takes its ID, and its first beat too when the W
-  // channel is not busy with the last beat of the write before.
+  wire aw_send = send_busy_reg & ~aw_done_reg & (aw_crd_reg != {CRD_W{1'b0}});
+  wire w_send = send_busy_reg & (aw_done_reg | aw_send) & (w_crd_reg != {CRD_W{1'b0}});
+  wire send_done = w_send & beat_reg;
   wire start = (waiting_reg != {(IDX_W + 1) {1'b0}}) & wid_any_free & (~send_busy_reg | send_done);
   wire [IDX_W-1:0] start_idx = order_reg[order_head_reg];
-  wire new_aw = start & aw_ok;
-  wire new_w = new_aw & ~send_busy_reg & w_ok;
-
-  wire aw_send = old_aw | new_aw;
-  wire w_send = old_w | new_w;
 
   always @(posedge clk) begin
     if (take) order_reg[order_tail_reg] <= free_pick;
@@ -195,11 +178,11 @@ module chx_axi_wbq #(
       send_busy_reg <= 1'b1;
       send_idx_reg  <= start_idx;
       send_wid_reg  <= wid_free;
-      aw_done_reg   <= new_aw;
-      beat_reg      <= new_w;
+      aw_done_reg   <= 1'b0;
+      beat_reg      <= 1'b0;
     end else begin
-      if (old_aw) aw_done_reg <= 1'b1;
-      if (old_w) beat_reg <= ~beat_reg;
+      if (aw_send) aw_done_reg <= 1'b1;
+      if (w_send) beat_reg <= ~beat_reg;
       if (send_done) send_busy_reg <= 1'b0;
     end
   end
@@ -245,8 +228,8 @@ module chx_axi_wbq #(
     end else begin
       valid_reg <= (valid_reg & ~end_sel) | take_sel;
       if (take) way_valid_reg[free_pick] <= in_way_valid;
-      if (b_event) wid_busy_reg[b_id] <= 1'b0;
       if (start) wid_busy_reg[wid_free] <= 1'b1;
+      if (b_event) wid_busy_reg[b_id] <= 1'b0;
       count     <= count + {{IDX_W{1'b0}}, take} - {{IDX_W{1'b0}}, b_event};
       wid_count <= wid_count + {{WID_W{1'b0}}, start} - {{WID_W{1'b0}}, b_event};
       rel_valid <= b_event;
@@ -267,18 +250,11 @@ module chx_axi_wbq #(
     end else begin
       aw_valid <= aw_send;
       w_valid  <= w_send;
-      if (new_aw) begin
-        aw_id   <= wid_free;
-        aw_line <= line_reg[start_idx];
-      end else if (old_aw) begin
+      if (aw_send) begin
         aw_id   <= send_wid_reg;
         aw_line <= line_reg[send_idx_reg];
       end
-      if (new_w) begin
-        w_data <= low_reg[start_idx];
-        w_strb <= mask_reg[start_idx][BE_W-1:0];
-        w_last <= 1'b0;
-      end else if (old_w) begin
+      if (w_send) begin
         w_data <= beat_reg ? high_reg[send_idx_reg] : low_reg[send_idx_reg];
         w_strb <= beat_reg ? mask_reg[send_idx_reg][2*BE_W-1:BE_W] :
                              mask_reg[send_idx_reg][BE_W-1:0];
