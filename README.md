@@ -84,9 +84,11 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   the busy-way mask and the rebuild's quiet count, and the move and the entry's end are compared
   core outputs.
 - Snoop unit with first-snoop priority, two-lane response collection and data slots that merge
-  snoop and requester bytes in either order. AXI manager with 32 read and 16 write IDs, an
-  outstanding-write table and RREADY accounting. There is no write-back queue: writes keep their
-  trackers until their data is in the AXI write path. RREADY and BREADY stay low until the sweep ends.
+  snoop and requester bytes in either order. AXI manager with 32 read and 16 write IDs and
+  RREADY accounting. A 48-entry write-back queue takes each write with its data as soon as the
+  data is complete, so the tracker is released without waiting for a write ID. It sends writes in
+  arrival order and holds the line for stage D until the B response, and its ways enter the
+  busy-way mask and the rebuild's quiet count. RREADY and BREADY stay low until the sweep ends.
 - Lockstep shell: input tap, shadow reset delay, output delay, twelve compare groups, fence in
   the divergent cycle and fault line in the next, comparator enable after reset, AXI port
   buffers (AR 16 entries) with parity and duplicated pointers, checked at the edge before an
@@ -144,6 +146,22 @@ on the integrated design.
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 68 rows: 50 killed, 2 waived, 15 lines gone, 1 no longer builds, recorded before the read queue; rows on lines moved by the tracker split follow their lines, and one row's line is gone since | `mutants` |
 | CI wall time on a clean clone, 8 cores | about half an hour | 632 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 19 targets passing, the machine otherwise quiet; longest `test-top` (632 s, 107 passed, 0 failed, 9 known-fail lines), `mutants` (487 s, 68 as recorded) and `elab-hn` (177 s), with `formal` at 248 s | `.ci/run` |
 
+Pools of the memory side in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.797 requests
+per cycle). The occupancy at 0.85 scales the average by 0.85 / 0.797. The requirements' figures
+bound the write side: 16 writes of about 126 cycles each from AW to B in the core give at most
+16 / 126 = 0.127 writes per cycle, and the 0.117 writes per cycle measured here (14.2 / 121.9)
+are 14.6% of requests, so 0.85 requests per cycle would need 0.124 writes per cycle, 97.6% of
+that bound.
+
+| pool | size | average | maximum | lifetime (cycles) | at 0.85 |
+|---|---|---|---|---|---|
+| AWIDs, AW to B at the port | 16 | 14.2 | 16 | 121.9 | 15.2 |
+| write-back queue entries, entry to B | 48 | 24.8 | 47 | 212.8 | 26.5 |
+
+The queue entry lives about 90 cycles longer than its AWID because writes wait for one. In
+`throughput_link3` the queue reached all 48 entries (average 25.0), and in `throughput_owned`
+it held 13.1 on average and 27 at most.
+
 Formal proofs (SymbiYosys), each at the size given. An undecided proof or a time-out fails its
 target.
 
@@ -197,9 +215,7 @@ Targets missed and features not yet built:
   cycles. The generated mix has 20.7% ReadOnce where the reference mix has 15%, which raises the
   read load. The read-queue branch alone measured 0.798, so part of the loss on the integrated
   design is unexplained; the W-after-AW rule below holds AWIDs longer and is a suspect.
-- The write-back queue is not built. WriteBack and WriteUnique keep their trackers until their
-  data is in the AXI write path, and the early return of an unneeded read ID at stage M is not
-  built either.
+- The early return of an unneeded read ID at stage M is not built.
 - No slice can be laid out here. The smallest legal slice is 377,996 cells, far past what routes
   in 20 GB (16 trackers is the floor, because the ingress keeps nine trackers in reserve, and the
   data slots and the shell do not shrink). `make pnr` therefore lays out unit by unit. No unit
