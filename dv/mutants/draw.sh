@@ -127,6 +127,34 @@ test_of() {
   esac
 }
 
+# Sixth draw, after the write-back queue and the ingress and lockstep splits: a control and then an
+# other line of each new unit still without a row of its own.
+sixth_units=(rtl/core/chx_axi_wbq.v rtl/core/chx_ingress_pick.v rtl/core/chx_ingress_grant.v
+             rtl/shell/chx_lockstep_events.v)
+if grep -q '^m69\b' "$table"; then
+  if grep -q '^m88\b' "$table"; then
+    echo "$table already holds the sixth draw"
+    exit 1
+  fi
+  drawn=$(
+    for file in "${sixth_units[@]}"; do
+      unit_lines=$(RULE=fourth candidates "$file" | fresh)
+      pick control 1 "chuxiong-hn-mutants-6-$file" <<<"$unit_lines"
+      pick other 1 "chuxiong-hn-mutants-6-$file" <<<"$unit_lines"
+    done
+  )
+  id=88
+  while IFS=$'\t' read -r file _; do
+    export "TEST_$id=$(test_of "$file")"
+    id=$((id + 1))
+  done <<<"$drawn"
+  (( $(grep -c '^m[0-9]' "$table") == 87 )) || { echo "table does not hold 87 rows"; exit 1; }
+  rows_from 88 <<<"$drawn" >> "$table"
+  perl -i -pe 's/\.$/. m88-m'"$((id - 1))"': sixth draw, a control and then an other line of chx_axi_wbq.v, chx_ingress_pick.v, chx_ingress_grant.v and chx_lockstep_events.v./ if $. == 1' "$table"
+  echo "$(( id - 88 )) mutants added to $table"
+  exit 0
+fi
+
 # Fifth draw, after the read queue and the tracker split: a control and then an other line of each
 # unit still without a row of its own, or the one group it has. chx_ingress.v, chx_slice.v,
 # chx_lockstep.v and chx_regs.v were being split at the time and are left out.

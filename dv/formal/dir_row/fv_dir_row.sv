@@ -26,8 +26,8 @@ module fv_dir_row #(
     input wire [           NUM_WAYS-1:0] busy_ways,
     input wire                           ev_avail,
     input wire [              TRK_W-1:0] ev_idx,
-    input wire                           owt_hit,
-    input wire [        `CHX_AWID_W-1:0] owt_wid,
+    input wire                           wbq_hit,
+    input wire [         `CHX_WBQ_W-1:0] wbq_idx,
     input wire                           rdq_hit,
     input wire [         `CHX_RDQ_W-1:0] rdq_idx,
     input wire                           excl_hold
@@ -59,7 +59,7 @@ module fv_dir_row #(
   wire [              TRK_W-1:0] d_trk;
   wire [         `CHX_ACT_W-1:0] d_action;
   wire [              TRK_W-1:0] d_tail;
-  wire [        `CHX_AWID_W-1:0] d_wid;
+  wire [         `CHX_WBQ_W-1:0] d_wbq;
   wire [              SET_W-1:0] d_set;
   wire [              WAY_W-1:0] d_way;
   wire                           d_way_valid;
@@ -104,8 +104,8 @@ module fv_dir_row #(
       .busy_ways  (busy_ways),
       .ev_avail   (ev_avail),
       .ev_idx     (ev_idx),
-      .owt_hit    (owt_hit),
-      .owt_wid    (owt_wid),
+      .wbq_hit    (wbq_hit),
+      .wbq_idx    (wbq_idx),
       .rdq_hit    (rdq_hit),
       .rdq_idx    (rdq_idx),
       .excl_hold  (excl_hold),
@@ -113,7 +113,7 @@ module fv_dir_row #(
       .d_trk      (d_trk),
       .d_action   (d_action),
       .d_tail     (d_tail),
-      .d_wid      (d_wid),
+      .d_wbq      (d_wbq),
       .d_set      (d_set),
       .d_way      (d_way),
       .d_way_valid(d_way_valid),
