@@ -46,6 +46,7 @@ class chx_env;
     for (int a = 0; a < 8; a++) begin
       cl[a] = new(a, cfg, fab, chk);
       agents[a] = cl[a];
+      mon.cl[a] = cl[a];
     end
     for (int a = 0; a < 4; a++) begin
       io[a] = new(8 + a, cfg, fab, chk);

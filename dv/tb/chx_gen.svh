@@ -19,8 +19,6 @@ class chx_gen;
   // reference mix
   bit ref_mix;
   bit all_read;  // every miss is a memory read (no WriteUnique, no WriteBack)
-  int hit_pct = 64;
-  int wu_hit_pct = 17;
   int per_cycle = 4;
   bit [21:0] fresh_tag = 22'h100;
   int ref_slice = 0;
@@ -112,69 +110,141 @@ class chx_gen;
     else void'(a.write_unique(line, 0, ordered));
   endfunction
 
-  // Reference mix in percent of requests: ReadShared 45, ReadUnique 10, ReadOnce 15,
-  // CleanUnique 5, Evict 15, WriteBack 4, WriteUnique 6
+  // Reference mix by opcode: ReadShared, ReadUnique, CleanUnique, ReadOnce, WriteBack, Evict,
+  // WriteUnique, each with its hit rate in percent
+  int ref_share[7] = '{45, 10, 5, 15, 4, 15, 6};
+  int ref_hit[7] = '{64, 64, 100, 64, 100, 100, 17};
+  int quota_slack = 8;
+  int hit_count[7];
+
+  function int share_of(int op);
+    if (all_read && op inside {`CHX_OP_WRITE_BACK, `CHX_OP_WRITE_UNIQUE}) return 0;
+    return ref_share[op];
+  endfunction
+
+  function int share_total();
+    int sum = 0;
+    for (int op = 0; op < 7; op++) sum += share_of(op);
+    return sum;
+  endfunction
+
+  // A draw whose type is ahead of its share is drawn again, and a type that cannot be sent
+  // for a while holds the others back. Without this the mix follows the agents that have room,
+  // which the slice serves round-robin, and not the table.
+  function bit ahead(int op);
+    int sent = 0;
+    foreach (op_count[i]) sent += op_count[i];
+    return op_count[op] * share_total() >= share_of(op) * sent + quota_slack * share_total();
+  endfunction
+
+  function int draw_op();
+    int total = share_total();
+    for (int tries = 0; tries < 4; tries++) begin
+      int p = $urandom_range(total - 1);
+      for (int op = 0; op < 7; op++) begin
+        if (p < share_of(op)) begin
+          if (!ahead(op)) return op;
+          break;
+        end
+        p -= share_of(op);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Hits are spread evenly over the requests of each type. When no line is free for a hit,
+  // a miss may go instead while misses are less than quota_slack ahead of their share.
+  function bit want_hit(int op);
+    return hit_count[op] * 100 < ref_hit[op] * (op_count[op] + 1);
+  endfunction
+
+  function bit miss_allowed(int op);
+    return (op_count[op] - hit_count[op]) * 100 < (100 - ref_hit[op]) * (op_count[op] + 1) +
+        quota_slack * 100;
+  endfunction
+
   function void ref_step();
-    int p = $urandom_range(99);
+    int op = draw_op();
+    bit hit, sent;
+    if (op < 0) return;
+    hit  = want_hit(op);
+    sent = ref_send(op, hit);
+    if (!sent && hit && ref_hit[op] < 100 && miss_allowed(op)) begin
+      hit  = 0;
+      sent = ref_send(op, 0);
+    end
+    if (sent) begin
+      op_count[op]++;
+      if (hit) hit_count[op]++;
+    end
+  endfunction
+
+  function bit ref_send(int op, bit hit);
     chx_cluster c = env.cl[$urandom_range(7)];
     chx_io_agent io = env.io[$urandom_range(3)];
     line_t line;
-    if (p < 55) begin
-      if (c.outstanding() >= max_out) return;
-      if (c.full()) begin
-        if (c.pick_held(0, line)) void'(c.evict(line));
-        return;
+    case (op)
+      `CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE: begin
+        if (c.outstanding() >= max_out) return 0;
+        if (c.full()) begin
+          if (c.pick_held(0, line)) void'(c.evict(line));
+          return 0;
+        end
+        if (!ref_line(hit, c.id, line)) return 0;
+        if (op == `CHX_OP_READ_SHARED) void'(c.load(line));
+        else void'(c.store(line));
       end
-      line = target_line(hit_pct, c.id);
-      if (c.line_busy(line) || c.state_of(line) != `CHX_ST_I) return;
-      if (p < 45) void'(c.load(line));
-      else void'(c.store(line));
-      op_count[p<45?`CHX_OP_READ_SHARED : `CHX_OP_READ_UNIQUE]++;
-    end else if (p < 70) begin
-      if (io.outstanding() >= max_out) return;
-      line = target_line(hit_pct, -1);
-      if (io.line_busy(line)) return;
-      void'(io.read_once(line));
-      op_count[`CHX_OP_READ_ONCE]++;
-    end else if (p < 75) begin
-      if (c.outstanding() >= max_out || !c.pick_held(3, line)) return;
-      void'(c.store(line));
-      op_count[`CHX_OP_CLEAN_UNIQUE]++;
-    end else if (p < 90) begin
-      if (c.outstanding() >= max_out || !c.pick_held(1, line)) return;
-      void'(c.evict(line));
-      op_count[`CHX_OP_EVICT]++;
-    end else if (p < 94) begin
-      if (all_read || c.outstanding() >= max_out || !c.pick_held(2, line)) return;
-      void'(c.evict(line));
-      op_count[`CHX_OP_WRITE_BACK]++;
-    end else begin
-      bit full;
-      if (all_read || io.outstanding() >= max_out) return;
-      line = target_line(wu_hit_pct, -1);
-      if (io.line_busy(line)) return;
-      // whole-line writes only on fresh lines, which no cluster will store to
-      full = line[`CHX_LINE_TAG] > 22'h100 && !env.chk.base.exists(line) && $urandom_range(1);
-      if (full) env.chk.full_line[line] = 1;
-      void'(io.write_unique(line, full, 0));
-      op_count[`CHX_OP_WRITE_UNIQUE]++;
+      `CHX_OP_READ_ONCE: begin
+        if (io.outstanding() >= max_out || !ref_line(hit, -1, line)) return 0;
+        void'(io.read_once(line));
+      end
+      `CHX_OP_CLEAN_UNIQUE: begin
+        if (c.outstanding() >= max_out || !pick_quiet(c, 3, line)) return 0;
+        void'(c.store(line));
+      end
+      `CHX_OP_EVICT, `CHX_OP_WRITE_BACK: begin
+        if (c.outstanding() >= max_out) return 0;
+        if (!pick_quiet(c, op == `CHX_OP_EVICT ? 1 : 2, line)) return 0;
+        void'(c.evict(line));
+      end
+      default: begin
+        bit full;
+        if (io.outstanding() >= max_out || !ref_line(hit, -1, line)) return 0;
+        // whole-line writes only on fresh lines, which no cluster will store to
+        full = !hit && !env.chk.base.exists(line) && $urandom_range(1);
+        if (full) env.chk.full_line[line] = 1;
+        void'(io.write_unique(line, full, 0));
+      end
+    endcase
+    return 1;
+  endfunction
+
+  // A line held by another cluster and not by the requester, or a fresh line for a miss
+  function bit ref_line(bit hit, int self, output line_t line);
+    if (!hit) begin
+      line = fresh();
+      return 1;
     end
-  endfunction
-
-  function line_t target_line(int pct, int self);
-    line_t line;
-    if ($urandom_range(99) < pct && held_elsewhere(self, line)) return line;
-    return fresh();
-  endfunction
-
-  function bit held_elsewhere(int self, output line_t line);
-    for (int tries = 0; tries < 6; tries++) begin
+    for (int tries = 0; tries < 8; tries++) begin
       int b = $urandom_range(7);
       if (b == self) continue;
-      if (owned_bias && tries < 4) begin
-        if (env.cl[b].pick_held(2, line)) return 1;
-      end else if (env.cl[b].pick_held(4, line)) return 1;
+      if (!env.cl[b].pick_held(owned_bias && tries < 6 ? 2 : 4, line)) continue;
+      if (!quiet(line)) continue;
+      if (self >= 0 && env.cl[self].state_of(line) != `CHX_ST_I) continue;
+      return 1;
     end
+    return 0;
+  endfunction
+
+  // Held lines are taken only while no agent has a request for them in flight, so the holders
+  // that a request finds at its acceptance are those it was sent for
+  function bit quiet(line_t line);
+    foreach (env.agents[a]) if (env.agents[a].line_busy(line)) return 0;
+    return 1;
+  endfunction
+
+  function bit pick_quiet(chx_cluster c, int kind, output line_t line);
+    for (int tries = 0; tries < 4; tries++) if (c.pick_held(kind, line) && quiet(line)) return 1;
     return 0;
   endfunction
 
@@ -183,12 +253,20 @@ class chx_gen;
     foreach (op_count[i]) total += op_count[i];
     if (total == 0) return;
     $display("generated mix:%s", mix_line(total));
+    $display("generated hit rates:%s", hit_line());
   endfunction
 
   function string mix_line(int total);
     string s = "";
     foreach (op_count[i])
     s = {s, $sformatf(" %s %0.1f%%", req_name(i), 100.0 * op_count[i] / total)};
+    return s;
+  endfunction
+
+  function string hit_line();
+    string s = "";
+    foreach (op_count[i])
+    if (op_count[i] > 0) s = {s, $sformatf(" %s %0.1f%%", req_name(i), 100.0 * hit_count[i] / op_count[i])};
     return s;
   endfunction
 endclass

@@ -72,6 +72,7 @@ class chx_monitor;
   chx_axi_mem mem[4];
   virtual chx_obs_if obs[4];
   virtual chx_slice_if vif[4];
+  chx_cluster cl[8];
 
   line_t req_line[4][bit [11:0]];
   pass_t pass[4][256];
@@ -102,6 +103,7 @@ class chx_monitor;
   bit req_op_read[4][bit [11:0]];
   bit req_op_snoop[4][bit [11:0]];
   bit req_op_copyback[4][bit [11:0]];
+  int req_opcode[4][bit [11:0]];
   int res_delta[4][longint unsigned][4];
   longint unsigned req_arrived[4];
 
@@ -111,6 +113,7 @@ class chx_monitor;
   longint unsigned acc_count[4], done_count[4], retry_count[4];
   longint unsigned trk_sum[4], rd_sum[4], wr_sum[4], crd_sum[4], win_cycles;
   int trk_max[4];
+  longint unsigned mix_acc[4][7], mix_hit[4][7];
 
   function new(chx_cfg cfg, chx_fabric fab);
     this.cfg = cfg;
@@ -124,6 +127,7 @@ class chx_monitor;
     foreach (issue_log[k]) issue_log[k].delete();
     for (int k = 0; k < 4; k++) begin
       req_line[k].delete();
+      req_opcode[k].delete();
       res_delta[k].delete();
       in_use_then[k].delete();
       ar_hold_q[k].delete();
@@ -152,6 +156,7 @@ class chx_monitor;
   function void note_request(int slice, req_flit_t r);
     bit [11:0] key = {r.srcid, r.txnid};
     req_line[slice][key] = r.addr;
+    req_opcode[slice][key] = int'(r.opcode);
     req_op_read[slice][key] = r.opcode inside {`CHX_OP_READ_SHARED, `CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE,
                                                `CHX_OP_READ_ONCE};
     req_op_snoop[slice][key] = req_op_read[slice][key] || r.opcode == `CHX_OP_WRITE_UNIQUE;
@@ -426,7 +431,10 @@ class chx_monitor;
             int w = int'(now - 1 - arrival[k][key]);
             wait_hist[w] = wait_hist.exists(w) ? wait_hist[w] + 1 : 1;
           end
-          if (in_window) first_acc[k]++;
+          if (in_window) begin
+            first_acc[k]++;
+            count_mix(k, key);
+          end
         end
         if (in_window) acc_count[k]++;
         if (!trk_busy[k][t]) trk_count[k]++;
@@ -455,6 +463,55 @@ class chx_monitor;
       end
     end
     if (in_window) win_cycles++;
+  endfunction
+
+  // Mix of the first acceptances. A hit is a line that another cluster holds, or that the
+  // requester of a CleanUnique or WriteBack still holds, as the agents' caches show it in the
+  // acceptance cycle. An Evict is sent only for a held line and counts as a hit.
+  function void count_mix(int k, bit [11:0] key);
+    int op;
+    line_t line;
+    int agent = int'(key[11:8]);
+    bit hit = 0;
+    if (!req_opcode[k].exists(key) || !req_line[k].exists(key)) return;
+    op = req_opcode[k][key];
+    line = req_line[k][key];
+    if (op > 6) return;
+    case (op)
+      `CHX_OP_CLEAN_UNIQUE: hit = agent < 8 && cl[agent].state_of(line) != `CHX_ST_I;
+      `CHX_OP_WRITE_BACK:
+      hit = agent < 8 && cl[agent].wbb.exists(line) && cl[agent].wbb[line].state != `CHX_ST_I;
+      `CHX_OP_EVICT: hit = 1;
+      default:
+      foreach (cl[b])
+      if (b != agent && (cl[b].state_of(line) != `CHX_ST_I ||
+                         (cl[b].wbb.exists(line) && cl[b].wbb[line].state != `CHX_ST_I)))
+        hit = 1;
+    endcase
+    mix_acc[k][op]++;
+    if (hit) mix_hit[k][op]++;
+  endfunction
+
+  function longint unsigned mix_total(int k);
+    longint unsigned sum = 0;
+    for (int op = 0; op < 7; op++) sum += mix_acc[k][op];
+    return sum;
+  endfunction
+
+  function void report_mix(string name, int slice);
+    string line = "";
+    longint unsigned total = mix_total(slice);
+    longint unsigned hits = 0;
+    if (total == 0) return;
+    for (int op = 0; op < 7; op++) begin
+      hits += mix_hit[slice][op];
+      line = {line, $sformatf(" %s=%0.1f%%/%0.1f%%", req_name(op),
+                              100.0 * real'(mix_acc[slice][op]) / real'(total),
+                              mix_acc[slice][op] > 0 ?
+                                  100.0 * real'(mix_hit[slice][op]) / real'(mix_acc[slice][op]) : 0.0)};
+    end
+    $display("MIX %s slice=%0d accepted=%0d hit=%0.1f%%%s", name, slice, total,
+             100.0 * real'(hits) / real'(total), line);
   endfunction
 
   function void request_done(chx_txn t);
@@ -488,6 +545,10 @@ class chx_monitor;
       wr_sum[k] = 0;
       crd_sum[k] = 0;
       trk_max[k] = 0;
+      for (int op = 0; op < 7; op++) begin
+        mix_acc[k][op] = 0;
+        mix_hit[k][op] = 0;
+      end
       mem[k].rd_out_max = 0;
       mem[k].wr_out_max = 0;
     end

@@ -250,7 +250,8 @@ task t_throughput(int link, bit all_read, bit owned);
   int  waited = 0;
   real rate;
   cfg.link_lat = link;
-  cfg.cache_lines = 64;
+  // the clusters' L2 size, so that no cache fills and evicts lines outside the mix
+  cfg.cache_lines = 4096;
   cfg.snp_delay_min = 1;
   cfg.snp_delay_max = 16;
   cfg.ack_delay_min = 1;
@@ -277,8 +278,69 @@ task t_throughput(int link, bit all_read, bit owned);
   env.mon.close_window();
   env.mon.report_throughput(name, 0);
   env.mon.report_pools(name, 0);
+  env.mon.report_mix(name, 0);
   gen.report();
+  check_mix(0);
   rate = env.mon.win_cycles > 0 ? real'(env.mon.first_acc[0]) / real'(env.mon.win_cycles) : 0.0;
   if (rate < 0.85)
     chx_log::error($sformatf("%0.3f requests per cycle, below the 0.85 target", rate));
+endtask
+
+// The accepted mix must be the reference traffic: every share within one point of the table
+// and every hit rate within two points
+task check_mix(int slice);
+  longint unsigned total = env.mon.mix_total(slice);
+  real want_hits = 0.0, hits = 0.0;
+  real mix_hit_tolerance = 2.0;
+  if (total == 0) begin
+    chx_log::error("no first acceptance in the window to measure the mix");
+    return;
+  end
+  for (int op = 0; op < 7; op++) begin
+    real share = 100.0 * real'(env.mon.mix_acc[slice][op]) / real'(total);
+    real want = 100.0 * real'(gen.share_of(op)) / real'(gen.share_total());
+    real hit = env.mon.mix_acc[slice][op] > 0 ?
+        100.0 * real'(env.mon.mix_hit[slice][op]) / real'(env.mon.mix_acc[slice][op]) : 0.0;
+    want_hits += want * real'(gen.ref_hit[op]) / 100.0;
+    hits += real'(env.mon.mix_hit[slice][op]);
+    if (share < want - 1.0 || share > want + 1.0)
+      chx_log::error($sformatf("%s is %0.1f%% of the accepted requests, the table gives %0.1f%%",
+                               req_name(op), share, want));
+    if (want > 0.0 && (hit < real'(gen.ref_hit[op]) - mix_hit_tolerance ||
+                       hit > real'(gen.ref_hit[op]) + mix_hit_tolerance))
+      chx_log::error($sformatf("%s hit rate %0.1f%% at acceptance, the table gives %0d%%",
+                               req_name(op), hit, gen.ref_hit[op]));
+  end
+  hits = 100.0 * hits / real'(total);
+  if (hits < want_hits - 1.0 || hits > want_hits + 1.0)
+    chx_log::error($sformatf("overall hit rate %0.1f%% at acceptance, the table gives %0.1f%%",
+                             hits, want_hits));
+endtask
+
+// AXI lets memory hold AWREADY low until it sees WVALID. Random traffic with many writes runs
+// against such a memory on every slice, and every write must complete.
+task t_axi_aw_waits_w();
+  int writes = 0;
+  cfg.snp_delay_max = 8;
+  cfg.ack_delay_max = 4;
+  cfg.lat_jitter = 40;
+  cfg.rd_lat = 60;
+  cfg.wr_lat = 60;
+  cfg.ready_pct = 80;
+  reset_dut();
+  foreach (env.mem[k]) env.mem[k].aw_waits_w = 1;
+  gen.make_pool(96, 4, 6);
+  gen.issue_pct = 25;
+  gen.max_out = 4;
+  gen.load_w = 30;
+  gen.store_w = 40;
+  gen.evict_w = 30;
+  gen.io_read_w = 20;
+  gen.io_part_w = 50;
+  gen.io_full_w = 30;
+  cycles(8000);
+  drain();
+  foreach (env.mem[k]) writes += env.mem[k].writes_seen;
+  chx_log::info($sformatf("%0d writes completed with AWREADY waiting for WVALID", writes));
+  if (writes < 200) chx_log::error($sformatf("only %0d writes reached memory", writes));
 endtask
