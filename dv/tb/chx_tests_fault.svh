@@ -40,6 +40,7 @@ task t_fault(string test);
     "fault_portbuf_parity":    t_fault_portbuf_parity();
     "fault_cfg_parity":        t_fault_cfg_parity();
     "fault_reset_safe_state":  t_fault_reset_safe_state();
+    "wbq_safe_state_queued":   t_wbq_safe_state_queued();
     default:                   chx_log::error($sformatf("unknown fault test %s", test));
   endcase
   if (model_judged) model_verdict();
@@ -649,26 +650,26 @@ task t_fault_safe_force();
   expect_fatal_cause(0, 4'b0001);
 endtask
 
-// A divergence in the compare cycle of a PCrdGrant. The grant is sent when a ReadOnce miss
-// releases the 55th general tracker, so that no s_rsp traffic runs near it.
-task grant_setup(int set_base, int tag, ref chx_txn held[$], ref chx_txn probe, ref chx_txn ro);
+// A divergence in the compare cycle of a PCrdGrant. Unanswered snoops hold the 55 general
+// trackers, 54 of them on cluster 0 and the last on cluster 6. Cluster 6 alone is then let
+// answer, so one tracker is freed and the grant leaves with no other s_rsp traffic near it.
+task grant_setup(int set_base, int tag, ref chx_txn held[$], ref chx_txn probe, ref chx_txn last);
   chx_txn t[$];
   cfg.snp_delay_max = 0;
   cfg.ack_delay_max = 0;
-  cfg.lat_jitter = 0;
-  cfg.rd_lat = 120;
   for (int i = 0; i < 5; i++) t.push_back(env.cl[0].load(mk(0, set_base + i, tag)));
+  t.push_back(env.cl[6].load(mk(0, set_base + 20, tag)));
   foreach (t[i]) wait_txn(t[i]);
   cycles(50);
   env.cl[0].hold_snoops = 1;
+  env.cl[6].hold_snoops = 1;
   for (int i = 0; i < 5; i++) begin
     for (int a = 1; a < 8; a++) held.push_back(env.cl[a].load(mk(0, set_base + i, tag)));
     for (int a = 0; a < 4; a++)
     if (!(i == 4 && a == 3)) held.push_back(env.io[a].read_once(mk(0, set_base + i, tag)));
   end
   cycles(100);
-  cfg.rd_lat = 300;
-  ro = env.io[3].read_once(mk(0, set_base + 20, tag));
+  last = env.io[3].read_once(mk(0, set_base + 20, tag));
   cycles(60);
   probe = env.cl[1].load(mk(0, set_base + 30, tag));
   cycles(60);
@@ -687,26 +688,27 @@ function longint unsigned grant_after(longint unsigned since);
 endfunction
 
 task t_divergence_at_grant_hit();
-  chx_txn held[$], probe, ro;
-  longint unsigned grant_port, r_last, c, compare;
+  chx_txn held[$], probe, last;
+  longint unsigned grant_port, release_at, c, compare;
   int delay;
   allow_faults();
 
-  // calibration: from the ReadOnce's last R beat to the grant at m_rsp
+  // calibration: from cluster 6's release to the grant at m_rsp
   fault_reset();
-  grant_setup(100, 3, held, probe, ro);
-  wait_txn(ro, 1000);
-  r_last = env.mem[0].last_r;
-  for (int i = 0; i < 100 && grant_after(r_last) == 0; i++) cycles(1);
-  grant_port = grant_after(r_last);
+  grant_setup(100, 3, held, probe, last);
+  release_at = chx_log::cycle;
+  env.cl[6].hold_snoops = 0;
+  for (int i = 0; i < 100 && grant_after(release_at) == 0; i++) cycles(1);
+  grant_port = grant_after(release_at);
   if (grant_port == 0) begin
-    chx_log::error("no PCrdGrant after the ReadOnce released its tracker");
+    chx_log::error("no PCrdGrant after cluster 6 answered its snoop");
     return;
   end
-  delay = int'(grant_port - r_last);
-  chx_log::info($sformatf("calibration: last R beat %0d, PCrdGrant at m_rsp %0d", r_last, grant_port
-                ));
+  delay = int'(grant_port - release_at);
+  chx_log::info($sformatf("calibration: snoop released in %0d, PCrdGrant at m_rsp in %0d",
+                          release_at, grant_port));
   env.cl[0].hold_snoops = 0;
+  wait_txn(last, 2000);
   foreach (held[i]) wait_txn(held[i], 2000);
   wait_txn(probe, 2000);
   held.delete();
@@ -714,14 +716,15 @@ task t_divergence_at_grant_hit();
 
   // trigger on the grant: shadow s_rsp lane 0 valid inverted one cycle after the grant leaves the core
   fault_reset();
-  grant_setup(100, 3, held, probe, ro);
+  grant_setup(100, 3, held, probe, last);
   arm_pipe(0, 1, 1, `CHX_PIPE_TRIG_GRANT, 1);
-  wait_divergence(0, 1000, c);
-  r_last  = env.mem[0].last_r;
-  compare = r_last + delay - 1;
-  chx_log::info(
-      $sformatf(
-      "last R beat %0d, grant compare cycle expected %0d, divergence %0d", r_last, compare, c));
+  cycles(20);
+  release_at = chx_log::cycle;
+  env.cl[6].hold_snoops = 0;
+  wait_divergence(0, 200, c);
+  compare = release_at + delay - 1;
+  chx_log::info($sformatf("snoop released in %0d, grant compare cycle expected %0d, divergence %0d",
+                          release_at, compare, c));
   if (c == 0) begin
     chx_log::error("no divergence from the grant trigger");
     env.cl[0].hold_snoops = 0;
