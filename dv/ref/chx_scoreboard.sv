@@ -62,6 +62,10 @@ package chx_ref_pkg;
   localparam int INJ_ARM_OFFSET = 'h050;
   localparam int CODEWORD_BITS = 42;
   localparam int RDQ_DEPTH = 48;
+  // read-data FIFO of the AXI manager, and the cycles a split CompData may trail the R beat
+  // that filled it
+  localparam int RDATA_FIFO_BEATS = 8;
+  localparam int SPLIT_SLACK = 16;
   localparam int MOVE_TO_AR = 3;
 
   typedef struct {
@@ -161,6 +165,8 @@ package chx_ref_pkg;
     bit                            rdq_ended;
     int                            r_beats;
     bit                            r_err;
+    bit          [            1:0] r_err_beat;
+    bit                            split;
     chx_data_t                     rdata;
 
     // toward the requester
@@ -292,6 +298,8 @@ package chx_ref_pkg;
     int wr_busy[chx_line_t];
     chx_wr_expect_t wr_expect[chx_line_t][$];
     int rd_ids[int];
+    int first_beats[int];
+    longint fifo_full_at[int];
     bit ar_wait[int];
     bit aw_wait[int];
     bit w_wait[int];
@@ -482,6 +490,8 @@ package chx_ref_pkg;
       w_q.delete();
       w_beat.delete();
       rd_ids.delete();
+      first_beats.delete();
+      fifo_full_at.delete();
       wr_expect.delete();
       cache_st.delete();
       agent_val.delete();
@@ -1627,6 +1637,10 @@ package chx_ref_pkg;
       try_finish(t);
     endfunction
 
+    function bit read_failed(chx_ref_txn t, int beat);
+      return t.split ? t.r_err_beat[beat] : t.r_err;
+    endfunction
+
     function void on_mdat(int k, bit [`CHX_DAT_W-1:0] f);
       int op    = int'(f[`CHX_DAT_OPCODE]);
       int agent = int'(f[`CHX_DAT_AGENT]);
@@ -1659,6 +1673,15 @@ package chx_ref_pkg;
       end
       if (beat == 1 && !t.cdat_mask[0])
         fail("FIELD", $sformatf("%s: CompData beat 1 first", t.name()));
+      // Beat 0 leaves ahead of R beat 1 only when the read-data FIFO has filled with first beats,
+      // and each beat of such a read then carries the status of its own R beat
+      if (beat == 0 && t.r_beats == 1) begin
+        t.split = 1;
+        if (!fifo_full_at.exists(k) || fifo_full_at[k] + SPLIT_SLACK < cycle)
+          fail("DATA_PATH", $sformatf(
+               "%s: CompData beat 0 before R beat 1 with fewer than %0d reads waiting for beat 1",
+               t.name(), RDATA_FIFO_BEATS));
+      end
       if (f[`CHX_DAT_BE] != '1)
         fail("FIELD", $sformatf("%s: CompData BE %h", t.name(), f[`CHX_DAT_BE]));
       if (err != `CHX_ERR_FAULT) t.cdat_ok_mask[beat] = 1'b1;
@@ -1670,10 +1693,10 @@ package chx_ref_pkg;
       else if (t.r_beats <= beat)
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d before its memory beat", t.name(), beat
              ));
-      else if (data != t.rdata[beat*256+:256] && !(t.r_err && err == `CHX_ERR_FAULT))
+      else if (data != t.rdata[beat*256+:256] && !(read_failed(t, beat) && err == `CHX_ERR_FAULT))
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d differs from memory", t.name(), beat));
 
-      if (t.r_err) begin
+      if (read_failed(t, beat)) begin
         if (err != `CHX_ERR_FAULT)
           fail("STATUS", $sformatf("%s: CompData status %0d after a memory error", t.name(), err));
         t.cdat_fault = 1;
@@ -2149,10 +2172,15 @@ package chx_ref_pkg;
         t.rdata[t.r_beats*256+:256] = v.rdata;
         if (v.rresp != `CHX_AXI_OKAY) begin
           t.r_err = 1;
-          if (t.cdat_ok_mask != 0)
+          t.r_err_beat[t.r_beats] = 1'b1;
+          if (t.cdat_ok_mask != 0 && !t.split)
             fail("STATUS", $sformatf("%s: CompData sent OK before a memory error", t.name()));
         end
         t.r_beats++;
+        if (!first_beats.exists(k)) first_beats[k] = 0;
+        if (t.r_beats == 1) first_beats[k]++;
+        else first_beats[k]--;
+        if (first_beats[k] >= RDATA_FIFO_BEATS) fifo_full_at[k] = cycle;
       end
       if ((v.rlast === 1'b1) != (t.r_beats == 2))
         fail("AXI", $sformatf("%s: RLAST on beat %0d", t.name(), t.r_beats));

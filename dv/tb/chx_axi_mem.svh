@@ -5,6 +5,7 @@ typedef struct {
   line_t                line;
   longint unsigned      due;
   bit [1:0]             resp;
+  int                   err_beat;  // the one beat that carries resp, or -1 for both
 } rd_item_t;
 
 typedef struct {
@@ -38,11 +39,13 @@ class chx_axi_mem;
   line_data_t store[line_t];
   bit slverr_line[line_t];
   bit decerr_line[line_t];
+  int slverr_beat[line_t];  // SLVERR on this beat of the line's reads only
   bit [1:0] bresp_line[line_t];
 
   rd_item_t rd_wait[$];
   rd_item_t rd_cur;
   int rd_beat;  // -1 when no burst is on R
+  rd_item_t rd_open[$];  // bursts whose second beat is still owed
   wr_item_t aw_q[$];  // AW taken, W beats pending
   w_beat_t w_q[$];
   wr_item_t wr_wait[$];
@@ -68,6 +71,11 @@ class chx_axi_mem;
   axi_err_t err_sent[$];
   longint unsigned last_r, last_b;
   bit hold_ar, hold_aw, hold_w;  // keep a ready low, so that a valid waits at the port
+  bit hold_b;  // send no B response, so that every AWID stays in use
+  bit aw_waits_w;  // AWREADY waits for WVALID, as AXI allows a subordinate to
+  bit interleave_r;  // every due burst sends its first beat, oldest first, before any second beat
+  bit hold_r;  // start no R burst
+  longint unsigned b_log[line_t][$];
 
   // occupancy for the monitors
   int rd_out, wr_out;
@@ -83,6 +91,7 @@ class chx_axi_mem;
   // Drops every transfer in flight; the backing store survives a reset
   function void reset();
     rd_wait.delete();
+    rd_open.delete();
     aw_q.delete();
     w_q.delete();
     wr_wait.delete();
@@ -103,6 +112,10 @@ class chx_axi_mem;
     hold_ar = 0;
     hold_aw = 0;
     hold_w = 0;
+    hold_b = 0;
+    aw_waits_w = 0;
+    interleave_r = 0;
+    hold_r = 0;
     err_sent.delete();
     vif.arready = 0;
     vif.awready = 0;
@@ -167,6 +180,11 @@ class chx_axi_mem;
       r.line = line;
       r.due  = now + lat(cfg.rd_lat);
       r.resp = `CHX_AXI_OKAY;
+      r.err_beat = -1;
+      if (slverr_beat.exists(line)) begin
+        r.resp = `CHX_AXI_SLVERR;
+        r.err_beat = slverr_beat[line];
+      end
       if (slverr_line.exists(line) || (cfg.err_pct > 0 && $urandom_range(99) < cfg.err_pct))
         r.resp = `CHX_AXI_SLVERR;
       if (decerr_line.exists(line)) r.resp = `CHX_AXI_DECERR;
@@ -179,7 +197,10 @@ class chx_axi_mem;
       if (vif.rresp[1])
         err_sent.push_back('{cycle: now, write: 0, id: int'(vif.rid), resp: vif.rresp});
       last_r = now;
-      rd_beat++;
+      if (interleave_r && rd_beat == 0) begin
+        rd_open.push_back(rd_cur);
+        rd_beat = -1;
+      end else rd_beat++;
       if (rd_beat == 2) begin
         rd_id_busy.delete(int'(rd_cur.id));
         rd_beat = -1;
@@ -247,6 +268,7 @@ class chx_axi_mem;
       if (vif.bresp[1])
         err_sent.push_back('{cycle: now, write: 1, id: int'(vif.bid), resp: vif.bresp});
       last_b = now;
+      b_log[b_cur.line].push_back(now);
       b_busy = 0;
       wr_id_busy.delete(int'(b_cur.id));
       wr_out--;
@@ -266,14 +288,17 @@ class chx_axi_mem;
     longint unsigned now = chx_log::cycle;
 
     // R: pick any due read, so IDs complete out of order
-    if (rd_beat < 0) begin
+    if (rd_beat < 0 && !hold_r) begin
       int due_idx[$];
       foreach (rd_wait[i]) if (rd_wait[i].due <= now) due_idx.push_back(i);
       if (due_idx.size() > 0) begin
-        int pick = due_idx[$urandom_range(due_idx.size()-1)];
+        int pick = interleave_r ? due_idx[0] : due_idx[$urandom_range(due_idx.size()-1)];
         rd_cur = rd_wait[pick];
         rd_wait.delete(pick);
         rd_beat = 0;
+      end else if (rd_open.size() > 0) begin
+        rd_cur  = rd_open.pop_front();
+        rd_beat = 1;
       end
     end
     if (rd_beat >= 0 && (vif.rvalid || chance(cfg.rvalid_pct))) begin
@@ -281,12 +306,12 @@ class chx_axi_mem;
       vif.rvalid = 1;
       vif.rid    = rd_cur.id;
       vif.rdata  = d[rd_beat*256+:256];
-      vif.rresp  = rd_cur.resp;
+      vif.rresp  = rd_cur.err_beat < 0 || rd_cur.err_beat == rd_beat ? rd_cur.resp : `CHX_AXI_OKAY;
       vif.rlast  = rd_beat == 1;
     end else vif.rvalid = 0;
 
     // B: apply the write when its response is sent
-    if (!b_busy) begin
+    if (!b_busy && !hold_b) begin
       int due_idx[$];
       foreach (wr_wait[i]) if (wr_wait[i].due <= now) due_idx.push_back(i);
       if (due_idx.size() > 0) begin
@@ -305,7 +330,7 @@ class chx_axi_mem;
     vif.bresp  = bresp_line.exists(b_cur.line) ? bresp_line[b_cur.line] : `CHX_AXI_OKAY;
 
     vif.arready = !hold_ar && chance(cfg.ready_pct);
-    vif.awready = !hold_aw && chance(cfg.ready_pct);
+    vif.awready = !hold_aw && chance(cfg.ready_pct) && (!aw_waits_w || vif.wvalid || w_q.size() > 0);
     vif.wready  = !hold_w && chance(cfg.ready_pct);
     handshakes();
   endfunction
@@ -328,10 +353,10 @@ class chx_axi_mem;
       strobes_dropped++;
     else if (w_wait && (!vif.wvalid || w != w_held))
       violation("WVALID dropped or W payload changed before WREADY");
-    if (vif.wvalid && !w_wait && w_covered == 0)
-      violation("W beat presented before its AW was accepted");
+    // a W beat may go once its AW is presented, so an AW counts from its first cycle at the port
+    if (vif.awvalid && !aw_wait) w_covered += 2;
+    if (vif.wvalid && !w_wait && w_covered == 0) violation("W beat presented before its AW");
     if (vif.wvalid && vif.wready && w_covered > 0) w_covered--;
-    if (vif.awvalid && vif.awready) w_covered += 2;
     if (vif.arvalid && !ar_wait) ar_since = now;
     if (vif.awvalid && !aw_wait) aw_since = now;
     if (vif.wvalid && !w_wait) w_since = now;
@@ -363,6 +388,6 @@ class chx_axi_mem;
   endfunction
 
   function int pending();
-    return rd_wait.size() + aw_q.size() + wr_wait.size() + (rd_beat >= 0) + b_busy;
+    return rd_wait.size() + rd_open.size() + aw_q.size() + wr_wait.size() + (rd_beat >= 0) + b_busy;
   endfunction
 endclass

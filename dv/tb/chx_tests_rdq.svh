@@ -12,6 +12,7 @@ task run_rdq(output bit found);
     "rdq_victim_busy":          t_rdq_victim_busy();
     "rdq_read_error":           t_rdq_read_error();
     "rdq_rebuild_queued":       t_rdq_rebuild_queued();
+    "rdq_fault_interleaved":    t_rdq_fault_interleaved();
     default:                    found = 0;
   endcase
 endtask
@@ -381,4 +382,85 @@ task t_rdq_rebuild_queued();
     chx_log::error("SnpCleanInvSet before the queued reads' CompAcks");
   expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
   expect_rebuilt(slice, set, 40, 5);
+endtask
+
+// Status of each CompData beat that slice k sent to a request since a point of the port log,
+// and whether another CompData flit left between its two beats
+function void compdata_beats(int k, chx_txn t, int from, output int err[2], output bit apart);
+  int at[2] = '{-1, -1};
+  err = '{-1, -1};
+  apart = 0;
+  for (int i = from; i < env.fab.port_log.size(); i++) begin
+    port_event_t e = env.fab.port_log[i];
+    dat_flit_t d;
+    if (e.chan != CH_MDAT || e.slice != k) continue;
+    d = dat_unpack(e.bits);
+    if (d.opcode != `CHX_DAT_COMP_DATA) continue;
+    if (d.agent == 4'(t.agent) && d.txnid == t.txnid) begin
+      at[d.beat] = i;
+      err[d.beat] = int'(d.err);
+    end else if (at[0] >= 0 && at[1] < 0) apart = 1;
+  end
+endfunction
+
+// Memory interleaves the R beats of twelve read misses, every first beat before any second and
+// oldest first, so the read-data FIFO fills with first beats and the oldest reads' first beats
+// leave alone with the status of their own R beat. The oldest read has SLVERR on its second beat
+// and the next one on its first, so each gets CompData FAULT on that beat only and treats the
+// read as failed. Seven interleaved reads then leave the FIFO room, and a read with SLVERR on
+// its second beat gets FAULT on both.
+task t_rdq_fault_interleaved();
+  int slice = 0;
+  int sizes[2] = '{12, 7};
+  int err[2];
+  bit apart;
+  errors_allowed = 1;
+  reset_dut();
+  foreach (sizes[round]) begin
+    chx_txn t[$];
+    line_t lines[$];
+    int from, waited;
+    t.delete();
+    lines.delete();
+    from = env.fab.port_log.size();
+    waited = 0;
+    env.mem[slice].interleave_r = 1;
+    env.mem[slice].hold_r = 1;
+    for (int i = 0; i < sizes[round]; i++) lines.push_back(mk(slice, 50 + 20 * round + i, 7));
+    if (round == 0) begin
+      env.mem[slice].slverr_beat[lines[0]] = 1;
+      env.mem[slice].slverr_beat[lines[1]] = 0;
+    end else env.mem[slice].slverr_beat[lines[0]] = 1;
+    foreach (lines[i]) begin
+      t.push_back(env.cl[i%8].load(lines[i]));
+      cycles(2);
+    end
+    while (env.mem[slice].rd_wait.size() < sizes[round] && waited < 500) begin
+      cycles(1);
+      waited++;
+    end
+    expect_eq("reads waiting at memory", env.mem[slice].rd_wait.size(), sizes[round]);
+    cycles(cfg.rd_lat + 8);
+    env.mem[slice].hold_r = 0;
+    foreach (t[i]) wait_txn(t[i]);
+
+    foreach (t[i]) begin
+      int want[2];
+      want = '{`CHX_ERR_OK, `CHX_ERR_OK};
+      compdata_beats(slice, t[i], from, err, apart);
+      if (round == 0 && i == 0) want[1] = `CHX_ERR_FAULT;
+      if (round == 0 && i == 1) want[0] = `CHX_ERR_FAULT;
+      if (round == 1 && i == 0) want = '{`CHX_ERR_FAULT, `CHX_ERR_FAULT};
+      if (err[0] != want[0] || err[1] != want[1])
+        chx_log::error($sformatf("round %0d read %0d: CompData status %0d and %0d, expected %0d and %0d",
+                                 round, i, err[0], err[1], want[0], want[1]));
+      if (round == 0 && i < 2 && !apart)
+        chx_log::error($sformatf("read %0d: no other CompData between its two beats", i));
+      expect_state(t[i].agent, lines[i], i == 0 || (round == 0 && i == 1) ? `CHX_ST_I : `CHX_ST_E);
+    end
+    env.mem[slice].slverr_beat.delete();
+    env.mem[slice].interleave_r = 0;
+    drain();
+  end
+  expect_reg("AXI_ERR_COUNT", slice, 'h0c8, 0, 32, 3);
 endtask

@@ -910,6 +910,68 @@ module chx_ref_selftest;
     check("two forwards on one broadcast caught", sb.tag_errors("FIELD") > field_before);
   endtask
 
+  // Reads whose first R beats all arrive before any second beat. With eight waiting, the oldest
+  // read's CompData beat 0 leaves alone with OK and its beat 1 with FAULT after an SLVERR on R
+  // beat 1, which passes. With two waiting the same early beat 0 is caught.
+  task automatic split_beats();
+    chx_line_t base = 34'h0000_0d00;
+    chx_data_t v[8];
+    int entry[8];
+    for (int round = 0; round < 2; round++) begin
+      int n, errors_before, path_before;
+      n = round == 0 ? 8 : 2;
+      restart();
+      errors_before = sb.errors;
+      path_before = sb.tag_errors("DATA_PATH");
+      for (int i = 0; i < n; i++) begin
+        v[i] = line_value(i + 1, 7);
+        req(`CHX_OP_READ_SHARED, i, 1, base + 34'(i * 4));
+        tick(2);
+        accept(i, i, 1);
+        tick(4);
+        move(i, i, 1, 1);
+        entry[i] = last_rdq;
+        tick();
+        obs.rel_valid = 1;
+        obs.rel_trk   = i;
+        tick(2);
+        ar(i, base + 34'(i * 4));
+        tick();
+      end
+      tick(4);
+      for (int i = 0; i < n; i++) begin
+        r(i, 0, v[i]);
+        tick();
+      end
+
+      // the oldest first beat leaves alone, then its second R beat fails
+      home_data(0, 1, 64 + entry[0], `CHX_ST_E, 0, v[0]);
+      tick();
+      r(0, 1, v[0]);
+      sif.rresp = `CHX_AXI_SLVERR;
+      tick(2);
+      home_data(0, 1, 64 + entry[0], `CHX_ST_E, 1, v[0]);
+      sif.m_dat_flit[`CHX_DAT_ERR] = `CHX_ERR_FAULT;
+      tick();
+      for (int i = 1; i < n; i++) begin
+        r(i, 1, v[i]);
+        tick(2);
+        home_data(i, 1, 64 + entry[i], `CHX_ST_E, 0, v[i]);
+        tick();
+        home_data(i, 1, 64 + entry[i], `CHX_ST_E, 1, v[i]);
+        tick();
+        sb.cache_state_changed(i, base + 34'(i * 4), `CHX_ST_E);
+      end
+      for (int i = 0; i < n; i++) read_ack(0, i, entry[i]);
+      tick(3);
+      if (round == 0)
+        check("CompData beats split by a full read-data FIFO pass", sb.errors == errors_before);
+      else
+        check("CompData beat 0 ahead of R beat 1 with two reads waiting caught",
+              sb.tag_errors("DATA_PATH") > path_before);
+    end
+  endtask
+
   initial begin
     rst_n = 0;
     idle_inputs();
@@ -929,6 +991,7 @@ module chx_ref_selftest;
     early_second_phase();
     malformed_write_beat();
     quarantined_sets();
+    split_beats();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference scoreboard self-test failed");
