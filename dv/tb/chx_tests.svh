@@ -210,6 +210,7 @@ class chx_tests;
       "reset_mid_traffic": t_reset_mid_traffic();
       "random_mix": t_random_mix(0);
       "random_init": t_random_mix(1);
+      "axi_aw_waits_w": t_axi_aw_waits_w();
       "throughput_ref": t_throughput(2, 0, 0);
       "throughput_link2": t_throughput(2, 0, 0);
       "throughput_link3": t_throughput(3, 0, 0);
@@ -225,7 +226,7 @@ class chx_tests;
       "rebuild_copyback_reserve": t_rebuild_copyback_reserve();
       "rebuild_snoop_traffic": t_rebuild_snoop_traffic();
       "rebuild_queue": t_rebuild_queue();
-      "fault_safe_random", "fault_rdq_random", "fault_safe_force", "divergence_at_grant_hit", "inj_array_single_write", "inj_array_single_read", "inj_array_double_write", "inj_array_double_read", "inj_cmp_record", "inj_cmp_fence", "inj_pipe_main_cycle", "inj_pipe_shadow_cycle", "inj_pipe_main_event", "inj_pipe_shadow_event", "fault_portbuf_parity", "fault_cfg_parity", "fault_reset_safe_state", "fault_retries_owed":
+      "fault_safe_random", "fault_rdq_random", "fault_safe_force", "divergence_at_grant_hit", "inj_array_single_write", "inj_array_single_read", "inj_array_double_write", "inj_array_double_read", "inj_cmp_record", "inj_cmp_fence", "inj_pipe_main_cycle", "inj_pipe_shadow_cycle", "inj_pipe_main_event", "inj_pipe_shadow_event", "fault_portbuf_parity", "fault_cfg_parity", "fault_reset_safe_state", "fault_retries_owed", "wbq_safe_state_queued":
       t_fault(name);
       "regs_reset_values", "regs_write_strobe", "regs_pslverr", "regs_logs_counters", "regs_irq", "regs_counter_saturation", "regs_cfg_parity", "regs_first_cycle_after_reset":
       t_regs(name);
@@ -233,6 +234,7 @@ class chx_tests;
         bit found;
         run_excl_ecc(found);
         if (!found) run_rdq(found);
+        if (!found) run_wbq(found);
         if (!found) chx_log::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -257,4 +259,5 @@ class chx_tests;
   `include "chx_tests_ecc.svh"
   `include "chx_tests_proto.svh"
   `include "chx_tests_rdq.svh"
+  `include "chx_tests_wbq.svh"
 endclass
