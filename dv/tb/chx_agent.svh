@@ -59,6 +59,7 @@ class chx_agent;
   int grants[4][2];
   longint unsigned grant_since[4][2];
   rsp_item_t ack_q[$];
+  rsp_item_t acks_out[line_t];
   longint unsigned quiet_until[bit [7:0]];  // TxnIDs ended by Comp FAULT
   bit hold_acks;  // keep every CompAck in ack_q
 
@@ -79,6 +80,7 @@ class chx_agent;
     txns.delete();
     busy.delete();
     ack_q.delete();
+    acks_out.delete();
     quiet_until.delete();
     hold_acks = 0;
     for (int k = 0; k < 4; k++)
@@ -106,6 +108,15 @@ class chx_agent;
       ack_q.delete(i);
       return;
     end
+  endfunction
+
+  // A CompAck that has left the agent but not yet reached the slice, which a request of the
+  // same line on s_req could overtake
+  function bit ack_in_fabric(line_t line);
+    if (!acks_out.exists(line)) return 0;
+    if (fab.rsp_waiting(acks_out[line].slice, acks_out[line].rsp)) return 1;
+    acks_out.delete(line);
+    return 0;
   endfunction
 
   function bit ack_pending(line_t line);
@@ -254,6 +265,7 @@ class chx_agent;
     while (!hold_acks && ack_q.size() > 0 && ack_q[0].due <= chx_log::cycle) begin
       rsp_item_t a = ack_q.pop_front();
       fab.send_rsp(a.slice, a.rsp);
+      acks_out[a.line] = a;
     end
   endfunction
 

@@ -209,6 +209,15 @@ class chx_fabric;
     rsp_q[slice].push_back(rsp_pack(r));
   endfunction
 
+  // A response still waiting for a credit or on its link
+  function bit rsp_waiting(int slice, rsp_flit_t r);
+    bit [`CHX_RSP_W-1:0] bits = rsp_pack(r);
+    foreach (rsp_q[slice][i]) if (rsp_q[slice][i] == bits) return 1;
+    for (int l = 0; l < 2; l++)
+    foreach (rsp_link[slice][l][i]) if (rsp_link[slice][l][i].bits[`CHX_RSP_W-1:0] == bits) return 1;
+    return 0;
+  endfunction
+
   function void send_dat(int slice, dat_flit_t beats[2]);
     dat_q[slice].push_back(beats[0]);
     dat_q[slice].push_back(beats[1]);

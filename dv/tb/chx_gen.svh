@@ -239,7 +239,8 @@ class chx_gen;
   // Held lines are taken only while no agent has a request for them in flight, so the holders
   // that a request finds at its acceptance are those it was sent for
   function bit quiet(line_t line);
-    foreach (env.agents[a]) if (env.agents[a].line_busy(line)) return 0;
+    foreach (env.agents[a])
+      if (env.agents[a].line_busy(line) || env.agents[a].ack_in_fabric(line)) return 0;
     return 1;
   endfunction
 
