@@ -1090,13 +1090,13 @@ endtask
 
 // Design review row 49. Four sets of slice 0 are quarantined one after the other, and each
 // rebuild must end with its scrub pass even though new requests want every issue slot. For
-// each set one cluster keeps its SnpCleanInvSet until six clusters that hold no line of the set
-// have queued a burst of Evicts, which need no read ID, snoop or memory, so stage I has a new
-// request to issue in every cycle until well after the eighth answer.
+// each set one cluster keeps its SnpCleanInvSet until every cluster has queued a burst of
+// Evicts, which need no read ID, snoop or memory, so stage I has a new request to issue in every
+// cycle until well after the eighth answer.
 task t_rebuild_end_saturated();
   int slice = 0;
   int sets[4] = '{301, 302, 303, 304};
-  int burst_lines = 24;
+  int burst_lines = 20;
   int aged = 0;
   longint unsigned since, start, window_start;
   bit [21:0] tag = 22'h2000;
@@ -1128,7 +1128,6 @@ task t_rebuild_end_saturated();
     t.delete();
     foreach (lines[a]) lines[a].delete();
     for (int a = 0; a < 8; a++) begin
-      if (a % 4 == i) continue;
       for (int n = 0; n < burst_lines; n++) begin
         int set;
         do set = $urandom_range(400, 1023); while (set % 4 == sets[i] % 4);
@@ -1165,8 +1164,10 @@ task t_rebuild_end_saturated();
     if (!answered_but(last))
       chx_log::error($sformatf("set %0d: SnpCleanInvSet not answered within 2000 cycles", sets[i]));
 
-    // the burst fills stage I before the last answer is let go
-    for (int a = 0; a < 8; a++) foreach (lines[a][n]) void'(env.cl[a].evict(lines[a][n]));
+    // The burst fills stage I before the last answer is let go. The fabric sends in queue
+    // order, so the Evicts take turns across the clusters.
+    for (int n = 0; n < burst_lines; n++)
+    for (int a = 0; a < 8; a++) if (lines[a].size() > n) void'(env.cl[a].evict(lines[a][n]));
     cycles(24);
     hold_rebuild_answers(0);
     start = chx_log::cycle;
