@@ -12,7 +12,8 @@ in all, than the buffer may hold. A RetryAck can be seen a few cycles after the 
 the credit, so the count can only run ahead of the buffer. Each cluster model keeps an I, S, E, O, M
 cache and a write-back buffer and answers snoops by the rules of the interface specification. The
 memory model has a configurable latency with jitter, completes writes out of order, and can return
-SLVERR or DECERR on a chosen beat. Everything runs from random initial state on fixed seeds, with
+SLVERR or DECERR on a chosen beat. A test can also hold any ready signal or every B response low,
+make AWREADY wait for WVALID, and interleave the R beats of all due reads, first beats first. Everything runs from random initial state on fixed seeds, with
 the bound SystemVerilog checkers enabled.
 
 The scoreboard checks every flit that leaves the node against a transaction-level model of the
@@ -269,10 +270,44 @@ rdq_rebuild_queued           A set is quarantined while two queued   no SnpClean
                              reads of it hold their CompAcks and a   entries end, the set is empty
                              WriteBack of it is on its way to        after the rebuild
                              memory.
+rdq_fault_interleaved        Memory interleaves the R beats of       the two oldest reads get FAULT on
+                             twelve read misses, every first beat    the failing beat only, with other
+                             before any second and oldest first,     CompData between their beats, and
+                             with SLVERR on the second beat of the   end in I, the rest get OK data,
+                             oldest read and on the first beat of    then FAULT on both beats with
+                             the next, then seven such reads with    seven reads, AXI_ERR_COUNT 3
+                             SLVERR on the second beat of one.
+axi_aw_waits_w               Random traffic with many writes         every write completes, no W beat
+                             against a memory that holds AWREADY     before its AW is at the port, data
+                             low until it sees WVALID, on every      checks at the end
+                             slice.
 rebuild_end_saturated        Design review row 49: four sets of      every end pass issues within the
-                             slice 0 are quarantined one after the   aging rule (below), at least one
-                             other under saturating traffic with     waited 32 cycles
-                             fast memory and agents.
+                             slice 0 are quarantined one after the   aging rule (below), and every one
+                             other. For each, seven clusters answer  waited 32 cycles
+                             SnpCleanInvSet, and the eighth keeps
+                             its answer until every cluster has
+                             queued 20 Evicts, taking turns, away
+                             from the set's bank.
+wbq_read_queued_write        Cluster 1 writes X back while every     no response and no AR until the B
+                             AWID is in use, then cluster 2 reads X. of X, then a memory read with
+                                                                     cluster 1's counter
+wbq_victim_skips_queued      Cluster 1 writes back X, which it owns  no snoop of X, cluster 2 keeps X,
+                             in O beside cluster 2's S copy, while   memory written once with cluster
+                             every AWID is in use, and 16 new lines  1's data
+                             allocate in the full set.
+wbq_backinv_writeback        The back-invalidation of victim X meets no CompDBIDResp before the B of
+                             cluster 1's WriteBack of X while every  the eviction's write, data
+                             AWID is in use.                         cancelled, one memory write
+wbq_rebuild_queued           A set is quarantined while two queued   no SnpCleanInvSet until the
+                             reads of it hold their CompAcks and a   entries end and both writes have
+                             WriteBack and a WriteUnique of its      their B, the set is empty after
+                             lines wait in the write-back queue for  the rebuild
+                             an AWID.
+wbq_pool_full_empty          Sixteen writes hold the AWIDs, 32 more  six trackers stay live behind the
+                             fill the 48-entry queue and six more    full queue, a read of another line
+                             are offered, then the B responses flow. is served meanwhile, every write
+                                                                     reaches memory once with its data,
+                                                                     no AWID or tracker left in use
 ===========================  ======================================  ===================================
 
 In rebuild_end_saturated the testbench finds each rebuild's end pass from the port log and the
@@ -284,8 +319,9 @@ same-set rule (a pass of the set in the cycle before), and that slot is no later
 answer shows in the port log, so from 45 cycles after it the pass has waited 32 cycles. When the
 slot is later than that, every cycle from there to the slot must have gone to a replay or been
 barred (each rule given one cycle of slack here), and a new request in any of them fails the
-test. The test also fails when no end pass of the four issued 32 or more cycles after its eighth
-answer, because then the traffic did not saturate stage I.
+test. The test also fails when any end pass of the four issued fewer than 32 cycles after its
+eighth answer, because then the burst did not saturate stage I. Evicts need no read ID, snoop or
+memory access, so the slice can accept one in every cycle while the burst lasts.
 
 The throughput tests start the reference traffic on slice 0 and wait for its first acceptance.
 After a further 2,000 cycles they count over a window of 8,000 cycles. Each agent resends a
@@ -308,6 +344,22 @@ first figure             first acceptances per cycle on slice 0
 =======================  ===========================================================
 
 The target applies to the first figure, and a test whose figure is below 0.85 fails.
+
+The generator draws each request type with its share of the reference traffic, and a type that is
+more than 8 requests ahead of its share is drawn again, so a type that cannot be sent for a while
+holds the others back. Hits are spread evenly over the requests of each type, and a held line is
+chosen only while no agent has a request or CompAck of it in flight, so the holders that a request
+finds at its acceptance are those it was sent for. Without this the mix would follow the agents that
+have room, which the slice serves round-robin, and the I/O agents' ReadOnce and WriteUnique would
+take more than their share. The clusters' caches hold 4,096 lines, the L2 size of the requirements,
+so no cache fills and evicts lines outside the mix. Each test then prints one ``MIX`` line with the
+share and hit rate of every request type among the first acceptances of the window. A hit is a line
+that another cluster holds in its cache or write-back buffer in the acceptance cycle, or for
+CleanUnique and WriteBack one that the requester still holds, and an Evict is sent only for a held
+line and counts as a hit. The test fails when a share is more than one point from the table, a hit
+rate more than two points from it, or the overall hit rate more than one point from the table's
+69.8%. In throughput_allread the shares are those of the table without WriteBack and WriteUnique,
+scaled to 100%, and the overall hit rate is 72.0%.
 
 The throughput tests also print one ``POOL`` line per pool of slice 0, with the pool's size,
 average and maximum occupancy over the window, the mean lifetime of an entry and the average
@@ -527,7 +579,7 @@ corner case of the requirements                           test
 a back-invalidation racing a write-back of the same line  backinv_writeback_race, random_mix
 a corrected error on the chosen victim way                ecc_victim_ce, the victim cases of
                                                           test-sf-pipe
-a divergence in the cycle of a retry-credit grant         divergence_at_grant_hit (known failure),
+a divergence in the cycle of a retry-credit grant         divergence_at_grant_hit,
                                                           inject_pipe in test-lockstep
 a deferred write to a set that is read two cycles later   deferred_write_read2,
                                                           deferred_write_read2_ce
@@ -629,14 +681,22 @@ fault_safe_force              As fault_safe_random on slice 0, with     safe-sta
                               on the shadow's ``s_req_valid``, so that
                               it does not rely on the injection
                               controller.
-divergence_at_grant_hit       Holds 54 general trackers with            divergence in the grant's compare
-                              unanswered snoops and one ReadOnce miss   cycle (taken from a calibration
-                              with a long memory latency, so that the   round as the last R beat plus the
-                              56th request is retried. The PCrdGrant    measured delay), no grant at
-                              follows the ReadOnce's release. A         ``m_rsp``, the retried request is
-                              pipeline test with trigger GRANT, count   granted, resent and answered with
-                              1, flips the shadow's ``s_rsp`` lane 0    an error, safe-state rules
+divergence_at_grant_hit       Holds 54 general trackers with snoops     divergence in the grant's compare
+                              that cluster 0 leaves unanswered and the  cycle (taken from a calibration
+                              55th with a ReadOnce whose SnpOnceFwd     round as cluster 6's release plus
+                              cluster 6 holds, so that the 56th         the measured delay), no grant at
+                              request is retried. Cluster 6 alone is    ``m_rsp``, the retried request is
+                              then let answer, and the PCrdGrant        granted, resent and answered with
+                              follows that tracker's release. A         an error, safe-state rules
+                              pipeline test with trigger GRANT, count
+                              1, flips the shadow's ``s_rsp`` lane 0
                               valid.
+wbq_safe_state_queued         Sixteen writes hold the AWIDs with their  safe-state rules, no queued write
+                              B responses held, eight more WriteBacks   reaches memory after ``c``, the
+                              wait in the write-back queue and a        waiting read answered with an
+                              ReadShared waits for one of them, then a  error, termination bound
+                              fencing comparator test diverges the
+                              slice.
 fault_retries_owed            Holds 55 general trackers with            every retried request granted,
                               unanswered snoops, so that 22 requests    resent and answered with an error,
                               of the other agents are retried, then a   safe-state rules, termination with

@@ -3,27 +3,37 @@
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- Throughput below target with the read queue. throughput_ref 0.766 and throughput_link3 0.781
-  against 0.85 (interface specification, Pipeline and latency), seed 1, one run each on the
-  testbench build of the read-queue design. Every pass with a first snoop or AR sent it 8 cycles
-  after acceptance (5,085 in throughput_ref). The binding pool is the read IDs: 28.6 of 32 in use
-  on average and 32 at most in throughput_ref, 31.8 when scaled to 0.85, and stage I found no spare
-  read ID or AR entry in 13.2% of its cycles (table below). Before the read queue the figures were
-  0.784 and 0.758. On the same build throughput_allread gave 0.769 (read IDs 30.2 on average, 33.4
-  scaled to 0.85) and throughput_owned 0.703 (read IDs 29.8, write IDs 12.1 of 16), up from 0.762
-  and 0.675. throughput_link2 was not rerun and keeps its earlier figure (0.784).
-- rebuild_end_saturated (design review row 49), seed 1, on the integrated build, cycle 5120: "no
-  rebuild end pass waited 32 cycles after the eighth answer". The end pass of a rebuild is a scrub
-  pass, which shows at no port or probe, so the test places it from the rebuild tracker's release
-  event (interface specification, Set rebuild). In this seed every end pass found a free issue
-  slot within 32 cycles, so the run never reaches the case that the row is about, and the test
-  fails rather than pass without it. Seed 2 reaches it and passes. An earlier build, in which the
-  rebuild release went through the ordinary release arbiter, failed both seeds because the release
-  came 9 to 43 cycles late; the release now goes ahead of every other.
-- divergence_at_grant_hit, seed 1: "the 56th general request was not retried" (cycle 1470) and no
-  progress from cycle 1733. The test fills the general trackers with ReadOnce misses waiting for
-  memory, and with the read queue a miss leaves its tracker at the move. It needs trackers held by
-  unanswered snoops instead. Not reworked yet.
+- Throughput below target with the reference mix. Seed 1, one run each on the read-queue RTL
+  (no write-back queue) with the corrected generator, whose accepted mix in throughput_ref was
+  ReadShared 45.0% (hit 64.0%), ReadUnique 10.0% (63.7%), CleanUnique 4.9% (100%), ReadOnce
+  15.0% (64.0%), WriteBack 4.2% (100%), Evict 14.9% (100%) and WriteUnique 6.0% (17.1%), 69.8%
+  hits overall: throughput_ref and throughput_link2 0.841, throughput_link3 0.813 and
+  throughput_allread 0.780 against 0.85 (interface specification, Pipeline and latency).
+  throughput_owned reached 0.855 and passes. Read IDs are still the fullest pool (25.7 of 32 on
+  average and 32 at most in throughput_ref). The earlier generator sent ReadOnce at 20.7% and
+  WriteUnique at 8.4% of the requests, because it sent only when an agent had room, so the mix
+  followed the round-robin service of the agents; those runs gave 0.766, 0.784, 0.781, 0.769
+  and 0.703.
+- axi_aw_waits_w, seeds 1 and 2: with a memory that holds AWREADY low until it
+  sees WVALID, no write completes and the test stops with no progress from about cycle 1650 (48
+  items outstanding), because the W port buffer presents a beat only after its AW handshake.
+  Expected (interface specification, Ports of chx_hn, as changed with the shell's port buffers):
+  a W beat is presented once its AW is at the port, so no deadlock. The port-buffer change that
+  does this is not yet in the RTL.
+- rdq_fault_interleaved, seed 1, cycle 1255: memory interleaves the first R beats of twelve reads
+  ahead of their second beats. The read with SLVERR on R beat 0 only (agent 1, TxnID 104) gets
+  CompData FAULT on beat 1 too. Expected (interface specification, Misses, the paragraph on the
+  8-beat read-data FIFO): a read whose first beat left alone gets each beat with the status of
+  its own R beat, so beat 1 is OK. The read with SLVERR on beat 1 only is answered as expected.
+- wbq_pool_full_empty, seed 1: with 16 writes holding the AWIDs, 38 more
+  WriteBacks keep 38 trackers live instead of 6, because the RTL has no write-back queue yet.
+  Expected (interface specification, Write-back queue): 48 entries take the writes, and only the
+  writes offered after a full queue wait in their trackers.
+- wbq_rebuild_queued, seed 1: SnpCleanInvSet in cycle 2602, before the B
+  responses of the set's queued WriteBack (2714) and WriteUnique (2717). Expected (Set rebuild,
+  step 3, with the write-back queue): the snoop waits until no queue entry holds a line of the
+  set. The RTL has no write-back queue yet, and its rebuild does not wait for writes that wait
+  for an AWID.
 - fault_portbuf_parity, seed 4, slice 0, W pointer fault forced in cycle 6273: in cycle 6274 the
   memory model sees WVALID fall or WDATA or WLAST change before WREADY. Expected (AXI in the safe
   state): a presented W beat stays valid and stable until its handshake, WSTRB alone may drop to
