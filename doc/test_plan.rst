@@ -270,13 +270,13 @@ rdq_rebuild_queued           A set is quarantined while two queued   no SnpClean
                              reads of it hold their CompAcks and a   entries end, the set is empty
                              WriteBack of it is on its way to        after the rebuild
                              memory.
-rdq_fault_interleaved        Memory interleaves the R beats of       the two oldest reads get FAULT on
-                             twelve read misses, every first beat    the failing beat only, with other
-                             before any second and oldest first,     CompData between their beats, and
-                             with SLVERR on the second beat of the   end in I, the rest get OK data,
-                             oldest read and on the first beat of    then FAULT on both beats with
-                             the next, then seven such reads with    seven reads, AXI_ERR_COUNT 3
-                             SLVERR on the second beat of one.
+rdq_fault_interleaved        Memory interleaves the R beats of       the oldest read gets beat 0 OK and
+                             twelve read misses, every first beat    beat 1 FAULT, the next FAULT on
+                             before any second and oldest first,     both, each with other CompData
+                             with SLVERR on the second beat of the   between its beats, both end in I,
+                             oldest read and on the first beat of    the rest get OK data, then FAULT
+                             the next, then seven such reads with    on both beats with seven reads,
+                             SLVERR on the second beat of one.       AXI_ERR_COUNT 3
 axi_aw_waits_w               Random traffic with many writes         every write completes, no W beat
                              against a memory that holds AWREADY     before its AW is at the port, data
                              low until it sees WVALID, on every      checks at the end

@@ -1638,7 +1638,7 @@ package chx_ref_pkg;
     endfunction
 
     function bit read_failed(chx_ref_txn t, int beat);
-      return t.split ? t.r_err_beat[beat] : t.r_err;
+      return t.split && beat == 0 ? t.r_err_beat[0] : t.r_err;
     endfunction
 
     function void on_mdat(int k, bit [`CHX_DAT_W-1:0] f);
@@ -1673,8 +1673,8 @@ package chx_ref_pkg;
       end
       if (beat == 1 && !t.cdat_mask[0])
         fail("FIELD", $sformatf("%s: CompData beat 1 first", t.name()));
-      // Beat 0 leaves ahead of R beat 1 only when the read-data FIFO has filled with first beats,
-      // and each beat of such a read then carries the status of its own R beat
+      // Beat 0 leaves ahead of R beat 1 only when the read-data FIFO has filled with first beats.
+      // It then carries the status of R beat 0, and beat 1 that of both R beats.
       if (beat == 0 && t.r_beats == 1) begin
         t.split = 1;
         if (!fifo_full_at.exists(k) || fifo_full_at[k] + SPLIT_SLACK < cycle)

@@ -406,9 +406,9 @@ endfunction
 // Memory interleaves the R beats of twelve read misses, every first beat before any second and
 // oldest first, so the read-data FIFO fills with first beats and the oldest reads' first beats
 // leave alone with the status of their own R beat. The oldest read has SLVERR on its second beat
-// and the next one on its first, so each gets CompData FAULT on that beat only and treats the
-// read as failed. Seven interleaved reads then leave the FIFO room, and a read with SLVERR on
-// its second beat gets FAULT on both.
+// only, so its CompData beat 0 is OK and beat 1 FAULT. The next one has SLVERR on its first beat,
+// which makes both beats FAULT. Both reads count as failed. Seven interleaved reads then leave the
+// FIFO room, and a read with SLVERR on its second beat gets FAULT on both.
 task t_rdq_fault_interleaved();
   int slice = 0;
   int sizes[2] = '{12, 7};
@@ -449,7 +449,7 @@ task t_rdq_fault_interleaved();
       want = '{`CHX_ERR_OK, `CHX_ERR_OK};
       compdata_beats(slice, t[i], from, err, apart);
       if (round == 0 && i == 0) want[1] = `CHX_ERR_FAULT;
-      if (round == 0 && i == 1) want[0] = `CHX_ERR_FAULT;
+      if (round == 0 && i == 1) want = '{`CHX_ERR_FAULT, `CHX_ERR_FAULT};
       if (round == 1 && i == 0) want = '{`CHX_ERR_FAULT, `CHX_ERR_FAULT};
       if (err[0] != want[0] || err[1] != want[1])
         chx_log::error($sformatf("round %0d read %0d: CompData status %0d and %0d, expected %0d and %0d",

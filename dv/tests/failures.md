@@ -20,11 +20,6 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   Expected (interface specification, Ports of chx_hn, as changed with the shell's port buffers):
   a W beat is presented once its AW is at the port, so no deadlock. The port-buffer change that
   does this is not yet in the RTL.
-- rdq_fault_interleaved, seed 1, cycle 1255: memory interleaves the first R beats of twelve reads
-  ahead of their second beats. The read with SLVERR on R beat 0 only (agent 1, TxnID 104) gets
-  CompData FAULT on beat 1 too. Expected (interface specification, Misses, the paragraph on the
-  8-beat read-data FIFO): a read whose first beat left alone gets each beat with the status of
-  its own R beat, so beat 1 is OK. The read with SLVERR on beat 1 only is answered as expected.
 - wbq_pool_full_empty, seed 1: with 16 writes holding the AWIDs, 38 more
   WriteBacks keep 38 trackers live instead of 6, because the RTL has no write-back queue yet.
   Expected (interface specification, Write-back queue): 48 entries take the writes, and only the
