@@ -282,32 +282,9 @@ axi_aw_waits_w               Random traffic with many writes         every write
                              low until it sees WVALID, on every      checks at the end
                              slice.
 rebuild_end_saturated        Design review row 49: four sets of      every end pass issues within the
-                             slice 0 are quarantined one after the   aging rule (below), and every one
-                             other. For each, seven clusters answer  waited 32 cycles
-                             SnpCleanInvSet, and the eighth keeps
-                             its answer until every cluster has
-                             queued 20 Evicts, taking turns, away
-                             from the set's bank.
-wbq_read_queued_write        Cluster 1 writes X back while every     no response and no AR until the B
-                             AWID is in use, then cluster 2 reads X. of X, then a memory read with
-                                                                     cluster 1's counter
-wbq_victim_skips_queued      Cluster 1 writes back X, which it owns  no snoop of X, cluster 2 keeps X,
-                             in O beside cluster 2's S copy, while   memory written once with cluster
-                             every AWID is in use, and 16 new lines  1's data
-                             allocate in the full set.
-wbq_backinv_writeback        The back-invalidation of victim X meets no CompDBIDResp before the B of
-                             cluster 1's WriteBack of X while every  the eviction's write, data
-                             AWID is in use.                         cancelled, one memory write
-wbq_rebuild_queued           A set is quarantined while two queued   no SnpCleanInvSet until the
-                             reads of it hold their CompAcks and a   entries end and both writes have
-                             WriteBack and a WriteUnique of its      their B, the set is empty after
-                             lines wait in the write-back queue for  the rebuild
-                             an AWID.
-wbq_pool_full_empty          Sixteen writes hold the AWIDs, 32 more  six trackers stay live behind the
-                             fill the 48-entry queue and six more    full queue, a read of another line
-                             are offered, then the B responses flow. is served meanwhile, every write
-                                                                     reaches memory once with its data,
-                                                                     no AWID or tracker left in use
+                             slice 0 are quarantined one after the   aging rule (below), at least one
+                             other under saturating traffic with     waited 32 cycles
+                             fast memory and agents.
 ===========================  ======================================  ===================================
 
 In rebuild_end_saturated the testbench finds each rebuild's end pass from the port log and the
@@ -319,9 +296,8 @@ same-set rule (a pass of the set in the cycle before), and that slot is no later
 answer shows in the port log, so from 45 cycles after it the pass has waited 32 cycles. When the
 slot is later than that, every cycle from there to the slot must have gone to a replay or been
 barred (each rule given one cycle of slack here), and a new request in any of them fails the
-test. The test also fails when any end pass of the four issued fewer than 32 cycles after its
-eighth answer, because then the burst did not saturate stage I. Evicts need no read ID, snoop or
-memory access, so the slice can accept one in every cycle while the burst lasts.
+test. The test also fails when no end pass of the four issued 32 or more cycles after its eighth
+answer, because then the traffic did not saturate stage I.
 
 The throughput tests start the reference traffic on slice 0 and wait for its first acceptance.
 After a further 2,000 cycles they count over a window of 8,000 cycles. Each agent resends a

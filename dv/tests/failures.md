@@ -3,17 +3,17 @@
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- Throughput below target with the reference mix. Seed 1, one run each on the read-queue RTL
-  (no write-back queue) with the corrected generator, whose accepted mix in throughput_ref was
-  ReadShared 45.0% (hit 64.0%), ReadUnique 10.0% (63.7%), CleanUnique 4.9% (100%), ReadOnce
-  15.0% (64.0%), WriteBack 4.2% (100%), Evict 14.9% (100%) and WriteUnique 6.0% (17.1%), 69.8%
-  hits overall: throughput_ref and throughput_link2 0.841, throughput_link3 0.813 and
-  throughput_allread 0.780 against 0.85 (interface specification, Pipeline and latency).
-  throughput_owned reached 0.855 and passes. Read IDs are still the fullest pool (25.7 of 32 on
-  average and 32 at most in throughput_ref). The earlier generator sent ReadOnce at 20.7% and
-  WriteUnique at 8.4% of the requests, because it sent only when an agent had room, so the mix
-  followed the round-robin service of the agents; those runs gave 0.766, 0.784, 0.781, 0.769
-  and 0.703.
+- Throughput below target with the reference mix. Seed 1, one run each in `make test-top` on
+  the read-queue RTL (no write-back queue) with the corrected generator, whose accepted mix in
+  throughput_ref was ReadShared 45.0% (hit 64.0%), ReadUnique 10.0% (64.3%), CleanUnique 5.2%
+  (100%), ReadOnce 15.0% (64.1%), WriteBack 4.0% (100%), Evict 14.8% (100%) and WriteUnique 6.0%
+  (17.0%), 69.9% hits overall: throughput_ref and throughput_link2 0.844, throughput_link3 0.816,
+  throughput_allread 0.778 and throughput_owned 0.847 against 0.85 (interface specification,
+  Pipeline and latency). An earlier run of the same generator without the in-flight rule gave
+  0.855 in throughput_owned. Read IDs are still the fullest pool (25.7 of 32 on average and 32 at
+  most in throughput_ref). The earlier generator sent ReadOnce at 20.7% and WriteUnique at 8.4%
+  of the requests, because it sent only when an agent had room, so the mix followed the
+  round-robin service of the agents. Those runs gave 0.766, 0.784, 0.781, 0.769 and 0.703.
 - axi_aw_waits_w, seeds 1 and 2: with a memory that holds AWREADY low until it
   sees WVALID, no write completes and the test stops with no progress from about cycle 1650 (48
   items outstanding), because the W port buffer presents a beat only after its AW handshake.
@@ -29,6 +29,15 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   step 3, with the write-back queue): the snoop waits until no queue entry holds a line of the
   set. The RTL has no write-back queue yet, and its rebuild does not wait for writes that wait
   for an AWID.
+- rebuild_end_saturated (design review row 49), seed 1, on the integrated build, cycle 5120: "no
+  rebuild end pass waited 32 cycles after the eighth answer". The end pass of a rebuild is a scrub
+  pass, which shows at no port or probe, so the test places it from the rebuild tracker's release
+  event (interface specification, Set rebuild). In this seed every end pass found a free issue
+  slot within 32 cycles, so the run never reaches the case that the row is about, and the test
+  fails rather than pass without it. Seed 2 reached it and passed with the earlier reference-mix
+  generator. Neither seed has been rerun with the corrected generator. A version that saturated
+  stage I with a burst of Evicts from every cluster was tried and failed both seeds: stage I still
+  had a free slot every few cycles, so no end pass waited 32 cycles.
 - fault_portbuf_parity, seed 4, slice 0, W pointer fault forced in cycle 6273: in cycle 6274 the
   memory model sees WVALID fall or WDATA or WLAST change before WREADY. Expected (AXI in the safe
   state): a presented W beat stays valid and stable until its handshake, WSTRB alone may drop to
