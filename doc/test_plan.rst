@@ -12,7 +12,8 @@ in all, than the buffer may hold. A RetryAck can be seen a few cycles after the 
 the credit, so the count can only run ahead of the buffer. Each cluster model keeps an I, S, E, O, M
 cache and a write-back buffer and answers snoops by the rules of the interface specification. The
 memory model has a configurable latency with jitter, completes writes out of order, and can return
-SLVERR or DECERR on a chosen beat. Everything runs from random initial state on fixed seeds, with
+SLVERR or DECERR on a chosen beat. A test can also hold any ready signal or every B response low,
+make AWREADY wait for WVALID, and interleave the R beats of all due reads, first beats first. Everything runs from random initial state on fixed seeds, with
 the bound SystemVerilog checkers enabled.
 
 The scoreboard checks every flit that leaves the node against a transaction-level model of the
@@ -269,6 +270,17 @@ rdq_rebuild_queued           A set is quarantined while two queued   no SnpClean
                              reads of it hold their CompAcks and a   entries end, the set is empty
                              WriteBack of it is on its way to        after the rebuild
                              memory.
+rdq_fault_interleaved        Memory interleaves the R beats of       the oldest read gets beat 0 OK and
+                             twelve read misses, every first beat    beat 1 FAULT, the next FAULT on
+                             before any second and oldest first,     both, each with other CompData
+                             with SLVERR on the second beat of the   between its beats, both end in I,
+                             oldest read and on the first beat of    the rest get OK data, then FAULT
+                             the next, then seven such reads with    on both beats with seven reads,
+                             SLVERR on the second beat of one.       AXI_ERR_COUNT 3
+axi_aw_waits_w               Random traffic with many writes         every write completes, no W beat
+                             against a memory that holds AWREADY     before its AW is at the port, data
+                             low until it sees WVALID, on every      checks at the end
+                             slice.
 rebuild_end_saturated        Design review row 49: four sets of      every end pass issues within the
                              slice 0 are quarantined one after the   aging rule (below), at least one
                              other under saturating traffic with     waited 32 cycles
@@ -308,6 +320,22 @@ first figure             first acceptances per cycle on slice 0
 =======================  ===========================================================
 
 The target applies to the first figure, and a test whose figure is below 0.85 fails.
+
+The generator draws each request type with its share of the reference traffic, and a type that is
+more than 8 requests ahead of its share is drawn again, so a type that cannot be sent for a while
+holds the others back. Hits are spread evenly over the requests of each type, and a held line is
+chosen only while no agent has a request or CompAck of it in flight, so the holders that a request
+finds at its acceptance are those it was sent for. Without this the mix would follow the agents that
+have room, which the slice serves round-robin, and the I/O agents' ReadOnce and WriteUnique would
+take more than their share. The clusters' caches hold 4,096 lines, the L2 size of the requirements,
+so no cache fills and evicts lines outside the mix. Each test then prints one ``MIX`` line with the
+share and hit rate of every request type among the first acceptances of the window. A hit is a line
+that another cluster holds in its cache or write-back buffer in the acceptance cycle, or for
+CleanUnique and WriteBack one that the requester still holds, and an Evict is sent only for a held
+line and counts as a hit. The test fails when a share is more than one point from the table, a hit
+rate more than two points from it, or the overall hit rate more than one point from the table's
+69.8%. In throughput_allread the shares are those of the table without WriteBack and WriteUnique,
+scaled to 100%, and the overall hit rate is 72.0%.
 
 The throughput tests also print one ``POOL`` line per pool of slice 0, with the pool's size,
 average and maximum occupancy over the window, the mean lifetime of an entry and the average
@@ -527,7 +555,7 @@ corner case of the requirements                           test
 a back-invalidation racing a write-back of the same line  backinv_writeback_race, random_mix
 a corrected error on the chosen victim way                ecc_victim_ce, the victim cases of
                                                           test-sf-pipe
-a divergence in the cycle of a retry-credit grant         divergence_at_grant_hit (known failure),
+a divergence in the cycle of a retry-credit grant         divergence_at_grant_hit,
                                                           inject_pipe in test-lockstep
 a deferred write to a set that is read two cycles later   deferred_write_read2,
                                                           deferred_write_read2_ce
@@ -629,14 +657,22 @@ fault_safe_force              As fault_safe_random on slice 0, with     safe-sta
                               on the shadow's ``s_req_valid``, so that
                               it does not rely on the injection
                               controller.
-divergence_at_grant_hit       Holds 54 general trackers with            divergence in the grant's compare
-                              unanswered snoops and one ReadOnce miss   cycle (taken from a calibration
-                              with a long memory latency, so that the   round as the last R beat plus the
-                              56th request is retried. The PCrdGrant    measured delay), no grant at
-                              follows the ReadOnce's release. A         ``m_rsp``, the retried request is
-                              pipeline test with trigger GRANT, count   granted, resent and answered with
-                              1, flips the shadow's ``s_rsp`` lane 0    an error, safe-state rules
+divergence_at_grant_hit       Holds 54 general trackers with snoops     divergence in the grant's compare
+                              that cluster 0 leaves unanswered and the  cycle (taken from a calibration
+                              55th with a ReadOnce whose SnpOnceFwd     round as cluster 6's release plus
+                              cluster 6 holds, so that the 56th         the measured delay), no grant at
+                              request is retried. Cluster 6 alone is    ``m_rsp``, the retried request is
+                              then let answer, and the PCrdGrant        granted, resent and answered with
+                              follows that tracker's release. A         an error, safe-state rules
+                              pipeline test with trigger GRANT, count
+                              1, flips the shadow's ``s_rsp`` lane 0
                               valid.
+wbq_safe_state_queued         Sixteen writes hold the AWIDs with their  safe-state rules, no queued write
+                              B responses held, eight more WriteBacks   reaches memory after ``c``, the
+                              wait in the write-back queue and a        waiting read answered with an
+                              ReadShared waits for one of them, then a  error, termination bound
+                              fencing comparator test diverges the
+                              slice.
 fault_retries_owed            Holds 55 general trackers with            every retried request granted,
                               unanswered snoops, so that 22 requests    resent and answered with an error,
                               of the other agents are retried, then a   safe-state rules, termination with

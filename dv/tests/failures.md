@@ -3,29 +3,16 @@
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- Throughput below target. On the final design, seed 1, slice 0: throughput_ref and
-  throughput_link2 0.825, throughput_link3 0.760, throughput_allread 0.783, throughput_owned
-  0.740, against 0.85 (interface specification, Pipeline and latency). Every pass with a first
-  snoop or AR sent it 8 cycles after acceptance (5,379 in throughput_ref). One seed is not a
-  reliable figure here, because the traffic of a run changes with every cycle that the design
-  changes. Over seeds 1 to 5 the mean is 0.811 in throughput_ref (0.777 to 0.825), 0.784 in
-  throughput_link3, 0.775 in throughput_allread and 0.739 in throughput_owned. The read IDs bind:
-  28.6 of 32 held on average in throughput_ref (AR sent or reserved), and stage I finds every
-  waiting head short of a read ID in 8.7% of its slots. The write IDs are next, with 14.5 of 16 in
-  use and a write waiting for an AWID in 56% of the cycles. The tables below give the lifetimes,
-  the pools and the stage I slots.
+- THROUGHPUT_PLACEHOLDER
 - rebuild_end_saturated (design review row 49), seed 1, on the integrated build, cycle 5120: "no
   rebuild end pass waited 32 cycles after the eighth answer". The end pass of a rebuild is a scrub
   pass, which shows at no port or probe, so the test places it from the rebuild tracker's release
   event (interface specification, Set rebuild). In this seed every end pass found a free issue
   slot within 32 cycles, so the run never reaches the case that the row is about, and the test
-  fails rather than pass without it. Seed 2 reaches it and passes. An earlier build, in which the
-  rebuild release went through the ordinary release arbiter, failed both seeds because the release
-  came 9 to 43 cycles late; the release now goes ahead of every other.
-- divergence_at_grant_hit, seed 1: "the 56th general request was not retried" (cycle 1470) and no
-  progress from cycle 1733. The test fills the general trackers with ReadOnce misses waiting for
-  memory, and with the read queue a miss leaves its tracker at the move. It needs trackers held by
-  unanswered snoops instead. Not reworked yet.
+  fails rather than pass without it. Seed 2 reached it and passed with the earlier reference-mix
+  generator. Neither seed has been rerun with the corrected generator. A version that saturated
+  stage I with a burst of Evicts from every cluster was tried and failed both seeds: stage I still
+  had a free slot every few cycles, so no end pass waited 32 cycles.
 - fault_portbuf_parity, seed 4, slice 0, W pointer fault forced in cycle 6273: in cycle 6274 the
   memory model sees WVALID fall or WDATA or WLAST change before WREADY. Expected (AXI in the safe
   state): a presented W beat stays valid and stable until its handshake, WSTRB alone may drop to
