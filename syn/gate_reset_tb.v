@@ -1,4 +1,4 @@
-// Reset from X of a gate-level slice netlist, with every input idle
+// Reset from X of a gate-level slice netlist, with every input idle after reset
 
 `timescale 1ns / 1ps
 
@@ -6,79 +6,105 @@
 
 module chx_gate_reset_tb;
 
-  localparam RESET_CYCLES = 8;
   localparam RUN_CYCLES = 1200;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
+  integer reset_cycles = 4;
 
   always #1.25 clk = ~clk;
 
-  wire         s_req_crd;
-  wire [  1:0] s_rsp_crd;
-  wire         s_dat_crd;
-  wire         m_snp_valid;
-  wire         m_rsp_valid;
-  wire         m_dat_valid;
-  wire         m_axi_arvalid;
-  wire         m_axi_awvalid;
-  wire         m_axi_wvalid;
-  wire         m_axi_rready;
-  wire         m_axi_bready;
-  wire         s_apb_pready;
-  wire         s_apb_pslverr;
-  wire         fault;
-  wire         irq;
+  // The payload inputs are X while reset is low, so the input delay lines hold X when it rises.
+  reg                            in_reset = 1'b1;
+  wire [         `CHX_REQ_W-1:0] req_flit = in_reset ? {`CHX_REQ_W{1'bx}} : {`CHX_REQ_W{1'b0}};
+  wire [     2 * `CHX_RSP_W-1:0] rsp_flit = in_reset ? {(2 * `CHX_RSP_W) {1'bx}} : {(2 * `CHX_RSP_W) {1'b0}};
+  wire [         `CHX_DAT_W-1:0] dat_flit = in_reset ? {`CHX_DAT_W{1'bx}} : {`CHX_DAT_W{1'b0}};
+  wire [        `CHX_ARID_W-1:0] rid = in_reset ? {`CHX_ARID_W{1'bx}} : {`CHX_ARID_W{1'b0}};
+  wire [        `CHX_DATA_W-1:0] rdata = in_reset ? {`CHX_DATA_W{1'bx}} : {`CHX_DATA_W{1'b0}};
+  wire [        `CHX_AWID_W-1:0] bid = in_reset ? {`CHX_AWID_W{1'bx}} : {`CHX_AWID_W{1'b0}};
+
+  wire                           s_req_crd;
+  wire [                    1:0] s_rsp_crd;
+  wire                           s_dat_crd;
+  wire                           m_snp_valid;
+  wire [         `CHX_SNP_W-1:0] m_snp_flit;
+  wire                           m_rsp_valid;
+  wire [         `CHX_RSP_W-1:0] m_rsp_flit;
+  wire                           m_dat_valid;
+  wire [         `CHX_DAT_W-1:0] m_dat_flit;
+  wire                           m_axi_arvalid;
+  wire [        `CHX_ARID_W-1:0] m_axi_arid;
+  wire [    `CHX_AXI_ADDR_W-1:0] m_axi_araddr;
+  wire [                    7:0] m_axi_arlen;
+  wire [                    2:0] m_axi_arsize;
+  wire [                    1:0] m_axi_arburst;
+  wire                           m_axi_awvalid;
+  wire [        `CHX_AWID_W-1:0] m_axi_awid;
+  wire [    `CHX_AXI_ADDR_W-1:0] m_axi_awaddr;
+  wire [                    7:0] m_axi_awlen;
+  wire [                    2:0] m_axi_awsize;
+  wire [                    1:0] m_axi_awburst;
+  wire                           m_axi_wvalid;
+  wire [        `CHX_DATA_W-1:0] m_axi_wdata;
+  wire [          `CHX_BE_W-1:0] m_axi_wstrb;
+  wire                           m_axi_wlast;
+  wire                           m_axi_rready;
+  wire                           m_axi_bready;
+  wire [    `CHX_APB_DATA_W-1:0] s_apb_prdata;
+  wire                           s_apb_pready;
+  wire                           s_apb_pslverr;
+  wire                           fault;
+  wire                           irq;
 
   chx_slice u_slice (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_req_valid  (1'b0),
-      .s_req_flit   ({`CHX_REQ_W{1'b0}}),
+      .s_req_flit   (req_flit),
       .s_req_crd    (s_req_crd),
       .s_rsp_valid  (2'b00),
-      .s_rsp_flit   ({(2 * `CHX_RSP_W) {1'b0}}),
+      .s_rsp_flit   (rsp_flit),
       .s_rsp_crd    (s_rsp_crd),
       .s_dat_valid  (1'b0),
-      .s_dat_flit   ({`CHX_DAT_W{1'b0}}),
+      .s_dat_flit   (dat_flit),
       .s_dat_crd    (s_dat_crd),
       .m_snp_valid  (m_snp_valid),
-      .m_snp_flit   (),
+      .m_snp_flit   (m_snp_flit),
       .m_snp_crd    (1'b0),
       .m_rsp_valid  (m_rsp_valid),
-      .m_rsp_flit   (),
+      .m_rsp_flit   (m_rsp_flit),
       .m_rsp_crd    (1'b0),
       .m_dat_valid  (m_dat_valid),
-      .m_dat_flit   (),
+      .m_dat_flit   (m_dat_flit),
       .m_dat_crd    (1'b0),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(1'b0),
-      .m_axi_arid   (),
-      .m_axi_araddr (),
-      .m_axi_arlen  (),
-      .m_axi_arsize (),
-      .m_axi_arburst(),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(1'b0),
-      .m_axi_awid   (),
-      .m_axi_awaddr (),
-      .m_axi_awlen  (),
-      .m_axi_awsize (),
-      .m_axi_awburst(),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
       .m_axi_wvalid (m_axi_wvalid),
       .m_axi_wready (1'b0),
-      .m_axi_wdata  (),
-      .m_axi_wstrb  (),
-      .m_axi_wlast  (),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
       .m_axi_rvalid (1'b0),
       .m_axi_rready (m_axi_rready),
-      .m_axi_rid    ({`CHX_ARID_W{1'b0}}),
-      .m_axi_rdata  ({`CHX_DATA_W{1'b0}}),
+      .m_axi_rid    (rid),
+      .m_axi_rdata  (rdata),
       .m_axi_rresp  (2'b00),
       .m_axi_rlast  (1'b0),
       .m_axi_bvalid (1'b0),
       .m_axi_bready (m_axi_bready),
-      .m_axi_bid    ({`CHX_AWID_W{1'b0}}),
+      .m_axi_bid    (bid),
       .m_axi_bresp  (2'b00),
       .s_apb_psel   (1'b0),
       .s_apb_penable(1'b0),
@@ -86,7 +112,7 @@ module chx_gate_reset_tb;
       .s_apb_paddr  (12'h000),
       .s_apb_pwdata ({`CHX_APB_DATA_W{1'b0}}),
       .s_apb_pstrb  (4'h0),
-      .s_apb_prdata (),
+      .s_apb_prdata (s_apb_prdata),
       .s_apb_pready (s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
       .fault        (fault),
@@ -112,29 +138,65 @@ module chx_gate_reset_tb;
     2'b00
   };
 
+  wire [`CHX_SNP_W + `CHX_RSP_W + `CHX_DAT_W - 1:0] flits = {m_snp_flit, m_rsp_flit, m_dat_flit};
+
+  wire [2 * (`CHX_AXI_ADDR_W + 13) + `CHX_ARID_W + `CHX_AWID_W - 1:0] addresses = {
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst
+  };
+
+  wire [`CHX_DATA_W + `CHX_BE_W + `CHX_APB_DATA_W:0] payload = {
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    s_apb_prdata
+  };
+
   integer cycle;
   integer errors = 0;
   integer first_credit = -1;
 
-  // The flops hold X until the first edge in reset, so checks start at the fourth reset cycle.
+  task report(input [8*40-1:0] what);
+    begin
+      errors = errors + 1;
+      if (errors <= 20) begin
+        $display("cycle %0d: %0s", cycle - reset_cycles, what);
+      end
+    end
+  endtask
+
+  // The flops hold X until the first edge in reset, so the idle check starts at the fourth
+  // reset cycle. Every output must be known from reset release on, and fault must stay low.
   initial begin
-    for (cycle = 0; cycle < RESET_CYCLES + RUN_CYCLES; cycle = cycle + 1) begin
+    if ($value$plusargs("reset_cycles=%d", reset_cycles)) begin
+      $display("reset held for %0d cycles", reset_cycles);
+    end
+    for (cycle = 0; cycle < reset_cycles + RUN_CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
-      if (cycle == RESET_CYCLES) begin
+      if (cycle == reset_cycles) begin
         rst_n = 1'b1;
+        in_reset = 1'b0;
       end
-      if (cycle >= 3 && ^control === 1'bx) begin
-        errors = errors + 1;
-        if (errors <= 10) begin
-          $display("cycle %0d: control output unknown %b", cycle, control);
-        end
+      if (cycle >= 3 && cycle < reset_cycles && control !== 18'd0) begin
+        report("output not idle in reset");
       end
-      if (cycle >= 3 && cycle < RESET_CYCLES && control !== 18'd0) begin
-        errors = errors + 1;
-        $display("cycle %0d: output not idle in reset %b", cycle, control);
+      if (cycle >= reset_cycles) begin
+        if (^control === 1'bx) report("control output unknown");
+        if (^flits === 1'bx) report("flit output unknown");
+        if (^addresses === 1'bx) report("AR or AW output unknown");
+        if (^payload === 1'bx) report("W or PRDATA output unknown");
+        if (fault !== 1'b0) report("fault raised");
       end
       if (first_credit < 0 && s_req_crd === 1'b1) begin
-        first_credit = cycle - RESET_CYCLES;
+        first_credit = cycle - reset_cycles;
       end
     end
     $display("first s_req credit %0d cycles after reset release", first_credit);

@@ -1,0 +1,90 @@
+# Top-level tests with slice 0 as its synthesized ASAP7 netlist beside three RTL slices (not part of CI)
+
+GATES_BUILD    := $(BUILD)/gates
+GATES_NUM_TRK  := 16
+GATES_TRK_W    := 4
+GATES_NUM_SETS := 64
+GATES_SET_W    := 6
+GATES_SIZES    := NUM_TRK $(GATES_NUM_TRK) TRK_W $(GATES_TRK_W) NUM_SETS $(GATES_NUM_SETS) SET_W $(GATES_SET_W)
+GATES_NETLIST  ?= $(BUILD)/shell/sta/orfs/results/asap7/chx_slice_hier_reduced/base/1_2_yosys.v
+GATES_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+GATES_TESTS    ?= smoke divergence_fence inj_array_double_read reset_x_no_false_divergence
+
+GATES_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/sva/*.sv rtl/*.vh rtl/*/*.v) \
+                 rtl/chx_hn_sim.f dv/ref/chx_ref.f dv/gates/chx_gates_slice.svh mk/gates.mk
+
+.PHONY: gates gates-rtl
+
+$(GATES_NETLIST):
+	$(MAKE) synth-slice STA_PARAMS="$(GATES_SIZES)"
+
+# Testbench copies at the reduced sizes. chx_hn becomes chx_gates_hn, whose slices sit one level
+# lower in chx_gates_slice, and the test hooks, which deposit into RTL registers, skip slice 0.
+$(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS)
+	@mkdir -p $(GATES_BUILD)/src
+	sed -e 's/^`define CHX_NUM_TRK .*/`define CHX_NUM_TRK $(GATES_NUM_TRK)/' \
+	  -e 's/^`define CHX_NUM_SETS .*/`define CHX_NUM_SETS $(GATES_NUM_SETS)/' \
+	  rtl/chx_defines.vh > $(GATES_BUILD)/src/chx_defines.vh
+	sed -e 's/^module chx_hn #(/module chx_gates_hn #(/' -e 's/^      chx_slice #($$/      chx_gates_slice #(/' \
+	  rtl/shell/chx_hn.v > $(GATES_BUILD)/src/chx_gates_hn.v
+	awk '/^module chx_slice #\($$/ { keep = 1 } keep { print } keep && /^\);$$/ { exit }' rtl/shell/chx_slice.v \
+	  | sed 's/^module chx_slice #(/module chx_gates_slice #(/' > $(GATES_BUILD)/src/chx_gates_slice.sv
+	echo '`include "chx_defines.vh"' | cat - $(GATES_BUILD)/src/chx_gates_slice.sv dv/gates/chx_gates_slice.svh \
+	  > $(GATES_BUILD)/src/chx_gates_slice.sv.part
+	mv $(GATES_BUILD)/src/chx_gates_slice.sv.part $(GATES_BUILD)/src/chx_gates_slice.sv
+	sed -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' \
+	  -e 's/for (genvar k = 0; k < 4; k++) begin : g_hook/for (genvar k = 1; k < 4; k++) begin : g_hook/' \
+	  dv/tb/tb_inject.svh > $(GATES_BUILD)/src/chx_gates_inject.svh
+	sed -e 's/^  chx_hn u_dut (/  chx_gates_hn #(.NUM_TRK($(GATES_NUM_TRK)), .TRK_W($(GATES_TRK_W)), .NUM_SETS($(GATES_NUM_SETS)), .SET_W($(GATES_SET_W))) u_dut (/' \
+	  -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' -e 's/`include "tb_inject.svh"/`include "chx_gates_inject.svh"/' \
+	  dv/tb/tb_top.sv > $@.part
+	grep -q 'CHX_NUM_SETS $(GATES_NUM_SETS)$$' $(GATES_BUILD)/src/chx_defines.vh
+	grep -q 'chx_gates_slice #($$' $(GATES_BUILD)/src/chx_gates_hn.v
+	grep -q '^) (' $(GATES_BUILD)/src/chx_gates_slice.sv
+	grep -q 'genvar k = 1; k < 4; k++) begin : g_hook' $(GATES_BUILD)/src/chx_gates_inject.svh
+	grep -q 'chx_gates_hn #(.NUM_TRK' $@.part
+	grep -q 'chx_gates_inject.svh' $@.part
+	mv $@.part $@
+
+# The netlist's top takes a name of its own. Its submodules are named after their instance
+# paths and do not clash with the RTL.
+$(GATES_BUILD)/src/netlist.v: $(GATES_NETLIST) mk/gates.mk
+	@mkdir -p $(GATES_BUILD)/src
+	sed 's/^module chx_slice(/module chx_gates_netlist(/' $< > $@.part
+	test "$$(grep -c '^module chx_gates_netlist(' $@.part)" = 1
+	mv $@.part $@
+
+# Specify blocks carry only the cells' zero delays and are ignored. The cells keep their own
+# timescale, and the testbench has none.
+GATES_VL = $(VERILATOR) $(VL_SIM) -I$(GATES_BUILD)/src $(RTL_INC) -Wno-ASSIGNIN -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+  +define+CHX_SHADOW_INPUT=s_req_valid --top-module tb_top -o tb_top -f rtl/chx_hn_sim.f \
+  $(GATES_BUILD)/src/chx_gates_hn.v $(GATES_BUILD)/src/chx_gates_slice.sv \
+  $(filter-out dv/tb/tb_top.sv,$(TB_SOURCES)) $(GATES_BUILD)/src/tb_top.sv
+
+# The build's wall time and its largest process are kept beside the log.
+$(GATES_BUILD)/obj/tb_top: $(GATES_BUILD)/src/tb_top.sv $(GATES_BUILD)/src/netlist.v
+	@test -n "$(GATES_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	/usr/bin/time -f 'build %e s, largest process %M KB' -o $(GATES_BUILD)/build.time \
+	  $(GATES_VL) --Mdir $(GATES_BUILD)/obj $(GATES_BUILD)/src/netlist.v $(GATES_CELLS) \
+	  > $(GATES_BUILD)/build.log 2>&1 || { tail -40 $(GATES_BUILD)/build.log; exit 1; }
+	cat $(GATES_BUILD)/build.time
+
+# The same testbench with slice 0 in RTL, to tell a netlist failure from one of the reduced sizes
+$(GATES_BUILD)/rtl/tb_top: $(GATES_BUILD)/src/tb_top.sv
+	/usr/bin/time -f 'build %e s, largest process %M KB' -o $(GATES_BUILD)/rtl.time \
+	  $(GATES_VL) +define+CHX_GATES_RTL --Mdir $(GATES_BUILD)/rtl \
+	  > $(GATES_BUILD)/rtl.log 2>&1 || { tail -40 $(GATES_BUILD)/rtl.log; exit 1; }
+	cat $(GATES_BUILD)/rtl.time
+
+# The listed tests run with the seeds and expectations of the top-level list.
+GATES_EMPTY :=
+GATES_SPACE := $(GATES_EMPTY) $(GATES_EMPTY)
+GATES_RUN = grep -E '^($(subst $(GATES_SPACE),|,$(strip $(GATES_TESTS)))) ' dv/tests/tests.txt > $(GATES_BUILD)/$(1).txt; \
+  test "$$(cut -d' ' -f1 $(GATES_BUILD)/$(1).txt | sort -u | wc -l)" = $(words $(GATES_TESTS)); \
+  dv/tests/run_top.sh $(2) $(GATES_BUILD)/$(1).txt $(GATES_BUILD)/$(1)_logs
+
+gates: $(GATES_BUILD)/obj/tb_top
+	$(call GATES_RUN,netlist,$<)
+
+gates-rtl: $(GATES_BUILD)/rtl/tb_top
+	$(call GATES_RUN,rtl,$<)
