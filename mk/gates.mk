@@ -11,7 +11,7 @@ GATES_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7s
 GATES_TESTS    ?= smoke random_mix fault_safe_force inj_pipe_shadow_cycle inj_array_double_read reset_x_no_false_divergence
 
 GATES_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/sva/*.sv rtl/*.vh rtl/*/*.v) \
-                 rtl/chx_hn_sim.f dv/ref/chx_ref.f dv/gates/chx_gates_slice.svh mk/gates.mk
+                 rtl/chx_hn_sim.f dv/ref/chx_ref.f $(wildcard dv/gates/*.svh) mk/gates.mk
 
 .PHONY: gates gates-rtl
 
@@ -32,18 +32,24 @@ $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS)
 	echo '`include "chx_defines.vh"' | cat - $(GATES_BUILD)/src/chx_gates_slice.sv dv/gates/chx_gates_slice.svh \
 	  > $(GATES_BUILD)/src/chx_gates_slice.sv.part
 	mv $(GATES_BUILD)/src/chx_gates_slice.sv.part $(GATES_BUILD)/src/chx_gates_slice.sv
-	sed -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' \
+	sed -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' -e 's/u_core_shadow\.`CHX_SHADOW_INPUT/`CHX_GATES_SHADOW/g' \
 	  -e 's/for (genvar k = 0; k < 4; k++) begin : g_hook/for (genvar k = 1; k < 4; k++) begin : g_hook/' \
 	  dv/tb/tb_inject.svh > $(GATES_BUILD)/src/chx_gates_inject.svh
 	sed -e 's/^  chx_hn u_dut (/  chx_gates_hn #(.NUM_TRK($(GATES_NUM_TRK)), .TRK_W($(GATES_TRK_W)), .NUM_SETS($(GATES_NUM_SETS)), .SET_W($(GATES_SET_W))) u_dut (/' \
 	  -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' -e 's/`include "tb_inject.svh"/`include "chx_gates_inject.svh"/' \
-	  dv/tb/tb_top.sv > $@.part
+	  dv/tb/tb_top.sv | awk '/^  import chx_tb_pkg::\*;$$/ { print; print "  localparam bit GatesNetlist = `CHX_GATES_NETLIST;"; next } \
+	    /^    \/\/ observation points inside the slice$$/ { print; print "    if (k == 0 && GatesNetlist) begin : g_obs"; \
+	      print "`include \"chx_gates_obs.svh\""; print "    end else begin : g_obs"; next } \
+	    /^    assign obs\[k\]\.divergence = / { print; print "    end"; next } { print }' > $@.part
+	cp dv/gates/chx_gates_obs.svh $(GATES_BUILD)/src/
 	grep -q 'CHX_NUM_SETS $(GATES_NUM_SETS)$$' $(GATES_BUILD)/src/chx_defines.vh
 	grep -q 'chx_gates_slice #($$' $(GATES_BUILD)/src/chx_gates_hn.v
 	grep -q '^) (' $(GATES_BUILD)/src/chx_gates_slice.sv
 	grep -q 'genvar k = 1; k < 4; k++) begin : g_hook' $(GATES_BUILD)/src/chx_gates_inject.svh
 	grep -q 'chx_gates_hn #(.NUM_TRK' $@.part
 	grep -q 'chx_gates_inject.svh' $@.part
+	grep -q 'end else begin : g_obs' $@.part
+	test "$$(grep -c CHX_GATES_SHADOW $(GATES_BUILD)/src/chx_gates_inject.svh)" = 3
 	mv $@.part $@
 
 # The netlist's top takes a name of its own. Its submodules are named after their instance
@@ -61,18 +67,21 @@ GATES_VL = $(VERILATOR) $(VL_SIM) -I$(GATES_BUILD)/src $(RTL_INC) -Wno-ASSIGNIN 
   $(GATES_BUILD)/src/chx_gates_hn.v $(GATES_BUILD)/src/chx_gates_slice.sv \
   $(filter-out dv/tb/tb_top.sv,$(TB_SOURCES)) $(GATES_BUILD)/src/tb_top.sv
 
-# The build's wall time and its largest process are kept beside the log.
+# The netlist's C++ is compiled unoptimized, which took two thirds of the -O1 time on a unit's
+# netlist. The build's wall time and its largest process are kept beside the log.
+GATES_CFLAGS ?= -O0
+
 $(GATES_BUILD)/obj/tb_top: $(GATES_BUILD)/src/tb_top.sv $(GATES_BUILD)/src/netlist.v
 	@test -n "$(GATES_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	/usr/bin/time -f 'build %e s, largest process %M KB' -o $(GATES_BUILD)/build.time \
-	  $(GATES_VL) --Mdir $(GATES_BUILD)/obj $(GATES_BUILD)/src/netlist.v $(GATES_CELLS) \
+	  $(GATES_VL) +define+CHX_GATES_NETLIST=1 +define+CHX_GATES_SHADOW=shadow_s_req_valid -CFLAGS $(GATES_CFLAGS) --Mdir $(GATES_BUILD)/obj $(GATES_BUILD)/src/netlist.v $(GATES_CELLS) \
 	  > $(GATES_BUILD)/build.log 2>&1 || { tail -40 $(GATES_BUILD)/build.log; exit 1; }
 	cat $(GATES_BUILD)/build.time
 
 # The same testbench with slice 0 in RTL, to tell a netlist failure from one of the reduced sizes
 $(GATES_BUILD)/rtl/tb_top: $(GATES_BUILD)/src/tb_top.sv
 	/usr/bin/time -f 'build %e s, largest process %M KB' -o $(GATES_BUILD)/rtl.time \
-	  $(GATES_VL) +define+CHX_GATES_RTL --Mdir $(GATES_BUILD)/rtl \
+	  $(GATES_VL) +define+CHX_GATES_RTL +define+CHX_GATES_NETLIST=0 +define+CHX_GATES_SHADOW=u_core_shadow.s_req_valid --Mdir $(GATES_BUILD)/rtl \
 	  > $(GATES_BUILD)/rtl.log 2>&1 || { tail -40 $(GATES_BUILD)/rtl.log; exit 1; }
 	cat $(GATES_BUILD)/rtl.time
 
