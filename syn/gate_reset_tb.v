@@ -163,12 +163,17 @@ module chx_gate_reset_tb;
   integer cycle;
   integer errors = 0;
   integer first_credit = -1;
+  integer unknown_control = 0;
+  integer unknown_flits = 0;
+  integer unknown_addresses = 0;
+  integer unknown_payload = 0;
+  integer fault_cycles = 0;
 
   task report(input [8*40-1:0] what);
     begin
       errors = errors + 1;
-      if (errors <= 20) begin
-        $display("cycle %0d: %0s", cycle - reset_cycles, what);
+      if (errors <= 10) begin
+        $display("cycle %0d after reset release: %0s", cycle - reset_cycles, what);
       end
     end
   endtask
@@ -189,17 +194,35 @@ module chx_gate_reset_tb;
         report("output not idle in reset");
       end
       if (cycle >= reset_cycles) begin
-        if (^control === 1'bx) report("control output unknown");
-        if (^flits === 1'bx) report("flit output unknown");
-        if (^addresses === 1'bx) report("AR or AW output unknown");
-        if (^payload === 1'bx) report("W or PRDATA output unknown");
-        if (fault !== 1'b0) report("fault raised");
+        if (^control === 1'bx) begin
+          unknown_control = unknown_control + 1;
+          report("control output unknown");
+        end
+        if (^flits === 1'bx) begin
+          unknown_flits = unknown_flits + 1;
+          report("flit output unknown");
+        end
+        if (^addresses === 1'bx) begin
+          unknown_addresses = unknown_addresses + 1;
+          report("AR or AW output unknown");
+        end
+        if (^payload === 1'bx) begin
+          unknown_payload = unknown_payload + 1;
+          report("W or PRDATA output unknown");
+        end
+        if (fault !== 1'b0) begin
+          fault_cycles = fault_cycles + 1;
+          report("fault not low");
+        end
       end
       if (first_credit < 0 && s_req_crd === 1'b1) begin
         first_credit = cycle - reset_cycles;
       end
     end
     $display("first s_req credit %0d cycles after reset release", first_credit);
+    $display("cycles after release with an unknown output: control %0d, flits %0d, AR and AW %0d, W and PRDATA %0d",
+             unknown_control, unknown_flits, unknown_addresses, unknown_payload);
+    $display("cycles after release with fault not low: %0d of %0d", fault_cycles, RUN_CYCLES);
     if (errors == 0 && first_credit >= 0) begin
       $display("PASS");
     end else begin
