@@ -71,7 +71,7 @@ module chx_axi_rid_probe #(
   bit              [  `CHX_AWID_W:0] w_order     [         $];
 
   // running sums and the copy kept at the last reservation
-  typedef struct {
+  typedef struct packed {
     longint unsigned cycles;
     longint unsigned used_sum;
     longint unsigned rsv_sum;

@@ -115,6 +115,8 @@ module fv_port_buf #(
       a_credits : assert (credit_reg <= DEPTH_COUNT);
       a_conserved : assert (credits_total == DEPTH);
       a_no_error : assert (!error);
+      a_ready_held : assert (!u_buf.ready_reg || (u_buf.count != 0 && u_buf.hold_reg == u_buf.store_reg[u_buf.head*WIDTH+:WIDTH] && u_buf.hold_parity_reg == u_buf.parity_reg[u_buf.head]));
+      a_keep_ready : assert (!u_buf.keep_reg || u_buf.ready_reg);
       if ($past(rst_n) && $past(out_valid) && !$past(out_ready)) begin
         a_hold : assert (out_valid && out_data == $past(out_data));
       end
