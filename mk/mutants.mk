@@ -13,12 +13,13 @@ MUTANT_BUILD_mutant-top     = $(TB_BUILD)/obj/tb_top
 
 .PHONY: mutants mutants-record mutant-build mutant-top mutants-equiv mutants-top
 
-# Rows of chx_slice_core.v need a top-level build each, so they run in mutants-top, outside CI.
+# Rows that no unit testbench reaches need a top-level build each, so they run in mutants-top,
+# outside CI.
 mutants: mutants-equiv
 	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_EXCLUDE=mutant-top bash dv/mutants/run.sh
 
 mutants-top:
-	MUTANT_JOBS=1 bash dv/mutants/run.sh $$(awk -F'\t' '$$6 == "mutant-top" { print $$1 }' dv/mutants/mutants.tsv)
+	MUTANT_JOBS=1 bash dv/mutants/run.sh $$(awk -F'\t' '$$6 ~ /^mutant-top/ { print $$1 }' dv/mutants/mutants.tsv)
 
 # Surviving rows shown equivalent, each by its own proof against the unmutated unit from reset
 MUTANT_EQUIV_ROWS := m72 m80
