@@ -46,9 +46,21 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
 
 # The tag RAM alone is twelve macros with 6,144 data pins and a few thousand cells between them.
-# At 40% the router congests beside the macro pins and CTS cannot place its buffers there.
+# At 40% with a 2 um halo CTS could not place its buffers beside the macro pins, and at 25% global
+# placement did not converge. A 10 um halo left no legal macro tiling at 40%, so we use 5 um at 35%.
 ifeq ($(CHX_TOP),chx_tag_ram)
-export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 5 5
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.60
+# Hold repair at the macro data pins ran out of buffers at -331 ps (from -551 ps), so it is
+# skipped here and the report shows the hold slack that is left.
+export HOLD_SLACK_MARGIN = -1000
+endif
+
+# The fault injection and fault manager have thousands of ports for a few thousand cells, and at
+# 40% their die edge is too short for the pins.
+ifneq ($(filter chx_fault_inject chx_fault_mgr,$(CHX_TOP)),)
+export CORE_UTILIZATION = 10
 endif
 
 # Timing repair works on the worst 5% of failing endpoints and skips the last gasp, which keeps a
@@ -56,10 +68,13 @@ endif
 export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP  = 1
 
-# A unit laid out alone carries the slice's 40% port budgets on paths that stay inside the slice,
-# and setup repair after CTS spent over half an hour on them in vain. Setup repair therefore stops
-# at -1.7 ns, while hold repair still runs. The reports still time every path against 2.5 ns.
+# A large unit laid out alone carries the slice's 40% port budgets on paths that stay inside the
+# slice, and setup repair after CTS spent over half an hour on them in vain. For those units setup
+# repair stops at -1.7 ns, while hold repair still runs. The reports still time every path
+# against 2.5 ns.
+ifneq ($(filter chx_ingress chx_sf_pipe chx_tracker chx_snoop chx_lockstep chx_axi_mgr,$(CHX_TOP)),)
 export SETUP_SLACK_MARGIN = -1700
+endif
 
 # Per-corner setup and hold figures beside the final report
 export POST_FINAL_REPORT_TCL = $(CHX_ROOT)/syn/corners.tcl

@@ -8,7 +8,8 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 # outside 40% of the cycle for setup.
 set io_max [expr {$clk_period * 0.4}]
 # The minimum stands for the launching flop's clock tree and clock-to-output delay outside the
-# block.
+# block. With 20 ps, every input of a unit laid out alone failed hold by the depth of its own
+# clock tree, and hold repair ran out of buffers.
 set io_min [expr {$clk_period * 0.08}]
 
 set data_inputs [all_inputs -no_clocks]
