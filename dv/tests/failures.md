@@ -3,28 +3,39 @@
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- THROUGHPUT_PLACEHOLDER
-- rebuild_end_saturated (design review row 49), seed 1, on the integrated build, cycle 5120: "no
-  rebuild end pass waited 32 cycles after the eighth answer". The end pass of a rebuild is a scrub
-  pass, which shows at no port or probe, so the test places it from the rebuild tracker's release
-  event (interface specification, Set rebuild). In this seed every end pass found a free issue
-  slot within 32 cycles, so the run never reaches the case that the row is about, and the test
-  fails rather than pass without it. Seed 2 reached it and passed with the earlier reference-mix
-  generator. Neither seed has been rerun with the corrected generator. A version that saturated
-  stage I with a burst of Evicts from every cluster was tried and failed both seeds: stage I still
-  had a free slot every few cycles, so no end pass waited 32 cycles.
-- fault_portbuf_parity, seed 4, slice 0, W pointer fault forced in cycle 6273: in cycle 6274 the
-  memory model sees WVALID fall or WDATA or WLAST change before WREADY. Expected (AXI in the safe
-  state): a presented W beat stays valid and stable until its handshake, WSTRB alone may drop to
-  zero.
-- fault_portbuf_parity, seed 1, slice 1, AR pointer fault forced in cycle 6372: R beats in cycles
-  6478 and 6479 for ARID 3, whose AR the scoreboard never saw at the port. Expected: no AR after the
-  fence except one presented in cycle c.
-- Cause of both fault_portbuf_parity cases: the hook is forced between two clock edges, and the
-  port buffer's valid went through the entry's check combinationally, so a valid that the memory
-  model had already taken in that cycle fell before the edge. The port buffers now decide their
-  valids at the edge before and present a checked copy of the payload, and the shell's unit
-  tests pass with it, but the two seeds have not been rerun at the top level, so they stay listed.
+- Throughput below target in two of the five throughput tests. Seed 1, one run each in `make
+  test-top` on the integrated design (read queue with the stage M return of unneeded read
+  reservations, write-back queue, W beats presented with their AW, the generator held to the
+  reference mix): throughput_ref, throughput_link2 and throughput_owned 0.859 pass, while
+  throughput_link3 gives 0.813 and throughput_allread 0.784 against 0.85 (interface
+  specification, Pipeline and latency). The read IDs bind: in throughput_allread 30.4 of 32 on
+  average and 32 at most by the testbench monitor (which still ends a reservation in stage D and
+  counts an ID free one cycle after its last R beat, so it reads high by the returns it does not
+  see), held 138.2 cycles from reservation to free. With every miss a memory read, 0.85 requests
+  per cycle would bring 0.85 x 0.70 x 0.36 = 0.214 reads per cycle at 64% hits, or more at the
+  test's 72% reads, against at most 32 / 130.4 = 0.245 for the pool. Figures from other seeds
+  were not rerun on the integrated design; on earlier builds one seed moved a test by up to 0.05.
+- rebuild_end_saturated (design review row 49), seeds 1 and 2, on the integrated build: "no
+  rebuild end pass waited 32 cycles after the eighth answer" (seed 2 at cycle 4995). The end pass
+  of a rebuild is a scrub pass, which shows at no port or probe, so the test places it from the
+  rebuild tracker's release event (interface specification, Set rebuild). In these runs every end
+  pass found a free issue slot within 32 cycles, so the test never reaches the case that the row
+  is about, and fails rather than pass without it. Seed 2 reached it and passed before this
+  integration, with the earlier generator and without the write-back queue. A version that
+  saturated stage I with a burst of Evicts from every cluster was tried and failed both seeds:
+  stage I still had a free slot every few cycles. The design's rule is not shown to be broken;
+  the test no longer reaches it.
+- fault_portbuf_parity, seed 1, slice 1, W pointer fault forced in cycle 1429 (fence 1429, fault
+  line 1430, last transaction ended 94 cycles later): after the slice was reset, a read of line
+  00001000d in cycle 2716 returned data other than the line's last write, and seven later loads of
+  that line saw stale data (13 scoreboard mismatches in all, the scoreboard counting 3 memory
+  writes after the fence). Expected (interface specification, AXI in the safe state): a presented
+  W beat keeps its payload until its handshake and only its strobes may drop, so memory holds
+  either the old line or the last write. Seen: memory holds neither. This is data corruption
+  after a port-buffer fault and is not analysed yet. Before this integration the same seed failed
+  later, after an AR pointer fault, with R beats for an ARID whose AR the port never showed; that
+  case is gone with the registered port-buffer valids, and seed 4 (a held W beat that changed
+  beyond its strobes) now passes.
 
 ## ID lifetimes
 
