@@ -462,10 +462,10 @@ row  failing case                           severity  fix, or reason for none   
 68   All 16 AWIDs are busy and cluster 3's  critical  Stage D matches every live      test-snpaxi (writes
      WriteBack of X enters the write-back             queue entry, with or without    behind slow B
      queue with no AWID. If stage D                   an AWID, and WAIT_WR waits for  responses),
-     matched only writes that hold an                 that entry's end. The           test-tracker, top-level
-     AWID, a ReadShared of X from cluster             tracker's write event fires     test of a read behind a
-     1 would miss, read memory and get the            when the queue takes the        queued write (not yet
-     old data.                                        write. Stale text on the        written)
+     matched only writes that hold an                 that entry's end. The           test-tracker,
+     AWID, a ReadShared of X from cluster             tracker's write event fires     wbq_read_queued_write,
+     1 would miss, read memory and get the            when the queue takes the        wbq_pool_full_empty
+     old data.                                        write. Stale text on the
                                                       outstanding-write table
                                                       removed.
 69   At 0.85 requests per cycle and 14.6%   major     The specification states the    throughput tests (queue

@@ -1006,8 +1006,8 @@ group               bins
 ``cg_corner``       the five corner cases of the requirements, as defined below
 ==================  ==========================================================================
 
-The write-back queue is not in the RTL yet. Its full and empty bins belong in ``cg_memory``, and
-until then the write IDs in use stand for it.
+The write-back queue has no full or empty bins in ``cg_memory`` yet, so the write IDs in use
+stand for it, and the top-level test ``wbq_pool_full_empty`` fills and drains it.
 
 The corner-case bins are taken as follows:
 
