@@ -5,9 +5,11 @@ VERIBLE_LINT   ?= verible-verilog-lint
 RTL_STYLE      := $(sort $(wildcard rtl/*.vh rtl/*/*.v))
 DV_STYLE       := $(sort $(wildcard dv/*/*.sv dv/*/*.svh))
 
-# These three use project macros where Verible's lint cannot expand them without the header, so
-# only the formatter and the simulators' own lint read them.
-DV_LINT := $(filter-out dv/tb/chx_coverage.svh dv/tb/chx_fabric.svh dv/tb/tb_inject.svh,$(DV_STYLE))
+# These three use project macros where Verible's lint cannot expand them without the header, and
+# the gate-level slice is the body of a generate loop, included where it stands, so only the
+# formatter and the simulators' own lint read them.
+DV_LINT := $(filter-out dv/tb/chx_coverage.svh dv/tb/chx_fabric.svh dv/tb/tb_inject.svh \
+  dv/gates/chx_gates_slice.svh,$(DV_STYLE))
 
 # Rules the testbench does without, beyond mk/verible.rules:
 #   line-length: report strings are kept whole so that a log line can be searched for
