@@ -1680,7 +1680,9 @@ package chx_ref_pkg;
         if (!fifo_full_at.exists(k) || fifo_full_at[k] + SPLIT_SLACK < cycle)
           fail("DATA_PATH", $sformatf(
                "%s: CompData beat 0 before R beat 1 with fewer than %0d reads waiting for beat 1",
-               t.name(), RDATA_FIFO_BEATS));
+               t.name(),
+               RDATA_FIFO_BEATS
+               ));
       end
       if (f[`CHX_DAT_BE] != '1)
         fail("FIELD", $sformatf("%s: CompData BE %h", t.name(), f[`CHX_DAT_BE]));

@@ -176,9 +176,9 @@ class chx_axi_mem;
         chx_log::error($sformatf("slice %0d read of %h passes its write", slice, line));
       rd_id_busy[int'(vif.arid)] = 1;
       ar_log[line].push_back(now);
-      r.id   = vif.arid;
+      r.id = vif.arid;
       r.line = line;
-      r.due  = now + lat(cfg.rd_lat);
+      r.due = now + lat(cfg.rd_lat);
       r.resp = `CHX_AXI_OKAY;
       r.err_beat = -1;
       if (slverr_beat.exists(line)) begin
@@ -326,12 +326,13 @@ class chx_axi_mem;
       end
     end
     vif.bvalid = b_busy;
-    vif.bid    = b_cur.id;
-    vif.bresp  = bresp_line.exists(b_cur.line) ? bresp_line[b_cur.line] : `CHX_AXI_OKAY;
+    vif.bid = b_cur.id;
+    vif.bresp = bresp_line.exists(b_cur.line) ? bresp_line[b_cur.line] : `CHX_AXI_OKAY;
 
     vif.arready = !hold_ar && chance(cfg.ready_pct);
-    vif.awready = !hold_aw && chance(cfg.ready_pct) && (!aw_waits_w || vif.wvalid || w_q.size() > 0);
-    vif.wready  = !hold_w && chance(cfg.ready_pct);
+    vif.awready = !hold_aw && chance(cfg.ready_pct) &&
+        (!aw_waits_w || vif.wvalid || w_q.size() > 0);
+    vif.wready = !hold_w && chance(cfg.ready_pct);
     handshakes();
   endfunction
 

@@ -240,7 +240,7 @@ class chx_gen;
   // that a request finds at its acceptance are those it was sent for
   function bit quiet(line_t line);
     foreach (env.agents[a])
-      if (env.agents[a].line_busy(line) || env.agents[a].ack_in_fabric(line)) return 0;
+    if (env.agents[a].line_busy(line) || env.agents[a].ack_in_fabric(line)) return 0;
     return 1;
   endfunction
 
@@ -267,7 +267,8 @@ class chx_gen;
   function string hit_line();
     string s = "";
     foreach (op_count[i])
-    if (op_count[i] > 0) s = {s, $sformatf(" %s %0.1f%%", req_name(i), 100.0 * hit_count[i] / op_count[i])};
+    if (op_count[i] > 0)
+      s = {s, $sformatf(" %s %0.1f%%", req_name(i), 100.0 * hit_count[i] / op_count[i])};
     return s;
   endfunction
 endclass

@@ -476,7 +476,7 @@ class chx_monitor;
     int agent = int'(key[11:8]);
     bit hit = 0;
     if (!req_opcode[k].exists(key) || !req_line[k].exists(key)) return;
-    op = req_opcode[k][key];
+    op   = req_opcode[k][key];
     line = req_line[k][key];
     if (op > 6) return;
     case (op)
@@ -486,8 +486,11 @@ class chx_monitor;
       `CHX_OP_EVICT: hit = 1;
       default:
       foreach (cl[b])
-      if (b != agent && (cl[b].state_of(line) != `CHX_ST_I ||
-                         (cl[b].wbb.exists(line) && cl[b].wbb[line].state != `CHX_ST_I)))
+      if (b != agent && (cl[b].state_of(
+              line
+          ) != `CHX_ST_I || (cl[b].wbb.exists(
+              line
+          ) && cl[b].wbb[line].state != `CHX_ST_I)))
         hit = 1;
     endcase
     mix_acc[k][op]++;
@@ -507,10 +510,18 @@ class chx_monitor;
     if (total == 0) return;
     for (int op = 0; op < 7; op++) begin
       hits += mix_hit[slice][op];
-      line = {line, $sformatf(" %s=%0.1f%%/%0.1f%%", req_name(op),
-                              100.0 * real'(mix_acc[slice][op]) / real'(total),
-                              mix_acc[slice][op] > 0 ?
-                                  100.0 * real'(mix_hit[slice][op]) / real'(mix_acc[slice][op]) : 0.0)};
+      line = {
+        line,
+        $sformatf(
+            " %s=%0.1f%%/%0.1f%%",
+            req_name(
+                op
+            ),
+            100.0 * real'(mix_acc[slice][op]) / real'(total),
+            mix_acc[slice][op] > 0 ?
+                                  100.0 * real'(mix_hit[slice][op]) / real'(mix_acc[slice][op]) : 0.0
+        )
+      };
     end
     $display("MIX %s slice=%0d accepted=%0d hit=%0.1f%%%s", name, slice, total,
              100.0 * real'(hits) / real'(total), line);

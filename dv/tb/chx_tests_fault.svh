@@ -705,8 +705,9 @@ task t_divergence_at_grant_hit();
     return;
   end
   delay = int'(grant_port - release_at);
-  chx_log::info($sformatf("calibration: snoop released in %0d, PCrdGrant at m_rsp in %0d",
-                          release_at, grant_port));
+  chx_log::info(
+      $sformatf(
+      "calibration: snoop released in %0d, PCrdGrant at m_rsp in %0d", release_at, grant_port));
   env.cl[0].hold_snoops = 0;
   wait_txn(last, 2000);
   foreach (held[i]) wait_txn(held[i], 2000);
@@ -723,8 +724,12 @@ task t_divergence_at_grant_hit();
   env.cl[6].hold_snoops = 0;
   wait_divergence(0, 200, c);
   compare = release_at + delay - 1;
-  chx_log::info($sformatf("snoop released in %0d, grant compare cycle expected %0d, divergence %0d",
-                          release_at, compare, c));
+  chx_log::info($sformatf(
+                "snoop released in %0d, grant compare cycle expected %0d, divergence %0d",
+                release_at,
+                compare,
+                c
+                ));
   if (c == 0) begin
     chx_log::error("no divergence from the grant trigger");
     env.cl[0].hold_snoops = 0;

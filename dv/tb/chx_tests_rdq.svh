@@ -388,16 +388,16 @@ endtask
 // and whether another CompData flit left between its two beats
 function void compdata_beats(int k, chx_txn t, int from, output int err[2], output bit apart);
   int at[2] = '{-1, -1};
-  err = '{-1, -1};
+  err   = '{-1, -1};
   apart = 0;
   for (int i = from; i < env.fab.port_log.size(); i++) begin
     port_event_t e = env.fab.port_log[i];
-    dat_flit_t d;
+    dat_flit_t   d;
     if (e.chan != CH_MDAT || e.slice != k) continue;
     d = dat_unpack(e.bits);
     if (d.opcode != `CHX_DAT_COMP_DATA) continue;
     if (d.agent == 4'(t.agent) && d.txnid == t.txnid) begin
-      at[d.beat] = i;
+      at[d.beat]  = i;
       err[d.beat] = int'(d.err);
     end else if (at[0] >= 0 && at[1] < 0) apart = 1;
   end
@@ -452,8 +452,15 @@ task t_rdq_fault_interleaved();
       if (round == 0 && i == 1) want = '{`CHX_ERR_FAULT, `CHX_ERR_FAULT};
       if (round == 1 && i == 0) want = '{`CHX_ERR_FAULT, `CHX_ERR_FAULT};
       if (err[0] != want[0] || err[1] != want[1])
-        chx_log::error($sformatf("round %0d read %0d: CompData status %0d and %0d, expected %0d and %0d",
-                                 round, i, err[0], err[1], want[0], want[1]));
+        chx_log::error($sformatf(
+                       "round %0d read %0d: CompData status %0d and %0d, expected %0d and %0d",
+                       round,
+                       i,
+                       err[0],
+                       err[1],
+                       want[0],
+                       want[1]
+                       ));
       if (round == 0 && i < 2 && !apart)
         chx_log::error($sformatf("read %0d: no other CompData between its two beats", i));
       expect_state(t[i].agent, lines[i], i == 0 || (round == 0 && i == 1) ? `CHX_ST_I : `CHX_ST_E);

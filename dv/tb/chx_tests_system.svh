@@ -304,17 +304,30 @@ task check_mix(int slice);
     want_hits += want * real'(gen.ref_hit[op]) / 100.0;
     hits += real'(env.mon.mix_hit[slice][op]);
     if (share < want - 1.0 || share > want + 1.0)
-      chx_log::error($sformatf("%s is %0.1f%% of the accepted requests, the table gives %0.1f%%",
-                               req_name(op), share, want));
+      chx_log::error($sformatf(
+                     "%s is %0.1f%% of the accepted requests, the table gives %0.1f%%",
+                     req_name(
+                         op
+                     ),
+                     share,
+                     want
+                     ));
     if (want > 0.0 && (hit < real'(gen.ref_hit[op]) - mix_hit_tolerance ||
                        hit > real'(gen.ref_hit[op]) + mix_hit_tolerance))
-      chx_log::error($sformatf("%s hit rate %0.1f%% at acceptance, the table gives %0d%%",
-                               req_name(op), hit, gen.ref_hit[op]));
+      chx_log::error($sformatf(
+                     "%s hit rate %0.1f%% at acceptance, the table gives %0d%%",
+                     req_name(
+                         op
+                     ),
+                     hit,
+                     gen.ref_hit[op]
+                     ));
   end
   hits = 100.0 * hits / real'(total);
   if (hits < want_hits - 1.0 || hits > want_hits + 1.0)
-    chx_log::error($sformatf("overall hit rate %0.1f%% at acceptance, the table gives %0.1f%%",
-                             hits, want_hits));
+    chx_log::error(
+        $sformatf("overall hit rate %0.1f%% at acceptance, the table gives %0.1f%%", hits, want_hits
+        ));
 endtask
 
 // AXI lets memory hold AWREADY low until it sees WVALID. Random traffic with many writes runs

@@ -34,24 +34,30 @@ endtask
 function int aws_since(line_t line, longint unsigned since);
   int n = 0;
   if (env.mem[slice_of(line)].aw_log.exists(line))
-    foreach (env.mem[slice_of(line)].aw_log[line][i])
-      if (env.mem[slice_of(line)].aw_log[line][i] >= since) n++;
+    foreach (env.mem[slice_of(
+        line
+    )].aw_log[line][i])
+    if (env.mem[slice_of(line)].aw_log[line][i] >= since) n++;
   return n;
 endfunction
 
 function longint unsigned first_ar_since(line_t line, longint unsigned since);
   if (env.mem[slice_of(line)].ar_log.exists(line))
-    foreach (env.mem[slice_of(line)].ar_log[line][i])
-      if (env.mem[slice_of(line)].ar_log[line][i] >= since)
-        return env.mem[slice_of(line)].ar_log[line][i];
+    foreach (env.mem[slice_of(
+        line
+    )].ar_log[line][i])
+    if (env.mem[slice_of(line)].ar_log[line][i] >= since)
+      return env.mem[slice_of(line)].ar_log[line][i];
   return 0;
 endfunction
 
 function longint unsigned first_b_since(line_t line, longint unsigned since);
   if (env.mem[slice_of(line)].b_log.exists(line))
-    foreach (env.mem[slice_of(line)].b_log[line][i])
-      if (env.mem[slice_of(line)].b_log[line][i] >= since)
-        return env.mem[slice_of(line)].b_log[line][i];
+    foreach (env.mem[slice_of(
+        line
+    )].b_log[line][i])
+    if (env.mem[slice_of(line)].b_log[line][i] >= since)
+      return env.mem[slice_of(line)].b_log[line][i];
   return 0;
 endfunction
 
@@ -81,7 +87,7 @@ task t_wbq_read_queued_write();
 
   env.mem[slice].hold_b = 0;
   wait_txn(rd);
-  b_at = first_b_since(x, since);
+  b_at  = first_b_since(x, since);
   ar_at = first_ar_since(x, since);
   if (b_at == 0) chx_log::error("no B for the queued write of X");
   if (ar_at == 0) chx_log::error("the ReadShared of X never read memory");
@@ -165,9 +171,12 @@ task t_wbq_backinv_writeback();
       snp_flit_t   s;
       if (e.chan != CH_SNP) continue;
       s = snp_unpack(e.bits[`CHX_SNP_W-1:0]);
-      if (s.opcode == `CHX_SNP_CLEAN_INV && s.tgtvec[1] && set_of(s.addr) == set &&
-          slice_of(s.addr) == slice && snoop_at == 0) begin
-        victim = s.addr;
+      if (s.opcode == `CHX_SNP_CLEAN_INV && s.tgtvec[1] && set_of(
+              s.addr
+          ) == set && slice_of(
+              s.addr
+          ) == slice && snoop_at == 0) begin
+        victim   = s.addr;
         snoop_at = e.cycle;
       end
     end
@@ -188,10 +197,11 @@ task t_wbq_backinv_writeback();
   env.mem[slice].hold_b = 0;
   wait_txn(wb);
   b_at = first_b_since(victim, since);
-  cdr = rsp_cycle(CH_MRSP, slice, `CHX_RSP_COMP_DBID_RESP, 1, wb.txnid, snoop_at);
+  cdr  = rsp_cycle(CH_MRSP, slice, `CHX_RSP_COMP_DBID_RESP, 1, wb.txnid, snoop_at);
   if (b_at == 0 || cdr == 0 || cdr <= b_at)
-    chx_log::error($sformatf("CompDBIDResp of the WriteBack in %0d, B of the eviction's write in %0d",
-                             cdr, b_at));
+    chx_log::error(
+        $sformatf(
+        "CompDBIDResp of the WriteBack in %0d, B of the eviction's write in %0d", cdr, b_at));
   drain();
   expect_eq("memory writes of the victim", aws_since(victim, since), 1);
   expect_eq("victim counter in memory", counter_of(env.mem[slice].peek(victim)), counter_of(dirty));
@@ -225,8 +235,8 @@ task t_wbq_rebuild_queued();
   wu = env.io[0].write_unique(wu_line, 0, 0);
   wait_txn(wu);
   cycles(50);
-  expect_eq("AWs of the set's lines while every AWID is in use",
-            aws_since(wb_line, since) + aws_since(wu_line, since), 0);
+  expect_eq("AWs of the set's lines while every AWID is in use", aws_since(wb_line, since
+            ) + aws_since(wu_line, since), 0);
 
   ecc_arm_array(slice, set, seed % 16, 1, 1);
   note_quarantine(slice, set);
@@ -248,10 +258,21 @@ task t_wbq_rebuild_queued();
   expect_eq("SnpCleanInvSet flits", count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since),
             1);
   snoop_at = snoop_cycle(`CHX_SNP_CLEAN_INV_SET, set_addr);
-  if (snoop_at < b_release || snoop_at <= first_b_since(wb_line, since) ||
-      snoop_at <= first_b_since(wu_line, since))
-    chx_log::error($sformatf("SnpCleanInvSet in %0d, B of the WriteBack in %0d, of the WriteUnique in %0d",
-                             snoop_at, first_b_since(wb_line, since), first_b_since(wu_line, since)));
+  if (snoop_at < b_release || snoop_at <= first_b_since(
+          wb_line, since
+      ) || snoop_at <= first_b_since(
+          wu_line, since
+      ))
+    chx_log::error($sformatf(
+                   "SnpCleanInvSet in %0d, B of the WriteBack in %0d, of the WriteUnique in %0d",
+                   snoop_at,
+                   first_b_since(
+                       wb_line, since
+                   ),
+                   first_b_since(
+                       wu_line, since
+                   )
+                   ));
   expect_eq("memory writes of the WriteBack line", aws_since(wb_line, since), 1);
   expect_eq("memory writes of the WriteUnique line", aws_since(wu_line, since), 1);
   expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
@@ -299,8 +320,8 @@ task t_wbq_pool_full_empty();
   drain();
   foreach (lines[i]) begin
     expect_eq($sformatf("memory writes of line %0d", i), aws_since(lines[i], since), 1);
-    expect_eq($sformatf("counter of line %0d in memory", i), counter_of(env.mem[slice].peek(
-              lines[i])), value[lines[i]]);
+    expect_eq($sformatf("counter of line %0d in memory", i), counter_of(
+              env.mem[slice].peek(lines[i])), value[lines[i]]);
   end
   expect_eq("AWIDs in use after the drain", env.mem[slice].wr_out, 0);
   expect_eq("trackers live after the drain", env.mon.trk_count[slice], 0);
