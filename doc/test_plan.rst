@@ -1079,7 +1079,7 @@ point                                                             reason
                                                                   opcode chain, unreachable because
                                                                   every allowed opcode has its own
                                                                   arm
-``rtl/shell/chx_port_buf.v:62-63``                                a push into a full buffer, which
+``rtl/shell/chx_port_buf.v:65-66``                                a push into a full buffer, which
                                                                   the core makes only with no
                                                                   credit left. It is defensive, and
                                                                   only a fault in the core's credit
@@ -1107,6 +1107,25 @@ point                                                             reason
                                                                   no other holder, a race that no
                                                                   test sets up.
 ``cg_request.x_opcode_lookup.write_back_x_exclusive``             as for Evict
+``cg_request.x_opcode_lookup.evict_x_modified``                   not exercised since the generator
+                                                                  keeps to the reference mix. As
+                                                                  for Evict in E, but the second
+                                                                  cluster writes the line before
+                                                                  the Evict is accepted. The
+                                                                  generator now sends hits only to
+                                                                  lines with nothing in flight, so
+                                                                  random traffic no longer makes
+                                                                  this race.
+``cg_request.x_opcode_lookup.clean_unique_x_exclusive``           not exercised since the generator
+                                                                  keeps to the reference mix. A
+                                                                  snoop must take the requester's
+                                                                  shared copy while its
+                                                                  CleanUnique waits, and another
+                                                                  cluster must then read the line
+                                                                  with no other holder. Random
+                                                                  traffic made this race before
+                                                                  the generator kept hits off
+                                                                  lines with requests in flight.
 ``cg_request.x_opcode_lookup.write_back_x_owned``                 not yet exercised. While the
                                                                   WriteBack waits, the line must go
                                                                   from the requester's write-back
