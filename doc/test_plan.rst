@@ -13,8 +13,11 @@ the credit, so the count can only run ahead of the buffer. Each cluster model ke
 cache and a write-back buffer and answers snoops by the rules of the interface specification. The
 memory model has a configurable latency with jitter, completes writes out of order, and can return
 SLVERR or DECERR on a chosen beat. A test can also hold any ready signal or every B response low,
-make AWREADY wait for WVALID, and interleave the R beats of all due reads, first beats first. Everything runs from random initial state on fixed seeds, with
-the bound SystemVerilog checkers enabled.
+make AWREADY wait for WVALID, and interleave the R beats of all due reads, first beats first.
+The testbench drives and samples the ports at the falling edge, but the memory model reads the
+strobes of a W beat again at the rising edge of its handshake, because a port-buffer hook forced
+between two edges can drop ``WSTRB`` before that edge. Everything runs from random initial state
+on fixed seeds, with the bound SystemVerilog checkers enabled.
 
 The scoreboard checks every flit that leaves the node against a transaction-level model of the
 directory, written from the interface specification alone. The model orders the transactions to

@@ -65,6 +65,8 @@ class chx_axi_mem;
   bit [`CHX_ARID_W+`CHX_AXI_ADDR_W-1:0] ar_held;
   bit [`CHX_AWID_W+`CHX_AXI_ADDR_W-1:0] aw_held;
   bit [`CHX_DATA_W+`CHX_BE_W:0] w_held;
+  bit w_taken;  // a W beat was taken at the falling edge for the coming rising edge
+  w_beat_t w_taken_beat;
   longint unsigned ar_since, aw_since, w_since;
   longint unsigned fence_at;  // cycle c of a safe state, 0 while running normally
   int violations;
@@ -106,6 +108,7 @@ class chx_axi_mem;
     ar_wait = 0;
     aw_wait = 0;
     w_wait = 0;
+    w_taken = 0;
     w_covered = 0;
     strobes_dropped = 0;
     fence_at = 0;
@@ -242,8 +245,10 @@ class chx_axi_mem;
     end
 
     // W beats may arrive ahead of their AW
-    if (vif.wvalid && vif.wready) begin
-      w_q.push_back('{data: vif.wdata, strb: vif.wstrb, last: vif.wlast});
+    w_taken = vif.wvalid && vif.wready;
+    if (w_taken) begin
+      w_taken_beat = '{data: vif.wdata, strb: vif.wstrb, last: vif.wlast};
+      w_q.push_back(w_taken_beat);
       last_activity = now;
     end
     while (aw_q.size() > 0 && w_q.size() > 0) begin
@@ -276,6 +281,21 @@ class chx_axi_mem;
     end
 
     ar_pending = vif.arvalid && !vif.arready;
+  endfunction
+
+  // A test hook forced between two edges can drop WSTRB of a presented W beat after we took the
+  // beat at the falling edge, so its strobes are read again at the rising edge. The beat is the
+  // newest in the W queue, beat 0 of the oldest open AW, or beat 1 of the newest write.
+  function void check_edge();
+    if (!w_taken) return;
+    w_taken = 0;
+    if (vif.wvalid !== 1'b1 || vif.wdata != w_taken_beat.data || vif.wlast != w_taken_beat.last ||
+        (vif.wstrb != 0 && vif.wstrb != w_taken_beat.strb))
+      violation("W beat changed beyond its strobes before its handshake edge");
+    if (vif.wstrb == w_taken_beat.strb) return;
+    if (w_q.size() > 0) w_q[$].strb = vif.wstrb;
+    else if (aw_q.size() > 0 && aw_q[0].beats == 1) aw_q[0].mask[31:0] = vif.wstrb;
+    else wr_wait[$].mask[63:32] = vif.wstrb;
   endfunction
 
   function void sample ();

@@ -116,6 +116,11 @@ class chx_env;
     watchdog();
   endfunction
 
+  // Rising edge: W payloads that a hook may have changed since the falling edge
+  function void edge_check();
+    foreach (mem[k]) mem[k].check_edge();
+  endfunction
+
   // Ports stay closed while the node is held in reset
   function void closed_in_reset();
     if (vif[0].rst_n) return;

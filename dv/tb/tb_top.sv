@@ -237,6 +237,13 @@ module tb_top;
     end
   endtask
 
+  task automatic clock_edge();
+    forever begin
+      @(posedge clk);
+      env.edge_check();
+    end
+  endtask
+
   task automatic watch_inject();
     forever begin
       @(posedge clk);
@@ -274,6 +281,7 @@ module tb_top;
     end
     fork
       clock_env();
+      clock_edge();
       watch_inject();
     join_none
     tests = new(env, name, seed);
