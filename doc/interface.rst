@@ -1890,7 +1890,9 @@ buffer whose parity was forced under a waiting valid still completes that one tr
 AW keeps its payload. A W beat keeps ``WDATA`` and ``WLAST``, and ``WSTRB`` reads zero from
 cycle ``c`` on. After a forced AW, every beat of its burst not yet handshaken is sent with WSTRB
 zero. No other entry of the buffer is presented afterwards. A force applied between two edges
-changes no valid before the next edge, because the valids come from registers.
+changes no valid before the next edge, because the valids come from registers. ``WSTRB`` is
+gated by the check without a register, so it can drop between the force and the next edge, and a
+W beat handshaken at that edge carries zero strobes.
 
 A force can be released after one cycle. The register keeps the forced value until the entry is
 written again, which changes nothing because the slice stays in the safe state until reset, and

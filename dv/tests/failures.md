@@ -25,17 +25,23 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   saturated stage I with a burst of Evicts from every cluster was tried and failed both seeds:
   stage I still had a free slot every few cycles. The design's rule is not shown to be broken;
   the test no longer reaches it.
-- fault_portbuf_parity, seed 1, slice 1, W pointer fault forced in cycle 1429 (fence 1429, fault
-  line 1430, last transaction ended 94 cycles later): after the slice was reset, a read of line
-  00001000d in cycle 2716 returned data other than the line's last write, and seven later loads of
-  that line saw stale data (13 scoreboard mismatches in all, the scoreboard counting 3 memory
-  writes after the fence). Expected (interface specification, AXI in the safe state): a presented
-  W beat keeps its payload until its handshake and only its strobes may drop, so memory holds
-  either the old line or the last write. Seen: memory holds neither. This is data corruption
-  after a port-buffer fault and is not analysed yet. Before this integration the same seed failed
-  later, after an AR pointer fault, with R beats for an ARID whose AR the port never showed; that
-  case is gone with the registered port-buffer valids, and seed 4 (a held W beat that changed
-  beyond its strobes) now passes.
+
+## W strobes at the handshake edge
+
+fault_portbuf_parity, seed 1, failed with 13 scoreboard mismatches on line 00001000d of slice 1
+after its first round, a W pointer fault in cycle 1429. The design was right and the memory model
+was wrong. The hook forces the pointer copy at a falling edge, and the check drops `WSTRB` of the
+presented beat without a register, so the strobes fell in the middle of cycle 1429. That beat
+(beat 0 of AWID 5, strobes 00ff0000) was handshaken at the rising edge that ended the cycle. The
+memory model, which samples at the falling edge, had already taken it with its strobes and wrote
+8 bytes of the WriteUnique. The scoreboard, which samples at the rising edge, saw zero strobes as
+the port gave them and kept the old line, so every later read of the line disagreed with it.
+
+The interface specification allows this. Under Test hooks, `WSTRB` reads zero from cycle `c` on
+and only the valids are said to hold between two edges, and under AXI in the safe state a W beat
+loses its strobes "from the cycle of the failed check until the handshake". The memory model now
+reads the strobes of a beat again at the rising edge of its handshake, and the Test hooks section
+says in one sentence that `WSTRB` can drop between the force and the next edge.
 
 ## ID lifetimes
 
