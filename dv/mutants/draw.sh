@@ -27,6 +27,8 @@ mutate='
     sub { $_[0] =~ /^\s*(if|assign|end else if)\b/ and
           ($_[0] =~ s/ < / <= / or ($_[0] !~ /^\s*\w+\s*<=/ and $_[0] =~ s/ <= / < /)) },
   );
+  # From the seventh draw on, a port connection may be left open.
+  push @ops, sub { $_[0] =~ s/^(\s*\.\w+\s*)\((?!\s*\)).*\)(,?)\s*$/$1()$2/ } if $ENV{RULE} eq "seventh";
   sub applicable {
     my ($text, $first) = @_;
     for my $step (0 .. $#ops) {
@@ -38,6 +40,9 @@ mutate='
 '
 
 # candidates: file, line, group, text
+# The seventh rule also takes the port connections of an instance, but not its parameter
+# assignments, and counts one as control by its port name or the signal connected to it, with
+# chip and write enables (ce, we) added to the names of control signals.
 # Until the fourth draw, a line whose first operator was the equality flip was dropped, because
 # applicable() in scalar context gives the operator index, which is then zero. The fourth draw
 # takes the result in list context, and the earlier draws keep the rule they were drawn with.
@@ -47,12 +52,23 @@ candidates() {
   perl -e "$mutate"'
     for my $file (@ARGV) {
       open my $in, "<", $file or die "$file: $!";
+      my $in_params = 0;
       while (my $text = <$in>) {
         chomp $text;
+        $in_params = 1 if $text =~ /#\s*\(\s*$/;
+        $in_params = 0 if $text =~ /^\s*\)\s*\w+\s*\(/;
         next if $text =~ m{^\s*(//|`|\*|/\*)} || $text =~ /\$|\bassert\b|\b(input|output|wire|reg|parameter|localparam|module)\b/;
-        next if $text =~ /\t/ || !($ENV{RULE} eq "fourth" ? (() = applicable($text, 0)) : applicable($text, 0));
+        next if $ENV{RULE} eq "seventh" && $in_params;
+        next if $text =~ /\t/ || !($ENV{RULE} =~ /^(fourth|seventh)$/ ? (() = applicable($text, 0)) : applicable($text, 0));
         my $group;
-        if ($ENV{RULE} eq "first") {
+        if ($ENV{RULE} eq "seventh") {
+          my ($target) = $text =~ /^\s*(?:assign\s+|\.)?(\w+)/;
+          my ($connected) = $text =~ /^\s*\.\w+\s*\((.*)\)/;
+          $group = ($text =~ /^\s*(end else )?if\b|\bcase\b/ ||
+                    ("$target " . ($connected // "")) =~
+                      /valid|ready|req|take|fire|grant|hold|busy|arm|state|_st\b|_en\b|enable|fence|\b(ce|we)\b/i)
+                   ? "control" : "other";
+        } elsif ($ENV{RULE} eq "first") {
           $group = ($text =~ /\b(if|case|assign)\b/ && $text =~ /(valid|ready|state|_st\b|_en\b|enable)/i) ? "control" : "other";
         } else {
           my ($target) = $text =~ /^\s*(?:assign\s+)?(\w+)/;
@@ -126,6 +142,37 @@ test_of() {
     rtl/core/*) echo test-sf-pipe ;;
   esac
 }
+
+# Seventh draw, over the units that still had no live row: chx_ingress.v, whose rows lost their
+# lines or no longer build, chx_regs.v after the log split, and the wiring of chx_slice.v and the
+# RAM wrapper. A control and then an other line of each, under the seventh rule, which can also
+# leave a port open. The macro model under rtl/sim is no unit of the design and is not drawn.
+seventh_units=(rtl/core/chx_ingress.v rtl/shell/chx_regs.v rtl/shell/chx_slice.v
+               rtl/ram/chx_ram_sp_256x256.v)
+if grep -q '^m88\b' "$table"; then
+  if grep -q '^m96\b' "$table"; then
+    echo "$table already holds the seventh draw"
+    exit 1
+  fi
+  export RULE=seventh
+  drawn=$(
+    for file in "${seventh_units[@]}"; do
+      unit_lines=$(candidates "$file" | fresh)
+      pick control 1 "chuxiong-hn-mutants-7-$file" <<<"$unit_lines"
+      pick other 1 "chuxiong-hn-mutants-7-$file" <<<"$unit_lines"
+    done
+  )
+  id=96
+  while IFS=$'\t' read -r file _; do
+    export "TEST_$id=$(test_of "$file")"
+    id=$((id + 1))
+  done <<<"$drawn"
+  (( $(grep -c '^m[0-9]' "$table") == 95 )) || { echo "table does not hold 95 rows"; exit 1; }
+  rows_from 96 <<<"$drawn" >> "$table"
+  perl -i -pe 's/\.$/. m96-m'"$((id - 1))"': seventh draw, a control and then an other line of chx_ingress.v, chx_regs.v, chx_slice.v and chx_ram_sp_256x256.v, with port connections among the candidates and an open port as a ninth operator./ if $. == 1' "$table"
+  echo "$(( id - 96 )) mutants added to $table"
+  exit 0
+fi
 
 # Sixth draw, after the write-back queue and the ingress and lockstep splits: a control and then an
 # other line of each new unit still without a row of its own.
