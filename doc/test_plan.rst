@@ -897,12 +897,66 @@ header.
 Mutants
 -------
 
-The mutant table (``dv/mutants/mutants.tsv``) and its outcomes are run by ``make mutants``. A row
-whose fault no test can see is shown equivalent by its own proof in ``dv/mutants/equiv``, run by
-``make mutants-equiv`` before the rows. The proof applies the row to a renamed copy of its file and
-compares that copy with the unmutated unit by k-induction from reset, with both fed the same
-inputs. Outputs are compared as their reader uses them, a payload only with its valid. The rows
-proved this way change a reset value that no output shows.
+The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults in the RTL, each with its old
+and new text and the unit test that must catch it. ``dv/mutants/draw.sh`` draws the lines with
+``shuf`` from a fixed random source and picks each fault from a fixed list of operators, half of
+every draw from control lines. Later draws only add rows, and the first line of the table says
+what each draw took. The seventh draw (rows m96 to m103, random sources
+``chuxiong-hn-mutants-7-<file>``) went over the units that had no live row left: ``chx_ingress``,
+whose three rows had lost their lines or no longer built, ``chx_regs`` after its logs moved out,
+and the wiring of ``chx_slice`` and the RAM wrapper ``chx_ram_sp_256x256``. Wiring has no line
+that the first eight operators change, so that draw also takes port connections and adds a ninth
+operator that leaves a port open. ``rtl/sim/fakeram7_256x256.v`` is our simulation model of the
+PDK macro, not a unit of the design, and has no rows.
+
+``make mutants`` applies every row with a recorded outcome to its own copy of the tree, builds the
+row's test first (a build error is not a kill), runs it with a 900-second limit and fails when a
+row ends otherwise than recorded. Each test command also runs once on an unmutated copy, and a row
+whose test fails there fails the target. Every row runs in CI, none needs the top-level testbench.
+``make mutants-record`` writes what it sees into the table for review.
+
+===========================  =====  =======================================================
+outcome                      count  rows
+===========================  =====  =======================================================
+killed                       80     every other row
+survived, proved equivalent  2      m72, m80 (below)
+survived, waived             2      m33, m51, each with its reason in the table
+line gone                    18     m02, m09, m12 to m17, m20, m23, m24, m31, m42, m43, m45,
+                                    m49, m50, m56
+no longer builds             1      m48
+===========================  =====  =======================================================
+
+Three rows are caught by tests that were written for them, because the unit's own testbench
+could not see the fault:
+
+* m87 (``core_ready`` of ``chx_slice_core`` tied low) by ``make test-core-start``. It builds one
+  core at full size with its bound checkers and a tag-RAM model, resets it from random state and
+  again in mid-sweep with every agent idle, and checks that every set is written exactly once,
+  that ``core_ready`` rises no earlier than 1,024 cycles after the release and stays high, that
+  no credit, ``rready`` or ``bready`` comes before it, that the first request credit leaves within
+  1,100 cycles, and that 16 request, 8 response-lane and 8 data credits come back.
+* m94 and m95 (the quarantine compare group of ``chx_lockstep_events``) by ``make
+  test-lockstep``. The stub core keeps a quarantine table. While scrubbing is enabled, an issued
+  request with a TxnID from 0xA0 to 0xAF sets entry TxnID[1:0] to its set, with REBUILD from
+  TxnID[2], or clears the entry when TxnID[3] is set. The set of an entry is never reset, so the
+  copies differ in every empty entry. The testbench compares the table of both copies as the
+  comparator does (SET masked by VALID) and checks the compared table at the registers in every
+  unfenced cycle. Its test ``quarantine_compare`` fills all four entries, reads QUAR_COUNT and
+  every QUAR_ENTRY, clears one entry and reads them again, then inverts the shadow's REBUILD of
+  one entry for a cycle and expects the divergence in that cycle, the fault line and
+  FAULT_CAUSE bit 0.
+
+Row m100 (the compared release event left unconnected in ``chx_slice``) first survived. The
+lockstep testbench now checks in every cycle that the acceptance, release, move and read-queue
+release events reach the fault manager, and the tag, AXI and protocol error events reach the
+registers, as the main core drove them two cycles earlier, and that none passes from the
+divergent cycle on.
+
+A row whose fault no test can see is shown equivalent by its own proof in ``dv/mutants/equiv``,
+run by ``make mutants-equiv`` before the rows. The proof applies the row to a renamed copy of its
+file and compares that copy with the unmutated unit by k-induction from reset, with both fed the
+same inputs. Outputs are compared as their reader uses them, a payload only with its valid. The
+rows proved this way change a reset value that no output shows.
 
 =====  ====================  =========================================================
 row    unit                  why no output shows the change

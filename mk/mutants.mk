@@ -3,23 +3,18 @@
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 
 # binaries of each test command, built before the run so that a build error is no kill
-MUTANT_BUILD_test-tracker   = $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)
-MUTANT_BUILD_test-snpaxi    = $(SNPAXI_BUILD)/tb_snpaxi
-MUTANT_BUILD_test-sf-pipe   = $(FRONT_BUILD)/sf_pipe/Vtb_sf_pipe $(FRONT_BUILD)/sf_pipe_reduced/Vtb_sf_pipe
-MUTANT_BUILD_test-lockstep  = $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD)/tag_ram/tb_tag_ram
-MUTANT_BUILD_test-fault-mgr = $(SHELL_BUILD)/fault_mgr/tb_fault_mgr
-MUTANT_BUILD_test-regs      = $(foreach w,$(REGS_WIDTHS),$(REGS_BUILD)/cnt$(w)/tb_regs)
-MUTANT_BUILD_mutant-top     = $(TB_BUILD)/obj/tb_top
+MUTANT_BUILD_test-tracker    = $(foreach cfg,$(TRACKER_CFGS),$(TRACKER_BUILD)/$(cfg)/Vtb_tracker)
+MUTANT_BUILD_test-snpaxi     = $(SNPAXI_BUILD)/tb_snpaxi
+MUTANT_BUILD_test-sf-pipe    = $(FRONT_BUILD)/sf_pipe/Vtb_sf_pipe $(FRONT_BUILD)/sf_pipe_reduced/Vtb_sf_pipe
+MUTANT_BUILD_test-lockstep   = $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD)/tag_ram/tb_tag_ram
+MUTANT_BUILD_test-fault-mgr  = $(SHELL_BUILD)/fault_mgr/tb_fault_mgr
+MUTANT_BUILD_test-regs       = $(foreach w,$(REGS_WIDTHS),$(REGS_BUILD)/cnt$(w)/tb_regs)
+MUTANT_BUILD_test-core-start = $(CORE_BUILD)/start/tb_slice_core
 
-.PHONY: mutants mutants-record mutant-build mutant-top mutants-equiv mutants-top
+.PHONY: mutants mutants-record mutant-build mutants-equiv
 
-# Rows that no unit testbench reaches need a top-level build each, so they run in mutants-top,
-# outside CI.
 mutants: mutants-equiv
-	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_EXCLUDE=mutant-top bash dv/mutants/run.sh
-
-mutants-top:
-	MUTANT_JOBS=1 bash dv/mutants/run.sh $$(awk -F'\t' '$$6 ~ /^mutant-top/ { print $$1 }' dv/mutants/mutants.tsv)
+	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh
 
 # Surviving rows shown equivalent, each by its own proof against the unmutated unit from reset
 MUTANT_EQUIV_ROWS := m72 m80
@@ -34,16 +29,3 @@ mutants-record:
 mutant-build:
 	@test -n "$(MUTANT_BUILD_$(MUTANT_TEST))" || { echo "no binaries known for $(MUTANT_TEST)"; exit 1; }
 	$(MAKE) $(MUTANT_BUILD_$(MUTANT_TEST))
-
-# Rows of chx_slice_core.v, which only the top-level testbench builds, run the lines of the test
-# list named here rather than the whole list.
-MUTANT_TOP_TESTS ?= smoke random_mix
-
-mutant-top: $(BUILD)/tb/obj/tb_top
-	@rm -rf $(TB_BUILD)/mutant && mkdir -p $(TB_BUILD)/mutant
-	@for test in $(MUTANT_TOP_TESTS); do grep -E "^$$test[[:space:]]" dv/tests/tests.txt; done \
-	  > $(TB_BUILD)/mutant/list
-	@test -s $(TB_BUILD)/mutant/list || { echo "no test list lines for $(MUTANT_TOP_TESTS)"; exit 1; }
-	dv/tests/run_top.sh $(TB_BUILD)/obj/tb_top $(TB_BUILD)/mutant/list $(TB_BUILD)/mutant/logs \
-	  | tee $(TB_BUILD)/mutant/run.log
-	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(TB_BUILD)/mutant/run.log

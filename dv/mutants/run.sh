@@ -120,10 +120,6 @@ export out record
 rows() {
   grep -v -e '^#' -e '^id	' "$table" | while IFS=$'\t' read -r id file line old new test outcome; do
     [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
-    if [[ -n ${MUTANT_EXCLUDE:-} && $test == "$MUTANT_EXCLUDE"* && $# -eq 0 ]]; then
-      echo "not run here: $id needs $test, which runs outside CI" >&2
-      continue
-    fi
     if [[ -z $outcome && $record -eq 0 ]]; then
       echo "not run: $id has no recorded outcome" >&2
       continue

@@ -12,12 +12,15 @@ module tb_lockstep;
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
   localparam SEED_W = `CHX_TXNID_W + `CHX_LINE_W;
   localparam SPARE_W = `CHX_RAM_W - `CHX_ROW_W - 3 * `CHX_SET_W;
+  localparam QUAR_ENTRY_W = 2 + `CHX_SET_W;
+  localparam QUAR_VIEW_W = `CHX_QUAR_DEPTH * QUAR_ENTRY_W + 1;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_CTRL = 12'h004;
   localparam [11:0] REG_SCRUB_INTERVAL = 12'h008;
   localparam [11:0] REG_STATUS = 12'h00C;
   localparam [11:0] REG_FAULT_CAUSE = 12'h010;
+  localparam [11:0] REG_QUAR_ENTRY0 = 12'h100;
   localparam [31:0] ID_VALUE = 32'h4348_0100;
 
   // Clock, reset and ports
@@ -179,7 +182,22 @@ module tb_lockstep;
     logic [6+6+`CHX_AGENT_W+`CHX_TXNID_W:0] mv;
     logic rq_v;
     logic [5:0] rq;
+    logic [QUAR_VIEW_W-1:0] quar;
   } core_out_t;
+
+  // Quarantine table as it is compared: per entry VALID, REBUILD and the SET masked by VALID,
+  // then the overflow event
+  function automatic logic [QUAR_VIEW_W-1:0] quar_view(
+      logic [`CHX_QUAR_DEPTH-1:0] valid, logic [`CHX_QUAR_DEPTH-1:0] rebuild,
+      logic [`CHX_QUAR_DEPTH*`CHX_SET_W-1:0] set, logic overflow);
+    logic [QUAR_VIEW_W-1:0] view;
+    view[QUAR_VIEW_W-1] = overflow;
+    for (int q = 0; q < `CHX_QUAR_DEPTH; q++)
+      view[q*QUAR_ENTRY_W+:QUAR_ENTRY_W] = {
+        valid[q], rebuild[q], set[q*`CHX_SET_W+:`CHX_SET_W] & {`CHX_SET_W{valid[q]}}
+      };
+    return view;
+  endfunction
 
   `define CORE_OUT(C) '{ \
     status: {C.s_req_crd, C.s_rsp_crd, C.s_dat_crd, C.rready, C.bready, C.ev_proto_err_valid, \
@@ -194,7 +212,8 @@ module tb_lockstep;
     ecc: {C.ev_ecc_set, C.ev_ecc_way, C.ev_ecc_syndrome, C.ev_ecc_index_err}, \
     axe_v: C.ev_axi_err_valid, axe: C.ev_axi_err_write, mv_v: C.ev_move_valid, \
     mv: {C.ev_move_trk, C.ev_move_rdq, C.ev_move_agent, C.ev_move_txnid, C.ev_move_ack}, \
-    rq_v: C.rdq_rel_valid, rq: C.rdq_rel_idx}
+    rq_v: C.rdq_rel_valid, rq: C.rdq_rel_idx, \
+    quar: quar_view(C.quar_valid, C.quar_rebuild, C.quar_set, C.ev_quar_overflow)}
 
   `define CORE_IN(C) { \
     C.s_req_valid, C.s_req_flit, C.s_rsp_valid, C.s_rsp_flit, C.s_dat_valid, C.s_dat_flit, \
@@ -221,6 +240,7 @@ module tb_lockstep;
     if (a.axe_v != b.axe_v || (a.axe_v && a.axe != b.axe)) return 1;
     if (a.mv_v != b.mv_v || (a.mv_v && a.mv != b.mv)) return 1;
     if (a.rq_v != b.rq_v || (a.rq_v && a.rq != b.rq)) return 1;
+    if (a.quar != b.quar) return 1;
     return 0;
   endfunction
 
@@ -247,6 +267,7 @@ module tb_lockstep;
     if (a.axe_v != b.axe_v || (a.axe_v && a.axe != b.axe)) names = {names, " axi_err"};
     if (a.mv_v != b.mv_v || (a.mv_v && a.mv != b.mv)) names = {names, " move"};
     if (a.rq_v != b.rq_v || (a.rq_v && a.rq != b.rq)) names = {names, " rdq_rel"};
+    if (a.quar != b.quar) names = {names, " quar"};
     return names;
   endfunction
 
@@ -611,6 +632,49 @@ module tb_lockstep;
 
     if (dut.g_slice[0].u_slice.u_tag_ram.wr_en !== (main_old.wr_v && !block))
       error("row write enable");
+
+    // compared quarantine table at the registers, while nothing is fenced
+    if (model_started && !block) begin
+      logic [QUAR_VIEW_W-1:0] quar_seen = quar_view(
+          dut.g_slice[0].u_slice.u_regs.quar_valid,
+          dut.g_slice[0].u_slice.u_regs.quar_rebuild,
+          dut.g_slice[0].u_slice.u_regs.quar_set,
+          main_old.quar[QUAR_VIEW_W-1]
+      );
+      if (quar_seen !== main_old.quar) error("quarantine table at the registers");
+    end
+
+    // compared events at the fault manager's ledger and at the registers, none from cycle c on
+    if (model_started) begin
+      `define FM dut.g_slice[0].u_slice.u_fault_mgr
+      `define REGS dut.g_slice[0].u_slice.u_regs
+      if (`FM.cmp_acc_valid !== (main_old.acc_v && !block) ||
+          (`FM.cmp_acc_valid && {`FM.cmp_acc_trk, `FM.cmp_acc_agent, `FM.cmp_acc_txnid} !==
+           main_old.acc))
+        error("acceptance event at the fault manager");
+      if (`FM.cmp_rel_valid !== (main_old.rel_v && !block) ||
+          (`FM.cmp_rel_valid && `FM.cmp_rel_trk !== main_old.rel))
+        error("release event at the fault manager");
+      if (`FM.cmp_move_valid !== (main_old.mv_v && !block) ||
+          (`FM.cmp_move_valid && {`FM.cmp_move_trk, `FM.cmp_move_rdq, `FM.cmp_move_agent,
+                                  `FM.cmp_move_txnid, `FM.cmp_move_ack} !== main_old.mv))
+        error("move event at the fault manager");
+      if (`FM.cmp_rdq_rel_valid !== (main_old.rq_v && !block) ||
+          (`FM.cmp_rdq_rel_valid && `FM.cmp_rdq_rel_idx !== main_old.rq))
+        error("read-queue release at the fault manager");
+      if ({`REGS.ev_ecc_ce_valid, `REGS.ev_ecc_ue_valid} !== (main_old.ecc_v & {2{!block}}) ||
+          ((`REGS.ev_ecc_ce_valid || `REGS.ev_ecc_ue_valid) &&
+           {`REGS.ev_ecc_set, `REGS.ev_ecc_way, `REGS.ev_ecc_syndrome, `REGS.ev_ecc_index_err} !==
+           main_old.ecc))
+        error("tag error event at the registers");
+      if (`REGS.ev_axi_err_valid !== (main_old.axe_v && !block) ||
+          (`REGS.ev_axi_err_valid && `REGS.ev_axi_err_write !== main_old.axe))
+        error("AXI error event at the registers");
+      if (`REGS.ev_proto_err_valid !== (main_old.status[1] && !block))
+        error("protocol error event at the registers");
+      `undef FM
+      `undef REGS
+    end
     if (main_old.wr_v && !block) begin
       logic [RAM_WR_W-1:0] expect_wr = main_old.wr;
       set = {main_old.wr[RAM_WR_W-3-:`CHX_INDEX_W], main_old.wr[RAM_WR_W-1-:2]};
@@ -971,6 +1035,9 @@ module tb_lockstep;
   logic [`CHX_AR_BUF_DEPTH-1:0] ar_parity_corrupt;
   logic [$clog2(`CHX_AR_BUF_DEPTH):0] pointer_corrupt;
   logic parity_corrupt;
+  logic [`CHX_SET_W-1:0] quar_sets[`CHX_QUAR_DEPTH];
+  bit quar_rebuilds[`CHX_QUAR_DEPTH];
+  logic [`CHX_QUAR_DEPTH-1:0] quar_flip;
 
   initial begin
     logic [31:0] data;
@@ -1420,6 +1487,69 @@ module tb_lockstep;
         if ((data & 32'hF) !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
         check_quiet_faults();
       end
+      end_test();
+    end
+
+    if (!real_core) begin
+      // Quarantine entries that agree in both copies reach QUAR_ENTRY and STATUS, and one that
+      // differs in the shadow for a cycle fences the slice like any divergence
+      begin_test("quarantine_compare");
+      reset_slices(1);
+      wait_ready();
+      apb_write(0, REG_CTRL, 32'h1, 4'b0001);
+      quiet_req0 = 1'b1;
+      directed_req_valid = 1'b0;
+      for (int entry = 0; entry < `CHX_QUAR_DEPTH; entry++) begin
+        // the set is never all ones, so a set forced to ones by its valid is seen
+        quar_sets[entry] = 10'($urandom_range(1022));
+        quar_rebuilds[entry] = entry % 2 == 1;
+        wait_cycles(10);
+        send_request(quar_sets[entry], {4'hA, 1'b0, quar_rebuilds[entry], 2'(entry)}, seed_a);
+        @(posedge clk);
+        #1;
+        directed_req_valid = 1'b0;
+      end
+      wait_cycles(10);
+      apb_read(0, REG_STATUS, data);
+      if (data[6:4] !== 3'd4) error($sformatf("QUAR_COUNT %0d with four entries", data[6:4]));
+      for (int entry = 0; entry < `CHX_QUAR_DEPTH; entry++) begin
+        apb_read(0, REG_QUAR_ENTRY0 + 12'(4 * entry), data);
+        if (data !== {6'd0, quar_sets[entry], 14'd0, quar_rebuilds[entry], 1'b1})
+          error($sformatf("QUAR_ENTRY%0d %h, set %0d", entry, data, quar_sets[entry]));
+      end
+
+      // entry 1 cleared
+      wait_cycles(10);
+      send_request(quar_sets[1], {4'hA, 4'b1001}, seed_a);
+      @(posedge clk);
+      #1;
+      directed_req_valid = 1'b0;
+      wait_cycles(10);
+      apb_read(0, REG_STATUS, data);
+      if (data[6:4] !== 3'd3) error($sformatf("QUAR_COUNT %0d with three entries", data[6:4]));
+      apb_read(0, REG_QUAR_ENTRY0 + 12'h4, data);
+      if (data[1:0] !== 2'b00) error($sformatf("QUAR_ENTRY1 %h after its clear", data));
+      if (fault !== '0) error("fault line");
+
+      // the shadow's REBUILD of entry 0 inverted for one cycle
+      divergent_cycle = -1;
+      @(posedge clk);
+      #1;
+      quar_flip = dut.g_slice[0].u_slice.u_core_shadow.quar_rebuild ^ `CHX_QUAR_DEPTH'(1);
+      force dut.g_slice[0].u_slice.u_core_shadow.quar_rebuild = quar_flip;
+      flip_cycle = cycle;
+      @(posedge clk);
+      #2;
+      release dut.g_slice[0].u_slice.u_core_shadow.quar_rebuild;
+      wait_cycles(20);
+      if (divergent_cycle != flip_cycle)
+        error($sformatf("divergence in cycle %0d after a flip in cycle %0d", divergent_cycle,
+                        flip_cycle));
+      if (fault[0] !== 1'b1) error("fault line low");
+      apb_read(0, REG_FAULT_CAUSE, data);
+      if ((data & 32'hF) !== 32'h1) error($sformatf("FAULT_CAUSE %h", data));
+      quiet_req0 = 1'b0;
+      check_quiet_faults();
       end_test();
     end
 

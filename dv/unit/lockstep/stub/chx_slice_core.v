@@ -3,6 +3,7 @@
 // Every input folds into a 64-bit state each cycle, and the outputs are registered functions of
 // it. A request flit issues a tag-RAM read in its arrival cycle and writes a row built from the
 // flit five cycles later, and after reset the stub writes every set once before core_ready.
+// Marked requests fill a quarantine table.
 
 `include "chx_defines.vh"
 
@@ -513,7 +514,45 @@ module chx_slice_core #(
   assign rdq_rel_valid = rdq_rel_reg;
   assign rdq_rel_idx   = rdq_rel_idx_reg;
 
-  // the stub raises no detailed error fields and no quarantine
+  // Quarantine table. While scrubbing is enabled, an issued request with a TxnID of 0xA0 to 0xAF
+  // sets entry TxnID[1:0] to its set, with REBUILD from TxnID[2], or clears it when TxnID[3] is
+  // set. The random tests leave scrubbing off, so their table stays empty and the event group
+  // stays quiet for the comparator test.
+  localparam QUAR_IDX_W = $clog2(`CHX_QUAR_DEPTH);
+  localparam [3:0] QUAR_MARK = 4'hA;
+
+  wire [`CHX_TXNID_W-1:0] req_txnid = s_req_flit[`CHX_REQ_TXNID];
+  wire [QUAR_IDX_W-1:0] quar_entry = req_txnid[QUAR_IDX_W-1:0];
+  wire quar_take = issue_req && cfg_scrub_en && (req_txnid[7:4] == QUAR_MARK);
+  wire quar_clear = req_txnid[3];
+
+  reg [`CHX_QUAR_DEPTH-1:0] quar_valid_reg;
+  reg [`CHX_QUAR_DEPTH-1:0] quar_rebuild_reg;
+  reg [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quar_valid_reg   <= {`CHX_QUAR_DEPTH{1'b0}};
+      quar_rebuild_reg <= {`CHX_QUAR_DEPTH{1'b0}};
+    end else if (quar_take) begin
+      quar_valid_reg[quar_entry]   <= !quar_clear;
+      quar_rebuild_reg[quar_entry] <= !quar_clear && req_txnid[2];
+    end
+  end
+
+  // The set of an entry is never reset, so an empty entry differs between the copies.
+  always @(posedge clk) begin
+    if (quar_take && !quar_clear) begin
+      quar_set_reg[quar_entry*SET_W+:SET_W] <= req_set;
+    end
+  end
+
+  assign ev_quar_overflow = 1'b0;
+  assign quar_valid       = quar_valid_reg;
+  assign quar_set         = quar_set_reg;
+  assign quar_rebuild     = quar_rebuild_reg;
+
+  // the stub raises no detailed error fields
   assign ev_axi_err_id       = {`CHX_ARID_W{1'b0}};
   assign ev_axi_err_resp     = 2'b00;
   assign ev_proto_err_more   = 1'b0;
@@ -521,9 +560,5 @@ module chx_slice_core #(
   assign ev_proto_err_chan   = {`CHX_PCHAN_W{1'b0}};
   assign ev_proto_err_opcode = 3'd0;
   assign ev_proto_err_reason = {`CHX_PERR_W{1'b0}};
-  assign ev_quar_overflow    = 1'b0;
-  assign quar_valid          = {`CHX_QUAR_DEPTH{1'b0}};
-  assign quar_set            = {(`CHX_QUAR_DEPTH * SET_W) {1'b0}};
-  assign quar_rebuild        = {`CHX_QUAR_DEPTH{1'b0}};
 
 endmodule
