@@ -620,12 +620,14 @@ Each of AR, AW and W ends in a ``chx_port_buf`` inside the lockstep shell. The b
 entries with one parity bit each and both pointers twice, and it checks every entry it holds in
 every cycle. At each clock edge it also checks the entry that will be its head in the next cycle
 (the entry behind a popped head, or the entry being pushed into an empty buffer) and loads a copy
-of it with its own parity bit into ``hold_reg``. ``ready_reg`` records that this check passed, or
-that the valid is kept because it had no handshake. The valid is ``ready_reg`` gated by the fence
-and by the owner's ``allow``, so it is made from registers only and an upset between two edges
-cannot pull it down. The port payload is ``hold_reg`` while its parity holds and the stored entry
-otherwise. A buffer keeps the latency of a pushed entry: an entry pushed into an empty buffer is
-at the port in the cycle after the push, as before.
+of it with its own parity bit into ``hold_reg``. When there is no such entry, ``hold_reg`` keeps
+its value, and reset clears it, so the port payload stays known while the valid is low.
+``ready_reg`` records that this check passed, or that the valid is kept because it had no
+handshake. The valid is ``ready_reg`` gated by the fence and by the owner's ``allow``, so it is
+made from registers only and an upset between two edges cannot pull it down. The port payload is
+``hold_reg`` while its parity holds and the stored entry otherwise. A buffer keeps the latency of
+a pushed entry: an entry pushed into an empty buffer is at the port in the cycle after the push,
+as before.
 
 The fault manager paces the W buffer. ``balance_reg`` counts the W beats owed to handshaken AWs
 and goes down to -2 while the two beats of the AW at the port run ahead of its handshake, so

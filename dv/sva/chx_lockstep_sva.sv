@@ -15,8 +15,11 @@ module chx_lockstep_sva (
     input logic [                1:0] s_rsp_crd,
     input logic                       s_dat_crd,
     input logic                       m_snp_valid,
+    input logic [     `CHX_SNP_W-1:0] m_snp_flit,
     input logic                       m_rsp_valid,
+    input logic [     `CHX_RSP_W-1:0] m_rsp_flit,
     input logic                       m_dat_valid,
+    input logic [     `CHX_DAT_W-1:0] m_dat_flit,
     input logic                       m_axi_rready,
     input logic                       m_axi_bready,
     input logic                       m_axi_arvalid,
@@ -127,6 +130,28 @@ module chx_lockstep_sva (
       m_axi_wlast
   ));
 
+  // Port payloads are zero after a reset cycle, and a flit changes only with its valid
+  a_reset_payload :
+  assert property (@(posedge clk) !rst_n |=> m_snp_flit == '0 && m_rsp_flit == '0 &&
+                   m_dat_flit == '0 && m_axi_arid == '0 && m_axi_araddr == '0 &&
+                   m_axi_awid == '0 && m_axi_awaddr == '0 && m_axi_wdata == '0 &&
+                   m_axi_wstrb == '0);
+  a_snp_flit_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   rst_history[0] && !m_snp_valid |-> $stable(
+      m_snp_flit
+  ));
+  a_rsp_flit_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   rst_history[0] && !m_rsp_valid |-> $stable(
+      m_rsp_flit
+  ));
+  a_dat_flit_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   rst_history[0] && !m_dat_valid |-> $stable(
+      m_dat_flit
+  ));
+
   // A W beat that has failed its port-buffer check carries no strobes
   a_w_stripped :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -163,8 +188,11 @@ bind chx_lockstep chx_lockstep_sva u_lockstep_sva (
     .s_rsp_crd         (s_rsp_crd),
     .s_dat_crd         (s_dat_crd),
     .m_snp_valid       (m_snp_valid),
+    .m_snp_flit        (m_snp_flit),
     .m_rsp_valid       (m_rsp_valid),
+    .m_rsp_flit        (m_rsp_flit),
     .m_dat_valid       (m_dat_valid),
+    .m_dat_flit        (m_dat_flit),
     .m_axi_rready      (m_axi_rready),
     .m_axi_bready      (m_axi_bready),
     .m_axi_arvalid     (m_axi_arvalid),

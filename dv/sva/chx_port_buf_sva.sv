@@ -32,6 +32,10 @@ module chx_port_buf_sva #(
   a_valid_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !empty);
 
+  // The presented payload is zero after a reset cycle
+  a_reset_payload :
+  assert property (@(posedge clk) !rst_n |=> out_data == '0);
+
   // AXI valid and payload stay until the handshake, fenced or not. One upset in the entry or in
   // its checked copy changes neither.
   a_valid_stable :

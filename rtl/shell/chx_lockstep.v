@@ -913,15 +913,22 @@ module chx_lockstep #(
     end
   end
 
+  // Flits are reset as well, so that a netlist shows no X behind an idle valid after reset
   always @(posedge clk) begin
-    if (cmp_snp_valid) begin
-      m_snp_flit_reg <= snp_flit_delayed;
-    end
-    if (rsp_load) begin
-      m_rsp_flit_reg <= safe ? fm_rsp_flit : rsp_flit_delayed;
-    end
-    if (dat_load) begin
-      m_dat_flit_reg <= safe ? fm_dat_flit : dat_flit_delayed;
+    if (!rst_n) begin
+      m_snp_flit_reg <= {`CHX_SNP_W{1'b0}};
+      m_rsp_flit_reg <= {`CHX_RSP_W{1'b0}};
+      m_dat_flit_reg <= {`CHX_DAT_W{1'b0}};
+    end else begin
+      if (cmp_snp_valid) begin
+        m_snp_flit_reg <= snp_flit_delayed;
+      end
+      if (rsp_load) begin
+        m_rsp_flit_reg <= safe ? fm_rsp_flit : rsp_flit_delayed;
+      end
+      if (dat_load) begin
+        m_dat_flit_reg <= safe ? fm_dat_flit : dat_flit_delayed;
+      end
     end
   end
 

@@ -113,8 +113,13 @@ module chx_port_buf #(
     end
   end
 
+  // The copy is reset and loaded only with an entry that exists, so that an idle push cannot put
+  // X on the port payload
   always @(posedge clk) begin
-    if (!kept) begin
+    if (!rst_n) begin
+      hold_reg        <= {WIDTH{1'b0}};
+      hold_parity_reg <= 1'b0;
+    end else if (!kept && next_exists) begin
       hold_reg        <= next_data;
       hold_parity_reg <= next_parity;
     end
