@@ -1475,17 +1475,18 @@ both ends reset together. ``rst_n`` is held low for at least 4 cycles.
 
 While ``rst_n`` is low, every output is idle: no flit valid, no credit, ``ARVALID``,
 ``AWVALID``, ``WVALID``, ``RREADY``, ``BREADY`` and ``PREADY`` low, ``fault`` and ``irq`` low.
-The payload outputs are known from the first clock edge with ``rst_n`` low on, whatever the
-inputs carry in reset. The flits and the AR and AW fields are zero after that edge. Later, while
-its valid is low, a flit keeps the last value sent, and the AR and AW fields show the last or
-the next entry. ``WDATA`` and ``WSTRB`` are zero while ``WVALID`` is low, and ``PRDATA`` is zero
-outside the cycle that completes a read.
 Reset frees every tracker, empties every buffer and forgets every owed retry and grant. After
 ``rst_n`` rises, each slice writes all 1,024 sets as invalid, one per cycle, and then sets
 STATUS.ready. Only then does it return credits, one per cycle on each inbound channel: 16 on
 ``s_req``, 8 on each ``s_rsp`` lane and 8 on ``s_dat``. The first credit reaches the port within
 1,100 cycles of reset release. No port accepts a transfer while the logic behind it is in reset
 or sweeping, because no agent holds a credit and no APB transfer completes.
+
+The payload outputs are known from the first clock edge with ``rst_n`` low on, whatever the
+inputs carry in reset. The flits and the AR and AW IDs and addresses are zero after that edge.
+Later, a flit keeps the last value sent while its valid is low, and the AR and AW IDs and
+addresses show the last entry sent or the next one. ``WDATA`` and ``WSTRB`` are zero while
+``WVALID`` is low, and ``PRDATA`` is zero outside the cycle that completes a read.
 
 The first access after reset is a request sent in the cycle after the third ``s_req`` credit
 arrives, the first cycle in which the credit reserve lets a general first send go. It issues in the next cycle and behaves as at an idle slice. An APB transfer started in
