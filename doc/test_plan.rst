@@ -254,10 +254,10 @@ rdq_chain_handover           Design review row 19: cluster 1's       the second 
                              ReadShared or ReadUnique of X follows   first's CompAck, sees its stored
                              cluster 0's read miss of X by 0 to 12   counter, one memory read
                              cycles.
-rdq_hazard_read              A ReadShared and a ReadUnique of a line both wait for the entry, then
-                             whose ReadUnique is in the read queue,  read the counter stored by the
-                             before its CompData and after it with   queued read's requester
-                             the CompAck held.
+rdq_hazard_read              A ReadShared and a ReadUnique of a      both wait for the entry, then
+                             line whose ReadUnique is in the read    read the counter stored by the
+                             queue, before its CompData and after    queued read's requester
+                             it with the CompAck held.
 rdq_ack_last_beat            The CompAck of a queued read reaches    the entry ends, so a later
                              the slice in the cycle that the second  ReadUnique of the line completes
                              CompData beat is at ``m_dat``, and one
@@ -267,8 +267,8 @@ rdq_victim_busy              Every way of a set holds a line whose   no back-inv
                              allocates there. One cluster's          whose entry ended is evicted
                              CompAck is then let go.
 rdq_read_error               SLVERR on a ReadShared and DECERR on a  CompData FAULT on both beats from
-                             ReadOnce, each followed by a ReadUnique the entry, CompAck to the entry,
-                             of the line.                            the line is free again
+                             ReadOnce, each followed by a            the entry, CompAck to the entry,
+                             ReadUnique of the line.                 the line is free again
 rdq_rebuild_queued           A set is quarantined while two queued   no SnpCleanInvSet until the
                              reads of it hold their CompAcks and a   entries end, the set is empty
                              WriteBack of it is on its way to        after the rebuild
