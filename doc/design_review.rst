@@ -337,7 +337,7 @@ row  failing case                           severity  fix, or reason for none   
                                                       of S after the last answer
                                                       ends the rebuild as the clear
                                                       pass would.
-49   Stage I takes a scrub pass only in a   major     Stage I puts a scrub step that  none yet
+49   Stage I takes a scrub pass only in a   major     Stage I puts a scrub step that  rebuild_end_saturated
      cycle that no request or replay uses,            has waited 32 cycles ahead of
      so under saturating traffic the pass             new requests.
      that ends a rebuild, and every

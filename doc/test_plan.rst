@@ -281,23 +281,37 @@ axi_aw_waits_w               Random traffic with many writes         every write
                              against a memory that holds AWREADY     before its AW is at the port, data
                              low until it sees WVALID, on every      checks at the end
                              slice.
-rebuild_end_saturated        Design review row 49: four sets of      every end pass issues within the
-                             slice 0 are quarantined one after the   aging rule (below), at least one
-                             other under saturating traffic with     waited 32 cycles
-                             fast memory and agents.
+rebuild_end_saturated        Design review row 49: sets of slice 0   every end pass takes its slot by
+                             are quarantined one after the other     the scrubber's rule (below), and at
+                             while the agents keep stage I busy      least three of them waited 32
+                             with new requests, until three end      cycles and then went ahead of a
+                             passes have met the case or twelve      waiting new request
+                             sets are rebuilt.
 ===========================  ======================================  ===================================
 
 In rebuild_end_saturated the testbench finds each rebuild's end pass from the port log and the
-probes. The end pass is a scrub pass, so it raises no acceptance event, and the rebuild tracker's
-release event (seen in cycle ``r``) comes at least 5 cycles after its issue. The end pass
-therefore took the first issue slot after the eighth answer to SnpCleanInvSet that carries no
-acceptance and is not barred by the bank rule (a pass of the set's bank 7 cycles before) or the
-same-set rule (a pass of the set in the cycle before), and that slot is no later than ``r-5``. In a quiet slice the end pass issues at most 13 cycles after the
-answer shows in the port log, so from 45 cycles after it the pass has waited 32 cycles. When the
-slot is later than that, every cycle from there to the slot must have gone to a replay or been
-barred (each rule given one cycle of slack here), and a new request in any of them fails the
-test. The test also fails when no end pass of the four issued 32 or more cycles after its eighth
-answer, because then the traffic did not saturate stage I.
+probes. The end pass is a scrub pass, so it raises no acceptance event, but the rebuild tracker's
+release seen in cycle ``r`` places it in issue slot ``r-6``, which must carry no acceptance. The
+scrubber asks for the pass once the eighth SnpCleanInvSet answer is in, and in a quiet slice the
+release comes at most 16 cycles after that answer, so the step is waiting from cycle ``a+10`` at
+the latest (``a`` being the answer's cycle in the port log) and has waited 32 cycles from
+``a+42``. The test fails when a cycle from ``a+11`` on is left without a pass although the bank
+rule (a pass of the set's bank seven cycles before) and the same-set rule allow the step, when a
+new request takes a cycle from ``a+42`` on that the two rules allow, and when the end pass issues
+before ``a+32`` while a copy-back, which needs no reservation, was the oldest waiting request of
+its agent and neither rule held it. An end pass meets the case when it issues 32 or more cycles
+after the answer and some agent's oldest waiting request was allowed the slot by both rules. The
+reservations of a waiting request are not visible, which is why the early check counts only
+copy-backs.
+
+Saturating the slice with new requests takes care. A snoop holds an ``m_snp`` credit for about 14
+cycles, and a memory read sends two ``m_dat`` beats, so hits that forward and misses must share
+the load, and Evicts, which need no reservation, fill the rest. Every cluster's fresh lines sit in
+a tag-RAM bank of its own, so the bank rule rarely holds every waiting agent at once. The test
+runs with a 1-cycle link, 12 ``m_snp`` credits at the agents and 16 cycles of memory latency, and
+stage I then issues a pass in about 99.5% of cycles. On seeds 1 to 4, nine end passes of ten
+issued 35 to 37 cycles after the eighth answer, ahead of waiting new requests, and one found a
+free slot after 16 cycles.
 
 The throughput tests start the reference traffic on slice 0 and wait for its first acceptance.
 After a further 2,000 cycles they count over a window of 8,000 cycles. Each agent resends a
@@ -482,6 +496,13 @@ deferred_write_read2_ce   The passes of deferred_write_read2,     every line sti
                           first row write (read two cycles later  number of read rounds, UE_COUNT 0
                           from the pending rows) or in the first
                           read.
+ecc_multi_way             One pass finds two bad ways of a set:   after each pass the counters add one
+                          a flip stored by an earlier row write   per bad entry (CE_COUNT 2 for the two
+                          and one made in its own read. Two       corrected ways), each log holds the
+                          corrected ways, then a corrected way    lowest way of its kind with VALID and
+                          below an uncorrectable one, then an     no OVERFLOW, both IRQ_STATUS bits and
+                          uncorrectable way below a corrected     ``irq`` as the register model says,
+                          one, each in its own set.               both quarantined sets rebuilt
 ========================  ======================================  ======================================
 
 Malformed and unmatched flits
@@ -1001,13 +1022,15 @@ group               bins
 ``cg_inject``       every injection type as it fires: array test by target and single or
                     double, comparator test recorded or fencing, pipeline test by copy and
                     trigger
-``cg_memory``       read-queue entries in use (``rdq_count``): empty, some, full, and the read
-                    and write IDs in use at the memory model: none, some, all
+``cg_memory``       read-queue and write-back queue entries in use (``rdq_count``,
+                    ``wbq_count``): empty, some, full, and the read and write IDs in use at the
+                    memory model: none, some, all
 ``cg_corner``       the five corner cases of the requirements, as defined below
 ==================  ==========================================================================
 
-The write-back queue has no full or empty bins in ``cg_memory`` yet, so the write IDs in use
-stand for it, and the top-level test ``wbq_pool_full_empty`` fills and drains it.
+The write-back queue's bins come from the ``wbq_count`` probe of the main core, which counts the
+entries that live in a cycle, so the full bin is 48. The top-level test ``wbq_pool_full_empty``
+fills and drains the queue.
 
 The corner-case bins are taken as follows:
 

@@ -276,9 +276,6 @@ module chx_sf_pipe_sva #(
                     && ram_wr_data[`CHX_RAM_M2_SET] == wr_set
                     && ram_wr_data[`CHX_RAM_M2_SPARE] == '0);
 
-  a_ecc_events :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced) !(ev_ecc_ce_valid && ev_ecc_ue_valid));
-
   function automatic logic [NUM_WAYS*`CHX_DIR_W-1:0] bad_mask(input logic [NUM_WAYS-1:0] ways);
     for (int way = 0; way < NUM_WAYS; way++) begin
       bad_mask[way*`CHX_DIR_W+:`CHX_DIR_W] = {`CHX_DIR_W{ways[way]}};

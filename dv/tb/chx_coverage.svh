@@ -129,8 +129,9 @@
     }
   endgroup
 
-  // Memory side: read-queue entries from the probe, read and write IDs from the memory model
-  covergroup cg_memory with function sample (int reads, int writes, int queued);
+  // Memory side: read- and write-back queue entries from the probes, read and write IDs from the
+  // memory model
+  covergroup cg_memory with function sample (int reads, int writes, int queued, int write_queued);
     cp_read_ids: coverpoint reads {
       bins none = {0};
       bins some = {[1 : `CHX_AXI_RD_IDS - 1]};
@@ -145,6 +146,11 @@
       bins empty = {0};
       bins some = {[1 : `CHX_RDQ_DEPTH - 1]};
       bins full = {`CHX_RDQ_DEPTH};
+    }
+    cp_write_queue: coverpoint write_queued {
+      bins empty = {0};
+      bins some = {[1 : `CHX_WBQ_DEPTH - 1]};
+      bins full = {`CHX_WBQ_DEPTH};
     }
   endgroup
 
@@ -351,7 +357,8 @@
       if (cov_fired[k*3+1]) cov_inject.sample(16 + int'(cov_inj_cmp[k]));
       if (cov_fired[k*3+2]) cov_inject.sample(32 + int'(cov_inj_pipe[k*4+:4]));
 
-      cov_memory.sample(env.mem[k].rd_out, env.mem[k].wr_out, int'(env.obs[k].rdq_count));
+      cov_memory.sample(env.mem[k].rd_out, env.mem[k].wr_out, int'(env.obs[k].rdq_count),
+                        int'(env.obs[k].wbq_count));
 
       // corner cases
       if (cov_victim_ce[k]) cov_corner.sample(COV_CE_ON_VICTIM);

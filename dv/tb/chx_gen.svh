@@ -21,6 +21,9 @@ class chx_gen;
   bit all_read;  // every miss is a memory read (no WriteUnique, no WriteBack)
   int per_cycle = 4;
   bit [21:0] fresh_tag = 22'h100;
+  int fresh_set_min = 0;
+  int fresh_set_max = 1023;
+  bit bank_per_agent;  // a cluster's fresh lines all sit in tag-RAM bank (cluster mod 4)
   int ref_slice = 0;
   bit owned_bias;
   int op_count[7];
@@ -49,12 +52,13 @@ class chx_gen;
     end
   endfunction
 
-  function line_t fresh();
+  function line_t fresh(int self = -1);
     line_t l = '0;
     fresh_tag++;
     l[`CHX_LINE_SLICE] = 2'(ref_mix ? ref_slice : $urandom_range(3));
-    l[`CHX_LINE_SET]   = 10'($urandom_range(1023));
-    l[`CHX_LINE_TAG]   = fresh_tag;
+    l[`CHX_LINE_SET]   = 10'($urandom_range(fresh_set_max, fresh_set_min));
+    if (bank_per_agent && self >= 0) l[`CHX_LINE_BANK] = 2'(self);
+    l[`CHX_LINE_TAG] = fresh_tag;
     return l;
   endfunction
 
@@ -222,7 +226,7 @@ class chx_gen;
   // A line held by another cluster and not by the requester, or a fresh line for a miss
   function bit ref_line(bit hit, int self, output line_t line);
     if (!hit) begin
-      line = fresh();
+      line = fresh(self);
       return 1;
     end
     for (int tries = 0; tries < 8; tries++) begin

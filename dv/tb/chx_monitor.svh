@@ -94,6 +94,7 @@ class chx_monitor;
   longint unsigned rel_cycles[4][int][$];  // release events of each tracker
   bit log_issues;
   issue_t issue_log[4][longint unsigned];
+  string resource_log[4][longint unsigned];  // m_snp credits, read IDs and read-queue entries
 
   // pools of slice 0 under the reference traffic
   chx_pool_stat pools[string];
@@ -125,6 +126,7 @@ class chx_monitor;
     acc_of.delete();
     foreach (rel_cycles[k]) rel_cycles[k].delete();
     foreach (issue_log[k]) issue_log[k].delete();
+    foreach (resource_log[k]) resource_log[k].delete();
     for (int k = 0; k < 4; k++) begin
       req_line[k].delete();
       req_opcode[k].delete();
@@ -357,6 +359,14 @@ class chx_monitor;
     if (!enable) return;
     for (int k = 0; k < 4; k++) begin
       pool_sample(k, now);
+      if (log_issues)
+        resource_log[k][now] = $sformatf(
+            "m_snp credits %0d, read IDs %0d, read-queue entries %0d, trackers %0d",
+            fab.dut_snp_crd[k],
+            obs[k].rid_count,
+            obs[k].rdq_count,
+            trk_count[k]
+        );
 
       // first snoop or AR of the pending passes
       if (vif[k].m_snp_valid) begin

@@ -157,11 +157,44 @@ class chx_reg_model;
 
   // events
 
+  // One entry's tag error, as a pass that finds no other reports it
   function void ecc_event(bit uncorrectable, int set, int way, int syndrome, bit index);
-    bit [31:0] f = {6'h0, 10'(set), 1'b0, 7'(syndrome), 4'(way), 1'b0, index, 2'b0};
-    log(uncorrectable ? UE_LOG : CE_LOG, f);
-    count(uncorrectable ? UE_COUNT : CE_COUNT);
-    value[IRQ_STATUS][uncorrectable?IRQ_UE : IRQ_CE] = 1;
+    int none[int];
+    int one [int];
+    one[way] = syndrome;
+    if (uncorrectable) ecc_pass(set, none, one, index);
+    else ecc_pass(set, one, none, 0);
+  endfunction
+
+  // Everything one pass reports, as syndromes by way. Each log takes the lowest way of its
+  // kind, and each counter adds every entry of its kind. A row-address mismatch is one
+  // uncorrectable error with INDEX set, and the row's corrected entries are not reported.
+  function void ecc_pass(int set, int corrected[int], int uncorrectable[int], bit index);
+    int way = 0;
+    if (index) begin
+      void'(uncorrectable.first(way));
+      log(UE_LOG, {
+          6'h0,
+          10'(set),
+          1'b0,
+          7'(uncorrectable.exists(way) ? uncorrectable[way] : 0),
+          4'(way),
+          4'h4
+          });
+      count(UE_COUNT);
+      value[IRQ_STATUS][IRQ_UE] = 1;
+      return;
+    end
+    if (corrected.first(way)) begin
+      log(CE_LOG, {6'h0, 10'(set), 1'b0, 7'(corrected[way]), 4'(way), 4'h0});
+      count(CE_COUNT, corrected.num());
+      value[IRQ_STATUS][IRQ_CE] = 1;
+    end
+    if (uncorrectable.first(way)) begin
+      log(UE_LOG, {6'h0, 10'(set), 1'b0, 7'(uncorrectable[way]), 4'(way), 4'h0});
+      count(UE_COUNT, uncorrectable.num());
+      value[IRQ_STATUS][IRQ_UE] = 1;
+    end
   endfunction
 
   function void axi_event(bit write, int id, int resp);

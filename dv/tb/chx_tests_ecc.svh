@@ -1090,75 +1090,230 @@ task t_rebuild_queue();
             1);
 endtask
 
-// Design review row 49. Four sets of slice 0 are quarantined one after the other under
-// saturating traffic, and each rebuild must end with its scrub pass even though new requests
-// want every issue slot.
+// One pass finds tag errors in two ways of its set: a flip stored by the row write of an
+// earlier pass, and one made in its own read. CE_COUNT and UE_COUNT add entries, and each log
+// takes the lowest way of its kind. Only check bits are flipped, so the syndrome of a way is
+// the set of its flipped check bits, whatever the data columns of the code are.
+task t_ecc_multi_way();
+  int k = seed % 4;
+  int sets[3] = '{120 + seed % 8, 130 + seed % 8, 140 + seed % 8};
+  int low = $urandom_range(14);
+  int high = low + 1 + $urandom_range(14 - low);
+  int check0 = $urandom_range(6);
+  int check1 = (check0 + 1 + $urandom_range(5)) % 7;
+  int check2 = (check0 + 1 + $urandom_range(5)) % 7;
+  foreach (regm[j]) if (regm[j] == null) regm[j] = new(j);
+  cfg.cache_lines = 16;
+  fault_reset();
+  reg_write(k, chx_reg_model::IRQ_ENABLE, 32'h3);
+  foreach (sets[i]) begin
+    wait_txn(env.cl[0].store(mk(k, sets[i], 1)));
+    wait_txn(env.cl[1].load(mk(k, sets[i], 2)));
+  end
+  chx_log::info($sformatf(
+                "slice %0d, ways %0d and %0d, check bits %0d, %0d and %0d",
+                k,
+                low,
+                high,
+                check0,
+                check1,
+                check2
+                ));
+
+  // two corrected entries, the stored one in the higher way
+  two_way_pass(k, sets[0], high, check0, check0, 0, low, check1, check1, 0, 2);
+
+  // a corrected entry beside an uncorrectable one in a higher way
+  two_way_pass(k, sets[1], low, check1, check1, 0, high, check0, check2, 1, 3);
+  settle_rebuilds();
+
+  // an uncorrectable stored entry beside a corrected one in a higher way
+  two_way_pass(k, sets[2], low, check0, check2, 1, high, check1, check1, 0, 4);
+  settle_rebuilds();
+
+  reg_expect(k, chx_reg_model::CE_COUNT);
+  reg_expect(k, chx_reg_model::UE_COUNT);
+  reg_expect(k, chx_reg_model::STATUS, 32'h0f07);
+  if (env.vif[k].fault) chx_log::error($sformatf("slice %0d fault after tag errors", k));
+  for (int i = 1; i < 3; i++) expect_rebuilt(k, sets[i], 30, 2 + i);
+endtask
+
+// A write-target flip of one way, stored by the row write of a fresh line's miss, then a
+// read-target flip of another way, found together by the next fresh line's pass. Both logs
+// are cleared first, so each must read VALID without OVERFLOW: one pass writes a log once.
+task two_way_pass(int k, int set, int stored_way, int stored_check0, int stored_check1,
+                  bit stored_double, int read_way, int read_check0, int read_check1,
+                  bit read_double, int agent);
+  int corrected[int];
+  int uncorrectable[int];
+  int stored_syndrome = (1 << stored_check0) | (1 << stored_check1);
+  int read_syndrome = (1 << read_check0) | (1 << read_check1);
+  reg_write(k, chx_reg_model::CE_LOG, 32'h1);
+  reg_write(k, chx_reg_model::UE_LOG, 32'h1);
+  reg_write(k, chx_reg_model::IRQ_STATUS, 32'h1f);
+
+  arm_array(k, set, stored_way, 35 + stored_check0, 35 + stored_check1, stored_double,
+            `CHX_INJ_ARRAY_WRITE);
+  wait_txn(env.cl[agent].load(mk(k, set, 10 + agent)));
+  wait_array_fired(k, set);
+  reg_expect(k, chx_reg_model::CE_COUNT);
+  reg_expect(k, chx_reg_model::UE_COUNT);
+
+  arm_array(k, set, read_way, 35 + read_check0, 35 + read_check1, read_double, `CHX_INJ_ARRAY_READ);
+  if (stored_double || read_double) note_quarantine(k, set);
+  wait_txn(env.cl[agent+1].load(mk(k, set, 20 + agent)));
+  wait_array_fired(k, set);
+  cycles(20);
+
+  if (stored_double) uncorrectable[stored_way] = stored_syndrome;
+  else corrected[stored_way] = stored_syndrome;
+  if (read_double) uncorrectable[read_way] = read_syndrome;
+  else corrected[read_way] = read_syndrome;
+  regm[k].ecc_pass(set, corrected, uncorrectable, 0);
+  reg_expect(k, chx_reg_model::CE_LOG);
+  reg_expect(k, chx_reg_model::UE_LOG);
+  reg_expect(k, chx_reg_model::CE_COUNT);
+  reg_expect(k, chx_reg_model::UE_COUNT);
+  reg_expect(k, chx_reg_model::IRQ_STATUS);
+  if (env.vif[k].irq != regm[k].irq())
+    chx_log::error($sformatf("slice %0d irq %0d, expected %0d", k, env.vif[k].irq, regm[k].irq()));
+endtask
+
+task wait_array_fired(int k, int set);
+  bit [31:0] status;
+  int waited = 0;
+  do begin
+    cycles(10);
+    waited += 10;
+    apb.read_reg(k, chx_reg_model::STATUS, status);
+  end while (!status[chx_reg_model::ST_ARRAY_FIRED] && waited < 2000);
+  if (!status[chx_reg_model::ST_ARRAY_FIRED])
+    chx_log::error($sformatf("slice %0d: array injection on set %0d never fired", k, set));
+  regm[k].inj_event(0);
+endtask
+
+// Design review row 49. Sets of slice 0 are quarantined one after the other while the agents
+// keep new requests waiting at stage I, and each rebuild's end pass must wait its 32 cycles and
+// then go ahead of them.
 task t_rebuild_end_saturated();
   int slice = 0;
-  int sets[4] = '{301, 302, 303, 304};
-  int aged = 0;
-  longint unsigned since, start, window_start;
+  int first_set = 301;
+  int max_sets = 12;
+  int wanted = 3;
+  int reached = 0;
+  int rebuilt = 0;
+  longint unsigned start, window_start;
   cfg.cache_lines = 64;
   cfg.snp_delay_min = 0;
   cfg.snp_delay_max = 2;
   cfg.ack_delay_min = 0;
   cfg.ack_delay_max = 1;
-  cfg.rd_lat = 24;
-  cfg.wr_lat = 24;
+  cfg.rd_lat = 16;
+  cfg.wr_lat = 16;
+  cfg.link_lat = 1;
+  cfg.snp_depth = 12;
   cfg.wd_limit = 6000;
   reset_dut();
-  foreach (sets[i]) begin
-    wait_txn(env.cl[i].store(mk(slice, sets[i], 1)));
-    wait_txn(env.cl[i+4].load(mk(slice, sets[i], 2)));
+  for (int i = 0; i < max_sets; i++) begin
+    wait_txn(env.cl[i%4].store(mk(slice, first_set + i, 1)));
+    wait_txn(env.cl[i%4+4].load(mk(slice, first_set + i, 2)));
   end
+  load_hot_lines(slice, 400, 16);
 
-  env.mon.log_issues = 1;
+  // Three limits keep stage I from saturating with new requests. A snoop holds an m_snp credit
+  // from stage I until the fabric returns it, some 14 cycles at the reference link, so 8 credits
+  // carry about 0.6 snoops a cycle. A memory read sends two m_dat beats, so at most 0.5 reads
+  // go out a cycle. And a cycle is lost whenever every waiting agent's oldest request is in the
+  // bank of the pass seven cycles before. We therefore use a 1-cycle link and 12 m_snp credits,
+  // split the reads between hits and misses, fill the rest with Evicts, which need no
+  // reservation, and keep each cluster's fresh lines in a bank of its own.
   gen.ref_mix = 1;
+  gen.ref_slice = slice;
+  gen.ref_share = '{44, 0, 0, 12, 0, 44, 0};
+  gen.ref_hit = '{36, 100, 100, 100, 100, 100, 100};
+  gen.bank_per_agent = 1;
+  gen.fresh_set_min = 400;
   gen.max_out = 16;
-  gen.per_cycle = 4;
+  gen.per_cycle = 8;
+  gen.quota_slack = 64;
   gen.stop = 0;
-  cycles(1500);
+  cycles(500);
+  env.mon.log_issues = 1;
+  cycles(100);
   window_start = chx_log::cycle;
-  since = chx_log::cycle;
-  foreach (sets[i]) begin
+
+  // A stray free issue slot lets an end pass go early, so sets are rebuilt until enough end
+  // passes have met the case.
+  for (int i = 0; i < max_sets && reached < wanted && !env.hung; i++) begin
+    int set = first_set + i;
     int releases = env.mon.rel_cycles[slice].exists(
         `CHX_NUM_TRK - 1
     ) ? env.mon.rel_cycles[slice][`CHX_NUM_TRK-1].size() : 0;
-    ecc_arm_array(slice, sets[i], (seed + i) % 16, 1, 1);
-    note_quarantine(slice, sets[i]);
-    void'(env.io[i].read_once(mk(slice, sets[i], 9)));
     start = chx_log::cycle;
+    ecc_arm_array(slice, set, (seed + i) % 16, 1, 1);
+    note_quarantine(slice, set);
+    void'(env.io[i%4].read_once(mk(slice, set, 9)));
     while (!env.hung && chx_log::cycle < start + 6000 && (!env.mon.rel_cycles[slice].exists(
         `CHX_NUM_TRK - 1
     ) || env.mon.rel_cycles[slice][`CHX_NUM_TRK-1].size() == releases))
     cycles(1);
-    if (chx_log::cycle >= start + 6000)
+    if (chx_log::cycle >= start + 6000) begin
       chx_log::error($sformatf(
-                     "set %0d: no rebuild release within 6000 cycles of saturating traffic", sets[i]
-                     ));
-    cycles(200);
+                     "set %0d: no rebuild release within 6000 cycles of saturating traffic", set));
+      break;
+    end
+    rebuilt++;
+    cycles(50);
+    reached += rebuild_end_order(slice, set, start);
+    cycles(150);
   end
   chx_log::info($sformatf(
-                "issue slots used while the sets were rebuilt: %0.3f",
+                "issue slots used while %0d sets were rebuilt: %0.3f, requests arriving per cycle %0.3f",
+                rebuilt,
                 issue_share(
+                    slice, window_start, chx_log::cycle
+                ),
+                arrival_rate(
                     slice, window_start, chx_log::cycle
                 )
                 ));
+  if (reached < wanted)
+    chx_log::error($sformatf(
+                   "%0d of %0d rebuild end passes waited 32 cycles behind new requests and then went ahead of one, %0d wanted",
+                   reached,
+                   rebuilt,
+                   wanted
+                   ));
   gen.stop = 1;
   settle_rebuilds();
-  foreach (sets[i]) aged += rebuild_end_order(slice, sets[i], since);
-  if (aged == 0)
-    chx_log::error(
-        "no rebuild end pass waited 32 cycles after the eighth answer, so the traffic did not saturate stage I");
-  expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, 4);
+  expect_reg("UE_COUNT", slice, 'h0c4, 0, 32, rebuilt);
   expect_reg("STATUS.QUAR_COUNT", slice, 'h00c, 4, 3, 0);
   env.mon.log_issues = 0;
-  foreach (sets[i]) expect_rebuilt(slice, sets[i], 40, 7);
+  for (int i = 0; i < rebuilt; i++) expect_rebuilt(slice, first_set + i, 40, 7);
+endtask
+
+// Every cluster reads its own lines of a run of sets, so the others have lines to hit
+task load_hot_lines(int slice, int first_set, int per_cluster);
+  chx_txn t[$];
+  for (int i = 0; i < per_cluster; i++) begin
+    foreach (env.cl[c]) t.push_back(env.cl[c].load(mk(slice, first_set + 8 * i + c, 20)));
+    foreach (t[n]) wait_txn(t[n]);
+    t.delete();
+  end
 endtask
 
 function real issue_share(int slice, longint unsigned from, longint unsigned to);
   int n = 0;
   for (longint unsigned c = from; c < to; c++) if (env.mon.issue_log[slice].exists(c)) n++;
+  return to > from ? real'(n) / real'(to - from) : 0.0;
+endfunction
+
+function real arrival_rate(int slice, longint unsigned from, longint unsigned to);
+  int n = 0;
+  foreach (env.fab.port_log[i])
+  if (env.fab.port_log[i].slice == slice && env.fab.port_log[i].chan == CH_REQ &&
+      env.fab.port_log[i].cycle >= from && env.fab.port_log[i].cycle < to)
+    n++;
   return to > from ? real'(n) / real'(to - from) : 0.0;
 endfunction
 
@@ -1172,23 +1327,8 @@ function string slot_map(int slice, longint unsigned from, longint unsigned to);
   return m;
 endfunction
 
-function bit barred_exactly(int slice, int set, longint unsigned c);
-  return bank_passed(slice, set % 4, c - 7) || set_passed(slice, set, c - 1);
-endfunction
-
 function bit barred(int slice, int set, longint unsigned c);
-  int bank = set % 4;
-  return bank_passed(
-      slice, bank, c - 8
-  ) || bank_passed(
-      slice, bank, c - 7
-  ) || bank_passed(
-      slice, bank, c - 6
-  ) || set_passed(
-      slice, set, c - 2
-  ) || set_passed(
-      slice, set, c - 1
-  );
+  return bank_passed(slice, set % 4, c - 7) || set_passed(slice, set, c - 1);
 endfunction
 
 function bit bank_passed(int slice, int bank, longint unsigned c);
@@ -1201,21 +1341,41 @@ function bit set_passed(int slice, int set, longint unsigned c);
       int'(env.mon.issue_log[slice][c].line[`CHX_LINE_SET]) == set;
 endfunction
 
-// The end pass of a rebuild is a scrub pass, which raises no acceptance event, and the rebuild
-// tracker's release seen in cycle r comes no earlier than 5 cycles after its issue. So the end
-// pass took the first issue slot after the eighth answer that is free of acceptances and not
-// barred by the bank rule (a pass of its bank seven cycles before) or the same-set rule (a pass
-// of its set in the cycle before), and no later than r-5. In a
-// quiet slice it issues at most 13 cycles after the answer shows in the port log, so 45
-// cycles after it the step has waited 32. When the first such slot is later than that, every
-// cycle from there to the slot must have gone to a replay or been barred, with one cycle of
-// slack on each rule. Returns 1 when the
-// end pass issued 32 or more cycles after the answer, which only a saturated stage I causes.
+// The oldest request of each agent that had reached s_req by cycle c-1 and had no acceptance
+// by cycle c. An agent has one request per line, so its first acceptance after the arrival is
+// the first non-replay issue of that agent and line.
+function void waiting_heads(int slice, longint unsigned c, ref req_flit_t heads[int]);
+  longint unsigned arrived[int];
+  heads.delete();
+  foreach (env.fab.port_log[i]) begin
+    port_event_t e = env.fab.port_log[i];
+    req_flit_t r;
+    bit issued = 0;
+    if (e.slice != slice || e.chan != CH_REQ || e.cycle + 200 < c || e.cycle >= c) continue;
+    r = req_unpack(e.bits[`CHX_REQ_W-1:0]);
+    for (longint unsigned n = e.cycle + 1; n <= c && !issued; n++)
+    issued = env.mon.issue_log[slice].exists(n) && !env.mon.issue_log[slice][n].replay &&
+        env.mon.issue_log[slice][n].agent == int'(r.srcid) &&
+        env.mon.issue_log[slice][n].line == r.addr;
+    if (issued || (arrived.exists(int'(r.srcid)) && arrived[int'(r.srcid)] <= e.cycle)) continue;
+    arrived[int'(r.srcid)] = e.cycle;
+    heads[int'(r.srcid)]   = r;
+  end
+endfunction
+
+// The end pass of a rebuild is a scrub pass and raises no acceptance event. The rebuild
+// tracker's release seen in cycle r places it in issue slot r-6, which no acceptance may use.
+// The scrubber asks for the pass once the eighth answer is in, at most 10 cycles after it
+// shows in the port log, so 42 cycles after the answer the step has waited 32.
+// Returns 1 when the pass waited 32 cycles and then went ahead of a new request that stage I
+// could have issued in its slot.
 function int rebuild_end_order(int slice, int set, longint unsigned since);
   int rebuild_trk = `CHX_NUM_TRK - 1;
+  int bank = set % 4;
   line_t set_addr = mk(slice, set, 0);
-  longint unsigned snoop_at = 0, answer_at = 0, release_at = 0, end_issue, aged_from;
-  int answers = 0, lost = 0, explained = 0;
+  longint unsigned snoop_at = 0, answer_at = 0, release_at = 0, end_issue;
+  int answers = 0, lost = 0, replays = 0, bars = 0, passed = 0, ready = 0;
+  req_flit_t heads[int];
   foreach (env.fab.port_log[i]) begin
     port_event_t e = env.fab.port_log[i];
     if (e.slice != slice || e.cycle < since) continue;
@@ -1245,56 +1405,115 @@ function int rebuild_end_order(int slice, int set, longint unsigned since);
                    "set %0d: no release after the eighth answer in cycle %0d", set, answer_at));
     return 0;
   end
-  aged_from = answer_at + 46;
-  end_issue = 0;
-  for (longint unsigned c = answer_at + 1; c <= release_at - 5 && end_issue == 0; c++)
-  if (!env.mon.issue_log[slice].exists(c) && !barred_exactly(slice, set, c)) end_issue = c;
-  if (end_issue == 0) begin
-    chx_log::error($sformatf(
-                   "set %0d: no issue slot for the end pass between the eighth answer in %0d and cycle %0d: %s",
-                   set,
-                   answer_at,
-                   release_at - 5,
-                   slot_map(
-                       slice, answer_at, release_at
-                   )
-                   ));
-    return 0;
-  end
-  for (longint unsigned c = aged_from; c < end_issue; c++) begin
-    if ((env.mon.issue_log[slice].exists(
-            c
-        ) && env.mon.issue_log[slice][c].replay) || barred(
-            slice, set, c
-        )) begin
-      explained++;
-      continue;
-    end
-    lost++;
-    if (lost <= 5)
-      chx_log::error($sformatf(
-                     "set %0d: aged end pass not issued in cycle %0d, which agent %0d's new request took",
-                     set,
-                     c,
-                     env.mon.issue_log[slice][c].agent
-                     ));
-  end
+  end_issue = release_at - 6;
   chx_log::info($sformatf(
-                "set %0d: eighth answer in cycle %0d, end pass issued in %0d (%0d cycles), %0d aged cycles lost to replays or the bank and set rules, release seen %0d cycles after the issue",
+                "set %0d: issue slots from the eighth answer in %0d to the release in %0d: %s",
                 set,
                 answer_at,
-                end_issue,
-                end_issue - answer_at,
-                explained,
-                release_at - end_issue
-                ));
-  chx_log::info($sformatf(
-                "set %0d: issue slots from the eighth answer to the release in %0d: %s",
-                set,
                 release_at,
                 slot_map(
                     slice, answer_at, release_at
                 )
                 ));
-  return end_issue >= answer_at + 32 ? 1 : 0;
+  if (end_issue <= answer_at || env.mon.issue_log[slice].exists(end_issue)) begin
+    chx_log::error($sformatf(
+                   "set %0d: the release in %0d leaves no slot for the end pass in %0d after the eighth answer in %0d",
+                   set,
+                   release_at,
+                   end_issue,
+                   answer_at
+                   ));
+    return 0;
+  end
+
+  for (longint unsigned c = answer_at + 1; c < end_issue; c++)
+  if (!env.mon.issue_log[slice].exists(c)) begin
+    string h = "";
+    waiting_heads(slice, c, heads);
+    foreach (heads[a])
+    h = {
+      h,
+      $sformatf(
+          " %0d:%s%s",
+          a,
+          req_name(
+              heads[a].opcode
+          ),
+          bank_passed(
+              slice, int'(heads[a].addr[`CHX_LINE_BANK]), c - 7
+          ) || set_passed(
+              slice, int'(heads[a].addr[`CHX_LINE_SET]), c - 1
+          ) ? "(barred)" : ""
+      )
+    };
+    chx_log::info($sformatf(
+                  "set %0d: free cycle %0d, %s, waiting%s",
+                  set,
+                  c,
+                  env.mon.resource_log[slice].exists(
+                      c
+                  ) ? env.mon.resource_log[slice][c] : "",
+                  h
+                  ));
+  end
+
+  // a free slot that the waiting step's bank and set allow must go to it
+  for (longint unsigned c = answer_at + 11; c < end_issue; c++)
+  if (!env.mon.issue_log[slice].exists(c) && !barred(slice, set, c))
+    chx_log::error($sformatf(
+                   "set %0d: end pass waiting since cycle %0d at the latest left free cycle %0d and issued in %0d",
+                   set,
+                   answer_at + 10,
+                   c,
+                   end_issue
+                   ));
+
+  // once it has waited 32 cycles, only replays go ahead of it
+  for (longint unsigned c = answer_at + 42; c < end_issue; c++) begin
+    if (barred(slice, set, c)) bars++;
+    else if (env.mon.issue_log[slice].exists(c) && env.mon.issue_log[slice][c].replay) replays++;
+    else if (env.mon.issue_log[slice].exists(c)) begin
+      lost++;
+      if (lost <= 5)
+        chx_log::error($sformatf(
+                       "set %0d: end pass aged since cycle %0d at the latest, but agent %0d's new request took cycle %0d",
+                       set,
+                       answer_at + 42,
+                       env.mon.issue_log[slice][c].agent,
+                       c
+                       ));
+    end
+  end
+
+  // new requests that stage I could have issued in the end pass's slot
+  waiting_heads(slice, end_issue, heads);
+  foreach (heads[a]) begin
+    line_t line = heads[a].addr;
+    if (bank_passed(
+            slice, int'(line[`CHX_LINE_BANK]), end_issue - 7
+        ) || set_passed(
+            slice, int'(line[`CHX_LINE_SET]), end_issue - 1
+        ))
+      continue;
+    passed++;
+    if (heads[a].opcode inside {`CHX_OP_EVICT, `CHX_OP_WRITE_BACK}) ready++;
+  end
+  if (end_issue < answer_at + 32 && ready > 0)
+    chx_log::error($sformatf(
+                   "set %0d: end pass issued in %0d, %0d cycles after the eighth answer, ahead of %0d copy-backs that needed no reservation",
+                   set,
+                   end_issue,
+                   end_issue - answer_at,
+                   ready
+                   ));
+  chx_log::info($sformatf(
+                "set %0d: end pass issued %0d cycles after the eighth answer, ahead of %0d waiting agents (%0d copy-backs), %0d aged cycles to replays and %0d barred",
+                set,
+                end_issue - answer_at,
+                passed,
+                ready,
+                replays,
+                bars
+                ));
+  return end_issue >= answer_at + 32 && passed > 0 ? 1 : 0;
 endfunction

@@ -267,6 +267,7 @@ task run_excl_ecc(output bit found);
     "scrub_ce":                 t_scrub_ce();
     "scrub_ue":                 t_scrub_ue();
     "rebuild_end_saturated":    t_rebuild_end_saturated();
+    "ecc_multi_way":            t_ecc_multi_way();
     default:                    found = 0;
   endcase
 endtask

@@ -308,6 +308,8 @@ task t_wbq_pool_full_empty();
   aw_count = 0;
   foreach (lines[i]) aw_count += aws_since(lines[i], since);
   expect_eq("AWs of the queued writes", aw_count, 0);
+  expect_eq("write-back queue entries live with the queue full", env.obs[slice].wbq_count,
+            `CHX_WBQ_DEPTH);
   open_trk = env.mon.trk_count[slice];
   chx_log::info($sformatf("%0d trackers live with the queue full", open_trk));
   expect_eq("trackers holding writes behind the full queue", open_trk, extra);
@@ -325,6 +327,7 @@ task t_wbq_pool_full_empty();
   end
   expect_eq("AWIDs in use after the drain", env.mem[slice].wr_out, 0);
   expect_eq("trackers live after the drain", env.mon.trk_count[slice], 0);
+  expect_eq("write-back queue entries live after the drain", env.obs[slice].wbq_count, 0);
 endtask
 
 // Divergence with writes queued: 16 writes hold the AWIDs with their B responses held, eight

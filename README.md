@@ -300,8 +300,6 @@ with its short case in `dv/tests/failures.md`):
 - `fault_portbuf_parity` seed 1: after a W pointer fault in slice 1 and the slice's reset, a read
   of one line returns data other than its last write, and later loads see stale data. This is
   data corruption after a port-buffer fault and is not analysed yet. Seed 4 now passes.
-- `rebuild_end_saturated` seeds 1 and 2: no rebuild end pass waits 32 cycles in these runs, so the
-  test cannot show design review row 49 (seed 2 reached it and passed before this integration).
 
 Weaknesses found by reasoning or in runs, not by a failing test:
 

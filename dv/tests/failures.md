@@ -15,16 +15,6 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   per cycle would bring 0.85 x 0.70 x 0.36 = 0.214 reads per cycle at 64% hits, or more at the
   test's 72% reads, against at most 32 / 130.4 = 0.245 for the pool. Figures from other seeds
   were not rerun on the integrated design; on earlier builds one seed moved a test by up to 0.05.
-- rebuild_end_saturated (design review row 49), seeds 1 and 2, on the integrated build: "no
-  rebuild end pass waited 32 cycles after the eighth answer" (seed 2 at cycle 4995). The end pass
-  of a rebuild is a scrub pass, which shows at no port or probe, so the test places it from the
-  rebuild tracker's release event (interface specification, Set rebuild). In these runs every end
-  pass found a free issue slot within 32 cycles, so the test never reaches the case that the row
-  is about, and fails rather than pass without it. Seed 2 reached it and passed before this
-  integration, with the earlier generator and without the write-back queue. A version that
-  saturated stage I with a burst of Evicts from every cluster was tried and failed both seeds:
-  stage I still had a free slot every few cycles. The design's rule is not shown to be broken;
-  the test no longer reaches it.
 - fault_portbuf_parity, seed 1, slice 1, W pointer fault forced in cycle 1429 (fence 1429, fault
   line 1430, last transaction ended 94 cycles later): after the slice was reset, a read of line
   00001000d in cycle 2716 returned data other than the line's last write, and seven later loads of
