@@ -308,10 +308,12 @@ Saturating the slice with new requests takes care. A snoop holds an ``m_snp`` cr
 cycles, and a memory read sends two ``m_dat`` beats, so hits that forward and misses must share
 the load, and Evicts, which need no reservation, fill the rest. Every cluster's fresh lines sit in
 a tag-RAM bank of its own, so the bank rule rarely holds every waiting agent at once. The test
-runs with a 1-cycle link, 12 ``m_snp`` credits at the agents and 16 cycles of memory latency, and
-stage I then issues a pass in about 99.5% of cycles. On seeds 1 to 4, nine end passes of ten
-issued 35 to 37 cycles after the eighth answer, ahead of waiting new requests, and one found a
-free slot after 16 cycles.
+runs with a 1-cycle link, 12 ``m_snp`` credits at the agents and 16 cycles of memory latency. In
+``make test-top`` (seeds 1 to 4), stage I issued a pass in 99.4% to 99.8% of the cycles while the
+sets were rebuilt, and 12 of the 13 end passes issued 35 to 37 cycles after the eighth answer,
+ahead of waiting new requests. The other one found a free slot 16 cycles after its answer. No end
+pass waited past ``a+42``, so the check of the cycles from there on had nothing to judge in these
+runs.
 
 The throughput tests start the reference traffic on slice 0 and wait for its first acceptance.
 After a further 2,000 cycles they count over a window of 8,000 cycles. Each agent resends a
@@ -621,7 +623,10 @@ at its ports against the safe-state rules and a register model of their own. The
 the reset value, the stored, write-1-to-clear and write-to-clear bits of every offset, and the
 tests feed it the events they cause (AXI error responses as the memory model sent them,
 unmatched flits the test sent, RetryAcks counted at the port, injections that fired), so every
-expected register value comes from the model.
+expected register value comes from the model. A tag-error event is everything one pass found,
+given as syndromes by way. The model adds one to CE_COUNT or UE_COUNT per entry, writes each log
+once with the lowest way of its kind, and treats a row-address mismatch as one uncorrectable
+error with INDEX set and no corrected entry.
 
 In the safe-state tests, cycle ``c`` is the first cycle in which ``u_lockstep.divergence`` is
 high. From ``c+1`` on the test checks every cycle of the faulted slice: nothing but Comp FAULT,
@@ -1030,7 +1035,8 @@ group               bins
 
 The write-back queue's bins come from the ``wbq_count`` probe of the main core, which counts the
 entries that live in a cycle, so the full bin is 48. The top-level test ``wbq_pool_full_empty``
-fills and drains the queue.
+fills and drains the queue and checks the probe at 48 and at 0. The bins were added after the
+last ``make coverage`` run, so no coverage figure includes them yet.
 
 The corner-case bins are taken as follows:
 
