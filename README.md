@@ -296,8 +296,6 @@ Failing tests (in `dv/tests/tests.txt` as known-fail, which CI reports but does 
 with its short case in `dv/tests/failures.md`):
 
 - `throughput_link3`, `throughput_allread`: below 0.85, as above.
-- `rebuild_end_saturated` seeds 1 and 2: no rebuild end pass waits 32 cycles in these runs, so the
-  test cannot show design review row 49 (seed 2 reached it and passed before this integration).
 
 Weaknesses found by reasoning or in runs, not by a failing test:
 
@@ -318,11 +316,16 @@ Weaknesses found by reasoning or in runs, not by a failing test:
   not two. The copies add 40 (AR), 39 (AW) and 290 (W) flip-flops per slice, and the payload mux
   behind the copy's parity tree has not been timed at full size.
 - One even-parity bit per configuration register misses an even number of flipped bits, and an
-  upset that sets an INJ_ARM bit still sends its one-cycle pulse. The register model of the
-  testbench was not updated for per-entry CE_COUNT and UE_COUNT; the top-level tests inject one
-  way at a time.
+  upset that sets an INJ_ARM bit still sends its one-cycle pulse. `ecc_multi_way` checks the
+  per-entry counts and logs with flips in check bits only, so its syndromes do not depend on the
+  H-matrix.
 - A scrub step that has waited 32 cycles goes ahead of new requests, so it can hold a request back
   by a cycle before acceptance (the latency after acceptance is unchanged).
+- `rebuild_end_saturated` reaches design review row 49 with 12 `m_snp` credits at the agents, a
+  1-cycle link and 16-cycle memory, because with the usual settings the snoop credits and the
+  `m_dat` beats keep stage I below saturation. Every end pass in the last run issued 35 to 37
+  cycles after the eighth answer, so the check that only replays take cycles from 42 cycles on
+  never had a cycle to judge, and a waiting request's reservations cannot be seen at the ports.
 - CompData beat 0 of a queued read waits for R beat 1 (design review row 67) only while the
   read-data FIFO has room. When memory interleaves eight or more reads so that the FIFO holds only
   first beats, a first beat leaves alone, so an error on R beat 1 alone shows on CompData beat 1
