@@ -14,8 +14,20 @@ module chx_gate_reset_tb;
 
   always #1.25 clk = ~clk;
 
-  // The payload inputs are X while reset is low, so the input delay lines hold X when it rises.
+  // Every input other than the APB select and enable is X while reset is low, so the input
+  // delay lines hold X, valids included, when reset rises.
   reg                            in_reset = 1'b1;
+  wire                           req_valid = in_reset ? 1'bx : 1'b0;
+  wire [                    1:0] rsp_valid = in_reset ? 2'bxx : 2'b00;
+  wire                           dat_valid = in_reset ? 1'bx : 1'b0;
+  wire                           in_credit = in_reset ? 1'bx : 1'b0;
+  wire                           axi_ready = in_reset ? 1'bx : 1'b0;
+  wire                           axi_valid = in_reset ? 1'bx : 1'b0;
+  wire [                    1:0] axi_resp = in_reset ? 2'bxx : 2'b00;
+  wire                           apb_write = in_reset ? 1'bx : 1'b0;
+  wire [                   11:0] apb_addr = in_reset ? 12'hxxx : 12'h000;
+  wire [    `CHX_APB_DATA_W-1:0] apb_wdata = in_reset ? {`CHX_APB_DATA_W{1'bx}} : {`CHX_APB_DATA_W{1'b0}};
+  wire [                    3:0] apb_strb = in_reset ? 4'hx : 4'h0;
   wire [         `CHX_REQ_W-1:0] req_flit = in_reset ? {`CHX_REQ_W{1'bx}} : {`CHX_REQ_W{1'b0}};
   wire [     2 * `CHX_RSP_W-1:0] rsp_flit = in_reset ? {(2 * `CHX_RSP_W) {1'bx}} : {(2 * `CHX_RSP_W) {1'b0}};
   wire [         `CHX_DAT_W-1:0] dat_flit = in_reset ? {`CHX_DAT_W{1'bx}} : {`CHX_DAT_W{1'b0}};
@@ -59,59 +71,59 @@ module chx_gate_reset_tb;
   chx_slice u_slice (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_req_valid  (1'b0),
+      .s_req_valid  (req_valid),
       .s_req_flit   (req_flit),
       .s_req_crd    (s_req_crd),
-      .s_rsp_valid  (2'b00),
+      .s_rsp_valid  (rsp_valid),
       .s_rsp_flit   (rsp_flit),
       .s_rsp_crd    (s_rsp_crd),
-      .s_dat_valid  (1'b0),
+      .s_dat_valid  (dat_valid),
       .s_dat_flit   (dat_flit),
       .s_dat_crd    (s_dat_crd),
       .m_snp_valid  (m_snp_valid),
       .m_snp_flit   (m_snp_flit),
-      .m_snp_crd    (1'b0),
+      .m_snp_crd    (in_credit),
       .m_rsp_valid  (m_rsp_valid),
       .m_rsp_flit   (m_rsp_flit),
-      .m_rsp_crd    (1'b0),
+      .m_rsp_crd    (in_credit),
       .m_dat_valid  (m_dat_valid),
       .m_dat_flit   (m_dat_flit),
-      .m_dat_crd    (1'b0),
+      .m_dat_crd    (in_credit),
       .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(1'b0),
+      .m_axi_arready(axi_ready),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
       .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(1'b0),
+      .m_axi_awready(axi_ready),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
       .m_axi_awsize (m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
       .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (1'b0),
+      .m_axi_wready (axi_ready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_rvalid (1'b0),
+      .m_axi_rvalid (axi_valid),
       .m_axi_rready (m_axi_rready),
       .m_axi_rid    (rid),
       .m_axi_rdata  (rdata),
-      .m_axi_rresp  (2'b00),
-      .m_axi_rlast  (1'b0),
-      .m_axi_bvalid (1'b0),
+      .m_axi_rresp  (axi_resp),
+      .m_axi_rlast  (axi_valid),
+      .m_axi_bvalid (axi_valid),
       .m_axi_bready (m_axi_bready),
       .m_axi_bid    (bid),
-      .m_axi_bresp  (2'b00),
+      .m_axi_bresp  (axi_resp),
       .s_apb_psel   (1'b0),
       .s_apb_penable(1'b0),
-      .s_apb_pwrite (1'b0),
-      .s_apb_paddr  (12'h000),
-      .s_apb_pwdata ({`CHX_APB_DATA_W{1'b0}}),
-      .s_apb_pstrb  (4'h0),
+      .s_apb_pwrite (apb_write),
+      .s_apb_paddr  (apb_addr),
+      .s_apb_pwdata (apb_wdata),
+      .s_apb_pstrb  (apb_strb),
       .s_apb_prdata (s_apb_prdata),
       .s_apb_pready (s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
