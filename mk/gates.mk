@@ -8,7 +8,7 @@ GATES_SET_W    := 6
 GATES_SIZES    := NUM_TRK $(GATES_NUM_TRK) TRK_W $(GATES_TRK_W) NUM_SETS $(GATES_NUM_SETS) SET_W $(GATES_SET_W)
 GATES_NETLIST  ?= $(BUILD)/shell/sta/orfs/results/asap7/chx_slice_hier_reduced/base/1_2_yosys.v
 GATES_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
-GATES_TESTS    ?= smoke random_mix fault_safe_force inj_pipe_shadow_cycle inj_array_double_read reset_x_no_false_divergence
+GATES_TESTS    ?= smoke divergence_fence random_mix fault_safe_force inj_pipe_shadow_cycle inj_array_double_read reset_x_no_false_divergence
 
 GATES_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/sva/*.sv rtl/*.vh rtl/*/*.v) \
                  rtl/chx_hn_sim.f dv/ref/chx_ref.f $(wildcard dv/gates/*.svh) mk/gates.mk
