@@ -1482,6 +1482,12 @@ STATUS.ready. Only then does it return credits, one per cycle on each inbound ch
 1,100 cycles of reset release. No port accepts a transfer while the logic behind it is in reset
 or sweeping, because no agent holds a credit and no APB transfer completes.
 
+The payload outputs are known from the first clock edge with ``rst_n`` low on, whatever the
+inputs carry in reset. The flits and the AR and AW IDs and addresses are zero after that edge.
+Later, a flit keeps the last value sent while its valid is low, and the AR and AW IDs and
+addresses show the last entry sent or the next one. ``WDATA`` and ``WSTRB`` are zero while
+``WVALID`` is low, and ``PRDATA`` is zero outside the cycle that completes a read.
+
 The first access after reset is a request sent in the cycle after the third ``s_req`` credit
 arrives, the first cycle in which the credit reserve lets a general first send go. It issues in the next cycle and behaves as at an idle slice. An APB transfer started in
 the first cycle after reset waits with ``PREADY`` low until the addressed slice has finished its
