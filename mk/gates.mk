@@ -54,23 +54,10 @@ $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS)
 
 # The netlist's top takes a name of its own. Its submodules are named after their instance
 # paths and do not clash with the RTL.
-#
-# With GATES_RTL_WBQ=1 the two write-back queues of slice 0 are simulated in RTL. They are 45% of
-# the netlist's cells, and the build with them did not fit into 12 GB. Their netlist modules are
-# dropped with the attribute lines between modules, and each core's AXI manager instantiates the
-# RTL queue at the slice's set width instead.
-GATES_RTL_WBQ ?= 1
-
 $(GATES_BUILD)/src/netlist.v: $(GATES_NETLIST) mk/gates.mk
 	@mkdir -p $(GATES_BUILD)/src
-	sed 's/^module chx_slice(/module chx_gates_netlist(/' $< \
-	  | awk -v rtl=$(GATES_RTL_WBQ) 'rtl && /^\(\*/ { next } \
-	      rtl && /^module \\chx_axi_wbq\$$/ { skip = 1 } skip { if (/^endmodule/) skip = 0; next } \
-	      rtl && /^  \\chx_axi_wbq\$$chx_slice\.u_core_(main|shadow)\.u_axi_mgr\.u_wbq +u_wbq \($$/ { \
-	        print "  chx_axi_wbq #(.SET_W($(GATES_SET_W))) u_wbq ("; next } { print }' > $@.part
+	sed 's/^module chx_slice(/module chx_gates_netlist(/' $< > $@.part
 	test "$$(grep -c '^module chx_gates_netlist(' $@.part)" = 1
-	test $(GATES_RTL_WBQ) != 1 || test "$$(grep -c '^  chx_axi_wbq #(.SET_W' $@.part)" = 2
-	test $(GATES_RTL_WBQ) != 1 || test "$$(grep -c 'chx_axi_wbq\$$' $@.part)" = 0
 	mv $@.part $@
 
 # Specify blocks carry only the cells' zero delays and are ignored. The cells keep their own
