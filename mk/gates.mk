@@ -20,6 +20,8 @@ $(GATES_NETLIST):
 
 # Testbench copies at the reduced sizes. chx_hn becomes chx_gates_hn, whose slices sit one level
 # lower in chx_gates_slice, and the test hooks, which deposit into RTL registers, skip slice 0.
+# Verilator resolves the netlist's observation nets even in the branch that GatesNetlist turns
+# off, so the RTL build leaves them out with the preprocessor.
 $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS)
 	@mkdir -p $(GATES_BUILD)/src
 	sed -e 's/^`define CHX_NUM_TRK .*/`define CHX_NUM_TRK $(GATES_NUM_TRK)/' \
@@ -39,7 +41,8 @@ $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS)
 	  -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' -e 's/`include "tb_inject.svh"/`include "chx_gates_inject.svh"/' \
 	  dv/tb/tb_top.sv | awk '/^  import chx_tb_pkg::\*;$$/ { print; print "  localparam bit GatesNetlist = `CHX_GATES_NETLIST;"; next } \
 	    /^    \/\/ observation points inside the slice$$/ { print; print "    if (k == 0 && GatesNetlist) begin : g_obs"; \
-	      print "`include \"chx_gates_obs.svh\""; print "    end else begin : g_obs"; next } \
+	      print "`ifndef CHX_GATES_RTL"; print "`include \"chx_gates_obs.svh\""; print "`endif"; \
+	      print "    end else begin : g_obs"; next } \
 	    /^    assign obs\[k\]\.divergence = / { print; print "    end"; next } { print }' > $@.part
 	cp dv/gates/chx_gates_obs.svh $(GATES_BUILD)/src/
 	grep -q 'CHX_NUM_SETS $(GATES_NUM_SETS)$$' $(GATES_BUILD)/src/chx_defines.vh
