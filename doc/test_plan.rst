@@ -950,6 +950,32 @@ ends in exactly one class:
 
 ==================================  ====================================================
 
+Gate-level runs
+---------------
+
+The gate-level runs use the slice that ``make sta`` synthesizes at the tests' reduced sizes
+(``NUM_TRK=16``, ``TRK_W=4``, ``NUM_SETS=64``, ``SET_W=6``) with the ASAP7 cell models and the
+project's own model of the tag-RAM macro. None of them is part of CI.
+
+``make gate-reset`` starts that netlist from X in Icarus, which keeps X where Verilator would pick
+a value. Every input other than the clock, the reset and the APB select and enable is X while
+``rst_n`` is low, so both input delay lines of the lockstep shell still hold X, valids included,
+when reset is released. Reset is held for 4 cycles and every input is idle for the 1,200 cycles
+after it. The bench fails when an output is not idle from the fourth reset cycle on, when any bit
+of any slice output is X or Z in any cycle after release, when ``fault`` is not low in one of those
+cycles, or when no ``s_req`` credit arrives. ``make rtl-reset`` runs the same bench on the RTL of
+the full-size slice.
+
+``make gates`` runs top-level tests from the test list, with their own seeds and expectations, on
+the top-level testbench with slice 0 replaced by the netlist and the other three slices in RTL. The
+tests are ``smoke``, ``random_mix`` (traffic), ``divergence_fence`` (a flipped shadow input),
+``fault_safe_force``, ``inj_pipe_shadow_cycle``, ``inj_array_double_read`` (an array injection in
+slice 0) and ``reset_x_no_false_divergence``. The test hooks that deposit into RTL registers are
+left out for slice 0, and the observation points are read from the netlist's nets. A test that
+fails on the netlist is checked with ``make gates-rtl``, the same testbench with slice 0 in RTL,
+before it is counted as a netlist fault. Verilator simulates two-valued logic, so the X case rests
+on ``make gate-reset`` alone.
+
 Coverage
 --------
 
