@@ -8,7 +8,7 @@ GATES_SET_W    := 6
 GATES_SIZES    := NUM_TRK $(GATES_NUM_TRK) TRK_W $(GATES_TRK_W) NUM_SETS $(GATES_NUM_SETS) SET_W $(GATES_SET_W)
 GATES_NETLIST  ?= $(BUILD)/shell/sta/orfs/results/asap7/chx_slice_hier_reduced/base/1_2_yosys.v
 GATES_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
-GATES_TESTS    ?= smoke random_mix fault_safe_force inj_pipe_shadow_cycle inj_array_double_read reset_x_no_false_divergence
+GATES_TESTS    ?= smoke divergence_fence random_mix fault_safe_force inj_pipe_shadow_cycle inj_array_double_read reset_x_no_false_divergence
 
 GATES_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/sva/*.sv rtl/*.vh rtl/*/*.v) \
                  rtl/chx_hn_sim.f dv/ref/chx_ref.f $(wildcard dv/gates/*.svh) mk/gates.mk
@@ -20,6 +20,8 @@ $(GATES_NETLIST):
 
 # Testbench copies at the reduced sizes. chx_hn becomes chx_gates_hn, whose slices sit one level
 # lower in chx_gates_slice, and the test hooks, which deposit into RTL registers, skip slice 0.
+# Verilator resolves the netlist's observation nets even in the branch that GatesNetlist turns
+# off, so the RTL build leaves them out with the preprocessor.
 $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS)
 	@mkdir -p $(GATES_BUILD)/src
 	sed -e 's/^`define CHX_NUM_TRK .*/`define CHX_NUM_TRK $(GATES_NUM_TRK)/' \
@@ -39,7 +41,8 @@ $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS)
 	  -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' -e 's/`include "tb_inject.svh"/`include "chx_gates_inject.svh"/' \
 	  dv/tb/tb_top.sv | awk '/^  import chx_tb_pkg::\*;$$/ { print; print "  localparam bit GatesNetlist = `CHX_GATES_NETLIST;"; next } \
 	    /^    \/\/ observation points inside the slice$$/ { print; print "    if (k == 0 && GatesNetlist) begin : g_obs"; \
-	      print "`include \"chx_gates_obs.svh\""; print "    end else begin : g_obs"; next } \
+	      print "`ifndef CHX_GATES_RTL"; print "`include \"chx_gates_obs.svh\""; print "`endif"; \
+	      print "    end else begin : g_obs"; next } \
 	    /^    assign obs\[k\]\.divergence = / { print; print "    end"; next } { print }' > $@.part
 	cp dv/gates/chx_gates_obs.svh $(GATES_BUILD)/src/
 	grep -q 'CHX_NUM_SETS $(GATES_NUM_SETS)$$' $(GATES_BUILD)/src/chx_defines.vh
