@@ -130,6 +130,8 @@ on the integrated design.
 | divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory, 272 in `fault_rdq_random`) | worst 122 cycles (`fault_rdq_random`, reads in the queue at the divergence), 120 (`fault_portbuf_parity`), 114 (`inj_pipe_shadow_event`), 111 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
 | same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed (`fault_retries_owed`); unit test worst 94 cycles (writes and copy-backs only), 82 (up to 43 reads queued), 101 (request mirror full) | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
 | divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the pipeline injection, also with 55 general trackers held by unanswered snoops (`divergence_at_grant`, `divergence_at_grant_hit`, `test-lockstep`) | `test-top`, `test-lockstep` (`inject_pipe`) |
+| reset released from X with the shadow's delay line holding X, ASAP7 netlist of the reduced slice in Icarus | no false divergence, no X on any output after reset | every input but the APB select and enable X during the 4 reset cycles, then every output known and `fault` low in all 1,200 cycles, first `s_req` credit 75 cycles after release (about 8 minutes, 7.7 GB) | `gate-reset` |
+| same, full-size RTL in Icarus | same | pass, first credit 1,035 cycles after release | `rtl-reset` |
 | requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.859 (seed 1; accepted mix within 0.2 points of the reference table, 69.9% hits) | `test-top` (`throughput_ref`, `throughput_link2`) |
 | same, 3-cycle link | at least 0.85 | 0.813 (seed 1) | `test-top` (`throughput_link3`) |
 | same, every miss a memory read | at least 0.85 | 0.784 (seed 1) | `test-top` (`throughput_allread`) |
@@ -193,30 +195,28 @@ answers only bursts the core sent and agents that return credits only when owed.
 
 Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4
 NUM_SETS 64 SET_W 6"` synthesizes a whole slice at the tests' reduced size (16 trackers, 64 sets)
-with the hierarchy kept and times it with OpenSTA, data pins only. The slice is 431,439 cells:
-main core 179,586 (snoop unit 70,681, AXI manager 37,644, tracker 30,645, SF pipeline 23,496,
-ingress 17,095), shadow core 180,644, lockstep shell 37,950 (W port buffer 15,079), fault manager
-18,427 (ledger 18,364), tag RAM 6,000 cells and 12 macros, fault injection 5,326, registers 2,703,
-so about 1.73 million cells for four slices at that size. The full-size slice did not finish
-synthesis (see known issues). Every path of the reduced slice meets the clock (WNS and TNS 0)
-since the fence cone, the APB read data, the event counters and the ledger pickers were
-pipelined (core microarchitecture note, Shell timing). All figures are from `make sta`, run on the
-design before the write-back queue, the registered port-buffer valids with their checked payload
-copies, the stage M return of read reservations and the ingress split were merged. None of those
-is timed yet, and the write-back queue adds 48 entries of 576 bits of flip-flops to each core:
+with the hierarchy kept and times it with OpenSTA, data pins only. The slice is 789,794 cells:
+main core 354,345 (AXI manager 207,816, of which the write-back queue 176,316, snoop unit 70,743,
+tracker 31,133, SF pipeline 23,755, ingress 20,873), shadow core 354,877, lockstep shell 47,042 (W
+port buffer 21,074), fault manager 18,706 (ledger 18,642), tag RAM 5,988 cells and 12 macros,
+fault injection 5,326, registers 2,694, so about 3.16 million cells for four slices at that
+size. The full-size slice did not finish synthesis (see known issues). The integrated design
+misses the clock at this size: WNS -757.4 ps, TNS -1,011,390 ps, 3,332 failing endpoints, each
+with its worst path from a tracker's free count or from `m_axi_rid` (synthesis took 34 minutes
+and 2.3 GB on a loaded machine):
 
 | path | slack (ps) |
 |---|---|
-| tracker free count (`u_pool/free_count_reg[0]`) to the ingress owed counts (`owed_reg`), the ten worst endpoints of the slice | +22.6 to +47.0 |
-| shadow ingress to shadow tracker (request register) | +121.7 |
-| port inputs (`m_axi_arready`, `m_snp_crd`) to the tracker and the ingress | +159.8 to +185.8 |
-| SF pipeline and scrub to the macro address | +264.7 to +331.9 |
-| main `m_rsp` flit through the pipeline-test trigger and the shadow's input flip to the shadow tracker | +547.5 |
-| AXI manager's read queue to the row write data | +586.8 to +678.0 |
-| comparator and fence (`cmp_en`, compare groups) to the ledger | +604.9 to +997.1 |
-| fault manager's safe register to the ledger | +615.7 |
-| W and AW port buffers to `m_axi_wstrb` and `m_axi_awvalid` (1 ns output budget) | +642.7 to +959.3 |
-| APB outputs from the registered `PREADY` and read data (1 ns output budget) | +1315.5 |
+| tracker free count (`u_pool/free_count_reg`) through the ingress rooms and the stage I pick back to the grant's owed and granted counts, main and shadow | -757.4, -684.7 |
+| `m_axi_rid` (1 ns input budget) to the grant counts and to the tracker free count | -368.6, -195.7 |
+| tracker free count to the tracker's own registers | -263.6 |
+| tracker free count through issue to the macro address and the SF pipeline | -159.6, -145.4 |
+| quarantine rebuild state to the grant counts | -11.0 |
+| scrub, fault injection, snoop unit and safe register to the grant counts | +39.0 to +128.2 |
+| write-back queue to the row write data and the tracker | +514.1 to +560.6 |
+| comparator enable and compare groups to the ledger | +559.3 to +916.1 |
+| W and AW port buffers to `m_axi_wstrb` (1 ns output budget) | +604.7 to +784.2 |
+| APB outputs from the registered `PREADY` | +1314.0 |
 | macro read data to the SF pipeline | +2027.1 to +2033.1 |
 
 ## Known issues
@@ -247,18 +247,21 @@ Targets missed and features not yet built:
   first pass and 11 to 12.7 GB, and was stopped to free memory; `chx_axi_mgr` and `chx_ingress`
   were not run again (`chx_ingress` was still in detailed routing with violations after 108
   minutes in the first attempt). No routed netlist has run a top-level test.
-- The full-size slice did not finish synthesis in two attempts (killed for lack of memory after
-  32 minutes, then still mapping the shadow core's data slots) and was not tried again, so its
-  paths are timed only at the reduced size. There the worst path (tracker free count to the
-  ingress owed counts) had 22.6 ps of slack before placement, before the changes listed under the
-  timing table, which were not timed.
+- The reduced slice misses the 2.5 ns clock by 757.4 ps (`make sta`, table above). Before the
+  write-back queue, the ingress split into its pick and grant modules and the stage M return of
+  read reservations, the same kind of path (tracker free count to the ingress owed counts) had
+  22.6 ps of slack. The stage I loop from the resource counts through the pick back into the retry
+  bookkeeping now takes about 3.2 ns. The full-size slice did not finish synthesis in two attempts
+  (killed for lack of memory after 32 minutes, then still mapping the shadow core's data slots)
+  and was not tried again, so its paths are timed only at the reduced size.
 - No top-level test has run on a gate netlist. `make gates` puts slice 0 as its reduced ASAP7
-  netlist beside three RTL slices in the top-level testbench (`make gates-rtl` is the same bench
-  all in RTL, 8 of its tests passing at the reduced size), but the netlist build was never run
-  here (about 9 GB and 20 minutes by extrapolation from a unit). `make gate-reset` on the reduced
-  netlist fails: after a 4-cycle reset from X the control outputs are known and the fault line
-  stays low in all 1,200 cycles, but `m_snp_flit`, `m_rsp_flit`, `m_dat_flit` and the AR and AW
-  payload fields are X while their valids are low, because payload registers have no reset.
+  netlist beside three RTL slices in the top-level testbench, but Verilator's front end passed
+  12 GB within 30 s on every attempt (the whole netlist 15.2 GB after 16 s and rising, with both
+  write-back queues kept in RTL 13.8 GB after 25 s, with `-fno-inline` 16.8 GB after 30 s), and
+  each build was stopped. The write-back queue is 45% of the slice's cells. `make gates-rtl`, the
+  same bench all in RTL at the reduced size, passes 8 of its 9 runs. `divergence_fence` seed 1
+  fails there because the flipped shadow input first shows at the comparator in cycle 410, one
+  cycle after the test's own window, with the fault line in cycle 411.
 - An AR queued behind an AR that memory has not yet accepted can only be presented in the cycle
   after that handshake. The specification and the latency check count that cycle as on time, so
   the 8-cycle figure holds for ARs only while memory accepts them (729 such ARs in the last full
