@@ -82,6 +82,17 @@ cycle, which come from the ports, so the whole pick is made for each of their fo
 the rooms only choose among the four results. A scrub step that has waited 32 cycles goes ahead
 of new requests.
 
+The retry pick and the grant pick are masked find-firsts as well, and the retried entry is
+selected by a one-hot mask from the picked agent, so RetryAck's class and TxnID need no index
+mux. The per-agent owed and granted counts take the cycle's RetryAck, PCrdGrant and resend a
+cycle later from event registers, and in the meantime we read each count as nonzero from its
+register and those pending events. The readout is exact, so admission, grants and the retry
+bound behave as if the counts moved at once. For example, an agent granted in cycle 0 is seen as
+holding a grant in cycle 1, though its ``granted_reg`` only counts it from cycle 2. The class
+totals (``owed_total_reg``, ``promised_reg``) still move in the cycle, because the bounds read
+them, but their step up or down is computed from the registers and the late events only select
+it. In the same way the tracker pool applies the new-request allocation last to its free count.
+
 Issue to pipeline and tracker
 -----------------------------
 

@@ -180,11 +180,11 @@ module chx_ingress #(
   wire [`CHX_CLASS_W-1:0] retry_class;
   wire [`CHX_TXNID_W-1:0] retry_txnid;
   wire                    retry_go;
-  wire [`CHX_AGENT_W-1:0] retry_agent;
+  wire [     SOURCES-1:0] retry_onehot;
   wire                    new_go;
   wire                    pick_promise;
   wire                    pick_copyback;
-  wire [`CHX_AGENT_W-1:0] pick_agent;
+  wire [     SOURCES-1:0] pick_onehot;
   reg  [     SOURCES-1:0] agent_refuse;
   reg  [  `CHX_REQ_W-1:0] pick_req;
 
@@ -206,11 +206,11 @@ module chx_ingress #(
       .retry_class   (retry_class),
       .retry_txnid   (retry_txnid),
       .retry_go      (retry_go),
-      .retry_agent   (retry_agent),
+      .retry_onehot  (retry_onehot),
       .new_go        (new_go),
       .pick_promise  (pick_promise),
       .pick_copyback (pick_copyback),
-      .pick_agent    (pick_agent),
+      .pick_onehot   (pick_onehot),
       .ing_rsp_valid (ing_rsp_valid),
       .ing_rsp_flit  (ing_rsp_flit),
       .ing_rsp_ready (ing_rsp_ready)
@@ -355,27 +355,51 @@ module chx_ingress #(
       .needs_read    (needs_read),
       .entry_agent   (entry_agents),
       .entry_set     (entry_sets),
+      .entry_promise (uses_promise),
+      .entry_copyback(buf_copyback),
       .variant_replay(variant_replay),
       .snoop_ok      (snoop_ok),
       .read_ok       (read_ok),
       .replay_go     (replay_go),
       .pick_any      (pick_any),
       .pick_select   (pick_select),
-      .pick_agent    (pick_agent),
+      .pick_onehot   (pick_onehot),
+      .pick_promise  (pick_promise),
+      .pick_copyback (pick_copyback),
       .pick_set      (pick_set)
   );
 
+  // The retried entry is the refused one of the picked agent, the highest if it has more than
+  // one. We select it with a one-hot mask, because the retry pick ends late in the cycle.
+  reg [REQ_DEPTH-1:0] retry_match;
+  reg [REQ_DEPTH-1:0] retry_select;
+  reg [REQ_DEPTH-1:0] retry_higher;
+  reg [`CHX_TXNID_W-1:0] retry_txnid_or;
+
+  always @* begin
+    retry_higher   = {REQ_DEPTH{1'b0}};
+    retry_txnid_or = {`CHX_TXNID_W{1'b0}};
+    for (slot = REQ_DEPTH - 1; slot >= 0; slot = slot - 1) begin
+      retry_match[slot] = refuse[slot] & retry_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]];
+      retry_select[slot] = retry_match[slot] & ~|retry_higher;
+      retry_higher[slot] = retry_match[slot];
+      retry_txnid_or = retry_txnid_or
+                     | ({`CHX_TXNID_W{retry_select[slot]}} & buf_req_reg[slot][`CHX_REQ_TXNID]);
+    end
+  end
+
+  // entry indices for the checker
+  // verilator lint_off UNUSEDSIGNAL
   reg [IDX_W-1:0] pick_entry;
   reg [IDX_W-1:0] retry_entry;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @* begin
     pick_entry  = {IDX_W{1'b0}};
     retry_entry = {IDX_W{1'b0}};
     for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
       if (pick_select[slot]) pick_entry = slot[IDX_W-1:0];
-      if (refuse[slot] && buf_req_reg[slot][`CHX_REQ_SRCID] == retry_agent) begin
-        retry_entry = slot[IDX_W-1:0];
-      end
+      if (retry_select[slot]) retry_entry = slot[IDX_W-1:0];
     end
   end
 
@@ -386,12 +410,9 @@ module chx_ingress #(
     end
   end
 
-  wire [`CHX_REQ_OP_W-1:0] retry_opcode = buf_req_reg[retry_entry][`CHX_REQ_OPCODE];
-  assign retry_txnid = buf_req_reg[retry_entry][`CHX_REQ_TXNID];
+  assign retry_txnid = retry_txnid_or;
   assign new_go = pick_any;
-  assign pick_promise = |(pick_select & uses_promise);
-  assign pick_copyback = |(pick_select & buf_copyback);
-  assign retry_class = class_of(retry_opcode);
+  assign retry_class = (|(retry_select & buf_copyback)) ? `CHX_CLASS_COPYBACK : `CHX_CLASS_GENERAL;
 
   // scrub step in a slot that no request or replay uses
   wire scrub_go = sweep_done_reg & scrub_req & ~replay_go & ~new_go & scrub_path;
@@ -469,8 +490,8 @@ module chx_ingress #(
       buf_valid_reg <= {REQ_DEPTH{1'b0}};
       held_reg      <= {REQ_DEPTH{1'b0}};
     end else begin
-      if (new_go) buf_valid_reg[pick_entry] <= 1'b0;
-      if (retry_go) buf_valid_reg[retry_entry] <= 1'b0;
+      buf_valid_reg <= buf_valid_reg & ~(pick_select & {REQ_DEPTH{new_go}})
+                     & ~(retry_select & {REQ_DEPTH{retry_go}});
       if (accept) buf_valid_reg[free_entry] <= 1'b1;
       held_reg <= held_reg | hold;
       if (accept) held_reg[free_entry] <= 1'b0;

@@ -23,20 +23,20 @@ module chx_ingress_grant #(
     output wire                 room_error,
     output wire [          1:0] retry_room,
     output wire                 ev_room,
-    output reg  [2*SOURCES-1:0] granted,
+    output wire [2*SOURCES-1:0] granted,
 
     // retry pick among the agents with a refused head
     input  wire [     SOURCES-1:0] agent_refuse,
     input  wire [`CHX_CLASS_W-1:0] retry_class,
     input  wire [`CHX_TXNID_W-1:0] retry_txnid,
     output wire                    retry_go,
-    output reg  [`CHX_AGENT_W-1:0] retry_agent,
+    output reg  [     SOURCES-1:0] retry_onehot,
 
     // the pass that issues
-    input wire                    new_go,
-    input wire                    pick_promise,
-    input wire                    pick_copyback,
-    input wire [`CHX_AGENT_W-1:0] pick_agent,
+    input wire               new_go,
+    input wire               pick_promise,
+    input wire               pick_copyback,
+    input wire [SOURCES-1:0] pick_onehot,
 
     // RetryAck and PCrdGrant
     output wire                  ing_rsp_valid,
@@ -59,8 +59,6 @@ module chx_ingress_grant #(
   localparam [COUNT_W-1:0] RETRY_LIMIT = (NUM_TRK >= 32) ? 4 : 1;
 
   integer source;
-  integer step;
-  integer scan;
   integer class_index;
 
   // owed retries, promised trackers, grants and the m_rsp queue
@@ -72,6 +70,9 @@ module chx_ingress_grant #(
   reg [TOTAL_W-1:0] owed_total_reg[0:1];
   reg [COUNT_W-1:0] promised_reg[0:1];
   reg [OWED_W-1:0] granted_reg[0:2*SOURCES-1];
+  reg [2*SOURCES-1:0] retry_event_reg;
+  reg [2*SOURCES-1:0] grant_event_reg;
+  reg [2*SOURCES-1:0] resend_event_reg;
   reg [`CHX_AGENT_W-1:0] grant_rr_reg[0:1];
   reg grant_pref_reg;
   reg [`CHX_AGENT_W-1:0] retry_rr_reg;
@@ -85,14 +86,42 @@ module chx_ingress_grant #(
                                                             : {COUNT_W{1'b0}};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The per-agent counts take each cycle's events one cycle late, so that the wide update no
+  // longer sits behind the issue and retry picks. A count is nonzero now if its register,
+  // corrected by the events still pending, is nonzero.
+  localparam [OWED_W-1:0] OWED_ONE = 1;
+  wire [2*SOURCES-1:0] owed_now;
+  wire [2*SOURCES-1:0] granted_now;
+
+  genvar count_index;
+  generate
+    for (count_index = 0; count_index < 2 * SOURCES; count_index = count_index + 1) begin : g_now
+      wire owed_zero = (owed_reg[count_index] == {OWED_W{1'b0}});
+      wire owed_one = (owed_reg[count_index] == OWED_ONE);
+      wire owed_up = retry_event_reg[count_index];
+      wire owed_down = grant_event_reg[count_index];
+      wire granted_zero = (granted_reg[count_index] == {OWED_W{1'b0}});
+      wire granted_one = (granted_reg[count_index] == OWED_ONE);
+      wire granted_up = grant_event_reg[count_index];
+      wire granted_down = resend_event_reg[count_index];
+
+      assign owed_now[count_index] = (owed_up & ~owed_down)
+                                   | (owed_down & ~owed_up & ~owed_zero & ~owed_one)
+                                   | (~(owed_up ^ owed_down) & ~owed_zero);
+      assign granted_now[count_index] = (granted_up & ~granted_down)
+                                      | (granted_down & ~granted_up & ~granted_zero & ~granted_one)
+                                      | (~(granted_up ^ granted_down) & ~granted_zero);
+    end
+  endgenerate
+
   // PCrdGrant
   reg [SOURCES-1:0] owed_general;
   reg [SOURCES-1:0] owed_copyback;
 
   always @* begin
     for (source = 0; source < SOURCES; source = source + 1) begin
-      owed_general[source]  = (owed_reg[2*source] != {OWED_W{1'b0}});
-      owed_copyback[source] = (owed_reg[2*source+1] != {OWED_W{1'b0}});
+      owed_general[source]  = owed_now[2*source];
+      owed_copyback[source] = owed_now[2*source+1];
     end
   end
 
@@ -144,23 +173,42 @@ module chx_ingress_grant #(
   };
   wire grant_fire = sweep_done & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
   wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
-  wire [SOURCES-1:0] grant_owed = grant_class ? owed_copyback : owed_general;
-  wire [`CHX_AGENT_W-1:0] grant_rr = grant_rr_reg[grant_class];
-  reg [`CHX_AGENT_W-1:0] grant_agent;
-  reg [`CHX_AGENT_W-1:0] grant_rotate;
-  reg found;
 
-  always @* begin
-    grant_agent = {`CHX_AGENT_W{1'b0}};
-    found = 1'b0;
-    for (step = 0; step < SOURCES; step = step + 1) begin
-      grant_rotate = grant_rr + step[`CHX_AGENT_W-1:0];
-      if (!found && grant_owed[grant_rotate]) begin
-        found = 1'b1;
-        grant_agent = grant_rotate;
+  // Round-robin picks are masked find-firsts: the lowest agent at or above the pointer, else the
+  // lowest one. Both grant classes are picked ahead, and the late class selects one.
+  function [SOURCES-1:0] first_from;
+    input [SOURCES-1:0] request;
+    input [`CHX_AGENT_W-1:0] pointer;
+    reg [SOURCES-1:0] upper;
+    reg [SOURCES-1:0] pool;
+    reg [SOURCES-1:0] lower;
+    integer index;
+    begin
+      upper = request & ({SOURCES{1'b1}} << pointer);
+      pool  = (|upper) ? upper : request;
+      lower = {SOURCES{1'b0}};
+      for (index = 0; index < SOURCES; index = index + 1) begin
+        first_from[index] = pool[index] & ~|lower;
+        lower[index] = pool[index];
       end
     end
-  end
+  endfunction
+
+  function [`CHX_AGENT_W-1:0] agent_of;
+    input [SOURCES-1:0] onehot;
+    integer index;
+    begin
+      agent_of = {`CHX_AGENT_W{1'b0}};
+      for (index = 0; index < SOURCES; index = index + 1) begin
+        agent_of = agent_of | ({`CHX_AGENT_W{onehot[index]}} & index[`CHX_AGENT_W-1:0]);
+      end
+    end
+  endfunction
+
+  wire [SOURCES-1:0] grant_general_onehot = first_from(owed_general, grant_rr_reg[0]);
+  wire [SOURCES-1:0] grant_copyback_onehot = first_from(owed_copyback, grant_rr_reg[1]);
+  wire [SOURCES-1:0] grant_onehot = grant_class ? grant_copyback_onehot : grant_general_onehot;
+  wire [`CHX_AGENT_W-1:0] grant_agent = agent_of(grant_onehot);
 
   // Admission of a first send, counted after this cycle's grant. Owed retries count as taken,
   // so a new request gets a tracker only when every owed retry of its class can still be granted
@@ -185,29 +233,19 @@ module chx_ingress_grant #(
   assign ev_room = free_wide > promised_wide + BOUND_ERROR;
 
   // grants in hand of each agent and class
-  always @* begin
-    for (source = 0; source < 2 * SOURCES; source = source + 1) begin
-      granted[source] = (granted_reg[source] != {OWED_W{1'b0}});
-    end
-  end
+  assign granted = granted_now;
 
   // retry pick, its own round-robin
-  reg [`CHX_AGENT_W-1:0] retry_rotate;
-  reg                    retry_any;
+  wire retry_any = |agent_refuse;
+  reg [`CHX_AGENT_W-1:0] retry_agent;
 
   always @* begin
-    retry_agent = {`CHX_AGENT_W{1'b0}};
-    retry_any   = 1'b0;
-    for (scan = 0; scan < SOURCES; scan = scan + 1) begin
-      retry_rotate = retry_rr_reg + scan[`CHX_AGENT_W-1:0];
-      if (!retry_any && agent_refuse[retry_rotate]) begin
-        retry_any   = 1'b1;
-        retry_agent = retry_rotate;
-      end
-    end
+    retry_onehot = first_from(agent_refuse, retry_rr_reg);
+    retry_agent  = agent_of(retry_onehot);
   end
 
-  assign retry_go = retry_any & (rsp_count_reg + {2'b00, grant_fire} < RSPQ_FULL);
+  wire retry_space = grant_fire ? (rsp_count_reg < RSPQ_FULL - 3'd1) : (rsp_count_reg < RSPQ_FULL);
+  assign retry_go = retry_any & retry_space;
 
   // RetryAck and PCrdGrant queue, two pushes and one pop a cycle
   wire [`CHX_RSP_W-1:0] retry_flit = {
@@ -256,6 +294,36 @@ module chx_ingress_grant #(
 
   // owed retries per agent and class, promised trackers per class
 
+  // The class totals are stepped up or down from their registers ahead of time, and the late
+  // events only select the step.
+  reg [TOTAL_W-1:0] owed_total_step[0:1];
+  reg [COUNT_W-1:0] promised_step  [0:1];
+  reg               retry_here;
+  reg               grant_here;
+  reg               resend_here;
+
+  always @* begin
+    for (class_index = 0; class_index < 2; class_index = class_index + 1) begin
+      retry_here  = retry_go & (retry_class[0] == class_index[0]);
+      grant_here  = grant_fire & (grant_class == class_index[0]);
+      resend_here = new_go & pick_promise & (pick_copyback == class_index[0]);
+      case ({
+        retry_here, grant_here
+      })
+        2'b10:   owed_total_step[class_index] = owed_total_reg[class_index] + 1'b1;
+        2'b01:   owed_total_step[class_index] = owed_total_reg[class_index] - 1'b1;
+        default: owed_total_step[class_index] = owed_total_reg[class_index];
+      endcase
+      case ({
+        grant_here, resend_here
+      })
+        2'b10:   promised_step[class_index] = promised_reg[class_index] + 1'b1;
+        2'b01:   promised_step[class_index] = promised_reg[class_index] - 1'b1;
+        default: promised_step[class_index] = promised_reg[class_index];
+      endcase
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (source = 0; source < 2 * SOURCES; source = source + 1) begin
@@ -270,21 +338,16 @@ module chx_ingress_grant #(
       grant_pref_reg  <= 1'b0;
     end else begin
       for (source = 0; source < 2 * SOURCES; source = source + 1) begin
-        owed_reg[source] <= owed_reg[source]
-            + {{(OWED_W - 1) {1'b0}}, retry_go & (2 * retry_agent + retry_class[0] == source)}
-            - {{(OWED_W - 1) {1'b0}}, grant_fire & (2 * grant_agent + grant_class == source)};
+        owed_reg[source] <= owed_reg[source] + {{(OWED_W - 1) {1'b0}}, retry_event_reg[source]}
+                          - {{(OWED_W - 1) {1'b0}}, grant_event_reg[source]};
       end
       if (grant_fire) begin
         grant_rr_reg[grant_class] <= grant_agent + 1'b1;
         grant_pref_reg <= ~grant_class;
       end
       for (class_index = 0; class_index < 2; class_index = class_index + 1) begin
-        owed_total_reg[class_index] <= owed_total_reg[class_index]
-            + {{(TOTAL_W - 1) {1'b0}}, retry_go & (retry_class[0] == class_index[0])}
-            - {{(TOTAL_W - 1) {1'b0}}, grant_fire & (grant_class == class_index[0])};
-        promised_reg[class_index] <= promised_reg[class_index]
-            + {{(COUNT_W - 1) {1'b0}}, grant_fire & (grant_class == class_index[0])}
-            - {{(COUNT_W - 1) {1'b0}}, new_go & pick_promise & (pick_copyback == class_index[0])};
+        owed_total_reg[class_index] <= owed_total_step[class_index];
+        promised_reg[class_index]   <= promised_step[class_index];
       end
     end
   end
@@ -298,13 +361,39 @@ module chx_ingress_grant #(
     end else begin
       for (source = 0; source < 2 * SOURCES; source = source + 1) begin
         granted_reg[source] <= granted_reg[source]
-            + {{(OWED_W - 1) {1'b0}}, grant_fire & (2 * grant_agent + grant_class == source)}
-            - {{(OWED_W - 1) {1'b0}}, new_go & pick_promise
-                                      & (2 * pick_agent + pick_copyback == source)};
+            + {{(OWED_W - 1) {1'b0}}, grant_event_reg[source]}
+            - {{(OWED_W - 1) {1'b0}}, resend_event_reg[source]};
       end
     end
   end
 
+  // events of this cycle for each agent and class, counted in the next
+  reg [2*SOURCES-1:0] retry_event;
+  reg [2*SOURCES-1:0] grant_event;
+  reg [2*SOURCES-1:0] resend_event;
+
+  always @* begin
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      retry_event[2*source]    = retry_go & retry_onehot[source] & ~retry_class[0];
+      retry_event[2*source+1]  = retry_go & retry_onehot[source] & retry_class[0];
+      grant_event[2*source]    = grant_fire & grant_onehot[source] & ~grant_class;
+      grant_event[2*source+1]  = grant_fire & grant_onehot[source] & grant_class;
+      resend_event[2*source]   = new_go & pick_promise & pick_onehot[source] & ~pick_copyback;
+      resend_event[2*source+1] = new_go & pick_promise & pick_onehot[source] & pick_copyback;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_event_reg  <= {(2 * SOURCES) {1'b0}};
+      grant_event_reg  <= {(2 * SOURCES) {1'b0}};
+      resend_event_reg <= {(2 * SOURCES) {1'b0}};
+    end else begin
+      retry_event_reg  <= retry_event;
+      grant_event_reg  <= grant_event;
+      resend_event_reg <= resend_event;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -16,21 +16,26 @@ module chx_ingress_pick #(
     input wire [             REQ_DEPTH-1:0] needs_read,
     input wire [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agent,
     input wire [       REQ_DEPTH*SET_W-1:0] entry_set,
+    input wire [             REQ_DEPTH-1:0] entry_promise,
+    input wire [             REQ_DEPTH-1:0] entry_copyback,
 
     // replay ready for each value of the rooms, and the rooms of this cycle
     input wire [3:0] variant_replay,
     input wire       snoop_ok,
     input wire       read_ok,
 
-    output wire                    replay_go,
-    output wire                    pick_any,
-    output wire [   REQ_DEPTH-1:0] pick_select,
-    output reg  [`CHX_AGENT_W-1:0] pick_agent,
-    output wire [       SET_W-1:0] pick_set
+    output wire                 replay_go,
+    output wire                 pick_any,
+    output wire [REQ_DEPTH-1:0] pick_select,
+    output wire [  SOURCES-1:0] pick_onehot,
+    output wire                 pick_promise,
+    output wire                 pick_copyback,
+    output wire [    SET_W-1:0] pick_set
 );
 
   integer                    scan;
   reg     [`CHX_AGENT_W-1:0] rr_reg;
+  reg     [`CHX_AGENT_W-1:0] pick_agent;
 
   // Issue pick, round-robin between agents: the lowest agent at or above rr_reg, else the
   // lowest one. It feeds the tag-RAM address in the same cycle, so it is built as a masked
@@ -41,6 +46,8 @@ module chx_ingress_pick #(
   wire    [ REQ_DEPTH*4-1:0] variant_select;
   wire    [   SOURCES*4-1:0] variant_onehot;
   wire    [     SET_W*4-1:0] variant_set;
+  wire    [             3:0] variant_promise;
+  wire    [             3:0] variant_copyback;
 
   genvar variant;
   generate
@@ -93,6 +100,8 @@ module chx_ingress_pick #(
       assign variant_select[variant*REQ_DEPTH+:REQ_DEPTH] = select;
       assign variant_onehot[variant*SOURCES+:SOURCES] = onehot;
       assign variant_set[variant*SET_W+:SET_W] = set;
+      assign variant_promise[variant] = |(select & entry_promise);
+      assign variant_copyback[variant] = |(select & entry_copyback);
     end
   endgenerate
 
@@ -101,8 +110,10 @@ module chx_ingress_pick #(
   assign replay_go = variant_replay[room_case];
   assign pick_any = variant_any[room_case] & ~replay_go;
   assign pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH] & {REQ_DEPTH{~replay_go}};
-  wire [SOURCES-1:0] pick_onehot = variant_onehot[room_case*SOURCES+:SOURCES];
+  assign pick_onehot = variant_onehot[room_case*SOURCES+:SOURCES];
   assign pick_set = variant_set[room_case*SET_W+:SET_W];
+  assign pick_promise = variant_promise[room_case];
+  assign pick_copyback = variant_copyback[room_case];
 
   always @* begin
     pick_agent = {`CHX_AGENT_W{1'b0}};

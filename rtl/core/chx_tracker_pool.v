@@ -109,12 +109,14 @@ module chx_tracker_pool #(
   reg [TRK_W:0] free_count_reg;
   reg [TRK_W:0] free_count_next;
 
+  // The new-request allocation is known last in the cycle, so it is applied last and only selects
+  // between two counts that the other allocations and the release have already moved.
   always @(*) begin
     free_count_next = free_count_reg;
-    if (iss_alloc) free_count_next = free_count_next - 1'b1;
     if (ev_alloc) free_count_next = free_count_next - 1'b1;
     if (reb_alloc) free_count_next = free_count_next - 1'b1;
     if (rel_fire) free_count_next = free_count_next + 1'b1;
+    if (iss_alloc) free_count_next = free_count_next - 1'b1;
   end
 
   // The rebuild tracker counts as free even while it runs, because no other class may take it.
