@@ -130,7 +130,7 @@ on the integrated design.
 | divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory, 272 in `fault_rdq_random`) | worst 122 cycles (`fault_rdq_random`, reads in the queue at the divergence), 120 (`fault_portbuf_parity`), 114 (`inj_pipe_shadow_event`), 111 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
 | same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed (`fault_retries_owed`); unit test worst 94 cycles (writes and copy-backs only), 82 (up to 43 reads queued), 101 (request mirror full) | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
 | divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the pipeline injection, also with 55 general trackers held by unanswered snoops (`divergence_at_grant`, `divergence_at_grant_hit`, `test-lockstep`) | `test-top`, `test-lockstep` (`inject_pipe`) |
-| reset released from X with the shadow's delay line holding X, ASAP7 netlist of the reduced slice in Icarus | no false divergence, no X on any output after reset | every input but the APB select and enable X during the 4 reset cycles, then every output known and `fault` low in all 1,200 cycles, first `s_req` credit 75 cycles after release (about 8 minutes, 7.7 GB) | `gate-reset` |
+| reset released from X with the shadow's delay line holding X, ASAP7 netlist of the reduced slice in Icarus | no false divergence, no X on any output after reset | every input but the APB select and enable X during the 4 reset cycles, then every output known and `fault` low in all 1,200 cycles, first `s_req` credit 75 cycles after release (about 8 minutes, 7.7 GB), on the netlist synthesized before the stage I rework | `gate-reset` |
 | same, full-size RTL in Icarus | same | pass, first credit 1,035 cycles after release | `rtl-reset` |
 | requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.859 (seed 1; accepted mix within 0.2 points of the reference table, 69.9% hits) | `test-top` (`throughput_ref`, `throughput_link2`) |
 | same, 3-cycle link | at least 0.85 | 0.813 (seed 1) | `test-top` (`throughput_link3`) |
@@ -195,29 +195,32 @@ answers only bursts the core sent and agents that return credits only when owed.
 
 Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4
 NUM_SETS 64 SET_W 6"` synthesizes a whole slice at the tests' reduced size (16 trackers, 64 sets)
-with the hierarchy kept and times it with OpenSTA, data pins only. The slice is 789,794 cells:
-main core 354,345 (AXI manager 207,816, of which the write-back queue 176,316, snoop unit 70,743,
-tracker 31,133, SF pipeline 23,755, ingress 20,873), shadow core 354,877, lockstep shell 47,042 (W
-port buffer 21,074), fault manager 18,706 (ledger 18,642), tag RAM 5,988 cells and 12 macros,
-fault injection 5,326, registers 2,694, so about 3.16 million cells for four slices at that
-size. The full-size slice did not finish synthesis (see known issues). The integrated design
-misses the clock at this size: WNS -757.4 ps, TNS -1,011,390 ps, 3,332 failing endpoints, each
-with its worst path from a tracker's free count or from `m_axi_rid` (synthesis took 34 minutes
-and 2.3 GB on a loaded machine):
+with the hierarchy kept and times it with OpenSTA, data pins only. The slice is 789,405 cells:
+main core 354,413 (AXI manager 209,087, most of it the write-back queue, snoop unit 70,743,
+tracker 30,511, SF pipeline 24,130, ingress 19,917), shadow core 354,571, lockstep shell 47,042 (W
+port buffer 21,074), fault manager 18,522 (ledger 18,458), tag RAM 5,988 cells and 12 macros,
+fault injection 5,326, registers 2,694, so about 3.16 million cells for four slices at that size.
+The full-size slice did not finish synthesis (see known issues). The integrated design misses the
+clock at this size: WNS -344.8 ps, TNS -376,814 ps. Every failing path runs through stage I, from
+a tracker's free count, the ingress's per-agent retry counts or `m_axi_rid`:
 
 | path | slack (ps) |
 |---|---|
-| tracker free count (`u_pool/free_count_reg`) through the ingress rooms and the stage I pick back to the grant's owed and granted counts, main and shadow | -757.4, -684.7 |
-| `m_axi_rid` (1 ns input budget) to the grant counts and to the tracker free count | -368.6, -195.7 |
-| tracker free count to the tracker's own registers | -263.6 |
-| tracker free count through issue to the macro address and the SF pipeline | -159.6, -145.4 |
-| quarantine rebuild state to the grant counts | -11.0 |
-| scrub, fault injection, snoop unit and safe register to the grant counts | +39.0 to +128.2 |
-| write-back queue to the row write data and the tracker | +514.1 to +560.6 |
-| comparator enable and compare groups to the ledger | +559.3 to +916.1 |
-| W and AW port buffers to `m_axi_wstrb` (1 ns output budget) | +604.7 to +784.2 |
+| tracker free count (`u_pool/free_count_reg`) through the admission rooms and the issue pick to the snoop and read reservations (`rsv_pipe_reg`) | -344.8, -344.1 |
+| same, to the ingress's class totals (`owed_total_reg`), shadow and main | -337.6, -244.5 |
+| ingress per-agent retry counts (`owed_reg`) to the tracker's request and class registers | -253.5, -223.1 |
+| tracker free count to the fault injection's array trigger | -199.9 |
+| `m_axi_rid` (1 ns input budget) to the tracker's request register and to the reservations | -163.4, -93.1 to -88.2 |
+| write-back queue to the row write data and the tracker | +599.6, +683.5 |
+| comparator enable and compare groups to the ledger | +730.4 to +1087.3 |
+| W and AW port buffers to `m_axi_wstrb` (1 ns output budget) | +604.6, +783.7 |
 | APB outputs from the registered `PREADY` | +1314.0 |
 | macro read data to the SF pipeline | +2027.1 to +2033.1 |
+
+Before the stage I rework (masked find-first picks, per-agent retry counts updated a cycle late
+with an exact readout, the class totals' steps worked out in advance) the same run gave WNS
+-776.0 ps, from the tracker free count to the retry counts. Synthesis took 34 minutes and 2.3 GB
+on a loaded machine.
 
 ## Known issues
 
@@ -247,11 +250,13 @@ Targets missed and features not yet built:
   first pass and 11 to 12.7 GB, and was stopped to free memory; `chx_axi_mgr` and `chx_ingress`
   were not run again (`chx_ingress` was still in detailed routing with violations after 108
   minutes in the first attempt). No routed netlist has run a top-level test.
-- The reduced slice misses the 2.5 ns clock by 757.4 ps (`make sta`, table above). Before the
+- The reduced slice misses the 2.5 ns clock by 344.8 ps (`make sta`, table above). Before the
   write-back queue, the ingress split into its pick and grant modules and the stage M return of
-  read reservations, the same kind of path (tracker free count to the ingress owed counts) had
-  22.6 ps of slack. The stage I loop from the resource counts through the pick back into the retry
-  bookkeeping now takes about 3.2 ns. The full-size slice did not finish synthesis in two attempts
+  read reservations, the same kind of path had 22.6 ps of slack. After one rework of stage I the
+  admission rooms settle at about 0.96 ns and the issue pick at about 2.2 ns, and the picked
+  request's opcode is then decoded again for the reservations. Working out the reservations for
+  each room case ahead of the pick, and the room compares a cycle early, were not tried. The
+  full-size slice did not finish synthesis in two attempts
   (killed for lack of memory after 32 minutes, then still mapping the shadow core's data slots)
   and was not tried again, so its paths are timed only at the reduced size.
 - No top-level test has run on a gate netlist. `make gates` puts slice 0 as its reduced ASAP7
@@ -342,6 +347,9 @@ Weaknesses found by reasoning or in runs, not by a failing test:
 - Two clusters answering one snoop with dirty data would share the data slot's snoop byte mask.
   Agents that follow the rules cannot do this, and the tracker does not flag it.
 - Two mutant rows are waived (the table's limit), so a future survivor needs a test or a proof.
+- Yosys's `read_slang` wired together the arguments of a function called in a loop in the ingress
+  (multiply driven nets, then an internal assertion in synthesis), which Verilator and slang did
+  not flag. The ingress uses plain assignments there, and `make elab` is what caught it.
 - The lockstep unit test kills m95 mainly through the quarantine entries of its stub cores, which
   are never reset and so differ between the copies, and the rows that leave a port open (m100,
   m101, m103) fail within a few cycles of reset because Verilator fills the open net with random
