@@ -947,12 +947,11 @@ whose test fails there fails the target. Every row runs in CI, none needs the to
 ===========================  =====  =======================================================
 outcome                      count  rows
 ===========================  =====  =======================================================
-killed                       80     every other row
+killed                       79     every other row
 survived, proved equivalent  2      m72, m80 (below)
 survived, waived             2      m33, m51, each with its reason in the table
-line gone                    18     m02, m09, m12 to m17, m20, m23, m24, m31, m42, m43, m45,
-                                    m49, m50, m56
-no longer builds             1      m48
+line gone                    20     m02, m09, m12 to m17, m20, m23, m24, m31, m42, m43, m45,
+                                    m48, m49, m50, m56, m97
 ===========================  =====  =======================================================
 
 Three rows are caught by tests that were written for them, because the unit's own testbench

@@ -145,7 +145,7 @@ on the integrated design.
 | Murphi pipeline model | no error | 338,776 states, no error (before the read queue) | `model` (`model-pipeline`) |
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99% | 99.51% (±0.30% at 95%) on a random sample of 2,047 of 509,526 faults over 2,000 cycles of `random_mix`; 0 escapes; 38.45% detected alone; toggle coverage of the sequence 33.4% of cell outputs | `kyupy` |
 | code coverage per RTL file, line and branch | at least 90% each | every file at or above 90% line and branch on the integrated design (lowest `chx_scrub.v` 94.4% line, `chx_port_buf.v` 95.0% branch, `chx_axi_wbq.v` 100% and 100%), 4 uncovered lines or branch points and 12 of 125 cover bins missed, each listed with its reason in the test plan | `coverage` |
-| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 103 rows in seven draws, all run in CI: 80 killed by unit tests, 2 shown equivalent by a proof from reset, 2 waived, 18 lines gone, 1 no longer builds | `mutants`, `mutants-equiv` |
+| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 103 rows in seven draws, all run in CI: 79 killed by unit tests, 2 shown equivalent by a proof from reset, 2 waived, 20 lines gone (m48 and m97 with the stage I rework) | `mutants`, `mutants-equiv` |
 | CI wall time on a clean clone, 8 cores | about half an hour | 808 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 19 targets passing; longest `test-top` (777 s, 127 passed, 0 failed, 5 known-fail lines), `mutants` (746 s, 92 rows as recorded, the 3 top-level rows left to `mutants-top`), `formal` (426 s) and `elab-hn` (193 s) | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.859 requests per cycle), from
