@@ -3,13 +3,12 @@
 KYUPY_BUILD  := $(BUILD)/kyupy
 KYUPY_PYTHON ?= $(firstword $(shell command -v python3.13 python3.12))
 KYUPY_SIZES  := NUM_TRK=16 TRK_W=4 NUM_SETS=64 SET_W=6
-KYUPY_TEST   ?= random_mix
-KYUPY_SEED   ?= 1
-KYUPY_CYCLES ?= 2000
-KYUPY_FAULTS ?= 2047
-KYUPY_SIMS   ?= 2048
+KYUPY_TRACES ?= inj_array_double_read-4:1200 regs_logs_counters-4:1787 random_mix-1:1000
+KYUPY_FAULTS ?= 24573
+KYUPY_SIMS   ?= 8192
+KYUPY_PROCS  ?= 3
 
-.PHONY: kyupy
+.PHONY: kyupy kyupy-explain
 
 # KyuPy 0.0.6 needs Python 3.12 or 3.13, newer than the interpreter that runs the other checks,
 # so it gets a virtual environment of its own.
@@ -38,11 +37,14 @@ $(KYUPY_BUILD)/tb/obj/tb_top: $(KYUPY_TB_DEPS)
 	  $(filter-out dv/tb/tb_top.sv,$(TB_SOURCES)) dv/kyupy/chx_kyupy_probe.sv $(KYUPY_BUILD)/tb/tb_top.sv \
 	  > $(KYUPY_BUILD)/tb/build.log 2>&1 || { tail -40 $(KYUPY_BUILD)/tb/build.log; exit 1; }
 
-# Every flop starts at zero, as in the fault simulation.
-$(KYUPY_BUILD)/trace.txt: $(KYUPY_BUILD)/tb/obj/tb_top
-	$(KYUPY_BUILD)/tb/obj/tb_top +test=$(KYUPY_TEST) +seed=$(KYUPY_SEED) +verilator+rand+reset+0 \
-	  +kyupy_trace=$@.part > $(KYUPY_BUILD)/trace.log 2>&1 || { tail -20 $(KYUPY_BUILD)/trace.log; exit 1; }
-	grep -q '^PASS $(KYUPY_TEST)$$' $(KYUPY_BUILD)/trace.log || { tail -20 $(KYUPY_BUILD)/trace.log; exit 1; }
+# One trace per test and seed (trace-TEST-SEED.txt). Every flop starts at zero, as in the fault
+# simulation.
+$(KYUPY_BUILD)/trace-%.txt: $(KYUPY_BUILD)/tb/obj/tb_top
+	$(KYUPY_BUILD)/tb/obj/tb_top +test=$(word 1,$(subst -, ,$*)) +seed=$(word 2,$(subst -, ,$*)) \
+	  +verilator+rand+reset+0 +kyupy_trace=$@.part > $(KYUPY_BUILD)/trace-$*.log 2>&1 \
+	  || { tail -20 $(KYUPY_BUILD)/trace-$*.log; exit 1; }
+	grep -q '^PASS $(word 1,$(subst -, ,$*))$$' $(KYUPY_BUILD)/trace-$*.log \
+	  || { tail -20 $(KYUPY_BUILD)/trace-$*.log; exit 1; }
 	mv $@.part $@
 
 # Gate netlist in KyuPy's primitive cells. The hierarchy is kept through mapping so that every
@@ -72,7 +74,28 @@ $(KYUPY_BUILD)/slice.v: $(wildcard rtl/*.vh rtl/*/*.v) rtl/chx_hn.f dv/kyupy/kyu
 	$(YOSYS) -q -l $(KYUPY_BUILD)/synth.log -p '$(KYUPY_YOSYS)'
 	mv $@.part $@
 
-kyupy: $(KYUPY_BUILD)/venv/installed $(KYUPY_BUILD)/slice.v $(KYUPY_BUILD)/trace.txt
-	$(KYUPY_BUILD)/venv/bin/python -u dv/kyupy/fault_sim.py $(KYUPY_BUILD)/slice.v $(KYUPY_BUILD)/trace.txt \
-	  --core rtl/core/chx_slice_core.v --cycles $(KYUPY_CYCLES) --faults $(KYUPY_FAULTS) \
-	  --sims $(KYUPY_SIMS) --report $(KYUPY_BUILD)/report.txt
+# The batches are shared out over KYUPY_PROCS processes, and the report is written from all of
+# their results.
+KYUPY_TRACE_FILES := $(foreach trace,$(KYUPY_TRACES),$(KYUPY_BUILD)/trace-$(firstword $(subst :, ,$(trace))).txt)
+KYUPY_TRACE_ARGS  := $(foreach trace,$(KYUPY_TRACES),$(KYUPY_BUILD)/trace-$(if $(findstring :,$(trace)),$(subst :,.txt:,$(trace)),$(trace).txt))
+
+kyupy: $(KYUPY_BUILD)/venv/installed $(KYUPY_BUILD)/slice.v $(KYUPY_TRACE_FILES)
+	rm -f $(KYUPY_BUILD)/shard-*.pickle
+	pids=; for shard in $$(seq 0 $$(($(KYUPY_PROCS) - 1))); do \
+	  $(KYUPY_BUILD)/venv/bin/python -u dv/kyupy/fault_sim.py $(KYUPY_BUILD)/slice.v \
+	    $(KYUPY_TRACE_ARGS) \
+	    --core rtl/core/chx_slice_core.v --faults $(KYUPY_FAULTS) --sims $(KYUPY_SIMS) \
+	    --shard $$shard/$(KYUPY_PROCS) --partial $(KYUPY_BUILD)/shard-$$shard.pickle \
+	    > $(KYUPY_BUILD)/shard-$$shard.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || failed=1; done; \
+	tail -n 3 $(KYUPY_BUILD)/shard-*.log; test -z "$$failed"
+	$(KYUPY_BUILD)/venv/bin/python dv/kyupy/fault_sim.py --report $(KYUPY_BUILD)/report.txt \
+	  --merge $$(seq -f '$(KYUPY_BUILD)/shard-%g.pickle' 0 $$(($(KYUPY_PROCS) - 1)))
+
+# Every fault that the last report lists, simulated again on its own to show where it differs
+kyupy-explain: $(KYUPY_BUILD)/venv/installed $(KYUPY_BUILD)/slice.v $(KYUPY_TRACE_FILES) $(KYUPY_BUILD)/report.txt
+	$(KYUPY_BUILD)/venv/bin/python -u dv/kyupy/fault_sim.py $(KYUPY_BUILD)/slice.v $(KYUPY_TRACE_ARGS) \
+	  --core rtl/core/chx_slice_core.v --sims 512 --select $(KYUPY_BUILD)/report.txt \
+	  --partial $(KYUPY_BUILD)/explain.pickle > $(KYUPY_BUILD)/explain.txt; \
+	  status=$$?; cat $(KYUPY_BUILD)/explain.txt; exit $$status

@@ -1,6 +1,7 @@
 """Stuck-at fault simulation of one slice's duplicated pipeline on a recorded port trace."""
 
 import argparse
+import gc
 import math
 import os
 import pickle
@@ -47,8 +48,9 @@ def load_netlist(path):
         with open(cache, 'rb') as stored:
             return pickle.load(stored)
     circuit = verilog.load(path)
-    with open(cache, 'wb') as stored:
+    with open(f'{cache}.{os.getpid()}', 'wb') as stored:
         pickle.dump(circuit, stored)
+    os.replace(f'{cache}.{os.getpid()}', cache)
     return circuit
 
 
@@ -76,7 +78,9 @@ class Ports:
         return np.concatenate([table[name] for name in reversed(names)])
 
 
-def read_trace(path, in_width, out_width, cycles):
+def read_trace(spec, in_width, out_width):
+    path, _, count = spec.partition(':')
+    cycles = int(count) if count else None
     def bits(text, width):
         value = int(text, 16)
         raw = np.frombuffer(value.to_bytes((width + 7) // 8, 'little'), dtype=np.uint8)
@@ -88,13 +92,15 @@ def read_trace(path, in_width, out_width, cycles):
             sys.exit(f'trace widths {header} do not match the netlist ({in_width} {out_width})')
         inputs, outputs = [], []
         for line in trace:
-            if len(inputs) == cycles:
+            if cycles is not None and len(inputs) == cycles:
                 break
             fields = line.split()
             if len(fields) != 2 or 'x' in line.lower() or 'z' in line.lower():
                 sys.exit(f'unparsed trace line {len(inputs) + 2}: {line.strip()[:80]}')
             inputs.append(bits(fields[0], in_width))
             outputs.append(bits(fields[1], out_width))
+    if cycles is not None and len(inputs) < cycles:
+        sys.exit(f'trace {path} has {len(inputs)} cycles, {cycles} asked for')
     return np.array(inputs), np.array(outputs)
 
 
@@ -144,17 +150,78 @@ def to_int(bits):
     return (bits.astype(np.int64) << np.arange(bits.shape[0])[:, None]).sum(axis=0)
 
 
+def observed(ports, names):
+    """Locations of the given output ports, and the port name of every bit."""
+    missing = [name for name in names if name not in ports.outputs]
+    if missing:
+        sys.exit(f'ports missing from the netlist: {missing}')
+    locations = np.concatenate([ports.outputs[name] for name in names])
+    labels = np.array([name for name in names for _ in ports.outputs[name]])
+    return locations, labels
+
+
+# Each payload port of a core and the valid that qualifies it, by name prefix
+VALIDS = {'m_snp_': 'm_snp_valid', 'm_rsp_': 'm_rsp_valid', 'm_dat_': 'm_dat_valid',
+          'ar_': 'ar_valid', 'aw_': 'aw_valid', 'w_': 'w_valid', 'ram_rd_': 'ram_rd_en',
+          'ram_wr_': 'ram_wr_en', 'acc_': 'acc_valid', 'rel_': 'rel_valid',
+          'ev_move_': 'ev_move_valid', 'rdq_rel_': 'rdq_rel_valid',
+          'ev_axi_err_': 'ev_axi_err_valid', 'ev_proto_err_': 'ev_proto_err_valid',
+          'quar_': 'quar_valid', 'ev_ecc_': 'ev_ecc_ce_valid ev_ecc_ue_valid'}
+
+
+def explain(sim, batch, slots, differing_slots, is_main, cycle, main, shadow, explained):
+    """Print the ports at which a selected fault differs, each with its valid in both machines."""
+    for slot in np.flatnonzero(differing_slots[:slots]):
+        locations, labels = main if is_main[slot] else shadow
+        bits = unpack(sim.c, locations, slot + 1)
+        names = sorted(set(labels[bits[:, slot] != bits[:, 0]]))
+        notes = []
+        qualified = False
+        for name in names:
+            # a valid of two bits, or two valids, counts as high when any bit is
+            if name.startswith('u_lockstep.'):
+                root = name.removesuffix('_delayed').removesuffix('_flit')
+                valids = [root + end for end in ('_valid_delayed', '_en_delayed') if root + end in labels]
+            else:
+                prefix, base = re.fullmatch(r'(main_|shadow_)(.*)', name).groups()
+                group = max((key for key in VALIDS if base.startswith(key)), key=len, default=None)
+                valids = [prefix + valid for valid in VALIDS[group].split()] if group else []
+            valids = [valid for valid in valids if valid != name]
+            if valids:
+                selected = np.isin(labels, valids)
+                good, faulty = int(bits[selected, 0].any()), int(bits[selected, slot].any())
+                notes.append(f'{name} (valid {good}/{faulty})')
+                qualified = qualified or good or faulty
+            else:
+                notes.append(name)
+                qualified = True
+        count, with_valid = explained.get(slot, (0, 0))
+        explained[slot] = (count + 1, with_valid + qualified)
+        if count < 6:
+            print(f'  {batch[slot - 1][0]} stuck-at-{batch[slot - 1][3]}: cycle {cycle}: '
+                  + ', '.join(notes), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument('netlist')
-    parser.add_argument('trace')
-    parser.add_argument('--core', required=True, help='RTL of the core, for its output ports')
-    parser.add_argument('--cycles', type=int, default=2000)
+    parser.add_argument('netlist', nargs='?')
+    parser.add_argument('traces', nargs='*', help='port traces, each PATH or PATH:CYCLES')
+    parser.add_argument('--core', help='RTL of the core, for its output ports')
     parser.add_argument('--faults', type=int, default=0, help='sample size, 0 for every fault')
     parser.add_argument('--sims', type=int, default=1024)
     parser.add_argument('--seed', type=int, default=1)
-    parser.add_argument('--report', required=True)
+    parser.add_argument('--shard', default='0/1', help='I/N runs every Nth batch from batch I')
+    parser.add_argument('--partial', help='result file of this shard')
+    parser.add_argument('--merge', nargs='+', help='result files of every shard, for the report')
+    parser.add_argument('--report')
+    parser.add_argument('--select', help='simulate only the faults named in this file, as the report '
+                        'names them, and print where each differs at its copy')
     args = parser.parse_args()
+    if args.merge:
+        sys.exit(write_report(args.report, [load_partial(path) for path in args.merge]))
+    if not (args.netlist and args.traces and args.core and args.partial):
+        parser.error('a netlist, at least one trace, --core and --partial are needed')
+    shard, shards = (int(value) for value in args.shard.split('/'))
     start = time.time()
 
     # netlist and simulator
@@ -165,21 +232,20 @@ def main():
     print(f'netlist: {len(circuit.cells)} cells, {len(sim.ops)} operations, '
           f'loaded in {time.time() - start:.0f} s', flush=True)
 
-    # trace
+    # traces, each a run from zero state
     trace_in = ports.concat(ports.inputs, TRACE_INPUTS)
-    trace_out = ports.concat(ports.outputs, TRACE_OUTPUTS)
-    stimulus, expected = read_trace(args.trace, len(trace_in), len(trace_out), args.cycles)
-    cycles = len(stimulus)
-    if cycles < args.cycles:
-        sys.exit(f'trace has {cycles} cycles, {args.cycles} asked for')
+    trace_out, out_labels = observed(ports, list(reversed(TRACE_OUTPUTS)))
+    segments = [read_trace(spec, len(trace_in), len(trace_out)) for spec in args.traces]
+    cycles = sum(len(stimulus) for stimulus, _ in segments)
 
     # observation points
     core_ports = core_outputs(args.core)
-    main_obs = np.concatenate([ports.outputs[name] for name in ports.outputs
-                               if (name.startswith('main_') and name[5:] in core_ports)
-                               or (name.startswith('u_lockstep.') and name != 'u_lockstep.tap_delayed')])
-    shadow_obs = np.concatenate([ports.outputs[name] for name in ports.outputs
-                                 if name.startswith('shadow_') and name[7:] in core_ports])
+    main_obs, main_labels = observed(ports, [
+        name for name in ports.outputs
+        if (name.startswith('main_') and name[5:] in core_ports)
+        or (name.startswith('u_lockstep.') and name != 'u_lockstep.tap_delayed')])
+    shadow_obs, shadow_labels = observed(ports, [
+        name for name in ports.outputs if name.startswith('shadow_') and name[7:] in core_ports])
     ram_wr_obs = np.concatenate([ports.outputs[f'u_tag_ram.{name}']
                                  for name in ('wr_en', 'wr_bank', 'wr_index', 'wr_data')])
     divergence = ports.outputs['divergence'][0]
@@ -215,22 +281,45 @@ def main():
         sys.exit(f'{len(unsimulated)} faults sit on lines without an operation, e.g. {unsimulated[0]}')
     total_faults = len(faults)
     rng = np.random.default_rng(args.seed)
-    if 0 < args.faults < total_faults:
+    if args.select:
+        wanted = set(re.findall(r'^\s*(\S+) stuck-at-([01])', open(args.select).read(), re.M))
+        faults = [fault for fault in faults if (fault[0], str(fault[3])) in wanted]
+        if len(faults) != len(wanted):
+            sys.exit(f'{len(wanted) - len(faults)} selected faults are not in scope')
+    elif 0 < args.faults < total_faults:
         faults = [faults[i] for i in sorted(rng.choice(total_faults, args.faults, replace=False))]
-    print(f'faults: {total_faults} in scope, {len(faults)} simulated, {cycles} cycles', flush=True)
 
-    # batches: slot 0 is the fault-free machine, and a line carries one fault per batch
+    # batches: slot 0 is the fault-free machine, and a line carries one fault per batch. The
+    # faults are dealt out in turn, so that the two faults of a line land in different batches.
     per_batch = args.sims - 1
-    first = [f for i, f in enumerate(faults) if i == 0 or faults[i - 1][0] != f[0]]
-    second = [f for i, f in enumerate(faults) if i > 0 and faults[i - 1][0] == f[0]]
-    batches = [group[i:i + per_batch] for group in (first, second)
-               for i in range(0, len(group), per_batch)]
+    count = math.ceil(len(faults) / per_batch)
+    if count == 1 and len({fault[2] for fault in faults}) < len(faults):
+        count = 2
+    batches = [faults[number::count] for number in range(count)]
+    if any(len({fault[2] for fault in batch}) < len(batch) for batch in batches):
+        sys.exit('a batch holds two faults on one line')
+    mine = list(range(shard, len(batches), shards))
+    print(f'faults: {total_faults} in scope, {len(faults)} simulated in {len(batches)} batches, '
+          f'batches {mine} here, {cycles} cycles in {len(segments)} traces', flush=True)
 
-    results = []
+    # toggles of every cell output and of the cells in scope, from the fault-free machine
+    cell_lines = np.array([int(cell.outs[0]) for cell in circuit.cells.values()
+                           if len(cell.outs) > 0 and cell.outs[0] is not None])
+    scope_lines = np.array(sorted({line for _, line in scope.values()}))
     toggle_rise = np.zeros(sim.c.shape[0], dtype=bool)
     toggle_fall = np.zeros(sim.c.shape[0], dtype=bool)
-    for number, batch in enumerate(batches):
-        batch = sorted(batch, key=lambda f: op_position[f[2]])
+
+    # The parsed circuit takes more memory than the simulator, and only its size is needed now.
+    cell_count = len(circuit.cells)
+    del circuit, scope
+    sim.circuit = None
+    gc.collect()
+
+    results = []
+    batch_times = []
+    for number in mine:
+        batch = sorted(batches[number], key=lambda f: op_position[f[2]])
+        count_toggles = number == mine[0]
         slots = len(batch) + 1
         positions = [op_position[f[2]] for f in batch]
         bounds = [0] + positions + [len(sim.ops)]
@@ -242,92 +331,142 @@ def main():
         good_line = np.array([sim.c_locs[f[2]] for f in batch], dtype=np.int64)
         stuck = np.array([f[3] for f in batch], dtype=np.uint8)
 
-        sim.c[...] = 0
-        tag_ram = TagRam(args.sims, nbytes)
         state = {key: np.full(args.sims, -1, dtype=np.int64)
                  for key in ('detected', 'escaped', 'reached', 'ram_write', 'activated')}
         escape_ports = {}
+        reach_ports = {}
+        explained = {}
         batch_start = time.time()
-        for cycle in range(cycles):
-            # inputs of this cycle, the same for every machine
-            sim.c[trace_in, 0, :] = stimulus[cycle][:, None] * np.uint8(255)
-            sim.c[ram_rd_data, 0, :] = tag_ram.read_data()
+        cycle = 0
+        for stimulus, expected in segments:
+            # every trace starts from zero flops and an empty tag RAM, as it was recorded
+            sim.c[...] = 0
+            tag_ram = TagRam(args.sims, nbytes)
+            previous = None
+            for step in range(len(stimulus)):
+                # inputs of this cycle, the same for every machine
+                sim.c[trace_in, 0, :] = stimulus[step][:, None] * np.uint8(255)
+                sim.c[ram_rd_data, 0, :] = tag_ram.read_data()
 
-            # one propagation, split so that each segment carries one fault
-            c_prop_2v_cpu(sim.ops[bounds[0]:bounds[1]], sim.c_locs, sim.c, -1, sim._full_mask, 2)
-            for k in range(len(batch)):
-                c_prop_2v_cpu(sim.ops[bounds[k + 1]:bounds[k + 2]], sim.c_locs, sim.c,
-                              batch[k][2], masks[k], batch[k][3])
+                # one propagation, split so that each segment carries one fault
+                c_prop_2v_cpu(sim.ops[bounds[0]:bounds[1]], sim.c_locs, sim.c, -1, sim._full_mask, 2)
+                for k in range(len(batch)):
+                    c_prop_2v_cpu(sim.ops[bounds[k + 1]:bounds[k + 2]], sim.c_locs, sim.c,
+                                  batch[k][2], masks[k], batch[k][3])
 
-            # fault-free machine against the recorded trace
-            good_out = unpack(sim.c, trace_out, 1)[:, 0]
-            if not np.array_equal(good_out, expected[cycle]):
-                wrong = np.flatnonzero(good_out != expected[cycle])
-                names = sorted(name for name in TRACE_OUTPUTS
-                               if np.isin(ports.outputs[name], trace_out[wrong]).any())
-                sys.exit(f'fault-free netlist differs from the trace in cycle {cycle}: {names}')
+                # fault-free machine against the recorded trace
+                good_out = unpack(sim.c, trace_out, 1)[:, 0]
+                if not np.array_equal(good_out, expected[step]):
+                    names = sorted(set(out_labels[good_out != expected[step]]))
+                    sys.exit(f'fault-free netlist differs from the trace in cycle {cycle}: {names}')
+                own = unpack(sim.c, np.array([divergence, fence]), args.sims)
+                if own[0, 0] or own[1, 0]:
+                    sys.exit(f'fault-free netlist is fenced or diverges in cycle {cycle}')
 
-            # toggles and fault activation of the fault-free machine
-            if number == 0:
-                values = (sim.c[:, 0, 0] & 1).astype(bool)
-                if cycle > 0:
-                    toggle_rise |= values & ~previous
-                    toggle_fall |= ~values & previous
-                previous = values
-            good_values = sim.c[good_line, 0, 0] & 1
-            newly = (good_values != stuck) & (state['activated'][1:slots] < 0)
-            state['activated'][1:slots][newly] = cycle
+                # toggles and fault activation of the fault-free machine
+                if count_toggles:
+                    values = (sim.c[:, 0, 0] & 1).astype(bool)
+                    if previous is not None:
+                        toggle_rise |= values & ~previous
+                        toggle_fall |= ~values & previous
+                    previous = values
+                good_values = sim.c[good_line, 0, 0] & 1
+                newly = (good_values != stuck) & (state['activated'][1:slots] < 0)
+                state['activated'][1:slots][newly] = cycle
 
-            # differences from the fault-free machine
-            def differs(locations):
-                bits = unpack(sim.c, locations, args.sims)
-                return (bits != bits[:, :1]).any(axis=0)
+                # differences from the fault-free machine, on the packed bytes first
+                def differs(locations):
+                    packed = sim.c[locations, 0, :]
+                    good = np.where(packed[:, :1] & 1, np.uint8(255), np.uint8(0))
+                    return np.unpackbits(np.bitwise_or.reduce(packed ^ good, axis=0),
+                                         bitorder='little')[:args.sims].astype(bool)
 
-            own = unpack(sim.c, np.array([divergence, fence]), args.sims)
-            fenced = (own[0] | own[1]).astype(bool)
-            open_slots = (state['detected'] < 0) & (state['escaped'] < 0)
-            open_slots[0] = False
-            open_slots[slots:] = False
-            reached = np.where(is_main, differs(main_obs), differs(shadow_obs))
-            state['reached'][open_slots & reached & (state['reached'] < 0)] = cycle
-            # a row write counts only where either machine writes
-            writes = unpack(sim.c, ram['wr_en'], args.sims)[0].astype(bool)
-            ram_diff = differs(ram_wr_obs) & (writes | writes[0]) & ~fenced & open_slots
-            state['ram_write'][ram_diff & (state['ram_write'] < 0)] = cycle
-            state['detected'][open_slots & own[0].astype(bool)] = cycle
-            out_diff = differs(trace_out) & ~fenced & open_slots
-            for slot in np.flatnonzero(out_diff):
-                state['escaped'][slot] = cycle
-                bits = unpack(sim.c, trace_out, args.sims)
-                wrong = trace_out[bits[:, slot] != bits[:, 0]]
-                escape_ports[slot] = sorted(name for name in TRACE_OUTPUTS
-                                            if np.isin(ports.outputs[name], wrong).any())
+                def differing(locations, labels, slot):
+                    bits = unpack(sim.c, locations, args.sims)
+                    return sorted(set(labels[bits[:, slot] != bits[:, 0]]))
 
-            # clock edge: flops and tag RAM
-            values = {key: unpack(sim.c, locs, args.sims) for key, locs in ram.items()}
-            tag_ram.clock(values['rd_en'][0].astype(bool), to_int(values['rd_bank']),
-                          to_int(values['rd_index']), values['wr_en'][0].astype(bool),
-                          to_int(values['wr_bank']), to_int(values['wr_index']),
-                          sim.c[ram['wr_data'], 0, :])
-            sim.c[sim.ppi_c_locs] = sim.c[sim.ppo_c_locs]
+                fenced = (own[0] | own[1]).astype(bool)
+                open_slots = (state['detected'] < 0) & (state['escaped'] < 0)
+                open_slots[0] = False
+                open_slots[slots:] = False
+                reached = np.where(is_main, differs(main_obs), differs(shadow_obs))
+                if args.select:
+                    explain(sim, batch, slots, open_slots & reached, is_main, cycle,
+                            (main_obs, main_labels), (shadow_obs, shadow_labels), explained)
+                for slot in np.flatnonzero(open_slots & reached & (state['reached'] < 0)):
+                    state['reached'][slot] = cycle
+                    reach_ports[slot] = (differing(main_obs, main_labels, slot) if is_main[slot]
+                                         else differing(shadow_obs, shadow_labels, slot))
+                # a row write counts only where either machine writes
+                writes = unpack(sim.c, ram['wr_en'], args.sims)[0].astype(bool)
+                ram_diff = differs(ram_wr_obs) & (writes | writes[0]) & ~fenced & open_slots
+                state['ram_write'][ram_diff & (state['ram_write'] < 0)] = cycle
+                state['detected'][open_slots & own[0].astype(bool)] = cycle
+                for slot in np.flatnonzero(differs(trace_out) & ~fenced & open_slots):
+                    state['escaped'][slot] = cycle
+                    escape_ports[slot] = differing(trace_out, out_labels, slot)
 
-            if number > 0 and not open_slots[1:slots].any():
+                # clock edge: flops and tag RAM
+                values = {key: unpack(sim.c, locs, args.sims) for key, locs in ram.items()}
+                tag_ram.clock(values['rd_en'][0].astype(bool), to_int(values['rd_bank']),
+                              to_int(values['rd_index']), values['wr_en'][0].astype(bool),
+                              to_int(values['wr_bank']), to_int(values['wr_index']),
+                              sim.c[ram['wr_data'], 0, :])
+                sim.c[sim.ppi_c_locs] = sim.c[sim.ppo_c_locs]
+
+                cycle += 1
+                if cycle % 500 == 0:
+                    print(f'batch {number + 1}: cycle {cycle}, {time.time() - batch_start:.0f} s',
+                          flush=True)
+                if not count_toggles and not open_slots[1:slots].any():
+                    break
+            if not count_toggles and not open_slots[1:slots].any():
                 break
-            if cycle % 500 == 499:
-                print(f'batch {number + 1}: cycle {cycle + 1}, {time.time() - batch_start:.0f} s', flush=True)
 
+        for slot, (count, with_valid) in sorted(explained.items()):
+            print(f'{batch[slot - 1][0]} stuck-at-{batch[slot - 1][3]}: differs in {count} cycles, '
+                  f'{with_valid} of them with a valid high or at a port without one', flush=True)
         for slot, fault in enumerate(batch, start=1):
             record = {key: int(state[key][slot]) for key in state}
             record['ports'] = escape_ports.get(slot, [])
-            results.append((fault, record))
-        print(f'batch {number + 1}/{len(batches)}: {len(batch)} faults, {cycle + 1} cycles, '
+            record['reach_ports'] = reach_ports.get(slot, [])
+            results.append((fault[:2] + fault[3:], record))
+        batch_times.append((len(batch), cycle, time.time() - batch_start))
+        print(f'batch {number + 1}/{len(batches)}: {len(batch)} faults, {cycle} cycles, '
               f'{time.time() - batch_start:.0f} s', flush=True)
 
-    write_report(args, circuit, sim, scope, total_faults, results, toggle_rise, toggle_fall,
-                 cycles, time.time() - start)
+    partial = {
+        'cells': cell_count, 'cycles': cycles, 'traces': args.traces,
+        'total_faults': total_faults, 'sampled': len(faults), 'seed': args.seed,
+        'sims': args.sims, 'batches': len(batches), 'shard': args.shard, 'results': results,
+        'batch_times': batch_times, 'seconds': time.time() - start,
+        'cell_rise': toggle_rise[sim.c_locs[cell_lines]], 'cell_fall': toggle_fall[sim.c_locs[cell_lines]],
+        'scope_rise': toggle_rise[sim.c_locs[scope_lines]],
+        'scope_fall': toggle_fall[sim.c_locs[scope_lines]]}
+    with open(args.partial, 'wb') as stored:
+        pickle.dump(partial, stored)
 
 
-def write_report(args, circuit, sim, scope, total_faults, results, rise, fall, cycles, seconds):
+def load_partial(path):
+    with open(path, 'rb') as stored:
+        return pickle.load(stored)
+
+
+def write_report(path, partials):
+    first = partials[0]
+    for key in ('cells', 'cycles', 'traces', 'total_faults', 'sampled', 'seed', 'sims', 'batches'):
+        if any(partial[key] != first[key] for partial in partials):
+            return f'shard results differ in {key}'
+    runs = []
+    for partial in partials:
+        shard, shards = (int(value) for value in partial['shard'].split('/'))
+        runs += range(shard, first['batches'], shards)
+    if sorted(runs) != list(range(first['batches'])):
+        return 'the shard results do not cover every batch exactly once'
+    results = [result for partial in partials for result in partial['results']]
+    if len(results) != first['sampled']:
+        return f'{len(results)} fault results, {first["sampled"]} expected'
+
     detected = [r for r in results if r[1]['detected'] >= 0]
     escaped = [r for r in results if r[1]['escaped'] >= 0]
     silent = [r for r in results if r[1]['detected'] < 0 and r[1]['escaped'] < 0
@@ -337,23 +476,30 @@ def write_report(args, circuit, sim, scope, total_faults, results, rise, fall, c
     never_active = [r for r in silent if r[1]['activated'] < 0]
     ram_only = [r for r in results if r[1]['ram_write'] >= 0 and r[1]['detected'] < 0]
     count = len(results)
+    total_faults = first['total_faults']
     good = len(detected) + len(silent)
     share = good / count
     margin = 1.96 * math.sqrt(share * (1 - share) / count) if count < total_faults else 0.0
 
-    # toggle coverage of the fault-free run over every cell output
-    cell_lines = np.array([int(cell.outs[0]) for cell in circuit.cells.values()
-                           if len(cell.outs) > 0 and cell.outs[0] is not None])
-    scope_lines = np.array(sorted({line for _, line in scope.values()}))
-    locations = sim.c_locs[cell_lines]
-    toggled = rise[locations] & fall[locations]
-    scope_toggled = rise[sim.c_locs[scope_lines]] & fall[sim.c_locs[scope_lines]]
+    # toggle coverage over every cell output and over the cells in scope
+    def coverage(kind):
+        rise = np.any([partial[f'{kind}_rise'] for partial in partials], axis=0)
+        fall = np.any([partial[f'{kind}_fall'] for partial in partials], axis=0)
+        return 100 * (rise & fall).mean()
+
+    # time per full batch, from the batches that ran every cycle
+    full = [seconds for faults, cycles, seconds in
+            (t for partial in partials for t in partial['batch_times'])
+            if faults == first['sims'] - 1 and cycles == first['cycles']]
+    batch_seconds = sum(full) / len(full) if full else 0.0
+    full_batches = 2 * math.ceil(total_faults / 2 / (first['sims'] - 1))
 
     lines = [
-        f'netlist cells: {len(circuit.cells)}',
-        f'cycles: {cycles}',
+        f'netlist cells: {first["cells"]}',
+        f'traces: {" ".join(first["traces"])}',
+        f'cycles: {first["cycles"]}',
         f'faults in scope: {total_faults}',
-        f'faults simulated: {count}' + (' (random sample, seed %d)' % args.seed
+        f'faults simulated: {count}' + (' (random sample, seed %d)' % first['seed']
                                         if count < total_faults else ''),
         f'detected: {len(detected)}',
         f'escaped: {len(escaped)}',
@@ -364,27 +510,30 @@ def write_report(args, circuit, sim, scope, total_faults, results, rise, fall, c
         f'detected or never reaching an output: {100 * share:.2f} %'
         + (f' (95 % interval +-{100 * margin:.2f})' if margin else '') + ' against 99 %',
         f'detected alone: {100 * len(detected) / count:.2f} %',
-        f'toggle coverage, every cell output: {100 * toggled.mean():.2f} %',
-        f'toggle coverage, cells in scope: {100 * scope_toggled.mean():.2f} %',
-        f'run time: {seconds:.0f} s',
+        f'toggle coverage, every cell output: {coverage("cell"):.2f} %',
+        f'toggle coverage, cells in scope: {coverage("scope"):.2f} %',
+        f'batches: {first["batches"]} of {first["sims"] - 1} faults in {len(partials)} processes, '
+        f'{batch_seconds:.0f} s per full batch, every fault would take {full_batches} batches',
+        f'run time: {max(partial["seconds"] for partial in partials):.0f} s',
     ]
+    summary = len(lines)
     lines.append('escapes:')
     for fault, record in escaped:
-        lines.append(f'  {fault[0]} stuck-at-{fault[3]} ({fault[1]} copy): cycle {record["escaped"]}, '
+        lines.append(f'  {fault[0]} stuck-at-{fault[2]} ({fault[1]} copy): cycle {record["escaped"]}, '
                      f'outputs {" ".join(record["ports"])}')
     lines.append('reaching an output, neither detected nor escaped:')
     for fault, record in masked:
-        lines.append(f'  {fault[0]} stuck-at-{fault[3]} ({fault[1]} copy): first reached in cycle '
-                     f'{record["reached"]}')
+        lines.append(f'  {fault[0]} stuck-at-{fault[2]} ({fault[1]} copy): first reached in cycle '
+                     f'{record["reached"]} at {" ".join(record["reach_ports"])}')
     lines.append('unfenced tag RAM write difference without detection:')
     for fault, record in ram_only:
-        lines.append(f'  {fault[0]} stuck-at-{fault[3]} ({fault[1]} copy): cycle {record["ram_write"]}')
-    with open(args.report, 'w') as report:
+        lines.append(f'  {fault[0]} stuck-at-{fault[2]} ({fault[1]} copy): cycle {record["ram_write"]}')
+    with open(path, 'w') as report:
         report.write('\n'.join(lines) + '\n')
-    print('\n'.join(lines[:15]))
+    print('\n'.join(lines[:summary]))
     status = 'PASS' if not escaped and share >= 0.99 else 'FAIL'
     print(f'{status} kyupy')
-    sys.exit(0 if status == 'PASS' else 1)
+    return 0 if status == 'PASS' else 1
 
 
 if __name__ == '__main__':

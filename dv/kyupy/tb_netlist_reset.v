@@ -15,13 +15,30 @@ module tb_netlist_reset;
   wire [                1:0] s_rsp_crd;
   wire                       s_dat_crd;
   wire                       m_snp_valid;
+  wire [   `CHX_SNP_W-1:0]   m_snp_flit;
   wire                       m_rsp_valid;
+  wire [   `CHX_RSP_W-1:0]   m_rsp_flit;
   wire                       m_dat_valid;
+  wire [   `CHX_DAT_W-1:0]   m_dat_flit;
   wire                       m_axi_arvalid;
+  wire [  `CHX_ARID_W-1:0]   m_axi_arid;
+  wire [`CHX_AXI_ADDR_W-1:0] m_axi_araddr;
+  wire [                7:0] m_axi_arlen;
+  wire [                2:0] m_axi_arsize;
+  wire [                1:0] m_axi_arburst;
   wire                       m_axi_awvalid;
+  wire [  `CHX_AWID_W-1:0]   m_axi_awid;
+  wire [`CHX_AXI_ADDR_W-1:0] m_axi_awaddr;
+  wire [                7:0] m_axi_awlen;
+  wire [                2:0] m_axi_awsize;
+  wire [                1:0] m_axi_awburst;
   wire                       m_axi_wvalid;
+  wire [  `CHX_DATA_W-1:0]   m_axi_wdata;
+  wire [    `CHX_BE_W-1:0]   m_axi_wstrb;
+  wire                       m_axi_wlast;
   wire                       m_axi_rready;
   wire                       m_axi_bready;
+  wire [`CHX_APB_DATA_W-1:0] s_apb_prdata;
   wire                       s_apb_pready;
   wire                       s_apb_pslverr;
   wire                       fault;
@@ -58,10 +75,23 @@ module tb_netlist_reset;
       .m_dat_valid         (m_dat_valid),
       .m_dat_crd           (zero),
       .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
       .m_axi_arready       (zero),
       .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
       .m_axi_awready       (zero),
       .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
       .m_axi_wready        (zero),
       .m_axi_rvalid        (zero),
       .m_axi_rready        (m_axi_rready),
@@ -79,6 +109,7 @@ module tb_netlist_reset;
       .s_apb_paddr         ({12{zero}}),
       .s_apb_pwdata        ({`CHX_APB_DATA_W{zero}}),
       .s_apb_pstrb         ({4{zero}}),
+      .s_apb_prdata        (s_apb_prdata),
       .s_apb_pready        (s_apb_pready),
       .s_apb_pslverr       (s_apb_pslverr),
       .fault               (fault),
@@ -111,11 +142,31 @@ module tb_netlist_reset;
                          m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready,
                          s_apb_pready, s_apb_pslverr, fault, irq, status_fence};
 
+  wire [`CHX_SNP_W+`CHX_RSP_W+`CHX_DAT_W-1:0] flits = {m_snp_flit, m_rsp_flit, m_dat_flit};
+
+  wire [`CHX_ARID_W+`CHX_AWID_W+2*`CHX_AXI_ADDR_W+`CHX_DATA_W+`CHX_BE_W+26:0] axi_payload = {
+    m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
+    m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+    m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+
   integer reset_cycles;
   integer run_cycles;
   integer cycle;
   integer errors = 0;
   integer credits = 0;
+  integer unknown_cycles = 0;
+  integer first_unknown = 0;
+  reg     unknown;
+
+  function integer unknown_bits(input [`CHX_DAT_W-1:0] value);
+    integer bit_index;
+    begin
+      unknown_bits = 0;
+      for (bit_index = 0; bit_index < `CHX_DAT_W; bit_index = bit_index + 1)
+        if (value[bit_index] === 1'bx || value[bit_index] === 1'bz)
+          unknown_bits = unknown_bits + 1;
+    end
+  endfunction
 
   // Checked on the falling edge, from the first cycle after reset
   initial begin
@@ -129,11 +180,48 @@ module tb_netlist_reset;
         errors = errors + 1;
         if (errors <= 10) $display("ERROR cycle %0d: divergence is %b", cycle, divergence);
       end
+      if (fault !== 1'b0) begin
+        errors = errors + 1;
+        if (errors <= 10) $display("ERROR cycle %0d: fault line is %b", cycle, fault);
+      end
       if (^control === 1'bx) begin
         errors = errors + 1;
         if (errors <= 10) $display("ERROR cycle %0d: unknown control output %b", cycle, control);
       end
+
+      // payloads count once per port group and cycle, so that the log stays short
+      unknown = 1'b0;
+      if (^flits === 1'bx) begin
+        unknown = 1'b1;
+        if (unknown_cycles < 3)
+          $display("ERROR cycle %0d: unknown flit bits, snoop %0d, response %0d, data %0d", cycle,
+                   unknown_bits(m_snp_flit), unknown_bits(m_rsp_flit), unknown_bits(m_dat_flit));
+      end
+      if (^axi_payload === 1'bx) begin
+        unknown = 1'b1;
+        if (unknown_cycles < 3)
+          $display("ERROR cycle %0d: unknown AXI payload bits, AR %0d, AW %0d, W %0d", cycle,
+                   unknown_bits({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
+                                 m_axi_arburst}),
+                   unknown_bits({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
+                                 m_axi_awburst}),
+                   unknown_bits({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+      end
+      if (^s_apb_prdata === 1'bx) begin
+        unknown = 1'b1;
+        if (unknown_cycles < 3) $display("ERROR cycle %0d: unknown PRDATA %h", cycle, s_apb_prdata);
+      end
+      if (unknown) begin
+        if (unknown_cycles == 0) first_unknown = cycle;
+        unknown_cycles = unknown_cycles + 1;
+      end
+
       if (s_req_crd === 1'b1) credits = credits + 1;
+    end
+    if (unknown_cycles > 0) begin
+      errors = errors + unknown_cycles;
+      $display("ERROR unknown payload output in %0d cycles, the first %0d", unknown_cycles,
+               first_unknown);
     end
     if (credits == 0) begin
       errors = errors + 1;
