@@ -921,8 +921,10 @@ Fault simulation
 
 ``make kyupy`` puts stuck-at faults into one slice's duplicated pipeline and checks that the
 comparator catches them. It runs at reduced sizes (``NUM_TRK=16``, ``TRK_W=4``, ``NUM_SETS=64``,
-``SET_W=6``, every other size full), where the slice is still about 300,000 cells. It is not
-part of CI, because a run from a clean build takes about 40 minutes.
+``SET_W=6``, every other size full), where the slice is still 588,715 cells, 131,443 of them
+flops. The two copies of the write-back queue, which keeps its data in flops, are 234,000 of
+those cells. The target is not part of CI, because a run takes about two hours from a clean build
+and needs about 10 GB of memory.
 
 We synthesize ``chx_slice`` with Yosys (``read_slang``) onto KyuPy's own primitive cells, which
 are a small generic gate set (AND, NAND, OR, NOR, XOR, XNOR, AOI, OAI, MUX and a D flop). The
@@ -932,23 +934,186 @@ flop and its logic. The tag RAM is cut out of the netlist. Its ports become port
 and the simulation models it once per simulated machine: four banks of read-first rows, read
 data in the cycle after the read, taken from the bank last read.
 
-The input sequence is the top-level test ``random_mix`` (seed 1), built at the same sizes from
-copies of the testbench top and of ``chx_defines.vh`` that differ only in those sizes. A bound
-probe writes slice 0's inputs and outputs at every rising clock edge, from zero initial state as
-in the fault simulation. The test passes at this size. The fault simulation uses its first 2,000
-cycles, which hold the reset, the tag-RAM sweep and about 1,900 cycles of random traffic. The
-fault-free netlist must reproduce every recorded output in every cycle, or the run fails.
+Input sequence
+~~~~~~~~~~~~~~
+
+The input sequence is made of top-level tests, built at the same sizes from copies of the
+testbench top and of ``chx_defines.vh`` that differ only in those sizes. A bound probe writes
+slice 0's inputs and outputs at every rising clock edge, from zero initial state as in the fault
+simulation. Every test below passes at this size, and each one's trace starts with its own reset
+and tag-RAM sweep.
+
+=========================  ====  ===============  ===============================================
+test                       seed  cycles used      what it adds
+=========================  ====  ===============  ===============================================
+``inj_array_double_read``  4     1,200 of 2,506   a double-bit tag error injected in slice 0
+                                                  (set 61, way 15) and found by a read, and the
+                                                  uncorrectable-error handling that follows
+``regs_logs_counters``     4     1,787 (all)      APB reads and writes, syndrome logs, error
+                                                  counters, RetryAcks and error completions
+``random_mix``             1     1,000 of 20,554  random traffic with snoop-filter victims
+=========================  ====  ===============  ===============================================
+
+The traces are simulated one after the other, and each one starts again from zero flops and an
+empty tag RAM, as it was recorded. A fault stays in place through all of them. The fault-free
+netlist must reproduce every recorded output bit in every cycle, and neither ``divergence`` nor
+the safe state may rise in it, or the run fails. A test that fences slice 0 on purpose can
+therefore not be part of the sequence.
+
+We tried the other short tests that drive slice 0. ``error_slverr`` and ``write_unique_partial``
+leave slice 0 idle after its sweep. ``regs_irq`` (seed 4), ``regs_write_strobe``,
+``retry_general``, ``retry_copyback`` and ``evict_retry_refetch`` fail at the reduced sizes, so
+they give no trace.
+
+Simulation
+~~~~~~~~~~
 
 KyuPy's simulators are combinational, so we carry the flops from cycle to cycle ourselves. Each
-pass runs 2,048 machines side by side in KyuPy's two-valued bit-parallel simulator: machine 0
+batch runs 8,192 machines side by side in KyuPy's two-valued bit-parallel simulator: machine 0
 is fault-free and every other machine carries one fault. The propagation of a cycle is split at
-the fault sites, so that each segment injects the fault of one machine.
+the fault sites, so that each segment injects the fault of one machine. The faults are dealt out
+to the batches in turn, so the two faults of one cell never share a batch, and the batches are
+shared out over three processes (``KYUPY_PROCS``) of about 3.3 GB each.
 
 A stuck-at-0 and a stuck-at-1 fault is placed on the output of every cell of both cores, of the
-shadow's input tap and of the main copy's output delay flops, 509,526 faults in all. Each fault
+shadow's input tap and of the main copy's output delay flops, 1,035,190 faults in all. Each fault
 ends in exactly one class:
 
-==================================  ====================================================
+==================================  ===========================================================
+class                               rule
+==================================  ===========================================================
+detected                            the machine's ``divergence`` rises
+escaped                             a slice output differs from the fault-free machine in a
+                                    cycle in which neither ``divergence`` nor the safe state
+                                    fences the slice
+never reaching an output            no output of the fault's own copy ever differs (core ports,
+                                    and for the main copy also its delayed outputs)
+reaching an output, not detected    an output of its copy differs, but neither of the above
+==================================  ===========================================================
+
+A difference counts on every bit, payload included, whatever the valid beside it. The report
+(``build/kyupy/report.txt``) lists every escape and every fault of the last class in full, with
+its cycle and the outputs that differed first. It also counts the faults whose stuck value never
+differed from the fault-free value at their site, and the faults that change an unfenced row
+write (in a cycle in which either machine writes a row) without being detected.
+
+``make kyupy-explain`` simulates every fault that the last report lists again, on its own, and
+prints the cycles in which it differs at its copy's outputs. Each differing payload is shown with
+its valid in the fault-free and the faulty machine, and each fault gets a count of the cycles in
+which a differing output was compared, that is, a valid or control output, or a payload with its
+valid high in either machine.
+
+Results
+~~~~~~~
+
+The figures below come from one ``make kyupy`` run with its default settings: a random sample
+of 24,573 of the 1,035,190 faults (seed 1), in three batches of 8,191, over the 3,987 cycles of
+the three traces. The 95 % interval is that of the sample.
+
+=============================================  ==================================
+result                                         value
+=============================================  ==================================
+faults simulated                               24,573 of 1,035,190
+detected                                       6,363
+escaped                                        8
+never reaching an output of its copy           18,125
+of these, never activated                      8,407
+reaching an output, not detected               77
+undetected change of a row write               0
+detected or never reaching an output           99.65 % (+-0.07 %), target 99 %
+detected alone                                 25.89 %
+toggle coverage, every cell output             30.1 %
+toggle coverage, cells in scope                29.7 %
+=============================================  ==================================
+
+The target fails, because escapes must be zero, although the share is above 99 %. A batch took
+3,712 s (0.93 s a cycle), with the three batches side by side on a machine that other jobs were
+loading to 7 to 13 runnable processes on 8 cores. Synthesis took 10 minutes and the testbench
+build 9 minutes. Every fault would take 128 batches, which is about 130 hours of processor time
+or 44 hours over three processes, so the figure rests on a sample.
+
+All eight escapes are stuck-at-1 faults of the main copy on the AR and AW address paths. The
+report names them in full:
+
+.. code-block:: text
+
+   $flatten\u_core_main.\u_axi_mgr.$abc$2504253$auto$blifparse.cc:397:parse_blif$2504804  cycle 4  m_axi_araddr
+   $flatten\u_core_main.\u_axi_mgr.$abc$2504253$auto$blifparse.cc:397:parse_blif$2504848  cycle 4  m_axi_araddr
+   $flatten\u_core_main.\u_axi_mgr.$abc$2504253$auto$blifparse.cc:397:parse_blif$2504857  cycle 4  m_axi_araddr
+   $flatten\u_core_main.\u_axi_mgr.\u_wbq.$auto$ff.cc:337:slice$1212729                    cycle 3  m_axi_awaddr
+   $flatten\u_core_main.\u_axi_mgr.\u_wbq.$abc$2282387$auto$blifparse.cc:397:parse_blif$2364880  cycle 4  m_axi_awaddr
+   $flatten\u_core_main.\u_axi_mgr.\u_wbq.$abc$2282387$auto$blifparse.cc:397:parse_blif$2366079  cycle 4  m_axi_awaddr
+   $flatten\u_lockstep.\u_cmp_ar.$auto$ff.cc:337:slice$270507                              cycle 2  m_axi_araddr
+   $flatten\u_lockstep.\u_cmp_ar.$auto$ff.cc:337:slice$270513                              cycle 2  m_axi_araddr
+
+In each one, only address bits differ, and ``ARVALID`` or ``AWVALID`` is low in both machines.
+The first differences fall in the four cycles before the first reset edge, because every test
+holds ``rst_n`` high for its first four cycles and low for the next eight, and the flops still
+hold their start-up zeros. The fault-free machine shows a zero address and the faulty one a set
+bit. We simulated the eight again with every difference in the first five cycles of each trace
+left uncounted (a change to a copy of the script, not to the committed rule). All eight then
+escape in cycle 5, the first cycle after the first reset edge, again with the valids low. The
+design under test predates the change that resets the port flit registers and the port buffers'
+copies, and the interface specification lets the AR and AW addresses show the next entry while
+the valid is low. Nothing is handed over without a valid, so no transfer carries the wrong
+address, but the rule counts a difference on any bit. The run has not been repeated on the
+design with the reset change.
+
+The 77 faults that reach an output of their copy without detection fall into four groups:
+
+=====  =========================================  =============================================
+count  where                                      first difference
+=====  =========================================  =============================================
+45     tag-array wrapper, either copy             ``ram_wr_data`` while ``ram_wr_en`` is low,
+                                                  from cycle 111 on
+11     write-back queue, either copy              ``w_data`` or ``w_strb`` while ``w_valid`` is
+                                                  low
+4      snoop unit, either copy                    ``m_snp_flit`` while ``m_snp_valid`` is low
+17     quarantine, ECC and protocol-error event   before the first reset edge (cycles 0 to 3)
+       fields, accept event, AXI error ID, two
+       delay flops
+=====  =========================================  =============================================
+
+``make kyupy-explain`` simulated the eight escapes and the 77 faults above again in two
+batches. In the 43 faults of the first batch (4 escapes and 39 of the 77), only payload bits
+differ, and their valid is low in both machines in every cycle of a difference. Two of them, one
+quarantine fault in each copy, also differ in 54 cycles in which another quarantine entry is
+valid. The comparator checks each entry's set only with that entry's own valid and flagged
+nothing, so the entry that differs is not valid then. The second batch had not finished when
+these figures were written.
+
+Note that the share still rests more on the sequence than on the comparator. Less than a third
+of the cell outputs toggle, and 8,407 of the 18,125 faults that never reach an output are never
+even activated. The two write-back queues are 234,000 cells, of which 22 % toggle, and they hold
+182,000 of the 403,000 cell outputs that never toggle. The snoop slots (63,000 untoggled in both
+copies), the read queues (22,000) and the tag-array wrappers (17,000) follow. The sequence is
+longer and more varied than the 2,000 cycles of ``random_mix`` that an earlier run used, but the
+design has since gained the write-back queue, whose 48 entries one short test does not fill, so
+the toggle figure went down (33.4 % then). A longer window of ``random_mix`` would fill more
+entries, at about 0.93 s a cycle for each batch.
+
+Gate netlist from X
+~~~~~~~~~~~~~~~~~~~
+
+``make netlist-sim`` runs the same netlist in Icarus, which keeps X in every flop until it is
+loaded, with simple models of the primitive cells and the tag RAM on its own simulation model.
+Every input is held idle, ``rst_n`` is low for 4 cycles in one run and 8 in the other, and each
+run then goes on for 1,500 cycles. The tap flops carry no reset and the RAM read data is X until
+the sweep has written the rows, so the shadow's input tap still holds X when reset is released.
+The testbench does not check that X itself. From the first cycle after reset it checks that:
+
+- ``divergence`` and the fault line stay low,
+- every control output is known (the credits, every valid and ready, ``PREADY``, ``PSLVERR``,
+  ``fault``, ``irq`` and the safe state),
+- every payload output is known (the three outbound flits, the AR, AW and W payloads and
+  ``PRDATA``),
+- ``s_req`` credits arrive.
+
+The checks on the fault line and on the payload outputs are new, and neither run has been done
+on the current netlist. Icarus needs about 4.6 GB to compile it, and the machine's out-of-memory
+killer stopped the compile three times while the fault simulation ran beside it. The last compile
+had not finished when these figures were written. The netlist of the design before the
+write-back queue passed both runs with the checks on the control outputs alone.
 
 Coverage
 --------
