@@ -921,10 +921,10 @@ Fault simulation
 
 ``make kyupy`` puts stuck-at faults into one slice's duplicated pipeline and checks that the
 comparator catches them. It runs at reduced sizes (``NUM_TRK=16``, ``TRK_W=4``, ``NUM_SETS=64``,
-``SET_W=6``, every other size full), where the slice is still 588,715 cells, 131,443 of them
+``SET_W=6``, every other size full), where the slice is still 573,448 cells, 131,443 of them
 flops. The two copies of the write-back queue, which keeps its data in flops, are 234,000 of
-those cells. The target is not part of CI, because a run takes about two hours from a clean build
-and needs about 10 GB of memory.
+those cells. The target is not part of CI, because a run takes about an hour and a half from a
+clean build and needs about 10 GB of memory.
 
 We synthesize ``chx_slice`` with Yosys (``read_slang``) onto KyuPy's own primitive cells, which
 are a small generic gate set (AND, NAND, OR, NOR, XOR, XNOR, AOI, OAI, MUX and a D flop). The
