@@ -1074,13 +1074,13 @@ count  where                                      first difference
        delay flops
 =====  =========================================  =============================================
 
-``make kyupy-explain`` simulated the eight escapes and the 77 faults above again in two
-batches. In the 43 faults of the first batch (4 escapes and 39 of the 77), only payload bits
-differ, and their valid is low in both machines in every cycle of a difference. Two of them, one
-quarantine fault in each copy, also differ in 54 cycles in which another quarantine entry is
-valid. The comparator checks each entry's set only with that entry's own valid and flagged
-nothing, so the entry that differs is not valid then. The second batch had not finished when
-these figures were written.
+``make kyupy-explain`` simulated the eight escapes and the 77 faults above again, in two batches
+of 16 minutes. In every one of the 85, only payload bits differ, and their valid is low in both
+machines in every cycle of a difference. Four quarantine faults, in both copies, also differ in
+54 cycles in which another quarantine entry is valid. The comparator checks each entry's set
+only with that entry's own valid and flagged nothing, so the entry that differs is not valid
+then. None of the 77 is a miss of the comparator as the design specifies it, because no valid
+hands their differing bits over in the sequence.
 
 Note that the share still rests more on the sequence than on the comparator. Less than a third
 of the cell outputs toggle, and 8,407 of the 18,125 faults that never reach an output are never
