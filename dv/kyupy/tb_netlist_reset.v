@@ -15,26 +15,26 @@ module tb_netlist_reset;
   wire [                1:0] s_rsp_crd;
   wire                       s_dat_crd;
   wire                       m_snp_valid;
-  wire [   `CHX_SNP_W-1:0]   m_snp_flit;
+  wire [     `CHX_SNP_W-1:0] m_snp_flit;
   wire                       m_rsp_valid;
-  wire [   `CHX_RSP_W-1:0]   m_rsp_flit;
+  wire [     `CHX_RSP_W-1:0] m_rsp_flit;
   wire                       m_dat_valid;
-  wire [   `CHX_DAT_W-1:0]   m_dat_flit;
+  wire [     `CHX_DAT_W-1:0] m_dat_flit;
   wire                       m_axi_arvalid;
-  wire [  `CHX_ARID_W-1:0]   m_axi_arid;
+  wire [    `CHX_ARID_W-1:0] m_axi_arid;
   wire [`CHX_AXI_ADDR_W-1:0] m_axi_araddr;
   wire [                7:0] m_axi_arlen;
   wire [                2:0] m_axi_arsize;
   wire [                1:0] m_axi_arburst;
   wire                       m_axi_awvalid;
-  wire [  `CHX_AWID_W-1:0]   m_axi_awid;
+  wire [    `CHX_AWID_W-1:0] m_axi_awid;
   wire [`CHX_AXI_ADDR_W-1:0] m_axi_awaddr;
   wire [                7:0] m_axi_awlen;
   wire [                2:0] m_axi_awsize;
   wire [                1:0] m_axi_awburst;
   wire                       m_axi_wvalid;
-  wire [  `CHX_DATA_W-1:0]   m_axi_wdata;
-  wire [    `CHX_BE_W-1:0]   m_axi_wstrb;
+  wire [    `CHX_DATA_W-1:0] m_axi_wdata;
+  wire [      `CHX_BE_W-1:0] m_axi_wstrb;
   wire                       m_axi_wlast;
   wire                       m_axi_rready;
   wire                       m_axi_bready;
@@ -48,13 +48,13 @@ module tb_netlist_reset;
 
   // tag RAM outside the netlist
   wire                       ram_rd_en;
-  wire [   `CHX_BANK_W-1:0]  ram_rd_bank;
-  wire [  `CHX_INDEX_W-1:0]  ram_rd_index;
-  wire [    `CHX_RAM_W-1:0]  ram_rd_data;
+  wire [    `CHX_BANK_W-1:0] ram_rd_bank;
+  wire [   `CHX_INDEX_W-1:0] ram_rd_index;
+  wire [     `CHX_RAM_W-1:0] ram_rd_data;
   wire                       ram_wr_en;
-  wire [   `CHX_BANK_W-1:0]  ram_wr_bank;
-  wire [  `CHX_INDEX_W-1:0]  ram_wr_index;
-  wire [    `CHX_RAM_W-1:0]  ram_wr_data;
+  wire [    `CHX_BANK_W-1:0] ram_wr_bank;
+  wire [   `CHX_INDEX_W-1:0] ram_wr_index;
+  wire [     `CHX_RAM_W-1:0] ram_wr_data;
 
   chx_slice u_slice (
       .clk                 (clk),
@@ -138,16 +138,42 @@ module tb_netlist_reset;
       .wr_data (ram_wr_data)
   );
 
-  wire [16:0] control = {s_req_crd, s_rsp_crd, s_dat_crd, m_snp_valid, m_rsp_valid, m_dat_valid,
-                         m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready,
-                         s_apb_pready, s_apb_pslverr, fault, irq, status_fence};
+  wire [16:0] control = {
+    s_req_crd,
+    s_rsp_crd,
+    s_dat_crd,
+    m_snp_valid,
+    m_rsp_valid,
+    m_dat_valid,
+    m_axi_arvalid,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_rready,
+    m_axi_bready,
+    s_apb_pready,
+    s_apb_pslverr,
+    fault,
+    irq,
+    status_fence
+  };
 
   wire [`CHX_SNP_W+`CHX_RSP_W+`CHX_DAT_W-1:0] flits = {m_snp_flit, m_rsp_flit, m_dat_flit};
 
   wire [`CHX_ARID_W+`CHX_AWID_W+2*`CHX_AXI_ADDR_W+`CHX_DATA_W+`CHX_BE_W+26:0] axi_payload = {
-    m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
-    m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
-    m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast
+  };
 
   integer reset_cycles;
   integer run_cycles;
@@ -156,15 +182,14 @@ module tb_netlist_reset;
   integer credits = 0;
   integer unknown_cycles = 0;
   integer first_unknown = 0;
-  reg     unknown;
+  reg unknown;
 
   function integer unknown_bits(input [`CHX_DAT_W-1:0] value);
     integer bit_index;
     begin
       unknown_bits = 0;
       for (bit_index = 0; bit_index < `CHX_DAT_W; bit_index = bit_index + 1)
-        if (value[bit_index] === 1'bx || value[bit_index] === 1'bz)
-          unknown_bits = unknown_bits + 1;
+      if (value[bit_index] === 1'bx || value[bit_index] === 1'bz) unknown_bits = unknown_bits + 1;
     end
   endfunction
 
@@ -194,18 +219,36 @@ module tb_netlist_reset;
       if (^flits === 1'bx) begin
         unknown = 1'b1;
         if (unknown_cycles < 3)
-          $display("ERROR cycle %0d: unknown flit bits, snoop %0d, response %0d, data %0d", cycle,
-                   unknown_bits(m_snp_flit), unknown_bits(m_rsp_flit), unknown_bits(m_dat_flit));
+          $display(
+              "ERROR cycle %0d: unknown flit bits, snoop %0d, response %0d, data %0d",
+              cycle,
+              unknown_bits(
+                  m_snp_flit
+              ),
+              unknown_bits(
+                  m_rsp_flit
+              ),
+              unknown_bits(
+                  m_dat_flit
+              )
+          );
       end
       if (^axi_payload === 1'bx) begin
         unknown = 1'b1;
         if (unknown_cycles < 3)
-          $display("ERROR cycle %0d: unknown AXI payload bits, AR %0d, AW %0d, W %0d", cycle,
-                   unknown_bits({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
-                                 m_axi_arburst}),
-                   unknown_bits({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
-                                 m_axi_awburst}),
-                   unknown_bits({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+          $display(
+              "ERROR cycle %0d: unknown AXI payload bits, AR %0d, AW %0d, W %0d",
+              cycle,
+              unknown_bits(
+                  {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+              ),
+              unknown_bits(
+                  {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+              ),
+              unknown_bits(
+                  {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+              )
+          );
       end
       if (^s_apb_prdata === 1'bx) begin
         unknown = 1'b1;
