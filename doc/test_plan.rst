@@ -1111,8 +1111,9 @@ The testbench does not check that X itself. From the first cycle after reset it 
 
 The checks on the fault line and on the payload outputs are new, and neither run has been done
 on the current netlist. Icarus needs about 4.6 GB to compile it, and the machine's out-of-memory
-killer stopped the compile three times while the fault simulation ran beside it. The last compile
-had not finished when these figures were written. The netlist of the design before the
+killer stopped the compile three times while the fault simulation ran beside it. A later compile
+ran for 48 minutes of processor time without finishing and was stopped, against about 20 minutes
+for the netlist before the write-back queue. The netlist of the design before the
 write-back queue passed both runs with the checks on the control outputs alone.
 
 Coverage
