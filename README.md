@@ -143,8 +143,8 @@ on the integrated design.
 | same, cluster exclusive monitors | no error | 770,102 states, no error | `model` (`model-cluster-excl`) |
 | same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 214,320 states | `model` (`model-rebuild-hang`) |
 | Murphi pipeline model | no error | 338,776 states, no error (before the read queue) | `model` (`model-pipeline`) |
-| stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99% | 99.51% (±0.30% at 95%) on a random sample of 2,047 of 509,526 faults over 2,000 cycles of `random_mix`; 0 escapes; 38.45% detected alone; toggle coverage of the sequence 33.4% of cell outputs | `kyupy` |
-| code coverage per RTL file, line and branch | at least 90% each | every file at or above 90% line and branch on the integrated design (lowest `chx_scrub.v` 94.4% line, `chx_port_buf.v` 95.0% branch, `chx_axi_wbq.v` 100% and 100%), 4 uncovered lines or branch points and 12 of 125 cover bins missed, each listed with its reason in the test plan | `coverage` |
+| stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | 99.65% (±0.07% at 95%) on a random sample of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), on the netlist before the reset of the port payload registers; 8 escapes (AR and AW address bits with the valid low, from before the first reset edge), so the run fails; 25.89% detected alone; toggle coverage of the sequence 30.1% of cell outputs | `kyupy` |
+| code coverage per RTL file, line and branch | at least 90% each | every file at or above 90% line and branch on the design before this round's changes, not rerun since (lowest `chx_scrub.v` 94.4% line, `chx_port_buf.v` 95.0% branch, `chx_axi_wbq.v` 100% and 100%), 4 uncovered lines or branch points and 12 of 125 cover bins missed, each listed with its reason in the test plan | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 103 rows in seven draws, all run in CI: 79 killed by unit tests, 2 shown equivalent by a proof from reset, 2 waived, 20 lines gone (m48 and m97 with the stage I rework) | `mutants`, `mutants-equiv` |
 | CI wall time on a clean clone, 8 cores | about half an hour | 808 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 19 targets passing; longest `test-top` (777 s, 127 passed, 0 failed, 5 known-fail lines), `mutants` (746 s, 92 rows as recorded, the 3 top-level rows left to `mutants-top`), `formal` (426 s) and `elab-hn` (193 s) | `.ci/run` |
 
@@ -278,13 +278,20 @@ Targets missed and features not yet built:
   `make formal-long` fails on them. The copies proof's assumptions exclude a memory that answers
   a burst the core never sent. The fence proof's compare groups leave out the move, read-queue
   release and ECC count groups, which only the copies harness compares.
-- Kyupy's figure is from a sample of 2,047 faults over 2,000 cycles of one test, in which a third
-  of the nets toggle, on the design before this round of changes. Ten sampled faults reach their
-  copy's outputs undetected without changing a slice output in an unfenced cycle; four of them,
-  in the tag-array and scrub logic, are not analysed.
-- The write-back queue has no full or empty cover bins yet (the write IDs in use stand for it),
-  the top level has no toggle coverage, and the uncovered points of the test plan are keyed by
-  line, so `make coverage` fails on any of them that moves until its row follows.
+- `make kyupy` fails on 8 escapes in its sample: stuck-at-1 faults on the main copy's AR and AW
+  address paths show at `m_axi_araddr` or `m_axi_awaddr` with the valid low, before the first
+  reset edge and again in the first reset cycle. The run predates the reset of the port flit
+  registers and of the port buffers' checked copies. 77 sampled faults reach their copy's outputs
+  undetected, each in payload bits whose valid is low in both machines (`make kyupy-explain`).
+  Only 30% of cell outputs toggle in the sequence (the write-back queues hold 182,000 of the
+  403,000 that never do), and every fault would take about 130 CPU-hours, so the figure rests on
+  a sample. A run needs about 10 GB.
+- `make netlist-sim`, with its fault-line and payload checks, has not run on the current
+  netlist: the Icarus compile needs 4.6 GB and did not finish in 48 CPU-minutes.
+- `make coverage` was not run again after this round's changes (the output resets, the stage I
+  rework, the write-back queue's full and empty bins, the new tests), so its figures are from
+  the round before. The uncovered points of the test plan are keyed by line, so the target fails
+  on any of them that has moved until its row follows, and the top level has no toggle coverage.
 - Rows m72 and m80 survive and are shown equivalent by a SymbiYosys miter from reset
   (`make mutants-equiv`), not by eqy or mcy as the requirements name, because eqy compares the
   changed reset register itself.
@@ -387,7 +394,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | `sta`, `gate-reset`, `rtl-reset`, `gates`, `gates-rtl` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, data pins only (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus; the RTL of the full-size slice in the same reset bench; top-level tests with slice 0 as the reduced netlist, or the same bench all in RTL (not in CI) |
 | `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
 | `coverage` | unit and top-level testbenches built with Verilator coverage, every run merged, line, branch and toggle per RTL file and every cover bin reported by `dv/cov/cov_report.py` (not in CI) |
-| `kyupy`, `netlist-sim` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy, and that netlist started from X in Icarus (not in CI; needs Python 3.12 or later for Kyupy) |
+| `kyupy`, `kyupy-explain`, `netlist-sim` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy (about 10 GB), the listed faults simulated again with their first differences, and that netlist started from X in Icarus (not in CI; needs Python 3.12 or later for Kyupy) |
 | `format` | rewrites every RTL and testbench source with Verible and the project's flags |
 
 ## Layout
