@@ -12,12 +12,15 @@ synth-report:
 # then timed with OpenSTA at the slow corner (not part of CI)
 STA       ?= sta
 STA_BUILD := $(SHELL_BUILD)/sta
-# STA_PARAMS gives a reduced size, e.g. "NUM_TRK 16 TRK_W 4 NUM_SETS 64 SET_W 6"
-STA_PARAMS ?=
-STA_NAME    = chx_slice_hier$(if $(STA_PARAMS),_reduced)
-STA_FLOW    = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+# STA_PARAMS gives a reduced size, e.g. "NUM_TRK 16 TRK_W 4 NUM_SETS 64 SET_W 6". A copy of
+# chx_defines.vh in STA_INCLUDE is found ahead of the one in rtl/, for sizes that are defines.
+STA_PARAMS  ?=
+STA_INCLUDE ?=
+STA_NAME     = chx_slice_hier$(if $(STA_PARAMS),_reduced)
+STA_FLOW     = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(STA_BUILD))/orfs CHX_ROOT=$(abspath .) CHX_TOP=chx_slice \
-  CHX_VARIANT=$(patsubst chx_slice%,%,$(STA_NAME)) CHX_PARAMS="$(STA_PARAMS)" SYNTH_HIERARCHICAL=1
+  CHX_VARIANT=$(patsubst chx_slice%,%,$(STA_NAME)) CHX_PARAMS="$(STA_PARAMS)" SYNTH_HIERARCHICAL=1 \
+  $(if $(STA_INCLUDE),VERILOG_INCLUDE_DIRS="$(abspath $(STA_INCLUDE)) $(abspath rtl)")
 STA_PAIR_PATHS ?= 500
 
 .PHONY: synth-slice sta
