@@ -1,7 +1,7 @@
 // Observation points of the netlist slice. The core's own glue is flattened into the slice, so
 // its ports are read on the slice's main_* nets, and every bus is split into bits.
 
-`define CHX_GATES_SLICE0 u_dut.g_slice[0].u_slice.g_body.u_slice
+`define CHX_GATES_SLICE0 u_dut.g_slice[0].u_slice.g_gates.u_slice
 
 assign obs[k].acc_valid = `CHX_GATES_SLICE0.main_acc_valid;
 assign obs[k].acc_trk = 8'({
@@ -93,9 +93,6 @@ assign obs[k].rid_count = 8'({
   `CHX_GATES_SLICE0.\u_core_main.rid_count[0]
 });
 assign obs[k].wbq_count = 8'({
-  `CHX_GATES_SLICE0.\u_core_main.wbq_count[6] ,
-  `CHX_GATES_SLICE0.\u_core_main.wbq_count[5] ,
-  `CHX_GATES_SLICE0.\u_core_main.wbq_count[4] ,
   `CHX_GATES_SLICE0.\u_core_main.wbq_count[3] ,
   `CHX_GATES_SLICE0.\u_core_main.wbq_count[2] ,
   `CHX_GATES_SLICE0.\u_core_main.wbq_count[1] ,
