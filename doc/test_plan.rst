@@ -953,28 +953,60 @@ ends in exactly one class:
 Gate-level runs
 ---------------
 
-The gate-level runs use the slice that ``make sta`` synthesizes at the tests' reduced sizes
-(``NUM_TRK=16``, ``TRK_W=4``, ``NUM_SETS=64``, ``SET_W=6``) with the ASAP7 cell models and the
-project's own model of the tag-RAM macro. None of them is part of CI.
+The gate-level runs use the slice synthesized at the tests' reduced sizes (``NUM_TRK=16``,
+``TRK_W=4``, ``NUM_SETS=64``, ``SET_W=6``) with the ASAP7 cells and the project's own model of the
+tag-RAM macro. None of them is part of CI.
 
-``make gate-reset`` starts that netlist from X in Icarus, which keeps X where Verilator would pick
-a value. Every input other than the clock, the reset and the APB select and enable is X while
-``rst_n`` is low, so both input delay lines of the lockstep shell still hold X, valids included,
-when reset is released. Reset is held for 4 cycles and every input is idle for the 1,200 cycles
-after it. The bench fails when an output is not idle from the fourth reset cycle on, when any bit
-of any slice output is X or Z in any cycle after release, when ``fault`` is not low in one of those
-cycles, or when no ``s_req`` credit arrives. ``make rtl-reset`` runs the same bench on the RTL of
-the full-size slice.
+``make gate-reset`` starts the netlist of ``make sta`` at those sizes from X in Icarus, which keeps
+X where Verilator would pick a value. Every input other than the clock, the reset and the APB
+select and enable is X while ``rst_n`` is low, so both input delay lines of the lockstep shell
+still hold X, valids included, when reset is released. Reset is held for 4 cycles and every input
+is idle for the 1,200 cycles after it. The bench fails when an output is not idle from the fourth
+reset cycle on, when any bit of any slice output is X or Z in any cycle after release, when
+``fault`` is not low in one of those cycles, or when no ``s_req`` credit arrives. ``make
+rtl-reset`` runs the same bench on the RTL of the full-size slice.
 
 ``make gates`` runs top-level tests from the test list, with their own seeds and expectations, on
-the top-level testbench with slice 0 replaced by the netlist and the other three slices in RTL. The
-tests are ``smoke``, ``random_mix`` (traffic), ``divergence_fence`` (a flipped shadow input),
+the top-level testbench with slice 0 replaced by its netlist and the other three slices in RTL.
+The tests are ``smoke``, ``random_mix`` (traffic), ``divergence_fence`` (a flipped shadow input),
 ``fault_safe_force``, ``inj_pipe_shadow_cycle``, ``inj_array_double_read`` (an array injection in
 slice 0) and ``reset_x_no_false_divergence``. The test hooks that deposit into RTL registers are
 left out for slice 0, and the observation points are read from the netlist's nets. A test that
 fails on the netlist is checked with ``make gates-rtl``, the same testbench with slice 0 in RTL,
 before it is counted as a netlist fault. Verilator simulates two-valued logic, so the X case rests
 on ``make gate-reset`` alone.
+
+Three things differ from the normal top-level runs:
+
+- The write-back queue has 8 entries instead of 48 (``CHX_WBQ_DEPTH`` 8, ``CHX_WBQ_W`` 3). At 48
+  it was 45% of the slice's 790,000 cells, and the testbench build passed 12 GB in Verilator's
+  front end. The depth is a define, so the synthesis and all four slices of the testbench include
+  one build-time copy of ``chx_defines.vh`` with the reduced values. The queue's logic takes any
+  depth up to ``2**CHX_WBQ_W``, and none of the listed tests depends on it. The netlist has
+  493,386 cells.
+- The netlist is flattened into the Liberty functions of its cells with Yosys before Verilator
+  reads it. The design's modules keep their hierarchy and net names. On one unit's netlist this
+  halved Verilator's memory compared with the cells' Verilog models.
+- ``divergence_fence`` waits up to 100 cycles for the flipped shadow input to reach the
+  comparator, against 20 in the normal runs. At the reduced sizes it arrived one cycle after the
+  20-cycle window (divergence in cycle 410), and the specification bounds only what follows the
+  first divergent cycle. The bench copies are edited at build time, so ``dv/tb`` is unchanged.
+
+The last runs gave the figures below. ``make gates-rtl`` passed all 9 runs of the list (7 tests,
+``random_mix`` and ``fault_safe_force`` with two seeds each). ``make gates`` has not run a test
+yet. Its testbench build was stopped while compiling the C++ to free the machine, because at 3
+jobs its 329 files (461 MB) were compiling at about 5 files a minute, which puts the whole build
+at well over an hour.
+
+====================================================  ============  ===============
+step (target)                                         wall time     largest process
+====================================================  ============  ===============
+synthesis of the reduced slice (``make gates``)       17.3 min      2.2 GB
+flattening with Yosys (``make gates``)                2.8 min       5.4 GB
+Verilator front end (``make gates``)                  about 8 min   6.9 GB
+C++ compile (``make gates``)                          not finished  not measured
+testbench build, slice 0 in RTL (``make gates-rtl``)  3.7 min       1.6 GB
+====================================================  ============  ===============
 
 Coverage
 --------
