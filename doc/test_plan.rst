@@ -992,21 +992,32 @@ Three things differ from the normal top-level runs:
   20-cycle window (divergence in cycle 410), and the specification bounds only what follows the
   first divergent cycle. The bench copies are edited at build time, so ``dv/tb`` is unchanged.
 
-The last runs gave the figures below. ``make gates-rtl`` passed all 9 runs of the list (7 tests,
-``random_mix`` and ``fault_safe_force`` with two seeds each). ``make gates`` has not run a test
-yet. Its testbench build was stopped while compiling the C++ to free the machine, because at 3
-jobs its 329 files (461 MB) were compiling at about 5 files a minute, which puts the whole build
-at well over an hour.
+The last runs gave the figures below. Every run of the list passed on the netlist and in RTL.
+The netlist's testbench build spent 71 s elaborating, 366 s converting and 79 s compiling the
+C++ at 3 jobs. The time of each run is the simulator's own wall time.
 
-====================================================  ============  ===============
-step (target)                                         wall time     largest process
-====================================================  ============  ===============
-synthesis of the reduced slice (``make gates``)       17.3 min      2.2 GB
-flattening with Yosys (``make gates``)                2.8 min       5.4 GB
-Verilator front end (``make gates``)                  about 8 min   6.9 GB
-C++ compile (``make gates``)                          not finished  not measured
-testbench build, slice 0 in RTL (``make gates-rtl``)  3.7 min       1.6 GB
-====================================================  ============  ===============
+====================================================  =========  ===============
+step (target)                                         wall time  largest process
+====================================================  =========  ===============
+synthesis of the reduced slice (``make gates``)       17.3 min   2.2 GB
+flattening with Yosys (``make gates``)                2.8 min    5.4 GB
+testbench build with the netlist (``make gates``)     9.2 min    6.9 GB
+testbench build, slice 0 in RTL (``make gates-rtl``)  3.7 min    1.6 GB
+====================================================  =========  ===============
+
+===============================  ====  ==============  ==================
+test                             seed  ``make gates``  ``make gates-rtl``
+===============================  ====  ==============  ==================
+``smoke``                        1     pass, 2.7 s     pass, 0.1 s
+``divergence_fence``             1     pass, 2.4 s     pass, 0.1 s
+``reset_x_no_false_divergence``  3     pass, 22.7 s    pass, 1.3 s
+``random_mix``                   1     pass, 122 s     pass, 7.8 s
+``random_mix``                   2     pass, 119 s     pass, 8.2 s
+``fault_safe_force``             1     pass, 12.1 s    pass, 1.2 s
+``fault_safe_force``             2     pass, 6.2 s     pass, 0.6 s
+``inj_array_double_read``        4     pass, 13.7 s    pass, 1.1 s
+``inj_pipe_shadow_cycle``        4     pass, 7.5 s     pass, 0.6 s
+===============================  ====  ==============  ==================
 
 Coverage
 --------
