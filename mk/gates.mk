@@ -99,7 +99,7 @@ GATES_FLATTEN   = $(foreach lib,$(GATES_LIBS),read_liberty -ignore_miss_func $(l
 $(GATES_BUILD)/src/netlist.v: $(GATES_NETLIST) mk/gates.mk
 	@mkdir -p $(GATES_BUILD)/src
 	@test "$(words $(GATES_LIBS))" = 5 || { echo "no ASAP7 RVT libraries under FLOW_HOME"; exit 1; }
-	TMPDIR=/tmp /usr/bin/time -f 'flatten %e s, largest process %M KB' -o $(GATES_BUILD)/flatten.time \
+	/usr/bin/time -f 'flatten %e s, largest process %M KB' -o $(GATES_BUILD)/flatten.time \
 	  $(YOSYS) -q -l $(GATES_BUILD)/flatten.log -p '$(GATES_FLATTEN)'
 	cat $(GATES_BUILD)/flatten.time
 	sed -i 's/^module chx_slice(/module chx_gates_netlist(/' $@.part
