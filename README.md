@@ -132,6 +132,7 @@ on the integrated design.
 | divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the pipeline injection, also with 55 general trackers held by unanswered snoops (`divergence_at_grant`, `divergence_at_grant_hit`, `test-lockstep`) | `test-top`, `test-lockstep` (`inject_pipe`) |
 | reset released from X with the shadow's delay line holding X, ASAP7 netlist of the reduced slice in Icarus | no false divergence, no X on any output after reset | every input but the APB select and enable X during the 4 reset cycles, then every output known and `fault` low in all 1,200 cycles, first `s_req` credit 75 cycles after release (about 8 minutes, 7.7 GB), on the netlist synthesized before the stage I rework | `gate-reset` |
 | same, full-size RTL in Icarus | same | pass, first credit 1,035 cycles after release | `rtl-reset` |
+| top-level tests with slice 0 as its ASAP7 netlist (reduced sizes, 8-entry write-back queue, 493,386 cells) beside three RTL slices | traffic, a divergence and an array injection pass | all 9 runs pass (`smoke`, `divergence_fence`, `reset_x_no_false_divergence`, `random_mix` seeds 1 and 2, `fault_safe_force` seeds 1 and 2, `inj_array_double_read`, `inj_pipe_shadow_cycle`), as in `gates-rtl`; synthesis 17.3 minutes and 2.2 GB, flattening 2.8 minutes and 5.4 GB, testbench build 9.2 minutes and 6.9 GB, `random_mix` 122 s against 7.8 s in RTL | `gates` |
 | requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.859 (seed 1; accepted mix within 0.2 points of the reference table, 69.9% hits) | `test-top` (`throughput_ref`, `throughput_link2`) |
 | same, 3-cycle link | at least 0.85 | 0.813 (seed 1) | `test-top` (`throughput_link3`) |
 | same, every miss a memory read | at least 0.85 | 0.784 (seed 1) | `test-top` (`throughput_allread`) |
@@ -259,14 +260,14 @@ Targets missed and features not yet built:
   full-size slice did not finish synthesis in two attempts
   (killed for lack of memory after 32 minutes, then still mapping the shadow core's data slots)
   and was not tried again, so its paths are timed only at the reduced size.
-- No top-level test has run on a gate netlist. `make gates` puts slice 0 as its reduced ASAP7
-  netlist beside three RTL slices in the top-level testbench, but Verilator's front end passed
-  12 GB within 30 s on every attempt (the whole netlist 15.2 GB after 16 s and rising, with both
-  write-back queues kept in RTL 13.8 GB after 25 s, with `-fno-inline` 16.8 GB after 30 s), and
-  each build was stopped. The write-back queue is 45% of the slice's cells. `make gates-rtl`, the
-  same bench all in RTL at the reduced size, passes 8 of its 9 runs. `divergence_fence` seed 1
-  fails there because the flipped shadow input first shows at the comparator in cycle 410, one
-  cycle after the test's own window, with the fault line in cycle 411.
+- The gate-level top-level tests (`make gates`) run at an 8-entry write-back queue, because at
+  its full 48 entries the reduced netlist passed 12 GB in Verilator's front end within 30 s on
+  every attempt. The netlist is simulated through the cells' Liberty functions, flattened by
+  Yosys, not through the ASAP7 Verilog cell models (the two were compared on one unit only, 20,000
+  random cycles without a difference), and it was synthesized before the stage I rework. With 8
+  queue entries the 16 write IDs are never all in use. `make gate-reset` still uses the 48-entry
+  netlist of `make sta` from before the stage I rework, and an edit of only the sizes copy may
+  not make the flow synthesize again.
 - An AR queued behind an AR that memory has not yet accepted can only be presented in the cycle
   after that handshake. The specification and the latency check count that cycle as on time, so
   the 8-cycle figure holds for ARs only while memory accepts them (729 such ARs in the last full
