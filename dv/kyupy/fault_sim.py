@@ -438,6 +438,7 @@ def main():
     partial = {
         'cells': cell_count, 'cycles': cycles, 'traces': args.traces,
         'total_faults': total_faults, 'sampled': len(faults), 'seed': args.seed,
+        'selected': bool(args.select),
         'sims': args.sims, 'batches': len(batches), 'shard': args.shard, 'results': results,
         'batch_times': batch_times, 'seconds': time.time() - start,
         'cell_rise': toggle_rise[sim.c_locs[cell_lines]], 'cell_fall': toggle_fall[sim.c_locs[cell_lines]],
@@ -479,7 +480,8 @@ def write_report(path, partials):
     total_faults = first['total_faults']
     good = len(detected) + len(silent)
     share = good / count
-    margin = 1.96 * math.sqrt(share * (1 - share) / count) if count < total_faults else 0.0
+    sample = count < total_faults and not first.get('selected')
+    margin = 1.96 * math.sqrt(share * (1 - share) / count) if sample else 0.0
 
     # toggle coverage over every cell output and over the cells in scope
     def coverage(kind):
@@ -499,8 +501,8 @@ def write_report(path, partials):
         f'traces: {" ".join(first["traces"])}',
         f'cycles: {first["cycles"]}',
         f'faults in scope: {total_faults}',
-        f'faults simulated: {count}' + (' (random sample, seed %d)' % first['seed']
-                                        if count < total_faults else ''),
+        f'faults simulated: {count}' + (' (random sample, seed %d)' % first['seed'] if sample
+                                        else ' (selected list)' if first.get('selected') else ''),
         f'detected: {len(detected)}',
         f'escaped: {len(escaped)}',
         f'never reaching an output of its copy: {len(silent)}',
