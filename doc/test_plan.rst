@@ -1003,7 +1003,7 @@ Fault simulation
 
 ``make kyupy`` puts stuck-at faults into one slice's duplicated pipeline and checks that the
 comparator catches them. It runs at reduced sizes (``NUM_TRK=16``, ``TRK_W=4``, ``NUM_SETS=64``,
-``SET_W=6``, every other size full), where the slice is still 573,448 cells, 131,443 of them
+``SET_W=6``, every other size full), where the slice is still 575,130 cells, 131,635 of them
 flops. The two copies of the write-back queue, which keeps its data in flops, are 234,000 of
 those cells. The target is not part of CI, because a run takes about an hour and a half from a
 clean build and needs about 10 GB of memory.
@@ -1058,8 +1058,8 @@ to the batches in turn, so the two faults of one cell never share a batch, and t
 shared out over three processes (``KYUPY_PROCS``) of about 3.3 GB each.
 
 A stuck-at-0 and a stuck-at-1 fault is placed on the output of every cell of both cores, of the
-shadow's input tap and of the main copy's output delay flops, 1,035,190 faults in all. Each fault
-ends in exactly one class:
+shadow's input tap and of the main copy's output delay flops, 1,036,350 faults in all on the
+current netlist. Each fault ends in exactly one class:
 
 ==================================  ===========================================================
 class                               rule
@@ -1088,9 +1088,12 @@ valid high in either machine.
 Results
 ~~~~~~~
 
-The figures below come from one ``make kyupy`` run with its default settings: a random sample
-of 24,573 of the 1,035,190 faults (seed 1), in three batches of 8,191, over the 3,987 cycles of
-the three traces. The 95 % interval is that of the sample.
+The figures below come from one ``make kyupy`` run with its default settings on the netlist of
+the design before the reset of the port flit registers and of the port buffers' copies (573,448
+cells). It drew a random sample of 24,573 of that netlist's 1,035,190 faults (seed 1) and ran it
+in three batches of 8,191 over the 3,987 cycles of the three traces. The 95 % interval is that of
+the sample. The sample has not been run on the current netlist, so these figures are not yet
+those of the current design.
 
 =============================================  ==================================
 result                                         value
@@ -1138,8 +1141,8 @@ escape in cycle 5, the first cycle after the first reset edge, again with the va
 design under test predates the change that resets the port flit registers and the port buffers'
 copies, and the interface specification lets the AR and AW addresses show the next entry while
 the valid is low. Nothing is handed over without a valid, so no transfer carries the wrong
-address, but the rule counts a difference on any bit. The run has not been repeated on the
-design with the reset change.
+address, but the rule counts a difference on any bit. `Address paths on the current design`_
+gives the same eight sites after the reset change.
 
 The 77 faults that reach an output of their copy without detection fall into four groups:
 
@@ -1173,6 +1176,52 @@ longer and more varied than the 2,000 cycles of ``random_mix`` that an earlier r
 design has since gained the write-back queue, whose 48 entries one short test does not fill, so
 the toggle figure went down (33.4 % then). A longer window of ``random_mix`` would fill more
 entries, at about 0.93 s a cycle for each batch.
+
+Address paths on the current design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the reset change we synthesized the netlist again (575,130 cells), recorded the three
+traces again on it and simulated every stuck-at fault of the AR and AW address paths of both
+copies, with the same traces, cycles and classes as the sample. The faults were given to
+``fault_sim.py`` as a list (``--select``), not drawn. The list holds 1,664 faults on 832 cells,
+which a short script outside the repository picked by the nets they drive and their instance
+paths:
+
+- AR address, in each copy: every cell of the AXI manager in the fan-in of an ``ar_line`` bit,
+  back through the output register and one more layer of flops,
+- AW address, in each copy: the write-back queue's output flop of every ``aw_line`` bit and the
+  cell that drives its D input,
+- the comparator's two delay stages of every address bit of the main copy in ``u_cmp_ar`` and
+  ``u_cmp_aw``.
+
+The port buffers' address bits are not in the list. The buffers sit behind the comparator and
+hold a single copy of each entry with its own parity bit, so they are outside the fault list of
+either copy and ``fault_sim.py`` refuses them.
+
+=======================================  =====  ======  ========  =======  ==================
+part                                     cells  faults  detected  escaped  never reaching an
+                                                                           output (never
+                                                                           activated)
+=======================================  =====  ======  ========  =======  ==================
+AR address, main copy                    277    554     286       0        268 (126)
+AR address, shadow copy                  283    566     284       0        282 (126)
+AW address register and input, main      68     136     98        0        38 (38)
+AW address register and input, shadow    68     136     98        0        38 (38)
+comparator AR delay flops                68     136     100       0        36 (36)
+comparator AW delay flops                68     136     98        0        38 (38)
+all                                      832    1,664   964       0        700 (402)
+=======================================  =====  ======  ========  =======  ==================
+
+No fault of the list reaches an output of its copy without being detected, and none changes an
+unfenced row write. The eight sites that escaped on the earlier netlist were found again by the
+nets they drive (for example the flop of ``main_aw_line[18]`` and the AR delay flops of
+``main_ar_line[11]`` and ``main_ar_line[17]``). Their stuck-at-1 faults still change the main
+copy's AR or AW address from cycle 0 or 1 with the valid low, but no longer a slice output, and
+every one of them is detected, three in cycle 104 and five between cycles 616 and 626.
+
+The run took two processes of 848 machines and about 1.9 GB each, one per batch, because the
+two faults of a cell may not share a batch. Each batch took 1,200 s (0.30 s a cycle). The random
+sample of ``make kyupy`` has not been run on the current netlist.
 
 Gate netlist from X
 ~~~~~~~~~~~~~~~~~~~
