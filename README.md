@@ -144,7 +144,7 @@ on the integrated design.
 | same, cluster exclusive monitors | no error | 770,102 states, no error | `model` (`model-cluster-excl`) |
 | same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 214,320 states | `model` (`model-rebuild-hang`) |
 | Murphi pipeline model | no error | 338,776 states, no error (before the read queue) | `model` (`model-pipeline`) |
-| stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | 99.65% (±0.07% at 95%) on a random sample of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), on the netlist before the reset of the port payload registers; 8 escapes (AR and AW address bits with the valid low, from before the first reset edge), so the run fails; 25.89% detected alone; toggle coverage of the sequence 30.1% of cell outputs | `kyupy` |
+| stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every file at or above 90% line and branch on the design before this round's changes, not rerun since (lowest `chx_scrub.v` 94.4% line, `chx_port_buf.v` 95.0% branch, `chx_axi_wbq.v` 100% and 100%), 4 uncovered lines or branch points and 12 of 125 cover bins missed, each listed with its reason in the test plan | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 103 rows in seven draws, all run in CI: 79 killed by unit tests, 2 shown equivalent by a proof from reset, 2 waived, 20 lines gone (m48 and m97 with the stage I rework) | `mutants`, `mutants-equiv` |
 | CI wall time on a clean clone, 8 cores | about half an hour | 808 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 19 targets passing; longest `test-top` (777 s, 127 passed, 0 failed, 5 known-fail lines), `mutants` (746 s, 92 rows as recorded, the 3 top-level rows left to `mutants-top`), `formal` (426 s) and `elab-hn` (193 s) | `.ci/run` |
@@ -279,14 +279,17 @@ Targets missed and features not yet built:
   `make formal-long` fails on them. The copies proof's assumptions exclude a memory that answers
   a burst the core never sent. The fence proof's compare groups leave out the move, read-queue
   release and ECC count groups, which only the copies harness compares.
-- `make kyupy` fails on 8 escapes in its sample: stuck-at-1 faults on the main copy's AR and AW
-  address paths show at `m_axi_araddr` or `m_axi_awaddr` with the valid low, before the first
-  reset edge and again in the first reset cycle. The run predates the reset of the port flit
-  registers and of the port buffers' checked copies. 77 sampled faults reach their copy's outputs
-  undetected, each in payload bits whose valid is low in both machines (`make kyupy-explain`).
-  Only 30% of cell outputs toggle in the sequence (the write-back queues hold 182,000 of the
-  403,000 that never do), and every fault would take about 130 CPU-hours, so the figure rests on
-  a sample. A run needs about 10 GB.
+- Kyupy's random sample has not been run on the current design. Its last figure (99.65%, 8
+  escapes, each an AR or AW address bit shown with the valid low before and just after the first
+  reset edge) comes from the netlist before the reset of the port flit registers and of the port
+  buffers' checked copies. On the current netlist only the AR and AW address paths were simulated
+  (1,664 faults, no escape, the eight earlier sites now detected), from a fault list that a
+  script outside the repository picked by driven nets and instance paths, and the AW side covers
+  the write-back queue's output register and its input cell, not the queue's storage. 77 faults
+  of the earlier sample reach their copy's outputs undetected, each in payload bits whose valid
+  is low in both machines (`make kyupy-explain`). Only 30% of cell outputs toggle in the
+  sequence (the write-back queues hold 182,000 of the 403,000 that never do), every fault would
+  take about 130 CPU-hours, so the figure rests on a sample, and a run needs about 10 GB.
 - `make netlist-sim`, with its fault-line and payload checks, has not run on the current
   netlist: the Icarus compile needs 4.6 GB and did not finish in 48 CPU-minutes.
 - `make coverage` was not run again after this round's changes (the output resets, the stage I
