@@ -147,7 +147,7 @@ on the integrated design.
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every file at or above 90% line and branch on the design before this round's changes, not rerun since (lowest `chx_scrub.v` 94.4% line, `chx_port_buf.v` 95.0% branch, `chx_axi_wbq.v` 100% and 100%), 4 uncovered lines or branch points and 12 of 125 cover bins missed, each listed with its reason in the test plan | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 103 rows in seven draws, all run in CI: 79 killed by unit tests, 2 shown equivalent by a proof from reset, 2 waived, 20 lines gone (m48 and m97 with the stage I rework) | `mutants`, `mutants-equiv` |
-| CI wall time on a clean clone, 8 cores | about half an hour | 808 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 19 targets passing; longest `test-top` (777 s, 127 passed, 0 failed, 5 known-fail lines), `mutants` (746 s, 92 rows as recorded, the 3 top-level rows left to `mutants-top`), `formal` (426 s) and `elab-hn` (193 s) | `.ci/run` |
+| CI wall time on a clean clone, 8 cores | about half an hour | 1,229 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 20 targets passing, while a fault simulation and a gate-level build ran beside it; longest `mutants` (1,228 s, 103 rows as recorded), `test-top` (1,103 s, 136 passed, 0 failed, 2 known-fail lines), `formal` (602 s) and `elab-hn` (242 s). The last commits after that run change only the gate-level and fault-simulation make files, scripts and documents, which no CI target runs | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.859 requests per cycle), from
 the testbench monitor's `POOL` lines. The occupancy at 0.85 scales the average by 0.85 / 0.859.
