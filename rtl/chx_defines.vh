@@ -300,4 +300,18 @@
 `define CHX_PIPE_TRIG_SNOOP 2'd2
 `define CHX_PIPE_TRIG_ACC 2'd3
 
+// Line-data buffer and read-data FIFO in the shell
+`define CHX_DB_SPARE 1
+`define CHX_DBL_W 7
+`define CHX_DB_WORDS 4
+`define CHX_DCHK_W 8
+`define CHX_DCODE_W 288
+`define CHX_DFOLD_W 11
+`define CHX_RDF_W 3
+`define CHX_DATH_W 61
+// core output cycle of a buffer write command, counted from its beat's cycle at the port
+`define CHX_DBW_LAT 2
+// compared cycles from a buffer write command to the first read of that beat
+`define CHX_DB_GAP 3
+
 `endif
