@@ -10,8 +10,10 @@ slice instances, an APB decoder and the per-slice fault and interrupt lines.
 Inside a slice, everything that makes an ordering decision runs twice. The main copy of the
 slice core sees the inputs at once and the shadow copy sees them two cycles later. Every output
 of the main copy is delayed two cycles and compared with the shadow's output of the same cycle
-before it reaches a port, the tag array or the registers. The tag array is too large to
-duplicate, so it is shared and protected by ECC.
+before it reaches a port, the tag array or the registers. Storage that is too large to
+duplicate is held once in the shell and protected by ECC: the tag array, and the line data that
+passes through the slice. The cores decide everything about that data, where each beat is stored
+and when it leaves, but never hold its bytes.
 
 The ports, flits, agent rules and every outcome that a test can see are specified in the
 interface specification. This document explains how the slice produces them. The contracts and
@@ -39,6 +41,12 @@ Slice organization
              +-----------------------------------------------------v---+
              |  tag RAM: 4 banks x 3 fakeram7_256x256, single port     |
              +---------------------------------------------------------+
+             +---------------------------------------------------------+
+             |  line-data buffer: 2 banks x 5 fakeregfile_128x64, and  |
+             |  read-data FIFO: s_dat and R payloads in, W and m_dat   |
+             |  payloads out, SECDED per 64-bit word, driven only by   |
+             |  compared commands                                      |
+             +---------------------------------------------------------+
 
 ==============================  ================  ========  ========================================
 unit                            module            copies    job
@@ -54,12 +62,18 @@ tag-array codec                 chx_tag_array     per core  SECDED decoders and 
 transaction tracker             chx_tracker       per core  64 entries, line CAM, hazard chains,
                                                             plan execution, replays, releases
 snoop dispatcher and collector  chx_snoop         per core  ``m_snp``, ``m_rsp`` and ``m_dat``,
-                                                            response collection, data slots and
+                                                            response collection, byte masks and
+                                                            buffer write commands for data and
                                                             merge
 AXI4 memory manager             chx_axi_mgr       per core  read and write queues, ID pools,
-                                                            write-back queue, read-data FIFO
+                                                            write-back queue, FIFO slots and W
+                                                            commands for the R and W payloads
 lockstep shell                  chx_lockstep      once      input tap, delay lines, comparator,
-                                                            fence, AXI port buffers
+                                                            fence, AXI port buffers, W payload
+                                                            checks
+line-data buffer                chx_data_buf      once      line data of writes and snoops,
+                                                            read-data FIFO, SECDED codecs,
+                                                            merges, ``m_dat`` payload checks
 tag RAM                         chx_tag_ram       once      four banks of three macros behind a RAM
                                                             wrapper
 registers                       chx_regs          once      APB registers with parity
@@ -71,9 +85,10 @@ fault injection                 chx_fault_inject  once      array, comparator an
 ==============================  ================  ========  ========================================
 
 ``chx_slice_core`` contains the six core units and is instantiated twice (``u_core_main`` and
-``u_core_shadow``). Configuration from the registers enters both cores like any other input, so
-the shadow sees it two cycles late. Error events, acceptance and release events leave the cores
-like any other output and are compared before anything acts on them.
+``u_core_shadow``). Neither copy holds line data (see `Line data`_). Configuration from the
+registers enters both cores like any other input, so the shadow sees it two cycles late. Error
+events, acceptance and release events leave the cores like any other output and are compared before
+anything acts on them.
 
 Directory pipeline
 ------------------
@@ -296,14 +311,16 @@ Second-phase snoops and back-invalidations use the cycles and credits it leaves 
 them has waited 32 cycles, stage I reserves no more ``m_snp`` credits until it has gone. The hold
 acts before acceptance, so it changes no pass's latency.
 
-The collector takes two response flits per cycle and one data beat. Each tracker keeps a vector
-of the clusters that still owe it an answer and one of those whose snoop data has started, so an
-answer or beat is matched by its sender, and a flit from any other agent is dropped and reported.
-A data beat waits one cycle in front of its slot and is written only once the tracker has matched
-it. Every response that can carry data has a data slot before its snoop is
-sent, and write data has one before DBIDResp is sent, so ``s_rsp`` and ``s_dat`` never block.
-Slot ``n`` belongs to tracker ``n``. Slots are flip-flop line buffers with per-byte masks, so
-partial write data and dirty snoop data merge in either order, the requester's bytes winning.
+The collector takes two response flits per cycle and one data beat. Each tracker keeps a vector of
+the clusters that still owe it an answer and one of those whose snoop data has started, so an answer
+or beat is matched by its sender, and a flit from any other agent is dropped and reported. A data
+beat's header is matched by the tracker in the cycle after it arrives, and the snoop unit then sends
+the beat's buffer write command, or none for a beat whose bytes are not kept. Every response that
+can carry data has buffer space before its snoop is sent, and write data has it before DBIDResp is
+sent, because every tracker owns a buffer line from the start, so ``s_rsp`` and ``s_dat`` never
+block. Each tracker keeps two byte masks for its line, the bytes written by the requester and the
+bytes written by snoop data, and the write commands follow from them, so partial write data and
+dirty snoop data merge in either order, the requester's bytes winning (see `Line data`_).
 
 Under the Owned state, a dirty holder hit by ReadShared keeps its line in O and forwards a clean
 copy, and the snoop filter records the line as Owned. Memory is written only when dirty data
@@ -351,16 +368,122 @@ from entry to the B response. Stage D waits on a queue entry as on a queued read
 way is busy for victim choice, and the rebuild's quiet-set condition counts queued writes. The
 write pool, not the queue or the trackers, limits writes.
 
-Read data goes to ``m_dat`` through an 8-entry FIFO. RREADY reaches the port three cycles after
-it leaves the core, so the core counts the RREADY cycles still in the delay line as taken and
-asserts RREADY only when the FIFO has room for every beat they could bring.
+Read data goes to ``m_dat`` through the 8-slot read-data FIFO in the shell (see `Line data`_).
+The core keeps the FIFO's occupancy, not its data, and asserts RREADY only when the FIFO has room
+for every beat that the RREADY cycles still on their way could bring.
+
+Line data
+---------
+
+Line data decides nothing, so it does not need to run twice. Before this change each core kept 64
+line slots and the write-back queue's 48 lines in flip-flops, which were most of its cells, and
+both copies held the same bytes. Now the bytes are held once in the shell, and the cores keep only
+what they decide with: byte masks, buffer line numbers and flit headers. A beat goes from its
+input port into the line-data buffer or the read-data FIFO, and from there to its output port,
+without passing through either core and under ECC the whole way, as tag entries are.
+
+**Commands.** The input tap gives the cores every ``s_dat`` flit without its DATA field (61 bits)
+and the header of every R beat, but no data. For every ``s_dat`` beat whose bytes are to be kept,
+the core sends a buffer write command with the line, the beat, the line's generation bit, the
+bytes to take from the arriving beat and the words that need a read-modify-write. For every W beat
+it sends a W command with the line, beat, generation and strobes, and every ``m_dat`` flit names
+the FIFO slot whose beat it carries. These are compared core outputs like any flit (the write
+commands in a compare group of their own), so the buffer only ever acts on what both copies
+agreed. The command for the ``s_dat`` beat at the port in cycle ``p`` leaves the main core in
+cycle ``p+2`` and is compared in ``p+4``, and the beat's payload waits for it in a short delay
+line.
+
+**Line-data buffer.** ``chx_data_buf`` holds a line of two beats for every tracker, one for every
+write-back queue entry and one spare line for the array test, 64 + 48 + 1 = 113 lines at full
+size. Each beat is 288 bits (four words of 64 data and 8 check bits), and each bank (beat 0, beat
+1) is five ``fakeregfile_128x64`` macros side by side, with the line as the row. These macros have
+one read and one write port and a bit write mask, so one beat can be written and another read in
+every cycle.
+
+Every tracker and every write-back queue entry owns exactly one line at all times. After reset
+tracker ``t`` owns line ``t`` and queue entry ``q`` owns line ``NUM_TRK + q``. The spare line is
+owned by nobody. When a write moves from tracker ``t`` into queue entry ``q``, the two swap lines
+in the same cycle, so the data stays where it is and is never copied, and no request ever waits
+for buffer space. The entry's old line is free by then, because the entry is reused only after
+its B response, long after its last W beat was read.
+
+**Code and fold.** Each 64-bit word carries a Hsiao (72,64) code, generated at the input port and
+checked at the output port. Its 64 data columns are the 56 weight-3 columns of eight rows and 8
+weight-5 columns, so every row has 26 data ones and every check bit is the XOR of 26 data bits.
+The code also covers where the word belongs. The line, the beat, the word's place in the beat and
+a generation bit are folded in as 11 unstored data bits with their own odd columns, added into the
+check bits by the writer and again by the reader. A word read from the wrong row, or a word that
+a missed write left from the line's previous use, then fails its check although its stored bits
+are intact. The generation bit of a line is kept in each core, starts at 0 and toggles whenever
+the tracker that owns the line is allocated. The read-data FIFO folds in its slot and a wrap bit
+the same way.
+
+We fold the address rather than store it, as the tag RAM does, because a word spans two macros
+and only the fifth macro of a bank has spare bits. Folding 11 bits into 8 check bits makes any
+one-bit difference a mismatch and any two-bit difference uncorrectable. One stuck address,
+generation or pointer bit gives a one-bit difference, which is the case we design for. A
+difference in three or more bits has no guaranteed outcome, and the slice core microarchitecture
+lists it with the other single points. The H-matrix is generated into a table of constants and
+checked over GF(2) like the tag code, and its trees follow the same regrouping as the tag code's
+(the ECC paragraph of `Directory pipeline`_).
+
+**Writes after comparison.** A buffer write is applied only once its command has been compared,
+as row writes are. The payload is encoded at the input, without the fold, and waits in the
+delay line. The compared command adds the fold of its line, beat and generation, and the write
+pipeline writes the beat a fixed 3 cycles after the compare. A merge goes through the same
+pipeline: it reads the stored beat in the cycle after the compare, corrects the merge words,
+takes the new bytes over them, re-encodes and writes. Every write has the same latency, so writes
+stay in order and never collide on the write port. Merges are rare (a partial write meeting a
+dirty holder), so a merge takes the read port ahead of W reads, and the core sends no W command
+in a cycle whose write command merges. Neither an arriving beat nor a merge ever waits.
+
+A W read of a beat is compared at least 3 cycles after the last write command of that beat, so
+the macro already holds the write and W reads need no bypass. A merge cannot keep that gap,
+because the requester's beat and the snooper's beat of one line can arrive on consecutive
+cycles. The write pipeline therefore hands the words it wrote in the last two cycles to a merge of
+the same line, beat and generation.
+
+**Read data from memory.** R beats go into the read-data FIFO, 8 slots of 288 bits in flip-flops
+in the shell, single copy and under the same code with the slot and a wrap bit folded in. A beat
+leaves on ``m_dat`` when the compared CompData flit names its slot. Every R beat handshaken at
+the port takes the next slot and is named by exactly one ``m_dat`` beat. The core asserts
+``RREADY`` only when no slot could be taken before the ``m_dat`` flit that frees it has been
+compared. RREADY reaches the port three cycles after it leaves the core, and the core learns of an
+R handshake one cycle after the port, so it counts four RREADY cycles as possibly taken.
+
+**Payloads at the ports.** A W beat or CompData beat has two parts: the core's compared command
+(header, strobes, line and beat) and the payload read from the buffer or the FIFO. The W port
+buffer keeps each beat as code, with the fold it expects, and checks every word with a strobe as
+the beat leaves. A single-bit error is corrected on the way out and logged. An uncorrectable word,
+or an address or generation mismatch, on its way to memory is fatal: the beat leaves with WSTRB
+zero over the whole beat and the slice enters the safe state. The buffer held the line's only good
+copy, and memory would otherwise keep stale bytes and hand them out later as good data. A merge
+that reads an uncorrectable word is fatal in the same way and never re-encodes it. An
+uncorrectable word on its way to ``m_dat`` only turns that beat into CompData FAULT, which the
+requester handles like an AXI read error. It is logged with the line address, counted and raises
+the interrupt, and the slice carries on, because the read's data is still in memory. A mismatch
+on ``m_dat`` is fatal, because it means a fault in the single-copy path rather than in one word.
+
+**Failed WriteUnique.** Once dirty snoop data is in a WriteUnique's line, the line is always
+written to memory: the dirty bytes, plus the requester's bytes from its well-formed beats. The
+requester still gets Comp FAULT. Otherwise one faulty I/O agent could destroy a cluster's only
+copy of its dirty line.
+
+**Single points.** The buffer, the FIFO, their codecs and the payload path are single copy by
+design and covered by the code from port to port. A few places remain where one fault could still
+change a payload without detection, such as a merge byte select or the input register ahead of
+the encoder. The slice core microarchitecture lists each (Single points) with its coverage or
+the reason it stands. They lie
+outside the duplicated pipeline, so they are not part of the stuck-at target.
 
 Lockstep shell
 --------------
 
 The input tap sends every slice input (port flits, credit returns, AXI handshake events, tag-RAM
 read data, configuration) to the main core at once and to the shadow through two register
-stages. Reset reaches the shadow two cycles late as well. The main core's outputs pass through two
+stages. The DATA bits of ``s_dat`` and the R data go to the line-data buffer instead, and the R
+and B inputs pass one register stage before the tap, so the main core sees them one cycle after
+the port. Reset reaches the shadow two cycles late as well. The main core's outputs pass through two
 register stages and are compared bit by bit, in groups per channel, with the shadow's outputs of
 the same cycle. In the first cycle with any difference the comparator blocks every outbound
 valid, credit return and row write in that same cycle, the fence holds them blocked from then on,
@@ -368,19 +491,21 @@ and the fault line rises in the next cycle. The comparator is enabled only when 
 left reset and both delay lines hold values from after reset, so a delay line that starts with
 unknown contents cannot raise a false divergence.
 
-The tag-RAM read address comes from the main core without delay, because a read has no side
-effect. It is compared three cycles later, one cycle after the other groups, from registered
-copies of both sides, which is still well before anything built from the row can leave. Row writes reach the RAM only after comparison,
-which is why the cores bypass their own deferred writes. AXI needs AR, AW and W valid to stay
-stable until ready, which a core two cycles away cannot do, so each of these channels ends in a
-small port buffer after the comparator (16, 4 and 8 entries). The core sees each buffer as
-credits, and every handshake at the port returns a credit through the input tap. The port buffers
-carry parity per entry and duplicated pointers, and an error in either is fatal. An entry is
-presented at the port only when its parity and both pointer copies check good in that cycle. Every outbound
-port signal is registered after the fence. An AR credit takes about five cycles to come back to
-the core, and stage I holds one more for every pass in stages A to D that could read, so about
-ten AR entries carry one read per cycle in a burst of misses. The AR buffer has sixteen, because
-the buffer's pointers wrap at a power of two.
+The tag-RAM read address comes from the main core without delay, because a read has no side effect.
+It is compared three cycles later, one cycle after the other groups, from registered copies of both
+sides, which is still well before anything built from the row can leave. Row writes reach the RAM
+only after comparison, which is why the cores bypass their own deferred writes. AXI needs AR, AW and
+W valid to stay stable until ready, which a core two cycles away cannot do, so each of these
+channels ends in a small port buffer after the comparator (16, 4 and 8 entries). The core sees each
+buffer as credits, and every handshake at the port returns a credit through the input tap. The port
+buffers carry parity per entry and duplicated pointers, and an error in either is fatal. The W
+buffer keeps each beat as its 288 code bits with the fold it expects, outside the parity, and checks
+the code of the presented beat (see `Line data`_). An entry is presented at the port only when its
+parity and both pointer copies check good in that cycle. Every outbound port signal is registered
+after the fence. An AR credit takes about five cycles to come back to the core, and stage I holds
+one more for every pass in stages A to D that could read, so about ten AR entries carry one read per
+cycle in a burst of misses. The AR buffer has sixteen, because the buffer's pointers wrap at a power
+of two.
 
 Faults
 ------
@@ -391,7 +516,6 @@ event                                         class        reaction
 corrected tag error                           correctable  corrected in line, row rewritten
 uncorrectable tag or set-index mismatch       recoverable  bad ways written invalid, set
                                                            quarantined
-quarantine table overflow                     fatal        fence and fault line
 AXI read error                                recoverable  CompData with status FAULT
 AXI write error                               recoverable  none seen by agents
 protocol error by an agent                    recoverable  matching flit consumed as an error and
@@ -401,13 +525,22 @@ lockstep divergence                           fatal        safe state
 port-buffer parity or pointer error           fatal        safe state
 configuration-register parity error           fatal        safe state
 quarantine table overflow                     fatal        safe state
+corrected line-data word                      correctable  corrected at the port or in the merge,
+                                                           logged, counted
+uncorrectable read-FIFO word on its way to    recoverable  CompData FAULT on that beat, logged with
+``m_dat``                                                  the line, counted, interrupt
+uncorrectable line-data word on its way to    fatal        W beat with WSTRB zero, safe state
+memory or met by a merge
+line-data address, beat, generation or        fatal        W beat with WSTRB zero, safe state
+pointer mismatch
 ============================================  ===========  =========================================
 
 Recoverable events are handled inside the cores, where the transaction whose result became unsafe
 ends with FAULT and touches no other transaction, and they leave the cores as compared events for
 the registers to log and count. The fault manager takes every event from the comparator, never
-from a core directly. It classifies the four fatal events, holds the fence and the fault line
-and records the cause.
+from a core directly, except the line-data events, which come from the shell's own single-copy
+decoders. It classifies the six fatal events, holds the fence and the fault line and records the
+cause.
 
 **Ledger.** While the slice runs normally the fault manager follows what every agent has seen. It
 keeps one entry per live tracker (requester, TxnID, opcode class, and the marks final response
@@ -426,7 +559,10 @@ blocked. The fault line rises in ``c+1``, and from ``c+2`` the fault manager dri
 Entries whose final response left get nothing and their CompAck is dropped. An entry with a
 forwarding snoop outstanding waits for its answers and gets an error completion only if nothing
 was forwarded. Every other entry, every mirrored request and every new request gets one error
-completion, and so does every queued read whose CompData has not left. Two pickers run side by
+completion, and so does every queued read whose CompData has not left. A CompData cut by the
+fence between its beats is finished with beat 1 carrying FAULT, so the requester neither hangs
+nor sees a second completion. The ledger knows that beat 0 has left from the compared ``m_dat``
+flits. Two pickers run side by
 side over the ledger items and the mirror: ``m_rsp`` sends Comp
 FAULT, preferring items that only Comp can answer (copy-backs and writes), and ``m_dat`` sends two
 CompData FAULT beats to a pending read. The owed PCrdGrants go first. Trackers, the requests
@@ -447,7 +583,10 @@ compared row write to a set, or on the next read of the set. The comparator test
 control bit of a quiet compare group for one cycle, either only recorded or fencing the slice.
 The pipeline test flips one input bit of one copy for one cycle, at a count after arming or after
 a trigger seen at the main copy's outputs (a PCrdGrant, a snoop, an acceptance), so a divergence
-can be placed in a chosen compare cycle.
+can be placed in a chosen compare cycle. The data array test writes a fixed pattern with one or two
+chosen code bits flipped into the spare line of the line-data buffer, in a cycle no compared write
+uses, and reads it back through the decoders in a cycle no compared read uses. The result goes to
+the logs and counters, and nothing reaches a port.
 
 Budgets
 -------
@@ -535,6 +674,14 @@ AXI writes outstanding             10.5 to 15.7 of 16          0.085 to 0.128 wr
 tag-RAM bank use                   about 0.45 per bank         one read and one write per pass,
                                                                about 0.9 passes per cycle over four
                                                                banks
+line-data buffer ports             about 0.25 beats per cycle  writes and dirty snoop data, two
+                                   written and read            beats a line, on one write and one
+                                                               read port
+read-data FIFO                     about 0.43 beats per cycle  every R beat once in and once out
+line data in a core                none                        the cores hold byte masks, buffer
+                                                               line numbers and flit headers only
+buffer lines                       113 of 128 rows, on 10      NUM_TRK + WBQ_DEPTH + 1, two banks of
+                                   ``fakeregfile_128x64``      five macros, 288 of 320 bits per row
 =================================  ==========================  =====================================
 
 With the read queue in place, ``throughput_ref`` of ``make test-top`` (seed 1) measured 0.798
@@ -553,6 +700,7 @@ variant of the throughput test reports its peak occupancy.
 Parameters
 ----------
 
-Every size above (trackers, sets, ways, agents, request-buffer depth, ID pools, queue depths) is
-a parameter with the full-size design as the default, so that formal proofs, mutation runs and
-the fault-simulation netlist can use reduced sizes. The defaults are in ``rtl/chx_defines.vh``.
+Every size above (trackers, sets, ways, agents, request-buffer depth, ID pools, queue depths,
+data-buffer lines) is a parameter with the full-size design as the default, so that formal proofs,
+mutation runs and the fault-simulation netlist can use reduced sizes. The defaults are in
+``rtl/chx_defines.vh``.

@@ -12,7 +12,10 @@ written, and rows 50 to 55 from a review of the credit reserve that fixes row 45
 come from the review of the plan that moves reads to the read queue, and rows 61 to 67 from a
 review of the interface specification of that change by a reviewer who read only the
 requirements and the documents. Rows 68 to 71 come from a review of the specification of the
-write-back queue by a reviewer who read only the specification and the architecture. Rows with severity "none" record cases that needed no change.
+write-back queue by a reviewer who read only the specification and the architecture. Rows 72
+to 76 come from the review of the plan that holds line data once in the shell, in a line-data
+buffer and a read-data FIFO under SECDED, by a reviewer who had no part in it and read only the
+requirements and the revised plan. Rows with severity "none" record cases that needed no change.
 Every applied fix
 is part of the architecture and the interface specification. A row whose fix column says it is
 not fixed stands in the known issues of the README.
@@ -492,4 +495,60 @@ row  failing case                           severity  fix, or reason for none   
      CompAck would expect a later read to             WriteUnique's data is complete
      miss while the line is still held.               once both requester beats and
                                                       every SnpRespData beat are in.
+72   Cluster 2 forwards X and returns it    critical  An uncorrectable word on its    data_ue_w,
+     dirty to the home. A double-bit upset            way to memory, or met by a      data_ue_merge,
+     hits a word of X in the line-data                merge, is fatal. The beat       data_ue_mdat,
+     buffer. The beat leaves with WSTRB               leaves with WSTRB zero and the  data_array_test
+     zero, memory keeps its old bytes and             slice enters the safe state,
+     the slice carries on. The clusters               and a merge never re-encodes
+     then drop their clean copies, and a              such a word. An uncorrectable
+     later read gets the stale bytes as               read-FIFO word only turns its
+     good data. A merge that read the bad             CompData beat into FAULT, and
+     word would even re-encode it with a              the slice carries on. The
+     good code.                                       array test writes and reads
+                                                      only the spare line, so it
+                                                      never damages live data.
+73   A stuck row-address bit of the         critical  The line, the beat, the word    data_addr_row,
+     single-copy buffer writes a WriteBack            and a per-use generation bit    data_gen_stale,
+     beat of line 5 into line 13, which               are folded into each word's     data_fifo_ptr
+     holds another write. Both bursts                 code as unstored bits, and the
+     leave with good codes and nothing is             FIFO folds its slot and a wrap
+     logged. A stuck write enable sends a             bit. The FIFO push pointer and
+     line's previous contents as good, and            the write row address are kept
+     a slip of the read-FIFO pointer gives            twice. A mismatch or a
+     one cluster another's CompData.                  disagreement is fatal. A lost
+                                                      second write of a beat is not
+                                                      caught and is listed as a
+                                                      single point.
+74   Agent 9 sends a partial WriteUnique    major     Once dirty snoop data is in a   data_wu_fail_dirty
+     to X, which cluster 3 holds dirty.               WriteUnique's line, the line
+     Beat 0 merges over cluster 3's bytes             is always written, with the
+     and beat 1 arrives with an error. The            dirty bytes and the
+     error completion superseded the data,            requester's bytes from its
+     so cluster 3's dirty line, now held              well-formed beats only. The
+     only in the buffer, was either lost              requester gets Comp FAULT. The
+     or written with the failed write's               outcome is the same in every
+     bytes.                                           arrival order.
+75   Agents hold their CompAcks until       major     Stage I reserves a read-queue   data_rdq_ack_held
+     every read-queue entry waits for one.            entry together with the ARID,
+     A read miss has reserved an ARID and             and a request waits before
+     an AR slot at stage I but finds no               acceptance while none is free.
+     entry for its CompData, so its AR
+     leaves late and the latency varies.
+76   A divergence comes between the two     major     The ledger marks the first      data_cut_compdata
+     beats of a CompData from the read                beat as sent from the compared
+     queue. Beat 0 has left and the fence             m_dat flits, and the fault
+     blocks beat 1. The ledger only knows             manager finishes a cut
+     that the final response was sent, so             CompData with beat 1 carrying
+     the requester either waits forever               FAULT, within the drain bound.
+     for beat 1 or gets a second
+     completion.
 ===  =====================================  ========  ==============================  ========================
+
+Review of the line-data specification
+-------------------------------------
+
+The interface specification of the line-data change goes to a reviewer who read only the
+requirements and the documents, as rows 61 to 67 did for the read queue. That review has not
+been held yet. Its findings will be added here as rows 77 onward, in the form of the table above,
+and each fix will go into the architecture and the interface specification as usual.

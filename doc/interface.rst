@@ -356,7 +356,8 @@ The table needs these details to be read exactly:
 
 Errors in normal operation: a request to another slice, a reserved opcode, or a request whose
 opcode the agent may not send gets Comp with status FAULT. A read whose AXI read returns SLVERR
-or DECERR gets CompData with status FAULT on both beats.
+or DECERR gets CompData with status FAULT on both beats, and a CompData beat whose stored data is
+uncorrectable leaves with status FAULT (see `Line data`_).
 
 Flows
 -----
@@ -394,9 +395,9 @@ Misses
 
 A ReadShared or ReadUnique that finds no other holder reads memory and gets CompData with state
 E from the home. A ReadOnce that misses gets CompData with state I. The AXI read is one
-two-beat burst. The slice sends the two CompData beats as the R beats arrive, through a small
-FIFO. ``RREADY`` is low whenever that FIFO might not have room for every beat that could
-arrive.
+two-beat burst. The slice sends the two CompData beats as the R beats arrive, through the
+read-data FIFO in the shell (see `Line data`_). ``RREADY`` is low whenever that FIFO might not
+have room for every beat that could arrive.
 
 Every memory read moves its transaction from the tracker to the read queue. The move happens
 when the AR is sent, both for a first read from the pass's decision and for a late read after a
@@ -536,8 +537,9 @@ the merged line of a WriteUnique, and dirty data that a snoop returned to a read
 The queue has 48 entries, three times the 16 AWIDs. A write enters it as soon as its tracker's
 data is complete, without waiting for an AWID. For a WriteUnique the data is complete once both
 requester beats and every snoop answer, with both beats of any SnpRespData, are in. The entry
-takes the line, its snoop-filter set and way (when the tracker holds a way) and both beats with
-their byte strobes, so the tracker and its data slot are free to go. The queue then sends the
+takes the line, its snoop-filter set and way (when the tracker holds a way), the byte strobes of
+both beats and the line-data buffer line that holds the data, so the tracker is free to go. The
+data itself is never copied. The queue then sends the
 write on AXI when an AWID is free, and the entry ends at its B response.
 
 None of the responses waits for the queue. WriteBack gets CompDBIDResp, and WriteUnique gets
@@ -563,23 +565,25 @@ eviction                the victim's holders have answered and any dirty data th
 ======================  =================================================================
 
 Writes enter the queue one per cycle, in the order the trackers offer them. A write waits in its
-tracker, which keeps the line, while the queue is full or while the queue holds another write of
-the same line, and the writes offered after it wait too. The queue sends writes in the order they
-entered it. A write takes the lowest free AWID, and its AW and first W beat go to the port buffers
-in one cycle and its second W beat in the next, credits permitting. When all 16 AWIDs are in
-use, writes wait in the queue. Waiting writes never stop issue, so requests that do not write
-memory go on being accepted at the latency of `Pipeline and latency`_. Only a full queue reaches
-back to the trackers, and it never reaches stage I other than through the tracker pool.
+tracker, which keeps the line, while the queue is full or while the queue holds another write of the
+same line, and the writes offered after it wait too. The queue sends writes in the order they
+entered it. A write takes the lowest free AWID. Its AW and the command for its first W beat leave
+the core in one cycle and the command for its second W beat in the next, credits permitting, and
+each W beat reaches the W port buffer a fixed two cycles after its command has been compared, once
+its data has been read from the line-data buffer. When all 16 AWIDs are in use, writes wait in the
+queue. Waiting writes never stop issue, so requests that do not write memory go on being accepted at
+the latency of `Pipeline and latency`_. Only a full queue reaches back to the trackers, and it never
+reaches stage I other than through the tracker pool.
 
 An entry lives from the cycle after its write enters to the cycle in which its B response reaches
-the slice, its end cycle. Its AWID and the entry are free from the next cycle. Stage D sees the
-entry in every cycle it lives, the end cycle included, and a request decided in the end cycle
-replays at once, like one that links behind a tracker in its release cycle. A request for the line
-meanwhile waits without any response and replays after the B, so it sees the written data in
-memory. Writes to one line therefore reach AXI one at a time, in their serialization order, and
-writes to different lines complete in any order. An error on B (SLVERR or DECERR) is logged and
-counted with its AWID, and the entry ends in the same way. The agent that sent the write is not
-told, because its transaction had ended.
+the main core, one cycle after the handshake at the port. That is its end cycle. Its AWID and the
+entry are free from the next cycle. Stage D sees the entry in every cycle it lives, the end cycle
+included, and a request decided in the end cycle replays at once, like one that links behind a
+tracker in its release cycle. A request for the line meanwhile waits without any response and
+replays after the B, so it sees the written data in memory. Writes to one line therefore reach AXI
+one at a time, in their serialization order, and writes to different lines complete in any order. An
+error on B (SLVERR or DECERR) is logged and counted with its AWID, and the entry ends in the same
+way. The agent that sent the write is not told, because its transaction had ended.
 
 While an entry lives, its way is busy for victim choice in its set, like the way of a live tracker,
 so the line of a queued WriteBack that keeps other holders (an O owner writing back beside S
@@ -773,6 +777,9 @@ The home sends these:
   with seven or more other reads (see `Misses`_). The data is undefined. The requester keeps the line in I and, for ReadShared,
   ReadUnique and CleanUnique, still sends CompAck. The entry written by the pass stays, so the
   requester remains listed as a holder, and a later snoop to it is answered with state I.
+* CompData with status FAULT on one beat, or both, when the data read from the read-data FIFO for
+  that beat is uncorrectable. The requester handles it as above (see `Read data and CompData
+  FAULT`_).
 * Comp with status FAULT after a malformed flit was consumed (see below). For WriteUnique it
   replaces the normal Comp. A WriteBack, which already has its CompDBIDResp, gets it as one
   more response after its data.
@@ -809,17 +816,17 @@ write data, and one from a snooped agent that has not answered, or whose SnpResp
 as that agent's answer. STATE is checked only on snoop answers. A SnpResp with state S is allowed
 only on a broadcast, because a single holder in S must forward.
 
-A malformed matching flit is consumed as the response or beat it matched and marked as an error.
-A response on ``s_rsp`` whose opcode the tracker cannot take is taken as the CompAck when the
-tracker waits for a CompAck and AGENT is the requester, and otherwise as one of the snoop answers
-the tracker waits for. A malformed beat counts as received: a transfer is complete once two
-beats have arrived for it, whatever their form, and the tracker may be released after that as for
-a well-formed transfer. Neither its bytes nor the requester's bytes are written, and the
-transaction ends with Comp, status FAULT, once every other expected response is in. Dirty data
-from a well-formed snoop answer in the same data slot is still written to memory, so no data is
-lost. A read requester discards any CompData of a transaction that ends with Comp FAULT,
-including forwarded data that arrives after it. A malformed CompAck is taken as the CompAck and no
-further completion is sent, because the requester already has its final response.
+A malformed matching flit is consumed as the response or beat it matched and marked as an error. A
+response on ``s_rsp`` whose opcode the tracker cannot take is taken as the CompAck when the tracker
+waits for a CompAck and AGENT is the requester, and otherwise as one of the snoop answers the
+tracker waits for. A malformed beat counts as received: a transfer is complete once two beats have
+arrived for it, whatever their form, and the tracker may be released after that as for a well-formed
+transfer. Its bytes are never stored, and the transaction ends with Comp, status FAULT, once every
+other expected response is in. The requester's bytes are written only together with dirty data from
+a well-formed snoop answer, which is still written to memory, so no data is lost (see `Failed
+WriteUnique after dirty data`_). A read requester discards any CompData of a transaction that ends
+with Comp FAULT, including forwarded data that arrives after it. A malformed CompAck is taken as the
+CompAck and no further completion is sent, because the requester already has its final response.
 
 SnpRespFwded is the one answer that does not lead to Comp FAULT. The home takes it as the agent's
 word that it has sent CompData to the requester, and that CompData is the requester's final
@@ -831,18 +838,13 @@ The snoop-filter entry is the one that the request's decision wrote, before any 
 and a malformed answer changes no entry. After a malformed answer to SnpInvalid for a WriteUnique,
 for example, the line is listed for no agent.
 
-When a WriteUnique hits a dirty line and its write data is malformed, the requester's bytes that
-reached the data slot are written over the dirty line with it. Only a beat with a bad ERR, BE or
-repeated BEAT keeps its bytes out of the slot, so the bytes of a beat that is malformed only by its
-opcode, and those of the well-formed beat of a pair, get there. The slot keeps one byte per
-position, and the requester's bytes replace the snoop's in either arrival order. This is the
-intended outcome. A WriteUnique that ends with Comp FAULT leaves every byte that its BE enabled
-either unchanged or written with the requester's value, as after a write that memory answers with
+When a WriteUnique hits a dirty line and its transaction ends with Comp FAULT, the dirty line is
+written with the bytes of the requester's well-formed beats over it, and a malformed beat keeps
+all its bytes out, whatever made it malformed (see `Failed WriteUnique after dirty data`_). A
+WriteUnique that ends with Comp FAULT therefore leaves every byte that its BE enabled either
+unchanged or written with the requester's value, as after a write that memory answers with
 SLVERR, and every byte it did not enable unchanged. The only dirty bytes lost are bytes that the
-requester asked to overwrite, and no other agent's write is lost. For example, if cluster 2 holds
-the line in M and an I/O agent's WriteUnique with BE 0x0000_00FF on beat 0 has a good beat 0 and
-a beat 1 with ERR set, memory receives cluster 2's line with bytes 0 to 7 replaced by the I/O
-agent's bytes, and the I/O agent gets Comp FAULT.
+requester asked to overwrite, and no other agent's write is lost.
 
 A flit that matches nothing is dropped. This covers a TXNID that names neither a tracker nor a
 read-queue entry (112 or more at full size), a released or idle tracker or entry, an agent that
@@ -985,6 +987,203 @@ and further general requests then wait for a tracker like any other. Held genera
 fill at most 14 buffer entries, so the clusters' copy-backs and the resends of their retried
 copy-backs still reach the slice (see `Credits and buffers`_).
 
+Line data
+---------
+
+Line data passes through a slice without entering either core. The bytes of every ``s_dat`` beat
+and every R beat are stored once in the shell, and the bytes of every W beat and every CompData
+beat from the home are read from there. The cores see only the headers of the inbound flits and
+decide where each beat is stored and when it leaves, and these decisions are compared like any
+other core output. Every 64-bit word of line data carries a SECDED code from the port where it
+arrives to the port where it leaves, and the code also covers the place the word belongs to.
+
+Storage
+~~~~~~~
+
+Write data and snoop data are held in the line-data buffer. It has one line of two beats for every
+tracker, one for every write-back queue entry and one spare line, 113 lines at full size and 65
+with 16 trackers. The spare line is line ``NUM_TRK + WBQ_DEPTH`` (112 at full size). No tracker or
+queue entry ever owns it, so only the data array test (see `Fault injection`_) writes or reads it.
+R beats are held in the read-data FIFO, which has 8 slots of one beat. Every R beat handshaken at
+the port takes the next slot in handshake order, slot 0 first after reset, and leaves in exactly
+one CompData beat on ``m_dat``, with status OK or FAULT.
+
+Reset does not clear the buffer or the FIFO. A word is never checked before it has been written
+after reset, so whatever the storage held before a reset, or after power-up, raises no event.
+
+The buffer and the FIFO take no part in flow control. The slice takes an ``s_dat`` flit in every
+cycle in which one arrives and returns its credit as before, and no beat waits for buffer space or
+for a port of the buffer. A beat that has to be merged with bytes already stored is merged at a
+fixed latency behind its arrival, whatever else the buffer is doing.
+
+Data integrity
+~~~~~~~~~~~~~~
+
+With no fault, the data at the ports is what the reference model gives, exactly as before line
+data moved out of the cores:
+
+* every CompData beat from the home carries the R beat that memory returned for it;
+* every W beat carries the line as `Merge`_ gives it, under the strobes of `Home decisions`_, and
+  every WDATA byte whose WSTRB bit is clear is zero.
+
+A fault in the stored bits of a word, or in the line, beat, generation or FIFO slot that a word is
+read with, is found when the word is read on its way out. The outcome depends on where the word is
+going:
+
+=================  ==================  ==============================  ==============================
+word read for      one bit in error    uncorrectable word              address mismatch
+=================  ==================  ==============================  ==============================
+W, to memory       corrected, DCE log  fatal (cause 4), the beat and   fatal (cause 5), the beat and
+                   port 0              the rest of its burst leave     the rest of its burst leave
+                                       with WSTRB zero                 with WSTRB zero
+CompData on        corrected, DCE log  the beat leaves with ERR        fatal (cause 5), the beat
+``m_dat``          port 1              FAULT, DUE log port 1, the      leaves with ERR FAULT
+                                       slice carries on
+a merge in the     corrected before    fatal (cause 4), the word is    fatal (cause 5), the word is
+buffer             the merge, DCE log  never written                   never written
+                   port 2
+data array test    DCE log port 3      DUE log port 3                  cannot happen
+=================  ==================  ==============================  ==============================
+
+A corrected word leaves with the value that was stored, and nothing else changes. The logs,
+counters and interrupt bits are described in `Error logs`_. A handful of places in the
+single-copy data path can still change a payload without detection. The slice core
+microarchitecture lists them (Single points). They lie outside the duplicated pipeline, and no
+test is expected to catch a fault there.
+
+Merge
+~~~~~
+
+Partial write data and dirty snoop data for one line merge in either arrival order, with the same
+outcome as before: every byte that a well-formed beat of the requester enabled holds the
+requester's value, and every other byte holds the snoop's value. The write strobes are those of
+`Home decisions`_, all ones once dirty data has arrived.
+
+For example, agent 9 sends WriteUnique for X with BE 0x0000_000F on beat 0 and BE zero on beat 1,
+and cluster 3, which holds X in M, answers the SnpInvalid with SnpRespData. The SnpRespData beats
+may arrive before, between or after agent 9's beats, on consecutive cycles or not. In every order
+memory receives cluster 3's line with bytes 0 to 3 replaced by agent 9's bytes, with WSTRB all
+ones on both beats. Bytes 4 to 7 share a code word with agent 9's bytes, so whichever beat comes
+second is merged into that word inside the buffer, which no port shows.
+
+Failed WriteUnique after dirty data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A WriteUnique that ends with Comp FAULT because a flit of its transaction was malformed (see
+`Malformed flits`_) still writes its line to memory if a snooped cluster returned dirty data in a
+well-formed SnpRespData, whether that data arrived before or after the malformed flit. The line is
+written with WSTRB all ones. Each byte holds the requester's value where a well-formed requester
+beat enabled it, and the dirty value everywhere else. A malformed beat contributes no byte,
+whatever made it malformed. Without dirty data nothing is written. Otherwise one faulty I/O agent
+could destroy the only copy of a cluster's dirty line.
+
+For example, cluster 2 holds X in M and an I/O agent sends WriteUnique for X with BE 0x0000_00FF
+on beat 0 and 0xFFFF_FFFF on beat 1. If beat 0 is good and beat 1 has ERR set, memory receives
+cluster 2's line with bytes 0 to 7 replaced by the agent's bytes. If beat 0 has ERR set and beat 1
+is good, memory receives cluster 2's line with bytes 32 to 63 replaced. In both cases the agent
+gets Comp FAULT, and the arrival order of the four beats does not change what memory receives.
+
+Read data and CompData FAULT
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each CompData beat from the home is read from its FIFO slot and checked as it leaves. An
+uncorrectable word turns the ERR of that beat into FAULT (3). The beat is otherwise sent as it
+would have been, with the same opcode, IDs, STATE, BEAT and BE, and its DATA is undefined. A beat
+that the read queue already sends with FAULT keeps it. The other beat of the read is not
+affected, so a requester can see FAULT on either beat alone.
+
+The requester treats such a read as failed, exactly as after an AXI read error (see `Misses`_).
+The data is undefined and the line stays in I at the requester, and after ReadShared, ReadUnique
+or CleanUnique the requester still sends CompAck after beat 1. The read-queue entry, the
+snoop-filter entry and the line's hazard are handled as after any CompData, so the requester stays
+listed as a holder and a later snoop to it is answered with state I. The word is logged in
+DUE_LOG with port 1 and the line address of the read, DUE_COUNT counts it, IRQ_STATUS bit 6 is set
+and the slice carries on. The word is logged and counted whatever status the beat already had.
+
+A mismatched word on its way to ``m_dat`` is fatal (cause 5). The beat leaves with ERR FAULT like
+an uncorrectable one, and cycle ``c`` of `Safe state`_ is the cycle after the beat's compare
+cycle. If it was beat 0, the fault manager finishes the read with beat 1 carrying FAULT, as for
+any CompData cut by the fence.
+
+Writes to memory
+~~~~~~~~~~~~~~~~
+
+Each W beat is checked word by word while it is presented. Only words with at least one WSTRB bit
+set are checked, because no byte of the other words reaches memory. WDATA carries the corrected
+words.
+
+An uncorrectable word (cause 4) or a mismatched word (cause 5) in a presented beat is fatal. Cycle
+``c`` of `Safe state`_ is no later than the first cycle in which the beat is presented. From
+cycle ``c`` the beat has WSTRB zero until its handshake, and every later beat of its burst leaves
+with WSTRB zero, as for a beat whose port-buffer check failed (see `AXI in the safe state`_). No
+byte of a word that failed its check ever reaches memory. The slice gives up here rather than
+carry on, because the buffer held the only good copy of the line, and memory would otherwise keep
+its old bytes and later hand them out as good data. Whether the line's other beat reaches memory
+follows the torn-line rule of `AXI in the safe state`_.
+
+A merge reads the stored words of the beat it completes. A single-bit error in one of them is
+corrected before the merge, and the merged word is written back with a good code. An
+uncorrectable or mismatched word is fatal (cause 4 or 5) and is never written back. Cycle ``c``
+is no later than 3 cycles after the merge's compare cycle, which is no later than the compare
+cycle of the first W beat that could read the merged beat, so that beat never leaves with a
+nonzero strobe. The line's other beat can have left already, and the line is then torn as any
+burst cut by the fence (see `AXI in the safe state`_).
+
+Code
+~~~~
+
+Every 64-bit word of line data is stored with 8 check bits of a Hsiao (72,64) code. Check bit
+``i`` has the column with only row ``i`` set. Data bits 0 to 55 take the 56 columns of weight 3,
+in lexicographic order of their row triples (data bit 0 has rows 0, 1 and 2), and data bits 56 to
+63 take 8 columns of weight 5, chosen so that every row has 26 ones among the data columns. The
+encoder, the syndrome trees and the decoders' column matches are balanced XOR and OR trees, with
+partial results that do not overlap regrouped instead of added, as in the reference thesis on
+finite-field arithmetic architectures ("Design of finite-field arithmetic architectures in VHDL
+with applications in elliptic-curve cryptography"), chapter on the 192-bit polynomial
+multiplier.
+
+The place a word belongs to enters its check bits as 11 folded bits F[10:0], which are never
+stored. Each folded bit has its own column, odd in weight (5 or 7), different from every stored
+column and from the other folded columns. The writer folds in the place it writes to, and the
+reader folds in the place it expects.
+
+================  ==========================  ==========================
+folded bits       line-data buffer word       read-data FIFO word
+================  ==========================  ==========================
+F[6:0]            buffer line                 FIFO slot in F[2:0], F[6:3]
+                                              zero
+F[7]              beat                        zero
+F[8]              generation of the line      wrap bit of the slot
+F[10:9]           word within the beat        word within the beat
+================  ==========================  ==========================
+
+The stored check bits are the data columns times the data, plus the folded columns times F as the
+writer knew it. The syndrome is the stored check bits, plus the data columns times the data read,
+plus the folded columns times F as the reader expects it. A reader classifies every word it
+checks:
+
+=================================================  ====================================
+syndrome                                           outcome
+=================================================  ====================================
+zero                                               clean
+equal to one stored column                         single-bit error, corrected
+equal to exactly one folded column                 address mismatch
+anything else                                      uncorrectable
+=================================================  ====================================
+
+One flipped stored bit is therefore always corrected, and two flipped stored bits in one word are
+always uncorrectable, because the sum of two odd columns is even. A word read with a line, beat,
+generation, word, slot or wrap bit that differs from its writer's in exactly one folded bit is a
+mismatch, and one that differs in two folded bits is uncorrectable. A difference in three or more
+folded bits has no guaranteed outcome. The syndrome of flipped check bit ``i`` alone is ``1 <<
+i``. The data and folded columns are those of the generated table of the code, which its test
+checks over GF(2) against the rules above.
+
+The generation bit of a line toggles each time the tracker that owns the line is allocated, and
+the FIFO's wrap bit toggles each time its slot index wraps to 0. A word that a missed write left
+from the line's previous use therefore fails its check as a mismatch, like a word read from the
+wrong line.
+
 Where requests meet
 -------------------
 
@@ -1081,8 +1280,8 @@ a grant and a new request                  A resend with a grant always gets its
 two responses in one cycle                 Both lanes are taken in the same cycle, for the same
                                            tracker or different ones. No order between the lanes
                                            exists.
-write data and snoop data in one slot      They merge in either arrival order, the requester's bytes
-                                           win, and the line is written once.
+write data and snoop data for one line     They merge in either arrival order, the requester's bytes
+                                           win, and the line is written once (see `Merge`_).
 a first snoop and deferred snoops          A pass's first snoop always takes ``m_snp`` with the
                                            credit reserved before acceptance. Second-phase snoops
                                            and back-invalidations use cycles and credits that no
@@ -1475,7 +1674,9 @@ both ends reset together. ``rst_n`` is held low for at least 4 cycles.
 
 While ``rst_n`` is low, every output is idle: no flit valid, no credit, ``ARVALID``,
 ``AWVALID``, ``WVALID``, ``RREADY``, ``BREADY`` and ``PREADY`` low, ``fault`` and ``irq`` low.
-Reset frees every tracker, empties every buffer and forgets every owed retry and grant. After
+Reset frees every tracker, empties every buffer and forgets every owed retry and grant. The
+line-data buffer and the read-data FIFO keep their bits, which no reader checks before they are
+written again (see `Storage`_). After
 ``rst_n`` rises, each slice writes all 1,024 sets as invalid, one per cycle, and then sets
 STATUS.ready. Only then does it return credits, one per cycle on each inbound channel: 16 on
 ``s_req``, 8 on each ``s_rsp`` lane and 8 on ``s_dat``. The first credit reaches the port within
@@ -1501,9 +1702,13 @@ that hold X when reset is released cannot raise a fault.
 Safe state
 ----------
 
-Four events are fatal: a lockstep divergence, a parity or pointer error in an AXI port buffer, a
-parity error in a configuration register, and a set that has to enter a full quarantine table
-(the compared ``ev_quar_overflow`` of the cores). Let cycle ``c`` be the first cycle in which the
+Six events are fatal: a lockstep divergence, a parity or pointer error in an AXI port buffer, a
+parity error in a configuration register, a set that has to enter a full quarantine table (the
+compared ``ev_quar_overflow`` of the cores), an uncorrectable line-data word on its way to memory
+or met by a merge, and a line-data mismatch (a word whose line, beat, generation, word, FIFO slot
+or wrap bit is not the one expected, a disagreement between the two copies of a line-data
+pointer, or a merge and a W read of the buffer compared in one cycle). `Line data`_ gives the
+line-data cases. Let cycle ``c`` be the first cycle in which the
 comparator sees a difference, or in which one of the other errors is detected. From then on the
 cores are never trusted again, and the slice is answered for by the fault manager until reset.
 The comparator sees a main core output two cycles after the main copy drove it, in the same cycle
@@ -1585,6 +1790,9 @@ tracker entry with a forwarding snoop outstanding   waits for every addressed ag
                                                     sent, otherwise an error completion
 any other tracker entry                             error completion
 read-queue entry with its final response sent       nothing, and its CompAck is taken and dropped
+read-queue entry with data started (CompData beat   CompData beat 1 with status FAULT at once,
+0 has left, beat 1 has not)                         and the CompAck that follows is taken and
+                                                    dropped
 any other read-queue entry                          error completion at once, without waiting for
                                                     memory, and the CompAck that follows
                                                     CompData FAULT is taken and dropped
@@ -1604,9 +1812,13 @@ An error completion is one of these two messages, and which one a request gets i
   ReadOnce, and never to an entry whose first CompData beat already left. The requester of a
   ReadShared, ReadUnique or CleanUnique sends CompAck afterwards, as after an AXI read error.
 
-A tracker or read-queue entry whose first CompData beat left before cycle ``c`` is therefore
-answered with Comp. Its requester sees that beat and then Comp with FAULT, which is the request's
-final response.
+A CompData cut by the fence between its two beats is finished instead. When beat 0 of a read-queue
+entry passed the comparator before cycle ``c`` and beat 1 did not, the fault manager sends beat 1
+on ``m_dat`` as CompData with status FAULT, state I, the same TXNID and DBID as beat 0, BE all
+ones and DATA zero. The requester sees one two-beat CompData with FAULT on beat 1, treats the read
+as failed, and sends its CompAck as after any CompData FAULT. It never sees a second final
+response. The ledger knows that beat 0 has left from the compared ``m_dat`` flits (the data
+started mark). Only read-queue entries send CompData, so no tracker entry is ever cut this way.
 
 TXNID is the requester's TxnID. DBID is the home ID of the entry: the tracker for a tracker
 entry and ``64+q`` for read-queue entry ``q``. A request from the mirror gets 112 plus its mirror
@@ -1643,9 +1855,11 @@ retries out (RetryAck in the mirror, or owed)               8       PCrdGrant if
 
 That is at most 135 error completions and 8 grants. ``m_rsp`` sends one flit a cycle and ``m_dat``
 one CompData FAULT every two cycles, and only reads can use ``m_dat``. The read-queue entries are
-all reads. The slowest case is the one in which every other item is a write or a copy-back: the
-87 Comp and 8 grants take ``m_rsp`` for 95 cycles, while the 48 queued reads take ``m_dat`` for
-96 cycles beside them, so both channels empty about 98 cycles after ``c`` and the agent sees the
+all reads. A cut CompData needs one ``m_dat`` flit where a read not yet started needs two, so
+finishing cut reads never lengthens the drain, and it takes nothing from ``m_rsp``. The slowest
+case is the one in which every other item is a write or a copy-back: the 87 Comp and 8 grants
+take ``m_rsp`` for 95 cycles, while the 48 queued reads take ``m_dat`` for at most 96 cycles
+beside them, so both channels empty about 98 cycles after ``c`` and the agent sees the
 last answer about 119 cycles after ``c``, counting the resends of granted requests and the credit
 loop of `Reference traffic`_. When most items are reads, as in the reference traffic, the 143
 flits share both channels at one and a half completions a cycle and empty in about 96 cycles.
@@ -1712,7 +1926,10 @@ handshake. The three buffers handle it as follows.
 
 Dropping ``WSTRB`` of a W beat at the port is the only case in which a presented payload
 changes. It happens in the cycle in which the beat's own check, or the check of the presented AW
-that the beat belongs to, first fails, and it lasts until reset.
+that the beat belongs to, first fails, and it lasts until reset. The beat's own check includes
+the code check of its words (see `Writes to memory`_). The W port buffer's parity bit covers every
+field of an entry except the 288 code bits of the beat, which the code covers, so a flipped code
+bit is corrected or fails the code check and never fails the parity check.
 
 Reset in the safe state
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1724,7 +1941,7 @@ testbench resets its agents and memory model with the node.
 Fault injection
 ---------------
 
-Three latent-fault tests are armed over APB through the injection registers. Each is one-shot:
+Four latent-fault tests are armed over APB through the injection registers. Each is one-shot:
 an arm pulse stores the test's parameters, the test fires once, and its bit of ``inj_fired``
 pulses for one cycle in the cycle after it fired. Arming a test again before it has fired
 replaces its parameters. A fenced slice fires no test, and reset disarms every test.
@@ -1747,6 +1964,42 @@ needs to do nothing after either, apart from reading the logs and counters. Note
 target stays in the RAM until the set is next written, so the error is reported by the next pass
 to the set, however late that is.
 
+Data array test
+~~~~~~~~~~~~~~~
+
+The data array test checks the line-data buffer and its decoders on the spare line, so it never
+touches live data. It writes beat BEAT of the spare line with 0xA5 in every byte, encoded for the
+spare line (line ``NUM_TRK + WBQ_DEPTH``, that beat, generation 0), with code bit BIT0 flipped and,
+with DOUBLE set, code bit BIT1 as well (all fields of INJ_DATA). It then reads the beat back
+through the decoders and reports what they find. The write takes a cycle in which no compared
+command writes the buffer, and the read a cycle in which no compared command reads it, so the test
+never delays traffic. STATUS.DATA_FIRED is set and ``inj_fired`` pulses once the beat has been
+read back.
+
+Bit ``j`` of the 288-bit beat code belongs to word ``w = j / 72``. Bits 0 to 63 of a word are its
+data bits, which are bits ``64w`` to ``64w+63`` of the beat, and bits 64 to 71 are its check bits
+0 to 7. For example, bit 70 is check bit 6 of word 0, and bit 72 is bit 0 of word 1, which is
+bit 64 of the beat. A bit number above 287 flips nothing, and BIT1 equal to BIT0 flips that one
+bit once.
+
+=====================================  ===========================================================
+bits flipped                           result
+=====================================  ===========================================================
+none                                   nothing logged or counted
+one bit, in word ``w``                 DCE_LOG with PORT 3, BEAT, WORD ``w`` and the bit's column
+                                       as SYNDROME, DCE_ADDR zero, DCE_COUNT plus 1, IRQ_STATUS
+                                       bit 5
+two bits in word ``w``                 DUE_LOG with PORT 3, MISMATCH clear, BEAT, WORD ``w`` and
+                                       the sum of the two columns as SYNDROME, DUE_ADDR zero,
+                                       DUE_COUNT plus 1, IRQ_STATUS bit 6
+one bit in each of two words           two corrected words, DCE_COUNT plus 2, and DCE_LOG holds the
+                                       lower word with OVERFLOW set (see `Error logs`_)
+=====================================  ===========================================================
+
+Nothing of the test reaches a port, no fatal cause is raised and FAULT_CAUSE does not change.
+IRQ_STATUS bit 4 is set when the test is done, as for the other tests. Flipped check bit ``i``
+alone gives SYNDROME ``1 << i``, which a test can check without the code's table.
+
 Comparator test
 ~~~~~~~~~~~~~~~
 
@@ -1758,23 +2011,35 @@ status group, agree), so that the inversion can never hide a real difference. Th
 =====  ================================  =====  ================================
 group  compared outputs                  group  compared outputs
 =====  ================================  =====  ================================
-0      credits, RREADY, BREADY, ready    6      W to the port buffer
-1      ``m_snp``                         7      tag-RAM read address
-2      ``m_rsp``                         8      tag-RAM row write
-3      ``m_dat``                         9      acceptance and move events
-4      AR to the port buffer             10     tracker and read-queue releases
-5      AW to the port buffer             11     ECC, AXI error, protocol error and
+0      credits, RREADY, BREADY, ready    7      tag-RAM read address
+1      ``m_snp``                         8      tag-RAM row write
+2      ``m_rsp``                         9      acceptance and move events
+3      ``m_dat`` header, FIFO slot and   10     tracker and read-queue releases
+       line address
+4      AR to the port buffer             11     ECC, AXI error, protocol error and
                                                 quarantine events
+5      AW to the port buffer             12     buffer write commands (line, beat,
+                                                generation, bytes taken, merge
+                                                words, line address)
+6      W commands (line, beat,
+       generation, strobes, last, line
+       address)
 =====  ================================  =====  ================================
 
 In groups 9 and 10 the test inverts the acceptance and the tracker release valid, and the group
-is quiet only when its other events are quiet too. A group number above 11 selects nothing, and
-the test never fires. With ``inj_cmp_fence`` clear
-the forced mismatch is only recorded: ``cmp_test_seen`` pulses in the cycle after it, and nothing
-is fenced. A real difference in another group in the same cycle still fences the slice. With
-``inj_cmp_fence`` set the forced mismatch is handled exactly like a divergence in that cycle
-(``u_lockstep.divergence`` is high, the slice enters the safe state and FAULT_CAUSE shows a
-divergence), and software must reset the node afterwards.
+is quiet only when its other events are quiet too. A group number above 12 selects nothing, and
+the test never fires. With ``inj_cmp_fence`` clear the forced mismatch is only recorded:
+``cmp_test_seen`` pulses in the cycle after it, and nothing is fenced. A real difference in
+another group in the same cycle still fences the slice. With ``inj_cmp_fence`` set the forced
+mismatch is handled exactly like a divergence in that cycle (``u_lockstep.divergence`` is high,
+the slice enters the safe state and FAULT_CAUSE shows a divergence), and software must reset the
+node afterwards.
+
+.. note::
+
+   Open item: group 12 is the number this specification gives the new group of buffer write
+   commands. The lockstep shell may renumber the groups when it is built, and this table, the
+   GROUP field of INJ_CMP and the comparator test then follow.
 
 Pipeline test
 ~~~~~~~~~~~~~
@@ -1813,13 +2078,18 @@ bits         input                        bits         input
 5            ``m_rsp_crd``                150 to 154   RID
 6            ``m_dat_crd``                155, 156     RRESP
 7            AR credit (handshake)        157          RLAST
-8            AW credit (handshake)        158 to 474   ``s_dat_flit``
-9            W credit (handshake)         475 to 730   RDATA
-10           R handshake                  731 to 1023  tag-RAM read data, bits 0 to
+8            AW credit (handshake)        158 to 218   ``s_dat_flit`` bits 0 to
+9            W credit (handshake)                      60 (the flit without DATA)
+10           R handshake                  219 to 511   tag-RAM read data, bits 0 to
 11           B handshake                               292
 12           scrub enable
 13 to 28     scrub interval
 ===========  ===========================  ===========  =========================
+
+The DATA field of ``s_dat`` and RDATA do not enter the tap, because line data never enters a
+core. The R and B inputs (bits 10, 11 and 144 to 157) are registered once in the shell before
+the tap, so the main copy sees an R or B handshake one cycle after it happened at the port and
+the shadow three cycles after. A bit number above 511 selects nothing.
 
 A divergence can be placed in a chosen compare cycle this way. For example, to put it in the
 compare cycle of a PCrdGrant, the test arms trigger GRANT with count 1 on the shadow copy and
@@ -1877,6 +2147,13 @@ signal                                                value                     
 ``u_regs.u_logs.axi_count_reg`` (AXI_ERR_COUNT)       any value                                        count preset
 ``u_regs.u_logs.proto_count_reg`` (PROTO_ERR_COUNT)   any value                                        count preset
 ``u_regs.u_logs.retry_count_reg`` (RETRY_COUNT)       any value                                        count preset
+``u_regs.inj_data_double_reg`` (INJ_DATA)             one bit inverted                                 cause 2
+``u_regs.inj_data_bit0_reg`` (INJ_DATA)               one bit inverted                                 cause 2
+``u_regs.inj_data_bit1_reg`` (INJ_DATA)               one bit inverted                                 cause 2
+``u_regs.inj_data_beat_reg`` (INJ_DATA)               one bit inverted                                 cause 2
+``u_regs.inj_data_par_reg`` (INJ_DATA)                inverted                                         cause 2
+``u_regs.u_logs.dce_count_reg`` (DCE_COUNT)           any value                                        count preset
+``u_regs.u_logs.due_count_reg`` (DUE_COUNT)           any value                                        count preset
 ====================================================  ===============================================  ============
 
 Each AXI port buffer (AR 16 entries, AW 4, W 8) keeps one even-parity bit per entry in
@@ -1918,6 +2195,63 @@ counters carry no parity, so a deposit raises no error. For example, a test depo
 into ``u_regs.u_logs.ce_count_reg``, causes two corrected errors and reads 0xFFFFFFFF from CE_COUNT, and
 a further event leaves it at 0xFFFFFFFF.
 
+Line-data hooks. The signals below, also named from ``g_slice[k].u_slice``, reach the line-data
+buffer, the read-data FIFO and the W port buffer. ``B`` is the beat (bank), ``N`` the macro
+column (0 to 4) and ``row`` the buffer line. Code bits are numbered as in `Data array test`_, and
+macro column ``N`` holds code bits ``64N`` to ``64N+63`` of the beat (column 4 holds bits 256 to
+287 in its low half). The buffer line of a write or W beat can be read from the observation
+points (``dbw_line``, ``w_line``), and the FIFO slot of a CompData beat from ``m_dat_slot``.
+
+=================================================  ==================================  ================================
+signal                                             action                              result
+=================================================  ==================================  ================================
+``u_data_buf.u_bank<B>_w<N>.u_macro.mem[row]``     deposit, stored bits inverted       when the word is next read, as
+                                                                                       in `Data integrity`_
+``u_data_buf.u_bank<B>_w<N>.u_macro.row_fault``    force, a mask XORed into the        as below
+                                                   macro's read and write row
+                                                   address
+``u_data_buf.fifo_mem_reg[slot]``                  deposit, stored bits of the slot    when its CompData beat leaves,
+                                                   inverted (288 per slot)             as in `Data integrity`_
+``u_data_buf.fifo_push_ptr_copy_reg``              force, any value other than         cause 5
+                                                   ``fifo_push_ptr_reg``
+``u_data_buf.wr_line_reg``                         force, any line other than the one  cause 5
+                                                   the write pipeline holds
+``u_data_buf.wr_fold_gen_reg``                     force, inverted, in the cycle a     cause 5 when the word is next
+                                                   write passes                        read
+``u_lockstep.u_w_buf.code_reg[entry]``             deposit, stored code bits of an     when the beat is presented, as
+                                                   entry that is not the head          in `Data integrity`_
+                                                   inverted
+=================================================  ==================================  ================================
+
+A deposit into the buffer or the FIFO acts when the word is next read, so a test makes it after
+the write or R handshake that filled the word and before the word is read. One inverted bit in a
+word is corrected and logged, and two in one word make it uncorrectable. A word that is written
+whole again before it is read loses the deposit. On its way to memory only a word with a strobe
+bit set is checked, so a deposit into a word without one has no effect. A test can hold the read
+back by keeping WREADY low with the W port buffer full, or by withholding ``m_dat`` credits.
+
+``row_fault`` applies its mask to both row addresses of one macro, so while it is forced, data
+written and read through it stays consistent, and only a word written before the force and read
+during it comes from the wrong row. Such a word takes the code bits of that macro from row
+``row`` XOR mask. The outcome is the code's classification of the difference between the two
+rows, so a test writes the two rows to differ in one or two stored bits of that range. With the
+same one-bit mask forced on all five macros of a bank, every word of the beat comes whole from the
+other line, and the read is fatal (cause 5, or cause 4 if the other line also holds the other
+generation).
+
+``fifo_push_ptr_copy_reg`` and ``wr_line_reg`` are each kept twice and compared in every cycle, so
+a forced value that differs from its copy raises cause 5 in the first cycle in which it is in
+effect, or in the next, whatever the traffic. A forced ``wr_fold_gen_reg`` stores the words of the
+write passing in that cycle with the other generation folded in. The next read of such a word is
+a mismatch (cause 5), on its way to memory no later than the first cycle in which its W beat is
+presented, and in a merge no later than 3 cycles after the merge's compare cycle. ``code_reg``
+of the head entry may already have been copied to the presented payload, so a test deposits into
+an entry behind the head.
+
+A fatal result enters the safe state exactly as in `Safe state`_, with ``u_fault_mgr.fatal`` high
+in cycle ``c``. FAULT_CAUSE reads 0x00001010 for cause 4 alone and 0x00002020 for cause 5 alone
+from cycle ``c+1`` until reset.
+
 Registers
 ---------
 
@@ -1941,8 +2275,12 @@ phase. A read returns the register as it stood at the edge that ends its wait st
 before the transfer completes. The compared events that fill the logs, the counters and the
 interrupt status (tag errors, AXI errors, protocol errors and RetryAcks) pass a register stage
 first, so an event that is high at an edge is visible in the registers and on ``irq`` from the
-next edge on. STATUS, FAULT_CAUSE, the quarantine table and the injection flags take their
-inputs at the edge itself. An event and a write that clears its log or counter meet when the
+next edge on. Line-data events come from the shell's decoders, not from the cores. Each is
+visible in the registers and on ``irq`` no later than 8 cycles after its W beat was first
+presented, its CompData beat was at ``m_dat``, its merge command was compared or the data array
+test read the spare line, and line-data events keep the order in which their words were read.
+STATUS, FAULT_CAUSE, the quarantine table and the injection flags take their inputs at the edge
+itself. An event and a write that clears its log or counter meet when the
 event's edge is the one before the write's completing edge, and the event is then counted or
 logged as the first after the clear.
 
@@ -1975,17 +2313,18 @@ offset   register         bits     field               access  reset       meani
 0x00C    STATUS           9        CMP_FIRED           RO      0           comparator injection done
 0x00C    STATUS           10       PIPE_FIRED          RO      0           pipeline injection done
 0x00C    STATUS           11       CMP_SEEN            RO      0           comparator test mismatch seen
-0x010    FAULT_CAUSE      3:0      SEEN                RO      0           every fatal cause seen
-0x010    FAULT_CAUSE      11:8     FIRST               RO      0           cause of the first fault
-0x014    IRQ_ENABLE       4:0      ENABLE              RW      0           interrupt enable per source
-0x018    IRQ_STATUS       4:0      STATUS              W1C     0           interrupt status per source
+0x00C    STATUS           12       DATA_FIRED          RO      0           data array test done
+0x010    FAULT_CAUSE      5:0      SEEN                RO      0           every fatal cause seen
+0x010    FAULT_CAUSE      13:8     FIRST               RO      0           cause of the first fault
+0x014    IRQ_ENABLE       6:0      ENABLE              RW      0           interrupt enable per source
+0x018    IRQ_STATUS       6:0      STATUS              W1C     0           interrupt status per source
 0x040    INJ_ARRAY_SET    9:0      SET                 RW      0           set to corrupt
 0x044    INJ_ARRAY        1:0      TARGET              RW      0           0 next row write, 1 next read
 0x044    INJ_ARRAY        2        DOUBLE              RW      0           flip BIT0 and BIT1, else BIT0
 0x044    INJ_ARRAY        7:4      WAY                 RW      0           way whose codeword is corrupted
 0x044    INJ_ARRAY        13:8     BIT0                RW      0           first codeword bit, 0 to 41
 0x044    INJ_ARRAY        21:16    BIT1                RW      0           second codeword bit, 0 to 41
-0x048    INJ_CMP          3:0      GROUP               RW      0           compare group to invert, 0 to 11
+0x048    INJ_CMP          3:0      GROUP               RW      0           compare group to invert, 0 to 12
 0x048    INJ_CMP          4        FENCE               RW      0           let the mismatch fence the slice
 0x04C    INJ_PIPE         9:0      BIT                 RW      0           tap input bit to flip
 0x04C    INJ_PIPE         13:12    TRIGGER             RW      0           0 cycle count, 1 PCrdGrant,
@@ -1995,6 +2334,12 @@ offset   register         bits     field               access  reset       meani
 0x050    INJ_ARM          0        ARRAY               WO      0           arm the array injection
 0x050    INJ_ARM          1        CMP                 WO      0           arm the comparator test
 0x050    INJ_ARM          2        PIPE                WO      0           arm the pipeline injection
+0x050    INJ_ARM          3        DATA                WO      0           arm the data array test
+0x054    INJ_DATA         0        DOUBLE              RW      0           flip BIT0 and BIT1, else BIT0
+0x054    INJ_DATA         9:1      BIT0                RW      0           first code bit of the beat, 0 to
+                                                                           287
+0x054    INJ_DATA         18:10    BIT1                RW      0           second code bit of the beat
+0x054    INJ_DATA         20       BEAT                RW      0           beat of the spare line
 0x080    CE_LOG           0        VALID               W1C     0           log holds an error
 0x080    CE_LOG           1        OVERFLOW            RO      0           error seen while VALID was set
 0x080    CE_LOG           2        INDEX               RO      0           row-address mismatch
@@ -2015,11 +2360,32 @@ offset   register         bits     field               access  reset       meani
                                                                            2 ``s_dat``
 0x08C    PROTO_LOG        14:12    OPCODE              RO      0           opcode of the flit
 0x08C    PROTO_LOG        18:16    REASON              RO      0           see below
+0x090    DCE_LOG          0        VALID               W1C     0           log holds a corrected word
+0x090    DCE_LOG          1        OVERFLOW            RO      0           word seen while VALID was set
+0x090    DCE_LOG          3:2      PORT                RO      0           0 W, 1 ``m_dat``, 2 merge,
+                                                                           3 data array test
+0x090    DCE_LOG          4        BEAT                RO      0           beat of the line
+0x090    DCE_LOG          6:5      WORD                RO      0           64-bit word within the beat
+0x090    DCE_LOG          15:8     SYNDROME            RO      0           SECDED syndrome
+0x094    DCE_ADDR         31:0     PA                  RO      0           PA[39:8] of the line
+0x098    DUE_LOG          0        VALID               W1C     0           log holds an uncorrectable or
+                                                                           mismatched word
+0x098    DUE_LOG          1        OVERFLOW            RO      0           word seen while VALID was set
+0x098    DUE_LOG          3:2      PORT                RO      0           as in DCE_LOG
+0x098    DUE_LOG          4        BEAT                RO      0           beat of the line
+0x098    DUE_LOG          6:5      WORD                RO      0           64-bit word within the beat
+0x098    DUE_LOG          7        MISMATCH            RO      0           1 address mismatch, 0
+                                                                           uncorrectable
+0x098    DUE_LOG          15:8     SYNDROME            RO      0           SECDED syndrome
+0x09C    DUE_ADDR         31:0     PA                  RO      0           PA[39:8] of the line
 0x0C0    CE_COUNT         31:0     COUNT               WC      0           corrected tag entries
 0x0C4    UE_COUNT         31:0     COUNT               WC      0           uncorrectable tag entries
 0x0C8    AXI_ERR_COUNT    31:0     COUNT               WC      0           AXI error responses
 0x0CC    PROTO_ERR_COUNT  31:0     COUNT               WC      0           protocol errors
 0x0D0    RETRY_COUNT      31:0     COUNT               WC      0           RetryAcks sent
+0x0D4    DCE_COUNT        31:0     COUNT               WC      0           corrected line-data words
+0x0D8    DUE_COUNT        31:0     COUNT               WC      0           uncorrectable or mismatched
+                                                                           line-data words
 0x100    QUAR_ENTRY0      0        VALID               RO      0           entry in use
 0x100    QUAR_ENTRY0      1        REBUILD             RO      0           rebuild of the set has started
 0x100    QUAR_ENTRY0      25:16    SET                 RO      0           quarantined set
@@ -2028,7 +2394,7 @@ offset   register         bits     field               access  reset       meani
 0x10C    QUAR_ENTRY3      25:0     as QUAR_ENTRY0      RO      0           entry 3
 =======  ===============  =======  ==================  ======  ==========  ==================================
 
-All other offsets, including 0x01C to 0x03C, 0x054 to 0x07C, 0x090 to 0x0BC, 0x0D4 to 0x0FC
+All other offsets, including 0x01C to 0x03C, 0x058 to 0x07C, 0x0A0 to 0x0BC, 0x0DC to 0x0FC
 and 0x110 to 0xFFC, answer PSLVERR. The C register header mirrors this table with offsets,
 masks and shifts.
 
@@ -2043,10 +2409,10 @@ copy.
 
 STATUS.READY, FENCE and FAULT show the slice state in the current cycle, and QUAR_COUNT is the
 number of quarantine entries in use. ARRAY_FIRED, CMP_FIRED and PIPE_FIRED are set when the
-injection controller reports that the injection has been applied, and CMP_SEEN when the
-comparator saw the mismatch of a comparator test. Each of these four flags is cleared by the
-write to INJ_ARM that arms the same injection (CMP_SEEN with CMP), and a report in the same cycle
-as that write leaves the flag set.
+injection controller reports that the injection has been applied, DATA_FIRED when the data array
+test has read the spare line back, and CMP_SEEN when the comparator saw the mismatch of a
+comparator test. Each of these five flags is cleared by the write to INJ_ARM that arms the same
+injection (CMP_SEEN with CMP), and a report in the same cycle as that write leaves the flag set.
 
 FAULT_CAUSE uses the cause numbering below in both fields. SEEN collects every cause reported
 until reset. FIRST holds the causes reported in the first cycle in which any cause was reported,
@@ -2060,7 +2426,13 @@ bit    fatal cause
 1      port-buffer parity or pointer error
 2      configuration register parity error
 3      quarantine table overflow
+4      uncorrectable line-data word on its way to memory or met by a merge
+5      line-data mismatch: a word read with another line, beat, generation,
+       word, FIFO slot or wrap bit, two copies of a line-data pointer that
+       disagree, or a merge and a W read of the buffer in one cycle
 =====  ===================================================================
+
+For example, a slice fenced by an uncorrectable word on its way to memory alone reads 0x00001010.
 
 Interrupts
 ~~~~~~~~~~
@@ -2079,6 +2451,8 @@ bit    source    set by
 2      AXI       an R beat or B response with SLVERR or DECERR
 3      PROTO     a protocol error by an agent
 4      INJ       an injection done or a comparator test mismatch seen
+5      DCE       a corrected line-data word
+6      DUE       an uncorrectable or mismatched line-data word
 =====  ========  ====================================================================
 
 Error logs
@@ -2114,14 +2488,27 @@ adds 2 to the count, and the log keeps the RESP of beat 1. R errors are logged a
 after the read's last beat, and the order in which R and B errors that arrive close together
 are logged is free.
 
+DCE_LOG takes corrected line-data words and DUE_LOG uncorrectable and mismatched ones, with PORT
+telling where the word was read (0 on its way to memory, 1 on its way to ``m_dat``, 2 in a merge,
+3 by the data array test). BEAT and WORD place the word in the line, and DCE_ADDR or DUE_ADDR
+hold PA[39:8] of the line, that is bits 33:2 of its line address (PA[7:6] is the slice). The
+address is that of the write for ports 0 and 2 and of the read for port 1, and zero for the data
+array test. DUE_LOG sets MISMATCH for an address mismatch. The FIFO pointer check and a merge
+meeting a W read have no word, so they raise cause 5 and write neither log. Each word is one
+error. When several words are reported in one cycle, the log takes the lowest PORT and, within
+it, the lowest BEAT and WORD, sets OVERFLOW whatever VALID was, and the counter counts them all.
+Words whose WSTRB bits are all clear are never checked, so they are never logged. A W beat or
+CompData beat is checked once, however long it waits at the port.
+
 Counters
 ~~~~~~~~
 
-The five counters are 32 bits wide and saturate at 0xFFFFFFFF. A write with any PSTRB bit set
+The seven counters are 32 bits wide and saturate at 0xFFFFFFFF. A write with any PSTRB bit set
 clears a counter, whatever PWDATA holds, and an event that meets the clear (in the sense of
 `Registers`_) is counted from zero, so the counter then reads 1 (or 2 for two protocol errors).
 CE_COUNT and UE_COUNT add the entries of their kind that a pass found, so one pass can add up to
-16 (see `Error logs`_). RETRY_COUNT counts RetryAck flits sent on ``m_rsp``.
+16 (see `Error logs`_). RETRY_COUNT counts RetryAck flits sent on ``m_rsp``. DCE_COUNT and
+DUE_COUNT count line-data words, so one beat can add up to 4.
 
 Quarantine table
 ~~~~~~~~~~~~~~~~
@@ -2142,12 +2529,12 @@ arms nothing.
 Parity
 ~~~~~~
 
-CTRL, SCRUB_INTERVAL, IRQ_ENABLE, INJ_ARRAY_SET, INJ_ARRAY, INJ_CMP and INJ_PIPE each keep one
-even-parity bit over their stored fields, and the one-cycle arm pulses keep one more. The parity
+CTRL, SCRUB_INTERVAL, IRQ_ENABLE, INJ_ARRAY_SET, INJ_ARRAY, INJ_CMP, INJ_PIPE and INJ_DATA each keep
+one even-parity bit over their stored fields, and the one-cycle arm pulses keep one more. The parity
 is checked in every cycle. A stored bit that changes without a write, for example by an upset,
-raises the configuration parity error (``cfg_parity_err`` of ``u_regs``) in the same cycle, and
-it stays high until the register is written again, which stores fresh parity. The slice treats
-the error as fatal (cause 2) and stays in the safe state until reset, whatever software writes
+raises the configuration parity error (``cfg_parity_err`` of ``u_regs``) in the same cycle, and it
+stays high until the register is written again, which stores fresh parity. The slice treats the
+error as fatal (cause 2) and stays in the safe state until reset, whatever software writes
 afterwards. A stuck arm pulse is caught the same way.
 
 Observation points
@@ -2157,8 +2544,8 @@ The testbench reads these signals by hierarchical name. They let a test measure 
 latency, release and the safe state without reading the RTL. Slice ``k`` of the top level is
 ``g_slice[k].u_slice``, which contains the main core ``u_core_main``, the shadow core
 ``u_core_shadow``, the lockstep shell ``u_lockstep``, the fault manager ``u_fault_mgr``, the
-fault-injection controller ``u_fault_inject``, the tag RAM ``u_tag_ram`` and the register block
-``u_regs``.
+fault-injection controller ``u_fault_inject``, the tag RAM ``u_tag_ram``, the line-data buffer
+with the read-data FIFO ``u_data_buf`` and the register block ``u_regs``.
 
 ==========================  ==============================================================
 signal of ``u_core_main``   meaning
@@ -2191,8 +2578,19 @@ signal of ``u_core_main``   meaning
 ``wid_count``               AWIDs in use in this cycle, counted from the cycle before
                             the core presents the write's AW (earlier when the AW waits
                             for a port-buffer credit) to the cycle its B response
-                            reaches the slice
+                            reaches the main core, one cycle after its handshake
 ``core_ready``              the reset sweep has finished
+``dbw_valid``               a buffer write command at the main core's output. The command
+                            for the ``s_dat`` beat at the port in cycle ``p`` is here in
+                            cycle ``p+2`` and is compared in cycle ``p+4``
+``dbw_line``, ``dbw_beat``  buffer line and beat it writes
+``dbw_addr``                line address of the write
+``w_valid``                 a W command (read of a stored beat for the W port buffer)
+``w_line``, ``w_beat``      buffer line and beat it reads
+``w_addr``                  line address of the burst
+``m_dat_valid``             a flit at the main core's ``m_dat`` output
+``m_dat_slot``              FIFO slot it reads, with the wrap bit as its top bit
+``m_dat_addr``              line address of the read
 ==========================  ==============================================================
 
 A read's tracker release event is never earlier than the cycle after its move event, and an entry
@@ -2203,7 +2601,9 @@ the fault manager uses to follow each read from tracker to read queue to its end
 Acceptance and release are registered core outputs, so they are visible one cycle after the
 event. Sweep and scrub passes, eviction trackers and the rebuild tracker raise no acceptance
 event. The main core
-sees each port input in the cycle it arrives at the slice, and the shadow two cycles later. Every
+sees each port input in the cycle it arrives at the slice, and the shadow two cycles later,
+except R and B, which the shell registers once, so the main core sees them one cycle after the
+port and the shadow three cycles after. Line data never reaches either core. Every
 outbound port signal, including the AXI valids from the port buffers, is registered after the
 fence, which is why a core output of cycle 5 is at the port in cycle 8.
 

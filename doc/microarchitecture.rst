@@ -1,7 +1,8 @@
 Slice core microarchitecture
 ============================
 
-This note fixes the contracts between the six units of ``chx_slice_core``. The wiring itself
+This note fixes the contracts between the six units of ``chx_slice_core``, and between the
+cores and the shell units that act on their outputs. The wiring itself
 is in the core's top file, and field positions, opcodes, plan bits and states are in
 ``chx_defines.vh``. Cycle numbers count from the issue cycle of a pass (stage I, cycle 0).
 
@@ -24,12 +25,12 @@ unit                owns
                     (second snoops, responses, late reads, memory writes), release events
 ``chx_snoop``       ``m_snp``, ``m_rsp`` and ``m_dat`` output registers with their credit
                     counters, ``m_snp`` reservations and the snoop age hold, response collection on
-                    both ``s_rsp`` lanes and ``s_dat``, data slots with byte masks, CompData from
-                    the read-data FIFO
+                    both ``s_rsp`` lanes and ``s_dat`` headers, each tracker's byte masks and the
+                    buffer write commands, CompData headers with their FIFO slot
 ``chx_axi_mgr``     AR towards the shell's port buffer, the read ID pool, read reservations and
                     the late-read age hold, the read queue (``chx_axi_rdq``), the write-back queue
-                    with the write ID pool, AW and W (``chx_axi_wbq``), the read-data FIFO and
-                    RREADY accounting, BREADY, AXI error events
+                    with the write ID pool, AW and W commands (``chx_axi_wbq``), the headers of
+                    the read-data FIFO's slots and RREADY accounting, BREADY, AXI error events
 ==================  ===========================================================================
 
 The tracker is split by function. ``chx_tracker`` keeps the per-entry state, the due items and
@@ -250,8 +251,9 @@ The plan bits are in ``chx_defines.vh`` (``CHX_PLAN_*``). The tracker executes t
 * ``COMP_AFTER``: send Comp with ``STATE`` and ``ERR`` once every snoop response is in (and, for
   WriteUnique, both data beats).
 * ``DATA_IN``: two write beats (or a cancelled pair) are due from the requester.
-* ``MEMWR``: write the data slot to memory once complete, unless the data came cancelled. Any
-  SnpRespData also forces a write of the merged slot.
+* ``MEMWR``: write the line to memory once its data is complete, unless the data came cancelled.
+  Any well-formed SnpRespData also forces a write of the merged line, even when the transaction
+  ends with Comp FAULT.
 * ``COMPACK``: hold the line until CompAck.
 * ``MON_SET``: set the requester's exclusive monitor to the line at this decision.
 * ``MON_CLR``: clear, at this decision, the monitor of every other agent that holds the line.
@@ -307,7 +309,8 @@ sends it to replay at once. A pass that links behind the tracker in its release 
 over the same way. This is the chain hand-over, and it covers a pass that linked in the cycle of
 the move, because that pass is in the chain when the tracker is released.
 
-The read-data FIFO carries the entry index instead of the tracker, and ``chx_snoop`` takes the
+The core's half of the read-data FIFO keeps, per slot, the read-queue entry, the beat and the
+status of the R beat in it (the data sits in the shell), and ``chx_snoop`` takes the
 CompData fields from the read queue (``info_rdq`` in, ``info_agent``, ``info_txnid`` and
 ``info_state`` out) and puts the home ID (``NUM_TRK`` plus the entry) in DBID. ``ev_cdat``
 names the entry. The response events of ``chx_snoop`` carry every ``s_rsp`` flit whose TXNID is
@@ -326,19 +329,20 @@ Write-back queue
 ----------------
 
 The tracker's write port offers one write at a time (``trk_wr_valid``, ``trk_wr_trk``,
-``trk_wr_line``, ``trk_wr_way``, ``trk_wr_way_valid``). The AXI manager points the slot read at
-``trk_wr_trk`` in that cycle, and when ``trk_wr_ready`` is high the queue copies the line, the
-way and both beats with their strobes into its lowest free entry at the edge. The tracker is
-never waiting on a write ID, only on a free entry, and ``ev_wrq`` follows one cycle later. The
-slot is complete by then, because the tracker raises its write request at least two cycles after
-it judged the last beat.
+``trk_wr_line``, ``trk_wr_way``, ``trk_wr_way_valid``). When ``trk_wr_ready`` is high the queue
+takes the line, the way and both strobes into its lowest free entry at the edge, and the tracker
+and the entry swap buffer lines at the same edge, so the data never moves. The tracker is never
+waiting on a write ID, only on a free entry, and ``ev_wrq`` follows one cycle later. The line is
+complete in the buffer before its first W command, because W commands keep the read gap (rule
+R1 of `Line-data buffer`_).
 
 Entries that wait for a write ID sit in a ring of entry numbers in the order they arrived. When a
 write ID is free and the send register is idle or finishing, the head of the ring takes the lowest
 free ID, the ID table records the entry, and the send register puts out AW and beat 0 (credits
-permitting) and then beat 1. A B looks the entry up by its ID, frees both at the edge and raises
-``wbq_rel_valid`` with the entry in the next cycle, which is when the tracker wakes its WAIT_WR
-waiters.
+permitting) and then beat 1. Each W beat here is a W command that names the entry's buffer line,
+beat and generation, and the shell reads the payload after the compare. A B looks the entry up by
+its ID, frees both at the edge and raises ``wbq_rel_valid`` with the entry in the next cycle, which
+is when the tracker wakes its WAIT_WR waiters.
 
 =====================  ==============================================================
 register               contents
@@ -346,7 +350,7 @@ register               contents
 ``valid_reg``          entry holds a write, from the edge that takes it to the B
 ``line_reg``           line, for the stage D and write-port compares
 ``way_reg``            snoop-filter way, with ``way_valid_reg`` when the tracker had one
-``low_reg``            beat 0 data, ``high_reg`` beat 1, ``mask_reg`` both strobes
+``mask_reg``           both strobes, beside the buffer line the entry owns
 ``order_reg``          ring of entries waiting for a write ID, ``waiting_reg`` counts them
 ``wid_entry_reg``      entry of each busy write ID
 ``send_*_reg``         entry and write ID being sent, AW done, next beat
@@ -368,8 +372,9 @@ write. ``wbq_rel_*`` fires in the cycle after a B and names the write-back queue
 The tracker also registers the headers of the raw ``s_rsp`` and ``s_dat`` flits, so in the cycle
 after arrival it sees each flit's sender (AGENT) beside its event. That is the cycle in which
 every inbound flit is matched, judged and reported. A data beat has no event of its own. The
-snoop unit holds the beat for that cycle and writes it into its slot only if the tracker raises
-``slot_wr_valid``.
+snoop unit holds the beat's header for that cycle and registers its buffer write command only if
+the tracker raises ``slot_wr_valid``, so the command for the beat at the port in cycle ``p`` leaves
+the core in cycle ``p+2``.
 
 Matching by sender
 ~~~~~~~~~~~~~~~~~~
@@ -438,27 +443,43 @@ STATE      SnpRespData with a state other than I
 =========  ==========================================================================
 
 A transfer is faulted when either beat was malformed, so a pair with one bad beat gives one
-report. A malformed matched beat keeps its bytes out of the slot only for ERR, BE and BEAT, and
+report. A malformed matched beat never gets a buffer write command, whatever the reason, and
 only SnpRespData of a snoop answer and CopyBackWrData or NonCopyBackWrData of the write have
 bytes to keep. With several offending flits in one cycle the report takes lane 0, then lane 1,
 then ``s_dat``, and ``ev_proto_err_more`` is set.
 
-Data slots
-----------
+Byte masks and buffer commands
+------------------------------
 
-Slot ``n`` belongs to tracker ``n``. The tracker clears it through ``slot_clr_*`` after the
-entry is released, and clears every slot after reset. Stage I and stage D can allocate in one
-cycle and there is one clear port, so clearing at release keeps every slot clean before reuse.
-A slot holds 64 bytes with two masks: bytes written by the requester and bytes written by snoop
-data. Requester bytes win in either arrival order. ``slot_rd_mask`` gives the write strobes: all
-bytes if any snoop data arrived, else the requester's bytes.
+The core keeps no line data. Slot ``n`` of the snoop unit belongs to tracker ``n`` and holds two
+byte masks for the tracker's line: bytes written by the requester and bytes written by snoop data.
+The tracker clears the slot through ``slot_clr_*`` after the entry is released, and clears every
+slot after reset. ``slot_rd_mask`` gives the write strobes as before: all bytes if any snoop data
+arrived, else the requester's bytes.
 
-An ``s_dat`` beat is registered in the snoop unit in its arrival cycle and written in the next,
-with ``slot_wr_valid`` and ``slot_wr_snoop`` (which mask it goes to) from the tracker. A write of
-the slot to memory is asked for at the earliest one cycle after the last beat was judged, so it
-always reads the bytes of that beat. Two clusters that both answer one snoop with data would
-share the snoop mask. Only one cluster can hold a line dirty, so that never happens with agents
-that follow the rules.
+An ``s_dat`` header is registered in the snoop unit in its arrival cycle, and in the next cycle
+``slot_wr_valid`` and ``slot_wr_snoop`` from the tracker say whether the beat is kept and which
+mask it goes to. The snoop unit then registers one buffer write command (``dbw_*``) for the line
+that the tracker owns, with the line's current generation bit:
+
+=================  ============================================================================
+beat               bytes taken (``dbw_take``)
+=================  ============================================================================
+requester          its BE, all of which win
+snoop data         every byte that the requester's mask does not hold yet
+=================  ============================================================================
+
+A word of the command has its ``dbw_merge`` bit set when it takes some bytes and the masks already
+hold other bytes of that word that it does not replace. The buffer then reads, corrects and
+merges that word instead of writing it whole. Requester bytes win in either arrival order. A beat
+that takes no byte, a beat that is not kept (cancelled, malformed, unmatched) and a beat with an
+error status get no command. A line's beat gets at most one requester beat and one snoop beat per
+use, so it gets at most two commands, and the first never merges.
+
+A write of the line to memory is asked for at the earliest one cycle after the last beat was
+judged, and its W commands keep the read gap of rule R1 (see `Line-data buffer`_). Two clusters
+that both answer one snoop with data would share the snoop mask. Only one cluster can hold a line
+dirty, so that never happens with agents that follow the rules.
 
 Quarantine table and scrub passes
 ---------------------------------
@@ -580,7 +601,12 @@ carry parity and enter nothing but the injection controller.
 ``inj_pipe_bit``           out    ``CHX_PIPE_BIT_W``   input bit to flip, index into the tap vector
 ``inj_pipe_trigger``       out    ``CHX_PIPE_TRIG_W``  ``CHX_PIPE_TRIG_*``
 ``inj_pipe_count``         out    16                   cycles after arming for the CYCLE trigger
-``inj_fired``              in     3                    pulses: array, comparator, pipeline
+``inj_data_arm``           out    1                    one-cycle pulse, arms the data array test
+``inj_data_beat``          out    1                    beat of the spare line
+``inj_data_bit0``          out    9                    first code bit of the beat to flip (0 to 287)
+``inj_data_bit1``          out    9                    second code bit to flip
+``inj_data_double``        out    1                    flip both bits, else only the first
+``inj_fired``              in     4                    pulses: array, comparator, pipeline, data
 ``cmp_test_seen``          in     1                    pulse: the comparator test's mismatch was seen
 ``ev_retry_valid``         in     1                    a RetryAck left the slice
 =========================  =====  ===================  ===============================================
@@ -655,3 +681,293 @@ signal                  dir    meaning
 ``fm_w_open``           in     the head W beat may be presented
 ``fm_w_strip``          in     the W beat at the port is sent with WSTRB zero
 ======================  =====  =============================================================
+
+``w_bad`` also covers a presented beat with an uncorrectable or mismatched word, so a failed code
+check drops WSTRB exactly as a failed parity check does.
+
+Line-data buffer
+----------------
+
+``chx_data_buf`` sits in the shell, once per slice, and holds the line data of writes and snoops
+and the read-data FIFO. It acts only on compared commands, which the comparator hands over already
+gated by the fence, and on the raw payloads at the ports. Nothing in it is duplicated. The code
+carries every payload from the port where it arrives to the port where it leaves, and the places
+where a fault can still slip through are listed in `Single points`_.
+
+Core outputs
+~~~~~~~~~~~~
+
+The cores drive the buffer through these registered outputs. ``s_dat_flit`` shrinks to its
+61 header bits at the core input, and ``r_data`` and ``w_data`` are gone.
+
+=====================================  =========================================================
+core output                            meaning
+=====================================  =========================================================
+``dbw_valid``, ``dbw_line``,           buffer write command for one ``s_dat`` beat, at the core
+``dbw_beat``, ``dbw_gen``              output in cycle ``p+2`` for the beat at the port in ``p``
+``dbw_take`` (32), ``dbw_merge`` (4)   bytes to store, and words that need a read-modify-write
+``dbw_addr``                           line address, for the logs only
+``w_valid``, ``w_line``, ``w_beat``,   W command: read this stored beat into the W port buffer
+``w_gen``, ``w_strb``, ``w_last``
+``w_addr``                             line address of the burst, for the logs only
+``m_dat_slot`` (``CHX_RDF_W+1``)       FIFO slot of a CompData beat, with the wrap bit on top
+``m_dat_addr``                         line address of the read, for the logs only
+=====================================  =========================================================
+
+The ``dbw_*`` outputs form a compare group of their own, the W fields replace the old W group and
+``m_dat_slot`` and ``m_dat_addr`` join the ``m_dat`` group. R and B (handshake, ID, response and
+last) pass one register in the shell's input tap, so the main core sees an R or B handshake of
+port cycle ``p`` in ``p+1`` and the shadow in ``p+3``.
+
+Storage
+~~~~~~~
+
+There are two banks, one per beat. Each bank is five ``fakeregfile_128x64`` macros side by side
+behind the wrapper ``chx_ram_rf_128x64``, 288 of 320 bits used, with the buffer line as the row.
+Macro column ``N`` holds code bits ``64N`` to ``64N+63`` of the beat, where bit ``j`` is bit
+``j % 72`` of word ``j / 72``, bits 0 to 63 of a word being data and 64 to 71 check bits. The
+macros read synchronously (address at one edge, data in the next cycle), have a bit write mask,
+and return the old word when a row is read and written at the same edge. Lines in use at full
+size are ``NUM_TRK + WBQ_DEPTH + 1`` = 113 of the 128 rows, and line 112 is the spare line.
+
+The codecs are three small modules used only in the shell: ``chx_ecc72_enc`` gives the check bits
+of a data word, ``chx_ecc72_fold`` the contribution of the 11 folded bits, and ``chx_ecc72_dec``
+the corrected word, the syndrome and the ``ce``, ``ue`` and ``mismatch`` flags. Their column
+table, ``chx_hsiao72.vh``, is generated with its generator beside it.
+
+Ownership is the cores' business (rule R5). After reset tracker ``t`` owns line ``t`` and
+write-back queue entry ``q`` owns line ``NUM_TRK + q``. When a write moves from tracker ``t`` into
+entry ``q``, the two swap lines at the same edge. Entry ``q``'s old line is free by then, because
+the entry is reused only after its B response and its last W beat was read long before. Every
+tracker and entry therefore owns exactly one line at all times, and no request waits for buffer
+space.
+
+The generation bit (rule R6) is kept per line in each core, reset to 0 and toggled when the
+tracker that owns the line is allocated. Write commands and W commands carry the current bit, and
+the buffer folds it into the code. A line that misses a write therefore still holds its previous
+use, with the other generation, and fails its check when read.
+
+Write pipeline
+~~~~~~~~~~~~~~
+
+Let ``p`` be the port cycle of an ``s_dat`` beat and ``k`` the compare cycle of a command. Every
+write, merging or not, goes through the same four stages and is written at the edge that ends
+``k+3`` (``CHX_DB_WR_LAT``), so writes stay in order and never meet on the write port.
+
+======  ==============  =======================================================================
+cycle   stage           work
+======  ==============  =======================================================================
+p       port            payload at ``s_dat``, registered in ``sdat_in_reg``
+p+1     encode          data part of the code for the four words, into the payload delay line
+p+2,    delay           the delay line shifts (three stages, no pointer)
+p+3
+k=p+4   compare         command compared, its line, beat and generation registered twice: once
+                        for the row address, once for the fold
+k+1     read            merge words only: row and bank of the stored beat at the macro's read
+                        port, fold contribution of the command's line, beat and generation
+k+2     correct         stored merge words decoded and corrected against the expected fold, new
+                        words get their full check bits
+k+3     merge, write    taken bytes over the corrected words, merge words re-encoded, every word
+                        with a taken byte written with the bit mask, row from ``wr_line_reg``
+======  ==============  =======================================================================
+
+A word without a taken byte is not written. A write that takes only some bytes of a word that
+holds nothing else writes the whole word, so every word a later reader checks was written whole
+in the current use. The row address and the fold travel in separate registers from the compare
+cycle on. A fault in the row address therefore writes a word whose fold names another line, and a
+fault in the fold writes a word that fails its check at its own line. The row address is kept
+twice besides (``wr_line_reg`` and ``wr_line_copy_reg``) and the two are compared in every cycle,
+because a misdirected second write of a beat would leave the first write's words, which carry
+the current generation and pass their check.
+
+A merge word that is uncorrectable raises ``fatal_data_ue`` and one that is mismatched raises
+``fatal_data_addr``, registered at the end of ``k+2``, and the beat is not written. The fault
+manager fences in ``k+3`` at the latest, which is no later than the compare cycle of the first W
+command that could read the beat (rule R1), so that W command never passes the comparator. A W
+command for the line's other beat can pass before, because R1 holds per beat.
+
+Rules the core keeps
+~~~~~~~~~~~~~~~~~~~~
+
+The buffer has no hazard logic of its own beyond the forwarding below. It relies on these rules,
+which bound SystemVerilog checkers assert on the core outputs:
+
+====  ====================================================================================
+rule  the core guarantees
+====  ====================================================================================
+R1    A W command that reads line ``L`` beat ``b`` is compared at least 3 cycles
+      (``CHX_DB_GAP``) after the last write command to ``L`` beat ``b``. The write lands at the
+      edge ending ``k+3`` and the read samples its row at the edge ending ``k'+1``, so
+      ``k' >= k+3`` reads the new word. A merge command is exempt, see below.
+R2    In a cycle in which a write command with a merge bit is compared, no W command is
+      compared, because both need the read port in the next cycle. A collision raises
+      ``fatal_data_addr``.
+R3    A line's beat gets at most two write commands per use, and the first never merges.
+R4    No R beat is accepted into a FIFO slot before the ``m_dat`` flit naming the slot's
+      previous beat has been compared (see `Read-data FIFO`_).
+R5    Every tracker and every write-back queue entry owns exactly one line at all times, the
+      spare line is owned by nobody, and a tracker and an entry swap lines in the cycle a
+      write moves into the queue.
+R6    Each line has one generation bit in each core, reset to 0 and toggled when the tracker
+      that owns the line is allocated. Write and W commands carry the line's current bit.
+====  ====================================================================================
+
+A merge cannot keep the gap of R1. The requester's beat and the snooper's beat of one line can
+arrive in consecutive cycles, and the second one's command comes at a fixed distance behind its
+beat, so it can follow the first write by one or two cycles. The write pipeline keeps the words it
+wrote at the last two edges with their line, beat, generation and word mask. A merge in stage
+``k+2`` whose line, beat and generation match one of them takes that word instead of the
+macro's, and ignores the decoder's verdict on the stale stored word. R3 allows at most one such
+earlier write, so at most one of the two matches.
+
+Nothing waits
+~~~~~~~~~~~~~
+
+An arriving ``s_dat`` beat never waits, so the 8 credits of ``s_dat`` are never held by the buffer.
+Each beat's command is compared at a fixed ``p+4`` and written at a fixed ``k+3``, and at most one
+command is compared per cycle because ``s_dat`` carries at most one flit per cycle, so the write
+port is never contended. The read port is shared by merges and W reads. Merges are rare (a partial
+write meeting a dirty holder) and never wait: a merge takes the read port in ``k+1``, and the core
+simply sends no W command in the cycle its merge command is compared (R2). W commands can wait, a
+cycle at a time, with no effect on ``s_dat``. From the port to the compare, a beat's payload
+spends four cycles in the input register and the delay line, which hold at most four beats.
+``s_dat`` therefore needs no more than its credit loop, and the 8 credits are as before.
+
+The array test uses the write port only in a cycle in which stage ``k+3`` is empty, and the read
+port only in a cycle in which no merge or W read holds it, so it never delays a command.
+
+W reads
+~~~~~~~
+
+A W command compared in ``k`` registers its line, beat, generation, strobes, last and address. The
+read samples the row at the edge ending ``k+1``, and the beat is pushed into the W port buffer at
+the end of ``k+2`` (``CHX_WRD_LAT`` is 2) as 288 code bits with the 9 bits of fold the reader
+expects (``{gen, beat, line}``), the strobes, last and the address. The expected fold comes from
+the compared command through its own register, not from the read row register, so a wrong row
+fails its check. A W beat is at the port three cycles after its command is compared at the
+earliest, two cycles later than before.
+
+The W port buffer decodes the presented beat word by word with the stored fold and the word
+index. WDATA is the corrected data, and bytes whose strobe is clear are driven as zero. A word
+whose strobes are all clear is not checked. A single-bit error is logged as port 0. An
+uncorrectable word raises cause 4 and a mismatch cause 5, and the beat's WSTRB drops in that
+cycle through ``fm_w_strip``, exactly as for a failed parity check. The entry's parity bit covers
+the strobes, last, address and fold but not the code.
+
+Read-data FIFO
+~~~~~~~~~~~~~~
+
+The FIFO has 8 slots of 288 bits in flip-flops (``fifo_mem_reg``). An R handshake at the port in
+cycle ``p`` registers RDATA in ``r_in_reg``, and in ``p+1`` the beat is encoded with the fold of
+its slot and wrap bit and written into the slot at the end of ``p+1``. The push pointer with its
+wrap bit is kept twice (``fifo_push_ptr_reg`` and ``fifo_push_ptr_copy_reg``) and compared in
+every cycle, and a disagreement raises ``fatal_data_addr``. The fence stops pushes.
+
+A compared CompData flit in cycle ``k`` reads slot ``m_dat_slot`` in the same cycle. Its four
+words are decoded against the slot and wrap bit the core named, and the corrected data goes into
+the ``m_dat`` port register with the header at the end of ``k``, so the flit is at the port in
+``k+1``. ``md_ue`` turns the flit's ERR into FAULT, ``md_ce`` and ``md_ue`` are logged as port 1
+with ``m_dat_addr``. ``md_mismatch`` turns ERR into FAULT in the same way and raises
+``fatal_data_addr`` through a register, so the flit leaves with FAULT and the slice fences in
+``k+1``. The fence does not wait on the FIFO decoder, which keeps the decoder off the path that
+gates every port in the cycle it is formed.
+
+Rule R4 with cycles: a beat handshaken in ``p`` overwrites its slot at the end of ``p+1``, so the
+``m_dat`` flit naming the slot's previous beat must be compared in ``p+1`` at the latest, when it
+still reads the old beat. RREADY at the port in ``p`` left the core in ``p-3``, and the core
+learns of the handshake in ``p+1``. The core therefore counts four RREADY cycles as possibly
+taken, one more than before the tap register, and counts a slot as free only once the ``m_dat``
+flit that empties it has left the core.
+
+Array test
+~~~~~~~~~~
+
+On ``test_start`` the buffer builds the spare line's beat ``test_beat`` from 0xA5 in every byte
+with the fold of line ``NUM_TRK + WBQ_DEPTH``, that beat and generation 0, flips code bit
+``test_bit0`` (and ``test_bit1`` with ``test_double``), and writes it in the first cycle in which
+stage ``k+3`` is empty. It reads the beat back in the first free read cycle at least one edge
+later, decodes it with the same fold, reports every corrected or uncorrectable word on port 3
+with address zero, and raises ``test_done``. ``test_busy`` is high in between. Two flipped bits
+never look like a mismatch, because the sum of two odd columns is even, so the test cannot raise
+a fatal cause.
+
+Events
+~~~~~~
+
+The buffer reports data events through one set of outputs (``ev_dce_valid``, ``ev_due_valid``,
+``ev_d_port``, ``ev_d_addr``, ``ev_d_beat``, ``ev_d_word``, ``ev_d_syndrome``), with the W port
+buffer's events wired through it. When several words are reported in one cycle, the outputs carry
+the lowest port and word, with a count of all of them beside, so that the counters count every
+word and the log sets OVERFLOW. These events are single copy and go straight to the registers and
+the fault manager, which is the one exception to the rule that the shell acts only on compared
+events.
+
+Single points
+-------------
+
+The buffer, the FIFO, their codecs and the payload path are single copy by design. The code covers
+a payload from the encoder at its input port to the decoder at its output port, and the fold
+covers where each word belongs. The table lists every place where one fault can still change a
+payload without detection, or not in the way designed, and how it is covered or why it stands.
+These places lie outside the duplicated pipeline, so they are outside the stuck-at target, and
+the fault-simulation figures do not include them.
+
+=================================  ===================================================================
+place                              coverage
+=================================  ===================================================================
+``s_dat`` input register ahead     Stands. A flipped bit is encoded as good data. The requester
+of the encoder                     protocol carries no protection of DATA, so nothing before the
+                                   encoder can check it, and the register has the exposure of the
+                                   link itself (256 flip-flops).
+R input register ahead of its      Stands, for the same reason: the AXI R channel carries no data
+encoder                            protection here (256 flip-flops).
+merge byte select and the          Stands. A fault that picks the stored byte where the new one
+corrected merge words              should win, or the reverse, or flips a corrected word before
+                                   re-encoding, is written with a good code. The take mask is
+                                   compared up to the compare cycle and then crosses three
+                                   single-copy stages. About 300 flip-flops and a 256-bit two-way
+                                   select.
+forwarded words of the write       Stands, as part of the merge. A word handed to a merge within
+pipeline                           two cycles is taken from pipeline registers, not re-checked.
+merge re-encoder and input         Covered. An encoder fault changes check bits only, so the next
+encoders                           reader sees one corrected check bit, or an uncorrectable word
+                                   and a fatal fault, never changed data.
+corrector output ahead of W or     Stands. After the decoder's correction the data reaches WDATA or
+``m_dat``                          the ``m_dat`` port register unprotected, as at the end of every
+                                   ECC path. A decoder fault that flips a good bit is silent.
+W port buffer strobe path          Stands for the two registers between the compare cycle and the
+                                   push, where strobes, last and address travel beside the payload
+                                   without parity. From the push on, the entry's parity covers them.
+                                   Forming the parity in the compare cycle would close it.
+fold of the write command          Covered. The fold is built from its own registers, so a fault
+                                   in it writes a word that fails its check at its own line (a
+                                   one-bit fold error is a mismatch, a two-bit one uncorrectable).
+write row address                  Covered for the registers, which are kept twice and compared.
+                                   The path from ``wr_line_reg`` to the macro pins and the macro's
+                                   own decoder stand, see the next rows.
+write enable or row decoder on     Stands. A lost or misdirected second write of a beat leaves the
+the second write of a beat         first write's words, which carry the current generation and
+                                   pass their check, so the requester's or the snooper's bytes are
+                                   lost without a report. On the first write of a beat the line
+                                   still holds its previous use and fails as a mismatch.
+row decoder of one macro column    Stands as a multi-bit error. A word then takes the bits of one
+                                   macro from another row, and the code sees only the difference of
+                                   those bits. Two differing bits are uncorrectable, but an odd
+                                   number of three or more can be miscorrected, and some patterns
+                                   give syndrome zero (every row has 26 data ones, so inverting all
+                                   64 data bits of a word is invisible).
+fold differences of three or more  Stands. The sum of three or more folded columns can equal a
+bits                               stored column, so such a wrong place can be miscorrected. One
+                                   stuck address, generation or pointer bit gives a one-bit
+                                   difference, which is always a mismatch.
+FIFO read select                   Covered. A wrong slot fails its check against the slot and wrap
+                                   bit the core named. A one-bit select fault is a mismatch.
+FIFO push pointer                  Covered. Kept twice and compared, and a slip leaves words whose
+                                   fold names another slot.
+read row address                   Covered. The reader's expected fold comes from the compared
+                                   command through its own register.
+=================================  ===================================================================
+
+The second-write and macro-decoder rows are the two that can lose data silently. They need a fault
+in logic that is active for a write every few cycles, so we list them here for the review rather
+than claim them covered.
