@@ -684,6 +684,11 @@ buffer lines                       113 of 128 rows, on 10      NUM_TRK + WBQ_DEP
                                    ``fakeregfile_128x64``      five macros, 288 of 320 bits per row
 =================================  ==========================  =====================================
 
+Reading each W payload from the line-data buffer after the compare, and registering B in the
+input tap, add about three cycles to every AWID's hold, from about 123 to about 126 cycles as
+counted in the table, and the upper end of the write budget (15%) now lies past the pool. The reference traffic's 14.6% is
+at the bound, which the throughput tests must confirm.
+
 With the read queue in place, ``throughput_ref`` of ``make test-top`` (seed 1) measured 0.798
 requests per cycle, with 20.0 general trackers live on average (39 at most), 31.9 read-queue
 entries (39 at most, each held 139 cycles), 29.1 read IDs (32 at most, each held 138 cycles from

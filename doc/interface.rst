@@ -626,6 +626,14 @@ full in about a third of cycles and 48 in 13%. We take 48, the size of the read 
 buy little there, because the AWIDs themselves are 97.6% busy at 0.85 requests per cycle. The
 throughput tests report the queue's occupancy beside the AWIDs'.
 
+The figures above were worked out before line data moved into the shell. W beats now reach the
+port two cycles later, because their payload is read from the line-data buffer after the compare,
+and a B reaches the core one cycle later through the tap register, so an AWID is held about 129
+cycles. The bound becomes 16 / 129 = 0.124 writes per cycle, or 14.6% of requests at 0.85, which
+is the reference traffic's own share. The AWIDs are then busy in nearly every cycle at 0.85
+requests per cycle, and the throughput tests show whether 0.85 still holds. The estimate has not
+been redone.
+
 Queued writes in the safe state
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -2278,8 +2286,7 @@ first, so an event that is high at an edge is visible in the registers and on ``
 next edge on. Line-data events come from the shell's decoders, not from the cores. Each is
 visible in the registers and on ``irq`` no later than 8 cycles after its W beat was first
 presented, its CompData beat was at ``m_dat``, its merge command was compared or the data array
-test read the spare line, and line-data events keep the order in which their words were read.
-STATUS, FAULT_CAUSE, the quarantine table and the injection flags take their inputs at the edge
+test read the spare line. STATUS, FAULT_CAUSE, the quarantine table and the injection flags take their inputs at the edge
 itself. An event and a write that clears its log or counter meet when the
 event's edge is the one before the write's completing edge, and the event is then counted or
 logged as the first after the clear.
@@ -2495,10 +2502,12 @@ hold PA[39:8] of the line, that is bits 33:2 of its line address (PA[7:6] is the
 address is that of the write for ports 0 and 2 and of the read for port 1, and zero for the data
 array test. DUE_LOG sets MISMATCH for an address mismatch. The FIFO pointer check and a merge
 meeting a W read have no word, so they raise cause 5 and write neither log. Each word is one
-error. When several words are reported in one cycle, the log takes the lowest PORT and, within
-it, the lowest BEAT and WORD, sets OVERFLOW whatever VALID was, and the counter counts them all.
-Words whose WSTRB bits are all clear are never checked, so they are never logged. A W beat or
-CompData beat is checked once, however long it waits at the port.
+error, and the counter counts every word. The words of one beat are reported together, and the
+log then takes the lowest WORD and sets OVERFLOW whatever VALID was. Which of the words of
+different beats that are reported within 8 cycles of each other is logged last is free, and
+OVERFLOW is then set as for any two errors. Words whose WSTRB bits are all clear are never
+checked, so they are never logged. A W beat or CompData beat is checked once, however long it
+waits at the port.
 
 Counters
 ~~~~~~~~

@@ -814,11 +814,14 @@ R6    Each line has one generation bit in each core, reset to 0 and toggled when
 
 A merge cannot keep the gap of R1. The requester's beat and the snooper's beat of one line can
 arrive in consecutive cycles, and the second one's command comes at a fixed distance behind its
-beat, so it can follow the first write by one or two cycles. The write pipeline keeps the words it
-wrote at the last two edges with their line, beat, generation and word mask. A merge in stage
-``k+2`` whose line, beat and generation match one of them takes that word instead of the
-macro's, and ignores the decoder's verdict on the stale stored word. R3 allows at most one such
-earlier write, so at most one of the two matches.
+beat, so it can follow the first write by one or two cycles. A write compared in ``k-1`` lands
+at the edge ending ``k+2`` and one compared in ``k-2`` at the edge ending ``k+1``, the edge at
+which the merge reads, so the macro returns the old word in both cases. The write pipeline
+therefore keeps the words it wrote at the last two edges, with their line, beat, generation and
+word mask. In ``k+2`` the merge compares its line, beat and generation with the write then in
+stage ``k+3`` and with the write of the last edge, and ignores the decoder's verdict on any word
+that matches. In ``k+3`` it takes those words from the kept registers instead of the macro. R3
+allows at most one earlier write of the beat, so at most one of them matches.
 
 Nothing waits
 ~~~~~~~~~~~~~
@@ -894,13 +897,14 @@ a fatal cause.
 Events
 ~~~~~~
 
-The buffer reports data events through one set of outputs (``ev_dce_valid``, ``ev_due_valid``,
-``ev_d_port``, ``ev_d_addr``, ``ev_d_beat``, ``ev_d_word``, ``ev_d_syndrome``), with the W port
-buffer's events wired through it. When several words are reported in one cycle, the outputs carry
-the lowest port and word, with a count of all of them beside, so that the counters count every
-word and the log sets OVERFLOW. These events are single copy and go straight to the registers and
-the fault manager, which is the one exception to the rule that the shell acts only on compared
-events.
+The buffer reports data events through one place (``ev_dce_valid``, ``ev_due_valid``, ``ev_d_port``,
+``ev_d_addr``, ``ev_d_beat``, ``ev_d_word``, ``ev_d_syndrome``), with the W port buffer's events
+wired through it. Beside these, the registers need a mismatch flag for DUE_LOG, a count of the words
+of each kind reported in the cycle, because the counters count every word and a beat can have four,
+and separate fields for the corrected and the uncorrectable word when both kinds come in one cycle.
+Among words of one kind in one cycle the fields carry the lowest port and word, and the log sets
+OVERFLOW. These events are single copy and go straight to the registers and the fault manager, which
+is the one exception to the rule that the shell acts only on compared events.
 
 Single points
 -------------
@@ -909,8 +913,7 @@ The buffer, the FIFO, their codecs and the payload path are single copy by desig
 a payload from the encoder at its input port to the decoder at its output port, and the fold
 covers where each word belongs. The table lists every place where one fault can still change a
 payload without detection, or not in the way designed, and how it is covered or why it stands.
-These places lie outside the duplicated pipeline, so they are outside the stuck-at target, and
-the fault-simulation figures do not include them.
+These places lie outside the duplicated pipeline, so they are outside the stuck-at target.
 
 =================================  ===================================================================
 place                              coverage
