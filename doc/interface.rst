@@ -532,15 +532,15 @@ would wait on the other agent.
 Write-back queue
 ~~~~~~~~~~~~~~~~
 
-Every memory write of the slice goes through the AXI manager's write-back queue: WriteBack data,
-the merged line of a WriteUnique, and dirty data that a snoop returned to a read or an eviction.
-The queue has 48 entries, three times the 16 AWIDs. A write enters it as soon as its tracker's
-data is complete, without waiting for an AWID. For a WriteUnique the data is complete once both
-requester beats and every snoop answer, with both beats of any SnpRespData, are in. The entry
-takes the line, its snoop-filter set and way (when the tracker holds a way), the byte strobes of
-both beats and the line-data buffer line that holds the data, so the tracker is free to go. The
-data itself is never copied. The queue then sends the
-write on AXI when an AWID is free, and the entry ends at its B response.
+Every memory write of the slice goes through the AXI manager's write-back queue: WriteBack data, the
+merged line of a WriteUnique, and dirty data that a snoop returned to a read or an eviction. The
+queue has 48 entries, three times the 16 AWIDs. A write enters it as soon as its tracker's data is
+complete, without waiting for an AWID. For a WriteUnique the data is complete once both requester
+beats and every snoop answer, with both beats of any SnpRespData, are in. The entry takes the line,
+its snoop-filter set and way (when the tracker holds a way), the byte strobes of both beats and the
+line-data buffer line that holds the data, so the tracker is free to go. The data itself is never
+copied. The queue then sends the write on AXI when an AWID is free, and the entry ends at its B
+response.
 
 None of the responses waits for the queue. WriteBack gets CompDBIDResp, and WriteUnique gets
 DBIDResp, at the pass that decides them, and the Comp of a WriteUnique leaves once both data
@@ -1712,19 +1712,19 @@ Safe state
 
 Six events are fatal: a lockstep divergence, a parity or pointer error in an AXI port buffer, a
 parity error in a configuration register, a set that has to enter a full quarantine table (the
-compared ``ev_quar_overflow`` of the cores), an uncorrectable line-data word on its way to memory
-or met by a merge, and a line-data mismatch (a word whose line, beat, generation, word, FIFO slot
-or wrap bit is not the one expected, a disagreement between the two copies of a line-data
-pointer, or a merge and a W read of the buffer compared in one cycle). `Line data`_ gives the
-line-data cases. Let cycle ``c`` be the first cycle in which the
-comparator sees a difference, or in which one of the other errors is detected. From then on the
-cores are never trusted again, and the slice is answered for by the fault manager until reset.
-The comparator sees a main core output two cycles after the main copy drove it, in the same cycle
-as the shadow's. The tag-RAM read address (compare group 7) is the exception: both copies' values
-are registered first, so it is compared one cycle later, three cycles after the main copy read
-the RAM with it. The address reaches no port, and the row it reads enters both copies alike.
+compared ``ev_quar_overflow`` of the cores), an uncorrectable line-data word on its way to memory or
+met by a merge, and a line-data mismatch (a word whose line, beat, generation, word, FIFO slot or
+wrap bit is not the one expected, a disagreement between the two copies of the FIFO push pointer or
+of the buffer's write row address, or a merge and a W read of the buffer compared in one cycle).
+`Line data`_ gives the line-data cases. Let cycle ``c`` be the first cycle in which the comparator
+sees a difference, or in which one of the other errors is detected. From then on the cores are never
+trusted again, and the slice is answered for by the fault manager until reset. The comparator sees a
+main core output two cycles after the main copy drove it, in the same cycle as the shadow's. The
+tag-RAM read address (compare group 7) is the exception: both copies' values are registered first,
+so it is compared one cycle later, three cycles after the main copy read the RAM with it. The
+address reaches no port, and the row it reads enters both copies alike.
 
-* No output compared in cycle ``c`` or later reaches a port or the tag RAM.
+* No output compared in cycle ``c`` or later reaches a port, the tag RAM or the line-data buffer.
 * In cycle ``c+1`` every flit valid, credit return, ``RREADY`` and ``BREADY`` of the slice is
   low. ``ARVALID``, ``AWVALID`` and ``WVALID`` are low too, except that a valid that was high in
   cycle ``c`` without its handshake stays high until its handshake, with the same payload (a W
@@ -2244,8 +2244,8 @@ during it comes from the wrong row. Such a word takes the code bits of that macr
 ``row`` XOR mask. The outcome is the code's classification of the difference between the two
 rows, so a test writes the two rows to differ in one or two stored bits of that range. With the
 same one-bit mask forced on all five macros of a bank, every word of the beat comes whole from the
-other line, and the read is fatal (cause 5, or cause 4 if the other line also holds the other
-generation).
+other line. If that line was written since reset, the read is fatal (cause 5, or cause 4 if the
+other line also holds the other generation).
 
 ``fifo_push_ptr_copy_reg`` and ``wr_line_reg`` are each kept twice and compared in every cycle, so
 a forced value that differs from its copy raises cause 5 in the first cycle in which it is in
@@ -2278,18 +2278,17 @@ normally, with its one wait state after the sweep. A transfer to an offset that 
 table below completes with ``PSLVERR`` high, reads zero and changes nothing. ``PSLVERR`` is low
 for every listed offset.
 
-Timing is counted in clock edges. A write takes effect at the edge that completes its access
-phase. A read returns the register as it stood at the edge that ends its wait state, one edge
-before the transfer completes. The compared events that fill the logs, the counters and the
-interrupt status (tag errors, AXI errors, protocol errors and RetryAcks) pass a register stage
-first, so an event that is high at an edge is visible in the registers and on ``irq`` from the
-next edge on. Line-data events come from the shell's decoders, not from the cores. Each is
-visible in the registers and on ``irq`` no later than 8 cycles after its W beat was first
-presented, its CompData beat was at ``m_dat``, its merge command was compared or the data array
-test read the spare line. STATUS, FAULT_CAUSE, the quarantine table and the injection flags take their inputs at the edge
-itself. An event and a write that clears its log or counter meet when the
-event's edge is the one before the write's completing edge, and the event is then counted or
-logged as the first after the clear.
+Timing is counted in clock edges. A write takes effect at the edge that completes its access phase.
+A read returns the register as it stood at the edge that ends its wait state, one edge before the
+transfer completes. The compared events that fill the logs, the counters and the interrupt status
+(tag errors, AXI errors, protocol errors and RetryAcks) pass a register stage first, so an event
+that is high at an edge is visible in the registers and on ``irq`` from the next edge on. Line-data
+events come from the shell's decoders, not from the cores. Each is visible in the registers and on
+``irq`` no later than 8 cycles after its W beat was first presented, its CompData beat was at
+``m_dat``, its merge command was compared or the data array test read the spare line. STATUS,
+FAULT_CAUSE, the quarantine table and the injection flags take their inputs at the edge itself. An
+event and a write that clears its log or counter meet when the event's edge is the one before the
+write's completing edge, and the event is then counted or logged as the first after the clear.
 
 The access column uses these codes:
 
@@ -2435,8 +2434,9 @@ bit    fatal cause
 3      quarantine table overflow
 4      uncorrectable line-data word on its way to memory or met by a merge
 5      line-data mismatch: a word read with another line, beat, generation,
-       word, FIFO slot or wrap bit, two copies of a line-data pointer that
-       disagree, or a merge and a W read of the buffer in one cycle
+       word, FIFO slot or wrap bit, two copies of the FIFO push pointer or
+       of the write row address that disagree, or a merge and a W read of
+       the buffer in one cycle
 =====  ===================================================================
 
 For example, a slice fenced by an uncorrectable word on its way to memory alone reads 0x00001010.
@@ -2496,18 +2496,18 @@ after the read's last beat, and the order in which R and B errors that arrive cl
 are logged is free.
 
 DCE_LOG takes corrected line-data words and DUE_LOG uncorrectable and mismatched ones, with PORT
-telling where the word was read (0 on its way to memory, 1 on its way to ``m_dat``, 2 in a merge,
-3 by the data array test). BEAT and WORD place the word in the line, and DCE_ADDR or DUE_ADDR
-hold PA[39:8] of the line, that is bits 33:2 of its line address (PA[7:6] is the slice). The
-address is that of the write for ports 0 and 2 and of the read for port 1, and zero for the data
-array test. DUE_LOG sets MISMATCH for an address mismatch. The FIFO pointer check and a merge
-meeting a W read have no word, so they raise cause 5 and write neither log. Each word is one
-error, and the counter counts every word. The words of one beat are reported together, and the
-log then takes the lowest WORD and sets OVERFLOW whatever VALID was. Which of the words of
-different beats that are reported within 8 cycles of each other is logged last is free, and
-OVERFLOW is then set as for any two errors. Words whose WSTRB bits are all clear are never
-checked, so they are never logged. A W beat or CompData beat is checked once, however long it
-waits at the port.
+telling where the word was read (0 on its way to memory, 1 on its way to ``m_dat``, 2 in a merge, 3
+by the data array test). BEAT and WORD place the word in the line, and DCE_ADDR or DUE_ADDR hold
+PA[39:8] of the line, that is bits 33:2 of its line address (PA[7:6] is the slice). The address is
+that of the write for ports 0 and 2 and of the read for port 1, and zero for the data array test.
+DUE_LOG sets MISMATCH for an address mismatch. The checks of the FIFO push pointer and of the write
+row address, and a merge meeting a W read, concern no word, so they raise cause 5 and write neither
+log. Each word is one error, and the counter counts every word. The words of one beat are reported
+together, and the log then takes the lowest WORD and sets OVERFLOW whatever VALID was. Which of the
+words of different beats that are reported within 8 cycles of each other is logged last is free, and
+OVERFLOW is then set as for any two errors. Words whose WSTRB bits are all clear are never checked,
+so they are never logged. A W beat or CompData beat is checked once, however long it waits at the
+port.
 
 Counters
 ~~~~~~~~
