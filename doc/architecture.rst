@@ -384,10 +384,11 @@ without passing through either core and under ECC the whole way, as tag entries 
 
 **Commands.** The input tap gives the cores every ``s_dat`` flit without its DATA field (61 bits)
 and the header of every R beat, but no data. For every ``s_dat`` beat whose bytes are to be kept,
-the core sends a buffer write command with the line, the beat, the line's generation bit, the
+the core sends a buffer write command with the line, the beat, the line's generation, the
 bytes to take from the arriving beat and the words that need a read-modify-write. For every W beat
-it sends a W command with the line, beat, generation and strobes, and every ``m_dat`` flit names
-the FIFO slot whose beat it carries. These are compared core outputs like any flit (the write
+it sends a W command with the line, beat, generation and strobes. With every ``RREADY`` it sends
+the FIFO slot that an R beat taken in that cycle will fill, and every ``m_dat`` flit names the
+slot and slot generation whose beat it carries. These are compared core outputs like any flit (the write
 commands in a compare group of their own), so the buffer only ever acts on what both copies
 agreed. The command for the ``s_dat`` beat at the port in cycle ``p`` leaves the main core in
 cycle ``p+2`` and is compared in ``p+4``, and the beat's payload waits for it in a short delay
@@ -396,9 +397,11 @@ line.
 **Line-data buffer.** ``chx_data_buf`` holds a line of two beats for every tracker, one for every
 write-back queue entry and one spare line for the array test, 64 + 48 + 1 = 113 lines at full
 size. Each beat is 288 bits (four words of 64 data and 8 check bits), and each bank (beat 0, beat
-1) is five ``fakeregfile_128x64`` macros side by side, with the line as the row. These macros have
-one read and one write port and a bit write mask, so one beat can be written and another read in
-every cycle.
+1) is six ``fakeregfile_128x64`` macros side by side, with the line as the row, 12 macros per
+slice. Each macro word holds 48 code bits and the 7-bit row index it was written at. These macros
+have one read and one write port and a bit write mask, so one beat can be written and another read
+in every cycle. After reset the buffer writes every row with a poison beat, which is uncorrectable
+against any generation, before the first command can arrive.
 
 Every tracker and every write-back queue entry owns exactly one line at all times. After reset
 tracker ``t`` owns line ``t`` and queue entry ``q`` owns line ``NUM_TRK + q``. The spare line is
@@ -411,17 +414,20 @@ its B response, long after its last W beat was read.
 checked at the output port. Its 64 data columns are the 56 weight-3 columns of eight rows and 8
 weight-5 columns, so every row has 26 data ones and every check bit is the XOR of 26 data bits.
 The code also covers where the word belongs. The line, the beat, the word's place in the beat and
-a generation bit are folded in as 11 unstored data bits with their own odd columns, added into the
-check bits by the writer and again by the reader. A word read from the wrong row, or a word that
-a missed write left from the line's previous use, then fails its check although its stored bits
-are intact. The generation bit of a line is kept in each core, starts at 0 and toggles whenever
-the tracker that owns the line is allocated. The read-data FIFO folds in its slot and a wrap bit
-the same way.
+a 2-bit generation are folded in as 12 unstored data bits with their own odd columns, added into
+the check bits by the writer and again by the reader. A word read from the wrong row, or a word
+that a lost write left from the line's previous use, then fails its check although its stored
+bits are intact. The generation of a line is kept in each core as a 2-bit Gray count, starts at
+00 and advances whenever the tracker that owns the line is allocated, so a word one or three uses
+old is a mismatch and one two uses old is uncorrectable. The read-data FIFO folds in its slot and
+the slot's own 2-bit generation the same way.
 
-We fold the address rather than store it, as the tag RAM does, because a word spans two macros
-and only the fifth macro of a bank has spare bits. Folding 11 bits into 8 check bits makes any
-one-bit difference a mismatch and any two-bit difference uncorrectable. One stuck address,
-generation or pointer bit gives a one-bit difference, which is the case we design for. A
+A word spans two macros, so a read row address that is wrong in one macro only would give a word
+whose data comes partly from another row while its check bits, and the fold in them, come from
+the right one. Every macro word therefore also stores its row index, as the tag RAM does, and a
+read compares the index of all six macros with the row it meant. Folding 12 bits into 8 check
+bits makes any one-bit difference a mismatch and any two-bit difference uncorrectable. One stuck
+address, generation or slot bit gives a one-bit difference, which is the case we design for. A
 difference in three or more bits has no guaranteed outcome, and the slice core microarchitecture
 lists it with the other single points. The H-matrix is generated into a table of constants and
 checked over GF(2) like the tag code, and its trees follow the same regrouping as the tag code's
@@ -437,19 +443,29 @@ stay in order and never collide on the write port. Merges are rare (a partial wr
 dirty holder), so a merge takes the read port ahead of W reads, and the core sends no W command
 in a cycle whose write command merges. Neither an arriving beat nor a merge ever waits.
 
-A W read of a beat is compared at least 3 cycles after the last write command of that beat, so
-the macro already holds the write and W reads need no bypass. A merge cannot keep that gap,
-because the requester's beat and the snooper's beat of one line can arrive on consecutive
-cycles. The write pipeline therefore hands the words it wrote in the last two cycles to a merge of
-the same line, beat and generation.
+A W read of a beat is compared at least 3 cycles after the last write command of its line, so
+the macro already holds the write and W reads need no bypass. The core keeps this gap itself with
+a ready time per write-back queue entry, whatever order the line's beats arrived in. A merge
+cannot keep that gap, because the requester's beat and the snooper's beat of one line can arrive
+on consecutive cycles. The write pipeline therefore hands the words it wrote in the last two
+cycles to a merge of the same line, beat and generation. At most one snoop data transfer is stored
+per transaction, so a beat is written at most twice per use and at most one earlier write can
+match.
 
 **Read data from memory.** R beats go into the read-data FIFO, 8 slots of 288 bits in flip-flops
-in the shell, single copy and under the same code with the slot and a wrap bit folded in. A beat
-leaves on ``m_dat`` when the compared CompData flit names its slot. Every R beat handshaken at
-the port takes the next slot and is named by exactly one ``m_dat`` beat. The core asserts
-``RREADY`` only when no slot could be taken before the ``m_dat`` flit that frees it has been
-compared. RREADY reaches the port three cycles after it leaves the core, and the core learns of an
-R handshake one cycle after the port, so it counts four RREADY cycles as possibly taken.
+in the shell, single copy and under the same code with the slot and its generation folded in. The
+core allocates the slots. In every cycle in which it asserts ``RREADY`` it reserves the lowest free
+slot and sends it with ``RREADY`` as a compared output, and the shell writes the R beat of that
+cycle's handshake into that slot. A reservation whose cycle had no handshake is returned when the
+core sees the cycle without an R event, and a slot is free again from the cycle after the core
+sends the ``m_dat`` flit that names it. There is no push pointer, so slots emptied out of order
+are reused at once and the FIFO cannot block on a slot that still holds a first beat.
+``RREADY`` reaches the port three cycles after it leaves the core, and the core learns of an R
+handshake one cycle after the port, so up to four reservations are outstanding at a time.
+
+R and B reach the two cores through separate input registers, one for the main copy and one as
+the first stage of the shadow's delay line, each fed from the port pins, so an upset in either
+shows as a divergence instead of reaching both copies alike.
 
 **Payloads at the ports.** A W beat or CompData beat has two parts: the core's compared command
 (header, strobes, line and beat) and the payload read from the buffer or the FIFO. The W port
@@ -463,6 +479,9 @@ uncorrectable word on its way to ``m_dat`` only turns that beat into CompData FA
 requester handles like an AXI read error. It is logged with the line address, counted and raises
 the interrupt, and the slice carries on, because the read's data is still in memory. A mismatch
 on ``m_dat`` is fatal, because it means a fault in the single-copy path rather than in one word.
+A fault in the FIFO's read select can show either way, depending on the generation of the slot it
+picks. Every uncorrectable or mismatched word is logged, counted and raises the interrupt, fatal or
+not.
 
 **Failed WriteUnique.** Once dirty snoop data is in a WriteUnique's line, the line is always
 written to memory: the dirty bytes, plus the requester's bytes from its well-formed beats. The
@@ -531,8 +550,8 @@ uncorrectable read-FIFO word on its way to    recoverable  CompData FAULT on tha
 ``m_dat``                                                  the line, counted, interrupt
 uncorrectable line-data word on its way to    fatal        W beat with WSTRB zero, safe state
 memory or met by a merge
-line-data address, beat, generation or        fatal        W beat with WSTRB zero, safe state
-pointer mismatch
+line-data address, beat, generation, slot or   fatal        W beat with WSTRB zero, safe state
+row-index mismatch
 ============================================  ===========  =========================================
 
 Recoverable events are handled inside the cores, where the transaction whose result became unsafe
@@ -656,8 +675,8 @@ AXI read IDs                       about 29.5 of 32            0.214 misses per 
                                                                beat, plus about 1.5 held by read
                                                                hits from I to D
 read-queue entries                 about 30 of 48              table above
-AXI writes outstanding             10.5 to 15.7 of 16          0.085 to 0.128 writes per cycle (10%
-                                                               to 15% of requests), about 123 cycles
+AXI writes outstanding             11.0 to 16.5 of 16, past    0.085 to 0.128 writes per cycle (10%
+                                   the pool at the upper end   to 15% of requests), about 129 cycles
                                                                each
 ``s_req`` credits                  16                          loop of about 6 cycles plus two
                                                                links, 10 cycles with a 2-cycle link
@@ -680,14 +699,17 @@ line-data buffer ports             about 0.25 beats per cycle  writes and dirty 
 read-data FIFO                     about 0.43 beats per cycle  every R beat once in and once out
 line data in a core                none                        the cores hold byte masks, buffer
                                                                line numbers and flit headers only
-buffer lines                       113 of 128 rows, on 10      NUM_TRK + WBQ_DEPTH + 1, two banks of
-                                   ``fakeregfile_128x64``      five macros, 288 of 320 bits per row
+buffer lines                       113 of 128 rows, on 12      NUM_TRK + WBQ_DEPTH + 1, two banks of
+                                   ``fakeregfile_128x64``      six macros, 288 code and 42 index bits
+                                                               of 384 per row
 =================================  ==========================  =====================================
 
-Reading each W payload from the line-data buffer after the compare, and registering B in the
-input tap, add about three cycles to every AWID's hold, from about 123 to about 126 cycles as
-counted in the table, and the upper end of the write budget (15%) now lies past the pool. The reference traffic's 14.6% is
-at the bound, which the throughput tests must confirm.
+Reading each W payload from the line-data buffer after the compare, and registering B at the
+input, add about three cycles to every AWID's hold, from about 126 to about 129 cycles (the
+interface specification's Sizing). The pool then carries at most 16 / 129 = 0.124 writes per
+cycle, 14.6% of requests at 0.85, so the upper end of the write budget lies past the pool and the
+reference traffic's 14.6% sits exactly at it. The throughput tests measure the hold and the
+acceptance rate, and a rate below 0.85 is listed as a known issue.
 
 With the read queue in place, ``throughput_ref`` of ``make test-top`` (seed 1) measured 0.798
 requests per cycle, with 20.0 general trackers live on average (39 at most), 31.9 read-queue

@@ -180,7 +180,9 @@ NonCopyBackWrData       s_dat     requester  DBID of         0             I    
 ======================  ========  =========  ==============  ============  =========  ====================
 
 Every data transfer is two flits, beat 0 and then beat 1, not necessarily in consecutive
-cycles. Flits of different transfers may interleave on ``s_dat`` and on ``m_dat``.
+cycles. Flits of different transfers may interleave on ``s_dat`` and on ``m_dat``. The home does
+not rely on the order of an arriving transfer's beats, and one whose BEAT 1 flit comes first is
+stored and written to memory as if it had come in order.
 
 Opcodes
 -------
@@ -425,14 +427,16 @@ early CompAck ends it at the CompData. CompData beat 0 leaves only once R beat 1
 SLVERR or DECERR on either R beat the entry sends CompData with status FAULT on both beats and
 ends in the same way.
 
-That rule needs room in the read-data FIFO, which holds 8 beats. AXI lets memory interleave the R
-beats of all 32 read IDs, so it can fill the FIFO with the first beats of eight reads whose
-second beats have not arrived. Because ``RREADY`` stays low while the FIFO is full, waiting
-would deadlock. The oldest first beat then leaves alone, with the status of its own R beat, and
-so does each first beat while the FIFO stays full of first beats only. The second beat of such a
-read leaves when it arrives, with status FAULT if either R beat had SLVERR or DECERR. A read that
-memory interleaves with seven or more other reads therefore gets FAULT on both CompData beats
-when R beat 0 failed, as usual, but when only R beat 1 failed it can get CompData beat 0 with
+That rule needs room in the read-data FIFO, which holds 8 beats. ``RREADY`` is asserted only
+while a slot is free, and a slot freed by any read can take the next beat, whatever its place in
+the FIFO. AXI lets memory interleave the R beats of all 32 read IDs, so it can still fill all 8
+slots with the first beats of eight reads whose second beats have not arrived. Waiting would then
+deadlock. The oldest first beat therefore leaves alone, with the status of its own R beat, and so
+does each first beat while the FIFO stays full of first beats only. The second beat of such a
+read leaves when it arrives, with status FAULT if either R beat had SLVERR or DECERR. A read is
+split this way only when its first beat and the first beats of seven other reads are all in the
+FIFO at once, that is, when memory interleaves it with at least seven other reads. Such a read
+gets FAULT on both CompData beats when R beat 0 failed, as usual, but when only R beat 1 failed it can get CompData beat 0 with
 status OK and beat 1 with status FAULT, with other CompData flits between the two beats. The
 requester must treat a read as failed when either beat carries FAULT, exactly as for FAULT on
 both beats: the data is undefined, the line stays in I and, for ReadShared, ReadUnique and
@@ -628,11 +632,12 @@ throughput tests report the queue's occupancy beside the AWIDs'.
 
 The figures above were worked out before line data moved into the shell. W beats now reach the
 port two cycles later, because their payload is read from the line-data buffer after the compare,
-and a B reaches the core one cycle later through the tap register, so an AWID is held about 129
-cycles. The bound becomes 16 / 129 = 0.124 writes per cycle, or 14.6% of requests at 0.85, which
-is the reference traffic's own share. The AWIDs are then busy in nearly every cycle at 0.85
-requests per cycle, and the throughput tests show whether 0.85 still holds. The estimate has not
-been redone.
+and a B reaches the core one cycle later through its input register, so an AWID is now held about
+129 cycles. The bound becomes 16 / 129 = 0.124 writes per cycle, or 14.6% of requests at 0.85,
+which is the reference traffic's own share. At that rate the pool is busy in every cycle and the
+last row of the table has no steady state. The throughput tests measure the hold (``wid_count``
+against the writes completed) and the acceptance rate, and a rate below 0.85 is listed as a known
+issue.
 
 Queued writes in the safe state
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -782,7 +787,7 @@ The home sends these:
   SRCID above 11 is discarded by the fabric.
 * CompData with status FAULT on both beats for a read whose AXI read returns SLVERR or DECERR
   on either beat, or on beat 1 only when R beat 1 alone failed and memory interleaved the read
-  with seven or more other reads (see `Misses`_). The data is undefined. The requester keeps the line in I and, for ReadShared,
+  with at least seven other reads (see `Misses`_). The data is undefined. The requester keeps the line in I and, for ReadShared,
   ReadUnique and CleanUnique, still sends CompAck. The entry written by the pass stays, so the
   requester remains listed as a holder, and a later snoop to it is answered with state I.
 * CompData with status FAULT on one beat, or both, when the data read from the read-data FIFO for
@@ -1012,12 +1017,20 @@ Write data and snoop data are held in the line-data buffer. It has one line of t
 tracker, one for every write-back queue entry and one spare line, 113 lines at full size and 65
 with 16 trackers. The spare line is line ``NUM_TRK + WBQ_DEPTH`` (112 at full size). No tracker or
 queue entry ever owns it, so only the data array test (see `Fault injection`_) writes or reads it.
-R beats are held in the read-data FIFO, which has 8 slots of one beat. Every R beat handshaken at
-the port takes the next slot in handshake order, slot 0 first after reset, and leaves in exactly
-one CompData beat on ``m_dat``, with status OK or FAULT.
+R beats are held in the read-data FIFO, which has 8 slots of one beat. The core picks the slot
+of an R beat before the beat arrives. In every cycle in which it asserts ``RREADY`` it reserves
+the lowest free slot and sends the slot with ``RREADY``, and an R beat handshaken at the port is
+written into the slot that came with that cycle's ``RREADY``. A reservation whose cycle had no
+handshake is returned. Every R beat leaves in exactly one CompData beat on ``m_dat``, with status
+OK or FAULT, and its slot is free again once that beat has left the core. Each slot has a 2-bit
+generation that advances in Gray order (00, 01, 11, 10) each time a beat fills the slot.
 
-Reset does not clear the buffer or the FIFO. A word is never checked before it has been written
-after reset, so whatever the storage held before a reset, or after power-up, raises no event.
+Reset does not clear the macros or the FIFO directly. Instead, within 128 cycles of reset and
+before any command can arrive, the buffer writes every row of both banks with a poison beat, and
+every FIFO slot is written with a poison beat as well. A poison word has data zero and check bits
+that make it uncorrectable against every expected generation (see `Code`_), so a row or slot not
+written since reset can never pass as data. Whatever the storage held before a reset, or after
+power-up, raises no event unless it is read.
 
 The buffer and the FIFO take no part in flow control. The slice takes an ``s_dat`` flit in every
 cycle in which one arrives and returns its credit as before, and no beat waits for buffer space or
@@ -1034,8 +1047,8 @@ data moved out of the cores:
 * every W beat carries the line as `Merge`_ gives it, under the strobes of `Home decisions`_, and
   every WDATA byte whose WSTRB bit is clear is zero.
 
-A fault in the stored bits of a word, or in the line, beat, generation or FIFO slot that a word is
-read with, is found when the word is read on its way out. The outcome depends on where the word is
+A fault in the stored bits of a word, in the row a word is read from, or in the line, beat,
+generation or FIFO slot that a word is read with, is found when the word is read on its way out. The outcome depends on where the word is
 going:
 
 =================  ==================  ==============================  ==============================
@@ -1050,11 +1063,15 @@ CompData on        corrected, DCE log  the beat leaves with ERR        fatal (ca
 a merge in the     corrected before    fatal (cause 4), the word is    fatal (cause 5), the word is
 buffer             the merge, DCE log  never written                   never written
                    port 2
-data array test    DCE log port 3      DUE log port 3                  cannot happen
+data array test    DCE log port 3      DUE log port 3                  DUE log port 3 with MISMATCH,
+                                                                       not fatal
 =================  ==================  ==============================  ==============================
 
-A corrected word leaves with the value that was stored, and nothing else changes. The logs,
-counters and interrupt bits are described in `Error logs`_. A handful of places in the
+A corrected word leaves with the value that was stored, and nothing else changes. Every
+uncorrectable or mismatched word is logged, counted and sets IRQ_STATUS bit 6, whether or not it
+is also fatal. The logs, counters and interrupt bits are described in `Error logs`_. The data array
+test reads only the spare line, so a mismatch found there concerns no live data and is only
+logged. A handful of places in the
 single-copy data path can still change a payload without detection. The slice core
 microarchitecture lists them (Single points). They lie outside the duplicated pipeline, and no
 test is expected to catch a fault there.
@@ -1073,6 +1090,10 @@ may arrive before, between or after agent 9's beats, on consecutive cycles or no
 memory receives cluster 3's line with bytes 0 to 3 replaced by agent 9's bytes, with WSTRB all
 ones on both beats. Bytes 4 to 7 share a code word with agent 9's bytes, so whichever beat comes
 second is merged into that word inside the buffer, which no port shows.
+
+At most one snoop data transfer is stored per transaction. A misbehaving cluster may answer with
+SnpRespData where another already has. Its beats are consumed as usual, but a beat whose line beat
+already holds snoop bytes contributes no byte, so the line holds the first snoop data to arrive.
 
 Failed WriteUnique after dirty data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1150,7 +1171,7 @@ finite-field arithmetic architectures ("Design of finite-field arithmetic archit
 with applications in elliptic-curve cryptography"), chapter on the 192-bit polynomial
 multiplier.
 
-The place a word belongs to enters its check bits as 11 folded bits F[10:0], which are never
+The place a word belongs to enters its check bits as 12 folded bits F[11:0], which are never
 stored. Each folded bit has its own column, odd in weight (5 or 7), different from every stored
 column and from the other folded columns. The writer folds in the place it writes to, and the
 reader folds in the place it expects.
@@ -1161,8 +1182,11 @@ folded bits       line-data buffer word       read-data FIFO word
 F[6:0]            buffer line                 FIFO slot in F[2:0], F[6:3]
                                               zero
 F[7]              beat                        zero
-F[8]              generation of the line      wrap bit of the slot
+F[8]              generation bit 0 of the     generation bit 0 of the
+                  line                        slot
 F[10:9]           word within the beat        word within the beat
+F[11]             generation bit 1 of the     generation bit 1 of the
+                  line                        slot
 ================  ==========================  ==========================
 
 The stored check bits are the data columns times the data, plus the folded columns times F as the
@@ -1181,16 +1205,46 @@ anything else                                      uncorrectable
 
 One flipped stored bit is therefore always corrected, and two flipped stored bits in one word are
 always uncorrectable, because the sum of two odd columns is even. A word read with a line, beat,
-generation, word, slot or wrap bit that differs from its writer's in exactly one folded bit is a
-mismatch, and one that differs in two folded bits is uncorrectable. A difference in three or more
-folded bits has no guaranteed outcome. The syndrome of flipped check bit ``i`` alone is ``1 <<
-i``. The data and folded columns are those of the generated table of the code, which its test
-checks over GF(2) against the rules above.
+generation, word or slot that differs from its writer's in exactly one folded bit is a mismatch,
+and one that differs in two folded bits is uncorrectable. A difference in three or more folded
+bits has no guaranteed outcome. The syndrome of flipped check bit ``i`` alone is ``1 << i``. The
+code's test checks the table over GF(2) against the rules above. The columns that the rules leave
+open are these (hex, bit ``i`` of a column is row ``i``):
 
-The generation bit of a line toggles each time the tracker that owns the line is allocated, and
-the FIFO's wrap bit toggles each time its slot index wraps to 0. A word that a missed write left
-from the line's previous use therefore fails its check as a mismatch, like a word read from the
-wrong line.
+.. table:: Weight-5 data columns and folded columns, from the generated table of the code
+
+   =====  ======  =====  ======  =====  ======
+   bit    column  bit    column  bit    column
+   =====  ======  =====  ======  =====  ======
+   d56    1f      F[0]   fe      F[6]   bf
+   d57    3e      F[1]   fd      F[7]   2f
+   d58    7c      F[2]   fb      F[8]   7f
+   d59    f8      F[3]   f7      F[9]   d3
+   d60    f1      F[4]   ef      F[10]  bc
+   d61    e3      F[5]   df
+   d62    c7
+   d63    8f
+   =====  ======  =====  ======  =====  ======
+
+The generation of a line is a 2-bit Gray count (00, 01, 11, 10), reset to 00 and advanced each
+time the tracker that owns the line is allocated. A FIFO slot's generation advances each time a
+beat fills it. A word that a lost write left from the previous use of its line or slot is one
+generation behind and differs in one folded bit, so it fails as a mismatch. A word two uses behind
+differs in two bits and is uncorrectable, and one three uses behind is again a mismatch. A word
+exactly four uses behind, or a multiple of four, has the same generation and passes. The slice
+core microarchitecture lists this with the other single points.
+
+The poison word written after reset has data zero, and its check bits are the fold of its own
+place with generation 00, with check bits 0 and 2 inverted (pattern 0x05). Its syndrome is 0x05
+against generation 00 and 0x05 plus the columns of the differing generation bits against any
+other, and the table is chosen so that none of these is zero, a stored column or a folded column.
+A read of a poison word is therefore uncorrectable whatever generation the reader expects.
+
+Each macro word of the buffer also stores the 7-bit row index it was written at (see `Test
+hooks`_ for the layout). A read compares the stored index of all six macros of the bank with the
+row it meant to read, and every word with a bit in a macro whose index differs is a mismatch. This
+catches a read row address that is wrong in one macro only, where the word would take some bits
+from another row and its check bits from the right one, which the fold alone cannot see.
 
 Where requests meet
 -------------------
@@ -1714,8 +1768,9 @@ Six events are fatal: a lockstep divergence, a parity or pointer error in an AXI
 parity error in a configuration register, a set that has to enter a full quarantine table (the
 compared ``ev_quar_overflow`` of the cores), an uncorrectable line-data word on its way to memory or
 met by a merge, and a line-data mismatch (a word whose line, beat, generation, word, FIFO slot or
-wrap bit is not the one expected, a disagreement between the two copies of the FIFO push pointer or
-of the buffer's write row address, or a merge and a W read of the buffer compared in one cycle).
+slot generation is not the one expected, a stored row index that differs from the row read, a
+disagreement between the two copies of the buffer's write row address, or a merge and a W read of
+the buffer compared in one cycle).
 `Line data`_ gives the line-data cases. Let cycle ``c`` be the first cycle in which the comparator
 sees a difference, or in which one of the other errors is detected. From then on the cores are never
 trusted again, and the slice is answered for by the fault manager until reset. The comparator sees a
@@ -1979,7 +2034,7 @@ The data array test checks the line-data buffer and its decoders on the spare li
 touches live data. It writes beat BEAT of the spare line with 0xA5 in every byte, encoded for the
 spare line (line ``NUM_TRK + WBQ_DEPTH``, that beat, generation 0), with code bit BIT0 flipped and,
 with DOUBLE set, code bit BIT1 as well (all fields of INJ_DATA). It then reads the beat back
-through the decoders and reports what they find. The write takes a cycle in which no compared
+through the decoders and the row-index check and reports what they find. The write takes a cycle in which no compared
 command writes the buffer, and the read a cycle in which no compared command reads it, so the test
 never delays traffic. STATUS.DATA_FIRED is set and ``inj_fired`` pulses once the beat has been
 read back.
@@ -2002,9 +2057,13 @@ two bits in word ``w``                 DUE_LOG with PORT 3, MISMATCH clear, BEAT
                                        DUE_COUNT plus 1, IRQ_STATUS bit 6
 one bit in each of two words           two corrected words, DCE_COUNT plus 2, and DCE_LOG holds the
                                        lower word with OVERFLOW set (see `Error logs`_)
+a stored row index that differs        DUE_LOG with PORT 3, MISMATCH set, BEAT and the lowest
+from the spare line (a fault, no       word with a bit in that macro, DUE_ADDR zero, DUE_COUNT
+bit flipped by the test)               plus 1 for each such word, IRQ_STATUS bit 6
 =====================================  ===========================================================
 
-Nothing of the test reaches a port, no fatal cause is raised and FAULT_CAUSE does not change.
+Nothing of the test reaches a port, no fatal cause is raised and FAULT_CAUSE does not change,
+even for a mismatch, because the spare line holds no live data.
 IRQ_STATUS bit 4 is set when the test is done, as for the other tests. Flipped check bit ``i``
 alone gives SYNDROME ``1 << i``, which a test can check without the code's table.
 
@@ -2019,11 +2078,13 @@ status group, agree), so that the inversion can never hide a real difference. Th
 =====  ================================  =====  ================================
 group  compared outputs                  group  compared outputs
 =====  ================================  =====  ================================
-0      credits, RREADY, BREADY, ready    7      tag-RAM read address
+0      credits, RREADY with its FIFO     7      tag-RAM read address
+       slot and generation, BREADY,
+       ready
 1      ``m_snp``                         8      tag-RAM row write
 2      ``m_rsp``                         9      acceptance and move events
-3      ``m_dat`` header, FIFO slot and   10     tracker and read-queue releases
-       line address
+3      ``m_dat`` header, FIFO slot, its  10     tracker and read-queue releases
+       generation and line address
 4      AR to the port buffer             11     ECC, AXI error, protocol error and
                                                 quarantine events
 5      AW to the port buffer             12     buffer write commands (line, beat,
@@ -2095,9 +2156,11 @@ bits         input                        bits         input
 ===========  ===========================  ===========  =========================
 
 The DATA field of ``s_dat`` and RDATA do not enter the tap, because line data never enters a
-core. The R and B inputs (bits 10, 11 and 144 to 157) are registered once in the shell before
-the tap, so the main copy sees an R or B handshake one cycle after it happened at the port and
-the shadow three cycles after. A bit number above 511 selects nothing.
+core. The R and B inputs (bits 10, 11 and 144 to 157) pass one register for the main copy and
+one for the first stage of the shadow's delay line, each fed from the port pins, so the main copy
+sees an R or B handshake one cycle after it happened at the port and the shadow three cycles
+after. An upset in either register reaches one copy only and shows as a divergence. The injection
+flips these bits after the register of the chosen copy. A bit number above 511 selects nothing.
 
 A divergence can be placed in a chosen compare cycle this way. For example, to put it in the
 compare cycle of a PCrdGrant, the test arms trigger GRANT with count 1 on the shadow copy and
@@ -2205,9 +2268,22 @@ a further event leaves it at 0xFFFFFFFF.
 
 Line-data hooks. The signals below, also named from ``g_slice[k].u_slice``, reach the line-data
 buffer, the read-data FIFO and the W port buffer. ``B`` is the beat (bank), ``N`` the macro
-column (0 to 4) and ``row`` the buffer line. Code bits are numbered as in `Data array test`_, and
-macro column ``N`` holds code bits ``64N`` to ``64N+63`` of the beat (column 4 holds bits 256 to
-287 in its low half). The buffer line of a write or W beat can be read from the observation
+column (0 to 5) and ``row`` the buffer line. Code bits are numbered as in `Data array test`_.
+Code bit ``j`` of a beat is bit ``j % 48`` of macro column ``j / 48``, so column ``N`` holds code
+bits ``48N`` to ``48N+47`` in its bits 0 to 47. Bits 48 to 54 of every macro word hold the row
+index it was written at, and bits 55 to 63 are written zero. For example, code bit 70 (check bit
+6 of word 0) is bit 22 of column 1. Every write writes the index bits of all six columns. The
+words that share a column are these:
+
+======  ==============  ======  ==============
+column  words           column  words
+======  ==============  ======  ==============
+0       0               3       2
+1       0 and 1         4       2 and 3
+2       1               5       3
+======  ==============  ======  ==============
+
+The buffer line of a write or W beat can be read from the observation
 points (``dbw_line``, ``w_line``), and the FIFO slot of a CompData beat from ``m_dat_slot``.
 
 =================================================  ==================================  ================================
@@ -2220,8 +2296,8 @@ signal                                             action                       
                                                    address
 ``u_data_buf.fifo_mem_reg[slot]``                  deposit, stored bits of the slot    when its CompData beat leaves,
                                                    inverted (288 per slot)             as in `Data integrity`_
-``u_data_buf.fifo_push_ptr_copy_reg``              force, any value other than         cause 5
-                                                   ``fifo_push_ptr_reg``
+``u_data_buf.fifo_wr_slot_reg``                    force, another slot, while an R     cause 5 when the named slot's
+                                                   beat is handshaken                  CompData beat leaves
 ``u_data_buf.wr_line_reg``                         force, any line other than the one  cause 5
                                                    the write pipeline holds
 ``u_data_buf.wr_fold_gen_reg``                     force, inverted, in the cycle a     cause 5 when the word is next
@@ -2240,16 +2316,19 @@ back by keeping WREADY low with the W port buffer full, or by withholding ``m_da
 
 ``row_fault`` applies its mask to both row addresses of one macro, so while it is forced, data
 written and read through it stays consistent, and only a word written before the force and read
-during it comes from the wrong row. Such a word takes the code bits of that macro from row
-``row`` XOR mask. The outcome is the code's classification of the difference between the two
-rows, so a test writes the two rows to differ in one or two stored bits of that range. With the
-same one-bit mask forced on all five macros of a bank, every word of the beat comes whole from the
-other line. If that line was written since reset, the read is fatal (cause 5, or cause 4 if the
-other line also holds the other generation).
+during it comes from the wrong row. Such a word takes the bits of that macro from row ``row``
+XOR mask, whose stored index names the other row, so the read is a mismatch whatever the rows
+hold: cause 5 on its way to memory or in a merge, and DUE_LOG with MISMATCH for the array test.
+The same holds with the mask forced on all six macros of a bank.
 
-``fifo_push_ptr_copy_reg`` and ``wr_line_reg`` are each kept twice and compared in every cycle, so
-a forced value that differs from its copy raises cause 5 in the first cycle in which it is in
-effect, or in the next, whatever the traffic. A forced ``wr_fold_gen_reg`` stores the words of the
+A forced ``fifo_wr_slot_reg`` writes the beat into another slot, with the fold of the slot the
+core named. The named slot keeps its previous beat, one generation behind, so its CompData beat
+is a mismatch (cause 5) when it leaves. A test therefore names a slot that has been filled since
+reset, because a slot that still holds its poison word gives an uncorrectable beat instead.
+
+``wr_line_reg`` is kept twice and compared in every cycle, so a forced value that differs from its
+copy raises cause 5 in the first cycle in which it is in effect, or in the next, whatever the
+traffic. A forced ``wr_fold_gen_reg`` stores the words of the
 write passing in that cycle with the other generation folded in. The next read of such a word is
 a mismatch (cause 5), on its way to memory no later than the first cycle in which its W beat is
 presented, and in a merge no later than 3 cycles after the merge's compare cycle. ``code_reg``
@@ -2434,9 +2513,9 @@ bit    fatal cause
 3      quarantine table overflow
 4      uncorrectable line-data word on its way to memory or met by a merge
 5      line-data mismatch: a word read with another line, beat, generation,
-       word, FIFO slot or wrap bit, two copies of the FIFO push pointer or
-       of the write row address that disagree, or a merge and a W read of
-       the buffer in one cycle
+       word, FIFO slot or slot generation, a stored row index that differs
+       from the row read, two copies of the write row address that
+       disagree, or a merge and a W read of the buffer in one cycle
 =====  ===================================================================
 
 For example, a slice fenced by an uncorrectable word on its way to memory alone reads 0x00001010.
@@ -2448,7 +2527,8 @@ Every source below sets its IRQ_STATUS bit whether or not it is enabled. ``irq``
 high exactly when IRQ_STATUS and IRQ_ENABLE have a bit in common, in every cycle, so it rises at
 the edge that records the event (or enables a pending bit) and falls at the edge that clears the
 last enabled bit. Writing 1 clears an IRQ_STATUS bit, and an event of that source in the same
-cycle leaves it set. Fatal faults are reported on ``fault``, not on ``irq``.
+cycle leaves it set. Fatal faults are reported on ``fault``, not on ``irq``, with one addition:
+an uncorrectable or mismatched line-data word sets bit 6 even when it is also fatal.
 
 =====  ========  ====================================================================
 bit    source    set by
@@ -2500,9 +2580,11 @@ telling where the word was read (0 on its way to memory, 1 on its way to ``m_dat
 by the data array test). BEAT and WORD place the word in the line, and DCE_ADDR or DUE_ADDR hold
 PA[39:8] of the line, that is bits 33:2 of its line address (PA[7:6] is the slice). The address is
 that of the write for ports 0 and 2 and of the read for port 1, and zero for the data array test.
-DUE_LOG sets MISMATCH for an address mismatch. The checks of the FIFO push pointer and of the write
-row address, and a merge meeting a W read, concern no word, so they raise cause 5 and write neither
-log. Each word is one error, and the counter counts every word. The words of one beat are reported
+DUE_LOG sets MISMATCH for a mismatch of the fold or of a stored row index. Every uncorrectable or
+mismatched word is logged, counted in DUE_COUNT and sets IRQ_STATUS bit 6, whether it is fatal
+(causes 4 and 5), ends a CompData beat with FAULT or was found by the data array test. The check of
+the write row address and a merge meeting a W read concern no word, so they raise cause 5 and
+write neither log. Each word is one error, and the counter counts every word. The words of one beat are reported
 together, and the log then takes the lowest WORD and sets OVERFLOW whatever VALID was. Which of the
 words of different beats that are reported within 8 cycles of each other is logged last is free, and
 OVERFLOW is then set as for any two errors. Words whose WSTRB bits are all clear are never checked,
@@ -2592,13 +2674,17 @@ signal of ``u_core_main``   meaning
 ``dbw_valid``               a buffer write command at the main core's output. The command
                             for the ``s_dat`` beat at the port in cycle ``p`` is here in
                             cycle ``p+2`` and is compared in cycle ``p+4``
-``dbw_line``, ``dbw_beat``  buffer line and beat it writes
+``dbw_line``, ``dbw_beat``  buffer line and beat it writes, and the line's 2-bit
+``dbw_gen``                 generation
 ``dbw_addr``                line address of the write
 ``w_valid``                 a W command (read of a stored beat for the W port buffer)
 ``w_line``, ``w_beat``      buffer line and beat it reads
 ``w_addr``                  line address of the burst
 ``m_dat_valid``             a flit at the main core's ``m_dat`` output
-``m_dat_slot``              FIFO slot it reads, with the wrap bit as its top bit
+``m_dat_slot``,             FIFO slot it reads and the generation the slot is expected
+``m_dat_slot_gen``          to hold
+``r_slot``, ``r_slot_gen``  FIFO slot reserved with ``RREADY`` in this cycle, and the
+                            generation it will have once a beat fills it
 ``m_dat_addr``              line address of the read
 ==========================  ==============================================================
 

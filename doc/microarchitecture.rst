@@ -334,7 +334,9 @@ takes the line, the way and both strobes into its lowest free entry at the edge,
 and the entry swap buffer lines at the same edge, so the data never moves. The tracker is never
 waiting on a write ID, only on a free entry, and ``ev_wrq`` follows one cycle later. The line is
 complete in the buffer before its first W command, because W commands keep the read gap (rule
-R1 of `Line-data buffer`_).
+R1 of `Line-data buffer`_). Each entry keeps a ready time for this, ``CHX_DB_GAP`` cycles after
+the last buffer write command of its line, and the send register does not put out a W command of
+the entry before it.
 
 Entries that wait for a write ID sit in a ring of entry numbers in the order they arrived. When a
 write ID is free and the send register is idle or finishing, the head of the ring takes the lowest
@@ -460,7 +462,7 @@ arrived, else the requester's bytes.
 An ``s_dat`` header is registered in the snoop unit in its arrival cycle, and in the next cycle
 ``slot_wr_valid`` and ``slot_wr_snoop`` from the tracker say whether the beat is kept and which
 mask it goes to. The snoop unit then registers one buffer write command (``dbw_*``) for the line
-that the tracker owns, with the line's current generation bit:
+that the tracker owns, with the line's current 2-bit generation:
 
 =================  ============================================================================
 beat               bytes taken (``dbw_take``)
@@ -473,13 +475,17 @@ A word of the command has its ``dbw_merge`` bit set when it takes some bytes and
 hold other bytes of that word that it does not replace. The buffer then reads, corrects and
 merges that word instead of writing it whole. Requester bytes win in either arrival order. A beat
 that takes no byte, a beat that is not kept (cancelled, malformed, unmatched) and a beat with an
-error status get no command. A line's beat gets at most one requester beat and one snoop beat per
-use, so it gets at most two commands, and the first never merges.
+error status get no command. A snoop beat for a beat whose snoop mask already holds bytes is
+consumed as before and gets no command either, so at most one snoop data transfer is stored per
+transaction. A line's beat gets at most one requester beat and one snoop beat per use, so it gets
+at most two commands, and the first never merges.
 
 A write of the line to memory is asked for at the earliest one cycle after the last beat was
-judged, and its W commands keep the read gap of rule R1 (see `Line-data buffer`_). Two clusters
-that both answer one snoop with data would share the snoop mask. Only one cluster can hold a line
-dirty, so that never happens with agents that follow the rules.
+judged. Its W commands keep the read gap of rule R1 by the entry's ready time, not by the order of
+the beats, so a transfer whose beat 1 came first is safe too (see `Line-data buffer`_). Two
+clusters that both answer one snoop with data would share the snoop mask, which only a
+misbehaving agent can cause, because only one cluster can hold a line dirty. The second transfer
+then stores nothing, as above.
 
 Quarantine table and scrub passes
 ---------------------------------
@@ -704,34 +710,48 @@ The cores drive the buffer through these registered outputs. ``s_dat_flit`` shri
 core output                            meaning
 =====================================  =========================================================
 ``dbw_valid``, ``dbw_line``,           buffer write command for one ``s_dat`` beat, at the core
-``dbw_beat``, ``dbw_gen``              output in cycle ``p+2`` for the beat at the port in ``p``
+``dbw_beat``, ``dbw_gen`` (2)          output in cycle ``p+2`` for the beat at the port in ``p``
 ``dbw_take`` (32), ``dbw_merge`` (4)   bytes to store, and words that need a read-modify-write
 ``dbw_addr``                           line address, for the logs only
 ``w_valid``, ``w_line``, ``w_beat``,   W command: read this stored beat into the W port buffer
-``w_gen``, ``w_strb``, ``w_last``
+``w_gen`` (2), ``w_strb``, ``w_last``
 ``w_addr``                             line address of the burst, for the logs only
-``m_dat_slot`` (``CHX_RDF_W+1``)       FIFO slot of a CompData beat, with the wrap bit on top
+``r_slot``, ``r_slot_gen`` (2)         FIFO slot reserved with this cycle's ``RREADY``, and the
+                                       generation it will have once a beat fills it
+``m_dat_slot``, ``m_dat_slot_gen``     FIFO slot of a CompData beat and the generation expected
+(2)                                    in it
 ``m_dat_addr``                         line address of the read, for the logs only
 =====================================  =========================================================
 
-The ``dbw_*`` outputs form a compare group of their own, the W fields replace the old W group and
-``m_dat_slot`` and ``m_dat_addr`` join the ``m_dat`` group. R and B (handshake, ID, response and
-last) pass one register in the shell's input tap, so the main core sees an R or B handshake of
-port cycle ``p`` in ``p+1`` and the shadow in ``p+3``.
+The ``dbw_*`` outputs form a compare group of their own, the W fields replace the old W group,
+``r_slot`` and ``r_slot_gen`` join ``RREADY`` in the status group, and ``m_dat_slot``,
+``m_dat_slot_gen`` and ``m_dat_addr`` join the ``m_dat`` group.
+
+R and B (handshake, ID, response and last) are registered at the input twice, in
+``r_main_reg``/``b_main_reg`` for the main core and in the first stage of the shadow's delay line,
+and both registers load from the port pins. The main core sees an R or B handshake of port cycle
+``p`` in ``p+1`` and the shadow in ``p+3``. We keep the two apart because a single shared register
+would hand an upset BID or RID to both copies alike, and no comparison would ever see it. The
+FIFO's own write enable comes from a third register, ``r_in_reg``, beside the payload.
 
 Storage
 ~~~~~~~
 
-There are two banks, one per beat. Each bank is five ``fakeregfile_128x64`` macros side by side
-behind the wrapper ``chx_ram_rf_128x64``, 288 of 320 bits used, with the buffer line as the row.
-Macro column ``N`` holds code bits ``64N`` to ``64N+63`` of the beat, where bit ``j`` is bit
-``j % 72`` of word ``j / 72``, bits 0 to 63 of a word being data and 64 to 71 check bits. The
-macros read synchronously (address at one edge, data in the next cycle), have a bit write mask,
+There are two banks, one per beat. Each bank is six ``fakeregfile_128x64`` macros side by side
+behind the wrapper ``chx_ram_rf_128x64``, 12 per slice, with the buffer line as the row. Macro
+column ``N`` (``u_bank<B>_w<N>``, ``N`` from 0 to 5) holds code bits ``48N`` to ``48N+47`` of the
+beat in its bits 0 to 47 and the 7-bit row index in bits 48 to 54, and bits 55 to 63 are written
+zero. Code bit ``j`` is bit ``j % 72`` of word ``j / 72``, bits 0 to 63 of a word being data and
+64 to 71 check bits, and it sits in column ``j / 48`` at bit ``j % 48``. Every write sets the index
+bits of all six columns, whatever its word mask, taking the line from the register that builds
+the fold rather than from the row address, and every read compares the six stored indices
+with the row it asked for. A column whose index differs marks each word with a bit in it as
+mismatched (column 1 covers words 0 and 1, column 4 words 2 and 3). The macros read synchronously (address at one edge, data in the next cycle), have a bit write mask,
 and return the old word when a row is read and written at the same edge. Lines in use at full
 size are ``NUM_TRK + WBQ_DEPTH + 1`` = 113 of the 128 rows, and line 112 is the spare line.
 
 The codecs are three small modules used only in the shell: ``chx_ecc72_enc`` gives the check bits
-of a data word, ``chx_ecc72_fold`` the contribution of the 11 folded bits, and ``chx_ecc72_dec``
+of a data word, ``chx_ecc72_fold`` the contribution of the 12 folded bits, and ``chx_ecc72_dec``
 the corrected word, the syndrome and the ``ce``, ``ue`` and ``mismatch`` flags. Their column
 table, ``chx_hsiao72.vh``, is generated with its generator beside it.
 
@@ -742,10 +762,19 @@ the entry is reused only after its B response and its last W beat was read long 
 tracker and entry therefore owns exactly one line at all times, and no request waits for buffer
 space.
 
-The generation bit (rule R6) is kept per line in each core, reset to 0 and toggled when the
-tracker that owns the line is allocated. Write commands and W commands carry the current bit, and
-the buffer folds it into the code. A line that misses a write therefore still holds its previous
-use, with the other generation, and fails its check when read.
+The generation (rule R6) is 2 bits per line in each core, a Gray count (00, 01, 11, 10) reset to
+00 and advanced when the tracker that owns the line is allocated. Write commands and W commands
+carry it, and the buffer folds it into F[8] and F[11]. A beat that misses a write still holds an
+earlier use, whose generation differs in one bit (one or three uses back, a mismatch) or in two
+(two uses back, uncorrectable). Only a word exactly four uses back passes, see `Single points`_.
+
+The macros are not reset. From reset on, the buffer runs its own sweep and writes every row of
+both banks with the poison beat (data zero, check bits the fold of the row's own place with
+generation 00 and pattern 0x05 added, index bits correct), one row per cycle, 128 cycles in all,
+and the FIFO slots likewise. The sweep ends well inside the tag-RAM reset sweep, so no command can
+meet it, and a bound checker asserts that no buffer command is compared while it runs. The poison
+is uncorrectable against every generation, so a row that no write has reached since reset never
+reads as data.
 
 Write pipeline
 ~~~~~~~~~~~~~~
@@ -771,7 +800,7 @@ k+3     merge, write    taken bytes over the corrected words, merge words re-enc
                         with a taken byte written with the bit mask, row from ``wr_line_reg``
 ======  ==============  =======================================================================
 
-A word without a taken byte is not written. A write that takes only some bytes of a word that
+A word without a taken byte is not written, but the index bits are. A write that takes only some bytes of a word that
 holds nothing else writes the whole word, so every word a later reader checks was written whole
 in the current use. The row address and the fold travel in separate registers from the compare
 cycle on. A fault in the row address therefore writes a word whose fold names another line, and a
@@ -798,18 +827,23 @@ rule  the core guarantees
 R1    A W command that reads line ``L`` beat ``b`` is compared at least 3 cycles
       (``CHX_DB_GAP``) after the last write command to ``L`` beat ``b``. The write lands at the
       edge ending ``k+3`` and the read samples its row at the edge ending ``k'+1``, so
-      ``k' >= k+3`` reads the new word. A merge command is exempt, see below.
+      ``k' >= k+3`` reads the new word. The core keeps a ready time per write-back queue entry,
+      ``CHX_DB_GAP`` cycles after the last buffer write command of the entry's line, either beat,
+      and sends no W command of the entry before it. A merge command is exempt, see below.
 R2    In a cycle in which a write command with a merge bit is compared, no W command is
       compared, because both need the read port in the next cycle. A collision raises
       ``fatal_data_addr``.
-R3    A line's beat gets at most two write commands per use, and the first never merges.
-R4    No R beat is accepted into a FIFO slot before the ``m_dat`` flit naming the slot's
-      previous beat has been compared (see `Read-data FIFO`_).
+R3    A line's beat gets at most two write commands per use, the requester's and one snoop
+      transfer's, and the first never merges. A second snoop data transfer of one transaction
+      stores no byte.
+R4    A FIFO slot is reserved with ``RREADY`` only from the cycle after the ``m_dat`` flit
+      naming its previous beat has left the core (see `Read-data FIFO`_).
 R5    Every tracker and every write-back queue entry owns exactly one line at all times, the
       spare line is owned by nobody, and a tracker and an entry swap lines in the cycle a
       write moves into the queue.
-R6    Each line has one generation bit in each core, reset to 0 and toggled when the tracker
-      that owns the line is allocated. Write and W commands carry the line's current bit.
+R6    Each line has a 2-bit Gray generation in each core, reset to 00 and advanced when the
+      tracker that owns the line is allocated. Write and W commands carry the line's current
+      generation.
 ====  ====================================================================================
 
 A merge cannot keep the gap of R1. The requester's beat and the snooper's beat of one line can
@@ -844,30 +878,42 @@ W reads
 
 A W command compared in ``k`` registers its line, beat, generation, strobes, last and address. The
 read samples the row at the edge ending ``k+1``, and the beat is pushed into the W port buffer at
-the end of ``k+2`` (``CHX_WRD_LAT`` is 2) as 288 code bits with the 9 bits of fold the reader
-expects (``{gen, beat, line}``), the strobes, last and the address. The expected fold comes from
+the end of ``k+2`` (``CHX_WRD_LAT`` is 2) as 288 code bits with the 10 bits of fold the reader
+expects (``{gen[1:0], beat, line}``), a mismatch flag per word from the row-index check, the
+strobes, last and the address. The expected fold comes from
 the compared command through its own register, not from the read row register, so a wrong row
 fails its check. A W beat is at the port three cycles after its command is compared at the
 earliest, two cycles later than before.
 
 The W port buffer decodes the presented beat word by word with the stored fold and the word
 index. WDATA is the corrected data, and bytes whose strobe is clear are driven as zero. A word
-whose strobes are all clear is not checked. A single-bit error is logged as port 0. An
-uncorrectable word raises cause 4 and a mismatch cause 5, and the beat's WSTRB drops in that
+whose strobes are all clear is not checked by the code. A single-bit error is logged as port 0.
+An uncorrectable word raises cause 4, and a mismatch of the fold or a set row-index flag cause 5, and the beat's WSTRB drops in that
 cycle through ``fm_w_strip``, exactly as for a failed parity check. The entry's parity bit covers
 the strobes, last, address and fold but not the code.
 
 Read-data FIFO
 ~~~~~~~~~~~~~~
 
-The FIFO has 8 slots of 288 bits in flip-flops (``fifo_mem_reg``). An R handshake at the port in
-cycle ``p`` registers RDATA in ``r_in_reg``, and in ``p+1`` the beat is encoded with the fold of
-its slot and wrap bit and written into the slot at the end of ``p+1``. The push pointer with its
-wrap bit is kept twice (``fifo_push_ptr_reg`` and ``fifo_push_ptr_copy_reg``) and compared in
-every cycle, and a disagreement raises ``fatal_data_addr``. The fence stops pushes.
+The FIFO has 8 slots of 288 bits in flip-flops (``fifo_mem_reg``), and the core allocates them.
+In every cycle ``x`` in which the core drives ``RREADY`` it reserves the lowest free slot and
+drives it on ``r_slot`` with the generation the slot will have once filled (``r_slot_gen``, one
+Gray step past its current one). The comparator passes ``RREADY`` and the slot together, and the
+shell keeps the slot of the ``RREADY`` that is at the port in ``fifo_wr_slot_reg``. An R handshake
+at the port in cycle ``p`` registers RDATA in ``r_in_reg`` and the slot with it, and in ``p+1``
+the beat is encoded with the fold of that slot and generation and written at the end of ``p+1``.
+The shell keeps no pointer and no generation of its own. The fence stops the writes.
+
+The core sees the R event of cycle ``p`` in ``p+1``. If the cycle had a handshake, the slot stays
+reserved until its CompData beat leaves, and its generation advances. If it had none, the
+reservation is returned and the generation stays. A slot is free again from the cycle after the
+core outputs the ``m_dat`` flit that names it. Allocation is lowest free first, so a slot freed
+anywhere in the FIFO serves the next beat, and the leave rules of the read queue (beat 0 waits for
+beat 1, oldest first, and a FIFO full of first beats sends the oldest first beat alone) are all
+that remains of the FIFO's order.
 
 A compared CompData flit in cycle ``k`` reads slot ``m_dat_slot`` in the same cycle. Its four
-words are decoded against the slot and wrap bit the core named, and the corrected data goes into
+words are decoded against the slot and generation the core named, and the corrected data goes into
 the ``m_dat`` port register with the header at the end of ``k``, so the flit is at the port in
 ``k+1``. ``md_ue`` turns the flit's ERR into FAULT, ``md_ce`` and ``md_ue`` are logged as port 1
 with ``m_dat_addr``. ``md_mismatch`` turns ERR into FAULT in the same way and raises
@@ -877,10 +923,10 @@ gates every port in the cycle it is formed.
 
 Rule R4 with cycles: a beat handshaken in ``p`` overwrites its slot at the end of ``p+1``, so the
 ``m_dat`` flit naming the slot's previous beat must be compared in ``p+1`` at the latest, when it
-still reads the old beat. RREADY at the port in ``p`` left the core in ``p-3``, and the core
-learns of the handshake in ``p+1``. The core therefore counts four RREADY cycles as possibly
-taken, one more than before the tap register, and counts a slot as free only once the ``m_dat``
-flit that empties it has left the core.
+still reads the old beat. That flit left the core in ``y`` and is compared in ``y+2``. The slot can
+be reserved from ``y+1`` on, and ``RREADY`` with it is at the port no earlier than ``y+4``, so
+``p+1 >= y+5`` and the read comes three cycles ahead of the overwrite. At most four reservations
+are outstanding, because the core learns of a handshake four cycles after it drove ``RREADY``.
 
 Array test
 ~~~~~~~~~~
@@ -889,10 +935,12 @@ On ``test_start`` the buffer builds the spare line's beat ``test_beat`` from 0xA
 with the fold of line ``NUM_TRK + WBQ_DEPTH``, that beat and generation 0, flips code bit
 ``test_bit0`` (and ``test_bit1`` with ``test_double``), and writes it in the first cycle in which
 stage ``k+3`` is empty. It reads the beat back in the first free read cycle at least one edge
-later, decodes it with the same fold, reports every corrected or uncorrectable word on port 3
-with address zero, and raises ``test_done``. ``test_busy`` is high in between. Two flipped bits
-never look like a mismatch, because the sum of two odd columns is even, so the test cannot raise
-a fatal cause.
+later, decodes it with the same fold, checks the six stored indices, reports every corrected,
+uncorrectable or mismatched word on port 3 with address zero, and raises ``test_done``.
+``test_busy`` is high in between. Two flipped bits never look like a mismatch, because the sum of
+two odd columns is even. A mismatch can still come from a faulty row address or decoder, which is
+what the test is for. It is logged with MISMATCH and counted, and raises no fatal cause, because
+the spare line holds no live data.
 
 Events
 ~~~~~~
@@ -942,35 +990,51 @@ W port buffer strobe path          Stands for the two registers between the comp
                                    push, where strobes, last and address travel beside the payload
                                    without parity. From the push on, the entry's parity covers them.
                                    Forming the parity in the compare cycle would close it.
+R and B input registers            Covered. The main copy and the shadow's delay line load their own
+                                   registers from the port pins, so an upset in one reaches one copy
+                                   and shows as a divergence within 3 cycles.
+FIFO write slot and write enable   Covered. A lost write leaves the named slot one generation behind
+(``r_in_reg``,                     (a mismatch), or still poisoned if it was never filled since reset
+``fifo_wr_slot_reg``)              (uncorrectable). A misdirected write also overwrites another slot,
+                                   which then fails against its own slot and generation.
+FIFO read select                   Covered in part. The slot actually read carries its own
+                                   generation. A one-bit select fault is a mismatch when that slot
+                                   holds the named generation, and uncorrectable when it holds one a
+                                   step away (CompData FAULT, logged, the slice carries on). When
+                                   both generation bits differ, the difference is three folded bits
+                                   and has no guaranteed outcome.
 fold of the write command          Covered. The fold is built from its own registers, so a fault
                                    in it writes a word that fails its check at its own line (a
                                    one-bit fold error is a mismatch, a two-bit one uncorrectable).
-write row address                  Covered for the registers, which are kept twice and compared.
-                                   The path from ``wr_line_reg`` to the macro pins and the macro's
-                                   own decoder stand, see the next rows.
-write enable or row decoder on     Stands. A lost or misdirected second write of a beat leaves the
-the second write of a beat         first write's words, which carry the current generation and
-                                   pass their check, so the requester's or the snooper's bytes are
-                                   lost without a report. On the first write of a beat the line
-                                   still holds its previous use and fails as a mismatch.
-row decoder of one macro column    Stands as a multi-bit error. A word then takes the bits of one
-                                   macro from another row, and the code sees only the difference of
-                                   those bits. Two differing bits are uncorrectable, but an odd
-                                   number of three or more can be miscorrected, and some patterns
-                                   give syndrome zero (every row has 26 data ones, so inverting all
-                                   64 data bits of a word is invisible).
+write row address                  Covered for the registers, which are kept twice and compared. A
+                                   fault past them that is common to the bank writes the beat into
+                                   another row with the index of the intended one, which fails when
+                                   that row is read, and the intended row keeps an earlier use.
+lost write of a beat               Covered by the 2-bit generation and the poison. A beat whose
+(bank write enable)                write is lost keeps its last use, one or three generations back
+                                   (a mismatch), two back (uncorrectable) or the poison
+                                   (uncorrectable). It stands when the beat was last written exactly
+                                   four generations back, or a multiple of four, which the generation
+                                   cannot tell from the current use.
+lost or misdirected second write   Stands. The first write's words carry the current generation and
+of a beat                          pass their check, so the requester's or the snooper's bytes are
+                                   lost without a report.
+write enable or write row          Stands in part. A write lost in one macro leaves that macro's 48
+decoder of one macro column        bits from an earlier write, with the right index. If they hold
+                                   the word's check bits, the earlier generation shows as usual. If
+                                   they are data bits only, the code sees just the data difference,
+                                   which two bits make uncorrectable and more bits can hide. The row
+                                   the write went to instead fails its index check when read.
+read row address and row decoder   Covered by the stored index. A word that takes the bits of one
+of one macro column                macro, or of the whole bank, from another row finds that row's
+                                   index there, and the read is a mismatch.
 fold differences of three or more  Stands. The sum of three or more folded columns can equal a
 bits                               stored column, so such a wrong place can be miscorrected. One
-                                   stuck address, generation or pointer bit gives a one-bit
-                                   difference, which is always a mismatch.
-FIFO read select                   Covered. A wrong slot fails its check against the slot and wrap
-                                   bit the core named. A one-bit select fault is a mismatch.
-FIFO push pointer                  Covered. Kept twice and compared, and a slip leaves words whose
-                                   fold names another slot.
-read row address                   Covered. The reader's expected fold comes from the compared
-                                   command through its own register.
+                                   stuck address, generation or slot bit gives a one-bit difference,
+                                   which is always a mismatch.
 =================================  ===================================================================
 
-The second-write and macro-decoder rows are the two that can lose data silently. They need a fault
-in logic that is active for a write every few cycles, so we list them here for the review rather
-than claim them covered.
+The rows that can still lose data silently are the second write of a beat, the lost write of one
+macro column, a beat four generations stale and a three-bit fold difference. Each needs a fault in
+logic that is active for a write every few cycles, or a coincidence of generations, so we list them
+here for the review rather than claim them covered.
