@@ -15,7 +15,9 @@ requirements and the documents. Rows 68 to 71 come from a review of the specific
 write-back queue by a reviewer who read only the specification and the architecture. Rows 72
 to 76 come from the review of the plan that holds line data once in the shell, in a line-data
 buffer and a read-data FIFO under SECDED, by a reviewer who had no part in it and read only the
-requirements and the revised plan. Rows with severity "none" record cases that needed no change.
+requirements and the revised plan, and rows 77 to 87 from the review of its specification (see
+`Review of the line-data specification`_). Rows with severity "none" record cases that needed no
+change.
 Every applied fix
 is part of the architecture and the interface specification. A row whose fix column says it is
 not fixed stands in the known issues of the README.
@@ -512,11 +514,13 @@ row  failing case                           severity  fix, or reason for none   
      single-copy buffer writes a WriteBack            and a per-use generation bit    data_gen_stale,
      beat of line 5 into line 13, which               are folded into each word's     data_fifo_ptr
      holds another write. Both bursts                 code as unstored bits, and the
-     leave with good codes and nothing is             FIFO folds its slot and a wrap
-     logged. A stuck write enable sends a             bit. The FIFO push pointer and
-     line's previous contents as good, and            the write row address are kept
-     a slip of the read-FIFO pointer gives            twice. A mismatch or a
-     one cluster another's CompData.                  disagreement is fatal. A lost
+     leave with good codes and nothing is             FIFO folds its slot and a
+     logged. A stuck write enable sends a             generation bit. The FIFO
+     line's previous contents as good, and            pointer and the write row
+     a slip of the read-FIFO pointer gives            address are kept twice. A
+     one cluster another's CompData.                  mismatch or a disagreement is
+                                                      fatal (rows 77, 79 and 80
+                                                      revise this). A lost
                                                       second write of a beat is not
                                                       caught and is listed as a
                                                       single point.
@@ -548,7 +552,92 @@ row  failing case                           severity  fix, or reason for none   
 Review of the line-data specification
 -------------------------------------
 
-The interface specification of the line-data change goes to a reviewer who read only the
-requirements and the documents, as rows 61 to 67 did for the read queue. That review has not
-been held yet. Its findings will be added here as rows 77 onward, in the form of the table above,
-and each fix will go into the architecture and the interface specification as usual.
+The interface specification of the line-data change went to a reviewer who read only the
+requirements and the three specification documents, as rows 61 to 67 did for the read queue. Rows
+77 to 87 are the findings, and every fix is in the architecture and the interface specification.
+Row 82 is stated and measured rather than removed.
+
+===  =====================================  ========  ==============================  ========================
+row  failing case                           severity  fix, or reason for none         covering test or run
+===  =====================================  ========  ==============================  ========================
+77   Memory returns A0, B0, B1, C0, C1,     critical  The core allocates slots,       data_fifo_interleave,
+     D0, D1 and E0. B, C and D complete               lowest free first, when it      data_fifo_random,
+     and free slots 1 to 6. The FIFO                  drives RREADY and sends the     data_fifo_ptr
+     pushed in slot order, so the next                slot with it. Each slot has
+     beat needs slot 0, which A0 holds                its own 2-bit generation in
+     until A1 comes, and RREADY stays low             the fold, and the shell keeps
+     for good with 2 of 8 slots in use.               no push pointer. The leave
+                                                      rules are unchanged.
+78   The R and B inputs passed one shared   critical  R and B are registered          data_rb_upset,
+     register before both cores. A flipped            separately for the main copy    data_divergence_buffers
+     BID bit ends the wrong write-back                and for the shadow's delay
+     entry, a flipped RID bit hands one               line, each from the port pins.
+     read's data to another, and a lost R             An upset reaches one copy and
+     handshake drops a beat, all in both              is a divergence.
+     copies alike, so nothing is compared.
+79   Tracker 9's line holds W1's beat with  critical  The generation is 2 bits (Gray  data_gen_stale,
+     generation 1. Two allocations later              count) for lines and for FIFO   data_lost_write,
+     the write of W2's beat 0 is lost. The            slots, folded in F[8] and       data_reset_poison,
+     one-bit generation is 1 again, so                F[11]. After reset every        reset_x_macros
+     W1's bytes go to memory as clean                 buffer row and FIFO slot is
+     data. A lost write after a reset                 written with a poison word
+     passes the same way.                             that is uncorrectable against
+                                                      any generation. A word four
+                                                      uses stale still passes and is
+                                                      listed as a single point.
+80   Read address bit 0 of bank 0 column 0  critical  Six macros per bank. Every      data_addr_row,
+     is stuck. Word 0 of line 5 takes its             macro word stores its 7-bit     data_row_fault_macro
+     data bits from line 4 (all ones) and             row index, and every read
+     its check bits from line 5 (zeros).              checks the index of all six
+     Every row of H has 26 data ones, so              macros. A wrong row in any one
+     the syndrome is zero and memory gets             macro is a mismatch.
+     ones.
+81   Cluster 3 sends CopyBackWrData as      major     The core keeps R1 itself with   data_beat_order
+     BEAT 1 and then BEAT 0 on consecutive            a ready time per write-back
+     cycles. The W command for beat 0 is              entry, after the last buffer
+     compared 2 cycles after its write                write of the line in either
+     command and reads the old word, which            beat order. The interface says
+     fences the slice or sends stale                  the beat order is free.
+     bytes.
+82   With the W read after the compare and  major     Not removed. The hold of about  throughput_ref,
+     the B input register, an AWID is held            129 cycles and the bound of     throughput_owned
+     about 129 cycles. At 14.6% writes and            14.6% are stated alike in the
+     0.85 requests per cycle the pool                 interface and the
+     needs 16.01 of 16 AWIDs, so the queue            architecture. The throughput
+     has no steady state. The architecture            tests measure the hold and the
+     still said about 126.                            rate, and a rate below 0.85 is
+                                                      listed as a known issue.
+83   The interface fixed only the weight-3  minor     The interface publishes the     test-ecc,
+     columns. The weight-5 data columns               weight-5 data columns and the   data_array_test
+     and the folded columns were left to              folded columns in a table,
+     the generated table, so an expected              with the poison pattern and
+     syndrome could only come from the                the rule it must meet.
+     design.
+84   The core names slot 4 and a stuck      minor     The single points table states  data_fifo_select
+     select bit reads slot 5, which holds             the outcome by the generation
+     a beat of the other lap. The                     of the slot read: a mismatch,
+     difference is two folded bits, so the            an uncorrectable beat
+     beat leaves with CompData FAULT and              (CompData FAULT, logged), or
+     the slice carries on, against the                no guaranteed outcome when
+     claim that a select fault is a                   both generation bits differ.
+     mismatch.
+85   A stuck read-address bit turns the     minor     The array test logs a mismatch  data_array_test
+     spare line into a live line during               in DUE_LOG with PORT 3 and
+     the data array test. The read is a               MISMATCH, counts it and sets
+     mismatch, which the interface said               IRQ_STATUS bit 6. No fatal
+     cannot happen, and its outcome was               cause is raised, because no
+     not defined.                                     live data was read.
+86   Every mismatch is fatal, and so is     minor     Every uncorrectable or          data_due_fatal_log,
+     every uncorrectable W or merge word.             mismatched word is logged,      data_ue_w
+     The interface did not say whether                counted and sets IRQ_STATUS
+     such a word also writes DUE_LOG,                 bit 6, whether it is fatal or
+     counts in DUE_COUNT and sets                     not.
+     IRQ_STATUS bit 6.
+87   Two snooped clusters both answer one   minor     At most one snoop data          data_snp_twice
+     partial WriteUnique with SnpRespData.            transfer is stored per
+     A merge then finds two earlier writes            transaction. A later snoop
+     of its beat in the forwarding                    beat for a beat that already
+     registers, the winner is not defined             holds snoop bytes is consumed
+     and the R3 checker fails on traffic              and stores nothing, so R3
+     that must not stop the slice.                    holds.
+===  =====================================  ========  ==============================  ========================
