@@ -501,8 +501,9 @@ Lockstep shell
 The input tap sends every slice input (port flits, credit returns, AXI handshake events, tag-RAM
 read data, configuration) to the main core at once and to the shadow through two register
 stages. The DATA bits of ``s_dat`` and the R data go to the line-data buffer instead, and the R
-and B inputs pass one register stage before the tap, so the main core sees them one cycle after
-the port. Reset reaches the shadow two cycles late as well. The main core's outputs pass through two
+and B inputs pass a register of their own for each copy, both loaded from the port pins, so the
+main core sees them one cycle after the port and the shadow's delay line is one stage longer for
+them. Reset reaches the shadow two cycles late as well. The main core's outputs pass through two
 register stages and are compared bit by bit, in groups per channel, with the shadow's outputs of
 the same cycle. In the first cycle with any difference the comparator blocks every outbound
 valid, credit return and row write in that same cycle, the fence holds them blocked from then on,

@@ -727,9 +727,9 @@ The ``dbw_*`` outputs form a compare group of their own, the W fields replace th
 ``r_slot`` and ``r_slot_gen`` join ``RREADY`` in the status group, and ``m_dat_slot``,
 ``m_dat_slot_gen`` and ``m_dat_addr`` join the ``m_dat`` group.
 
-R and B (handshake, ID, response and last) are registered at the input twice, in
-``r_main_reg``/``b_main_reg`` for the main core and in the first stage of the shadow's delay line,
-and both registers load from the port pins. The main core sees an R or B handshake of port cycle
+R and B (handshake, ID, response and last) are registered at the input twice, once for the main
+core and once as the first stage of the shadow's delay line, and both registers load from the port
+pins. The main core sees an R or B handshake of port cycle
 ``p`` in ``p+1`` and the shadow in ``p+3``. We keep the two apart because a single shared register
 would hand an upset BID or RID to both copies alike, and no comparison would ever see it. The
 FIFO's own write enable comes from a third register, ``r_in_reg``, beside the payload.
@@ -904,7 +904,8 @@ at the port in cycle ``p`` registers RDATA in ``r_in_reg`` and the slot with it,
 the beat is encoded with the fold of that slot and generation and written at the end of ``p+1``.
 The shell keeps no pointer and no generation of its own. The fence stops the writes.
 
-The core sees the R event of cycle ``p`` in ``p+1``. If the cycle had a handshake, the slot stays
+The core sees the R event of port cycle ``p`` in ``p+1``, four cycles after it drove that
+cycle's ``RREADY``. If the cycle had a handshake, the slot stays
 reserved until its CompData beat leaves, and its generation advances. If it had none, the
 reservation is returned and the generation stays. A slot is free again from the cycle after the
 core outputs the ``m_dat`` flit that names it. Allocation is lowest free first, so a slot freed
@@ -915,8 +916,8 @@ that remains of the FIFO's order.
 A compared CompData flit in cycle ``k`` reads slot ``m_dat_slot`` in the same cycle. Its four
 words are decoded against the slot and generation the core named, and the corrected data goes into
 the ``m_dat`` port register with the header at the end of ``k``, so the flit is at the port in
-``k+1``. ``md_ue`` turns the flit's ERR into FAULT, ``md_ce`` and ``md_ue`` are logged as port 1
-with ``m_dat_addr``. ``md_mismatch`` turns ERR into FAULT in the same way and raises
+``k+1``. ``md_ue`` turns the flit's ERR into FAULT. ``md_ce``, ``md_ue`` and ``md_mismatch`` are
+all logged as port 1 with ``m_dat_addr``. ``md_mismatch`` turns ERR into FAULT in the same way and raises
 ``fatal_data_addr`` through a register, so the flit leaves with FAULT and the slice fences in
 ``k+1``. The fence does not wait on the FIFO decoder, which keeps the decoder off the path that
 gates every port in the cycle it is formed.
