@@ -369,8 +369,9 @@ way is busy for victim choice, and the rebuild's quiet-set condition counts queu
 write pool, not the queue or the trackers, limits writes.
 
 Read data goes to ``m_dat`` through the 8-slot read-data FIFO in the shell (see `Line data`_).
-The core keeps the FIFO's occupancy, not its data, and asserts RREADY only when the FIFO has room
-for every beat that the RREADY cycles still on their way could bring.
+The core keeps the headers of the FIFO's beats, not their data, and asserts RREADY only while the
+free slots from the push pointer on cover every beat that the RREADY cycles still on their way
+could bring.
 
 Line data
 ---------
@@ -384,15 +385,14 @@ without passing through either core and under ECC the whole way, as tag entries 
 
 **Commands.** The input tap gives the cores every ``s_dat`` flit without its DATA field (61 bits)
 and the header of every R beat, but no data. For every ``s_dat`` beat whose bytes are to be kept,
-the core sends a buffer write command with the line, the beat, the line's generation, the
-bytes to take from the arriving beat and the words that need a read-modify-write. For every W beat
-it sends a W command with the line, beat, generation and strobes. With every ``RREADY`` it sends
-the FIFO slot that an R beat taken in that cycle will fill, and every ``m_dat`` flit names the
-slot and slot generation whose beat it carries. These are compared core outputs like any flit (the write
-commands in a compare group of their own), so the buffer only ever acts on what both copies
-agreed. The command for the ``s_dat`` beat at the port in cycle ``p`` leaves the main core in
-cycle ``p+2`` and is compared in ``p+4``, and the beat's payload waits for it in a short delay
-line.
+the core sends a buffer write command with the line, the beat, the line's generation, the bytes to
+take from the arriving beat and the words that need a read-modify-write. For every W beat it sends a
+W command with the line, beat, generation and strobes. Every ``m_dat`` flit names the FIFO slot
+whose beat it carries, with the lap count the slot was filled in. These are compared core outputs
+like any flit (the write commands in a compare group of their own), so the buffer only ever acts on
+what both copies agreed. The command for the ``s_dat`` beat at the port in cycle ``p`` leaves the
+main core in cycle ``p+2`` and is compared in ``p+4``, and the beat's payload waits for it in a
+short delay line.
 
 **Line-data buffer.** ``chx_data_buf`` holds a line of two beats for every tracker, one for every
 write-back queue entry and one spare line for the array test, 64 + 48 + 1 = 113 lines at full
@@ -420,14 +420,14 @@ that a lost write left from the line's previous use, then fails its check althou
 bits are intact. The generation of a line is kept in each core as a 2-bit Gray count, starts at
 00 and advances whenever the tracker that owns the line is allocated, so a word one or three uses
 old is a mismatch and one two uses old is uncorrectable. The read-data FIFO folds in its slot and
-the slot's own 2-bit generation the same way.
+the 2-bit lap count of its push pointer the same way.
 
 A word spans two macros, so a read row address that is wrong in one macro only would give a word
 whose data comes partly from another row while its check bits, and the fold in them, come from
 the right one. Every macro word therefore also stores its row index, as the tag RAM does, and a
 read compares the index of all six macros with the row it meant. Folding 12 bits into 8 check
 bits makes any one-bit difference a mismatch and any two-bit difference uncorrectable. One stuck
-address, generation or slot bit gives a one-bit difference, which is the case we design for. A
+address, generation, slot or lap bit gives a one-bit difference, which is the case we design for. A
 difference in three or more bits has no guaranteed outcome, and the slice core microarchitecture
 lists it with the other single points. The H-matrix is generated into a table of constants and
 checked over GF(2) like the tag code, and its trees follow the same regrouping as the tag code's
@@ -453,15 +453,21 @@ per transaction, so a beat is written at most twice per use and at most one earl
 match.
 
 **Read data from memory.** R beats go into the read-data FIFO, 8 slots of 288 bits in flip-flops
-in the shell, single copy and under the same code with the slot and its generation folded in. The
-core allocates the slots. In every cycle in which it asserts ``RREADY`` it reserves the lowest free
-slot and sends it with ``RREADY`` as a compared output, and the shell writes the R beat of that
-cycle's handshake into that slot. A reservation whose cycle had no handshake is returned when the
-core sees the cycle without an R event, and a slot is free again from the cycle after the core
-sends the ``m_dat`` flit that names it. There is no push pointer, so slots emptied out of order
-are reused at once and the FIFO cannot block on a slot that still holds a first beat.
-``RREADY`` reaches the port three cycles after it leaves the core, and the core learns of an R
-handshake one cycle after the port, so up to four reservations are outstanding at a time.
+in the shell, single copy and under the same code with the slot and the lap count folded in. The
+FIFO is a ring. Every R beat taken at the port goes into the slot at the shell's push pointer,
+which is kept twice and compared, and the core keeps the beat's header in its entry of the same
+number. The pointer's 2-bit lap count (Gray, 00 01 11 10) advances each time it wraps to slot 0.
+Beats leave out of order, because a first beat waits for its second, so a slot behind the pointer
+can be free while the one at the pointer is not. ``RREADY`` reaches the port three cycles after it
+leaves the core, and the core learns of an R handshake one cycle after the port, so the core
+asserts ``RREADY`` only while the free run of slots from the push pointer on covers every beat
+that the ``RREADY`` cycles already on their way could bring.
+
+The ring can stop with a first beat at the push pointer whose second beat cannot be taken. This
+happens when memory sends seven R beats of other reads between the two beats of one read. When
+the free run is empty and no entry may leave, the oldest entry, which is that first beat, leaves
+alone with its own status, and its second beat follows later alone. The requester sees the two
+CompData beats apart and treats FAULT on either one as a failed read.
 
 R and B reach the two cores through separate input registers, one for the main copy and one as
 the first stage of the shadow's delay line, each fed from the port pins, so an upset in either
@@ -479,7 +485,7 @@ uncorrectable word on its way to ``m_dat`` only turns that beat into CompData FA
 requester handles like an AXI read error. It is logged with the line address, counted and raises
 the interrupt, and the slice carries on, because the read's data is still in memory. A mismatch
 on ``m_dat`` is fatal, because it means a fault in the single-copy path rather than in one word.
-A fault in the FIFO's read select can show either way, depending on the generation of the slot it
+A fault in the FIFO's read select can show either way, depending on the lap count of the slot it
 picks. Every uncorrectable or mismatched word is logged, counted and raises the interrupt, fatal or
 not.
 
@@ -551,8 +557,9 @@ uncorrectable read-FIFO word on its way to    recoverable  CompData FAULT on tha
 ``m_dat``                                                  the line, counted, interrupt
 uncorrectable line-data word on its way to    fatal        W beat with WSTRB zero, safe state
 memory or met by a merge
-line-data address, beat, generation, slot or   fatal        W beat with WSTRB zero, safe state
-row-index mismatch
+line-data address, beat, generation, slot,    fatal        W beat with WSTRB zero, safe state
+lap or row-index mismatch, or push-pointer
+copies that disagree
 ============================================  ===========  =========================================
 
 Recoverable events are handled inside the cores, where the transaction whose result became unsafe

@@ -560,14 +560,23 @@ Row 82 is stated and measured rather than removed.
 ===  =====================================  ========  ==============================  ========================
 row  failing case                           severity  fix, or reason for none         covering test or run
 ===  =====================================  ========  ==============================  ========================
-77   Memory returns A0, B0, B1, C0, C1,     critical  The core allocates slots,       data_fifo_interleave,
-     D0, D1 and E0. B, C and D complete               lowest free first, when it      data_fifo_random,
-     and free slots 1 to 6. The FIFO                  drives RREADY and sends the     data_fifo_ptr
-     pushed in slot order, so the next                slot with it. Each slot has
-     beat needs slot 0, which A0 holds                its own 2-bit generation in
-     until A1 comes, and RREADY stays low             the fold, and the shell keeps
-     for good with 2 of 8 slots in use.               no push pointer. The leave
-                                                      rules are unchanged.
+77   Memory returns A0, B0, B1, C0, C1,     critical  The FIFO stays a ring, with     data_fifo_interleave,
+     D0, D1 and E0. B, C and D complete               the push pointer kept twice in  data_fifo_random,
+     and free slots 1 to 6. The FIFO                  the shell. RREADY is asserted   data_fifo_ptr
+     pushed in slot order, so the next                only while the free slots from
+     beat needs slot 0, which A0 holds                the push pointer on cover
+     until A1 comes, and RREADY stays low             every beat that RREADY already
+     for good with 2 of 8 slots in use.               given could bring. When that
+                                                      run is empty and no entry may
+                                                      leave, the oldest entry leaves
+                                                      alone with its own status, so
+                                                      A0 leaves, A1 is taken and
+                                                      leaves alone later. The
+                                                      requester accepts the two
+                                                      beats apart and treats FAULT
+                                                      on either as a failed read.
+                                                      The slot's lap is a 2-bit Gray
+                                                      count in F[8] and F[11].
 78   The R and B inputs passed one shared   critical  R and B are registered          data_rb_upset,
      register before both cores. A flipped            separately for the main copy    data_divergence_buffers
      BID bit ends the wrong write-back                and for the shadow's delay
@@ -576,9 +585,9 @@ row  failing case                           severity  fix, or reason for none   
      handshake drops a beat, all in both              is a divergence.
      copies alike, so nothing is compared.
 79   Tracker 9's line holds W1's beat with  critical  The generation is 2 bits (Gray  data_gen_stale,
-     generation 1. Two allocations later              count) for lines and for FIFO   data_lost_write,
-     the write of W2's beat 0 is lost. The            slots, folded in F[8] and       data_reset_poison,
-     one-bit generation is 1 again, so                F[11]. After reset every        reset_x_macros
+     generation 1. Two allocations later              count) for lines, and the FIFO  data_lost_write,
+     the write of W2's beat 0 is lost. The            lap count too, folded in F[8]   data_reset_poison,
+     one-bit generation is 1 again, so                and F[11]. After reset every    reset_x_macros
      W1's bytes go to memory as clean                 buffer row and FIFO slot is
      data. A lost write after a reset                 written with a poison word
      passes the same way.                             that is uncorrectable against
@@ -614,12 +623,12 @@ row  failing case                           severity  fix, or reason for none   
      syndrome could only come from the                the rule it must meet.
      design.
 84   The core names slot 4 and a stuck      minor     The single points table states  data_fifo_select
-     select bit reads slot 5, which holds             the outcome by the generation
+     select bit reads slot 5, which holds             the outcome by the lap count
      a beat of the other lap. The                     of the slot read: a mismatch,
      difference is two folded bits, so the            an uncorrectable beat
      beat leaves with CompData FAULT and              (CompData FAULT, logged), or
      the slice carries on, against the                no guaranteed outcome when
-     claim that a select fault is a                   both generation bits differ.
+     claim that a select fault is a                   both lap bits differ.
      mismatch.
 85   A stuck read-address bit turns the     minor     The array test logs a mismatch  data_array_test
      spare line into a live line during               in DUE_LOG with PORT 3 and

@@ -423,25 +423,30 @@ also before the CompData has left. Any other response to the entry, and any data
 read-queue ID, matches nothing. A response from the requester that is not a CompAck, or that has
 ERR other than OK, is taken as the CompAck and reported (see `Malformed flits`_). The entry ends
 once its second CompData beat has left and its CompAck, if one is due, has been taken, so an
-early CompAck ends it at the CompData. CompData beat 0 leaves only once R beat 1 has arrived. With
-SLVERR or DECERR on either R beat the entry sends CompData with status FAULT on both beats and
-ends in the same way.
+early CompAck ends it at the CompData. CompData beat 0 normally leaves only once R beat 1 has
+arrived. With SLVERR or DECERR on either R beat the entry then sends CompData with status FAULT on
+both beats and ends in the same way.
 
-That rule needs room in the read-data FIFO, which holds 8 beats. ``RREADY`` is asserted only
-while a slot is free, and a slot freed by any read can take the next beat, whatever its place in
-the FIFO. AXI lets memory interleave the R beats of all 32 read IDs, so it can still fill all 8
-slots with the first beats of eight reads whose second beats have not arrived. Waiting would then
-deadlock. The oldest first beat therefore leaves alone, with the status of its own R beat, and so
-does each first beat while the FIFO stays full of first beats only. The second beat of such a
-read leaves when it arrives, with status FAULT if either R beat had SLVERR or DECERR. A read is
-split this way only when its first beat and the first beats of seven other reads are all in the
-FIFO at once, that is, when memory interleaves it with at least seven other reads. Such a read
-gets FAULT on both CompData beats when R beat 0 failed, as usual, but when only R beat 1 failed it can get CompData beat 0 with
-status OK and beat 1 with status FAULT, with other CompData flits between the two beats. The
-requester must treat a read as failed when either beat carries FAULT, exactly as for FAULT on
-both beats: the data is undefined, the line stays in I and, for ReadShared, ReadUnique and
-CleanUnique, the CompAck is still sent after beat 1. Every R beat with SLVERR or DECERR is logged
-and counted as usual (see `Error logs`_).
+That rule needs room in the read-data FIFO, which holds 8 beats in a ring. Every R beat taken at
+the port goes into the next slot after the previous one, and beats leave out of order, so a slot
+behind the push pointer can be free while the slot at the pointer is still taken. ``RREADY`` is
+asserted only while the free slots from the push pointer on cover every beat that could still
+arrive under ``RREADY`` already given. AXI lets memory interleave the R beats of all 32 read IDs.
+When seven R beats of other reads have been taken since the first beat of a read and its second
+beat has not arrived, the push pointer has come round to that first beat's slot, no R beat can be
+taken and waiting would deadlock. Once no other beat in the FIFO may leave, the oldest beat, which
+is that first beat, therefore leaves alone with the status of its own R beat. Its second beat
+leaves when it arrives, also with only its own status. A read is split this way only when memory
+sends at least seven R beats of other reads between its two beats. For example, with R beats A0,
+B0, B1, C0, C1, D0, D1 and E0 in that order, A0 leaves alone once B, C and D have left, and A1 can
+then be taken.
+
+A split read can get CompData beat 0 and beat 1 far apart, with other flits on ``m_dat`` between
+them, and FAULT on either beat alone. The requester must accept the two beats apart and treat a
+read as failed when either beat carries FAULT, exactly as for FAULT on both beats: the data is
+undefined, the line stays in I and, for ReadShared, ReadUnique and CleanUnique, the CompAck is
+still sent after beat 1. Every R beat with SLVERR or DECERR is logged and counted as usual (see
+`Error logs`_).
 
 For the agent, a queued read is over when its CompAck reaches the slice, and the agent may then
 reuse its TxnID. The entry's release event (``rdq_rel_valid``) can come in the same cycle as the
@@ -786,8 +791,8 @@ The home sends these:
   agent sending any other request) and a SRCID above 11. Nothing else happens, and a reply to a
   SRCID above 11 is discarded by the fabric.
 * CompData with status FAULT on both beats for a read whose AXI read returns SLVERR or DECERR
-  on either beat, or on beat 1 only when R beat 1 alone failed and memory interleaved the read
-  with at least seven other reads (see `Misses`_). The data is undefined. The requester keeps the line in I and, for ReadShared,
+  on either beat, or only on the beat whose R beat failed when memory sent at least seven R beats
+  of other reads between the read's two beats (see `Misses`_). The data is undefined. The requester keeps the line in I and, for ReadShared,
   ReadUnique and CleanUnique, still sends CompAck. The entry written by the pass stays, so the
   requester remains listed as a holder, and a later snoop to it is answered with state I.
 * CompData with status FAULT on one beat, or both, when the data read from the read-data FIFO for
@@ -1017,13 +1022,11 @@ Write data and snoop data are held in the line-data buffer. It has one line of t
 tracker, one for every write-back queue entry and one spare line, 113 lines at full size and 65
 with 16 trackers. The spare line is line ``NUM_TRK + WBQ_DEPTH`` (112 at full size). No tracker or
 queue entry ever owns it, so only the data array test (see `Fault injection`_) writes or reads it.
-R beats are held in the read-data FIFO, which has 8 slots of one beat. The core picks the slot
-of an R beat before the beat arrives. In every cycle in which it asserts ``RREADY`` it reserves
-the lowest free slot and sends the slot with ``RREADY``, and an R beat handshaken at the port is
-written into the slot that came with that cycle's ``RREADY``. A reservation whose cycle had no
-handshake is returned. Every R beat leaves in exactly one CompData beat on ``m_dat``, with status
-OK or FAULT, and its slot is free again once that beat has left the core. Each slot has a 2-bit
-generation that advances in Gray order (00, 01, 11, 10) each time a beat fills the slot.
+R beats are held in the read-data FIFO, which has 8 slots of one beat. Every R beat handshaken at
+the port takes the slot at the push pointer, slot 0 first after reset, and the pointer moves on by
+one. The pointer carries a 2-bit lap count that advances in Gray order (00, 01, 11, 10) each time
+the pointer wraps to slot 0. Every R beat leaves in exactly one CompData beat on ``m_dat``, with
+status OK or FAULT, and its slot is free again once that beat has left the core.
 
 Reset does not clear the macros or the FIFO directly. Instead, within 128 cycles of reset and
 before any command can arrive, the buffer writes every row of both banks with a poison beat, and
@@ -1048,7 +1051,7 @@ data moved out of the cores:
   every WDATA byte whose WSTRB bit is clear is zero.
 
 A fault in the stored bits of a word, in the row a word is read from, or in the line, beat,
-generation or FIFO slot that a word is read with, is found when the word is read on its way out. The outcome depends on where the word is
+generation, FIFO slot or lap that a word is read with, is found when the word is read on its way out. The outcome depends on where the word is
 going:
 
 =================  ==================  ==============================  ==============================
@@ -1182,11 +1185,11 @@ folded bits       line-data buffer word       read-data FIFO word
 F[6:0]            buffer line                 FIFO slot in F[2:0], F[6:3]
                                               zero
 F[7]              beat                        zero
-F[8]              generation bit 0 of the     generation bit 0 of the
-                  line                        slot
+F[8]              generation bit 0 of the     lap count bit 0 of the
+                  line                        push
 F[10:9]           word within the beat        word within the beat
-F[11]             generation bit 1 of the     generation bit 1 of the
-                  line                        slot
+F[11]             generation bit 1 of the     lap count bit 1 of the
+                  line                        push
 ================  ==========================  ==========================
 
 The stored check bits are the data columns times the data, plus the folded columns times F as the
@@ -1205,11 +1208,11 @@ anything else                                      uncorrectable
 
 One flipped stored bit is therefore always corrected, and two flipped stored bits in one word are
 always uncorrectable, because the sum of two odd columns is even. A word read with a line, beat,
-generation, word or slot that differs from its writer's in exactly one folded bit is a mismatch,
-and one that differs in two folded bits is uncorrectable. A difference in three or more folded
-bits has no guaranteed outcome. The syndrome of flipped check bit ``i`` alone is ``1 << i``. The
-code's test checks the table over GF(2) against the rules above. The columns that the rules leave
-open are these (hex, bit ``i`` of a column is row ``i``):
+generation, word, slot or lap that differs from its writer's in exactly one folded bit is a
+mismatch, and one that differs in two folded bits is uncorrectable. A difference in three or more
+folded bits has no guaranteed outcome. The syndrome of flipped check bit ``i`` alone is ``1 << i``.
+The code's test checks the table over GF(2) against the rules above. The columns that the rules
+leave open are these (hex, bit ``i`` of a column is row ``i``):
 
 .. table:: Weight-5 data columns and folded columns, from the generated table of the code
 
@@ -1226,19 +1229,20 @@ open are these (hex, bit ``i`` of a column is row ``i``):
    d63    8f
    =====  ======  =====  ======  =====  ======
 
-The generation of a line is a 2-bit Gray count (00, 01, 11, 10), reset to 00 and advanced each
-time the tracker that owns the line is allocated. A FIFO slot's generation advances each time a
-beat fills it. A word that a lost write left from the previous use of its line or slot is one
-generation behind and differs in one folded bit, so it fails as a mismatch. A word two uses behind
-differs in two bits and is uncorrectable, and one three uses behind is again a mismatch. A word
-exactly four uses behind, or a multiple of four, has the same generation and passes. The slice
-core microarchitecture lists this with the other single points.
+The generation of a line is a 2-bit Gray count (00, 01, 11, 10), reset to 00 and advanced each time
+the tracker that owns the line is allocated. A FIFO word folds the lap count of the push pointer
+that wrote it, and plays the same part as the generation, because a slot is filled once per lap. A
+word that a lost write left from the previous use of its line or slot is one generation or lap
+behind and differs in one folded bit, so it fails as a mismatch. A word two uses behind differs in
+two bits and is uncorrectable, and one three uses behind is again a mismatch. A word exactly four
+uses behind, or a multiple of four, has the same generation and passes. The slice core
+microarchitecture lists this with the other single points.
 
-The poison word written after reset has data zero, and its check bits are the fold of its own
-place with generation 00, with check bits 0 and 2 inverted (pattern 0x05). Its syndrome is 0x05
-against generation 00 and 0x05 plus the columns of the differing generation bits against any
-other, and the table is chosen so that none of these is zero, a stored column or a folded column.
-A read of a poison word is therefore uncorrectable whatever generation the reader expects.
+The poison word written after reset has data zero, and its check bits are the fold of its own place
+with generation or lap 00, with check bits 0 and 2 inverted (pattern 0x05). Its syndrome is 0x05
+against generation 00 and 0x05 plus the columns of the differing generation bits against any other,
+and the table is chosen so that none of these is zero, a stored column or a folded column. A read of
+a poison word is therefore uncorrectable whatever generation the reader expects.
 
 Each macro word of the buffer also stores the 7-bit row index it was written at (see `Test
 hooks`_ for the layout). A read compares the stored index of all six macros of the bank with the
@@ -1768,9 +1772,9 @@ Six events are fatal: a lockstep divergence, a parity or pointer error in an AXI
 parity error in a configuration register, a set that has to enter a full quarantine table (the
 compared ``ev_quar_overflow`` of the cores), an uncorrectable line-data word on its way to memory or
 met by a merge, and a line-data mismatch (a word whose line, beat, generation, word, FIFO slot or
-slot generation is not the one expected, a stored row index that differs from the row read, a
-disagreement between the two copies of the buffer's write row address, or a merge and a W read of
-the buffer compared in one cycle).
+lap is not the one expected, a stored row index that differs from the row read, a disagreement
+between the two copies of the buffer's write row address or of the FIFO push pointer, or a merge and
+a W read of the buffer compared in one cycle).
 `Line data`_ gives the line-data cases. Let cycle ``c`` be the first cycle in which the comparator
 sees a difference, or in which one of the other errors is detected. From then on the cores are never
 trusted again, and the slice is answered for by the fault manager until reset. The comparator sees a
@@ -1876,12 +1880,13 @@ An error completion is one of these two messages, and which one a request gets i
   ReadShared, ReadUnique or CleanUnique sends CompAck afterwards, as after an AXI read error.
 
 A CompData cut by the fence between its two beats is finished instead. When beat 0 of a read-queue
-entry passed the comparator before cycle ``c`` and beat 1 did not, the fault manager sends beat 1
-on ``m_dat`` as CompData with status FAULT, state I, the same TXNID and DBID as beat 0, BE all
-ones and DATA zero. The requester sees one two-beat CompData with FAULT on beat 1, treats the read
-as failed, and sends its CompAck as after any CompData FAULT. It never sees a second final
-response. The ledger knows that beat 0 has left from the compared ``m_dat`` flits (the data
-started mark). Only read-queue entries send CompData, so no tracker entry is ever cut this way.
+entry passed the comparator before cycle ``c`` and beat 1 did not, the fault manager sends beat 1 on
+``m_dat`` as CompData with status FAULT, state I, the same TXNID and DBID as beat 0, BE all ones and
+DATA zero, and the entry gets no Comp. The requester sees one two-beat CompData with FAULT on beat
+1, treats the read as failed, and sends its CompAck as after any CompData FAULT, which the fault
+manager takes and drops. It never sees a second final response. The ledger knows that beat 0 has
+left from the compared ``m_dat`` flits (the data started mark). Only read-queue entries send
+CompData, so no tracker entry is ever cut this way.
 
 TXNID is the requester's TxnID. DBID is the home ID of the entry: the tracker for a tracker
 entry and ``64+q`` for read-queue entry ``q``. A request from the mirror gets 112 plus its mirror
@@ -2036,8 +2041,9 @@ spare line (line ``NUM_TRK + WBQ_DEPTH``, that beat, generation 0), with code bi
 with DOUBLE set, code bit BIT1 as well (all fields of INJ_DATA). It then reads the beat back
 through the decoders and the row-index check and reports what they find. The write takes a cycle in which no compared
 command writes the buffer, and the read a cycle in which no compared command reads it, so the test
-never delays traffic. STATUS.DATA_FIRED is set and ``inj_fired`` pulses once the beat has been
-read back.
+never delays traffic. ``inj_fired`` pulses once the beat has been read back, and
+STATUS.DATA_FIRED is set in the cycle after. An arm of the data test while a test is running, or
+after the fence, starts nothing.
 
 Bit ``j`` of the 288-bit beat code belongs to word ``w = j / 72``. Bits 0 to 63 of a word are its
 data bits, which are bits ``64w`` to ``64w+63`` of the beat, and bits 64 to 71 are its check bits
@@ -2055,11 +2061,11 @@ one bit, in word ``w``                 DCE_LOG with PORT 3, BEAT, WORD ``w`` and
 two bits in word ``w``                 DUE_LOG with PORT 3, MISMATCH clear, BEAT, WORD ``w`` and
                                        the sum of the two columns as SYNDROME, DUE_ADDR zero,
                                        DUE_COUNT plus 1, IRQ_STATUS bit 6
-one bit in each of two words           two corrected words, DCE_COUNT plus 2, and DCE_LOG holds the
-                                       lower word with OVERFLOW set (see `Error logs`_)
+one bit in each of two words           DCE_LOG holds the lower word, DCE_COUNT plus 1 (see `Error
+                                       logs`_)
 a stored row index that differs        DUE_LOG with PORT 3, MISMATCH set, BEAT and the lowest
 from the spare line (a fault, no       word with a bit in that macro, DUE_ADDR zero, DUE_COUNT
-bit flipped by the test)               plus 1 for each such word, IRQ_STATUS bit 6
+bit flipped by the test)               plus 1, IRQ_STATUS bit 6
 =====================================  ===========================================================
 
 Nothing of the test reaches a port, no fatal cause is raised and FAULT_CAUSE does not change,
@@ -2078,13 +2084,11 @@ status group, agree), so that the inversion can never hide a real difference. Th
 =====  ================================  =====  ================================
 group  compared outputs                  group  compared outputs
 =====  ================================  =====  ================================
-0      credits, RREADY with its FIFO     7      tag-RAM read address
-       slot and generation, BREADY,
-       ready
+0      credits, RREADY, BREADY, ready    7      tag-RAM read address
 1      ``m_snp``                         8      tag-RAM row write
 2      ``m_rsp``                         9      acceptance and move events
-3      ``m_dat`` header, FIFO slot, its  10     tracker and read-queue releases
-       generation and line address
+3      ``m_dat`` header, FIFO slot with  10     tracker and read-queue releases
+       its lap, and line address
 4      AR to the port buffer             11     ECC, AXI error, protocol error and
                                                 quarantine events
 5      AW to the port buffer             12     buffer write commands (line, beat,
@@ -2296,8 +2300,8 @@ signal                                             action                       
                                                    address
 ``u_data_buf.fifo_mem_reg[slot]``                  deposit, stored bits of the slot    when its CompData beat leaves,
                                                    inverted (288 per slot)             as in `Data integrity`_
-``u_data_buf.fifo_wr_slot_reg``                    force, another slot, while an R     cause 5 when the named slot's
-                                                   beat is handshaken                  CompData beat leaves
+``u_data_buf.fifo_push_ptr_copy_reg``              force, any value other than         cause 5 in the cycle the two
+                                                   ``fifo_push_ptr_reg``               copies differ
 ``u_data_buf.wr_line_reg``                         force, any line other than the one  cause 5
                                                    the write pipeline holds
 ``u_data_buf.wr_fold_gen_reg``                     force, inverted, in the cycle a     cause 5 when the word is next
@@ -2321,19 +2325,16 @@ XOR mask, whose stored index names the other row, so the read is a mismatch what
 hold: cause 5 on its way to memory or in a merge, and DUE_LOG with MISMATCH for the array test.
 The same holds with the mask forced on all six macros of a bank.
 
-A forced ``fifo_wr_slot_reg`` writes the beat into another slot, with the fold of the slot the
-core named. The named slot keeps its previous beat, one generation behind, so its CompData beat
-is a mismatch (cause 5) when it leaves. A test therefore names a slot that has been filled since
-reset, because a slot that still holds its poison word gives an uncorrectable beat instead.
-
-``wr_line_reg`` is kept twice and compared in every cycle, so a forced value that differs from its
-copy raises cause 5 in the first cycle in which it is in effect, or in the next, whatever the
-traffic. A forced ``wr_fold_gen_reg`` stores the words of the
-write passing in that cycle with the other generation folded in. The next read of such a word is
-a mismatch (cause 5), on its way to memory no later than the first cycle in which its W beat is
-presented, and in a merge no later than 3 cycles after the merge's compare cycle. ``code_reg``
-of the head entry may already have been copied to the presented payload, so a test deposits into
-an entry behind the head.
+The FIFO push pointer, with its lap count, is kept twice (``fifo_push_ptr_reg`` and
+``fifo_push_ptr_copy_reg``), and the two are compared in every cycle. A forced copy that differs
+from the pointer raises cause 5 in the cycle in which the two differ, whatever the traffic.
+``wr_line_reg`` is kept twice in the same way, so a forced value that differs from its copy raises
+cause 5 in the first cycle in which it is in effect, or in the next. A forced ``wr_fold_gen_reg``
+stores the words of the write passing in that cycle with the other generation folded in. The next
+read of such a word is a mismatch (cause 5), on its way to memory no later than the first cycle in
+which its W beat is presented, and in a merge no later than 3 cycles after the merge's compare
+cycle. ``code_reg`` of the head entry may already have been copied to the presented payload, so a
+test deposits into an entry behind the head.
 
 A fatal result enters the safe state exactly as in `Safe state`_, with ``u_fault_mgr.fatal`` high
 in cycle ``c``. FAULT_CAUSE reads 0x00001010 for cause 4 alone and 0x00002020 for cause 5 alone
@@ -2513,9 +2514,10 @@ bit    fatal cause
 3      quarantine table overflow
 4      uncorrectable line-data word on its way to memory or met by a merge
 5      line-data mismatch: a word read with another line, beat, generation,
-       word, FIFO slot or slot generation, a stored row index that differs
-       from the row read, two copies of the write row address that
-       disagree, or a merge and a W read of the buffer in one cycle
+       word, FIFO slot or lap, a stored row index that differs from the row
+       read, two copies of the write row address or of the FIFO push
+       pointer that disagree, or a merge and a W read of the buffer in one
+       cycle
 =====  ===================================================================
 
 For example, a slice fenced by an uncorrectable word on its way to memory alone reads 0x00001010.
@@ -2584,10 +2586,16 @@ DUE_LOG sets MISMATCH for a mismatch of the fold or of a stored row index. Every
 mismatched word is logged, counted in DUE_COUNT and sets IRQ_STATUS bit 6, whether it is fatal
 (causes 4 and 5), ends a CompData beat with FAULT or was found by the data array test. The check of
 the write row address and a merge meeting a W read concern no word, so they raise cause 5 and
-write neither log. Each word is one error, and the counter counts every word. The words of one beat are reported
-together, and the log then takes the lowest WORD and sets OVERFLOW whatever VALID was. Which of the
-words of different beats that are reported within 8 cycles of each other is logged last is free, and
-OVERFLOW is then set as for any two errors. Words whose WSTRB bits are all clear are never checked,
+write neither log.
+
+The logs take two event buses, one from the check of the W port and one from the checks of the
+buffer and of ``m_dat``. Each bus reports at most one word of each kind per cycle, the lowest
+failing WORD of the beat it checked, and the counters count reported words. Two corrected words
+of one beat are therefore logged as the lower one and add 1 to DCE_COUNT, and OVERFLOW is set
+only if VALID was already set. When both buses report a word of one kind in the same cycle, the
+log takes the W word, sets OVERFLOW and the counter adds 2. Which of the words of different beats
+that are reported within 8 cycles of each other is logged last is free, and OVERFLOW is then set
+as for any two errors. Words whose WSTRB bits are all clear are never checked,
 so they are never logged. A W beat or CompData beat is checked once, however long it waits at the
 port.
 
@@ -2681,10 +2689,8 @@ signal of ``u_core_main``   meaning
 ``w_line``, ``w_beat``      buffer line and beat it reads
 ``w_addr``                  line address of the burst
 ``m_dat_valid``             a flit at the main core's ``m_dat`` output
-``m_dat_slot``,             FIFO slot it reads and the generation the slot is expected
-``m_dat_slot_gen``          to hold
-``r_slot``, ``r_slot_gen``  FIFO slot reserved with ``RREADY`` in this cycle, and the
-                            generation it will have once a beat fills it
+``m_dat_slot``              FIFO slot it reads, with the lap count of its push in the top
+                            two bits ({lap, slot})
 ``m_dat_addr``              line address of the read
 ==========================  ==============================================================
 

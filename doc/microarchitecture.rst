@@ -716,16 +716,13 @@ core output                            meaning
 ``w_valid``, ``w_line``, ``w_beat``,   W command: read this stored beat into the W port buffer
 ``w_gen`` (2), ``w_strb``, ``w_last``
 ``w_addr``                             line address of the burst, for the logs only
-``r_slot``, ``r_slot_gen`` (2)         FIFO slot reserved with this cycle's ``RREADY``, and the
-                                       generation it will have once a beat fills it
-``m_dat_slot``, ``m_dat_slot_gen``     FIFO slot of a CompData beat and the generation expected
-(2)                                    in it
+``m_dat_slot`` (5)                     FIFO slot of a CompData beat, with the lap count it was
+                                       filled in as the top two bits ({lap, slot})
 ``m_dat_addr``                         line address of the read, for the logs only
 =====================================  =========================================================
 
 The ``dbw_*`` outputs form a compare group of their own, the W fields replace the old W group,
-``r_slot`` and ``r_slot_gen`` join ``RREADY`` in the status group, and ``m_dat_slot``,
-``m_dat_slot_gen`` and ``m_dat_addr`` join the ``m_dat`` group.
+and ``m_dat_slot`` and ``m_dat_addr`` join the ``m_dat`` group.
 
 R and B (handshake, ID, response and last) are registered at the input twice, once for the main
 core and once as the first stage of the shadow's delay line, and both registers load from the port
@@ -836,7 +833,7 @@ R2    In a cycle in which a write command with a merge bit is compared, no W com
 R3    A line's beat gets at most two write commands per use, the requester's and one snoop
       transfer's, and the first never merges. A second snoop data transfer of one transaction
       stores no byte.
-R4    A FIFO slot is reserved with ``RREADY`` only from the cycle after the ``m_dat`` flit
+R4    A FIFO slot counts as free for ``RREADY`` only from the cycle after the ``m_dat`` flit
       naming its previous beat has left the core (see `Read-data FIFO`_).
 R5    Every tracker and every write-back queue entry owns exactly one line at all times, the
       spare line is owned by nobody, and a tracker and an entry swap lines in the cycle a
@@ -895,26 +892,30 @@ the strobes, last, address and fold but not the code.
 Read-data FIFO
 ~~~~~~~~~~~~~~
 
-The FIFO has 8 slots of 288 bits in flip-flops (``fifo_mem_reg``), and the core allocates them.
-In every cycle ``x`` in which the core drives ``RREADY`` it reserves the lowest free slot and
-drives it on ``r_slot`` with the generation the slot will have once filled (``r_slot_gen``, one
-Gray step past its current one). The comparator passes ``RREADY`` and the slot together, and the
-shell keeps the slot of the ``RREADY`` that is at the port in ``fifo_wr_slot_reg``. An R handshake
-at the port in cycle ``p`` registers RDATA in ``r_in_reg`` and the slot with it, and in ``p+1``
-the beat is encoded with the fold of that slot and generation and written at the end of ``p+1``.
-The shell keeps no pointer and no generation of its own. The fence stops the writes.
+The FIFO has 8 slots of 288 bits in flip-flops (``fifo_mem_reg``) and is a ring. The shell's push
+pointer is 3 bits of slot and a 2-bit lap count (Gray, 00 01 11 10, advanced when the slot wraps to
+0), and it is kept twice (``fifo_push_ptr_reg``, ``fifo_push_ptr_copy_reg``). The two are
+compared in every cycle and a difference raises ``fatal_data_addr``. An R handshake at the port in
+cycle ``p`` registers RDATA in ``r_in_reg``, and in ``p+1`` the beat is encoded and written into
+the slot at the pointer at the end of ``p+1``. We take the slot from one copy and the fold from the
+other, so a slip of either one also shows at the read. The fence stops the writes.
 
-The core sees the R event of port cycle ``p`` in ``p+1``, four cycles after it drove that
-cycle's ``RREADY``. If the cycle had a handshake, the slot stays
-reserved until its CompData beat leaves, and its generation advances. If it had none, the
-reservation is returned and the generation stays. A slot is free again from the cycle after the
-core outputs the ``m_dat`` flit that names it. Allocation is lowest free first, so a slot freed
-anywhere in the FIFO serves the next beat, and the leave rules of the read queue (beat 0 waits for
-beat 1, oldest first, and a FIFO full of first beats sends the oldest first beat alone) are all
-that remains of the FIFO's order.
+The core (``chx_axi_rdata``) keeps the header of every beat in its entry of the same number and
+follows the pointer itself from the R events, which it sees in ``p+1``, four cycles after it drove
+that cycle's ``RREADY``. Entries leave out of order. A first beat waits for its second and the
+oldest entry that may leave goes first, so a free slot can sit behind the pointer while the slot
+at the pointer is taken. ``RREADY`` is therefore asserted only while the free run of slots from
+the pointer on is larger than the number of ``RREADY`` cycles still on their way to the port.
+
+When the free run is zero and no entry may leave, the core sends the oldest entry alone with its
+own status. That entry is the first beat at the pointer, whose second beat can no longer be taken.
+Its second beat gets no partner on arrival and leaves alone as well. Example: R beats A0 B0 B1 C0
+C1 D0 D1 E0 fill slots 0 to 7, the pairs B, C and D leave, and A0 in slot 0 blocks the pointer.
+A0 then leaves alone and A1 is taken into slot 0 at lap 01. A1 finds no partner and leaves alone,
+and E0 waits for E1 as usual.
 
 A compared CompData flit in cycle ``k`` reads slot ``m_dat_slot`` in the same cycle. Its four
-words are decoded against the slot and generation the core named, and the corrected data goes into
+words are decoded against the slot and lap the core named, and the corrected data goes into
 the ``m_dat`` port register with the header at the end of ``k``, so the flit is at the port in
 ``k+1``. ``md_ue`` turns the flit's ERR into FAULT. ``md_ce``, ``md_ue`` and ``md_mismatch`` are
 all logged as port 1 with ``m_dat_addr``. ``md_mismatch`` turns ERR into FAULT in the same way and raises
@@ -924,10 +925,11 @@ gates every port in the cycle it is formed.
 
 Rule R4 with cycles: a beat handshaken in ``p`` overwrites its slot at the end of ``p+1``, so the
 ``m_dat`` flit naming the slot's previous beat must be compared in ``p+1`` at the latest, when it
-still reads the old beat. That flit left the core in ``y`` and is compared in ``y+2``. The slot can
-be reserved from ``y+1`` on, and ``RREADY`` with it is at the port no earlier than ``y+4``, so
-``p+1 >= y+5`` and the read comes three cycles ahead of the overwrite. At most four reservations
-are outstanding, because the core learns of a handshake four cycles after it drove ``RREADY``.
+still reads the old beat. That flit left the core in ``y`` and is compared in ``y+2``. The slot
+counts as free from ``y+1`` on, and an ``RREADY`` driven then is at the port no earlier than
+``y+4``, so ``p+1 >= y+5`` and the read comes three cycles ahead of the overwrite. At most four
+``RREADY`` cycles are on their way at a time, because the core learns of a handshake four cycles
+after it drove ``RREADY``.
 
 Array test
 ~~~~~~~~~~
@@ -946,13 +948,14 @@ the spare line holds no live data.
 Events
 ~~~~~~
 
-The buffer reports data events through one place (``ev_dce_valid``, ``ev_due_valid``, ``ev_d_port``,
-``ev_d_addr``, ``ev_d_beat``, ``ev_d_word``, ``ev_d_syndrome``), with the W port buffer's events
-wired through it. Beside these, the registers need a mismatch flag for DUE_LOG, a count of the words
-of each kind reported in the cycle, because the counters count every word and a beat can have four,
-and separate fields for the corrected and the uncorrectable word when both kinds come in one cycle.
-Among words of one kind in one cycle the fields carry the lowest port and word, and the log sets
-OVERFLOW. These events are single copy and go straight to the registers and the fault manager, which
+Data events reach the registers on two buses, one from the W port buffer's check and one from the
+buffer's merge, ``m_dat`` and array-test checks (``ev_dce_valid``, ``ev_due_valid``, ``ev_d_port``,
+``ev_d_addr``, ``ev_d_beat``, ``ev_d_word``, ``ev_d_syndrome`` and a mismatch flag for DUE_LOG).
+Each bus carries at most one word of each kind per cycle, the lowest failing word of the beat, with
+separate fields for the corrected and the uncorrectable word. The counters add one per bus and
+kind, so a beat with two failing words of one kind counts once. When both buses report a word of
+one kind in one cycle, the log takes the W word, sets OVERFLOW and the counter adds 2. These
+events are single copy and go straight to the registers and the fault manager, which
 is the one exception to the rule that the shell acts only on compared events.
 
 Single points
@@ -994,16 +997,16 @@ W port buffer strobe path          Stands for the two registers between the comp
 R and B input registers            Covered. The main copy and the shadow's delay line load their own
                                    registers from the port pins, so an upset in one reaches one copy
                                    and shows as a divergence within 3 cycles.
-FIFO write slot and write enable   Covered. A lost write leaves the named slot one generation behind
-(``r_in_reg``,                     (a mismatch), or still poisoned if it was never filled since reset
-``fifo_wr_slot_reg``)              (uncorrectable). A misdirected write also overwrites another slot,
-                                   which then fails against its own slot and generation.
-FIFO read select                   Covered in part. The slot actually read carries its own
-                                   generation. A one-bit select fault is a mismatch when that slot
-                                   holds the named generation, and uncorrectable when it holds one a
-                                   step away (CompData FAULT, logged, the slice carries on). When
-                                   both generation bits differ, the difference is three folded bits
-                                   and has no guaranteed outcome.
+FIFO push pointer and write        Covered. The pointer is kept twice and compared, so a fault in one
+enable (``r_in_reg``,              copy raises cause 5 at once. A lost write leaves the slot one lap
+``fifo_push_ptr_reg``)             behind (a mismatch), or still poisoned if it was never filled since
+                                   reset (uncorrectable).
+FIFO read select                   Covered in part. The slot actually read carries its own lap.
+                                   A one-bit select fault is a mismatch when that slot holds the
+                                   named lap, and uncorrectable when it holds one a step away
+                                   (CompData FAULT, logged, the slice carries on). When both lap
+                                   bits differ, the difference is three folded bits and has no
+                                   guaranteed outcome.
 fold of the write command          Covered. The fold is built from its own registers, so a fault
                                    in it writes a word that fails its check at its own line (a
                                    one-bit fold error is a mismatch, a two-bit one uncorrectable).
@@ -1031,7 +1034,7 @@ of one macro column                macro, or of the whole bank, from another row
                                    index there, and the read is a mismatch.
 fold differences of three or more  Stands. The sum of three or more folded columns can equal a
 bits                               stored column, so such a wrong place can be miscorrected. One
-                                   stuck address, generation or slot bit gives a one-bit difference,
+                                   stuck address, generation, slot or lap bit gives a one-bit difference,
                                    which is always a mismatch.
 =================================  ===================================================================
 
