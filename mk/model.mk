@@ -4,10 +4,12 @@ MODEL_BUILD   := $(BUILD)/model
 MODEL_THREADS ?= 3
 MODEL_TIMEOUT ?= 300
 
-.PHONY: test-ecc model-protocol model-rebuild model-cluster-excl model-pipeline model-rebuild-hang
+.PHONY: test-ecc model-protocol model-rebuild model-cluster-excl model-pipeline model-rebuild-hang \
+  model-rdq-early-end
 
 TEST_TARGETS  += test-ecc
-MODEL_TARGETS += model-protocol model-rebuild model-cluster-excl model-pipeline
+MODEL_TARGETS += model-protocol model-rebuild model-cluster-excl model-pipeline model-rebuild-hang \
+  model-rdq-early-end
 
 test-ecc:
 	python3 dv/ecc/check_hsiao.py rtl/chx_hsiao.vh
@@ -60,7 +62,7 @@ model-pipeline:
 # With the credit reserve off and a two-entry buffer, the rebuild run must
 # end in the hang of a full request buffer, with the rebuild unfinished and a
 # request parked in the deadlocked state. One thread keeps the search order,
-# and so the trace, the same from run to run. It is not part of make model.
+# and so the trace, the same from run to run.
 model-rebuild-hang:
 	$(call model_copy,chx_protocol_hang,RUN=1 REQ_BUF=2 GENERAL_CREDITS=1 COPYBACK_CREDITS=1)
 	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
@@ -75,3 +77,18 @@ model-rebuild-hang:
 	@grep -q "^trk\[.*\]\.st:T_PARK" $(MODEL_BUILD)/chx_protocol_hang.last || { echo "no parked request in the deadlock"; exit 1; }
 	@grep "^Rule" $(MODEL_BUILD)/chx_protocol_hang.log
 	@grep "states, .* rules fired" $(MODEL_BUILD)/chx_protocol_hang.log
+
+# A read-queue entry that ends with its CompData instead of at its CompAck
+# must be caught, either as a CompAck that finds its entry gone or reused, or
+# as a snoop that overtakes the requester's data and breaks ownership.
+model-rdq-early-end:
+	$(call model_copy,chx_protocol_early,RUN=2 RDQ_END_AT_R=true)
+	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
+	rumur --threads 1 --colour off --scalarset-schedules off --pack-state off --counterexample-trace full \
+	  --output $(MODEL_BUILD)/chx_protocol_early.c $(MODEL_BUILD)/chx_protocol_early.m
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/chx_protocol_early $(MODEL_BUILD)/chx_protocol_early.c -lpthread
+	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/chx_protocol_early > $(MODEL_BUILD)/chx_protocol_early.log 2>&1; \
+	  test $$? -ne 124 || { echo "time-out"; exit 1; }
+	@grep -E "CompAck for a read-queue entry that has ended|CompAck of another read|one writer or many readers|every cached line has a snoop-filter entry" \
+	  $(MODEL_BUILD)/chx_protocol_early.log | head -1 | grep . || { echo "the early end was not caught"; exit 1; }
+	@grep "states, .* rules fired" $(MODEL_BUILD)/chx_protocol_early.log

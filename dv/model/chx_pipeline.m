@@ -3,19 +3,37 @@
 -- Two sets in two banks with one way each. Lines 0 and 1 share set 0 and
 -- are the only ones with transactions (three trackers). Line 2 stands for
 -- other traffic in set 1, as passes without a tracker. Each cycle picks at
--- most one issue, one transaction end and one B response, and at most two
--- passes are in flight. Every pass writes its row back.
+-- most one issue, one tracker event (release, write into the write-back
+-- queue, or AR) and one memory event (a B, or the CompAck that ends a
+-- read-queue entry), and at most two passes are in flight. Every pass
+-- writes its row back.
 --
--- Left out: snoops, data and the transaction plan (a running transaction
--- may end in any cycle), request classes and RetryAck, scrub and sweep
--- passes, the quarantine table, ECC and the shadow copy. Issue holds
--- (snp_hold, ar_hold) and the slot skipped for a deferred snoop are covered
--- by idle issue cycles.
+-- A running entry may send its AR in any cycle. In the cycle of a RUN
+-- decision for its line that is the pass's first read, and the read queue
+-- takes the line at the same edge as the CAM. The tracker is released in a
+-- later cycle, and its chain successor then waits for the read-queue
+-- entry. A running entry may also put its write into the write-back queue
+-- in any cycle and stay until a later release, as an ordered WriteUnique
+-- does until its CompAck. Stage D checks the CAM, the write-back queue and
+-- the read queue in that order.
+--
+-- Left out: snoops, data and the transaction plan (a running entry may end
+-- in any cycle), request classes and RetryAck, scrub and sweep passes, the
+-- quarantine table, ECC and the shadow copy. Issue holds (snp_hold,
+-- ar_hold, read IDs and read-queue entries) and the slot skipped for a
+-- deferred snoop are covered by idle issue cycles, so the read queue is
+-- never full here. Read IDs, R beats and the W beats are not modelled, and
+-- a queue entry may end in any cycle after it starts. Buffer-line
+-- ownership is checked in the message model.
 
 const
   NTRK: 3;
   NLINE: 3;
+  NT: NLINE - 1;
   NSET: 2;
+  -- write-back queue entries. Read-queue entries are never short, because
+  -- stage I reserves one for every pass that may read.
+  NWBQ: 1;
   -- the design keeps six decided rows, but with the bank ring in place the
   -- oldest can never be of the set in M, so five are modelled
   NKEEP: 5;
@@ -35,7 +53,7 @@ type
   Stage: 0..3;
   Age: 1..NKEEP;
 
-  TrkSt: enum {T_FREE, T_ISSUED, T_RUN, T_CHAIN, T_REPLAY, T_WAITWR};
+  TrkSt: enum {T_FREE, T_ISSUED, T_RUN, T_CHAIN, T_REPLAY, T_WAITWR, T_WAITRD};
 
   Row: record
     holds: boolean;
@@ -62,6 +80,18 @@ type
     in_cam: boolean;
     behind: Tk;
     way: boolean;
+    evict: boolean;
+    -- its read has moved to the read queue
+    moved: boolean;
+    -- its write has entered the write-back queue
+    written: boolean;
+  end;
+
+  -- Queue entries are kept by line, at most one of each per line. Which
+  -- entry holds a line changes nothing in the pipeline.
+  Queued: record
+    valid: boolean;
+    way: boolean;
   end;
 
   IssueChoice: enum {ISSUE_NONE, ISSUE_NEW, ISSUE_REPLAY};
@@ -72,7 +102,8 @@ var
   pending: array [Age] of Pending;
   ram: array [Set] of Row;
   trk: array [Tk] of Trk;
-  owt: array [Line] of boolean;
+  rdq: array [Line] of Queued;
+  wbq: array [Line] of Queued;
 
 
 -- Lines 0 and 1 share set 0 (bank 0), line 2 is in set 1 (bank 1)
@@ -143,6 +174,34 @@ begin
   return exists t: Tk do trk[t].st = T_FREE end;
 end;
 
+function RdqHas(l: Line): boolean;
+begin
+  return rdq[l].valid;
+end;
+
+function WbqHas(l: Line): boolean;
+begin
+  return wbq[l].valid;
+end;
+
+function WbqRoom(): boolean;
+var n: 0..NLINE;
+begin
+  n := 0;
+  for l: Line do
+    if wbq[l].valid then n := n + 1; end;
+  end;
+  return n < NWBQ;
+end;
+
+-- the running entry of the line can still offer a write
+function CanWrite(l: Line): boolean;
+begin
+  return exists t: Tk do
+    trk[t].st = T_RUN & trk[t].line = l & !trk[t].moved & !trk[t].written
+  end;
+end;
+
 startstate
 begin
   for k: Stage do undefine pipe[k]; pipe[k].valid := false; end;
@@ -153,7 +212,10 @@ begin
     ram[s].fresh := true;
   end;
   for t: Tk do undefine trk[t]; trk[t].st := T_FREE; end;
-  for l: Line do owt[l] := false; end;
+  for l: Line do
+    undefine rdq[l]; rdq[l].valid := false;
+    undefine wbq[l]; wbq[l].valid := false;
+  end;
 end;
 
 -- stage I holds a pass whose read slot meets the write of the pass issued
@@ -170,28 +232,39 @@ begin
          !(pipe[0].valid & SetOf(pipe[0].line) = SetOf(l));
 end;
 
+-- Only lines 0 and 1 have trackers, so NT lines take part in the
+-- transaction choices.
 -- pick: 0 idle, then a new request per line, then a replay per line
--- stop: 0 none, then the end of the running entry of a line, then the same
--- with a memory write
--- resp: 0 none, then a B response per line
-ruleset pick: 0..2*NLINE; stop: 0..2*NLINE; resp: 0..NLINE do
+-- stop: 0 none, then per line the release of its running entry, its write
+-- entering the write-back queue, or an AR. With a RUN decision for the line
+-- in D the AR is the pass's first read, otherwise a late read of the
+-- running entry.
+-- resp: 0 none, then per line a B or the end of its read-queue entry (the
+-- CompAck)
+ruleset pick: 0..2*NLINE; stop: 0..3*NT; resp: 0..2*NT do
 rule "cycle"
   (pick = 0 |
    (pick <= NLINE & (pick = NLINE | FreeTracker()) & IssueOk(pick - 1)) |
    (pick > NLINE & Waiting(T_REPLAY, pick - NLINE - 1) & IssueOk(pick - NLINE - 1))) &
   (stop = 0 |
-   (stop <= NLINE & Waiting(T_RUN, stop - 1)) |
-   (stop > NLINE & Waiting(T_RUN, stop - NLINE - 1) & !owt[stop - NLINE - 1])) &
-  (resp = 0 | owt[resp - 1])
+   (stop <= NT & Waiting(T_RUN, stop - 1)) |
+   (stop > NT & stop <= 2*NT & CanWrite(stop - NT - 1) & !WbqHas(stop - NT - 1) & WbqRoom()) |
+   (stop > 2*NT & !RdqHas(stop - 2*NT - 1))) &
+  (resp = 0 |
+   (resp <= NT & WbqHas(resp - 1)) |
+   (resp > NT & RdqHas(resp - NT - 1)))
 ==>
 var
   next_trk: array [Tk] of Trk;
-  next_owt: array [Line] of boolean;
+  next_rdq: array [Line] of Queued;
+  next_wbq: array [Line] of Queued;
   d: Pass;
   dset: Set;
   linked: boolean;
   link_to: Tk;
   parked: boolean;
+  parked_rd: boolean;
+  ran: boolean;
   new_row: Row;
   decided: boolean;
   t: Tk;
@@ -211,6 +284,12 @@ var
   end_trk: Tk;
   b_valid: boolean;
   b_line: Line;
+  rd_end: boolean;
+  rd_end_line: Line;
+  handover: boolean;
+  mover: Tk;
+  move_found: boolean;
+  move: 0..NT;
 begin
   issue := ISSUE_NONE; issue_line := 0;
   if pick > NLINE then
@@ -218,17 +297,22 @@ begin
   elsif pick > 0 then
     issue := ISSUE_NEW; issue_line := pick - 1;
   end;
-  ending := END_NONE;
-  if stop > NLINE then
-    ending := END_WRITE; end_trk := Entry(T_RUN, stop - NLINE - 1);
+  ending := END_NONE; move := 0;
+  if stop > 2*NT then
+    move := stop - 2*NT;
+  elsif stop > NT then
+    ending := END_WRITE; end_trk := Entry(T_RUN, stop - NT - 1);
   elsif stop > 0 then
     ending := END_PLAIN; end_trk := Entry(T_RUN, stop - 1);
   end;
-  b_valid := resp > 0; b_line := 0;
+  b_valid := resp > 0 & resp <= NT; b_line := 0;
   if b_valid then b_line := resp - 1; end;
+  rd_end := resp > NT; rd_end_line := 0;
+  if rd_end then rd_end_line := resp - NT - 1; end;
 
   next_trk := trk;
-  next_owt := owt;
+  next_rdq := rdq;
+  next_wbq := wbq;
 
   -- ingress takes the lowest free entry, and D never evicts into it
   found := false;
@@ -237,9 +321,12 @@ begin
   end;
   linked := false;
   parked := false;
+  parked_rd := false;
+  ran := false;
   decided := false;
 
-  -- stage D: compares against the tables as registered at the end of the last cycle
+  -- stage D: compares against the tables as registered at the end of the last
+  -- cycle, in the order CAM, write-back queue, read queue
   d := pipe[3];
   if d.valid then
     l := d.line; dset := SetOf(l);
@@ -263,19 +350,26 @@ begin
       next_trk[t].in_cam := true;
       next_trk[t].way := WAITER_WAY & d.row.holds & d.row.line = l;
       linked := true;
-    elsif owt[l] then
-      next_trk[t].st := T_WAITWR;
+    elsif WbqHas(l) | RdqHas(l) then
+      if WbqHas(l) then
+        next_trk[t].st := T_WAITWR;
+        parked := true;
+      else
+        next_trk[t].st := T_WAITRD;
+        parked_rd := true;
+      end;
       next_trk[t].in_cam := true;
       next_trk[t].way := WAITER_WAY & d.row.holds & d.row.line = l;
       undefine next_trk[t].behind;
-      parked := true;
     elsif d.row.holds & d.row.line = l then
       next_trk[t].st := T_RUN;
       next_trk[t].in_cam := true;
       next_trk[t].way := true;
       undefine next_trk[t].behind;
+      ran := true;
     else
-      -- miss: allocate the way, evicting its line if it holds one
+      -- miss: allocate the way, evicting its line if it holds one. Queue
+      -- entries keep their ways busy.
       ev_found := false;
       if d.row.holds then
         for v: Tk do
@@ -284,7 +378,9 @@ begin
           end;
         end;
       end;
-      if exists v: Tk do trk[v].st != T_FREE & trk[v].way & SetOf(trk[v].line) = dset end |
+      if (exists v: Tk do trk[v].st != T_FREE & trk[v].way & SetOf(trk[v].line) = dset end) |
+         (exists k: Line do rdq[k].valid & rdq[k].way & SetOf(k) = dset end) |
+         (exists k: Line do wbq[k].valid & wbq[k].way & SetOf(k) = dset end) |
          (d.row.holds & !ev_found) then
         next_trk[t].st := T_REPLAY;
         undefine next_trk[t].behind;
@@ -294,6 +390,9 @@ begin
           next_trk[ev].line := d.row.line;
           next_trk[ev].in_cam := true;
           next_trk[ev].way := false;
+          next_trk[ev].evict := true;
+          next_trk[ev].moved := false;
+          next_trk[ev].written := false;
           undefine next_trk[ev].behind;
         end;
         new_row.holds := true;
@@ -302,40 +401,85 @@ begin
         next_trk[t].in_cam := true;
         next_trk[t].way := true;
         undefine next_trk[t].behind;
+        ran := true;
       end;
     end;
   end;
 
-  -- transaction end: frees the entry, drops its CAM entry and releases the next waiter
-  if ending != END_NONE then
+  -- AR: a first read moves at the decision, a late read from its running entry
+  move_found := false;
+  if move > 0 then
+    if ran & l = move - 1 then
+      mover := d.trk; move_found := true;
+    else
+      for v: Tk do
+        if trk[v].st = T_RUN & trk[v].line = move - 1 & !trk[v].moved & !trk[v].written &
+           !trk[v].evict then
+          mover := v; move_found := true;
+        end;
+      end;
+    end;
+  end;
+  if move_found then
+    next_rdq[move - 1].valid := true;
+    next_rdq[move - 1].way := next_trk[mover].way;
+    next_trk[mover].moved := true;
+  end;
+
+  -- transaction end: frees the entry, drops its CAM entry and releases the
+  -- next waiter. A released head whose read is still queued hands the entry
+  -- over, unless the entry ends in this cycle.
+  if ending = END_PLAIN then
     t := end_trk;
     l := trk[t].line;
+    handover := trk[t].moved & RdqHas(l) & !(rd_end & rd_end_line = l);
     succ := Successor(t, found);
     if found then
-      next_trk[succ].st := T_REPLAY;
+      if handover then next_trk[succ].st := T_WAITRD; else next_trk[succ].st := T_REPLAY; end;
       next_trk[succ].way := WAITER_WAY & (trk[succ].way | trk[t].way);
       undefine next_trk[succ].behind;
     end;
     if SEE_SAME_CYCLE & linked & d.trk != t & next_trk[d.trk].behind = t then
-      next_trk[d.trk].st := T_REPLAY;
+      if handover then next_trk[d.trk].st := T_WAITRD; else next_trk[d.trk].st := T_REPLAY; end;
       next_trk[d.trk].way := WAITER_WAY & (next_trk[d.trk].way | trk[t].way);
       undefine next_trk[d.trk].behind;
-    end;
-    if ending = END_WRITE then
-      assert !owt[l] "second write to a line in flight";
-      next_owt[l] := true;
     end;
     undefine next_trk[t];
     next_trk[t].st := T_FREE;
   end;
 
-  -- B response: wakes every write waiter of the line
+  -- the write enters the write-back queue, and the tracker stays until its
+  -- release
+  if ending = END_WRITE then
+    t := end_trk;
+    next_wbq[trk[t].line].valid := true;
+    next_wbq[trk[t].line].way := trk[t].way & !trk[t].evict;
+    next_trk[t].written := true;
+  end;
+
+  -- B: every write waiter of the line wakes
   if b_valid then
-    next_owt[b_line] := false;
+    undefine next_wbq[b_line];
+    next_wbq[b_line].valid := false;
     for v: Tk do
       if trk[v].st = T_WAITWR & trk[v].line = b_line then next_trk[v].st := T_REPLAY; end;
     end;
     if SEE_SAME_CYCLE & parked & d.line = b_line then
+      next_trk[d.trk].st := T_REPLAY;
+    end;
+  end;
+
+  -- read-queue entry end at its CompAck, which wakes its read waiters
+  if rd_end then
+    undefine next_rdq[rd_end_line];
+    next_rdq[rd_end_line].valid := false;
+    for v: Tk do
+      if trk[v].st = T_WAITRD & trk[v].line = rd_end_line then next_trk[v].st := T_REPLAY; end;
+      if next_trk[v].st != T_FREE & next_trk[v].line = rd_end_line & next_trk[v].moved then
+        next_trk[v].moved := false;
+      end;
+    end;
+    if SEE_SAME_CYCLE & parked_rd & d.line = rd_end_line then
       next_trk[d.trk].st := T_REPLAY;
     end;
   end;
@@ -372,6 +516,9 @@ begin
     next_trk[alloc].line := issue_line;
     next_trk[alloc].in_cam := false;
     next_trk[alloc].way := false;
+    next_trk[alloc].evict := false;
+    next_trk[alloc].moved := false;
+    next_trk[alloc].written := false;
   elsif issue = ISSUE_REPLAY then
     new_pass.valid := true;
     new_pass.line := trk[issue_trk].line;
@@ -408,7 +555,8 @@ begin
   pipe[1] := pipe[0];
   pipe[0] := new_pass;
   trk := next_trk;
-  owt := next_owt;
+  rdq := next_rdq;
+  wbq := next_wbq;
 end;
 end;
 
@@ -423,7 +571,24 @@ invariant "every waiter is linked behind a live entry of its line"
 
 invariant "every write waiter has a write in flight"
   forall t: Tk do
-    trk[t].st = T_WAITWR -> owt[trk[t].line]
+    trk[t].st = T_WAITWR -> WbqHas(trk[t].line)
+  end;
+
+invariant "every read waiter has a queued read"
+  forall t: Tk do
+    trk[t].st = T_WAITRD -> RdqHas(trk[t].line)
+  end;
+
+invariant "a running transaction owns its line"
+  forall t: Tk do
+    trk[t].st = T_RUN ->
+      (trk[t].moved | !RdqHas(trk[t].line)) & (trk[t].written | !WbqHas(trk[t].line))
+  end;
+
+invariant "a queued read or write keeps its way"
+  forall k: Line do
+    (rdq[k].valid & rdq[k].way -> Holds(SetOf(k), k)) &
+    (wbq[k].valid & wbq[k].way -> Holds(SetOf(k), k))
   end;
 
 invariant "one head per line"

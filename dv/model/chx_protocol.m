@@ -37,14 +37,34 @@
 -- retry is owed, and two held general requests fill the buffer, so the
 -- Evict that the rebuild waits for cannot be sent.
 --
+-- Memory reads go through a read queue of NRDQ entries with NARID read
+-- IDs. A request that may read memory is issued only while an ID and an
+-- entry are free, as stage I reserves them. When the AR leaves, the entry
+-- takes the line, the requester, the granted state and the CompAck, and the
+-- tracker is released in the same step. Its chain successors then wait for
+-- the entry as a pass does that finds the line in the queue. The R burst
+-- gives the ID back and sends CompData named by the entry, which ends at
+-- the CompAck (or at once for a ReadOnce). A late read after a failed
+-- forward waits in its tracker for an ID and an entry. Memory writes go
+-- through a write-back queue of NWBQ entries, one write of a line at a
+-- time. A tracker's write enters the queue when its data is complete and,
+-- for WriteUnique, every snoop answer is in, and the tracker is released
+-- then unless it still waits for a CompAck. Every tracker and every queue
+-- entry owns one buffer line. The write and the entry swap lines, and a
+-- line may be written by a new use only after its last W read, which
+-- happens in the step of the B. With RDQ_END_AT_R the read-queue entry ends
+-- with its CompData, which the checker must reject.
+--
 -- Left out: exclusives on line 1 and from cluster 1, ordered exclusive
 -- writes, partial writes (every WriteUnique is a full line), requests served
 -- as quarantined before their rebuild starts (the error and the start are
 -- one step), a second quarantined set, error completions and the safe
 -- state, repeated stores by a holder already in M, credits on channels
 -- other than s_req (the network is an unordered bag of flits), the order of
--- one agent's requests in the buffer, and AXI beyond one outstanding write
--- per line.
+-- one agent's requests in the buffer, write IDs and the order of writes in
+-- the queue, single R beats and the read-data FIFO, CompAcks that come
+-- before their CompData, AXI error responses, and the cycles between a move
+-- and the release of its tracker (the pipeline model has them).
 
 const
   -- 0 the full message model, 1 the set rebuild, 2 exclusive pairs of clusters
@@ -77,6 +97,13 @@ const
   -- first sends of a burst that may go before the tag error
   ERROR_WINDOW: 1;
   NMSG: (RUN = 1) ? 12 : 10;
+  -- memory side: read-queue entries, read IDs and write-back queue entries
+  NRDQ: 2;
+  NARID: 1;
+  NWBQ: 1;
+  -- broken on purpose: a read-queue entry ends with its CompData, not at
+  -- the CompAck
+  RDQ_END_AT_R: false;
 
 type
   Cl: 0..NCL-1;
@@ -84,6 +111,13 @@ type
   Ln: 0..NL-1;
   Tk: 0..NTRK;
   ReqTk: 0..NTRK-1;
+  Rq: 0..NRDQ-1;
+  Wq: 0..NWBQ-1;
+  -- home IDs: the trackers, then the read-queue entries
+  Hid: 0..NTRK+NRDQ;
+  -- buffer lines: one per tracker, one per write-back queue entry, a spare.
+  -- Which line is which matters only to ownership, so they are symmetric.
+  Bl: scalarset(NTRK+NWBQ+2);
   Count: 0..NL;
   Slot: scalarset(NMSG);
 
@@ -91,7 +125,9 @@ type
   Op: enum {RS, RU, CU, RO, WB, EV, WU, BINV};
   Cst: enum {CI, CS, CO, CE, CM};
   DirSt: enum {DINV, DSHARED, DOWNED, DUNIQUE};
-  TrkSt: enum {T_FREE, T_RUN, T_CHAIN, T_REPLAY, T_WAITWR, T_PARK};
+  TrkSt: enum {T_FREE, T_RUN, T_CHAIN, T_REPLAY, T_WAITWR, T_WAITRD, T_PARK};
+  RdqSt: enum {Q_FREE, Q_READ, Q_ACK};
+  WbqSt: enum {W_FREE, W_QUEUED};
   RbSt: enum {RB_IDLE, RB_QUIET, RB_ANSWERS};
 
   Flit: enum {
@@ -111,7 +147,7 @@ type
     op: Op;
     allow: boolean;
     ordered: boolean;
-    trk: Tk;
+    trk: Hid;
     cls: Cls;
     state: Cst;
     fresh: boolean;
@@ -127,7 +163,7 @@ type
     older: boolean;
     dbid: boolean;
     comp: boolean;
-    trk: Tk;
+    trk: Hid;
     wb_state: Cst;
     wb_fresh: boolean;
     wb_cancel: boolean;
@@ -169,11 +205,26 @@ type
     way: boolean;
     excl: boolean;
     exfail: boolean;
+    -- its read has moved to the read queue
+    moved: boolean;
+    -- a late read waits for a read ID and an entry
+    read_due: boolean;
   end;
 
-  Owt: record
-    busy: boolean;
+  Rdq: record
+    st: RdqSt;
+    agent: Ag;
+    line: Ln;
+    grant: Cst;
+    ack: boolean;
+    way: boolean;
+  end;
+
+  Wbq: record
+    st: WbqSt;
+    line: Ln;
     fresh: boolean;
+    way: boolean;
   end;
 
 var
@@ -185,7 +236,15 @@ var
   reserved: array [Cls] of 0..NTRK;
   sf: Dir;
   trk: array [Tk] of Trk;
-  owt: array [Ln] of Owt;
+  rdq: array [Rq] of Rdq;
+  arids: 0..NARID;
+  wbq: array [Wq] of Wbq;
+  -- buffer line of each tracker and queue entry, and lines whose data has
+  -- not had its last W read
+  trk_bl: array [Tk] of Bl;
+  wbq_bl: array [Wq] of Bl;
+  unread: array [Bl] of boolean;
+  spare: Bl;
   budget: 0..BURST+REBUILD_BURST;
   rebuilt: boolean;
   mem_fresh: array [Ln] of boolean;
@@ -255,7 +314,7 @@ begin
   Send(m);
 end;
 
-procedure SendToHome(f: Flit; a: Ag; l: Ln; t: Tk);
+procedure SendToHome(f: Flit; a: Ag; l: Ln; t: Hid);
 var m: Msg;
 begin
   undefine m;
@@ -263,7 +322,7 @@ begin
   Send(m);
 end;
 
-procedure SendDataToHome(f: Flit; a: Ag; l: Ln; t: Tk; fresh: boolean);
+procedure SendDataToHome(f: Flit; a: Ag; l: Ln; t: Hid; fresh: boolean);
 var m: Msg;
 begin
   undefine m;
@@ -272,7 +331,7 @@ begin
   Send(m);
 end;
 
-procedure SendRsp(f: Flit; a: Ag; l: Ln; t: Tk; s: Cst);
+procedure SendRsp(f: Flit; a: Ag; l: Ln; t: Hid; s: Cst);
 var m: Msg;
 begin
   undefine m;
@@ -282,7 +341,7 @@ begin
   Send(m);
 end;
 
-procedure SendExComp(a: Ag; l: Ln; t: Tk; s: Cst; ok: boolean);
+procedure SendExComp(a: Ag; l: Ln; t: Hid; s: Cst; ok: boolean);
 var m: Msg;
 begin
   undefine m;
@@ -300,7 +359,7 @@ begin
   Send(m);
 end;
 
-procedure SendCompData(a: Ag; l: Ln; t: Tk; s: Cst; fresh: boolean);
+procedure SendCompData(a: Ag; l: Ln; t: Hid; s: Cst; fresh: boolean);
 var m: Msg;
 begin
   undefine m;
@@ -329,7 +388,9 @@ begin
       if trk[t].op = WB & trk[t].req_data & !trk[t].req_cancel then trk[t].req_fresh := false; end;
     end;
   end;
-  if owt[l].busy then owt[l].fresh := false; end;
+  for q: Wq do
+    if wbq[q].st != W_FREE & wbq[q].line = l then wbq[q].fresh := false; end;
+  end;
   for s: Slot do
     if !isundefined(net[s].fresh) & net[s].line = l then net[s].fresh := false; end;
   end;
@@ -449,9 +510,100 @@ begin
   end;
 end;
 
+-- queue entries keep the way busy as trackers do
 function WayBusy(self: Tk): boolean;
 begin
-  return exists t: Tk do t != self & trk[t].st != T_FREE & trk[t].way end;
+  return (exists t: Tk do t != self & trk[t].st != T_FREE & trk[t].way end) |
+         (exists q: Rq do rdq[q].st != Q_FREE & rdq[q].way end) |
+         (exists q: Wq do wbq[q].st != W_FREE & wbq[q].way end);
+end;
+
+-- Read queue
+
+function RdqHolds(l: Ln): boolean;
+begin
+  return exists q: Rq do rdq[q].st != Q_FREE & rdq[q].line = l end;
+end;
+
+function ReadRoom(): boolean;
+begin
+  return arids < NARID & exists q: Rq do rdq[q].st = Q_FREE end;
+end;
+
+function MayRead(o: Op): boolean;
+begin
+  return o = RS | o = RU | o = CU | o = RO;
+end;
+
+-- The AR leaves: the lowest free entry takes the read, and the tracker
+-- drops its CompData and CompAck
+procedure MoveRead(t: Tk; grant: Cst);
+var q: Rq; found: boolean;
+begin
+  assert ReadRoom() "read moved without an ID or an entry";
+  assert !RdqHolds(trk[t].line) "second read of a line in the read queue";
+  found := false;
+  for r: Rq do
+    if !found & rdq[r].st = Q_FREE then q := r; found := true; end;
+  end;
+  arids := arids + 1;
+  rdq[q].st := Q_READ;
+  rdq[q].agent := trk[t].agent;
+  rdq[q].line := trk[t].line;
+  rdq[q].grant := grant;
+  rdq[q].ack := trk[t].agent != IO;
+  rdq[q].way := trk[t].way;
+  trk[t].moved := true;
+  trk[t].ack_due := false;
+end;
+
+procedure RdqEnd(q: Rq);
+var l: Ln;
+begin
+  l := rdq[q].line;
+  undefine rdq[q];
+  rdq[q].st := Q_FREE;
+  for t: Tk do
+    if trk[t].st = T_WAITRD & trk[t].line = l then trk[t].st := T_REPLAY; end;
+  end;
+end;
+
+-- Write-back queue
+
+function WbqHolds(l: Ln): boolean;
+begin
+  return exists q: Wq do wbq[q].st != W_FREE & wbq[q].line = l end;
+end;
+
+function WbqRoom(): boolean;
+begin
+  return exists q: Wq do wbq[q].st = W_FREE end;
+end;
+
+-- The write enters the lowest free entry, and the tracker and the entry
+-- swap buffer lines
+procedure QueueWrite(t: Tk; fresh: boolean);
+var q: Wq; found: boolean; b: Bl;
+begin
+  found := false;
+  for r: Wq do
+    if !found & wbq[r].st = W_FREE then q := r; found := true; end;
+  end;
+  assert found "write queued with no free entry";
+  wbq[q].st := W_QUEUED;
+  wbq[q].line := trk[t].line;
+  wbq[q].fresh := fresh;
+  wbq[q].way := trk[t].way & trk[t].op != BINV;
+  b := wbq_bl[q];
+  wbq_bl[q] := trk_bl[t];
+  trk_bl[t] := b;
+  unread[wbq_bl[q]] := true;
+end;
+
+-- A write into a tracker's own buffer line
+procedure FillLine(t: Tk);
+begin
+  assert !unread[trk_bl[t]] "buffer line written before its last W read";
 end;
 
 function SnoopsDue(t: Tk): boolean;
@@ -459,11 +611,15 @@ begin
   return exists c: Cl do trk[t].snp[c] end;
 end;
 
+-- A released head whose read is still queued hands the entry to its
+-- successor, which waits for the entry's end
 procedure Release(t: Tk);
+var handover: boolean;
 begin
+  handover := trk[t].moved & RdqHolds(trk[t].line);
   for u: Tk do
     if trk[u].st = T_CHAIN & trk[u].behind = t then
-      trk[u].st := T_REPLAY;
+      if handover then trk[u].st := T_WAITRD; else trk[u].st := T_REPLAY; end;
       trk[u].way := trk[u].way | trk[t].way;
       undefine trk[u].behind;
     end;
@@ -471,6 +627,7 @@ begin
   undefine trk[t];
   trk[t].st := T_FREE;
 end;
+
 
 -- A parked pass gives up its line, so a waiter behind it replays
 procedure Park(t: Tk);
@@ -488,7 +645,7 @@ end;
 
 -- Memory writes and completions once every snoop response and data beat is in
 procedure Advance(t: Tk);
-var l: Ln;
+var l: Ln; fresh: boolean;
 begin
   if trk[t].st != T_RUN then return; end;
   l := trk[t].line;
@@ -503,24 +660,25 @@ begin
     return;
   end;
 
-  if trk[t].data_due then return; end;
+  if trk[t].data_due | trk[t].read_due then return; end;
 
-  -- merged line to the write queue
-  if !trk[t].written & (trk[t].snp_data | (trk[t].write_mem & !trk[t].req_cancel)) then
-    if owt[l].busy then return; end;
+  -- merged line to the write-back queue, which takes one write of a line.
+  -- Comp does not wait for the queue, the release does.
+  if !trk[t].written & (trk[t].snp_data | (trk[t].write_mem & !trk[t].req_cancel)) &
+     !WbqHolds(l) & WbqRoom() then
     if trk[t].op = WU then
       if trk[t].excl then
         assert xfresh[trk[t].agent] "exclusive store overwrites another agent's store";
       end;
       Write(l, trk[t].agent);
-      owt[l].fresh := true;
+      fresh := true;
     elsif trk[t].req_data & !trk[t].req_cancel then
-      owt[l].fresh := trk[t].req_fresh;
+      fresh := trk[t].req_fresh;
     else
-      owt[l].fresh := trk[t].snp_fresh;
+      fresh := trk[t].snp_fresh;
     end;
-    assert owt[l].fresh "stale line written to memory";
-    owt[l].busy := true;
+    assert fresh "stale line written to memory";
+    QueueWrite(t, fresh);
     trk[t].written := true;
   end;
 
@@ -533,7 +691,7 @@ begin
     trk[t].comp_after := false;
   end;
 
-  if !trk[t].ack_due then
+  if !trk[t].ack_due & (trk[t].written | !(trk[t].snp_data | (trk[t].write_mem & !trk[t].req_cancel))) then
     Release(t);
   end;
 end;
@@ -548,6 +706,7 @@ begin
   trk[EVT].way := false; trk[EVT].comp_after := false; trk[EVT].data_due := false;
   trk[EVT].write_mem := false; trk[EVT].written := false; trk[EVT].ack_due := false;
   trk[EVT].req_cancel := false; trk[EVT].req_data := false; trk[EVT].snp_data := false;
+  trk[EVT].moved := false; trk[EVT].read_due := false;
   for c: Cl do
     trk[EVT].snp[c] := sf.pres[c];
     if sf.pres[c] then SendSnoop(SNP_CLEAN_INVALID, c, victim, EVT, 0); end;
@@ -607,9 +766,10 @@ end;
 
 -- Stage D of one pass
 procedure Pass(t: Tk);
-var a: Ag; l: Ln; f: Cl; o: Op; clear_others: boolean;
+var a: Ag; l: Ln; f: Cl; o: Op; clear_others: boolean; memory_read: boolean; read_grant: Cst;
 begin
   a := trk[t].agent; l := trk[t].line; o := trk[t].op;
+  memory_read := false;
 
   -- hazard chain
   if !trk[t].in_cam & exists u: Tk do u != t & trk[u].st != T_FREE & trk[u].in_cam & trk[u].line = l end then
@@ -624,9 +784,9 @@ begin
     return;
   end;
 
-  -- write to memory in flight
-  if owt[l].busy then
-    trk[t].st := T_WAITWR;
+  -- write to memory queued, then read from memory queued
+  if WbqHolds(l) | RdqHolds(l) then
+    if WbqHolds(l) then trk[t].st := T_WAITWR; else trk[t].st := T_WAITRD; end;
     trk[t].in_cam := true;
     trk[t].way := Hit(l);
     if o = WU & !trk[t].ordered & !trk[t].dbid_sent then
@@ -676,7 +836,7 @@ begin
         if !Allocate(t) then trk[t].st := T_REPLAY; return; end;
       end;
       SetUnique(a, l);
-      SendCompData(a, l, t, CE, mem_fresh[l]);
+      memory_read := true; read_grant := CE;
     else
       f := Forwarder(a);
       if sf.st = DUNIQUE then sf.st := DOWNED; end;
@@ -694,7 +854,7 @@ begin
         if !Allocate(t) then trk[t].st := T_REPLAY; return; end;
       end;
       SetUnique(a, l);
-      SendCompData(a, l, t, CE, mem_fresh[l]);
+      memory_read := true; read_grant := CE;
     else
       f := Forwarder(a);
       trk[t].read_nofwd := true; trk[t].grant := CE;
@@ -723,7 +883,7 @@ begin
 
   case RO:
     if !Hit(l) then
-      SendCompData(a, l, t, CI, mem_fresh[l]);
+      memory_read := true; read_grant := CI;
     elsif trk[t].excl & sf.st = DUNIQUE then
       -- an exclusive read leaves nobody unique
       f := sf.owner;
@@ -775,6 +935,7 @@ begin
   trk[t].way := trk[t].way | Hit(l) | (o = WU & SnoopsDue(t));
   trk[t].st := T_RUN;
   trk[t].in_cam := true;
+  if memory_read then MoveRead(t, read_grant); end;
   Advance(t);
 end;
 
@@ -815,6 +976,7 @@ begin
   trk[t].dbid_sent := false; trk[t].way := false;
   trk[t].excl := !isundefined(m.excl);
   trk[t].exfail := false;
+  trk[t].moved := false; trk[t].read_due := false;
   Pass(t);
 end;
 
@@ -823,9 +985,11 @@ end;
 -- every tracker of the set is a copy-back, a parked request or free
 function SetQuiet(): boolean;
 begin
-  return forall t: Tk do
-    trk[t].st = T_FREE | trk[t].st = T_PARK | trk[t].op = WB | trk[t].op = EV
-  end;
+  return (forall t: Tk do
+            trk[t].st = T_FREE | trk[t].st = T_PARK | trk[t].op = WB | trk[t].op = EV
+          end) &
+         (forall q: Rq do rdq[q].st = Q_FREE end) &
+         (forall q: Wq do wbq[q].st = W_FREE end);
 end;
 
 procedure SetAnswer(c: Cl);
@@ -847,10 +1011,21 @@ end;
 
 -- Flits that reach the home
 procedure HomeReceive(m: Msg);
-var t: Tk;
+var t: Tk; q: Rq;
 begin
   if m.flit = REQ then Accept(m); return; end;
   if m.flit = SNP_RESP & isundefined(m.trk) then SetAnswer(m.agent); return; end;
+
+  -- a read-queue entry takes only its CompAck
+  if m.trk > NTRK then
+    q := m.trk - NTRK - 1;
+    assert m.flit = COMP_ACK "flit for a read-queue entry";
+    assert rdq[q].st != Q_FREE "CompAck for a read-queue entry that has ended";
+    assert rdq[q].agent = m.agent & rdq[q].line = m.line "CompAck of another read";
+    assert rdq[q].st = Q_ACK & rdq[q].ack "unexpected CompAck";
+    RdqEnd(q);
+    return;
+  end;
 
   t := m.trk;
   assert trk[t].st != T_FREE "flit for a free tracker";
@@ -862,13 +1037,14 @@ begin
     trk[t].snp[m.agent] := false;
     if m.flit = SNP_RESP_DATA then
       assert isundefined(trk[t].fwd_tgt) | trk[t].fwd_tgt != m.agent "data returned for a forward";
+      FillLine(t);
       trk[t].snp_data := true;
       trk[t].snp_fresh := m.fresh;
     elsif m.flit = SNP_RESP_FWDED then
       assert !isundefined(trk[t].fwd_tgt) & trk[t].fwd_tgt = m.agent "forward without a forwarding snoop";
     elsif !isundefined(trk[t].fwd_tgt) & trk[t].fwd_tgt = m.agent then
       -- the holder lost the line before the forward arrived
-      SendCompData(trk[t].agent, trk[t].line, t, trk[t].grant, mem_fresh[trk[t].line]);
+      trk[t].read_due := true;
     end;
   case COMP_ACK:
     assert trk[t].ack_due & trk[t].agent = m.agent "unexpected CompAck";
@@ -880,11 +1056,13 @@ begin
     trk[t].req_data := true;
     trk[t].req_cancel := (m.flit = CB_WR_CANCEL);
     if m.flit = CB_WR_DATA then
+      FillLine(t);
       trk[t].req_fresh := m.fresh;
       assert trk[t].write_mem "copy-back data from a dropped holder not cancelled";
     end;
   case NCB_WR_DATA:
     assert trk[t].op = WU & trk[t].data_due & trk[t].agent = m.agent "unexpected write data";
+    FillLine(t);
     trk[t].data_due := false;
     trk[t].req_data := true;
     trk[t].req_cancel := false;
@@ -1117,10 +1295,12 @@ begin
          (forall t: Tk do trk[t].st = T_FREE end) &
          (forall a: Ag do forall l: Ln do isundefined(pend[a][l].op) end end) &
          (forall c: Cl do forall l: Ln do isundefined(set_cpb[c][l].op) end end) &
-         (forall l: Ln do !owt[l].busy end);
+         (forall q: Rq do rdq[q].st = Q_FREE end) &
+         (forall q: Wq do wbq[q].st = W_FREE end);
 end;
 
 startstate
+var taken: array [Bl] of boolean; placed: boolean;
 begin
   for c: Cl do
     for l: Ln do
@@ -1154,9 +1334,33 @@ begin
   end;
   undefine net;
   for l: Ln do
-    owt[l].busy := false;
-    undefine owt[l].fresh;
     mem_fresh[l] := true;
+  end;
+  for q: Rq do
+    undefine rdq[q];
+    rdq[q].st := Q_FREE;
+  end;
+  arids := 0;
+  for q: Wq do
+    undefine wbq[q];
+    wbq[q].st := W_FREE;
+  end;
+  -- every tracker and every queue entry owns a line, and the last is spare
+  for b: Bl do unread[b] := false; taken[b] := false; end;
+  for t: Tk do
+    placed := false;
+    for b: Bl do
+      if !placed & !taken[b] then trk_bl[t] := b; taken[b] := true; placed := true; end;
+    end;
+  end;
+  for q: Wq do
+    placed := false;
+    for b: Bl do
+      if !placed & !taken[b] then wbq_bl[q] := b; taken[b] := true; placed := true; end;
+    end;
+  end;
+  for b: Bl do
+    if !taken[b] then spare := b; end;
   end;
 end;
 
@@ -1417,26 +1621,59 @@ begin
   rebuild := RB_ANSWERS;
 end;
 
+-- a replay that may read memory holds a read ID and an entry at issue
 ruleset t: Tk do
   rule "replay"
-    trk[t].st = T_REPLAY
+    trk[t].st = T_REPLAY & (!MayRead(trk[t].op) | ReadRoom())
   ==> begin
     Pass(t);
   end;
+
+  rule "late AR"
+    trk[t].st = T_RUN & trk[t].read_due & ReadRoom()
+  ==> begin
+    trk[t].read_due := false;
+    MoveRead(t, trk[t].grant);
+    Advance(t);
+  end;
 end;
 
-ruleset l: Ln do
-  rule "write response"
-    owt[l].busy
+-- Memory
+
+-- The ID goes back with the last R beat. With the CompAck still due the
+-- entry stays, and the line with it.
+ruleset q: Rq do
+  rule "R beats"
+    rdq[q].st = Q_READ
   ==> begin
-    mem_fresh[l] := owt[l].fresh;
-    owt[l].busy := false;
-    undefine owt[l].fresh;
+    arids := arids - 1;
+    SendCompData(rdq[q].agent, rdq[q].line, NTRK + 1 + q, rdq[q].grant, mem_fresh[rdq[q].line]);
+    if !rdq[q].ack | RDQ_END_AT_R then
+      RdqEnd(q);
+    else
+      rdq[q].st := Q_ACK;
+    end;
+  end;
+end;
+
+-- The W beats are read from the entry's line before its B, which is one
+-- step here
+ruleset q: Wq do
+  rule "W beats and B"
+    wbq[q].st = W_QUEUED
+  ==> var l: Ln;
+  begin
+    assert unread[wbq_bl[q]] "W beats read from a line with no write";
+    unread[wbq_bl[q]] := false;
+    l := wbq[q].line;
+    mem_fresh[l] := wbq[q].fresh;
+    undefine wbq[q];
+    wbq[q].st := W_FREE;
     for t: Tk do
       if trk[t].st = T_WAITWR & trk[t].line = l then trk[t].st := T_REPLAY; end;
     end;
     for t: Tk do
-      if trk[t].st = T_RUN & trk[t].line = l then Advance(t); end;
+      if trk[t].st = T_RUN then Advance(t); end;
     end;
   end;
 end;
@@ -1448,6 +1685,7 @@ end;
 function Issuable(m: Msg): boolean;
 var c: Cls;
 begin
+  if MayRead(m.op) & !ReadRoom() then return false; end;
   if !m.allow then return true; end;
   if m.op = WB | m.op = EV then c := CPB; else c := GEN; end;
   return Admit(c) | RetriesOut(c) < RETRY_BOUND;
@@ -1469,6 +1707,29 @@ ruleset s: Slot do
 end;
 
 -- Properties
+
+function ReadsOut(): 0..NRDQ;
+var n: 0..NRDQ;
+begin
+  n := 0;
+  for q: Rq do
+    if rdq[q].st = Q_READ then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function Owners(b: Bl): 0..NTRK+NWBQ+2;
+var n: 0..NTRK+NWBQ+2;
+begin
+  n := 0;
+  for t: Tk do
+    if trk_bl[t] = b then n := n + 1; end;
+  end;
+  for q: Wq do
+    if wbq_bl[q] = b then n := n + 1; end;
+  end;
+  return n;
+end;
 
 invariant "one writer or many readers"
   forall l: Ln do forall c: Cl do forall d: Cl do
@@ -1495,4 +1756,27 @@ invariant "every cached copy is the latest value"
 
 invariant "reserved trackers exist"
   reserved[GEN] + reserved[CPB] <= FreeTrackers();
+
+invariant "one read-queue entry per line"
+  forall q: Rq do forall r: Rq do
+    q != r & rdq[q].st != Q_FREE & rdq[r].st != Q_FREE -> rdq[q].line != rdq[r].line
+  end end;
+
+invariant "one read ID per read in flight"
+  arids = ReadsOut();
+
+invariant "every read waiter has a queued read of its line"
+  forall t: Tk do
+    trk[t].st = T_WAITRD -> RdqHolds(trk[t].line)
+  end;
+
+invariant "every write waiter has a queued write of its line"
+  forall t: Tk do
+    trk[t].st = T_WAITWR -> WbqHolds(trk[t].line)
+  end;
+
+invariant "every buffer line but the spare has exactly one owner"
+  forall b: Bl do
+    Owners(b) = ((b = spare) ? 0 : 1)
+  end;
 
