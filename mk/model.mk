@@ -89,6 +89,7 @@ model-rdq-early-end:
 	gcc -O2 -mcx16 -o $(MODEL_BUILD)/chx_protocol_early $(MODEL_BUILD)/chx_protocol_early.c -lpthread
 	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/chx_protocol_early > $(MODEL_BUILD)/chx_protocol_early.log 2>&1; \
 	  test $$? -ne 124 || { echo "time-out"; exit 1; }
+	@! grep -q "No error found" $(MODEL_BUILD)/chx_protocol_early.log || { echo "no error found"; exit 1; }
 	@grep -E "CompAck for a read-queue entry that has ended|CompAck of another read|one writer or many readers|every cached line has a snoop-filter entry" \
 	  $(MODEL_BUILD)/chx_protocol_early.log | head -1 | grep . || { echo "the early end was not caught"; exit 1; }
 	@grep "states, .* rules fired" $(MODEL_BUILD)/chx_protocol_early.log

@@ -643,6 +643,16 @@ begin
   trk[t].way := false;
 end;
 
+-- a cluster holds the line dirty, in its cache or in a write-back
+function DirtyCopy(l: Ln): boolean;
+begin
+  return exists c: Cl do
+    cache[c][l] = CM | cache[c][l] = CO |
+    (!isundefined(pend[c][l].op) & pend[c][l].op = WB & !pend[c][l].wb_cancel) |
+    (!isundefined(set_cpb[c][l].op) & set_cpb[c][l].op = WB)
+  end;
+end;
+
 -- Memory writes and completions once every snoop response and data beat is in
 procedure Advance(t: Tk);
 var l: Ln; fresh: boolean;
@@ -667,9 +677,6 @@ begin
   if !trk[t].written & (trk[t].snp_data | (trk[t].write_mem & !trk[t].req_cancel)) &
      !WbqHolds(l) & WbqRoom() then
     if trk[t].op = WU then
-      if trk[t].excl then
-        assert xfresh[trk[t].agent] "exclusive store overwrites another agent's store";
-      end;
       Write(l, trk[t].agent);
       fresh := true;
     elsif trk[t].req_data & !trk[t].req_cancel then
@@ -677,13 +684,18 @@ begin
     else
       fresh := trk[t].snp_fresh;
     end;
-    assert fresh "stale line written to memory";
+    -- Comp does not wait for the queue, so the requester may have stored
+    -- already. Older data may go to memory while a newer dirty copy exists.
+    assert fresh | DirtyCopy(l) "stale line written to memory";
     QueueWrite(t, fresh);
     trk[t].written := true;
   end;
 
   if trk[t].comp_after then
     if trk[t].excl then
+      if trk[t].op = WU & !trk[t].exfail then
+        assert xfresh[trk[t].agent] "exclusive store overwrites another agent's store";
+      end;
       SendExComp(trk[t].agent, l, t, trk[t].grant, !trk[t].exfail);
     else
       SendRsp(COMP, trk[t].agent, l, t, trk[t].grant);
