@@ -95,7 +95,7 @@ type
   end;
 
   IssueChoice: enum {ISSUE_NONE, ISSUE_NEW, ISSUE_REPLAY};
-  EndChoice: enum {END_NONE, END_PLAIN, END_WRITE};
+  TrackerChoice: enum {TRK_NONE, TRK_RELEASE, TRK_QUEUE_WRITE};
 
 var
   pipe: array [Stage] of Pass;
@@ -280,8 +280,8 @@ var
   issue: IssueChoice;
   issue_line: Line;
   issue_trk: Tk;
-  ending: EndChoice;
-  end_trk: Tk;
+  event: TrackerChoice;
+  event_trk: Tk;
   b_valid: boolean;
   b_line: Line;
   rd_end: boolean;
@@ -297,13 +297,13 @@ begin
   elsif pick > 0 then
     issue := ISSUE_NEW; issue_line := pick - 1;
   end;
-  ending := END_NONE; move := 0;
+  event := TRK_NONE; move := 0;
   if stop > 2*NT then
     move := stop - 2*NT;
   elsif stop > NT then
-    ending := END_WRITE; end_trk := Entry(T_RUN, stop - NT - 1);
+    event := TRK_QUEUE_WRITE; event_trk := Entry(T_RUN, stop - NT - 1);
   elsif stop > 0 then
-    ending := END_PLAIN; end_trk := Entry(T_RUN, stop - 1);
+    event := TRK_RELEASE; event_trk := Entry(T_RUN, stop - 1);
   end;
   b_valid := resp > 0 & resp <= NT; b_line := 0;
   if b_valid then b_line := resp - 1; end;
@@ -429,8 +429,8 @@ begin
   -- transaction end: frees the entry, drops its CAM entry and releases the
   -- next waiter. A released head whose read is still queued hands the entry
   -- over, unless the entry ends in this cycle.
-  if ending = END_PLAIN then
-    t := end_trk;
+  if event = TRK_RELEASE then
+    t := event_trk;
     l := trk[t].line;
     handover := trk[t].moved & RdqHas(l) & !(rd_end & rd_end_line = l);
     succ := Successor(t, found);
@@ -450,8 +450,8 @@ begin
 
   -- the write enters the write-back queue, and the tracker stays until its
   -- release
-  if ending = END_WRITE then
-    t := end_trk;
+  if event = TRK_QUEUE_WRITE then
+    t := event_trk;
     next_wbq[trk[t].line].valid := true;
     next_wbq[trk[t].line].way := trk[t].way & !trk[t].evict;
     next_trk[t].written := true;
