@@ -281,18 +281,20 @@
 `define CHX_PCHAN_DAT 2'd2
 
 // Fatal fault causes (FAULT_CAUSE bits)
-`define CHX_CAUSE_W 4
+`define CHX_CAUSE_W 6
 `define CHX_CAUSE_DIVERGE 0
 `define CHX_CAUSE_PORTBUF 1
 `define CHX_CAUSE_CFGPAR 2
 `define CHX_CAUSE_QUAR_OVF 3
+`define CHX_CAUSE_DATA_UE 4
+`define CHX_CAUSE_DATA_ADDR 5
 
 // Fault injection
 `define CHX_INJ_TGT_W 2
 `define CHX_INJ_ARRAY_WRITE 2'd0
 `define CHX_INJ_ARRAY_READ 2'd1
 `define CHX_CMP_GROUP_W 4
-`define CHX_CMP_GROUPS 12
+`define CHX_CMP_GROUPS 13
 `define CHX_PIPE_BIT_W 10
 `define CHX_PIPE_TRIG_W 2
 `define CHX_PIPE_TRIG_CYCLE 2'd0
