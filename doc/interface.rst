@@ -1419,17 +1419,36 @@ within five minutes.
 =========  =======================================================  =========  ========
 run        what it contains                                         states     time (s)
 =========  =======================================================  =========  ========
-RUN 0      three clusters, bursts of two requests, ordered            992,271  112
+RUN 0      three clusters, bursts of two requests, ordered            797,911  71
            WriteUnique, exclusive pairs of the I/O agent
-RUN 1      the set rebuild, with two clusters, no ReadUnique and      888,206  80
+RUN 1      the set rebuild, with two clusters, no ReadUnique and      773,291  113
            I/O ReadOnce only
-RUN 2      exclusive pairs of cluster 0, without ordered writes       770,102  47
+RUN 2      exclusive pairs of cluster 0, without ordered writes       596,322  77
            and without the I/O agent's pairs
-pipeline   stages I to D (see below)                                  338,776  26
+pipeline   stages I to D with both queues of the AXI manager          512,000  124
+           (see below)
 =========  =======================================================  =========  ========
 
 The times are rumur's own, with three threads on a shared machine under heavy load. They show
-only the margin to the limit, and the whole of ``make model`` with compilation took 393 s.
+only the margin to the limit, and the whole of ``make model`` with compilation took 603 s. Two
+more targets must find an error: ``model-rebuild-hang`` (the rebuild with the credit reserve
+switched off, a deadlock in 194,323 states) and ``model-rdq-early-end`` (read-queue entries that
+end at their CompData instead of their CompAck, caught as a CompAck for an entry that has ended,
+in 406 states).
+
+Memory reads go through a read queue of two entries with one read ID, and memory writes through
+a write-back queue of one entry, so a second read waits for the first's R burst and a second
+write waits for the first's B. A request that may read memory (ReadShared, ReadUnique,
+CleanUnique, ReadOnce) is issued, first send or resend or replay, only while a read ID and an
+entry are free, because stage I reserves both. When the AR leaves, the entry takes the line, its
+way, the requester, the granted state and whether a CompAck is due, and the tracker is released
+in the same step. The R burst gives the ID back and sends CompData naming the entry, and the
+entry ends at the CompAck, or with the CompData for a ReadOnce. Every tracker and every
+write-back queue entry owns one buffer line. When a write enters the queue the two swap lines,
+and the model asserts that every line but the spare has exactly one owner and that no line is
+written by a new use before the last W read of its previous use. With one read ID, any request
+that may read waits while a read is in flight, which is why these runs have fewer states than
+the runs before the queues.
 
 Retries follow `Retry and PCrdGrant`_ and `Trackers and classes`_ with the thresholds scaled
 down. A general first send is admitted while more than 1 + min(1, owed general + owed
@@ -1464,15 +1483,25 @@ The message model leaves out exclusives on line 1 and from the other clusters, o
 exclusive writes, partial writes, requests served as quarantined before their rebuild starts, a
 second quarantined set, the rebuild together with ordered writes or exclusives (and, in ``make
 model``, with WriteUnique), error completions and the safe state, link credits other than those
-of ``s_req``, the order of one agent's requests in the buffer, and more than one outstanding
-write per line.
+of ``s_req``, the order of one agent's requests in the buffer, more than one outstanding
+write per line, write IDs and the order of writes in the queue, single R beats and the
+read-data FIFO, CompAcks that arrive before their CompData, AXI error responses, and the cycles
+between a move and the release of its tracker.
 
 The pipeline model follows stages I to D cycle by cycle with three trackers, two sets in two
-banks and the bank ring, the same-set rule, the deferred row writes, the pending-row bypass and
-the line CAM with chain links and ends. It checks that no pass reads a stale row and no waiter is
-lost. It leaves out snoops, data, plans, classes, scrub and sweep passes, ECC and the shadow
-copy. Removing the bank ring, the same-set rule or two of the pending rows each gives a stale
-read.
+banks and the bank ring, the same-set rule, the deferred row writes, the pending-row bypass, the
+line CAM with chain links and ends, and the two queues of the AXI manager. In every cycle a
+running entry may send its AR (the first read when D decides RUN for its line in that cycle, a
+late read otherwise), put its write into the write-back queue, or be released, and a queue entry
+may end. Stage D checks the CAM, the write-back queue and the read queue in that order. The
+model checks that no pass reads a stale row, that no waiter is lost, that a running entry never
+shares its line with a queue entry other than its own, and that a queue entry's way holds its
+line. It leaves out snoops, data, plans, classes, scrub and sweep passes, ECC, the shadow copy,
+read IDs and R beats, and issue holds, so the read queue is never full. Removing the bank ring,
+the same-set rule or two of the pending rows each gives a stale read. Removing the read-queue
+check of stage D, the read queue's ways in the busy mask, the replay of a pass parked on a
+read-queue entry that ends in that cycle, or the same check in the chain hand-over, each breaks
+an invariant within about a thousand states.
 
 The writer of the message model had to decide these points:
 
@@ -1490,10 +1519,25 @@ The writer of the message model had to decide these points:
 * With one general tracker and a bound of one, a single granted general retry promises the
   whole general pool, as 55 parked requests do at full size. At this size a hang without the
   reserve therefore needs no parked request (see the findings).
+* A tracker whose read moves is released in the step of its move. Its chain successors wait for
+  the read-queue entry. The cycles between the move and the release, and a pass that links in
+  between, are checked in the pipeline model.
+* The R burst is one step, which returns the read ID and sends both CompData beats.
+* The W beats of a queued write are read in the step of its B, the latest they can be, which is
+  the hardest case for the reuse of its buffer line.
+* The Comp of a WriteUnique and the CompAck of a CleanUnique or ReadUnique do not wait for the
+  write-back queue. The requester may therefore store to the line before the older dirty data
+  reaches the queue, so the model's data check accepts a stale value on its way to memory while
+  a newer dirty copy is held, and relies on its check of every CompData.
+* An entry of either queue holds its way busy for victim choice. The eviction's write records
+  no way.
 
 Rules that the models settled:
 
 * A PCrdGrant may reach the agent before the RetryAck it answers.
+* A pass that finds its line in the read queue waits for that entry's end, and a chain
+  successor of a tracker whose read has moved waits for the same entry when the tracker is
+  released, unless the entry ends in that cycle.
 * A chain head that replays keeps its place in the line CAM.
 * A non-ordered WriteUnique gets DBIDResp on its first pass, an ordered one only on the pass
   that runs it.
