@@ -1224,7 +1224,7 @@ leave open are these (hex, bit ``i`` of a column is row ``i``):
    d58    7c      F[2]   fb      F[8]   7f
    d59    f8      F[3]   f7      F[9]   d3
    d60    f1      F[4]   ef      F[10]  bc
-   d61    e3      F[5]   df
+   d61    e3      F[5]   df      F[11]  5b
    d62    c7
    d63    8f
    =====  ======  =====  ======  =====  ======
@@ -2348,8 +2348,8 @@ signal                                             action                       
                                                    ``fifo_push_ptr_reg``               copies differ
 ``u_data_buf.wr_line_reg``                         force, any line other than the one  cause 5
                                                    the write pipeline holds
-``u_data_buf.wr_fold_gen_reg``                     force, inverted, in the cycle a     cause 5 when the word is next
-                                                   write passes                        read
+``u_data_buf.wr_fold_gen_reg``                     force, one bit inverted, in the     cause 5 when the word is next
+                                                   cycle a write passes                read
 ``u_lockstep.u_w_buf.code_reg[entry]``             deposit, stored code bits of an     when the beat is presented, as
                                                    entry that is not the head          in `Data integrity`_
                                                    inverted
@@ -2374,7 +2374,9 @@ The FIFO push pointer, with its lap count, is kept twice (``fifo_push_ptr_reg`` 
 from the pointer raises cause 5 in the cycle in which the two differ, whatever the traffic.
 ``wr_line_reg`` is kept twice in the same way, so a forced value that differs from its copy raises
 cause 5 in the first cycle in which it is in effect, or in the next. A forced ``wr_fold_gen_reg``
-stores the words of the write passing in that cycle with the other generation folded in. The next
+with one bit inverted stores the words of the write passing in that cycle with a generation one
+step away folded in (both bits inverted give a word two steps away, which reads as
+uncorrectable, cause 4). The next
 read of such a word is a mismatch (cause 5), on its way to memory no later than the first cycle in
 which its W beat is presented, and in a merge no later than 3 cycles after the merge's compare
 cycle. ``code_reg`` of the head entry may already have been copied to the presented payload, so a
