@@ -1,9 +1,9 @@
 // Lockstep shell of one slice. Every core input reaches the main core at once and the shadow two
-// cycles later through the input tap. Main outputs are delayed two cycles and compared with the
+// cycles later through the input tap (R and B after one more register). Main outputs are delayed two cycles and compared with the
 // shadow's, group by group, and a fatal event blocks every outbound valid, credit return and row
 // write in that same cycle. Once the fault manager has fenced the slice, the port registers take
 // its answers instead. AXI AR, AW and W leave through parity-protected port buffers seen as
-// credits.
+// credits, and line data joins its compared command at the m_dat register and the W buffer.
 
 `include "chx_defines.vh"
 
@@ -24,7 +24,7 @@ module chx_lockstep #(
     input  wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
     output wire [             1:0] s_rsp_crd,
     input  wire                    s_dat_valid,
-    input  wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    input  wire [ `CHX_DATH_W-1:0] s_dat_flit,
     output wire                    s_dat_crd,
     output wire                    m_snp_valid,
     output wire [  `CHX_SNP_W-1:0] m_snp_flit,
@@ -59,7 +59,6 @@ module chx_lockstep #(
     input  wire                       m_axi_rvalid,
     output wire                       m_axi_rready,
     input  wire [    `CHX_ARID_W-1:0] m_axi_rid,
-    input  wire [    `CHX_DATA_W-1:0] m_axi_rdata,
     input  wire [                1:0] m_axi_rresp,
     input  wire                       m_axi_rlast,
     input  wire                       m_axi_bvalid,
@@ -73,7 +72,7 @@ module chx_lockstep #(
     output wire [             1:0] main_s_rsp_valid,
     output wire [2*`CHX_RSP_W-1:0] main_s_rsp_flit,
     output wire                    main_s_dat_valid,
-    output wire [  `CHX_DAT_W-1:0] main_s_dat_flit,
+    output wire [ `CHX_DATH_W-1:0] main_s_dat_flit,
     output wire                    main_m_snp_crd,
     output wire                    main_m_rsp_crd,
     output wire                    main_m_dat_crd,
@@ -82,7 +81,6 @@ module chx_lockstep #(
     output wire                    main_w_crd,
     output wire                    main_r_event,
     output wire [ `CHX_ARID_W-1:0] main_r_id,
-    output wire [ `CHX_DATA_W-1:0] main_r_data,
     output wire [             1:0] main_r_resp,
     output wire                    main_r_last,
     output wire                    main_b_event,
@@ -101,7 +99,9 @@ module chx_lockstep #(
     input wire                             main_m_rsp_valid,
     input wire [           `CHX_RSP_W-1:0] main_m_rsp_flit,
     input wire                             main_m_dat_valid,
-    input wire [           `CHX_DAT_W-1:0] main_m_dat_flit,
+    input wire [          `CHX_DATH_W-1:0] main_m_dat_flit,
+    input wire [           `CHX_RDF_W:0] main_m_dat_slot,
+    input wire [          `CHX_LINE_W-1:0] main_m_dat_addr,
     input wire                             main_ar_valid,
     input wire [          `CHX_ARID_W-1:0] main_ar_id,
     input wire [          `CHX_LINE_W-1:0] main_ar_line,
@@ -109,9 +109,19 @@ module chx_lockstep #(
     input wire [          `CHX_AWID_W-1:0] main_aw_id,
     input wire [          `CHX_LINE_W-1:0] main_aw_line,
     input wire                             main_w_valid,
-    input wire [          `CHX_DATA_W-1:0] main_w_data,
+    input wire [           `CHX_DBL_W-1:0] main_w_line,
+    input wire                             main_w_beat,
+    input wire                             main_w_gen,
     input wire [            `CHX_BE_W-1:0] main_w_strb,
     input wire                             main_w_last,
+    input wire [          `CHX_LINE_W-1:0] main_w_addr,
+    input wire                             main_dbw_valid,
+    input wire [           `CHX_DBL_W-1:0] main_dbw_line,
+    input wire                             main_dbw_beat,
+    input wire                             main_dbw_gen,
+    input wire [            `CHX_BE_W-1:0] main_dbw_take,
+    input wire [        `CHX_DB_WORDS-1:0] main_dbw_merge,
+    input wire [          `CHX_LINE_W-1:0] main_dbw_addr,
     input wire                             main_rready,
     input wire                             main_bready,
     input wire                             main_ram_rd_en,
@@ -168,7 +178,7 @@ module chx_lockstep #(
     output wire [             1:0] shadow_s_rsp_valid,
     output wire [2*`CHX_RSP_W-1:0] shadow_s_rsp_flit,
     output wire                    shadow_s_dat_valid,
-    output wire [  `CHX_DAT_W-1:0] shadow_s_dat_flit,
+    output wire [ `CHX_DATH_W-1:0] shadow_s_dat_flit,
     output wire                    shadow_m_snp_crd,
     output wire                    shadow_m_rsp_crd,
     output wire                    shadow_m_dat_crd,
@@ -177,7 +187,6 @@ module chx_lockstep #(
     output wire                    shadow_w_crd,
     output wire                    shadow_r_event,
     output wire [ `CHX_ARID_W-1:0] shadow_r_id,
-    output wire [ `CHX_DATA_W-1:0] shadow_r_data,
     output wire [             1:0] shadow_r_resp,
     output wire                    shadow_r_last,
     output wire                    shadow_b_event,
@@ -196,7 +205,9 @@ module chx_lockstep #(
     input wire                             shadow_m_rsp_valid,
     input wire [           `CHX_RSP_W-1:0] shadow_m_rsp_flit,
     input wire                             shadow_m_dat_valid,
-    input wire [           `CHX_DAT_W-1:0] shadow_m_dat_flit,
+    input wire [          `CHX_DATH_W-1:0] shadow_m_dat_flit,
+    input wire [           `CHX_RDF_W:0] shadow_m_dat_slot,
+    input wire [          `CHX_LINE_W-1:0] shadow_m_dat_addr,
     input wire                             shadow_ar_valid,
     input wire [          `CHX_ARID_W-1:0] shadow_ar_id,
     input wire [          `CHX_LINE_W-1:0] shadow_ar_line,
@@ -204,9 +215,19 @@ module chx_lockstep #(
     input wire [          `CHX_AWID_W-1:0] shadow_aw_id,
     input wire [          `CHX_LINE_W-1:0] shadow_aw_line,
     input wire                             shadow_w_valid,
-    input wire [          `CHX_DATA_W-1:0] shadow_w_data,
+    input wire [           `CHX_DBL_W-1:0] shadow_w_line,
+    input wire                             shadow_w_beat,
+    input wire                             shadow_w_gen,
     input wire [            `CHX_BE_W-1:0] shadow_w_strb,
     input wire                             shadow_w_last,
+    input wire [          `CHX_LINE_W-1:0] shadow_w_addr,
+    input wire                             shadow_dbw_valid,
+    input wire [           `CHX_DBL_W-1:0] shadow_dbw_line,
+    input wire                             shadow_dbw_beat,
+    input wire                             shadow_dbw_gen,
+    input wire [            `CHX_BE_W-1:0] shadow_dbw_take,
+    input wire [        `CHX_DB_WORDS-1:0] shadow_dbw_merge,
+    input wire [          `CHX_LINE_W-1:0] shadow_dbw_addr,
     input wire                             shadow_rready,
     input wire                             shadow_bready,
     input wire                             shadow_ram_rd_en,
@@ -280,7 +301,7 @@ module chx_lockstep #(
     output wire                             cmp_rsp_valid,
     output wire [           `CHX_RSP_W-1:0] cmp_rsp_flit,
     output wire                             cmp_dat_valid,
-    output wire [           `CHX_DAT_W-1:0] cmp_dat_flit,
+    output wire [          `CHX_DATH_W-1:0] cmp_dat_flit,
     output wire                             cmp_req_crd,
     output wire [                      1:0] cmp_rsp_crd,
     output wire                             cmp_dat_crd,
@@ -349,14 +370,59 @@ module chx_lockstep #(
     output wire                       cmp_test_seen,
     input  wire                       pipe_flip_main,
     input  wire                       pipe_flip_shadow,
-    input  wire [`CHX_PIPE_BIT_W-1:0] pipe_flip_bit
+    input  wire [`CHX_PIPE_BIT_W-1:0] pipe_flip_bit,
+
+    // line-data buffer: compared commands, R payload push and the m_dat payload
+    output wire                    data_fence,
+    output wire                    r_push,
+    output wire                    cmp_dbw_valid,
+    output wire [ `CHX_DBL_W-1:0]  cmp_dbw_line,
+    output wire                    cmp_dbw_beat,
+    output wire                    cmp_dbw_gen,
+    output wire [  `CHX_BE_W-1:0]  cmp_dbw_take,
+    output wire [`CHX_DB_WORDS-1:0] cmp_dbw_merge,
+    output wire [`CHX_LINE_W-1:0]  cmp_dbw_addr,
+    output wire                    cmp_wrd_valid,
+    output wire [ `CHX_DBL_W-1:0]  cmp_wrd_line,
+    output wire                    cmp_wrd_beat,
+    output wire                    cmp_wrd_gen,
+    output wire [  `CHX_BE_W-1:0]  cmp_wrd_strb,
+    output wire                    cmp_wrd_last,
+    output wire [`CHX_LINE_W-1:0]  cmp_wrd_addr,
+    output wire                    cmp_md_valid,
+    output wire [   `CHX_RDF_W:0]  cmp_md_slot,
+    input  wire [`CHX_DATA_W-1:0]  md_data,
+    input  wire                    md_ue,
+
+    // W port-buffer push from the line-data buffer
+    input wire                     wq_valid,
+    input wire [`CHX_DCODE_W-1:0]  wq_code,
+    input wire [             8:0]  wq_fold,
+    input wire [   `CHX_BE_W-1:0]  wq_strb,
+    input wire                     wq_last,
+    input wire [ `CHX_LINE_W-1:0]  wq_addr,
+
+    // W port-buffer checks: fatal while a failing beat is presented, events as beats leave
+    output wire                   w_data_ue,
+    output wire                   w_data_mismatch,
+    output wire                   w_ev_ce_valid,
+    output wire                   w_ev_ue_valid,
+    output wire                   w_ev_mismatch,
+    output wire [`CHX_LINE_W-1:0] w_ev_addr,
+    output wire                   w_ev_beat,
+    output wire [            1:0] w_ev_word,
+    output wire [            7:0] w_ev_syndrome,
+    output wire [            2:0] w_ev_ce_count,
+    output wire [            2:0] w_ev_ue_count
 );
 
   // Group widths
   localparam STATUS_W = 8;
   localparam AR_W = `CHX_ARID_W + `CHX_LINE_W;
   localparam AW_W = `CHX_AWID_W + `CHX_LINE_W;
-  localparam W_W = `CHX_DATA_W + `CHX_BE_W + 1;
+  localparam DAT_CMP_W = `CHX_DATH_W + `CHX_RDF_W + 1 + `CHX_LINE_W;
+  localparam W_W = `CHX_DBL_W + 2 + `CHX_BE_W + 1 + `CHX_LINE_W;
+  localparam DBW_W = `CHX_DBL_W + 2 + `CHX_BE_W + `CHX_DB_WORDS + `CHX_LINE_W;
   localparam RAM_RD_W = `CHX_BANK_W + `CHX_INDEX_W;
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
 
@@ -372,9 +438,10 @@ module chx_lockstep #(
   localparam GROUP_RAM_WR = 8;
   localparam GROUP_ACC = 9;
   localparam GROUP_EVENTS = 11;
+  localparam GROUP_DBW = 12;
 
-  localparam TAP_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DAT_W + 6 +
-      1 + `CHX_ARID_W + `CHX_DATA_W + 2 + 1 + 1 + `CHX_AWID_W + 2 + `CHX_RAM_W + 1 + 16;
+  localparam TAP_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DATH_W + 6 +
+      1 + `CHX_ARID_W + 2 + 1 + 1 + `CHX_AWID_W + 2 + `CHX_RAM_W + 1 + 16;
 
   // Comparator state
   reg en_stage1_reg;
@@ -386,6 +453,7 @@ module chx_lockstep #(
   wire [GROUPS-1:0] group_mismatch;
   wire block;
   wire pass;
+  wire data_block;
 
   // Port registers
   reg s_req_crd_reg;
@@ -400,29 +468,59 @@ module chx_lockstep #(
   reg rready_reg;
   reg bready_reg;
 
-  // Input tap. Small control inputs come first, so the pipeline test reaches them with a short
-  // bit index.
+  // AXI handshakes at the port
   wire ar_handshake = m_axi_arvalid && m_axi_arready;
   wire aw_handshake = m_axi_awvalid && m_axi_awready;
   wire w_handshake = m_axi_wvalid && m_axi_wready;
   wire r_handshake = m_axi_rvalid && rready_reg;
   wire b_handshake = m_axi_bvalid && bready_reg;
 
+  // R and B pass one register before the tap, so the main core sees a handshake of port cycle p
+  // in p+1 and the shadow in p+3. RDATA goes to the line-data buffer instead.
+  reg r_event_reg;
+  reg [`CHX_ARID_W-1:0] r_id_reg;
+  reg [1:0] r_resp_reg;
+  reg r_last_reg;
+  reg b_event_reg;
+  reg [`CHX_AWID_W-1:0] b_id_reg;
+  reg [1:0] b_resp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_event_reg <= 1'b0;
+      b_event_reg <= 1'b0;
+    end else begin
+      r_event_reg <= r_handshake;
+      b_event_reg <= b_handshake;
+    end
+  end
+
+  always @(posedge clk) begin
+    r_id_reg   <= m_axi_rid;
+    r_resp_reg <= m_axi_rresp;
+    r_last_reg <= m_axi_rlast;
+    b_id_reg   <= m_axi_bid;
+    b_resp_reg <= m_axi_bresp;
+  end
+
+  assign r_push = r_handshake && !data_block;
+
+  // Input tap. Small control inputs come first, so the pipeline test reaches them with a short
+  // bit index.
   wire [TAP_W-1:0] tap_in = {
     ram_rd_data,
-    m_axi_rdata,
     s_dat_flit,
-    m_axi_rlast,
-    m_axi_rresp,
-    m_axi_rid,
-    m_axi_bresp,
-    m_axi_bid,
+    r_last_reg,
+    r_resp_reg,
+    r_id_reg,
+    b_resp_reg,
+    b_id_reg,
     s_rsp_flit,
     s_req_flit,
     cfg_scrub_interval,
     cfg_scrub_en,
-    b_handshake,
-    r_handshake,
+    b_event_reg,
+    r_event_reg,
     w_handshake,
     aw_handshake,
     ar_handshake,
@@ -452,7 +550,6 @@ module chx_lockstep #(
 
   assign {
     main_ram_rd_data,
-    main_r_data,
     main_s_dat_flit,
     main_r_last,
     main_r_resp,
@@ -478,7 +575,6 @@ module chx_lockstep #(
 
   assign {
     shadow_ram_rd_data,
-    shadow_r_data,
     shadow_s_dat_flit,
     shadow_r_last,
     shadow_r_resp,
@@ -563,7 +659,10 @@ module chx_lockstep #(
   wire                  rsp_valid_delayed;
   wire [`CHX_RSP_W-1:0] rsp_flit_delayed;
   wire                  dat_valid_delayed;
-  wire [`CHX_DAT_W-1:0] dat_flit_delayed;
+  wire [ DAT_CMP_W-1:0] dat_delayed;
+  wire [`CHX_DATH_W-1:0] dat_flit_delayed;
+  wire [  `CHX_RDF_W:0] dat_slot_delayed;
+  wire [`CHX_LINE_W-1:0] unused_dat_addr;
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
@@ -599,19 +698,21 @@ module chx_lockstep #(
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
-      .DATA_W(`CHX_DAT_W)
+      .DATA_W(DAT_CMP_W)
   ) u_cmp_dat (
       .clk         (clk),
       .main_ctrl   (main_m_dat_valid),
-      .main_data   (main_m_dat_flit),
+      .main_data   ({main_m_dat_flit, main_m_dat_slot, main_m_dat_addr}),
       .shadow_ctrl (shadow_m_dat_valid),
-      .shadow_data (shadow_m_dat_flit),
+      .shadow_data ({shadow_m_dat_flit, shadow_m_dat_slot, shadow_m_dat_addr}),
       .invert      (cmp_invert[GROUP_DAT]),
       .delayed_ctrl(dat_valid_delayed),
-      .delayed_data(dat_flit_delayed),
+      .delayed_data(dat_delayed),
       .mismatch    (group_mismatch[GROUP_DAT]),
       .quiet       (group_quiet[GROUP_DAT])
   );
+
+  assign {dat_flit_delayed, dat_slot_delayed, unused_dat_addr} = dat_delayed;
 
   // AXI requests
   wire ar_valid_delayed;
@@ -659,14 +760,45 @@ module chx_lockstep #(
   ) u_cmp_w (
       .clk         (clk),
       .main_ctrl   (main_w_valid),
-      .main_data   ({main_w_data, main_w_strb, main_w_last}),
+      .main_data   ({main_w_line, main_w_beat, main_w_gen, main_w_strb, main_w_last, main_w_addr}),
       .shadow_ctrl (shadow_w_valid),
-      .shadow_data ({shadow_w_data, shadow_w_strb, shadow_w_last}),
+      .shadow_data ({
+        shadow_w_line, shadow_w_beat, shadow_w_gen, shadow_w_strb, shadow_w_last, shadow_w_addr
+      }),
       .invert      (cmp_invert[GROUP_W]),
       .delayed_ctrl(w_valid_delayed),
       .delayed_data(w_delayed),
       .mismatch    (group_mismatch[GROUP_W]),
       .quiet       (group_quiet[GROUP_W])
+  );
+
+  // Line-data buffer write commands
+  wire dbw_valid_delayed;
+  wire [DBW_W-1:0] dbw_delayed;
+
+  chx_lockstep_cmp #(
+      .CTRL_W(1),
+      .DATA_W(DBW_W)
+  ) u_cmp_dbw (
+      .clk(clk),
+      .main_ctrl(main_dbw_valid),
+      .main_data({
+        main_dbw_line, main_dbw_beat, main_dbw_gen, main_dbw_take, main_dbw_merge, main_dbw_addr
+      }),
+      .shadow_ctrl(shadow_dbw_valid),
+      .shadow_data({
+        shadow_dbw_line,
+        shadow_dbw_beat,
+        shadow_dbw_gen,
+        shadow_dbw_take,
+        shadow_dbw_merge,
+        shadow_dbw_addr
+      }),
+      .invert(cmp_invert[GROUP_DBW]),
+      .delayed_ctrl(dbw_valid_delayed),
+      .delayed_data(dbw_delayed),
+      .mismatch(group_mismatch[GROUP_DBW]),
+      .quiet(group_quiet[GROUP_DBW])
   );
 
   // Tag-RAM read address. Both sides are registered first and compared three cycles after the
@@ -883,6 +1015,39 @@ module chx_lockstep #(
   assign cmp_rsp_flit = rsp_flit_delayed;
   assign cmp_dat_valid = dat_valid_delayed && pass;
   assign cmp_dat_flit = dat_flit_delayed;
+
+  // Line-data commands. They are gated by the divergence but not by the other fatal causes,
+  // because the m_dat payload check of this cycle is one of them and depends on cmp_md_valid.
+  // A data fault of this cycle still blocks the m_dat beat itself through pass.
+  assign data_block = !rst_n || !cmp_en_reg || safe || divergence;
+
+  assign data_fence = data_block;
+
+  assign cmp_dbw_valid = dbw_valid_delayed && !data_block;
+  assign {cmp_dbw_line, cmp_dbw_beat, cmp_dbw_gen, cmp_dbw_take, cmp_dbw_merge, cmp_dbw_addr} =
+      dbw_delayed;
+
+  assign cmp_wrd_valid = w_valid_delayed && !data_block;
+  assign {cmp_wrd_line, cmp_wrd_beat, cmp_wrd_gen, cmp_wrd_strb, cmp_wrd_last, cmp_wrd_addr} =
+      w_delayed;
+
+  wire dat_is_comp_data = (dat_flit_delayed[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA);
+
+  assign cmp_md_valid = dat_valid_delayed && dat_is_comp_data && !data_block;
+  assign cmp_md_slot  = dat_slot_delayed;
+
+  // Port flit of a compared m_dat beat: the header, with ERR raised to FAULT for an
+  // uncorrectable payload, and the payload read from the FIFO
+  reg [`CHX_DATH_W-1:0] dat_head_out;
+
+  always @(*) begin
+    dat_head_out = dat_flit_delayed;
+    if (cmp_md_valid && md_ue) begin
+      dat_head_out[`CHX_DAT_ERR] = `CHX_ERR_FAULT;
+    end
+  end
+
+  wire [`CHX_DATA_W-1:0] dat_payload_out = cmp_md_valid ? md_data : {`CHX_DATA_W{1'b0}};
   assign cmp_req_crd = s_req_crd_delayed && pass;
   assign cmp_rsp_crd = s_rsp_crd_delayed & {2{pass}};
   assign cmp_dat_crd = s_dat_crd_delayed && pass;
@@ -927,7 +1092,7 @@ module chx_lockstep #(
         m_rsp_flit_reg <= safe ? fm_rsp_flit : rsp_flit_delayed;
       end
       if (dat_load) begin
-        m_dat_flit_reg <= safe ? fm_dat_flit : dat_flit_delayed;
+        m_dat_flit_reg <= safe ? fm_dat_flit : {dat_payload_out, dat_head_out};
       end
     end
   end
@@ -952,7 +1117,13 @@ module chx_lockstep #(
   wire ar_bad;
   wire [`CHX_LINE_W-1:0] ar_port_line;
   wire [`CHX_LINE_W-1:0] aw_port_line;
-  wire [W_W-1:0] w_buf_data;
+
+  wire unused_ar_taken;
+  wire unused_aw_taken;
+  wire [$clog2(`CHX_AR_BUF_DEPTH)-1:0] unused_ar_push_slot;
+  wire [$clog2(`CHX_AR_BUF_DEPTH)-1:0] unused_ar_head_slot;
+  wire [$clog2(`CHX_AW_BUF_DEPTH)-1:0] unused_aw_push_slot;
+  wire [$clog2(`CHX_AW_BUF_DEPTH)-1:0] unused_aw_head_slot;
 
   assign buf_error = ar_error || aw_error || w_error;
 
@@ -971,7 +1142,10 @@ module chx_lockstep #(
       .out_data  ({m_axi_arid, ar_port_line}),
       .out_bad   (ar_bad),
       .out_ready (m_axi_arready),
-      .error     (ar_error)
+      .error     (ar_error),
+      .push_taken(unused_ar_taken),
+      .push_slot (unused_ar_push_slot),
+      .head_slot (unused_ar_head_slot)
   );
 
   chx_port_buf #(
@@ -989,37 +1163,60 @@ module chx_lockstep #(
       .out_data  ({m_axi_awid, aw_port_line}),
       .out_bad   (aw_bad),
       .out_ready (m_axi_awready),
-      .error     (aw_error)
+      .error     (aw_error),
+      .push_taken(unused_aw_taken),
+      .push_slot (unused_aw_push_slot),
+      .head_slot (unused_aw_head_slot)
   );
 
-  chx_port_buf #(
-      .WIDTH(W_W),
+  wire [`CHX_BE_W-1:0] w_buf_strb;
+  wire [`CHX_DATA_W-1:0] w_buf_data;
+  wire w_buf_last;
+
+  chx_lockstep_wbuf #(
       .DEPTH(`CHX_W_BUF_DEPTH),
       .PTR_W($clog2(`CHX_W_BUF_DEPTH))
   ) u_w_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(w_valid_delayed && pass),
-      .push_data (w_delayed),
-      .fenced    (safe),
-      .allow     (fm_w_open),
-      .out_valid (w_buf_valid),
-      .out_data  (w_buf_data),
-      .out_bad   (w_bad),
-      .out_ready (m_axi_wready),
-      .error     (w_error)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (wq_valid),
+      .push_code    (wq_code),
+      .push_fold    (wq_fold),
+      .push_strb    (wq_strb),
+      .push_last    (wq_last),
+      .push_addr    (wq_addr),
+      .fenced       (safe),
+      .allow        (fm_w_open),
+      .out_valid    (w_buf_valid),
+      .out_data     (w_buf_data),
+      .out_strb     (w_buf_strb),
+      .out_last     (w_buf_last),
+      .out_bad      (w_bad),
+      .out_ready    (m_axi_wready),
+      .error        (w_error),
+      .data_ue      (w_data_ue),
+      .data_mismatch(w_data_mismatch),
+      .ev_ce_valid  (w_ev_ce_valid),
+      .ev_ue_valid  (w_ev_ue_valid),
+      .ev_mismatch  (w_ev_mismatch),
+      .ev_addr      (w_ev_addr),
+      .ev_beat      (w_ev_beat),
+      .ev_word      (w_ev_word),
+      .ev_syndrome  (w_ev_syndrome),
+      .ev_ce_count  (w_ev_ce_count),
+      .ev_ue_count  (w_ev_ue_count)
   );
 
-  // A presented W beat whose check or AW fails keeps its valid but loses its strobes, so memory
-  // writes no byte of it
+  // A presented W beat whose side check or AW fails keeps its valid but loses its strobes, so
+  // memory writes no byte of it. A failing code has already cleared them in the buffer.
   wire w_strip = fm_w_strip;
   wire unused_bad = ar_bad;
 
   // zero-strobe W beats of the fault manager when the buffer presents nothing
   assign m_axi_wvalid = w_buf_valid || fm_w_valid;
-  assign m_axi_wdata = w_buf_valid ? w_buf_data[W_W-1-:`CHX_DATA_W] : {`CHX_DATA_W{1'b0}};
-  assign m_axi_wstrb = (w_buf_valid && !w_strip) ? w_buf_data[`CHX_BE_W:1] : {`CHX_BE_W{1'b0}};
-  assign m_axi_wlast = w_buf_valid ? w_buf_data[0] : fm_w_last;
+  assign m_axi_wdata = w_buf_valid ? w_buf_data : {`CHX_DATA_W{1'b0}};
+  assign m_axi_wstrb = (w_buf_valid && !w_strip) ? w_buf_strb : {`CHX_BE_W{1'b0}};
+  assign m_axi_wlast = w_buf_valid ? w_buf_last : fm_w_last;
 
   assign m_axi_araddr = {ar_port_line, {`CHX_OFFSET_W{1'b0}}};
   assign m_axi_arlen = `CHX_AXI_LEN;

@@ -19,7 +19,10 @@ module chx_port_buf #(
     output wire [WIDTH-1:0] out_data,
     output wire             out_bad,
     input  wire             out_ready,
-    output wire             error
+    output wire             error,
+    output wire             push_taken,
+    output wire [PTR_W-1:0] push_slot,
+    output wire [PTR_W-1:0] head_slot
 );
 
   localparam [PTR_W:0] DEPTH_COUNT = DEPTH;
@@ -135,5 +138,10 @@ module chx_port_buf #(
 
   // the presented entry fails a check, possibly after the valid rose
   assign out_bad = ready_reg && (parity_err[head] || pointer_err || !hold_ok);
+
+  // slot numbers for storage kept beside the buffer
+  assign push_taken = push;
+  assign push_slot = wr_ptr_reg[PTR_W-1:0];
+  assign head_slot = head;
 
 endmodule
