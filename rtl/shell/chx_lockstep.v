@@ -391,6 +391,8 @@ module chx_lockstep #(
     output wire [`CHX_LINE_W-1:0]  cmp_wrd_addr,
     output wire                    cmp_md_valid,
     output wire [   `CHX_RDF_W:0]  cmp_md_slot,
+    output wire                    cmp_md_beat,
+    output wire [`CHX_LINE_W-1:0]  cmp_md_addr,
     input  wire [`CHX_DATA_W-1:0]  md_data,
     input  wire                    md_ue,
 
@@ -405,15 +407,13 @@ module chx_lockstep #(
     // W port-buffer checks: fatal while a failing beat is presented, events as beats leave
     output wire                   w_data_ue,
     output wire                   w_data_mismatch,
-    output wire                   w_ev_ce_valid,
-    output wire                   w_ev_ue_valid,
-    output wire                   w_ev_mismatch,
-    output wire [`CHX_LINE_W-1:0] w_ev_addr,
-    output wire                   w_ev_beat,
-    output wire [            1:0] w_ev_word,
-    output wire [            7:0] w_ev_syndrome,
-    output wire [            2:0] w_ev_ce_count,
-    output wire [            2:0] w_ev_ue_count
+    output wire                                 wp_valid,
+    output wire [            `CHX_DB_WORDS-1:0] wp_ce,
+    output wire [            `CHX_DB_WORDS-1:0] wp_ue,
+    output wire [            `CHX_DB_WORDS-1:0] wp_mismatch,
+    output wire [`CHX_DB_WORDS*`CHX_DCHK_W-1:0] wp_syndrome,
+    output wire [              `CHX_LINE_W-1:0] wp_addr,
+    output wire                                 wp_beat
 );
 
   // Group widths
@@ -662,7 +662,7 @@ module chx_lockstep #(
   wire [ DAT_CMP_W-1:0] dat_delayed;
   wire [`CHX_DATH_W-1:0] dat_flit_delayed;
   wire [  `CHX_RDF_W:0] dat_slot_delayed;
-  wire [`CHX_LINE_W-1:0] unused_dat_addr;
+  wire [`CHX_LINE_W-1:0] dat_addr_delayed;
 
   chx_lockstep_cmp #(
       .CTRL_W(1),
@@ -712,7 +712,7 @@ module chx_lockstep #(
       .quiet       (group_quiet[GROUP_DAT])
   );
 
-  assign {dat_flit_delayed, dat_slot_delayed, unused_dat_addr} = dat_delayed;
+  assign {dat_flit_delayed, dat_slot_delayed, dat_addr_delayed} = dat_delayed;
 
   // AXI requests
   wire ar_valid_delayed;
@@ -1035,6 +1035,8 @@ module chx_lockstep #(
 
   assign cmp_md_valid = dat_valid_delayed && dat_is_comp_data && !data_block;
   assign cmp_md_slot  = dat_slot_delayed;
+  assign cmp_md_beat  = dat_flit_delayed[`CHX_DAT_BEAT];
+  assign cmp_md_addr  = dat_addr_delayed;
 
   // Port flit of a compared m_dat beat: the header, with ERR raised to FAULT for an
   // uncorrectable payload, and the payload read from the FIFO
@@ -1196,15 +1198,13 @@ module chx_lockstep #(
       .error        (w_error),
       .data_ue      (w_data_ue),
       .data_mismatch(w_data_mismatch),
-      .ev_ce_valid  (w_ev_ce_valid),
-      .ev_ue_valid  (w_ev_ue_valid),
-      .ev_mismatch  (w_ev_mismatch),
-      .ev_addr      (w_ev_addr),
-      .ev_beat      (w_ev_beat),
-      .ev_word      (w_ev_word),
-      .ev_syndrome  (w_ev_syndrome),
-      .ev_ce_count  (w_ev_ce_count),
-      .ev_ue_count  (w_ev_ue_count)
+      .wp_valid     (wp_valid),
+      .wp_ce        (wp_ce),
+      .wp_ue        (wp_ue),
+      .wp_mismatch  (wp_mismatch),
+      .wp_syndrome  (wp_syndrome),
+      .wp_addr      (wp_addr),
+      .wp_beat      (wp_beat)
   );
 
   // A presented W beat whose side check or AW fails keeps its valid but loses its strobes, so

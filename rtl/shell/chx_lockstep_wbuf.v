@@ -35,20 +35,16 @@ module chx_lockstep_wbuf #(
     output wire data_ue,
     output wire data_mismatch,
 
-    // one event per beat that left, registered
-    output wire                   ev_ce_valid,
-    output wire                   ev_ue_valid,
-    output wire                   ev_mismatch,
-    output wire [`CHX_LINE_W-1:0] ev_addr,
-    output wire                   ev_beat,
-    output wire [            1:0] ev_word,
-    output wire [            7:0] ev_syndrome,
-    output wire [            2:0] ev_ce_count,
-    output wire [            2:0] ev_ue_count
+    // word checks of a beat as it leaves
+    output wire                                 wp_valid,
+    output wire [            `CHX_DB_WORDS-1:0] wp_ce,
+    output wire [            `CHX_DB_WORDS-1:0] wp_ue,
+    output wire [            `CHX_DB_WORDS-1:0] wp_mismatch,
+    output wire [`CHX_DB_WORDS*`CHX_DCHK_W-1:0] wp_syndrome,
+    output wire [              `CHX_LINE_W-1:0] wp_addr,
+    output wire                                 wp_beat
 );
 
-  localparam WORDS = `CHX_DB_WORDS;
-  localparam WORD_CODE_W = 72;
   localparam SIDE_W = 9 + `CHX_BE_W + 1 + `CHX_LINE_W;
 
   // Codes, written with the side entry and read at the presented head
@@ -94,30 +90,18 @@ module chx_lockstep_wbuf #(
   assign {head_fold, head_strb, out_last, head_addr} = side;
 
   // Word decoders
-  wire [`CHX_DCODE_W-1:0] head_code = code_reg[head_slot];
-  wire [WORDS-1:0] word_ce;
-  wire [WORDS-1:0] word_ue;
-  wire [WORDS-1:0] word_mismatch;
-  wire [WORDS*8-1:0] word_syndrome;
+  wire [`CHX_DB_WORDS-1:0] word_ue;
+  wire [`CHX_DB_WORDS-1:0] word_mismatch;
 
-  genvar w;
-  generate
-    for (w = 0; w < WORDS; w = w + 1) begin : g_word
-      localparam [1:0] WORD_INDEX = w;
-      wire [WORD_CODE_W-1:0] word_code = head_code[w*WORD_CODE_W+:WORD_CODE_W];
-
-      chx_ecc72_dec u_dec (
-          .data    (word_code[63:0]),
-          .check   (word_code[71:64]),
-          .fold    ({WORD_INDEX, head_fold}),
-          .data_out(out_data[w*64+:64]),
-          .syndrome(word_syndrome[w*8+:8]),
-          .ce      (word_ce[w]),
-          .ue      (word_ue[w]),
-          .mismatch(word_mismatch[w])
-      );
-    end
-  endgenerate
+  chx_data_check u_check (
+      .code    (code_reg[head_slot]),
+      .fold    (head_fold),
+      .data    (out_data),
+      .syndrome(wp_syndrome),
+      .ce      (wp_ce),
+      .ue      (word_ue),
+      .mismatch(word_mismatch)
+  );
 
   wire beat_bad = (|word_ue) || (|word_mismatch);
 
@@ -125,68 +109,10 @@ module chx_lockstep_wbuf #(
   assign data_mismatch = out_valid && (|word_mismatch);
   assign out_strb = beat_bad ? {`CHX_BE_W{1'b0}} : head_strb;
 
-  // Logged word: the first failing one, or else the first corrected one
-  wire [WORDS-1:0] pick_bad = word_ue | word_mismatch;
-  wire [WORDS-1:0] pick = beat_bad ? pick_bad : word_ce;
-  wire [1:0] pick_word = pick[0] ? 2'd0 : pick[1] ? 2'd1 : pick[2] ? 2'd2 : 2'd3;
-  wire unused_pick = pick[3];
-
-  // Events
-  wire handshake = out_valid && out_ready;
-
-  reg ev_ce_valid_reg;
-  reg ev_ue_valid_reg;
-  reg ev_mismatch_reg;
-  reg [`CHX_LINE_W-1:0] ev_addr_reg;
-  reg ev_beat_reg;
-  reg [1:0] ev_word_reg;
-  reg [7:0] ev_syndrome_reg;
-  reg [2:0] ev_ce_count_reg;
-  reg [2:0] ev_ue_count_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ev_ce_valid_reg <= 1'b0;
-      ev_ue_valid_reg <= 1'b0;
-      ev_ce_count_reg <= 3'd0;
-      ev_ue_count_reg <= 3'd0;
-    end else begin
-      ev_ce_valid_reg <= handshake && (|word_ce);
-      ev_ue_valid_reg <= handshake && beat_bad;
-      ev_ce_count_reg <= handshake ? count_ones(word_ce) : 3'd0;
-      ev_ue_count_reg <= handshake ? count_ones(pick_bad) : 3'd0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (handshake) begin
-      ev_mismatch_reg <= |word_mismatch;
-      ev_addr_reg     <= head_addr;
-      ev_beat_reg     <= head_fold[`CHX_DBL_W];
-      ev_word_reg     <= pick_word;
-      ev_syndrome_reg <= word_syndrome[pick_word*8+:8];
-    end
-  end
-
-  function [2:0] count_ones;
-    input [WORDS-1:0] bits;
-    integer i;
-    begin
-      count_ones = 3'd0;
-      for (i = 0; i < WORDS; i = i + 1) begin
-        count_ones = count_ones + {2'd0, bits[i]};
-      end
-    end
-  endfunction
-
-  assign ev_ce_valid = ev_ce_valid_reg;
-  assign ev_ue_valid = ev_ue_valid_reg;
-  assign ev_mismatch = ev_mismatch_reg;
-  assign ev_addr     = ev_addr_reg;
-  assign ev_beat     = ev_beat_reg;
-  assign ev_word     = ev_word_reg;
-  assign ev_syndrome = ev_syndrome_reg;
-  assign ev_ce_count = ev_ce_count_reg;
-  assign ev_ue_count = ev_ue_count_reg;
+  assign wp_valid = out_valid && out_ready;
+  assign wp_ue = word_ue;
+  assign wp_mismatch = word_mismatch;
+  assign wp_addr = head_addr;
+  assign wp_beat = head_fold[`CHX_DBL_W];
 
 endmodule

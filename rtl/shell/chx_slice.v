@@ -93,7 +93,7 @@ module chx_slice #(
   wire [         2*`CHX_RSP_W-1:0] main_s_rsp_flit;
   wire [                      1:0] main_s_rsp_crd;
   wire                             main_s_dat_valid;
-  wire [           `CHX_DAT_W-1:0] main_s_dat_flit;
+  wire [          `CHX_DATH_W-1:0] main_s_dat_flit;
   wire                             main_s_dat_crd;
   wire                             main_m_snp_valid;
   wire [           `CHX_SNP_W-1:0] main_m_snp_flit;
@@ -102,7 +102,9 @@ module chx_slice #(
   wire [           `CHX_RSP_W-1:0] main_m_rsp_flit;
   wire                             main_m_rsp_crd;
   wire                             main_m_dat_valid;
-  wire [           `CHX_DAT_W-1:0] main_m_dat_flit;
+  wire [          `CHX_DATH_W-1:0] main_m_dat_flit;
+  wire [             `CHX_RDF_W:0] main_m_dat_slot;
+  wire [          `CHX_LINE_W-1:0] main_m_dat_addr;
   wire                             main_m_dat_crd;
   wire                             main_ar_valid;
   wire [          `CHX_ARID_W-1:0] main_ar_id;
@@ -113,14 +115,23 @@ module chx_slice #(
   wire [          `CHX_LINE_W-1:0] main_aw_line;
   wire                             main_aw_crd;
   wire                             main_w_valid;
-  wire [          `CHX_DATA_W-1:0] main_w_data;
+  wire [           `CHX_DBL_W-1:0] main_w_line;
+  wire                             main_w_beat;
+  wire                             main_w_gen;
+  wire [          `CHX_LINE_W-1:0] main_w_addr;
+  wire                             main_dbw_valid;
+  wire [           `CHX_DBL_W-1:0] main_dbw_line;
+  wire                             main_dbw_beat;
+  wire                             main_dbw_gen;
+  wire [            `CHX_BE_W-1:0] main_dbw_take;
+  wire [        `CHX_DB_WORDS-1:0] main_dbw_merge;
+  wire [          `CHX_LINE_W-1:0] main_dbw_addr;
   wire [            `CHX_BE_W-1:0] main_w_strb;
   wire                             main_w_last;
   wire                             main_w_crd;
   wire                             main_rready;
   wire                             main_r_event;
   wire [          `CHX_ARID_W-1:0] main_r_id;
-  wire [          `CHX_DATA_W-1:0] main_r_data;
   wire [                      1:0] main_r_resp;
   wire                             main_r_last;
   wire                             main_bready;
@@ -185,7 +196,7 @@ module chx_slice #(
   wire [         2*`CHX_RSP_W-1:0] shadow_s_rsp_flit;
   wire [                      1:0] shadow_s_rsp_crd;
   wire                             shadow_s_dat_valid;
-  wire [           `CHX_DAT_W-1:0] shadow_s_dat_flit;
+  wire [          `CHX_DATH_W-1:0] shadow_s_dat_flit;
   wire                             shadow_s_dat_crd;
   wire                             shadow_m_snp_valid;
   wire [           `CHX_SNP_W-1:0] shadow_m_snp_flit;
@@ -194,7 +205,9 @@ module chx_slice #(
   wire [           `CHX_RSP_W-1:0] shadow_m_rsp_flit;
   wire                             shadow_m_rsp_crd;
   wire                             shadow_m_dat_valid;
-  wire [           `CHX_DAT_W-1:0] shadow_m_dat_flit;
+  wire [          `CHX_DATH_W-1:0] shadow_m_dat_flit;
+  wire [             `CHX_RDF_W:0] shadow_m_dat_slot;
+  wire [          `CHX_LINE_W-1:0] shadow_m_dat_addr;
   wire                             shadow_m_dat_crd;
   wire                             shadow_ar_valid;
   wire [          `CHX_ARID_W-1:0] shadow_ar_id;
@@ -205,14 +218,23 @@ module chx_slice #(
   wire [          `CHX_LINE_W-1:0] shadow_aw_line;
   wire                             shadow_aw_crd;
   wire                             shadow_w_valid;
-  wire [          `CHX_DATA_W-1:0] shadow_w_data;
+  wire [           `CHX_DBL_W-1:0] shadow_w_line;
+  wire                             shadow_w_beat;
+  wire                             shadow_w_gen;
+  wire [          `CHX_LINE_W-1:0] shadow_w_addr;
+  wire                             shadow_dbw_valid;
+  wire [           `CHX_DBL_W-1:0] shadow_dbw_line;
+  wire                             shadow_dbw_beat;
+  wire                             shadow_dbw_gen;
+  wire [            `CHX_BE_W-1:0] shadow_dbw_take;
+  wire [        `CHX_DB_WORDS-1:0] shadow_dbw_merge;
+  wire [          `CHX_LINE_W-1:0] shadow_dbw_addr;
   wire [            `CHX_BE_W-1:0] shadow_w_strb;
   wire                             shadow_w_last;
   wire                             shadow_w_crd;
   wire                             shadow_rready;
   wire                             shadow_r_event;
   wire [          `CHX_ARID_W-1:0] shadow_r_id;
-  wire [          `CHX_DATA_W-1:0] shadow_r_data;
   wire [                      1:0] shadow_r_resp;
   wire                             shadow_r_last;
   wire                             shadow_bready;
@@ -295,7 +317,7 @@ module chx_slice #(
   wire                             cmp_rsp_valid;
   wire [           `CHX_RSP_W-1:0] cmp_rsp_flit;
   wire                             cmp_dat_valid;
-  wire [           `CHX_DAT_W-1:0] cmp_dat_flit;
+  wire [          `CHX_DATH_W-1:0] cmp_dat_flit;
   wire                             cmp_req_crd;
   wire [                      1:0] cmp_rsp_crd;
   wire                             cmp_dat_crd;
@@ -385,6 +407,64 @@ module chx_slice #(
 
   wire                             unused_drained = drained;
 
+  // line-data buffer
+  wire                             data_fence;
+  wire                             r_push;
+  wire                             cmp_dbw_valid;
+  wire [           `CHX_DBL_W-1:0] cmp_dbw_line;
+  wire                             cmp_dbw_beat;
+  wire                             cmp_dbw_gen;
+  wire [            `CHX_BE_W-1:0] cmp_dbw_take;
+  wire [        `CHX_DB_WORDS-1:0] cmp_dbw_merge;
+  wire [          `CHX_LINE_W-1:0] cmp_dbw_addr;
+  wire                             cmp_wrd_valid;
+  wire [           `CHX_DBL_W-1:0] cmp_wrd_line;
+  wire                             cmp_wrd_beat;
+  wire                             cmp_wrd_gen;
+  wire [            `CHX_BE_W-1:0] cmp_wrd_strb;
+  wire                             cmp_wrd_last;
+  wire [          `CHX_LINE_W-1:0] cmp_wrd_addr;
+  wire                             cmp_md_valid;
+  wire [             `CHX_RDF_W:0] cmp_md_slot;
+  wire                             cmp_md_beat;
+  wire [          `CHX_LINE_W-1:0] cmp_md_addr;
+  wire [          `CHX_DATA_W-1:0] md_data;
+  wire                             md_ce;
+  wire                             md_ue;
+  wire                             md_mismatch;
+  wire                             wq_valid;
+  wire [         `CHX_DCODE_W-1:0] wq_code;
+  wire [                      8:0] wq_fold;
+  wire [            `CHX_BE_W-1:0] wq_strb;
+  wire                             wq_last;
+  wire [          `CHX_LINE_W-1:0] wq_addr;
+  wire                             w_data_ue;
+  wire                             w_data_mismatch;
+  wire                             wp_valid;
+  wire [        `CHX_DB_WORDS-1:0] wp_ce;
+  wire [        `CHX_DB_WORDS-1:0] wp_ue;
+  wire [        `CHX_DB_WORDS-1:0] wp_mismatch;
+  wire [`CHX_DB_WORDS*`CHX_DCHK_W-1:0] wp_syndrome;
+  wire [          `CHX_LINE_W-1:0] wp_addr;
+  wire                             wp_beat;
+  wire                             fatal_data_ue;
+  wire                             fatal_data_addr;
+  wire                             data_test_start;
+  wire                             data_test_double;
+  wire [                      8:0] data_test_bit0;
+  wire [                      8:0] data_test_bit1;
+  wire                             data_test_beat;
+  wire                             data_test_busy;
+  wire                             data_test_done;
+  wire                             ev_dce_valid;
+  wire                             ev_due_valid;
+  wire [                      1:0] ev_d_port;
+  wire [          `CHX_LINE_W-1:0] ev_d_addr;
+  wire                             ev_d_beat;
+  wire [                      1:0] ev_d_word;
+  wire [                      7:0] ev_d_syndrome;
+  wire                             ev_d_mismatch;
+
   // Causes for FAULT_CAUSE are taken straight from the detectors in every cycle. The fault
   // manager's own cause vector freezes at the fence, and SEEN must still collect later causes.
   wire [         `CHX_CAUSE_W-1:0] cause_now;
@@ -394,6 +474,9 @@ module chx_slice #(
   assign cause_now[`CHX_CAUSE_PORTBUF]  = buf_error;
   assign cause_now[`CHX_CAUSE_CFGPAR]   = cfg_parity_err;
   assign cause_now[`CHX_CAUSE_QUAR_OVF] = quar_overflow;
+  assign cause_now[`CHX_CAUSE_DATA_UE]  = fatal_data_ue || w_data_ue;
+  assign cause_now[`CHX_CAUSE_DATA_ADDR] = fatal_data_addr || w_data_mismatch ||
+      (cmp_md_valid && md_mismatch);
 
   // Cores
   chx_slice_core #(
@@ -429,6 +512,8 @@ module chx_slice #(
       .m_rsp_crd(main_m_rsp_crd),
       .m_dat_valid(main_m_dat_valid),
       .m_dat_flit(main_m_dat_flit),
+      .m_dat_slot(main_m_dat_slot),
+      .m_dat_addr(main_m_dat_addr),
       .m_dat_crd(main_m_dat_crd),
       .ar_valid(main_ar_valid),
       .ar_id(main_ar_id),
@@ -439,14 +524,23 @@ module chx_slice #(
       .aw_line(main_aw_line),
       .aw_crd(main_aw_crd),
       .w_valid(main_w_valid),
-      .w_data(main_w_data),
+      .w_line(main_w_line),
+      .w_beat(main_w_beat),
+      .w_gen(main_w_gen),
       .w_strb(main_w_strb),
       .w_last(main_w_last),
+      .w_addr(main_w_addr),
+      .dbw_valid(main_dbw_valid),
+      .dbw_line(main_dbw_line),
+      .dbw_beat(main_dbw_beat),
+      .dbw_gen(main_dbw_gen),
+      .dbw_take(main_dbw_take),
+      .dbw_merge(main_dbw_merge),
+      .dbw_addr(main_dbw_addr),
       .w_crd(main_w_crd),
       .rready(main_rready),
       .r_event(main_r_event),
       .r_id(main_r_id),
-      .r_data(main_r_data),
       .r_resp(main_r_resp),
       .r_last(main_r_last),
       .bready(main_bready),
@@ -537,6 +631,8 @@ module chx_slice #(
       .m_rsp_crd(shadow_m_rsp_crd),
       .m_dat_valid(shadow_m_dat_valid),
       .m_dat_flit(shadow_m_dat_flit),
+      .m_dat_slot(shadow_m_dat_slot),
+      .m_dat_addr(shadow_m_dat_addr),
       .m_dat_crd(shadow_m_dat_crd),
       .ar_valid(shadow_ar_valid),
       .ar_id(shadow_ar_id),
@@ -547,14 +643,23 @@ module chx_slice #(
       .aw_line(shadow_aw_line),
       .aw_crd(shadow_aw_crd),
       .w_valid(shadow_w_valid),
-      .w_data(shadow_w_data),
+      .w_line(shadow_w_line),
+      .w_beat(shadow_w_beat),
+      .w_gen(shadow_w_gen),
       .w_strb(shadow_w_strb),
       .w_last(shadow_w_last),
+      .w_addr(shadow_w_addr),
+      .dbw_valid(shadow_dbw_valid),
+      .dbw_line(shadow_dbw_line),
+      .dbw_beat(shadow_dbw_beat),
+      .dbw_gen(shadow_dbw_gen),
+      .dbw_take(shadow_dbw_take),
+      .dbw_merge(shadow_dbw_merge),
+      .dbw_addr(shadow_dbw_addr),
       .w_crd(shadow_w_crd),
       .rready(shadow_rready),
       .r_event(shadow_r_event),
       .r_id(shadow_r_id),
-      .r_data(shadow_r_data),
       .r_resp(shadow_r_resp),
       .r_last(shadow_r_last),
       .bready(shadow_bready),
@@ -627,7 +732,7 @@ module chx_slice #(
       .s_rsp_flit                (s_rsp_flit),
       .s_rsp_crd                 (s_rsp_crd),
       .s_dat_valid               (s_dat_valid),
-      .s_dat_flit                (s_dat_flit),
+      .s_dat_flit                (s_dat_flit[`CHX_DATH_W-1:0]),
       .s_dat_crd                 (s_dat_crd),
       .m_snp_valid               (m_snp_valid),
       .m_snp_flit                (m_snp_flit),
@@ -660,7 +765,6 @@ module chx_slice #(
       .m_axi_rvalid              (m_axi_rvalid),
       .m_axi_rready              (m_axi_rready),
       .m_axi_rid                 (m_axi_rid),
-      .m_axi_rdata               (m_axi_rdata),
       .m_axi_rresp               (m_axi_rresp),
       .m_axi_rlast               (m_axi_rlast),
       .m_axi_bvalid              (m_axi_bvalid),
@@ -684,6 +788,8 @@ module chx_slice #(
       .main_m_rsp_crd            (main_m_rsp_crd),
       .main_m_dat_valid          (main_m_dat_valid),
       .main_m_dat_flit           (main_m_dat_flit),
+      .main_m_dat_slot           (main_m_dat_slot),
+      .main_m_dat_addr           (main_m_dat_addr),
       .main_m_dat_crd            (main_m_dat_crd),
       .main_ar_valid             (main_ar_valid),
       .main_ar_id                (main_ar_id),
@@ -694,14 +800,23 @@ module chx_slice #(
       .main_aw_line              (main_aw_line),
       .main_aw_crd               (main_aw_crd),
       .main_w_valid              (main_w_valid),
-      .main_w_data               (main_w_data),
+      .main_w_line               (main_w_line),
+      .main_w_beat               (main_w_beat),
+      .main_w_gen                (main_w_gen),
       .main_w_strb               (main_w_strb),
       .main_w_last               (main_w_last),
+      .main_w_addr               (main_w_addr),
+      .main_dbw_valid            (main_dbw_valid),
+      .main_dbw_line             (main_dbw_line),
+      .main_dbw_beat             (main_dbw_beat),
+      .main_dbw_gen              (main_dbw_gen),
+      .main_dbw_take             (main_dbw_take),
+      .main_dbw_merge            (main_dbw_merge),
+      .main_dbw_addr             (main_dbw_addr),
       .main_w_crd                (main_w_crd),
       .main_rready               (main_rready),
       .main_r_event              (main_r_event),
       .main_r_id                 (main_r_id),
-      .main_r_data               (main_r_data),
       .main_r_resp               (main_r_resp),
       .main_r_last               (main_r_last),
       .main_bready               (main_bready),
@@ -774,6 +889,8 @@ module chx_slice #(
       .shadow_m_rsp_crd          (shadow_m_rsp_crd),
       .shadow_m_dat_valid        (shadow_m_dat_valid),
       .shadow_m_dat_flit         (shadow_m_dat_flit),
+      .shadow_m_dat_slot         (shadow_m_dat_slot),
+      .shadow_m_dat_addr         (shadow_m_dat_addr),
       .shadow_m_dat_crd          (shadow_m_dat_crd),
       .shadow_ar_valid           (shadow_ar_valid),
       .shadow_ar_id              (shadow_ar_id),
@@ -784,14 +901,23 @@ module chx_slice #(
       .shadow_aw_line            (shadow_aw_line),
       .shadow_aw_crd             (shadow_aw_crd),
       .shadow_w_valid            (shadow_w_valid),
-      .shadow_w_data             (shadow_w_data),
+      .shadow_w_line             (shadow_w_line),
+      .shadow_w_beat             (shadow_w_beat),
+      .shadow_w_gen              (shadow_w_gen),
       .shadow_w_strb             (shadow_w_strb),
       .shadow_w_last             (shadow_w_last),
+      .shadow_w_addr             (shadow_w_addr),
+      .shadow_dbw_valid          (shadow_dbw_valid),
+      .shadow_dbw_line           (shadow_dbw_line),
+      .shadow_dbw_beat           (shadow_dbw_beat),
+      .shadow_dbw_gen            (shadow_dbw_gen),
+      .shadow_dbw_take           (shadow_dbw_take),
+      .shadow_dbw_merge          (shadow_dbw_merge),
+      .shadow_dbw_addr           (shadow_dbw_addr),
       .shadow_w_crd              (shadow_w_crd),
       .shadow_rready             (shadow_rready),
       .shadow_r_event            (shadow_r_event),
       .shadow_r_id               (shadow_r_id),
-      .shadow_r_data             (shadow_r_data),
       .shadow_r_resp             (shadow_r_resp),
       .shadow_r_last             (shadow_r_last),
       .shadow_bready             (shadow_bready),
@@ -930,8 +1056,111 @@ module chx_slice #(
       .cmp_test_seen             (cmp_test_seen),
       .pipe_flip_main            (pipe_flip_main),
       .pipe_flip_shadow          (pipe_flip_shadow),
-      .pipe_flip_bit             (pipe_flip_bit)
+      .pipe_flip_bit             (pipe_flip_bit),
+      .data_fence                (data_fence),
+      .r_push                    (r_push),
+      .cmp_dbw_valid             (cmp_dbw_valid),
+      .cmp_dbw_line              (cmp_dbw_line),
+      .cmp_dbw_beat              (cmp_dbw_beat),
+      .cmp_dbw_gen               (cmp_dbw_gen),
+      .cmp_dbw_take              (cmp_dbw_take),
+      .cmp_dbw_merge             (cmp_dbw_merge),
+      .cmp_dbw_addr              (cmp_dbw_addr),
+      .cmp_wrd_valid             (cmp_wrd_valid),
+      .cmp_wrd_line              (cmp_wrd_line),
+      .cmp_wrd_beat              (cmp_wrd_beat),
+      .cmp_wrd_gen               (cmp_wrd_gen),
+      .cmp_wrd_strb              (cmp_wrd_strb),
+      .cmp_wrd_last              (cmp_wrd_last),
+      .cmp_wrd_addr              (cmp_wrd_addr),
+      .cmp_md_valid              (cmp_md_valid),
+      .cmp_md_slot               (cmp_md_slot),
+      .cmp_md_beat               (cmp_md_beat),
+      .cmp_md_addr               (cmp_md_addr),
+      .md_data                   (md_data),
+      .md_ue                     (md_ue),
+      .wq_valid                  (wq_valid),
+      .wq_code                   (wq_code),
+      .wq_fold                   (wq_fold),
+      .wq_strb                   (wq_strb),
+      .wq_last                   (wq_last),
+      .wq_addr                   (wq_addr),
+      .w_data_ue                 (w_data_ue),
+      .w_data_mismatch           (w_data_mismatch),
+      .wp_valid                  (wp_valid),
+      .wp_ce                     (wp_ce),
+      .wp_ue                     (wp_ue),
+      .wp_mismatch               (wp_mismatch),
+      .wp_syndrome               (wp_syndrome),
+      .wp_addr                   (wp_addr),
+      .wp_beat                   (wp_beat)
   );
+
+  // Line-data buffer and read-data FIFO, single copy
+  chx_data_buf #(
+      .SPARE_LINE(NUM_TRK + `CHX_WBQ_DEPTH)
+  ) u_data_buf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_dat_valid    (s_dat_valid),
+      .s_dat_data     (s_dat_flit[`CHX_DAT_DATA]),
+      .dbw_valid      (cmp_dbw_valid),
+      .dbw_line       (cmp_dbw_line),
+      .dbw_beat       (cmp_dbw_beat),
+      .dbw_gen        (cmp_dbw_gen),
+      .dbw_take       (cmp_dbw_take),
+      .dbw_merge      (cmp_dbw_merge),
+      .dbw_addr       (cmp_dbw_addr),
+      .wrd_valid      (cmp_wrd_valid),
+      .wrd_line       (cmp_wrd_line),
+      .wrd_beat       (cmp_wrd_beat),
+      .wrd_gen        (cmp_wrd_gen),
+      .wrd_strb       (cmp_wrd_strb),
+      .wrd_last       (cmp_wrd_last),
+      .wrd_addr       (cmp_wrd_addr),
+      .wq_valid       (wq_valid),
+      .wq_code        (wq_code),
+      .wq_fold        (wq_fold),
+      .wq_strb        (wq_strb),
+      .wq_last        (wq_last),
+      .wq_addr        (wq_addr),
+      .wp_valid       (wp_valid),
+      .wp_ce          (wp_ce),
+      .wp_ue          (wp_ue),
+      .wp_mismatch    (wp_mismatch),
+      .wp_syndrome    (wp_syndrome),
+      .wp_addr        (wp_addr),
+      .wp_beat        (wp_beat),
+      .r_push         (r_push),
+      .r_data         (m_axi_rdata),
+      .md_valid       (cmp_md_valid),
+      .md_slot        (cmp_md_slot),
+      .md_beat        (cmp_md_beat),
+      .md_addr        (cmp_md_addr),
+      .md_data        (md_data),
+      .md_ce          (md_ce),
+      .md_ue          (md_ue),
+      .md_mismatch    (md_mismatch),
+      .test_start     (data_test_start),
+      .test_double    (data_test_double),
+      .test_bit0      (data_test_bit0),
+      .test_bit1      (data_test_bit1),
+      .test_beat      (data_test_beat),
+      .test_busy      (data_test_busy),
+      .test_done      (data_test_done),
+      .ev_dce_valid   (ev_dce_valid),
+      .ev_due_valid   (ev_due_valid),
+      .ev_d_mismatch  (ev_d_mismatch),
+      .ev_d_port      (ev_d_port),
+      .ev_d_addr      (ev_d_addr),
+      .ev_d_beat      (ev_d_beat),
+      .ev_d_word      (ev_d_word),
+      .ev_d_syndrome  (ev_d_syndrome),
+      .fatal_data_ue  (fatal_data_ue),
+      .fatal_data_addr(fatal_data_addr),
+      .fence          (data_fence)
+  );
+
 
   // Fault manager
   chx_fault_mgr #(
@@ -953,7 +1182,7 @@ module chx_slice #(
       .cmp_rsp_valid    (cmp_rsp_valid),
       .cmp_rsp_flit     (cmp_rsp_flit),
       .cmp_dat_valid    (cmp_dat_valid),
-      .cmp_dat_flit     (cmp_dat_flit),
+      .cmp_dat_flit     ({{`CHX_DATA_W{1'b0}}, cmp_dat_flit}),
       .cmp_req_crd      (cmp_req_crd),
       .cmp_rsp_crd      (cmp_rsp_crd),
       .cmp_dat_crd      (cmp_dat_crd),
