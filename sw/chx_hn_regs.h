@@ -22,15 +22,22 @@
 #define CHX_REG_INJ_CMP             0x048u
 #define CHX_REG_INJ_PIPE            0x04Cu
 #define CHX_REG_INJ_ARM             0x050u
+#define CHX_REG_INJ_DATA            0x054u
 #define CHX_REG_CE_LOG              0x080u
 #define CHX_REG_UE_LOG              0x084u
 #define CHX_REG_AXI_LOG             0x088u
 #define CHX_REG_PROTO_LOG           0x08Cu
+#define CHX_REG_DCE_LOG             0x090u
+#define CHX_REG_DCE_ADDR            0x094u
+#define CHX_REG_DUE_LOG             0x098u
+#define CHX_REG_DUE_ADDR            0x09Cu
 #define CHX_REG_CE_COUNT            0x0C0u
 #define CHX_REG_UE_COUNT            0x0C4u
 #define CHX_REG_AXI_ERR_COUNT       0x0C8u
 #define CHX_REG_PROTO_ERR_COUNT     0x0CCu
 #define CHX_REG_RETRY_COUNT         0x0D0u
+#define CHX_REG_DCE_COUNT           0x0D4u
+#define CHX_REG_DUE_COUNT           0x0D8u
 #define CHX_REG_QUAR_ENTRY(n)       (0x100u + 4u * (uint32_t)(n))
 #define CHX_QUAR_ENTRIES            4u
 
@@ -59,15 +66,18 @@
 #define CHX_STATUS_CMP_FIRED        (1u << 9)
 #define CHX_STATUS_PIPE_FIRED       (1u << 10)
 #define CHX_STATUS_CMP_SEEN         (1u << 11)
+#define CHX_STATUS_DATA_FIRED       (1u << 12)
 
 /* FAULT_CAUSE: cause bits, in SEEN and shifted into FIRST */
 #define CHX_FAULT_DIVERGENCE        (1u << 0)
 #define CHX_FAULT_PORT_BUFFER       (1u << 1)
 #define CHX_FAULT_CONFIG_PARITY     (1u << 2)
 #define CHX_FAULT_QUAR_OVERFLOW     (1u << 3)
-#define CHX_FAULT_SEEN_MASK         0x0000000Fu
+#define CHX_FAULT_DATA_UE           (1u << 4)
+#define CHX_FAULT_DATA_ADDR         (1u << 5)
+#define CHX_FAULT_SEEN_MASK         0x0000003Fu
 #define CHX_FAULT_SEEN_SHIFT        0
-#define CHX_FAULT_FIRST_MASK        0x00000F00u
+#define CHX_FAULT_FIRST_MASK        0x00003F00u
 #define CHX_FAULT_FIRST_SHIFT       8
 
 /* IRQ_ENABLE and IRQ_STATUS (write 1 to clear) */
@@ -76,7 +86,9 @@
 #define CHX_IRQ_AXI                 (1u << 2)
 #define CHX_IRQ_PROTO               (1u << 3)
 #define CHX_IRQ_INJ                 (1u << 4)
-#define CHX_IRQ_ALL                 0x0000001Fu
+#define CHX_IRQ_DCE                 (1u << 5)
+#define CHX_IRQ_DUE                 (1u << 6)
+#define CHX_IRQ_ALL                 0x0000007Fu
 
 /* INJ_ARRAY_SET */
 #define CHX_INJ_ARRAY_SET_MASK      0x000003FFu
@@ -117,6 +129,16 @@
 #define CHX_INJ_ARM_ARRAY           (1u << 0)
 #define CHX_INJ_ARM_CMP             (1u << 1)
 #define CHX_INJ_ARM_PIPE            (1u << 2)
+#define CHX_INJ_ARM_DATA            (1u << 3)
+
+/* INJ_DATA: code bits of the 288-bit beat, word w = bit / 72, check bits at 64 to 71 of a word */
+#define CHX_INJ_DATA_DOUBLE         (1u << 0)
+#define CHX_INJ_DATA_BIT0_MASK      0x000003FEu
+#define CHX_INJ_DATA_BIT0_SHIFT     1
+#define CHX_INJ_DATA_BIT1_MASK      0x0007FC00u
+#define CHX_INJ_DATA_BIT1_SHIFT     10
+#define CHX_INJ_DATA_BEAT           (1u << 20)
+#define CHX_DATA_CODE_BITS          288u
 
 /* Every log: write CHX_LOG_VALID to clear VALID and OVERFLOW */
 #define CHX_LOG_VALID               (1u << 0)
@@ -156,6 +178,23 @@
 #define CHX_PROTO_REASON_BEAT       3u
 #define CHX_PROTO_REASON_BE         4u
 #define CHX_PROTO_REASON_UNMATCHED  5u
+
+/* DCE_LOG and DUE_LOG (MISMATCH only in DUE_LOG) */
+#define CHX_DATA_LOG_PORT_MASK      0x0000000Cu
+#define CHX_DATA_LOG_PORT_SHIFT     2
+#define CHX_DATA_LOG_BEAT           (1u << 4)
+#define CHX_DATA_LOG_WORD_MASK      0x00000060u
+#define CHX_DATA_LOG_WORD_SHIFT     5
+#define CHX_DATA_LOG_MISMATCH       (1u << 7)
+#define CHX_DATA_LOG_SYNDROME_MASK  0x0000FF00u
+#define CHX_DATA_LOG_SYNDROME_SHIFT 8
+#define CHX_DATA_PORT_W             0u
+#define CHX_DATA_PORT_M_DAT         1u
+#define CHX_DATA_PORT_MERGE         2u
+#define CHX_DATA_PORT_ARRAY_TEST    3u
+
+/* DCE_ADDR and DUE_ADDR hold PA[39:8] of the line */
+#define CHX_DATA_ADDR_PA_SHIFT      8
 
 /* Counters saturate at all ones, and a write with any byte strobe clears them */
 #define CHX_COUNT_MAX               0xFFFFFFFFu

@@ -11,6 +11,8 @@ module chx_fault_mgr_sva #(
     input logic                           buf_error,
     input logic                           cfg_parity_err,
     input logic                           quar_overflow,
+    input logic                           fatal_data_ue,
+    input logic                           fatal_data_addr,
     input logic                           safe,
     input logic                           fault,
     input logic        [`CHX_CAUSE_W-1:0] fault_cause,
@@ -20,6 +22,8 @@ module chx_fault_mgr_sva #(
     input logic        [       CRD_W-1:0] req_held_reg,
     input logic        [       CRD_W-1:0] dat_held_reg,
     input logic                           beat1_reg,
+    input logic                           dat_take,
+    input logic                           dat_item_cut,
     input logic signed [       BAL_W-1:0] balance_reg,
     input logic                           mirror_overflow,
     input logic                           w_buf_valid,
@@ -74,6 +78,12 @@ module chx_fault_mgr_sva #(
   a_cause_quar_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    quar_overflow && !safe |=> fault_cause[`CHX_CAUSE_QUAR_OVF]);
+  a_cause_data_ue :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   fatal_data_ue && !safe |=> fault_cause[`CHX_CAUSE_DATA_UE]);
+  a_cause_data_addr :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   fatal_data_addr && !safe |=> fault_cause[`CHX_CAUSE_DATA_ADDR]);
   a_cause_frozen :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) safe |=> $stable(
       fault_cause
@@ -85,7 +95,8 @@ module chx_fault_mgr_sva #(
   a_quiet_before_fence :
   assert property (@(posedge clk) disable iff (!reset_seen) !active |-> !fm_any);
 
-  // Flits only with a credit, CompData beats back to back
+  // Flits only with a credit, CompData beats back to back, and a lone beat 1 only for a CompData
+  // whose beat 0 left before the fence
   a_rsp_credit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    fm_rsp_valid |-> rsp_avail_reg != '0);
@@ -98,7 +109,10 @@ module chx_fault_mgr_sva #(
                    fm_dat_flit[`CHX_DAT_BEAT]);
   a_dat_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   fm_dat_valid && fm_dat_flit[`CHX_DAT_BEAT] |-> beat1_reg);
+                   fm_dat_valid && fm_dat_flit[`CHX_DAT_BEAT] |-> beat1_reg || dat_item_cut);
+  a_dat_cut_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   dat_take && dat_item_cut |=> !beat1_reg);
   a_dat_fault :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    fm_dat_valid |-> fm_dat_flit[`CHX_DAT_ERR] == `CHX_ERR_FAULT);
@@ -146,6 +160,8 @@ bind chx_fault_mgr chx_fault_mgr_sva #(
     .buf_error      (buf_error),
     .cfg_parity_err (cfg_parity_err),
     .quar_overflow  (quar_overflow),
+    .fatal_data_ue  (fatal_data_ue),
+    .fatal_data_addr(fatal_data_addr),
     .safe           (safe),
     .fault          (fault),
     .fault_cause    (fault_cause),
@@ -155,6 +171,8 @@ bind chx_fault_mgr chx_fault_mgr_sva #(
     .req_held_reg   (req_held_reg),
     .dat_held_reg   (dat_held_reg),
     .beat1_reg      (beat1_reg),
+    .dat_take       (dat_take),
+    .dat_item_cut   (dat_item_cut),
     .balance_reg    (balance_reg),
     .mirror_overflow(unused_mirror_overflow),
     .w_buf_valid    (w_buf_valid),

@@ -1,14 +1,16 @@
 // Fault-injection controller of one slice, for latent-fault tests armed over APB. The array test
 // flips codeword bits of one way in the next compared row write to a set, or in the next read
-// data of the set. The comparator test inverts one control bit of a quiet compare group for one
-// cycle, and the pipeline test inverts one input bit of one copy in a chosen cycle. Each test is
-// one-shot and pulses its fired bit in the cycle after it fired.
+// data of the set. The data array test has the line-data buffer write a pattern with flipped code
+// bits into its spare line and read it back. The comparator test inverts one control bit of a
+// quiet compare group for one cycle, and the pipeline test inverts one input bit of one copy in a
+// chosen cycle. Each test is one-shot and pulses its fired bit in the cycle after it fired.
 
 `include "chx_defines.vh"
 
 module chx_fault_inject #(
     parameter SET_W  = `CHX_SET_W,
-    parameter GROUPS = `CHX_CMP_GROUPS
+    parameter GROUPS = `CHX_CMP_GROUPS,
+    parameter DBIT_W = $clog2(`CHX_DCODE_W)
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,6 +26,13 @@ module chx_fault_inject #(
     input wire [               5:0] inj_array_bit1,
     input wire                      inj_array_double,
 
+    // data array test controls
+    input wire              inj_data_arm,
+    input wire              inj_data_double,
+    input wire [DBIT_W-1:0] inj_data_bit0,
+    input wire [DBIT_W-1:0] inj_data_bit1,
+    input wire              inj_data_beat,
+
     // comparator test controls
     input wire                        inj_cmp_arm,
     input wire [`CHX_CMP_GROUP_W-1:0] inj_cmp_group,
@@ -36,7 +45,16 @@ module chx_fault_inject #(
     input wire [`CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger,
     input wire [                15:0] inj_pipe_count,
 
-    output wire [2:0] inj_fired,
+    output wire [3:0] inj_fired,
+
+    // data array test port of the line-data buffer
+    output wire              test_start,
+    output wire              test_double,
+    output wire [DBIT_W-1:0] test_bit0,
+    output wire [DBIT_W-1:0] test_bit1,
+    output wire              test_beat,
+    input  wire              test_busy,
+    input  wire              test_done,
 
     // tag-RAM paths
     input  wire                    wr_en,
@@ -144,6 +162,80 @@ module chx_fault_inject #(
   assign wr_data_out = wr_data_in ^ (write_aim ? flip_mask : {`CHX_RAM_W{1'b0}});
   assign rd_data_out = rd_data_in ^ (read_hit_reg ? flip_mask : {`CHX_RAM_W{1'b0}});
 
+  // Data array test
+  // The parameters of a test go to the buffer at its start and stay until it reports done. An arm
+  // that comes while a test runs is kept and starts the next test after it.
+  reg data_armed_reg;
+  reg data_running_reg;
+  reg data_double_reg;
+  reg [DBIT_W-1:0] data_bit0_reg;
+  reg [DBIT_W-1:0] data_bit1_reg;
+  reg data_beat_reg;
+  reg test_double_reg;
+  reg [DBIT_W-1:0] test_bit0_reg;
+  reg [DBIT_W-1:0] test_bit1_reg;
+  reg test_beat_reg;
+  reg data_fired_reg;
+
+  wire data_start = data_armed_reg && !data_running_reg && !safe && !test_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_double_reg <= 1'b0;
+      data_bit0_reg   <= {DBIT_W{1'b0}};
+      data_bit1_reg   <= {DBIT_W{1'b0}};
+      data_beat_reg   <= 1'b0;
+    end else if (inj_data_arm) begin
+      data_double_reg <= inj_data_double;
+      data_bit0_reg   <= inj_data_bit0;
+      data_bit1_reg   <= inj_data_bit1;
+      data_beat_reg   <= inj_data_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      test_double_reg <= 1'b0;
+      test_bit0_reg   <= {DBIT_W{1'b0}};
+      test_bit1_reg   <= {DBIT_W{1'b0}};
+      test_beat_reg   <= 1'b0;
+    end else if (data_start) begin
+      test_double_reg <= data_double_reg;
+      test_bit0_reg   <= data_bit0_reg;
+      test_bit1_reg   <= data_bit1_reg;
+      test_beat_reg   <= data_beat_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_armed_reg   <= 1'b0;
+      data_running_reg <= 1'b0;
+      data_fired_reg   <= 1'b0;
+    end else begin
+      data_armed_reg   <= inj_data_arm || (data_armed_reg && !data_start);
+      data_running_reg <= data_start || (data_running_reg && !test_done);
+      data_fired_reg   <= data_running_reg && test_done;
+    end
+  end
+
+  // The start pulse comes a cycle ahead of the parameters it starts, so it is registered too.
+  reg test_start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      test_start_reg <= 1'b0;
+    end else begin
+      test_start_reg <= data_start;
+    end
+  end
+
+  assign test_start  = test_start_reg;
+  assign test_double = test_double_reg;
+  assign test_bit0   = test_bit0_reg;
+  assign test_bit1   = test_bit1_reg;
+  assign test_beat   = test_beat_reg;
+
   // Comparator test
   reg cmp_armed_reg;
   reg [`CHX_CMP_GROUP_W-1:0] cmp_group_reg;
@@ -242,6 +334,6 @@ module chx_fault_inject #(
   assign pipe_flip_shadow = pipe_fire && pipe_shadow_reg;
   assign pipe_flip_bit    = pipe_bit_reg;
 
-  assign inj_fired = {pipe_fired_reg, cmp_fired_reg, array_fired_reg};
+  assign inj_fired = {data_fired_reg, pipe_fired_reg, cmp_fired_reg, array_fired_reg};
 
 endmodule

@@ -1,10 +1,11 @@
 // Fault manager of one slice. It classifies the fatal events, holds the fence and the fault line,
 // and keeps a ledger of what every agent has seen, built only from compared flits and events and
-// from port inputs, which follows every read from its tracker to the read queue. Once fenced it never trusts the cores again: from the cycle after the fence it
-// drives the ports itself, answering every owed transaction with an error completion, sending
-// owed PCrdGrants, returning credits and completing every AXI write burst with WSTRB zero. It also
-// counts the W beats owed to accepted AWs, which paces the W port buffer and decides when a W
-// beat loses its strobes.
+// from port inputs, which follows every read from its tracker to the read queue. Once fenced it
+// never trusts the cores again: from the cycle after the fence it drives the ports itself,
+// answering every owed transaction with an error completion, finishing a CompData cut between its
+// beats, sending owed PCrdGrants, returning credits and completing every AXI write burst with
+// WSTRB zero. It also counts the W beats owed to accepted AWs, which paces the W port buffer and
+// decides when a W beat loses its strobes.
 
 `include "chx_defines.vh"
 
@@ -25,6 +26,8 @@ module chx_fault_mgr #(
     input wire buf_error,
     input wire cfg_parity_err,
     input wire quar_overflow,
+    input wire fatal_data_ue,
+    input wire fatal_data_addr,
     input wire status_ready,
 
     // compared flits, credits and events that passed the fence
@@ -33,7 +36,7 @@ module chx_fault_mgr #(
     input wire                    cmp_rsp_valid,
     input wire [  `CHX_RSP_W-1:0] cmp_rsp_flit,
     input wire                    cmp_dat_valid,
-    input wire [  `CHX_DAT_W-1:0] cmp_dat_flit,
+    input wire [ `CHX_DATH_W-1:0] cmp_dat_flit,
     input wire                    cmp_req_crd,
     input wire [             1:0] cmp_rsp_crd,
     input wire                    cmp_dat_crd,
@@ -110,7 +113,8 @@ module chx_fault_mgr #(
   reg ready_seen_reg;
   reg [`CHX_CAUSE_W-1:0] cause_reg;
 
-  assign fatal = divergence || buf_error || cfg_parity_err || quar_overflow;
+  assign fatal = divergence || buf_error || cfg_parity_err || quar_overflow || fatal_data_ue ||
+      fatal_data_addr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -122,11 +126,13 @@ module chx_fault_mgr #(
       fence_reg <= fence_reg || fatal;
       fault_reg <= fault_reg || fatal;
       if (!fence_reg) begin
-        ready_seen_reg                 <= ready_seen_reg || (status_ready && !fatal);
-        cause_reg[`CHX_CAUSE_DIVERGE]  <= divergence;
-        cause_reg[`CHX_CAUSE_PORTBUF]  <= buf_error;
-        cause_reg[`CHX_CAUSE_CFGPAR]   <= cfg_parity_err;
-        cause_reg[`CHX_CAUSE_QUAR_OVF] <= quar_overflow;
+        ready_seen_reg                  <= ready_seen_reg || (status_ready && !fatal);
+        cause_reg[`CHX_CAUSE_DIVERGE]   <= divergence;
+        cause_reg[`CHX_CAUSE_PORTBUF]   <= buf_error;
+        cause_reg[`CHX_CAUSE_CFGPAR]    <= cfg_parity_err;
+        cause_reg[`CHX_CAUSE_QUAR_OVF]  <= quar_overflow;
+        cause_reg[`CHX_CAUSE_DATA_UE]   <= fatal_data_ue;
+        cause_reg[`CHX_CAUSE_DATA_ADDR] <= fatal_data_addr;
       end
     end
   end
@@ -160,6 +166,7 @@ module chx_fault_mgr #(
   wire [`CHX_AGENT_W-1:0] dat_item_agent;
   wire [`CHX_TXNID_W-1:0] dat_item_txnid;
   wire [`CHX_DBID_W-1:0] dat_item_dbid;
+  wire dat_item_cut;
   wire grant_valid;
   wire [`CHX_AGENT_W-1:0] grant_agent;
   wire grant_class;
@@ -217,6 +224,7 @@ module chx_fault_mgr #(
       .dat_item_agent   (dat_item_agent),
       .dat_item_txnid   (dat_item_txnid),
       .dat_item_dbid    (dat_item_dbid),
+      .dat_item_cut     (dat_item_cut),
       .dat_take         (dat_take),
       .grant_valid      (grant_valid),
       .grant_agent      (grant_agent),
@@ -278,20 +286,23 @@ module chx_fault_mgr #(
   assign fm_rsp_valid = grant_take || rsp_take;
   assign fm_rsp_flit  = grant_take ? grant_flit : comp_flit;
 
-  // m_dat: two CompData FAULT beats in consecutive cycles, started only with two credits
+  // m_dat: two CompData FAULT beats in consecutive cycles, started only with two credits. A
+  // CompData whose beat 0 left before the fence gets only its beat 1, which needs one credit.
   reg beat1_reg;
   reg [`CHX_AGENT_W-1:0] beat1_agent_reg;
   reg [`CHX_TXNID_W-1:0] beat1_txnid_reg;
   reg [`CHX_DBID_W-1:0] beat1_dbid_reg;
 
-  assign dat_take  = active && !beat1_reg && (dat_avail_reg >= CRD_TWO) && dat_item_valid;
-  assign dat_beat1 = beat1_reg;
+  wire dat_credit = dat_item_cut ? (dat_avail_reg != {CRD_W{1'b0}}) : (dat_avail_reg >= CRD_TWO);
+
+  assign dat_take  = active && !beat1_reg && dat_credit && dat_item_valid;
+  assign dat_beat1 = beat1_reg || dat_item_cut;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       beat1_reg <= 1'b0;
     end else begin
-      beat1_reg <= dat_take;
+      beat1_reg <= dat_take && !dat_item_cut;
     end
   end
 
@@ -307,7 +318,7 @@ module chx_fault_mgr #(
   wire [`CHX_TXNID_W-1:0] dat_txnid = beat1_reg ? beat1_txnid_reg : dat_item_txnid;
   wire [ `CHX_DBID_W-1:0] dat_dbid = beat1_reg ? beat1_dbid_reg : dat_item_dbid;
 
-  assign fm_dat_valid = dat_take || dat_beat1;
+  assign fm_dat_valid = dat_take || beat1_reg;
   assign fm_dat_flit = {
     {`CHX_DATA_W{1'b0}},
     {`CHX_BE_W{1'b1}},

@@ -1,9 +1,10 @@
 // Transaction ledger of the fault manager. It follows what every agent has seen, using only
 // compared events and flits and the slice's port inputs: one entry per live tracker, one per
 // read-queue entry, a mirror of the request buffer and the retries owed per agent and class. A
-// read's compared move hands its answer from the tracker entry to the read-queue entry. In the
-// safe state the ledger offers the items still owed a final response to the two answer pickers
-// and the owed grants to m_rsp.
+// read's compared move hands its answer from the tracker entry to the read-queue entry, and a
+// compared CompData beat 0 marks its entry as started. In the safe state the ledger offers the
+// items still owed a final response to the two answer pickers and the owed grants to m_rsp. A
+// started entry is offered only to m_dat, which finishes it with beat 1.
 
 `include "chx_defines.vh"
 
@@ -25,7 +26,7 @@ module chx_fault_mgr_ledger #(
     input wire                    cmp_rsp_valid,
     input wire [  `CHX_RSP_W-1:0] cmp_rsp_flit,
     input wire                    cmp_dat_valid,
-    input wire [  `CHX_DAT_W-1:0] cmp_dat_flit,
+    input wire [ `CHX_DATH_W-1:0] cmp_dat_flit,
     input wire                    cmp_acc_valid,
     input wire [       TRK_W-1:0] cmp_acc_trk,
     input wire [`CHX_AGENT_W-1:0] cmp_acc_agent,
@@ -56,11 +57,13 @@ module chx_fault_mgr_ledger #(
     output wire [ `CHX_DBID_W-1:0] rsp_item_dbid,
     input  wire                    rsp_take,
 
-    // m_dat picker: lowest read owed an answer, withheld while the m_rsp pick takes the same item
+    // m_dat picker: lowest read owed an answer, withheld while the m_rsp pick takes the same item,
+    // and whether only its beat 1 is owed
     output wire                    dat_item_valid,
     output wire [`CHX_AGENT_W-1:0] dat_item_agent,
     output wire [`CHX_TXNID_W-1:0] dat_item_txnid,
     output wire [ `CHX_DBID_W-1:0] dat_item_dbid,
+    output wire                    dat_item_cut,
     input  wire                    dat_take,
 
     // owed PCrdGrants
@@ -497,12 +500,16 @@ module chx_fault_mgr_ledger #(
   // Answer pickers over the mirror (low items), the trackers and the read-queue entries (high
   // items). Trackers, queued reads and the requests buffered at the fence are urgent and go ahead
   // of requests that came later. m_rsp prefers an item that only it can answer, and m_dat takes
-  // the reads.
+  // the reads. An entry whose CompData was cut after beat 0 is m_dat's alone, because a Comp
+  // after that beat would be a second final response.
   wire [ITEMS-1:0] pending = safe ? {q_pending, t_pending, m_valid_reg} : {ITEMS{1'b0}};
   wire [ITEMS-1:0] urgent = pending & {{(RDQ_DEPTH + NUM_TRK) {1'b1}}, m_old_reg};
+  wire [ITEMS-1:0] started = {q_started_reg, t_started_reg, {MIRROR{1'b0}}};
 
   assign old_pending = |urgent;
-  wire [ITEMS-1:0] readable = {~q_started_reg, t_read_reg & ~t_started_reg, m_read_reg};
+  wire [ITEMS-1:0] readable = {{RDQ_DEPTH{1'b1}}, t_read_reg | t_started_reg, m_read_reg};
+  wire [ITEMS-1:0] rsp_pending = pending & ~started;
+  wire [ITEMS-1:0] rsp_urgent_pending = urgent & ~started;
 
   // highest set bit of a vector
   function [ITEM_W:0] highest;
@@ -519,9 +526,9 @@ module chx_fault_mgr_ledger #(
   endfunction
 
   wire [ITEM_W:0] rsp_urgent_only = highest(urgent & ~readable);
-  wire [ITEM_W:0] rsp_urgent = highest(urgent);
+  wire [ITEM_W:0] rsp_urgent = highest(rsp_urgent_pending);
   wire [ITEM_W:0] rsp_late_only = highest(pending & ~readable);
-  wire [ITEM_W:0] rsp_late = highest(pending);
+  wire [ITEM_W:0] rsp_late = highest(rsp_pending);
   wire [ITEM_W:0] rsp_choice = rsp_urgent_only[ITEM_W] ? rsp_urgent_only :
       (rsp_urgent[ITEM_W] ? rsp_urgent : (rsp_late_only[ITEM_W] ? rsp_late_only : rsp_late));
   wire [ITEM_W-1:0] rsp_pick = rsp_choice[ITEM_W-1:0];
@@ -604,6 +611,7 @@ module chx_fault_mgr_ledger #(
   );
 
   assign dat_item_valid = dat_any;
+  assign dat_item_cut = started[dat_pick];
   assign {dat_item_agent, dat_item_txnid, dat_item_dbid} = item_id(
       dat_pick, t_agent_reg, t_txnid_reg, q_agent_reg, q_txnid_reg, m_agent_reg, m_txnid_reg
   );

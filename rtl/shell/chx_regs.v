@@ -7,9 +7,10 @@
 `include "chx_defines.vh"
 
 module chx_regs #(
-    parameter SET_W = `CHX_SET_W,
-    parameter WAY_W = 4,
-    parameter CNT_W = 32
+    parameter SET_W  = `CHX_SET_W,
+    parameter WAY_W  = 4,
+    parameter CNT_W  = 32,
+    parameter DBIT_W = $clog2(`CHX_DCODE_W)
 ) (
     input wire clk,
     input wire rst_n,
@@ -60,6 +61,25 @@ module chx_regs #(
     // RetryAcks sent
     input wire ev_retry_valid,
 
+    // line-data words from the buffer's decoders (m_dat, merge, array test)
+    input wire                   ev_dce_valid,
+    input wire                   ev_due_valid,
+    input wire                   ev_d_mismatch,
+    input wire [            1:0] ev_d_port,
+    input wire [`CHX_LINE_W-1:0] ev_d_addr,
+    input wire                   ev_d_beat,
+    input wire [            1:0] ev_d_word,
+    input wire [`CHX_DCHK_W-1:0] ev_d_syndrome,
+
+    // line-data words checked at the W port
+    input wire                   ev_wce_valid,
+    input wire                   ev_wue_valid,
+    input wire                   ev_w_mismatch,
+    input wire [`CHX_LINE_W-1:0] ev_w_addr,
+    input wire                   ev_w_beat,
+    input wire [            1:0] ev_w_word,
+    input wire [`CHX_DCHK_W-1:0] ev_w_syndrome,
+
     // quarantine table
     input wire [      `CHX_QUAR_DEPTH-1:0] quar_valid,
     input wire [`CHX_QUAR_DEPTH*SET_W-1:0] quar_set,
@@ -81,7 +101,12 @@ module chx_regs #(
     output wire [ `CHX_PIPE_BIT_W-1:0] inj_pipe_bit,
     output wire [`CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger,
     output wire [                15:0] inj_pipe_count,
-    input  wire [                 2:0] inj_fired,
+    output wire                        inj_data_arm,
+    output wire                        inj_data_double,
+    output wire [          DBIT_W-1:0] inj_data_bit0,
+    output wire [          DBIT_W-1:0] inj_data_bit1,
+    output wire                        inj_data_beat,
+    input  wire [                 3:0] inj_fired,
     input  wire                        cmp_test_seen,
 
     // configuration
@@ -106,33 +131,43 @@ module chx_regs #(
   localparam [11:0] ADDR_INJ_CMP = 12'h048;
   localparam [11:0] ADDR_INJ_PIPE = 12'h04C;
   localparam [11:0] ADDR_INJ_ARM = 12'h050;
+  localparam [11:0] ADDR_INJ_DATA = 12'h054;
   localparam [11:0] ADDR_CE_LOG = 12'h080;
   localparam [11:0] ADDR_UE_LOG = 12'h084;
   localparam [11:0] ADDR_AXI_LOG = 12'h088;
   localparam [11:0] ADDR_PROTO_LOG = 12'h08C;
+  localparam [11:0] ADDR_DCE_LOG = 12'h090;
+  localparam [11:0] ADDR_DCE_ADDR = 12'h094;
+  localparam [11:0] ADDR_DUE_LOG = 12'h098;
+  localparam [11:0] ADDR_DUE_ADDR = 12'h09C;
   localparam [11:0] ADDR_CE_COUNT = 12'h0C0;
   localparam [11:0] ADDR_UE_COUNT = 12'h0C4;
   localparam [11:0] ADDR_AXI_COUNT = 12'h0C8;
   localparam [11:0] ADDR_PROTO_COUNT = 12'h0CC;
   localparam [11:0] ADDR_RETRY_COUNT = 12'h0D0;
+  localparam [11:0] ADDR_DCE_COUNT = 12'h0D4;
+  localparam [11:0] ADDR_DUE_COUNT = 12'h0D8;
   localparam [11:0] ADDR_QUAR_BASE = 12'h100;
 
   localparam [31:0] ID_VALUE = 32'h4348_0100;
   localparam [15:0] SCRUB_INTERVAL_RESET = 16'h0100;
 
   // Interrupt sources
-  localparam IRQ_W = 5;
+  localparam IRQ_W = 7;
   localparam IRQ_CE = 0;
   localparam IRQ_UE = 1;
   localparam IRQ_AXI = 2;
   localparam IRQ_PROTO = 3;
   localparam IRQ_INJ = 4;
+  localparam IRQ_DCE = 5;
+  localparam IRQ_DUE = 6;
 
   // Injection kinds, in the bit order of inj_fired and INJ_ARM
-  localparam INJ_KINDS = 3;
+  localparam INJ_KINDS = 4;
   localparam INJ_ARRAY = 0;
   localparam INJ_CMP = 1;
   localparam INJ_PIPE = 2;
+  localparam INJ_DATA = 3;
 
   // Log fields
   localparam LOG_VALID = 0;
@@ -140,6 +175,8 @@ module chx_regs #(
   localparam ECC_LOG_W = 1 + WAY_W + `CHX_ECC_W + SET_W;
   localparam AXI_LOG_W = 1 + 2 + `CHX_ARID_W;
   localparam PROTO_LOG_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
+  localparam DATA_TAG_W = 2 + 1 + 2 + `CHX_DCHK_W + 1;
+  localparam DATA_LOG_W = DATA_TAG_W + 32;
 
   // Register fields
   localparam STATUS_READY = 0;
@@ -148,6 +185,7 @@ module chx_regs #(
   localparam STATUS_QUAR_COUNT = 4;
   localparam STATUS_FIRED = 8;
   localparam STATUS_CMP_SEEN = 11;
+  localparam STATUS_DATA_FIRED = 12;
   localparam CAUSE_SEEN = 0;
   localparam CAUSE_FIRST = 8;
   localparam ARRAY_TARGET = 0;
@@ -164,6 +202,10 @@ module chx_regs #(
   localparam PIPE_SHADOW = 15;
   localparam PIPE_COUNT = 16;
   localparam PIPE_COUNT_W = 16;
+  localparam DATA_DOUBLE = 0;
+  localparam DATA_BIT0 = 1;
+  localparam DATA_BIT1 = 10;
+  localparam DATA_BEAT = 20;
   localparam ECC_INDEX = 2;
   localparam ECC_WAY = 4;
   localparam ECC_SYNDROME = 8;
@@ -175,6 +217,11 @@ module chx_regs #(
   localparam PROTO_CHAN = 8;
   localparam PROTO_OPCODE = 12;
   localparam PROTO_REASON = 16;
+  localparam DLOG_PORT = 2;
+  localparam DLOG_BEAT = 4;
+  localparam DLOG_WORD = 5;
+  localparam DLOG_MISMATCH = 7;
+  localparam DLOG_SYNDROME = 8;
   localparam QUAR_VALID = 0;
   localparam QUAR_REBUILD = 1;
   localparam QUAR_SET = 16;
@@ -198,16 +245,21 @@ module chx_regs #(
   wire write_inj_cmp = write && (word_addr == ADDR_INJ_CMP);
   wire write_inj_pipe = write && (word_addr == ADDR_INJ_PIPE);
   wire write_inj_arm = write && (word_addr == ADDR_INJ_ARM);
+  wire write_inj_data = write && (word_addr == ADDR_INJ_DATA);
   wire write_ce_log = write && (word_addr == ADDR_CE_LOG);
   wire write_ue_log = write && (word_addr == ADDR_UE_LOG);
   wire write_axi_log = write && (word_addr == ADDR_AXI_LOG);
   wire write_proto_log = write && (word_addr == ADDR_PROTO_LOG);
+  wire write_dce_log = write && (word_addr == ADDR_DCE_LOG);
+  wire write_due_log = write && (word_addr == ADDR_DUE_LOG);
   wire write_any_strobe = |s_apb_pstrb;
   wire clear_ce_count = write && write_any_strobe && (word_addr == ADDR_CE_COUNT);
   wire clear_ue_count = write && write_any_strobe && (word_addr == ADDR_UE_COUNT);
   wire clear_axi_count = write && write_any_strobe && (word_addr == ADDR_AXI_COUNT);
   wire clear_proto_count = write && write_any_strobe && (word_addr == ADDR_PROTO_COUNT);
   wire clear_retry_count = write && write_any_strobe && (word_addr == ADDR_RETRY_COUNT);
+  wire clear_dce_count = write && write_any_strobe && (word_addr == ADDR_DCE_COUNT);
+  wire clear_due_count = write && write_any_strobe && (word_addr == ADDR_DUE_COUNT);
 
   // byte-merged write data
   wire [31:0] write_mask = {
@@ -269,6 +321,11 @@ module chx_regs #(
   reg                        inj_pipe_shadow_reg;
   reg [    PIPE_COUNT_W-1:0] inj_pipe_count_reg;
   reg                        inj_pipe_par_reg;
+  reg                        inj_data_double_reg;
+  reg [          DBIT_W-1:0] inj_data_bit0_reg;
+  reg [          DBIT_W-1:0] inj_data_bit1_reg;
+  reg                        inj_data_beat_reg;
+  reg                        inj_data_par_reg;
   reg [       INJ_KINDS-1:0] inj_arm_reg;
   reg                        inj_arm_par_reg;
 
@@ -277,6 +334,7 @@ module chx_regs #(
   reg [                31:0] inj_array_word;
   reg [                31:0] inj_cmp_word;
   reg [                31:0] inj_pipe_word;
+  reg [                31:0] inj_data_word;
 
   always @(*) begin
     inj_array_set_word                            = 32'd0;
@@ -298,6 +356,12 @@ module chx_regs #(
     inj_pipe_word[PIPE_TRIGGER+:`CHX_PIPE_TRIG_W] = inj_pipe_trigger_reg;
     inj_pipe_word[PIPE_SHADOW]                    = inj_pipe_shadow_reg;
     inj_pipe_word[PIPE_COUNT+:PIPE_COUNT_W]       = inj_pipe_count_reg;
+
+    inj_data_word                                 = 32'd0;
+    inj_data_word[DATA_DOUBLE]                    = inj_data_double_reg;
+    inj_data_word[DATA_BIT0+:DBIT_W]              = inj_data_bit0_reg;
+    inj_data_word[DATA_BIT1+:DBIT_W]              = inj_data_bit1_reg;
+    inj_data_word[DATA_BEAT]                      = inj_data_beat_reg;
   end
 
   // byte-merged writes
@@ -305,11 +369,14 @@ module chx_regs #(
   wire [31:0] inj_array_next = write_ones | (inj_array_word & ~write_mask);
   wire [31:0] inj_cmp_next = write_ones | (inj_cmp_word & ~write_mask);
   wire [31:0] inj_pipe_next = write_ones | (inj_pipe_word & ~write_mask);
+  wire [31:0] inj_data_next = write_ones | (inj_data_word & ~write_mask);
   wire [INJ_KINDS-1:0] inj_arm_next = (write_inj_arm && s_apb_pstrb[0]) ?
       s_apb_pwdata[INJ_KINDS-1:0] : {INJ_KINDS{1'b0}};
 
   // reserved bits are not stored
-  wire unused_reserved = ^{inj_array_set_next, inj_array_next, inj_cmp_next, inj_pipe_next};
+  wire unused_reserved = ^{
+    inj_array_set_next, inj_array_next, inj_cmp_next, inj_pipe_next, inj_data_next
+  };
 
   wire [SET_W-1:0] array_set_next = inj_array_set_next[SET_W-1:0];
   wire [`CHX_INJ_TGT_W-1:0] array_target_next = inj_array_next[ARRAY_TARGET+:`CHX_INJ_TGT_W];
@@ -323,6 +390,10 @@ module chx_regs #(
   wire [`CHX_PIPE_TRIG_W-1:0] pipe_trigger_next = inj_pipe_next[PIPE_TRIGGER+:`CHX_PIPE_TRIG_W];
   wire pipe_shadow_next = inj_pipe_next[PIPE_SHADOW];
   wire [PIPE_COUNT_W-1:0] pipe_count_next = inj_pipe_next[PIPE_COUNT+:PIPE_COUNT_W];
+  wire data_double_next = inj_data_next[DATA_DOUBLE];
+  wire [DBIT_W-1:0] data_bit0_next = inj_data_next[DATA_BIT0+:DBIT_W];
+  wire [DBIT_W-1:0] data_bit1_next = inj_data_next[DATA_BIT1+:DBIT_W];
+  wire data_beat_next = inj_data_next[DATA_BEAT];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -342,6 +413,11 @@ module chx_regs #(
       inj_pipe_shadow_reg   <= 1'b0;
       inj_pipe_count_reg    <= {PIPE_COUNT_W{1'b0}};
       inj_pipe_par_reg      <= 1'b0;
+      inj_data_double_reg   <= 1'b0;
+      inj_data_bit0_reg     <= {DBIT_W{1'b0}};
+      inj_data_bit1_reg     <= {DBIT_W{1'b0}};
+      inj_data_beat_reg     <= 1'b0;
+      inj_data_par_reg      <= 1'b0;
       inj_arm_reg           <= {INJ_KINDS{1'b0}};
       inj_arm_par_reg       <= 1'b0;
     end else begin
@@ -371,13 +447,20 @@ module chx_regs #(
         inj_pipe_count_reg <= pipe_count_next;
         inj_pipe_par_reg <= ^{pipe_bit_next, pipe_trigger_next, pipe_shadow_next, pipe_count_next};
       end
+      if (write_inj_data) begin
+        inj_data_double_reg <= data_double_next;
+        inj_data_bit0_reg   <= data_bit0_next;
+        inj_data_bit1_reg   <= data_bit1_next;
+        inj_data_beat_reg   <= data_beat_next;
+        inj_data_par_reg    <= ^{data_double_next, data_bit0_next, data_bit1_next, data_beat_next};
+      end
       inj_arm_reg     <= inj_arm_next;
       inj_arm_par_reg <= ^inj_arm_next;
     end
   end
 
   // Parity check
-  wire [7:0] parity_fail;
+  wire [8:0] parity_fail;
 
   assign parity_fail[0]     = scrub_en_reg ^ scrub_en_par_reg;
   assign parity_fail[1]     = ^{scrub_interval_reg, scrub_interval_par_reg};
@@ -387,6 +470,7 @@ module chx_regs #(
   assign parity_fail[5]     = ^{inj_cmp_word, inj_cmp_par_reg};
   assign parity_fail[6]     = ^{inj_pipe_word, inj_pipe_par_reg};
   assign parity_fail[7]     = ^{inj_arm_reg, inj_arm_par_reg};
+  assign parity_fail[8]     = ^{inj_data_word, inj_data_par_reg};
 
   assign cfg_parity_err     = |parity_fail;
 
@@ -408,6 +492,11 @@ module chx_regs #(
   assign inj_pipe_bit       = inj_pipe_bit_reg;
   assign inj_pipe_trigger   = inj_pipe_trigger_reg;
   assign inj_pipe_count     = inj_pipe_count_reg;
+  assign inj_data_arm       = inj_arm_reg[INJ_DATA];
+  assign inj_data_double    = inj_data_double_reg;
+  assign inj_data_bit0      = inj_data_bit0_reg;
+  assign inj_data_bit1      = inj_data_bit1_reg;
+  assign inj_data_beat      = inj_data_beat_reg;
 
   // Injection results
   // A flag is set by its pulse and cleared when the same injection is armed again.
@@ -443,6 +532,8 @@ module chx_regs #(
   wire ue_clear = write_ue_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
   wire axi_clear = write_axi_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
   wire proto_clear = write_proto_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
+  wire dce_clear = write_dce_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
+  wire due_clear = write_due_log && s_apb_pstrb[0] && s_apb_pwdata[LOG_VALID];
 
   wire ce_seen;
   wire ue_seen;
@@ -465,6 +556,16 @@ module chx_regs #(
   wire [CNT_W-1:0] axi_count;
   wire [CNT_W-1:0] proto_count;
   wire [CNT_W-1:0] retry_count;
+  wire dce_seen;
+  wire due_seen;
+  wire dce_log_valid;
+  wire dce_log_overflow;
+  wire [DATA_LOG_W-1:0] dce_log_fields;
+  wire due_log_valid;
+  wire due_log_overflow;
+  wire [DATA_LOG_W-1:0] due_log_fields;
+  wire [CNT_W-1:0] dce_count;
+  wire [CNT_W-1:0] due_count;
 
   chx_regs_logs #(
       .SET_W      (SET_W),
@@ -472,7 +573,8 @@ module chx_regs #(
       .CNT_W      (CNT_W),
       .ECC_LOG_W  (ECC_LOG_W),
       .AXI_LOG_W  (AXI_LOG_W),
-      .PROTO_LOG_W(PROTO_LOG_W)
+      .PROTO_LOG_W(PROTO_LOG_W),
+      .DATA_LOG_W (DATA_LOG_W)
   ) u_logs (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -497,6 +599,21 @@ module chx_regs #(
       .ev_proto_err_opcode(ev_proto_err_opcode),
       .ev_proto_err_reason(ev_proto_err_reason),
       .ev_retry_valid     (ev_retry_valid),
+      .ev_dce_valid       (ev_dce_valid),
+      .ev_due_valid       (ev_due_valid),
+      .ev_d_mismatch      (ev_d_mismatch),
+      .ev_d_port          (ev_d_port),
+      .ev_d_addr          (ev_d_addr),
+      .ev_d_beat          (ev_d_beat),
+      .ev_d_word          (ev_d_word),
+      .ev_d_syndrome      (ev_d_syndrome),
+      .ev_wce_valid       (ev_wce_valid),
+      .ev_wue_valid       (ev_wue_valid),
+      .ev_w_mismatch      (ev_w_mismatch),
+      .ev_w_addr          (ev_w_addr),
+      .ev_w_beat          (ev_w_beat),
+      .ev_w_word          (ev_w_word),
+      .ev_w_syndrome      (ev_w_syndrome),
       .ce_clear           (ce_clear),
       .ue_clear           (ue_clear),
       .axi_clear          (axi_clear),
@@ -506,10 +623,16 @@ module chx_regs #(
       .clear_axi_count    (clear_axi_count),
       .clear_proto_count  (clear_proto_count),
       .clear_retry_count  (clear_retry_count),
+      .dce_clear          (dce_clear),
+      .due_clear          (due_clear),
+      .clear_dce_count    (clear_dce_count),
+      .clear_due_count    (clear_due_count),
       .ce_seen            (ce_seen),
       .ue_seen            (ue_seen),
       .axi_seen           (axi_seen),
       .proto_seen         (proto_seen),
+      .dce_seen           (dce_seen),
+      .due_seen           (due_seen),
       .ce_log_valid       (ce_log_valid),
       .ce_log_overflow    (ce_log_overflow),
       .ce_log_fields      (ce_log_fields),
@@ -526,7 +649,15 @@ module chx_regs #(
       .ue_count           (ue_count),
       .axi_count          (axi_count),
       .proto_count        (proto_count),
-      .retry_count        (retry_count)
+      .retry_count        (retry_count),
+      .dce_log_valid      (dce_log_valid),
+      .dce_log_overflow   (dce_log_overflow),
+      .dce_log_fields     (dce_log_fields),
+      .due_log_valid      (due_log_valid),
+      .due_log_overflow   (due_log_overflow),
+      .due_log_fields     (due_log_fields),
+      .dce_count          (dce_count),
+      .due_count          (due_count)
   );
 
   // Interrupt status
@@ -539,6 +670,8 @@ module chx_regs #(
   assign irq_events[IRQ_AXI]   = axi_seen;
   assign irq_events[IRQ_PROTO] = proto_seen;
   assign irq_events[IRQ_INJ]   = (|inj_fired) || cmp_test_seen;
+  assign irq_events[IRQ_DCE]   = dce_seen;
+  assign irq_events[IRQ_DUE]   = due_seen;
 
   wire [IRQ_W-1:0] irq_clear = write_irq_status ? write_ones[IRQ_W-1:0] : {IRQ_W{1'b0}};
   wire [IRQ_W-1:0] irq_status_next = (irq_status_reg & ~irq_clear) | irq_events;
@@ -623,6 +756,24 @@ module chx_regs #(
     end
   endfunction
 
+  // Line-data log words. The stored fields are port, beat, word, syndrome and mismatch from the
+  // bottom up, with the line address bits 33:2 above them.
+  function [31:0] data_log_word;
+    input valid;
+    input overflow;
+    input [DATA_TAG_W-1:0] fields;
+    begin
+      data_log_word                             = 32'd0;
+      data_log_word[LOG_VALID]                  = valid;
+      data_log_word[LOG_OVERFLOW]               = overflow;
+      data_log_word[DLOG_PORT+:2]               = fields[1:0];
+      data_log_word[DLOG_BEAT]                  = fields[2];
+      data_log_word[DLOG_WORD+:2]               = fields[4:3];
+      data_log_word[DLOG_SYNDROME+:`CHX_DCHK_W] = fields[5+:`CHX_DCHK_W];
+      data_log_word[DLOG_MISMATCH]              = fields[5+`CHX_DCHK_W];
+    end
+  endfunction
+
   // Read data
   reg [31:0] read_data;
   reg        read_mapped;
@@ -639,8 +790,9 @@ module chx_regs #(
         read_data[STATUS_FENCE]                    = status_fence;
         read_data[STATUS_FAULT]                    = status_fault;
         read_data[STATUS_QUAR_COUNT+:QUAR_COUNT_W] = quar_count;
-        read_data[STATUS_FIRED+:INJ_KINDS]         = inj_fired_reg;
+        read_data[STATUS_FIRED+:3]                 = inj_fired_reg[2:0];
         read_data[STATUS_CMP_SEEN]                 = cmp_seen_reg;
+        read_data[STATUS_DATA_FIRED]               = inj_fired_reg[INJ_DATA];
       end
       ADDR_FAULT_CAUSE: begin
         read_data[CAUSE_SEEN+:`CHX_CAUSE_W]  = cause_seen_reg;
@@ -653,17 +805,26 @@ module chx_regs #(
       ADDR_INJ_CMP: read_data = inj_cmp_word;
       ADDR_INJ_PIPE: read_data = inj_pipe_word;
       ADDR_INJ_ARM: read_data = 32'd0;
+      ADDR_INJ_DATA: read_data = inj_data_word;
       ADDR_CE_LOG: read_data = ecc_log_word(ce_log_valid, ce_log_overflow, ce_log_fields);
       ADDR_UE_LOG: read_data = ecc_log_word(ue_log_valid, ue_log_overflow, ue_log_fields);
       ADDR_AXI_LOG: read_data = axi_log_word(axi_log_valid, axi_log_overflow, axi_log_fields);
       ADDR_PROTO_LOG: begin
         read_data = proto_log_word(proto_log_valid, proto_log_overflow, proto_log_fields);
       end
+      ADDR_DCE_LOG:
+      read_data = data_log_word(dce_log_valid, dce_log_overflow, dce_log_fields[DATA_TAG_W-1:0]);
+      ADDR_DCE_ADDR: read_data = dce_log_fields[DATA_LOG_W-1-:32];
+      ADDR_DUE_LOG:
+      read_data = data_log_word(due_log_valid, due_log_overflow, due_log_fields[DATA_TAG_W-1:0]);
+      ADDR_DUE_ADDR: read_data = due_log_fields[DATA_LOG_W-1-:32];
       ADDR_CE_COUNT: read_data[CNT_W-1:0] = ce_count;
       ADDR_UE_COUNT: read_data[CNT_W-1:0] = ue_count;
       ADDR_AXI_COUNT: read_data[CNT_W-1:0] = axi_count;
       ADDR_PROTO_COUNT: read_data[CNT_W-1:0] = proto_count;
       ADDR_RETRY_COUNT: read_data[CNT_W-1:0] = retry_count;
+      ADDR_DCE_COUNT: read_data[CNT_W-1:0] = dce_count;
+      ADDR_DUE_COUNT: read_data[CNT_W-1:0] = due_count;
       default: begin
         if (quar_hit) begin
           read_data[QUAR_VALID]      = quar_valid[quar_index];
