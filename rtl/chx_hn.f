@@ -1,10 +1,20 @@
 -f rtl/chx_core.f
 rtl/ram/chx_ram_sp_256x256.v
 rtl/ram/chx_tag_ram.v
+rtl/ram/chx_ram_rf_128x64.v
+rtl/shell/chx_ecc72_enc.v
+rtl/shell/chx_ecc72_fold.v
+rtl/shell/chx_ecc72_dec.v
+rtl/shell/chx_data_check.v
+rtl/shell/chx_data_events_pick.v
+rtl/shell/chx_data_events.v
+rtl/shell/chx_data_test.v
+rtl/shell/chx_data_buf.v
 rtl/shell/chx_lockstep_tap.v
 rtl/shell/chx_lockstep_cmp.v
 rtl/shell/chx_lockstep_events.v
 rtl/shell/chx_port_buf.v
+rtl/shell/chx_lockstep_wbuf.v
 rtl/shell/chx_fault_mgr_ledger.v
 rtl/shell/chx_fault_mgr.v
 rtl/shell/chx_fault_inject.v

@@ -396,7 +396,12 @@ module chx_slice #(
   wire [      `CHX_PIPE_BIT_W-1:0] inj_pipe_bit;
   wire [     `CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger;
   wire [                     15:0] inj_pipe_count;
-  wire [                      2:0] inj_fired;
+  wire [                      3:0] inj_fired;
+  wire                             inj_data_arm;
+  wire                             inj_data_double;
+  wire [                      8:0] inj_data_bit0;
+  wire [                      8:0] inj_data_bit1;
+  wire                             inj_data_beat;
   wire                             cmp_test_seen;
   wire [      `CHX_CMP_GROUPS-1:0] cmp_invert;
   wire                             cmp_test_nofence;
@@ -430,6 +435,7 @@ module chx_slice #(
   wire [          `CHX_LINE_W-1:0] cmp_md_addr;
   wire [          `CHX_DATA_W-1:0] md_data;
   wire                             md_ce;
+  wire                             unused_md_ce = md_ce;
   wire                             md_ue;
   wire                             md_mismatch;
   wire                             wq_valid;
@@ -1176,13 +1182,15 @@ module chx_slice #(
       .buf_error        (buf_error),
       .cfg_parity_err   (cfg_parity_err),
       .quar_overflow    (quar_overflow),
+      .fatal_data_ue    (cause_now[`CHX_CAUSE_DATA_UE]),
+      .fatal_data_addr  (cause_now[`CHX_CAUSE_DATA_ADDR]),
       .status_ready     (status_ready),
       .cmp_snp_valid    (cmp_snp_valid),
       .cmp_snp_flit     (cmp_snp_flit),
       .cmp_rsp_valid    (cmp_rsp_valid),
       .cmp_rsp_flit     (cmp_rsp_flit),
       .cmp_dat_valid    (cmp_dat_valid),
-      .cmp_dat_flit     ({{`CHX_DATA_W{1'b0}}, cmp_dat_flit}),
+      .cmp_dat_flit     (cmp_dat_flit),
       .cmp_req_crd      (cmp_req_crd),
       .cmp_rsp_crd      (cmp_rsp_crd),
       .cmp_dat_crd      (cmp_dat_crd),
@@ -1251,6 +1259,11 @@ module chx_slice #(
       .inj_array_bit0   (inj_array_bit0),
       .inj_array_bit1   (inj_array_bit1),
       .inj_array_double (inj_array_double),
+      .inj_data_arm     (inj_data_arm),
+      .inj_data_double  (inj_data_double),
+      .inj_data_bit0    (inj_data_bit0),
+      .inj_data_bit1    (inj_data_bit1),
+      .inj_data_beat    (inj_data_beat),
       .inj_cmp_arm      (inj_cmp_arm),
       .inj_cmp_group    (inj_cmp_group),
       .inj_cmp_fence    (inj_cmp_fence),
@@ -1260,6 +1273,13 @@ module chx_slice #(
       .inj_pipe_trigger (inj_pipe_trigger),
       .inj_pipe_count   (inj_pipe_count),
       .inj_fired        (inj_fired),
+      .test_start       (data_test_start),
+      .test_double      (data_test_double),
+      .test_bit0        (data_test_bit0),
+      .test_bit1        (data_test_bit1),
+      .test_beat        (data_test_beat),
+      .test_busy        (data_test_busy),
+      .test_done        (data_test_done),
       .wr_en            (ram_wr_en),
       .wr_bank          (ram_wr_bank),
       .wr_index         (ram_wr_index),
@@ -1336,6 +1356,21 @@ module chx_slice #(
       .ev_proto_err_opcode(cmp_proto_err_opcode),
       .ev_proto_err_reason(cmp_proto_err_reason),
       .ev_retry_valid     (ev_retry_valid),
+      .ev_dce_valid       (ev_dce_valid),
+      .ev_due_valid       (ev_due_valid),
+      .ev_d_mismatch      (ev_d_mismatch),
+      .ev_d_port          (ev_d_port),
+      .ev_d_addr          (ev_d_addr),
+      .ev_d_beat          (ev_d_beat),
+      .ev_d_word          (ev_d_word),
+      .ev_d_syndrome      (ev_d_syndrome),
+      .ev_wce_valid       (1'b0),
+      .ev_wue_valid       (1'b0),
+      .ev_w_mismatch      (1'b0),
+      .ev_w_addr          ({`CHX_LINE_W{1'b0}}),
+      .ev_w_beat          (1'b0),
+      .ev_w_word          (2'd0),
+      .ev_w_syndrome      ({`CHX_DCHK_W{1'b0}}),
       .quar_valid         (cmp_quar_valid),
       .quar_set           (cmp_quar_set),
       .quar_rebuild       (cmp_quar_rebuild),
@@ -1354,6 +1389,11 @@ module chx_slice #(
       .inj_pipe_bit       (inj_pipe_bit),
       .inj_pipe_trigger   (inj_pipe_trigger),
       .inj_pipe_count     (inj_pipe_count),
+      .inj_data_arm       (inj_data_arm),
+      .inj_data_double    (inj_data_double),
+      .inj_data_bit0      (inj_data_bit0),
+      .inj_data_bit1      (inj_data_bit1),
+      .inj_data_beat      (inj_data_beat),
       .inj_fired          (inj_fired),
       .cmp_test_seen      (cmp_test_seen),
       .cfg_scrub_en       (cfg_scrub_en),

@@ -3,7 +3,9 @@
 // Every input folds into a 64-bit state each cycle, and the outputs are registered functions of
 // it. A request flit issues a tag-RAM read in its arrival cycle and writes a row built from the
 // flit five cycles later, and after reset the stub writes every set once before core_ready.
-// Marked requests fill a quarantine table.
+// Marked requests fill a quarantine table. Line-data commands follow the rules the shell relies on:
+// s_dat beats are stored in order, W beats read them back in the same order, and every m_dat beat
+// is a CompData that names the next filled read-data FIFO slot.
 
 `include "chx_defines.vh"
 
@@ -34,19 +36,21 @@ module chx_slice_core #(
     input  wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
     output wire [             1:0] s_rsp_crd,
     input  wire                    s_dat_valid,
-    input  wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    input  wire [ `CHX_DATH_W-1:0] s_dat_flit,
     output wire                    s_dat_crd,
 
     // requester outbound
-    output wire                  m_snp_valid,
-    output wire [`CHX_SNP_W-1:0] m_snp_flit,
-    input  wire                  m_snp_crd,
-    output wire                  m_rsp_valid,
-    output wire [`CHX_RSP_W-1:0] m_rsp_flit,
-    input  wire                  m_rsp_crd,
-    output wire                  m_dat_valid,
-    output wire [`CHX_DAT_W-1:0] m_dat_flit,
-    input  wire                  m_dat_crd,
+    output wire                   m_snp_valid,
+    output wire [ `CHX_SNP_W-1:0] m_snp_flit,
+    input  wire                   m_snp_crd,
+    output wire                   m_rsp_valid,
+    output wire [ `CHX_RSP_W-1:0] m_rsp_flit,
+    input  wire                   m_rsp_crd,
+    output wire                   m_dat_valid,
+    output wire [`CHX_DATH_W-1:0] m_dat_flit,
+    output wire [   `CHX_RDF_W:0] m_dat_slot,
+    output wire [`CHX_LINE_W-1:0] m_dat_addr,
+    input  wire                   m_dat_crd,
 
     // AXI requests into the shell's port buffers, seen as credits
     output wire                   ar_valid,
@@ -58,16 +62,27 @@ module chx_slice_core #(
     output wire [`CHX_LINE_W-1:0] aw_line,
     input  wire                   aw_crd,
     output wire                   w_valid,
-    output wire [`CHX_DATA_W-1:0] w_data,
+    output wire [ `CHX_DBL_W-1:0] w_line,
+    output wire                   w_beat,
+    output wire                   w_gen,
     output wire [  `CHX_BE_W-1:0] w_strb,
     output wire                   w_last,
+    output wire [`CHX_LINE_W-1:0] w_addr,
     input  wire                   w_crd,
+
+    // line-data buffer writes
+    output wire                     dbw_valid,
+    output wire [   `CHX_DBL_W-1:0] dbw_line,
+    output wire                     dbw_beat,
+    output wire                     dbw_gen,
+    output wire [    `CHX_BE_W-1:0] dbw_take,
+    output wire [`CHX_DB_WORDS-1:0] dbw_merge,
+    output wire [  `CHX_LINE_W-1:0] dbw_addr,
 
     // AXI responses as handshake events at the port
     output wire                   rready,
     input  wire                   r_event,
     input  wire [`CHX_ARID_W-1:0] r_id,
-    input  wire [`CHX_DATA_W-1:0] r_data,
     input  wire [            1:0] r_resp,
     input  wire                   r_last,
     output wire                   bready,
@@ -133,8 +148,8 @@ module chx_slice_core #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam MIX_W = 64;
-  localparam IN_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DAT_W + 6 + 1 + `CHX_ARID_W +
-      `CHX_DATA_W + 2 + 1 + 1 + `CHX_AWID_W + 2 + `CHX_RAM_W + 1 + 16;
+  localparam IN_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DATH_W + 6 + 1 + `CHX_ARID_W +
+      2 + 1 + 1 + `CHX_AWID_W + 2 + `CHX_RAM_W + 1 + 16;
   localparam PIPE_DEPTH = 5;
   localparam RING_DEPTH = 7;
   localparam SEED_W = `CHX_TXNID_W + `CHX_LINE_W;
@@ -155,7 +170,6 @@ module chx_slice_core #(
     w_crd,
     r_event,
     r_id,
-    r_data,
     r_resp,
     r_last,
     b_event,
@@ -280,28 +294,131 @@ module chx_slice_core #(
   reg [CRD_W-1:0] w_credit_reg;
 
   wire ar_next = mix_next[3] && sweep_done_reg && (ar_credit_reg != {CRD_W{1'b0}});
+  wire beat_stored;
+
   // Two W beats follow each AW, and at most 16 writes have beats still to send
   localparam DUE_W = 6;
   localparam [DUE_W-1:0] DUE_LIMIT = 2 * `CHX_AXI_WR_IDS;
   reg  [DUE_W-1:0] w_due_reg;
-  reg              w_beat_reg;
 
   wire aw_next = mix_next[4] && sweep_done_reg && (aw_credit_reg != {CRD_W{1'b0}}) &&
       (w_due_reg < DUE_LIMIT);
   wire w_next = mix_next[5] && sweep_done_reg && (w_credit_reg != {CRD_W{1'b0}}) &&
-      (w_due_reg != {DUE_W{1'b0}});
+      (w_due_reg != {DUE_W{1'b0}}) && beat_stored;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      w_due_reg  <= {DUE_W{1'b0}};
-      w_beat_reg <= 1'b0;
+      w_due_reg <= {DUE_W{1'b0}};
     end else begin
       w_due_reg <= w_due_reg + (aw_next ? 6'd2 : 6'd0) - {5'd0, w_next};
-      if (w_next) begin
-        w_beat_reg <= !w_beat_reg;
-      end
     end
   end
+
+  // Line data. Stored beat k goes to line k/2 mod 32 and beat k mod 2, with generation bit k/64
+  // mod 2, and W beats read them back in the same order once their write has been compared and
+  // applied. A beat arriving while 48 stored beats wait for their W gets no write command.
+  localparam DCOUNT_W = 7;
+  localparam [DCOUNT_W-1:0] STORE_LIMIT = 48;
+  localparam STORE_AGE = 6;
+
+  reg s_dat_seen_reg;
+  reg [DCOUNT_W-1:0] store_count_reg;
+  reg [DCOUNT_W-1:0] read_count_reg;
+  reg [STORE_AGE*DCOUNT_W-1:0] store_age_reg;
+  reg dbw_valid_reg;
+  reg [DCOUNT_W-1:0] dbw_index_reg;
+  reg [`CHX_LINE_W-1:0] dbw_addr_reg;
+  reg [DCOUNT_W-1:0] w_index_reg;
+
+  wire [DCOUNT_W-1:0] stored_old = store_age_reg[(STORE_AGE-1)*DCOUNT_W+:DCOUNT_W];
+  wire [DCOUNT_W-1:0] waiting = store_count_reg - read_count_reg;
+  wire store_next = s_dat_seen_reg && (waiting < STORE_LIMIT);
+  assign beat_stored = (read_count_reg != stored_old);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_dat_seen_reg  <= 1'b0;
+      store_count_reg <= {DCOUNT_W{1'b0}};
+      read_count_reg  <= {DCOUNT_W{1'b0}};
+      store_age_reg   <= {(STORE_AGE * DCOUNT_W) {1'b0}};
+      dbw_valid_reg   <= 1'b0;
+    end else begin
+      s_dat_seen_reg  <= s_dat_valid;
+      store_count_reg <= store_count_reg + {{(DCOUNT_W - 1) {1'b0}}, store_next};
+      read_count_reg  <= read_count_reg + {{(DCOUNT_W - 1) {1'b0}}, w_next};
+      store_age_reg   <= {store_age_reg[(STORE_AGE-1)*DCOUNT_W-1:0], store_count_reg};
+      dbw_valid_reg   <= store_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (store_next) begin
+      dbw_index_reg <= store_count_reg;
+      dbw_addr_reg  <= mix_next[`CHX_LINE_W+5:6];
+    end
+    if (w_next) begin
+      w_index_reg <= read_count_reg;
+    end
+  end
+
+  assign dbw_valid = dbw_valid_reg;
+  assign dbw_line  = {2'b00, dbw_index_reg[5:1]};
+  assign dbw_beat  = dbw_index_reg[0];
+  assign dbw_gen   = dbw_index_reg[6];
+  assign dbw_take  = {`CHX_BE_W{1'b1}};
+  assign dbw_merge = {`CHX_DB_WORDS{1'b0}};
+  assign dbw_addr  = dbw_addr_reg;
+  assign w_line    = {2'b00, w_index_reg[5:1]};
+  assign w_beat    = w_index_reg[0];
+  assign w_gen     = w_index_reg[6];
+  assign w_last    = w_index_reg[0];
+
+  // Read-data FIFO. RREADY is raised only with room for every beat that the RREADY cycles not yet
+  // seen as R events could still bring, and each m_dat beat names the oldest unnamed slot.
+  localparam FIFO_SLOTS = 8;
+  localparam RCOUNT_W = `CHX_RDF_W + 2;
+  localparam RREADY_AGE = 5;
+
+  reg [RCOUNT_W-1:0] r_count_reg;
+  reg [RCOUNT_W-1:0] md_count_reg;
+  reg [RREADY_AGE-1:0] rready_age_reg;
+  reg [`CHX_RDF_W:0] m_dat_slot_reg;
+
+  wire [RCOUNT_W-1:0] r_unnamed = r_count_reg - md_count_reg;
+  wire [RCOUNT_W-1:0] r_coming = count_ones(rready_age_reg);
+  wire rready_next = mix_next[13] && ((r_unnamed + r_coming) < FIFO_SLOTS);
+  wire md_next = mix_next[12] && (r_unnamed != {RCOUNT_W{1'b0}});
+
+  function [RCOUNT_W-1:0] count_ones;
+    input [RREADY_AGE-1:0] bits;
+    integer i;
+    begin
+      count_ones = {RCOUNT_W{1'b0}};
+      for (i = 0; i < RREADY_AGE; i = i + 1) begin
+        count_ones = count_ones + {{(RCOUNT_W - 1) {1'b0}}, bits[i]};
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_count_reg    <= {RCOUNT_W{1'b0}};
+      md_count_reg   <= {RCOUNT_W{1'b0}};
+      rready_age_reg <= {RREADY_AGE{1'b0}};
+    end else begin
+      r_count_reg    <= r_count_reg + {{(RCOUNT_W - 1) {1'b0}}, r_event};
+      md_count_reg   <= md_count_reg + {{(RCOUNT_W - 1) {1'b0}}, md_next};
+      rready_age_reg <= {rready_age_reg[RREADY_AGE-2:0], rready_next};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (md_next) begin
+      m_dat_slot_reg <= md_count_reg[`CHX_RDF_W:0];
+    end
+  end
+
+  assign m_dat_slot = m_dat_slot_reg;
 
   // Control outputs
   reg s_req_crd_reg;
@@ -355,11 +472,11 @@ module chx_slice_core #(
       s_dat_crd_reg   <= mix_next[9] && sweep_done_reg;
       m_snp_valid_reg <= mix_next[10];
       m_rsp_valid_reg <= mix_next[11];
-      m_dat_valid_reg <= mix_next[12];
+      m_dat_valid_reg <= md_next;
       ar_valid_reg    <= ar_next;
       aw_valid_reg    <= aw_next;
       w_valid_reg     <= w_next;
-      rready_reg      <= mix_next[13];
+      rready_reg      <= rready_next;
       bready_reg      <= ^mix_next;
       acc_valid_reg   <= mix_next[14] && mix_next[15];
       rel_valid_reg   <= mix_next[16] && mix_next[17];
@@ -373,14 +490,14 @@ module chx_slice_core #(
   // Payload outputs, loaded only with their valid and never reset
   reg [`CHX_SNP_W-1:0] m_snp_flit_reg;
   reg [`CHX_RSP_W-1:0] m_rsp_flit_reg;
-  reg [`CHX_DAT_W-1:0] m_dat_flit_reg;
+  reg [`CHX_DATH_W-1:0] m_dat_flit_reg;
+  reg [`CHX_LINE_W-1:0] m_dat_addr_reg;
   reg [`CHX_ARID_W-1:0] ar_id_reg;
   reg [`CHX_LINE_W-1:0] ar_line_reg;
   reg [`CHX_AWID_W-1:0] aw_id_reg;
   reg [`CHX_LINE_W-1:0] aw_line_reg;
-  reg [`CHX_DATA_W-1:0] w_data_reg;
   reg [`CHX_BE_W-1:0] w_strb_reg;
-  reg w_last_reg;
+  reg [`CHX_LINE_W-1:0] w_addr_reg;
   reg [TRK_W-1:0] acc_trk_reg;
   reg [`CHX_AGENT_W-1:0] acc_agent_reg;
   reg [`CHX_TXNID_W-1:0] acc_txnid_reg;
@@ -398,8 +515,10 @@ module chx_slice_core #(
     if (mix_next[11]) begin
       m_rsp_flit_reg <= mix_next[`CHX_RSP_W-1:0];
     end
-    if (mix_next[12]) begin
-      m_dat_flit_reg <= {mix_next[60:0], {4{mix_next}}};
+    if (md_next) begin
+      m_dat_flit_reg <= mix_next[`CHX_DATH_W-1:0];
+      m_dat_flit_reg[`CHX_DAT_OPCODE] <= `CHX_DAT_COMP_DATA;
+      m_dat_addr_reg <= mix_next[`CHX_LINE_W+29:30];
     end
     if (ar_next) begin
       ar_id_reg   <= mix_next[`CHX_ARID_W-1:0];
@@ -410,9 +529,8 @@ module chx_slice_core #(
       aw_line_reg <= mix_next[`CHX_LINE_W+23:24];
     end
     if (w_next) begin
-      w_data_reg <= {4{mix_next}};
       w_strb_reg <= mix_next[`CHX_BE_W+31:32];
-      w_last_reg <= w_beat_reg;
+      w_addr_reg <= mix_next[`CHX_LINE_W+17:18];
     end
     if (mix_next[14] && mix_next[15]) begin
       acc_trk_reg   <= mix_next[TRK_W+39:40];
@@ -443,6 +561,7 @@ module chx_slice_core #(
   assign m_rsp_flit         = m_rsp_flit_reg;
   assign m_dat_valid        = m_dat_valid_reg;
   assign m_dat_flit         = m_dat_flit_reg;
+  assign m_dat_addr         = m_dat_addr_reg;
   assign ar_valid           = ar_valid_reg;
   assign ar_id              = ar_id_reg;
   assign ar_line            = ar_line_reg;
@@ -450,9 +569,8 @@ module chx_slice_core #(
   assign aw_id              = aw_id_reg;
   assign aw_line            = aw_line_reg;
   assign w_valid            = w_valid_reg;
-  assign w_data             = w_data_reg;
   assign w_strb             = w_strb_reg;
-  assign w_last             = w_last_reg;
+  assign w_addr             = w_addr_reg;
   assign rready             = rready_reg;
   assign bready             = bready_reg;
   assign acc_valid          = acc_valid_reg;
