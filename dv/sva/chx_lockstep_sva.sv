@@ -35,7 +35,13 @@ module chx_lockstep_sva (
     input logic [    `CHX_DATA_W-1:0] m_axi_wdata,
     input logic [      `CHX_BE_W-1:0] m_axi_wstrb,
     input logic                       m_axi_wlast,
-    input logic                       w_strip
+    input logic                       w_strip,
+    input logic                       w_data_ue,
+    input logic                       w_data_mismatch,
+    input logic                       cmp_dbw_valid,
+    input logic                       cmp_wrd_valid,
+    input logic                       cmp_md_valid,
+    input logic                       r_push
 );
 
   // Nothing is known before the first reset, nor the reset history before three cycles
@@ -121,7 +127,8 @@ module chx_lockstep_sva (
       m_axi_awaddr
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || buf_error)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || buf_error || w_data_ue ||
+                                               w_data_mismatch)
                    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
@@ -156,6 +163,16 @@ module chx_lockstep_sva (
   a_w_stripped :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    m_axi_wvalid && w_strip |-> m_axi_wstrb == '0);
+  a_w_code_stripped :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   w_data_ue || w_data_mismatch |-> m_axi_wvalid && m_axi_wstrb == '0);
+
+  // No line-data write, read or FIFO push before the comparator is enabled, in a divergent
+  // cycle or after the fence
+  a_data_fenced :
+  assert property (@(posedge clk) disable iff (!reset_seen)
+                   !cmp_en_reg || divergence || safe |->
+                   !cmp_dbw_valid && !cmp_wrd_valid && !cmp_md_valid && !r_push);
 
   // RREADY and BREADY stay low until the compared core_ready, unless the fault manager drives
   a_rready_after_sweep :
@@ -208,5 +225,11 @@ bind chx_lockstep chx_lockstep_sva u_lockstep_sva (
     .m_axi_wdata       (m_axi_wdata),
     .m_axi_wstrb       (m_axi_wstrb),
     .m_axi_wlast       (m_axi_wlast),
-    .w_strip           (w_strip)
+    .w_strip           (w_strip),
+    .w_data_ue         (w_data_ue),
+    .w_data_mismatch   (w_data_mismatch),
+    .cmp_dbw_valid     (cmp_dbw_valid),
+    .cmp_wrd_valid     (cmp_wrd_valid),
+    .cmp_md_valid      (cmp_md_valid),
+    .r_push            (r_push)
 );

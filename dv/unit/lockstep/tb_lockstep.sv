@@ -7,7 +7,16 @@ module tb_lockstep;
   localparam S = `CHX_NUM_SLICES;
   localparam AR_W = `CHX_ARID_W + `CHX_LINE_W;
   localparam AW_W = `CHX_AWID_W + `CHX_LINE_W;
-  localparam W_W = `CHX_DATA_W + `CHX_BE_W + 1;
+  localparam DAT_CMP_W = `CHX_DATH_W + `CHX_RDF_W + 1 + `CHX_LINE_W;
+  localparam W_W = `CHX_DBL_W + 2 + `CHX_BE_W + 1 + `CHX_LINE_W;
+  localparam W_PORT_W = `CHX_DATA_W + `CHX_BE_W + 1;
+  localparam W_SIDE_W = 9 + `CHX_BE_W + 1 + `CHX_LINE_W;
+  localparam DBW_W = `CHX_DBL_W + 2 + `CHX_BE_W + `CHX_DB_WORDS + `CHX_LINE_W;
+  localparam GROUPS = `CHX_CMP_GROUPS;
+  // compare cycle of a W command to its push into the W port buffer, and port cycle of an s_dat
+  // beat to the compare cycle of its write command
+  localparam WRD_LAT = 2;
+  localparam PAYLOAD_DELAY = `CHX_DBW_LAT + 2;
   localparam RAM_RD_W = `CHX_BANK_W + `CHX_INDEX_W;
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
   localparam SEED_W = `CHX_TXNID_W + `CHX_LINE_W;
@@ -159,13 +168,15 @@ module tb_lockstep;
     logic rsp_v;
     logic [`CHX_RSP_W-1:0] rsp;
     logic dat_v;
-    logic [`CHX_DAT_W-1:0] dat;
+    logic [DAT_CMP_W-1:0] dat;
     logic ar_v;
     logic [AR_W-1:0] ar;
     logic aw_v;
     logic [AW_W-1:0] aw;
     logic w_v;
     logic [W_W-1:0] w;
+    logic dbw_v;
+    logic [DBW_W-1:0] dbw;
     logic rd_v;
     logic [RAM_RD_W-1:0] rd;
     logic wr_v;
@@ -203,8 +214,10 @@ module tb_lockstep;
     status: {C.s_req_crd, C.s_rsp_crd, C.s_dat_crd, C.rready, C.bready, C.ev_proto_err_valid, \
              C.core_ready}, \
     snp_v: C.m_snp_valid, snp: C.m_snp_flit, rsp_v: C.m_rsp_valid, rsp: C.m_rsp_flit, \
-    dat_v: C.m_dat_valid, dat: C.m_dat_flit, ar_v: C.ar_valid, ar: {C.ar_id, C.ar_line}, \
-    aw_v: C.aw_valid, aw: {C.aw_id, C.aw_line}, w_v: C.w_valid, w: {C.w_data, C.w_strb, C.w_last}, \
+    dat_v: C.m_dat_valid, dat: {C.m_dat_flit, C.m_dat_slot, C.m_dat_addr}, ar_v: C.ar_valid, \
+    ar: {C.ar_id, C.ar_line}, aw_v: C.aw_valid, aw: {C.aw_id, C.aw_line}, w_v: C.w_valid, \
+    w: {C.w_line, C.w_beat, C.w_gen, C.w_strb, C.w_last, C.w_addr}, dbw_v: C.dbw_valid, \
+    dbw: {C.dbw_line, C.dbw_beat, C.dbw_gen, C.dbw_take, C.dbw_merge, C.dbw_addr}, \
     rd_v: C.ram_rd_en, rd: {C.ram_rd_bank, C.ram_rd_index}, wr_v: C.ram_wr_en, \
     wr: {C.ram_wr_bank, C.ram_wr_index, C.ram_wr_data}, acc_v: C.acc_valid, \
     acc: {C.acc_trk, C.acc_agent, C.acc_txnid}, rel_v: C.rel_valid, rel: C.rel_trk, \
@@ -218,11 +231,12 @@ module tb_lockstep;
   `define CORE_IN(C) { \
     C.s_req_valid, C.s_req_flit, C.s_rsp_valid, C.s_rsp_flit, C.s_dat_valid, C.s_dat_flit, \
     C.m_snp_crd, C.m_rsp_crd, C.m_dat_crd, C.ar_crd, C.aw_crd, C.w_crd, C.r_event, C.r_id, \
-    C.r_data, C.r_resp, C.r_last, C.b_event, C.b_id, C.b_resp, C.ram_rd_data, C.cfg_scrub_en, \
+    C.r_resp, C.r_last, C.b_event, C.b_id, C.b_resp, C.ram_rd_data, C.cfg_scrub_en, \
     C.cfg_scrub_interval}
 
-  localparam IN_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DAT_W + 6 + 1 + `CHX_ARID_W +
-      `CHX_DATA_W + 2 + 1 + 1 + `CHX_AWID_W + 2 + `CHX_RAM_W + 1 + 16;
+  localparam IN_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DATH_W + 6 + 1 + `CHX_ARID_W +
+      2 + 1 + 1 + `CHX_AWID_W + 2 + `CHX_RAM_W + 1 + 16;
+  localparam RB_W = 1 + `CHX_ARID_W + 2 + 1 + 1 + `CHX_AWID_W + 2;
 
   // A payload counts only while its valid is set
   function automatic bit copies_differ(core_out_t a, core_out_t b);
@@ -233,6 +247,7 @@ module tb_lockstep;
     if (a.ar_v != b.ar_v || (a.ar_v && a.ar != b.ar)) return 1;
     if (a.aw_v != b.aw_v || (a.aw_v && a.aw != b.aw)) return 1;
     if (a.w_v != b.w_v || (a.w_v && a.w != b.w)) return 1;
+    if (a.dbw_v != b.dbw_v || (a.dbw_v && a.dbw != b.dbw)) return 1;
     if (a.wr_v != b.wr_v || (a.wr_v && a.wr != b.wr)) return 1;
     if (a.acc_v != b.acc_v || (a.acc_v && a.acc != b.acc)) return 1;
     if (a.rel_v != b.rel_v || (a.rel_v && a.rel != b.rel)) return 1;
@@ -260,6 +275,7 @@ module tb_lockstep;
     if (a.ar_v != b.ar_v || (a.ar_v && a.ar != b.ar)) names = {names, " ar"};
     if (a.aw_v != b.aw_v || (a.aw_v && a.aw != b.aw)) names = {names, " aw"};
     if (a.w_v != b.w_v || (a.w_v && a.w != b.w)) names = {names, " w"};
+    if (a.dbw_v != b.dbw_v || (a.dbw_v && a.dbw != b.dbw)) names = {names, " dbw"};
     if (a.wr_v != b.wr_v || (a.wr_v && a.wr != b.wr)) names = {names, " ram_wr"};
     if (a.acc_v != b.acc_v || (a.acc_v && a.acc != b.acc)) names = {names, " acc"};
     if (a.rel_v != b.rel_v || (a.rel_v && a.rel != b.rel)) names = {names, " rel"};
@@ -457,12 +473,24 @@ module tb_lockstep;
   logic [`CHX_SNP_W-1:0] expect_snp;
   logic [`CHX_RSP_W-1:0] expect_rsp;
   logic [`CHX_DAT_W-1:0] expect_dat;
+  logic [`CHX_DATH_W-1:0] dat_head;
+  logic [W_W-1:0] w_cmd;
+  logic [DBW_W-1:0] dbw_cmd;
   bit inject_fatal = 1'b0;
   int divergent_cycle = -1;
   int blocked_in_divergent = 0;
   logic [AR_W-1:0] ar_queue[$];
   logic [AW_W-1:0] aw_queue[$];
-  logic [W_W-1:0] w_queue[$];
+  logic [W_PORT_W-1:0] w_queue[$];
+  // W beats compared but not yet pushed into the port buffer, with their push cycle
+  logic [W_PORT_W-1:0] w_pending[$];
+  int w_pending_cycle[$];
+  // line-data buffer and read-data FIFO as the compared commands leave them
+  logic [`CHX_DATA_W-1:0] line_model[256];
+  logic [`CHX_DATA_W-1:0] fifo_model[16];
+  int fifo_pushes = 0;
+  logic [`CHX_DATA_W-1:0] s_dat_hist[8];
+  logic [RB_W-1:0] rb_last = '0;
   logic [`CHX_RAM_W-1:0] ram_model[`CHX_NUM_SETS];
   bit ram_known[`CHX_NUM_SETS];
   bit other_fault_seen = 1'b0;
@@ -476,6 +504,8 @@ module tb_lockstep;
   logic [`CHX_RAM_W-1:0] inj_mask;
   logic [IN_W-1:0] in_hist[8];
   int reads_checked = 0;
+  int w_beats_checked = 0;
+  int dat_payloads_checked = 0;
 
   task automatic check_slice0();
     core_out_t main_now;
@@ -503,13 +533,12 @@ module tb_lockstep;
         inj_rd_set)
       rd_flip = inj_mask;
     shadow_in = `CORE_IN(dut.g_slice[0].u_slice.u_core_shadow);
-    if (!pipe_test && main_in !== {s_req_valid[0], s_req_flit[0+:`CHX_REQ_W], s_rsp_valid[1:0],
-                     s_rsp_flit[0+:2*`CHX_RSP_W], s_dat_valid[0], s_dat_flit[0+:`CHX_DAT_W],
-                     m_snp_crd[0], m_rsp_crd[0], m_dat_crd[0], arvalid[0] && arready[0],
-                     awvalid[0] && awready[0], wvalid[0] && wready[0], rvalid[0] && rready[0],
-                     rid[0+:`CHX_ARID_W], rdata[0+:`CHX_DATA_W], rresp[1:0], rlast[0],
-                     bvalid[0] && bready[0], bid[0+:`CHX_AWID_W], bresp[1:0],
-                     dut.g_slice[0].u_slice.u_tag_ram.rd_data ^ rd_flip,
+    // R and B reach the main core one cycle after their handshake
+    if (!pipe_test && model_started && main_in !== {s_req_valid[0], s_req_flit[0+:`CHX_REQ_W],
+                     s_rsp_valid[1:0], s_rsp_flit[0+:2*`CHX_RSP_W], s_dat_valid[0],
+                     s_dat_flit[0+:`CHX_DATH_W], m_snp_crd[0], m_rsp_crd[0], m_dat_crd[0],
+                     arvalid[0] && arready[0], awvalid[0] && awready[0], wvalid[0] && wready[0],
+                     rb_last, dut.g_slice[0].u_slice.u_tag_ram.rd_data ^ rd_flip,
                      dut.g_slice[0].u_slice.u_regs.scrub_en_reg,
                      dut.g_slice[0].u_slice.u_regs.scrub_interval_reg})
       error("main core inputs");
@@ -519,6 +548,9 @@ module tb_lockstep;
     if (model_started && dut.g_slice[0].u_slice.u_core_shadow.rst_n !== rst_hist[(cycle+2)%4])
       error("shadow reset");
     in_hist[cycle%8] = main_in;
+    rb_last = {rst_n && rvalid[0] && rready[0], rid[0+:`CHX_ARID_W], rresp[1:0], rlast[0],
+               rst_n && bvalid[0] && bready[0], bid[0+:`CHX_AWID_W], bresp[1:0]};
+    s_dat_hist[cycle%8] = s_dat_flit[`CHX_DAT_DATA];
 
     // port registers loaded in the previous cycle. From the second fenced cycle on the fault
     // manager drives them, and only the snoop channel must stay idle.
@@ -529,6 +561,7 @@ module tb_lockstep;
       if (expect_port_valid[0] && m_snp_flit[0+:`CHX_SNP_W] !== expect_snp) error("m_snp_flit");
       if (expect_port_valid[1] && m_rsp_flit[0+:`CHX_RSP_W] !== expect_rsp) error("m_rsp_flit");
       if (expect_port_valid[2] && m_dat_flit[0+:`CHX_DAT_W] !== expect_dat) error("m_dat_flit");
+      if (expect_port_valid[2]) dat_payloads_checked++;
       if (s_req_crd[0] !== expect_crd[0]) error("s_req_crd");
       if (s_rsp_crd[1:0] !== {expect_crd[1], expect_crd[2]}) error("s_rsp_crd");
       if (s_dat_crd[0] !== expect_crd[3]) error("s_dat_crd");
@@ -577,11 +610,12 @@ module tb_lockstep;
     if (wvalid[0] && wready[0]) w_owed--;
     // in the cycle of a forced port-buffer error the beat may already have lost its strobes
     if (model_started && wvalid[0] && wready[0] && w_queue.size() != 0 && !model_fenced) begin
-      logic [W_W-1:0] head = w_queue.pop_front();
+      logic [W_PORT_W-1:0] head = w_queue.pop_front();
       if ({wdata[0+:`CHX_DATA_W], wstrb[0+:`CHX_BE_W], wlast[0]} !== head &&
           !(inject_fatal && wstrb[0+:`CHX_BE_W] == '0 &&
-            {wdata[0+:`CHX_DATA_W], wlast[0]} === {head[W_W-1-:`CHX_DATA_W], head[0]}))
+            {wdata[0+:`CHX_DATA_W], wlast[0]} === {head[W_PORT_W-1-:`CHX_DATA_W], head[0]}))
         error("W payload");
+      w_beats_checked++;
     end
 
     // tag-RAM read data of a read issued in the previous cycle, unless the pipeline test flips
@@ -625,6 +659,7 @@ module tb_lockstep;
             main_old.ar_v,
             main_old.aw_v,
             main_old.w_v,
+            main_old.dbw_v,
             main_old.status[7:4]
           }
       );
@@ -690,12 +725,36 @@ module tb_lockstep;
       ram_known[set] = 1'b1;
     end
 
+    // R payload pushed into the read-data FIFO at its handshake, unless fenced
+    if (rst_n && rvalid[0] && rready[0] && enabled && !model_fenced && !diverged) begin
+      fifo_model[fifo_pushes%16] = rdata[0+:`CHX_DATA_W];
+      fifo_pushes++;
+    end
+
+    // compared line-data commands
+    if (main_old.dbw_v && !block) begin
+      dbw_cmd = main_old.dbw;
+      line_model[{dbw_cmd[DBW_W-1-:`CHX_DBL_W], dbw_cmd[DBW_W-1-`CHX_DBL_W]}] =
+          s_dat_hist[(cycle+8-PAYLOAD_DELAY)%8];
+    end
+    if (main_old.w_v && !block) begin
+      w_cmd = main_old.w;
+      w_pending.push_back({line_model[{w_cmd[W_W-1-:`CHX_DBL_W], w_cmd[W_W-1-`CHX_DBL_W]}],
+                           w_cmd[`CHX_BE_W+`CHX_LINE_W:`CHX_LINE_W]});
+      w_pending_cycle.push_back(cycle + WRD_LAT);
+    end
+
     expect_port_valid[0] = rst_n && main_old.snp_v && !block;
     expect_port_valid[1] = rst_n && main_old.rsp_v && !block;
     expect_port_valid[2] = rst_n && main_old.dat_v && !block;
     if (expect_port_valid[0]) expect_snp = main_old.snp;
     if (expect_port_valid[1]) expect_rsp = main_old.rsp;
-    if (expect_port_valid[2]) expect_dat = main_old.dat;
+    if (expect_port_valid[2]) begin
+      dat_head = main_old.dat[DAT_CMP_W-1-:`CHX_DATH_W];
+      if (dat_head[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA)
+        expect_dat = {fifo_model[main_old.dat[`CHX_LINE_W+:`CHX_RDF_W+1]], dat_head};
+      else expect_dat = {{`CHX_DATA_W{1'b0}}, dat_head};
+    end
     expect_crd[0] = rst_n && main_old.status[7] && !block;
     expect_crd[1] = rst_n && main_old.status[6] && !block;
     expect_crd[2] = rst_n && main_old.status[5] && !block;
@@ -707,6 +766,9 @@ module tb_lockstep;
       ar_queue.delete();
       aw_queue.delete();
       w_queue.delete();
+      w_pending.delete();
+      w_pending_cycle.delete();
+      fifo_pushes = 0;
       w_owed = 0;
       model_fenced = 1'b0;
       fence_age = 0;
@@ -714,7 +776,10 @@ module tb_lockstep;
       if (model_fenced) fence_age++;
       if (main_old.ar_v && !block) ar_queue.push_back(main_old.ar);
       if (main_old.aw_v && !block) aw_queue.push_back(main_old.aw);
-      if (main_old.w_v && !block) w_queue.push_back(main_old.w);
+      while (w_pending.size() != 0 && w_pending_cycle[0] <= cycle) begin
+        w_queue.push_back(w_pending.pop_front());
+        void'(w_pending_cycle.pop_front());
+      end
       model_fenced = model_fenced || fatal;
     end
 
@@ -969,8 +1034,8 @@ module tb_lockstep;
       end
       default: begin
         held = {wdata[0+:`CHX_DATA_W], wlast[0]};
-        force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg =
-            ~dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg;
+        force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.parity_reg =
+            ~dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.parity_reg;
       end
     endcase
     inject_fatal = 1'b1;
@@ -983,7 +1048,7 @@ module tb_lockstep;
     inject_fatal = 1'b0;
     release dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg;
     release dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.parity_reg;
-    release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg;
+    release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.parity_reg;
 
     // the valid and its payload stay while the ready is held low
     repeat (10) begin
@@ -1031,7 +1096,7 @@ module tb_lockstep;
   endtask
 
   logic [`CHX_AR_BUF_DEPTH*AR_W-1:0] ar_corrupt;
-  logic [`CHX_W_BUF_DEPTH*W_W-1:0] w_corrupt;
+  logic [`CHX_W_BUF_DEPTH*W_SIDE_W-1:0] w_corrupt;
   logic [`CHX_AR_BUF_DEPTH-1:0] ar_parity_corrupt;
   logic [$clog2(`CHX_AR_BUF_DEPTH):0] pointer_corrupt;
   logic parity_corrupt;
@@ -1061,6 +1126,9 @@ module tb_lockstep;
     check_quiet_faults();
     if (fault !== '0) error("fault line");
     if (reads_checked == 0) error("no tag-RAM read was checked");
+    if (w_beats_checked < 100 || dat_payloads_checked < 100)
+      error($sformatf("only %0d W beats and %0d m_dat payloads checked", w_beats_checked,
+                      dat_payloads_checked));
     end_test();
 
     // Register map of every slice
@@ -1209,13 +1277,13 @@ module tb_lockstep;
         for (int wait_count = 0; wait_count < 400; wait_count++) begin
           if (trial == 0 && dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.rd_ptr_reg !=
               dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.wr_ptr_reg) break;
-          if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg !=
-              dut.g_slice[0].u_slice.u_lockstep.u_w_buf.wr_ptr_reg) break;
+          if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg !=
+              dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.wr_ptr_reg) break;
           @(posedge clk);
         end
         if (trial == 0 && dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.empty)
           error("AR buffer still empty, nothing to corrupt");
-        if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.empty)
+        if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.empty)
           error("W buffer still empty, nothing to corrupt");
         @(posedge clk);
         #1;
@@ -1225,17 +1293,17 @@ module tb_lockstep;
           ar_corrupt[slot*AR_W+3] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg = ar_corrupt;
         end else begin
-          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg) % `CHX_W_BUF_DEPTH;
-          w_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg;
-          w_corrupt[slot*W_W+100] ^= 1'b1;
-          force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg = w_corrupt;
+          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg) % `CHX_W_BUF_DEPTH;
+          w_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.store_reg;
+          w_corrupt[slot*W_SIDE_W+50] ^= 1'b1;
+          force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.store_reg = w_corrupt;
         end
         inject_fatal = 1'b1;
         @(posedge clk);
         #2;
         inject_fatal = 1'b0;
         release dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg;
-        release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg;
+        release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.store_reg;
         hold_ar0 = 1'b0;
         hold_w0  = 1'b0;
         wait_cycles(20);
@@ -1312,6 +1380,51 @@ module tb_lockstep;
       // Parity of a presented AR, AW and W entry
       begin_test("port_buffer_presented");
       for (int which = 0; which < 3; which++) presented_parity(which);
+      end_test();
+    end
+
+    if (!real_core) begin
+      // Stored W-buffer code: one flipped bit leaves corrected and is logged on port 0, two in
+      // one word take the beat's strobes and are fatal (cause 4)
+      begin_test("w_buffer_code");
+      for (int trial = 0; trial < 2; trial++) begin
+        automatic int head;
+        automatic logic [`CHX_DCODE_W-1:0] code;
+        reset_slices(1);
+        wait_ready();
+        hold_w0 = 1'b1;
+        for (int wait_count = 0; wait_count < 2000 && wvalid[0] !== 1'b1; wait_count++)
+          @(posedge clk);
+        if (wvalid[0] !== 1'b1) error("no W beat presented");
+        @(posedge clk);
+        #1;
+        head = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg) %
+            `CHX_W_BUF_DEPTH;
+        code = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.code_reg[head];
+        code[70] ^= 1'b1;
+        if (trial == 1) code[5] ^= 1'b1;
+        dut.g_slice[0].u_slice.u_lockstep.u_w_buf.code_reg[head] = code;
+        inject_fatal = trial == 1;
+        #3;
+        if (dut.g_slice[0].u_slice.u_fault_mgr.fatal !== 1'(trial))
+          error($sformatf("fatal %b with %0d flipped bits", dut.g_slice[0].u_slice.u_fault_mgr.fatal,
+                          trial + 1));
+        if (trial == 1 && wstrb[0+:`CHX_BE_W] !== '0) error("WSTRB of the uncorrectable beat");
+        @(posedge clk);
+        #2;
+        inject_fatal = 1'b0;
+        hold_w0 = 1'b0;
+        wait_cycles(40);
+        if (fault[0] !== 1'(trial)) error("fault line");
+        apb_read(0, REG_FAULT_CAUSE, data);
+        if (trial == 1 && (data & 32'h3F3F) !== 32'h1010) error($sformatf("FAULT_CAUSE %h", data));
+        if (trial == 0) begin
+          apb_read(0, 12'h090, data);
+          if (data[0] !== 1'b1 || data[3:2] !== 2'd0 || data[6:5] !== 2'd0)
+            error($sformatf("DCE_LOG %h", data));
+        end
+        check_quiet_faults();
+      end
       end_test();
     end
 
@@ -1407,7 +1520,7 @@ module tb_lockstep;
 
       // Comparator test without fence: recorded, nothing fenced
       begin_test("inject_cmp_record");
-      for (int trial = 0; trial < 12; trial++) begin
+      for (int trial = 0; trial < GROUPS; trial++) begin
         automatic int seen_before = test_seen_count;
         automatic int fired_before = fired_count[1];
         automatic int div_before = divergence_count;
@@ -1417,9 +1530,9 @@ module tb_lockstep;
         if (test_seen_count != seen_before + 1) error($sformatf("group %0d not seen", trial));
         if (divergence_count != div_before) error($sformatf("group %0d raised divergence", trial));
       end
-      arm_cmp(12, 1'b0);
+      arm_cmp(GROUPS, 1'b0);
       wait_cycles(40);
-      if (fired_count[1] != 12) error("group 12 fired");
+      if (fired_count[1] != GROUPS) error($sformatf("group %0d fired", GROUPS));
       if (fault !== '0) error("fault line");
       check_quiet_faults();
       end_test();
@@ -1433,7 +1546,7 @@ module tb_lockstep;
         wait_cycles(20);
         cmp_fence_test = 1'b1;
         divergent_cycle = -1;
-        arm_cmp($urandom_range(11), 1'b1);
+        arm_cmp($urandom_range(GROUPS - 1), 1'b1);
         wait_cycles(40);
         cmp_fence_test = 1'b0;
         if (fired_count[1] != fired_before + 1) error("did not fire");
