@@ -127,6 +127,9 @@ module chx_axi_rdata_sva #(
     input logic                         rdf_pop,
     input logic                         rdf_beat,
     input logic [$clog2(DEPTH + 1)-1:0] count_reg,
+    input logic [    $clog2(DEPTH)-1:0] push_ptr_reg,
+    input logic [      $clog2(DEPTH):0] rdf_slot,
+    input logic [    $clog2(DEPTH)-1:0] pick,
     input logic                         rready_reg,
     input logic                         rready_d1_reg,
     input logic                         rready_d2_reg,
@@ -143,12 +146,30 @@ module chx_axi_rdata_sva #(
 
   // verilog_format: off
 
-  // A beat lands in the port cycle of a RREADY decided three cycles earlier. Everything that the
-  // RREADY cycles still on their way can bring must fit next to what the FIFO holds.
+  // A beat reaches us one cycle after its port cycle, which is three cycles after its RREADY was
+  // decided. It takes the next FIFO slot, which must be empty.
   a_no_overflow: assert property (push_valid |-> int'(count_reg) < DEPTH);
+  a_push_slot_free: assert property (push_valid |-> !valid_reg[push_ptr_reg]);
   a_room_for_in_flight: assert property (int'(count_reg) + int'(rready_reg) +
-                                         int'(rready_d1_reg) + int'(rready_d2_reg) +
-                                         int'($past(rready_d2_reg)) <= DEPTH);
+                                         int'(rready_d1_reg) + int'(rready_d2_reg) <= DEPTH);
+  a_slot_named: assert property (rdf_valid |-> rdf_slot[$clog2(DEPTH)-1:0] == pick);
+
+  // R4: the shell reads a slot in the compare cycle of its CompData, two cycles after the m_dat
+  // register, so the beat that next fills the slot must reach the port no earlier than that.
+  longint cycle;
+  longint popped_at[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      for (int slot = 0; slot < DEPTH; slot++) popped_at[slot] <= -100;
+    end else begin
+      cycle <= cycle + 1;
+      if (rdf_pop) popped_at[pick] <= cycle;
+    end
+  end
+
+  a_fifo_slot_reuse: assert property (push_valid |-> cycle - 1 >= popped_at[push_ptr_reg] + 3);
   a_no_underflow: assert property (rdf_pop |-> count_reg != 0);
   a_count_valid: assert property (int'(count_reg) == $countones(valid_reg));
   a_one_partner: assert property ($onehot0(partner));
@@ -220,6 +241,9 @@ bind chx_axi_rdata chx_axi_rdata_sva #(
     .rdf_pop      (rdf_pop),
     .rdf_beat     (rdf_beat),
     .count_reg    (count_reg),
+    .push_ptr_reg (push_ptr_reg),
+    .rdf_slot     (rdf_slot),
+    .pick         (pick),
     .rready_reg   (rready_reg),
     .rready_d1_reg(rready_d1_reg),
     .rready_d2_reg(rready_d2_reg),
@@ -228,4 +252,90 @@ bind chx_axi_rdata chx_axi_rdata_sva #(
     .leave_reg    (leave_reg),
     .pick_paired  (pick_paired),
     .stuck        (stuck)
+);
+
+// Line-data rules between the core and the shell: read gap and one read port
+module chx_core_data_sva #(
+    parameter NUM_LINES = 128
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     fenced,
+    input logic                     dbw_valid,
+    input logic [   `CHX_DBL_W-1:0] dbw_line,
+    input logic                     dbw_beat,
+    input logic                     dbw_gen,
+    input logic [`CHX_DB_WORDS-1:0] dbw_merge,
+    input logic                     w_valid,
+    input logic [   `CHX_DBL_W-1:0] w_line,
+    input logic                     w_beat,
+    input logic                     w_gen,
+    input logic [    `CHX_BE_W-1:0] w_strb
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || fenced);
+
+  longint cycle;
+  longint written_at[NUM_LINES][2];
+  logic write_gen[NUM_LINES][2];
+  int dbw_index;
+  int w_index;
+
+  assign dbw_index = int'(dbw_line);
+  assign w_index   = int'(w_line);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      for (int line = 0; line < NUM_LINES; line++) begin
+        for (int beat = 0; beat < 2; beat++) begin
+          written_at[line][beat] <= -100;
+          write_gen[line][beat]  <= 1'b0;
+        end
+      end
+    end else begin
+      cycle <= cycle + 1;
+      if (dbw_valid) begin
+        written_at[dbw_index][dbw_beat] <= cycle;
+        write_gen[dbw_index][dbw_beat]  <= dbw_gen;
+      end
+    end
+  end
+
+  // verilog_format: off
+
+  // R1: the W read of a beat comes CHX_DB_GAP cycles or more after its last write command. A
+  // merge can follow the beat's first write by one cycle, because the two beats may reach s_dat
+  // back to back and the command latency is fixed, so the buffer orders those itself.
+  a_read_gap_w: assert property (w_valid |-> cycle - written_at[w_index][w_beat] >= `CHX_DB_GAP);
+  a_read_gap_w_gen: assert property (w_valid && w_strb != 0
+                                     |-> write_gen[w_index][w_beat] == w_gen);
+  a_merge_after_write: assert property (dbw_valid && dbw_merge != 0
+                                        |-> cycle - written_at[dbw_index][dbw_beat] >= 1);
+
+  // R2: a merge takes the read port, so no W command goes out beside it
+  a_one_read_port: assert property (!(dbw_valid && dbw_merge != 0 && w_valid));
+
+  // verilog_format: on
+
+endmodule
+
+bind chx_slice_core chx_core_data_sva #(
+    .NUM_LINES(1 << `CHX_DBL_W)
+) u_core_data_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .fenced   (1'b0),
+    .dbw_valid(dbw_valid),
+    .dbw_line (dbw_line),
+    .dbw_beat (dbw_beat),
+    .dbw_gen  (dbw_gen),
+    .dbw_merge(dbw_merge),
+    .w_valid  (w_valid),
+    .w_line   (w_line),
+    .w_beat   (w_beat),
+    .w_gen    (w_gen),
+    .w_strb   (w_strb)
 );

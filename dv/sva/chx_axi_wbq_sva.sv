@@ -143,3 +143,67 @@ bind chx_axi_wbq chx_axi_wbq_sva #(
     .w_valid      (w_valid),
     .w_last       (w_last)
 );
+
+// R5 and R6: buffer line owners and generation bits
+module chx_line_map_sva #(
+    parameter NUM_TRK   = 64,
+    parameter WBQ_DEPTH = 48
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  fenced,
+    input logic [   NUM_TRK-1:0] alloc,
+    input logic                  swap_valid,
+    input logic [           5:0] swap_trk,
+    input logic [`CHX_DBL_W-1:0] trk_line_reg[  NUM_TRK],
+    input logic [   NUM_TRK-1:0] trk_gen_reg,
+    input logic [`CHX_DBL_W-1:0] wbq_line_reg[WBQ_DEPTH],
+    input logic [ WBQ_DEPTH-1:0] wbq_gen_reg
+);
+
+  localparam int Owned = NUM_TRK + WBQ_DEPTH;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || fenced);
+
+  // every owned line once, and never the spare line or above
+  function automatic bit owners_ok();
+    bit [(1 << `CHX_DBL_W)-1:0] seen = '0;
+    for (int trk = 0; trk < NUM_TRK; trk++) begin
+      if (seen[trk_line_reg[trk]] || int'(trk_line_reg[trk]) >= Owned) return 0;
+      seen[trk_line_reg[trk]] = 1'b1;
+    end
+    for (int entry = 0; entry < WBQ_DEPTH; entry++) begin
+      if (seen[wbq_line_reg[entry]] || int'(wbq_line_reg[entry]) >= Owned) return 0;
+      seen[wbq_line_reg[entry]] = 1'b1;
+    end
+    return 1;
+  endfunction
+
+  // verilog_format: off
+
+  a_owners: assert property (owners_ok());
+  a_alloc_not_swapped: assert property (swap_valid |-> (alloc & (1 << swap_trk)) == 0);
+  a_gen_toggles: assert property (##1 !$past(swap_valid) |-> trk_gen_reg == ($past(trk_gen_reg) ^ $past(alloc)));
+  a_gen_kept_in_queue: assert property (##1 !$past(swap_valid) |-> wbq_gen_reg == $past(wbq_gen_reg));
+
+  // verilog_format: on
+
+endmodule
+
+bind chx_line_map chx_line_map_sva #(
+    .NUM_TRK  (NUM_TRK),
+    .WBQ_DEPTH(WBQ_DEPTH)
+) u_line_map_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fenced      (1'b0),
+    .alloc       (alloc),
+    .swap_valid  (swap_valid),
+    .swap_trk    (6'(swap_trk)),
+    .trk_line_reg(trk_line_reg),
+    .trk_gen_reg (trk_gen_reg),
+    .wbq_line_reg(wbq_line_reg),
+    .wbq_gen_reg (wbq_gen_reg)
+);

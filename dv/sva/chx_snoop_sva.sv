@@ -38,7 +38,7 @@ module chx_snoop_sva #(
     input logic                                  rdf_beat,
     input logic [                `CHX_RDQ_W-1:0] rdf_rdq,
     input logic                                  m_dat_valid,
-    input logic [                `CHX_DAT_W-1:0] m_dat_flit,
+    input logic [               `CHX_DATH_W-1:0] m_dat_flit,
     input logic                                  m_dat_crd,
     input logic [            `CHX_OUT_CRD_W-1:0] dat_crd_reg,
     input logic                                  ev_cdat_valid,
@@ -162,28 +162,70 @@ endmodule
 module chx_snoop_slots_sva #(
     parameter TRK_W = 6
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 fenced,
-    input logic                 held_valid_reg,
-    input logic                 slot_wr_valid,
-    input logic                 from_snoop,
-    input logic                 from_requester,
-    input logic [`CHX_BE_W-1:0] byte_we,
-    input logic [`CHX_BE_W-1:0] be,
-    input logic [`CHX_BE_W-1:0] requester_half
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     fenced,
+    input logic                     held_valid_reg,
+    input logic [        TRK_W-1:0] slot,
+    input logic                     beat,
+    input logic                     slot_clr_valid,
+    input logic [        TRK_W-1:0] slot_clr_trk,
+    input logic                     slot_wr_valid,
+    input logic                     from_snoop,
+    input logic                     from_requester,
+    input logic                     snoop_lands,
+    input logic [    `CHX_BE_W-1:0] take,
+    input logic [`CHX_DB_WORDS-1:0] merge,
+    input logic [    `CHX_BE_W-1:0] be,
+    input logic [    `CHX_BE_W-1:0] requester_half,
+    input logic [    `CHX_BE_W-1:0] held_half,
+    input logic                     merge_hold,
+    input logic                     dbw_valid,
+    input logic [    `CHX_BE_W-1:0] dbw_take,
+    input logic [`CHX_DB_WORDS-1:0] dbw_merge
 );
+
+  localparam int WordBytes = `CHX_BE_W / `CHX_DB_WORDS;
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n || fenced);
 
+  // R3: writes per beat since the tracker's last clear, which is one use of its line
+  int writes[1 << TRK_W][2];
+  int writes_now;
+
+  assign writes_now = writes[slot][beat];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int trk = 0; trk < (1 << TRK_W); trk++) writes[trk] <= '{0, 0};
+    end else begin
+      if (slot_clr_valid) writes[slot_clr_trk] <= '{0, 0};
+      if (take != 0) writes[slot][beat] <= writes_now + 1;
+    end
+  end
+
   // verilog_format: off
 
   a_verdict_on_beat: assert property (slot_wr_valid |-> held_valid_reg);
-  a_requester_wins: assert property (from_snoop |-> (byte_we & requester_half) == 0);
-  a_requester_lands: assert property (from_requester |-> byte_we == be);
-  a_unmatched_dropped: assert property (!(from_snoop || from_requester) |-> byte_we == 0);
+  a_requester_wins: assert property (from_snoop |-> (take & requester_half) == 0);
+  a_requester_lands: assert property (from_requester |-> take == be);
+  a_snoop_once: assert property (from_snoop && !snoop_lands |-> take == 0);
+  a_unmatched_dropped: assert property (!(from_snoop || from_requester) |-> take == 0);
+  a_two_writes: assert property (take != 0 |-> writes_now < 2);
+  a_first_write_plain: assert property (take != 0 && writes_now == 0 |-> merge == 0);
+
+  // the command is the registered verdict, and a merge word always takes some bytes
+  a_command: assert property (##1 dbw_valid == ($past(take) != 0)
+                              && (!dbw_valid || dbw_take == $past(take)));
+  a_merge_only_valid: assert property (!dbw_valid |-> dbw_merge == 0);
+  a_merge_hold: assert property (merge != 0 |-> merge_hold);
+  for (genvar word = 0; word < `CHX_DB_WORDS; word++) begin : g_word
+    a_merge_takes: assert property (dbw_merge[word] |-> dbw_take[word*WordBytes+:WordBytes] != 0);
+    a_merge_keeps: assert property (merge[word] |->
+        (held_half[word*WordBytes+:WordBytes] & ~take[word*WordBytes+:WordBytes]) != 0);
+  end
 
   // verilog_format: on
 
@@ -254,10 +296,21 @@ bind chx_snoop_slots chx_snoop_slots_sva #(
     .rst_n         (rst_n),
     .fenced        (1'b0),
     .held_valid_reg(held_valid_reg),
+    .slot          (slot),
+    .beat          (beat),
+    .slot_clr_valid(slot_clr_valid),
+    .slot_clr_trk  (slot_clr_trk),
     .slot_wr_valid (slot_wr_valid),
     .from_snoop    (from_snoop),
     .from_requester(from_requester),
-    .byte_we       (byte_we),
+    .snoop_lands   (snoop_lands),
+    .take          (take),
+    .merge         (merge),
     .be            (be),
-    .requester_half(requester_half)
+    .requester_half(requester_half),
+    .held_half     (held_half),
+    .merge_hold    (merge_hold),
+    .dbw_valid     (dbw_valid),
+    .dbw_take      (dbw_take),
+    .dbw_merge     (dbw_merge)
 );

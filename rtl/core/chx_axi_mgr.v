@@ -3,9 +3,10 @@
 // Stage I reserves a read ID, an AR credit and a read-queue entry for every pass that could read
 // memory, so the first read from stage D always goes straight to the AR register. The tracker's
 // late reads take what no pass holds. Every AR moves its read into the read queue, which sends
-// CompData and waits for the CompAck, so the tracker can be released. A write copies the
-// tracker's data slot into the write-back queue, which waits for a write ID, sends AW and two W
-// beats and holds the line until B. RREADY and BREADY stay low until the reset sweep is over.
+// CompData and waits for the CompAck, so the tracker can be released. A write moves the
+// tracker's strobes into the write-back queue and swaps its buffer line with the entry's. The
+// queue waits for a write ID, sends AW and two W commands and holds the line until B. RREADY and
+// BREADY stay low until the reset sweep is over.
 
 `include "chx_defines.vh"
 
@@ -64,10 +65,16 @@ module chx_axi_mgr #(
     input  wire                   trk_wr_way_valid,
     output wire                   trk_wr_ready,
 
-    // data slot read
-    output wire [        TRK_W-1:0] slot_rd_trk,
-    input  wire [2*`CHX_DATA_W-1:0] slot_rd_data,
-    input  wire [  2*`CHX_BE_W-1:0] slot_rd_mask,
+    // strobes of the write, and the buffer line swap
+    output wire [      TRK_W-1:0] slot_rd_trk,
+    input  wire [2*`CHX_BE_W-1:0] slot_rd_mask,
+    output wire                   wr_move_valid,
+    output wire [      TRK_W-1:0] wr_move_trk,
+    output wire [      WBQ_W-1:0] wr_move_wbq,
+    output wire [      WBQ_W-1:0] wbq_map_idx,
+    input  wire [ `CHX_DBL_W-1:0] wbq_map_line,
+    input  wire                   wbq_map_gen,
+    input  wire                   merge_hold,
 
     // events into the tracker
     output wire                 ev_wrq_valid,
@@ -91,6 +98,7 @@ module chx_axi_mgr #(
 
     // read-queue entries
     input  wire [          RDQ_W-1:0] info_rdq,
+    output wire [    `CHX_LINE_W-1:0] info_line,
     output wire [   `CHX_AGENT_W-1:0] info_agent,
     output wire [   `CHX_TXNID_W-1:0] info_txnid,
     output wire [      `CHX_ST_W-1:0] info_state,
@@ -110,12 +118,12 @@ module chx_axi_mgr #(
     output wire [      `CHX_ARID_W:0] rid_count,
 
     // read data towards CompData
-    output wire                   rdf_valid,
-    output wire [      RDQ_W-1:0] rdf_rdq,
-    output wire                   rdf_beat,
-    output wire [`CHX_DATA_W-1:0] rdf_data,
-    output wire                   rdf_err,
-    input  wire                   rdf_pop,
+    output wire                rdf_valid,
+    output wire [   RDQ_W-1:0] rdf_rdq,
+    output wire                rdf_beat,
+    output wire [`CHX_RDF_W:0] rdf_slot,
+    output wire                rdf_err,
+    input  wire                rdf_pop,
 
     // port buffers, seen as credits
     output wire                   ar_valid,
@@ -127,16 +135,18 @@ module chx_axi_mgr #(
     output wire [`CHX_LINE_W-1:0] aw_line,
     input  wire                   aw_crd,
     output wire                   w_valid,
-    output wire [`CHX_DATA_W-1:0] w_data,
+    output wire [ `CHX_DBL_W-1:0] w_line,
+    output wire                   w_beat,
+    output wire                   w_gen,
     output wire [  `CHX_BE_W-1:0] w_strb,
     output wire                   w_last,
+    output wire [`CHX_LINE_W-1:0] w_addr,
     input  wire                   w_crd,
 
-    // R and B handshakes at the port
+    // R and B handshakes, one cycle after the port
     output wire                   rready,
     input  wire                   r_event,
     input  wire [`CHX_ARID_W-1:0] r_id,
-    input  wire [`CHX_DATA_W-1:0] r_data,
     input  wire [            1:0] r_resp,
     input  wire                   r_last,
     output wire                   bready,
@@ -284,6 +294,7 @@ module chx_axi_mgr #(
       .reb_set    (reb_set),
       .reb_busy   (rdq_reb_busy),
       .info_idx   (info_rdq),
+      .info_line  (info_line),
       .info_agent (info_agent),
       .info_txnid (info_txnid),
       .info_state (info_state),
@@ -468,12 +479,11 @@ module chx_axi_mgr #(
       .push_rid  (r_id),
       .push_trk  (rid_rdq_reg[r_id]),
       .push_last (r_last),
-      .push_data (r_data),
       .push_err  (r_beat_err),
       .rdf_valid (rdf_valid),
       .rdf_trk   (rdf_rdq),
       .rdf_beat  (rdf_beat),
-      .rdf_data  (rdf_data),
+      .rdf_slot  (rdf_slot),
       .rdf_err   (rdf_err),
       .rdf_pop   (rdf_pop),
       .enable    (sweep_done),
@@ -483,8 +493,10 @@ module chx_axi_mgr #(
   // write-back queue
   wire wbq_in_ready;
 
-  assign trk_wr_ready = wbq_in_ready;
-  assign slot_rd_trk  = trk_wr_trk;
+  assign trk_wr_ready  = wbq_in_ready;
+  assign slot_rd_trk   = trk_wr_trk;
+  assign wr_move_valid = trk_wr_valid & wbq_in_ready;
+  assign wr_move_trk   = trk_wr_trk;
 
   chx_axi_wbq #(
       .DEPTH     (WBQ_DEPTH),
@@ -500,9 +512,13 @@ module chx_axi_mgr #(
       .in_line     (trk_wr_line),
       .in_way      (trk_wr_way),
       .in_way_valid(trk_wr_way_valid),
-      .in_data     (slot_rd_data),
       .in_mask     (slot_rd_mask),
       .in_ready    (wbq_in_ready),
+      .in_idx      (wr_move_wbq),
+      .send_idx    (wbq_map_idx),
+      .send_line   (wbq_map_line),
+      .send_gen    (wbq_map_gen),
+      .merge_hold  (merge_hold),
       .d_look_line (d_look_line),
       .d_look_set  (d_look_set),
       .look_hit    (wbq_hit),
@@ -515,9 +531,12 @@ module chx_axi_mgr #(
       .aw_line     (aw_line),
       .aw_crd      (aw_crd),
       .w_valid     (w_valid),
-      .w_data      (w_data),
+      .w_line      (w_line),
+      .w_beat      (w_beat),
+      .w_gen       (w_gen),
       .w_strb      (w_strb),
       .w_last      (w_last),
+      .w_addr      (w_addr),
       .w_crd       (w_crd),
       .b_event     (b_event),
       .b_id        (b_id),

@@ -1,11 +1,10 @@
-// Read-data buffer between the AXI R channel and CompData, with RREADY accounting.
+// R headers between the AXI R channel and CompData, with RREADY accounting.
 //
-// A first beat may leave only once its second beat is in, so an error on either beat can be put
-// on both CompData beats, and a second beat leaves only after its first. The oldest entry that may
-// leave goes first, so a line still waiting for its second beat never blocks a complete one.
-// RREADY reaches the port three cycles after we decide it and a beat lands in the cycle it is at
-// the port, so RREADY is asserted only while there is room for every beat that the RREADY cycles
-// already on their way could bring.
+// Every R beat accepted at the port takes the next slot of the shell's read-data FIFO, and we keep
+// its header in the entry of the same number. A first beat may leave only once its second beat is
+// in, so an error on either beat can be put on both CompData beats, and the oldest entry that may
+// leave goes first. RREADY is asserted only while the free slots from the push pointer on cover
+// every beat that the RREADY cycles already on their way could bring.
 
 `include "chx_defines.vh"
 
@@ -17,53 +16,56 @@ module chx_axi_rdata #(
     input wire clk,
     input wire rst_n,
 
-    input wire                   push_valid,
-    input wire [      RID_W-1:0] push_rid,
-    input wire [      TRK_W-1:0] push_trk,
-    input wire                   push_last,
-    input wire [`CHX_DATA_W-1:0] push_data,
-    input wire                   push_err,
+    input wire             push_valid,
+    input wire [RID_W-1:0] push_rid,
+    input wire [TRK_W-1:0] push_trk,
+    input wire             push_last,
+    input wire             push_err,
 
-    output reg                    rdf_valid,
-    output reg  [      TRK_W-1:0] rdf_trk,
-    output reg                    rdf_beat,
-    output reg  [`CHX_DATA_W-1:0] rdf_data,
-    output reg                    rdf_err,
-    input  wire                   rdf_pop,
+    output reg                 rdf_valid,
+    output reg  [   TRK_W-1:0] rdf_trk,
+    output reg                 rdf_beat,
+    output reg  [`CHX_RDF_W:0] rdf_slot,
+    output reg                 rdf_err,
+    input  wire                rdf_pop,
 
     input  wire enable,
     output wire rready
 );
 
-  localparam PTR_W = $clog2(DEPTH);
-  localparam CNT_W = $clog2(DEPTH + 1);
-  localparam [CNT_W:0] LIMIT = DEPTH;
+  localparam PTR_W = `CHX_RDF_W;
+  localparam CNT_W = PTR_W + 1;
   localparam [CNT_W-1:0] FULL = DEPTH;
+  localparam integer LAST_ENTRY = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST_SLOT = LAST_ENTRY[PTR_W-1:0];
 
-  // entries
-  reg     [      DEPTH-1:0] valid_reg;
-  reg     [      DEPTH-1:0] beat_reg;
-  reg     [      DEPTH-1:0] leave_reg;
-  reg     [      DEPTH-1:0] paired_reg;
-  reg     [      DEPTH-1:0] err_reg;
-  reg     [      RID_W-1:0] rid_reg    [0:DEPTH-1];
-  reg     [      TRK_W-1:0] trk_reg    [0:DEPTH-1];
-  reg     [`CHX_DATA_W-1:0] data_reg   [0:DEPTH-1];
-  reg     [      PTR_W-1:0] partner_reg[0:DEPTH-1];
-  reg     [      DEPTH-1:0] older_reg  [0:DEPTH-1];
-  reg     [      CNT_W-1:0] count_reg;
-  integer                   entry;
-  integer                   other;
+  // entries, one per FIFO slot
+  reg     [DEPTH-1:0] valid_reg;
+  reg     [DEPTH-1:0] beat_reg;
+  reg     [DEPTH-1:0] leave_reg;
+  reg     [DEPTH-1:0] paired_reg;
+  reg     [DEPTH-1:0] err_reg;
+  reg     [DEPTH-1:0] wrap_reg;
+  reg     [RID_W-1:0] rid_reg                   [0:DEPTH-1];
+  reg     [TRK_W-1:0] trk_reg                   [0:DEPTH-1];
+  reg     [PTR_W-1:0] partner_reg               [0:DEPTH-1];
+  reg     [DEPTH-1:0] older_reg                 [0:DEPTH-1];
+  reg     [CNT_W-1:0] count_reg;
+  integer             entry;
+  integer             other;
 
-  // free entry
-  reg     [      PTR_W-1:0] free_entry;
+  // push pointer with its wrap bit
+  reg     [PTR_W-1:0] push_ptr_reg;
+  reg                 push_wrap_reg;
+  wire    [PTR_W-1:0] free_entry = push_ptr_reg;
 
-  always @* begin
-    free_entry = {PTR_W{1'b0}};
-    for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
-      if (!valid_reg[entry]) begin
-        free_entry = entry[PTR_W-1:0];
-      end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_ptr_reg  <= {PTR_W{1'b0}};
+      push_wrap_reg <= 1'b0;
+    end else if (push_valid) begin
+      push_ptr_reg <= push_ptr_reg == LAST_SLOT ? {PTR_W{1'b0}} : push_ptr_reg + 1'b1;
+      if (push_ptr_reg == LAST_SLOT) push_wrap_reg <= ~push_wrap_reg;
     end
   end
 
@@ -109,7 +111,7 @@ module chx_axi_rdata #(
     rdf_valid = |candidate;
     rdf_trk   = trk_reg[pick];
     rdf_beat  = beat_reg[pick];
-    rdf_data  = data_reg[pick];
+    rdf_slot  = {wrap_reg[pick], pick};
     rdf_err   = err_reg[pick];
   end
 
@@ -124,6 +126,7 @@ module chx_axi_rdata #(
       leave_reg  <= {DEPTH{1'b0}};
       paired_reg <= {DEPTH{1'b0}};
       err_reg    <= {DEPTH{1'b0}};
+      wrap_reg   <= {DEPTH{1'b0}};
     end else begin
       if (rdf_pop) begin
         valid_reg[pick] <= 1'b0;
@@ -141,6 +144,7 @@ module chx_axi_rdata #(
         beat_reg[free_entry]   <= push_last;
         paired_reg[free_entry] <= 1'b0;
         err_reg[free_entry]    <= push_err;
+        wrap_reg[free_entry]   <= push_wrap_reg;
 
         // a second beat whose first beat has already left may go at once
         leave_reg[free_entry]  <= push_last & ~|partner;
@@ -150,9 +154,8 @@ module chx_axi_rdata #(
 
   always @(posedge clk) begin
     if (push_valid) begin
-      rid_reg[free_entry]  <= push_rid;
-      trk_reg[free_entry]  <= push_trk;
-      data_reg[free_entry] <= push_data;
+      rid_reg[free_entry] <= push_rid;
+      trk_reg[free_entry] <= push_trk;
     end
     if (|partner) begin
       partner_reg[partner_entry] <= free_entry;
@@ -185,12 +188,39 @@ module chx_axi_rdata #(
     end
   end
 
+  // Free slots from the push pointer on, after this cycle's push and pop. Entries leave out of
+  // order, so a free slot behind a waiting one does not count.
+  wire [DEPTH-1:0] pop_sel = rdf_pop ? {{(DEPTH - 1) {1'b0}}, 1'b1} << pick : {DEPTH{1'b0}};
+  wire [DEPTH-1:0] push_sel = push_valid ?
+      {{(DEPTH - 1) {1'b0}}, 1'b1} << free_entry : {DEPTH{1'b0}};
+  wire [DEPTH-1:0] valid_next = (valid_reg & ~pop_sel) | push_sel;
+  wire [PTR_W-1:0] ptr_next = push_valid ?
+      (push_ptr_reg == LAST_SLOT ? {PTR_W{1'b0}} : push_ptr_reg + 1'b1) : push_ptr_reg;
+  wire [2*DEPTH-1:0] valid_twice = {valid_next, valid_next};
+  wire [DEPTH-1:0] valid_ahead = valid_twice[{1'b0, ptr_next}+:DEPTH];
+  reg [CNT_W-1:0] free_run;
+  reg run_open;
+
+  always @* begin
+    free_run = {CNT_W{1'b0}};
+    run_open = 1'b1;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      run_open = run_open & ~valid_ahead[entry];
+      free_run = free_run + {{(CNT_W - 1) {1'b0}}, run_open};
+    end
+  end
+
   // RREADY accounting
+  // RREADY reaches the port three cycles after we decide it, and an R handshake reaches us one
+  // cycle after the port through the shell's input tap. The three RREADY cycles in the delay line
+  // are exactly the handshakes not yet seen here. A slot freed by a pop in this cycle is read
+  // from the FIFO in the compare cycle of its CompData, which is no later than the first R beat
+  // that this cycle's RREADY can bring.
   reg rready_reg;
   reg rready_d1_reg;
   reg rready_d2_reg;
-  wire [CNT_W:0] committed = {1'b0, count_next} + {{CNT_W{1'b0}}, rready_reg} +
-      {{CNT_W{1'b0}}, rready_d1_reg} + {{CNT_W{1'b0}}, rready_d2_reg};
+  wire [CNT_W-1:0] in_flight = {{(CNT_W - 1) {1'b0}}, rready_reg} +
+      {{(CNT_W - 1) {1'b0}}, rready_d1_reg} + {{(CNT_W - 1) {1'b0}}, rready_d2_reg};
 
   assign rready = rready_reg;
 
@@ -200,7 +230,7 @@ module chx_axi_rdata #(
       rready_d1_reg <= 1'b0;
       rready_d2_reg <= 1'b0;
     end else begin
-      rready_reg    <= enable & (committed < LIMIT);
+      rready_reg    <= enable & (free_run > in_flight);
       rready_d1_reg <= rready_reg;
       rready_d2_reg <= rready_d1_reg;
     end

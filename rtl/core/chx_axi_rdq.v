@@ -38,6 +38,7 @@ module chx_axi_rdq #(
 
     // CompData fields and progress
     input  wire [       IDX_W-1:0] info_idx,
+    output reg  [ `CHX_LINE_W-1:0] info_line,
     output reg  [`CHX_AGENT_W-1:0] info_agent,
     output reg  [`CHX_TXNID_W-1:0] info_txnid,
     output reg  [   `CHX_ST_W-1:0] info_state,
@@ -196,6 +197,7 @@ module chx_axi_rdq #(
 
   // CompData fields
   always @* begin
+    info_line  = line_reg[info_idx];
     info_agent = agent_reg[info_idx];
     info_txnid = txnid_reg[info_idx];
     info_state = state_reg[info_idx];

@@ -1,10 +1,10 @@
 // Write-back queue of the AXI manager.
 //
-// A tracker's write enters the queue with its line, way and both data beats as soon as its data
-// is complete, so the tracker can be released without waiting for a write ID. Entries take write
-// IDs in the order they entered, send AW and two W beats one write at a time, and end at their B
-// response. While it lives, an entry holds its line against stage D and its way against the
-// victim choice.
+// A tracker's write enters the queue with its line, way and strobes as soon as its data is
+// complete, and the tracker and the entry swap buffer lines, so the tracker can be released
+// without waiting for a write ID. Entries take write IDs in the order they entered, send AW and
+// two W commands one write at a time, and end at their B response. While it lives, an entry
+// holds its line against stage D and its way against the victim choice.
 
 `include "chx_defines.vh"
 
@@ -19,14 +19,22 @@ module chx_axi_wbq #(
     input wire clk,
     input wire rst_n,
 
-    // a tracker's write, with its slot read in the same cycle
-    input  wire                     in_valid,
-    input  wire [  `CHX_LINE_W-1:0] in_line,
-    input  wire [        WAY_W-1:0] in_way,
-    input  wire                     in_way_valid,
-    input  wire [2*`CHX_DATA_W-1:0] in_data,
-    input  wire [  2*`CHX_BE_W-1:0] in_mask,
-    output wire                     in_ready,
+    // a tracker's write, with its strobes read in the same cycle
+    input  wire                   in_valid,
+    input  wire [`CHX_LINE_W-1:0] in_line,
+    input  wire [      WAY_W-1:0] in_way,
+    input  wire                   in_way_valid,
+    input  wire [2*`CHX_BE_W-1:0] in_mask,
+    output wire                   in_ready,
+    output wire [      IDX_W-1:0] in_idx,
+
+    // buffer line of the entry being sent
+    output wire [     IDX_W-1:0] send_idx,
+    input  wire [`CHX_DBL_W-1:0] send_line,
+    input  wire                  send_gen,
+
+    // a merge may take the buffer's read port next cycle
+    input wire merge_hold,
 
     // stage D lookup
     input  wire [`CHX_LINE_W-1:0] d_look_line,
@@ -45,9 +53,12 @@ module chx_axi_wbq #(
     output reg  [`CHX_LINE_W-1:0] aw_line,
     input  wire                   aw_crd,
     output reg                    w_valid,
-    output reg  [`CHX_DATA_W-1:0] w_data,
+    output reg  [ `CHX_DBL_W-1:0] w_line,
+    output reg                    w_beat,
+    output reg                    w_gen,
     output reg  [  `CHX_BE_W-1:0] w_strb,
     output reg                    w_last,
+    output reg  [`CHX_LINE_W-1:0] w_addr,
     input  wire                   w_crd,
 
     // B handshakes and entry end
@@ -60,7 +71,6 @@ module chx_axi_wbq #(
 );
 
   localparam LINE_W = `CHX_LINE_W;
-  localparam DATA_W = `CHX_DATA_W;
   localparam BE_W = `CHX_BE_W;
   localparam WID_W = `CHX_AWID_W;
   localparam CRD_W = `CHX_OUT_CRD_W;
@@ -80,8 +90,6 @@ module chx_axi_wbq #(
   reg [DEPTH-1:0] way_valid_reg;
   reg [LINE_W-1:0] line_reg[0:DEPTH-1];
   reg [WAY_W-1:0] way_reg[0:DEPTH-1];
-  reg [DATA_W-1:0] low_reg[0:DEPTH-1];
-  reg [DATA_W-1:0] high_reg[0:DEPTH-1];
   reg [2*BE_W-1:0] mask_reg[0:DEPTH-1];
 
   // lowest free entry, and the entry that already holds the offered line
@@ -101,12 +109,12 @@ module chx_axi_wbq #(
   assign in_ready = ~(&valid_reg) & ~(|in_match);
   wire take = in_valid & in_ready;
 
+  assign in_idx = free_pick;
+
   always @(posedge clk) begin
     if (take) begin
       line_reg[free_pick] <= in_line;
       way_reg[free_pick]  <= in_way;
-      low_reg[free_pick]  <= in_data[DATA_W-1:0];
-      high_reg[free_pick] <= in_data[2*DATA_W-1:DATA_W];
       mask_reg[free_pick] <= in_mask;
     end
   end
@@ -144,7 +152,8 @@ module chx_axi_wbq #(
   reg [CRD_W-1:0] w_crd_reg;
 
   wire aw_send = send_busy_reg & ~aw_done_reg & (aw_crd_reg != {CRD_W{1'b0}});
-  wire w_send = send_busy_reg & (aw_done_reg | aw_send) & (w_crd_reg != {CRD_W{1'b0}});
+  wire w_send = send_busy_reg & (aw_done_reg | aw_send) & (w_crd_reg != {CRD_W{1'b0}}) &
+      ~merge_hold;
   wire send_done = w_send & beat_reg;
   wire start = (waiting_reg != {(IDX_W + 1) {1'b0}}) & wid_any_free & (~send_busy_reg | send_done);
   wire [IDX_W-1:0] start_idx = order_reg[order_head_reg];
@@ -237,16 +246,21 @@ module chx_axi_wbq #(
     end
   end
 
-  // AW and W outputs
+  assign send_idx = send_idx_reg;
+
+  // AW and W commands
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_valid <= 1'b0;
       aw_id    <= {WID_W{1'b0}};
       aw_line  <= {LINE_W{1'b0}};
       w_valid  <= 1'b0;
-      w_data   <= {DATA_W{1'b0}};
+      w_line   <= {`CHX_DBL_W{1'b0}};
+      w_beat   <= 1'b0;
+      w_gen    <= 1'b0;
       w_strb   <= {BE_W{1'b0}};
       w_last   <= 1'b0;
+      w_addr   <= {LINE_W{1'b0}};
     end else begin
       aw_valid <= aw_send;
       w_valid  <= w_send;
@@ -255,7 +269,10 @@ module chx_axi_wbq #(
         aw_line <= line_reg[send_idx_reg];
       end
       if (w_send) begin
-        w_data <= beat_reg ? high_reg[send_idx_reg] : low_reg[send_idx_reg];
+        w_line <= send_line;
+        w_beat <= beat_reg;
+        w_gen <= send_gen;
+        w_addr <= line_reg[send_idx_reg];
         w_strb <= beat_reg ? mask_reg[send_idx_reg][2*BE_W-1:BE_W] :
                              mask_reg[send_idx_reg][BE_W-1:0];
         w_last <= beat_reg;

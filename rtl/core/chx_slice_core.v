@@ -2,7 +2,9 @@
 //
 // The lockstep shell instantiates this core twice. Every input arrives through the shell's input
 // tap and every output is compared before it reaches a port, the tag RAM or the registers. The
-// core holds no RAM of its own, so the shell owns the tag array and feeds its read data back in.
+// core holds no RAM and no line data of its own. The shell owns the tag array and the line-data
+// buffer, and the core tells the buffer where each s_dat beat goes and which beat leaves on W or
+// m_dat.
 
 `include "chx_defines.vh"
 
@@ -31,19 +33,21 @@ module chx_slice_core #(
     input  wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
     output wire [             1:0] s_rsp_crd,
     input  wire                    s_dat_valid,
-    input  wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    input  wire [ `CHX_DATH_W-1:0] s_dat_flit,
     output wire                    s_dat_crd,
 
     // requester outbound
-    output wire                  m_snp_valid,
-    output wire [`CHX_SNP_W-1:0] m_snp_flit,
-    input  wire                  m_snp_crd,
-    output wire                  m_rsp_valid,
-    output wire [`CHX_RSP_W-1:0] m_rsp_flit,
-    input  wire                  m_rsp_crd,
-    output wire                  m_dat_valid,
-    output wire [`CHX_DAT_W-1:0] m_dat_flit,
-    input  wire                  m_dat_crd,
+    output wire                   m_snp_valid,
+    output wire [ `CHX_SNP_W-1:0] m_snp_flit,
+    input  wire                   m_snp_crd,
+    output wire                   m_rsp_valid,
+    output wire [ `CHX_RSP_W-1:0] m_rsp_flit,
+    input  wire                   m_rsp_crd,
+    output wire                   m_dat_valid,
+    output wire [`CHX_DATH_W-1:0] m_dat_flit,
+    output wire [   `CHX_RDF_W:0] m_dat_slot,
+    output wire [`CHX_LINE_W-1:0] m_dat_addr,
+    input  wire                   m_dat_crd,
 
     // AXI requests into the shell's port buffers, seen as credits
     output wire                   ar_valid,
@@ -55,16 +59,27 @@ module chx_slice_core #(
     output wire [`CHX_LINE_W-1:0] aw_line,
     input  wire                   aw_crd,
     output wire                   w_valid,
-    output wire [`CHX_DATA_W-1:0] w_data,
+    output wire [ `CHX_DBL_W-1:0] w_line,
+    output wire                   w_beat,
+    output wire                   w_gen,
     output wire [  `CHX_BE_W-1:0] w_strb,
     output wire                   w_last,
+    output wire [`CHX_LINE_W-1:0] w_addr,
     input  wire                   w_crd,
 
-    // AXI responses as handshake events at the port
+    // line-data buffer write commands
+    output wire                     dbw_valid,
+    output wire [   `CHX_DBL_W-1:0] dbw_line,
+    output wire                     dbw_beat,
+    output wire                     dbw_gen,
+    output wire [    `CHX_BE_W-1:0] dbw_take,
+    output wire [`CHX_DB_WORDS-1:0] dbw_merge,
+    output wire [  `CHX_LINE_W-1:0] dbw_addr,
+
+    // AXI responses as handshake events, one cycle after the port
     output wire                   rready,
     input  wire                   r_event,
     input  wire [`CHX_ARID_W-1:0] r_id,
-    input  wire [`CHX_DATA_W-1:0] r_data,
     input  wire [            1:0] r_resp,
     input  wire                   r_last,
     output wire                   bready,
@@ -242,6 +257,7 @@ module chx_slice_core #(
 
   // read-queue fields for CompData
   wire [          RDQ_W-1:0] info_rdq;
+  wire [    `CHX_LINE_W-1:0] info_line;
   wire [   `CHX_AGENT_W-1:0] info_agent;
   wire [   `CHX_TXNID_W-1:0] info_txnid;
   wire [      `CHX_ST_W-1:0] info_state;
@@ -254,6 +270,8 @@ module chx_slice_core #(
   wire [   2*`CHX_ERR_W-1:0] ev_rsp_err;
   wire                       slot_wr_valid;
   wire                       slot_wr_snoop;
+  wire [    `CHX_LINE_W-1:0] slot_wr_addr;
+  wire [        NUM_TRK-1:0] trk_alloc;
   wire                       ev_cdat_valid;
   wire [          RDQ_W-1:0] ev_cdat_rdq;
   wire                       ev_wrq_valid;
@@ -280,16 +298,27 @@ module chx_slice_core #(
   wire [      `CHX_AWID_W:0] wid_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // data slot read for memory writes
+  // strobes of a write moving into the write-back queue
   wire [          TRK_W-1:0] slot_rd_trk;
-  wire [  2*`CHX_DATA_W-1:0] slot_rd_data;
   wire [    2*`CHX_BE_W-1:0] slot_rd_mask;
+  wire                       merge_hold;
 
-  // read data from memory towards m_dat
+  // buffer lines
+  wire                       wr_move_valid;
+  wire [          TRK_W-1:0] wr_move_trk;
+  wire [     `CHX_WBQ_W-1:0] wr_move_wbq;
+  wire [          TRK_W-1:0] map_trk;
+  wire [     `CHX_DBL_W-1:0] map_trk_line;
+  wire                       map_trk_gen;
+  wire [     `CHX_WBQ_W-1:0] map_wbq;
+  wire [     `CHX_DBL_W-1:0] map_wbq_line;
+  wire                       map_wbq_gen;
+
+  // read-data FIFO headers towards m_dat
   wire                       rdf_valid;
   wire [          RDQ_W-1:0] rdf_rdq;
   wire                       rdf_beat;
-  wire [    `CHX_DATA_W-1:0] rdf_data;
+  wire [       `CHX_RDF_W:0] rdf_slot;
   wire                       rdf_err;
   wire                       rdf_pop;
 
@@ -520,6 +549,8 @@ module chx_slice_core #(
       .trk_wr_ready       (trk_wr_ready),
       .slot_wr_valid      (slot_wr_valid),
       .slot_wr_snoop      (slot_wr_snoop),
+      .slot_wr_addr       (slot_wr_addr),
+      .trk_alloc          (trk_alloc),
       .slot_clr_valid     (slot_clr_valid),
       .slot_clr_trk       (slot_clr_trk),
       .rd_move_valid      (rd_move_valid),
@@ -554,7 +585,7 @@ module chx_slice_core #(
       .ev_proto_err_reason(ev_proto_err_reason)
   );
 
-  // snoop dispatcher, response collector and data slots
+  // snoop dispatcher, response collector and byte masks
   chx_snoop #(
       .NUM_TRK  (NUM_TRK),
       .TRK_W    (TRK_W),
@@ -578,6 +609,8 @@ module chx_slice_core #(
       .m_rsp_crd     (m_rsp_crd),
       .m_dat_valid   (m_dat_valid),
       .m_dat_flit    (m_dat_flit),
+      .m_dat_slot    (m_dat_slot),
+      .m_dat_addr    (m_dat_addr),
       .m_dat_crd     (m_dat_crd),
       .iss_snp_rsv   (iss_snp_rsv),
       .d_snp_valid   (d_snp_valid),
@@ -595,19 +628,31 @@ module chx_slice_core #(
       .ing_rsp_ready (ing_rsp_ready),
       .slot_wr_valid (slot_wr_valid),
       .slot_wr_snoop (slot_wr_snoop),
+      .slot_wr_addr  (slot_wr_addr),
       .slot_clr_valid(slot_clr_valid),
       .slot_clr_trk  (slot_clr_trk),
       .slot_rd_trk   (slot_rd_trk),
-      .slot_rd_data  (slot_rd_data),
       .slot_rd_mask  (slot_rd_mask),
+      .map_trk       (map_trk),
+      .map_line      (map_trk_line),
+      .map_gen       (map_trk_gen),
+      .dbw_valid     (dbw_valid),
+      .dbw_line      (dbw_line),
+      .dbw_beat      (dbw_beat),
+      .dbw_gen       (dbw_gen),
+      .dbw_take      (dbw_take),
+      .dbw_merge     (dbw_merge),
+      .dbw_addr      (dbw_addr),
+      .merge_hold    (merge_hold),
       .info_rdq      (info_rdq),
+      .info_line     (info_line),
       .info_agent    (info_agent),
       .info_txnid    (info_txnid),
       .info_state    (info_state),
       .rdf_valid     (rdf_valid),
       .rdf_rdq       (rdf_rdq),
       .rdf_beat      (rdf_beat),
-      .rdf_data      (rdf_data),
+      .rdf_slot      (rdf_slot),
       .rdf_err       (rdf_err),
       .rdf_pop       (rdf_pop),
       .ev_rsp_valid  (ev_rsp_valid),
@@ -664,8 +709,14 @@ module chx_slice_core #(
       .trk_wr_way_valid(trk_wr_way_valid),
       .trk_wr_ready    (trk_wr_ready),
       .slot_rd_trk     (slot_rd_trk),
-      .slot_rd_data    (slot_rd_data),
       .slot_rd_mask    (slot_rd_mask),
+      .wr_move_valid   (wr_move_valid),
+      .wr_move_trk     (wr_move_trk),
+      .wr_move_wbq     (wr_move_wbq),
+      .wbq_map_idx     (map_wbq),
+      .wbq_map_line    (map_wbq_line),
+      .wbq_map_gen     (map_wbq_gen),
+      .merge_hold      (merge_hold),
       .ev_wrq_valid    (ev_wrq_valid),
       .ev_wrq_trk      (ev_wrq_trk),
       .wbq_rel_valid   (wbq_rel_valid),
@@ -683,6 +734,7 @@ module chx_slice_core #(
       .ev_move_txnid   (ev_move_txnid),
       .ev_move_ack     (ev_move_ack),
       .info_rdq        (info_rdq),
+      .info_line       (info_line),
       .info_agent      (info_agent),
       .info_txnid      (info_txnid),
       .info_state      (info_state),
@@ -703,7 +755,7 @@ module chx_slice_core #(
       .rdf_valid       (rdf_valid),
       .rdf_rdq         (rdf_rdq),
       .rdf_beat        (rdf_beat),
-      .rdf_data        (rdf_data),
+      .rdf_slot        (rdf_slot),
       .rdf_err         (rdf_err),
       .rdf_pop         (rdf_pop),
       .ar_valid        (ar_valid),
@@ -715,14 +767,16 @@ module chx_slice_core #(
       .aw_line         (aw_line),
       .aw_crd          (aw_crd),
       .w_valid         (w_valid),
-      .w_data          (w_data),
+      .w_line          (w_line),
+      .w_beat          (w_beat),
+      .w_gen           (w_gen),
       .w_strb          (w_strb),
       .w_last          (w_last),
+      .w_addr          (w_addr),
       .w_crd           (w_crd),
       .rready          (rready),
       .r_event         (r_event),
       .r_id            (r_id),
-      .r_data          (r_data),
       .r_resp          (r_resp),
       .r_last          (r_last),
       .bready          (bready),
@@ -733,6 +787,27 @@ module chx_slice_core #(
       .ev_axi_err_write(ev_axi_err_write),
       .ev_axi_err_id   (ev_axi_err_id),
       .ev_axi_err_resp (ev_axi_err_resp)
+  );
+
+  // buffer line owners
+  chx_line_map #(
+      .NUM_TRK  (NUM_TRK),
+      .TRK_W    (TRK_W),
+      .WBQ_DEPTH(`CHX_WBQ_DEPTH),
+      .WBQ_W    (`CHX_WBQ_W)
+  ) u_line_map (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .alloc     (trk_alloc),
+      .swap_valid(wr_move_valid),
+      .swap_trk  (wr_move_trk),
+      .swap_wbq  (wr_move_wbq),
+      .trk_idx   (map_trk),
+      .trk_line  (map_trk_line),
+      .trk_gen   (map_trk_gen),
+      .wbq_idx   (map_wbq),
+      .wbq_line  (map_wbq_line),
+      .wbq_gen   (map_wbq_gen)
   );
 
 endmodule

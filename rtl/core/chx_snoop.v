@@ -3,8 +3,9 @@
 // Stage I reserves an m_snp credit for every pass that could send a first snoop, so the first
 // snoop from stage D always goes straight into the m_snp register. Tracker snoops are held in one
 // register and take the cycles and credits that first snoops leave free. Inbound responses become
-// tracker events one cycle later, data beats the tracker matched are merged into the per-tracker
-// slots of chx_snoop_slots, and CompData is built from the AXI manager's read-data FIFO.
+// tracker events one cycle later, data beats the tracker matched are entered into the byte
+// masks of chx_snoop_slots and become buffer write commands, and CompData is built from the AXI
+// manager's read-data FIFO headers, each beat naming the FIFO slot that holds its payload.
 
 `include "chx_defines.vh"
 
@@ -23,19 +24,21 @@ module chx_snoop #(
     input  wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
     output wire [             1:0] s_rsp_crd,
     input  wire                    s_dat_valid,
-    input  wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    input  wire [ `CHX_DATH_W-1:0] s_dat_flit,
     output wire                    s_dat_crd,
 
     // requester outbound
-    output wire                  m_snp_valid,
-    output wire [`CHX_SNP_W-1:0] m_snp_flit,
-    input  wire                  m_snp_crd,
-    output wire                  m_rsp_valid,
-    output wire [`CHX_RSP_W-1:0] m_rsp_flit,
-    input  wire                  m_rsp_crd,
-    output wire                  m_dat_valid,
-    output wire [`CHX_DAT_W-1:0] m_dat_flit,
-    input  wire                  m_dat_crd,
+    output wire                   m_snp_valid,
+    output wire [ `CHX_SNP_W-1:0] m_snp_flit,
+    input  wire                   m_snp_crd,
+    output wire                   m_rsp_valid,
+    output wire [ `CHX_RSP_W-1:0] m_rsp_flit,
+    input  wire                   m_rsp_crd,
+    output wire                   m_dat_valid,
+    output wire [`CHX_DATH_W-1:0] m_dat_flit,
+    output wire [   `CHX_RDF_W:0] m_dat_slot,
+    output wire [`CHX_LINE_W-1:0] m_dat_addr,
+    input  wire                   m_dat_crd,
 
     // first snoop of a pass and its reservation
     input  wire                  iss_snp_rsv,
@@ -55,28 +58,40 @@ module chx_snoop #(
     input  wire [`CHX_RSP_W-1:0] ing_rsp_flit,
     output wire                  ing_rsp_ready,
 
-    // data slots
+    // byte masks and buffer write commands
     input  wire                     slot_wr_valid,
     input  wire                     slot_wr_snoop,
+    input  wire [  `CHX_LINE_W-1:0] slot_wr_addr,
     input  wire                     slot_clr_valid,
     input  wire [        TRK_W-1:0] slot_clr_trk,
     input  wire [        TRK_W-1:0] slot_rd_trk,
-    output wire [2*`CHX_DATA_W-1:0] slot_rd_data,
     output wire [  2*`CHX_BE_W-1:0] slot_rd_mask,
+    output wire [        TRK_W-1:0] map_trk,
+    input  wire [   `CHX_DBL_W-1:0] map_line,
+    input  wire                     map_gen,
+    output wire                     dbw_valid,
+    output wire [   `CHX_DBL_W-1:0] dbw_line,
+    output wire                     dbw_beat,
+    output wire                     dbw_gen,
+    output wire [    `CHX_BE_W-1:0] dbw_take,
+    output wire [`CHX_DB_WORDS-1:0] dbw_merge,
+    output wire [  `CHX_LINE_W-1:0] dbw_addr,
+    output wire                     merge_hold,
 
     // read-queue fields for CompData
     output wire [       RDQ_W-1:0] info_rdq,
+    input  wire [ `CHX_LINE_W-1:0] info_line,
     input  wire [`CHX_AGENT_W-1:0] info_agent,
     input  wire [`CHX_TXNID_W-1:0] info_txnid,
     input  wire [   `CHX_ST_W-1:0] info_state,
 
     // read data from memory
-    input  wire                   rdf_valid,
-    input  wire [      RDQ_W-1:0] rdf_rdq,
-    input  wire                   rdf_beat,
-    input  wire [`CHX_DATA_W-1:0] rdf_data,
-    input  wire                   rdf_err,
-    output wire                   rdf_pop,
+    input  wire                rdf_valid,
+    input  wire [   RDQ_W-1:0] rdf_rdq,
+    input  wire                rdf_beat,
+    input  wire [`CHX_RDF_W:0] rdf_slot,
+    input  wire                rdf_err,
+    output wire                rdf_pop,
 
     // events into the tracker
     output wire [                1:0] ev_rsp_valid,
@@ -246,24 +261,28 @@ module chx_snoop #(
   end
 
   // CompData from memory
-  reg                   m_dat_valid_reg;
-  reg  [`CHX_DAT_W-1:0] m_dat_flit_reg;
-  reg  [     CRD_W-1:0] dat_crd_reg;
-  reg                   ev_cdat_valid_reg;
-  reg  [     RDQ_W-1:0] ev_cdat_rdq_reg;
-  reg  [`CHX_DAT_W-1:0] comp_data_flit;
+  reg                    m_dat_valid_reg;
+  reg  [`CHX_DATH_W-1:0] m_dat_flit_reg;
+  reg  [   `CHX_RDF_W:0] m_dat_slot_reg;
+  reg  [`CHX_LINE_W-1:0] m_dat_addr_reg;
+  reg  [      CRD_W-1:0] dat_crd_reg;
+  reg                    ev_cdat_valid_reg;
+  reg  [      RDQ_W-1:0] ev_cdat_rdq_reg;
+  reg  [`CHX_DATH_W-1:0] comp_data_flit;
 
-  wire                  dat_crd_ok = dat_crd_reg != {CRD_W{1'b0}};
+  wire                   dat_crd_ok = dat_crd_reg != {CRD_W{1'b0}};
 
   assign rdf_pop       = rdf_valid & dat_crd_ok;
   assign info_rdq      = rdf_rdq;
   assign m_dat_valid   = m_dat_valid_reg;
   assign m_dat_flit    = m_dat_flit_reg;
+  assign m_dat_slot    = m_dat_slot_reg;
+  assign m_dat_addr    = m_dat_addr_reg;
   assign ev_cdat_valid = ev_cdat_valid_reg;
   assign ev_cdat_rdq   = ev_cdat_rdq_reg;
 
   always @* begin
-    comp_data_flit = {`CHX_DAT_W{1'b0}};
+    comp_data_flit = {`CHX_DATH_W{1'b0}};
     comp_data_flit[`CHX_DAT_OPCODE] = `CHX_DAT_COMP_DATA;
     comp_data_flit[`CHX_DAT_AGENT] = info_agent;
     comp_data_flit[`CHX_DAT_TXNID] = info_txnid;
@@ -272,13 +291,14 @@ module chx_snoop #(
     comp_data_flit[`CHX_DAT_ERR] = rdf_err ? `CHX_ERR_FAULT : `CHX_ERR_OK;
     comp_data_flit[`CHX_DAT_BEAT] = rdf_beat;
     comp_data_flit[`CHX_DAT_BE] = {`CHX_BE_W{1'b1}};
-    comp_data_flit[`CHX_DAT_DATA] = rdf_data;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       m_dat_valid_reg <= 1'b0;
-      m_dat_flit_reg <= {`CHX_DAT_W{1'b0}};
+      m_dat_flit_reg <= {`CHX_DATH_W{1'b0}};
+      m_dat_slot_reg <= {(`CHX_RDF_W + 1) {1'b0}};
+      m_dat_addr_reg <= {`CHX_LINE_W{1'b0}};
       ev_cdat_valid_reg <= 1'b0;
       ev_cdat_rdq_reg <= {RDQ_W{1'b0}};
     end else begin
@@ -286,6 +306,8 @@ module chx_snoop #(
       ev_cdat_valid_reg <= rdf_pop & rdf_beat;
       if (rdf_pop) begin
         m_dat_flit_reg  <= comp_data_flit;
+        m_dat_slot_reg  <= rdf_slot;
+        m_dat_addr_reg  <= info_line;
         ev_cdat_rdq_reg <= rdf_rdq;
       end
     end
@@ -359,7 +381,7 @@ module chx_snoop #(
     end
   endgenerate
 
-  // data beats and slots
+  // data beats and byte masks
   chx_snoop_credit #(
       .DEPTH(`CHX_DAT_DEPTH)
   ) u_dat_credit (
@@ -380,11 +402,22 @@ module chx_snoop #(
       .s_dat_flit    (s_dat_flit),
       .slot_wr_valid (slot_wr_valid),
       .slot_wr_snoop (slot_wr_snoop),
+      .slot_wr_addr  (slot_wr_addr),
+      .map_trk       (map_trk),
+      .map_line      (map_line),
+      .map_gen       (map_gen),
       .slot_clr_valid(slot_clr_valid),
       .slot_clr_trk  (slot_clr_trk),
       .slot_rd_trk   (slot_rd_trk),
-      .slot_rd_data  (slot_rd_data),
-      .slot_rd_mask  (slot_rd_mask)
+      .slot_rd_mask  (slot_rd_mask),
+      .dbw_valid     (dbw_valid),
+      .dbw_line      (dbw_line),
+      .dbw_beat      (dbw_beat),
+      .dbw_gen       (dbw_gen),
+      .dbw_take      (dbw_take),
+      .dbw_merge     (dbw_merge),
+      .dbw_addr      (dbw_addr),
+      .merge_hold    (merge_hold)
   );
 
 endmodule

@@ -1,9 +1,9 @@
-// Per-tracker data slots with requester and snoop byte masks.
+// Requester and snoop byte masks per tracker, and the line-data buffer's write commands.
 //
-// Each s_dat beat is held for one cycle while the tracker matches it to a transfer by TxnID and
-// AGENT, and is written into its slot only if the tracker says so. Requester bytes always land,
-// and snoop bytes land only where the requester has not written, so the two sources merge in
-// either order. The AXI manager reads a slot combinationally to build its write beats.
+// Each s_dat header is held for one cycle while the tracker matches it, and a kept beat becomes a
+// write command in the next cycle. Requester bytes are always taken, snoop bytes only where the
+// requester has not written, so the two sources merge in either order. A word that already holds
+// bytes this beat does not replace is marked for read-modify-write in the buffer.
 
 `include "chx_defines.vh"
 
@@ -14,27 +14,46 @@ module chx_snoop_slots #(
     input wire clk,
     input wire rst_n,
 
-    input wire                  s_dat_valid,
-    input wire [`CHX_DAT_W-1:0] s_dat_flit,
+    input wire                   s_dat_valid,
+    input wire [`CHX_DATH_W-1:0] s_dat_flit,
 
     // tracker's verdict on the held beat
-    input wire slot_wr_valid,
-    input wire slot_wr_snoop,
+    input wire                   slot_wr_valid,
+    input wire                   slot_wr_snoop,
+    input wire [`CHX_LINE_W-1:0] slot_wr_addr,
 
-    input  wire                     slot_clr_valid,
-    input  wire [        TRK_W-1:0] slot_clr_trk,
-    input  wire [        TRK_W-1:0] slot_rd_trk,
-    output wire [2*`CHX_DATA_W-1:0] slot_rd_data,
-    output wire [  2*`CHX_BE_W-1:0] slot_rd_mask
+    // buffer line of the held beat's tracker
+    output wire [     TRK_W-1:0] map_trk,
+    input  wire [`CHX_DBL_W-1:0] map_line,
+    input  wire                  map_gen,
+
+    input  wire                   slot_clr_valid,
+    input  wire [      TRK_W-1:0] slot_clr_trk,
+    input  wire [      TRK_W-1:0] slot_rd_trk,
+    output wire [2*`CHX_BE_W-1:0] slot_rd_mask,
+
+    // buffer write command
+    output reg                     dbw_valid,
+    output reg [   `CHX_DBL_W-1:0] dbw_line,
+    output reg                     dbw_beat,
+    output reg                     dbw_gen,
+    output reg [    `CHX_BE_W-1:0] dbw_take,
+    output reg [`CHX_DB_WORDS-1:0] dbw_merge,
+    output reg [  `CHX_LINE_W-1:0] dbw_addr,
+
+    // a merge may go out next cycle, so the write-back queue holds its W beat
+    output wire merge_hold
 );
 
   localparam BE_W = `CHX_BE_W;
+  localparam WORDS = `CHX_DB_WORDS;
+  localparam WORD_BYTES = BE_W / WORDS;
   localparam LINE_BYTES = 2 * BE_W;
 
   // held beat
   // lint_off: the AGENT, DBID, STATE and ERR fields are judged by the tracker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CHX_DAT_W-1:0] flit = s_dat_flit;
+  wire [`CHX_DATH_W-1:0] flit = s_dat_flit;
   wire [`CHX_TXNID_W-1:0] txnid = flit[`CHX_DAT_TXNID];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -42,7 +61,6 @@ module chx_snoop_slots #(
   reg [TRK_W-1:0] slot;
   reg beat;
   reg [BE_W-1:0] be;
-  reg [`CHX_DATA_W-1:0] data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -57,9 +75,10 @@ module chx_snoop_slots #(
       slot <= txnid[TRK_W-1:0];
       beat <= flit[`CHX_DAT_BEAT];
       be   <= flit[`CHX_DAT_BE];
-      data <= flit[`CHX_DAT_DATA];
     end
   end
+
+  assign map_trk = slot;
 
   wire writes = held_valid_reg & slot_wr_valid;
   wire from_snoop = writes & slot_wr_snoop;
@@ -76,7 +95,27 @@ module chx_snoop_slots #(
   wire [BE_W-1:0] requester_half =
       beat ? requester_old[LINE_BYTES-1:BE_W] : requester_old[BE_W-1:0];
   wire [BE_W-1:0] snoop_half = beat ? snoop_old[LINE_BYTES-1:BE_W] : snoop_old[BE_W-1:0];
-  wire [BE_W-1:0] byte_we = {BE_W{writes}} & be & (from_requester ? {BE_W{1'b1}} : ~requester_half);
+  wire [BE_W-1:0] held_half = requester_half | snoop_half;
+
+  // A beat takes one snoop write per use. A second snoop answer with data for the same beat is
+  // a protocol error elsewhere, and dropping it keeps every beat to two writes.
+  wire snoop_again = |snoop_half;
+  wire snoop_lands = from_snoop & ~snoop_again;
+
+  reg [BE_W-1:0] take;
+  reg [WORDS-1:0] merge;
+  integer word;
+
+  always @* begin
+    take = from_requester ? be : (snoop_lands ? be & ~requester_half : {BE_W{1'b0}});
+    for (word = 0; word < WORDS; word = word + 1) begin
+      merge[word] = |take[word*WORD_BYTES+:WORD_BYTES] &&
+          |(held_half[word*WORD_BYTES+:WORD_BYTES] & ~take[word*WORD_BYTES+:WORD_BYTES]);
+    end
+  end
+
+  // Any held byte in the beat may turn into a merge, whoever the tracker says the beat is from.
+  assign merge_hold = held_valid_reg & |held_half;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -91,50 +130,40 @@ module chx_snoop_slots #(
         requester_mask_reg[slot*LINE_BYTES+beat*BE_W+:BE_W] <= requester_half | be;
         snoop_mask_reg[slot*LINE_BYTES+beat*BE_W+:BE_W]     <= snoop_half;
       end
-      if (from_snoop) begin
+      if (snoop_lands) begin
         requester_mask_reg[slot*LINE_BYTES+beat*BE_W+:BE_W] <= requester_half;
-        snoop_mask_reg[slot*LINE_BYTES+beat*BE_W+:BE_W]     <= snoop_half | be;
+        snoop_mask_reg[slot*LINE_BYTES+beat*BE_W+:BE_W]     <= be;
       end
     end
   end
 
-  // slot bytes
-  reg [`CHX_DATA_W-1:0] low_beat[0:NUM_TRK-1];
-  reg [`CHX_DATA_W-1:0] high_beat[0:NUM_TRK-1];
-  integer byte_index;
-
+  // write command
   always @(posedge clk) begin
-    for (byte_index = 0; byte_index < BE_W; byte_index = byte_index + 1) begin
-      if (byte_we[byte_index] & ~beat) begin
-        low_beat[slot][byte_index*8+:8] <= data[byte_index*8+:8];
-      end
-      if (byte_we[byte_index] & beat) begin
-        high_beat[slot][byte_index*8+:8] <= data[byte_index*8+:8];
+    if (!rst_n) begin
+      dbw_valid <= 1'b0;
+      dbw_line  <= {`CHX_DBL_W{1'b0}};
+      dbw_beat  <= 1'b0;
+      dbw_gen   <= 1'b0;
+      dbw_take  <= {BE_W{1'b0}};
+      dbw_merge <= {WORDS{1'b0}};
+      dbw_addr  <= {`CHX_LINE_W{1'b0}};
+    end else begin
+      dbw_valid <= |take;
+      dbw_merge <= merge;
+      if (|take) begin
+        dbw_line <= map_line;
+        dbw_beat <= beat;
+        dbw_gen  <= map_gen;
+        dbw_take <= take;
+        dbw_addr <= slot_wr_addr;
       end
     end
   end
 
-  // slot read
+  // strobes of a queued write
   wire [LINE_BYTES-1:0] read_requester = requester_mask_reg[slot_rd_trk*LINE_BYTES+:LINE_BYTES];
   wire [LINE_BYTES-1:0] read_snoop = snoop_mask_reg[slot_rd_trk*LINE_BYTES+:LINE_BYTES];
 
-  // Bytes never written since the slot was cleared read as zero. The main and shadow cores start
-  // with different flop contents, and a stale byte on w_data would look like a divergence.
-  wire [LINE_BYTES-1:0] read_written = read_requester | read_snoop;
-  reg [2*`CHX_DATA_W-1:0] read_data;
-
-  integer read_byte;
-
-  always @* begin
-    read_data = {high_beat[slot_rd_trk], low_beat[slot_rd_trk]};
-    for (read_byte = 0; read_byte < LINE_BYTES; read_byte = read_byte + 1) begin
-      if (!read_written[read_byte]) begin
-        read_data[read_byte*8+:8] = 8'h00;
-      end
-    end
-  end
-
-  assign slot_rd_data = read_data;
   assign slot_rd_mask = (|read_snoop) ? {LINE_BYTES{1'b1}} : read_requester;
 
 endmodule

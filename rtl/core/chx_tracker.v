@@ -102,6 +102,8 @@ module chx_tracker #(
     input  wire                   trk_wr_ready,
     output wire                   slot_wr_valid,
     output wire                   slot_wr_snoop,
+    output wire [`CHX_LINE_W-1:0] slot_wr_addr,
+    output wire [    NUM_TRK-1:0] trk_alloc,
     output wire                   slot_clr_valid,
     output wire [      TRK_W-1:0] slot_clr_trk,
 
@@ -133,7 +135,7 @@ module chx_tracker #(
     input wire [             1:0] s_rsp_valid,
     input wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
     input wire                    s_dat_valid,
-    input wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    input wire [ `CHX_DATH_W-1:0] s_dat_flit,
 
     // release and errors
     output wire                     rel_valid,
@@ -506,9 +508,21 @@ module chx_tracker #(
   // beat under judgement
   assign beat_sel = beat_valid ? ONE_TRK << beat_slot : {NUM_TRK{1'b0}};
 
-  // A matched beat keeps its bytes unless its ERR, BE or BEAT is bad.
-  assign slot_wr_valid = |dat_keep && !beat_err && !beat_be_bad;
+  // A matched beat keeps its bytes only if nothing about it is malformed. A WriteUnique that
+  // fails after dirty snoop data has reached its line is still written, with the requester's
+  // bytes from its good beats alone.
+  assign slot_wr_valid = |dat_keep && !beat_err && !beat_be_bad && !(|dat_op_bad) &&
+      !(|dat_state_bad);
   assign slot_wr_snoop = |dat_snoop;
+
+  // line address of the judged beat's tracker, for the buffer's log
+  // verilator lint_off UNUSEDSIGNAL
+  wire [REQ_W-1:0] beat_req = req_reg[beat_slot*REQ_W+:REQ_W];
+  // verilator lint_on UNUSEDSIGNAL
+  assign slot_wr_addr = beat_req[`CHX_REQ_ADDR];
+
+  // A new use of a tracker is a new use of its buffer line.
+  assign trk_alloc = iss_sel | evict_sel | (reb_start ? ONE_TRK << REBUILD : {NUM_TRK{1'b0}});
 
   // entries
   genvar g;

@@ -19,7 +19,7 @@ module chx_tracker_check #(
     input wire [             1:0] s_rsp_valid,
     input wire [2*`CHX_RSP_W-1:0] s_rsp_flit,
     input wire                    s_dat_valid,
-    input wire [  `CHX_DAT_W-1:0] s_dat_flit,
+    input wire [ `CHX_DATH_W-1:0] s_dat_flit,
 
     // headers in the judging cycle
     output reg  [2*`CHX_AGENT_W-1:0] rsp_agent,
@@ -67,7 +67,7 @@ module chx_tracker_check #(
 
   // Only the header fields of the inbound flits are read here.
   // verilator lint_off UNUSEDSIGNAL
-  wire [`CHX_DAT_W-1:0] dat_in = s_dat_flit;
+  wire [`CHX_DATH_W-1:0] dat_in = s_dat_flit;
   wire [2*`CHX_RSP_W-1:0] rsp_in = s_rsp_flit;
   // verilator lint_on UNUSEDSIGNAL
   wire [`CHX_TXNID_W-1:0] dat_in_txnid = dat_in[`CHX_DAT_TXNID];

@@ -5,3 +5,4 @@ rtl/core/chx_axi_rdata.v
 rtl/core/chx_axi_rdq.v
 rtl/core/chx_axi_wbq.v
 rtl/core/chx_axi_mgr.v
+rtl/core/chx_line_map.v

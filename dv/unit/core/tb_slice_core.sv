@@ -24,7 +24,7 @@ module tb_slice_core;
   logic [2*`CHX_RSP_W-1:0] s_rsp_flit;
   wire [1:0] s_rsp_crd;
   logic s_dat_valid;
-  logic [`CHX_DAT_W-1:0] s_dat_flit;
+  logic [`CHX_DATH_W-1:0] s_dat_flit;
   wire s_dat_crd;
   wire m_snp_valid;
   wire [`CHX_SNP_W-1:0] m_snp_flit;
@@ -33,7 +33,9 @@ module tb_slice_core;
   wire [`CHX_RSP_W-1:0] m_rsp_flit;
   logic m_rsp_crd;
   wire m_dat_valid;
-  wire [`CHX_DAT_W-1:0] m_dat_flit;
+  wire [`CHX_DATH_W-1:0] m_dat_flit;
+  wire [`CHX_RDF_W:0] m_dat_slot;
+  wire [`CHX_LINE_W-1:0] m_dat_addr;
   logic m_dat_crd;
   wire ar_valid;
   wire [`CHX_ARID_W-1:0] ar_id;
@@ -44,14 +46,23 @@ module tb_slice_core;
   wire [`CHX_LINE_W-1:0] aw_line;
   logic aw_crd;
   wire w_valid;
-  wire [`CHX_DATA_W-1:0] w_data;
+  wire [`CHX_DBL_W-1:0] w_line;
+  wire w_beat;
+  wire w_gen;
   wire [`CHX_BE_W-1:0] w_strb;
   wire w_last;
+  wire [`CHX_LINE_W-1:0] w_addr;
+  wire dbw_valid;
+  wire [`CHX_DBL_W-1:0] dbw_line;
+  wire dbw_beat;
+  wire dbw_gen;
+  wire [`CHX_BE_W-1:0] dbw_take;
+  wire [`CHX_DB_WORDS-1:0] dbw_merge;
+  wire [`CHX_LINE_W-1:0] dbw_addr;
   logic w_crd;
   wire rready;
   logic r_event;
   logic [`CHX_ARID_W-1:0] r_id;
-  logic [`CHX_DATA_W-1:0] r_data;
   logic [1:0] r_resp;
   logic r_last;
   wire bready;
@@ -128,6 +139,8 @@ module tb_slice_core;
       .m_rsp_crd          (m_rsp_crd),
       .m_dat_valid        (m_dat_valid),
       .m_dat_flit         (m_dat_flit),
+      .m_dat_slot         (m_dat_slot),
+      .m_dat_addr         (m_dat_addr),
       .m_dat_crd          (m_dat_crd),
       .ar_valid           (ar_valid),
       .ar_id              (ar_id),
@@ -138,14 +151,23 @@ module tb_slice_core;
       .aw_line            (aw_line),
       .aw_crd             (aw_crd),
       .w_valid            (w_valid),
-      .w_data             (w_data),
+      .w_line             (w_line),
+      .w_beat             (w_beat),
+      .w_gen              (w_gen),
       .w_strb             (w_strb),
       .w_last             (w_last),
+      .w_addr             (w_addr),
       .w_crd              (w_crd),
+      .dbw_valid          (dbw_valid),
+      .dbw_line           (dbw_line),
+      .dbw_beat           (dbw_beat),
+      .dbw_gen            (dbw_gen),
+      .dbw_take           (dbw_take),
+      .dbw_merge          (dbw_merge),
+      .dbw_addr           (dbw_addr),
       .rready             (rready),
       .r_event            (r_event),
       .r_id               (r_id),
-      .r_data             (r_data),
       .r_resp             (r_resp),
       .r_last             (r_last),
       .bready             (bready),
@@ -249,7 +271,6 @@ module tb_slice_core;
     w_crd = '0;
     r_event = '0;
     r_id = '0;
-    r_data = '0;
     r_resp = '0;
     r_last = '0;
     b_event = '0;
@@ -290,6 +311,8 @@ module tb_slice_core;
         error($sformatf("core_ready fell in cycle %0d", cycle));
       if (ready_cycle < 0 && (s_req_crd || (|s_rsp_crd) || s_dat_crd || rready || bready))
         error($sformatf("credit or ready in cycle %0d before core_ready", cycle));
+      if (dbw_valid !== 1'b0 || w_valid !== 1'b0 || m_dat_valid !== 1'b0)
+        error($sformatf("line-data command in cycle %0d of an idle slice", cycle));
       if (first_credit < 0 && s_req_crd) first_credit = cycle;
       req_credits += int'(s_req_crd);
       rsp_credits[0] += int'(s_rsp_crd[0]);

@@ -162,6 +162,8 @@ module tb_tracker #(
   logic                       trk_wr_ready;
   logic                       slot_wr_valid;
   logic                       slot_wr_snoop;
+  logic [    `CHX_LINE_W-1:0] slot_wr_addr;
+  logic [        NUM_TRK-1:0] trk_alloc;
   logic                       slot_clr_valid;
   logic [          TRK_W-1:0] slot_clr_trk;
   logic                       rd_move_valid;
@@ -197,7 +199,7 @@ module tb_tracker #(
   logic [                1:0] s_rsp_valid;
   logic [   2*`CHX_RSP_W-1:0] s_rsp_flit;
   logic                       s_dat_valid;
-  logic [     `CHX_DAT_W-1:0] s_dat_flit;
+  logic [    `CHX_DATH_W-1:0] s_dat_flit;
 
   chx_tracker #(
       .NUM_TRK (NUM_TRK),
@@ -207,104 +209,106 @@ module tb_tracker #(
       .NUM_WAYS(NUM_WAYS),
       .WAY_W   (WAY_W)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .iss_valid         (iss_valid),
-      .iss_kind          (iss_kind),
-      .iss_trk           (iss_trk),
-      .iss_class         (iss_class),
-      .iss_req           (iss_req),
-      .trk_free_count    (trk_free_count),
-      .trk_alloc_idx     (trk_alloc_idx),
-      .rpl_valid         (rpl_valid),
-      .rpl_trk           (rpl_trk),
-      .rpl_req           (rpl_req),
-      .rpl_take          (rpl_take),
-      .d_look_valid      (d_look_valid),
-      .d_look_trk        (d_look_trk),
-      .d_look_line       (d_look_line),
-      .d_look_set        (d_look_set),
-      .rdq_ways          (rdq_ways),
-      .wbq_ways          (wbq_ways),
-      .cam_chain         (cam_chain),
-      .cam_tail          (cam_tail),
-      .busy_ways         (busy_ways),
-      .ev_avail          (ev_avail),
-      .ev_idx            (ev_idx),
-      .excl_hold         (excl_hold),
-      .d_valid           (d_valid),
-      .d_trk             (d_trk),
-      .d_action          (d_action),
-      .d_tail            (d_tail),
-      .d_wbq             (d_wbq),
-      .d_rdq             (d_rdq),
-      .d_set             (d_set),
-      .d_way             (d_way),
-      .d_way_valid       (d_way_valid),
-      .d_plan            (d_plan),
-      .d_snp_op          (d_snp_op),
-      .d_ev_valid        (d_ev_valid),
-      .d_ev_trk          (d_ev_trk),
-      .d_ev_line         (d_ev_line),
-      .d_ev_tgt          (d_ev_tgt),
-      .d_park            (d_park),
-      .reb_start         (reb_start),
-      .reb_start_line    (reb_start_line),
-      .reb_clear         (reb_clear),
-      .reb_idle          (reb_idle),
-      .reb_ready         (reb_ready),
-      .reb_end           (reb_end),
-      .rebuild_set       (rebuild_set),
-      .rdq_reb_busy      (rdq_reb_busy),
-      .wbq_reb_busy      (1'b0),
-      .trk_snp_valid     (trk_snp_valid),
-      .trk_snp_flit      (trk_snp_flit),
-      .trk_snp_ready     (trk_snp_ready),
-      .trk_rsp_valid     (trk_rsp_valid),
-      .trk_rsp_flit      (trk_rsp_flit),
-      .trk_rsp_ready     (trk_rsp_ready),
-      .trk_rd_valid      (trk_rd_valid),
-      .trk_rd_trk        (trk_rd_trk),
-      .trk_rd_rec        (trk_rd_rec),
-      .trk_rd_ready      (trk_rd_ready),
-      .trk_wr_valid      (trk_wr_valid),
-      .trk_wr_trk        (trk_wr_trk),
-      .trk_wr_line       (trk_wr_line),
-      .trk_wr_way        (),
-      .trk_wr_way_valid  (),
-      .trk_wr_ready      (trk_wr_ready),
-      .slot_wr_valid     (slot_wr_valid),
-      .slot_wr_snoop     (slot_wr_snoop),
-      .slot_clr_valid    (slot_clr_valid),
-      .slot_clr_trk      (slot_clr_trk),
-      .rd_move_valid     (rd_move_valid),
-      .rd_move_trk       (rd_move_trk),
-      .rd_move_idx       (rd_move_idx),
-      .rd_move_ack       (rd_move_ack),
-      .rdq_end_valid     (rdq_end_valid),
-      .rdq_end_idx       (rdq_end_idx),
-      .ev_rsp_valid      (ev_rsp_valid),
-      .ev_rsp_hid        (ev_rsp_hid),
-      .ev_rsp_op         (ev_rsp_op),
-      .ev_rsp_state      (ev_rsp_state),
-      .ev_rsp_err        (ev_rsp_err),
-      .ev_wrq_valid      (ev_wrq_valid),
-      .ev_wrq_trk        (ev_wrq_trk),
-      .wbq_rel_valid     (wbq_rel_valid),
-      .wbq_rel_idx       (wbq_rel_idx),
-      .rsp_agent         (rsp_agent),
-      .rdq_rsp_taken     (2'b00),
-      .rdq_rsp_misfit    (2'b00),
-      .s_rsp_valid       (s_rsp_valid),
-      .s_rsp_flit        (s_rsp_flit),
-      .s_dat_valid       (s_dat_valid),
-      .s_dat_flit        (s_dat_flit),
-      .rel_valid         (rel_valid),
-      .rel_trk           (rel_trk),
-      .ev_proto_err_valid(ev_proto_err_valid),
-      .ev_proto_err_more (ev_proto_err_more),
-      .ev_proto_err_agent(ev_proto_err_agent),
-      .ev_proto_err_chan (ev_proto_err_chan),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .iss_valid          (iss_valid),
+      .iss_kind           (iss_kind),
+      .iss_trk            (iss_trk),
+      .iss_class          (iss_class),
+      .iss_req            (iss_req),
+      .trk_free_count     (trk_free_count),
+      .trk_alloc_idx      (trk_alloc_idx),
+      .rpl_valid          (rpl_valid),
+      .rpl_trk            (rpl_trk),
+      .rpl_req            (rpl_req),
+      .rpl_take           (rpl_take),
+      .d_look_valid       (d_look_valid),
+      .d_look_trk         (d_look_trk),
+      .d_look_line        (d_look_line),
+      .d_look_set         (d_look_set),
+      .rdq_ways           (rdq_ways),
+      .wbq_ways           (wbq_ways),
+      .cam_chain          (cam_chain),
+      .cam_tail           (cam_tail),
+      .busy_ways          (busy_ways),
+      .ev_avail           (ev_avail),
+      .ev_idx             (ev_idx),
+      .excl_hold          (excl_hold),
+      .d_valid            (d_valid),
+      .d_trk              (d_trk),
+      .d_action           (d_action),
+      .d_tail             (d_tail),
+      .d_wbq              (d_wbq),
+      .d_rdq              (d_rdq),
+      .d_set              (d_set),
+      .d_way              (d_way),
+      .d_way_valid        (d_way_valid),
+      .d_plan             (d_plan),
+      .d_snp_op           (d_snp_op),
+      .d_ev_valid         (d_ev_valid),
+      .d_ev_trk           (d_ev_trk),
+      .d_ev_line          (d_ev_line),
+      .d_ev_tgt           (d_ev_tgt),
+      .d_park             (d_park),
+      .reb_start          (reb_start),
+      .reb_start_line     (reb_start_line),
+      .reb_clear          (reb_clear),
+      .reb_idle           (reb_idle),
+      .reb_ready          (reb_ready),
+      .reb_end            (reb_end),
+      .rebuild_set        (rebuild_set),
+      .rdq_reb_busy       (rdq_reb_busy),
+      .wbq_reb_busy       (1'b0),
+      .trk_snp_valid      (trk_snp_valid),
+      .trk_snp_flit       (trk_snp_flit),
+      .trk_snp_ready      (trk_snp_ready),
+      .trk_rsp_valid      (trk_rsp_valid),
+      .trk_rsp_flit       (trk_rsp_flit),
+      .trk_rsp_ready      (trk_rsp_ready),
+      .trk_rd_valid       (trk_rd_valid),
+      .trk_rd_trk         (trk_rd_trk),
+      .trk_rd_rec         (trk_rd_rec),
+      .trk_rd_ready       (trk_rd_ready),
+      .trk_wr_valid       (trk_wr_valid),
+      .trk_wr_trk         (trk_wr_trk),
+      .trk_wr_line        (trk_wr_line),
+      .trk_wr_way         (),
+      .trk_wr_way_valid   (),
+      .trk_wr_ready       (trk_wr_ready),
+      .slot_wr_valid      (slot_wr_valid),
+      .slot_wr_snoop      (slot_wr_snoop),
+      .slot_wr_addr       (slot_wr_addr),
+      .trk_alloc          (trk_alloc),
+      .slot_clr_valid     (slot_clr_valid),
+      .slot_clr_trk       (slot_clr_trk),
+      .rd_move_valid      (rd_move_valid),
+      .rd_move_trk        (rd_move_trk),
+      .rd_move_idx        (rd_move_idx),
+      .rd_move_ack        (rd_move_ack),
+      .rdq_end_valid      (rdq_end_valid),
+      .rdq_end_idx        (rdq_end_idx),
+      .ev_rsp_valid       (ev_rsp_valid),
+      .ev_rsp_hid         (ev_rsp_hid),
+      .ev_rsp_op          (ev_rsp_op),
+      .ev_rsp_state       (ev_rsp_state),
+      .ev_rsp_err         (ev_rsp_err),
+      .ev_wrq_valid       (ev_wrq_valid),
+      .ev_wrq_trk         (ev_wrq_trk),
+      .wbq_rel_valid      (wbq_rel_valid),
+      .wbq_rel_idx        (wbq_rel_idx),
+      .rsp_agent          (rsp_agent),
+      .rdq_rsp_taken      (2'b00),
+      .rdq_rsp_misfit     (2'b00),
+      .s_rsp_valid        (s_rsp_valid),
+      .s_rsp_flit         (s_rsp_flit),
+      .s_dat_valid        (s_dat_valid),
+      .s_dat_flit         (s_dat_flit),
+      .rel_valid          (rel_valid),
+      .rel_trk            (rel_trk),
+      .ev_proto_err_valid (ev_proto_err_valid),
+      .ev_proto_err_more  (ev_proto_err_more),
+      .ev_proto_err_agent (ev_proto_err_agent),
+      .ev_proto_err_chan  (ev_proto_err_chan),
       .ev_proto_err_opcode(ev_proto_err_opcode),
       .ev_proto_err_reason(ev_proto_err_reason)
   );
@@ -315,11 +319,11 @@ module tb_tracker #(
 
   // testbench state
   int           now;
-  pass_t        pipe                [              $];
-  int           entry_kind          [        NUM_TRK];
-  event_t       events              [              $];
-  int           owt_wid             [     trk_line_t];
-  trk_line_t    rdq_line            [int];
+  pass_t        pipe              [         $];
+  int           entry_kind        [   NUM_TRK];
+  event_t       events            [         $];
+  int           owt_wid           [trk_line_t];
+  trk_line_t    rdq_line          [int];
   int           rdq_hold_max = 40;
   int           cov_wait_rd = 0;
   bit           expect_move_ack;
@@ -330,91 +334,92 @@ module tb_tracker #(
     foreach (rdq_line[q]) if (rdq_line[q] == l) return q;
     return -1;
   endfunction
-  bit           wid_busy            [`CHX_AXI_WR_IDS];
-  perr_t        expect_perr;
-  flit_t        rsp_stash           [              2];
-  flit_t        dat_stash;
-  bit           dat_open            [            int];
-  bit           expect_wr_valid;
-  bit           expect_wr_snoop;
-  int           made_snp_op;
-  int           last_issued;
-  int           chain_tail_last;
-  int           rel_order           [              $];
-  int           rsp_order           [              $];
-  bit           start_evict_avail;
-  int           start_highest;
-  int           passed;
-  int           failed;
-  int           test_errors;
-  int           cycle_limit;
-  int           trace_trk = -1;
-  int           last_progress;
+  bit                          wid_busy            [`CHX_AXI_WR_IDS];
+  perr_t                       expect_perr;
+  flit_t                       rsp_stash           [              2];
+  flit_t                       dat_stash;
+  bit                          dat_open            [int];
+  bit                          expect_wr_valid;
+  bit                          expect_wr_snoop;
+  logic      [`CHX_LINE_W-1:0] expect_wr_addr;
+  int                          made_snp_op;
+  int                          last_issued;
+  int                          chain_tail_last;
+  int                          rel_order           [              $];
+  int                          rsp_order           [              $];
+  bit                          start_evict_avail;
+  int                          start_highest;
+  int                          passed;
+  int                          failed;
+  int                          test_errors;
+  int                          cycle_limit;
+  int                          trace_trk = -1;
+  int                          last_progress;
 
   // knobs
-  int           auto_issue;
-  int           requests_left;
-  int           new_pct;
-  int           take_pct;
-  int           ready_pct           [              4];
-  int           kind_weight         [        K_COUNT];
-  int           evict_pct;
-  int           cancel_pct;
-  int           replay_pct;
-  int           error_pct;
-  int           fault_pct;
-  int           inject_pct;
-  int           burst;
-  int           auto_ack;
-  int           manual_b;
-  int           delay_max;
-  int           b_delay_min;
-  int           b_delay_max;
+  int                          auto_issue;
+  int                          requests_left;
+  int                          new_pct;
+  int                          take_pct;
+  int                          ready_pct           [              4];
+  int                          kind_weight         [        K_COUNT];
+  int                          evict_pct;
+  int                          cancel_pct;
+  int                          replay_pct;
+  int                          error_pct;
+  int                          fault_pct;
+  int                          inject_pct;
+  int                          burst;
+  int                          auto_ack;
+  int                          manual_b;
+  int                          delay_max;
+  int                          b_delay_min;
+  int                          b_delay_max;
   // way that passes issued from now on report in stage D (-1 any, -2 none)
-  int           hit_way;
-  int           foreign_pct;
-  int           force_target;
-  int           state_bad_pct;
-  int           force_answer_op;
-  int           cov_faulted;
-  int           cov_unmatched_live;
-  int           cov_bad_state;
-  int           cov_bcast_s;
-  int           force_agent;
-  int           force_excl;
-  int           excl_results        [              $];
-  trk_line_t    lines               [              $];
+  int                          hit_way;
+  int                          foreign_pct;
+  int                          force_target;
+  int                          state_bad_pct;
+  int                          force_answer_op;
+  int                          cov_faulted;
+  int                          cov_unmatched_live;
+  int                          cov_bad_state;
+  int                          cov_bcast_s;
+  int                          force_agent;
+  int                          force_excl;
+  int                          excl_results        [              $];
+  trk_line_t                   lines               [              $];
 
   // coverage of the corner cases
-  int           cov_link_end;
-  int           cov_chain;
-  int           cov_wait_wr;
-  int           cov_wake_same_cycle;
-  int           cov_evict;
-  int           cov_evict_write;
-  int           cov_multi_event;
-  int           cov_proto_err;
-  int           cov_late_read;
-  int           cov_min_free;
-  int           cov_no_evict_avail;
-  int           cov_replay;
-  int           cov_fault_comp;
-  int           cov_perr_reason     [              8];
-  int           cov_excl_pass;
-  int           cov_excl_fail;
-  int           cov_excl_hold;
-  int           cov_park;
-  int           cov_park_successor;
-  int           cov_park_at_end;
-  int           cov_misfit;
-  int           cov_rebuild_data;
-  int           rebuild_data_pct;
-  int           cov_rebuild;
+  int                          cov_link_end;
+  int                          cov_chain;
+  int                          cov_wait_wr;
+  int                          cov_wake_same_cycle;
+  int                          cov_evict;
+  int                          cov_evict_write;
+  int                          cov_multi_event;
+  int                          cov_proto_err;
+  int                          cov_late_read;
+  int                          cov_min_free;
+  int                          cov_no_evict_avail;
+  int                          cov_replay;
+  int                          cov_fault_comp;
+  int                          cov_perr_reason     [              8];
+  int                          cov_excl_pass;
+  int                          cov_excl_fail;
+  int                          cov_excl_hold;
+  int                          cov_park;
+  int                          cov_park_successor;
+  int                          cov_park_at_end;
+  int                          cov_misfit;
+  int                          cov_rebuild_data;
+  int                          rebuild_data_pct;
+  int                          cov_rebuild;
 
   // set rebuild knobs
-  int           rebuild_pct;
-  int           clear_pct;
-  int           rebuild_sets        [              $];
+  int                          rebuild_pct;
+  int                          clear_pct;
+  int                          rebuild_sets        [              $];
 
   function automatic int rand_range(int lo, int hi);
     return int'($urandom_range(hi, lo));
@@ -454,8 +459,8 @@ module tb_tracker #(
       K_READ_ONCE: r[`CHX_REQ_OPCODE] = `CHX_OP_READ_ONCE;
       default: r[`CHX_REQ_OPCODE] = 4'(rand_range(0, 15));
     endcase
-    r[`CHX_REQ_SRCID] = 4'(kind == K_WRITE_UNIQUE || kind == K_READ_ONCE ? rand_range(8, 11) :
-                           rand_range(0, 11));
+    r[`CHX_REQ_SRCID] =
+        4'(kind == K_WRITE_UNIQUE || kind == K_READ_ONCE ? rand_range(8, 11) : rand_range(0, 11));
     r[`CHX_REQ_TXNID] = 8'(rand_range(0, 255));
     r[`CHX_REQ_ADDR] = l;
     r[`CHX_REQ_EXCL] = 1'(rand_range(0, 1));
@@ -620,9 +625,10 @@ module tb_tracker #(
   function automatic int pick_defect(int op);
     int d;
     if (!chance(2 * fault_pct)) return D_NONE;
-    do d = rand_range(D_ERR_FIRST, D_STATE);
-    while ((d == D_BE_FIRST || d == D_BE_SECOND) && !(op == `CHX_DAT_SNP_RESP_DATA ||
-           op == `CHX_DAT_CB_WR_DATA));
+    do
+    d = rand_range(D_ERR_FIRST, D_STATE);
+    while ((d == D_BE_FIRST || d == D_BE_SECOND) &&
+           !(op == `CHX_DAT_SNP_RESP_DATA || op == `CHX_DAT_CB_WR_DATA));
     return d;
   endfunction
 
@@ -680,8 +686,8 @@ module tb_tracker #(
     end
     for (int k = 0; k < `CHX_PRES_W; k++) begin
       int op = chance(80) ? `CHX_RSP_SNP_RESP : `CHX_RSP_SNP_RESP_FWDED;
-      schedule(later() + (stray ? 8 : 1), EV_RSP, trk, op, fault_or_ok(), 0, '0, k, D_NONE,
-               chance(state_bad_pct) ? -2 : -1);
+      schedule(later() + (stray ? 8 : 1), EV_RSP, trk, op, fault_or_ok(), 0, '0, k, D_NONE, chance(
+               state_bad_pct) ? -2 : -1);
     end
   endfunction
 
@@ -691,9 +697,8 @@ module tb_tracker #(
     if (model.e[trk].req[`CHX_REQ_OPCODE] == `CHX_OP_WRITE_BACK)
       op = chance(cancel_pct) ? `CHX_DAT_CB_WR_CANCEL : `CHX_DAT_CB_WR_DATA;
     else op = `CHX_DAT_NCB_WR_DATA;
-    if (chance(foreign_pct)) do op = rand_range(`CHX_DAT_CB_WR_DATA, 7); while (model.write_op_ok(
-        trk, op
-    ));
+    if (chance(foreign_pct))
+      do op = rand_range(`CHX_DAT_CB_WR_DATA, 7); while (model.write_op_ok(trk, op));
     schedule(later(), EV_DAT, trk, op, 0, 0, '0, requester_of(trk), pick_defect(op));
   endfunction
 
@@ -780,7 +785,7 @@ module tb_tracker #(
     reb_clear = 1'b0;
     if (!model.rebuild_active() && rebuild_sets.size() > 0 && chance(rebuild_pct)) begin
       trk_line_t l = '0;
-      l[`CHX_LINE_SET] = SET_W'(rebuild_sets[rand_range(0, rebuild_sets.size() - 1)]);
+      l[`CHX_LINE_SET] = SET_W'(rebuild_sets[rand_range(0, rebuild_sets.size()-1)]);
       reb_start = 1'b1;
       reb_start_line = l;
       model.rebuild_start(l);
@@ -880,8 +885,9 @@ module tb_tracker #(
     made_snp_op = rand_range(0, 7);
     if (p.cls == `CHX_CLASS_SCRUB) begin
       action = `CHX_ACT_RUN;
-    end else if (p.cls == `CHX_CLASS_GENERAL && model.rebuild_active() && !reb_start &&
-                 set_of(l) == model.rebuild_set()) begin
+    end else if (p.cls == `CHX_CLASS_GENERAL && model.rebuild_active() && !reb_start && set_of(
+            l
+        ) == model.rebuild_set()) begin
       action = A_PARK;
       cov_park++;
       if (reb_end) cov_park_at_end++;
@@ -927,8 +933,9 @@ module tb_tracker #(
         way_ok = 1;
       end else if (p.hit_way < -1) begin
         way_ok = 0;
-      end else if (p.kind != K_WRITE_BACK && p.kind != K_EVICT && p.kind != K_ACK_ONLY &&
-                   chance(80)) begin
+      end else if (p.kind != K_WRITE_BACK && p.kind != K_EVICT && p.kind != K_ACK_ONLY && chance(
+              80
+          )) begin
         if (&want_busy) action = `CHX_ACT_REPLAY;
         else begin
           do way = rand_range(0, NUM_WAYS - 1); while (want_busy[way]);
@@ -995,7 +1002,7 @@ module tb_tracker #(
 
   // raw flits at the port
   function automatic logic [`CHX_RSP_W-1:0] rsp_flit_of(int trk, int op, int err, int agent,
-                                                       int state);
+                                                        int state);
     logic [`CHX_RSP_W-1:0] f = '0;
     f[`CHX_RSP_OPCODE] = `CHX_RSP_OP_W'(op);
     f[`CHX_RSP_AGENT] = `CHX_AGENT_W'(agent);
@@ -1007,9 +1014,9 @@ module tb_tracker #(
 
   // STATE is I on snoop data unless it is to be malformed, and anything on write data, which
   // has no state to check.
-  function automatic logic [`CHX_DAT_W-1:0] dat_flit_of(int trk, int op, bit err_bad, bit be_bad,
-                                                       int beat, int agent, bit state_bad = 0);
-    logic [`CHX_DAT_W-1:0] f = '0;
+  function automatic logic [`CHX_DATH_W-1:0] dat_flit_of(int trk, int op, bit err_bad, bit be_bad,
+                                                         int beat, int agent, bit state_bad = 0);
+    logic [`CHX_DATH_W-1:0] f = '0;
     f[`CHX_DAT_OPCODE] = `CHX_DAT_OP_W'(op);
     f[`CHX_DAT_AGENT] = `CHX_AGENT_W'(agent);
     f[`CHX_DAT_TXNID] = `CHX_TXNID_W'(trk);
@@ -1020,7 +1027,6 @@ module tb_tracker #(
     f[`CHX_DAT_BE] = (op == `CHX_DAT_SNP_RESP_DATA || op == `CHX_DAT_CB_WR_DATA) ? '1 :
         `CHX_BE_W'($urandom());
     if (be_bad) f[`CHX_DAT_BE] = f[`CHX_DAT_BE] & ~(`CHX_BE_W'(1) << rand_range(0, 31));
-    f[`CHX_DAT_DATA] = {8{$urandom()}};
     return f;
   endfunction
 
@@ -1097,8 +1103,9 @@ module tb_tracker #(
         ev_rsp_state[lane*`CHX_ST_W+:`CHX_ST_W] = `CHX_ST_W'(rsp_in[lane].state);
         ev_rsp_err[lane*`CHX_ERR_W+:`CHX_ERR_W] = `CHX_ERR_W'(rsp_in[lane].err);
         if (rsp_in[lane].trk < NUM_TRK)
-          per_entry[rsp_in[lane].trk] = per_entry.exists(rsp_in[lane].trk) ?
-              per_entry[rsp_in[lane].trk] + 1 : 1;
+          per_entry[rsp_in[lane].trk] = per_entry.exists(
+              rsp_in[lane].trk
+          ) ? per_entry[rsp_in[lane].trk] + 1 : 1;
       end
     end
     if (dat_in.valid && !dat_in.miss)
@@ -1118,8 +1125,8 @@ module tb_tracker #(
           if (!lane_used[lane]) begin
             lane_used[lane] = 1;
             s_rsp_valid[lane] = 1'b1;
-            s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] = rsp_flit_of(
-                ev.trk, ev.op, ev.err, ev.agent, answer_state(ev.trk, ev.op, ev.state));
+            s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] =
+                rsp_flit_of(ev.trk, ev.op, ev.err, ev.agent, answer_state(ev.trk, ev.op, ev.state));
             sent = 1;
           end
         end
@@ -1220,9 +1227,8 @@ module tb_tracker #(
         else if (model.e[t].used && !model.e[t].clear) op = `CHX_RSP_COMP;
         if (op >= 0) begin
           s_rsp_valid[lane] = 1'b1;
-          s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] = rsp_flit_of(t, op, `CHX_ERR_OK,
-                                                                rand_range(0, 11),
-                                                                rand_range(0, 7));
+          s_rsp_flit[lane*`CHX_RSP_W+:`CHX_RSP_W] =
+              rsp_flit_of(t, op, `CHX_ERR_OK, rand_range(0, 11), rand_range(0, 7));
           lane_used[lane] = 1;
         end
       end
@@ -1266,8 +1272,13 @@ module tb_tracker #(
         err_now = 1;
         continue;
       end
-      trace(t, $sformatf("rsp op %0d err %0d agent %0d state %0d", rsp_in[lane].op,
-                         rsp_in[lane].err, rsp_in[lane].agent, rsp_in[lane].state));
+      trace(t, $sformatf(
+            "rsp op %0d err %0d agent %0d state %0d",
+            rsp_in[lane].op,
+            rsp_in[lane].err,
+            rsp_in[lane].agent,
+            rsp_in[lane].state
+            ));
       taken = model.rsp_event(t, rsp_in[lane].op, rsp_in[lane].err, rsp_in[lane].agent,
                               rsp_in[lane].state, bad_state);
       if (taken == tracker_model::RSP_MISFIT_ACK || taken == tracker_model::RSP_MISFIT_SNOOP) begin
@@ -1291,10 +1302,19 @@ module tb_tracker #(
       int reason;
       bit keep_bytes;
       bit snoop;
-      trace(dat_in.trk, $sformatf("dat op %0d agent %0d beat %0d", dat_in.op, dat_in.agent,
-                                  dat_in.beat));
-      reason = model.dat_beat(dat_in.trk, dat_in.agent, dat_in.op, dat_in.beat, dat_in.err_bad,
-                              dat_in.be_bad, dat_in.state_bad, keep_bytes, snoop);
+      trace(dat_in.trk, $sformatf(
+            "dat op %0d agent %0d beat %0d", dat_in.op, dat_in.agent, dat_in.beat));
+      reason = model.dat_beat(
+          dat_in.trk,
+          dat_in.agent,
+          dat_in.op,
+          dat_in.beat,
+          dat_in.err_bad,
+          dat_in.be_bad,
+          dat_in.state_bad,
+          keep_bytes,
+          snoop
+      );
       if (reason == `CHX_PERR_UNMATCHED && model.e[dat_in.trk].run) cov_unmatched_live++;
       if (reason == `CHX_PERR_STATE) cov_bad_state++;
       if (snoop && dat_in.op == `CHX_DAT_SNP_RESP_DATA && model.e[dat_in.trk].evict &&
@@ -1302,6 +1322,7 @@ module tb_tracker #(
         cov_evict_write++;
       expect_wr_valid = keep_bytes;
       expect_wr_snoop = snoop;
+      expect_wr_addr  = model.e[dat_in.trk].req[`CHX_REQ_ADDR];
       expect_report(`CHX_PCHAN_DAT, reason >= 0, reason, dat_in.agent, dat_in.op);
       err_now |= reason == `CHX_PERR_UNMATCHED;
     end
@@ -1312,8 +1333,8 @@ module tb_tracker #(
       // The requester now acknowledges the queue entry, so a CompAck still scheduled for the
       // tracker is not sent.
       for (int k = events.size() - 1; k >= 0; k--)
-        if (events[k].trk == mt && events[k].kind == EV_RSP && events[k].op == `CHX_RSP_COMP_ACK)
-          events.delete(k);
+      if (events[k].trk == mt && events[k].kind == EV_RSP && events[k].op == `CHX_RSP_COMP_ACK)
+        events.delete(k);
     end
     if (ev_wrq_valid) model.wrq_event(int'(ev_wrq_trk));
     if (err_now) cov_proto_err++;
@@ -1349,12 +1370,27 @@ module tb_tracker #(
   // the tracker's verdict on the beat it judges, after this cycle's responses
   task automatic slot_check();
     if (rd_move_valid && rd_move_ack !== expect_move_ack)
-      error($sformatf("move of entry %0d: CompAck due %b, model %b", rd_move_trk, rd_move_ack,
-                      expect_move_ack));
-    if (slot_wr_valid !== expect_wr_valid ||
-        (expect_wr_valid && slot_wr_snoop !== expect_wr_snoop))
-      error($sformatf("slot write %b snoop %b, model %b snoop %b", slot_wr_valid, slot_wr_snoop,
-                      expect_wr_valid, expect_wr_snoop));
+      error($sformatf(
+            "move of entry %0d: CompAck due %b, model %b", rd_move_trk, rd_move_ack, expect_move_ack
+            ));
+    if (slot_wr_valid !== expect_wr_valid || (expect_wr_valid && slot_wr_snoop !== expect_wr_snoop))
+      error($sformatf(
+            "slot write %b snoop %b, model %b snoop %b",
+            slot_wr_valid,
+            slot_wr_snoop,
+            expect_wr_valid,
+            expect_wr_snoop
+            ));
+    begin
+      logic [NUM_TRK-1:0] expect_alloc = '0;
+      if (iss_valid && iss_kind == `CHX_PASS_NEW) expect_alloc[iss_trk] = 1'b1;
+      if (d_ev_valid) expect_alloc[d_ev_trk] = 1'b1;
+      if (reb_start) expect_alloc[NUM_TRK-1] = 1'b1;
+      if (trk_alloc !== expect_alloc)
+        error($sformatf("allocated entries %h, expected %h", trk_alloc, expect_alloc));
+    end
+    if (expect_wr_valid && slot_wr_addr !== expect_wr_addr)
+      error($sformatf("slot write address %h, model %h", slot_wr_addr, expect_wr_addr));
   endtask
 
   // registered outputs, seen at the start of a cycle
@@ -1388,8 +1424,8 @@ module tb_tracker #(
       // A CompAck still on its way after a faulted end would meet the entry's next user in a
       // cycle the model sees one step apart, so it is not sent.
       for (int k = events.size() - 1; k >= 0; k--)
-        if (events[k].trk == r && events[k].kind == EV_RSP && events[k].op == `CHX_RSP_COMP_ACK)
-          events.delete(k);
+      if (events[k].trk == r && events[k].kind == EV_RSP && events[k].op == `CHX_RSP_COMP_ACK)
+        events.delete(k);
       rel_order.push_back(r);
     end
     chain_tail_last = -1;
@@ -1543,11 +1579,12 @@ module tb_tracker #(
     @(step_done);
   endtask
 
-  initial forever begin
-    @(step_go);
-    step_body(step_kind, step_line);
-    ->step_done;
-  end
+  initial
+    forever begin
+      @(step_go);
+      step_body(step_kind, step_line);
+      ->step_done;
+    end
 
   // The limits in step_body only run while the bench calls cycle(), so this one counts clocks
   // that pass with no cycle, as when the bench waits on something that never comes.
@@ -1584,8 +1621,8 @@ module tb_tracker #(
     rebuild_stage();
     trk_snp_ready = chance(ready_pct[PORT_SNP]);
     trk_rsp_ready = chance(ready_pct[PORT_RSP]);
-    trk_rd_ready = chance(ready_pct[PORT_RD]);
-    trk_wr_ready = chance(ready_pct[PORT_WR]);
+    trk_rd_ready  = chance(ready_pct[PORT_RD]);
+    trk_wr_ready  = chance(ready_pct[PORT_WR]);
     #1;
     read_record_check();
     issue_stage(force_kind, force_line);
@@ -1648,7 +1685,7 @@ module tb_tracker #(
     rebuild_data_pct = 20;
     rebuild_sets.delete();
     force_agent = -1;
-    force_excl = -1;
+    force_excl  = -1;
     lines.delete();
     for (int k = 0; k < 12; k++) begin
       trk_line_t l = trk_line_t'({$urandom(), $urandom()});
@@ -1661,13 +1698,13 @@ module tb_tracker #(
   task automatic quiet_knobs();
     default_knobs();
     auto_issue = 0;
-    evict_pct  = 0;
+    evict_pct = 0;
     cancel_pct = 0;
     foreign_pct = 0;
     state_bad_pct = 0;
     replay_pct = 0;
-    error_pct  = 0;
-    fault_pct  = 0;
+    error_pct = 0;
+    fault_pct = 0;
     inject_pct = 0;
     foreach (ready_pct[p]) ready_pct[p] = 100;
   endtask
@@ -1702,13 +1739,13 @@ module tb_tracker #(
     rdq_line.delete();
     foreach (wid_busy[w]) wid_busy[w] = 0;
     expect_perr = '{default: 0};
-    rsp_stash = '{default: '{default: 0}};
-    dat_stash = '{default: 0};
+    rsp_stash   = '{default: '{default: 0}};
+    dat_stash   = '{default: 0};
     dat_open.delete();
     expect_wr_valid = 0;
     s_rsp_valid = '0;
     s_dat_valid = 1'b0;
-    chain_tail_last  = -1;
+    chain_tail_last = -1;
   endtask
 
   // results
@@ -1811,8 +1848,8 @@ module tb_tracker #(
   task automatic expect_busy(input trk_line_t l, input int way, input string what);
     d_look_set = SET_W'(set_of(l));
     #1;
-    if (busy_ways[way] !== 1'b1) error($sformatf("%s: way %0d of set %0d not busy", what, way,
-                                                 set_of(l)));
+    if (busy_ways[way] !== 1'b1)
+      error($sformatf("%s: way %0d of set %0d not busy", what, way, set_of(l)));
   endtask
 
   // directed: a line held by a waiter keeps its way out of victim choice
@@ -1832,8 +1869,7 @@ module tb_tracker #(
     cycle(K_ACK_ONLY, l);
     repeat (6) cycle();
     expect_busy(l, 5, "chained waiter");
-    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
-               requester_of(a));
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0, requester_of(a));
     repeat (4) cycle();
     if (!model.e[b].replay) error("waiter not released to the replay vector");
     expect_busy(l, 5, "released waiter");
@@ -1853,8 +1889,7 @@ module tb_tracker #(
     repeat (6) cycle();
     if (!model.e[b].chain_wait || model.e[b].way_valid)
       error("waiter did not chain without a way of its own");
-    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
-               requester_of(a));
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0, requester_of(a));
     repeat (4) cycle();
     if (!model.e[b].replay) error("waiter not released to the replay vector");
     expect_busy(l, 7, "waiter after the head left");
@@ -1904,8 +1939,9 @@ module tb_tracker #(
       error($sformatf("%0d Comp FAULT for 8 malformed writes", cov_fault_comp - faults));
     if (cov_proto_err != flagged) error("a malformed write beat was dropped as unmatched");
     if (cov_perr_reason[`CHX_PERR_OPCODE] - opcodes != 16)
-      error($sformatf("%0d opcode reports for 16 malformed beats",
-                      cov_perr_reason[`CHX_PERR_OPCODE] - opcodes));
+      error($sformatf(
+            "%0d opcode reports for 16 malformed beats", cov_perr_reason[`CHX_PERR_OPCODE] - opcodes
+            ));
     finish_test("write beats with a foreign opcode", 1);
   endtask
 
@@ -2035,8 +2071,8 @@ module tb_tracker #(
     if (trk_free_count !== 1) error("pool not empty but for the rebuild tracker");
     if (ev_avail !== 1'b0) error("eviction entry offered from an empty pool");
     foreach (model.e[i])
-      if (model.e[i].ack) schedule(now + 1 + i, EV_RSP, i, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
-               requester_of(i));
+      if (model.e[i].ack)
+        schedule(now + 1 + i, EV_RSP, i, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0, requester_of(i));
     drain(2000);
     finish_test("free count and reserves", cov_min_free == 1);
   endtask
@@ -2100,8 +2136,7 @@ module tb_tracker #(
     if (model.e[w].used && !model.e[w].run) error("the WriteBack did not run");
 
     // the active read ends, the snoop goes, the answers come in
-    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
-               requester_of(a));
+    schedule(now + 1, EV_RSP, a, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0, requester_of(a));
     repeat (200) if (!model.rebuild_ready()) cycle();
     if (!model.rebuild_ready()) error("rebuild answers never complete");
     repeat (10) cycle();
@@ -2137,8 +2172,7 @@ module tb_tracker #(
     if (!model.e[s1].chain_wait || !model.e[s2].chain_wait) error("chain not built");
     start_rebuild(2);
     auto_issue = 1;
-    schedule(now + 1, EV_RSP, h, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0,
-               requester_of(h));
+    schedule(now + 1, EV_RSP, h, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0, requester_of(h));
     repeat (40) cycle();
     if (!model.e[s1].park || !model.e[s2].park) error("chained requests did not park");
     if (model.line_held(x)) error("a parked request still holds its line");
@@ -2157,8 +2191,8 @@ module tb_tracker #(
   task automatic test_random_rebuild(int n);
     int rebuilds = cov_rebuild;
     default_knobs();
-    rebuild_sets = '{0, 1, 2};
-    rebuild_pct = 2;
+    rebuild_sets  = '{0, 1, 2};
+    rebuild_pct   = 2;
     requests_left = n;
     while (requests_left > 0) cycle();
     drain(8000);
@@ -2190,7 +2224,8 @@ module tb_tracker #(
     schedule(now + 1, EV_RSP, a, `CHX_RSP_SNP_RESP, `CHX_ERR_OK, 0, '0, 3);
     repeat (40) cycle();
     if (model.e[a].used) error("a SnpResp from the requester did not end the CompAck wait");
-    if (cov_misfit - misfits != 2) error($sformatf("%0d misfit responses of 2", cov_misfit - misfits));
+    if (cov_misfit - misfits != 2)
+      error($sformatf("%0d misfit responses of 2", cov_misfit - misfits));
     if (cov_fault_comp == faults) error("the misfit snoop answer sent no Comp FAULT");
     auto_ack = 1;
     drain(1000);
@@ -2208,7 +2243,7 @@ module tb_tracker #(
     quiet_knobs();
     // A write may snoop all eight clusters, which leaves no stranger, so it snoops one at most.
     force_target = rand_range(0, `CHX_PRES_W - 1);
-    force_agent = 9;
+    force_agent  = 9;
     cycle(K_WRITE_UNIQUE, fresh_line());
     w = last_issued;
     force_agent = 2;
@@ -2231,8 +2266,8 @@ module tb_tracker #(
     schedule(now + 1, EV_DAT, r, `CHX_DAT_CB_WR_DATA, 0, 0, '0, 2);
     drain(1000);
     if (cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched != 6)
-      error($sformatf("%0d unmatched reports for 6 beats",
-                      cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched));
+      error($sformatf(
+            "%0d unmatched reports for 6 beats", cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched));
     if (cov_fault_comp != faults) error("an unmatched beat ended a transaction with Comp FAULT");
     finish_test("beats from agents that owe no data", 1);
   endtask
@@ -2266,8 +2301,9 @@ module tb_tracker #(
     schedule(now + 1, EV_RSP, b, `CHX_RSP_COMP_ACK, `CHX_ERR_OK, 0, '0, 3);
     drain(1000);
     if (cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched != 3)
-      error($sformatf("%0d unmatched reports for 3 answers",
-                      cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched));
+      error($sformatf(
+            "%0d unmatched reports for 3 answers", cov_perr_reason[`CHX_PERR_UNMATCHED] - unmatched
+            ));
     if (cov_fault_comp != faults) error("an unmatched answer ended the transaction in a fault");
     finish_test("snoop answers matched by sender", 1);
   endtask
@@ -2300,12 +2336,17 @@ module tb_tracker #(
     force_answer_op = -1;
     force_excl = -1;
     if (cov_perr_reason[`CHX_PERR_STATE] - states != answers)
-      error($sformatf("%0d state reports for %0d answers", cov_perr_reason[`CHX_PERR_STATE] -
-                      states, answers));
+      error($sformatf(
+            "%0d state reports for %0d answers", cov_perr_reason[`CHX_PERR_STATE] - states, answers
+            ));
     if (cov_fault_comp - faults != cov_faulted - faulted || cov_faulted - faulted < invalidated ||
         invalidated < 3)
-      error($sformatf("%0d Comp FAULT for %0d faulted transactions, %0d invalidating",
-                      cov_fault_comp - faults, cov_faulted - faulted, invalidated));
+      error($sformatf(
+            "%0d Comp FAULT for %0d faulted transactions, %0d invalidating",
+            cov_fault_comp - faults,
+            cov_faulted - faulted,
+            invalidated
+            ));
     finish_test("snoop answers with a forbidden state", 1);
   endtask
 
@@ -2412,12 +2453,14 @@ module tb_tracker #(
              cov_perr_reason, cov_excl_pass, cov_excl_fail);
     $display("coverage: misfit responses taken as malformed %0d, snoop data to a rebuild %0d",
              cov_misfit, cov_rebuild_data);
-    $display("coverage: unmatched beats into live entries %0d, forbidden states %0d, broadcast SnpResp S %0d",
-             cov_unmatched_live, cov_bad_state, cov_bcast_s);
-    $display("coverage: parked passes %0d (%0d in the release cycle), parked heads with a successor %0d, rebuild snoops %0d",
-             cov_park, cov_park_at_end, cov_park_successor, cov_rebuild);
-    $display("coverage: read-queue waits %0d, chains handed to a queued read %0d",
-             cov_wait_rd, model.handovers);
+    $display(
+        "coverage: unmatched beats into live entries %0d, forbidden states %0d, broadcast SnpResp S %0d",
+        cov_unmatched_live, cov_bad_state, cov_bcast_s);
+    $display(
+        "coverage: parked passes %0d (%0d in the release cycle), parked heads with a successor %0d, rebuild snoops %0d",
+        cov_park, cov_park_at_end, cov_park_successor, cov_rebuild);
+    $display("coverage: read-queue waits %0d, chains handed to a queued read %0d", cov_wait_rd,
+             model.handovers);
     if (cov_wait_rd == 0 || model.handovers == 0) begin
       $display("ERROR: no pass waited on a queued read, or no chain was handed to one");
       failed++;

@@ -14,71 +14,71 @@ typedef enum int {
 } trk_port_e;
 
 class trk_entry;
-  bit        used;
-  bit        evict;
-  int        cls;
-  trk_req_t  req;
-  trk_plan_t plan;
+  bit                          used;
+  bit                          evict;
+  int                          cls;
+  trk_req_t                    req;
+  trk_plan_t                   plan;
 
   // line hazard
-  bit        in_cam;
-  bit        tail;
-  bit        has_next;
-  int        next;
-  bit        chain_wait;
-  bit        write_wait;
-  int        wid;
-  bit        replay;
-  bit        in_pipe;
+  bit                          in_cam;
+  bit                          tail;
+  bit                          has_next;
+  int                          next;
+  bit                          chain_wait;
+  bit                          write_wait;
+  int                          wid;
+  bit                          replay;
+  bit                          in_pipe;
 
   // recorded way
-  bit        way_valid;
-  int        set;
-  int        way;
+  bit                          way_valid;
+  int                          set;
+  int                          way;
 
   // due items
-  bit        run;
-  bit        rsp_now;
-  bit        comp;
-  bit        snp2;
+  bit                          run;
+  bit                          rsp_now;
+  bit                          comp;
+  bit                          snp2;
 
   // snoop phase: agents owing an answer, agents whose snoop data has started, and the snoop
-  bit [`CHX_PRES_W-1:0] pend;
-  bit [`CHX_PRES_W-1:0] open;
-  bit [`CHX_PRES_W-1:0] open_beat;
-  bit [`CHX_PRES_W-1:0] open_bad;
-  int        kind;
-  bit        bcast;
+  bit        [`CHX_PRES_W-1:0] pend;
+  bit        [`CHX_PRES_W-1:0] open;
+  bit        [`CHX_PRES_W-1:0] open_beat;
+  bit        [`CHX_PRES_W-1:0] open_bad;
+  int                          kind;
+  bit                          bcast;
 
   // requester's write transfer
-  bit        req_open;
-  int        req_beat;
-  bit        req_bad;
-  int        req_op;
-  bit        nofwd;
-  bit        fwded;
-  bit        read_due;
-  bit        read_sent;
-  bit        cdat;
-  bit        data;
-  bit        cancel;
-  bit        snp_data;
-  bit        write_sent;
-  bit        wrq;
-  bit        ack;
-  bit        moved;
-  bit        read_wait;
-  int        rdq_idx;
-  bit        fault;
-  bit        clear;
+  bit                          req_open;
+  int                          req_beat;
+  bit                          req_bad;
+  int                          req_op;
+  bit                          nofwd;
+  bit                          fwded;
+  bit                          read_due;
+  bit                          read_sent;
+  bit                          cdat;
+  bit                          data;
+  bit                          cancel;
+  bit                          snp_data;
+  bit                          write_sent;
+  bit                          wrq;
+  bit                          ack;
+  bit                          moved;
+  bit                          read_wait;
+  int                          rdq_idx;
+  bit                          fault;
+  bit                          clear;
 
   // set rebuild
-  bit        park;
-  bit        rebuild;
-  bit        cleared;
-  bit        fresh;
+  bit                          park;
+  bit                          rebuild;
+  bit                          cleared;
+  bit                          fresh;
 
-  int        wait_grants[5];
+  int                          wait_grants[5];
 
   function trk_line_t line();
     return req[`CHX_REQ_ADDR];
@@ -127,16 +127,16 @@ class trk_entry;
 endclass
 
 class tracker_model;
-  int       n;
-  bit       rdq_in_set;
-  int       handovers;
-  trk_entry e          [];
-  string    errors     [$ ];
-  int       fair_limit;
+  int        n;
+  bit        rdq_in_set;
+  int        handovers;
+  trk_entry  e          [];
+  string     errors     [$              ];
+  int        fair_limit;
 
   // exclusive monitors, one per agent
-  bit        mon_valid[`CHX_NUM_AGENTS];
-  trk_line_t mon_line [`CHX_NUM_AGENTS];
+  bit        mon_valid  [`CHX_NUM_AGENTS];
+  trk_line_t mon_line   [`CHX_NUM_AGENTS];
 
   function new(int num);
     n = num;
@@ -169,8 +169,8 @@ class tracker_model;
         plan[`CHX_PLAN_MON_CLR];
     if (store && plan[`CHX_PLAN_ERR] == `CHX_ERR_EXFAIL) return;
     if (writes) begin
-      foreach (mon_valid[a]) if (mon_valid[a] && mon_line[a] == l && (a != agent || store))
-        mon_valid[a] = 0;
+      foreach (mon_valid[a])
+      if (mon_valid[a] && mon_line[a] == l && (a != agent || store)) mon_valid[a] = 0;
     end
     if (excl && (op == `CHX_OP_READ_SHARED || op == `CHX_OP_READ_ONCE) &&
         agent < `CHX_NUM_AGENTS) begin
@@ -267,7 +267,7 @@ class tracker_model;
 
   function void rebuild_start(trk_line_t l);
     trk_plan_t plan = '0;
-    trk_entry x = e[n-1];
+    trk_entry  x = e[n-1];
     if (x.used) fail("rebuild started while the rebuild tracker is busy");
     x.reset();
     x.used = 1;
@@ -471,7 +471,7 @@ class tracker_model;
       `CHX_ACT_WAIT_RD: begin
         enter_line(i);
         e[i].read_wait = 1;
-        e[i].rdq_idx = wid;
+        e[i].rdq_idx   = wid;
       end
       `CHX_ACT_REPLAY: e[i].replay = 1;
       `CHX_ACT_ERROR: begin
@@ -508,7 +508,7 @@ class tracker_model;
     if (e[i].rebuild) begin
       foreach (e[k]) begin
         if (e[k].park) begin
-          e[k].park = 0;
+          e[k].park   = 0;
           e[k].replay = 1;
         end
       end
@@ -519,7 +519,7 @@ class tracker_model;
       // A head whose read is still queued hands the queue entry to its successor.
       if (e[i].moved) begin
         e[s].read_wait = 1;
-        e[s].rdq_idx = e[i].rdq_idx;
+        e[s].rdq_idx   = e[i].rdq_idx;
         handovers++;
       end else begin
         e[s].replay = 1;
@@ -594,7 +594,7 @@ class tracker_model;
     if (owes(i, agent)) begin
       x.pend[agent] = 0;
       x.fault = 1;
-      x.comp  = !x.rebuild;
+      x.comp = !x.rebuild;
       return RSP_MISFIT_SNOOP;
     end
     return RSP_UNMATCHED;
@@ -602,9 +602,9 @@ class tracker_model;
 
   // One data beat, judged after the responses of its cycle. It belongs to the requester's write
   // while write data is due from that agent, else to the snoop answer that its sender owes or has
-  // started. Returns the report reason or -1, and whether the slot keeps its bytes.
-  function int dat_beat(int i, int agent, int op, int beat, bit err_bad, bit be_bad,
-                        bit state_bad, output bit keep, output bit snoop);
+  // started. Returns the report reason or -1, and whether the line keeps its bytes.
+  function int dat_beat(int i, int agent, int op, int beat, bit err_bad, bit be_bad, bit state_bad,
+                        output bit keep, output bit snoop);
     trk_entry x = e[i];
     bit req_side = x.run && x.data && agent == int'(x.req[`CHX_REQ_SRCID]);
     bit snp_side = !req_side && x.run && !x.rebuild && agent < `CHX_PRES_W &&
@@ -621,16 +621,18 @@ class tracker_model;
     second = req_side ? x.req_open : x.open[agent];
     first_bad = req_side ? x.req_bad : x.open_bad[agent];
     repeated = second && (req_side ? x.req_beat : int'(x.open_beat[agent])) == beat;
-    if (req_side)
-      op_bad = !write_op_ok(i, op) || (second && !x.req_bad && op != x.req_op);
-    else op_bad = op != `CHX_DAT_SNP_RESP_DATA ||
+    if (req_side) op_bad = !write_op_ok(i, op) || (second && !x.req_bad && op != x.req_op);
+    else
+      op_bad = op != `CHX_DAT_SNP_RESP_DATA ||
         !(x.kind == `CHX_SNP_INVALID || x.kind == `CHX_SNP_CLEAN_INV);
     if (err_bad) reason = `CHX_PERR_ERR;
     else if (be_bad) reason = `CHX_PERR_BE;
     else if (repeated) reason = `CHX_PERR_BEAT;
     else if (op_bad) reason = `CHX_PERR_OPCODE;
     else if (snp_side && state_bad) reason = `CHX_PERR_STATE;
-    keep = !err_bad && !be_bad && !repeated && (req_side ?
+    // Only a good beat lands in the line, so a failed WriteUnique keeps the bytes of its good
+    // beats beside any dirty snoop data.
+    keep = reason < 0 && (req_side ?
         (op == `CHX_DAT_CB_WR_DATA || op == `CHX_DAT_NCB_WR_DATA) : op == `CHX_DAT_SNP_RESP_DATA);
 
     if (!second) begin
