@@ -133,6 +133,7 @@ module chx_axi_rdata_sva #(
     input logic                         rready_reg,
     input logic                         rready_d1_reg,
     input logic                         rready_d2_reg,
+    input logic                         rready_d3_reg,
     input logic [            DEPTH-1:0] partner,
     input logic [            DEPTH-1:0] valid_reg,
     input logic [            DEPTH-1:0] leave_reg,
@@ -146,12 +147,13 @@ module chx_axi_rdata_sva #(
 
   // verilog_format: off
 
-  // A beat reaches us one cycle after its port cycle, which is three cycles after its RREADY was
+  // A beat reaches us one cycle after its port cycle, which is four cycles after its RREADY was
   // decided. It takes the next FIFO slot, which must be empty.
   a_no_overflow: assert property (push_valid |-> int'(count_reg) < DEPTH);
   a_push_slot_free: assert property (push_valid |-> !valid_reg[push_ptr_reg]);
   a_room_for_in_flight: assert property (int'(count_reg) + int'(rready_reg) +
-                                         int'(rready_d1_reg) + int'(rready_d2_reg) <= DEPTH);
+                                         int'(rready_d1_reg) + int'(rready_d2_reg) +
+                                         int'(rready_d3_reg) + int'($past(rready_d3_reg)) <= DEPTH);
   a_slot_named: assert property (rdf_valid |-> rdf_slot[$clog2(DEPTH)-1:0] == pick);
 
   // R4: the shell reads a slot in the compare cycle of its CompData, two cycles after the m_dat
@@ -175,7 +177,7 @@ module chx_axi_rdata_sva #(
   a_one_partner: assert property ($onehot0(partner));
   a_first_waits: assert property (rdf_valid && !rdf_beat
                                   |-> pick_paired || stuck);
-  a_stuck_only_full: assert property (stuck |-> int'(count_reg) == DEPTH);
+  a_stuck_only_blocked: assert property (stuck |-> valid_reg[push_ptr_reg]);
   a_ready_leaves: assert property (|(valid_reg & leave_reg) |-> rdf_valid);
 
   // verilog_format: on
@@ -247,6 +249,7 @@ bind chx_axi_rdata chx_axi_rdata_sva #(
     .rready_reg   (rready_reg),
     .rready_d1_reg(rready_d1_reg),
     .rready_d2_reg(rready_d2_reg),
+    .rready_d3_reg(rready_d3_reg),
     .partner      (partner),
     .valid_reg    (valid_reg),
     .leave_reg    (leave_reg),

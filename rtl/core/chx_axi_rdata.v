@@ -35,7 +35,6 @@ module chx_axi_rdata #(
 
   localparam PTR_W = `CHX_RDF_W;
   localparam CNT_W = PTR_W + 1;
-  localparam [CNT_W-1:0] FULL = DEPTH;
   localparam integer LAST_ENTRY = DEPTH - 1;
   localparam [PTR_W-1:0] LAST_SLOT = LAST_ENTRY[PTR_W-1:0];
 
@@ -84,11 +83,33 @@ module chx_axi_rdata #(
     end
   end
 
-  // A full buffer of first beats that all wait for their partners could only happen with read
-  // data interleaved across eight IDs. They may then leave alone to avoid a deadlock, and each
-  // carries only its own error status.
+  // Free slots from the push pointer on. Entries leave out of order, so a free slot behind a
+  // waiting one does not count.
+  function [CNT_W-1:0] free_slots;
+    input [DEPTH-1:0] valid;
+    input [PTR_W-1:0] ptr;
+    reg [2*DEPTH-1:0] ahead;
+    reg open;
+    integer slot;
+    begin
+      ahead = {valid, valid} >> ptr;
+      open = 1'b1;
+      free_slots = {CNT_W{1'b0}};
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        open = open & ~ahead[slot];
+        free_slots = free_slots + {{(CNT_W - 1) {1'b0}}, open};
+      end
+    end
+  endfunction
+
+  wire [CNT_W-1:0] free_run = free_slots(valid_reg, push_ptr_reg);
+
+  // The push pointer stops at the oldest entry. Once it has come round to a first beat that
+  // waits for its partner and nothing else may leave, no R beat can come in, so the waiting
+  // beats leave alone, oldest first, each with only its own error status. With eight slots
+  // this needs read data interleaved across IDs.
   wire [DEPTH-1:0] may_leave = valid_reg & leave_reg;
-  wire stuck = (count_reg == FULL) & ~|may_leave;
+  wire stuck = (free_run == {CNT_W{1'b0}}) & ~|may_leave;
   wire [DEPTH-1:0] candidate = stuck ? valid_reg : may_leave;
 
   // oldest candidate
@@ -188,39 +209,27 @@ module chx_axi_rdata #(
     end
   end
 
-  // Free slots from the push pointer on, after this cycle's push and pop. Entries leave out of
-  // order, so a free slot behind a waiting one does not count.
+  // free slots once this cycle's push and pop are done
   wire [DEPTH-1:0] pop_sel = rdf_pop ? {{(DEPTH - 1) {1'b0}}, 1'b1} << pick : {DEPTH{1'b0}};
   wire [DEPTH-1:0] push_sel = push_valid ?
       {{(DEPTH - 1) {1'b0}}, 1'b1} << free_entry : {DEPTH{1'b0}};
-  wire [DEPTH-1:0] valid_next = (valid_reg & ~pop_sel) | push_sel;
   wire [PTR_W-1:0] ptr_next = push_valid ?
       (push_ptr_reg == LAST_SLOT ? {PTR_W{1'b0}} : push_ptr_reg + 1'b1) : push_ptr_reg;
-  wire [2*DEPTH-1:0] valid_twice = {valid_next, valid_next};
-  wire [DEPTH-1:0] valid_ahead = valid_twice[{1'b0, ptr_next}+:DEPTH];
-  reg [CNT_W-1:0] free_run;
-  reg run_open;
-
-  always @* begin
-    free_run = {CNT_W{1'b0}};
-    run_open = 1'b1;
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      run_open = run_open & ~valid_ahead[entry];
-      free_run = free_run + {{(CNT_W - 1) {1'b0}}, run_open};
-    end
-  end
+  wire [CNT_W-1:0] free_run_next = free_slots((valid_reg & ~pop_sel) | push_sel, ptr_next);
 
   // RREADY accounting
-  // RREADY reaches the port three cycles after we decide it, and an R handshake reaches us one
-  // cycle after the port through the shell's input tap. The three RREADY cycles in the delay line
-  // are exactly the handshakes not yet seen here. A slot freed by a pop in this cycle is read
-  // from the FIFO in the compare cycle of its CompData, which is no later than the first R beat
+  // RREADY reaches the port four cycles after we decide it, and an R handshake reaches us one
+  // cycle after the port through the shell's input register, so the four RREADY cycles in the
+  // delay line are exactly the handshakes not yet seen here. A slot freed by a pop in this cycle
+  // is read from the FIFO in the compare cycle of its CompData, one cycle before the first R beat
   // that this cycle's RREADY can bring.
   reg rready_reg;
   reg rready_d1_reg;
   reg rready_d2_reg;
+  reg rready_d3_reg;
   wire [CNT_W-1:0] in_flight = {{(CNT_W - 1) {1'b0}}, rready_reg} +
-      {{(CNT_W - 1) {1'b0}}, rready_d1_reg} + {{(CNT_W - 1) {1'b0}}, rready_d2_reg};
+      {{(CNT_W - 1) {1'b0}}, rready_d1_reg} + {{(CNT_W - 1) {1'b0}}, rready_d2_reg} +
+      {{(CNT_W - 1) {1'b0}}, rready_d3_reg};
 
   assign rready = rready_reg;
 
@@ -229,10 +238,12 @@ module chx_axi_rdata #(
       rready_reg    <= 1'b0;
       rready_d1_reg <= 1'b0;
       rready_d2_reg <= 1'b0;
+      rready_d3_reg <= 1'b0;
     end else begin
-      rready_reg    <= enable & (free_run > in_flight);
+      rready_reg    <= enable & (free_run_next > in_flight);
       rready_d1_reg <= rready_reg;
       rready_d2_reg <= rready_d1_reg;
+      rready_d3_reg <= rready_d2_reg;
     end
   end
 

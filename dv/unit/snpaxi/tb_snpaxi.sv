@@ -31,7 +31,7 @@ module tb_snpaxi;
   logic [   2*`CHX_RSP_W-1:0]    s_rsp_flit;
   logic [                   1:0] s_rsp_crd;
   logic                          s_dat_valid;
-  logic [     `CHX_DAT_W-1:0]    s_dat_flit;
+  logic [    `CHX_DATH_W-1:0]    s_dat_flit;
   logic                          s_dat_crd;
   logic                          m_snp_valid;
   logic [     `CHX_SNP_W-1:0]    m_snp_flit;
@@ -40,7 +40,9 @@ module tb_snpaxi;
   logic [     `CHX_RSP_W-1:0]    m_rsp_flit;
   logic                          m_rsp_crd;
   logic                          m_dat_valid;
-  logic [     `CHX_DAT_W-1:0]    m_dat_flit;
+  logic [    `CHX_DATH_W-1:0]    m_dat_flit;
+  logic [       `CHX_RDF_W:0]    m_dat_slot;
+  logic [    `CHX_LINE_W-1:0]    m_dat_addr;
   logic                          m_dat_crd;
   logic                          d_snp_valid;
   logic [     `CHX_SNP_W-1:0]    d_snp_flit;
@@ -60,17 +62,36 @@ module tb_snpaxi;
   logic                          slot_wr_snoop;
   logic                          slot_clr_valid;
   logic [            TrkW-1:0]   slot_clr_trk;
+  logic [    `CHX_LINE_W-1:0]    slot_wr_addr;
+  logic [          NumTrk-1:0]   trk_alloc;
   logic [            TrkW-1:0]   slot_rd_trk;
-  logic [  2*`CHX_DATA_W-1:0]    slot_rd_data;
   logic [    2*`CHX_BE_W-1:0]    slot_rd_mask;
+  logic [            TrkW-1:0]   map_trk;
+  logic [     `CHX_DBL_W-1:0]    map_trk_line;
+  logic                          map_trk_gen;
+  logic [     `CHX_WBQ_W-1:0]    map_wbq;
+  logic [     `CHX_DBL_W-1:0]    map_wbq_line;
+  logic                          map_wbq_gen;
+  logic                          merge_hold;
+  logic                          wr_move_valid;
+  logic [            TrkW-1:0]   wr_move_trk;
+  logic [     `CHX_WBQ_W-1:0]    wr_move_wbq;
+  logic                          dbw_valid;
+  logic [     `CHX_DBL_W-1:0]    dbw_line;
+  logic                          dbw_beat;
+  logic                          dbw_gen;
+  logic [      `CHX_BE_W-1:0]    dbw_take;
+  logic [  `CHX_DB_WORDS-1:0]    dbw_merge;
+  logic [    `CHX_LINE_W-1:0]    dbw_addr;
   logic [            RdqW-1:0]   info_rdq;
+  logic [    `CHX_LINE_W-1:0]    info_line;
   logic [   `CHX_AGENT_W-1:0]    info_agent;
   logic [   `CHX_TXNID_W-1:0]    info_txnid;
   logic [      `CHX_ST_W-1:0]    info_state;
   logic                          rdf_valid;
   logic [            RdqW-1:0]   rdf_rdq;
   logic                          rdf_beat;
-  logic [    `CHX_DATA_W-1:0]    rdf_data;
+  logic [       `CHX_RDF_W:0]    rdf_slot;
   logic                          rdf_err;
   logic                          rdf_pop;
   logic [                   1:0] ev_rsp_valid;
@@ -121,14 +142,16 @@ module tb_snpaxi;
   logic [    `CHX_LINE_W-1:0]    aw_line;
   logic                          aw_crd;
   logic                          w_valid;
-  logic [    `CHX_DATA_W-1:0]    w_data;
+  logic [     `CHX_DBL_W-1:0]    w_line;
+  logic                          w_beat;
+  logic                          w_gen;
+  logic [    `CHX_LINE_W-1:0]    w_addr;
   logic [      `CHX_BE_W-1:0]    w_strb;
   logic                          w_last;
   logic                          w_crd;
   logic                          rready;
   logic                          r_event;
   logic [    `CHX_ARID_W-1:0]    r_id;
-  logic [    `CHX_DATA_W-1:0]    r_data;
   logic [                   1:0] r_resp;
   logic                          r_last;
   logic                          bready;
@@ -161,6 +184,8 @@ module tb_snpaxi;
       .m_rsp_crd     (m_rsp_crd),
       .m_dat_valid   (m_dat_valid),
       .m_dat_flit    (m_dat_flit),
+      .m_dat_slot      (m_dat_slot),
+      .m_dat_addr      (m_dat_addr),
       .m_dat_crd     (m_dat_crd),
       .d_snp_valid   (d_snp_valid),
       .d_snp_flit    (d_snp_flit),
@@ -179,18 +204,30 @@ module tb_snpaxi;
       .slot_wr_valid (slot_wr_valid),
       .slot_wr_snoop (slot_wr_snoop),
       .slot_clr_valid(slot_clr_valid),
+      .slot_wr_addr    (slot_wr_addr),
       .slot_clr_trk  (slot_clr_trk),
       .slot_rd_trk   (slot_rd_trk),
-      .slot_rd_data  (slot_rd_data),
       .slot_rd_mask  (slot_rd_mask),
+      .map_trk         (map_trk),
+      .map_line        (map_trk_line),
+      .map_gen         (map_trk_gen),
+      .dbw_valid       (dbw_valid),
+      .dbw_line        (dbw_line),
+      .dbw_beat        (dbw_beat),
+      .dbw_gen         (dbw_gen),
+      .dbw_take        (dbw_take),
+      .dbw_merge       (dbw_merge),
+      .dbw_addr        (dbw_addr),
+      .merge_hold      (merge_hold),
       .info_rdq      (info_rdq),
+      .info_line       (info_line),
       .info_agent    (info_agent),
       .info_txnid    (info_txnid),
       .info_state    (info_state),
       .rdf_valid     (rdf_valid),
       .rdf_rdq       (rdf_rdq),
       .rdf_beat      (rdf_beat),
-      .rdf_data      (rdf_data),
+      .rdf_slot        (rdf_slot),
       .rdf_err       (rdf_err),
       .rdf_pop       (rdf_pop),
       .ev_rsp_valid  (ev_rsp_valid),
@@ -238,8 +275,14 @@ module tb_snpaxi;
       .trk_wr_way_valid(1'b0),
       .trk_wr_ready    (trk_wr_ready),
       .slot_rd_trk     (slot_rd_trk),
-      .slot_rd_data    (slot_rd_data),
       .slot_rd_mask    (slot_rd_mask),
+      .wr_move_valid   (wr_move_valid),
+      .wr_move_trk     (wr_move_trk),
+      .wr_move_wbq     (wr_move_wbq),
+      .wbq_map_idx     (map_wbq),
+      .wbq_map_line    (map_wbq_line),
+      .wbq_map_gen     (map_wbq_gen),
+      .merge_hold      (merge_hold),
       .ev_wrq_valid    (ev_wrq_valid),
       .ev_wrq_trk      (ev_wrq_trk),
       .wbq_rel_valid   (wbq_rel_valid),
@@ -257,6 +300,7 @@ module tb_snpaxi;
       .ev_move_txnid   (),
       .ev_move_ack     (),
       .info_rdq        (info_rdq),
+      .info_line       (info_line),
       .info_agent      (info_agent),
       .info_txnid      (info_txnid),
       .info_state      (info_state),
@@ -277,7 +321,7 @@ module tb_snpaxi;
       .rdf_valid       (rdf_valid),
       .rdf_rdq         (rdf_rdq),
       .rdf_beat        (rdf_beat),
-      .rdf_data        (rdf_data),
+      .rdf_slot        (rdf_slot),
       .rdf_err         (rdf_err),
       .rdf_pop         (rdf_pop),
       .ar_valid        (ar_valid),
@@ -289,14 +333,16 @@ module tb_snpaxi;
       .aw_line         (aw_line),
       .aw_crd          (aw_crd),
       .w_valid         (w_valid),
-      .w_data          (w_data),
+      .w_line          (w_line),
+      .w_beat          (w_beat),
+      .w_gen           (w_gen),
       .w_strb          (w_strb),
       .w_last          (w_last),
+      .w_addr          (w_addr),
       .w_crd           (w_crd),
       .rready          (rready),
       .r_event         (r_event),
       .r_id            (r_id),
-      .r_data          (r_data),
       .r_resp          (r_resp),
       .r_last          (r_last),
       .bready          (bready),
@@ -343,7 +389,7 @@ module tb_snpaxi;
   logic [2-1:0] s_rsp_valid_shadow;
   logic [2*`CHX_RSP_W-1:0] s_rsp_flit_shadow;
   logic s_dat_valid_shadow;
-  logic [`CHX_DAT_W-1:0] s_dat_flit_shadow;
+  logic [`CHX_DATH_W-1:0] s_dat_flit_shadow;
   logic m_snp_crd_shadow;
   logic m_rsp_crd_shadow;
   logic m_dat_crd_shadow;
@@ -374,7 +420,6 @@ module tb_snpaxi;
   logic w_crd_shadow;
   logic r_event_shadow;
   logic [`CHX_ARID_W-1:0] r_id_shadow;
-  logic [`CHX_DATA_W-1:0] r_data_shadow;
   logic [2-1:0] r_resp_shadow;
   logic r_last_shadow;
   logic b_event_shadow;
@@ -387,7 +432,9 @@ module tb_snpaxi;
   logic m_rsp_valid_shadow;
   logic [`CHX_RSP_W-1:0] m_rsp_flit_shadow;
   logic m_dat_valid_shadow;
-  logic [`CHX_DAT_W-1:0] m_dat_flit_shadow;
+  logic [`CHX_DATH_W-1:0] m_dat_flit_shadow;
+  logic [`CHX_RDF_W:0] m_dat_slot_shadow;
+  logic [`CHX_LINE_W-1:0] m_dat_addr_shadow;
   logic ar_valid_shadow;
   logic [`CHX_ARID_W-1:0] ar_id_shadow;
   logic [`CHX_LINE_W-1:0] ar_line_shadow;
@@ -395,7 +442,30 @@ module tb_snpaxi;
   logic [`CHX_AWID_W-1:0] aw_id_shadow;
   logic [`CHX_LINE_W-1:0] aw_line_shadow;
   logic w_valid_shadow;
-  logic [`CHX_DATA_W-1:0] w_data_shadow;
+  logic [`CHX_DBL_W-1:0] w_line_shadow;
+  logic w_beat_shadow;
+  logic w_gen_shadow;
+  logic [`CHX_LINE_W-1:0] w_addr_shadow;
+  logic dbw_valid_shadow;
+  logic [`CHX_DBL_W-1:0] dbw_line_shadow;
+  logic dbw_beat_shadow;
+  logic dbw_gen_shadow;
+  logic [`CHX_BE_W-1:0] dbw_take_shadow;
+  logic [`CHX_DB_WORDS-1:0] dbw_merge_shadow;
+  logic [`CHX_LINE_W-1:0] dbw_addr_shadow;
+  logic [`CHX_LINE_W-1:0] slot_wr_addr_shadow;
+  logic [NumTrk-1:0] trk_alloc_shadow;
+  logic [TrkW-1:0] map_trk_shadow;
+  logic [`CHX_DBL_W-1:0] map_trk_line_shadow;
+  logic map_trk_gen_shadow;
+  logic [`CHX_WBQ_W-1:0] map_wbq_shadow;
+  logic [`CHX_DBL_W-1:0] map_wbq_line_shadow;
+  logic map_wbq_gen_shadow;
+  logic merge_hold_shadow;
+  logic wr_move_valid_shadow;
+  logic [TrkW-1:0] wr_move_trk_shadow;
+  logic [`CHX_WBQ_W-1:0] wr_move_wbq_shadow;
+  logic [`CHX_LINE_W-1:0] info_line_shadow;
   logic [`CHX_BE_W-1:0] w_strb_shadow;
   logic w_last_shadow;
   logic rready_shadow;
@@ -415,19 +485,18 @@ module tb_snpaxi;
   logic [`CHX_TXNID_W-1:0] info_txnid_shadow;
   logic [`CHX_ST_W-1:0] info_state_shadow;
   logic [TrkW-1:0] slot_rd_trk_shadow;
-  logic [2*`CHX_DATA_W-1:0] slot_rd_data_shadow;
   logic [2*`CHX_BE_W-1:0] slot_rd_mask_shadow;
   logic rdf_valid_shadow;
   logic [RdqW-1:0] rdf_rdq_shadow;
   logic rdf_beat_shadow;
-  logic [`CHX_DATA_W-1:0] rdf_data_shadow;
+  logic [`CHX_RDF_W:0] rdf_slot_shadow;
   logic rdf_err_shadow;
   logic rdf_pop_shadow;
   logic ev_cdat_valid_shadow;
   logic [RdqW-1:0] ev_cdat_rdq_shadow;
 
-  localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp});
-  localparam int OutputW = $bits({s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold});
+  localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_wr_addr, trk_alloc, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_resp, r_last, b_event, b_id, b_resp});
+  localparam int OutputW = $bits({s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, m_dat_slot, m_dat_addr, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_line, w_beat, w_gen, w_strb, w_last, w_addr, dbw_valid, dbw_line, dbw_beat, dbw_gen, dbw_take, dbw_merge, dbw_addr, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold});
 
   logic [InputW-1:0] input_delay[2];
   logic [OutputW-1:0] output_delay[2];
@@ -441,18 +510,18 @@ module tb_snpaxi;
   assign rst_n_shadow = rst_n_delayed && delay_filled == 2;
 
   always @(posedge clk) begin
-    input_delay[0] <= {rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_data, r_resp, r_last, b_event, b_id, b_resp};
+    input_delay[0] <= {rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_wr_addr, trk_alloc, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_resp, r_last, b_event, b_id, b_resp};
     input_delay[1] <= input_delay[0];
-    output_delay[0] <= {s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_data, w_strb, w_last, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold};
+    output_delay[0] <= {s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, m_dat_slot, m_dat_addr, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_line, w_beat, w_gen, w_strb, w_last, w_addr, dbw_valid, dbw_line, dbw_beat, dbw_gen, dbw_take, dbw_merge, dbw_addr, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold};
     output_delay[1] <= output_delay[0];
   end
 
-  assign {rst_n_delayed, sweep_done_shadow, s_rsp_valid_shadow, s_rsp_flit_shadow, s_dat_valid_shadow, s_dat_flit_shadow, m_snp_crd_shadow, m_rsp_crd_shadow, m_dat_crd_shadow, iss_snp_rsv_shadow, iss_rd_rsv_shadow, d_snp_valid_shadow, d_snp_flit_shadow, trk_snp_valid_shadow, trk_snp_flit_shadow, trk_rsp_valid_shadow, trk_rsp_flit_shadow, ing_rsp_valid_shadow, ing_rsp_flit_shadow, slot_wr_valid_shadow, slot_wr_snoop_shadow, slot_clr_valid_shadow, slot_clr_trk_shadow, d_look_line_shadow, d_ar_valid_shadow, d_ar_trk_shadow, d_ar_line_shadow, trk_rd_valid_shadow, trk_rd_trk_shadow, trk_rd_line_shadow, trk_wr_valid_shadow, trk_wr_trk_shadow, trk_wr_line_shadow, ar_crd_shadow, aw_crd_shadow, w_crd_shadow, r_event_shadow, r_id_shadow, r_data_shadow, r_resp_shadow, r_last_shadow, b_event_shadow, b_id_shadow, b_resp_shadow} = input_delay[1];
+  assign {rst_n_delayed, sweep_done_shadow, s_rsp_valid_shadow, s_rsp_flit_shadow, s_dat_valid_shadow, s_dat_flit_shadow, m_snp_crd_shadow, m_rsp_crd_shadow, m_dat_crd_shadow, iss_snp_rsv_shadow, iss_rd_rsv_shadow, d_snp_valid_shadow, d_snp_flit_shadow, trk_snp_valid_shadow, trk_snp_flit_shadow, trk_rsp_valid_shadow, trk_rsp_flit_shadow, ing_rsp_valid_shadow, ing_rsp_flit_shadow, slot_wr_valid_shadow, slot_wr_snoop_shadow, slot_wr_addr_shadow, trk_alloc_shadow, slot_clr_valid_shadow, slot_clr_trk_shadow, d_look_line_shadow, d_ar_valid_shadow, d_ar_trk_shadow, d_ar_line_shadow, trk_rd_valid_shadow, trk_rd_trk_shadow, trk_rd_line_shadow, trk_wr_valid_shadow, trk_wr_trk_shadow, trk_wr_line_shadow, ar_crd_shadow, aw_crd_shadow, w_crd_shadow, r_event_shadow, r_id_shadow, r_resp_shadow, r_last_shadow, b_event_shadow, b_id_shadow, b_resp_shadow} = input_delay[1];
 
   always @(posedge clk) begin
     if (!rst_n_shadow) shadow_compare <= 1'b1;
     if (shadow_compare && rst_n_shadow) begin
-      check(output_delay[1] == {s_rsp_crd_shadow, s_dat_crd_shadow, m_snp_valid_shadow, m_snp_flit_shadow, m_rsp_valid_shadow, m_rsp_flit_shadow, m_dat_valid_shadow, m_dat_flit_shadow, ar_valid_shadow, ar_id_shadow, ar_line_shadow, aw_valid_shadow, aw_id_shadow, aw_line_shadow, w_valid_shadow, w_data_shadow, w_strb_shadow, w_last_shadow, rready_shadow, bready_shadow, ev_axi_err_valid_shadow, ev_axi_err_write_shadow, ev_axi_err_id_shadow, ev_axi_err_resp_shadow, snp_room_shadow, snp_age_hold_shadow, rd_room_shadow, rd_age_hold_shadow},
+      check(output_delay[1] == {s_rsp_crd_shadow, s_dat_crd_shadow, m_snp_valid_shadow, m_snp_flit_shadow, m_rsp_valid_shadow, m_rsp_flit_shadow, m_dat_valid_shadow, m_dat_flit_shadow, m_dat_slot_shadow, m_dat_addr_shadow, ar_valid_shadow, ar_id_shadow, ar_line_shadow, aw_valid_shadow, aw_id_shadow, aw_line_shadow, w_valid_shadow, w_line_shadow, w_beat_shadow, w_gen_shadow, w_strb_shadow, w_last_shadow, w_addr_shadow, dbw_valid_shadow, dbw_line_shadow, dbw_beat_shadow, dbw_gen_shadow, dbw_take_shadow, dbw_merge_shadow, dbw_addr_shadow, rready_shadow, bready_shadow, ev_axi_err_valid_shadow, ev_axi_err_write_shadow, ev_axi_err_id_shadow, ev_axi_err_resp_shadow, snp_room_shadow, snp_age_hold_shadow, rd_room_shadow, rd_age_hold_shadow},
             "shadow copy matches two cycles later");
     end
   end
@@ -478,6 +547,8 @@ module tb_snpaxi;
       .m_rsp_crd       (m_rsp_crd_shadow),
       .m_dat_valid     (m_dat_valid_shadow),
       .m_dat_flit      (m_dat_flit_shadow),
+      .m_dat_slot      (m_dat_slot_shadow),
+      .m_dat_addr      (m_dat_addr_shadow),
       .m_dat_crd       (m_dat_crd_shadow),
       .d_snp_valid     (d_snp_valid_shadow),
       .d_snp_flit      (d_snp_flit_shadow),
@@ -496,18 +567,30 @@ module tb_snpaxi;
       .slot_wr_valid   (slot_wr_valid_shadow),
       .slot_wr_snoop   (slot_wr_snoop_shadow),
       .slot_clr_valid  (slot_clr_valid_shadow),
+      .slot_wr_addr    (slot_wr_addr_shadow),
       .slot_clr_trk    (slot_clr_trk_shadow),
       .slot_rd_trk     (slot_rd_trk_shadow),
-      .slot_rd_data    (slot_rd_data_shadow),
       .slot_rd_mask    (slot_rd_mask_shadow),
+      .map_trk         (map_trk_shadow),
+      .map_line        (map_trk_line_shadow),
+      .map_gen         (map_trk_gen_shadow),
+      .dbw_valid       (dbw_valid_shadow),
+      .dbw_line        (dbw_line_shadow),
+      .dbw_beat        (dbw_beat_shadow),
+      .dbw_gen         (dbw_gen_shadow),
+      .dbw_take        (dbw_take_shadow),
+      .dbw_merge       (dbw_merge_shadow),
+      .dbw_addr        (dbw_addr_shadow),
+      .merge_hold      (merge_hold_shadow),
       .info_rdq        (info_rdq_shadow),
+      .info_line       (info_line_shadow),
       .info_agent      (info_agent_shadow),
       .info_txnid      (info_txnid_shadow),
       .info_state      (info_state_shadow),
       .rdf_valid       (rdf_valid_shadow),
       .rdf_rdq         (rdf_rdq_shadow),
       .rdf_beat        (rdf_beat_shadow),
-      .rdf_data        (rdf_data_shadow),
+      .rdf_slot        (rdf_slot_shadow),
       .rdf_err         (rdf_err_shadow),
       .rdf_pop         (rdf_pop_shadow),
       .ev_rsp_valid    (),
@@ -555,8 +638,14 @@ module tb_snpaxi;
       .trk_wr_way_valid(1'b0),
       .trk_wr_ready    (),
       .slot_rd_trk     (slot_rd_trk_shadow),
-      .slot_rd_data    (slot_rd_data_shadow),
       .slot_rd_mask    (slot_rd_mask_shadow),
+      .wr_move_valid   (wr_move_valid_shadow),
+      .wr_move_trk     (wr_move_trk_shadow),
+      .wr_move_wbq     (wr_move_wbq_shadow),
+      .wbq_map_idx     (map_wbq_shadow),
+      .wbq_map_line    (map_wbq_line_shadow),
+      .wbq_map_gen     (map_wbq_gen_shadow),
+      .merge_hold      (merge_hold_shadow),
       .ev_wrq_valid    (),
       .ev_wrq_trk      (),
       .wbq_rel_valid   (),
@@ -574,6 +663,7 @@ module tb_snpaxi;
       .ev_move_txnid   (),
       .ev_move_ack     (),
       .info_rdq        (info_rdq_shadow),
+      .info_line       (info_line_shadow),
       .info_agent      (info_agent_shadow),
       .info_txnid      (info_txnid_shadow),
       .info_state      (info_state_shadow),
@@ -594,7 +684,7 @@ module tb_snpaxi;
       .rdf_valid       (rdf_valid_shadow),
       .rdf_rdq         (rdf_rdq_shadow),
       .rdf_beat        (rdf_beat_shadow),
-      .rdf_data        (rdf_data_shadow),
+      .rdf_slot        (rdf_slot_shadow),
       .rdf_err         (rdf_err_shadow),
       .rdf_pop         (rdf_pop_shadow),
       .ar_valid        (ar_valid_shadow),
@@ -606,14 +696,16 @@ module tb_snpaxi;
       .aw_line         (aw_line_shadow),
       .aw_crd          (aw_crd_shadow),
       .w_valid         (w_valid_shadow),
-      .w_data          (w_data_shadow),
+      .w_line          (w_line_shadow),
+      .w_beat          (w_beat_shadow),
+      .w_gen           (w_gen_shadow),
       .w_strb          (w_strb_shadow),
       .w_last          (w_last_shadow),
+      .w_addr          (w_addr_shadow),
       .w_crd           (w_crd_shadow),
       .rready          (rready_shadow),
       .r_event         (r_event_shadow),
       .r_id            (r_id_shadow),
-      .r_data          (r_data_shadow),
       .r_resp          (r_resp_shadow),
       .r_last          (r_last_shadow),
       .bready          (bready_shadow),
@@ -624,6 +716,43 @@ module tb_snpaxi;
       .ev_axi_err_write(ev_axi_err_write_shadow),
       .ev_axi_err_id   (ev_axi_err_id_shadow),
       .ev_axi_err_resp (ev_axi_err_resp_shadow)
+  );
+
+  // buffer line owners of both copies
+  chx_line_map #(
+      .NUM_TRK(NumTrk),
+      .TRK_W  (TrkW)
+  ) u_line_map (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .alloc     (trk_alloc),
+      .swap_valid(wr_move_valid),
+      .swap_trk  (wr_move_trk),
+      .swap_wbq  (wr_move_wbq),
+      .trk_idx   (map_trk),
+      .trk_line  (map_trk_line),
+      .trk_gen   (map_trk_gen),
+      .wbq_idx   (map_wbq),
+      .wbq_line  (map_wbq_line),
+      .wbq_gen   (map_wbq_gen)
+  );
+
+  chx_line_map #(
+      .NUM_TRK(NumTrk),
+      .TRK_W  (TrkW)
+  ) u_line_map_shadow (
+      .clk       (clk),
+      .rst_n     (rst_n_shadow),
+      .alloc     (trk_alloc_shadow),
+      .swap_valid(wr_move_valid_shadow),
+      .swap_trk  (wr_move_trk_shadow),
+      .swap_wbq  (wr_move_wbq_shadow),
+      .trk_idx   (map_trk_shadow),
+      .trk_line  (map_trk_line_shadow),
+      .trk_gen   (map_trk_gen_shadow),
+      .wbq_idx   (map_wbq_shadow),
+      .wbq_line  (map_wbq_line_shadow),
+      .wbq_gen   (map_wbq_gen_shadow)
   );
 
   // memory contents, a hash of line and beat
@@ -689,6 +818,11 @@ module tb_snpaxi;
   int  wready_rate = 60;
   int  snp_agent_depth = 8;
 
+  // payloads that the shell model reads for the core's W and CompData commands
+  beat_t w_model_data;
+  beat_t m_dat_model_data;
+  bit    m_dat_model_alone;
+
   // ------------------------------------------------------------------
   // shell model: core outputs reach the port three cycles after their register
 
@@ -703,6 +837,7 @@ module tb_snpaxi;
     beat_t                 w_data;
     strb_t                 w_strb;
     logic                  w_last;
+    line_t                 w_addr;
     logic                  rready;
     logic                  bready;
     logic                  m_snp_valid;
@@ -710,7 +845,10 @@ module tb_snpaxi;
     logic                  m_rsp_valid;
     logic [`CHX_RSP_W-1:0] m_rsp_flit;
     logic                  m_dat_valid;
-    logic [`CHX_DAT_W-1:0] m_dat_flit;
+    logic [`CHX_DATH_W-1:0] m_dat_flit;
+    beat_t                 m_dat_data;
+    bit                    m_dat_alone;
+    line_t                 m_dat_addr;
     logic [1:0]            s_rsp_crd;
     logic                  s_dat_crd;
   } core_out_t;
@@ -727,7 +865,8 @@ module tb_snpaxi;
     value.aw_id       = aw_id;
     value.aw_line     = aw_line;
     value.w_valid     = w_valid;
-    value.w_data      = w_data;
+    value.w_data      = w_model_data;
+    value.w_addr      = w_addr;
     value.w_strb      = w_strb;
     value.w_last      = w_last;
     value.rready      = rready;
@@ -738,6 +877,9 @@ module tb_snpaxi;
     value.m_rsp_flit  = m_rsp_flit;
     value.m_dat_valid = m_dat_valid;
     value.m_dat_flit  = m_dat_flit;
+    value.m_dat_data  = m_dat_model_data;
+    value.m_dat_alone = m_dat_model_alone;
+    value.m_dat_addr  = m_dat_addr;
     value.s_rsp_crd   = s_rsp_crd;
     value.s_dat_crd   = s_dat_crd;
     return value;
@@ -771,10 +913,16 @@ module tb_snpaxi;
   int        moved_to[int];
   bit        rdq_sent[int];
   bit        read_error_of[line_t];
+  bit        read_error0_of[line_t];
+  int        r_beat1_port_cycle[line_t];
   int        free_read_trk[$];
   addr_t     ar_buffer[$];
   mem_read_t mem_reads[$];
   bit        r_presenting = 0;
+  bit        r_port_valid = 0;
+  logic [`CHX_ARID_W-1:0] r_port_id;
+  logic [1:0] r_port_resp;
+  bit        r_port_last;
   int        r_index;
   int        reads_issued = 0;
   int        reads_done = 0;
@@ -830,6 +978,8 @@ module tb_snpaxi;
     bit           accepted;
     int           wid;
     int           entry;
+    int           buffer_line;
+    bit           buffer_gen;
   } write_t;
 
   typedef struct {
@@ -871,12 +1021,16 @@ module tb_snpaxi;
   bit        mem_w_last[$];
   mem_b_t    mem_b[$];
   bit        b_presenting = 0;
+  bit        b_port_valid = 0;
+  logic [`CHX_AWID_W-1:0] b_port_id;
+  logic [1:0] b_port_resp;
   int        b_index;
   int        dat_credits = 0;
   int        dat_credits_total = 0;
   int        malformed_transfers = 0;
   int        stray_beats = 0;
   bit        verdict_valid = 0;
+  line_t     verdict_addr = '0;
   bit        verdict_snoop = 0;
   int        expected_write_errors = 0;
   int        seen_write_errors = 0;
@@ -885,6 +1039,8 @@ module tb_snpaxi;
   int        entry_of_line[line_t];
   bit        entry_busy[`CHX_WBQ_DEPTH];
   int        entry_free_pending[$];
+  int        entry_free_staged[$];
+  line_t     owt_clear_staged[$];
   line_t     look_line_driven;
   line_t     owt_clear_pending[$];
   int        serial_of_trk[int];
@@ -909,6 +1065,219 @@ module tb_snpaxi;
   int                    s_rsp_credits_total[2] = '{0, 0};
   logic [`CHX_RSP_W-1:0] s_rsp_sent[int][2];
   bit                    s_rsp_sent_valid[int][2];
+
+  // ------------------------------------------------------------------
+  // line-data buffer and read-data FIFO of the shell, with the payloads the core never sees
+
+  localparam int DbGap = `CHX_DB_GAP;
+  localparam int Words = `CHX_DB_WORDS;
+  localparam int FifoSlots = 1 << `CHX_RDF_W;
+
+  typedef struct {
+    logic [`CHX_DBL_W-1:0]    line;
+    bit                       beat;
+    bit                       gen;
+    strb_t                    take;
+    logic [`CHX_DB_WORDS-1:0] merge;
+    line_t                    addr;
+    beat_t                    data;
+  } dbw_t;
+
+  typedef struct {
+    int   apply_cycle;
+    dbw_t command;
+  } pending_write_t;
+
+  typedef struct {
+    beat_t                    data;
+    logic [`CHX_DB_WORDS-1:0] written;
+    logic [`CHX_DB_WORDS-1:0] gen;
+  } stored_beat_t;
+
+  // line owners as the core should keep them
+  int              trk_line_model[NumTrk];
+  bit              trk_gen_model[NumTrk];
+  int              entry_line_model[`CHX_WBQ_DEPTH];
+  bit              entry_gen_model[`CHX_WBQ_DEPTH];
+
+  // byte masks per tracker, and the write command each kept beat must give
+  logic [63:0]     requester_mask_model[NumTrk];
+  logic [63:0]     snoop_mask_model[NumTrk];
+  dbw_t            expected_dbw[int];
+  pending_write_t  pending_writes[$];
+  stored_beat_t    buffer_model[int];
+  int              dbw_commands = 0;
+  int              merge_commands = 0;
+  int              w_order[$];
+  int              w_next_beat = 0;
+
+  // read-data FIFO, filled in port order
+  beat_t           fifo_data[FifoSlots];
+  bit              fifo_full[FifoSlots];
+  bit              fifo_wrap[FifoSlots];
+  line_t           fifo_line[FifoSlots];
+  int              fifo_named_cycle[FifoSlots];
+  int              fifo_push_slot = 0;
+  bit              fifo_push_wrap = 0;
+  int              fifo_reuse_min = 1000;
+
+  function automatic void reset_line_models();
+    foreach (trk_line_model[trk]) begin
+      trk_line_model[trk] = trk;
+      trk_gen_model[trk] = 0;
+      requester_mask_model[trk] = '0;
+      snoop_mask_model[trk] = '0;
+    end
+    foreach (entry_line_model[entry]) begin
+      entry_line_model[entry] = NumTrk + entry;
+      entry_gen_model[entry] = 0;
+    end
+    expected_dbw.delete();
+    pending_writes = {};
+    buffer_model.delete();
+    w_order = {};
+    w_next_beat = 0;
+    foreach (fifo_full[slot]) begin
+      fifo_full[slot] = 0;
+      fifo_wrap[slot] = 0;
+      fifo_named_cycle[slot] = -100;
+    end
+    fifo_push_slot = 0;
+    fifo_push_wrap = 0;
+  endfunction
+
+  // A kept beat takes all its bytes from the requester, and only the bytes the requester has not
+  // written from a snoop. A word merges when it holds bytes of this use that the beat leaves.
+  function automatic void expect_write_command(int trk, bit snoop, int beat, strb_t be,
+                                               beat_t data, line_t addr, int port_cycle);
+    strb_t requester_half = requester_mask_model[trk][beat*32+:32];
+    strb_t snoop_half = snoop_mask_model[trk][beat*32+:32];
+    strb_t take;
+    dbw_t command;
+    if (!snoop) begin
+      take = be;
+      requester_mask_model[trk][beat*32+:32] = requester_half | be;
+    end else if (snoop_half != 0) begin
+      take = '0;
+    end else begin
+      take = be & ~requester_half;
+      snoop_mask_model[trk][beat*32+:32] = be;
+    end
+    if (take == 0) return;
+    command.line = `CHX_DBL_W'(trk_line_model[trk]);
+    command.beat = beat[0];
+    command.gen = trk_gen_model[trk];
+    command.take = take;
+    for (int word = 0; word < Words; word++) begin
+      command.merge[word] = take[word*8+:8] != 0 &&
+          ((requester_half[word*8+:8] | snoop_half[word*8+:8]) & ~take[word*8+:8]) != 0;
+    end
+    command.addr = addr;
+    command.data = data;
+    expected_dbw[port_cycle+`CHX_DBW_LAT] = command;
+  endfunction
+
+  // Writes are applied DbGap cycles after their command, so a W read that comes sooner finds the
+  // old bytes.
+  function automatic void apply_writes(int now);
+    while (pending_writes.size() != 0 && pending_writes[0].apply_cycle <= now) begin
+      dbw_t command = pending_writes.pop_front().command;
+      int key = int'(command.line) * 2 + int'(command.beat);
+      stored_beat_t stored = buffer_model.exists(key) ? buffer_model[key] : '{'0, '0, '0};
+      for (int word = 0; word < Words; word++) begin
+        if (command.take[word*8+:8] == 0) continue;
+        if (command.merge[word]) begin
+          check(stored.written[word] && stored.gen[word] == command.gen,
+                $sformatf("merge of line %0d beat %0d word %0d finds a word of this use",
+                          command.line, command.beat, word));
+          for (int byte_index = word * 8; byte_index < word * 8 + 8; byte_index++) begin
+            if (command.take[byte_index]) begin
+              stored.data[byte_index*8+:8] = command.data[byte_index*8+:8];
+            end
+          end
+        end else begin
+          stored.data[word*64+:64] = command.data[word*64+:64];
+          stored.written[word] = 1'b1;
+          stored.gen[word] = command.gen;
+        end
+      end
+      buffer_model[key] = stored;
+    end
+  endfunction
+
+  // the shell's side of the data commands of the cycle just ended
+  task automatic shell_data();
+    int out_cycle = cycle - 1;
+
+    // buffer write command
+    if (expected_dbw.exists(out_cycle)) begin
+      dbw_t want = expected_dbw[out_cycle];
+      expected_dbw.delete(out_cycle);
+      check(dbw_valid === 1'b1, $sformatf("write command for the beat of cycle %0d",
+                                          out_cycle - `CHX_DBW_LAT));
+      if (dbw_valid === 1'b1) begin
+        check(dbw_line == want.line && dbw_beat == want.beat && dbw_gen == want.gen,
+              $sformatf("write command line %0d beat %0d gen %0d, expected %0d %0d %0d", dbw_line,
+                        dbw_beat, dbw_gen, want.line, want.beat, want.gen));
+        check(dbw_take == want.take, $sformatf("write command takes %h, expected %h", dbw_take,
+                                               want.take));
+        check(dbw_merge == want.merge, $sformatf("write command merges %b, expected %b",
+                                                 dbw_merge, want.merge));
+        check(dbw_addr == want.addr, "write command names the line address");
+        dbw_commands++;
+        if (want.merge != 0) merge_commands++;
+        pending_writes.push_back('{out_cycle + DbGap, want});
+      end
+    end else begin
+      check(dbw_valid !== 1'b1, "no write command without a kept beat");
+    end
+
+    // W command, read from the buffer
+    apply_writes(out_cycle);
+    w_model_data = '0;
+    if (w_valid === 1'b1) begin
+      int key = int'(w_line) * 2 + int'(w_beat);
+      stored_beat_t stored = buffer_model.exists(key) ? buffer_model[key] : '{'0, '0, '0};
+      check(!(dbw_valid === 1'b1 && dbw_merge != 0), "no W command beside a merge");
+      check(w_order.size() != 0, "W command of a queued write");
+      if (w_order.size() != 0) begin
+        write_t write = writes[w_order[0]];
+        check(int'(w_line) == write.buffer_line && w_gen == write.buffer_gen &&
+              w_addr == write.line, $sformatf(
+              "W command line %0d gen %0d address %h, expected %0d %0d %h", w_line, w_gen,
+              w_addr, write.buffer_line, write.buffer_gen, write.line));
+        check(int'(w_beat) == w_next_beat && w_last == (w_next_beat == 1), "W beats in order");
+        w_next_beat = w_last ? 0 : 1;
+        if (w_last) void'(w_order.pop_front());
+      end
+      for (int word = 0; word < Words; word++) begin
+        if (w_strb[word*8+:8] == 0) continue;
+        check(stored.written[word] && stored.gen[word] == w_gen, $sformatf(
+              "W read of line %0d beat %0d word %0d finds a word written in this use", w_line,
+              w_beat, word));
+      end
+      for (int byte_index = 0; byte_index < 32; byte_index++) begin
+        if (w_strb[byte_index]) w_model_data[byte_index*8+:8] = stored.data[byte_index*8+:8];
+      end
+    end
+
+    // CompData command, read from the FIFO
+    m_dat_model_data = '0;
+    m_dat_model_alone = 0;
+    if (m_dat_valid === 1'b1) begin
+      int slot = int'(m_dat_slot[`CHX_RDF_W-1:0]);
+      check(fifo_full[slot] && fifo_wrap[slot] == m_dat_slot[`CHX_RDF_W], $sformatf(
+            "CompData names FIFO slot %0d wrap %0d, which holds a beat", slot,
+            m_dat_slot[`CHX_RDF_W]));
+      m_dat_model_data = fifo_data[slot];
+
+      // The core pairs a second beat in the cycle after it hears of it, two after its port cycle.
+      m_dat_model_alone = !(r_beat1_port_cycle.exists(fifo_line[slot]) &&
+                            r_beat1_port_cycle[fifo_line[slot]] <= out_cycle - 3);
+      fifo_full[slot] = 0;
+      fifo_named_cycle[slot] = out_cycle;
+    end
+  endtask
 
   // ------------------------------------------------------------------
   // per-cycle model
@@ -937,6 +1306,7 @@ module tb_snpaxi;
     in_reset <= !rst_n;
     if (rst_n) begin
       core_out_t sample;
+      shell_data();
       sample = sample_outputs();
       delay_line[2] = delay_line[1];
       delay_line[1] = delay_line[0];
@@ -1114,6 +1484,19 @@ module tb_snpaxi;
       if (entry >= 0) entry_busy[entry] = 1;
       writes[serial].entry = entry;
       writes[serial].accepted = 1;
+
+      // the tracker and the entry swap buffer lines
+      if (entry >= 0) begin
+        int line = trk_line_model[trk];
+        bit gen = trk_gen_model[trk];
+        writes[serial].buffer_line = line;
+        writes[serial].buffer_gen = gen;
+        trk_line_model[trk] = entry_line_model[entry];
+        trk_gen_model[trk] = entry_gen_model[entry];
+        entry_line_model[entry] = line;
+        entry_gen_model[entry] = gen;
+      end
+      w_order.push_back(serial);
       writes_accepted_order.push_back(trk);
       void'(write_ready_queue.pop_front());
     end
@@ -1161,6 +1544,7 @@ module tb_snpaxi;
       read.error[0] = chance(r_error_rate);
       read.error[1] = interleave_depth >= `CHX_RDATA_FIFO ? read.error[0] : chance(r_error_rate);
       read_error_of[request.line] = read.error[0] | read.error[1];
+      read_error0_of[request.line] = read.error[0];
       if (read.error[0] | read.error[1]) begin
         expected_read_errors += (read.error[0] && read.error[1]) ? 2 : 1;
         read_errors_total++;
@@ -1169,8 +1553,13 @@ module tb_snpaxi;
       ar_crd <= 1'b1;
     end
 
-    // R channel with random gaps, one burst at a time unless interleaving
-    r_event <= 1'b0;
+    // R channel with random gaps, one burst at a time unless interleaving. The core hears of each
+    // handshake one cycle after the port, through the shell's input register.
+    r_event <= r_port_valid;
+    r_id <= r_port_id;
+    r_resp <= r_port_resp;
+    r_last <= r_port_last;
+    r_port_valid = 0;
     if (!r_presenting && !chance(r_gap_rate)) begin
       if (!interleave_reads) begin
         if (mem_reads.size() != 0 &&
@@ -1197,13 +1586,29 @@ module tb_snpaxi;
     if (r_presenting && port.rready) begin
       mem_read_t read = mem_reads[r_index];
       int beat = read.next_beat;
-      r_event <= 1'b1;
-      r_id <= read.id;
-      r_data <= memory_beat(read.line, beat);
+      r_port_valid = 1;
+      r_port_id = read.id;
       beat_resp = read.error[beat] ? (chance(50) ? `CHX_AXI_SLVERR : `CHX_AXI_DECERR) :
           `CHX_AXI_OKAY;
-      r_resp <= beat_resp;
-      r_last <= beat == 1;
+      r_port_resp = beat_resp;
+      r_port_last = beat == 1;
+
+      // the payload takes the next FIFO slot, which its last CompData must have left
+      check(!fifo_full[fifo_push_slot], $sformatf("R beat into FIFO slot %0d, which is free",
+                                                  fifo_push_slot));
+      check(fifo_named_cycle[fifo_push_slot] + 2 <= cycle, $sformatf(
+            "R beat into FIFO slot %0d no earlier than the compare of its last CompData",
+            fifo_push_slot));
+      if (cycle - fifo_named_cycle[fifo_push_slot] < fifo_reuse_min) begin
+        fifo_reuse_min = cycle - fifo_named_cycle[fifo_push_slot];
+      end
+      fifo_data[fifo_push_slot] = memory_beat(read.line, beat);
+      fifo_line[fifo_push_slot] = read.line;
+      if (beat == 1) r_beat1_port_cycle[read.line] = cycle;
+      fifo_full[fifo_push_slot] = 1;
+      fifo_wrap[fifo_push_slot] = fifo_push_wrap;
+      if (fifo_push_slot == FifoSlots - 1) fifo_push_wrap = !fifo_push_wrap;
+      fifo_push_slot = (fifo_push_slot + 1) % FifoSlots;
       r_presenting = 0;
       if (beat == 0) first_resp[read.id] = beat_resp;
       if (beat == 1 && (read.error[0] || read.error[1])) begin
@@ -1220,7 +1625,7 @@ module tb_snpaxi;
 
     // CompData at the requester
     if (port.m_dat_valid) begin
-      logic [`CHX_DAT_W-1:0] flit = port.m_dat_flit;
+      logic [`CHX_DATH_W-1:0] flit = port.m_dat_flit;
       // The port sees CompData a few cycles late, when its entry may already be reused, so the
       // read is found by its TxnID, which is a one-to-one function of the tracker here.
       int trk = -1;
@@ -1235,14 +1640,17 @@ module tb_snpaxi;
       check(reads.exists(trk), $sformatf("CompData for live read %0d", trk));
       if (reads.exists(trk)) begin
         line_t line = reads[trk].line;
-        logic [1:0] err = read_error_of[line] ? `CHX_ERR_FAULT : `CHX_ERR_OK;
+        // A first beat that left before its second beat arrived has only its own status.
+        bit failed = (beat == 0 && port.m_dat_alone) ? read_error0_of[line] : read_error_of[line];
+        logic [1:0] err = failed ? `CHX_ERR_FAULT : `CHX_ERR_OK;
         check(flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA, "CompData opcode");
         check(flit[`CHX_DAT_AGENT] == agent_of(trk) && flit[`CHX_DAT_TXNID] == txnid_of(trk) &&
               flit[`CHX_DAT_STATE] == state_of(trk), "CompData header from the tracker");
         check(flit[`CHX_DAT_ERR] == err, $sformatf("CompData status of read %0d", trk));
         check(&flit[`CHX_DAT_BE], "CompData byte enables");
-        check(flit[`CHX_DAT_DATA] == memory_beat(line, beat),
+        check(port.m_dat_data == memory_beat(line, beat),
               $sformatf("CompData beat %0d of read %0d", beat, trk));
+        check(port.m_dat_addr == line, $sformatf("CompData of read %0d names its line", trk));
         check(beat == reads[trk].beats_seen, "CompData beats in order");
         reads[trk].beats_seen++;
         if (reads[trk].beats_seen == 2) begin
@@ -1265,6 +1673,8 @@ module tb_snpaxi;
       end
       foreach (finished[i]) begin
         read_error_of.delete(reads[finished[i]].line);
+        read_error0_of.delete(reads[finished[i]].line);
+        r_beat1_port_cycle.delete(reads[finished[i]].line);
         reads.delete(finished[i]);
         free_read_trk.push_back(finished[i]);
       end
@@ -1338,8 +1748,15 @@ module tb_snpaxi;
       end
     end
 
-    // B channel, out of order
-    b_event <= 1'b0;
+    // B channel, out of order, seen by the core one cycle after the port
+    foreach (entry_free_staged[i]) entry_free_pending.push_back(entry_free_staged[i]);
+    foreach (owt_clear_staged[i]) owt_clear_pending.push_back(owt_clear_staged[i]);
+    entry_free_staged = {};
+    owt_clear_staged = {};
+    b_event <= b_port_valid;
+    b_id <= b_port_id;
+    b_resp <= b_port_resp;
+    b_port_valid = 0;
     if (!b_presenting) begin
       foreach (mem_b[i]) begin
         if (mem_b[i].ready_cycle <= cycle && chance(40)) begin
@@ -1351,9 +1768,9 @@ module tb_snpaxi;
     end
     if (b_presenting && port.bready) begin
       mem_b_t response = mem_b[b_index];
-      b_event <= 1'b1;
-      b_id <= response.id;
-      b_resp <= response.error ? `CHX_AXI_SLVERR : `CHX_AXI_OKAY;
+      b_port_valid = 1;
+      b_port_id = response.id;
+      b_port_resp = response.error ? `CHX_AXI_SLVERR : `CHX_AXI_OKAY;
       if (response.error) expected_write_err.push_back({1'b0, response.id, `CHX_AXI_SLVERR});
       b_presenting = 0;
       mem_b.delete(b_index);
@@ -1362,15 +1779,15 @@ module tb_snpaxi;
         foreach (writes[serial]) begin
           if (writes[serial].line == response.line && writes[serial].wid == int'(response.id)) begin
             check(writes[serial].queued, "B after the write was queued");
-            expected_ev_b[cycle+2].push_back(writes[serial].entry);
-            entry_free_pending.push_back(writes[serial].entry);
+            expected_ev_b[cycle+3].push_back(writes[serial].entry);
+            entry_free_staged.push_back(writes[serial].entry);
             finished.push_back(serial);
           end
         end
         foreach (finished[i]) writes.delete(finished[i]);
         writes_done += finished.size();
       end
-      owt_clear_pending.push_back(response.line);
+      owt_clear_staged.push_back(response.line);
     end
 
     // snoops at the agents
@@ -1578,6 +1995,7 @@ module tb_snpaxi;
     int cleared_trk = -1;
 
     slot_clr_valid <= 1'b0;
+    trk_alloc <= '0;
     if (run_writes && free_write_trk.size() != 0 && chance(15)) begin
       int trk = free_write_trk.pop_front();
       int kind = $urandom_range(5);
@@ -1679,12 +2097,19 @@ module tb_snpaxi;
       slot_clr_valid <= 1'b1;
       slot_clr_trk <= TrkW'(trk);
       cleared_trk = trk;
+
+      // a new use of the tracker and of its buffer line
+      trk_alloc <= NumTrk'(1) << trk;
+      trk_gen_model[trk] = !trk_gen_model[trk];
+      requester_mask_model[trk] = '0;
+      snoop_mask_model[trk] = '0;
     end
 
     // The tracker's verdict on each beat follows it by one cycle. A beat that it did not match
     // must leave the slot as it was.
     slot_wr_valid <= verdict_valid;
     slot_wr_snoop <= verdict_snoop;
+    slot_wr_addr <= verdict_addr;
     verdict_valid = 0;
 
     // one data beat per cycle from any write with beats left, never in its clear cycle
@@ -1698,18 +2123,16 @@ module tb_snpaxi;
         int trk = candidates[$urandom_range(candidates.size() - 1)];
         bit stray = chance(8);
         dat_beat_t item = stray ? beat_plan[trk][0] : beat_plan[trk].pop_front();
-        logic [`CHX_DAT_W-1:0] flit = '0;
+        logic [`CHX_DATH_W-1:0] flit = '0;
         flit[`CHX_DAT_OPCODE] = item.op;
         flit[`CHX_DAT_AGENT] = 4'($urandom);
         flit[`CHX_DAT_TXNID] = 8'(trk);
         flit[`CHX_DAT_BEAT] = item.beat[0];
         flit[`CHX_DAT_BE] = item.be;
         flit[`CHX_DAT_ERR] = item.err;
-        flit[`CHX_DAT_DATA] = item.data;
         if (stray) begin
           flit[`CHX_DAT_OPCODE] = chance(50) ? `CHX_DAT_SNP_RESP_DATA : `CHX_DAT_NCB_WR_DATA;
           flit[`CHX_DAT_BE] = '1;
-          flit[`CHX_DAT_DATA] = random_beat();
           item.keep = 0;
           item.last_of_transfer = 0;
           stray_beats++;
@@ -1719,6 +2142,11 @@ module tb_snpaxi;
         dat_credits--;
         verdict_valid = item.keep;
         verdict_snoop = item.snoop;
+        verdict_addr = serial_of_trk.exists(trk) ? writes[serial_of_trk[trk]].line : '0;
+        if (item.keep) begin
+          expect_write_command(trk, item.snoop, item.beat, item.be, item.data, verdict_addr,
+                               cycle);
+        end
         if (item.last_of_transfer && !item.no_write) begin
           int serial = serial_of_trk[trk];
           writes[serial].transfers_left--;
@@ -1767,6 +2195,8 @@ module tb_snpaxi;
     ing_rsp_flit   <= '0;
     slot_wr_valid  <= 1'b0;
     slot_wr_snoop  <= 1'b0;
+    slot_wr_addr   <= '0;
+    trk_alloc      <= '0;
     slot_clr_valid <= 1'b0;
     slot_clr_trk   <= '0;
     d_look_line    <= '0;
@@ -1784,7 +2214,6 @@ module tb_snpaxi;
     w_crd          <= 1'b0;
     r_event        <= 1'b0;
     r_id           <= '0;
-    r_data         <= '0;
     r_resp         <= '0;
     r_last         <= 1'b0;
     b_event        <= 1'b0;
@@ -1803,6 +2232,8 @@ module tb_snpaxi;
     rdq_end_seen = 0;
     moved_to.delete();
     read_error_of.delete();
+    read_error0_of.delete();
+    r_beat1_port_cycle.delete();
     expected_read_err = {};
     expected_write_err = {};
     free_read_trk = {};
@@ -1810,6 +2241,9 @@ module tb_snpaxi;
     ar_buffer = {};
     mem_reads = {};
     r_presenting = 0;
+    r_port_valid = 0;
+    b_port_valid = 0;
+    reset_line_models();
     foreach (rid_in_use[id]) rid_in_use[id] = 0;
     stage_d.delete();
     late_read_queue = {};
@@ -1838,6 +2272,8 @@ module tb_snpaxi;
     foreach (entry_busy[e]) entry_busy[e] = 0;
     entry_free_pending = {};
     owt_clear_pending = {};
+    entry_free_staged = {};
+    owt_clear_staged = {};
     look_line_driven = '0;
     expected_read_errors = 0;
     seen_read_errors = 0;
@@ -1896,6 +2332,9 @@ module tb_snpaxi;
     end
     repeat (20) @(posedge clk);
     check(drained(), $sformatf("%s: every transaction completed", phase));
+    check(fifo_full.sum() with (int'(item)) == 0 && expected_dbw.size() == 0 &&
+          w_order.size() == 0, $sformatf("%s: every R beat named by CompData, every command seen",
+                                         phase));
     if (!drained()) begin
       $display("  reads %0d writes %0d snoops %0d responses %0d", reads.size(), writes.size(),
                expected_snoops.size(), expected_responses.size());
@@ -2002,10 +2441,12 @@ module tb_snpaxi;
     early_first_beats = 0;
     for (int window = 0; window < 6; window++) begin
 
-      // Past seven bursts in progress a first beat can be forced out alone, so the errors of
-      // deeply interleaved reads are put on both beats at the memory.
+      // A first beat leaves alone once the FIFO's push pointer comes round to it, which four
+      // interleaved bursts can already cause. The model knows from the port cycles which first
+      // beats left alone and expects their own status only.
       if (window == 3) begin
-        check(early_first_beats == 0, "no first beat left alone with up to four bursts interleaved");
+        $display("first beats that left alone with up to four bursts interleaved %0d",
+                 early_first_beats);
 
         // drain the reads first, so that every read runs under one error rule
         run_reads = 0;
@@ -2080,6 +2521,11 @@ module tb_snpaxi;
              reads_issued, read_errors_total, writes_started, malformed_transfers,
              write_errors_total);
     $display("unmatched beats into live slots %0d", stray_beats);
+    $display("buffer write commands %0d, %0d of them with a merge", dbw_commands, merge_commands);
+    $display("fewest cycles from a CompData command to the next R beat in its FIFO slot %0d",
+             fifo_reuse_min);
+    check(merge_commands > 50, "merging write commands sent");
+    check(fifo_reuse_min <= 4, "a FIFO slot was refilled soon after the compare of its CompData");
     check(stray_beats > 50, "unmatched beats sent into live slots");
     $display("snoops %0d, longest tracker snoop wait %0d", snoop_sequence, max_tracker_snoop_wait);
     $display("peak read-data level %0d, first beats released before their partner %0d",
