@@ -10,7 +10,7 @@ TEST_TARGETS  += test-ecc
 MODEL_TARGETS += model-protocol model-rebuild model-cluster-excl model-pipeline
 
 test-ecc:
-	python3 dv/ecc/check_hsiao.py rtl/chx_hsiao.vh
+	python3 dv/ecc/check_hsiao.py rtl/chx_hsiao.vh rtl/chx_hsiao72.vh
 
 # The message model takes its run from constants that the target rewrites in
 # a copy, given as NAME=VALUE. A constant missing from the model fails the
