@@ -47,11 +47,12 @@ $(foreach proof,$(FORMAL_PROOFS) $(FORMAL_LONG_PROOFS),$(eval $(call formal_rule
 FORMAL_VL_STRICT := -Werror-IMPLICIT -Werror-PINNOTFOUND
 
 FORMAL_SIM_CYCLES_LINE = ^fv_$(1): [0-9]+ cycles$$$$
-FORMAL_SRC_ecc      := rtl/core/chx_ecc_enc.v rtl/core/chx_ecc_dec.v
+FORMAL_SRC_ecc      := rtl/core/chx_ecc_enc.v rtl/core/chx_ecc_dec.v rtl/shell/chx_ecc72_enc.v \
+                       rtl/shell/chx_ecc72_fold.v rtl/shell/chx_ecc72_dec.v
 FORMAL_SRC_port_buf := rtl/shell/chx_port_buf.v
 
 define formal_sim_rule
-$(FORMAL_BUILD)/sim/$(1)/tb_fv_$(1): $(FORMAL_SRC_$(1)) $(wildcard dv/formal/$(1)/*.sv) rtl/chx_defines.vh
+$(FORMAL_BUILD)/sim/$(1)/tb_fv_$(1): $(FORMAL_SRC_$(1)) $(wildcard dv/formal/$(1)/*.sv) $(wildcard rtl/*.vh)
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(VL_SIM) $(FORMAL_VL_STRICT) $(RTL_INC) --top-module tb_fv_$(1) -Mdir $$(@D) -o tb_fv_$(1) \
 	  $(FORMAL_SRC_$(1)) dv/formal/$(1)/fv_$(1).sv dv/formal/$(1)/fv_$(1)_sva.sv \
