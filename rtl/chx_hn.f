@@ -11,6 +11,7 @@ rtl/shell/chx_data_events.v
 rtl/shell/chx_data_test.v
 rtl/shell/chx_data_buf.v
 rtl/shell/chx_lockstep_tap.v
+rtl/shell/chx_lockstep_tap_vector.v
 rtl/shell/chx_lockstep_cmp.v
 rtl/shell/chx_lockstep_events.v
 rtl/shell/chx_port_buf.v

@@ -100,7 +100,8 @@ module chx_lockstep #(
     input wire [           `CHX_RSP_W-1:0] main_m_rsp_flit,
     input wire                             main_m_dat_valid,
     input wire [          `CHX_DATH_W-1:0] main_m_dat_flit,
-    input wire [           `CHX_RDF_W:0] main_m_dat_slot,
+    input wire [           `CHX_RDF_W-1:0] main_m_dat_slot,
+    input wire [                      1:0] main_m_dat_slot_gen,
     input wire [          `CHX_LINE_W-1:0] main_m_dat_addr,
     input wire                             main_ar_valid,
     input wire [          `CHX_ARID_W-1:0] main_ar_id,
@@ -111,18 +112,20 @@ module chx_lockstep #(
     input wire                             main_w_valid,
     input wire [           `CHX_DBL_W-1:0] main_w_line,
     input wire                             main_w_beat,
-    input wire                             main_w_gen,
+    input wire [                      1:0] main_w_gen,
     input wire [            `CHX_BE_W-1:0] main_w_strb,
     input wire                             main_w_last,
     input wire [          `CHX_LINE_W-1:0] main_w_addr,
     input wire                             main_dbw_valid,
     input wire [           `CHX_DBL_W-1:0] main_dbw_line,
     input wire                             main_dbw_beat,
-    input wire                             main_dbw_gen,
+    input wire [                      1:0] main_dbw_gen,
     input wire [            `CHX_BE_W-1:0] main_dbw_take,
     input wire [        `CHX_DB_WORDS-1:0] main_dbw_merge,
     input wire [          `CHX_LINE_W-1:0] main_dbw_addr,
     input wire                             main_rready,
+    input wire [           `CHX_RDF_W-1:0] main_r_slot,
+    input wire [                      1:0] main_r_slot_gen,
     input wire                             main_bready,
     input wire                             main_ram_rd_en,
     input wire [          `CHX_BANK_W-1:0] main_ram_rd_bank,
@@ -206,7 +209,8 @@ module chx_lockstep #(
     input wire [           `CHX_RSP_W-1:0] shadow_m_rsp_flit,
     input wire                             shadow_m_dat_valid,
     input wire [          `CHX_DATH_W-1:0] shadow_m_dat_flit,
-    input wire [           `CHX_RDF_W:0] shadow_m_dat_slot,
+    input wire [           `CHX_RDF_W-1:0] shadow_m_dat_slot,
+    input wire [                      1:0] shadow_m_dat_slot_gen,
     input wire [          `CHX_LINE_W-1:0] shadow_m_dat_addr,
     input wire                             shadow_ar_valid,
     input wire [          `CHX_ARID_W-1:0] shadow_ar_id,
@@ -217,18 +221,20 @@ module chx_lockstep #(
     input wire                             shadow_w_valid,
     input wire [           `CHX_DBL_W-1:0] shadow_w_line,
     input wire                             shadow_w_beat,
-    input wire                             shadow_w_gen,
+    input wire [                      1:0] shadow_w_gen,
     input wire [            `CHX_BE_W-1:0] shadow_w_strb,
     input wire                             shadow_w_last,
     input wire [          `CHX_LINE_W-1:0] shadow_w_addr,
     input wire                             shadow_dbw_valid,
     input wire [           `CHX_DBL_W-1:0] shadow_dbw_line,
     input wire                             shadow_dbw_beat,
-    input wire                             shadow_dbw_gen,
+    input wire [                      1:0] shadow_dbw_gen,
     input wire [            `CHX_BE_W-1:0] shadow_dbw_take,
     input wire [        `CHX_DB_WORDS-1:0] shadow_dbw_merge,
     input wire [          `CHX_LINE_W-1:0] shadow_dbw_addr,
     input wire                             shadow_rready,
+    input wire [           `CHX_RDF_W-1:0] shadow_r_slot,
+    input wire [                      1:0] shadow_r_slot_gen,
     input wire                             shadow_bready,
     input wire                             shadow_ram_rd_en,
     input wire [          `CHX_BANK_W-1:0] shadow_ram_rd_bank,
@@ -375,31 +381,35 @@ module chx_lockstep #(
     // line-data buffer: compared commands, R payload push and the m_dat payload
     output wire                    data_fence,
     output wire                    r_push,
+    output wire [ `CHX_RDF_W-1:0]  cmp_r_slot,
+    output wire [            1:0]  cmp_r_slot_gen,
     output wire                    cmp_dbw_valid,
     output wire [ `CHX_DBL_W-1:0]  cmp_dbw_line,
     output wire                    cmp_dbw_beat,
-    output wire                    cmp_dbw_gen,
+    output wire [            1:0]  cmp_dbw_gen,
     output wire [  `CHX_BE_W-1:0]  cmp_dbw_take,
     output wire [`CHX_DB_WORDS-1:0] cmp_dbw_merge,
     output wire [`CHX_LINE_W-1:0]  cmp_dbw_addr,
     output wire                    cmp_wrd_valid,
     output wire [ `CHX_DBL_W-1:0]  cmp_wrd_line,
     output wire                    cmp_wrd_beat,
-    output wire                    cmp_wrd_gen,
+    output wire [            1:0]  cmp_wrd_gen,
     output wire [  `CHX_BE_W-1:0]  cmp_wrd_strb,
     output wire                    cmp_wrd_last,
     output wire [`CHX_LINE_W-1:0]  cmp_wrd_addr,
     output wire                    cmp_md_valid,
-    output wire [   `CHX_RDF_W:0]  cmp_md_slot,
+    output wire [ `CHX_RDF_W-1:0]  cmp_md_slot,
+    output wire [            1:0]  cmp_md_slot_gen,
     output wire                    cmp_md_beat,
     output wire [`CHX_LINE_W-1:0]  cmp_md_addr,
     input  wire [`CHX_DATA_W-1:0]  md_data,
     input  wire                    md_ue,
+    input  wire                    md_mismatch,
 
     // W port-buffer push from the line-data buffer
     input wire                     wq_valid,
     input wire [`CHX_DCODE_W-1:0]  wq_code,
-    input wire [             8:0]  wq_fold,
+    input wire [`CHX_DBL_W+2:0]    wq_fold,
     input wire [   `CHX_BE_W-1:0]  wq_strb,
     input wire                     wq_last,
     input wire [ `CHX_LINE_W-1:0]  wq_addr,
@@ -420,9 +430,10 @@ module chx_lockstep #(
   localparam STATUS_W = 8;
   localparam AR_W = `CHX_ARID_W + `CHX_LINE_W;
   localparam AW_W = `CHX_AWID_W + `CHX_LINE_W;
-  localparam DAT_CMP_W = `CHX_DATH_W + `CHX_RDF_W + 1 + `CHX_LINE_W;
-  localparam W_W = `CHX_DBL_W + 2 + `CHX_BE_W + 1 + `CHX_LINE_W;
-  localparam DBW_W = `CHX_DBL_W + 2 + `CHX_BE_W + `CHX_DB_WORDS + `CHX_LINE_W;
+  localparam DAT_CMP_W = `CHX_DATH_W + `CHX_RDF_W + 2 + `CHX_LINE_W;
+  localparam W_W = `CHX_DBL_W + 3 + `CHX_BE_W + 1 + `CHX_LINE_W;
+  localparam DBW_W = `CHX_DBL_W + 3 + `CHX_BE_W + `CHX_DB_WORDS + `CHX_LINE_W;
+  localparam R_SLOT_W = `CHX_RDF_W + 2;
   localparam RAM_RD_W = `CHX_BANK_W + `CHX_INDEX_W;
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
 
@@ -476,61 +487,80 @@ module chx_lockstep #(
   wire b_handshake = m_axi_bvalid && bready_reg;
 
   // R and B pass one register before the tap, so the main core sees a handshake of port cycle p
-  // in p+1 and the shadow in p+3. RDATA goes to the line-data buffer instead.
-  reg r_event_reg;
-  reg [`CHX_ARID_W-1:0] r_id_reg;
-  reg [1:0] r_resp_reg;
-  reg r_last_reg;
-  reg b_event_reg;
-  reg [`CHX_AWID_W-1:0] b_id_reg;
-  reg [1:0] b_resp_reg;
+  // in p+1 and the shadow in p+3. Each copy has its own register fed from the port, so that one
+  // upset reaches one copy only. RDATA goes to the line-data buffer instead.
+  localparam RB_W = 1 + `CHX_ARID_W + 2 + 1 + 1 + `CHX_AWID_W + 2;
 
+  wire [RB_W-1:0] rb_port = {
+    m_axi_rlast, m_axi_rresp, m_axi_rid, m_axi_bresp, m_axi_bid, b_handshake, r_handshake
+  };
+
+  reg [RB_W-1:0] rb_main_reg;
+  reg [RB_W-1:0] rb_shadow_reg;
+
+  // Only the two handshake bits are reset, because the fields are read only with them
   always @(posedge clk) begin
     if (!rst_n) begin
-      r_event_reg <= 1'b0;
-      b_event_reg <= 1'b0;
+      rb_main_reg[1:0]   <= 2'b00;
+      rb_shadow_reg[1:0] <= 2'b00;
     end else begin
-      r_event_reg <= r_handshake;
-      b_event_reg <= b_handshake;
+      rb_main_reg[1:0]   <= rb_port[1:0];
+      rb_shadow_reg[1:0] <= rb_port[1:0];
     end
   end
 
   always @(posedge clk) begin
-    r_id_reg   <= m_axi_rid;
-    r_resp_reg <= m_axi_rresp;
-    r_last_reg <= m_axi_rlast;
-    b_id_reg   <= m_axi_bid;
-    b_resp_reg <= m_axi_bresp;
+    rb_main_reg[RB_W-1:2]   <= rb_port[RB_W-1:2];
+    rb_shadow_reg[RB_W-1:2] <= rb_port[RB_W-1:2];
   end
 
   assign r_push = r_handshake && !data_block;
 
   // Input tap. Small control inputs come first, so the pipeline test reaches them with a short
-  // bit index.
-  wire [TAP_W-1:0] tap_in = {
-    ram_rd_data,
-    s_dat_flit,
-    r_last_reg,
-    r_resp_reg,
-    r_id_reg,
-    b_resp_reg,
-    b_id_reg,
-    s_rsp_flit,
-    s_req_flit,
-    cfg_scrub_interval,
-    cfg_scrub_en,
-    b_event_reg,
-    r_event_reg,
-    w_handshake,
-    aw_handshake,
-    ar_handshake,
-    m_dat_crd,
-    m_rsp_crd,
-    m_snp_crd,
-    s_dat_valid,
-    s_rsp_valid,
-    s_req_valid
-  };
+  // bit index. The R and B fields sit in two places of the vector (bits 10, 11 and 144 to 157).
+  wire [TAP_W-1:0] tap_in_main;
+  wire [TAP_W-1:0] tap_in_shadow;
+
+  chx_lockstep_tap_vector u_vector_main (
+      .s_req_valid       (s_req_valid),
+      .s_req_flit        (s_req_flit),
+      .s_rsp_valid       (s_rsp_valid),
+      .s_rsp_flit        (s_rsp_flit),
+      .s_dat_valid       (s_dat_valid),
+      .s_dat_flit        (s_dat_flit),
+      .m_snp_crd         (m_snp_crd),
+      .m_rsp_crd         (m_rsp_crd),
+      .m_dat_crd         (m_dat_crd),
+      .ar_handshake      (ar_handshake),
+      .aw_handshake      (aw_handshake),
+      .w_handshake       (w_handshake),
+      .rb                (rb_main_reg),
+      .ram_rd_data       (ram_rd_data),
+      .cfg_scrub_en      (cfg_scrub_en),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .tap               (tap_in_main)
+  );
+
+  chx_lockstep_tap_vector u_vector_shadow (
+      .s_req_valid       (s_req_valid),
+      .s_req_flit        (s_req_flit),
+      .s_rsp_valid       (s_rsp_valid),
+      .s_rsp_flit        (s_rsp_flit),
+      .s_dat_valid       (s_dat_valid),
+      .s_dat_flit        (s_dat_flit),
+      .m_snp_crd         (m_snp_crd),
+      .m_rsp_crd         (m_rsp_crd),
+      .m_dat_crd         (m_dat_crd),
+      .ar_handshake      (ar_handshake),
+      .aw_handshake      (aw_handshake),
+      .w_handshake       (w_handshake),
+      .rb                (rb_shadow_reg),
+      .ram_rd_data       (ram_rd_data),
+      .cfg_scrub_en      (cfg_scrub_en),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .tap               (tap_in_shadow)
+  );
+
   wire [TAP_W-1:0] tap_delayed;
 
   chx_lockstep_tap #(
@@ -538,14 +568,14 @@ module chx_lockstep #(
   ) u_tap (
       .clk         (clk),
       .rst_n       (rst_n),
-      .main_in     (tap_in),
+      .main_in     (tap_in_shadow),
       .shadow_in   (tap_delayed),
       .shadow_rst_n(shadow_rst_n)
   );
 
   // pipeline test: one inverted input bit of one copy
   wire [TAP_W-1:0] flip_mask = {{(TAP_W - 1) {1'b0}}, 1'b1} << pipe_flip_bit;
-  wire [TAP_W-1:0] tap_main = tap_in ^ (pipe_flip_main ? flip_mask : {TAP_W{1'b0}});
+  wire [TAP_W-1:0] tap_main = tap_in_main ^ (pipe_flip_main ? flip_mask : {TAP_W{1'b0}});
   wire [TAP_W-1:0] tap_shadow = tap_delayed ^ (pipe_flip_shadow ? flip_mask : {TAP_W{1'b0}});
 
   assign {
@@ -599,6 +629,8 @@ module chx_lockstep #(
   } = tap_shadow;
 
   // Credits, readies and status
+  wire status_mismatch;
+  wire r_slot_mismatch;
   wire [STATUS_W-1:0] status_delayed;
   wire unused_status_data;
 
@@ -631,9 +663,34 @@ module chx_lockstep #(
       .invert(cmp_invert[GROUP_STATUS]),
       .delayed_ctrl(status_delayed),
       .delayed_data(unused_status_data),
-      .mismatch(group_mismatch[GROUP_STATUS]),
+      .mismatch(status_mismatch),
       .quiet(group_quiet[GROUP_STATUS])
   );
+
+  // The FIFO slot that comes with each RREADY is compared as the payload of RREADY, in the status
+  // group, so the comparator test still has one group per channel
+  wire unused_r_slot_ready;
+  wire unused_r_slot_quiet;
+  wire [R_SLOT_W-1:0] r_slot_delayed;
+
+  chx_lockstep_cmp #(
+      .CTRL_W(1),
+      .DATA_W(R_SLOT_W)
+  ) u_cmp_r_slot (
+      .clk         (clk),
+      .main_ctrl   (main_rready),
+      .main_data   ({main_r_slot, main_r_slot_gen}),
+      .shadow_ctrl (shadow_rready),
+      .shadow_data ({shadow_r_slot, shadow_r_slot_gen}),
+      .invert      (1'b0),
+      .delayed_ctrl(unused_r_slot_ready),
+      .delayed_data(r_slot_delayed),
+      .mismatch    (r_slot_mismatch),
+      .quiet       (unused_r_slot_quiet)
+  );
+
+  assign group_mismatch[GROUP_STATUS] = status_mismatch || r_slot_mismatch;
+  assign {cmp_r_slot, cmp_r_slot_gen} = r_slot_delayed;
 
   wire s_req_crd_delayed;
   wire [1:0] s_rsp_crd_delayed;
@@ -661,7 +718,8 @@ module chx_lockstep #(
   wire                  dat_valid_delayed;
   wire [ DAT_CMP_W-1:0] dat_delayed;
   wire [`CHX_DATH_W-1:0] dat_flit_delayed;
-  wire [  `CHX_RDF_W:0] dat_slot_delayed;
+  wire [`CHX_RDF_W-1:0] dat_slot_delayed;
+  wire [           1:0] dat_slot_gen_delayed;
   wire [`CHX_LINE_W-1:0] dat_addr_delayed;
 
   chx_lockstep_cmp #(
@@ -702,9 +760,11 @@ module chx_lockstep #(
   ) u_cmp_dat (
       .clk         (clk),
       .main_ctrl   (main_m_dat_valid),
-      .main_data   ({main_m_dat_flit, main_m_dat_slot, main_m_dat_addr}),
+      .main_data   ({main_m_dat_flit, main_m_dat_slot, main_m_dat_slot_gen, main_m_dat_addr}),
       .shadow_ctrl (shadow_m_dat_valid),
-      .shadow_data ({shadow_m_dat_flit, shadow_m_dat_slot, shadow_m_dat_addr}),
+      .shadow_data ({
+        shadow_m_dat_flit, shadow_m_dat_slot, shadow_m_dat_slot_gen, shadow_m_dat_addr
+      }),
       .invert      (cmp_invert[GROUP_DAT]),
       .delayed_ctrl(dat_valid_delayed),
       .delayed_data(dat_delayed),
@@ -712,7 +772,7 @@ module chx_lockstep #(
       .quiet       (group_quiet[GROUP_DAT])
   );
 
-  assign {dat_flit_delayed, dat_slot_delayed, dat_addr_delayed} = dat_delayed;
+  assign {dat_flit_delayed, dat_slot_delayed, dat_slot_gen_delayed, dat_addr_delayed} = dat_delayed;
 
   // AXI requests
   wire ar_valid_delayed;
@@ -1035,16 +1095,17 @@ module chx_lockstep #(
 
   assign cmp_md_valid = dat_valid_delayed && dat_is_comp_data && !data_block;
   assign cmp_md_slot  = dat_slot_delayed;
+  assign cmp_md_slot_gen = dat_slot_gen_delayed;
   assign cmp_md_beat  = dat_flit_delayed[`CHX_DAT_BEAT];
   assign cmp_md_addr  = dat_addr_delayed;
 
   // Port flit of a compared m_dat beat: the header, with ERR raised to FAULT for an
-  // uncorrectable payload, and the payload read from the FIFO
+  // uncorrectable or mismatched payload, and the payload read from the FIFO
   reg [`CHX_DATH_W-1:0] dat_head_out;
 
   always @(*) begin
     dat_head_out = dat_flit_delayed;
-    if (cmp_md_valid && md_ue) begin
+    if (cmp_md_valid && (md_ue || md_mismatch)) begin
       dat_head_out[`CHX_DAT_ERR] = `CHX_ERR_FAULT;
     end
   end

@@ -3,20 +3,22 @@
 // Those side fields sit in a parity-protected port buffer with duplicated pointers, and the codes
 // sit beside it without parity, because the code protects itself. The presented beat is decoded
 // word by word on its way out: WDATA is the corrected data, and an uncorrectable or mismatched
-// word takes every strobe of the beat away and is fatal.
+// word takes every strobe of the beat away and is fatal. Only words with a strobe are checked,
+// because a word the write never touched may still hold an earlier use of the line.
 
 `include "chx_defines.vh"
 
 module chx_lockstep_wbuf #(
     parameter DEPTH = `CHX_W_BUF_DEPTH,
-    parameter PTR_W = 3
+    parameter PTR_W = 3,
+    parameter FOLD_W = `CHX_DBL_W + 3
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire                    push_valid,
     input wire [`CHX_DCODE_W-1:0] push_code,
-    input wire [             8:0] push_fold,
+    input wire [      FOLD_W-1:0] push_fold,
     input wire [   `CHX_BE_W-1:0] push_strb,
     input wire                    push_last,
     input wire [ `CHX_LINE_W-1:0] push_addr,
@@ -45,7 +47,9 @@ module chx_lockstep_wbuf #(
     output wire                                 wp_beat
 );
 
-  localparam SIDE_W = 9 + `CHX_BE_W + 1 + `CHX_LINE_W;
+  localparam SIDE_W = FOLD_W + `CHX_BE_W + 1 + `CHX_LINE_W;
+  localparam WORDS = `CHX_DB_WORDS;
+  localparam WORD_BYTES = `CHX_BE_W / WORDS;
 
   // Codes, written with the side entry and read at the presented head
   reg [`CHX_DCODE_W-1:0] code_reg[0:DEPTH-1];
@@ -62,7 +66,7 @@ module chx_lockstep_wbuf #(
 
   // Side fields
   wire [SIDE_W-1:0] side;
-  wire [8:0] head_fold;
+  wire [FOLD_W-1:0] head_fold;
   wire [`CHX_BE_W-1:0] head_strb;
   wire [`CHX_LINE_W-1:0] head_addr;
 
@@ -90,28 +94,47 @@ module chx_lockstep_wbuf #(
   assign {head_fold, head_strb, out_last, head_addr} = side;
 
   // Word decoders
-  wire [`CHX_DB_WORDS-1:0] word_ue;
-  wire [`CHX_DB_WORDS-1:0] word_mismatch;
+  wire [`CHX_DATA_W-1:0] decoded;
+  wire [WORDS-1:0] word_ce;
+  wire [WORDS-1:0] word_ue;
+  wire [WORDS-1:0] word_mismatch;
 
   chx_data_check u_check (
       .code    (code_reg[head_slot]),
       .fold    (head_fold),
-      .data    (out_data),
+      .data    (decoded),
       .syndrome(wp_syndrome),
-      .ce      (wp_ce),
+      .ce      (word_ce),
       .ue      (word_ue),
       .mismatch(word_mismatch)
   );
 
-  wire beat_bad = (|word_ue) || (|word_mismatch);
+  // Words with a strobe, and bytes without one leave as zero
+  wire [WORDS-1:0] word_used;
+  wire [`CHX_DATA_W-1:0] byte_mask;
 
-  assign data_ue = out_valid && (|word_ue);
-  assign data_mismatch = out_valid && (|word_mismatch);
+  genvar i;
+  generate
+    for (i = 0; i < WORDS; i = i + 1) begin : g_used
+      assign word_used[i] = |head_strb[i*WORD_BYTES+:WORD_BYTES];
+    end
+    for (i = 0; i < `CHX_BE_W; i = i + 1) begin : g_mask
+      assign byte_mask[i*8+:8] = {8{head_strb[i]}};
+    end
+  endgenerate
+
+  assign wp_ce = word_ce & word_used;
+  assign wp_ue = word_ue & word_used;
+  assign wp_mismatch = word_mismatch & word_used;
+
+  wire beat_bad = (|wp_ue) || (|wp_mismatch);
+
+  assign data_ue = out_valid && (|wp_ue);
+  assign data_mismatch = out_valid && (|wp_mismatch);
+  assign out_data = decoded & byte_mask;
   assign out_strb = beat_bad ? {`CHX_BE_W{1'b0}} : head_strb;
 
   assign wp_valid = out_valid && out_ready;
-  assign wp_ue = word_ue;
-  assign wp_mismatch = word_mismatch;
   assign wp_addr = head_addr;
   assign wp_beat = head_fold[`CHX_DBL_W];
 

@@ -103,7 +103,8 @@ module chx_slice #(
   wire                             main_m_rsp_crd;
   wire                             main_m_dat_valid;
   wire [          `CHX_DATH_W-1:0] main_m_dat_flit;
-  wire [             `CHX_RDF_W:0] main_m_dat_slot;
+  wire [           `CHX_RDF_W-1:0] main_m_dat_slot;
+  wire [                      1:0] main_m_dat_slot_gen;
   wire [          `CHX_LINE_W-1:0] main_m_dat_addr;
   wire                             main_m_dat_crd;
   wire                             main_ar_valid;
@@ -117,12 +118,12 @@ module chx_slice #(
   wire                             main_w_valid;
   wire [           `CHX_DBL_W-1:0] main_w_line;
   wire                             main_w_beat;
-  wire                             main_w_gen;
+  wire [                      1:0] main_w_gen;
   wire [          `CHX_LINE_W-1:0] main_w_addr;
   wire                             main_dbw_valid;
   wire [           `CHX_DBL_W-1:0] main_dbw_line;
   wire                             main_dbw_beat;
-  wire                             main_dbw_gen;
+  wire [                      1:0] main_dbw_gen;
   wire [            `CHX_BE_W-1:0] main_dbw_take;
   wire [        `CHX_DB_WORDS-1:0] main_dbw_merge;
   wire [          `CHX_LINE_W-1:0] main_dbw_addr;
@@ -130,6 +131,8 @@ module chx_slice #(
   wire                             main_w_last;
   wire                             main_w_crd;
   wire                             main_rready;
+  wire [           `CHX_RDF_W-1:0] main_r_slot;
+  wire [                      1:0] main_r_slot_gen;
   wire                             main_r_event;
   wire [          `CHX_ARID_W-1:0] main_r_id;
   wire [                      1:0] main_r_resp;
@@ -206,7 +209,8 @@ module chx_slice #(
   wire                             shadow_m_rsp_crd;
   wire                             shadow_m_dat_valid;
   wire [          `CHX_DATH_W-1:0] shadow_m_dat_flit;
-  wire [             `CHX_RDF_W:0] shadow_m_dat_slot;
+  wire [           `CHX_RDF_W-1:0] shadow_m_dat_slot;
+  wire [                      1:0] shadow_m_dat_slot_gen;
   wire [          `CHX_LINE_W-1:0] shadow_m_dat_addr;
   wire                             shadow_m_dat_crd;
   wire                             shadow_ar_valid;
@@ -220,12 +224,12 @@ module chx_slice #(
   wire                             shadow_w_valid;
   wire [           `CHX_DBL_W-1:0] shadow_w_line;
   wire                             shadow_w_beat;
-  wire                             shadow_w_gen;
+  wire [                      1:0] shadow_w_gen;
   wire [          `CHX_LINE_W-1:0] shadow_w_addr;
   wire                             shadow_dbw_valid;
   wire [           `CHX_DBL_W-1:0] shadow_dbw_line;
   wire                             shadow_dbw_beat;
-  wire                             shadow_dbw_gen;
+  wire [                      1:0] shadow_dbw_gen;
   wire [            `CHX_BE_W-1:0] shadow_dbw_take;
   wire [        `CHX_DB_WORDS-1:0] shadow_dbw_merge;
   wire [          `CHX_LINE_W-1:0] shadow_dbw_addr;
@@ -233,6 +237,8 @@ module chx_slice #(
   wire                             shadow_w_last;
   wire                             shadow_w_crd;
   wire                             shadow_rready;
+  wire [           `CHX_RDF_W-1:0] shadow_r_slot;
+  wire [                      1:0] shadow_r_slot_gen;
   wire                             shadow_r_event;
   wire [          `CHX_ARID_W-1:0] shadow_r_id;
   wire [                      1:0] shadow_r_resp;
@@ -418,19 +424,22 @@ module chx_slice #(
   wire                             cmp_dbw_valid;
   wire [           `CHX_DBL_W-1:0] cmp_dbw_line;
   wire                             cmp_dbw_beat;
-  wire                             cmp_dbw_gen;
+  wire [                      1:0] cmp_dbw_gen;
   wire [            `CHX_BE_W-1:0] cmp_dbw_take;
   wire [        `CHX_DB_WORDS-1:0] cmp_dbw_merge;
   wire [          `CHX_LINE_W-1:0] cmp_dbw_addr;
   wire                             cmp_wrd_valid;
   wire [           `CHX_DBL_W-1:0] cmp_wrd_line;
   wire                             cmp_wrd_beat;
-  wire                             cmp_wrd_gen;
+  wire [                      1:0] cmp_wrd_gen;
   wire [            `CHX_BE_W-1:0] cmp_wrd_strb;
   wire                             cmp_wrd_last;
   wire [          `CHX_LINE_W-1:0] cmp_wrd_addr;
   wire                             cmp_md_valid;
-  wire [             `CHX_RDF_W:0] cmp_md_slot;
+  wire [           `CHX_RDF_W-1:0] cmp_md_slot;
+  wire [                      1:0] cmp_md_slot_gen;
+  wire [           `CHX_RDF_W-1:0] cmp_r_slot;
+  wire [                      1:0] cmp_r_slot_gen;
   wire                             cmp_md_beat;
   wire [          `CHX_LINE_W-1:0] cmp_md_addr;
   wire [          `CHX_DATA_W-1:0] md_data;
@@ -440,7 +449,7 @@ module chx_slice #(
   wire                             md_mismatch;
   wire                             wq_valid;
   wire [         `CHX_DCODE_W-1:0] wq_code;
-  wire [                      8:0] wq_fold;
+  wire [             `CHX_DBL_W+2:0] wq_fold;
   wire [            `CHX_BE_W-1:0] wq_strb;
   wire                             wq_last;
   wire [          `CHX_LINE_W-1:0] wq_addr;
@@ -481,8 +490,7 @@ module chx_slice #(
   assign cause_now[`CHX_CAUSE_CFGPAR]   = cfg_parity_err;
   assign cause_now[`CHX_CAUSE_QUAR_OVF] = quar_overflow;
   assign cause_now[`CHX_CAUSE_DATA_UE]  = fatal_data_ue || w_data_ue;
-  assign cause_now[`CHX_CAUSE_DATA_ADDR] = fatal_data_addr || w_data_mismatch ||
-      (cmp_md_valid && md_mismatch);
+  assign cause_now[`CHX_CAUSE_DATA_ADDR] = fatal_data_addr || w_data_mismatch;
 
   // Cores
   chx_slice_core #(
@@ -519,6 +527,7 @@ module chx_slice #(
       .m_dat_valid(main_m_dat_valid),
       .m_dat_flit(main_m_dat_flit),
       .m_dat_slot(main_m_dat_slot),
+      .m_dat_slot_gen(main_m_dat_slot_gen),
       .m_dat_addr(main_m_dat_addr),
       .m_dat_crd(main_m_dat_crd),
       .ar_valid(main_ar_valid),
@@ -545,6 +554,8 @@ module chx_slice #(
       .dbw_addr(main_dbw_addr),
       .w_crd(main_w_crd),
       .rready(main_rready),
+      .r_slot(main_r_slot),
+      .r_slot_gen(main_r_slot_gen),
       .r_event(main_r_event),
       .r_id(main_r_id),
       .r_resp(main_r_resp),
@@ -638,6 +649,7 @@ module chx_slice #(
       .m_dat_valid(shadow_m_dat_valid),
       .m_dat_flit(shadow_m_dat_flit),
       .m_dat_slot(shadow_m_dat_slot),
+      .m_dat_slot_gen(shadow_m_dat_slot_gen),
       .m_dat_addr(shadow_m_dat_addr),
       .m_dat_crd(shadow_m_dat_crd),
       .ar_valid(shadow_ar_valid),
@@ -664,6 +676,8 @@ module chx_slice #(
       .dbw_addr(shadow_dbw_addr),
       .w_crd(shadow_w_crd),
       .rready(shadow_rready),
+      .r_slot(shadow_r_slot),
+      .r_slot_gen(shadow_r_slot_gen),
       .r_event(shadow_r_event),
       .r_id(shadow_r_id),
       .r_resp(shadow_r_resp),
@@ -795,6 +809,7 @@ module chx_slice #(
       .main_m_dat_valid          (main_m_dat_valid),
       .main_m_dat_flit           (main_m_dat_flit),
       .main_m_dat_slot           (main_m_dat_slot),
+      .main_m_dat_slot_gen       (main_m_dat_slot_gen),
       .main_m_dat_addr           (main_m_dat_addr),
       .main_m_dat_crd            (main_m_dat_crd),
       .main_ar_valid             (main_ar_valid),
@@ -821,6 +836,8 @@ module chx_slice #(
       .main_dbw_addr             (main_dbw_addr),
       .main_w_crd                (main_w_crd),
       .main_rready               (main_rready),
+      .main_r_slot               (main_r_slot),
+      .main_r_slot_gen           (main_r_slot_gen),
       .main_r_event              (main_r_event),
       .main_r_id                 (main_r_id),
       .main_r_resp               (main_r_resp),
@@ -896,6 +913,7 @@ module chx_slice #(
       .shadow_m_dat_valid        (shadow_m_dat_valid),
       .shadow_m_dat_flit         (shadow_m_dat_flit),
       .shadow_m_dat_slot         (shadow_m_dat_slot),
+      .shadow_m_dat_slot_gen     (shadow_m_dat_slot_gen),
       .shadow_m_dat_addr         (shadow_m_dat_addr),
       .shadow_m_dat_crd          (shadow_m_dat_crd),
       .shadow_ar_valid           (shadow_ar_valid),
@@ -922,6 +940,8 @@ module chx_slice #(
       .shadow_dbw_addr           (shadow_dbw_addr),
       .shadow_w_crd              (shadow_w_crd),
       .shadow_rready             (shadow_rready),
+      .shadow_r_slot             (shadow_r_slot),
+      .shadow_r_slot_gen         (shadow_r_slot_gen),
       .shadow_r_event            (shadow_r_event),
       .shadow_r_id               (shadow_r_id),
       .shadow_r_resp             (shadow_r_resp),
@@ -1065,6 +1085,8 @@ module chx_slice #(
       .pipe_flip_bit             (pipe_flip_bit),
       .data_fence                (data_fence),
       .r_push                    (r_push),
+      .cmp_r_slot                (cmp_r_slot),
+      .cmp_r_slot_gen            (cmp_r_slot_gen),
       .cmp_dbw_valid             (cmp_dbw_valid),
       .cmp_dbw_line              (cmp_dbw_line),
       .cmp_dbw_beat              (cmp_dbw_beat),
@@ -1081,10 +1103,12 @@ module chx_slice #(
       .cmp_wrd_addr              (cmp_wrd_addr),
       .cmp_md_valid              (cmp_md_valid),
       .cmp_md_slot               (cmp_md_slot),
+      .cmp_md_slot_gen           (cmp_md_slot_gen),
       .cmp_md_beat               (cmp_md_beat),
       .cmp_md_addr               (cmp_md_addr),
       .md_data                   (md_data),
       .md_ue                     (md_ue),
+      .md_mismatch               (md_mismatch),
       .wq_valid                  (wq_valid),
       .wq_code                   (wq_code),
       .wq_fold                   (wq_fold),
@@ -1138,9 +1162,12 @@ module chx_slice #(
       .wp_addr        (wp_addr),
       .wp_beat        (wp_beat),
       .r_push         (r_push),
+      .r_slot         (cmp_r_slot),
+      .r_slot_gen     (cmp_r_slot_gen),
       .r_data         (m_axi_rdata),
       .md_valid       (cmp_md_valid),
       .md_slot        (cmp_md_slot),
+      .md_slot_gen    (cmp_md_slot_gen),
       .md_beat        (cmp_md_beat),
       .md_addr        (cmp_md_addr),
       .md_data        (md_data),
