@@ -1,10 +1,12 @@
-// Port-buffer proof harness: a credit sender in the shape of the core's AXI manager, the
-// comparator's two-cycle delay on the push, and a credit return after any delay
+// Port-buffer proof harness: a credit sender in the shape of the core's AXI manager, the delay
+// from the core output to the push (two compare cycles, plus the line-data buffer read for W), and
+// a credit return after any delay
 
 module fv_port_buf #(
     parameter WIDTH = 4,
     parameter DEPTH = 4,
-    parameter PTR_W = 2
+    parameter PTR_W = 2,
+    parameter PUSH_DELAY = 2
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -34,23 +36,21 @@ module fv_port_buf #(
     end
   end
 
-  // comparator delay
-  reg             send_stage1_reg;
-  reg             send_stage2_reg;
-  reg [WIDTH-1:0] data_stage1_reg;
-  reg [WIDTH-1:0] data_stage2_reg;
+  // delay to the push
+  reg [PUSH_DELAY-1:0] send_stage_reg;
+  reg [PUSH_DELAY*WIDTH-1:0] data_stage_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      send_stage1_reg <= 1'b0;
-      send_stage2_reg <= 1'b0;
+      send_stage_reg <= {PUSH_DELAY{1'b0}};
     end else begin
-      send_stage1_reg <= send;
-      send_stage2_reg <= send_stage1_reg;
+      send_stage_reg <= {send_stage_reg[PUSH_DELAY-2:0], send};
     end
-    data_stage1_reg <= send_data;
-    data_stage2_reg <= data_stage1_reg;
+    data_stage_reg <= {data_stage_reg[(PUSH_DELAY-1)*WIDTH-1:0], send_data};
   end
+
+  wire send_delayed = send_stage_reg[PUSH_DELAY-1];
+  wire [WIDTH-1:0] data_delayed = data_stage_reg[(PUSH_DELAY-1)*WIDTH+:WIDTH];
 
   wire             out_valid;
   wire [WIDTH-1:0] out_data;
@@ -63,15 +63,18 @@ module fv_port_buf #(
   ) u_buf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(send_stage2_reg),
-      .push_data (data_stage2_reg),
+      .push_valid(send_delayed),
+      .push_data (data_delayed),
       .fenced    (fenced),
       .allow     (allow),
       .out_valid (out_valid),
       .out_data  (out_data),
       .out_bad   (),
       .out_ready (out_ready),
-      .error     (error)
+      .error     (error),
+      .push_taken(),
+      .push_slot (),
+      .head_slot ()
   );
 
   // Handshakes owe the sender a credit, returned after any delay
@@ -88,8 +91,17 @@ module fv_port_buf #(
   end
 
   // every credit is with the sender, in the delay, in the buffer or owed back
-  wire [PTR_W+2:0] credits_total = {2'b00, credit_reg} + {{(PTR_W + 2) {1'b0}}, send_stage1_reg}
-      + {{(PTR_W + 2) {1'b0}}, send_stage2_reg} + {2'b00, u_buf.count} + {2'b00, owed_reg};
+  reg [PTR_W+2:0] in_delay;
+
+  always @(*) begin
+    in_delay = {(PTR_W + 3) {1'b0}};
+    for (int i = 0; i < PUSH_DELAY; i++) begin
+      in_delay = in_delay + {{(PTR_W + 2) {1'b0}}, send_stage_reg[i]};
+    end
+  end
+
+  wire [PTR_W+2:0] credits_total = {2'b00, credit_reg} + in_delay + {2'b00, u_buf.count} +
+      {2'b00, owed_reg};
 
 `ifdef FORMAL
   reg started_reg = 1'b0;

@@ -19,7 +19,7 @@ ar: smtbmc yices
 
 [script]
 aw: read_slang -D FORMAL chx_port_buf.v fv_port_buf.sv --top fv_port_buf -G WIDTH=4 -G DEPTH=4 -G PTR_W=2
-w: read_slang -D FORMAL chx_port_buf.v fv_port_buf.sv --top fv_port_buf -G WIDTH=4 -G DEPTH=8 -G PTR_W=3
+w: read_slang -D FORMAL chx_port_buf.v fv_port_buf.sv --top fv_port_buf -G WIDTH=4 -G DEPTH=8 -G PTR_W=3 -G PUSH_DELAY=4
 ar: read_slang -D FORMAL chx_port_buf.v fv_port_buf.sv --top fv_port_buf -G WIDTH=4 -G DEPTH=16 -G PTR_W=4
 prep -top fv_port_buf
 flatten

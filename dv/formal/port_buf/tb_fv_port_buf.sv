@@ -31,6 +31,23 @@ module tb_fv_port_buf;
       .out_ready (out_ready)
   );
 
+  // the W buffer's shape: eight entries, pushed two cycles after the compare
+  fv_port_buf #(
+      .WIDTH     (WIDTH),
+      .DEPTH     (8),
+      .PTR_W     (3),
+      .PUSH_DELAY(4)
+  ) u_fv_port_buf_w (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .send_want (send_want),
+      .send_data (send_data),
+      .return_now(return_now),
+      .fenced    (fenced),
+      .allow     (allow),
+      .out_ready (out_ready)
+  );
+
   always #5 clk = ~clk;
 
   // Resets come every few thousand cycles, and a fence that stays until the next reset in some
