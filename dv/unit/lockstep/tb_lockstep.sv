@@ -1573,7 +1573,7 @@ module tb_lockstep;
         divergent_cycle = -1;
         pipe_test = 1'b1;
         if (trial < 6) begin
-          arm_pipe(shadow, $urandom_range(1023), `CHX_PIPE_TRIG_CYCLE, count, arm_cycle);
+          arm_pipe(shadow, $urandom_range(IN_W - 1), `CHX_PIPE_TRIG_CYCLE, count, arm_cycle);
           // flipped in arm+1+count, a changed output one cycle later, compared at once for the
           // shadow and two cycles later for the main copy
           expect_div = arm_cycle + 2 + count + (shadow ? 0 : 2);
