@@ -42,7 +42,10 @@ module fv_fence #(
     input wire main_m_rsp_valid,
     input wire [`CHX_RSP_W-1:0] main_m_rsp_flit,
     input wire main_m_dat_valid,
-    input wire [`CHX_DAT_W-1:0] main_m_dat_flit,
+    input wire [`CHX_DATH_W-1:0] main_m_dat_flit,
+    input wire [`CHX_RDF_W-1:0] main_m_dat_slot,
+    input wire [1:0] main_m_dat_slot_gen,
+    input wire [`CHX_LINE_W-1:0] main_m_dat_addr,
     input wire main_ar_valid,
     input wire [`CHX_ARID_W-1:0] main_ar_id,
     input wire [`CHX_LINE_W-1:0] main_ar_line,
@@ -50,10 +53,22 @@ module fv_fence #(
     input wire [`CHX_AWID_W-1:0] main_aw_id,
     input wire [`CHX_LINE_W-1:0] main_aw_line,
     input wire main_w_valid,
-    input wire [`CHX_DATA_W-1:0] main_w_data,
+    input wire [`CHX_DBL_W-1:0] main_w_line,
+    input wire main_w_beat,
+    input wire [1:0] main_w_gen,
     input wire [`CHX_BE_W-1:0] main_w_strb,
     input wire main_w_last,
+    input wire [`CHX_LINE_W-1:0] main_w_addr,
+    input wire main_dbw_valid,
+    input wire [`CHX_DBL_W-1:0] main_dbw_line,
+    input wire main_dbw_beat,
+    input wire [1:0] main_dbw_gen,
+    input wire [`CHX_BE_W-1:0] main_dbw_take,
+    input wire [`CHX_DB_WORDS-1:0] main_dbw_merge,
+    input wire [`CHX_LINE_W-1:0] main_dbw_addr,
     input wire main_rready,
+    input wire [`CHX_RDF_W-1:0] main_r_slot,
+    input wire [1:0] main_r_slot_gen,
     input wire main_bready,
     input wire main_ram_rd_en,
     input wire [`CHX_BANK_W-1:0] main_ram_rd_bank,
@@ -109,7 +124,10 @@ module fv_fence #(
     input wire shadow_m_rsp_valid,
     input wire [`CHX_RSP_W-1:0] shadow_m_rsp_flit,
     input wire shadow_m_dat_valid,
-    input wire [`CHX_DAT_W-1:0] shadow_m_dat_flit,
+    input wire [`CHX_DATH_W-1:0] shadow_m_dat_flit,
+    input wire [`CHX_RDF_W-1:0] shadow_m_dat_slot,
+    input wire [1:0] shadow_m_dat_slot_gen,
+    input wire [`CHX_LINE_W-1:0] shadow_m_dat_addr,
     input wire shadow_ar_valid,
     input wire [`CHX_ARID_W-1:0] shadow_ar_id,
     input wire [`CHX_LINE_W-1:0] shadow_ar_line,
@@ -117,10 +135,22 @@ module fv_fence #(
     input wire [`CHX_AWID_W-1:0] shadow_aw_id,
     input wire [`CHX_LINE_W-1:0] shadow_aw_line,
     input wire shadow_w_valid,
-    input wire [`CHX_DATA_W-1:0] shadow_w_data,
+    input wire [`CHX_DBL_W-1:0] shadow_w_line,
+    input wire shadow_w_beat,
+    input wire [1:0] shadow_w_gen,
     input wire [`CHX_BE_W-1:0] shadow_w_strb,
     input wire shadow_w_last,
+    input wire [`CHX_LINE_W-1:0] shadow_w_addr,
+    input wire shadow_dbw_valid,
+    input wire [`CHX_DBL_W-1:0] shadow_dbw_line,
+    input wire shadow_dbw_beat,
+    input wire [1:0] shadow_dbw_gen,
+    input wire [`CHX_BE_W-1:0] shadow_dbw_take,
+    input wire [`CHX_DB_WORDS-1:0] shadow_dbw_merge,
+    input wire [`CHX_LINE_W-1:0] shadow_dbw_addr,
     input wire shadow_rready,
+    input wire [`CHX_RDF_W-1:0] shadow_r_slot,
+    input wire [1:0] shadow_r_slot_gen,
     input wire shadow_bready,
     input wire shadow_ram_rd_en,
     input wire [`CHX_BANK_W-1:0] shadow_ram_rd_bank,
@@ -171,8 +201,23 @@ module fv_fence #(
     input wire [`CHX_RAM_W-1:0] ram_rd_data,
     input wire cfg_scrub_en,
     input wire [15:0] cfg_scrub_interval,
-    input wire cfg_parity_err
+    input wire cfg_parity_err,
+    input wire [`CHX_DATA_W-1:0] md_data,
+    input wire md_ue,
+    input wire md_mismatch,
+    input wire wq_valid,
+    input wire [`CHX_DCODE_W-1:0] wq_code,
+    input wire [`CHX_DBL_W+2:0] wq_fold,
+    input wire [`CHX_BE_W-1:0] wq_strb,
+    input wire wq_last,
+    input wire [`CHX_LINE_W-1:0] wq_addr
 );
+
+  // compared line-data commands and the R push
+  wire r_push;
+  wire cmp_dbw_valid;
+  wire cmp_wrd_valid;
+  wire cmp_md_valid;
 
   // shell outputs
   wire s_req_crd;
@@ -207,7 +252,7 @@ module fv_fence #(
   wire [1:0] main_s_rsp_valid;
   wire [2*`CHX_RSP_W-1:0] main_s_rsp_flit;
   wire main_s_dat_valid;
-  wire [`CHX_DAT_W-1:0] main_s_dat_flit;
+  wire [`CHX_DATH_W-1:0] main_s_dat_flit;
   wire main_m_snp_crd;
   wire main_m_rsp_crd;
   wire main_m_dat_crd;
@@ -231,7 +276,7 @@ module fv_fence #(
   wire [1:0] shadow_s_rsp_valid;
   wire [2*`CHX_RSP_W-1:0] shadow_s_rsp_flit;
   wire shadow_s_dat_valid;
-  wire [`CHX_DAT_W-1:0] shadow_s_dat_flit;
+  wire [`CHX_DATH_W-1:0] shadow_s_dat_flit;
   wire shadow_m_snp_crd;
   wire shadow_m_rsp_crd;
   wire shadow_m_dat_crd;
@@ -263,7 +308,7 @@ module fv_fence #(
   wire cmp_rsp_valid;
   wire [`CHX_RSP_W-1:0] cmp_rsp_flit;
   wire cmp_dat_valid;
-  wire [`CHX_DAT_W-1:0] cmp_dat_flit;
+  wire [`CHX_DATH_W-1:0] cmp_dat_flit;
   wire cmp_req_crd;
   wire [1:0] cmp_rsp_crd;
   wire cmp_dat_crd;
@@ -342,7 +387,7 @@ module fv_fence #(
       .s_rsp_flit(s_rsp_flit),
       .s_rsp_crd(s_rsp_crd),
       .s_dat_valid(s_dat_valid),
-      .s_dat_flit(s_dat_flit),
+      .s_dat_flit(s_dat_flit[`CHX_DATH_W-1:0]),
       .s_dat_crd(s_dat_crd),
       .m_snp_valid(m_snp_valid),
       .m_snp_flit(m_snp_flit),
@@ -375,7 +420,6 @@ module fv_fence #(
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
       .m_axi_rid(m_axi_rid),
-      .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_bvalid(m_axi_bvalid),
@@ -396,7 +440,6 @@ module fv_fence #(
       .main_w_crd(main_w_crd),
       .main_r_event(main_r_event),
       .main_r_id(main_r_id),
-      .main_r_data(main_r_data),
       .main_r_resp(main_r_resp),
       .main_r_last(main_r_last),
       .main_b_event(main_b_event),
@@ -414,6 +457,12 @@ module fv_fence #(
       .main_m_rsp_flit(main_m_rsp_flit),
       .main_m_dat_valid(main_m_dat_valid),
       .main_m_dat_flit(main_m_dat_flit),
+      .main_m_dat_slot(main_m_dat_slot),
+      .main_m_dat_slot_gen(main_m_dat_slot_gen),
+      .main_m_dat_addr(main_m_dat_addr),
+    .main_m_dat_slot(main_m_dat_slot),
+    .main_m_dat_slot_gen(main_m_dat_slot_gen),
+    .main_m_dat_addr(main_m_dat_addr),
       .main_ar_valid(main_ar_valid),
       .main_ar_id(main_ar_id),
       .main_ar_line(main_ar_line),
@@ -421,10 +470,32 @@ module fv_fence #(
       .main_aw_id(main_aw_id),
       .main_aw_line(main_aw_line),
       .main_w_valid(main_w_valid),
-      .main_w_data(main_w_data),
+      .main_w_line(main_w_line),
+    .main_w_beat(main_w_beat),
+    .main_w_gen(main_w_gen),
       .main_w_strb(main_w_strb),
       .main_w_last(main_w_last),
+      .main_w_addr(main_w_addr),
+      .main_dbw_valid(main_dbw_valid),
+      .main_dbw_line(main_dbw_line),
+      .main_dbw_beat(main_dbw_beat),
+      .main_dbw_gen(main_dbw_gen),
+      .main_dbw_take(main_dbw_take),
+      .main_dbw_merge(main_dbw_merge),
+      .main_dbw_addr(main_dbw_addr),
+    .main_w_addr(main_w_addr),
+    .main_dbw_valid(main_dbw_valid),
+    .main_dbw_line(main_dbw_line),
+    .main_dbw_beat(main_dbw_beat),
+    .main_dbw_gen(main_dbw_gen),
+    .main_dbw_take(main_dbw_take),
+    .main_dbw_merge(main_dbw_merge),
+    .main_dbw_addr(main_dbw_addr),
       .main_rready(main_rready),
+      .main_r_slot(main_r_slot),
+      .main_r_slot_gen(main_r_slot_gen),
+    .main_r_slot(main_r_slot),
+    .main_r_slot_gen(main_r_slot_gen),
       .main_bready(main_bready),
       .main_ram_rd_en(main_ram_rd_en),
       .main_ram_rd_bank(main_ram_rd_bank),
@@ -487,7 +558,6 @@ module fv_fence #(
       .shadow_w_crd(shadow_w_crd),
       .shadow_r_event(shadow_r_event),
       .shadow_r_id(shadow_r_id),
-      .shadow_r_data(shadow_r_data),
       .shadow_r_resp(shadow_r_resp),
       .shadow_r_last(shadow_r_last),
       .shadow_b_event(shadow_b_event),
@@ -505,6 +575,12 @@ module fv_fence #(
       .shadow_m_rsp_flit(shadow_m_rsp_flit),
       .shadow_m_dat_valid(shadow_m_dat_valid),
       .shadow_m_dat_flit(shadow_m_dat_flit),
+      .shadow_m_dat_slot(shadow_m_dat_slot),
+      .shadow_m_dat_slot_gen(shadow_m_dat_slot_gen),
+      .shadow_m_dat_addr(shadow_m_dat_addr),
+    .shadow_m_dat_slot(shadow_m_dat_slot),
+    .shadow_m_dat_slot_gen(shadow_m_dat_slot_gen),
+    .shadow_m_dat_addr(shadow_m_dat_addr),
       .shadow_ar_valid(shadow_ar_valid),
       .shadow_ar_id(shadow_ar_id),
       .shadow_ar_line(shadow_ar_line),
@@ -512,10 +588,32 @@ module fv_fence #(
       .shadow_aw_id(shadow_aw_id),
       .shadow_aw_line(shadow_aw_line),
       .shadow_w_valid(shadow_w_valid),
-      .shadow_w_data(shadow_w_data),
+      .shadow_w_line(shadow_w_line),
+    .shadow_w_beat(shadow_w_beat),
+    .shadow_w_gen(shadow_w_gen),
       .shadow_w_strb(shadow_w_strb),
       .shadow_w_last(shadow_w_last),
+      .shadow_w_addr(shadow_w_addr),
+      .shadow_dbw_valid(shadow_dbw_valid),
+      .shadow_dbw_line(shadow_dbw_line),
+      .shadow_dbw_beat(shadow_dbw_beat),
+      .shadow_dbw_gen(shadow_dbw_gen),
+      .shadow_dbw_take(shadow_dbw_take),
+      .shadow_dbw_merge(shadow_dbw_merge),
+      .shadow_dbw_addr(shadow_dbw_addr),
+    .shadow_w_addr(shadow_w_addr),
+    .shadow_dbw_valid(shadow_dbw_valid),
+    .shadow_dbw_line(shadow_dbw_line),
+    .shadow_dbw_beat(shadow_dbw_beat),
+    .shadow_dbw_gen(shadow_dbw_gen),
+    .shadow_dbw_take(shadow_dbw_take),
+    .shadow_dbw_merge(shadow_dbw_merge),
+    .shadow_dbw_addr(shadow_dbw_addr),
       .shadow_rready(shadow_rready),
+      .shadow_r_slot(shadow_r_slot),
+      .shadow_r_slot_gen(shadow_r_slot_gen),
+    .shadow_r_slot(shadow_r_slot),
+    .shadow_r_slot_gen(shadow_r_slot_gen),
       .shadow_bready(shadow_bready),
       .shadow_ram_rd_en(shadow_ram_rd_en),
       .shadow_ram_rd_bank(shadow_ram_rd_bank),
@@ -645,7 +743,48 @@ module fv_fence #(
       .cmp_test_seen(cmp_test_seen),
       .pipe_flip_main(1'b0),
       .pipe_flip_shadow(1'b0),
-      .pipe_flip_bit({`CHX_PIPE_BIT_W{1'b0}})
+      .pipe_flip_bit({`CHX_PIPE_BIT_W{1'b0}}),
+      .data_fence(),
+      .r_push(r_push),
+      .cmp_r_slot(),
+      .cmp_r_slot_gen(),
+      .cmp_dbw_valid(cmp_dbw_valid),
+      .cmp_dbw_line(),
+      .cmp_dbw_beat(),
+      .cmp_dbw_gen(),
+      .cmp_dbw_take(),
+      .cmp_dbw_merge(),
+      .cmp_dbw_addr(),
+      .cmp_wrd_valid(cmp_wrd_valid),
+      .cmp_wrd_line(),
+      .cmp_wrd_beat(),
+      .cmp_wrd_gen(),
+      .cmp_wrd_strb(),
+      .cmp_wrd_last(),
+      .cmp_wrd_addr(),
+      .cmp_md_valid(cmp_md_valid),
+      .cmp_md_slot(),
+      .cmp_md_slot_gen(),
+      .cmp_md_beat(),
+      .cmp_md_addr(),
+      .md_data(md_data),
+      .md_ue(md_ue),
+      .md_mismatch(md_mismatch),
+      .wq_valid(wq_valid),
+      .wq_code(wq_code),
+      .wq_fold(wq_fold),
+      .wq_strb(wq_strb),
+      .wq_last(wq_last),
+      .wq_addr(wq_addr),
+      .w_data_ue(),
+      .w_data_mismatch(),
+      .wp_valid(),
+      .wp_ce(),
+      .wp_ue(),
+      .wp_mismatch(),
+      .wp_syndrome(),
+      .wp_addr(),
+      .wp_beat()
   );
 
   chx_fault_mgr #(
@@ -661,6 +800,8 @@ module fv_fence #(
       .buf_error        (buf_error),
       .cfg_parity_err   (cfg_parity_err),
       .quar_overflow    (quar_overflow),
+      .fatal_data_ue    (1'b0),
+      .fatal_data_addr  (1'b0),
       .status_ready     (status_ready),
       .cmp_snp_valid    (cmp_snp_valid),
       .cmp_snp_flit     (cmp_snp_flit),
@@ -759,7 +900,8 @@ module fv_fence #(
       || cmp_dat_crd || ram_wr_en || cmp_acc_valid || cmp_rel_valid || cmp_ecc_ce_valid
       || cmp_ecc_ue_valid || cmp_axi_err_valid || cmp_proto_err_valid || cmp_proto_err_more
       || (|cmp_quar_valid) || (|cmp_quar_rebuild) || u_lockstep.u_ar_buf.push_valid
-      || u_lockstep.u_aw_buf.push_valid || u_lockstep.u_w_buf.push_valid;
+      || u_lockstep.u_aw_buf.push_valid || cmp_wrd_valid || cmp_dbw_valid || cmp_md_valid
+      || r_push;
 
   // port outputs that must be low in the cycle after the first difference
   wire ports_busy = m_snp_valid || m_rsp_valid || m_dat_valid || s_req_crd || (|s_rsp_crd)
