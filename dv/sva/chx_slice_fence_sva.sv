@@ -41,6 +41,8 @@ module chx_slice_fence_sva;
     force u_core_shadow.u_axi_mgr.u_rdata.u_rdata_sva.fenced = gate;
     force u_core_main.u_axi_mgr.u_rdq.u_rdq_sva.fenced = gate;
     force u_core_shadow.u_axi_mgr.u_rdq.u_rdq_sva.fenced = gate;
+    force u_core_main.u_line_map.u_line_map_sva.fenced = gate;
+    force u_core_shadow.u_line_map.u_line_map_sva.fenced = gate;
   end
 
 endmodule
