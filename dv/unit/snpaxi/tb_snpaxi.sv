@@ -1108,6 +1108,8 @@ module tb_snpaxi;
   stored_beat_t    buffer_model[int];
   int              dbw_commands = 0;
   int              merge_commands = 0;
+  int              last_write_cycle[int];
+  int              merge_gap_min = 1000;
   int              w_order[$];
   int              w_next_beat = 0;
 
@@ -1225,7 +1227,14 @@ module tb_snpaxi;
                                                  dbw_merge, want.merge));
         check(dbw_addr == want.addr, "write command names the line address");
         dbw_commands++;
-        if (want.merge != 0) merge_commands++;
+        if (want.merge != 0) begin
+          int key = int'(want.line) * 2 + int'(want.beat);
+          merge_commands++;
+          if (last_write_cycle.exists(key) && out_cycle - last_write_cycle[key] < merge_gap_min) begin
+            merge_gap_min = out_cycle - last_write_cycle[key];
+          end
+        end
+        last_write_cycle[int'(want.line)*2+int'(want.beat)] = out_cycle;
         pending_writes.push_back('{out_cycle + DbGap, want});
       end
     end else begin
@@ -2521,7 +2530,8 @@ module tb_snpaxi;
              reads_issued, read_errors_total, writes_started, malformed_transfers,
              write_errors_total);
     $display("unmatched beats into live slots %0d", stray_beats);
-    $display("buffer write commands %0d, %0d of them with a merge", dbw_commands, merge_commands);
+    $display("buffer write commands %0d, %0d merging, a merge %0d cycles after its beat's write",
+             dbw_commands, merge_commands, merge_gap_min);
     $display("fewest cycles from a CompData command to the next R beat in its FIFO slot %0d",
              fifo_reuse_min);
     check(merge_commands > 50, "merging write commands sent");
