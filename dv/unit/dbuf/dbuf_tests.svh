@@ -1,0 +1,400 @@
+// Tests of the line-data buffer testbench, included in the testbench module
+
+task automatic run_random(int cycles, int write_pct, int read_pct, int push_pct, int md_pct);
+  repeat (cycles) begin
+    plan.random_cycle(write_pct, read_pct, push_pct, md_pct);
+    step();
+  end
+endtask
+
+// no new lines or R beats, so that the planned reads drain
+task automatic drain();
+  repeat (400) begin
+    plan.random_cycle(60, 70, 0, 80, 1'b0);
+    step();
+  end
+endtask
+
+task automatic test_random_traffic();
+  int merges;
+  start_test();
+  merges = plan.merges_done;
+  run_random(3000, 70, 50, 40, 40);
+  run_random(1000, 95, 90, 90, 90);
+  drain();
+  if (plan.merges_done == merges) error("no merge in random traffic");
+  finish_test("data_buf_random_traffic");
+endtask
+
+// Both arrival orders on one line, partial words in each, then reads at the minimum gap
+task automatic test_merge_orders();
+  start_test();
+  for (int round = 0; round < 8; round++) begin
+    int line = round;
+    mask_t mask0 = {$urandom} & 32'h0f0f_00ff;
+    mask_t mask1 = {$urandom} | 32'h0000_0010;
+    plan.allocate(line, use_of(
+                  line_use::REQ_FIRST, line_use::SNP_FIRST, mask0 | 32'h1, mask1 & ~32'h0100_0000));
+    for (int beat = 0; beat < 2; beat++) begin
+      while (plan.lines[line].takes[beat].size() != 0) begin
+        while (!plan.write_fits(line, beat)) step();
+        void'(plan.plan_write(line, beat, plan.random_beat()));
+        step();
+      end
+      read_beat(line, beat);
+    end
+  end
+  settle();
+  finish_test("data_buf_merge_orders");
+endtask
+
+// A single-bit upset in a stored word, read by a W command
+task automatic test_ce_w();
+  start_test();
+  for (int round = 0; round < 6; round++) begin
+    int line = 2 + round;
+    int beat = $urandom_range(1);
+    int code_bit = $urandom_range(`CHX_DCODE_W - 1);
+    plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    write_line(line);
+    flip_buffer_bit(line, beat, code_bit);
+    plan.lines[line].damaged[beat] = 1'b1;
+    for (int w = 0; w < 4; w++) begin
+      plan.lines[line].damage[beat][w] = (w == code_bit / 72) ? WORD_CE : WORD_CLEAN;
+      plan.lines[line].damage_syndrome[beat][w] = code_syndrome(code_bit);
+    end
+    read_beat(line, beat);
+    read_beat(line, 1 - beat);
+  end
+  settle();
+  finish_test("data_buf_ce_w");
+endtask
+
+// A merge meets an upset word: corrected and logged with one bit, never written with two, and
+// with a wrong generation folded into the first write it is a mismatch.
+typedef enum int {
+  MERGE_CE,
+  MERGE_UE,
+  MERGE_GEN
+} merge_fault_e;
+
+task automatic test_merge_fault(merge_fault_e fault, string name);
+  start_test();
+  for (int round = 0; round < 4; round++) begin
+    int line = 12 + round;
+    int bit0 = $urandom_range(63);
+    int bit1 = (bit0 + 1 + $urandom_range(70)) % 72;
+    write_cmd_t cmd;
+    longint compare;
+    int syndrome;
+
+    // beat 0: word 0 is half written first, then merged
+    plan.allocate(line, use_of(line_use::REQ_FIRST, line_use::FULL, 32'h0000_000f, '0));
+    while (!plan.write_fits(line, 0)) step();
+    cmd = plan.plan_write(line, 0, plan.random_beat());
+    compare = plan.now + DB_CMD_LAT;
+    while (plan.now < compare + 3) step();
+    if (fault == MERGE_GEN) force u_dut.wr_fold_gen_reg = ~cmd.gen;
+    step();
+    if (fault == MERGE_GEN) release u_dut.wr_fold_gen_reg;
+    step();
+
+    if (fault != MERGE_GEN) flip_buffer_bit(line, 0, bit0);
+    if (fault == MERGE_UE) flip_buffer_bit(line, 0, bit1);
+    syndrome = fault == MERGE_UE ? code_syndrome(bit0) ^ code_syndrome(bit1) :
+        fault == MERGE_CE ? code_syndrome(bit0) : -1;
+
+    while (!plan.write_fits(line, 0)) step();
+    cmd = plan.plan_write(line, 0, plan.random_beat());
+    compare = plan.now + DB_CMD_LAT;
+    if (cmd.merge != 4'b0001) error($sformatf("merge bits %b", cmd.merge));
+    plan.expect_event(compare + 3, fault != MERGE_CE, fault == MERGE_GEN, 2, cmd.addr, 1'b0, 0,
+                      syndrome);
+    if (fault == MERGE_UE) plan.fatal_ue_at[compare+3] = 1'b1;
+    if (fault == MERGE_GEN) plan.fatal_addr_at[compare+3] = 1'b1;
+
+    // the bad word keeps its stored bits
+    if (fault != MERGE_CE) begin
+      plan.lines[line].damaged[0] = 1'b1;
+      for (int w = 0; w < 4; w++) begin
+        plan.lines[line].damage[0][w] = w != 0 ? WORD_CLEAN :
+            fault == MERGE_UE ? WORD_UE : WORD_MISMATCH;
+        plan.lines[line].damage_syndrome[0][w] = syndrome;
+      end
+    end
+    step();
+    write_line(line);
+    read_beat(line, 0);
+    read_beat(line, 1);
+  end
+  settle();
+  finish_test(name);
+endtask
+
+// A wrong generation folded into a whole-beat write
+task automatic test_gen_force();
+  start_test();
+  for (int round = 0; round < 4; round++) begin
+    int line = 20 + round % 2;
+    int beat = round / 2;
+    write_cmd_t cmd;
+    longint compare;
+    plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    while (!plan.write_fits(line, beat)) step();
+    cmd = plan.plan_write(line, beat, plan.random_beat());
+    compare = plan.now + DB_CMD_LAT;
+    while (plan.now < compare + 3) step();
+    force u_dut.wr_fold_gen_reg = ~cmd.gen;
+    step();
+    release u_dut.wr_fold_gen_reg;
+    write_line(line);
+    plan.lines[line].damaged[beat] = 1'b1;
+    for (int w = 0; w < 4; w++) begin
+      plan.lines[line].damage[beat][w] = WORD_MISMATCH;
+      plan.lines[line].damage_syndrome[beat][w] = -1;
+    end
+    read_beat(line, beat);
+    read_beat(line, 1 - beat);
+  end
+  settle();
+  finish_test("data_buf_gen_force");
+endtask
+
+// A row-address fault on every macro of a bank reads the neighbouring line, whose fold differs
+// in one line bit.
+task automatic test_row_fault();
+  start_test();
+  for (int round = 0; round < 4; round++) begin
+    int line = 2 * round;
+    int other = line ^ 1;
+    int beat = round % 2;
+    longint read_cycle;
+    plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    plan.allocate(other, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    write_line(line);
+    write_line(other);
+    plan.lines[line].damaged[beat] = 1'b1;
+    for (int w = 0; w < 4; w++) begin
+      plan.lines[line].damage[beat][w] = WORD_MISMATCH;
+      plan.lines[line].damage_syndrome[beat][w] = -1;
+    end
+    while (!plan.read_fits(line, beat)) step();
+    void'(plan.plan_read(line, beat));
+    read_cycle = plan.now + 1;
+    step();
+    force_row_fault(beat, 7'h01);
+    step();
+    release_row_fault();
+    read_beat(line, 1 - beat);
+    read_beat(other, 0);
+    read_beat(other, 1);
+  end
+  settle();
+  finish_test("data_buf_row_fault");
+endtask
+
+// The write row address forced to the neighbouring line: the neighbour reads back a word whose
+// fold names another line, and the line itself still holds its previous use.
+task automatic test_write_row_force();
+  start_test();
+  for (int round = 0; round < 2; round++) begin
+    int line = 8 + 2 * round;
+    int other = line + 1;
+    int beat = round;
+    write_cmd_t cmd;
+    longint compare;
+    plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    write_line(line);
+    read_beat(line, 0);
+    read_beat(line, 1);
+    // two uses, so that the neighbour's generation equals the line's next one
+    plan.allocate(other, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    plan.allocate(other, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    write_line(other);
+
+    plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    while (!plan.write_fits(line, beat)) step();
+    cmd = plan.plan_write(line, beat, plan.random_beat());
+    compare = plan.now + DB_CMD_LAT;
+    while (plan.now < compare + 3) step();
+    force u_dut.wr_line_reg = 7'(other);
+    step();
+    release u_dut.wr_line_reg;
+    write_line(line);
+    for (int w = 0; w < 4; w++) begin
+      plan.lines[line].damage[beat][w] = WORD_MISMATCH;
+      plan.lines[line].damage_syndrome[beat][w] = -1;
+      plan.lines[other].damage[beat][w] = WORD_MISMATCH;
+      plan.lines[other].damage_syndrome[beat][w] = -1;
+    end
+    plan.lines[line].damaged[beat]  = 1'b1;
+    plan.lines[other].damaged[beat] = 1'b1;
+    read_beat(line, 0);
+    read_beat(line, 1);
+    read_beat(other, 0);
+    read_beat(other, 1);
+  end
+  settle();
+  finish_test("data_buf_write_row_force");
+endtask
+
+// Upsets in the read-data FIFO: one bit corrected, two bits reported on m_dat
+task automatic test_fifo_upset(bit double, string name);
+  start_test();
+  for (int round = 0; round < 10; round++) begin
+    int slot;
+    int bit0 = $urandom_range(`CHX_DCODE_W - 1);
+    int word = bit0 / 72;
+    int bit1 = word * 72 + (bit0 % 72 + 1 + $urandom_range(70)) % 72;
+    md_read_t read;
+    while (!plan.push_fits()) step();
+    slot = plan.plan_push(plan.random_beat());
+    repeat (2) step();
+    u_dut.fifo_mem_reg[slot][bit0] ^= 1'b1;
+    if (double) u_dut.fifo_mem_reg[slot][bit1] ^= 1'b1;
+    plan.slot_damaged[slot] = 1'b1;
+    plan.slot_damage[slot].ce = !double;
+    plan.slot_damage[slot].ue = double;
+    plan.slot_damage[slot].mismatch = 1'b0;
+    while (!plan.md_fits(slot)) step();
+    read = plan.plan_md(slot);
+    plan.expect_event(plan.now + 1, double, 1'b0, 1, read.addr, read.beat, word,
+                      double ? code_syndrome(bit0) ^ code_syndrome(bit1) : code_syndrome(bit0));
+    step();
+  end
+  settle();
+  finish_test(name);
+endtask
+
+// A push-pointer copy that slips is fatal at once, and the beat pushed under it folds the
+// wrong slot.
+task automatic test_fifo_pointer();
+  int slot;
+  md_read_t read;
+  start_test();
+  repeat (3) begin
+    void'(plan.plan_push(plan.random_beat()));
+    step();
+  end
+  repeat (4) step();
+  force u_dut.fifo_push_ptr_copy_reg = 4'd2;
+  plan.fatal_addr_from = plan.now + 1;
+  step();
+  slot = plan.plan_push(plan.random_beat());
+  plan.slot_damaged[slot] = 1'b1;
+  plan.slot_damage[slot].ce = 1'b0;
+  plan.slot_damage[slot].ue = 1'b0;
+  plan.slot_damage[slot].mismatch = 1'b1;
+  step();
+  while (!plan.md_fits(slot)) step();
+  read = plan.plan_md(slot);
+  plan.expect_event(plan.now + 1, 1'b1, 1'b1, 1, read.addr, read.beat, 0, -1);
+  step();
+  settle();
+  release u_dut.fifo_push_ptr_copy_reg;
+  finish_test("data_buf_fifo_pointer");
+endtask
+
+// Array test of the spare line: the expected log entry comes from the flipped bits alone.
+task automatic array_test(int bit0, int bit1, bit double, bit beat);
+  int word0 = bit0 / 72;
+  int word1 = bit1 / 72;
+  bit flip0 = bit0 < `CHX_DCODE_W;
+  bit flip1 = double && bit1 < `CHX_DCODE_W && bit1 != bit0;
+  test_event.cycle = -1;
+  test_event.port = 3;
+  test_event.addr = '0;
+  test_event.beat = beat;
+  test_event.mismatch = 1'b0;
+  test_event_pending = flip0 || flip1;
+  if (flip0 && flip1 && word0 == word1) begin
+    test_event.due = 1'b1;
+    test_event.word = word0;
+    test_event.syndrome = code_syndrome(bit0) ^ code_syndrome(bit1);
+  end else begin
+    int first = !flip0 ? bit1 : !flip1 ? bit0 : (word1 < word0 ? bit1 : bit0);
+    test_event.due = 1'b0;
+    test_event.word = first / 72;
+    test_event.syndrome = code_syndrome(first);
+  end
+  test_bit0   = 9'(bit0);
+  test_bit1   = 9'(bit1);
+  test_double = double;
+  test_beat   = beat;
+  test_start  = 1'b1;
+  step();
+  test_start = 1'b0;
+  if (!test_busy) error("array test not busy after its start");
+  while (test_busy) begin
+    plan.random_cycle(50, 50, 40, 40);
+    step();
+  end
+  if (test_event_pending) error("array test ended without its check");
+endtask
+
+task automatic test_array();
+  start_test();
+  for (int round = 0; round < 24; round++) begin
+    int bit0 = $urandom_range(`CHX_DCODE_W - 1);
+    int bit1 = round % 3 == 0 ? (bit0 / 72) * 72 + (bit0 % 72 + 1 + $urandom_range(
+        70
+    )) % 72 : $urandom_range(
+        `CHX_DCODE_W - 1
+    );
+    array_test(bit0, bit1, round % 2 == 1 || round % 3 == 0, $urandom_range(1));
+    run_random(20, 60, 50, 40, 40);
+  end
+  array_test(300, 400, 1'b1, 1'b0);
+  drain();
+  finish_test("data_buf_array_test");
+endtask
+
+// Resets in mid-traffic, each followed by an access in the first cycle after it
+task automatic test_reset_traffic();
+  start_test();
+  for (int round = 0; round < 4; round++) begin
+    int line;
+    run_random(300 + $urandom_range(300), 80, 60, 50, 50);
+    apply_reset(2 + $urandom_range(3));
+    line = $urandom_range(DB_LINES - 1);
+    plan.allocate(line, use_of(line_use::FULL, line_use::SNP_FIRST, '0, {$urandom} | 1));
+    void'(plan.plan_write(line, 0, plan.random_beat()));
+    void'(plan.plan_push(plan.random_beat()));
+    step();
+  end
+  drain();
+  finish_test("data_buf_reset_traffic");
+endtask
+
+initial begin
+  plan = new();
+  for (int d = 0; d < 64; d++) begin
+    probe_data = 64'(1) << d;
+    #1 data_column[d] = probe_check;
+  end
+  @(negedge clk);
+
+  test_random_traffic();
+  test_merge_orders();
+  test_ce_w();
+  test_merge_fault(MERGE_CE, "data_buf_ce_merge");
+  test_merge_fault(MERGE_UE, "data_buf_ue_merge");
+  test_merge_fault(MERGE_GEN, "data_buf_gen_merge");
+  test_gen_force();
+  test_row_fault();
+  test_write_row_force();
+  test_fifo_upset(1'b0, "data_buf_ce_mdat");
+  test_fifo_upset(1'b1, "data_buf_ue_mdat");
+  test_fifo_pointer();
+  test_array();
+  test_reset_traffic();
+
+  $display("%0d writes (%0d merges), %0d W reads, %0d R pushes, %0d CompData reads",
+           plan.writes_done, plan.merges_done, plan.reads_done, plan.pushes_done, plan.md_done);
+  if (failed != 0) begin
+    $display("FAIL tb_data_buf: %0d of %0d tests failed", failed, tests_done);
+    $fatal(1, "line-data buffer test failed");
+  end
+  $display("PASS tb_data_buf: %0d tests", passed);
+  $finish;
+end
