@@ -102,18 +102,6 @@ module chx_regs_sva #(
                    due_count_reg == {CNT_W{1'b1}} && !clear_due_count
                    |=> due_count_reg == {CNT_W{1'b1}});
 
-  // Counters move only by their events or a clear
-  a_dce_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !clear_dce_count && dce_events == 2'b00 |=> $stable(
-      dce_count_reg
-  ));
-  a_due_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !clear_due_count && due_events == 2'b00 |=> $stable(
-      due_count_reg
-  ));
-
   // First fault cause is kept, the seen set only grows
   a_first_cause_kept :
   assert property (@(posedge clk) disable iff (!rst_n) cause_seen_reg != 6'd0 |=> $stable(

@@ -23,6 +23,8 @@ module tb_fault_mgr;
   logic buf_error = 1'b0;
   logic cfg_parity_err = 1'b0;
   logic quar_overflow = 1'b0;
+  logic fatal_data_ue = 1'b0;
+  logic fatal_data_addr = 1'b0;
   logic status_ready = 1'b0;
   logic cmp_snp_valid;
   logic [`CHX_SNP_W-1:0] cmp_snp_flit;
@@ -93,13 +95,15 @@ module tb_fault_mgr;
       .buf_error     (buf_error),
       .cfg_parity_err(cfg_parity_err),
       .quar_overflow (quar_overflow),
+      .fatal_data_ue (fatal_data_ue),
+      .fatal_data_addr(fatal_data_addr),
       .status_ready  (status_ready),
       .cmp_snp_valid (cmp_snp_valid),
       .cmp_snp_flit  (cmp_snp_flit),
       .cmp_rsp_valid (cmp_rsp_valid),
       .cmp_rsp_flit  (cmp_rsp_flit),
       .cmp_dat_valid (cmp_dat_valid),
-      .cmp_dat_flit  (cmp_dat_flit),
+      .cmp_dat_flit  (cmp_dat_flit[`CHX_DATH_W-1:0]),
       .cmp_req_crd   (cmp_req_crd),
       .cmp_rsp_crd   (cmp_rsp_crd),
       .cmp_dat_crd   (cmp_dat_crd),
@@ -294,6 +298,14 @@ module tb_fault_mgr;
   int rsp_stall_for = 0;
   int rsp_stall_until = 0;
   int mirror_max = 0;
+  // 0 divergence, 1 uncorrectable line data, 2 line-data address mismatch
+  int fault_kind = 0;
+  // -1 fault at fault_at, else in the first cycle from fault_at in which the core compares this
+  // CompData beat
+  int cut_beat = -1;
+  int cut_key;
+  int cut_seen;
+  int cut_finished;
 
   // AXI write side: AW and W buffers of the shell as counts
   int aw_buf;
@@ -356,6 +368,7 @@ module tb_fault_mgr;
         send_data(reqs[k], `CHX_DAT_CB_WR_DATA);
       end
       `CHX_RSP_COMP: begin
+        if (reqs[k].beats != 0) error($sformatf("Comp to agent %0d txn %0d after CompData beat 0", a, t));
         reqs[k].dbid = f[`CHX_RSP_DBID];
         finish(k, f[`CHX_RSP_ERR] != `CHX_ERR_FAULT && wants_ack(reqs[k]));
       end
@@ -374,6 +387,8 @@ module tb_fault_mgr;
       return;
     end
     if (f[`CHX_DAT_BEAT] != (reqs[k].beats != 0)) error("CompData beat order");
+    if (k == cut_key && cut_beat == 1 && f[`CHX_DAT_BEAT] && f[`CHX_DAT_ERR] != `CHX_ERR_FAULT)
+      error($sformatf("beat 1 of the cut CompData of agent %0d txn %0d without FAULT", a, t));
     if (f[`CHX_DAT_ERR] == `CHX_ERR_FAULT &&
         (f[`CHX_DAT_DATA] != '0 || f[`CHX_DAT_BE] != '1)) begin
       error($sformatf("FAULT CompData to agent %0d txn %0d with nonzero DATA or partial BE", a, t));
@@ -870,6 +885,7 @@ module tb_fault_mgr;
       deliver_rsp_at.push_back(cycle + 1 + LINK);
     end
     if (fm_dat_valid) begin
+      if (fm_dat_flit[`CHX_DAT_BEAT] && !dut.beat1_reg) cut_finished++;
       if (dat_room <= 0) error("m_dat without a credit");
       dat_room--;
       deliver_dat.push_back(fm_dat_flit);
@@ -947,8 +963,24 @@ module tb_fault_mgr;
     if (running) begin
       arrive();
       if (status_ready && $urandom_range(99) < new_pct) new_request();
-      divergence = !faulted && status_ready && cycle == fault_at;
-      if (divergence) begin
+      begin
+        bit fire;
+        fire = !faulted && status_ready && cycle == fault_at;
+        if (cut_beat >= 0) begin
+          fire = !faulted && status_ready && cycle >= fault_at && core_dat_q.size() > 0 &&
+              dat_room > 0 && core_dat_q[0][`CHX_DAT_BEAT] == 1'(cut_beat);
+          if (fire) begin
+            cut_key = key(core_dat_q[0][`CHX_DAT_AGENT], core_dat_q[0][`CHX_DAT_TXNID]);
+            cut_seen++;
+          end
+          // no CompData for a long time: fault anyway, and the count of cuts fails the test
+          if (!faulted && status_ready && cycle == fault_at + 5000) fire = 1;
+        end
+        divergence = fire && fault_kind == 0;
+        fatal_data_ue = fire && fault_kind == 1;
+        fatal_data_addr = fire && fault_kind == 2;
+      end
+      if (divergence || fatal_data_ue || fatal_data_addr) begin
         faulted = 1;
         fault_cycle = cycle;
         foreach (reqs[k]) begin
@@ -1029,6 +1061,9 @@ module tb_fault_mgr;
     aw_kept = 0;
     w_pad_beats = 0;
     divergence = 0;
+    fatal_data_ue = 0;
+    fatal_data_addr = 0;
+    cut_key = -1;
     status_ready = 0;
     cmp_snp_valid = 0;
     cmp_rsp_valid = 0;
@@ -1092,7 +1127,12 @@ module tb_fault_mgr;
     new_pct = 0;
     repeat (800) @(posedge clk);
     if (!fault) error("fault line low");
-    if (fault_cause != 4'b0001) error($sformatf("FAULT_CAUSE %b", fault_cause));
+    if (int'(fault_cause) != 1 << (fault_kind == 0 ? `CHX_CAUSE_DIVERGE :
+                                   fault_kind == 1 ? `CHX_CAUSE_DATA_UE : `CHX_CAUSE_DATA_ADDR))
+      error($sformatf("FAULT_CAUSE %b", fault_cause));
+    if (cut_beat == 1 && (!reqs.exists(cut_key) || reqs[cut_key].beats != 2))
+      error($sformatf("cut CompData of agent %0d txn %0d ended with %0d beats", cut_key / 256,
+                      cut_key % 256, reqs.exists(cut_key) ? reqs[cut_key].beats : -1));
     if (!drained)
       error($sformatf("not drained: busy %b mirror %b grants %0d beat1 %0d balance %0d aw_buf %0d w_buf %0d",
                       dut.u_ledger.t_busy, dut.u_ledger.m_valid_reg, dut.u_ledger.grant_found,
@@ -1260,6 +1300,39 @@ module tb_fault_mgr;
     end else failed++;
     $display("mirror_full: at most %0d mirrored requests, worst termination %0d cycles", mirror_max,
              worst_done);
+
+    // A CompData from the read queue cut by the fault: the fault comes in the compare cycle of its
+    // beat 0, so the requester gets a whole error completion, or of its beat 1, so the fault
+    // manager sends beat 1 alone. The fault is a divergence or one of the line-data causes.
+    test_name = "cut_compdata";
+    errors = 0;
+    worst_done = 0;
+    worst_retry = 0;
+    cut_seen = 0;
+    cut_finished = 0;
+    fwd_pct = 0;
+    reads_only = 1;
+    hold_min = 5;
+    hold_max = 20;
+    for (int r = 0; r < 12; r++) begin
+      cut_beat = r % 2;
+      fault_kind = (r / 2) % 3;
+      new_pct = 60;
+      round($urandom_range(300, 600), 60);
+    end
+    cut_beat = -1;
+    fault_kind = 0;
+    fwd_pct = 50;
+    reads_only = 0;
+    if (cut_seen != 12) error($sformatf("%0d of 12 faults met a CompData beat", cut_seen));
+    if (cut_finished < 6) error($sformatf("%0d lone beats 1 sent for 6 cuts", cut_finished));
+    if (worst_done > 64 + MEM_BOUND) error($sformatf("termination %0d cycles", worst_done));
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else failed++;
+    $display("cut_compdata: worst termination %0d cycles, %0d CompData finished with beat 1 alone",
+             worst_done, cut_finished);
 
     // W beats presented with their AW still at the port, over every test above
     if (w_ahead_cycles == 0) begin

@@ -60,8 +60,28 @@ interface regs_if #(
   logic [      `CHX_PIPE_BIT_W-1:0] inj_pipe_bit;
   logic [     `CHX_PIPE_TRIG_W-1:0] inj_pipe_trigger;
   logic [                     15:0] inj_pipe_count;
-  logic [                      2:0] inj_fired;
+  logic                             inj_data_arm;
+  logic                             inj_data_double;
+  logic [                      8:0] inj_data_bit0;
+  logic [                      8:0] inj_data_bit1;
+  logic                             inj_data_beat;
+  logic [                      3:0] inj_fired;
   logic                             cmp_test_seen;
+  logic                             dce_valid;
+  logic                             due_valid;
+  logic                             d_mismatch;
+  logic [                      1:0] d_port;
+  logic [          `CHX_LINE_W-1:0] d_addr;
+  logic                             d_beat;
+  logic [                      1:0] d_word;
+  logic [          `CHX_DCHK_W-1:0] d_syndrome;
+  logic                             wce_valid;
+  logic                             wue_valid;
+  logic                             w_mismatch;
+  logic [          `CHX_LINE_W-1:0] w_addr;
+  logic                             w_beat;
+  logic [                      1:0] w_word;
+  logic [          `CHX_DCHK_W-1:0] w_syndrome;
   logic                             cfg_scrub_en;
   logic [                     15:0] cfg_scrub_interval;
   logic                             cfg_parity_err;
@@ -83,36 +103,49 @@ package regs_tb_pkg;
   localparam bit [11:0] INJ_CMP = 12'h048;
   localparam bit [11:0] INJ_PIPE = 12'h04C;
   localparam bit [11:0] INJ_ARM = 12'h050;
+  localparam bit [11:0] INJ_DATA = 12'h054;
   localparam bit [11:0] CE_LOG = 12'h080;
   localparam bit [11:0] UE_LOG = 12'h084;
   localparam bit [11:0] AXI_LOG = 12'h088;
   localparam bit [11:0] PROTO_LOG = 12'h08C;
+  localparam bit [11:0] DCE_LOG = 12'h090;
+  localparam bit [11:0] DCE_ADDR = 12'h094;
+  localparam bit [11:0] DUE_LOG = 12'h098;
+  localparam bit [11:0] DUE_ADDR = 12'h09C;
   localparam bit [11:0] CE_COUNT = 12'h0C0;
   localparam bit [11:0] UE_COUNT = 12'h0C4;
   localparam bit [11:0] AXI_ERR_COUNT = 12'h0C8;
   localparam bit [11:0] PROTO_ERR_COUNT = 12'h0CC;
   localparam bit [11:0] RETRY_COUNT = 12'h0D0;
+  localparam bit [11:0] DCE_COUNT = 12'h0D4;
+  localparam bit [11:0] DUE_COUNT = 12'h0D8;
   localparam bit [11:0] QUAR_ENTRY0 = 12'h100;
   localparam int QUAR_ENTRIES = 4;
 
   localparam bit [31:0] ID_VALUE = 32'h4348_0100;
 
   // Stored configuration registers, in parity-group order
-  localparam int CFG_REGS = 7;
+  localparam int CFG_REGS = 8;
   localparam bit [11:0] CFG_OFFSET[CFG_REGS] = '{
-      CTRL, SCRUB_INTERVAL, IRQ_ENABLE, INJ_ARRAY_SET, INJ_ARRAY, INJ_CMP, INJ_PIPE
+      CTRL, SCRUB_INTERVAL, IRQ_ENABLE, INJ_ARRAY_SET, INJ_ARRAY, INJ_CMP, INJ_PIPE, INJ_DATA
   };
-  localparam bit [31:0] CFG_RESET[CFG_REGS] = '{0, 32'h100, 0, 0, 0, 0, 0};
+  localparam bit [31:0] CFG_RESET[CFG_REGS] = '{0, 32'h100, 0, 0, 0, 0, 0, 0};
+  localparam int CFG_INJ_DATA = 7;
 
   // Logs and counters
   localparam int LOG_CE = 0;
   localparam int LOG_UE = 1;
   localparam int LOG_AXI = 2;
   localparam int LOG_PROTO = 3;
-  localparam bit [11:0] LOG_OFFSET[4] = '{CE_LOG, UE_LOG, AXI_LOG, PROTO_LOG};
+  localparam int LOG_DCE = 4;
+  localparam int LOG_DUE = 5;
+  localparam int LOGS = 6;
+  localparam bit [11:0] LOG_OFFSET[LOGS] = '{CE_LOG, UE_LOG, AXI_LOG, PROTO_LOG, DCE_LOG, DUE_LOG};
+  localparam bit [11:0] LOG_ADDR_OFFSET[2] = '{DCE_ADDR, DUE_ADDR};
   localparam int CNT_RETRY = 4;
-  localparam bit [11:0] COUNT_OFFSET[5] = '{
-      CE_COUNT, UE_COUNT, AXI_ERR_COUNT, PROTO_ERR_COUNT, RETRY_COUNT
+  localparam int COUNTS = 7;
+  localparam bit [11:0] COUNT_OFFSET[COUNTS] = '{
+      CE_COUNT, UE_COUNT, AXI_ERR_COUNT, PROTO_ERR_COUNT, RETRY_COUNT, DCE_COUNT, DUE_COUNT
   };
 
   // Interrupt sources
@@ -121,6 +154,10 @@ package regs_tb_pkg;
   localparam int IRQ_AXI = 2;
   localparam int IRQ_PROTO = 3;
   localparam int IRQ_INJ = 4;
+  localparam int IRQ_DCE = 5;
+  localparam int IRQ_DUE = 6;
+  localparam int IRQ_W = 7;
+  localparam bit [31:0] IRQ_ALL = 32'h7F;
 
   // One cycle of inputs, as seen at a clock edge
   class regs_inputs;
@@ -160,8 +197,24 @@ package regs_tb_pkg;
     bit [3:0] quar_valid;
     bit [3:0] quar_rebuild;
     bit [9:0] quar_set[QUAR_ENTRIES];
-    bit [2:0] fired;
+    bit [3:0] fired;
     bit cmp_seen;
+    // line-data words: the buffer's decoders (d) and the W port (w)
+    bit dce;
+    bit due;
+    bit d_mismatch;
+    bit [1:0] d_port;
+    bit [33:0] d_addr;
+    bit d_beat;
+    bit [1:0] d_word;
+    bit [7:0] d_syndrome;
+    bit wce;
+    bit wue;
+    bit w_mismatch;
+    bit [33:0] w_addr;
+    bit w_beat;
+    bit [1:0] w_word;
+    bit [7:0] w_syndrome;
   endclass
 
   // Register model. It keeps the architectural state of the table and is stepped once per
@@ -172,18 +225,19 @@ package regs_tb_pkg;
 
     bit [31:0] cfg[CFG_REGS];
     bit cfg_bad[CFG_REGS];
-    bit [2:0] arm;
-    bit [2:0] arm_flip;
-    bit [2:0] fired;
+    bit [3:0] arm;
+    bit [3:0] arm_flip;
+    bit [3:0] fired;
     bit cmp_seen;
-    bit [3:0] cause_seen;
-    bit [3:0] cause_first;
-    bit [4:0] irq_status;
+    bit [5:0] cause_seen;
+    bit [5:0] cause_first;
+    bit [IRQ_W-1:0] irq_status;
     bit irq;
-    bit log_valid[4];
-    bit log_overflow[4];
-    bit [31:0] log_fields[4];
-    longint unsigned count[5];
+    bit log_valid[LOGS];
+    bit log_overflow[LOGS];
+    bit [31:0] log_fields[LOGS];
+    bit [31:0] log_addr[2];
+    longint unsigned count[COUNTS];
     bit pready_reg;
     bit [31:0] prdata_reg;
     bit pslverr_reg;
@@ -208,12 +262,14 @@ package regs_tb_pkg;
       cause_first = 0;
       irq_status = 0;
       irq = 0;
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < LOGS; i++) begin
         log_valid[i] = 0;
         log_overflow[i] = 0;
         log_fields[i] = 0;
       end
-      for (int i = 0; i < 5; i++) count[i] = 0;
+      log_addr[0] = 0;
+      log_addr[1] = 0;
+      for (int i = 0; i < COUNTS; i++) count[i] = 0;
     endfunction
 
     function longint unsigned count_max();
@@ -225,11 +281,12 @@ package regs_tb_pkg;
       case (i)
         0: return 32'h1;
         1: return 32'hFFFF;
-        2: return 32'h1F;
+        2: return IRQ_ALL;
         3: return (32'h1 << set_w) - 1;
         4: return 32'h003F_3FF7;
         5: return 32'h1F;
-        default: return 32'hFFFF_B3FF;
+        6: return 32'hFFFF_B3FF;
+        default: return 32'h0017_FFFF;
       endcase
     endfunction
 
@@ -238,6 +295,7 @@ package regs_tb_pkg;
       foreach (CFG_OFFSET[i]) if (word == CFG_OFFSET[i]) return 1;
       foreach (LOG_OFFSET[i]) if (word == LOG_OFFSET[i]) return 1;
       foreach (COUNT_OFFSET[i]) if (word == COUNT_OFFSET[i]) return 1;
+      foreach (LOG_ADDR_OFFSET[i]) if (word == LOG_ADDR_OFFSET[i]) return 1;
       if (word inside {ID, STATUS, FAULT_CAUSE, IRQ_STATUS, INJ_ARM}) return 1;
       return int'(word) >= int'(QUAR_ENTRY0) && int'(word) < int'(QUAR_ENTRY0) + 4 * QUAR_ENTRIES;
     endfunction
@@ -265,15 +323,16 @@ package regs_tb_pkg;
       foreach (CFG_OFFSET[i]) if (word == CFG_OFFSET[i]) return cfg[i];
       foreach (LOG_OFFSET[i]) if (word == LOG_OFFSET[i]) return log_word(i);
       foreach (COUNT_OFFSET[i]) if (word == COUNT_OFFSET[i]) return 32'(count[i]);
+      foreach (LOG_ADDR_OFFSET[i]) if (word == LOG_ADDR_OFFSET[i]) return log_addr[i];
       case (word)
         ID: value = ID_VALUE;
         STATUS: begin
           for (int k = 0; k < QUAR_ENTRIES; k++) quar_count += now.quar_valid[k];
-          value = {20'd0, cmp_seen, fired, 1'b0, 3'(quar_count), 1'b0, now.fault, now.fence,
-                   now.ready};
+          value = {19'd0, fired[3], cmp_seen, fired[2:0], 1'b0, 3'(quar_count), 1'b0, now.fault,
+                   now.fence, now.ready};
         end
-        FAULT_CAUSE: value = {20'd0, cause_first, 4'd0, cause_seen};
-        IRQ_STATUS: value = {27'd0, irq_status};
+        FAULT_CAUSE: value = {18'd0, cause_first, 2'd0, cause_seen};
+        IRQ_STATUS: value = {25'd0, irq_status};
         default: begin
           if (int'(word) >= int'(QUAR_ENTRY0) && int'(word) < int'(QUAR_ENTRY0) + 4 * QUAR_ENTRIES) begin
             int k = (int'(word) - int'(QUAR_ENTRY0)) / 4;
@@ -319,6 +378,17 @@ package regs_tb_pkg;
       return word;
     endfunction
 
+    // line-data log word of one source, with MISMATCH only for the uncorrectable log
+    function bit [31:0] data_word(bit w_port, bit mismatch, regs_inputs in);
+      bit [31:0] word = 0;
+      word[3:2] = w_port ? 2'd0 : in.d_port;
+      word[4] = w_port ? in.w_beat : in.d_beat;
+      word[6:5] = w_port ? in.w_word : in.d_word;
+      word[7] = mismatch && (w_port ? in.w_mismatch : in.d_mismatch);
+      word[15:8] = w_port ? in.w_syndrome : in.d_syndrome;
+      return word;
+    endfunction
+
     function void log_event(int i, bit valid, bit force_overflow, bit [31:0] fields);
       if (!valid) return;
       if (log_valid[i] || force_overflow) log_overflow[i] = 1;
@@ -337,9 +407,9 @@ package regs_tb_pkg;
       bit [31:0] byte_mask;
       bit [31:0] ones;
       bit [11:0] word;
-      bit [4:0] events;
-      bit [2:0] arm_next;
-      bit [3:0] old_seen;
+      bit [IRQ_W-1:0] events;
+      bit [3:0] arm_next;
+      bit [5:0] old_seen;
       bit wait_cycle;
       now = in;
       if (!in.rst_n) begin
@@ -366,7 +436,7 @@ package regs_tb_pkg;
           cfg_bad[i] = 0;
         end
       end
-      arm_next = (in.write && word == INJ_ARM) ? ones[2:0] : 3'd0;
+      arm_next = (in.write && word == INJ_ARM) ? ones[3:0] : 4'd0;
 
       // injection flags
       fired = (fired & ~arm_next) | in.fired;
@@ -379,7 +449,7 @@ package regs_tb_pkg;
       cause_seen |= in.cause;
 
       // logs
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < LOGS; i++) begin
         if (in.write && word == LOG_OFFSET[i] && ones[0]) begin
           log_valid[i] = 0;
           log_overflow[i] = 0;
@@ -389,9 +459,14 @@ package regs_tb_pkg;
       log_event(LOG_UE, in.ue || in.index_err, 0, ecc_word(in));
       log_event(LOG_AXI, in.axi, 0, axi_word(in));
       log_event(LOG_PROTO, in.proto, in.proto_more, proto_word(in));
+      // the W port's word wins when both sources report one of a kind in a cycle
+      log_event(LOG_DCE, in.dce || in.wce, in.dce && in.wce, data_word(in.wce, 0, in));
+      log_event(LOG_DUE, in.due || in.wue, in.due && in.wue, data_word(in.wue, 1, in));
+      if (in.dce || in.wce) log_addr[0] = in.wce ? in.w_addr[33:2] : in.d_addr[33:2];
+      if (in.due || in.wue) log_addr[1] = in.wue ? in.w_addr[33:2] : in.d_addr[33:2];
 
       // counters
-      for (int i = 0; i < 5; i++) begin
+      for (int i = 0; i < COUNTS; i++) begin
         bit clear = in.write && word == COUNT_OFFSET[i] && in.strb != 0;
         int increment;
         case (i)
@@ -399,6 +474,8 @@ package regs_tb_pkg;
           LOG_UE: increment = (in.ue || in.index_err) ? int'(in.ue_count) : 0;
           LOG_AXI: increment = int'(in.axi);
           LOG_PROTO: increment = in.proto ? 1 + in.proto_more : 0;
+          5: increment = int'(in.dce) + int'(in.wce);
+          6: increment = int'(in.due) + int'(in.wue);
           default: increment = int'(in.retry);
         endcase
         count_event(i, clear, increment);
@@ -410,9 +487,11 @@ package regs_tb_pkg;
       events[IRQ_AXI] = in.axi;
       events[IRQ_PROTO] = in.proto;
       events[IRQ_INJ] = |in.fired || in.cmp_seen;
-      if (in.write && word == IRQ_STATUS) irq_status &= ~ones[4:0];
+      events[IRQ_DCE] = in.dce || in.wce;
+      events[IRQ_DUE] = in.due || in.wue;
+      if (in.write && word == IRQ_STATUS) irq_status &= ~ones[IRQ_W-1:0];
       irq_status |= events;
-      irq = |(irq_status & cfg[2][4:0]);
+      irq = |(irq_status & cfg[2][IRQ_W-1:0]);
     endfunction
   endclass
 
@@ -498,6 +577,21 @@ module tb_regs;
       .ev_proto_err_opcode(vif.proto_err_opcode),
       .ev_proto_err_reason(vif.proto_err_reason),
       .ev_retry_valid     (vif.retry_valid),
+      .ev_dce_valid       (vif.dce_valid),
+      .ev_due_valid       (vif.due_valid),
+      .ev_d_mismatch      (vif.d_mismatch),
+      .ev_d_port          (vif.d_port),
+      .ev_d_addr          (vif.d_addr),
+      .ev_d_beat          (vif.d_beat),
+      .ev_d_word          (vif.d_word),
+      .ev_d_syndrome      (vif.d_syndrome),
+      .ev_wce_valid       (vif.wce_valid),
+      .ev_wue_valid       (vif.wue_valid),
+      .ev_w_mismatch      (vif.w_mismatch),
+      .ev_w_addr          (vif.w_addr),
+      .ev_w_beat          (vif.w_beat),
+      .ev_w_word          (vif.w_word),
+      .ev_w_syndrome      (vif.w_syndrome),
       .quar_valid         (vif.quar_valid),
       .quar_set           (vif.quar_set),
       .quar_rebuild       (vif.quar_rebuild),
@@ -516,6 +610,11 @@ module tb_regs;
       .inj_pipe_bit       (vif.inj_pipe_bit),
       .inj_pipe_trigger   (vif.inj_pipe_trigger),
       .inj_pipe_count     (vif.inj_pipe_count),
+      .inj_data_arm       (vif.inj_data_arm),
+      .inj_data_double    (vif.inj_data_double),
+      .inj_data_bit0      (vif.inj_data_bit0),
+      .inj_data_bit1      (vif.inj_data_bit1),
+      .inj_data_beat      (vif.inj_data_beat),
       .inj_fired          (vif.inj_fired),
       .cmp_test_seen      (vif.cmp_test_seen),
       .cfg_scrub_en       (vif.cfg_scrub_en),
@@ -622,6 +721,21 @@ module tb_regs;
     for (int k = 0; k < QUAR_ENTRIES; k++) in.quar_set[k] = 10'(vif.quar_set[k*SetW+:SetW]);
     in.fired = vif.inj_fired;
     in.cmp_seen = vif.cmp_test_seen;
+    in.dce = vif.dce_valid;
+    in.due = vif.due_valid;
+    in.d_mismatch = vif.d_mismatch;
+    in.d_port = vif.d_port;
+    in.d_addr = vif.d_addr;
+    in.d_beat = vif.d_beat;
+    in.d_word = vif.d_word;
+    in.d_syndrome = vif.d_syndrome;
+    in.wce = vif.wce_valid;
+    in.wue = vif.wue_valid;
+    in.w_mismatch = vif.w_mismatch;
+    in.w_addr = vif.w_addr;
+    in.w_beat = vif.w_beat;
+    in.w_word = vif.w_word;
+    in.w_syndrome = vif.w_syndrome;
     return in;
   endfunction
 
@@ -655,6 +769,21 @@ module tb_regs;
     out.proto_opcode = last_events.proto_opcode;
     out.proto_reason = last_events.proto_reason;
     out.retry = last_events.retry && live;
+    out.dce = last_events.dce && live;
+    out.due = last_events.due && live;
+    out.wce = last_events.wce && live;
+    out.wue = last_events.wue && live;
+    out.d_mismatch = last_events.d_mismatch;
+    out.d_port = last_events.d_port;
+    out.d_addr = last_events.d_addr;
+    out.d_beat = last_events.d_beat;
+    out.d_word = last_events.d_word;
+    out.d_syndrome = last_events.d_syndrome;
+    out.w_mismatch = last_events.w_mismatch;
+    out.w_addr = last_events.w_addr;
+    out.w_beat = last_events.w_beat;
+    out.w_word = last_events.w_word;
+    out.w_syndrome = last_events.w_syndrome;
     last_events = in;
     return out;
   endfunction
@@ -670,10 +799,12 @@ module tb_regs;
       regs_inputs in;
       bit [31:0] array_word;
       bit [31:0] pipe_word;
+      bit [31:0] data_word;
       in = sample();
       model.now = in;
       array_word = model.cfg[4];
       pipe_word = model.cfg[6];
+      data_word = model.cfg[CFG_INJ_DATA];
       if (vif.pready !== model.pready()) report.error($sformatf("PREADY %b", vif.pready));
       if (vif.pslverr !== (in.access && !model.mapped(in.addr)))
         report.error($sformatf("PSLVERR %b at %h", vif.pslverr, in.addr));
@@ -685,10 +816,12 @@ module tb_regs;
         report.error($sformatf("cfg_parity_err %b", vif.cfg_parity_err));
       if (vif.cfg_scrub_en !== model.cfg[0][0] || vif.cfg_scrub_interval !== model.cfg[1][15:0])
         report.error("scrub configuration outputs");
-      if ({vif.inj_array_arm, vif.inj_cmp_arm, vif.inj_pipe_arm} !==
-          {model.arm[0] ^ model.arm_flip[0], model.arm[1] ^ model.arm_flip[1],
-           model.arm[2] ^ model.arm_flip[2]})
+      if ({vif.inj_data_arm, vif.inj_pipe_arm, vif.inj_cmp_arm, vif.inj_array_arm} !==
+          (model.arm ^ model.arm_flip))
         report.error("arm pulses");
+      if (vif.inj_data_double !== data_word[0] || vif.inj_data_bit0 !== data_word[9:1] ||
+          vif.inj_data_bit1 !== data_word[18:10] || vif.inj_data_beat !== data_word[20])
+        report.error("data array test outputs");
       if (32'(vif.inj_array_set) !== model.cfg[3] || vif.inj_array_target !== array_word[1:0] ||
           vif.inj_array_double !== array_word[2] || vif.inj_array_way !== array_word[7:4] ||
           vif.inj_array_bit0 !== array_word[13:8] || vif.inj_array_bit1 !== array_word[21:16])
@@ -712,6 +845,10 @@ module tb_regs;
     vif.retry_valid = 0;
     vif.inj_fired = 0;
     vif.cmp_test_seen = 0;
+    vif.dce_valid = 0;
+    vif.due_valid = 0;
+    vif.wce_valid = 0;
+    vif.wue_valid = 0;
   endtask
 
   task automatic random_fields();
@@ -729,6 +866,17 @@ module tb_regs;
     vif.proto_err_chan = 2'($urandom);
     vif.proto_err_opcode = 3'($urandom);
     vif.proto_err_reason = 3'($urandom);
+    vif.d_mismatch = 1'($urandom);
+    vif.d_port = 2'($urandom);
+    vif.d_addr = {2'($urandom), $urandom};
+    vif.d_beat = 1'($urandom);
+    vif.d_word = 2'($urandom);
+    vif.d_syndrome = 8'($urandom);
+    vif.w_mismatch = 1'($urandom);
+    vif.w_addr = {2'($urandom), $urandom};
+    vif.w_beat = 1'($urandom);
+    vif.w_word = 2'($urandom);
+    vif.w_syndrome = 8'($urandom);
   endtask
 
   // One cycle of events with probability percent each
@@ -744,8 +892,12 @@ module tb_regs;
     vif.proto_err_valid = ($urandom % 100) < percent;
     vif.proto_err_more = vif.proto_err_valid && ($urandom % 3 == 0);
     vif.retry_valid = ($urandom % 100) < percent;
-    vif.inj_fired = 3'(($urandom % 100) < percent ? $urandom : 0);
+    vif.inj_fired = 4'(($urandom % 100) < percent ? $urandom : 0);
     vif.cmp_test_seen = ($urandom % 100) < percent;
+    vif.dce_valid = ($urandom % 100) < percent;
+    vif.due_valid = ($urandom % 100) < percent;
+    vif.wce_valid = ($urandom % 100) < percent;
+    vif.wue_valid = ($urandom % 100) < percent;
   endtask
 
   task automatic next_cycle(int n = 1);
@@ -756,7 +908,9 @@ module tb_regs;
   endtask
 
   // Pulse one event for one cycle: 0 ce, 1 ue, 2 index, 3 axi, 4 proto, 5 proto with more,
-  // 6 retry, 7 injection fired, 8 comparator test seen
+  // 6 retry, 7 injection fired, 8 comparator test seen, 9 corrected line-data word from the
+  // buffer, 10 uncorrectable one, 11 and 12 the same from the W port, 13 and 14 one from each
+  // source in the same cycle
   task automatic pulse_event(int kind);
     random_fields();
     vif.ecc_ce_count = 1;
@@ -775,7 +929,19 @@ module tb_regs;
         vif.proto_err_more  = 1;
       end
       6: vif.retry_valid = 1;
-      7: vif.inj_fired = 3'(1 << ($urandom % 3));
+      7: vif.inj_fired = 4'(1 << ($urandom % 4));
+      9: vif.dce_valid = 1;
+      10: vif.due_valid = 1;
+      11: vif.wce_valid = 1;
+      12: vif.wue_valid = 1;
+      13: begin
+        vif.dce_valid = 1;
+        vif.wce_valid = 1;
+      end
+      14: begin
+        vif.due_valid = 1;
+        vif.wue_valid = 1;
+      end
       default: vif.cmp_test_seen = 1;
     endcase
     next_cycle();
@@ -825,9 +991,9 @@ module tb_regs;
     check_read(FAULT_CAUSE, 0, "FAULT_CAUSE");
     check_read(IRQ_ENABLE, 0, "IRQ_ENABLE");
     check_read(IRQ_STATUS, 0, "IRQ_STATUS");
-    for (int a = int'(INJ_ARRAY_SET); a <= INJ_ARM; a += 4) check_read(12'(a), 0, "injection");
-    for (int a = int'(CE_LOG); a <= PROTO_LOG; a += 4) check_read(12'(a), 0, "log");
-    for (int a = int'(CE_COUNT); a <= RETRY_COUNT; a += 4) check_read(12'(a), 0, "counter");
+    for (int a = int'(INJ_ARRAY_SET); a <= INJ_DATA; a += 4) check_read(12'(a), 0, "injection");
+    for (int a = int'(CE_LOG); a <= DUE_ADDR; a += 4) check_read(12'(a), 0, "log");
+    for (int a = int'(CE_COUNT); a <= DUE_COUNT; a += 4) check_read(12'(a), 0, "counter");
     for (int k = 0; k < QUAR_ENTRIES; k++) check_read(12'(QUAR_ENTRY0 + 4 * k), 0, "quarantine");
     if (vif.irq !== 0 || vif.cfg_parity_err !== 0) report.error("irq or parity after reset");
     report.end_test();
@@ -933,19 +1099,21 @@ module tb_regs;
   task automatic test_irq_sources();
     bit [31:0] data;
     report.begin_test("irq_each_source");
-    apb.write(IRQ_STATUS, 32'h1F);
-    for (int source = 0; source < 5; source++) begin
+    apb.write(IRQ_STATUS, IRQ_ALL);
+    for (int source = 0; source < IRQ_W; source++) begin
       int kinds[$];
       case (source)
         IRQ_CE: kinds = '{0};
         IRQ_UE: kinds = '{1, 2};
         IRQ_AXI: kinds = '{3};
         IRQ_PROTO: kinds = '{4, 5};
+        IRQ_DCE: kinds = '{9, 11};
+        IRQ_DUE: kinds = '{10, 12};
         default: kinds = '{7, 8};
       endcase
       foreach (kinds[k]) begin
         // disabled: status only
-        apb.write(IRQ_ENABLE, 32'h1F & ~(32'h1 << source));
+        apb.write(IRQ_ENABLE, IRQ_ALL & ~(32'h1 << source));
         pulse_event(kinds[k]);
         next_cycle();
         if (vif.irq !== 0) report.error($sformatf("irq from disabled source %0d", source));
@@ -963,29 +1131,29 @@ module tb_regs;
         if (vif.irq !== 1) report.error($sformatf("irq from source %0d", source));
         apb.write(IRQ_STATUS, 32'h1 << source, 4'b0010);
         if (vif.irq !== 1) report.error("irq cleared without its PSTRB");
-        apb.write(IRQ_STATUS, 32'h1F);
+        apb.write(IRQ_STATUS, IRQ_ALL);
       end
     end
     // an event in the cycle of its clear keeps the bit set
-    apb.write(IRQ_ENABLE, 32'h1F);
+    apb.write(IRQ_ENABLE, IRQ_ALL);
     fork
-      apb.write(IRQ_STATUS, 32'h1F);
+      apb.write(IRQ_STATUS, IRQ_ALL);
       begin
         next_cycle(1);
         pulse_event(3);
       end
     join
     check_read(IRQ_STATUS, 32'h1 << IRQ_AXI, "IRQ_STATUS after a clear and an event together");
-    apb.write(IRQ_STATUS, 32'h1F);
+    apb.write(IRQ_STATUS, IRQ_ALL);
     apb.write(IRQ_ENABLE, 32'h0);
     report.end_test();
   endtask
 
   task automatic test_logs();
     bit [31:0] data;
-    int kinds[4] = '{0, 1, 3, 4};
+    int kinds[LOGS] = '{0, 1, 3, 4, 9, 12};
     report.begin_test("log_first_last_overflow");
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < LOGS; i++) begin
       apb.write(LOG_OFFSET[i], 32'h1);
       pulse_event(kinds[i]);
       apb.read(LOG_OFFSET[i], data);
@@ -1051,13 +1219,84 @@ module tb_regs;
     check_read(CE_COUNT, 3, "CE_COUNT after three corrected entries");
     check_read(UE_COUNT, 2, "UE_COUNT after two uncorrectable entries");
     report.end_test();
+
+    // Line-data logs, field by field
+    report.begin_test("data_log_fields");
+    apb.write(DCE_LOG, 32'h1);
+    apb.write(DUE_LOG, 32'h1);
+    apb.write(DCE_COUNT, 0);
+    apb.write(DUE_COUNT, 0);
+    // corrected word on m_dat: line 0x2_1234_5678 beat 1 word 2 syndrome 0x8C
+    random_fields();
+    vif.d_port = 2'd1;
+    vif.d_addr = 34'h2_1234_5678;
+    vif.d_beat = 1;
+    vif.d_word = 2'd2;
+    vif.d_syndrome = 8'h8C;
+    vif.d_mismatch = 1;
+    vif.dce_valid = 1;
+    next_cycle();
+    idle_events();
+    next_cycle();
+    check_read(DCE_LOG, 32'h0000_8C55, "DCE_LOG of a corrected m_dat word");
+    check_read(DCE_ADDR, 32'h848D_159E, "DCE_ADDR");
+    apb.read(DUE_LOG, data);
+    if (data[1:0] !== 2'b00) report.error("DUE_LOG valid after a corrected word");
+    // mismatch met by a merge: MISMATCH set, PORT 2
+    random_fields();
+    vif.d_port = 2'd2;
+    vif.d_addr = 34'h0_0000_0104;
+    vif.d_beat = 0;
+    vif.d_word = 2'd3;
+    vif.d_syndrome = 8'h0B;
+    vif.d_mismatch = 1;
+    vif.due_valid = 1;
+    next_cycle();
+    idle_events();
+    next_cycle();
+    check_read(DUE_LOG, 32'h0000_0BE9, "DUE_LOG of a merge mismatch");
+    check_read(DUE_ADDR, 32'h0000_0041, "DUE_ADDR");
+    // array test with a double bit: PORT 3, address 0, no MISMATCH
+    apb.write(DUE_LOG, 32'h1);
+    random_fields();
+    vif.d_port = 2'd3;
+    vif.d_addr = 0;
+    vif.d_beat = 1;
+    vif.d_word = 2'd0;
+    vif.d_syndrome = 8'h03;
+    vif.d_mismatch = 0;
+    vif.due_valid = 1;
+    next_cycle();
+    idle_events();
+    next_cycle();
+    check_read(DUE_LOG, 32'h0000_031D, "DUE_LOG of the array test");
+    check_read(DUE_ADDR, 0, "DUE_ADDR of the array test");
+    // W port and buffer in one cycle: the W word is logged with OVERFLOW and both are counted
+    apb.write(DCE_LOG, 32'h1);
+    apb.write(DCE_COUNT, 0);
+    random_fields();
+    vif.w_addr = 34'h3_FFFF_FFFC;
+    vif.w_beat = 0;
+    vif.w_word = 2'd1;
+    vif.w_syndrome = 8'h40;
+    vif.w_mismatch = 1;
+    vif.dce_valid = 1;
+    vif.wce_valid = 1;
+    next_cycle();
+    idle_events();
+    next_cycle();
+    check_read(DCE_LOG, 32'h0000_4023, "DCE_LOG with the W port and the buffer together");
+    check_read(DCE_ADDR, 32'hFFFF_FFFF, "DCE_ADDR of the W port word");
+    check_read(DCE_COUNT, 2, "DCE_COUNT after two words in one cycle");
+    check_read(DUE_COUNT, 2, "DUE_COUNT after two words in two cycles");
+    report.end_test();
   endtask
 
   task automatic test_counters();
     bit [31:0] data;
-    int kinds[5] = '{0, 1, 3, 4, 6};
+    int kinds[COUNTS] = '{0, 1, 3, 4, 6, 11, 10};
     report.begin_test($sformatf("counter_saturation_%0d_bits", CNT_W));
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < COUNTS; i++) begin
       apb.write(COUNT_OFFSET[i], 0);
       if (CNT_W <= 8) begin
         repeat ((1 << CNT_W) + 2) pulse_event(kinds[i]);
@@ -1068,7 +1307,9 @@ module tb_regs;
           1: dut.u_logs.ue_count_reg = '1 - CNT_W'(2);
           2: dut.u_logs.axi_count_reg = '1 - CNT_W'(2);
           3: dut.u_logs.proto_count_reg = '1 - CNT_W'(2);
-          default: dut.u_logs.retry_count_reg = '1 - CNT_W'(2);
+          4: dut.u_logs.retry_count_reg = '1 - CNT_W'(2);
+          5: dut.u_logs.dce_count_reg = '1 - CNT_W'(2);
+          default: dut.u_logs.due_count_reg = '1 - CNT_W'(2);
         endcase
         model.count[i] = model.count_max() - 2;
         repeat (4) pulse_event(kinds[i]);
@@ -1098,6 +1339,14 @@ module tb_regs;
     apb.write(PROTO_ERR_COUNT, 0);
     pulse_event(5);
     check_read(PROTO_ERR_COUNT, 2, "PROTO_ERR_COUNT after two errors in one cycle");
+    // a line-data word from each source in one cycle counts twice, also at the top
+    apb.write(DUE_COUNT, 0);
+    pulse_event(14);
+    check_read(DUE_COUNT, 2, "DUE_COUNT after two words in one cycle");
+    dut.u_logs.dce_count_reg = '1 - CNT_W'(1);
+    model.count[5] = model.count_max() - 1;
+    pulse_event(13);
+    check_read(DCE_COUNT, 32'(model.count_max()), "DCE_COUNT after two words one below the top");
     report.end_test();
   endtask
 
@@ -1113,8 +1362,8 @@ module tb_regs;
         model.cfg[1] ^= 32'(1 << (bit_index % 16));
       end
       2: begin
-        dut.irq_enable_reg = dut.irq_enable_reg ^ 5'(1 << (bit_index % 5));
-        model.cfg[2] ^= 32'(1 << (bit_index % 5));
+        dut.irq_enable_reg = dut.irq_enable_reg ^ 7'(1 << (bit_index % 7));
+        model.cfg[2] ^= 32'(1 << (bit_index % 7));
       end
       3: begin
         dut.inj_array_set_reg = dut.inj_array_set_reg ^ SetW'(1 << (bit_index % SetW));
@@ -1128,9 +1377,29 @@ module tb_regs;
         dut.inj_cmp_fence_reg = ~dut.inj_cmp_fence_reg;
         model.cfg[5] ^= 32'h10;
       end
-      default: begin
+      6: begin
         dut.inj_pipe_count_reg = dut.inj_pipe_count_reg ^ 16'(1 << (bit_index % 16));
         model.cfg[6] ^= 32'(1 << (16 + bit_index % 16));
+      end
+      default: begin
+        case (bit_index % 4)
+          0: begin
+            dut.inj_data_double_reg = ~dut.inj_data_double_reg;
+            model.cfg[7] ^= 32'h1;
+          end
+          1: begin
+            dut.inj_data_bit0_reg = dut.inj_data_bit0_reg ^ 9'(1 << (bit_index % 9));
+            model.cfg[7] ^= 32'(1 << (1 + bit_index % 9));
+          end
+          2: begin
+            dut.inj_data_bit1_reg = dut.inj_data_bit1_reg ^ 9'(1 << (bit_index % 9));
+            model.cfg[7] ^= 32'(1 << (10 + bit_index % 9));
+          end
+          default: begin
+            dut.inj_data_beat_reg = ~dut.inj_data_beat_reg;
+            model.cfg[7] ^= 32'h10_0000;
+          end
+        endcase
       end
     endcase
     model.cfg_bad[i] = 1;
@@ -1141,7 +1410,7 @@ module tb_regs;
     report.begin_test("config_parity");
     for (int i = 0; i < CFG_REGS; i++) begin
       apb.write(CFG_OFFSET[i], $urandom);
-      apb.write(IRQ_STATUS, 32'h1F);
+      apb.write(IRQ_STATUS, IRQ_ALL);
       next_cycle();
       corrupt(i, $urandom % 32);
       #1;
@@ -1154,15 +1423,15 @@ module tb_regs;
       if (vif.cfg_parity_err !== 1'b0) report.error("parity error after a rewrite");
     end
     // the arm pulse register
-    dut.inj_arm_reg = 3'b010;
-    model.arm_flip = 3'b010;
+    dut.inj_arm_reg = 4'b0010;
+    model.arm_flip = 4'b0010;
     #1;
     if (vif.cfg_parity_err !== 1'b1) report.error("no parity error for the arm pulse");
     next_cycle();
     model.arm_flip = 0;
     next_cycle();
     if (vif.cfg_parity_err !== 1'b0) report.error("arm parity error persists");
-    apb.write(IRQ_STATUS, 32'h1F);
+    apb.write(IRQ_STATUS, IRQ_ALL);
     report.end_test();
   endtask
 
@@ -1174,28 +1443,29 @@ module tb_regs;
       apb.write(INJ_ARRAY, $urandom);
       apb.write(INJ_CMP, $urandom);
       apb.write(INJ_PIPE, $urandom);
-      for (int k = 0; k < 3; k++) begin
+      apb.write(INJ_DATA, $urandom);
+      for (int k = 0; k < 4; k++) begin
         int pulses = 0;
         fork
           apb.write(INJ_ARM, 32'(1 << k));
           repeat (4) begin
             @(negedge clk);
-            pulses += {vif.inj_array_arm, vif.inj_cmp_arm, vif.inj_pipe_arm} != 0;
+            pulses += {vif.inj_array_arm, vif.inj_cmp_arm, vif.inj_pipe_arm, vif.inj_data_arm} != 0;
           end
         join
         if (pulses != 1) report.error($sformatf("arm %0d gave %0d pulse cycles", k, pulses));
-        vif.inj_fired = 3'(1 << k);
+        vif.inj_fired = 4'(1 << k);
         vif.cmp_test_seen = (k == 1);
         next_cycle();
         idle_events();
         apb.read(STATUS, data);
-        if (data[8+k] !== 1'b1) report.error("fired flag");
+        if (data[k == 3 ? 12 : 8+k] !== 1'b1) report.error("fired flag");
       end
       apb.read(INJ_ARM, data);
-      apb.write(INJ_ARM, 32'h7, 4'b0000);
-      apb.write(INJ_ARM, 32'h7);
+      apb.write(INJ_ARM, 32'hF, 4'b0000);
+      apb.write(INJ_ARM, 32'hF);
       apb.read(STATUS, data);
-      if (data[11:8] !== 0) report.error("fired flags not cleared by arming");
+      if (data[12:8] !== 0) report.error("fired flags not cleared by arming");
     end
     report.end_test();
   endtask
@@ -1203,17 +1473,17 @@ module tb_regs;
   task automatic test_fault_cause();
     report.begin_test("fault_cause_first_and_seen");
     for (int n = 0; n < 8; n++) begin
-      bit [3:0] first = 4'($urandom);
-      if (first == 0) first = 4'b0100;
+      bit [5:0] first = 6'($urandom);
+      if (first == 0) first = 6'b01_0000;
       do_reset();
       check_read(FAULT_CAUSE, 0, "FAULT_CAUSE after reset");
       vif.fault_cause = first;
       vif.status_fault = 1;
       vif.status_fence = 1;
       next_cycle();
-      vif.fault_cause = 4'($urandom);
+      vif.fault_cause = 6'($urandom);
       next_cycle(2);
-      vif.fault_cause = 4'($urandom);
+      vif.fault_cause = 6'($urandom);
       read_all();
       vif.fault_cause = 0;
       read_all();
@@ -1242,7 +1512,7 @@ module tb_regs;
   task automatic test_random();
     bit [31:0] data;
     report.begin_test("random_events_and_accesses");
-    apb.write(IRQ_ENABLE, 32'h1F);
+    apb.write(IRQ_ENABLE, IRQ_ALL);
     fork
       begin
         for (int n = 0; n < 3000; n++) begin
@@ -1267,8 +1537,8 @@ module tb_regs;
           bit [11:0] addr;
           case ($urandom % 5)
             0: addr = CFG_OFFSET[$urandom%CFG_REGS];
-            1: addr = LOG_OFFSET[$urandom%4];
-            2: addr = COUNT_OFFSET[$urandom%5];
+            1: addr = LOG_OFFSET[$urandom%LOGS];
+            2: addr = COUNT_OFFSET[$urandom%COUNTS];
             3: addr = IRQ_STATUS;
             default: addr = 12'($urandom % 12'h120);
           endcase
