@@ -480,6 +480,7 @@ module tb_lockstep;
   logic [`CHX_DAT_W-1:0] expect_dat;
   logic [`CHX_DATH_W-1:0] dat_head;
   logic [W_W-1:0] w_cmd;
+  logic [`CHX_DATA_W-1:0] w_data;
   logic [DBW_W-1:0] dbw_cmd;
   bit inject_fatal = 1'b0;
   int divergent_cycle = -1;
@@ -741,9 +742,11 @@ module tb_lockstep;
           s_dat_hist[(cycle+8-PAYLOAD_DELAY)%8];
     end
     if (main_old.w_v && !block) begin
+      // bytes without a strobe leave as zero
       w_cmd = main_old.w;
-      w_pending.push_back({line_model[{w_cmd[W_W-1-:`CHX_DBL_W], w_cmd[W_W-1-`CHX_DBL_W]}],
-                           w_cmd[`CHX_BE_W+`CHX_LINE_W:`CHX_LINE_W]});
+      w_data = line_model[{w_cmd[W_W-1-:`CHX_DBL_W], w_cmd[W_W-1-`CHX_DBL_W]}];
+      for (int b = 0; b < `CHX_BE_W; b++) if (!w_cmd[`CHX_LINE_W+1+b]) w_data[b*8+:8] = 8'h00;
+      w_pending.push_back({w_data, w_cmd[`CHX_BE_W+`CHX_LINE_W:`CHX_LINE_W]});
       w_pending_cycle.push_back(cycle + WRD_LAT);
     end
 
@@ -1393,6 +1396,7 @@ module tb_lockstep;
       for (int trial = 0; trial < 2; trial++) begin
         automatic int head;
         automatic logic [`CHX_DCODE_W-1:0] code;
+        automatic int word;
         reset_slices(1);
         wait_ready();
         hold_w0 = 1'b1;
@@ -1403,9 +1407,13 @@ module tb_lockstep;
         #1;
         head = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg) %
             `CHX_W_BUF_DEPTH;
+        // only words with a strobe are checked
+        word = 0;
+        while (word < 3 && wstrb[word*8+:8] == 8'h00) word++;
+        if (wstrb[word*8+:8] == 8'h00) error("W beat without strobes");
         code = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.code_reg[head];
-        code[70] ^= 1'b1;
-        if (trial == 1) code[5] ^= 1'b1;
+        code[72*word+70] ^= 1'b1;
+        if (trial == 1) code[72*word+5] ^= 1'b1;
         dut.g_slice[0].u_slice.u_lockstep.u_w_buf.code_reg[head] = code;
         inject_fatal = trial == 1;
         #3;
@@ -1423,7 +1431,7 @@ module tb_lockstep;
         if (trial == 1 && (data & 32'h3F3F) !== 32'h1010) error($sformatf("FAULT_CAUSE %h", data));
         if (trial == 0) begin
           apb_read(0, 12'h090, data);
-          if (data[0] !== 1'b1 || data[3:2] !== 2'd0 || data[6:5] !== 2'd0)
+          if (data[0] !== 1'b1 || data[3:2] !== 2'd0 || data[6:5] !== 2'(word))
             error($sformatf("DCE_LOG %h", data));
         end
         check_quiet_faults();
