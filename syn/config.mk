@@ -27,9 +27,11 @@ export SYNTH_ARGS         = -noabc -noshare
 # The data slots (64 x 256 bits per beat half) are flop arrays with byte enables, not a macro
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# Tag-RAM macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+# Tag-RAM macros and the line-data buffer's register files
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
