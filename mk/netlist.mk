@@ -2,7 +2,8 @@
 
 NETLIST_BUILD  := $(BUILD)/netlist
 NETLIST_RESETS ?= 4 8
-NETLIST_RAM    := rtl/ram/chx_ram_sp_256x256.v rtl/ram/chx_tag_ram.v rtl/sim/fakeram7_256x256.v
+NETLIST_RAM    := rtl/ram/chx_ram_sp_256x256.v rtl/ram/chx_tag_ram.v rtl/sim/fakeram7_256x256.v \
+                  rtl/sim/fakeregfile_128x64.v
 
 .PHONY: netlist-sim
 

@@ -62,8 +62,8 @@ lint-shell-stub: $(SHELL_BUILD)/stub.f
 	$(SLANG) $(RTL_INC) -f $(SHELL_BUILD)/stub.f --top chx_hn
 
 # Elaboration fails on a latch, a combinational loop, or an undriven or multiply driven net.
-# The sim model is read as a blackbox, so the macro stays opaque as in synthesis.
-shell_elab = read_verilog -lib rtl/sim/fakeram7_256x256.v; \
+# The sim models are read as blackboxes, so the macros stay opaque as in synthesis.
+shell_elab = read_verilog -lib rtl/sim/fakeram7_256x256.v; read_verilog -lib rtl/sim/fakeregfile_128x64.v; \
   read_slang $(RTL_INC) -f $(1) --top chx_hn; hierarchy -check -top chx_hn; proc; flatten; \
   opt_clean; select -assert-none t:$$dlatch* t:$$adlatch*; check -assert
 
@@ -72,7 +72,7 @@ elab-hn:
 	$(YOSYS) -q -l $(SHELL_BUILD)/elab-hn.log -p '$(call shell_elab,rtl/chx_hn.f)'
 
 elab-shell-stub: $(SHELL_BUILD)/stub.f
-	grep -v 'fakeram7_256x256' $(SHELL_BUILD)/stub.f > $(SHELL_BUILD)/stub-synth.f
+	grep -v 'fakeram7_256x256\|fakeregfile_128x64' $(SHELL_BUILD)/stub.f > $(SHELL_BUILD)/stub-synth.f
 	$(YOSYS) -q -l $(SHELL_BUILD)/elab-stub.log -p '$(call shell_elab,$(SHELL_BUILD)/stub-synth.f)'
 
 # Synthesis of the full design with the stock ASAP7 flow (not part of CI)
