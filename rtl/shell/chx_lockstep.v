@@ -379,44 +379,44 @@ module chx_lockstep #(
     input  wire [`CHX_PIPE_BIT_W-1:0] pipe_flip_bit,
 
     // line-data buffer: compared commands, R payload push and the m_dat payload
-    output wire                    data_fence,
-    output wire                    r_push,
-    output wire [ `CHX_RDF_W-1:0]  cmp_r_slot,
-    output wire [            1:0]  cmp_r_slot_gen,
-    output wire                    cmp_dbw_valid,
-    output wire [ `CHX_DBL_W-1:0]  cmp_dbw_line,
-    output wire                    cmp_dbw_beat,
-    output wire [            1:0]  cmp_dbw_gen,
-    output wire [  `CHX_BE_W-1:0]  cmp_dbw_take,
+    output wire                     data_fence,
+    output wire                     r_push,
+    output wire [   `CHX_RDF_W-1:0] cmp_r_slot,
+    output wire [              1:0] cmp_r_slot_gen,
+    output wire                     cmp_dbw_valid,
+    output wire [   `CHX_DBL_W-1:0] cmp_dbw_line,
+    output wire                     cmp_dbw_beat,
+    output wire [              1:0] cmp_dbw_gen,
+    output wire [    `CHX_BE_W-1:0] cmp_dbw_take,
     output wire [`CHX_DB_WORDS-1:0] cmp_dbw_merge,
-    output wire [`CHX_LINE_W-1:0]  cmp_dbw_addr,
-    output wire                    cmp_wrd_valid,
-    output wire [ `CHX_DBL_W-1:0]  cmp_wrd_line,
-    output wire                    cmp_wrd_beat,
-    output wire [            1:0]  cmp_wrd_gen,
-    output wire [  `CHX_BE_W-1:0]  cmp_wrd_strb,
-    output wire                    cmp_wrd_last,
-    output wire [`CHX_LINE_W-1:0]  cmp_wrd_addr,
-    output wire                    cmp_md_valid,
-    output wire [ `CHX_RDF_W-1:0]  cmp_md_slot,
-    output wire [            1:0]  cmp_md_slot_gen,
-    output wire                    cmp_md_beat,
-    output wire [`CHX_LINE_W-1:0]  cmp_md_addr,
-    input  wire [`CHX_DATA_W-1:0]  md_data,
-    input  wire                    md_ue,
-    input  wire                    md_mismatch,
+    output wire [  `CHX_LINE_W-1:0] cmp_dbw_addr,
+    output wire                     cmp_wrd_valid,
+    output wire [   `CHX_DBL_W-1:0] cmp_wrd_line,
+    output wire                     cmp_wrd_beat,
+    output wire [              1:0] cmp_wrd_gen,
+    output wire [    `CHX_BE_W-1:0] cmp_wrd_strb,
+    output wire                     cmp_wrd_last,
+    output wire [  `CHX_LINE_W-1:0] cmp_wrd_addr,
+    output wire                     cmp_md_valid,
+    output wire [   `CHX_RDF_W-1:0] cmp_md_slot,
+    output wire [              1:0] cmp_md_slot_gen,
+    output wire                     cmp_md_beat,
+    output wire [  `CHX_LINE_W-1:0] cmp_md_addr,
+    input  wire [  `CHX_DATA_W-1:0] md_data,
+    input  wire                     md_ue,
+    input  wire                     md_mismatch,
 
     // W port-buffer push from the line-data buffer
-    input wire                     wq_valid,
-    input wire [`CHX_DCODE_W-1:0]  wq_code,
-    input wire [`CHX_DBL_W+2:0]    wq_fold,
-    input wire [   `CHX_BE_W-1:0]  wq_strb,
-    input wire                     wq_last,
-    input wire [ `CHX_LINE_W-1:0]  wq_addr,
+    input wire                    wq_valid,
+    input wire [`CHX_DCODE_W-1:0] wq_code,
+    input wire [  `CHX_DBL_W+2:0] wq_fold,
+    input wire [   `CHX_BE_W-1:0] wq_strb,
+    input wire                    wq_last,
+    input wire [ `CHX_LINE_W-1:0] wq_addr,
 
     // W port-buffer checks: fatal while a failing beat is presented, events as beats leave
-    output wire                   w_data_ue,
-    output wire                   w_data_mismatch,
+    output wire                                 w_data_ue,
+    output wire                                 w_data_mismatch,
     output wire                                 wp_valid,
     output wire [            `CHX_DB_WORDS-1:0] wp_ce,
     output wire [            `CHX_DB_WORDS-1:0] wp_ue,
@@ -711,15 +711,15 @@ module chx_lockstep #(
   } = status_delayed;
 
   // Outbound flits
-  wire                  snp_valid_delayed;
-  wire [`CHX_SNP_W-1:0] snp_flit_delayed;
-  wire                  rsp_valid_delayed;
-  wire [`CHX_RSP_W-1:0] rsp_flit_delayed;
-  wire                  dat_valid_delayed;
-  wire [ DAT_CMP_W-1:0] dat_delayed;
+  wire                   snp_valid_delayed;
+  wire [ `CHX_SNP_W-1:0] snp_flit_delayed;
+  wire                   rsp_valid_delayed;
+  wire [ `CHX_RSP_W-1:0] rsp_flit_delayed;
+  wire                   dat_valid_delayed;
+  wire [  DAT_CMP_W-1:0] dat_delayed;
   wire [`CHX_DATH_W-1:0] dat_flit_delayed;
-  wire [`CHX_RDF_W-1:0] dat_slot_delayed;
-  wire [           1:0] dat_slot_gen_delayed;
+  wire [ `CHX_RDF_W-1:0] dat_slot_delayed;
+  wire [            1:0] dat_slot_gen_delayed;
   wire [`CHX_LINE_W-1:0] dat_addr_delayed;
 
   chx_lockstep_cmp #(
@@ -758,18 +758,18 @@ module chx_lockstep #(
       .CTRL_W(1),
       .DATA_W(DAT_CMP_W)
   ) u_cmp_dat (
-      .clk         (clk),
-      .main_ctrl   (main_m_dat_valid),
-      .main_data   ({main_m_dat_flit, main_m_dat_slot, main_m_dat_slot_gen, main_m_dat_addr}),
-      .shadow_ctrl (shadow_m_dat_valid),
-      .shadow_data ({
+      .clk(clk),
+      .main_ctrl(main_m_dat_valid),
+      .main_data({main_m_dat_flit, main_m_dat_slot, main_m_dat_slot_gen, main_m_dat_addr}),
+      .shadow_ctrl(shadow_m_dat_valid),
+      .shadow_data({
         shadow_m_dat_flit, shadow_m_dat_slot, shadow_m_dat_slot_gen, shadow_m_dat_addr
       }),
-      .invert      (cmp_invert[GROUP_DAT]),
+      .invert(cmp_invert[GROUP_DAT]),
       .delayed_ctrl(dat_valid_delayed),
       .delayed_data(dat_delayed),
-      .mismatch    (group_mismatch[GROUP_DAT]),
-      .quiet       (group_quiet[GROUP_DAT])
+      .mismatch(group_mismatch[GROUP_DAT]),
+      .quiet(group_quiet[GROUP_DAT])
   );
 
   assign {dat_flit_delayed, dat_slot_delayed, dat_slot_gen_delayed, dat_addr_delayed} = dat_delayed;
@@ -818,18 +818,18 @@ module chx_lockstep #(
       .CTRL_W(1),
       .DATA_W(W_W)
   ) u_cmp_w (
-      .clk         (clk),
-      .main_ctrl   (main_w_valid),
-      .main_data   ({main_w_line, main_w_beat, main_w_gen, main_w_strb, main_w_last, main_w_addr}),
-      .shadow_ctrl (shadow_w_valid),
-      .shadow_data ({
+      .clk(clk),
+      .main_ctrl(main_w_valid),
+      .main_data({main_w_line, main_w_beat, main_w_gen, main_w_strb, main_w_last, main_w_addr}),
+      .shadow_ctrl(shadow_w_valid),
+      .shadow_data({
         shadow_w_line, shadow_w_beat, shadow_w_gen, shadow_w_strb, shadow_w_last, shadow_w_addr
       }),
-      .invert      (cmp_invert[GROUP_W]),
+      .invert(cmp_invert[GROUP_W]),
       .delayed_ctrl(w_valid_delayed),
       .delayed_data(w_delayed),
-      .mismatch    (group_mismatch[GROUP_W]),
-      .quiet       (group_quiet[GROUP_W])
+      .mismatch(group_mismatch[GROUP_W]),
+      .quiet(group_quiet[GROUP_W])
   );
 
   // Line-data buffer write commands
@@ -1094,10 +1094,10 @@ module chx_lockstep #(
   wire dat_is_comp_data = (dat_flit_delayed[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA);
 
   assign cmp_md_valid = dat_valid_delayed && dat_is_comp_data && !data_block;
-  assign cmp_md_slot  = dat_slot_delayed;
+  assign cmp_md_slot = dat_slot_delayed;
   assign cmp_md_slot_gen = dat_slot_gen_delayed;
-  assign cmp_md_beat  = dat_flit_delayed[`CHX_DAT_BEAT];
-  assign cmp_md_addr  = dat_addr_delayed;
+  assign cmp_md_beat = dat_flit_delayed[`CHX_DAT_BEAT];
+  assign cmp_md_addr = dat_addr_delayed;
 
   // Port flit of a compared m_dat beat: the header, with ERR raised to FAULT for an
   // uncorrectable or mismatched payload, and the payload read from the FIFO

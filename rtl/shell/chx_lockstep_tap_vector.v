@@ -3,7 +3,7 @@
 `include "chx_defines.vh"
 
 module chx_lockstep_tap_vector #(
-    parameter RB_W  = 1 + `CHX_ARID_W + 2 + 1 + 1 + `CHX_AWID_W + 2,
+    parameter RB_W = 1 + `CHX_ARID_W + 2 + 1 + 1 + `CHX_AWID_W + 2,
     parameter TAP_W = 1 + `CHX_REQ_W + 2 + 2 * `CHX_RSP_W + 1 + `CHX_DATH_W + 6 + RB_W +
         `CHX_RAM_W + 1 + 16
 ) (

@@ -9,8 +9,8 @@
 `include "chx_defines.vh"
 
 module chx_lockstep_wbuf #(
-    parameter DEPTH = `CHX_W_BUF_DEPTH,
-    parameter PTR_W = 3,
+    parameter DEPTH  = `CHX_W_BUF_DEPTH,
+    parameter PTR_W  = 3,
     parameter FOLD_W = `CHX_DBL_W + 3
 ) (
     input wire clk,
