@@ -48,26 +48,31 @@ task automatic test_merge_orders();
   finish_test("data_buf_merge_orders");
 endtask
 
-// A single-bit upset in a stored word, read by a W command
-task automatic test_ce_w();
+// Upsets in a stored word, read by a W command: one bit is corrected at the port, two bits
+// are fatal there
+task automatic test_w_upset(bit double, string name);
   start_test();
   for (int round = 0; round < 6; round++) begin
     int line = 2 + round;
     int beat = $urandom_range(1);
-    int code_bit = $urandom_range(`CHX_DCODE_W - 1);
+    int bit0 = $urandom_range(`CHX_DCODE_W - 1);
+    int word = bit0 / 72;
+    int bit1 = word * 72 + (bit0 % 72 + 1 + $urandom_range(70)) % 72;
     plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
     write_line(line);
-    flip_buffer_bit(line, beat, code_bit);
+    flip_buffer_bit(line, beat, bit0);
+    if (double) flip_buffer_bit(line, beat, bit1);
     plan.lines[line].damaged[beat] = 1'b1;
     for (int w = 0; w < 4; w++) begin
-      plan.lines[line].damage[beat][w] = (w == code_bit / 72) ? WORD_CE : WORD_CLEAN;
-      plan.lines[line].damage_syndrome[beat][w] = code_syndrome(code_bit);
+      plan.lines[line].damage[beat][w] = w != word ? WORD_CLEAN : double ? WORD_UE : WORD_CE;
+      plan.lines[line].damage_syndrome[beat][w] = double ?
+          code_syndrome(bit0) ^ code_syndrome(bit1) : code_syndrome(bit0);
     end
     read_beat(line, beat);
     read_beat(line, 1 - beat);
   end
   settle();
-  finish_test("data_buf_ce_w");
+  finish_test(name);
 endtask
 
 // A merge meets an upset word: corrected and logged with one bit, never written with two, and
@@ -349,6 +354,43 @@ task automatic test_array();
   finish_test("data_buf_array_test");
 endtask
 
+// With the fence up, a write command and an R beat are dropped: the line keeps its bytes and
+// the next R beat takes the same slot.
+task automatic test_fence();
+  int line = 4;
+  int slot;
+  write_cmd_t cmd;
+  md_read_t read;
+  start_test();
+  plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
+  write_line(line);
+
+  cmd.line = line;
+  cmd.beat = 1'b0;
+  cmd.gen = plan.lines[line].gen;
+  cmd.take = '1;
+  cmd.merge = '0;
+  cmd.addr = plan.lines[line].addr;
+  plan.sdat_at[plan.now] = plan.random_beat();
+  plan.dbw_at[plan.now+DB_CMD_LAT] = cmd;
+  repeat (DB_CMD_LAT) step();
+  fence = 1'b1;
+  plan.push_at[plan.now] = plan.random_beat();
+  step();
+  fence = 1'b0;
+
+  slot  = plan.plan_push(plan.random_beat());
+  step();
+  while (!plan.md_fits(slot)) step();
+  read = plan.plan_md(slot);
+  step();
+  repeat (DB_GAP) step();
+  read_beat(line, 0);
+  read_beat(line, 1);
+  settle();
+  finish_test("data_buf_fence");
+endtask
+
 // Resets in mid-traffic, each followed by an access in the first cycle after it
 task automatic test_reset_traffic();
   start_test();
@@ -376,7 +418,9 @@ initial begin
 
   test_random_traffic();
   test_merge_orders();
-  test_ce_w();
+  test_w_upset(1'b0, "data_buf_ce_w");
+  test_w_upset(1'b1, "data_buf_ue_w");
+  test_fence();
   test_merge_fault(MERGE_CE, "data_buf_ce_merge");
   test_merge_fault(MERGE_UE, "data_buf_ue_merge");
   test_merge_fault(MERGE_GEN, "data_buf_gen_merge");
