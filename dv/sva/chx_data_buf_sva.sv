@@ -1,4 +1,5 @@
-// Bound checker for the line-data buffer: the core rules it relies on and the FIFO pointers
+// Bound checker for the line-data buffer: the core rules it relies on, the reset sweep and the
+// fixed latencies
 
 `include "chx_defines.vh"
 
@@ -9,21 +10,25 @@ module chx_data_buf_sva #(
     input logic                     clk,
     input logic                     rst_n,
     input logic                     fence,
+    input logic                     sweep,
     input logic                     dbw_valid,
     input logic [   `CHX_DBL_W-1:0] dbw_line,
     input logic                     dbw_beat,
-    input logic                     dbw_gen,
+    input logic [              1:0] dbw_gen,
     input logic [`CHX_DB_WORDS-1:0] dbw_merge,
     input logic                     wrd_valid,
     input logic [   `CHX_DBL_W-1:0] wrd_line,
     input logic                     wrd_beat,
     input logic                     wq_valid,
     input logic                     wr_valid_reg,
+    input logic [   `CHX_DBL_W-1:0] wr_line_reg,
+    input logic [   `CHX_DBL_W-1:0] wr_line_copy_reg,
     input logic                     r_push,
+    input logic [   `CHX_RDF_W-1:0] fifo_wr_slot_reg,
+    input logic [              1:0] fifo_wr_gen,
     input logic                     md_valid,
-    input logic [     `CHX_RDF_W:0] md_slot,
-    input logic [     `CHX_RDF_W:0] fifo_push_ptr_reg,
-    input logic [     `CHX_RDF_W:0] fifo_push_ptr_copy_reg,
+    input logic [   `CHX_RDF_W-1:0] md_slot,
+    input logic [              1:0] md_slot_gen,
     input logic                     fatal_data_addr
 );
 
@@ -43,14 +48,14 @@ module chx_data_buf_sva #(
   int unsigned age[2*LINES];
   // writes in the current use of each line beat, and the generation of that use
   int unsigned writes[2*LINES];
-  logic use_gen[2*LINES];
+  logic [1:0] use_gen[2*LINES];
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < 2 * LINES; slot++) begin
       if (!rst_n) begin
         age[slot] <= `CHX_DB_GAP;
         writes[slot] <= 0;
-        use_gen[slot] <= 1'b0;
+        use_gen[slot] <= 2'b00;
       end else if (write_cmd && int'(write_slot) == slot) begin
         age[slot] <= 1;
         use_gen[slot] <= dbw_gen;
@@ -64,9 +69,9 @@ module chx_data_buf_sva #(
 
   // verilog_format: off
 
-  // R1: a read comes at least the gap after the last write command to its beat
+  // R1: a W read comes at least the gap after the last write command to its beat. Merges are
+  // exempt, because the buffer forwards the words of its last two writes to them.
   a_r1_w_gap: assert property (wrd_valid |-> age[read_slot] >= `CHX_DB_GAP);
-  a_r1_merge_gap: assert property (merge_cmd |-> age[write_slot] >= `CHX_DB_GAP);
 
   // R2: one read port
   a_r2_one_read: assert property (merge_cmd |-> !wrd_valid);
@@ -82,40 +87,37 @@ module chx_data_buf_sva #(
   // verilog_format: on
 
   // R4: a slot is read by its CompData command before the next R beat goes into it
-  logic [`CHX_RDF_W:0] push_ptr;
   logic [SLOTS-1:0] full;
-  logic [SLOTS-1:0] full_wrap;
+  logic [1:0] full_gen[SLOTS];
   wire push = r_push && !fence;
-  wire [`CHX_RDF_W-1:0] push_slot = push_ptr[`CHX_RDF_W-1:0];
-  wire [`CHX_RDF_W-1:0] read_fifo_slot = md_slot[`CHX_RDF_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      push_ptr <= '0;
       full <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (push && int'(push_slot) == slot) begin
+        if (push && int'(fifo_wr_slot_reg) == slot) begin
           full[slot] <= 1'b1;
-          full_wrap[slot] <= push_ptr[`CHX_RDF_W];
-        end else if (md_valid && int'(read_fifo_slot) == slot) begin
+          full_gen[slot] <= fifo_wr_gen;
+        end else if (md_valid && int'(md_slot) == slot) begin
           full[slot] <= 1'b0;
         end
       end
-      if (push) push_ptr <= push_ptr + 1'b1;
     end
   end
 
   // verilog_format: off
 
   a_r4_push_free: assert property (
-      push |-> !full[push_slot] || (md_valid && read_fifo_slot == push_slot));
+      push |-> !full[fifo_wr_slot_reg] || (md_valid && md_slot == fifo_wr_slot_reg));
   a_r4_read_full: assert property (
-      md_valid |-> full[read_fifo_slot] && full_wrap[read_fifo_slot] == md_slot[`CHX_RDF_W]);
+      md_valid |-> full[md_slot] && full_gen[md_slot] == md_slot_gen);
 
-  // FIFO pointer pair: the main pointer counts pushes, and a copy that disagrees is fatal
-  a_fifo_ptr_count: assert property (##1 fifo_push_ptr_reg == $past(push_ptr));
-  a_fifo_ptr_pair: assert property (fifo_push_ptr_reg != fifo_push_ptr_copy_reg |=> fatal_data_addr);
+  // no command meets the reset sweep
+  a_sweep_quiet: assert property (sweep |-> !dbw_valid && !wrd_valid && !md_valid && !r_push);
+
+  // the two write row registers agree, or the fault is fatal
+  a_row_pair: assert property (wr_line_reg != wr_line_copy_reg |=> fatal_data_addr);
 
   // fixed latencies
   a_write_latency: assert property (write_cmd |-> ##WR_LAT wr_valid_reg);
@@ -130,23 +132,27 @@ bind chx_data_buf chx_data_buf_sva #(
     .WR_LAT (CHX_DB_WR_LAT),
     .WRD_LAT(CHX_WRD_LAT)
 ) u_data_buf_sva (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .fence                 (fence),
-    .dbw_valid             (dbw_valid),
-    .dbw_line              (dbw_line),
-    .dbw_beat              (dbw_beat),
-    .dbw_gen               (dbw_gen),
-    .dbw_merge             (dbw_merge),
-    .wrd_valid             (wrd_valid),
-    .wrd_line              (wrd_line),
-    .wrd_beat              (wrd_beat),
-    .wq_valid              (wq_valid),
-    .wr_valid_reg          (wr_valid_reg),
-    .r_push                (r_push),
-    .md_valid              (md_valid),
-    .md_slot               (md_slot),
-    .fifo_push_ptr_reg     (fifo_push_ptr_reg),
-    .fifo_push_ptr_copy_reg(fifo_push_ptr_copy_reg),
-    .fatal_data_addr       (fatal_data_addr)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fence           (fence),
+    .sweep           (sweep_reg),
+    .dbw_valid       (dbw_valid),
+    .dbw_line        (dbw_line),
+    .dbw_beat        (dbw_beat),
+    .dbw_gen         (dbw_gen),
+    .dbw_merge       (dbw_merge),
+    .wrd_valid       (wrd_valid),
+    .wrd_line        (wrd_line),
+    .wrd_beat        (wrd_beat),
+    .wq_valid        (wq_valid),
+    .wr_valid_reg    (wr_valid_reg),
+    .wr_line_reg     (wr_line_reg),
+    .wr_line_copy_reg(wr_line_copy_reg),
+    .r_push          (r_push),
+    .fifo_wr_slot_reg(fifo_wr_slot_reg),
+    .fifo_wr_gen     (fifo_wr_place_reg[`CHX_RDF_W+:2]),
+    .md_valid        (md_valid),
+    .md_slot         (md_slot),
+    .md_slot_gen     (md_slot_gen),
+    .fatal_data_addr (fatal_data_addr)
 );

@@ -1,9 +1,9 @@
 // Line-data buffer and read-data FIFO of one slice, held once beside the two cores. An s_dat
 // beat is encoded at the port and waits in a delay line for its compared write command, which
-// then takes three fixed stages: merge read, decode and merge, re-encode and write. W commands
-// read a stored beat for the W port buffer, and R beats wait in an eight-slot FIFO until their
-// CompData command decodes them onto m_dat. Every word carries a Hsiao code with its line, beat
-// and generation (or FIFO slot and wrap bit) folded in as unstored bits.
+// then takes three fixed stages: merge read, correct, merge and write. W commands read a stored
+// beat for the W port buffer, and R beats wait in an eight-slot FIFO until their CompData command
+// decodes them onto m_dat. Every word carries a Hsiao code with its line, beat and generation (or
+// FIFO slot and generation) folded in as unstored bits, and every macro word its own row index.
 
 `include "chx_defines.vh"
 
@@ -22,7 +22,7 @@ module chx_data_buf #(
     input wire                     dbw_valid,
     input wire [   `CHX_DBL_W-1:0] dbw_line,
     input wire                     dbw_beat,
-    input wire                     dbw_gen,
+    input wire [              1:0] dbw_gen,
     input wire [    `CHX_BE_W-1:0] dbw_take,
     input wire [`CHX_DB_WORDS-1:0] dbw_merge,
     input wire [  `CHX_LINE_W-1:0] dbw_addr,
@@ -31,18 +31,19 @@ module chx_data_buf #(
     input wire                   wrd_valid,
     input wire [ `CHX_DBL_W-1:0] wrd_line,
     input wire                   wrd_beat,
-    input wire                   wrd_gen,
+    input wire [            1:0] wrd_gen,
     input wire [  `CHX_BE_W-1:0] wrd_strb,
     input wire                   wrd_last,
     input wire [`CHX_LINE_W-1:0] wrd_addr,
 
     // W port-buffer push
-    output wire                    wq_valid,
-    output wire [`CHX_DCODE_W-1:0] wq_code,
-    output wire [             8:0] wq_fold,
-    output wire [   `CHX_BE_W-1:0] wq_strb,
-    output wire                    wq_last,
-    output wire [ `CHX_LINE_W-1:0] wq_addr,
+    output wire                     wq_valid,
+    output wire [ `CHX_DCODE_W-1:0] wq_code,
+    output wire [   `CHX_DBL_W+2:0] wq_fold,
+    output wire [    `CHX_BE_W-1:0] wq_strb,
+    output wire [`CHX_DB_WORDS-1:0] wq_row_mismatch,
+    output wire                     wq_last,
+    output wire [  `CHX_LINE_W-1:0] wq_addr,
 
     // W port decoder results
     input wire                                 wp_valid,
@@ -53,13 +54,16 @@ module chx_data_buf #(
     input wire [              `CHX_LINE_W-1:0] wp_addr,
     input wire                                 wp_beat,
 
-    // R payload at the port
+    // R payload at the port, and the FIFO slot of the compared RREADY
+    input wire [ `CHX_RDF_W-1:0] r_slot,
+    input wire [            1:0] r_slot_gen,
     input wire                   r_push,
     input wire [`CHX_DATA_W-1:0] r_data,
 
     // compared CompData command
     input  wire                   md_valid,
-    input  wire [   `CHX_RDF_W:0] md_slot,
+    input  wire [ `CHX_RDF_W-1:0] md_slot,
+    input  wire [            1:0] md_slot_gen,
     input  wire                   md_beat,
     input  wire [`CHX_LINE_W-1:0] md_addr,
     output wire [`CHX_DATA_W-1:0] md_data,
@@ -85,6 +89,10 @@ module chx_data_buf #(
     output wire                   ev_d_beat,
     output wire [            1:0] ev_d_word,
     output wire [            7:0] ev_d_syndrome,
+    output wire [            1:0] ev_dce_word,
+    output wire [            7:0] ev_dce_syndrome,
+    output wire [            2:0] ev_dce_count,
+    output wire [            2:0] ev_due_count,
     output reg                    fatal_data_ue,
     output reg                    fatal_data_addr
 );
@@ -103,33 +111,54 @@ module chx_data_buf #(
   localparam WORDS = `CHX_DB_WORDS;
   localparam WORD_W = 64;
   localparam CODE_WORD_W = WORD_W + `CHX_DCHK_W;
-  localparam BYTES_PER_WORD = WORD_W / 8;
-  localparam BANK_W = 5 * 64;
-  localparam FOLD_W = 2 + `CHX_DBL_W;
+  localparam CHECKS_W = WORDS * `CHX_DCHK_W;
+  localparam PLACE_W = `CHX_DBL_W + 3;
+  localparam COLUMNS = 6;
+  localparam COLUMN_W = 48;
+  localparam MACRO_W = 64;
+  localparam BANK_W = COLUMNS * MACRO_W;
   localparam [7:0] TEST_PATTERN = 8'hA5;
-  localparam [`CHX_DBL_W-1:0] SPARE = SPARE_LINE;
+  localparam [`CHX_DBL_W-1:0] SPARE = SPARE_LINE[`CHX_DBL_W-1:0];
 
   genvar w;
+  genvar n;
   integer                    i;
+
+  // Reset sweep
+  wire                       sweep_reg;
+  wire    [  `CHX_DBL_W-1:0] sweep_row_reg;
+  wire    [`CHX_DCODE_W-1:0] poison_code0;
+  wire    [`CHX_DCODE_W-1:0] poison_code1;
+  wire    [`CHX_DCODE_W-1:0] poison_code_fifo;
+
+  chx_data_sweep u_sweep (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sweep_reg    (sweep_reg),
+      .sweep_row_reg(sweep_row_reg),
+      .poison_bank0 (poison_code0),
+      .poison_bank1 (poison_code1),
+      .poison_fifo  (poison_code_fifo)
+  );
 
   // Payload delay line
 
-  reg     [ `CHX_DATA_W-1:0] in_data_reg;
-  wire    [`CHX_DCODE_W-1:0] in_code;
-  reg     [`CHX_DCODE_W-1:0] payload_reg [0:PAYLOAD_DELAY-2];
+  reg  [ `CHX_DATA_W-1:0] sdat_in_reg;
+  wire [`CHX_DCODE_W-1:0] in_code;
+  reg  [`CHX_DCODE_W-1:0] payload_reg [0:PAYLOAD_DELAY-2];
 
   always @(posedge clk) begin
     if (s_dat_valid) begin
-      in_data_reg <= s_dat_data;
+      sdat_in_reg <= s_dat_data;
     end
   end
 
   generate
     for (w = 0; w < WORDS; w = w + 1) begin : g_in_enc
-      assign in_code[w*CODE_WORD_W+:WORD_W] = in_data_reg[w*WORD_W+:WORD_W];
+      assign in_code[w*CODE_WORD_W+:WORD_W] = sdat_in_reg[w*WORD_W+:WORD_W];
 
       chx_ecc72_enc u_enc (
-          .data (in_data_reg[w*WORD_W+:WORD_W]),
+          .data (sdat_in_reg[w*WORD_W+:WORD_W]),
           .check(in_code[w*CODE_WORD_W+WORD_W+:`CHX_DCHK_W])
       );
     end
@@ -146,21 +175,21 @@ module chx_data_buf #(
 
   // Command acceptance
 
-  wire                    cmd_accept = rst_n & dbw_valid & ~fence;
-  wire                    merge_accept = cmd_accept & (|dbw_merge);
-  wire                    w_accept = rst_n & wrd_valid;
-  wire                    read_collision = merge_accept & w_accept;
+  wire cmd_accept = rst_n & dbw_valid & ~fence;
+  wire merge_accept = cmd_accept & (|dbw_merge);
+  wire w_accept = rst_n & wrd_valid;
+  wire read_collision = merge_accept & w_accept;
 
   // array test slots
-  wire                    test_write_req;
-  wire                    test_read_req;
-  wire                    test_beat_sel;
+  wire test_write_req;
+  wire test_read_req;
+  wire test_beat_sel;
   wire [`CHX_DCODE_W-1:0] test_flip;
-  reg                     mrg_valid_reg;
-  wire                    test_write_grant = test_write_req & ~mrg_valid_reg;
-  wire                    test_read_grant = test_read_req & ~merge_accept & ~w_accept;
-  reg                     rdo_valid_reg;
-  reg                     rdo_test_reg;
+  reg mrg_valid_reg;
+  wire test_write_grant = test_write_req & ~mrg_valid_reg & ~sweep_reg;
+  wire test_read_grant = test_read_req & ~merge_accept & ~w_accept;
+  wire rdo_valid;
+  wire rdo_test;
 
   chx_data_test u_test (
       .clk        (clk),
@@ -176,17 +205,17 @@ module chx_data_buf #(
       .write_grant(test_write_grant),
       .read_req   (test_read_req),
       .read_grant (test_read_grant),
-      .read_back  (rdo_valid_reg & rdo_test_reg),
+      .read_back  (rdo_valid & rdo_test),
       .beat       (test_beat_sel),
       .flip       (test_flip)
   );
 
-  // Write stage 1: merge read issued
+  // Write stage 1: the merge read goes to the macros
 
   reg                    cmd_valid_reg;
   reg [  `CHX_DBL_W-1:0] cmd_line_reg;
   reg                    cmd_beat_reg;
-  reg [      FOLD_W-1:0] cmd_fold_reg;
+  reg [     PLACE_W-1:0] cmd_place_reg;
   reg [   `CHX_BE_W-1:0] cmd_take_reg;
   reg [       WORDS-1:0] cmd_merge_reg;
   reg [ `CHX_LINE_W-1:0] cmd_addr_reg;
@@ -201,7 +230,7 @@ module chx_data_buf #(
     if (cmd_accept) begin
       cmd_line_reg  <= dbw_line;
       cmd_beat_reg  <= dbw_beat;
-      cmd_fold_reg  <= {dbw_gen, dbw_beat, dbw_line};
+      cmd_place_reg <= {dbw_gen, dbw_beat, dbw_line};
       cmd_take_reg  <= dbw_take;
       cmd_merge_reg <= dbw_merge;
       cmd_addr_reg  <= dbw_addr;
@@ -209,11 +238,11 @@ module chx_data_buf #(
     end
   end
 
-  // Write stage 2: decode and merge
+  // Write stage 2: the stored merge words are corrected
 
   reg [  `CHX_DBL_W-1:0] mrg_line_reg;
   reg                    mrg_beat_reg;
-  reg [      FOLD_W-1:0] mrg_fold_reg;
+  reg [     PLACE_W-1:0] mrg_place_reg;
   reg [   `CHX_BE_W-1:0] mrg_take_reg;
   reg [       WORDS-1:0] mrg_merge_reg;
   reg [ `CHX_LINE_W-1:0] mrg_addr_reg;
@@ -228,7 +257,7 @@ module chx_data_buf #(
     if (cmd_valid_reg) begin
       mrg_line_reg  <= cmd_line_reg;
       mrg_beat_reg  <= cmd_beat_reg;
-      mrg_fold_reg  <= cmd_fold_reg;
+      mrg_place_reg <= cmd_place_reg;
       mrg_take_reg  <= cmd_take_reg;
       mrg_merge_reg <= cmd_merge_reg;
       mrg_addr_reg  <= cmd_addr_reg;
@@ -238,17 +267,18 @@ module chx_data_buf #(
 
   // buffer read decoders, shared by merges and the array test
   wire [`CHX_DCODE_W-1:0] buf_code;
-  wire [`CHX_DATA_W-1:0] buf_data;
-  wire [WORDS*`CHX_DCHK_W-1:0] buf_syndrome;
-  wire [WORDS-1:0] buf_ce;
-  wire [WORDS-1:0] buf_ue;
-  wire [WORDS-1:0] buf_mismatch;
-  reg [FOLD_W-1:0] rdo_fold_reg;
-  reg rdo_merge_reg;
+  wire [ `CHX_DATA_W-1:0] buf_data;
+  wire [    CHECKS_W-1:0] buf_syndrome;
+  wire [       WORDS-1:0] buf_ce;
+  wire [       WORDS-1:0] buf_ue;
+  wire [       WORDS-1:0] buf_mismatch;
+  wire [       WORDS-1:0] row_mismatch;
+  wire [     PLACE_W-1:0] rdo_place;
+  wire                    rdo_merge;
 
   chx_data_check u_buf_check (
       .code    (buf_code),
-      .fold    (rdo_fold_reg),
+      .place   (rdo_place),
       .data    (buf_data),
       .syndrome(buf_syndrome),
       .ce      (buf_ce),
@@ -256,38 +286,45 @@ module chx_data_buf #(
       .mismatch(buf_mismatch)
   );
 
-  wire [WORDS-1:0] merge_read = {WORDS{rdo_valid_reg & rdo_merge_reg}} & mrg_merge_reg;
-  wire [WORDS-1:0] merge_bad = merge_read & (buf_ue | buf_mismatch);
-  wire [`CHX_DATA_W-1:0] merged_data;
-  wire [WORDS-1:0] word_taken;
+  // A merge can follow the first write of its beat by one or two cycles, when the macro still
+  // returns the old word. Such words come from the write in stage 3 or the write of the last
+  // edge instead, and the decoder's verdict on them is ignored.
+  reg wr_valid_reg;
+  reg wr_test_reg;
+  reg [`CHX_DBL_W-1:0] wr_line_reg;
+  reg [`CHX_DBL_W-1:0] wr_line_copy_reg;
+  reg wr_beat_reg;
+  reg [`CHX_DBL_W-1:0] wr_fold_line_reg;
+  reg wr_fold_beat_reg;
+  reg [1:0] wr_fold_gen_reg;
+  wire [PLACE_W-1:0] wr_place = {wr_fold_gen_reg, wr_fold_beat_reg, wr_fold_line_reg};
+  wire [WORDS-1:0] wr_word_enable;
+  reg last_valid_reg;
+  reg [PLACE_W-1:0] last_place_reg;
+  reg [WORDS-1:0] last_enable_reg;
+  reg [`CHX_DATA_W-1:0] last_data_reg;
+  reg [`CHX_DATA_W-1:0] prev_data_reg;
 
-  generate
-    for (w = 0; w < WORDS; w = w + 1) begin : g_merge
-      wire [WORD_W-1:0] new_word = mrg_code_reg[w*CODE_WORD_W+:WORD_W];
-      wire [WORD_W-1:0] old_word = buf_data[w*WORD_W+:WORD_W];
-      wire [BYTES_PER_WORD-1:0] take = mrg_take_reg[w*BYTES_PER_WORD+:BYTES_PER_WORD];
-      genvar b;
-      for (b = 0; b < BYTES_PER_WORD; b = b + 1) begin : g_byte
-        assign merged_data[w*WORD_W+b*8+:8] =
-            (take[b] | ~mrg_merge_reg[w]) ? new_word[b*8+:8] : old_word[b*8+:8];
-      end
-      assign word_taken[w] = |take;
-    end
-  endgenerate
+  wire forward_stage = wr_valid_reg & ~wr_test_reg & (wr_place == mrg_place_reg);
+  wire forward_last = last_valid_reg & (last_place_reg == mrg_place_reg);
+  wire [WORDS-1:0] from_stage = {WORDS{forward_stage}} & wr_word_enable;
+  wire [WORDS-1:0] from_last = {WORDS{forward_last}} & last_enable_reg & ~from_stage;
 
-  // Write stage 3: re-encode and write
+  wire [WORDS-1:0] merge_read = {WORDS{rdo_valid & rdo_merge}} & mrg_merge_reg &
+      ~from_stage & ~from_last;
+  wire [WORDS-1:0] merge_ue = merge_read & buf_ue & ~row_mismatch;
+  wire [WORDS-1:0] merge_mismatch = merge_read & (buf_mismatch | row_mismatch);
 
-  reg                         wr_valid_reg;
-  reg                         wr_test_reg;
-  reg [       `CHX_DBL_W-1:0] wr_line_reg;
-  reg                         wr_beat_reg;
-  reg [       `CHX_DBL_W-1:0] wr_fold_line_reg;
-  reg                         wr_fold_beat_reg;
-  reg                         wr_fold_gen_reg;
-  reg [            WORDS-1:0] wr_enable_reg;
-  reg [            WORDS-1:0] wr_encode_reg;
-  reg [      `CHX_DATA_W-1:0] wr_data_reg;
-  reg [WORDS*`CHX_DCHK_W-1:0] wr_check_reg;
+  // Write stage 3: merge, re-encode and write
+
+  reg [`CHX_BE_W-1:0] wr_take_reg;
+  reg [WORDS-1:0] wr_merge_reg;
+  reg [WORDS-1:0] wr_keep_reg;
+  reg [WORDS-1:0] wr_from_last_reg;
+  reg [WORDS-1:0] wr_from_prev_reg;
+  reg [`CHX_DATA_W-1:0] wr_new_data_reg;
+  reg [CHECKS_W-1:0] wr_new_check_reg;
+  reg [`CHX_DATA_W-1:0] wr_old_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -298,144 +335,151 @@ module chx_data_buf #(
       wr_test_reg  <= test_write_grant;
     end
     if (mrg_valid_reg) begin
-      wr_line_reg <= mrg_line_reg;
-      wr_beat_reg <= mrg_beat_reg;
-      {wr_fold_gen_reg, wr_fold_beat_reg, wr_fold_line_reg} <= mrg_fold_reg;
-      wr_enable_reg <= word_taken & ~merge_bad;
-      wr_encode_reg <= mrg_merge_reg;
-      wr_data_reg <= merged_data;
+      wr_line_reg                                           <= mrg_line_reg;
+      wr_line_copy_reg                                      <= mrg_line_reg;
+      wr_beat_reg                                           <= mrg_beat_reg;
+      {wr_fold_gen_reg, wr_fold_beat_reg, wr_fold_line_reg} <= mrg_place_reg;
+      wr_take_reg                                           <= mrg_take_reg;
+      wr_merge_reg                                          <= mrg_merge_reg;
+      wr_keep_reg                                           <= ~(merge_ue | merge_mismatch);
+      wr_from_last_reg                                      <= from_stage;
+      wr_from_prev_reg                                      <= from_last;
+      wr_old_data_reg                                       <= buf_data;
       for (i = 0; i < WORDS; i = i + 1) begin
-        wr_check_reg[i*`CHX_DCHK_W+:`CHX_DCHK_W] <= mrg_code_reg[i*CODE_WORD_W+WORD_W+:`CHX_DCHK_W];
+        wr_new_data_reg[i*WORD_W+:WORD_W] <= mrg_code_reg[i*CODE_WORD_W+:WORD_W];
+        wr_new_check_reg[i*`CHX_DCHK_W+:`CHX_DCHK_W] <=
+            mrg_code_reg[i*CODE_WORD_W+WORD_W+:`CHX_DCHK_W];
       end
     end else if (test_write_grant) begin
-      wr_line_reg <= SPARE;
-      wr_beat_reg <= test_beat_sel;
-      {wr_fold_gen_reg, wr_fold_beat_reg, wr_fold_line_reg} <= {1'b0, test_beat_sel, SPARE};
-      wr_enable_reg <= {WORDS{1'b1}};
-      wr_encode_reg <= {WORDS{1'b1}};
-      wr_data_reg <= {(`CHX_DATA_W / 8) {TEST_PATTERN}};
+      wr_line_reg                                           <= SPARE;
+      wr_line_copy_reg                                      <= SPARE;
+      wr_beat_reg                                           <= test_beat_sel;
+      {wr_fold_gen_reg, wr_fold_beat_reg, wr_fold_line_reg} <= {2'b00, test_beat_sel, SPARE};
+      wr_take_reg                                           <= {`CHX_BE_W{1'b1}};
+      wr_merge_reg                                          <= {WORDS{1'b1}};
+      wr_keep_reg                                           <= {WORDS{1'b1}};
+      wr_from_last_reg                                      <= {WORDS{1'b0}};
+      wr_from_prev_reg                                      <= {WORDS{1'b0}};
+      wr_new_data_reg                                       <= {(`CHX_DATA_W / 8) {TEST_PATTERN}};
     end
   end
 
+  wire [ `CHX_DATA_W-1:0] wr_data;
   wire [`CHX_DCODE_W-1:0] wr_code;
-  wire [`CHX_DCODE_W-1:0] wr_code_mask;
-  wire [FOLD_W-1:0] wr_fold = {wr_fold_gen_reg, wr_fold_beat_reg, wr_fold_line_reg};
+
+  chx_data_merge u_merge (
+      .take     (wr_take_reg),
+      .merge    (wr_merge_reg),
+      .new_data (wr_new_data_reg),
+      .new_check(wr_new_check_reg),
+      .old_data (wr_old_data_reg),
+      .last_data(last_data_reg),
+      .prev_data(prev_data_reg),
+      .from_last(wr_from_last_reg),
+      .from_prev(wr_from_prev_reg),
+      .place    (wr_place),
+      .data     (wr_data),
+      .code     (wr_code)
+  );
 
   generate
-    for (w = 0; w < WORDS; w = w + 1) begin : g_wr_enc
-      wire [`CHX_DCHK_W-1:0] data_check;
-      wire [`CHX_DCHK_W-1:0] fold_check;
-      wire [1:0] word_index = w;
-
-      chx_ecc72_enc u_enc (
-          .data (wr_data_reg[w*WORD_W+:WORD_W]),
-          .check(data_check)
-      );
-
-      chx_ecc72_fold u_fold (
-          .fold ({word_index, wr_fold}),
-          .check(fold_check)
-      );
-
-      assign wr_code[w*CODE_WORD_W+:CODE_WORD_W] = {
-        fold_check ^ (wr_encode_reg[w] ? data_check : wr_check_reg[w*`CHX_DCHK_W+:`CHX_DCHK_W]),
-        wr_data_reg[w*WORD_W+:WORD_W]
-      };
-      assign wr_code_mask[w*CODE_WORD_W+:CODE_WORD_W] = {CODE_WORD_W{wr_enable_reg[w]}};
+    for (w = 0; w < WORDS; w = w + 1) begin : g_wr_enable
+      assign wr_word_enable[w] = (|wr_take_reg[w*8+:8]) & wr_keep_reg[w];
     end
   endgenerate
 
-  // Array test flips go in after the encoder, so the stored word carries the chosen error.
-  wire [BANK_W-1:0] wr_bank_data = {
-    {BANK_W - `CHX_DCODE_W{1'b0}}, wr_code ^ (test_flip & {`CHX_DCODE_W{wr_test_reg}})
-  };
-  wire [BANK_W-1:0] wr_bank_mask = {{BANK_W - `CHX_DCODE_W{1'b0}}, wr_code_mask};
-  wire [1:0] bank_wr_en = {2{wr_valid_reg}} & {wr_beat_reg, ~wr_beat_reg};
-
-  // Read port: merge reads, W reads and the array test read
-
-  reg rd_valid_reg;
-  reg rd_w_reg;
-  reg rd_merge_reg;
-  reg rd_test_reg;
-  reg [`CHX_DBL_W-1:0] rd_line_reg;
-  reg rd_beat_reg;
-  reg [FOLD_W-1:0] rd_fold_reg;
-  reg [FOLD_W-1:0] rd_w_fold_reg;
-  reg [`CHX_BE_W-1:0] rd_strb_reg;
-  reg rd_last_reg;
-  reg [`CHX_LINE_W-1:0] rd_addr_reg;
-
-  // A merge wins the read port over a W command in the same cycle, which breaks a core rule and
-  // is fatal. The W beat still goes to the port buffer, where its fold no longer matches.
+  // words of the last two write edges
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_reg <= 1'b0;
-      rd_w_reg     <= 1'b0;
-      rd_merge_reg <= 1'b0;
-      rd_test_reg  <= 1'b0;
+      last_valid_reg <= 1'b0;
     end else begin
-      rd_valid_reg <= merge_accept | w_accept | test_read_grant;
-      rd_w_reg     <= w_accept;
-      rd_merge_reg <= merge_accept;
-      rd_test_reg  <= test_read_grant;
+      last_valid_reg <= wr_valid_reg & ~wr_test_reg;
     end
-    if (merge_accept) begin
-      rd_line_reg <= dbw_line;
-      rd_beat_reg <= dbw_beat;
-      rd_fold_reg <= {dbw_gen, dbw_beat, dbw_line};
-    end else if (w_accept) begin
-      rd_line_reg <= wrd_line;
-      rd_beat_reg <= wrd_beat;
-      rd_fold_reg <= {wrd_gen, wrd_beat, wrd_line};
-    end else if (test_read_grant) begin
-      rd_line_reg <= SPARE;
-      rd_beat_reg <= test_beat_sel;
-      rd_fold_reg <= {1'b0, test_beat_sel, SPARE};
+    if (wr_valid_reg) begin
+      last_place_reg  <= wr_place;
+      last_enable_reg <= wr_word_enable;
+      last_data_reg   <= wr_data;
     end
-    if (w_accept) begin
-      rd_w_fold_reg <= {wrd_gen, wrd_beat, wrd_line};
-      rd_strb_reg   <= wrd_strb;
-      rd_last_reg   <= wrd_last;
-      rd_addr_reg   <= wrd_addr;
-    end
+    prev_data_reg <= last_data_reg;
   end
 
-  wire [            1:0] bank_rd_en = {2{rd_valid_reg}} & {rd_beat_reg, ~rd_beat_reg};
+  // Write port. The sweep owns it after reset, and the array test flips its bits after the
+  // encoder, so the stored word carries the chosen error.
+  wire [`CHX_DCODE_W-1:0] wr_code_mask;
 
-  // read data stage
-  reg                    rdo_w_reg;
-  reg                    rdo_beat_reg;
-  reg  [     FOLD_W-1:0] rdo_w_fold_reg;
-  reg  [  `CHX_BE_W-1:0] rdo_strb_reg;
-  reg                    rdo_last_reg;
-  reg  [`CHX_LINE_W-1:0] rdo_addr_reg;
+  generate
+    for (w = 0; w < WORDS; w = w + 1) begin : g_wr_mask
+      assign wr_code_mask[w*CODE_WORD_W+:CODE_WORD_W] = {CODE_WORD_W{wr_word_enable[w]}};
+    end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdo_valid_reg <= 1'b0;
-      rdo_w_reg     <= 1'b0;
-      rdo_merge_reg <= 1'b0;
-      rdo_test_reg  <= 1'b0;
-    end else begin
-      rdo_valid_reg <= rd_valid_reg;
-      rdo_w_reg     <= rd_w_reg;
-      rdo_merge_reg <= rd_merge_reg;
-      rdo_test_reg  <= rd_test_reg;
-    end
-    if (rd_valid_reg) begin
-      rdo_beat_reg <= rd_beat_reg;
-      rdo_fold_reg <= rd_fold_reg;
-    end
-    if (rd_w_reg) begin
-      rdo_w_fold_reg <= rd_w_fold_reg;
-      rdo_strb_reg   <= rd_strb_reg;
-      rdo_last_reg   <= rd_last_reg;
-      rdo_addr_reg   <= rd_addr_reg;
-    end
-  end
+  wire [`CHX_DCODE_W-1:0] wr_bank_code = wr_code ^ (test_flip & {`CHX_DCODE_W{wr_test_reg}});
+  wire [1:0] bank_wr_en = {2{sweep_reg}} | ({2{wr_valid_reg}} & {wr_beat_reg, ~wr_beat_reg});
+  wire [`CHX_DBL_W-1:0] wr_row = sweep_reg ? sweep_row_reg : wr_line_reg;
+  wire [`CHX_DBL_W-1:0] wr_index = sweep_reg ? sweep_row_reg : wr_fold_line_reg;
+  wire [BANK_W-1:0] bank0_wr_data;
+  wire [BANK_W-1:0] bank1_wr_data;
+  wire [BANK_W-1:0] bank_wr_mask;
 
-  // Banks: beat 0 and beat 1, five macros each
+  generate
+    for (n = 0; n < COLUMNS; n = n + 1) begin : g_wr_column
+      wire [COLUMN_W-1:0] code0 = sweep_reg ? poison_code0[n*COLUMN_W+:COLUMN_W] :
+          wr_bank_code[n*COLUMN_W+:COLUMN_W];
+      wire [COLUMN_W-1:0] code1 = sweep_reg ? poison_code1[n*COLUMN_W+:COLUMN_W] :
+          wr_bank_code[n*COLUMN_W+:COLUMN_W];
+      wire [COLUMN_W-1:0] mask = {COLUMN_W{sweep_reg}} | wr_code_mask[n*COLUMN_W+:COLUMN_W];
+
+      assign bank0_wr_data[n*MACRO_W+:MACRO_W] = {9'd0, wr_index, code0};
+      assign bank1_wr_data[n*MACRO_W+:MACRO_W] = {9'd0, wr_index, code1};
+      assign bank_wr_mask[n*MACRO_W+:MACRO_W]  = {16'hffff, mask};
+    end
+  endgenerate
+
+  // Read port
+  wire [            1:0] bank_rd_en;
+  wire [ `CHX_DBL_W-1:0] rd_line;
+  wire                   rdo_w;
+  wire                   rdo_beat;
+  wire [ `CHX_DBL_W-1:0] rdo_line;
+  wire [    PLACE_W-1:0] rdo_w_place;
+  wire [  `CHX_BE_W-1:0] rdo_strb;
+  wire                   rdo_last;
+  wire [`CHX_LINE_W-1:0] rdo_addr;
+
+  chx_data_read #(
+      .SPARE_LINE(SPARE_LINE)
+  ) u_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .merge_accept   (merge_accept),
+      .dbw_line       (dbw_line),
+      .dbw_beat       (dbw_beat),
+      .dbw_gen        (dbw_gen),
+      .w_accept       (w_accept),
+      .wrd_line       (wrd_line),
+      .wrd_beat       (wrd_beat),
+      .wrd_gen        (wrd_gen),
+      .wrd_strb       (wrd_strb),
+      .wrd_last       (wrd_last),
+      .wrd_addr       (wrd_addr),
+      .test_grant     (test_read_grant),
+      .test_beat      (test_beat_sel),
+      .bank_rd_en     (bank_rd_en),
+      .rd_line_reg    (rd_line),
+      .rdo_valid_reg  (rdo_valid),
+      .rdo_w_reg      (rdo_w),
+      .rdo_merge_reg  (rdo_merge),
+      .rdo_test_reg   (rdo_test),
+      .rdo_beat_reg   (rdo_beat),
+      .rdo_line_reg   (rdo_line),
+      .rdo_place_reg  (rdo_place),
+      .rdo_w_place_reg(rdo_w_place),
+      .rdo_strb_reg   (rdo_strb),
+      .rdo_last_reg   (rdo_last),
+      .rdo_addr_reg   (rdo_addr)
+  );
+
+  // Banks: beat 0 and beat 1, six macros each
 
   wire [BANK_W-1:0] bank0_rd_data;
   wire [BANK_W-1:0] bank1_rd_data;
@@ -443,200 +487,245 @@ module chx_data_buf #(
   chx_ram_rf_128x64 u_bank0_w0 (
       .clk    (clk),
       .rd_en  (bank_rd_en[0]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank0_rd_data[0+:64]),
       .wr_en  (bank_wr_en[0]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[0+:64]),
-      .wr_mask(wr_bank_mask[0+:64])
+      .wr_row (wr_row),
+      .wr_data(bank0_wr_data[0+:64]),
+      .wr_mask(bank_wr_mask[0+:64])
   );
 
   chx_ram_rf_128x64 u_bank0_w1 (
       .clk    (clk),
       .rd_en  (bank_rd_en[0]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank0_rd_data[64+:64]),
       .wr_en  (bank_wr_en[0]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[64+:64]),
-      .wr_mask(wr_bank_mask[64+:64])
+      .wr_row (wr_row),
+      .wr_data(bank0_wr_data[64+:64]),
+      .wr_mask(bank_wr_mask[64+:64])
   );
 
   chx_ram_rf_128x64 u_bank0_w2 (
       .clk    (clk),
       .rd_en  (bank_rd_en[0]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank0_rd_data[128+:64]),
       .wr_en  (bank_wr_en[0]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[128+:64]),
-      .wr_mask(wr_bank_mask[128+:64])
+      .wr_row (wr_row),
+      .wr_data(bank0_wr_data[128+:64]),
+      .wr_mask(bank_wr_mask[128+:64])
   );
 
   chx_ram_rf_128x64 u_bank0_w3 (
       .clk    (clk),
       .rd_en  (bank_rd_en[0]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank0_rd_data[192+:64]),
       .wr_en  (bank_wr_en[0]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[192+:64]),
-      .wr_mask(wr_bank_mask[192+:64])
+      .wr_row (wr_row),
+      .wr_data(bank0_wr_data[192+:64]),
+      .wr_mask(bank_wr_mask[192+:64])
   );
 
   chx_ram_rf_128x64 u_bank0_w4 (
       .clk    (clk),
       .rd_en  (bank_rd_en[0]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank0_rd_data[256+:64]),
       .wr_en  (bank_wr_en[0]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[256+:64]),
-      .wr_mask(wr_bank_mask[256+:64])
+      .wr_row (wr_row),
+      .wr_data(bank0_wr_data[256+:64]),
+      .wr_mask(bank_wr_mask[256+:64])
+  );
+
+  chx_ram_rf_128x64 u_bank0_w5 (
+      .clk    (clk),
+      .rd_en  (bank_rd_en[0]),
+      .rd_row (rd_line),
+      .rd_data(bank0_rd_data[320+:64]),
+      .wr_en  (bank_wr_en[0]),
+      .wr_row (wr_row),
+      .wr_data(bank0_wr_data[320+:64]),
+      .wr_mask(bank_wr_mask[320+:64])
   );
 
   chx_ram_rf_128x64 u_bank1_w0 (
       .clk    (clk),
       .rd_en  (bank_rd_en[1]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank1_rd_data[0+:64]),
       .wr_en  (bank_wr_en[1]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[0+:64]),
-      .wr_mask(wr_bank_mask[0+:64])
+      .wr_row (wr_row),
+      .wr_data(bank1_wr_data[0+:64]),
+      .wr_mask(bank_wr_mask[0+:64])
   );
 
   chx_ram_rf_128x64 u_bank1_w1 (
       .clk    (clk),
       .rd_en  (bank_rd_en[1]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank1_rd_data[64+:64]),
       .wr_en  (bank_wr_en[1]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[64+:64]),
-      .wr_mask(wr_bank_mask[64+:64])
+      .wr_row (wr_row),
+      .wr_data(bank1_wr_data[64+:64]),
+      .wr_mask(bank_wr_mask[64+:64])
   );
 
   chx_ram_rf_128x64 u_bank1_w2 (
       .clk    (clk),
       .rd_en  (bank_rd_en[1]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank1_rd_data[128+:64]),
       .wr_en  (bank_wr_en[1]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[128+:64]),
-      .wr_mask(wr_bank_mask[128+:64])
+      .wr_row (wr_row),
+      .wr_data(bank1_wr_data[128+:64]),
+      .wr_mask(bank_wr_mask[128+:64])
   );
 
   chx_ram_rf_128x64 u_bank1_w3 (
       .clk    (clk),
       .rd_en  (bank_rd_en[1]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank1_rd_data[192+:64]),
       .wr_en  (bank_wr_en[1]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[192+:64]),
-      .wr_mask(wr_bank_mask[192+:64])
+      .wr_row (wr_row),
+      .wr_data(bank1_wr_data[192+:64]),
+      .wr_mask(bank_wr_mask[192+:64])
   );
 
   chx_ram_rf_128x64 u_bank1_w4 (
       .clk    (clk),
       .rd_en  (bank_rd_en[1]),
-      .rd_row (rd_line_reg),
+      .rd_row (rd_line),
       .rd_data(bank1_rd_data[256+:64]),
       .wr_en  (bank_wr_en[1]),
-      .wr_row (wr_line_reg),
-      .wr_data(wr_bank_data[256+:64]),
-      .wr_mask(wr_bank_mask[256+:64])
+      .wr_row (wr_row),
+      .wr_data(bank1_wr_data[256+:64]),
+      .wr_mask(bank_wr_mask[256+:64])
   );
 
-  wire [BANK_W-1:0] rd_bank_data = rdo_beat_reg ? bank1_rd_data : bank0_rd_data;
-  wire unused_bank_bits = ^rd_bank_data[BANK_W-1:`CHX_DCODE_W];
+  chx_ram_rf_128x64 u_bank1_w5 (
+      .clk    (clk),
+      .rd_en  (bank_rd_en[1]),
+      .rd_row (rd_line),
+      .rd_data(bank1_rd_data[320+:64]),
+      .wr_en  (bank_wr_en[1]),
+      .wr_row (wr_row),
+      .wr_data(bank1_wr_data[320+:64]),
+      .wr_mask(bank_wr_mask[320+:64])
+  );
 
-  assign buf_code = rd_bank_data[`CHX_DCODE_W-1:0];
+  wire [BANK_W-1:0] rd_bank_data = rdo_beat ? bank1_rd_data : bank0_rd_data;
+  wire [COLUMNS-1:0] column_mismatch;
+  wire unused_bank_bits;
+
+  generate
+    for (n = 0; n < COLUMNS; n = n + 1) begin : g_rd_column
+      assign buf_code[n*COLUMN_W+:COLUMN_W] = rd_bank_data[n*MACRO_W+:COLUMN_W];
+      assign column_mismatch[n] = rd_bank_data[n*MACRO_W+COLUMN_W+:`CHX_DBL_W] != rdo_line;
+    end
+
+    // a word is mismatched when any macro that holds one of its bits has the wrong index
+    for (w = 0; w < WORDS; w = w + 1) begin : g_row_word
+      localparam FIRST = (w * CODE_WORD_W) / COLUMN_W;
+      localparam LAST = (w * CODE_WORD_W + CODE_WORD_W - 1) / COLUMN_W;
+      assign row_mismatch[w] = |column_mismatch[LAST:FIRST];
+    end
+  endgenerate
+
+  assign unused_bank_bits = ^{
+    rd_bank_data[5*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
+    rd_bank_data[4*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
+    rd_bank_data[3*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
+    rd_bank_data[2*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
+    rd_bank_data[1*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
+    rd_bank_data[0*MACRO_W+COLUMN_W+`CHX_DBL_W+:9]
+  };
 
   // W port-buffer push
-  assign wq_valid = rdo_valid_reg & rdo_w_reg;
-  assign wq_code  = buf_code;
-  assign wq_fold  = rdo_w_fold_reg;
-  assign wq_strb  = rdo_strb_reg;
-  assign wq_last  = rdo_last_reg;
-  assign wq_addr  = rdo_addr_reg;
+  assign wq_valid = rdo_valid & rdo_w;
+  assign wq_code = buf_code;
+  assign wq_fold = rdo_w_place;
+  assign wq_row_mismatch = row_mismatch;
+  assign wq_strb = rdo_strb;
+  assign wq_last = rdo_last;
+  assign wq_addr = rdo_addr;
 
-  // Read-data FIFO
+  // Read-data FIFO. The slot comes from the core with RREADY, so the FIFO keeps no pointer. The
+  // slot is registered twice, once to address the write and once for the fold, so that a beat
+  // written to the wrong slot still names its own slot.
 
   localparam SLOTS = 1 << `CHX_RDF_W;
 
-  reg                     fifo_in_valid_reg;
-  reg  [ `CHX_DATA_W-1:0] fifo_in_data_reg;
-  reg  [    `CHX_RDF_W:0] fifo_push_ptr_reg;
-  reg  [    `CHX_RDF_W:0] fifo_push_ptr_copy_reg;
-  reg  [`CHX_DCODE_W-1:0] fifo_mem_reg           [0:SLOTS-1];
-  wire [`CHX_DCODE_W-1:0] fifo_in_code;
+  reg [  `CHX_RDF_W-1:0] fifo_wr_slot_reg;
+  reg [  `CHX_RDF_W+1:0] fifo_wr_place_reg;
+  reg                    r_in_reg;
+  reg [ `CHX_DATA_W-1:0] r_in_data_reg;
+  reg [  `CHX_RDF_W-1:0] r_in_slot_reg;
+  reg [  `CHX_RDF_W+1:0] r_in_place_reg;
+  reg [`CHX_DCODE_W-1:0] fifo_mem_reg      [0:SLOTS-1];
 
   always @(posedge clk) begin
+    fifo_wr_slot_reg  <= r_slot;
+    fifo_wr_place_reg <= {r_slot_gen, r_slot};
     if (!rst_n) begin
-      fifo_in_valid_reg <= 1'b0;
+      r_in_reg <= 1'b0;
     end else begin
-      fifo_in_valid_reg <= r_push & ~fence;
+      r_in_reg <= r_push & ~fence;
     end
     if (r_push) begin
-      fifo_in_data_reg <= r_data;
+      r_in_data_reg  <= r_data;
+      r_in_slot_reg  <= fifo_wr_slot_reg;
+      r_in_place_reg <= fifo_wr_place_reg;
     end
   end
 
-  // The fold takes the pointer copy and the slot the main pointer, so a slip of either one is
-  // seen at the read as well as by the pointer compare.
-  wire [FOLD_W-1:0] fifo_in_fold = {
-    fifo_push_ptr_copy_reg[`CHX_RDF_W],
-    {FOLD_W - 1 - `CHX_RDF_W{1'b0}},
-    fifo_push_ptr_copy_reg[`CHX_RDF_W-1:0]
-  };
+  wire [CHECKS_W-1:0] fifo_fold;
+  wire [`CHX_DCODE_W-1:0] fifo_in_code;
+
+  chx_data_fold u_fifo_fold (
+      .place({
+        r_in_place_reg[`CHX_RDF_W+:2],
+        1'b0,
+        {`CHX_DBL_W - `CHX_RDF_W{1'b0}},
+        r_in_place_reg[`CHX_RDF_W-1:0]
+      }),
+      .check(fifo_fold)
+  );
 
   generate
     for (w = 0; w < WORDS; w = w + 1) begin : g_fifo_enc
       wire [`CHX_DCHK_W-1:0] data_check;
-      wire [`CHX_DCHK_W-1:0] fold_check;
-      wire [1:0] word_index = w;
 
       chx_ecc72_enc u_enc (
-          .data (fifo_in_data_reg[w*WORD_W+:WORD_W]),
+          .data (r_in_data_reg[w*WORD_W+:WORD_W]),
           .check(data_check)
       );
 
-      chx_ecc72_fold u_fold (
-          .fold ({word_index, fifo_in_fold}),
-          .check(fold_check)
-      );
-
       assign fifo_in_code[w*CODE_WORD_W+:CODE_WORD_W] = {
-        data_check ^ fold_check, fifo_in_data_reg[w*WORD_W+:WORD_W]
+        data_check ^ fifo_fold[w*`CHX_DCHK_W+:`CHX_DCHK_W], r_in_data_reg[w*WORD_W+:WORD_W]
       };
     end
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      fifo_push_ptr_reg      <= {(`CHX_RDF_W + 1) {1'b0}};
-      fifo_push_ptr_copy_reg <= {(`CHX_RDF_W + 1) {1'b0}};
-    end else if (fifo_in_valid_reg) begin
-      fifo_push_ptr_reg      <= fifo_push_ptr_reg + 1'b1;
-      fifo_push_ptr_copy_reg <= fifo_push_ptr_copy_reg + 1'b1;
-    end
-    if (fifo_in_valid_reg) begin
-      fifo_mem_reg[fifo_push_ptr_reg[`CHX_RDF_W-1:0]] <= fifo_in_code;
+    if (sweep_reg) begin
+      fifo_mem_reg[sweep_row_reg[`CHX_RDF_W-1:0]] <= poison_code_fifo;
+    end else if (r_in_reg) begin
+      fifo_mem_reg[r_in_slot_reg] <= fifo_in_code;
     end
   end
 
   // CompData read, decoded in the compare cycle
-  wire [WORDS*`CHX_DCHK_W-1:0] md_syndrome;
-  wire [WORDS-1:0] md_word_ce;
-  wire [WORDS-1:0] md_word_ue;
-  wire [WORDS-1:0] md_word_mismatch;
+  wire [CHECKS_W-1:0] md_syndrome;
+  wire [   WORDS-1:0] md_word_ce;
+  wire [   WORDS-1:0] md_word_ue;
+  wire [   WORDS-1:0] md_word_mismatch;
 
   chx_data_check u_md_check (
-      .code    (fifo_mem_reg[md_slot[`CHX_RDF_W-1:0]]),
-      .fold    ({md_slot[`CHX_RDF_W], {FOLD_W - 1 - `CHX_RDF_W{1'b0}}, md_slot[`CHX_RDF_W-1:0]}),
+      .code    (fifo_mem_reg[md_slot]),
+      .place   ({md_slot_gen, 1'b0, {`CHX_DBL_W - `CHX_RDF_W{1'b0}}, md_slot}),
       .data    (md_data),
       .syndrome(md_syndrome),
       .ce      (md_word_ce),
@@ -650,51 +739,47 @@ module chx_data_buf #(
 
   // Events and fatal causes
 
-  wire [WORDS-1:0] buf_word_sel = rdo_test_reg ? {WORDS{1'b1}} : merge_read;
+  wire [WORDS-1:0] test_words = {WORDS{rdo_test}};
+  wire [WORDS-1:0] buf_event_ce = (merge_read | test_words) & buf_ce & ~row_mismatch;
+  wire [WORDS-1:0] buf_event_ue = merge_ue | (test_words & buf_ue & ~row_mismatch);
+  wire [WORDS-1:0] buf_event_mismatch = merge_mismatch |
+      (test_words & (buf_mismatch | row_mismatch));
 
   chx_data_events u_events (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wp_valid     (wp_valid),
-      .wp_ce        (wp_ce),
-      .wp_ue        (wp_ue),
-      .wp_mismatch  (wp_mismatch),
-      .wp_syndrome  (wp_syndrome),
-      .wp_addr      (wp_addr),
-      .wp_beat      (wp_beat),
-      .md_valid     (md_valid),
-      .md_ce        (md_word_ce),
-      .md_ue        (md_word_ue),
-      .md_mismatch  (md_word_mismatch),
-      .md_syndrome  (md_syndrome),
-      .md_addr      (md_addr),
-      .md_beat      (md_beat),
-      .bf_valid     (rdo_valid_reg & (rdo_merge_reg | rdo_test_reg)),
-      .bf_test      (rdo_test_reg),
-      .bf_ce        (buf_ce & buf_word_sel),
-      .bf_ue        (buf_ue & buf_word_sel),
-      .bf_mismatch  (buf_mismatch & buf_word_sel),
-      .bf_syndrome  (buf_syndrome),
-      .bf_addr      (mrg_addr_reg),
-      .bf_beat      (rdo_fold_reg[`CHX_DBL_W]),
-      .ev_dce_valid (ev_dce_valid),
-      .ev_due_valid (ev_due_valid),
-      .ev_d_mismatch(ev_d_mismatch),
-      .ev_d_port    (ev_d_port),
-      .ev_d_addr    (ev_d_addr),
-      .ev_d_beat    (ev_d_beat),
-      .ev_d_word    (ev_d_word),
-      .ev_d_syndrome(ev_d_syndrome)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .src_valid      ({md_valid, rdo_valid & (rdo_merge | rdo_test), wp_valid}),
+      .src_ce         ({md_word_ce, buf_event_ce, wp_ce}),
+      .src_ue         ({md_word_ue, buf_event_ue, wp_ue}),
+      .src_mismatch   ({md_word_mismatch, buf_event_mismatch, wp_mismatch}),
+      .src_syndrome   ({md_syndrome, buf_syndrome, wp_syndrome}),
+      .src_port       ({2'd1, rdo_test ? 2'd3 : 2'd2, 2'd0}),
+      .src_addr       ({md_addr, rdo_test ? {`CHX_LINE_W{1'b0}} : mrg_addr_reg, wp_addr}),
+      .src_beat       ({md_beat, rdo_place[`CHX_DBL_W], wp_beat}),
+      .ev_dce_valid   (ev_dce_valid),
+      .ev_due_valid   (ev_due_valid),
+      .ev_d_mismatch  (ev_d_mismatch),
+      .ev_d_port      (ev_d_port),
+      .ev_d_addr      (ev_d_addr),
+      .ev_d_beat      (ev_d_beat),
+      .ev_d_word      (ev_d_word),
+      .ev_d_syndrome  (ev_d_syndrome),
+      .ev_dce_word    (ev_dce_word),
+      .ev_dce_syndrome(ev_dce_syndrome),
+      .ev_dce_count   (ev_dce_count),
+      .ev_due_count   (ev_due_count)
   );
+
+  wire w_row_mismatch = rdo_valid & rdo_w & (|row_mismatch);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fatal_data_ue   <= 1'b0;
       fatal_data_addr <= 1'b0;
     end else begin
-      fatal_data_ue <= (|(merge_read & buf_ue)) | (wp_valid & (|wp_ue));
-      fatal_data_addr <= (|(merge_read & buf_mismatch)) | (wp_valid & (|wp_mismatch)) |
-          md_mismatch | read_collision | (fifo_push_ptr_reg != fifo_push_ptr_copy_reg);
+      fatal_data_ue <= (|merge_ue) | (wp_valid & (|wp_ue));
+      fatal_data_addr <= (|merge_mismatch) | (wp_valid & (|wp_mismatch)) | md_mismatch |
+          w_row_mismatch | read_collision | (wr_line_reg != wr_line_copy_reg);
     end
   end
 

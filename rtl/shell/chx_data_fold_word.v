@@ -1,0 +1,23 @@
+// Folded bits of one word: F[6:0] line or slot, F[7] beat, F[8] generation bit 0, F[10:9] word,
+// F[11] generation bit 1
+
+`include "chx_defines.vh"
+
+module chx_data_fold_word #(
+    parameter WORD = 0
+) (
+    input  wire [  `CHX_DBL_W+2:0] place,
+    output wire [`CHX_DFOLD_W-1:0] fold
+);
+
+  localparam [1:0] WORD_INDEX = WORD;
+
+  // Generation bit 1 is folded only once the code has its twelfth folded column, so with eleven
+  // columns the top bit is left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] fold_full = {place[`CHX_DBL_W+2], WORD_INDEX, place[`CHX_DBL_W+1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fold = fold_full[`CHX_DFOLD_W-1:0];
+
+endmodule
