@@ -1,8 +1,9 @@
 // APB4 register block of one slice. Configuration and injection controls keep one parity bit
 // per register, checked in every cycle, and a mismatch is reported to the shell as a fatal
-// fault. The compared core events fill the error logs, the saturating counters and the
-// interrupt status. Every transfer takes one wait state, and transfers wait with PREADY low until
-// the reset sweep is done or the slice is fenced. Unmapped offsets answer PSLVERR.
+// fault. The compared core events and the line-data checks of the shell fill the error logs, the
+// saturating counters and the interrupt status. Every transfer takes one wait state, and transfers
+// wait with PREADY low until the reset sweep is done or the slice is fenced. Unmapped offsets
+// answer PSLVERR.
 
 `include "chx_defines.vh"
 

@@ -1,5 +1,5 @@
 // Error logs and saturating event counters of the register block, fed from a register stage on
-// the compared events so that the fence does not reach the counters
+// the compared events and the line-data checks so that the fence does not reach the counters
 
 `include "chx_defines.vh"
 
