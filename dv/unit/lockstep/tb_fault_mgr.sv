@@ -264,6 +264,7 @@ module tb_fault_mgr;
   } trk_t;
 
   trk_t trk[NUM_TRK];
+  int rdq_beats[RDQ_DEPTH];
   int core_buf[$];
   int core_buf_at[$];
   bit core_buf_resend[$];
@@ -415,6 +416,8 @@ module tb_fault_mgr;
     schedule(2, dat(op, r.agent, r.dbid, 0, 1, 0), LINK + $urandom_range(5, 8));
   endfunction
 
+  int req_queued;
+
   function automatic void send_request(req_t r, bit allow, int pcrd);
     logic [`CHX_REQ_W-1:0] f = '0;
     f[`CHX_REQ_OPCODE] = 4'(r.op);
@@ -427,8 +430,6 @@ module tb_fault_mgr;
     schedule(0, {{(`CHX_DAT_W - `CHX_REQ_W) {1'b0}}, f}, LINK);
     req_queued++;
   endfunction
-
-  int req_queued;
 
   // A new request from a random agent, if it holds a request credit
   function automatic void new_request();
@@ -682,7 +683,6 @@ module tb_fault_mgr;
   } rdq_t;
 
   rdq_t rdq[RDQ_DEPTH];
-  int rdq_beats[RDQ_DEPTH];
   bit rdq_acked[RDQ_DEPTH];
 
   function automatic bit move_read(int n);

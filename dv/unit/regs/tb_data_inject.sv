@@ -99,6 +99,8 @@ module tb_data_inject;
     if (errors <= 10) $display("[%0t] FAIL %s: %s", $time, test_name, what);
   endfunction
 
+  int edge_count;
+
   always @(posedge clk) edge_count++;
 
   // Buffer stub: busy from the cycle after a start, for a random length, then done for one cycle
@@ -128,7 +130,6 @@ module tb_data_inject;
   // Expected behaviour: a start seen after edge e carries the parameters of the last arm taken
   // at an edge before e, and every arm taken before e is used up by it. A later arm waits for
   // the next start. Fired follows done by one cycle.
-  int edge_count;
   bit [19:0] arm_params[$];
   int arm_edge[$];
   int starts;
