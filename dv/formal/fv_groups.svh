@@ -9,7 +9,6 @@ localparam AR_W = `CHX_ARID_W + `CHX_LINE_W;
 localparam AW_W = `CHX_AWID_W + `CHX_LINE_W;
 localparam W_W = `CHX_DBL_W + 3 + `CHX_BE_W + 1 + `CHX_LINE_W;
 localparam DBW_W = `CHX_DBL_W + 3 + `CHX_BE_W + `CHX_DB_WORDS + `CHX_LINE_W;
-localparam R_SLOT_W = `CHX_RDF_W + 2;
 localparam RAM_RD_W = `CHX_BANK_W + `CHX_INDEX_W;
 localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
 localparam ACC_W = TRK_W + `CHX_AGENT_W + `CHX_TXNID_W;
@@ -19,7 +18,7 @@ localparam PROTO_W = `CHX_AGENT_W + `CHX_PCHAN_W + `CHX_DAT_OP_W + `CHX_PERR_W;
 localparam QUAR_W = `CHX_QUAR_DEPTH * (2 + SET_W) + 1;
 localparam CTRL_W = STATUS_W + 10 + 2 + 1 + 2 + QUAR_W + 1;
 localparam DATA_W = SNP_W + RSP_W + DAT_W + AR_W + AW_W + W_W + RAM_RD_W + RAM_WR_W + ACC_W
-      + TRK_W + ECC_W + AXI_ERR_W + PROTO_W + DBW_W + R_SLOT_W;
+      + TRK_W + ECC_W + AXI_ERR_W + PROTO_W + DBW_W;
 
 function automatic [QUAR_W-1:0] quar_state(input [`CHX_QUAR_DEPTH-1:0] valid,
                                            input [`CHX_QUAR_DEPTH-1:0] rebuild,
@@ -94,7 +93,6 @@ wire [DATA_W-1:0] main_data = {
   main_m_rsp_flit,
   main_m_dat_flit,
   main_m_dat_slot,
-  main_m_dat_slot_gen,
   main_m_dat_addr,
   main_ar_id,
   main_ar_line,
@@ -131,9 +129,7 @@ wire [DATA_W-1:0] main_data = {
   main_dbw_gen,
   main_dbw_take,
   main_dbw_merge,
-  main_dbw_addr,
-  main_r_slot,
-  main_r_slot_gen
+  main_dbw_addr
 };
 
 wire [DATA_W-1:0] shadow_data = {
@@ -141,7 +137,6 @@ wire [DATA_W-1:0] shadow_data = {
   shadow_m_rsp_flit,
   shadow_m_dat_flit,
   shadow_m_dat_slot,
-  shadow_m_dat_slot_gen,
   shadow_m_dat_addr,
   shadow_ar_id,
   shadow_ar_line,
@@ -178,14 +173,12 @@ wire [DATA_W-1:0] shadow_data = {
   shadow_dbw_gen,
   shadow_dbw_take,
   shadow_dbw_merge,
-  shadow_dbw_addr,
-  shadow_r_slot,
-  shadow_r_slot_gen
+  shadow_dbw_addr
 };
 
-// Which payload field each control bit enables, as one mask per payload group. The FIFO slot is
-// the payload of RREADY and the buffer write command that of its own valid, the last control bit.
-wire [14:0] main_valid_delayed;
+// Which payload field each control bit enables, as one mask per payload group. The buffer write
+// command is the payload of the last control bit.
+wire [13:0] main_valid_delayed;
 reg [CTRL_W-1:0] ctrl_stage1_reg;
 reg [CTRL_W-1:0] ctrl_stage2_reg;
 reg [DATA_W-1:0] data_stage1_reg;
@@ -213,12 +206,11 @@ assign main_valid_delayed = {
   ctrl_stage2_reg[CTRL_SNP-10] | ctrl_stage2_reg[CTRL_SNP-11],
   ctrl_stage2_reg[CTRL_SNP-12],
   ctrl_stage2_reg[CTRL_SNP-13] | ctrl_stage2_reg[CTRL_SNP-14],
-  ctrl_stage2_reg[0],
-  ctrl_stage2_reg[CTRL_W-5]
+  ctrl_stage2_reg[0]
 };
 
 // payload field widths, in the order of main_data
-localparam [15*16-1:0] FIELD_W = {
+localparam [14*16-1:0] FIELD_W = {
   16'(SNP_W),
   16'(RSP_W),
   16'(DAT_W),
@@ -232,15 +224,14 @@ localparam [15*16-1:0] FIELD_W = {
   16'(ECC_W),
   16'(AXI_ERR_W),
   16'(PROTO_W),
-  16'(DBW_W),
-  16'(R_SLOT_W)
+  16'(DBW_W)
 };
 
 wire [DATA_W-1:0] data_mask;
 
 genvar field;
 generate
-  for (field = 0; field < 15; field = field + 1) begin : g_mask
+  for (field = 0; field < 14; field = field + 1) begin : g_mask
     localparam integer LOW = field_low(field);
     localparam integer WIDTH = FIELD_W[field*16+:16];
     assign data_mask[LOW+:WIDTH] = {WIDTH{main_valid_delayed[field]}};
@@ -260,7 +251,7 @@ endfunction
 // The tag-RAM read address group is compared one cycle later, from registered copies of both
 // sides, and only from the second enabled compare cycle on
 localparam RD_CTRL = CTRL_SNP - 6;
-localparam RD_FIELD = 8;
+localparam RD_FIELD = 7;
 localparam RD_LOW = field_low(RD_FIELD);
 wire [CTRL_W-1:0] late_ctrl_mask = {{(CTRL_W - 1) {1'b0}}, 1'b1} << RD_CTRL;
 wire [DATA_W-1:0] late_data_mask = {{(DATA_W - RAM_RD_W) {1'b0}}, {RAM_RD_W{1'b1}}} << RD_LOW;

@@ -100,8 +100,7 @@ module chx_lockstep #(
     input wire [           `CHX_RSP_W-1:0] main_m_rsp_flit,
     input wire                             main_m_dat_valid,
     input wire [          `CHX_DATH_W-1:0] main_m_dat_flit,
-    input wire [           `CHX_RDF_W-1:0] main_m_dat_slot,
-    input wire [                      1:0] main_m_dat_slot_gen,
+    input wire [           `CHX_RDF_W+1:0] main_m_dat_slot,
     input wire [          `CHX_LINE_W-1:0] main_m_dat_addr,
     input wire                             main_ar_valid,
     input wire [          `CHX_ARID_W-1:0] main_ar_id,
@@ -124,8 +123,6 @@ module chx_lockstep #(
     input wire [        `CHX_DB_WORDS-1:0] main_dbw_merge,
     input wire [          `CHX_LINE_W-1:0] main_dbw_addr,
     input wire                             main_rready,
-    input wire [           `CHX_RDF_W-1:0] main_r_slot,
-    input wire [                      1:0] main_r_slot_gen,
     input wire                             main_bready,
     input wire                             main_ram_rd_en,
     input wire [          `CHX_BANK_W-1:0] main_ram_rd_bank,
@@ -209,8 +206,7 @@ module chx_lockstep #(
     input wire [           `CHX_RSP_W-1:0] shadow_m_rsp_flit,
     input wire                             shadow_m_dat_valid,
     input wire [          `CHX_DATH_W-1:0] shadow_m_dat_flit,
-    input wire [           `CHX_RDF_W-1:0] shadow_m_dat_slot,
-    input wire [                      1:0] shadow_m_dat_slot_gen,
+    input wire [           `CHX_RDF_W+1:0] shadow_m_dat_slot,
     input wire [          `CHX_LINE_W-1:0] shadow_m_dat_addr,
     input wire                             shadow_ar_valid,
     input wire [          `CHX_ARID_W-1:0] shadow_ar_id,
@@ -233,8 +229,6 @@ module chx_lockstep #(
     input wire [        `CHX_DB_WORDS-1:0] shadow_dbw_merge,
     input wire [          `CHX_LINE_W-1:0] shadow_dbw_addr,
     input wire                             shadow_rready,
-    input wire [           `CHX_RDF_W-1:0] shadow_r_slot,
-    input wire [                      1:0] shadow_r_slot_gen,
     input wire                             shadow_bready,
     input wire                             shadow_ram_rd_en,
     input wire [          `CHX_BANK_W-1:0] shadow_ram_rd_bank,
@@ -381,8 +375,6 @@ module chx_lockstep #(
     // line-data buffer: compared commands, R payload push and the m_dat payload
     output wire                     data_fence,
     output wire                     r_push,
-    output wire [   `CHX_RDF_W-1:0] cmp_r_slot,
-    output wire [              1:0] cmp_r_slot_gen,
     output wire                     cmp_dbw_valid,
     output wire [   `CHX_DBL_W-1:0] cmp_dbw_line,
     output wire                     cmp_dbw_beat,
@@ -398,8 +390,7 @@ module chx_lockstep #(
     output wire                     cmp_wrd_last,
     output wire [  `CHX_LINE_W-1:0] cmp_wrd_addr,
     output wire                     cmp_md_valid,
-    output wire [   `CHX_RDF_W-1:0] cmp_md_slot,
-    output wire [              1:0] cmp_md_slot_gen,
+    output wire [   `CHX_RDF_W+1:0] cmp_md_slot,
     output wire                     cmp_md_beat,
     output wire [  `CHX_LINE_W-1:0] cmp_md_addr,
     input  wire [  `CHX_DATA_W-1:0] md_data,
@@ -407,12 +398,13 @@ module chx_lockstep #(
     input  wire                     md_mismatch,
 
     // W port-buffer push from the line-data buffer
-    input wire                    wq_valid,
-    input wire [`CHX_DCODE_W-1:0] wq_code,
-    input wire [  `CHX_DBL_W+2:0] wq_fold,
-    input wire [   `CHX_BE_W-1:0] wq_strb,
-    input wire                    wq_last,
-    input wire [ `CHX_LINE_W-1:0] wq_addr,
+    input wire                     wq_valid,
+    input wire [ `CHX_DCODE_W-1:0] wq_code,
+    input wire [   `CHX_DBL_W+2:0] wq_fold,
+    input wire [    `CHX_BE_W-1:0] wq_strb,
+    input wire [`CHX_DB_WORDS-1:0] wq_row_mismatch,
+    input wire                     wq_last,
+    input wire [  `CHX_LINE_W-1:0] wq_addr,
 
     // W port-buffer checks: fatal while a failing beat is presented, events as beats leave
     output wire                                 w_data_ue,
@@ -433,7 +425,6 @@ module chx_lockstep #(
   localparam DAT_CMP_W = `CHX_DATH_W + `CHX_RDF_W + 2 + `CHX_LINE_W;
   localparam W_W = `CHX_DBL_W + 3 + `CHX_BE_W + 1 + `CHX_LINE_W;
   localparam DBW_W = `CHX_DBL_W + 3 + `CHX_BE_W + `CHX_DB_WORDS + `CHX_LINE_W;
-  localparam R_SLOT_W = `CHX_RDF_W + 2;
   localparam RAM_RD_W = `CHX_BANK_W + `CHX_INDEX_W;
   localparam RAM_WR_W = `CHX_BANK_W + `CHX_INDEX_W + `CHX_RAM_W;
 
@@ -629,8 +620,6 @@ module chx_lockstep #(
   } = tap_shadow;
 
   // Credits, readies and status
-  wire status_mismatch;
-  wire r_slot_mismatch;
   wire [STATUS_W-1:0] status_delayed;
   wire unused_status_data;
 
@@ -663,34 +652,10 @@ module chx_lockstep #(
       .invert(cmp_invert[GROUP_STATUS]),
       .delayed_ctrl(status_delayed),
       .delayed_data(unused_status_data),
-      .mismatch(status_mismatch),
+      .mismatch(group_mismatch[GROUP_STATUS]),
       .quiet(group_quiet[GROUP_STATUS])
   );
 
-  // The FIFO slot that comes with each RREADY is compared as the payload of RREADY, in the status
-  // group, so the comparator test still has one group per channel
-  wire unused_r_slot_ready;
-  wire unused_r_slot_quiet;
-  wire [R_SLOT_W-1:0] r_slot_delayed;
-
-  chx_lockstep_cmp #(
-      .CTRL_W(1),
-      .DATA_W(R_SLOT_W)
-  ) u_cmp_r_slot (
-      .clk         (clk),
-      .main_ctrl   (main_rready),
-      .main_data   ({main_r_slot, main_r_slot_gen}),
-      .shadow_ctrl (shadow_rready),
-      .shadow_data ({shadow_r_slot, shadow_r_slot_gen}),
-      .invert      (1'b0),
-      .delayed_ctrl(unused_r_slot_ready),
-      .delayed_data(r_slot_delayed),
-      .mismatch    (r_slot_mismatch),
-      .quiet       (unused_r_slot_quiet)
-  );
-
-  assign group_mismatch[GROUP_STATUS] = status_mismatch || r_slot_mismatch;
-  assign {cmp_r_slot, cmp_r_slot_gen} = r_slot_delayed;
 
   wire s_req_crd_delayed;
   wire [1:0] s_rsp_crd_delayed;
@@ -718,8 +683,7 @@ module chx_lockstep #(
   wire                   dat_valid_delayed;
   wire [  DAT_CMP_W-1:0] dat_delayed;
   wire [`CHX_DATH_W-1:0] dat_flit_delayed;
-  wire [ `CHX_RDF_W-1:0] dat_slot_delayed;
-  wire [            1:0] dat_slot_gen_delayed;
+  wire [ `CHX_RDF_W+1:0] dat_slot_delayed;
   wire [`CHX_LINE_W-1:0] dat_addr_delayed;
 
   chx_lockstep_cmp #(
@@ -760,11 +724,9 @@ module chx_lockstep #(
   ) u_cmp_dat (
       .clk(clk),
       .main_ctrl(main_m_dat_valid),
-      .main_data({main_m_dat_flit, main_m_dat_slot, main_m_dat_slot_gen, main_m_dat_addr}),
+      .main_data({main_m_dat_flit, main_m_dat_slot, main_m_dat_addr}),
       .shadow_ctrl(shadow_m_dat_valid),
-      .shadow_data({
-        shadow_m_dat_flit, shadow_m_dat_slot, shadow_m_dat_slot_gen, shadow_m_dat_addr
-      }),
+      .shadow_data({shadow_m_dat_flit, shadow_m_dat_slot, shadow_m_dat_addr}),
       .invert(cmp_invert[GROUP_DAT]),
       .delayed_ctrl(dat_valid_delayed),
       .delayed_data(dat_delayed),
@@ -772,7 +734,7 @@ module chx_lockstep #(
       .quiet(group_quiet[GROUP_DAT])
   );
 
-  assign {dat_flit_delayed, dat_slot_delayed, dat_slot_gen_delayed, dat_addr_delayed} = dat_delayed;
+  assign {dat_flit_delayed, dat_slot_delayed, dat_addr_delayed} = dat_delayed;
 
   // AXI requests
   wire ar_valid_delayed;
@@ -1094,10 +1056,9 @@ module chx_lockstep #(
   wire dat_is_comp_data = (dat_flit_delayed[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA);
 
   assign cmp_md_valid = dat_valid_delayed && dat_is_comp_data && !data_block;
-  assign cmp_md_slot = dat_slot_delayed;
-  assign cmp_md_slot_gen = dat_slot_gen_delayed;
-  assign cmp_md_beat = dat_flit_delayed[`CHX_DAT_BEAT];
-  assign cmp_md_addr = dat_addr_delayed;
+  assign cmp_md_slot  = dat_slot_delayed;
+  assign cmp_md_beat  = dat_flit_delayed[`CHX_DAT_BEAT];
+  assign cmp_md_addr  = dat_addr_delayed;
 
   // Port flit of a compared m_dat beat: the header, with ERR raised to FAULT for an
   // uncorrectable or mismatched payload, and the payload read from the FIFO
@@ -1240,32 +1201,33 @@ module chx_lockstep #(
       .DEPTH(`CHX_W_BUF_DEPTH),
       .PTR_W($clog2(`CHX_W_BUF_DEPTH))
   ) u_w_buf (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (wq_valid),
-      .push_code    (wq_code),
-      .push_fold    (wq_fold),
-      .push_strb    (wq_strb),
-      .push_last    (wq_last),
-      .push_addr    (wq_addr),
-      .fenced       (safe),
-      .allow        (fm_w_open),
-      .out_valid    (w_buf_valid),
-      .out_data     (w_buf_data),
-      .out_strb     (w_buf_strb),
-      .out_last     (w_buf_last),
-      .out_bad      (w_bad),
-      .out_ready    (m_axi_wready),
-      .error        (w_error),
-      .data_ue      (w_data_ue),
-      .data_mismatch(w_data_mismatch),
-      .wp_valid     (wp_valid),
-      .wp_ce        (wp_ce),
-      .wp_ue        (wp_ue),
-      .wp_mismatch  (wp_mismatch),
-      .wp_syndrome  (wp_syndrome),
-      .wp_addr      (wp_addr),
-      .wp_beat      (wp_beat)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_valid       (wq_valid),
+      .push_code        (wq_code),
+      .push_fold        (wq_fold),
+      .push_strb        (wq_strb),
+      .push_row_mismatch(wq_row_mismatch),
+      .push_last        (wq_last),
+      .push_addr        (wq_addr),
+      .fenced           (safe),
+      .allow            (fm_w_open),
+      .out_valid        (w_buf_valid),
+      .out_data         (w_buf_data),
+      .out_strb         (w_buf_strb),
+      .out_last         (w_buf_last),
+      .out_bad          (w_bad),
+      .out_ready        (m_axi_wready),
+      .error            (w_error),
+      .data_ue          (w_data_ue),
+      .data_mismatch    (w_data_mismatch),
+      .wp_valid         (wp_valid),
+      .wp_ce            (wp_ce),
+      .wp_ue            (wp_ue),
+      .wp_mismatch      (wp_mismatch),
+      .wp_syndrome      (wp_syndrome),
+      .wp_addr          (wp_addr),
+      .wp_beat          (wp_beat)
   );
 
   // A presented W beat whose side check or AW fails keeps its valid but loses its strobes, so

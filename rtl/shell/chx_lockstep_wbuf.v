@@ -4,7 +4,8 @@
 // sit beside it without parity, because the code protects itself. The presented beat is decoded
 // word by word on its way out: WDATA is the corrected data, and an uncorrectable or mismatched
 // word takes every strobe of the beat away and is fatal. Only words with a strobe are checked,
-// because a word the write never touched may still hold an earlier use of the line.
+// because a word the write never touched may still hold an earlier use of the line. A row index
+// that failed at the buffer read comes along and counts as a mismatch of its words.
 
 `include "chx_defines.vh"
 
@@ -16,12 +17,13 @@ module chx_lockstep_wbuf #(
     input wire clk,
     input wire rst_n,
 
-    input wire                    push_valid,
-    input wire [`CHX_DCODE_W-1:0] push_code,
-    input wire [      FOLD_W-1:0] push_fold,
-    input wire [   `CHX_BE_W-1:0] push_strb,
-    input wire                    push_last,
-    input wire [ `CHX_LINE_W-1:0] push_addr,
+    input wire                     push_valid,
+    input wire [ `CHX_DCODE_W-1:0] push_code,
+    input wire [       FOLD_W-1:0] push_fold,
+    input wire [    `CHX_BE_W-1:0] push_strb,
+    input wire [`CHX_DB_WORDS-1:0] push_row_mismatch,
+    input wire                     push_last,
+    input wire [  `CHX_LINE_W-1:0] push_addr,
 
     input  wire                   fenced,
     input  wire                   allow,
@@ -47,7 +49,7 @@ module chx_lockstep_wbuf #(
     output wire                                 wp_beat
 );
 
-  localparam SIDE_W = FOLD_W + `CHX_BE_W + 1 + `CHX_LINE_W;
+  localparam SIDE_W = FOLD_W + `CHX_BE_W + `CHX_DB_WORDS + 1 + `CHX_LINE_W;
   localparam WORDS = `CHX_DB_WORDS;
   localparam WORD_BYTES = `CHX_BE_W / WORDS;
 
@@ -68,6 +70,7 @@ module chx_lockstep_wbuf #(
   wire [SIDE_W-1:0] side;
   wire [FOLD_W-1:0] head_fold;
   wire [`CHX_BE_W-1:0] head_strb;
+  wire [`CHX_DB_WORDS-1:0] head_row_mismatch;
   wire [`CHX_LINE_W-1:0] head_addr;
 
   chx_port_buf #(
@@ -78,7 +81,7 @@ module chx_lockstep_wbuf #(
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(push_valid),
-      .push_data ({push_fold, push_strb, push_last, push_addr}),
+      .push_data ({push_fold, push_strb, push_row_mismatch, push_last, push_addr}),
       .fenced    (fenced),
       .allow     (allow),
       .out_valid (out_valid),
@@ -91,7 +94,7 @@ module chx_lockstep_wbuf #(
       .head_slot (head_slot)
   );
 
-  assign {head_fold, head_strb, out_last, head_addr} = side;
+  assign {head_fold, head_strb, head_row_mismatch, out_last, head_addr} = side;
 
   // Word decoders
   wire [`CHX_DATA_W-1:0] decoded;
@@ -101,7 +104,7 @@ module chx_lockstep_wbuf #(
 
   chx_data_check u_check (
       .code    (code_reg[head_slot]),
-      .fold    (head_fold),
+      .place   (head_fold),
       .data    (decoded),
       .syndrome(wp_syndrome),
       .ce      (word_ce),
@@ -125,7 +128,7 @@ module chx_lockstep_wbuf #(
 
   assign wp_ce = word_ce & word_used;
   assign wp_ue = word_ue & word_used;
-  assign wp_mismatch = word_mismatch & word_used;
+  assign wp_mismatch = (word_mismatch | head_row_mismatch) & word_used;
 
   wire beat_bad = (|wp_ue) || (|wp_mismatch);
 

@@ -103,8 +103,7 @@ module chx_slice #(
   wire                                 main_m_rsp_crd;
   wire                                 main_m_dat_valid;
   wire [              `CHX_DATH_W-1:0] main_m_dat_flit;
-  wire [               `CHX_RDF_W-1:0] main_m_dat_slot;
-  wire [                          1:0] main_m_dat_slot_gen;
+  wire [               `CHX_RDF_W+1:0] main_m_dat_slot;
   wire [              `CHX_LINE_W-1:0] main_m_dat_addr;
   wire                                 main_m_dat_crd;
   wire                                 main_ar_valid;
@@ -131,8 +130,6 @@ module chx_slice #(
   wire                                 main_w_last;
   wire                                 main_w_crd;
   wire                                 main_rready;
-  wire [               `CHX_RDF_W-1:0] main_r_slot;
-  wire [                          1:0] main_r_slot_gen;
   wire                                 main_r_event;
   wire [              `CHX_ARID_W-1:0] main_r_id;
   wire [                          1:0] main_r_resp;
@@ -209,8 +206,7 @@ module chx_slice #(
   wire                                 shadow_m_rsp_crd;
   wire                                 shadow_m_dat_valid;
   wire [              `CHX_DATH_W-1:0] shadow_m_dat_flit;
-  wire [               `CHX_RDF_W-1:0] shadow_m_dat_slot;
-  wire [                          1:0] shadow_m_dat_slot_gen;
+  wire [               `CHX_RDF_W+1:0] shadow_m_dat_slot;
   wire [              `CHX_LINE_W-1:0] shadow_m_dat_addr;
   wire                                 shadow_m_dat_crd;
   wire                                 shadow_ar_valid;
@@ -237,8 +233,6 @@ module chx_slice #(
   wire                                 shadow_w_last;
   wire                                 shadow_w_crd;
   wire                                 shadow_rready;
-  wire [               `CHX_RDF_W-1:0] shadow_r_slot;
-  wire [                          1:0] shadow_r_slot_gen;
   wire                                 shadow_r_event;
   wire [              `CHX_ARID_W-1:0] shadow_r_id;
   wire [                          1:0] shadow_r_resp;
@@ -436,21 +430,23 @@ module chx_slice #(
   wire                                 cmp_wrd_last;
   wire [              `CHX_LINE_W-1:0] cmp_wrd_addr;
   wire                                 cmp_md_valid;
-  wire [               `CHX_RDF_W-1:0] cmp_md_slot;
-  wire [                          1:0] cmp_md_slot_gen;
-  wire [               `CHX_RDF_W-1:0] cmp_r_slot;
-  wire [                          1:0] cmp_r_slot_gen;
+  wire [               `CHX_RDF_W+1:0] cmp_md_slot;
   wire                                 cmp_md_beat;
   wire [              `CHX_LINE_W-1:0] cmp_md_addr;
   wire [              `CHX_DATA_W-1:0] md_data;
   wire                                 md_ce;
   wire                                 unused_md_ce = md_ce;
+  wire [                          1:0] unused_dce_word;
+  wire [                          7:0] unused_dce_syndrome;
+  wire [                          2:0] unused_dce_count;
+  wire [                          2:0] unused_due_count;
   wire                                 md_ue;
   wire                                 md_mismatch;
   wire                                 wq_valid;
   wire [             `CHX_DCODE_W-1:0] wq_code;
   wire [               `CHX_DBL_W+2:0] wq_fold;
   wire [                `CHX_BE_W-1:0] wq_strb;
+  wire [            `CHX_DB_WORDS-1:0] wq_row_mismatch;
   wire                                 wq_last;
   wire [              `CHX_LINE_W-1:0] wq_addr;
   wire                                 w_data_ue;
@@ -527,7 +523,6 @@ module chx_slice #(
       .m_dat_valid(main_m_dat_valid),
       .m_dat_flit(main_m_dat_flit),
       .m_dat_slot(main_m_dat_slot),
-      .m_dat_slot_gen(main_m_dat_slot_gen),
       .m_dat_addr(main_m_dat_addr),
       .m_dat_crd(main_m_dat_crd),
       .ar_valid(main_ar_valid),
@@ -554,8 +549,6 @@ module chx_slice #(
       .dbw_addr(main_dbw_addr),
       .w_crd(main_w_crd),
       .rready(main_rready),
-      .r_slot(main_r_slot),
-      .r_slot_gen(main_r_slot_gen),
       .r_event(main_r_event),
       .r_id(main_r_id),
       .r_resp(main_r_resp),
@@ -649,7 +642,6 @@ module chx_slice #(
       .m_dat_valid(shadow_m_dat_valid),
       .m_dat_flit(shadow_m_dat_flit),
       .m_dat_slot(shadow_m_dat_slot),
-      .m_dat_slot_gen(shadow_m_dat_slot_gen),
       .m_dat_addr(shadow_m_dat_addr),
       .m_dat_crd(shadow_m_dat_crd),
       .ar_valid(shadow_ar_valid),
@@ -676,8 +668,6 @@ module chx_slice #(
       .dbw_addr(shadow_dbw_addr),
       .w_crd(shadow_w_crd),
       .rready(shadow_rready),
-      .r_slot(shadow_r_slot),
-      .r_slot_gen(shadow_r_slot_gen),
       .r_event(shadow_r_event),
       .r_id(shadow_r_id),
       .r_resp(shadow_r_resp),
@@ -809,7 +799,6 @@ module chx_slice #(
       .main_m_dat_valid          (main_m_dat_valid),
       .main_m_dat_flit           (main_m_dat_flit),
       .main_m_dat_slot           (main_m_dat_slot),
-      .main_m_dat_slot_gen       (main_m_dat_slot_gen),
       .main_m_dat_addr           (main_m_dat_addr),
       .main_m_dat_crd            (main_m_dat_crd),
       .main_ar_valid             (main_ar_valid),
@@ -836,8 +825,6 @@ module chx_slice #(
       .main_dbw_addr             (main_dbw_addr),
       .main_w_crd                (main_w_crd),
       .main_rready               (main_rready),
-      .main_r_slot               (main_r_slot),
-      .main_r_slot_gen           (main_r_slot_gen),
       .main_r_event              (main_r_event),
       .main_r_id                 (main_r_id),
       .main_r_resp               (main_r_resp),
@@ -913,7 +900,6 @@ module chx_slice #(
       .shadow_m_dat_valid        (shadow_m_dat_valid),
       .shadow_m_dat_flit         (shadow_m_dat_flit),
       .shadow_m_dat_slot         (shadow_m_dat_slot),
-      .shadow_m_dat_slot_gen     (shadow_m_dat_slot_gen),
       .shadow_m_dat_addr         (shadow_m_dat_addr),
       .shadow_m_dat_crd          (shadow_m_dat_crd),
       .shadow_ar_valid           (shadow_ar_valid),
@@ -940,8 +926,6 @@ module chx_slice #(
       .shadow_dbw_addr           (shadow_dbw_addr),
       .shadow_w_crd              (shadow_w_crd),
       .shadow_rready             (shadow_rready),
-      .shadow_r_slot             (shadow_r_slot),
-      .shadow_r_slot_gen         (shadow_r_slot_gen),
       .shadow_r_event            (shadow_r_event),
       .shadow_r_id               (shadow_r_id),
       .shadow_r_resp             (shadow_r_resp),
@@ -1085,8 +1069,6 @@ module chx_slice #(
       .pipe_flip_bit             (pipe_flip_bit),
       .data_fence                (data_fence),
       .r_push                    (r_push),
-      .cmp_r_slot                (cmp_r_slot),
-      .cmp_r_slot_gen            (cmp_r_slot_gen),
       .cmp_dbw_valid             (cmp_dbw_valid),
       .cmp_dbw_line              (cmp_dbw_line),
       .cmp_dbw_beat              (cmp_dbw_beat),
@@ -1103,7 +1085,6 @@ module chx_slice #(
       .cmp_wrd_addr              (cmp_wrd_addr),
       .cmp_md_valid              (cmp_md_valid),
       .cmp_md_slot               (cmp_md_slot),
-      .cmp_md_slot_gen           (cmp_md_slot_gen),
       .cmp_md_beat               (cmp_md_beat),
       .cmp_md_addr               (cmp_md_addr),
       .md_data                   (md_data),
@@ -1113,6 +1094,7 @@ module chx_slice #(
       .wq_code                   (wq_code),
       .wq_fold                   (wq_fold),
       .wq_strb                   (wq_strb),
+      .wq_row_mismatch           (wq_row_mismatch),
       .wq_last                   (wq_last),
       .wq_addr                   (wq_addr),
       .w_data_ue                 (w_data_ue),
@@ -1152,6 +1134,7 @@ module chx_slice #(
       .wq_code        (wq_code),
       .wq_fold        (wq_fold),
       .wq_strb        (wq_strb),
+      .wq_row_mismatch(wq_row_mismatch),
       .wq_last        (wq_last),
       .wq_addr        (wq_addr),
       .wp_valid       (wp_valid),
@@ -1162,12 +1145,9 @@ module chx_slice #(
       .wp_addr        (wp_addr),
       .wp_beat        (wp_beat),
       .r_push         (r_push),
-      .r_slot         (cmp_r_slot),
-      .r_slot_gen     (cmp_r_slot_gen),
       .r_data         (m_axi_rdata),
       .md_valid       (cmp_md_valid),
       .md_slot        (cmp_md_slot),
-      .md_slot_gen    (cmp_md_slot_gen),
       .md_beat        (cmp_md_beat),
       .md_addr        (cmp_md_addr),
       .md_data        (md_data),
@@ -1189,6 +1169,10 @@ module chx_slice #(
       .ev_d_beat      (ev_d_beat),
       .ev_d_word      (ev_d_word),
       .ev_d_syndrome  (ev_d_syndrome),
+      .ev_dce_word    (unused_dce_word),
+      .ev_dce_syndrome(unused_dce_syndrome),
+      .ev_dce_count   (unused_dce_count),
+      .ev_due_count   (unused_due_count),
       .fatal_data_ue  (fatal_data_ue),
       .fatal_data_addr(fatal_data_addr),
       .fence          (data_fence)

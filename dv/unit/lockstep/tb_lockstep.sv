@@ -10,9 +10,8 @@ module tb_lockstep;
   localparam DAT_CMP_W = `CHX_DATH_W + `CHX_RDF_W + 2 + `CHX_LINE_W;
   localparam W_W = `CHX_DBL_W + 3 + `CHX_BE_W + 1 + `CHX_LINE_W;
   localparam W_PORT_W = `CHX_DATA_W + `CHX_BE_W + 1;
-  localparam W_SIDE_W = `CHX_DBL_W + 3 + `CHX_BE_W + 1 + `CHX_LINE_W;
+  localparam W_SIDE_W = `CHX_DBL_W + 3 + `CHX_BE_W + `CHX_DB_WORDS + 1 + `CHX_LINE_W;
   localparam DBW_W = `CHX_DBL_W + 3 + `CHX_BE_W + `CHX_DB_WORDS + `CHX_LINE_W;
-  localparam R_SLOT_W = `CHX_RDF_W + 2;
   localparam GROUPS = `CHX_CMP_GROUPS;
   // compare cycle of a W command to its push into the W port buffer, and port cycle of an s_dat
   // beat to the compare cycle of its write command
@@ -164,7 +163,6 @@ module tb_lockstep;
   // Core outputs of slice 0, as the comparator sees them
   typedef struct packed {
     logic [7:0] status;
-    logic [R_SLOT_W-1:0] rs;
     logic snp_v;
     logic [`CHX_SNP_W-1:0] snp;
     logic rsp_v;
@@ -214,9 +212,9 @@ module tb_lockstep;
 
   `define CORE_OUT(C) '{ \
     status: {C.s_req_crd, C.s_rsp_crd, C.s_dat_crd, C.rready, C.bready, C.ev_proto_err_valid, \
-             C.core_ready}, rs: {C.r_slot, C.r_slot_gen}, \
+             C.core_ready}, \
     snp_v: C.m_snp_valid, snp: C.m_snp_flit, rsp_v: C.m_rsp_valid, rsp: C.m_rsp_flit, \
-    dat_v: C.m_dat_valid, dat: {C.m_dat_flit, C.m_dat_slot, C.m_dat_slot_gen, C.m_dat_addr}, \
+    dat_v: C.m_dat_valid, dat: {C.m_dat_flit, C.m_dat_slot, C.m_dat_addr}, \
     ar_v: C.ar_valid, \
     ar: {C.ar_id, C.ar_line}, aw_v: C.aw_valid, aw: {C.aw_id, C.aw_line}, w_v: C.w_valid, \
     w: {C.w_line, C.w_beat, C.w_gen, C.w_strb, C.w_last, C.w_addr}, dbw_v: C.dbw_valid, \
@@ -244,7 +242,6 @@ module tb_lockstep;
   // A payload counts only while its valid is set
   function automatic bit copies_differ(core_out_t a, core_out_t b);
     if (a.status != b.status) return 1;
-    if (a.status[3] && a.rs != b.rs) return 1;
     if (a.snp_v != b.snp_v || (a.snp_v && a.snp != b.snp)) return 1;
     if (a.rsp_v != b.rsp_v || (a.rsp_v && a.rsp != b.rsp)) return 1;
     if (a.dat_v != b.dat_v || (a.dat_v && a.dat != b.dat)) return 1;
@@ -273,7 +270,6 @@ module tb_lockstep;
   function automatic string differing_fields(core_out_t a, core_out_t b);
     string names = "";
     if (a.status != b.status) names = {names, $sformatf(" status(%b/%b)", a.status, b.status)};
-    if (a.status[3] && a.rs != b.rs) names = {names, " r_slot"};
     if (a.snp_v != b.snp_v || (a.snp_v && a.snp != b.snp)) names = {names, " snp"};
     if (a.rsp_v != b.rsp_v || (a.rsp_v && a.rsp != b.rsp)) names = {names, " rsp"};
     if (a.dat_v != b.dat_v || (a.dat_v && a.dat != b.dat)) names = {names, " dat"};
@@ -494,7 +490,7 @@ module tb_lockstep;
   // line-data buffer and read-data FIFO as the compared commands leave them
   logic [`CHX_DATA_W-1:0] line_model[256];
   logic [`CHX_DATA_W-1:0] fifo_model[8];
-  logic [`CHX_RDF_W-1:0] port_r_slot = '0;
+  int fifo_pushes = 0;
   logic [`CHX_DATA_W-1:0] s_dat_hist[8];
   logic [RB_W-1:0] rb_last = '0;
   logic [`CHX_RAM_W-1:0] ram_model[`CHX_NUM_SETS];
@@ -733,7 +729,10 @@ module tb_lockstep;
 
     // R payload pushed into the read-data FIFO at its handshake, unless fenced
     if (rst_n && rvalid[0] && rready[0] && enabled && !model_fenced && !diverged)
-      fifo_model[port_r_slot] = rdata[0+:`CHX_DATA_W];
+    begin
+      fifo_model[fifo_pushes%8] = rdata[0+:`CHX_DATA_W];
+      fifo_pushes++;
+    end
 
     // compared line-data commands
     if (main_old.dbw_v && !block) begin
@@ -758,7 +757,7 @@ module tb_lockstep;
     if (expect_port_valid[2]) begin
       dat_head = main_old.dat[DAT_CMP_W-1-:`CHX_DATH_W];
       if (dat_head[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA)
-        expect_dat = {fifo_model[main_old.dat[`CHX_LINE_W+2+:`CHX_RDF_W]], dat_head};
+        expect_dat = {fifo_model[main_old.dat[`CHX_LINE_W+:`CHX_RDF_W]], dat_head};
       else expect_dat = {{`CHX_DATA_W{1'b0}}, dat_head};
     end
     expect_crd[0] = rst_n && main_old.status[7] && !block;
@@ -766,7 +765,6 @@ module tb_lockstep;
     expect_crd[2] = rst_n && main_old.status[5] && !block;
     expect_crd[3] = rst_n && main_old.status[4] && !block;
     expect_rready = rst_n && main_old.status[3] && main_old.status[0] && !block;
-    if (expect_rready) port_r_slot = main_old.rs[R_SLOT_W-1-:`CHX_RDF_W];
     expect_bready = rst_n && main_old.status[2] && main_old.status[0] && !block;
 
     if (!rst_n) begin
@@ -775,6 +773,7 @@ module tb_lockstep;
       w_queue.delete();
       w_pending.delete();
       w_pending_cycle.delete();
+      fifo_pushes = 0;
       w_owed = 0;
       model_fenced = 1'b0;
       fence_age = 0;

@@ -4,9 +4,8 @@
 // it. A request flit issues a tag-RAM read in its arrival cycle and writes a row built from the
 // flit five cycles later, and after reset the stub writes every set once before core_ready.
 // Marked requests fill a quarantine table. Line-data commands follow the rules the shell relies on:
-// s_dat beats are stored in order, W beats read them back in the same order, every RREADY reserves
-// the lowest free read-data FIFO slot, and every m_dat beat is a CompData that names the oldest
-// filled slot.
+// s_dat beats are stored in order, W beats read them back in the same order, and every m_dat beat
+// is a CompData that names the oldest read-data FIFO entry, which leaves the ring in order.
 
 `include "chx_defines.vh"
 
@@ -49,8 +48,7 @@ module chx_slice_core #(
     input  wire                   m_rsp_crd,
     output wire                   m_dat_valid,
     output wire [`CHX_DATH_W-1:0] m_dat_flit,
-    output wire [ `CHX_RDF_W-1:0] m_dat_slot,
-    output wire [            1:0] m_dat_slot_gen,
+    output wire [ `CHX_RDF_W+1:0] m_dat_slot,
     output wire [`CHX_LINE_W-1:0] m_dat_addr,
     input  wire                   m_dat_crd,
 
@@ -83,8 +81,6 @@ module chx_slice_core #(
 
     // AXI responses as handshake events at the port
     output wire                   rready,
-    output wire [`CHX_RDF_W-1:0]  r_slot,
-    output wire [            1:0] r_slot_gen,
     input  wire                   r_event,
     input  wire [`CHX_ARID_W-1:0] r_id,
     input  wire [            1:0] r_resp,
@@ -318,8 +314,10 @@ module chx_slice_core #(
     end
   end
 
-  // Line data. Stored beat k goes to line k/2 mod 32 and beat k mod 2, with generation k/64 mod 4, and W beats read them back in the same order once their write has been compared and
-  // applied. A beat arriving while 48 stored beats wait for their W gets no write command.
+  // Line data. Stored beat k goes to line k/2 mod 32 and beat k mod 2, with generation k/64 mod 4,
+  // and W beats read them back in the same order once their write has been compared and applied.
+  // A beat arriving before core_ready, which the buffer spends on its reset sweep, or while 48
+  // stored beats wait for their W gets no write command.
   localparam DCOUNT_W = 8;
   localparam [DCOUNT_W-1:0] STORE_LIMIT = 48;
   localparam STORE_AGE = 6;
@@ -335,7 +333,7 @@ module chx_slice_core #(
 
   wire [DCOUNT_W-1:0] stored_old = store_age_reg[(STORE_AGE-1)*DCOUNT_W+:DCOUNT_W];
   wire [DCOUNT_W-1:0] waiting = store_count_reg - read_count_reg;
-  wire store_next = s_dat_seen_reg && (waiting < STORE_LIMIT);
+  wire store_next = s_dat_seen_reg && sweep_done_reg && (waiting < STORE_LIMIT);
   assign beat_stored = (read_count_reg != stored_old);
 
   always @(posedge clk) begin
@@ -376,102 +374,55 @@ module chx_slice_core #(
   assign w_gen     = w_index_reg[7:6];
   assign w_last    = w_index_reg[0];
 
-  // Read-data FIFO. A reservation is settled when the R event of its RREADY cycle arrives, four
-  // cycles after the RREADY output: the slot is filled if a beat came, or free again.
-  localparam SLOTS = 8;
-  localparam SLOT_W = `CHX_RDF_W;
-  localparam SETTLE = 4;
+  // Read-data FIFO. RREADY is raised only with room for every beat that the RREADY cycles not yet
+  // seen as R events could still bring, and each m_dat beat names the oldest entry with its lap.
+  localparam FIFO_SLOTS = 8;
+  localparam RCOUNT_W = `CHX_RDF_W + 2;
+  localparam RREADY_AGE = 5;
 
   reg rready_reg;
-  reg [SLOTS-1:0] slot_reserved_reg;
-  reg [SLOTS-1:0] slot_filled_reg;
-  reg [2*SLOTS-1:0] slot_gen_reg;
-  reg [SETTLE-1:0] settle_valid_reg;
-  reg [SETTLE*SLOT_W-1:0] settle_slot_reg;
-  reg [SLOT_W-1:0] fill_order_reg[0:SLOTS-1];
-  reg [SLOT_W:0] fill_head_reg;
-  reg [SLOT_W:0] fill_tail_reg;
-  reg [SLOT_W-1:0] r_slot_reg;
-  reg [1:0] r_slot_gen_reg;
-  reg [SLOT_W-1:0] m_dat_slot_reg;
-  reg [1:0] m_dat_slot_gen_reg;
+  reg [RCOUNT_W-1:0] r_count_reg;
+  reg [RCOUNT_W-1:0] md_count_reg;
+  reg [RREADY_AGE-1:0] rready_age_reg;
+  reg [`CHX_RDF_W+1:0] m_dat_slot_reg;
 
-  wire [SLOTS-1:0] slot_free = ~(slot_reserved_reg | slot_filled_reg);
-  wire [SLOT_W-1:0] free_pick = lowest(slot_free);
-  wire rready_next = mix_next[13] && (|slot_free);
-  wire md_next = mix_next[12] && (fill_head_reg != fill_tail_reg);
-  wire [SLOT_W-1:0] md_pick = fill_order_reg[fill_head_reg[SLOT_W-1:0]];
-  wire settle_now = settle_valid_reg[SETTLE-1];
-  wire [SLOT_W-1:0] settle_slot = settle_slot_reg[(SETTLE-1)*SLOT_W+:SLOT_W];
+  wire [RCOUNT_W-1:0] r_unnamed = r_count_reg - md_count_reg;
+  wire [RCOUNT_W-1:0] r_coming = count_ones(rready_age_reg);
+  wire rready_next = mix_next[13] && ((r_unnamed + r_coming) < FIFO_SLOTS);
+  wire md_next = mix_next[12] && (r_unnamed != {RCOUNT_W{1'b0}});
+  wire [1:0] md_lap = md_count_reg[RCOUNT_W-1:`CHX_RDF_W];
 
-  function [SLOT_W-1:0] lowest;
-    input [SLOTS-1:0] bits;
+  function [RCOUNT_W-1:0] count_ones;
+    input [RREADY_AGE-1:0] bits;
     integer i;
     begin
-      lowest = {SLOT_W{1'b0}};
-      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-        if (bits[i]) begin
-          lowest = i[SLOT_W-1:0];
-        end
+      count_ones = {RCOUNT_W{1'b0}};
+      for (i = 0; i < RREADY_AGE; i = i + 1) begin
+        count_ones = count_ones + {{(RCOUNT_W - 1) {1'b0}}, bits[i]};
       end
-    end
-  endfunction
-
-  // Gray count 00 01 11 10
-  function [1:0] gen_after;
-    input [1:0] gen;
-    begin
-      gen_after = {gen[0], !gen[1]};
     end
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_reserved_reg <= {SLOTS{1'b0}};
-      slot_filled_reg   <= {SLOTS{1'b0}};
-      slot_gen_reg      <= {(2 * SLOTS) {1'b0}};
-      settle_valid_reg  <= {SETTLE{1'b0}};
-      fill_head_reg     <= {(SLOT_W + 1) {1'b0}};
-      fill_tail_reg     <= {(SLOT_W + 1) {1'b0}};
+      r_count_reg    <= {RCOUNT_W{1'b0}};
+      md_count_reg   <= {RCOUNT_W{1'b0}};
+      rready_age_reg <= {RREADY_AGE{1'b0}};
     end else begin
-      settle_valid_reg <= {settle_valid_reg[SETTLE-2:0], rready_reg};
-      if (rready_next) begin
-        slot_reserved_reg[free_pick] <= 1'b1;
-      end
-      if (settle_now) begin
-        slot_reserved_reg[settle_slot] <= 1'b0;
-        if (r_event) begin
-          slot_filled_reg[settle_slot] <= 1'b1;
-          slot_gen_reg[settle_slot*2+:2] <= gen_after(slot_gen_reg[settle_slot*2+:2]);
-          fill_tail_reg <= fill_tail_reg + 1'b1;
-        end
-      end
-      if (md_next) begin
-        slot_filled_reg[md_pick] <= 1'b0;
-        fill_head_reg <= fill_head_reg + 1'b1;
-      end
+      r_count_reg    <= r_count_reg + {{(RCOUNT_W - 1) {1'b0}}, r_event};
+      md_count_reg   <= md_count_reg + {{(RCOUNT_W - 1) {1'b0}}, md_next};
+      rready_age_reg <= {rready_age_reg[RREADY_AGE-2:0], rready_next};
     end
   end
 
+  // the lap is a Gray count of the ring's wraps
   always @(posedge clk) begin
-    settle_slot_reg <= {settle_slot_reg[(SETTLE-1)*SLOT_W-1:0], r_slot_reg};
-    if (settle_now && r_event) begin
-      fill_order_reg[fill_tail_reg[SLOT_W-1:0]] <= settle_slot;
-    end
-    if (rready_next) begin
-      r_slot_reg     <= free_pick;
-      r_slot_gen_reg <= gen_after(slot_gen_reg[free_pick*2+:2]);
-    end
     if (md_next) begin
-      m_dat_slot_reg     <= md_pick;
-      m_dat_slot_gen_reg <= slot_gen_reg[md_pick*2+:2];
+      m_dat_slot_reg <= {md_lap[1], md_lap[1] ^ md_lap[0], md_count_reg[`CHX_RDF_W-1:0]};
     end
   end
 
-  assign r_slot         = r_slot_reg;
-  assign r_slot_gen     = r_slot_gen_reg;
-  assign m_dat_slot     = m_dat_slot_reg;
-  assign m_dat_slot_gen = m_dat_slot_gen_reg;
+  assign m_dat_slot = m_dat_slot_reg;
 
   // Control outputs
   reg s_req_crd_reg;
