@@ -203,6 +203,7 @@ module fv_fence #(
     input wire [`CHX_DCODE_W-1:0] wq_code,
     input wire [`CHX_DBL_W+2:0] wq_fold,
     input wire [`CHX_BE_W-1:0] wq_strb,
+    input wire [`CHX_DB_WORDS-1:0] wq_row_mismatch,
     input wire wq_last,
     input wire [`CHX_LINE_W-1:0] wq_addr
 );
@@ -733,6 +734,7 @@ module fv_fence #(
       .wq_code(wq_code),
       .wq_fold(wq_fold),
       .wq_strb(wq_strb),
+      .wq_row_mismatch(wq_row_mismatch),
       .wq_last(wq_last),
       .wq_addr(wq_addr),
       .w_data_ue(),
