@@ -104,10 +104,10 @@ module chx_axi_rdata #(
 
   wire [CNT_W-1:0] free_run = free_slots(valid_reg, push_ptr_reg);
 
-  // The push pointer stops at the oldest entry. Once it has come round to a first beat that
-  // waits for its partner and nothing else may leave, no R beat can come in, so the waiting
-  // beats leave alone, oldest first, each with only its own error status. With eight slots
-  // this needs read data interleaved across IDs.
+  // The push pointer cannot pass an occupied slot. Once it reaches a first beat that still waits
+  // for its partner and nothing else may leave, no R beat can come in, so the waiting beats leave
+  // alone, oldest first, each with only its own error status. It takes seven R beats of other
+  // reads between the two beats of one read.
   wire [DEPTH-1:0] may_leave = valid_reg & leave_reg;
   wire stuck = (free_run == {CNT_W{1'b0}}) & ~|may_leave;
   wire [DEPTH-1:0] candidate = stuck ? valid_reg : may_leave;

@@ -1,9 +1,10 @@
-// Tracker pool: allocation, release, replay choice and data-slot clearing.
+// Tracker pool: allocation, release, replay choice and byte-mask clearing.
 //
 // New requests take the lowest free entry and evictions the highest, never the rebuild tracker.
 // One finished entry is released per cycle, round-robin, and we hand its line, way and any
 // queued read to its chain successor. The replay vector offers one waiting entry to stage I, and
-// released slots are cleared one per cycle, an entry allocated again going first.
+// the byte masks of released entries are cleared one per cycle, an entry allocated again going
+// first.
 
 `include "chx_defines.vh"
 
