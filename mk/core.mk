@@ -12,7 +12,8 @@ lint-core:
 	  $(CORE_REDUCED)
 	$(SLANG) -q $(RTL_INC) -f rtl/chx_core.f --top chx_slice_core
 
-# Start-up of one core at full size: reset sweep, core_ready and the first credits
+# One core at full size: reset sweep, core_ready and the first credits, then I/O reads and writes
+# with their line-data commands
 CORE_BUILD := $(BUILD)/core
 CORE_SVA   := $(addprefix dv/sva/,chx_axi_mgr_sva.sv chx_axi_rdq_sva.sv chx_axi_wbq_sva.sv \
                 chx_ingress_sva.sv chx_sf_pipe_sva.sv chx_snoop_sva.sv chx_tracker_sva.sv)
