@@ -24,8 +24,8 @@ module chx_data_buf_sva #(
     input logic [   `CHX_DBL_W-1:0] wr_line_reg,
     input logic [   `CHX_DBL_W-1:0] wr_line_copy_reg,
     input logic                     r_push,
-    input logic [   `CHX_RDF_W-1:0] fifo_wr_slot_reg,
-    input logic [              1:0] fifo_wr_gen,
+    input logic [   `CHX_RDF_W-1:0] r_slot,
+    input logic [              1:0] r_slot_gen,
     input logic                     md_valid,
     input logic [   `CHX_RDF_W-1:0] md_slot,
     input logic [              1:0] md_slot_gen,
@@ -86,19 +86,27 @@ module chx_data_buf_sva #(
 
   // verilog_format: on
 
-  // R4: a slot is read by its CompData command before the next R beat goes into it
+  // R4: a slot is read by its CompData command before the next R beat goes into it. The slot
+  // of a handshake is the one that came with the RREADY of the cycle before.
+  logic [`CHX_RDF_W-1:0] push_slot;
+  logic [1:0] push_gen;
   logic [SLOTS-1:0] full;
   logic [1:0] full_gen[SLOTS];
   wire push = r_push && !fence;
+
+  always_ff @(posedge clk) begin
+    push_slot <= r_slot;
+    push_gen  <= r_slot_gen;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       full <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (push && int'(fifo_wr_slot_reg) == slot) begin
+        if (push && int'(push_slot) == slot) begin
           full[slot] <= 1'b1;
-          full_gen[slot] <= fifo_wr_gen;
+          full_gen[slot] <= push_gen;
         end else if (md_valid && int'(md_slot) == slot) begin
           full[slot] <= 1'b0;
         end
@@ -109,7 +117,7 @@ module chx_data_buf_sva #(
   // verilog_format: off
 
   a_r4_push_free: assert property (
-      push |-> !full[fifo_wr_slot_reg] || (md_valid && md_slot == fifo_wr_slot_reg));
+      push |-> !full[push_slot] || (md_valid && md_slot == push_slot));
   a_r4_read_full: assert property (
       md_valid |-> full[md_slot] && full_gen[md_slot] == md_slot_gen);
 
@@ -149,8 +157,8 @@ bind chx_data_buf chx_data_buf_sva #(
     .wr_line_reg     (wr_line_reg),
     .wr_line_copy_reg(wr_line_copy_reg),
     .r_push          (r_push),
-    .fifo_wr_slot_reg(fifo_wr_slot_reg),
-    .fifo_wr_gen     (fifo_wr_place_reg[`CHX_RDF_W+:2]),
+    .r_slot          (r_slot),
+    .r_slot_gen      (r_slot_gen),
     .md_valid        (md_valid),
     .md_slot         (md_slot),
     .md_slot_gen     (md_slot_gen),

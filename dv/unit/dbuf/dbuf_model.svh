@@ -8,6 +8,19 @@ localparam int DB_CMD_LAT = `CHX_DBW_LAT + 2;
 localparam int DB_WRD_LAT = 2;
 localparam int DB_GAP = `CHX_DB_GAP;
 localparam int DB_MD_MIN = 4;
+localparam int DB_SWEEP = 1 << `CHX_DBL_W;
+
+typedef logic [1:0] gen_t;
+
+// generations count in Gray order 00 01 11 10
+function automatic gen_t gray_next(gen_t gen);
+  case (gen)
+    2'b00:   return 2'b01;
+    2'b01:   return 2'b11;
+    2'b11:   return 2'b10;
+    default: return 2'b00;
+  endcase
+endfunction
 
 typedef logic [`CHX_DATA_W-1:0] beat_t;
 typedef logic [`CHX_BE_W-1:0] mask_t;
@@ -24,7 +37,7 @@ typedef enum int {
 typedef struct {
   logic [`CHX_DBL_W-1:0] line;
   logic                  beat;
-  logic                  gen;
+  gen_t                  gen;
   mask_t                 take;
   logic [3:0]            merge;
   addr_t                 addr;
@@ -33,7 +46,7 @@ typedef struct {
 typedef struct {
   logic [`CHX_DBL_W-1:0] line;
   logic                  beat;
-  logic                  gen;
+  gen_t                  gen;
   mask_t                 strb;
   logic                  last;
   addr_t                 addr;
@@ -43,24 +56,30 @@ typedef struct {
 } w_read_t;
 
 typedef struct {
-  logic [`CHX_RDF_W:0] slot;
-  logic                beat;
-  addr_t               addr;
-  beat_t               data;
-  logic                ce;
-  logic                ue;
-  logic                mismatch;
+  logic [`CHX_RDF_W-1:0] slot;
+  gen_t                  gen;
+  logic                  beat;
+  addr_t                 addr;
+  beat_t                 data;
+  logic                  ce;
+  logic                  ue;
+  logic                  mismatch;
 } md_read_t;
 
 typedef struct {
   longint     cycle;
-  logic       due;
-  logic       mismatch;
   logic [1:0] port;
   addr_t      addr;
   logic       beat;
-  logic [1:0] word;
-  int         syndrome;
+  logic       dce;
+  logic [1:0] dce_word;
+  int         dce_syndrome;
+  int         dce_count;
+  logic       due;
+  logic       due_mismatch;
+  logic [1:0] due_word;
+  int         due_syndrome;
+  int         due_count;
 } event_t;
 
 // One use of a line: which bytes each write takes, in order, per beat
@@ -121,7 +140,7 @@ class line_use;
 endclass
 
 class line_state;
-  bit           gen;
+  gen_t         gen;
   bit           in_use;
   addr_t        addr;
   mask_t        takes          [2] [$];
@@ -136,7 +155,7 @@ class line_state;
   int           damage_syndrome[2] [4];
 
   function void reset();
-    gen = 1'b0;
+    gen = 2'b00;
     in_use = 1'b0;
     for (int b = 0; b < 2; b++) begin
       takes[b].delete();
@@ -167,13 +186,19 @@ class dbuf_plan;
   bit fatal_ue_at[longint];
   bit fatal_addr_at[longint];
   longint fatal_addr_from;
+  longint fatal_addr_until;
+  // no command is compared before this cycle (the reset sweep)
+  longint quiet_until;
 
-  // read-data FIFO
-  logic [`CHX_RDF_W:0] push_ptr;
+  // read-data FIFO: slot reservations go out with RREADY one cycle ahead of the handshake
+  logic [`CHX_RDF_W-1:0] rslot_at[longint];
+  gen_t rgen_at[longint];
   bit slot_full[DB_SLOTS];
+  bit slot_reserved[DB_SLOTS];
+  gen_t slot_gen[DB_SLOTS];
   beat_t slot_data[DB_SLOTS];
-  logic slot_wrap[DB_SLOTS];
   longint slot_push[DB_SLOTS];
+  longint slot_free_from[DB_SLOTS];
   md_read_t slot_damage[DB_SLOTS];
   bit slot_damaged[DB_SLOTS];
 
@@ -202,9 +227,15 @@ class dbuf_plan;
     fatal_ue_at.delete();
     fatal_addr_at.delete();
     fatal_addr_from = -1;
-    push_ptr = '0;
+    fatal_addr_until = -1;
+    quiet_until = cycle + DB_SWEEP;
+    rslot_at.delete();
+    rgen_at.delete();
     foreach (slot_full[s]) begin
       slot_full[s] = 1'b0;
+      slot_reserved[s] = 1'b0;
+      slot_gen[s] = 2'b00;
+      slot_free_from[s] = 0;
       slot_damaged[s] = 1'b0;
     end
   endfunction
@@ -220,7 +251,7 @@ class dbuf_plan;
 
   function void allocate(int line, line_use use_plan);
     line_state state = lines[line];
-    state.gen = ~state.gen;
+    state.gen = gray_next(state.gen);
     state.in_use = 1'b1;
     state.addr = {$urandom, 2'b00};
     for (int b = 0; b < 2; b++) begin
@@ -248,8 +279,8 @@ class dbuf_plan;
     longint compare = now + DB_CMD_LAT;
     logic [3:0] merge;
     if (!state.in_use || state.takes[beat].size() == 0 || sdat_at.exists(now)) return 0;
+    if (now + DB_CMD_LAT < quiet_until) return 0;
     merge = merge_bits(line, beat, state.takes[beat][0]);
-    if (merge != 0 && compare - state.last_write[beat] < DB_GAP) return 0;
     return 1;
   endfunction
 
@@ -320,30 +351,50 @@ class dbuf_plan;
   //------------------------------------------------------------------------------------------
   // Read-data FIFO
 
-  function bit push_fits();
-    return !slot_full[push_ptr[`CHX_RDF_W-1:0]] && !push_at.exists(now);
+  function int free_slot();
+    for (int slot = 0; slot < DB_SLOTS; slot++) begin
+      if (!slot_full[slot] && !slot_reserved[slot] && slot_free_from[slot] <= now) return slot;
+    end
+    return -1;
   endfunction
 
+  function bit push_fits();
+    return now + 1 >= quiet_until && !rslot_at.exists(now) && !push_at.exists(now + 1) &&
+        free_slot() >= 0;
+  endfunction
+
+  // RREADY with the lowest free slot now, and the R beat handshaken in the next cycle
   function int plan_push(beat_t data);
-    int slot = push_ptr[`CHX_RDF_W-1:0];
-    push_at[now] = data;
+    int slot = free_slot();
+    rslot_at[now] = slot;
+    rgen_at[now] = gray_next(slot_gen[slot]);
+    push_at[now+1] = data;
     slot_full[slot] = 1'b1;
+    slot_gen[slot] = gray_next(slot_gen[slot]);
     slot_data[slot] = data;
-    slot_wrap[slot] = push_ptr[`CHX_RDF_W];
-    slot_push[slot] = now;
+    slot_push[slot] = now + 1;
     slot_damaged[slot] = 1'b0;
-    push_ptr++;
     pushes_done++;
     return slot;
   endfunction
 
+  // RREADY whose cycle brings no beat: the reservation is returned and nothing is written
+  function void plan_empty_reservation();
+    int slot = free_slot();
+    if (slot < 0 || rslot_at.exists(now) || push_at.exists(now + 1)) return;
+    rslot_at[now] = slot;
+    rgen_at[now]  = gray_next(slot_gen[slot]);
+  endfunction
+
   function bit md_fits(int slot);
-    return slot_full[slot] && now - slot_push[slot] >= DB_MD_MIN && !md_at.exists(now);
+    return slot_full[slot] && now - slot_push[slot] >= DB_MD_MIN && !md_at.exists(now) &&
+        now >= quiet_until;
   endfunction
 
   function md_read_t plan_md(int slot);
     md_read_t read;
-    read.slot = {slot_wrap[slot], slot[`CHX_RDF_W-1:0]};
+    read.slot = slot;
+    read.gen = slot_gen[slot];
     read.beat = $urandom_range(1);
     read.addr = {$urandom, 2'b01};
     read.data = slot_data[slot];
@@ -357,38 +408,78 @@ class dbuf_plan;
     end
     md_at[now] = read;
     slot_full[slot] = 1'b0;
+    slot_free_from[slot] = now + 1;
     md_done++;
     return read;
   endfunction
 
-  // The W port decoders report one word per beat, a mismatch ahead of an uncorrectable word
-  // ahead of a corrected one, the lowest word first.
+  // The W port decoders report the lowest corrected and the lowest failing word of a beat,
+  // with the number of words of each kind.
   function void expect_port_result(longint cycle, w_read_t read);
-    word_status_e order[3] = '{WORD_MISMATCH, WORD_UE, WORD_CE};
-    foreach (order[k]) begin
-      for (int w = 0; w < 4; w++) begin
-        if (read.status[w] == order[k]) begin
-          if (order[k] == WORD_MISMATCH) fatal_addr_at[cycle] = 1'b1;
-          for (int u = 0; u < 4; u++) if (read.status[u] == WORD_UE) fatal_ue_at[cycle] = 1'b1;
-          expect_event(cycle, order[k] != WORD_CE, order[k] == WORD_MISMATCH, 0, read.addr,
-                       read.beat, w, read.syndrome[w]);
-          return;
-        end
+    event_t entry;
+    entry.cycle = cycle;
+    entry.port = 0;
+    entry.addr = read.addr;
+    entry.beat = read.beat;
+    entry.dce = 1'b0;
+    entry.due = 1'b0;
+    entry.dce_count = 0;
+    entry.due_count = 0;
+    for (int w = 3; w >= 0; w--) begin
+      if (read.status[w] == WORD_CE) begin
+        entry.dce = 1'b1;
+        entry.dce_word = w;
+        entry.dce_syndrome = read.syndrome[w];
+        entry.dce_count++;
+      end
+      if (read.status[w] inside {WORD_UE, WORD_MISMATCH}) begin
+        entry.due = 1'b1;
+        entry.due_word = w;
+        entry.due_mismatch = read.status[w] == WORD_MISMATCH;
+        entry.due_syndrome = read.syndrome[w];
+        entry.due_count++;
+        if (read.status[w] == WORD_UE) fatal_ue_at[cycle] = 1'b1;
+        else fatal_addr_at[cycle] = 1'b1;
       end
     end
+    if (entry.dce || entry.due) events.push_back(entry);
+  endfunction
+
+  // one failing or corrected word of a beat
+  function void expect_md_event(longint cycle, md_read_t read, bit due, bit mismatch, int count);
+    event_t entry;
+    entry.cycle = cycle;
+    entry.port = 1;
+    entry.addr = read.addr;
+    entry.beat = read.beat;
+    entry.dce = !due;
+    entry.dce_word = 0;
+    entry.dce_syndrome = -1;
+    entry.dce_count = due ? 0 : count;
+    entry.due = due;
+    entry.due_mismatch = mismatch;
+    entry.due_word = 0;
+    entry.due_syndrome = -1;
+    entry.due_count = due ? count : 0;
+    events.push_back(entry);
   endfunction
 
   function void expect_event(longint cycle, bit due, bit mismatch, int port, addr_t addr, bit beat,
                              int word, int syndrome);
     event_t entry;
     entry.cycle = cycle;
-    entry.due = due;
-    entry.mismatch = mismatch;
     entry.port = port;
     entry.addr = addr;
     entry.beat = beat;
-    entry.word = word;
-    entry.syndrome = syndrome;
+    entry.dce = !due;
+    entry.dce_word = word;
+    entry.dce_syndrome = syndrome;
+    entry.dce_count = due ? 0 : 1;
+    entry.due = due;
+    entry.due_mismatch = mismatch;
+    entry.due_word = word;
+    entry.due_syndrome = syndrome;
+    entry.due_count = due ? 1 : 0;
     events.push_back(entry);
   endfunction
 
@@ -401,7 +492,7 @@ class dbuf_plan;
     int pick;
 
     // keep about half of the lines in use
-    if (allocate_lines && $urandom_range(99) < 20) begin
+    if (allocate_lines && $urandom_range(99) < 20 && now + DB_CMD_LAT >= quiet_until) begin
       for (int l = 0; l < DB_LINES; l++) if (!lines[l].in_use) candidates.push_back(l);
       if (candidates.size() > DB_LINES / 2) begin
         line_use use_plan = new();
@@ -415,7 +506,13 @@ class dbuf_plan;
     if ($urandom_range(99) < write_pct) begin
       candidates.delete();
       for (int slot = 0; slot < 2 * DB_LINES; slot++) begin
-        if (write_fits(slot / 2, slot % 2)) candidates.push_back(slot);
+        if (write_fits(slot / 2, slot % 2)) begin
+          candidates.push_back(slot);
+          // second writes soon after the first, so that merges meet writes still in flight
+          if (lines[slot/2].writes[slot%2] != 0 &&
+              now + DB_CMD_LAT - lines[slot/2].last_write[slot%2] <= 2)
+            repeat (4) candidates.push_back(slot);
+        end
       end
       if (candidates.size() != 0) begin
         pick = candidates[$urandom_range(candidates.size()-1)];
@@ -441,6 +538,7 @@ class dbuf_plan;
     end
 
     if ($urandom_range(99) < push_pct && push_fits()) void'(plan_push(random_beat()));
+    else if ($urandom_range(99) < push_pct / 4) plan_empty_reservation();
 
     if ($urandom_range(99) < md_pct) begin
       candidates.delete();

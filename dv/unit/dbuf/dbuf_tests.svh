@@ -99,7 +99,7 @@ task automatic test_merge_fault(merge_fault_e fault, string name);
     cmd = plan.plan_write(line, 0, plan.random_beat());
     compare = plan.now + DB_CMD_LAT;
     while (plan.now < compare + 3) step();
-    if (fault == MERGE_GEN) force u_dut.wr_fold_gen_reg = ~cmd.gen;
+    if (fault == MERGE_GEN) force u_dut.wr_fold_gen_reg = cmd.gen ^ 2'b01;
     step();
     if (fault == MERGE_GEN) release u_dut.wr_fold_gen_reg;
     step();
@@ -149,7 +149,7 @@ task automatic test_gen_force();
     cmd = plan.plan_write(line, beat, plan.random_beat());
     compare = plan.now + DB_CMD_LAT;
     while (plan.now < compare + 3) step();
-    force u_dut.wr_fold_gen_reg = ~cmd.gen;
+    force u_dut.wr_fold_gen_reg = cmd.gen ^ 2'b01;
     step();
     release u_dut.wr_fold_gen_reg;
     write_line(line);
@@ -187,7 +187,7 @@ task automatic test_row_fault();
     void'(plan.plan_read(line, beat));
     read_cycle = plan.now + 1;
     step();
-    force_row_fault(beat, 7'h01);
+    force_row_fault(beat, -1, 7'h01);
     step();
     release_row_fault();
     read_beat(line, 1 - beat);
@@ -203,18 +203,19 @@ endtask
 task automatic test_write_row_force();
   start_test();
   for (int round = 0; round < 2; round++) begin
-    int line = 8 + 2 * round;
+    int line = 8 + 4 * round;
     int other = line + 1;
     int beat = round;
     write_cmd_t cmd;
     longint compare;
+    // Generations 11 for the line's earlier use, then 10 for the line and its neighbour, so
+    // that each difference below is one folded bit (generation bit 0 or line bit 0).
+    plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
     plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
     write_line(line);
     read_beat(line, 0);
     read_beat(line, 1);
-    // two uses, so that the neighbour's generation equals the line's next one
-    plan.allocate(other, use_of(line_use::FULL, line_use::FULL, '0, '0));
-    plan.allocate(other, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    repeat (3) plan.allocate(other, use_of(line_use::FULL, line_use::FULL, '0, '0));
     write_line(other);
 
     plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
@@ -222,9 +223,15 @@ task automatic test_write_row_force();
     cmd = plan.plan_write(line, beat, plan.random_beat());
     compare = plan.now + DB_CMD_LAT;
     while (plan.now < compare + 3) step();
+    // The row pair disagrees until the next write loads both registers again.
     force u_dut.wr_line_reg = 7'(other);
+    plan.fatal_addr_from  = plan.now + 1;
+    plan.fatal_addr_until = -1;
     step();
     release u_dut.wr_line_reg;
+    cmd = plan.plan_write(line, 1 - beat, plan.random_beat());
+    plan.fatal_addr_until = plan.now + DB_CMD_LAT + 3;
+    step();
     write_line(line);
     for (int w = 0; w < 4; w++) begin
       plan.lines[line].damage[beat][w] = WORD_MISMATCH;
@@ -254,7 +261,7 @@ task automatic test_fifo_upset(bit double, string name);
     md_read_t read;
     while (!plan.push_fits()) step();
     slot = plan.plan_push(plan.random_beat());
-    repeat (2) step();
+    repeat (3) step();
     u_dut.fifo_mem_reg[slot][bit0] ^= 1'b1;
     if (double) u_dut.fifo_mem_reg[slot][bit1] ^= 1'b1;
     plan.slot_damaged[slot] = 1'b1;
@@ -271,33 +278,52 @@ task automatic test_fifo_upset(bit double, string name);
   finish_test(name);
 endtask
 
-// A push-pointer copy that slips is fatal at once, and the beat pushed under it folds the
-// wrong slot.
-task automatic test_fifo_pointer();
+// The write slot forced to the neighbouring slot: the beat meant for slot 0 lands in slot 1 with
+// the fold of slot 0. Slot 0 then reads its previous beat one generation behind (a mismatch),
+// and slot 1 reads a slot and a generation that both differ (uncorrectable). Both slots are
+// filled twice first, so that the generations differ in bit 0 only.
+task automatic test_fifo_slot_force();
   int slot;
   md_read_t read;
   start_test();
-  repeat (3) begin
+  for (int round = 0; round < 2; round++) begin
     void'(plan.plan_push(plan.random_beat()));
     step();
+    void'(plan.plan_push(plan.random_beat()));
+    repeat (DB_MD_MIN) step();
+    read = plan.plan_md(0);
+    step();
+    if (round == 0) read = plan.plan_md(1);
+    repeat (2) step();
   end
-  repeat (4) step();
-  force u_dut.fifo_push_ptr_copy_reg = 4'd2;
-  plan.fatal_addr_from = plan.now + 1;
-  step();
+
   slot = plan.plan_push(plan.random_beat());
-  plan.slot_damaged[slot] = 1'b1;
-  plan.slot_damage[slot].ce = 1'b0;
-  plan.slot_damage[slot].ue = 1'b0;
-  plan.slot_damage[slot].mismatch = 1'b1;
+  if (slot != 0 || plan.slot_gen[0] != 2'b10 || plan.slot_gen[1] != 2'b11) begin
+    error($sformatf("slot %0d, generations %b %b", slot, plan.slot_gen[0], plan.slot_gen[1]));
+  end
   step();
-  while (!plan.md_fits(slot)) step();
-  read = plan.plan_md(slot);
-  plan.expect_event(plan.now + 1, 1'b1, 1'b1, 1, read.addr, read.beat, 0, -1);
+  force u_dut.fifo_wr_slot_reg = 3'd1;
+  step();
+  release u_dut.fifo_wr_slot_reg;
+  plan.slot_damaged[0] = 1'b1;
+  plan.slot_damage[0].ce = 1'b0;
+  plan.slot_damage[0].ue = 1'b0;
+  plan.slot_damage[0].mismatch = 1'b1;
+  plan.slot_damaged[1] = 1'b1;
+  plan.slot_damage[1].ce = 1'b0;
+  plan.slot_damage[1].ue = 1'b1;
+  plan.slot_damage[1].mismatch = 1'b0;
+  repeat (DB_MD_MIN) step();
+
+  read = plan.plan_md(0);
+  plan.expect_md_event(plan.now + 1, read, 1'b1, 1'b1, 4);
+  plan.fatal_addr_at[plan.now+1] = 1'b1;
+  step();
+  read = plan.plan_md(1);
+  plan.expect_md_event(plan.now + 1, read, 1'b1, 1'b0, 4);
   step();
   settle();
-  release u_dut.fifo_push_ptr_copy_reg;
-  finish_test("data_buf_fifo_pointer");
+  finish_test("data_buf_fifo_slot_force");
 endtask
 
 // Array test of the spare line: the expected log entry comes from the flipped bits alone.
@@ -310,17 +336,23 @@ task automatic array_test(int bit0, int bit1, bit double, bit beat);
   test_event.port = 3;
   test_event.addr = '0;
   test_event.beat = beat;
-  test_event.mismatch = 1'b0;
+  test_event.dce = 1'b0;
+  test_event.due = 1'b0;
+  test_event.dce_count = 0;
+  test_event.due_count = 0;
   test_event_pending = flip0 || flip1;
   if (flip0 && flip1 && word0 == word1) begin
     test_event.due = 1'b1;
-    test_event.word = word0;
-    test_event.syndrome = code_syndrome(bit0) ^ code_syndrome(bit1);
+    test_event.due_mismatch = 1'b0;
+    test_event.due_word = word0;
+    test_event.due_syndrome = code_syndrome(bit0) ^ code_syndrome(bit1);
+    test_event.due_count = 1;
   end else begin
     int first = !flip0 ? bit1 : !flip1 ? bit0 : (word1 < word0 ? bit1 : bit0);
-    test_event.due = 1'b0;
-    test_event.word = first / 72;
-    test_event.syndrome = code_syndrome(first);
+    test_event.dce = 1'b1;
+    test_event.dce_word = first / 72;
+    test_event.dce_syndrome = code_syndrome(first);
+    test_event.dce_count = (flip0 && flip1) ? 2 : 1;
   end
   test_bit0   = 9'(bit0);
   test_bit1   = 9'(bit1);
@@ -334,6 +366,36 @@ task automatic array_test(int bit0, int bit1, bit double, bit beat);
     plan.random_cycle(50, 50, 40, 40);
     step();
   end
+  if (test_event_pending) error("array test ended without its check");
+endtask
+
+// The array test read with a row-address fault on all six macros of the bank, in an idle
+// buffer where the write and the read take the first two cycles: every word of the spare line
+// comes from another row, whose indices differ.
+task automatic array_test_row_fault(bit beat);
+  test_event.cycle = -1;
+  test_event.port = 3;
+  test_event.addr = '0;
+  test_event.beat = beat;
+  test_event.dce = 1'b0;
+  test_event.dce_count = 0;
+  test_event.due = 1'b1;
+  test_event.due_mismatch = 1'b1;
+  test_event.due_word = 0;
+  test_event.due_syndrome = -1;
+  test_event.due_count = 4;
+  test_event_pending = 1'b1;
+  test_bit0 = 9'd511;
+  test_double = 1'b0;
+  test_beat = beat;
+  test_start = 1'b1;
+  step();
+  test_start = 1'b0;
+  repeat (2) step();
+  force_row_fault(beat, -1, 7'h01);
+  step();
+  release_row_fault();
+  while (test_busy) step();
   if (test_event_pending) error("array test ended without its check");
 endtask
 
@@ -351,6 +413,9 @@ task automatic test_array();
   end
   array_test(300, 400, 1'b1, 1'b0);
   drain();
+  settle();
+  array_test_row_fault(1'b0);
+  array_test_row_fault(1'b1);
   finish_test("data_buf_array_test");
 endtask
 
@@ -375,7 +440,6 @@ task automatic test_fence();
   plan.dbw_at[plan.now+DB_CMD_LAT] = cmd;
   repeat (DB_CMD_LAT) step();
   fence = 1'b1;
-  plan.push_at[plan.now] = plan.random_beat();
   step();
   fence = 1'b0;
 
@@ -391,6 +455,84 @@ task automatic test_fence();
   finish_test("data_buf_fence");
 endtask
 
+// A merge one, two and three cycles behind the first write of its beat: the first two meet the
+// earlier write still on its way to the macros.
+task automatic test_merge_close();
+  start_test();
+  for (int round = 0; round < 12; round++) begin
+    int line = round;
+    int gap = 1 + round % 3;
+    plan.allocate(
+        line, use_of(
+        line_use::REQ_FIRST, line_use::SNP_FIRST, {$urandom} | 32'h1, {$urandom} & ~32'h0100_0000));
+    for (int beat = 0; beat < 2; beat++) begin
+      void'(plan.plan_write(line, beat, plan.random_beat()));
+      repeat (gap) step();
+      void'(plan.plan_write(line, beat, plan.random_beat()));
+      step();
+    end
+    read_beat(line, 0);
+    read_beat(line, 1);
+  end
+  settle();
+  finish_test("data_buf_merge_close");
+endtask
+
+// Reads of rows that no write reached since reset find the poison word: uncorrectable against
+// generation 00 with syndrome 0x05, and against any other generation.
+task automatic test_poison();
+  start_test();
+  for (int round = 0; round < 4; round++) begin
+    int line = 16 + round;
+    int beat = round % 2;
+    line_state state = plan.lines[line];
+    state.gen = round < 2 ? 2'b00 : 2'b01;
+    state.in_use = 1'b1;
+    state.writes[beat] = 1;
+    state.valid[beat] = '1;
+    state.damaged[beat] = 1'b1;
+    for (int w = 0; w < 4; w++) begin
+      state.damage[beat][w] = WORD_UE;
+      state.damage_syndrome[beat][w] = round < 2 ? 8'h05 : -1;
+    end
+    read_beat(line, beat);
+  end
+  settle();
+  finish_test("data_buf_poison");
+endtask
+
+// A row-address fault on one macro column during a W read: the words with bits in that column
+// are mismatched by the row-index check, whatever their code says.
+task automatic test_row_fault_column();
+  start_test();
+  for (int column = 0; column < 6; column++) begin
+    int line = 2 * column;
+    int other = line ^ 1;
+    int beat = column % 2;
+    plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    plan.allocate(other, use_of(line_use::FULL, line_use::FULL, '0, '0));
+    write_line(line);
+    write_line(other);
+    plan.lines[line].damaged[beat] = 1'b1;
+    for (int w = 0; w < 4; w++) begin
+      bit hit = 72 * w <= 48 * column + 47 && 48 * column <= 72 * w + 71;
+      plan.lines[line].damage[beat][w] = hit ? WORD_MISMATCH : WORD_CLEAN;
+      plan.lines[line].damage_syndrome[beat][w] = -1;
+    end
+    while (!plan.read_fits(line, beat)) step();
+    void'(plan.plan_read(line, beat));
+    step();
+    force_row_fault(beat, column, 7'h01);
+    step();
+    release_row_fault();
+    read_beat(line, 1 - beat);
+    read_beat(other, 0);
+    read_beat(other, 1);
+  end
+  settle();
+  finish_test("data_buf_row_fault_column");
+endtask
+
 // Resets in mid-traffic, each followed by an access in the first cycle after it
 task automatic test_reset_traffic();
   start_test();
@@ -398,9 +540,11 @@ task automatic test_reset_traffic();
     int line;
     run_random(300 + $urandom_range(300), 80, 60, 50, 50);
     apply_reset(2 + $urandom_range(3));
+    while (plan.now + DB_CMD_LAT < plan.quiet_until) step();
     line = $urandom_range(DB_LINES - 1);
     plan.allocate(line, use_of(line_use::FULL, line_use::SNP_FIRST, '0, {$urandom} | 1));
     void'(plan.plan_write(line, 0, plan.random_beat()));
+    while (plan.now + 1 < plan.quiet_until) step();
     void'(plan.plan_push(plan.random_beat()));
     step();
   end
@@ -418,6 +562,8 @@ initial begin
 
   test_random_traffic();
   test_merge_orders();
+  test_merge_close();
+  test_poison();
   test_w_upset(1'b0, "data_buf_ce_w");
   test_w_upset(1'b1, "data_buf_ue_w");
   test_fence();
@@ -426,10 +572,11 @@ initial begin
   test_merge_fault(MERGE_GEN, "data_buf_gen_merge");
   test_gen_force();
   test_row_fault();
+  test_row_fault_column();
   test_write_row_force();
   test_fifo_upset(1'b0, "data_buf_ce_mdat");
   test_fifo_upset(1'b1, "data_buf_ue_mdat");
-  test_fifo_pointer();
+  test_fifo_slot_force();
   test_array();
   test_reset_traffic();
 

@@ -16,27 +16,31 @@ module tb_data_buf;
   logic dbw_valid = 1'b0;
   logic [`CHX_DBL_W-1:0] dbw_line;
   logic dbw_beat;
-  logic dbw_gen;
+  gen_t dbw_gen;
   mask_t dbw_take;
   logic [3:0] dbw_merge;
   addr_t dbw_addr;
   logic wrd_valid = 1'b0;
   logic [`CHX_DBL_W-1:0] wrd_line;
   logic wrd_beat;
-  logic wrd_gen;
+  gen_t wrd_gen;
   mask_t wrd_strb;
   logic wrd_last;
   addr_t wrd_addr;
   logic wq_valid;
   logic [`CHX_DCODE_W-1:0] wq_code;
-  logic [8:0] wq_fold;
+  logic [`CHX_DBL_W+2:0] wq_fold;
+  logic [3:0] wq_row_mismatch;
   mask_t wq_strb;
   logic wq_last;
   addr_t wq_addr;
+  logic [`CHX_RDF_W-1:0] r_slot;
+  gen_t r_slot_gen;
   logic r_push = 1'b0;
   beat_t r_data;
   logic md_valid = 1'b0;
-  logic [`CHX_RDF_W:0] md_slot;
+  logic [`CHX_RDF_W-1:0] md_slot;
+  gen_t md_slot_gen;
   logic md_beat;
   addr_t md_addr;
   beat_t md_data;
@@ -58,10 +62,15 @@ module tb_data_buf;
   logic ev_d_beat;
   logic [1:0] ev_d_word;
   logic [7:0] ev_d_syndrome;
+  logic [1:0] ev_dce_word;
+  logic [7:0] ev_dce_syndrome;
+  logic [2:0] ev_dce_count;
+  logic [2:0] ev_due_count;
   logic fatal_data_ue;
   logic fatal_data_addr;
 
-  // W port decoders, standing in for the port buffer's
+  // W port decoders, standing in for the port buffer's. A word whose row index was wrong counts
+  // as a mismatch only.
   beat_t wq_data;
   logic [31:0] wq_syndrome;
   logic [3:0] wq_ce;
@@ -69,11 +78,17 @@ module tb_data_buf;
   logic [3:0] wq_mismatch;
   logic [3:0] wq_words;
 
+  // folded bits of a word: line, beat, generation bit 0, word, generation bit 1
+  function automatic logic [`CHX_DFOLD_W-1:0] fold_of(int word, logic [`CHX_DBL_W+2:0] place);
+    logic [11:0] fold = {place[`CHX_DBL_W+2], 2'(word), place[`CHX_DBL_W+1:0]};
+    return fold[`CHX_DFOLD_W-1:0];
+  endfunction
+
   for (genvar w = 0; w < 4; w++) begin : g_wq_dec
     chx_ecc72_dec u_dec (
         .data    (wq_code[w*72+:64]),
         .check   (wq_code[w*72+64+:8]),
-        .fold    ({2'(w), wq_fold}),
+        .fold    (fold_of(w, wq_fold)),
         .data_out(wq_data[w*64+:64]),
         .syndrome(wq_syndrome[w*8+:8]),
         .ce      (wq_ce[w]),
@@ -121,19 +136,23 @@ module tb_data_buf;
       .wq_code        (wq_code),
       .wq_fold        (wq_fold),
       .wq_strb        (wq_strb),
+      .wq_row_mismatch(wq_row_mismatch),
       .wq_last        (wq_last),
       .wq_addr        (wq_addr),
       .wp_valid       (wq_valid),
-      .wp_ce          (wq_ce & wq_words),
-      .wp_ue          (wq_ue & wq_words),
-      .wp_mismatch    (wq_mismatch & wq_words),
+      .wp_ce          (wq_ce & ~wq_row_mismatch & wq_words),
+      .wp_ue          (wq_ue & ~wq_row_mismatch & wq_words),
+      .wp_mismatch    ((wq_mismatch | wq_row_mismatch) & wq_words),
       .wp_syndrome    (wq_syndrome),
       .wp_addr        (wq_addr),
       .wp_beat        (wq_fold[`CHX_DBL_W]),
+      .r_slot         (r_slot),
+      .r_slot_gen     (r_slot_gen),
       .r_push         (r_push),
       .r_data         (r_data),
       .md_valid       (md_valid),
       .md_slot        (md_slot),
+      .md_slot_gen    (md_slot_gen),
       .md_beat        (md_beat),
       .md_addr        (md_addr),
       .md_data        (md_data),
@@ -155,6 +174,10 @@ module tb_data_buf;
       .ev_d_beat      (ev_d_beat),
       .ev_d_word      (ev_d_word),
       .ev_d_syndrome  (ev_d_syndrome),
+      .ev_dce_word    (ev_dce_word),
+      .ev_dce_syndrome(ev_dce_syndrome),
+      .ev_dce_count   (ev_dce_count),
+      .ev_due_count   (ev_due_count),
       .fatal_data_ue  (fatal_data_ue),
       .fatal_data_addr(fatal_data_addr)
   );
@@ -203,11 +226,14 @@ module tb_data_buf;
       wrd_last = plan.wrd_at[now].last;
       wrd_addr = plan.wrd_at[now].addr;
     end
-    r_push   = plan.push_at.exists(now);
-    r_data   = r_push ? plan.push_at[now] : plan.random_beat();
+    r_slot = plan.rslot_at.exists(now) ? plan.rslot_at[now] : 3'($urandom);
+    r_slot_gen = plan.rgen_at.exists(now) ? plan.rgen_at[now] : 2'($urandom);
+    r_push = plan.push_at.exists(now);
+    r_data = r_push ? plan.push_at[now] : plan.random_beat();
     md_valid = plan.md_at.exists(now);
     if (md_valid) begin
       md_slot = plan.md_at[now].slot;
+      md_slot_gen = plan.md_at[now].gen;
       md_beat = plan.md_at[now].beat;
       md_addr = plan.md_at[now].addr;
     end
@@ -256,10 +282,10 @@ module tb_data_buf;
     for (int w = 0; w < 4; w++) begin
       bit ok;
       case (read.status[w])
-        WORD_CLEAN: ok = !wq_ce[w] && !wq_ue[w] && !wq_mismatch[w];
+        WORD_CLEAN: ok = !wq_ce[w] && !wq_ue[w] && !wq_mismatch[w] && !wq_row_mismatch[w];
         WORD_CE: ok = wq_ce[w];
         WORD_UE: ok = wq_ue[w];
-        WORD_MISMATCH: ok = wq_mismatch[w];
+        WORD_MISMATCH: ok = wq_mismatch[w] || wq_row_mismatch[w];
         default: ok = 1'b1;
       endcase
       if (!ok) begin
@@ -292,10 +318,18 @@ module tb_data_buf;
   endtask
 
   function automatic bit event_matches(event_t entry);
-    return ev_due_valid == entry.due && ev_dce_valid == !entry.due &&
-        ev_d_port == entry.port && ev_d_addr == entry.addr && ev_d_beat == entry.beat &&
-        ev_d_word == entry.word && (!entry.due || ev_d_mismatch == entry.mismatch) &&
-        (entry.syndrome < 0 || ev_d_syndrome == entry.syndrome[7:0]);
+    if (ev_dce_valid !== entry.dce || ev_due_valid !== entry.due) return 0;
+    if (ev_d_port != entry.port || ev_d_addr != entry.addr || ev_d_beat != entry.beat) return 0;
+    if (entry.dce) begin
+      if (ev_dce_word != entry.dce_word || ev_dce_count != entry.dce_count) return 0;
+      if (entry.dce_syndrome >= 0 && ev_dce_syndrome != entry.dce_syndrome[7:0]) return 0;
+    end
+    if (entry.due) begin
+      if (ev_d_word != entry.due_word || ev_due_count != entry.due_count) return 0;
+      if (ev_d_mismatch != entry.due_mismatch) return 0;
+      if (entry.due_syndrome >= 0 && ev_d_syndrome != entry.due_syndrome[7:0]) return 0;
+    end
+    return 1;
   endfunction
 
   task automatic check_events();
@@ -314,16 +348,19 @@ module tb_data_buf;
       event_t entry = plan.events.pop_front();
       if (!seen || !event_matches(entry)) begin
         error($sformatf(
-              "event port %0d word %0d: seen %b%b port %0d addr %h beat %0d word %0d syn %h",
+              "event port %0d: seen %b%b port %0d addr %h beat %0d word %0d/%0d syn %h/%h count %0d/%0d",
               entry.port,
-              entry.word,
               ev_dce_valid,
               ev_due_valid,
               ev_d_port,
               ev_d_addr,
               ev_d_beat,
+              ev_dce_word,
               ev_d_word,
-              ev_d_syndrome
+              ev_dce_syndrome,
+              ev_d_syndrome,
+              ev_dce_count,
+              ev_due_count
               ));
       end
     end else if (seen) begin
@@ -336,7 +373,8 @@ module tb_data_buf;
     bit expect_ue = plan.fatal_ue_at.exists(plan.now);
     bit expect_addr = plan.fatal_addr_at.exists(
         plan.now
-    ) || (plan.fatal_addr_from >= 0 && plan.now >= plan.fatal_addr_from);
+    ) || (plan.fatal_addr_from >= 0 && plan.now >= plan.fatal_addr_from &&
+          (plan.fatal_addr_until < 0 || plan.now <= plan.fatal_addr_until));
     if (fatal_data_ue !== expect_ue) error($sformatf("fatal_data_ue %b", fatal_data_ue));
     if (fatal_data_addr !== expect_addr) error($sformatf("fatal_data_addr %b", fatal_data_addr));
   endtask
@@ -386,9 +424,11 @@ module tb_data_buf;
     test_event_pending = 1'b0;
   endtask
 
+  // every test starts from a reset and waits for the reset sweep
   task automatic start_test();
     errors = 0;
     apply_reset(3);
+    repeat (DB_SWEEP) step();
   endtask
 
   task automatic finish_test(string name);
@@ -413,37 +453,42 @@ module tb_data_buf;
     return bit_in_word < 64 ? int'(data_column[bit_in_word]) : 1 << (bit_in_word - 64);
   endfunction
 
-  // flips code bit j of a stored beat, in macro column j / 64
+  // flips code bit j of a stored beat, in macro column j / 48
   task automatic flip_buffer_bit(int line, int beat, int code_bit);
-    int column = code_bit / 64;
-    int position = code_bit % 64;
-    case (beat * 5 + column)
+    int column = code_bit / 48;
+    int position = code_bit % 48;
+    case (beat * 6 + column)
       0: u_dut.u_bank0_w0.u_macro.mem[line][position] ^= 1'b1;
       1: u_dut.u_bank0_w1.u_macro.mem[line][position] ^= 1'b1;
       2: u_dut.u_bank0_w2.u_macro.mem[line][position] ^= 1'b1;
       3: u_dut.u_bank0_w3.u_macro.mem[line][position] ^= 1'b1;
       4: u_dut.u_bank0_w4.u_macro.mem[line][position] ^= 1'b1;
-      5: u_dut.u_bank1_w0.u_macro.mem[line][position] ^= 1'b1;
-      6: u_dut.u_bank1_w1.u_macro.mem[line][position] ^= 1'b1;
-      7: u_dut.u_bank1_w2.u_macro.mem[line][position] ^= 1'b1;
-      8: u_dut.u_bank1_w3.u_macro.mem[line][position] ^= 1'b1;
-      default: u_dut.u_bank1_w4.u_macro.mem[line][position] ^= 1'b1;
+      5: u_dut.u_bank0_w5.u_macro.mem[line][position] ^= 1'b1;
+      6: u_dut.u_bank1_w0.u_macro.mem[line][position] ^= 1'b1;
+      7: u_dut.u_bank1_w1.u_macro.mem[line][position] ^= 1'b1;
+      8: u_dut.u_bank1_w2.u_macro.mem[line][position] ^= 1'b1;
+      9: u_dut.u_bank1_w3.u_macro.mem[line][position] ^= 1'b1;
+      10: u_dut.u_bank1_w4.u_macro.mem[line][position] ^= 1'b1;
+      default: u_dut.u_bank1_w5.u_macro.mem[line][position] ^= 1'b1;
     endcase
   endtask
 
-  task automatic force_row_fault(int beat, logic [6:0] mask);
+  // row-address fault on one macro column of a bank, or on all six for a column of -1
+  task automatic force_row_fault(int beat, int column, logic [6:0] mask);
     if (beat == 0) begin
-      force u_dut.u_bank0_w0.u_macro.row_fault = mask;
-      force u_dut.u_bank0_w1.u_macro.row_fault = mask;
-      force u_dut.u_bank0_w2.u_macro.row_fault = mask;
-      force u_dut.u_bank0_w3.u_macro.row_fault = mask;
-      force u_dut.u_bank0_w4.u_macro.row_fault = mask;
+      if (column < 0 || column == 0) force u_dut.u_bank0_w0.u_macro.row_fault = mask;
+      if (column < 0 || column == 1) force u_dut.u_bank0_w1.u_macro.row_fault = mask;
+      if (column < 0 || column == 2) force u_dut.u_bank0_w2.u_macro.row_fault = mask;
+      if (column < 0 || column == 3) force u_dut.u_bank0_w3.u_macro.row_fault = mask;
+      if (column < 0 || column == 4) force u_dut.u_bank0_w4.u_macro.row_fault = mask;
+      if (column < 0 || column == 5) force u_dut.u_bank0_w5.u_macro.row_fault = mask;
     end else begin
-      force u_dut.u_bank1_w0.u_macro.row_fault = mask;
-      force u_dut.u_bank1_w1.u_macro.row_fault = mask;
-      force u_dut.u_bank1_w2.u_macro.row_fault = mask;
-      force u_dut.u_bank1_w3.u_macro.row_fault = mask;
-      force u_dut.u_bank1_w4.u_macro.row_fault = mask;
+      if (column < 0 || column == 0) force u_dut.u_bank1_w0.u_macro.row_fault = mask;
+      if (column < 0 || column == 1) force u_dut.u_bank1_w1.u_macro.row_fault = mask;
+      if (column < 0 || column == 2) force u_dut.u_bank1_w2.u_macro.row_fault = mask;
+      if (column < 0 || column == 3) force u_dut.u_bank1_w3.u_macro.row_fault = mask;
+      if (column < 0 || column == 4) force u_dut.u_bank1_w4.u_macro.row_fault = mask;
+      if (column < 0 || column == 5) force u_dut.u_bank1_w5.u_macro.row_fault = mask;
     end
   endtask
 
@@ -453,11 +498,13 @@ module tb_data_buf;
     release u_dut.u_bank0_w2.u_macro.row_fault;
     release u_dut.u_bank0_w3.u_macro.row_fault;
     release u_dut.u_bank0_w4.u_macro.row_fault;
+    release u_dut.u_bank0_w5.u_macro.row_fault;
     release u_dut.u_bank1_w0.u_macro.row_fault;
     release u_dut.u_bank1_w1.u_macro.row_fault;
     release u_dut.u_bank1_w2.u_macro.row_fault;
     release u_dut.u_bank1_w3.u_macro.row_fault;
     release u_dut.u_bank1_w4.u_macro.row_fault;
+    release u_dut.u_bank1_w5.u_macro.row_fault;
   endtask
 
   function automatic line_use use_of(line_use::kind_e kind0, line_use::kind_e kind1, mask_t mask0,
