@@ -1,9 +1,10 @@
 // Lockstep shell of one slice. Every core input reaches the main core at once and the shadow two
-// cycles later through the input tap (R and B after one more register). Main outputs are delayed two cycles and compared with the
-// shadow's, group by group, and a fatal event blocks every outbound valid, credit return and row
-// write in that same cycle. Once the fault manager has fenced the slice, the port registers take
-// its answers instead. AXI AR, AW and W leave through parity-protected port buffers seen as
-// credits, and line data joins its compared command at the m_dat register and the W buffer.
+// cycles later through the input tap (R and B after one more register). Main outputs are delayed
+// two cycles and compared with the shadow's, group by group, and a fatal event blocks every
+// outbound valid, credit return and row write in that same cycle. Once the fault manager has
+// fenced the slice, the port registers take its answers instead. AXI AR, AW and W leave through
+// port buffers seen as credits, and line data joins its compared command at the m_dat register
+// and in the W buffer.
 
 `include "chx_defines.vh"
 

@@ -1298,7 +1298,8 @@ module tb_lockstep;
           ar_corrupt[slot*AR_W+3] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg = ar_corrupt;
         end else begin
-          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg) % `CHX_W_BUF_DEPTH;
+          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg) %
+              `CHX_W_BUF_DEPTH;
           w_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.store_reg;
           w_corrupt[slot*W_SIDE_W+50] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.store_reg = w_corrupt;
@@ -1417,8 +1418,8 @@ module tb_lockstep;
         inject_fatal = trial == 1;
         #3;
         if (dut.g_slice[0].u_slice.u_fault_mgr.fatal !== 1'(trial))
-          error($sformatf("fatal %b with %0d flipped bits", dut.g_slice[0].u_slice.u_fault_mgr.fatal,
-                          trial + 1));
+          error($sformatf("fatal %b with %0d flipped bits",
+                          dut.g_slice[0].u_slice.u_fault_mgr.fatal, trial + 1));
         if (trial == 1 && wstrb[0+:`CHX_BE_W] !== '0) error("WSTRB of the uncorrectable beat");
         @(posedge clk);
         #2;
