@@ -19,7 +19,7 @@ rtl/shell/chx_lockstep_tap_vector.v
 rtl/shell/chx_lockstep_cmp.v
 rtl/shell/chx_lockstep_events.v
 rtl/shell/chx_port_buf.v
-rtl/shell/chx_lockstep_wbuf.v
+rtl/shell/chx_lockstep_wcheck.v
 rtl/shell/chx_fault_mgr_ledger.v
 rtl/shell/chx_fault_mgr.v
 rtl/shell/chx_fault_inject.v

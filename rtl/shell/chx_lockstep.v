@@ -1143,12 +1143,8 @@ module chx_lockstep #(
   wire [`CHX_LINE_W-1:0] ar_port_line;
   wire [`CHX_LINE_W-1:0] aw_port_line;
 
-  wire unused_ar_taken;
-  wire unused_aw_taken;
-  wire [$clog2(`CHX_AR_BUF_DEPTH)-1:0] unused_ar_push_slot;
-  wire [$clog2(`CHX_AR_BUF_DEPTH)-1:0] unused_ar_head_slot;
-  wire [$clog2(`CHX_AW_BUF_DEPTH)-1:0] unused_aw_push_slot;
-  wire [$clog2(`CHX_AW_BUF_DEPTH)-1:0] unused_aw_head_slot;
+  wire unused_ar_code;
+  wire unused_aw_code;
 
   assign buf_error = ar_error || aw_error || w_error;
 
@@ -1161,16 +1157,15 @@ module chx_lockstep #(
       .rst_n     (rst_n),
       .push_valid(ar_valid_delayed && pass),
       .push_data (ar_delayed),
+      .push_code (1'b0),
       .fenced    (safe),
       .allow     (1'b1),
       .out_valid (m_axi_arvalid),
       .out_data  ({m_axi_arid, ar_port_line}),
       .out_bad   (ar_bad),
       .out_ready (m_axi_arready),
-      .error     (ar_error),
-      .push_taken(unused_ar_taken),
-      .push_slot (unused_ar_push_slot),
-      .head_slot (unused_ar_head_slot)
+      .out_code  (unused_ar_code),
+      .error     (ar_error)
   );
 
   chx_port_buf #(
@@ -1182,53 +1177,72 @@ module chx_lockstep #(
       .rst_n     (rst_n),
       .push_valid(aw_valid_delayed && pass),
       .push_data (aw_delayed),
+      .push_code (1'b0),
       .fenced    (safe),
       .allow     (1'b1),
       .out_valid (m_axi_awvalid),
       .out_data  ({m_axi_awid, aw_port_line}),
       .out_bad   (aw_bad),
       .out_ready (m_axi_awready),
-      .error     (aw_error),
-      .push_taken(unused_aw_taken),
-      .push_slot (unused_aw_push_slot),
-      .head_slot (unused_aw_head_slot)
+      .out_code  (unused_aw_code),
+      .error     (aw_error)
   );
 
   wire [`CHX_BE_W-1:0] w_buf_strb;
   wire [`CHX_DATA_W-1:0] w_buf_data;
   wire w_buf_last;
 
-  chx_lockstep_wbuf #(
-      .DEPTH(`CHX_W_BUF_DEPTH),
-      .PTR_W($clog2(`CHX_W_BUF_DEPTH))
+  localparam W_SIDE_W = `CHX_DBL_W + 3 + `CHX_BE_W + `CHX_DB_WORDS + 1 + `CHX_LINE_W;
+
+  wire [W_SIDE_W-1:0] w_side;
+  wire [`CHX_DCODE_W-1:0] w_code;
+  wire [`CHX_DBL_W+2:0] w_place;
+  wire [`CHX_BE_W-1:0] w_strb_stored;
+  wire [`CHX_DB_WORDS-1:0] w_row_mismatch;
+  wire [`CHX_LINE_W-1:0] w_addr;
+
+  chx_port_buf #(
+      .WIDTH (W_SIDE_W),
+      .DEPTH (`CHX_W_BUF_DEPTH),
+      .PTR_W ($clog2(`CHX_W_BUF_DEPTH)),
+      .CODE_W(`CHX_DCODE_W)
   ) u_w_buf (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .push_valid       (wq_valid),
-      .push_code        (wq_code),
-      .push_fold        (wq_fold),
-      .push_strb        (wq_strb),
-      .push_row_mismatch(wq_row_mismatch),
-      .push_last        (wq_last),
-      .push_addr        (wq_addr),
-      .fenced           (safe),
-      .allow            (fm_w_open),
-      .out_valid        (w_buf_valid),
-      .out_data         (w_buf_data),
-      .out_strb         (w_buf_strb),
-      .out_last         (w_buf_last),
-      .out_bad          (w_bad),
-      .out_ready        (m_axi_wready),
-      .error            (w_error),
-      .data_ue          (w_data_ue),
-      .data_mismatch    (w_data_mismatch),
-      .wp_valid         (wp_valid),
-      .wp_ce            (wp_ce),
-      .wp_ue            (wp_ue),
-      .wp_mismatch      (wp_mismatch),
-      .wp_syndrome      (wp_syndrome),
-      .wp_addr          (wp_addr),
-      .wp_beat          (wp_beat)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wq_valid),
+      .push_data ({wq_fold, wq_strb, wq_row_mismatch, wq_last, wq_addr}),
+      .push_code (wq_code),
+      .fenced    (safe),
+      .allow     (fm_w_open),
+      .out_valid (w_buf_valid),
+      .out_data  (w_side),
+      .out_bad   (w_bad),
+      .out_ready (m_axi_wready),
+      .out_code  (w_code),
+      .error     (w_error)
+  );
+
+  assign {w_place, w_strb_stored, w_row_mismatch, w_buf_last, w_addr} = w_side;
+
+  chx_lockstep_wcheck u_w_check (
+      .valid        (w_buf_valid),
+      .ready        (m_axi_wready),
+      .code         (w_code),
+      .place        (w_place),
+      .strb         (w_strb_stored),
+      .row_mismatch (w_row_mismatch),
+      .addr         (w_addr),
+      .data         (w_buf_data),
+      .strb_out     (w_buf_strb),
+      .data_ue      (w_data_ue),
+      .data_mismatch(w_data_mismatch),
+      .wp_valid     (wp_valid),
+      .wp_ce        (wp_ce),
+      .wp_ue        (wp_ue),
+      .wp_mismatch  (wp_mismatch),
+      .wp_syndrome  (wp_syndrome),
+      .wp_addr      (wp_addr),
+      .wp_beat      (wp_beat)
   );
 
   // A presented W beat whose side check or AW fails keeps its valid but loses its strobes, so

@@ -2,33 +2,36 @@
 // twice. Every occupied entry is checked in every cycle, and the head is checked at the edge
 // before it is presented, so the valid depends only on registers and never changes between two
 // edges. The presented payload comes from a checked copy of the head, with the stored entry as
-// the fallback, so one upset under a waiting valid leaves the payload as it was presented.
+// the fallback, so one upset under a waiting valid leaves the payload as it was presented. The W
+// buffer also keeps a code field per entry outside the parity, because that field carries its
+// own code and is checked on its way out.
 
 module chx_port_buf #(
-    parameter WIDTH = 1,
-    parameter DEPTH = 4,
-    parameter PTR_W = 2
+    parameter WIDTH  = 1,
+    parameter DEPTH  = 4,
+    parameter PTR_W  = 2,
+    parameter CODE_W = 1
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             push_valid,
-    input  wire [WIDTH-1:0] push_data,
-    input  wire             fenced,
-    input  wire             allow,
-    output wire             out_valid,
-    output wire [WIDTH-1:0] out_data,
-    output wire             out_bad,
-    input  wire             out_ready,
-    output wire             error,
-    output wire             push_taken,
-    output wire [PTR_W-1:0] push_slot,
-    output wire [PTR_W-1:0] head_slot
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              push_valid,
+    input  wire [ WIDTH-1:0] push_data,
+    input  wire [CODE_W-1:0] push_code,
+    input  wire              fenced,
+    input  wire              allow,
+    output wire              out_valid,
+    output wire [ WIDTH-1:0] out_data,
+    output wire              out_bad,
+    input  wire              out_ready,
+    output wire [CODE_W-1:0] out_code,
+    output wire              error
 );
 
   localparam [PTR_W:0] DEPTH_COUNT = DEPTH;
   localparam [PTR_W:0] ONE = 1;
 
   reg  [DEPTH*WIDTH-1:0] store_reg;
+  reg  [     CODE_W-1:0] code_reg                                [0:DEPTH-1];
   reg  [      DEPTH-1:0] parity_reg;
   reg  [        PTR_W:0] wr_ptr_reg;
   reg  [        PTR_W:0] wr_ptr_copy_reg;
@@ -53,6 +56,7 @@ module chx_port_buf #(
     if (push) begin
       store_reg[wr_ptr_reg[PTR_W-1:0]*WIDTH+:WIDTH] <= push_data;
       parity_reg[wr_ptr_reg[PTR_W-1:0]] <= ^push_data;
+      code_reg[wr_ptr_reg[PTR_W-1:0]] <= push_code;
     end
   end
 
@@ -139,9 +143,7 @@ module chx_port_buf #(
   // the presented entry fails a check, possibly after the valid rose
   assign out_bad = ready_reg && (parity_err[head] || pointer_err || !hold_ok);
 
-  // slot numbers for storage kept beside the buffer
-  assign push_taken = push;
-  assign push_slot = wr_ptr_reg[PTR_W-1:0];
-  assign head_slot = head;
+  // The code is read from the stored entry, so an upset there reaches the port's decoder
+  assign out_code = code_reg[head];
 
 endmodule

@@ -65,16 +65,15 @@ module fv_port_buf #(
       .rst_n     (rst_n),
       .push_valid(send_delayed),
       .push_data (data_delayed),
+      .push_code (1'b0),
       .fenced    (fenced),
       .allow     (allow),
       .out_valid (out_valid),
       .out_data  (out_data),
       .out_bad   (),
       .out_ready (out_ready),
-      .error     (error),
-      .push_taken(),
-      .push_slot (),
-      .head_slot ()
+      .out_code  (),
+      .error     (error)
   );
 
   // Handshakes owe the sender a credit, returned after any delay

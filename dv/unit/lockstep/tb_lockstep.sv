@@ -1039,8 +1039,8 @@ module tb_lockstep;
       end
       default: begin
         held = {wdata[0+:`CHX_DATA_W], wlast[0]};
-        force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.parity_reg =
-            ~dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.parity_reg;
+        force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg =
+            ~dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg;
       end
     endcase
     inject_fatal = 1'b1;
@@ -1053,7 +1053,7 @@ module tb_lockstep;
     inject_fatal = 1'b0;
     release dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.parity_reg;
     release dut.g_slice[0].u_slice.u_lockstep.u_aw_buf.parity_reg;
-    release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.parity_reg;
+    release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.parity_reg;
 
     // the valid and its payload stay while the ready is held low
     repeat (10) begin
@@ -1282,13 +1282,13 @@ module tb_lockstep;
         for (int wait_count = 0; wait_count < 400; wait_count++) begin
           if (trial == 0 && dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.rd_ptr_reg !=
               dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.wr_ptr_reg) break;
-          if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg !=
-              dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.wr_ptr_reg) break;
+          if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg !=
+              dut.g_slice[0].u_slice.u_lockstep.u_w_buf.wr_ptr_reg) break;
           @(posedge clk);
         end
         if (trial == 0 && dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.empty)
           error("AR buffer still empty, nothing to corrupt");
-        if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.empty)
+        if (trial == 1 && dut.g_slice[0].u_slice.u_lockstep.u_w_buf.empty)
           error("W buffer still empty, nothing to corrupt");
         @(posedge clk);
         #1;
@@ -1298,18 +1298,18 @@ module tb_lockstep;
           ar_corrupt[slot*AR_W+3] ^= 1'b1;
           force dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg = ar_corrupt;
         end else begin
-          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg) %
+          slot = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg) %
               `CHX_W_BUF_DEPTH;
-          w_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.store_reg;
+          w_corrupt = dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg;
           w_corrupt[slot*W_SIDE_W+50] ^= 1'b1;
-          force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.store_reg = w_corrupt;
+          force dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg = w_corrupt;
         end
         inject_fatal = 1'b1;
         @(posedge clk);
         #2;
         inject_fatal = 1'b0;
         release dut.g_slice[0].u_slice.u_lockstep.u_ar_buf.store_reg;
-        release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.store_reg;
+        release dut.g_slice[0].u_slice.u_lockstep.u_w_buf.store_reg;
         hold_ar0 = 1'b0;
         hold_w0  = 1'b0;
         wait_cycles(20);
@@ -1405,7 +1405,7 @@ module tb_lockstep;
         if (wvalid[0] !== 1'b1) error("no W beat presented");
         @(posedge clk);
         #1;
-        head = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.u_side.rd_ptr_reg) %
+        head = int'(dut.g_slice[0].u_slice.u_lockstep.u_w_buf.rd_ptr_reg) %
             `CHX_W_BUF_DEPTH;
         // only words with a strobe are checked
         word = 0;
