@@ -143,7 +143,7 @@ bind chx_data_buf chx_data_buf_sva #(
     .clk             (clk),
     .rst_n           (rst_n),
     .fence           (fence),
-    .sweep           (sweep_reg),
+    .sweep           (sweeping),
     .dbw_valid       (dbw_valid),
     .dbw_line        (dbw_line),
     .dbw_beat        (dbw_beat),

@@ -125,8 +125,8 @@ module chx_data_buf #(
   integer                    i;
 
   // Reset sweep
-  wire                       sweep_reg;
-  wire    [  `CHX_DBL_W-1:0] sweep_row_reg;
+  wire                       sweeping;
+  wire    [  `CHX_DBL_W-1:0] sweep_row;
   wire    [`CHX_DCODE_W-1:0] poison_code0;
   wire    [`CHX_DCODE_W-1:0] poison_code1;
   wire    [`CHX_DCODE_W-1:0] poison_code_fifo;
@@ -134,8 +134,8 @@ module chx_data_buf #(
   chx_data_sweep u_sweep (
       .clk          (clk),
       .rst_n        (rst_n),
-      .sweep_reg    (sweep_reg),
-      .sweep_row_reg(sweep_row_reg),
+      .sweep_reg    (sweeping),
+      .sweep_row_reg(sweep_row),
       .poison_bank0 (poison_code0),
       .poison_bank1 (poison_code1),
       .poison_fifo  (poison_code_fifo)
@@ -186,7 +186,7 @@ module chx_data_buf #(
   wire test_beat_sel;
   wire [`CHX_DCODE_W-1:0] test_flip;
   reg mrg_valid_reg;
-  wire test_write_grant = test_write_req & ~mrg_valid_reg & ~sweep_reg;
+  wire test_write_grant = test_write_req & ~mrg_valid_reg & ~sweeping;
   wire test_read_grant = test_read_req & ~merge_accept & ~w_accept;
   wire rdo_valid;
   wire rdo_test;
@@ -414,20 +414,20 @@ module chx_data_buf #(
   endgenerate
 
   wire [`CHX_DCODE_W-1:0] wr_bank_code = wr_code ^ (test_flip & {`CHX_DCODE_W{wr_test_reg}});
-  wire [1:0] bank_wr_en = {2{sweep_reg}} | ({2{wr_valid_reg}} & {wr_beat_reg, ~wr_beat_reg});
-  wire [`CHX_DBL_W-1:0] wr_row = sweep_reg ? sweep_row_reg : wr_line_reg;
-  wire [`CHX_DBL_W-1:0] wr_index = sweep_reg ? sweep_row_reg : wr_fold_line_reg;
+  wire [1:0] bank_wr_en = {2{sweeping}} | ({2{wr_valid_reg}} & {wr_beat_reg, ~wr_beat_reg});
+  wire [`CHX_DBL_W-1:0] wr_row = sweeping ? sweep_row : wr_line_reg;
+  wire [`CHX_DBL_W-1:0] wr_index = sweeping ? sweep_row : wr_fold_line_reg;
   wire [BANK_W-1:0] bank0_wr_data;
   wire [BANK_W-1:0] bank1_wr_data;
   wire [BANK_W-1:0] bank_wr_mask;
 
   generate
     for (n = 0; n < COLUMNS; n = n + 1) begin : g_wr_column
-      wire [COLUMN_W-1:0] code0 = sweep_reg ? poison_code0[n*COLUMN_W+:COLUMN_W] :
+      wire [COLUMN_W-1:0] code0 = sweeping ? poison_code0[n*COLUMN_W+:COLUMN_W] :
           wr_bank_code[n*COLUMN_W+:COLUMN_W];
-      wire [COLUMN_W-1:0] code1 = sweep_reg ? poison_code1[n*COLUMN_W+:COLUMN_W] :
+      wire [COLUMN_W-1:0] code1 = sweeping ? poison_code1[n*COLUMN_W+:COLUMN_W] :
           wr_bank_code[n*COLUMN_W+:COLUMN_W];
-      wire [COLUMN_W-1:0] mask = {COLUMN_W{sweep_reg}} | wr_code_mask[n*COLUMN_W+:COLUMN_W];
+      wire [COLUMN_W-1:0] mask = {COLUMN_W{sweeping}} | wr_code_mask[n*COLUMN_W+:COLUMN_W];
 
       assign bank0_wr_data[n*MACRO_W+:MACRO_W] = {9'd0, wr_index, code0};
       assign bank1_wr_data[n*MACRO_W+:MACRO_W] = {9'd0, wr_index, code1};
@@ -710,8 +710,8 @@ module chx_data_buf #(
   endgenerate
 
   always @(posedge clk) begin
-    if (sweep_reg) begin
-      fifo_mem_reg[sweep_row_reg[`CHX_RDF_W-1:0]] <= poison_code_fifo;
+    if (sweeping) begin
+      fifo_mem_reg[sweep_row[`CHX_RDF_W-1:0]] <= poison_code_fifo;
     end else if (r_in_reg) begin
       fifo_mem_reg[r_in_slot_reg] <= fifo_in_code;
     end
