@@ -371,7 +371,9 @@ endtask
 
 // The array test read with a row-address fault on all six macros of the bank, in an idle
 // buffer where the write and the read take the first two cycles: every word of the spare line
-// comes from another row, whose indices differ.
+// comes from another row, whose indices differ. That row holds its poison word, which against
+// the spare line's fold reads as a corrected word with the code's present table, so the
+// mismatch must come from the index check.
 task automatic array_test_row_fault(bit beat);
   test_event.cycle = -1;
   test_event.port = 3;
@@ -392,7 +394,7 @@ task automatic array_test_row_fault(bit beat);
   step();
   test_start = 1'b0;
   repeat (2) step();
-  force_row_fault(beat, -1, 7'h01);
+  force_row_fault(beat, -1, 7'h02);
   step();
   release_row_fault();
   while (test_busy) step();
