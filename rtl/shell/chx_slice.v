@@ -1,4 +1,5 @@
-// One slice: the main and shadow cores, the lockstep shell, the tag RAM and the registers
+// One slice: the main and shadow cores, the lockstep shell, the tag RAM, the line-data buffer and
+// the registers
 
 `include "chx_defines.vh"
 
