@@ -128,7 +128,7 @@ module chx_axi_rdata_sva #(
     input logic                         rdf_beat,
     input logic [$clog2(DEPTH + 1)-1:0] count_reg,
     input logic [    $clog2(DEPTH)-1:0] push_ptr_reg,
-    input logic [      $clog2(DEPTH):0] rdf_slot,
+    input logic [    $clog2(DEPTH)+1:0] rdf_slot,
     input logic [    $clog2(DEPTH)-1:0] pick,
     input logic                         rready_reg,
     input logic                         rready_d1_reg,
@@ -267,12 +267,12 @@ module chx_core_data_sva #(
     input logic                     dbw_valid,
     input logic [   `CHX_DBL_W-1:0] dbw_line,
     input logic                     dbw_beat,
-    input logic                     dbw_gen,
+    input logic [              1:0] dbw_gen,
     input logic [`CHX_DB_WORDS-1:0] dbw_merge,
     input logic                     w_valid,
     input logic [   `CHX_DBL_W-1:0] w_line,
     input logic                     w_beat,
-    input logic                     w_gen,
+    input logic [              1:0] w_gen,
     input logic [    `CHX_BE_W-1:0] w_strb
 );
 
@@ -282,7 +282,7 @@ module chx_core_data_sva #(
 
   longint cycle;
   longint written_at[NUM_LINES][2];
-  logic write_gen[NUM_LINES][2];
+  logic [1:0] write_gen[NUM_LINES][2];
   int dbw_index;
   int w_index;
 
@@ -295,7 +295,7 @@ module chx_core_data_sva #(
       for (int line = 0; line < NUM_LINES; line++) begin
         for (int beat = 0; beat < 2; beat++) begin
           written_at[line][beat] <= -100;
-          write_gen[line][beat]  <= 1'b0;
+          write_gen[line][beat]  <= 2'b00;
         end
       end
     end else begin

@@ -149,16 +149,16 @@ module chx_line_map_sva #(
     parameter NUM_TRK   = 64,
     parameter WBQ_DEPTH = 48
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  fenced,
-    input logic [   NUM_TRK-1:0] alloc,
-    input logic                  swap_valid,
-    input logic [           5:0] swap_trk,
-    input logic [`CHX_DBL_W-1:0] trk_line_reg[  NUM_TRK],
-    input logic [   NUM_TRK-1:0] trk_gen_reg,
-    input logic [`CHX_DBL_W-1:0] wbq_line_reg[WBQ_DEPTH],
-    input logic [ WBQ_DEPTH-1:0] wbq_gen_reg
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   fenced,
+    input logic [    NUM_TRK-1:0] alloc,
+    input logic                   swap_valid,
+    input logic [            5:0] swap_trk,
+    input logic [ `CHX_DBL_W-1:0] trk_line_reg[  NUM_TRK],
+    input logic [  2*NUM_TRK-1:0] trk_gen_reg,
+    input logic [ `CHX_DBL_W-1:0] wbq_line_reg[WBQ_DEPTH],
+    input logic [2*WBQ_DEPTH-1:0] wbq_gen_reg
 );
 
   localparam int Owned = NUM_TRK + WBQ_DEPTH;
@@ -166,6 +166,16 @@ module chx_line_map_sva #(
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n || fenced);
+
+  // each allocated tracker's generation one Gray step on, 00 01 11 10
+  function automatic logic [2*NUM_TRK-1:0] gray_step(logic [2*NUM_TRK-1:0] gen,
+                                                     logic [NUM_TRK-1:0] step);
+    logic [1:0] next[4] = '{2'b01, 2'b11, 2'b00, 2'b10};
+    gray_step = gen;
+    for (int trk = 0; trk < NUM_TRK; trk++) begin
+      if (step[trk]) gray_step[2*trk+:2] = next[gen[2*trk+:2]];
+    end
+  endfunction
 
   // every owned line once, and never the spare line or above
   function automatic bit owners_ok();
@@ -185,7 +195,7 @@ module chx_line_map_sva #(
 
   a_owners: assert property (owners_ok());
   a_alloc_not_swapped: assert property (swap_valid |-> (alloc & (1 << swap_trk)) == 0);
-  a_gen_toggles: assert property (##1 !$past(swap_valid) |-> trk_gen_reg == ($past(trk_gen_reg) ^ $past(alloc)));
+  a_gen_advances: assert property (##1 !$past(swap_valid) |-> trk_gen_reg == gray_step($past(trk_gen_reg), $past(alloc)));
   a_gen_kept_in_queue: assert property (##1 !$past(swap_valid) |-> wbq_gen_reg == $past(wbq_gen_reg));
 
   // verilog_format: on

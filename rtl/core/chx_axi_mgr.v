@@ -73,7 +73,8 @@ module chx_axi_mgr #(
     output wire [      WBQ_W-1:0] wr_move_wbq,
     output wire [      WBQ_W-1:0] wbq_map_idx,
     input  wire [ `CHX_DBL_W-1:0] wbq_map_line,
-    input  wire                   wbq_map_gen,
+    input  wire [            1:0] wbq_map_gen,
+    input  wire                   wbq_map_ready,
     input  wire                   merge_hold,
 
     // events into the tracker
@@ -118,12 +119,12 @@ module chx_axi_mgr #(
     output wire [      `CHX_ARID_W:0] rid_count,
 
     // read data towards CompData
-    output wire                rdf_valid,
-    output wire [   RDQ_W-1:0] rdf_rdq,
-    output wire                rdf_beat,
-    output wire [`CHX_RDF_W:0] rdf_slot,
-    output wire                rdf_err,
-    input  wire                rdf_pop,
+    output wire                  rdf_valid,
+    output wire [     RDQ_W-1:0] rdf_rdq,
+    output wire                  rdf_beat,
+    output wire [`CHX_RDF_W+1:0] rdf_slot,
+    output wire                  rdf_err,
+    input  wire                  rdf_pop,
 
     // port buffers, seen as credits
     output wire                   ar_valid,
@@ -137,7 +138,7 @@ module chx_axi_mgr #(
     output wire                   w_valid,
     output wire [ `CHX_DBL_W-1:0] w_line,
     output wire                   w_beat,
-    output wire                   w_gen,
+    output wire [            1:0] w_gen,
     output wire [  `CHX_BE_W-1:0] w_strb,
     output wire                   w_last,
     output wire [`CHX_LINE_W-1:0] w_addr,
@@ -518,6 +519,7 @@ module chx_axi_mgr #(
       .send_idx    (wbq_map_idx),
       .send_line   (wbq_map_line),
       .send_gen    (wbq_map_gen),
+      .send_ready  (wbq_map_ready),
       .merge_hold  (merge_hold),
       .d_look_line (d_look_line),
       .d_look_set  (d_look_set),

@@ -22,12 +22,12 @@ module chx_axi_rdata #(
     input wire             push_last,
     input wire             push_err,
 
-    output reg                 rdf_valid,
-    output reg  [   TRK_W-1:0] rdf_trk,
-    output reg                 rdf_beat,
-    output reg  [`CHX_RDF_W:0] rdf_slot,
-    output reg                 rdf_err,
-    input  wire                rdf_pop,
+    output reg                   rdf_valid,
+    output reg  [     TRK_W-1:0] rdf_trk,
+    output reg                   rdf_beat,
+    output reg  [`CHX_RDF_W+1:0] rdf_slot,
+    output reg                   rdf_err,
+    input  wire                  rdf_pop,
 
     input  wire enable,
     output wire rready
@@ -44,7 +44,7 @@ module chx_axi_rdata #(
   reg     [DEPTH-1:0] leave_reg;
   reg     [DEPTH-1:0] paired_reg;
   reg     [DEPTH-1:0] err_reg;
-  reg     [DEPTH-1:0] wrap_reg;
+  reg     [      1:0] lap_reg                   [0:DEPTH-1];
   reg     [RID_W-1:0] rid_reg                   [0:DEPTH-1];
   reg     [TRK_W-1:0] trk_reg                   [0:DEPTH-1];
   reg     [PTR_W-1:0] partner_reg               [0:DEPTH-1];
@@ -53,18 +53,18 @@ module chx_axi_rdata #(
   integer             entry;
   integer             other;
 
-  // push pointer with its wrap bit
+  // push pointer with its lap count, in Gray order 00 01 11 10
   reg     [PTR_W-1:0] push_ptr_reg;
-  reg                 push_wrap_reg;
+  reg     [      1:0] push_lap_reg;
   wire    [PTR_W-1:0] free_entry = push_ptr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      push_ptr_reg  <= {PTR_W{1'b0}};
-      push_wrap_reg <= 1'b0;
+      push_ptr_reg <= {PTR_W{1'b0}};
+      push_lap_reg <= 2'b00;
     end else if (push_valid) begin
       push_ptr_reg <= push_ptr_reg == LAST_SLOT ? {PTR_W{1'b0}} : push_ptr_reg + 1'b1;
-      if (push_ptr_reg == LAST_SLOT) push_wrap_reg <= ~push_wrap_reg;
+      if (push_ptr_reg == LAST_SLOT) push_lap_reg <= {push_lap_reg[0], ~push_lap_reg[1]};
     end
   end
 
@@ -132,7 +132,7 @@ module chx_axi_rdata #(
     rdf_valid = |candidate;
     rdf_trk   = trk_reg[pick];
     rdf_beat  = beat_reg[pick];
-    rdf_slot  = {wrap_reg[pick], pick};
+    rdf_slot  = {lap_reg[pick], pick};
     rdf_err   = err_reg[pick];
   end
 
@@ -147,7 +147,6 @@ module chx_axi_rdata #(
       leave_reg  <= {DEPTH{1'b0}};
       paired_reg <= {DEPTH{1'b0}};
       err_reg    <= {DEPTH{1'b0}};
-      wrap_reg   <= {DEPTH{1'b0}};
     end else begin
       if (rdf_pop) begin
         valid_reg[pick] <= 1'b0;
@@ -165,7 +164,6 @@ module chx_axi_rdata #(
         beat_reg[free_entry]   <= push_last;
         paired_reg[free_entry] <= 1'b0;
         err_reg[free_entry]    <= push_err;
-        wrap_reg[free_entry]   <= push_wrap_reg;
 
         // a second beat whose first beat has already left may go at once
         leave_reg[free_entry]  <= push_last & ~|partner;
@@ -177,6 +175,7 @@ module chx_axi_rdata #(
     if (push_valid) begin
       rid_reg[free_entry] <= push_rid;
       trk_reg[free_entry] <= push_trk;
+      lap_reg[free_entry] <= push_lap_reg;
     end
     if (|partner) begin
       partner_reg[partner_entry] <= free_entry;

@@ -31,7 +31,8 @@ module chx_axi_wbq #(
     // buffer line of the entry being sent
     output wire [     IDX_W-1:0] send_idx,
     input  wire [`CHX_DBL_W-1:0] send_line,
-    input  wire                  send_gen,
+    input  wire [           1:0] send_gen,
+    input  wire                  send_ready,
 
     // a merge may take the buffer's read port next cycle
     input wire merge_hold,
@@ -55,7 +56,7 @@ module chx_axi_wbq #(
     output reg                    w_valid,
     output reg  [ `CHX_DBL_W-1:0] w_line,
     output reg                    w_beat,
-    output reg                    w_gen,
+    output reg  [            1:0] w_gen,
     output reg  [  `CHX_BE_W-1:0] w_strb,
     output reg                    w_last,
     output reg  [`CHX_LINE_W-1:0] w_addr,
@@ -153,7 +154,7 @@ module chx_axi_wbq #(
 
   wire aw_send = send_busy_reg & ~aw_done_reg & (aw_crd_reg != {CRD_W{1'b0}});
   wire w_send = send_busy_reg & (aw_done_reg | aw_send) & (w_crd_reg != {CRD_W{1'b0}}) &
-      ~merge_hold;
+      send_ready & ~merge_hold;
   wire send_done = w_send & beat_reg;
   wire start = (waiting_reg != {(IDX_W + 1) {1'b0}}) & wid_any_free & (~send_busy_reg | send_done);
   wire [IDX_W-1:0] start_idx = order_reg[order_head_reg];
@@ -257,7 +258,7 @@ module chx_axi_wbq #(
       w_valid  <= 1'b0;
       w_line   <= {`CHX_DBL_W{1'b0}};
       w_beat   <= 1'b0;
-      w_gen    <= 1'b0;
+      w_gen    <= 2'b00;
       w_strb   <= {BE_W{1'b0}};
       w_last   <= 1'b0;
       w_addr   <= {LINE_W{1'b0}};

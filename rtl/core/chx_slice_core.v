@@ -45,7 +45,7 @@ module chx_slice_core #(
     input  wire                   m_rsp_crd,
     output wire                   m_dat_valid,
     output wire [`CHX_DATH_W-1:0] m_dat_flit,
-    output wire [   `CHX_RDF_W:0] m_dat_slot,
+    output wire [ `CHX_RDF_W+1:0] m_dat_slot,
     output wire [`CHX_LINE_W-1:0] m_dat_addr,
     input  wire                   m_dat_crd,
 
@@ -61,7 +61,7 @@ module chx_slice_core #(
     output wire                   w_valid,
     output wire [ `CHX_DBL_W-1:0] w_line,
     output wire                   w_beat,
-    output wire                   w_gen,
+    output wire [            1:0] w_gen,
     output wire [  `CHX_BE_W-1:0] w_strb,
     output wire                   w_last,
     output wire [`CHX_LINE_W-1:0] w_addr,
@@ -71,7 +71,7 @@ module chx_slice_core #(
     output wire                     dbw_valid,
     output wire [   `CHX_DBL_W-1:0] dbw_line,
     output wire                     dbw_beat,
-    output wire                     dbw_gen,
+    output wire [              1:0] dbw_gen,
     output wire [    `CHX_BE_W-1:0] dbw_take,
     output wire [`CHX_DB_WORDS-1:0] dbw_merge,
     output wire [  `CHX_LINE_W-1:0] dbw_addr,
@@ -309,16 +309,17 @@ module chx_slice_core #(
   wire [     `CHX_WBQ_W-1:0] wr_move_wbq;
   wire [          TRK_W-1:0] map_trk;
   wire [     `CHX_DBL_W-1:0] map_trk_line;
-  wire                       map_trk_gen;
+  wire [                1:0] map_trk_gen;
   wire [     `CHX_WBQ_W-1:0] map_wbq;
   wire [     `CHX_DBL_W-1:0] map_wbq_line;
-  wire                       map_wbq_gen;
+  wire [                1:0] map_wbq_gen;
+  wire                       map_wbq_ready;
 
   // read-data FIFO headers towards m_dat
   wire                       rdf_valid;
   wire [          RDQ_W-1:0] rdf_rdq;
   wire                       rdf_beat;
-  wire [       `CHX_RDF_W:0] rdf_slot;
+  wire [     `CHX_RDF_W+1:0] rdf_slot;
   wire                       rdf_err;
   wire                       rdf_pop;
 
@@ -716,6 +717,7 @@ module chx_slice_core #(
       .wbq_map_idx     (map_wbq),
       .wbq_map_line    (map_wbq_line),
       .wbq_map_gen     (map_wbq_gen),
+      .wbq_map_ready   (map_wbq_ready),
       .merge_hold      (merge_hold),
       .ev_wrq_valid    (ev_wrq_valid),
       .ev_wrq_trk      (ev_wrq_trk),
@@ -802,12 +804,15 @@ module chx_slice_core #(
       .swap_valid(wr_move_valid),
       .swap_trk  (wr_move_trk),
       .swap_wbq  (wr_move_wbq),
+      .dbw_valid (dbw_valid),
+      .dbw_line  (dbw_line),
       .trk_idx   (map_trk),
       .trk_line  (map_trk_line),
       .trk_gen   (map_trk_gen),
       .wbq_idx   (map_wbq),
       .wbq_line  (map_wbq_line),
-      .wbq_gen   (map_wbq_gen)
+      .wbq_gen   (map_wbq_gen),
+      .wbq_ready (map_wbq_ready)
   );
 
 endmodule

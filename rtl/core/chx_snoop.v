@@ -36,7 +36,7 @@ module chx_snoop #(
     input  wire                   m_rsp_crd,
     output wire                   m_dat_valid,
     output wire [`CHX_DATH_W-1:0] m_dat_flit,
-    output wire [   `CHX_RDF_W:0] m_dat_slot,
+    output wire [ `CHX_RDF_W+1:0] m_dat_slot,
     output wire [`CHX_LINE_W-1:0] m_dat_addr,
     input  wire                   m_dat_crd,
 
@@ -68,11 +68,11 @@ module chx_snoop #(
     output wire [  2*`CHX_BE_W-1:0] slot_rd_mask,
     output wire [        TRK_W-1:0] map_trk,
     input  wire [   `CHX_DBL_W-1:0] map_line,
-    input  wire                     map_gen,
+    input  wire [              1:0] map_gen,
     output wire                     dbw_valid,
     output wire [   `CHX_DBL_W-1:0] dbw_line,
     output wire                     dbw_beat,
-    output wire                     dbw_gen,
+    output wire [              1:0] dbw_gen,
     output wire [    `CHX_BE_W-1:0] dbw_take,
     output wire [`CHX_DB_WORDS-1:0] dbw_merge,
     output wire [  `CHX_LINE_W-1:0] dbw_addr,
@@ -86,12 +86,12 @@ module chx_snoop #(
     input  wire [   `CHX_ST_W-1:0] info_state,
 
     // read data from memory
-    input  wire                rdf_valid,
-    input  wire [   RDQ_W-1:0] rdf_rdq,
-    input  wire                rdf_beat,
-    input  wire [`CHX_RDF_W:0] rdf_slot,
-    input  wire                rdf_err,
-    output wire                rdf_pop,
+    input  wire                  rdf_valid,
+    input  wire [     RDQ_W-1:0] rdf_rdq,
+    input  wire                  rdf_beat,
+    input  wire [`CHX_RDF_W+1:0] rdf_slot,
+    input  wire                  rdf_err,
+    output wire                  rdf_pop,
 
     // events into the tracker
     output wire [                1:0] ev_rsp_valid,
@@ -263,7 +263,7 @@ module chx_snoop #(
   // CompData from memory
   reg                    m_dat_valid_reg;
   reg  [`CHX_DATH_W-1:0] m_dat_flit_reg;
-  reg  [   `CHX_RDF_W:0] m_dat_slot_reg;
+  reg  [ `CHX_RDF_W+1:0] m_dat_slot_reg;
   reg  [`CHX_LINE_W-1:0] m_dat_addr_reg;
   reg  [      CRD_W-1:0] dat_crd_reg;
   reg                    ev_cdat_valid_reg;
@@ -297,7 +297,7 @@ module chx_snoop #(
     if (!rst_n) begin
       m_dat_valid_reg <= 1'b0;
       m_dat_flit_reg <= {`CHX_DATH_W{1'b0}};
-      m_dat_slot_reg <= {(`CHX_RDF_W + 1) {1'b0}};
+      m_dat_slot_reg <= {(`CHX_RDF_W + 2) {1'b0}};
       m_dat_addr_reg <= {`CHX_LINE_W{1'b0}};
       ev_cdat_valid_reg <= 1'b0;
       ev_cdat_rdq_reg <= {RDQ_W{1'b0}};

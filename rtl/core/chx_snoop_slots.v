@@ -25,7 +25,7 @@ module chx_snoop_slots #(
     // buffer line of the held beat's tracker
     output wire [     TRK_W-1:0] map_trk,
     input  wire [`CHX_DBL_W-1:0] map_line,
-    input  wire                  map_gen,
+    input  wire [           1:0] map_gen,
 
     input  wire                   slot_clr_valid,
     input  wire [      TRK_W-1:0] slot_clr_trk,
@@ -36,7 +36,7 @@ module chx_snoop_slots #(
     output reg                     dbw_valid,
     output reg [   `CHX_DBL_W-1:0] dbw_line,
     output reg                     dbw_beat,
-    output reg                     dbw_gen,
+    output reg [              1:0] dbw_gen,
     output reg [    `CHX_BE_W-1:0] dbw_take,
     output reg [`CHX_DB_WORDS-1:0] dbw_merge,
     output reg [  `CHX_LINE_W-1:0] dbw_addr,
@@ -143,7 +143,7 @@ module chx_snoop_slots #(
       dbw_valid <= 1'b0;
       dbw_line  <= {`CHX_DBL_W{1'b0}};
       dbw_beat  <= 1'b0;
-      dbw_gen   <= 1'b0;
+      dbw_gen   <= 2'b00;
       dbw_take  <= {BE_W{1'b0}};
       dbw_merge <= {WORDS{1'b0}};
       dbw_addr  <= {`CHX_LINE_W{1'b0}};
