@@ -34,7 +34,7 @@ module tb_slice_core;
   logic m_rsp_crd;
   wire m_dat_valid;
   wire [`CHX_DATH_W-1:0] m_dat_flit;
-  wire [`CHX_RDF_W:0] m_dat_slot;
+  wire [`CHX_RDF_W+1:0] m_dat_slot;
   wire [`CHX_LINE_W-1:0] m_dat_addr;
   logic m_dat_crd;
   wire ar_valid;
@@ -48,14 +48,14 @@ module tb_slice_core;
   wire w_valid;
   wire [`CHX_DBL_W-1:0] w_line;
   wire w_beat;
-  wire w_gen;
+  wire [1:0] w_gen;
   wire [`CHX_BE_W-1:0] w_strb;
   wire w_last;
   wire [`CHX_LINE_W-1:0] w_addr;
   wire dbw_valid;
   wire [`CHX_DBL_W-1:0] dbw_line;
   wire dbw_beat;
-  wire dbw_gen;
+  wire [1:0] dbw_gen;
   wire [`CHX_BE_W-1:0] dbw_take;
   wire [`CHX_DB_WORDS-1:0] dbw_merge;
   wire [`CHX_LINE_W-1:0] dbw_addr;
@@ -326,7 +326,7 @@ module tb_slice_core;
   typedef struct {
     beat_t data;
     logic [3:0] written;
-    logic [3:0] gen;
+    logic [7:0] gen;
   } stored_t;
 
   txn_t txns[int];
@@ -368,10 +368,10 @@ module tb_slice_core;
   line_t fifo_line[FifoSlots];
   int fifo_beat[FifoSlots];
   bit fifo_full[FifoSlots];
-  bit fifo_wrap[FifoSlots];
+  bit [1:0] fifo_lap[FifoSlots];
   int fifo_named[FifoSlots];
   int fifo_push = 0;
-  bit fifo_push_wrap = 0;
+  bit [1:0] fifo_push_lap = 0;
 
   // results
   int latency_min;
@@ -406,6 +406,11 @@ module tb_slice_core;
     return be;
   endfunction
 
+  // lap count order 00 01 11 10
+  function automatic bit [1:0] gray_next(bit [1:0] lap);
+    return {lap[0], !lap[1]};
+  endfunction
+
   function automatic void apply_writes();
     while (pending.size() != 0 && pending[0].apply_cycle <= now) begin
       buffer_write_t command = pending.pop_front();
@@ -419,7 +424,7 @@ module tb_slice_core;
         end else begin
           stored.data[word*64+:64] = command.data[word*64+:64];
           stored.written[word] = 1'b1;
-          stored.gen[word] = 1'(command.gen);
+          stored.gen[word*2+:2] = 2'(command.gen);
         end
       end
       buffer[key] = stored;
@@ -446,7 +451,7 @@ module tb_slice_core;
       fifo_named[slot] = -100;
     end
     fifo_push = 0;
-    fifo_push_wrap = 0;
+    fifo_push_lap = 0;
     req_credits_held = 0;
     dat_credits_held = 0;
     mdat_credits_withheld = 0;
@@ -546,7 +551,7 @@ module tb_slice_core;
         if (int'(w_beat) != t.w_beats || w_last != (t.w_beats == 1) || w_strb != t.be[t.w_beats])
           error($sformatf("W command beat %0d last %b strobes %h", w_beat, w_last, w_strb));
         for (int word = 0; word < 4; word++) begin
-          if (w_strb[word*8+:8] != 0 && !(stored.written[word] && stored.gen[word] == w_gen))
+          if (w_strb[word*8+:8] != 0 && !(stored.written[word] && stored.gen[word*2+:2] == w_gen))
             error($sformatf("W reads word %0d of line %0d from another use", word, w_line));
         end
         for (int index = 0; index < 32; index++) begin
@@ -583,7 +588,7 @@ module tb_slice_core;
     if (m_dat_valid) begin
       int slot = int'(m_dat_slot[`CHX_RDF_W-1:0]);
       int txnid = int'(m_dat_flit[`CHX_DAT_TXNID]);
-      if (!fifo_full[slot] || fifo_wrap[slot] != m_dat_slot[`CHX_RDF_W])
+      if (!fifo_full[slot] || fifo_lap[slot] != m_dat_slot[`CHX_RDF_W+:2])
         error($sformatf("CompData names FIFO slot %0d, which holds no beat", slot));
       else if (!txns.exists(
               txnid
@@ -625,8 +630,8 @@ module tb_slice_core;
         fifo_line[fifo_push] = read.line;
         fifo_beat[fifo_push] = read.next_beat;
         fifo_full[fifo_push] = 1;
-        fifo_wrap[fifo_push] = fifo_push_wrap;
-        if (fifo_push == FifoSlots - 1) fifo_push_wrap = !fifo_push_wrap;
+        fifo_lap[fifo_push]  = fifo_push_lap;
+        if (fifo_push == FifoSlots - 1) fifo_push_lap = gray_next(fifo_push_lap);
         fifo_push = (fifo_push + 1) % FifoSlots;
         r_beats++;
         r_next_valid = 1;

@@ -25,143 +25,144 @@ module tb_snpaxi;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic                          rst_n;
-  logic                          sweep_done;
-  logic [                   1:0] s_rsp_valid;
-  logic [   2*`CHX_RSP_W-1:0]    s_rsp_flit;
-  logic [                   1:0] s_rsp_crd;
-  logic                          s_dat_valid;
-  logic [    `CHX_DATH_W-1:0]    s_dat_flit;
-  logic                          s_dat_crd;
-  logic                          m_snp_valid;
-  logic [     `CHX_SNP_W-1:0]    m_snp_flit;
-  logic                          m_snp_crd;
-  logic                          m_rsp_valid;
-  logic [     `CHX_RSP_W-1:0]    m_rsp_flit;
-  logic                          m_rsp_crd;
-  logic                          m_dat_valid;
-  logic [    `CHX_DATH_W-1:0]    m_dat_flit;
-  logic [       `CHX_RDF_W:0]    m_dat_slot;
-  logic [    `CHX_LINE_W-1:0]    m_dat_addr;
-  logic                          m_dat_crd;
-  logic                          d_snp_valid;
-  logic [     `CHX_SNP_W-1:0]    d_snp_flit;
-  logic                          iss_snp_rsv;
-  logic                          snp_room;
-  logic                          snp_age_hold;
-  logic                          trk_snp_valid;
-  logic [     `CHX_SNP_W-1:0]    trk_snp_flit;
-  logic                          trk_snp_ready;
-  logic                          trk_rsp_valid;
-  logic [     `CHX_RSP_W-1:0]    trk_rsp_flit;
-  logic                          trk_rsp_ready;
-  logic                          ing_rsp_valid;
-  logic [     `CHX_RSP_W-1:0]    ing_rsp_flit;
-  logic                          ing_rsp_ready;
-  logic                          slot_wr_valid;
-  logic                          slot_wr_snoop;
-  logic                          slot_clr_valid;
-  logic [            TrkW-1:0]   slot_clr_trk;
-  logic [    `CHX_LINE_W-1:0]    slot_wr_addr;
-  logic [          NumTrk-1:0]   trk_alloc;
-  logic [            TrkW-1:0]   slot_rd_trk;
-  logic [    2*`CHX_BE_W-1:0]    slot_rd_mask;
-  logic [            TrkW-1:0]   map_trk;
-  logic [     `CHX_DBL_W-1:0]    map_trk_line;
-  logic                          map_trk_gen;
-  logic [     `CHX_WBQ_W-1:0]    map_wbq;
-  logic [     `CHX_DBL_W-1:0]    map_wbq_line;
-  logic                          map_wbq_gen;
-  logic                          merge_hold;
-  logic                          wr_move_valid;
-  logic [            TrkW-1:0]   wr_move_trk;
-  logic [     `CHX_WBQ_W-1:0]    wr_move_wbq;
-  logic                          dbw_valid;
-  logic [     `CHX_DBL_W-1:0]    dbw_line;
-  logic                          dbw_beat;
-  logic                          dbw_gen;
-  logic [      `CHX_BE_W-1:0]    dbw_take;
-  logic [  `CHX_DB_WORDS-1:0]    dbw_merge;
-  logic [    `CHX_LINE_W-1:0]    dbw_addr;
-  logic [            RdqW-1:0]   info_rdq;
-  logic [    `CHX_LINE_W-1:0]    info_line;
-  logic [   `CHX_AGENT_W-1:0]    info_agent;
-  logic [   `CHX_TXNID_W-1:0]    info_txnid;
-  logic [      `CHX_ST_W-1:0]    info_state;
-  logic                          rdf_valid;
-  logic [            RdqW-1:0]   rdf_rdq;
-  logic                          rdf_beat;
-  logic [       `CHX_RDF_W:0]    rdf_slot;
-  logic                          rdf_err;
-  logic                          rdf_pop;
-  logic [                   1:0] ev_rsp_valid;
-  logic [ 2*`CHX_TXNID_W-1:0]   ev_rsp_hid;
-  logic [2*`CHX_RSP_OP_W-1:0]    ev_rsp_op;
-  logic [    2*`CHX_ST_W-1:0]    ev_rsp_state;
-  logic [   2*`CHX_ERR_W-1:0]    ev_rsp_err;
-  logic                          ev_cdat_valid;
-  logic [            RdqW-1:0]   ev_cdat_rdq;
-  logic                          rd_move_valid;
-  logic [            TrkW-1:0]   rd_move_trk;
-  logic [            RdqW-1:0]   rd_move_idx;
-  logic                          ev_move_valid;
-  logic                          rdq_end_valid;
-  logic [            RdqW-1:0]   rdq_end_idx;
-  logic                          rdq_hit;
-  logic [            RdqW-1:0]   rdq_idx;
-  logic                          rdq_rel_valid;
-  logic [            RdqW-1:0]   rdq_rel_idx;
-  logic [              RdqW:0]   rdq_count;
-  logic [    `CHX_LINE_W-1:0]    d_look_line;
-  logic                          wbq_hit;
-  logic [     `CHX_WBQ_W-1:0]    wbq_idx;
-  logic                          d_ar_valid;
-  logic [            TrkW-1:0]   d_ar_trk;
-  logic [    `CHX_LINE_W-1:0]    d_ar_line;
-  logic                          iss_rd_rsv;
-  logic                          rd_room;
-  logic                          rd_age_hold;
-  logic                          trk_rd_valid;
-  logic [            TrkW-1:0]   trk_rd_trk;
-  logic [    `CHX_LINE_W-1:0]    trk_rd_line;
-  logic                          trk_rd_ready;
-  logic                          trk_wr_valid;
-  logic [            TrkW-1:0]   trk_wr_trk;
-  logic [    `CHX_LINE_W-1:0]    trk_wr_line;
-  logic                          trk_wr_ready;
-  logic                          ev_wrq_valid;
-  logic [            TrkW-1:0]   ev_wrq_trk;
-  logic                          wbq_rel_valid;
-  logic [     `CHX_WBQ_W-1:0]    wbq_rel_idx;
-  logic                          ar_valid;
-  logic [    `CHX_ARID_W-1:0]    ar_id;
-  logic [    `CHX_LINE_W-1:0]    ar_line;
-  logic                          ar_crd;
-  logic                          aw_valid;
-  logic [    `CHX_AWID_W-1:0]    aw_id;
-  logic [    `CHX_LINE_W-1:0]    aw_line;
-  logic                          aw_crd;
-  logic                          w_valid;
-  logic [     `CHX_DBL_W-1:0]    w_line;
-  logic                          w_beat;
-  logic                          w_gen;
-  logic [    `CHX_LINE_W-1:0]    w_addr;
-  logic [      `CHX_BE_W-1:0]    w_strb;
-  logic                          w_last;
-  logic                          w_crd;
-  logic                          rready;
-  logic                          r_event;
-  logic [    `CHX_ARID_W-1:0]    r_id;
-  logic [                   1:0] r_resp;
-  logic                          r_last;
-  logic                          bready;
-  logic                          b_event;
-  logic [    `CHX_AWID_W-1:0]    b_id;
-  logic [                   1:0] b_resp;
-  logic                          ev_axi_err_valid;
-  logic                          ev_axi_err_write;
-  logic [    `CHX_ARID_W-1:0]    ev_axi_err_id;
-  logic [                   1:0] ev_axi_err_resp;
+  logic                       rst_n;
+  logic                       sweep_done;
+  logic [                1:0] s_rsp_valid;
+  logic [   2*`CHX_RSP_W-1:0] s_rsp_flit;
+  logic [                1:0] s_rsp_crd;
+  logic                       s_dat_valid;
+  logic [    `CHX_DATH_W-1:0] s_dat_flit;
+  logic                       s_dat_crd;
+  logic                       m_snp_valid;
+  logic [     `CHX_SNP_W-1:0] m_snp_flit;
+  logic                       m_snp_crd;
+  logic                       m_rsp_valid;
+  logic [     `CHX_RSP_W-1:0] m_rsp_flit;
+  logic                       m_rsp_crd;
+  logic                       m_dat_valid;
+  logic [    `CHX_DATH_W-1:0] m_dat_flit;
+  logic [     `CHX_RDF_W+1:0] m_dat_slot;
+  logic [    `CHX_LINE_W-1:0] m_dat_addr;
+  logic                       m_dat_crd;
+  logic                       d_snp_valid;
+  logic [     `CHX_SNP_W-1:0] d_snp_flit;
+  logic                       iss_snp_rsv;
+  logic                       snp_room;
+  logic                       snp_age_hold;
+  logic                       trk_snp_valid;
+  logic [     `CHX_SNP_W-1:0] trk_snp_flit;
+  logic                       trk_snp_ready;
+  logic                       trk_rsp_valid;
+  logic [     `CHX_RSP_W-1:0] trk_rsp_flit;
+  logic                       trk_rsp_ready;
+  logic                       ing_rsp_valid;
+  logic [     `CHX_RSP_W-1:0] ing_rsp_flit;
+  logic                       ing_rsp_ready;
+  logic                       slot_wr_valid;
+  logic                       slot_wr_snoop;
+  logic                       slot_clr_valid;
+  logic [           TrkW-1:0] slot_clr_trk;
+  logic [    `CHX_LINE_W-1:0] slot_wr_addr;
+  logic [         NumTrk-1:0] trk_alloc;
+  logic [           TrkW-1:0] slot_rd_trk;
+  logic [    2*`CHX_BE_W-1:0] slot_rd_mask;
+  logic [           TrkW-1:0] map_trk;
+  logic [     `CHX_DBL_W-1:0] map_trk_line;
+  logic [                1:0] map_trk_gen;
+  logic [     `CHX_WBQ_W-1:0] map_wbq;
+  logic [     `CHX_DBL_W-1:0] map_wbq_line;
+  logic [                1:0] map_wbq_gen;
+  logic                       map_wbq_ready;
+  logic                       merge_hold;
+  logic                       wr_move_valid;
+  logic [           TrkW-1:0] wr_move_trk;
+  logic [     `CHX_WBQ_W-1:0] wr_move_wbq;
+  logic                       dbw_valid;
+  logic [     `CHX_DBL_W-1:0] dbw_line;
+  logic                       dbw_beat;
+  logic [                1:0] dbw_gen;
+  logic [      `CHX_BE_W-1:0] dbw_take;
+  logic [  `CHX_DB_WORDS-1:0] dbw_merge;
+  logic [    `CHX_LINE_W-1:0] dbw_addr;
+  logic [           RdqW-1:0] info_rdq;
+  logic [    `CHX_LINE_W-1:0] info_line;
+  logic [   `CHX_AGENT_W-1:0] info_agent;
+  logic [   `CHX_TXNID_W-1:0] info_txnid;
+  logic [      `CHX_ST_W-1:0] info_state;
+  logic                       rdf_valid;
+  logic [           RdqW-1:0] rdf_rdq;
+  logic                       rdf_beat;
+  logic [     `CHX_RDF_W+1:0] rdf_slot;
+  logic                       rdf_err;
+  logic                       rdf_pop;
+  logic [                1:0] ev_rsp_valid;
+  logic [ 2*`CHX_TXNID_W-1:0] ev_rsp_hid;
+  logic [2*`CHX_RSP_OP_W-1:0] ev_rsp_op;
+  logic [    2*`CHX_ST_W-1:0] ev_rsp_state;
+  logic [   2*`CHX_ERR_W-1:0] ev_rsp_err;
+  logic                       ev_cdat_valid;
+  logic [           RdqW-1:0] ev_cdat_rdq;
+  logic                       rd_move_valid;
+  logic [           TrkW-1:0] rd_move_trk;
+  logic [           RdqW-1:0] rd_move_idx;
+  logic                       ev_move_valid;
+  logic                       rdq_end_valid;
+  logic [           RdqW-1:0] rdq_end_idx;
+  logic                       rdq_hit;
+  logic [           RdqW-1:0] rdq_idx;
+  logic                       rdq_rel_valid;
+  logic [           RdqW-1:0] rdq_rel_idx;
+  logic [             RdqW:0] rdq_count;
+  logic [    `CHX_LINE_W-1:0] d_look_line;
+  logic                       wbq_hit;
+  logic [     `CHX_WBQ_W-1:0] wbq_idx;
+  logic                       d_ar_valid;
+  logic [           TrkW-1:0] d_ar_trk;
+  logic [    `CHX_LINE_W-1:0] d_ar_line;
+  logic                       iss_rd_rsv;
+  logic                       rd_room;
+  logic                       rd_age_hold;
+  logic                       trk_rd_valid;
+  logic [           TrkW-1:0] trk_rd_trk;
+  logic [    `CHX_LINE_W-1:0] trk_rd_line;
+  logic                       trk_rd_ready;
+  logic                       trk_wr_valid;
+  logic [           TrkW-1:0] trk_wr_trk;
+  logic [    `CHX_LINE_W-1:0] trk_wr_line;
+  logic                       trk_wr_ready;
+  logic                       ev_wrq_valid;
+  logic [           TrkW-1:0] ev_wrq_trk;
+  logic                       wbq_rel_valid;
+  logic [     `CHX_WBQ_W-1:0] wbq_rel_idx;
+  logic                       ar_valid;
+  logic [    `CHX_ARID_W-1:0] ar_id;
+  logic [    `CHX_LINE_W-1:0] ar_line;
+  logic                       ar_crd;
+  logic                       aw_valid;
+  logic [    `CHX_AWID_W-1:0] aw_id;
+  logic [    `CHX_LINE_W-1:0] aw_line;
+  logic                       aw_crd;
+  logic                       w_valid;
+  logic [     `CHX_DBL_W-1:0] w_line;
+  logic                       w_beat;
+  logic [                1:0] w_gen;
+  logic [    `CHX_LINE_W-1:0] w_addr;
+  logic [      `CHX_BE_W-1:0] w_strb;
+  logic                       w_last;
+  logic                       w_crd;
+  logic                       rready;
+  logic                       r_event;
+  logic [    `CHX_ARID_W-1:0] r_id;
+  logic [                1:0] r_resp;
+  logic                       r_last;
+  logic                       bready;
+  logic                       b_event;
+  logic [    `CHX_AWID_W-1:0] b_id;
+  logic [                1:0] b_resp;
+  logic                       ev_axi_err_valid;
+  logic                       ev_axi_err_write;
+  logic [    `CHX_ARID_W-1:0] ev_axi_err_id;
+  logic [                1:0] ev_axi_err_resp;
 
   chx_snoop #(
       .NUM_TRK(NumTrk),
@@ -184,8 +185,8 @@ module tb_snpaxi;
       .m_rsp_crd     (m_rsp_crd),
       .m_dat_valid   (m_dat_valid),
       .m_dat_flit    (m_dat_flit),
-      .m_dat_slot      (m_dat_slot),
-      .m_dat_addr      (m_dat_addr),
+      .m_dat_slot    (m_dat_slot),
+      .m_dat_addr    (m_dat_addr),
       .m_dat_crd     (m_dat_crd),
       .d_snp_valid   (d_snp_valid),
       .d_snp_flit    (d_snp_flit),
@@ -204,30 +205,30 @@ module tb_snpaxi;
       .slot_wr_valid (slot_wr_valid),
       .slot_wr_snoop (slot_wr_snoop),
       .slot_clr_valid(slot_clr_valid),
-      .slot_wr_addr    (slot_wr_addr),
+      .slot_wr_addr  (slot_wr_addr),
       .slot_clr_trk  (slot_clr_trk),
       .slot_rd_trk   (slot_rd_trk),
       .slot_rd_mask  (slot_rd_mask),
-      .map_trk         (map_trk),
-      .map_line        (map_trk_line),
-      .map_gen         (map_trk_gen),
-      .dbw_valid       (dbw_valid),
-      .dbw_line        (dbw_line),
-      .dbw_beat        (dbw_beat),
-      .dbw_gen         (dbw_gen),
-      .dbw_take        (dbw_take),
-      .dbw_merge       (dbw_merge),
-      .dbw_addr        (dbw_addr),
-      .merge_hold      (merge_hold),
+      .map_trk       (map_trk),
+      .map_line      (map_trk_line),
+      .map_gen       (map_trk_gen),
+      .dbw_valid     (dbw_valid),
+      .dbw_line      (dbw_line),
+      .dbw_beat      (dbw_beat),
+      .dbw_gen       (dbw_gen),
+      .dbw_take      (dbw_take),
+      .dbw_merge     (dbw_merge),
+      .dbw_addr      (dbw_addr),
+      .merge_hold    (merge_hold),
       .info_rdq      (info_rdq),
-      .info_line       (info_line),
+      .info_line     (info_line),
       .info_agent    (info_agent),
       .info_txnid    (info_txnid),
       .info_state    (info_state),
       .rdf_valid     (rdf_valid),
       .rdf_rdq       (rdf_rdq),
       .rdf_beat      (rdf_beat),
-      .rdf_slot        (rdf_slot),
+      .rdf_slot      (rdf_slot),
       .rdf_err       (rdf_err),
       .rdf_pop       (rdf_pop),
       .ev_rsp_valid  (ev_rsp_valid),
@@ -282,6 +283,7 @@ module tb_snpaxi;
       .wbq_map_idx     (map_wbq),
       .wbq_map_line    (map_wbq_line),
       .wbq_map_gen     (map_wbq_gen),
+      .wbq_map_ready   (map_wbq_ready),
       .merge_hold      (merge_hold),
       .ev_wrq_valid    (ev_wrq_valid),
       .ev_wrq_trk      (ev_wrq_trk),
@@ -356,6 +358,11 @@ module tb_snpaxi;
   );
 
   // tracker fields for CompData, a fixed function of the tracker index
+  // generation and lap order 00 01 11 10
+  function automatic bit [1:0] gray_next(bit [1:0] count);
+    return {count[0], !count[1]};
+  endfunction
+
   function automatic logic [`CHX_AGENT_W-1:0] agent_of(int trk);
     return 4'(trk % 12);
   endfunction
@@ -433,7 +440,7 @@ module tb_snpaxi;
   logic [`CHX_RSP_W-1:0] m_rsp_flit_shadow;
   logic m_dat_valid_shadow;
   logic [`CHX_DATH_W-1:0] m_dat_flit_shadow;
-  logic [`CHX_RDF_W:0] m_dat_slot_shadow;
+  logic [`CHX_RDF_W+1:0] m_dat_slot_shadow;
   logic [`CHX_LINE_W-1:0] m_dat_addr_shadow;
   logic ar_valid_shadow;
   logic [`CHX_ARID_W-1:0] ar_id_shadow;
@@ -444,12 +451,12 @@ module tb_snpaxi;
   logic w_valid_shadow;
   logic [`CHX_DBL_W-1:0] w_line_shadow;
   logic w_beat_shadow;
-  logic w_gen_shadow;
+  logic [1:0] w_gen_shadow;
   logic [`CHX_LINE_W-1:0] w_addr_shadow;
   logic dbw_valid_shadow;
   logic [`CHX_DBL_W-1:0] dbw_line_shadow;
   logic dbw_beat_shadow;
-  logic dbw_gen_shadow;
+  logic [1:0] dbw_gen_shadow;
   logic [`CHX_BE_W-1:0] dbw_take_shadow;
   logic [`CHX_DB_WORDS-1:0] dbw_merge_shadow;
   logic [`CHX_LINE_W-1:0] dbw_addr_shadow;
@@ -457,10 +464,11 @@ module tb_snpaxi;
   logic [NumTrk-1:0] trk_alloc_shadow;
   logic [TrkW-1:0] map_trk_shadow;
   logic [`CHX_DBL_W-1:0] map_trk_line_shadow;
-  logic map_trk_gen_shadow;
+  logic [1:0] map_trk_gen_shadow;
   logic [`CHX_WBQ_W-1:0] map_wbq_shadow;
   logic [`CHX_DBL_W-1:0] map_wbq_line_shadow;
-  logic map_wbq_gen_shadow;
+  logic [1:0] map_wbq_gen_shadow;
+  logic map_wbq_ready_shadow;
   logic merge_hold_shadow;
   logic wr_move_valid_shadow;
   logic [TrkW-1:0] wr_move_trk_shadow;
@@ -489,14 +497,105 @@ module tb_snpaxi;
   logic rdf_valid_shadow;
   logic [RdqW-1:0] rdf_rdq_shadow;
   logic rdf_beat_shadow;
-  logic [`CHX_RDF_W:0] rdf_slot_shadow;
+  logic [`CHX_RDF_W+1:0] rdf_slot_shadow;
   logic rdf_err_shadow;
   logic rdf_pop_shadow;
   logic ev_cdat_valid_shadow;
   logic [RdqW-1:0] ev_cdat_rdq_shadow;
 
-  localparam int InputW = $bits({rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_wr_addr, trk_alloc, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_resp, r_last, b_event, b_id, b_resp});
-  localparam int OutputW = $bits({s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, m_dat_slot, m_dat_addr, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_line, w_beat, w_gen, w_strb, w_last, w_addr, dbw_valid, dbw_line, dbw_beat, dbw_gen, dbw_take, dbw_merge, dbw_addr, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold});
+  localparam int InputW = $bits(
+      {
+        rst_n,
+        sweep_done,
+        s_rsp_valid,
+        s_rsp_flit,
+        s_dat_valid,
+        s_dat_flit,
+        m_snp_crd,
+        m_rsp_crd,
+        m_dat_crd,
+        iss_snp_rsv,
+        iss_rd_rsv,
+        d_snp_valid,
+        d_snp_flit,
+        trk_snp_valid,
+        trk_snp_flit,
+        trk_rsp_valid,
+        trk_rsp_flit,
+        ing_rsp_valid,
+        ing_rsp_flit,
+        slot_wr_valid,
+        slot_wr_snoop,
+        slot_wr_addr,
+        trk_alloc,
+        slot_clr_valid,
+        slot_clr_trk,
+        d_look_line,
+        d_ar_valid,
+        d_ar_trk,
+        d_ar_line,
+        trk_rd_valid,
+        trk_rd_trk,
+        trk_rd_line,
+        trk_wr_valid,
+        trk_wr_trk,
+        trk_wr_line,
+        ar_crd,
+        aw_crd,
+        w_crd,
+        r_event,
+        r_id,
+        r_resp,
+        r_last,
+        b_event,
+        b_id,
+        b_resp
+      }
+  );
+  localparam int OutputW = $bits(
+      {
+        s_rsp_crd,
+        s_dat_crd,
+        m_snp_valid,
+        m_snp_flit,
+        m_rsp_valid,
+        m_rsp_flit,
+        m_dat_valid,
+        m_dat_flit,
+        m_dat_slot,
+        m_dat_addr,
+        ar_valid,
+        ar_id,
+        ar_line,
+        aw_valid,
+        aw_id,
+        aw_line,
+        w_valid,
+        w_line,
+        w_beat,
+        w_gen,
+        w_strb,
+        w_last,
+        w_addr,
+        dbw_valid,
+        dbw_line,
+        dbw_beat,
+        dbw_gen,
+        dbw_take,
+        dbw_merge,
+        dbw_addr,
+        rready,
+        bready,
+        ev_axi_err_valid,
+        ev_axi_err_write,
+        ev_axi_err_id,
+        ev_axi_err_resp,
+        snp_room,
+        snp_age_hold,
+        rd_room,
+        rd_age_hold
+      }
+  );
 
   logic [InputW-1:0] input_delay[2];
   logic [OutputW-1:0] output_delay[2];
@@ -504,15 +603,102 @@ module tb_snpaxi;
 
   // The delay lines start from random values, so the shadow is held in reset until they are full.
   logic rst_n_delayed;
-  int   delay_filled = 0;
+  int delay_filled = 0;
 
   always @(posedge clk) if (delay_filled < 2) delay_filled <= delay_filled + 1;
   assign rst_n_shadow = rst_n_delayed && delay_filled == 2;
 
   always @(posedge clk) begin
-    input_delay[0] <= {rst_n, sweep_done, s_rsp_valid, s_rsp_flit, s_dat_valid, s_dat_flit, m_snp_crd, m_rsp_crd, m_dat_crd, iss_snp_rsv, iss_rd_rsv, d_snp_valid, d_snp_flit, trk_snp_valid, trk_snp_flit, trk_rsp_valid, trk_rsp_flit, ing_rsp_valid, ing_rsp_flit, slot_wr_valid, slot_wr_snoop, slot_wr_addr, trk_alloc, slot_clr_valid, slot_clr_trk, d_look_line, d_ar_valid, d_ar_trk, d_ar_line, trk_rd_valid, trk_rd_trk, trk_rd_line, trk_wr_valid, trk_wr_trk, trk_wr_line, ar_crd, aw_crd, w_crd, r_event, r_id, r_resp, r_last, b_event, b_id, b_resp};
+    input_delay[0] <= {
+      rst_n,
+      sweep_done,
+      s_rsp_valid,
+      s_rsp_flit,
+      s_dat_valid,
+      s_dat_flit,
+      m_snp_crd,
+      m_rsp_crd,
+      m_dat_crd,
+      iss_snp_rsv,
+      iss_rd_rsv,
+      d_snp_valid,
+      d_snp_flit,
+      trk_snp_valid,
+      trk_snp_flit,
+      trk_rsp_valid,
+      trk_rsp_flit,
+      ing_rsp_valid,
+      ing_rsp_flit,
+      slot_wr_valid,
+      slot_wr_snoop,
+      slot_wr_addr,
+      trk_alloc,
+      slot_clr_valid,
+      slot_clr_trk,
+      d_look_line,
+      d_ar_valid,
+      d_ar_trk,
+      d_ar_line,
+      trk_rd_valid,
+      trk_rd_trk,
+      trk_rd_line,
+      trk_wr_valid,
+      trk_wr_trk,
+      trk_wr_line,
+      ar_crd,
+      aw_crd,
+      w_crd,
+      r_event,
+      r_id,
+      r_resp,
+      r_last,
+      b_event,
+      b_id,
+      b_resp
+    };
     input_delay[1] <= input_delay[0];
-    output_delay[0] <= {s_rsp_crd, s_dat_crd, m_snp_valid, m_snp_flit, m_rsp_valid, m_rsp_flit, m_dat_valid, m_dat_flit, m_dat_slot, m_dat_addr, ar_valid, ar_id, ar_line, aw_valid, aw_id, aw_line, w_valid, w_line, w_beat, w_gen, w_strb, w_last, w_addr, dbw_valid, dbw_line, dbw_beat, dbw_gen, dbw_take, dbw_merge, dbw_addr, rready, bready, ev_axi_err_valid, ev_axi_err_write, ev_axi_err_id, ev_axi_err_resp, snp_room, snp_age_hold, rd_room, rd_age_hold};
+    output_delay[0] <= {
+      s_rsp_crd,
+      s_dat_crd,
+      m_snp_valid,
+      m_snp_flit,
+      m_rsp_valid,
+      m_rsp_flit,
+      m_dat_valid,
+      m_dat_flit,
+      m_dat_slot,
+      m_dat_addr,
+      ar_valid,
+      ar_id,
+      ar_line,
+      aw_valid,
+      aw_id,
+      aw_line,
+      w_valid,
+      w_line,
+      w_beat,
+      w_gen,
+      w_strb,
+      w_last,
+      w_addr,
+      dbw_valid,
+      dbw_line,
+      dbw_beat,
+      dbw_gen,
+      dbw_take,
+      dbw_merge,
+      dbw_addr,
+      rready,
+      bready,
+      ev_axi_err_valid,
+      ev_axi_err_write,
+      ev_axi_err_id,
+      ev_axi_err_resp,
+      snp_room,
+      snp_age_hold,
+      rd_room,
+      rd_age_hold
+    };
     output_delay[1] <= output_delay[0];
   end
 
@@ -521,8 +707,9 @@ module tb_snpaxi;
   always @(posedge clk) begin
     if (!rst_n_shadow) shadow_compare <= 1'b1;
     if (shadow_compare && rst_n_shadow) begin
-      check(output_delay[1] == {s_rsp_crd_shadow, s_dat_crd_shadow, m_snp_valid_shadow, m_snp_flit_shadow, m_rsp_valid_shadow, m_rsp_flit_shadow, m_dat_valid_shadow, m_dat_flit_shadow, m_dat_slot_shadow, m_dat_addr_shadow, ar_valid_shadow, ar_id_shadow, ar_line_shadow, aw_valid_shadow, aw_id_shadow, aw_line_shadow, w_valid_shadow, w_line_shadow, w_beat_shadow, w_gen_shadow, w_strb_shadow, w_last_shadow, w_addr_shadow, dbw_valid_shadow, dbw_line_shadow, dbw_beat_shadow, dbw_gen_shadow, dbw_take_shadow, dbw_merge_shadow, dbw_addr_shadow, rready_shadow, bready_shadow, ev_axi_err_valid_shadow, ev_axi_err_write_shadow, ev_axi_err_id_shadow, ev_axi_err_resp_shadow, snp_room_shadow, snp_age_hold_shadow, rd_room_shadow, rd_age_hold_shadow},
-            "shadow copy matches two cycles later");
+      check(
+          output_delay[1] == {s_rsp_crd_shadow, s_dat_crd_shadow, m_snp_valid_shadow, m_snp_flit_shadow, m_rsp_valid_shadow, m_rsp_flit_shadow, m_dat_valid_shadow, m_dat_flit_shadow, m_dat_slot_shadow, m_dat_addr_shadow, ar_valid_shadow, ar_id_shadow, ar_line_shadow, aw_valid_shadow, aw_id_shadow, aw_line_shadow, w_valid_shadow, w_line_shadow, w_beat_shadow, w_gen_shadow, w_strb_shadow, w_last_shadow, w_addr_shadow, dbw_valid_shadow, dbw_line_shadow, dbw_beat_shadow, dbw_gen_shadow, dbw_take_shadow, dbw_merge_shadow, dbw_addr_shadow, rready_shadow, bready_shadow, ev_axi_err_valid_shadow, ev_axi_err_write_shadow, ev_axi_err_id_shadow, ev_axi_err_resp_shadow, snp_room_shadow, snp_age_hold_shadow, rd_room_shadow, rd_age_hold_shadow},
+          "shadow copy matches two cycles later");
     end
   end
 
@@ -530,76 +717,76 @@ module tb_snpaxi;
       .NUM_TRK(NumTrk),
       .TRK_W  (TrkW)
   ) u_snoop_shadow (
-      .clk             (clk),
-      .rst_n           (rst_n_shadow),
-      .sweep_done      (sweep_done_shadow),
-      .s_rsp_valid     (s_rsp_valid_shadow),
-      .s_rsp_flit      (s_rsp_flit_shadow),
-      .s_rsp_crd       (s_rsp_crd_shadow),
-      .s_dat_valid     (s_dat_valid_shadow),
-      .s_dat_flit      (s_dat_flit_shadow),
-      .s_dat_crd       (s_dat_crd_shadow),
-      .m_snp_valid     (m_snp_valid_shadow),
-      .m_snp_flit      (m_snp_flit_shadow),
-      .m_snp_crd       (m_snp_crd_shadow),
-      .m_rsp_valid     (m_rsp_valid_shadow),
-      .m_rsp_flit      (m_rsp_flit_shadow),
-      .m_rsp_crd       (m_rsp_crd_shadow),
-      .m_dat_valid     (m_dat_valid_shadow),
-      .m_dat_flit      (m_dat_flit_shadow),
-      .m_dat_slot      (m_dat_slot_shadow),
-      .m_dat_addr      (m_dat_addr_shadow),
-      .m_dat_crd       (m_dat_crd_shadow),
-      .d_snp_valid     (d_snp_valid_shadow),
-      .d_snp_flit      (d_snp_flit_shadow),
-      .iss_snp_rsv     (iss_snp_rsv_shadow),
-      .snp_room        (snp_room_shadow),
-      .snp_age_hold    (snp_age_hold_shadow),
-      .trk_snp_valid   (trk_snp_valid_shadow),
-      .trk_snp_flit    (trk_snp_flit_shadow),
-      .trk_snp_ready   (),
-      .trk_rsp_valid   (trk_rsp_valid_shadow),
-      .trk_rsp_flit    (trk_rsp_flit_shadow),
-      .trk_rsp_ready   (),
-      .ing_rsp_valid   (ing_rsp_valid_shadow),
-      .ing_rsp_flit    (ing_rsp_flit_shadow),
-      .ing_rsp_ready   (),
-      .slot_wr_valid   (slot_wr_valid_shadow),
-      .slot_wr_snoop   (slot_wr_snoop_shadow),
-      .slot_clr_valid  (slot_clr_valid_shadow),
-      .slot_wr_addr    (slot_wr_addr_shadow),
-      .slot_clr_trk    (slot_clr_trk_shadow),
-      .slot_rd_trk     (slot_rd_trk_shadow),
-      .slot_rd_mask    (slot_rd_mask_shadow),
-      .map_trk         (map_trk_shadow),
-      .map_line        (map_trk_line_shadow),
-      .map_gen         (map_trk_gen_shadow),
-      .dbw_valid       (dbw_valid_shadow),
-      .dbw_line        (dbw_line_shadow),
-      .dbw_beat        (dbw_beat_shadow),
-      .dbw_gen         (dbw_gen_shadow),
-      .dbw_take        (dbw_take_shadow),
-      .dbw_merge       (dbw_merge_shadow),
-      .dbw_addr        (dbw_addr_shadow),
-      .merge_hold      (merge_hold_shadow),
-      .info_rdq        (info_rdq_shadow),
-      .info_line       (info_line_shadow),
-      .info_agent      (info_agent_shadow),
-      .info_txnid      (info_txnid_shadow),
-      .info_state      (info_state_shadow),
-      .rdf_valid       (rdf_valid_shadow),
-      .rdf_rdq         (rdf_rdq_shadow),
-      .rdf_beat        (rdf_beat_shadow),
-      .rdf_slot        (rdf_slot_shadow),
-      .rdf_err         (rdf_err_shadow),
-      .rdf_pop         (rdf_pop_shadow),
-      .ev_rsp_valid    (),
-      .ev_rsp_hid      (),
-      .ev_rsp_op       (),
-      .ev_rsp_state    (),
-      .ev_rsp_err      (),
-      .ev_cdat_valid   (ev_cdat_valid_shadow),
-      .ev_cdat_rdq     (ev_cdat_rdq_shadow)
+      .clk           (clk),
+      .rst_n         (rst_n_shadow),
+      .sweep_done    (sweep_done_shadow),
+      .s_rsp_valid   (s_rsp_valid_shadow),
+      .s_rsp_flit    (s_rsp_flit_shadow),
+      .s_rsp_crd     (s_rsp_crd_shadow),
+      .s_dat_valid   (s_dat_valid_shadow),
+      .s_dat_flit    (s_dat_flit_shadow),
+      .s_dat_crd     (s_dat_crd_shadow),
+      .m_snp_valid   (m_snp_valid_shadow),
+      .m_snp_flit    (m_snp_flit_shadow),
+      .m_snp_crd     (m_snp_crd_shadow),
+      .m_rsp_valid   (m_rsp_valid_shadow),
+      .m_rsp_flit    (m_rsp_flit_shadow),
+      .m_rsp_crd     (m_rsp_crd_shadow),
+      .m_dat_valid   (m_dat_valid_shadow),
+      .m_dat_flit    (m_dat_flit_shadow),
+      .m_dat_slot    (m_dat_slot_shadow),
+      .m_dat_addr    (m_dat_addr_shadow),
+      .m_dat_crd     (m_dat_crd_shadow),
+      .d_snp_valid   (d_snp_valid_shadow),
+      .d_snp_flit    (d_snp_flit_shadow),
+      .iss_snp_rsv   (iss_snp_rsv_shadow),
+      .snp_room      (snp_room_shadow),
+      .snp_age_hold  (snp_age_hold_shadow),
+      .trk_snp_valid (trk_snp_valid_shadow),
+      .trk_snp_flit  (trk_snp_flit_shadow),
+      .trk_snp_ready (),
+      .trk_rsp_valid (trk_rsp_valid_shadow),
+      .trk_rsp_flit  (trk_rsp_flit_shadow),
+      .trk_rsp_ready (),
+      .ing_rsp_valid (ing_rsp_valid_shadow),
+      .ing_rsp_flit  (ing_rsp_flit_shadow),
+      .ing_rsp_ready (),
+      .slot_wr_valid (slot_wr_valid_shadow),
+      .slot_wr_snoop (slot_wr_snoop_shadow),
+      .slot_clr_valid(slot_clr_valid_shadow),
+      .slot_wr_addr  (slot_wr_addr_shadow),
+      .slot_clr_trk  (slot_clr_trk_shadow),
+      .slot_rd_trk   (slot_rd_trk_shadow),
+      .slot_rd_mask  (slot_rd_mask_shadow),
+      .map_trk       (map_trk_shadow),
+      .map_line      (map_trk_line_shadow),
+      .map_gen       (map_trk_gen_shadow),
+      .dbw_valid     (dbw_valid_shadow),
+      .dbw_line      (dbw_line_shadow),
+      .dbw_beat      (dbw_beat_shadow),
+      .dbw_gen       (dbw_gen_shadow),
+      .dbw_take      (dbw_take_shadow),
+      .dbw_merge     (dbw_merge_shadow),
+      .dbw_addr      (dbw_addr_shadow),
+      .merge_hold    (merge_hold_shadow),
+      .info_rdq      (info_rdq_shadow),
+      .info_line     (info_line_shadow),
+      .info_agent    (info_agent_shadow),
+      .info_txnid    (info_txnid_shadow),
+      .info_state    (info_state_shadow),
+      .rdf_valid     (rdf_valid_shadow),
+      .rdf_rdq       (rdf_rdq_shadow),
+      .rdf_beat      (rdf_beat_shadow),
+      .rdf_slot      (rdf_slot_shadow),
+      .rdf_err       (rdf_err_shadow),
+      .rdf_pop       (rdf_pop_shadow),
+      .ev_rsp_valid  (),
+      .ev_rsp_hid    (),
+      .ev_rsp_op     (),
+      .ev_rsp_state  (),
+      .ev_rsp_err    (),
+      .ev_cdat_valid (ev_cdat_valid_shadow),
+      .ev_cdat_rdq   (ev_cdat_rdq_shadow)
   );
 
   chx_axi_mgr #(
@@ -645,6 +832,7 @@ module tb_snpaxi;
       .wbq_map_idx     (map_wbq_shadow),
       .wbq_map_line    (map_wbq_line_shadow),
       .wbq_map_gen     (map_wbq_gen_shadow),
+      .wbq_map_ready   (map_wbq_ready_shadow),
       .merge_hold      (merge_hold_shadow),
       .ev_wrq_valid    (),
       .ev_wrq_trk      (),
@@ -729,12 +917,15 @@ module tb_snpaxi;
       .swap_valid(wr_move_valid),
       .swap_trk  (wr_move_trk),
       .swap_wbq  (wr_move_wbq),
+      .dbw_valid (dbw_valid),
+      .dbw_line  (dbw_line),
       .trk_idx   (map_trk),
       .trk_line  (map_trk_line),
       .trk_gen   (map_trk_gen),
       .wbq_idx   (map_wbq),
       .wbq_line  (map_wbq_line),
-      .wbq_gen   (map_wbq_gen)
+      .wbq_gen   (map_wbq_gen),
+      .wbq_ready (map_wbq_ready)
   );
 
   chx_line_map #(
@@ -747,12 +938,15 @@ module tb_snpaxi;
       .swap_valid(wr_move_valid_shadow),
       .swap_trk  (wr_move_trk_shadow),
       .swap_wbq  (wr_move_wbq_shadow),
+      .dbw_valid (dbw_valid_shadow),
+      .dbw_line  (dbw_line_shadow),
       .trk_idx   (map_trk_shadow),
       .trk_line  (map_trk_line_shadow),
       .trk_gen   (map_trk_gen_shadow),
       .wbq_idx   (map_wbq_shadow),
       .wbq_line  (map_wbq_line_shadow),
-      .wbq_gen   (map_wbq_gen_shadow)
+      .wbq_gen   (map_wbq_gen_shadow),
+      .wbq_ready (map_wbq_ready_shadow)
   );
 
   // memory contents, a hash of line and beat
@@ -800,6 +994,7 @@ module tb_snpaxi;
   int  cycle = 0;
   bit  run_reads = 0;
   bit  run_writes = 0;
+  int  last_beat = -1;
   bit  run_snoops = 0;
   bit  run_responses = 0;
   bit  interleave_reads = 0;
@@ -827,30 +1022,30 @@ module tb_snpaxi;
   // shell model: core outputs reach the port three cycles after their register
 
   typedef struct {
-    logic                  ar_valid;
+    logic                   ar_valid;
     logic [`CHX_ARID_W-1:0] ar_id;
-    line_t                 ar_line;
-    logic                  aw_valid;
+    line_t                  ar_line;
+    logic                   aw_valid;
     logic [`CHX_AWID_W-1:0] aw_id;
-    line_t                 aw_line;
-    logic                  w_valid;
-    beat_t                 w_data;
-    strb_t                 w_strb;
-    logic                  w_last;
-    line_t                 w_addr;
-    logic                  rready;
-    logic                  bready;
-    logic                  m_snp_valid;
-    logic [`CHX_SNP_W-1:0] m_snp_flit;
-    logic                  m_rsp_valid;
-    logic [`CHX_RSP_W-1:0] m_rsp_flit;
-    logic                  m_dat_valid;
+    line_t                  aw_line;
+    logic                   w_valid;
+    beat_t                  w_data;
+    strb_t                  w_strb;
+    logic                   w_last;
+    line_t                  w_addr;
+    logic                   rready;
+    logic                   bready;
+    logic                   m_snp_valid;
+    logic [`CHX_SNP_W-1:0]  m_snp_flit;
+    logic                   m_rsp_valid;
+    logic [`CHX_RSP_W-1:0]  m_rsp_flit;
+    logic                   m_dat_valid;
     logic [`CHX_DATH_W-1:0] m_dat_flit;
-    beat_t                 m_dat_data;
-    bit                    m_dat_alone;
-    line_t                 m_dat_addr;
-    logic [1:0]            s_rsp_crd;
-    logic                  s_dat_crd;
+    beat_t                  m_dat_data;
+    bit                     m_dat_alone;
+    line_t                  m_dat_addr;
+    logic [1:0]             s_rsp_crd;
+    logic                   s_dat_crd;
   } core_out_t;
 
   core_out_t delay_line[3];
@@ -908,43 +1103,43 @@ module tb_snpaxi;
     line_t                  line;
   } addr_t;
 
-  read_t     reads[int];
-  int        rdq_model[int];
-  int        moved_to[int];
-  bit        rdq_sent[int];
-  bit        read_error_of[line_t];
-  bit        read_error0_of[line_t];
-  int        r_beat1_port_cycle[line_t];
-  int        free_read_trk[$];
-  addr_t     ar_buffer[$];
-  mem_read_t mem_reads[$];
-  bit        r_presenting = 0;
-  bit        r_port_valid = 0;
-  logic [`CHX_ARID_W-1:0] r_port_id;
-  logic [1:0] r_port_resp;
-  bit        r_port_last;
-  int        r_index;
-  int        reads_issued = 0;
-  int        reads_done = 0;
-  int        max_rdata_level = 0;
-  int        max_wbq_level = 0;
-  int        max_wid_level = 0;
-  int        wbq_full_refusals = 0;
-  int        early_first_beats = 0;
+  read_t                       reads                        [int];
+  int                          rdq_model                    [int];
+  int                          moved_to                     [int];
+  bit                          rdq_sent                     [int];
+  bit                          read_error_of                [line_t];
+  bit                          read_error0_of               [line_t];
+  int                          r_beat1_port_cycle           [line_t];
+  int                          free_read_trk                [     $];
+  addr_t                       ar_buffer                    [     $];
+  mem_read_t                   mem_reads                    [     $];
+  bit                          r_presenting = 0;
+  bit                          r_port_valid = 0;
+  logic      [`CHX_ARID_W-1:0] r_port_id;
+  logic      [            1:0] r_port_resp;
+  bit                          r_port_last;
+  int                          r_index;
+  int                          reads_issued = 0;
+  int                          reads_done = 0;
+  int                          max_rdata_level = 0;
+  int                          max_wbq_level = 0;
+  int                          max_wid_level = 0;
+  int                          wbq_full_refusals = 0;
+  int                          early_first_beats = 0;
 
   // read-queue lookups and release events
-  line_t     rdq_line_of[int];
-  bit        look_queued_reads = 0;
-  int        rdq_look_hits = 0;
-  int        rdq_look_hits_above_zero = 0;
-  bit        rdq_end_seen = 0;
-  logic [RdqW-1:0] rdq_end_idx_seen;
-  int        expected_read_errors = 0;
-  int        read_errors_total = 0;
-  int        write_errors_total = 0;
-  int        seen_read_errors = 0;
-  bit        rid_in_use[32];
-  line_t     next_line = 34'h1_0000;
+  line_t                       rdq_line_of                  [int];
+  bit                          look_queued_reads = 0;
+  int                          rdq_look_hits = 0;
+  int                          rdq_look_hits_above_zero = 0;
+  bit                          rdq_end_seen = 0;
+  logic      [       RdqW-1:0] rdq_end_idx_seen;
+  int                          expected_read_errors = 0;
+  int                          read_errors_total = 0;
+  int                          write_errors_total = 0;
+  int                          seen_read_errors = 0;
+  bit                          rid_in_use                   [    32];
+  line_t                       next_line = 34'h1_0000;
 
   // first reads and first snoops leave stage D four cycles after issue
   typedef struct {
@@ -979,21 +1174,21 @@ module tb_snpaxi;
     int           wid;
     int           entry;
     int           buffer_line;
-    bit           buffer_gen;
+    bit [1:0]     buffer_gen;
   } write_t;
 
   typedef struct {
-    int                    trk;
-    logic [2:0]            op;
-    int                    beat;
-    beat_t                 data;
-    strb_t                 be;
-    logic [1:0]            err;
-    bit                    last_of_transfer;
-    bit                    transfer_bad;
-    bit                    no_write;
-    bit                    keep;
-    bit                    snoop;
+    int         trk;
+    logic [2:0] op;
+    int         beat;
+    beat_t      data;
+    strb_t      be;
+    logic [1:0] err;
+    bit         last_of_transfer;
+    bit         transfer_bad;
+    bit         no_write;
+    bit         keep;
+    bit         snoop;
   } dat_beat_t;
 
   typedef struct {
@@ -1003,68 +1198,68 @@ module tb_snpaxi;
     bit                     error;
   } mem_b_t;
 
-  write_t    writes[int];
-  int        free_write_trk[$];
-  dat_beat_t beat_plan[int][$];
-  int        write_ready_queue[$];
-  int        write_judged[int][$];
-  int        writes_accepted_order[$];
-  int        writes_done = 0;
-  int        writes_started = 0;
-  addr_t     aw_buffer[$];
-  beat_t     w_buffer_data[$];
-  strb_t     w_buffer_strb[$];
-  bit        w_buffer_last[$];
-  addr_t     mem_aw[$];
-  beat_t     mem_w_data[$];
-  strb_t     mem_w_strb[$];
-  bit        mem_w_last[$];
-  mem_b_t    mem_b[$];
-  bit        b_presenting = 0;
-  bit        b_port_valid = 0;
-  logic [`CHX_AWID_W-1:0] b_port_id;
-  logic [1:0] b_port_resp;
-  int        b_index;
-  int        dat_credits = 0;
-  int        dat_credits_total = 0;
-  int        malformed_transfers = 0;
-  int        stray_beats = 0;
-  bit        verdict_valid = 0;
-  line_t     verdict_addr = '0;
-  bit        verdict_snoop = 0;
-  int        expected_write_errors = 0;
-  int        seen_write_errors = 0;
-  int        expected_ev_b[int][$];
-  int        owt_model[line_t];
-  int        entry_of_line[line_t];
-  bit        entry_busy[`CHX_WBQ_DEPTH];
-  int        entry_free_pending[$];
-  int        entry_free_staged[$];
-  line_t     owt_clear_staged[$];
-  line_t     look_line_driven;
-  line_t     owt_clear_pending[$];
-  int        serial_of_trk[int];
-  int        write_serial = 0;
+  write_t                      writes                     [int];
+  int                          free_write_trk             [             $];
+  dat_beat_t                   beat_plan                  [int]                      [$];
+  int                          write_ready_queue          [             $];
+  int                          write_judged               [int]                      [$];
+  int                          writes_accepted_order      [             $];
+  int                          writes_done = 0;
+  int                          writes_started = 0;
+  addr_t                       aw_buffer                  [             $];
+  beat_t                       w_buffer_data              [             $];
+  strb_t                       w_buffer_strb              [             $];
+  bit                          w_buffer_last              [             $];
+  addr_t                       mem_aw                     [             $];
+  beat_t                       mem_w_data                 [             $];
+  strb_t                       mem_w_strb                 [             $];
+  bit                          mem_w_last                 [             $];
+  mem_b_t                      mem_b                      [             $];
+  bit                          b_presenting = 0;
+  bit                          b_port_valid = 0;
+  logic      [`CHX_AWID_W-1:0] b_port_id;
+  logic      [            1:0] b_port_resp;
+  int                          b_index;
+  int                          dat_credits = 0;
+  int                          dat_credits_total = 0;
+  int                          malformed_transfers = 0;
+  int                          stray_beats = 0;
+  bit                          verdict_valid = 0;
+  line_t                       verdict_addr = '0;
+  bit                          verdict_snoop = 0;
+  int                          expected_write_errors = 0;
+  int                          seen_write_errors = 0;
+  int                          expected_ev_b              [int]                      [$];
+  int                          owt_model                  [        line_t];
+  int                          entry_of_line              [        line_t];
+  bit                          entry_busy                 [`CHX_WBQ_DEPTH];
+  int                          entry_free_pending         [             $];
+  int                          entry_free_staged          [             $];
+  line_t                       owt_clear_staged           [             $];
+  line_t                       look_line_driven;
+  line_t                       owt_clear_pending          [             $];
+  int                          serial_of_trk              [int];
+  int                          write_serial = 0;
 
   // ------------------------------------------------------------------
   // snoops and responses
 
-  int                    snp_credits_owed = 0;
-  int                    snp_credits_out = 0;
-  logic [`CHX_SNP_W-1:0] expected_snoops[$];
-  int                    snoop_sequence = 0;
-  int                    tracker_snoop_accept_cycle[int];
-  int                    max_tracker_snoop_wait = 0;
-  int                    rsp_credits_owed = 0;
-  int                    rsp_credits_out = 0;
-  logic [`CHX_RSP_W-1:0] expected_responses[$];
-  int                    response_sequence = 0;
-  int                    dat_agent_owed = 0;
-  int                    dat_agent_out = 0;
-  int                    s_rsp_credits[2] = '{0, 0};
-  int                    s_rsp_credits_total[2] = '{0, 0};
-  logic [`CHX_RSP_W-1:0] s_rsp_sent[int][2];
-  bit                    s_rsp_sent_valid[int][2];
+  int                          snp_credits_owed = 0;
+  int                          snp_credits_out = 0;
+  logic      [ `CHX_SNP_W-1:0] expected_snoops            [             $];
+  int                          snoop_sequence = 0;
+  int                          tracker_snoop_accept_cycle [int];
+  int                          max_tracker_snoop_wait = 0;
+  int                          rsp_credits_owed = 0;
+  int                          rsp_credits_out = 0;
+  logic      [ `CHX_RSP_W-1:0] expected_responses         [             $];
+  int                          response_sequence = 0;
+  int                          dat_agent_owed = 0;
+  int                          dat_agent_out = 0;
+  int                          s_rsp_credits              [             2] = '{0, 0};
+  int                          s_rsp_credits_total        [             2] = '{0, 0};
+  logic      [ `CHX_RSP_W-1:0] s_rsp_sent                 [int]                      [2];
+  bit                          s_rsp_sent_valid           [int]                      [2];
 
   // ------------------------------------------------------------------
   // line-data buffer and read-data FIFO of the shell, with the payloads the core never sees
@@ -1076,7 +1271,7 @@ module tb_snpaxi;
   typedef struct {
     logic [`CHX_DBL_W-1:0]    line;
     bit                       beat;
-    bit                       gen;
+    bit [1:0]                 gen;
     strb_t                    take;
     logic [`CHX_DB_WORDS-1:0] merge;
     line_t                    addr;
@@ -1089,39 +1284,42 @@ module tb_snpaxi;
   } pending_write_t;
 
   typedef struct {
-    beat_t                    data;
-    logic [`CHX_DB_WORDS-1:0] written;
-    logic [`CHX_DB_WORDS-1:0] gen;
+    beat_t                      data;
+    logic [`CHX_DB_WORDS-1:0]   written;
+    logic [2*`CHX_DB_WORDS-1:0] gen;
   } stored_beat_t;
 
   // line owners as the core should keep them
-  int              trk_line_model[NumTrk];
-  bit              trk_gen_model[NumTrk];
-  int              entry_line_model[`CHX_WBQ_DEPTH];
-  bit              entry_gen_model[`CHX_WBQ_DEPTH];
+  int                    trk_line_model        [        NumTrk];
+  bit             [ 1:0] trk_gen_model         [        NumTrk];
+  int                    entry_line_model      [`CHX_WBQ_DEPTH];
+  bit             [ 1:0] entry_gen_model       [`CHX_WBQ_DEPTH];
 
   // byte masks per tracker, and the write command each kept beat must give
-  logic [63:0]     requester_mask_model[NumTrk];
-  logic [63:0]     snoop_mask_model[NumTrk];
-  dbw_t            expected_dbw[int];
-  pending_write_t  pending_writes[$];
-  stored_beat_t    buffer_model[int];
-  int              dbw_commands = 0;
-  int              merge_commands = 0;
-  int              last_write_cycle[int];
-  int              merge_gap_min = 1000;
-  int              w_order[$];
-  int              w_next_beat = 0;
+  logic           [63:0] requester_mask_model  [        NumTrk];
+  logic           [63:0] snoop_mask_model      [        NumTrk];
+  dbw_t                  expected_dbw          [int];
+  pending_write_t        pending_writes        [             $];
+  stored_beat_t          buffer_model          [int];
+  int                    dbw_commands = 0;
+  int                    merge_commands = 0;
+  int                    last_write_cycle      [int];
+  int                    merge_gap_min = 1000;
+  int                    w_gap_min = 1000;
+  int                    line_gap_min = 1000;
+  int                    last_line_write_cycle [int];
+  int                    w_order               [             $];
+  int                    w_next_beat = 0;
 
   // read-data FIFO, filled in port order
-  beat_t           fifo_data[FifoSlots];
-  bit              fifo_full[FifoSlots];
-  bit              fifo_wrap[FifoSlots];
-  line_t           fifo_line[FifoSlots];
-  int              fifo_named_cycle[FifoSlots];
-  int              fifo_push_slot = 0;
-  bit              fifo_push_wrap = 0;
-  int              fifo_reuse_min = 1000;
+  beat_t                 fifo_data             [     FifoSlots];
+  bit                    fifo_full             [     FifoSlots];
+  bit             [ 1:0] fifo_lap              [     FifoSlots];
+  line_t                 fifo_line             [     FifoSlots];
+  int                    fifo_named_cycle      [     FifoSlots];
+  int                    fifo_push_slot = 0;
+  bit             [ 1:0] fifo_push_lap = 0;
+  int                    fifo_reuse_min = 1000;
 
   function automatic void reset_line_models();
     foreach (trk_line_model[trk]) begin
@@ -1132,7 +1330,7 @@ module tb_snpaxi;
     end
     foreach (entry_line_model[entry]) begin
       entry_line_model[entry] = NumTrk + entry;
-      entry_gen_model[entry] = 0;
+      entry_gen_model[entry]  = 0;
     end
     expected_dbw.delete();
     pending_writes = {};
@@ -1141,21 +1339,21 @@ module tb_snpaxi;
     w_next_beat = 0;
     foreach (fifo_full[slot]) begin
       fifo_full[slot] = 0;
-      fifo_wrap[slot] = 0;
+      fifo_lap[slot] = 0;
       fifo_named_cycle[slot] = -100;
     end
     fifo_push_slot = 0;
-    fifo_push_wrap = 0;
+    fifo_push_lap  = 0;
   endfunction
 
   // A kept beat takes all its bytes from the requester, and only the bytes the requester has not
   // written from a snoop. A word merges when it holds bytes of this use that the beat leaves.
-  function automatic void expect_write_command(int trk, bit snoop, int beat, strb_t be,
-                                               beat_t data, line_t addr, int port_cycle);
+  function automatic void expect_write_command(int trk, bit snoop, int beat, strb_t be, beat_t data,
+                                               line_t addr, int port_cycle);
     strb_t requester_half = requester_mask_model[trk][beat*32+:32];
     strb_t snoop_half = snoop_mask_model[trk][beat*32+:32];
     strb_t take;
-    dbw_t command;
+    dbw_t  command;
     if (!snoop) begin
       take = be;
       requester_mask_model[trk][beat*32+:32] = requester_half | be;
@@ -1168,7 +1366,7 @@ module tb_snpaxi;
     if (take == 0) return;
     command.line = `CHX_DBL_W'(trk_line_model[trk]);
     command.beat = beat[0];
-    command.gen = trk_gen_model[trk];
+    command.gen  = trk_gen_model[trk];
     command.take = take;
     for (int word = 0; word < Words; word++) begin
       command.merge[word] = take[word*8+:8] != 0 &&
@@ -1189,9 +1387,12 @@ module tb_snpaxi;
       for (int word = 0; word < Words; word++) begin
         if (command.take[word*8+:8] == 0) continue;
         if (command.merge[word]) begin
-          check(stored.written[word] && stored.gen[word] == command.gen,
-                $sformatf("merge of line %0d beat %0d word %0d finds a word of this use",
-                          command.line, command.beat, word));
+          check(stored.written[word] && stored.gen[word*2+:2] == command.gen, $sformatf(
+                "merge of line %0d beat %0d word %0d finds a word of this use",
+                command.line,
+                command.beat,
+                word
+                ));
           for (int byte_index = word * 8; byte_index < word * 8 + 8; byte_index++) begin
             if (command.take[byte_index]) begin
               stored.data[byte_index*8+:8] = command.data[byte_index*8+:8];
@@ -1200,7 +1401,7 @@ module tb_snpaxi;
         end else begin
           stored.data[word*64+:64] = command.data[word*64+:64];
           stored.written[word] = 1'b1;
-          stored.gen[word] = command.gen;
+          stored.gen[word*2+:2] = command.gen;
         end
       end
       buffer_model[key] = stored;
@@ -1215,26 +1416,35 @@ module tb_snpaxi;
     if (expected_dbw.exists(out_cycle)) begin
       dbw_t want = expected_dbw[out_cycle];
       expected_dbw.delete(out_cycle);
-      check(dbw_valid === 1'b1, $sformatf("write command for the beat of cycle %0d",
-                                          out_cycle - `CHX_DBW_LAT));
+      check(dbw_valid === 1'b1, $sformatf(
+            "write command for the beat of cycle %0d", out_cycle - `CHX_DBW_LAT));
       if (dbw_valid === 1'b1) begin
-        check(dbw_line == want.line && dbw_beat == want.beat && dbw_gen == want.gen,
-              $sformatf("write command line %0d beat %0d gen %0d, expected %0d %0d %0d", dbw_line,
-                        dbw_beat, dbw_gen, want.line, want.beat, want.gen));
-        check(dbw_take == want.take, $sformatf("write command takes %h, expected %h", dbw_take,
-                                               want.take));
-        check(dbw_merge == want.merge, $sformatf("write command merges %b, expected %b",
-                                                 dbw_merge, want.merge));
+        check(dbw_line == want.line && dbw_beat == want.beat && dbw_gen == want.gen, $sformatf(
+              "write command line %0d beat %0d gen %0d, expected %0d %0d %0d",
+              dbw_line,
+              dbw_beat,
+              dbw_gen,
+              want.line,
+              want.beat,
+              want.gen
+              ));
+        check(dbw_take == want.take, $sformatf(
+              "write command takes %h, expected %h", dbw_take, want.take));
+        check(dbw_merge == want.merge, $sformatf(
+              "write command merges %b, expected %b", dbw_merge, want.merge));
         check(dbw_addr == want.addr, "write command names the line address");
         dbw_commands++;
         if (want.merge != 0) begin
           int key = int'(want.line) * 2 + int'(want.beat);
           merge_commands++;
-          if (last_write_cycle.exists(key) && out_cycle - last_write_cycle[key] < merge_gap_min) begin
+          if (last_write_cycle.exists(
+                  key
+              ) && out_cycle - last_write_cycle[key] < merge_gap_min) begin
             merge_gap_min = out_cycle - last_write_cycle[key];
           end
         end
         last_write_cycle[int'(want.line)*2+int'(want.beat)] = out_cycle;
+        last_line_write_cycle[int'(want.line)] = out_cycle;
         pending_writes.push_back('{out_cycle + DbGap, want});
       end
     end else begin
@@ -1248,22 +1458,40 @@ module tb_snpaxi;
       int key = int'(w_line) * 2 + int'(w_beat);
       stored_beat_t stored = buffer_model.exists(key) ? buffer_model[key] : '{'0, '0, '0};
       check(!(dbw_valid === 1'b1 && dbw_merge != 0), "no W command beside a merge");
+      if (last_write_cycle.exists(key) && out_cycle - last_write_cycle[key] < w_gap_min) begin
+        w_gap_min = out_cycle - last_write_cycle[key];
+      end
+      if (w_beat == 1'b0 && last_line_write_cycle.exists(
+              int'(w_line)
+          ) && out_cycle - last_line_write_cycle[int'(w_line)] < line_gap_min) begin
+        line_gap_min = out_cycle - last_line_write_cycle[int'(w_line)];
+      end
       check(w_order.size() != 0, "W command of a queued write");
       if (w_order.size() != 0) begin
         write_t write = writes[w_order[0]];
-        check(int'(w_line) == write.buffer_line && w_gen == write.buffer_gen &&
-              w_addr == write.line, $sformatf(
-              "W command line %0d gen %0d address %h, expected %0d %0d %h", w_line, w_gen,
-              w_addr, write.buffer_line, write.buffer_gen, write.line));
+        check(
+            int'(w_line) == write.buffer_line && w_gen == write.buffer_gen && w_addr == write.line,
+            $sformatf(
+            "W command line %0d gen %0d address %h, expected %0d %0d %h",
+            w_line,
+            w_gen,
+            w_addr,
+            write.buffer_line,
+            write.buffer_gen,
+            write.line
+            ));
         check(int'(w_beat) == w_next_beat && w_last == (w_next_beat == 1), "W beats in order");
         w_next_beat = w_last ? 0 : 1;
         if (w_last) void'(w_order.pop_front());
       end
       for (int word = 0; word < Words; word++) begin
         if (w_strb[word*8+:8] == 0) continue;
-        check(stored.written[word] && stored.gen[word] == w_gen, $sformatf(
-              "W read of line %0d beat %0d word %0d finds a word written in this use", w_line,
-              w_beat, word));
+        check(stored.written[word] && stored.gen[word*2+:2] == w_gen, $sformatf(
+              "W read of line %0d beat %0d word %0d finds a word written in this use",
+              w_line,
+              w_beat,
+              word
+              ));
       end
       for (int byte_index = 0; byte_index < 32; byte_index++) begin
         if (w_strb[byte_index]) w_model_data[byte_index*8+:8] = stored.data[byte_index*8+:8];
@@ -1271,13 +1499,14 @@ module tb_snpaxi;
     end
 
     // CompData command, read from the FIFO
-    m_dat_model_data = '0;
+    m_dat_model_data  = '0;
     m_dat_model_alone = 0;
     if (m_dat_valid === 1'b1) begin
       int slot = int'(m_dat_slot[`CHX_RDF_W-1:0]);
-      check(fifo_full[slot] && fifo_wrap[slot] == m_dat_slot[`CHX_RDF_W], $sformatf(
-            "CompData names FIFO slot %0d wrap %0d, which holds a beat", slot,
-            m_dat_slot[`CHX_RDF_W]));
+      check(
+          fifo_full[slot] && fifo_lap[slot] == m_dat_slot[`CHX_RDF_W+:2], $sformatf(
+          "CompData names FIFO slot %0d lap %b, which holds a beat", slot, m_dat_slot[`CHX_RDF_W+:2]
+          ));
       m_dat_model_data = fifo_data[slot];
 
       // The core pairs a second beat in the cycle after it hears of it, two after its port cycle.
@@ -1327,8 +1556,10 @@ module tb_snpaxi;
       drive_generators();
     end else begin
       if (in_reset) begin
-        check(!m_snp_valid && !m_rsp_valid && !m_dat_valid && s_rsp_crd == 2'b00 && !s_dat_crd &&
-              !ar_valid && !aw_valid && !w_valid && !rready && !bready, "outputs idle in reset");
+        check(
+            !m_snp_valid && !m_rsp_valid && !m_dat_valid && s_rsp_crd == 2'b00 && !s_dat_crd &&
+              !ar_valid && !aw_valid && !w_valid && !rready && !bready,
+            "outputs idle in reset");
       end
       reset_models();
       idle_inputs();
@@ -1360,11 +1591,13 @@ module tb_snpaxi;
       in_range = flit[`CHX_RSP_TXNID] < NumTrk + RdqDepth;
       check(ev_rsp_valid[lane] == (sent && in_range), $sformatf("ev_rsp lane %0d valid", lane));
       if (ev_rsp_valid[lane] && sent) begin
-        check(ev_rsp_hid[lane*8+:8] == flit[`CHX_RSP_TXNID] &&
+        check(
+            ev_rsp_hid[lane*8+:8] == flit[`CHX_RSP_TXNID] &&
               ev_rsp_op[lane*3+:3] == flit[`CHX_RSP_OPCODE] &&
               ev_rsp_state[lane*3+:3] == flit[`CHX_RSP_STATE] &&
               ev_rsp_err[lane*2+:2] == (flit[`CHX_RSP_ERR] == `CHX_ERR_OK ? `CHX_ERR_OK :
-                                        `CHX_ERR_FAULT), "ev_rsp fields");
+                                        `CHX_ERR_FAULT),
+            "ev_rsp fields");
       end
     end
     if (s_rsp_sent_valid.exists(cycle - 3)) begin
@@ -1398,15 +1631,17 @@ module tb_snpaxi;
     if (rd_move_valid) begin
       int lowest = -1;
       for (int q = RdqDepth - 1; q >= 0; q--) if (!rdq_model.exists(q)) lowest = q;
-      check(int'(rd_move_idx) == lowest, $sformatf("move of %0d takes the lowest free entry %0d",
-                                                   rd_move_trk, lowest));
+      check(int'(rd_move_idx) == lowest, $sformatf(
+            "move of %0d takes the lowest free entry %0d", rd_move_trk, lowest));
       rdq_model[int'(rd_move_idx)] = int'(rd_move_trk);
-      if (reads.exists(int'(rd_move_trk))) rdq_line_of[int'(rd_move_idx)] = reads[int'(rd_move_trk)].line;
+      if (reads.exists(int'(rd_move_trk)))
+        rdq_line_of[int'(rd_move_idx)] = reads[int'(rd_move_trk)].line;
       moved_to[int'(rd_move_trk)] = int'(rd_move_idx);
     end
     if (rdq_end_valid) begin
       int q = int'(rdq_end_idx);
-      check(rdq_model.exists(q) && rdq_sent.exists(q), $sformatf("entry %0d ends after its CompData", q));
+      check(rdq_model.exists(q) && rdq_sent.exists(q), $sformatf(
+            "entry %0d ends after its CompData", q));
       rdq_model.delete(q);
       rdq_sent.delete(q);
       rdq_line_of.delete(q);
@@ -1422,8 +1657,8 @@ module tb_snpaxi;
     // write queued
     if (ev_wrq_valid) begin
       int trk = int'(ev_wrq_trk);
-      check(writes_accepted_order.size() != 0 && writes_accepted_order[0] == trk,
-            $sformatf("ev_wrq for tracker %0d in order", trk));
+      check(writes_accepted_order.size() != 0 && writes_accepted_order[0] == trk, $sformatf(
+            "ev_wrq for tracker %0d in order", trk));
       if (writes_accepted_order.size() != 0) void'(writes_accepted_order.pop_front());
       if (serial_of_trk.exists(trk)) begin
         writes[serial_of_trk[trk]].queued = 1;
@@ -1454,8 +1689,8 @@ module tb_snpaxi;
         int index = -1;
         seen_read_errors++;
         foreach (expected_read_err[i]) if (expected_read_err[i] == seen) index = i;
-        check(index >= 0, $sformatf("read error event id %0d resp %0d", ev_axi_err_id,
-                                    ev_axi_err_resp));
+        check(index >= 0, $sformatf(
+              "read error event id %0d resp %0d", ev_axi_err_id, ev_axi_err_resp));
         if (index >= 0) expected_read_err.delete(index);
       end
     end
@@ -1465,8 +1700,7 @@ module tb_snpaxi;
     begin
       int entries_in_use = 0;
       foreach (entry_busy[e]) entries_in_use += int'(entry_busy[e]);
-      check(trk_wr_ready == (entries_in_use < `CHX_WBQ_DEPTH &&
-                             !owt_model.exists(trk_wr_line)),
+      check(trk_wr_ready == (entries_in_use < `CHX_WBQ_DEPTH && !owt_model.exists(trk_wr_line)),
             "trk_wr_ready whenever an entry is free and the line is not queued");
     end
     begin
@@ -1497,7 +1731,7 @@ module tb_snpaxi;
       // the tracker and the entry swap buffer lines
       if (entry >= 0) begin
         int line = trk_line_model[trk];
-        bit gen = trk_gen_model[trk];
+        bit [1:0] gen = trk_gen_model[trk];
         writes[serial].buffer_line = line;
         writes[serial].buffer_gen = gen;
         trk_line_model[trk] = entry_line_model[entry];
@@ -1513,7 +1747,7 @@ module tb_snpaxi;
     entry_free_pending = {};
     if (trk_rd_valid && trk_rd_ready) void'(late_read_queue.pop_front());
     if (trk_snp_valid && trk_snp_ready) begin
-      tracker_snoop_accept_cycle[int'(trk_snp_flit[`CHX_SNP_ADDR] & 34'hfff_ffff)] = cycle;
+      tracker_snoop_accept_cycle[int'(trk_snp_flit[`CHX_SNP_ADDR]&34'hfff_ffff)] = cycle;
     end
     if (trk_rsp_valid && trk_rsp_ready) expected_responses.push_back(trk_rsp_flit);
     if (ing_rsp_valid && ing_rsp_ready) expected_responses.push_back(ing_rsp_flit);
@@ -1577,7 +1811,7 @@ module tb_snpaxi;
           r_index = 0;
         end
       end else begin
-        int candidates[$];
+        int candidates  [$];
         int started = 0;
         foreach (mem_reads[i]) if (mem_reads[i].next_beat == 1) started++;
         foreach (mem_reads[i]) begin
@@ -1588,7 +1822,7 @@ module tb_snpaxi;
         end
         if (candidates.size() != 0) begin
           r_presenting = 1;
-          r_index = candidates[$urandom_range(candidates.size() - 1)];
+          r_index = candidates[$urandom_range(candidates.size()-1)];
         end
       end
     end
@@ -1603,11 +1837,12 @@ module tb_snpaxi;
       r_port_last = beat == 1;
 
       // the payload takes the next FIFO slot, which its last CompData must have left
-      check(!fifo_full[fifo_push_slot], $sformatf("R beat into FIFO slot %0d, which is free",
-                                                  fifo_push_slot));
+      check(!fifo_full[fifo_push_slot], $sformatf(
+            "R beat into FIFO slot %0d, which is free", fifo_push_slot));
       check(fifo_named_cycle[fifo_push_slot] + 2 <= cycle, $sformatf(
             "R beat into FIFO slot %0d no earlier than the compare of its last CompData",
-            fifo_push_slot));
+            fifo_push_slot
+            ));
       if (cycle - fifo_named_cycle[fifo_push_slot] < fifo_reuse_min) begin
         fifo_reuse_min = cycle - fifo_named_cycle[fifo_push_slot];
       end
@@ -1615,10 +1850,10 @@ module tb_snpaxi;
       fifo_line[fifo_push_slot] = read.line;
       if (beat == 1) r_beat1_port_cycle[read.line] = cycle;
       fifo_full[fifo_push_slot] = 1;
-      fifo_wrap[fifo_push_slot] = fifo_push_wrap;
-      if (fifo_push_slot == FifoSlots - 1) fifo_push_wrap = !fifo_push_wrap;
+      fifo_lap[fifo_push_slot]  = fifo_push_lap;
+      if (fifo_push_slot == FifoSlots - 1) fifo_push_lap = gray_next(fifo_push_lap);
       fifo_push_slot = (fifo_push_slot + 1) % FifoSlots;
-      r_presenting = 0;
+      r_presenting   = 0;
       if (beat == 0) first_resp[read.id] = beat_resp;
       if (beat == 1 && (read.error[0] || read.error[1])) begin
         if (read.error[0]) expected_read_err.push_back({read.id, first_resp[read.id]});
@@ -1640,8 +1875,7 @@ module tb_snpaxi;
       int trk = -1;
       int beat = int'(flit[`CHX_DAT_BEAT]);
       for (int t = 0; t < NumTrk; t++) if (txnid_of(t) == flit[`CHX_DAT_TXNID]) trk = t;
-      check(trk >= 0 && moved_to.exists(trk) &&
-            int'(flit[`CHX_DAT_DBID]) == NumTrk + moved_to[trk],
+      check(trk >= 0 && moved_to.exists(trk) && int'(flit[`CHX_DAT_DBID]) == NumTrk + moved_to[trk],
             $sformatf("CompData of read %0d names its read-queue entry", trk));
       check(dat_agent_out > 0, "m_dat flit has a credit");
       dat_agent_out--;
@@ -1653,12 +1887,12 @@ module tb_snpaxi;
         bit failed = (beat == 0 && port.m_dat_alone) ? read_error0_of[line] : read_error_of[line];
         logic [1:0] err = failed ? `CHX_ERR_FAULT : `CHX_ERR_OK;
         check(flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA, "CompData opcode");
-        check(flit[`CHX_DAT_AGENT] == agent_of(trk) && flit[`CHX_DAT_TXNID] == txnid_of(trk) &&
-              flit[`CHX_DAT_STATE] == state_of(trk), "CompData header from the tracker");
+        check(flit[`CHX_DAT_AGENT] == agent_of(trk) && flit[`CHX_DAT_TXNID] == txnid_of(trk
+              ) && flit[`CHX_DAT_STATE] == state_of(trk), "CompData header from the tracker");
         check(flit[`CHX_DAT_ERR] == err, $sformatf("CompData status of read %0d", trk));
         check(&flit[`CHX_DAT_BE], "CompData byte enables");
-        check(port.m_dat_data == memory_beat(line, beat),
-              $sformatf("CompData beat %0d of read %0d", beat, trk));
+        check(port.m_dat_data == memory_beat(line, beat), $sformatf(
+              "CompData beat %0d of read %0d", beat, trk));
         check(port.m_dat_addr == line, $sformatf("CompData of read %0d names its line", trk));
         check(beat == reads[trk].beats_seen, "CompData beats in order");
         reads[trk].beats_seen++;
@@ -1725,12 +1959,12 @@ module tb_snpaxi;
             writes[serial].wid < 0) begin
           found = 1;
           writes[serial].wid = int'(request.id);
-          check(strb == writes[serial].strb, $sformatf("write strobes of tracker %0d",
-                                                       writes[serial].trk));
+          check(strb == writes[serial].strb, $sformatf(
+                "write strobes of tracker %0d", writes[serial].trk));
           for (int byte_index = 0; byte_index < 64; byte_index++) begin
             if (writes[serial].strb[byte_index]) begin
-              check(data[byte_index*8+:8] == writes[serial].data[byte_index*8+:8],
-                    $sformatf("write byte %0d of tracker %0d", byte_index, writes[serial].trk));
+              check(data[byte_index*8+:8] == writes[serial].data[byte_index*8+:8], $sformatf(
+                    "write byte %0d of tracker %0d", byte_index, writes[serial].trk));
             end else begin
               check(data[byte_index*8+:8] == 8'h00, "bytes without strobe are zero");
             end
@@ -1761,7 +1995,7 @@ module tb_snpaxi;
     foreach (entry_free_staged[i]) entry_free_pending.push_back(entry_free_staged[i]);
     foreach (owt_clear_staged[i]) owt_clear_pending.push_back(owt_clear_staged[i]);
     entry_free_staged = {};
-    owt_clear_staged = {};
+    owt_clear_staged  = {};
     b_event <= b_port_valid;
     b_id <= b_port_id;
     b_resp <= b_port_resp;
@@ -1808,8 +2042,9 @@ module tb_snpaxi;
       snp_credits_owed++;
       check(index >= 0, "m_snp flit was sent by the core");
       if (index >= 0) expected_snoops.delete(index);
-      if (tracker_snoop_accept_cycle.exists(snoop_key) &&
-          port.m_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_CLEAN_INV) begin
+      if (tracker_snoop_accept_cycle.exists(
+              snoop_key
+          ) && port.m_snp_flit[`CHX_SNP_OPCODE] == `CHX_SNP_CLEAN_INV) begin
         int wait_cycles = cycle - 3 - tracker_snoop_accept_cycle[snoop_key];
         if (wait_cycles > max_tracker_snoop_wait) max_tracker_snoop_wait = wait_cycles;
         tracker_snoop_accept_cycle.delete(snoop_key);
@@ -1866,9 +2101,12 @@ module tb_snpaxi;
   always @(negedge clk) begin
     stage_i_snoop = 0;
     stage_i_read  = 0;
-    if (rst_n && sweep_done && (run_reads || run_snoops) && chance(saturate_snoops ? 100 : 70)) begin
+    if (rst_n && sweep_done && (run_reads || run_snoops) && chance(
+            saturate_snoops ? 100 : 70
+        )) begin
       stage_i_snoop = run_snoops && snp_room && !snp_age_hold && chance(saturate_snoops ? 100 : 70);
-      stage_i_read = run_reads && rd_room && !rd_age_hold && free_read_trk.size() != 0 && chance(60);
+      stage_i_read = run_reads && rd_room && !rd_age_hold && free_read_trk.size() != 0 &&
+          chance(60);
     end
     iss_snp_rsv = stage_i_snoop;
     iss_rd_rsv  = stage_i_read;
@@ -1877,7 +2115,7 @@ module tb_snpaxi;
   task automatic drive_generators();
     pass_t pass;
 
-    pass.ar = 0;
+    pass.ar  = 0;
     pass.snp = 0;
     if (iss_rd_rsv && !chance(15)) begin
       int trk = free_read_trk.pop_front();
@@ -1936,11 +2174,11 @@ module tb_snpaxi;
       if (run_snoops && chance(saturate_snoops ? 10 : 20)) begin
         logic [`CHX_SNP_W-1:0] flit = '0;
         flit[`CHX_SNP_OPCODE] = `CHX_SNP_CLEAN_INV;
-        flit[`CHX_SNP_TXNID] = 8'(snoop_sequence);
-        flit[`CHX_SNP_ADDR] = 34'(snoop_sequence) | 34'h2_0000_0000;
+        flit[`CHX_SNP_TXNID]  = 8'(snoop_sequence);
+        flit[`CHX_SNP_ADDR]   = 34'(snoop_sequence) | 34'h2_0000_0000;
         snoop_sequence++;
         trk_snp_valid <= 1'b1;
-        trk_snp_flit <= flit;
+        trk_snp_flit  <= flit;
         expected_snoops.push_back(flit);
       end
     end
@@ -1948,12 +2186,12 @@ module tb_snpaxi;
     // tracker and ingress responses, held until taken
     if (!trk_rsp_valid || trk_rsp_ready) begin
       trk_rsp_valid <= run_responses && chance(40);
-      trk_rsp_flit <= {8'(response_sequence), 22'h15};
+      trk_rsp_flit  <= {8'(response_sequence), 22'h15};
       response_sequence++;
     end
     if (!ing_rsp_valid || ing_rsp_ready) begin
       ing_rsp_valid <= run_responses && chance(40);
-      ing_rsp_flit <= {8'(response_sequence), 22'h2a};
+      ing_rsp_flit  <= {8'(response_sequence), 22'h2a};
       response_sequence++;
     end
 
@@ -2014,9 +2252,13 @@ module tb_snpaxi;
       dat_beat_t requester_beats[$];
       dat_beat_t snoop_beats[$];
       if (bad_beat >= 0 && kind != 0) malformed_transfers++;
-      write.trk = trk;
+      write.trk  = trk;
       write.line = 34'(($urandom_range(400) * 7) + 34'h3_0000);
-      while (owt_model.exists(write.line) || line_in_writes(write.line)) begin
+      while (owt_model.exists(
+          write.line
+      ) || line_in_writes(
+          write.line
+      )) begin
         write.line = write.line + 34'd7;
       end
       write.has_requester = kind != 0;
@@ -2066,9 +2308,14 @@ module tb_snpaxi;
         end
       end
 
-      // beat 1 ahead of beat 0 now and then
-      if (requester_beats.size() != 0 && chance(25)) requester_beats.reverse();
-      if (snoop_beats.size() != 0 && chance(25)) snoop_beats.reverse();
+      // beat 1 ahead of beat 0 now and then, or one beat last in every transfer
+      if (last_beat < 0) begin
+        if (requester_beats.size() != 0 && chance(25)) requester_beats.reverse();
+        if (snoop_beats.size() != 0 && chance(25)) snoop_beats.reverse();
+      end else if (last_beat == 0) begin
+        if (requester_beats.size() != 0) requester_beats.reverse();
+        if (snoop_beats.size() != 0) snoop_beats.reverse();
+      end
       if (requester_beats.size() != 0) requester_beats[1].last_of_transfer = 1;
       if (snoop_beats.size() != 0) snoop_beats[1].last_of_transfer = 1;
 
@@ -2090,7 +2337,11 @@ module tb_snpaxi;
 
       // the two sources one after the other in either order, or interleaved
       beat_plan[trk] = {};
-      case ($urandom_range(2))
+      case (last_beat >= 0 ? $urandom_range(
+          1
+      ) : $urandom_range(
+          2
+      ))
         0: beat_plan[trk] = {requester_beats, snoop_beats};
         1: beat_plan[trk] = {snoop_beats, requester_beats};
         default: begin
@@ -2104,12 +2355,12 @@ module tb_snpaxi;
         end
       endcase
       slot_clr_valid <= 1'b1;
-      slot_clr_trk <= TrkW'(trk);
+      slot_clr_trk   <= TrkW'(trk);
       cleared_trk = trk;
 
       // a new use of the tracker and of its buffer line
       trk_alloc <= NumTrk'(1) << trk;
-      trk_gen_model[trk] = !trk_gen_model[trk];
+      trk_gen_model[trk] = gray_next(trk_gen_model[trk]);
       requester_mask_model[trk] = '0;
       snoop_mask_model[trk] = '0;
     end
@@ -2118,7 +2369,7 @@ module tb_snpaxi;
     // must leave the slot as it was.
     slot_wr_valid <= verdict_valid;
     slot_wr_snoop <= verdict_snoop;
-    slot_wr_addr <= verdict_addr;
+    slot_wr_addr  <= verdict_addr;
     verdict_valid = 0;
 
     // one data beat per cycle from any write with beats left, never in its clear cycle
@@ -2129,7 +2380,7 @@ module tb_snpaxi;
         if (beat_plan[trk].size() != 0 && trk != cleared_trk) candidates.push_back(trk);
       end
       if (candidates.size() != 0) begin
-        int trk = candidates[$urandom_range(candidates.size() - 1)];
+        int trk = candidates[$urandom_range(candidates.size()-1)];
         bit stray = chance(8);
         dat_beat_t item = stray ? beat_plan[trk][0] : beat_plan[trk].pop_front();
         logic [`CHX_DATH_W-1:0] flit = '0;
@@ -2147,19 +2398,20 @@ module tb_snpaxi;
           stray_beats++;
         end
         s_dat_valid <= 1'b1;
-        s_dat_flit <= flit;
+        s_dat_flit  <= flit;
         dat_credits--;
         verdict_valid = item.keep;
         verdict_snoop = item.snoop;
-        verdict_addr = serial_of_trk.exists(trk) ? writes[serial_of_trk[trk]].line : '0;
+        verdict_addr  = serial_of_trk.exists(trk) ? writes[serial_of_trk[trk]].line : '0;
         if (item.keep) begin
-          expect_write_command(trk, item.snoop, item.beat, item.be, item.data, verdict_addr,
-                               cycle);
+          expect_write_command(trk, item.snoop, item.beat, item.be, item.data, verdict_addr, cycle);
         end
         if (item.last_of_transfer && !item.no_write) begin
           int serial = serial_of_trk[trk];
           writes[serial].transfers_left--;
-          if (writes[serial].transfers_left == 0) write_judged[cycle+2].push_back(trk);
+          if (writes[serial].transfers_left == 0) begin
+            write_judged[cycle+2].push_back(trk);
+          end
         end
         if (beat_plan[trk].size() == 0) beat_plan.delete(trk);
       end
@@ -2176,8 +2428,8 @@ module tb_snpaxi;
     if (write_ready_queue.size() != 0) begin
       int trk = write_ready_queue[0];
       trk_wr_valid <= 1'b1;
-      trk_wr_trk <= TrkW'(trk);
-      trk_wr_line <= writes[serial_of_trk[trk]].line;
+      trk_wr_trk   <= TrkW'(trk);
+      trk_wr_line  <= writes[serial_of_trk[trk]].line;
     end
   endtask
 
@@ -2341,9 +2593,8 @@ module tb_snpaxi;
     end
     repeat (20) @(posedge clk);
     check(drained(), $sformatf("%s: every transaction completed", phase));
-    check(fifo_full.sum() with (int'(item)) == 0 && expected_dbw.size() == 0 &&
-          w_order.size() == 0, $sformatf("%s: every R beat named by CompData, every command seen",
-                                         phase));
+    check(fifo_full.sum() with (int'(item)) == 0 && expected_dbw.size() == 0 && w_order.size() == 0,
+          $sformatf("%s: every R beat named by CompData, every command seen", phase));
     if (!drained()) begin
       $display("  reads %0d writes %0d snoops %0d responses %0d", reads.size(), writes.size(),
                expected_snoops.size(), expected_responses.size());
@@ -2376,9 +2627,10 @@ module tb_snpaxi;
     end
     while (beat_plan.exists(trk)) @(posedge clk);
     repeat (10) @(posedge clk);
-    check(u_snoop.u_slots.requester_mask_reg[trk*64+:64] == '0 &&
+    check(
+        u_snoop.u_slots.requester_mask_reg[trk*64+:64] == '0 &&
           u_snoop.u_slots.snoop_mask_reg[trk*64+:64] == '0,
-          "no byte of unmatched beats lands in a slot");
+        "no byte of unmatched beats lands in a slot");
   endtask
 
   initial begin
@@ -2422,6 +2674,31 @@ module tb_snpaxi;
     check(seen_write_errors == expected_write_errors, $sformatf(
           "write errors reported (%0d of %0d)", seen_write_errors, expected_write_errors));
 
+    // Every transfer sends beat 1 last, so the line's last write command comes out in the cycle of
+    // the move into the queue, and the entry's ready time decides its first W read. Then the
+    // same with beat 0 last.
+    $display("phase: writes with one beat last, right before the move");
+    run_writes = 1;
+    writes_started = 0;
+    writes_done = 0;
+    w_gap_min = 1000;
+    line_gap_min = 1000;
+    last_beat = 1;
+    repeat (1500) @(posedge clk);
+    last_beat = 0;
+    repeat (1500) @(posedge clk);
+    stop_and_drain("one beat last");
+    last_beat = -1;
+    check(writes_started > 30 && writes_done == writes_started, $sformatf(
+          "writes with one beat last completed (%0d of %0d)", writes_done, writes_started));
+    $display("one beat last: fewest cycles from a line's last write command to its first W %0d,",
+             line_gap_min, " from a beat's last write command to its W %0d", w_gap_min);
+    check(w_gap_min >= DbGap && line_gap_min == DbGap, $sformatf(
+          "W reads %0d cycles after the beat's last write and %0d after the line's",
+          w_gap_min,
+          line_gap_min
+          ));
+
     // B held back long enough that every write ID is taken and the write-back queue fills
     $display("phase: writes behind slow B responses");
     run_writes = 1;
@@ -2433,12 +2710,11 @@ module tb_snpaxi;
     stop_and_drain("slow B");
     b_delay_min = 10;
     b_delay_max = 80;
-    check(writes_done == writes_started, $sformatf("writes behind slow B completed (%0d of %0d)",
-                                                   writes_done, writes_started));
+    check(writes_done == writes_started, $sformatf(
+          "writes behind slow B completed (%0d of %0d)", writes_done, writes_started));
     check(max_wid_level == `CHX_AXI_WR_IDS, "every write ID was in use");
-    check(max_wbq_level == `CHX_WBQ_DEPTH && wbq_full_refusals > 0,
-          $sformatf("write-back queue filled (%0d entries, %0d refusals)", max_wbq_level,
-                    wbq_full_refusals));
+    check(max_wbq_level == `CHX_WBQ_DEPTH && wbq_full_refusals > 0, $sformatf(
+          "write-back queue filled (%0d entries, %0d refusals)", max_wbq_level, wbq_full_refusals));
 
     // snoops and responses with withheld credits, reads with interleaved data
     $display("phase: snoops, responses and interleaved read data");
@@ -2483,8 +2759,8 @@ module tb_snpaxi;
     max_tracker_snoop_wait = 0;
     repeat (3000) @(posedge clk);
     stop_and_drain("saturated snoops");
-    check(max_tracker_snoop_wait > 0 && max_tracker_snoop_wait <= `CHX_SNP_AGE_LIMIT + 8,
-          $sformatf("tracker snoop waited at most %0d cycles", max_tracker_snoop_wait));
+    check(max_tracker_snoop_wait > 0 && max_tracker_snoop_wait <= `CHX_SNP_AGE_LIMIT + 8, $sformatf(
+          "tracker snoop waited at most %0d cycles", max_tracker_snoop_wait));
 
     check(seen_read_errors == expected_read_errors, $sformatf(
           "read errors reported in total (%0d of %0d)", seen_read_errors, expected_read_errors));
@@ -2540,8 +2816,8 @@ module tb_snpaxi;
     $display("snoops %0d, longest tracker snoop wait %0d", snoop_sequence, max_tracker_snoop_wait);
     $display("peak read-data level %0d, first beats released before their partner %0d",
              max_rdata_level, early_first_beats);
-    check(reservations_returned > 100, $sformatf("%0d reservations returned unused",
-                                                 reservations_returned));
+    check(reservations_returned > 100, $sformatf(
+          "%0d reservations returned unused", reservations_returned));
     $display("%0d cycles", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");
