@@ -306,7 +306,7 @@
 `define CHX_DB_WORDS 4
 `define CHX_DCHK_W 8
 `define CHX_DCODE_W 288
-`define CHX_DFOLD_W 11
+`define CHX_DFOLD_W 12
 `define CHX_RDF_W 3
 `define CHX_DATH_W 61
 // core output cycle of a buffer write command, counted from its beat's cycle at the port

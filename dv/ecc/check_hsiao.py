@@ -15,9 +15,11 @@ CODE_BITS = DATA_BITS + CHECK_BITS
 WORD_BITS = 64
 WORD_CHECK_BITS = 8
 WORD_CODE_BITS = WORD_BITS + WORD_CHECK_BITS
-FOLD_BITS = 11
+FOLD_BITS = 12
 FOLD_LINE_BITS = 7
-FOLD_GEN_BIT = 8
+FOLD_GEN_BITS = (8, 11)
+GRAY = (0b00, 0b01, 0b11, 0b10)
+POISON = 0x05
 
 GF2 = galois.GF(2)
 
@@ -195,9 +197,9 @@ def check_word(header, tally):
     for bit, col in enumerate(folded):
         tally.check(weight(col) in (5, 7), f"folded column {bit} 8'h{col:02x} is not of weight 5 or 7")
         tally.check(col not in stored, f"folded column {bit} 8'h{col:02x} is also a stored column")
-    line_gen = list(range(FOLD_LINE_BITS)) + [FOLD_GEN_BIT]
+    line_gen = list(range(FOLD_LINE_BITS)) + [FOLD_GEN_BITS[0]]
     tally.check(np.linalg.matrix_rank(H_fold[:, line_gen]) == len(line_gen),
-                "line and generation columns are linearly dependent")
+                "line and generation bit 0 columns are linearly dependent")
 
     # decoder model
     stored_index = {col: j for j, col in enumerate(stored)}
@@ -232,7 +234,7 @@ def check_word(header, tally):
                  for mask, fmask in zip(row_masks, fold_masks)]
         codeword = GF2(bits(word, WORD_BITS) + check)
         status, _ = decode(codeword, fold)
-        tally.check(status == "clean", f"data 64'h{word:016x} with fold 11'h{fold_value:03x} is not clean")
+        tally.check(status == "clean", f"data 64'h{word:016x} with fold 12'h{fold_value:03x} is not clean")
         codewords.append((codeword, fold))
 
     def flipped(vector, *positions):
@@ -270,6 +272,25 @@ def check_word(header, tally):
             tally.check(status not in ("clean", "corrected"),
                         f"difference in folded bit {fold_bit} with an error in stored bit {bit} is {status}")
 
+    # two folded bits differ
+    for first, second in itertools.combinations(range(FOLD_BITS), 2):
+        codeword, fold = codewords[2]
+        status, _ = decode(codeword, flipped(fold, first, second))
+        tally.check(status == "uncorrectable", f"difference in folded bits {first} and {second} is {status}")
+
+    # Reset poison: data zero, check bits the fold of its own place at generation 00 with POISON
+    # inverted. Every generation or lap a reader can expect must find it uncorrectable.
+    places = [0, (1 << FOLD_BITS) - 1] + [int(rng.integers(0, 1 << FOLD_BITS)) for _ in range(30)]
+    for place in places:
+        written = place & ~sum(1 << b for b in FOLD_GEN_BITS)
+        check = [(weight(written & fmask) & 1) ^ (POISON >> row & 1) for row, fmask in enumerate(fold_masks)]
+        poison = GF2([0] * WORD_BITS + check)
+        for gen in GRAY:
+            expected = written | sum((gen >> k & 1) << b for k, b in enumerate(FOLD_GEN_BITS))
+            status, _ = decode(poison, GF2(bits(expected, FOLD_BITS)))
+            tally.check(status == "uncorrectable",
+                        f"poison at place 12'h{written:03x} read at generation {gen:02b} is {status}")
+
     # Differences confined to the line and generation bits, as a row-address fault gives. With eight
     # check bits some of them must alias a stored column, so we count them rather than fail them.
     outcome = {"clean": 0, "corrected": 0, "mismatch": 0, "uncorrectable": 0}
@@ -279,8 +300,8 @@ def check_word(header, tally):
             if pattern >> k & 1:
                 difference[fold_bit] = 1
         outcome[classify(column_value(H_fold @ difference))] += 1
-    tally.check(outcome["clean"] == 0, f"{outcome['clean']} line or generation differences look clean")
-    print("line and generation differences: " + ", ".join(f"{n} {name}" for name, n in outcome.items()))
+    tally.check(outcome["clean"] == 0, f"{outcome['clean']} line or generation bit 0 differences look clean")
+    print("line and generation bit 0 differences: " + ", ".join(f"{n} {name}" for name, n in outcome.items()))
 
 
 def main():

@@ -6,10 +6,14 @@ import sys
 
 DATA_BITS = 64
 CHECK_BITS = 8
-FOLD_BITS = 11
+FOLD_BITS = 12
 
-# folded bits: F[6:0] line or slot, F[7] beat, F[8] generation or wrap, F[10:9] word
-FOLD_UNIT_COMPLEMENTS = [0, 1, 2, 3, 4, 5, 6, None, 7, None, None]
+# folded bits: F[6:0] line or slot, F[7] beat, F[8] and F[11] generation or lap, F[10:9] word
+FOLD_UNIT_COMPLEMENTS = [0, 1, 2, 3, 4, 5, 6, None, 7, None, None, None]
+GEN_BITS = (8, 11)
+
+# check bits inverted in the reset poison word
+POISON = 0x05
 
 
 def weight(value):
@@ -29,11 +33,12 @@ def data_columns():
 
 
 def fold_columns(stored):
-    """Weight-7 columns for the line and generation bits, weight-5 columns for beat and word.
+    """Weight-7 columns for the line bits and generation bit 0, weight-5 columns for the rest.
 
     The eight weight-7 columns are linearly independent, so no difference confined to the line
-    and generation bits can cancel to a zero syndrome. The weight-5 columns are taken in
-    lexicographic order, skipping stored columns, each one evening out the row loads.
+    bits and generation bit 0 can cancel to a zero syndrome. The weight-5 columns are taken in
+    lexicographic order, skipping stored columns, each one evening out the row loads. Generation
+    bit 1 also has to leave the reset poison uncorrectable against every generation.
     """
     full = (1 << CHECK_BITS) - 1
     columns = [None] * FOLD_BITS
@@ -53,9 +58,25 @@ def fold_columns(stored):
             new = [loads[r] + (col >> r & 1) for r in range(CHECK_BITS)]
             return max(new), sum(load * load for load in new)
 
-        best = min((col for col in candidates if col not in taken), key=cost)
-        columns[bit] = best
+        allowed = [col for col in candidates if col not in taken]
+        if bit == GEN_BITS[1]:
+            allowed = [col for col in allowed if poison_is_uncorrectable(columns[GEN_BITS[0]], col, stored, taken)]
+        columns[bit] = min(allowed, key=cost)
     return columns
+
+
+def poison_is_uncorrectable(gen0, gen1, stored, taken):
+    """True when the poison word reads as neither clean, corrected nor mismatch at any generation.
+
+    The poison is written with generation 00, so a reader expecting another generation adds the
+    columns of the generation bits that differ to the poison pattern.
+    """
+    folded = set(taken) | {gen1}
+    for difference in (0, gen0, gen1, gen0 ^ gen1):
+        syndrome = POISON ^ difference
+        if syndrome == 0 or syndrome in stored or syndrome in folded:
+            return False
+    return True
 
 
 def row_masks(columns):

@@ -86,6 +86,7 @@ module chx_ecc72_dec (
   };
 
   localparam [`CHX_DFOLD_W*`CHX_DCHK_W-1:0] FOLD_COLUMNS = {
+    `CHX_HSIAO72_FCOL11,
     `CHX_HSIAO72_FCOL10,
     `CHX_HSIAO72_FCOL9,
     `CHX_HSIAO72_FCOL8,
