@@ -3,7 +3,7 @@
 // then takes three fixed stages: merge read, correct, merge and write. W commands read a stored
 // beat for the W port buffer, and R beats wait in an eight-slot FIFO until their CompData command
 // decodes them onto m_dat. Every word carries a Hsiao code with its line, beat and generation (or
-// FIFO slot and generation) folded in as unstored bits, and every macro word its own row index.
+// FIFO slot and lap) folded in as unstored bits, and every macro word its own row index.
 
 `include "chx_defines.vh"
 
@@ -54,16 +54,13 @@ module chx_data_buf #(
     input wire [              `CHX_LINE_W-1:0] wp_addr,
     input wire                                 wp_beat,
 
-    // R payload at the port, and the FIFO slot of the compared RREADY
-    input wire [ `CHX_RDF_W-1:0] r_slot,
-    input wire [            1:0] r_slot_gen,
+    // R payload at the port
     input wire                   r_push,
     input wire [`CHX_DATA_W-1:0] r_data,
 
     // compared CompData command
     input  wire                   md_valid,
-    input  wire [ `CHX_RDF_W-1:0] md_slot,
-    input  wire [            1:0] md_slot_gen,
+    input  wire [ `CHX_RDF_W+1:0] md_slot,
     input  wire                   md_beat,
     input  wire [`CHX_LINE_W-1:0] md_addr,
     output wire [`CHX_DATA_W-1:0] md_data,
@@ -94,7 +91,7 @@ module chx_data_buf #(
     output wire [            2:0] ev_dce_count,
     output wire [            2:0] ev_due_count,
     output reg                    fatal_data_ue,
-    output reg                    fatal_data_addr
+    output wire                   fatal_data_addr
 );
 
   // Cycles from the compare cycle of a write command to its write, and from a W command to its
@@ -328,13 +325,15 @@ module chx_data_buf #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_valid_reg <= 1'b0;
-      wr_test_reg  <= 1'b0;
+      wr_valid_reg     <= 1'b0;
+      wr_test_reg      <= 1'b0;
+      wr_line_reg      <= {`CHX_DBL_W{1'b0}};
+      wr_line_copy_reg <= {`CHX_DBL_W{1'b0}};
     end else begin
       wr_valid_reg <= mrg_valid_reg | test_write_grant;
       wr_test_reg  <= test_write_grant;
     end
-    if (mrg_valid_reg) begin
+    if (rst_n && mrg_valid_reg) begin
       wr_line_reg                                           <= mrg_line_reg;
       wr_line_copy_reg                                      <= mrg_line_reg;
       wr_beat_reg                                           <= mrg_beat_reg;
@@ -350,7 +349,7 @@ module chx_data_buf #(
         wr_new_check_reg[i*`CHX_DCHK_W+:`CHX_DCHK_W] <=
             mrg_code_reg[i*CODE_WORD_W+WORD_W+:`CHX_DCHK_W];
       end
-    end else if (test_write_grant) begin
+    end else if (rst_n && test_write_grant) begin
       wr_line_reg                                           <= SPARE;
       wr_line_copy_reg                                      <= SPARE;
       wr_beat_reg                                           <= test_beat_sel;
@@ -652,32 +651,44 @@ module chx_data_buf #(
   assign wq_last = rdo_last;
   assign wq_addr = rdo_addr;
 
-  // Read-data FIFO. The slot comes from the core with RREADY, so the FIFO keeps no pointer. The
-  // slot is registered twice, once to address the write and once for the fold, so that a beat
-  // written to the wrong slot still names its own slot.
+  // Read-data FIFO
 
   localparam SLOTS = 1 << `CHX_RDF_W;
+  localparam PTR_W = `CHX_RDF_W + 2;
 
-  reg [  `CHX_RDF_W-1:0] fifo_wr_slot_reg;
-  reg [  `CHX_RDF_W+1:0] fifo_wr_place_reg;
+  // push pointer {lap, slot}, kept twice
+  reg  [      PTR_W-1:0] fifo_push_ptr_reg;
+  reg  [      PTR_W-1:0] fifo_push_ptr_copy_reg;
   reg                    r_in_reg;
-  reg [ `CHX_DATA_W-1:0] r_in_data_reg;
-  reg [  `CHX_RDF_W-1:0] r_in_slot_reg;
-  reg [  `CHX_RDF_W+1:0] r_in_place_reg;
-  reg [`CHX_DCODE_W-1:0] fifo_mem_reg      [0:SLOTS-1];
+  reg  [`CHX_DATA_W-1:0] r_in_data_reg;
+  reg  [      PTR_W-1:0] r_in_place_reg;
+  wire                   r_accept = rst_n & r_push & ~fence;
+
+  function [PTR_W-1:0] ptr_next;
+    input [PTR_W-1:0] ptr;
+    begin
+      ptr_next[`CHX_RDF_W-1:0] = ptr[`CHX_RDF_W-1:0] + 1'b1;
+      // the lap counts in Gray order 00 01 11 10
+      if (&ptr[`CHX_RDF_W-1:0]) ptr_next[PTR_W-1:`CHX_RDF_W] = {ptr[`CHX_RDF_W], ~ptr[PTR_W-1]};
+      else ptr_next[PTR_W-1:`CHX_RDF_W] = ptr[PTR_W-1:`CHX_RDF_W];
+    end
+  endfunction
 
   always @(posedge clk) begin
-    fifo_wr_slot_reg  <= r_slot;
-    fifo_wr_place_reg <= {r_slot_gen, r_slot};
     if (!rst_n) begin
-      r_in_reg <= 1'b0;
+      fifo_push_ptr_reg      <= {PTR_W{1'b0}};
+      fifo_push_ptr_copy_reg <= {PTR_W{1'b0}};
+      r_in_reg               <= 1'b0;
     end else begin
-      r_in_reg <= r_push & ~fence;
+      if (r_accept) begin
+        fifo_push_ptr_reg      <= ptr_next(fifo_push_ptr_reg);
+        fifo_push_ptr_copy_reg <= ptr_next(fifo_push_ptr_copy_reg);
+      end
+      r_in_reg <= r_accept;
     end
-    if (r_push) begin
+    if (r_accept) begin
       r_in_data_reg  <= r_data;
-      r_in_slot_reg  <= fifo_wr_slot_reg;
-      r_in_place_reg <= fifo_wr_place_reg;
+      r_in_place_reg <= fifo_push_ptr_reg;
     end
   end
 
@@ -709,23 +720,28 @@ module chx_data_buf #(
     end
   endgenerate
 
+  reg [`CHX_DCODE_W-1:0] fifo_mem_reg[0:SLOTS-1];
+
   always @(posedge clk) begin
     if (sweeping) begin
       fifo_mem_reg[sweep_row[`CHX_RDF_W-1:0]] <= poison_code_fifo;
     end else if (r_in_reg) begin
-      fifo_mem_reg[r_in_slot_reg] <= fifo_in_code;
+      fifo_mem_reg[r_in_place_reg[`CHX_RDF_W-1:0]] <= fifo_in_code;
     end
   end
 
   // CompData read, decoded in the compare cycle
   wire [CHECKS_W-1:0] md_syndrome;
-  wire [   WORDS-1:0] md_word_ce;
-  wire [   WORDS-1:0] md_word_ue;
-  wire [   WORDS-1:0] md_word_mismatch;
+  wire [WORDS-1:0] md_word_ce;
+  wire [WORDS-1:0] md_word_ue;
+  wire [WORDS-1:0] md_word_mismatch;
+  wire [PLACE_W-1:0] md_place = {
+    md_slot[`CHX_RDF_W+:2], 1'b0, {`CHX_DBL_W - `CHX_RDF_W{1'b0}}, md_slot[`CHX_RDF_W-1:0]
+  };
 
   chx_data_check u_md_check (
-      .code    (fifo_mem_reg[md_slot]),
-      .place   ({md_slot_gen, 1'b0, {`CHX_DBL_W - `CHX_RDF_W{1'b0}}, md_slot}),
+      .code    (fifo_mem_reg[md_slot[`CHX_RDF_W-1:0]]),
+      .place   (md_place),
       .data    (md_data),
       .syndrome(md_syndrome),
       .ce      (md_word_ce),
@@ -771,16 +787,24 @@ module chx_data_buf #(
   );
 
   wire w_row_mismatch = rdo_valid & rdo_w & (|row_mismatch);
+  wire row_pair_differ = wr_line_reg != wr_line_copy_reg;
+
+  // The pointer pair is compared straight onto the output, so a disagreement is fatal in the
+  // cycle in which it appears.
+  wire ptr_pair_differ = rst_n & (fifo_push_ptr_reg != fifo_push_ptr_copy_reg);
+  reg  fatal_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fatal_data_ue   <= 1'b0;
-      fatal_data_addr <= 1'b0;
+      fatal_data_ue  <= 1'b0;
+      fatal_addr_reg <= 1'b0;
     end else begin
       fatal_data_ue <= (|merge_ue) | (wp_valid & (|wp_ue));
-      fatal_data_addr <= (|merge_mismatch) | (wp_valid & (|wp_mismatch)) | md_mismatch |
-          w_row_mismatch | read_collision | (wr_line_reg != wr_line_copy_reg);
+      fatal_addr_reg <= (|merge_mismatch) | (wp_valid & (|wp_mismatch)) | md_mismatch |
+          w_row_mismatch | read_collision | row_pair_differ;
     end
   end
+
+  assign fatal_data_addr = fatal_addr_reg | ptr_pair_differ;
 
 endmodule

@@ -12,12 +12,6 @@ module chx_data_fold_word #(
 
   localparam [1:0] WORD_INDEX = WORD;
 
-  // Generation bit 1 is folded only once the code has its twelfth folded column, so with eleven
-  // columns the top bit is left unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [11:0] fold_full = {place[`CHX_DBL_W+2], WORD_INDEX, place[`CHX_DBL_W+1:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign fold = fold_full[`CHX_DFOLD_W-1:0];
+  assign fold = {place[`CHX_DBL_W+2], WORD_INDEX, place[`CHX_DBL_W+1:0]};
 
 endmodule
