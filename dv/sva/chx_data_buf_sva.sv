@@ -24,11 +24,10 @@ module chx_data_buf_sva #(
     input logic [   `CHX_DBL_W-1:0] wr_line_reg,
     input logic [   `CHX_DBL_W-1:0] wr_line_copy_reg,
     input logic                     r_push,
-    input logic [   `CHX_RDF_W-1:0] r_slot,
-    input logic [              1:0] r_slot_gen,
     input logic                     md_valid,
-    input logic [   `CHX_RDF_W-1:0] md_slot,
-    input logic [              1:0] md_slot_gen,
+    input logic [   `CHX_RDF_W+1:0] md_slot,
+    input logic [   `CHX_RDF_W+1:0] fifo_push_ptr_reg,
+    input logic [   `CHX_RDF_W+1:0] fifo_push_ptr_copy_reg,
     input logic                     fatal_data_addr
 );
 
@@ -44,9 +43,13 @@ module chx_data_buf_sva #(
   wire [`CHX_DBL_W:0] write_slot = {dbw_line, dbw_beat};
   wire [`CHX_DBL_W:0] read_slot = {wrd_line, wrd_beat};
 
+  // A unit test drives an R2 collision on purpose and turns this one assertion off.
+  bit allow_r2_collision;
+  initial allow_r2_collision = $test$plusargs("dbuf_allow_r2_collision");
+
   // cycles since the last write command to each line beat, saturating at the gap
   int unsigned age[2*LINES];
-  // writes in the current use of each line beat, and the generation of that use
+  // writes since the last plain write of each line beat, and the generation of that write
   int unsigned writes[2*LINES];
   logic [1:0] use_gen[2*LINES];
 
@@ -59,7 +62,7 @@ module chx_data_buf_sva #(
       end else if (write_cmd && int'(write_slot) == slot) begin
         age[slot] <= 1;
         use_gen[slot] <= dbw_gen;
-        writes[slot] <= (dbw_gen != use_gen[slot] || writes[slot] == 0) ? 1 : writes[slot] + 1;
+        writes[slot] <= merge_cmd ? writes[slot] + 1 : 1;
       end else begin
         if (age[slot] < `CHX_DB_GAP) age[slot] <= age[slot] + 1;
         if (wrd_valid && int'(read_slot) == slot) writes[slot] <= 0;
@@ -74,40 +77,45 @@ module chx_data_buf_sva #(
   a_r1_w_gap: assert property (wrd_valid |-> age[read_slot] >= `CHX_DB_GAP);
 
   // R2: one read port
-  a_r2_one_read: assert property (merge_cmd |-> !wrd_valid);
+  a_r2_one_read: assert property (disable iff (!rst_n || allow_r2_collision)
+      merge_cmd |-> !wrd_valid);
 
-  // R3: the first write of a use never merges, and a use has at most two writes. A W read of
-  // the beat or a new generation starts a new use.
+  // R3: the first write of a use never merges, and a use has at most two writes. Allocations
+  // do not reach the buffer, and a line allocated four times without a write comes back to the
+  // same generation, so a plain write may always start a new use. We therefore count from the
+  // last plain write: a merge must follow a plain write of its generation since the last W
+  // read, with no other merge in between.
   a_r3_first_plain: assert property (
       merge_cmd |-> writes[write_slot] != 0 && use_gen[write_slot] == dbw_gen);
-  a_r3_two_writes: assert property (
-      write_cmd && writes[write_slot] != 0 && use_gen[write_slot] == dbw_gen
-      |-> writes[write_slot] < 2);
+  a_r3_two_writes: assert property (merge_cmd |-> writes[write_slot] < 2);
 
   // verilog_format: on
 
-  // R4: a slot is read by its CompData command before the next R beat goes into it. The slot
-  // of a handshake is the one that came with the RREADY of the cycle before.
+  // R4: a slot is read by its CompData command before the next R beat goes into it. The
+  // checker keeps its own push pointer with the lap count.
   logic [`CHX_RDF_W-1:0] push_slot;
-  logic [1:0] push_gen;
+  logic [1:0] push_lap;
   logic [SLOTS-1:0] full;
-  logic [1:0] full_gen[SLOTS];
+  logic [1:0] full_lap[SLOTS];
   wire push = r_push && !fence;
-
-  always_ff @(posedge clk) begin
-    push_slot <= r_slot;
-    push_gen  <= r_slot_gen;
-  end
+  wire [`CHX_RDF_W-1:0] read_slot_index = md_slot[`CHX_RDF_W-1:0];
+  wire [1:0] read_lap = md_slot[`CHX_RDF_W+:2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      push_slot <= '0;
+      push_lap <= 2'b00;
       full <= '0;
     end else begin
+      if (push) begin
+        push_slot <= push_slot + 1'b1;
+        if (&push_slot) push_lap <= {push_lap[0], ~push_lap[1]};
+      end
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (push && int'(push_slot) == slot) begin
           full[slot] <= 1'b1;
-          full_gen[slot] <= push_gen;
-        end else if (md_valid && int'(md_slot) == slot) begin
+          full_lap[slot] <= push_lap;
+        end else if (md_valid && int'(read_slot_index) == slot) begin
           full[slot] <= 1'b0;
         end
       end
@@ -117,15 +125,16 @@ module chx_data_buf_sva #(
   // verilog_format: off
 
   a_r4_push_free: assert property (
-      push |-> !full[push_slot] || (md_valid && md_slot == push_slot));
+      push |-> !full[push_slot] || (md_valid && read_slot_index == push_slot));
   a_r4_read_full: assert property (
-      md_valid |-> full[md_slot] && full_gen[md_slot] == md_slot_gen);
+      md_valid |-> full[read_slot_index] && full_lap[read_slot_index] == read_lap);
 
   // no command meets the reset sweep
   a_sweep_quiet: assert property (sweep |-> !dbw_valid && !wrd_valid && !md_valid && !r_push);
 
   // the two write row registers agree, or the fault is fatal
   a_row_pair: assert property (wr_line_reg != wr_line_copy_reg |=> fatal_data_addr);
+  a_ptr_pair: assert property (fifo_push_ptr_reg != fifo_push_ptr_copy_reg |-> fatal_data_addr);
 
   // fixed latencies
   a_write_latency: assert property (write_cmd |-> ##WR_LAT wr_valid_reg);
@@ -140,27 +149,26 @@ bind chx_data_buf chx_data_buf_sva #(
     .WR_LAT (CHX_DB_WR_LAT),
     .WRD_LAT(CHX_WRD_LAT)
 ) u_data_buf_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fence           (fence),
-    .sweep           (sweeping),
-    .dbw_valid       (dbw_valid),
-    .dbw_line        (dbw_line),
-    .dbw_beat        (dbw_beat),
-    .dbw_gen         (dbw_gen),
-    .dbw_merge       (dbw_merge),
-    .wrd_valid       (wrd_valid),
-    .wrd_line        (wrd_line),
-    .wrd_beat        (wrd_beat),
-    .wq_valid        (wq_valid),
-    .wr_valid_reg    (wr_valid_reg),
-    .wr_line_reg     (wr_line_reg),
-    .wr_line_copy_reg(wr_line_copy_reg),
-    .r_push          (r_push),
-    .r_slot          (r_slot),
-    .r_slot_gen      (r_slot_gen),
-    .md_valid        (md_valid),
-    .md_slot         (md_slot),
-    .md_slot_gen     (md_slot_gen),
-    .fatal_data_addr (fatal_data_addr)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .fence                 (fence),
+    .sweep                 (sweeping),
+    .dbw_valid             (dbw_valid),
+    .dbw_line              (dbw_line),
+    .dbw_beat              (dbw_beat),
+    .dbw_gen               (dbw_gen),
+    .dbw_merge             (dbw_merge),
+    .wrd_valid             (wrd_valid),
+    .wrd_line              (wrd_line),
+    .wrd_beat              (wrd_beat),
+    .wq_valid              (wq_valid),
+    .wr_valid_reg          (wr_valid_reg),
+    .wr_line_reg           (wr_line_reg),
+    .wr_line_copy_reg      (wr_line_copy_reg),
+    .r_push                (r_push),
+    .md_valid              (md_valid),
+    .md_slot               (md_slot),
+    .fifo_push_ptr_reg     (fifo_push_ptr_reg),
+    .fifo_push_ptr_copy_reg(fifo_push_ptr_copy_reg),
+    .fatal_data_addr       (fatal_data_addr)
 );
