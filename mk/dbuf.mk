@@ -40,3 +40,8 @@ test-dbuf: $(DBUF_BUILD)/Vtb_data_buf
 	  grep -E '^(PASS|FAIL) ' $(DBUF_BUILD)/seed$$seed.log; \
 	  grep -q '^PASS tb_data_buf' $(DBUF_BUILD)/seed$$seed.log || exit 1; \
 	done
+	@echo "data buffer R2 collision"
+	@$(DBUF_BUILD)/Vtb_data_buf +verilator+rand+reset+2 +verilator+seed+1 +dbuf_allow_r2_collision \
+	  > $(DBUF_BUILD)/r2.log 2>&1 || { tail -30 $(DBUF_BUILD)/r2.log; exit 1; }
+	@grep -E '^(PASS|FAIL) ' $(DBUF_BUILD)/r2.log
+	@grep -q '^PASS tb_data_buf' $(DBUF_BUILD)/r2.log

@@ -190,11 +190,10 @@ class dbuf_plan;
   // no command is compared before this cycle (the reset sweep)
   longint quiet_until;
 
-  // read-data FIFO: slot reservations go out with RREADY one cycle ahead of the handshake
-  logic [`CHX_RDF_W-1:0] rslot_at[longint];
-  gen_t rgen_at[longint];
+  // read-data FIFO: a ring, with the lap count of the push pointer
+  int push_slot;
+  gen_t push_lap;
   bit slot_full[DB_SLOTS];
-  bit slot_reserved[DB_SLOTS];
   gen_t slot_gen[DB_SLOTS];
   beat_t slot_data[DB_SLOTS];
   longint slot_push[DB_SLOTS];
@@ -229,11 +228,10 @@ class dbuf_plan;
     fatal_addr_from = -1;
     fatal_addr_until = -1;
     quiet_until = cycle + DB_SWEEP;
-    rslot_at.delete();
-    rgen_at.delete();
+    push_slot = 0;
+    push_lap = 2'b00;
     foreach (slot_full[s]) begin
       slot_full[s] = 1'b0;
-      slot_reserved[s] = 1'b0;
       slot_gen[s] = 2'b00;
       slot_free_from[s] = 0;
       slot_damaged[s] = 1'b0;
@@ -351,39 +349,24 @@ class dbuf_plan;
   //------------------------------------------------------------------------------------------
   // Read-data FIFO
 
-  function int free_slot();
-    for (int slot = 0; slot < DB_SLOTS; slot++) begin
-      if (!slot_full[slot] && !slot_reserved[slot] && slot_free_from[slot] <= now) return slot;
-    end
-    return -1;
-  endfunction
-
   function bit push_fits();
-    return now + 1 >= quiet_until && !rslot_at.exists(now) && !push_at.exists(now + 1) &&
-        free_slot() >= 0;
+    return now >= quiet_until && !push_at.exists(now) && !slot_full[push_slot] &&
+        slot_free_from[push_slot] <= now;
   endfunction
 
-  // RREADY with the lowest free slot now, and the R beat handshaken in the next cycle
+  // an R beat handshaken now, into the slot at the push pointer
   function int plan_push(beat_t data);
-    int slot = free_slot();
-    rslot_at[now] = slot;
-    rgen_at[now] = gray_next(slot_gen[slot]);
-    push_at[now+1] = data;
+    int slot = push_slot;
+    push_at[now] = data;
     slot_full[slot] = 1'b1;
-    slot_gen[slot] = gray_next(slot_gen[slot]);
+    slot_gen[slot] = push_lap;
     slot_data[slot] = data;
-    slot_push[slot] = now + 1;
+    slot_push[slot] = now;
     slot_damaged[slot] = 1'b0;
+    push_slot = (push_slot + 1) % DB_SLOTS;
+    if (push_slot == 0) push_lap = gray_next(push_lap);
     pushes_done++;
     return slot;
-  endfunction
-
-  // RREADY whose cycle brings no beat: the reservation is returned and nothing is written
-  function void plan_empty_reservation();
-    int slot = free_slot();
-    if (slot < 0 || rslot_at.exists(now) || push_at.exists(now + 1)) return;
-    rslot_at[now] = slot;
-    rgen_at[now]  = gray_next(slot_gen[slot]);
   endfunction
 
   function bit md_fits(int slot);
@@ -538,7 +521,6 @@ class dbuf_plan;
     end
 
     if ($urandom_range(99) < push_pct && push_fits()) void'(plan_push(random_beat()));
-    else if ($urandom_range(99) < push_pct / 4) plan_empty_reservation();
 
     if ($urandom_range(99) < md_pct) begin
       candidates.delete();

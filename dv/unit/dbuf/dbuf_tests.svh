@@ -136,12 +136,14 @@ task automatic test_merge_fault(merge_fault_e fault, string name);
   finish_test(name);
 endtask
 
-// A wrong generation folded into a whole-beat write
+// A wrong generation folded into a whole-beat write. One generation bit wrong is a mismatch, both
+// wrong are two folded bits and uncorrectable.
 task automatic test_gen_force();
   start_test();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 6; round++) begin
     int line = 20 + round % 2;
-    int beat = round / 2;
+    int beat = (round / 2) % 2;
+    gen_t flip = round < 2 ? 2'b01 : round < 4 ? 2'b10 : 2'b11;
     write_cmd_t cmd;
     longint compare;
     plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
@@ -149,13 +151,13 @@ task automatic test_gen_force();
     cmd = plan.plan_write(line, beat, plan.random_beat());
     compare = plan.now + DB_CMD_LAT;
     while (plan.now < compare + 3) step();
-    force u_dut.wr_fold_gen_reg = cmd.gen ^ 2'b01;
+    force u_dut.wr_fold_gen_reg = cmd.gen ^ flip;
     step();
     release u_dut.wr_fold_gen_reg;
     write_line(line);
     plan.lines[line].damaged[beat] = 1'b1;
     for (int w = 0; w < 4; w++) begin
-      plan.lines[line].damage[beat][w] = WORD_MISMATCH;
+      plan.lines[line].damage[beat][w] = flip == 2'b11 ? WORD_UE : WORD_MISMATCH;
       plan.lines[line].damage_syndrome[beat][w] = -1;
     end
     read_beat(line, beat);
@@ -278,52 +280,129 @@ task automatic test_fifo_upset(bit double, string name);
   finish_test(name);
 endtask
 
-// The write slot forced to the neighbouring slot: the beat meant for slot 0 lands in slot 1 with
-// the fold of slot 0. Slot 0 then reads its previous beat one generation behind (a mismatch),
-// and slot 1 reads a slot and a generation that both differ (uncorrectable). Both slots are
-// filled twice first, so that the generations differ in bit 0 only.
-task automatic test_fifo_slot_force();
+// The pointer copy forced to another slot: cause 5 in the same cycle, and it stays while the
+// two differ. Beats pushed before and after still read clean from the pointer's own slots.
+task automatic test_fifo_ptr_force();
   int slot;
   md_read_t read;
   start_test();
-  for (int round = 0; round < 2; round++) begin
-    void'(plan.plan_push(plan.random_beat()));
+  for (int push = 0; push < 11; push++) begin
+    while (!plan.push_fits()) step();
+    slot = plan.plan_push(plan.random_beat());
     step();
-    void'(plan.plan_push(plan.random_beat()));
-    repeat (DB_MD_MIN) step();
-    read = plan.plan_md(0);
+    while (!plan.md_fits(slot)) step();
+    read = plan.plan_md(slot);
     step();
-    if (round == 0) read = plan.plan_md(1);
-    repeat (2) step();
   end
-
-  slot = plan.plan_push(plan.random_beat());
-  if (slot != 0 || plan.slot_gen[0] != 2'b10 || plan.slot_gen[1] != 2'b11) begin
-    error($sformatf("slot %0d, generations %b %b", slot, plan.slot_gen[0], plan.slot_gen[1]));
+  force u_dut.fifo_push_ptr_copy_reg = u_dut.fifo_push_ptr_reg ^ 5'b00100;
+  plan.fatal_addr_from  = plan.now + 1;
+  plan.fatal_addr_until = -1;
+  step();
+  release u_dut.fifo_push_ptr_copy_reg;
+  for (int push = 0; push < 3; push++) begin
+    while (!plan.push_fits()) step();
+    slot = plan.plan_push(plan.random_beat());
+    step();
+    while (!plan.md_fits(slot)) step();
+    read = plan.plan_md(slot);
+    step();
   end
-  step();
-  force u_dut.fifo_wr_slot_reg = 3'd1;
-  step();
-  release u_dut.fifo_wr_slot_reg;
-  plan.slot_damaged[0] = 1'b1;
-  plan.slot_damage[0].ce = 1'b0;
-  plan.slot_damage[0].ue = 1'b0;
-  plan.slot_damage[0].mismatch = 1'b1;
-  plan.slot_damaged[1] = 1'b1;
-  plan.slot_damage[1].ce = 1'b0;
-  plan.slot_damage[1].ue = 1'b1;
-  plan.slot_damage[1].mismatch = 1'b0;
-  repeat (DB_MD_MIN) step();
-
-  read = plan.plan_md(0);
-  plan.expect_md_event(plan.now + 1, read, 1'b1, 1'b1, 4);
-  plan.fatal_addr_at[plan.now+1] = 1'b1;
-  step();
-  read = plan.plan_md(1);
-  plan.expect_md_event(plan.now + 1, read, 1'b1, 1'b0, 4);
-  step();
   settle();
-  finish_test("data_buf_fifo_slot_force");
+  finish_test("data_buf_fifo_ptr_force");
+endtask
+
+// A write from the last lap lost at the FIFO: the slot still holds the beat one lap behind, so
+// its CompData read is a mismatch.
+task automatic test_fifo_lost_push();
+  int slot;
+  md_read_t read;
+  start_test();
+  for (int push = 0; push < 2 * DB_SLOTS + 2; push++) begin
+    while (!plan.push_fits()) step();
+    slot = plan.plan_push(plan.random_beat());
+    if (push == 2 * DB_SLOTS - 1) begin
+      step();
+      force u_dut.r_in_reg = 1'b0;
+      step();
+      release u_dut.r_in_reg;
+      plan.slot_damaged[slot] = 1'b1;
+      plan.slot_damage[slot].ce = 1'b0;
+      plan.slot_damage[slot].ue = 1'b0;
+      plan.slot_damage[slot].mismatch = 1'b1;
+    end else begin
+      step();
+    end
+    while (!plan.md_fits(slot)) step();
+    read = plan.plan_md(slot);
+    if (read.mismatch) begin
+      plan.expect_md_event(plan.now + 1, read, 1'b1, 1'b1, 4);
+      plan.fatal_addr_at[plan.now+1] = 1'b1;
+    end
+    step();
+  end
+  settle();
+  finish_test("data_buf_fifo_lost_push");
+endtask
+
+// A line written by a requester and a snooper, never read, then allocated four times without a
+// write, comes back to the same generation. Its next use starts with a plain write again.
+task automatic test_four_allocations();
+  int line = 30;
+  start_test();
+  plan.allocate(line, use_of(line_use::SNP_FIRST, line_use::SNP_FIRST, 32'h0000_f00f, 32'h00ff_0000
+                ));
+  write_line(line);
+  repeat (3) plan.allocate(line, use_of(line_use::FULL, line_use::FULL, '0, '0));
+  plan.allocate(line, use_of(line_use::SNP_FIRST, line_use::REQ_FIRST, 32'h0000_0f0f, 32'hff00_00f0
+                ));
+  write_line(line);
+  read_beat(line, 0);
+  read_beat(line, 1);
+  settle();
+  finish_test("data_buf_four_allocations");
+endtask
+
+// Register contents from before a reset, with the two row copies and the two pointer copies
+// apart, raise nothing once reset is applied.
+task automatic test_power_up_state();
+  errors = 0;
+  idle_inputs();
+  force u_dut.wr_line_reg = 7'h15;
+  force u_dut.wr_line_copy_reg = 7'h6a;
+  force u_dut.fifo_push_ptr_copy_reg = 5'h13;
+  @(negedge clk);
+  release u_dut.wr_line_reg;
+  release u_dut.wr_line_copy_reg;
+  release u_dut.fifo_push_ptr_copy_reg;
+  apply_reset(2);
+  repeat (DB_SWEEP) step();
+  settle();
+  finish_test("data_buf_power_up_state");
+endtask
+
+// R2 broken on purpose: a merge and a W read of the same beat compared together. The merge
+// takes the read port and the W beat reads the same row, so only the fatal cause shows. The
+// checker's R2 assertion is turned off by a plusarg for this run.
+task automatic test_r2_collision();
+  int line = 6;
+  longint compare;
+  w_read_t read;
+  start_test();
+  plan.allocate(line, use_of(line_use::SNP_FIRST, line_use::FULL, 32'h0000_000f, '0));
+  while (!plan.write_fits(line, 0)) step();
+  void'(plan.plan_write(line, 0, plan.random_beat()));
+  repeat (DB_CMD_LAT + DB_GAP) step();
+  compare = plan.now + DB_CMD_LAT;
+  plan.now = compare;
+  read = plan.plan_read(line, 0);
+  plan.now = compare - DB_CMD_LAT;
+  void'(plan.plan_write(line, 0, plan.random_beat()));
+  plan.fatal_addr_at[compare+1] = 1'b1;
+  step();
+  write_line(line);
+  read_beat(line, 1);
+  settle();
+  finish_test("data_buf_r2_collision");
 endtask
 
 // Array test of the spare line: the expected log entry comes from the flipped bits alone.
@@ -442,6 +521,7 @@ task automatic test_fence();
   plan.dbw_at[plan.now+DB_CMD_LAT] = cmd;
   repeat (DB_CMD_LAT) step();
   fence = 1'b1;
+  plan.push_at[plan.now] = plan.random_beat();
   step();
   fence = 1'b0;
 
@@ -546,7 +626,7 @@ task automatic test_reset_traffic();
     line = $urandom_range(DB_LINES - 1);
     plan.allocate(line, use_of(line_use::FULL, line_use::SNP_FIRST, '0, {$urandom} | 1));
     void'(plan.plan_write(line, 0, plan.random_beat()));
-    while (plan.now + 1 < plan.quiet_until) step();
+    while (plan.now < plan.quiet_until) step();
     void'(plan.plan_push(plan.random_beat()));
     step();
   end
@@ -562,25 +642,32 @@ initial begin
   end
   @(negedge clk);
 
-  test_random_traffic();
-  test_merge_orders();
-  test_merge_close();
-  test_poison();
-  test_w_upset(1'b0, "data_buf_ce_w");
-  test_w_upset(1'b1, "data_buf_ue_w");
-  test_fence();
-  test_merge_fault(MERGE_CE, "data_buf_ce_merge");
-  test_merge_fault(MERGE_UE, "data_buf_ue_merge");
-  test_merge_fault(MERGE_GEN, "data_buf_gen_merge");
-  test_gen_force();
-  test_row_fault();
-  test_row_fault_column();
-  test_write_row_force();
-  test_fifo_upset(1'b0, "data_buf_ce_mdat");
-  test_fifo_upset(1'b1, "data_buf_ue_mdat");
-  test_fifo_slot_force();
-  test_array();
-  test_reset_traffic();
+  if ($test$plusargs("dbuf_allow_r2_collision")) begin
+    test_r2_collision();
+  end else begin
+    test_power_up_state();
+    test_random_traffic();
+    test_merge_orders();
+    test_merge_close();
+    test_poison();
+    test_w_upset(1'b0, "data_buf_ce_w");
+    test_w_upset(1'b1, "data_buf_ue_w");
+    test_fence();
+    test_merge_fault(MERGE_CE, "data_buf_ce_merge");
+    test_merge_fault(MERGE_UE, "data_buf_ue_merge");
+    test_merge_fault(MERGE_GEN, "data_buf_gen_merge");
+    test_gen_force();
+    test_row_fault();
+    test_row_fault_column();
+    test_write_row_force();
+    test_fifo_upset(1'b0, "data_buf_ce_mdat");
+    test_fifo_upset(1'b1, "data_buf_ue_mdat");
+    test_fifo_ptr_force();
+    test_fifo_lost_push();
+    test_array();
+    test_reset_traffic();
+    test_four_allocations();
+  end
 
   $display("%0d writes (%0d merges), %0d W reads, %0d R pushes, %0d CompData reads",
            plan.writes_done, plan.merges_done, plan.reads_done, plan.pushes_done, plan.md_done);

@@ -34,13 +34,10 @@ module tb_data_buf;
   mask_t wq_strb;
   logic wq_last;
   addr_t wq_addr;
-  logic [`CHX_RDF_W-1:0] r_slot;
-  gen_t r_slot_gen;
   logic r_push = 1'b0;
   beat_t r_data;
   logic md_valid = 1'b0;
-  logic [`CHX_RDF_W-1:0] md_slot;
-  gen_t md_slot_gen;
+  logic [`CHX_RDF_W+1:0] md_slot;
   logic md_beat;
   addr_t md_addr;
   beat_t md_data;
@@ -80,8 +77,7 @@ module tb_data_buf;
 
   // folded bits of a word: line, beat, generation bit 0, word, generation bit 1
   function automatic logic [`CHX_DFOLD_W-1:0] fold_of(int word, logic [`CHX_DBL_W+2:0] place);
-    logic [11:0] fold = {place[`CHX_DBL_W+2], 2'(word), place[`CHX_DBL_W+1:0]};
-    return fold[`CHX_DFOLD_W-1:0];
+    return {place[`CHX_DBL_W+2], 2'(word), place[`CHX_DBL_W+1:0]};
   endfunction
 
   for (genvar w = 0; w < 4; w++) begin : g_wq_dec
@@ -146,13 +142,10 @@ module tb_data_buf;
       .wp_syndrome    (wq_syndrome),
       .wp_addr        (wq_addr),
       .wp_beat        (wq_fold[`CHX_DBL_W]),
-      .r_slot         (r_slot),
-      .r_slot_gen     (r_slot_gen),
       .r_push         (r_push),
       .r_data         (r_data),
       .md_valid       (md_valid),
       .md_slot        (md_slot),
-      .md_slot_gen    (md_slot_gen),
       .md_beat        (md_beat),
       .md_addr        (md_addr),
       .md_data        (md_data),
@@ -226,14 +219,11 @@ module tb_data_buf;
       wrd_last = plan.wrd_at[now].last;
       wrd_addr = plan.wrd_at[now].addr;
     end
-    r_slot = plan.rslot_at.exists(now) ? plan.rslot_at[now] : 3'($urandom);
-    r_slot_gen = plan.rgen_at.exists(now) ? plan.rgen_at[now] : 2'($urandom);
-    r_push = plan.push_at.exists(now);
-    r_data = r_push ? plan.push_at[now] : plan.random_beat();
+    r_push   = plan.push_at.exists(now);
+    r_data   = r_push ? plan.push_at[now] : plan.random_beat();
     md_valid = plan.md_at.exists(now);
     if (md_valid) begin
-      md_slot = plan.md_at[now].slot;
-      md_slot_gen = plan.md_at[now].gen;
+      md_slot = {plan.md_at[now].gen, 3'(plan.md_at[now].slot)};
       md_beat = plan.md_at[now].beat;
       md_addr = plan.md_at[now].addr;
     end
