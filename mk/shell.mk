@@ -4,7 +4,7 @@ SHELL_BUILD  := $(BUILD)/shell
 SHELL_SEEDS  ?= 1 2 3
 SHELL_STUB   := dv/unit/lockstep/stub/chx_slice_core.v
 SHELL_SVA    := dv/sva/chx_lockstep_sva.sv dv/sva/chx_port_buf_sva.sv dv/sva/chx_tag_ram_sva.sv \
-                dv/sva/chx_regs_sva.sv dv/sva/chx_fault_mgr_sva.sv
+                dv/sva/chx_regs_sva.sv dv/sva/chx_fault_mgr_sva.sv dv/sva/chx_data_buf_sva.sv
 SHELL_RAM    := rtl/ram/chx_ram_sp_256x256.v rtl/ram/chx_tag_ram.v rtl/sim/fakeram7_256x256.v
 
 .PHONY: test-lockstep test-fault-mgr test-lockstep-core lint-shell lint-shell-stub elab-hn elab-shell-stub synth
