@@ -144,7 +144,7 @@ bind chx_axi_wbq chx_axi_wbq_sva #(
     .w_last       (w_last)
 );
 
-// R5 and R6: buffer line owners and generation bits
+// R5 and R6: buffer line owners and generation bits, and the queue entries' ready time for R1
 module chx_line_map_sva #(
     parameter NUM_TRK   = 64,
     parameter WBQ_DEPTH = 48
@@ -158,7 +158,11 @@ module chx_line_map_sva #(
     input logic [ `CHX_DBL_W-1:0] trk_line_reg[  NUM_TRK],
     input logic [  2*NUM_TRK-1:0] trk_gen_reg,
     input logic [ `CHX_DBL_W-1:0] wbq_line_reg[WBQ_DEPTH],
-    input logic [2*WBQ_DEPTH-1:0] wbq_gen_reg
+    input logic [2*WBQ_DEPTH-1:0] wbq_gen_reg,
+    input logic                   dbw_valid,
+    input logic [ `CHX_DBL_W-1:0] dbw_line,
+    input logic [ `CHX_DBL_W-1:0] wbq_line,
+    input logic                   wbq_ready
 );
 
   localparam int Owned = NUM_TRK + WBQ_DEPTH;
@@ -177,6 +181,19 @@ module chx_line_map_sva #(
     end
   endfunction
 
+  longint cycle;
+  longint written_at[1 << `CHX_DBL_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      foreach (written_at[line]) written_at[line] <= -100;
+    end else begin
+      cycle <= cycle + 1;
+      if (dbw_valid) written_at[dbw_line] <= cycle;
+    end
+  end
+
   // every owned line once, and never the spare line or above
   function automatic bit owners_ok();
     bit [(1 << `CHX_DBL_W)-1:0] seen = '0;
@@ -194,9 +211,14 @@ module chx_line_map_sva #(
   // verilog_format: off
 
   a_owners: assert property (owners_ok());
+
   a_alloc_not_swapped: assert property (swap_valid |-> (alloc & (1 << swap_trk)) == 0);
   a_gen_advances: assert property (##1 !$past(swap_valid) |-> trk_gen_reg == gray_step($past(trk_gen_reg), $past(alloc)));
   a_gen_kept_in_queue: assert property (##1 !$past(swap_valid) |-> wbq_gen_reg == $past(wbq_gen_reg));
+
+  // ready time: a W command sent now is compared CHX_DB_GAP cycles or more after the last write
+  // command of the entry's line
+  a_ready_gap: assert property (wbq_ready |-> cycle - written_at[wbq_line] >= `CHX_DB_GAP - 1);
 
   // verilog_format: on
 
@@ -215,5 +237,9 @@ bind chx_line_map chx_line_map_sva #(
     .trk_line_reg(trk_line_reg),
     .trk_gen_reg (trk_gen_reg),
     .wbq_line_reg(wbq_line_reg),
-    .wbq_gen_reg (wbq_gen_reg)
+    .wbq_gen_reg (wbq_gen_reg),
+    .dbw_valid   (dbw_valid),
+    .dbw_line    (dbw_line),
+    .wbq_line    (wbq_line),
+    .wbq_ready   (wbq_ready)
 );
