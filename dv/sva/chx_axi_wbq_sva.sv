@@ -144,7 +144,7 @@ bind chx_axi_wbq chx_axi_wbq_sva #(
     .w_last       (w_last)
 );
 
-// R5 and R6: buffer line owners and generation bits, and the queue entries' ready time for R1
+// R5 and R6: buffer line owners and generations, and the queue entries' ready time for R1
 module chx_line_map_sva #(
     parameter NUM_TRK   = 64,
     parameter WBQ_DEPTH = 48

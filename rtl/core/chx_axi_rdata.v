@@ -147,6 +147,9 @@ module chx_axi_rdata #(
       leave_reg  <= {DEPTH{1'b0}};
       paired_reg <= {DEPTH{1'b0}};
       err_reg    <= {DEPTH{1'b0}};
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        lap_reg[entry] <= 2'b00;
+      end
     end else begin
       if (rdf_pop) begin
         valid_reg[pick] <= 1'b0;
@@ -164,6 +167,7 @@ module chx_axi_rdata #(
         beat_reg[free_entry]   <= push_last;
         paired_reg[free_entry] <= 1'b0;
         err_reg[free_entry]    <= push_err;
+        lap_reg[free_entry]    <= push_lap_reg;
 
         // a second beat whose first beat has already left may go at once
         leave_reg[free_entry]  <= push_last & ~|partner;
@@ -175,7 +179,6 @@ module chx_axi_rdata #(
     if (push_valid) begin
       rid_reg[free_entry] <= push_rid;
       trk_reg[free_entry] <= push_trk;
-      lap_reg[free_entry] <= push_lap_reg;
     end
     if (|partner) begin
       partner_reg[partner_entry] <= free_entry;
