@@ -5,7 +5,8 @@ DBUF_CODEC ?= rtl/shell/chx_ecc72_enc.v rtl/shell/chx_ecc72_fold.v rtl/shell/chx
 DBUF_RTL   := $(DBUF_CODEC) rtl/ram/chx_ram_rf_128x64.v rtl/shell/chx_data_fold_word.v \
               rtl/shell/chx_data_fold.v rtl/shell/chx_data_check.v rtl/shell/chx_data_merge.v \
               rtl/shell/chx_data_events.v rtl/shell/chx_data_test.v rtl/shell/chx_data_sweep.v \
-              rtl/shell/chx_data_read.v rtl/shell/chx_data_buf.v
+              rtl/shell/chx_data_read.v rtl/shell/chx_data_cmd.v \
+              rtl/shell/chx_data_rows.v rtl/shell/chx_data_buf.v
 DBUF_SIM   := $(DBUF_RTL) rtl/sim/fakeregfile_128x64.v
 DBUF_SVA   := dv/sva/chx_data_buf_sva.sv
 DBUF_TB    := dv/unit/dbuf/tb_data_buf.sv

@@ -102,9 +102,6 @@ module chx_data_buf #(
   localparam CHX_WRD_LAT = 2;
   /* verilator lint_on UNUSEDPARAM */
 
-  // port cycle of an s_dat beat to the compare cycle of its command
-  localparam PAYLOAD_DELAY = `CHX_DBW_LAT + 2;
-
   localparam WORDS = `CHX_DB_WORDS;
   localparam WORD_W = 64;
   localparam CODE_WORD_W = WORD_W + `CHX_DCHK_W;
@@ -138,38 +135,6 @@ module chx_data_buf #(
       .poison_fifo  (poison_code_fifo)
   );
 
-  // Payload delay line
-
-  reg  [ `CHX_DATA_W-1:0] sdat_in_reg;
-  wire [`CHX_DCODE_W-1:0] in_code;
-  reg  [`CHX_DCODE_W-1:0] payload_reg [0:PAYLOAD_DELAY-2];
-
-  always @(posedge clk) begin
-    if (s_dat_valid) begin
-      sdat_in_reg <= s_dat_data;
-    end
-  end
-
-  generate
-    for (w = 0; w < WORDS; w = w + 1) begin : g_in_enc
-      assign in_code[w*CODE_WORD_W+:WORD_W] = sdat_in_reg[w*WORD_W+:WORD_W];
-
-      chx_ecc72_enc u_enc (
-          .data (sdat_in_reg[w*WORD_W+:WORD_W]),
-          .check(in_code[w*CODE_WORD_W+WORD_W+:`CHX_DCHK_W])
-      );
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    payload_reg[0] <= in_code;
-    for (i = 1; i < PAYLOAD_DELAY - 1; i = i + 1) begin
-      payload_reg[i] <= payload_reg[i-1];
-    end
-  end
-
-  wire [`CHX_DCODE_W-1:0] payload = payload_reg[PAYLOAD_DELAY-2];
-
   // Command acceptance
 
   wire cmd_accept = rst_n & dbw_valid & ~fence;
@@ -182,8 +147,8 @@ module chx_data_buf #(
   wire test_read_req;
   wire test_beat_sel;
   wire [`CHX_DCODE_W-1:0] test_flip;
-  reg mrg_valid_reg;
-  wire test_write_grant = test_write_req & ~mrg_valid_reg & ~sweeping;
+  wire mrg_valid;
+  wire test_write_grant = test_write_req & ~mrg_valid & ~sweeping;
   wire test_read_grant = test_read_req & ~merge_accept & ~w_accept;
   wire rdo_valid;
   wire rdo_test;
@@ -207,62 +172,40 @@ module chx_data_buf #(
       .flip       (test_flip)
   );
 
-  // Write stage 1: the merge read goes to the macros
+  // Payload delay line and write stages 1 and 2
 
-  reg                    cmd_valid_reg;
-  reg [  `CHX_DBL_W-1:0] cmd_line_reg;
-  reg                    cmd_beat_reg;
-  reg [     PLACE_W-1:0] cmd_place_reg;
-  reg [   `CHX_BE_W-1:0] cmd_take_reg;
-  reg [       WORDS-1:0] cmd_merge_reg;
-  reg [ `CHX_LINE_W-1:0] cmd_addr_reg;
-  reg [`CHX_DCODE_W-1:0] cmd_code_reg;
+  wire [  `CHX_DBL_W-1:0] mrg_line;
+  wire                    mrg_beat;
+  wire [     PLACE_W-1:0] mrg_place;
+  wire [   `CHX_BE_W-1:0] mrg_take;
+  wire [       WORDS-1:0] mrg_merge;
+  wire [ `CHX_LINE_W-1:0] mrg_addr;
+  wire [`CHX_DCODE_W-1:0] mrg_code;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_valid_reg <= 1'b0;
-    end else begin
-      cmd_valid_reg <= cmd_accept;
-    end
-    if (cmd_accept) begin
-      cmd_line_reg  <= dbw_line;
-      cmd_beat_reg  <= dbw_beat;
-      cmd_place_reg <= {dbw_gen, dbw_beat, dbw_line};
-      cmd_take_reg  <= dbw_take;
-      cmd_merge_reg <= dbw_merge;
-      cmd_addr_reg  <= dbw_addr;
-      cmd_code_reg  <= payload;
-    end
-  end
+  chx_data_cmd u_cmd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_dat_valid  (s_dat_valid),
+      .s_dat_data   (s_dat_data),
+      .cmd_accept   (cmd_accept),
+      .dbw_line     (dbw_line),
+      .dbw_beat     (dbw_beat),
+      .dbw_gen      (dbw_gen),
+      .dbw_take     (dbw_take),
+      .dbw_merge    (dbw_merge),
+      .dbw_addr     (dbw_addr),
+      .mrg_valid_reg(mrg_valid),
+      .mrg_line_reg (mrg_line),
+      .mrg_beat_reg (mrg_beat),
+      .mrg_place_reg(mrg_place),
+      .mrg_take_reg (mrg_take),
+      .mrg_merge_reg(mrg_merge),
+      .mrg_addr_reg (mrg_addr),
+      .mrg_code_reg (mrg_code)
+  );
 
-  // Write stage 2: the stored merge words are corrected
-
-  reg [  `CHX_DBL_W-1:0] mrg_line_reg;
-  reg                    mrg_beat_reg;
-  reg [     PLACE_W-1:0] mrg_place_reg;
-  reg [   `CHX_BE_W-1:0] mrg_take_reg;
-  reg [       WORDS-1:0] mrg_merge_reg;
-  reg [ `CHX_LINE_W-1:0] mrg_addr_reg;
-  reg [`CHX_DCODE_W-1:0] mrg_code_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mrg_valid_reg <= 1'b0;
-    end else begin
-      mrg_valid_reg <= cmd_valid_reg;
-    end
-    if (cmd_valid_reg) begin
-      mrg_line_reg  <= cmd_line_reg;
-      mrg_beat_reg  <= cmd_beat_reg;
-      mrg_place_reg <= cmd_place_reg;
-      mrg_take_reg  <= cmd_take_reg;
-      mrg_merge_reg <= cmd_merge_reg;
-      mrg_addr_reg  <= cmd_addr_reg;
-      mrg_code_reg  <= cmd_code_reg;
-    end
-  end
-
-  // buffer read decoders, shared by merges and the array test
+  // Write stage 2: the stored merge words are corrected by the buffer read decoders, which the
+  // array test shares
   wire [`CHX_DCODE_W-1:0] buf_code;
   wire [ `CHX_DATA_W-1:0] buf_data;
   wire [    CHECKS_W-1:0] buf_syndrome;
@@ -302,12 +245,12 @@ module chx_data_buf #(
   reg [`CHX_DATA_W-1:0] last_data_reg;
   reg [`CHX_DATA_W-1:0] prev_data_reg;
 
-  wire forward_stage = wr_valid_reg & ~wr_test_reg & (wr_place == mrg_place_reg);
-  wire forward_last = last_valid_reg & (last_place_reg == mrg_place_reg);
+  wire forward_stage = wr_valid_reg & ~wr_test_reg & (wr_place == mrg_place);
+  wire forward_last = last_valid_reg & (last_place_reg == mrg_place);
   wire [WORDS-1:0] from_stage = {WORDS{forward_stage}} & wr_word_enable;
   wire [WORDS-1:0] from_last = {WORDS{forward_last}} & last_enable_reg & ~from_stage;
 
-  wire [WORDS-1:0] merge_read = {WORDS{rdo_valid & rdo_merge}} & mrg_merge_reg &
+  wire [WORDS-1:0] merge_read = {WORDS{rdo_valid & rdo_merge}} & mrg_merge &
       ~from_stage & ~from_last;
   wire [WORDS-1:0] merge_ue = merge_read & buf_ue & ~row_mismatch;
   wire [WORDS-1:0] merge_mismatch = merge_read & (buf_mismatch | row_mismatch);
@@ -330,24 +273,23 @@ module chx_data_buf #(
       wr_line_reg      <= {`CHX_DBL_W{1'b0}};
       wr_line_copy_reg <= {`CHX_DBL_W{1'b0}};
     end else begin
-      wr_valid_reg <= mrg_valid_reg | test_write_grant;
+      wr_valid_reg <= mrg_valid | test_write_grant;
       wr_test_reg  <= test_write_grant;
     end
-    if (rst_n && mrg_valid_reg) begin
-      wr_line_reg                                           <= mrg_line_reg;
-      wr_line_copy_reg                                      <= mrg_line_reg;
-      wr_beat_reg                                           <= mrg_beat_reg;
-      {wr_fold_gen_reg, wr_fold_beat_reg, wr_fold_line_reg} <= mrg_place_reg;
-      wr_take_reg                                           <= mrg_take_reg;
-      wr_merge_reg                                          <= mrg_merge_reg;
+    if (rst_n && mrg_valid) begin
+      wr_line_reg                                           <= mrg_line;
+      wr_line_copy_reg                                      <= mrg_line;
+      wr_beat_reg                                           <= mrg_beat;
+      {wr_fold_gen_reg, wr_fold_beat_reg, wr_fold_line_reg} <= mrg_place;
+      wr_take_reg                                           <= mrg_take;
+      wr_merge_reg                                          <= mrg_merge;
       wr_keep_reg                                           <= ~(merge_ue | merge_mismatch);
       wr_from_last_reg                                      <= from_stage;
       wr_from_prev_reg                                      <= from_last;
       wr_old_data_reg                                       <= buf_data;
       for (i = 0; i < WORDS; i = i + 1) begin
-        wr_new_data_reg[i*WORD_W+:WORD_W] <= mrg_code_reg[i*CODE_WORD_W+:WORD_W];
-        wr_new_check_reg[i*`CHX_DCHK_W+:`CHX_DCHK_W] <=
-            mrg_code_reg[i*CODE_WORD_W+WORD_W+:`CHX_DCHK_W];
+        wr_new_data_reg[i*WORD_W+:WORD_W] <= mrg_code[i*CODE_WORD_W+:WORD_W];
+        wr_new_check_reg[i*`CHX_DCHK_W+:`CHX_DCHK_W] <= mrg_code[i*CODE_WORD_W+WORD_W+:`CHX_DCHK_W];
       end
     end else if (rst_n && test_write_grant) begin
       wr_line_reg                                           <= SPARE;
@@ -616,31 +558,13 @@ module chx_data_buf #(
   );
 
   wire [BANK_W-1:0] rd_bank_data = rdo_beat ? bank1_rd_data : bank0_rd_data;
-  wire [COLUMNS-1:0] column_mismatch;
-  wire unused_bank_bits;
 
-  generate
-    for (n = 0; n < COLUMNS; n = n + 1) begin : g_rd_column
-      assign buf_code[n*COLUMN_W+:COLUMN_W] = rd_bank_data[n*MACRO_W+:COLUMN_W];
-      assign column_mismatch[n] = rd_bank_data[n*MACRO_W+COLUMN_W+:`CHX_DBL_W] != rdo_line;
-    end
-
-    // a word is mismatched when any macro that holds one of its bits has the wrong index
-    for (w = 0; w < WORDS; w = w + 1) begin : g_row_word
-      localparam FIRST = (w * CODE_WORD_W) / COLUMN_W;
-      localparam LAST = (w * CODE_WORD_W + CODE_WORD_W - 1) / COLUMN_W;
-      assign row_mismatch[w] = |column_mismatch[LAST:FIRST];
-    end
-  endgenerate
-
-  assign unused_bank_bits = ^{
-    rd_bank_data[5*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
-    rd_bank_data[4*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
-    rd_bank_data[3*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
-    rd_bank_data[2*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
-    rd_bank_data[1*MACRO_W+COLUMN_W+`CHX_DBL_W+:9],
-    rd_bank_data[0*MACRO_W+COLUMN_W+`CHX_DBL_W+:9]
-  };
+  chx_data_rows u_rows (
+      .bank_data   (rd_bank_data),
+      .line        (rdo_line),
+      .code        (buf_code),
+      .row_mismatch(row_mismatch)
+  );
 
   // W port-buffer push
   assign wq_valid = rdo_valid & rdo_w;
@@ -770,7 +694,7 @@ module chx_data_buf #(
       .src_mismatch   ({md_word_mismatch, buf_event_mismatch, wp_mismatch}),
       .src_syndrome   ({md_syndrome, buf_syndrome, wp_syndrome}),
       .src_port       ({2'd1, rdo_test ? 2'd3 : 2'd2, 2'd0}),
-      .src_addr       ({md_addr, rdo_test ? {`CHX_LINE_W{1'b0}} : mrg_addr_reg, wp_addr}),
+      .src_addr       ({md_addr, rdo_test ? {`CHX_LINE_W{1'b0}} : mrg_addr, wp_addr}),
       .src_beat       ({md_beat, rdo_place[`CHX_DBL_W], wp_beat}),
       .ev_dce_valid   (ev_dce_valid),
       .ev_due_valid   (ev_due_valid),

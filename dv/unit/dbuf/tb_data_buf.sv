@@ -531,6 +531,7 @@ module tb_data_buf;
     repeat (DB_CMD_LAT + DB_GAP + 4) step();
   endtask
 
+  `include "dbuf_tests_fifo.svh"
   `include "dbuf_tests.svh"
 
 endmodule
