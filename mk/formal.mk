@@ -4,9 +4,10 @@ FORMAL_BUILD := $(BUILD)/formal
 SBY          ?= sby
 
 # Each proof is named <dir>:<task> or <dir> for a .sby file without tasks.
-FORMAL_PROOFS      := ecc port_buf:aw port_buf:w port_buf:ar fence dir_row tracker:prove
-FORMAL_LONG_PROOFS := tracker:bmc tracker:pdr copies
-FORMAL_SIMS        := ecc port_buf
+FORMAL_PROOFS      := ecc port_buf:aw port_buf:w port_buf:ar fence dir_row tracker:prove copies:twins \
+                      copies:align
+FORMAL_LONG_PROOFS := tracker:prove8 tracker:pdr copies:bmc
+FORMAL_SIMS        := ecc port_buf align
 
 FORMAL_TARGETS      := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_PROOFS))))
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_LONG_PROOFS))))
@@ -50,13 +51,18 @@ FORMAL_SIM_CYCLES_LINE = ^fv_$(1): [0-9]+ cycles$$$$
 FORMAL_SRC_ecc      := rtl/core/chx_ecc_enc.v rtl/core/chx_ecc_dec.v rtl/shell/chx_ecc72_enc.v \
                        rtl/shell/chx_ecc72_fold.v rtl/shell/chx_ecc72_dec.v
 FORMAL_SRC_port_buf := rtl/shell/chx_port_buf.v
+FORMAL_SRC_align    := rtl/shell/chx_lockstep_tap.v rtl/shell/chx_lockstep_cmp.v
+FORMAL_DIR_align    := copies
+
+# A twin lives in dv/formal/<name> unless FORMAL_DIR_<name> names another folder.
+formal_dir = dv/formal/$(or $(FORMAL_DIR_$(1)),$(1))
 
 define formal_sim_rule
-$(FORMAL_BUILD)/sim/$(1)/tb_fv_$(1): $(FORMAL_SRC_$(1)) $(wildcard dv/formal/$(1)/*.sv) $(wildcard rtl/*.vh)
+$(FORMAL_BUILD)/sim/$(1)/tb_fv_$(1): $(FORMAL_SRC_$(1)) $(wildcard $(call formal_dir,$(1))/*.sv) $(wildcard rtl/*.vh)
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(VL_SIM) $(FORMAL_VL_STRICT) $(RTL_INC) --top-module tb_fv_$(1) -Mdir $$(@D) -o tb_fv_$(1) \
-	  $(FORMAL_SRC_$(1)) dv/formal/$(1)/fv_$(1).sv dv/formal/$(1)/fv_$(1)_sva.sv \
-	  dv/formal/$(1)/tb_fv_$(1).sv > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+	  $(FORMAL_SRC_$(1)) $(call formal_dir,$(1))/fv_$(1).sv $(call formal_dir,$(1))/fv_$(1)_sva.sv \
+	  $(call formal_dir,$(1))/tb_fv_$(1).sv > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 
 formal-sva-$(subst _,-,$(1)): $(FORMAL_BUILD)/sim/$(1)/tb_fv_$(1)
 	set -o pipefail; $(FORMAL_BUILD)/sim/$(1)/tb_fv_$(1) +verilator+rand+reset+2 +verilator+seed+1 \
