@@ -4,9 +4,9 @@ FORMAL_BUILD := $(BUILD)/formal
 SBY          ?= sby
 
 # Each proof is named <dir>:<task> or <dir> for a .sby file without tasks.
-FORMAL_PROOFS      := ecc port_buf:aw port_buf:w port_buf:ar fence dir_row tracker:prove copies:twins \
-                      copies:align
-FORMAL_LONG_PROOFS := tracker:prove8 tracker:pdr copies:bmc
+FORMAL_PROOFS      := ecc port_buf:aw port_buf:w port_buf:ar fence dir_row tracker:prove tracker:prove8 \
+                      copies:twins copies:align
+FORMAL_LONG_PROOFS := tracker:pdr copies:bmc
 FORMAL_SIMS        := ecc port_buf align
 
 FORMAL_TARGETS      := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_PROOFS))))

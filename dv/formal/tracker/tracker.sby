@@ -16,9 +16,9 @@ pdr: timeout 3600
 [engines]
 # k-induction with the harness's chain-shape invariants, at four trackers (two general entries and
 # the rebuild entry) so that two requests still meet on a line with a third behind them, and the
-# same at eight trackers
+# same at eight trackers, where yices leaves the induction step undecided after 20 minutes
 prove: smtbmc yices
-prove8: smtbmc yices
+prove8: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
