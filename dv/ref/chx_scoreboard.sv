@@ -105,7 +105,8 @@ package chx_ref_pkg;
     bit [63:0] strobe;
   } chx_write_t;
 
-  // A byte in either may hold data or alt. An optional write may also never come.
+  // A byte in either may hold data or alt. An optional write may also never come. The bytes in
+  // settle become the line's latest value when the write reaches memory.
   typedef struct {
     chx_data_t data;
     bit [63:0] strobe;
@@ -113,6 +114,7 @@ package chx_ref_pkg;
     bit [63:0] either;
     chx_data_t alt;
     bit        optional;
+    bit [63:0] settle;
   } chx_wr_expect_t;
 
   class chx_ref_txn;
@@ -188,6 +190,8 @@ package chx_ref_pkg;
     int                            req_op0               = -1;
     chx_data_t                     slot;
     bit          [           63:0] req_mask;
+    chx_data_t                     good_slot;
+    bit          [           63:0] good_mask;
     bit                            wr_pushed;
 
     function string name();
@@ -282,6 +286,8 @@ package chx_ref_pkg;
     bit [`CHX_PRES_W-1:0] snp_seen_tgt;
     int retry_owed[int];
     int grant_held[int];
+    int data_faults[int];
+    longint strobe_drop_at[int];
 
     // memory side, per slice
     chx_ref_txn ar_map[int];
@@ -461,6 +467,11 @@ package chx_ref_pkg;
       faults_allowed = on;
     endfunction
 
+    virtual function void expect_data_faults(int slice, int beats);
+      if (!data_faults.exists(slice)) data_faults[slice] = 0;
+      data_faults[slice] += beats;
+    endfunction
+
     // ------------------------------------------------------------------
     // reset
 
@@ -481,6 +492,8 @@ package chx_ref_pkg;
       line_stale.delete();
       retry_owed.delete();
       grant_held.delete();
+      data_faults.delete();
+      strobe_drop_at.delete();
       ar_map.delete();
       rdq.delete();
       rdq_free_at.delete();
@@ -838,16 +851,16 @@ package chx_ref_pkg;
           w.strobe = (t.snp_mask != 0) ? 64'hffff_ffff_ffff_ffff : t.req_mask;
         end else if (t.malformed && t.eff_op == `CHX_OP_WRITE_UNIQUE && t.plan.memwr && t.req_mask != 0 &&
                      (t.snp_mask != 0 || t.bad_mask == 0)) begin
-          // A faulted WriteUnique leaves each enabled byte that reached the slot old or new. Over
-          // dirty snoop data the line must be written, and without it the write may not come.
+          // A failed WriteUnique over dirty snoop data writes the dirty line with the requester's
+          // bytes of its good beats on top, and nothing of a bad beat. Without dirty data the
+          // write may not come at all.
           if (t.snp_mask != 0) begin
-            w.data   = t.snp_data;
+            w.data   = merge(t.snp_data, t.good_slot, t.good_mask);
             w.strobe = 64'hffff_ffff_ffff_ffff;
-            w.either = t.req_mask;
-            w.alt    = merge(t.snp_data, t.slot, t.req_mask);
+            w.settle = t.good_mask;
           end else begin
-            w.data     = t.slot;
-            w.strobe   = t.req_mask;
+            w.data     = t.good_slot;
+            w.strobe   = t.good_mask;
             w.optional = 1;
           end
         end else if (t.snp_mask != 0) begin
@@ -969,6 +982,17 @@ package chx_ref_pkg;
       // grants. Its AXI rules are checked by the memory model, but we still follow its writes,
       // because bursts released by the fault manager change memory for the rounds after reset.
       if (v.fault === 1'b1) fenced[k] = 1;
+      if (strobe_drop_at.exists(k)) begin
+        if (fenced[k]) strobe_drop_at.delete(k);
+        else if (cycle > strobe_drop_at[k] + 2) begin
+          fail("WRITE_DATA", $sformatf(
+               "slice %0d dropped the strobes of a W beat in %0d and its fault line stayed low",
+               k,
+               strobe_drop_at[k]
+               ));
+          strobe_drop_at.delete(k);
+        end
+      end
       if (fenced[k]) begin
         if (v.m_snp_valid === 1'b1)
           fail("FENCE", $sformatf("slice %0d snoop after its fault line rose", k));
@@ -1650,6 +1674,7 @@ package chx_ref_pkg;
       bit [`CHX_DATA_W-1:0] data = f[`CHX_DAT_DATA];
       chx_ref_txn t;
       bit late;
+      bit fifo_fault;
 
       crd_mdat[k] = take_credit(crd_mdat[k], $sformatf("slice %0d m_dat", k));
       count("m_dat beats");
@@ -1687,6 +1712,13 @@ package chx_ref_pkg;
       if (f[`CHX_DAT_BE] != '1)
         fail("FIELD", $sformatf("%s: CompData BE %h", t.name(), f[`CHX_DAT_BE]));
       if (err != `CHX_ERR_FAULT) t.cdat_ok_mask[beat] = 1'b1;
+      // an uncorrectable FIFO word turns its own beat into FAULT, and its payload is not judged
+      fifo_fault = err == `CHX_ERR_FAULT && t.r_beats > beat && !read_failed(t, beat) &&
+                   data_faults.exists(k) && data_faults[k] > 0;
+      if (fifo_fault) begin
+        data_faults[k]--;
+        count("CompData FAULT beats from the read-data FIFO");
+      end
 
       late = t.plan.memrd_nofwd && t.fwd_answered && t.snoops_done() && !t.fwded;
       if (!t.plan.memrd && !late)
@@ -1695,7 +1727,7 @@ package chx_ref_pkg;
       else if (t.r_beats <= beat)
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d before its memory beat", t.name(), beat
              ));
-      else if (data != t.rdata[beat*256+:256] && !(read_failed(t, beat) && err == `CHX_ERR_FAULT))
+      else if (data != t.rdata[beat*256+:256] && !((read_failed(t, beat) || fifo_fault) && err == `CHX_ERR_FAULT))
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d differs from memory", t.name(), beat));
 
       if (read_failed(t, beat)) begin
@@ -1703,7 +1735,8 @@ package chx_ref_pkg;
           fail("STATUS", $sformatf("%s: CompData status %0d after a memory error", t.name(), err));
         t.cdat_fault = 1;
       end else if (err == `CHX_ERR_FAULT) begin
-        if (!faults_allowed) fail("UNEXPECTED_FAULT", $sformatf("%s: CompData FAULT", t.name()));
+        if (!faults_allowed && !fifo_fault)
+          fail("UNEXPECTED_FAULT", $sformatf("%s: CompData FAULT", t.name()));
         t.cdat_fault = 1;
       end else begin
         if (err != `CHX_ERR_OK) fail("STATUS", $sformatf("%s: CompData status %0d", t.name(), err));
@@ -2051,6 +2084,8 @@ package chx_ref_pkg;
           if (!cancel) begin
             t.slot = merge(t.slot, d, be);
             t.req_mask |= be;
+            t.good_slot = merge(t.good_slot, d, be);
+            t.good_mask |= be;
           end
           if ((t.data_mask | t.cancel_mask) == 2'b11) begin
             if (t.data_mask != 0 && t.cancel_mask != 0)
@@ -2244,6 +2279,26 @@ package chx_ref_pkg;
       return 1;
     endfunction
 
+    // Every strobed byte of w is a byte the expected write may carry
+    function bit bytes_fit(chx_wr_expect_t e, chx_write_t w);
+      if ((w.strobe & ~e.strobe) != 0) return 0;
+      for (int i = 0; i < 64; i++)
+      if (w.strobe[i] && w.data[i*8+:8] != e.data[i*8+:8] && !(e.either[i] && w.data[i*8+:8] == e.alt[i*8+:8]))
+        return 0;
+      return 1;
+    endfunction
+
+    function bit beat_dropped(chx_wr_expect_t e, chx_write_t w);
+      bit dropped = 0;
+      if (!bytes_fit(e, w)) return 0;
+      for (int b = 0; b < 2; b++)
+      if (w.strobe[b*32+:32] != e.strobe[b*32+:32]) begin
+        if (w.strobe[b*32+:32] != 0) return 0;
+        dropped = 1;
+      end
+      return dropped;
+    endfunction
+
     // Writes still owed to memory for a line, optional ones left out
     function int writes_due(chx_line_t line);
       int n = 0;
@@ -2261,10 +2316,32 @@ package chx_ref_pkg;
         trace(a.line, $sformatf("memory write id %0d strobes %h", a.awid, w.strobe));
         if (wr_out.exists(id))
           fail("AXI", $sformatf("slice %0d AWID %0d reused while open", k, a.awid));
-        // bursts completed by the fault manager carry zero strobes, so they are only recorded
+        // Bursts completed by the fault manager carry zero strobes. A burst that the port buffer
+        // still drains after the fence must carry its flow's bytes under every strobe it sets.
         if (is_fenced(k)) begin
-          if (wr_expect.exists(a.line) && wr_expect[a.line].size() > 0)
-            void'(wr_expect[a.line].pop_front());
+          bit have = 0;
+          chx_wr_expect_t e;
+          while (wr_expect.exists(
+              a.line
+          ) && wr_expect[a.line].size() > 0 && wr_expect[a.line][0].optional && !write_fits(
+              wr_expect[a.line][0], w
+          ) && w.strobe != 0)
+          void'(wr_expect[a.line].pop_front());
+          if (wr_expect.exists(a.line) && wr_expect[a.line].size() > 0) begin
+            e = wr_expect[a.line].pop_front();
+            have = 1;
+          end
+          if (w.strobe != 0) begin
+            if (!have) count("memory writes after the fence with no flow to judge them");
+            else if (!bytes_fit(e, w))
+              fail("STALE_WRITE", $sformatf(
+                   "slice %0d write %h after the fence: strobes %h carry bytes other than the flow's (strobes %h)",
+                   k,
+                   a.line,
+                   w.strobe,
+                   e.strobe
+                   ));
+          end
           count("memory writes after the fence");
         end else begin
           if (wr_busy.exists(a.line) && wr_busy[a.line] > 0)
@@ -2281,7 +2358,12 @@ package chx_ref_pkg;
                  "slice %0d memory write to %h that no flow asked for", k, a.line));
           else begin
             chx_wr_expect_t e = wr_expect[a.line].pop_front();
-            if (e.strobe != w.strobe)
+            // A beat whose word fails its check at the port leaves with zero strobes, and the
+            // fault line must follow within two cycles.
+            if (e.strobe != w.strobe && beat_dropped(e, w)) begin
+              if (!strobe_drop_at.exists(k)) strobe_drop_at[k] = cycle;
+              count("memory writes with a beat's strobes dropped");
+            end else if (e.strobe != w.strobe)
               fail("WRITE_DATA", $sformatf(
                    "slice %0d write %h strobes %h, expected %h", k, a.line, w.strobe, e.strobe));
             else if (!write_fits(e, w))
@@ -2290,6 +2372,7 @@ package chx_ref_pkg;
             // the bytes a faulted write could leave old or new are now known
             if (e.optional) gold_write(a.line, w.data, w.strobe);
             else if (e.either != 0) gold_write(a.line, w.data, e.either);
+            else if (e.settle != 0) gold_write(a.line, w.data, e.settle);
           end
         end
         wr_out[id] = w;

@@ -241,10 +241,11 @@ class chx_cluster extends chx_agent;
     end
     t.data[d.beat*256+:256] = d.data;
     if (d.err == `CHX_ERR_FAULT) t.err = `CHX_ERR_FAULT;
+    // The fault manager finishes a CompData cut by the fence with a beat 1 of its own, in state I
     if (t.beats == 0) begin
       t.state = d.state;
       t.dbid  = d.dbid;
-    end else if (d.state != t.state || d.dbid != t.dbid)
+    end else if ((d.state != t.state || d.dbid != t.dbid) && !(d.beat && d.err == `CHX_ERR_FAULT))
       chx_log::error($sformatf("agent %0d CompData beats disagree", id));
     t.beats++;
     if (t.beats < 2) return;

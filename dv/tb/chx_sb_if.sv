@@ -32,6 +32,11 @@ package chx_sb_pkg;
     virtual function void allow_fault_completions(bit on);
     endfunction
 
+    // a test has made this many CompData beats of the slice carry FAULT through an
+    // uncorrectable read-data FIFO word
+    virtual function void expect_data_faults(int slice, int beats);
+    endfunction
+
     // a double-bit error is injected into a set, which may enter the quarantine table
     virtual function void quarantine(int slice, int set, bit on);
     endfunction

@@ -236,6 +236,7 @@ class chx_tests;
         if (!found) run_rdq(found);
         if (!found) run_cov(found);
         if (!found) run_wbq(found);
+        if (!found) run_data(found);
         if (!found) chx_log::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -262,4 +263,5 @@ class chx_tests;
   `include "chx_tests_rdq.svh"
   `include "chx_tests_cov.svh"
   `include "chx_tests_wbq.svh"
+  `include "chx_tests_data.svh"
 endclass

@@ -6,6 +6,7 @@ int worst_termination;
 int worst_retried;
 int open_at_fault;
 int retried_at_fault;
+int cut_finished;
 bit orphan_w_ok;
 
 task t_fault(string test);
@@ -275,8 +276,19 @@ task safe_state_watch(int k, longint unsigned c, int gen_cycles = 40);
   dat_flit_t first_beat;
   chx_txn at_fault[$];
   string last_items;
+  bit cut[int];
   reported.delete();
   env.chk.fence_slice(k);
+
+  // CompData whose beat 0 left by cycle c and whose beat 1 the fence cut
+  foreach (env.fab.port_log[i]) begin
+    port_event_t e = env.fab.port_log[i];
+    dat_flit_t d;
+    if (e.slice != k || e.chan != CH_MDAT || e.cycle < reset_at || e.cycle > c) continue;
+    d = dat_unpack(e.bits);
+    if (d.beat) cut.delete(int'(d.agent) * 256 + int'(d.txnid));
+    else cut[int'(d.agent) * 256 + int'(d.txnid)] = 1;
+  end
 
   // transactions open at c, retried ones included
   foreach (env.agents[a])
@@ -331,6 +343,9 @@ task safe_state_watch(int k, longint unsigned c, int gen_cycles = 40);
         if (d.beat != 1 || d.agent != first_beat.agent || d.txnid != first_beat.txnid)
           once($sformatf("slice %0d error CompData beats do not pair (cycle %0d)", k, now));
         first_beat_pending = 0;
+      end else if (d.beat && cut.exists(int'(d.agent) * 256 + int'(d.txnid))) begin
+        cut.delete(int'(d.agent) * 256 + int'(d.txnid));
+        cut_finished++;
       end else if (d.beat != 0)
         once($sformatf("slice %0d error CompData starts with beat 1 (%0d)", k, now));
       else begin
@@ -374,6 +389,13 @@ task safe_state_watch(int k, longint unsigned c, int gen_cycles = 40);
   if (term > worst_termination) worst_termination = term;
 
   // requests retried before c end only after their grant, resend and error completion
+  foreach (cut[key])
+    chx_log::error($sformatf(
+                   "slice %0d CompData to agent %0d txn %0d cut after beat 0 and never finished",
+                   k,
+                   key / 256,
+                   key % 256
+                   ));
   foreach (at_fault[i])
     if (at_fault[i].retried) begin
       int end_at = at_fault[i].done ? int'(at_fault[i].end_cycle - c) : int'(now - c);
@@ -511,7 +533,7 @@ function void completion_audit(int k, longint unsigned since);
         ));
 endfunction
 
-task expect_fatal_cause(int k, bit [3:0] cause);
+task expect_fatal_cause(int k, bit [5:0] cause);
   regm[k].fatal_event(cause);
   reg_expect(k, chx_reg_model::STATUS, 32'h7);
   reg_expect(k, chx_reg_model::FAULT_CAUSE);
@@ -967,7 +989,7 @@ task hook_at(int k, string name, bit [31:0] value, output longint unsigned c);
 endtask
 
 // A fatal error from a hook under traffic: the safe state from c, then the cause in FAULT_CAUSE
-task hook_fatal_round(int k, string name, bit [31:0] value, bit [3:0] cause);
+task hook_fatal_round(int k, string name, bit [31:0] value, bit [5:0] cause);
   longint unsigned c;
   hook_at(k, name, value, c);
   env.mem[k].fence_at = c;

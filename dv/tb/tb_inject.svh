@@ -36,9 +36,14 @@
   for (genvar k = 0; k < 4; k++) begin : g_hook
     logic [31:0] hook_hold;
 
+    `include "tb_data_hooks.svh"
+
     initial forever begin
       @(negedge clk);
-      if (chx_hook::slice == k) begin
+      if (chx_hook::slice == k && chx_hook::name.substr(0, 4) == "data_") begin
+        chx_hook::slice = -1;
+        data_hook();
+      end else if (chx_hook::slice == k) begin
         chx_hook::slice = -1;
         case (chx_hook::name)
           `CHX_HOOK_FORCE("ar_parity", u_ar_buf.parity_reg, ~hook_hold)

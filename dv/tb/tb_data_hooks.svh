@@ -1,0 +1,172 @@
+// Line-data test hooks of slice k, included inside the g_hook loop of tb_inject.svh
+
+`ifndef CHX_NO_LINE_DATA
+
+`define CHX_DB(bank, column) u_dut.g_slice[k].u_slice.u_data_buf.u_bank``bank``_w``column.u_macro
+`define CHX_DB_ROW(bank, row) \
+    {`CHX_DB(bank, 4).mem[row][31:0], `CHX_DB(bank, 3).mem[row], `CHX_DB(bank, 2).mem[row], \
+     `CHX_DB(bank, 1).mem[row], `CHX_DB(bank, 0).mem[row]}
+`define CHX_DB_PUT(bank, row, code) \
+    begin \
+      `CHX_DB(bank, 0).mem[row] = code[63:0]; \
+      `CHX_DB(bank, 1).mem[row] = code[127:64]; \
+      `CHX_DB(bank, 2).mem[row] = code[191:128]; \
+      `CHX_DB(bank, 3).mem[row] = code[255:192]; \
+      `CHX_DB(bank, 4).mem[row][31:0] = code[287:256]; \
+    end
+`define CHX_DB_FORCE(bank, mask) \
+    begin \
+      force `CHX_DB(bank, 0).row_fault = mask; \
+      force `CHX_DB(bank, 1).row_fault = mask; \
+      force `CHX_DB(bank, 2).row_fault = mask; \
+      force `CHX_DB(bank, 3).row_fault = mask; \
+      force `CHX_DB(bank, 4).row_fault = mask; \
+    end
+`define CHX_DB_RELEASE(bank) \
+    begin \
+      release `CHX_DB(bank, 0).row_fault; \
+      release `CHX_DB(bank, 1).row_fault; \
+      release `CHX_DB(bank, 2).row_fault; \
+      release `CHX_DB(bank, 3).row_fault; \
+      release `CHX_DB(bank, 4).row_fault; \
+    end
+`define CHX_DATA_BUF u_dut.g_slice[k].u_slice.u_data_buf
+`define CHX_W_BUF u_dut.g_slice[k].u_slice.u_lockstep.u_w_buf
+
+localparam int DB_ROWS = 128;
+localparam int FIFO_SLOTS = 1 << `CHX_RDF_W;
+
+function automatic logic [`CHX_DCODE_W-1:0] db_code(int bank, int row);
+  return bank == 0 ? `CHX_DB_ROW(0, row) : `CHX_DB_ROW(1, row);
+endfunction
+
+task automatic db_put(int bank, int row, logic [`CHX_DCODE_W-1:0] code);
+  if (bank == 0) `CHX_DB_PUT(0, row, code)
+  else `CHX_DB_PUT(1, row, code)
+endtask
+
+// Data bits of one word under a byte mask, for finding a known beat
+function automatic bit word_matches(logic [`CHX_DCODE_W-1:0] code);
+  logic [63:0] data = code[72*chx_hook::word+:64];
+  for (int b = 0; b < 8; b++)
+  if (chx_hook::byte_mask[b] && data[b*8+:8] !== chx_hook::pattern[b*8+:8]) return 0;
+  return 1;
+endfunction
+
+function automatic logic [`CHX_DCODE_W-1:0] flip(logic [`CHX_DCODE_W-1:0] code);
+  if (chx_hook::bit0 >= 0) code[chx_hook::bit0] = ~code[chx_hook::bit0];
+  if (chx_hook::bit1 >= 0) code[chx_hook::bit1] = ~code[chx_hook::bit1];
+  return code;
+endfunction
+
+function automatic logic [`CHX_DCODE_W-1:0] noise();
+  logic [`CHX_DCODE_W-1:0] code;
+  for (int i = 0; i < `CHX_DCODE_W; i += 32) code[i+:32] = $urandom();
+  return code;
+endfunction
+
+task automatic data_hook();
+  logic [`CHX_DCODE_W-1:0] code;
+  chx_hook::result  = -1;
+  chx_hook::hits = 0;
+  case (chx_hook::name)
+    // buffer rows: find, flip and copy
+    "data_db_find":
+    for (int row = 0; row < DB_ROWS; row++)
+    if (word_matches(db_code(chx_hook::bank, row))) begin
+      if (chx_hook::result < 0) chx_hook::result = row;
+      chx_hook::hits++;
+    end
+    "data_db_flip": db_put(chx_hook::bank, chx_hook::index, flip(db_code(chx_hook::bank, chx_hook::index)));
+    "data_db_copy": begin
+      code = db_code(chx_hook::bank, chx_hook::index);
+      for (int row = 0; row < DB_ROWS; row++) if (row != chx_hook::index) db_put(chx_hook::bank, row, code);
+    end
+    "data_db_fill":
+    for (int row = 0; row < DB_ROWS; row++) begin
+      db_put(0, row, noise());
+      db_put(1, row, noise());
+    end
+
+    // row address of every macro of both banks, XOR mask held until released
+    "data_db_row_force": begin
+      `CHX_DB_FORCE(0, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(1, chx_hook::value[`CHX_DBL_W-1:0])
+    end
+    "data_db_row_release": begin
+      `CHX_DB_RELEASE(0)
+      `CHX_DB_RELEASE(1)
+    end
+
+    // The write pipeline registers are assigned every cycle, so a deposit in each cycle of the
+    // window is what keeps them wrong for that long.
+    "data_wr_line":
+    for (int n = 0; n < chx_hook::index; n++) begin
+      `CHX_DATA_BUF.wr_line_reg = `CHX_DATA_BUF.wr_line_reg ^ chx_hook::value[`CHX_DBL_W-1:0];
+      @(negedge clk);
+    end
+    "data_wr_gen":
+    for (int n = 0; n < chx_hook::index; n++) begin
+      `CHX_DATA_BUF.wr_fold_gen_reg = ~`CHX_DATA_BUF.wr_fold_gen_reg;
+      @(negedge clk);
+    end
+
+    // read-data FIFO
+    "data_fifo_find":
+    for (int slot = 0; slot < FIFO_SLOTS; slot++)
+    if (word_matches(`CHX_DATA_BUF.fifo_mem_reg[slot])) begin
+      if (chx_hook::result < 0) chx_hook::result = slot;
+      chx_hook::hits++;
+    end
+    "data_fifo_flip":
+    `CHX_DATA_BUF.fifo_mem_reg[chx_hook::index] = flip(`CHX_DATA_BUF.fifo_mem_reg[chx_hook::index]);
+    "data_fifo_fill":
+    for (int slot = 0; slot < FIFO_SLOTS; slot++)
+    `CHX_DATA_BUF.fifo_mem_reg[slot] = noise();
+    "data_fifo_ptr": begin
+      logic [31:0] hold = 32'(`CHX_DATA_BUF.fifo_push_ptr_copy_reg);
+      force `CHX_DATA_BUF.fifo_push_ptr_copy_reg = ~hold;
+      @(posedge clk);
+      chx_hook::applied = chx_log::cycle;
+      @(negedge clk);
+      release `CHX_DATA_BUF.fifo_push_ptr_copy_reg;
+    end
+
+    // W port buffer
+    "data_w_find":
+    for (int entry = 0; entry < $size(`CHX_W_BUF.code_reg); entry++)
+    if (word_matches(`CHX_W_BUF.code_reg[entry])) begin
+      if (chx_hook::result < 0) chx_hook::result = entry;
+      chx_hook::hits++;
+    end
+    "data_w_flip": `CHX_W_BUF.code_reg[chx_hook::index] = flip(`CHX_W_BUF.code_reg[chx_hook::index]);
+    "data_w_fill":
+    for (int entry = 0; entry < $size(`CHX_W_BUF.code_reg); entry++)
+    `CHX_W_BUF.code_reg[entry] = noise();
+
+    default: chx_log::error($sformatf("no line-data test hook named %s", chx_hook::name));
+  endcase
+  if (chx_hook::applied == 0) begin
+    @(posedge clk);
+    chx_hook::applied = chx_log::cycle;
+  end
+endtask
+
+`undef CHX_DB
+`undef CHX_DB_ROW
+`undef CHX_DB_PUT
+`undef CHX_DB_FORCE
+`undef CHX_DB_RELEASE
+`undef CHX_DATA_BUF
+`undef CHX_W_BUF
+
+`else
+
+// The design under test has no line-data buffer, so every line-data hook fails its test
+task automatic data_hook();
+  chx_log::error($sformatf("line-data hook %s needs the line-data buffer", chx_hook::name));
+  @(posedge clk);
+  chx_hook::applied = chx_log::cycle;
+endtask
+
+`endif
