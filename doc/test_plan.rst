@@ -759,6 +759,124 @@ regs_first_cycle_after_reset  APB write whose setup phase is the first  waits fo
                               ``s_req`` credit.
 ============================  ========================================  ==================================
 
+Line-data tests
+---------------
+
+Line data lives in the shell's line-data buffer and read-data FIFO, so these tests reach it through
+the line-data hooks and observation points of the interface specification (Test hooks,
+Observation points). A deposit only acts when the word is next read, so each test first holds the
+read back. A WriteBack's beats wait in the buffer while every AWID is held by sixteen earlier
+writes whose B responses the memory model keeps, R beats wait in the FIFO while the agents keep
+their ``m_dat`` credits, and a W beat waits in the W port buffer behind a low ``WREADY``. The test
+finds the stored word by its data bits (the hashed words 5 to 7 of a line are unique), or reads the
+buffer line from ``dbw_line`` at the main core, and then flips one or two code bits. Flipped bits
+are data bits 0 to 55 or check bits, so the expected syndrome follows from the code's rules alone
+(weight-3 columns in lexicographic order, unit columns for the check bits).
+
+The register model takes each line-data word as one event with its port, beat, word, syndrome and
+line address, and the tests compare DCE_LOG or DUE_LOG, the address register, the counter,
+IRQ_STATUS bits 5 and 6 and ``irq`` with it. Where the specification leaves a field free (the beat
+of the last log among several beats, a mismatch syndrome that depends on the generated folded
+columns) the comparison masks it.
+
+For the fatal cases, cycle ``c`` is the first cycle in which ``u_fault_mgr.fatal`` is high, and the
+safe-state checks of `Fault and register tests`_ apply from there, with the termination bound.
+The scoreboard adds three checks that hold in every test. A W beat whose strobes drop must be
+followed by the fault line within two cycles. After the fence, every strobed byte of a burst that
+the port buffer still drains must be a byte of that line's expected write, so memory never takes a
+stale or foreign byte as good. With no fault, every WDATA byte under a clear strobe is zero. A
+CompData beat with FAULT that no memory error explains is an error unless the test announced an
+uncorrectable FIFO word for it, and its data is then not judged. A WriteUnique that fails after
+dirty data has reached its line must write the dirty line with the requester's bytes of its
+well-formed beats only. The safe-state check accepts a single CompData beat 1 with FAULT, state I
+and zero data for a read whose beat 0 left before ``c``, and fails a read cut that way that is
+never finished.
+
+None of these tests has been run on the integrated design yet. The testbench was compiled against
+the design without the line-data buffer, with the line-data hooks and observation points left
+out (``TB_DEFINES=+define+CHX_NO_LINE_DATA``).
+
+=========================  ========================================  ==================================  ============
+test                       what it does                              pass condition                      status
+=========================  ========================================  ==================================  ============
+data_merge_orders          Partial WriteUniques of agent 8 over a    memory equals the dirty line with   not yet run
+                           line a cluster holds in M, at six byte    the requester's bytes on top, the
+                           patterns (one byte, every other byte,     order seen at ``s_dat`` is the
+                           half words, across a word boundary, a     planned one, scoreboard
+                           word and a byte, most of three words),
+                           with the requester's data first and with
+                           the snoop data first.
+data_sdat_stream           Eight clusters write back 160 lines with  write-back queue full, trackers
+                           B held, so the write-back queue and the   all but 8 in use, a run of at
+                           trackers fill, then B returns after 4     least 64 cycles with an ``s_dat``
+                           cycles and W drains.                      beat in each and W beats in at
+                                                                     least half of them, every credit
+                                                                     back at the fabric after the
+                                                                     drain, scoreboard
+data_rmw_w_wait            A partial WriteUnique whose snoop data    at least 8 W beats in the 16
+                           arrives in the middle of a burst of 56    cycles after the snoop data, the
+                           write-backs, six rounds at different      merged line in memory, no fault
+                           delays.
+data_ce_w                  One flipped data bit and one flipped      data corrected at W (scoreboard),
+                           check bit in a waiting WriteBack's line,  DCE_LOG port 0 with beat, word
+                           and one flipped bit in the W port buffer  and syndrome, DCE_ADDR,
+                           entry behind the presented head.          DCE_COUNT, IRQ bit 5 and ``irq``
+data_ce_mdat               One flipped bit in the FIFO slot of R     corrected CompData, DCE_LOG port
+                           beat 1 of a waiting read.                 1, read succeeds
+data_ue_w                  Two flipped bits in one word of a         fatal cause 4, safe state and
+                           waiting WriteBack's line.                 termination bound, DUE_LOG port
+                                                                     0, no stale or foreign byte in
+                                                                     memory
+data_ue_merge              Two flipped bits in the stored word that  fatal cause 4, DUE_LOG port 2, the
+                           the second arrival of a partial           word never written, safe state
+                           WriteUnique over dirty data merges into,
+                           in both arrival orders.
+data_ue_mdat               Two flipped bits in the FIFO slot of R    that beat alone with FAULT, line I
+                           beat 1 of a waiting read.                 at the requester, CompAck sent,
+                                                                     DUE_LOG port 1, IRQ bit 6, no
+                                                                     fault, the next read of the line
+                                                                     succeeds
+data_addr_row              Three rounds from reset with a waiting    cause 5 (or 4 when the other
+                           WriteBack: a one-bit ``row_fault`` mask   line has the other generation)
+                           on every macro while the beat is read,    with DUE_LOG MISMATCH to match;
+                           towards a line written since reset; the   cause 4 and DUE_LOG port 0; cause
+                           same on one macro towards a copy with     5 in the cycle of the force or
+                           two bits flipped; ``wr_line_reg`` forced  the next with no log; safe state
+                           for one cycle on a quiet slice.           in each
+data_gen_stale             ``wr_fold_gen_reg`` forced to the other   cause 5, DUE_LOG MISMATCH, safe
+                           generation while a WriteBack's beats are  state, no stale byte in memory
+                           written (value from ``dbw_gen``).
+data_fifo_ptr              ``fifo_push_ptr_copy_reg`` forced for one cause 5 in the cycle of the force,
+                           cycle under read-heavy traffic.           safe state, termination bound
+data_wu_fail_dirty         Design review row 23: a partial           memory equals the dirty line with
+                           WriteUnique over a line in M, one beat    the good beat's bytes only, Comp
+                           with ERR FAULT, beat 0 or beat 1 bad, in  FAULT, one protocol error each,
+                           both arrival orders.                      scoreboard
+data_rdq_ack_held          Design review row 24: every cluster       read queue reaches 48 entries,
+                           holds its CompAcks while 72 misses and    every first snoop or AR at the
+                           18 hits arrive three cycles apart.        fixed latency (scoreboard and
+                                                                     monitor), all end after release
+data_cut_compdata          Design review row 25: a fencing           divergence in the planned cycle,
+                           comparator test on the quiet ``m_snp``    beats before ``c`` as planned,
+                           group placed in the cycle of CompData     exactly one two-beat CompData per
+                           beat 0 and of beat 1 of a read, from a    TxnID, the cut read finished with
+                           calibration of arm-to-fence and           beat 1 FAULT, line I, termination
+                           AR-to-CompData.                           bound
+data_array_test            INJ_DATA and INJ_ARM.DATA with one bit    DATA_FIRED, DCE_LOG or DUE_LOG
+                           (data or check) and two bits in one word, port 3 with beat, word and
+                           either beat, under light traffic.         syndrome, address 0, counters,
+                                                                     IRQ bits, FAULT_CAUSE zero,
+                                                                     scoreboard
+data_divergence_buffers    A fencing comparator test while eight     safe-state rules, termination
+                           write-backs wait for AWIDs and R beats    bound, every request ends, no
+                           fill the FIFO behind held ``m_dat``       queued write reaches memory
+                           credits.
+reset_x_macros             Reset with every buffer row, FIFO slot    no divergence, no fault, no
+                           and W port buffer entry holding random    unknown output, scoreboard
+                           bits, then random traffic for 4,000
+                           cycles.
+=========================  ========================================  ==================================  ============
+
 Formal proofs
 -------------
 

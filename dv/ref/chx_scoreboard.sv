@@ -2369,6 +2369,15 @@ package chx_ref_pkg;
             else if (!write_fits(e, w))
               fail("WRITE_DATA", $sformatf(
                    "slice %0d write %h data differs from the merged line", k, a.line));
+            else if (first_diff(w.data, '0, ~w.strobe) >= 0)
+              fail("WRITE_DATA", $sformatf(
+                   "slice %0d write %h: WDATA byte %0d is not zero under a clear strobe",
+                   k,
+                   a.line,
+                   first_diff(
+                       w.data, '0, ~w.strobe
+                   )
+                   ));
             // the bytes a faulted write could leave old or new are now known
             if (e.optional) gold_write(a.line, w.data, w.strobe);
             else if (e.either != 0) gold_write(a.line, w.data, e.either);

@@ -245,7 +245,7 @@ class chx_cluster extends chx_agent;
     if (t.beats == 0) begin
       t.state = d.state;
       t.dbid  = d.dbid;
-    end else if ((d.state != t.state || d.dbid != t.dbid) && !(d.beat && d.err == `CHX_ERR_FAULT))
+    end else if ((d.state != t.state && !(d.beat && d.err == `CHX_ERR_FAULT)) || d.dbid != t.dbid)
       chx_log::error($sformatf("agent %0d CompData beats disagree", id));
     t.beats++;
     if (t.beats < 2) return;

@@ -254,9 +254,10 @@ class chx_reg_model;
     end
   endfunction
 
-  // Array test of the spare line done
+  // Data array test of the spare line done
   function void data_test_done();
     value[STATUS][ST_DATA_FIRED] = 1;
+    value[IRQ_STATUS][IRQ_INJ] = 1;
   endfunction
 
   // 0 array, 1 comparator, 2 pipeline, 3 comparator mismatch seen
@@ -300,6 +301,7 @@ class chx_hook;
 
   // line-data hooks: a bank, up to two code bits, a word to look for and what was found
   static int                     bank;
+  static int                     column   = -1;
   static int                     bit0     = -1;
   static int                     bit1     = -1;
   static int                     word;

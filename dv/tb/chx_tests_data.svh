@@ -131,16 +131,47 @@ task wait_beats(int agent, int op, int want, int limit = 600);
     chx_log::error($sformatf("agent %0d sent no data opcode %0d within %0d cycles", agent, op, limit));
 endtask
 
-// The fault line rises the cycle after the fence, so the fence cycle is the one before
+// Cycle c of the safe state is the first one with the fault manager's fatal high
 task wait_fault(int k, int limit, output longint unsigned c);
   c = 0;
   for (int i = 0; i < limit && c == 0; i++) begin
     cycles(1);
-    if (env.vif[k].fault) c = chx_log::cycle - 1;
+    if (env.obs[k].fatal) c = chx_log::cycle;
   end
   if (c != 0) env.mem[k].fence_at = c;
-  else chx_log::error($sformatf("slice %0d: no fault within %0d cycles", k, limit));
+  else chx_log::error($sformatf("slice %0d: no fatal fault within %0d cycles", k, limit));
 endtask
+
+// Buffer lines written since the last reset, and the last line each address was written to,
+// from the main core's write commands
+bit row_written[4][int];
+int line_row[4][line_t];
+bit rows_watched;
+
+task watch_rows();
+  forever begin
+    @(posedge env.vif[0].clk);
+    for (int k = 0; k < 4; k++)
+    if (env.obs[k].dbw_valid === 1'b1) begin
+      row_written[k][int'(env.obs[k].dbw_line)] = 1;
+      line_row[k][env.obs[k].dbw_addr] = int'(env.obs[k].dbw_line);
+    end
+  end
+endtask
+
+function void start_row_watch();
+  if (rows_watched) return;
+  rows_watched = 1;
+  fork
+    watch_rows();
+  join_none
+endfunction
+
+function int row_of(int k, line_t x);
+  if (line_row[k].exists(x)) return line_row[k][x];
+  chx_log::error($sformatf("no buffer write command seen for line %h", x));
+  return 0;
+endfunction
 
 task expect_data_log(int k, bit due, bit [31:0] mask = 32'hffffffff);
   reg_expect(k, due ? chx_reg_model::DUE_LOG : chx_reg_model::DCE_LOG, mask);
@@ -182,16 +213,6 @@ task victim_writeback(int k, int holder, line_t x, output line_data_t data,
   wait_beats(holder, `CHX_DAT_CB_WR_DATA, sent + 1);
   first_beat = chx_log::cycle;
   wait_txn(t);
-endtask
-
-// Both buffer banks filled with the good code of one known row, so that a read of a row that
-// the flow never wrote fails as a mismatch, not on random bits
-task prime_rows(int k, int row);
-  chx_hook::bank = 0;
-  run_hook(k, "data_db_copy", row, 0);
-  chx_hook::bank = 1;
-  run_hook(k, "data_db_copy", row, 0);
-  chx_hook::bank = 0;
 endtask
 
 // merges
@@ -611,85 +632,129 @@ task t_data_ue_merge();
   end
 endtask
 
-// A row-address force on every macro of the buffer: once on the write of a WriteBack's beats,
-// once on the read of them. Every other row holds the good code of a known line first, so the
-// wrong row fails as an address mismatch.
+// Row-address faults of the buffer, each from reset with a WriteBack waiting for an AWID.
+// Round 0 forces a one-bit mask on every macro while the beat is read, towards a line written
+// since reset, which is a mismatch (or uncorrectable if that line has the other generation).
+// Round 1 forces it on one macro only, towards a row that holds the same code with two bits
+// flipped in that macro's range, which is uncorrectable. Round 2 forces the write row address.
 task t_data_addr_row();
   int k = seed % 4;
   line_t busy[$];
   line_t x;
-  line_data_t data, old, fill_data;
-  longint unsigned first_beat, c;
-  int row, fill_row;
+  line_data_t data, old;
+  longint unsigned first_beat, c, applied;
+  int row, other, bit0, bit1;
+  bit [31:0] cause, log;
   allow_faults();
   data_regs();
-  for (int on_read = 0; on_read < 2; on_read++) begin
-    x = mk(k, 56 + on_read, 9);
+  start_row_watch();
+  for (int round = 0; round < 3; round++) begin
+    x = mk(k, 56 + round, 9);
     busy.delete();
     fault_reset();
-    fill_data = env.mem[k].peek(mk(k, 600 + 20 * on_read, 60));
-    fill_awids(k, 600 + 20 * on_read, busy);
-    find_row(k, 1, 1, fill_data[5*64+:64], fill_row);
-    prime_rows(k, fill_row);
-    old = env.mem[k].peek(x);
-    if (on_read) begin
-      victim_writeback(k, 3, x, data, first_beat);
-      cycles(20);
-      find_row(k, 1, 1, data[5*64+:64], row);
-      run_hook(k, "data_db_row_force", 0, 64);
-    end else begin
-      fork
-        victim_writeback(k, 3, x, data, first_beat);
-        begin
-          wait_beats(3, `CHX_DAT_CB_WR_DATA, count_dat_in(`CHX_DAT_CB_WR_DATA, 3) + 1);
-          run_hook(k, "data_db_row_force", 0, 64);
-          cycles(16);
-          run_hook(k, "data_db_row_release");
-        end
-      join
-      cycles(10);
+    row_written[k].delete();
+    line_row[k].delete();
+
+    if (round == 2) begin
+      cycles(100);
+      run_hook(k, "data_wr_line", 0, 32'h1);
+      applied = chx_hook::applied;
+      wait_fault(k, 10, c);
+      if (c == 0) continue;
+      if (c != applied && c != applied + 1)
+        chx_log::error($sformatf("write row address forced in %0d, fatal in %0d", applied, c));
+      safe_state_watch(k, c);
+      expect_fatal_cause(k, 6'b100000);
+      reg_expect(k, chx_reg_model::DUE_LOG);
+      continue;
     end
+
+    // write-backs through many trackers, so that most lines have been written
+    for (int a = 0; a < 8; a++) for (int i = 0; i < 4; i++) wait_txn(env.cl[a].store(mk(k, 800 + a * 4 + i, 9)));
+    for (int a = 0; a < 8; a++) for (int i = 0; i < 4; i++) wait_txn(env.cl[a].evict(mk(k, 800 + a * 4 + i, 9)));
+    fill_awids(k, 600 + 20 * round, busy);
+    old = env.mem[k].peek(x);
+    victim_writeback(k, 3, x, data, first_beat);
+    cycles(20);
+    row = row_of(k, x);
+    other = -1;
+    for (int i = 0; i < `CHX_DBL_W && other < 0; i++)
+    if (round == 1 || row_written[k].exists(row ^ (1 << i))) other = row ^ (1 << i);
+    if (other < 0 || other >= 128) begin
+      chx_log::error($sformatf("no written buffer line one bit away from line %0d", row));
+      continue;
+    end
+    if (round == 1) begin
+      bit0 = $urandom_range(55);
+      do bit1 = $urandom_range(55); while (bit1 == bit0);
+      chx_hook::bank = 0;
+      run_hook(k, "data_db_copy", row, other);
+      flip_bits(k, "data_db_flip", other, 0, bit0, bit1);
+      chx_hook::column = 0;
+    end else chx_hook::bank = -1;
+    run_hook(k, "data_db_row_force", 0, row ^ other);
     env.mem[k].hold_b = 0;
     wait_fault(k, 800, c);
-    if (on_read) run_hook(k, "data_db_row_release");
+    run_hook(k, "data_db_row_release");
+    chx_hook::column = -1;
+    chx_hook::bank = 0;
     if (c == 0) continue;
     safe_state_watch(k, c);
-    expect_fatal_cause(k, 6'b100000);
-    regm[k].data_event(0, 1, chx_reg_model::DPORT_W, x, 0, 0, 0);
-    reg_expect(k, chx_reg_model::DUE_LOG, 32'h8d);
-    reg_expect(k, chx_reg_model::DUE_ADDR);
+    if (round == 1) begin
+      expect_fatal_cause(k, 6'b010000);
+      regm[k].data_event(1, 0, chx_reg_model::DPORT_W, x, 0, 0, syndrome_of(bit0, bit1));
+      expect_data_log(k, 1);
+    end else begin
+      // the other line's generation decides between mismatch and uncorrectable
+      apb.read_reg(k, chx_reg_model::FAULT_CAUSE, cause);
+      apb.read_reg(k, chx_reg_model::DUE_LOG, log);
+      if (!(cause[13:0] inside {14'h1010, 14'h2020}))
+        chx_log::error($sformatf("FAULT_CAUSE %h after a row-address fault on the read", cause));
+      if (log[7] != cause[5] || log[3:0] != 4'b0001 && log[3:0] != 4'b0011)
+        chx_log::error($sformatf("DUE_LOG %h after a row-address fault with FAULT_CAUSE %h", log, cause));
+      regm[k].fatal_event(cause[5:0]);
+      regm[k].data_event(1, cause[5], chx_reg_model::DPORT_W, x, 0, 0, 0);
+      reg_expect(k, chx_reg_model::DUE_ADDR);
+    end
     expect_no_foreign(k, x, old, data);
   end
 endtask
 
-// The generation bit of the write pipeline inverted while a WriteBack's beats are written, so
-// the line looks like its previous use
+// The generation bit of the write pipeline forced to the other value while a WriteBack's beats
+// are written, so the line looks like its previous use
 task t_data_gen_stale();
   int k = seed % 4;
   line_t busy[$];
   line_t x = mk(k, 58, 9);
   line_data_t data, old;
-  longint unsigned first_beat, c;
+  longint unsigned c;
+  bit gen;
+  int sent;
+  chx_txn t;
   allow_faults();
   data_regs();
   fault_reset();
   fill_awids(k, 600, busy);
   old = env.mem[k].peek(x);
-  fork
-    victim_writeback(k, 3, x, data, first_beat);
-    begin
-      wait_beats(3, `CHX_DAT_CB_WR_DATA, count_dat_in(`CHX_DAT_CB_WR_DATA, 3) + 1);
-      run_hook(k, "data_wr_gen", 16);
-    end
-  join
+  wait_txn(env.cl[3].store(x));
+  data = env.cl[3].cache[x].data;
+  sent = count_dat_in(`CHX_DAT_CB_WR_DATA, 3);
+  t = env.cl[3].evict(x);
+  for (int i = 0; i < 600 && !(env.obs[k].dbw_valid && env.obs[k].dbw_addr == x); i++) cycles(1);
+  if (!env.obs[k].dbw_valid) chx_log::error($sformatf("no buffer write command for line %h", x));
+  gen = env.obs[k].dbw_gen;
+  run_hook(k, "data_wr_gen", 10, 32'(!gen));
+  wait_txn(t);
   cycles(10);
   env.mem[k].hold_b = 0;
   wait_fault(k, 800, c);
   if (c == 0) return;
   safe_state_watch(k, c);
   expect_fatal_cause(k, 6'b100000);
-  regm[k].data_event(0, 1, chx_reg_model::DPORT_W, x, 0, 0, 0);
-  reg_expect(k, chx_reg_model::DUE_LOG, 32'h8d);
+  // the four words of a beat are reported together, and either beat may be logged last
+  regm[k].data_event(1, 1, chx_reg_model::DPORT_W, x, 0, 0, 0);
+  regm[k].value[chx_reg_model::DUE_LOG][1] = 1;
+  reg_expect(k, chx_reg_model::DUE_LOG, 32'hef);
   reg_expect(k, chx_reg_model::DUE_ADDR);
   expect_no_foreign(k, x, old, data);
 endtask

@@ -2,34 +2,21 @@
 
 `ifndef CHX_NO_LINE_DATA
 
-`define CHX_DB(bank, column) u_dut.g_slice[k].u_slice.u_data_buf.u_bank``bank``_w``column.u_macro
-`define CHX_DB_ROW(bank, row) \
-    {`CHX_DB(bank, 4).mem[row][31:0], `CHX_DB(bank, 3).mem[row], `CHX_DB(bank, 2).mem[row], \
-     `CHX_DB(bank, 1).mem[row], `CHX_DB(bank, 0).mem[row]}
-`define CHX_DB_PUT(bank, row, code) \
+`define CHX_DB(B, N) u_dut.g_slice[k].u_slice.u_data_buf.u_bank``B``_w``N.u_macro
+`define CHX_DB_ROW(B, R) \
+    {`CHX_DB(B, 4).mem[R][31:0], `CHX_DB(B, 3).mem[R], `CHX_DB(B, 2).mem[R], `CHX_DB(B, 1).mem[R], \
+     `CHX_DB(B, 0).mem[R]}
+`define CHX_DB_PUT(B, R, C) \
     begin \
-      `CHX_DB(bank, 0).mem[row] = code[63:0]; \
-      `CHX_DB(bank, 1).mem[row] = code[127:64]; \
-      `CHX_DB(bank, 2).mem[row] = code[191:128]; \
-      `CHX_DB(bank, 3).mem[row] = code[255:192]; \
-      `CHX_DB(bank, 4).mem[row][31:0] = code[287:256]; \
+      `CHX_DB(B, 0).mem[R] = C[63:0]; \
+      `CHX_DB(B, 1).mem[R] = C[127:64]; \
+      `CHX_DB(B, 2).mem[R] = C[191:128]; \
+      `CHX_DB(B, 3).mem[R] = C[255:192]; \
+      `CHX_DB(B, 4).mem[R][31:0] = C[287:256]; \
     end
-`define CHX_DB_FORCE(bank, mask) \
-    begin \
-      force `CHX_DB(bank, 0).row_fault = mask; \
-      force `CHX_DB(bank, 1).row_fault = mask; \
-      force `CHX_DB(bank, 2).row_fault = mask; \
-      force `CHX_DB(bank, 3).row_fault = mask; \
-      force `CHX_DB(bank, 4).row_fault = mask; \
-    end
-`define CHX_DB_RELEASE(bank) \
-    begin \
-      release `CHX_DB(bank, 0).row_fault; \
-      release `CHX_DB(bank, 1).row_fault; \
-      release `CHX_DB(bank, 2).row_fault; \
-      release `CHX_DB(bank, 3).row_fault; \
-      release `CHX_DB(bank, 4).row_fault; \
-    end
+`define CHX_DB_FORCE(B, N, M) \
+    if (chx_hook::bank != 1 - B && chx_hook::column inside {-1, N}) force `CHX_DB(B, N).row_fault = M;
+`define CHX_DB_RELEASE(B, N) release `CHX_DB(B, N).row_fault;
 `define CHX_DATA_BUF u_dut.g_slice[k].u_slice.u_data_buf
 `define CHX_W_BUF u_dut.g_slice[k].u_slice.u_lockstep.u_w_buf
 
@@ -78,37 +65,55 @@ task automatic data_hook();
       chx_hook::hits++;
     end
     "data_db_flip": db_put(chx_hook::bank, chx_hook::index, flip(db_code(chx_hook::bank, chx_hook::index)));
-    "data_db_copy": begin
-      code = db_code(chx_hook::bank, chx_hook::index);
-      for (int row = 0; row < DB_ROWS; row++) if (row != chx_hook::index) db_put(chx_hook::bank, row, code);
-    end
+    "data_db_copy": db_put(chx_hook::bank, chx_hook::value, db_code(chx_hook::bank, chx_hook::index));
     "data_db_fill":
     for (int row = 0; row < DB_ROWS; row++) begin
       db_put(0, row, noise());
       db_put(1, row, noise());
     end
 
-    // row address of every macro of both banks, XOR mask held until released
+    // Row address XOR mask on the chosen macro column (-1 every column) of the chosen bank (-1
+    // both), held until released
     "data_db_row_force": begin
-      `CHX_DB_FORCE(0, chx_hook::value[`CHX_DBL_W-1:0])
-      `CHX_DB_FORCE(1, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(0, 0, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(0, 1, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(0, 2, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(0, 3, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(0, 4, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(1, 0, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(1, 1, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(1, 2, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(1, 3, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(1, 4, chx_hook::value[`CHX_DBL_W-1:0])
     end
     "data_db_row_release": begin
-      `CHX_DB_RELEASE(0)
-      `CHX_DB_RELEASE(1)
+      `CHX_DB_RELEASE(0, 0)
+      `CHX_DB_RELEASE(0, 1)
+      `CHX_DB_RELEASE(0, 2)
+      `CHX_DB_RELEASE(0, 3)
+      `CHX_DB_RELEASE(0, 4)
+      `CHX_DB_RELEASE(1, 0)
+      `CHX_DB_RELEASE(1, 1)
+      `CHX_DB_RELEASE(1, 2)
+      `CHX_DB_RELEASE(1, 3)
+      `CHX_DB_RELEASE(1, 4)
     end
 
-    // The write pipeline registers are assigned every cycle, so a deposit in each cycle of the
-    // window is what keeps them wrong for that long.
-    "data_wr_line":
-    for (int n = 0; n < chx_hook::index; n++) begin
-      `CHX_DATA_BUF.wr_line_reg = `CHX_DATA_BUF.wr_line_reg ^ chx_hook::value[`CHX_DBL_W-1:0];
+    // write pipeline: the row address for one cycle, the folded generation for a window
+    "data_wr_line": begin
+      logic [31:0] hold = 32'(`CHX_DATA_BUF.wr_line_reg);
+      force `CHX_DATA_BUF.wr_line_reg = hold ^ chx_hook::value;
+      @(posedge clk);
+      chx_hook::applied = chx_log::cycle;
       @(negedge clk);
+      release `CHX_DATA_BUF.wr_line_reg;
     end
-    "data_wr_gen":
-    for (int n = 0; n < chx_hook::index; n++) begin
-      `CHX_DATA_BUF.wr_fold_gen_reg = ~`CHX_DATA_BUF.wr_fold_gen_reg;
-      @(negedge clk);
+    "data_wr_gen": begin
+      force `CHX_DATA_BUF.wr_fold_gen_reg = chx_hook::value[0];
+      @(posedge clk);
+      chx_hook::applied = chx_log::cycle;
+      repeat (chx_hook::index) @(negedge clk);
+      release `CHX_DATA_BUF.wr_fold_gen_reg;
     end
 
     // read-data FIFO

@@ -205,6 +205,34 @@ module tb_top;
     assign obs[k].rid_count = 8'(u_dut.g_slice[k].u_slice.u_core_main.rid_count);
     assign obs[k].wbq_count = 8'(u_dut.g_slice[k].u_slice.u_core_main.wbq_count);
     assign obs[k].divergence = u_dut.g_slice[k].u_slice.u_lockstep.divergence;
+    assign obs[k].fatal = u_dut.g_slice[k].u_slice.u_fault_mgr.fatal;
+`ifndef CHX_NO_LINE_DATA
+    assign obs[k].dbw_valid = u_dut.g_slice[k].u_slice.u_core_main.dbw_valid;
+    assign obs[k].dbw_line = 8'(u_dut.g_slice[k].u_slice.u_core_main.dbw_line);
+    assign obs[k].dbw_beat = u_dut.g_slice[k].u_slice.u_core_main.dbw_beat;
+    assign obs[k].dbw_gen = u_dut.g_slice[k].u_slice.u_core_main.dbw_gen;
+    assign obs[k].dbw_addr = u_dut.g_slice[k].u_slice.u_core_main.dbw_addr;
+    assign obs[k].w_valid = u_dut.g_slice[k].u_slice.u_core_main.w_valid;
+    assign obs[k].w_line = 8'(u_dut.g_slice[k].u_slice.u_core_main.w_line);
+    assign obs[k].w_beat = u_dut.g_slice[k].u_slice.u_core_main.w_beat;
+    assign obs[k].w_addr = u_dut.g_slice[k].u_slice.u_core_main.w_addr;
+    assign obs[k].mdat_valid = u_dut.g_slice[k].u_slice.u_core_main.m_dat_valid;
+    assign obs[k].mdat_slot = 4'(u_dut.g_slice[k].u_slice.u_core_main.m_dat_slot);
+    assign obs[k].mdat_addr = u_dut.g_slice[k].u_slice.u_core_main.m_dat_addr;
+`else
+    assign obs[k].dbw_valid = 0;
+    assign obs[k].dbw_line = '0;
+    assign obs[k].dbw_beat = 0;
+    assign obs[k].dbw_gen = 0;
+    assign obs[k].dbw_addr = '0;
+    assign obs[k].w_valid = 0;
+    assign obs[k].w_line = '0;
+    assign obs[k].w_beat = 0;
+    assign obs[k].w_addr = '0;
+    assign obs[k].mdat_valid = 0;
+    assign obs[k].mdat_slot = '0;
+    assign obs[k].mdat_addr = '0;
+`endif
   end
 
   // divergence injection into one shadow input
