@@ -1714,7 +1714,7 @@ package chx_ref_pkg;
       if (err != `CHX_ERR_FAULT) t.cdat_ok_mask[beat] = 1'b1;
       // an uncorrectable FIFO word turns its own beat into FAULT, and its payload is not judged
       fifo_fault = err == `CHX_ERR_FAULT && t.r_beats > beat && !read_failed(t, beat) &&
-                   data_faults.exists(k) && data_faults[k] > 0;
+          data_faults.exists(k) && data_faults[k] > 0;
       if (fifo_fault) begin
         data_faults[k]--;
         count("CompData FAULT beats from the read-data FIFO");
@@ -1727,7 +1727,9 @@ package chx_ref_pkg;
       else if (t.r_beats <= beat)
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d before its memory beat", t.name(), beat
              ));
-      else if (data != t.rdata[beat*256+:256] && !((read_failed(t, beat) || fifo_fault) && err == `CHX_ERR_FAULT))
+      else if (data != t.rdata[beat*256+:256] && !((read_failed(
+              t, beat
+          ) || fifo_fault) && err == `CHX_ERR_FAULT))
         fail("DATA_PATH", $sformatf("%s: CompData beat %0d differs from memory", t.name(), beat));
 
       if (read_failed(t, beat)) begin

@@ -257,7 +257,7 @@ class chx_reg_model;
   // Data array test of the spare line done
   function void data_test_done();
     value[STATUS][ST_DATA_FIRED] = 1;
-    value[IRQ_STATUS][IRQ_INJ] = 1;
+    value[IRQ_STATUS][IRQ_INJ]   = 1;
   endfunction
 
   // 0 array, 1 comparator, 2 pipeline, 3 comparator mismatch seen
@@ -294,16 +294,16 @@ endclass
 // holds the cycle in which the forced or deposited value was first in effect.
 class chx_hook;
   static string                  name;
-  static int                     slice    = -1;
+  static int                     slice      = -1;
   static int                     index;
   static bit              [31:0] value;
   static longint unsigned        applied;
 
   // line-data hooks: a bank, up to two code bits, a word to look for and what was found
   static int                     bank;
-  static int                     column   = -1;
-  static int                     bit0     = -1;
-  static int                     bit1     = -1;
+  static int                     column     = -1;
+  static int                     bit0       = -1;
+  static int                     bit1       = -1;
   static int                     word;
   static bit              [63:0] pattern;
   static bit              [ 7:0] byte_mask;

@@ -32,6 +32,7 @@ localparam int DB_SPARE_LINE = `CHX_NUM_TRK + `CHX_WBQ_DEPTH;
 
 function void data_regs();
   foreach (regm[k]) if (regm[k] == null) regm[k] = new(k);
+  start_row_watch();
 endfunction
 
 // Run a line-data hook and wait until it has been applied
@@ -98,14 +99,9 @@ task find_in(int k, string hook_name, int word, bit [63:0] pattern, output int i
   run_hook(k, hook_name);
   index = chx_hook::result;
   if (chx_hook::hits != 1)
-    chx_log::error($sformatf(
-                   "slice %0d %s: %0d places hold word %0d %h",
-                   k,
-                   hook_name,
-                   chx_hook::hits,
-                   word,
-                   pattern
-                   ));
+    chx_log::error(
+        $sformatf(
+        "slice %0d %s: %0d places hold word %0d %h", k, hook_name, chx_hook::hits, word, pattern));
 endtask
 
 task flip_bits(int k, string hook_name, int index, int bank, int bit0, int bit1 = -1);
@@ -128,15 +124,18 @@ endfunction
 task wait_beats(int agent, int op, int want, int limit = 600);
   for (int i = 0; i < limit && count_dat_in(op, agent) < want; i++) cycles(1);
   if (count_dat_in(op, agent) < want)
-    chx_log::error($sformatf("agent %0d sent no data opcode %0d within %0d cycles", agent, op, limit));
+    chx_log::error($sformatf("agent %0d sent no data opcode %0d within %0d cycles", agent, op, limit
+                   ));
 endtask
 
-// Cycle c of the safe state is the first one with the fault manager's fatal high
-task wait_fault(int k, int limit, output longint unsigned c);
+// Cycle c of the safe state is the cycle in which the fault manager's fatal rises. The watch
+// keeps the latest rise, so a rise in the cycles before the call counts as well.
+task wait_fault(int k, int limit, output longint unsigned c, input int back = 2);
+  longint unsigned since = chx_log::cycle - back;
   c = 0;
   for (int i = 0; i < limit && c == 0; i++) begin
-    cycles(1);
-    if (env.obs[k].fatal) c = chx_log::cycle;
+    if (fatal_rise[k] >= since) c = fatal_rise[k];
+    else cycles(1);
   end
   if (c != 0) env.mem[k].fence_at = c;
   else chx_log::error($sformatf("slice %0d: no fatal fault within %0d cycles", k, limit));
@@ -146,15 +145,20 @@ endtask
 // from the main core's write commands
 bit row_written[4][int];
 int line_row[4][line_t];
+longint unsigned fatal_rise[4];
+bit fatal_was[4];
 bit rows_watched;
 
 task watch_rows();
   forever begin
     @(posedge env.vif[0].clk);
-    for (int k = 0; k < 4; k++)
-    if (env.obs[k].dbw_valid === 1'b1) begin
-      row_written[k][int'(env.obs[k].dbw_line)] = 1;
-      line_row[k][env.obs[k].dbw_addr] = int'(env.obs[k].dbw_line);
+    for (int k = 0; k < 4; k++) begin
+      if (env.obs[k].dbw_valid === 1'b1) begin
+        row_written[k][int'(env.obs[k].dbw_line)] = 1;
+        line_row[k][env.obs[k].dbw_addr] = int'(env.obs[k].dbw_line);
+      end
+      if (env.obs[k].fatal === 1'b1 && !fatal_was[k]) fatal_rise[k] = chx_log::cycle;
+      fatal_was[k] = env.obs[k].fatal === 1'b1;
     end
   end
 endtask
@@ -207,9 +211,9 @@ task victim_writeback(int k, int holder, line_t x, output line_data_t data,
   int sent;
   chx_txn t;
   wait_txn(env.cl[holder].store(x));
-  data   = env.cl[holder].cache[x].data;
+  data = env.cl[holder].cache[x].data;
   sent = count_dat_in(`CHX_DAT_CB_WR_DATA, holder);
-  t      = env.cl[holder].evict(x);
+  t    = env.cl[holder].evict(x);
   wait_beats(holder, `CHX_DAT_CB_WR_DATA, sent + 1);
   first_beat = chx_log::cycle;
   wait_txn(t);
@@ -220,8 +224,8 @@ endtask
 // A partial WriteUnique of I/O agent io over the holder's dirty line, in the chosen arrival
 // order. A bad beat (ERR FAULT) keeps its bytes out, and memory must hold the dirty line with
 // the requester's bytes of its good beats on top.
-task dirty_write_round(int k, line_t x, int holder, int io, bit [63:0] extra,
-                       bit requester_first, int bad_beat);
+task dirty_write_round(int k, line_t x, int holder, int io, bit [63:0] extra, bit requester_first,
+                       int bad_beat);
   chx_txn wu;
   line_data_t dirty, want, got;
   bit [63:0] written;
@@ -272,19 +276,19 @@ task dirty_write_round(int k, line_t x, int holder, int io, bit [63:0] extra,
   got = env.mem[k].peek(x);
   expect_eq($sformatf("memory writes of %h", x), writes_of(x) - writes, 1);
   for (int b = 0; b < 64; b++)
-  if (got[b*8+:8] != want[b*8+:8]) begin
-    chx_log::error($sformatf(
-                   "line %h byte %0d is %02h in memory, expected %02h (dirty %02h, %s first, bad beat %0d)",
-                   x,
-                   b,
-                   got[b*8+:8],
-                   want[b*8+:8],
-                   dirty[b*8+:8],
-                   requester_first ? "requester" : "snoop",
-                   bad_beat
-                   ));
-    break;
-  end
+    if (got[b*8+:8] != want[b*8+:8]) begin
+      chx_log::error($sformatf(
+                     "line %h byte %0d is %02h in memory, expected %02h (dirty %02h, %s first, bad beat %0d)",
+                     x,
+                     b,
+                     got[b*8+:8],
+                     want[b*8+:8],
+                     dirty[b*8+:8],
+                     requester_first ? "requester" : "snoop",
+                     bad_beat
+                     ));
+      break;
+    end
   if (bad_beat == 1) env.chk.lane_written(x, io, wu.lane_seq);
 endtask
 
@@ -303,8 +307,9 @@ task t_data_merge_orders();
   };
   reset_dut();
   foreach (patterns[p])
-  for (int order = 0; order < 2; order++)
-  dirty_write_round(k, mk(k, 40 + 2 * p + order, 11), 1 + (p + order) % 7, 0, patterns[p], order == 0, -1);
+    for (int order = 0; order < 2; order++)
+      dirty_write_round(k, mk(k, 40 + 2 * p + order, 11), 1 + (p + order) % 7, 0, patterns[p],
+                        order == 0, -1);
 endtask
 
 // Design review row 23: a partial WriteUnique over dirty data whose other beat arrives in
@@ -316,10 +321,11 @@ task t_data_wu_fail_dirty();
   data_regs();
   reset_dut();
   for (int bad = 0; bad < 2; bad++)
-  for (int order = 0; order < 2; order++) begin
-    dirty_write_round(k, mk(k, 60 + 2 * bad + order, 13), 2 + order, 1 + bad, extra, order == 0, bad);
-    regm[k].proto_event(9 + bad, `CHX_PCHAN_DAT, `CHX_DAT_NCB_WR_DATA, `CHX_PERR_ERR);
-  end
+    for (int order = 0; order < 2; order++) begin
+      dirty_write_round(k, mk(k, 60 + 2 * bad + order, 13), 2 + order, 1 + bad, extra, order == 0,
+                        bad);
+      regm[k].proto_event(9 + bad, `CHX_PCHAN_DAT, `CHX_DAT_NCB_WR_DATA, `CHX_PERR_ERR);
+    end
   reg_expect(k, chx_reg_model::PROTO_ERR_COUNT);
   expect_errors(9, 2);
   expect_errors(10, 2);
@@ -327,30 +333,41 @@ endtask
 
 // streaming
 
-// Write-backs from every cluster with B held until the write-back queue and the copy-back
-// trackers are full, then released with fast B responses, so W drains while s_dat streams
+// Write-backs fill the write-back queue while B is held, and full-line WriteUniques of the I/O
+// agents, whose data the agents keep back, take the general trackers. Both are then let go at
+// once, so the WriteUnique data streams in on s_dat while W drains the queue.
 task t_data_sdat_stream();
   int k = seed % 4;
   chx_txn t[$];
   int run = 0, best = 0, w_in_best = 0, w_run = 0, wbq_peak = 0, trk_peak = 0;
-  cfg.cache_lines = 24;
   cfg.snp_delay_max = 0;
   cfg.ack_delay_max = 0;
   cfg.wr_lat = 4;
   reset_dut();
   for (int a = 0; a < 8; a++)
-  for (int i = 0; i < 20; i++) t.push_back(env.cl[a].store(mk(k, 200 + a * 20 + i, 17)));
+    for (int i = 0; i < 8; i++) t.push_back(env.cl[a].store(mk(k, 200 + a * 8 + i, 17)));
   foreach (t[i]) wait_txn(t[i]);
   t.delete();
 
   env.mem[k].hold_b = 1;
-  for (int a = 0; a < 8; a++) for (int i = 0; i < 20; i++) t.push_back(env.cl[a].evict(mk(k, 200 + a * 20 + i, 17)));
-  for (int c = 0; c < 3000 && !env.hung; c++) begin
-    if (c == 600) env.mem[k].hold_b = 0;
+  for (int a = 0; a < 8; a++)
+    for (int i = 0; i < 8; i++) t.push_back(env.cl[a].evict(mk(k, 200 + a * 8 + i, 17)));
+  foreach (env.io[a]) begin
+    env.io[a].hold_data = 1;
+    for (int i = 0; i < 13; i++)
+    t.push_back(env.io[a].write_unique(mk(k, 400 + a * 16 + i, 17), 1, 0));
+  end
+  for (int c = 0; c < 400 && !env.hung; c++) begin
     cycles(1);
     if (int'(env.obs[k].wbq_count) > wbq_peak) wbq_peak = int'(env.obs[k].wbq_count);
     if (env.mon.trk_count[k] > trk_peak) trk_peak = env.mon.trk_count[k];
-    if (c > 600 && env.vif[k].s_dat_valid) begin
+  end
+
+  env.mem[k].hold_b = 0;
+  foreach (env.io[a]) env.io[a].hold_data = 0;
+  for (int c = 0; c < 1000 && !env.hung; c++) begin
+    cycles(1);
+    if (env.vif[k].s_dat_valid) begin
       run++;
       if (env.vif[k].wvalid && env.vif[k].wready) w_run++;
       if (run > best) begin
@@ -358,7 +375,7 @@ task t_data_sdat_stream();
         w_in_best = w_run;
       end
     end else begin
-      run = 0;
+      run   = 0;
       w_run = 0;
     end
   end
@@ -374,7 +391,8 @@ task t_data_sdat_stream();
   expect_eq("write-back queue entries in use at most", wbq_peak, `CHX_WBQ_DEPTH);
   if (trk_peak < `CHX_NUM_TRK - 8)
     chx_log::error($sformatf("only %0d trackers in use at the peak", trk_peak));
-  if (best < 64) chx_log::error($sformatf("longest run of s_dat beats %0d cycles, expected 64", best));
+  if (best < 64)
+    chx_log::error($sformatf("longest run of s_dat beats %0d cycles, expected 64", best));
   if (w_in_best < best / 2)
     chx_log::error($sformatf("%0d W beats during the %0d-cycle s_dat run", w_in_best, best));
   drain();
@@ -401,20 +419,23 @@ task t_data_rmw_w_wait();
     x = mk(k, 80 + round, 19);
     snp_beats = count_dat_in(`CHX_DAT_SNP_RESP_DATA, 0);
     for (int a = 1; a < 8; a++)
-    for (int i = 0; i < 8; i++) t.push_back(env.cl[a].store(mk(k, 300 + round * 64 + a * 8 + i, 19)));
+    for (int i = 0; i < 8; i++)
+    t.push_back(env.cl[a].store(mk(k, 300 + round * 64 + a * 8 + i, 19)));
     foreach (t[i]) wait_txn(t[i]);
     t.delete();
     wait_txn(env.cl[0].store(x));
     dirty = env.cl[0].cache[x].data;
 
     // requester data first, then the snoop data in the middle of the W burst
-    cfg.slow_snp_agent  = 0;
+    cfg.slow_snp_agent = 0;
     cfg.slow_snp_cycles = 30 + 10 * round;
     wu = env.io[2].write_unique(x, 0, 0);
     wu.wdata[42*8+:8] = 8'($urandom_range(255, 1));
     wu.wdata[49*8+:8] = 8'($urandom_range(255, 1));
     wu.wmask |= 64'h0002_0400_0000_0000;
-    for (int a = 1; a < 8; a++) for (int i = 0; i < 8; i++) t.push_back(env.cl[a].evict(mk(k, 300 + round * 64 + a * 8 + i, 19)));
+    for (int a = 1; a < 8; a++)
+    for (int i = 0; i < 8; i++)
+    t.push_back(env.cl[a].evict(mk(k, 300 + round * 64 + a * 8 + i, 19)));
     wait_beats(0, `CHX_DAT_SNP_RESP_DATA, snp_beats + 1, 600);
     snp_at = chx_log::cycle;
     w_near = 0;
@@ -427,12 +448,17 @@ task t_data_rmw_w_wait();
     foreach (t[i]) wait_txn(t[i]);
     t.delete();
     if (w_near < 8)
-      chx_log::error($sformatf("round %0d: only %0d W beats in the 16 cycles after the snoop data (cycle %0d)",
-                               round, w_near, snp_at));
+      chx_log::error($sformatf(
+                     "round %0d: only %0d W beats in the 16 cycles after the snoop data (cycle %0d)",
+                     round,
+                     w_near,
+                     snp_at
+                     ));
     cycles(200);
     want = dirty;
     for (int b = 0; b < 64; b++) if (wu.wmask[b]) want[b*8+:8] = wu.wdata[b*8+:8];
-    if (env.mem[k].peek(x) != want) chx_log::error($sformatf("line %h in memory is not the merged line", x));
+    if (env.mem[k].peek(x) != want)
+      chx_log::error($sformatf("line %h in memory is not the merged line", x));
   end
 endtask
 
@@ -550,7 +576,8 @@ task t_data_ue_mdat();
   again = env.cl[2].load(x);
   wait_txn(again);
   expect_eq("read of the line after the failed read", again.err, `CHX_ERR_OK);
-  expect_eq("counter read after the failed read", counter_of(again.data), counter_of(env.mem[k].peek(x)));
+  expect_eq("counter read after the failed read", counter_of(again.data), counter_of(
+            env.mem[k].peek(x)));
   expect_errors(1, 1);
 endtask
 
@@ -602,12 +629,13 @@ task t_data_ue_merge();
     fault_reset();
     wait_txn(env.cl[2].store(x));
     dirty = env.cl[2].cache[x].data;
-    old = env.mem[k].peek(x);
+    old   = env.mem[k].peek(x);
     if (order == 0) begin
       cfg.slow_snp_agent  = 2;
       cfg.slow_snp_cycles = 80;
     end else env.io[0].hold_data = 1;
-    sent = order == 0 ? count_dat_in(`CHX_DAT_NCB_WR_DATA, 8) : count_dat_in(`CHX_DAT_SNP_RESP_DATA, 2);
+    sent = order == 0 ? count_dat_in(`CHX_DAT_NCB_WR_DATA, 8) :
+        count_dat_in(`CHX_DAT_SNP_RESP_DATA, 2);
     wu = env.io[0].write_unique(x, 0, 0);
     wu.wdata[40*8+:32] = $urandom() | 32'h0101_0101;
     wu.wmask |= 64'h0000_0f00_0000_0000;
@@ -647,7 +675,6 @@ task t_data_addr_row();
   bit [31:0] cause, log;
   allow_faults();
   data_regs();
-  start_row_watch();
   for (int round = 0; round < 3; round++) begin
     x = mk(k, 56 + round, 9);
     busy.delete();
@@ -670,13 +697,15 @@ task t_data_addr_row();
     end
 
     // write-backs through many trackers, so that most lines have been written
-    for (int a = 0; a < 8; a++) for (int i = 0; i < 4; i++) wait_txn(env.cl[a].store(mk(k, 800 + a * 4 + i, 9)));
-    for (int a = 0; a < 8; a++) for (int i = 0; i < 4; i++) wait_txn(env.cl[a].evict(mk(k, 800 + a * 4 + i, 9)));
+    for (int a = 0; a < 8; a++)
+    for (int i = 0; i < 4; i++) wait_txn(env.cl[a].store(mk(k, 800 + a * 4 + i, 9)));
+    for (int a = 0; a < 8; a++)
+    for (int i = 0; i < 4; i++) wait_txn(env.cl[a].evict(mk(k, 800 + a * 4 + i, 9)));
     fill_awids(k, 600 + 20 * round, busy);
     old = env.mem[k].peek(x);
     victim_writeback(k, 3, x, data, first_beat);
     cycles(20);
-    row = row_of(k, x);
+    row   = row_of(k, x);
     other = -1;
     for (int i = 0; i < `CHX_DBL_W && other < 0; i++)
     if (round == 1 || row_written[k].exists(row ^ (1 << i))) other = row ^ (1 << i);
@@ -697,7 +726,7 @@ task t_data_addr_row();
     wait_fault(k, 800, c);
     run_hook(k, "data_db_row_release");
     chx_hook::column = -1;
-    chx_hook::bank = 0;
+    chx_hook::bank   = 0;
     if (c == 0) continue;
     safe_state_watch(k, c);
     if (round == 1) begin
@@ -711,7 +740,8 @@ task t_data_addr_row();
       if (!(cause[13:0] inside {14'h1010, 14'h2020}))
         chx_log::error($sformatf("FAULT_CAUSE %h after a row-address fault on the read", cause));
       if (log[7] != cause[5] || log[3:0] != 4'b0001 && log[3:0] != 4'b0011)
-        chx_log::error($sformatf("DUE_LOG %h after a row-address fault with FAULT_CAUSE %h", log, cause));
+        chx_log::error($sformatf(
+                       "DUE_LOG %h after a row-address fault with FAULT_CAUSE %h", log, cause));
       regm[k].fatal_event(cause[5:0]);
       regm[k].data_event(1, cause[5], chx_reg_model::DPORT_W, x, 0, 0, 0);
       reg_expect(k, chx_reg_model::DUE_ADDR);
@@ -759,9 +789,10 @@ task t_data_gen_stale();
   expect_no_foreign(k, x, old, data);
 endtask
 
-// The copy of the FIFO push pointer forced to disagree under read-heavy traffic
+// The copy of the FIFO push pointer forced for one cycle under read-heavy traffic
 task t_data_fifo_ptr();
   int k = seed % 4;
+  longint unsigned c, applied;
   allow_faults();
   data_regs();
   fault_reset();
@@ -771,7 +802,15 @@ task t_data_fifo_ptr();
   gen.evict_w = 10;
   gen.stop = 0;
   cycles(400 + $urandom_range(400));
-  hook_fatal_round(k, "data_fifo_ptr", 0, 6'b100000);
+  run_hook(k, "data_fifo_ptr");
+  applied = chx_hook::applied;
+  wait_fault(k, 4, c);
+  if (c == 0) return;
+  if (c != applied && c != applied + 1)
+    chx_log::error($sformatf("FIFO pointer copy forced in %0d, fatal in %0d", applied, c));
+  safe_state_watch(k, c);
+  expect_fatal_cause(k, 6'b100000);
+  reg_expect(k, chx_reg_model::DUE_LOG);
   gen.stop = 1;
 endtask
 
@@ -802,8 +841,9 @@ task t_data_rdq_ack_held();
   hold_cluster_acks(0);
   foreach (reads[i]) wait_txn(reads[i]);
   if (env.mon.measured == 0 || env.mon.on_time != env.mon.measured)
-    chx_log::error($sformatf(
-                   "%0d of %0d passes with a first snoop or AR on time", env.mon.on_time, env.mon.measured));
+    chx_log::error(
+        $sformatf(
+        "%0d of %0d passes with a first snoop or AR on time", env.mon.on_time, env.mon.measured));
 endtask
 
 // Design review row 25: a divergence placed in the compare cycle of each beat of a CompData
@@ -841,8 +881,12 @@ task t_data_cut_compdata();
     return;
   end
   arm_lead = int'(c - s);
-  chx_log::info($sformatf("slice %0d: arm to divergence %0d cycles, AR to CompData beat 0 %0d cycles",
-                          k, arm_lead, ar_to_beat));
+  chx_log::info($sformatf(
+                "slice %0d: arm to divergence %0d cycles, AR to CompData beat 0 %0d cycles",
+                k,
+                arm_lead,
+                ar_to_beat
+                ));
   regm[k].inj_event(1);
   safe_state_watch(k, c);
   expect_fatal_cause(k, 6'b000001);
@@ -857,7 +901,8 @@ task t_data_cut_compdata();
       if (env.vif[k].arvalid && env.vif[k].arready) a = chx_log::cycle;
       cycles(1);
     end
-    target = a + ar_to_beat + beat;
+    // a port flit was compared in the cycle before
+    target = a + ar_to_beat - 1 + beat;
     while (chx_log::cycle + arm_lead < target) cycles(1);
     reg_write(k, chx_reg_model::INJ_ARM, 32'h2);
     wait_divergence(k, 100, c);
@@ -867,14 +912,17 @@ task t_data_cut_compdata();
     if (env.fab.port_log[i].chan == CH_MDAT && env.fab.port_log[i].slice == k &&
         env.fab.port_log[i].cycle >= reset_at && env.fab.port_log[i].cycle <= c)
       beats_before++;
-    expect_eq($sformatf("CompData beats before a divergence at beat %0d", beat), beats_before, beat);
+    expect_eq($sformatf("CompData beats before a divergence at beat %0d", beat), beats_before,
+              beat);
     regm[k].inj_event(1);
     cut_finished = 0;
     safe_state_watch(k, c);
     expect_fatal_cause(k, 6'b000001);
     expect_eq("cut CompData finished by the fault manager", cut_finished, beat);
     if (!t.done || t.err != `CHX_ERR_FAULT)
-      chx_log::error($sformatf("read cut at CompData beat %0d ended %s", beat, t.done ? "without FAULT" : "never"));
+      chx_log::error(
+          $sformatf(
+          "read cut at CompData beat %0d ended %s", beat, t.done ? "without FAULT" : "never"));
     expect_state(1, t.line, `CHX_ST_I);
   end
 endtask
@@ -897,8 +945,7 @@ task t_data_divergence_buffers();
   cycles(cfg.rd_lat + 100);
   if (int'(env.obs[k].wbq_count) < 8)
     chx_log::error($sformatf("only %0d writes wait in the write-back queue", env.obs[k].wbq_count));
-  if (env.vif[k].rready)
-    chx_log::error("RREADY high with the read-data FIFO expected full");
+  if (env.vif[k].rready) chx_log::error("RREADY high with the read-data FIFO expected full");
 
   arm_cmp(k, CMP_GROUP_SNP, 1);
   wait_divergence(k, 100, c);
@@ -913,7 +960,9 @@ task t_data_divergence_buffers();
   join_none
   safe_state_watch(k, c);
   expect_fatal_cause(k, 6'b000001);
-  foreach (t[i]) if (!t[i].done) chx_log::error($sformatf("agent %0d %s never ended", t[i].agent, req_name(t[i].op)));
+  foreach (t[i])
+    if (!t[i].done)
+      chx_log::error($sformatf("agent %0d %s never ended", t[i].agent, req_name(t[i].op)));
 endtask
 
 // APB array test of the spare line, one and two bits, with traffic around it. Nothing reaches
@@ -938,10 +987,13 @@ task t_data_array_test();
     reg_write(k, chx_reg_model::INJ_DATA, {11'h0, 1'(beat), 1'b0, 9'(bit1), 9'(bit0), two});
     reg_write(k, chx_reg_model::INJ_ARM, 32'h8);
     status = 0;
-    for (int i = 0; i < 50 && !status[chx_reg_model::ST_DATA_FIRED]; i++) apb.read_reg(k, chx_reg_model::STATUS, status);
-    if (!status[chx_reg_model::ST_DATA_FIRED]) chx_log::error($sformatf("round %0d: DATA_FIRED never set", round));
+    for (int i = 0; i < 50 && !status[chx_reg_model::ST_DATA_FIRED]; i++)
+    apb.read_reg(k, chx_reg_model::STATUS, status);
+    if (!status[chx_reg_model::ST_DATA_FIRED])
+      chx_log::error($sformatf("round %0d: DATA_FIRED never set", round));
     regm[k].data_test_done();
-    regm[k].data_event(two, 0, chx_reg_model::DPORT_ARRAY, '0, beat, word, syndrome_of(bit0, two ? bit1 : -1));
+    regm[k].data_event(two, 0, chx_reg_model::DPORT_ARRAY, '0, beat, word, syndrome_of(
+                       bit0, two ? bit1 : -1));
     reg_expect(k, chx_reg_model::STATUS, 32'h1000);
     expect_data_log(k, two);
     reg_write(k, two ? chx_reg_model::DUE_LOG : chx_reg_model::DCE_LOG, 32'h1);
@@ -972,12 +1024,28 @@ task t_reset_x_macros();
   for (int c = 0; c < 4000 && !env.hung; c++) begin
     cycles(1);
     for (int k = 0; k < 4; k++) begin
-      if (env.obs[k].divergence) once($sformatf("slice %0d divergence after reset from random macros", k));
-      if ($isunknown({env.vif[k].m_snp_valid, env.vif[k].m_rsp_valid, env.vif[k].m_dat_valid,
-                      env.vif[k].arvalid, env.vif[k].awvalid, env.vif[k].wvalid, env.vif[k].rready,
-                      env.vif[k].bready, env.vif[k].s_req_crd, env.vif[k].s_rsp_crd, env.vif[k].s_dat_crd,
-                      env.vif[k].fault, env.vif[k].irq, env.vif[k].m_dat_flit, env.vif[k].wdata,
-                      env.vif[k].wstrb}))
+      if (env.obs[k].divergence)
+        once($sformatf("slice %0d divergence after reset from random macros", k));
+      if ($isunknown(
+              {
+                env.vif[k].m_snp_valid,
+                env.vif[k].m_rsp_valid,
+                env.vif[k].m_dat_valid,
+                env.vif[k].arvalid,
+                env.vif[k].awvalid,
+                env.vif[k].wvalid,
+                env.vif[k].rready,
+                env.vif[k].bready,
+                env.vif[k].s_req_crd,
+                env.vif[k].s_rsp_crd,
+                env.vif[k].s_dat_crd,
+                env.vif[k].fault,
+                env.vif[k].irq,
+                env.vif[k].m_dat_flit,
+                env.vif[k].wdata,
+                env.vif[k].wstrb
+              }
+          ))
         once($sformatf("slice %0d unknown output in cycle %0d", k, chx_log::cycle));
     end
   end

@@ -283,11 +283,11 @@ task safe_state_watch(int k, longint unsigned c, int gen_cycles = 40);
   // CompData whose beat 0 left by cycle c and whose beat 1 the fence cut
   foreach (env.fab.port_log[i]) begin
     port_event_t e = env.fab.port_log[i];
-    dat_flit_t d;
+    dat_flit_t   d;
     if (e.slice != k || e.chan != CH_MDAT || e.cycle < reset_at || e.cycle > c) continue;
     d = dat_unpack(e.bits);
     if (d.beat) cut.delete(int'(d.agent) * 256 + int'(d.txnid));
-    else cut[int'(d.agent) * 256 + int'(d.txnid)] = 1;
+    else cut[int'(d.agent)*256+int'(d.txnid)] = 1;
   end
 
   // transactions open at c, retried ones included

@@ -14,7 +14,8 @@
       `CHX_DB(B, 3).mem[R] = C[255:192]; \
       `CHX_DB(B, 4).mem[R][31:0] = C[287:256]; \
     end
-`define CHX_DB_FORCE(B, N, M) \
+`define CHX_DB_FORCE(B, N,
+                     M) \
     if (chx_hook::bank != 1 - B && chx_hook::column inside {-1, N}) force `CHX_DB(B, N).row_fault = M;
 `define CHX_DB_RELEASE(B, N) release `CHX_DB(B, N).row_fault;
 `define CHX_DATA_BUF u_dut.g_slice[k].u_slice.u_data_buf
@@ -54,18 +55,20 @@ endfunction
 
 task automatic data_hook();
   logic [`CHX_DCODE_W-1:0] code;
-  chx_hook::result  = -1;
-  chx_hook::hits = 0;
+  chx_hook::result = -1;
+  chx_hook::hits   = 0;
   case (chx_hook::name)
     // buffer rows: find, flip and copy
     "data_db_find":
     for (int row = 0; row < DB_ROWS; row++)
-    if (word_matches(db_code(chx_hook::bank, row))) begin
-      if (chx_hook::result < 0) chx_hook::result = row;
-      chx_hook::hits++;
-    end
-    "data_db_flip": db_put(chx_hook::bank, chx_hook::index, flip(db_code(chx_hook::bank, chx_hook::index)));
-    "data_db_copy": db_put(chx_hook::bank, chx_hook::value, db_code(chx_hook::bank, chx_hook::index));
+      if (word_matches(db_code(chx_hook::bank, row))) begin
+        if (chx_hook::result < 0) chx_hook::result = row;
+        chx_hook::hits++;
+      end
+    "data_db_flip":
+    db_put(chx_hook::bank, chx_hook::index, flip(db_code(chx_hook::bank, chx_hook::index)));
+    "data_db_copy":
+    db_put(chx_hook::bank, chx_hook::value, db_code(chx_hook::bank, chx_hook::index));
     "data_db_fill":
     for (int row = 0; row < DB_ROWS; row++) begin
       db_put(0, row, noise());
@@ -119,15 +122,14 @@ task automatic data_hook();
     // read-data FIFO
     "data_fifo_find":
     for (int slot = 0; slot < FIFO_SLOTS; slot++)
-    if (word_matches(`CHX_DATA_BUF.fifo_mem_reg[slot])) begin
-      if (chx_hook::result < 0) chx_hook::result = slot;
-      chx_hook::hits++;
-    end
+      if (word_matches(`CHX_DATA_BUF.fifo_mem_reg[slot])) begin
+        if (chx_hook::result < 0) chx_hook::result = slot;
+        chx_hook::hits++;
+      end
     "data_fifo_flip":
     `CHX_DATA_BUF.fifo_mem_reg[chx_hook::index] = flip(`CHX_DATA_BUF.fifo_mem_reg[chx_hook::index]);
     "data_fifo_fill":
-    for (int slot = 0; slot < FIFO_SLOTS; slot++)
-    `CHX_DATA_BUF.fifo_mem_reg[slot] = noise();
+    for (int slot = 0; slot < FIFO_SLOTS; slot++) `CHX_DATA_BUF.fifo_mem_reg[slot] = noise();
     "data_fifo_ptr": begin
       logic [31:0] hold = 32'(`CHX_DATA_BUF.fifo_push_ptr_copy_reg);
       force `CHX_DATA_BUF.fifo_push_ptr_copy_reg = ~hold;
@@ -140,14 +142,15 @@ task automatic data_hook();
     // W port buffer
     "data_w_find":
     for (int entry = 0; entry < $size(`CHX_W_BUF.code_reg); entry++)
-    if (word_matches(`CHX_W_BUF.code_reg[entry])) begin
-      if (chx_hook::result < 0) chx_hook::result = entry;
-      chx_hook::hits++;
-    end
-    "data_w_flip": `CHX_W_BUF.code_reg[chx_hook::index] = flip(`CHX_W_BUF.code_reg[chx_hook::index]);
+      if (word_matches(`CHX_W_BUF.code_reg[entry])) begin
+        if (chx_hook::result < 0) chx_hook::result = entry;
+        chx_hook::hits++;
+      end
+    "data_w_flip":
+    `CHX_W_BUF.code_reg[chx_hook::index] = flip(`CHX_W_BUF.code_reg[chx_hook::index]);
     "data_w_fill":
     for (int entry = 0; entry < $size(`CHX_W_BUF.code_reg); entry++)
-    `CHX_W_BUF.code_reg[entry] = noise();
+      `CHX_W_BUF.code_reg[entry] = noise();
 
     default: chx_log::error($sformatf("no line-data test hook named %s", chx_hook::name));
   endcase
