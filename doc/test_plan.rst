@@ -781,7 +781,7 @@ columns) the comparison masks it.
 
 For the fatal cases, cycle ``c`` is the first cycle in which ``u_fault_mgr.fatal`` is high, and the
 safe-state checks of `Fault and register tests`_ apply from there, with the termination bound.
-The scoreboard adds three checks that hold in every test. A W beat whose strobes drop must be
+The scoreboard adds these checks, which hold in every test. A W beat whose strobes drop must be
 followed by the fault line within two cycles. After the fence, every strobed byte of a burst that
 the port buffer still drains must be a byte of that line's expected write, so memory never takes a
 stale or foreign byte as good. With no fault, every WDATA byte under a clear strobe is zero. A
@@ -792,9 +792,11 @@ well-formed beats only. The safe-state check accepts a single CompData beat 1 wi
 and zero data for a read whose beat 0 left before ``c``, and fails a read cut that way that is
 never finished.
 
-None of these tests has been run on the integrated design yet. The testbench was compiled against
-the design without the line-data buffer, with the line-data hooks and observation points left
-out (``TB_DEFINES=+define+CHX_NO_LINE_DATA``).
+None of these tests has been run on the design with the line-data buffer yet. The testbench was
+built against the design before the change, with the line-data hooks and observation points left
+out (``TB_DEFINES=+define+CHX_NO_LINE_DATA``), and there data_merge_orders, data_wu_fail_dirty,
+data_rmw_w_wait, data_rdq_ack_held and data_divergence_buffers passed on seed 1, which checks the
+testbench side only.
 
 =========================  ========================================  ==================================  ============
 test                       what it does                              pass condition                      status
@@ -806,72 +808,72 @@ data_merge_orders          Partial WriteUniques of agent 8 over a    memory equa
                            word and a byte, most of three words),
                            with the requester's data first and with
                            the snoop data first.
-data_sdat_stream           Eight clusters write back 160 lines with  write-back queue full, trackers
-                           B held, so the write-back queue and the   all but 8 in use, a run of at
-                           trackers fill, then B returns after 4     least 64 cycles with an ``s_dat``
-                           cycles and W drains.                      beat in each and W beats in at
-                                                                     least half of them, every credit
-                                                                     back at the fabric after the
-                                                                     drain, scoreboard
-data_rmw_w_wait            A partial WriteUnique whose snoop data    at least 8 W beats in the 16
+data_sdat_stream           Eight clusters write back 64 lines with   write-back queue full, trackers     not yet run
+                           B held, so the write-back queue fills,    all but 8 in use, a run of at
+                           and the four I/O agents send 52           least 64 cycles with an ``s_dat``
+                           full-line WriteUniques whose data they    beat in each and W beats in at
+                           keep back, so the trackers fill. Both     least half of them, every credit
+                           are then let go, B after 4 cycles, and    back at the fabric after the
+                           the data streams in while W drains.       drain, scoreboard
+data_rmw_w_wait            A partial WriteUnique whose snoop data    at least 8 W beats in the 16        not yet run
                            arrives in the middle of a burst of 56    cycles after the snoop data, the
                            write-backs, six rounds at different      merged line in memory, no fault
                            delays.
-data_ce_w                  One flipped data bit and one flipped      data corrected at W (scoreboard),
-                           check bit in a waiting WriteBack's line,  DCE_LOG port 0 with beat, word
-                           and one flipped bit in the W port buffer  and syndrome, DCE_ADDR,
-                           entry behind the presented head.          DCE_COUNT, IRQ bit 5 and ``irq``
-data_ce_mdat               One flipped bit in the FIFO slot of R     corrected CompData, DCE_LOG port
-                           beat 1 of a waiting read.                 1, read succeeds
-data_ue_w                  Two flipped bits in one word of a         fatal cause 4, safe state and
-                           waiting WriteBack's line.                 termination bound, DUE_LOG port
-                                                                     0, no stale or foreign byte in
-                                                                     memory
-data_ue_merge              Two flipped bits in the stored word that  fatal cause 4, DUE_LOG port 2, the
+data_ce_w                  One flipped data bit and one flipped      data corrected at W (scoreboard),   not yet run
+                           check bit in a waiting WriteBack's line,  DCE_LOG port 0 with beat, word and
+                           and one flipped bit in the W port buffer  syndrome, DCE_ADDR, DCE_COUNT, IRQ
+                           entry behind the presented head.          bit 5 and ``irq``
+data_ce_mdat               One flipped bit in the FIFO slot of R     corrected CompData, DCE_LOG port    not yet run
+                           beat 1 of a waiting read.                 1, the read succeeds
+data_ue_w                  Two flipped bits in one word of a         fatal cause 4, safe state and       not yet run
+                           waiting WriteBack's line.                 termination bound, DUE_LOG port 0,
+                                                                     no stale or foreign byte in memory
+data_ue_merge              Two flipped bits in the stored word that  fatal cause 4, DUE_LOG port 2, the  not yet run
                            the second arrival of a partial           word never written, safe state
                            WriteUnique over dirty data merges into,
                            in both arrival orders.
-data_ue_mdat               Two flipped bits in the FIFO slot of R    that beat alone with FAULT, line I
+data_ue_mdat               Two flipped bits in the FIFO slot of R    that beat alone with FAULT, line I  not yet run
                            beat 1 of a waiting read.                 at the requester, CompAck sent,
                                                                      DUE_LOG port 1, IRQ bit 6, no
                                                                      fault, the next read of the line
                                                                      succeeds
-data_addr_row              Three rounds from reset with a waiting    cause 5 (or 4 when the other
-                           WriteBack: a one-bit ``row_fault`` mask   line has the other generation)
-                           on every macro while the beat is read,    with DUE_LOG MISMATCH to match;
-                           towards a line written since reset; the   cause 4 and DUE_LOG port 0; cause
-                           same on one macro towards a copy with     5 in the cycle of the force or
-                           two bits flipped; ``wr_line_reg`` forced  the next with no log; safe state
-                           for one cycle on a quiet slice.           in each
-data_gen_stale             ``wr_fold_gen_reg`` forced to the other   cause 5, DUE_LOG MISMATCH, safe
+data_addr_row              Three rounds from reset with a waiting    cause 5 (or 4 when the other line   not yet run
+                           WriteBack: a one-bit ``row_fault`` mask   has the other generation) with
+                           on every macro while the beat is read,    DUE_LOG MISMATCH to match; cause 4
+                           towards a line written since reset; the   with DUE_LOG port 0; cause 5 in
+                           same on one macro towards a copy with     the cycle of the force or the next
+                           two bits flipped; ``wr_line_reg`` forced  with no log; safe state in each
+                           for one cycle on a quiet slice.
+data_gen_stale             ``wr_fold_gen_reg`` forced to the other   cause 5, DUE_LOG MISMATCH, safe     not yet run
                            generation while a WriteBack's beats are  state, no stale byte in memory
-                           written (value from ``dbw_gen``).
-data_fifo_ptr              ``fifo_push_ptr_copy_reg`` forced for one cause 5 in the cycle of the force,
-                           cycle under read-heavy traffic.           safe state, termination bound
-data_wu_fail_dirty         Design review row 23: a partial           memory equals the dirty line with
+                           written (the value from ``dbw_gen``).
+data_fifo_ptr              ``fifo_push_ptr_copy_reg`` forced for     cause 5 in the cycle of the force   not yet run
+                           one cycle under read-heavy traffic.       or the next, no log, safe state,
+                                                                     termination bound
+data_wu_fail_dirty         Design review row 23: a partial           memory equals the dirty line with   not yet run
                            WriteUnique over a line in M, one beat    the good beat's bytes only, Comp
                            with ERR FAULT, beat 0 or beat 1 bad, in  FAULT, one protocol error each,
                            both arrival orders.                      scoreboard
-data_rdq_ack_held          Design review row 24: every cluster       read queue reaches 48 entries,
+data_rdq_ack_held          Design review row 24: every cluster       read queue reaches 48 entries,      not yet run
                            holds its CompAcks while 72 misses and    every first snoop or AR at the
                            18 hits arrive three cycles apart.        fixed latency (scoreboard and
-                                                                     monitor), all end after release
-data_cut_compdata          Design review row 25: a fencing           divergence in the planned cycle,
+                                                                     monitor), all end after the
+                                                                     release
+data_cut_compdata          Design review row 25: a fencing           divergence in the planned cycle,    not yet run
                            comparator test on the quiet ``m_snp``    beats before ``c`` as planned,
-                           group placed in the cycle of CompData     exactly one two-beat CompData per
-                           beat 0 and of beat 1 of a read, from a    TxnID, the cut read finished with
-                           calibration of arm-to-fence and           beat 1 FAULT, line I, termination
-                           AR-to-CompData.                           bound
-data_array_test            INJ_DATA and INJ_ARM.DATA with one bit    DATA_FIRED, DCE_LOG or DUE_LOG
-                           (data or check) and two bits in one word, port 3 with beat, word and
-                           either beat, under light traffic.         syndrome, address 0, counters,
-                                                                     IRQ bits, FAULT_CAUSE zero,
-                                                                     scoreboard
-data_divergence_buffers    A fencing comparator test while eight     safe-state rules, termination
+                           group placed in the compare cycle of      exactly one two-beat CompData per
+                           CompData beat 0 and of beat 1 of a read,  TxnID, the cut read finished with
+                           from a calibration of arm to fence and    beat 1 FAULT, line I, termination
+                           AR to CompData.                           bound
+data_array_test            INJ_DATA and INJ_ARM.DATA with one bit    DATA_FIRED, DCE_LOG or DUE_LOG      not yet run
+                           (data or check) and two bits in one       port 3 with beat, word and
+                           word, either beat, under light traffic.   syndrome, address 0, counters, IRQ
+                                                                     bits, FAULT_CAUSE zero, scoreboard
+data_divergence_buffers    A fencing comparator test while eight     safe-state rules, termination       not yet run
                            write-backs wait for AWIDs and R beats    bound, every request ends, no
                            fill the FIFO behind held ``m_dat``       queued write reaches memory
                            credits.
-reset_x_macros             Reset with every buffer row, FIFO slot    no divergence, no fault, no
+reset_x_macros             Reset with every buffer row, FIFO slot    no divergence, no fault, no         not yet run
                            and W port buffer entry holding random    unknown output, scoreboard
                            bits, then random traffic for 4,000
                            cycles.

@@ -849,20 +849,13 @@ package chx_ref_pkg;
         if (t.plan.memwr && t.cancel_mask == 0 && !t.malformed) begin
           w.data   = merge(t.snp_data, t.slot, t.req_mask);
           w.strobe = (t.snp_mask != 0) ? 64'hffff_ffff_ffff_ffff : t.req_mask;
-        end else if (t.malformed && t.eff_op == `CHX_OP_WRITE_UNIQUE && t.plan.memwr && t.req_mask != 0 &&
-                     (t.snp_mask != 0 || t.bad_mask == 0)) begin
+        end else if (t.malformed && t.eff_op == `CHX_OP_WRITE_UNIQUE && t.plan.memwr && t.snp_mask != 0) begin
           // A failed WriteUnique over dirty snoop data writes the dirty line with the requester's
-          // bytes of its good beats on top, and nothing of a bad beat. Without dirty data the
-          // write may not come at all.
-          if (t.snp_mask != 0) begin
-            w.data   = merge(t.snp_data, t.good_slot, t.good_mask);
-            w.strobe = 64'hffff_ffff_ffff_ffff;
-            w.settle = t.good_mask;
-          end else begin
-            w.data     = t.good_slot;
-            w.strobe   = t.good_mask;
-            w.optional = 1;
-          end
+          // bytes of its well-formed beats on top, and nothing of a malformed beat. Without dirty
+          // data nothing is written.
+          w.data   = merge(t.snp_data, t.good_slot, t.good_mask);
+          w.strobe = 64'hffff_ffff_ffff_ffff;
+          w.settle = t.good_mask;
         end else if (t.snp_mask != 0) begin
           w.data   = t.snp_data;
           w.strobe = 64'hffff_ffff_ffff_ffff;
