@@ -769,9 +769,9 @@ read back. A WriteBack's beats wait in the buffer while every AWID is held by si
 writes whose B responses the memory model keeps, R beats wait in the FIFO while the agents keep
 their ``m_dat`` credits, and a W beat waits in the W port buffer behind a low ``WREADY``. The test
 finds the stored word by its data bits (the hashed words 5 to 7 of a line are unique), or reads the
-buffer line from ``dbw_line`` at the main core, and then flips one or two code bits. Flipped bits
-are data bits 0 to 55 or check bits, so the expected syndrome follows from the code's rules alone
-(weight-3 columns in lexicographic order, unit columns for the check bits).
+buffer line from ``dbw_line`` at the main core, and then flips one or two code bits. The expected
+syndrome is the sum of the flipped bits' columns, computed in the test from the code's rules and
+the published columns of the interface specification (Code), never from the design's table.
 
 The register model takes each line-data word as one event with its port, beat, word, syndrome and
 line address, and the tests compare DCE_LOG or DUE_LOG, the address register, the counter,
@@ -788,7 +788,10 @@ stale or foreign byte as good. With no fault, every WDATA byte under a clear str
 CompData beat with FAULT that no memory error explains is an error unless the test announced an
 uncorrectable FIFO word for it, and its data is then not judged. A WriteUnique that fails after
 dirty data has reached its line must write the dirty line with the requester's bytes of its
-well-formed beats only. The safe-state check accepts a single CompData beat 1 with FAULT, state I
+well-formed beats only, and without dirty data it writes nothing. Only the first snoop data to
+reach a line beat counts. A read's CompData beat 0 may leave before its R beat 1 only once seven R
+beats of other reads have been taken after its first, and each beat of such a split read then
+carries the status of its own R beat. The safe-state check accepts a single CompData beat 1 with FAULT, state I
 and zero data for a read whose beat 0 left before ``c``, and fails a read cut that way that is
 never finished.
 
@@ -837,19 +840,20 @@ data_ue_mdat               Two flipped bits in the FIFO slot of R    that beat a
                                                                      DUE_LOG port 1, IRQ bit 6, no
                                                                      fault, the next read of the line
                                                                      succeeds
-data_addr_row              Three rounds from reset with a waiting    cause 5 (or 4 when the other line   not yet run
-                           WriteBack: a one-bit ``row_fault`` mask   has the other generation) with
-                           on every macro while the beat is read,    DUE_LOG MISMATCH to match; cause 4
-                           towards a line written since reset; the   with DUE_LOG port 0; cause 5 in
-                           same on one macro towards a copy with     the cycle of the force or the next
-                           two bits flipped; ``wr_line_reg`` forced  with no log; safe state in each
-                           for one cycle on a quiet slice.
-data_gen_stale             ``wr_fold_gen_reg`` forced to the other   cause 5, DUE_LOG MISMATCH, safe     not yet run
-                           generation while a WriteBack's beats are  state, no stale byte in memory
-                           written (the value from ``dbw_gen``).
-data_fifo_ptr              ``fifo_push_ptr_copy_reg`` forced for     cause 5 in the cycle of the force   not yet run
-                           one cycle under read-heavy traffic.       or the next, no log, safe state,
-                                                                     termination bound
+data_addr_row              Three rounds from reset. A WriteBack      cause 5 and DUE_LOG with MISMATCH,  not yet run
+                           waits for an AWID, and a one-bit          port 0, beat 0 and the lowest word
+                           ``row_fault`` mask is forced while it is  of the forced macros; cause 5 in
+                           read, on every macro of both banks, then  the cycle of the force or the next
+                           on one macro of bank 0. Last,             with no log; safe state in each
+                           ``wr_line_reg`` is forced for one cycle
+                           on a quiet slice.
+data_gen_stale             ``wr_fold_gen_reg`` forced one Gray step  cause 5, DUE_LOG with MISMATCH,     not yet run
+                           away from the line's generation (read     word 0 and the column of F[8] as
+                           from ``dbw_gen``) while a WriteBack's     syndrome, DUE_COUNT 1, safe state,
+                           beats are written.                        no stale byte in memory
+data_fifo_ptr              ``fifo_push_ptr_copy_reg`` forced for     cause 5 in the cycle of the force,  not yet run
+                           one cycle under read-heavy traffic.       no log, safe state, termination
+                                                                     bound
 data_wu_fail_dirty         Design review row 23: a partial           memory equals the dirty line with   not yet run
                            WriteUnique over a line in M, one beat    the good beat's bytes only, Comp
                            with ERR FAULT, beat 0 or beat 1 bad, in  FAULT, one protocol error each,

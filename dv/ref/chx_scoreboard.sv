@@ -62,10 +62,9 @@ package chx_ref_pkg;
   localparam int INJ_ARM_OFFSET = 'h050;
   localparam int CODEWORD_BITS = 42;
   localparam int RDQ_DEPTH = 48;
-  // read-data FIFO of the AXI manager, and the cycles a split CompData may trail the R beat
-  // that filled it
+  // read-data FIFO ring of 8 beats: a read may be split once the other 7 slots have taken R beats
+  // after its first beat
   localparam int RDATA_FIFO_BEATS = 8;
-  localparam int SPLIT_SLACK = 16;
   localparam int MOVE_TO_AR = 3;
 
   typedef struct {
@@ -169,6 +168,7 @@ package chx_ref_pkg;
     bit                            r_err;
     bit          [            1:0] r_err_beat;
     bit                            split;
+    longint                        r0_taken;
     chx_data_t                     rdata;
 
     // toward the requester
@@ -304,8 +304,7 @@ package chx_ref_pkg;
     int wr_busy[chx_line_t];
     chx_wr_expect_t wr_expect[chx_line_t][$];
     int rd_ids[int];
-    int first_beats[int];
-    longint fifo_full_at[int];
+    longint r_taken[int];
     bit ar_wait[int];
     bit aw_wait[int];
     bit w_wait[int];
@@ -503,8 +502,7 @@ package chx_ref_pkg;
       w_q.delete();
       w_beat.delete();
       rd_ids.delete();
-      first_beats.delete();
-      fifo_full_at.delete();
+      r_taken.delete();
       wr_expect.delete();
       cache_st.delete();
       agent_val.delete();
@@ -1655,7 +1653,7 @@ package chx_ref_pkg;
     endfunction
 
     function bit read_failed(chx_ref_txn t, int beat);
-      return t.split && beat == 0 ? t.r_err_beat[0] : t.r_err;
+      return t.split ? t.r_err_beat[beat] : t.r_err;
     endfunction
 
     function void on_mdat(int k, bit [`CHX_DAT_W-1:0] f);
@@ -1691,15 +1689,15 @@ package chx_ref_pkg;
       end
       if (beat == 1 && !t.cdat_mask[0])
         fail("FIELD", $sformatf("%s: CompData beat 1 first", t.name()));
-      // Beat 0 leaves ahead of R beat 1 only when the read-data FIFO has filled with first beats.
-      // It then carries the status of R beat 0, and beat 1 that of both R beats.
+      // Beat 0 leaves ahead of R beat 1 only when the FIFO ring has come round to its slot, after
+      // seven R beats of other reads. Each beat then carries the status of its own R beat.
       if (beat == 0 && t.r_beats == 1) begin
         t.split = 1;
-        if (!fifo_full_at.exists(k) || fifo_full_at[k] + SPLIT_SLACK < cycle)
+        if (r_taken[k] - t.r0_taken < RDATA_FIFO_BEATS - 1)
           fail("DATA_PATH", $sformatf(
-               "%s: CompData beat 0 before R beat 1 with fewer than %0d reads waiting for beat 1",
+               "%s: CompData beat 0 before R beat 1 with %0d R beats of other reads after its first",
                t.name(),
-               RDATA_FIFO_BEATS
+               r_taken[k] - t.r0_taken
                ));
       end
       if (f[`CHX_DAT_BE] != '1)
@@ -1978,7 +1976,8 @@ package chx_ref_pkg;
       t.snp_got[agent] = got | (got[beat] ? 2'b11 : (2'b01 << beat));
       if (bad) t.snp_bad[agent] = 1;
       else begin
-        bit [63:0] bmask = beat_mask(beat);
+        // only the first snoop data to reach a line beat is stored
+        bit [63:0] bmask = beat_mask(beat) & ~t.snp_mask;
         t.snp_data = merge(t.snp_data, {f[`CHX_DAT_DATA], f[`CHX_DAT_DATA]}, bmask);
         t.snp_mask |= bmask;
       end
@@ -2049,7 +2048,7 @@ package chx_ref_pkg;
         `CHX_DAT_SNP_RESP_DATA: begin
           if (!t.snp_beats.exists(agent)) t.snp_beats[agent] = 0;
           t.snp_beats[agent]++;
-          t.snp_data = merge(t.snp_data, d, bmask);
+          t.snp_data = merge(t.snp_data, d, bmask & ~t.snp_mask);
           t.snp_mask |= bmask;
           if (t.snp_beats[agent] == 2) begin
             if (!gold_matches(t.line, t.snp_data, '1))
@@ -2209,10 +2208,9 @@ package chx_ref_pkg;
             fail("STATUS", $sformatf("%s: CompData sent OK before a memory error", t.name()));
         end
         t.r_beats++;
-        if (!first_beats.exists(k)) first_beats[k] = 0;
-        if (t.r_beats == 1) first_beats[k]++;
-        else first_beats[k]--;
-        if (first_beats[k] >= RDATA_FIFO_BEATS) fifo_full_at[k] = cycle;
+        if (!r_taken.exists(k)) r_taken[k] = 0;
+        r_taken[k]++;
+        if (t.r_beats == 1) t.r0_taken = r_taken[k];
       end
       if ((v.rlast === 1'b1) != (t.r_beats == 2))
         fail("AXI", $sformatf("%s: RLAST on beat %0d", t.name(), t.r_beats));

@@ -27,13 +27,13 @@ interface chx_obs_if (
   logic        dbw_valid;
   logic [ 7:0] dbw_line;
   logic        dbw_beat;
-  logic        dbw_gen;
+  logic [ 1:0] dbw_gen;
   logic [33:0] dbw_addr;
   logic        w_valid;
   logic [ 7:0] w_line;
   logic        w_beat;
   logic [33:0] w_addr;
   logic        mdat_valid;
-  logic [ 3:0] mdat_slot;
+  logic [ 4:0] mdat_slot;
   logic [33:0] mdat_addr;
 endinterface

@@ -41,29 +41,29 @@ task run_hook(int k, string hook_name, int index = 0, bit [31:0] value = 0);
   do cycles(1); while (chx_hook::applied == 0 && !env.hung);
 endtask
 
-// Column of the Hsiao (72,64) H-matrix for bit b of a word: the 56 weight-3 columns in
-// lexicographic order of their row triples for data bits 0 to 55, unit columns for the check
-// bits. The tests flip no other data bit, because the weight-5 columns are the generator's choice.
+// Column of the Hsiao (72,64) H-matrix for bit b of a word, from the specification's code rules:
+// the 56 weight-3 columns in lexicographic order of their row triples for data bits 0 to 55, the
+// published weight-5 columns for data bits 56 to 63, unit columns for the check bits
+localparam bit [7:0] WEIGHT5_COLUMN[8] = '{8'h1f, 8'h3e, 8'h7c, 8'hf8, 8'hf1, 8'he3, 8'hc7, 8'h8f};
+localparam bit [7:0] FOLD_GEN0_COLUMN = 8'h7f;
+
 function bit [7:0] hsiao_column(int b);
   int n = 0;
   if (b >= 64) return 8'(1 << (b - 64));
+  if (b >= 56) return WEIGHT5_COLUMN[b-56];
   for (int r0 = 0; r0 < 8; r0++)
   for (int r1 = r0 + 1; r1 < 8; r1++)
   for (int r2 = r1 + 1; r2 < 8; r2++) begin
     if (n == b) return 8'((1 << r0) | (1 << r1) | (1 << r2));
     n++;
   end
-  chx_log::error($sformatf("no known H-matrix column for data bit %0d", b));
   return 0;
 endfunction
 
-// A code bit of one word of a beat: a data bit below 56 or a check bit
+// A code bit of one word of a beat
 function int pick_bit(int word, int avoid = -1);
   int b;
-  do begin
-    b = $urandom_range(63);
-    b = 72 * word + (b < 56 ? b : 64 + b - 56);
-  end while (b == avoid);
+  do b = 72 * word + $urandom_range(71); while (b == avoid);
   return b;
 endfunction
 
@@ -141,9 +141,8 @@ task wait_fault(int k, int limit, output longint unsigned c, input int back = 2)
   else chx_log::error($sformatf("slice %0d: no fatal fault within %0d cycles", k, limit));
 endtask
 
-// Buffer lines written since the last reset, and the last line each address was written to,
-// from the main core's write commands
-bit row_written[4][int];
+// The last buffer line each address was written to, from the main core's write commands, and the
+// latest rise of the fault manager's fatal
 int line_row[4][line_t];
 longint unsigned fatal_rise[4];
 bit fatal_was[4];
@@ -153,10 +152,8 @@ task watch_rows();
   forever begin
     @(posedge env.vif[0].clk);
     for (int k = 0; k < 4; k++) begin
-      if (env.obs[k].dbw_valid === 1'b1) begin
-        row_written[k][int'(env.obs[k].dbw_line)] = 1;
+      if (env.obs[k].dbw_valid === 1'b1)
         line_row[k][env.obs[k].dbw_addr] = int'(env.obs[k].dbw_line);
-      end
       if (env.obs[k].fatal === 1'b1 && !fatal_was[k]) fatal_rise[k] = chx_log::cycle;
       fatal_was[k] = env.obs[k].fatal === 1'b1;
     end
@@ -487,7 +484,7 @@ task t_data_ce_w();
     victim_writeback(k, 3 + round, x, data, first_beat);
     cycles(20);
     find_row(k, 1, 1, data[5*64+:64], row);
-    bit0 = round == 0 ? 72 * word + $urandom_range(55) : 72 * word + 64 + $urandom_range(7);
+    bit0 = round == 0 ? 72 * word + $urandom_range(63) : 72 * word + 64 + $urandom_range(7);
     flip_bits(k, "data_db_flip", row, beat, bit0);
     env.mem[k].hold_b = 0;
     cycles(300);
@@ -660,26 +657,25 @@ task t_data_ue_merge();
   end
 endtask
 
-// Row-address faults of the buffer, each from reset with a WriteBack waiting for an AWID.
-// Round 0 forces a one-bit mask on every macro while the beat is read, towards a line written
-// since reset, which is a mismatch (or uncorrectable if that line has the other generation).
-// Round 1 forces it on one macro only, towards a row that holds the same code with two bits
-// flipped in that macro's range, which is uncorrectable. Round 2 forces the write row address.
+// Row-address faults of the buffer, each from reset with a WriteBack waiting for an AWID. Round 0
+// forces a row mask on every macro of both banks while the line is read, round 1 on one macro of
+// bank 0 only. Either way the stored row index names the other row, so the read is a mismatch.
+// Round 2 forces the write row address for one cycle on a quiet slice.
 task t_data_addr_row();
   int k = seed % 4;
   line_t busy[$];
   line_t x;
   line_data_t data, old;
   longint unsigned first_beat, c, applied;
-  int row, other, bit0, bit1;
-  bit [31:0] cause, log;
+  int row, column, word;
+  // lowest word with a bit in each macro column
+  int first_word[6] = '{0, 0, 1, 2, 2, 3};
   allow_faults();
   data_regs();
   for (int round = 0; round < 3; round++) begin
     x = mk(k, 56 + round, 9);
     busy.delete();
     fault_reset();
-    row_written[k].delete();
     line_row[k].delete();
 
     if (round == 2) begin
@@ -696,32 +692,16 @@ task t_data_addr_row();
       continue;
     end
 
-    // write-backs through many trackers, so that most lines have been written
-    for (int a = 0; a < 8; a++)
-    for (int i = 0; i < 4; i++) wait_txn(env.cl[a].store(mk(k, 800 + a * 4 + i, 9)));
-    for (int a = 0; a < 8; a++)
-    for (int i = 0; i < 4; i++) wait_txn(env.cl[a].evict(mk(k, 800 + a * 4 + i, 9)));
     fill_awids(k, 600 + 20 * round, busy);
     old = env.mem[k].peek(x);
     victim_writeback(k, 3, x, data, first_beat);
     cycles(20);
-    row   = row_of(k, x);
-    other = -1;
-    for (int i = 0; i < `CHX_DBL_W && other < 0; i++)
-    if (round == 1 || row_written[k].exists(row ^ (1 << i))) other = row ^ (1 << i);
-    if (other < 0 || other >= 128) begin
-      chx_log::error($sformatf("no written buffer line one bit away from line %0d", row));
-      continue;
-    end
-    if (round == 1) begin
-      bit0 = $urandom_range(55);
-      do bit1 = $urandom_range(55); while (bit1 == bit0);
-      chx_hook::bank = 0;
-      run_hook(k, "data_db_copy", row, other);
-      flip_bits(k, "data_db_flip", other, 0, bit0, bit1);
-      chx_hook::column = 0;
-    end else chx_hook::bank = -1;
-    run_hook(k, "data_db_row_force", 0, row ^ other);
+    row = row_of(k, x);
+    column = round == 0 ? -1 : $urandom_range(5);
+    word = round == 0 ? 0 : first_word[column];
+    chx_hook::bank = round == 0 ? -1 : 0;
+    chx_hook::column = column;
+    run_hook(k, "data_db_row_force", 0, 32'(1 << $urandom_range(`CHX_DBL_W - 1)));
     env.mem[k].hold_b = 0;
     wait_fault(k, 800, c);
     run_hook(k, "data_db_row_release");
@@ -729,37 +709,23 @@ task t_data_addr_row();
     chx_hook::bank   = 0;
     if (c == 0) continue;
     safe_state_watch(k, c);
-    if (round == 1) begin
-      expect_fatal_cause(k, 6'b010000);
-      regm[k].data_event(1, 0, chx_reg_model::DPORT_W, x, 0, 0, syndrome_of(bit0, bit1));
-      expect_data_log(k, 1);
-    end else begin
-      // the other line's generation decides between mismatch and uncorrectable
-      apb.read_reg(k, chx_reg_model::FAULT_CAUSE, cause);
-      apb.read_reg(k, chx_reg_model::DUE_LOG, log);
-      if (!(cause[13:0] inside {14'h1010, 14'h2020}))
-        chx_log::error($sformatf("FAULT_CAUSE %h after a row-address fault on the read", cause));
-      if (log[7] != cause[5] || log[3:0] != 4'b0001 && log[3:0] != 4'b0011)
-        chx_log::error($sformatf(
-                       "DUE_LOG %h after a row-address fault with FAULT_CAUSE %h", log, cause));
-      regm[k].fatal_event(cause[5:0]);
-      regm[k].data_event(1, cause[5], chx_reg_model::DPORT_W, x, 0, 0, 0);
-      reg_expect(k, chx_reg_model::DUE_ADDR);
-    end
+    expect_fatal_cause(k, 6'b100000);
+    // the syndrome depends on what the other row holds
+    regm[k].data_event(1, 1, chx_reg_model::DPORT_W, x, 0, word, 0);
+    expect_data_log(k, 1, 32'h00ff);
     expect_no_foreign(k, x, old, data);
   end
 endtask
 
-// The generation bit of the write pipeline forced to the other value while a WriteBack's beats
-// are written, so the line looks like its previous use
+// The generation of the write pipeline's fold forced one step away while a WriteBack's beats are
+// written, so the line looks like its previous use. The syndrome is the column of F[8].
 task t_data_gen_stale();
   int k = seed % 4;
   line_t busy[$];
   line_t x = mk(k, 58, 9);
   line_data_t data, old;
   longint unsigned c;
-  bit gen;
-  int sent;
+  bit [1:0] gen;
   chx_txn t;
   allow_faults();
   data_regs();
@@ -768,12 +734,11 @@ task t_data_gen_stale();
   old = env.mem[k].peek(x);
   wait_txn(env.cl[3].store(x));
   data = env.cl[3].cache[x].data;
-  sent = count_dat_in(`CHX_DAT_CB_WR_DATA, 3);
   t = env.cl[3].evict(x);
   for (int i = 0; i < 600 && !(env.obs[k].dbw_valid && env.obs[k].dbw_addr == x); i++) cycles(1);
   if (!env.obs[k].dbw_valid) chx_log::error($sformatf("no buffer write command for line %h", x));
   gen = env.obs[k].dbw_gen;
-  run_hook(k, "data_wr_gen", 10, 32'(!gen));
+  run_hook(k, "data_wr_gen", 10, 32'(gen ^ 2'b01));
   wait_txn(t);
   cycles(10);
   env.mem[k].hold_b = 0;
@@ -781,11 +746,9 @@ task t_data_gen_stale();
   if (c == 0) return;
   safe_state_watch(k, c);
   expect_fatal_cause(k, 6'b100000);
-  // the four words of a beat are reported together, and either beat may be logged last
-  regm[k].data_event(1, 1, chx_reg_model::DPORT_W, x, 0, 0, 0);
-  regm[k].value[chx_reg_model::DUE_LOG][1] = 1;
-  reg_expect(k, chx_reg_model::DUE_LOG, 32'hef);
-  reg_expect(k, chx_reg_model::DUE_ADDR);
+  // every word of beat 0 fails, and the lowest is reported
+  regm[k].data_event(1, 1, chx_reg_model::DPORT_W, x, 0, 0, FOLD_GEN0_COLUMN);
+  expect_data_log(k, 1);
   expect_no_foreign(k, x, old, data);
 endtask
 
@@ -806,7 +769,7 @@ task t_data_fifo_ptr();
   applied = chx_hook::applied;
   wait_fault(k, 4, c);
   if (c == 0) return;
-  if (c != applied && c != applied + 1)
+  if (c != applied)
     chx_log::error($sformatf("FIFO pointer copy forced in %0d, fatal in %0d", applied, c));
   safe_state_watch(k, c);
   expect_fatal_cause(k, 6'b100000);

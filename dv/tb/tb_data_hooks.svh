@@ -1,18 +1,30 @@
-// Line-data test hooks of slice k, included inside the g_hook loop of tb_inject.svh
+// Line-data test hooks of slice k, included inside the g_hook loop of tb_inject.svh. A buffer
+// row is handled as its 288 code bits, 48 in each of the six macro words, whose row index bits
+// 54:48 are left as they are.
 
 `ifndef CHX_NO_LINE_DATA
 
 `define CHX_DB(B, N) u_dut.g_slice[k].u_slice.u_data_buf.u_bank``B``_w``N.u_macro
 `define CHX_DB_ROW(B, R) \
-    {`CHX_DB(B, 4).mem[R][31:0], `CHX_DB(B, 3).mem[R], `CHX_DB(B, 2).mem[R], `CHX_DB(B, 1).mem[R], \
-     `CHX_DB(B, 0).mem[R]}
+    {`CHX_DB(B, 5).mem[R][47:0], `CHX_DB(B, 4).mem[R][47:0], `CHX_DB(B, 3).mem[R][47:0], \
+     `CHX_DB(B, 2).mem[R][47:0], `CHX_DB(B, 1).mem[R][47:0], `CHX_DB(B, 0).mem[R][47:0]}
 `define CHX_DB_PUT(B, R, C) \
     begin \
-      `CHX_DB(B, 0).mem[R] = C[63:0]; \
-      `CHX_DB(B, 1).mem[R] = C[127:64]; \
-      `CHX_DB(B, 2).mem[R] = C[191:128]; \
-      `CHX_DB(B, 3).mem[R] = C[255:192]; \
-      `CHX_DB(B, 4).mem[R][31:0] = C[287:256]; \
+      `CHX_DB(B, 0).mem[R][47:0] = C[47:0]; \
+      `CHX_DB(B, 1).mem[R][47:0] = C[95:48]; \
+      `CHX_DB(B, 2).mem[R][47:0] = C[143:96]; \
+      `CHX_DB(B, 3).mem[R][47:0] = C[191:144]; \
+      `CHX_DB(B, 4).mem[R][47:0] = C[239:192]; \
+      `CHX_DB(B, 5).mem[R][47:0] = C[287:240]; \
+    end
+`define CHX_DB_NOISE(B, R) \
+    begin \
+      `CHX_DB(B, 0).mem[R] = {$urandom(), $urandom()}; \
+      `CHX_DB(B, 1).mem[R] = {$urandom(), $urandom()}; \
+      `CHX_DB(B, 2).mem[R] = {$urandom(), $urandom()}; \
+      `CHX_DB(B, 3).mem[R] = {$urandom(), $urandom()}; \
+      `CHX_DB(B, 4).mem[R] = {$urandom(), $urandom()}; \
+      `CHX_DB(B, 5).mem[R] = {$urandom(), $urandom()}; \
     end
 `define CHX_DB_FORCE(B, N,
                      M) \
@@ -71,8 +83,8 @@ task automatic data_hook();
     db_put(chx_hook::bank, chx_hook::value, db_code(chx_hook::bank, chx_hook::index));
     "data_db_fill":
     for (int row = 0; row < DB_ROWS; row++) begin
-      db_put(0, row, noise());
-      db_put(1, row, noise());
+      `CHX_DB_NOISE(0, row)
+      `CHX_DB_NOISE(1, row)
     end
 
     // Row address XOR mask on the chosen macro column (-1 every column) of the chosen bank (-1
@@ -83,11 +95,13 @@ task automatic data_hook();
       `CHX_DB_FORCE(0, 2, chx_hook::value[`CHX_DBL_W-1:0])
       `CHX_DB_FORCE(0, 3, chx_hook::value[`CHX_DBL_W-1:0])
       `CHX_DB_FORCE(0, 4, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(0, 5, chx_hook::value[`CHX_DBL_W-1:0])
       `CHX_DB_FORCE(1, 0, chx_hook::value[`CHX_DBL_W-1:0])
       `CHX_DB_FORCE(1, 1, chx_hook::value[`CHX_DBL_W-1:0])
       `CHX_DB_FORCE(1, 2, chx_hook::value[`CHX_DBL_W-1:0])
       `CHX_DB_FORCE(1, 3, chx_hook::value[`CHX_DBL_W-1:0])
       `CHX_DB_FORCE(1, 4, chx_hook::value[`CHX_DBL_W-1:0])
+      `CHX_DB_FORCE(1, 5, chx_hook::value[`CHX_DBL_W-1:0])
     end
     "data_db_row_release": begin
       `CHX_DB_RELEASE(0, 0)
@@ -95,11 +109,13 @@ task automatic data_hook();
       `CHX_DB_RELEASE(0, 2)
       `CHX_DB_RELEASE(0, 3)
       `CHX_DB_RELEASE(0, 4)
+      `CHX_DB_RELEASE(0, 5)
       `CHX_DB_RELEASE(1, 0)
       `CHX_DB_RELEASE(1, 1)
       `CHX_DB_RELEASE(1, 2)
       `CHX_DB_RELEASE(1, 3)
       `CHX_DB_RELEASE(1, 4)
+      `CHX_DB_RELEASE(1, 5)
     end
 
     // write pipeline: the row address for one cycle, the folded generation for a window
@@ -112,7 +128,7 @@ task automatic data_hook();
       release `CHX_DATA_BUF.wr_line_reg;
     end
     "data_wr_gen": begin
-      force `CHX_DATA_BUF.wr_fold_gen_reg = chx_hook::value[0];
+      force `CHX_DATA_BUF.wr_fold_gen_reg = chx_hook::value[1:0];
       @(posedge clk);
       chx_hook::applied = chx_log::cycle;
       repeat (chx_hook::index) @(negedge clk);
@@ -163,6 +179,7 @@ endtask
 `undef CHX_DB
 `undef CHX_DB_ROW
 `undef CHX_DB_PUT
+`undef CHX_DB_NOISE
 `undef CHX_DB_FORCE
 `undef CHX_DB_RELEASE
 `undef CHX_DATA_BUF
