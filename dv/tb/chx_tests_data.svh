@@ -814,7 +814,7 @@ endtask
 // measures how long the arm takes to fence, another where CompData lands after the AR.
 task t_data_cut_compdata();
   int k = seed % 4;
-  int arm_lead = -1, ar_to_beat = -1, beats_before;
+  int arm_lead = -1, ar_to_beat[2] = '{-1, -1}, beats_before;
   longint unsigned c, a, s, target;
   chx_txn t;
   allow_faults();
@@ -828,8 +828,8 @@ task t_data_cut_compdata();
   a = 0;
   while (!t.done && !env.hung) begin
     if (a == 0 && env.vif[k].arvalid && env.vif[k].arready) a = chx_log::cycle;
-    if (ar_to_beat < 0 && env.vif[k].m_dat_valid && !env.vif[k].m_dat_flit[`CHX_DAT_BEAT])
-      ar_to_beat = int'(chx_log::cycle - a);
+    if (env.vif[k].m_dat_valid && ar_to_beat[env.vif[k].m_dat_flit[`CHX_DAT_BEAT]] < 0)
+      ar_to_beat[env.vif[k].m_dat_flit[`CHX_DAT_BEAT]] = int'(chx_log::cycle - a);
     cycles(1);
   end
 
@@ -839,16 +839,17 @@ task t_data_cut_compdata();
   s = chx_log::cycle;
   reg_write(k, chx_reg_model::INJ_ARM, 32'h2);
   wait_divergence(k, 100, c);
-  if (c == 0 || a == 0 || ar_to_beat < 0) begin
+  if (c == 0 || a == 0 || ar_to_beat[0] < 0 || ar_to_beat[1] < 0) begin
     chx_log::error("calibration of the divergence placement failed");
     return;
   end
   arm_lead = int'(c - s);
   chx_log::info($sformatf(
-                "slice %0d: arm to divergence %0d cycles, AR to CompData beat 0 %0d cycles",
+                "slice %0d: arm to divergence %0d cycles, AR to CompData beats %0d and %0d cycles",
                 k,
                 arm_lead,
-                ar_to_beat
+                ar_to_beat[0],
+                ar_to_beat[1]
                 ));
   regm[k].inj_event(1);
   safe_state_watch(k, c);
@@ -865,7 +866,7 @@ task t_data_cut_compdata();
       cycles(1);
     end
     // a port flit was compared in the cycle before
-    target = a + ar_to_beat - 1 + beat;
+    target = a + ar_to_beat[beat] - 1;
     while (chx_log::cycle + arm_lead < target) cycles(1);
     reg_write(k, chx_reg_model::INJ_ARM, 32'h2);
     wait_divergence(k, 100, c);
