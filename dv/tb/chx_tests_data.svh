@@ -26,7 +26,6 @@ endtask
 
 // compare group of m_snp, quiet whenever no snoop is sent
 localparam int CMP_GROUP_SNP = 1;
-localparam int DB_SPARE_LINE = `CHX_NUM_TRK + `CHX_WBQ_DEPTH;
 
 // helpers
 
