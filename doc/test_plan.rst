@@ -797,9 +797,9 @@ never finished.
 
 None of these tests has been run on the design with the line-data buffer yet. The testbench was
 built against the design before the change, with the line-data hooks and observation points left
-out (``TB_DEFINES=+define+CHX_NO_LINE_DATA``), and there data_merge_orders, data_wu_fail_dirty,
-data_rmw_w_wait, data_rdq_ack_held and data_divergence_buffers passed on seed 1, which checks the
-testbench side only.
+out (``TB_DEFINES=+define+CHX_NO_LINE_DATA``). There data_merge_orders, data_wu_fail_dirty and
+data_rmw_w_wait passed on seeds 1 and 2, and data_rdq_ack_held and data_divergence_buffers on seed
+1, which checks the testbench side only.
 
 =========================  ========================================  ==================================  ============
 test                       what it does                              pass condition                      status
@@ -811,13 +811,15 @@ data_merge_orders          Partial WriteUniques of agent 8 over a    memory equa
                            word and a byte, most of three words),
                            with the requester's data first and with
                            the snoop data first.
-data_sdat_stream           Eight clusters write back 64 lines with   write-back queue full, trackers     not yet run
-                           B held, so the write-back queue fills,    all but 8 in use, a run of at
-                           and the four I/O agents send 52           least 64 cycles with an ``s_dat``
-                           full-line WriteUniques whose data they    beat in each and W beats in at
-                           keep back, so the trackers fill. Both     least half of them, every credit
-                           are then let go, B after 4 cycles, and    back at the fabric after the
-                           the data streams in while W drains.       drain, scoreboard
+data_sdat_stream           The four I/O agents send 52 full-line     write-back queue full, trackers     not yet run
+                           WriteUniques whose data they keep back,   all but 8 in use, a run of at
+                           so the general trackers fill, and eight   least 64 cycles with an ``s_dat``
+                           clusters then write back 64 lines with B  beat in each and W beats in at
+                           held, so the write-back queue and the     least half of them, every credit
+                           copy-back trackers fill. Both are let go  back at the fabric after the
+                           at once, B after 4 cycles, over a         drain, scoreboard
+                           one-cycle link, and the data streams in
+                           while W drains.
 data_rmw_w_wait            A partial WriteUnique whose snoop data    at least 8 W beats in the 16        not yet run
                            arrives in the middle of a burst of 56    cycles after the snoop data, the
                            write-backs, six rounds at different      merged line in memory, no fault

@@ -329,13 +329,16 @@ endtask
 
 // streaming
 
-// Write-backs fill the write-back queue while B is held, and full-line WriteUniques of the I/O
-// agents, whose data the agents keep back, take the general trackers. Both are then let go at
-// once, so the WriteUnique data streams in on s_dat while W drains the queue.
+// Full-line WriteUniques of the I/O agents, whose data the agents keep back, take the general
+// trackers, and write-backs then fill the write-back queue and the copy-back trackers while B is
+// held. Both are let go at once, so the WriteUnique data streams in on s_dat while W drains the
+// queue. The link is one cycle, so that the s_dat credit loop is shorter than the 8 credits.
 task t_data_sdat_stream();
   int k = seed % 4;
   chx_txn t[$];
+  line_t x;
   int run = 0, best = 0, w_in_best = 0, w_run = 0, wbq_peak = 0, trk_peak = 0;
+  cfg.link_lat = 1;
   cfg.snp_delay_max = 0;
   cfg.ack_delay_max = 0;
   cfg.wr_lat = 4;
@@ -346,13 +349,17 @@ task t_data_sdat_stream();
   t.delete();
 
   env.mem[k].hold_b = 1;
-  for (int a = 0; a < 8; a++)
-    for (int i = 0; i < 8; i++) t.push_back(env.cl[a].evict(mk(k, 200 + a * 8 + i, 17)));
   foreach (env.io[a]) begin
     env.io[a].hold_data = 1;
-    for (int i = 0; i < 13; i++)
-    t.push_back(env.io[a].write_unique(mk(k, 400 + a * 16 + i, 17), 1, 0));
+    for (int i = 0; i < 13; i++) begin
+      x = mk(k, 400 + a * 16 + i, 17);
+      env.chk.full_line[x] = 1;
+      t.push_back(env.io[a].write_unique(x, 1, 0));
+    end
   end
+  cycles(100);
+  for (int a = 0; a < 8; a++)
+    for (int i = 0; i < 8; i++) t.push_back(env.cl[a].evict(mk(k, 200 + a * 8 + i, 17)));
   for (int c = 0; c < 400 && !env.hung; c++) begin
     cycles(1);
     if (int'(env.obs[k].wbq_count) > wbq_peak) wbq_peak = int'(env.obs[k].wbq_count);
