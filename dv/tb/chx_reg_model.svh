@@ -77,7 +77,7 @@ class chx_reg_model;
     add(INJ_CMP, "INJ_CMP", 0, REG_RW, 32'h1f, 0, 0, 0, 1);
     add(INJ_PIPE, "INJ_PIPE", 0, REG_RW, 32'hffffb3ff, 0, 0, 0, 1);
     add(INJ_ARM, "INJ_ARM", 0, REG_WO, 0, 0, 0, 0, 0);
-    add(INJ_DATA, "INJ_DATA", 0, REG_RW, 32'h001fffff, 0, 0, 0, 1);
+    add(INJ_DATA, "INJ_DATA", 0, REG_RW, 32'h0017ffff, 0, 0, 0, 1);
     add(CE_LOG, "CE_LOG", 0, REG_W1C, 0, 32'h1, 32'h03ff7ff6, 1, 0);
     add(UE_LOG, "UE_LOG", 0, REG_W1C, 0, 32'h1, 32'h03ff7ff6, 1, 0);
     add(AXI_LOG, "AXI_LOG", 0, REG_W1C, 0, 32'h1, 32'h1f36, 1, 0);

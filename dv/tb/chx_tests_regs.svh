@@ -311,6 +311,13 @@ task t_regs_cfg_parity();
   };
   int k = seed % 4;
   allow_faults();
+`ifndef CHX_NO_LINE_DATA
+  hooks.push_back('{"inj_data_double_reg", chx_reg_model::INJ_DATA, 0, 1});
+  hooks.push_back('{"inj_data_bit0_reg", chx_reg_model::INJ_DATA, 1, 9});
+  hooks.push_back('{"inj_data_bit1_reg", chx_reg_model::INJ_DATA, 10, 9});
+  hooks.push_back('{"inj_data_beat_reg", chx_reg_model::INJ_DATA, 20, 1});
+  hooks.push_back('{"inj_data_par_reg", chx_reg_model::INJ_DATA, 0, 0});
+`endif
   foreach (hooks[i]) begin
     cfg_hook_t h = hooks[i];
     longint unsigned c;

@@ -78,6 +78,15 @@
               `CHX_HOOK_XOR(inj_pipe_par_reg)
               `CHX_HOOK_XOR(inj_arm_reg)
               `CHX_HOOK_XOR(inj_arm_par_reg)
+`ifndef CHX_NO_LINE_DATA
+              `CHX_HOOK_XOR(inj_data_double_reg)
+              `CHX_HOOK_XOR(inj_data_bit0_reg)
+              `CHX_HOOK_XOR(inj_data_bit1_reg)
+              `CHX_HOOK_XOR(inj_data_beat_reg)
+              `CHX_HOOK_XOR(inj_data_par_reg)
+              `CHX_HOOK_SET(dce_count_reg)
+              `CHX_HOOK_SET(due_count_reg)
+`endif
               `CHX_HOOK_SET(ce_count_reg)
               `CHX_HOOK_SET(ue_count_reg)
               `CHX_HOOK_SET(axi_count_reg)
