@@ -274,12 +274,12 @@ rdq_rebuild_queued           A set is quarantined while two queued   no SnpClean
                              WriteBack of it is on its way to        after the rebuild
                              memory.
 rdq_fault_interleaved        Memory interleaves the R beats of       the oldest read gets beat 0 OK and
-                             twelve read misses, every first beat    beat 1 FAULT, the next FAULT on
-                             before any second and oldest first,     both, each with other CompData
-                             with SLVERR on the second beat of the   between its beats, both end in I,
-                             oldest read and on the first beat of    the rest get OK data, then FAULT
-                             the next, then seven such reads with    on both beats with seven reads,
-                             SLVERR on the second beat of one.       AXI_ERR_COUNT 3
+                             twelve read misses, every first beat    beat 1 FAULT, the next beat 0
+                             before any second and oldest first,     FAULT and beat 1 OK, each with
+                             with SLVERR on the second beat of the   other CompData between its beats,
+                             oldest read and on the first beat of    both end in I, the rest get OK
+                             the next, then seven such reads with    data, then FAULT on both beats
+                             SLVERR on the second beat of one.       with seven reads, AXI_ERR_COUNT 3
 axi_aw_waits_w               Random traffic with many writes         every write completes, no W beat
                              against a memory that holds AWREADY     before its AW is at the port, data
                              low until it sees WVALID, on every      checks at the end
@@ -758,6 +758,132 @@ regs_first_cycle_after_reset  APB write whose setup phase is the first  waits fo
                               a request in the cycle after the first    it arrives
                               ``s_req`` credit.
 ============================  ========================================  ==================================
+
+Line-data tests
+---------------
+
+Line data lives in the shell's line-data buffer and read-data FIFO, so these tests reach it through
+the line-data hooks and observation points of the interface specification (Test hooks,
+Observation points). A deposit only acts when the word is next read, so each test first holds the
+read back. A WriteBack's beats wait in the buffer while every AWID is held by sixteen earlier
+writes whose B responses the memory model keeps, R beats wait in the FIFO while the agents keep
+their ``m_dat`` credits, and a W beat waits in the W port buffer behind a low ``WREADY``. The test
+finds the stored word by its data bits (the hashed words 5 to 7 of a line are unique), or reads the
+buffer line from ``dbw_line`` at the main core, and then flips one or two code bits. The expected
+syndrome is the sum of the flipped bits' columns, computed in the test from the code's rules and
+the published columns of the interface specification (Code), never from the design's table.
+
+The register model takes each line-data word as one event with its port, beat, word, syndrome and
+line address, and the tests compare DCE_LOG or DUE_LOG, the address register, the counter,
+IRQ_STATUS bits 5 and 6 and ``irq`` with it. Where the specification leaves a field free (the beat
+of the last log among several beats, a mismatch syndrome that depends on the generated folded
+columns) the comparison masks it.
+
+For the fatal cases, cycle ``c`` is the first cycle in which ``u_fault_mgr.fatal`` is high, and the
+safe-state checks of `Fault and register tests`_ apply from there, with the termination bound.
+The scoreboard adds these checks, which hold in every test. A W beat whose strobes drop must be
+followed by the fault line within two cycles. After the fence, every strobed byte of a burst that
+the port buffer still drains must be a byte of that line's expected write, so memory never takes a
+stale or foreign byte as good. With no fault, every WDATA byte under a clear strobe is zero. A
+CompData beat with FAULT that no memory error explains is an error unless the test announced an
+uncorrectable FIFO word for it, and its data is then not judged. A WriteUnique that fails after
+dirty data has reached its line must write the dirty line with the requester's bytes of its
+well-formed beats only, and without dirty data it writes nothing. Only the first snoop data to
+reach a line beat counts. A read's CompData beat 0 may leave before its R beat 1 only once seven R
+beats of other reads have been taken after its first, and each beat of such a split read then
+carries the status of its own R beat. The safe-state check accepts a single CompData beat 1 with FAULT, state I
+and zero data for a read whose beat 0 left before ``c``, and fails a read cut that way that is
+never finished.
+
+None of these tests has been run on the design with the line-data buffer yet. The testbench was
+built against the design before the change, with the line-data hooks and observation points left
+out (``TB_DEFINES=+define+CHX_NO_LINE_DATA``). There data_merge_orders, data_wu_fail_dirty and
+data_rmw_w_wait passed on seeds 1 and 2, and data_rdq_ack_held and data_divergence_buffers on seed
+1, which checks the testbench side only.
+
+=========================  ========================================  ==================================  ============
+test                       what it does                              pass condition                      status
+=========================  ========================================  ==================================  ============
+data_merge_orders          Partial WriteUniques of agent 8 over a    memory equals the dirty line with   not yet run
+                           line a cluster holds in M, at six byte    the requester's bytes on top, the
+                           patterns (one byte, every other byte,     order seen at ``s_dat`` is the
+                           half words, across a word boundary, a     planned one, scoreboard
+                           word and a byte, most of three words),
+                           with the requester's data first and with
+                           the snoop data first.
+data_sdat_stream           The four I/O agents send 52 full-line     write-back queue full, trackers     not yet run
+                           WriteUniques whose data they keep back,   all but 8 in use, a run of at
+                           so the general trackers fill, and eight   least 64 cycles with an ``s_dat``
+                           clusters then write back 64 lines with B  beat in each and W beats in at
+                           held, so the write-back queue and the     least half of them, every credit
+                           copy-back trackers fill. Both are let go  back at the fabric after the
+                           at once, B after 4 cycles, over a         drain, scoreboard
+                           one-cycle link, and the data streams in
+                           while W drains.
+data_rmw_w_wait            A partial WriteUnique whose snoop data    at least 8 W beats in the 16        not yet run
+                           arrives in the middle of a burst of 56    cycles after the snoop data, the
+                           write-backs, six rounds at different      merged line in memory, no fault
+                           delays.
+data_ce_w                  One flipped data bit and one flipped      data corrected at W (scoreboard),   not yet run
+                           check bit in a waiting WriteBack's line,  DCE_LOG port 0 with beat, word and
+                           and one flipped bit in the W port buffer  syndrome, DCE_ADDR, DCE_COUNT, IRQ
+                           entry behind the presented head.          bit 5 and ``irq``
+data_ce_mdat               One flipped bit in the FIFO slot of R     corrected CompData, DCE_LOG port    not yet run
+                           beat 1 of a waiting read.                 1, the read succeeds
+data_ue_w                  Two flipped bits in one word of a         fatal cause 4, safe state and       not yet run
+                           waiting WriteBack's line.                 termination bound, DUE_LOG port 0,
+                                                                     no stale or foreign byte in memory
+data_ue_merge              Two flipped bits in the stored word that  fatal cause 4, DUE_LOG port 2, the  not yet run
+                           the second arrival of a partial           word never written, safe state
+                           WriteUnique over dirty data merges into,
+                           in both arrival orders.
+data_ue_mdat               Two flipped bits in the FIFO slot of R    that beat alone with FAULT, line I  not yet run
+                           beat 1 of a waiting read.                 at the requester, CompAck sent,
+                                                                     DUE_LOG port 1, IRQ bit 6, no
+                                                                     fault, the next read of the line
+                                                                     succeeds
+data_addr_row              Three rounds from reset. A WriteBack      cause 5 and DUE_LOG with MISMATCH,  not yet run
+                           waits for an AWID, and a one-bit          port 0, beat 0 and the lowest word
+                           ``row_fault`` mask is forced while it is  of the forced macros; cause 5 in
+                           read, on every macro of both banks, then  the cycle of the force or the next
+                           on one macro of bank 0. Last,             with no log; safe state in each
+                           ``wr_line_reg`` is forced for one cycle
+                           on a quiet slice.
+data_gen_stale             ``wr_fold_gen_reg`` forced one Gray step  cause 5, DUE_LOG with MISMATCH,     not yet run
+                           away from the line's generation (read     word 0 and the column of F[8] as
+                           from ``dbw_gen``) while a WriteBack's     syndrome, DUE_COUNT 1, safe state,
+                           beats are written.                        no stale byte in memory
+data_fifo_ptr              ``fifo_push_ptr_copy_reg`` forced for     cause 5 in the cycle of the force,  not yet run
+                           one cycle under read-heavy traffic.       no log, safe state, termination
+                                                                     bound
+data_wu_fail_dirty         Design review row 23: a partial           memory equals the dirty line with   not yet run
+                           WriteUnique over a line in M, one beat    the good beat's bytes only, Comp
+                           with ERR FAULT, beat 0 or beat 1 bad, in  FAULT, one protocol error each,
+                           both arrival orders.                      scoreboard
+data_rdq_ack_held          Design review row 24: every cluster       read queue reaches 48 entries,      not yet run
+                           holds its CompAcks while 72 misses and    every first snoop or AR at the
+                           18 hits arrive three cycles apart.        fixed latency (scoreboard and
+                                                                     monitor), all end after the
+                                                                     release
+data_cut_compdata          Design review row 25: a fencing           divergence in the planned cycle,    not yet run
+                           comparator test on the quiet ``m_snp``    beats before ``c`` as planned,
+                           group placed in the compare cycle of      exactly one two-beat CompData per
+                           CompData beat 0 and of beat 1 of a read,  TxnID, the cut read finished with
+                           from a calibration of arm to fence and    beat 1 FAULT, line I, termination
+                           AR to CompData.                           bound
+data_array_test            INJ_DATA and INJ_ARM.DATA with one bit    DATA_FIRED, DCE_LOG or DUE_LOG      not yet run
+                           (data or check) and two bits in one       port 3 with beat, word and
+                           word, either beat, under light traffic.   syndrome, address 0, counters, IRQ
+                                                                     bits, FAULT_CAUSE zero, scoreboard
+data_divergence_buffers    A fencing comparator test while eight     safe-state rules, termination       not yet run
+                           write-backs wait for AWIDs and R beats    bound, every request ends, no
+                           fill the FIFO behind held ``m_dat``       queued write reaches memory
+                           credits.
+reset_x_macros             Reset with every buffer row, FIFO slot    no divergence, no fault, no         not yet run
+                           and W port buffer entry holding random    unknown output, scoreboard
+                           bits, then random traffic for 4,000
+                           cycles.
+=========================  ========================================  ==================================  ============
 
 Formal proofs
 -------------

@@ -36,9 +36,14 @@
   for (genvar k = 0; k < 4; k++) begin : g_hook
     logic [31:0] hook_hold;
 
+    `include "tb_data_hooks.svh"
+
     initial forever begin
       @(negedge clk);
-      if (chx_hook::slice == k) begin
+      if (chx_hook::slice == k && chx_hook::name.substr(0, 4) == "data_") begin
+        chx_hook::slice = -1;
+        data_hook();
+      end else if (chx_hook::slice == k) begin
         chx_hook::slice = -1;
         case (chx_hook::name)
           `CHX_HOOK_FORCE("ar_parity", u_ar_buf.parity_reg, ~hook_hold)
@@ -73,6 +78,15 @@
               `CHX_HOOK_XOR(inj_pipe_par_reg)
               `CHX_HOOK_XOR(inj_arm_reg)
               `CHX_HOOK_XOR(inj_arm_par_reg)
+`ifndef CHX_NO_LINE_DATA
+              `CHX_HOOK_XOR(inj_data_double_reg)
+              `CHX_HOOK_XOR(inj_data_bit0_reg)
+              `CHX_HOOK_XOR(inj_data_bit1_reg)
+              `CHX_HOOK_XOR(inj_data_beat_reg)
+              `CHX_HOOK_XOR(inj_data_par_reg)
+              `CHX_HOOK_SET(dce_count_reg)
+              `CHX_HOOK_SET(due_count_reg)
+`endif
               `CHX_HOOK_SET(ce_count_reg)
               `CHX_HOOK_SET(ue_count_reg)
               `CHX_HOOK_SET(axi_count_reg)
