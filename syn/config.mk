@@ -27,9 +27,11 @@ export SYNTH_ARGS         = -noabc -noshare
 # The data slots (64 x 256 bits per beat half) are flop arrays with byte enables, not a macro
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# Tag-RAM macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+# Tag-RAM and line-data buffer macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
@@ -45,13 +47,21 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
 
-# The tag RAM alone is twelve macros with 6,144 data pins and a few thousand cells between them.
-# At 40% with a 2 um halo CTS could not place its buffers beside the macro pins, and at 25% global
-# placement did not converge. A 10 um halo left no legal macro tiling at 40%, so we use 5 um at 35%.
-ifeq ($(CHX_TOP),chx_tag_ram)
-export MACRO_PLACE_HALO = 5 5
-export CORE_UTILIZATION = 35
-export PLACE_DENSITY    = 0.60
+# The RAM block (the tag RAM alone, or chx_ram_block with the line-data buffer) has its macros
+# placed by syn/macro_place.tcl, with 20 um pin channels and the clock port beside them. With the
+# macros spread over the die by the macro placer, their clock pins saw 726 ps of insertion delay
+# at the slow corner, and every data input failed hold by up to 551 ps against the 200 ps input
+# minimum. At 40% with a 2 um halo CTS could not place its buffers beside the macro pins, so we
+# keep a 5 um halo at 35%.
+ifneq ($(filter chx_tag_ram chx_ram_block,$(CHX_TOP)),)
+export MACRO_PLACEMENT_TCL = $(CHX_ROOT)/syn/macro_place.tcl
+export CHX_MACRO_CHANNEL   = 20
+export MACRO_PLACE_HALO    = 5 5
+export CORE_UTILIZATION    = 35
+export PLACE_DENSITY       = 0.60
+# One leaf buffer for each pair of clock pins, placed at the centre of its channel
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+  -macro_clustering_max_diameter 25
 # Hold repair at the macro data pins ran out of buffers at -331 ps (from -551 ps), so it is
 # skipped here and the report shows the hold slack that is left.
 export HOLD_SLACK_MARGIN = -1000
