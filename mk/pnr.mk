@@ -8,6 +8,10 @@ PNR_PARAMS_chx_tracker  = NUM_TRK 16 TRK_W 4 NUM_SETS 64 SET_W 6
 PNR_PARAMS_chx_snoop    = NUM_TRK 8 TRK_W 3
 PNR_PARAMS_chx_lockstep = TRK_W 4 SET_W 6
 
+# The slice's RAM block (tag RAM and line-data buffer) has a target of its own but stays out of
+# PNR_UNITS until its RTL is in the file list
+PNR_RAM_BLOCK = chx_ram_block
+
 # The flow runs on a copy of rtl/ and syn/ so that edits made while it runs do not reach it.
 PNR_BUILD ?= $(BUILD)/pnr
 # Half the machine, to leave room for other builds
@@ -21,7 +25,7 @@ pnr_flow   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_BUILD))/tree/
   CHX_PARAMS="$(PNR_PARAMS_$(1))" NUM_CORES=$(PNR_CORES) SYNTH_HIERARCHICAL=$(PNR_HIER) \
   $(PNR_WORK)/logs/asap7/$(1)_pnr/base/6_report.log $(PNR_WORK)/results/asap7/$(1)_pnr/base/6_final.v
 
-.PHONY: pnr pnr-tree pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-tree pnr-report $(addprefix pnr-,$(PNR_UNITS) $(PNR_RAM_BLOCK))
 
 # One unit at a time, because the router needs several gigabytes
 .NOTPARALLEL: pnr
@@ -33,7 +37,7 @@ pnr-tree:
 	mkdir -p $(PNR_BUILD)/tree
 	cp -rp rtl syn $(PNR_BUILD)/tree/
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-tree
+$(addprefix pnr-,$(PNR_UNITS) $(PNR_RAM_BLOCK)): pnr-%: pnr-tree
 	$(call pnr_flow,$*)
 
 pnr-report:
