@@ -48,11 +48,10 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
 
 # The RAM block (the tag RAM alone, or chx_ram_block with the line-data buffer) has its macros
-# placed by syn/macro_place.tcl, with 20 um pin channels and the clock port beside them. With the
-# macros spread over the die by the macro placer, their clock pins saw 726 ps of insertion delay
-# at the slow corner, and every data input failed hold by up to 551 ps against the 200 ps input
-# minimum. At 40% with a 2 um halo CTS could not place its buffers beside the macro pins, so we
-# keep a 5 um halo at 35%.
+# placed by syn/macro_place.tcl, in clusters around 20 um pin channels with the clock port below
+# the middle one. Left to the macro placer, the tag RAM's macros were spread around the die edge
+# and their clock pins saw 726 ps of insertion delay at the slow corner after CTS, against about
+# 300 ps now. A 5 um halo at 35% leaves CTS room for its buffers in the channels.
 ifneq ($(filter chx_tag_ram chx_ram_block,$(CHX_TOP)),)
 export MACRO_PLACEMENT_TCL = $(CHX_ROOT)/syn/macro_place.tcl
 export CHX_MACRO_CHANNEL   = 20
@@ -62,8 +61,9 @@ export PLACE_DENSITY       = 0.60
 # One leaf buffer for each pair of clock pins, placed at the centre of its channel
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 25
-# Hold repair at the macro data pins ran out of buffers at -331 ps (from -551 ps), so it is
-# skipped here and the report shows the hold slack that is left.
+# Hold repair stays off here because the data inputs still fail hold by about 150 ps after CTS
+# and 75 ps after global routing, and buffers are not the fix for that. The report shows the hold
+# slack that is left.
 export HOLD_SLACK_MARGIN = -1000
 endif
 

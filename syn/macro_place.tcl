@@ -73,8 +73,17 @@ set regfile_bottom [expr {$upper_bottom + $ram_height + $row_gap}]
 set num_pairs [expr {([llength $regfile_macros] + 1) / 2}]
 set regfile_row [expr {$num_pairs * $pair_width + ($num_pairs - 1) * $cluster_gap}]
 set regfile_left [expr {($core_left + $core_right - $regfile_row) / 2}]
+# The two banks' macros of one column take the same write data, so they share a channel
+set regfile_order {}
+foreach name $regfile_macros {
+  if {[regexp {u_bank(\d+)_w(\d+)} $name - bank column]} {
+    lappend regfile_order [list [format "%03d.%03d" $column $bank] $name]
+  } else {
+    lappend regfile_order [list $name $name]
+  }
+}
 set index 0
-foreach name [lsort -dictionary $regfile_macros] {
+foreach name [lmap entry [lsort -dictionary -index 0 $regfile_order] {lindex $entry 1}] {
   set left [expr {$regfile_left + ($index / 2) * ($pair_width + $cluster_gap)}]
   if {$index % 2 == 0} {
     place_macro -macro_name $name -location [list $left $regfile_bottom] -orientation MY
