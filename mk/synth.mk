@@ -42,6 +42,8 @@ sta: synth-slice
 GATE_NETLIST ?= $(STA_BUILD)/orfs/results/asap7/$(STA_NAME)/base/1_2_yosys.v
 GATE_BUILD   := $(SHELL_BUILD)/gate
 ASAP7_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+# The project's macro models, the register file's once the line-data buffer is in
+MACRO_MODELS  = $(wildcard rtl/sim/fake*.v)
 
 .PHONY: gate-reset
 
@@ -49,7 +51,7 @@ gate-reset:
 	@test -s $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make synth-slice"; exit 1; }
 	@mkdir -p $(GATE_BUILD)
 	iverilog -g2005 $(RTL_INC) -s chx_gate_reset_tb -o $(GATE_BUILD)/gate_reset \
-	  syn/gate_reset_tb.v $(GATE_NETLIST) rtl/sim/fakeram7_256x256.v $(ASAP7_CELLS)
+	  syn/gate_reset_tb.v $(GATE_NETLIST) $(MACRO_MODELS) $(ASAP7_CELLS)
 	vvp -n $(GATE_BUILD)/gate_reset > $(GATE_BUILD)/gate_reset.log
 	cat $(GATE_BUILD)/gate_reset.log
 	grep -q '^PASS$$' $(GATE_BUILD)/gate_reset.log
@@ -65,7 +67,7 @@ rtl-reset:
 	  elif [ -n "$$a" ]; then echo "$$a"; fi; done; }; \
 	  expand < rtl/chx_hn.f | grep -v 'chx_hn\.v$$' > $(RTL_RESET_BUILD)/files.f
 	iverilog -g2005 $(RTL_INC) -s chx_gate_reset_tb -o $(RTL_RESET_BUILD)/rtl_reset \
-	  -c $(RTL_RESET_BUILD)/files.f rtl/sim/fakeram7_256x256.v syn/gate_reset_tb.v
+	  -c $(RTL_RESET_BUILD)/files.f $(MACRO_MODELS) syn/gate_reset_tb.v
 	vvp -n $(RTL_RESET_BUILD)/rtl_reset > $(RTL_RESET_BUILD)/rtl_reset.log
 	cat $(RTL_RESET_BUILD)/rtl_reset.log
 	grep -q '^PASS$$' $(RTL_RESET_BUILD)/rtl_reset.log
