@@ -13,6 +13,8 @@ rtl/shell/chx_data_merge.v
 rtl/shell/chx_data_read.v
 rtl/shell/chx_data_sweep.v
 rtl/shell/chx_data_test.v
+rtl/shell/chx_data_cmd.v
+rtl/shell/chx_data_rows.v
 rtl/shell/chx_data_buf.v
 rtl/shell/chx_lockstep_tap.v
 rtl/shell/chx_lockstep_tap_vector.v
