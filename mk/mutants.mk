@@ -10,6 +10,7 @@ MUTANT_BUILD_test-lockstep   = $(SHELL_BUILD)/lockstep/tb_lockstep $(SHELL_BUILD
 MUTANT_BUILD_test-fault-mgr  = $(SHELL_BUILD)/fault_mgr/tb_fault_mgr
 MUTANT_BUILD_test-regs       = $(foreach w,$(REGS_WIDTHS),$(REGS_BUILD)/cnt$(w)/tb_regs)
 MUTANT_BUILD_test-core-start = $(CORE_BUILD)/start/tb_slice_core
+MUTANT_BUILD_test-dbuf       = $(DBUF_BUILD)/Vtb_data_buf
 
 .PHONY: mutants mutants-record mutant-build mutants-equiv
 

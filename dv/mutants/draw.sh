@@ -57,6 +57,8 @@ candidates() {
         chomp $text;
         $in_params = 1 if $text =~ /#\s*\(\s*$/;
         $in_params = 0 if $text =~ /^\s*\)\s*\w+\s*\(/;
+        # From the eighth draw on, the closing ") (" of a module header also ends the parameters.
+        $in_params = 0 if $ENV{EIGHTH} && $text =~ /^\s*\)\s*\(\s*$/;
         next if $text =~ m{^\s*(//|`|\*|/\*)} || $text =~ /\$|\bassert\b|\b(input|output|wire|reg|parameter|localparam|module)\b/;
         next if $ENV{RULE} eq "seventh" && $in_params;
         next if $text =~ /\t/ || !($ENV{RULE} =~ /^(fourth|seventh)$/ ? (() = applicable($text, 0)) : applicable($text, 0));
@@ -135,6 +137,7 @@ test_of() {
   case $1 in
     rtl/shell/chx_fault_mgr.v | rtl/shell/chx_fault_mgr_ledger.v) echo test-fault-mgr ;;
     rtl/shell/chx_regs.v) echo test-regs ;;
+    rtl/shell/chx_data_*.v | rtl/shell/chx_ecc72_*.v) echo test-dbuf ;;
     rtl/shell/* | rtl/ram/*) echo test-lockstep ;;
     rtl/core/chx_slice_core.v) echo test-core-start ;;
     rtl/core/chx_tracker*.v | rtl/core/chx_excl_mon.v) echo "test-tracker TRACKER_SEEDS=1 TRACKER_CFGS=small" ;;
@@ -142,6 +145,38 @@ test_of() {
     rtl/core/*) echo test-sf-pipe ;;
   esac
 }
+
+# Eighth draw, after line data left the cores: a control and then an other line of each new unit
+# of the line-data buffer and its codec, the W-port check, the line map, and the snoop slots that
+# now form the buffer write commands, under the seventh rule.
+eighth_units=(rtl/shell/chx_data_buf.v rtl/shell/chx_data_cmd.v rtl/shell/chx_data_merge.v
+              rtl/shell/chx_data_read.v rtl/shell/chx_data_rows.v rtl/shell/chx_data_events.v
+              rtl/shell/chx_data_test.v rtl/shell/chx_data_sweep.v rtl/shell/chx_ecc72_dec.v
+              rtl/shell/chx_lockstep_wcheck.v rtl/core/chx_line_map.v rtl/core/chx_snoop_slots.v)
+if grep -q '^m96\b' "$table"; then
+  if grep -q '^m104\b' "$table"; then
+    echo "$table already holds the eighth draw"
+    exit 1
+  fi
+  export RULE=seventh EIGHTH=1
+  drawn=$(
+    for file in "${eighth_units[@]}"; do
+      unit_lines=$(candidates "$file" | fresh)
+      pick control 1 "chuxiong-hn-mutants-8-$file" <<<"$unit_lines"
+      pick other 1 "chuxiong-hn-mutants-8-$file" <<<"$unit_lines"
+    done
+  )
+  id=104
+  while IFS=$'\t' read -r file _; do
+    export "TEST_$id=$(test_of "$file")"
+    id=$((id + 1))
+  done <<<"$drawn"
+  (( $(grep -c '^m[0-9]' "$table") == 103 )) || { echo "table does not hold 103 rows"; exit 1; }
+  rows_from 104 <<<"$drawn" >> "$table"
+  perl -i -pe 's/\.$/. m104-m'"$((id - 1))"': eighth draw, a control and then an other line of each unit of the line-data buffer and its decoder, the W-port check, the line map and the snoop slots, under the seventh rule./ if $. == 1' "$table"
+  echo "$(( id - 104 )) mutants added to $table"
+  exit 0
+fi
 
 # Seventh draw, over the units that still had no live row: chx_ingress.v, whose rows lost their
 # lines or no longer build, chx_regs.v after the log split, and the wiring of chx_slice.v and the
