@@ -18,7 +18,7 @@ mutants: mutants-equiv
 	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh
 
 # Surviving rows shown equivalent, each by its own proof against the unmutated unit from reset
-MUTANT_EQUIV_ROWS := m72 m80
+MUTANT_EQUIV_ROWS := m80
 
 mutants-equiv:
 	bash dv/mutants/equiv.sh $(MUTANT_EQUIV_ROWS)
