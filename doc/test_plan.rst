@@ -804,14 +804,14 @@ data_rmw_w_wait passed on seeds 1 and 2, and data_rdq_ack_held and data_divergen
 =========================  ========================================  ==================================  ============
 test                       what it does                              pass condition                      status
 =========================  ========================================  ==================================  ============
-data_merge_orders          Partial WriteUniques of agent 8 over a    memory equals the dirty line with   not yet run
+data_merge_orders          Partial WriteUniques of agent 8 over a    memory equals the dirty line with   passes     
                            line a cluster holds in M, at six byte    the requester's bytes on top, the
                            patterns (one byte, every other byte,     order seen at ``s_dat`` is the
                            half words, across a word boundary, a     planned one, scoreboard
                            word and a byte, most of three words),
                            with the requester's data first and with
                            the snoop data first.
-data_sdat_stream           The four I/O agents send 52 full-line     write-back queue full, trackers     not yet run
+data_sdat_stream           The four I/O agents send 52 full-line     write-back queue full, trackers     passes     
                            WriteUniques whose data they keep back,   all but 8 in use, a run of at
                            so the general trackers fill, and eight   least 64 cycles with an ``s_dat``
                            clusters then write back 64 lines with B  beat in each and W beats in at
@@ -820,66 +820,66 @@ data_sdat_stream           The four I/O agents send 52 full-line     write-back 
                            at once, B after 4 cycles, over a         drain, scoreboard
                            one-cycle link, and the data streams in
                            while W drains.
-data_rmw_w_wait            A partial WriteUnique whose snoop data    at least 8 W beats in the 16        not yet run
+data_rmw_w_wait            A partial WriteUnique whose snoop data    at least 8 W beats in the 16        passes     
                            arrives in the middle of a burst of 56    cycles after the snoop data, the
                            write-backs, six rounds at different      merged line in memory, no fault
                            delays.
-data_ce_w                  One flipped data bit and one flipped      data corrected at W (scoreboard),   not yet run
+data_ce_w                  One flipped data bit and one flipped      data corrected at W (scoreboard),   passes     
                            check bit in a waiting WriteBack's line,  DCE_LOG port 0 with beat, word and
                            and one flipped bit in the W port buffer  syndrome, DCE_ADDR, DCE_COUNT, IRQ
                            entry behind the presented head.          bit 5 and ``irq``
-data_ce_mdat               One flipped bit in the FIFO slot of R     corrected CompData, DCE_LOG port    not yet run
+data_ce_mdat               One flipped bit in the FIFO slot of R     corrected CompData, DCE_LOG port    passes     
                            beat 1 of a waiting read.                 1, the read succeeds
-data_ue_w                  Two flipped bits in one word of a         fatal cause 4, safe state and       not yet run
+data_ue_w                  Two flipped bits in one word of a         fatal cause 4, safe state and       passes     
                            waiting WriteBack's line.                 termination bound, DUE_LOG port 0,
                                                                      no stale or foreign byte in memory
-data_ue_merge              Two flipped bits in the stored word that  fatal cause 4, DUE_LOG port 2, the  not yet run
+data_ue_merge              Two flipped bits in the stored word that  fatal cause 4, DUE_LOG port 2, the  passes     
                            the second arrival of a partial           word never written, safe state
                            WriteUnique over dirty data merges into,
                            in both arrival orders.
-data_ue_mdat               Two flipped bits in the FIFO slot of R    that beat alone with FAULT, line I  not yet run
+data_ue_mdat               Two flipped bits in the FIFO slot of R    that beat alone with FAULT, line I  passes     
                            beat 1 of a waiting read.                 at the requester, CompAck sent,
                                                                      DUE_LOG port 1, IRQ bit 6, no
                                                                      fault, the next read of the line
                                                                      succeeds
-data_addr_row              Three rounds from reset. A WriteBack      cause 5 and DUE_LOG with MISMATCH,  not yet run
+data_addr_row              Three rounds from reset. A WriteBack      cause 5 and DUE_LOG with MISMATCH,  known-fail 
                            waits for an AWID, and a one-bit          port 0, beat 0 and the lowest word
                            ``row_fault`` mask is forced while it is  of the forced macros; cause 5 in
                            read, on every macro of both banks, then  the cycle of the force or the next
                            on one macro of bank 0. Last,             with no log; safe state in each
                            ``wr_line_reg`` is forced for one cycle
                            on a quiet slice.
-data_gen_stale             ``wr_fold_gen_reg`` forced one Gray step  cause 5, DUE_LOG with MISMATCH,     not yet run
+data_gen_stale             ``wr_fold_gen_reg`` forced one Gray step  cause 5, DUE_LOG with MISMATCH,     passes     
                            away from the line's generation (read     word 0 and the column of F[8] as
                            from ``dbw_gen``) while a WriteBack's     syndrome, DUE_COUNT 1, safe state,
                            beats are written.                        no stale byte in memory
-data_fifo_ptr              ``fifo_push_ptr_copy_reg`` forced for     cause 5 in the cycle of the force,  not yet run
+data_fifo_ptr              ``fifo_push_ptr_copy_reg`` forced for     cause 5 in the cycle of the force,  passes     
                            one cycle under read-heavy traffic.       no log, safe state, termination
                                                                      bound
-data_wu_fail_dirty         Design review row 23: a partial           memory equals the dirty line with   not yet run
+data_wu_fail_dirty         Design review row 23: a partial           memory equals the dirty line with   passes     
                            WriteUnique over a line in M, one beat    the good beat's bytes only, Comp
                            with ERR FAULT, beat 0 or beat 1 bad, in  FAULT, one protocol error each,
                            both arrival orders.                      scoreboard
-data_rdq_ack_held          Design review row 24: every cluster       read queue reaches 48 entries,      not yet run
+data_rdq_ack_held          Design review row 24: every cluster       read queue reaches 48 entries,      passes     
                            holds its CompAcks while 72 misses and    every first snoop or AR at the
                            18 hits arrive three cycles apart.        fixed latency (scoreboard and
                                                                      monitor), all end after the
                                                                      release
-data_cut_compdata          Design review row 25: a fencing           divergence in the planned cycle,    not yet run
+data_cut_compdata          Design review row 25: a fencing           divergence in the planned cycle,    passes     
                            comparator test on the quiet ``m_snp``    beats before ``c`` as planned,
                            group placed in the compare cycle of      exactly one two-beat CompData per
                            CompData beat 0 and of beat 1 of a read,  TxnID, the cut read finished with
                            from a calibration of arm to fence and    beat 1 FAULT, line I, termination
                            AR to CompData.                           bound
-data_array_test            INJ_DATA and INJ_ARM.DATA with one bit    DATA_FIRED, DCE_LOG or DUE_LOG      not yet run
+data_array_test            INJ_DATA and INJ_ARM.DATA with one bit    DATA_FIRED, DCE_LOG or DUE_LOG      passes     
                            (data or check) and two bits in one       port 3 with beat, word and
                            word, either beat, under light traffic.   syndrome, address 0, counters, IRQ
                                                                      bits, FAULT_CAUSE zero, scoreboard
-data_divergence_buffers    A fencing comparator test while eight     safe-state rules, termination       not yet run
+data_divergence_buffers    A fencing comparator test while eight     safe-state rules, termination       passes     
                            write-backs wait for AWIDs and R beats    bound, every request ends, no
                            fill the FIFO behind held ``m_dat``       queued write reaches memory
                            credits.
-reset_x_macros             Reset with every buffer row, FIFO slot    no divergence, no fault, no         not yet run
+reset_x_macros             Reset with every buffer row, FIFO slot    no divergence, no fault, no         passes     
                            and W port buffer entry holding random    unknown output, scoreboard
                            bits, then random traffic for 4,000
                            cycles.
