@@ -160,7 +160,7 @@ on the integrated design.
 | same, 3-cycle link | at least 0.85 | 0.812 (seed 1) | `test-top` (`throughput_link3`) |
 | same, every miss a memory read | at least 0.85 | 0.781 (seed 1) | `test-top` (`throughput_allread`) |
 | same, dirty holders raised | at least 0.85 | 0.858 (seed 1) | `test-top` (`throughput_owned`) |
-| Hsiao (42,35) and (72,64) H-matrices over GF(2), the (72,64) one with its 12 folded columns and the reset poison | single errors corrected, double detected, one folded-bit difference a mismatch | tag code 992 checks, data code passed (count in the `test-ecc` log) | `test-ecc` |
+| Hsiao (42,35) and (72,64) H-matrices over GF(2), the (72,64) one with its 12 folded columns and the reset poison | single errors corrected, double detected, one folded-bit difference a mismatch | tag code 992 checks, data code 3,888 checks, all passed | `test-ecc` |
 | Hsiao encoders and decoders of both codes, any data word and place | single errors corrected, double flagged, folded-bit difference a mismatch | proved (abc pdr) | `formal` (`formal-ecc`) |
 | Murphi message model with the read queue, the write-back queue and the buffer-line swap: retry bound, held requests, the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 797,911 states, no error, 71 s | `model` (`model-protocol`) |
 | same, set rebuild with parking and SnpCleanInvSet | no error | 773,291 states, no error, 113 s | `model` (`model-rebuild`) |
