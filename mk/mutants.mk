@@ -17,8 +17,8 @@ MUTANT_BUILD_test-dbuf       = $(DBUF_BUILD)/Vtb_data_buf
 mutants: mutants-equiv
 	MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh
 
-# Surviving rows shown equivalent, each by its own proof against the unmutated unit from reset
-MUTANT_EQUIV_ROWS := m80
+# Surviving rows shown equivalent, each by its own eqy or SymbiYosys proof against the unmutated unit
+MUTANT_EQUIV_ROWS := m72 m80 m114 m124
 
 mutants-equiv:
 	bash dv/mutants/equiv.sh $(MUTANT_EQUIV_ROWS)

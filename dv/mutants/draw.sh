@@ -141,7 +141,7 @@ test_of() {
     rtl/shell/* | rtl/ram/*) echo test-lockstep ;;
     rtl/core/chx_slice_core.v) echo test-core-start ;;
     rtl/core/chx_tracker*.v | rtl/core/chx_excl_mon.v) echo "test-tracker TRACKER_SEEDS=1 TRACKER_CFGS=small" ;;
-    rtl/core/chx_snoop*.v | rtl/core/chx_axi*.v) echo test-snpaxi ;;
+    rtl/core/chx_snoop*.v | rtl/core/chx_axi*.v | rtl/core/chx_line_map.v) echo test-snpaxi ;;
     rtl/core/*) echo test-sf-pipe ;;
   esac
 }

@@ -1,36 +1,35 @@
-// Row m72 against the unmutated read-data buffer, both from reset with the same inputs
+// Row m72 against the unmutated R header buffer, both from reset with the same inputs
 
 `include "chx_defines.vh"
 
 module equiv_m72 #(
-    parameter DEPTH = 4,
+    parameter DEPTH = `CHX_RDATA_FIFO,
     parameter TRK_W = 2,
     parameter RID_W = 2
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   push_valid,
-    input wire [      RID_W-1:0] push_rid,
-    input wire [      TRK_W-1:0] push_trk,
-    input wire                   push_last,
-    input wire [`CHX_DATA_W-1:0] push_data,
-    input wire                   push_err,
-    input wire                   rdf_pop,
-    input wire                   enable
+    input wire             clk,
+    input wire             rst_n,
+    input wire             push_valid,
+    input wire [RID_W-1:0] push_rid,
+    input wire [TRK_W-1:0] push_trk,
+    input wire             push_last,
+    input wire             push_err,
+    input wire             rdf_pop,
+    input wire             enable
 );
 
-  wire                   gold_valid;
-  wire [      TRK_W-1:0] gold_trk;
-  wire                   gold_beat;
-  wire [`CHX_DATA_W-1:0] gold_data;
-  wire                   gold_err;
-  wire                   gold_rready;
-  wire                   mutant_valid;
-  wire [      TRK_W-1:0] mutant_trk;
-  wire                   mutant_beat;
-  wire [`CHX_DATA_W-1:0] mutant_data;
-  wire                   mutant_err;
-  wire                   mutant_rready;
+  wire                  gold_valid;
+  wire [     TRK_W-1:0] gold_trk;
+  wire                  gold_beat;
+  wire [`CHX_RDF_W+1:0] gold_slot;
+  wire                  gold_err;
+  wire                  gold_rready;
+  wire                  mutant_valid;
+  wire [     TRK_W-1:0] mutant_trk;
+  wire                  mutant_beat;
+  wire [`CHX_RDF_W+1:0] mutant_slot;
+  wire                  mutant_err;
+  wire                  mutant_rready;
 
   chx_axi_rdata #(
       .DEPTH(DEPTH),
@@ -43,12 +42,11 @@ module equiv_m72 #(
       .push_rid  (push_rid),
       .push_trk  (push_trk),
       .push_last (push_last),
-      .push_data (push_data),
       .push_err  (push_err),
       .rdf_valid (gold_valid),
       .rdf_trk   (gold_trk),
       .rdf_beat  (gold_beat),
-      .rdf_data  (gold_data),
+      .rdf_slot  (gold_slot),
       .rdf_err   (gold_err),
       .rdf_pop   (rdf_pop),
       .enable    (enable),
@@ -66,46 +64,50 @@ module equiv_m72 #(
       .push_rid  (push_rid),
       .push_trk  (push_trk),
       .push_last (push_last),
-      .push_data (push_data),
       .push_err  (push_err),
       .rdf_valid (mutant_valid),
       .rdf_trk   (mutant_trk),
       .rdf_beat  (mutant_beat),
-      .rdf_data  (mutant_data),
+      .rdf_slot  (mutant_slot),
       .rdf_err   (mutant_err),
       .rdf_pop   (rdf_pop),
       .enable    (enable),
       .rready    (mutant_rready)
   );
 
-  // outputs as the AXI manager reads them, the entry fields only with their valid
+  // outputs as the snoop unit reads them, the entry fields only with their valid
   wire outputs_agree = gold_valid == mutant_valid && gold_rready == mutant_rready &&
       (!gold_valid || (gold_trk == mutant_trk && gold_beat == mutant_beat &&
-                       gold_data == mutant_data && gold_err == mutant_err));
+                       gold_slot == mutant_slot && gold_err == mutant_err));
 
-  // Both copies hold the same live entries. The paired flag, the only register that differs, is
-  // compared for live entries alone, because a push writes it before any read.
-  wire state_agree = u_gold.valid_reg == u_mutant.valid_reg && u_gold.beat_reg == u_mutant.beat_reg &&
-      u_gold.leave_reg == u_mutant.leave_reg && u_gold.err_reg == u_mutant.err_reg &&
-      u_gold.count_reg == u_mutant.count_reg && u_gold.rready_reg == u_mutant.rready_reg &&
-      u_gold.rready_d1_reg == u_mutant.rready_d1_reg &&
+  // Every register with a reset agrees, except the paired flag of a free entry. A push clears
+  // that flag before the entry is read, so we compare it for live entries only.
+  wire state_agree = u_gold.valid_reg == u_mutant.valid_reg &&
+      u_gold.beat_reg == u_mutant.beat_reg && u_gold.leave_reg == u_mutant.leave_reg &&
+      u_gold.err_reg == u_mutant.err_reg && u_gold.count_reg == u_mutant.count_reg &&
+      u_gold.push_ptr_reg == u_mutant.push_ptr_reg &&
+      u_gold.push_lap_reg == u_mutant.push_lap_reg &&
+      u_gold.rready_reg == u_mutant.rready_reg && u_gold.rready_d1_reg == u_mutant.rready_d1_reg &&
       u_gold.rready_d2_reg == u_mutant.rready_d2_reg &&
+      u_gold.rready_d3_reg == u_mutant.rready_d3_reg &&
       ((u_gold.paired_reg ^ u_mutant.paired_reg) & u_gold.valid_reg) == {DEPTH{1'b0}};
 
+  // Fields without a reset start apart in the two copies, and they agree once their entry is live.
   wire [DEPTH-1:0] entry_agree;
 
   genvar e;
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : gen_entry
-      assign entry_agree[e] = !u_gold.valid_reg[e] || (u_gold.rid_reg[e] == u_mutant.rid_reg[e] &&
-          u_gold.trk_reg[e] == u_mutant.trk_reg[e] && u_gold.data_reg[e] == u_mutant.data_reg[e] &&
-          u_gold.older_reg[e] == u_mutant.older_reg[e] &&
-          (!u_gold.paired_reg[e] || u_gold.partner_reg[e] == u_mutant.partner_reg[e]));
+      assign entry_agree[e] = u_gold.lap_reg[e] == u_mutant.lap_reg[e] &&
+          u_gold.older_reg[e] == u_mutant.older_reg[e] && (!u_gold.valid_reg[e] ||
+          (u_gold.rid_reg[e] == u_mutant.rid_reg[e] && u_gold.trk_reg[e] == u_mutant.trk_reg[e] &&
+           (!u_gold.paired_reg[e] || u_gold.partner_reg[e] == u_mutant.partner_reg[e])));
     end
   endgenerate
 
-  // Age order of the live entries, which makes the oldest candidate unique. This holds for the
-  // unmutated buffer alone and lets the induction leave out unreachable states.
+  // Age order of the live entries, which makes the oldest candidate unique, so the picked entry
+  // is live. This holds for the unmutated buffer alone and keeps unreachable states out of the
+  // induction.
   wire [DEPTH*DEPTH*DEPTH-1:0] order_ok;
 
   genvar a;
