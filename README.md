@@ -223,32 +223,48 @@ answers only bursts the core sent and agents that return credits only when owed.
 
 Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4
 NUM_SETS 64 SET_W 6"` synthesizes a whole slice at the tests' reduced size (16 trackers, 64 sets)
-with the hierarchy kept and times it with OpenSTA, data pins only. The slice is 789,405 cells:
-main core 354,413 (AXI manager 209,087, most of it the write-back queue, snoop unit 70,743,
-tracker 30,511, SF pipeline 24,130, ingress 19,917), shadow core 354,571, lockstep shell 47,042 (W
-port buffer 21,074), fault manager 18,522 (ledger 18,458), tag RAM 5,988 cells and 12 macros,
-fault injection 5,326, registers 2,694, so about 3.16 million cells for four slices at that size.
-The full-size slice did not finish synthesis (see known issues). The integrated design misses the
-clock at this size: WNS -344.8 ps, TNS -376,814 ps. Every failing path runs through stage I, from
-a tracker's free count, the ingress's per-agent retry counts or `m_axi_rid`:
+with the hierarchy kept and times it with OpenSTA, data pins only. With the line data in the
+shell the slice is 454,350 cells, against 789,405 while both cores held it:
+
+| unit | cells with line data in the cores | cells now | flip-flops now |
+|---|---|---|---|
+| main core | 354,413 | 169,356 | 25,209 |
+| of it, AXI manager (read queue, write-back queue, read data) | 209,087 | 67,681 | 10,258 |
+| of it, snoop unit | 70,743 | 19,827 | 2,471 |
+| of it, tracker | 30,511 | 31,465 | 3,821 |
+| of it, SF pipeline | 24,130 | 23,610 | 5,861 |
+| of it, ingress | 19,917 | 20,283 | 2,014 |
+| of it, line map (line indices and generations) | none | 6,490 | 784 |
+| shadow core | 354,571 | 171,069 | 25,209 |
+| lockstep shell (W port buffer 18,389) | 47,042 | 42,995 | 9,209 |
+| line-data buffer with the read-data FIFO and its codecs | none | 35,676 and 12 macros | 5,989 |
+| fault manager (ledger) | 18,522 | 18,700 | not counted |
+| tag RAM | 5,988 and 12 macros | 5,998 and 12 macros | 2 |
+| fault injection | 5,326 | 5,533 | 117 |
+| registers | 2,694 | 4,167 | 715 |
+
+That is about 1.82 million cells for four slices at that size. A slice carries 12 fakeram7_256x256
+macros (33.25 by 84.0 um, 33,516 um2 in all) and 12 fakeregfile_128x64 macros (8.36 by 33.6 um,
+3,371 um2 in all). The flip-flops left in a core are headers, masks, line indices, the tracker and
+queue state and the SF pipeline's words, none of them line data. Flip-flops were counted from the
+synthesized netlist by cell name. The run took 20 minutes and 2.1 GB.
+
+The integrated design misses the clock at this size: WNS -400.0 ps, TNS -534,409 ps.
 
 | path | slack (ps) |
 |---|---|
-| tracker free count (`u_pool/free_count_reg`) through the admission rooms and the issue pick to the snoop and read reservations (`rsv_pipe_reg`) | -344.8, -344.1 |
-| same, to the ingress's class totals (`owed_total_reg`), shadow and main | -337.6, -244.5 |
-| ingress per-agent retry counts (`owed_reg`) to the tracker's request and class registers | -253.5, -223.1 |
-| tracker free count to the fault injection's array trigger | -199.9 |
-| `m_axi_rid` (1 ns input budget) to the tracker's request register and to the reservations | -163.4, -93.1 to -88.2 |
-| write-back queue to the row write data and the tracker | +599.6, +683.5 |
-| comparator enable and compare groups to the ledger | +730.4 to +1087.3 |
-| W and AW port buffers to `m_axi_wstrb` (1 ns output budget) | +604.6, +783.7 |
-| APB outputs from the registered `PREADY` | +1314.0 |
-| macro read data to the SF pipeline | +2027.1 to +2033.1 |
+| tracker free count (`u_pool/free_count_reg`) through the admission rooms and the issue pick to the snoop and read reservations (`rsv_pipe_reg`), shadow and main | -400.0, -399.2, -242.4 |
+| same, to the ingress's class totals (`owed_total_reg`) | -360.9, -215.5 |
+| ingress per-agent retry counts (`owed_reg`) to the reservations and the tracker's request registers | -383.1, -312.0, -282.7 |
+| line-data buffer's reset sweep and write-take registers to the fakeregfile write-mask pins | -201.3, -103.0 |
+| W port buffer to `m_axi_wstrb` (1 ns output budget) and to the ledger | -75.7, -71.8 |
+| slice inputs (`m_axi_arready`) to the line map and the tracker | +7.0, +61.1 |
+| write-back queue to the row write data and the tracker | +527.9, +611.2 |
+| macro read data to the SF pipeline and to the W port buffer | +2000.6 to +2033.1, +1454.8 to +1517.0 |
 
-Before the stage I rework (masked find-first picks, per-agent retry counts updated a cycle late
-with an exact readout, the class totals' steps worked out in advance) the same run gave WNS
--776.0 ps, from the tracker free count to the retry counts. Synthesis took 34 minutes and 2.3 GB
-on a loaded machine.
+`m_axi_rid` no longer reaches core logic before a register: R and B are registered in the tap.
+Before the first stage I rework the same kind of run gave WNS -776.0 ps. The full-size slice is
+covered in the known issues.
 
 ## Known issues
 
