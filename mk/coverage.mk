@@ -19,7 +19,10 @@ COV_UNIT_BINS := $(COV_BUILD)/tracker/small/Vtb_tracker $(COV_BUILD)/front/sf_pi
                  $(COV_BUILD)/front/sf_pipe_reduced/Vtb_sf_pipe $(COV_BUILD)/snpaxi/tb_snpaxi \
                  $(COV_BUILD)/shell/lockstep/tb_lockstep $(COV_BUILD)/shell/tag_ram/tb_tag_ram \
                  $(COV_BUILD)/shell/fault_mgr/tb_fault_mgr $(COV_BUILD)/regs/cnt4/tb_regs \
-                 $(COV_BUILD)/regs/cnt32/tb_regs
+                 $(COV_BUILD)/regs/cnt32/tb_regs $(COV_BUILD)/regs/inject/tb_data_inject \
+                 $(COV_BUILD)/dbuf/Vtb_data_buf
+# The whole core at full size is counted without toggles, as the top level is.
+COV_CORE_BIN  := $(COV_BUILD)/core/start/tb_slice_core
 COV_TOP_BIN   := $(COV_BUILD)/tb/obj/tb_top
 COV_TOP_JOBS  ?= 3
 COV_TOP_DIR   ?= $(COV_BUILD)/top
@@ -39,6 +42,8 @@ $(COV_VLT):
 
 coverage-build-unit: $(COV_VLT)
 	$(call cov_make,$(COV_UNIT_FLAGS),$(COV_UNIT_BINS))
+	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) \
+	  VL_SIM='$(COV_TOP_SIM) --coverage-line --coverage-user $(COV_VLT)' $(COV_CORE_BIN)
 
 coverage-build-top: $(COV_VLT)
 	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) VL_SIM='$(COV_TOP_SIM) $(COV_TOP_FLAGS)' $(COV_TOP_BIN)
@@ -53,6 +58,10 @@ coverage-unit: coverage-build-unit
 	@$(foreach seed,1 2 3,$(call cov_unit,unit_lockstep_$(seed),$(COV_BUILD)/shell/lockstep/tb_lockstep,+verilator+seed+$(seed) +chx_random_ports))
 	@$(foreach seed,1 2 3,$(call cov_unit,unit_fault_mgr_$(seed),$(COV_BUILD)/shell/fault_mgr/tb_fault_mgr,+verilator+seed+$(seed)))
 	@$(foreach width,4 32,$(call cov_unit,unit_regs_$(width),$(COV_BUILD)/regs/cnt$(width)/tb_regs,+verilator+seed+1))
+	@$(call cov_unit,unit_data_inject,$(COV_BUILD)/regs/inject/tb_data_inject,+verilator+seed+1)
+	@$(foreach seed,1 2 3,$(call cov_unit,unit_dbuf_$(seed),$(COV_BUILD)/dbuf/Vtb_data_buf,+verilator+seed+$(seed)))
+	@$(call cov_unit,unit_dbuf_r2,$(COV_BUILD)/dbuf/Vtb_data_buf,+verilator+seed+1 +dbuf_allow_r2_collision)
+	@$(call cov_unit,unit_core_start,$(COV_CORE_BIN),+verilator+seed+1)
 	@if [ -f $(COV_DATA)/failed ]; then echo "unit runs failed: $$(cat $(COV_DATA)/failed)"; exit 1; fi
 	@echo "unit coverage runs passed"
 

@@ -4,7 +4,6 @@
 
 import argparse
 import collections
-import fnmatch
 import re
 import sys
 
@@ -64,10 +63,16 @@ def waivers(plan):
     return table
 
 
+# A bin key matches with ``*`` for any text. Brackets are literal, because array bins are named
+# like ``line[5]``.
+def pattern(key):
+    return ".*".join(re.escape(part) for part in key.split("*"))
+
+
 def waived_by(table, name, line=None):
     for number, (key, _) in enumerate(table):
         if line is None:
-            if not key.startswith("rtl/") and fnmatch.fnmatchcase(name, key):
+            if not key.startswith("rtl/") and re.fullmatch(pattern(key), name):
                 return number
         elif key.startswith(name + ":"):
             first, _, last = key.split(":")[1].partition("-")

@@ -165,6 +165,65 @@
     }
   endgroup
 
+  // Line-data buffer: every line written by a buffer command and read by a W command
+  localparam int COV_DB_LINES = `CHX_NUM_TRK + `CHX_WBQ_DEPTH;
+
+  covergroup cg_data_write_line with function sample (int line);
+    cp_line: coverpoint line {bins line[] = {[0 : COV_DB_LINES - 1]};}
+  endgroup
+
+  covergroup cg_data_w_line with function sample (int line);
+    cp_line: coverpoint line {bins line[] = {[0 : COV_DB_LINES - 1]};}
+  endgroup
+
+  // Merges by the kind of the second beat, and a merge that holds back a W stream
+  localparam int COV_MERGE_WRITE_FIRST = 0;
+  localparam int COV_MERGE_SNOOP_FIRST = 1;
+  localparam int COV_MERGE_W_WAITS = 2;
+
+  covergroup cg_data_merge with function sample (int kind);
+    cp_kind: coverpoint kind {
+      bins write_then_snoop = {COV_MERGE_WRITE_FIRST};
+      bins snoop_then_write = {COV_MERGE_SNOOP_FIRST};
+      bins merge_while_w_waits = {COV_MERGE_W_WAITS};
+    }
+  endgroup
+
+  // Line-data words by the port that read them (DCE_LOG and DUE_LOG PORT) times 4 plus the outcome
+  localparam int COV_WORD_CE = 0;
+  localparam int COV_WORD_UE = 1;
+  localparam int COV_WORD_ADDR = 2;
+  localparam int COV_WORD_GEN = 3;
+
+  covergroup cg_data_error with function sample (int kind);
+    cp_kind: coverpoint kind {
+      bins w_corrected = {0 * 4 + COV_WORD_CE};
+      bins w_uncorrectable = {0 * 4 + COV_WORD_UE};
+      bins w_address_mismatch = {0 * 4 + COV_WORD_ADDR};
+      bins w_generation_mismatch = {0 * 4 + COV_WORD_GEN};
+      bins m_dat_corrected = {1 * 4 + COV_WORD_CE};
+      bins m_dat_uncorrectable = {1 * 4 + COV_WORD_UE};
+      bins m_dat_address_mismatch = {1 * 4 + COV_WORD_ADDR};
+      bins m_dat_lap_mismatch = {1 * 4 + COV_WORD_GEN};
+      bins merge_corrected = {2 * 4 + COV_WORD_CE};
+      bins merge_uncorrectable = {2 * 4 + COV_WORD_UE};
+      bins merge_address_mismatch = {2 * 4 + COV_WORD_ADDR};
+      bins merge_generation_mismatch = {2 * 4 + COV_WORD_GEN};
+      bins array_test_one_bit = {3 * 4 + COV_WORD_CE};
+      bins array_test_two_bits = {3 * 4 + COV_WORD_UE};
+      bins array_test_row_mismatch = {3 * 4 + COV_WORD_ADDR};
+    }
+  endgroup
+
+  // Read queue full, by the entries whose CompData has left and whose CompAck is still held
+  covergroup cg_read_queue_full with function sample (int held);
+    cp_acks_held: coverpoint held {
+      bins none = {0};
+      bins some = {[1 : `CHX_RDQ_DEPTH - 1]};
+      bins all = {`CHX_RDQ_DEPTH};
+    }
+  endgroup
+
   cg_request  cov_request = new;
   cg_snoop    cov_snoop = new;
   cg_credit   cov_credit = new;
@@ -173,6 +232,11 @@
   cg_inject   cov_inject = new;
   cg_memory   cov_memory = new;
   cg_corner   cov_corner = new;
+  cg_data_write_line cov_data_write_line = new;
+  cg_data_w_line     cov_data_w_line = new;
+  cg_data_merge      cov_data_merge = new;
+  cg_data_error      cov_data_error = new;
+  cg_read_queue_full cov_read_queue_full = new;
 
   // Probes inside each slice
   logic [3:0] cov_ce, cov_ue, cov_index_err, cov_axi_err, cov_axi_err_write, cov_proto_err;
@@ -182,6 +246,9 @@
   logic [3:0] cov_inj_cmp;
   logic [`CHX_CAUSE_W*4-1:0] cov_cause;
   logic [10*4-1:0] cov_rd_row;
+  logic [3:0] cov_merge, cov_wce, cov_wue, cov_w_mismatch, cov_dce, cov_due, cov_d_mismatch;
+  logic [2*4-1:0] cov_d_port;
+  logic [`CHX_DCHK_W*4-1:0] cov_w_syndrome, cov_d_syndrome;
 
   for (genvar k = 0; k < 4; k++) begin : g_cov_probe
     assign cov_ce[k] = u_dut.g_slice[k].u_slice.u_regs.ev_ecc_ce_valid;
@@ -211,6 +278,19 @@
     assign cov_main_grant[k] =
         u_dut.g_slice[k].u_slice.main_m_rsp_valid &&
         u_dut.g_slice[k].u_slice.main_m_rsp_flit[`CHX_RSP_OPCODE] == `CHX_RSP_PCRD_GRANT;
+    // buffer write commands that read-modify-write a word, and the line-data word events
+    assign cov_merge[k] = u_dut.g_slice[k].u_slice.u_core_main.dbw_valid &&
+        |u_dut.g_slice[k].u_slice.u_core_main.dbw_merge;
+    assign cov_wce[k] = u_dut.g_slice[k].u_slice.u_regs.ev_wce_valid;
+    assign cov_wue[k] = u_dut.g_slice[k].u_slice.u_regs.ev_wue_valid;
+    assign cov_w_mismatch[k] = u_dut.g_slice[k].u_slice.u_regs.ev_w_mismatch;
+    assign cov_w_syndrome[k*`CHX_DCHK_W+:`CHX_DCHK_W] = u_dut.g_slice[k].u_slice.u_regs.ev_w_syndrome;
+    assign cov_dce[k] = u_dut.g_slice[k].u_slice.u_regs.ev_dce_valid;
+    assign cov_due[k] = u_dut.g_slice[k].u_slice.u_regs.ev_due_valid;
+    assign cov_d_mismatch[k] = u_dut.g_slice[k].u_slice.u_regs.ev_d_mismatch;
+    assign cov_d_port[k*2+:2] = u_dut.g_slice[k].u_slice.u_regs.ev_d_port;
+    assign cov_d_syndrome[k*`CHX_DCHK_W+:`CHX_DCHK_W] = u_dut.g_slice[k].u_slice.u_regs.ev_d_syndrome;
+
     assign cov_rd_en[k] = u_dut.g_slice[k].u_slice.main_ram_rd_en;
     assign cov_rd_row[k*10+:10] = 10'({
       u_dut.g_slice[k].u_slice.main_ram_rd_bank, u_dut.g_slice[k].u_slice.main_ram_rd_index
@@ -232,6 +312,9 @@
   logic [3:0]  cov_rd_en_q1, cov_rd_en_q2;
   logic [`CHX_CAUSE_W*4-1:0] cov_cause_q;
   bit          cov_rst_seen, cov_released;
+  logic [3:0]  cov_w_q1, cov_w_q2, cov_merge_q1;
+  bit [2:0]    cov_sdat_op_q1[4], cov_sdat_op_q2[4];
+  bit          cov_rdq_ack_due[4][`CHX_RDQ_DEPTH], cov_rdq_data_done[4][`CHX_RDQ_DEPTH];
 
   function automatic int cov_lookup(int agent, line_t line);
     int strongest = COV_MISS;
@@ -267,6 +350,14 @@
     cov_snp_open.delete(key);
   endfunction
 
+  // A mismatch whose syndrome is the column of F[8] or F[11] differs in the generation or lap
+  // alone, and any other mismatch in the place the word was read from.
+  function automatic int cov_word(bit ce, bit mismatch, bit [`CHX_DCHK_W-1:0] syndrome);
+    if (ce) return COV_WORD_CE;
+    if (!mismatch) return COV_WORD_UE;
+    return syndrome == 8'h7f || syndrome == 8'h5b ? COV_WORD_GEN : COV_WORD_ADDR;
+  endfunction
+
   function automatic void cover_sample();
     // reset releases
     if (!rst_n) begin
@@ -275,6 +366,8 @@
       cov_snp_open.delete();
       cov_wb_line.delete();
       cov_wb_count.delete();
+      cov_rdq_ack_due = '{default: '{default: 0}};
+      cov_rdq_data_done = '{default: '{default: 0}};
     end else if (cov_rst_seen) begin
       cov_rst_seen = 0;
       cov_corner.sample(cov_released ? COV_RESET_AGAIN : COV_RESET_X);
@@ -360,6 +453,55 @@
       cov_memory.sample(env.mem[k].rd_out, env.mem[k].wr_out, int'(env.obs[k].rdq_count),
                         int'(env.obs[k].wbq_count));
 
+      // line-data buffer lines
+      if (env.obs[k].dbw_valid) cov_data_write_line.sample(int'(env.obs[k].dbw_line));
+      if (env.obs[k].w_valid) cov_data_w_line.sample(int'(env.obs[k].w_line));
+
+      // The command of the s_dat beat at the port in cycle p is at the core output in p+2.
+      if (cov_merge[k] && cov_sdat_op_q2[k] == `CHX_DAT_SNP_RESP_DATA)
+        cov_data_merge.sample(COV_MERGE_WRITE_FIRST);
+      if (cov_merge[k] && (cov_sdat_op_q2[k] == `CHX_DAT_NCB_WR_DATA ||
+                           cov_sdat_op_q2[k] == `CHX_DAT_CB_WR_DATA))
+        cov_data_merge.sample(COV_MERGE_SNOOP_FIRST);
+      if (cov_merge_q1[k] && cov_w_q2[k] && env.obs[k].w_valid) cov_data_merge.sample(COV_MERGE_W_WAITS);
+      cov_sdat_op_q2[k] = cov_sdat_op_q1[k];
+      cov_sdat_op_q1[k] = 3'd7;
+      if (env.vif[k].s_dat_valid) begin
+        dat_flit_t d = dat_unpack(env.vif[k].s_dat_flit);
+        cov_sdat_op_q1[k] = d.opcode;
+      end
+
+      // line-data words
+      if (cov_wce[k]) cov_data_error.sample(COV_WORD_CE);
+      if (cov_wue[k])
+        cov_data_error.sample(cov_word(0, cov_w_mismatch[k], cov_w_syndrome[k*`CHX_DCHK_W+:`CHX_DCHK_W]));
+      if (cov_dce[k]) cov_data_error.sample(int'(cov_d_port[k*2+:2]) * 4 + COV_WORD_CE);
+      if (cov_due[k])
+        cov_data_error.sample(int'(cov_d_port[k*2+:2]) * 4 +
+                              cov_word(0, cov_d_mismatch[k], cov_d_syndrome[k*`CHX_DCHK_W+:`CHX_DCHK_W]));
+
+      // read-queue entries from the move to the entry's end, held once CompData beat 1 has left
+      if (env.obs[k].move_valid && env.obs[k].move_rdq < `CHX_RDQ_DEPTH) begin
+        cov_rdq_ack_due[k][env.obs[k].move_rdq] = env.obs[k].move_ack;
+        cov_rdq_data_done[k][env.obs[k].move_rdq] = 0;
+      end
+      if (env.vif[k].m_dat_valid) begin
+        dat_flit_t d = dat_unpack(env.vif[k].m_dat_flit);
+        if (d.opcode == `CHX_DAT_COMP_DATA && d.beat && d.dbid >= `CHX_NUM_TRK &&
+            d.dbid < `CHX_NUM_TRK + `CHX_RDQ_DEPTH)
+          cov_rdq_data_done[k][d.dbid-`CHX_NUM_TRK] = 1;
+      end
+      if (env.obs[k].rdq_rel_valid && env.obs[k].rdq_rel_idx < `CHX_RDQ_DEPTH) begin
+        cov_rdq_ack_due[k][env.obs[k].rdq_rel_idx] = 0;
+        cov_rdq_data_done[k][env.obs[k].rdq_rel_idx] = 0;
+      end
+      if (env.obs[k].rdq_count == `CHX_RDQ_DEPTH) begin
+        int held = 0;
+        for (int e = 0; e < `CHX_RDQ_DEPTH; e++)
+          held += int'(cov_rdq_ack_due[k][e] && cov_rdq_data_done[k][e]);
+        cov_read_queue_full.sample(held);
+      end
+
       // corner cases
       if (cov_victim_ce[k]) cov_corner.sample(COV_CE_ON_VICTIM);
       if (cov_divergence[k] && !cov_divergence_q[k] && cov_grant_q2[k])
@@ -376,4 +518,7 @@
     cov_rd_en_q1 = cov_rd_en;
     cov_rd_row_q1 = cov_rd_row;
     cov_cause_q = cov_cause;
+    cov_merge_q1 = cov_merge;
+    cov_w_q2 = cov_w_q1;
+    for (int k = 0; k < 4; k++) cov_w_q1[k] = env.obs[k].w_valid;
   endfunction
