@@ -1468,41 +1468,79 @@ it (the lockstep testbench for the shell, with a stub in place of the cores). Th
 no toggle goal. Every top-level test starts from random register state before its first reset.
 The cover groups ignore those cycles, but line and branch counts include them.
 
+Last run
+~~~~~~~~
+
+The last ``make coverage`` ran on the integrated design with the line-data buffer, with 2 build
+jobs and 2 top-level tests side by side. Every unit run passed, and of the 163 lines of the
+top-level list 159 passed and the 4 known failures failed as listed. Every RTL file with line or
+branch points is at or above 90% on both. The figures merge 184 data files.
+
+==========================================  ==============================================
+result (``make coverage``)                  figure
+==========================================  ==============================================
+files below 90% line or branch              0 of 46 with line or branch points
+lowest line coverage                        ``chx_scrub.v`` 94.4% (17 of 18),
+                                            ``chx_line_map.v`` 95.3% (41 of 43)
+lowest branch coverage                      ``chx_sf_decide.v`` 97.8% (45 of 46), every
+                                            other file 100%
+all RTL, as ``verilator_coverage`` sums it  line 95.3%, branch 94.7%, toggle 94.1%
+uncovered lines and branch points           4, each listed below
+cover bins                                  351 of 373 hit, 22 missed, each listed below
+unit builds and runs                        20 min
+top-level build                             12.3 min
+top-level runs                              7.1 min
+==========================================  ==============================================
+
+The unit part ran beside the top-level build's wait for the machine's build lock, so the whole
+target took 43 minutes from start to report. The totals are those of the ``verilator_coverage``
+summary, which counts coverage points rather than source lines, and its toggles come from the unit
+runs alone.
+
 Cover groups
 ~~~~~~~~~~~~
 
 The cover groups live in ``dv/tb/chx_coverage.svh``, which ``tb_top`` includes when the build
 defines ``CHX_COVERAGE``. They are sampled once a cycle before the testbench's own tick, from the
 slice ports, the acceptance and read-queue probes, the clusters' caches, the memory models and the
-compared events at each slice's register block, and from three signals inside the slice for the
-corner cases. A bin counts over all four slices.
+compared events and line-data word events at each slice's register block, and from a few signals
+inside the slice for the corner cases and the merges. A bin counts over all four slices.
 
-==================  ==========================================================================
-group               bins
-==================  ==========================================================================
-``cg_request``      request opcode by the strongest state that another cluster holds the line
-                    in at acceptance (miss, Shared, Owned, Exclusive, Modified), or held by the
-                    requester alone, and the cross of both
-``cg_snoop``        every snoop type with every answer that the cluster-cache table allows, one
-                    bin per legal pair
-``cg_credit``       RetryAck and PCrdGrant by class, and the cross
-``cg_error``        each event of the fault table: corrected and uncorrectable tag, set-index
-                    mismatch, AXI read and write error, protocol error, and the four fatal
-                    causes as FAULT_CAUSE shows them
-``cg_protocol``     each protocol-error reason
-``cg_inject``       every injection type as it fires: array test by target and single or
-                    double, comparator test recorded or fencing, pipeline test by copy and
-                    trigger
-``cg_memory``       read-queue and write-back queue entries in use (``rdq_count``,
-                    ``wbq_count``): empty, some, full, and the read and write IDs in use at the
-                    memory model: none, some, all
-``cg_corner``       the five corner cases of the requirements, as defined below
-==================  ==========================================================================
+======================  ==========================================================================
+group                   bins
+======================  ==========================================================================
+``cg_request``          request opcode by the strongest state that another cluster holds the line
+                        in at acceptance (miss, Shared, Owned, Exclusive, Modified), or held by
+                        the requester alone, and the cross of both
+``cg_snoop``            every snoop type with every answer that the cluster-cache table allows,
+                        one bin per legal pair
+``cg_credit``           RetryAck and PCrdGrant by class, and the cross
+``cg_error``            each event of the fault table: corrected and uncorrectable tag, set-index
+                        mismatch, AXI read and write error, protocol error, and the four fatal
+                        causes as FAULT_CAUSE shows them
+``cg_protocol``         each protocol-error reason
+``cg_inject``           every injection type as it fires: array test by target and single or
+                        double, comparator test recorded or fencing, pipeline test by copy and
+                        trigger
+``cg_memory``           read-queue and write-back queue entries in use (``rdq_count``,
+                        ``wbq_count``): empty, some, full, and the read and write IDs in use at
+                        the memory model: none, some, all
+``cg_corner``           the five corner cases of the requirements, as defined below
+``cg_data_write_line``  every line of the line-data buffer that a tracker or a write-back queue
+                        entry owns (0 to 111), as a buffer write command names it (``dbw_line``)
+``cg_data_w_line``      every such line as a W command reads it (``w_line``)
+``cg_data_merge``       a merge in each arrival order, and a merge between two W commands
+``cg_data_error``       every line-data word event by the port that read it (W, ``m_dat``, merge)
+                        and its outcome (corrected, uncorrectable, address mismatch, generation or
+                        lap mismatch), and the data array test with one bit, two bits and a row
+                        mismatch
+``cg_read_queue_full``  the read queue full (``rdq_count`` 48) by the entries that have sent
+                        CompData beat 1 and wait for their CompAck: none, some, all
+======================  ==========================================================================
 
 The write-back queue's bins come from the ``wbq_count`` probe of the main core, which counts the
 entries that live in a cycle, so the full bin is 48. The top-level test ``wbq_pool_full_empty``
-fills and drains the queue and checks the probe at 48 and at 0. The bins were added after the
-last ``make coverage`` run, so no coverage figure includes them yet.
+fills and drains the queue and checks the probe at 48 and at 0.
 
 The corner-case bins are taken as follows:
 
@@ -1519,6 +1557,24 @@ The corner-case bins are taken as follows:
   two-state simulator has no X, so the random initial state of the delay line's data flops
   (``+verilator+rand+reset+2``) stands in for it, and every test hits the bin. A later reset
   release is a bin of its own.
+
+The line-data bins are taken from the main core's outputs and from the word events at the
+register block:
+
+* A merge is a buffer write command with a ``dbw_merge`` bit set (see the slice core
+  microarchitecture, Core outputs). Its arrival order is that of the ``s_dat`` beat two cycles
+  before the command. SnpRespData there means the requester's beat came first, and
+  NonCopyBackWrData or CopyBackWrData means the snoop data came first.
+* A merge between two W commands is a merge command with a W command in the cycle before and
+  in the cycle after. The core sends no W command in the merge's own cycle, so the W stream
+  waited one cycle for the merge's read.
+* A word event of the W bus counts for port 0, and one of the buffer's bus for the port it
+  names (1 ``m_dat``, 2 merge, 3 array test). A mismatch whose syndrome is the column of F[8] or
+  F[11] (0x7f or 0x5b) differs in the generation or lap alone. Any other mismatch, a row-index
+  mismatch included, counts as an address mismatch.
+* A read-queue entry is followed from its move event to its ``rdq_rel_valid``. It waits for
+  its CompAck once the move said one is due and CompData beat 1 naming the entry has left
+  ``m_dat``.
 
 The holder states of ``cg_request`` are the testbench's view, not the snoop filter's. A cluster
 drops its copy when it sends WriteBack or Evict, so for a copy-back only the other clusters' copies
@@ -1574,11 +1630,15 @@ point                                                             reason
                                                                   opcode chain, unreachable because
                                                                   every allowed opcode has its own
                                                                   arm
-``rtl/shell/chx_port_buf.v:65-66``                                a push into a full buffer, which
-                                                                  the core makes only with no
-                                                                  credit left. It is defensive, and
-                                                                  only a fault in the core's credit
-                                                                  count reaches it.
+``rtl/core/chx_line_map.v:138-139``                               a buffer write command to a line
+                                                                  that a write-back queue entry
+                                                                  owns. A write is asked for no
+                                                                  earlier than one cycle after its
+                                                                  last beat was judged, so only a
+                                                                  command in the cycle of the swap
+                                                                  could reach it. No test was seen
+                                                                  to, and whether the timing allows
+                                                                  it was not decided.
 ``cg_request.x_opcode_lookup.read_*_x_requester_only``            unreachable in the testbench's
                                                                   view. The I/O agents hold no
                                                                   lines, and the cluster models
@@ -1631,4 +1691,60 @@ point                                                             reason
                                                                   reaches it at the top level. The
                                                                   set-index check is covered by
                                                                   test-sf-pipe.
+``cg_data_write_line.cp_line.line[63]``                           unreachable. Line 63 belongs to
+                                                                  the rebuild tracker (the highest
+                                                                  tracker) from reset. That tracker
+                                                                  takes no data and never moves a
+                                                                  write into the queue, so the line
+                                                                  is never swapped, written or read.
+``cg_data_w_line.cp_line.line[63]``                               as for the write of line 63
+``cg_data_error.cp_kind.m_dat_address_mismatch``                  no hook of the specification
+                                                                  reaches it. It needs a CompData
+                                                                  word read with a FIFO slot that
+                                                                  differs from its writer's in one
+                                                                  folded bit, and the FIFO hooks
+                                                                  only invert stored bits or force
+                                                                  the pointer copy, which raises
+                                                                  cause 5 without a word event.
+``cg_data_error.cp_kind.m_dat_lap_mismatch``                      as for the address mismatch on
+                                                                  m_dat. A word one lap behind needs
+                                                                  a lost R push, which no hook
+                                                                  makes.
+``cg_data_error.cp_kind.merge_corrected``                         not yet exercised. A single-bit
+                                                                  deposit into the stored word that
+                                                                  a merge then reads would reach it,
+                                                                  and no test makes one.
+                                                                  data_ue_merge deposits two bits.
+``cg_data_error.cp_kind.merge_address_mismatch``                  not yet exercised. It needs
+                                                                  row_fault forced while a merge
+                                                                  reads its word. data_addr_row
+                                                                  forces it only around W reads.
+``cg_data_error.cp_kind.merge_generation_mismatch``               not yet exercised. It needs
+                                                                  wr_fold_gen_reg forced while the
+                                                                  first beat of a line is written
+                                                                  and a merge into that word
+                                                                  afterwards. data_gen_stale forces
+                                                                  it for a WriteBack, which never
+                                                                  merges.
+``cg_data_error.cp_kind.array_test_row_mismatch``                 not yet exercised. It needs
+                                                                  row_fault forced on the spare
+                                                                  line's row while the data array
+                                                                  test reads it, and data_array_test
+                                                                  flips code bits only.
+``cg_data_merge.cp_kind.merge_while_w_waits``                     not yet exercised as the bin
+                                                                  defines it. data_rmw_w_wait puts
+                                                                  its merges amid the W traffic of a
+                                                                  burst of write-backs and checks
+                                                                  the W beats at the port, but no
+                                                                  merge command had a W command in
+                                                                  both the cycle before and the
+                                                                  cycle after it.
+``cg_read_queue_full.cp_acks_held.none``                          not yet exercised. The queue fills
+                                                                  only in data_rdq_ack_held and
+                                                                  rdq_all_entries_wait_ack, which
+                                                                  hold the CompAcks. A full queue
+                                                                  with no CompAck held needs 48
+                                                                  reads waiting for memory at once,
+                                                                  and the random traffic never keeps
+                                                                  that many.
 ================================================================  ==================================
