@@ -169,7 +169,7 @@ on the integrated design.
 | same, read-queue entries ending at CompData instead of CompAck | an error | error found in 406 states | `model` (`model-rdq-early-end`) |
 | Murphi pipeline model with both queues | no error | 512,000 states, no error, 124 s | `model` (`model-pipeline`) |
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
-| code coverage per RTL file, line and branch | at least 90% each | every file at or above 90% line and branch on the design before this round's changes, not rerun since (lowest `chx_scrub.v` 94.4% line, `chx_port_buf.v` 95.0% branch, `chx_axi_wbq.v` 100% and 100%), 4 uncovered lines or branch points and 12 of 125 cover bins missed, each listed with its reason in the test plan | `coverage` |
+| code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 95 killed by unit tests, 1 shown equivalent by a proof from reset (m80), 2 waived, 20 lines gone; 7 survive without a test or proof, which misses the rule (m72, whose proof no longer builds, and m104, m114, m117, m122, m123, m124 of the eighth draw, see known issues) | `mutants`, `mutants-equiv` |
 | CI wall time on a clean clone, 8 cores | about half an hour | 1,229 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 20 targets passing, while a fault simulation and a gate-level build ran beside it; longest `mutants` (1,228 s, 103 rows as recorded), `test-top` (1,103 s, 136 passed, 0 failed, 2 known-fail lines), `formal` (602 s) and `elab-hn` (242 s). The last commits after that run change only the gate-level and fault-simulation make files, scripts and documents, which no CI target runs | `.ci/run` |
 
@@ -368,10 +368,13 @@ Targets missed and features not yet built:
   take about 130 CPU-hours, so the figure rests on a sample, and a run needs about 10 GB.
 - `make netlist-sim`, with its fault-line and payload checks, has not run on the current
   netlist: the Icarus compile needs 4.6 GB and did not finish in 48 CPU-minutes.
-- `make coverage` was not run again after this round's changes (the output resets, the stage I
-  rework, the write-back queue's full and empty bins, the new tests), so its figures are from
-  the round before. The uncovered points of the test plan are keyed by line, so the target fails
-  on any of them that has moved until its row follows, and the top level has no toggle coverage.
+- `make coverage` misses 22 of 373 cover bins (listed in the test plan). No test yet reaches a
+  merge that meets a corrected word, an address or a generation mismatch, an array-test row
+  mismatch, or the read queue full with no CompAck held, and `data_rmw_w_wait` never had W
+  commands in both the cycle before and the cycle after its merge, so nothing shows that W reads
+  waited for it. The merge bins read the core's `dbw_merge` output, which the microarchitecture
+  names but the interface does not list as an observation point. The top level has no toggle
+  coverage.
 - `chx_slice.v` (1,138 lines) was not split: it is wiring only, 290 net declarations and 706
   connections by name between seven instances, with five `assign` lines, and its instance names
   are fixed by the specification's test hooks and observation points. Other files past 600 lines
