@@ -1,7 +1,7 @@
 # Register block: lint and unit test at a reduced and the full counter width
 
 REGS_BUILD := $(BUILD)/regs
-REGS_RTL   := rtl/shell/chx_regs_logs.v rtl/shell/chx_regs.v
+REGS_RTL   := rtl/shell/chx_regs_logs.v rtl/shell/chx_regs_read.v rtl/shell/chx_regs.v
 REGS_SVA   := dv/sva/chx_regs_sva.sv
 REGS_TB    := dv/unit/regs/tb_regs.sv
 REGS_SEED  ?= 1
@@ -20,7 +20,7 @@ lint-regs:
 	$(SLANG) $(RTL_INC) $(REGS_RTL) --top chx_regs
 	$(SLANG) $(RTL_INC) $(REGS_RTL) $(REGS_SVA) --top chx_regs
 
-$(REGS_BUILD)/cnt%/tb_regs: rtl/chx_defines.vh $(REGS_RTL) $(REGS_SVA) $(REGS_TB)
+$(REGS_BUILD)/cnt%/tb_regs: rtl/chx_defines.vh rtl/chx_regs_map.vh $(REGS_RTL) $(REGS_SVA) $(REGS_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_SIM) $(RTL_INC) --top-module tb_regs -GCNT_W=$* -Mdir $(@D)/obj \
 	  -o ../tb_regs $(REGS_RTL) $(REGS_SVA) $(REGS_TB) \

@@ -8,6 +8,7 @@ rtl/shell/chx_ecc72_dec.v
 rtl/shell/chx_data_fold_word.v
 rtl/shell/chx_data_fold.v
 rtl/shell/chx_data_check.v
+rtl/shell/chx_data_fifo_code.v
 rtl/shell/chx_data_events.v
 rtl/shell/chx_data_merge.v
 rtl/shell/chx_data_read.v
@@ -27,6 +28,7 @@ rtl/shell/chx_fault_mgr.v
 rtl/shell/chx_fault_inject.v
 rtl/shell/chx_lockstep.v
 rtl/shell/chx_regs_logs.v
+rtl/shell/chx_regs_read.v
 rtl/shell/chx_regs.v
 rtl/shell/chx_slice.v
 rtl/shell/chx_hn.v

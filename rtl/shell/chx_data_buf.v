@@ -616,35 +616,8 @@ module chx_data_buf #(
     end
   end
 
-  wire [CHECKS_W-1:0] fifo_fold;
   wire [`CHX_DCODE_W-1:0] fifo_in_code;
-
-  chx_data_fold u_fifo_fold (
-      .place({
-        r_in_place_reg[`CHX_RDF_W+:2],
-        1'b0,
-        {`CHX_DBL_W - `CHX_RDF_W{1'b0}},
-        r_in_place_reg[`CHX_RDF_W-1:0]
-      }),
-      .check(fifo_fold)
-  );
-
-  generate
-    for (w = 0; w < WORDS; w = w + 1) begin : g_fifo_enc
-      wire [`CHX_DCHK_W-1:0] data_check;
-
-      chx_ecc72_enc u_enc (
-          .data (r_in_data_reg[w*WORD_W+:WORD_W]),
-          .check(data_check)
-      );
-
-      assign fifo_in_code[w*CODE_WORD_W+:CODE_WORD_W] = {
-        data_check ^ fifo_fold[w*`CHX_DCHK_W+:`CHX_DCHK_W], r_in_data_reg[w*WORD_W+:WORD_W]
-      };
-    end
-  endgenerate
-
-  reg [`CHX_DCODE_W-1:0] fifo_mem_reg[0:SLOTS-1];
+  reg  [`CHX_DCODE_W-1:0] fifo_mem_reg [0:SLOTS-1];
 
   always @(posedge clk) begin
     if (sweeping) begin
@@ -654,23 +627,23 @@ module chx_data_buf #(
     end
   end
 
-  // CompData read, decoded in the compare cycle
+  // Push encoder and CompData decoders, the latter in the compare cycle
   wire [CHECKS_W-1:0] md_syndrome;
   wire [WORDS-1:0] md_word_ce;
   wire [WORDS-1:0] md_word_ue;
   wire [WORDS-1:0] md_word_mismatch;
-  wire [PLACE_W-1:0] md_place = {
-    md_slot[`CHX_RDF_W+:2], 1'b0, {`CHX_DBL_W - `CHX_RDF_W{1'b0}}, md_slot[`CHX_RDF_W-1:0]
-  };
 
-  chx_data_check u_md_check (
-      .code    (fifo_mem_reg[md_slot[`CHX_RDF_W-1:0]]),
-      .place   (md_place),
-      .data    (md_data),
-      .syndrome(md_syndrome),
-      .ce      (md_word_ce),
-      .ue      (md_word_ue),
-      .mismatch(md_word_mismatch)
+  chx_data_fifo_code u_fifo_code (
+      .push_data    (r_in_data_reg),
+      .push_place   (r_in_place_reg),
+      .push_code    (fifo_in_code),
+      .read_code    (fifo_mem_reg[md_slot[`CHX_RDF_W-1:0]]),
+      .read_place   (md_slot),
+      .read_data    (md_data),
+      .read_syndrome(md_syndrome),
+      .read_ce      (md_word_ce),
+      .read_ue      (md_word_ue),
+      .read_mismatch(md_word_mismatch)
   );
 
   assign md_ce = md_valid & (|md_word_ce);

@@ -119,60 +119,16 @@ module chx_regs #(
     output wire irq
 );
 
-  // Register map
-  localparam [11:0] ADDR_ID = 12'h000;
-  localparam [11:0] ADDR_CTRL = 12'h004;
-  localparam [11:0] ADDR_SCRUB_INTERVAL = 12'h008;
-  localparam [11:0] ADDR_STATUS = 12'h00C;
-  localparam [11:0] ADDR_FAULT_CAUSE = 12'h010;
-  localparam [11:0] ADDR_IRQ_ENABLE = 12'h014;
-  localparam [11:0] ADDR_IRQ_STATUS = 12'h018;
-  localparam [11:0] ADDR_INJ_ARRAY_SET = 12'h040;
-  localparam [11:0] ADDR_INJ_ARRAY = 12'h044;
-  localparam [11:0] ADDR_INJ_CMP = 12'h048;
-  localparam [11:0] ADDR_INJ_PIPE = 12'h04C;
-  localparam [11:0] ADDR_INJ_ARM = 12'h050;
-  localparam [11:0] ADDR_INJ_DATA = 12'h054;
-  localparam [11:0] ADDR_CE_LOG = 12'h080;
-  localparam [11:0] ADDR_UE_LOG = 12'h084;
-  localparam [11:0] ADDR_AXI_LOG = 12'h088;
-  localparam [11:0] ADDR_PROTO_LOG = 12'h08C;
-  localparam [11:0] ADDR_DCE_LOG = 12'h090;
-  localparam [11:0] ADDR_DCE_ADDR = 12'h094;
-  localparam [11:0] ADDR_DUE_LOG = 12'h098;
-  localparam [11:0] ADDR_DUE_ADDR = 12'h09C;
-  localparam [11:0] ADDR_CE_COUNT = 12'h0C0;
-  localparam [11:0] ADDR_UE_COUNT = 12'h0C4;
-  localparam [11:0] ADDR_AXI_COUNT = 12'h0C8;
-  localparam [11:0] ADDR_PROTO_COUNT = 12'h0CC;
-  localparam [11:0] ADDR_RETRY_COUNT = 12'h0D0;
-  localparam [11:0] ADDR_DCE_COUNT = 12'h0D4;
-  localparam [11:0] ADDR_DUE_COUNT = 12'h0D8;
-  localparam [11:0] ADDR_QUAR_BASE = 12'h100;
+  // Both sides of the window share the map, and each uses only part of it.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chx_regs_map.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  localparam [31:0] ID_VALUE = 32'h4348_0100;
   localparam [15:0] SCRUB_INTERVAL_RESET = 16'h0100;
-
-  // Interrupt sources
   localparam IRQ_W = 7;
-  localparam IRQ_CE = 0;
-  localparam IRQ_UE = 1;
-  localparam IRQ_AXI = 2;
-  localparam IRQ_PROTO = 3;
-  localparam IRQ_INJ = 4;
-  localparam IRQ_DCE = 5;
-  localparam IRQ_DUE = 6;
-
-  // Injection kinds, in the bit order of inj_fired and INJ_ARM
   localparam INJ_KINDS = 4;
-  localparam INJ_ARRAY = 0;
-  localparam INJ_CMP = 1;
-  localparam INJ_PIPE = 2;
-  localparam INJ_DATA = 3;
 
-  // Log fields
-  localparam LOG_VALID = 0;
-  localparam LOG_OVERFLOW = 1;
+  // Log widths
   localparam ECC_LOG_W = 1 + WAY_W + `CHX_ECC_W + SET_W;
   localparam AXI_LOG_W = 1 + 2 + `CHX_ARID_W;
   localparam PROTO_LOG_W = `CHX_AGENT_W + `CHX_PCHAN_W + 3 + `CHX_PERR_W;
@@ -180,15 +136,6 @@ module chx_regs #(
   localparam DATA_LOG_W = DATA_TAG_W + 32;
 
   // Register fields
-  localparam STATUS_READY = 0;
-  localparam STATUS_FENCE = 1;
-  localparam STATUS_FAULT = 2;
-  localparam STATUS_QUAR_COUNT = 4;
-  localparam STATUS_FIRED = 8;
-  localparam STATUS_CMP_SEEN = 11;
-  localparam STATUS_DATA_FIRED = 12;
-  localparam CAUSE_SEEN = 0;
-  localparam CAUSE_FIRST = 8;
   localparam ARRAY_TARGET = 0;
   localparam ARRAY_DOUBLE = 2;
   localparam ARRAY_WAY = 4;
@@ -207,28 +154,6 @@ module chx_regs #(
   localparam DATA_BIT0 = 1;
   localparam DATA_BIT1 = 10;
   localparam DATA_BEAT = 20;
-  localparam ECC_INDEX = 2;
-  localparam ECC_WAY = 4;
-  localparam ECC_SYNDROME = 8;
-  localparam ECC_SET = 16;
-  localparam AXI_WRITE = 2;
-  localparam AXI_RESP = 4;
-  localparam AXI_ID = 8;
-  localparam PROTO_AGENT = 4;
-  localparam PROTO_CHAN = 8;
-  localparam PROTO_OPCODE = 12;
-  localparam PROTO_REASON = 16;
-  localparam DLOG_PORT = 2;
-  localparam DLOG_BEAT = 4;
-  localparam DLOG_WORD = 5;
-  localparam DLOG_MISMATCH = 7;
-  localparam DLOG_SYNDROME = 8;
-  localparam QUAR_VALID = 0;
-  localparam QUAR_REBUILD = 1;
-  localparam QUAR_SET = 16;
-
-  localparam QUAR_ADDR_W = $clog2(`CHX_QUAR_DEPTH);
-  localparam QUAR_COUNT_W = $clog2(`CHX_QUAR_DEPTH + 1);
 
   wire unused_apb = ^{s_apb_paddr[1:0]};
 
@@ -690,177 +615,72 @@ module chx_regs #(
 
   assign irq = irq_reg;
 
-  // Quarantine occupancy and entry read
-  reg [QUAR_COUNT_W-1:0] quar_count;
-  reg [SET_W-1:0] quar_read_set;
-  integer count_entry;
-  integer read_entry;
-
-  wire quar_hit = (word_addr[11:QUAR_ADDR_W+2] == ADDR_QUAR_BASE[11:QUAR_ADDR_W+2]);
-  wire [QUAR_ADDR_W-1:0] quar_index = word_addr[QUAR_ADDR_W+1:2];
-
-  always @(*) begin
-    quar_count = {QUAR_COUNT_W{1'b0}};
-    for (count_entry = 0; count_entry < `CHX_QUAR_DEPTH; count_entry = count_entry + 1)
-    quar_count = quar_count + {{(QUAR_COUNT_W - 1) {1'b0}}, quar_valid[count_entry]};
-  end
-
-  always @(*) begin
-    quar_read_set = {SET_W{1'b0}};
-    for (read_entry = 0; read_entry < `CHX_QUAR_DEPTH; read_entry = read_entry + 1)
-    if (quar_index == read_entry[QUAR_ADDR_W-1:0])
-      quar_read_set = quar_set[read_entry*SET_W+:SET_W];
-  end
-
-  // Log words
-  function [31:0] ecc_log_word;
-    input valid;
-    input overflow;
-    input [ECC_LOG_W-1:0] fields;
-    begin
-      ecc_log_word                           = 32'd0;
-      ecc_log_word[LOG_VALID]                = valid;
-      ecc_log_word[LOG_OVERFLOW]             = overflow;
-      ecc_log_word[ECC_INDEX]                = fields[0];
-      ecc_log_word[ECC_WAY+:WAY_W]           = fields[1+:WAY_W];
-      ecc_log_word[ECC_SYNDROME+:`CHX_ECC_W] = fields[1+WAY_W+:`CHX_ECC_W];
-      ecc_log_word[ECC_SET+:SET_W]           = fields[1+WAY_W+`CHX_ECC_W+:SET_W];
-    end
-  endfunction
-
-  function [31:0] axi_log_word;
-    input valid;
-    input overflow;
-    input [AXI_LOG_W-1:0] fields;
-    begin
-      axi_log_word                      = 32'd0;
-      axi_log_word[LOG_VALID]           = valid;
-      axi_log_word[LOG_OVERFLOW]        = overflow;
-      axi_log_word[AXI_WRITE]           = fields[0];
-      axi_log_word[AXI_RESP+:2]         = fields[2:1];
-      axi_log_word[AXI_ID+:`CHX_ARID_W] = fields[3+:`CHX_ARID_W];
-    end
-  endfunction
-
-  function [31:0] proto_log_word;
-    input valid;
-    input overflow;
-    input [PROTO_LOG_W-1:0] fields;
-    begin
-      proto_log_word                            = 32'd0;
-      proto_log_word[LOG_VALID]                 = valid;
-      proto_log_word[LOG_OVERFLOW]              = overflow;
-      proto_log_word[PROTO_AGENT+:`CHX_AGENT_W] = fields[0+:`CHX_AGENT_W];
-      proto_log_word[PROTO_CHAN+:`CHX_PCHAN_W]  = fields[`CHX_AGENT_W+:`CHX_PCHAN_W];
-      proto_log_word[PROTO_OPCODE+:3]           = fields[`CHX_AGENT_W+`CHX_PCHAN_W+:3];
-      proto_log_word[PROTO_REASON+:`CHX_PERR_W] = fields[`CHX_AGENT_W+`CHX_PCHAN_W+3+:`CHX_PERR_W];
-    end
-  endfunction
-
-  // Line-data log words. The stored fields are port, beat, word, syndrome and mismatch from the
-  // bottom up, with the line address bits 33:2 above them.
-  function [31:0] data_log_word;
-    input valid;
-    input overflow;
-    input [DATA_TAG_W-1:0] fields;
-    begin
-      data_log_word                             = 32'd0;
-      data_log_word[LOG_VALID]                  = valid;
-      data_log_word[LOG_OVERFLOW]               = overflow;
-      data_log_word[DLOG_PORT+:2]               = fields[1:0];
-      data_log_word[DLOG_BEAT]                  = fields[2];
-      data_log_word[DLOG_WORD+:2]               = fields[4:3];
-      data_log_word[DLOG_SYNDROME+:`CHX_DCHK_W] = fields[5+:`CHX_DCHK_W];
-      data_log_word[DLOG_MISMATCH]              = fields[5+`CHX_DCHK_W];
-    end
-  endfunction
-
-  // Read data
-  reg [31:0] read_data;
-  reg        read_mapped;
-
-  always @(*) begin
-    read_data   = 32'd0;
-    read_mapped = 1'b1;
-    case (word_addr)
-      ADDR_ID: read_data = ID_VALUE;
-      ADDR_CTRL: read_data = {31'd0, scrub_en_reg};
-      ADDR_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_reg};
-      ADDR_STATUS: begin
-        read_data[STATUS_READY]                    = status_ready;
-        read_data[STATUS_FENCE]                    = status_fence;
-        read_data[STATUS_FAULT]                    = status_fault;
-        read_data[STATUS_QUAR_COUNT+:QUAR_COUNT_W] = quar_count;
-        read_data[STATUS_FIRED+:3]                 = inj_fired_reg[2:0];
-        read_data[STATUS_CMP_SEEN]                 = cmp_seen_reg;
-        read_data[STATUS_DATA_FIRED]               = inj_fired_reg[INJ_DATA];
-      end
-      ADDR_FAULT_CAUSE: begin
-        read_data[CAUSE_SEEN+:`CHX_CAUSE_W]  = cause_seen_reg;
-        read_data[CAUSE_FIRST+:`CHX_CAUSE_W] = cause_first_reg;
-      end
-      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
-      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
-      ADDR_INJ_ARRAY_SET: read_data = inj_array_set_word;
-      ADDR_INJ_ARRAY: read_data = inj_array_word;
-      ADDR_INJ_CMP: read_data = inj_cmp_word;
-      ADDR_INJ_PIPE: read_data = inj_pipe_word;
-      ADDR_INJ_ARM: read_data = 32'd0;
-      ADDR_INJ_DATA: read_data = inj_data_word;
-      ADDR_CE_LOG: read_data = ecc_log_word(ce_log_valid, ce_log_overflow, ce_log_fields);
-      ADDR_UE_LOG: read_data = ecc_log_word(ue_log_valid, ue_log_overflow, ue_log_fields);
-      ADDR_AXI_LOG: read_data = axi_log_word(axi_log_valid, axi_log_overflow, axi_log_fields);
-      ADDR_PROTO_LOG: begin
-        read_data = proto_log_word(proto_log_valid, proto_log_overflow, proto_log_fields);
-      end
-      ADDR_DCE_LOG:
-      read_data = data_log_word(dce_log_valid, dce_log_overflow, dce_log_fields[DATA_TAG_W-1:0]);
-      ADDR_DCE_ADDR: read_data = dce_log_fields[DATA_LOG_W-1-:32];
-      ADDR_DUE_LOG:
-      read_data = data_log_word(due_log_valid, due_log_overflow, due_log_fields[DATA_TAG_W-1:0]);
-      ADDR_DUE_ADDR: read_data = due_log_fields[DATA_LOG_W-1-:32];
-      ADDR_CE_COUNT: read_data[CNT_W-1:0] = ce_count;
-      ADDR_UE_COUNT: read_data[CNT_W-1:0] = ue_count;
-      ADDR_AXI_COUNT: read_data[CNT_W-1:0] = axi_count;
-      ADDR_PROTO_COUNT: read_data[CNT_W-1:0] = proto_count;
-      ADDR_RETRY_COUNT: read_data[CNT_W-1:0] = retry_count;
-      ADDR_DCE_COUNT: read_data[CNT_W-1:0] = dce_count;
-      ADDR_DUE_COUNT: read_data[CNT_W-1:0] = due_count;
-      default: begin
-        if (quar_hit) begin
-          read_data[QUAR_VALID]      = quar_valid[quar_index];
-          read_data[QUAR_REBUILD]    = quar_rebuild[quar_index];
-          read_data[QUAR_SET+:SET_W] = quar_read_set;
-        end else begin
-          read_mapped = 1'b0;
-        end
-      end
-    endcase
-  end
-
-  // Every transfer has one wait state. Read data and the error are taken in the first access
-  // cycle and presented from registers with PREADY in the second.
-  reg         pready_reg;
-  reg  [31:0] prdata_reg;
-  reg         pslverr_reg;
-
-  wire        wait_cycle = s_apb_psel && s_apb_penable && !pready_reg && slice_up;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pready_reg  <= 1'b0;
-      prdata_reg  <= 32'd0;
-      pslverr_reg <= 1'b0;
-    end else begin
-      pready_reg  <= wait_cycle;
-      prdata_reg  <= (wait_cycle && !s_apb_pwrite) ? read_data : 32'd0;
-      pslverr_reg <= wait_cycle && !read_mapped;
-    end
-  end
-
-  // PREADY falls in the first cycle of reset, so no transfer completes into a reset.
-  assign s_apb_pready  = pready_reg && rst_n;
-  assign s_apb_prdata  = prdata_reg;
-  assign s_apb_pslverr = pslverr_reg && s_apb_pready;
+  // Read data and response
+  chx_regs_read #(
+      .SET_W      (SET_W),
+      .WAY_W      (WAY_W),
+      .CNT_W      (CNT_W),
+      .IRQ_W      (IRQ_W),
+      .INJ_KINDS  (INJ_KINDS),
+      .ECC_LOG_W  (ECC_LOG_W),
+      .AXI_LOG_W  (AXI_LOG_W),
+      .PROTO_LOG_W(PROTO_LOG_W),
+      .DATA_LOG_W (DATA_LOG_W)
+  ) u_read (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (s_apb_psel),
+      .penable           (s_apb_penable),
+      .pwrite            (s_apb_pwrite),
+      .word_addr         (word_addr),
+      .slice_up          (slice_up),
+      .prdata            (s_apb_prdata),
+      .pready            (s_apb_pready),
+      .pslverr           (s_apb_pslverr),
+      .status_ready      (status_ready),
+      .status_fence      (status_fence),
+      .status_fault      (status_fault),
+      .cause_seen        (cause_seen_reg),
+      .cause_first       (cause_first_reg),
+      .inj_fired         (inj_fired_reg),
+      .cmp_seen          (cmp_seen_reg),
+      .quar_valid        (quar_valid),
+      .quar_set          (quar_set),
+      .quar_rebuild      (quar_rebuild),
+      .scrub_en          (scrub_en_reg),
+      .scrub_interval    (scrub_interval_reg),
+      .irq_enable        (irq_enable_reg),
+      .irq_status        (irq_status_reg),
+      .inj_array_set_word(inj_array_set_word),
+      .inj_array_word    (inj_array_word),
+      .inj_cmp_word      (inj_cmp_word),
+      .inj_pipe_word     (inj_pipe_word),
+      .inj_data_word     (inj_data_word),
+      .ce_log_valid      (ce_log_valid),
+      .ce_log_overflow   (ce_log_overflow),
+      .ce_log_fields     (ce_log_fields),
+      .ue_log_valid      (ue_log_valid),
+      .ue_log_overflow   (ue_log_overflow),
+      .ue_log_fields     (ue_log_fields),
+      .axi_log_valid     (axi_log_valid),
+      .axi_log_overflow  (axi_log_overflow),
+      .axi_log_fields    (axi_log_fields),
+      .proto_log_valid   (proto_log_valid),
+      .proto_log_overflow(proto_log_overflow),
+      .proto_log_fields  (proto_log_fields),
+      .dce_log_valid     (dce_log_valid),
+      .dce_log_overflow  (dce_log_overflow),
+      .dce_log_fields    (dce_log_fields),
+      .due_log_valid     (due_log_valid),
+      .due_log_overflow  (due_log_overflow),
+      .due_log_fields    (due_log_fields),
+      .ce_count          (ce_count),
+      .ue_count          (ue_count),
+      .axi_count         (axi_count),
+      .proto_count       (proto_count),
+      .retry_count       (retry_count),
+      .dce_count         (dce_count),
+      .due_count         (due_count)
+  );
 
 endmodule
