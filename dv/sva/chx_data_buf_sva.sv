@@ -28,7 +28,9 @@ module chx_data_buf_sva #(
     input logic [   `CHX_RDF_W+1:0] md_slot,
     input logic [   `CHX_RDF_W+1:0] fifo_push_ptr_reg,
     input logic [   `CHX_RDF_W+1:0] fifo_push_ptr_copy_reg,
-    input logic                     fatal_data_addr
+    input logic                     fatal_data_addr,
+    input logic [              5:0] bank0_read,
+    input logic [              5:0] bank1_read
 );
 
   localparam LINES = 1 << `CHX_DBL_W;
@@ -136,6 +138,15 @@ module chx_data_buf_sva #(
   a_row_pair: assert property (wr_line_reg != wr_line_copy_reg |=> fatal_data_addr);
   a_ptr_pair: assert property (fifo_push_ptr_reg != fifo_push_ptr_copy_reg |-> fatal_data_addr);
 
+  // A beat is one row across the six macros of its bank, so the six are read together, and a
+  // W or merge read reaches its bank in the next cycle.
+  a_bank_columns: assert property (
+      (&bank0_read || !(|bank0_read)) && (&bank1_read || !(|bank1_read)));
+  a_read_bank: assert property (
+      wrd_valid && !merge_cmd |=> ($past(wrd_beat) ? &bank1_read : &bank0_read));
+  a_merge_bank: assert property (
+      merge_cmd |=> ($past(dbw_beat) ? &bank1_read : &bank0_read));
+
   // fixed latencies
   a_write_latency: assert property (write_cmd |-> ##WR_LAT wr_valid_reg);
   a_wq_latency: assert property (wrd_valid |-> ##WRD_LAT wq_valid);
@@ -149,26 +160,42 @@ bind chx_data_buf chx_data_buf_sva #(
     .WR_LAT (CHX_DB_WR_LAT),
     .WRD_LAT(CHX_WRD_LAT)
 ) u_data_buf_sva (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .fence                 (fence),
-    .sweep                 (sweeping),
-    .dbw_valid             (dbw_valid),
-    .dbw_line              (dbw_line),
-    .dbw_beat              (dbw_beat),
-    .dbw_gen               (dbw_gen),
-    .dbw_merge             (dbw_merge),
-    .wrd_valid             (wrd_valid),
-    .wrd_line              (wrd_line),
-    .wrd_beat              (wrd_beat),
-    .wq_valid              (wq_valid),
-    .wr_valid_reg          (wr_valid_reg),
-    .wr_line_reg           (wr_line_reg),
-    .wr_line_copy_reg      (wr_line_copy_reg),
-    .r_push                (r_push),
-    .md_valid              (md_valid),
-    .md_slot               (md_slot),
-    .fifo_push_ptr_reg     (fifo_push_ptr_reg),
+    .clk(clk),
+    .rst_n(rst_n),
+    .fence(fence),
+    .sweep(sweeping),
+    .dbw_valid(dbw_valid),
+    .dbw_line(dbw_line),
+    .dbw_beat(dbw_beat),
+    .dbw_gen(dbw_gen),
+    .dbw_merge(dbw_merge),
+    .wrd_valid(wrd_valid),
+    .wrd_line(wrd_line),
+    .wrd_beat(wrd_beat),
+    .wq_valid(wq_valid),
+    .wr_valid_reg(wr_valid_reg),
+    .wr_line_reg(wr_line_reg),
+    .wr_line_copy_reg(wr_line_copy_reg),
+    .r_push(r_push),
+    .md_valid(md_valid),
+    .md_slot(md_slot),
+    .fifo_push_ptr_reg(fifo_push_ptr_reg),
     .fifo_push_ptr_copy_reg(fifo_push_ptr_copy_reg),
-    .fatal_data_addr       (fatal_data_addr)
+    .fatal_data_addr(fatal_data_addr),
+    .bank0_read({
+      u_bank0_w5.u_macro.ren_in,
+      u_bank0_w4.u_macro.ren_in,
+      u_bank0_w3.u_macro.ren_in,
+      u_bank0_w2.u_macro.ren_in,
+      u_bank0_w1.u_macro.ren_in,
+      u_bank0_w0.u_macro.ren_in
+    }),
+    .bank1_read({
+      u_bank1_w5.u_macro.ren_in,
+      u_bank1_w4.u_macro.ren_in,
+      u_bank1_w3.u_macro.ren_in,
+      u_bank1_w2.u_macro.ren_in,
+      u_bank1_w1.u_macro.ren_in,
+      u_bank1_w0.u_macro.ren_in
+    })
 );

@@ -477,6 +477,7 @@ initial begin
     test_fifo_upset(1'b1, "data_buf_ue_mdat");
     test_fifo_ptr_force();
     test_fifo_lost_push();
+    test_fifo_poison();
     test_array();
     test_reset_traffic();
     test_four_allocations();

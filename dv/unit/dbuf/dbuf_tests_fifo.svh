@@ -92,6 +92,34 @@ task automatic test_fifo_lost_push();
   finish_test("data_buf_fifo_lost_push");
 endtask
 
+// Lost writes in the first lap after reset: each slot still holds its poison word, so its
+// CompData read is uncorrectable in all four words, with syndrome 0x05 against lap 00, and the
+// slice carries on.
+task automatic test_fifo_poison();
+  start_test();
+  for (int push = 0; push < DB_SLOTS; push++) begin
+    int slot;
+    md_read_t read;
+    while (!plan.push_fits()) step();
+    slot = plan.plan_push(plan.random_beat());
+    step();
+    force u_dut.r_in_reg = 1'b0;
+    step();
+    release u_dut.r_in_reg;
+    plan.slot_damaged[slot] = 1'b1;
+    plan.slot_damage[slot].ce = 1'b0;
+    plan.slot_damage[slot].ue = 1'b1;
+    plan.slot_damage[slot].mismatch = 1'b0;
+    while (!plan.md_fits(slot)) step();
+    read = plan.plan_md(slot);
+    plan.expect_event(plan.now + 1, 1'b1, 1'b0, 1, read.addr, read.beat, 0, 8'h05);
+    plan.events[$].due_count = 4;
+    step();
+  end
+  settle();
+  finish_test("data_buf_fifo_poison");
+endtask
+
 // Array test of the spare line: the expected log entry comes from the flipped bits alone.
 task automatic array_test(int bit0, int bit1, bit double, bit beat);
   int word0 = bit0 / 72;
