@@ -5,9 +5,9 @@ SBY          ?= sby
 
 # Each proof is named <dir>:<task> or <dir> for a .sby file without tasks.
 FORMAL_PROOFS      := ecc port_buf:aw port_buf:w port_buf:ar fence dir_row tracker:prove tracker:prove8 \
-                      copies:twins copies:align
+                      copies:twins copies:align line_map:prove
 FORMAL_LONG_PROOFS := tracker:pdr copies:bmc
-FORMAL_SIMS        := ecc port_buf align
+FORMAL_SIMS        := ecc port_buf align line_map
 
 FORMAL_TARGETS      := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_PROOFS))))
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(subst :,-,$(subst _,-,$(FORMAL_LONG_PROOFS))))
@@ -52,6 +52,7 @@ FORMAL_SRC_ecc      := rtl/core/chx_ecc_enc.v rtl/core/chx_ecc_dec.v rtl/shell/c
                        rtl/shell/chx_ecc72_fold.v rtl/shell/chx_ecc72_dec.v
 FORMAL_SRC_port_buf := rtl/shell/chx_port_buf.v
 FORMAL_SRC_align    := rtl/shell/chx_lockstep_tap.v rtl/shell/chx_lockstep_cmp.v
+FORMAL_SRC_line_map := rtl/core/chx_line_map.v
 FORMAL_DIR_align    := copies
 
 # A twin lives in dv/formal/<name> unless FORMAL_DIR_<name> names another folder.
