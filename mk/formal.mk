@@ -5,7 +5,7 @@ SBY          ?= sby
 
 # Each proof is named <dir>:<task> or <dir> for a .sby file without tasks.
 FORMAL_PROOFS      := ecc port_buf:aw port_buf:w port_buf:ar fence dir_row tracker:prove tracker:prove8 \
-                      copies:twins copies:align line_map:prove
+                      copies:twins copies:align line_map:prove dbuf:prove
 FORMAL_LONG_PROOFS := tracker:pdr copies:bmc
 FORMAL_SIMS        := ecc port_buf align line_map
 
