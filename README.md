@@ -170,7 +170,7 @@ on the integrated design.
 | Murphi pipeline model with both queues | no error | 512,000 states, no error, 124 s | `model` (`model-pipeline`) |
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
-| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 95 killed by unit tests, 1 shown equivalent by a proof from reset (m80), 2 waived, 20 lines gone; 7 survive without a test or proof, which misses the rule (m72, whose proof no longer builds, and m104, m114, m117, m122, m123, m124 of the eighth draw, see known issues) | `mutants`, `mutants-equiv` |
+| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 20 lines gone, no survivor without a test or proof; the whole table was last run in the CI of the previous landing, and this round ran only the rows it changed (m72, m104, m114, m117, m122, m123, m124) | `mutants`, `mutants-equiv` |
 | CI wall time on a clean clone, 8 cores | about half an hour | 1,229 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 20 targets passing, while a fault simulation and a gate-level build ran beside it; longest `mutants` (1,228 s, 103 rows as recorded), `test-top` (1,103 s, 136 passed, 0 failed, 2 known-fail lines), `formal` (602 s) and `elab-hn` (242 s). The last commits after that run change only the gate-level and fault-simulation make files, scripts and documents, which no CI target runs | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.853 requests per cycle, with the
@@ -276,12 +276,6 @@ Targets missed and features not yet built:
   `rdq_fault_interleaved` fails on a scoreboard report of an unexpected CompData FAULT (agent 1,
   TxnID 104) after the line-data change; it passed before it. Neither is analysed, so neither is
   known to be a design fault or a testbench fault.
-- Seven mutant rows survive without a test or a proof, against the rule of at most two waived:
-  m104, m114 and m117 (chx_data_buf.v, chx_data_test.v, chx_data_sweep.v, run against
-  `test-dbuf`), m122 and m123 (chx_line_map.v, which the draw script paired with `test-sf-pipe`,
-  a testbench that does not contain it), m124 (chx_snoop_slots.v, `test-snpaxi`), and m72, whose
-  equivalence proof was written for the read-data buffer that held data and does not build
-  against the ring of R headers.
 - The line-data change was not timed, synthesized or laid out. The timing and cell figures below
   and the gate-level, Kyupy and coverage figures describe the design before it. The single points
   of the line-data path are listed in the microarchitecture (Single points): a word exactly four
@@ -426,9 +420,12 @@ Weaknesses found by reasoning or in runs, not by a failing test:
   data check accepts a line whose two beats come from different writes, which is looser than the
   specification's per-byte rule. The throughput tests check the accepted mix against the
   reference table (each share within one point), and an Evict counts as a hit by construction.
-- Two mutant rows are waived (the table's limit), and row m80 survives and is shown equivalent by a
-  SymbiYosys miter from reset (`make mutants-equiv`), not by eqy or mcy as the requirements name,
-  because eqy compares the changed reset register itself.
+- Two mutant rows are waived (the table's limit). Rows m80 and m72 survive and are shown
+  equivalent by SymbiYosys miters (`make mutants-equiv`), not by eqy or mcy as the requirements
+  name, because eqy matches registers one to one and the changed reset value is itself a register
+  that differs. The proof of m124 runs at four trackers, because eqy's SAT run on the 4,096-bit
+  mask at full size ended in an error. Rows m122 and m123 were paired by the draw script with a
+  testbench that does not build their file, and run against `test-snpaxi`, which does.
 - Yosys's `read_slang` wired together the arguments of a function called in a loop in the ingress
   (multiply driven nets, then an internal assertion in synthesis), which Verilator and slang did
   not flag. The ingress uses plain assignments there, and `make elab` is what caught it.
