@@ -480,7 +480,7 @@ module chx_axi_mgr #(
       .push_rid  (r_id),
       .push_trk  (rid_rdq_reg[r_id]),
       .push_last (r_last),
-      .push_err  (r_beat_err),
+      .push_err  (r_resp[1]),
       .rdf_valid (rdf_valid),
       .rdf_trk   (rdf_rdq),
       .rdf_beat  (rdf_beat),

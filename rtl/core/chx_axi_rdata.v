@@ -166,7 +166,7 @@ module chx_axi_rdata #(
         valid_reg[free_entry]  <= 1'b1;
         beat_reg[free_entry]   <= push_last;
         paired_reg[free_entry] <= 1'b0;
-        err_reg[free_entry]    <= push_err;
+        err_reg[free_entry]    <= push_err | (|partner & err_reg[partner_entry]);
         lap_reg[free_entry]    <= push_lap_reg;
 
         // a second beat whose first beat has already left may go at once

@@ -1109,6 +1109,8 @@ module tb_snpaxi;
   bit                          rdq_sent                     [int];
   bit                          read_error_of                [line_t];
   bit                          read_error0_of               [line_t];
+  bit                          read_error1_of               [line_t];
+  bit                          read_split_of                [line_t];
   int                          r_beat1_port_cycle           [line_t];
   int                          free_read_trk                [     $];
   addr_t                       ar_buffer                    [     $];
@@ -1788,6 +1790,8 @@ module tb_snpaxi;
       read.error[1] = interleave_depth >= `CHX_RDATA_FIFO ? read.error[0] : chance(r_error_rate);
       read_error_of[request.line] = read.error[0] | read.error[1];
       read_error0_of[request.line] = read.error[0];
+      read_error1_of[request.line] = read.error[1];
+      read_split_of[request.line] = 0;
       if (read.error[0] | read.error[1]) begin
         expected_read_errors += (read.error[0] && read.error[1]) ? 2 : 1;
         read_errors_total++;
@@ -1883,12 +1887,16 @@ module tb_snpaxi;
       check(reads.exists(trk), $sformatf("CompData for live read %0d", trk));
       if (reads.exists(trk)) begin
         line_t line = reads[trk].line;
-        // A first beat that left before its second beat arrived has only its own status.
-        bit failed = (beat == 0 && port.m_dat_alone) ? read_error0_of[line] : read_error_of[line];
+        // A first beat that left before its second beat arrived has only its own status, and so
+        // has that second beat.
+        bit split = (beat == 0) ? port.m_dat_alone : read_split_of[line];
+        bit failed = !split ? read_error_of[line] : (beat == 0) ? read_error0_of[line] :
+            read_error1_of[line];
         logic [1:0] err = failed ? `CHX_ERR_FAULT : `CHX_ERR_OK;
         check(flit[`CHX_DAT_OPCODE] == `CHX_DAT_COMP_DATA, "CompData opcode");
         check(flit[`CHX_DAT_AGENT] == agent_of(trk) && flit[`CHX_DAT_TXNID] == txnid_of(trk
               ) && flit[`CHX_DAT_STATE] == state_of(trk), "CompData header from the tracker");
+        if (beat == 0) read_split_of[line] = port.m_dat_alone;
         check(flit[`CHX_DAT_ERR] == err, $sformatf("CompData status of read %0d", trk));
         check(&flit[`CHX_DAT_BE], "CompData byte enables");
         check(port.m_dat_data == memory_beat(line, beat), $sformatf(
@@ -1917,6 +1925,8 @@ module tb_snpaxi;
       foreach (finished[i]) begin
         read_error_of.delete(reads[finished[i]].line);
         read_error0_of.delete(reads[finished[i]].line);
+        read_error1_of.delete(reads[finished[i]].line);
+        read_split_of.delete(reads[finished[i]].line);
         r_beat1_port_cycle.delete(reads[finished[i]].line);
         reads.delete(finished[i]);
         free_read_trk.push_back(finished[i]);
@@ -2494,6 +2504,8 @@ module tb_snpaxi;
     moved_to.delete();
     read_error_of.delete();
     read_error0_of.delete();
+    read_error1_of.delete();
+    read_split_of.delete();
     r_beat1_port_cycle.delete();
     expected_read_err = {};
     expected_write_err = {};
