@@ -3,18 +3,28 @@
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- Throughput below target in two of the five throughput tests. Seed 1, one run each in `make
-  test-top` on the integrated design (read queue with the stage M return of unneeded read
-  reservations, write-back queue, W beats presented with their AW, the generator held to the
-  reference mix): throughput_ref, throughput_link2 and throughput_owned 0.859 pass, while
-  throughput_link3 gives 0.813 and throughput_allread 0.784 against 0.85 (interface
-  specification, Pipeline and latency). The read IDs bind: in throughput_allread 30.4 of 32 on
-  average and 32 at most by the testbench monitor (which still ends a reservation in stage D and
-  counts an ID free one cycle after its last R beat, so it reads high by the returns it does not
-  see), held 138.2 cycles from reservation to free. With every miss a memory read, 0.85 requests
-  per cycle would bring 0.85 x 0.70 x 0.36 = 0.214 reads per cycle at 64% hits, or more at the
-  test's 72% reads, against at most 32 / 130.4 = 0.245 for the pool. Figures from other seeds
-  were not rerun on the integrated design; on earlier builds one seed moved a test by up to 0.05.
+- Throughput below target in two of the five throughput tests, on every seed run. Seeds 1 to 5
+  of each, one run each with `dv/tests/run_top.sh` on one build of the integrated design (line
+  data in the shell, read queue, write-back queue). throughput_ref, throughput_link2 and
+  throughput_owned pass on every seed, while throughput_link3 and throughput_allread miss 0.85
+  (interface specification, Pipeline and latency). Requests per cycle:
+
+  | test | seed 1 | seed 2 | seed 3 | seed 4 | seed 5 | min | median |
+  |---|---|---|---|---|---|---|---|
+  | throughput_ref | 0.853 | 0.851 | 0.852 | 0.857 | 0.852 | 0.851 | 0.852 |
+  | throughput_link2 | 0.853 | 0.851 | 0.852 | 0.857 | 0.852 | 0.851 | 0.852 |
+  | throughput_owned | 0.858 | 0.859 | 0.855 | 0.851 | 0.854 | 0.851 | 0.855 |
+  | throughput_link3 | 0.812 | 0.815 | 0.807 | 0.818 | 0.810 | 0.807 | 0.812 |
+  | throughput_allread | 0.781 | 0.783 | 0.790 | 0.788 | 0.787 | 0.781 | 0.787 |
+
+  throughput_ref and throughput_link2 run the same test body (2-cycle link), so their figures
+  match seed for seed. The read IDs bind: in throughput_allread seed 1, 30.5 of 32 on average by
+  the testbench monitor (which still ends a reservation in stage D and counts an ID free one cycle
+  after its last R beat, so it reads high and can show 33), held 139.4 cycles from reservation to
+  free. With every miss a memory read, 0.85 requests per cycle would bring 0.85 x 0.70 x 0.36 =
+  0.214 reads per cycle at 64% hits, or more at the test's 72% reads, against at most 32 / 130.4
+  = 0.245 for the pool. The seed rows take about 10 seconds each, so the 25 of them can be run
+  alone on an existing build by giving run_top.sh the `throughput_` lines of the list.
 
 ## W strobes at the handshake edge
 
