@@ -274,12 +274,12 @@ rdq_rebuild_queued           A set is quarantined while two queued   no SnpClean
                              WriteBack of it is on its way to        after the rebuild
                              memory.
 rdq_fault_interleaved        Memory interleaves the R beats of       the oldest read gets beat 0 OK and
-                             twelve read misses, every first beat    beat 1 FAULT, the next FAULT on
-                             before any second and oldest first,     both, each with other CompData
-                             with SLVERR on the second beat of the   between its beats, both end in I,
-                             oldest read and on the first beat of    the rest get OK data, then FAULT
-                             the next, then seven such reads with    on both beats with seven reads,
-                             SLVERR on the second beat of one.       AXI_ERR_COUNT 3
+                             twelve read misses, every first beat    beat 1 FAULT, the next beat 0
+                             before any second and oldest first,     FAULT and beat 1 OK, each with
+                             with SLVERR on the second beat of the   other CompData between its beats,
+                             oldest read and on the first beat of    both end in I, the rest get OK
+                             the next, then seven such reads with    data, then FAULT on both beats
+                             SLVERR on the second beat of one.       with seven reads, AXI_ERR_COUNT 3
 axi_aw_waits_w               Random traffic with many writes         every write completes, no W beat
                              against a memory that holds AWREADY     before its AW is at the port, data
                              low until it sees WVALID, on every      checks at the end

@@ -407,8 +407,8 @@ endfunction
 // oldest first, so the read-data FIFO fills with first beats and the oldest reads' first beats
 // leave alone with the status of their own R beat. The oldest read has SLVERR on its second beat
 // only, so its CompData beat 0 is OK and beat 1 FAULT. The next one has SLVERR on its first beat,
-// which makes both beats FAULT. Both reads count as failed. Seven interleaved reads then leave the
-// FIFO room, and a read with SLVERR on its second beat gets FAULT on both.
+// so its beat 0 is FAULT and its beat 1 OK. Both reads count as failed. Seven interleaved reads
+// then leave the FIFO room, and a read with SLVERR on its second beat gets FAULT on both.
 task t_rdq_fault_interleaved();
   int slice = 0;
   int sizes[2] = '{12, 7};
@@ -449,7 +449,8 @@ task t_rdq_fault_interleaved();
       want = '{`CHX_ERR_OK, `CHX_ERR_OK};
       compdata_beats(slice, t[i], from, err, apart);
       if (round == 0 && i == 0) want[1] = `CHX_ERR_FAULT;
-      if (round == 0 && i == 1) want = '{`CHX_ERR_FAULT, `CHX_ERR_FAULT};
+      // a split read's beats each carry the status of their own R beat
+      if (round == 0 && i == 1) want[0] = `CHX_ERR_FAULT;
       if (round == 1 && i == 0) want = '{`CHX_ERR_FAULT, `CHX_ERR_FAULT};
       if (err[0] != want[0] || err[1] != want[1])
         chx_log::error($sformatf(

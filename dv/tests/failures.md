@@ -26,6 +26,18 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   = 0.245 for the pool. The seed rows take about 10 seconds each, so the 25 of them can be run
   alone on an existing build by giving run_top.sh the `throughput_` lines of the list.
 
+## Split read with an error on its first R beat
+
+rdq_fault_interleaved, seed 1, fails on a design fault. In round 0, read 1 (agent 1, TxnID 104,
+line 0000070cc) has SLVERR on R beat 0 and OKAY on R beat 1, with more than seven R beats of other
+reads between them. Its CompData beat 0 leaves alone with FAULT in cycle 1232, before R beat 1 has
+arrived, as it must. Beat 1 leaves in cycle 1263 with FAULT, where the interface specification
+(Misses, the paragraph on the read-data FIFO ring) says "Its second beat leaves when it arrives,
+also with only its own status", so beat 1 must be OK. The scoreboard follows that text and reports
+UNEXPECTED_FAULT. The test's own check still expected FAULT on both beats, the rule of an earlier
+version of the specification, and now expects beat 0 FAULT and beat 1 OK. The test stays
+known-fail until the design is changed.
+
 ## W strobes at the handshake edge
 
 fault_portbuf_parity, seed 1, failed with 13 scoreboard mismatches on line 00001000d of slice 1
