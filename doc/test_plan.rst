@@ -842,7 +842,7 @@ data_ue_mdat               Two flipped bits in the FIFO slot of R    that beat a
                                                                      DUE_LOG port 1, IRQ bit 6, no
                                                                      fault, the next read of the line
                                                                      succeeds
-data_addr_row              Three rounds from reset. A WriteBack      cause 5 and DUE_LOG with MISMATCH,  known-fail 
+data_addr_row              Three rounds from reset. A WriteBack      cause 5 and DUE_LOG with MISMATCH,  passes     
                            waits for an AWID, and a one-bit          port 0, beat 0 and the lowest word
                            ``row_fault`` mask is forced while it is  of the forced macros; cause 5 in
                            read, on every macro of both banks, then  the cycle of the force or the next

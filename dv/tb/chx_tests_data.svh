@@ -141,10 +141,12 @@ task wait_fault(int k, int limit, output longint unsigned c, input int back = 2)
 endtask
 
 // The last buffer line each address was written to, from the main core's write commands, and the
-// latest rise of the fault manager's fatal
+// latest rises of the fault manager's fatal and of the fault line
 int line_row[4][line_t];
 longint unsigned fatal_rise[4];
 bit fatal_was[4];
+longint unsigned fault_rise[4];
+bit fault_was[4];
 bit rows_watched;
 
 task watch_rows();
@@ -155,6 +157,8 @@ task watch_rows();
         line_row[k][env.obs[k].dbw_addr] = int'(env.obs[k].dbw_line);
       if (env.obs[k].fatal === 1'b1 && !fatal_was[k]) fatal_rise[k] = chx_log::cycle;
       fatal_was[k] = env.obs[k].fatal === 1'b1;
+      if (env.vif[k].fault === 1'b1 && !fault_was[k]) fault_rise[k] = chx_log::cycle;
+      fault_was[k] = env.vif[k].fault === 1'b1;
     end
   end
 endtask

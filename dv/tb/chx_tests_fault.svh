@@ -280,6 +280,10 @@ task safe_state_watch(int k, longint unsigned c, int gen_cycles = 40);
   reported.delete();
   env.chk.fence_slice(k);
 
+  // A watch that starts after c+1, behind wait_fault and a hook release, takes the rise of the
+  // fault line from the row watch, because its own first sample is not the rise.
+  if (rows_watched && env.vif[k].fault === 1'b1 && fault_rise[k] >= c) fault_at = fault_rise[k];
+
   // CompData whose beat 0 left by cycle c and whose beat 1 the fence cut
   foreach (env.fab.port_log[i]) begin
     port_event_t e = env.fab.port_log[i];

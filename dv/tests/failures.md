@@ -38,6 +38,19 @@ UNEXPECTED_FAULT. The test's own check still expected FAULT on both beats, the r
 version of the specification, and now expects beat 0 FAULT and beat 1 OK. The test stays
 known-fail until the design is changed.
 
+## Fault line of a late safe-state watch
+
+data_addr_row, seed 1, reported the fault line of slice 1 in cycle 1653 after the fatal cycle
+1650 of its first round, against the rise in `c+1` that the interface specification (Safe state)
+requires. The design was right and the testbench was wrong. The safe-state watch took the fault
+line's rise from its own first sample, but in the row-address rounds it starts only after
+`wait_fault` has seen the fatal and the hook release has run, which took until cycle 1652, so its
+first sample was 1653 although the line had risen in 1651. The row watch now records the rise of
+each slice's fault line in every cycle, and a safe-state watch that finds the line already high
+takes the recorded rise. The three rounds of seed 1 then show the fault line in `c+1` (1651, 3443
+and 4737), and the test passes. A watch that starts after `c+1` still cannot check the outputs of
+that cycle, which the other safe-state tests cover.
+
 ## W strobes at the handshake edge
 
 fault_portbuf_parity, seed 1, failed with 13 scoreboard mismatches on line 00001000d of slice 1
