@@ -16,6 +16,7 @@ rtl/shell/chx_data_test.v
 rtl/shell/chx_data_cmd.v
 rtl/shell/chx_data_rows.v
 rtl/shell/chx_data_buf.v
+rtl/ram/chx_ram_block.v
 rtl/shell/chx_lockstep_tap.v
 rtl/shell/chx_lockstep_tap_vector.v
 rtl/shell/chx_lockstep_cmp.v

@@ -1109,12 +1109,21 @@ module chx_slice #(
       .wp_beat                   (wp_beat)
   );
 
-  // Line-data buffer and read-data FIFO, single copy
-  chx_data_buf #(
+  // RAM block: tag RAM, read straight from the main core's issue stage, and the line-data buffer
+  // with the read-data FIFO, single copy
+  chx_ram_block #(
       .SPARE_LINE(NUM_TRK + `CHX_WBQ_DEPTH)
-  ) u_data_buf (
+  ) u_ram_block (
       .clk            (clk),
       .rst_n          (rst_n),
+      .tag_rd_en      (main_ram_rd_en),
+      .tag_rd_bank    (main_ram_rd_bank),
+      .tag_rd_index   (main_ram_rd_index),
+      .tag_rd_data    (ram_rd_data),
+      .tag_wr_en      (ram_wr_en),
+      .tag_wr_bank    (ram_wr_bank),
+      .tag_wr_index   (ram_wr_index),
+      .tag_wr_data    (ram_wr_data_inj),
       .s_dat_valid    (s_dat_valid),
       .s_dat_data     (s_dat_flit[`CHX_DAT_DATA]),
       .dbw_valid      (cmp_dbw_valid),
@@ -1312,19 +1321,6 @@ module chx_slice #(
       .pipe_flip_main   (pipe_flip_main),
       .pipe_flip_shadow (pipe_flip_shadow),
       .pipe_flip_bit    (pipe_flip_bit)
-  );
-
-  // Tag RAM, read straight from the main core's issue stage
-  chx_tag_ram u_tag_ram (
-      .clk     (clk),
-      .rd_en   (main_ram_rd_en),
-      .rd_bank (main_ram_rd_bank),
-      .rd_index(main_ram_rd_index),
-      .rd_data (ram_rd_data),
-      .wr_en   (ram_wr_en),
-      .wr_bank (ram_wr_bank),
-      .wr_index(ram_wr_index),
-      .wr_data (ram_wr_data_inj)
   );
 
   // Registers
