@@ -2334,26 +2334,26 @@ column  words           column  words
 The buffer line of a write or W beat can be read from the observation
 points (``dbw_line``, ``w_line``), and the FIFO slot of a CompData beat from ``m_dat_slot``.
 
-=================================================  ==================================  ================================
-signal                                             action                              result
-=================================================  ==================================  ================================
-``u_data_buf.u_bank<B>_w<N>.u_macro.mem[row]``     deposit, stored bits inverted       when the word is next read, as
-                                                                                       in `Data integrity`_
-``u_data_buf.u_bank<B>_w<N>.u_macro.row_fault``    force, a mask XORed into the        as below
-                                                   macro's read and write row
-                                                   address
-``u_data_buf.fifo_mem_reg[slot]``                  deposit, stored bits of the slot    when its CompData beat leaves,
-                                                   inverted (288 per slot)             as in `Data integrity`_
-``u_data_buf.fifo_push_ptr_copy_reg``              force, any value other than         cause 5 in the cycle the two
-                                                   ``fifo_push_ptr_reg``               copies differ
-``u_data_buf.wr_line_reg``                         force, any line other than the one  cause 5
-                                                   the write pipeline holds
-``u_data_buf.wr_fold_gen_reg``                     force, one bit inverted, in the     cause 5 when the word is next
-                                                   cycle a write passes                read
-``u_lockstep.u_w_buf.code_reg[entry]``             deposit, stored code bits of an     when the beat is presented, as
-                                                   entry that is not the head          in `Data integrity`_
-                                                   inverted
-=================================================  ==================================  ================================
+=============================================================  ==================================  ================================
+signal                                                         action                              result
+=============================================================  ==================================  ================================
+``u_ram_block.u_data_buf.u_bank<B>_w<N>.u_macro.mem[row]``     deposit, stored bits inverted       when the word is next read, as
+                                                                                                   in `Data integrity`_
+``u_ram_block.u_data_buf.u_bank<B>_w<N>.u_macro.row_fault``    force, a mask XORed into the        as below
+                                                               macro's read and write row
+                                                               address
+``u_ram_block.u_data_buf.fifo_mem_reg[slot]``                  deposit, stored bits of the slot    when its CompData beat leaves,
+                                                               inverted (288 per slot)             as in `Data integrity`_
+``u_ram_block.u_data_buf.fifo_push_ptr_copy_reg``              force, any value other than         cause 5 in the cycle the two
+                                                               ``fifo_push_ptr_reg``               copies differ
+``u_ram_block.u_data_buf.wr_line_reg``                         force, any line other than the one  cause 5
+                                                               the write pipeline holds
+``u_ram_block.u_data_buf.wr_fold_gen_reg``                     force, one bit inverted, in the     cause 5 when the word is next
+                                                               cycle a write passes                read
+``u_lockstep.u_w_buf.code_reg[entry]``                         deposit, stored code bits of an     when the beat is presented, as
+                                                               entry that is not the head          in `Data integrity`_
+                                                               inverted
+=============================================================  ==================================  ================================
 
 A deposit into the buffer or the FIFO acts when the word is next read, so a test makes it after
 the write or R handshake that filled the word and before the word is read. One inverted bit in a
@@ -2689,8 +2689,9 @@ The testbench reads these signals by hierarchical name. They let a test measure 
 latency, release and the safe state without reading the RTL. Slice ``k`` of the top level is
 ``g_slice[k].u_slice``, which contains the main core ``u_core_main``, the shadow core
 ``u_core_shadow``, the lockstep shell ``u_lockstep``, the fault manager ``u_fault_mgr``, the
-fault-injection controller ``u_fault_inject``, the tag RAM ``u_tag_ram``, the line-data buffer
-with the read-data FIFO ``u_data_buf`` and the register block ``u_regs``.
+fault-injection controller ``u_fault_inject``, the RAM block ``u_ram_block`` and the register
+block ``u_regs``. The RAM block contains the tag RAM ``u_tag_ram`` and the line-data buffer with
+the read-data FIFO ``u_data_buf``.
 
 ==========================  ==============================================================
 signal of ``u_core_main``   meaning

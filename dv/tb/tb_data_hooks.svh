@@ -4,7 +4,7 @@
 
 `ifndef CHX_NO_LINE_DATA
 
-`define CHX_DB(B, N) u_dut.g_slice[k].u_slice.u_data_buf.u_bank``B``_w``N.u_macro
+`define CHX_DB(B, N) u_dut.g_slice[k].u_slice.u_ram_block.u_data_buf.u_bank``B``_w``N.u_macro
 `define CHX_DB_ROW(B, R) \
     {`CHX_DB(B, 5).mem[R][47:0], `CHX_DB(B, 4).mem[R][47:0], `CHX_DB(B, 3).mem[R][47:0], \
      `CHX_DB(B, 2).mem[R][47:0], `CHX_DB(B, 1).mem[R][47:0], `CHX_DB(B, 0).mem[R][47:0]}
@@ -30,7 +30,7 @@
                      M) \
     if (chx_hook::bank != 1 - B && chx_hook::column inside {-1, N}) force `CHX_DB(B, N).row_fault = M;
 `define CHX_DB_RELEASE(B, N) release `CHX_DB(B, N).row_fault;
-`define CHX_DATA_BUF u_dut.g_slice[k].u_slice.u_data_buf
+`define CHX_DATA_BUF u_dut.g_slice[k].u_slice.u_ram_block.u_data_buf
 `define CHX_W_BUF u_dut.g_slice[k].u_slice.u_lockstep.u_w_buf
 
 localparam int DB_ROWS = 128;

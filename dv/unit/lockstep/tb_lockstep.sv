@@ -540,7 +540,7 @@ module tb_lockstep;
                      s_rsp_valid[1:0], s_rsp_flit[0+:2*`CHX_RSP_W], s_dat_valid[0],
                      s_dat_flit[0+:`CHX_DATH_W], m_snp_crd[0], m_rsp_crd[0], m_dat_crd[0],
                      arvalid[0] && arready[0], awvalid[0] && awready[0], wvalid[0] && wready[0],
-                     rb_last, dut.g_slice[0].u_slice.u_tag_ram.rd_data ^ rd_flip,
+                     rb_last, dut.g_slice[0].u_slice.u_ram_block.tag_rd_data ^ rd_flip,
                      dut.g_slice[0].u_slice.u_regs.scrub_en_reg,
                      dut.g_slice[0].u_slice.u_regs.scrub_interval_reg})
       error("main core inputs");
@@ -667,7 +667,7 @@ module tb_lockstep;
       );
     end
 
-    if (dut.g_slice[0].u_slice.u_tag_ram.wr_en !== (main_old.wr_v && !block))
+    if (dut.g_slice[0].u_slice.u_ram_block.tag_wr_en !== (main_old.wr_v && !block))
       error("row write enable");
 
     // compared quarantine table at the registers, while nothing is fenced
@@ -720,8 +720,9 @@ module tb_lockstep;
         inj_wr_set = -1;
         inj_wr_cycle = cycle;
       end
-      if ({dut.g_slice[0].u_slice.u_tag_ram.wr_bank, dut.g_slice[0].u_slice.u_tag_ram.wr_index,
-           dut.g_slice[0].u_slice.u_tag_ram.wr_data} !== expect_wr)
+      if ({dut.g_slice[0].u_slice.u_ram_block.tag_wr_bank,
+           dut.g_slice[0].u_slice.u_ram_block.tag_wr_index,
+           dut.g_slice[0].u_slice.u_ram_block.tag_wr_data} !== expect_wr)
         error("row write");
       ram_model[set] = expect_wr[`CHX_RAM_W-1:0];
       ram_known[set] = 1'b1;
@@ -1208,11 +1209,11 @@ module tb_lockstep;
         // cycles 4 to 7 after the first pass, the row reaches the RAM in cycle 7
         repeat (4) @(posedge clk);
         #4;
-        if (dut.g_slice[0].u_slice.u_tag_ram.wr_en !== 1'b1 ||
-            dut.g_slice[0].u_slice.u_tag_ram.wr_data !== stub_row(
+        if (dut.g_slice[0].u_slice.u_ram_block.tag_wr_en !== 1'b1 ||
+            dut.g_slice[0].u_slice.u_ram_block.tag_wr_data !== stub_row(
                 set, seed_a
-            ) || {dut.g_slice[0].u_slice.u_tag_ram.wr_index,
-                  dut.g_slice[0].u_slice.u_tag_ram.wr_bank} !== set)
+            ) || {dut.g_slice[0].u_slice.u_ram_block.tag_wr_index,
+                  dut.g_slice[0].u_slice.u_ram_block.tag_wr_bank} !== set)
           error("row write not in cycle 7");
         @(posedge clk);
         #1;
