@@ -47,11 +47,11 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
 
-# The RAM block (the tag RAM alone, or chx_ram_block with the line-data buffer) has its macros
-# placed by syn/macro_place.tcl, in clusters around 20 um pin channels with the clock port below
-# the middle one. Left to the macro placer, the tag RAM's macros were spread around the die edge
-# and their clock pins saw 726 ps of insertion delay at the slow corner after CTS, against about
-# 300 ps now. A 5 um halo at 35% leaves CTS room for its buffers in the channels.
+# The RAM block has its macros placed by syn/macro_place.tcl, in clusters around 20 um pin
+# channels with the clock port and the tag-RAM read ports below the middle one. Left to the macro
+# placer, the tag RAM's macros were spread around the die edge and their clock pins saw 726 ps of
+# insertion delay at the slow corner after CTS, against about 300 ps here. A 5 um halo at 35%
+# leaves CTS room for its buffers in the channels.
 ifneq ($(filter chx_tag_ram chx_ram_block,$(CHX_TOP)),)
 export MACRO_PLACEMENT_TCL = $(CHX_ROOT)/syn/macro_place.tcl
 export CHX_MACRO_CHANNEL   = 20
@@ -61,10 +61,6 @@ export PLACE_DENSITY       = 0.60
 # One leaf buffer for each pair of clock pins, placed at the centre of its channel
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 25
-# Hold repair stays off here because the data inputs still fail hold by about 150 ps after CTS
-# and 75 ps after global routing, and buffers are not the fix for that. The report shows the hold
-# slack that is left.
-export HOLD_SLACK_MARGIN = -1000
 endif
 
 # The fault injection and fault manager have thousands of ports for a few thousand cells, and at
@@ -81,8 +77,11 @@ export SKIP_LAST_GASP  = 1
 # A large unit laid out alone carries the slice's 40% port budgets on paths that stay inside the
 # slice, and setup repair after CTS spent over half an hour on them in vain. For those units setup
 # repair stops at -1.7 ns, while hold repair still runs. The reports still time every path
-# against 2.5 ns.
-ifneq ($(filter chx_ingress chx_sf_pipe chx_tracker chx_snoop chx_lockstep chx_axi_mgr,$(CHX_TOP)),)
+# against 2.5 ns. The RAM block is one of them, because the read-data FIFO decodes a slot from the
+# CompData command onto md_data and md_ce within the cycle, which leaves 500 ps between the two
+# port budgets.
+ifneq ($(filter chx_ingress chx_sf_pipe chx_tracker chx_snoop chx_lockstep chx_axi_mgr \
+  chx_ram_block,$(CHX_TOP)),)
 export SETUP_SLACK_MARGIN = -1700
 endif
 

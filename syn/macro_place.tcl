@@ -94,9 +94,27 @@ foreach name [lmap entry [lsort -dictionary -index 0 $regfile_order] {lindex $en
   incr index
 }
 
-# Clock port on the bottom edge below the channel of the middle slice
+# Clock port on the bottom edge below the channel of the middle slice, with the tag-RAM read and
+# write-enable ports on either side of it. These are the only ports that reach the macros
+# without a register in front, and the read request arrives late in the cycle.
 set middle [expr {($num_slices - 1) / 2}]
 set clock_x [expr {$array_left + $middle * ($cluster_width + $cluster_gap) + $ram_width \
   + $channel / 2.0}]
 place_pin -pin_name clk -layer M5 -location [list $clock_x 0] -pin_size {0.024 0.4} \
   -force_to_die_boundary
+
+set near_pins {}
+foreach bterm [$block getBTerms] {
+  if {[regexp {^(tag_)?(rd_en|rd_bank|rd_index|wr_en)(\[\d+\])?$} [$bterm getName]]} {
+    lappend near_pins [$bterm getName]
+  }
+}
+set pin_pitch 0.432
+set index 0
+foreach name [lsort -dictionary $near_pins] {
+  set side [expr {$index % 2 == 0 ? -1 : 1}]
+  set offset [expr {$side * ($index / 2 + 1) * $pin_pitch}]
+  place_pin -pin_name $name -layer M5 -location [list [expr {$clock_x + $offset}] 0] \
+    -pin_size {0.024 0.4} -force_to_die_boundary
+  incr index
+}
