@@ -656,6 +656,33 @@ The two ledger pickers run side by side. ``m_rsp`` takes the highest item of its
 ``m_dat`` sends nothing in that cycle. Neither pick waits for the other, which keeps the fault
 manager's fence register off a path through two priority chains.
 
+RAM block
+---------
+
+The tag RAM and the line-data buffer sit in one module, ``chx_ram_block`` (``u_ram_block`` in the
+slice), so that the 24 macros and the logic around them can be laid out as one unit. The buffer's
+ports pass through under their own names and the tag RAM's take a ``tag_`` prefix. The testbench
+reaches the two parts as ``u_ram_block.u_tag_ram`` and ``u_ram_block.u_data_buf``.
+
+===================================================  ==============================================
+tag-RAM port                                         path to the macros
+===================================================  ==============================================
+``tag_rd_en``, ``tag_rd_bank``, ``tag_rd_index``     direct, from stage I's pick in cycle 0
+``tag_wr_en``                                        direct, the delayed enable gated by the fence
+``tag_wr_bank``, ``tag_wr_index``, ``tag_wr_data``   captured on the falling edge (778 flops)
+``tag_rd_data``                                      direct from the macros, bank chosen by the
+                                                     registered read bank
+===================================================  ==============================================
+
+The compared row write leaves the delay-line registers in cycle 7 and passes the injection flip.
+We capture its bank, index and data on the falling edge of that cycle, and the macros sample
+them at its end as before, so nothing changes at cycle level. The capture gives the macro pins
+half a cycle of hold margin against their late clock, at the cost of half a cycle of setup for
+the path from the delay line through the flip. The write enable and the read request cannot take
+the falling edge, because the enable carries the comparator's result and the read is picked late
+in stage I. These twelve nets rely on ordinary hold repair, and their ports are placed beside
+the clock port below the middle of the macro array.
+
 AXI port buffers
 ----------------
 

@@ -276,16 +276,33 @@ Targets missed and features not yet built:
 - The stage I timing rework (registered admission bounds and retry rooms, decoded request fields)
   is built on its own branch of work but not merged, because the whole top-level list was not
   run on it; the reduced slice's figure below still stands.
-- The tag RAM alone: a floorplan that mirrors the banks around shared pin channels cut the macro
-  clock insertion delay from 726 ps to 305 ps and the worst hold slack after clock-tree synthesis
-  from -551 ps to -148 ps (-73 ps at WC after global routing), but the array's farthest clock pin
-  is about 190 um from the die edge, which leaves about 270 ps of insertion delay against a 175 ps
-  budget set by the SDC's 8% input minimum and the macro's 50 ps hold. The cause is the macros'
-  clock insertion delay, not a lack of buffers. Capturing the macro inputs on the falling edge in
-  the RAM wrapper would give half a cycle of hold margin and was not built. That layout was
-  stopped in detailed routing (1,172 violations left in the second iteration), so it has no
-  final figures. The RAM block with the line-data buffer (`pnr-chx_ram_block`) has its
-  configuration but no RTL module and was not run.
+- The RAM block (`chx_ram_block`, the tag RAM and the line-data buffer as one unit) did not reach
+  a routed layout. Its first attempt (`make pnr-chx_ram_block`, 42,558 cells after synthesis with
+  24 macros on a 352 um square die) stopped in clock-tree synthesis, where hold repair reached
+  the flow's buffer limit after 13,019 buffers with the worst hold slack still at -206 ps. The
+  cause is the clock insertion delay against the SDC's input minimum. An input is launched 200 ps
+  (8% of the cycle) after the ideal clock edge, while after clock-tree synthesis the block's
+  registers see the edge 802 ps late at WC (589 ps at BC) and the macro clock pins 490 ps late.
+  The register tree has 7,114 sinks, eight buffer levels, a 207 ps root buffer and 276 um of
+  average sink wire. The Liberty adds 50 ps of hold at every macro pin and about 25 ps at a
+  register. Every input that reaches a register or macro pin through little logic fails hold
+  by this margin: before repair 3,520 endpoints failed, worst -571 ps at WC (`tag_rd_en` to the
+  tag RAM's bank register) and -267 ps at a tag macro address pin. The tag-RAM write, which failed
+  at -551 ps on the macro data pins in the earlier tag-RAM layout, is now captured on the falling
+  edge in `chx_ram_block` (778 flops: bank, index and 768 data bits) and meets hold by +349 ps at
+  WC. The line-data buffer's own input registers (`sdat_in_reg`, `r_in_data_reg`, `cmd_take_reg`
+  and the command registers) now dominate. Capturing them on the falling edge as well was not
+  built, because in the slice several of these inputs come through the comparator gate and it is
+  not yet timed whether they arrive within half a cycle. The second attempt was not started.
+  Setup is not met either. The read-data FIFO decodes the slot of a CompData command onto
+  `md_data` and `md_ce` within the cycle, which leaves 500 ps between the two 40% port budgets,
+  and those paths were at -658 ps before repair, so setup repair for this block stops at
+  -1.7 ns as for the other units with such paths. A first start without that margin was stopped
+  after two minutes of floorplan repair to add it. `make test-ram-block-gates` runs the tag-RAM
+  and line-data unit tests on the routed netlist, so with no routed netlist it has not run. It
+  was tried on the netlist written after the floorplan stage instead, where the tag RAM passed
+  (15 passed, 0 failed). The line-data run leaves out the eight tests that force or deposit into
+  the buffer's registers, because the netlist keeps them as single bits under other names.
 
 - Throughput misses 0.85 with a 3-cycle link (0.813 in `throughput_link3`) and with every miss a
   memory read (0.784 in `throughput_allread`), while the reference mix on the 2-cycle link and the
@@ -449,6 +466,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
 | `sta`, `gate-reset`, `rtl-reset`, `gates`, `gates-rtl` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, data pins only (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus; the RTL of the full-size slice in the same reset bench; top-level tests with slice 0 as the reduced netlist, or the same bench all in RTL (not in CI) |
 | `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
+| `test-ram-block-gates` | the tag-RAM and line-data unit testbenches on the routed RAM block, cells flattened into their Liberty functions and macros on the project's models (not in CI) |
 | `coverage` | unit and top-level testbenches built with Verilator coverage, every run merged, line, branch and toggle per RTL file and every cover bin reported by `dv/cov/cov_report.py` (not in CI) |
 | `kyupy`, `kyupy-explain`, `netlist-sim` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy (about 10 GB), the listed faults simulated again with their first differences, and that netlist started from X in Icarus (not in CI; needs Python 3.12 or later for Kyupy) |
 | `format` | rewrites every RTL and testbench source with Verible and the project's flags |
@@ -457,7 +475,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 
 | folder | contents |
 |---|---|
-| `rtl/` | `chx_defines.vh`, `chx_hsiao.vh`, file lists, `core/` (one slice copy), `shell/` (lockstep shell, fault manager, fault injection, registers, slice, top), `ram/` (tag RAM and the two macro wrappers), `sim/` (simulation models of the two macros) |
+| `rtl/` | `chx_defines.vh`, `chx_hsiao.vh`, file lists, `core/` (one slice copy), `shell/` (lockstep shell, fault manager, fault injection, registers, slice, top), `ram/` (RAM block, tag RAM and the two macro wrappers), `sim/` (simulation models of the two macros) |
 | `dv/` | `tb/` (class-based top-level testbench), `ref/` (directory model and scoreboard), `sva/` (bound checkers), `unit/` (unit testbenches), `formal/` (proof harnesses), `model/` (Murphi), `ecc/` (H-matrix generator and check), `cov/` (coverage report), `kyupy/` (fault simulation), `mutants/`, `tests/` |
 | `doc/` | specification, architecture, design review, test plan |
 | `syn/` | flow configuration, constraints, the timing and layout report scripts and the gate-level reset bench |
