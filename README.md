@@ -301,8 +301,9 @@ Targets missed and features not yet built:
   after two minutes of floorplan repair to add it. `make test-ram-block-gates` runs the tag-RAM
   and line-data unit tests on the routed netlist, so with no routed netlist it has not run. It
   was tried on the netlist written after the floorplan stage instead, where the tag RAM passed
-  (15 passed, 0 failed). The line-data run leaves out the eight tests that force or deposit into
-  the buffer's registers, because the netlist keeps them as single bits under other names.
+  (15 passed, 0 failed) and the line-data buffer passed 14 tests on each of seeds 1 to 3. The
+  line-data run leaves out the eight tests that force or deposit into the buffer's registers,
+  because the netlist keeps them as single bits under other names, and the bound checkers.
 
 - Throughput misses 0.85 with a 3-cycle link (0.813 in `throughput_link3`) and with every miss a
   memory read (0.784 in `throughput_allread`), while the reference mix on the 2-cycle link and the
