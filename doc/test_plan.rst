@@ -1352,26 +1352,11 @@ sample of ``make kyupy`` has not been run on the current netlist.
 Gate netlist from X
 ~~~~~~~~~~~~~~~~~~~
 
-``make netlist-sim`` runs the same netlist in Icarus, which keeps X in every flop until it is
-loaded, with simple models of the primitive cells and the tag RAM on its own simulation model.
-Every input is held idle, ``rst_n`` is low for 4 cycles in one run and 8 in the other, and each
-run then goes on for 1,500 cycles. The tap flops carry no reset and the RAM read data is X until
-the sweep has written the rows, so the shadow's input tap still holds X when reset is released.
-The testbench does not check that X itself. From the first cycle after reset it checks that:
-
-- ``divergence`` and the fault line stay low,
-- every control output is known (the credits, every valid and ready, ``PREADY``, ``PSLVERR``,
-  ``fault``, ``irq`` and the safe state),
-- every payload output is known (the three outbound flits, the AR, AW and W payloads and
-  ``PRDATA``),
-- ``s_req`` credits arrive.
-
-The checks on the fault line and on the payload outputs are new, and neither run has been done
-on the current netlist. Icarus needs about 4.6 GB to compile it, and the machine's out-of-memory
-killer stopped the compile three times while the fault simulation ran beside it. A later compile
-ran for 48 minutes of processor time without finishing and was stopped, against about 20 minutes
-for the netlist before the write-back queue. The netlist of the design before the
-write-back queue passed both runs with the checks on the control outputs alone.
+The KyuPy netlist is not simulated from X. An Icarus run of it with simple models of the
+primitive cells needed 4.6 GB to compile and had not finished compiling after 48 minutes of
+processor time, so we removed it. The reset from X is checked on the ASAP7 netlist by ``make
+gate-reset`` (below), which fails on X at any output and on the fault line, and the fault-free
+KyuPy netlist must match the RTL on every port in every traced cycle.
 
 Gate-level runs
 ---------------

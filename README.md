@@ -350,8 +350,6 @@ Targets missed and features not yet built:
   is low in both machines (`make kyupy-explain`). Only 30% of cell outputs toggle in the
   sequence (the write-back queues hold 182,000 of the 403,000 that never do), every fault would
   take about 130 CPU-hours, so the figure rests on a sample, and a run needs about 10 GB.
-- `make netlist-sim`, with its fault-line and payload checks, has not run on the current
-  netlist: the Icarus compile needs 4.6 GB and did not finish in 48 CPU-minutes.
 - `make coverage` was not run again after this round's changes (the output resets, the stage I
   rework, the write-back queue's full and empty bins, the new tests), so its figures are from
   the round before. The uncovered points of the test plan are keyed by line, so the target fails
@@ -450,7 +448,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | `sta`, `gate-reset`, `rtl-reset`, `gates`, `gates-rtl` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, data pins only (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus; the RTL of the full-size slice in the same reset bench; top-level tests with slice 0 as the reduced netlist, or the same bench all in RTL (not in CI) |
 | `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
 | `coverage` | unit and top-level testbenches built with Verilator coverage, every run merged, line, branch and toggle per RTL file and every cover bin reported by `dv/cov/cov_report.py` (not in CI) |
-| `kyupy`, `kyupy-explain`, `netlist-sim` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy (about 10 GB), the listed faults simulated again with their first differences, and that netlist started from X in Icarus (not in CI; needs Python 3.12 or later for Kyupy) |
+| `kyupy`, `kyupy-toggles`, `kyupy-explain` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy, the toggle coverage of its input sequence, and the listed faults simulated again with their first differences (not in CI; needs Python 3.12 or later for Kyupy) |
 | `format` | rewrites every RTL and testbench source with Verible and the project's flags |
 
 ## Layout
