@@ -38,22 +38,30 @@ sta: synth-slice
 	cat $(STA_BUILD)/$(STA_NAME).rpt
 
 # Reset from X of the synthesized slice in Icarus, with every input idle and the project's
-# macro model
-GATE_NETLIST ?= $(STA_BUILD)/orfs/results/asap7/$(STA_NAME)/base/1_2_yosys.v
+# macro models. The netlist is the reduced slice of make sta, which make gates also runs.
+GATE_SIZES   := NUM_TRK 16 TRK_W 4 NUM_SETS 64 SET_W 6
+GATE_REDUCED := $(STA_BUILD)/orfs/results/asap7/chx_slice_hier_reduced/base/1_2_yosys.v
+GATE_NETLIST ?= $(GATE_REDUCED)
 GATE_BUILD   := $(SHELL_BUILD)/gate
+
+$(GATE_REDUCED): $(wildcard rtl/*.vh rtl/*/*.v) rtl/chx_hn.f syn/config.mk
+	$(MAKE) synth-slice STA_PARAMS="$(GATE_SIZES)"
+
 ASAP7_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
-# The project's macro models, the register file's once the line-data buffer is in
+# The project's models of the tag-RAM and register-file macros
 MACRO_MODELS  = $(wildcard rtl/sim/fake*.v)
 
 .PHONY: gate-reset
 
-gate-reset:
-	@test -s $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make synth-slice"; exit 1; }
+gate-reset: $(GATE_NETLIST)
+	@test -s $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(GATE_BUILD)
-	iverilog -g2005 $(RTL_INC) -s chx_gate_reset_tb -o $(GATE_BUILD)/gate_reset \
+	/usr/bin/time -f 'compile %e s, largest process %M KB' -o $(GATE_BUILD)/compile.time \
+	  iverilog -g2005 $(RTL_INC) -s chx_gate_reset_tb -o $(GATE_BUILD)/gate_reset \
 	  syn/gate_reset_tb.v $(GATE_NETLIST) $(MACRO_MODELS) $(ASAP7_CELLS)
-	vvp -n $(GATE_BUILD)/gate_reset > $(GATE_BUILD)/gate_reset.log
-	cat $(GATE_BUILD)/gate_reset.log
+	/usr/bin/time -f 'run %e s, largest process %M KB' -o $(GATE_BUILD)/run.time \
+	  vvp -n $(GATE_BUILD)/gate_reset > $(GATE_BUILD)/gate_reset.log
+	cat $(GATE_BUILD)/gate_reset.log $(GATE_BUILD)/compile.time $(GATE_BUILD)/run.time
 	grep -q '^PASS$$' $(GATE_BUILD)/gate_reset.log
 
 # The same reset bench on the RTL of the full-size slice, with the node's file list
