@@ -5,11 +5,9 @@ GATES_NUM_TRK  := 16
 GATES_TRK_W    := 4
 GATES_NUM_SETS := 64
 GATES_SET_W    := 6
-GATES_WBQ_DEPTH := 8
-GATES_WBQ_W    := 3
 GATES_SIZES    := NUM_TRK $(GATES_NUM_TRK) TRK_W $(GATES_TRK_W) NUM_SETS $(GATES_NUM_SETS) SET_W $(GATES_SET_W)
 GATES_DEFINES  := $(GATES_BUILD)/defines/chx_defines.vh
-GATES_NETLIST  ?= $(BUILD)/shell/sta/orfs/results/asap7/chx_slice_hier_gates/base/1_2_yosys.v
+GATES_NETLIST  ?= $(BUILD)/shell/sta/orfs/results/asap7/chx_slice_hier_reduced/base/1_2_yosys.v
 GATES_TESTS    ?= smoke divergence_fence random_mix fault_safe_force inj_pipe_shadow_cycle inj_array_double_read reset_x_no_false_divergence
 
 GATES_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/sva/*.sv rtl/*.vh rtl/*/*.v) \
@@ -17,24 +15,16 @@ GATES_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/s
 
 .PHONY: gates gates-rtl
 
-# The write-back queue is a define, not a parameter of the slice. At its full 48 entries it was
-# 45% of the netlist, and Verilator's front end passed 12 GB on it, so the synthesis and the
-# testbench both include a copy of the defines at the reduced sizes.
+# The testbench includes a copy of the defines at the reduced sizes. The netlist is the one of
+# make sta at those sizes, whose slice takes them as parameters and passes them to every module.
 $(GATES_DEFINES): rtl/chx_defines.vh mk/gates.mk
 	@mkdir -p $(dir $@)
 	sed -e 's/^`define CHX_NUM_TRK .*/`define CHX_NUM_TRK $(GATES_NUM_TRK)/' \
 	  -e 's/^`define CHX_NUM_SETS .*/`define CHX_NUM_SETS $(GATES_NUM_SETS)/' \
-	  -e 's/^`define CHX_WBQ_DEPTH .*/`define CHX_WBQ_DEPTH $(GATES_WBQ_DEPTH)/' \
-	  -e 's/^`define CHX_WBQ_W .*/`define CHX_WBQ_W $(GATES_WBQ_W)/' \
 	  rtl/chx_defines.vh > $@.part
 	grep -q '^`define CHX_NUM_TRK $(GATES_NUM_TRK)$$' $@.part
 	grep -q '^`define CHX_NUM_SETS $(GATES_NUM_SETS)$$' $@.part
-	grep -q '^`define CHX_WBQ_DEPTH $(GATES_WBQ_DEPTH)$$' $@.part
-	grep -q '^`define CHX_WBQ_W $(GATES_WBQ_W)$$' $@.part
 	mv $@.part $@
-
-$(GATES_NETLIST): $(GATES_DEFINES)
-	$(MAKE) synth-slice STA_PARAMS="$(GATES_SIZES)" STA_NAME=chx_slice_hier_gates STA_INCLUDE=$(dir $(GATES_DEFINES))
 
 # divergence_fence waits 20 cycles for the flipped shadow input to reach the comparator, and at
 # the reduced sizes it took one cycle more. The specification bounds only what follows the first
@@ -58,6 +48,7 @@ $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS) $(GATES_DEFINES)
 	sed -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' -e 's/g_body\.u_slice\.u_core_shadow\.`CHX_SHADOW_INPUT/`CHX_GATES_SHADOW/g' \
 	  -e 's/for (genvar k = 0; k < 4; k++) begin : g_hook/for (genvar k = 1; k < 4; k++) begin : g_hook/' \
 	  dv/tb/tb_inject.svh > $(GATES_BUILD)/src/chx_gates_inject.svh
+	sed 's/\.u_slice\./.u_slice.g_body.u_slice./g' dv/tb/tb_data_hooks.svh > $(GATES_BUILD)/src/tb_data_hooks.svh
 	sed -e 's/^  chx_hn u_dut (/  chx_gates_hn #(.NUM_TRK($(GATES_NUM_TRK)), .TRK_W($(GATES_TRK_W)), .NUM_SETS($(GATES_NUM_SETS)), .SET_W($(GATES_SET_W))) u_dut (/' \
 	  -e 's/\.u_slice\./.u_slice.g_body.u_slice./g' -e 's/`include "tb_inject.svh"/`include "chx_gates_inject.svh"/' \
 	  dv/tb/tb_top.sv | awk '/^  import chx_tb_pkg::\*;$$/ { print; print "  localparam bit GatesNetlist = `CHX_GATES_NETLIST;"; next } \
@@ -72,6 +63,7 @@ $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS) $(GATES_DEFINES)
 	grep -q 'chx_gates_slice #($$' $(GATES_BUILD)/src/chx_gates_hn.v
 	grep -q '^) (' $(GATES_BUILD)/src/chx_gates_slice.sv
 	grep -q 'genvar k = 1; k < 4; k++) begin : g_hook' $(GATES_BUILD)/src/chx_gates_inject.svh
+	grep -q 'g_slice\[k\]\.u_slice\.g_body\.u_slice\.u_data_buf' $(GATES_BUILD)/src/tb_data_hooks.svh
 	grep -q 'chx_gates_hn #(.NUM_TRK' $@.part
 	grep -q 'chx_gates_inject.svh' $@.part
 	grep -q 'end else begin : g_obs' $@.part
@@ -81,13 +73,13 @@ $(GATES_BUILD)/src/tb_top.sv: $(GATES_TB_DEPS) $(GATES_DEFINES)
 # Verilator's front end needed about 20 KB for every cell instance of the ASAP7 models, so the
 # netlist is flattened at build time into the cells' Liberty functions, which halved the memory
 # and the time on a unit's netlist. The design's own modules keep their hierarchy and names, the
-# cells' pin nets are hidden, and the tag-RAM macro stays a black box for the project's model. The
+# cells' pin nets are hidden, and the macros stay black boxes for the project's models. The
 # netlist's top takes a name of its own. Its submodules are named after their instance paths and
 # do not clash with the RTL.
-GATES_LIBS      = $(filter-out %FAKE.lib,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
-GATES_MACRO_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib
-GATES_FLATTEN   = $(foreach lib,$(GATES_LIBS),read_liberty -ignore_miss_func $(lib);) \
-  read_liberty -lib $(GATES_MACRO_LIB); \
+GATES_LIBS       = $(filter-out %FAKE.lib,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
+GATES_MACRO_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_256x256.lib fakeregfile_128x64.lib)
+GATES_FLATTEN    = $(foreach lib,$(GATES_LIBS),read_liberty -ignore_miss_func $(lib);) \
+  $(foreach lib,$(GATES_MACRO_LIBS),read_liberty -lib $(lib);) \
   read_verilog $(GATES_NETLIST); \
   hierarchy -check -top chx_slice; \
   flatten; \
@@ -123,6 +115,7 @@ $(GATES_BUILD)/obj/tb_top: $(GATES_BUILD)/src/tb_top.sv $(GATES_BUILD)/src/netli
 	  $(GATES_VL) +define+CHX_GATES_NETLIST=1 +define+CHX_GATES_SHADOW=g_gates.u_slice.shadow_s_req_valid -CFLAGS $(GATES_CFLAGS) --Mdir $(GATES_BUILD)/obj $(GATES_BUILD)/src/netlist.v \
 	  > $(GATES_BUILD)/build.log 2>&1 || { tail -40 $(GATES_BUILD)/build.log; exit 1; }
 	grep -q '$(GATES_BUILD)/src/chx_tests_system.svh' $(GATES_BUILD)/obj/Vtb_top__ver.d
+	grep -q '$(GATES_BUILD)/src/tb_data_hooks.svh' $(GATES_BUILD)/obj/Vtb_top__ver.d
 	cat $(GATES_BUILD)/build.time
 
 # The same testbench with slice 0 in RTL, to tell a netlist failure from one of the reduced sizes

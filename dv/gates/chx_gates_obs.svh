@@ -93,6 +93,9 @@ assign obs[k].rid_count = 8'({
   `CHX_GATES_SLICE0.\u_core_main.rid_count[0]
 });
 assign obs[k].wbq_count = 8'({
+  `CHX_GATES_SLICE0.\u_core_main.wbq_count[6] ,
+  `CHX_GATES_SLICE0.\u_core_main.wbq_count[5] ,
+  `CHX_GATES_SLICE0.\u_core_main.wbq_count[4] ,
   `CHX_GATES_SLICE0.\u_core_main.wbq_count[3] ,
   `CHX_GATES_SLICE0.\u_core_main.wbq_count[2] ,
   `CHX_GATES_SLICE0.\u_core_main.wbq_count[1] ,
