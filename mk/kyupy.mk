@@ -8,7 +8,7 @@ KYUPY_FAULTS ?= 24573
 KYUPY_SIMS   ?= 8192
 KYUPY_PROCS  ?= 3
 
-.PHONY: kyupy kyupy-explain
+.PHONY: kyupy kyupy-toggles kyupy-explain
 
 # KyuPy 0.0.6 needs Python 3.12 or 3.13, newer than the interpreter that runs the other checks,
 # so it gets a virtual environment of its own.
@@ -48,12 +48,12 @@ $(KYUPY_BUILD)/trace-%.txt: $(KYUPY_BUILD)/tb/obj/tb_top
 	mv $@.part $@
 
 # Gate netlist in KyuPy's primitive cells. The hierarchy is kept through mapping so that every
-# cell name still carries its instance path after flattening. The tag RAM is cut out, and its
-# ports become ports of the netlist. The core ports, the main copy's delayed outputs and the
-# comparator result are exposed for observation.
-KYUPY_YOSYS = read_verilog -lib rtl/sim/fakeram7_256x256.v; \
+# cell name still carries its instance path after flattening. The tag RAM and the line-data
+# buffer's register files are cut out, and their ports become ports of the netlist. The core
+# ports, the main copy's delayed outputs and the comparator result are exposed for observation.
+KYUPY_YOSYS = read_verilog -lib rtl/sim/fakeram7_256x256.v rtl/sim/fakeregfile_128x64.v; \
   read_slang $(RTL_INC) -f rtl/chx_hn.f --top chx_slice $(addprefix -G ,$(KYUPY_SIZES)) \
-    --keep-hierarchy --blackboxed-module chx_tag_ram; \
+    --keep-hierarchy --blackboxed-module chx_tag_ram --blackboxed-module chx_ram_rf_128x64; \
   hierarchy -check -top chx_slice; \
   synth -top chx_slice -noabc; \
   dffunmap; \
@@ -64,7 +64,7 @@ KYUPY_YOSYS = read_verilog -lib rtl/sim/fakeram7_256x256.v; \
   expose w:main_* w:shadow_* w:divergence w:status_fence; \
   flatten; \
   expose w:u_lockstep.*_delayed; \
-  expose -evert t:chx_tag_ram; \
+  expose -evert t:chx_tag_ram t:chx_ram_rf_128x64; \
   opt_clean -purge; \
   stat; \
   write_verilog -noattr -noexpr -norename $@.part
@@ -92,6 +92,13 @@ kyupy: $(KYUPY_BUILD)/venv/installed $(KYUPY_BUILD)/slice.v $(KYUPY_TRACE_FILES)
 	tail -n 3 $(KYUPY_BUILD)/shard-*.log; test -z "$$failed"
 	$(KYUPY_BUILD)/venv/bin/python dv/kyupy/fault_sim.py --report $(KYUPY_BUILD)/report.txt \
 	  --merge $$(seq -f '$(KYUPY_BUILD)/shard-%g.pickle' 0 $$(($(KYUPY_PROCS) - 1)))
+
+# The fault-free netlist alone over each whole trace, for the cycles each one can give before it
+# leaves the netlist's reach (a deposit into RTL state or a fence of slice 0), and the toggle
+# coverage after it
+kyupy-toggles: $(KYUPY_BUILD)/venv/installed $(KYUPY_BUILD)/slice.v $(KYUPY_TRACE_FILES)
+	$(KYUPY_BUILD)/venv/bin/python -u dv/kyupy/fault_sim.py $(KYUPY_BUILD)/slice.v $(KYUPY_TRACE_FILES) \
+	  --core rtl/core/chx_slice_core.v --sims 8 --toggles | tee $(KYUPY_BUILD)/toggles.txt
 
 # Every fault that the last report lists, simulated again on its own to show where it differs
 kyupy-explain: $(KYUPY_BUILD)/venv/installed $(KYUPY_BUILD)/slice.v $(KYUPY_TRACE_FILES) $(KYUPY_BUILD)/report.txt

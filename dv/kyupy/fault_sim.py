@@ -142,6 +142,43 @@ class TagRam:
         self.rd_bank = np.where(rd_en, rd_bank, self.rd_bank)
 
 
+class RegFile:
+    """A 1R1W register file with a bit write mask, read-first, one copy per simulated machine."""
+
+    def __init__(self, sims, nbytes, width):
+        self.sims = sims
+        self.nbytes = nbytes
+        self.width = width
+        self.rows = {}
+        self.rd_out = np.zeros((width, nbytes), dtype=np.uint8)
+
+    def mask(self, selected):
+        return np.packbits(selected.astype(np.uint8), bitorder='little')[:self.nbytes]
+
+    def clock(self, rd_en, rd_row, wr_en, wr_row, wr_data, wr_mask):
+        # the read sees the rows before this edge's write
+        data = self.rd_out
+        for row in np.unique(rd_row[rd_en]):
+            keep = self.mask(rd_en & (rd_row == row))
+            stored = self.rows.get(row, np.zeros((self.width, self.nbytes), dtype=np.uint8))
+            data = (data & ~keep) | (stored & keep)
+        for row in np.unique(wr_row[wr_en]):
+            written = self.mask(wr_en & (wr_row == row)) & wr_mask
+            stored = self.rows.get(row, np.zeros((self.width, self.nbytes), dtype=np.uint8))
+            self.rows[row] = (stored & ~written) | (wr_data & written)
+        self.rd_out = data
+
+
+def clock_regfiles(sim, models, regfile_ports, sims):
+    for macro, model in models.items():
+        names = regfile_ports[macro]
+        model.clock(unpack(sim.c, names['rd_en'], sims)[0].astype(bool),
+                    to_int(unpack(sim.c, names['rd_row'], sims)),
+                    unpack(sim.c, names['wr_en'], sims)[0].astype(bool),
+                    to_int(unpack(sim.c, names['wr_row'], sims)),
+                    sim.c[names['wr_data'], 0, :], sim.c[names['wr_mask'], 0, :])
+
+
 def unpack(c, locations, sims):
     return np.unpackbits(c[locations, 0, :], axis=-1, bitorder='little')[:, :sims]
 
@@ -214,12 +251,14 @@ def main():
     parser.add_argument('--partial', help='result file of this shard')
     parser.add_argument('--merge', nargs='+', help='result files of every shard, for the report')
     parser.add_argument('--report')
+    parser.add_argument('--toggles', action='store_true', help='run the fault-free machine alone, '
+                        'and print for each trace the cycles it can give and the toggle coverage')
     parser.add_argument('--select', help='simulate only the faults named in this file, as the report '
                         'names them, and print where each differs at its copy')
     args = parser.parse_args()
     if args.merge:
         sys.exit(write_report(args.report, [load_partial(path) for path in args.merge]))
-    if not (args.netlist and args.traces and args.core and args.partial):
+    if not (args.netlist and args.traces and args.core and (args.partial or args.toggles)):
         parser.error('a netlist, at least one trace, --core and --partial are needed')
     shard, shards = (int(value) for value in args.shard.split('/'))
     start = time.time()
@@ -253,8 +292,19 @@ def main():
     ram = {name: ports.outputs[f'u_tag_ram.{name}'] for name in
            ('rd_en', 'rd_bank', 'rd_index', 'wr_en', 'wr_bank', 'wr_index', 'wr_data')}
     ram_rd_data = ports.inputs['u_tag_ram.rd_data']
+
+    # the line-data buffer's register files
+    regfiles = sorted(name.removesuffix('.rd_data') for name in ports.inputs
+                      if name.endswith('.rd_data') and name != 'u_tag_ram.rd_data')
+    regfile_ports = {macro: {name: ports.outputs[f'{macro}.{name}'] for name in
+                             ('rd_en', 'rd_row', 'wr_en', 'wr_row', 'wr_data', 'wr_mask')}
+                     for macro in regfiles}
+    regfile_wr_obs = {macro: np.concatenate([ports.outputs[f'{macro}.{name}'] for name in
+                                             ('wr_en', 'wr_row', 'wr_data', 'wr_mask')])
+                      for macro in regfiles}
+    modelled = {'clk', 'u_tag_ram.rd_data'} | {f'{macro}.rd_data' for macro in regfiles}
     other_inputs = [loc for name, locs in ports.inputs.items() if name not in TRACE_INPUTS
-                    and name not in ('clk', 'u_tag_ram.rd_data') for loc in locs]
+                    and name not in modelled for loc in locs]
     if other_inputs:
         sys.exit(f'{len(other_inputs)} netlist inputs are neither traced nor modelled')
 
@@ -286,6 +336,8 @@ def main():
         faults = [fault for fault in faults if (fault[0], str(fault[3])) in wanted]
         if len(faults) != len(wanted):
             sys.exit(f'{len(wanted) - len(faults)} selected faults are not in scope')
+    elif args.toggles:
+        faults = []
     elif 0 < args.faults < total_faults:
         faults = [faults[i] for i in sorted(rng.choice(total_faults, args.faults, replace=False))]
 
@@ -306,6 +358,9 @@ def main():
     cell_lines = np.array([int(cell.outs[0]) for cell in circuit.cells.values()
                            if len(cell.outs) > 0 and cell.outs[0] is not None])
     scope_lines = np.array(sorted({line for _, line in scope.values()}))
+    core_lines = np.array(sorted({line for name, (_, line) in scope.items()
+                                  if re.match(r'u_core_(main|shadow)\.',
+                                              name.removeprefix('$flatten\\').replace('\\', ''))}))
     toggle_rise = np.zeros(sim.c.shape[0], dtype=bool)
     toggle_fall = np.zeros(sim.c.shape[0], dtype=bool)
 
@@ -314,6 +369,55 @@ def main():
     del circuit, scope
     sim.circuit = None
     gc.collect()
+
+    # Toggle survey: each trace runs until the fault-free netlist departs from it, diverges or
+    # fences, which a test that injects into RTL state or fences slice 0 on purpose will do.
+    if args.toggles:
+        def percent(lines):
+            return 100 * (toggle_rise[sim.c_locs[lines]] & toggle_fall[sim.c_locs[lines]]).mean()
+
+        used = 0
+        for spec, (stimulus, expected) in zip(args.traces, segments):
+            sim.c[...] = 0
+            tag_ram = TagRam(args.sims, nbytes)
+            models = {macro: RegFile(args.sims, nbytes, 64) for macro in regfiles}
+            previous = None
+            stop = 'end of trace'
+            for step in range(len(stimulus)):
+                sim.c[trace_in, 0, :] = stimulus[step][:, None] * np.uint8(255)
+                sim.c[ram_rd_data, 0, :] = tag_ram.read_data()
+                for macro, model in models.items():
+                    sim.c[ports.inputs[f'{macro}.rd_data'], 0, :] = model.rd_out
+                c_prop_2v_cpu(sim.ops, sim.c_locs, sim.c, -1, sim._full_mask, 2)
+                good_out = unpack(sim.c, trace_out, 1)[:, 0]
+                own = unpack(sim.c, np.array([divergence, fence]), 1)[:, 0]
+                if not np.array_equal(good_out, expected[step]):
+                    names = sorted(set(out_labels[good_out != expected[step]]))
+                    stop = f'departs from the trace at {" ".join(names[:4])}'
+                    break
+                if own.any():
+                    stop = 'diverges' if own[0] else 'fences'
+                    break
+                values = (sim.c[:, 0, 0] & 1).astype(bool)
+                if previous is not None:
+                    toggle_rise |= values & ~previous
+                    toggle_fall |= ~values & previous
+                previous = values
+                values = {key: unpack(sim.c, locs, args.sims) for key, locs in ram.items()}
+                tag_ram.clock(values['rd_en'][0].astype(bool), to_int(values['rd_bank']),
+                              to_int(values['rd_index']), values['wr_en'][0].astype(bool),
+                              to_int(values['wr_bank']), to_int(values['wr_index']),
+                              sim.c[ram['wr_data'], 0, :])
+                clock_regfiles(sim, models, regfile_ports, args.sims)
+                sim.c[sim.ppi_c_locs] = sim.c[sim.ppo_c_locs]
+            else:
+                step = len(stimulus)
+            used += step
+            print(f'{spec}: {step} of {len(stimulus)} cycles usable ({stop} in cycle {step}); '
+                  f'after it {used} cycles, toggle coverage: cores {percent(core_lines):.2f} %, '
+                  f'in scope {percent(scope_lines):.2f} %, every cell {percent(cell_lines):.2f} %',
+                  flush=True)
+        return
 
     results = []
     batch_times = []
@@ -342,11 +446,14 @@ def main():
             # every trace starts from zero flops and an empty tag RAM, as it was recorded
             sim.c[...] = 0
             tag_ram = TagRam(args.sims, nbytes)
+            models = {macro: RegFile(args.sims, nbytes, 64) for macro in regfiles}
             previous = None
             for step in range(len(stimulus)):
                 # inputs of this cycle, the same for every machine
                 sim.c[trace_in, 0, :] = stimulus[step][:, None] * np.uint8(255)
                 sim.c[ram_rd_data, 0, :] = tag_ram.read_data()
+                for macro, model in models.items():
+                    sim.c[ports.inputs[f'{macro}.rd_data'], 0, :] = model.rd_out
 
                 # one propagation, split so that each segment carries one fault
                 c_prop_2v_cpu(sim.ops[bounds[0]:bounds[1]], sim.c_locs, sim.c, -1, sim._full_mask, 2)
@@ -399,7 +506,11 @@ def main():
                                          else differing(shadow_obs, shadow_labels, slot))
                 # a row write counts only where either machine writes
                 writes = unpack(sim.c, ram['wr_en'], args.sims)[0].astype(bool)
-                ram_diff = differs(ram_wr_obs) & (writes | writes[0]) & ~fenced & open_slots
+                ram_diff = differs(ram_wr_obs) & (writes | writes[0])
+                for macro, locations in regfile_wr_obs.items():
+                    writes = unpack(sim.c, regfile_ports[macro]['wr_en'], args.sims)[0].astype(bool)
+                    ram_diff |= differs(locations) & (writes | writes[0])
+                ram_diff &= ~fenced & open_slots
                 state['ram_write'][ram_diff & (state['ram_write'] < 0)] = cycle
                 state['detected'][open_slots & own[0].astype(bool)] = cycle
                 for slot in np.flatnonzero(differs(trace_out) & ~fenced & open_slots):
@@ -412,6 +523,7 @@ def main():
                               to_int(values['rd_index']), values['wr_en'][0].astype(bool),
                               to_int(values['wr_bank']), to_int(values['wr_index']),
                               sim.c[ram['wr_data'], 0, :])
+                clock_regfiles(sim, models, regfile_ports, args.sims)
                 sim.c[sim.ppi_c_locs] = sim.c[sim.ppo_c_locs]
 
                 cycle += 1
@@ -443,7 +555,9 @@ def main():
         'batch_times': batch_times, 'seconds': time.time() - start,
         'cell_rise': toggle_rise[sim.c_locs[cell_lines]], 'cell_fall': toggle_fall[sim.c_locs[cell_lines]],
         'scope_rise': toggle_rise[sim.c_locs[scope_lines]],
-        'scope_fall': toggle_fall[sim.c_locs[scope_lines]]}
+        'scope_fall': toggle_fall[sim.c_locs[scope_lines]],
+        'core_rise': toggle_rise[sim.c_locs[core_lines]],
+        'core_fall': toggle_fall[sim.c_locs[core_lines]]}
     with open(args.partial, 'wb') as stored:
         pickle.dump(partial, stored)
 
@@ -508,12 +622,13 @@ def write_report(path, partials):
         f'never reaching an output of its copy: {len(silent)}',
         f'  of which never activated: {len(never_active)}',
         f'reaching an output of its copy, neither detected nor escaped: {len(masked)}',
-        f'unfenced tag RAM write difference without detection: {len(ram_only)}',
+        f'unfenced RAM write difference without detection: {len(ram_only)}',
         f'detected or never reaching an output: {100 * share:.2f} %'
         + (f' (95 % interval +-{100 * margin:.2f})' if margin else '') + ' against 99 %',
         f'detected alone: {100 * len(detected) / count:.2f} %',
         f'toggle coverage, every cell output: {coverage("cell"):.2f} %',
         f'toggle coverage, cells in scope: {coverage("scope"):.2f} %',
+        f'toggle coverage, cells of the two cores: {coverage("core"):.2f} %',
         f'batches: {first["batches"]} of {first["sims"] - 1} faults in {len(partials)} processes, '
         f'{batch_seconds:.0f} s per full batch, every fault would take {full_batches} batches',
         f'run time: {max(partial["seconds"] for partial in partials):.0f} s',
@@ -527,7 +642,7 @@ def write_report(path, partials):
     for fault, record in masked:
         lines.append(f'  {fault[0]} stuck-at-{fault[2]} ({fault[1]} copy): first reached in cycle '
                      f'{record["reached"]} at {" ".join(record["reach_ports"])}')
-    lines.append('unfenced tag RAM write difference without detection:')
+    lines.append('unfenced RAM write difference without detection:')
     for fault, record in ram_only:
         lines.append(f'  {fault[0]} stuck-at-{fault[2]} ({fault[1]} copy): cycle {record["ram_write"]}')
     with open(path, 'w') as report:
