@@ -378,8 +378,6 @@ Targets missed and features not yet built:
   is low in both machines (`make kyupy-explain`). Only 30% of cell outputs toggle in the
   sequence (the write-back queues hold 182,000 of the 403,000 that never do), every fault would
   take about 130 CPU-hours, so the figure rests on a sample, and a run needs about 10 GB.
-- `make netlist-sim`, with its fault-line and payload checks, has not run on the current
-  netlist: the Icarus compile needs 4.6 GB and did not finish in 48 CPU-minutes.
 - `make coverage` misses 22 of 373 cover bins (listed in the test plan). No test yet reaches a
   merge that meets a corrected word, an address or a generation mismatch, an array-test row
   mismatch, or the read queue full with no CompAck held, and `data_rmw_w_wait` never had W
@@ -485,7 +483,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
 | `test-ram-block-gates` | the tag-RAM and line-data unit testbenches on the routed RAM block, cells flattened into their Liberty functions and macros on the project's models (not in CI) |
 | `coverage` | unit and top-level testbenches built with Verilator coverage, every run merged, line, branch and toggle per RTL file and every cover bin reported by `dv/cov/cov_report.py` (not in CI) |
-| `kyupy`, `kyupy-explain`, `netlist-sim` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy (about 10 GB), the listed faults simulated again with their first differences, and that netlist started from X in Icarus (not in CI; needs Python 3.12 or later for Kyupy) |
+| `kyupy`, `kyupy-toggles`, `kyupy-explain` | stuck-at fault simulation of a reduced slice's duplicated pipeline with Kyupy, the toggle coverage of its input sequence, and the listed faults simulated again with their first differences (not in CI; needs Python 3.12 or later for Kyupy) |
 | `format` | rewrites every RTL and testbench source with Verible and the project's flags |
 
 ## Layout
