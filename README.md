@@ -270,12 +270,29 @@ covered in the known issues.
 
 Targets missed and features not yet built:
 
-- Line data: two new and one existing top-level test fail and are listed as known failures.
-  `data_addr_row` seed 1 sees the fault line three cycles after the fatal cycle of its first
-  row-address round (the requirement is two; its other rounds take one and two cycles).
-  `rdq_fault_interleaved` fails on a scoreboard report of an unexpected CompData FAULT (agent 1,
-  TxnID 104) after the line-data change; it passed before it. Neither is analysed, so neither is
-  known to be a design fault or a testbench fault.
+- The full-size slice now finishes synthesis (`make sta`, 36 minutes, 5.2 GB): 743,138 cells
+  (main core tracker 114,985, snoop unit 67,943, AXI manager 69,509, SF pipeline 24,381, ingress
+  20,629), about 2.97 million for four slices. It misses 2.5 ns: WNS -411.0 ps, TNS -2,476,897
+  ps, the ten worst paths all from the tracker free count (`u_pool/free_count_reg`) to the
+  reservations (-411.0, -410.3, -378.4, -373.4), the class totals (-383.5, -376.9, -366.5) and
+  the tracker's request registers (-365.0). The reduced slice also has new misses at the
+  fakeregfile write-mask pins (-201.3 ps) and at `m_axi_wstrb` (-75.7 ps), see the table below.
+- A second stage I rework (admission margin a cycle ahead, reservation needs decoded on arrival,
+  the free count kept as a register) passed its unit tests but was not merged, because the whole
+  top-level list could not be run on it in this round; the figures above are without it.
+- The RAM block (`chx_ram_block`, the tag RAM and the line-data buffer in one unit, tag-RAM write
+  captured on the falling edge) did not reach a routed layout: `make pnr-chx_ram_block` stopped in
+  clock-tree synthesis at the flow's hold-buffer limit (13,019 buffers, worst hold -206 ps). The
+  cause is the clock insertion delay (802 ps to registers, 490 ps to macro clock pins at WC)
+  against inputs launched 200 ps after the ideal edge. `make test-ram-block-gates` has no routed
+  netlist to run; the fault manager was not laid out again.
+- At the reduced sizes of the gate-level bench the line-data buffer's 128-row reset sweep can
+  still be running when traffic starts, and `a_sweep_quiet` fires (for example `random_mix` seed 1
+  of `make gates` at cycle 233); six of ten gate-level runs stop on it. Not yet analysed for the
+  full size.
+- Kyupy was not run on the current design: the recorded stimulus of 19 tests toggles 45.94% of
+  the two cores' cell outputs against the 90% asked for, and one pass over it would take about 8.5
+  hours. The line-data buffer proof (`formal-dbuf-prove`) has no concurrent twin in Verilator.
 - The line-data change was not timed, synthesized or laid out. The timing and cell figures below
   and the gate-level, Kyupy and coverage figures describe the design before it. The single points
   of the line-data path are listed in the microarchitecture (Single points): a word exactly four
