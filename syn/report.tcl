@@ -3,8 +3,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Resets are unbuffered before placement, so only data pins are timed.
-set_false_path -from [get_ports rst_n]
+source [file join [file dirname [info script]] ideal_reset.tcl]
+chx_ideal_reset rst_n
 
 report_wns
 report_tns

@@ -7,8 +7,8 @@ read_verilog $::env(CHX_NETLIST)
 link_design $::env(CHX_TOP)
 read_sdc $::env(CHX_SDC)
 
-# Resets are unbuffered before placement, so only data pins are timed.
-set_false_path -from [get_ports rst_n]
+source [file join [file dirname [info script]] ideal_reset.tcl]
+chx_ideal_reset rst_n
 
 # The unit of a cell is its instance path, two levels deep at most. Modules that synthesis
 # flattened leave their instance names in the cell name, joined by dots, so dots count as levels.
