@@ -216,8 +216,8 @@ Credits and buffers
 Every channel is credit flow controlled. A sender starts with zero credits. After reset and the
 tag-RAM sweep the slice returns one credit per cycle on each inbound channel until it has
 returned its buffer depth: 16 on ``s_req``, 8 on each ``s_rsp`` lane and 8 on ``s_dat``. The
-testbench's agents return their own depths on ``m_snp``, ``m_rsp`` and ``m_dat`` after reset.
-A flit is sent only with a credit in hand and is never refused. A two-beat data transfer uses
+testbench's agents return their own depths on ``m_snp``, ``m_rsp`` and ``m_dat`` at any time after
+``rst_n`` rises, the sweep included. A flit is sent only with a credit in hand and is never refused. A two-beat data transfer uses
 two credits.
 
 The two ``s_rsp`` lanes are independent, each with its own credits, and any response may use
@@ -712,7 +712,8 @@ forwarder, which cannot tell an exclusive read from a plain one, so the status c
 about exclusivity, and CompData from the home is sent with OK as well for the same reason. The
 read sets the monitor whatever its completion status. It also never leaves another agent unique.
 A ReadShared always downgrades a holder in E or M to S or O, and an exclusive ReadOnce that finds
-a unique holder sends SnpSharedFwd in place of SnpOnceFwd. A later store by that holder therefore
+a unique holder sends SnpSharedFwd in place of SnpOnceFwd, and the entry becomes Owned, owner
+kept. A later store by that holder therefore
 needs a unique request, which clears the monitor.
 
 The outcome wherever exclusives meet on one line follows from the table. For example, clusters 1
@@ -1760,8 +1761,10 @@ memory latency, reads and writes                120 cycles from the AR or last W
                                                 handshake to the first R beat or B
 AXI ready signals                               always high
 fabric link, every channel and credit return    2 cycles each way
-snoop answer                                    1 to 16 cycles after the snoop, uniform
-CompAck                                         1 to 8 cycles after the data, uniform
+snoop answer                                    1 to 16 cycles after the snoop, uniform,
+                                                counted at the agent, before the link back
+CompAck                                         1 to 8 cycles after the data, uniform,
+                                                counted at the agent, before the link back
 agents' buffer depths                           8 on each of ``m_snp``, ``m_rsp`` and
                                                 ``m_dat``
 requests per agent                              up to 16 outstanding
@@ -1769,10 +1772,17 @@ WriteUnique                                     unordered, half of them partial
 ==============================================  ========================================
 
 The clusters send ReadShared, ReadUnique, CleanUnique, Evict and WriteBack, and the I/O agents
-send ReadOnce and WriteUnique. Each slice is loaded alone, and the other three slices get no
-traffic. The throughput tests also run the same mix with every miss a memory read, with a 3-cycle
-fabric link, and with the shares of dirty lines raised so that CleanUnique and ReadShared meet O
-and M holders often.
+send ReadOnce and WriteUnique. A cluster stores to each line it gets by ReadUnique or
+CleanUnique, and to no other line. Lines are drawn at random, so requests of different agents
+can meet on one line. Each slice is loaded alone, and the other three slices get no traffic.
+
+The throughput tests also run three variants of this traffic:
+
+* every miss a memory read: WriteBack and WriteUnique left out, the other shares scaled up, hit
+  rates kept (``throughput_allread``);
+* a 3-cycle fabric link (``throughput_link3``);
+* dirty lines raised: hits are taken on lines held in O or M wherever one is free
+  (``throughput_owned``).
 
 Reset
 -----
@@ -2528,7 +2538,8 @@ offset   register         bits     field               access  reset       meani
 
 All other offsets, including 0x01C to 0x03C, 0x058 to 0x07C, 0x0A0 to 0x0BC, 0x0DC to 0x0FC
 and 0x110 to 0xFFC, answer PSLVERR. The C register header mirrors this table with offsets,
-masks and shifts.
+masks and shifts. Builds with fewer sets keep only the set bits they have. The others read zero
+and ignore writes.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
