@@ -214,8 +214,8 @@ Credits and buffers
 -------------------
 
 Every channel is credit flow controlled. A sender starts with zero credits. After reset and the
-tag-RAM sweep the slice returns one credit per cycle on each inbound channel until it has
-returned its buffer depth: 16 on ``s_req``, 8 on each ``s_rsp`` lane and 8 on ``s_dat``. The
+reset sweep (see `Reset`_) the slice returns one credit per cycle on each inbound channel until it
+has returned its buffer depth: 16 on ``s_req``, 8 on each ``s_rsp`` lane and 8 on ``s_dat``. The
 testbench's agents return their own depths on ``m_snp``, ``m_rsp`` and ``m_dat`` after reset.
 A flit is sent only with a credit in hand and is never refused. A two-beat data transfer uses
 two credits.
@@ -1028,9 +1028,10 @@ one. The pointer carries a 2-bit lap count that advances in Gray order (00, 01, 
 the pointer wraps to slot 0. Every R beat leaves in exactly one CompData beat on ``m_dat``, with
 status OK or FAULT, and its slot is free again once that beat has left the core.
 
-Reset does not clear the macros or the FIFO directly. Instead, within 128 cycles of reset and
-before any command can arrive, the buffer writes every row of both banks with a poison beat, and
-every FIFO slot is written with a poison beat as well. A poison word has data zero and check bits
+Reset does not clear the macros or the FIFO directly. Instead, in the 128 cycles after reset,
+which are part of the reset sweep (see `Reset`_) so that no command can arrive before they end,
+the buffer writes every row of both banks with a poison beat, and every FIFO slot is written with
+a poison beat as well. A poison word has data zero and check bits
 that make it uncorrectable against every expected generation (see `Code`_), so a row or slot not
 written since reset can never pass as data. Whatever the storage held before a reset, or after
 power-up, raises no event unless it is read.
@@ -1786,12 +1787,16 @@ While ``rst_n`` is low, every output is idle: no flit valid, no credit, ``ARVALI
 ``AWVALID``, ``WVALID``, ``RREADY``, ``BREADY`` and ``PREADY`` low, ``fault`` and ``irq`` low.
 Reset frees every tracker, empties every buffer and forgets every owed retry and grant. The
 line-data buffer and the read-data FIFO keep their bits, which no reader checks before they are
-written again (see `Storage`_). After
-``rst_n`` rises, each slice writes all 1,024 sets as invalid, one per cycle, and then sets
-STATUS.ready. Only then does it return credits, one per cycle on each inbound channel: 16 on
+written again (see `Storage`_).
+
+After ``rst_n`` rises, each slice runs its reset sweep. It writes every set as invalid, one per
+cycle, and at the same time the line-data buffer writes its 128 rows with poison, one per cycle.
+The sweep ends when both are done, which is after as many cycles as the larger of the set count and
+128 (1,024 cycles at full size, and 128 cycles in a build with 64 sets). The slice then sets
+STATUS.ready, and only then does it return credits, one per cycle on each inbound channel: 16 on
 ``s_req``, 8 on each ``s_rsp`` lane and 8 on ``s_dat``. The first credit reaches the port within
-1,100 cycles of reset release. No port accepts a transfer while the logic behind it is in reset
-or sweeping, because no agent holds a credit and no APB transfer completes.
+1,100 cycles of reset release at every size. No port accepts a transfer while the logic behind it
+is in reset or sweeping, because no agent holds a credit and no APB transfer completes.
 
 The payload outputs are known from the first clock edge with ``rst_n`` low on, whatever the
 inputs carry in reset. The flits and the AR and AW IDs and addresses are zero after that edge.

@@ -795,10 +795,15 @@ earlier use, whose generation differs in one bit (one or three uses back, a mism
 The macros are not reset. From reset on, the buffer runs its own sweep and writes every row of
 both banks with the poison beat (data zero, check bits the fold of the row's own place with
 generation 00 and pattern 0x05 added, index bits correct), one row per cycle, 128 cycles in all,
-and the FIFO slots likewise. The sweep ends well inside the tag-RAM reset sweep, so no command can
-meet it, and a bound checker asserts that no buffer command is compared while it runs. The poison
-is uncorrectable against every generation, so a row that no write has reached since reset never
-reads as data.
+and the FIFO slots likewise. It starts with the main reset, in the same cycle as the main core's
+tag-RAM sweep, and ingress counts that sweep as done only after the larger of ``NUM_SETS`` and the
+buffer's rows (parameter ``DATA_ROWS`` of ``chx_ingress`` and ``chx_slice_core``, 128) have gone
+by. At full size the tag-RAM sweep is the longer one. With fewer sets, as in a build with 64 sets,
+ingress goes on counting in laps of the sets without issuing passes until the buffer's last row is
+written. Every credit, PCrdGrant, ``RREADY`` and ``BREADY`` waits for ``sweep_done``, so no
+command can meet the buffer's sweep, and a bound checker asserts that no buffer command is compared
+while it runs. The poison is uncorrectable against every generation, so a row that no write has
+reached since reset never reads as data.
 
 Write pipeline
 ~~~~~~~~~~~~~~

@@ -7,6 +7,10 @@
 module chx_gate_reset_tb;
 
   localparam RUN_CYCLES = 1200;
+  // The reset sweep lasts at least as long as the line-data buffer's sweep of its rows at every
+  // size, and the first request credit comes after it and within the specification's bound.
+  localparam DATA_ROWS = 1 << `CHX_DBL_W;
+  localparam FIRST_CREDIT_LIMIT = 1100;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -235,7 +239,15 @@ module chx_gate_reset_tb;
     $display("cycles after release with an unknown output: control %0d, flits %0d, AR and AW %0d, W and PRDATA %0d",
              unknown_control, unknown_flits, unknown_addresses, unknown_payload);
     $display("cycles after release with fault not low: %0d of %0d", fault_cycles, RUN_CYCLES);
-    if (errors == 0 && first_credit >= 0) begin
+    if (first_credit < 0) begin
+      $display("no s_req credit within %0d cycles", RUN_CYCLES);
+      errors = errors + 1;
+    end else if (first_credit <= DATA_ROWS || first_credit > FIRST_CREDIT_LIMIT) begin
+      $display("first s_req credit outside %0d to %0d cycles after reset release", DATA_ROWS + 1,
+               FIRST_CREDIT_LIMIT);
+      errors = errors + 1;
+    end
+    if (errors == 0) begin
       $display("PASS");
     end else begin
       $display("FAIL: %0d errors", errors);

@@ -5,8 +5,10 @@
 module chx_ingress_sva #(
     parameter SLICE_ID           = 0,
     parameter TRK_W              = 6,
+    parameter NUM_SETS           = `CHX_NUM_SETS,
     parameter SET_W              = `CHX_SET_W,
     parameter REQ_DEPTH          = `CHX_REQ_DEPTH,
+    parameter DATA_ROWS          = 1 << `CHX_DBL_W,
     // s_req credits that the fabric keeps back from general first sends, and from all first sends
     parameter GENERAL_RESERVE    = 2,
     parameter FIRST_SEND_RESERVE = 1
@@ -134,10 +136,26 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       sweep_done && scrub_first && !rpl_take |-> scrub_take);
 
-  // sweep
+  // sweep: a pass for every set, then nothing until the line-data buffer's rows are swept too
+  localparam int SWEEP_CYCLES = NUM_SETS > DATA_ROWS ? NUM_SETS : DATA_ROWS;
+  int sweep_cycle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sweep_cycle <= 0;
+    else if (!sweep_done) sweep_cycle <= sweep_cycle + 1;
+  end
+
   a_sweep_every_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      !sweep_done |-> iss_valid && iss_kind == `CHX_PASS_SWEEP);
+      !sweep_done && sweep_cycle < NUM_SETS |-> iss_valid && iss_kind == `CHX_PASS_SWEEP);
+
+  a_sweep_row_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      !sweep_done && sweep_cycle >= NUM_SETS |-> !iss_valid);
+
+  a_sweep_length :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      sweep_done == (sweep_cycle == SWEEP_CYCLES));
 
   a_sweep_done_holds :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) sweep_done |=> sweep_done);
@@ -593,8 +611,10 @@ endmodule
 bind chx_ingress chx_ingress_sva #(
     .SLICE_ID (SLICE_ID),
     .TRK_W    (TRK_W),
+    .NUM_SETS (NUM_SETS),
     .SET_W    (SET_W),
-    .REQ_DEPTH(REQ_DEPTH)
+    .REQ_DEPTH(REQ_DEPTH),
+    .DATA_ROWS(DATA_ROWS)
 ) u_ingress_sva (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -14,7 +14,9 @@ module chx_ingress #(
     parameter TRK_W     = 6,
     parameter NUM_SETS  = `CHX_NUM_SETS,
     parameter SET_W     = `CHX_SET_W,
-    parameter REQ_DEPTH = `CHX_REQ_DEPTH
+    parameter REQ_DEPTH = `CHX_REQ_DEPTH,
+    // rows that the shell's line-data buffer poisons after reset, one per cycle
+    parameter DATA_ROWS = 1 << `CHX_DBL_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -103,6 +105,10 @@ module chx_ingress #(
   reg                       sweep_done_reg;
   reg     [      CRD_W-1:0] crd_owed_reg;
   reg                       crd_reg;
+
+  // sweep still issuing passes, and its last cycle
+  wire                      sweep_passing;
+  wire                      sweep_last;
 
   // bank and set checks
   function path_clear;
@@ -428,7 +434,7 @@ module chx_ingress #(
   end
 
   // stage I outputs
-  wire sweep_go = ~sweep_done_reg;
+  wire sweep_go = ~sweep_done_reg & sweep_passing;
   wire [SET_W-1:0] walk_set = sweep_go ? sweep_set_reg : scrub_set;
   wire [`CHX_LINE_W-1:0] walk_line = {
     {(`CHX_LINE_W - SET_LSB - SET_W) {1'b0}}, walk_set, SLICE_ID[SET_LSB-1:0]
@@ -526,16 +532,42 @@ module chx_ingress #(
     last_set_reg <= chosen_set;
   end
 
-  // reset sweep, one set per cycle
+  // Reset sweep, one set per cycle. The line-data buffer poisons its rows from the same reset and
+  // drops any command that meets its sweep, so with fewer sets than rows the count goes on in
+  // laps of the sets, without passes, until its last row is written. Only then is the sweep done.
   always @(posedge clk) begin
     if (!rst_n) begin
       sweep_set_reg  <= {SET_W{1'b0}};
       sweep_done_reg <= 1'b0;
-    end else if (sweep_go) begin
+    end else if (!sweep_done_reg) begin
       sweep_set_reg <= sweep_set_reg + 1'b1;
-      if (sweep_set_reg == NUM_SETS[SET_W-1:0] - 1'b1) sweep_done_reg <= 1'b1;
+      if (sweep_last) sweep_done_reg <= 1'b1;
     end
   end
+
+  wire sweep_set_last = (sweep_set_reg == NUM_SETS[SET_W-1:0] - 1'b1);
+
+  generate
+    if (DATA_ROWS > NUM_SETS) begin : g_row_laps
+      localparam LAPS = (DATA_ROWS + NUM_SETS - 1) / NUM_SETS;
+      localparam LAP_W = $clog2(LAPS);
+      reg [LAP_W-1:0] sweep_lap_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sweep_lap_reg <= {LAP_W{1'b0}};
+        end else if (!sweep_done_reg && sweep_set_last) begin
+          sweep_lap_reg <= sweep_lap_reg + 1'b1;
+        end
+      end
+
+      assign sweep_passing = (sweep_lap_reg == {LAP_W{1'b0}});
+      assign sweep_last = sweep_set_last & (sweep_lap_reg == LAPS[LAP_W-1:0] - 1'b1);
+    end else begin : g_sets_only
+      assign sweep_passing = 1'b1;
+      assign sweep_last = sweep_set_last;
+    end
+  endgenerate
 
   assign sweep_done = sweep_done_reg;
 
@@ -562,7 +594,7 @@ module chx_ingress #(
       crd_reg      <= 1'b0;
     end else begin
       crd_reg <= crd_pulse;
-      if (sweep_go && sweep_set_reg == NUM_SETS[SET_W-1:0] - 1'b1) begin
+      if (!sweep_done_reg && sweep_last) begin
         crd_owed_reg <= REQ_DEPTH[CRD_W-1:0];
       end else begin
         crd_owed_reg <= crd_owed_reg + freed - {{(CRD_W - 1) {1'b0}}, crd_pulse};

@@ -20,7 +20,8 @@ module chx_slice_core #(
     parameter AXI_RD_IDS = `CHX_AXI_RD_IDS,
     parameter AXI_WR_IDS = `CHX_AXI_WR_IDS,
     parameter RDQ_DEPTH  = `CHX_RDQ_DEPTH,
-    parameter RDQ_W      = `CHX_RDQ_W
+    parameter RDQ_W      = `CHX_RDQ_W,
+    parameter DATA_ROWS  = 1 << `CHX_DBL_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -335,7 +336,8 @@ module chx_slice_core #(
       .TRK_W    (TRK_W),
       .NUM_SETS (NUM_SETS),
       .SET_W    (SET_W),
-      .REQ_DEPTH(REQ_DEPTH)
+      .REQ_DEPTH(REQ_DEPTH),
+      .DATA_ROWS(DATA_ROWS)
   ) u_ingress (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -5,9 +5,10 @@ align
 
 [options]
 bmc: mode bmc
-# Reset holds for 4 cycles and the 4-set sweep ends by cycle 8. Credits then return one per cycle,
-# a request can issue by cycle 12 and its first snoop or read leaves within 10 cycles, and the
-# shadow follows 2 cycles later, so 30 steps cover the sweep, the pipeline and a first transaction.
+# Reset holds for 4 cycles. The harness has no line-data buffer for the cores to wait for, so the
+# 4-set sweep ends by cycle 8. Credits then return one per cycle, a request can issue by cycle 12
+# and its first snoop or read leaves within 10 cycles, and the shadow follows 2 cycles later, so 30
+# steps cover the sweep, the pipeline and a first transaction.
 bmc: depth 30
 bmc: timeout 2400
 # A counterexample stays an AIGER witness (engine_0/trace.aiw): replaying it through an SMT solver

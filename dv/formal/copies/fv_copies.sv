@@ -266,13 +266,16 @@ module fv_copies #(
   wire [WAY_W:0] shadow_ev_ecc_ce_count;
   wire [WAY_W:0] shadow_ev_ecc_ue_count;
 
+  // There is no line-data buffer here, so the cores end their sweep with the last set and do not
+  // wait for the buffer's rows.
   chx_slice_core #(
       .NUM_TRK (NUM_TRK),
       .TRK_W   (TRK_W),
       .NUM_SETS (NUM_SETS),
       .SET_W    (SET_W),
       .RDQ_DEPTH(RDQ_DEPTH),
-      .RDQ_W    (RDQ_W)
+      .RDQ_W    (RDQ_W),
+      .DATA_ROWS(0)
   ) u_main (
       .clk  (clk),
       .rst_n(rst_n),
@@ -374,7 +377,8 @@ module fv_copies #(
       .NUM_SETS (NUM_SETS),
       .SET_W    (SET_W),
       .RDQ_DEPTH(RDQ_DEPTH),
-      .RDQ_W    (RDQ_W)
+      .RDQ_W    (RDQ_W),
+      .DATA_ROWS(0)
   ) u_shadow (
       .clk  (clk),
       .rst_n(rst_stage2_reg),

@@ -13,6 +13,9 @@ module tb_sf_pipe #(
 
   localparam SLICE_ID = 1;
   localparam REQ_DEPTH = 16;
+  // the reset sweep lasts as long as the longer of the tag sweep and the line-data buffer's
+  localparam DATA_ROWS = 1 << `CHX_DBL_W;
+  localparam SWEEP_CYCLES = NUM_SETS > DATA_ROWS ? NUM_SETS : DATA_ROWS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -964,7 +967,7 @@ module tb_sf_pipe #(
     fabric_credits = 0;
     credits_returned = 0;
     next_rst_n = 1;
-    wait_cycles(NUM_SETS + 30);
+    wait_cycles(SWEEP_CYCLES + 30);
     check(credits_returned == REQ_DEPTH, $sformatf("%0d credits after reset", credits_returned));
   endtask
 
@@ -992,7 +995,7 @@ module tb_sf_pipe #(
     next_rst_n = 0;
     wait_cycles(6);
     next_rst_n = 1;
-    wait_cycles(NUM_SETS + 30);
+    wait_cycles(SWEEP_CYCLES + 30);
     check(sweep_done, "sweep done");
     check(credits_returned == REQ_DEPTH, $sformatf("%0d credits after reset", credits_returned));
 
