@@ -155,6 +155,10 @@ module chx_sf_decide #(
   wire quarantined = any_ue | quar_hit;
   assign broadcast = is_request & ~request_error & ~park & ~excl_fail & ~hit & quarantined;
 
+  // A WriteBack writes memory only for a requester that is present, or counted present on a
+  // quarantined miss. One that writes nothing must leave other agents' monitors alone too.
+  wire write_back_writes = op_write_back & (req_present | broadcast);
+
   // allocation on a miss
   wire read_unique_path = op_read_unique | (op_clean_unique & ~req_present);
   wire allocate = ~hit & ~quarantined & ~excl_fail & (op_read_shared | read_unique_path);
@@ -385,8 +389,8 @@ module chx_sf_decide #(
       d_plan[`CHX_PLAN_RSP_OP]  = op_write_back ? `CHX_RSP_COMP_DBID_RESP : `CHX_RSP_COMP;
       d_plan[`CHX_PLAN_STATE]   = `CHX_ST_I;
       d_plan[`CHX_PLAN_DATA_IN] = op_write_back;
-      d_plan[`CHX_PLAN_MEMWR]   = op_write_back & (req_present | broadcast);
-      d_plan[`CHX_PLAN_MON_CLR] = op_write_back;
+      d_plan[`CHX_PLAN_MEMWR]   = write_back_writes;
+      d_plan[`CHX_PLAN_MON_CLR] = write_back_writes;
       if (req_present) begin
         write_entry = 1'b1;
         new_entry[`CHX_DIR_PRES] = removed_pres;

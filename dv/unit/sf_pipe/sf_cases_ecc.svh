@@ -48,6 +48,25 @@ always @(negedge clk) begin
   end
 end
 
+// The whole plan of a WriteBack or Evict, written out here rather than taken from the model.
+function automatic bit copy_back_plan(bit [11:0] key, bit write_back, bit write, bit spread);
+  bit [`CHX_PLAN_W-1:0] want = '0;
+  want[`CHX_PLAN_RSP_NOW] = 1;
+  want[`CHX_PLAN_RSP_OP]  = write_back ? `CHX_RSP_COMP_DBID_RESP : `CHX_RSP_COMP;
+  want[`CHX_PLAN_STATE]   = `CHX_ST_I;
+  want[`CHX_PLAN_ERR]     = `CHX_ERR_OK;
+  want[`CHX_PLAN_DATA_IN] = write_back;
+  want[`CHX_PLAN_MEMWR]   = write;
+  want[`CHX_PLAN_MON_CLR] = write;
+  if (!dut_plan_by_key.exists(key)) return 0;
+  if (dut_plan_by_key[key] != want) begin
+    $display("copy-back plan %h want %h", dut_plan_by_key[key], want);
+    return 0;
+  end
+  return log_by_key[key].action == `CHX_ACT_RUN && log_by_key[key].broadcast == spread
+      && !log_by_key[key].snp_valid && !log_by_key[key].ar_valid;
+endfunction
+
 function automatic bit [11:0] next_key(int agent);
   return {4'(agent), next_txnid[agent]};
 endfunction
@@ -269,6 +288,24 @@ task automatic ecc_cases();
   check(log_by_key.exists(key) && log_by_key[key].plan[`CHX_PLAN_ERR] == `CHX_ERR_EXOK
         && log_by_key[key].plan[`CHX_PLAN_MON_CLR], "exclusive CleanUnique that passes");
   excl_hold_clean = 0;
+
+  // copy-back plans as the pipeline decided them: only a planned memory write clears monitors
+  key = next_key(0);
+  send(0, `CHX_OP_WRITE_BACK, make_line(clean_set, 700), 0, 0);
+  drain();
+  check(copy_back_plan(key, 1, 0, 0), "WriteBack from an absent requester writes and clears nothing");
+  key = next_key(2);
+  send(2, `CHX_OP_WRITE_BACK, make_line(clean_set, 700), 0, 0);
+  drain();
+  check(copy_back_plan(key, 1, 1, 0), "WriteBack from the owner writes and clears");
+  key = next_key(4);
+  send(4, `CHX_OP_WRITE_BACK, make_line(quar_set_a, 430), 0, 0);
+  drain();
+  check(copy_back_plan(key, 1, 1, 1), "WriteBack missing a quarantined set writes and clears");
+  key = next_key(3);
+  send(3, `CHX_OP_EVICT, make_line(clean_set, 200), 0, 0);
+  drain();
+  check(copy_back_plan(key, 0, 0, 0), "Evict from the owner clears nothing");
 
   // a full table: the next set to enter it raises the overflow event
   spill_set = 17 % NUM_SETS;

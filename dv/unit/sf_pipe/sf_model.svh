@@ -446,7 +446,8 @@ class sf_model;
           : `CHX_RSP_COMP;
           r.plan[`CHX_PLAN_DATA_IN] = opcode == `CHX_OP_WRITE_BACK;
           r.plan[`CHX_PLAN_MEMWR] = opcode == `CHX_OP_WRITE_BACK && ((holders & me) != 0 || r.broadcast);
-          r.plan[`CHX_PLAN_MON_CLR] = opcode == `CHX_OP_WRITE_BACK;
+          // only a WriteBack that plans a memory write clears other monitors
+          r.plan[`CHX_PLAN_MON_CLR] = r.plan[`CHX_PLAN_MEMWR];
           if ((holders & me) != 0) begin
             changes = 1;
             entry[`CHX_DIR_PRES] = rest;

@@ -434,6 +434,7 @@ module tb_sf_pipe #(
   int                          evictions = 0;
   int                          actions                  [       8];
   sf_result_t                  log_by_key               [bit        [11:0]];
+  bit         [`CHX_PLAN_W-1:0] dut_plan_by_key          [bit        [11:0]];
   longint                      issue_history            [       $];
   bit         [           1:0] bank_history             [       $];
   int                          set_history              [       $];
@@ -522,7 +523,10 @@ module tb_sf_pipe #(
       end
       if (r.broadcast && r.action == `CHX_ACT_RUN) broadcasts++;
       actions[r.action]++;
-      if (pass.kind == `CHX_PASS_NEW) log_by_key[key_of(pass.req)] = r;
+      if (pass.kind == `CHX_PASS_NEW) begin
+        log_by_key[key_of(pass.req)] = r;
+        dut_plan_by_key[key_of(pass.req)] = d_plan;
+      end
     end
 
     check(ev_ecc_ce_valid == r.ce && ev_ecc_ue_valid == r.ue && ev_ecc_index_err == r.index_err,
