@@ -696,6 +696,10 @@ failed exclusive store, reads without EXCL, Evict,        no change
 back-invalidation, error completions
 ========================================================  ========================================
 
+A WriteBack that misses a quarantined set counts its requester as present (see `Uncorrectable
+tags and set quarantine`_), so it plans a write and clears the other monitors. A WriteBack whose
+requester is absent plans no write and changes no monitor, whether or not its data is cancelled.
+
 An exclusive store passes when its pass finds the requester's monitor valid and set to the
 store's line. An exclusive CleanUnique also needs its requester present in the snoop-filter
 entry, because a CleanUnique from an absent requester would have to return data. A passing

@@ -257,6 +257,9 @@ The plan bits are in ``chx_defines.vh`` (``CHX_PLAN_*``). The tracker executes t
 * ``COMPACK``: hold the line until CompAck.
 * ``MON_SET``: set the requester's exclusive monitor to the line at this decision.
 * ``MON_CLR``: clear, at this decision, the monitor of every other agent that holds the line.
+  The decision sets it for ReadUnique, CleanUnique, WriteUnique and a ReadShared granted E. A
+  WriteBack sets it only together with ``MEMWR``, so one from an absent requester clears nothing.
+  A failed exclusive store never sets it.
 
 ``ERR`` is the status of the completion that the home sends itself (Comp, or CompData from
 memory): OK, EXOK for an exclusive request that passed, EXFAIL for one that failed, FAULT for a
@@ -274,9 +277,10 @@ tracker needs no other plan bit for it. ``ERR`` belongs to the Comp, so a DBIDRe
 carries OK whatever the plan says. The tracker also keeps the twelve exclusive monitors
 (``chx_excl_mon``). A RUN decision updates them at the end of cycle 4 from the entry's request
 and the plan, following the monitor table of the interface specification: an exclusive
-ReadShared or ReadOnce sets its agent's monitor, ReadUnique, CleanUnique, and WriteUnique or
-WriteBack with ``MEMWR`` clear every other agent's monitor on the line, and an exclusive
-CleanUnique or WriteUnique clears its own too. An exclusive store with EXFAIL changes nothing.
+ReadShared or ReadOnce sets its agent's monitor, ReadUnique, CleanUnique, WriteUnique or
+WriteBack with ``MEMWR``, and any other decision with ``MON_CLR``, clear every other agent's
+monitor on the line, and an exclusive CleanUnique or WriteUnique clears its own too. An exclusive
+store with EXFAIL changes nothing.
 
 A matched response or data transfer that is malformed (see `Matching by sender`_ and
 `Reports`_) faults the entry. The tracker then ends the transaction with Comp (status FAULT,
