@@ -220,6 +220,22 @@ reset_mid_traffic            Resets the node in mid-traffic and      idle output
                              starts an APB read and requests in the  one per cycle after the sweep,
                              first cycle after reset.                PREADY low during the sweep, first
                                                                      request behaves as at an idle slice
+reset_first_write            In each of 8 rounds, a 4-cycle reset,   request at the port in the cycle
+                             then agent 8's WriteUnique (whole line  after the third credit and issued
+                             and partial in turn) at ``s_req`` in    in the next, Comp OK, one memory
+                             the cycle after the third credit, data  write with the written bytes and
+                             sent as soon as DBIDResp arrives.       the others unchanged, no fault
+reset_first_read             In each of 20 rounds, a 4-cycle reset,  request timing as above, CompData
+                             then cluster 0's ReadShared of a line   status OK with memory's data, no
+                             no one holds in the cycle after the     fault
+                             third credit, memory answering the AR
+                             after 2 to 40 cycles.
+reset_after_fence            In each of 4 rounds, random traffic, a  no assertion, first request as
+                             pipeline test on the shadow's           above with status OK, eight more
+                             ``s_req_valid`` that fences a slice,    reads of the slice with status OK,
+                             3,000 cycles of traffic into the        no error completion after reset
+                             fenced slice, a 4-cycle reset, a first
+                             request, then traffic again.
 apb_registers                Reads and writes every register with    reset values, read-only fields,
                              every PSTRB pattern, then forces a      unmapped addresses, PSLVERR low,
                              configuration parity error.             parity error fatal with FAULT_CAUSE

@@ -237,6 +237,7 @@ class chx_tests;
         if (!found) run_cov(found);
         if (!found) run_wbq(found);
         if (!found) run_data(found);
+        if (!found) run_reset(found);
         if (!found) chx_log::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -264,4 +265,5 @@ class chx_tests;
   `include "chx_tests_cov.svh"
   `include "chx_tests_wbq.svh"
   `include "chx_tests_data.svh"
+  `include "chx_tests_reset.svh"
 endclass
