@@ -423,6 +423,13 @@ excl_silent_store         Design review row 5: an exclusive       SnpSharedFwd, 
                           ReadOnce of a line held E (and one      or M holder, which ends S or O, its
                           held M), then the holder's store races  store is a CleanUnique, no lost store
                           the exclusive WriteUnique.
+excl_copy_back_monitor    Cluster 0's WriteBack or Evict is held  a cancelled WriteBack and an Evict
+                          in the fabric while cluster 1 reads     leave cluster 1's monitor (EXOK, Comp
+                          the line exclusively, in one round      state E), a WriteBack that finds
+                          after cluster 2's ReadUnique took the   cluster 0 present clears it (EXFAIL,
+                          line from cluster 0 and in one round    Comp state I) and writes memory once
+                          without it, then cluster 1 stores
+                          exclusively.
 ue_own_pass               Cluster 1 holds a line M, the read of   cluster 0 gets cluster 1's counter, no
                           cluster 0 finds two flipped bits in     memory read, broadcast to clusters 1
                           the line's own way.                     to 7, UE_COUNT, UE_LOG, QUAR_COUNT

@@ -58,6 +58,7 @@ class chx_fabric;
   longint unsigned crd_out_link[4][3][$];
   bit crd_enable;
   bit mdat_hold;
+  int hold_req_agent = -1;  // first sends of this agent wait in req_q until released
 
   // First request after reset, sent in the cycle after the third s_req credit reaches the port,
   // the first cycle in which the reserve lets a general first send go
@@ -143,6 +144,7 @@ class chx_fabric;
     cb_beside.delete();
     ord_wait.delete();
     crd_enable = 0;
+    hold_req_agent = -1;
     drive_idle();
   endfunction
 
@@ -426,12 +428,14 @@ class chx_fabric;
   endfunction
 
   // The next request for the link: a resend, else the oldest first send that the credits in hand
-  // allow, so copy-backs pass general requests that wait for credits
+  // allow and no hold keeps back, so copy-backs pass general requests that wait for credits
   function int next_req(int slice);
     if (crd_req[slice] == 0) return -2;
     if (resend_q[slice].size() > 0) return -1;
     for (int i = 0; i < req_q[slice].size(); i++)
-      if (crd_req[slice] >= credits_needed(req_q[slice][i])) return i;
+      if (crd_req[slice] >= credits_needed(req_q[slice][i]) &&
+          int'(req_unpack(req_q[slice][i]).srcid) != hold_req_agent)
+        return i;
     return -2;
   endfunction
 

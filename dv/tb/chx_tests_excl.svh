@@ -245,6 +245,88 @@ task t_excl_silent_store();
   wait_txn(s);
 endtask
 
+// Data beats of one opcode from an agent since a cycle
+function int dat_beats_since(int op, int agent, longint unsigned since);
+  int n = 0;
+  foreach (env.fab.port_log[i]) begin
+    port_event_t e = env.fab.port_log[i];
+    dat_flit_t   d;
+    if (e.chan != CH_DAT || e.cycle < since) continue;
+    d = dat_unpack(e.bits);
+    if (d.opcode == 3'(op) && d.agent == 4'(agent)) n++;
+  end
+  return n;
+endfunction
+
+// STATE of the Comp that ended a request, -1 if none was sent
+function int comp_state(chx_txn t);
+  foreach (env.fab.port_log[i]) begin
+    port_event_t e = env.fab.port_log[i];
+    rsp_flit_t   r;
+    if (e.chan != CH_MRSP || e.slice != t.slice || e.cycle < t.start_cycle) continue;
+    r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+    if (r.opcode == `CHX_RSP_COMP && r.agent == 4'(t.agent) && r.txnid == t.txnid) return r.state;
+  end
+  return -1;
+endfunction
+
+// Cluster 0 gives up line x with a copy-back that the fabric holds. With ru set, cluster 2's
+// ReadUnique takes the line from cluster 0 first, so the copy-back finds cluster 0 absent. Then
+// cluster 1 reads x exclusively, the copy-back is let go, and cluster 1 stores exclusively.
+task copy_back_around_excl(string what, line_t x, bit dirty, bit ru, int status);
+  chx_txn cb, s;
+  longint unsigned since;
+
+  if (dirty) wait_txn(env.cl[0].store(x));
+  else wait_txn(env.cl[0].load(x));
+  expect_state(0, x, dirty ? `CHX_ST_M : `CHX_ST_E);
+  env.fab.hold_req_agent = 0;
+  cb = env.cl[0].evict(x);
+  if (cb.op != (dirty ? `CHX_OP_WRITE_BACK : `CHX_OP_EVICT))
+    chx_log::error($sformatf("%s: cluster 0 sent %s", what, req_name(cb.op)));
+
+  if (ru) begin
+    wait_txn(env.cl[2].store(x));
+    expect_eq({what, ": SnpUniqueFwd to cluster 0"}, count_snoops(`CHX_SNP_UNIQUE_FWD, x, 0), 1);
+    expect_state(2, x, `CHX_ST_M);
+  end
+  wait_txn(env.cl[1].load_excl(x));
+  expect_state(1, x, `CHX_ST_S);
+  expect_eq({what, ": SnpSharedFwd"}, count_snoops(`CHX_SNP_SHARED_FWD, x, ru ? 2 : 0), 1);
+  if (cb.done) chx_log::error($sformatf("%s: the copy-back ended while the fabric held it", what));
+
+  since = chx_log::cycle;
+  env.fab.hold_req_agent = -1;
+  wait_txn(cb);
+  if (dirty)
+    expect_eq({what, ": WriteBack beats"},
+              dat_beats_since(ru ? `CHX_DAT_CB_WR_CANCEL : `CHX_DAT_CB_WR_DATA, 0, since), 2);
+
+  s = env.cl[1].store_excl(x);
+  wait_txn(s);
+  expect_status(what, s, status);
+  expect_eq({what, ": Comp state"}, comp_state(s), status == `CHX_ERR_EXOK ? `CHX_ST_E : `CHX_ST_I);
+  expect_state(1, x, status == `CHX_ERR_EXOK ? `CHX_ST_M : `CHX_ST_S);
+endtask
+
+// Only a WriteBack that finds its requester present, and so writes memory, clears the other
+// monitors on its line. A WriteBack overtaken by another cluster's ReadUnique is cancelled and
+// leaves them, and an Evict never touches them.
+task t_excl_copy_back_monitor();
+  line_t x = mk(0, 30, 5);
+  line_t y = mk(1, 31, 5);
+  line_t z = mk(2, 32, 5);
+  line_t w = mk(3, 33, 5);
+  reset_dut();
+
+  copy_back_around_excl("cancelled WriteBack", x, 1, 1, `CHX_ERR_EXOK);
+  copy_back_around_excl("Evict of an absent requester", y, 0, 1, `CHX_ERR_EXOK);
+  copy_back_around_excl("Evict of a present requester", w, 0, 0, `CHX_ERR_EXOK);
+  copy_back_around_excl("WriteBack of a present requester", z, 1, 0, `CHX_ERR_EXFAIL);
+  cycles(300);
+  expect_eq("memory writes of the present WriteBack", writes_of(z), 1);
+endtask
+
 // Dispatch of the exclusive and tag-error tests
 task run_excl_ecc(output bit found);
   found = 1;
@@ -254,6 +336,7 @@ task run_excl_ecc(output bit found);
     "excl_two_slices":          t_excl_two_slices();
     "excl_backinv":             t_excl_backinv();
     "excl_silent_store":        t_excl_silent_store();
+    "excl_copy_back_monitor":   t_excl_copy_back_monitor();
     "ue_own_pass":              t_ue_own_pass();
     "ue_then_readunique":       t_ue_then_readunique();
     "ue_set_traffic":           t_ue_set_traffic();
