@@ -299,8 +299,8 @@ task copy_back_around_excl(string what, line_t x, bit dirty, bit ru, int status)
   env.fab.hold_req_agent = -1;
   wait_txn(cb);
   if (dirty)
-    expect_eq({what, ": WriteBack beats"},
-              dat_beats_since(ru ? `CHX_DAT_CB_WR_CANCEL : `CHX_DAT_CB_WR_DATA, 0, since), 2);
+    expect_eq({what, ": WriteBack beats"}, dat_beats_since(
+              ru ? `CHX_DAT_CB_WR_CANCEL : `CHX_DAT_CB_WR_DATA, 0, since), 2);
 
   s = env.cl[1].store_excl(x);
   wait_txn(s);

@@ -38,7 +38,8 @@ function void check_first_issue(int k, int round);
                 env.mon.first_pass_cycle[k] - 1
                 ));
   if (env.fab.open_crd_at[k] == 0 || arrival != env.fab.open_crd_at[k] + 1)
-    chx_log::error($sformatf("round %0d: first request not in the cycle after the third credit", round));
+    chx_log::error($sformatf(
+                   "round %0d: first request not in the cycle after the third credit", round));
   else if (env.mon.first_pass_cycle[k] != arrival + 2)
     chx_log::error($sformatf(
                    "round %0d: first request accepted in %0d, expected issue in %0d",
@@ -78,11 +79,14 @@ task t_reset_first_write();
     check_first_issue(k, round);
     for (int i = 0; i < 2000 && (writes_of(x) == writes || env.outstanding() > 0); i++) cycles(1);
     if (t.err != `CHX_ERR_OK)
-      chx_log::error($sformatf("round %0d: WriteUnique of %h completed with status %0d", round, x, t.err));
+      chx_log::error($sformatf(
+                     "round %0d: WriteUnique of %h completed with status %0d", round, x, t.err));
     if (writes_of(x) != writes + 1)
-      chx_log::error($sformatf("round %0d: %0d memory writes of %h, expected 1", round, writes_of(x) - writes, x));
+      chx_log::error(
+          $sformatf(
+          "round %0d: %0d memory writes of %h, expected 1", round, writes_of(x) - writes, x));
     want = merged(old_data, t.wdata, t.wmask);
-    got = env.mem[k].peek(x);
+    got  = env.mem[k].peek(x);
     if (got != want)
       chx_log::error($sformatf(
                      "round %0d: %s write of %h reached memory as %h, expected %h",
@@ -119,13 +123,10 @@ task t_reset_first_read();
                      cfg.rd_lat
                      ));
     else if (t.data != env.mem[k].peek(x))
-      chx_log::error($sformatf(
-                     "round %0d: CompData of %h is %h, memory holds %h",
-                     round,
-                     x,
-                     t.data,
-                     env.mem[k].peek(x)
-                     ));
+      chx_log::error(
+          $sformatf(
+          "round %0d: CompData of %h is %h, memory holds %h", round, x, t.data, env.mem[k].peek(x)
+          ));
   end
 endtask
 
@@ -167,7 +168,8 @@ task t_reset_after_fence();
                   c,
                   errors
                   ));
-    if (errors == 0) chx_log::error($sformatf("round %0d: no traffic reached the fenced slice", round));
+    if (errors == 0)
+      chx_log::error($sformatf("round %0d: no traffic reached the fenced slice", round));
 
     // reset and first access
     reset_short(k);
@@ -178,12 +180,14 @@ task t_reset_after_fence();
     wait_txn(t);
     check_first_issue(k, round);
     if (t.err != `CHX_ERR_OK)
-      chx_log::error($sformatf("round %0d: first request after reset answered with status %0d", round, t.err));
+      chx_log::error(
+          $sformatf("round %0d: first request after reset answered with status %0d", round, t.err));
 
     // the slice serves traffic again
     gen.stop = 0;
     cycles(1500);
-    for (int a = 0; a < 8; a++) probes.push_back(env.cl[a].load(mk(k, 56 + a, 600 + 8 * round + a)));
+    for (int a = 0; a < 8; a++)
+    probes.push_back(env.cl[a].load(mk(k, 56 + a, 600 + 8 * round + a)));
     foreach (probes[i]) begin
       wait_txn(probes[i]);
       if (probes[i].err != `CHX_ERR_OK)
