@@ -115,7 +115,9 @@ task reset_first_access(int k, bit write, int offset, bit [31:0] wdata, int agen
                 apb.waited
                 ));
   if (err) chx_log::error("APB transfer in the first cycle after reset answered with PSLVERR");
-  if (apb.waited < 1024) chx_log::error("APB transfer after reset completed before the sweep");
+  // the sweep lasts one cycle per set, and at least the 128 rows of the line-data buffer
+  if (apb.waited < ((`CHX_NUM_SETS > 128) ? `CHX_NUM_SETS : 128))
+    chx_log::error("APB transfer after reset completed before the sweep");
   if (write) void'(regm[k].write(offset, wdata, 4'hf));
   foreach (regm[j]) regm[j].set_status(1, 0, 0);
 
