@@ -298,9 +298,16 @@ task copy_back_around_excl(string what, line_t x, bit dirty, bit ru, int status)
   since = chx_log::cycle;
   env.fab.hold_req_agent = -1;
   wait_txn(cb);
-  if (dirty)
-    expect_eq({what, ": WriteBack beats"}, dat_beats_since(
-              ru ? `CHX_DAT_CB_WR_CANCEL : `CHX_DAT_CB_WR_DATA, 0, since), 2);
+
+  // the beats follow CompDBIDResp over the link, after the copy-back counts as done
+  if (dirty) begin
+    int beats = 0;
+    for (int i = 0; i < 50 && beats < 2; i++) begin
+      cycles(1);
+      beats = dat_beats_since(ru ? `CHX_DAT_CB_WR_CANCEL : `CHX_DAT_CB_WR_DATA, 0, since);
+    end
+    expect_eq({what, ": WriteBack beats"}, beats, 2);
+  end
 
   s = env.cl[1].store_excl(x);
   wait_txn(s);

@@ -281,14 +281,3 @@ cycle, with 48.5 trackers live on average (at most 57), 24.6 read IDs (at most 3
 IDs (at most 16). The two largest causes are structural: a request that may read memory reserves
 a read ID and an AR entry, and 75% of the mix may read while about 25% does, and the general class
 is near its limit of 55 trackers.
-
-## WriteBack of an absent requester and the exclusive monitors
-
-excl_copy_back_monitor, seed 1, is listed as known-fail and has not yet been run: its top-level
-build has not completed. In its first round cluster 0's WriteBack of line 0 of set 30 is held in
-the fabric while cluster 2's ReadUnique takes the line and cluster 1 reads it exclusively. The
-WriteBack then finds cluster 0 absent and is cancelled. By the monitor table of the interface
-specification (Exclusives) only a WriteBack that finds its requester present clears the other
-monitors, so cluster 1's exclusive CleanUnique must get Comp with EXOK and state E. The node is
-expected to answer EXFAIL, because its WriteBack pass clears the other monitors whether or not the
-requester is present. The reference model predicts EXOK, so the scoreboard also reports it.
