@@ -68,7 +68,9 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   fabric keeps a reserve of request credits (a general first send goes only with 3 in hand, a
   copy-back first send with 2, a resend with any), so held requests never take the whole buffer
   and copy-backs and resends always reach the slice. The first `s_req` credit after reset comes
-  late enough that the first request issues as at an idle slice.
+  late enough that the first request issues as at an idle slice. The
+  reset sweep lasts one cycle per set and at least the 128 rows of the line-data buffer, so a build
+  with fewer sets opens its credits only once every row is poisoned.
 - Eight-stage directory pipeline with no stall after issue, 16 Hsiao (42,35) decoders with
   in-line correction, stored set-index check, PLRU parity, pending-row bypass of the deferred
   row writes, tree PLRU with a busy-way mask and back-invalidation of victims.
@@ -84,7 +86,8 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   waited 32 cycles goes ahead of new requests), writes corrected rows back and quarantines a set
   with an uncorrectable entry.
 - Exclusive monitors (one per agent), exclusive reads that never leave another agent unique,
-  exclusive CleanUnique and WriteUnique with EXOK and EXFAIL.
+  exclusive CleanUnique and WriteUnique with EXOK and EXFAIL. A WriteBack clears other agents'
+  monitors only when its pass plans a memory write.
 - Every request flow of the specification: forwarding reads, the Owned state, two-phase
   ReadUnique and CleanUnique, CleanUnique served as ReadUnique, WriteBack with cancelled data,
   Evict, WriteUnique (full, partial, ordered), error completions for wrong-slice requests and
@@ -115,7 +118,8 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   entry is presented, with registered valids and a checked copy of the presented payload,
   deferred row writes. A W beat is presented once its AW is at the port or accepted, and a
   presented W beat whose own or whose AW's check fails keeps its valid but loses its strobes. Every core
-  checker stops at the fence and at a pipeline injection.
+  checker stops at the fence and at a pipeline injection, and stays stopped until its own copy is
+  in reset.
 - Fault manager: classification of the four fatal events, a ledger built only from compared
   events and port inputs that follows each read from its tracker into the read queue, a request
   mirror of 24 entries (the 16 request credits and 8 retries out, so it cannot overflow), and the
@@ -153,10 +157,10 @@ on the integrated design.
 | divergence to the last final response, random traffic | 64 cycles plus the memory bound (264 with the reference memory, 272 in `fault_rdq_random`) | worst 122 cycles (`fault_rdq_random`, reads in the queue at the divergence), 120 (`fault_portbuf_parity`), 114 (`inj_pipe_shadow_event`), 111 (`fault_safe_random`) | `test-top` (`fault_*`, `inj_*`, `quar_overflow_safe_state`) |
 | same, requests retried before the divergence | 64 cycles plus the memory bound | 54 cycles with four retries owed (`fault_retries_owed`); unit test worst 94 cycles (writes and copy-backs only), 82 (up to 43 reads queued), 101 (request mirror full) | `test-top` (`fault_retries_owed`), `test-fault-mgr` |
 | divergence placed in the compare cycle of a PCrdGrant | that cycle | that cycle, with the pipeline injection, also with 55 general trackers held by unanswered snoops (`divergence_at_grant`, `divergence_at_grant_hit`, `test-lockstep`) | `test-top`, `test-lockstep` (`inject_pipe`) |
-| reset released from X with the shadow's delay line holding X, ASAP7 netlist of the reduced slice in Icarus | no false divergence, no X on any output after reset | every input but the APB select and enable X during the 4 reset cycles, then every output known and `fault` low in all 1,200 cycles, first `s_req` credit 75 cycles after release (about 8 minutes, 7.7 GB), on the netlist synthesized before the stage I rework | `gate-reset` |
+| reset released from X with the shadow's delay line holding X, ASAP7 netlist of the reduced slice in Icarus | no false divergence, no X on any output after reset | every input but the APB select and enable X during the 4 reset cycles, then every output known and `fault` low in all 1,200 cycles, first `s_req` credit 75 cycles after release (about 8 minutes, 7.7 GB), on the netlist synthesized before the stage I rework and before the reset sweep waited for the line-data buffer's 128 rows; the bench now expects the first credit no earlier than 128 cycles after release (139 on the reduced RTL in Icarus), and was not rerun on a new netlist | `gate-reset` |
 | same, full-size RTL in Icarus | same | pass, first credit 1,035 cycles after release | `rtl-reset` |
 | top-level tests with slice 0 as its ASAP7 netlist (reduced sizes, 8-entry write-back queue, 493,386 cells) beside three RTL slices | traffic, a divergence and an array injection pass | all 9 runs pass (`smoke`, `divergence_fence`, `reset_x_no_false_divergence`, `random_mix` seeds 1 and 2, `fault_safe_force` seeds 1 and 2, `inj_array_double_read`, `inj_pipe_shadow_cycle`), as in `gates-rtl`; synthesis 17.3 minutes and 2.2 GB, flattening 2.8 minutes and 5.4 GB, testbench build 9.2 minutes and 6.9 GB, `random_mix` 122 s against 7.8 s in RTL | `gates` |
-| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.853 (`throughput_ref`) and 0.853 (`throughput_link2`), seed 1, with the line-data buffer | `test-top` (`throughput_ref`, `throughput_link2`) |
+| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.853 (`throughput_ref`) and 0.853 (`throughput_link2`), seed 1, with a generator in which requests never meet on a line (see known issues) | `test-top` (`throughput_ref`, `throughput_link2`) |
 | same, 3-cycle link | at least 0.85 | 0.812 (seed 1) | `test-top` (`throughput_link3`) |
 | same, every miss a memory read | at least 0.85 | 0.781 (seed 1) | `test-top` (`throughput_allread`) |
 | same, dirty holders raised | at least 0.85 | 0.858 (seed 1) | `test-top` (`throughput_owned`) |
@@ -171,7 +175,7 @@ on the integrated design.
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 20 lines gone, no survivor without a test or proof; the whole table was last run in the CI of the previous landing, and this round ran only the rows it changed (m72, m104, m114, m117, m122, m123, m124) | `mutants`, `mutants-equiv` |
-| CI wall time on a clean clone, 8 cores | about half an hour | 1,229 s for `bash .ci/run` on a clean clone with an empty HOME and a cold ccache, all 20 targets passing, while a fault simulation and a gate-level build ran beside it; longest `mutants` (1,228 s, 103 rows as recorded), `test-top` (1,103 s, 136 passed, 0 failed, 2 known-fail lines), `formal` (602 s) and `elab-hn` (242 s). The last commits after that run change only the gate-level and fault-simulation make files, scripts and documents, which no CI target runs | `.ci/run` |
+| CI wall time on a clean clone, 8 cores | about half an hour | 1,718 s for `bash .ci/run` on a clean clone with an empty HOME and no ccache of the merge before the last four commits, 23 targets: longest `mutants` (1,501 s, 125 passed), `test-top` (1,483 s, 176 passed, 1 failed, 2 known-fail lines), `formal` (964 s) and `test-top-reduced` (823 s). Three targets failed there and were fixed after it: `lint-style` (two new test files not formatted), `test-top-reduced` (`reset_mid_traffic` expected 1,024 APB wait states at 64 sets) and `test-top` (`excl_copy_back_monitor` counted the WriteBack's data beats before they were sent). The landed commit was not run as a whole; `lint-style`, and the two fixed tests on their own, were run on it | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.853 requests per cycle, with the
 line-data buffer), from the testbench monitor's `POOL` lines. The occupancy at 0.85 scales the
@@ -223,7 +227,9 @@ answers only bursts the core sent and agents that return credits only when owed.
 
 Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4
 NUM_SETS 64 SET_W 6"` synthesizes a whole slice at the tests' reduced size (16 trackers, 64 sets)
-with the hierarchy kept and times it with OpenSTA, data pins only. With the line data in the
+with the hierarchy kept and times it with OpenSTA. The figures in this section come from runs that
+left out every path from `rst_n`. `syn/sta.tcl` now times `rst_n` as logic, with only its tree of
+inverters and buffers ideal, and neither size was synthesized and timed again with that change. With the line data in the
 shell the slice is 454,350 cells, against 789,405 while both cores held it:
 
 | unit | cells with line data in the cores | cells now | flip-flops now |
@@ -280,29 +286,15 @@ Targets missed and features not yet built:
 - A second stage I rework (admission margin a cycle ahead, reservation needs decoded on arrival,
   the free count kept as a register) passed its unit tests but was not merged, because the whole
   top-level list could not be run on it in this round; the figures above are without it.
-- The RAM block (`chx_ram_block`, the tag RAM and the line-data buffer in one unit, tag-RAM write
-  captured on the falling edge) did not reach a routed layout: `make pnr-chx_ram_block` stopped in
-  clock-tree synthesis at the flow's hold-buffer limit (13,019 buffers, worst hold -206 ps). The
-  cause is the clock insertion delay (802 ps to registers, 490 ps to macro clock pins at WC)
-  against inputs launched 200 ps after the ideal edge. `make test-ram-block-gates` has no routed
-  netlist to run; the fault manager was not laid out again.
-- At the reduced sizes of the gate-level bench the line-data buffer's 128-row reset sweep can
-  still be running when traffic starts, and `a_sweep_quiet` fires (for example `random_mix` seed 1
-  of `make gates` at cycle 233); six of ten gate-level runs stop on it. Not yet analysed for the
-  full size.
 - Kyupy was not run on the current design: the recorded stimulus of 19 tests toggles 45.94% of
   the two cores' cell outputs against the 90% asked for, and one pass over it would take about 8.5
   hours. The line-data buffer proof (`formal-dbuf-prove`) has no concurrent twin in Verilator.
-- The line-data change was not timed, synthesized or laid out. The timing and cell figures below
-  and the gate-level, Kyupy and coverage figures describe the design before it. The single points
-  of the line-data path are listed in the microarchitecture (Single points): a word exactly four
-  generations stale, a lost second write of a beat, and fold differences of three or more bits
-  pass undetected.
+- The line-data path was synthesized and timed (tables above) but not laid out, and the
+  gate-level and Kyupy figures describe the design before it. Its single points are listed in the
+  microarchitecture (Single points): a word exactly four generations stale, a lost second write of
+  a beat, and fold differences of three or more bits pass undetected.
 - The write ID hold grows by the buffer read and the B register (about 123 cycles measured in
   `throughput_ref`), and the reference mix reaches 0.853, with little margin.
-- The stage I timing rework (registered admission bounds and retry rooms, decoded request fields)
-  is built on its own branch of work but not merged, because the whole top-level list was not
-  run on it; the reduced slice's figure below still stands.
 - The RAM block (`chx_ram_block`, the tag RAM and the line-data buffer as one unit) did not reach
   a routed layout. Its first attempt (`make pnr-chx_ram_block`, 42,558 cells after synthesis with
   24 macros on a 352 um square die) stopped in clock-tree synthesis, where hold repair reached
@@ -332,13 +324,25 @@ Targets missed and features not yet built:
   line-data run leaves out the eight tests that force or deposit into the buffer's registers,
   because the netlist keeps them as single bits under other names, and the bound checkers.
 
-- Throughput misses 0.85 with a 3-cycle link (0.813 in `throughput_link3`) and with every miss a
-  memory read (0.784 in `throughput_allread`), while the reference mix on the 2-cycle link and the
-  mix with dirty holders raised reach 0.859 (seed 1 of each, `make test-top`). The read IDs bind
-  (pool table above). This was the second attempt at the target, after the read queue: the stage
-  M return of unneeded read reservations, the write-back queue, W beats presented with their AW
-  and a generator held to the reference mix. Other seeds were not run on the integrated design,
-  and on earlier builds a single seed moved a test by up to 0.05.
+- Throughput is not shown to meet 0.85 under random traffic. The test list's generator takes a
+  held line only while no agent has a request for it, so requests of different agents never meet
+  on a line, and it accepts hit rates two points away from the reference table. With that
+  generator, seeds 1 to 5 give `throughput_ref` 0.851 to 0.853, `throughput_link2` 0.851 to
+  0.853 and `throughput_owned` 0.851 to 0.858, and miss with a 3-cycle link (`throughput_link3`,
+  minimum 0.807, median 0.812) and with every miss a memory read (`throughput_allread`, minimum
+  0.781, median 0.787), `make test-top`. The read IDs bind (pool table above). A generator that
+  draws lines at random, keeps every share and hit rate within a point of the table and follows
+  the variants as the specification now gives them is written but was not run, so no figure
+  under that traffic is given here, and the rows of the measured results carry the older
+  generator's figures.
+- A request can wait before acceptance without bound while other agents stream. Stage I picks
+  round-robin only among the agents whose candidate can issue in that cycle and moves its pointer
+  only past the agent it picks, so a periodic stream (for example four I/O agents streaming
+  ReadOnce hits, one per tag-RAM bank, with the `m_snp` credits letting four passes issue in
+  every five cycles) can pass over one agent's candidate in every cycle where it could issue.
+  The retry pick shares one pointer between the two classes and has the same pattern. A mend (an
+  urgent entry after 32 cycles as a candidate, holding its bank, agent and rooms) is planned and
+  reviewed but not built into the design, and its top-level test has not run.
 - No slice and no unit reached a clean layout in two attempts. A slice is 431,439 cells even at
   16 trackers and 64 sets (16 trackers is the floor, because the ingress keeps nine in reserve),
   far past what routes in 20 GB, so `make pnr` lays out unit by unit, on the RTL as it was at the
@@ -356,15 +360,12 @@ Targets missed and features not yet built:
   first pass and 11 to 12.7 GB, and was stopped to free memory; `chx_axi_mgr` and `chx_ingress`
   were not run again (`chx_ingress` was still in detailed routing with violations after 108
   minutes in the first attempt). No routed netlist has run a top-level test.
-- The reduced slice misses the 2.5 ns clock by 344.8 ps (`make sta`, table above). Before the
-  write-back queue, the ingress split into its pick and grant modules and the stage M return of
-  read reservations, the same kind of path had 22.6 ps of slack. After one rework of stage I the
-  admission rooms settle at about 0.96 ns and the issue pick at about 2.2 ns, and the picked
-  request's opcode is then decoded again for the reservations. Working out the reservations for
-  each room case ahead of the pick, and the room compares a cycle early, were not tried. The
-  full-size slice did not finish synthesis in two attempts
-  (killed for lack of memory after 32 minutes, then still mapping the shadow core's data slots)
-  and was not tried again, so its paths are timed only at the reduced size.
+- The reduced slice misses the 2.5 ns clock (`make sta`, WNS in the timing table above). After
+  one rework of stage I the admission rooms settle at about 0.96 ns and the issue pick at about
+  2.2 ns, and the picked request's opcode is then decoded again for the reservations.
+- Neither size was synthesized and timed again after `rst_n` became a timed input in place of a
+  false path, and after the reset sweep change, so every timing figure here leaves out the paths
+  from `rst_n` into the fence and the ready logic.
 - The gate-level top-level tests (`make gates`) run at an 8-entry write-back queue, because at
   its full 48 entries the reduced netlist passed 12 GB in Verilator's front end within 30 s on
   every attempt. The netlist is simulated through the cells' Liberty functions, flattened by
@@ -490,13 +491,13 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on each unit, the core at full and reduced size, the registers and the whole node; `lint-style` fails on any file that `verible-verilog-format --verify` would change (flags in `mk/verible.flags`) and runs Verible's lint (rules switched off in `mk/verible.rules` and `mk/verible.mk`, each with its reason) |
-| `test` | unit testbenches (SF pipeline with quarantine, scrub and exclusive cases, tracker at 8 entries, snoop and AXI, the start-up of one slice core, lockstep shell with fault injection, fault manager, registers, tag RAM, line-data buffer), the reference-model self-test, the Hsiao check over GF(2) and the top-level test list `dv/tests/tests.txt`, four tests side by side |
+| `test` | unit testbenches (SF pipeline with quarantine, scrub and exclusive cases, tracker at 8 entries, snoop and AXI, the start-up of one slice core, lockstep shell with fault injection, fault manager, registers, tag RAM, line-data buffer), the reference-model self-test, the Hsiao check over GF(2), the top-level test list `dv/tests/tests.txt`, four tests side by side, and the short list `dv/tests/tests_reduced.txt` on the whole node built at 16 trackers and 64 sets (`test-top-reduced`) |
 | `elab` | Yosys reads the whole node and fails on any latch, combinational loop, undriven or multiply driven net |
 | `formal` | the SymbiYosys proofs that finish within minutes (ECC, port buffers, fence and fault line, directory row, tracker at 4 entries) and their concurrent twins in Verilator; `formal-long` runs the tracker at 8 entries and the two-copies proof (not in CI) |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome and a unit test, each on a copy of the tree, checked against that outcome after the equivalence proofs of `mutants-equiv` (`make mutants-record` records what is seen) |
 | `model` | the two Murphi models in `dv/model/`, the message model in five configurations (needs `apt-get install rumur`, not in CI) |
 | `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
-| `sta`, `gate-reset`, `rtl-reset`, `gates`, `gates-rtl` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, data pins only (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus; the RTL of the full-size slice in the same reset bench; top-level tests with slice 0 as the reduced netlist, or the same bench all in RTL (not in CI) |
+| `sta`, `gate-reset`, `rtl-reset`, `gates`, `gates-rtl` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, with the inverters and buffers that fan `rst_n` out taken as ideal and every other path from it timed (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus; the RTL of the full-size slice in the same reset bench; top-level tests with slice 0 as the reduced netlist, or the same bench all in RTL (not in CI) |
 | `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
 | `test-ram-block-gates` | the tag-RAM and line-data unit testbenches on the routed RAM block, cells flattened into their Liberty functions and macros on the project's models (not in CI) |
 | `coverage` | unit and top-level testbenches built with Verilator coverage, every run merged, line, branch and toggle per RTL file and every cover bin reported by `dv/cov/cov_report.py` (not in CI) |
