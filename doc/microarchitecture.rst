@@ -45,8 +45,9 @@ replays and slot clears. The read queue is ``chx_axi_rdq`` and the write-back qu
 The ingress is split the same way. ``chx_ingress`` keeps the request buffer, the candidate and
 admission checks, the bank ring, the sweep, the credits and the acceptance events.
 ``chx_ingress_pick`` makes the round-robin issue pick for each value of the late snoop and read
-rooms, and ``chx_ingress_grant`` keeps the owed retries and promised trackers, works out the
-admission rooms from them, and queues RetryAck and PCrdGrant towards ``m_rsp``.
+rooms, ``chx_ingress_urgent`` keeps the wait counts, the urgent request and the holds it places,
+and ``chx_ingress_grant`` keeps the owed retries and promised trackers, works out the admission
+rooms from them, and queues RetryAck and PCrdGrant towards ``m_rsp``.
 
 Every core output is driven from a register, except the tag-RAM read address, which is driven
 from stage I in cycle 0 so that the RAM samples it at the end of that cycle.
@@ -81,11 +82,15 @@ reduced by them first. The agent pick is a masked find-first from ``rr_reg`` and
 its set come from a one-hot select. The snoop and read rooms count credits returned in the same
 cycle, which come from the ports, so the whole pick is made for each of their four values and
 the rooms only choose among the four results. A scrub step that has waited 32 cycles goes ahead
-of new requests.
+of new requests. The urgent request's holds are masks built from registers and the buffer
+contents, and only its in-hand bit is late, so they join ``issue_base`` at the same depth as
+admission (see `Urgent request`_).
 
 The retry pick and the grant pick are masked find-firsts as well, and the retried entry is
-selected by a one-hot mask from the picked agent, so RetryAck's class and TxnID need no index
-mux. The per-agent owed and granted counts take the cycle's RetryAck, PCrdGrant and resend a
+selected by a one-hot mask from the picked agent and class, so RetryAck's class and TxnID need no
+index mux. The retry pick keeps a pointer for each class and, when both classes have a refused
+candidate, takes them in turn, as the grant pick does. With one pointer, copy-back retries could
+carry it past a general agent in every cycle in which the general class cannot refuse. The per-agent owed and granted counts take the cycle's RetryAck, PCrdGrant and resend a
 cycle later from event registers, and in the meantime we read each count as nonzero from its
 register and those pending events. The readout is exact, so admission, grants and the retry
 bound behave as if the counts moved at once. For example, an agent granted in cycle 0 is seen as
@@ -135,10 +140,10 @@ in Comp FAULT never waits for held requests.
 
 When the picked agent has more than one candidate, the highest buffer entry wins, so a copy-back,
 a resend or a Comp FAULT request of the same agent can take its turn ahead of its held request.
-The checker counts the wait of each oldest held request in turns of the pick that serves it, and
-only over turns in which that request was eligible. For example, a held ReadShared that loses a
-turn to a bank conflict can see the pointer move past its agent in that turn, so its count starts
-again (``a_held_turns`` allows 11 turns of other agents).
+Round-robin alone does not bound the wait of a candidate. A stream of other passes can leave it
+eligible only in cycles in which the pointer is elsewhere. For example, four agents that stream
+to four banks under a shortage of ``m_snp`` credits can meet a fifth agent's candidate with a bank
+conflict in exactly the cycle after the pointer wraps. The urgent request below bounds the wait.
 
 The checker also asserts the fabric's credit reserve from the buffer contents. At most 14 entries
 hold general requests with ALLOWRETRY set (``a_general_first_bound``), and at most 15 hold
@@ -164,6 +169,48 @@ signal              from        meaning
 
 A held candidate is held before acceptance, never after it issued. The first snoop and first read
 that stage D loads in cycle 4 therefore always find their credit, ID and buffer entry.
+
+Urgent request
+~~~~~~~~~~~~~~
+
+Every buffer entry has a wait count (``wait_reg``) that rises in each cycle in which the entry is
+a candidate after the reset sweep, saturates at 32 and is 0 in any other cycle. An entry whose
+count is 32 is due. At most one entry is urgent (``urgent_reg``, one-hot). When none is urgent, or
+the urgent entry leaves the buffer in the cycle by issue or RetryAck, the next one is chosen among
+the due entries that do not leave in that cycle and are not in the bank of a scrub step that has
+waited 32 cycles. The choice is the first such entry at or above ``urgent_pointer_reg``, which then
+moves past it, and it is registered. The urgent entry stays urgent until it leaves, whether or not
+its class admits it.
+
+The urgent entry is in hand in a cycle in which it is a candidate and is a resend with a grant,
+or its class admits it. A first send is judged against the bound that assumes no grant in the
+cycle, and while it is in hand ``grant_hold`` stops the grant, so the two never wait for each
+other. In a cycle in which it is in hand, stage I holds the passes below.
+
+=====================  ============================================================================
+held pass              held when
+=====================  ============================================================================
+request or replay      it goes to the urgent entry's bank
+scrub step             it goes to the urgent entry's bank and has not waited 32 cycles
+request or replay      it needs an ``m_snp`` credit, or a read reservation, and so does the urgent
+                       entry
+first send             the urgent entry is a first send of the same class, or a general first send
+Comp FAULT request     the urgent entry is a first send
+PCrdGrant              the urgent entry is a first send
+=====================  ============================================================================
+
+In the other cycles these passes go as usual, so parked transactions keep freeing trackers and
+retries keep moving. A scrub step that has waited 32 cycles is never held. The pick also builds
+the urgent entry's readiness for each room variant, and in every cycle in which it can issue, it
+takes the slot ahead of the replay and of the round-robin choice, and ``rr_reg`` stays where it
+was.
+
+The checker counts, for each urgency, the cycles in which the urgent entry is not stalled (it is
+in hand and its reservation can be made). It leaves out the seven cycles after a cycle in which
+the entry was not in hand, and the seven after a waited scrub step that used its bank, because a
+pass to its bank can issue then. ``a_urgency_cycles`` allows 9 of them, and ``a_wait_bound``
+allows 176 such cycles of one candidate before it leaves. ``a_retry_turns`` allows 11 RetryAcks
+of a class to other agents while a candidate of that class can be refused.
 
 Stage D lookups
 ---------------

@@ -73,7 +73,13 @@ module chx_ingress_sva #(
     input logic [          REQ_DEPTH-1:0] buf_copyback,
     input logic [              TRK_W+1:0] promised_general,
     input logic [              TRK_W+1:0] promised_copyback,
-    input logic                           scrub_first
+    input logic                           scrub_first,
+    input logic                           scrub_waited,
+    input logic [          REQ_DEPTH-1:0] candidate,
+    input logic [          REQ_DEPTH-1:0] due,
+    input logic [          REQ_DEPTH-1:0] urgent_entry,
+    input logic                           urgent_in_hand,
+    input logic                           grant_hold
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -401,75 +407,182 @@ module chx_ingress_sva #(
   a_held_oldest_retry :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_go |-> !older_held[retry_entry]);
 
-  // The oldest held request of an agent and class waits at most 11 turns of the other agents in
-  // the pick that serves it. A turn taken while it is not eligible in that pick may carry the
-  // round-robin pointer past its agent, so we count only unbroken runs of turns in which it was
-  // eligible. A turn its own agent takes with a request that may pass it (the other class, a
-  // resend or a Comp FAULT request) also starts the count again. Requests with a SRCID above 11
-  // are not agents, so their turns are not counted.
+  // Within a class every first send that is a candidate can be retried in exactly the same
+  // cycles, so while one is refusable at most 11 RetryAcks of its class go to other agents.
+  // Requests with a SRCID above 11 are not agents and are never retried.
   localparam int OTHER_AGENTS = `CHX_NUM_AGENTS - 1;
 
-  logic [REQ_DEPTH-1:0] oldest_held;
-  logic [REQ_DEPTH-1:0] issue_eligible;
-  int                   issue_turns    [REQ_DEPTH];
-  int                   retry_turns    [REQ_DEPTH];
-
-  assign oldest_held = buf_valid_reg & held_reg & ~older_held;
-  assign issue_eligible = issue_base & (~needs_snoop | {REQ_DEPTH{snp_room && !snp_age_hold}})
-                        & (~needs_read | {REQ_DEPTH{rd_room && !rd_age_hold}});
-
-  // the wait of a held entry after one turn of a pick
-  function automatic int turns_after(int turns, logic eligible, int held_entry, int winner_entry,
-                                     logic [`CHX_REQ_W-1:0] winner_req, logic winner_passes);
-    logic [`CHX_AGENT_W-1:0] agent = buf_req_reg[held_entry][`CHX_REQ_SRCID];
-    logic [`CHX_AGENT_W-1:0] winner = winner_req[`CHX_REQ_SRCID];
-    if (!eligible || winner_entry == held_entry) return 0;
-    if (winner == agent) begin
-      if (winner_passes || buf_copyback[winner_entry] != buf_copyback[held_entry]) return 0;
-      return turns + 1;
-    end
-    if (int'(winner) < `CHX_NUM_AGENTS) return turns + 1;
-    return turns;
-  endfunction
+  int retry_turns[REQ_DEPTH];
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < REQ_DEPTH; entry++) begin
-      if (!rst_n || !oldest_held[entry]) begin
-        issue_turns[entry] <= 0;
+      if (!rst_n || !candidate[entry]) begin
         retry_turns[entry] <= 0;
-      end else begin
-        if (new_go) begin
-          issue_turns[entry] <= turns_after(
-              issue_turns[entry],
-              issue_eligible[entry],
-              entry,
-              int'(pick_entry),
-              pick_req,
-              uses_promise[pick_entry] || !well_formed(
-                  pick_req)
-          );
-        end
-        if (retry_go) begin
-          retry_turns[entry] <= turns_after(retry_turns[entry], refuse[entry], entry,
-                                            int'(retry_entry), retry_req, 1'b0);
-        end
+      end else if (retry_go && refuse[entry] && int'(retry_entry) != entry
+                   && retry_copyback == buf_copyback[entry]) begin
+        retry_turns[entry] <= retry_turns[entry] + 1;
       end
     end
   end
 
-  logic held_turns_ok;
+  logic retry_turns_ok;
 
   always_comb begin
-    held_turns_ok = 1'b1;
+    retry_turns_ok = 1'b1;
     for (int entry = 0; entry < REQ_DEPTH; entry++) begin
-      if (issue_turns[entry] > OTHER_AGENTS || retry_turns[entry] > OTHER_AGENTS) begin
-        held_turns_ok = 1'b0;
-      end
+      if (retry_turns[entry] > OTHER_AGENTS) retry_turns_ok = 1'b0;
     end
   end
 
-  a_held_turns :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced) held_turns_ok);
+  a_retry_turns :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_turns_ok);
+
+  // Urgent request. Its holds apply in the cycles in which it is in hand: a resend with a grant,
+  // or a request its class admits.
+  logic                   urgent_any;
+  logic                   urgent_picked;
+  logic                   urgent_hand;
+  logic                   urgent_first;
+  logic                   urgent_copyback;
+  logic                   urgent_snoop;
+  logic                   urgent_read;
+  logic                   urgent_stalled;
+  logic [      SET_W-1:0] urgent_set;
+  logic [`CHX_BANK_W-1:0] urgent_bank;
+  logic [  REQ_DEPTH-1:0] issue_now;
+  logic                   snoop_ok;
+  logic                   read_ok;
+  logic [ `CHX_REQ_W-1:0] urgent_req;
+
+  always_comb begin
+    urgent_req = '0;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (urgent_entry[entry]) urgent_req = buf_req_reg[entry];
+    end
+  end
+
+  assign snoop_ok = snp_room && !snp_age_hold;
+  assign read_ok = rd_room && !rd_age_hold;
+  assign issue_now = issue_base & (~needs_snoop | {REQ_DEPTH{snoop_ok}})
+                   & (~needs_read | {REQ_DEPTH{read_ok}});
+  assign urgent_any = |urgent_entry;
+  assign urgent_picked = new_go && urgent_entry[pick_entry];
+  assign urgent_hand = |(urgent_entry & candidate & (uses_promise | admit));
+  assign urgent_first = well_formed(urgent_req) && !(|(urgent_entry & uses_promise));
+  assign urgent_copyback = urgent_req[`CHX_REQ_OPCODE] inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
+  assign urgent_snoop = |(urgent_entry & needs_snoop);
+  assign urgent_read = |(urgent_entry & needs_read);
+  assign urgent_set = urgent_req[`CHX_REQ_ADDR] >> SET_LSB;
+  assign urgent_bank = urgent_set[`CHX_BANK_W-1:0];
+  assign urgent_stalled = !urgent_hand || (urgent_snoop && !snoop_ok) || (urgent_read && !read_ok);
+
+  a_urgent_one :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) $onehot0(urgent_entry));
+
+  a_urgent_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) (urgent_entry & ~buf_valid_reg) == '0);
+
+  a_urgent_chosen_due :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      settled && urgent_any && urgent_entry != $past(
+      urgent_entry
+  ) |-> (urgent_entry & $past(
+      due
+  )) != '0);
+
+  a_urgent_hand :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) urgent_in_hand == urgent_hand);
+
+  // no other pass to its bank, apart from a scrub step that has waited its limit
+  a_urgent_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      urgent_hand && iss_valid && ram_rd_bank == urgent_bank
+      |-> urgent_picked || (scrub_take && scrub_waited));
+
+  // a first send keeps the trackers its class is admitted against
+  logic pick_first_held;
+
+  assign pick_first_held = !well_formed(
+      pick_req
+  ) || !pick_granted && (pick_copyback || !urgent_copyback);
+
+  a_urgent_trackers :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      urgent_hand && urgent_first && new_go && !urgent_picked |-> !pick_first_held);
+
+  a_urgent_grant :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      urgent_hand && urgent_first |-> !grant_fire);
+
+  a_urgent_grant_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      grant_hold == (urgent_hand && urgent_first));
+
+  a_urgent_rooms :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      urgent_hand && !urgent_picked
+      |-> !(iss_snp_rsv && urgent_snoop) && !(iss_rd_rsv && urgent_read));
+
+  // it takes the slot, ahead of a replay, whenever it can issue
+  a_urgent_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      (urgent_entry & issue_now) != '0 |-> urgent_picked);
+
+  // Bound on the wait. We count the cycles of an urgency in which it is not stalled (in hand, with
+  // its reservation possible), leaving out the seven cycles after a cycle in which it was not in
+  // hand, since a pass to its bank may issue in such a cycle. A scrub step that has waited its
+  // limit is never held, so the seven cycles after one issues to the urgent bank are left out as
+  // well. At most 9 cycles of one urgency remain, and at most 176 cycles of one candidate.
+  localparam int URGENT_CYCLES = 9;
+  localparam int WAIT_CYCLES = 176;
+
+  logic [          6:0] unheld_history;
+  logic                 unheld_now;
+  logic                 countable;
+  logic [REQ_DEPTH-1:0] urgent_last;
+  int                   urgency_count;
+  int                   urgency_now;
+  int                   wait_count     [REQ_DEPTH];
+
+  assign unheld_now = urgent_any && !urgent_hand
+                   || urgent_any && scrub_take && scrub_waited && ram_rd_bank == urgent_bank;
+  assign countable = !(urgent_any && urgent_stalled) && unheld_history == '0;
+  assign urgency_now = urgent_entry != urgent_last ? 0 : urgency_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unheld_history <= '0;
+      urgent_last    <= '0;
+      urgency_count  <= 0;
+    end else begin
+      unheld_history <= {unheld_history[5:0], unheld_now};
+      urgent_last    <= urgent_entry;
+      urgency_count  <= urgency_now + int'(urgent_any && countable);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (!rst_n || !candidate[entry] || !sweep_done) wait_count[entry] <= 0;
+      else if (countable) wait_count[entry] <= wait_count[entry] + 1;
+    end
+  end
+
+  logic wait_ok;
+
+  always_comb begin
+    wait_ok = 1'b1;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (wait_count[entry] > WAIT_CYCLES) wait_ok = 1'b0;
+    end
+  end
+
+  a_urgency_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      urgency_now + int'(urgent_any && countable) <= URGENT_CYCLES);
+
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) wait_ok);
 
   a_held_valid :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) (hold & ~buf_valid_reg) == '0);
@@ -676,5 +789,11 @@ bind chx_ingress chx_ingress_sva #(
     .buf_copyback     (buf_copyback),
     .promised_general (u_grant.promised_reg[0]),
     .promised_copyback(u_grant.promised_reg[1]),
-    .scrub_first      (scrub_first)
+    .scrub_first      (scrub_first),
+    .scrub_waited     (scrub_waited),
+    .candidate        (candidate),
+    .due              (u_urgent.due),
+    .urgent_entry     (urgent_entry),
+    .urgent_in_hand   (urgent_in_hand),
+    .grant_hold       (grant_hold)
 );

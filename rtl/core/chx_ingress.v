@@ -1,10 +1,11 @@
 // Request ingress of one core: request buffer, stage I, admission, retries and credits.
 //
 // Requests wait in a buffer that keeps each agent's arrival order. Stage I issues at most one pass
-// a cycle (the reset sweep while it runs, else the replay the tracker offers, else the oldest
-// request of one agent in round-robin order, else a scrub step), and only once the m_snp credit,
-// read ID and AR buffer entry that its first snoop or read could need are reserved. The pick is in
-// chx_ingress_pick, and the admission rooms, RetryAck and PCrdGrant are in chx_ingress_grant.
+// a cycle (the reset sweep while it runs, else the urgent request if it can issue, else the replay
+// the tracker offers, else the oldest request of one agent in round-robin order, else a scrub
+// step), and only once the m_snp credit, read ID and AR buffer entry that its first snoop or read
+// could need are reserved. The pick is in chx_ingress_pick, the wait counts and the urgent request
+// in chx_ingress_urgent, and the admission rooms, RetryAck and PCrdGrant in chx_ingress_grant.
 
 `include "chx_defines.vh"
 
@@ -180,10 +181,11 @@ module chx_ingress #(
 
   // admission rooms, retries and grants
   wire [             1:0] room;
+  wire [             1:0] room_idle;
   wire                    room_error;
   wire [             1:0] retry_room;
   wire [   2*SOURCES-1:0] granted;
-  wire [`CHX_CLASS_W-1:0] retry_class;
+  wire                    retry_copyback;
   wire [`CHX_TXNID_W-1:0] retry_txnid;
   wire                    retry_go;
   wire [     SOURCES-1:0] retry_onehot;
@@ -191,8 +193,16 @@ module chx_ingress #(
   wire                    pick_promise;
   wire                    pick_copyback;
   wire [     SOURCES-1:0] pick_onehot;
-  reg  [     SOURCES-1:0] agent_refuse;
+  reg  [   2*SOURCES-1:0] agent_refuse;
   reg  [  `CHX_REQ_W-1:0] pick_req;
+
+  // urgent request and the holds it places
+  wire [   REQ_DEPTH-1:0] urgent_entry;
+  wire                    urgent_in_hand;
+  wire [   REQ_DEPTH-1:0] urgent_hold;
+  wire                    grant_hold;
+  wire                    replay_hold;
+  wire                    scrub_hold;
 
   chx_ingress_grant #(
       .NUM_TRK(NUM_TRK),
@@ -204,12 +214,14 @@ module chx_ingress #(
       .sweep_done    (sweep_done_reg),
       .trk_free_count(trk_free_count),
       .room          (room),
+      .room_idle     (room_idle),
       .room_error    (room_error),
       .retry_room    (retry_room),
       .ev_room       (ev_room),
       .granted       (granted),
+      .grant_hold    (grant_hold),
       .agent_refuse  (agent_refuse),
-      .retry_class   (retry_class),
+      .retry_copyback(retry_copyback),
       .retry_txnid   (retry_txnid),
       .retry_go      (retry_go),
       .retry_onehot  (retry_onehot),
@@ -254,7 +266,8 @@ module chx_ingress #(
   wire scrub_path = path_clear(
       scrub_set, ring_valid_reg[RING-1], ring_bank_reg[RING-1], ring_valid_reg[0], last_set_reg
   );
-  wire scrub_first = scrub_req & scrub_path & (scrub_wait_reg == SCRUB_WAIT[SCRUB_WAIT_W-1:0]);
+  wire scrub_waited = (scrub_wait_reg == SCRUB_WAIT[SCRUB_WAIT_W-1:0]);
+  wire scrub_first = scrub_req & scrub_path & scrub_waited;
 
   // candidates: each agent's oldest request, and its oldest held request of each class
   reg [REQ_DEPTH-1:0] head;
@@ -276,7 +289,6 @@ module chx_ingress #(
   reg entry_allow;
 
   always @* begin
-    agent_refuse = {SOURCES{1'b0}};
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
       entry_agent = buf_req_reg[entry][`CHX_REQ_SRCID];
       entry_opcode = buf_req_reg[entry][`CHX_REQ_OPCODE];
@@ -287,11 +299,6 @@ module chx_ingress #(
           ~request_ok(entry_opcode, entry_agent, buf_req_reg[entry][ADDR_LSB+:`CHX_BANK_W]);
       uses_promise[entry] = ~entry_bad[entry] & ~entry_allow & (entry_pcrd == {1'b0, entry_class})
                           & granted[2*entry_agent+entry_class];
-      // A resend without a grant of its own class is taken as a first send. A request that
-      // will get Comp FAULT is never retried, because its agent may not exist to resend it. It
-      // takes any tracker but the scrubber's for a few cycles. Waiting for a class limit could
-      // fill the buffer with such requests while granted resends wait behind them.
-      admit[entry] = entry_bad[entry] ? room_error : (uses_promise[entry] | room[entry_class]);
 
       // A held request no longer keeps its agent's later requests of the other class waiting,
       // as after a RetryAck. Within a class an agent's requests still go oldest first, so a head
@@ -311,16 +318,34 @@ module chx_ingress #(
         ring_valid_reg[0],
         last_set_reg
       );
-
-      issue_base[entry] = sweep_done_reg & ~scrub_first & candidate[entry] & admit[entry]
-                        & path_ok[entry];
       needs_snoop[entry] = ~entry_bad[entry] & may_snoop(entry_opcode);
       needs_read[entry] = ~entry_bad[entry] & may_read(entry_opcode);
+    end
+  end
+
+  // Admission and what follows from it, apart from the terms above because the urgent request's
+  // holds sit between the two.
+  reg [`CHX_AGENT_W-1:0] check_agent;
+  reg check_class;
+
+  always @* begin
+    agent_refuse = {(2 * SOURCES) {1'b0}};
+    for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
+      check_agent = buf_req_reg[entry][`CHX_REQ_SRCID];
+      check_class = buf_copyback[entry];
+      // A resend without a grant of its own class is taken as a first send. A request that
+      // will get Comp FAULT is never retried, because its agent may not exist to resend it. It
+      // takes any tracker but the scrubber's for a few cycles. Waiting for a class limit could
+      // fill the buffer with such requests while granted resends wait behind them.
+      admit[entry] = entry_bad[entry] ? room_error : (uses_promise[entry] | room[check_class]);
+
+      issue_base[entry] = sweep_done_reg & ~scrub_first & candidate[entry] & admit[entry]
+                        & path_ok[entry] & ~(urgent_in_hand & urgent_hold[entry]);
       refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
-                    & retry_room[entry_class];
+                    & retry_room[check_class];
       hold[entry] = sweep_done_reg & head[entry] & ~entry_bad[entry] & ~uses_promise[entry]
-                  & (older_held[entry] | ~admit[entry] & ~retry_room[entry_class]);
-      if (refuse[entry]) agent_refuse[entry_agent] = 1'b1;
+                  & (older_held[entry] | ~admit[entry] & ~retry_room[check_class]);
+      if (refuse[entry]) agent_refuse[2*check_agent+check_class] = 1'b1;
     end
   end
 
@@ -363,7 +388,9 @@ module chx_ingress #(
       .entry_set     (entry_sets),
       .entry_promise (uses_promise),
       .entry_copyback(buf_copyback),
+      .urgent_entry  (urgent_entry),
       .variant_replay(variant_replay),
+      .replay_hold   (replay_hold),
       .snoop_ok      (snoop_ok),
       .read_ok       (read_ok),
       .replay_go     (replay_go),
@@ -375,8 +402,8 @@ module chx_ingress #(
       .pick_set      (pick_set)
   );
 
-  // The retried entry is the refused one of the picked agent, the highest if it has more than
-  // one. We select it with a one-hot mask, because the retry pick ends late in the cycle.
+  // The retried entry is the refused one of the picked agent and class. We select it with a
+  // one-hot mask, because the retry pick ends late in the cycle.
   reg [REQ_DEPTH-1:0] retry_match;
   reg [REQ_DEPTH-1:0] retry_select;
   reg [REQ_DEPTH-1:0] retry_higher;
@@ -386,7 +413,8 @@ module chx_ingress #(
     retry_higher   = {REQ_DEPTH{1'b0}};
     retry_txnid_or = {`CHX_TXNID_W{1'b0}};
     for (slot = REQ_DEPTH - 1; slot >= 0; slot = slot - 1) begin
-      retry_match[slot] = refuse[slot] & retry_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]];
+      retry_match[slot] = refuse[slot] & retry_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]]
+                        & (buf_copyback[slot] == retry_copyback);
       retry_select[slot] = retry_match[slot] & ~|retry_higher;
       retry_higher[slot] = retry_match[slot];
       retry_txnid_or = retry_txnid_or
@@ -418,10 +446,44 @@ module chx_ingress #(
 
   assign retry_txnid = retry_txnid_or;
   assign new_go = pick_any;
-  assign retry_class = (|(retry_select & buf_copyback)) ? `CHX_CLASS_COPYBACK : `CHX_CLASS_GENERAL;
+
+  // urgent request
+  wire [REQ_DEPTH-1:0] leave = (pick_select & {REQ_DEPTH{new_go}})
+                             | (retry_select & {REQ_DEPTH{retry_go}});
+
+  chx_ingress_urgent #(
+      .SET_W    (SET_W),
+      .REQ_DEPTH(REQ_DEPTH)
+  ) u_urgent (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sweep_done    (sweep_done_reg),
+      .candidate     (candidate),
+      .entry_set     (entry_sets),
+      .needs_snoop   (needs_snoop),
+      .needs_read    (needs_read),
+      .entry_promise (uses_promise),
+      .entry_bad     (entry_bad),
+      .entry_copyback(buf_copyback),
+      .room_idle     (room_idle),
+      .room_error    (room_error),
+      .leave         (leave),
+      .replay_bank   (rpl_req[BANK_LSB+:`CHX_BANK_W]),
+      .replay_snoop  (~rpl_bad & may_snoop(rpl_opcode)),
+      .replay_read   (~rpl_bad & may_read(rpl_opcode)),
+      .scrub_req     (scrub_req),
+      .scrub_waited  (scrub_waited),
+      .scrub_bank    (scrub_set[`CHX_BANK_W-1:0]),
+      .urgent_entry  (urgent_entry),
+      .urgent_in_hand(urgent_in_hand),
+      .urgent_hold   (urgent_hold),
+      .grant_hold    (grant_hold),
+      .replay_hold   (replay_hold),
+      .scrub_hold    (scrub_hold)
+  );
 
   // scrub step in a slot that no request or replay uses
-  wire scrub_go = sweep_done_reg & scrub_req & ~replay_go & ~new_go & scrub_path;
+  wire scrub_go = sweep_done_reg & scrub_req & ~replay_go & ~new_go & scrub_path & ~scrub_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin

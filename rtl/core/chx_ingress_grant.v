@@ -3,8 +3,8 @@
 // We count the retries owed to each agent and class and the trackers promised by PCrdGrants, and
 // compare them and the tracker's free count with the reserves to decide whether stage I may admit
 // a first send. The grant engine sends PCrdGrant to owed agents in round-robin order, and the
-// retry pick moves one refused head a cycle out of the buffer with RetryAck. Both flits share a
-// small queue towards m_rsp, so neither ever takes an issue slot.
+// retry pick moves one refused head a cycle out of the buffer with RetryAck, round-robin within
+// each class. Both flits share a small queue towards m_rsp, so neither ever takes an issue slot.
 
 `include "chx_defines.vh"
 
@@ -20,14 +20,18 @@ module chx_ingress_grant #(
     // tracker pool and the rooms stage I admits against
     input  wire [      TRK_W:0] trk_free_count,
     output wire [          1:0] room,
+    output wire [          1:0] room_idle,
     output wire                 room_error,
     output wire [          1:0] retry_room,
     output wire                 ev_room,
     output wire [2*SOURCES-1:0] granted,
 
-    // retry pick among the agents with a refused head
-    input  wire [     SOURCES-1:0] agent_refuse,
-    input  wire [`CHX_CLASS_W-1:0] retry_class,
+    // no grant in this cycle, for the urgent first send
+    input wire grant_hold,
+
+    // retry pick among the agents with a refused head, two bits per agent by class
+    input  wire [   2*SOURCES-1:0] agent_refuse,
+    output wire                    retry_copyback,
     input  wire [`CHX_TXNID_W-1:0] retry_txnid,
     output wire                    retry_go,
     output reg  [     SOURCES-1:0] retry_onehot,
@@ -75,7 +79,8 @@ module chx_ingress_grant #(
   reg [2*SOURCES-1:0] resend_event_reg;
   reg [`CHX_AGENT_W-1:0] grant_rr_reg[0:1];
   reg grant_pref_reg;
-  reg [`CHX_AGENT_W-1:0] retry_rr_reg;
+  reg [`CHX_AGENT_W-1:0] retry_rr_reg[0:1];
+  reg retry_pref_reg;
 
   // trackers that can still be given out
   wire [COUNT_W-1:0] promised_total = promised_reg[0] + promised_reg[1];
@@ -171,7 +176,7 @@ module chx_ingress_grant #(
     owed_any[1] & (free_wide > promised_wide + BOUND_COPYBACK),
     owed_any[0] & (free_wide > promised_wide + BOUND_GENERAL)
   };
-  wire grant_fire = sweep_done & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
+  wire grant_fire = sweep_done & ~grant_hold & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
   wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
 
   // Round-robin picks are masked find-firsts: the lowest agent at or above the pointer, else the
@@ -219,6 +224,7 @@ module chx_ingress_grant #(
                      : grant_class ? (free_wide > bound_copyback_same)
                                    : (free_wide > bound_copyback_other);
   assign room = {room_copyback, room_general};
+  assign room_idle = {free_wide > bound_copyback_idle, free_wide > bound_general_idle};
 
   // A retry is out from its RetryAck until its resend issues. A class with RETRY_LIMIT retries
   // out sends no further RetryAck, and a head it would refuse is held in the buffer instead. The
@@ -235,14 +241,32 @@ module chx_ingress_grant #(
   // grants in hand of each agent and class
   assign granted = granted_now;
 
-  // retry pick, its own round-robin
-  wire retry_any = |agent_refuse;
+  // Retry pick, round-robin within each class and the classes in turn when both have a refused
+  // head. A pointer shared by both classes would let copy-back retries carry it past a general
+  // agent in the cycles its class cannot refuse.
+  reg [SOURCES-1:0] refuse_general;
+  reg [SOURCES-1:0] refuse_copyback;
+
+  always @* begin
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      refuse_general[source]  = agent_refuse[2*source];
+      refuse_copyback[source] = agent_refuse[2*source+1];
+    end
+  end
+
+  wire [1:0] retry_ready = {|refuse_copyback, |refuse_general};
+  wire retry_any = |retry_ready;
+  assign retry_copyback = (&retry_ready) ? retry_pref_reg : retry_ready[1];
+  wire [SOURCES-1:0] retry_general_onehot = first_from(refuse_general, retry_rr_reg[0]);
+  wire [SOURCES-1:0] retry_copyback_onehot = first_from(refuse_copyback, retry_rr_reg[1]);
   reg [`CHX_AGENT_W-1:0] retry_agent;
 
   always @* begin
-    retry_onehot = first_from(agent_refuse, retry_rr_reg);
+    retry_onehot = retry_copyback ? retry_copyback_onehot : retry_general_onehot;
     retry_agent  = agent_of(retry_onehot);
   end
+
+  wire [`CHX_CLASS_W-1:0] retry_class = retry_copyback ? `CHX_CLASS_COPYBACK : `CHX_CLASS_GENERAL;
 
   wire retry_space = grant_fire ? (rsp_count_reg < RSPQ_FULL - 3'd1) : (rsp_count_reg < RSPQ_FULL);
   assign retry_go = retry_any & retry_space;
@@ -304,7 +328,7 @@ module chx_ingress_grant #(
 
   always @* begin
     for (class_index = 0; class_index < 2; class_index = class_index + 1) begin
-      retry_here  = retry_go & (retry_class[0] == class_index[0]);
+      retry_here  = retry_go & (retry_copyback == class_index[0]);
       grant_here  = grant_fire & (grant_class == class_index[0]);
       resend_here = new_go & pick_promise & (pick_copyback == class_index[0]);
       case ({
@@ -374,8 +398,8 @@ module chx_ingress_grant #(
 
   always @* begin
     for (source = 0; source < SOURCES; source = source + 1) begin
-      retry_event[2*source]    = retry_go & retry_onehot[source] & ~retry_class[0];
-      retry_event[2*source+1]  = retry_go & retry_onehot[source] & retry_class[0];
+      retry_event[2*source]    = retry_go & retry_onehot[source] & ~retry_copyback;
+      retry_event[2*source+1]  = retry_go & retry_onehot[source] & retry_copyback;
       grant_event[2*source]    = grant_fire & grant_onehot[source] & ~grant_class;
       grant_event[2*source+1]  = grant_fire & grant_onehot[source] & grant_class;
       resend_event[2*source]   = new_go & pick_promise & pick_onehot[source] & ~pick_copyback;
@@ -397,9 +421,12 @@ module chx_ingress_grant #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      retry_rr_reg <= {`CHX_AGENT_W{1'b0}};
+      retry_rr_reg[0] <= {`CHX_AGENT_W{1'b0}};
+      retry_rr_reg[1] <= {`CHX_AGENT_W{1'b0}};
+      retry_pref_reg  <= 1'b0;
     end else if (retry_go) begin
-      retry_rr_reg <= retry_agent + 1'b1;
+      retry_rr_reg[retry_copyback] <= retry_agent + 1'b1;
+      retry_pref_reg <= ~retry_copyback;
     end
   end
 

@@ -1,4 +1,7 @@
 // Issue choice of stage I: one request among the agents' candidates, round-robin by agent.
+//
+// The urgent entry takes the slot, ahead of a replay, in every cycle in which it can issue, and the
+// round-robin pointer stays where it was. A replay that the urgent entry holds back waits too.
 
 `include "chx_defines.vh"
 
@@ -18,9 +21,11 @@ module chx_ingress_pick #(
     input wire [       REQ_DEPTH*SET_W-1:0] entry_set,
     input wire [             REQ_DEPTH-1:0] entry_promise,
     input wire [             REQ_DEPTH-1:0] entry_copyback,
+    input wire [             REQ_DEPTH-1:0] urgent_entry,
 
     // replay ready for each value of the rooms, and the rooms of this cycle
     input wire [3:0] variant_replay,
+    input wire       replay_hold,
     input wire       snoop_ok,
     input wire       read_ok,
 
@@ -37,17 +42,31 @@ module chx_ingress_pick #(
   reg     [`CHX_AGENT_W-1:0] rr_reg;
   reg     [`CHX_AGENT_W-1:0] pick_agent;
 
+  // agent and set of the urgent entry
+  reg     [     SOURCES-1:0] urgent_onehot;
+  reg     [       SET_W-1:0] urgent_set;
+
+  always @* begin
+    urgent_onehot = {SOURCES{1'b0}};
+    urgent_set = {SET_W{1'b0}};
+    for (scan = 0; scan < REQ_DEPTH; scan = scan + 1) begin
+      if (urgent_entry[scan]) urgent_onehot[entry_agent[scan*`CHX_AGENT_W+:`CHX_AGENT_W]] = 1'b1;
+      urgent_set = urgent_set | ({SET_W{urgent_entry[scan]}} & entry_set[scan*SET_W+:SET_W]);
+    end
+  end
+
   // Issue pick, round-robin between agents: the lowest agent at or above rr_reg, else the
   // lowest one. It feeds the tag-RAM address in the same cycle, so it is built as a masked
   // find-first and a one-hot entry select rather than a rotating scan and an index mux. The
   // snoop and read rooms include credits returned in this cycle and arrive late, so we make the
   // pick for each of their four values and select one at the end.
-  wire    [             3:0] variant_any;
-  wire    [ REQ_DEPTH*4-1:0] variant_select;
-  wire    [   SOURCES*4-1:0] variant_onehot;
-  wire    [     SET_W*4-1:0] variant_set;
-  wire    [             3:0] variant_promise;
-  wire    [             3:0] variant_copyback;
+  wire [            3:0] variant_urgent;
+  wire [            3:0] variant_any;
+  wire [REQ_DEPTH*4-1:0] variant_select;
+  wire [  SOURCES*4-1:0] variant_onehot;
+  wire [    SET_W*4-1:0] variant_set;
+  wire [            3:0] variant_promise;
+  wire [            3:0] variant_copyback;
 
   genvar variant;
   generate
@@ -96,18 +115,25 @@ module chx_ingress_pick #(
         end
       end
 
+      // the urgent entry instead, whenever it can issue
+      wire urgent_go = |(issue & urgent_entry);
+      wire [REQ_DEPTH-1:0] chosen = urgent_go ? urgent_entry : select;
+
+      assign variant_urgent[variant] = urgent_go;
       assign variant_any[variant] = |agents;
-      assign variant_select[variant*REQ_DEPTH+:REQ_DEPTH] = select;
-      assign variant_onehot[variant*SOURCES+:SOURCES] = onehot;
-      assign variant_set[variant*SET_W+:SET_W] = set;
-      assign variant_promise[variant] = |(select & entry_promise);
-      assign variant_copyback[variant] = |(select & entry_copyback);
+      assign variant_select[variant*REQ_DEPTH+:REQ_DEPTH] = chosen;
+      assign variant_onehot[variant*SOURCES+:SOURCES] = urgent_go ? urgent_onehot : onehot;
+      assign variant_set[variant*SET_W+:SET_W] = urgent_go ? urgent_set : set;
+      assign variant_promise[variant] = |(chosen & entry_promise);
+      assign variant_copyback[variant] = |(chosen & entry_copyback);
     end
   endgenerate
 
-  // A replay goes first. It arrives late from the tracker, so it only blocks the pick at the end.
+  // A replay goes first, unless the urgent entry can issue or holds it back. It arrives late from
+  // the tracker, so it only blocks the pick at the end.
   wire [1:0] room_case = {read_ok, snoop_ok};
-  assign replay_go = variant_replay[room_case];
+  wire urgent_pick = variant_urgent[room_case];
+  assign replay_go = variant_replay[room_case] & ~replay_hold & ~urgent_pick;
   assign pick_any = variant_any[room_case] & ~replay_go;
   assign pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH] & {REQ_DEPTH{~replay_go}};
   assign pick_onehot = variant_onehot[room_case*SOURCES+:SOURCES];
@@ -125,7 +151,7 @@ module chx_ingress_pick #(
   always @(posedge clk) begin
     if (!rst_n) begin
       rr_reg <= {`CHX_AGENT_W{1'b0}};
-    end else if (pick_any) begin
+    end else if (pick_any && !urgent_pick) begin
       rr_reg <= pick_agent + 1'b1;
     end
   end

@@ -7,5 +7,6 @@ rtl/core/chx_sf_decide.v
 rtl/core/chx_sf_pipe.v
 rtl/core/chx_scrub.v
 rtl/core/chx_ingress_grant.v
+rtl/core/chx_ingress_urgent.v
 rtl/core/chx_ingress_pick.v
 rtl/core/chx_ingress.v
