@@ -82,16 +82,16 @@ reduced by them first. The agent pick is a masked find-first from ``rr_reg`` and
 its set come from a one-hot select. The snoop and read rooms count credits returned in the same
 cycle, which come from the ports, so the whole pick is made for each of their four values and
 the rooms only choose among the four results. A scrub step that has waited 32 cycles goes ahead
-of new requests. The urgent request's holds are masks built from registers and the buffer
-contents, and only its in-hand bit is late, so they join ``issue_base`` at the same depth as
-admission (see `Urgent request`_).
+of new requests. The urgent request's holds are masks built from registers, rooms counted
+without the cycle's returns and the buffer contents. Only the choice-cycle hold reads the late
+free count, and it joins ``issue_base`` at the same depth as admission (see `Urgent request`_).
 
 The retry pick and the grant pick are masked find-firsts as well, and the retried entry is
 selected by a one-hot mask from the picked agent and class, so RetryAck's class and TxnID need no
 index mux. The retry pick keeps a pointer for each class and, when both classes have a refused
 candidate, takes them in turn, as the grant pick does. With one pointer, copy-back retries could
-carry it past a general agent in every cycle in which the general class cannot refuse. The per-agent owed and granted counts take the cycle's RetryAck, PCrdGrant and resend a
-cycle later from event registers, and in the meantime we read each count as nonzero from its
+carry it past a general agent in every cycle in which the general class cannot refuse. The
+per-agent owed and granted counts take the cycle's RetryAck, PCrdGrant and resend a cycle later from event registers, and in the meantime we read each count as nonzero from its
 register and those pending events. The readout is exact, so admission, grants and the retry
 bound behave as if the counts moved at once. For example, an agent granted in cycle 0 is seen as
 holding a grant in cycle 1, though its ``granted_reg`` only counts it from cycle 2. The class
@@ -108,9 +108,9 @@ all-invalid) or SCRUB (rewrite the set in ``iss_req``'s set bits with its entrie
 For NEW the tracker allocates entry ``iss_trk``, which equals ``trk_alloc_idx`` of that cycle,
 and stores ``iss_req`` and ``iss_class``. The highest entry is the rebuild tracker, which
 ``trk_alloc_idx`` and ``ev_idx`` never name. ``trk_free_count`` counts free entries and counts the
-rebuild tracker as free even while it runs, so the class limits of ingress keep their values. Ingress alone
-applies the class reserves and subtracts the trackers it has promised with PCrdGrant, so the
-tracker never refuses an allocation. SWEEP and SCRUB passes carry no tracker and raise no
+rebuild tracker as free even while it runs, so the class limits of ingress keep their values.
+Ingress alone applies the class reserves and subtracts the trackers it has promised with
+PCrdGrant and to the urgent request, so the tracker never refuses an allocation. SWEEP and SCRUB passes carry no tracker and raise no
 ``d_valid``.
 
 ``chx_scrub`` drives ``scrub_req`` and ``scrub_set`` from registers. Ingress issues a SCRUB pass
@@ -120,7 +120,7 @@ interval count. ``scrub_req`` drops for the cycle after each take.
 
 ``rpl_valid``, ``rpl_trk`` and ``rpl_req`` present one entry from the replay vector (round-robin).
 Ingress asserts ``rpl_take`` in the cycle it issues that entry as a REPLAY pass. Replays go
-ahead of new requests.
+ahead of new requests, except the urgent request.
 
 RetryAck and PCrdGrant wait in a four-entry queue towards ``m_rsp``. A RetryAck and a grant can
 enter it in one cycle, each only if the count at the start of the cycle leaves room, so
@@ -160,8 +160,14 @@ signal              from        meaning
 ``iss_snp_rsv``     ingress     the pass in stage I holds an ``m_snp`` credit
 ``iss_rd_rsv``      ingress     the pass in stage I holds a read ID and an AR buffer entry
 ``snp_room``        snoop       credits in hand exceed the reservations of stages A to D
+``snp_room_early``  snoop       as ``snp_room``, without the credit returned in the cycle
+``snp_room_two``    snoop       registered credits exceed the reservations by two, or by three
+                                while a deferred snoop waits
 ``snp_age_hold``    snoop       a deferred snoop has waited 32 cycles, reserve no credit
 ``rd_room``         AXI         free read IDs and AR credits both exceed the reservations
+``rd_room_early``   AXI         as ``rd_room``, without the ID and credit returned in the cycle
+``rd_room_two``     AXI         the registered counts exceed the reservations by two, or by three
+                                while a late read waits
 ``rd_age_hold``     AXI         a late read has waited 32 cycles, reserve no read
 ``scrub_req``       scrubber    a scrub step of ``scrub_set`` is due
 ``scrub_take``      ingress     the scrub step issued in this cycle
@@ -173,44 +179,70 @@ that stage D loads in cycle 4 therefore always find their credit, ID and buffer 
 Urgent request
 ~~~~~~~~~~~~~~
 
-Every buffer entry has a wait count (``wait_reg``) that rises in each cycle in which the entry is
-a candidate after the reset sweep, saturates at 32 and is 0 in any other cycle. An entry whose
-count is 32 is due. At most one entry is urgent (``urgent_reg``, one-hot). When none is urgent, or
-the urgent entry leaves the buffer in the cycle by issue or RetryAck, the next one is chosen among
-the due entries that do not leave in that cycle and are not in the bank of a scrub step that has
-waited 32 cycles. The choice is the first such entry at or above ``urgent_pointer_reg``, which then
-moves past it, and it is registered. The urgent entry stays urgent until it leaves, whether or not
-its class admits it.
+Every buffer entry has a wait count (``wait_reg``) that rises in each cycle in which the entry
+could have issued but for its bank, its set or the pick. In such a cycle the entry is a candidate,
+it is in hand (its class admits it, it is a resend with a grant, or it ends in Comp FAULT and a
+tracker above the scrubber's is free) and its own reservation can be made. In any other cycle the
+count keeps its value, and it is cleared when the entry leaves the buffer or is written. Waits for
+credits, read IDs or trackers alone therefore make nothing due. An entry is due once its count
+reaches ``DUE`` (32, a parameter of ``chx_ingress``, and 4 in the reduced unit testbench).
 
-The urgent entry is in hand in a cycle in which it is a candidate and is a resend with a grant,
-or its class admits it. A first send is judged against the bound that assumes no grant in the
-cycle, and while it is in hand ``grant_hold`` stops the grant, so the two never wait for each
-other. In a cycle in which it is in hand, stage I holds the passes below.
+At most one entry is urgent (``urgent_reg``, one-hot). In a cycle with none urgent, the first due
+candidate at or above ``urgent_pointer_reg`` is chosen and the pointer moves past it. A resend
+with a grant can always be chosen. A first send or a Comp FAULT request is chosen only while its
+kind has a tracker to spare above its admission bound after the cycle's grant (``spare_one``), so
+an eviction deciding in the same cycle cannot take the tracker it is promised. The choice is
+registered, and an entry that issues in its choice cycle never becomes urgent. When the urgent
+entry leaves, the next cycle has none urgent and is the next choice cycle.
 
-=====================  ============================================================================
-held pass              held when
-=====================  ============================================================================
-request or replay      it goes to the urgent entry's bank
-scrub step             it goes to the urgent entry's bank and has not waited 32 cycles
-request or replay      it needs an ``m_snp`` credit, or a read reservation, and so does the urgent
-                       entry
-first send             the urgent entry is a first send of the same class, or a general first send
-Comp FAULT request     the urgent entry is a first send
-PCrdGrant              the urgent entry is a first send
-=====================  ============================================================================
+=============  ==========================  ==================================================
+hold           from, until                 effect
+=============  ==========================  ==================================================
+promise        first urgent cycle, issue   a first send or Comp FAULT request counts one
+                                           tracker in ``promised_wide``, which every
+                                           admission bound, the grant bound, ``room_error``
+                                           and ``ev_room`` subtract, and is admitted by it
+choice         choice cycle only           if a due entry that can be chosen has fewer than
+                                           two trackers to spare (``spare_two``), no first
+                                           send and no Comp FAULT request issues
+rooms          first urgent cycle, issue   another request or replay takes an ``m_snp``
+                                           credit or read reservation that the urgent
+                                           request needs only with ``snp_room_two`` or
+                                           ``rd_room_two``
+bank           hold start, issue           no other request, replay or scrub step goes to the
+                                           urgent bank, apart from one scrub step that has
+                                           waited 32 cycles
+grant          first urgent cycle, issue   a resend of the urgent resend's agent and class
+                                           waits, because it would spend the same grant
+=============  ==========================  ==================================================
 
-In the other cycles these passes go as usual, so parked transactions keep freeing trackers and
-retries keep moving. A scrub step that has waited 32 cycles is never held. The pick also builds
-the urgent entry's readiness for each room variant, and in every cycle in which it can issue, it
-takes the slot ahead of the replay and of the round-robin choice, and ``rr_reg`` stays where it
-was.
+The bank hold starts in the first cycle in which the early rooms (``snp_room_early``,
+``rd_room_early`` and both age holds) allow the urgent reservation, and stays on until the urgent
+request leaves. The early rooms leave out the credits, IDs and entries returned in the cycle, so
+no port signal gates the other candidates. The two-spare rooms count one more unit while a
+deferred snoop or a late read waits, because those take a unit whenever two are spare and another
+pass could then take the second. Grants, evictions, copy-backs and the first sends of both
+classes are never held after the choice cycle. The urgent entry is never refused, so it leaves
+only by issuing.
 
-The checker counts, for each urgency, the cycles in which the urgent entry is not stalled (it is
-in hand and its reservation can be made). It leaves out the seven cycles after a cycle in which
-the entry was not in hand, and the seven after a waited scrub step that used its bank, because a
-pass to its bank can issue then. ``a_urgency_cycles`` allows 9 of them, and ``a_wait_bound``
-allows 176 such cycles of one candidate before it leaves. ``a_retry_turns`` allows 11 RetryAcks
-of a class to other agents while a candidate of that class can be refused.
+The pick order is the urgent request when it can issue, the replay, a scrub step that has waited
+32 cycles, the round-robin pick and an idle-slot scrub step. ``rr_reg`` stays where it was when
+the urgent request issues. Most holds are masks built from registers (``urgent_reg``,
+``bank_started_reg``, ``scrub_used_reg``), the early rooms and the buffer. The choice-cycle hold
+is the late one, because it compares the free count. The count step uses the late rooms and
+admission, but only feeds ``wait_reg``.
+
+The checker keeps its own wait counts and margins. A cycle is counted unless an entry is urgent
+and the early rooms refuse its reservation. ``a_urgency_cycles`` allows 12 counted cycles from
+the choice cycle to the issue. The worst case we found is 11: the choice cycle, seven cycles for
+passes to the bank issued before the hold started, two for one waited scrub step in the urgent
+set (the set in the next cycle and the bank seven cycles later), and the issue. ``a_due_wait`` allows
+``REQ_DEPTH`` times 12 counted cycles (192) from the cycle an entry is due until it issues, while
+it stays a candidate in hand with a tracker to spare, because the pointer lets at most 15 other
+urgencies go first. ``a_promise_real`` checks that the promised tracker exists above the
+scrubber's, and ``a_promises_covered`` that all promises fit in the free trackers above it.
+``a_retry_turns`` allows 11 RetryAcks of a class to other agents while a candidate of that class
+can be refused.
 
 Stage D lookups
 ---------------

@@ -9,6 +9,7 @@ module chx_ingress_sva #(
     parameter SET_W              = `CHX_SET_W,
     parameter REQ_DEPTH          = `CHX_REQ_DEPTH,
     parameter DATA_ROWS          = 1 << `CHX_DBL_W,
+    parameter DUE                = 32,
     // s_req credits that the fabric keeps back from general first sends, and from all first sends
     parameter GENERAL_RESERVE    = 2,
     parameter FIRST_SEND_RESERVE = 1
@@ -35,8 +36,12 @@ module chx_ingress_sva #(
     input logic [         `CHX_RSP_W-1:0] ing_rsp_flit,
     input logic                           ing_rsp_ready,
     input logic                           snp_room,
+    input logic                           snp_room_early,
+    input logic                           snp_room_two,
     input logic                           snp_age_hold,
     input logic                           rd_room,
+    input logic                           rd_room_early,
+    input logic                           rd_room_two,
     input logic                           rd_age_hold,
     input logic                           iss_snp_rsv,
     input logic                           iss_rd_rsv,
@@ -78,8 +83,7 @@ module chx_ingress_sva #(
     input logic [          REQ_DEPTH-1:0] candidate,
     input logic [          REQ_DEPTH-1:0] due,
     input logic [          REQ_DEPTH-1:0] urgent_entry,
-    input logic                           urgent_in_hand,
-    input logic                           grant_hold
+    input logic                           urgent_promise
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -91,6 +95,11 @@ module chx_ingress_sva #(
   logic             settled;
 
   assign iss_set = iss_req[`CHX_REQ_ADDR] >> SET_LSB;
+
+  // the urgent request issues
+  logic urgent_picked;
+
+  assign urgent_picked = new_go && urgent_entry[pick_entry];
   assign request_pass = iss_valid && (iss_kind == `CHX_PASS_NEW || iss_kind == `CHX_PASS_REPLAY);
   assign settled = since_reset >= 4'd8;
 
@@ -137,10 +146,10 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       scrub_take |-> !rpl_take && !new_go);
 
-  // a scrub step that has waited long enough goes ahead of new requests
+  // a scrub step that has waited long enough goes ahead of new requests, the urgent one excepted
   a_scrub_waited :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      sweep_done && scrub_first && !rpl_take |-> scrub_take);
+      sweep_done && scrub_first && !rpl_take && !urgent_picked |-> scrub_take);
 
   // sweep: a pass for every set, then nothing until the line-data buffer's rows are swept too
   localparam int SWEEP_CYCLES = NUM_SETS > DATA_ROWS ? NUM_SETS : DATA_ROWS;
@@ -323,7 +332,8 @@ module chx_ingress_sva #(
 
   a_eviction_room :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      ev_room == (int'(trk_free_count) - int'(promised_total) > `CHX_RSV_SCRUB));
+      ev_room == (int'(trk_free_count) - int'(promised_total) - int'(urgent_promise) >
+  `CHX_RSV_SCRUB));
 
   // A copy-back is retried only when the copy-back room is used up, whatever the general
   // class owes. The owed counts are kept here from the RetryAcks and grants queued.
@@ -351,14 +361,14 @@ module chx_ingress_sva #(
   retry_class_independent :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       retry_go && retry_copyback
-      |-> int'(avail_after) <= `CHX_RSV_EVICT + `CHX_RSV_SCRUB + owed_after[1]);
+      |-> int'(avail_after) - int'(urgent_promise) <= `CHX_RSV_EVICT + `CHX_RSV_SCRUB + owed_after[1]);
 
   a_retry_general_room :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       retry_go && !retry_copyback
       |-> int'(avail_after) <= `CHX_RSV_COPYBACK + `CHX_RSV_EVICT +
   `CHX_RSV_SCRUB
-  + owed_after[0] + owed_after[1]);
+  + owed_after[0] + owed_after[1] + int'(urgent_promise));
 
   a_releases_differ :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
@@ -437,22 +447,24 @@ module chx_ingress_sva #(
   a_retry_turns :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_turns_ok);
 
-  // Urgent request. Its holds apply in the cycles in which it is in hand: a resend with a grant,
-  // or a request its class admits.
+  // Urgent request. The checker keeps its own wait counts, margins and bank hold, from the
+  // candidates, admission and rooms, and the design's urgent register only names the entry.
+  localparam int URGENT_CYCLES = 12;
+  localparam int DUE_CYCLES = REQ_DEPTH * URGENT_CYCLES;
+
   logic                   urgent_any;
-  logic                   urgent_picked;
-  logic                   urgent_hand;
-  logic                   urgent_first;
-  logic                   urgent_copyback;
+  logic                   urgent_resend;
   logic                   urgent_snoop;
   logic                   urgent_read;
-  logic                   urgent_stalled;
+  logic                   urgent_early;
+  logic                   urgent_new;
   logic [      SET_W-1:0] urgent_set;
   logic [`CHX_BANK_W-1:0] urgent_bank;
   logic [  REQ_DEPTH-1:0] issue_now;
   logic                   snoop_ok;
   logic                   read_ok;
   logic [ `CHX_REQ_W-1:0] urgent_req;
+  logic [  REQ_DEPTH-1:0] urgent_last;
 
   always_comb begin
     urgent_req = '0;
@@ -466,15 +478,85 @@ module chx_ingress_sva #(
   assign issue_now = issue_base & (~needs_snoop | {REQ_DEPTH{snoop_ok}})
                    & (~needs_read | {REQ_DEPTH{read_ok}});
   assign urgent_any = |urgent_entry;
-  assign urgent_picked = new_go && urgent_entry[pick_entry];
-  assign urgent_hand = |(urgent_entry & candidate & (uses_promise | admit));
-  assign urgent_first = well_formed(urgent_req) && !(|(urgent_entry & uses_promise));
-  assign urgent_copyback = urgent_req[`CHX_REQ_OPCODE] inside {`CHX_OP_WRITE_BACK, `CHX_OP_EVICT};
+  assign urgent_resend = |(urgent_entry & uses_promise);
   assign urgent_snoop = |(urgent_entry & needs_snoop);
   assign urgent_read = |(urgent_entry & needs_read);
   assign urgent_set = urgent_req[`CHX_REQ_ADDR] >> SET_LSB;
   assign urgent_bank = urgent_set[`CHX_BANK_W-1:0];
-  assign urgent_stalled = !urgent_hand || (urgent_snoop && !snoop_ok) || (urgent_read && !read_ok);
+  assign urgent_early = (!urgent_snoop || snp_room_early && !snp_age_hold)
+                     && (!urgent_read || rd_room_early && !rd_age_hold);
+  assign urgent_new = urgent_any && urgent_entry != urgent_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) urgent_last <= '0;
+    else urgent_last <= urgent_entry;
+  end
+
+  // Wait counts: a cycle counts while the entry is a candidate, in hand and its reservation can
+  // be made. Each count freezes otherwise and restarts when the entry leaves or is written.
+  int   wait_model[REQ_DEPTH];
+  logic due_model [REQ_DEPTH];
+  logic wait_ok;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (!rst_n || !buf_valid_reg[entry]) begin
+        wait_model[entry] <= 0;
+      end else if ((new_go && pick_entry == entry) || (retry_go && retry_entry == entry)) begin
+        wait_model[entry] <= 0;
+      end else if (sweep_done && candidate[entry] && admit[entry]
+                   && (!needs_snoop[entry] || snoop_ok) && (!needs_read[entry] || read_ok)
+                   && wait_model[entry] < DUE) begin
+        wait_model[entry] <= wait_model[entry] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    wait_ok = 1'b1;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      due_model[entry] = buf_valid_reg[entry] && wait_model[entry] == DUE;
+      if (buf_valid_reg[entry] && due_model[entry] != due[entry]) wait_ok = 1'b0;
+    end
+  end
+
+  a_wait_count :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) wait_ok);
+
+  // Trackers to spare above each kind's bound after this cycle's grant, the urgent one counted.
+  int room_left;
+  int bound_general;
+  int bound_copyback;
+  int spare_kind[REQ_DEPTH];
+
+  assign room_left = int'(trk_free_count) - int'(promised_total) - int'(urgent_promise)
+                   - int'(grant_fire);
+  assign bound_general = `CHX_RSV_COPYBACK + `CHX_RSV_EVICT +
+      `CHX_RSV_SCRUB
+      + ((owed_after[0] + owed_after[1] > 4) ? 4 : owed_after[0] + owed_after[1]);
+  assign bound_copyback = `CHX_RSV_EVICT +
+      `CHX_RSV_SCRUB
+      + ((owed_after[1] > 4) ? 4 : owed_after[1]);
+
+  always_comb begin
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (!well_formed(buf_req_reg[entry])) spare_kind[entry] = room_left - `CHX_RSV_SCRUB;
+      else if (buf_copyback[entry]) spare_kind[entry] = room_left - bound_copyback;
+      else spare_kind[entry] = room_left - bound_general;
+    end
+  end
+
+  // entries that may be chosen, and those that would be chosen with less than two to spare
+  logic [REQ_DEPTH-1:0] choosable;
+  logic [REQ_DEPTH-1:0] tight;
+
+  always_comb begin
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      choosable[entry] = due_model[entry] && candidate[entry]
+                      && (uses_promise[entry] || spare_kind[entry] > 1);
+      tight[entry] = choosable[entry] && !uses_promise[entry] && spare_kind[entry] <= 2;
+    end
+  end
 
   a_urgent_one :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) $onehot0(urgent_entry));
@@ -482,128 +564,156 @@ module chx_ingress_sva #(
   a_urgent_valid :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) (urgent_entry & ~buf_valid_reg) == '0);
 
-  a_urgent_chosen_due :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      settled && urgent_any && urgent_entry != $past(
-      urgent_entry
-  ) |-> (urgent_entry & $past(
-      due
+  // chosen in a cycle with none urgent, among the due candidates in hand with a tracker to spare
+  a_urgent_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) settled && urgent_new |-> $past(
+      !urgent_any
+  ) && (urgent_entry & $past(
+      choosable
   )) != '0);
 
-  a_urgent_hand :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced) urgent_in_hand == urgent_hand);
-
-  // no other pass to its bank, apart from a scrub step that has waited its limit
-  a_urgent_bank :
+  a_urgent_stays :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      urgent_hand && iss_valid && ram_rd_bank == urgent_bank
-      |-> urgent_picked || (scrub_take && scrub_waited));
+      urgent_any && !(urgent_picked || retry_go && urgent_entry[retry_entry])
+      |=> urgent_entry == $past(
+      urgent_entry
+  ));
 
-  // a first send keeps the trackers its class is admitted against
-  logic pick_first_held;
+  a_urgent_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) (urgent_entry & ~candidate) == '0);
 
-  assign pick_first_held = !well_formed(
-      pick_req
-  ) || !pick_granted && (pick_copyback || !urgent_copyback);
-
-  a_urgent_trackers :
+  // a tight choice cycle lets no first send and no Comp FAULT request issue
+  a_choice_hold :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      urgent_hand && urgent_first && new_go && !urgent_picked |-> !pick_first_held);
+      !urgent_any && tight != '0 |-> !(new_go && !pick_promise));
 
-  a_urgent_grant :
+  // The promise: a first send or Comp FAULT request holds a tracker while urgent, is admitted by
+  // it and never refused, and the tracker exists.
+  a_urgent_promise :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      urgent_hand && urgent_first |-> !grant_fire);
+      urgent_promise == (urgent_any && !urgent_resend));
 
-  a_urgent_grant_hold :
+  a_urgent_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) (urgent_entry & ~admit) == '0);
+
+  a_urgent_not_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) retry_go |-> !urgent_entry[retry_entry]);
+
+  a_promise_real :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      grant_hold == (urgent_hand && urgent_first));
+      urgent_promise |-> int'(trk_free_count) - `CHX_RSV_SCRUB - int'(promised_total) >= 1);
 
-  a_urgent_rooms :
+  a_promises_covered :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      urgent_hand && !urgent_picked
-      |-> !(iss_snp_rsv && urgent_snoop) && !(iss_rd_rsv && urgent_read));
+      int'(promised_total) + int'(urgent_promise) <= int'(trk_free_count) - `CHX_RSV_SCRUB);
 
-  // it takes the slot, ahead of a replay, whenever it can issue
+  // it takes the slot, ahead of a replay and a waited scrub step, whenever it can issue
   a_urgent_slot :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       (urgent_entry & issue_now) != '0 |-> urgent_picked);
 
-  // Bound on the wait. We count the cycles of an urgency in which it is not stalled (in hand, with
-  // its reservation possible), leaving out the seven cycles after a cycle in which it was not in
-  // hand, since a pass to its bank may issue in such a cycle. A scrub step that has waited its
-  // limit is never held, so the seven cycles after one issues to the urgent bank are left out as
-  // well. At most 9 cycles of one urgency remain, and at most 176 cycles of one candidate.
-  localparam int URGENT_CYCLES = 9;
-  localparam int WAIT_CYCLES = 176;
+  // rooms: another pass takes a unit the urgent request needs only while two are spare
+  a_urgent_snoop_room :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      urgent_snoop && iss_snp_rsv && !urgent_picked |-> snp_room_two);
 
-  logic [          6:0] unheld_history;
-  logic                 unheld_now;
-  logic                 countable;
-  logic [REQ_DEPTH-1:0] urgent_last;
+  a_urgent_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      urgent_read && iss_rd_rsv && !urgent_picked |-> rd_room_two);
+
+  // Bank hold, from the first cycle in which the early rooms allow the urgent reservation until
+  // the urgent request leaves. One scrub step that has waited its limit may pass it.
+  logic bank_started;
+  logic bank_on;
+  logic bank_pass;
+  int   bank_scrubs;
+
+  assign bank_on   = urgent_any && (bank_started && !urgent_new || urgent_early);
+  assign bank_pass = iss_valid && ram_rd_bank == urgent_bank && !urgent_picked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !urgent_any) begin
+      bank_started <= 1'b0;
+      bank_scrubs  <= 0;
+    end else begin
+      bank_started <= bank_on;
+      bank_scrubs  <= (urgent_new ? 0 : bank_scrubs) + int'(bank_on && bank_pass);
+    end
+  end
+
+  a_urgent_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      bank_on && bank_pass |-> scrub_take && scrub_waited);
+
+  a_urgent_bank_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      (urgent_new ? 0 : bank_scrubs) + int'(bank_on && bank_pass) <= 1);
+
+  // Bounds. A cycle counts unless an entry is urgent and the early rooms refuse its reservation.
+  // One urgency lasts at most 12 counted cycles from its choice cycle to its issue, and an entry
+  // that is due and stays in hand with a tracker to spare issues within REQ_DEPTH urgencies.
+  logic                 counted;
   int                   urgency_count;
   int                   urgency_now;
-  int                   wait_count     [REQ_DEPTH];
+  int                   due_wait      [REQ_DEPTH];
+  logic                 due_wait_ok;
+  logic [REQ_DEPTH-1:0] waiting;
 
-  assign unheld_now = urgent_any && !urgent_hand
-                   || urgent_any && scrub_take && scrub_waited && ram_rd_bank == urgent_bank;
-  assign countable = !(urgent_any && urgent_stalled) && unheld_history == '0;
-  assign urgency_now = urgent_entry != urgent_last ? 0 : urgency_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      unheld_history <= '0;
-      urgent_last    <= '0;
-      urgency_count  <= 0;
-    end else begin
-      unheld_history <= {unheld_history[5:0], unheld_now};
-      urgent_last    <= urgent_entry;
-      urgency_count  <= urgency_now + int'(urgent_any && countable);
-    end
-  end
+  assign counted = !urgent_any || urgent_early;
+  assign urgency_now = (urgent_new ? 1 : urgency_count) + int'(counted);
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
-      if (!rst_n || !candidate[entry] || !sweep_done) wait_count[entry] <= 0;
-      else if (countable) wait_count[entry] <= wait_count[entry] + 1;
-    end
-  end
-
-  logic wait_ok;
-
-  always_comb begin
-    wait_ok = 1'b1;
-    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
-      if (wait_count[entry] > WAIT_CYCLES) wait_ok = 1'b0;
-    end
+    if (!rst_n || !urgent_any) urgency_count <= 1;
+    else urgency_count <= urgency_now;
   end
 
   a_urgency_cycles :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      urgency_now + int'(urgent_any && countable) <= URGENT_CYCLES);
+      urgent_any |-> urgency_now <= URGENT_CYCLES);
 
-  a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || fenced) wait_ok);
+  always_comb begin
+    due_wait_ok = 1'b1;
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      waiting[entry] = due_model[entry] && candidate[entry]
+                    && (urgent_entry[entry] || uses_promise[entry] || spare_kind[entry] > 1);
+      if (waiting[entry] && due_wait[entry] + int'(counted) > DUE_CYCLES) due_wait_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (!rst_n || !waiting[entry]) due_wait[entry] <= 0;
+      else due_wait[entry] <= due_wait[entry] + int'(counted);
+    end
+  end
+
+  a_due_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced) due_wait_ok);
 
   a_held_valid :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) (hold & ~buf_valid_reg) == '0);
 
-  // general requests leave the copy-back, eviction and scrub reserves
+  // General requests leave the copy-back, eviction and scrub reserves, above the urgent request's
+  // tracker. The urgent request issues on its own tracker instead.
+  int avail_first;
+
+  assign avail_first = int'(avail_after) - int'(urgent_promise);
 
   a_general_reserve :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      new_go && !pick_promise && !pick_copyback && well_formed(
+      new_go && !pick_promise && !urgent_picked && !pick_copyback && well_formed(
       pick_req
-  ) |-> avail_after > (`CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+  ) |-> avail_first > (`CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB));
 
   a_copyback_reserve :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      new_go && !pick_promise && well_formed(
+      new_go && !pick_promise && !urgent_picked && well_formed(
       pick_req
-  ) |-> avail_after > (`CHX_RSV_EVICT + `CHX_RSV_SCRUB));
+  ) |-> avail_first > (`CHX_RSV_EVICT + `CHX_RSV_SCRUB));
 
   a_error_reserve :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      new_go && !pick_promise |-> avail_after > `CHX_RSV_SCRUB);
+      new_go && !pick_promise && !urgent_picked |-> avail_first > `CHX_RSV_SCRUB);
 
   // request buffer and credits: credits at the agent, entries held and credits still owed always
   // add up to the buffer depth once the sweep is over
@@ -727,7 +837,8 @@ bind chx_ingress chx_ingress_sva #(
     .NUM_SETS (NUM_SETS),
     .SET_W    (SET_W),
     .REQ_DEPTH(REQ_DEPTH),
-    .DATA_ROWS(DATA_ROWS)
+    .DATA_ROWS(DATA_ROWS),
+    .DUE      (DUE)
 ) u_ingress_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -751,8 +862,12 @@ bind chx_ingress chx_ingress_sva #(
     .ing_rsp_flit     (ing_rsp_flit),
     .ing_rsp_ready    (ing_rsp_ready),
     .snp_room         (snp_room),
+    .snp_room_early   (snp_room_early),
+    .snp_room_two     (snp_room_two),
     .snp_age_hold     (snp_age_hold),
     .rd_room          (rd_room),
+    .rd_room_early    (rd_room_early),
+    .rd_room_two      (rd_room_two),
     .rd_age_hold      (rd_age_hold),
     .iss_snp_rsv      (iss_snp_rsv),
     .iss_rd_rsv       (iss_rd_rsv),
@@ -794,6 +909,5 @@ bind chx_ingress chx_ingress_sva #(
     .candidate        (candidate),
     .due              (u_urgent.due),
     .urgent_entry     (urgent_entry),
-    .urgent_in_hand   (urgent_in_hand),
-    .grant_hold       (grant_hold)
+    .urgent_promise   (urgent_promise)
 );

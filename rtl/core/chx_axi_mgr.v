@@ -51,6 +51,8 @@ module chx_axi_mgr #(
     input  wire [    TRK_W-1:0] d_ar_trk,
     input  wire [`CHX_MV_W-1:0] d_ar_rec,
     output wire                 rd_room,
+    output wire                 rd_room_early,
+    output wire                 rd_room_two,
     output wire                 rd_age_hold,
 
     // tracker reads and writes
@@ -397,6 +399,18 @@ module chx_axi_mgr #(
   // takes an ID no earlier than stage D. A late read sent in this cycle cannot.
   wire [USED_W-1:0] rid_spare_early = rid_spare + {{(USED_W - 1) {1'b0}}, rd_free};
   assign rd_room = (ar_credits > rsv_crd) & (rid_spare_early > rsv_ids) & (rdq_free > rsv_entries);
+
+  // Rooms from registered counts alone, for stage I's urgent request: one reservation, and two
+  // beyond the one a held late read may take in this cycle.
+  wire [CRD_W:0] ar_credits_early = {1'b0, ar_crd_reg};
+  assign rd_room_early = (ar_credits_early > rsv_crd) & (rid_spare > rsv_ids)
+                       & (rdq_free > rsv_entries);
+  assign rd_room_two = (ar_credits_early > rsv_crd + {{CRD_W{1'b0}}, 1'b1}
+                                          + {{CRD_W{1'b0}}, late_valid_reg})
+                     & (rid_spare > rsv_ids + {{(USED_W - 1) {1'b0}}, 1'b1}
+                                  + {{(USED_W - 1) {1'b0}}, late_valid_reg})
+                     & (rdq_free > rsv_entries + {{RDQ_W{1'b0}}, 1'b1}
+                                 + {{RDQ_W{1'b0}}, late_valid_reg});
   wire wr_err = b_event & b_resp[1];
   wire report_any = |rid_report_reg;
   wire report_fire = ~wr_err & report_any;

@@ -2,10 +2,11 @@
 //
 // Requests wait in a buffer that keeps each agent's arrival order. Stage I issues at most one pass
 // a cycle (the reset sweep while it runs, else the urgent request if it can issue, else the replay
-// the tracker offers, else the oldest request of one agent in round-robin order, else a scrub
-// step), and only once the m_snp credit, read ID and AR buffer entry that its first snoop or read
-// could need are reserved. The pick is in chx_ingress_pick, the wait counts and the urgent request
-// in chx_ingress_urgent, and the admission rooms, RetryAck and PCrdGrant in chx_ingress_grant.
+// the tracker offers, else a scrub step that has waited its limit, else the oldest request of one
+// agent in round-robin order, else a scrub step), and only once the m_snp credit, read ID and AR
+// buffer entry that its first snoop or read could need are reserved. The pick is in
+// chx_ingress_pick, the wait counts and the urgent request in chx_ingress_urgent, and the admission
+// rooms, RetryAck and PCrdGrant in chx_ingress_grant.
 
 `include "chx_defines.vh"
 
@@ -17,7 +18,9 @@ module chx_ingress #(
     parameter SET_W     = `CHX_SET_W,
     parameter REQ_DEPTH = `CHX_REQ_DEPTH,
     // rows that the shell's line-data buffer poisons after reset, one per cycle
-    parameter DATA_ROWS = 1 << `CHX_DBL_W
+    parameter DATA_ROWS = 1 << `CHX_DBL_W,
+    // cycles a candidate waits, able to issue but for bank, set and pick, before it is due
+    parameter DUE       = 32
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,10 +54,14 @@ module chx_ingress #(
     output wire [`CHX_RSP_W-1:0] ing_rsp_flit,
     input  wire                  ing_rsp_ready,
 
-    // first snoop and first read reservations
+    // first snoop and first read reservations, with their rooms from registered counts
     input  wire snp_room,
+    input  wire snp_room_early,
+    input  wire snp_room_two,
     input  wire snp_age_hold,
     input  wire rd_room,
+    input  wire rd_room_early,
+    input  wire rd_room_two,
     input  wire rd_age_hold,
     output wire iss_snp_rsv,
     output wire iss_rd_rsv,
@@ -181,8 +188,9 @@ module chx_ingress #(
 
   // admission rooms, retries and grants
   wire [             1:0] room;
-  wire [             1:0] room_idle;
   wire                    room_error;
+  wire [             2:0] spare_one;
+  wire [             2:0] spare_two;
   wire [             1:0] retry_room;
   wire [   2*SOURCES-1:0] granted;
   wire                    retry_copyback;
@@ -198,9 +206,8 @@ module chx_ingress #(
 
   // urgent request and the holds it places
   wire [   REQ_DEPTH-1:0] urgent_entry;
-  wire                    urgent_in_hand;
+  wire                    urgent_promise;
   wire [   REQ_DEPTH-1:0] urgent_hold;
-  wire                    grant_hold;
   wire                    replay_hold;
   wire                    scrub_hold;
 
@@ -214,12 +221,13 @@ module chx_ingress #(
       .sweep_done    (sweep_done_reg),
       .trk_free_count(trk_free_count),
       .room          (room),
-      .room_idle     (room_idle),
       .room_error    (room_error),
+      .spare_one     (spare_one),
+      .spare_two     (spare_two),
       .retry_room    (retry_room),
       .ev_room       (ev_room),
       .granted       (granted),
-      .grant_hold    (grant_hold),
+      .urgent_promise(urgent_promise),
       .agent_refuse  (agent_refuse),
       .retry_copyback(retry_copyback),
       .retry_txnid   (retry_txnid),
@@ -261,13 +269,14 @@ module chx_ingress #(
   wire [REQ_DEPTH-1:0] held_buf_copyback = buf_valid_reg & held_reg & buf_copyback;
 
   // A scrub step that has waited SCRUB_WAIT cycles goes ahead of new requests, though not of
-  // replays, so a saturated slice still ends a set rebuild, whose last step is a scrub pass.
+  // replays or the urgent request, so a saturated slice still ends a set rebuild, whose last step
+  // is a scrub pass.
   reg [SCRUB_WAIT_W-1:0] scrub_wait_reg;
   wire scrub_path = path_clear(
       scrub_set, ring_valid_reg[RING-1], ring_bank_reg[RING-1], ring_valid_reg[0], last_set_reg
   );
   wire scrub_waited = (scrub_wait_reg == SCRUB_WAIT[SCRUB_WAIT_W-1:0]);
-  wire scrub_first = scrub_req & scrub_path & scrub_waited;
+  wire scrub_first = scrub_req & scrub_path & scrub_waited & ~scrub_hold;
 
   // candidates: each agent's oldest request, and its oldest held request of each class
   reg [REQ_DEPTH-1:0] head;
@@ -324,9 +333,10 @@ module chx_ingress #(
   end
 
   // Admission and what follows from it, apart from the terms above because the urgent request's
-  // holds sit between the two.
+  // holds sit between the two. The urgent entry is admitted by the tracker it holds.
   reg [`CHX_AGENT_W-1:0] check_agent;
   reg check_class;
+  reg [REQ_DEPTH-1:0] count_step;
 
   always @* begin
     agent_refuse = {(2 * SOURCES) {1'b0}};
@@ -337,10 +347,13 @@ module chx_ingress #(
       // will get Comp FAULT is never retried, because its agent may not exist to resend it. It
       // takes any tracker but the scrubber's for a few cycles. Waiting for a class limit could
       // fill the buffer with such requests while granted resends wait behind them.
-      admit[entry] = entry_bad[entry] ? room_error : (uses_promise[entry] | room[check_class]);
+      admit[entry] = urgent_entry[entry]
+                   | (entry_bad[entry] ? room_error : (uses_promise[entry] | room[check_class]));
 
-      issue_base[entry] = sweep_done_reg & ~scrub_first & candidate[entry] & admit[entry]
-                        & path_ok[entry] & ~(urgent_in_hand & urgent_hold[entry]);
+      issue_base[entry] = sweep_done_reg & (~scrub_first | urgent_entry[entry]) & candidate[entry]
+                        & admit[entry] & path_ok[entry] & ~urgent_hold[entry];
+      count_step[entry] = sweep_done_reg & candidate[entry] & admit[entry]
+                        & (~needs_snoop[entry] | snoop_ok) & (~needs_read[entry] | read_ok);
       refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
                     & retry_room[check_class];
       hold[entry] = sweep_done_reg & head[entry] & ~entry_bad[entry] & ~uses_promise[entry]
@@ -450,40 +463,56 @@ module chx_ingress #(
   // urgent request
   wire [REQ_DEPTH-1:0] leave = (pick_select & {REQ_DEPTH{new_go}})
                              | (retry_select & {REQ_DEPTH{retry_go}});
+  wire scrub_go;
+  reg [IDX_W-1:0] free_entry;
+  wire accept;
+  reg [REQ_DEPTH-1:0] written;
+
+  always @* begin
+    for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
+      written[slot] = accept & (free_entry == slot[IDX_W-1:0]);
+    end
+  end
 
   chx_ingress_urgent #(
       .SET_W    (SET_W),
-      .REQ_DEPTH(REQ_DEPTH)
+      .REQ_DEPTH(REQ_DEPTH),
+      .DUE      (DUE)
   ) u_urgent (
       .clk           (clk),
       .rst_n         (rst_n),
-      .sweep_done    (sweep_done_reg),
       .candidate     (candidate),
       .entry_set     (entry_sets),
+      .entry_agent   (entry_agents),
       .needs_snoop   (needs_snoop),
       .needs_read    (needs_read),
       .entry_promise (uses_promise),
       .entry_bad     (entry_bad),
       .entry_copyback(buf_copyback),
-      .room_idle     (room_idle),
-      .room_error    (room_error),
+      .count_step    (count_step),
       .leave         (leave),
+      .written       (written),
+      .spare_one     (spare_one),
+      .spare_two     (spare_two),
+      .snoop_early   (snp_room_early & ~snp_age_hold),
+      .read_early    (rd_room_early & ~rd_age_hold),
+      .snoop_two     (snp_room_two),
+      .read_two      (rd_room_two),
       .replay_bank   (rpl_req[BANK_LSB+:`CHX_BANK_W]),
       .replay_snoop  (~rpl_bad & may_snoop(rpl_opcode)),
       .replay_read   (~rpl_bad & may_read(rpl_opcode)),
-      .scrub_req     (scrub_req),
       .scrub_waited  (scrub_waited),
       .scrub_bank    (scrub_set[`CHX_BANK_W-1:0]),
+      .scrub_go      (scrub_go),
       .urgent_entry  (urgent_entry),
-      .urgent_in_hand(urgent_in_hand),
+      .urgent_promise(urgent_promise),
       .urgent_hold   (urgent_hold),
-      .grant_hold    (grant_hold),
       .replay_hold   (replay_hold),
       .scrub_hold    (scrub_hold)
   );
 
   // scrub step in a slot that no request or replay uses
-  wire scrub_go = sweep_done_reg & scrub_req & ~replay_go & ~new_go & scrub_path & ~scrub_hold;
+  assign scrub_go = sweep_done_reg & scrub_req & ~replay_go & ~new_go & scrub_path & ~scrub_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -541,8 +570,6 @@ module chx_ingress #(
   assign ram_rd_index = chosen_set_full[`CHX_SET_W-1:`CHX_BANK_W];
 
   // buffer write and release
-  reg [IDX_W-1:0] free_entry;
-
   always @* begin
     free_entry = {IDX_W{1'b0}};
     for (shift = REQ_DEPTH - 1; shift >= 0; shift = shift - 1) begin
@@ -551,7 +578,7 @@ module chx_ingress #(
   end
 
   // A flit that arrives without a credit has no entry and is dropped, and the checker flags it.
-  wire accept = s_req_valid & sweep_done_reg & ~(&buf_valid_reg);
+  assign accept = s_req_valid & sweep_done_reg & ~(&buf_valid_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -1,10 +1,11 @@
 // Retry and grant side of the request ingress: admission rooms, RetryAck and PCrdGrant.
 //
-// We count the retries owed to each agent and class and the trackers promised by PCrdGrants, and
-// compare them and the tracker's free count with the reserves to decide whether stage I may admit
-// a first send. The grant engine sends PCrdGrant to owed agents in round-robin order, and the
-// retry pick moves one refused head a cycle out of the buffer with RetryAck, round-robin within
-// each class. Both flits share a small queue towards m_rsp, so neither ever takes an issue slot.
+// We count the retries owed to each agent and class and the trackers promised by PCrdGrants and
+// to the urgent request, and compare them and the tracker's free count with the reserves to decide
+// whether stage I may admit a first send. The grant engine sends PCrdGrant to owed agents in
+// round-robin order, and the retry pick moves one refused head a cycle out of the buffer with
+// RetryAck, round-robin within each class. Both flits share a small queue towards m_rsp, so neither
+// ever takes an issue slot.
 
 `include "chx_defines.vh"
 
@@ -20,14 +21,15 @@ module chx_ingress_grant #(
     // tracker pool and the rooms stage I admits against
     input  wire [      TRK_W:0] trk_free_count,
     output wire [          1:0] room,
-    output wire [          1:0] room_idle,
     output wire                 room_error,
+    output wire [          2:0] spare_one,
+    output wire [          2:0] spare_two,
     output wire [          1:0] retry_room,
     output wire                 ev_room,
     output wire [2*SOURCES-1:0] granted,
 
-    // no grant in this cycle, for the urgent first send
-    input wire grant_hold,
+    // tracker promised to the urgent request
+    input wire urgent_promise,
 
     // retry pick among the agents with a refused head, two bits per agent by class
     input  wire [   2*SOURCES-1:0] agent_refuse,
@@ -137,7 +139,8 @@ module chx_ingress_grant #(
   // from the low bits of those counts only.
   wire [NEED_W-1:0] free_wide = {{(NEED_W - TRK_W - 1) {1'b0}}, trk_free_count};
   wire [NEED_W-1:0] promised_wide = {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[0][LIMIT_W-1:0]}
-                                  + {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[1][LIMIT_W-1:0]};
+                                  + {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[1][LIMIT_W-1:0]}
+                                  + {{(NEED_W - 1) {1'b0}}, urgent_promise};
   wire [NEED_W-1:0] owed_general_now = {
     {(NEED_W - LIMIT_W) {1'b0}}, owed_total_reg[0][LIMIT_W-1:0]
   };
@@ -176,7 +179,7 @@ module chx_ingress_grant #(
     owed_any[1] & (free_wide > promised_wide + BOUND_COPYBACK),
     owed_any[0] & (free_wide > promised_wide + BOUND_GENERAL)
   };
-  wire grant_fire = sweep_done & ~grant_hold & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
+  wire grant_fire = sweep_done & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
   wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
 
   // Round-robin picks are masked find-firsts: the lowest agent at or above the pointer, else the
@@ -224,7 +227,6 @@ module chx_ingress_grant #(
                      : grant_class ? (free_wide > bound_copyback_same)
                                    : (free_wide > bound_copyback_other);
   assign room = {room_copyback, room_general};
-  assign room_idle = {free_wide > bound_copyback_idle, free_wide > bound_general_idle};
 
   // A retry is out from its RetryAck until its resend issues. A class with RETRY_LIMIT retries
   // out sends no further RetryAck, and a head it would refuse is held in the buffer instead. The
@@ -233,13 +235,30 @@ module chx_ingress_grant #(
   wire [COUNT_W-1:0] out_general = owed_total_reg[0][COUNT_W-1:0] + promised_reg[0];
   wire [COUNT_W-1:0] out_copyback = owed_total_reg[1][COUNT_W-1:0] + promised_reg[1];
   assign retry_room = {out_copyback < RETRY_LIMIT, out_general < RETRY_LIMIT};
-  assign room_error = free_wide > promised_wide + BOUND_ERROR + {{(NEED_W - 1) {1'b0}}, grant_fire};
+  wire [NEED_W-1:0] bound_error = promised_wide + BOUND_ERROR + {{(NEED_W - 1) {1'b0}}, grant_fire};
+  assign room_error = free_wide > bound_error;
 
-  // An eviction in stage D may not take a tracker that a PCrdGrant has promised.
-  assign ev_room = free_wide > promised_wide + BOUND_ERROR;
+  // Margins above each bound, after this cycle's grant, for the choice of the urgent request. One
+  // to spare lets an eviction decide in the same cycle, and two let a first send issue as well.
+  localparam [NEED_W-1:0] TWO = 2;
+  wire margin_general_one = grant_fire ? (free_wide > bound_general_grant + one_wide)
+                                       : (free_wide > bound_general_idle + one_wide);
+  wire margin_general_two = grant_fire ? (free_wide > bound_general_grant + TWO)
+                                       : (free_wide > bound_general_idle + TWO);
+  wire margin_copyback_one = ~grant_fire ? (free_wide > bound_copyback_idle + one_wide)
+                           : grant_class ? (free_wide > bound_copyback_same + one_wide)
+                                         : (free_wide > bound_copyback_other + one_wide);
+  wire margin_copyback_two = ~grant_fire ? (free_wide > bound_copyback_idle + TWO)
+                           : grant_class ? (free_wide > bound_copyback_same + TWO)
+                                         : (free_wide > bound_copyback_other + TWO);
+  assign spare_one = {free_wide > bound_error + one_wide, margin_copyback_one, margin_general_one};
+  assign spare_two = {free_wide > bound_error + TWO, margin_copyback_two, margin_general_two};
+
+  // An eviction in stage D may not take a tracker that a PCrdGrant or the urgent request holds.
+  assign ev_room   = free_wide > promised_wide + BOUND_ERROR;
 
   // grants in hand of each agent and class
-  assign granted = granted_now;
+  assign granted   = granted_now;
 
   // Retry pick, round-robin within each class and the classes in turn when both have a refused
   // head. A pointer shared by both classes would let copy-back retries carry it past a general

@@ -1,80 +1,88 @@
 // Wait counts and the urgent request of stage I.
 //
-// Every candidate counts the cycles it has waited, and once one has waited WAIT cycles it can
-// become the urgent request, one at a time and in turn from a rotating entry pointer. While the
-// urgent request is in hand (a resend with a grant, or admitted by its class), other passes keep
-// off its bank and the rooms it needs, and a first send also keeps the trackers its class admits
-// against, so it issues soon after its bank clears. We build the holds here as masks from
-// registers, and stage I gates them with the late in-hand bit where admission joins.
+// Each buffer entry counts the cycles in which it could have issued but for its bank, its set or
+// the pick. Once one has counted DUE such cycles it can be chosen as the urgent request, one at a
+// time and in turn from a rotating entry pointer, and only while a tracker is spare for it. The
+// urgent request holds a tracker of its own until it issues, keeps other passes off the last
+// snoop credit or read reservation it needs, and, once its reservation can be made, off its bank.
 
 `include "chx_defines.vh"
 
 module chx_ingress_urgent #(
     parameter SET_W     = `CHX_SET_W,
-    parameter REQ_DEPTH = `CHX_REQ_DEPTH
+    parameter REQ_DEPTH = `CHX_REQ_DEPTH,
+    parameter DUE       = 32
 ) (
     input wire clk,
     input wire rst_n,
-    input wire sweep_done,
 
     // candidates and what they need
-    input wire [      REQ_DEPTH-1:0] candidate,
-    input wire [REQ_DEPTH*SET_W-1:0] entry_set,
-    input wire [      REQ_DEPTH-1:0] needs_snoop,
-    input wire [      REQ_DEPTH-1:0] needs_read,
-    input wire [      REQ_DEPTH-1:0] entry_promise,
-    input wire [      REQ_DEPTH-1:0] entry_bad,
-    input wire [      REQ_DEPTH-1:0] entry_copyback,
+    input wire [             REQ_DEPTH-1:0] candidate,
+    input wire [       REQ_DEPTH*SET_W-1:0] entry_set,
+    input wire [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agent,
+    input wire [             REQ_DEPTH-1:0] needs_snoop,
+    input wire [             REQ_DEPTH-1:0] needs_read,
+    input wire [             REQ_DEPTH-1:0] entry_promise,
+    input wire [             REQ_DEPTH-1:0] entry_bad,
+    input wire [             REQ_DEPTH-1:0] entry_copyback,
 
-    // admission of a first send if no grant goes in this cycle, and of a Comp FAULT request
-    input wire [1:0] room_idle,
-    input wire       room_error,
-
-    // entries that leave the buffer in this cycle
+    // entries that could issue but for bank, set and pick, that leave, and that are written
+    input wire [REQ_DEPTH-1:0] count_step,
     input wire [REQ_DEPTH-1:0] leave,
+    input wire [REQ_DEPTH-1:0] written,
+
+    // trackers to spare above each bound after this cycle's grant: Comp FAULT, copy-back, general
+    input wire [2:0] spare_one,
+    input wire [2:0] spare_two,
+
+    // rooms from registered counts, without this cycle's returns, and two beyond what a held
+    // snoop or read may take
+    input wire snoop_early,
+    input wire read_early,
+    input wire snoop_two,
+    input wire read_two,
 
     // the replay and the scrub step on offer
     input wire [`CHX_BANK_W-1:0] replay_bank,
     input wire                   replay_snoop,
     input wire                   replay_read,
-    input wire                   scrub_req,
     input wire                   scrub_waited,
     input wire [`CHX_BANK_W-1:0] scrub_bank,
+    input wire                   scrub_go,
 
     output wire [REQ_DEPTH-1:0] urgent_entry,
-    output wire                 urgent_in_hand,
+    output wire                 urgent_promise,
     output reg  [REQ_DEPTH-1:0] urgent_hold,
-    output wire                 grant_hold,
     output wire                 replay_hold,
     output wire                 scrub_hold
 );
 
   localparam IDX_W = $clog2(REQ_DEPTH);
-  localparam WAIT = 32;
-  localparam WAIT_W = 6;
+  localparam COUNT_W = $clog2(DUE + 1);
+  localparam [COUNT_W-1:0] DUE_COUNT = DUE;
 
   integer entry;
 
   // wait counts
-  reg [WAIT_W-1:0] wait_reg[0:REQ_DEPTH-1];
+  reg [COUNT_W-1:0] wait_reg[0:REQ_DEPTH-1];
   reg [REQ_DEPTH-1:0] due;
 
   always @* begin
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-      due[entry] = candidate[entry] & (wait_reg[entry] == WAIT[WAIT_W-1:0]);
+      due[entry] = (wait_reg[entry] == DUE_COUNT);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-        wait_reg[entry] <= {WAIT_W{1'b0}};
+        wait_reg[entry] <= {COUNT_W{1'b0}};
       end
     end else begin
       for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-        if (!sweep_done || !candidate[entry]) begin
-          wait_reg[entry] <= {WAIT_W{1'b0}};
-        end else if (!due[entry]) begin
+        if (leave[entry] || written[entry]) begin
+          wait_reg[entry] <= {COUNT_W{1'b0}};
+        end else if (count_step[entry] && !due[entry]) begin
           wait_reg[entry] <= wait_reg[entry] + 1'b1;
         end
       end
@@ -84,80 +92,86 @@ module chx_ingress_urgent #(
   // urgent entry, one-hot
   reg [REQ_DEPTH-1:0] urgent_reg;
   reg [IDX_W-1:0] urgent_pointer_reg;
+  reg bank_started_reg;
+  reg scrub_used_reg;
 
   // its fields, read from the buffer through the one-hot register
   reg [`CHX_BANK_W-1:0] urgent_bank;
+  reg [`CHX_AGENT_W-1:0] urgent_agent;
   reg urgent_snoop;
   reg urgent_read;
   reg urgent_copyback;
-  reg urgent_promise;
-  reg urgent_bad;
-  reg urgent_candidate;
+  reg urgent_resend;
 
   always @* begin
-    urgent_bank      = {`CHX_BANK_W{1'b0}};
-    urgent_snoop     = 1'b0;
-    urgent_read      = 1'b0;
-    urgent_copyback  = 1'b0;
-    urgent_promise   = 1'b0;
-    urgent_bad       = 1'b0;
-    urgent_candidate = 1'b0;
+    urgent_bank     = {`CHX_BANK_W{1'b0}};
+    urgent_agent    = {`CHX_AGENT_W{1'b0}};
+    urgent_snoop    = 1'b0;
+    urgent_read     = 1'b0;
+    urgent_copyback = 1'b0;
+    urgent_resend   = 1'b0;
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
       urgent_bank = urgent_bank
                   | ({`CHX_BANK_W{urgent_reg[entry]}} & entry_set[entry*SET_W+:`CHX_BANK_W]);
+      urgent_agent = urgent_agent
+          | ({`CHX_AGENT_W{urgent_reg[entry]}} & entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W]);
       urgent_snoop = urgent_snoop | urgent_reg[entry] & needs_snoop[entry];
       urgent_read = urgent_read | urgent_reg[entry] & needs_read[entry];
       urgent_copyback = urgent_copyback | urgent_reg[entry] & entry_copyback[entry];
-      urgent_promise = urgent_promise | urgent_reg[entry] & entry_promise[entry];
-      urgent_bad = urgent_bad | urgent_reg[entry] & entry_bad[entry];
-      urgent_candidate = urgent_candidate | urgent_reg[entry] & candidate[entry];
+      urgent_resend = urgent_resend | urgent_reg[entry] & entry_promise[entry];
     end
   end
 
-  wire urgent_first = ~urgent_promise & ~urgent_bad;
+  wire urgent_any = |urgent_reg;
+  wire urgent_leave = |(urgent_reg & leave);
 
-  // A first send is in hand when its class admits it with no grant in this cycle, and then the
-  // grant waits. Judging it against the no-grant bound keeps the grant out of its own condition.
-  assign grant_hold = urgent_candidate & urgent_first & room_idle[urgent_copyback];
-  assign urgent_in_hand = grant_hold
-                        | urgent_candidate & (urgent_promise | urgent_bad & room_error);
+  // A first send or Comp FAULT request holds a tracker from its first urgent cycle. A resend
+  // already holds the one its grant promised.
+  assign urgent_promise = urgent_any & ~urgent_resend;
 
-  // Entries held while the urgent entry is in hand: its bank, the rooms it needs, and for a
-  // first send the first sends that admission weighs against it and every Comp FAULT request.
-  reg bank_match;
-  reg room_match;
-  reg tracker_match;
+  // Bank hold, from the first cycle in which the urgent request's reservation can be made until it
+  // leaves. The early rooms leave out this cycle's returns, so no port signal gates the pick.
+  wire reserve_early = (~urgent_snoop | snoop_early) & (~urgent_read | read_early);
+  wire bank_hold = urgent_any & (bank_started_reg | reserve_early);
+  wire scrub_here = scrub_bank == urgent_bank;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_started_reg <= 1'b0;
+      scrub_used_reg   <= 1'b0;
+    end else if (!urgent_any || urgent_leave) begin
+      bank_started_reg <= 1'b0;
+      scrub_used_reg   <= 1'b0;
+    end else begin
+      if (bank_hold) bank_started_reg <= 1'b1;
+      if (bank_hold && scrub_go && scrub_here) scrub_used_reg <= 1'b1;
+    end
+  end
+
+  // rooms the urgent request needs and that have no second unit to spare
+  wire                 snoop_short = urgent_snoop & ~snoop_two;
+  wire                 read_short = urgent_read & ~read_two;
+
+  // Choice of the next urgent entry in a cycle with none. A resend is chosen whenever it is due,
+  // any other entry only with a tracker to spare above its bound, so that an eviction deciding in
+  // this cycle cannot take the tracker it is promised from the next.
+  reg  [          1:0] kind;
+  reg  [REQ_DEPTH-1:0] ready;
+  reg  [          2:0] due_kind;
 
   always @* begin
+    due_kind = 3'b000;
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-      bank_match = (entry_set[entry*SET_W+:`CHX_BANK_W] == urgent_bank);
-      room_match = needs_snoop[entry] & urgent_snoop | needs_read[entry] & urgent_read;
-      tracker_match = urgent_first
-                    & (entry_bad[entry]
-                       | ~entry_promise[entry] & (entry_copyback[entry] | ~urgent_copyback));
-      urgent_hold[entry] = (|urgent_reg) & ~urgent_reg[entry]
-                         & (bank_match | room_match | tracker_match);
+      kind = entry_bad[entry] ? 2'd2 : {1'b0, entry_copyback[entry]};
+      ready[entry] = due[entry] & candidate[entry] & (entry_promise[entry] | spare_one[kind]);
+      if (due[entry] && candidate[entry] && !entry_promise[entry]) due_kind[kind] = 1'b1;
     end
   end
 
-  assign replay_hold = urgent_in_hand
-                     & ((replay_bank == urgent_bank)
-                        | replay_snoop & urgent_snoop | replay_read & urgent_read);
-
-  // A scrub step that has waited its limit is never held, and no entry of its bank is chosen.
-  assign scrub_hold = urgent_in_hand & ~scrub_waited & (scrub_bank == urgent_bank);
-
-  // Choice of the next urgent entry, in the cycle the last one leaves or when there is none. The
-  // pointer moves past each choice, so a due entry waits for at most one urgency of each other.
-  reg [REQ_DEPTH-1:0] ready;
-
-  always @* begin
-    for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-      ready[entry] = due[entry] & ~leave[entry]
-                   & ~(scrub_req & scrub_waited
-                       & (entry_set[entry*SET_W+:`CHX_BANK_W] == scrub_bank));
-    end
-  end
+  // With less than two to spare, no first send and no Comp FAULT request issues in the choice
+  // cycle, the chosen one included. We test each kind that has a due entry rather than the chosen
+  // entry, which is known later, and hold a cycle too often at worst.
+  wire choice_hold = ~urgent_any & |(due_kind & spare_one & ~spare_two);
 
   wire [REQ_DEPTH-1:0] ready_upper = ready & ({REQ_DEPTH{1'b1}} << urgent_pointer_reg);
   wire [REQ_DEPTH-1:0] ready_pool = (|ready_upper) ? ready_upper : ready;
@@ -175,18 +189,45 @@ module chx_ingress_urgent #(
     end
   end
 
-  wire choose = ~|urgent_reg | |(urgent_reg & leave);
-
+  // An entry chosen in the cycle it issues is never urgent, and the pointer still moves past it.
   always @(posedge clk) begin
     if (!rst_n) begin
       urgent_reg         <= {REQ_DEPTH{1'b0}};
       urgent_pointer_reg <= {IDX_W{1'b0}};
-    end else if (choose) begin
-      urgent_reg <= chosen;
+    end else if (urgent_leave) begin
+      urgent_reg <= {REQ_DEPTH{1'b0}};
+    end else if (!urgent_any) begin
+      urgent_reg <= chosen & ~leave;
       if (|ready) urgent_pointer_reg <= chosen_index + 1'b1;
     end
   end
 
   assign urgent_entry = urgent_reg;
+
+  // Entries held back: the urgent bank once its hold has started, the last unit of a room the
+  // urgent request needs, the first sends and Comp FAULT requests of a tight choice cycle, and the
+  // other resends of an urgent resend's agent and class, which could otherwise spend its grant.
+  reg bank_match;
+  reg room_match;
+  reg grant_match;
+
+  always @* begin
+    for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
+      bank_match = entry_set[entry*SET_W+:`CHX_BANK_W] == urgent_bank;
+      room_match = needs_snoop[entry] & snoop_short | needs_read[entry] & read_short;
+      grant_match = urgent_resend & entry_promise[entry]
+                  & (entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W] == urgent_agent)
+                  & (entry_copyback[entry] == urgent_copyback);
+      urgent_hold[entry] = ~urgent_reg[entry] & (bank_hold & bank_match | room_match | grant_match)
+                         | choice_hold & ~entry_promise[entry];
+    end
+  end
+
+  assign replay_hold = bank_hold & (replay_bank == urgent_bank)
+                     | replay_snoop & snoop_short | replay_read & read_short;
+
+  // Scrub steps to other banks are never held. One that has waited its limit may pass the bank
+  // hold once in an urgency, so that a rebuild still ends.
+  assign scrub_hold = bank_hold & scrub_here & (~scrub_waited | scrub_used_reg);
 
 endmodule

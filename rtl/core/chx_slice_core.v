@@ -170,8 +170,12 @@ module chx_slice_core #(
   wire                       iss_snp_rsv;
   wire                       iss_rd_rsv;
   wire                       snp_room;
+  wire                       snp_room_early;
+  wire                       snp_room_two;
   wire                       snp_age_hold;
   wire                       rd_room;
+  wire                       rd_room_early;
+  wire                       rd_room_two;
   wire                       rd_age_hold;
 
   // scrub walk
@@ -363,8 +367,12 @@ module chx_slice_core #(
       .ing_rsp_flit  (ing_rsp_flit),
       .ing_rsp_ready (ing_rsp_ready),
       .snp_room      (snp_room),
+      .snp_room_early(snp_room_early),
+      .snp_room_two  (snp_room_two),
       .snp_age_hold  (snp_age_hold),
       .rd_room       (rd_room),
+      .rd_room_early (rd_room_early),
+      .rd_room_two   (rd_room_two),
       .rd_age_hold   (rd_age_hold),
       .iss_snp_rsv   (iss_snp_rsv),
       .iss_rd_rsv    (iss_rd_rsv),
@@ -619,6 +627,8 @@ module chx_slice_core #(
       .d_snp_valid   (d_snp_valid),
       .d_snp_flit    (d_snp_flit),
       .snp_room      (snp_room),
+      .snp_room_early(snp_room_early),
+      .snp_room_two  (snp_room_two),
       .snp_age_hold  (snp_age_hold),
       .trk_snp_valid (trk_snp_valid),
       .trk_snp_flit  (trk_snp_flit),
@@ -700,6 +710,8 @@ module chx_slice_core #(
       .d_ar_trk        (d_ar_trk),
       .d_ar_rec        (d_ar_rec),
       .rd_room         (rd_room),
+      .rd_room_early   (rd_room_early),
+      .rd_room_two     (rd_room_two),
       .rd_age_hold     (rd_age_hold),
       .trk_rd_valid    (trk_rd_valid),
       .trk_rd_trk      (trk_rd_trk),

@@ -45,6 +45,8 @@ module chx_snoop #(
     input  wire                  d_snp_valid,
     input  wire [`CHX_SNP_W-1:0] d_snp_flit,
     output wire                  snp_room,
+    output wire                  snp_room_early,
+    output wire                  snp_room_two,
     output wire                  snp_age_hold,
 
     // tracker and ingress traffic
@@ -157,6 +159,12 @@ module chx_snoop #(
 
   assign trk_snp_ready = ~held_valid_reg;
   assign snp_room = spare_one;
+
+  // Rooms from the registered count alone, for stage I's urgent request: one credit, and two
+  // beyond the one a held snoop may take in this cycle.
+  wire [CRD_W:0] rsv_held = rsv_wide + {{CRD_W{1'b0}}, 1'b1} + {{CRD_W{1'b0}}, held_valid_reg};
+  assign snp_room_early = {1'b0, snp_crd_reg} > rsv_wide;
+  assign snp_room_two = {1'b0, snp_crd_reg} > rsv_held;
   assign snp_age_hold = age_hold_reg;
   assign m_snp_valid = m_snp_valid_reg;
   assign m_snp_flit = m_snp_flit_reg;

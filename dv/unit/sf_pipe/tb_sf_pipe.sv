@@ -13,6 +13,9 @@ module tb_sf_pipe #(
 
   localparam SLICE_ID = 1;
   localparam REQ_DEPTH = 16;
+  // The reduced build makes a candidate due after 4 cycles instead of 32, so that urgent requests
+  // and their holds are frequent.
+  localparam DUE = NUM_TRK >= 32 ? 32 : 4;
   // the reset sweep lasts as long as the longer of the tag sweep and the line-data buffer's
   localparam DATA_ROWS = 1 << `CHX_DBL_W;
   localparam SWEEP_CYCLES = NUM_SETS > DATA_ROWS ? NUM_SETS : DATA_ROWS;
@@ -50,6 +53,9 @@ module tb_sf_pipe #(
   logic                    ing_rsp_ready;
   logic                    snp_hold;
   logic                    ar_hold;
+  // one unit left: another pass may not take what the urgent request needs
+  logic                    snp_last;
+  logic                    ar_last;
   wire                     iss_snp_rsv;
   wire                     ev_room;
   wire                     iss_rd_rsv;
@@ -123,7 +129,8 @@ module tb_sf_pipe #(
       .TRK_W    (TRK_W),
       .NUM_SETS (NUM_SETS),
       .SET_W    (SET_W),
-      .REQ_DEPTH(REQ_DEPTH)
+      .REQ_DEPTH(REQ_DEPTH),
+      .DUE      (DUE)
   ) u_ingress (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -149,8 +156,12 @@ module tb_sf_pipe #(
       .ing_rsp_flit      (ing_rsp_flit),
       .ing_rsp_ready     (ing_rsp_ready),
       .snp_room          (!snp_hold),
+      .snp_room_early    (!snp_hold),
+      .snp_room_two      (!snp_hold && !snp_last),
       .snp_age_hold      (1'b0),
       .rd_room           (!ar_hold),
+      .rd_room_early     (!ar_hold),
+      .rd_room_two       (!ar_hold && !ar_last),
       .rd_age_hold       (1'b0),
       .iss_snp_rsv       (iss_snp_rsv),
       .iss_rd_rsv        (iss_rd_rsv),
@@ -451,6 +462,8 @@ module tb_sf_pipe #(
   logic                        next_ready = 1;
   logic                        next_snp_hold = 0;
   logic                        next_ar_hold = 0;
+  logic                        next_snp_last = 0;
+  logic                        next_ar_last = 0;
   logic                        next_scrub_req = 0;
   logic       [     SET_W-1:0] next_scrub_set = '0;
   logic                        next_rst_n = 0;
@@ -465,6 +478,8 @@ module tb_sf_pipe #(
     ing_rsp_ready <= next_ready;
     snp_hold <= next_snp_hold;
     ar_hold <= next_ar_hold;
+    snp_last <= next_snp_last;
+    ar_last <= next_ar_last;
     scrub_req <= next_scrub_req;
     scrub_set <= next_scrub_set;
     ram_rd_data <= next_rd_data;
@@ -696,6 +711,9 @@ module tb_sf_pipe #(
             `CHX_RSV_SCRUB
             : `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
             if (!well_formed(iss_req)) reserve = `CHX_RSV_SCRUB;
+            // The urgent request issues on the tracker it was promised when chosen, above the
+            // scrubber's, and its choice is checked by the ingress checker.
+            if (u_ingress.urgent_entry[u_ingress.pick_entry]) reserve = `CHX_RSV_SCRUB;
             room = int'(trk_free_count) - promised[0] - promised[1];
             check(room > reserve, $sformatf("admitted with %0d trackers left", room));
           end else begin
@@ -827,6 +845,8 @@ module tb_sf_pipe #(
       next_ready = $urandom_range(99) < ready_percent;
       next_snp_hold = $urandom_range(99) < hold_percent;
       next_ar_hold = $urandom_range(99) < hold_percent;
+      next_snp_last = $urandom_range(99) < 4 * hold_percent;
+      next_ar_last = $urandom_range(99) < 4 * hold_percent;
 
       // scrub steps wait for a slot that no request or replay uses
       if (scrub_take || !next_scrub_req) begin
