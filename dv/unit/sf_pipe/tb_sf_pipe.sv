@@ -346,6 +346,7 @@ module tb_sf_pipe #(
   int hold_percent = 0;
   int scrub_percent = 0;
   int scrubs = 0;
+  int snoop_period = 0;
 
   function automatic sf_answers_t draw_answers(bit first);
     sf_answers_t a;
@@ -843,7 +844,8 @@ module tb_sf_pipe #(
       end
 
       next_ready = $urandom_range(99) < ready_percent;
-      next_snp_hold = $urandom_range(99) < hold_percent;
+      next_snp_hold = (snoop_period != 0) ? (cycle % snoop_period == 0)
+                                           : ($urandom_range(99) < hold_percent);
       next_ar_hold = $urandom_range(99) < hold_percent;
       next_snp_last = $urandom_range(99) < 4 * hold_percent;
       next_ar_last = $urandom_range(99) < 4 * hold_percent;
@@ -996,6 +998,7 @@ module tb_sf_pipe #(
   endtask
 
   `include "sf_cases_ecc.svh"
+  `include "sf_cases_stream.svh"
 
   initial begin
     int seed;
@@ -1101,6 +1104,16 @@ module tb_sf_pipe #(
       check(retries_seen > 0 && still_owed == 0, $sformatf(
             "%0d retries, %0d grants, %0d still owed", retries_seen, grants_seen, still_owed));
     end
+
+    // a ReadUnique beside a stream of snooping reads, at every bank and phase
+    clean_answers = 1;
+    hold_percent  = 0;
+    scrub_percent = 0;
+    ready_percent = 100;
+    for (int bank = 0; bank < 4; bank++) begin
+      for (int phase = 0; phase < 10; phase++) stream_case(bank, phase);
+    end
+    $display("stream: longest wait %0d cycles", stream_worst);
 
     $display("actions: %0d run, %0d chain, %0d wait, %0d replay, %0d error", actions[`CHX_ACT_RUN],
              actions[`CHX_ACT_CHAIN], actions[`CHX_ACT_WAIT_WR], actions[`CHX_ACT_REPLAY],
