@@ -3,9 +3,10 @@
 // Four I/O agents stream ReadOnce, each to the sets of one bank, and m_snp room is there in four
 // cycles of five. The round-robin pick alone can then pass over a cluster's ReadUnique at every
 // turn of its agent, which the urgent request must end. We start the ReadUnique at each bank and
-// phase in turn, and it must be accepted within the single-urgency bound of the issue pick:
-// 32 cycles as a candidate and 9 as the urgent request, counted from its buffer write.
-localparam int STREAM_BOUND = 32 + 9 + 1;
+// phase in turn, and it must be accepted within the bound of the issue pick: DUE cycles in which
+// it could issue, then at most REQ_DEPTH urgencies of 12 counted cycles. Only four cycles in five
+// count here, because the ReadUnique needs an m_snp credit, and one more cycle is its buffer write.
+localparam int STREAM_BOUND = (5 * (DUE + REQ_DEPTH * 12) + 3) / 4 + 2;
 int stream_worst = 0;
 
 task automatic stream_case(int bank, int phase);
