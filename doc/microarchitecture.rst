@@ -86,32 +86,33 @@ of new requests. The urgent request's holds are masks built from registers, room
 without the cycle's returns and the buffer contents. Only the choice-cycle hold reads the late
 free count, and it joins ``issue_base`` at the same depth as admission (see `Urgent request`_).
 
-The retry pick and the grant pick are masked find-firsts as well, and the retried entry is
-selected by a one-hot mask from the picked agent and class, so RetryAck's class and TxnID need no
-index mux. The retry pick keeps a pointer for each class and, when both classes have a refused
-candidate, takes them in turn, as the grant pick does. With one pointer, copy-back retries could
-carry it past a general agent in every cycle in which the general class cannot refuse. The
-per-agent owed and granted counts take the cycle's RetryAck, PCrdGrant and resend a cycle later from event registers, and in the meantime we read each count as nonzero from its
-register and those pending events. The readout is exact, so admission, grants and the retry
-bound behave as if the counts moved at once. For example, an agent granted in cycle 0 is seen as
-holding a grant in cycle 1, though its ``granted_reg`` only counts it from cycle 2. The class
-totals (``owed_total_reg``, ``promised_reg``) still move in the cycle, because the bounds read
-them, but their step up or down is computed from the registers and the late events only select
-it. In the same way the tracker pool applies the new-request allocation last to its free count.
+The retry pick and the grant pick are masked find-firsts as well, and the retried entry is selected
+by a one-hot mask from the picked agent and class, so RetryAck's class and TxnID need no index mux.
+The retry pick keeps a pointer for each class and, when both classes have a refused candidate, takes
+them in turn, as the grant pick does. With one pointer, copy-back retries could carry it past a
+general agent in every cycle in which the general class cannot refuse. The per-agent owed and
+granted counts take the cycle's RetryAck, PCrdGrant and resend a cycle later from event registers,
+and in the meantime we read each count as nonzero from its register and those pending events. The
+readout is exact, so admission, grants and the retry bound behave as if the counts moved at once.
+For example, an agent granted in cycle 0 is seen as holding a grant in cycle 1, though its
+``granted_reg`` only counts it from cycle 2. The class totals (``owed_total_reg``, ``promised_reg``)
+still move in the cycle, because the bounds read them, but their step up or down is computed from
+the registers and the late events only select it. In the same way the tracker pool applies the
+new-request allocation last to its free count.
 
 Issue to pipeline and tracker
 -----------------------------
 
-``iss_valid`` marks a pass in stage I. ``iss_kind`` is NEW (a request from the buffer), REPLAY
-(a tracker from the replay vector), SWEEP (reset sweep, writes the set in ``iss_req``'s set bits
-all-invalid) or SCRUB (rewrite the set in ``iss_req``'s set bits with its entries corrected).
-For NEW the tracker allocates entry ``iss_trk``, which equals ``trk_alloc_idx`` of that cycle,
-and stores ``iss_req`` and ``iss_class``. The highest entry is the rebuild tracker, which
+``iss_valid`` marks a pass in stage I. ``iss_kind`` is NEW (a request from the buffer), REPLAY (a
+tracker from the replay vector), SWEEP (reset sweep, writes the set in ``iss_req``'s set bits
+all-invalid) or SCRUB (rewrite the set in ``iss_req``'s set bits with its entries corrected). For
+NEW the tracker allocates entry ``iss_trk``, which equals ``trk_alloc_idx`` of that cycle, and
+stores ``iss_req`` and ``iss_class``. The highest entry is the rebuild tracker, which
 ``trk_alloc_idx`` and ``ev_idx`` never name. ``trk_free_count`` counts free entries and counts the
 rebuild tracker as free even while it runs, so the class limits of ingress keep their values.
-Ingress alone applies the class reserves and subtracts the trackers it has promised with
-PCrdGrant and to the urgent request, so the tracker never refuses an allocation. SWEEP and SCRUB passes carry no tracker and raise no
-``d_valid``.
+Ingress alone applies the class reserves and subtracts the trackers it has promised with PCrdGrant
+and to the urgent request, so the tracker never refuses an allocation. SWEEP and SCRUB passes carry
+no tracker and raise no ``d_valid``.
 
 ``chx_scrub`` drives ``scrub_req`` and ``scrub_set`` from registers. Ingress issues a SCRUB pass
 for ``scrub_set`` and asserts ``scrub_take`` only in a cycle where no other pass issues and the
@@ -234,14 +235,14 @@ admission, but only feeds ``wait_reg``.
 
 The checker keeps its own wait counts and margins. A cycle is counted unless an entry is urgent
 and the early rooms refuse its reservation. ``a_urgency_cycles`` allows 12 counted cycles from
-the choice cycle to the issue. The worst case we found is 11: the choice cycle, seven cycles for
-passes to the bank issued before the hold started, two for one waited scrub step in the urgent
-set (the set in the next cycle and the bank seven cycles later), and the issue. ``a_due_wait`` allows
-``REQ_DEPTH`` times 12 counted cycles (192) from the cycle an entry is due until it issues, while
-it stays a candidate in hand with a tracker to spare, because the pointer lets at most 15 other
-urgencies go first. ``a_promise_real`` checks that the promised tracker exists above the
-scrubber's, and ``a_promises_covered`` that all promises fit in the free trackers above it.
-``a_retry_turns`` allows 11 RetryAcks of a class to other agents while a candidate of that class
+the choice cycle to the issue, one more than the delays it is made of: the choice cycle, seven
+cycles for passes to the bank issued before the hold started, two for one waited scrub step in
+the urgent set (the set in the next cycle and the bank seven cycles later), and the issue.
+``a_due_wait`` allows ``REQ_DEPTH`` times 12 counted cycles (192) from the cycle an entry is due
+until it issues, while it stays a candidate in hand with a tracker to spare, because the pointer
+lets at most 15 other urgencies go first. ``a_promise_real`` checks that the promised tracker exists
+above the scrubber's, and ``a_promises_covered`` that all promises fit in the free trackers above
+it. ``a_retry_turns`` allows 11 RetryAcks of a class to other agents while a candidate of that class
 can be refused.
 
 Stage D lookups
