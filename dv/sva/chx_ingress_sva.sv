@@ -612,6 +612,12 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       (urgent_entry & issue_now) != '0 |-> urgent_picked);
 
+  // the early rooms leave out returns, so each implies the room of the cycle
+  a_rooms_early :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      (!snp_room_two || snp_room_early) && (!snp_room_early || snp_room)
+      && (!rd_room_two || rd_room_early) && (!rd_room_early || rd_room));
+
   // rooms: another pass takes a unit the urgent request needs only while two are spare
   a_urgent_snoop_room :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
