@@ -146,6 +146,11 @@ evict_retry_refetch          A cluster's Evict is retried while the  port assert
 snoop_starvation             Continuous snooping reads on one slice  deferred snoop aged 32 cycles,
                              while second phases and                 skipped issue slot, deferred snoop
                              back-invalidations are pending.         sent, acceptance latency unchanged
+fair_stream_starve           Agents 8 to 11 stream snooping          accepted within 200 cycles of
+                             ReadOnce hits, one tag-RAM bank each,   becoming a candidate, two-phase
+                             while cluster 0 sends ReadUnique of a   snoops, CompAck within 120 cycles,
+                             line that clusters 1 to 3 share, in     no RetryAck
+                             bank 3, then in each other bank.
 deferred_write_read2         Passes to one set from different        pending-row bypass at distances 2
                              agents issued back to back and two      to 6, same-set hold of one cycle
                              cycles apart.

@@ -238,6 +238,7 @@ class chx_tests;
         if (!found) run_wbq(found);
         if (!found) run_data(found);
         if (!found) run_reset(found);
+        if (!found) run_fair(found);
         if (!found) chx_log::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -266,4 +267,5 @@ class chx_tests;
   `include "chx_tests_wbq.svh"
   `include "chx_tests_data.svh"
   `include "chx_tests_reset.svh"
+  `include "chx_tests_fair.svh"
 endclass
