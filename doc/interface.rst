@@ -768,18 +768,18 @@ held back, so they can be accepted past a held request, just as past a retried r
 A held request competes in stage I like any head. It is accepted in a cycle in which its class
 admits it and it wins the issue pick, or, while its class has fewer than 4 retries out, it can
 get RetryAck from the retry pick. Acceptance wins a tie, because an admitted request is never a
-candidate for RetryAck. Both picks go round-robin over the agents, so the oldest held request of
-an agent waits at most 11 turns of the other agents in the pick that serves it. The turns are
-counted over an unbroken run in which it could have been picked (its class admits it, or it can
-have RetryAck, and its bank, set and reservations allow it). A turn in which it could not, or in
-which another request of its own agent was picked, starts the count again. Because the
-promised trackers never exceed 4 per class, a held request always finds room once the
-transactions in flight have ended. When the buffer fills with held and waiting requests, the slice
+candidate for RetryAck. In the issue pick a held request has the bounds of any candidate (see
+`Pipeline and latency`_). The retry pick goes round-robin over the agents within each class, and
+the two classes take turns when both have a request to refuse, so while a request can have
+RetryAck, at most 11 RetryAcks of its class go to other agents before its own. Because the
+promised trackers never exceed 4 per class and one for the urgent request, a held request always
+finds room once the transactions in flight have ended. When the buffer fills with held and waiting requests, the slice
 returns no ``s_req`` credit, so the fabric's request credits run out.
 
 Whenever a tracker of a class is available and retries of that class are owed, the home sends
 PCrdGrant of that class to the next owed agent in round-robin order and reserves the tracker (see
-`Trackers and classes`_). RetryAck and PCrdGrant are sent beside the issue of passes and never
+`Trackers and classes`_), so at most 11 grants of a class go to other agents while one is owed to
+an agent. RetryAck and PCrdGrant are sent beside the issue of passes and never
 delay one.
 The agent resends one of its retried requests of that class with ALLOWRETRY clear and PCRDTYPE
 set to the class, and the resend is always accepted. A grant is used only for a retried request
@@ -1310,7 +1310,8 @@ two requests for one set                   Serialized in issue order, each seein
                                            later is accepted one cycle later. The outcome does not
                                            change.
 two passes to one tag-RAM bank             The later cannot issue seven cycles after the earlier. It
-                                           is held before acceptance. Only acceptance time changes.
+                                           is held before acceptance. Only acceptance time changes,
+                                           within the bounds of `Pipeline and latency`_.
 allocation and victim way                  An invalid way is taken first. Otherwise the victim is
                                            chosen among ways that no live transaction, no
                                            read-queue entry and no write-back queue entry uses.
@@ -1362,12 +1363,16 @@ a first snoop and deferred snoops          A pass's first snoop always takes ``m
                                            stage I reserves no ``m_snp`` credit until it has gone.
 a request that may read and a full pool    The request is held before acceptance until a read ID,
                                            an AR port-buffer entry and a read-queue entry can be
-                                           reserved for it.
+                                           reserved for it, and, while the urgent request needs
+                                           the last of one of them, until a second one is spare.
                                            Reads after a failed forward use IDs and entries that no
                                            pass holds. Once one has waited 32 cycles, stage I
                                            reserves none until it has gone.
 a RetryAck, a PCrdGrant and an issue       All three happen in one cycle if they are due. None of
                                            them delays another.
+a waiting request and other agents'        Whatever the other agents send, the request becomes
+streams                                    urgent and is accepted within the bounds of
+                                           `Pipeline and latency`_.
 a scrub pass and a request to one set      Serialized like any two passes. A scrub pass changes no
                                            directory state and only rewrites the row, except the
                                            pass that ends a rebuild.
@@ -1616,13 +1621,47 @@ through the correction logic. Responses that a pass sends at once (Comp for Evic
 DBIDResp, Comp FAULT) leave the core in cycle 5 or later and reach ``m_rsp`` no earlier than
 cycle 8.
 
-Stage I chooses among the tracker that the replay queue offers and the oldest waiting request of
-each agent. Replays go first, and agents are served round-robin. A candidate cannot issue when its
-tag-RAM bank is the bank of the pass issued seven cycles earlier, or its set is the set of the pass
-issued in the previous cycle. The scrubber uses only cycles in which no request or replay issues,
-except that a scrub step that has waited 32 cycles goes ahead of new requests (not of replays) in
-the first cycle its bank and set checks allow. The last pass of a set rebuild is a scrub step, so
-a saturated slice still ends a rebuild.
+Stage I chooses among the tracker that the replay queue offers and the candidates of each agent:
+its oldest request that is not held behind a held request of its own class, and its oldest held
+request of each class (see `Retry and PCrdGrant`_). Replays go first, and agents are served
+round-robin. A candidate cannot issue when its tag-RAM bank is the bank of the pass issued seven
+cycles earlier, or its set is the set of the pass issued in the previous cycle. The scrubber uses
+only cycles in which no request or replay issues, except that a scrub step that has waited 32
+cycles goes ahead of new requests (not of replays or of the urgent request below) in the first
+cycle its bank and set checks allow. The last pass of a set rebuild is a scrub step, so a
+saturated slice still ends a rebuild.
+
+Round-robin alone can pass over a candidate without end, when the cycles in which its bank and set
+allow it always fall where the pointer is at other agents. Stage I therefore ages its candidates
+and makes one of them urgent at a time. A candidate is in hand in a cycle when it could be accepted
+then apart from its bank and set: it is a resend with a grant of its class, its class admits it,
+or it ends with Comp FAULT and a tracker above the scrubber's is free, and its reservation (see
+below) can be made. Each request-buffer entry counts the cycles in which it is a candidate and in
+hand, keeps the count in other cycles until it leaves the buffer, and is due at 32. In a cycle in
+which no request is urgent, the first due entry at or above a pointer that rotates over the 16
+entries becomes urgent from the next cycle, and the pointer moves past it. A resend is chosen
+whenever it is due. Any other request is chosen only while a tracker beyond the one it would take
+is free after the cycle's PCrdGrant, and when fewer than two are, no other first send and no
+request that ends with Comp FAULT issues in that cycle. While a request is urgent:
+
+* one tracker is promised to it, as to a resend with a grant (see `Trackers and classes`_), so it
+  stays admitted and never gets RetryAck;
+* it goes ahead of the replay and of every other candidate in any cycle in which it can issue;
+* from the first cycle in which its reservation can be made, judged by the credits, IDs and
+  entries that are spare at the start of the cycle, no other pass to its tag-RAM bank issues
+  until it has issued, except one scrub step that has waited 32 cycles;
+* no other pass takes the last ``m_snp`` credit, or the last read ID, AR port-buffer entry or
+  read-queue entry, that its reservation needs.
+
+An urgent request is accepted within 12 cycles of the cycle that chose it, and a due request that
+stays in hand with a tracker to spare is accepted within 192 cycles of becoming due (16 urgencies
+at most). Both bounds leave out the cycles in which the urgent request's reservation cannot be
+made, judged at the start of the cycle. When the agents return ``m_snp`` credits as snoops
+arrive, ``ARREADY`` is high and fewer reads are outstanding than there are read IDs and read-queue
+entries, no cycle is left out, so a candidate that stays in hand with a tracker to spare is
+accepted within 224 cycles of becoming a candidate. A first send that its class does not admit
+gets RetryAck or is held (see `Retry and PCrdGrant`_), and its resend then has the same bounds.
+Only the acceptance cycle changes, and the latency after acceptance stays 8 cycles.
 
 Before a request or replay issues, stage I reserves what its first snoop or first read could need,
 so that nothing can delay them once the request is accepted:
@@ -1638,7 +1677,7 @@ WriteBack, Evict                                nothing
 ==============================================  =============================================
 
 A candidate whose reservation cannot be made waits before acceptance, and a candidate that needs
-nothing can issue past it. A pass that sends no first snoop or read (a hit that forwards, a chained
+nothing can issue past it, unless it goes to the bank of the urgent request. A pass that sends no first snoop or read (a hit that forwards, a chained
 or replayed pass, an error) gives its reservation back in stage D. The read part goes back one
 cycle earlier, on the way from M to D, when the tag match in M already rules the read out: the
 line is held by an agent other than the requester, or a CleanUnique's requester still holds it.
@@ -1706,7 +1745,7 @@ scrubber      none      rebuild of a quarantined set            1
 
 Let ``available`` be the number of free entries, counting the rebuild tracker as free even while
 a rebuild holds it, minus the entries promised by PCrdGrants whose resend has not yet been
-accepted, and let ``owed_general`` and ``owed_copyback`` count the retries of each class that are
+accepted and the one promised to the urgent request (see `Pipeline and latency`_), and let ``owed_general`` and ``owed_copyback`` count the retries of each class that are
 owed and not yet granted. Owed retries hold up to 4 trackers:
 
 ================================  ==============================================================
@@ -1729,7 +1768,9 @@ of owed retries is still being granted. For example, with 12 entries available a
 retry owed, the grant goes out and a new general request is admitted in the same cycle, because
 after the grant 11 is above 9 + 0.
 
-An eviction takes any free entry except the scrubber's and those promised to resends. A general
+A resend with a grant and the urgent request are admitted by their promise, which was made while
+their class admitted them. An eviction takes any free entry except the scrubber's and those
+promised to resends and to the urgent request. A general
 request can therefore hold at most 55 trackers and a copy-back at most 59. A request that ends at
 once with Comp FAULT (see `Error completions`_) never gets RetryAck, because its agent may not
 exist to resend it. It takes any free entry but the scrubber's for the few cycles until its Comp
