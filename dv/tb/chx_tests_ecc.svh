@@ -583,6 +583,7 @@ task t_rebuild_buffer_full();
   longint unsigned since, release_at = 0;
   chx_txn flood[$];
   chx_txn clean_unique[2];
+  bit clean_checked[2];
 
   cfg.cache_lines = 64;
   reset_dut();
@@ -681,6 +682,13 @@ task t_rebuild_buffer_full();
     if (open == 0 && release_at != 0) break;
     cycles(1);
     waited++;
+    // The state is taken when each CleanUnique ends, because later misses of the set may pick
+    // its line as a victim, in whichever order the agents' requests were accepted.
+    foreach (clean_unique[i])
+      if (clean_unique[i].done && !clean_checked[i]) begin
+        clean_checked[i] = 1;
+        expect_state(clean_unique[i].agent, clean_unique[i].line, `CHX_ST_M);
+      end
     if (release_at == 0 && env.mon.rel_cycles[slice].exists(
             rebuild_trk
         ) && env.mon.rel_cycles[slice][rebuild_trk].size() > 0) begin
@@ -716,8 +724,8 @@ task t_rebuild_buffer_full();
                      clean_unique[i].agent,
                      clean_unique[i].line
                      ));
-  expect_state(1, mk(slice, set, 2), `CHX_ST_M);
-  expect_state(4, mk(slice, set, 4), `CHX_ST_M);
+  foreach (clean_checked[i])
+    if (!clean_checked[i]) chx_log::error($sformatf("CleanUnique %0d was not seen to end", i));
 
   settle_rebuilds();
   expect_eq("SnpCleanInvSet flits", count_snoops(`CHX_SNP_CLEAN_INV_SET, set_addr, 8'hff, since),
