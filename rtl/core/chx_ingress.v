@@ -461,8 +461,6 @@ module chx_ingress #(
   assign new_go = pick_any;
 
   // urgent request
-  wire [REQ_DEPTH-1:0] leave = (pick_select & {REQ_DEPTH{new_go}})
-                             | (retry_select & {REQ_DEPTH{retry_go}});
   wire scrub_go;
   reg [IDX_W-1:0] free_entry;
   wire accept;
@@ -490,7 +488,6 @@ module chx_ingress #(
       .entry_bad     (entry_bad),
       .entry_copyback(buf_copyback),
       .count_step    (count_step),
-      .leave         (leave),
       .written       (written),
       .spare_one     (spare_one),
       .spare_two     (spare_two),

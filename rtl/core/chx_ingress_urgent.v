@@ -26,9 +26,8 @@ module chx_ingress_urgent #(
     input wire [             REQ_DEPTH-1:0] entry_bad,
     input wire [             REQ_DEPTH-1:0] entry_copyback,
 
-    // entries that could issue but for bank, set and pick, that leave, and that are written
+    // entries that could issue but for bank, set and pick, and entries written
     input wire [REQ_DEPTH-1:0] count_step,
-    input wire [REQ_DEPTH-1:0] leave,
     input wire [REQ_DEPTH-1:0] written,
 
     // trackers to spare above each bound after this cycle's grant: Comp FAULT, copy-back, general
@@ -80,7 +79,7 @@ module chx_ingress_urgent #(
       end
     end else begin
       for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-        if (leave[entry] || written[entry]) begin
+        if (written[entry]) begin
           wait_reg[entry] <= {COUNT_W{1'b0}};
         end else if (count_step[entry] && !due[entry]) begin
           wait_reg[entry] <= wait_reg[entry] + 1'b1;
@@ -103,6 +102,10 @@ module chx_ingress_urgent #(
   reg urgent_copyback;
   reg urgent_resend;
 
+  // The register keeps an entry that left the buffer for one more cycle, so that the late pick does
+  // not reach it. Only an entry that is still a candidate counts as urgent.
+  wire [REQ_DEPTH-1:0] urgent_live = urgent_reg & candidate;
+
   always @* begin
     urgent_bank     = {`CHX_BANK_W{1'b0}};
     urgent_agent    = {`CHX_AGENT_W{1'b0}};
@@ -112,18 +115,17 @@ module chx_ingress_urgent #(
     urgent_resend   = 1'b0;
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
       urgent_bank = urgent_bank
-                  | ({`CHX_BANK_W{urgent_reg[entry]}} & entry_set[entry*SET_W+:`CHX_BANK_W]);
+                  | ({`CHX_BANK_W{urgent_live[entry]}} & entry_set[entry*SET_W+:`CHX_BANK_W]);
       urgent_agent = urgent_agent
-          | ({`CHX_AGENT_W{urgent_reg[entry]}} & entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W]);
-      urgent_snoop = urgent_snoop | urgent_reg[entry] & needs_snoop[entry];
-      urgent_read = urgent_read | urgent_reg[entry] & needs_read[entry];
-      urgent_copyback = urgent_copyback | urgent_reg[entry] & entry_copyback[entry];
-      urgent_resend = urgent_resend | urgent_reg[entry] & entry_promise[entry];
+          | ({`CHX_AGENT_W{urgent_live[entry]}} & entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W]);
+      urgent_snoop = urgent_snoop | urgent_live[entry] & needs_snoop[entry];
+      urgent_read = urgent_read | urgent_live[entry] & needs_read[entry];
+      urgent_copyback = urgent_copyback | urgent_live[entry] & entry_copyback[entry];
+      urgent_resend = urgent_resend | urgent_live[entry] & entry_promise[entry];
     end
   end
 
-  wire urgent_any = |urgent_reg;
-  wire urgent_leave = |(urgent_reg & leave);
+  wire urgent_any = |urgent_live;
 
   // A first send or Comp FAULT request holds a tracker from its first urgent cycle. A resend
   // already holds the one its grant promised.
@@ -139,7 +141,7 @@ module chx_ingress_urgent #(
     if (!rst_n) begin
       bank_started_reg <= 1'b0;
       scrub_used_reg   <= 1'b0;
-    end else if (!urgent_any || urgent_leave) begin
+    end else if (!urgent_any) begin
       bank_started_reg <= 1'b0;
       scrub_used_reg   <= 1'b0;
     end else begin
@@ -189,20 +191,18 @@ module chx_ingress_urgent #(
     end
   end
 
-  // An entry chosen in the cycle it issues is never urgent, and the pointer still moves past it.
+  // An entry chosen in the cycle it issues is never live, and the pointer still moves past it.
   always @(posedge clk) begin
     if (!rst_n) begin
       urgent_reg         <= {REQ_DEPTH{1'b0}};
       urgent_pointer_reg <= {IDX_W{1'b0}};
-    end else if (urgent_leave) begin
-      urgent_reg <= {REQ_DEPTH{1'b0}};
     end else if (!urgent_any) begin
-      urgent_reg <= chosen & ~leave;
+      urgent_reg <= chosen;
       if (|ready) urgent_pointer_reg <= chosen_index + 1'b1;
     end
   end
 
-  assign urgent_entry = urgent_reg;
+  assign urgent_entry = urgent_live;
 
   // Entries held back: the urgent bank once its hold has started, the last unit of a room the
   // urgent request needs, the first sends and Comp FAULT requests of a tight choice cycle, and the
@@ -218,7 +218,7 @@ module chx_ingress_urgent #(
       grant_match = urgent_resend & entry_promise[entry]
                   & (entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W] == urgent_agent)
                   & (entry_copyback[entry] == urgent_copyback);
-      urgent_hold[entry] = ~urgent_reg[entry] & (bank_hold & bank_match | room_match | grant_match)
+      urgent_hold[entry] = ~urgent_live[entry] & (bank_hold & bank_match | room_match | grant_match)
                          | choice_hold & ~entry_promise[entry];
     end
   end
