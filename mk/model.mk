@@ -4,12 +4,12 @@ MODEL_BUILD   := $(BUILD)/model
 MODEL_THREADS ?= 3
 MODEL_TIMEOUT ?= 300
 
-.PHONY: test-ecc model-protocol model-rebuild model-cluster-excl model-pipeline model-rebuild-hang \
-  model-rdq-early-end
+.PHONY: test-ecc model-protocol model-rebuild model-cluster-excl model-urgent model-pipeline \
+  model-rebuild-hang model-rdq-early-end
 
 TEST_TARGETS  += test-ecc
-MODEL_TARGETS += model-protocol model-rebuild model-cluster-excl model-pipeline model-rebuild-hang \
-  model-rdq-early-end
+MODEL_TARGETS += model-protocol model-rebuild model-cluster-excl model-urgent model-pipeline \
+  model-rebuild-hang model-rdq-early-end
 
 test-ecc:
 	python3 dv/ecc/check_hsiao.py rtl/chx_hsiao.vh rtl/chx_hsiao72.vh
@@ -55,6 +55,10 @@ model-rebuild:
 model-cluster-excl:
 	$(call model_copy,chx_protocol_excl,RUN=2)
 	$(call run_model,chx_protocol_excl,$(MODEL_BUILD)/chx_protocol_excl.m)
+
+model-urgent:
+	$(call model_copy,chx_protocol_urgent,RUN=3)
+	$(call run_model,chx_protocol_urgent,$(MODEL_BUILD)/chx_protocol_urgent.m)
 
 model-pipeline:
 	$(call run_model,chx_pipeline,dv/model/chx_pipeline.m)

@@ -3,7 +3,7 @@
 -- Clusters and one I/O agent share two lines that fall in the one
 -- snoop-filter set, which has a single way, so every allocation of the other
 -- line evicts. The last cluster only reads and evicts line 0. The slice has
--- two request trackers (one kept for copy-backs), one eviction tracker, a
+-- NTRK request trackers (one kept for copy-backs), one eviction tracker, a
 -- request buffer of REQ_BUF entries whose credits the fabric holds, and at
 -- most RETRY_BOUND retries out per class. A refused first send gets RetryAck
 -- while its class may have another retry out and is held in the buffer
@@ -11,7 +11,7 @@
 -- pipeline model. Agents send requests in bursts of BURST, and the next
 -- burst starts only when the slice is quiet, which bounds the states.
 --
--- RUN picks one of three runs, each small enough to finish within five
+-- RUN picks one of four runs, each small enough to finish within five
 -- minutes:
 --   0  three clusters, ordered writes, and exclusive pairs of the I/O agent
 --      on line 0 (every ReadOnce there is exclusive, and its next unordered
@@ -26,6 +26,11 @@
 --   2  exclusive pairs of cluster 0 on line 0 (every ReadShared there is
 --      exclusive, and its next CleanUnique is the store), without ordered
 --      writes and without the I/O agent's pairs
+--   3  the urgent request, with two clusters, three request trackers and
+--      bursts of three, without the rebuild, exclusives and ordered writes.
+--      Runs 0 and 2 never make a request due, because a general first send
+--      is in hand only while every tracker is free and a burst of two is too
+--      short for a copy-back to lose two turns.
 -- A ghost flag per agent says whether the value its exclusive read returned
 -- is still the latest, and a passing exclusive store asserts it.
 --
@@ -55,6 +60,17 @@
 -- happens in the step of the B. With RDQ_END_AT_R the read-queue entry ends
 -- with its CompData, which the checker must reject.
 --
+-- Every buffered request counts the passes of other requests and replays
+-- that issue while it is in hand (a resend, a first send that its class
+-- admits, or the urgent request) and its read reservation can be made. At
+-- DUE it is due, and the next pass waits until one due entry in hand has
+-- been chosen as urgent. An urgent first send is promised a tracker from
+-- the step after its choice, and admission and grants subtract the promise.
+-- Between the choice and that step at most one other pass issues, without
+-- first sends when the urgent class has no margin and with no RetryAck or
+-- grant. The urgent request then goes ahead of every other pass while its
+-- read reservation can be made, and no other pass takes the last one.
+--
 -- Left out: exclusives on line 1 and from cluster 1, ordered exclusive
 -- writes, partial writes (every WriteUnique is a full line), requests served
 -- as quarantined before their rebuild starts (the error and the start are
@@ -64,10 +80,15 @@
 -- one agent's requests in the buffer, write IDs and the order of writes in
 -- the queue, single R beats and the read-data FIFO, CompAcks that come
 -- before their CompData, AXI error responses, and the cycles between a move
--- and the release of its tracker (the pipeline model has them).
+-- and the release of its tracker (the pipeline model has them). Of the
+-- urgent request: the rotating pointer (any due entry may be chosen), the
+-- bank hold and every bound in cycles (a step is not a cycle), m_snp credits
+-- in the rooms hold, scrub steps, requests that end in Comp FAULT and the
+-- per-class RetryAck pointers.
 
 const
-  -- 0 the full message model, 1 the set rebuild, 2 exclusive pairs of clusters
+  -- 0 the full message model, 1 the set rebuild, 2 exclusive pairs of
+  -- clusters, 3 the urgent request
   RUN: 0;
   -- request credits the fabric must hold to send a general or a copy-back
   -- first send, a resend needs one. 1 and 1 turn the reserve off.
@@ -82,21 +103,28 @@ const
   -- ReadUnique of the clusters, which run 1 sees only as a CleanUnique
   -- served as ReadUnique
   READ_UNIQUE: RUN != 1;
-  NCL: (RUN = 1) ? 2 : 3;
+  -- the urgent request must be reached in run 3
+  COVER_URGENT: RUN = 3;
+  NCL: (RUN = 0 | RUN = 2) ? 3 : 2;
   IO: NCL;
   NL: 2;
-  NTRK: 2;
+  NTRK: (RUN = 3) ? 3 : 2;
   EVT: NTRK;
   RSV_CPB: 1;
   -- retries out per class
   RETRY_BOUND: 1;
+  -- passes of other requests that make an entry in hand due
+  DUE: 2;
+  -- first sends that can take a tracker in the cycle an urgent request is
+  -- chosen. Evictions have their own tracker here, so only the pass counts.
+  CHOICE_MARGIN: 1;
   REQ_BUF: 3;
-  BURST: 2;
+  BURST: (RUN = 3) ? 3 : 2;
   -- first sends that an uncorrectable tag adds to the burst
   REBUILD_BURST: 2;
   -- first sends of a burst that may go before the tag error
   ERROR_WINDOW: 1;
-  NMSG: (RUN = 1) ? 12 : 10;
+  NMSG: (RUN = 1 | RUN = 3) ? 12 : 10;
   -- memory side: read-queue entries, read IDs and write-back queue entries
   NRDQ: 2;
   NARID: 1;
@@ -129,6 +157,7 @@ type
   RdqSt: enum {Q_FREE, Q_READ, Q_ACK};
   WbqSt: enum {W_FREE, W_QUEUED};
   RbSt: enum {RB_IDLE, RB_QUIET, RB_ANSWERS};
+  Hold: enum {HOLD_NONE, HOLD_CPB, HOLD_ALL};
 
   Flit: enum {
     REQ,
@@ -154,6 +183,9 @@ type
     fwd: Ag;
     excl: boolean;
     exok: boolean;
+    -- request wait count and urgency
+    wait: 0..DUE;
+    urgent: boolean;
   end;
 
   Pend: record
@@ -261,6 +293,9 @@ var
   -- the Evict or WriteBack that SnpCleanInvSet asks for while the cluster's
   -- own CleanUnique of the line is outstanding
   set_cpb: array [Cl] of array [Ln] of Pend;
+  -- first sends held in the cycle that chooses an urgent request, undefined
+  -- in every other cycle
+  choice_hold: Hold;
 
 -- Network
 
@@ -284,6 +319,7 @@ begin
   if !allow then m.cls := c; end;
   if o = WU then m.ordered := ordered; end;
   if excl then m.excl := true; end;
+  m.wait := 0; m.urgent := false;
   buffered := buffered + 1;
   Send(m);
 end;
@@ -481,9 +517,28 @@ begin
   return Owed(c) + reserved[c];
 end;
 
-function Unpromised(): 0..NTRK;
+function InChoice(): boolean;
 begin
-  return FreeTrackers() - reserved[GEN] - reserved[CPB];
+  return !isundefined(choice_hold);
+end;
+
+function IsReq(s: Slot): boolean;
+begin
+  return !isundefined(net[s].flit) & net[s].flit = REQ;
+end;
+
+-- an urgent first send holds a tracker from its first urgent cycle
+function Promised(): 0..1;
+begin
+  if !InChoice() & exists s: Slot do IsReq(s) & net[s].urgent & net[s].allow end then
+    return 1;
+  end;
+  return 0;
+end;
+
+function Unpromised(): -NTRK-1..NTRK;
+begin
+  return FreeTrackers() - reserved[GEN] - reserved[CPB] - Promised();
 end;
 
 function Least(x: 0..(NCL+1)*NL*2; y: 0..(NCL+1)*NL*2): 0..(NCL+1)*NL*2;
@@ -492,13 +547,18 @@ begin
 end;
 
 -- a first send leaves trackers for the retries owed
-function Admit(c: Cls): boolean;
+function ClassBound(c: Cls): 0..RSV_CPB+RETRY_BOUND;
 begin
   if c = GEN then
-    return Unpromised() > RSV_CPB + Least(RETRY_BOUND, Owed(GEN) + Owed(CPB));
+    return RSV_CPB + Least(RETRY_BOUND, Owed(GEN) + Owed(CPB));
   else
-    return Unpromised() > Least(RETRY_BOUND, Owed(CPB));
+    return Least(RETRY_BOUND, Owed(CPB));
   end;
+end;
+
+function Admit(c: Cls): boolean;
+begin
+  return Unpromised() > ClassBound(c);
 end;
 
 function GrantRoom(c: Cls): boolean;
@@ -533,6 +593,83 @@ end;
 function MayRead(o: Op): boolean;
 begin
   return o = RS | o = RU | o = CU | o = RO;
+end;
+
+-- Urgent request
+
+function ReqClass(o: Op): Cls;
+begin
+  if o = WB | o = EV then return CPB; else return GEN; end;
+end;
+
+-- a resend has its grant, and the urgent request its promise
+function InHand(m: Msg): boolean;
+begin
+  return m.urgent | !m.allow | Admit(ReqClass(m.op));
+end;
+
+function ReservationOk(m: Msg): boolean;
+begin
+  return !MayRead(m.op) | ReadRoom();
+end;
+
+function UrgentExists(): boolean;
+begin
+  return exists s: Slot do IsReq(s) & net[s].urgent end;
+end;
+
+function UrgentCanIssue(): boolean;
+begin
+  return exists s: Slot do IsReq(s) & net[s].urgent & ReservationOk(net[s]) end;
+end;
+
+function UrgentReads(): boolean;
+begin
+  return exists s: Slot do IsReq(s) & net[s].urgent & MayRead(net[s].op) end;
+end;
+
+function SpareReads(): 0..NRDQ;
+var n: 0..NRDQ;
+begin
+  n := 0;
+  for q: Rq do
+    if rdq[q].st = Q_FREE then n := n + 1; end;
+  end;
+  if NARID - arids < n then n := NARID - arids; end;
+  return n;
+end;
+
+-- a due entry in hand must be chosen before the next pass
+function ChoiceDue(): boolean;
+begin
+  return !UrgentExists() &
+         exists s: Slot do IsReq(s) & net[s].wait = DUE & InHand(net[s]) end;
+end;
+
+function Margin(c: Cls): boolean;
+begin
+  return Unpromised() > ClassBound(c) + CHOICE_MARGIN;
+end;
+
+-- Stage I holds for a pass other than a RetryAck. In the choice cycle only
+-- the first sends that could take the promised tracker wait. Afterwards the
+-- urgent request goes first whenever its reservation can be made, and
+-- otherwise no other pass takes the last read reservation it needs.
+function PassAllowed(urgent: boolean; first: boolean; c: Cls; reads: boolean): boolean;
+begin
+  if InChoice() then
+    return urgent | !first | choice_hold = HOLD_NONE | (choice_hold = HOLD_CPB & c = GEN);
+  end;
+  if ChoiceDue() then return false; end;
+  if urgent | !UrgentExists() then return true; end;
+  if UrgentCanIssue() then return false; end;
+  return !(reads & UrgentReads() & SpareReads() < 2);
+end;
+
+-- a pass costs every other entry in hand with its reservation one turn
+function WaitRises(r: Slot): boolean;
+begin
+  return IsReq(r) & !net[r].urgent & net[r].wait < DUE & InHand(net[r]) & ReservationOk(net[r]);
 end;
 
 -- The AR leaves: the lowest free entry takes the read, and the tracker
@@ -958,7 +1095,9 @@ begin
   if m.op = WB | m.op = EV then c := CPB; else c := GEN; end;
 
   buffered := buffered - 1;
-  if m.allow then
+  if m.allow & m.urgent then
+    assert Unpromised() > 0 "urgent request without its promised tracker";
+  elsif m.allow then
     if !Admit(c) then
       assert RetriesOut(c) < RETRY_BOUND "held request taken from the buffer";
       SendCredit(RETRY_ACK, m.agent, m.line, c);
@@ -1598,9 +1737,11 @@ end;
 
 -- Home
 
+-- a grant in the choice cycle is counted before the choice, so none
+-- follows it
 ruleset a: Ag; c: Cls do
   rule "PCrdGrant"
-    owed[a][c] > 0 & GrantRoom(c)
+    owed[a][c] > 0 & GrantRoom(c) & !InChoice()
   ==> begin
     owed[a][c] := owed[a][c] - 1;
     reserved[c] := reserved[c] + 1;
@@ -1636,9 +1777,14 @@ end;
 -- a replay that may read memory holds a read ID and an entry at issue
 ruleset t: Tk do
   rule "replay"
-    trk[t].st = T_REPLAY & (!MayRead(trk[t].op) | ReadRoom())
+    trk[t].st = T_REPLAY & (!MayRead(trk[t].op) | ReadRoom()) &
+    PassAllowed(false, false, GEN, MayRead(trk[t].op))
   ==> begin
+    for r: Slot do
+      if WaitRises(r) then net[r].wait := net[r].wait + 1; end;
+    end;
     Pass(t);
+    undefine choice_hold;
   end;
 
   rule "late AR"
@@ -1698,24 +1844,67 @@ function Issuable(m: Msg): boolean;
 var c: Cls;
 begin
   if MayRead(m.op) & !ReadRoom() then return false; end;
-  if !m.allow then return true; end;
+  if !m.allow | m.urgent then return true; end;
   if m.op = WB | m.op = EV then c := CPB; else c := GEN; end;
   return Admit(c) | RetriesOut(c) < RETRY_BOUND;
 end;
 
+-- RetryAck goes beside the pass, and this model keeps it out of the choice
+-- cycle
+function MayDeliver(m: Msg): boolean;
+begin
+  if m.flit != REQ then return true; end;
+  if !Issuable(m) then return false; end;
+  if InHand(m) then
+    return PassAllowed(m.urgent, m.allow, ReqClass(m.op), MayRead(m.op));
+  end;
+  return !InChoice();
+end;
+
 ruleset s: Slot do
   rule "deliver"
-    !isundefined(net[s].flit) & (net[s].flit != REQ | Issuable(net[s]))
+    !isundefined(net[s].flit) & MayDeliver(net[s])
   ==> var m: Msg;
   begin
     m := net[s];
+    if m.flit = REQ & InHand(m) then
+      for r: Slot do
+        if r != s & WaitRises(r) then net[r].wait := net[r].wait + 1; end;
+      end;
+    end;
     undefine net[s];
     if ToHome(m.flit) then
       HomeReceive(m);
     else
       AgentReceive(m);
     end;
+    if m.flit = REQ then undefine choice_hold; end;
   end;
+end;
+
+-- The choice takes any due entry in hand, which covers every position of
+-- the rotating pointer. An urgent first send without margin for its class
+-- holds the first sends that could take its tracker before the promise
+-- counts.
+ruleset u: Slot do
+  rule "choose the urgent request"
+    IsReq(u) & !UrgentExists() & net[u].wait = DUE & InHand(net[u])
+  ==> begin
+    net[u].urgent := true;
+    if !net[u].allow | Margin(ReqClass(net[u].op)) then
+      choice_hold := HOLD_NONE;
+    elsif ReqClass(net[u].op) = GEN then
+      choice_hold := HOLD_ALL;
+    else
+      choice_hold := HOLD_CPB;
+    end;
+  end;
+end;
+
+rule "choice cycle without a pass"
+  InChoice()
+==> begin
+  undefine choice_hold;
 end;
 
 -- Properties
@@ -1766,8 +1955,13 @@ invariant "every cached copy is the latest value"
     cache[c][l] != CI -> cfresh[c][l]
   end end;
 
-invariant "reserved trackers exist"
-  reserved[GEN] + reserved[CPB] <= FreeTrackers();
+invariant "promised trackers exist"
+  reserved[GEN] + reserved[CPB] + Promised() <= FreeTrackers();
+
+invariant "one urgent request"
+  forall s: Slot do forall r: Slot do
+    s != r & IsReq(s) & IsReq(r) & net[s].urgent -> !net[r].urgent
+  end end;
 
 invariant "one read-queue entry per line"
   forall q: Rq do forall r: Rq do
@@ -1792,3 +1986,34 @@ invariant "every buffer line but the spare has exactly one owner"
     Owners(b) = ((b = spare) ? 0 : 1)
   end;
 
+-- Urgent requests of every kind, each choice-cycle hold, and the rooms hold
+
+function UrgentFirstSend(c: Cls): boolean;
+begin
+  return !InChoice() &
+         exists s: Slot do IsReq(s) & net[s].urgent & net[s].allow & ReqClass(net[s].op) = c end;
+end;
+
+cover "an urgent general first send holds its promise"
+  !COVER_URGENT | UrgentFirstSend(GEN);
+
+cover "an urgent copy-back first send holds its promise"
+  !COVER_URGENT | UrgentFirstSend(CPB);
+
+cover "an urgent resend"
+  !COVER_URGENT | exists s: Slot do IsReq(s) & net[s].urgent & !net[s].allow end;
+
+cover "the choice cycle holds every first send"
+  !COVER_URGENT | (InChoice() & choice_hold = HOLD_ALL);
+
+cover "the choice cycle holds copy-back first sends"
+  !COVER_URGENT | (InChoice() & choice_hold = HOLD_CPB);
+
+cover "the choice cycle holds nothing"
+  !COVER_URGENT | (InChoice() & choice_hold = HOLD_NONE);
+
+cover "the urgent request waits for a read reservation"
+  !COVER_URGENT | (UrgentReads() & !UrgentCanIssue());
+
+liveness "the urgent request is accepted"
+  !UrgentExists();
