@@ -864,10 +864,12 @@ begin
   sf.st := DINV;
 end;
 
--- Allocation for a miss: false when the pass has to replay
+-- Allocation for a miss: false when the pass has to replay. An invalid way
+-- is taken even when an entry marks it busy, because a waiter keeps the way
+-- it recorded after a WriteUnique ahead of it has invalidated the line.
 function Allocate(self: Tk): boolean;
 begin
-  if WayBusy(self) then return false; end;
+  if sf.st != DINV & WayBusy(self) then return false; end;
   if sf.st != DINV then
     if trk[EVT].st != T_FREE then return false; end;
     StartEviction();
