@@ -1414,34 +1414,37 @@ rumur, not in CI). They fixed several rules of this specification, and their fin
 design's.
 
 The message model has clusters and one I/O agent on two lines in a one-way snoop-filter set,
-two request trackers (one kept for copy-backs), one eviction tracker, a three-entry request
-buffer whose credits the fabric holds, and a bound of one retry out per class. Agents send
-bursts of requests and wait for the slice to go quiet, so a lost transaction shows up as a
-deadlock. Every run checks one writer or many readers, that every cached line has an entry
-(outside a rebuild), the data value (a small counter per line), that no transaction is lost or
-duplicated, and deadlock freedom. ``make model`` runs the model file three times, with the
-constant ``RUN`` set by the make target, and the pipeline model once. Each run must finish
-within five minutes.
+two request trackers (three in RUN 3), one of which is kept for copy-backs, one eviction
+tracker, a three-entry request buffer whose credits the fabric holds, and a bound of one retry
+out per class. Agents send bursts of requests and wait for the slice to go quiet, so a lost
+transaction shows up as a deadlock. Every run checks one writer or many readers, that every
+cached line has an entry (outside a rebuild), the data value (a small counter per line), that
+no transaction is lost or duplicated, and deadlock freedom. ``make model`` runs the model file
+four times, with the constant ``RUN`` set by the make target, and the pipeline model once. Each
+run must finish within five minutes.
 
 =========  =======================================================  =========  ========
 run        what it contains                                         states     time (s)
 =========  =======================================================  =========  ========
-RUN 0      three clusters, bursts of two requests, ordered            797,911  71
+RUN 0      three clusters, bursts of two requests, ordered            839,038  92
            WriteUnique, exclusive pairs of the I/O agent
-RUN 1      the set rebuild, with two clusters, no ReadUnique and      773,291  113
+RUN 1      the set rebuild, with two clusters, no ReadUnique and      917,834  180
            I/O ReadOnce only
-RUN 2      exclusive pairs of cluster 0, without ordered writes       596,322  77
+RUN 2      exclusive pairs of cluster 0, without ordered writes       630,106  84
            and without the I/O agent's pairs
-pipeline   stages I to D with both queues of the AXI manager          512,000  124
+RUN 3      the urgent request, with two clusters, three request       495,202  56
+           trackers and bursts of three, without ordered writes
+           and exclusives
+pipeline   stages I to D with both queues of the AXI manager          512,000  75
            (see below)
 =========  =======================================================  =========  ========
 
-The times are rumur's own, with three threads on a shared machine under heavy load. They show
-only the margin to the limit, and the whole of ``make model`` with compilation took 603 s. Two
-more targets must find an error: ``model-rebuild-hang`` (the rebuild with the credit reserve
-switched off, a deadlock in 194,323 states) and ``model-rdq-early-end`` (read-queue entries that
-end at their CompData instead of their CompAck, caught as a CompAck for an entry that has ended,
-in 406 states).
+The times are rumur's own, with three threads on a shared machine under heavy load (a load
+average near 10 on 8 cores). They show only the margin to the limit, and the whole of ``make
+model`` with compilation took 680 s. Two more targets must find an error: ``model-rebuild-hang``
+(the rebuild with the credit reserve switched off, a deadlock in 347,829 states) and
+``model-rdq-early-end`` (read-queue entries that end at their CompData instead of their CompAck,
+caught as a CompAck for an entry that has ended, in 406 states).
 
 Memory reads go through a read queue of two entries with one read ID, and memory writes through
 a write-back queue of one entry, so a second read waits for the first's R burst and a second
@@ -1486,6 +1489,42 @@ taken by a CleanUnique served as ReadUnique, which every parked CleanUnique beco
 with the I/O agent's WriteUnique added (``IO_WRITES`` true) found no error in 2,257,074 states
 but took 311 s, so it was run once and is not part of ``make model``.
 
+Every run also holds the urgent request, which bounds how long a request waits before
+acceptance, with a due count of 2. A step of the model is not a cycle, so a request in the
+buffer counts the passes of other requests and replays that issue while it is in hand and its
+read reservation can be made. A resend, a first send that its class admits and the urgent
+request are in hand. While no request is urgent and a due request is in hand, no pass issues
+until one due request in hand has been made urgent. The model may choose any of them, which
+covers every position of the rotating pointer. An urgent first send is promised a tracker from
+the step after its choice, and admission and grants subtract the promise from ``available``.
+Between the choice and that step at most one other pass issues, and no RetryAck or PCrdGrant.
+That pass may be a first send only while the urgent request's class has a margin, that is
+``available`` above the class bound + 1. Evictions have a tracker of their own in this model, so
+only the one pass can take the promised tracker. From then on the urgent request goes ahead of
+every other pass whenever its read reservation can be made, and another pass that may read
+issues only while two read reservations are spare, which with one read ID never happens.
+
+Every run asserts that the trackers promised to grants and to the urgent request are free, that
+at most one request is urgent and that the urgent request is never refused, and rumur checks
+that a state without an urgent request can be reached from every state. RUN 3 fails unless it
+reaches an urgent general first send, an urgent copy-back first send, an urgent resend, each of
+the three outcomes of the choice (every first send held, copy-back first sends held, nothing
+held) and an urgent request waiting for its read reservation. RUN 1 reaches urgent requests as
+well. RUN 0 and RUN 2 never make a request due, because a general first send is in hand there
+only while both trackers are free, and a burst of two is too short for a copy-back to lose two
+turns.
+
+At this size the model needs none of the holds. RUN 3 was run once each without the hold of the
+choice, with a margin of 0, without the urgent request's place in the pick, without the hold on
+read reservations, and with the promise left out of admission or of grants. None found an error
+other than the covers of the hold it removed. With one read ID the hold on read reservations
+never acts, because the urgent request goes first whenever a reservation is spare. Leaving the
+promise out of admission or of grants does not change the state count of RUN 3, because the
+trackers are never short while a promise counts. In RUN 1, leaving it out of admission changes
+the state count but breaks no invariant, because the general bound still keeps the copy-back
+tracker. The holds serve the bound in cycles, which the model does not count. RUN 3 with bursts
+of four was stopped by the time-out after 300 s and about 2 million states, without an error.
+
 The message model leaves out exclusives on line 1 and from the other clusters, ordered
 exclusive writes, partial writes, requests served as quarantined before their rebuild starts, a
 second quarantined set, the rebuild together with ordered writes or exclusives (and, in ``make
@@ -1493,7 +1532,10 @@ model``, with WriteUnique), error completions and the safe state, link credits o
 of ``s_req``, the order of one agent's requests in the buffer, more than one outstanding
 write per line, write IDs and the order of writes in the queue, single R beats and the
 read-data FIFO, CompAcks that arrive before their CompData, AXI error responses, and the cycles
-between a move and the release of its tracker.
+between a move and the release of its tracker. Of the urgent request it leaves out the rotating
+pointer, the bank hold, every bound in cycles, ``m_snp`` credits in the hold on reservations,
+scrub steps, requests that end in Comp FAULT and the RetryAck pointer of each class (any refused
+request may get RetryAck).
 
 The pipeline model follows stages I to D cycle by cycle with three trackers, two sets in two
 banks and the bank ring, the same-set rule, the deferred row writes, the pending-row bypass, the
@@ -1538,6 +1580,9 @@ The writer of the message model had to decide these points:
   a newer dirty copy is held, and relies on its check of every CompData.
 * An entry of either queue holds its way busy for victim choice. The eviction's write records
   no way.
+* A miss takes the way when it is invalid, even while an entry has marked it busy, as the design
+  does. A waiter keeps the way it recorded when a WriteUnique ahead of it invalidates the line,
+  so with a stricter rule the chain head would replay for ever behind its own waiter.
 
 Rules that the models settled:
 
@@ -1573,7 +1618,7 @@ RUN 1 with a two-entry buffer and no credit reserve.   The reserve of `Credits a
 Cluster 1 holds line 0 in E when the rebuild starts.   finds no deadlock with it.
 Cluster 0's ReadShared of line 0 parks on the          ``make model-rebuild-hang`` runs RUN 1 with
 general tracker, its ReadShared of line 1 gets         the reserve off and a two-entry buffer and
-RetryAck, and two ReadOnces of the I/O agent are held  passes only on this deadlock (214,320
+RetryAck, and two ReadOnces of the I/O agent are held  passes only on this deadlock (347,829
 and fill the buffer. Cluster 1's Evict for             states). ``rebuild_buffer_full`` is the test.
 SnpCleanInvSet finds no credit, no grant or admission
 can fire, and the rebuild never ends.

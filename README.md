@@ -166,12 +166,13 @@ on the integrated design.
 | same, dirty holders raised | at least 0.85 | 0.858 (seed 1) | `test-top` (`throughput_owned`) |
 | Hsiao (42,35) and (72,64) H-matrices over GF(2), the (72,64) one with its 12 folded columns and the reset poison | single errors corrected, double detected, one folded-bit difference a mismatch | tag code 992 checks, data code 3,888 checks, all passed | `test-ecc` |
 | Hsiao encoders and decoders of both codes, any data word and place | single errors corrected, double flagged, folded-bit difference a mismatch | proved (abc pdr) | `formal` (`formal-ecc`) |
-| Murphi message model with the read queue, the write-back queue and the buffer-line swap: retry bound, held requests, the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 797,911 states, no error, 71 s | `model` (`model-protocol`) |
-| same, set rebuild with parking and SnpCleanInvSet | no error | 773,291 states, no error, 113 s | `model` (`model-rebuild`) |
-| same, cluster exclusive monitors | no error | 596,322 states, no error, 77 s | `model` (`model-cluster-excl`) |
-| same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 194,323 states | `model` (`model-rebuild-hang`) |
+| Murphi message model with the read queue, the write-back queue and the buffer-line swap: retry bound, held requests, the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 839,038 states, no error, 92 s | `model` (`model-protocol`) |
+| same, set rebuild with parking and SnpCleanInvSet | no error | 917,834 states, no error, 180 s | `model` (`model-rebuild`) |
+| same, cluster exclusive monitors | no error | 630,106 states, no error, 84 s | `model` (`model-cluster-excl`) |
+| same, the urgent request before acceptance at three trackers: wait counts, the promised tracker, the hold of the choice, the urgent request first in the pick and its last read reservation kept | no error, every kind of urgency reached | 495,202 states, no error, 56 s | `model` (`model-urgent`) |
+| same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 347,829 states | `model` (`model-rebuild-hang`) |
 | same, read-queue entries ending at CompData instead of CompAck | an error | error found in 406 states | `model` (`model-rdq-early-end`) |
-| Murphi pipeline model with both queues | no error | 512,000 states, no error, 124 s | `model` (`model-pipeline`) |
+| Murphi pipeline model with both queues | no error | 512,000 states, no error, 75 s | `model` (`model-pipeline`) |
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 20 lines gone, no survivor without a test or proof; the whole table was last run in the CI of the previous landing, and this round ran only the rows it changed (m72, m104, m114, m117, m122, m123, m124) | `mutants`, `mutants-equiv` |
@@ -342,7 +343,9 @@ Targets missed and features not yet built:
   every five cycles) can pass over one agent's candidate in every cycle where it could issue.
   The retry pick shares one pointer between the two classes and has the same pattern. A mend (an
   urgent entry after 32 cycles as a candidate, holding its bank, agent and rooms) is planned and
-  reviewed but not built into the design, and its top-level test has not run.
+  reviewed but not built into the design, and its top-level test has not run. The Murphi message
+  model holds the mend, without the bank hold and the `m_snp` credits, and finds no error
+  (`model-urgent`). It counts no cycles, so the bound is not checked there.
 - No slice and no unit reached a clean layout in two attempts. A slice is 431,439 cells even at
   16 trackers and 64 sets (16 trackers is the floor, because the ingress keeps nine in reserve),
   far past what routes in 20 GB, so `make pnr` lays out unit by unit, on the RTL as it was at the
@@ -495,7 +498,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | `elab` | Yosys reads the whole node and fails on any latch, combinational loop, undriven or multiply driven net |
 | `formal` | the SymbiYosys proofs that finish within minutes (ECC, port buffers, fence and fault line, directory row, tracker at 4 entries) and their concurrent twins in Verilator; `formal-long` runs the tracker at 8 entries and the two-copies proof (not in CI) |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome and a unit test, each on a copy of the tree, checked against that outcome after the equivalence proofs of `mutants-equiv` (`make mutants-record` records what is seen) |
-| `model` | the two Murphi models in `dv/model/`, the message model in five configurations (needs `apt-get install rumur`, not in CI) |
+| `model` | the two Murphi models in `dv/model/`, the message model in six configurations (needs `apt-get install rumur`, not in CI) |
 | `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
 | `sta`, `gate-reset`, `rtl-reset`, `gates`, `gates-rtl` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, with the inverters and buffers that fan `rst_n` out taken as ideal and every other path from it timed (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus; the RTL of the full-size slice in the same reset bench; top-level tests with slice 0 as the reduced netlist, or the same bench all in RTL (not in CI) |
 | `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
