@@ -151,6 +151,12 @@ fair_stream_starve           Agents 8 to 11 stream snooping          accepted wi
                              while cluster 0 sends ReadUnique of a   snoops, CompAck within 120 cycles,
                              line that clusters 1 to 3 share, in     no RetryAck
                              bank 3, then in each other bank.
+fair_retry_starve            Cluster 7 holds the snoops of a         at most 11 general RetryAcks to
+                             ReadOnce stream from agents 8 to 11     other agents while it waits,
+                             and the test answers one at a time,     RetryAck or acceptance within 2,000
+                             while clusters 1 to 6 stream            cycles
+                             WriteBacks in bursts. Cluster 0 then
+                             sends ReadShared.
 deferred_write_read2         Passes to one set from different        pending-row bypass at distances 2
                              agents issued back to back and two      to 6, same-set hold of one cycle
                              cycles apart.

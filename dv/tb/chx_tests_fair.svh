@@ -4,6 +4,7 @@ task run_fair(output bit found);
   found = 1;
   case (name)
     "fair_stream_starve": t_fair_stream_starve();
+    "fair_retry_starve": t_fair_retry_starve();
     default: found = 0;
   endcase
 endtask
@@ -226,3 +227,188 @@ task t_fair_stream_starve();
   if (!stuck) chx_log::info($sformatf("longest wait as a candidate %0d cycles", longest));
 endtask
 
+// Wait of a refusable general first send for RetryAck: 11 RetryAcks of its class to other agents,
+// and a deadline for its RetryAck or acceptance
+int fair_retry_turns = 11;
+int fair_retry_deadline = 2000;
+
+// RetryAcks at the port in the first cycles after the arrival may have been picked before it, and
+// are not counted
+int fair_retry_lag = 12;
+
+// the request each streaming agent has on its way to acceptance or RetryAck
+chx_txn fair_head[12];
+line_t fair_own[12][$];
+int fair_own_next[12];
+
+function bit fair_settled(chx_txn t);
+  return t == null || t.done || t.retried || env.mon.live[0].exists({4'(t.agent), t.txnid});
+endfunction
+
+// One first send per streaming agent at a time: ReadOnce of the holder's lines from agents 8 to
+// 11, WriteBack of their own dirty lines from clusters 1 to 6
+function void fair_retry_feed(int copy_backs);
+  for (int a = 1; a < 12; a++) begin
+    bit streams = a >= 8 || a <= copy_backs;
+    if (!streams || fair_own[a].size() == 0 || !fair_settled(fair_head[a])) continue;
+    if (a < 7) begin
+      if (fair_own_next[a] < fair_own[a].size())
+        fair_head[a] = env.cl[a].evict(fair_own[a][fair_own_next[a]++]);
+    end else
+      for (int tries = 0; tries < fair_own[a].size(); tries++) begin
+        line_t l = fair_own[a][fair_own_next[a]];
+        fair_own_next[a] = (fair_own_next[a] + 1) % fair_own[a].size();
+        if (env.io[a-8].line_busy(l)) continue;
+        fair_head[a] = env.io[a-8].read_once(l);
+        break;
+      end
+  end
+endfunction
+
+// Cluster 7 holds every snoop, so the ReadOnces of agents 8 to 11 keep general trackers until the
+// test answers one, every 30 cycles or whenever the class holds all 55 it may take. After a fill
+// of 300 cycles, clusters 1 to 6 stream WriteBacks in bursts, 60 cycles on and 60 off. In a burst
+// copy-back trackers take what the general class leaves and refused WriteBacks get RetryAck. In a
+// pause the pool drains, general grants go out one at a time and each resend drops the general
+// class from 4 retries out to 3, so the retry pick can refuse a general first send. Cluster 0 then
+// sends ReadShared of X, in a bank and set no other request uses, and waits for RetryAck or
+// acceptance.
+task t_fair_retry_starve();
+  int slice = 0;
+  int held_max = 55;
+  int warmup = 600;
+  int fill = 300;
+  int release_every = 30;
+  int copy_backs = 6;
+  int burst = 60, pause = 60;
+  int released = 0;
+  int lines_per_cluster = 200;
+  line_t x = mk(slice, 1023, 5);
+  chx_txn prep[$], t;
+  int scan;
+  int general_to[12] = '{default: 0};
+  int copy_back_retries = 0, general_grants = 0;
+  bit retried = 0;
+  longint unsigned arrived = 0, ended = 0, first_general = 0;
+  bit [11:0] key;
+  string picks = "";
+  int others = 0;
+  string per_agent = "";
+  void'($value$plusargs("fair_held=%d", held_max));
+  void'($value$plusargs("fair_release=%d", release_every));
+  void'($value$plusargs("fair_cb=%d", copy_backs));
+  void'($value$plusargs("fair_burst=%d", burst));
+  void'($value$plusargs("fair_pause=%d", pause));
+  cfg.link_lat = 1;
+  cfg.snp_delay_min = 1;
+  cfg.snp_delay_max = 2;
+  cfg.rd_lat = 16;
+  cfg.wr_lat = 16;
+  reset_dut();
+
+  // 64 lines for each I/O agent held E by cluster 7, and dirty lines of clusters 1 to 6, all in
+  // banks 0 to 2
+  for (int n = 0; n < 256; n++) begin
+    line_t l = mk(slice, (n / 3) * 4 + n % 3, 1);
+    fair_own[8+n%4].push_back(l);
+    prep.push_back(env.cl[7].load(l));
+  end
+  foreach (prep[i]) wait_txn(prep[i]);
+  prep.delete();
+  for (int a = 1; a < 7; a++) begin
+    for (int n = 0; n < lines_per_cluster; n++) begin
+      line_t l = mk(slice, 128 + (n / 3) * 4 + n % 3, 1 + a);
+      fair_own[a].push_back(l);
+      prep.push_back(env.cl[a].store(l));
+    end
+    foreach (prep[i]) wait_txn(prep[i]);
+    prep.delete();
+  end
+
+  env.cl[7].hold_snoops = 1;
+  scan = env.fab.port_log.size();
+  for (int c = 0; c < warmup + fair_retry_deadline + 100 && !env.hung; c++) begin
+    if (c == warmup) begin
+      t   = env.cl[0].load(x);
+      key = {4'd0, t.txnid};
+    end
+    fair_retry_feed(c < fill || c % (burst + pause) >= burst ? 0 : copy_backs);
+    if (env.cl[7].snp_q.size() > 0 && (env.cl[7].snp_q.size() >= held_max ||
+        (release_every > 0 && c % release_every == 0))) begin
+      snp_item_t item = env.cl[7].snp_q.pop_front();
+      env.cl[7].answer(item.slice, item.snp);
+      released++;
+    end
+    cycles(1);
+
+    for (; scan < env.fab.port_log.size(); scan++) begin
+      port_event_t e = env.fab.port_log[scan];
+      rsp_flit_t   r;
+      if (e.slice != slice || e.chan != CH_MRSP) continue;
+      r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+      if (r.opcode == `CHX_RSP_PCRD_GRANT && r.pcrdtype == 0) begin
+        general_grants++;
+        if (arrived != 0 && ended == 0 && picks.len() < 300) picks = {picks, " G"};
+      end
+      if (r.opcode != `CHX_RSP_RETRY_ACK) continue;
+      if (r.pcrdtype != 0) copy_back_retries++;
+      else if (first_general == 0) first_general = e.cycle;
+      if (t != null && arrived != 0 && ended == 0 && e.cycle > arrived + fair_retry_lag) begin
+        if (r.pcrdtype == 0 && r.agent != 0) general_to[r.agent]++;
+        if (picks.len() < 300)
+          picks = {picks, $sformatf(" %0d%s", r.agent, r.pcrdtype == 0 ? "g" : "c")};
+      end
+      if (t != null && r.agent == 0 && r.txnid == t.txnid && ended == 0) begin
+        ended   = e.cycle;
+        retried = 1;
+      end
+    end
+    if (t == null) continue;
+    if (arrived == 0 && env.mon.arrival[slice].exists(key)) arrived = env.mon.arrival[slice][key];
+    if (ended == 0 && env.mon.live[slice].exists(key)) ended = chx_log::cycle;
+    if (ended != 0 || (arrived != 0 && chx_log::cycle > arrived + fair_retry_deadline)) break;
+  end
+
+  if (env.hung || t == null) return;
+  for (int a = 1; a < 12; a++) begin
+    others += general_to[a];
+    if (general_to[a] > 0) per_agent = {per_agent, $sformatf(" agent %0d: %0d", a, general_to[a])};
+  end
+  chx_log::info($sformatf(
+                "first general RetryAck in %0d, ReadShared of X arrived in %0d, %s in %0d",
+                first_general,
+                arrived,
+                retried ? "RetryAck" : ended != 0 ? "accepted" : "still waiting",
+                ended != 0 ? ended : chx_log::cycle
+                ));
+  chx_log::info($sformatf("general RetryAcks to other agents while it waited:%s", per_agent));
+  chx_log::info(
+      $sformatf(
+      "%0d snoops answered by the test, %0d held at the end", released, env.cl[7].snp_q.size()));
+  chx_log::info($sformatf(
+                "%0d copy-back RetryAcks and %0d general PCrdGrants in all, RetryAcks:%s",
+                copy_back_retries,
+                general_grants,
+                picks
+                ));
+  if (first_general == 0 || first_general > arrived)
+    chx_log::error("the general class was not refusing first sends when X arrived");
+  if (arrived == 0) chx_log::error("ReadShared of X never reached the slice");
+  else if (ended == 0)
+    chx_log::error($sformatf(
+                   "ReadShared of X arrived in %0d and has neither RetryAck nor acceptance %0d cycles later",
+                   arrived,
+                   fair_retry_deadline
+                   ));
+  if (others > fair_retry_turns)
+    chx_log::error(
+        $sformatf(
+        "%0d general RetryAcks to other agents while X waited, above %0d", others, fair_retry_turns
+        ));
+
+  // the streams stop and every held snoop is answered
+  for (int a = 0; a < 12; a++) fair_own[a].delete();
+  env.cl[7].hold_snoops = 0;
+  wait_txn(t, 4000);
+  expect_state(0, x, `CHX_ST_E);
+endtask
