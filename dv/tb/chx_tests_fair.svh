@@ -294,6 +294,7 @@ task t_fair_retry_starve();
   string picks = "";
   int others = 0;
   string per_agent = "";
+  string outcome;
   void'($value$plusargs("fair_held=%d", held_max));
   void'($value$plusargs("fair_release=%d", release_every));
   void'($value$plusargs("fair_cb=%d", copy_backs));
@@ -374,11 +375,12 @@ task t_fair_retry_starve();
     others += general_to[a];
     if (general_to[a] > 0) per_agent = {per_agent, $sformatf(" agent %0d: %0d", a, general_to[a])};
   end
+  outcome = retried ? "RetryAck" : ended != 0 ? "accepted" : "still waiting";
   chx_log::info($sformatf(
                 "first general RetryAck in %0d, ReadShared of X arrived in %0d, %s in %0d",
                 first_general,
                 arrived,
-                retried ? "RetryAck" : ended != 0 ? "accepted" : "still waiting",
+                outcome,
                 ended != 0 ? ended : chx_log::cycle
                 ));
   chx_log::info($sformatf("general RetryAcks to other agents while it waited:%s", per_agent));
