@@ -185,18 +185,23 @@ latency_snp_full             As latency_arready_low with ARREADY     latency exa
                              high, and m_snp buffers of 3 entries    while m_snp credits run out
                              that drain in 15% of the cycles.
 throughput_ref               Reference traffic on one slice at full  at least 0.85 requests per cycle,
-                             offered load.                           tracker, read and write ID
-                                                                     occupancy, retries
+                             offered load, hit lines drawn at        mix and hit rates within one
+                             random, so requests of different        point of the table, tracker, read
+                             agents meet on a line.                  and write ID occupancy, retries
 throughput_link2             Reference traffic with a 2-cycle        credits in flight, requests per
                              fabric link, reporting s_req credit     cycle
                              occupancy.
 throughput_link3             Reference traffic with a 3-cycle        requests per cycle with a longer
                              fabric link.                            credit loop
 throughput_allread           Reference traffic with every miss a     read ID occupancy at the pool
-                             memory read.                            limit, figure reported
-throughput_owned             Reference traffic with many dirty       no memory write on a dirty
-                             lines, so ReadShared and CleanUnique    downgrade, peak write ID occupancy
-                             meet O and M holders.
+                             memory read: WriteBack and WriteUnique  limit, figure reported
+                             left out, the other shares scaled up,
+                             hit rates kept.
+throughput_owned             Reference traffic with dirty lines      no memory write on a dirty
+                             raised: a hit takes a line held in O    downgrade, peak write ID occupancy
+                             or M wherever one fits, and a
+                             CleanUnique a line some cluster holds
+                             in O.
 divergence_fence             Flips one shadow input bit for one      no divergent output at a port,
                              cycle under traffic.                    outputs idle from c+1, fault by
                                                                      c+2, other slices unaffected,
@@ -358,19 +363,32 @@ The target applies to the first figure, and a test whose figure is below 0.85 fa
 
 The generator draws each request type with its share of the reference traffic, and a type that is
 more than 8 requests ahead of its share is drawn again, so a type that cannot be sent for a while
-holds the others back. Hits are spread evenly over the requests of each type, and a held line is
-chosen only while no agent has a request or CompAck of it in flight, so the holders that a request
-finds at its acceptance are those it was sent for. Without this the mix would follow the agents that
-have room, which the slice serves round-robin, and the I/O agents' ReadOnce and WriteUnique would
-take more than their share. The clusters' caches hold 4,096 lines, the L2 size of the requirements,
-so no cache fills and evicts lines outside the mix. Each test then prints one ``MIX`` line with the
-share and hit rate of every request type among the first acceptances of the window. A hit is a line
-that another cluster holds in its cache or write-back buffer in the acceptance cycle, or for
-CleanUnique and WriteBack one that the requester still holds, and an Evict is sent only for a held
-line and counts as a hit. The test fails when a share is more than one point from the table, a hit
-rate more than two points from it, or the overall hit rate more than one point from the table's
-69.8%. In throughput_allread the shares are those of the table without WriteBack and WriteUnique,
-scaled to 100%, and the overall hit rate is 72.0%.
+holds the others back. Without this the mix would follow the agents that have room, which the
+slice serves round-robin, and the I/O agents' ReadOnce and WriteUnique would take more than their
+share. A miss goes to a fresh line. A hit is drawn at random from the lines that the clusters hold,
+whatever requests other agents have in flight for them, so requests of different agents meet on a
+line. Only the requester's own rules limit the draw: it has no request or unsent CompAck of the line
+and, for a ReadShared or ReadUnique, holds it in I. A hit can become a miss before its acceptance,
+when the last holder gives the line up first. The generator therefore spreads hits over the
+requests of each type by the hits measured at acceptance, plus the hits sent and not yet accepted.
+A cluster stores to each line it gets by ReadUnique or CleanUnique, and to no other line. Every
+second WriteUnique writes the whole line while misses allow it, always on a fresh line, so half of
+them are partial. In throughput_owned a hit takes a line that another cluster holds in O or M
+wherever one fits, and a CleanUnique takes a line that some cluster holds in O wherever one fits.
+The clusters' caches hold 4,096 lines, the L2 size of the requirements, so no cache fills and
+evicts lines outside the mix.
+
+Each test prints one ``MIX`` line with the share and hit rate of every request type among the
+first acceptances of the window. A hit is a line that another cluster holds in its cache or
+write-back buffer in the acceptance cycle, or for CleanUnique and WriteBack one that the requester
+still holds, and an Evict is sent only for a held line and counts as a hit. The test fails when a
+share or a hit rate is more than one point from the table, or the overall hit rate more than one
+point from the table's 69.8%. In throughput_allread the shares are those of the table without
+WriteBack and WriteUnique, scaled to 100%, and the overall hit rate is 72.0%. The generator's
+report gives, per request type, the share sent while another agent had a request or CompAck of the
+line in flight, and the share of partial WriteUniques. An ``AGENT_WAIT`` line gives the mean drawn
+snoop answer and CompAck delays and the mean extra cycles that each waited behind an earlier one,
+because the agents send both in arrival order.
 
 The throughput tests also print one ``POOL`` line per pool of slice 0, with the pool's size,
 average and maximum occupancy over the window, the mean lifetime of an entry and the average

@@ -1,4 +1,4 @@
-// Random traffic: a mixed pool of contended lines, or the reference mix on fresh lines
+// Random traffic: a mixed pool of contended lines, or the reference mix
 
 class chx_gen;
   chx_env env;
@@ -27,6 +27,20 @@ class chx_gen;
   int ref_slice = 0;
   bit owned_bias;
   int op_count[7];
+
+  // Lines meet: hits are drawn from every line a cluster holds, whatever requests other agents
+  // have in flight for it, and the hit quota follows the hits measured at acceptance
+  bit lines_meet;
+  line_t known[$];  // lines the clusters asked for
+  line_t dirty[$];  // lines the clusters asked to store to
+  bit is_dirty[line_t];
+  int meet_count[7];
+  int full_count;
+
+  // what a listed line must be for the requester
+  localparam int HELD_OTHER = 0;  // held by another cluster, I at the requester
+  localparam int DIRTY_OTHER = 1;  // same, and held in O or M
+  localparam int SHARED_DIRTY = 2;  // S or O at the requester, and some cluster holds it in O
 
   function new(chx_env env);
     this.env = env;
@@ -159,12 +173,25 @@ class chx_gen;
   // Hits are spread evenly over the requests of each type. When no line is free for a hit,
   // a miss may go instead while misses are less than quota_slack ahead of their share.
   function bit want_hit(int op);
-    return hit_count[op] * 100 < ref_hit[op] * (op_count[op] + 1);
+    return hits_so_far(op) * 100.0 < real'(ref_hit[op] * (op_count[op] + 1));
   endfunction
 
   function bit miss_allowed(int op);
-    return (op_count[op] - hit_count[op]) * 100 < (100 - ref_hit[op]) * (op_count[op] + 1) +
-        quota_slack * 100;
+    return (real'(op_count[op]) - hits_so_far(op)) * 100.0 <
+        real'((100 - ref_hit[op]) * (op_count[op] + 1) + quota_slack * 100);
+  endfunction
+
+  // A hit sent for a line that meets another request can be a miss by its acceptance, when the
+  // last holder lets the line go first. The hits that count are therefore those measured at
+  // acceptance, plus the hits sent and not yet accepted, estimated from the hits sent.
+  function real hits_so_far(int op);
+    longint unsigned accepted, measured;
+    if (!lines_meet || op_count[op] == 0) return real'(hit_count[op]);
+    accepted = env.mon.mix_seen[ref_slice][op];
+    measured = env.mon.mix_seen_hit[ref_slice][op];
+    if (accepted > longint'(op_count[op])) accepted = op_count[op];
+    return real'(measured) +
+        real'(hit_count[op]) * real'(op_count[op] - int'(accepted)) / real'(op_count[op]);
   endfunction
 
   function void ref_step();
@@ -183,6 +210,23 @@ class chx_gen;
     end
   endfunction
 
+  // Another agent has a request of the line in flight, or its CompAck on the way
+  function bit meets(line_t line, int self);
+    foreach (env.agents[a])
+    if (a != self && (env.agents[a].line_busy(line) || env.agents[a].ack_in_fabric(line)))
+      return 1;
+    return 0;
+  endfunction
+
+  function void note_sent(int op, line_t line, int self);
+    if (!lines_meet) return;
+    if (meets(line, self)) meet_count[op]++;
+    if (op inside {`CHX_OP_READ_UNIQUE, `CHX_OP_CLEAN_UNIQUE} && !is_dirty.exists(line)) begin
+      is_dirty[line] = 1;
+      dirty.push_back(line);
+    end
+  endfunction
+
   function bit ref_send(int op, bit hit);
     chx_cluster c = env.cl[$urandom_range(7)];
     chx_io_agent io = env.io[$urandom_range(3)];
@@ -194,29 +238,39 @@ class chx_gen;
           if (c.pick_held(0, line)) void'(c.evict(line));
           return 0;
         end
-        if (!ref_line(hit, c.id, line)) return 0;
+        if (!ref_line(hit, c, line)) return 0;
+        if (lines_meet && !hit) known.push_back(line);
+        note_sent(op, line, c.id);
         if (op == `CHX_OP_READ_SHARED) void'(c.load(line));
         else void'(c.store(line));
       end
       `CHX_OP_READ_ONCE: begin
-        if (io.outstanding() >= max_out || !ref_line(hit, -1, line)) return 0;
+        if (io.outstanding() >= max_out || !ref_line(hit, io, line)) return 0;
+        note_sent(op, line, io.id);
         void'(io.read_once(line));
       end
       `CHX_OP_CLEAN_UNIQUE: begin
-        if (c.outstanding() >= max_out || !pick_quiet(c, 3, line)) return 0;
+        if (c.outstanding() >= max_out || !pick_own(c, 3, line)) return 0;
+        note_sent(op, line, c.id);
         void'(c.store(line));
       end
       `CHX_OP_EVICT, `CHX_OP_WRITE_BACK: begin
         if (c.outstanding() >= max_out) return 0;
-        if (!pick_quiet(c, op == `CHX_OP_EVICT ? 1 : 2, line)) return 0;
+        if (!pick_own(c, op == `CHX_OP_EVICT ? 1 : 2, line)) return 0;
+        note_sent(op, line, c.id);
         void'(c.evict(line));
       end
       default: begin
         bit full;
-        if (io.outstanding() >= max_out || !ref_line(hit, -1, line)) return 0;
-        // whole-line writes only on fresh lines, which no cluster will store to
-        full = !hit && !env.chk.base.exists(line) && $urandom_range(1);
-        if (full) env.chk.full_line[line] = 1;
+        if (io.outstanding() >= max_out || !ref_line(hit, io, line)) return 0;
+        note_sent(op, line, io.id);
+        // Whole-line writes go only to fresh lines, which no cluster will store to. Every other
+        // one is whole while misses allow it, so half of them are partial.
+        full = !hit && !env.chk.base.exists(line) && full_count * 2 < op_count[op] + 1;
+        if (full) begin
+          env.chk.full_line[line] = 1;
+          full_count++;
+        end
         void'(io.write_unique(line, full, 0));
       end
     endcase
@@ -224,10 +278,15 @@ class chx_gen;
   endfunction
 
   // A line held by another cluster and not by the requester, or a fresh line for a miss
-  function bit ref_line(bit hit, int self, output line_t line);
+  function bit ref_line(bit hit, chx_agent requester, output line_t line);
+    int self = requester.id < 8 ? requester.id : -1;
     if (!hit) begin
       line = fresh(self);
       return 1;
+    end
+    if (lines_meet) begin
+      if (owned_bias && pick_listed(1, requester, DIRTY_OTHER, line)) return 1;
+      return pick_listed(0, requester, HELD_OTHER, line);
     end
     for (int tries = 0; tries < 8; tries++) begin
       int b = $urandom_range(7);
@@ -253,12 +312,87 @@ class chx_gen;
     return 0;
   endfunction
 
+  // A line of the cluster's own for CleanUnique (kind 3), Evict (1) or WriteBack (2)
+  function bit pick_own(chx_cluster c, int kind, output line_t line);
+    if (!lines_meet) return pick_quiet(c, kind, line);
+    if (owned_bias && kind == 3 && pick_listed(1, c, SHARED_DIRTY, line)) return 1;
+    return c.pick_held(kind, line);
+  endfunction
+
+  // Highest state of the line at any cluster but self: 0 none, 1 clean, 2 O or M
+  function int held_by_other(line_t line, int self);
+    int held = 0;
+    foreach (env.cl[b]) begin
+      int st;
+      if (b == self) continue;
+      st = env.cl[b].state_of(line);
+      if (st == `CHX_ST_I && env.cl[b].wbb.exists(line)) st = env.cl[b].wbb[line].state;
+      if (st == `CHX_ST_M || st == `CHX_ST_O) return 2;
+      if (st != `CHX_ST_I) held = 1;
+    end
+    return held;
+  endfunction
+
+  function bit busy_anywhere(line_t line);
+    foreach (env.agents[a]) if (env.agents[a].line_busy(line)) return 1;
+    return 0;
+  endfunction
+
+  function bit fits(line_t line, chx_agent requester, int kind);
+    int self = requester.id < 8 ? requester.id : -1;
+    int st = self >= 0 ? env.cl[self].state_of(line) : `CHX_ST_I;
+    if (requester.line_busy(line)) return 0;
+    if (kind == SHARED_DIRTY)
+      return (st == `CHX_ST_S && held_by_other(line, self) == 2) || st == `CHX_ST_O;
+    if (st != `CHX_ST_I) return 0;
+    return held_by_other(line, self) > kind;
+  endfunction
+
+  // A random line of the known list (0) or the dirty list (1) that fits, found from a random
+  // start. Lines that nobody holds (in O or M, for the dirty list) and nobody asks for leave it.
+  function bit pick_listed(int list, chx_agent requester, int kind, output line_t line);
+    int n = list == 0 ? known.size() : dirty.size();
+    int start, dead[$];
+    bit found = 0;
+    if (n == 0) return 0;
+    start = $urandom_range(n - 1);
+    for (int i = 0; i < n && !found; i++) begin
+      int at = (start + i) % n;
+      line_t l = list == 0 ? known[at] : dirty[at];
+      if (fits(l, requester, kind)) begin
+        line  = l;
+        found = 1;
+      end else if (held_by_other(l, -1) <= list && !busy_anywhere(l)) dead.push_back(at);
+    end
+    dead.sort();
+    for (int i = dead.size() - 1; i >= 0; i--) begin
+      if (list == 0) begin
+        known[dead[i]] = known[known.size()-1];
+        void'(known.pop_back());
+      end else begin
+        is_dirty.delete(dirty[dead[i]]);
+        dirty[dead[i]] = dirty[dirty.size()-1];
+        void'(dirty.pop_back());
+      end
+    end
+    return found;
+  endfunction
+
   function void report();
     int total = 0;
+    string s = "";
     foreach (op_count[i]) total += op_count[i];
     if (total == 0) return;
     $display("generated mix:%s", mix_line(total));
     $display("generated hit rates:%s", hit_line());
+    if (!lines_meet) return;
+    foreach (op_count[i])
+    if (op_count[i] > 0)
+      s = {s, $sformatf(" %s %0.1f%%", req_name(i), 100.0 * meet_count[i] / op_count[i])};
+    $display("sent while another agent had the line in flight:%s", s);
+    if (op_count[`CHX_OP_WRITE_UNIQUE] > 0)
+      $display("WriteUnique partial %0.1f%%",
+               100.0 - 100.0 * full_count / op_count[`CHX_OP_WRITE_UNIQUE]);
   endfunction
 
   function string mix_line(int total);

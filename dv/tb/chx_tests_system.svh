@@ -249,6 +249,7 @@ endtask
 task t_throughput(int link, bit all_read, bit owned);
   int  waited = 0;
   real rate;
+  longint unsigned snp_queued = 0, snp_late = 0, ack_queued = 0, ack_late = 0;
   cfg.link_lat = link;
   // the clusters' L2 size, so that no cache fills and evicts lines outside the mix
   cfg.cache_lines = 4096;
@@ -261,6 +262,7 @@ task t_throughput(int link, bit all_read, bit owned);
   gen.ref_mix = 1;
   gen.all_read = all_read;
   gen.owned_bias = owned;
+  gen.lines_meet = 1;
   gen.max_out = 16;
   gen.per_cycle = 3;
   gen.stop = 0;
@@ -274,24 +276,53 @@ task t_throughput(int link, bit all_read, bit owned);
   // warm-up, then the window
   cycles(2000);
   env.mon.open_window();
-  cycles(8000);
+  for (int i = 0; i < 8000; i++) begin
+    cycles(1);
+    foreach (env.cl[a])
+    foreach (env.cl[a].snp_q[j]) begin
+      snp_queued++;
+      if (env.cl[a].snp_q[j].due <= chx_log::cycle) snp_late++;
+    end
+    foreach (env.agents[a])
+    foreach (env.agents[a].ack_q[j]) begin
+      ack_queued++;
+      if (env.agents[a].ack_q[j].due <= chx_log::cycle) ack_late++;
+    end
+  end
   env.mon.close_window();
   env.mon.report_throughput(name, 0);
   env.mon.report_pools(name, 0);
   env.mon.report_mix(name, 0);
   gen.report();
+  report_agent_wait(name, snp_queued, snp_late, ack_queued, ack_late);
   check_mix(0);
   rate = env.mon.win_cycles > 0 ? real'(env.mon.first_acc[0]) / real'(env.mon.win_cycles) : 0.0;
   if (rate < 0.85)
     chx_log::error($sformatf("%0.3f requests per cycle, below the 0.85 target", rate));
 endtask
 
-// The accepted mix must be the reference traffic: every share within one point of the table
-// and every hit rate within two points
+// Agents answer snoops and send CompAcks in arrival order, so an answer whose delay has passed
+// can wait behind an earlier one. The queues are sampled every cycle: a queued item counts one
+// cycle, and one whose delay has passed counts one cycle more than drawn. With the mean drawn
+// delay known (8.5 and 4.5 cycles), the waiting per answer follows from the two sums.
+function void report_agent_wait(string name, longint unsigned snp_queued, longint unsigned snp_late,
+                                longint unsigned ack_queued, longint unsigned ack_late);
+  real snp_drawn = 0.5 * real'(cfg.snp_delay_min + cfg.snp_delay_max);
+  real ack_drawn = 0.5 * real'(cfg.ack_delay_min + cfg.ack_delay_max);
+  real snp_extra = snp_queued > snp_late ?
+      snp_drawn * real'(snp_late) / real'(snp_queued - snp_late) : 0.0;
+  real ack_extra = ack_queued > ack_late ?
+      ack_drawn * real'(ack_late) / real'(ack_queued - ack_late) : 0.0;
+  $display("AGENT_WAIT %s snoop_answer_drawn=%0.1f snoop_answer_behind_earlier=%0.2f compack_drawn=%0.1f compack_behind_earlier=%0.2f",
+           name, snp_drawn, snp_extra, ack_drawn, ack_extra);
+endfunction
+
+// The accepted mix must be the reference traffic: every share and every hit rate within one point
+// of the table
 task check_mix(int slice);
   longint unsigned total = env.mon.mix_total(slice);
   real want_hits = 0.0, hits = 0.0;
-  real mix_hit_tolerance = 2.0;
+  real mix_hit_tolerance = 1.0;
   if (total == 0) begin
     chx_log::error("no first acceptance in the window to measure the mix");
     return;
