@@ -199,9 +199,9 @@ throughput_allread           Reference traffic with every miss a     read ID occ
                              hit rates kept.
 throughput_owned             Reference traffic with dirty lines      no memory write on a dirty
                              raised: a hit takes a line held in O    downgrade, peak write ID occupancy
-                             or M wherever one fits, and a
-                             CleanUnique a line some cluster holds
-                             in O.
+                             or M with nothing in flight wherever
+                             one fits, and a CleanUnique a line
+                             some cluster holds in O.
 divergence_fence             Flips one shadow input bit for one      no divergent output at a port,
                              cycle under traffic.                    outputs idle from c+1, fault by
                                                                      c+2, other slices unaffected,
@@ -367,16 +367,28 @@ holds the others back. Without this the mix would follow the agents that have ro
 slice serves round-robin, and the I/O agents' ReadOnce and WriteUnique would take more than their
 share. A miss goes to a fresh line. A hit is drawn at random from the lines that the clusters hold,
 whatever requests other agents have in flight for them, so requests of different agents meet on a
-line. Only the requester's own rules limit the draw: it has no request or unsent CompAck of the line
-and, for a ReadShared or ReadUnique, holds it in I. A hit can become a miss before its acceptance,
-when the last holder gives the line up first. The generator therefore spreads hits over the
-requests of each type by the hits measured at acceptance, plus the hits sent and not yet accepted.
-A cluster stores to each line it gets by ReadUnique or CleanUnique, and to no other line. Every
-second WriteUnique writes the whole line while misses allow it, always on a fresh line, so half of
-them are partial. In throughput_owned a hit takes a line that another cluster holds in O or M
-wherever one fits, and a CleanUnique takes a line that some cluster holds in O wherever one fits.
-The clusters' caches hold 4,096 lines, the L2 size of the requirements, so no cache fills and
-evicts lines outside the mix.
+line. The requester's own rules limit the draw: it has no request of the line, no CompAck of it
+still to send or on the link and, for a ReadShared or ReadUnique, holds it in I. A CleanUnique or
+WriteBack is a hit only while its requester still holds the line, so one more rule keeps the
+table's 100% for them. No ReadUnique, CleanUnique or WriteUnique is sent for a line on which another
+agent has a CleanUnique or WriteBack in flight, and no CleanUnique or WriteBack for a line on which
+another agent has one of those three in flight. Every other pair of requests may meet.
+
+A hit can still become a miss before its acceptance, when the last holder gives the line up
+first. The generator therefore follows each request it sent by its agent and TxnID, takes the
+monitor's hit or miss at its first acceptance, and counts the hits measured so far plus the hits
+in flight, scaled by the share of sent hits that were still hits at acceptance. It sends a hit
+while that count is below the table's rate. The count restarts 1,000 cycles into the warm-up,
+because the first hits find few held lines and the shortfall would otherwise be made up inside the
+window. A cluster stores to each line it gets by ReadUnique or CleanUnique, and to no other line.
+Every second WriteUnique writes the whole line while misses allow it, always on a fresh line, so
+half of them are partial. In throughput_owned a hit takes a line that another cluster holds in O
+or M and that no other agent has a request or CompAck of in flight, wherever one fits, and a
+CleanUnique likewise takes a line that some cluster holds in O. Otherwise both fall back to the
+ordinary draw, which may meet. The clusters' caches hold 4,096 lines, the L2 size of the
+requirements, so no cache fills and evicts lines outside the mix. They start empty at reset, so
+hits are drawn from the lines that the run itself has filled, some hundreds of lines, and the
+generator's report gives how often a request met another agent's request on its line.
 
 Each test prints one ``MIX`` line with the share and hit rate of every request type among the
 first acceptances of the window. A hit is a line that another cluster holds in its cache or
@@ -386,7 +398,8 @@ share or a hit rate is more than one point from the table, or the overall hit ra
 point from the table's 69.8%. In throughput_allread the shares are those of the table without
 WriteBack and WriteUnique, scaled to 100%, and the overall hit rate is 72.0%. The generator's
 report gives, per request type, the share sent while another agent had a request or CompAck of the
-line in flight, and the share of partial WriteUniques. An ``AGENT_WAIT`` line gives the mean drawn
+line in flight, which other requests were met, the lines the clusters hold at the end and the
+share of partial WriteUniques. An ``AGENT_WAIT`` line gives the mean drawn
 snoop answer and CompAck delays and the mean extra cycles that each waited behind an earlier one,
 because the agents send both in arrival order.
 

@@ -115,7 +115,9 @@ class chx_monitor;
   longint unsigned trk_sum[4], rd_sum[4], wr_sum[4], crd_sum[4], win_cycles;
   int trk_max[4];
   longint unsigned mix_acc[4][7], mix_hit[4][7];
-  longint unsigned mix_seen[4][7], mix_seen_hit[4][7];  // since reset, for the generator
+  // hit or miss of every first acceptance, kept for the generator until it takes them
+  bit keep_hits;
+  bit seen_hit[4][bit [11:0]];
 
   function new(chx_cfg cfg, chx_fabric fab);
     this.cfg = cfg;
@@ -140,10 +142,7 @@ class chx_monitor;
       for (int t = 0; t < 256; t++) pool_of_trk[k][t] = 0;
       live[k].delete();
       arrival[k].delete();
-      for (int op = 0; op < 7; op++) begin
-        mix_seen[k][op] = 0;
-        mix_seen_hit[k][op] = 0;
-      end
+      seen_hit[k].delete();
       trk_count[k] = 0;
       first_pass_cycle[k] = 0;
       ar_accepted[k] = 0;
@@ -506,8 +505,7 @@ class chx_monitor;
           ) && cl[b].wbb[line].state != `CHX_ST_I)))
         hit = 1;
     endcase
-    mix_seen[k][op]++;
-    if (hit) mix_seen_hit[k][op]++;
+    if (keep_hits) seen_hit[k][key] = hit;
     if (!in_window) return;
     mix_acc[k][op]++;
     if (hit) mix_hit[k][op]++;

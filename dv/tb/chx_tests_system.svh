@@ -263,6 +263,7 @@ task t_throughput(int link, bit all_read, bit owned);
   gen.all_read = all_read;
   gen.owned_bias = owned;
   gen.lines_meet = 1;
+  env.mon.keep_hits = 1;
   gen.max_out = 16;
   gen.per_cycle = 3;
   gen.stop = 0;
@@ -273,8 +274,11 @@ task t_throughput(int link, bit all_read, bit owned);
   if (env.mon.first_pass_cycle[0] == 0)
     chx_log::error("no acceptance on slice 0 before the warm-up");
 
-  // warm-up, then the window
-  cycles(2000);
+  // warm-up, then the window. The hit quota restarts halfway through the warm-up, because the
+  // first hits find few held lines and the shortfall would otherwise be made up in the window.
+  cycles(1000);
+  gen.restart_hit_quota();
+  cycles(1000);
   env.mon.open_window();
   for (int i = 0; i < 8000; i++) begin
     cycles(1);
@@ -313,8 +317,9 @@ function void report_agent_wait(string name, longint unsigned snp_queued, longin
       snp_drawn * real'(snp_late) / real'(snp_queued - snp_late) : 0.0;
   real ack_extra = ack_queued > ack_late ?
       ack_drawn * real'(ack_late) / real'(ack_queued - ack_late) : 0.0;
-  $display("AGENT_WAIT %s snoop_answer_drawn=%0.1f snoop_answer_behind_earlier=%0.2f compack_drawn=%0.1f compack_behind_earlier=%0.2f",
-           name, snp_drawn, snp_extra, ack_drawn, ack_extra);
+  $display(
+      "AGENT_WAIT %s snoop_answer_drawn=%0.1f snoop_answer_behind_earlier=%0.2f compack_drawn=%0.1f compack_behind_earlier=%0.2f",
+      name, snp_drawn, snp_extra, ack_drawn, ack_extra);
 endfunction
 
 // The accepted mix must be the reference traffic: every share and every hit rate within one point

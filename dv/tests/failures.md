@@ -3,28 +3,43 @@
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- Throughput below target in two of the five throughput tests, on every seed run. Seeds 1 to 5
-  of each, one run each with `dv/tests/run_top.sh` on one build of the integrated design (line
-  data in the shell, read queue, write-back queue). throughput_ref, throughput_link2 and
-  throughput_owned pass on every seed, while throughput_link3 and throughput_allread miss 0.85
-  (interface specification, Pipeline and latency). Requests per cycle:
+- Throughput below target in every throughput test, on every seed run. Seeds 1 to 5 of each, one
+  run each by hand on one build of the integrated design, with hit lines drawn at random from the
+  lines the clusters hold, so that requests of different agents meet on a line. Every share and hit
+  rate of the accepted mix was within one point of the interface specification's Reference traffic
+  table except ReadUnique in throughput_ref and throughput_link2 seed 5 (65.0% hits against 64%,
+  just past the point, so that seed also fails the mix check). Requests per cycle against 0.85
+  (interface specification, Pipeline and latency):
 
   | test | seed 1 | seed 2 | seed 3 | seed 4 | seed 5 | min | median |
   |---|---|---|---|---|---|---|---|
-  | throughput_ref | 0.853 | 0.851 | 0.852 | 0.857 | 0.852 | 0.851 | 0.852 |
-  | throughput_link2 | 0.853 | 0.851 | 0.852 | 0.857 | 0.852 | 0.851 | 0.852 |
-  | throughput_owned | 0.858 | 0.859 | 0.855 | 0.851 | 0.854 | 0.851 | 0.855 |
-  | throughput_link3 | 0.812 | 0.815 | 0.807 | 0.818 | 0.810 | 0.807 | 0.812 |
-  | throughput_allread | 0.781 | 0.783 | 0.790 | 0.788 | 0.787 | 0.781 | 0.787 |
+  | throughput_ref | 0.805 | 0.825 | 0.824 | 0.818 | 0.799 | 0.799 | 0.818 |
+  | throughput_link2 | 0.805 | 0.825 | 0.824 | 0.818 | 0.799 | 0.799 | 0.818 |
+  | throughput_owned | 0.821 | 0.823 | 0.825 | 0.821 | 0.821 | 0.821 | 0.821 |
+  | throughput_link3 | 0.777 | 0.778 | 0.772 | 0.765 | 0.785 | 0.765 | 0.777 |
+  | throughput_allread | 0.776 | 0.778 | 0.777 | 0.775 | 0.777 | 0.775 | 0.777 |
 
   throughput_ref and throughput_link2 run the same test body (2-cycle link), so their figures
-  match seed for seed. The read IDs bind: in throughput_allread seed 1, 30.5 of 32 on average by
-  the testbench monitor (which still ends a reservation in stage D and counts an ID free one cycle
-  after its last R beat, so it reads high and can show 33), held 139.4 cycles from reservation to
-  free. With every miss a memory read, 0.85 requests per cycle would bring 0.85 x 0.70 x 0.36 =
-  0.214 reads per cycle at 64% hits, or more at the test's 72% reads, against at most 32 / 130.4
-  = 0.245 for the pool. The seed rows take about 10 seconds each, so the 25 of them can be run
-  alone on an existing build by giving run_top.sh the `throughput_` lines of the list.
+  match seed for seed. The slice sets the rate: the fabric held 1.8 `s_req` credits unused on
+  average in every run, so a request was waiting whenever the credit reserve let one go. Stage I
+  spent its slots as follows (seed ranges, shares of the cycles counted by the stage I monitor):
+
+  | test | replays issued | no spare read ID | no spare `m_snp` credit | read IDs in use (probe, AR sent plus reserved) | `m_snp` credits avg |
+  |---|---|---|---|---|---|
+  | throughput_ref | 7.3% to 9.9% | 3.9% to 5.2% | 4.6% to 5.2% | 25.9 to 27.8 of 32 | 6.6 to 6.8 of 8 |
+  | throughput_owned | 6.9% to 7.4% | 5.1% to 5.5% | 4.9% to 5.4% | 27.5 to 27.7 | 6.7 to 6.8 |
+  | throughput_link3 | 7.1% to 8.0% | 2.2% to 3.4% | 10.1% to 11.0% | 25.0 to 26.2 | 7.2 to 7.3 |
+  | throughput_allread | 4.4% to 5.3% | 11.0% to 11.7% | 5.9% to 6.4% | 28.7 to 29.5 | 6.6 to 6.7 |
+
+  The probe found no spare read ID in 9% to 13% of the cycles of throughput_ref and 20% to 22% of
+  throughput_allread, and never a shortage of AR entries or read-queue entries. The replays are
+  the cost of requests meeting: a request that finds its line held by a transaction in flight waits
+  in its tracker and issues a second time. In throughput_ref 23% to 29% of the ReadShared requests
+  were sent while another agent had a request or CompAck of the line in flight, 12% to 15% in
+  throughput_owned, whose dirty hits take only lines with nothing in flight. The caches start empty,
+  so the hits were drawn from the 640 to 1,160 lines that the clusters held by the end of the run.
+  The seed rows take about 10 seconds each on an existing build (`tb_top +test=<test> +seed=<n>
+  +verilator+rand+reset+2 +verilator+seed+<n>`).
 
 ## Split read with an error on its first R beat
 
