@@ -115,6 +115,9 @@ class chx_monitor;
   longint unsigned trk_sum[4], rd_sum[4], wr_sum[4], crd_sum[4], win_cycles;
   int trk_max[4];
   longint unsigned mix_acc[4][7], mix_hit[4][7];
+  // hit or miss of every first acceptance, kept for the generator until it takes them
+  bit keep_hits;
+  bit seen_hit[4][bit [11:0]];
 
   function new(chx_cfg cfg, chx_fabric fab);
     this.cfg = cfg;
@@ -139,6 +142,7 @@ class chx_monitor;
       for (int t = 0; t < 256; t++) pool_of_trk[k][t] = 0;
       live[k].delete();
       arrival[k].delete();
+      seen_hit[k].delete();
       trk_count[k] = 0;
       first_pass_cycle[k] = 0;
       ar_accepted[k] = 0;
@@ -443,10 +447,8 @@ class chx_monitor;
             int w = int'(now - 1 - arrival[k][key]);
             wait_hist[w] = wait_hist.exists(w) ? wait_hist[w] + 1 : 1;
           end
-          if (in_window) begin
-            first_acc[k]++;
-            count_mix(k, key);
-          end
+          if (in_window) first_acc[k]++;
+          count_mix(k, key);
         end
         if (in_window) acc_count[k]++;
         if (!trk_busy[k][t]) trk_count[k]++;
@@ -503,6 +505,8 @@ class chx_monitor;
           ) && cl[b].wbb[line].state != `CHX_ST_I)))
         hit = 1;
     endcase
+    if (keep_hits) seen_hit[k][key] = hit;
+    if (!in_window) return;
     mix_acc[k][op]++;
     if (hit) mix_hit[k][op]++;
   endfunction
