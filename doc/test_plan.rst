@@ -1108,6 +1108,11 @@ Other runs
 
 The unit testbenches of the snoop-filter pipeline (``make test-sf-pipe``) and the tracker
 (``make test-tracker``) check their units against their own models at full and reduced sizes.
+The snoop-filter pipeline bench ends with a stream case: four I/O agents stream snooping ReadOnce
+hits, one per tag-RAM bank, with ``m_snp`` room in four cycles of five, and a ReadUnique is started
+in each bank at ten phases. Each must be accepted within the issue pick's bound of 32 cycles to
+become due and 12 for each of the 16 urgencies, counted in the four cycles of five that have room,
+plus its buffer write (282 cycles at full size). The longest wait seen was 43 cycles.
 ``make test-ecc`` checks the Hsiao table over GF(2) with galois: distinct odd-weight columns, every
 single error corrected and every double error detected. ``make model`` runs the two Murphi
 models, one of the requester protocol at message level and one of the directory pipeline cycle by
