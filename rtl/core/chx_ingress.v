@@ -479,6 +479,7 @@ module chx_ingress #(
   ) u_urgent (
       .clk           (clk),
       .rst_n         (rst_n),
+      .entry_valid   (buf_valid_reg),
       .candidate     (candidate),
       .entry_set     (entry_sets),
       .entry_agent   (entry_agents),

@@ -17,6 +17,7 @@ module chx_ingress_urgent #(
     input wire rst_n,
 
     // candidates and what they need
+    input wire [             REQ_DEPTH-1:0] entry_valid,
     input wire [             REQ_DEPTH-1:0] candidate,
     input wire [       REQ_DEPTH*SET_W-1:0] entry_set,
     input wire [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agent,
@@ -100,11 +101,12 @@ module chx_ingress_urgent #(
   reg urgent_snoop;
   reg urgent_read;
   reg urgent_copyback;
-  reg urgent_resend;
 
   // The register keeps an entry that left the buffer for one more cycle, so that the late pick does
-  // not reach it. Only an entry that is still a candidate counts as urgent.
-  wire [REQ_DEPTH-1:0] urgent_live = urgent_reg & candidate;
+  // not reach it. Only an entry still in the buffer counts as urgent. Whether it is a resend is
+  // kept from its choice, because the grant counts arrive late and the promise feeds every bound.
+  wire [REQ_DEPTH-1:0] urgent_live = urgent_reg & entry_valid;
+  reg urgent_resend_reg;
 
   always @* begin
     urgent_bank     = {`CHX_BANK_W{1'b0}};
@@ -112,7 +114,6 @@ module chx_ingress_urgent #(
     urgent_snoop    = 1'b0;
     urgent_read     = 1'b0;
     urgent_copyback = 1'b0;
-    urgent_resend   = 1'b0;
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
       urgent_bank = urgent_bank
                   | ({`CHX_BANK_W{urgent_live[entry]}} & entry_set[entry*SET_W+:`CHX_BANK_W]);
@@ -121,7 +122,6 @@ module chx_ingress_urgent #(
       urgent_snoop = urgent_snoop | urgent_live[entry] & needs_snoop[entry];
       urgent_read = urgent_read | urgent_live[entry] & needs_read[entry];
       urgent_copyback = urgent_copyback | urgent_live[entry] & entry_copyback[entry];
-      urgent_resend = urgent_resend | urgent_live[entry] & entry_promise[entry];
     end
   end
 
@@ -129,6 +129,7 @@ module chx_ingress_urgent #(
 
   // A first send or Comp FAULT request holds a tracker from its first urgent cycle. A resend
   // already holds the one its grant promised.
+  wire urgent_resend = urgent_resend_reg;
   assign urgent_promise = urgent_any & ~urgent_resend;
 
   // Bank hold, from the first cycle in which the urgent request's reservation can be made until it
@@ -196,8 +197,10 @@ module chx_ingress_urgent #(
     if (!rst_n) begin
       urgent_reg         <= {REQ_DEPTH{1'b0}};
       urgent_pointer_reg <= {IDX_W{1'b0}};
+      urgent_resend_reg  <= 1'b0;
     end else if (!urgent_any) begin
       urgent_reg <= chosen;
+      urgent_resend_reg <= |(chosen & entry_promise);
       if (|ready) urgent_pointer_reg <= chosen_index + 1'b1;
     end
   end
