@@ -62,9 +62,13 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   first AR reaches its port 8 cycles after acceptance (an AR queued behind one that memory has
   not accepted follows in the cycle after that handshake). Deferred snoops and late reads take only
   spare resources, with 32-cycle age holds. RetryAck and PCrdGrant use their own picks beside
-  the issue pick. Each class has at most four retries out (owed or granted and not yet resent);
-  a refused request beyond that is held in the request buffer and accepted as soon as its class
-  admits it, oldest first per agent. Evictions never take a tracker promised to a resend. The
+  the issue pick, each round-robin within a class. Each class has at most four retries out (owed
+  or granted and not yet resent); a refused request beyond that is held in the request buffer and
+  accepted once its class admits it, oldest first per agent. A candidate that has been passed
+  over for 32 cycles in which it could have issued but for its bank, set or turn becomes the
+  urgent request, one at a time: it is promised a tracker, goes first whenever it can issue, and
+  keeps other passes off its bank and off the last credit or read reservation it needs, so every
+  such wait is bounded. Evictions never take a tracker promised to a resend or the urgent request. The
   fabric keeps a reserve of request credits (a general first send goes only with 3 in hand, a
   copy-back first send with 2, a resend with any), so held requests never take the whole buffer
   and copy-backs and resends always reach the slice. The first `s_req` credit after reset comes
@@ -160,10 +164,10 @@ on the integrated design.
 | reset released from X with the shadow's delay line holding X, ASAP7 netlist of the reduced slice in Icarus | no false divergence, no X on any output after reset | every input but the APB select and enable X during the 4 reset cycles, then every output known and `fault` low in all 1,200 cycles, first `s_req` credit 75 cycles after release (about 8 minutes, 7.7 GB), on the netlist synthesized before the stage I rework and before the reset sweep waited for the line-data buffer's 128 rows; the bench now expects the first credit no earlier than 128 cycles after release (139 on the reduced RTL in Icarus), and was not rerun on a new netlist | `gate-reset` |
 | same, full-size RTL in Icarus | same | pass, first credit 1,035 cycles after release | `rtl-reset` |
 | top-level tests with slice 0 as its ASAP7 netlist (reduced sizes, 8-entry write-back queue, 493,386 cells) beside three RTL slices | traffic, a divergence and an array injection pass | all 9 runs pass (`smoke`, `divergence_fence`, `reset_x_no_false_divergence`, `random_mix` seeds 1 and 2, `fault_safe_force` seeds 1 and 2, `inj_array_double_read`, `inj_pipe_shadow_cycle`), as in `gates-rtl`; synthesis 17.3 minutes and 2.2 GB, flattening 2.8 minutes and 5.4 GB, testbench build 9.2 minutes and 6.9 GB, `random_mix` 122 s against 7.8 s in RTL | `gates` |
-| requests per cycle per slice, reference mix, 2-cycle link | at least 0.85 | 0.853 (`throughput_ref`) and 0.853 (`throughput_link2`), seed 1, with a generator in which requests never meet on a line (see known issues) | `test-top` (`throughput_ref`, `throughput_link2`) |
-| same, 3-cycle link | at least 0.85 | 0.812 (seed 1) | `test-top` (`throughput_link3`) |
-| same, every miss a memory read | at least 0.85 | 0.781 (seed 1) | `test-top` (`throughput_allread`) |
-| same, dirty holders raised | at least 0.85 | 0.858 (seed 1) | `test-top` (`throughput_owned`) |
+| requests per cycle per slice, reference mix, 2-cycle link, lines drawn at random | at least 0.85 | missed: minimum 0.799, median 0.818 over seeds 1 to 5 (`throughput_ref` and `throughput_link2`, which run the same body) | `test-top` (`throughput_ref`, `throughput_link2`) |
+| same, 3-cycle link | at least 0.85 | missed: minimum 0.765, median 0.777 | `test-top` (`throughput_link3`) |
+| same, every miss a memory read | at least 0.85 | missed: minimum 0.775, median 0.777 | `test-top` (`throughput_allread`) |
+| same, dirty holders raised | at least 0.85 | missed: minimum 0.821, median 0.821 | `test-top` (`throughput_owned`) |
 | Hsiao (42,35) and (72,64) H-matrices over GF(2), the (72,64) one with its 12 folded columns and the reset poison | single errors corrected, double detected, one folded-bit difference a mismatch | tag code 992 checks, data code 3,888 checks, all passed | `test-ecc` |
 | Hsiao encoders and decoders of both codes, any data word and place | single errors corrected, double flagged, folded-bit difference a mismatch | proved (abc pdr) | `formal` (`formal-ecc`) |
 | Murphi message model with the read queue, the write-back queue and the buffer-line swap: retry bound, held requests, the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 839,038 states, no error, 92 s | `model` (`model-protocol`) |
@@ -179,7 +183,7 @@ on the integrated design.
 | CI wall time on a clean clone, 8 cores | about half an hour | 1,718 s for `bash .ci/run` on a clean clone with an empty HOME and no ccache of the merge before the last four commits, 23 targets: longest `mutants` (1,501 s, 125 passed), `test-top` (1,483 s, 176 passed, 1 failed, 2 known-fail lines), `formal` (964 s) and `test-top-reduced` (823 s). Three targets failed there and were fixed after it: `lint-style` (two new test files not formatted), `test-top-reduced` (`reset_mid_traffic` expected 1,024 APB wait states at 64 sets) and `test-top` (`excl_copy_back_monitor` counted the WriteBack's data beats before they were sent). The landed commit was not run as a whole; `lint-style`, and the two fixed tests on their own, were run on it | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.853 requests per cycle, with the
-line-data buffer), from the testbench monitor's `POOL` lines. The occupancy at 0.85 scales the
+line-data buffer and the earlier generator, whose requests never met on a line), from the testbench monitor's `POOL` lines. The occupancy at 0.85 scales the
 average by 0.85 / 0.853. The monitor still ends a read reservation in stage D and frees a read ID
 one cycle after its last R beat, so its read-ID line reads high by the early returns. Every
 tracker and every write-back queue entry owns one line of the line-data buffer at all times, so
@@ -228,10 +232,11 @@ answers only bursts the core sent and agents that return credits only when owed.
 
 Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4
 NUM_SETS 64 SET_W 6"` synthesizes a whole slice at the tests' reduced size (16 trackers, 64 sets)
-with the hierarchy kept and times it with OpenSTA. The figures in this section come from runs that
-left out every path from `rst_n`. `syn/sta.tcl` now times `rst_n` as logic, with only its tree of
-inverters and buffers ideal, and neither size was synthesized and timed again with that change. With the line data in the
-shell the slice is 454,350 cells, against 789,405 while both cores held it:
+with the hierarchy kept and times it with OpenSTA, with `rst_n` timed as logic and only its tree of
+inverters and buffers (794 cells at this size) ideal. On the final design the slice is 461,210
+cells. The unit table below is from the run before the urgent request, with `rst_n` left out of
+timing; the urgent request added about 2,500 cells to each core's ingress (22,800 now). With the
+line data in the shell the slice was 454,350 cells, against 789,405 while both cores held it:
 
 | unit | cells with line data in the cores | cells now | flip-flops now |
 |---|---|---|---|
@@ -256,19 +261,21 @@ macros (33.25 by 84.0 um, 33,516 um2 in all) and 12 fakeregfile_128x64 macros (8
 queue state and the SF pipeline's words, none of them line data. Flip-flops were counted from the
 synthesized netlist by cell name. The run took 20 minutes and 2.1 GB.
 
-The integrated design misses the clock at this size: WNS -400.0 ps, TNS -534,409 ps.
+The final design misses the clock at this size: WNS -751.9 ps, TNS -1,519,046 ps (`make sta` with
+the reduced sizes, 13 minutes, 2.2 GB).
 
 | path | slack (ps) |
 |---|---|
-| tracker free count (`u_pool/free_count_reg`) through the admission rooms and the issue pick to the snoop and read reservations (`rsv_pipe_reg`), shadow and main | -400.0, -399.2, -242.4 |
-| same, to the ingress's class totals (`owed_total_reg`) | -360.9, -215.5 |
-| ingress per-agent retry counts (`owed_reg`) to the reservations and the tracker's request registers | -383.1, -312.0, -282.7 |
-| line-data buffer's reset sweep and write-take registers to the fakeregfile write-mask pins | -201.3, -103.0 |
-| W port buffer to `m_axi_wstrb` (1 ns output budget) and to the ledger | -75.7, -71.8 |
-| slice inputs (`m_axi_arready`) to the line map and the tracker | +7.0, +61.1 |
-| write-back queue to the row write data and the tracker | +527.9, +611.2 |
-| macro read data to the SF pipeline and to the W port buffer | +2000.6 to +2033.1, +1454.8 to +1517.0 |
+| urgent entry and buffer valid flags (`u_urgent/urgent_reg`, `buf_valid_reg`) through the urgent request's bank and room holds and the issue pick to the snoop and read reservations (`rsv_pipe_reg`), shadow and main | -751.9, -751.1, -750.2, -745.2 |
+| same, to the tracker's request registers | -686.6, -684.8 |
+| tracker free count (`u_pool/free_count_reg`) through the admission rooms to the reservations, and to the RetryAck queue | -487.5, -482.5, -411.5 |
+| read-queue count (`u_rdq/count`) to the snoop reservation | -251.9 |
+| `m_snp_crd` input to the line map and the tracker | -67.1, -21.8 |
 
+The same run on `main` before the urgent request, with `rst_n` timed, gave WNS -259.2 ps and TNS
+-358,659 ps, with the tracker free count to the reservations worst. A first build of the urgent
+request, whose choice and promise read the late issue pick and the grant counts, gave -1,401.5
+ps; taking the urgent entry and its resend flag from registers brought it to -751.9 ps.
 `m_axi_rid` no longer reaches core logic before a register: R and B are registered in the tap.
 Before the first stage I rework the same kind of run gave WNS -776.0 ps. The full-size slice is
 covered in the known issues.
@@ -277,13 +284,12 @@ covered in the known issues.
 
 Targets missed and features not yet built:
 
-- The full-size slice now finishes synthesis (`make sta`, 36 minutes, 5.2 GB): 743,138 cells
-  (main core tracker 114,985, snoop unit 67,943, AXI manager 69,509, SF pipeline 24,381, ingress
-  20,629), about 2.97 million for four slices. It misses 2.5 ns: WNS -411.0 ps, TNS -2,476,897
-  ps, the ten worst paths all from the tracker free count (`u_pool/free_count_reg`) to the
-  reservations (-411.0, -410.3, -378.4, -373.4), the class totals (-383.5, -376.9, -366.5) and
-  the tracker's request registers (-365.0). The reduced slice also has new misses at the
-  fakeregfile write-mask pins (-201.3 ps) and at `m_axi_wstrb` (-75.7 ps), see the table below.
+- The full-size slice misses 2.5 ns. On `main` before the urgent request, with `rst_n` timed,
+  `make sta` (38 minutes, 5.1 GB) gave 742,489 cells (main core tracker 114,368, ingress 20,589),
+  about 2.97 million for four slices, and WNS -424.8 ps, TNS -2,545,016 ps, the worst paths from
+  the tracker free count (`u_pool/free_count_reg`) to the reservations (-424.8, -424.1) and the
+  tracker's request registers (-402.8). The first build of the urgent request gave 748,894 cells
+  and WNS -1,484.9 ps; the run of the final design had not finished when this was written.
 - A second stage I rework (admission margin a cycle ahead, reservation needs decoded on arrival,
   the free count kept as a register) passed its unit tests but was not merged, because the whole
   top-level list could not be run on it in this round; the figures above are without it.
@@ -295,7 +301,7 @@ Targets missed and features not yet built:
   microarchitecture (Single points): a word exactly four generations stale, a lost second write of
   a beat, and fold differences of three or more bits pass undetected.
 - The write ID hold grows by the buffer read and the B register (about 123 cycles measured in
-  `throughput_ref`), and the reference mix reaches 0.853, with little margin.
+  `throughput_ref`).
 - The RAM block (`chx_ram_block`, the tag RAM and the line-data buffer as one unit) did not reach
   a routed layout. Its first attempt (`make pnr-chx_ram_block`, 42,558 cells after synthesis with
   24 macros on a 352 um square die) stopped in clock-tree synthesis, where hold repair reached
@@ -325,27 +331,35 @@ Targets missed and features not yet built:
   line-data run leaves out the eight tests that force or deposit into the buffer's registers,
   because the netlist keeps them as single bits under other names, and the bound checkers.
 
-- Throughput is not shown to meet 0.85 under random traffic. The test list's generator takes a
-  held line only while no agent has a request for it, so requests of different agents never meet
-  on a line, and it accepts hit rates two points away from the reference table. With that
-  generator, seeds 1 to 5 give `throughput_ref` 0.851 to 0.853, `throughput_link2` 0.851 to
-  0.853 and `throughput_owned` 0.851 to 0.858, and miss with a 3-cycle link (`throughput_link3`,
-  minimum 0.807, median 0.812) and with every miss a memory read (`throughput_allread`, minimum
-  0.781, median 0.787), `make test-top`. The read IDs bind (pool table above). A generator that
-  draws lines at random, keeps every share and hit rate within a point of the table and follows
-  the variants as the specification now gives them is written but was not run, so no figure
-  under that traffic is given here, and the rows of the measured results carry the older
-  generator's figures.
-- A request can wait before acceptance without bound while other agents stream. Stage I picks
-  round-robin only among the agents whose candidate can issue in that cycle and moves its pointer
-  only past the agent it picks, so a periodic stream (for example four I/O agents streaming
-  ReadOnce hits, one per tag-RAM bank, with the `m_snp` credits letting four passes issue in
-  every five cycles) can pass over one agent's candidate in every cycle where it could issue.
-  The retry pick shares one pointer between the two classes and has the same pattern. A mend (an
-  urgent entry after 32 cycles as a candidate, holding its bank, agent and rooms) is planned and
-  reviewed but not built into the design, and its top-level test has not run. The Murphi message
-  model holds the mend, without the bank hold and the `m_snp` credits, and finds no error
-  (`model-urgent`). It counts no cycles, so the bound is not checked there.
+- Throughput misses 0.85 under the reference traffic on every seed. The generator draws hit lines
+  at random from the lines the clusters hold, so requests of different agents meet on a line,
+  and keeps every share and hit rate within a point of the reference table (seed 5 of
+  `throughput_ref` has ReadUnique at 65.0% hits, just past the point, and fails that check too).
+  Over seeds 1 to 5 (`make test-top`): `throughput_ref` and `throughput_link2` minimum 0.799,
+  median 0.818; `throughput_owned` 0.821 and 0.821; `throughput_link3` 0.765 and 0.777;
+  `throughput_allread` 0.775 and 0.777. The slice sets the rate: the fabric held unused `s_req`
+  credits in every run. Stage I spends 7% to 10% of its slots on replays of requests that met on
+  a line, and finds no spare read ID in 4% to 12% and no spare `m_snp` credit in 5% to 11% of the
+  cycles. The urgent request costs nothing measurable here: the figures match the design before
+  it seed for seed. With the earlier generator, which kept hits off lines with requests in flight,
+  the same tests gave 0.851 to 0.858 for the reference, 2-cycle link and owned variants. The
+  per-seed table is in `dv/tests/failures.md`, and every one of the 25 lines is a known failure.
+- The bound on the wait before acceptance (Pipeline and latency) is checked by the ingress
+  checker's `a_urgency_cycles` and `a_due_wait` in every unit and top-level run, and by
+  `fair_stream_starve`, whose waiting ReadUnique is accepted 42 cycles after arrival. Some of the
+  mechanism was never reached: no run had a waited scrub step pass the urgent request's bank
+  hold, the longest urgency seen was 7 counted cycles, and most urgencies came from the reduced
+  unit bench, where the due count is 4. The Murphi message model holds the mechanism, without the
+  bank hold and the `m_snp` credits, and finds no error (`model-urgent`); it counts no cycles, so
+  the bound is not checked there.
+- A general request can wait without bound behind a steady stream of copy-backs. In a unit-bench
+  trial at 16 trackers, three clusters streaming Evicts kept the free trackers between the
+  copy-back and the general admission bound, so an owed general PCrdGrant never went out and
+  every general request stayed held. In a top-level trial at full size, clusters streaming
+  WriteBacks kept the general class below its bound for over 2,000 cycles, with no general
+  RetryAck or grant for the waiting request. The specification bounds neither case, and the
+  urgent request, which serves only admitted entries, does not mend it. Neither trial was kept as
+  a test.
 - No slice and no unit reached a clean layout in two attempts. A slice is 431,439 cells even at
   16 trackers and 64 sets (16 trackers is the floor, because the ingress keeps nine in reserve),
   far past what routes in 20 GB, so `make pnr` lays out unit by unit, on the RTL as it was at the
@@ -363,12 +377,11 @@ Targets missed and features not yet built:
   first pass and 11 to 12.7 GB, and was stopped to free memory; `chx_axi_mgr` and `chx_ingress`
   were not run again (`chx_ingress` was still in detailed routing with violations after 108
   minutes in the first attempt). No routed netlist has run a top-level test.
-- The reduced slice misses the 2.5 ns clock (`make sta`, WNS in the timing table above). After
-  one rework of stage I the admission rooms settle at about 0.96 ns and the issue pick at about
-  2.2 ns, and the picked request's opcode is then decoded again for the reservations.
-- Neither size was synthesized and timed again after `rst_n` became a timed input in place of a
-  false path, and after the reset sweep change, so every timing figure here leaves out the paths
-  from `rst_n` into the fence and the ready logic.
+- The reduced slice misses the 2.5 ns clock (`make sta`, WNS -751.9 ps in the timing table
+  above), and the urgent request made it about 490 ps worse in two attempts. Its bank and room
+  holds read the urgent entry's set and needs through a 16-way select of buffer fields and then
+  gate every candidate ahead of the issue pick. Keeping those fields in registers of their own
+  at the choice was not tried.
 - The gate-level top-level tests (`make gates`) run at an 8-entry write-back queue, because at
   its full 48 entries the reduced netlist passed 12 GB in Verilator's front end within 30 s on
   every attempt. The netlist is simulated through the cells' Liberty functions, flattened by
@@ -416,7 +429,8 @@ Targets missed and features not yet built:
 Failing tests (in `dv/tests/tests.txt` as known-fail, which CI reports but does not fail on, each
 with its short case in `dv/tests/failures.md`):
 
-- `throughput_link3`, `throughput_allread`: below 0.85, as above.
+- `throughput_ref`, `throughput_link2`, `throughput_owned`, `throughput_link3`,
+  `throughput_allread`, seeds 1 to 5: below 0.85, as above.
 
 Weaknesses found by reasoning or in runs, not by a failing test:
 
