@@ -289,7 +289,10 @@ Targets missed and features not yet built:
   about 2.97 million for four slices, and WNS -424.8 ps, TNS -2,545,016 ps, the worst paths from
   the tracker free count (`u_pool/free_count_reg`) to the reservations (-424.8, -424.1) and the
   tracker's request registers (-402.8). The first build of the urgent request gave 748,894 cells
-  and WNS -1,484.9 ps; the run of the final design had not finished when this was written.
+  and WNS -1,484.9 ps. The final design gives 748,878 cells (ingress 23,211) and WNS -824.6 ps,
+  TNS -6,201,323 ps (34 minutes, 5.2 GB), the worst paths from the urgent entry
+  (`u_urgent/urgent_reg`) and the buffer valid flags through the urgent holds and the issue pick
+  to the tracker's request registers.
 - A second stage I rework (admission margin a cycle ahead, reservation needs decoded on arrival,
   the free count kept as a register) passed its unit tests but was not merged, because the whole
   top-level list could not be run on it in this round; the figures above are without it.
