@@ -247,7 +247,7 @@ row  failing case                           severity  fix, or reason for none   
                                                       bound.
 33   Agent 8's ordered WriteUnique sits in  major     An agent's requests of one      a_held_oldest_issue,
      a high buffer entry while its newer              class leave oldest first. A     a_held_oldest_retry,
-     requests, held in lower entries, win             head behind a held request of   a_held_turns
+     requests, held in lower entries, win             head behind a held request of   a_retry_turns
      every turn of a lowest-entry pick. It            its own class is held too, and
      is never retried, and the agent's                only the oldest held request
      ordered stream stops.                            of each class is a candidate.
@@ -649,4 +649,155 @@ row  failing case                           severity  fix, or reason for none   
      registers, the winner is not defined             holds snoop bytes is consumed
      and the R3 checker fails on traffic              and stores nothing, so R3
      that must not stop the slice.                    holds.
+===  =====================================  ========  ==============================  ========================
+
+Review of the stage I fairness plan
+-----------------------------------
+
+A request could wait before acceptance without bound when other agents' streams kept taking the
+cycles in which its bank and set allowed it. The plan that bounds that wait by an urgent request
+went through four rounds, each reviewed by a reviewer who had no part in it and read only the
+requirements, the plan and the interface specification. Rows 88 to 92 come from the first
+round, rows 93 to 103 from the second, rows 104 to 113 from the third and rows 114 to 119 from
+the fourth. The mechanism as built is the fourth plan with the fixes of rows 114 to 119. The
+assertion names are those of the ingress checker, which runs in the SF pipeline unit test and in
+every top-level test.
+
+===  =====================================  ========  ==============================  ========================
+row  failing case                           severity  fix, or reason for none         covering test or run
+===  =====================================  ========  ==============================  ========================
+88   A held ReadShared becomes urgent       critical  The urgent request is promised  fair_stream_starve,
+     while its class admits it, waits                 a tracker from its first        a_urgent_promise,
+     seven cycles for its bank, and                   urgent cycle and is admitted    a_urgent_not_refused
+     another agent's first send of the                by the promise until it
+     same class takes the tracker freed               issues.
+     for it. The urgency ends and the race
+     repeats on every release.
+89   While the urgent request waits for     major     No other pass takes the last    a_urgent_snoop_room,
+     its bank, other passes take the last             m_snp credit or read            a_urgent_read_room,
+     read ID it needs, and it then waits              reservation that the urgent     throughput tests
+     about 130 cycles for an R beat that              request needs, from its first
+     its own holds made it miss.                      urgent cycle.
+90   Holding every room and bank for the    major     Holds are narrowed: the bank    throughput tests before
+     whole urgency, stalled cycles                    hold starts once the            and after the change
+     included, could cost the reference               reservation can be made, the
+     throughput.                                      rooms hold leaves a unit to
+                                                      others while two are spare,
+                                                      and there are no tracker or
+                                                      grant holds.
+91   A scrub step that has waited 32        major     A waited scrub step to that     a_urgent_bank_scrub,
+     cycles to the urgent request's bank              bank is exempt from the bank    rebuild_end_saturated
+     would wait for it without bound.                 hold once per urgency, and
+                                                      scrub steps to other banks are
+                                                      never held.
+92   The plan counted an unadmitted cycle   minor     In hand and counted cycles are  review of the text
+     as stalled in one rule and dropped               defined once, in Pipeline and
+     urgency for it in another.                       latency, as the checker counts
+                                                      them.
+93   A held general request that becomes    critical  Only entries in hand are        a_urgent_chosen,
+     urgent keeps the only urgency while              chosen, and the chosen one is   a_urgent_stays, rebuild
+     its class refuses it, through a whole            promised a tracker, so it       tests
+     rebuild, and a due copy-back behind              stays in hand.
+     it gets no protection.
+94   An eviction decided in stage D takes   critical  The promise counts in the       a_promise_real,
+     the urgent request's tracker while it            bound evictions use.            a_promises_covered
+     waits for its bank, which lifts the
+     holds and can repeat.
+95   Grant, Comp FAULT and first-send       critical  Those holds are gone. Only the  review of the text
+     holds made four specification rules              choice cycle holds first
+     false, among them that a first send              sends, and only at a class's
+     is judged after the cycle's PCrdGrant            last spare tracker.
+     and that none of RetryAck, PCrdGrant
+     and issue delays another.
+96   Holds that stay on while the urgent    major     The bank hold starts once the   throughput tests
+     request lacks a read ID stop most of             reservation can be made, and
+     the slice during read-pool stalls.               the wait count rises only
+                                                      while the entry's own
+                                                      reservation can be made.
+97   The urgent request won only over       major     The urgent request goes ahead   a_urgency_cycles
+     replays, so an urgent Evict could                of every other candidate and
+     lose 11 round-robin turns and last 19            of the replay when it can
+     cycles.                                          issue.
+98   Skipping a due entry whose bank has a  major     No skip. A waited scrub step    a_due_wait
+     waited scrub step moved the pointer              takes its place behind the
+     past it, with no bound under                     urgent request and the replay.
+     adversarial phase.
+99   In hand was not defined for a request  critical  Such a request is in hand       a_urgent_chosen,
+     that ends in Comp FAULT, which could             while a tracker above the       a_urgent_stays
+     hold the urgency while exposed to the            scrubber's is free, needs no
+     original starvation.                             reservation and is promised a
+                                                      tracker.
+100  A count cleared whenever candidacy     major     The count freezes while the     a_due_wait
+     lapses never reaches 32 for a copy-              entry is not a candidate and
+     back behind a held request that comes            clears only when it leaves.
+     and goes.
+101  Bounds stated in stalled cycles        major     The specification also states   fair_stream_starve
+     cannot be checked from the ports.                the bound in cycles under
+                                                      traffic the testbench
+                                                      controls.
+102  A replay-queue head in the urgent      minor     Accepted as a cost, bounded by  throughput tests
+     request's bank blocks every replay               the urgency, since the bank
+     behind it.                                       hold starts only once the
+                                                      reservation can be made.
+103  The new assertions would fire after a  minor     They are disabled after that    divergence and fault-
+     fence or under fault injection.                  core's fence and while an       injection tests
+                                                      injection is armed.
+104  An urgent Comp FAULT request is        critical  A request is chosen only with   a_promise_real,
+     chosen at the last free tracker, and             a tracker to spare, and the     a_promises_covered
+     an eviction in the choice cycle takes            choice cycle holds first sends
+     it.                                              and Comp FAULT requests unless
+                                                      two are spare.
+105  A waited scrub step in the urgent      major     Order: urgent, replay, waited   a_urgency_cycles
+     request's set costs three cycles and             scrub, new, idle scrub. One
+     recurs every 33 cycles, and the order            scrub step to the urgent bank
+     of scrub, urgent request and replay              per urgency.
+     was circular.
+106  A blackout in every choice cycle caps  major     No blackout with two trackers   throughput tests
+     first acceptances near 0.5 per cycle             to spare, and waits for
+     when urgencies run back to back.                 credits or IDs do not make an
+                                                      entry due.
+107  Counted cycles depend on internal      major     Defined on counts at the start  fair_stream_starve
+     reservation state.                               of the cycle, and the cycle
+                                                      form of the bound under
+                                                      controlled traffic is stated.
+108  Rules on the full read pool, the       critical  The margins keep the 60th-      review of the text,
+     scrub order and the 60th tracker                 tracker rule, and the           retry tests
+     became false under the promise.                  specification states the rest.
+109  The sticky bank hold lasts while the   minor     Accepted as a cost. The hold    throughput tests
+     urgent request's reservation is                  starts only once the
+     missing.                                         reservation can be made.
+110  The definition of candidate left out   minor     Candidate defined in Pipeline   review of the text
+     a copy-back that may pass a held                 and latency.
+     general request.
+111  The protocol models did not hold the   major     The models take the mechanism   make model
+     promise, the choice hold and the bank            at a small due threshold.
+     and room holds.
+112  The bounds were not stated for other   minor     Per entry 12 cycles per buffer  review of the text
+     buffer sizes.                                    entry, picks 11 other agents.
+113  Whether the hold-start test counts     minor     It uses counts at the start of  a_rooms_early,
+     this cycle's returns was undefined.              the cycle, as the checker       a_urgent_bank
+                                                      does.
+114  A per-entry bound from candidacy is    critical  The bound runs from the cycle   a_due_wait
+     false when reads cannot reserve for a            the entry is due.
+     long time, because nothing becomes
+     due.
+115  A Comp FAULT choice with two spare     critical  One to spare at the choice and  a_promise_real,
+     but no hold can still be left without            a hold unless two are spare,    a_promises_covered
+     a tracker when another Comp FAULT                with an assertion that
+     request and an eviction take two.                promises never exceed free
+                                                      trackers.
+116  A Comp FAULT request at exactly one    minor     The bound is stated for         review of the text
+     free tracker is never chosen.                    requests in hand with a
+                                                      tracker to spare.
+117  The rebuild's last scrub pass would    major     Only scrub steps to the urgent  rebuild_end_saturated
+     wait behind the urgent request once              bank count, and a waited one
+     the one scrub step allowed per                   to that bank is allowed once
+     urgency was used by a walk step.                 per urgency.
+118  A read after a failed forward could    major     Deferred snoops and late reads  a_urgent_snoop_room,
+     take the last read ID after the bank             take only spare units unless    a_urgent_read_room
+     hold starts, so the hold lasts a                 aged, and an age hold counts
+     memory stall.                                    as no reservation.
+119  A margin tested before the cycle's     minor     Margins are tested after the    a_promise_real,
+     grant leaves the promise one short               cycle's grant, as admission     a_promises_covered
+     when many retries are owed.                      is.
 ===  =====================================  ========  ==============================  ========================
