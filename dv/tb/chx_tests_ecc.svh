@@ -685,10 +685,10 @@ task t_rebuild_buffer_full();
     // The state is taken when each CleanUnique ends, because later misses of the set may pick
     // its line as a victim, in whichever order the agents' requests were accepted.
     foreach (clean_unique[i])
-      if (clean_unique[i].done && !clean_checked[i]) begin
-        clean_checked[i] = 1;
-        expect_state(clean_unique[i].agent, clean_unique[i].line, `CHX_ST_M);
-      end
+    if (clean_unique[i].done && !clean_checked[i]) begin
+      clean_checked[i] = 1;
+      expect_state(clean_unique[i].agent, clean_unique[i].line, `CHX_ST_M);
+    end
     if (release_at == 0 && env.mon.rel_cycles[slice].exists(
             rebuild_trk
         ) && env.mon.rel_cycles[slice][rebuild_trk].size() > 0) begin
