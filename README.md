@@ -179,8 +179,8 @@ on the integrated design.
 | Murphi pipeline model with both queues | no error | 512,000 states, no error, 75 s | `model` (`model-pipeline`) |
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
-| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 20 lines gone, no survivor without a test or proof; the whole table was last run in the CI of the previous landing, and this round ran only the rows it changed (m72, m104, m114, m117, m122, m123, m124) | `mutants`, `mutants-equiv` |
-| CI wall time on a clean clone, 8 cores | about half an hour | 1,718 s for `bash .ci/run` on a clean clone with an empty HOME and no ccache of the merge before the last four commits, 23 targets: longest `mutants` (1,501 s, 125 passed), `test-top` (1,483 s, 176 passed, 1 failed, 2 known-fail lines), `formal` (964 s) and `test-top-reduced` (823 s). Three targets failed there and were fixed after it: `lint-style` (two new test files not formatted), `test-top-reduced` (`reset_mid_traffic` expected 1,024 APB wait states at 64 sets) and `test-top` (`excl_copy_back_monitor` counted the WriteBack's data beats before they were sent). The landed commit was not run as a whole; `lint-style`, and the two fixed tests on their own, were run on it | `.ci/run` |
+| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 20 lines gone, no survivor without a test or proof; the whole table passed in this round's `.ci/run` (125 passed) after rows m90 to m96 followed their lines through the urgent request | `mutants`, `mutants-equiv` |
+| CI wall time on a clean clone, 8 cores | about half an hour | 1,255 s for `bash .ci/run` on a clean clone with an empty HOME of the commit before this README change, 23 targets, all passed: longest `test-top` (1,187 s, 164 passed, 27 known-fail lines), `mutants` (1,018 s, 125 passed), `test-top-reduced` (630 s, 7 passed) and `formal` (632 s). The run before it failed only `lint-style` on one unformatted test file, which was then formatted | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.853 requests per cycle, with the
 line-data buffer and the earlier generator, whose requests never met on a line), from the testbench monitor's `POOL` lines. The occupancy at 0.85 scales the
