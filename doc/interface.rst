@@ -1861,19 +1861,37 @@ agents' buffer depths                           8 on each of ``m_snp``, ``m_rsp`
                                                 ``m_dat``
 requests per agent                              up to 16 outstanding
 WriteUnique                                     unordered, half of them partial
+line of a miss                                  never used before, in a random set
+line of a hit                                   drawn from the lines the clusters hold
+                                                at the time
+clusters' caches                                4,096 lines each, empty at reset
+shares and hit rates                            those of the first acceptances in the
+                                                window, with hit or miss judged from
+                                                the caches and write-back buffers in
+                                                the cycle of first acceptance
+measured window                                 8,000 cycles, opened 2,000 cycles after
+                                                the first acceptance on the slice
 ==============================================  ========================================
 
 The clusters send ReadShared, ReadUnique, CleanUnique, Evict and WriteBack, and the I/O agents
 send ReadOnce and WriteUnique. A cluster stores to each line it gets by ReadUnique or
-CleanUnique, and to no other line. Lines are drawn at random, so requests of different agents
-can meet on one line. Each slice is loaded alone, and the other three slices get no traffic.
+CleanUnique, and to no other line. A hit may be drawn on a line for which other agents have
+requests or CompAcks in flight, so requests of different agents meet on one line, and a hit
+can turn into a miss before its acceptance. The requester itself has no request or CompAck of the
+line outstanding and, for a ReadShared or ReadUnique, holds it in I. To keep CleanUnique and
+WriteBack at 100%, no ReadUnique, CleanUnique or WriteUnique is sent for a line on which another
+agent has a CleanUnique or WriteBack in flight, and no CleanUnique or WriteBack for a line on
+which another agent has one of those three in flight. Each slice is loaded alone, and the other
+three slices get no traffic.
 
 The throughput tests also run three variants of this traffic:
 
 * every miss a memory read: WriteBack and WriteUnique left out, the other shares scaled up, hit
   rates kept (``throughput_allread``);
 * a 3-cycle fabric link (``throughput_link3``);
-* dirty lines raised: hits are taken on lines held in O or M wherever one is free
+* dirty lines raised: a hit takes a line that another cluster holds in O or M, and a CleanUnique
+  a line that some cluster holds in O, wherever such a line is free, which means that no agent
+  has a request or CompAck of it in flight. Otherwise the draw above is used
   (``throughput_owned``).
 
 Reset
