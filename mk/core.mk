@@ -16,7 +16,8 @@ lint-core:
 # with their line-data commands
 CORE_BUILD := $(BUILD)/core
 CORE_SVA   := $(addprefix dv/sva/,chx_axi_mgr_sva.sv chx_axi_rdq_sva.sv chx_axi_wbq_sva.sv \
-                chx_ingress_sva.sv chx_sf_pipe_sva.sv chx_snoop_sva.sv chx_tracker_sva.sv)
+                chx_ingress_sva.sv chx_ingress_grant_sva.sv chx_sf_pipe_sva.sv chx_snoop_sva.sv \
+                chx_tracker_sva.sv)
 CORE_DEPS  := rtl/chx_core.f rtl/core/front.f rtl/core/tracker.f rtl/core/snpaxi.f \
               $(wildcard rtl/core/*.v) rtl/chx_defines.vh $(CORE_SVA) dv/unit/core/tb_slice_core.sv
 

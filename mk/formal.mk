@@ -83,7 +83,8 @@ $(FORMAL_BUILD)/sim/dir_row/tb_sf_pipe: $(shell cat rtl/core/front.f) $(FORMAL_U
     $(wildcard dv/unit/sf_pipe/*.sv dv/unit/sf_pipe/*.svh dv/formal/dir_row/*.sv)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_SIM) $(FORMAL_VL_STRICT) $(RTL_INC) -Idv/unit/sf_pipe --top-module tb_sf_pipe $(FRONT_REDUCED) \
-	  -Mdir $(@D) -o tb_sf_pipe -f rtl/core/front.f dv/sva/chx_ingress_sva.sv dv/sva/chx_sf_pipe_sva.sv \
+	  -Mdir $(@D) -o tb_sf_pipe -f rtl/core/front.f dv/sva/chx_ingress_sva.sv \
+	  dv/sva/chx_ingress_grant_sva.sv dv/sva/chx_sf_pipe_sva.sv \
 	  dv/formal/dir_row/fv_dir_row_check.sv dv/formal/dir_row/fv_dir_row_bind.sv \
 	  dv/unit/sf_pipe/tb_sf_pipe.sv > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 

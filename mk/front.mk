@@ -4,10 +4,9 @@ FRONT_BUILD   := $(BUILD)/front
 FRONT_TOPS    := chx_ingress chx_sf_pipe
 FRONT_SEED    ?= 1
 FRONT_REDUCED := -GNUM_TRK=16 -GTRK_W=4 -GNUM_SETS=64 -GSET_W=6
-FRONT_SOURCES := -f rtl/core/front.f dv/sva/chx_ingress_sva.sv dv/sva/chx_sf_pipe_sva.sv \
-                 dv/unit/sf_pipe/tb_sf_pipe.sv
-FRONT_DEPS    := rtl/core/front.f $(shell cat rtl/core/front.f) rtl/chx_defines.vh \
-                 dv/sva/chx_ingress_sva.sv dv/sva/chx_sf_pipe_sva.sv \
+FRONT_SVA     := dv/sva/chx_ingress_sva.sv dv/sva/chx_ingress_grant_sva.sv dv/sva/chx_sf_pipe_sva.sv
+FRONT_SOURCES := -f rtl/core/front.f $(FRONT_SVA) dv/unit/sf_pipe/tb_sf_pipe.sv
+FRONT_DEPS    := rtl/core/front.f $(shell cat rtl/core/front.f) rtl/chx_defines.vh $(FRONT_SVA) \
                  $(wildcard dv/unit/sf_pipe/*.sv dv/unit/sf_pipe/*.svh)
 
 .PHONY: lint-front test-sf-pipe

@@ -83,7 +83,8 @@ module chx_ingress_sva #(
     input logic [          REQ_DEPTH-1:0] candidate,
     input logic [          REQ_DEPTH-1:0] due,
     input logic [          REQ_DEPTH-1:0] urgent_entry,
-    input logic                           urgent_promise
+    input logic                           urgent_promise,
+    input logic                           grant_hold
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -336,7 +337,8 @@ module chx_ingress_sva #(
   `CHX_RSV_SCRUB));
 
   // A copy-back is retried only when the copy-back room is used up, whatever the general
-  // class owes. The owed counts are kept here from the RetryAcks and grants queued.
+  // class owes, unless the general grant hold applies. The owed counts are kept here from the
+  // RetryAcks and grants queued.
   int owed_model[2];
   int owed_after[2];
 
@@ -360,7 +362,7 @@ module chx_ingress_sva #(
 
   retry_class_independent :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
-      retry_go && retry_copyback
+      retry_go && retry_copyback && !grant_hold
       |-> int'(avail_after) - int'(urgent_promise) <= `CHX_RSV_EVICT + `CHX_RSV_SCRUB + owed_after[1]);
 
   a_retry_general_room :
@@ -540,9 +542,12 @@ module chx_ingress_sva #(
 
   always_comb begin
     for (int entry = 0; entry < REQ_DEPTH; entry++) begin
-      if (!well_formed(buf_req_reg[entry])) spare_kind[entry] = room_left - `CHX_RSV_SCRUB;
-      else if (buf_copyback[entry]) spare_kind[entry] = room_left - bound_copyback;
-      else spare_kind[entry] = room_left - bound_general;
+      if (!well_formed(buf_req_reg[entry])) begin
+        spare_kind[entry] = room_left - (grant_hold ? `CHX_RSV_COPYBACK + `CHX_RSV_EVICT +
+            `CHX_RSV_SCRUB : `CHX_RSV_SCRUB);
+      end else if (buf_copyback[entry]) begin
+        spare_kind[entry] = room_left - (grant_hold ? bound_general : bound_copyback);
+      end else spare_kind[entry] = room_left - bound_general;
     end
   end
 
@@ -915,5 +920,6 @@ bind chx_ingress chx_ingress_sva #(
     .candidate        (candidate),
     .due              (u_urgent.due),
     .urgent_entry     (urgent_entry),
-    .urgent_promise   (urgent_promise)
+    .urgent_promise   (urgent_promise),
+    .grant_hold       (u_grant.hold)
 );

@@ -48,6 +48,7 @@ module chx_ingress #(
     input  wire [`CHX_REQ_W-1:0] rpl_req,
     output wire                  rpl_take,
     output wire                  ev_room,
+    input  wire                  reb_idle,
 
     // RetryAck and PCrdGrant
     output wire                  ing_rsp_valid,
@@ -219,6 +220,7 @@ module chx_ingress #(
       .clk           (clk),
       .rst_n         (rst_n),
       .sweep_done    (sweep_done_reg),
+      .reb_idle      (reb_idle),
       .trk_free_count(trk_free_count),
       .room          (room),
       .room_error    (room_error),

@@ -5,7 +5,8 @@
 // whether stage I may admit a first send. The grant engine sends PCrdGrant to owed agents in
 // round-robin order, and the retry pick moves one refused head a cycle out of the buffer with
 // RetryAck, round-robin within each class. Both flits share a small queue towards m_rsp, so neither
-// ever takes an issue slot.
+// ever takes an issue slot. A general retry left owed through 16 grant slots makes the general
+// grant due, and until it goes, copy-backs and Comp FAULT requests wait at the general bound.
 
 `include "chx_defines.vh"
 
@@ -17,6 +18,7 @@ module chx_ingress_grant #(
     input wire clk,
     input wire rst_n,
     input wire sweep_done,
+    input wire reb_idle,
 
     // tracker pool and the rooms stage I admits against
     input  wire [      TRK_W:0] trk_free_count,
@@ -174,12 +176,22 @@ module chx_ingress_grant #(
       owed_copyback_now - one_wide
   );
 
+  // General grant hold. A general retry owed through HOLD_SLOTS grant slots without a general
+  // grant makes the general grant due. The count stops while a set rebuild runs, because the
+  // rebuild can wait for copy-backs that the hold would refuse.
+  localparam HOLD_W = 5;
+  localparam [HOLD_W-1:0] HOLD_SLOTS = 16;
+  reg [HOLD_W-1:0] hold_count_reg;
+  wire general_due = (hold_count_reg == HOLD_SLOTS);
+  wire hold = general_due & reb_idle;
+
   wire [1:0] owed_any = {|owed_copyback, |owed_general};
+  wire above_general = free_wide > promised_wide + BOUND_GENERAL;
   wire [1:0] grant_ready = {
-    owed_any[1] & (free_wide > promised_wide + BOUND_COPYBACK),
-    owed_any[0] & (free_wide > promised_wide + BOUND_GENERAL)
+    owed_any[1] & ~hold & (free_wide > promised_wide + BOUND_COPYBACK), owed_any[0] & above_general
   };
-  wire grant_fire = sweep_done & (rsp_count_reg != RSPQ_FULL) & (|grant_ready);
+  wire grant_slot = sweep_done & (rsp_count_reg != RSPQ_FULL);
+  wire grant_fire = grant_slot & (|grant_ready);
   wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
 
   // Round-robin picks are masked find-firsts: the lowest agent at or above the pointer, else the
@@ -223,9 +235,10 @@ module chx_ingress_grant #(
   // after it. A general request also leaves room for the owed copy-backs.
   wire room_general = grant_fire ? (free_wide > bound_general_grant)
                                  : (free_wide > bound_general_idle);
-  wire room_copyback = ~grant_fire ? (free_wide > bound_copyback_idle)
-                     : grant_class ? (free_wide > bound_copyback_same)
-                                   : (free_wide > bound_copyback_other);
+  wire room_copyback_own = ~grant_fire ? (free_wide > bound_copyback_idle)
+                         : grant_class ? (free_wide > bound_copyback_same)
+                                       : (free_wide > bound_copyback_other);
+  wire room_copyback = hold ? room_general : room_copyback_own;
   assign room = {room_copyback, room_general};
 
   // A retry is out from its RetryAck until its resend issues. A class with RETRY_LIMIT retries
@@ -236,7 +249,13 @@ module chx_ingress_grant #(
   wire [COUNT_W-1:0] out_copyback = owed_total_reg[1][COUNT_W-1:0] + promised_reg[1];
   assign retry_room = {out_copyback < RETRY_LIMIT, out_general < RETRY_LIMIT};
   wire [NEED_W-1:0] bound_error = promised_wide + BOUND_ERROR + {{(NEED_W - 1) {1'b0}}, grant_fire};
-  assign room_error = free_wide > bound_error;
+  wire room_error_own = free_wide > bound_error;
+
+  // While the hold lasts, a request that ends with Comp FAULT needs available above the general
+  // reserves after this cycle's grant. A stream of them could otherwise keep the due grant out.
+  wire [NEED_W-1:0] bound_fault = promised_wide + BOUND_GENERAL;
+  wire room_fault = grant_fire ? (free_wide > bound_fault + one_wide) : above_general;
+  assign room_error = hold ? room_fault : room_error_own;
 
   // Margins above each bound, after this cycle's grant, for the choice of the urgent request. One
   // to spare lets an eviction decide in the same cycle, and two let a first send issue as well.
@@ -251,14 +270,26 @@ module chx_ingress_grant #(
   wire margin_copyback_two = ~grant_fire ? (free_wide > bound_copyback_idle + TWO)
                            : grant_class ? (free_wide > bound_copyback_same + TWO)
                                          : (free_wide > bound_copyback_other + TWO);
-  assign spare_one = {free_wide > bound_error + one_wide, margin_copyback_one, margin_general_one};
-  assign spare_two = {free_wide > bound_error + TWO, margin_copyback_two, margin_general_two};
+  wire margin_fault_one = grant_fire ? (free_wide > bound_fault + TWO)
+                                     : (free_wide > bound_fault + one_wide);
+  wire margin_fault_two = grant_fire ? (free_wide > bound_fault + TWO + one_wide)
+                                     : (free_wide > bound_fault + TWO);
+  assign spare_one = {
+    hold ? margin_fault_one : (free_wide > bound_error + one_wide),
+    hold ? margin_general_one : margin_copyback_one,
+    margin_general_one
+  };
+  assign spare_two = {
+    hold ? margin_fault_two : (free_wide > bound_error + TWO),
+    hold ? margin_general_two : margin_copyback_two,
+    margin_general_two
+  };
 
   // An eviction in stage D may not take a tracker that a PCrdGrant or the urgent request holds.
-  assign ev_room   = free_wide > promised_wide + BOUND_ERROR;
+  assign ev_room = free_wide > promised_wide + BOUND_ERROR;
 
   // grants in hand of each agent and class
-  assign granted   = granted_now;
+  assign granted = granted_now;
 
   // Retry pick, round-robin within each class and the classes in turn when both have a refused
   // head. A pointer shared by both classes would let copy-back retries carry it past a general
@@ -392,6 +423,20 @@ module chx_ingress_grant #(
         owed_total_reg[class_index] <= owed_total_step[class_index];
         promised_reg[class_index]   <= promised_step[class_index];
       end
+    end
+  end
+
+  // Grant slots lost by the general class. A slot is a cycle in which a PCrdGrant could be queued.
+  wire general_owed = (owed_total_reg[0] != {TOTAL_W{1'b0}});
+  wire general_grant = grant_fire & ~grant_class;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count_reg <= {HOLD_W{1'b0}};
+    end else if (~general_owed | general_grant | ~reb_idle) begin
+      hold_count_reg <= {HOLD_W{1'b0}};
+    end else if (grant_slot & ~general_due) begin
+      hold_count_reg <= hold_count_reg + 1'b1;
     end
   end
 

@@ -363,6 +363,7 @@ module chx_slice_core #(
       .rpl_req       (rpl_req),
       .rpl_take      (rpl_take),
       .ev_room       (ev_room),
+      .reb_idle      (reb_idle),
       .ing_rsp_valid (ing_rsp_valid),
       .ing_rsp_flit  (ing_rsp_flit),
       .ing_rsp_ready (ing_rsp_ready),

@@ -114,6 +114,8 @@ module tb_sf_pipe #(
 
   // rebuild handshakes with the tracker stub
   logic                    reb_idle = 0;
+  // no rebuild runs here, so the ingress sees the rebuild tracker free
+  logic                    ingress_reb_idle = 1;
   logic                    reb_ready = 0;
   logic                    reb_end = 0;
   wire                     reb_start;
@@ -152,6 +154,7 @@ module tb_sf_pipe #(
       .rpl_req           (rpl_req),
       .rpl_take          (rpl_take),
       .ev_room           (ev_room),
+      .reb_idle          (ingress_reb_idle),
       .ing_rsp_valid     (ing_rsp_valid),
       .ing_rsp_flit      (ing_rsp_flit),
       .ing_rsp_ready     (ing_rsp_ready),
@@ -999,6 +1002,7 @@ module tb_sf_pipe #(
 
   `include "sf_cases_ecc.svh"
   `include "sf_cases_stream.svh"
+  `include "sf_cases_grant.svh"
 
   initial begin
     int seed;
@@ -1114,6 +1118,10 @@ module tb_sf_pipe #(
       for (int phase = 0; phase < 10; phase++) stream_case(bank, phase);
     end
     $display("stream: longest wait %0d cycles", stream_worst);
+
+    // an owed general grant beside a stream of Evicts
+    for (int phase = 0; phase < 3; phase++) grant_case(phase);
+    $display("grant beside Evicts: longest wait %0d cycles", grant_worst);
 
     $display("actions: %0d run, %0d chain, %0d wait, %0d replay, %0d error", actions[`CHX_ACT_RUN],
              actions[`CHX_ACT_CHAIN], actions[`CHX_ACT_WAIT_WR], actions[`CHX_ACT_REPLAY],

@@ -1,0 +1,135 @@
+// Bound checker for the general grant hold of chx_ingress_grant
+
+`include "chx_defines.vh"
+
+module chx_ingress_grant_sva #(
+    parameter TRK_W      = 6,
+    parameter HOLD_SLOTS = 16
+) (
+    input logic           clk,
+    input logic           rst_n,
+    input logic           sweep_done,
+    input logic           reb_idle,
+    input logic [TRK_W:0] trk_free_count,
+    input logic           urgent_promise,
+    input logic [    1:0] room,
+    input logic           room_error,
+    input logic [    2:0] spare_one,
+    input logic [    2:0] spare_two,
+    input logic           retry_go,
+    input logic           retry_copyback,
+    input logic           grant_fire,
+    input logic           grant_class,
+    input logic [    2:0] rsp_count_reg,
+    input logic           general_due,
+    input logic           hold,
+    input int             promised_general,
+    input int             promised_copyback
+);
+
+  localparam int BOUND_GENERAL = `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+
+  // owed retries of each class, from the RetryAcks and PCrdGrants queued
+  int owed[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '{0, 0};
+    end else begin
+      for (int klass = 0; klass < 2; klass++) begin
+        owed[klass] <= owed[klass] + int'(retry_go && retry_copyback == klass[0])
+                     - int'(grant_fire && grant_class == klass[0]);
+      end
+    end
+  end
+
+  // available, and both after this cycle's grant
+  int   available;
+  int   available_after;
+  int   owed_after;
+  int   general_bound;
+  logic slot;
+
+  always_comb begin
+    available = int'(trk_free_count) - promised_general - promised_copyback - int'(urgent_promise);
+    available_after = available - int'(grant_fire);
+    owed_after = owed[0] + owed[1] - int'(grant_fire);
+    general_bound = BOUND_GENERAL + ((owed_after > 4) ? 4 : owed_after);
+  end
+
+  assign slot = sweep_done && rsp_count_reg != 3'd4;
+
+  // reference count of the grant slots lost by the general class
+  int lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || owed[0] == 0 || (grant_fire && !grant_class) || !reb_idle) lost <= 0;
+    else if (slot && lost < HOLD_SLOTS) lost <= lost + 1;
+  end
+
+  a_due_after_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) general_due == (lost == HOLD_SLOTS));
+
+  a_hold_outside_rebuild :
+  assert property (@(posedge clk) disable iff (!rst_n) hold == (general_due && reb_idle));
+
+  a_hold_owes_general :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> owed[0] != 0);
+
+  a_hold_no_copyback_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !(grant_fire && grant_class));
+
+  a_hold_copyback_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold |-> room[1] == room[0] && room[0] == (available_after > general_bound));
+
+  a_hold_fault_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold |-> room_error == (available_after > BOUND_GENERAL));
+
+  a_hold_margins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold |-> spare_one[1] == (available_after > general_bound + 1)
+            && spare_two[1] == (available_after > general_bound + 2)
+            && spare_one[2] == (available_after > BOUND_GENERAL + 1)
+            && spare_two[2] == (available_after > BOUND_GENERAL + 2));
+
+  a_hold_grant_goes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold && slot && available > BOUND_GENERAL |-> grant_fire && !grant_class);
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold);
+
+  c_hold_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) hold && grant_fire);
+
+  c_due_in_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n) general_due && !reb_idle);
+
+endmodule
+
+bind chx_ingress_grant chx_ingress_grant_sva #(
+    .TRK_W     (TRK_W),
+    .HOLD_SLOTS(int'(HOLD_SLOTS))
+) u_grant_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sweep_done       (sweep_done),
+    .reb_idle         (reb_idle),
+    .trk_free_count   (trk_free_count),
+    .urgent_promise   (urgent_promise),
+    .room             (room),
+    .room_error       (room_error),
+    .spare_one        (spare_one),
+    .spare_two        (spare_two),
+    .retry_go         (retry_go),
+    .retry_copyback   (retry_copyback),
+    .grant_fire       (grant_fire),
+    .grant_class      (grant_class),
+    .rsp_count_reg    (rsp_count_reg),
+    .general_due      (general_due),
+    .hold             (hold),
+    .promised_general (int'(promised_reg[0])),
+    .promised_copyback(int'(promised_reg[1]))
+);
