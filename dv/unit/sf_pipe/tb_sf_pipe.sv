@@ -346,6 +346,7 @@ module tb_sf_pipe #(
   int hold_min = 2;
   int hold_max = 30;
   int ready_percent = 100;
+  int ready_period = 0;
   int hold_percent = 0;
   int scrub_percent = 0;
   int scrubs = 0;
@@ -846,7 +847,8 @@ module tb_sf_pipe #(
         end
       end
 
-      next_ready = $urandom_range(99) < ready_percent;
+      next_ready = (ready_period != 0) ? (cycle % ready_period == 0)
+                                       : ($urandom_range(99) < ready_percent);
       next_snp_hold = (snoop_period != 0) ? (cycle % snoop_period == 0)
                                            : ($urandom_range(99) < hold_percent);
       next_ar_hold = $urandom_range(99) < hold_percent;
@@ -1119,9 +1121,14 @@ module tb_sf_pipe #(
     end
     $display("stream: longest wait %0d cycles", stream_worst);
 
-    // an owed general grant beside a stream of Evicts
-    for (int phase = 0; phase < 3; phase++) grant_case(phase);
-    $display("grant beside Evicts: longest wait %0d cycles", grant_worst);
+    // an owed general grant beside a stream of Evicts, and at 16 trackers of Comp FAULT requests
+    for (int phase = 0; phase < 3; phase++) grant_case(0, phase);
+    $display("grant beside Evicts: longest wait %0d cycles", grant_worst[0]);
+    if (NUM_TRK < 32) begin
+      for (int phase = 0; phase < 3; phase++) grant_case(1, phase);
+      $display("grant beside Comp FAULT requests: longest wait %0d cycles", grant_worst[1]);
+    end
+    grant_throttle_case();
 
     $display("actions: %0d run, %0d chain, %0d wait, %0d replay, %0d error", actions[`CHX_ACT_RUN],
              actions[`CHX_ACT_CHAIN], actions[`CHX_ACT_WAIT_WR], actions[`CHX_ACT_REPLAY],
