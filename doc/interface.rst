@@ -776,11 +776,12 @@ promised trackers never exceed 4 per class and one for the urgent request, a hel
 finds room once the transactions in flight have ended. When the buffer fills with held and waiting requests, the slice
 returns no ``s_req`` credit, so the fabric's request credits run out.
 
-Whenever a tracker of a class is available and retries of that class are owed, the home sends
-PCrdGrant of that class to the next owed agent in round-robin order and reserves the tracker (see
-`Trackers and classes`_), so at most 11 grants of a class go to other agents while one is owed to
-an agent. RetryAck and PCrdGrant are sent beside the issue of passes and never
-delay one.
+Whenever retries of a class are owed and the class's grant condition holds (see `Trackers and
+classes`_), the home sends PCrdGrant of that class to the next owed agent in round-robin order and
+reserves the tracker, so at most 11 grants of a class go to other agents while one is owed to an
+agent. Copy-back grants wait while the general grant is due, so a general retry is granted within
+the bound given there, however many copy-backs other agents send. RetryAck and PCrdGrant are sent
+beside the issue of passes and never delay one.
 The agent resends one of its retried requests of that class with ALLOWRETRY clear and PCRDTYPE
 set to the class, and the resend is always accepted. A grant is used only for a retried request
 of its class. The home never grants more than it owes, so the agent always has a retried request
@@ -1372,7 +1373,15 @@ a RetryAck, a PCrdGrant and an issue       All three happen in one cycle if they
                                            them delays another.
 a waiting request and other agents'        Whatever the other agents send, the request becomes
 streams                                    urgent and is accepted within the bounds of
-                                           `Pipeline and latency`_.
+                                           `Pipeline and latency`_. A retried general request
+                                           is granted within the bound of `Trackers and
+                                           classes`_, and its resend then has the same bounds.
+an owed general grant and a copy-back      Once a general retry has been owed through 16 grant
+stream                                     slots, copy-backs are admitted only at the general
+                                           bound and copy-back grants wait until the general
+                                           grant has gone. A refused copy-back gets RetryAck or
+                                           is held. Only a set rebuild waits for copy-backs,
+                                           and during a rebuild the hold does not apply.
 a scrub pass and a request to one set      Serialized like any two passes. A scrub pass changes no
                                            directory state and only rewrites the row, except the
                                            pass that ends a rebuild.
@@ -1793,15 +1802,19 @@ a rebuild holds it, minus the entries promised by PCrdGrants whose resend has no
 accepted and the one promised to the urgent request (see `Pipeline and latency`_), and let ``owed_general`` and ``owed_copyback`` count the retries of each class that are
 owed and not yet granted. Owed retries hold up to 4 trackers:
 
-================================  ==============================================================
-event                             condition
-================================  ==============================================================
-general first send admitted       ``available`` above 9 + min(4, ``owed_general`` +
-                                  ``owed_copyback``)
-copy-back first send admitted     ``available`` above 5 + min(4, ``owed_copyback``)
-general PCrdGrant sent            a general retry is owed and ``available`` is above 9
-copy-back PCrdGrant sent          a copy-back retry is owed and ``available`` is above 5
-================================  ==============================================================
+=====================================  =========================================================
+event                                  condition
+=====================================  =========================================================
+general first send admitted            ``available`` above 9 + min(4, ``owed_general`` +
+                                       ``owed_copyback``)
+copy-back first send admitted          ``available`` above 5 + min(4, ``owed_copyback``), or
+                                       while the general grant is due, the general bound above
+general PCrdGrant sent                 a general retry is owed and ``available`` is above 9
+copy-back PCrdGrant sent               a copy-back retry is owed, ``available`` is above 5 and
+                                       the general grant is not due
+request that ends with Comp FAULT      ``available`` above 1, and while the general grant is
+issued                                 due, above 9
+=====================================  =========================================================
 
 A first send that is not admitted gets RetryAck, or is held while its class has 4 retries out (see
 `Retry and PCrdGrant`_). At most one PCrdGrant is sent per cycle, and when
@@ -1813,19 +1826,48 @@ of owed retries is still being granted. For example, with 12 entries available a
 retry owed, the grant goes out and a new general request is admitted in the same cycle, because
 after the grant 11 is above 9 + 0.
 
+With copy-back bounds alone, a steady stream of copy-backs could keep a general retry waiting for
+as long as it lasts, because each tracker that frees would be taken by a copy-back first send or
+grant and ``available`` would never climb above 9. We therefore make the general grant due once it
+has waited long enough. A grant slot is a cycle after the reset sweep in which the queue of RetryAck and PCrdGrant flits
+towards ``m_rsp`` has room. A counter counts, up to 16, the grant slots in which a general retry
+is owed and no general PCrdGrant is sent. It keeps its value in other cycles, and it is cleared in
+any cycle in which a general PCrdGrant is sent, no general retry is owed, or the rebuild tracker is
+busy with a set rebuild (see `Set rebuild`_). While it stands at 16 the general grant is due, and
+the rows of the table above for copy-backs and Comp FAULT requests take their stricter bounds. The
+urgent request is chosen with the same bounds (see `Pipeline and latency`_). Promises already made
+to resends and to the urgent request are kept, and evictions are not affected.
+
+Once due, the general grant is sent in the first grant slot in which ``available`` is above 9.
+Until then only transactions already accepted, their evictions and the promised resends hold the
+trackers it needs, so its wait does not depend on what other agents send. The counter starts again
+after the grant, so the general grant is due again at the latest in the 17th grant slot after the
+previous one, and the copy-back class gets the slots in between. With at most 11 general grants to
+other agents ahead of its own, a general retry is therefore granted after at most 12 such waits.
+During a set rebuild the counter stays at 0 and copy-backs follow their own bounds, because the
+rebuild waits for the copy-backs of its set, retried ones included, while parked general requests
+hold their trackers. The bound leaves out the cycles of a rebuild. For example, at 16 trackers with
+``available`` at 6 and a general retry owed through 16 grant slots, an Evict needs ``available``
+above 9 + min(4, 1) = 10 and gets RetryAck, and the general PCrdGrant goes once four of the held
+trackers have been released.
+
 A resend with a grant and the urgent request are admitted by their promise, which was made while
 their class admitted them. An eviction takes any free entry except the scrubber's and those
 promised to resends and to the urgent request. A general
 request can therefore hold at most 55 trackers and a copy-back at most 59. A request that ends at
 once with Comp FAULT (see `Error completions`_) never gets RetryAck, because its agent may not
 exist to resend it. It takes any free entry but the scrubber's for the few cycles until its Comp
-has left.
+has left, except while the general grant is due (see the table above).
 
 The reference model does not predict retries cycle by cycle. A directed test holds trackers by
-leaving snoops unanswered, and checks that the 56th live general request is not accepted (it
-gets RetryAck, or is held once 4 general retries are out) while copy-backs are still accepted,
-that the 60th live tracker refuses a copy-back, and that every retried or held request is
-accepted in the end.
+leaving snoops unanswered. With 55 general trackers held it checks that copy-backs are still
+accepted and that the 56th live general request is not (it gets RetryAck, or is held once 4
+general retries are out). Once that retry has been owed through 16 grant slots, a copy-back gets
+RetryAck and is accepted after the snoops are released. With no general retry owed, the 60th live
+tracker refuses a copy-back. Every retried or held request must be accepted in the end. Other
+tests stream WriteBacks or Evicts from several clusters, or requests that end with Comp FAULT at
+16 trackers, beside a retried general request, and check that its grant comes within the bound
+above.
 
 Reference traffic
 -----------------
