@@ -110,8 +110,7 @@ module chx_ingress_grant_sva #(
 endmodule
 
 bind chx_ingress_grant chx_ingress_grant_sva #(
-    .TRK_W     (TRK_W),
-    .HOLD_SLOTS(int'(HOLD_SLOTS))
+    .TRK_W(TRK_W)
 ) u_grant_sva (
     .clk              (clk),
     .rst_n            (rst_n),

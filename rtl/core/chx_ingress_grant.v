@@ -176,20 +176,20 @@ module chx_ingress_grant #(
       owed_copyback_now - one_wide
   );
 
-  // General grant hold. A general retry owed through HOLD_SLOTS grant slots without a general
-  // grant makes the general grant due. The count stops while a set rebuild runs, because the
-  // rebuild can wait for copy-backs that the hold would refuse.
+  // General grant hold. A general retry owed through 16 grant slots without a general grant makes
+  // the general grant due. The count stops at 16, so its top bit is the due flag. It is held at
+  // zero while a set rebuild runs, because the rebuild can wait for copy-backs that the hold would
+  // refuse.
   localparam HOLD_W = 5;
-  localparam [HOLD_W-1:0] HOLD_SLOTS = 16;
   reg [HOLD_W-1:0] hold_count_reg;
-  wire general_due = (hold_count_reg == HOLD_SLOTS);
+  wire general_due = hold_count_reg[HOLD_W-1];
   wire hold = general_due & reb_idle;
 
   wire [1:0] owed_any = {|owed_copyback, |owed_general};
   wire above_general = free_wide > promised_wide + BOUND_GENERAL;
-  wire [1:0] grant_ready = {
-    owed_any[1] & ~hold & (free_wide > promised_wide + BOUND_COPYBACK), owed_any[0] & above_general
-  };
+  wire ready_copyback = owed_any[1] & ~hold & (free_wide > promised_wide + BOUND_COPYBACK);
+  wire ready_general = owed_any[0] & above_general;
+  wire [1:0] grant_ready = {ready_copyback, ready_general};
   wire grant_slot = sweep_done & (rsp_count_reg != RSPQ_FULL);
   wire grant_fire = grant_slot & (|grant_ready);
   wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
