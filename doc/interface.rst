@@ -1425,31 +1425,35 @@ out per class. Agents send bursts of requests and wait for the slice to go quiet
 transaction shows up as a deadlock. Every run checks one writer or many readers, that every
 cached line has an entry (outside a rebuild), the data value (a small counter per line), that
 no transaction is lost or duplicated, and deadlock freedom. ``make model`` runs the model file
-four times, with the constant ``RUN`` set by the make target, and the pipeline model once. Each
+five times, with the constant ``RUN`` set by the make target, and the pipeline model once. Each
 run must finish within five minutes.
 
 =========  =======================================================  =========  ========
 run        what it contains                                         states     time (s)
 =========  =======================================================  =========  ========
-RUN 0      three clusters, bursts of two requests, ordered            839,038  92
+RUN 0      three clusters, bursts of two requests, ordered          1,022,444  76
            WriteUnique, exclusive pairs of the I/O agent
-RUN 1      the set rebuild, with two clusters, no ReadUnique and      917,834  180
+RUN 1      the set rebuild, with two clusters, no ReadUnique and    1,135,807  137
            I/O ReadOnce only
-RUN 2      exclusive pairs of cluster 0, without ordered writes       630,106  84
+RUN 2      exclusive pairs of cluster 0, without ordered writes       729,444  55
            and without the I/O agent's pairs
-RUN 3      the urgent request, with two clusters, three request       495,202  56
+RUN 3      the urgent request, with two clusters, three request       546,722  63
            trackers and bursts of three, without ordered writes
            and exclusives
-pipeline   stages I to D with both queues of the AXI manager          512,000  75
+RUN 4      the grant hold, with two clusters, two request             492,820  57
+           trackers and bursts of three, without the rebuild,
+           ordered writes and exclusives
+pipeline   stages I to D with both queues of the AXI manager          512,000  47
            (see below)
 =========  =======================================================  =========  ========
 
-The times are rumur's own, with three threads on a shared machine under heavy load (a load
-average near 10 on 8 cores). They show only the margin to the limit, and the whole of ``make
-model`` with compilation took 680 s. Two more targets must find an error: ``model-rebuild-hang``
-(the rebuild with the credit reserve switched off, a deadlock in 347,829 states) and
-``model-rdq-early-end`` (read-queue entries that end at their CompData instead of their CompAck,
-caught as a CompAck for an entry that has ended, in 406 states).
+The times are rumur's own, with three threads on a shared machine under load (a load average
+of 6 to 8 on 8 cores). They show only the margin to the limit, and the whole of ``make model``
+with compilation took 777 s. Three more targets must find an error: ``model-rebuild-hang`` (the
+rebuild with the credit reserve switched off, a deadlock in 356,795 states),
+``model-rebuild-hold-hang`` (the rebuild with the grant hold left on, a deadlock in 280,823
+states) and ``model-rdq-early-end`` (read-queue entries that end at their CompData instead of
+their CompAck, caught as a CompAck for an entry that has ended, in 406 states).
 
 Memory reads go through a read queue of two entries with one read ID, and memory writes through
 a write-back queue of one entry, so a second read waits for the first's R burst and a second
@@ -1473,6 +1477,24 @@ first send gets RetryAck while its class has no retry out, and is held in the bu
 The fabric keeps the reserve of `Credits and buffers`_ with the same figures, which at this
 size take the whole buffer. A general first send goes only with 3 credits in hand, a copy-back
 first send with 2 and a resend with 1.
+
+The grant hold is scaled the same way. The model counts neither cycles nor grant slots, so the
+general grant may fall due at any step while a general retry is owed, which covers every count,
+and the next general grant clears it. While it is due, a copy-back first send is admitted only
+at the general bound of 1 + min(1, owed general + owed copy-back), and no copy-back grant is sent.
+The urgent choice then uses the general bound for the copy-back margin as well. The due flag is
+a register, so it never rises inside the cycle that chooses an urgent request. A rebuild clears
+it when it starts, and nothing falls due until the rebuild ends. Every run asserts that a grant
+is due only while a general retry is owed and never during a rebuild.
+
+RUN 4 is the run made for the hold. With two trackers and bursts of three, one request can hold
+a tracker while a general request gets RetryAck, and a copy-back sent next is refused by the hold
+although its own bound would admit it. RUN 4 fails unless it reaches a due grant, a copy-back
+first send that only the hold refuses and a copy-back grant that has room but is held back. The
+hold also refuses copy-backs in RUN 1, where a general request retried during a rebuild is still
+owed its grant after the end, and the grant then falls due. RUN 0, RUN 2 and RUN 3 reach a due
+grant but never a refusal, because a burst there is too short to hold the trackers, have a
+general request retried and still send a copy-back.
 
 In RUN 0 every ReadOnce of the I/O agent on line 0 is exclusive, and its next unordered
 WriteUnique is the exclusive store. In RUN 2 every ReadShared of cluster 0 on line 0 is
@@ -1541,6 +1563,15 @@ between a move and the release of its tracker. Of the urgent request it leaves o
 pointer, the bank hold, every bound in cycles, ``m_snp`` credits in the hold on reservations,
 scrub steps, requests that end in Comp FAULT and the RetryAck pointer of each class (any refused
 request may get RetryAck).
+
+Of the grant hold the model leaves out the count itself and the room in the ``m_rsp`` queue,
+because any step may make the grant due, and the admission of requests that end in Comp FAULT.
+No run reaches the urgent request while a grant is due, so the choice's margins under the hold
+are not checked. RUN 4 with bursts of four was stopped after about 320 s and 2 million states
+without a result. With one retry out per class, a general grant never leaves another general
+retry owed, so the count never starts again with retries still owed. In RUN 1 the tag error
+comes before the second request of a burst, when no retry is owed yet, so no grant is due when
+a rebuild starts.
 
 The pipeline model follows stages I to D cycle by cycle with three trackers, two sets in two
 banks and the bank ring, the same-set rule, the deferred row writes, the pending-row bypass, the
@@ -1632,6 +1663,15 @@ deadlocks after the rebuild has ended. The general     run took 724,386 states a
 tracker is promised to cluster 0's granted             ``make model``.
 ReadShared, three held general requests fill the
 buffer, and the resend finds no credit.
+RUN 1 with the grant hold left on during the rebuild.  The grant hold is off while a rebuild runs
+Cluster 0 holds line 0 in E when the rebuild starts.   (`Retry and PCrdGrant`_).
+Its ReadShared of line 1 parks on the general          ``make model-rebuild-hold-hang`` passes only
+tracker, and cluster 1's ReadShared of line 0 gets     on this deadlock (280,823 states).
+RetryAck, so the general grant falls due. Cluster 0's  ``rebuild_grant_hold`` is the test.
+Evict of line 0 for SnpCleanInvSet is refused under
+the hold. No copy-back grant may go while the grant
+is due, the general grant needs the parked tracker,
+and the rebuild never ends.
 =====================================================  =============================================
 
 The model does not show the one-level reserve failing. RUN 1 with a general first send at 2

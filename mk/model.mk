@@ -4,12 +4,12 @@ MODEL_BUILD   := $(BUILD)/model
 MODEL_THREADS ?= 3
 MODEL_TIMEOUT ?= 300
 
-.PHONY: test-ecc model-protocol model-rebuild model-cluster-excl model-urgent model-pipeline \
-  model-rebuild-hang model-rdq-early-end
+.PHONY: test-ecc model-protocol model-rebuild model-cluster-excl model-urgent model-grant-hold \
+  model-pipeline model-rebuild-hang model-rebuild-hold-hang model-rdq-early-end
 
 TEST_TARGETS  += test-ecc
-MODEL_TARGETS += model-protocol model-rebuild model-cluster-excl model-urgent model-pipeline \
-  model-rebuild-hang model-rdq-early-end
+MODEL_TARGETS += model-protocol model-rebuild model-cluster-excl model-urgent model-grant-hold \
+  model-pipeline model-rebuild-hang model-rebuild-hold-hang model-rdq-early-end
 
 test-ecc:
 	python3 dv/ecc/check_hsiao.py rtl/chx_hsiao.vh rtl/chx_hsiao72.vh
@@ -44,6 +44,23 @@ define run_model
 	@grep -q "states, .* rules fired" $(MODEL_BUILD)/$(1).log
 endef
 
+# A run that must find an error. One thread keeps the search order, and so
+# the trace, the same from run to run.
+define trace_model
+	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
+	rumur --threads 1 --colour off --scalarset-schedules off --pack-state off --counterexample-trace full \
+	  --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
+	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; \
+	  test $$? -ne 124 || { echo "time-out"; exit 1; }
+endef
+
+# The state at the end of a deadlock trace
+define last_state
+	@grep -q "^	deadlock" $(MODEL_BUILD)/$(1).log || { echo "no deadlock found"; exit 1; }
+	@sed -n '/^Rule/h; /^Rule/!H; $${x;p}' $(MODEL_BUILD)/$(1).log > $(MODEL_BUILD)/$(1).last
+endef
+
 model-protocol:
 	$(call model_copy,chx_protocol,RUN=0)
 	$(call run_model,chx_protocol,$(MODEL_BUILD)/chx_protocol.m)
@@ -60,39 +77,45 @@ model-urgent:
 	$(call model_copy,chx_protocol_urgent,RUN=3)
 	$(call run_model,chx_protocol_urgent,$(MODEL_BUILD)/chx_protocol_urgent.m)
 
+model-grant-hold:
+	$(call model_copy,chx_protocol_hold,RUN=4)
+	$(call run_model,chx_protocol_hold,$(MODEL_BUILD)/chx_protocol_hold.m)
+
 model-pipeline:
 	$(call run_model,chx_pipeline,dv/model/chx_pipeline.m)
 
 # With the credit reserve off and a two-entry buffer, the rebuild run must
 # end in the hang of a full request buffer, with the rebuild unfinished and a
-# request parked in the deadlocked state. One thread keeps the search order,
-# and so the trace, the same from run to run.
+# request parked in the deadlocked state.
 model-rebuild-hang:
 	$(call model_copy,chx_protocol_hang,RUN=1 REQ_BUF=2 GENERAL_CREDITS=1 COPYBACK_CREDITS=1)
-	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
-	rumur --threads 1 --colour off --scalarset-schedules off --pack-state off --counterexample-trace full \
-	  --output $(MODEL_BUILD)/chx_protocol_hang.c $(MODEL_BUILD)/chx_protocol_hang.m
-	gcc -O2 -mcx16 -o $(MODEL_BUILD)/chx_protocol_hang $(MODEL_BUILD)/chx_protocol_hang.c -lpthread
-	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/chx_protocol_hang > $(MODEL_BUILD)/chx_protocol_hang.log 2>&1; \
-	  test $$? -ne 124 || { echo "time-out"; exit 1; }
-	@grep -q "^	deadlock" $(MODEL_BUILD)/chx_protocol_hang.log || { echo "no deadlock found"; exit 1; }
-	@sed -n '/^Rule/h; /^Rule/!H; $${x;p}' $(MODEL_BUILD)/chx_protocol_hang.log > $(MODEL_BUILD)/chx_protocol_hang.last
+	$(call trace_model,chx_protocol_hang)
+	$(call last_state,chx_protocol_hang)
 	@grep -q "^rebuild:RB_ANSWERS" $(MODEL_BUILD)/chx_protocol_hang.last || { echo "the deadlock is not in a rebuild"; exit 1; }
 	@grep -q "^trk\[.*\]\.st:T_PARK" $(MODEL_BUILD)/chx_protocol_hang.last || { echo "no parked request in the deadlock"; exit 1; }
 	@grep "^Rule" $(MODEL_BUILD)/chx_protocol_hang.log
 	@grep "states, .* rules fired" $(MODEL_BUILD)/chx_protocol_hang.log
+
+# With the grant hold kept on during a rebuild, the rebuild run must hang
+# with a request parked, the general grant due and a copy-back retry owed
+# that the rebuild waits for.
+model-rebuild-hold-hang:
+	$(call model_copy,chx_protocol_hold_hang,RUN=1 HOLD_IN_REBUILD=true)
+	$(call trace_model,chx_protocol_hold_hang)
+	$(call last_state,chx_protocol_hold_hang)
+	@grep -q "^rebuild:RB_ANSWERS" $(MODEL_BUILD)/chx_protocol_hold_hang.last || { echo "the deadlock is not in a rebuild"; exit 1; }
+	@grep -q "^trk\[.*\]\.st:T_PARK" $(MODEL_BUILD)/chx_protocol_hold_hang.last || { echo "no parked request in the deadlock"; exit 1; }
+	@grep -q "^gen_due:true" $(MODEL_BUILD)/chx_protocol_hold_hang.last || { echo "no general grant due in the deadlock"; exit 1; }
+	@grep -q "^owed\[.*\]\[CPB\]:1" $(MODEL_BUILD)/chx_protocol_hold_hang.last || { echo "no copy-back retry owed in the deadlock"; exit 1; }
+	@grep "^Rule" $(MODEL_BUILD)/chx_protocol_hold_hang.log
+	@grep "states, .* rules fired" $(MODEL_BUILD)/chx_protocol_hold_hang.log
 
 # A read-queue entry that ends with its CompData instead of at its CompAck
 # must be caught, either as a CompAck that finds its entry gone or reused, or
 # as a snoop that overtakes the requester's data and breaks ownership.
 model-rdq-early-end:
 	$(call model_copy,chx_protocol_early,RUN=2 RDQ_END_AT_R=true)
-	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
-	rumur --threads 1 --colour off --scalarset-schedules off --pack-state off --counterexample-trace full \
-	  --output $(MODEL_BUILD)/chx_protocol_early.c $(MODEL_BUILD)/chx_protocol_early.m
-	gcc -O2 -mcx16 -o $(MODEL_BUILD)/chx_protocol_early $(MODEL_BUILD)/chx_protocol_early.c -lpthread
-	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/chx_protocol_early > $(MODEL_BUILD)/chx_protocol_early.log 2>&1; \
-	  test $$? -ne 124 || { echo "time-out"; exit 1; }
+	$(call trace_model,chx_protocol_early)
 	@! grep -q "No error found" $(MODEL_BUILD)/chx_protocol_early.log || { echo "no error found"; exit 1; }
 	@grep -E "CompAck for a read-queue entry that has ended|CompAck of another read|one writer or many readers|every cached line has a snoop-filter entry" \
 	  $(MODEL_BUILD)/chx_protocol_early.log | head -1 | grep . || { echo "the early end was not caught"; exit 1; }

@@ -7,11 +7,12 @@
 -- request buffer of REQ_BUF entries whose credits the fabric holds, and at
 -- most RETRY_BOUND retries out per class. A refused first send gets RetryAck
 -- while its class may have another retry out and is held in the buffer
--- otherwise. A home pass is atomic here, the pipeline timing is in the
--- pipeline model. Agents send requests in bursts of BURST, and the next
+-- otherwise. While an owed general grant is due, outside a rebuild,
+-- copy-back first sends take the general bound and no copy-back grant goes.
+-- A home pass is atomic here, the pipeline timing is in the pipeline model. Agents send requests in bursts of BURST, and the next
 -- burst starts only when the slice is quiet, which bounds the states.
 --
--- RUN picks one of four runs, each small enough to finish within five
+-- RUN picks one of five runs, each small enough to finish within five
 -- minutes:
 --   0  three clusters, ordered writes, and exclusive pairs of the I/O agent
 --      on line 0 (every ReadOnce there is exclusive, and its next unordered
@@ -31,6 +32,9 @@
 --      Runs 0 and 2 never make a request due, because a general first send
 --      is in hand only while every tracker is free and a burst of two is too
 --      short for a copy-back to lose two turns.
+--   4  the grant hold, with two clusters, two request trackers and bursts of
+--      three, without the rebuild, exclusives and ordered writes. A burst
+--      can then hold a tracker, owe a general retry and send a copy-back.
 -- A ghost flag per agent says whether the value its exclusive read returned
 -- is still the latest, and a passing exclusive store asserts it.
 --
@@ -84,11 +88,14 @@
 -- urgent request: the rotating pointer (any due entry may be chosen), the
 -- bank hold and every bound in cycles (a step is not a cycle), m_snp credits
 -- in the rooms hold, scrub steps, requests that end in Comp FAULT and the
--- per-class RetryAck pointers.
+-- per-class RetryAck pointers. Of the grant hold: the count of grant slots
+-- and the m_rsp room (any step may make the grant due), Comp FAULT
+-- admission, and the urgent request while a grant is due, which no run
+-- reaches.
 
 const
   -- 0 the full message model, 1 the set rebuild, 2 exclusive pairs of
-  -- clusters, 3 the urgent request
+  -- clusters, 3 the urgent request, 4 the grant hold
   RUN: 0;
   -- request credits the fabric must hold to send a general or a copy-back
   -- first send, a resend needs one. 1 and 1 turn the reserve off.
@@ -105,6 +112,8 @@ const
   READ_UNIQUE: RUN != 1;
   -- the urgent request must be reached in run 3
   COVER_URGENT: RUN = 3;
+  -- the grant hold must refuse a copy-back in run 4
+  COVER_HOLD: RUN = 4;
   NCL: (RUN = 0 | RUN = 2) ? 3 : 2;
   IO: NCL;
   NL: 2;
@@ -119,12 +128,12 @@ const
   -- chosen. Evictions have their own tracker here, so only the pass counts.
   CHOICE_MARGIN: 1;
   REQ_BUF: 3;
-  BURST: (RUN = 3) ? 3 : 2;
+  BURST: (RUN = 3 | RUN = 4) ? 3 : 2;
   -- first sends that an uncorrectable tag adds to the burst
   REBUILD_BURST: 2;
   -- first sends of a burst that may go before the tag error
   ERROR_WINDOW: 1;
-  NMSG: (RUN = 1 | RUN = 3) ? 12 : 10;
+  NMSG: (RUN = 0 | RUN = 2) ? 10 : 12;
   -- memory side: read-queue entries, read IDs and write-back queue entries
   NRDQ: 2;
   NARID: 1;
@@ -132,6 +141,8 @@ const
   -- broken on purpose: a read-queue entry ends with its CompData, not at
   -- the CompAck
   RDQ_END_AT_R: false;
+  -- broken on purpose: the grant hold goes on during a set rebuild
+  HOLD_IN_REBUILD: false;
 
 type
   Cl: 0..NCL-1;
@@ -296,6 +307,8 @@ var
   -- first sends held in the cycle that chooses an urgent request, undefined
   -- in every other cycle
   choice_hold: Hold;
+  -- an owed general grant has waited long enough to hold copy-backs back
+  gen_due: boolean;
 
 -- Network
 
@@ -546,10 +559,11 @@ begin
   if x < y then return x; else return y; end;
 end;
 
--- a first send leaves trackers for the retries owed
+-- A first send leaves trackers for the retries owed. While a general grant
+-- is due, copy-back first sends take the general bound.
 function ClassBound(c: Cls): 0..RSV_CPB+RETRY_BOUND;
 begin
-  if c = GEN then
+  if c = GEN | gen_due then
     return RSV_CPB + Least(RETRY_BOUND, Owed(GEN) + Owed(CPB));
   else
     return Least(RETRY_BOUND, Owed(CPB));
@@ -566,7 +580,7 @@ begin
   if c = GEN then
     return Unpromised() > RSV_CPB;
   else
-    return Unpromised() > 0;
+    return !gen_due & Unpromised() > 0;
   end;
 end;
 
@@ -1473,6 +1487,7 @@ begin
   budget := BURST;
   rebuilt := false;
   buffered := 0;
+  gen_due := false;
   rebuild := RB_IDLE;
   for c: Cl do
     answer_due[c] := false;
@@ -1747,8 +1762,18 @@ ruleset a: Ag; c: Cls do
   ==> begin
     owed[a][c] := owed[a][c] - 1;
     reserved[c] := reserved[c] + 1;
+    if c = GEN then gen_due := false; end;
     SendCredit(PCRD_GRANT, a, 0, c);
   end;
+end;
+
+-- Steps are not cycles, so the general grant may fall due at any step while
+-- a general retry is owed, which covers every count. The flag is a register,
+-- so it does not move inside the choice cycle.
+rule "general grant due"
+  !gen_due & Owed(GEN) > 0 & !InChoice() & (rebuild = RB_IDLE | HOLD_IN_REBUILD)
+==> begin
+  gen_due := true;
 end;
 
 -- One rebuild per burst, with room for the requests that park behind it.
@@ -1757,6 +1782,7 @@ rule "uncorrectable tag"
   REBUILD & rebuild = RB_IDLE & !rebuilt & budget + ERROR_WINDOW >= BURST
 ==> begin
   rebuilt := true;
+  if !HOLD_IN_REBUILD then gen_due := false; end;
   budget := budget + REBUILD_BURST - (BURST - budget);
   undefine sf;
   sf.st := DINV;
@@ -1957,6 +1983,12 @@ invariant "every cached copy is the latest value"
     cache[c][l] != CI -> cfresh[c][l]
   end end;
 
+invariant "a general grant is due only while one is owed"
+  gen_due -> Owed(GEN) > 0;
+
+invariant "no grant hold during a rebuild"
+  gen_due & !HOLD_IN_REBUILD -> rebuild = RB_IDLE;
+
 invariant "promised trackers exist"
   reserved[GEN] + reserved[CPB] + Promised() <= FreeTrackers();
 
@@ -2016,6 +2048,25 @@ cover "the choice cycle holds nothing"
 
 cover "the urgent request waits for a read reservation"
   !COVER_URGENT | (UrgentReads() & !UrgentCanIssue());
+
+-- The grant hold refuses a copy-back first send that its own bound admits,
+-- and keeps back a copy-back grant that has room
+
+function HoldRefuses(s: Slot): boolean;
+begin
+  return IsReq(s) & net[s].allow & !net[s].urgent & ReqClass(net[s].op) = CPB & gen_due &
+         !Admit(CPB) & Unpromised() > Least(RETRY_BOUND, Owed(CPB)) &
+         RetriesOut(CPB) < RETRY_BOUND & MayDeliver(net[s]);
+end;
+
+cover "a general grant is due"
+  !COVER_HOLD | gen_due;
+
+cover "the hold refuses a copy-back first send"
+  !COVER_HOLD | exists s: Slot do HoldRefuses(s) end;
+
+cover "the hold keeps back a copy-back grant"
+  !COVER_HOLD | (gen_due & Owed(CPB) > 0 & Unpromised() > 0 & !InChoice());
 
 liveness "the urgent request is accepted"
   !UrgentExists();
