@@ -207,6 +207,8 @@ module chx_ingress #(
 
   // urgent request and the holds it places
   wire [   REQ_DEPTH-1:0] urgent_entry;
+  wire [       SET_W-1:0] urgent_set;
+  wire [`CHX_AGENT_W-1:0] urgent_agent;
   wire                    urgent_promise;
   wire [   REQ_DEPTH-1:0] urgent_hold;
   wire                    replay_hold;
@@ -254,6 +256,8 @@ module chx_ingress #(
       ring_valid_reg[0],
       last_set_reg
   );
+  wire replay_snoop = ~rpl_bad & may_snoop(rpl_opcode);
+  wire replay_read = ~rpl_bad & may_read(rpl_opcode);
   wire [3:0] variant_replay;
   wire replay_go;
 
@@ -381,6 +385,8 @@ module chx_ingress #(
   wire                              pick_any;
   wire [             REQ_DEPTH-1:0] pick_select;
   wire [                 SET_W-1:0] pick_set;
+  wire                              pick_snoop;
+  wire                              pick_read;
 
   always @* begin
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
@@ -404,6 +410,8 @@ module chx_ingress #(
       .entry_promise (uses_promise),
       .entry_copyback(buf_copyback),
       .urgent_entry  (urgent_entry),
+      .urgent_set    (urgent_set),
+      .urgent_agent  (urgent_agent),
       .variant_replay(variant_replay),
       .replay_hold   (replay_hold),
       .snoop_ok      (snoop_ok),
@@ -414,6 +422,8 @@ module chx_ingress #(
       .pick_onehot   (pick_onehot),
       .pick_promise  (pick_promise),
       .pick_copyback (pick_copyback),
+      .pick_snoop    (pick_snoop),
+      .pick_read     (pick_read),
       .pick_set      (pick_set)
   );
 
@@ -467,6 +477,8 @@ module chx_ingress #(
   reg [IDX_W-1:0] free_entry;
   wire accept;
   reg [REQ_DEPTH-1:0] written;
+  wire [REQ_DEPTH-1:0] leaving = (pick_select & {REQ_DEPTH{new_go}})
+                               | (retry_select & {REQ_DEPTH{retry_go}});
 
   always @* begin
     for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
@@ -481,7 +493,6 @@ module chx_ingress #(
   ) u_urgent (
       .clk           (clk),
       .rst_n         (rst_n),
-      .entry_valid   (buf_valid_reg),
       .candidate     (candidate),
       .entry_set     (entry_sets),
       .entry_agent   (entry_agents),
@@ -492,6 +503,7 @@ module chx_ingress #(
       .entry_copyback(buf_copyback),
       .count_step    (count_step),
       .written       (written),
+      .leaving       (leaving),
       .spare_one     (spare_one),
       .spare_two     (spare_two),
       .snoop_early   (snp_room_early & ~snp_age_hold),
@@ -499,12 +511,14 @@ module chx_ingress #(
       .snoop_two     (snp_room_two),
       .read_two      (rd_room_two),
       .replay_bank   (rpl_req[BANK_LSB+:`CHX_BANK_W]),
-      .replay_snoop  (~rpl_bad & may_snoop(rpl_opcode)),
-      .replay_read   (~rpl_bad & may_read(rpl_opcode)),
+      .replay_snoop  (replay_snoop),
+      .replay_read   (replay_read),
       .scrub_waited  (scrub_waited),
       .scrub_bank    (scrub_set[`CHX_BANK_W-1:0]),
       .scrub_go      (scrub_go),
       .urgent_entry  (urgent_entry),
+      .urgent_set    (urgent_set),
+      .urgent_agent  (urgent_agent),
       .urgent_promise(urgent_promise),
       .urgent_hold   (urgent_hold),
       .replay_hold   (replay_hold),
@@ -558,12 +572,11 @@ module chx_ingress #(
   assign iss_req = chosen_req;
   assign rpl_take = replay_go;
   assign scrub_take = scrub_go;
-  wire chosen_ok = request_ok(
-      chosen_opcode, chosen_req[`CHX_REQ_SRCID], chosen_req[ADDR_LSB+:`CHX_BANK_W]
-  );
 
-  assign iss_snp_rsv = request_go & chosen_ok & may_snoop(chosen_opcode);
-  assign iss_rd_rsv = request_go & chosen_ok & may_read(chosen_opcode);
+  // Reservations from the needs of each candidate, picked alongside it, rather than decoded from
+  // the picked request, which comes out of the wide buffer select late in the cycle.
+  assign iss_snp_rsv = replay_go ? replay_snoop : new_go & pick_snoop;
+  assign iss_rd_rsv = replay_go ? replay_read : new_go & pick_read;
 
   assign ram_rd_en = iss_valid;
   assign ram_rd_bank = chosen_set_full[`CHX_BANK_W-1:0];

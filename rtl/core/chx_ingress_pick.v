@@ -22,6 +22,8 @@ module chx_ingress_pick #(
     input wire [             REQ_DEPTH-1:0] entry_promise,
     input wire [             REQ_DEPTH-1:0] entry_copyback,
     input wire [             REQ_DEPTH-1:0] urgent_entry,
+    input wire [                 SET_W-1:0] urgent_set,
+    input wire [          `CHX_AGENT_W-1:0] urgent_agent,
 
     // replay ready for each value of the rooms, and the rooms of this cycle
     input wire [3:0] variant_replay,
@@ -35,6 +37,8 @@ module chx_ingress_pick #(
     output wire [  SOURCES-1:0] pick_onehot,
     output wire                 pick_promise,
     output wire                 pick_copyback,
+    output wire                 pick_snoop,
+    output wire                 pick_read,
     output wire [    SET_W-1:0] pick_set
 );
 
@@ -42,31 +46,22 @@ module chx_ingress_pick #(
   reg     [`CHX_AGENT_W-1:0] rr_reg;
   reg     [`CHX_AGENT_W-1:0] pick_agent;
 
-  // agent and set of the urgent entry
-  reg     [     SOURCES-1:0] urgent_onehot;
-  reg     [       SET_W-1:0] urgent_set;
-
-  always @* begin
-    urgent_onehot = {SOURCES{1'b0}};
-    urgent_set = {SET_W{1'b0}};
-    for (scan = 0; scan < REQ_DEPTH; scan = scan + 1) begin
-      if (urgent_entry[scan]) urgent_onehot[entry_agent[scan*`CHX_AGENT_W+:`CHX_AGENT_W]] = 1'b1;
-      urgent_set = urgent_set | ({SET_W{urgent_entry[scan]}} & entry_set[scan*SET_W+:SET_W]);
-    end
-  end
+  wire    [     SOURCES-1:0] urgent_onehot = {{(SOURCES - 1) {1'b0}}, 1'b1} << urgent_agent;
 
   // Issue pick, round-robin between agents: the lowest agent at or above rr_reg, else the
   // lowest one. It feeds the tag-RAM address in the same cycle, so it is built as a masked
   // find-first and a one-hot entry select rather than a rotating scan and an index mux. The
   // snoop and read rooms include credits returned in this cycle and arrive late, so we make the
   // pick for each of their four values and select one at the end.
-  wire [            3:0] variant_urgent;
-  wire [            3:0] variant_any;
-  wire [REQ_DEPTH*4-1:0] variant_select;
-  wire [  SOURCES*4-1:0] variant_onehot;
-  wire [    SET_W*4-1:0] variant_set;
-  wire [            3:0] variant_promise;
-  wire [            3:0] variant_copyback;
+  wire    [             3:0] variant_urgent;
+  wire    [             3:0] variant_any;
+  wire    [ REQ_DEPTH*4-1:0] variant_select;
+  wire    [   SOURCES*4-1:0] variant_onehot;
+  wire    [     SET_W*4-1:0] variant_set;
+  wire    [             3:0] variant_promise;
+  wire    [             3:0] variant_copyback;
+  wire    [             3:0] variant_snoop;
+  wire    [             3:0] variant_read;
 
   genvar variant;
   generate
@@ -126,6 +121,8 @@ module chx_ingress_pick #(
       assign variant_set[variant*SET_W+:SET_W] = urgent_go ? urgent_set : set;
       assign variant_promise[variant] = |(chosen & entry_promise);
       assign variant_copyback[variant] = |(chosen & entry_copyback);
+      assign variant_snoop[variant] = |(chosen & needs_snoop);
+      assign variant_read[variant] = |(chosen & needs_read);
     end
   endgenerate
 
@@ -140,6 +137,8 @@ module chx_ingress_pick #(
   assign pick_set = variant_set[room_case*SET_W+:SET_W];
   assign pick_promise = variant_promise[room_case];
   assign pick_copyback = variant_copyback[room_case];
+  assign pick_snoop = variant_snoop[room_case];
+  assign pick_read = variant_read[room_case];
 
   always @* begin
     pick_agent = {`CHX_AGENT_W{1'b0}};

@@ -17,7 +17,6 @@ module chx_ingress_urgent #(
     input wire rst_n,
 
     // candidates and what they need
-    input wire [             REQ_DEPTH-1:0] entry_valid,
     input wire [             REQ_DEPTH-1:0] candidate,
     input wire [       REQ_DEPTH*SET_W-1:0] entry_set,
     input wire [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agent,
@@ -27,9 +26,10 @@ module chx_ingress_urgent #(
     input wire [             REQ_DEPTH-1:0] entry_bad,
     input wire [             REQ_DEPTH-1:0] entry_copyback,
 
-    // entries that could issue but for bank, set and pick, and entries written
+    // entries that could issue but for bank, set and pick, entries written and entries leaving
     input wire [REQ_DEPTH-1:0] count_step,
     input wire [REQ_DEPTH-1:0] written,
+    input wire [REQ_DEPTH-1:0] leaving,
 
     // trackers to spare above each bound after this cycle's grant: Comp FAULT, copy-back, general
     input wire [2:0] spare_one,
@@ -50,11 +50,13 @@ module chx_ingress_urgent #(
     input wire [`CHX_BANK_W-1:0] scrub_bank,
     input wire                   scrub_go,
 
-    output wire [REQ_DEPTH-1:0] urgent_entry,
-    output wire                 urgent_promise,
-    output reg  [REQ_DEPTH-1:0] urgent_hold,
-    output wire                 replay_hold,
-    output wire                 scrub_hold
+    output wire [   REQ_DEPTH-1:0] urgent_entry,
+    output wire [       SET_W-1:0] urgent_set,
+    output wire [`CHX_AGENT_W-1:0] urgent_agent,
+    output wire                    urgent_promise,
+    output reg  [   REQ_DEPTH-1:0] urgent_hold,
+    output wire                    replay_hold,
+    output wire                    scrub_hold
 );
 
   localparam IDX_W = $clog2(REQ_DEPTH);
@@ -89,52 +91,35 @@ module chx_ingress_urgent #(
     end
   end
 
-  // urgent entry, one-hot
+  // urgent entry, one-hot, cleared when it leaves the buffer
   reg [REQ_DEPTH-1:0] urgent_reg;
   reg [IDX_W-1:0] urgent_pointer_reg;
   reg bank_started_reg;
   reg scrub_used_reg;
 
-  // its fields, read from the buffer through the one-hot register
-  reg [`CHX_BANK_W-1:0] urgent_bank;
-  reg [`CHX_AGENT_W-1:0] urgent_agent;
-  reg urgent_snoop;
-  reg urgent_read;
-  reg urgent_copyback;
-
-  // The register keeps an entry that left the buffer for one more cycle, so that the late pick does
-  // not reach it. Only an entry still in the buffer counts as urgent. Whether it is a resend is
-  // kept from its choice, because the grant counts arrive late and the promise feeds every bound.
-  wire [REQ_DEPTH-1:0] urgent_live = urgent_reg & entry_valid;
+  // Its fields are loaded at its choice, because a select through the one-hot register would sit
+  // in front of every hold. They stay valid while it is urgent, since a buffer entry is written
+  // only while free. Whether it is a resend is kept too, so the grant counts stay off the promise.
+  reg [SET_W-1:0] urgent_set_reg;
+  reg [`CHX_AGENT_W-1:0] urgent_agent_reg;
+  reg urgent_snoop_reg;
+  reg urgent_read_reg;
+  reg urgent_copyback_reg;
   reg urgent_resend_reg;
 
-  always @* begin
-    urgent_bank     = {`CHX_BANK_W{1'b0}};
-    urgent_agent    = {`CHX_AGENT_W{1'b0}};
-    urgent_snoop    = 1'b0;
-    urgent_read     = 1'b0;
-    urgent_copyback = 1'b0;
-    for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
-      urgent_bank = urgent_bank
-                  | ({`CHX_BANK_W{urgent_live[entry]}} & entry_set[entry*SET_W+:`CHX_BANK_W]);
-      urgent_agent = urgent_agent
-          | ({`CHX_AGENT_W{urgent_live[entry]}} & entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W]);
-      urgent_snoop = urgent_snoop | urgent_live[entry] & needs_snoop[entry];
-      urgent_read = urgent_read | urgent_live[entry] & needs_read[entry];
-      urgent_copyback = urgent_copyback | urgent_live[entry] & entry_copyback[entry];
-    end
-  end
-
-  wire urgent_any = |urgent_live;
+  wire urgent_any = |urgent_reg;
+  wire [`CHX_BANK_W-1:0] urgent_bank = urgent_set_reg[`CHX_BANK_W-1:0];
+  wire urgent_snoop = urgent_any & urgent_snoop_reg;
+  wire urgent_read = urgent_any & urgent_read_reg;
+  wire urgent_resend = urgent_any & urgent_resend_reg;
 
   // A first send or Comp FAULT request holds a tracker from its first urgent cycle. A resend
   // already holds the one its grant promised.
-  wire urgent_resend = urgent_resend_reg;
-  assign urgent_promise = urgent_any & ~urgent_resend;
+  assign urgent_promise = urgent_any & ~urgent_resend_reg;
 
   // Bank hold, from the first cycle in which the urgent request's reservation can be made until it
   // leaves. The early rooms leave out this cycle's returns, so no port signal gates the pick.
-  wire reserve_early = (~urgent_snoop | snoop_early) & (~urgent_read | read_early);
+  wire reserve_early = (~urgent_snoop_reg | snoop_early) & (~urgent_read_reg | read_early);
   wire bank_hold = urgent_any & (bank_started_reg | reserve_early);
   wire scrub_here = scrub_bank == urgent_bank;
 
@@ -192,20 +177,57 @@ module chx_ingress_urgent #(
     end
   end
 
-  // An entry chosen in the cycle it issues is never live, and the pointer still moves past it.
+  // fields of the chosen entry
+  reg [SET_W-1:0] chosen_set;
+  reg [`CHX_AGENT_W-1:0] chosen_agent;
+
+  always @* begin
+    chosen_set   = {SET_W{1'b0}};
+    chosen_agent = {`CHX_AGENT_W{1'b0}};
+    for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
+      chosen_set = chosen_set | ({SET_W{chosen[entry]}} & entry_set[entry*SET_W+:SET_W]);
+      chosen_agent = chosen_agent
+          | ({`CHX_AGENT_W{chosen[entry]}} & entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W]);
+    end
+  end
+
+  // An entry chosen in the cycle it issues is never urgent, and the pointer still moves past it.
   always @(posedge clk) begin
     if (!rst_n) begin
       urgent_reg         <= {REQ_DEPTH{1'b0}};
       urgent_pointer_reg <= {IDX_W{1'b0}};
-      urgent_resend_reg  <= 1'b0;
     end else if (!urgent_any) begin
-      urgent_reg <= chosen;
-      urgent_resend_reg <= |(chosen & entry_promise);
+      urgent_reg <= chosen & ~leaving;
       if (|ready) urgent_pointer_reg <= chosen_index + 1'b1;
+    end else begin
+      urgent_reg <= urgent_reg & ~leaving;
     end
   end
 
-  assign urgent_entry = urgent_live;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_snoop_reg    <= 1'b0;
+      urgent_read_reg     <= 1'b0;
+      urgent_copyback_reg <= 1'b0;
+      urgent_resend_reg   <= 1'b0;
+    end else if (!urgent_any) begin
+      urgent_snoop_reg    <= |(chosen & needs_snoop);
+      urgent_read_reg     <= |(chosen & needs_read);
+      urgent_copyback_reg <= |(chosen & entry_copyback);
+      urgent_resend_reg   <= |(chosen & entry_promise);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!urgent_any) begin
+      urgent_set_reg   <= chosen_set;
+      urgent_agent_reg <= chosen_agent;
+    end
+  end
+
+  assign urgent_entry = urgent_reg;
+  assign urgent_set   = urgent_set_reg;
+  assign urgent_agent = urgent_agent_reg;
 
   // Entries held back: the urgent bank once its hold has started, the last unit of a room the
   // urgent request needs, the first sends and Comp FAULT requests of a tight choice cycle, and the
@@ -219,9 +241,9 @@ module chx_ingress_urgent #(
       bank_match = entry_set[entry*SET_W+:`CHX_BANK_W] == urgent_bank;
       room_match = needs_snoop[entry] & snoop_short | needs_read[entry] & read_short;
       grant_match = urgent_resend & entry_promise[entry]
-                  & (entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W] == urgent_agent)
-                  & (entry_copyback[entry] == urgent_copyback);
-      urgent_hold[entry] = ~urgent_live[entry] & (bank_hold & bank_match | room_match | grant_match)
+                  & (entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W] == urgent_agent_reg)
+                  & (entry_copyback[entry] == urgent_copyback_reg);
+      urgent_hold[entry] = ~urgent_reg[entry] & (bank_hold & bank_match | room_match | grant_match)
                          | choice_hold & ~entry_promise[entry];
     end
   end
