@@ -209,8 +209,13 @@ module chx_ingress #(
   wire [   REQ_DEPTH-1:0] urgent_entry;
   wire [       SET_W-1:0] urgent_set;
   wire [`CHX_AGENT_W-1:0] urgent_agent;
+  wire                    urgent_snoop;
+  wire                    urgent_read;
+  wire                    urgent_resend;
+  wire                    urgent_copyback;
   wire                    urgent_promise;
   wire [   REQ_DEPTH-1:0] urgent_hold;
+  wire                    choice_hold;
   wire                    replay_hold;
   wire                    scrub_hold;
 
@@ -289,7 +294,10 @@ module chx_ingress #(
   reg [REQ_DEPTH-1:0] older_held;
   reg [REQ_DEPTH-1:0] path_ok;
   reg [REQ_DEPTH-1:0] admit;
+  // the candidates that can issue, rooms included, for the checker
+  // verilator lint_off UNUSEDSIGNAL
   reg [REQ_DEPTH-1:0] issue_base;
+  // verilator lint_on UNUSEDSIGNAL
   reg [REQ_DEPTH-1:0] needs_snoop;
   reg [REQ_DEPTH-1:0] needs_read;
   reg [REQ_DEPTH-1:0] refuse;
@@ -343,6 +351,9 @@ module chx_ingress #(
   reg [`CHX_AGENT_W-1:0] check_agent;
   reg check_class;
   reg [REQ_DEPTH-1:0] count_step;
+  reg [REQ_DEPTH-1:0] issue_ready;
+  reg [REQ_DEPTH-1:0] admit_general;
+  reg [REQ_DEPTH-1:0] admit_copyback;
 
   always @* begin
     agent_refuse = {(2 * SOURCES) {1'b0}};
@@ -357,7 +368,15 @@ module chx_ingress #(
                    | (entry_bad[entry] ? room_error : (uses_promise[entry] | room[check_class]));
 
       issue_base[entry] = sweep_done_reg & (~scrub_first | urgent_entry[entry]) & candidate[entry]
-                        & admit[entry] & path_ok[entry] & ~urgent_hold[entry];
+                        & admit[entry] & path_ok[entry] & ~urgent_hold[entry]
+                        & ~(choice_hold & ~uses_promise[entry]);
+
+      // the same without the admission rooms and the urgent entry, for the pick
+      issue_ready[entry] = sweep_done_reg & ~scrub_first & candidate[entry] & path_ok[entry]
+                         & ~urgent_hold[entry] & ~urgent_entry[entry];
+      admit_general[entry] = ~entry_bad[entry] & ~uses_promise[entry] & ~check_class;
+      admit_copyback[entry] = ~entry_bad[entry] & ~uses_promise[entry] & check_class;
+
       count_step[entry] = sweep_done_reg & candidate[entry] & admit[entry]
                         & (~needs_snoop[entry] | snoop_ok) & (~needs_read[entry] | read_ok);
       refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
@@ -379,14 +398,21 @@ module chx_ingress #(
     end
   endgenerate
 
+  // The urgent entry can issue whenever its set is clear, as it holds its own tracker.
+  wire urgent_path = path_clear(
+      urgent_set, ring_valid_reg[RING-1], ring_bank_reg[RING-1], ring_valid_reg[0], last_set_reg
+  );
+  wire urgent_ready = sweep_done_reg & urgent_path & |(urgent_entry & candidate);
+  wire [2:0] room_ok = {room_error, room} & {3{~choice_hold}};
+
   // issue pick
-  reg  [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agents;
-  reg  [       REQ_DEPTH*SET_W-1:0] entry_sets;
-  wire                              pick_any;
-  wire [             REQ_DEPTH-1:0] pick_select;
-  wire [                 SET_W-1:0] pick_set;
-  wire                              pick_snoop;
-  wire                              pick_read;
+  reg [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agents;
+  reg [REQ_DEPTH*SET_W-1:0] entry_sets;
+  wire pick_any;
+  wire [REQ_DEPTH-1:0] pick_select;
+  wire [SET_W-1:0] pick_set;
+  wire pick_snoop;
+  wire pick_read;
 
   always @* begin
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
@@ -400,31 +426,41 @@ module chx_ingress #(
       .REQ_DEPTH(REQ_DEPTH),
       .SOURCES  (SOURCES)
   ) u_pick (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .issue_base    (issue_base),
-      .needs_snoop   (needs_snoop),
-      .needs_read    (needs_read),
-      .entry_agent   (entry_agents),
-      .entry_set     (entry_sets),
-      .entry_promise (uses_promise),
-      .entry_copyback(buf_copyback),
-      .urgent_entry  (urgent_entry),
-      .urgent_set    (urgent_set),
-      .urgent_agent  (urgent_agent),
-      .variant_replay(variant_replay),
-      .replay_hold   (replay_hold),
-      .snoop_ok      (snoop_ok),
-      .read_ok       (read_ok),
-      .replay_go     (replay_go),
-      .pick_any      (pick_any),
-      .pick_select   (pick_select),
-      .pick_onehot   (pick_onehot),
-      .pick_promise  (pick_promise),
-      .pick_copyback (pick_copyback),
-      .pick_snoop    (pick_snoop),
-      .pick_read     (pick_read),
-      .pick_set      (pick_set)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue_ready    (issue_ready),
+      .admit_now      (uses_promise),
+      .admit_general  (admit_general),
+      .admit_copyback (admit_copyback),
+      .admit_error    (entry_bad),
+      .room_ok        (room_ok),
+      .needs_snoop    (needs_snoop),
+      .needs_read     (needs_read),
+      .entry_agent    (entry_agents),
+      .entry_set      (entry_sets),
+      .entry_promise  (uses_promise),
+      .entry_copyback (buf_copyback),
+      .urgent_entry   (urgent_entry),
+      .urgent_ready   (urgent_ready),
+      .urgent_snoop   (urgent_snoop),
+      .urgent_read    (urgent_read),
+      .urgent_resend  (urgent_resend),
+      .urgent_copyback(urgent_copyback),
+      .urgent_set     (urgent_set),
+      .urgent_agent   (urgent_agent),
+      .variant_replay (variant_replay),
+      .replay_hold    (replay_hold),
+      .snoop_ok       (snoop_ok),
+      .read_ok        (read_ok),
+      .replay_go      (replay_go),
+      .pick_any       (pick_any),
+      .pick_select    (pick_select),
+      .pick_onehot    (pick_onehot),
+      .pick_promise   (pick_promise),
+      .pick_copyback  (pick_copyback),
+      .pick_snoop     (pick_snoop),
+      .pick_read      (pick_read),
+      .pick_set       (pick_set)
   );
 
   // The retried entry is the refused one of the picked agent and class. We select it with a
@@ -491,38 +527,43 @@ module chx_ingress #(
       .REQ_DEPTH(REQ_DEPTH),
       .DUE      (DUE)
   ) u_urgent (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .candidate     (candidate),
-      .entry_set     (entry_sets),
-      .entry_agent   (entry_agents),
-      .needs_snoop   (needs_snoop),
-      .needs_read    (needs_read),
-      .entry_promise (uses_promise),
-      .entry_bad     (entry_bad),
-      .entry_copyback(buf_copyback),
-      .count_step    (count_step),
-      .written       (written),
-      .leaving       (leaving),
-      .spare_one     (spare_one),
-      .spare_two     (spare_two),
-      .snoop_early   (snp_room_early & ~snp_age_hold),
-      .read_early    (rd_room_early & ~rd_age_hold),
-      .snoop_two     (snp_room_two),
-      .read_two      (rd_room_two),
-      .replay_bank   (rpl_req[BANK_LSB+:`CHX_BANK_W]),
-      .replay_snoop  (replay_snoop),
-      .replay_read   (replay_read),
-      .scrub_waited  (scrub_waited),
-      .scrub_bank    (scrub_set[`CHX_BANK_W-1:0]),
-      .scrub_go      (scrub_go),
-      .urgent_entry  (urgent_entry),
-      .urgent_set    (urgent_set),
-      .urgent_agent  (urgent_agent),
-      .urgent_promise(urgent_promise),
-      .urgent_hold   (urgent_hold),
-      .replay_hold   (replay_hold),
-      .scrub_hold    (scrub_hold)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .candidate      (candidate),
+      .entry_set      (entry_sets),
+      .entry_agent    (entry_agents),
+      .needs_snoop    (needs_snoop),
+      .needs_read     (needs_read),
+      .entry_promise  (uses_promise),
+      .entry_bad      (entry_bad),
+      .entry_copyback (buf_copyback),
+      .count_step     (count_step),
+      .written        (written),
+      .leaving        (leaving),
+      .spare_one      (spare_one),
+      .spare_two      (spare_two),
+      .snoop_early    (snp_room_early & ~snp_age_hold),
+      .read_early     (rd_room_early & ~rd_age_hold),
+      .snoop_two      (snp_room_two),
+      .read_two       (rd_room_two),
+      .replay_bank    (rpl_req[BANK_LSB+:`CHX_BANK_W]),
+      .replay_snoop   (replay_snoop),
+      .replay_read    (replay_read),
+      .scrub_waited   (scrub_waited),
+      .scrub_bank     (scrub_set[`CHX_BANK_W-1:0]),
+      .scrub_go       (scrub_go),
+      .urgent_entry   (urgent_entry),
+      .urgent_set     (urgent_set),
+      .urgent_agent   (urgent_agent),
+      .urgent_snoop   (urgent_snoop),
+      .urgent_read    (urgent_read),
+      .urgent_resend  (urgent_resend),
+      .urgent_copyback(urgent_copyback),
+      .urgent_promise (urgent_promise),
+      .urgent_hold    (urgent_hold),
+      .choice_hold    (choice_hold),
+      .replay_hold    (replay_hold),
+      .scrub_hold     (scrub_hold)
   );
 
   // scrub step in a slot that no request or replay uses

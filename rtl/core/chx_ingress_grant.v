@@ -248,8 +248,18 @@ module chx_ingress_grant #(
   wire [COUNT_W-1:0] out_general = owed_total_reg[0][COUNT_W-1:0] + promised_reg[0];
   wire [COUNT_W-1:0] out_copyback = owed_total_reg[1][COUNT_W-1:0] + promised_reg[1];
   assign retry_room = {out_copyback < RETRY_LIMIT, out_general < RETRY_LIMIT};
-  wire [NEED_W-1:0] bound_error = promised_wide + BOUND_ERROR + {{(NEED_W - 1) {1'b0}}, grant_fire};
-  wire room_error_own = free_wide > bound_error;
+  // The grant only selects among compares with the idle bound, because an adder behind it would
+  // put the grant in front of the admission rooms and the urgent choice.
+  localparam [NEED_W-1:0] TWO = 2;
+  localparam [NEED_W-1:0] THREE = 3;
+  wire [NEED_W-1:0] bound_error = promised_wide + BOUND_ERROR;
+  wire [3:0] above_error = {
+    free_wide > bound_error + THREE,
+    free_wide > bound_error + TWO,
+    free_wide > bound_error + one_wide,
+    free_wide > bound_error
+  };
+  wire room_error_own = grant_fire ? above_error[1] : above_error[0];
 
   // While the hold lasts, a request that ends with Comp FAULT needs available above the general
   // reserves after this cycle's grant. A stream of them could otherwise keep the due grant out.
@@ -259,7 +269,6 @@ module chx_ingress_grant #(
 
   // Margins above each bound, after this cycle's grant, for the choice of the urgent request. One
   // to spare lets an eviction decide in the same cycle, and two let a first send issue as well.
-  localparam [NEED_W-1:0] TWO = 2;
   wire margin_general_one = grant_fire ? (free_wide > bound_general_grant + one_wide)
                                        : (free_wide > bound_general_idle + one_wide);
   wire margin_general_two = grant_fire ? (free_wide > bound_general_grant + TWO)
@@ -275,18 +284,18 @@ module chx_ingress_grant #(
   wire margin_fault_two = grant_fire ? (free_wide > bound_fault + TWO + one_wide)
                                      : (free_wide > bound_fault + TWO);
   assign spare_one = {
-    hold ? margin_fault_one : (free_wide > bound_error + one_wide),
+    hold ? margin_fault_one : (grant_fire ? above_error[2] : above_error[1]),
     hold ? margin_general_one : margin_copyback_one,
     margin_general_one
   };
   assign spare_two = {
-    hold ? margin_fault_two : (free_wide > bound_error + TWO),
+    hold ? margin_fault_two : (grant_fire ? above_error[3] : above_error[2]),
     hold ? margin_general_two : margin_copyback_two,
     margin_general_two
   };
 
   // An eviction in stage D may not take a tracker that a PCrdGrant or the urgent request holds.
-  assign ev_room = free_wide > promised_wide + BOUND_ERROR;
+  assign ev_room = above_error[0];
 
   // grants in hand of each agent and class
   assign granted = granted_now;

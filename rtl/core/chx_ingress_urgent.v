@@ -53,8 +53,13 @@ module chx_ingress_urgent #(
     output wire [   REQ_DEPTH-1:0] urgent_entry,
     output wire [       SET_W-1:0] urgent_set,
     output wire [`CHX_AGENT_W-1:0] urgent_agent,
+    output wire                    urgent_snoop,
+    output wire                    urgent_read,
+    output wire                    urgent_resend,
+    output wire                    urgent_copyback,
     output wire                    urgent_promise,
     output reg  [   REQ_DEPTH-1:0] urgent_hold,
+    output wire                    choice_hold,
     output wire                    replay_hold,
     output wire                    scrub_hold
 );
@@ -109,9 +114,10 @@ module chx_ingress_urgent #(
 
   wire urgent_any = |urgent_reg;
   wire [`CHX_BANK_W-1:0] urgent_bank = urgent_set_reg[`CHX_BANK_W-1:0];
-  wire urgent_snoop = urgent_any & urgent_snoop_reg;
-  wire urgent_read = urgent_any & urgent_read_reg;
-  wire urgent_resend = urgent_any & urgent_resend_reg;
+  assign urgent_snoop = urgent_any & urgent_snoop_reg;
+  assign urgent_read = urgent_any & urgent_read_reg;
+  assign urgent_resend = urgent_any & urgent_resend_reg;
+  assign urgent_copyback = urgent_any & urgent_copyback_reg;
 
   // A first send or Comp FAULT request holds a tracker from its first urgent cycle. A resend
   // already holds the one its grant promised.
@@ -159,7 +165,7 @@ module chx_ingress_urgent #(
   // With less than two to spare, no first send and no Comp FAULT request issues in the choice
   // cycle, the chosen one included. We test each kind that has a due entry rather than the chosen
   // entry, which is known later, and hold a cycle too often at worst.
-  wire choice_hold = ~urgent_any & |(due_kind & spare_one & ~spare_two);
+  assign choice_hold = ~urgent_any & |(due_kind & spare_one & ~spare_two);
 
   wire [REQ_DEPTH-1:0] ready_upper = ready & ({REQ_DEPTH{1'b1}} << urgent_pointer_reg);
   wire [REQ_DEPTH-1:0] ready_pool = (|ready_upper) ? ready_upper : ready;
@@ -230,8 +236,9 @@ module chx_ingress_urgent #(
   assign urgent_agent = urgent_agent_reg;
 
   // Entries held back: the urgent bank once its hold has started, the last unit of a room the
-  // urgent request needs, the first sends and Comp FAULT requests of a tight choice cycle, and the
-  // other resends of an urgent resend's agent and class, which could otherwise spend its grant.
+  // urgent request needs, and the other resends of an urgent resend's agent and class, which could
+  // otherwise spend its grant. The first sends and Comp FAULT requests of a tight choice cycle are
+  // held by choice_hold, which arrives late and joins the admission rooms in the pick.
   reg bank_match;
   reg room_match;
   reg grant_match;
@@ -243,8 +250,7 @@ module chx_ingress_urgent #(
       grant_match = urgent_resend & entry_promise[entry]
                   & (entry_agent[entry*`CHX_AGENT_W+:`CHX_AGENT_W] == urgent_agent_reg)
                   & (entry_copyback[entry] == urgent_copyback_reg);
-      urgent_hold[entry] = ~urgent_reg[entry] & (bank_hold & bank_match | room_match | grant_match)
-                         | choice_hold & ~entry_promise[entry];
+      urgent_hold[entry] = ~urgent_reg[entry] & (bank_hold & bank_match | room_match | grant_match);
     end
   end
 
