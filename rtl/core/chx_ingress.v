@@ -294,13 +294,13 @@ module chx_ingress #(
   reg [REQ_DEPTH-1:0] older_held;
   reg [REQ_DEPTH-1:0] path_ok;
   reg [REQ_DEPTH-1:0] admit;
-  // the candidates that can issue, rooms included, for the checker
+  // the candidates that can issue and those refused, rooms included, for the checker
   // verilator lint_off UNUSEDSIGNAL
   reg [REQ_DEPTH-1:0] issue_base;
+  reg [REQ_DEPTH-1:0] refuse;
   // verilator lint_on UNUSEDSIGNAL
   reg [REQ_DEPTH-1:0] needs_snoop;
   reg [REQ_DEPTH-1:0] needs_read;
-  reg [REQ_DEPTH-1:0] refuse;
   reg [REQ_DEPTH-1:0] hold;
   reg [REQ_DEPTH-1:0] candidate;
   reg [REQ_DEPTH-1:0] uses_promise;
@@ -354,9 +354,11 @@ module chx_ingress #(
   reg [REQ_DEPTH-1:0] issue_ready;
   reg [REQ_DEPTH-1:0] admit_general;
   reg [REQ_DEPTH-1:0] admit_copyback;
+  reg [REQ_DEPTH-1:0] refuse_early;
+  reg [2*SOURCES-1:0] refuse_agents;
 
   always @* begin
-    agent_refuse = {(2 * SOURCES) {1'b0}};
+    refuse_agents = {(2 * SOURCES) {1'b0}};
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
       check_agent = buf_req_reg[entry][`CHX_REQ_SRCID];
       check_class = buf_copyback[entry];
@@ -379,11 +381,33 @@ module chx_ingress #(
 
       count_step[entry] = sweep_done_reg & candidate[entry] & admit[entry]
                         & (~needs_snoop[entry] | snoop_ok) & (~needs_read[entry] | read_ok);
-      refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
-                    & retry_room[check_class];
+      refuse_early[entry] = sweep_done_reg & candidate[entry] & ~urgent_entry[entry]
+                          & ~uses_promise[entry] & ~entry_bad[entry] & retry_room[check_class];
+      refuse[entry] = refuse_early[entry] & ~room[check_class];
       hold[entry] = sweep_done_reg & head[entry] & ~entry_bad[entry] & ~uses_promise[entry]
                   & (older_held[entry] | ~admit[entry] & ~retry_room[check_class]);
-      if (refuse[entry]) agent_refuse[2*check_agent+check_class] = 1'b1;
+      if (refuse_early[entry]) refuse_agents[2*check_agent+check_class] = 1'b1;
+    end
+  end
+
+  // The admission rooms arrive late, so they gate the agents that could refuse rather than each
+  // entry.
+  always @* begin
+    for (shift = 0; shift < SOURCES; shift = shift + 1) begin
+      agent_refuse[2*shift]   = refuse_agents[2*shift] & ~room[0];
+      agent_refuse[2*shift+1] = refuse_agents[2*shift+1] & ~room[1];
+    end
+  end
+
+  // bit column of row: entry column is above entry row and from the same agent
+  reg [REQ_DEPTH*REQ_DEPTH-1:0] same_agent_higher;
+
+  always @* begin
+    for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
+      for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
+        same_agent_higher[entry*REQ_DEPTH+slot] = (slot > entry)
+            && (buf_req_reg[slot][`CHX_REQ_SRCID] == buf_req_reg[entry][`CHX_REQ_SRCID]);
+      end
     end
   end
 
@@ -426,58 +450,60 @@ module chx_ingress #(
       .REQ_DEPTH(REQ_DEPTH),
       .SOURCES  (SOURCES)
   ) u_pick (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .issue_ready    (issue_ready),
-      .admit_now      (uses_promise),
-      .admit_general  (admit_general),
-      .admit_copyback (admit_copyback),
-      .admit_error    (entry_bad),
-      .room_ok        (room_ok),
-      .needs_snoop    (needs_snoop),
-      .needs_read     (needs_read),
-      .entry_agent    (entry_agents),
-      .entry_set      (entry_sets),
-      .entry_promise  (uses_promise),
-      .entry_copyback (buf_copyback),
-      .urgent_entry   (urgent_entry),
-      .urgent_ready   (urgent_ready),
-      .urgent_snoop   (urgent_snoop),
-      .urgent_read    (urgent_read),
-      .urgent_resend  (urgent_resend),
-      .urgent_copyback(urgent_copyback),
-      .urgent_set     (urgent_set),
-      .urgent_agent   (urgent_agent),
-      .variant_replay (variant_replay),
-      .replay_hold    (replay_hold),
-      .snoop_ok       (snoop_ok),
-      .read_ok        (read_ok),
-      .replay_go      (replay_go),
-      .pick_any       (pick_any),
-      .pick_select    (pick_select),
-      .pick_onehot    (pick_onehot),
-      .pick_promise   (pick_promise),
-      .pick_copyback  (pick_copyback),
-      .pick_snoop     (pick_snoop),
-      .pick_read      (pick_read),
-      .pick_set       (pick_set)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue_ready      (issue_ready),
+      .admit_now        (uses_promise),
+      .admit_general    (admit_general),
+      .admit_copyback   (admit_copyback),
+      .admit_error      (entry_bad),
+      .room_ok          (room_ok),
+      .needs_snoop      (needs_snoop),
+      .needs_read       (needs_read),
+      .entry_agent      (entry_agents),
+      .entry_set        (entry_sets),
+      .entry_promise    (uses_promise),
+      .entry_copyback   (buf_copyback),
+      .urgent_entry     (urgent_entry),
+      .urgent_ready     (urgent_ready),
+      .urgent_snoop     (urgent_snoop),
+      .urgent_read      (urgent_read),
+      .urgent_resend    (urgent_resend),
+      .urgent_copyback  (urgent_copyback),
+      .urgent_set       (urgent_set),
+      .urgent_agent     (urgent_agent),
+      .same_agent_higher(same_agent_higher),
+      .variant_replay   (variant_replay),
+      .replay_hold      (replay_hold),
+      .snoop_ok         (snoop_ok),
+      .read_ok          (read_ok),
+      .replay_go        (replay_go),
+      .pick_any         (pick_any),
+      .pick_select      (pick_select),
+      .pick_onehot      (pick_onehot),
+      .pick_promise     (pick_promise),
+      .pick_copyback    (pick_copyback),
+      .pick_snoop       (pick_snoop),
+      .pick_read        (pick_read),
+      .pick_set         (pick_set)
   );
 
-  // The retried entry is the refused one of the picked agent and class. We select it with a
-  // one-hot mask, because the retry pick ends late in the cycle.
-  reg [REQ_DEPTH-1:0] retry_match;
+  // The retried entry is the refused one of the picked agent and class, the highest if there are
+  // two. We select it with a one-hot mask, because the retry pick ends late in the cycle. Each
+  // entry knows ahead of the pick whether it is the highest that could be refused for its agent
+  // and class, and the rooms need not be applied again, as a picked class has none.
+  reg [REQ_DEPTH-1:0] retry_top;
   reg [REQ_DEPTH-1:0] retry_select;
-  reg [REQ_DEPTH-1:0] retry_higher;
   reg [`CHX_TXNID_W-1:0] retry_txnid_or;
 
   always @* begin
-    retry_higher   = {REQ_DEPTH{1'b0}};
     retry_txnid_or = {`CHX_TXNID_W{1'b0}};
-    for (slot = REQ_DEPTH - 1; slot >= 0; slot = slot - 1) begin
-      retry_match[slot] = refuse[slot] & retry_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]]
-                        & (buf_copyback[slot] == retry_copyback);
-      retry_select[slot] = retry_match[slot] & ~|retry_higher;
-      retry_higher[slot] = retry_match[slot];
+    for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
+      retry_top[slot] = refuse_early[slot] & ~|(refuse_early
+          & same_agent_higher[slot*REQ_DEPTH+:REQ_DEPTH]
+          & (buf_copyback[slot] ? buf_copyback : ~buf_copyback));
+      retry_select[slot] = retry_top[slot] & retry_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]]
+                         & (buf_copyback[slot] == retry_copyback);
       retry_txnid_or = retry_txnid_or
                      | ({`CHX_TXNID_W{retry_select[slot]}} & buf_req_reg[slot][`CHX_REQ_TXNID]);
     end

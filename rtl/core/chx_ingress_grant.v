@@ -141,8 +141,7 @@ module chx_ingress_grant #(
   // from the low bits of those counts only.
   wire [NEED_W-1:0] free_wide = {{(NEED_W - TRK_W - 1) {1'b0}}, trk_free_count};
   wire [NEED_W-1:0] promised_wide = {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[0][LIMIT_W-1:0]}
-                                  + {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[1][LIMIT_W-1:0]}
-                                  + {{(NEED_W - 1) {1'b0}}, urgent_promise};
+                                  + {{(NEED_W - LIMIT_W) {1'b0}}, promised_reg[1][LIMIT_W-1:0]};
   wire [NEED_W-1:0] owed_general_now = {
     {(NEED_W - LIMIT_W) {1'b0}}, owed_total_reg[0][LIMIT_W-1:0]
   };
@@ -159,6 +158,15 @@ module chx_ingress_grant #(
     input [NEED_W-1:0] count;
     begin
       capped = (count > RETRY_ROOM) ? RETRY_ROOM : count;
+    end
+  endfunction
+
+  // Whether the urgent request holds a tracker is known later than the registered counts, so it
+  // selects between compares with and without that tracker rather than entering the bounds.
+  function above;
+    input [NEED_W-1:0] bound;
+    begin
+      above = urgent_promise ? (free_wide > bound + one_wide) : (free_wide > bound);
     end
   endfunction
 
@@ -186,9 +194,9 @@ module chx_ingress_grant #(
   wire hold = general_due & reb_idle;
 
   wire [1:0] owed_any = {|owed_copyback, |owed_general};
-  wire above_general = free_wide > promised_wide + BOUND_GENERAL;
+  wire above_general = above(promised_wide + BOUND_GENERAL);
   wire [1:0] grant_ready = {
-    owed_any[1] & ~hold & (free_wide > promised_wide + BOUND_COPYBACK), owed_any[0] & above_general
+    owed_any[1] & ~hold & above(promised_wide + BOUND_COPYBACK), owed_any[0] & above_general
   };
   wire grant_slot = sweep_done & (rsp_count_reg != RSPQ_FULL);
   wire grant_fire = grant_slot & (|grant_ready);
@@ -233,11 +241,14 @@ module chx_ingress_grant #(
   // Admission of a first send, counted after this cycle's grant. Owed retries count as taken,
   // so a new request gets a tracker only when every owed retry of its class can still be granted
   // after it. A general request also leaves room for the owed copy-backs.
-  wire room_general = grant_fire ? (free_wide > bound_general_grant)
-                                 : (free_wide > bound_general_idle);
-  wire room_copyback_own = ~grant_fire ? (free_wide > bound_copyback_idle)
-                         : grant_class ? (free_wide > bound_copyback_same)
-                                       : (free_wide > bound_copyback_other);
+  wire room_general = grant_fire ? above(bound_general_grant) : above(bound_general_idle);
+  wire room_copyback_own = ~grant_fire ? above(
+      bound_copyback_idle
+  ) : grant_class ? above(
+      bound_copyback_same
+  ) : above(
+      bound_copyback_other
+  );
   wire room_copyback = hold ? room_general : room_copyback_own;
   assign room = {room_copyback, room_general};
 
@@ -254,35 +265,51 @@ module chx_ingress_grant #(
   localparam [NEED_W-1:0] THREE = 3;
   wire [NEED_W-1:0] bound_error = promised_wide + BOUND_ERROR;
   wire [3:0] above_error = {
-    free_wide > bound_error + THREE,
-    free_wide > bound_error + TWO,
-    free_wide > bound_error + one_wide,
-    free_wide > bound_error
+    above(bound_error + THREE),
+    above(bound_error + TWO),
+    above(bound_error + one_wide),
+    above(bound_error)
   };
   wire room_error_own = grant_fire ? above_error[1] : above_error[0];
 
   // While the hold lasts, a request that ends with Comp FAULT needs available above the general
   // reserves after this cycle's grant. A stream of them could otherwise keep the due grant out.
   wire [NEED_W-1:0] bound_fault = promised_wide + BOUND_GENERAL;
-  wire room_fault = grant_fire ? (free_wide > bound_fault + one_wide) : above_general;
+  wire room_fault = grant_fire ? above(bound_fault + one_wide) : above_general;
   assign room_error = hold ? room_fault : room_error_own;
 
   // Margins above each bound, after this cycle's grant, for the choice of the urgent request. One
   // to spare lets an eviction decide in the same cycle, and two let a first send issue as well.
-  wire margin_general_one = grant_fire ? (free_wide > bound_general_grant + one_wide)
-                                       : (free_wide > bound_general_idle + one_wide);
-  wire margin_general_two = grant_fire ? (free_wide > bound_general_grant + TWO)
-                                       : (free_wide > bound_general_idle + TWO);
-  wire margin_copyback_one = ~grant_fire ? (free_wide > bound_copyback_idle + one_wide)
-                           : grant_class ? (free_wide > bound_copyback_same + one_wide)
-                                         : (free_wide > bound_copyback_other + one_wide);
-  wire margin_copyback_two = ~grant_fire ? (free_wide > bound_copyback_idle + TWO)
-                           : grant_class ? (free_wide > bound_copyback_same + TWO)
-                                         : (free_wide > bound_copyback_other + TWO);
-  wire margin_fault_one = grant_fire ? (free_wide > bound_fault + TWO)
-                                     : (free_wide > bound_fault + one_wide);
-  wire margin_fault_two = grant_fire ? (free_wide > bound_fault + TWO + one_wide)
-                                     : (free_wide > bound_fault + TWO);
+  wire margin_general_one = grant_fire ? above(
+      bound_general_grant + one_wide
+  ) : above(
+      bound_general_idle + one_wide
+  );
+  wire margin_general_two = grant_fire ? above(
+      bound_general_grant + TWO
+  ) : above(
+      bound_general_idle + TWO
+  );
+  wire margin_copyback_one = ~grant_fire ? above(
+      bound_copyback_idle + one_wide
+  ) : grant_class ? above(
+      bound_copyback_same + one_wide
+  ) : above(
+      bound_copyback_other + one_wide
+  );
+  wire margin_copyback_two = ~grant_fire ? above(
+      bound_copyback_idle + TWO
+  ) : grant_class ? above(
+      bound_copyback_same + TWO
+  ) : above(
+      bound_copyback_other + TWO
+  );
+  wire margin_fault_one = grant_fire ? above(bound_fault + TWO) : above(bound_fault + one_wide);
+  wire margin_fault_two = grant_fire ? above(
+      bound_fault + TWO + one_wide
+  ) : above(
+      bound_fault + TWO
+  );
   assign spare_one = {
     hold ? margin_fault_one : (grant_fire ? above_error[2] : above_error[1]),
     hold ? margin_general_one : margin_copyback_one,

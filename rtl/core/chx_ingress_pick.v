@@ -38,6 +38,9 @@ module chx_ingress_pick #(
     input wire [                 SET_W-1:0] urgent_set,
     input wire [          `CHX_AGENT_W-1:0] urgent_agent,
 
+    // bit column of row: entry column is above entry row and from the same agent
+    input wire [REQ_DEPTH*REQ_DEPTH-1:0] same_agent_higher,
+
     // replay ready for each value of the rooms, and the rooms of this cycle
     input wire [3:0] variant_replay,
     input wire       replay_hold,
@@ -140,14 +143,15 @@ module chx_ingress_pick #(
         onehot = (|upper) ? first_upper : first_all;
       end
 
-      // the picked agent's candidate, the highest entry if it has more than one
+      // The picked agent's candidate, the highest entry if it has more than one. Each entry
+      // knows beside the agent pick whether it is the highest of its agent, so the pick only
+      // selects among those.
       always @* begin
-        higher = {REQ_DEPTH{1'b0}};
-        set    = {SET_W{1'b0}};
-        for (index = REQ_DEPTH - 1; index >= 0; index = index - 1) begin
-          match[index] = issue[index] & onehot[entry_agent[index*`CHX_AGENT_W+:`CHX_AGENT_W]];
-          select[index] = match[index] & ~|higher;
-          higher[index] = match[index];
+        set = {SET_W{1'b0}};
+        for (index = 0; index < REQ_DEPTH; index = index + 1) begin
+          higher[index] = |(issue & same_agent_higher[index*REQ_DEPTH+:REQ_DEPTH]);
+          match[index] = issue[index] & ~higher[index];
+          select[index] = match[index] & onehot[entry_agent[index*`CHX_AGENT_W+:`CHX_AGENT_W]];
           set = set | ({SET_W{select[index]}} & entry_set[index*SET_W+:SET_W]);
         end
       end
