@@ -203,7 +203,9 @@ module chx_ingress #(
   wire                    pick_copyback;
   wire [     SOURCES-1:0] pick_onehot;
   reg  [   2*SOURCES-1:0] agent_refuse;
+  // verilator lint_off UNUSEDSIGNAL
   reg  [  `CHX_REQ_W-1:0] pick_req;
+  // verilator lint_on UNUSEDSIGNAL
 
   // urgent request and the holds it places
   wire [   REQ_DEPTH-1:0] urgent_entry;
@@ -434,6 +436,7 @@ module chx_ingress #(
   reg [REQ_DEPTH*SET_W-1:0] entry_sets;
   wire pick_any;
   wire [REQ_DEPTH-1:0] pick_select;
+  wire [REQ_DEPTH-1:0] pick_choice;
   wire [SET_W-1:0] pick_set;
   wire pick_snoop;
   wire pick_read;
@@ -480,6 +483,7 @@ module chx_ingress #(
       .replay_go        (replay_go),
       .pick_any         (pick_any),
       .pick_select      (pick_select),
+      .pick_choice      (pick_choice),
       .pick_onehot      (pick_onehot),
       .pick_promise     (pick_promise),
       .pick_copyback    (pick_copyback),
@@ -524,10 +528,16 @@ module chx_ingress #(
     end
   end
 
+  // The request that stage I sends takes the pick before the replay masks it, because the
+  // replay selects its own request after the buffer select. The checker reads the masked one.
+  reg [`CHX_REQ_W-1:0] choice_req;
+
   always @* begin
-    pick_req = {`CHX_REQ_W{1'b0}};
+    pick_req   = {`CHX_REQ_W{1'b0}};
+    choice_req = {`CHX_REQ_W{1'b0}};
     for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
-      pick_req = pick_req | ({`CHX_REQ_W{pick_select[slot]}} & buf_req_reg[slot]);
+      pick_req   = pick_req | ({`CHX_REQ_W{pick_select[slot]}} & buf_req_reg[slot]);
+      choice_req = choice_req | ({`CHX_REQ_W{pick_choice[slot]}} & buf_req_reg[slot]);
     end
   end
 
@@ -613,13 +623,12 @@ module chx_ingress #(
   };
   wire [`CHX_REQ_W-1:0] walk_req = {{(`CHX_REQ_W - 16 - `CHX_LINE_W) {1'b0}}, walk_line, 16'd0};
   wire walk_go = sweep_go | scrub_go;
-  wire [`CHX_REQ_W-1:0] chosen_req = walk_go ? walk_req : (replay_go ? rpl_req : pick_req);
+  wire [`CHX_REQ_W-1:0] chosen_req = walk_go ? walk_req : (replay_go ? rpl_req : choice_req);
   // The RAM set takes the short way round, the same set as chosen_req whenever a pass issues.
   wire [SET_W-1:0] chosen_set = sweep_go ? sweep_set_reg
                               : replay_go ? rpl_req[BANK_LSB+:SET_W]
                               : pick_any ? pick_set : scrub_set;
   wire [`CHX_SET_W-1:0] chosen_set_full;
-  wire [`CHX_REQ_OP_W-1:0] chosen_opcode = chosen_req[`CHX_REQ_OPCODE];
   wire request_go = replay_go | new_go;
 
   generate
@@ -635,7 +644,14 @@ module chx_ingress #(
                     scrub_go ? `CHX_PASS_SCRUB :
                     replay_go ? `CHX_PASS_REPLAY : `CHX_PASS_NEW;
   assign iss_trk = replay_go ? rpl_trk : trk_alloc_idx;
-  assign iss_class = scrub_go ? `CHX_CLASS_SCRUB : class_of(chosen_opcode);
+  // the class from the pick's own copy-back flag rather than the request select
+  assign iss_class = scrub_go ?
+      `CHX_CLASS_SCRUB
+      : sweep_go ? class_of(
+          walk_req[`CHX_REQ_OPCODE]
+      ) : replay_go ? class_of(
+          rpl_opcode
+      ) : pick_copyback ? `CHX_CLASS_COPYBACK : `CHX_CLASS_GENERAL;
   assign iss_req = chosen_req;
   assign rpl_take = replay_go;
   assign scrub_take = scrub_go;

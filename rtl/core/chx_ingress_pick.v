@@ -50,6 +50,7 @@ module chx_ingress_pick #(
     output wire                 replay_go,
     output wire                 pick_any,
     output wire [REQ_DEPTH-1:0] pick_select,
+    output wire [REQ_DEPTH-1:0] pick_choice,
     output wire [  SOURCES-1:0] pick_onehot,
     output wire                 pick_promise,
     output wire                 pick_copyback,
@@ -178,7 +179,8 @@ module chx_ingress_pick #(
   wire urgent_pick = variant_urgent[room_case];
   assign replay_go = variant_replay[room_case] & ~replay_hold & ~urgent_pick;
   assign pick_any = variant_any[room_case] & ~replay_go;
-  assign pick_select = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH] & {REQ_DEPTH{~replay_go}};
+  assign pick_choice = variant_select[room_case*REQ_DEPTH+:REQ_DEPTH];
+  assign pick_select = pick_choice & {REQ_DEPTH{~replay_go}};
   assign pick_onehot = variant_onehot[room_case*SOURCES+:SOURCES];
   assign pick_set = variant_set[room_case*SET_W+:SET_W];
   assign pick_promise = variant_promise[room_case];
