@@ -203,12 +203,21 @@ module chx_ingress #(
   wire                    pick_copyback;
   wire [     SOURCES-1:0] pick_onehot;
   reg  [   2*SOURCES-1:0] agent_refuse;
+  // verilator lint_off UNUSEDSIGNAL
   reg  [  `CHX_REQ_W-1:0] pick_req;
+  // verilator lint_on UNUSEDSIGNAL
 
   // urgent request and the holds it places
   wire [   REQ_DEPTH-1:0] urgent_entry;
+  wire [       SET_W-1:0] urgent_set;
+  wire [`CHX_AGENT_W-1:0] urgent_agent;
+  wire                    urgent_snoop;
+  wire                    urgent_read;
+  wire                    urgent_resend;
+  wire                    urgent_copyback;
   wire                    urgent_promise;
   wire [   REQ_DEPTH-1:0] urgent_hold;
+  wire                    choice_hold;
   wire                    replay_hold;
   wire                    scrub_hold;
 
@@ -254,6 +263,8 @@ module chx_ingress #(
       ring_valid_reg[0],
       last_set_reg
   );
+  wire replay_snoop = ~rpl_bad & may_snoop(rpl_opcode);
+  wire replay_read = ~rpl_bad & may_read(rpl_opcode);
   wire [3:0] variant_replay;
   wire replay_go;
 
@@ -285,10 +296,13 @@ module chx_ingress #(
   reg [REQ_DEPTH-1:0] older_held;
   reg [REQ_DEPTH-1:0] path_ok;
   reg [REQ_DEPTH-1:0] admit;
+  // the candidates that can issue and those refused, rooms included, for the checker
+  // verilator lint_off UNUSEDSIGNAL
   reg [REQ_DEPTH-1:0] issue_base;
+  reg [REQ_DEPTH-1:0] refuse;
+  // verilator lint_on UNUSEDSIGNAL
   reg [REQ_DEPTH-1:0] needs_snoop;
   reg [REQ_DEPTH-1:0] needs_read;
-  reg [REQ_DEPTH-1:0] refuse;
   reg [REQ_DEPTH-1:0] hold;
   reg [REQ_DEPTH-1:0] candidate;
   reg [REQ_DEPTH-1:0] uses_promise;
@@ -339,9 +353,14 @@ module chx_ingress #(
   reg [`CHX_AGENT_W-1:0] check_agent;
   reg check_class;
   reg [REQ_DEPTH-1:0] count_step;
+  reg [REQ_DEPTH-1:0] issue_ready;
+  reg [REQ_DEPTH-1:0] admit_general;
+  reg [REQ_DEPTH-1:0] admit_copyback;
+  reg [REQ_DEPTH-1:0] refuse_early;
+  reg [2*SOURCES-1:0] refuse_agents;
 
   always @* begin
-    agent_refuse = {(2 * SOURCES) {1'b0}};
+    refuse_agents = {(2 * SOURCES) {1'b0}};
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
       check_agent = buf_req_reg[entry][`CHX_REQ_SRCID];
       check_class = buf_copyback[entry];
@@ -353,14 +372,44 @@ module chx_ingress #(
                    | (entry_bad[entry] ? room_error : (uses_promise[entry] | room[check_class]));
 
       issue_base[entry] = sweep_done_reg & (~scrub_first | urgent_entry[entry]) & candidate[entry]
-                        & admit[entry] & path_ok[entry] & ~urgent_hold[entry];
+                        & admit[entry] & path_ok[entry] & ~urgent_hold[entry]
+                        & ~(choice_hold & ~uses_promise[entry]);
+
+      // the same without the admission rooms and the urgent entry, for the pick
+      issue_ready[entry] = sweep_done_reg & ~scrub_first & candidate[entry] & path_ok[entry]
+                         & ~urgent_hold[entry] & ~urgent_entry[entry];
+      admit_general[entry] = ~entry_bad[entry] & ~uses_promise[entry] & ~check_class;
+      admit_copyback[entry] = ~entry_bad[entry] & ~uses_promise[entry] & check_class;
+
       count_step[entry] = sweep_done_reg & candidate[entry] & admit[entry]
                         & (~needs_snoop[entry] | snoop_ok) & (~needs_read[entry] | read_ok);
-      refuse[entry] = sweep_done_reg & candidate[entry] & ~admit[entry] & ~entry_bad[entry]
-                    & retry_room[check_class];
+      refuse_early[entry] = sweep_done_reg & candidate[entry] & ~urgent_entry[entry]
+                          & ~uses_promise[entry] & ~entry_bad[entry] & retry_room[check_class];
+      refuse[entry] = refuse_early[entry] & ~room[check_class];
       hold[entry] = sweep_done_reg & head[entry] & ~entry_bad[entry] & ~uses_promise[entry]
                   & (older_held[entry] | ~admit[entry] & ~retry_room[check_class]);
-      if (refuse[entry]) agent_refuse[2*check_agent+check_class] = 1'b1;
+      if (refuse_early[entry]) refuse_agents[2*check_agent+check_class] = 1'b1;
+    end
+  end
+
+  // The admission rooms arrive late, so they gate the agents that could refuse rather than each
+  // entry.
+  always @* begin
+    for (shift = 0; shift < SOURCES; shift = shift + 1) begin
+      agent_refuse[2*shift]   = refuse_agents[2*shift] & ~room[0];
+      agent_refuse[2*shift+1] = refuse_agents[2*shift+1] & ~room[1];
+    end
+  end
+
+  // bit column of row: entry column is above entry row and from the same agent
+  reg [REQ_DEPTH*REQ_DEPTH-1:0] same_agent_higher;
+
+  always @* begin
+    for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
+      for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
+        same_agent_higher[entry*REQ_DEPTH+slot] = (slot > entry)
+            && (buf_req_reg[slot][`CHX_REQ_SRCID] == buf_req_reg[entry][`CHX_REQ_SRCID]);
+      end
     end
   end
 
@@ -375,12 +424,22 @@ module chx_ingress #(
     end
   endgenerate
 
+  // The urgent entry can issue whenever its set is clear, as it holds its own tracker.
+  wire urgent_path = path_clear(
+      urgent_set, ring_valid_reg[RING-1], ring_bank_reg[RING-1], ring_valid_reg[0], last_set_reg
+  );
+  wire urgent_ready = sweep_done_reg & urgent_path & |(urgent_entry & candidate);
+  wire [2:0] room_ok = {room_error, room} & {3{~choice_hold}};
+
   // issue pick
-  reg  [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agents;
-  reg  [       REQ_DEPTH*SET_W-1:0] entry_sets;
-  wire                              pick_any;
-  wire [             REQ_DEPTH-1:0] pick_select;
-  wire [                 SET_W-1:0] pick_set;
+  reg [REQ_DEPTH*`CHX_AGENT_W-1:0] entry_agents;
+  reg [REQ_DEPTH*SET_W-1:0] entry_sets;
+  wire pick_any;
+  wire [REQ_DEPTH-1:0] pick_select;
+  wire [REQ_DEPTH-1:0] pick_choice;
+  wire [SET_W-1:0] pick_set;
+  wire pick_snoop;
+  wire pick_read;
 
   always @* begin
     for (entry = 0; entry < REQ_DEPTH; entry = entry + 1) begin
@@ -394,44 +453,61 @@ module chx_ingress #(
       .REQ_DEPTH(REQ_DEPTH),
       .SOURCES  (SOURCES)
   ) u_pick (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .issue_base    (issue_base),
-      .needs_snoop   (needs_snoop),
-      .needs_read    (needs_read),
-      .entry_agent   (entry_agents),
-      .entry_set     (entry_sets),
-      .entry_promise (uses_promise),
-      .entry_copyback(buf_copyback),
-      .urgent_entry  (urgent_entry),
-      .variant_replay(variant_replay),
-      .replay_hold   (replay_hold),
-      .snoop_ok      (snoop_ok),
-      .read_ok       (read_ok),
-      .replay_go     (replay_go),
-      .pick_any      (pick_any),
-      .pick_select   (pick_select),
-      .pick_onehot   (pick_onehot),
-      .pick_promise  (pick_promise),
-      .pick_copyback (pick_copyback),
-      .pick_set      (pick_set)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue_ready      (issue_ready),
+      .admit_now        (uses_promise),
+      .admit_general    (admit_general),
+      .admit_copyback   (admit_copyback),
+      .admit_error      (entry_bad),
+      .room_ok          (room_ok),
+      .needs_snoop      (needs_snoop),
+      .needs_read       (needs_read),
+      .entry_agent      (entry_agents),
+      .entry_set        (entry_sets),
+      .entry_promise    (uses_promise),
+      .entry_copyback   (buf_copyback),
+      .urgent_entry     (urgent_entry),
+      .urgent_ready     (urgent_ready),
+      .urgent_snoop     (urgent_snoop),
+      .urgent_read      (urgent_read),
+      .urgent_resend    (urgent_resend),
+      .urgent_copyback  (urgent_copyback),
+      .urgent_set       (urgent_set),
+      .urgent_agent     (urgent_agent),
+      .same_agent_higher(same_agent_higher),
+      .variant_replay   (variant_replay),
+      .replay_hold      (replay_hold),
+      .snoop_ok         (snoop_ok),
+      .read_ok          (read_ok),
+      .replay_go        (replay_go),
+      .pick_any         (pick_any),
+      .pick_select      (pick_select),
+      .pick_choice      (pick_choice),
+      .pick_onehot      (pick_onehot),
+      .pick_promise     (pick_promise),
+      .pick_copyback    (pick_copyback),
+      .pick_snoop       (pick_snoop),
+      .pick_read        (pick_read),
+      .pick_set         (pick_set)
   );
 
-  // The retried entry is the refused one of the picked agent and class. We select it with a
-  // one-hot mask, because the retry pick ends late in the cycle.
-  reg [REQ_DEPTH-1:0] retry_match;
+  // The retried entry is the refused one of the picked agent and class, the highest if there are
+  // two. We select it with a one-hot mask, because the retry pick ends late in the cycle. Each
+  // entry knows ahead of the pick whether it is the highest that could be refused for its agent
+  // and class, and the rooms need not be applied again, as a picked class has none.
+  reg [REQ_DEPTH-1:0] retry_top;
   reg [REQ_DEPTH-1:0] retry_select;
-  reg [REQ_DEPTH-1:0] retry_higher;
   reg [`CHX_TXNID_W-1:0] retry_txnid_or;
 
   always @* begin
-    retry_higher   = {REQ_DEPTH{1'b0}};
     retry_txnid_or = {`CHX_TXNID_W{1'b0}};
-    for (slot = REQ_DEPTH - 1; slot >= 0; slot = slot - 1) begin
-      retry_match[slot] = refuse[slot] & retry_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]]
-                        & (buf_copyback[slot] == retry_copyback);
-      retry_select[slot] = retry_match[slot] & ~|retry_higher;
-      retry_higher[slot] = retry_match[slot];
+    for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
+      retry_top[slot] = refuse_early[slot] & ~|(refuse_early
+          & same_agent_higher[slot*REQ_DEPTH+:REQ_DEPTH]
+          & (buf_copyback[slot] ? buf_copyback : ~buf_copyback));
+      retry_select[slot] = retry_top[slot] & retry_onehot[buf_req_reg[slot][`CHX_REQ_SRCID]]
+                         & (buf_copyback[slot] == retry_copyback);
       retry_txnid_or = retry_txnid_or
                      | ({`CHX_TXNID_W{retry_select[slot]}} & buf_req_reg[slot][`CHX_REQ_TXNID]);
     end
@@ -452,10 +528,16 @@ module chx_ingress #(
     end
   end
 
+  // The request that stage I sends takes the pick before the replay masks it, because the
+  // replay selects its own request after the buffer select. The checker reads the masked one.
+  reg [`CHX_REQ_W-1:0] choice_req;
+
   always @* begin
-    pick_req = {`CHX_REQ_W{1'b0}};
+    pick_req   = {`CHX_REQ_W{1'b0}};
+    choice_req = {`CHX_REQ_W{1'b0}};
     for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
-      pick_req = pick_req | ({`CHX_REQ_W{pick_select[slot]}} & buf_req_reg[slot]);
+      pick_req   = pick_req | ({`CHX_REQ_W{pick_select[slot]}} & buf_req_reg[slot]);
+      choice_req = choice_req | ({`CHX_REQ_W{pick_choice[slot]}} & buf_req_reg[slot]);
     end
   end
 
@@ -467,6 +549,8 @@ module chx_ingress #(
   reg [IDX_W-1:0] free_entry;
   wire accept;
   reg [REQ_DEPTH-1:0] written;
+  wire [REQ_DEPTH-1:0] leaving = (pick_select & {REQ_DEPTH{new_go}})
+                               | (retry_select & {REQ_DEPTH{retry_go}});
 
   always @* begin
     for (slot = 0; slot < REQ_DEPTH; slot = slot + 1) begin
@@ -479,36 +563,43 @@ module chx_ingress #(
       .REQ_DEPTH(REQ_DEPTH),
       .DUE      (DUE)
   ) u_urgent (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .entry_valid   (buf_valid_reg),
-      .candidate     (candidate),
-      .entry_set     (entry_sets),
-      .entry_agent   (entry_agents),
-      .needs_snoop   (needs_snoop),
-      .needs_read    (needs_read),
-      .entry_promise (uses_promise),
-      .entry_bad     (entry_bad),
-      .entry_copyback(buf_copyback),
-      .count_step    (count_step),
-      .written       (written),
-      .spare_one     (spare_one),
-      .spare_two     (spare_two),
-      .snoop_early   (snp_room_early & ~snp_age_hold),
-      .read_early    (rd_room_early & ~rd_age_hold),
-      .snoop_two     (snp_room_two),
-      .read_two      (rd_room_two),
-      .replay_bank   (rpl_req[BANK_LSB+:`CHX_BANK_W]),
-      .replay_snoop  (~rpl_bad & may_snoop(rpl_opcode)),
-      .replay_read   (~rpl_bad & may_read(rpl_opcode)),
-      .scrub_waited  (scrub_waited),
-      .scrub_bank    (scrub_set[`CHX_BANK_W-1:0]),
-      .scrub_go      (scrub_go),
-      .urgent_entry  (urgent_entry),
-      .urgent_promise(urgent_promise),
-      .urgent_hold   (urgent_hold),
-      .replay_hold   (replay_hold),
-      .scrub_hold    (scrub_hold)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .candidate      (candidate),
+      .entry_set      (entry_sets),
+      .entry_agent    (entry_agents),
+      .needs_snoop    (needs_snoop),
+      .needs_read     (needs_read),
+      .entry_promise  (uses_promise),
+      .entry_bad      (entry_bad),
+      .entry_copyback (buf_copyback),
+      .count_step     (count_step),
+      .written        (written),
+      .leaving        (leaving),
+      .spare_one      (spare_one),
+      .spare_two      (spare_two),
+      .snoop_early    (snp_room_early & ~snp_age_hold),
+      .read_early     (rd_room_early & ~rd_age_hold),
+      .snoop_two      (snp_room_two),
+      .read_two       (rd_room_two),
+      .replay_bank    (rpl_req[BANK_LSB+:`CHX_BANK_W]),
+      .replay_snoop   (replay_snoop),
+      .replay_read    (replay_read),
+      .scrub_waited   (scrub_waited),
+      .scrub_bank     (scrub_set[`CHX_BANK_W-1:0]),
+      .scrub_go       (scrub_go),
+      .urgent_entry   (urgent_entry),
+      .urgent_set     (urgent_set),
+      .urgent_agent   (urgent_agent),
+      .urgent_snoop   (urgent_snoop),
+      .urgent_read    (urgent_read),
+      .urgent_resend  (urgent_resend),
+      .urgent_copyback(urgent_copyback),
+      .urgent_promise (urgent_promise),
+      .urgent_hold    (urgent_hold),
+      .choice_hold    (choice_hold),
+      .replay_hold    (replay_hold),
+      .scrub_hold     (scrub_hold)
   );
 
   // scrub step in a slot that no request or replay uses
@@ -532,13 +623,12 @@ module chx_ingress #(
   };
   wire [`CHX_REQ_W-1:0] walk_req = {{(`CHX_REQ_W - 16 - `CHX_LINE_W) {1'b0}}, walk_line, 16'd0};
   wire walk_go = sweep_go | scrub_go;
-  wire [`CHX_REQ_W-1:0] chosen_req = walk_go ? walk_req : (replay_go ? rpl_req : pick_req);
+  wire [`CHX_REQ_W-1:0] chosen_req = walk_go ? walk_req : (replay_go ? rpl_req : choice_req);
   // The RAM set takes the short way round, the same set as chosen_req whenever a pass issues.
   wire [SET_W-1:0] chosen_set = sweep_go ? sweep_set_reg
                               : replay_go ? rpl_req[BANK_LSB+:SET_W]
                               : pick_any ? pick_set : scrub_set;
   wire [`CHX_SET_W-1:0] chosen_set_full;
-  wire [`CHX_REQ_OP_W-1:0] chosen_opcode = chosen_req[`CHX_REQ_OPCODE];
   wire request_go = replay_go | new_go;
 
   generate
@@ -554,16 +644,22 @@ module chx_ingress #(
                     scrub_go ? `CHX_PASS_SCRUB :
                     replay_go ? `CHX_PASS_REPLAY : `CHX_PASS_NEW;
   assign iss_trk = replay_go ? rpl_trk : trk_alloc_idx;
-  assign iss_class = scrub_go ? `CHX_CLASS_SCRUB : class_of(chosen_opcode);
+  // the class from the pick's own copy-back flag rather than the request select
+  assign iss_class = scrub_go ?
+      `CHX_CLASS_SCRUB
+      : sweep_go ? class_of(
+          walk_req[`CHX_REQ_OPCODE]
+      ) : replay_go ? class_of(
+          rpl_opcode
+      ) : pick_copyback ? `CHX_CLASS_COPYBACK : `CHX_CLASS_GENERAL;
   assign iss_req = chosen_req;
   assign rpl_take = replay_go;
   assign scrub_take = scrub_go;
-  wire chosen_ok = request_ok(
-      chosen_opcode, chosen_req[`CHX_REQ_SRCID], chosen_req[ADDR_LSB+:`CHX_BANK_W]
-  );
 
-  assign iss_snp_rsv = request_go & chosen_ok & may_snoop(chosen_opcode);
-  assign iss_rd_rsv = request_go & chosen_ok & may_read(chosen_opcode);
+  // Reservations from the needs of each candidate, picked alongside it, rather than decoded from
+  // the picked request, which comes out of the wide buffer select late in the cycle.
+  assign iss_snp_rsv = replay_go ? replay_snoop : new_go & pick_snoop;
+  assign iss_rd_rsv = replay_go ? replay_read : new_go & pick_read;
 
   assign ram_rd_en = iss_valid;
   assign ram_rd_bank = chosen_set_full[`CHX_BANK_W-1:0];
