@@ -259,10 +259,14 @@ task t_ordered_write_litmus();
   if (tf.end_cycle < td.end_cycle) chx_log::error("ordered writes completed out of order");
 endtask
 
-// Trackers are held by snoops left unanswered, then by WriteBacks whose data is held back
+// Trackers are held by snoops left unanswered, then by WriteBacks whose data is held back. Once
+// the 56th general request's retry has been owed through 16 grant slots the general grant is due,
+// and from then on copy-backs are refused until it has gone out, so the copy-back checks with a
+// full general class come before the 56th request.
 task t_retry(int cls);
-  chx_txn held[$], t[$], probe;
+  chx_txn held[$], t[$], probe, late;
   int n;
+  longint unsigned general_at, copy_back_at;
   cfg.cache_lines = 80;
   reset_dut();
   // cluster 0 owns 60 lines of slice 0, cluster 1 has 8 dirty lines there
@@ -276,10 +280,6 @@ task t_retry(int cls);
   for (int i = 0; i < 55; i++) held.push_back(env.cl[2+i%6].load(mk(0, 100 + i, 1)));
   cycles(200);
   expect_eq("RetryAck before the pool is full", count_mrsp(`CHX_RSP_RETRY_ACK), 0);
-  // the 56th general request is retried
-  probe = env.cl[3].load(mk(0, 155, 1));
-  cycles(100);
-  expect_eq("RetryAck class 0 for the 56th general request", count_retry(0), 1);
   if (cls == 0) begin
     // copy-backs still get trackers
     for (int i = 0; i < 4; i++) t.push_back(env.cl[2].evict(mk(0, 500 + i, 1)));
@@ -297,17 +297,68 @@ task t_retry(int cls);
     t.push_back(env.cl[1].evict(mk(0, 404, 1)));
     cycles(100);
     expect_eq("RetryAck class 1 for the 60th tracker", count_retry(1), 1);
-    env.cl[1].hold_wb_data = 0;
   end
+
+  // the 56th general request is retried
+  probe = env.cl[3].load(mk(0, 155, 1));
+  cycles(100);
+  expect_eq("RetryAck class 0 for the 56th general request", count_retry(0), 1);
+
+  // the general grant is due, so no copy-back gets a tracker or a grant
+  if (cls == 1) begin
+    env.cl[1].hold_wb_data = 0;
+    cycles(100);
+  end
+  late = env.cl[2].evict(mk(0, 504, 1));
+  cycles(100);
+  expect_eq("RetryAck class 1 for a copy-back while the general grant is due", count_class(
+            `CHX_RSP_RETRY_ACK, 1, 2), 1);
+  if (late.done) chx_log::error("a copy-back was accepted while the general grant was due");
+  expect_eq("copy-back PCrdGrants while the general grant is due", class_grants(1), 0);
+
   // release everything: every retried request is granted, resent and accepted
   env.cl[0].hold_snoops = 0;
   foreach (held[i]) wait_txn(held[i], 3000);
   wait_txn(probe, 3000);
+  wait_txn(late, 3000);
   foreach (t[i]) wait_txn(t[i], 3000);
   n = count_mrsp(`CHX_RSP_PCRD_GRANT);
   expect_eq("PCrdGrant for every RetryAck", n, count_mrsp(`CHX_RSP_RETRY_ACK));
   if (probe.resends != 1) chx_log::error("retried request was not resent once");
+  if (late.resends != 1)
+    chx_log::error("copy-back refused for the general grant was not resent once");
+  general_at   = first_class_grant(0);
+  copy_back_at = first_class_grant(1);
+  if (general_at == 0 || copy_back_at == 0 || copy_back_at < general_at)
+    chx_log::error($sformatf(
+                   "first general PCrdGrant in %0d, first copy-back PCrdGrant in %0d, expected the general one first",
+                   general_at,
+                   copy_back_at
+                   ));
 endtask
+
+function longint unsigned first_class_grant(int cls);
+  foreach (env.fab.port_log[i]) begin
+    port_event_t e = env.fab.port_log[i];
+    rsp_flit_t   r;
+    if (e.chan != CH_MRSP) continue;
+    r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+    if (r.opcode == `CHX_RSP_PCRD_GRANT && r.pcrdtype == 2'(cls)) return e.cycle;
+  end
+  return 0;
+endfunction
+
+function int class_grants(int cls);
+  int n = 0;
+  foreach (env.fab.port_log[i]) begin
+    port_event_t e = env.fab.port_log[i];
+    rsp_flit_t   r;
+    if (e.chan != CH_MRSP) continue;
+    r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+    if (r.opcode == `CHX_RSP_PCRD_GRANT && r.pcrdtype == 2'(cls)) n++;
+  end
+  return n;
+endfunction
 
 function int count_retry(int cls);
   int n = 0;

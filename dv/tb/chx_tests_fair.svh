@@ -5,6 +5,8 @@ task run_fair(output bit found);
   case (name)
     "fair_stream_starve": t_fair_stream_starve();
     "fair_retry_starve": t_fair_retry_starve();
+    "fair_grant_starve": t_fair_grant_starve();
+    "fair_evict_starve": t_fair_evict_starve();
     default: found = 0;
   endcase
 endtask
@@ -413,4 +415,280 @@ task t_fair_retry_starve();
   env.cl[7].hold_snoops = 0;
   wait_txn(t, 4000);
   expect_state(0, x, `CHX_ST_E);
+endtask
+
+// From the RetryAck of a general request in a WriteBack stream to the acceptance of its resend.
+// The retry is owed from a few cycles before its RetryAck reaches the port, and the general grant
+// is due once it has been owed through 16 grant slots, which here are nearly all cycles. From then
+// on no copy-back takes a tracker, and the grant waits for 5 to 9 WriteBacks to give theirs back,
+// because it needs 10 available. Each of them waits for the write-back queue, and each B lets one
+// write in. The 16 AWIDs are each held about 129 cycles, so 16 Bs come within 130 cycles. The
+// grant then takes up to 8 cycles to m_rsp and 3 more for the link, the resend and the link back,
+// and the resend may wait about 40 cycles in stage I behind 11 other agents and the bank and set
+// rules: 16 + 130 + 8 + 3 + 40, rounded up.
+int fair_grant_bound = 200;
+int fair_grant_watch = 4000;
+
+// The same wait in an Evict stream at 16 trackers. An Evict gives its tracker back once its Comp
+// has left, at cycle 8 after acceptance or later when m_rsp is backed up, so every Evict tracker is
+// free about 24 cycles after the grant is due: 16 + 24 + 8 + 3 + 40, rounded up.
+int fair_evict_bound = 100;
+int fair_evict_watch = 600;
+
+// WriteBack stream of clusters 1 to 7: lines to write back, and lines without their B
+bit wb_on;
+int wb_in_flight = 110;
+line_t wb_lines[8][$];
+int wb_next[8];
+int wb_turn;
+line_t wb_open[$];
+
+// Evict stream of clusters 1 to 3, with up to evict_depth outstanding each
+bit evict_on;
+int evict_depth = 4;
+line_t evict_lines[4][$];
+int evict_next[4];
+
+function int wb_left();
+  int n = 0;
+  for (int c = 1; c < 8; c++) n += wb_lines[c].size() - wb_next[c];
+  return n;
+endfunction
+
+// WriteBacks are sent one per cluster in turn until wb_in_flight lack their B
+function void copy_back_feed();
+  for (int i = wb_open.size() - 1; i >= 0; i--)
+  if (env.mem[0].b_log.exists(wb_open[i])) wb_open.delete(i);
+  while (wb_on && wb_open.size() < wb_in_flight && wb_left() > 0) begin
+    int c = 1 + wb_turn;
+    wb_turn = (wb_turn + 1) % 7;
+    if (wb_next[c] < wb_lines[c].size()) begin
+      line_t l = wb_lines[c][wb_next[c]++];
+      void'(env.cl[c].evict(l));
+      wb_open.push_back(l);
+    end
+  end
+
+  if (evict_on)
+    for (int c = 1; c <= 3; c++)
+    if (env.cl[c].txns.size() < evict_depth && evict_next[c] < evict_lines[c].size())
+      void'(env.cl[c].evict(evict_lines[c][evict_next[c]++]));
+endfunction
+
+function bit stream_running();
+  if (wb_on) return wb_open.size() >= wb_in_flight;
+  if (!evict_on) return 0;
+  for (int c = 1; c <= 3; c++) if (env.cl[c].txns.size() == 0) return 0;
+  return 1;
+endfunction
+
+// WriteBacks answered with CompDBIDResp and Evicts with Comp, that is copy-backs accepted
+function longint unsigned copy_backs_done();
+  longint unsigned n = 0;
+  for (int c = 1; c < 8; c++) n += env.cl[c].completed;
+  return n;
+endfunction
+
+// Cluster 0 sends ReadShared of X into a running copy-back stream. It must get RetryAck of class
+// 0, and its resend must be accepted within bound cycles of the RetryAck while the stream still
+// runs. Without an acceptance the watch ends watch cycles after the RetryAck. The stream then
+// goes on for after cycles, in which copy-backs must be accepted again.
+task fair_general_through(line_t x, int bound, int watch, int after);
+  chx_txn t = env.cl[0].load(x);
+  bit [11:0] key = {4'd0, t.txnid};
+  longint unsigned sent = chx_log::cycle;
+  longint unsigned retry_at = 0, grant_at = 0, accepted_at = 0;
+  longint unsigned copy_backs_at_retry = 0, copy_backs_waiting = 0, copy_backs_after;
+  int scan = env.fab.port_log.size();
+  int copy_back_retries = 0, copy_back_grants = 0, general_grants = 0;
+  bit running_at_bound = 0, running_at_accept = 0;
+  longint unsigned end_at;
+
+  while (!env.hung) begin
+    copy_back_feed();
+    cycles(1);
+    for (; scan < env.fab.port_log.size(); scan++) begin
+      port_event_t e = env.fab.port_log[scan];
+      rsp_flit_t   r;
+      if (e.slice != 0 || e.chan != CH_MRSP) continue;
+      r = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+      if (r.opcode == `CHX_RSP_RETRY_ACK && r.agent == 0 && r.txnid == t.txnid) begin
+        if (retry_at == 0) retry_at = e.cycle;
+        copy_backs_at_retry = copy_backs_done();
+        if (r.pcrdtype != 0)
+          chx_log::error($sformatf("ReadShared of X got RetryAck class %0d", r.pcrdtype));
+      end else if (retry_at != 0 && accepted_at == 0) begin
+        if (r.opcode == `CHX_RSP_RETRY_ACK && r.pcrdtype == 1) copy_back_retries++;
+        if (r.opcode == `CHX_RSP_PCRD_GRANT && r.pcrdtype == 1) copy_back_grants++;
+        if (r.opcode == `CHX_RSP_PCRD_GRANT && r.pcrdtype == 0) begin
+          general_grants++;
+          if (r.agent == 0 && grant_at == 0) grant_at = e.cycle;
+        end
+      end
+    end
+    if (retry_at != 0 && chx_log::cycle == retry_at + bound) running_at_bound = stream_running();
+    if (accepted_at == 0 && (env.mon.live[0].exists(key) || t.done)) begin
+      accepted_at = chx_log::cycle;
+      running_at_accept = stream_running();
+      break;
+    end
+    if (retry_at == 0 && chx_log::cycle > sent + 1000) break;
+    if (retry_at != 0 && chx_log::cycle > retry_at + watch) break;
+  end
+  if (env.hung) return;
+  copy_backs_waiting = copy_backs_done() - copy_backs_at_retry;
+
+  chx_log::info($sformatf(
+                "ReadShared of X sent in %0d, RetryAck in %0d, PCrdGrant in %0d, resend accepted in %0d",
+                sent,
+                retry_at,
+                grant_at,
+                accepted_at
+                ));
+  chx_log::info($sformatf(
+                "while it waited: %0d copy-backs accepted, %0d copy-back RetryAcks, %0d copy-back and %0d general PCrdGrants",
+                copy_backs_waiting,
+                copy_back_retries,
+                copy_back_grants,
+                general_grants
+                ));
+  if (retry_at == 0) begin
+    if (accepted_at != 0)
+      chx_log::error($sformatf(
+                     "ReadShared of X was accepted in %0d without RetryAck, so the stream did not keep the general class out",
+                     accepted_at
+                     ));
+    else chx_log::error("ReadShared of X got neither RetryAck nor acceptance in 1000 cycles");
+  end else if (accepted_at == 0)
+    chx_log::error($sformatf(
+                   "ReadShared of X got RetryAck in %0d and no acceptance in %0d cycles (PCrdGrant %s), bound %0d",
+                   retry_at,
+                   watch,
+                   grant_at != 0 ? $sformatf(
+                       "in %0d", grant_at
+                   ) : "none",
+                   bound
+                   ));
+  else if (accepted_at > retry_at + bound)
+    chx_log::error($sformatf(
+                   "ReadShared of X got RetryAck in %0d and its resend was accepted in %0d, %0d cycles later, bound %0d",
+                   retry_at,
+                   accepted_at,
+                   accepted_at - retry_at,
+                   bound
+                   ));
+
+  // the stream must outlast the wait, or the acceptance shows nothing
+  if (retry_at != 0) begin
+    end_at = accepted_at != 0 && accepted_at <= retry_at + bound ? accepted_at : retry_at + bound;
+    if (end_at == accepted_at ? !running_at_accept : !running_at_bound)
+      chx_log::error($sformatf("the copy-back stream had stopped by %0d", end_at));
+  end
+
+  // copy-backs get trackers again after the grant
+  if (accepted_at != 0 && running_at_accept) begin
+    copy_backs_after = copy_backs_done();
+    repeat (after) begin
+      copy_back_feed();
+      cycles(1);
+    end
+    copy_backs_after = copy_backs_done() - copy_backs_after;
+    chx_log::info($sformatf(
+                  "%0d copy-backs accepted in the %0d cycles after", copy_backs_after, after));
+    if (copy_backs_after == 0)
+      chx_log::error($sformatf("no copy-back accepted in the %0d cycles after the resend", after));
+  end
+
+  wb_on = 0;
+  evict_on = 0;
+  wait_txn(t, 4000);
+  expect_state(0, x, `CHX_ST_E);
+endtask
+
+// Clusters 1 to 7 take 128 lines of slice 0 each in M, then write them back at the rate of the
+// B responses, with 110 WriteBacks always lacking their B: 48 in the write-back queue and the
+// rest in trackers that wait for it or in retries. Writes take 120 cycles from their last W beat.
+// After 1,500 cycles of this, cluster 0 reads a line that nobody holds.
+task t_fair_grant_starve();
+  line_t x = mk(0, 1000, 9);
+  chx_txn prep[$];
+  int warmup = 1500;
+  longint unsigned accepted;
+  void'($value$plusargs("fair_in_flight=%d", wb_in_flight));
+  void'($value$plusargs("fair_warmup=%d", warmup));
+  void'($value$plusargs("fair_bound=%d", fair_grant_bound));
+  cfg.link_lat = 1;
+  cfg.snp_delay_min = 1;
+  cfg.snp_delay_max = 4;
+  cfg.rd_lat = 16;
+  cfg.wr_lat = 16;
+  cfg.cache_lines = 160;
+  reset_dut();
+
+  for (int c = 1; c < 8; c++)
+    for (int n = 0; n < 128; n++) begin
+      line_t l = mk(0, (c - 1) * 128 + n, 2);
+      wb_lines[c].push_back(l);
+      prep.push_back(env.cl[c].store(l));
+    end
+  foreach (prep[i]) wait_txn(prep[i]);
+  prep.delete();
+  for (int c = 1; c < 8; c++) foreach (wb_lines[c][i]) expect_state(c, wb_lines[c][i], `CHX_ST_M);
+
+  cfg.wr_lat = 120;
+  wb_on = 1;
+  accepted = copy_backs_done();
+  repeat (warmup) begin
+    copy_back_feed();
+    cycles(1);
+  end
+  chx_log::info($sformatf(
+                "%0d WriteBacks sent, %0d accepted and %0d without their B",
+                896 - wb_left(),
+                copy_backs_done() - accepted,
+                wb_open.size()
+                ));
+  fair_general_through(x, fair_grant_bound, fair_grant_watch, 300);
+endtask
+
+// At 16 trackers and 64 sets, clusters 1 to 3 hold 320 clean lines of slice 0 each, five in every
+// set, and evict them with up to evict_depth Evicts outstanding each. Cluster 0 then reads a line
+// of set 7, which has one way left.
+task t_fair_evict_starve();
+  line_t x = mk(0, 7, 100);
+  chx_txn prep[$];
+  int warmup = 100;
+  void'($value$plusargs("fair_evict_depth=%d", evict_depth));
+  void'($value$plusargs("fair_warmup=%d", warmup));
+  void'($value$plusargs("fair_bound=%d", fair_evict_bound));
+  if (`CHX_NUM_TRK != 16 || `CHX_NUM_SETS != 64) begin
+    chx_log::error("fair_evict_starve runs on the build with 16 trackers and 64 sets");
+    return;
+  end
+  cfg.link_lat = 1;
+  cfg.snp_delay_min = 1;
+  cfg.snp_delay_max = 4;
+  cfg.rd_lat = 16;
+  cfg.wr_lat = 16;
+  cfg.cache_lines = 400;
+  reset_dut();
+
+  // one tag per set at a time, so that no cluster runs out of TxnIDs
+  for (int n = 0; n < 320; n += 64) begin
+    for (int c = 1; c <= 3; c++)
+    for (int set = 0; set < 64; set++) begin
+      line_t l = mk(0, set, 1 + (c - 1) * 5 + n / 64);
+      evict_lines[c].push_back(l);
+      prep.push_back(env.cl[c].load(l));
+    end
+    foreach (prep[m]) wait_txn(prep[m]);
+    prep.delete();
+  end
+
+  evict_on = 1;
+  repeat (warmup) begin
+    copy_back_feed();
+    cycles(1);
+  end
+  fair_general_through(x, fair_evict_bound, fair_evict_watch, 100);
 endtask
