@@ -335,6 +335,10 @@ task t_retry(int cls);
                    general_at,
                    copy_back_at
                    ));
+
+  // The drain counts no write between its last data beat and the write-back queue, so the last
+  // WriteBack, granted only after the release, gets time to reach memory before it.
+  cycles(300);
 endtask
 
 function longint unsigned first_class_grant(int cls);

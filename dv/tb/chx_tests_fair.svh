@@ -430,9 +430,12 @@ int fair_grant_bound = 200;
 int fair_grant_watch = 4000;
 
 // The same wait in an Evict stream at 16 trackers. An Evict gives its tracker back once its Comp
-// has left, at cycle 8 after acceptance or later when m_rsp is backed up, so every Evict tracker is
-// free about 24 cycles after the grant is due: 16 + 24 + 8 + 3 + 40, rounded up.
-int fair_evict_bound = 100;
+// has left. With three m_rsp buffer entries at the agents, m_rsp carries about 3 flits in 7
+// cycles, the credit loop through the slice's output delay and both links. Once the grant is due,
+// the Comps of up to 10 Evict trackers, up to 4 copy-back RetryAcks and the grant itself leave in
+// about 35 cycles: 16 + 35 + 3 + 40, with a margin for grant slots lost while the RetryAck queue
+// is full.
+int fair_evict_bound = 120;
 int fair_evict_watch = 600;
 
 // WriteBack stream of clusters 1 to 7: lines to write back, and lines without their B
@@ -445,7 +448,7 @@ line_t wb_open[$];
 
 // Evict stream of clusters 1 to 3, with up to evict_depth outstanding each
 bit evict_on;
-int evict_depth = 4;
+int evict_depth = 8;
 line_t evict_lines[4][$];
 int evict_next[4];
 
@@ -653,12 +656,18 @@ endtask
 
 // At 16 trackers and 64 sets, clusters 1 to 3 hold 320 clean lines of slice 0 each, five in every
 // set, and evict them with up to evict_depth Evicts outstanding each. Cluster 0 then reads a line
-// of set 7, which has one way left.
+// of set 7, which has one way left. The agents keep only three m_rsp buffer entries, because with
+// Comps leaving at one per cycle an Evict holds its tracker too briefly for the stream to fill the
+// pool. Comps then queue in the slice and the stream keeps trackers up to the copy-back bound.
 task t_fair_evict_starve();
   line_t x = mk(0, 7, 100);
   chx_txn prep[$];
   int warmup = 100;
+  int mrsp_depth = 3;
+  int hold_pct = 0;
   void'($value$plusargs("fair_evict_depth=%d", evict_depth));
+  void'($value$plusargs("fair_mrsp_depth=%d", mrsp_depth));
+  void'($value$plusargs("fair_hold_pct=%d", hold_pct));
   void'($value$plusargs("fair_warmup=%d", warmup));
   void'($value$plusargs("fair_bound=%d", fair_evict_bound));
   if (`CHX_NUM_TRK != 16 || `CHX_NUM_SETS != 64) begin
@@ -671,6 +680,7 @@ task t_fair_evict_starve();
   cfg.rd_lat = 16;
   cfg.wr_lat = 16;
   cfg.cache_lines = 400;
+  cfg.mrsp_depth = mrsp_depth;
   reset_dut();
 
   // one tag per set at a time, so that no cluster runs out of TxnIDs
@@ -685,6 +695,7 @@ task t_fair_evict_starve();
     prep.delete();
   end
 
+  cfg.hold_pct = hold_pct;
   evict_on = 1;
   repeat (warmup) begin
     copy_back_feed();
