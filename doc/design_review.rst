@@ -801,3 +801,34 @@ row  failing case                           severity  fix, or reason for none   
      grant leaves the promise one short               cycle's grant, as admission     a_promises_covered
      when many retries are owed.                      is.
 ===  =====================================  ========  ==============================  ========================
+
+Review of the grant hold
+------------------------
+
+A general retry could stay owed for as long as other agents kept sending copy-backs, because each
+tracker that freed was taken by a copy-back at its lower bound. The plan that makes an owed general
+grant due after 16 grant slots, and then holds copy-backs and Comp FAULT requests at the general
+bound, was reviewed by a reviewer who had no part in it and read only the requirements, the plan
+and the interface specification. All three findings were taken before the RTL was written. The
+assertion names are those of the grant checker, which runs in the SF pipeline unit test and in
+every top-level test.
+
+===  =====================================  ========  ==============================  ========================
+row  failing case                           severity  fix, or reason for none         covering test or run
+===  =====================================  ========  ==============================  ========================
+120  At 16 trackers seven general requests  critical  No counting and no hold while   rebuild_grant_hold,
+     of a set under rebuild park, an                  a set rebuild runs.             a_hold_outside_rebuild,
+     eighth is retried and its grant                                                  model-rebuild-hold-hang
+     becomes due, and the cluster's Evict
+     that SnpCleanInvSet waits for is
+     refused and never granted, so the
+     rebuild never ends.
+121  With ``m_rsp`` taking a flit one       major     Only grant slots, cycles in     sf_pipe grant throttle
+     cycle in 20, the general grant is                which a PCrdGrant could be      case, a_due_after_slots
+     due at every slot, so a copy-back                queued, are counted.
+     grant is never sent.
+122  At 16 trackers one agent sending       minor     While the general grant is      sf_pipe grant case with
+     requests that end with Comp FAULT                due, such a request needs       a Comp FAULT stream,
+     every cycle keeps ``available`` at 9             ``available`` above 9 after     a_hold_fault_room
+     or below, so a due grant never goes.             the cycle's grant.
+===  =====================================  ========  ==============================  ========================

@@ -1729,7 +1729,7 @@ Round-robin alone can pass over a candidate without end, when the cycles in whic
 allow it always fall where the pointer is at other agents. Stage I therefore ages its candidates
 and makes one of them urgent at a time. A candidate is in hand in a cycle when it could be accepted
 then apart from its bank and set: it is a resend with a grant of its class, its class admits it,
-or it ends with Comp FAULT and a tracker above the scrubber's is free, and its reservation (see
+or it ends with Comp FAULT and its row of the table in `Trackers and classes`_ admits it, and its reservation (see
 below) can be made. Each request-buffer entry counts the cycles in which it is a candidate and in
 hand, keeps the count in other cycles until it leaves the buffer, and is due at 32. In a cycle in
 which no request is urgent, the first due entry at or above a pointer that rotates over the 16

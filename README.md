@@ -68,7 +68,11 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   over for 32 cycles in which it could have issued but for its bank, set or turn becomes the
   urgent request, one at a time: it is promised a tracker, goes first whenever it can issue, and
   keeps other passes off its bank and off the last credit or read reservation it needs, so every
-  such wait is bounded. Evictions never take a tracker promised to a resend or the urgent request. The
+  such wait is bounded. A general retry left owed through 16 grant slots makes the general
+  grant due, and until it goes, copy-backs and requests that end with Comp FAULT are admitted only
+  at the general bound and copy-back grants wait, so a stream of copy-backs cannot hold a general
+  grant back (outside a set rebuild, which waits for copy-backs). Evictions never take a tracker
+  promised to a resend or the urgent request. The
   fabric keeps a reserve of request credits (a general first send goes only with 3 in hand, a
   copy-back first send with 2, a resend with any), so held requests never take the whole buffer
   and copy-backs and resends always reach the slice. The first `s_req` credit after reset comes
@@ -170,13 +174,15 @@ on the integrated design.
 | same, dirty holders raised | at least 0.85 | missed: minimum 0.821, median 0.821 | `test-top` (`throughput_owned`) |
 | Hsiao (42,35) and (72,64) H-matrices over GF(2), the (72,64) one with its 12 folded columns and the reset poison | single errors corrected, double detected, one folded-bit difference a mismatch | tag code 992 checks, data code 3,888 checks, all passed | `test-ecc` |
 | Hsiao encoders and decoders of both codes, any data word and place | single errors corrected, double flagged, folded-bit difference a mismatch | proved (abc pdr) | `formal` (`formal-ecc`) |
-| Murphi message model with the read queue, the write-back queue and the buffer-line swap: retry bound, held requests, the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 839,038 states, no error, 92 s | `model` (`model-protocol`) |
-| same, set rebuild with parking and SnpCleanInvSet | no error | 917,834 states, no error, 180 s | `model` (`model-rebuild`) |
-| same, cluster exclusive monitors | no error | 630,106 states, no error, 84 s | `model` (`model-cluster-excl`) |
-| same, the urgent request before acceptance at three trackers: wait counts, the promised tracker, the hold of the choice, the urgent request first in the pick and its last read reservation kept | no error, every kind of urgency reached | 495,202 states, no error, 56 s | `model` (`model-urgent`) |
-| same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 347,829 states | `model` (`model-rebuild-hang`) |
+| Murphi message model with the read queue, the write-back queue and the buffer-line swap: retry bound, held requests, the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 1,022,444 states, no error, 76 s | `model` (`model-protocol`) |
+| same, set rebuild with parking and SnpCleanInvSet | no error | 1,135,807 states, no error, 137 s | `model` (`model-rebuild`) |
+| same, cluster exclusive monitors | no error | 729,444 states, no error, 55 s | `model` (`model-cluster-excl`) |
+| same, the urgent request before acceptance at three trackers: wait counts, the promised tracker, the hold of the choice, the urgent request first in the pick and its last read reservation kept | no error, every kind of urgency reached | 546,722 states, no error, 63 s | `model` (`model-urgent`) |
+| same, the grant hold at two trackers: a general grant that falls due, copy-backs held at the general bound and copy-back grants held back, none during a rebuild | no error, each of the three reached | 492,820 states, no error, 57 s, all three reached | `model` (`model-grant-hold`) |
+| same, rebuild with the credit reserve switched off | the hang of design review row 45 | deadlock found in 356,795 states | `model` (`model-rebuild-hang`) |
+| same, rebuild with the grant hold left on | the hang of design review row 120 | deadlock found in 280,823 states | `model` (`model-rebuild-hold-hang`) |
 | same, read-queue entries ending at CompData instead of CompAck | an error | error found in 406 states | `model` (`model-rdq-early-end`) |
-| Murphi pipeline model with both queues | no error | 512,000 states, no error, 75 s | `model` (`model-pipeline`) |
+| Murphi pipeline model with both queues | no error | 512,000 states, no error, 47 s | `model` (`model-pipeline`) |
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 20 lines gone, no survivor without a test or proof; the whole table passed in this round's `.ci/run` (125 passed) after rows m90 to m96 followed their lines through the urgent request | `mutants`, `mutants-equiv` |
@@ -355,14 +361,6 @@ Targets missed and features not yet built:
   unit bench, where the due count is 4. The Murphi message model holds the mechanism, without the
   bank hold and the `m_snp` credits, and finds no error (`model-urgent`); it counts no cycles, so
   the bound is not checked there.
-- A general request can wait without bound behind a steady stream of copy-backs. In a unit-bench
-  trial at 16 trackers, three clusters streaming Evicts kept the free trackers between the
-  copy-back and the general admission bound, so an owed general PCrdGrant never went out and
-  every general request stayed held. In a top-level trial at full size, clusters streaming
-  WriteBacks kept the general class below its bound for over 2,000 cycles, with no general
-  RetryAck or grant for the waiting request. The specification bounds neither case, and the
-  urgent request, which serves only admitted entries, does not mend it. Neither trial was kept as
-  a test.
 - No slice and no unit reached a clean layout in two attempts. A slice is 431,439 cells even at
   16 trackers and 64 sets (16 trackers is the floor, because the ingress keeps nine in reserve),
   far past what routes in 20 GB, so `make pnr` lays out unit by unit, on the RTL as it was at the
@@ -515,7 +513,7 @@ builds go through ccache when it is installed (cache in `build/ccache`, `OBJCACH
 | `elab` | Yosys reads the whole node and fails on any latch, combinational loop, undriven or multiply driven net |
 | `formal` | the SymbiYosys proofs that finish within minutes (ECC, port buffers, fence and fault line, directory row, tracker at 4 entries) and their concurrent twins in Verilator; `formal-long` runs the tracker at 8 entries and the two-copies proof (not in CI) |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that have a recorded outcome and a unit test, each on a copy of the tree, checked against that outcome after the equivalence proofs of `mutants-equiv` (`make mutants-record` records what is seen) |
-| `model` | the two Murphi models in `dv/model/`, the message model in six configurations (needs `apt-get install rumur`, not in CI) |
+| `model` | the two Murphi models in `dv/model/`, the message model in eight configurations (needs `apt-get install rumur`, not in CI) |
 | `synth`, `synth-report` | the ASAP7 flow with `syn/config.mk` (`CHX_TOP` selects the top), and the slow-corner setup paths after synthesis (not in CI) |
 | `sta`, `gate-reset`, `rtl-reset`, `gates`, `gates-rtl` | the whole slice synthesized with its hierarchy and timed with OpenSTA at the slow corner, with the inverters and buffers that fan `rst_n` out taken as ideal and every other path from it timed (`STA_PARAMS` sets a reduced size); the synthesized slice started from X in Icarus; the RTL of the full-size slice in the same reset bench; top-level tests with slice 0 as the reduced netlist, or the same bench all in RTL (not in CI) |
 | `pnr`, `pnr-report` | each unit of `PNR_UNITS` through the stock flow to a routed layout, and a report of setup and hold at both corners, power, cells, area, utilisation and DRC count that fails on any missing figure or missed target (not in CI) |
