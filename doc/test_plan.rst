@@ -157,6 +157,21 @@ fair_retry_starve            Cluster 7 holds the snoops of a         at most 11 
                              while clusters 1 to 6 stream            cycles
                              WriteBacks in bursts. Cluster 0 then
                              sends ReadShared.
+fair_grant_starve            Clusters 1 to 7 keep 110 WriteBacks     RetryAck class 0, general grant
+                             beyond the B responses, so the          and accepted resend within 200
+                             write-back queue stays full, and        cycles of the RetryAck, with no
+                             cluster 0 then sends ReadShared of a    copy-back accepted in the wait and
+                             line no agent holds.                    copy-backs accepted again after
+fair_evict_starve            At 16 trackers three clusters stream    general grant and accepted resend
+                             Evicts with three m_rsp entries at      within 120 cycles of the RetryAck,
+                             the agents, and another cluster sends   the Evict stream still running
+                             ReadShared.
+rebuild_grant_hold           Design review row 120: at 16 trackers   copy-back accepted with no RetryAck,
+                             seven general requests park on a set    rebuild released, every request
+                             under rebuild, an eighth is retried     done, the eighth resent once
+                             and owed past 16 grant slots, then
+                             the copy-back SnpCleanInvSet waits
+                             for arrives.
 deferred_write_read2         Passes to one set from different        pending-row bypass at distances 2
                              agents issued back to back and two      to 6, same-set hold of one cycle
                              cycles apart.
@@ -1113,6 +1128,10 @@ hits, one per tag-RAM bank, with ``m_snp`` room in four cycles of five, and a Re
 in each bank at ten phases. Each must be accepted within the issue pick's bound of 32 cycles to
 become due and 12 for each of the 16 urgencies, counted in the four cycles of five that have room,
 plus its buffer write (282 cycles at full size). The longest wait seen was 43 cycles.
+Its grant cases stream Evicts beside a retried general request at both sizes, stream requests that
+end with Comp FAULT at 16 trackers, and take ``m_rsp`` one cycle in 20 with a copy-back retry
+owed. Each owed general grant must go within 152 cycles of its RetryAck, and under the slow
+``m_rsp`` no two general grants may go in a row while a copy-back retry is owed.
 ``make test-ecc`` checks the Hsiao table over GF(2) with galois: distinct odd-weight columns, every
 single error corrected and every double error detected. ``make model`` runs the two Murphi
 models, one of the requester protocol at message level and one of the directory pipeline cycle by

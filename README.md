@@ -239,10 +239,11 @@ answers only bursts the core sent and agents that return credits only when owed.
 Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4
 NUM_SETS 64 SET_W 6"` synthesizes a whole slice at the tests' reduced size (16 trackers, 64 sets)
 with the hierarchy kept and times it with OpenSTA, with `rst_n` timed as logic and only its tree of
-inverters and buffers (794 cells at this size) ideal. On the final design the slice is 461,210
-cells. The unit table below is from the run before the urgent request, with `rst_n` left out of
-timing; the urgent request added about 2,500 cells to each core's ingress (22,800 now). With the
-line data in the shell the slice was 454,350 cells, against 789,405 while both cores held it:
+inverters and buffers (794 cells at this size) ideal. On the final design the slice is 468,052
+cells, the ingress 28,203 of them in the main core and 27,562 in the shadow. The unit table below
+is from an earlier run, with `rst_n` left out of timing, before the stage I urgent request and
+its timing rework. With the line data in the shell the slice was 454,350 cells, against 789,405
+while both cores held it:
 
 | unit | cells with line data in the cores | cells now | flip-flops now |
 |---|---|---|---|
@@ -267,38 +268,30 @@ macros (33.25 by 84.0 um, 33,516 um2 in all) and 12 fakeregfile_128x64 macros (8
 queue state and the SF pipeline's words, none of them line data. Flip-flops were counted from the
 synthesized netlist by cell name. The run took 20 minutes and 2.1 GB.
 
-The final design misses the clock at this size: WNS -751.9 ps, TNS -1,519,046 ps (`make sta` with
-the reduced sizes, 13 minutes, 2.2 GB).
+The final design misses the clock at this size by 199.8 ps: WNS -199.8 ps, TNS -119,757 ps (`make
+sta` with the reduced sizes, 20 minutes). Before the urgent request of stage I the same run gave
+WNS -259.2 ps.
 
 | path | slack (ps) |
 |---|---|
-| urgent entry and buffer valid flags (`u_urgent/urgent_reg`, `buf_valid_reg`) through the urgent request's bank and room holds and the issue pick to the snoop and read reservations (`rsv_pipe_reg`), shadow and main | -751.9, -751.1, -750.2, -745.2 |
-| same, to the tracker's request registers | -686.6, -684.8 |
-| tracker free count (`u_pool/free_count_reg`) through the admission rooms to the reservations, and to the RetryAck queue | -487.5, -482.5, -411.5 |
-| read-queue count (`u_rdq/count`) to the snoop reservation | -251.9 |
-| `m_snp_crd` input to the line map and the tracker | -67.1, -21.8 |
+| line-data buffer sweep register (`u_data_buf/u_sweep/sweep_reg`) to the write masks of the data macros | -199.8 (the ten worst) |
+| tracker free count (`u_pool/free_count_reg`) through the admission rooms and the issue pick to the line map's generation registers, main and shadow | -77.1, -44.5 |
+| shadow read-queue count (`u_rdq/count`) to the line map | -26.1 |
+| grant events (`u_grant/grant_event_reg`) to the line map | -1.9 |
 
-The same run on `main` before the urgent request, with `rst_n` timed, gave WNS -259.2 ps and TNS
--358,659 ps, with the tracker free count to the reservations worst. A first build of the urgent
-request, whose choice and promise read the late issue pick and the grant counts, gave -1,401.5
-ps; taking the urgent entry and its resend flag from registers brought it to -751.9 ps.
 `m_axi_rid` no longer reaches core logic before a register: R and B are registered in the tap.
-Before the first stage I rework the same kind of run gave WNS -776.0 ps. The full-size slice is
-covered in the known issues.
+The full-size slice is covered in the known issues.
 
 ## Known issues
 
 Targets missed and features not yet built:
 
-- The full-size slice misses 2.5 ns. On `main` before the urgent request, with `rst_n` timed,
-  `make sta` (38 minutes, 5.1 GB) gave 742,489 cells (main core tracker 114,368, ingress 20,589),
-  about 2.97 million for four slices, and WNS -424.8 ps, TNS -2,545,016 ps, the worst paths from
-  the tracker free count (`u_pool/free_count_reg`) to the reservations (-424.8, -424.1) and the
-  tracker's request registers (-402.8). The first build of the urgent request gave 748,894 cells
-  and WNS -1,484.9 ps. The final design gives 748,878 cells (ingress 23,211) and WNS -824.6 ps,
-  TNS -6,201,323 ps (34 minutes, 5.2 GB), the worst paths from the urgent entry
-  (`u_urgent/urgent_reg`) and the buffer valid flags through the urgent holds and the issue pick
-  to the tracker's request registers.
+- The full-size slice misses 2.5 ns. `make sta` (49 minutes) gives 760,495 cells (ingress 28,992
+  in the main core), about 3.04 million for four slices, and WNS -198.6 ps, TNS -124,090 ps. The
+  worst paths run from the line-data buffer's sweep register to the write masks of the data
+  macros. The worst paths of stage I run from the tracker free count (-98.8 ps) and from the urgent
+  entry (-93.7 ps) to the line map's generation registers. Before the urgent request the same run
+  gave WNS -424.8 ps.
 - A second stage I rework (admission margin a cycle ahead, reservation needs decoded on arrival,
   the free count kept as a register) passed its unit tests but was not merged, because the whole
   top-level list could not be run on it in this round; the figures above are without it.
@@ -378,11 +371,8 @@ Targets missed and features not yet built:
   first pass and 11 to 12.7 GB, and was stopped to free memory; `chx_axi_mgr` and `chx_ingress`
   were not run again (`chx_ingress` was still in detailed routing with violations after 108
   minutes in the first attempt). No routed netlist has run a top-level test.
-- The reduced slice misses the 2.5 ns clock (`make sta`, WNS -751.9 ps in the timing table
-  above), and the urgent request made it about 490 ps worse in two attempts. Its bank and room
-  holds read the urgent entry's set and needs through a 16-way select of buffer fields and then
-  gate every candidate ahead of the issue pick. Keeping those fields in registers of their own
-  at the choice was not tried.
+- The reduced slice misses the 2.5 ns clock (`make sta`, WNS -199.8 ps in the timing table
+  above). Its worst paths are in the line-data buffer's reset sweep, which was not reworked.
 - The gate-level top-level tests (`make gates`) run at an 8-entry write-back queue, because at
   its full 48 entries the reduced netlist passed 12 GB in Verilator's front end within 30 s on
   every attempt. The netlist is simulated through the cells' Liberty functions, flattened by
