@@ -168,10 +168,11 @@ on the integrated design.
 | reset released from X with the shadow's delay line holding X, ASAP7 netlist of the reduced slice in Icarus | no false divergence, no X on any output after reset | every input but the APB select and enable X during the 4 reset cycles, then every output known and `fault` low in all 1,200 cycles, first `s_req` credit 75 cycles after release (about 8 minutes, 7.7 GB), on the netlist synthesized before the stage I rework and before the reset sweep waited for the line-data buffer's 128 rows; the bench now expects the first credit no earlier than 128 cycles after release (139 on the reduced RTL in Icarus), and was not rerun on a new netlist | `gate-reset` |
 | same, full-size RTL in Icarus | same | pass, first credit 1,035 cycles after release | `rtl-reset` |
 | top-level tests with slice 0 as its ASAP7 netlist (reduced sizes, 8-entry write-back queue, 493,386 cells) beside three RTL slices | traffic, a divergence and an array injection pass | all 9 runs pass (`smoke`, `divergence_fence`, `reset_x_no_false_divergence`, `random_mix` seeds 1 and 2, `fault_safe_force` seeds 1 and 2, `inj_array_double_read`, `inj_pipe_shadow_cycle`), as in `gates-rtl`; synthesis 17.3 minutes and 2.2 GB, flattening 2.8 minutes and 5.4 GB, testbench build 9.2 minutes and 6.9 GB, `random_mix` 122 s against 7.8 s in RTL | `gates` |
-| requests per cycle per slice, reference mix, 2-cycle link, lines drawn at random | at least 0.85 | missed: minimum 0.799, median 0.818 over seeds 1 to 5 (`throughput_ref` and `throughput_link2`, which run the same body) | `test-top` (`throughput_ref`, `throughput_link2`) |
-| same, 3-cycle link | at least 0.85 | missed: minimum 0.765, median 0.777 | `test-top` (`throughput_link3`) |
-| same, every miss a memory read | at least 0.85 | missed: minimum 0.775, median 0.777 | `test-top` (`throughput_allread`) |
-| same, dirty holders raised | at least 0.85 | missed: minimum 0.821, median 0.821 | `test-top` (`throughput_owned`) |
+| owed general PCrdGrant while other agents stream copy-backs | within the bound of Trackers and classes, independent of how long the stream lasts | WriteBacks at full size: grant 89 cycles and resend accepted 96 cycles after the RetryAck, while the stream went on (`fair_grant_starve`); Evicts at 16 trackers: 28 and 32 cycles (`fair_evict_starve`); unit bench, longest grant wait 28 cycles at full size and 83 at 16 trackers beside Evicts, 36 beside Comp FAULT requests; a set rebuild that waits for a copy-back ends while a general retry is owed past 16 grant slots (`rebuild_grant_hold`) | `test-top`, `test-top-reduced`, `test-sf-pipe` |
+| requests per cycle per slice, reference mix, 2-cycle link, lines drawn at random | at least 0.85 | missed: minimum 0.810, median 0.815 over seeds 1 to 5 (`throughput_ref` and `throughput_link2`, which run the same body) | `test-top` (`throughput_ref`, `throughput_link2`) |
+| same, 3-cycle link | at least 0.85 | missed: minimum 0.774, median 0.777 | `test-top` (`throughput_link3`) |
+| same, every miss a memory read | at least 0.85 | missed: minimum 0.772, median 0.775 | `test-top` (`throughput_allread`) |
+| same, dirty holders raised | at least 0.85 | missed: minimum 0.816, median 0.820 | `test-top` (`throughput_owned`) |
 | Hsiao (42,35) and (72,64) H-matrices over GF(2), the (72,64) one with its 12 folded columns and the reset poison | single errors corrected, double detected, one folded-bit difference a mismatch | tag code 992 checks, data code 3,888 checks, all passed | `test-ecc` |
 | Hsiao encoders and decoders of both codes, any data word and place | single errors corrected, double flagged, folded-bit difference a mismatch | proved (abc pdr) | `formal` (`formal-ecc`) |
 | Murphi message model with the read queue, the write-back queue and the buffer-line swap: retry bound, held requests, the credit reserve, I/O agent exclusive pairs | no error, each run under 5 minutes | 1,022,444 states, no error, 76 s | `model` (`model-protocol`) |
@@ -185,8 +186,8 @@ on the integrated design.
 | Murphi pipeline model with both queues | no error | 512,000 states, no error, 47 s | `model` (`model-pipeline`) |
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
-| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 20 lines gone, no survivor without a test or proof; the whole table passed in this round's `.ci/run` (125 passed) after rows m90 to m96 followed their lines through the urgent request | `mutants`, `mutants-equiv` |
-| CI wall time on a clean clone, 8 cores | about half an hour | 1,255 s for `bash .ci/run` on a clean clone with an empty HOME of the commit before this README change, 23 targets, all passed: longest `test-top` (1,187 s, 164 passed, 27 known-fail lines), `mutants` (1,018 s, 125 passed), `test-top-reduced` (630 s, 7 passed) and `formal` (632 s). The run before it failed only `lint-style` on one unformatted test file, which was then formatted | `.ci/run` |
+| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 97 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 22 lines gone, no survivor without a test or proof. In this round's `.ci/run` 122 rows passed and m90, m91 and m96 differed, because the stage I timing rework removed the lines of m90 and m91 and moved that of m96; with the table corrected those three rows pass (`dv/mutants/run.sh m90 m91 m96`) | `mutants`, `mutants-equiv` |
+| CI wall time on a clean clone, 8 cores | about half an hour | 1,827 s for `bash .ci/run` on a clean clone with an empty HOME of the commit before the mutant-table correction, with other jobs on the machine, 23 targets: 22 passed, longest `test-top` (1,669 s, 165 passed, 25 known-fail lines), `test-top-reduced` (1,018 s, 9 passed) and `formal` (1,109 s); `mutants` (1,487 s) failed on the three rows given above, which pass since | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.853 requests per cycle, with the
 line-data buffer and the earlier generator, whose requests never met on a line), from the testbench monitor's `POOL` lines. The occupancy at 0.85 scales the
@@ -335,15 +336,17 @@ Targets missed and features not yet built:
 
 - Throughput misses 0.85 under the reference traffic on every seed. The generator draws hit lines
   at random from the lines the clusters hold, so requests of different agents meet on a line,
-  and keeps every share and hit rate within a point of the reference table (seed 5 of
-  `throughput_ref` has ReadUnique at 65.0% hits, just past the point, and fails that check too).
-  Over seeds 1 to 5 (`make test-top`): `throughput_ref` and `throughput_link2` minimum 0.799,
-  median 0.818; `throughput_owned` 0.821 and 0.821; `throughput_link3` 0.765 and 0.777;
-  `throughput_allread` 0.775 and 0.777. The slice sets the rate: the fabric held unused `s_req`
+  and keeps every share and hit rate within a point of the reference table (seed 1 of
+  `throughput_ref` has ReadUnique at 62.9% hits, just past the point, and fails that check too).
+  Over seeds 1 to 5 (`make test-top`): `throughput_ref` and `throughput_link2` minimum 0.810,
+  median 0.815; `throughput_owned` 0.816 and 0.820; `throughput_link3` 0.774 and 0.777;
+  `throughput_allread` 0.772 and 0.775. The slice sets the rate: the fabric held unused `s_req`
   credits in every run. Stage I spends 7% to 10% of its slots on replays of requests that met on
   a line, and finds no spare read ID in 4% to 12% and no spare `m_snp` credit in 5% to 11% of the
-  cycles. The urgent request costs nothing measurable here: the figures match the design before
-  it seed for seed. With the earlier generator, which kept hits off lines with requests in flight,
+  cycles. The general grant hold moved single seeds by up to 0.011 either way, which lowered the
+  minimum and median of `throughput_owned` and `throughput_allread` on seeds 1 to 5 by up to
+  0.005, while the means over seeds 1 to 13 stayed within 0.0001 or rose (see
+  `dv/tests/failures.md`). With the earlier generator, which kept hits off lines with requests in flight,
   the same tests gave 0.851 to 0.858 for the reference, 2-cycle link and owned variants. The
   per-seed table is in `dv/tests/failures.md`, and every one of the 25 lines is a known failure.
 - The bound on the wait before acceptance (Pipeline and latency) is checked by the ingress

@@ -7,17 +7,27 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   run each by hand on one build of the integrated design, with hit lines drawn at random from the
   lines the clusters hold, so that requests of different agents meet on a line. Every share and hit
   rate of the accepted mix was within one point of the interface specification's Reference traffic
-  table except ReadUnique in throughput_ref and throughput_link2 seed 5 (65.0% hits against 64%,
+  table except ReadUnique in throughput_ref and throughput_link2 seed 1 (62.9% hits against 64%,
   just past the point, so that seed also fails the mix check). Requests per cycle against 0.85
   (interface specification, Pipeline and latency):
 
   | test | seed 1 | seed 2 | seed 3 | seed 4 | seed 5 | min | median |
   |---|---|---|---|---|---|---|---|
-  | throughput_ref | 0.805 | 0.825 | 0.824 | 0.818 | 0.799 | 0.799 | 0.818 |
-  | throughput_link2 | 0.805 | 0.825 | 0.824 | 0.818 | 0.799 | 0.799 | 0.818 |
-  | throughput_owned | 0.821 | 0.823 | 0.825 | 0.821 | 0.821 | 0.821 | 0.821 |
-  | throughput_link3 | 0.777 | 0.778 | 0.772 | 0.765 | 0.785 | 0.765 | 0.777 |
-  | throughput_allread | 0.776 | 0.778 | 0.777 | 0.775 | 0.777 | 0.775 | 0.777 |
+  | throughput_ref | 0.816 | 0.825 | 0.815 | 0.814 | 0.810 | 0.810 | 0.815 |
+  | throughput_link2 | 0.816 | 0.825 | 0.815 | 0.814 | 0.810 | 0.810 | 0.815 |
+  | throughput_owned | 0.820 | 0.824 | 0.819 | 0.816 | 0.823 | 0.816 | 0.820 |
+  | throughput_link3 | 0.782 | 0.777 | 0.775 | 0.774 | 0.781 | 0.774 | 0.777 |
+  | throughput_allread | 0.775 | 0.772 | 0.775 | 0.778 | 0.776 | 0.772 | 0.775 |
+
+  Against the design before the general grant hold, these seeds moved by up to 0.011 either way
+  (seed for seed before: throughput_ref 0.805, 0.825, 0.824, 0.818, 0.799; throughput_owned 0.821,
+  0.823, 0.825, 0.821, 0.821; throughput_link3 0.777, 0.778, 0.772, 0.765, 0.785;
+  throughput_allread 0.776, 0.778, 0.777, 0.775, 0.777), so the minimum and median of
+  throughput_owned and throughput_allread are lower. Seeds 6 to 13, run by hand on both designs,
+  give means of 0.818 against 0.819 (throughput_ref), 0.822 against 0.819 (throughput_owned) and
+  0.777 against 0.776 (throughput_allread), so over seeds 1 to 13 no mean is lower by more than
+  0.0001. A build with the hold but without the stage I timing rework gave the same figures as the
+  final design on seeds 6 to 13 of these three tests.
 
   throughput_ref and throughput_link2 run the same test body (2-cycle link), so their figures
   match seed for seed. The slice sets the rate: the fabric held 1.8 `s_req` credits unused on
