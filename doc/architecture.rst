@@ -138,17 +138,17 @@ deferred one has gone. Within four cycles stage D carries no more first snoops o
 next returned credit or ID is the deferred one's.
 
 **Retries beside the issue.** Beside the issue choice, a second round-robin choice looks at the
-heads whose class has no tracker for them and moves one a cycle out of the buffer with RetryAck.
-A grant engine sends at most one PCrdGrant a cycle. Both feed a four-entry queue towards
-``m_rsp``, so neither ever takes the issue slot. Owed retries count as taken trackers when a new
-request asks for one (see `Transaction tracker`_). A class has at most four retries out (owed,
-or granted and not yet resent). Beyond that, a refused head stays in the buffer as a held request,
-and so does any later request of the same agent and class, while the agent's requests of the
-other class can pass. A held request is admitted like a head as soon as its class has room, or
-gets RetryAck once the class has fewer than four retries out. The buffer then fills and the
-fabric runs out of request credits, which is the intended back-pressure. Counting the promised
-trackers in the limit matters: with owed retries alone limited, 55 promised trackers can hold
-available at 9 with the buffer full of held requests, and nothing moves again.
+heads whose class has no tracker for them and moves one a cycle out of the buffer with RetryAck. A
+grant engine sends at most one PCrdGrant a cycle. Both feed a four-entry queue towards ``m_rsp``,
+so neither ever takes the issue slot. Owed retries count as taken trackers when a new request asks
+for one (see `Transaction tracker`_). A class has at most four retries out (owed, or granted and
+not yet resent), and one in builds with fewer than 32 trackers. Beyond that, a refused head stays
+in the buffer as a held request, and so does any later request of the same agent and class, while
+the agent's requests of the other class can pass. A held request is admitted like a head as soon as
+its class has room, or gets RetryAck once the class is below that limit again. The buffer then
+fills and the fabric runs out of request credits, which is the intended back-pressure. Counting the
+promised trackers in the limit matters: with owed retries alone limited, 55 promised trackers can
+hold available at 9 with the buffer full of held requests, and nothing moves again.
 
 Held requests must never take the whole buffer, because some trackers free only after a request
 arrives. The clearest case is a set rebuild with every general tracker parked: the rebuild waits
@@ -288,8 +288,8 @@ always run. Ingress counts the retries owed per class, and up to four of them ho
 request of a class is admitted only while the pool has room for it beyond the held ones (a general
 request also leaves room for the owed copy-backs). A long list of owed retries drains at the rate
 ``m_rsp`` can carry grants, without refusing every new request meanwhile. Otherwise it gets
-RetryAck, or is held while four retries of its class are out, and a retry is counted for that
-agent and class. PCrdGrants go out round-robin per class whenever an
+RetryAck, or is held while its class is at its limit of retries out, and a retry is counted
+for that agent and class. PCrdGrants go out round-robin per class whenever an
 entry of the class is free, each one reserving an entry for the resend. Once enough entries are
 free, new requests are admitted directly again, so a slice does not stay in retry mode.
 

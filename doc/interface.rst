@@ -757,24 +757,25 @@ set cannot have a tracker of its class, the home answers RetryAck with PCRDTYPE 
 class and counts one retry owed to that agent for that class. The request is dropped and must be
 sent again.
 
-A retry is out from its RetryAck until its resend is accepted, so it is either owed or granted.
-A slice has at most 4 retries of each class out at a time. A first send that cannot have a
-tracker while its class already has 4 retries out is held in the request buffer, neither accepted
-nor retried. A later request of the same agent and class that reaches the head of the agent's
-order behind a held request is held as well, so an agent's requests of one class still leave
-oldest first. Requests of the other class, resends and requests that end with Comp FAULT are not
-held back, so they can be accepted past a held request, just as past a retried request.
+A retry is out from its RetryAck until its resend is accepted, so it is either owed or granted. A
+slice has at most 4 retries of each class out at a time (one in builds with fewer than 32 trackers).
+A first send that cannot have a tracker while its class is already at this limit is held in the
+request buffer, neither accepted nor retried. A later request of the same agent and class that
+reaches the head of the agent's order behind a held request is held as well, so an agent's requests
+of one class still leave oldest first. Requests of the other class, resends and requests that end
+with Comp FAULT are not held back, so they can be accepted past a held request, just as past a
+retried request.
 
 A held request competes in stage I like any head. It is accepted in a cycle in which its class
-admits it and it wins the issue pick, or, while its class has fewer than 4 retries out, it can
+admits it and it wins the issue pick, or, while its class is below its limit of retries out, it can
 get RetryAck from the retry pick. Acceptance wins a tie, because an admitted request is never a
 candidate for RetryAck. In the issue pick a held request has the bounds of any candidate (see
-`Pipeline and latency`_). The retry pick goes round-robin over the agents within each class, and
-the two classes take turns when both have a request to refuse, so while a request can have
-RetryAck, at most 11 RetryAcks of its class go to other agents before its own. Because the
-promised trackers never exceed 4 per class and one for the urgent request, a held request always
-finds room once the transactions in flight have ended. When the buffer fills with held and waiting requests, the slice
-returns no ``s_req`` credit, so the fabric's request credits run out.
+`Pipeline and latency`_). The retry pick goes round-robin over the agents within each class, and the
+two classes take turns when both have a request to refuse, so while a request can have RetryAck, at
+most 11 RetryAcks of its class go to other agents before its own. Because the promised trackers
+never exceed that limit in each class and one for the urgent request, a held request always finds
+room once the transactions in flight have ended. When the buffer fills with held and waiting
+requests, the slice returns no ``s_req`` credit, so the fabric's request credits run out.
 
 Whenever retries of a class are owed and the class's grant condition holds (see `Trackers and
 classes`_), the home sends PCrdGrant of that class to the next owed agent in round-robin order and
@@ -1348,7 +1349,8 @@ a first send and owed retries              The first send is admitted only while
                                            trackers for up to four owed retries of its class (for
                                            a general request, of the owed copy-backs too), so the
                                            next grant never waits. Otherwise it gets RetryAck, or
-                                           is held while its class has 4 retries out.
+                                           is held while its class is at its limit of retries
+                                           out (see `Retry and PCrdGrant`_).
 a grant and a new request                  A resend with a grant always gets its reserved tracker.
                                            Grants of one class go round-robin over owed agents. The
                                            order between the two classes is free.
@@ -1856,7 +1858,7 @@ request that ends with Comp FAULT      ``available`` above 1, and while the gene
 issued                                 due, above 9
 =====================================  =========================================================
 
-A first send that is not admitted gets RetryAck, or is held while its class has 4 retries out (see
+A first send that is not admitted gets RetryAck, or is held while its class is at its limit of retries out (see
 `Retry and PCrdGrant`_). At most one PCrdGrant is sent per cycle, and when
 both classes could have one they take turns. A first send is judged after the PCrdGrant of its
 cycle has been counted. While a retry is owed, a new request therefore always leaves a tracker for
@@ -1944,27 +1946,39 @@ agents' buffer depths                           8 on each of ``m_snp``, ``m_rsp`
 requests per agent                              up to 16 outstanding
 WriteUnique                                     unordered, half of them partial
 line of a miss                                  never used before, in a random set
-line of a hit                                   drawn from the lines the clusters hold
-                                                at the time
+line of a hit                                   the first listed line that fits,
+                                                scanning from a random start (see
+                                                below)
 clusters' caches                                4,096 lines each, empty at reset
 shares and hit rates                            those of the first acceptances in the
                                                 window, with hit or miss judged from
                                                 the caches and write-back buffers in
-                                                the cycle of first acceptance
+                                                the cycle of first acceptance, and
+                                                every Evict counted as a hit
 measured window                                 8,000 cycles, opened 2,000 cycles after
                                                 the first acceptance on the slice
 ==============================================  ========================================
 
-The clusters send ReadShared, ReadUnique, CleanUnique, Evict and WriteBack, and the I/O agents
-send ReadOnce and WriteUnique. A cluster stores to each line it gets by ReadUnique or
-CleanUnique, and to no other line. A hit may be drawn on a line for which other agents have
-requests or CompAcks in flight, so requests of different agents meet on one line, and a hit
-can turn into a miss before its acceptance. The requester itself has no request or CompAck of the
-line outstanding and, for a ReadShared or ReadUnique, holds it in I. To keep CleanUnique and
-WriteBack at 100%, no ReadUnique, CleanUnique or WriteUnique is sent for a line on which another
-agent has a CleanUnique or WriteBack in flight, and no CleanUnique or WriteBack for a line on
-which another agent has one of those three in flight. Each slice is loaded alone, and the other
-three slices get no traffic.
+The clusters send ReadShared, ReadUnique, CleanUnique, Evict and WriteBack, and the I/O agents send
+ReadOnce and WriteUnique. A cluster stores to each line it gets by ReadUnique or CleanUnique, and
+to no other line. The testbench lists the lines of the clusters' ReadShared and ReadUnique misses
+in the order they were sent. For a hit of ReadShared, ReadUnique, ReadOnce or WriteUnique, it scans
+this list from a random position, wrapping round, and takes the first line that fits, so the draw
+is not uniform. A line fits when a cluster other than the requester holds it in its cache or
+write-back buffer and the rules below allow the request. A line that the scan passes leaves the
+list when no cluster holds it and no agent has a request of it in flight or a CompAck of it still
+to send, and the last line takes its place. A CleanUnique, Evict or WriteBack takes a line that the
+requester holds in S or O, S or E, or M or O respectively, drawn uniformly from those the rules
+allow.
+
+A hit may be drawn on a line for which other agents have requests or CompAcks in flight, so
+requests of different agents meet on one line, and a hit can turn into a miss before its
+acceptance. The requester itself has no request or CompAck of the line outstanding and, for a
+ReadShared or ReadUnique, holds it in I. To keep CleanUnique and WriteBack at 100%, no
+ReadUnique, CleanUnique or WriteUnique is sent for a line on which another agent has a
+CleanUnique or WriteBack in flight, and no CleanUnique or WriteBack for a line on which another
+agent has one of those three in flight. Each slice is loaded alone, and the other three slices get
+no traffic.
 
 The throughput tests also run three variants of this traffic:
 
@@ -1973,7 +1987,9 @@ The throughput tests also run three variants of this traffic:
 * a 3-cycle fabric link (``throughput_link3``);
 * dirty lines raised: a hit takes a line that another cluster holds in O or M, and a CleanUnique
   a line that some cluster holds in O, wherever such a line is free, which means that no agent
-  has a request or CompAck of it in flight. Otherwise the draw above is used
+  has a request or CompAck of it in flight. These lines are found by the same scan of a second
+  list, which holds the lines that clusters have sent ReadUnique or CleanUnique for and drops in
+  the same way those that no cluster holds in O or M. Otherwise the draw above is used
   (``throughput_owned``).
 
 Reset
@@ -2082,7 +2098,7 @@ It also mirrors the request buffer. Every request flit that arrives on ``s_req``
 mirror, and leaves it when an acceptance event or a RetryAck with the same agent and TxnID passes
 the comparator. The mirror has room for 24 requests, so it cannot overflow. A mirrored request
 still holds its request buffer entry, whose credit the agents cannot use again (16 at most), or
-it was refused with RetryAck and counts among the retries out (4 per class, 8 at most) until its
+it was refused with RetryAck and counts among the retries out (at most 4 per class and 8 in all) until its
 resend issues. An accepted request leaves the mirror before its entry's credit can reach the
 port, because its acceptance event leaves the core at least one cycle ahead of that credit.
 

@@ -63,8 +63,9 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   not accepted follows in the cycle after that handshake). Deferred snoops and late reads take only
   spare resources, with 32-cycle age holds. RetryAck and PCrdGrant use their own picks beside
   the issue pick, each round-robin within a class. Each class has at most four retries out (owed
-  or granted and not yet resent); a refused request beyond that is held in the request buffer and
-  accepted once its class admits it, oldest first per agent. A candidate that has been passed
+  or granted and not yet resent), one in builds with fewer than 32 trackers; a refused request
+  beyond that is held in the request buffer and accepted once its class admits it, oldest first
+  per agent. A candidate that has been passed
   over for 32 cycles in which it could have issued but for its bank, set or turn becomes the
   urgent request, one at a time: it is promised a tracker, goes first whenever it can issue, and
   keeps other passes off its bank and off the last credit or read reservation it needs, so every
@@ -169,7 +170,7 @@ on the integrated design.
 | same, full-size RTL in Icarus | same | pass, first credit 1,035 cycles after release | `rtl-reset` |
 | top-level tests with slice 0 as its ASAP7 netlist (reduced sizes, 8-entry write-back queue, 493,386 cells) beside three RTL slices | traffic, a divergence and an array injection pass | all 9 runs pass (`smoke`, `divergence_fence`, `reset_x_no_false_divergence`, `random_mix` seeds 1 and 2, `fault_safe_force` seeds 1 and 2, `inj_array_double_read`, `inj_pipe_shadow_cycle`), as in `gates-rtl`; synthesis 17.3 minutes and 2.2 GB, flattening 2.8 minutes and 5.4 GB, testbench build 9.2 minutes and 6.9 GB, `random_mix` 122 s against 7.8 s in RTL | `gates` |
 | owed general PCrdGrant while other agents stream copy-backs | within the bound of Trackers and classes, independent of how long the stream lasts | WriteBacks at full size: grant 89 cycles and resend accepted 96 cycles after the RetryAck, while the stream went on (`fair_grant_starve`); Evicts at 16 trackers: 28 and 32 cycles (`fair_evict_starve`); unit bench, longest grant wait 28 cycles at full size and 83 at 16 trackers beside Evicts, 36 beside Comp FAULT requests; a set rebuild that waits for a copy-back ends while a general retry is owed past 16 grant slots (`rebuild_grant_hold`) | `test-top`, `test-top-reduced`, `test-sf-pipe` |
-| requests per cycle per slice, reference mix, 2-cycle link, lines drawn at random | at least 0.85 | missed: minimum 0.810, median 0.815 over seeds 1 to 5 (`throughput_ref` and `throughput_link2`, which run the same body) | `test-top` (`throughput_ref`, `throughput_link2`) |
+| requests per cycle per slice, reference mix, 2-cycle link, hit lines drawn as in Reference traffic (first line that fits, scanning a list from a random start) | at least 0.85 | missed with this draw: minimum 0.810, median 0.815 over seeds 1 to 5 (`throughput_ref` and `throughput_link2`, which run the same body) | `test-top` (`throughput_ref`, `throughput_link2`) |
 | same, 3-cycle link | at least 0.85 | missed: minimum 0.774, median 0.777 | `test-top` (`throughput_link3`) |
 | same, every miss a memory read | at least 0.85 | missed: minimum 0.772, median 0.775 | `test-top` (`throughput_allread`) |
 | same, dirty holders raised | at least 0.85 | missed: minimum 0.816, median 0.820 | `test-top` (`throughput_owned`) |
@@ -334,10 +335,14 @@ Targets missed and features not yet built:
   line-data run leaves out the eight tests that force or deposit into the buffer's registers,
   because the netlist keeps them as single bits under other names, and the bound checkers.
 
-- Throughput misses 0.85 under the reference traffic on every seed. The generator draws hit lines
-  at random from the lines the clusters hold, so requests of different agents meet on a line,
-  and keeps every share and hit rate within a point of the reference table (seed 1 of
+- Throughput misses 0.85 under the reference traffic on every seed. For a hit the generator scans
+  its list of the lines that the clusters missed on from a random start and takes the first line
+  that fits (Reference traffic in the specification), so requests of different agents meet on a
+  line, and it keeps every share and hit rate within a point of the reference table (seed 1 of
   `throughput_ref` has ReadUnique at 62.9% hits, just past the point, and fails that check too).
+  The figures below and the miss of 0.85 hold for this draw. A uniform draw from the lines that
+  fit sends fewer ReadShared requests to lines with another agent's request or CompAck in flight,
+  and it was not measured here.
   Over seeds 1 to 5 (`make test-top`): `throughput_ref` and `throughput_link2` minimum 0.810,
   median 0.815; `throughput_owned` 0.816 and 0.820; `throughput_link3` 0.774 and 0.777;
   `throughput_allread` 0.772 and 0.775. The slice sets the rate: the fabric held unused `s_req`

@@ -3,13 +3,15 @@
 Each entry gives the test and seed, the cycle, what the specification expects and what the node
 or testbench did. Every failing test below is listed as known-fail in `dv/tests/tests.txt`.
 
-- Throughput below target in every throughput test, on every seed run. Seeds 1 to 5 of each, one
-  run each by hand on one build of the integrated design, with hit lines drawn at random from the
-  lines the clusters hold, so that requests of different agents meet on a line. Every share and hit
-  rate of the accepted mix was within one point of the interface specification's Reference traffic
-  table except ReadUnique in throughput_ref and throughput_link2 seed 1 (62.9% hits against 64%,
-  just past the point, so that seed also fails the mix check). Requests per cycle against 0.85
-  (interface specification, Pipeline and latency):
+- Throughput below target in every throughput test, on every seed run. Seeds 1 to 5 of each, one run
+  each by hand on one build of the integrated design, with hit lines drawn as the interface
+  specification's Reference traffic gives (each hit takes the first line that fits, scanning the
+  generator's list from a random start), so that requests of different agents meet on a line. The
+  figures and the miss of 0.85 hold for this draw. Every share and hit rate of the accepted mix was
+  within one point of the interface specification's Reference traffic table except ReadUnique in
+  throughput_ref and throughput_link2 seed 1 (62.9% hits against 64%, just past the point, so that
+  seed also fails the mix check). Requests per cycle against 0.85 (interface specification, Pipeline
+  and latency):
 
   | test | seed 1 | seed 2 | seed 3 | seed 4 | seed 5 | min | median |
   |---|---|---|---|---|---|---|---|
@@ -42,14 +44,16 @@ or testbench did. Every failing test below is listed as known-fail in `dv/tests/
   | throughput_allread | 4.4% to 5.3% | 11.0% to 11.7% | 5.9% to 6.4% | 28.7 to 29.5 | 6.6 to 6.7 |
 
   The probe found no spare read ID in 9% to 13% of the cycles of throughput_ref and 20% to 22% of
-  throughput_allread, and never a shortage of AR entries or read-queue entries. The replays are
-  the cost of requests meeting: a request that finds its line held by a transaction in flight waits
-  in its tracker and issues a second time. In throughput_ref 23% to 29% of the ReadShared requests
-  were sent while another agent had a request or CompAck of the line in flight, 12% to 15% in
-  throughput_owned, whose dirty hits take only lines with nothing in flight. The caches start empty,
-  so the hits were drawn from the 640 to 1,160 lines that the clusters held by the end of the run.
-  The seed rows take about 10 seconds each on an existing build (`tb_top +test=<test> +seed=<n>
-  +verilator+rand+reset+2 +verilator+seed+<n>`).
+  throughput_allread, and never a shortage of AR entries or read-queue entries. The replays are the
+  cost of requests meeting: a request that finds its line held by a transaction in flight waits in
+  its tracker and issues a second time. In throughput_ref 23% to 29% of the ReadShared requests were
+  sent while another agent had a request or CompAck of the line in flight, 12% to 15% in
+  throughput_owned, whose dirty hits take only lines with nothing in flight. A uniform draw from the
+  lines that fit sends fewer ReadShared requests to lines with another agent's request or CompAck in
+  flight, and it was not measured here. The caches start empty, so the hits were drawn from the 640
+  to 1,160 lines that the clusters held by the end of the run. The seed rows take about 10 seconds
+  each on an existing build (`tb_top +test=<test> +seed=<n> +verilator+rand+reset+2
+  +verilator+seed+<n>`).
 
 ## Split read with an error on its first R beat
 
