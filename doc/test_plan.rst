@@ -211,9 +211,9 @@ latency_snp_full             As latency_arready_low with ARREADY     latency exa
                              high, and m_snp buffers of 3 entries    while m_snp credits run out
                              that drain in 15% of the cycles.
 throughput_ref               Reference traffic on one slice at full  at least 0.85 requests per cycle,
-                             offered load, hit lines drawn at        mix and hit rates within one
-                             random, so requests of different        point of the table, tracker, read
-                             agents meet on a line.                  and write ID occupancy, retries
+                             offered load, hit lines drawn as in     mix and hit rates within one
+                             Reference traffic, so requests of       point of the table, tracker, read
+                             different agents meet on a line.        and write ID occupancy, retries
 throughput_link2             Reference traffic with a 2-cycle        credits in flight, requests per
                              fabric link, reporting s_req credit     cycle
                              occupancy.
@@ -391,9 +391,9 @@ The generator draws each request type with its share of the reference traffic, a
 more than 8 requests ahead of its share is drawn again, so a type that cannot be sent for a while
 holds the others back. Without this the mix would follow the agents that have room, which the
 slice serves round-robin, and the I/O agents' ReadOnce and WriteUnique would take more than their
-share. A miss goes to a fresh line. A hit is drawn at random from the lines that the clusters hold,
-whatever requests other agents have in flight for them, so requests of different agents meet on a
-line. The requester's own rules limit the draw: it has no request of the line, no CompAck of it
+share. A miss goes to a fresh line. A hit takes the first listed line that fits, scanning from a
+random start as Reference traffic in the interface specification describes, whatever requests
+other agents have in flight for it, so requests of different agents meet on a line. The requester's own rules limit the draw: it has no request of the line, no CompAck of it
 still to send or on the link and, for a ReadShared or ReadUnique, holds it in I. A CleanUnique or
 WriteBack is a hit only while its requester still holds the line, so one more rule keeps the
 table's 100% for them. No ReadUnique, CleanUnique or WriteUnique is sent for a line on which another

@@ -15,7 +15,7 @@ module chx_fault_mgr #(
     parameter RDQ_DEPTH = `CHX_RDQ_DEPTH,
     parameter RDQ_W     = `CHX_RDQ_W,
     parameter REQ_DEPTH = `CHX_REQ_DEPTH,
-    // retries out per class (owed or granted and not yet resent), the ingress's limit
+    // retries out per class (owed or granted, not yet resent): the ingress's limit at full size
     parameter RETRY_OUT = 4
 ) (
     input wire clk,
