@@ -1,4 +1,4 @@
-// Bound checker for the general grant hold of chx_ingress_grant
+// Bound checker for the grant holds of chx_ingress_grant
 
 `include "chx_defines.vh"
 
@@ -23,11 +23,14 @@ module chx_ingress_grant_sva #(
     input logic [    2:0] rsp_count_reg,
     input logic           general_due,
     input logic           hold,
+    input logic           copyback_due,
     input int             promised_general,
     input int             promised_copyback
 );
 
   localparam int BOUND_GENERAL = `CHX_RSV_COPYBACK + `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+  localparam int BOUND_COPYBACK = `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+  localparam int BOUND_ERROR = `CHX_RSV_SCRUB;
 
   // owed retries of each class, from the RetryAcks and PCrdGrants queued
   int owed[2];
@@ -85,14 +88,14 @@ module chx_ingress_grant_sva #(
 
   a_hold_fault_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold |-> room_error == (available_after > BOUND_GENERAL));
+      hold |-> room_error == (available_after > BOUND_GENERAL + 1));
 
   a_hold_margins :
   assert property (@(posedge clk) disable iff (!rst_n)
       hold |-> spare_one[1] == (available_after > general_bound + 1)
             && spare_two[1] == (available_after > general_bound + 2)
-            && spare_one[2] == (available_after > BOUND_GENERAL + 1)
-            && spare_two[2] == (available_after > BOUND_GENERAL + 2));
+            && spare_one[2] == (available_after > BOUND_GENERAL + 2)
+            && spare_two[2] == (available_after > BOUND_GENERAL + 3));
 
   a_hold_grant_goes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,6 +109,66 @@ module chx_ingress_grant_sva #(
 
   c_due_in_rebuild :
   cover property (@(posedge clk) disable iff (!rst_n) general_due && !reb_idle);
+
+  // reference count of the grant slots lost by the copy-back class, which a rebuild does not stop
+  int lost_copyback;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || owed[1] == 0 || (grant_fire && grant_class)) lost_copyback <= 0;
+    else if (slot && lost_copyback < HOLD_SLOTS) lost_copyback <= lost_copyback + 1;
+  end
+
+  a_copyback_due_after_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copyback_due == (lost_copyback == HOLD_SLOTS));
+
+  a_copyback_due_owes :
+  assert property (@(posedge clk) disable iff (!rst_n) copyback_due |-> owed[1] != 0);
+
+  // Comp FAULT room and its margins for the urgent choice outside the general hold. While the
+  // copy-back grant is due, the bound is one above that grant's, so the grant keeps its tracker
+  // in a cycle without a grant.
+  int fault_bound;
+
+  assign fault_bound = copyback_due ? BOUND_COPYBACK + 1 : BOUND_ERROR;
+
+  a_fault_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !hold |-> room_error == (available_after > fault_bound));
+
+  a_fault_margins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !hold |-> spare_one[2] == (available_after > fault_bound + 1)
+             && spare_two[2] == (available_after > fault_bound + 2));
+
+  // Once due, the copy-back grant goes in the first slot with room, ahead of a general grant.
+  a_copyback_grant_goes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copyback_due && !hold && slot && available > BOUND_COPYBACK |-> grant_fire && grant_class);
+
+  c_copyback_due :
+  cover property (@(posedge clk) disable iff (!rst_n) copyback_due);
+
+  c_copyback_due_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) copyback_due && grant_fire && grant_class);
+
+  c_copyback_due_over_general :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      copyback_due && !general_due && owed[0] != 0 && slot && available > BOUND_GENERAL);
+
+  c_copyback_due_fault_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      copyback_due && !hold && !room_error && available_after > BOUND_ERROR);
+
+  c_copyback_due_fault_refused_in_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      copyback_due && !reb_idle && !room_error && available_after > BOUND_ERROR);
+
+  c_both_due :
+  cover property (@(posedge clk) disable iff (!rst_n) hold && copyback_due);
+
+  c_copyback_due_in_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n) copyback_due && !reb_idle);
 
 endmodule
 
@@ -129,6 +192,7 @@ bind chx_ingress_grant chx_ingress_grant_sva #(
     .rsp_count_reg    (rsp_count_reg),
     .general_due      (general_due),
     .hold             (hold),
+    .copyback_due     (copyback_due),
     .promised_general (int'(promised_reg[0])),
     .promised_copyback(int'(promised_reg[1]))
 );

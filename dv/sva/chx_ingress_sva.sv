@@ -84,7 +84,8 @@ module chx_ingress_sva #(
     input logic [          REQ_DEPTH-1:0] due,
     input logic [          REQ_DEPTH-1:0] urgent_entry,
     input logic                           urgent_promise,
-    input logic                           grant_hold
+    input logic                           grant_hold,
+    input logic                           copyback_due
 );
 
   localparam SET_LSB = `CHX_LINE_W - `CHX_TAG_W - `CHX_SET_W;
@@ -530,6 +531,7 @@ module chx_ingress_sva #(
   int bound_general;
   int bound_copyback;
   int spare_kind[REQ_DEPTH];
+  logic [REQ_DEPTH-1:0] bad_entries;
 
   assign room_left = int'(trk_free_count) - int'(promised_total) - int'(urgent_promise)
                    - int'(grant_fire);
@@ -542,14 +544,38 @@ module chx_ingress_sva #(
 
   always_comb begin
     for (int entry = 0; entry < REQ_DEPTH; entry++) begin
-      if (!well_formed(buf_req_reg[entry])) begin
+      bad_entries[entry] = !well_formed(buf_req_reg[entry]);
+      if (bad_entries[entry]) begin
         spare_kind[entry] = room_left - (grant_hold ? `CHX_RSV_COPYBACK + `CHX_RSV_EVICT +
-            `CHX_RSV_SCRUB : `CHX_RSV_SCRUB);
+            `CHX_RSV_SCRUB + 1 : copyback_due ? `CHX_RSV_EVICT + `CHX_RSV_SCRUB + 1 : `CHX_RSV_SCRUB);
       end else if (buf_copyback[entry]) begin
         spare_kind[entry] = room_left - (grant_hold ? bound_general : bound_copyback);
       end else spare_kind[entry] = room_left - bound_general;
     end
   end
+
+  // While a grant is due and its class gets none in the cycle, a request that ends with Comp
+  // FAULT leaves that grant its tracker, unless it is the urgent request and holds its own.
+  logic due_open;
+  int   due_bound;
+
+  assign due_open = grant_hold ? !(grant_fire && !grant_class)
+                  : copyback_due && !(grant_fire && grant_class);
+  assign due_bound = grant_hold ? `CHX_RSV_COPYBACK + `CHX_RSV_EVICT +
+      `CHX_RSV_SCRUB
+      : `CHX_RSV_EVICT + `CHX_RSV_SCRUB;
+
+  a_fault_leaves_due_grant :
+  assert property (@(posedge clk) disable iff (!rst_n || fenced)
+      due_open && new_go && !urgent_picked && !well_formed(
+      pick_req
+  ) |-> room_left - 1 > due_bound);
+
+  c_fault_while_due :
+  cover property (@(posedge clk) disable iff (!rst_n || fenced)
+      due_open && new_go && !urgent_picked && !well_formed(
+      pick_req
+  ));
 
   // entries that may be chosen, and those that would be chosen with less than two to spare
   logic [REQ_DEPTH-1:0] choosable;
@@ -562,6 +588,10 @@ module chx_ingress_sva #(
       tight[entry] = choosable[entry] && !uses_promise[entry] && spare_kind[entry] <= 2;
     end
   end
+
+  c_urgent_fault_copyback_due :
+  cover property (@(posedge clk) disable iff (!rst_n || fenced)
+      copyback_due && !grant_hold && urgent_promise && (urgent_entry & bad_entries) != '0);
 
   a_urgent_one :
   assert property (@(posedge clk) disable iff (!rst_n || fenced) $onehot0(urgent_entry));
@@ -921,5 +951,6 @@ bind chx_ingress chx_ingress_sva #(
     .due              (u_urgent.due),
     .urgent_entry     (urgent_entry),
     .urgent_promise   (urgent_promise),
-    .grant_hold       (u_grant.hold)
+    .grant_hold       (u_grant.hold),
+    .copyback_due     (u_grant.copyback_due)
 );

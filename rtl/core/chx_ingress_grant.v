@@ -5,8 +5,9 @@
 // whether stage I may admit a first send. The grant engine sends PCrdGrant to owed agents in
 // round-robin order, and the retry pick moves one refused head a cycle out of the buffer with
 // RetryAck, round-robin within each class. Both flits share a small queue towards m_rsp, so neither
-// ever takes an issue slot. A general retry left owed through 16 grant slots makes the general
-// grant due, and until it goes, copy-backs and Comp FAULT requests wait at the general bound.
+// ever takes an issue slot. A retry left owed through 16 grant slots makes the grant of its class
+// due, and until it goes, Comp FAULT requests (and for the general grant, copy-backs) leave room
+// for it.
 
 `include "chx_defines.vh"
 
@@ -193,6 +194,11 @@ module chx_ingress_grant #(
   wire general_due = hold_count_reg[HOLD_W-1];
   wire hold = general_due & reb_idle;
 
+  // Copy-back grant hold, counted the same way. A set rebuild does not stop it, because it holds
+  // back only Comp FAULT requests.
+  reg [HOLD_W-1:0] copyback_count_reg;
+  wire copyback_due = copyback_count_reg[HOLD_W-1];
+
   wire [1:0] owed_any = {|owed_copyback, |owed_general};
   wire above_general = above(promised_wide + BOUND_GENERAL);
   wire ready_copyback = owed_any[1] & ~hold & above(promised_wide + BOUND_COPYBACK);
@@ -200,7 +206,10 @@ module chx_ingress_grant #(
   wire [1:0] grant_ready = {ready_copyback, ready_general};
   wire grant_slot = sweep_done & (rsp_count_reg != RSPQ_FULL);
   wire grant_fire = grant_slot & (|grant_ready);
-  wire grant_class = (&grant_ready) ? grant_pref_reg : grant_ready[1];
+
+  // A due copy-back grant wins the turn, so it goes in the first slot it has room for.
+  wire grant_turn = grant_pref_reg | copyback_due;
+  wire grant_class = (&grant_ready) ? grant_turn : grant_ready[1];
 
   // Round-robin picks are masked find-firsts: the lowest agent at or above the pointer, else the
   // lowest one. Both grant classes are picked ahead, and the late class selects one.
@@ -270,13 +279,28 @@ module chx_ingress_grant #(
     above(bound_error + one_wide),
     above(bound_error)
   };
-  wire room_error_own = grant_fire ? above_error[1] : above_error[0];
 
-  // While the hold lasts, a request that ends with Comp FAULT needs available above the general
-  // reserves after this cycle's grant. A stream of them could otherwise keep the due grant out.
-  wire [NEED_W-1:0] bound_fault = promised_wide + BOUND_GENERAL;
-  wire room_fault = grant_fire ? above(bound_fault + one_wide) : above_general;
-  assign room_error = hold ? room_fault : room_error_own;
+  // While a grant is due, a request that ends with Comp FAULT must leave the due grant its tracker
+  // even in a cycle without a grant, so it needs available one above that grant's bound after
+  // this cycle's grant. A stream of them could otherwise keep the due grant out. The general hold
+  // comes first, as its bound is the higher one.
+  wire [NEED_W-1:0] bound_fault_general = promised_wide + BOUND_GENERAL + one_wide;
+  wire [NEED_W-1:0] bound_fault_copyback = promised_wide + BOUND_COPYBACK + one_wide;
+  wire [3:0] above_fault_general = {
+    above(bound_fault_general + THREE),
+    above(bound_fault_general + TWO),
+    above(bound_fault_general + one_wide),
+    above(bound_fault_general)
+  };
+  wire [3:0] above_fault_copyback = {
+    above(bound_fault_copyback + THREE),
+    above(bound_fault_copyback + TWO),
+    above(bound_fault_copyback + one_wide),
+    above(bound_fault_copyback)
+  };
+  wire [3:0] above_fault = hold ? above_fault_general
+                         : copyback_due ? above_fault_copyback : above_error;
+  assign room_error = grant_fire ? above_fault[1] : above_fault[0];
 
   // Margins above each bound, after this cycle's grant, for the choice of the urgent request. One
   // to spare lets an eviction decide in the same cycle, and two let a first send issue as well.
@@ -304,19 +328,13 @@ module chx_ingress_grant #(
   ) : above(
       bound_copyback_other + TWO
   );
-  wire margin_fault_one = grant_fire ? above(bound_fault + TWO) : above(bound_fault + one_wide);
-  wire margin_fault_two = grant_fire ? above(
-      bound_fault + TWO + one_wide
-  ) : above(
-      bound_fault + TWO
-  );
   assign spare_one = {
-    hold ? margin_fault_one : (grant_fire ? above_error[2] : above_error[1]),
+    grant_fire ? above_fault[2] : above_fault[1],
     hold ? margin_general_one : margin_copyback_one,
     margin_general_one
   };
   assign spare_two = {
-    hold ? margin_fault_two : (grant_fire ? above_error[3] : above_error[2]),
+    grant_fire ? above_fault[3] : above_fault[2],
     hold ? margin_general_two : margin_copyback_two,
     margin_general_two
   };
@@ -473,6 +491,20 @@ module chx_ingress_grant #(
       hold_count_reg <= {HOLD_W{1'b0}};
     end else if (grant_slot & ~general_due) begin
       hold_count_reg <= hold_count_reg + 1'b1;
+    end
+  end
+
+  // grant slots lost by the copy-back class
+  wire copyback_owed = (owed_total_reg[1] != {TOTAL_W{1'b0}});
+  wire copyback_grant = grant_fire & grant_class;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copyback_count_reg <= {HOLD_W{1'b0}};
+    end else if (~copyback_owed | copyback_grant) begin
+      copyback_count_reg <= {HOLD_W{1'b0}};
+    end else if (grant_slot & ~copyback_due) begin
+      copyback_count_reg <= copyback_count_reg + 1'b1;
     end
   end
 
