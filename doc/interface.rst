@@ -779,9 +779,10 @@ returns no ``s_req`` credit, so the fabric's request credits run out.
 Whenever retries of a class are owed and the class's grant condition holds (see `Trackers and
 classes`_), the home sends PCrdGrant of that class to the next owed agent in round-robin order and
 reserves the tracker, so at most 11 grants of a class go to other agents while one is owed to an
-agent. Copy-back grants wait while the general grant is due, so a general retry is granted within
-the bound given there, however many copy-backs other agents send. RetryAck and PCrdGrant are sent
-beside the issue of passes and never delay one.
+agent. Copy-back grants wait while the general grant is due, and requests that end with Comp
+FAULT wait while either grant is due, so a retry of either class is granted within the bound given
+there, whatever other agents send. RetryAck and PCrdGrant are sent beside the issue of passes and
+never delay one.
 The agent resends one of its retried requests of that class with ALLOWRETRY clear and PCRDTYPE
 set to the class, and the resend is always accepted. A grant is used only for a retried request
 of its class. The home never grants more than it owes, so the agent always has a retried request
@@ -1373,8 +1374,8 @@ a RetryAck, a PCrdGrant and an issue       All three happen in one cycle if they
                                            them delays another.
 a waiting request and other agents'        Whatever the other agents send, the request becomes
 streams                                    urgent and is accepted within the bounds of
-                                           `Pipeline and latency`_. A retried general request
-                                           is granted within the bound of `Trackers and
+                                           `Pipeline and latency`_. A retried request of either
+                                           class is granted within the bound of `Trackers and
                                            classes`_, and its resend then has the same bounds.
 an owed general grant and a copy-back      Once a general retry has been owed through 16 grant
 stream                                     slots, copy-backs are admitted only at the general
@@ -1382,6 +1383,14 @@ stream                                     slots, copy-backs are admitted only a
                                            grant has gone. A refused copy-back gets RetryAck or
                                            is held. Only a set rebuild waits for copy-backs,
                                            and during a rebuild the hold does not apply.
+an owed copy-back grant and a Comp FAULT   Once a copy-back retry has been owed through 16 grant
+stream                                     slots, requests that end with Comp FAULT issue only
+                                           while they leave ``available`` above 5 after the
+                                           cycle's PCrdGrant, and the copy-back grant goes ahead
+                                           of a general one, until it has gone. A waiting Comp
+                                           FAULT request gets its Comp later. The hold refuses
+                                           no copy-back, so it also applies during a set
+                                           rebuild.
 a scrub pass and a request to one set      Serialized like any two passes. A scrub pass changes no
                                            directory state and only rewrites the row, except the
                                            pass that ends a rebuild.
@@ -1575,6 +1584,8 @@ request may get RetryAck).
 
 Of the grant hold the model leaves out the count itself and the room in the ``m_rsp`` queue,
 because any step may make the grant due, and the admission of requests that end in Comp FAULT.
+The copy-back grant hold is left out as a whole, because it holds back only those requests,
+which the model does not send.
 No run reaches the urgent request while a grant is due, so the choice's margins under the hold
 are not checked. RUN 4 with bursts of four was stopped after about 320 s and 2 million states
 without a result. With one retry out per class, a general grant never leaves another general
@@ -1852,8 +1863,9 @@ copy-back first send admitted          ``available`` above 5 + min(4, ``owed_cop
 general PCrdGrant sent                 a general retry is owed and ``available`` is above 9
 copy-back PCrdGrant sent               a copy-back retry is owed, ``available`` is above 5 and
                                        the general grant is not due
-request that ends with Comp FAULT      ``available`` above 1, and while the general grant is
-issued                                 due, above 9
+request that ends with Comp FAULT      ``available`` after the cycle's PCrdGrant above 1,
+issued                                 while the copy-back grant is due above 6, and while
+                                       the general grant is due above 10
 =====================================  =========================================================
 
 A first send that is not admitted gets RetryAck, or is held while its class has 4 retries out (see
@@ -1870,7 +1882,9 @@ With copy-back bounds alone, a steady stream of copy-backs could keep a general 
 as long as it lasts, because each tracker that frees would be taken by a copy-back first send or
 grant and ``available`` would never climb above 9. We therefore make the general grant due once it
 has waited long enough. A grant slot is a cycle after the reset sweep in which the queue of RetryAck and PCrdGrant flits
-towards ``m_rsp`` has room. A counter counts, up to 16, the grant slots in which a general retry
+towards ``m_rsp`` has room. When the queue and the responses of passes both have a flit for
+``m_rsp``, the two take turns, so a full queue frees an entry at least with every second flit that
+``m_rsp`` carries. A counter counts, up to 16, the grant slots in which a general retry
 is owed and no general PCrdGrant is sent. It keeps its value in other cycles, and it is cleared in
 any cycle in which a general PCrdGrant is sent, no general retry is owed, or the rebuild tracker is
 busy with a set rebuild (see `Set rebuild`_). While it stands at 16 the general grant is due, and
@@ -1891,13 +1905,55 @@ hold their trackers. The bound leaves out the cycles of a rebuild. For example, 
 above 9 + min(4, 1) = 10 and gets RetryAck, and the general PCrdGrant goes once four of the held
 trackers have been released.
 
+Requests that end with Comp FAULT can keep a copy-back retry waiting in the same way. While their
+Comp responses leave more slowly than new ones arrive (when ``m_rsp`` credits come back slowly,
+for example), they take every tracker that frees above 1, and ``available`` never climbs above 5.
+The copy-back grant therefore falls due as well. A second counter counts, up to 16, the grant
+slots in which a copy-back retry is owed and no copy-back PCrdGrant is sent. It keeps its value in
+other cycles, and it is cleared in any cycle in which a copy-back PCrdGrant is sent or no
+copy-back retry is owed. A set rebuild does not clear it. While it stands at 16 the copy-back
+grant is due, and when both grants could be sent, the copy-back grant goes first. While either
+grant is due, a request that ends with Comp FAULT needs ``available`` one above that grant's
+bound (see the table above), so that it leaves the grant its tracker also in a cycle that is no
+grant slot. The urgent request is chosen with the same bound. First sends, promises and
+evictions are not affected.
+
+Once due, the copy-back grant is sent in the first grant slot in which ``available`` is above 5
+and the general grant is not due. While a copy-back retry is owed, every first send, general
+PCrdGrant and Comp FAULT request leaves ``available`` above 5, so until then only transactions
+already accepted, their evictions, the promised resends and the urgent request hold the trackers
+the grant needs. A due general grant goes first, within its own bound. The counter starts again after the grant, so
+the copy-back grant is due again at the latest in the 17th grant slot after the previous one.
+Only clusters can be owed a copy-back retry, because a WriteBack or Evict from an I/O agent or
+with a SRCID above 11 ends with Comp FAULT. With at most 7 copy-back grants to other clusters
+ahead of its own, a copy-back retry is therefore granted after at most 8 such waits, and in
+builds with fewer than 32 trackers, which have one copy-back retry out at a time, after one. Each
+wait lasts at most 17 grant slots, then as many grant slots as the transactions already accepted
+and their evictions keep ``available`` at 5 or below, and then at most one general grant with its
+own wait.
+
+The copy-back hold refuses no copy-back, which is why a set rebuild does not stop it. A request
+that ends with Comp FAULT can still wait ahead of a copy-back in its agent's order that the
+rebuild needs. During a rebuild every general first send and general PCrdGrant leaves
+``available`` at 9 or more, and parked requests keep their trackers. Only copy-back promises made
+after them lower it further, and while a copy-back retry is owed at most 3 of them exist (none in
+builds with fewer than 32 trackers). Once the copy-backs, evictions and Comp FAULT requests in
+flight have ended and the urgent request has issued, ``available`` is therefore at least 6, the
+due copy-back grant goes and the waiting request issues, so the hold cannot stop a rebuild.
+
+For example, at 64 trackers with ``available`` at 3, a copy-back retry owed through 16 grant slots
+and requests that end with Comp FAULT queued at the I/O agents, those requests wait while other
+transactions end. When ``available`` reaches 6, the copy-back PCrdGrant goes in the first grant
+slot and leaves 5, and from the next cycle the waiting requests need only ``available`` above 1
+again.
+
 A resend with a grant and the urgent request are admitted by their promise, which was made while
 their class admitted them. An eviction takes any free entry except the scrubber's and those
 promised to resends and to the urgent request. A general
 request can therefore hold at most 55 trackers and a copy-back at most 59. A request that ends at
 once with Comp FAULT (see `Error completions`_) never gets RetryAck, because its agent may not
 exist to resend it. It takes any free entry but the scrubber's for the few cycles until its Comp
-has left, except while the general grant is due (see the table above).
+has left, except while a grant is due (see the table above).
 
 The reference model does not predict retries cycle by cycle. A directed test holds trackers by
 leaving snoops unanswered. With 55 general trackers held it checks that copy-backs are still
@@ -1907,7 +1963,11 @@ RetryAck and is accepted after the snoops are released. With no general retry ow
 tracker refuses a copy-back. Every retried or held request must be accepted in the end. Other
 tests stream WriteBacks or Evicts from several clusters, or requests that end with Comp FAULT at
 16 trackers, beside a retried general request, and check that its grant comes within the bound
-above.
+above. Further tests keep requests that end with Comp FAULT queued at the I/O agents while every
+credit comes back 12 cycles after its flit, retry a WriteBack beside them, and check at both sizes
+that the copy-back grant comes within the bound above and that the resend is accepted. At 16
+trackers a cluster's request that ends with Comp FAULT also waits ahead of the WriteBack that a set
+rebuild needs, and the rebuild must end.
 
 Reference traffic
 -----------------

@@ -100,6 +100,17 @@ still move in the cycle, because the bounds read them, but their step up or down
 the registers and the late events only select it. In the same way the tracker pool applies the
 new-request allocation last to its free count.
 
+Each grant hold is a five-bit counter that stops at 16, so its top bit is the due flag
+(``hold_count_reg`` for the general class, ``copyback_count_reg`` for the copy-back class). The
+general count is held at zero while ``reb_idle`` is low, and the copy-back count is not. Both
+flags are registers and only choose among compares that are already made. For requests that end
+with Comp FAULT there are three rows of four compares (``above_error``, ``above_fault_copyback``
+and ``above_fault_general``), from the room's bound up to three above it, because the cycle's
+grant moves the room and both urgent margins up by one. The flags pick a row, and ``grant_fire``
+then picks ``room_error`` and the Comp FAULT bits of ``spare_one`` and ``spare_two`` from it. While
+the general grant is due, the copy-back room is the general room and ``ready_copyback`` is off. A
+due copy-back grant wins the turn between the classes (``grant_turn``).
+
 Issue to pipeline and tracker
 -----------------------------
 

@@ -91,7 +91,8 @@
 -- per-class RetryAck pointers. Of the grant hold: the count of grant slots
 -- and the m_rsp room (any step may make the grant due), Comp FAULT
 -- admission, and the urgent request while a grant is due, which no run
--- reaches.
+-- reaches. The copy-back grant hold as a whole, as it holds back only
+-- requests that end in Comp FAULT.
 
 const
   -- 0 the full message model, 1 the set rebuild, 2 exclusive pairs of
