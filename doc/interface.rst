@@ -1870,27 +1870,27 @@ issued                                 while the copy-back grant is due above 6,
                                        the general grant is due above 10
 =====================================  =========================================================
 
-A first send that is not admitted gets RetryAck, or is held while its class is at its limit of retries out (see
-`Retry and PCrdGrant`_). At most one PCrdGrant is sent per cycle, and when
-both classes could have one they take turns. A first send is judged after the PCrdGrant of its
-cycle has been counted. While a retry is owed, a new request therefore always leaves a tracker for
-the next grant, and grants go out at the rate ``m_rsp`` allows. Once trackers beyond the held ones
-are free, the slice admits new requests directly instead of retrying them, even while a long list
-of owed retries is still being granted. For example, with 12 entries available and one general
-retry owed, the grant goes out and a new general request is admitted in the same cycle, because
-after the grant 11 is above 9 + 0.
+A first send that is not admitted gets RetryAck, or is held while its class is at its limit of
+retries out (see `Retry and PCrdGrant`_). At most one PCrdGrant is sent per cycle, and when both
+classes could have one they take turns. A first send is judged after the PCrdGrant of its cycle has
+been counted. While a retry is owed, a new request therefore always leaves a tracker for the next
+grant, and grants go out at the rate ``m_rsp`` allows. Once trackers beyond the held ones are free,
+the slice admits new requests directly instead of retrying them, even while a long list of owed
+retries is still being granted. For example, with 12 entries available and one general retry owed,
+the grant goes out and a new general request is admitted in the same cycle, because after the grant
+11 is above 9 + 0.
 
-With copy-back bounds alone, a steady stream of copy-backs could keep a general retry waiting for
-as long as it lasts, because each tracker that frees would be taken by a copy-back first send or
-grant and ``available`` would never climb above 9. We therefore make the general grant due once it
-has waited long enough. A grant slot is a cycle after the reset sweep in which the queue of RetryAck and PCrdGrant flits
-towards ``m_rsp`` has room. When the queue and the responses of passes both have a flit for
-``m_rsp``, the two take turns, so a full queue frees an entry at least with every second flit that
-``m_rsp`` carries. A counter counts, up to 16, the grant slots in which a general retry
-is owed and no general PCrdGrant is sent. It keeps its value in other cycles, and it is cleared in
-any cycle in which a general PCrdGrant is sent, no general retry is owed, or the rebuild tracker is
-busy with a set rebuild (see `Set rebuild`_). While it stands at 16 the general grant is due, and
-the rows of the table above for copy-backs and Comp FAULT requests take their stricter bounds. The
+With copy-back bounds alone, a steady stream of copy-backs could keep a general retry waiting for as
+long as it lasts, because each tracker that frees would be taken by a copy-back first send or grant
+and ``available`` would never climb above 9. We therefore make the general grant due once it has
+waited long enough. A grant slot is a cycle after the reset sweep in which the queue of RetryAck and
+PCrdGrant flits towards ``m_rsp`` has room. When the queue and the responses of passes both have a
+flit for ``m_rsp``, the two take turns, so a full queue frees an entry at least with every second
+flit that ``m_rsp`` carries. A counter counts, up to 16, the grant slots in which a general retry is
+owed and no general PCrdGrant is sent. It keeps its value in other cycles, and it is cleared in any
+cycle in which a general PCrdGrant is sent, no general retry is owed, or the rebuild tracker is busy
+with a set rebuild (see `Set rebuild`_). While it stands at 16 the general grant is due, and the
+rows of the table above for copy-backs and Comp FAULT requests take their stricter bounds. The
 urgent request is chosen with the same bounds (see `Pipeline and latency`_). Promises already made
 to resends and to the urgent request are kept, and evictions are not affected.
 
@@ -1920,19 +1920,18 @@ bound (see the table above), so that it leaves the grant its tracker also in a c
 grant slot. The urgent request is chosen with the same bound. First sends, promises and
 evictions are not affected.
 
-Once due, the copy-back grant is sent in the first grant slot in which ``available`` is above 5
-and the general grant is not due. While a copy-back retry is owed, every first send, general
-PCrdGrant and Comp FAULT request leaves ``available`` above 5, so until then only transactions
-already accepted, their evictions, the promised resends and the urgent request hold the trackers
-the grant needs. A due general grant goes first, within its own bound. The counter starts again after the grant, so
-the copy-back grant is due again at the latest in the 17th grant slot after the previous one.
-Only clusters can be owed a copy-back retry, because a WriteBack or Evict from an I/O agent or
-with a SRCID above 11 ends with Comp FAULT. With at most 7 copy-back grants to other clusters
-ahead of its own, a copy-back retry is therefore granted after at most 8 such waits, and in
-builds with fewer than 32 trackers, which have one copy-back retry out at a time, after one. Each
-wait lasts at most 17 grant slots, then as many grant slots as the transactions already accepted
-and their evictions keep ``available`` at 5 or below, and then at most one general grant with its
-own wait.
+Once due, the copy-back grant is sent in the first grant slot in which ``available`` is above 5 and
+the general grant is not due. While it is due, every first send, general PCrdGrant and Comp FAULT
+request leaves ``available`` above 5, so until then only transactions already accepted, their
+evictions, the promised resends and the urgent request hold the trackers the grant needs. A due
+general grant goes first, within its own bound. The counter starts again after the grant, so the
+copy-back grant is due again at the latest in the 17th grant slot after the previous one. Only
+clusters can be owed a copy-back retry, because a WriteBack or Evict from an I/O agent or with a
+SRCID above 11 ends with Comp FAULT. With at most 7 copy-back grants to other clusters ahead of its
+own, a copy-back retry is therefore granted after at most 8 such waits, and in builds with fewer
+than 32 trackers, which have one copy-back retry out at a time, after one. Each wait lasts at most
+17 grant slots, then as many grant slots as the transactions already accepted and their evictions
+keep ``available`` at 5 or below, and then at most one general grant with its own wait.
 
 The copy-back hold refuses no copy-back, which is why a set rebuild does not stop it. A request
 that ends with Comp FAULT can still wait ahead of a copy-back in its agent's order that the
@@ -1950,12 +1949,12 @@ slot and leaves 5, and from the next cycle the waiting requests need only ``avai
 again.
 
 A resend with a grant and the urgent request are admitted by their promise, which was made while
-their class admitted them. An eviction takes any free entry except the scrubber's and those
-promised to resends and to the urgent request. A general
-request can therefore hold at most 55 trackers and a copy-back at most 59. A request that ends at
-once with Comp FAULT (see `Error completions`_) never gets RetryAck, because its agent may not
-exist to resend it. It takes any free entry but the scrubber's for the few cycles until its Comp
-has left, except while a grant is due (see the table above).
+their class admitted them. An eviction takes any free entry except the scrubber's and those promised
+to resends and to the urgent request. A general request can therefore hold at most 55 trackers and a
+copy-back at most 59. A request that ends at once with Comp FAULT (see `Error completions`_) never
+gets RetryAck, because its agent may not exist to resend it. It takes any free entry but the
+scrubber's for the few cycles until its Comp has left, except while a grant is due (see the table
+above).
 
 The reference model does not predict retries cycle by cycle. A directed test holds trackers by
 leaving snoops unanswered. With 55 general trackers held it checks that copy-backs are still
