@@ -763,6 +763,7 @@ module tb_sf_pipe #(
         check(!d_valid && !ev_ecc_ce_valid && !ev_ecc_ue_valid, "decision without a pass");
       end
 
+      fault_comp_step();
       for (int i = 0; i < NUM_TRK; i++) begin
         if (trk_used[i] && free_at[i] != 0 && free_at[i] <= cycle) begin
           trk_used_next[i] = 0;
@@ -1129,6 +1130,14 @@ module tb_sf_pipe #(
       $display("grant beside Comp FAULT requests: longest wait %0d cycles", grant_worst[1]);
     end
     grant_throttle_case();
+
+    // an owed copy-back grant beside Comp FAULT requests, with m_rsp ready one cycle in 2 and in 20
+    for (int period = 0; period < 2; period++) begin
+      for (int phase = 0; phase < 3; phase++) copyback_fault_case(period, phase);
+      $display("copy-back grant beside Comp FAULT requests, m_rsp one cycle in %0d: longest wait %0d cycles, bound %0d, %0d of 3 without a grant",
+               COPYBACK_PERIODS[period], copyback_worst[period],
+               copyback_bound(COPYBACK_PERIODS[period]), copyback_missed[period]);
+    end
 
     $display("actions: %0d run, %0d chain, %0d wait, %0d replay, %0d error", actions[`CHX_ACT_RUN],
              actions[`CHX_ACT_CHAIN], actions[`CHX_ACT_WAIT_WR], actions[`CHX_ACT_REPLAY],
