@@ -201,9 +201,9 @@ endfunction
 // they arrive, so they take every tracker that frees, and a WriteBack of cluster 1 gets RetryAck.
 //
 // The bound of its grant: the copy-back grant is due after 16 grant slots, and every cycle is one
-// here because the m_rsp queue holds at most the RetryAck. Comp FAULT requests then wait for
-// available above 5. That takes at most 7 releases (6 from an available of 0, and one more for an
-// urgent request's promise), one per m_rsp cycle, and the grant leaves in the next m_rsp cycle.
+// here because the m_rsp queue holds at most the RetryAck. Comp FAULT requests then leave available
+// above 5, which takes at most 7 releases (6 from an available of 0, and one more for an urgent
+// request's promise), one per m_rsp cycle, and the grant leaves in the next m_rsp cycle.
 // 12 cycles cover stage D and the counts. The resend is then bounded like any candidate, from its
 // arrival at s_req.
 localparam int COPYBACK_PERIODS[2] = '{2, 20};
