@@ -146,6 +146,41 @@ test_of() {
   esac
 }
 
+# Ninth draw, after the copy-back grant hold: a control and then an other line among the lines that
+# the hold's commit added to chx_ingress_grant.v, under the seventh rule. The draw needs the file as
+# that commit left it, so that the added lines keep their numbers.
+ninth_file=rtl/core/chx_ingress_grant.v
+ninth_commit=20ba0f917cc69acb2a898de5cd5e20f085aefb2d
+if grep -q '^m104\b' "$table"; then
+  if grep -q '^m126\b' "$table"; then
+    echo "$table already holds the ninth draw"
+    exit 1
+  fi
+  git diff --quiet "$ninth_commit" -- "$ninth_file" ||
+    { echo "$ninth_file differs from the copy-back hold's commit"; exit 1; }
+  added=$(git diff -U0 "$ninth_commit^" "$ninth_commit" -- "$ninth_file" |
+    perl -ne 'print "$_\n" for /^@@ -\S+ \+(\d+)(?:,(\d+))? @@/ ? ($1 .. $1 + ($2 // 1) - 1) : ()')
+  [[ -n $added ]] || { echo "no added lines found in $ninth_file"; exit 1; }
+  export RULE=seventh EIGHTH=1
+  unit_lines=$(candidates "$ninth_file" | fresh |
+    awk -F'\t' 'NR == FNR { keep[$1] = 1; next } $2 in keep' <(echo "$added") -)
+  drawn=$(
+    pick control 1 "chuxiong-hn-mutants-9-$ninth_file" <<<"$unit_lines"
+    pick other 1 "chuxiong-hn-mutants-9-$ninth_file" <<<"$unit_lines"
+  )
+  (( $(grep -c . <<<"$drawn") == 2 )) || { echo "too few candidate lines"; exit 1; }
+  id=126
+  while IFS=$'\t' read -r file _; do
+    export "TEST_$id=$(test_of "$file")"
+    id=$((id + 1))
+  done <<<"$drawn"
+  (( $(grep -c '^m[0-9]' "$table") == 125 )) || { echo "table does not hold 125 rows"; exit 1; }
+  rows_from 126 <<<"$drawn" >> "$table"
+  perl -i -pe 's/\.$/. m126-m127: ninth draw, a control and then an other line among the lines that the copy-back grant hold added to chx_ingress_grant.v, under the seventh rule./ if $. == 1' "$table"
+  echo "$(( id - 126 )) mutants added to $table"
+  exit 0
+fi
+
 # Eighth draw, after line data left the cores: a control and then an other line of each new unit
 # of the line-data buffer and its codec, the W-port check, the line map, and the snoop slots that
 # now form the buffer write commands, under the seventh rule.
