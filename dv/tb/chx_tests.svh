@@ -227,6 +227,7 @@ class chx_tests;
       "rebuild_snoop_traffic": t_rebuild_snoop_traffic();
       "rebuild_queue": t_rebuild_queue();
       "rebuild_grant_hold": t_rebuild_grant_hold();
+      "rebuild_fault_hold": t_rebuild_fault_hold();
       "fault_safe_random", "fault_rdq_random", "fault_safe_force", "divergence_at_grant_hit", "inj_array_single_write", "inj_array_single_read", "inj_array_double_write", "inj_array_double_read", "inj_cmp_record", "inj_cmp_fence", "inj_pipe_main_cycle", "inj_pipe_shadow_cycle", "inj_pipe_main_event", "inj_pipe_shadow_event", "fault_portbuf_parity", "fault_cfg_parity", "fault_reset_safe_state", "fault_retries_owed", "wbq_safe_state_queued":
       t_fault(name);
       "regs_reset_values", "regs_write_strobe", "regs_pslverr", "regs_logs_counters", "regs_irq", "regs_counter_saturation", "regs_cfg_parity", "regs_first_cycle_after_reset":
