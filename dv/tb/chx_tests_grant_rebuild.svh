@@ -336,13 +336,14 @@ endfunction
 // so the WriteBack cannot issue before the Comp FAULT request.
 //
 // For 200 cycles nothing is released. No tracker frees, so no copy-back PCrdGrant goes, the
-// WriteBack is not accepted (it waits, is held or gets RetryAck) and the rebuild does not end. Whether the
-// Comp FAULT request goes in this time is its admission row's choice, and the log line shows it.
-// The held data is then released one WriteBack every 40 cycles and the snoops last. The first
-// release makes a sixth tracker available, which lets the copy-back grant go, and from then on
-// the Comp FAULT request, the WriteBack or its grant and resend, the answer of cluster 2 and the
-// end of the rebuild must follow. Each of them is watched for 1,000 cycles, a limit of this test
-// and not of the specification. Every request ends and the set is empty afterwards.
+// WriteBack is not accepted and the rebuild does not end. While the copy-back grant is due a Comp
+// FAULT request needs more than 6 available after the cycle's grant, so it cannot issue before a
+// tracker frees, and the WriteBack waits behind it. The held data is then released one WriteBack
+// every 40 cycles and the snoops last. The first release makes 6 available, the due grant goes
+// and leaves 5, and from the next cycle the Comp FAULT request needs only more than 1. The
+// WriteBack, or its RetryAck, grant and resend, the answer of cluster 2 and the end of the
+// rebuild must follow. Each of them is watched for 1,000 cycles, a limit of this test and not of
+// the specification. Every request ends and the set is empty afterwards.
 task t_rebuild_fault_hold();
   int slice = 1, set = 37;
   int faulter = 2, holder = 7, late = 5;
@@ -364,7 +365,7 @@ task t_rebuild_fault_hold();
   longint unsigned since, snoop_at = 0, retry_at = 0, sent_at, fault_arrived = 0;
   longint unsigned wb_arrived = 0, hold_end, first_release, snoop_release;
   longint unsigned fault_issue, fault_comp, grant_at, wb_retry, wb_grant, wb_comp, wb_issue;
-  longint unsigned release_at = 0;
+  longint unsigned release_at = 0, first_free = 0;
   string kinds[3] = '{"ReadOnce", "reserved opcode 7", "ReadShared of a slice 0 line"};
 
   errors_allowed = 1;
@@ -401,8 +402,12 @@ task t_rebuild_fault_hold();
     answered = snoop_at != 0 ? rebuild_answered(slice, snoop_at) : '0;
   end while (answered != others && waited < 2000 && !env.hung);
   if (answered != others) begin
-    chx_log::error($sformatf("SnpCleanInvSet in cycle %0d, answers from clusters %b after %0d cycles",
-                             snoop_at, answered, waited));
+    chx_log::error($sformatf(
+                   "SnpCleanInvSet in cycle %0d, answers from clusters %b after %0d cycles",
+                   snoop_at,
+                   answered,
+                   waited
+                   ));
     env.cl[faulter].hold_set_snoops = 0;
     return;
   end
@@ -447,8 +452,10 @@ task t_rebuild_fault_hold();
   end
   retry_at = rebuild_rsp_at(slice, `CHX_RSP_RETRY_ACK, late, refused.txnid, since);
   if (!refused.retried || retry_at == 0) begin
-    chx_log::error($sformatf("WriteBack of cluster %0d with 5 available was not retried (done %0d)",
-                             late, refused.done));
+    chx_log::error(
+        $sformatf(
+        "WriteBack of cluster %0d with 5 available was not retried (done %0d)", late, refused.done
+        ));
     env.cl[faulter].hold_set_snoops = 0;
     env.cl[holder].hold_snoops = 0;
     foreach (data_held[j]) env.cl[data_held[j]].hold_wb_data = 0;
@@ -468,8 +475,9 @@ task t_rebuild_fault_hold();
   while (fault_arrived == 0 && waited < 100 && !env.hung) begin
     cycles(1);
     waited++;
-    if (env.mon.arrival[slice].exists({4'(faulter), fault_t.txnid}) &&
-        env.mon.arrival[slice][{4'(faulter), fault_t.txnid}] >= sent_at)
+    if (env.mon.arrival[slice].exists(
+            {4'(faulter), fault_t.txnid}
+        ) && env.mon.arrival[slice][{4'(faulter), fault_t.txnid}] >= sent_at)
       fault_arrived = env.mon.arrival[slice][{4'(faulter), fault_t.txnid}];
   end
   env.cl[faulter].hold_set_snoops = 0;
@@ -482,14 +490,19 @@ task t_rebuild_fault_hold();
       copy_back = env.cl[faulter].txns[id];
   end
   if (fault_arrived == 0 || copy_back == null) begin
-    chx_log::error($sformatf("Comp FAULT request at the slice in %0d, copy-back of %h %s",
-                             fault_arrived, line, copy_back == null ? "not sent" : "sent"));
+    chx_log::error($sformatf(
+                   "Comp FAULT request at the slice in %0d, copy-back of %h %s",
+                   fault_arrived,
+                   line,
+                   copy_back == null ? "not sent" : "sent"
+                   ));
     env.cl[holder].hold_snoops = 0;
     foreach (data_held[j]) env.cl[data_held[j]].hold_wb_data = 0;
     return;
   end
   if (copy_back.op != `CHX_OP_WRITE_BACK)
-    chx_log::error($sformatf("cluster %0d gave up %h with %s", faulter, line, req_name(copy_back.op)));
+    chx_log::error($sformatf("cluster %0d gave up %h with %s", faulter, line, req_name(copy_back.op)
+                   ));
 
   // nothing frees for a while
   hold_end = chx_log::cycle + quiet_for;
@@ -500,11 +513,11 @@ task t_rebuild_fault_hold();
   expect_eq("copy-back PCrdGrants in the quiet spell", rebuild_mrsp_count(
             slice, `CHX_RSP_PCRD_GRANT, 1, since, chx_log::cycle), 0);
   if (wb_arrived == 0) chx_log::error($sformatf("WriteBack of %h never reached the slice", line));
-  if (copy_back.done)
-    chx_log::error($sformatf("WriteBack of %h accepted with 5 available", line));
-  if (env.mon.rel_cycles[slice].exists(rebuild_trk) &&
-      env.mon.rel_cycles[slice][rebuild_trk].size() > 0 &&
-      env.mon.rel_cycles[slice][rebuild_trk][$] >= since)
+  if (copy_back.done) chx_log::error($sformatf("WriteBack of %h accepted with 5 available", line));
+  if (env.mon.rel_cycles[slice].exists(
+          rebuild_trk
+      ) && env.mon.rel_cycles[slice][rebuild_trk].size() > 0 &&
+          env.mon.rel_cycles[slice][rebuild_trk][$] >= since)
     chx_log::error("rebuild released before cluster 2 gave up its line");
 
   // held data one WriteBack at a time, then the snoops
@@ -523,21 +536,23 @@ task t_rebuild_fault_hold();
     cycles(1);
     if (env.mon.rel_cycles[slice].exists(rebuild_trk))
       foreach (env.mon.rel_cycles[slice][rebuild_trk][i])
-        if (release_at == 0 && env.mon.rel_cycles[slice][rebuild_trk][i] >= hold_end)
-          release_at = env.mon.rel_cycles[slice][rebuild_trk][i];
+      if (release_at == 0 && env.mon.rel_cycles[slice][rebuild_trk][i] >= hold_end)
+        release_at = env.mon.rel_cycles[slice][rebuild_trk][i];
   end
   if (!fault_t.done)
-    chx_log::error($sformatf("Comp FAULT request at the slice in %0d not done by %0d",
-                             fault_arrived, chx_log::cycle));
+    chx_log::error(
+        $sformatf(
+        "Comp FAULT request at the slice in %0d not done by %0d", fault_arrived, chx_log::cycle));
   else begin
     expect_eq("status of the Comp FAULT request", fault_t.err, `CHX_ERR_FAULT);
     expect_eq("data beats of the Comp FAULT request", fault_t.beats, 0);
   end
   if (!copy_back.done)
-    chx_log::error($sformatf("WriteBack of %h at the slice in %0d not accepted by %0d",
-                             line, wb_arrived, chx_log::cycle));
-  if (release_at == 0)
-    chx_log::error($sformatf("no rebuild release by %0d", chx_log::cycle));
+    chx_log::error(
+        $sformatf(
+        "WriteBack of %h at the slice in %0d not accepted by %0d", line, wb_arrived, chx_log::cycle
+        ));
+  if (release_at == 0) chx_log::error($sformatf("no rebuild release by %0d", chx_log::cycle));
 
   // every request ends
   waited = 0;
@@ -551,10 +566,13 @@ task t_rebuild_fault_hold();
   end
   foreach (reads[i])
     if (!reads[i].done)
-      chx_log::error($sformatf("agent %0d read of %h not done %0d cycles after the snoops were released",
-                               reads[i].agent, reads[i].line, chx_log::cycle - snoop_release));
-  if (!refused.done)
-    chx_log::error($sformatf("retried WriteBack of cluster %0d not done", late));
+      chx_log::error($sformatf(
+                     "agent %0d read of %h not done %0d cycles after the snoops were released",
+                     reads[i].agent,
+                     reads[i].line,
+                     chx_log::cycle - snoop_release
+                     ));
+  if (!refused.done) chx_log::error($sformatf("retried WriteBack of cluster %0d not done", late));
   expect_eq("resends of the retried WriteBack", refused.resends, 1);
   if (copy_back.retried) begin
     expect_eq("resends of the WriteBack of cluster 2", copy_back.resends, 1);
@@ -587,21 +605,58 @@ task t_rebuild_fault_hold();
   wb_comp = rebuild_rsp_at(slice, `CHX_RSP_COMP_DBID_RESP, faulter, copy_back.txnid, sent_at);
   chx_log::info($sformatf(
                 "%s: copy-back RetryAck of cluster %0d in %0d, Comp FAULT request at the slice in %0d (%0d cycles later, no copy-back PCrdGrant before %0d), issued in %0d, Comp in %0d",
-                kinds[kind], late, retry_at, fault_arrived, fault_arrived - retry_at, grant_at,
-                fault_issue, fault_comp));
+                kinds[kind],
+                late,
+                retry_at,
+                fault_arrived,
+                fault_arrived - retry_at,
+                grant_at,
+                fault_issue,
+                fault_comp
+                ));
   chx_log::info($sformatf(
                 "WriteBack of cluster 2 at the slice in %0d, RetryAck in %0d, PCrdGrant in %0d, CompDBIDResp in %0d; first release in %0d, rebuild release in %0d, snoops released in %0d",
-                wb_arrived, wb_retry, wb_grant, wb_comp, first_release, release_at, snoop_release));
+                wb_arrived,
+                wb_retry,
+                wb_grant,
+                wb_comp,
+                first_release,
+                release_at,
+                snoop_release
+                ));
   wb_issue = fair_issue_of(slice, faulter, line, sent_at, chx_log::cycle);
   if (fault_issue == 0 || wb_issue == 0 || wb_issue < fault_issue)
-    chx_log::error($sformatf("cluster 2 requests issued in %0d (Comp FAULT) and %0d (WriteBack)",
-                             fault_issue, wb_issue));
+    chx_log::error(
+        $sformatf(
+        "cluster 2 requests issued in %0d (Comp FAULT) and %0d (WriteBack)", fault_issue, wb_issue
+        ));
+  // nothing frees before the first release, so the due grant still kept the request waiting then
+  foreach (env.mon.rel_cycles[slice][t])
+    foreach (env.mon.rel_cycles[slice][t][i])
+      if (env.mon.rel_cycles[slice][t][i] >= hold_end &&
+          (first_free == 0 || env.mon.rel_cycles[slice][t][i] < first_free))
+        first_free = env.mon.rel_cycles[slice][t][i];
+  chx_log::info($sformatf(
+                "Comp FAULT request waited %0d cycles at the slice, first tracker release seen in %0d",
+                fault_issue - fault_arrived,
+                first_free
+                ));
+  if (first_free == 0 || fault_issue < first_free)
+    chx_log::error($sformatf(
+                   "Comp FAULT request issued in %0d with the copy-back grant due, first tracker release seen in %0d",
+                   fault_issue,
+                   first_free
+                   ));
   if (fault_arrived < retry_at + 17)
-    chx_log::error($sformatf("Comp FAULT request at the slice only %0d cycles after the copy-back RetryAck",
-                             fault_arrived - retry_at));
+    chx_log::error($sformatf(
+                   "Comp FAULT request at the slice only %0d cycles after the copy-back RetryAck",
+                   fault_arrived - retry_at
+                   ));
   if (release_at != 0 && wb_comp != 0 && release_at < wb_comp)
-    chx_log::error($sformatf("rebuild released in %0d, before the CompDBIDResp of cluster 2 in %0d",
-                             release_at, wb_comp));
+    chx_log::error(
+        $sformatf(
+        "rebuild released in %0d, before the CompDBIDResp of cluster 2 in %0d", release_at, wb_comp
+        ));
   env.mon.log_issues = 0;
 
   rebuild_release_gaps(slice, since);
