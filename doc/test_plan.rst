@@ -172,14 +172,14 @@ rebuild_grant_hold           Design review row 120: at 16 trackers   copy-back a
                              and owed past 16 grant slots, then
                              the copy-back SnpCleanInvSet waits
                              for arrives.
-rebuild_fault_hold           Unanswered snoops and held WriteBack    Comp FAULT answered, WriteBack
-                             data leave 5 trackers available, and a  accepted or retried and granted,
-                             copy-back retry is owed past 16 grant   no copy-back grant and no rebuild
-                             slots. The cluster whose WriteBack a    end while nothing frees, rebuild
-                             rebuild waits for sends a request that  released after the WriteBack,
-                             ends with Comp FAULT just before it.    every request done, one error
-                             The holds are released one at a time    completion, at 16 trackers and
-                             after 200 cycles.                       full size
+rebuild_fault_hold           Unanswered snoops and held WriteBack    Comp FAULT request issued only after
+                             data leave 5 trackers available, and a  a tracker frees, WriteBack accepted
+                             copy-back retry is owed past 16 grant   or retried and granted, no copy-back
+                             slots. The cluster whose WriteBack a    grant and no rebuild end while
+                             rebuild waits for sends a request that  nothing frees, rebuild released
+                             ends with Comp FAULT just before it.    after the WriteBack, every request
+                             The holds are released one at a time    done, at 16 trackers and full size
+                             after 200 cycles.
 deferred_write_read2         Passes to one set from different        pending-row bypass at distances 2
                              agents issued back to back and two      to 6, same-set hold of one cycle
                              cycles apart.
