@@ -241,8 +241,8 @@ answers only bursts the core sent and agents that return credits only when owed.
 Synthesis and timing (ASAP7 slow corner, 2.5 ns clock). `make sta STA_PARAMS="NUM_TRK 16 TRK_W 4
 NUM_SETS 64 SET_W 6"` synthesizes a whole slice at the tests' reduced size (16 trackers, 64 sets)
 with the hierarchy kept and times it with OpenSTA, with `rst_n` timed as logic and only its tree of
-inverters and buffers (794 cells at this size) ideal. On the final design the slice is 468,052
-cells, the ingress 28,203 of them in the main core and 27,562 in the shadow. The unit table below
+inverters and buffers (794 cells at this size) ideal. On the final design the slice is 469,104
+cells, the ingress 27,512 of them in the main core and 27,686 in the shadow. The unit table below
 is from an earlier run, with `rst_n` left out of timing, before the stage I urgent request and
 its timing rework. With the line data in the shell the slice was 454,350 cells, against 789,405
 while both cores held it:
@@ -270,16 +270,18 @@ macros (33.25 by 84.0 um, 33,516 um2 in all) and 12 fakeregfile_128x64 macros (8
 queue state and the SF pipeline's words, none of them line data. Flip-flops were counted from the
 synthesized netlist by cell name. The run took 20 minutes and 2.1 GB.
 
-The final design misses the clock at this size by 199.8 ps: WNS -199.8 ps, TNS -119,757 ps (`make
-sta` with the reduced sizes, 20 minutes). Before the urgent request of stage I the same run gave
+The final design misses the clock at this size by 199.8 ps: WNS -199.8 ps, TNS -119,719 ps (`make
+sta` with the reduced sizes, 21 minutes). Before the urgent request of stage I the same run gave
 WNS -259.2 ps.
 
 | path | slack (ps) |
 |---|---|
 | line-data buffer sweep register (`u_data_buf/u_sweep/sweep_reg`) to the write masks of the data macros | -199.8 (the ten worst) |
-| tracker free count (`u_pool/free_count_reg`) through the admission rooms and the issue pick to the line map's generation registers, main and shadow | -77.1, -44.5 |
-| shadow read-queue count (`u_rdq/count`) to the line map | -26.1 |
-| grant events (`u_grant/grant_event_reg`) to the line map | -1.9 |
+| shadow tracker free count (`u_pool/free_count_reg`) through the admission rooms and the issue pick to the line map's generation registers | -96.7 |
+| W port buffer hold register (`u_w_buf/hold_reg`) to `m_axi_wstrb` | -92.3 |
+| shadow read-queue count (`u_rdq/count`) to the line map | -70.1 |
+| shadow grant promise register (`u_grant/promised_reg`) to the line map | -55.8 |
+| main grant promise register and main tracker free count to the fault-injection arm register (`array_armed_reg`) | -12.8, -11.6 |
 
 `m_axi_rid` no longer reaches core logic before a register: R and B are registered in the tap.
 The full-size slice is covered in the known issues.
@@ -288,12 +290,18 @@ The full-size slice is covered in the known issues.
 
 Targets missed and features not yet built:
 
-- The full-size slice misses 2.5 ns. `make sta` (49 minutes) gives 760,495 cells (ingress 28,992
-  in the main core), about 3.04 million for four slices, and WNS -198.6 ps, TNS -124,090 ps. The
+- The full-size slice misses 2.5 ns. `make sta` (44 minutes) gives 759,354 cells (ingress 28,206
+  in the main core), about 3.04 million for four slices, and WNS -198.6 ps, TNS -130,182 ps. The
   worst paths run from the line-data buffer's sweep register to the write masks of the data
-  macros. The worst paths of stage I run from the tracker free count (-98.8 ps) and from the urgent
-  entry (-93.7 ps) to the line map's generation registers. Before the urgent request the same run
-  gave WNS -424.8 ps.
+  macros. The worst paths of stage I run from the main tracker free count (-117.5 ps), from the
+  urgent entry (-79.1 ps) and from the main core's accepted-request register (-61.9 ps) to the line
+  maps' generation registers. Before the urgent request the same run gave WNS -424.8 ps.
+- `make sta` of the commit before this one, run on another machine, gave the same WNS at both
+  sizes but other cells, TNS and stage I paths (470,199 cells and TNS -218,604 ps at the reduced
+  size, with the tracker free count to `array_armed_reg` at -191.8 ps; 759,639 cells and TNS
+  -162,177 ps at full size). On this machine the reduced run of that commit had given TNS
+  -119,757 ps. The cause of the difference was not found, so the TNS and stage I figures above hold
+  for the flow on this machine only.
 - A second stage I rework (admission margin a cycle ahead, reservation needs decoded on arrival,
   the free count kept as a register) passed its unit tests but was not merged, because the whole
   top-level list could not be run on it in this round; the figures above are without it.
