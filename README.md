@@ -299,9 +299,9 @@ Targets missed and features not yet built:
 - `make sta` of the commit before this one, run on another machine, gave the same WNS at both
   sizes but other cells, TNS and stage I paths (470,199 cells and TNS -218,604 ps at the reduced
   size, with the tracker free count to `array_armed_reg` at -191.8 ps; 759,639 cells and TNS
-  -162,177 ps at full size). On this machine the reduced run of that commit had given TNS
-  -119,757 ps. The cause of the difference was not found, so the TNS and stage I figures above hold
-  for the flow on this machine only.
+  -162,177 ps at full size). This design differs from that commit only in the grant logic. The
+  cause of the difference was not found, so the cells, TNS and stage I figures above hold for the
+  runs given here only.
 - A second stage I rework (admission margin a cycle ahead, reservation needs decoded on arrival,
   the free count kept as a register) passed its unit tests but was not merged, because the whole
   top-level list could not be run on it in this round; the figures above are without it.
