@@ -829,6 +829,55 @@ row  failing case                           severity  fix, or reason for none   
      grant is never sent.
 122  At 16 trackers one agent sending       minor     While the general grant is      sf_pipe grant case with
      requests that end with Comp FAULT                due, such a request needs       a Comp FAULT stream,
-     every cycle keeps ``available`` at 9             ``available`` above 9 after     a_hold_fault_room
-     or below, so a due grant never goes.             the cycle's grant.
+     every cycle keeps ``available`` at 9             ``available`` above 10 after    a_fault_room
+     or below, so a due grant never goes.             the cycle's grant (row 123).
+===  =====================================  ========  ==============================  ========================
+
+Review of the copy-back grant hold
+----------------------------------
+
+A copy-back retry could stay owed for as long as other agents kept sending requests that end with
+Comp FAULT, because while their Comp responses left more slowly than new ones arrived they took
+every tracker that freed above 1. The plan that makes an owed copy-back grant due after 16 grant
+slots, and then holds Comp FAULT requests above the copy-back bound, was reviewed by a reviewer
+who had no part in it and read only the requirements, the plan and the interface specification.
+All six findings were taken before the RTL was committed. The assertion names are those of the
+grant checker (``chx_ingress_grant_sva``) and the ingress checker (``chx_ingress_sva``), which run
+in the SF pipeline unit test and in every top-level test.
+
+===  =====================================  ========  ==============================  ========================
+row  failing case                           severity  fix, or reason for none         covering test or run
+===  =====================================  ========  ==============================  ========================
+123  While a grant is due, a Comp FAULT     major     While a grant is due, a Comp    a_fault_room,
+     request issued in a cycle that is no             FAULT request needs             a_fault_leaves_due_grant,
+     grant slot (the RetryAck and                     ``available`` one above that    fair_fault_starve with
+     PCrdGrant queue full) takes the                  grant's bound after the         general RetryAcks queued
+     tracker the grant waits for: at 6                cycle's grant: above 6 for
+     for copy-back, at 10 for the                     copy-back, above 10 for the
+     general hold already landed.                     general hold.
+124  The bound is counted in grant slots,   major     The specification states that   fair_fault_starve, bound
+     and nothing said how ``m_rsp``                   the queue and the responses     derived in ``m_rsp``
+     shares its flits between the queue               of passes take turns on         flits at the test's
+     and the responses of passes, so no               ``m_rsp``, so a full queue      credit return
+     test could turn slots into cycles.               frees an entry at least with
+                                                      every second flit.
+125  Only clusters can be owed a copy-back  minor     The bound states 7 grants to    sf_pipe copy-back fault
+     retry, so the bound of 11 grants to              other clusters and at most 8    cases (one owed retry
+     others ahead was loose.                          waits at full size, one wait    only; several owed
+                                                      below 32 trackers.              clusters not run)
+126  When both grants can go, the turn can  minor     A due copy-back grant wins      a_copyback_grant_goes,
+     give the slot to a general grant                 the turn.                       c_copyback_due_over_general
+     that is not due, so "the first slot
+     with room" was not exact.
+127  The rebuild argument left out granted  minor     Trackers and classes counts     rebuild_fault_hold (16
+     resends that wait behind their own               the case: at most 3 copy-back   trackers and full size,
+     agent's Comp FAULT request.                      promises while one is owed,     one WriteBack behind a
+                                                      so ``available`` returns to 6   Comp FAULT request; the
+                                                      or more and the hold cannot     full-size case with
+                                                      stop a rebuild.                 granted resends behind
+                                                                                      such requests not built)
+128  The tests could pass without reaching  minor     Covers of the hold in the       c_copyback_due,
+     the hold, and their cycle bounds                 checker; the tests derive       c_copyback_due_fault_refused,
+     were round numbers.                              their bounds from the           c_both_due,
+                                                      specification.                  fair_fault_starve
 ===  =====================================  ========  ==============================  ========================
