@@ -70,9 +70,12 @@ is `doc/test_plan.rst`. Software sees the registers through `sw/chx_hn_regs.h`.
   urgent request, one at a time: it is promised a tracker, goes first whenever it can issue, and
   keeps other passes off its bank and off the last credit or read reservation it needs, so every
   such wait is bounded. A general retry left owed through 16 grant slots makes the general
-  grant due, and until it goes, copy-backs and requests that end with Comp FAULT are admitted only
-  at the general bound and copy-back grants wait, so a stream of copy-backs cannot hold a general
-  grant back (outside a set rebuild, which waits for copy-backs). Evictions never take a tracker
+  grant due, and until it goes, copy-backs are admitted only at the general bound, requests that
+  end with Comp FAULT only above it, and copy-back grants wait, so a stream of copy-backs cannot
+  hold a general grant back (outside a set rebuild, which waits for copy-backs). A copy-back retry
+  left owed through 16 grant slots makes the copy-back grant due in the same way: it goes ahead of
+  a general grant that is not due, and requests that end with Comp FAULT leave it its tracker, so
+  a stream of them cannot hold it back. Evictions never take a tracker
   promised to a resend or the urgent request. The
   fabric keeps a reserve of request credits (a general first send goes only with 3 in hand, a
   copy-back first send with 2, a resend with any), so held requests never take the whole buffer
@@ -187,7 +190,7 @@ on the integrated design.
 | Murphi pipeline model with both queues | no error | 512,000 states, no error, 47 s | `model` (`model-pipeline`) |
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
-| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 125 rows in eight draws, all run in CI: 97 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 22 lines gone, no survivor without a test or proof. In this round's `.ci/run` 122 rows passed and m90, m91 and m96 differed, because the stage I timing rework removed the lines of m90 and m91 and moved that of m96; with the table corrected those three rows pass (`dv/mutants/run.sh m90 m91 m96`) | `mutants`, `mutants-equiv` |
+| mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 127 rows in nine draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 22 lines gone, no survivor without a test or proof. The ninth draw (m126, m127) is on the lines of the copy-back grant hold | `mutants`, `mutants-equiv` |
 | CI wall time on a clean clone, 8 cores | about half an hour | 1,827 s for `bash .ci/run` on a clean clone with an empty HOME of the commit before the mutant-table correction, with other jobs on the machine, 23 targets: 22 passed, longest `test-top` (1,669 s, 165 passed, 25 known-fail lines), `test-top-reduced` (1,018 s, 9 passed) and `formal` (1,109 s); `mutants` (1,487 s) failed on the three rows given above, which pass since | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.853 requests per cycle, with the
@@ -362,6 +365,16 @@ Targets missed and features not yet built:
   `dv/tests/failures.md`). With the earlier generator, which kept hits off lines with requests in flight,
   the same tests gave 0.851 to 0.858 for the reference, 2-cycle link and owned variants. The
   per-seed table is in `dv/tests/failures.md`, and every one of the 25 lines is a known failure.
+- The grant bounds of Trackers and classes are tested for one waiting agent at a time: the per-agent
+  bounds (12 waits for a general retry, 8 for a copy-back retry at full size) with several agents
+  owed in turn are not run. The copy-back grant hold is not in the message model, which sends no
+  request that ends with Comp FAULT. `rebuild_fault_hold` holds `available` at exactly 5, and the
+  full-size case of a granted resend waiting behind its own agent's Comp FAULT request during a
+  rebuild is argued in the specification but not built. In the unit bench's coverage build
+  (seed 1) the covers of an urgent Comp FAULT request while the copy-back grant is due, of Comp
+  FAULT refused by the copy-back hold during a rebuild, and, at 16 trackers, of a due copy-back
+  grant beside a ready general one were not reached; the top-level runs were not measured for
+  them.
 - The bound on the wait before acceptance (Pipeline and latency) is checked by the ingress
   checker's `a_urgency_cycles` and `a_due_wait` in every unit and top-level run, and by
   `fair_stream_starve`, whose waiting ReadUnique is accepted 42 cycles after arrival. Some of the
