@@ -377,7 +377,7 @@ module chx_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       new_go && retry_go |-> pick_entry != retry_entry);
 
-  // retries out (owed or promised) stay within four per class, and requests are held only there
+  // retries out (owed or promised) stay within the class limit, 4 or 1 below 32 trackers
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n || fenced)
       owed_model[0] <= retry_limit && owed_model[1] <= retry_limit);
