@@ -3,21 +3,22 @@ Test plan
 
 The top-level testbench (``dv/tb``) instantiates ``chx_hn`` with a fabric model, eight cluster
 agents, four I/O agents, an AXI memory model per slice and an APB driver. The fabric model holds the
-credits and adds the link latency on every channel. It sends requests under the credit reserve of
-the interface specification (Credits and buffers), taking for each slice the oldest request that the
-credits in hand allow, so resends and copy-backs pass general first sends that wait for credits. It
-counts its first sends from the cycle they take a credit until their acceptance event or their
-RetryAck is seen, and fails the test when a slice has more general first sends, or more first sends
-in all, than the buffer may hold. A RetryAck can be seen a few cycles after the slice has returned
-the credit, so the count can only run ahead of the buffer. Each cluster model keeps an I, S, E, O, M
-cache and a write-back buffer and answers snoops by the rules of the interface specification. The
-memory model has a configurable latency with jitter, completes writes out of order, and can return
-SLVERR or DECERR on a chosen beat. A test can also hold any ready signal or every B response low,
-make AWREADY wait for WVALID, and interleave the R beats of all due reads, first beats first.
-The testbench drives and samples the ports at the falling edge, but the memory model reads the
-strobes of a W beat again at the rising edge of its handshake, because a port-buffer hook forced
-between two edges can drop ``WSTRB`` before that edge. Everything runs from random initial state
-on fixed seeds, with the bound SystemVerilog checkers enabled.
+credits and adds the link latency on every channel, and a test can delay every credit return by a
+further number of cycles. It drops the Comp FAULT that answers a SRCID above 11. It sends requests
+under the credit reserve of the interface specification (Credits and buffers), taking for each slice
+the oldest request that the credits in hand allow, so resends and copy-backs pass general first
+sends that wait for credits. It counts its first sends from the cycle they take a credit until their
+acceptance event or their RetryAck is seen, and fails the test when a slice has more general first
+sends, or more first sends in all, than the buffer may hold. A RetryAck can be seen a few cycles
+after the slice has returned the credit, so the count can only run ahead of the buffer. Each cluster
+model keeps an I, S, E, O, M cache and a write-back buffer and answers snoops by the rules of the
+interface specification. The memory model has a configurable latency with jitter, completes writes
+out of order, and can return SLVERR or DECERR on a chosen beat. A test can also hold any ready
+signal or every B response low, make AWREADY wait for WVALID, and interleave the R beats of all due
+reads, first beats first. The testbench drives and samples the ports at the falling edge, but the
+memory model reads the strobes of a W beat again at the rising edge of its handshake, because a
+port-buffer hook forced between two edges can drop ``WSTRB`` before that edge. Everything runs from
+random initial state on fixed seeds, with the bound SystemVerilog checkers enabled.
 
 The scoreboard checks every flit that leaves the node against a transaction-level model of the
 directory, written from the interface specification alone. The model orders the transactions to
@@ -166,6 +167,14 @@ fair_evict_starve            At 16 trackers three clusters stream    general gra
                              Evicts with three m_rsp entries at      within 120 cycles of the RetryAck,
                              the agents, and another cluster sends   the Evict stream still running
                              ReadShared.
+fair_fault_starve            Cluster 1 holds 8 lines of slice 0 in   RetryAck class 1, copy-back grant
+                             M. With every credit back 12 cycles     and accepted resend within 200
+                             after its flit, agents 8 to 11 each     cycles of the RetryAck with Comp
+                             keep two requests waiting that end      FAULTs still answered after the
+                             with Comp FAULT (a cluster or reserved  grant, every request ended
+                             opcode, a line of another slice or
+                             SRCID 12 to 15), and cluster 1 then
+                             writes one line back. Both sizes.
 rebuild_grant_hold           Design review row 120: at 16 trackers   copy-back accepted with no RetryAck,
                              seven general requests park on a set    rebuild released, every request
                              under rebuild, an eighth is retried     done, the eighth resent once

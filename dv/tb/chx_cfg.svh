@@ -32,6 +32,7 @@ class chx_cfg;
   int hold_pct        = 0;  // chance per cycle that a full outbound buffer entry is held
   int snp_hold_pct    = 0;  // same, for the m_snp buffer alone
   bit log_ports       = 0;
+  int crd_delay       = 0;  // extra cycles on every credit return, in both directions
 
   // agents
   int snp_delay_min   = 0;

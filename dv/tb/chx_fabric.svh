@@ -259,11 +259,11 @@ class chx_fabric;
           direct_flit[k] = req_q[k].pop_front();
           direct_pending[k] = 1;
           req_direct[k] = 0;
-        end else crd_in_link[k][0].push_back(now + cfg.link_lat);
+        end else crd_in_link[k][0].push_back(now + cfg.link_lat + cfg.crd_delay);
       end
-      if (vif[k].s_rsp_crd[0]) crd_in_link[k][1].push_back(now + cfg.link_lat);
-      if (vif[k].s_rsp_crd[1]) crd_in_link[k][2].push_back(now + cfg.link_lat);
-      if (vif[k].s_dat_crd) crd_in_link[k][3].push_back(now + cfg.link_lat);
+      if (vif[k].s_rsp_crd[0]) crd_in_link[k][1].push_back(now + cfg.link_lat + cfg.crd_delay);
+      if (vif[k].s_rsp_crd[1]) crd_in_link[k][2].push_back(now + cfg.link_lat + cfg.crd_delay);
+      if (vif[k].s_dat_crd) crd_in_link[k][3].push_back(now + cfg.link_lat + cfg.crd_delay);
       if (vif[k].m_snp_valid) begin
         it.due  = now + cfg.link_lat;
         it.bits = vif[k].m_snp_flit;
@@ -340,8 +340,10 @@ class chx_fabric;
       end
       if (mrsp_buf[k].size() > 0 && !hold()) begin
         rsp_flit_t r = rsp_unpack(mrsp_buf[k].pop_front());
+        // a SRCID above 11 names no agent, and its Comp FAULT is dropped here
         if (r.agent < 12) agents[r.agent].recv_rsp(k, r);
-        else chx_log::error($sformatf("slice %0d m_rsp to agent %0d", k, r.agent));
+        else if (!(r.opcode == `CHX_RSP_COMP && r.err == `CHX_ERR_FAULT))
+          chx_log::error($sformatf("slice %0d m_rsp to agent %0d", k, r.agent));
         crd_owed[k][1]++;
       end
       if (mdat_buf[k].size() > 0 && !hold() && !mdat_hold) begin
@@ -533,7 +535,7 @@ class chx_fabric;
       for (int c = 0; c < 3; c++)
         if (crd_enable && crd_owed[k][c] > 0) begin
           crd_owed[k][c]--;
-          crd_out_link[k][c].push_back(now + cfg.link_lat);
+          crd_out_link[k][c].push_back(now + cfg.link_lat + cfg.crd_delay);
         end
       vif[k].m_snp_crd = 0;
       vif[k].m_rsp_crd = 0;

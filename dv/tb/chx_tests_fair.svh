@@ -7,6 +7,7 @@ task run_fair(output bit found);
     "fair_retry_starve": t_fair_retry_starve();
     "fair_grant_starve": t_fair_grant_starve();
     "fair_evict_starve": t_fair_evict_starve();
+    "fair_fault_starve": t_fair_fault_starve();
     default: found = 0;
   endcase
 endtask
@@ -702,4 +703,313 @@ task t_fair_evict_starve();
     cycles(1);
   end
   fair_general_through(x, fair_evict_bound, fair_evict_watch, 100);
+endtask
+
+// From the RetryAck of a WriteBack in a Comp FAULT stream to its copy-back PCrdGrant and to the
+// acceptance of its resend. The retry is owed a few cycles before its RetryAck reaches the port,
+// and with no other retry out nearly every cycle is a grant slot, so the copy-back grant is due
+// about 16 cycles later. From then on no Comp FAULT request issues while 5 or fewer trackers are
+// available, and the grant waits for about five queued Comps to leave. With credits back 12
+// cycles after their flits, m_rsp carries about 0.6 flits per cycle, so that takes about 10
+// cycles, and the grant itself may wait one credit loop of 14 cycles. The resend then waits up to
+// 12 cycles for an s_req credit, 2 for the links and about 40 in stage I beside eight streaming
+// SRCIDs and the bank and set rules: 16 + 10 + 14 + 12 + 2 + 40, with a margin for grant slots
+// lost while the RetryAck queue is full.
+int fair_fault_bound = 200;
+int fair_fault_watch = 4000;
+
+// Comp FAULT stream of agents 8 to 11: requests each keeps waiting at the fabric, and the open
+// requests sent with a SRCID above 11, which no agent tracks, by SRCID and TxnID
+int fault_queued = 2;
+bit fault_on;
+longint unsigned fault_open[bit [11:0]];
+int fault_longest;
+string fault_longest_of;
+chx_txn fault_txns[$];
+bit [7:0] fault_txnid[4];
+int fault_next[4];
+int fault_scan;
+longint unsigned fault_comps;
+
+// what the port showed of the WriteBack watched
+bit [7:0] fault_wb_txnid;
+longint unsigned fault_retry_at, fault_grant_at;
+int fault_retry_class;
+
+function int fault_waiting(int b);
+  int n = 0;
+  foreach (env.fab.req_q[0][i]) begin
+    int a = int'(req_unpack(env.fab.req_q[0][i]).srcid);
+    if (a == 8 + b || a == 12 + b) n++;
+  end
+  return n;
+endfunction
+
+// One request of agent 8+b that slice 0 must end with Comp FAULT at once: a cluster opcode, a
+// reserved opcode, a line of another slice, or SRCID 12+b, drawn at random. Each open request of
+// a SRCID has a line of its own.
+function void fault_send(int b);
+  int kind = $urandom_range(3);
+  int op;
+  line_t l;
+  bit found = 0;
+  if (kind == 3) begin
+    req_flit_t r = '{default: 0};
+    r.opcode = `CHX_OP_READ_ONCE;
+    r.srcid = 4'(12 + b);
+    r.allowretry = 1;
+    do fault_txnid[b]++; while (fault_open.exists({r.srcid, fault_txnid[b]}));
+    r.txnid = fault_txnid[b];
+    r.addr = mk(0, r.txnid % 64, 400 + 4 * (r.txnid / 64) + b);
+    fault_open[{r.srcid, r.txnid}] = chx_log::cycle;
+    env.fab.send_req(0, r);
+    env.mon.note_request(0, r);
+    return;
+  end
+
+  for (int tries = 0; tries < 64 && !found; tries++) begin
+    int n = fault_next[b];
+    fault_next[b] = (n + 1) % 64;
+    l = mk(kind == 2 ? 1 + n % 3 : 0, n, 300 + b);
+    found = !env.io[b].line_busy(l);
+  end
+  if (!found) return;
+  case (kind)
+    0: begin
+      int cluster_ops[5] = '{
+          `CHX_OP_READ_SHARED,
+          `CHX_OP_READ_UNIQUE,
+          `CHX_OP_CLEAN_UNIQUE,
+          `CHX_OP_WRITE_BACK,
+          `CHX_OP_EVICT
+      };
+      op = cluster_ops[$urandom_range(4)];
+    end
+    1: op = $urandom_range(15, 7);
+    default: op = `CHX_OP_READ_ONCE;
+  endcase
+  fault_txns.push_back(env.io[b].raw(op, l, 0));
+endfunction
+
+function void fault_feed();
+  for (int b = 0; b < 4 && fault_on; b++)
+  for (int n = fault_waiting(b); n < fault_queued; n++) fault_send(b);
+endfunction
+
+// m_rsp of slice 0: Comp FAULT counts, SRCIDs above 11 closed, and RetryAck and copy-back
+// PCrdGrant of cluster 1
+function void fault_watch_port();
+  for (; fault_scan < env.fab.port_log.size(); fault_scan++) begin
+    port_event_t e = env.fab.port_log[fault_scan];
+    rsp_flit_t r;
+    bit [11:0] key;
+    if (e.slice != 0 || e.chan != CH_MRSP) continue;
+    r   = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
+    key = {r.agent, r.txnid};
+    if (r.opcode == `CHX_RSP_COMP && r.err == `CHX_ERR_FAULT && r.agent >= 8) fault_comps++;
+    if (r.agent >= 12) begin
+      if (!fault_open.exists(key) || r.opcode != `CHX_RSP_COMP || r.err != `CHX_ERR_FAULT)
+        chx_log::error($sformatf(
+                       "%s status %0d to SRCID %0d txn %0d, which has no such request open",
+                       rsp_name(
+                           r.opcode
+                       ),
+                       r.err,
+                       r.agent,
+                       r.txnid
+                       ));
+      else if (int'(e.cycle - fault_open[key]) > fault_longest) begin
+        fault_longest = int'(e.cycle - fault_open[key]);
+        fault_longest_of =
+            $sformatf("SRCID %0d txn %0d sent in %0d", r.agent, r.txnid, fault_open[key]);
+      end
+      fault_open.delete(key);
+      env.mon.live[0].delete(key);
+    end
+    if (r.agent != 1) continue;
+    if (r.opcode == `CHX_RSP_RETRY_ACK && r.txnid == fault_wb_txnid && fault_retry_at == 0) begin
+      fault_retry_at    = e.cycle;
+      fault_retry_class = int'(r.pcrdtype);
+    end
+    if (r.opcode == `CHX_RSP_PCRD_GRANT && r.pcrdtype == 1 && fault_retry_at != 0 &&
+        fault_grant_at == 0)
+      fault_grant_at = e.cycle;
+  end
+endfunction
+
+task fault_cycles(int n);
+  repeat (n) begin
+    fault_feed();
+    cycles(1);
+    fault_watch_port();
+  end
+endtask
+
+// Cluster 1 takes 8 lines of slice 0 in M. From then on every credit comes back 12 cycles after
+// its flit, and agents 8 to 11 keep two requests each waiting at the fabric that end with Comp
+// FAULT at once. After 600 cycles of this, cluster 1 writes one of its lines back. It must get
+// RetryAck of class 1, and its copy-back PCrdGrant and the acceptance of its resend must come
+// within fair_fault_bound cycles of the RetryAck while Comp FAULT responses still arrive. The
+// stream then stops, and every request must end.
+task t_fair_fault_starve();
+  line_t own[$];
+  chx_txn prep[$], wb;
+  int warmup = 600;
+  int after = 100;
+  bit [11:0] key;
+  longint unsigned sent, accepted_at = 0, stopped_at;
+  longint unsigned comps_at_retry = 0, comps_at_grant = 0, comps_at_stop;
+  int waited = 0;
+  longint unsigned io_done = 0, io_faults = 0;
+  void'($value$plusargs("fair_warmup=%d", warmup));
+  void'($value$plusargs("fair_bound=%d", fair_fault_bound));
+  void'($value$plusargs("fair_watch=%d", fair_fault_watch));
+  errors_allowed = 1;
+  cfg.link_lat = 1;
+  cfg.snp_delay_min = 1;
+  cfg.snp_delay_max = 2;
+  cfg.rd_lat = 16;
+  cfg.wr_lat = 16;
+  reset_dut();
+
+  for (int n = 0; n < 8; n++) begin
+    line_t l = mk(0, 8 + n, 3);
+    own.push_back(l);
+    prep.push_back(env.cl[1].store(l));
+  end
+  foreach (prep[i]) wait_txn(prep[i]);
+  foreach (own[i]) expect_state(1, own[i], `CHX_ST_M);
+
+  cfg.crd_delay = 12 - 2 * cfg.link_lat;
+  fault_on = 1;
+  fault_scan = env.fab.port_log.size();
+  fault_cycles(warmup);
+
+  wb = env.cl[1].evict(own[$urandom_range(7)]);
+  fault_wb_txnid = wb.txnid;
+  key = {4'd1, wb.txnid};
+  sent = chx_log::cycle;
+  while (!env.hung) begin
+    fault_cycles(1);
+    if (fault_retry_at != 0 && comps_at_retry == 0) comps_at_retry = fault_comps;
+    if (fault_grant_at != 0 && comps_at_grant == 0) comps_at_grant = fault_comps;
+    if (env.mon.live[0].exists(key) || wb.done) begin
+      accepted_at = chx_log::cycle;
+      break;
+    end
+    if (fault_retry_at == 0 && chx_log::cycle > sent + 1000) break;
+    if (fault_retry_at != 0 && chx_log::cycle > fault_retry_at + fair_fault_watch) break;
+  end
+  if (env.hung) return;
+  if (accepted_at != 0) fault_cycles(after);
+  comps_at_stop = fault_comps;
+  stopped_at = chx_log::cycle;
+
+  chx_log::info($sformatf(
+                "WriteBack sent in %0d, RetryAck in %0d, copy-back PCrdGrant in %0d, resend accepted in %0d",
+                sent,
+                fault_retry_at,
+                fault_grant_at,
+                accepted_at
+                ));
+  if (fault_retry_at != 0)
+    chx_log::info($sformatf(
+                  "after the RetryAck: grant %s, acceptance %s, bound %0d",
+                  fault_grant_at != 0 ? $sformatf(
+                      "+%0d", fault_grant_at - fault_retry_at
+                  ) : "none",
+                  accepted_at != 0 ? $sformatf(
+                      "+%0d", accepted_at - fault_retry_at
+                  ) : "none",
+                  fair_fault_bound
+                  ));
+  chx_log::info($sformatf(
+                "Comp FAULT responses: %0d before the RetryAck, %0d from it to the grant, %0d from the grant to %0d",
+                comps_at_retry,
+                (fault_grant_at != 0 ? comps_at_grant : comps_at_stop) - comps_at_retry,
+                fault_grant_at != 0 ? comps_at_stop - comps_at_grant : 0,
+                stopped_at
+                ));
+
+  if (fault_retry_at == 0) begin
+    if (accepted_at != 0)
+      chx_log::error($sformatf(
+                     "WriteBack accepted in %0d without RetryAck, so the stream did not keep copy-backs out",
+                     accepted_at
+                     ));
+    else chx_log::error("WriteBack got neither RetryAck nor acceptance in 1000 cycles");
+  end else begin
+    if (fault_retry_class != 1)
+      chx_log::error($sformatf("WriteBack got RetryAck class %0d", fault_retry_class));
+    if (fault_grant_at == 0)
+      chx_log::error($sformatf(
+                     "no copy-back PCrdGrant to cluster 1 in the %0d cycles after its RetryAck in %0d",
+                     fair_fault_watch,
+                     fault_retry_at
+                     ));
+    else if (fault_grant_at > fault_retry_at + fair_fault_bound)
+      chx_log::error($sformatf(
+                     "copy-back PCrdGrant %0d cycles after the RetryAck, bound %0d",
+                     fault_grant_at - fault_retry_at,
+                     fair_fault_bound
+                     ));
+    if (accepted_at == 0)
+      chx_log::error(
+          $sformatf(
+          "resent WriteBack not accepted in the %0d cycles after its RetryAck", fair_fault_watch));
+    else if (accepted_at > fault_retry_at + fair_fault_bound)
+      chx_log::error($sformatf(
+                     "resent WriteBack accepted %0d cycles after the RetryAck, bound %0d",
+                     accepted_at - fault_retry_at,
+                     fair_fault_bound
+                     ));
+    if (fault_grant_at != 0 && comps_at_stop == comps_at_grant)
+      chx_log::error($sformatf(
+                     "no Comp FAULT response from the grant in %0d to %0d, so the stream had stopped",
+                     fault_grant_at,
+                     stopped_at
+                     ));
+  end
+
+  // the stream stops and every request ends
+  fault_on = 0;
+  wait_txn(wb);
+  while (!env.hung && waited < 4000 &&
+         (fault_open.size() > 0 || env.io[0].txns.size() + env.io[1].txns.size() +
+          env.io[2].txns.size() + env.io[3].txns.size() > 0)) begin
+    cycles(1);
+    fault_watch_port();
+    waited++;
+  end
+  if (fault_open.size() > 0)
+    chx_log::error($sformatf("%0d requests with a SRCID above 11 have no Comp", fault_open.size()));
+  for (int b = 0; b < 4; b++) begin
+    if (env.io[b].txns.size() > 0)
+      chx_log::error($sformatf("agent %0d has %0d requests open", 8 + b, env.io[b].txns.size()));
+    io_done += env.io[b].completed;
+    io_faults += env.io[b].errors_seen;
+  end
+  expect_eq("I/O requests ended without Comp FAULT", io_done - io_faults, 0);
+  foreach (fault_txns[i])
+    if (int'(fault_txns[i].end_cycle - fault_txns[i].start_cycle) > fault_longest) begin
+      fault_longest = int'(fault_txns[i].end_cycle - fault_txns[i].start_cycle);
+      fault_longest_of = $sformatf(
+          "agent %0d %s sent in %0d",
+          fault_txns[i].agent,
+          req_name(
+              fault_txns[i].op
+          ),
+          fault_txns[i].start_cycle
+      );
+    end
+  for (int c = 0; c < 8; c++)
+    expect_eq($sformatf("error completions of cluster %0d", c), env.cl[c].errors_seen, 0);
+  chx_log::info($sformatf(
+                "%0d Comp FAULT responses in all, %0d of them to agents 8 to 11, longest wait for a Comp %0d cycles (%s)",
+                fault_comps,
+                io_faults,
+                fault_longest,
+                fault_longest_of
+                ));
+  foreach (own[i]) expect_state(1, own[i], own[i] == wb.line ? `CHX_ST_I : `CHX_ST_M);
 endtask
