@@ -168,13 +168,16 @@ fair_evict_starve            At 16 trackers three clusters stream    general gra
                              the agents, and another cluster sends   the Evict stream still running
                              ReadShared.
 fair_fault_starve            Cluster 1 holds 8 lines of slice 0 in   RetryAck class 1, copy-back grant
-                             M. With every credit back 12 cycles     and accepted resend within 200
-                             after its flit, agents 8 to 11 each     cycles of the RetryAck with Comp
-                             keep two requests waiting that end      FAULTs still answered after the
-                             with Comp FAULT (a cluster or reserved  grant, every request ended
-                             opcode, a line of another slice or
-                             SRCID 12 to 15), and cluster 1 then
-                             writes one line back. Both sizes.
+                             M. With every credit back 12 cycles     within 46 m_rsp flits of the
+                             after its flit, agents 8 to 11 each     RetryAck (104 with the ReadShared
+                             keep two requests waiting that end      requests), resend accepted within
+                             with Comp FAULT (a cluster or reserved  226 cycles of reaching the slice,
+                             opcode, a line of another slice or      Comp FAULTs still answered after
+                             SRCID 12 to 15), and cluster 1 then     the grant, every request ended
+                             writes one line back. A variant has
+                             clusters 2 to 5 keep ReadShared
+                             requests outstanding beside it. Both
+                             sizes.
 rebuild_grant_hold           Design review row 120: at 16 trackers   copy-back accepted with no RetryAck,
                              seven general requests park on a set    rebuild released, every request
                              under rebuild, an eighth is retried     done, the eighth resent once

@@ -705,17 +705,22 @@ task t_fair_evict_starve();
   fair_general_through(x, fair_evict_bound, fair_evict_watch, 100);
 endtask
 
-// From the RetryAck of a WriteBack in a Comp FAULT stream to its copy-back PCrdGrant and to the
-// acceptance of its resend. The retry is owed a few cycles before its RetryAck reaches the port,
-// and with no other retry out nearly every cycle is a grant slot, so the copy-back grant is due
-// about 16 cycles later. From then on no Comp FAULT request issues while 5 or fewer trackers are
-// available, and the grant waits for about five queued Comps to leave. With credits back 12
-// cycles after their flits, m_rsp carries about 0.6 flits per cycle, so that takes about 10
-// cycles, and the grant itself may wait one credit loop of 14 cycles. The resend then waits up to
-// 12 cycles for an s_req credit, 2 for the links and about 40 in stage I beside eight streaming
-// SRCIDs and the bank and set rules: 16 + 10 + 14 + 12 + 2 + 40, with a margin for grant slots
-// lost while the RetryAck queue is full.
-int fair_fault_bound = 200;
+// Bound of the copy-back PCrdGrant in m_rsp flits from the RetryAck, by the grant slots of
+// Trackers and classes. A slot comes in every cycle in which the RetryAck and PCrdGrant queue has
+// room, and a full queue frees an entry at least with every second m_rsp flit, so n slots come
+// within 2n flits. The retry is owed before its RetryAck leaves, and only cluster 1 is owed a
+// copy-back retry, so one wait: 17 slots (34 flits). Then the Comp FAULT transactions already
+// accepted hold the trackers the grant needs. Each issue left at least one tracker available, so
+// five Comps must leave, each within two flits while the queue takes turns on m_rsp (10). The
+// grant then leaves the queue within two flits per entry, 2 with nothing ahead of it: 46 in all.
+// With general retries beside it, at most one general grant goes first with its own wait of 17
+// slots and nine Comps (34 + 18), and up to three flits are ahead of the grant in the queue (6 more).
+int fair_fault_flits = 46;
+int fair_fault_general_flits = 58;
+
+// A resend with a grant is in hand and reserves nothing, so by Pipeline and latency it is
+// accepted within 224 cycles of becoming a candidate, 2 cycles after it reaches the port
+int fair_fault_resend_bound = 226;
 int fair_fault_watch = 4000;
 
 // Comp FAULT stream of agents 8 to 11: requests each keeps waiting at the fabric, and the open
@@ -723,18 +728,32 @@ int fair_fault_watch = 4000;
 int fault_queued = 2;
 bit fault_on;
 longint unsigned fault_open[bit [11:0]];
-int fault_longest;
-string fault_longest_of;
-chx_txn fault_txns[$];
 bit [7:0] fault_txnid[4];
 int fault_next[4];
 int fault_scan;
 longint unsigned fault_comps;
+int fault_comps_of[16];
+int fault_longest;
+string fault_longest_of;
+
+// every open Comp FAULT request by SRCID and TxnID: opcode, cycle queued at the fabric and cycle
+// of its acceptance event, and by opcode the number that waited long for their Comp
+int fault_op[bit [11:0]];
+longint unsigned fault_queued_at[bit [11:0]];
+longint unsigned fault_accepted_at[bit [11:0]];
+int fault_long_wait = 200;
+int fault_long_of[int];
+
+// clusters that keep a ReadShared of a new line outstanding, 0 for none
+int fault_general;
+int fault_general_next[8];
 
 // what the port showed of the WriteBack watched
 bit [7:0] fault_wb_txnid;
 longint unsigned fault_retry_at, fault_grant_at;
 int fault_retry_class;
+int fault_flits, fault_grant_flits;
+int fault_general_grants, fault_general_retries;
 
 function int fault_waiting(int b);
   int n = 0;
@@ -762,6 +781,7 @@ function void fault_send(int b);
     r.txnid = fault_txnid[b];
     r.addr = mk(0, r.txnid % 64, 400 + 4 * (r.txnid / 64) + b);
     fault_open[{r.srcid, r.txnid}] = chx_log::cycle;
+    fault_note({r.srcid, r.txnid}, r.opcode);
     env.fab.send_req(0, r);
     env.mon.note_request(0, r);
     return;
@@ -788,16 +808,61 @@ function void fault_send(int b);
     1: op = $urandom_range(15, 7);
     default: op = `CHX_OP_READ_ONCE;
   endcase
-  fault_txns.push_back(env.io[b].raw(op, l, 0));
+  begin
+    chx_txn t = env.io[b].raw(op, l, 0);
+    fault_note({4'(8 + b), t.txnid}, op);
+  end
+endfunction
+
+function void fault_note(bit [11:0] key, int op);
+  fault_op[key] = op;
+  fault_queued_at[key] = chx_log::cycle;
+  fault_accepted_at[key] = 0;
+endfunction
+
+// acceptance events of the open Comp FAULT requests, and those accepted ahead of an earlier
+// arrival of their own SRCID
+int fault_overtaken;
+string fault_overtaken_of;
+
+function void fault_watch_accept();
+  foreach (fault_queued_at[key])
+  if (fault_accepted_at[key] == 0 && env.mon.live[0].exists(key)) begin
+    fault_accepted_at[key] = chx_log::cycle;
+    if (!env.mon.arrival[0].exists(key)) continue;
+    foreach (fault_queued_at[other])
+    if (other[11:8] == key[11:8] && fault_accepted_at[other] == 0 && env.mon.arrival[0].exists(
+            other
+        ) && env.mon.arrival[0][other] < env.mon.arrival[0][key]) begin
+      if (fault_overtaken == 0)
+        fault_overtaken_of = $sformatf(
+            "SRCID %0d txn %0d at the slice in %0d accepted by %0d, txn %0d at the slice in %0d not",
+            key[11:8],
+            key[7:0],
+            env.mon.arrival[0][key],
+            chx_log::cycle,
+            other[7:0],
+            env.mon.arrival[0][other]
+        );
+      fault_overtaken++;
+    end
+  end
 endfunction
 
 function void fault_feed();
   for (int b = 0; b < 4 && fault_on; b++)
   for (int n = fault_waiting(b); n < fault_queued; n++) fault_send(b);
+  for (int c = 2; c < 2 + fault_general && fault_on; c++)
+  if (env.cl[c].outstanding() == 0) begin
+    void'(env.cl[c].load(
+        mk(0, fault_general_next[c] % 64, 500 + 8 * (fault_general_next[c] / 64) + c)
+    ));
+    fault_general_next[c]++;
+  end
 endfunction
 
-// m_rsp of slice 0: Comp FAULT counts, SRCIDs above 11 closed, and RetryAck and copy-back
-// PCrdGrant of cluster 1
+// m_rsp of slice 0: Comp FAULT counts and waits, SRCIDs above 11 closed, and what cluster 1 and
+// the general class got
 function void fault_watch_port();
   for (; fault_scan < env.fab.port_log.size(); fault_scan++) begin
     port_event_t e = env.fab.port_log[fault_scan];
@@ -806,7 +871,38 @@ function void fault_watch_port();
     if (e.slice != 0 || e.chan != CH_MRSP) continue;
     r   = rsp_unpack(e.bits[`CHX_RSP_W-1:0]);
     key = {r.agent, r.txnid};
-    if (r.opcode == `CHX_RSP_COMP && r.err == `CHX_ERR_FAULT && r.agent >= 8) fault_comps++;
+    if (fault_retry_at != 0 && fault_grant_at == 0) fault_flits++;
+    if (r.opcode == `CHX_RSP_RETRY_ACK && r.pcrdtype == 0) fault_general_retries++;
+    if (r.opcode == `CHX_RSP_PCRD_GRANT && r.pcrdtype == 0) fault_general_grants++;
+
+    if (r.opcode == `CHX_RSP_COMP && r.err == `CHX_ERR_FAULT && r.agent >= 8) begin
+      fault_comps++;
+      fault_comps_of[r.agent]++;
+      if (fault_queued_at.exists(key)) begin
+        int waited = int'(e.cycle - fault_queued_at[key]);
+        if (waited > fault_long_wait) fault_long_of[fault_op[key]]++;
+        if (waited > fault_longest) begin
+          fault_longest = waited;
+          fault_longest_of = $sformatf(
+              "SRCID %0d txn %0d %s, queued in %0d, at the slice in %0d, accepted in %0d, Comp in %0d",
+              r.agent,
+              r.txnid,
+              req_name(
+                  fault_op[key]
+              ),
+              fault_queued_at[key],
+              env.mon.arrival[0].exists(
+                  key
+              ) ? env.mon.arrival[0][key] : 0,
+              fault_accepted_at[key],
+              e.cycle
+          );
+        end
+        fault_op.delete(key);
+        fault_queued_at.delete(key);
+        fault_accepted_at.delete(key);
+      end
+    end
     if (r.agent >= 12) begin
       if (!fault_open.exists(key) || r.opcode != `CHX_RSP_COMP || r.err != `CHX_ERR_FAULT)
         chx_log::error($sformatf(
@@ -818,22 +914,20 @@ function void fault_watch_port();
                        r.agent,
                        r.txnid
                        ));
-      else if (int'(e.cycle - fault_open[key]) > fault_longest) begin
-        fault_longest = int'(e.cycle - fault_open[key]);
-        fault_longest_of =
-            $sformatf("SRCID %0d txn %0d sent in %0d", r.agent, r.txnid, fault_open[key]);
-      end
       fault_open.delete(key);
       env.mon.live[0].delete(key);
     end
+
     if (r.agent != 1) continue;
     if (r.opcode == `CHX_RSP_RETRY_ACK && r.txnid == fault_wb_txnid && fault_retry_at == 0) begin
       fault_retry_at    = e.cycle;
       fault_retry_class = int'(r.pcrdtype);
     end
     if (r.opcode == `CHX_RSP_PCRD_GRANT && r.pcrdtype == 1 && fault_retry_at != 0 &&
-        fault_grant_at == 0)
+        fault_grant_at == 0) begin
       fault_grant_at = e.cycle;
+      fault_grant_flits = fault_flits;
+    end
   end
 endfunction
 
@@ -841,6 +935,7 @@ task fault_cycles(int n);
   repeat (n) begin
     fault_feed();
     cycles(1);
+    fault_watch_accept();
     fault_watch_port();
   end
 endtask
@@ -848,22 +943,28 @@ endtask
 // Cluster 1 takes 8 lines of slice 0 in M. From then on every credit comes back 12 cycles after
 // its flit, and agents 8 to 11 keep two requests each waiting at the fabric that end with Comp
 // FAULT at once. After 600 cycles of this, cluster 1 writes one of its lines back. It must get
-// RetryAck of class 1, and its copy-back PCrdGrant and the acceptance of its resend must come
-// within fair_fault_bound cycles of the RetryAck while Comp FAULT responses still arrive. The
-// stream then stops, and every request must end.
+// RetryAck of class 1, its copy-back PCrdGrant must come within the bound in m_rsp flits and the
+// resend must be accepted within its bound, while Comp FAULT responses still arrive after the
+// grant. The stream then stops, and every request must end. With +fair_general=n, clusters 2 to
+// n+1 also keep a ReadShared of a line no agent holds outstanding from 20 cycles before the
+// WriteBack, so that general RetryAcks and grants share the queue with the copy-back ones.
 task t_fair_fault_starve();
   line_t own[$];
   chx_txn prep[$], wb;
   int warmup = 600;
   int after = 100;
+  int flit_bound;
   bit [11:0] key;
-  longint unsigned sent, accepted_at = 0, stopped_at;
+  longint unsigned sent, resent_at = 0, accepted_at = 0, stopped_at;
   longint unsigned comps_at_retry = 0, comps_at_grant = 0, comps_at_stop;
   int waited = 0;
   longint unsigned io_done = 0, io_faults = 0;
+  string listing = "";
   void'($value$plusargs("fair_warmup=%d", warmup));
-  void'($value$plusargs("fair_bound=%d", fair_fault_bound));
+  void'($value$plusargs("fair_general=%d", fault_general));
   void'($value$plusargs("fair_watch=%d", fair_fault_watch));
+  flit_bound = fair_fault_flits + (fault_general > 0 ? fair_fault_general_flits : 0);
+  void'($value$plusargs("fair_flits=%d", flit_bound));
   errors_allowed = 1;
   cfg.link_lat = 1;
   cfg.snp_delay_min = 1;
@@ -883,7 +984,13 @@ task t_fair_fault_starve();
   cfg.crd_delay = 12 - 2 * cfg.link_lat;
   fault_on = 1;
   fault_scan = env.fab.port_log.size();
-  fault_cycles(warmup);
+  begin
+    int general = fault_general;
+    fault_general = 0;
+    fault_cycles(warmup - 20);
+    fault_general = general;
+    fault_cycles(20);
+  end
 
   wb = env.cl[1].evict(own[$urandom_range(7)]);
   fault_wb_txnid = wb.txnid;
@@ -893,6 +1000,10 @@ task t_fair_fault_starve();
     fault_cycles(1);
     if (fault_retry_at != 0 && comps_at_retry == 0) comps_at_retry = fault_comps;
     if (fault_grant_at != 0 && comps_at_grant == 0) comps_at_grant = fault_comps;
+    if (fault_retry_at != 0 && resent_at == 0 && env.mon.arrival[0].exists(
+            key
+        ) && env.mon.arrival[0][key] > fault_retry_at)
+      resent_at = env.mon.arrival[0][key];
     if (env.mon.live[0].exists(key) || wb.done) begin
       accepted_at = chx_log::cycle;
       break;
@@ -906,22 +1017,22 @@ task t_fair_fault_starve();
   stopped_at = chx_log::cycle;
 
   chx_log::info($sformatf(
-                "WriteBack sent in %0d, RetryAck in %0d, copy-back PCrdGrant in %0d, resend accepted in %0d",
+                "WriteBack sent in %0d, RetryAck in %0d, copy-back PCrdGrant in %0d, resend at the slice in %0d and accepted in %0d",
                 sent,
                 fault_retry_at,
                 fault_grant_at,
+                resent_at,
                 accepted_at
                 ));
-  if (fault_retry_at != 0)
+  if (fault_retry_at != 0 && fault_grant_at != 0)
     chx_log::info($sformatf(
-                  "after the RetryAck: grant %s, acceptance %s, bound %0d",
-                  fault_grant_at != 0 ? $sformatf(
-                      "+%0d", fault_grant_at - fault_retry_at
-                  ) : "none",
+                  "grant %0d cycles and %0d m_rsp flits after the RetryAck (bound %0d flits), acceptance %s",
+                  fault_grant_at - fault_retry_at,
+                  fault_grant_flits,
+                  flit_bound,
                   accepted_at != 0 ? $sformatf(
-                      "+%0d", accepted_at - fault_retry_at
-                  ) : "none",
-                  fair_fault_bound
+                      "%0d cycles after the RetryAck", accepted_at - fault_retry_at
+                  ) : "none"
                   ));
   chx_log::info($sformatf(
                 "Comp FAULT responses: %0d before the RetryAck, %0d from it to the grant, %0d from the grant to %0d",
@@ -930,6 +1041,13 @@ task t_fair_fault_starve();
                 fault_grant_at != 0 ? comps_at_stop - comps_at_grant : 0,
                 stopped_at
                 ));
+  if (fault_general > 0)
+    chx_log::info($sformatf(
+                  "%0d general RetryAcks and %0d general PCrdGrants by %0d",
+                  fault_general_retries,
+                  fault_general_grants,
+                  stopped_at
+                  ));
 
   if (fault_retry_at == 0) begin
     if (accepted_at != 0)
@@ -943,25 +1061,31 @@ task t_fair_fault_starve();
       chx_log::error($sformatf("WriteBack got RetryAck class %0d", fault_retry_class));
     if (fault_grant_at == 0)
       chx_log::error($sformatf(
-                     "no copy-back PCrdGrant to cluster 1 in the %0d cycles after its RetryAck in %0d",
+                     "no copy-back PCrdGrant to cluster 1 in the %0d cycles after its RetryAck in %0d, %0d m_rsp flits",
                      fair_fault_watch,
-                     fault_retry_at
+                     fault_retry_at,
+                     fault_flits
                      ));
-    else if (fault_grant_at > fault_retry_at + fair_fault_bound)
+    else if (fault_grant_flits > flit_bound)
       chx_log::error($sformatf(
-                     "copy-back PCrdGrant %0d cycles after the RetryAck, bound %0d",
-                     fault_grant_at - fault_retry_at,
-                     fair_fault_bound
+                     "copy-back PCrdGrant in %0d, %0d m_rsp flits after the RetryAck in %0d, bound %0d",
+                     fault_grant_at,
+                     fault_grant_flits,
+                     fault_retry_at,
+                     flit_bound
                      ));
     if (accepted_at == 0)
-      chx_log::error(
-          $sformatf(
-          "resent WriteBack not accepted in the %0d cycles after its RetryAck", fair_fault_watch));
-    else if (accepted_at > fault_retry_at + fair_fault_bound)
       chx_log::error($sformatf(
-                     "resent WriteBack accepted %0d cycles after the RetryAck, bound %0d",
-                     accepted_at - fault_retry_at,
-                     fair_fault_bound
+                     "resent WriteBack not accepted in the %0d cycles after its RetryAck (at the slice in %0d)",
+                     fair_fault_watch,
+                     resent_at
+                     ));
+    else if (resent_at == 0 || accepted_at > resent_at + fair_fault_resend_bound)
+      chx_log::error($sformatf(
+                     "resent WriteBack at the slice in %0d and accepted in %0d, bound %0d cycles",
+                     resent_at,
+                     accepted_at,
+                     fair_fault_resend_bound
                      ));
     if (fault_grant_at != 0 && comps_at_stop == comps_at_grant)
       chx_log::error($sformatf(
@@ -971,45 +1095,40 @@ task t_fair_fault_starve();
                      ));
   end
 
-  // the stream stops and every request ends
+  // the streams stop and every request ends
   fault_on = 0;
   wait_txn(wb);
-  while (!env.hung && waited < 4000 &&
-         (fault_open.size() > 0 || env.io[0].txns.size() + env.io[1].txns.size() +
-          env.io[2].txns.size() + env.io[3].txns.size() > 0)) begin
+  while (!env.hung && waited < 4000 && (fault_open.size() > 0 || env.outstanding() > 0)) begin
     cycles(1);
+    fault_watch_accept();
     fault_watch_port();
     waited++;
   end
   if (fault_open.size() > 0)
     chx_log::error($sformatf("%0d requests with a SRCID above 11 have no Comp", fault_open.size()));
   for (int b = 0; b < 4; b++) begin
-    if (env.io[b].txns.size() > 0)
-      chx_log::error($sformatf("agent %0d has %0d requests open", 8 + b, env.io[b].txns.size()));
     io_done += env.io[b].completed;
     io_faults += env.io[b].errors_seen;
   end
   expect_eq("I/O requests ended without Comp FAULT", io_done - io_faults, 0);
-  foreach (fault_txns[i])
-    if (int'(fault_txns[i].end_cycle - fault_txns[i].start_cycle) > fault_longest) begin
-      fault_longest = int'(fault_txns[i].end_cycle - fault_txns[i].start_cycle);
-      fault_longest_of = $sformatf(
-          "agent %0d %s sent in %0d",
-          fault_txns[i].agent,
-          req_name(
-              fault_txns[i].op
-          ),
-          fault_txns[i].start_cycle
-      );
-    end
   for (int c = 0; c < 8; c++)
     expect_eq($sformatf("error completions of cluster %0d", c), env.cl[c].errors_seen, 0);
+  for (int a = 8; a < 16; a++) listing = {listing, $sformatf(" %0d", fault_comps_of[a])};
+  chx_log::info($sformatf("%0d Comp FAULT responses, to SRCIDs 8 to 15:%s", fault_comps, listing));
   chx_log::info($sformatf(
-                "%0d Comp FAULT responses in all, %0d of them to agents 8 to 11, longest wait for a Comp %0d cycles (%s)",
-                fault_comps,
-                io_faults,
-                fault_longest,
-                fault_longest_of
-                ));
+                "longest wait for a Comp FAULT %0d cycles: %s", fault_longest, fault_longest_of));
+  if (fault_overtaken > 0)
+    chx_log::info($sformatf(
+                  "%0d acceptances of a Comp FAULT request ahead of an earlier arrival of its SRCID, first: %s",
+                  fault_overtaken,
+                  fault_overtaken_of
+                  ));
+  listing = "";
+  foreach (fault_long_of[op])
+    listing = {listing, $sformatf(" %s %0d", req_name(op), fault_long_of[op])};
+  if (listing != "")
+    chx_log::info(
+        $sformatf(
+        "Comp FAULT requests that waited more than %0d cycles:%s", fault_long_wait, listing));
   foreach (own[i]) expect_state(1, own[i], own[i] == wb.line ? `CHX_ST_I : `CHX_ST_M);
 endtask

@@ -63,21 +63,6 @@ UNEXPECTED_FAULT. The test's own check still expected FAULT on both beats, the r
 version of the specification, and now expects beat 0 FAULT and beat 1 OK. The test stays
 known-fail until the design is changed.
 
-## Owed copy-back grant in a Comp FAULT stream
-
-fair_fault_starve fails on the design at both sizes, seeds 1 to 4. Cluster 1's WriteBack gets
-RetryAck of class 1 while agents 8 to 11 keep requests that end with Comp FAULT waiting at the
-fabric, and no copy-back PCrdGrant follows in the 4,000 cycles after it. At 16 trackers, seed 1, the
-WriteBack is sent in cycle 803, its RetryAck leaves in 816 and 1,883 Comp FAULT responses leave in
-the 4,000 cycles after. The full-size build sends it in cycle 1699, with RetryAck in 1711 and 1,884
-Comp FAULT responses in the 4,000 cycles after. The requirements ask for retry credits so that no
-agent starves, and the interface specification (Trackers and classes) bounds the wait of a general
-grant only. By its table a Comp FAULT request issues while more than one tracker is available and a
-copy-back grant needs more than five, so while their Comps leave `m_rsp` more slowly than such
-requests arrive, they take every tracker that frees. Once the stream stops, the grant goes out and
-every request ends. The test stays known-fail until the design bounds the wait of an owed copy-back
-grant.
-
 ## Fault line of a late safe-state watch
 
 data_addr_row, seed 1, reported the fault line of slice 1 in cycle 1653 after the fatal cycle
