@@ -849,10 +849,10 @@ in the SF pipeline unit test and in every top-level test.
 row  failing case                           severity  fix, or reason for none         covering test or run
 ===  =====================================  ========  ==============================  ========================
 123  While a grant is due, a Comp FAULT     major     While a grant is due, a Comp    a_fault_room,
-     request issued in a cycle that is no             FAULT request needs             a_fault_leaves_due_grant,
-     grant slot (the RetryAck and                     ``available`` one above that    fair_fault_starve with
-     PCrdGrant queue full) takes the                  grant's bound after the         general RetryAcks queued
-     tracker the grant waits for: at 6                cycle's grant: above 6 for
+     request issued in a cycle that is no             FAULT request needs             a_fault_leaves_due_grant
+     grant slot (the RetryAck and                     ``available`` one above that    (no run reached a full
+     PCrdGrant queue full) takes the                  grant's bound after the         queue while a grant was
+     tracker the grant waits for: at 6                cycle's grant: above 6 for      due; not tested)
      for copy-back, at 10 for the                     copy-back, above 10 for the
      general hold already landed.                     general hold.
 124  The bound is counted in grant slots,   major     The specification states that   fair_fault_starve, bound
@@ -876,8 +876,8 @@ row  failing case                           severity  fix, or reason for none   
                                                       or more and the hold cannot     full-size case with
                                                       stop a rebuild.                 granted resends behind
                                                                                       such requests not built)
-128  The tests could pass without reaching  minor     Covers of the hold in the       c_copyback_due,
-     the hold, and their cycle bounds                 checker; the tests derive       c_copyback_due_fault_refused,
-     were round numbers.                              their bounds from the           c_both_due,
-                                                      specification.                  fair_fault_starve
+128  The tests could pass without reaching  minor     Covers of the hold in the       c_copyback_due and
+     the hold, and their cycle bounds                 checker; the tests derive       c_copyback_due_fault_refused
+     were round numbers.                              their bounds from the           (reached in the unit
+                                                      specification.                  bench), fair_fault_starve
 ===  =====================================  ========  ==============================  ========================

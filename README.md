@@ -173,6 +173,7 @@ on the integrated design.
 | same, full-size RTL in Icarus | same | pass, first credit 1,035 cycles after release | `rtl-reset` |
 | top-level tests with slice 0 as its ASAP7 netlist (reduced sizes, 8-entry write-back queue, 493,386 cells) beside three RTL slices | traffic, a divergence and an array injection pass | all 9 runs pass (`smoke`, `divergence_fence`, `reset_x_no_false_divergence`, `random_mix` seeds 1 and 2, `fault_safe_force` seeds 1 and 2, `inj_array_double_read`, `inj_pipe_shadow_cycle`), as in `gates-rtl`; synthesis 17.3 minutes and 2.2 GB, flattening 2.8 minutes and 5.4 GB, testbench build 9.2 minutes and 6.9 GB, `random_mix` 122 s against 7.8 s in RTL | `gates` |
 | owed general PCrdGrant while other agents stream copy-backs | within the bound of Trackers and classes, independent of how long the stream lasts | WriteBacks at full size: grant 89 cycles and resend accepted 96 cycles after the RetryAck, while the stream went on (`fair_grant_starve`); Evicts at 16 trackers: 28 and 32 cycles (`fair_evict_starve`); unit bench, longest grant wait 28 cycles at full size and 83 at 16 trackers beside Evicts, 36 beside Comp FAULT requests; a set rebuild that waits for a copy-back ends while a general retry is owed past 16 grant slots (`rebuild_grant_hold`) | `test-top`, `test-top-reduced`, `test-sf-pipe` |
+| owed copy-back PCrdGrant while other agents stream requests that end with Comp FAULT | within the bound of Trackers and classes, independent of how long the stream lasts | credits back 12 cycles after each flit: grant 24 to 30 cycles and resend accepted 28 to 37 cycles after the RetryAck on seeds 1 to 4 at both sizes, within the test's bound of 46 `m_rsp` flits derived from the specification, with the stream still running (`fair_fault_starve`; the design before the hold sent no grant in 4,000 cycles); with four general retries owed as well, grant 37 to 48 cycles; unit bench, longest copy-back grant wait 26 cycles with `m_rsp` ready one cycle in 2 and 120 with one in 20, both sizes; a set rebuild whose WriteBack waits behind its cluster's Comp FAULT request while the copy-back grant is due ends at both sizes (`rebuild_fault_hold`) | `test-top`, `test-top-reduced`, `test-sf-pipe` |
 | requests per cycle per slice, reference mix, 2-cycle link, hit lines drawn as in Reference traffic (first line that fits, scanning a list from a random start) | at least 0.85 | missed with this draw: minimum 0.810, median 0.815 over seeds 1 to 5 (`throughput_ref` and `throughput_link2`, which run the same body) | `test-top` (`throughput_ref`, `throughput_link2`) |
 | same, 3-cycle link | at least 0.85 | missed: minimum 0.774, median 0.777 | `test-top` (`throughput_link3`) |
 | same, every miss a memory read | at least 0.85 | missed: minimum 0.772, median 0.775 | `test-top` (`throughput_allread`) |
@@ -365,6 +366,12 @@ Targets missed and features not yet built:
   `dv/tests/failures.md`). With the earlier generator, which kept hits off lines with requests in flight,
   the same tests gave 0.851 to 0.858 for the reference, 2-cycle link and owned variants. The
   per-seed table is in `dv/tests/failures.md`, and every one of the 25 lines is a known failure.
+- Comp responses of accepted transactions have no stated bound or order on `m_rsp`. In
+  `fair_fault_starve` (credits back 12 cycles after each flit) some requests that end with Comp
+  FAULT, accepted within 2 cycles of arrival, get their Comp only after the stream stops, up to
+  about 800 cycles later (8 such requests at 16 trackers, 56 at full size, seed 1), while later
+  Comps leave first; the Comps of other transactions would seem to wait the same way under a lasting
+  `m_rsp` backlog, which was not measured. This was found and is not mended.
 - The grant bounds of Trackers and classes are tested for one waiting agent at a time: the per-agent
   bounds (12 waits for a general retry, 8 for a copy-back retry at full size) with several agents
   owed in turn are not run. The copy-back grant hold is not in the message model, which sends no
