@@ -360,7 +360,8 @@ Targets missed and features not yet built:
   `throughput_allread` 0.772 and 0.775. The slice sets the rate: the fabric held unused `s_req`
   credits in every run. Stage I spends 7% to 10% of its slots on replays of requests that met on
   a line, and finds no spare read ID in 4% to 12% and no spare `m_snp` credit in 5% to 11% of the
-  cycles. The general grant hold moved single seeds by up to 0.011 either way, which lowered the
+  cycles. The copy-back grant hold left all 25 of these figures unchanged (runs of this design).
+  The general grant hold moved single seeds by up to 0.011 either way, which lowered the
   minimum and median of `throughput_owned` and `throughput_allread` on seeds 1 to 5 by up to
   0.005, while the means over seeds 1 to 13 stayed within 0.0001 or rose (see
   `dv/tests/failures.md`). With the earlier generator, which kept hits off lines with requests in flight,
