@@ -192,7 +192,7 @@ on the integrated design.
 | stuck-at faults in either copy detected or never reaching an output (Kyupy, reduced slice) | at least 99%, no escape | random sample on the netlist before the reset of the port payload registers: 99.65% (±0.07% at 95%) of 24,573 of 1,035,190 faults over 3,987 cycles of three tests (`inj_array_double_read`, `regs_logs_counters`, `random_mix`), 8 escapes (AR and AW address bits with the valid low), 25.89% detected alone, toggle coverage of the sequence 30.1% of cell outputs; on the current netlist every fault of both copies' AR and AW address paths and of the comparator's AR and AW delay flops (1,664 faults, the eight earlier escape sites among them): 964 detected, 700 never reaching an output, 0 escapes | `kyupy` (sample), `fault_sim.py --select` (address list) |
 | code coverage per RTL file, line and branch | at least 90% each | every one of the 46 files with points at or above 90% line and branch on the design with the line-data buffer (lowest `chx_scrub.v` 94.4% line, `chx_sf_decide.v` 97.8% branch, every other file 100% branch), totals 95.3% line, 94.7% branch, 94.1% toggle (toggles from unit runs only); 4 uncovered lines or branch points and 22 of 373 cover bins missed, each listed with its reason in the test plan; 43 minutes | `coverage` |
 | mutants (deliberate test bugs) | 30 rows, survivors get a test or a proof, at most two waived | 127 rows in nine draws, all run in CI: 99 killed by unit tests, 4 shown equivalent by proofs (m114 and m124 by eqy, m72 and m80 by SymbiYosys miters), 2 waived, 22 lines gone, no survivor without a test or proof. The ninth draw (m126, m127) is on the lines of the copy-back grant hold | `mutants`, `mutants-equiv` |
-| CI wall time on a clean clone, 8 cores | about half an hour | 1,827 s for `bash .ci/run` on a clean clone with an empty HOME of the commit before the mutant-table correction, with other jobs on the machine, 23 targets: 22 passed, longest `test-top` (1,669 s, 165 passed, 25 known-fail lines), `test-top-reduced` (1,018 s, 9 passed) and `formal` (1,109 s); `mutants` (1,487 s) failed on the three rows given above, which pass since | `.ci/run` |
+| CI wall time on a clean clone, 8 cores | about half an hour | 1,394 s for `bash .ci/run` on a clean clone with an empty HOME of the commit before this row was written, 23 targets, all passed: longest `test-top` (1,332 s, 168 passed, 25 known-fail lines), `mutants` (1,181 s, 127 passed), `formal` (810 s) and `test-top-reduced` (705 s, 14 passed) | `.ci/run` |
 
 Pools in `throughput_ref` of `make test-top` (seed 1, slice 0, 0.853 requests per cycle, with the
 line-data buffer and the earlier generator, whose requests never met on a line), from the testbench monitor's `POOL` lines. The occupancy at 0.85 scales the
